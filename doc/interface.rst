@@ -1,0 +1,778 @@
+=====================================
+Porphyry-DMC Interface Specification
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Porphyry-DMC is a dual-channel LPDDR4X memory controller. Four AXI4 host ports
+and one APB register port are served on one clock, ``clk``. Each of the two
+channels (channel 0 and channel 1) drives an x16 device of two ranks with eight
+banks each through a DFI-style command-level PHY interface at a 1:4 ratio. The
+PHY owns the DRAM clock, which runs at four times ``clk``, so every ``clk``
+cycle carries one command slot and 128 bits of data per channel.
+
+Every host request is cut into 64-byte lines. A line lives in exactly one
+channel and is moved by one BL32 read or write, which occupies the channel's
+data bus for four cycles. Peak bandwidth is one line per channel every four
+cycles, 32 bytes per cycle in all (12.8 GB/s at 400 MHz).
+
+Commands and mode-register fields cross the PHY interface by name. The PHY
+packs them into CA bits, so no JEDEC command or mode-register encoding appears
+in the controller.
+
+Clock and reset
+===============
+
+There is one clock domain. ``rst_n`` is asserted asynchronously and released
+through a synchronizer inside the block, two ``clk`` edges after the pin rises.
+Every control flop is reset. The DRAM reset output ``phyN_reset_n`` stays low
+until the initialization sequence releases it.
+
+Top-level ports
+===============
+
+The ports of ``pdm_top`` are listed in the following tables. ``N`` is the
+channel (0 or 1) and ``P`` the host port (0 to 3). The parameter
+``AXI_ID_WIDTH`` (default 6) sets the width of every AXI ID.
+
+.. table:: Clock, reset and interrupt
+
+   ============  =====  =====  ==============================================
+   Port          Dir    Width  Meaning
+   ============  =====  =====  ==============================================
+   clk           in     1      controller clock
+   rst_n         in     1      asynchronous active-low reset
+   irq           out    1      level interrupt, OR of enabled IRQ_STATUS bits
+   ============  =====  =====  ==============================================
+
+Each host port is a complete AXI4 slave. Its signals carry the prefix
+``sP_axi_`` and follow the AXI4 names.
+
+.. table:: AXI4 host port P
+
+   ==================================================  =====  ==================
+   Port                                                Dir    Width
+   ==================================================  =====  ==================
+   sP_axi_awid, sP_axi_arid                            in     AXI_ID_WIDTH
+   sP_axi_awaddr, sP_axi_araddr                        in     32
+   sP_axi_awlen, sP_axi_arlen                          in     8
+   sP_axi_awsize, sP_axi_arsize                        in     3
+   sP_axi_awburst, sP_axi_arburst                      in     2
+   sP_axi_awlock, sP_axi_arlock                        in     1
+   sP_axi_awcache, sP_axi_arcache                      in     4
+   sP_axi_awprot, sP_axi_arprot                        in     3
+   sP_axi_awqos, sP_axi_arqos                          in     4
+   sP_axi_awvalid, sP_axi_arvalid                      in     1
+   sP_axi_awready, sP_axi_arready                      out    1
+   sP_axi_wdata                                        in     128
+   sP_axi_wstrb                                        in     16
+   sP_axi_wlast, sP_axi_wvalid                         in     1
+   sP_axi_wready                                       out    1
+   sP_axi_bid                                          out    AXI_ID_WIDTH
+   sP_axi_bresp                                        out    2
+   sP_axi_bvalid                                       out    1
+   sP_axi_bready                                       in     1
+   sP_axi_rid                                          out    AXI_ID_WIDTH
+   sP_axi_rdata                                        out    128
+   sP_axi_rresp                                        out    2
+   sP_axi_rlast, sP_axi_rvalid                         out    1
+   sP_axi_rready                                       in     1
+   ==================================================  =====  ==================
+
+The register port is APB4 with a 12-bit byte address.
+
+.. table:: APB register port
+
+   ============  =====  =====  ==============================================
+   Port          Dir    Width  Meaning
+   ============  =====  =====  ==============================================
+   apb_psel      in     1      select
+   apb_penable   in     1      access phase
+   apb_pwrite    in     1      write
+   apb_paddr     in     12     byte address, bits 1:0 ignored
+   apb_pwdata    in     32     write data
+   apb_pstrb     in     4      byte strobes of a write
+   apb_pprot     in     3      ignored
+   apb_prdata    out    32     read data
+   apb_pready    out    1      always 1, no wait states
+   apb_pslverr   out    1      error on an unmapped address
+   ============  =====  =====  ==============================================
+
+Each channel has its own PHY interface with the prefix ``phyN_``. The
+frequency handshake is shared by both channels.
+
+.. table:: PHY interface of channel N
+
+   ====================  =====  =====  =========================================
+   Port                  Dir    Width  Meaning
+   ====================  =====  =====  =========================================
+   phyN_cmd_valid        out    1      a command is issued in this cycle
+   phyN_cmd              out    4      command name (section 5.1)
+   phyN_cmd_rank         out    1      rank
+   phyN_cmd_bank         out    3      bank
+   phyN_cmd_row          out    16     row of ACT
+   phyN_cmd_col          out    5      line within the row of RD and WR
+   phyN_cmd_mrf          out    4      mode-register field name of MRW and MRR
+   phyN_cmd_mrv          out    8      field value of MRW
+   phyN_wr_valid         out    1      write data beat
+   phyN_wr_data          out    128    write data
+   phyN_rd_valid         in     1      read data beat
+   phyN_rd_data          in     128    read data
+   phyN_mrr_valid        in     1      MRR response
+   phyN_mrr_value        in     8      field value in the project encoding
+   phyN_ca_valid         out    1      raw CA training pattern
+   phyN_ca_rank          out    1      rank of the pattern
+   phyN_ca_pattern       out    6      CA pattern
+   phyN_ca_vref          out    7      VREF(CA) code under test
+   phyN_ca_sample_valid  in     1      sampled pattern returned
+   phyN_ca_sample        in     6      sampled CA value
+   phyN_ca_delay0        out    6      CA delay tap of rank 0
+   phyN_ca_delay1        out    6      CA delay tap of rank 1
+   phyN_reset_n          out    1      DRAM reset, active low
+   phyN_cke              out    2      CKE per rank
+   ====================  =====  =====  =========================================
+
+.. table:: Shared frequency handshake
+
+   ====================  =====  =====  =========================================
+   Port                  Dir    Width  Meaning
+   ====================  =====  =====  =========================================
+   phy_freq_req          out    1      frequency change request
+   phy_freq_sp           out    2      set point requested
+   phy_freq_ack          in     1      request acknowledged
+   phy_freq_ready        in     1      clock stable
+   phy_freq_ready_sp     in     2      set point now being clocked
+   ====================  =====  =====  =========================================
+
+PHY interface protocol
+======================
+
+Commands
+--------
+
+A command is issued in every cycle in which ``phyN_cmd_valid`` is high. At
+most one command is issued per channel per cycle. The command names are listed
+in the following table with the fields each one uses.
+
+.. table:: Command names
+
+   =====  ==========  ================================  =======================
+   Code   Name        Fields used                       Meaning
+   =====  ==========  ================================  =======================
+   1      ACT         rank, bank, row                   activate a row
+   2      RD          rank, bank, col                   BL32 read of one line
+   3      WR          rank, bank, col                   BL32 write of one line
+   4      PRE         rank, bank                        precharge one bank
+   5      PREA        rank                              precharge all banks
+   6      REFPB       rank, bank                        per-bank refresh
+   7      REFAB       rank                              all-bank refresh
+   8      MRW         rank, mrf, mrv                    write a field
+   9      MRR         rank, mrf                         read a field
+   10     ZQSTART     rank                              start ZQ calibration
+   11     ZQLATCH     rank                              latch ZQ result
+   12     CBTENTER    rank                              enter CA bus training
+   13     CBTEXIT     rank                              exit CA bus training
+   =====  ==========  ================================  =======================
+
+Fields not used by a command have no meaning. ``phyN_cmd_col`` selects one of
+the 32 lines of a 2 KB row, so the PHY sends it as column bits C9 to C5 with
+C4 to C0 zero.
+
+Mode-register fields
+--------------------
+
+MRW writes one named field and leaves the other bits of its mode register as
+the PHY last wrote them. The fields are listed in the following table. Values
+marked "code" are the device's own operand values for that field, held in the
+set-point registers and passed through unchanged.
+
+.. table:: Mode-register field names
+
+   =====  ==========  =======================================================
+   Code   Name        Value
+   =====  ==========  =======================================================
+   0      LATENCY     read and write latency code
+   1      NWR         write-recovery code
+   2      ODT_DQ      DQ termination code
+   3      ODT_CA      CA termination code
+   4      VREF_DQ     VREF(DQ) code
+   5      VREF_CA     VREF(CA) code
+   6      FSP_WR      FSP slot (0 or 1) that later writes of fields 0 to 5 go to
+   7      FSP_OP      FSP slot (0 or 1) that the device operates from
+   8      REF_RATE    read only, by MRR (section 5.4)
+   =====  ==========  =======================================================
+
+Fields 0 to 5 are held per FSP slot in the device. A slot holds a set point
+once all six fields of that set point have been written into it for every
+rank in use.
+
+Write data
+----------
+
+For a WR issued in cycle ``n``, the four 128-bit beats of the line are driven
+on ``phyN_wr_data`` with ``phyN_wr_valid`` high in cycles ``n + WL`` to
+``n + WL + 3``, where ``WL`` is the write-latency field of the running set
+point (section 7.2). Beat 0 holds line bytes 0 to 15. The smallest supported
+``WL`` is 2. ``phyN_wr_valid`` is never high outside such a window.
+
+Read data
+---------
+
+The PHY returns the four beats of each RD in command order on
+``phyN_rd_data`` with ``phyN_rd_valid`` high. The beats of one RD may be
+spaced by idle cycles. The controller never stalls read data, so the PHY may
+return a beat in any cycle.
+
+Mode-register read
+------------------
+
+Each MRR is answered by exactly one cycle of ``phyN_mrr_valid`` with the field
+value in ``phyN_mrr_value``, in MRR order, in any later cycle.
+
+MR4 refresh rate
+----------------
+
+MRR of REF_RATE returns the device's refresh-rate field decoded by the PHY
+into the project encoding below. The rate multiplies the per-bank refresh
+interval. Derating adds the DERATE register to tRCD, tRAS, tRPpb, tRPab, tRRD
+and tRC.
+
+.. table:: REF_RATE values
+
+   =====  ============  ==================  =========
+   Value  Name          Refresh interval    Derating
+   =====  ============  ==================  =========
+   0      RATE_4X       4 x tREFI           no
+   1      RATE_2X       2 x tREFI           no
+   2      RATE_1X       1 x tREFI           no
+   3      RATE_HALF     0.5 x tREFI         no
+   4      RATE_QUARTER  0.25 x tREFI        no
+   5      RATE_DERATE   0.25 x tREFI        yes
+   6      RATE_HOT      0.25 x tREFI        yes
+   =====  ============  ==================  =========
+
+The device's low-temperature code is returned as RATE_4X. Value 7 is treated
+as RATE_HOT. The worse rank of a channel sets that channel's interval and
+derating.
+
+Raw CA path and CA delay
+------------------------
+
+The raw CA path and the CA delay outputs are used by CA training. In this
+release ``phyN_ca_valid`` is held low and ``phyN_ca_delay0`` and
+``phyN_ca_delay1`` are held at zero.
+
+Frequency handshake
+-------------------
+
+In this release the controller runs at the boot set point. ``phy_freq_req`` is
+held low and ``phy_freq_sp`` holds the boot set point. The PHY model must
+clock the boot set point from reset.
+
+DRAM reset and CKE
+------------------
+
+``phyN_reset_n`` is low and ``phyN_cke`` is zero from reset until the
+initialization sequence of section 6 drives them.
+
+Command rules
+=============
+
+Timing
+------
+
+Every timing value is a per-set-point register counted in ``clk`` cycles
+between the cycles in which two commands are issued on the PHY interface. A
+command issued in cycle ``n`` followed by one issued in cycle ``m`` meets a
+constraint of value ``T`` when ``m - n >= T``. The controller meets every rule
+in the following table against the registers of the running set point.
+
+.. table:: Command spacing rules
+
+   ============  ======================================  ==================
+   Register      From, to                                Scope
+   ============  ======================================  ==================
+   tRCD          ACT, RD or WR                           same bank
+   tRPpb         PRE, ACT or REFPB                       same bank
+   tRPab         PREA, ACT or REFPB or REFAB             same rank
+   tRAS          ACT, PRE or PREA                        same bank
+   tRC           ACT, ACT                                same bank
+   tRRD          ACT or REFPB, ACT or REFPB              same rank, other bank
+   tFAW          any ACT, the fifth ACT after it         same rank
+   tRTP          RD, PRE or PREA                         same bank
+   tWRPRE        WR, PRE or PREA                         same bank
+   tCCD          RD, RD and WR, WR                       same rank
+   tRTRS         RD, RD and WR, WR                       other rank
+   tRTW          RD or MRR, WR                           any rank
+   tWTR          WR, RD or MRR                           same rank
+   tWTRR         WR, RD or MRR                           other rank
+   tRFCpb        REFPB, ACT or REFPB                     same bank
+   tPBR2PBR      REFPB, REFPB                            same rank, other bank
+   tRFCab        REFAB, any command                      same rank
+   tMRW          MRW, MRW                                same rank
+   tMRD          MRW, any command other than MRW         same rank
+   tMRR          MRR, any command                        same rank
+   tZQLAT        ZQLATCH, any command                    same rank
+   tZQCAL        ZQSTART, ZQLATCH                        same rank
+   ============  ======================================  ==================
+
+MRR occupies the data bus like a RD, so tCCD and tRTRS also apply between RD
+and MRR in either order. With derating active the DERATE register is added
+to tRCD, tRAS, tRPpb, tRPab, tRRD and tRC.
+
+Bank state
+----------
+
+ACT is issued only to a closed bank, RD and WR only to the open row of an
+open bank, and REFPB only to a closed bank. REFAB needs every bank of its rank
+closed. PRE to a closed bank is not issued. Commands other than CBTENTER and
+CBTEXIT are issued only to a rank whose CKE is high.
+
+Refresh
+-------
+
+Each rank is refreshed per bank. The per-bank interval is the TREFI register
+scaled by the channel's refresh rate. Within a round every bank of the rank is
+refreshed exactly once before any bank is refreshed again, and REFAB ends a
+round. The refresh debt of a rank is the number of per-bank intervals elapsed
+less the REFPB commands issued (a REFAB counts eight). The debt never exceeds
+the REF_CFG.POSTPONE register, which must not be programmed above the
+specification's postponement limit of eight tREFI, 64 per-bank intervals.
+A rate change takes effect for the debt from the MRR response that reports
+it.
+
+Initialization
+==============
+
+Initialization starts when software writes CTRL.INIT_START after programming
+the registers. Until it completes every AXI request waits (``awready`` and
+``arready`` low). The sequence below runs on both channels together.
+
+#. ``phyN_reset_n`` is held low for INIT_RESET cycles after INIT_START.
+#. ``phyN_reset_n`` is driven high, and INIT_CKE cycles later ``phyN_cke`` is
+   driven high for each rank in use.
+#. INIT_CMD cycles after CKE, for each rank in use: MRW FSP_WR = 0,
+   MRW FSP_OP = 0, then MRW of LATENCY, NWR, ODT_DQ, ODT_CA, VREF_DQ and
+   VREF_CA with the boot set point's values. Consecutive MRWs to a rank are
+   spaced by tMRW.
+#. For each rank in use: ZQSTART, ZQLATCH after tZQCAL, then tZQLAT.
+#. STATUS.INIT_DONE is set, IRQ_STATUS.INIT_DONE is raised, and traffic,
+   refresh, MR4 polling and periodic ZQ calibration start.
+
+The boot set point's timing registers are copied into the channels when
+INIT_START is written, so later register writes take effect only at the next
+initialization.
+
+Address map
+===========
+
+A host byte address is decoded by bit slicing. The fields are listed from the
+least significant bit in the following table.
+
+.. table:: Address fields
+
+   ========  =================  ============================================
+   Field     Bits               Meaning
+   ========  =================  ============================================
+   offset    5:0                byte within the 64-byte line
+   channel   6                  channel 0 or 1, so consecutive lines alternate
+   column    11:7               line within the 2 KB row
+   bank      14:12              bank, XORed with row bits 2:0 when BANK_XOR
+   rank      15                 rank, present only when TWO_RANKS is set
+   row       next ROW_BITS      row (14, 15 or 16 bits)
+   ========  =================  ============================================
+
+The device size is ``2 ^ (15 + TWO_RANKS + rows)`` bytes, where rows is 14, 15
+or 16. A line at or above that size is not accessed and answers DECERR. With
+16 row bits and two ranks every 32-bit address is backed.
+
+Host ports
+==========
+
+Supported bursts
+----------------
+
+Each port accepts INCR and WRAP bursts of every legal length, size and
+alignment, narrow transfers and sparse strobes. A FIXED burst is served beat by
+beat, each beat a single-line access to the same address. AxLOCK is ignored and
+exclusive accesses are answered OKAY, which tells the master that exclusives
+are not supported. AxCACHE and AxPROT are ignored. AxQOS is carried with every
+line.
+
+Writes
+------
+
+W beats may arrive before their AW. A line whose strobes are all zero causes
+no DRAM access. A line with every strobe set is written whole, and any other
+line is written by read-modify-write inside the channel, so bytes without
+strobes keep their values. B is returned in AW order across all IDs once every
+line of the burst has been accepted by its channel. BRESP is DECERR when any
+line of the burst lies above the device size, and OKAY otherwise. Lines of
+such a burst that lie below the size are written.
+
+Reads
+-----
+
+A read burst returns all its beats together, never interleaved with another
+burst. Bursts of one ID return in AR order. Bursts of different IDs may return
+in any order. RRESP is DECERR on every beat of a line above the device size
+and OKAY otherwise.
+
+Ordering
+--------
+
+Requests are ordered by the cycle in which their line enters its channel
+queue. The outcomes where requests meet on one address are listed in the
+following table.
+
+.. table:: Outcome of requests meeting on one address
+
+   ==================================================  =========================
+   Case                                                Outcome
+   ==================================================  =========================
+   read whose AR is accepted after the B of a write    returns that write's data
+   to the same bytes, any ports                        or newer
+   two writes from one port to the same bytes          the later AW wins
+   write whose AW is accepted after the B of another   the later write wins
+   write to the same bytes, any ports
+   two writes from different ports overlapping in      either order, whole line
+   time, same bytes                                    of one write on top
+   writes to different bytes of one line, any ports    both sets of bytes land
+   read overlapping in time with a write to the same   old or new data, never a
+   line                                                mix within the line
+   reads with different IDs, one port                  free return order
+   reads with one ID, one port                         AR order
+   writes, one port                                    B in AW order
+   read of bytes never written                         undefined data, OKAY
+   ==================================================  =========================
+
+Registers
+=========
+
+Every register is 32 bits wide at a word address. Fields not listed read as
+zero and ignore writes. A read or write of an unmapped address answers
+PSLVERR, returns zero and changes nothing. A write honours ``apb_pstrb``.
+
+Global registers
+----------------
+
+The global registers are listed in the following table. Types are RW
+(read-write), RO (read-only), W1C (write one to clear) and W1S (write one to
+start, reads zero).
+
+.. table:: Global registers
+
+   ======  ============  ====  =======  ==========================================
+   Offset  Name          Type  Reset    Fields
+   ======  ============  ====  =======  ==========================================
+   0x000   ID            RO    0x5044   [31:0] 0x50444D43
+                                 4D43
+   0x004   CTRL          RW    0x0706   [0] INIT_START (W1S), [1] TWO_RANKS,
+                                        [3:2] ROW_BITS (0: 14, 1: 15, 2: 16,
+                                        3: 16), [4] BANK_XOR, [7:6] BOOT_SP,
+                                        [8] REF_EN, [9] MR4_EN, [10] ZQ_EN
+   0x008   STATUS        RO    0        [0] INIT_DONE, [1] INIT_BUSY,
+                                        [3:2] CUR_SP, [4] CH0_IDLE,
+                                        [5] CH1_IDLE
+   0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4
+   0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
+   0x018   DECERR_ADDR   RO    0        [31:0] address of the last DECERR line
+   0x01C   DECERR_INFO   RO    0        [1:0] port, [4] write,
+                                        [31:16] DECERR lines, saturating
+   0x020   SCHED_WM      RW    0x0410   [5:0] WR_HIGH, [13:8] WR_LOW
+   0x024   SCHED_STARVE  RW    0x0400   [15:0] starvation threshold, cycles
+   0x028   SCHED_QOS     RW    0x000C   [3:0] HIGH_QOS
+   0x02C   ARB_AGE       RW    0x0040   [15:0] aging period, cycles
+   0x030   PORT_QOS      RW    0        [3:0] port 0 minimum QoS, [7:4] port 1,
+                                        [11:8] port 2, [15:12] port 3
+   0x034   REF_CFG       RW    0x3038   [6:0] POSTPONE, [14:8] URGENT
+   0x038   INIT_RESET    RW    0x2710   [23:0] cycles with DRAM reset low
+   0x03C   INIT_CKE      RW    0x2710   [23:0] cycles from reset high to CKE
+   0x040   INIT_CMD      RW    0x0064   [23:0] cycles from CKE to first MRW
+   0x044   MR4_STATUS    RO    0        [2:0] channel 0 rank 0 rate,
+                                        [6:4] channel 0 rank 1,
+                                        [10:8] channel 1 rank 0,
+                                        [14:12] channel 1 rank 1
+   ======  ============  ====  =======  ==========================================
+
+IRQ_STATUS.DECERR is raised by every DECERR line. IRQ_STATUS.MR4 is raised
+when the refresh rate read from any rank changes. ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
+clocked. A channel is idle when it holds no request and no command or data is
+in flight.
+
+The scheduler turns to writes when the queued write count reaches WR_HIGH and
+back to reads when it falls to WR_LOW, or earlier when the current direction
+has nothing ready or a starved or high-QoS request waits in the other
+direction. A request whose AxQOS, raised to its port's minimum, is at least
+HIGH_QOS is high-QoS. A request that has waited the starvation threshold
+becomes urgent. Refresh takes priority over traffic to a bank once the rank's
+debt reaches URGENT.
+
+Set-point registers
+-------------------
+
+Set point ``s`` (0 to 3) has a block of registers at ``0x100 + 0x40 * s``,
+listed in the following table. Timing fields are 8-bit cycle counts unless a
+width is given. PERIOD and TFC are in units of 1/256 ns. Every timing field
+resets to its largest value and the other fields to zero.
+
+.. table:: Set-point registers
+
+   ======  ============  ====  ==================================================
+   Offset  Name          Type  Fields
+   ======  ============  ====  ==================================================
+   0x00    TIM0          RW    [7:0] tRCD, [15:8] tRPpb, [23:16] tRPab,
+                               [31:24] tRAS
+   0x04    TIM1          RW    [7:0] tRC, [15:8] tRRD, [23:16] tFAW,
+                               [31:24] tRTP
+   0x08    TIM2          RW    [7:0] tWRPRE, [15:8] tCCD, [23:16] tRTRS,
+                               [31:24] tRTW
+   0x0C    TIM3          RW    [7:0] tWTR, [15:8] tWTRR, [23:16] tMRW,
+                               [31:24] tMRD
+   0x10    TIM4          RW    [7:0] tRFCpb, [15:8] tRFCab, [23:16] tPBR2PBR,
+                               [31:24] tMRR
+   0x14    TIM5          RW    [7:0] tZQLAT, [15:8] WL, [23:16] DERATE
+   0x18    TZQCAL        RW    [15:0] tZQCAL
+   0x1C    TREFI         RW    [15:0] per-bank refresh interval at RATE_1X
+   0x20    MR4_INTERVAL  RW    [23:0] cycles between MR4 reads
+   0x24    ZQ_INTERVAL   RW    [23:0] cycles between ZQ calibrations of a rank
+   0x28    PERIOD        RW    [15:0] clk period
+   0x2C    TFC           RW    [15:0] tFC
+   0x30    MR_RANK0      RW    [7:0] LATENCY, [15:8] NWR, [19:16] ODT_DQ,
+                               [23:20] ODT_CA, [30:24] VREF_DQ
+   0x34    MR_RANK1      RW    as MR_RANK0, for rank 1
+   0x38    VREF_CA       RW    [6:0] rank 0 VREF(CA), [14:8] rank 1 VREF(CA)
+   ======  ============  ====  ==================================================
+
+WL must be at least 2. The block at offset 0x3C and every offset from 0x200
+up are unmapped.
+
+Errors
+======
+
+The outcome of each error is given in the following table.
+
+.. table:: Error outcomes
+
+   ============================================  ===================================
+   Error                                         Outcome
+   ============================================  ===================================
+   line above the device size                    DECERR on its beats or in B, no
+                                                 DRAM access, DECERR_ADDR and
+                                                 DECERR_INFO updated, IRQ_STATUS
+                                                 DECERR raised
+   APB access to an unmapped address             PSLVERR, no effect
+   refresh rate change read by MR4 polling       MR4_STATUS updated, IRQ_STATUS
+                                                 MR4 raised
+   ============================================  ===================================
+
+Unit interfaces
+===============
+
+This section fixes the signals between the units inside ``pdm_top``. Every
+unit is clocked by ``clk`` and reset by the synchronized active-low
+``rst_n``. Banks are numbered ``{rank, bank}`` from 0 to 15. A cycle in which
+``pdm_dfi`` selects a command is its accept cycle. The command reaches the
+PHY port one cycle later, so spacing in accept cycles equals spacing on the
+PHY port.
+
+Units
+-----
+
+The units and their instances are listed in the following table.
+
+.. table:: Units
+
+   ==============  =========  ==================================================
+   Module          Instances  Role
+   ==============  =========  ==================================================
+   pdm_top         1          top level
+   pdm_port        4          AXI4 slave, line split, reorder buffer, B order
+   pdm_arb         2          QoS arbitration of eight line sources per channel
+   pdm_chan        2          channel: scheduler, timing, refresh, command issue
+   pdm_sched       2          32-entry reordering scheduler
+   pdm_timing      2          bank state and timing ready vectors
+   pdm_refresh     2          per-bank refresh, MR4 polling, ZQ calibration
+   pdm_dfi         2          command issue, write data, read return
+   pdm_fsw         1          initialization and set-point sequencer
+   pdm_regs        1          APB registers, status, interrupt
+   pdm_ram_1r1w    several    RAM wrapper
+   pdm_fifo        several    FIFO wrapper
+   pdm_rst_sync    1          reset synchronizer
+   ==============  =========  ==================================================
+
+Port to arbiter
+---------------
+
+Each port has one read and one write line interface per channel. The
+signals for channel ``c`` are listed below. A request transfers when valid and
+ready are both high. ``port_wrC_data`` and ``port_wrC_strb`` carry beat 0 of
+the line together with the request. After a transfer in cycle ``g`` the port
+drives beats 1, 2 and 3 in cycles ``g+1``, ``g+2`` and ``g+3`` without a
+further handshake, and the arbiter grants no other write on that channel in
+those cycles. The arbiter never grants a write whose line is all-zero strobes,
+because the port drops such lines itself.
+
+.. table:: Port line requests for channel c
+
+   ===================  =====  =====  =============================================
+   Signal               Dir    Width  Meaning
+   ===================  =====  =====  =============================================
+   port_rdC_valid       out    1      read line request
+   arb_rdC_ready        in     1      granted
+   port_rdC_rank        out    1      rank
+   port_rdC_bank        out    3      bank, after BANK_XOR
+   port_rdC_row         out    16     row, zero above ROW_BITS
+   port_rdC_col         out    5      line within the row
+   port_rdC_qos         out    4      AxQOS
+   port_rdC_slot        out    4      reorder-buffer slot of this channel's bank
+   port_wrC_valid       out    1      write line request
+   arb_wrC_ready        in     1      granted
+   port_wrC_partial     out    1      some strobe of the line is clear
+   port_wrC_rank        out    1      as above
+   port_wrC_bank        out    3
+   port_wrC_row         out    16
+   port_wrC_col         out    5
+   port_wrC_qos         out    4
+   port_wrC_data        out    128    beat 0 with the request, then beats 1 to 3
+   port_wrC_strb        out    16     strobes of that beat
+   ===================  =====  =====  =============================================
+
+``pdm_arb`` takes the four ports' signals of its channel as packed vectors,
+port ``p`` in bits ``[p*W +: W]``, named ``port_rd_valid``, ``port_rd_rank``
+and so on, and returns ``arb_rd_ready[3:0]`` and ``arb_wr_ready[3:0]``. A
+grant is combinational from registered arbiter state and the request valids.
+
+Arbiter to channel
+------------------
+
+The arbiter registers each grant. A line granted in cycle ``g`` is presented
+to the channel in cycle ``g+1``, with beat 0 of a write, and beats 1 to 3
+follow in ``g+2`` to ``g+4``.
+
+.. table:: Arbiter to channel
+
+   ===================  =====  =====  =============================================
+   Signal               Dir    Width  Meaning
+   ===================  =====  =====  =============================================
+   arb_req_valid        out    1      line admitted in this cycle
+   arb_req_kind         out    3      READ, WRITE or RMW entry kind
+   arb_req_port         out    2      source port
+   arb_req_slot         out    4      reorder slot of a read
+   arb_req_qos          out    4      AxQOS raised to the port minimum
+   arb_req_rank         out    1
+   arb_req_bank         out    3
+   arb_req_row          out    16
+   arb_req_col          out    5
+   arb_beat_valid       out    1      write data beat
+   arb_beat_index       out    2      beat number within the line
+   arb_beat_data        out    128
+   arb_beat_strb        out    16
+   sched_ready_rd       in     1      a READ granted now will be admitted
+   sched_ready_wr       in     1      a WRITE granted now will be admitted
+   sched_ready_rmw      in     1      an RMW granted now will be admitted
+   ===================  =====  =====  =============================================
+
+``sched_ready_*`` is registered in the scheduler. When it is high in cycle
+``g``, a line of that kind granted in ``g`` is admitted in ``g+1``, whatever
+was granted in earlier cycles. The arbiter grants at most one line per cycle.
+
+Channel to ports
+----------------
+
+Read data returns to the ports on one broadcast bus per channel. Every port
+takes the beats whose port field matches its own index and writes them into
+its reorder-buffer bank for that channel. The bus is never stalled.
+
+.. table:: Channel read return
+
+   ===================  =====  =====  =============================================
+   Signal               Dir    Width  Meaning
+   ===================  =====  =====  =============================================
+   chan_ret_valid       out    1      read data beat
+   chan_ret_port        out    2      destination port
+   chan_ret_slot        out    4      destination slot
+   chan_ret_beat        out    2      beat number within the line
+   chan_ret_data        out    128
+   chan_ret_err         out    1      SLVERR for this beat
+   ===================  =====  =====  =============================================
+
+Inside the channel
+------------------
+
+``pdm_sched`` admits lines, tracks hazards and picks one command per cycle.
+Its admission side is the arbiter interface above, plus
+``sched_adm_valid`` and ``sched_adm_entry[4:0]``, which give the entry (and
+so the data-RAM slot) taken by the line admitted in this cycle. Write beats
+are stored at ``{entry, beat}``.
+
+Command sources present registered commands to ``pdm_dfi``. The sequencer
+(``seq_cmd_*``) has the highest priority and is always accepted. Then comes
+refresh with ``ref_cmd_urgent`` set, then the scheduler (``sched_cmd_*``),
+then refresh and maintenance without it. A source that is not accepted keeps
+its command and may change it. ``dfi_acc_*`` gives the accepted command of the
+cycle, combinationally, to every unit.
+
+.. table:: Command source signals (prefix seq, ref or sched)
+
+   ==================  =====  ===============================================
+   Signal              Width  Meaning
+   ==================  =====  ===============================================
+   X_cmd_valid         1      command presented
+   X_cmd               4      command name
+   X_cmd_rank          1
+   X_cmd_bank          3
+   X_cmd_row           16
+   X_cmd_col           5
+   X_cmd_mrf           4
+   X_cmd_mrv           8
+   dfi_X_accept        1      accepted in this cycle
+   ==================  =====  ===============================================
+
+The scheduler adds ``sched_cmd_entry[4:0]``, ``sched_cmd_kind[2:0]``,
+``sched_cmd_port[1:0]``, ``sched_cmd_slot[3:0]`` and ``sched_cmd_merge[1:0]``,
+which ``pdm_dfi`` uses to read write data and to record each RD's
+destination. Refresh adds ``ref_cmd_urgent``.
+
+``pdm_timing`` keeps bank state and down-counters for every rule of section
+5. Its outputs are registered. A ready bit seen in cycle ``c`` accounts for
+every command accepted up to cycle ``c-2`` and is set when that command,
+accepted in cycle ``c+2``, meets every rule against those commands. A source
+that acts on it masks its own candidates against the commands accepted in
+cycles ``c-1`` to ``c+1`` of the same bank, of the same rank for ACT, REFPB,
+REFAB, PREA, MRW, MRR and ZQ commands, and of the data bus for RD, WR and
+MRR.
+
+.. table:: Timing ready vectors
+
+   ===================  =====  ======================================================
+   Signal               Width  Meaning
+   ===================  =====  ======================================================
+   tim_act_ready        16     ACT legal to the bank
+   tim_pre_ready        16     PRE legal to the bank
+   tim_rd_ready         16     RD legal to the open row of the bank
+   tim_wr_ready         16     WR legal to the open row of the bank
+   tim_refpb_ready      16     REFPB legal to the bank (closed)
+   tim_refab_ready      2      REFAB legal to the rank
+   tim_prea_ready       2      PREA legal to the rank
+   tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
+   tim_mrr_ready        2      MRR legal to the rank
+   tim_bank_open        16     bank open, accounting for accepts up to ``c-1``
+   tim_bank_row         256    open row of bank ``b`` in bits ``[16*b +: 16]``
+   ===================  =====  ======================================================
+
+``pdm_refresh`` drives ``ref_block[15:0]``. A bank whose bit is set receives no
+ACT from the scheduler and is precharged by it when open and when no accepted
+column command to it is still due. It drives ``ref_derate`` to the timing
+engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
+to prefer idle banks.
+
+``pdm_dfi`` returns ``dfi_wr_done_valid`` and ``dfi_wr_done_entry[4:0]`` when
+the last beat of a WR has been read from the data RAM, and
+``dfi_merge_valid`` with ``dfi_merge_line[1:0]`` when the four beats read by
+an RMW are in its merge line. It passes MRR responses to refresh as
+``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``.

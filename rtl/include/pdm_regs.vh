@@ -1,0 +1,105 @@
+// =============================================================================
+// pdm_regs.vh : register offsets and field positions
+// =============================================================================
+
+localparam integer PDM_APB_ADDR_W      = 12;
+
+// -----------------------------------------------------------------------------
+// Global registers
+// -----------------------------------------------------------------------------
+localparam [11:0]  PDM_REG_ID          = 12'h000;
+localparam [11:0]  PDM_REG_CTRL        = 12'h004;
+localparam [11:0]  PDM_REG_STATUS      = 12'h008;
+localparam [11:0]  PDM_REG_IRQ_STATUS  = 12'h010;
+localparam [11:0]  PDM_REG_IRQ_ENABLE  = 12'h014;
+localparam [11:0]  PDM_REG_DECERR_ADDR = 12'h018;
+localparam [11:0]  PDM_REG_DECERR_INFO = 12'h01C;
+localparam [11:0]  PDM_REG_SCHED_WM    = 12'h020;
+localparam [11:0]  PDM_REG_SCHED_STARVE = 12'h024;
+localparam [11:0]  PDM_REG_SCHED_QOS   = 12'h028;
+localparam [11:0]  PDM_REG_ARB_AGE     = 12'h02C;
+localparam [11:0]  PDM_REG_PORT_QOS    = 12'h030;
+localparam [11:0]  PDM_REG_REF_CFG     = 12'h034;
+localparam [11:0]  PDM_REG_INIT_RESET  = 12'h038;
+localparam [11:0]  PDM_REG_INIT_CKE    = 12'h03C;
+localparam [11:0]  PDM_REG_INIT_CMD    = 12'h040;
+localparam [11:0]  PDM_REG_MR4_STATUS  = 12'h044;
+
+localparam [31:0]  PDM_ID_VALUE        = 32'h5044_4D43;
+
+// CTRL fields
+localparam integer PDM_CTRL_INIT_START = 0;
+localparam integer PDM_CTRL_TWO_RANKS  = 1;
+localparam integer PDM_CTRL_ROW_BITS   = 2;
+localparam integer PDM_CTRL_BANK_XOR   = 4;
+localparam integer PDM_CTRL_BOOT_SP    = 6;
+localparam integer PDM_CTRL_REF_EN     = 8;
+localparam integer PDM_CTRL_MR4_EN     = 9;
+localparam integer PDM_CTRL_ZQ_EN      = 10;
+
+// STATUS fields
+localparam integer PDM_STATUS_INIT_DONE = 0;
+localparam integer PDM_STATUS_INIT_BUSY = 1;
+localparam integer PDM_STATUS_CUR_SP   = 2;
+localparam integer PDM_STATUS_CH0_IDLE = 4;
+localparam integer PDM_STATUS_CH1_IDLE = 5;
+
+// Interrupt bits
+localparam integer PDM_IRQ_W           = 3;
+localparam integer PDM_IRQ_INIT_DONE   = 0;
+localparam integer PDM_IRQ_DECERR      = 1;
+localparam integer PDM_IRQ_MR4         = 2;
+
+// DECERR_INFO fields
+localparam integer PDM_DECERR_PORT     = 0;
+localparam integer PDM_DECERR_WRITE    = 4;
+localparam integer PDM_DECERR_COUNT    = 16;
+
+// SCHED_WM fields
+localparam integer PDM_WM_HIGH         = 0;
+localparam integer PDM_WM_LOW          = 8;
+
+// REF_CFG fields
+localparam integer PDM_REF_POSTPONE    = 0;
+localparam integer PDM_REF_URGENT      = 8;
+
+// -----------------------------------------------------------------------------
+// Set-point blocks: base + index * stride
+// -----------------------------------------------------------------------------
+localparam [11:0]  PDM_REG_SP_BASE     = 12'h100;
+localparam [11:0]  PDM_REG_SP_STRIDE   = 12'h040;
+
+localparam [5:0]   PDM_SP_TIM0         = 6'h00;
+localparam [5:0]   PDM_SP_TIM1         = 6'h04;
+localparam [5:0]   PDM_SP_TIM2         = 6'h08;
+localparam [5:0]   PDM_SP_TIM3         = 6'h0C;
+localparam [5:0]   PDM_SP_TIM4         = 6'h10;
+localparam [5:0]   PDM_SP_TIM5         = 6'h14;
+localparam [5:0]   PDM_SP_TZQCAL       = 6'h18;
+localparam [5:0]   PDM_SP_TREFI        = 6'h1C;
+localparam [5:0]   PDM_SP_MR4_INTERVAL = 6'h20;
+localparam [5:0]   PDM_SP_ZQ_INTERVAL  = 6'h24;
+localparam [5:0]   PDM_SP_PERIOD       = 6'h28;
+localparam [5:0]   PDM_SP_TFC          = 6'h2C;
+localparam [5:0]   PDM_SP_MR_RANK0     = 6'h30;
+localparam [5:0]   PDM_SP_MR_RANK1     = 6'h34;
+localparam [5:0]   PDM_SP_VREF_CA      = 6'h38;
+
+// Byte lanes of TIM0 to TIM5, low byte first
+//   TIM0 : tRCD     tRPpb    tRPab     tRAS
+//   TIM1 : tRC      tRRD     tFAW      tRTP
+//   TIM2 : tWRPRE   tCCD     tRTRS     tRTW
+//   TIM3 : tWTR     tWTRR    tMRW      tMRD
+//   TIM4 : tRFCpb   tRFCab   tPBR2PBR  tMRR
+//   TIM5 : tZQLAT   WL       DERATE    reserved
+
+// MR_RANKn fields
+localparam integer PDM_MR_LATENCY      = 0;
+localparam integer PDM_MR_NWR          = 8;
+localparam integer PDM_MR_ODT_DQ       = 16;
+localparam integer PDM_MR_ODT_CA       = 20;
+localparam integer PDM_MR_VREF_DQ      = 24;
+
+// VREF_CA fields
+localparam integer PDM_VREFCA_RANK0    = 0;
+localparam integer PDM_VREFCA_RANK1    = 8;
