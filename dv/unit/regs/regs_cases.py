@@ -1,0 +1,525 @@
+# =============================================================================
+# regs_cases.py : cocotb cases of the register block
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+# -----------------------------------------------------------------------------
+# Register map, typed in from the specification's register tables
+# -----------------------------------------------------------------------------
+# Global registers: offset, name, type, reset, fields as (msb, lsb). CTRL bit 0
+# is the W1S start strobe and reads zero, so it is not a stored field.
+GLOBAL = [
+    (0x000, "ID",           "RO",  0x5044_4D43, []),
+    (0x004, "CTRL",         "RW",  0x0000_0706, [(1, 1), (3, 2), (4, 4), (7, 6),
+                                                  (8, 8), (9, 9), (10, 10)]),
+    (0x008, "STATUS",       "RO",  0x0000_0000, []),
+    (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, [(0, 0), (1, 1), (2, 2)]),
+    (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, [(0, 0), (1, 1), (2, 2)]),
+    (0x018, "DECERR_ADDR",  "RO",  0x0000_0000, []),
+    (0x01C, "DECERR_INFO",  "RO",  0x0000_0000, []),
+    (0x020, "SCHED_WM",     "RW",  0x0000_0410, [(5, 0), (13, 8)]),
+    (0x024, "SCHED_STARVE", "RW",  0x0000_0400, [(15, 0)]),
+    (0x028, "SCHED_QOS",    "RW",  0x0000_000C, [(3, 0)]),
+    (0x02C, "ARB_AGE",      "RW",  0x0000_0040, [(15, 0)]),
+    (0x030, "PORT_QOS",     "RW",  0x0000_0000, [(15, 0)]),
+    (0x034, "REF_CFG",      "RW",  0x0000_3038, [(6, 0), (14, 8)]),
+    (0x038, "INIT_RESET",   "RW",  0x0000_2710, [(23, 0)]),
+    (0x03C, "INIT_CKE",     "RW",  0x0000_2710, [(23, 0)]),
+    (0x040, "INIT_CMD",     "RW",  0x0000_0064, [(23, 0)]),
+    (0x044, "MR4_STATUS",   "RO",  0x0000_0000, []),
+]
+
+# Set-point block: offset, name, fields as (msb, lsb, is a timing field).
+# Timing fields reset to all ones, the mode-register fields to zero.
+BYTES4 = [(7, 0, True), (15, 8, True), (23, 16, True), (31, 24, True)]
+MR_FIELDS = [(7, 0, False), (15, 8, False), (19, 16, False), (23, 20, False),
+             (30, 24, False)]
+SET_POINT = [
+    (0x00, "TIM0",         BYTES4),
+    (0x04, "TIM1",         BYTES4),
+    (0x08, "TIM2",         BYTES4),
+    (0x0C, "TIM3",         BYTES4),
+    (0x10, "TIM4",         BYTES4),
+    (0x14, "TIM5",         [(7, 0, True), (15, 8, True), (23, 16, True)]),
+    (0x18, "TZQCAL",       [(15, 0, True)]),
+    (0x1C, "TREFI",        [(15, 0, True)]),
+    (0x20, "MR4_INTERVAL", [(23, 0, True)]),
+    (0x24, "ZQ_INTERVAL",  [(23, 0, True)]),
+    (0x28, "PERIOD",       [(15, 0, True)]),
+    (0x2C, "TFC",          [(15, 0, True)]),
+    (0x30, "MR_RANK0",     MR_FIELDS),
+    (0x34, "MR_RANK1",     MR_FIELDS),
+    (0x38, "VREF_CA",      [(6, 0, False), (14, 8, False)]),
+]
+
+SP_BASE = 0x100
+SP_STRIDE = 0x40
+NUM_SP = 4
+
+# Outputs of the running view: set-point offset, msb, lsb
+RUN_VIEW = {
+    "cfg_trcd": (0x00, 7, 0), "cfg_trppb": (0x00, 15, 8),
+    "cfg_trpab": (0x00, 23, 16), "cfg_tras": (0x00, 31, 24),
+    "cfg_trc": (0x04, 7, 0), "cfg_trrd": (0x04, 15, 8),
+    "cfg_tfaw": (0x04, 23, 16), "cfg_trtp": (0x04, 31, 24),
+    "cfg_twrpre": (0x08, 7, 0), "cfg_tccd": (0x08, 15, 8),
+    "cfg_trtrs": (0x08, 23, 16), "cfg_trtw": (0x08, 31, 24),
+    "cfg_twtr": (0x0C, 7, 0), "cfg_twtrr": (0x0C, 15, 8),
+    "cfg_tmrw": (0x0C, 23, 16), "cfg_tmrd": (0x0C, 31, 24),
+    "cfg_trfcpb": (0x10, 7, 0), "cfg_trfcab": (0x10, 15, 8),
+    "cfg_tpbr2pbr": (0x10, 23, 16), "cfg_tmrr": (0x10, 31, 24),
+    "cfg_tzqlat": (0x14, 7, 0), "cfg_wl": (0x14, 15, 8),
+    "cfg_derate": (0x14, 23, 16),
+    "cfg_tzqcal": (0x18, 15, 0), "cfg_trefi": (0x1C, 15, 0),
+    "cfg_mr4_interval": (0x20, 23, 0), "cfg_zq_interval": (0x24, 23, 0),
+    "cfg_period": (0x28, 15, 0), "cfg_tfc": (0x2C, 15, 0),
+}
+
+# Outputs of the target view
+TGT_VIEW = {
+    "cfg_tgt_mr_rank0": (0x30, 31, 0), "cfg_tgt_mr_rank1": (0x34, 31, 0),
+    "cfg_tgt_vref_ca": (0x38, 15, 0), "cfg_tgt_period": (0x28, 15, 0),
+    "cfg_tgt_tfc": (0x2C, 15, 0),
+}
+
+# Global configuration outputs: register offset, msb, lsb
+GLOBAL_VIEW = {
+    "cfg_two_ranks": (0x004, 1, 1), "cfg_row_bits": (0x004, 3, 2),
+    "cfg_bank_xor": (0x004, 4, 4), "cfg_boot_sp": (0x004, 7, 6),
+    "cfg_ref_en": (0x004, 8, 8), "cfg_mr4_en": (0x004, 9, 9),
+    "cfg_zq_en": (0x004, 10, 10), "cfg_wr_high": (0x020, 5, 0),
+    "cfg_wr_low": (0x020, 13, 8), "cfg_starve": (0x024, 15, 0),
+    "cfg_high_qos": (0x028, 3, 0), "cfg_arb_age": (0x02C, 15, 0),
+    "cfg_port_qos": (0x030, 15, 0), "cfg_postpone": (0x034, 6, 0),
+    "cfg_urgent": (0x034, 14, 8), "cfg_init_reset": (0x038, 23, 0),
+    "cfg_init_cke": (0x03C, 23, 0), "cfg_init_cmd": (0x040, 23, 0),
+}
+
+IRQ_INIT_DONE = 1 << 0
+IRQ_DECERR = 1 << 1
+IRQ_MR4 = 1 << 2
+
+
+def field_mask(msb, lsb):
+    return ((1 << (msb - lsb + 1)) - 1) << lsb
+
+
+def field(value, msb, lsb):
+    return (value >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+
+
+GLOBAL_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, _, _, f in GLOBAL}
+GLOBAL_TYPE = {off: kind for off, _, kind, _, _ in GLOBAL}
+SP_MASK = {off: sum(field_mask(m, l) for m, l, _ in f) for off, _, f in SET_POINT}
+SP_RESET = {off: sum(field_mask(m, l) for m, l, t in f if t) for off, _, f in SET_POINT}
+
+
+def sp_addr(sp, offset):
+    return SP_BASE + SP_STRIDE * sp + offset
+
+
+def mapped_addresses():
+    found = {off for off, _, _, _, _ in GLOBAL}
+    for sp in range(NUM_SP):
+        found |= {sp_addr(sp, off) for off, _, _ in SET_POINT}
+    return found
+
+
+# -----------------------------------------------------------------------------
+# Expected register contents
+# -----------------------------------------------------------------------------
+class RegModel:
+    def __init__(self):
+        self.value = {}
+        for off, _, kind, reset, _ in GLOBAL:
+            if kind == "RW":
+                self.value[off] = reset
+        for sp in range(NUM_SP):
+            for off, _, _ in SET_POINT:
+                self.value[sp_addr(sp, off)] = SP_RESET[off]
+
+    def mask(self, addr):
+        if addr >= SP_BASE:
+            return SP_MASK[(addr - SP_BASE) % SP_STRIDE]
+        return GLOBAL_MASK[addr]
+
+    def write(self, addr, data, strb=0xF):
+        if addr not in self.value:
+            return
+        enable = self.mask(addr) & strobe_mask(strb)
+        self.value[addr] = (self.value[addr] & ~enable) | (data & enable)
+
+    def sp_value(self, sp, offset):
+        return self.value[sp_addr(sp, offset)]
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class RegsEnv:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = RegModel()
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.return_int = True
+        self.init_pulses = 0
+        self.init_pulse_long = False
+
+    async def start(self, watchdog=200_000):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        for name in ("fsw_run_sp", "fsw_tgt_sp", "fsw_init_done", "fsw_init_busy",
+                     "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
+                     "port_decerr_valid", "port_decerr_addr", "port_decerr_write"):
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 2)
+        cocotb.start_soon(self._watch_init_start())
+        cocotb.start_soon(self._watchdog(watchdog))
+
+    async def _watchdog(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+        raise AssertionError(f"cycle watchdog: test still running after {cycles} cycles")
+
+    async def _watch_init_start(self):
+        previous = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            now = int(self.dut.regs_init_start.value)
+            if now and not previous:
+                self.init_pulses += 1
+            if now and previous:
+                self.init_pulse_long = True
+            previous = now
+
+    async def write(self, addr, data, strb=0xF, error=False):
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+        if not error:
+            self.model.write(addr, data, strb)
+
+    async def read(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def expect(self, addr, value, what=""):
+        got = await self.read(addr)
+        assert got == value, f"{what} {addr:#05x} reads {got:#010x}, expected {value:#010x}"
+
+    async def check_all_stored(self, what):
+        for addr, value in sorted(self.model.value.items()):
+            await self.expect(addr, value, what)
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def regs_reset_values(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    for off, name, kind, reset, _ in GLOBAL:
+        await env.expect(off, reset, f"reset {name}")
+
+    for sp in range(NUM_SP):
+        for off, name, _ in SET_POINT:
+            await env.expect(sp_addr(sp, off), SP_RESET[off], f"reset SP{sp} {name}")
+
+    # Views and global outputs after reset, with both set points at zero
+    for name, (off, msb, lsb) in {**RUN_VIEW, **TGT_VIEW}.items():
+        got = int(getattr(dut, name).value)
+        assert got == field(SP_RESET[off], msb, lsb), f"{name} is {got:#x} after reset"
+    for name, (off, msb, lsb) in GLOBAL_VIEW.items():
+        reset = next(r for o, _, _, r, _ in GLOBAL if o == off)
+        got = int(getattr(dut, name).value)
+        assert got == field(reset, msb, lsb), f"{name} is {got:#x} after reset"
+    assert int(dut.irq.value) == 0
+    assert int(dut.apb_pready.value) == 1
+    assert env.init_pulses == 0
+
+
+@cocotb.test()
+async def regs_read_write_masks(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(11)
+
+    addresses = sorted(env.model.value)
+    for pattern in (0xFFFF_FFFF, 0x0000_0000, 0xA5A5_5A5A, 0x5A5A_A5A5):
+        for addr in addresses:
+            await env.write(addr, pattern)
+        await env.check_all_stored(f"pattern {pattern:#x}")
+
+    # Distinct random words everywhere, so aliasing between blocks shows up
+    for addr in addresses:
+        await env.write(addr, rng.getrandbits(32))
+    await env.check_all_stored("random words")
+
+    # Read-only registers ignore writes without an error
+    for off, name, kind, reset, _ in GLOBAL:
+        if kind == "RO":
+            await env.write(off, 0xFFFF_FFFF)
+            await env.expect(off, reset, f"{name} after write")
+    await env.check_all_stored("after read-only writes")
+
+
+@cocotb.test()
+async def regs_strobes(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(12)
+
+    addresses = sorted(env.model.value)
+    for strb in range(16):
+        for addr in addresses:
+            await env.write(addr, rng.getrandbits(32), strb=strb)
+        await env.check_all_stored(f"strobe {strb:#x}")
+
+
+@cocotb.test()
+async def regs_unmapped_pslverr(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    mapped = mapped_addresses()
+    holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
+    for required in [0x00C, 0x048, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC, 0x200, 0xFFC]:
+        assert required in holes
+
+    for addr in holes:
+        got = await env.read(addr, error=True)
+        assert got == 0, f"unmapped {addr:#05x} reads {got:#x}"
+        await env.write(addr, 0xFFFF_FFFF, error=True)
+
+    # Byte offsets inside an unmapped word are unmapped too
+    for addr in (0x00D, 0x13E, 0x201):
+        await env.read(addr, error=True)
+
+    # Mapped accesses answer without an error, and nothing changed
+    await env.check_all_stored("after unmapped writes")
+    for off, _, kind, reset, _ in GLOBAL:
+        if kind == "RO":
+            await env.expect(off, reset, "read-only after unmapped writes")
+    assert int(dut.irq.value) == 0
+    assert env.init_pulses == 0
+
+
+@cocotb.test()
+async def regs_init_start(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    await env.write(0x004, 0x0000_0707)
+    await ClockCycles(dut.clk, 3)
+    assert env.init_pulses == 1, f"{env.init_pulses} start pulses, expected 1"
+    assert not env.init_pulse_long, "start pulse longer than one cycle"
+    await env.expect(0x004, 0x0000_0706, "CTRL after start")
+
+    # No pulse without the byte-0 strobe or without bit 0
+    await env.write(0x004, 0x0000_0001, strb=0xE)
+    await env.write(0x004, 0x0000_0706)
+    await ClockCycles(dut.clk, 3)
+    assert env.init_pulses == 1, "start pulse without strobe or bit 0"
+
+    # A start together with new fields shows the new fields on the outputs
+    await env.write(0x004, 0x0000_00C3)
+    await ClockCycles(dut.clk, 3)
+    assert env.init_pulses == 2
+    assert int(dut.cfg_boot_sp.value) == 3 and int(dut.cfg_two_ranks.value) == 1
+    assert int(dut.cfg_ref_en.value) == 0
+    await env.check_all_stored("after start writes")
+
+
+@cocotb.test()
+async def regs_irq_w1c(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+
+    async def settle():
+        await RisingEdge(clk)
+        await ReadOnly()
+
+    async def pulse(signal, value, cycles=1):
+        await FallingEdge(clk)
+        signal.value = value
+        await ClockCycles(clk, cycles, rising=False)
+        signal.value = 0
+
+    await pulse(dut.port_decerr_valid, 0x4)
+    await env.expect(0x010, IRQ_DECERR, "DECERR event")
+    assert int(dut.irq.value) == 0, "irq with every enable clear"
+
+    await pulse(dut.rate_change, 0x2)
+    await env.expect(0x010, IRQ_DECERR | IRQ_MR4, "MR4 event")
+
+    # INIT_DONE on the rising edge only
+    await FallingEdge(clk)
+    dut.fsw_init_done.value = 1
+    await ClockCycles(clk, 4)
+    await env.expect(0x010, IRQ_DECERR | IRQ_MR4 | IRQ_INIT_DONE, "INIT_DONE edge")
+    await env.write(0x010, IRQ_INIT_DONE)
+    await ClockCycles(clk, 4)
+    await env.expect(0x010, IRQ_DECERR | IRQ_MR4, "INIT_DONE held high after clear")
+
+    # Enables and the level output
+    for enable in range(8):
+        await env.write(0x014, enable)
+        await settle()
+        want = 1 if (enable & (IRQ_DECERR | IRQ_MR4)) else 0
+        assert int(dut.irq.value) == want, f"irq {int(dut.irq.value)} with enable {enable:#x}"
+
+    # W1C clears only the bits written one, under the strobe
+    await env.write(0x014, 0x7)
+    await env.write(0x010, IRQ_MR4, strb=0xE)
+    await env.expect(0x010, IRQ_DECERR | IRQ_MR4, "clear without strobe")
+    await env.write(0x010, IRQ_MR4 | 0xFFFF_FFF8)
+    await env.expect(0x010, IRQ_DECERR, "clear of MR4")
+    assert int(dut.irq.value) == 1
+    await env.write(0x010, 0x7)
+    await env.expect(0x010, 0, "clear of all")
+    await settle()
+    assert int(dut.irq.value) == 0
+
+    # An event in the cycle of its clear stays raised
+    await pulse(dut.port_decerr_valid, 0x1)
+    env.apb.write_nowait(0x010, IRQ_DECERR)
+    while True:
+        await RisingEdge(clk)
+        await ReadOnly()
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+            break
+    await FallingEdge(clk)
+    dut.port_decerr_valid.value = 0x1
+    await RisingEdge(clk)
+    await Timer(1, unit="ns")
+    dut.port_decerr_valid.value = 0
+    await env.apb.wait()
+    await env.expect(0x010, IRQ_DECERR, "event during its clear")
+    assert int(dut.irq.value) == 1
+
+
+@cocotb.test()
+async def regs_decerr_log(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+
+    async def events(valid, addrs, write, cycles=1):
+        await FallingEdge(clk)
+        dut.port_decerr_valid.value = valid
+        dut.port_decerr_addr.value = sum(a << (32 * p) for p, a in enumerate(addrs))
+        dut.port_decerr_write.value = write
+        await ClockCycles(clk, cycles, rising=False)
+        dut.port_decerr_valid.value = 0
+
+    addrs = [0x1000_0040, 0x2000_0080, 0x3000_00C0, 0x4000_0100]
+    await events(0x8, addrs, 0x8)
+    await env.expect(0x018, addrs[3], "DECERR_ADDR port 3")
+    await env.expect(0x01C, (1 << 16) | (1 << 4) | 3, "DECERR_INFO port 3")
+
+    # Simultaneous events: every one counted, the lowest port logged
+    await events(0xA, addrs, 0x8)
+    await env.expect(0x018, addrs[1], "DECERR_ADDR ports 1 and 3")
+    await env.expect(0x01C, (3 << 16) | 1, "DECERR_INFO ports 1 and 3")
+
+    await events(0xF, addrs, 0x1)
+    await env.expect(0x018, addrs[0], "DECERR_ADDR all ports")
+    await env.expect(0x01C, (7 << 16) | (1 << 4) | 0, "DECERR_INFO all ports")
+
+    # Saturation of the count
+    await events(0xF, addrs, 0x0, cycles=16_400)
+    await env.expect(0x01C, (0xFFFF << 16) | 0, "DECERR_INFO saturated")
+    await events(0x4, addrs, 0x4)
+    await env.expect(0x01C, (0xFFFF << 16) | (1 << 4) | 2, "DECERR_INFO after saturation")
+    await env.expect(0x010, IRQ_DECERR, "IRQ_STATUS after DECERR lines")
+
+
+@cocotb.test()
+async def regs_status_and_mr4(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(13)
+
+    for _ in range(40):
+        done, busy = rng.getrandbits(1), rng.getrandbits(1)
+        run_sp, idle = rng.getrandbits(2), rng.getrandbits(2)
+        rate0, rate1 = rng.getrandbits(6), rng.getrandbits(6)
+        await FallingEdge(dut.clk)
+        dut.fsw_init_done.value = done
+        dut.fsw_init_busy.value = busy
+        dut.fsw_run_sp.value = run_sp
+        dut.chan_idle.value = idle
+        dut.ch0_rank_rate.value = rate0
+        dut.ch1_rank_rate.value = rate1
+        status = done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
+        await env.expect(0x008, status, "STATUS")
+        mr4 = ((rate0 & 7) | ((rate0 >> 3) << 4) | ((rate1 & 7) << 8) |
+               ((rate1 >> 3) << 12))
+        await env.expect(0x044, mr4, "MR4_STATUS")
+
+
+@cocotb.test()
+async def regs_set_point_views(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(14)
+    clk = dut.clk
+
+    for sp in range(NUM_SP):
+        for off, _, _ in SET_POINT:
+            await env.write(sp_addr(sp, off), rng.getrandbits(32))
+    for off, _, kind, _, _ in GLOBAL:
+        if kind == "RW":
+            await env.write(off, rng.getrandbits(32) & ~1)
+
+    def check_views(run_sp, tgt_sp, what):
+        for name, (off, msb, lsb) in RUN_VIEW.items():
+            want = field(env.model.sp_value(run_sp, off), msb, lsb)
+            got = int(getattr(dut, name).value)
+            assert got == want, f"{what}: {name} {got:#x}, expected {want:#x} (run SP{run_sp})"
+        for name, (off, msb, lsb) in TGT_VIEW.items():
+            want = field(env.model.sp_value(tgt_sp, off), msb, lsb)
+            got = int(getattr(dut, name).value)
+            assert got == want, f"{what}: {name} {got:#x}, expected {want:#x} (target SP{tgt_sp})"
+
+    await ClockCycles(clk, 2)
+    for name, (off, msb, lsb) in GLOBAL_VIEW.items():
+        want = field(env.model.value[off], msb, lsb)
+        assert int(getattr(dut, name).value) == want, f"{name} after random writes"
+
+    run_sp, tgt_sp = 0, 0
+    check_views(run_sp, tgt_sp, "initial")
+    for new_run in range(NUM_SP):
+        for new_tgt in range(NUM_SP):
+            if (new_run, new_tgt) == (run_sp, tgt_sp):
+                continue
+            await RisingEdge(clk)
+            dut.fsw_run_sp.value = new_run
+            dut.fsw_tgt_sp.value = new_tgt
+            await Timer(1, unit="ns")
+            check_views(run_sp, tgt_sp, "same cycle as the select change")
+            await RisingEdge(clk)
+            await ReadOnly()
+            check_views(new_run, new_tgt, "one cycle after the select change")
+            run_sp, tgt_sp = new_run, new_tgt
+
+    # A write to the running block reaches the outputs
+    await RisingEdge(clk)
+    await env.write(sp_addr(run_sp, 0x00), 0x1122_3344)
+    await env.write(sp_addr(tgt_sp, 0x30), 0x7654_3210)
+    await ClockCycles(clk, 2)
+    await ReadOnly()
+    check_views(run_sp, tgt_sp, "after a write to the selected blocks")

@@ -1,0 +1,551 @@
+// =============================================================================
+// pdm_regs.v : APB register block, status and interrupt
+// =============================================================================
+
+module pdm_regs (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         apb_psel,
+    input  wire         apb_penable,
+    input  wire         apb_pwrite,
+    input  wire [ 11:0] apb_paddr,
+    input  wire [ 31:0] apb_pwdata,
+    input  wire [  3:0] apb_pstrb,
+    input  wire [  2:0] apb_pprot,
+    output reg  [ 31:0] apb_prdata,
+    output wire         apb_pready,
+    output wire         apb_pslverr,
+    output wire         irq,
+    output reg          regs_init_start,
+    output wire         cfg_two_ranks,
+    output wire [  1:0] cfg_row_bits,
+    output wire         cfg_bank_xor,
+    output wire [  1:0] cfg_boot_sp,
+    output wire         cfg_ref_en,
+    output wire         cfg_mr4_en,
+    output wire         cfg_zq_en,
+    output wire [  5:0] cfg_wr_high,
+    output wire [  5:0] cfg_wr_low,
+    output wire [ 15:0] cfg_starve,
+    output wire [  3:0] cfg_high_qos,
+    output wire [ 15:0] cfg_arb_age,
+    output wire [ 15:0] cfg_port_qos,
+    output wire [  6:0] cfg_postpone,
+    output wire [  6:0] cfg_urgent,
+    output wire [ 23:0] cfg_init_reset,
+    output wire [ 23:0] cfg_init_cke,
+    output wire [ 23:0] cfg_init_cmd,
+    input  wire [  1:0] fsw_run_sp,
+    input  wire [  1:0] fsw_tgt_sp,
+    output wire [  7:0] cfg_trcd,
+    output wire [  7:0] cfg_trppb,
+    output wire [  7:0] cfg_trpab,
+    output wire [  7:0] cfg_tras,
+    output wire [  7:0] cfg_trc,
+    output wire [  7:0] cfg_trrd,
+    output wire [  7:0] cfg_tfaw,
+    output wire [  7:0] cfg_trtp,
+    output wire [  7:0] cfg_twrpre,
+    output wire [  7:0] cfg_tccd,
+    output wire [  7:0] cfg_trtrs,
+    output wire [  7:0] cfg_trtw,
+    output wire [  7:0] cfg_twtr,
+    output wire [  7:0] cfg_twtrr,
+    output wire [  7:0] cfg_tmrw,
+    output wire [  7:0] cfg_tmrd,
+    output wire [  7:0] cfg_trfcpb,
+    output wire [  7:0] cfg_trfcab,
+    output wire [  7:0] cfg_tpbr2pbr,
+    output wire [  7:0] cfg_tmrr,
+    output wire [  7:0] cfg_tzqlat,
+    output wire [  7:0] cfg_derate,
+    output wire [  7:0] cfg_wl,
+    output wire [ 15:0] cfg_tzqcal,
+    output wire [ 15:0] cfg_trefi,
+    output wire [ 23:0] cfg_mr4_interval,
+    output wire [ 23:0] cfg_zq_interval,
+    output wire [ 15:0] cfg_period,
+    output wire [ 15:0] cfg_tfc,
+    output wire [ 31:0] cfg_tgt_mr_rank0,
+    output wire [ 31:0] cfg_tgt_mr_rank1,
+    output wire [ 15:0] cfg_tgt_vref_ca,
+    output wire [ 15:0] cfg_tgt_period,
+    output wire [ 15:0] cfg_tgt_tfc,
+    input  wire         fsw_init_done,
+    input  wire         fsw_init_busy,
+    input  wire [  1:0] chan_idle,
+    input  wire [  5:0] ch0_rank_rate,
+    input  wire [  5:0] ch1_rank_rate,
+    input  wire [  1:0] rate_change,
+    input  wire [  3:0] port_decerr_valid,
+    input  wire [127:0] port_decerr_addr,
+    input  wire [  3:0] port_decerr_write
+);
+
+  // The shared includes declare every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  `include "pdm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Register tables
+  // ===========================================================================
+  localparam integer NUM_GLOBAL = 11;
+  localparam integer SP_SLOTS = 16;
+  localparam integer SP_SLOT_W = 4;
+  localparam integer SP_BLOCK_W = 32 * SP_SLOTS;
+  localparam integer COUNT_W = 16;
+  localparam integer GLOBAL_CTRL = 0;
+  localparam integer GLOBAL_IRQ_ENABLE = 1;
+
+  // Word slots inside a set-point block
+  localparam integer SLOT_TIM0 = {28'd0, PDM_SP_TIM0[5:2]};
+  localparam integer SLOT_TIM1 = {28'd0, PDM_SP_TIM1[5:2]};
+  localparam integer SLOT_TIM2 = {28'd0, PDM_SP_TIM2[5:2]};
+  localparam integer SLOT_TIM3 = {28'd0, PDM_SP_TIM3[5:2]};
+  localparam integer SLOT_TIM4 = {28'd0, PDM_SP_TIM4[5:2]};
+  localparam integer SLOT_TIM5 = {28'd0, PDM_SP_TIM5[5:2]};
+  localparam integer SLOT_TZQCAL = {28'd0, PDM_SP_TZQCAL[5:2]};
+  localparam integer SLOT_TREFI = {28'd0, PDM_SP_TREFI[5:2]};
+  localparam integer SLOT_MR4_INTERVAL = {28'd0, PDM_SP_MR4_INTERVAL[5:2]};
+  localparam integer SLOT_ZQ_INTERVAL = {28'd0, PDM_SP_ZQ_INTERVAL[5:2]};
+  localparam integer SLOT_PERIOD = {28'd0, PDM_SP_PERIOD[5:2]};
+  localparam integer SLOT_TFC = {28'd0, PDM_SP_TFC[5:2]};
+  localparam integer SLOT_MR_RANK0 = {28'd0, PDM_SP_MR_RANK0[5:2]};
+  localparam integer SLOT_MR_RANK1 = {28'd0, PDM_SP_MR_RANK1[5:2]};
+  localparam integer SLOT_VREF_CA = {28'd0, PDM_SP_VREF_CA[5:2]};
+
+  // Read-write global registers, index to offset
+  function automatic [11:0] global_addr(input integer index);
+    case (index)
+      0:       global_addr = PDM_REG_CTRL;
+      1:       global_addr = PDM_REG_IRQ_ENABLE;
+      2:       global_addr = PDM_REG_SCHED_WM;
+      3:       global_addr = PDM_REG_SCHED_STARVE;
+      4:       global_addr = PDM_REG_SCHED_QOS;
+      5:       global_addr = PDM_REG_ARB_AGE;
+      6:       global_addr = PDM_REG_PORT_QOS;
+      7:       global_addr = PDM_REG_REF_CFG;
+      8:       global_addr = PDM_REG_INIT_RESET;
+      9:       global_addr = PDM_REG_INIT_CKE;
+      default: global_addr = PDM_REG_INIT_CMD;
+    endcase
+  endfunction
+
+  // CTRL bit 0 is the start strobe and is never stored.
+  function automatic [31:0] global_mask(input integer index);
+    case (index)
+      0:       global_mask = 32'h0000_07DE;
+      1:       global_mask = 32'h0000_0007;
+      2:       global_mask = 32'h0000_3F3F;
+      3:       global_mask = 32'h0000_FFFF;
+      4:       global_mask = 32'h0000_000F;
+      5:       global_mask = 32'h0000_FFFF;
+      6:       global_mask = 32'h0000_FFFF;
+      7:       global_mask = 32'h0000_7F7F;
+      default: global_mask = 32'h00FF_FFFF;
+    endcase
+  endfunction
+
+  function automatic [31:0] global_reset(input integer index);
+    case (index)
+      0:       global_reset = 32'h0000_0706;
+      1:       global_reset = 32'h0000_0000;
+      2:       global_reset = 32'h0000_0410;
+      3:       global_reset = 32'h0000_0400;
+      4:       global_reset = 32'h0000_000C;
+      5:       global_reset = 32'h0000_0040;
+      6:       global_reset = 32'h0000_0000;
+      7:       global_reset = 32'h0000_3038;
+      8:       global_reset = 32'h0000_2710;
+      9:       global_reset = 32'h0000_2710;
+      default: global_reset = 32'h0000_0064;
+    endcase
+  endfunction
+
+  // Set-point registers by word slot
+  function automatic [31:0] sp_mask(input integer word);
+    case (word)
+      0, 1, 2, 3, 4: sp_mask = 32'hFFFF_FFFF;
+      5:             sp_mask = 32'h00FF_FFFF;
+      6, 7:          sp_mask = 32'h0000_FFFF;
+      8, 9:          sp_mask = 32'h00FF_FFFF;
+      10, 11:        sp_mask = 32'h0000_FFFF;
+      12, 13:        sp_mask = 32'h7FFF_FFFF;
+      14:            sp_mask = 32'h0000_7F7F;
+      default:       sp_mask = 32'h0000_0000;
+    endcase
+  endfunction
+
+  // Timing fields reset to all ones, mode-register values to zero.
+  function automatic [31:0] sp_reset(input integer word);
+    sp_reset = (word < 12) ? sp_mask(word) : 32'h0000_0000;
+  endfunction
+
+  // ===========================================================================
+  // APB decode
+  // ===========================================================================
+  // The address is decoded and the read word captured in the setup phase, so
+  // the access phase sees registered data and no decode sits on the write path.
+  wire [11:0] apb_word_addr = {apb_paddr[11:2], 2'b00};
+  wire apb_setup = apb_psel && !apb_penable;
+  wire apb_access = apb_psel && apb_penable;
+
+  wire regs_sp_hit = (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:2] != 4'hF);
+  wire [PDM_SP_W-1:0] regs_sp_index = apb_paddr[7:6];
+  wire [SP_SLOT_W-1:0] regs_sp_slot = apb_paddr[5:2];
+
+  reg [NUM_GLOBAL-1:0] regs_global_hit;
+  reg regs_ro_hit;
+  reg [NUM_GLOBAL-1:0] regs_global_sel_q;
+  reg [PDM_NUM_SP*SP_SLOTS-1:0] regs_sp_sel_q;
+  reg regs_irq_sel_q;
+  reg regs_err_q;
+
+  integer global_index;
+  always @(*) begin
+    for (global_index = 0; global_index < NUM_GLOBAL; global_index = global_index + 1) begin
+      regs_global_hit[global_index] = (apb_word_addr == global_addr(global_index));
+    end
+    regs_ro_hit = (apb_word_addr == PDM_REG_ID) || (apb_word_addr == PDM_REG_STATUS) ||
+        (apb_word_addr == PDM_REG_IRQ_STATUS) || (apb_word_addr == PDM_REG_DECERR_ADDR) ||
+        (apb_word_addr == PDM_REG_DECERR_INFO) || (apb_word_addr == PDM_REG_MR4_STATUS);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_global_sel_q <= {NUM_GLOBAL{1'b0}};
+      regs_sp_sel_q     <= {(PDM_NUM_SP * SP_SLOTS) {1'b0}};
+      regs_irq_sel_q    <= 1'b0;
+      regs_err_q        <= 1'b0;
+    end else if (apb_setup) begin
+      regs_global_sel_q <= regs_global_hit;
+      regs_sp_sel_q     <= {(PDM_NUM_SP * SP_SLOTS) {1'b0}};
+      if (regs_sp_hit) begin
+        regs_sp_sel_q[{regs_sp_index, regs_sp_slot}] <= 1'b1;
+      end
+      regs_irq_sel_q <= (apb_word_addr == PDM_REG_IRQ_STATUS);
+      regs_err_q     <= !(|regs_global_hit || regs_ro_hit || regs_sp_hit);
+    end
+  end
+
+  wire regs_write = apb_access && apb_pwrite && !regs_err_q;
+  wire [31:0] regs_byte_mask = {
+    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+  wire [31:0] regs_wdata = apb_pwdata & regs_byte_mask;
+
+  assign apb_pready  = 1'b1;
+  assign apb_pslverr = apb_access && regs_err_q;
+
+  // ===========================================================================
+  // Global registers
+  // ===========================================================================
+  wire [32*NUM_GLOBAL-1:0] regs_global_flat;
+
+  genvar global_reg;
+  generate
+    for (global_reg = 0; global_reg < NUM_GLOBAL; global_reg = global_reg + 1) begin : g_global
+      localparam [31:0] MASK = global_mask(global_reg);
+      localparam [31:0] RESET = global_reset(global_reg);
+      reg  [31:0] global_q;
+      wire [31:0] global_we = regs_byte_mask & MASK;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          global_q <= RESET;
+        end else if (regs_write && regs_global_sel_q[global_reg]) begin
+          global_q <= (global_q & ~global_we) | (apb_pwdata & global_we);
+        end
+      end
+
+      assign regs_global_flat[32*global_reg+:32] = global_q;
+    end
+  endgenerate
+
+  // Reserved bits of the stored words are constant zero and have no load.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] regs_ctrl = regs_global_flat[32*GLOBAL_CTRL+:32];
+  wire [31:0] regs_irq_enable = regs_global_flat[32*GLOBAL_IRQ_ENABLE+:32];
+  wire [31:0] regs_sched_wm = regs_global_flat[32*2+:32];
+  wire [31:0] regs_sched_starve = regs_global_flat[32*3+:32];
+  wire [31:0] regs_sched_qos = regs_global_flat[32*4+:32];
+  wire [31:0] regs_arb_age = regs_global_flat[32*5+:32];
+  wire [31:0] regs_port_qos = regs_global_flat[32*6+:32];
+  wire [31:0] regs_ref_cfg = regs_global_flat[32*7+:32];
+  wire [31:0] regs_init_reset = regs_global_flat[32*8+:32];
+  wire [31:0] regs_init_cke = regs_global_flat[32*9+:32];
+  wire [31:0] regs_init_cmd = regs_global_flat[32*10+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg_two_ranks  = regs_ctrl[PDM_CTRL_TWO_RANKS];
+  assign cfg_row_bits   = regs_ctrl[PDM_CTRL_ROW_BITS+:2];
+  assign cfg_bank_xor   = regs_ctrl[PDM_CTRL_BANK_XOR];
+  assign cfg_boot_sp    = regs_ctrl[PDM_CTRL_BOOT_SP+:PDM_SP_W];
+  assign cfg_ref_en     = regs_ctrl[PDM_CTRL_REF_EN];
+  assign cfg_mr4_en     = regs_ctrl[PDM_CTRL_MR4_EN];
+  assign cfg_zq_en      = regs_ctrl[PDM_CTRL_ZQ_EN];
+  assign cfg_wr_high    = regs_sched_wm[PDM_WM_HIGH+:PDM_WM_W];
+  assign cfg_wr_low     = regs_sched_wm[PDM_WM_LOW+:PDM_WM_W];
+  assign cfg_starve     = regs_sched_starve[PDM_STARVE_W-1:0];
+  assign cfg_high_qos   = regs_sched_qos[PDM_QOS_W-1:0];
+  assign cfg_arb_age    = regs_arb_age[PDM_AGE_W-1:0];
+  assign cfg_port_qos   = regs_port_qos[15:0];
+  assign cfg_postpone   = regs_ref_cfg[PDM_REF_POSTPONE+:PDM_DEBT_W];
+  assign cfg_urgent     = regs_ref_cfg[PDM_REF_URGENT+:PDM_DEBT_W];
+  assign cfg_init_reset = regs_init_reset[PDM_INIT_W-1:0];
+  assign cfg_init_cke   = regs_init_cke[PDM_INIT_W-1:0];
+  assign cfg_init_cmd   = regs_init_cmd[PDM_INIT_W-1:0];
+
+  // Start strobe
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_init_start <= 1'b0;
+    end else begin
+      regs_init_start <= regs_write && regs_global_sel_q[GLOBAL_CTRL] && regs_wdata[PDM_CTRL_INIT_START];
+    end
+  end
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+  reg  [PDM_IRQ_W-1:0] regs_irq_status_q;
+  reg                  regs_init_done_q;
+  wire [PDM_IRQ_W-1:0] regs_irq_event;
+  wire [PDM_IRQ_W-1:0] regs_irq_clear;
+
+  assign regs_irq_event[PDM_IRQ_INIT_DONE] = fsw_init_done && !regs_init_done_q;
+  assign regs_irq_event[PDM_IRQ_DECERR] = |port_decerr_valid;
+  assign regs_irq_event[PDM_IRQ_MR4] = |rate_change;
+  assign regs_irq_clear = (regs_write && regs_irq_sel_q) ? regs_wdata[PDM_IRQ_W-1:0] :
+      {PDM_IRQ_W{1'b0}};
+
+  // A new event wins over a clear in the same cycle, so it is never lost.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_irq_status_q <= {PDM_IRQ_W{1'b0}};
+      regs_init_done_q  <= 1'b0;
+    end else begin
+      regs_irq_status_q <= (regs_irq_status_q & ~regs_irq_clear) | regs_irq_event;
+      regs_init_done_q  <= fsw_init_done;
+    end
+  end
+
+  assign irq = |(regs_irq_status_q & regs_irq_enable[PDM_IRQ_W-1:0]);
+
+  // ===========================================================================
+  // DECERR log
+  // ===========================================================================
+  reg [PDM_ADDR_W-1:0] regs_decerr_addr_q;
+  reg [PDM_PORT_W-1:0] regs_decerr_port_q;
+  reg regs_decerr_write_q;
+  reg [COUNT_W-1:0] regs_decerr_count_q;
+  reg [PDM_PORT_W-1:0] regs_decerr_first;
+  reg [2:0] regs_decerr_events;
+  wire    [     COUNT_W:0] regs_decerr_sum = {1'b0, regs_decerr_count_q} + {{(COUNT_W - 2) {1'b0}}, regs_decerr_events};
+
+  integer decerr_port;
+  always @(*) begin
+    regs_decerr_first  = {PDM_PORT_W{1'b0}};
+    regs_decerr_events = 3'd0;
+    for (decerr_port = PDM_NUM_PORTS - 1; decerr_port >= 0; decerr_port = decerr_port - 1) begin
+      if (port_decerr_valid[decerr_port]) begin
+        regs_decerr_first  = decerr_port[PDM_PORT_W-1:0];
+        regs_decerr_events = regs_decerr_events + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_decerr_addr_q  <= {PDM_ADDR_W{1'b0}};
+      regs_decerr_port_q  <= {PDM_PORT_W{1'b0}};
+      regs_decerr_write_q <= 1'b0;
+      regs_decerr_count_q <= {COUNT_W{1'b0}};
+    end else if (|port_decerr_valid) begin
+      regs_decerr_addr_q <= port_decerr_addr[PDM_ADDR_W*regs_decerr_first+:PDM_ADDR_W];
+      regs_decerr_port_q <= regs_decerr_first;
+      regs_decerr_write_q <= port_decerr_write[regs_decerr_first];
+      regs_decerr_count_q <= regs_decerr_sum[COUNT_W] ? {COUNT_W{1'b1}} :
+          regs_decerr_sum[COUNT_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Set-point blocks
+  // ===========================================================================
+  wire [SP_BLOCK_W*PDM_NUM_SP-1:0] regs_sp_flat;
+
+  genvar sp;
+  genvar slot;
+  generate
+    for (sp = 0; sp < PDM_NUM_SP; sp = sp + 1) begin : g_sp
+      for (slot = 0; slot < SP_SLOTS; slot = slot + 1) begin : g_slot
+        localparam [31:0] MASK = sp_mask(slot);
+        localparam [31:0] RESET = sp_reset(slot);
+
+        if (MASK == 32'd0) begin : g_hole
+          assign regs_sp_flat[SP_BLOCK_W*sp+32*slot+:32] = 32'd0;
+        end else begin : g_reg
+          reg  [31:0] sp_q;
+          wire [31:0] sp_we = regs_byte_mask & MASK;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              sp_q <= RESET;
+            end else if (regs_write && regs_sp_sel_q[SP_SLOTS*sp+slot]) begin
+              sp_q <= (sp_q & ~sp_we) | (apb_pwdata & sp_we);
+            end
+          end
+
+          assign regs_sp_flat[SP_BLOCK_W*sp+32*slot+:32] = sp_q;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Running and target views
+  // ---------------------------------------------------------------------------
+  localparam integer RUN_SLOTS = 12;
+  localparam integer TGT_SLOT = 10;
+  localparam integer TGT_SLOTS = 5;
+  localparam integer RUN_W = 32 * RUN_SLOTS;
+  localparam integer TGT_W = 32 * TGT_SLOTS;
+  localparam [RUN_W-1:0] RUN_RESET = {
+    sp_reset(11),
+    sp_reset(10),
+    sp_reset(9),
+    sp_reset(8),
+    sp_reset(7),
+    sp_reset(6),
+    sp_reset(5),
+    sp_reset(4),
+    sp_reset(3),
+    sp_reset(2),
+    sp_reset(1),
+    sp_reset(0)
+  };
+  localparam [TGT_W-1:0] TGT_RESET = {
+    sp_reset(14), sp_reset(13), sp_reset(12), sp_reset(11), sp_reset(10)
+  };
+
+  // Only the view slots of a block are registered, and their reserved bits
+  // are constant zero with no load.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SP_BLOCK_W-1:0] regs_run_block = regs_sp_flat[SP_BLOCK_W*fsw_run_sp+:SP_BLOCK_W];
+  wire [SP_BLOCK_W-1:0] regs_tgt_block = regs_sp_flat[SP_BLOCK_W*fsw_tgt_sp+:SP_BLOCK_W];
+  reg  [     RUN_W-1:0] regs_run_q;
+  reg  [     TGT_W-1:0] regs_tgt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_run_q <= RUN_RESET;
+      regs_tgt_q <= TGT_RESET;
+    end else begin
+      regs_run_q <= regs_run_block[RUN_W-1:0];
+      regs_tgt_q <= regs_tgt_block[32*TGT_SLOT+:TGT_W];
+    end
+  end
+
+  wire [31:0] regs_run_tim0 = regs_run_q[32*SLOT_TIM0+:32];
+  wire [31:0] regs_run_tim1 = regs_run_q[32*SLOT_TIM1+:32];
+  wire [31:0] regs_run_tim2 = regs_run_q[32*SLOT_TIM2+:32];
+  wire [31:0] regs_run_tim3 = regs_run_q[32*SLOT_TIM3+:32];
+  wire [31:0] regs_run_tim4 = regs_run_q[32*SLOT_TIM4+:32];
+  wire [31:0] regs_run_tim5 = regs_run_q[32*SLOT_TIM5+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg_trcd         = regs_run_tim0[7:0];
+  assign cfg_trppb        = regs_run_tim0[15:8];
+  assign cfg_trpab        = regs_run_tim0[23:16];
+  assign cfg_tras         = regs_run_tim0[31:24];
+  assign cfg_trc          = regs_run_tim1[7:0];
+  assign cfg_trrd         = regs_run_tim1[15:8];
+  assign cfg_tfaw         = regs_run_tim1[23:16];
+  assign cfg_trtp         = regs_run_tim1[31:24];
+  assign cfg_twrpre       = regs_run_tim2[7:0];
+  assign cfg_tccd         = regs_run_tim2[15:8];
+  assign cfg_trtrs        = regs_run_tim2[23:16];
+  assign cfg_trtw         = regs_run_tim2[31:24];
+  assign cfg_twtr         = regs_run_tim3[7:0];
+  assign cfg_twtrr        = regs_run_tim3[15:8];
+  assign cfg_tmrw         = regs_run_tim3[23:16];
+  assign cfg_tmrd         = regs_run_tim3[31:24];
+  assign cfg_trfcpb       = regs_run_tim4[7:0];
+  assign cfg_trfcab       = regs_run_tim4[15:8];
+  assign cfg_tpbr2pbr     = regs_run_tim4[23:16];
+  assign cfg_tmrr         = regs_run_tim4[31:24];
+  assign cfg_tzqlat       = regs_run_tim5[7:0];
+  assign cfg_wl           = regs_run_tim5[15:8];
+  assign cfg_derate       = regs_run_tim5[23:16];
+  assign cfg_tzqcal       = regs_run_q[32*SLOT_TZQCAL+:PDM_TZQCAL_W];
+  assign cfg_trefi        = regs_run_q[32*SLOT_TREFI+:PDM_TREFI_W];
+  assign cfg_mr4_interval = regs_run_q[32*SLOT_MR4_INTERVAL+:PDM_INTERVAL_W];
+  assign cfg_zq_interval  = regs_run_q[32*SLOT_ZQ_INTERVAL+:PDM_INTERVAL_W];
+  assign cfg_period       = regs_run_q[32*SLOT_PERIOD+:PDM_NS_W];
+  assign cfg_tfc          = regs_run_q[32*SLOT_TFC+:PDM_NS_W];
+
+  assign cfg_tgt_mr_rank0 = regs_tgt_q[32*(SLOT_MR_RANK0-TGT_SLOT)+:32];
+  assign cfg_tgt_mr_rank1 = regs_tgt_q[32*(SLOT_MR_RANK1-TGT_SLOT)+:32];
+  assign cfg_tgt_vref_ca  = regs_tgt_q[32*(SLOT_VREF_CA-TGT_SLOT)+:16];
+  assign cfg_tgt_period   = regs_tgt_q[32*(SLOT_PERIOD-TGT_SLOT)+:PDM_NS_W];
+  assign cfg_tgt_tfc      = regs_tgt_q[32*(SLOT_TFC-TGT_SLOT)+:PDM_NS_W];
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  reg [31:0] regs_rd_word;
+  integer read_index;
+
+  always @(*) begin
+    regs_rd_word = 32'd0;
+    for (read_index = 0; read_index < NUM_GLOBAL; read_index = read_index + 1) begin
+      if (regs_global_hit[read_index]) begin
+        regs_rd_word = regs_rd_word | regs_global_flat[32*read_index+:32];
+      end
+    end
+    case (apb_word_addr)
+      PDM_REG_ID: regs_rd_word = PDM_ID_VALUE;
+      PDM_REG_STATUS: begin
+        regs_rd_word[PDM_STATUS_INIT_DONE] = fsw_init_done;
+        regs_rd_word[PDM_STATUS_INIT_BUSY] = fsw_init_busy;
+        regs_rd_word[PDM_STATUS_CUR_SP+:PDM_SP_W] = fsw_run_sp;
+        regs_rd_word[PDM_STATUS_CH0_IDLE] = chan_idle[0];
+        regs_rd_word[PDM_STATUS_CH1_IDLE] = chan_idle[1];
+      end
+      PDM_REG_IRQ_STATUS: regs_rd_word[PDM_IRQ_W-1:0] = regs_irq_status_q;
+      PDM_REG_DECERR_ADDR: regs_rd_word = regs_decerr_addr_q;
+      PDM_REG_DECERR_INFO: begin
+        regs_rd_word[PDM_DECERR_PORT+:PDM_PORT_W] = regs_decerr_port_q;
+        regs_rd_word[PDM_DECERR_WRITE] = regs_decerr_write_q;
+        regs_rd_word[PDM_DECERR_COUNT+:COUNT_W] = regs_decerr_count_q;
+      end
+      PDM_REG_MR4_STATUS: begin
+        regs_rd_word[2:0]   = ch0_rank_rate[2:0];
+        regs_rd_word[6:4]   = ch0_rank_rate[5:3];
+        regs_rd_word[10:8]  = ch1_rank_rate[2:0];
+        regs_rd_word[14:12] = ch1_rank_rate[5:3];
+      end
+      default: ;
+    endcase
+    if (regs_sp_hit) begin
+      regs_rd_word = regs_sp_flat[SP_BLOCK_W*regs_sp_index+32*regs_sp_slot+:32];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata <= 32'd0;
+    end else if (apb_setup) begin
+      apb_prdata <= apb_pwrite ? 32'd0 : regs_rd_word;
+    end
+  end
+
+  // Protection is not checked and the byte offset of a word is ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire regs_unused_apb = |{apb_pprot, apb_paddr[1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

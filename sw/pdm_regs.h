@@ -1,0 +1,197 @@
+/* =============================================================================
+ * pdm_regs.h : register offsets and field positions
+ * ============================================================================= */
+
+#ifndef PDM_REGS_H
+#define PDM_REGS_H
+
+#define PDM_APB_ADDR_W              12u
+
+/* -----------------------------------------------------------------------------
+ * Global registers
+ * ----------------------------------------------------------------------------- */
+#define PDM_REG_ID                  0x000u
+#define PDM_REG_CTRL                0x004u
+#define PDM_REG_STATUS              0x008u
+#define PDM_REG_IRQ_STATUS          0x010u
+#define PDM_REG_IRQ_ENABLE          0x014u
+#define PDM_REG_DECERR_ADDR         0x018u
+#define PDM_REG_DECERR_INFO         0x01Cu
+#define PDM_REG_SCHED_WM            0x020u
+#define PDM_REG_SCHED_STARVE        0x024u
+#define PDM_REG_SCHED_QOS           0x028u
+#define PDM_REG_ARB_AGE             0x02Cu
+#define PDM_REG_PORT_QOS            0x030u
+#define PDM_REG_REF_CFG             0x034u
+#define PDM_REG_INIT_RESET          0x038u
+#define PDM_REG_INIT_CKE            0x03Cu
+#define PDM_REG_INIT_CMD            0x040u
+#define PDM_REG_MR4_STATUS          0x044u
+
+#define PDM_ID_VALUE                0x50444D43u
+
+/* CTRL */
+#define PDM_CTRL_INIT_START         0u
+#define PDM_CTRL_INIT_START_MASK    0x00000001u
+#define PDM_CTRL_TWO_RANKS          1u
+#define PDM_CTRL_TWO_RANKS_MASK     0x00000002u
+#define PDM_CTRL_ROW_BITS           2u
+#define PDM_CTRL_ROW_BITS_MASK      0x0000000Cu
+#define PDM_CTRL_BANK_XOR           4u
+#define PDM_CTRL_BANK_XOR_MASK      0x00000010u
+#define PDM_CTRL_BOOT_SP            6u
+#define PDM_CTRL_BOOT_SP_MASK       0x000000C0u
+#define PDM_CTRL_REF_EN             8u
+#define PDM_CTRL_REF_EN_MASK        0x00000100u
+#define PDM_CTRL_MR4_EN             9u
+#define PDM_CTRL_MR4_EN_MASK        0x00000200u
+#define PDM_CTRL_ZQ_EN              10u
+#define PDM_CTRL_ZQ_EN_MASK         0x00000400u
+
+/* ROW_BITS codes */
+#define PDM_ROWS_14                 0u
+#define PDM_ROWS_15                 1u
+#define PDM_ROWS_16                 2u
+
+/* STATUS */
+#define PDM_STATUS_INIT_DONE        0u
+#define PDM_STATUS_INIT_DONE_MASK   0x00000001u
+#define PDM_STATUS_INIT_BUSY        1u
+#define PDM_STATUS_INIT_BUSY_MASK   0x00000002u
+#define PDM_STATUS_CUR_SP           2u
+#define PDM_STATUS_CUR_SP_MASK      0x0000000Cu
+#define PDM_STATUS_CH0_IDLE         4u
+#define PDM_STATUS_CH0_IDLE_MASK    0x00000010u
+#define PDM_STATUS_CH1_IDLE         5u
+#define PDM_STATUS_CH1_IDLE_MASK    0x00000020u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define PDM_IRQ_W                   3u
+#define PDM_IRQ_INIT_DONE           0u
+#define PDM_IRQ_INIT_DONE_MASK      0x00000001u
+#define PDM_IRQ_DECERR              1u
+#define PDM_IRQ_DECERR_MASK         0x00000002u
+#define PDM_IRQ_MR4                 2u
+#define PDM_IRQ_MR4_MASK            0x00000004u
+
+/* DECERR_INFO */
+#define PDM_DECERR_PORT             0u
+#define PDM_DECERR_PORT_MASK        0x00000003u
+#define PDM_DECERR_WRITE            4u
+#define PDM_DECERR_WRITE_MASK       0x00000010u
+#define PDM_DECERR_COUNT            16u
+#define PDM_DECERR_COUNT_MASK       0xFFFF0000u
+
+/* SCHED_WM */
+#define PDM_WM_HIGH                 0u
+#define PDM_WM_HIGH_MASK            0x0000003Fu
+#define PDM_WM_LOW                  8u
+#define PDM_WM_LOW_MASK             0x00003F00u
+
+/* SCHED_STARVE, SCHED_QOS, ARB_AGE */
+#define PDM_STARVE_MASK             0x0000FFFFu
+#define PDM_HIGH_QOS_MASK           0x0000000Fu
+#define PDM_ARB_AGE_MASK            0x0000FFFFu
+
+/* PORT_QOS, port p at shift 4 * p */
+#define PDM_PORT_QOS_W              4u
+#define PDM_PORT_QOS_MASK           0x0000000Fu
+#define PDM_PORT_QOS_SHIFT(p)       (4u * (unsigned)(p))
+
+/* REF_CFG */
+#define PDM_REF_POSTPONE            0u
+#define PDM_REF_POSTPONE_MASK       0x0000007Fu
+#define PDM_REF_URGENT              8u
+#define PDM_REF_URGENT_MASK         0x00007F00u
+
+/* INIT_RESET, INIT_CKE, INIT_CMD */
+#define PDM_INIT_MASK               0x00FFFFFFu
+
+/* MR4_STATUS, 3-bit rate of channel c rank r at shift 8 * c + 4 * r */
+#define PDM_MR4_RATE_MASK           0x00000007u
+#define PDM_MR4_RATE_SHIFT(c, r)    (8u * (unsigned)(c) + 4u * (unsigned)(r))
+
+/* REF_RATE values */
+#define PDM_RATE_4X                 0u
+#define PDM_RATE_2X                 1u
+#define PDM_RATE_1X                 2u
+#define PDM_RATE_HALF               3u
+#define PDM_RATE_QUARTER            4u
+#define PDM_RATE_DERATE             5u
+#define PDM_RATE_HOT                6u
+
+/* -----------------------------------------------------------------------------
+ * Set-point blocks: base + index * stride
+ * ----------------------------------------------------------------------------- */
+#define PDM_NUM_SP                  4u
+#define PDM_REG_SP_BASE             0x100u
+#define PDM_REG_SP_STRIDE           0x040u
+#define PDM_REG_SP(s, off)          (PDM_REG_SP_BASE + PDM_REG_SP_STRIDE * (unsigned)(s) + (off))
+
+#define PDM_SP_TIM0                 0x00u
+#define PDM_SP_TIM1                 0x04u
+#define PDM_SP_TIM2                 0x08u
+#define PDM_SP_TIM3                 0x0Cu
+#define PDM_SP_TIM4                 0x10u
+#define PDM_SP_TIM5                 0x14u
+#define PDM_SP_TZQCAL               0x18u
+#define PDM_SP_TREFI                0x1Cu
+#define PDM_SP_MR4_INTERVAL         0x20u
+#define PDM_SP_ZQ_INTERVAL          0x24u
+#define PDM_SP_PERIOD               0x28u
+#define PDM_SP_TFC                  0x2Cu
+#define PDM_SP_MR_RANK0             0x30u
+#define PDM_SP_MR_RANK1             0x34u
+#define PDM_SP_VREF_CA              0x38u
+
+/* Byte lanes of TIM0 to TIM5, 8 bits each */
+#define PDM_TIM_MASK                0x000000FFu
+#define PDM_TIM0_TRCD               0u
+#define PDM_TIM0_TRPPB              8u
+#define PDM_TIM0_TRPAB              16u
+#define PDM_TIM0_TRAS               24u
+#define PDM_TIM1_TRC                0u
+#define PDM_TIM1_TRRD               8u
+#define PDM_TIM1_TFAW               16u
+#define PDM_TIM1_TRTP               24u
+#define PDM_TIM2_TWRPRE             0u
+#define PDM_TIM2_TCCD               8u
+#define PDM_TIM2_TRTRS              16u
+#define PDM_TIM2_TRTW               24u
+#define PDM_TIM3_TWTR               0u
+#define PDM_TIM3_TWTRR              8u
+#define PDM_TIM3_TMRW               16u
+#define PDM_TIM3_TMRD               24u
+#define PDM_TIM4_TRFCPB             0u
+#define PDM_TIM4_TRFCAB             8u
+#define PDM_TIM4_TPBR2PBR           16u
+#define PDM_TIM4_TMRR               24u
+#define PDM_TIM5_TZQLAT             0u
+#define PDM_TIM5_WL                 8u
+#define PDM_TIM5_DERATE             16u
+
+/* TZQCAL, TREFI, MR4_INTERVAL, ZQ_INTERVAL, PERIOD, TFC */
+#define PDM_TZQCAL_MASK             0x0000FFFFu
+#define PDM_TREFI_MASK              0x0000FFFFu
+#define PDM_INTERVAL_MASK           0x00FFFFFFu
+#define PDM_NS_MASK                 0x0000FFFFu
+
+/* MR_RANK0 and MR_RANK1 */
+#define PDM_MR_LATENCY              0u
+#define PDM_MR_LATENCY_MASK         0x000000FFu
+#define PDM_MR_NWR                  8u
+#define PDM_MR_NWR_MASK             0x0000FF00u
+#define PDM_MR_ODT_DQ               16u
+#define PDM_MR_ODT_DQ_MASK          0x000F0000u
+#define PDM_MR_ODT_CA               20u
+#define PDM_MR_ODT_CA_MASK          0x00F00000u
+#define PDM_MR_VREF_DQ              24u
+#define PDM_MR_VREF_DQ_MASK         0x7F000000u
+
+/* VREF_CA */
+#define PDM_VREFCA_RANK0            0u
+#define PDM_VREFCA_RANK0_MASK       0x0000007Fu
+#define PDM_VREFCA_RANK1            8u
+#define PDM_VREFCA_RANK1_MASK       0x00007F00u
+
+#endif /* PDM_REGS_H */
