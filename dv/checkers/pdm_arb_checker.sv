@@ -1,0 +1,218 @@
+// =============================================================================
+// pdm_arb_checker.sv : line arbiter grant and beat assertions
+// =============================================================================
+
+module pdm_arb_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 15:0] cfg_arb_age,
+    input logic [  3:0] port_rd_valid,
+    input logic [  3:0] arb_rd_ready,
+    input logic [  3:0] port_wr_valid,
+    input logic [  3:0] port_wr_partial,
+    input logic [511:0] port_wr_data,
+    input logic [ 63:0] port_wr_strb,
+    input logic [  3:0] arb_wr_ready,
+    input logic         sched_ready_rd,
+    input logic         sched_ready_wr,
+    input logic         sched_ready_rmw,
+    input logic         arb_req_valid,
+    input logic [  2:0] arb_req_kind,
+    input logic [  1:0] arb_req_port,
+    input logic         arb_beat_valid,
+    input logic [  1:0] arb_beat_index,
+    input logic [127:0] arb_beat_data,
+    input logic [ 15:0] arb_beat_strb
+);
+
+  // ---------------------------------------------------------------------------
+  // Starvation bound
+  // ---------------------------------------------------------------------------
+  // A request whose class stays ready reaches the top level after 15 aging
+  // periods. From there a read waits at most 8 cycles (four read grants, one
+  // in every two cycles) and a write at most 20 (four write grants, each at
+  // most five cycles apart). 24 cycles of margin cover both.
+  localparam int TOP_STEPS = 15;
+  localparam int TOP_MARGIN = 24;
+
+  int unsigned check_bound;
+  assign check_bound = TOP_STEPS * ((cfg_arb_age == 16'd0) ? 1 : int'(cfg_arb_age)) + TOP_MARGIN;
+
+  logic [7:0] check_valid;
+  logic [7:0] check_ready;
+  logic [7:0] check_grant;
+  int unsigned check_wait[8];
+  logic check_late;
+
+  assign check_valid = {port_wr_valid, port_rd_valid};
+  assign check_grant = {arb_wr_ready, arb_rd_ready};
+
+  always_comb begin
+    for (int port = 0; port < 4; port++) begin
+      check_ready[port]   = sched_ready_rd;
+      check_ready[4+port] = port_wr_partial[port] ? sched_ready_rmw : sched_ready_wr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int src = 0; src < 8; src++) check_wait[src] <= 0;
+    end else begin
+      for (int src = 0; src < 8; src++) begin
+        if (check_valid[src] && check_ready[src] && !check_grant[src]) begin
+          check_wait[src] <= check_wait[src] + 1;
+        end else begin
+          check_wait[src] <= 0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_late = 1'b0;
+    for (int src = 0; src < 8; src++) begin
+      if (check_wait[src] > check_bound) check_late = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat window
+  // ---------------------------------------------------------------------------
+  logic [1:0] check_beats_left;
+  logic [1:0] check_beat_port;
+  logic [1:0] check_beat_next;
+  logic       check_write_grant;
+  logic [1:0] check_grant_port;
+
+  assign check_write_grant = |arb_wr_ready;
+
+  logic [127:0] check_grant_data;
+  logic [ 15:0] check_grant_strb;
+  logic [127:0] check_window_data;
+  logic [ 15:0] check_window_strb;
+
+  always_comb begin
+    check_grant_data  = '0;
+    check_grant_strb  = '0;
+    check_window_data = '0;
+    check_window_strb = '0;
+    for (int port = 0; port < 4; port++) begin
+      if (check_grant_port == port[1:0]) begin
+        check_grant_data = port_wr_data[128*port+:128];
+        check_grant_strb = port_wr_strb[16*port+:16];
+      end
+      if (check_beat_port == port[1:0]) begin
+        check_window_data = port_wr_data[128*port+:128];
+        check_window_strb = port_wr_strb[16*port+:16];
+      end
+    end
+  end
+
+  always_comb begin
+    check_grant_port = 2'd0;
+    for (int port = 0; port < 4; port++) begin
+      if (arb_wr_ready[port] || arb_rd_ready[port]) check_grant_port = port[1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_beats_left <= 2'd0;
+      check_beat_port  <= 2'd0;
+      check_beat_next  <= 2'd0;
+    end else if (check_write_grant) begin
+      check_beats_left <= 2'd3;
+      check_beat_port  <= check_grant_port;
+      check_beat_next  <= 2'd1;
+    end else if (check_beats_left != 2'd0) begin
+      check_beats_left <= check_beats_left - 2'd1;
+      check_beat_next  <= check_beat_next + 2'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant rules
+  // ---------------------------------------------------------------------------
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_grant));
+
+  a_grant_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (check_grant & ~check_valid) == 8'd0);
+
+  a_grant_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (check_grant & ~check_ready) == 8'd0);
+
+  a_no_write_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(check_write_grant && (check_beats_left != 2'd0)));
+
+  a_no_starvation :
+  assert property (@(posedge clk) disable iff (!rst_n) !check_late);
+
+  // ---------------------------------------------------------------------------
+  // Registered outputs
+  // ---------------------------------------------------------------------------
+  a_req_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|check_grant) |=> arb_req_valid && (arb_req_port == $past(
+      check_grant_port
+  )));
+
+  a_req_needs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|check_grant) |=> !arb_req_valid);
+
+  a_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (|check_grant) |=> arb_req_kind == (!$past(
+      check_write_grant
+  ) ? 3'd0 : ($past(
+      |(port_wr_partial & arb_wr_ready)
+  ) ? 3'd2 : 3'd1)));
+
+  a_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_write_grant |=> arb_beat_valid && (arb_beat_index == 2'd0) &&
+          (arb_beat_data == $past(
+      check_grant_data
+  )) && (arb_beat_strb == $past(
+      check_grant_strb
+  )));
+
+  a_beat_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (check_beats_left != 2'd0) |=> arb_beat_valid &&
+          (arb_beat_index == $past(
+      check_beat_next
+  )) && (arb_beat_data == $past(
+      check_window_data
+  )) && (arb_beat_strb == $past(
+      check_window_strb
+  )));
+
+  a_beat_only_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!check_write_grant && (check_beats_left == 2'd0)) |=> !arb_beat_valid);
+
+endmodule
+
+bind pdm_arb pdm_arb_checker u_pdm_arb_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_arb_age    (cfg_arb_age),
+    .port_rd_valid  (port_rd_valid),
+    .arb_rd_ready   (arb_rd_ready),
+    .port_wr_valid  (port_wr_valid),
+    .port_wr_partial(port_wr_partial),
+    .port_wr_data   (port_wr_data),
+    .port_wr_strb   (port_wr_strb),
+    .arb_wr_ready   (arb_wr_ready),
+    .sched_ready_rd (sched_ready_rd),
+    .sched_ready_wr (sched_ready_wr),
+    .sched_ready_rmw(sched_ready_rmw),
+    .arb_req_valid  (arb_req_valid),
+    .arb_req_kind   (arb_req_kind),
+    .arb_req_port   (arb_req_port),
+    .arb_beat_valid (arb_beat_valid),
+    .arb_beat_index (arb_beat_index),
+    .arb_beat_data  (arb_beat_data),
+    .arb_beat_strb  (arb_beat_strb)
+);
