@@ -1,0 +1,187 @@
+// =============================================================================
+// pdm_dfi_checker.sv : command issue and data path assertions
+// =============================================================================
+
+module pdm_dfi_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fsw_tim_load,
+    input logic [7:0] cfg_wl,
+    input logic       seq_cmd_valid,
+    input logic [3:0] seq_cmd,
+    input logic       seq_cmd_rank,
+    input logic       ref_cmd_valid,
+    input logic       ref_cmd_urgent,
+    input logic       sched_cmd_valid,
+    input logic       dfi_ref_accept,
+    input logic       dfi_sched_accept,
+    input logic       dfi_acc_valid,
+    input logic [3:0] dfi_acc_cmd,
+    input logic       dfi_acc_rank,
+    input logic       phy_cmd_valid,
+    input logic [3:0] phy_cmd,
+    input logic       phy_wr_valid,
+    input logic       phy_rd_valid,
+    input logic       phy_mrr_valid,
+    input logic       track_empty,
+    input logic [4:0] mrr_pending,
+    input logic       ram_wr_en,
+    input logic [6:0] ram_wr_addr,
+    input logic       ram_rd_en,
+    input logic [6:0] ram_rd_addr,
+    input logic       burst_start,
+    input logic       burst_active,
+    input logic       wdata_busy
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Source select
+  // ===========================================================================
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dfi_ref_accept && dfi_sched_accept));
+
+  a_seq_always_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmd_valid |-> dfi_acc_valid && !dfi_ref_accept && !dfi_sched_accept &&
+      (dfi_acc_cmd == seq_cmd) && (dfi_acc_rank == seq_cmd_rank));
+
+  a_urgent_before_sched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_cmd_valid && ref_cmd_valid && ref_cmd_urgent |-> dfi_ref_accept);
+
+  a_sched_before_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_cmd_valid && sched_cmd_valid && !(ref_cmd_valid && ref_cmd_urgent) |->
+      dfi_sched_accept);
+
+  a_idle_ref_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_cmd_valid && !sched_cmd_valid && ref_cmd_valid |-> dfi_ref_accept);
+
+  a_accept_has_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dfi_ref_accept |-> ref_cmd_valid) and (dfi_sched_accept |-> sched_cmd_valid));
+
+  a_acc_valid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
+
+  a_phy_cmd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid == $past(
+      dfi_acc_valid
+  ) && (!phy_cmd_valid || phy_cmd == $past(
+      dfi_acc_cmd
+  )));
+
+  // ===========================================================================
+  // Write data window
+  // ===========================================================================
+  // Bit i of the window map is the expected phy_wr_valid i cycles from now.
+  localparam int MAP_W = 264;
+
+  logic [      7:0] wl_q;
+  logic [MAP_W-1:0] window_q;
+  logic [MAP_W-1:0] window_next;
+  logic [MAP_W-1:0] window_new;
+  logic             phy_wr_cmd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wl_q <= 8'd2;
+    end else if (fsw_tim_load) begin
+      wl_q <= (cfg_wl < 8'd2) ? 8'd2 : cfg_wl;
+    end
+  end
+
+  assign phy_wr_cmd  = phy_cmd_valid && (phy_cmd == PDM_CMD_WR);
+  assign window_next = window_q >> 1;
+  assign window_new  = phy_wr_cmd ? ({{(MAP_W - 4) {1'b0}}, 4'hF} << (int'(wl_q) - 1)) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else begin
+      window_q <= window_next | window_new;
+    end
+  end
+
+  a_wr_beats_at_wl :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_wr_valid == window_q[0]);
+
+  a_wr_windows_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (window_next & window_new) == '0);
+
+  a_wr_burst_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_start |-> !burst_active);
+
+  a_load_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !wdata_busy);
+
+  // ===========================================================================
+  // Data RAM slots
+  // ===========================================================================
+  logic [127:0] slot_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_written_q <= '0;
+    end else begin
+      if (ram_rd_en) begin
+        slot_written_q[ram_rd_addr] <= 1'b0;
+      end
+      if (ram_wr_en) begin
+        slot_written_q[ram_wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  a_slot_written_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> slot_written_q[ram_rd_addr]);
+
+  // ===========================================================================
+  // Read return
+  // ===========================================================================
+  a_read_data_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_rd_valid |-> !track_empty);
+
+  a_mrr_response_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> (mrr_pending != '0));
+
+endmodule
+
+bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fsw_tim_load    (fsw_tim_load),
+    .cfg_wl          (cfg_wl),
+    .seq_cmd_valid   (seq_cmd_valid),
+    .seq_cmd         (seq_cmd),
+    .seq_cmd_rank    (seq_cmd_rank),
+    .ref_cmd_valid   (ref_cmd_valid),
+    .ref_cmd_urgent  (ref_cmd_urgent),
+    .sched_cmd_valid (sched_cmd_valid),
+    .dfi_ref_accept  (dfi_ref_accept),
+    .dfi_sched_accept(dfi_sched_accept),
+    .dfi_acc_valid   (dfi_acc_valid),
+    .dfi_acc_cmd     (dfi_acc_cmd),
+    .dfi_acc_rank    (dfi_acc_rank),
+    .phy_cmd_valid   (phy_cmd_valid),
+    .phy_cmd         (phy_cmd),
+    .phy_wr_valid    (phy_wr_valid),
+    .phy_rd_valid    (phy_rd_valid),
+    .phy_mrr_valid   (phy_mrr_valid),
+    .track_empty     (u_rdret.track_empty),
+    .mrr_pending     (u_rdret.mrr_pending_q),
+    .ram_wr_en       (u_wdata.arb_beat_valid),
+    .ram_wr_addr     (u_wdata.ram_wr_slot),
+    .ram_rd_en       (u_wdata.read_valid),
+    .ram_rd_addr     (u_wdata.read_slot),
+    .burst_start     (u_wdata.burst_start),
+    .burst_active    (u_wdata.burst_active_q),
+    .wdata_busy      (u_wdata.dfi_wdata_busy)
+);

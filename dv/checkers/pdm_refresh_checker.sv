@@ -1,0 +1,301 @@
+// =============================================================================
+// pdm_refresh_checker.sv : refresh engine assertions
+// =============================================================================
+
+module pdm_refresh_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fsw_traffic_en,
+    input logic        cfg_two_ranks,
+    input logic        cfg_ref_en,
+    input logic        cfg_mr4_en,
+    input logic        cfg_zq_en,
+    input logic [ 6:0] cfg_postpone,
+    input logic [15:0] tim_refpb_ready,
+    input logic [ 1:0] tim_mr_ready,
+    input logic [ 1:0] tim_mrr_ready,
+    input logic [ 1:0] tim_zql_ready,
+    input logic        dfi_acc_valid,
+    input logic [ 3:0] dfi_acc_cmd,
+    input logic        dfi_acc_rank,
+    input logic [ 2:0] dfi_acc_bank,
+    input logic        dfi_ref_accept,
+    input logic        dfi_mrr_valid,
+    input logic        ref_cmd_valid,
+    input logic [ 3:0] ref_cmd,
+    input logic        ref_cmd_rank,
+    input logic [ 2:0] ref_cmd_bank,
+    input logic [ 3:0] ref_cmd_mrf,
+    input logic [15:0] ref_block,
+    input logic [15:0] ref_debt
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // History
+  // ===========================================================================
+  localparam int HISTORY = 3;
+
+  // Ready bits of the last two cycles, and accepts of the last three
+  logic [15:0] refpb_ready_q[      1:2];
+  logic [ 1:0] mr_ready_q   [      1:2];
+  logic [ 1:0] mrr_ready_q  [      1:2];
+  logic [ 1:0] zql_ready_q  [      1:2];
+  logic        hist_valid_q [1:HISTORY];
+  logic        hist_rank_q  [1:HISTORY];
+  logic        hist_bus_q   [1:HISTORY];
+  logic        hist_wide_q  [1:HISTORY];
+  logic [ 2:0] hist_bank_q  [1:HISTORY];
+  logic        acc_bus;
+  logic        acc_wide;
+
+  assign acc_bus = (dfi_acc_cmd == PDM_CMD_RD) || (dfi_acc_cmd == PDM_CMD_WR) ||
+      (dfi_acc_cmd == PDM_CMD_MRR);
+
+  // Accepts that constrain every later command of their rank
+  assign acc_wide = (dfi_acc_cmd != PDM_CMD_RD) && (dfi_acc_cmd != PDM_CMD_WR) &&
+      (dfi_acc_cmd != PDM_CMD_PRE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 1; i <= 2; i++) begin
+        refpb_ready_q[i] <= '0;
+        mr_ready_q[i]    <= '0;
+        mrr_ready_q[i]   <= '0;
+        zql_ready_q[i]   <= '0;
+      end
+      for (int i = 1; i <= HISTORY; i++) begin
+        hist_valid_q[i] <= 1'b0;
+        hist_rank_q[i]  <= 1'b0;
+        hist_bus_q[i]   <= 1'b0;
+        hist_wide_q[i]  <= 1'b0;
+        hist_bank_q[i]  <= '0;
+      end
+    end else begin
+      refpb_ready_q[1] <= tim_refpb_ready;
+      mr_ready_q[1]    <= tim_mr_ready;
+      mrr_ready_q[1]   <= tim_mrr_ready;
+      zql_ready_q[1]   <= tim_zql_ready;
+      refpb_ready_q[2] <= refpb_ready_q[1];
+      mr_ready_q[2]    <= mr_ready_q[1];
+      mrr_ready_q[2]   <= mrr_ready_q[1];
+      zql_ready_q[2]   <= zql_ready_q[1];
+      hist_valid_q[1]  <= dfi_acc_valid;
+      hist_rank_q[1]   <= dfi_acc_rank;
+      hist_bus_q[1]    <= dfi_acc_valid && acc_bus;
+      hist_wide_q[1]   <= acc_wide;
+      hist_bank_q[1]   <= dfi_acc_bank;
+      for (int i = 2; i <= HISTORY; i++) begin
+        hist_valid_q[i] <= hist_valid_q[i-1];
+        hist_rank_q[i]  <= hist_rank_q[i-1];
+        hist_bus_q[i]   <= hist_bus_q[i-1];
+        hist_wide_q[i]  <= hist_wide_q[i-1];
+        hist_bank_q[i]  <= hist_bank_q[i-1];
+      end
+    end
+  end
+
+  logic rank_conflict;
+  logic bus_conflict;
+
+  always_comb begin
+    rank_conflict = 1'b0;
+    bus_conflict  = 1'b0;
+    for (int i = 1; i <= HISTORY; i++) begin
+      rank_conflict |= hist_valid_q[i] && (hist_rank_q[i] == ref_cmd_rank) &&
+          (hist_wide_q[i] || ((ref_cmd == PDM_CMD_REFPB) && (hist_bank_q[i] == ref_cmd_bank)));
+      bus_conflict |= hist_bus_q[i];
+    end
+  end
+
+  // ===========================================================================
+  // Accepted refresh commands
+  // ===========================================================================
+  logic ref_acc_refpb;
+  logic ref_acc_mrr;
+  logic ref_acc_zqstart;
+  logic ref_acc_zqlatch;
+
+  assign ref_acc_refpb   = dfi_ref_accept && (ref_cmd == PDM_CMD_REFPB);
+  assign ref_acc_mrr     = dfi_ref_accept && (ref_cmd == PDM_CMD_MRR);
+  assign ref_acc_zqstart = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQSTART);
+  assign ref_acc_zqlatch = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQLATCH);
+
+  // Readiness two cycles before the accept
+  a_refpb_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_refpb |-> refpb_ready_q[2][{
+    ref_cmd_rank, ref_cmd_bank
+  }]);
+
+  a_mrr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_mrr |-> mrr_ready_q[2][ref_cmd_rank]);
+
+  a_zqstart_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_zqstart |-> mr_ready_q[2][ref_cmd_rank]);
+
+  a_zqlatch_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_zqlatch |-> zql_ready_q[2][ref_cmd_rank]);
+
+  // No accept since those ready bits that they do not account for
+  a_rank_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ref_accept |-> !rank_conflict);
+
+  a_bus_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrr |-> !bus_conflict);
+
+  // ===========================================================================
+  // Presented commands
+  // ===========================================================================
+  a_quiet_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !ref_cmd_valid);
+
+  a_rank_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && ref_cmd_rank |-> cfg_two_ranks);
+
+  a_cmd_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid |-> (ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_MRR) ||
+      (ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH));
+
+  a_refpb_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && (ref_cmd == PDM_CMD_REFPB) |-> cfg_ref_en);
+
+  a_mrr_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && (ref_cmd == PDM_CMD_MRR) |-> cfg_mr4_en &&
+      (ref_cmd_mrf == PDM_MRF_REF_RATE));
+
+  a_zq_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && ((ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH)) |->
+      cfg_zq_en);
+
+  a_refpb_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && (ref_cmd == PDM_CMD_REFPB) |-> ref_block[{
+    ref_cmd_rank, ref_cmd_bank
+  }]);
+
+  a_block_one_per_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      ref_block[7:0]
+  ) && $onehot0(
+      ref_block[15:8]
+  ));
+
+  // ===========================================================================
+  // Debt and rounds
+  // ===========================================================================
+  // The engine stores the debt plus the pull-in limit of eight. A debt below
+  // the limit wraps to a large value and fails these checks as well.
+  localparam int PULLIN_BANKS = 8;
+
+  a_debt_postpone_rank0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ref_debt[7:0]) <= int'(cfg_postpone) + PULLIN_BANKS);
+
+  a_debt_postpone_rank1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ref_debt[15:8]) <= int'(cfg_postpone) + PULLIN_BANKS);
+
+  logic [7:0] round_q   [0:1];
+  logic       acc_refpb;
+  logic       acc_refab;
+
+  assign acc_refpb = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_REFPB);
+  assign acc_refab = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_REFAB);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_q[0] <= '0;
+      round_q[1] <= '0;
+    end else if (acc_refab) begin
+      round_q[dfi_acc_rank] <= '0;
+    end else if (acc_refpb) begin
+      if ((round_q[dfi_acc_rank] | (8'd1 << dfi_acc_bank)) == 8'hFF) begin
+        round_q[dfi_acc_rank] <= '0;
+      end else begin
+        round_q[dfi_acc_rank] <= round_q[dfi_acc_rank] | (8'd1 << dfi_acc_bank);
+      end
+    end
+  end
+
+  a_once_per_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_refpb |-> !round_q[dfi_acc_rank][dfi_acc_bank]);
+
+  // ===========================================================================
+  // MR4 and ZQ order
+  // ===========================================================================
+  logic mrr_open_q;
+  logic zq_open_q;
+  logic zq_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrr_open_q <= 1'b0;
+      zq_open_q  <= 1'b0;
+      zq_rank_q  <= 1'b0;
+    end else begin
+      if (ref_acc_mrr) begin
+        mrr_open_q <= 1'b1;
+      end else if (dfi_mrr_valid) begin
+        mrr_open_q <= 1'b0;
+      end
+      if (ref_acc_zqstart) begin
+        zq_open_q <= 1'b1;
+        zq_rank_q <= ref_cmd_rank;
+      end else if (ref_acc_zqlatch) begin
+        zq_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_mrr_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrr |-> !mrr_open_q);
+
+  a_zqstart_one_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_zqstart |-> !zq_open_q);
+
+  a_zqlatch_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_zqlatch |-> zq_open_q && (zq_rank_q == ref_cmd_rank));
+
+endmodule
+
+bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fsw_traffic_en (fsw_traffic_en),
+    .cfg_two_ranks  (cfg_two_ranks),
+    .cfg_ref_en     (cfg_ref_en),
+    .cfg_mr4_en     (cfg_mr4_en),
+    .cfg_zq_en      (cfg_zq_en),
+    .cfg_postpone   (cfg_postpone),
+    .tim_refpb_ready(tim_refpb_ready),
+    .tim_mr_ready   (tim_mr_ready),
+    .tim_mrr_ready  (tim_mrr_ready),
+    .tim_zql_ready  (tim_zql_ready),
+    .dfi_acc_valid  (dfi_acc_valid),
+    .dfi_acc_cmd    (dfi_acc_cmd),
+    .dfi_acc_rank   (dfi_acc_rank),
+    .dfi_acc_bank   (dfi_acc_bank),
+    .dfi_ref_accept (dfi_ref_accept),
+    .dfi_mrr_valid  (dfi_mrr_valid),
+    .ref_cmd_valid  (ref_cmd_valid),
+    .ref_cmd        (ref_cmd),
+    .ref_cmd_rank   (ref_cmd_rank),
+    .ref_cmd_bank   (ref_cmd_bank),
+    .ref_cmd_mrf    (ref_cmd_mrf),
+    .ref_block      (ref_block),
+    .ref_debt       (ref_debt)
+);

@@ -1,0 +1,60 @@
+# =============================================================================
+# test_refresh.py : pytest runner of the refresh engine testbench
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "refresh"
+
+# The simulator's Python path is taken from this process.
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+TESTS = [
+    "test_debt_and_rounds",
+    "test_urgent_escalation",
+    "test_pullin",
+    "test_mr4_rate",
+    "test_zq_order",
+    "test_load_and_quiesce",
+    "test_single_rank",
+]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sim = get_runner("verilator")
+    sim.build(
+        sources=[
+            ROOT / "rtl" / "pdm_refresh.v",
+            ROOT / "dv" / "checkers" / "pdm_refresh_checker.sv",
+        ],
+        includes=[ROOT / "rtl" / "include"],
+        hdl_toplevel="pdm_refresh",
+        build_dir=BUILD,
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        always=False,
+    )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_refresh(runner, testcase):
+    results = runner.test(
+        test_module="refresh_tb",
+        hdl_toplevel="pdm_refresh",
+        testcase=testcase,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+    total, failed = get_results(results)
+    assert total == 1, f"{testcase}: {total} tests ran"
+    assert failed == 0, f"{testcase} failed"

@@ -1,0 +1,344 @@
+// =============================================================================
+// pdm_dfi_wdata.v : write data RAM, merge lines and WL timing
+// =============================================================================
+
+module pdm_dfi_wdata (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         fsw_tim_load,
+    input  wire [  7:0] cfg_wl,
+    input  wire         sched_adm_valid,
+    input  wire [  4:0] sched_adm_entry,
+    input  wire         arb_beat_valid,
+    input  wire [  1:0] arb_beat_index,
+    input  wire [127:0] arb_beat_data,
+    input  wire [ 15:0] arb_beat_strb,
+    input  wire         dfi_wr_acc_valid,
+    input  wire [  4:0] dfi_wr_acc_entry,
+    input  wire         dfi_wr_acc_rmw,
+    input  wire [  1:0] dfi_wr_acc_merge,
+    input  wire         dfi_merge_wr_valid,
+    input  wire [  1:0] dfi_merge_wr_line,
+    input  wire [  1:0] dfi_merge_wr_beat,
+    input  wire [127:0] dfi_merge_wr_data,
+    output wire         dfi_wr_done_valid,
+    output wire [  4:0] dfi_wr_done_entry,
+    output wire         dfi_wdata_busy,
+    output wire         phy_wr_valid,
+    output wire [127:0] phy_wr_data
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer SLOT_W = PDM_ENTRY_W + PDM_BEAT_W;
+  localparam integer SLOTS = PDM_ENTRIES * PDM_BEATS;
+  localparam integer TIME_W = PDM_TIM_W;
+  localparam integer MERGE_BEATS = PDM_MERGE_LINES * PDM_BEATS;
+  localparam integer BYTE_W = 8;
+
+  // Every pending WR holds its own scheduler entry until its last beat is read,
+  // so the queue can never hold more WRs than there are entries.
+  localparam integer PEND_DEPTH = PDM_ENTRIES;
+  localparam integer PEND_AW = PDM_ENTRY_W;
+  localparam integer PEND_W = TIME_W + PDM_ENTRY_W + 1 + PDM_MERGE_W;
+
+  localparam [TIME_W-1:0] WL_MIN = 8'd2;
+  localparam integer BEAT_LAST_INT = PDM_BEATS - 1;
+  localparam [PDM_BEAT_W-1:0] BEAT_LAST = BEAT_LAST_INT[PDM_BEAT_W-1:0];
+  localparam [PDM_BEAT_W-1:0] BEAT_ONE = {{(PDM_BEAT_W - 1) {1'b0}}, 1'b1};
+  localparam [TIME_W-1:0] TIME_ONE = {{(TIME_W - 1) {1'b0}}, 1'b1};
+
+  // ===========================================================================
+  // Data and strobe RAM writes
+  // ===========================================================================
+  reg  [PDM_ENTRY_W-1:0] adm_entry_q;
+  wire [PDM_ENTRY_W-1:0] adm_entry;
+  wire [     SLOT_W-1:0] ram_wr_slot;
+
+  // Beat 0 arrives with the admission, so its entry is taken straight from
+  // the scheduler and held for beats 1 to 3.
+  assign adm_entry   = (arb_beat_index == {PDM_BEAT_W{1'b0}}) ? sched_adm_entry : adm_entry_q;
+  assign ram_wr_slot = {adm_entry, arb_beat_index};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_entry_q <= {PDM_ENTRY_W{1'b0}};
+    end else if (arb_beat_valid && (arb_beat_index == {PDM_BEAT_W{1'b0}})) begin
+      adm_entry_q <= sched_adm_entry;
+    end
+  end
+
+  // Read admissions take an entry without beats and need no action here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              wdata_unused_adm_valid = sched_adm_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // WL copy and time base
+  // ===========================================================================
+  reg  [TIME_W-1:0] wl_m2_q;
+  reg               wl_two_q;
+  reg  [TIME_W-1:0] time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wl_m2_q  <= {TIME_W{1'b0}};
+      wl_two_q <= 1'b1;
+    end else if (fsw_tim_load) begin
+      wl_m2_q  <= (cfg_wl > WL_MIN) ? cfg_wl - WL_MIN : {TIME_W{1'b0}};
+      wl_two_q <= (cfg_wl <= WL_MIN);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= {TIME_W{1'b0}};
+    end else begin
+      time_q <= time_q + TIME_ONE;
+    end
+  end
+
+  // ===========================================================================
+  // Accepted WR, stage 1
+  // ===========================================================================
+  reg                   wr_valid_s1;
+  reg [PDM_ENTRY_W-1:0] wr_entry_s1;
+  reg                   wr_rmw_s1;
+  reg [PDM_MERGE_W-1:0] wr_merge_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_s1 <= 1'b0;
+      wr_entry_s1 <= {PDM_ENTRY_W{1'b0}};
+      wr_rmw_s1   <= 1'b0;
+      wr_merge_s1 <= {PDM_MERGE_W{1'b0}};
+    end else begin
+      wr_valid_s1 <= dfi_wr_acc_valid;
+      wr_entry_s1 <= dfi_wr_acc_entry;
+      wr_rmw_s1   <= dfi_wr_acc_rmw;
+      wr_merge_s1 <= dfi_wr_acc_merge;
+    end
+  end
+
+  // ===========================================================================
+  // Pending WR queue
+  // ===========================================================================
+  // Stage 1 is the PHY command cycle. Beat 0 is read from the RAM WL - 1 cycles
+  // after the accept, so at stage 1 itself when WL is 2 and from the queue
+  // when its time stamp comes up otherwise.
+  wire [TIME_W-1:0] pend_due_s1;
+  wire              pend_push;
+  wire [PEND_W-1:0] pend_push_data;
+  wire              pend_pop;
+  wire [PEND_W-1:0] pend_head;
+  wire              pend_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              pend_full;
+  wire [ PEND_AW:0] pend_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pend_due_s1 = time_q + wl_m2_q;
+  assign pend_push = wr_valid_s1 && !wl_two_q;
+  assign pend_push_data = {pend_due_s1, wr_entry_s1, wr_rmw_s1, wr_merge_s1};
+
+  pdm_fifo #(
+      .WIDTH (PEND_W),
+      .DEPTH (PEND_DEPTH),
+      .ADDR_W(PEND_AW)
+  ) u_pend_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pend_push),
+      .push_data(pend_push_data),
+      .pop      (pend_pop),
+      .pop_data (pend_head),
+      .empty    (pend_empty),
+      .full     (pend_full),
+      .count    (pend_count)
+  );
+
+  wire [     TIME_W-1:0] head_due;
+  wire [PDM_ENTRY_W-1:0] head_entry;
+  wire                   head_rmw;
+  wire [PDM_MERGE_W-1:0] head_merge;
+
+  assign {head_due, head_entry, head_rmw, head_merge} = pend_head;
+  assign pend_pop = !pend_empty && (head_due == time_q);
+
+  // ===========================================================================
+  // Burst read
+  // ===========================================================================
+  wire                   burst_start;
+  wire [PDM_ENTRY_W-1:0] burst_start_entry;
+  wire                   burst_start_rmw;
+  wire [PDM_MERGE_W-1:0] burst_start_merge;
+  reg                    burst_active_q;
+  reg  [ PDM_BEAT_W-1:0] burst_beat_q;
+  reg  [PDM_ENTRY_W-1:0] burst_entry_q;
+  reg                    burst_rmw_q;
+  reg  [PDM_MERGE_W-1:0] burst_merge_q;
+
+  assign burst_start = (wr_valid_s1 && wl_two_q) || pend_pop;
+  assign burst_start_entry = wl_two_q ? wr_entry_s1 : head_entry;
+  assign burst_start_rmw = wl_two_q ? wr_rmw_s1 : head_rmw;
+  assign burst_start_merge = wl_two_q ? wr_merge_s1 : head_merge;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_active_q <= 1'b0;
+      burst_beat_q   <= {PDM_BEAT_W{1'b0}};
+      burst_entry_q  <= {PDM_ENTRY_W{1'b0}};
+      burst_rmw_q    <= 1'b0;
+      burst_merge_q  <= {PDM_MERGE_W{1'b0}};
+    end else if (burst_start) begin
+      burst_active_q <= 1'b1;
+      burst_beat_q   <= BEAT_ONE;
+      burst_entry_q  <= burst_start_entry;
+      burst_rmw_q    <= burst_start_rmw;
+      burst_merge_q  <= burst_start_merge;
+    end else if (burst_active_q) begin
+      burst_active_q <= (burst_beat_q != BEAT_LAST);
+      burst_beat_q   <= burst_beat_q + BEAT_ONE;
+    end
+  end
+
+  wire                   read_valid;
+  wire [PDM_ENTRY_W-1:0] read_entry;
+  wire [ PDM_BEAT_W-1:0] read_beat;
+  wire                   read_rmw;
+  wire [PDM_MERGE_W-1:0] read_merge;
+  wire [     SLOT_W-1:0] read_slot;
+
+  assign read_valid = burst_start || burst_active_q;
+  assign read_entry = burst_start ? burst_start_entry : burst_entry_q;
+  assign read_beat  = burst_start ? {PDM_BEAT_W{1'b0}} : burst_beat_q;
+  assign read_rmw   = burst_start ? burst_start_rmw : burst_rmw_q;
+  assign read_merge = burst_start ? burst_start_merge : burst_merge_q;
+  assign read_slot  = {read_entry, read_beat};
+
+  // ===========================================================================
+  // Data and strobe RAMs
+  // ===========================================================================
+  wire [PDM_DATA_W-1:0] ram_rd_data;
+  wire [PDM_STRB_W-1:0] strb_rd_data;
+
+  pdm_ram_1r1w #(
+      .WIDTH (PDM_DATA_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (arb_beat_valid),
+      .wr_addr(ram_wr_slot),
+      .wr_data(arb_beat_data),
+      .rd_en  (read_valid),
+      .rd_addr(read_slot),
+      .rd_data(ram_rd_data)
+  );
+
+  pdm_ram_1r1w #(
+      .WIDTH (PDM_STRB_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_strb_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (arb_beat_valid),
+      .wr_addr(ram_wr_slot),
+      .wr_data(arb_beat_strb),
+      .rd_en  (read_valid),
+      .rd_addr(read_slot),
+      .rd_data(strb_rd_data)
+  );
+
+  // ===========================================================================
+  // Merge lines
+  // ===========================================================================
+  reg [MERGE_BEATS*PDM_DATA_W-1:0] merge_data_q;
+
+  always @(posedge clk) begin
+    if (dfi_merge_wr_valid) begin
+      merge_data_q[{dfi_merge_wr_line, dfi_merge_wr_beat}*PDM_DATA_W+:PDM_DATA_W] <=
+          dfi_merge_wr_data;
+    end
+  end
+
+  // ===========================================================================
+  // Beat pipeline, RAM output stage
+  // ===========================================================================
+  reg                   beat_valid_s2;
+  reg                   beat_rmw_s2;
+  reg                   beat_last_s2;
+  reg [PDM_ENTRY_W-1:0] beat_entry_s2;
+  reg [ PDM_DATA_W-1:0] beat_merge_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s2 <= 1'b0;
+      beat_rmw_s2   <= 1'b0;
+      beat_last_s2  <= 1'b0;
+      beat_entry_s2 <= {PDM_ENTRY_W{1'b0}};
+    end else begin
+      beat_valid_s2 <= read_valid;
+      beat_rmw_s2   <= read_rmw;
+      beat_last_s2  <= read_valid && (read_beat == BEAT_LAST);
+      beat_entry_s2 <= read_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid && read_rmw) begin
+      beat_merge_s2 <= merge_data_q[{read_merge, read_beat}*PDM_DATA_W+:PDM_DATA_W];
+    end
+  end
+
+  // Byte merge
+  wire [PDM_STRB_W-1:0] beat_take_ram;
+  reg [PDM_DATA_W-1:0] beat_merged;
+  integer byte_index;
+
+  assign beat_take_ram = strb_rd_data | {PDM_STRB_W{!beat_rmw_s2}};
+
+  always @(*) begin
+    for (byte_index = 0; byte_index < PDM_STRB_W; byte_index = byte_index + 1) begin
+      beat_merged[byte_index*BYTE_W+:BYTE_W] = beat_take_ram[byte_index] ?
+          ram_rd_data[byte_index*BYTE_W+:BYTE_W] : beat_merge_s2[byte_index*BYTE_W+:BYTE_W];
+    end
+  end
+
+  // ===========================================================================
+  // PHY write data
+  // ===========================================================================
+  reg                  phy_wr_valid_q;
+  reg [PDM_DATA_W-1:0] phy_wr_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_wr_valid_q <= 1'b0;
+      phy_wr_data_q  <= {PDM_DATA_W{1'b0}};
+    end else begin
+      phy_wr_valid_q <= beat_valid_s2;
+      if (beat_valid_s2) begin
+        phy_wr_data_q <= beat_merged;
+      end
+    end
+  end
+
+  assign phy_wr_valid = phy_wr_valid_q;
+  assign phy_wr_data = phy_wr_data_q;
+
+  // The entry is released once its last beat has left the RAM.
+  assign dfi_wr_done_valid = beat_last_s2;
+  assign dfi_wr_done_entry = beat_entry_s2;
+
+  assign dfi_wdata_busy    = wr_valid_s1 || !pend_empty || burst_active_q || beat_valid_s2 ||
+      phy_wr_valid_q;
+
+endmodule
