@@ -1,0 +1,206 @@
+// =============================================================================
+// pdm_phyif_checker.sv : PHY-side command and data protocol
+// =============================================================================
+
+module pdm_phyif_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fsw_tim_load,
+    input logic [7:0] cfg_wl,
+    input logic       seq_cmd_valid,
+    input logic       ref_cmd_valid,
+    input logic       dfi_ref_accept,
+    input logic       sched_cmd_valid,
+    input logic       dfi_sched_accept,
+    input logic       dfi_acc_valid,
+    input logic [3:0] dfi_acc_cmd,
+    input logic       dfi_acc_rank,
+    input logic [2:0] dfi_acc_bank,
+    input logic       phy_cmd_valid,
+    input logic [3:0] phy_cmd,
+    input logic       phy_cmd_rank,
+    input logic [2:0] phy_cmd_bank,
+    input logic       phy_wr_valid,
+    input logic       phy_rd_valid,
+    input logic       phy_mrr_valid
+);
+
+  `include "pdm_defs.vh"
+
+  localparam integer WL_MIN = 2;
+  localparam integer DUE_W = 264;
+  localparam integer RD_BEATS = 4;
+  localparam integer COUNT_W = 16;
+
+  // ===========================================================================
+  // Write latency copy
+  // ===========================================================================
+  logic [7:0] wl_q;
+  logic       wl_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wl_q        <= 8'd0;
+      wl_loaded_q <= 1'b0;
+    end else if (fsw_tim_load) begin
+      wl_q        <= cfg_wl;
+      wl_loaded_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Write data windows
+  // ===========================================================================
+  logic             phy_wr;
+  logic             phy_rd;
+  logic             phy_mrr;
+  logic [DUE_W-1:0] wr_due_q;
+  logic [DUE_W-1:0] wr_window;
+
+  assign phy_wr    = phy_cmd_valid && phy_cmd == PDM_CMD_WR;
+  assign phy_rd    = phy_cmd_valid && phy_cmd == PDM_CMD_RD;
+  assign phy_mrr   = phy_cmd_valid && phy_cmd == PDM_CMD_MRR;
+
+  // Bit k stands for k + 1 cycles after this one
+  assign wr_window = {{(DUE_W - 4) {1'b0}}, 4'b1111} << (wl_q - 8'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_due_q <= '0;
+    end else begin
+      wr_due_q <= (wr_due_q >> 1) | (phy_wr ? wr_window : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Outstanding reads
+  // ===========================================================================
+  logic [COUNT_W-1:0] rd_beats_q;
+  logic [COUNT_W-1:0] mrr_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_beats_q  <= '0;
+      mrr_count_q <= '0;
+    end else begin
+      rd_beats_q <= rd_beats_q + (phy_rd ? COUNT_W'(RD_BEATS) : '0)
+          - (phy_rd_valid ? COUNT_W'(1) : '0);
+      mrr_count_q <= mrr_count_q + (phy_mrr ? COUNT_W'(1) : '0)
+          - (phy_mrr_valid ? COUNT_W'(1) : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Accepted command registered to the PHY
+  // ===========================================================================
+  logic       acc_valid_q;
+  logic [3:0] acc_cmd_q;
+  logic       acc_rank_q;
+  logic [2:0] acc_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+      acc_cmd_q   <= PDM_CMD_NOP;
+      acc_rank_q  <= 1'b0;
+      acc_bank_q  <= 3'd0;
+    end else begin
+      acc_valid_q <= dfi_acc_valid;
+      acc_cmd_q   <= dfi_acc_cmd;
+      acc_rank_q  <= dfi_acc_rank;
+      acc_bank_q  <= dfi_acc_bank;
+    end
+  end
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+  a_phy_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({phy_cmd_valid, phy_wr_valid}));
+
+  a_phy_cmd_known :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid |-> !$isunknown(
+      {phy_cmd, phy_cmd_rank}
+  ));
+
+  a_phy_cmd_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_cmd_valid |-> phy_cmd >= PDM_CMD_ACT && phy_cmd <= PDM_CMD_CBTEXIT);
+
+  // One accept per cycle, the sequencer always taken
+  a_one_source_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {seq_cmd_valid, dfi_ref_accept, dfi_sched_accept}
+  ));
+
+  a_ref_accept_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ref_accept |-> ref_cmd_valid);
+
+  a_sched_accept_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_sched_accept |-> sched_cmd_valid);
+
+  a_acc_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
+
+  a_phy_cmd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid == acc_valid_q);
+
+  a_phy_cmd_matches_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_cmd_valid |-> phy_cmd == acc_cmd_q && phy_cmd_rank == acc_rank_q);
+
+  a_phy_bank_matches_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_cmd_valid && (phy_cmd == PDM_CMD_RD || phy_cmd == PDM_CMD_WR || phy_cmd == PDM_CMD_ACT
+                      || phy_cmd == PDM_CMD_PRE || phy_cmd == PDM_CMD_REFPB)
+    |-> phy_cmd_bank == acc_bank_q);
+
+  // ===========================================================================
+  // Write data
+  // ===========================================================================
+  a_wl_supported :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> cfg_wl >= 8'(WL_MIN));
+
+  a_wr_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_wr |-> wl_loaded_q);
+
+  a_wr_data_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_wr_valid |-> wr_due_q[0]);
+
+  a_wr_data_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_due_q[0] |-> phy_wr_valid);
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  a_rd_data_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_rd_valid |-> rd_beats_q != '0);
+
+  a_mrr_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> mrr_count_q != '0);
+
+endmodule
+
+bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fsw_tim_load    (fsw_tim_load),
+    .cfg_wl          (cfg_wl),
+    .seq_cmd_valid   (seq_cmd_valid),
+    .ref_cmd_valid   (ref_cmd_valid),
+    .dfi_ref_accept  (dfi_ref_accept),
+    .sched_cmd_valid (sched_cmd_valid),
+    .dfi_sched_accept(dfi_sched_accept),
+    .dfi_acc_valid   (dfi_acc_valid),
+    .dfi_acc_cmd     (dfi_acc_cmd),
+    .dfi_acc_rank    (dfi_acc_rank),
+    .dfi_acc_bank    (dfi_acc_bank),
+    .phy_cmd_valid   (phy_cmd_valid),
+    .phy_cmd         (phy_cmd),
+    .phy_cmd_rank    (phy_cmd_rank),
+    .phy_cmd_bank    (phy_cmd_bank),
+    .phy_wr_valid    (phy_wr_valid),
+    .phy_rd_valid    (phy_rd_valid),
+    .phy_mrr_valid   (phy_mrr_valid)
+);
