@@ -1,0 +1,298 @@
+// =============================================================================
+// pdm_port_checker.sv : host port reorder and ordering assertions
+// =============================================================================
+
+module pdm_port_checker #(
+    parameter integer AXI_ID_WIDTH = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_axi_awvalid,
+    input logic                    s_axi_awready,
+    input logic [AXI_ID_WIDTH-1:0] s_axi_awid,
+    input logic                    s_axi_bvalid,
+    input logic                    s_axi_bready,
+    input logic [AXI_ID_WIDTH-1:0] s_axi_bid,
+    input logic                    s_axi_rvalid,
+    input logic                    port_rd0_valid,
+    input logic [             3:0] port_rd0_slot,
+    input logic                    port_rd1_valid,
+    input logic [             3:0] port_rd1_slot,
+    input logic                    port_wr0_valid,
+    input logic                    arb_wr0_ready,
+    input logic                    port_wr1_valid,
+    input logic                    arb_wr1_ready,
+    input logic                    port_idle
+);
+
+  localparam integer BURSTS = 8;
+  localparam integer SLOTS = 32;
+  localparam integer B_DEPTH = 16;
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+  logic [SLOTS-1:0] free;
+  logic [SLOTS*4-1:0] arrived;
+  logic emit;
+  logic [4:0] emit_link;
+  logic issue;
+  logic consume;
+  logic [SLOTS-1:0] spent;
+  logic [SLOTS-1:0] give;
+  logic [4:0] r_line;
+  logic [1:0] r_beat;
+  logic r_decerr;
+  logic [1:0] ret_own;
+  logic [7:0] ret_slot;
+  logic [3:0] ret_beat;
+
+  assign free      = pdm_port.u_rd.u_rob.port_slot_free_q;
+  assign arrived   = pdm_port.u_rd.u_rob.port_rob_arrived_q;
+  assign emit      = pdm_port.u_rd.port_split_emit;
+  assign emit_link = pdm_port.u_rd.port_split_link;
+  assign issue     = pdm_port.u_rd.port_r_issue;
+  assign consume   = pdm_port.u_rd.port_r_consume;
+  assign spent     = pdm_port.u_rd.u_rob.port_slot_spent_q;
+  assign give      = pdm_port.u_rd.u_rob.port_slot_give;
+  assign r_line    = pdm_port.u_rd.port_r_line;
+  assign r_beat    = pdm_port.u_rd.port_r_beat;
+  assign r_decerr  = pdm_port.u_rd.u_rob.rob_line_decerr;
+  assign ret_own   = pdm_port.u_rd.u_rob.port_ret_own;
+  assign ret_slot  = pdm_port.u_rd.ret_slot;
+  assign ret_beat  = pdm_port.u_rd.ret_beat;
+
+  // Slot allocation and release
+  a_take_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> free[emit_link]);
+
+  a_release_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) consume |-> !free[r_line] && !spent[r_line]);
+
+  a_release_spent_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (give & ~spent) == '0);
+
+  a_release_after_all_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (give & ~pdm_port.u_rd.u_rob.port_slot_decerr_q & ~pdm_port.u_rd.u_rob.port_slot_filled) == '0);
+
+  a_spent_not_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (spent & free) == '0);
+
+  a_request_held_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) port_rd0_valid |-> !free[{
+    1'b0, port_rd0_slot
+  }]);
+
+  a_request_held_slot1 :
+  assert property (@(posedge clk) disable iff (!rst_n) port_rd1_valid |-> !free[{
+    1'b1, port_rd1_slot
+  }]);
+
+  // Return data lands once in a held slot
+  genvar chan;
+  generate
+    for (chan = 0; chan < 2; chan = chan + 1) begin : g_ret
+      wire [4:0] ret_link = {chan[0], ret_slot[chan*4+:4]};
+
+      a_return_to_held_slot :
+      assert property (@(posedge clk) disable iff (!rst_n) ret_own[chan] |-> !free[ret_link]);
+
+      a_return_once :
+      assert property (@(posedge clk) disable iff (!rst_n) ret_own[chan] |-> !arrived[{
+        ret_link, ret_beat[chan*2+:2]
+      }]);
+    end
+  endgenerate
+
+  // A beat is read only after it arrived
+  a_read_after_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !r_decerr |-> arrived[{
+    r_line, r_beat
+  }]);
+
+  // Every held slot is on exactly one burst's line list
+  int unsigned listed;
+  always_comb begin
+    listed = 0;
+    for (int entry = 0; entry < BURSTS; entry++) begin
+      listed += int'(pdm_port.u_rd.port_bt_lcount_q[entry]);
+    end
+  end
+
+  a_slots_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) listed + $countones(
+      free
+  ) + $countones(
+      spent
+  ) == SLOTS);
+
+  // R start order: no older unfinished burst of the same ID, and either the
+  // oldest burst of the port or every line already split
+  logic load;
+  logic [2:0] pick;
+  logic [2:0] head;
+  logic older_same_id;
+  assign load = pdm_port.u_rd.port_r_load;
+  assign pick = pdm_port.u_rd.port_r_pick;
+  assign head = pdm_port.u_rd.port_bt_head_q;
+
+  // Position behind the oldest burst of the port
+  function automatic logic [2:0] age(input logic [2:0] entry);
+    return entry - head;
+  endfunction
+
+  always_comb begin
+    older_same_id = 1'b0;
+    for (int entry = 0; entry < BURSTS; entry++) begin
+      if (pdm_port.u_rd.port_bt_valid_q[entry] && !pdm_port.u_rd.port_bt_done_q[entry]
+          && !(pdm_port.u_rd.port_r_finish && (pdm_port.u_rd.port_r_tag_q == 3'(entry)))
+          && (pdm_port.u_rd.port_bt_id_q[entry] == pdm_port.u_rd.port_bt_id_q[pick])
+          && (age(
+              3'(entry)
+          ) < age(
+              pick
+          ))) begin
+        older_same_id = 1'b1;
+      end
+    end
+  end
+
+  a_r_start_id_order :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !older_same_id)
+  else
+    $error(
+        "R start of burst %0d (head %0d) with an older burst of its ID open: valid %b done %b",
+        pick,
+        head,
+        pdm_port.u_rd.port_bt_valid_q,
+        pdm_port.u_rd.port_bt_done_q
+    );
+
+  a_r_start_escape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> (pick == head) || pdm_port.u_rd.port_bt_split_q[pick]);
+
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+  // Shadow queue of AW IDs: B must come back in exactly this order
+  logic [AXI_ID_WIDTH-1:0] aw_ids[B_DEPTH];
+  logic [3:0] aw_wr_ptr;
+  logic [3:0] aw_rd_ptr;
+  int unsigned aw_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_wr_ptr <= '0;
+      aw_rd_ptr <= '0;
+      aw_count  <= 0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready) begin
+        aw_ids[aw_wr_ptr] <= s_axi_awid;
+        aw_wr_ptr <= aw_wr_ptr + 1'b1;
+      end
+      if (s_axi_bvalid && s_axi_bready) begin
+        aw_rd_ptr <= aw_rd_ptr + 1'b1;
+      end
+      aw_count <= aw_count + ((s_axi_awvalid && s_axi_awready) ? 1 : 0)
+                - ((s_axi_bvalid && s_axi_bready) ? 1 : 0);
+    end
+  end
+
+  a_b_in_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> (aw_count != 0) && (s_axi_bid == aw_ids[aw_rd_ptr]));
+
+  a_aw_shadow_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_count <= B_DEPTH);
+
+  // No all-zero line reaches a channel
+  a_no_empty_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.u_wr.port_asm_go && pdm_port.u_wr.port_asm_send
+      |-> (pdm_port.u_wr.port_asm_mask != 64'd0));
+
+  // Beats 1 to 3 follow a grant with no new request
+  a_wr0_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_wr0_valid && arb_wr0_ready |=> !port_wr0_valid [* 3]);
+
+  a_wr1_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_wr1_valid && arb_wr1_ready |=> !port_wr1_valid [* 3]);
+
+  a_wr0_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_wr0_valid && arb_wr0_ready |=> (pdm_port.u_wr.g_send[0].send_beat_q == 2'd1)
+      ##1 (pdm_port.u_wr.g_send[0].send_beat_q == 2'd2)
+      ##1 (pdm_port.u_wr.g_send[0].send_beat_q == 2'd3));
+
+  a_wr1_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_wr1_valid && arb_wr1_ready |=> (pdm_port.u_wr.g_send[1].send_beat_q == 2'd1)
+      ##1 (pdm_port.u_wr.g_send[1].send_beat_q == 2'd2)
+      ##1 (pdm_port.u_wr.g_send[1].send_beat_q == 2'd3));
+
+  // Pending line counts never wrap
+  logic pend_underflow;
+  always_comb begin
+    pend_underflow = 1'b0;
+    for (int chan_index = 0; chan_index < 2; chan_index++) begin
+      if (pdm_port.u_wr.port_line_done[chan_index]
+          && (pdm_port.u_wr.port_bt_pend_q[pdm_port.u_wr.port_line_done_tag[chan_index*3+:3]] == 0)) begin
+        pend_underflow = 1'b1;
+      end
+    end
+  end
+
+  a_pending_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_underflow);
+
+  // ===========================================================================
+  // Port
+  // ===========================================================================
+  a_decerr_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.u_wr.wr_decerr_valid && !pdm_port.u_wr.wr_decerr_taken
+      |=> pdm_port.u_wr.wr_decerr_valid && $stable(
+      pdm_port.u_wr.wr_decerr_addr
+  ));
+
+  a_decerr_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.u_rd.rd_decerr_valid && !pdm_port.u_rd.rd_decerr_taken
+      |=> pdm_port.u_rd.rd_decerr_valid && $stable(
+      pdm_port.u_rd.rd_decerr_addr
+  ));
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> !s_axi_bvalid && !s_axi_rvalid);
+
+  a_idle_no_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> (aw_count == 0));
+
+endmodule
+
+bind pdm_port pdm_port_checker #(
+    .AXI_ID_WIDTH(AXI_ID_WIDTH)
+) u_pdm_port_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axi_awvalid (s_axi_awvalid),
+    .s_axi_awready (s_axi_awready),
+    .s_axi_awid    (s_axi_awid),
+    .s_axi_bvalid  (s_axi_bvalid),
+    .s_axi_bready  (s_axi_bready),
+    .s_axi_bid     (s_axi_bid),
+    .s_axi_rvalid  (s_axi_rvalid),
+    .port_rd0_valid(port_rd0_valid),
+    .port_rd0_slot (port_rd0_slot),
+    .port_rd1_valid(port_rd1_valid),
+    .port_rd1_slot (port_rd1_slot),
+    .port_wr0_valid(port_wr0_valid),
+    .arb_wr0_ready (arb_wr0_ready),
+    .port_wr1_valid(port_wr1_valid),
+    .arb_wr1_ready (arb_wr1_ready),
+    .port_idle     (port_idle)
+);

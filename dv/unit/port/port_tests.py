@@ -1,0 +1,205 @@
+# =============================================================================
+# port_tests.py : cocotb tests of the AXI4 host port
+# =============================================================================
+
+import os
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiMaster, AxiResp
+
+from port_env import BurstGen, PortEnv, pause_gen
+from port_model import BURST_INCR, ModelError
+
+SEED = int(os.environ.get("PORT_SEED", "1"))
+
+
+def report(env, name, need=()):
+    model = env.model
+    env.dut._log.info(f"{name}: {model.writes_done} writes, {model.reads_done} reads, "
+                      f"{model.beats_checked} R beats checked, {len(env.decerr_seen)} DECERR "
+                      f"reports, {env.cycle} cycles")
+    env.dut._log.info(f"{name} coverage: {dict(sorted(model.cover.items()))}")
+    if model.writes_done == 0 or model.reads_done == 0:
+        raise ModelError("no traffic completed")
+    missing = [item for item in need if model.cover[item] == 0]
+    if missing:
+        raise ModelError(f"{name} never produced {missing}")
+
+
+# Every burst type and size, on both directions
+ALL_BURSTS = [f"{kind}_burst{burst}_size{size}" for kind in ("aw", "ar") for burst in range(3)
+              for size in range(5)]
+
+
+# -----------------------------------------------------------------------------
+# Random bursts through raw channel drivers
+# -----------------------------------------------------------------------------
+async def run_raw(dut, seed, count, cfg, gen_args, channel_args=None, poison=False):
+    env = PortEnv(dut, seed, *cfg, poison=poison, channel_args=channel_args)
+    await env.start()
+    env.raw_drivers()
+    gen = BurstGen(env, **gen_args)
+    writer = cocotb.start_soon(gen.writer(count))
+    reader = cocotb.start_soon(gen.reader(count))
+    await writer
+    await reader
+    await env.wait_done()
+    return env
+
+
+@cocotb.test()
+async def raw_mixed(dut):
+    """INCR, WRAP and FIXED of every size, sparse strobes, W before AW, SLVERR beats."""
+    env = await run_raw(dut, SEED, 300, (1, 1, 1),
+                        dict(ids=16, bursts=(0.5, 0.25, 0.25), max_len=40), poison=True)
+    report(env, "raw_mixed", ALL_BURSTS + ["w_before_aw", "line_zero", "line_full",
+                                           "line_partial", "r_resp2", "ar_unaligned"])
+
+
+@cocotb.test()
+async def raw_decerr(dut):
+    """One rank and 14 row bits: bursts above 512 MB answer DECERR."""
+    env = await run_raw(dut, SEED + 1, 250, (0, 0, 0),
+                        dict(ids=8, above=0.3, far=0.2, max_len=24))
+    if not env.decerr_seen:
+        raise ModelError("no DECERR line was produced")
+    report(env, "raw_decerr", ["b_resp3", "r_resp3", "b_resp0", "r_resp0"])
+
+
+@cocotb.test()
+async def raw_ordering(dut):
+    """Two IDs, long bursts beyond the reorder buffer, heavy R back-pressure."""
+    env = await run_raw(dut, SEED + 2, 80, (1, 2, 0),
+                        dict(ids=2, bursts=(0.9, 0.05, 0.05), max_len=256, max_out=8),
+                        channel_args=dict(rd_ready=0.4, wr_ready=0.4, ret_rate=0.5,
+                                          latency=(2, 80)))
+    report(env, "raw_ordering")
+
+
+# -----------------------------------------------------------------------------
+# cocotbext-axi AxiMaster traffic
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def master_incr(dut):
+    """AxiMaster reads and writes: INCR, narrow, unaligned, many IDs, back-pressure."""
+    env = PortEnv(dut, SEED + 3, 1, 2, 1)
+    await env.start()
+    master = AxiMaster(env.bus, dut.clk, dut.rst_n, reset_active_level=False)
+    rng = random.Random(SEED + 3)
+    for channel in (master.write_if.aw_channel, master.write_if.w_channel,
+                    master.read_if.ar_channel):
+        channel.set_pause_generator(pause_gen(random.Random(rng.random()), 0.2))
+    for channel in (master.write_if.b_channel, master.read_if.r_channel):
+        channel.set_pause_generator(pause_gen(random.Random(rng.random()), 0.3))
+    busy = Counter()
+    errors = []
+
+    async def worker(ident, count):
+        wrng = random.Random(rng.random())
+        for _ in range(count):
+            size = wrng.randrange(5)
+            length = wrng.choice([1, 2, 7, 16, 33, 64, 100, 257])
+            addr = 0x0040_0000 + wrng.randrange(0x8000)
+            lines = set(range(addr >> 6, ((addr + length - 1) >> 6) + 1))
+            while any(busy[line] for line in lines):
+                await RisingEdge(dut.clk)
+            busy.update(lines)
+            if wrng.random() < 0.5:
+                data = bytes(wrng.getrandbits(8) for _ in range(length))
+                resp = await master.write(addr, data, awid=ident, size=size,
+                                          qos=wrng.randrange(16))
+                if resp.resp != AxiResp.OKAY:
+                    errors.append(f"write {addr:#x} resp {resp.resp}")
+            else:
+                want = bytes(env.model.read_byte(addr + i) for i in range(length))
+                resp = await master.read(addr, length, arid=ident, size=size)
+                if resp.resp != AxiResp.OKAY or resp.data != want:
+                    errors.append(f"read {addr:#x} len {length} size {size} mismatch")
+            # The scoreboard applies the B on the same edge, then the lines open
+            for _ in range(2):
+                await RisingEdge(dut.clk)
+            busy.subtract(lines)
+
+    workers = [cocotb.start_soon(worker(ident, 30)) for ident in range(12)]
+    for task in workers:
+        await task
+    await env.wait_done()
+    if errors:
+        raise ModelError("; ".join(errors[:5]))
+    report(env, "master_incr", [f"{kind}_burst1_size{size}" for kind in ("aw", "ar")
+                                for size in range(5)] + ["ar_unaligned", "line_partial"])
+
+
+# -----------------------------------------------------------------------------
+# Throughput with no back-pressure
+# -----------------------------------------------------------------------------
+def span(trace):
+    beats = [index for index, value in enumerate(trace) if value]
+    return len(beats), (beats[-1] - beats[0] + 1) if beats else 0
+
+
+@cocotb.test()
+async def throughput(dut):
+    """One W beat and one R beat per cycle on long bursts and on back-to-back lines."""
+    env = PortEnv(dut, SEED + 4, 1, 2, 0,
+                  channel_args=dict(rd_ready=1.0, wr_ready=1.0, ret_rate=1.0, latency=(2, 4),
+                                    foreign=0.0, in_order=True))
+    await env.start()
+    env.raw_drivers(0, 0, 0, 0, 0)
+
+    # 256-beat write, then its read
+    aw = env.aw_src._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = 1, 0x0010_0000, 255, 4, BURST_INCR
+    await env.aw_src.send(aw)
+    for index in range(256):
+        w = env.w_src._transaction_obj()
+        w.wdata, w.wstrb, w.wlast = random.getrandbits(128), 0xFFFF, int(index == 255)
+        await env.w_src.send(w)
+    await env.wait_done()
+    beats, cycles = span(env.w_rate)
+    dut._log.info(f"W: {beats} beats in {cycles} cycles")
+    if beats != 256 or cycles > 256 + 4:
+        raise ModelError(f"W throughput: {beats} beats in {cycles} cycles")
+
+    env.r_rate.clear()
+    ar = env.ar_src._transaction_obj()
+    ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst = 1, 0x0010_0000, 255, 4, BURST_INCR
+    await env.ar_src.send(ar)
+    await env.wait_done()
+    beats, cycles = span(env.r_rate)
+    dut._log.info(f"R long burst: {beats} beats in {cycles} cycles")
+    if beats != 256 or cycles > 256 + 4:
+        raise ModelError(f"R throughput, long burst: {beats} beats in {cycles} cycles")
+
+    # 64 one-line reads, alternating IDs
+    env.r_rate.clear()
+    for index in range(64):
+        ar = env.ar_src._transaction_obj()
+        ar.arid, ar.araddr, ar.arlen = index % 4, 0x0010_0000 + 64 * index, 3
+        ar.arsize, ar.arburst = 4, BURST_INCR
+        await env.ar_src.send(ar)
+    await env.wait_done()
+    beats, cycles = span(env.r_rate)
+    dut._log.info(f"R line bursts: {beats} beats in {cycles} cycles")
+    if beats != 256 or cycles > 256 + 16:
+        raise ModelError(f"R throughput, line bursts: {beats} beats in {cycles} cycles")
+
+    # Same line bursts with lines returned out of order, logged for reference
+    for chan in env.channels:
+        chan.in_order = False
+        chan.latency = (2, 40)
+    env.r_rate.clear()
+    for index in range(64):
+        ar = env.ar_src._transaction_obj()
+        ar.arid, ar.araddr, ar.arlen = index % 8, 0x0010_0000 + 64 * index, 3
+        ar.arsize, ar.arburst = 4, BURST_INCR
+        await env.ar_src.send(ar)
+    await env.wait_done()
+    beats, cycles = span(env.r_rate)
+    dut._log.info(f"R line bursts, out-of-order return: {beats} beats in {cycles} cycles")
+    if beats != 256:
+        raise ModelError(f"R line bursts, out-of-order return: {beats} beats")
+    report(env, "throughput")

@@ -1,0 +1,67 @@
+# =============================================================================
+# test_port.py : pytest runner of the port unit tests
+# =============================================================================
+
+import os
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = Path(os.environ.get("PDM_PORT_BUILD")
+             or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
+
+RTL = [
+    "rtl/pdm_port.v",
+    "rtl/pdm_port_wr.v",
+    "rtl/pdm_port_rd.v",
+    "rtl/pdm_port_rob.v",
+    "rtl/pdm_port_beat.v",
+    "rtl/pdm_port_decode.v",
+    "rtl/wrap/pdm_fifo.v",
+    "rtl/wrap/pdm_ram_1r1w.v",
+    "rtl/sim/fakeregfile_64x64.v",
+    "rtl/sim/fakeregfile_128x64.v",
+]
+CHECKERS = [
+    "dv/checkers/pdm_axi_checker.sv",
+    "dv/checkers/pdm_port_checker.sv",
+    "dv/checkers/pdm_fifo_checker.sv",
+    "dv/checkers/pdm_ram_checker.sv",
+]
+TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "master_incr", "throughput"]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [ROOT / name for name in RTL + CHECKERS]
+    missing = [str(path) for path in sources if not path.exists()]
+    assert not missing, f"missing sources: {missing}"
+    sim = get_runner("verilator")
+    sim.build(
+        sources=sources,
+        includes=[ROOT / "rtl/include"],
+        hdl_toplevel="pdm_port",
+        parameters={"AXI_ID_WIDTH": 6, "PORT_INDEX": 2},
+        build_args=["--assert", "-Wno-fatal",
+                    "--x-initial", "unique", "--x-assign", "unique"],
+        build_dir=BUILD,
+        always=True,
+    )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_port(runner, testcase):
+    runner.test(
+        hdl_toplevel="pdm_port",
+        test_module="port_tests",
+        testcase=testcase,
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", ""),
+                   "PORT_TRACE": os.environ.get("PORT_TRACE", "")},
+    )
