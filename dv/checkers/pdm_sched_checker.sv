@@ -1,0 +1,239 @@
+// =============================================================================
+// pdm_sched_checker.sv : scheduler entry and hazard assertions
+// =============================================================================
+
+module pdm_sched_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          fsw_traffic_en,
+    input logic          arb_req_valid,
+    input logic [   2:0] arb_req_kind,
+    input logic          sched_ready_rd,
+    input logic          sched_ready_wr,
+    input logic          sched_ready_rmw,
+    input logic [   4:0] sched_adm_entry,
+    input logic [  31:0] valid,
+    input logic [  63:0] phase,
+    input logic [  31:0] data_ok,
+    input logic [  31:0] write,
+    input logic [  95:0] kind,
+    input logic [  63:0] merge,
+    input logic [ 799:0] addr,
+    input logic [1023:0] blocker,
+    input logic [  31:0] settling,
+    input logic [  31:0] free,
+    input logic [   5:0] sched_count,
+    input logic          sched_cmd_valid,
+    input logic [   3:0] sched_cmd,
+    input logic          sched_cmd_rank,
+    input logic [   2:0] sched_cmd_bank,
+    input logic [  15:0] sched_cmd_row,
+    input logic [   4:0] sched_cmd_entry,
+    input logic          sched_cmd_refresh,
+    input logic          dfi_sched_accept,
+    input logic          dfi_wr_done_valid,
+    input logic [   4:0] dfi_wr_done_entry,
+    input logic [  15:0] tim_bank_open,
+    input logic [ 255:0] tim_bank_row,
+    input logic [  15:0] ref_block
+);
+
+  localparam logic [3:0] ACT = 4'd1;
+  localparam logic [3:0] RD = 4'd2;
+  localparam logic [3:0] WR = 4'd3;
+  localparam logic [3:0] PRE = 4'd4;
+  localparam logic [1:0] PH_RD = 2'd0;
+  localparam logic [1:0] PH_WR = 2'd2;
+  localparam logic [1:0] PH_DONE = 2'd3;
+  localparam logic [2:0] KIND_READ = 3'd0;
+  localparam logic [2:0] KIND_WRITE = 3'd1;
+  localparam logic [2:0] KIND_RMW = 3'd2;
+  localparam int HOST = 24;
+
+  // ===========================================================================
+  // Reference occupancy
+  // ===========================================================================
+
+  int unsigned admitted;
+  int unsigned freed;
+  int unsigned held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted <= 0;
+      freed    <= 0;
+    end else begin
+      admitted <= admitted + (arb_req_valid ? 1 : 0);
+      freed    <= freed + $countones(free);
+    end
+  end
+
+  always_comb held = $countones(valid);
+
+  // ===========================================================================
+  // Derived per-entry checks
+  // ===========================================================================
+
+  logic stale_blocker;
+  logic idle_blocker;
+  logic free_invalid;
+  logic line_shared;
+
+  always_comb begin
+    stale_blocker = 1'b0;
+    idle_blocker  = 1'b0;
+    free_invalid  = 1'b0;
+    line_shared   = 1'b0;
+    for (int e = 0; e < 32; e++) begin
+      if (|blocker[32*e+:32] && !valid[e]) idle_blocker = 1'b1;
+      if (free[e] && !valid[e]) free_invalid = 1'b1;
+      for (int j = 0; j < 32; j++) begin
+        if (blocker[32*e+j] && !(valid[j] && phase[2*j+:2] != PH_DONE)) stale_blocker = 1'b1;
+        if (j > e && valid[e] && valid[j] && kind[3*e+:3] == KIND_RMW &&
+            kind[3*j+:3] == KIND_RMW && merge[2*e+:2] == merge[2*j+:2]) begin
+          line_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Presented command against its entry
+  logic [4:0] ce;
+  logic [3:0] cid;
+  logic       entry_cmd;
+  logic       cmd_state_bad;
+  logic       cmd_blocked;
+  logic       cmd_place_bad;
+
+  always_comb begin
+    ce = sched_cmd_entry;
+    cid = {sched_cmd_rank, sched_cmd_bank};
+    entry_cmd = sched_cmd_valid && !sched_cmd_refresh;
+    cmd_blocked = entry_cmd && (|blocker[32*ce+:32] || settling[ce]);
+    cmd_place_bad = entry_cmd && (addr[25*ce+21+:4] != cid);
+    cmd_state_bad = 1'b0;
+    if (entry_cmd) begin
+      if (!valid[ce]) cmd_state_bad = 1'b1;
+      case (sched_cmd)
+        RD: if (phase[2*ce+:2] != PH_RD) cmd_state_bad = 1'b1;
+        WR: if (phase[2*ce+:2] != PH_WR || !data_ok[ce]) cmd_state_bad = 1'b1;
+        ACT, PRE: if (phase[2*ce+:2] == PH_DONE) cmd_state_bad = 1'b1;
+        default: cmd_state_bad = 1'b1;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_blocker_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_blocker);
+
+  a_blocker_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_blocker);
+
+  a_admit_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_req_valid |-> !valid[sched_adm_entry]);
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_invalid);
+
+  a_wr_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_wr_done_valid |-> valid[dfi_wr_done_entry] && write[dfi_wr_done_entry] &&
+      phase[2*dfi_wr_done_entry+:2] == PH_DONE);
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held == admitted - freed && int'(sched_count) == held);
+
+  a_host_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= HOST);
+
+  a_merge_line_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
+
+  // Environment: the arbiter grants only against a credit shown high
+  a_grant_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_req_valid |->
+      (arb_req_kind == KIND_READ && $past(
+      sched_ready_rd
+  )) || (arb_req_kind == KIND_WRITE && $past(
+      sched_ready_wr
+  )) || (arb_req_kind == KIND_RMW && $past(
+      sched_ready_rmw
+  )));
+
+  a_cmd_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_blocked);
+
+  a_cmd_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_state_bad);
+
+  a_cmd_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_place_bad);
+
+  a_no_issue_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !sched_cmd_valid);
+
+  a_refresh_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
+
+  a_no_act_blocked_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && dfi_sched_accept && sched_cmd == ACT |-> !ref_block[cid] &&
+      !tim_bank_open[cid]);
+
+  a_column_open_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && dfi_sched_accept && (sched_cmd == RD || sched_cmd == WR) |->
+      tim_bank_open[cid] && tim_bank_row[16*cid+:16] == addr[25*ce+5+:16]);
+
+  a_pre_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && dfi_sched_accept && sched_cmd == PRE |-> tim_bank_open[cid]);
+
+  a_act_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && sched_cmd == ACT |-> sched_cmd_row == addr[25*ce+5+:16]);
+
+endmodule
+
+bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fsw_traffic_en   (fsw_traffic_en),
+    .arb_req_valid    (arb_req_valid),
+    .arb_req_kind     (arb_req_kind),
+    .sched_ready_rd   (sched_ready_rd),
+    .sched_ready_wr   (sched_ready_wr),
+    .sched_ready_rmw  (sched_ready_rmw),
+    .sched_adm_entry  (sched_adm_entry),
+    .valid            (sched_valid_q),
+    .phase            (sched_phase_q),
+    .data_ok          (sched_data_ok_q),
+    .write            (sched_write_q),
+    .kind             (sched_kind_q),
+    .merge            (sched_merge_q),
+    .addr             (sched_addr_q),
+    .blocker          (sched_blocker),
+    .settling         (sched_settling),
+    .free             (sched_free),
+    .sched_count      (sched_count),
+    .sched_cmd_valid  (sched_cmd_valid),
+    .sched_cmd        (sched_cmd),
+    .sched_cmd_rank   (sched_cmd_rank),
+    .sched_cmd_bank   (sched_cmd_bank),
+    .sched_cmd_row    (sched_cmd_row),
+    .sched_cmd_entry  (sched_cmd_entry),
+    .sched_cmd_refresh(sched_cmd_refresh),
+    .dfi_sched_accept (dfi_sched_accept),
+    .dfi_wr_done_valid(dfi_wr_done_valid),
+    .dfi_wr_done_entry(dfi_wr_done_entry),
+    .tim_bank_open    (tim_bank_open),
+    .tim_bank_row     (tim_bank_row),
+    .ref_block        (ref_block)
+);

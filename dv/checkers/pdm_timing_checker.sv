@@ -1,0 +1,579 @@
+// =============================================================================
+// pdm_timing_checker.sv : command spacing and bank state assertions
+// =============================================================================
+
+module pdm_timing_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         fsw_tim_load,
+    input logic [  7:0] cfg_trcd,
+    input logic [  7:0] cfg_trppb,
+    input logic [  7:0] cfg_trpab,
+    input logic [  7:0] cfg_tras,
+    input logic [  7:0] cfg_trc,
+    input logic [  7:0] cfg_trrd,
+    input logic [  7:0] cfg_tfaw,
+    input logic [  7:0] cfg_trtp,
+    input logic [  7:0] cfg_twrpre,
+    input logic [  7:0] cfg_tccd,
+    input logic [  7:0] cfg_trtrs,
+    input logic [  7:0] cfg_trtw,
+    input logic [  7:0] cfg_twtr,
+    input logic [  7:0] cfg_twtrr,
+    input logic [  7:0] cfg_tmrw,
+    input logic [  7:0] cfg_tmrd,
+    input logic [  7:0] cfg_trfcpb,
+    input logic [  7:0] cfg_trfcab,
+    input logic [  7:0] cfg_tpbr2pbr,
+    input logic [  7:0] cfg_tmrr,
+    input logic [  7:0] cfg_tzqlat,
+    input logic [  7:0] cfg_derate,
+    input logic [ 15:0] cfg_tzqcal,
+    input logic         ref_derate,
+    input logic         dfi_acc_valid,
+    input logic [  3:0] dfi_acc_cmd,
+    input logic         dfi_acc_rank,
+    input logic [  2:0] dfi_acc_bank,
+    input logic [ 15:0] dfi_acc_row,
+    input logic [ 15:0] tim_act_ready,
+    input logic [ 15:0] tim_pre_ready,
+    input logic [ 15:0] tim_rd_ready,
+    input logic [ 15:0] tim_wr_ready,
+    input logic [ 15:0] tim_refpb_ready,
+    input logic [  1:0] tim_refab_ready,
+    input logic [  1:0] tim_prea_ready,
+    input logic [  1:0] tim_mr_ready,
+    input logic [  1:0] tim_mrr_ready,
+    input logic [  1:0] tim_zql_ready,
+    input logic [ 15:0] tim_bank_open,
+    input logic [255:0] tim_bank_row
+);
+
+  localparam logic [3:0] ACT = 4'd1;
+  localparam logic [3:0] RD = 4'd2;
+  localparam logic [3:0] WR = 4'd3;
+  localparam logic [3:0] PRE = 4'd4;
+  localparam logic [3:0] PREA = 4'd5;
+  localparam logic [3:0] REFPB = 4'd6;
+  localparam logic [3:0] REFAB = 4'd7;
+  localparam logic [3:0] MRW = 4'd8;
+  localparam logic [3:0] MRR = 4'd9;
+  localparam logic [3:0] ZQSTART = 4'd10;
+  localparam logic [3:0] ZQLATCH = 4'd11;
+
+  localparam longint NEVER = -64'sd1000000;
+
+  // Rule index of each violation bit
+  typedef enum int {
+    R_RCD,
+    R_RPPB,
+    R_RPAB,
+    R_RAS,
+    R_RC,
+    R_RRD,
+    R_FAW,
+    R_RTP,
+    R_WRPRE,
+    R_CCD,
+    R_RTRS,
+    R_RTW,
+    R_WTR,
+    R_WTRR,
+    R_RFCPB,
+    R_PBR2PBR,
+    R_RFCAB,
+    R_MRW,
+    R_MRD,
+    R_MRR,
+    R_ZQLAT,
+    R_ZQCAL,
+    R_STATE,
+    R_COUNT
+  } rule_e;
+
+  // ===========================================================================
+  // Register copy
+  // ===========================================================================
+
+  longint t_rcd, t_rppb, t_rpab, t_ras, t_rc, t_rrd, t_faw, t_rtp, t_wrpre, t_ccd;
+  longint t_rtrs, t_rtw, t_wtr, t_wtrr, t_mrw, t_mrd, t_rfcpb, t_rfcab, t_pbr, t_mrr;
+  longint t_zqlat, t_derate, t_zqcal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_rcd <= 255;
+      t_rppb <= 255;
+      t_rpab <= 255;
+      t_ras <= 255;
+      t_rc <= 255;
+      t_rrd <= 255;
+      t_faw <= 255;
+      t_rtp <= 255;
+      t_wrpre <= 255;
+      t_ccd <= 255;
+      t_rtrs <= 255;
+      t_rtw <= 255;
+      t_wtr <= 255;
+      t_wtrr <= 255;
+      t_mrw <= 255;
+      t_mrd <= 255;
+      t_rfcpb <= 255;
+      t_rfcab <= 255;
+      t_pbr <= 255;
+      t_mrr <= 255;
+      t_zqlat <= 255;
+      t_derate <= 255;
+      t_zqcal <= 65535;
+    end else if (fsw_tim_load) begin
+      t_rcd <= longint'(cfg_trcd);
+      t_rppb <= longint'(cfg_trppb);
+      t_rpab <= longint'(cfg_trpab);
+      t_ras <= longint'(cfg_tras);
+      t_rc <= longint'(cfg_trc);
+      t_rrd <= longint'(cfg_trrd);
+      t_faw <= longint'(cfg_tfaw);
+      t_rtp <= longint'(cfg_trtp);
+      t_wrpre <= longint'(cfg_twrpre);
+      t_ccd <= longint'(cfg_tccd);
+      t_rtrs <= longint'(cfg_trtrs);
+      t_rtw <= longint'(cfg_trtw);
+      t_wtr <= longint'(cfg_twtr);
+      t_wtrr <= longint'(cfg_twtrr);
+      t_mrw <= longint'(cfg_tmrw);
+      t_mrd <= longint'(cfg_tmrd);
+      t_rfcpb <= longint'(cfg_trfcpb);
+      t_rfcab <= longint'(cfg_trfcab);
+      t_pbr <= longint'(cfg_tpbr2pbr);
+      t_mrr <= longint'(cfg_tmrr);
+      t_zqlat <= longint'(cfg_tzqlat);
+      t_derate <= longint'(cfg_derate);
+      t_zqcal <= longint'(cfg_tzqcal);
+    end
+  end
+
+  // ===========================================================================
+  // Command history
+  // ===========================================================================
+
+  // Each stamp is the accept cycle of the latest command of that class, and
+  // each derating flag is ref_derate in that cycle. The _d copies lag by one
+  // cycle and hold the history up to two cycles back, which is what a ready
+  // bit of this cycle accounts for.
+  longint cyc;
+  longint last_act[16], last_pre[16], last_rd[16], last_wr[16], last_refpb[16];
+  longint last_actref[16];
+  bit der_act[16], der_pre[16], der_actref[16];
+  longint last_prea[2], last_refab[2], last_mrw[2], last_mrr[2], last_zql[2], last_zqs[2];
+  longint last_rdbus[2], last_wrbus[2];
+  bit            der_prea  [ 2];
+  longint        act_hist  [ 2] [4];
+  bit            model_open[16];
+  logic   [15:0] model_row [16];
+
+  longint last_act_d[16], last_pre_d[16], last_rd_d[16], last_wr_d[16], last_refpb_d[16];
+  longint last_actref_d[16];
+  bit der_act_d[16], der_pre_d[16], der_actref_d[16];
+  longint last_prea_d[2], last_refab_d[2], last_mrw_d[2], last_mrr_d[2], last_zql_d[2];
+  longint last_zqs_d[2], last_rdbus_d[2], last_wrbus_d[2];
+  bit                   der_prea_d  [ 2];
+  longint               act_hist_d  [ 2] [4];
+  bit                   model_open_d[16];
+
+  logic   [R_COUNT-1:0] viol;
+
+  function automatic longint der(bit flag, longint value);
+    return flag ? value + t_derate : value;
+  endfunction
+
+  // Violations of one command issued at cycle now, against the current (d = 0)
+  // or the lagging (d = 1) history
+  function automatic logic [R_COUNT-1:0] rules(logic [3:0] cmd, int r, int bank, longint now,
+                                               bit d);
+    logic [R_COUNT-1:0] v;
+    int id;
+    int o;
+    longint h_act[16], h_pre[16], h_rd[16], h_wr[16], h_refpb[16], h_actref[16];
+    bit f_act[16], f_pre[16], f_actref[16], open_b[16];
+    longint h_prea[2], h_refab[2], h_mrw[2], h_mrr[2], h_zql[2], h_zqs[2], h_rdbus[2];
+    longint h_wrbus[2], h_faw;
+    bit f_prea[2];
+    v  = '0;
+    id = 8 * r + bank;
+    o  = 1 - r;
+    for (int b = 0; b < 16; b++) begin
+      h_act[b] = d ? last_act_d[b] : last_act[b];
+      h_pre[b] = d ? last_pre_d[b] : last_pre[b];
+      h_rd[b] = d ? last_rd_d[b] : last_rd[b];
+      h_wr[b] = d ? last_wr_d[b] : last_wr[b];
+      h_refpb[b] = d ? last_refpb_d[b] : last_refpb[b];
+      h_actref[b] = d ? last_actref_d[b] : last_actref[b];
+      f_act[b] = d ? der_act_d[b] : der_act[b];
+      f_pre[b] = d ? der_pre_d[b] : der_pre[b];
+      f_actref[b] = d ? der_actref_d[b] : der_actref[b];
+      open_b[b] = d ? model_open_d[b] : model_open[b];
+    end
+    for (int k = 0; k < 2; k++) begin
+      h_prea[k]  = d ? last_prea_d[k] : last_prea[k];
+      h_refab[k] = d ? last_refab_d[k] : last_refab[k];
+      h_mrw[k]   = d ? last_mrw_d[k] : last_mrw[k];
+      h_mrr[k]   = d ? last_mrr_d[k] : last_mrr[k];
+      h_zql[k]   = d ? last_zql_d[k] : last_zql[k];
+      h_zqs[k]   = d ? last_zqs_d[k] : last_zqs[k];
+      h_rdbus[k] = d ? last_rdbus_d[k] : last_rdbus[k];
+      h_wrbus[k] = d ? last_wrbus_d[k] : last_wrbus[k];
+      f_prea[k]  = d ? der_prea_d[k] : der_prea[k];
+    end
+    h_faw = d ? act_hist_d[r][3] : act_hist[r][3];
+
+    v[R_RFCAB] = (now - h_refab[r]) < t_rfcab;
+    v[R_MRR] = (now - h_mrr[r]) < t_mrr;
+    v[R_ZQLAT] = (now - h_zql[r]) < t_zqlat;
+    v[R_MRD] = (cmd != MRW) && ((now - h_mrw[r]) < t_mrd);
+    case (cmd)
+      ACT, REFPB: begin
+        v[R_RPPB]  = (now - h_pre[id]) < der(f_pre[id], t_rppb);
+        v[R_RPAB]  = (now - h_prea[r]) < der(f_prea[r], t_rpab);
+        v[R_RFCPB] = (now - h_refpb[id]) < t_rfcpb;
+        for (int b = 8 * r; b < 8 * r + 8; b++) begin
+          if (b != id && (now - h_actref[b]) < der(f_actref[b], t_rrd)) v[R_RRD] = 1'b1;
+          if (cmd == REFPB && b != id && (now - h_refpb[b]) < t_pbr) v[R_PBR2PBR] = 1'b1;
+        end
+        if (cmd == ACT) begin
+          v[R_RC]  = (now - h_act[id]) < der(f_act[id], t_rc);
+          v[R_FAW] = (now - h_faw) < t_faw;
+        end
+        v[R_STATE] = open_b[id];
+      end
+      REFAB: begin
+        v[R_RPAB] = (now - h_prea[r]) < der(f_prea[r], t_rpab);
+        for (int b = 8 * r; b < 8 * r + 8; b++) begin
+          if (open_b[b]) v[R_STATE] = 1'b1;
+        end
+      end
+      RD, MRR: begin
+        v[R_CCD]  = (now - h_rdbus[r]) < t_ccd;
+        v[R_RTRS] = (now - h_rdbus[o]) < t_rtrs;
+        v[R_WTR]  = (now - h_wrbus[r]) < t_wtr;
+        v[R_WTRR] = (now - h_wrbus[o]) < t_wtrr;
+        if (cmd == RD) begin
+          v[R_RCD]   = (now - h_act[id]) < der(f_act[id], t_rcd);
+          v[R_STATE] = !open_b[id];
+        end
+      end
+      WR: begin
+        v[R_RCD]   = (now - h_act[id]) < der(f_act[id], t_rcd);
+        v[R_CCD]   = (now - h_wrbus[r]) < t_ccd;
+        v[R_RTRS]  = (now - h_wrbus[o]) < t_rtrs;
+        v[R_RTW]   = ((now - h_rdbus[0]) < t_rtw) || ((now - h_rdbus[1]) < t_rtw);
+        v[R_STATE] = !open_b[id];
+      end
+      PRE: begin
+        v[R_RAS]   = (now - h_act[id]) < der(f_act[id], t_ras);
+        v[R_RTP]   = (now - h_rd[id]) < t_rtp;
+        v[R_WRPRE] = (now - h_wr[id]) < t_wrpre;
+        v[R_STATE] = !open_b[id];
+      end
+      PREA: begin
+        for (int b = 8 * r; b < 8 * r + 8; b++) begin
+          if ((now - h_act[b]) < der(f_act[b], t_ras)) v[R_RAS] = 1'b1;
+          if ((now - h_rd[b]) < t_rtp) v[R_RTP] = 1'b1;
+          if ((now - h_wr[b]) < t_wrpre) v[R_WRPRE] = 1'b1;
+        end
+      end
+      MRW: v[R_MRW] = (now - h_mrw[r]) < t_mrw;
+      ZQLATCH: v[R_ZQCAL] = (now - h_zqs[r]) < t_zqcal;
+      default: begin
+      end
+    endcase
+    return v;
+  endfunction
+
+  always_comb begin
+    viol = '0;
+    if (dfi_acc_valid) begin
+      viol = rules(dfi_acc_cmd, int'(dfi_acc_rank), int'(dfi_acc_bank), cyc, 1'b0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      for (int b = 0; b < 16; b++) begin
+        last_act[b] <= NEVER;
+        last_pre[b] <= NEVER;
+        last_rd[b] <= NEVER;
+        last_wr[b] <= NEVER;
+        last_refpb[b] <= NEVER;
+        last_actref[b] <= NEVER;
+        der_act[b] <= 1'b0;
+        der_pre[b] <= 1'b0;
+        der_actref[b] <= 1'b0;
+        model_open[b] <= 1'b0;
+        model_row[b] <= '0;
+      end
+      for (int r = 0; r < 2; r++) begin
+        last_prea[r]  <= NEVER;
+        last_refab[r] <= NEVER;
+        last_mrw[r]   <= NEVER;
+        last_mrr[r]   <= NEVER;
+        last_zql[r]   <= NEVER;
+        last_zqs[r]   <= NEVER;
+        last_rdbus[r] <= NEVER;
+        last_wrbus[r] <= NEVER;
+        der_prea[r]   <= 1'b0;
+        for (int k = 0; k < 4; k++) act_hist[r][k] <= NEVER;
+      end
+    end else begin
+      cyc <= cyc + 1;
+      if (dfi_acc_valid) begin
+        automatic int id = int'({dfi_acc_rank, dfi_acc_bank});
+        automatic int r = int'(dfi_acc_rank);
+        case (dfi_acc_cmd)
+          ACT: begin
+            last_act[id] <= cyc;
+            der_act[id] <= ref_derate;
+            last_actref[id] <= cyc;
+            der_actref[id] <= ref_derate;
+            act_hist[r][0] <= cyc;
+            for (int k = 1; k < 4; k++) act_hist[r][k] <= act_hist[r][k-1];
+            model_open[id] <= 1'b1;
+            model_row[id]  <= dfi_acc_row;
+          end
+          REFPB: begin
+            last_refpb[id]  <= cyc;
+            last_actref[id] <= cyc;
+            der_actref[id]  <= ref_derate;
+          end
+          RD: begin
+            last_rd[id]   <= cyc;
+            last_rdbus[r] <= cyc;
+          end
+          MRR: begin
+            last_mrr[r]   <= cyc;
+            last_rdbus[r] <= cyc;
+          end
+          WR: begin
+            last_wr[id]   <= cyc;
+            last_wrbus[r] <= cyc;
+          end
+          PRE: begin
+            last_pre[id] <= cyc;
+            der_pre[id] <= ref_derate;
+            model_open[id] <= 1'b0;
+          end
+          PREA: begin
+            last_prea[r] <= cyc;
+            der_prea[r]  <= ref_derate;
+            for (int b = 8 * r; b < 8 * r + 8; b++) model_open[b] <= 1'b0;
+          end
+          REFAB: last_refab[r] <= cyc;
+          MRW: last_mrw[r] <= cyc;
+          ZQSTART: last_zqs[r] <= cyc;
+          ZQLATCH: last_zql[r] <= cyc;
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_act_d <= last_act;
+    last_pre_d <= last_pre;
+    last_rd_d <= last_rd;
+    last_wr_d <= last_wr;
+    last_refpb_d <= last_refpb;
+    last_actref_d <= last_actref;
+    der_act_d <= der_act;
+    der_pre_d <= der_pre;
+    der_actref_d <= der_actref;
+    last_prea_d <= last_prea;
+    last_refab_d <= last_refab;
+    last_mrw_d <= last_mrw;
+    last_mrr_d <= last_mrr;
+    last_zql_d <= last_zql;
+    last_zqs_d <= last_zqs;
+    last_rdbus_d <= last_rdbus;
+    last_wrbus_d <= last_wrbus;
+    der_prea_d <= der_prea;
+    act_hist_d <= act_hist;
+    model_open_d <= model_open;
+  end
+
+  // ===========================================================================
+  // Expected ready vectors
+  // ===========================================================================
+
+  logic [15:0] exp_act, exp_pre, exp_rd, exp_wr, exp_refpb;
+  logic [1:0] exp_refab, exp_prea, exp_mr, exp_mrr, exp_zql;
+
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      exp_act[b]   = rules(ACT, b / 8, b % 8, cyc + 2, 1'b1) == '0;
+      exp_pre[b]   = rules(PRE, b / 8, b % 8, cyc + 2, 1'b1) == '0;
+      exp_rd[b]    = rules(RD, b / 8, b % 8, cyc + 2, 1'b1) == '0;
+      exp_wr[b]    = rules(WR, b / 8, b % 8, cyc + 2, 1'b1) == '0;
+      exp_refpb[b] = rules(REFPB, b / 8, b % 8, cyc + 2, 1'b1) == '0;
+    end
+    for (int r = 0; r < 2; r++) begin
+      exp_refab[r] = rules(REFAB, r, 0, cyc + 2, 1'b1) == '0;
+      exp_prea[r] = rules(PREA, r, 0, cyc + 2, 1'b1) == '0;
+      exp_mr[r] = (rules(MRW, r, 0, cyc + 2, 1'b1) == '0) &&
+          (rules(ZQSTART, r, 0, cyc + 2, 1'b1) == '0);
+      exp_mrr[r] = rules(MRR, r, 0, cyc + 2, 1'b1) == '0;
+      exp_zql[r] = exp_mr[r] && (rules(ZQLATCH, r, 0, cyc + 2, 1'b1) == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_trcd :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RCD]);
+  a_trppb :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RPPB]);
+  a_trpab :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RPAB]);
+  a_tras :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RAS]);
+  a_trc :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RC]);
+  a_trrd :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RRD]);
+  a_tfaw :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_FAW]);
+  a_trtp :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTP]);
+  a_twrpre :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WRPRE]);
+  a_tccd :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_CCD]);
+  a_trtrs :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTRS]);
+  a_trtw :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTW]);
+  a_twtr :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WTR]);
+  a_twtrr :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WTRR]);
+  a_trfcpb :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RFCPB]);
+  a_tpbr2pbr :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_PBR2PBR]);
+  a_trfcab :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RFCAB]);
+  a_tmrw :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRW]);
+  a_tmrd :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRD]);
+  a_tmrr :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRR]);
+  a_tzqlat :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_ZQLAT]);
+  a_tzqcal :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_ZQCAL]);
+  a_bank_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_STATE]);
+
+  // Environment: the load values follow the register copy by one cycle
+  a_quiet_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |=> !dfi_acc_valid);
+
+  // Ready vectors exactly as defined: every command accepted up to two cycles
+  // back is accounted for, and nothing later. The lagging history needs two
+  // cycles after reset and a register copy before the first command.
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else if (cyc >= 3) settled <= 1'b1;
+  end
+
+  a_act_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_act_ready == exp_act);
+  a_pre_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_pre_ready == exp_pre);
+  a_rd_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_rd_ready == exp_rd);
+  a_wr_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_wr_ready == exp_wr);
+  a_refpb_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_refpb_ready == exp_refpb);
+  a_refab_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_refab_ready == exp_refab);
+  a_prea_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_prea_ready == exp_prea);
+  a_mr_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_mr_ready == exp_mr);
+  a_mrr_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_mrr_ready == exp_mrr);
+  a_zql_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_zql_ready == exp_zql);
+
+  // The engine's own bank state follows the model
+  logic [15:0] model_open_vec;
+  logic        model_row_bad;
+
+  always_comb begin
+    model_row_bad = 1'b0;
+    for (int b = 0; b < 16; b++) begin
+      model_open_vec[b] = model_open[b];
+      if (model_open[b] && tim_bank_row[16*b+:16] != model_row[b]) model_row_bad = 1'b1;
+    end
+  end
+
+  a_open_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_bank_open == model_open_vec);
+
+  a_row_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) !model_row_bad);
+
+endmodule
+
+bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fsw_tim_load   (fsw_tim_load),
+    .cfg_trcd       (cfg_trcd),
+    .cfg_trppb      (cfg_trppb),
+    .cfg_trpab      (cfg_trpab),
+    .cfg_tras       (cfg_tras),
+    .cfg_trc        (cfg_trc),
+    .cfg_trrd       (cfg_trrd),
+    .cfg_tfaw       (cfg_tfaw),
+    .cfg_trtp       (cfg_trtp),
+    .cfg_twrpre     (cfg_twrpre),
+    .cfg_tccd       (cfg_tccd),
+    .cfg_trtrs      (cfg_trtrs),
+    .cfg_trtw       (cfg_trtw),
+    .cfg_twtr       (cfg_twtr),
+    .cfg_twtrr      (cfg_twtrr),
+    .cfg_tmrw       (cfg_tmrw),
+    .cfg_tmrd       (cfg_tmrd),
+    .cfg_trfcpb     (cfg_trfcpb),
+    .cfg_trfcab     (cfg_trfcab),
+    .cfg_tpbr2pbr   (cfg_tpbr2pbr),
+    .cfg_tmrr       (cfg_tmrr),
+    .cfg_tzqlat     (cfg_tzqlat),
+    .cfg_derate     (cfg_derate),
+    .cfg_tzqcal     (cfg_tzqcal),
+    .ref_derate     (ref_derate),
+    .dfi_acc_valid  (dfi_acc_valid),
+    .dfi_acc_cmd    (dfi_acc_cmd),
+    .dfi_acc_rank   (dfi_acc_rank),
+    .dfi_acc_bank   (dfi_acc_bank),
+    .dfi_acc_row    (dfi_acc_row),
+    .tim_act_ready  (tim_act_ready),
+    .tim_pre_ready  (tim_pre_ready),
+    .tim_rd_ready   (tim_rd_ready),
+    .tim_wr_ready   (tim_wr_ready),
+    .tim_refpb_ready(tim_refpb_ready),
+    .tim_refab_ready(tim_refab_ready),
+    .tim_prea_ready (tim_prea_ready),
+    .tim_mr_ready   (tim_mr_ready),
+    .tim_mrr_ready  (tim_mrr_ready),
+    .tim_zql_ready  (tim_zql_ready),
+    .tim_bank_open  (tim_bank_open),
+    .tim_bank_row   (tim_bank_row)
+);

@@ -1,0 +1,254 @@
+// =============================================================================
+// pdm_sched_unit_top.sv : scheduler and timing engine unit testbench top
+// =============================================================================
+
+module pdm_sched_unit_top (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [  5:0] cfg_wr_high,
+    input  logic [  5:0] cfg_wr_low,
+    input  logic [ 15:0] cfg_starve,
+    input  logic [  3:0] cfg_high_qos,
+    input  logic         fsw_traffic_en,
+    input  logic         fsw_tim_load,
+    input  logic [175:0] cfg_tim,
+    input  logic [ 15:0] cfg_tzqcal,
+    input  logic         ref_derate,
+    input  logic [ 15:0] ref_block,
+    input  logic [ 38:0] tb_req,
+    input  logic [  2:0] tb_beat,
+    input  logic [ 24:0] tb_steal,
+    input  logic [  8:0] tb_ret,
+    output logic [ 80:0] tb_obs,
+    output logic [ 57:0] tb_tim_obs
+);
+
+  // Register order of cfg_tim, low byte first
+  logic [7:0] cfg_field[22];
+
+  always_comb begin
+    for (int i = 0; i < 22; i++) cfg_field[i] = cfg_tim[8*i+:8];
+  end
+
+  // Arbiter side
+  logic        arb_req_valid;
+  logic [ 2:0] arb_req_kind;
+  logic [ 1:0] arb_req_port;
+  logic [ 3:0] arb_req_slot;
+  logic [ 3:0] arb_req_qos;
+  logic        arb_req_rank;
+  logic [ 2:0] arb_req_bank;
+  logic [15:0] arb_req_row;
+  logic [ 4:0] arb_req_col;
+  logic        arb_beat_valid;
+  logic [ 1:0] arb_beat_index;
+
+  assign {arb_req_valid, arb_req_kind, arb_req_port, arb_req_slot, arb_req_qos, arb_req_rank,
+          arb_req_bank, arb_req_row, arb_req_col} = tb_req;
+  assign {arb_beat_valid, arb_beat_index} = tb_beat;
+
+  // Returns from the data path
+  logic       dfi_wr_done_valid;
+  logic [4:0] dfi_wr_done_entry;
+  logic       dfi_merge_valid;
+  logic [1:0] dfi_merge_line;
+
+  assign {dfi_wr_done_valid, dfi_wr_done_entry, dfi_merge_valid, dfi_merge_line} = tb_ret;
+
+  // Higher-priority source, always accepted when presented
+  logic        steal_valid;
+  logic [ 3:0] steal_cmd;
+  logic        steal_rank;
+  logic [ 2:0] steal_bank;
+  logic [15:0] steal_row;
+
+  assign {steal_valid, steal_cmd, steal_rank, steal_bank, steal_row} = tb_steal;
+
+  // Scheduler and timing signals
+  logic         sched_ready_rd;
+  logic         sched_ready_wr;
+  logic         sched_ready_rmw;
+  logic         sched_adm_valid;
+  logic [  4:0] sched_adm_entry;
+  logic [ 15:0] tim_act_ready;
+  logic [ 15:0] tim_pre_ready;
+  logic [ 15:0] tim_rd_ready;
+  logic [ 15:0] tim_wr_ready;
+  logic [ 15:0] tim_refpb_ready;
+  logic [  1:0] tim_refab_ready;
+  logic [  1:0] tim_prea_ready;
+  logic [  1:0] tim_mr_ready;
+  logic [  1:0] tim_mrr_ready;
+  logic [  1:0] tim_zql_ready;
+  logic [ 15:0] tim_bank_open;
+  logic [255:0] tim_bank_row;
+  logic [ 15:0] sched_bank_busy;
+  logic         sched_cmd_valid;
+  logic [  3:0] sched_cmd;
+  logic         sched_cmd_rank;
+  logic [  2:0] sched_cmd_bank;
+  logic [ 15:0] sched_cmd_row;
+  logic [  4:0] sched_cmd_col;
+  logic [  4:0] sched_cmd_entry;
+  logic [  2:0] sched_cmd_kind;
+  logic [  1:0] sched_cmd_port;
+  logic [  3:0] sched_cmd_slot;
+  logic [  1:0] sched_cmd_merge;
+  logic         sched_idle;
+  logic [  5:0] sched_count;
+
+  // Command selection as the issue unit does it
+  logic         dfi_sched_accept;
+  logic         dfi_acc_valid;
+  logic [  3:0] dfi_acc_cmd;
+  logic         dfi_acc_rank;
+  logic [  2:0] dfi_acc_bank;
+  logic [ 15:0] dfi_acc_row;
+
+  assign dfi_sched_accept = sched_cmd_valid && !steal_valid;
+  assign dfi_acc_valid    = steal_valid || sched_cmd_valid;
+  assign dfi_acc_cmd      = steal_valid ? steal_cmd : sched_cmd;
+  assign dfi_acc_rank     = steal_valid ? steal_rank : sched_cmd_rank;
+  assign dfi_acc_bank     = steal_valid ? steal_bank : sched_cmd_bank;
+  assign dfi_acc_row      = steal_valid ? steal_row : sched_cmd_row;
+
+  pdm_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_wr_high      (cfg_wr_high),
+      .cfg_wr_low       (cfg_wr_low),
+      .cfg_starve       (cfg_starve),
+      .cfg_high_qos     (cfg_high_qos),
+      .fsw_traffic_en   (fsw_traffic_en),
+      .arb_req_valid    (arb_req_valid),
+      .arb_req_kind     (arb_req_kind),
+      .arb_req_port     (arb_req_port),
+      .arb_req_slot     (arb_req_slot),
+      .arb_req_qos      (arb_req_qos),
+      .arb_req_rank     (arb_req_rank),
+      .arb_req_bank     (arb_req_bank),
+      .arb_req_row      (arb_req_row),
+      .arb_req_col      (arb_req_col),
+      .arb_beat_valid   (arb_beat_valid),
+      .arb_beat_index   (arb_beat_index),
+      .sched_ready_rd   (sched_ready_rd),
+      .sched_ready_wr   (sched_ready_wr),
+      .sched_ready_rmw  (sched_ready_rmw),
+      .sched_adm_valid  (sched_adm_valid),
+      .sched_adm_entry  (sched_adm_entry),
+      .tim_act_ready    (tim_act_ready),
+      .tim_pre_ready    (tim_pre_ready),
+      .tim_rd_ready     (tim_rd_ready),
+      .tim_wr_ready     (tim_wr_ready),
+      .tim_bank_open    (tim_bank_open),
+      .tim_bank_row     (tim_bank_row),
+      .ref_block        (ref_block),
+      .sched_bank_busy  (sched_bank_busy),
+      .sched_cmd_valid  (sched_cmd_valid),
+      .sched_cmd        (sched_cmd),
+      .sched_cmd_rank   (sched_cmd_rank),
+      .sched_cmd_bank   (sched_cmd_bank),
+      .sched_cmd_row    (sched_cmd_row),
+      .sched_cmd_col    (sched_cmd_col),
+      .sched_cmd_entry  (sched_cmd_entry),
+      .sched_cmd_kind   (sched_cmd_kind),
+      .sched_cmd_port   (sched_cmd_port),
+      .sched_cmd_slot   (sched_cmd_slot),
+      .sched_cmd_merge  (sched_cmd_merge),
+      .dfi_sched_accept (dfi_sched_accept),
+      .dfi_acc_valid    (dfi_acc_valid),
+      .dfi_acc_cmd      (dfi_acc_cmd),
+      .dfi_acc_rank     (dfi_acc_rank),
+      .dfi_acc_bank     (dfi_acc_bank),
+      .dfi_wr_done_valid(dfi_wr_done_valid),
+      .dfi_wr_done_entry(dfi_wr_done_entry),
+      .dfi_merge_valid  (dfi_merge_valid),
+      .dfi_merge_line   (dfi_merge_line),
+      .sched_idle       (sched_idle),
+      .sched_count      (sched_count)
+  );
+
+  pdm_timing u_timing (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fsw_tim_load   (fsw_tim_load),
+      .cfg_trcd       (cfg_field[0]),
+      .cfg_trppb      (cfg_field[1]),
+      .cfg_trpab      (cfg_field[2]),
+      .cfg_tras       (cfg_field[3]),
+      .cfg_trc        (cfg_field[4]),
+      .cfg_trrd       (cfg_field[5]),
+      .cfg_tfaw       (cfg_field[6]),
+      .cfg_trtp       (cfg_field[7]),
+      .cfg_twrpre     (cfg_field[8]),
+      .cfg_tccd       (cfg_field[9]),
+      .cfg_trtrs      (cfg_field[10]),
+      .cfg_trtw       (cfg_field[11]),
+      .cfg_twtr       (cfg_field[12]),
+      .cfg_twtrr      (cfg_field[13]),
+      .cfg_tmrw       (cfg_field[14]),
+      .cfg_tmrd       (cfg_field[15]),
+      .cfg_trfcpb     (cfg_field[16]),
+      .cfg_trfcab     (cfg_field[17]),
+      .cfg_tpbr2pbr   (cfg_field[18]),
+      .cfg_tmrr       (cfg_field[19]),
+      .cfg_tzqlat     (cfg_field[20]),
+      .cfg_derate     (cfg_field[21]),
+      .cfg_tzqcal     (cfg_tzqcal),
+      .ref_derate     (ref_derate),
+      .dfi_acc_valid  (dfi_acc_valid),
+      .dfi_acc_cmd    (dfi_acc_cmd),
+      .dfi_acc_rank   (dfi_acc_rank),
+      .dfi_acc_bank   (dfi_acc_bank),
+      .dfi_acc_row    (dfi_acc_row),
+      .tim_act_ready  (tim_act_ready),
+      .tim_pre_ready  (tim_pre_ready),
+      .tim_rd_ready   (tim_rd_ready),
+      .tim_wr_ready   (tim_wr_ready),
+      .tim_refpb_ready(tim_refpb_ready),
+      .tim_refab_ready(tim_refab_ready),
+      .tim_prea_ready (tim_prea_ready),
+      .tim_mr_ready   (tim_mr_ready),
+      .tim_mrr_ready  (tim_mrr_ready),
+      .tim_zql_ready  (tim_zql_ready),
+      .tim_bank_open  (tim_bank_open),
+      .tim_bank_row   (tim_bank_row)
+  );
+
+  // Observation buses, one read per cycle each
+  assign tb_obs = {
+    sched_count,
+    sched_idle,
+    sched_adm_entry,
+    sched_ready_rmw,
+    sched_ready_wr,
+    sched_ready_rd,
+    dfi_acc_row,
+    dfi_acc_bank,
+    dfi_acc_rank,
+    dfi_acc_cmd,
+    dfi_acc_valid,
+    dfi_sched_accept,
+    sched_cmd_merge,
+    sched_cmd_kind,
+    sched_cmd_entry,
+    sched_cmd_col,
+    sched_cmd_row,
+    sched_cmd_bank,
+    sched_cmd_rank,
+    sched_cmd,
+    sched_cmd_valid
+  };
+
+  assign tb_tim_obs = {
+    sched_bank_busy,
+    tim_bank_open,
+    tim_zql_ready,
+    tim_mrr_ready,
+    tim_mr_ready,
+    tim_prea_ready,
+    tim_refab_ready,
+    tim_refpb_ready
+  };
+
+endmodule

@@ -1,0 +1,572 @@
+# =============================================================================
+# sched_env.py : scheduler unit testbench environment
+# =============================================================================
+
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from sched_model import (
+    ACT, BANK_CMDS, CMD_NAME, MRR, MRW, PRE, PREA, RD, READ, REFAB, REFPB, RMW, TIM_3200,
+    TIM_ORDER, TZQCAL_3200, WL_3200, WR, WRITE, ZQLATCH, ZQSTART, SpacingModel,
+    starvation_bound,
+)
+
+RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13)
+ENTRIES = 32
+HOST_ENTRIES = 24
+MERGE_LINES = 4
+
+
+class TestFailure(Exception):
+    pass
+
+
+class Line:
+    __slots__ = ("seq", "kind", "rank", "bank", "row", "col", "qos", "entry", "adm",
+                 "adm_enabled", "state", "merge", "key", "beats_done", "wait")
+
+    def __init__(self, seq, kind, rank, bank, row, col, qos):
+        self.seq = seq
+        self.kind = kind
+        self.rank = rank
+        self.bank = bank
+        self.row = row
+        self.col = col
+        self.qos = qos
+        self.entry = None
+        self.adm = None
+        self.adm_enabled = None
+        self.state = "WR" if kind == WRITE else "RD"
+        self.merge = None
+        self.key = (rank, bank, row, col)
+        self.beats_done = None
+        self.wait = None
+
+    @property
+    def is_write(self):
+        return self.kind in (WRITE, RMW)
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class SchedEnv:
+    def __init__(self, dut, seed=1, tim=None, tzqcal=TZQCAL_3200, wl=WL_3200, starve=0x400,
+                 wr_high=16, wr_low=4, high_qos=12, merge_latency=14):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.tim = dict(tim or TIM_3200)
+        self.tzqcal = tzqcal
+        self.wl = wl
+        self.starve = starve
+        self.wr_high = wr_high
+        self.wr_low = wr_low
+        self.high_qos = high_qos
+        self.merge_latency = merge_latency
+        self.model = SpacingModel(self.tim, tzqcal)
+        self.bound = starvation_bound(self.tim, starve, ENTRIES, merge_latency)
+
+        self.cyc = 0
+        self.enabled = 0
+        self.errors = []
+        self.seq = 0
+        self.pending = deque()
+        self.entries = {}
+        self.lines = {}
+        self.merge_busy = set()
+        self.completed = 0
+        self.max_wait = 0
+        self.waits = []
+        self.col_cycles = []
+        self.cmd_counts = {}
+        self.steals = 0
+
+        # Inputs of the next cycle
+        self.req_next = 0
+        self.req_line = None
+        self.beats = {}
+        self.wr_grant_block = 0
+        self.ret = {}
+        self.merge_ret = {}
+        self.traffic_en = 0
+        self.stop_left = 0
+        self.derate = 0
+        self.ref_block = 0
+        self.driven = {}
+        self.tim_load = 0
+
+        # Competing source
+        self.p_mrr = 0.0
+        self.p_mrw = 0.0
+        self.p_prea = 0.0
+        self.p_refresh = 0.0
+        self.p_zq = 0.0
+        self.p_refab = 0.0
+        self.zq_latch = [False, False]
+        self.refab_want = [None, None]
+        self.p_derate = 0.0
+        self.p_stop = 0.0
+        self.st1 = None
+        self.st2 = None
+        self.st_drive = None
+        self.acc_prev = None
+        self.ref_bank = None
+        self.ref_state = None
+        self.ref_since = 0
+        self.refreshes = 0
+
+        self.source = None
+        self.ref_race = False
+        self.races = 0
+
+    # -------------------------------------------------------------------------
+    # Bring-up
+    # -------------------------------------------------------------------------
+
+    def _set(self, name, value):
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 2500, unit="ps").start()
+        tim_bus = 0
+        for i, name in enumerate(TIM_ORDER):
+            tim_bus |= (self.tim[name] & 0xFF) << (8 * i)
+        self._set("rst_n", 0)
+        self._set("cfg_wr_high", self.wr_high)
+        self._set("cfg_wr_low", self.wr_low)
+        self._set("cfg_starve", self.starve)
+        self._set("cfg_high_qos", self.high_qos)
+        self._set("fsw_traffic_en", 0)
+        self._set("fsw_tim_load", 0)
+        self._set("cfg_tim", tim_bus)
+        self._set("cfg_tzqcal", self.tzqcal)
+        self._set("ref_derate", 0)
+        self._set("ref_block", 0)
+        self._set("tb_req", 0)
+        self._set("tb_beat", 0)
+        self._set("tb_steal", 0)
+        self._set("tb_ret", 0)
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self._set("rst_n", 1)
+        await FallingEdge(dut.clk)
+        self._set("fsw_tim_load", 1)
+        await FallingEdge(dut.clk)
+        self._set("fsw_tim_load", 0)
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        self.traffic_en = 1
+
+    @staticmethod
+    def tim_bus(tim):
+        bus = 0
+        for i, name in enumerate(TIM_ORDER):
+            bus |= (tim[name] & 0xFF) << (8 * i)
+        return bus
+
+    async def reload(self, tim, tzqcal, idle=600):
+        """Loads a new register set while the channel is quiet, then leaves
+        different values on the register inputs, which the engine must ignore."""
+        saved_stop = self.p_stop
+        self.p_stop = 0.0
+        self.stop_left = 0
+        self.traffic_en = 1
+        await self.drain(5000)
+        self.traffic_en = 0
+        await self.run(idle)
+        self._set("cfg_tim", self.tim_bus(tim))
+        self._set("cfg_tzqcal", tzqcal)
+        self.tim_load = 1
+        await self.step()
+        self.tim = dict(tim)
+        self.tzqcal = tzqcal
+        self.model.t = dict(tim)
+        self.model.tzqcal = tzqcal
+        self.bound = starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency)
+        await self.run(3)
+        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
+        self._set("cfg_tzqcal", 1)
+        self.traffic_en = 1
+        self.p_stop = saved_stop
+
+    def error(self, text):
+        msg = f"cycle {self.cyc}: {text}"
+        self.errors.append(msg)
+        self.dut._log.error(msg)
+        if len(self.errors) > 20:
+            raise TestFailure("too many errors")
+
+    # -------------------------------------------------------------------------
+    # Cycle loop
+    # -------------------------------------------------------------------------
+
+    async def step(self):
+        self._set("tb_req", self.req_next)
+        beat = self.beats.pop(self.cyc, None)
+        self._set("tb_beat", 0 if beat is None else (4 | beat))
+        ret = 0
+        done = self.ret.pop(self.cyc, None)
+        if done is not None:
+            ret |= (1 << 8) | (done << 3)
+        line = self.merge_ret.pop(self.cyc, None)
+        if line is not None:
+            ret |= (1 << 2) | line
+        self._set("tb_ret", ret)
+        steal = self.st_drive
+        self._set("tb_steal", 0 if steal is None else
+                  (1 << 24) | (steal[0] << 20) | (steal[1] << 19) | (steal[2] << 16))
+        self._set("fsw_traffic_en", self.traffic_en)
+        self._set("fsw_tim_load", self.tim_load)
+        self.tim_load = 0
+        self._set("ref_derate", self.derate)
+        self._set("ref_block", self.ref_block)
+        await ReadOnly()
+        obs = int(self.dut.tb_obs.value)
+        tobs = int(self.dut.tb_tim_obs.value)
+        self._process(obs, tobs, done, line)
+        await FallingEdge(self.dut.clk)
+        self.cyc += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit):
+        """Runs until every line has completed; the limit is the cycle watchdog."""
+        self.source = None
+        start = self.cyc
+        while self.pending or self.entries or self.req_line is not None:
+            if self.cyc - start > limit:
+                states = sorted((e, l.state, l.kind, self.cyc - l.adm) for e, l in self.entries.items())
+                raise TestFailure(f"watchdog: {len(self.entries)} entries left after {limit} cycles: {states[:8]}")
+            await self.step()
+        for _ in range(20):
+            await self.step()
+
+    # -------------------------------------------------------------------------
+    # Per-cycle checks and stimulus
+    # -------------------------------------------------------------------------
+
+    def _process(self, obs, tobs, done, merge_line):
+        cyc = self.cyc
+        cmd_valid = obs & 1
+        cmd = field(obs, 1, 4)
+        cmd_rank = field(obs, 5, 1)
+        cmd_bank = field(obs, 6, 3)
+        cmd_row = field(obs, 9, 16)
+        cmd_entry = field(obs, 30, 5)
+        cmd_merge = field(obs, 38, 2)
+        accept = field(obs, 40, 1)
+        acc_valid = field(obs, 41, 1)
+        acc_cmd = field(obs, 42, 4)
+        acc_rank = field(obs, 46, 1)
+        acc_bank = field(obs, 47, 3)
+        acc_row = field(obs, 50, 16)
+        ready_rd = field(obs, 66, 1)
+        ready_wr = field(obs, 67, 1)
+        ready_rmw = field(obs, 68, 1)
+        adm_entry = field(obs, 69, 5)
+        count = field(obs, 75, 6)
+
+        held_before = len(self.entries)
+        if count != held_before:
+            self.error(f"sched_count {count} but {held_before} lines held")
+        if self.traffic_en:
+            self.enabled += 1
+        if cmd_valid and not self.traffic_en:
+            self.error("command presented with traffic stopped")
+
+        # Returns driven in this cycle
+        if done is not None:
+            line = self.entries.get(done)
+            if line is None or line.state != "DONE":
+                self.error(f"write done for entry {done} not waiting")
+            else:
+                del self.entries[done]
+                if line.kind == RMW:
+                    self.merge_busy.discard(line.merge)
+        if merge_line is not None:
+            hits = [l for l in self.entries.values() if l.kind == RMW and l.state == "MERGE"
+                    and l.merge == merge_line]
+            if len(hits) != 1:
+                self.error(f"merge line {merge_line} names {len(hits)} entries")
+            else:
+                hits[0].state = "WR"
+
+        # Admission of this cycle
+        if self.req_line is not None:
+            line = self.req_line
+            self.req_line = None
+            if adm_entry in self.entries:
+                self.error(f"entry {adm_entry} admitted while held")
+            line.entry = adm_entry
+            line.adm = cyc
+            line.adm_enabled = self.enabled
+            line.beats_done = cyc + 3
+            self.entries[adm_entry] = line
+            self.lines.setdefault(line.key, []).append(line)
+            if len(self.entries) > HOST_ENTRIES:
+                self.error("more than 24 host entries held")
+
+        # Accepted command
+        acc = None
+        if acc_valid:
+            acc = (acc_cmd, acc_rank, acc_bank)
+            for text in self.model.check(cyc, acc_cmd, acc_rank, acc_bank):
+                self.error(f"{CMD_NAME.get(acc_cmd, acc_cmd)} r{acc_rank} b{acc_bank}: {text}")
+            if accept:
+                self._sched_accept(cyc, cmd, cmd_rank, cmd_bank, cmd_row, cmd_entry, cmd_merge)
+            elif self.st2 is None or self.st2[:3] != acc:
+                self.error("accepted command from no source")
+            self.model.record(cyc, acc_cmd, acc_rank, acc_bank, acc_row, self.derate)
+            self.cmd_counts[acc_cmd] = self.cmd_counts.get(acc_cmd, 0) + 1
+        if self.st2 is not None:
+            if not acc_valid or accept:
+                self.error("stolen slot not taken")
+            if self.st2[0] == REFPB:
+                self.ref_state = "hold"
+                self.ref_since = cyc
+            elif self.st2[0] == ZQSTART:
+                self.zq_latch[self.st2[1]] = True
+            elif self.st2[0] == ZQLATCH:
+                self.zq_latch[self.st2[1]] = False
+            elif self.st2[0] == PREA and self.rng.random() < self.p_refab:
+                self.refab_want[self.st2[1]] = cyc
+            elif self.st2[0] == REFAB:
+                self.refab_want[self.st2[1]] = None
+            self.steals += 1
+            self.st2 = None
+
+        race_bank = self._race_bank() if self.ref_race else None
+        self._competitor(cyc, acc, tobs, race_bank)
+        self._traffic(cyc, ready_rd, ready_wr, ready_rmw)
+        self.acc_prev = acc
+
+    def _sched_accept(self, cyc, cmd, rank, bank, row, entry, merge):
+        bid = rank * 8 + bank
+        if cmd == PRE and self.ref_block >> bid & 1:
+            return
+        line = self.entries.get(entry)
+        if line is None:
+            self.error(f"{CMD_NAME.get(cmd)} for free entry {entry}")
+            return
+        if (line.rank, line.bank) != (rank, bank):
+            self.error(f"{CMD_NAME.get(cmd)} entry {entry} to wrong bank")
+        bid = rank * 8 + bank
+        if cmd == ACT:
+            if row != line.row:
+                self.error(f"ACT entry {entry} wrong row")
+            if self.ref_block >> bid & 1:
+                self.error(f"ACT to bank {bid} under refresh block")
+            if line.state == "DONE":
+                self.error(f"ACT for finished entry {entry}")
+            return
+        if cmd == PRE:
+            if line.state == "DONE":
+                self.error(f"PRE for finished entry {entry}")
+            return
+        if cmd not in (RD, WR):
+            self.error(f"entry command {cmd}")
+            return
+        if self.model.open[bid] != line.row:
+            self.error(f"{CMD_NAME[cmd]} entry {entry} misses the open row")
+        for other in self.lines.get(line.key, []):
+            if other.seq < line.seq and (other.is_write or line.is_write):
+                self.error(f"hazard: {CMD_NAME[cmd]} of line {line.seq} before line {other.seq}")
+        self.col_cycles.append(cyc)
+        if cmd == RD:
+            if line.state != "RD":
+                self.error(f"RD for entry {entry} in state {line.state}")
+            if line.kind == READ:
+                self._final(cyc, line)
+                del self.entries[entry]
+            else:
+                line.state = "MERGE"
+                if merge in self.merge_busy:
+                    self.error(f"merge line {merge} shared")
+                line.merge = merge
+                self.merge_busy.add(merge)
+                when = cyc + self.merge_latency
+                while when in self.merge_ret:
+                    when += 1
+                self.merge_ret[when] = merge
+        else:
+            if line.state != "WR":
+                self.error(f"WR for entry {entry} in state {line.state}")
+            if cyc <= line.beats_done:
+                self.error(f"WR for entry {entry} before its beats")
+            line.state = "DONE"
+            self._final(cyc, line)
+            when = cyc + 4 + self.wl
+            while when in self.ret:
+                when += 1
+            self.ret[when] = entry
+
+    def _final(self, cyc, line):
+        self.lines[line.key].remove(line)
+        if not self.lines[line.key]:
+            del self.lines[line.key]
+        wait = self.enabled - line.adm_enabled
+        line.wait = wait
+        self.waits.append(wait)
+        self.max_wait = max(self.max_wait, wait)
+        if wait > self.bound:
+            self.error(f"line {line.seq} waited {wait} > bound {self.bound}")
+        self.completed += 1
+
+    # -------------------------------------------------------------------------
+    # Competing command source
+    # -------------------------------------------------------------------------
+
+    @staticmethod
+    def _conflict(cand, acc):
+        if acc is None:
+            return False
+        ccmd, crank, cbank = cand[:3]
+        acmd, arank, abank = acc
+        if acmd in RANK_WIDE and arank == crank:
+            return True
+        if ccmd == MRR and acmd in (RD, WR, MRR):
+            return True
+        if ccmd == REFPB:
+            if acmd in BANK_CMDS and (arank, abank) == (crank, cbank):
+                return True
+            if acmd in (ACT, REFPB) and arank == crank:
+                return True
+        if ccmd in (PREA, REFAB) and acmd in BANK_CMDS and arank == crank:
+            return True
+        return False
+
+    def _race_bank(self):
+        """Bank of an ACT that stage 2 has picked for the next cycle, if any."""
+        pick = self.dut.u_sched.u_pick
+        if int(pick.pick_ref_any_s2.value) or not int(pick.pick_select_s2.value):
+            return None
+        if int(pick.pick_cmd_s2.value) != ACT:
+            return None
+        return field(int(pick.pick_addr_s2.value), 21, 4)
+
+    def _competitor(self, cyc, acc, tobs, race_bank=None):
+        rng = self.rng
+        refpb_ready = field(tobs, 0, 16)
+        refab_ready = field(tobs, 16, 2)
+        zql_ready = field(tobs, 24, 2)
+        prea_ready = field(tobs, 18, 2)
+        mr_ready = field(tobs, 20, 2)
+        mrr_ready = field(tobs, 22, 2)
+
+        # Stage 2 to presentation in the next cycle
+        self.st_drive = None
+        if self.st1 is not None:
+            if not self._conflict(self.st1, acc):
+                self.st_drive = self.st1
+                self.st2 = self.st1
+            self.st1 = None
+
+        # Refresh block of one bank at a time, raised under a picked ACT when
+        # the race is on
+        if self.ref_state is None and race_bank is not None and rng.random() < 0.5:
+            self.ref_bank = race_bank
+            self.ref_block = 1 << self.ref_bank
+            self.ref_state = "wait"
+            self.ref_since = cyc
+            self.races += 1
+        elif self.ref_state is None and rng.random() < self.p_refresh:
+            self.ref_bank = rng.randrange(16)
+            self.ref_block = 1 << self.ref_bank
+            self.ref_state = "wait"
+            self.ref_since = cyc
+        elif self.ref_state == "wait" and cyc - self.ref_since > 2000:
+            self.error(f"bank {self.ref_bank} never closed for refresh")
+            self.ref_state = "hold"
+        elif self.ref_state == "hold" and cyc - self.ref_since > 3:
+            self.ref_block = 0
+            self.ref_state = None
+            self.refreshes += 1
+
+        # Stage 1 from the ready vectors of this cycle
+        if self.st_drive is None and self.traffic_en:
+            cand = None
+            latch = [r for r in range(2) if self.zq_latch[r] and zql_ready >> r & 1]
+            refab = [r for r in range(2) if self.refab_want[r] is not None and refab_ready >> r & 1]
+            for r in range(2):
+                if self.refab_want[r] is not None and cyc - self.refab_want[r] > 60:
+                    self.refab_want[r] = None
+            if self.ref_state == "wait" and refpb_ready >> self.ref_bank & 1:
+                cand = (REFPB, self.ref_bank // 8, self.ref_bank % 8)
+            elif latch:
+                cand = (ZQLATCH, latch[0], 0)
+            elif refab:
+                cand = (REFAB, refab[0], 0)
+            elif rng.random() < self.p_zq and not any(self.zq_latch):
+                r = rng.randrange(2)
+                if mr_ready >> r & 1:
+                    cand = (ZQSTART, r, 0)
+            else:
+                r = rng.randrange(2)
+                pick = rng.random()
+                if pick < self.p_mrr and mrr_ready >> r & 1:
+                    cand = (MRR, r, 0)
+                elif pick < self.p_mrr + self.p_mrw and mr_ready >> r & 1:
+                    cand = (MRW, r, 0)
+                elif pick < self.p_mrr + self.p_mrw + self.p_prea and prea_ready >> r & 1:
+                    cand = (PREA, r, 0)
+            if cand is not None and not self._conflict(cand, acc) and \
+                    not self._conflict(cand, self.acc_prev):
+                self.st1 = cand
+
+        if rng.random() < self.p_derate:
+            self.derate ^= 1
+
+        if self.stop_left > 0:
+            self.stop_left -= 1
+            if self.stop_left == 0:
+                self.traffic_en = 1
+        elif rng.random() < self.p_stop:
+            self.traffic_en = 0
+            self.stop_left = rng.randrange(5, 60)
+
+    # -------------------------------------------------------------------------
+    # Arbiter side
+    # -------------------------------------------------------------------------
+
+    def queue(self, kind, rank, bank, row, col, qos=0):
+        line = Line(self.seq, kind, rank, bank, row, col, qos)
+        self.seq += 1
+        self.pending.append(line)
+        return line
+
+    def _traffic(self, cyc, ready_rd, ready_wr, ready_rmw):
+        self.req_next = 0
+        if self.source is not None:
+            self.source(self)
+        if not self.pending:
+            return
+        line = self.pending[0]
+        ready = {READ: ready_rd, WRITE: ready_wr, RMW: ready_rmw}[line.kind]
+        if not ready:
+            return
+        if line.is_write and cyc < self.wr_grant_block:
+            return
+        self.pending.popleft()
+        self.req_line = line
+        self.req_next = ((1 << 38) | (line.kind << 35) | ((line.seq & 3) << 33) |
+                         ((line.seq & 15) << 29) | (line.qos << 25) | (line.rank << 24) |
+                         (line.bank << 21) | (line.row << 5) | line.col)
+        if line.is_write:
+            for beat in range(1, 4):
+                self.beats[cyc + 1 + beat] = beat
+            self.beats[cyc + 1] = 0
+            self.wr_grant_block = cyc + 4
+
+    def check(self):
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")

@@ -1,0 +1,338 @@
+# =============================================================================
+# sched_tests.py : scheduler and timing engine unit tests
+# =============================================================================
+
+import cocotb
+
+from sched_env import SchedEnv, TestFailure
+from sched_model import READ, RMW, TIM_3200, WL_3200, WRITE
+
+
+def random_source(p_req, mix, pool=None, reuse=0.15, rows=3):
+    """Lines with page locality, some of them repeating a recent line."""
+    recent = []
+
+    def source(env):
+        rng = env.rng
+        if len(env.pending) > 2 or rng.random() >= p_req:
+            return
+        kind = rng.choices((READ, WRITE, RMW), weights=mix)[0]
+        if pool is not None:
+            rank, bank, row, col = rng.choice(pool)
+        elif recent and rng.random() < reuse:
+            rank, bank, row, col = rng.choice(recent)
+        else:
+            rank = rng.randrange(2)
+            bank = rng.randrange(8)
+            row = (bank * 7 + rng.randrange(rows)) & 0xFFFF
+            col = rng.randrange(32)
+        recent.append((rank, bank, row, col))
+        del recent[:-8]
+        env.queue(kind, rank, bank, row, col, qos=rng.randrange(16))
+
+    return source
+
+
+def report(env, name):
+    waits = sorted(env.waits)
+    median = waits[len(waits) // 2] if waits else 0
+    env.dut._log.info(
+        f"{name}: {env.completed} lines, {env.model.checked} commands checked, "
+        f"{env.steals} stolen slots, {env.refreshes} refreshes, max wait {env.max_wait} "
+        f"(bound {env.bound}), median wait {median}, counts {env.cmd_counts}")
+
+
+async def competing(env):
+    env.p_mrr = 0.01
+    env.p_mrw = 0.004
+    env.p_prea = 0.002
+    env.p_refresh = 0.004
+    env.p_derate = 0.002
+    env.p_stop = 0.002
+    env.p_zq = 0.002
+    env.p_refab = 0.5
+
+
+@cocotb.test()
+async def random_mixed(dut):
+    """Mixed kinds with refresh, maintenance steals, derating and traffic stops."""
+    env = SchedEnv(dut, seed=11)
+    await env.start()
+    await competing(env)
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(8000)
+    await env.drain(20000)
+    report(env, "random_mixed")
+    env.check()
+    assert env.completed > 1000, "too few lines completed"
+
+
+@cocotb.test()
+async def random_plain(dut):
+    """Mixed kinds with no other command source."""
+    env = SchedEnv(dut, seed=12)
+    await env.start()
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(8000)
+    await env.drain(20000)
+    report(env, "random_plain")
+    env.check()
+    assert env.completed > 1000, "too few lines completed"
+
+
+@cocotb.test()
+async def random_urgent(dut):
+    """Mixed kinds with a short threshold, so many entries are urgent at once."""
+    env = SchedEnv(dut, seed=41, starve=96)
+    await env.start()
+    await competing(env)
+    env.source = random_source(0.7, (3, 2, 1))
+    await env.run(8000)
+    await env.drain(20000)
+    report(env, "random_urgent")
+    env.check()
+    assert env.completed > 1000, "too few lines completed"
+
+
+@cocotb.test()
+async def refresh_race(dut):
+    """Refresh claims the bank of an ACT already picked, in the cycle it is presented."""
+    env = SchedEnv(dut, seed=51)
+    await env.start()
+    env.ref_race = True
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(4000)
+    await env.drain(20000)
+    report(env, "refresh_race")
+    dut._log.info(f"refresh_race: {env.races} blocks raised under a picked ACT")
+    env.check()
+    assert env.races > 20, "too few races"
+
+
+@cocotb.test()
+async def hazard_pool(dut):
+    """Few lines shared by every kind, so most admissions carry blockers."""
+    env = SchedEnv(dut, seed=23)
+    await env.start()
+    await competing(env)
+    pool = [(0, 1, 9, 3), (0, 1, 9, 4), (0, 1, 10, 3), (1, 1, 9, 3), (0, 2, 9, 3), (1, 5, 2, 0)]
+    env.source = random_source(0.8, (2, 2, 1), pool=pool)
+    await env.run(6000)
+    await env.drain(20000)
+    report(env, "hazard_pool")
+    env.check()
+    assert env.completed > 500, "too few lines completed"
+
+
+async def measure_rate(env, kind, banks, cycles, warm):
+    col = [0]
+
+    def source(e):
+        if len(e.pending) < 4:
+            bank = banks[col[0] % len(banks)]
+            e.queue(kind, 0, bank, 0x55, col[0] % 32)
+            col[0] += 1
+
+    env.source = source
+    start = env.cyc
+    await env.run(cycles)
+    env.source = None
+    cycles_seen = [c for c in env.col_cycles if c >= start + warm]
+    gaps = [b - a for a, b in zip(cycles_seen, cycles_seen[1:])]
+    return gaps
+
+
+@cocotb.test()
+async def page_hit_rate(dut):
+    """Streaming page hits must reach one column command every tCCD = 4 cycles."""
+    env = SchedEnv(dut, seed=5)
+    await env.start()
+    results = {}
+    for name, kind, banks in (("read one bank", READ, [0]), ("read four banks", READ, [0, 1, 2, 3]),
+                              ("write one bank", WRITE, [4]), ("write four banks", WRITE, [4, 5, 6, 7])):
+        gaps = await measure_rate(env, kind, banks, 800, 200)
+        await env.drain(5000)
+        results[name] = gaps
+        dut._log.info(f"{name}: {len(gaps)} gaps, min {min(gaps)}, max {max(gaps)}, "
+                      f"mean {sum(gaps) / len(gaps):.2f}")
+    report(env, "page_hit_rate")
+    env.check()
+    for name, gaps in results.items():
+        assert gaps and min(gaps) >= 4 and max(gaps) == 4, f"{name}: column gaps {sorted(set(gaps))}"
+
+
+@cocotb.test()
+async def dr1_window(dut):
+    """A read or a write to a line admitted in each cycle after a write to it issues WR."""
+    env = SchedEnv(dut, seed=3)
+    await env.start()
+    window = 4 + WL_3200 + 3
+    cases = 0
+    for probe_kind in (READ, WRITE):
+        for delay in range(1, window + 1):
+            target = (0, 3, 0x21, delay)
+            first = env.queue(WRITE, *target)
+            state = {"issued": None}
+
+            def source(e, first=first, delay=delay, probe_kind=probe_kind, target=target, state=state):
+                if state["issued"] is None and first.state == "DONE":
+                    state["issued"] = e.cyc
+                if state["issued"] is not None and e.cyc == state["issued"] + delay - 1:
+                    state["probe"] = e.queue(probe_kind, *target)
+
+            env.source = source
+            for _ in range(400):
+                await env.step()
+                if "probe" in state and state["probe"].adm is not None:
+                    break
+            probe = state.get("probe")
+            if probe is None or probe.adm is None:
+                raise TestFailure(f"delay {delay}: probe never admitted")
+            if probe.adm - state["issued"] != delay:
+                raise TestFailure(f"delay {delay}: probe admitted {probe.adm - state['issued']} cycles after WR")
+            await env.drain(2000)
+            cases += 1
+
+    # Back-to-back stream so the cycle of the WR itself is covered too
+    for shift in range(4):
+        for _ in range(shift):
+            env.queue(READ, 0, 3, 0x21, 31)
+        for _ in range(6):
+            env.queue(WRITE, 0, 3, 0x21, 31)
+            for _ in range(3):
+                env.queue(READ, 0, 3, 0x21, 31)
+        await env.drain(4000)
+    report(env, "dr1_window")
+    env.check()
+    assert cases == 2 * window
+
+
+@cocotb.test()
+async def dr2_pipeline(dut):
+    """Back-to-back same-line admissions while the blocking entry issues."""
+    env = SchedEnv(dut, seed=4)
+    await env.start()
+    for first_kind in (READ, WRITE, RMW):
+        for delay in range(0, 14):
+            line = (1, 6, 0x3A, delay % 32)
+            first = env.queue(first_kind, *line)
+            for _ in range(delay):
+                await env.step()
+            env.queue(WRITE, *line)
+            env.queue(READ, *line)
+            env.queue(READ, *line)
+            env.queue(RMW, *line)
+            env.queue(READ, *line)
+            await env.drain(3000)
+            if first.adm is None:
+                raise TestFailure("blocking line never admitted")
+    report(env, "dr2_pipeline")
+    env.check()
+
+
+@cocotb.test()
+async def starvation(dut):
+    """A row miss and writes behind a stream of read hits turn urgent and issue.
+
+    The stream runs for longer than the bound, so a victim that only issues once
+    the stream stops fails the bound check.
+    """
+    starve = 64
+    env = SchedEnv(dut, seed=8, starve=starve, wr_high=30, wr_low=2)
+    await env.start()
+    env.p_stop = 0.002
+    col = [0]
+
+    def source(e):
+        if len(e.pending) < 2:
+            e.queue(READ, 0, 2, 0x10, col[0] % 32, qos=0)
+            col[0] += 1
+
+    env.source = source
+    await env.run(100)
+    victims = [env.queue(READ, 0, 2, 0x11, 7), env.queue(WRITE, 0, 2, 0x10, 9),
+               env.queue(RMW, 0, 2, 0x12, 1), env.queue(WRITE, 1, 5, 0x40, 2)]
+    await env.run(env.bound + 2000)
+    for victim in victims:
+        if victim.wait is None:
+            raise TestFailure(f"victim line {victim.seq} still waiting after {env.bound + 2000} cycles")
+    await env.drain(5000)
+    report(env, "starvation")
+    dut._log.info(f"victim waits {[v.wait for v in victims]}, threshold {starve}, bound {env.bound}")
+    env.check()
+
+
+async def sequential_share(env, seed, warm=2000, cycles=20000):
+    """Column share of sequential lines, two writes to one read, after a drain."""
+    env.rng.seed(seed)
+    streams = {"rd": [0, 0x100], "wr0": [0, 0x200], "wr1": [0, 0x300]}
+
+    def next_line(name):
+        count, base = streams[name]
+        streams[name][0] += 1
+        col = count % 32
+        bank = (count // 32) % 8
+        rank = (count // 256) % 2
+        row = base + count // 512
+        return rank, bank, row & 0xFFFF, col
+
+    def source(e):
+        while len(e.pending) < 3:
+            name = e.rng.choices(("rd", "wr0", "wr1"), weights=(1, 1, 1))[0]
+            e.queue(READ if name == "rd" else WRITE, *next_line(name), qos=0)
+
+    env.source = source
+    await env.run(warm)
+    start_cycle = env.cyc
+    start_lines = env.completed
+    await env.run(cycles)
+    lines = env.completed - start_lines
+    share = lines * 4 / (env.cyc - start_cycle)
+    await env.drain(5000)
+    env.dut._log.info(f"seed {seed}: {lines} lines in {env.cyc - start_cycle} cycles, "
+                      f"{100 * share:.1f}% of one line every 4 cycles")
+    return share
+
+
+@cocotb.test()
+async def mixed_throughput(dut):
+    """Two writes to one read of sequential lines, the traffic of the block's 80% target."""
+    env = SchedEnv(dut, seed=21)
+    await env.start()
+    share = await sequential_share(env, 21)
+    report(env, "mixed_throughput")
+    env.check()
+    assert share >= 0.80, f"column share {share:.3f} below 0.80"
+
+
+@cocotb.test()
+async def mixed_throughput_seeds(dut):
+    """The same traffic from three further seeds, each over 20,000 cycles."""
+    env = SchedEnv(dut, seed=1)
+    await env.start()
+    shares = [await sequential_share(env, seed) for seed in (1, 2, 3)]
+    report(env, "mixed_throughput_seeds")
+    env.check()
+    low = [f"{share:.3f}" for share in shares if share < 0.80]
+    assert not low, f"column share below 0.80 in {low}"
+
+
+@cocotb.test()
+async def register_copy(dut):
+    """Traffic after a reload follows the new copy, not the register inputs."""
+    env = SchedEnv(dut, seed=31)
+    await env.start()
+    await competing(env)
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(2000)
+    slow = {name: min(255, 2 * value + 1) for name, value in TIM_3200.items()}
+    slow["derate"] = 3
+    slow["trc"] = 60
+    await env.reload(slow, 800)
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(4000)
+    await env.drain(20000)
+    report(env, "register_copy")
+    env.check()
+    assert env.model.t["trc"] == slow["trc"]
+    assert env.completed > 500, "too few lines completed"

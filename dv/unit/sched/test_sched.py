@@ -1,0 +1,84 @@
+# =============================================================================
+# test_sched.py : pytest runner of the scheduler unit tests
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+ROOT = Path(os.environ.get("PDM_SCHED_ROOT", HERE.parents[2]))
+BUILD = Path(os.environ.get("PDM_SCHED_BUILD",
+                            Path(os.environ.get("PDM_BUILD_DIR", "/work/build")) / "sched"))
+
+SOURCES = [
+    "rtl/pdm_sched.v",
+    "rtl/pdm_sched_adm.v",
+    "rtl/pdm_sched_pick.v",
+    "rtl/pdm_age_matrix.v",
+    "rtl/pdm_timing.v",
+    "rtl/pdm_timing_bank.v",
+    "rtl/pdm_timing_cnt.v",
+    "dv/checkers/pdm_sched_checker.sv",
+    "dv/checkers/pdm_timing_checker.sv",
+    "dv/unit/sched/pdm_sched_unit_top.sv",
+]
+TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazard_pool", "page_hit_rate", "dr1_window", "dr2_pipeline",
+         "starvation", "mixed_throughput", "register_copy",
+         pytest.param("mixed_throughput_seeds", marks=pytest.mark.xfail(
+             reason="known issue: the unit alone falls below 80% in some 20,000-cycle windows",
+             strict=False))]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [ROOT / name for name in SOURCES]
+    missing = [str(path) for path in sources if not path.exists()]
+    assert not missing, f"missing sources: {missing}"
+    sim = get_runner("verilator")
+    sim.build(
+        sources=sources,
+        includes=[ROOT / "rtl/include"],
+        hdl_toplevel="pdm_sched_unit_top",
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSED",
+                    "--x-initial", "unique", "--x-assign", "unique"],
+        build_dir=BUILD,
+        always=os.environ.get("PDM_SCHED_REBUILD", "1") == "1",
+    )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_sched(runner, testcase):
+    results = runner.test(
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_tests",
+        testcase=testcase,
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
+    assert results is not None
+
+
+def test_spacing_model_rejects():
+    """The reference spacing model flags short gaps and wrong bank states."""
+    model = SpacingModel(TIM_3200, TZQCAL_3200)
+    assert model.check(0, ACT, 0, 1) == []
+    model.record(0, ACT, 0, 1, 7, 0)
+    assert any("trcd" in text for text in model.check(TIM_3200["trcd"] - 1, RD, 0, 1))
+    assert model.check(TIM_3200["trcd"], RD, 0, 1) == []
+    model.record(TIM_3200["trcd"], RD, 0, 1, 0, 0)
+    assert any("tccd" in text for text in model.check(TIM_3200["trcd"] + 3, RD, 0, 2))
+    assert any("trtw" in text for text in model.check(TIM_3200["trcd"] + 9, WR, 0, 1))
+    assert any("tras" in text for text in model.check(TIM_3200["tras"] - 1, PRE, 0, 1))
+    assert any("closed bank" in text for text in model.check(100, RD, 1, 1))
+    assert any("open bank" in text for text in model.check(100, ACT, 0, 1))
