@@ -1,0 +1,15 @@
+// =============================================================================
+// checkers.f : bound interface and unit checkers
+// =============================================================================
+dv/checkers/pdm_apb_checker.sv
+dv/checkers/pdm_arb_checker.sv
+dv/checkers/pdm_arbif_checker.sv
+dv/checkers/pdm_axi_checker.sv
+dv/checkers/pdm_dfi_checker.sv
+dv/checkers/pdm_fifo_checker.sv
+dv/checkers/pdm_phyif_checker.sv
+dv/checkers/pdm_port_checker.sv
+dv/checkers/pdm_ram_checker.sv
+dv/checkers/pdm_refresh_checker.sv
+dv/checkers/pdm_sched_checker.sv
+dv/checkers/pdm_timing_checker.sv

@@ -1,0 +1,415 @@
+// =============================================================================
+// pdm_chan.v : one DRAM channel
+// =============================================================================
+
+module pdm_chan (
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // scheduler configuration
+    input  wire [  5:0] cfg_wr_high,
+    input  wire [  5:0] cfg_wr_low,
+    input  wire [ 15:0] cfg_starve,
+    input  wire [  3:0] cfg_high_qos,
+
+    // running set point timing
+    input  wire [  7:0] cfg_trcd,
+    input  wire [  7:0] cfg_trppb,
+    input  wire [  7:0] cfg_trpab,
+    input  wire [  7:0] cfg_tras,
+    input  wire [  7:0] cfg_trc,
+    input  wire [  7:0] cfg_trrd,
+    input  wire [  7:0] cfg_tfaw,
+    input  wire [  7:0] cfg_trtp,
+    input  wire [  7:0] cfg_twrpre,
+    input  wire [  7:0] cfg_tccd,
+    input  wire [  7:0] cfg_trtrs,
+    input  wire [  7:0] cfg_trtw,
+    input  wire [  7:0] cfg_twtr,
+    input  wire [  7:0] cfg_twtrr,
+    input  wire [  7:0] cfg_tmrw,
+    input  wire [  7:0] cfg_tmrd,
+    input  wire [  7:0] cfg_trfcpb,
+    input  wire [  7:0] cfg_trfcab,
+    input  wire [  7:0] cfg_tpbr2pbr,
+    input  wire [  7:0] cfg_tmrr,
+    input  wire [  7:0] cfg_tzqlat,
+    input  wire [  7:0] cfg_derate,
+    input  wire [  7:0] cfg_wl,
+    input  wire [ 15:0] cfg_tzqcal,
+
+    // refresh and maintenance configuration
+    input  wire         cfg_two_ranks,
+    input  wire         cfg_ref_en,
+    input  wire         cfg_mr4_en,
+    input  wire         cfg_zq_en,
+    input  wire [ 15:0] cfg_trefi,
+    input  wire [ 23:0] cfg_mr4_interval,
+    input  wire [ 23:0] cfg_zq_interval,
+    input  wire [  6:0] cfg_postpone,
+    input  wire [  6:0] cfg_urgent,
+
+    // sequencer
+    input  wire         fsw_traffic_en,
+    input  wire         fsw_tim_load,
+    input  wire         fsw_pullin_req,
+    input  wire         seq_cmd_valid,
+    input  wire [  3:0] seq_cmd,
+    input  wire         seq_cmd_rank,
+    input  wire [  3:0] seq_cmd_mrf,
+    input  wire [  7:0] seq_cmd_mrv,
+
+    // line requests from the arbiter
+    input  wire         arb_req_valid,
+    input  wire [  2:0] arb_req_kind,
+    input  wire [  1:0] arb_req_port,
+    input  wire [  3:0] arb_req_slot,
+    input  wire [  3:0] arb_req_qos,
+    input  wire         arb_req_rank,
+    input  wire [  2:0] arb_req_bank,
+    input  wire [ 15:0] arb_req_row,
+    input  wire [  4:0] arb_req_col,
+    input  wire         arb_beat_valid,
+    input  wire [  1:0] arb_beat_index,
+    input  wire [127:0] arb_beat_data,
+    input  wire [ 15:0] arb_beat_strb,
+    output wire         sched_ready_rd,
+    output wire         sched_ready_wr,
+    output wire         sched_ready_rmw,
+
+    // read return to the ports
+    output wire         chan_ret_valid,
+    output wire [  1:0] chan_ret_port,
+    output wire [  3:0] chan_ret_slot,
+    output wire [  1:0] chan_ret_beat,
+    output wire [127:0] chan_ret_data,
+    output wire         chan_ret_err,
+
+    // PHY
+    output wire         phy_cmd_valid,
+    output wire [  3:0] phy_cmd,
+    output wire         phy_cmd_rank,
+    output wire [  2:0] phy_cmd_bank,
+    output wire [ 15:0] phy_cmd_row,
+    output wire [  4:0] phy_cmd_col,
+    output wire [  3:0] phy_cmd_mrf,
+    output wire [  7:0] phy_cmd_mrv,
+    output wire         phy_wr_valid,
+    output wire [127:0] phy_wr_data,
+    input  wire         phy_rd_valid,
+    input  wire [127:0] phy_rd_data,
+    input  wire         phy_mrr_valid,
+    input  wire [  7:0] phy_mrr_value,
+
+    // status
+    output wire         chan_idle,
+    output wire         chan_pullin_done,
+    output wire [  5:0] chan_rank_rate,
+    output wire         chan_rate_change
+);
+
+  // ===========================================================================
+  // Internal nets
+  // ===========================================================================
+
+  // admission
+  wire         sched_adm_valid;
+  wire [  4:0] sched_adm_entry;
+
+  // scheduler command
+  wire         sched_cmd_valid;
+  wire [  3:0] sched_cmd;
+  wire         sched_cmd_rank;
+  wire [  2:0] sched_cmd_bank;
+  wire [ 15:0] sched_cmd_row;
+  wire [  4:0] sched_cmd_col;
+  wire [  4:0] sched_cmd_entry;
+  wire [  2:0] sched_cmd_kind;
+  wire [  1:0] sched_cmd_port;
+  wire [  3:0] sched_cmd_slot;
+  wire [  1:0] sched_cmd_merge;
+  wire [ 15:0] sched_bank_busy;
+  wire         sched_idle;
+  wire [  5:0] sched_count;
+
+  // refresh command
+  wire         ref_cmd_valid;
+  wire         ref_cmd_urgent;
+  wire [  3:0] ref_cmd;
+  wire         ref_cmd_rank;
+  wire [  2:0] ref_cmd_bank;
+  wire [  3:0] ref_cmd_mrf;
+  wire [ 15:0] ref_block;
+  wire         ref_derate;
+
+  // accepted command
+  wire         dfi_sched_accept;
+  wire         dfi_ref_accept;
+  wire         dfi_acc_valid;
+  wire [  3:0] dfi_acc_cmd;
+  wire         dfi_acc_rank;
+  wire [  2:0] dfi_acc_bank;
+  wire [ 15:0] dfi_acc_row;
+
+  // completions
+  wire         dfi_wr_done_valid;
+  wire [  4:0] dfi_wr_done_entry;
+  wire         dfi_merge_valid;
+  wire [  1:0] dfi_merge_line;
+  wire         dfi_mrr_valid;
+  wire [  7:0] dfi_mrr_value;
+  wire         dfi_idle;
+
+  // timing ready vectors
+  wire [ 15:0] tim_act_ready;
+  wire [ 15:0] tim_pre_ready;
+  wire [ 15:0] tim_rd_ready;
+  wire [ 15:0] tim_wr_ready;
+  wire [ 15:0] tim_refpb_ready;
+  wire [  1:0] tim_refab_ready;
+  wire [  1:0] tim_prea_ready;
+  wire [  1:0] tim_mr_ready;
+  wire [  1:0] tim_mrr_ready;
+  wire [  1:0] tim_zql_ready;
+  wire [ 15:0] tim_bank_open;
+  wire [255:0] tim_bank_row;
+
+  assign chan_idle = sched_idle & dfi_idle;
+
+  // Queue depth and the all-bank precharge ready are for the switch
+  // sequencer's drain step, which this release does not have.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_chan = &{1'b0, sched_count, tim_prea_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Scheduler
+  // ===========================================================================
+
+  pdm_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_wr_high      (cfg_wr_high),
+      .cfg_wr_low       (cfg_wr_low),
+      .cfg_starve       (cfg_starve),
+      .cfg_high_qos     (cfg_high_qos),
+      .fsw_traffic_en   (fsw_traffic_en),
+      .arb_req_valid    (arb_req_valid),
+      .arb_req_kind     (arb_req_kind),
+      .arb_req_port     (arb_req_port),
+      .arb_req_slot     (arb_req_slot),
+      .arb_req_qos      (arb_req_qos),
+      .arb_req_rank     (arb_req_rank),
+      .arb_req_bank     (arb_req_bank),
+      .arb_req_row      (arb_req_row),
+      .arb_req_col      (arb_req_col),
+      .arb_beat_valid   (arb_beat_valid),
+      .arb_beat_index   (arb_beat_index),
+      .sched_ready_rd   (sched_ready_rd),
+      .sched_ready_wr   (sched_ready_wr),
+      .sched_ready_rmw  (sched_ready_rmw),
+      .sched_adm_valid  (sched_adm_valid),
+      .sched_adm_entry  (sched_adm_entry),
+      .tim_act_ready    (tim_act_ready),
+      .tim_pre_ready    (tim_pre_ready),
+      .tim_rd_ready     (tim_rd_ready),
+      .tim_wr_ready     (tim_wr_ready),
+      .tim_bank_open    (tim_bank_open),
+      .tim_bank_row     (tim_bank_row),
+      .ref_block        (ref_block),
+      .sched_bank_busy  (sched_bank_busy),
+      .sched_cmd_valid  (sched_cmd_valid),
+      .sched_cmd        (sched_cmd),
+      .sched_cmd_rank   (sched_cmd_rank),
+      .sched_cmd_bank   (sched_cmd_bank),
+      .sched_cmd_row    (sched_cmd_row),
+      .sched_cmd_col    (sched_cmd_col),
+      .sched_cmd_entry  (sched_cmd_entry),
+      .sched_cmd_kind   (sched_cmd_kind),
+      .sched_cmd_port   (sched_cmd_port),
+      .sched_cmd_slot   (sched_cmd_slot),
+      .sched_cmd_merge  (sched_cmd_merge),
+      .dfi_sched_accept (dfi_sched_accept),
+      .dfi_acc_valid    (dfi_acc_valid),
+      .dfi_acc_cmd      (dfi_acc_cmd),
+      .dfi_acc_rank     (dfi_acc_rank),
+      .dfi_acc_bank     (dfi_acc_bank),
+      .dfi_wr_done_valid(dfi_wr_done_valid),
+      .dfi_wr_done_entry(dfi_wr_done_entry),
+      .dfi_merge_valid  (dfi_merge_valid),
+      .dfi_merge_line   (dfi_merge_line),
+      .sched_idle       (sched_idle),
+      .sched_count      (sched_count)
+  );
+
+  // ===========================================================================
+  // Timing engine
+  // ===========================================================================
+
+  pdm_timing u_timing (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fsw_tim_load   (fsw_tim_load),
+      .cfg_trcd       (cfg_trcd),
+      .cfg_trppb      (cfg_trppb),
+      .cfg_trpab      (cfg_trpab),
+      .cfg_tras       (cfg_tras),
+      .cfg_trc        (cfg_trc),
+      .cfg_trrd       (cfg_trrd),
+      .cfg_tfaw       (cfg_tfaw),
+      .cfg_trtp       (cfg_trtp),
+      .cfg_twrpre     (cfg_twrpre),
+      .cfg_tccd       (cfg_tccd),
+      .cfg_trtrs      (cfg_trtrs),
+      .cfg_trtw       (cfg_trtw),
+      .cfg_twtr       (cfg_twtr),
+      .cfg_twtrr      (cfg_twtrr),
+      .cfg_tmrw       (cfg_tmrw),
+      .cfg_tmrd       (cfg_tmrd),
+      .cfg_trfcpb     (cfg_trfcpb),
+      .cfg_trfcab     (cfg_trfcab),
+      .cfg_tpbr2pbr   (cfg_tpbr2pbr),
+      .cfg_tmrr       (cfg_tmrr),
+      .cfg_tzqlat     (cfg_tzqlat),
+      .cfg_derate     (cfg_derate),
+      .cfg_tzqcal     (cfg_tzqcal),
+      .ref_derate     (ref_derate),
+      .dfi_acc_valid  (dfi_acc_valid),
+      .dfi_acc_cmd    (dfi_acc_cmd),
+      .dfi_acc_rank   (dfi_acc_rank),
+      .dfi_acc_bank   (dfi_acc_bank),
+      .dfi_acc_row    (dfi_acc_row),
+      .tim_act_ready  (tim_act_ready),
+      .tim_pre_ready  (tim_pre_ready),
+      .tim_rd_ready   (tim_rd_ready),
+      .tim_wr_ready   (tim_wr_ready),
+      .tim_refpb_ready(tim_refpb_ready),
+      .tim_refab_ready(tim_refab_ready),
+      .tim_prea_ready (tim_prea_ready),
+      .tim_mr_ready   (tim_mr_ready),
+      .tim_mrr_ready  (tim_mrr_ready),
+      .tim_zql_ready  (tim_zql_ready),
+      .tim_bank_open  (tim_bank_open),
+      .tim_bank_row   (tim_bank_row)
+  );
+
+  // ===========================================================================
+  // Refresh and maintenance
+  // ===========================================================================
+
+  pdm_refresh u_refresh (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_tim_load    (fsw_tim_load),
+      .fsw_pullin_req  (fsw_pullin_req),
+      .ref_pullin_done (chan_pullin_done),
+      .cfg_two_ranks   (cfg_two_ranks),
+      .cfg_ref_en      (cfg_ref_en),
+      .cfg_mr4_en      (cfg_mr4_en),
+      .cfg_zq_en       (cfg_zq_en),
+      .cfg_trefi       (cfg_trefi),
+      .cfg_mr4_interval(cfg_mr4_interval),
+      .cfg_zq_interval (cfg_zq_interval),
+      .cfg_postpone    (cfg_postpone),
+      .cfg_urgent      (cfg_urgent),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_mr_ready    (tim_mr_ready),
+      .tim_mrr_ready   (tim_mrr_ready),
+      .tim_zql_ready   (tim_zql_ready),
+      .tim_bank_open   (tim_bank_open),
+      .sched_bank_busy (sched_bank_busy),
+      .dfi_acc_valid   (dfi_acc_valid),
+      .dfi_acc_cmd     (dfi_acc_cmd),
+      .dfi_acc_rank    (dfi_acc_rank),
+      .dfi_acc_bank    (dfi_acc_bank),
+      .dfi_ref_accept  (dfi_ref_accept),
+      .dfi_mrr_valid   (dfi_mrr_valid),
+      .dfi_mrr_value   (dfi_mrr_value),
+      .ref_cmd_valid   (ref_cmd_valid),
+      .ref_cmd_urgent  (ref_cmd_urgent),
+      .ref_cmd         (ref_cmd),
+      .ref_cmd_rank    (ref_cmd_rank),
+      .ref_cmd_bank    (ref_cmd_bank),
+      .ref_cmd_mrf     (ref_cmd_mrf),
+      .ref_block       (ref_block),
+      .ref_derate      (ref_derate),
+      .ref_rank_rate   (chan_rank_rate),
+      .ref_rate_change (chan_rate_change)
+  );
+
+  // ===========================================================================
+  // Command issue and data path
+  // ===========================================================================
+
+  pdm_dfi u_dfi (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsw_tim_load     (fsw_tim_load),
+      .cfg_wl           (cfg_wl),
+      .seq_cmd_valid    (seq_cmd_valid),
+      .seq_cmd          (seq_cmd),
+      .seq_cmd_rank     (seq_cmd_rank),
+      .seq_cmd_mrf      (seq_cmd_mrf),
+      .seq_cmd_mrv      (seq_cmd_mrv),
+      .ref_cmd_valid    (ref_cmd_valid),
+      .ref_cmd_urgent   (ref_cmd_urgent),
+      .ref_cmd          (ref_cmd),
+      .ref_cmd_rank     (ref_cmd_rank),
+      .ref_cmd_bank     (ref_cmd_bank),
+      .ref_cmd_mrf      (ref_cmd_mrf),
+      .dfi_ref_accept   (dfi_ref_accept),
+      .sched_cmd_valid  (sched_cmd_valid),
+      .sched_cmd        (sched_cmd),
+      .sched_cmd_rank   (sched_cmd_rank),
+      .sched_cmd_bank   (sched_cmd_bank),
+      .sched_cmd_row    (sched_cmd_row),
+      .sched_cmd_col    (sched_cmd_col),
+      .sched_cmd_entry  (sched_cmd_entry),
+      .sched_cmd_kind   (sched_cmd_kind),
+      .sched_cmd_port   (sched_cmd_port),
+      .sched_cmd_slot   (sched_cmd_slot),
+      .sched_cmd_merge  (sched_cmd_merge),
+      .dfi_sched_accept (dfi_sched_accept),
+      .dfi_acc_valid    (dfi_acc_valid),
+      .dfi_acc_cmd      (dfi_acc_cmd),
+      .dfi_acc_rank     (dfi_acc_rank),
+      .dfi_acc_bank     (dfi_acc_bank),
+      .dfi_acc_row      (dfi_acc_row),
+      .sched_adm_valid  (sched_adm_valid),
+      .sched_adm_entry  (sched_adm_entry),
+      .arb_beat_valid   (arb_beat_valid),
+      .arb_beat_index   (arb_beat_index),
+      .arb_beat_data    (arb_beat_data),
+      .arb_beat_strb    (arb_beat_strb),
+      .dfi_wr_done_valid(dfi_wr_done_valid),
+      .dfi_wr_done_entry(dfi_wr_done_entry),
+      .dfi_merge_valid  (dfi_merge_valid),
+      .dfi_merge_line   (dfi_merge_line),
+      .chan_ret_valid   (chan_ret_valid),
+      .chan_ret_port    (chan_ret_port),
+      .chan_ret_slot    (chan_ret_slot),
+      .chan_ret_beat    (chan_ret_beat),
+      .chan_ret_data    (chan_ret_data),
+      .chan_ret_err     (chan_ret_err),
+      .dfi_mrr_valid    (dfi_mrr_valid),
+      .dfi_mrr_value    (dfi_mrr_value),
+      .dfi_idle         (dfi_idle),
+      .phy_cmd_valid    (phy_cmd_valid),
+      .phy_cmd          (phy_cmd),
+      .phy_cmd_rank     (phy_cmd_rank),
+      .phy_cmd_bank     (phy_cmd_bank),
+      .phy_cmd_row      (phy_cmd_row),
+      .phy_cmd_col      (phy_cmd_col),
+      .phy_cmd_mrf      (phy_cmd_mrf),
+      .phy_cmd_mrv      (phy_cmd_mrv),
+      .phy_wr_valid     (phy_wr_valid),
+      .phy_wr_data      (phy_wr_data),
+      .phy_rd_valid     (phy_rd_valid),
+      .phy_rd_data      (phy_rd_data),
+      .phy_mrr_valid    (phy_mrr_valid),
+      .phy_mrr_value    (phy_mrr_value)
+  );
+
+endmodule

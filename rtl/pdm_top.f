@@ -1,0 +1,26 @@
++incdir+rtl/include
+rtl/wrap/pdm_fifo.v
+rtl/wrap/pdm_ram_1r1w.v
+rtl/wrap/pdm_rst_sync.v
+rtl/pdm_age_matrix.v
+rtl/pdm_arb.v
+rtl/pdm_chan.v
+rtl/pdm_dfi.v
+rtl/pdm_dfi_rdret.v
+rtl/pdm_dfi_wdata.v
+rtl/pdm_fsw.v
+rtl/pdm_port.v
+rtl/pdm_port_beat.v
+rtl/pdm_port_decode.v
+rtl/pdm_port_rd.v
+rtl/pdm_port_rob.v
+rtl/pdm_port_wr.v
+rtl/pdm_refresh.v
+rtl/pdm_regs.v
+rtl/pdm_sched.v
+rtl/pdm_sched_adm.v
+rtl/pdm_sched_pick.v
+rtl/pdm_timing.v
+rtl/pdm_timing_bank.v
+rtl/pdm_timing_cnt.v
+rtl/pdm_top.v
