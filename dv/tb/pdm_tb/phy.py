@@ -1,0 +1,467 @@
+# =============================================================================
+# phy.py : command-level PHY model with CA packing
+# =============================================================================
+
+import random
+from collections import Counter, deque
+
+from . import spec
+from .lpddr4x import (FIELD_MAP, FIELD_NAMES, FSP_REGISTERS, MR13_CBT,
+                      MR13_FSP_WR, MPC_ZQLATCH, MPC_ZQSTART)
+
+COMMAND_NAMES = {
+    1:  "ACT",
+    2:  "RD",
+    3:  "WR",
+    4:  "PRE",
+    5:  "PREA",
+    6:  "REFPB",
+    7:  "REFAB",
+    8:  "MRW",
+    9:  "MRR",
+    10: "ZQSTART",
+    11: "ZQLATCH",
+    12: "CBTENTER",
+    13: "CBTEXIT",
+}
+COMMAND_CODES = {name: code for code, name in COMMAND_NAMES.items()}
+
+# PHY-owned bits of MR1: BL on the fly and a 2 nCK write preamble
+MR1_PHY_BITS = 0x06
+
+
+# -----------------------------------------------------------------------------
+# Mode-register shadow of one rank
+# -----------------------------------------------------------------------------
+class ModeShadow:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.mr13 = 0x00
+        self.other = {}
+        self.slots = [{1: MR1_PHY_BITS, 2: 0x00, 11: 0x00, 12: 0x4D, 14: 0x4D},
+                      {1: MR1_PHY_BITS, 2: 0x00, 11: 0x00, 12: 0x4D, 14: 0x4D}]
+
+    def read(self, ma):
+        if ma == 13:
+            return self.mr13
+        if ma in FSP_REGISTERS:
+            return self.slots[1 if self.mr13 & MR13_FSP_WR else 0].get(ma, 0)
+        return self.other.get(ma, 0)
+
+    def write(self, ma, value):
+        if ma == 13:
+            self.mr13 = value
+        elif ma in FSP_REGISTERS:
+            self.slots[1 if self.mr13 & MR13_FSP_WR else 0][ma] = value
+        else:
+            self.other[ma] = value
+
+
+# -----------------------------------------------------------------------------
+# CA packing
+# -----------------------------------------------------------------------------
+def _bit(value, index):
+    return (value >> index) & 1
+
+
+def _mrw_frames(cs, ma, op):
+    return [(cs, 0x06 | (_bit(op, 7) << 5)), (0, ma & 0x3F),
+            (cs, 0x16 | (_bit(op, 6) << 5)), (0, op & 0x3F)]
+
+
+def _mpc_frames(cs, op):
+    return [(cs, _bit(op, 6) << 5), (0, op & 0x3F)]
+
+
+def merge_field(shadow, mrf, mrv):
+    ma, lsb, mask = FIELD_MAP[FIELD_NAMES[mrf]]
+    value = (shadow.read(ma) & ~(mask << lsb)) | ((mrv & mask) << lsb)
+    return ma, value & 0xFF
+
+
+def pack_command(cmd_name, rank, bank=0, row=0, col=0, mrf=0, mrv=0,
+                 shadow=None):
+    cs = 1 << rank
+
+    if cmd_name == "ACT":
+        high1 = 0x01 | (((row >> 12) & 0xF) << 2)
+        low1 = (bank & 7) | (_bit(row, 11) << 3) | (_bit(row, 10) << 4)
+        low1 |= _bit(row, 16) << 5
+        high2 = 0x03 | (((row >> 6) & 0xF) << 2)
+        low2 = row & 0x3F
+        return [(cs, high1), (0, low1), (cs, high2), (0, low2)]
+
+    if cmd_name in ("RD", "WR"):
+        column = (col & 0x1F) << 5
+        high1 = (0x02 if cmd_name == "RD" else 0x04) | 0x20
+        low1 = (bank & 7) | (_bit(column, 9) << 4)
+        high2 = 0x12 | (_bit(column, 8) << 5)
+        low2 = (column >> 2) & 0x3F
+        return [(cs, high1), (0, low1), (cs, high2), (0, low2)]
+
+    if cmd_name in ("PRE", "PREA", "REFPB", "REFAB"):
+        high = 0x10 if cmd_name.startswith("PRE") else 0x08
+        if cmd_name in ("PREA", "REFAB"):
+            high |= 0x20
+        return [(cs, high), (0, bank & 7)]
+
+    if cmd_name == "MRW":
+        if FIELD_NAMES[mrf] == "REF_RATE":
+            raise ValueError("REF_RATE is read only")
+        ma, value = merge_field(shadow, mrf, mrv)
+        shadow.write(ma, value)
+        return _mrw_frames(cs, ma, value)
+
+    if cmd_name == "MRR":
+        ma = FIELD_MAP[FIELD_NAMES[mrf]][0]
+        return [(cs, 0x0E), (0, ma), (cs, 0x12), (0, 0x00)]
+
+    if cmd_name == "ZQSTART":
+        return _mpc_frames(cs, MPC_ZQSTART)
+    if cmd_name == "ZQLATCH":
+        return _mpc_frames(cs, MPC_ZQLATCH)
+
+    if cmd_name in ("CBTENTER", "CBTEXIT"):
+        value = shadow.read(13) & ~MR13_CBT
+        if cmd_name == "CBTENTER":
+            value |= MR13_CBT
+        shadow.write(13, value)
+        return _mrw_frames(cs, 13, value)
+
+    raise ValueError(f"unknown command {cmd_name}")
+
+
+def decode_field(mrf, raw):
+    name = FIELD_NAMES[mrf]
+    if name == "REF_RATE":
+        return spec.decode_ref_rate(raw)
+    _, lsb, mask = FIELD_MAP[name]
+    return (raw >> lsb) & mask
+
+
+# -----------------------------------------------------------------------------
+# Cycle behaviour without simulator access
+# -----------------------------------------------------------------------------
+class PhyCore:
+    def __init__(self, channel, device, sp=3, rd_latency=None, rd_gap_prob=0.0,
+                 seed=1):
+        self.channel = channel
+        self.device = device
+        self.own_errors = []
+        self.commands = Counter()
+        self.rd_beats = 0
+        self.wr_beats = 0
+        self.rd_gap_prob = rd_gap_prob
+        self.random = random.Random(seed)
+        self.shadows = [ModeShadow() for _ in range(device.rank_count)]
+        self.writes = deque()
+        self.reads = deque()
+        self.mrrs = deque()
+        self.fixed_latency = rd_latency
+        self.set_set_point(sp)
+
+    @property
+    def errors(self):
+        return self.own_errors + self.device.errors
+
+    def _error(self, cycle, text):
+        message = f"phy{self.channel} cycle {cycle}: {text}"
+        self.own_errors.append(message)
+        if self.device.strict:
+            raise AssertionError(message)
+
+    def _check_latency(self):
+        if self.rd_latency < self.device.rl:
+            raise ValueError(f"rd_latency {self.rd_latency} is below the "
+                             f"device read latency {self.device.rl}")
+
+    # A new set point brings its own WL and default read latency. The
+    # environment calls set_wl again if it programs a different WL.
+    def set_set_point(self, sp):
+        point = spec.SET_POINTS[sp]
+        self.sp = sp
+        self.wl = point["WL"]
+        self.device.wl_override = None
+        self.device.set_clock(sp, point["period_ns"])
+        self.rd_latency = self.fixed_latency or point["rd_latency"]
+        self._check_latency()
+
+    def set_wl(self, cycles):
+        if cycles < 2:
+            raise ValueError(f"WL {cycles} is below the smallest supported 2")
+        self.wl = cycles
+        self.device.set_write_latency(cycles)
+
+    def set_rd_latency(self, cycles):
+        self.fixed_latency = cycles
+        self.rd_latency = cycles
+        self._check_latency()
+
+    # -------------------------------------------------------------------------
+    # Pins
+    # -------------------------------------------------------------------------
+    def pins(self, reset_n, cke, time):
+        if not reset_n:
+            for shadow in self.shadows:
+                shadow.reset()
+            self.writes.clear()
+            self.reads.clear()
+            self.mrrs.clear()
+        self.device.set_pins(reset_n, cke, time)
+
+    # -------------------------------------------------------------------------
+    # Commands
+    # -------------------------------------------------------------------------
+    def command(self, cycle, time, code, rank=0, bank=0, row=0, col=0, mrf=0,
+                mrv=0):
+        name = COMMAND_NAMES.get(code)
+        if name is None:
+            self._error(cycle, f"command code {code} with cmd_valid high")
+            return
+        if rank >= len(self.shadows):
+            self._error(cycle, f"{name} to rank {rank}, not fitted")
+            return
+        if name in ("MRW", "MRR") and mrf >= len(FIELD_NAMES):
+            self._error(cycle, f"{name} of field code {mrf}")
+            return
+        if name == "MRW" and FIELD_NAMES[mrf] == "REF_RATE":
+            self._error(cycle, "MRW of REF_RATE, which is read only")
+            return
+        self.commands[name] += 1
+
+        frames = pack_command(name, rank, bank, row, col, mrf, mrv,
+                              self.shadows[rank])
+        result = self.device.issue(frames, time)
+        if result is None:
+            return
+        if name == "WR":
+            self.writes.append([cycle + self.wl, result.key, []])
+        elif name == "RD":
+            line = result.data
+            beats = [int.from_bytes(line[16 * beat:16 * beat + 16], "little")
+                     for beat in range(4)]
+            self.reads.append([cycle + self.rd_latency, beats])
+        elif name == "MRR":
+            self.mrrs.append((cycle + self.rd_latency,
+                              decode_field(mrf, result.value)))
+
+    # -------------------------------------------------------------------------
+    # Write data
+    # -------------------------------------------------------------------------
+    def write_beat(self, cycle, valid, data):
+        head = self.writes[0] if self.writes else None
+        inside = head is not None and head[0] <= cycle
+        if valid:
+            if inside:
+                head[2].append(data)
+                self.wr_beats += 1
+            else:
+                self._error(cycle, "wr_valid high outside a write window")
+        elif inside:
+            self._error(cycle, f"write beat {len(head[2])} missing "
+                        f"(WR data window starts in cycle {head[0]})")
+            head[2].append(None)
+
+        if inside and cycle >= head[0] + 3:
+            self.writes.popleft()
+            line = b"".join((beat if beat is not None else 0).to_bytes(16, "little")
+                            for beat in head[2][:4])
+            self.device.write_line(head[1], line)
+            if self.writes and self.writes[0][0] <= cycle:
+                self._error(cycle, "write data windows overlap")
+
+    # -------------------------------------------------------------------------
+    # Read and MRR return
+    # -------------------------------------------------------------------------
+    def read_beat(self, cycle):
+        head = self.reads[0]
+        if cycle < head[0]:
+            return None
+        if self.rd_gap_prob and self.random.random() < self.rd_gap_prob:
+            return None
+        beats = head[1]
+        beat = beats.pop(0)
+        if not beats:
+            self.reads.popleft()
+        self.rd_beats += 1
+        return beat
+
+    def mrr_response(self, cycle):
+        if cycle < self.mrrs[0][0]:
+            return None
+        return self.mrrs.popleft()[1]
+
+
+# -----------------------------------------------------------------------------
+# cocotb component
+# -----------------------------------------------------------------------------
+class PhyModel:
+    def __init__(self, dut, channel, device, sp=3, rd_latency=None,
+                 rd_gap_prob=0.0, seed=1, drive_freq=False, drive_ca=True,
+                 advance_every=256):
+        self.dut = dut
+        self.core = PhyCore(channel, device, sp, rd_latency, rd_gap_prob, seed)
+        self.device = device
+        self.drive_freq = drive_freq
+        self.drive_ca = drive_ca
+        self.advance_every = advance_every
+        self.cycle = 0
+        self.pins_changed = True
+        self.task = None
+
+        prefix = f"phy{channel}_"
+        for name in ("cmd_valid", "cmd", "cmd_rank", "cmd_bank", "cmd_row",
+                     "cmd_col", "cmd_mrf", "cmd_mrv", "wr_valid", "wr_data",
+                     "rd_valid", "rd_data", "mrr_valid", "mrr_value",
+                     "ca_sample_valid", "ca_sample", "reset_n", "cke"):
+            setattr(self, "port_" + name, getattr(dut, prefix + name))
+
+    # Counters and settings of the core
+    @property
+    def errors(self):
+        return self.core.errors
+
+    @property
+    def commands(self):
+        return self.core.commands
+
+    @property
+    def rd_beats(self):
+        return self.core.rd_beats
+
+    @property
+    def wr_beats(self):
+        return self.core.wr_beats
+
+    @property
+    def rd_latency(self):
+        return self.core.rd_latency
+
+    @rd_latency.setter
+    def rd_latency(self, cycles):
+        self.core.set_rd_latency(cycles)
+
+    @property
+    def rd_gap_prob(self):
+        return self.core.rd_gap_prob
+
+    @rd_gap_prob.setter
+    def rd_gap_prob(self, probability):
+        self.core.rd_gap_prob = probability
+
+    def set_wl(self, cycles):
+        self.core.set_wl(cycles)
+
+    def set_set_point(self, sp):
+        self.core.set_set_point(sp)
+
+    # -------------------------------------------------------------------------
+    # Start
+    # -------------------------------------------------------------------------
+    def start(self):
+        import cocotb
+
+        self.port_rd_valid.value = 0
+        self.port_rd_data.value = 0
+        self.port_mrr_valid.value = 0
+        self.port_mrr_value.value = 0
+        if self.drive_ca:
+            self.port_ca_sample_valid.value = 0
+            self.port_ca_sample.value = 0
+        if self.drive_freq:
+            self.dut.phy_freq_ack.value = 0
+            self.dut.phy_freq_ready.value = 1
+            self.dut.phy_freq_ready_sp.value = self.core.sp
+        cocotb.start_soon(self._watch(self.port_reset_n))
+        cocotb.start_soon(self._watch(self.port_cke))
+        self.task = cocotb.start_soon(self._run())
+        return self.task
+
+    def finish(self):
+        from cocotb.simtime import get_sim_time
+
+        self.device.finish(get_sim_time("ns"))
+        return self.errors
+
+    async def _watch(self, port):
+        while True:
+            await port.value_change
+            self.pins_changed = True
+
+    # Sample on the falling edge, when the outputs registered by the rising
+    # edge have settled on every simulator, and drive inputs there so they
+    # are set up for the next rising edge.
+    async def _run(self):
+        from cocotb.simtime import get_sim_time
+        from cocotb.triggers import FallingEdge
+
+        core = self.core
+        falling = FallingEdge(self.dut.clk)
+        cmd_valid = self.port_cmd_valid
+        wr_valid = self.port_wr_valid
+        rd_valid = self.port_rd_valid
+        rd_data = self.port_rd_data
+        mrr_valid = self.port_mrr_valid
+        mrr_value = self.port_mrr_value
+        rd_high = False
+        mrr_high = False
+
+        while True:
+            await falling
+            self.cycle += 1
+            cycle = self.cycle
+            time = get_sim_time("ns")
+
+            if self.pins_changed:
+                self.pins_changed = False
+                core.pins(int(self.port_reset_n.value),
+                          int(self.port_cke.value), time)
+
+            if int(cmd_valid.value):
+                self._command(cycle, time)
+
+            valid = int(wr_valid.value)
+            if valid or core.writes:
+                data = int(self.port_wr_data.value) if valid else None
+                core.write_beat(cycle, valid, data)
+
+            beat = core.read_beat(cycle) if core.reads else None
+            if beat is not None:
+                rd_data.value = beat
+                if not rd_high:
+                    rd_valid.value = 1
+                    rd_high = True
+            elif rd_high:
+                rd_valid.value = 0
+                rd_high = False
+
+            value = core.mrr_response(cycle) if core.mrrs else None
+            if value is not None:
+                mrr_value.value = value
+                mrr_valid.value = 1
+                mrr_high = True
+            elif mrr_high:
+                mrr_valid.value = 0
+                mrr_high = False
+
+            if cycle % self.advance_every == 0:
+                self.device.advance(time)
+
+    def _command(self, cycle, time):
+        code = int(self.port_cmd.value)
+        rank = int(self.port_cmd_rank.value)
+        name = COMMAND_NAMES.get(code)
+        bank = row = col = mrf = mrv = 0
+        if name in ("ACT", "RD", "WR", "PRE", "REFPB"):
+            bank = int(self.port_cmd_bank.value)
+        if name == "ACT":
+            row = int(self.port_cmd_row.value)
+        elif name in ("RD", "WR"):
+            col = int(self.port_cmd_col.value)
+        elif name in ("MRW", "MRR"):
+            mrf = int(self.port_cmd_mrf.value)
+            if name == "MRW":
+                mrv = int(self.port_cmd_mrv.value)
+        self.core.command(cycle, time, code, rank, bank, row, col, mrf, mrv)
