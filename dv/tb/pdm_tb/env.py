@@ -1,0 +1,765 @@
+# =============================================================================
+# env.py : top-level testbench environment of pdm_top
+# =============================================================================
+
+import logging
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.queue import Queue
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus, AxiMaster
+from cocotbext.axi.axi_channels import (
+    AxiARSource,
+    AxiAWSource,
+    AxiBSink,
+    AxiRSink,
+    AxiWSource,
+)
+
+from pdm_tb import refmodel
+from pdm_tb.refmodel import BURST_FIXED, BURST_INCR, BURST_WRAP, RefModel
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+REG_ID          = 0x000
+REG_CTRL        = 0x004
+REG_STATUS      = 0x008
+REG_IRQ_STATUS  = 0x010
+REG_IRQ_ENABLE  = 0x014
+REG_DECERR_ADDR = 0x018
+REG_DECERR_INFO = 0x01C
+REG_SCHED_WM    = 0x020
+REG_SCHED_STARVE = 0x024
+REG_SCHED_QOS   = 0x028
+REG_ARB_AGE     = 0x02C
+REG_PORT_QOS    = 0x030
+REG_REF_CFG     = 0x034
+REG_INIT_RESET  = 0x038
+REG_INIT_CKE    = 0x03C
+REG_INIT_CMD    = 0x040
+REG_MR4_STATUS  = 0x044
+REG_SP_BASE     = 0x100
+REG_SP_STRIDE   = 0x040
+
+ID_VALUE        = 0x5044_4D43
+
+CTRL_INIT_START = 1 << 0
+CTRL_TWO_RANKS  = 1 << 1
+CTRL_ROW_LSB    = 2
+CTRL_BANK_XOR   = 1 << 4
+CTRL_BOOT_LSB   = 6
+CTRL_REF_EN     = 1 << 8
+CTRL_MR4_EN     = 1 << 9
+CTRL_ZQ_EN      = 1 << 10
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_INIT_BUSY = 1 << 1
+STATUS_CH0_IDLE = 1 << 4
+STATUS_CH1_IDLE = 1 << 5
+
+IRQ_INIT_DONE   = 1 << 0
+IRQ_DECERR      = 1 << 1
+IRQ_MR4         = 1 << 2
+
+ROW_CODE = {14: 0, 15: 1, 16: 2}
+
+FULL_STROBE = 0xFFFF
+
+
+def random_pause(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+# -----------------------------------------------------------------------------
+# Channel sources that report the handshake cycle
+# -----------------------------------------------------------------------------
+class _AcceptMixin:
+    on_accept = None
+    now = None
+
+    async def _run(self):
+        clock_edge = RisingEdge(self.clock)
+        current = None
+        while True:
+            await clock_edge
+            ready_sample = bool(self.ready.value)
+            valid_sample = bool(self.valid.value)
+            if current is not None and ready_sample and valid_sample:
+                if self.on_accept is not None:
+                    self.on_accept(current, self.now())
+                current = None
+            if (ready_sample and valid_sample) or not valid_sample:
+                if not self.queue.empty() and not self.pause:
+                    current = self.queue.get_nowait()
+                    self.bus.drive(current)
+                    self.dequeue_event.set()
+                    self.valid.value = 1
+                    self.active = True
+                else:
+                    self.valid.value = 0
+                    current = None
+                    self.active = not self.queue.empty()
+                    if self.queue.empty():
+                        self.idle_event.set()
+                        self.active_event.clear()
+                        await self.active_event.wait()
+
+
+class TimedAWSource(_AcceptMixin, AxiAWSource):
+    pass
+
+
+class TimedARSource(_AcceptMixin, AxiARSource):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Requests
+# -----------------------------------------------------------------------------
+class WriteRequest:
+    def __init__(self, address, beats, awid, burst, size, qos, lock, lead):
+        self.address = address
+        self.beats = beats
+        self.awid = awid
+        self.burst = burst
+        self.size = size
+        self.length = len(beats) - 1
+        self.qos = qos
+        self.lock = lock
+        self.lead = lead
+        self.done = Event()
+        self.resp = None
+        self.aw_cycle = None
+        self.b_cycle = None
+        self.aborted = False
+
+
+class ReadRequest:
+    def __init__(self, address, length, arid, burst, size, qos, lock):
+        self.address = address
+        self.length = length
+        self.arid = arid
+        self.burst = burst
+        self.size = size
+        self.qos = qos
+        self.lock = lock
+        self.done = Event()
+        self.data = []
+        self.resp = []
+        self.ar_cycle = None
+        self.end_cycle = None
+        self.aborted = False
+
+    def bytes(self):
+        out = bytearray()
+        for beat, addresses in enumerate(
+                refmodel.beat_lanes(self.address, self.length, self.size,
+                                    self.burst)):
+            for byte_address in addresses:
+                lane = byte_address % 16
+                out.append((self.data[beat] >> (8 * lane)) & 0xFF)
+        return bytes(out)
+
+
+def beats_from_bytes(address, data, size=4, burst=BURST_INCR, strobes=None):
+    """W beats of a burst that carries data from address, AXI lane layout."""
+    nbytes = 1 << size
+    count = -(-(len(data) + (address % nbytes)) // nbytes)
+    if burst == BURST_FIXED:
+        count = -(-len(data) // nbytes)
+    beats = []
+    index = 0
+    for beat, addresses in enumerate(
+            refmodel.beat_lanes(address, count - 1, size, burst)):
+        value = 0
+        strobe = 0
+        for byte_address in addresses:
+            if index >= len(data):
+                break
+            lane = byte_address % 16
+            value |= data[index] << (8 * lane)
+            strobe |= 1 << lane
+            index += 1
+        if strobes is not None:
+            strobe &= strobes[beat]
+        beats.append((value, strobe))
+    return beats
+
+
+# -----------------------------------------------------------------------------
+# Host port driver
+# -----------------------------------------------------------------------------
+class HostPort:
+    def __init__(self, env, index):
+        self.env = env
+        self.index = index
+        self.log = logging.getLogger(f"cocotb.tb.port{index}")
+        dut = env.dut
+        clock = dut.clk
+        bus = AxiBus.from_prefix(dut, f"s{index}_axi")
+        self.aw = TimedAWSource(bus.write.aw, clock, dut.rst_n, False)
+        self.w = AxiWSource(bus.write.w, clock, dut.rst_n, False)
+        self.b = AxiBSink(bus.write.b, clock, dut.rst_n, False)
+        self.ar = TimedARSource(bus.read.ar, clock, dut.rst_n, False)
+        self.r = AxiRSink(bus.read.r, clock, dut.rst_n, False)
+        for source in (self.aw, self.ar):
+            source.now = env.cycle
+        self.aw.on_accept = self._aw_accepted
+        self.ar.on_accept = self._ar_accepted
+        for sink in (self.b, self.r):
+            sink.log.setLevel(logging.WARNING)
+        for source in (self.aw, self.w, self.ar):
+            source.log.setLevel(logging.WARNING)
+        self.aw_feed = Queue()
+        self.aw_waiting = deque()
+        self.ar_waiting = deque()
+        self.writes = deque()
+        self.reads = {}
+        self.completed_writes = 0
+        self.completed_reads = 0
+        self.tasks = [cocotb.start_soon(self._feed_aw()),
+                      cocotb.start_soon(self._take_b()),
+                      cocotb.start_soon(self._take_r())]
+
+    # -------------------------------------------------------------------------
+    # Submission
+    # -------------------------------------------------------------------------
+    def write_nowait(self, address, beats, awid=0, burst=BURST_INCR, size=4,
+                     qos=0, lock=0, lead=0):
+        refmodel.check_burst_legal(address, len(beats) - 1, size, burst)
+        request = WriteRequest(address, beats, awid, burst, size, qos, lock,
+                               lead)
+        for index, (value, strobe) in enumerate(beats):
+            beat = self.w._transaction_obj()
+            beat.wdata = value
+            beat.wstrb = strobe
+            beat.wlast = int(index == len(beats) - 1)
+            self.w.send_nowait(beat)
+        self.aw_feed.put_nowait(request)
+        return request
+
+    async def write(self, address, beats, **options):
+        request = self.write_nowait(address, beats, **options)
+        await request.done.wait()
+        return request
+
+    async def write_bytes(self, address, data, strobes=None, **options):
+        size = options.pop("size", 4)
+        burst = options.pop("burst", BURST_INCR)
+        beats = beats_from_bytes(address, data, size, burst, strobes)
+        return await self.write(address, beats, size=size, burst=burst,
+                                **options)
+
+    def read_nowait(self, address, length, arid=0, burst=BURST_INCR, size=4,
+                    qos=0, lock=0):
+        refmodel.check_burst_legal(address, length, size, burst)
+        request = ReadRequest(address, length, arid, burst, size, qos, lock)
+        beat = self.ar._transaction_obj()
+        beat.arid = arid
+        beat.araddr = address
+        beat.arlen = length
+        beat.arsize = size
+        beat.arburst = burst
+        beat.arqos = qos
+        beat.arlock = lock
+        self.ar_waiting.append(request)
+        self.reads.setdefault(arid, deque())
+        self.ar.send_nowait(beat)
+        return request
+
+    async def read(self, address, length, **options):
+        request = self.read_nowait(address, length, **options)
+        await request.done.wait()
+        return request
+
+    def outstanding(self):
+        reads = sum(len(q) for q in self.reads.values()) + len(self.ar_waiting)
+        writes = len(self.writes) + len(self.aw_waiting) + self.aw_feed.qsize()
+        return writes, reads
+
+    def idle(self):
+        writes, reads = self.outstanding()
+        return writes == 0 and reads == 0 and self.aw_feed.empty()
+
+    # -------------------------------------------------------------------------
+    # Backpressure
+    # -------------------------------------------------------------------------
+    def set_backpressure(self, rng, aw=0.0, w=0.0, b=0.0, ar=0.0, r=0.0):
+        for channel, probability in ((self.aw, aw), (self.w, w), (self.b, b),
+                                     (self.ar, ar), (self.r, r)):
+            if probability:
+                channel.set_pause_generator(random_pause(rng, probability))
+            else:
+                channel.clear_pause_generator()
+
+    # -------------------------------------------------------------------------
+    # Channel handling
+    # -------------------------------------------------------------------------
+    async def _feed_aw(self):
+        while True:
+            request = await self.aw_feed.get()
+            if request.lead:
+                await ClockCycles(self.env.dut.clk, request.lead)
+            beat = self.aw._transaction_obj()
+            beat.awid = request.awid
+            beat.awaddr = request.address
+            beat.awlen = request.length
+            beat.awsize = request.size
+            beat.awburst = request.burst
+            beat.awqos = request.qos
+            beat.awlock = request.lock
+            self.aw_waiting.append(request)
+            await self.aw.send(beat)
+
+    def _aw_accepted(self, beat, cycle):
+        request = self.aw_waiting.popleft()
+        request.aw_cycle = cycle
+        self.writes.append(request)
+        self.env.model.write_address(self.index, request.awid, request.address,
+                                     request.length, request.size,
+                                     request.burst, request.beats, cycle,
+                                     request.lock)
+
+    def _ar_accepted(self, beat, cycle):
+        request = self.ar_waiting.popleft()
+        request.ar_cycle = cycle
+        self.reads[request.arid].append(request)
+        self.env.model.read_address(self.index, request.arid, request.address,
+                                    request.length, request.size,
+                                    request.burst, cycle, request.lock)
+
+    async def _take_b(self):
+        while True:
+            beat = await self.b.recv()
+            cycle = self.env.cycle()
+            bid = int(beat.bid)
+            bresp = int(beat.bresp)
+            self.env.model.write_response(self.index, bid, bresp, cycle)
+            request = self.writes.popleft()
+            request.resp = bresp
+            request.b_cycle = cycle
+            self.completed_writes += 1
+            request.done.set()
+
+    async def _take_r(self):
+        while True:
+            beat = await self.r.recv()
+            cycle = self.env.cycle()
+            rid = int(beat.rid)
+            data = int(beat.rdata)
+            rresp = int(beat.rresp)
+            last = int(beat.rlast)
+            self.env.model.read_beat(self.index, rid, data, rresp, last, cycle)
+            request = self.reads[rid][0]
+            request.data.append(data)
+            request.resp.append(rresp)
+            if last:
+                self.reads[rid].popleft()
+                request.end_cycle = cycle
+                self.completed_reads += 1
+                request.done.set()
+
+    def abandon(self):
+        """Drop every request after a reset of the design."""
+        for channel in (self.aw, self.w, self.ar, self.b, self.r):
+            channel.clear()
+        while not self.aw_feed.empty():
+            self.aw_feed.get_nowait().aborted = True
+        pending = list(self.aw_waiting) + list(self.writes) + list(self.ar_waiting)
+        for queue in self.reads.values():
+            pending += list(queue)
+            queue.clear()
+        for request in pending:
+            request.aborted = True
+            request.done.set()
+        self.aw_waiting.clear()
+        self.ar_waiting.clear()
+        self.writes.clear()
+        for task in self.tasks[:1]:
+            task.cancel()
+        self.tasks[0] = cocotb.start_soon(self._feed_aw())
+
+
+# -----------------------------------------------------------------------------
+# Random traffic
+# -----------------------------------------------------------------------------
+def random_burst(rng, base, span, max_beats=16, bursts=(BURST_INCR, BURST_WRAP,
+                                                        BURST_FIXED)):
+    """A legal burst inside [base, base + span) as (address, length, size, burst)."""
+    burst = rng.choice(bursts)
+    size = rng.randrange(5)
+    nbytes = 1 << size
+    if burst == BURST_WRAP:
+        counts = [c for c in (2, 4, 8, 16)
+                  if c <= max(2, max_beats) and c * nbytes <= span]
+        if not counts:
+            return random_burst(rng, base, span, max_beats, (BURST_INCR,))
+        count = rng.choice(counts)
+        address = base + rng.randrange(span // nbytes) * nbytes
+        total = count * nbytes
+        if (address // total) * total < base:
+            address = base + (address - base) % total
+        return address, count - 1, size, burst
+    if burst == BURST_FIXED:
+        count = rng.randint(1, min(16, max_beats))
+        address = base + rng.randrange(span)
+        address = min(address, base + span - nbytes)
+        return address, count - 1, size, burst
+    count = rng.randint(1, max_beats)
+    address = base + rng.randrange(span)
+    aligned = address & ~(nbytes - 1)
+    room = min(base + span, (address | 0xFFF) + 1) - aligned
+    count = max(1, min(count, room // nbytes))
+    return address, count - 1, size, burst
+
+
+def random_beats(rng, address, length, size, burst, sparse=0.3, empty=0.05):
+    beats = []
+    for addresses in refmodel.beat_lanes(address, length, size, burst):
+        lanes = 0
+        for byte_address in addresses:
+            lanes |= 1 << (byte_address % 16)
+        pick = rng.random()
+        if pick < empty:
+            strobe = 0
+        elif pick < empty + sparse:
+            strobe = lanes & rng.getrandbits(16)
+        else:
+            strobe = lanes
+        beats.append((rng.getrandbits(128), strobe))
+    return beats
+
+
+async def run_random(env, port, rng, count, base, span, limit=8, ids=4,
+                     write_share=0.5, max_beats=16, lead=0.1,
+                     bursts=(BURST_INCR, BURST_WRAP, BURST_FIXED), lock=0.05):
+    """Random reads and writes from one port, at most limit in flight."""
+    driver = env.ports[port]
+    pending = deque()
+    for _ in range(count):
+        while len(pending) >= limit:
+            await pending.popleft().done.wait()
+        address, length, size, burst = random_burst(rng, base, span, max_beats,
+                                                    bursts)
+        awid = rng.randrange(ids)
+        locked = int(rng.random() < lock)
+        qos = rng.randrange(16)
+        if rng.random() < write_share:
+            beats = random_beats(rng, address, length, size, burst)
+            delay = rng.randint(1, 12) if rng.random() < lead else 0
+            pending.append(driver.write_nowait(address, beats, awid=awid,
+                                               burst=burst, size=size, qos=qos,
+                                               lock=locked, lead=delay))
+        else:
+            pending.append(driver.read_nowait(address, length, arid=awid,
+                                              burst=burst, size=size, qos=qos,
+                                              lock=locked))
+        if rng.random() < 0.2:
+            await ClockCycles(env.dut.clk, rng.randint(1, 8))
+    for request in pending:
+        await request.done.wait()
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class TopEnv:
+    def __init__(self, dut, sp=3, row_bits=16, two_ranks=True, bank_xor=False,
+                 phy=True, bfm="driver", seed=1):
+        from pdm_tb import spec
+
+        self.dut = dut
+        self.spec = spec
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
+        self.rng = random.Random(seed)
+        self.sp = sp
+        self.row_bits = row_bits
+        self.two_ranks = two_ranks
+        self.bank_xor = bank_xor
+        # The device model scales the power-up waits by spec.INIT_SCALE, and
+        # the same scaled figures are programmed here.
+        waits = spec.init_cycles(sp)
+        self.init_reset = waits["INIT_RESET"]
+        self.init_cke = waits["INIT_CKE"]
+        self.init_cmd = waits["INIT_CMD"]
+        self.period_ps = int(round(self.set_point_period(sp) * 1000))
+        self.model = RefModel(row_bits, two_ranks, log=self.log)
+        self.use_phy = phy
+        self.bfm = bfm
+        self.devices = []
+        self.phys = []
+        self.ports = []
+        self.masters = []
+        self.watchdog_task = None
+
+    # -------------------------------------------------------------------------
+    # Set-point data
+    # -------------------------------------------------------------------------
+    def set_point_period(self, sp):
+        point = self.spec.SET_POINTS[sp]
+        for key in ("period_ns", "tck_ns", "clk_ns"):
+            if isinstance(point, dict) and key in point:
+                return point[key]
+            if hasattr(point, key):
+                return getattr(point, key)
+        raise KeyError(f"no clock period in SET_POINTS[{sp}]")
+
+    def set_point_writes(self, sp, margin_cycles=0):
+        """Absolute register addresses and values of one set-point block."""
+        values = self.spec.set_point_values(sp, margin_cycles)
+        writes = []
+        for address, value in self.spec.register_writes({sp: values}):
+            if address < REG_SP_BASE:
+                address += REG_SP_BASE + REG_SP_STRIDE * sp
+            writes.append((address, value))
+        return writes
+
+    def cycle(self):
+        return int(get_sim_time("ps")) // self.period_ps
+
+    # -------------------------------------------------------------------------
+    # Bring-up
+    # -------------------------------------------------------------------------
+    async def start(self, watchdog=200_000):
+        dut = self.dut
+
+        # Give rst_n a falling edge before the first clock edge. The
+        # asynchronous reset flops only react to the edge, and from a random
+        # initial state a level that starts low would leave them unreset.
+        dut.rst_n.value = 1
+        dut.clk.value = 0
+        self._idle_inputs()
+        await Timer(self.period_ps // 4, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(self.period_ps // 4, unit="ps")
+        Clock(dut.clk, self.period_ps, unit="ps").start()
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
+        if self.use_phy:
+            await self._start_phy()
+        if self.bfm == "master":
+            for index in range(4):
+                master = AxiMaster(AxiBus.from_prefix(dut, f"s{index}_axi"),
+                                   dut.clk, dut.rst_n, reset_active_level=False)
+                for channel in (master.write_if, master.read_if):
+                    channel.log.setLevel(logging.WARNING)
+                self.masters.append(master)
+        else:
+            self.ports = [HostPort(self, index) for index in range(4)]
+        self.set_watchdog(watchdog)
+        await self.reset()
+
+    def _idle_inputs(self):
+        dut = self.dut
+        for index in range(4):
+            for name in ("awvalid", "wvalid", "arvalid"):
+                getattr(dut, f"s{index}_axi_{name}").value = 0
+            for name in ("bready", "rready"):
+                getattr(dut, f"s{index}_axi_{name}").value = 0
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pprot.value = 0
+        dut.apb_pstrb.value = 0xF
+        if not self.use_phy:
+            for channel in range(2):
+                getattr(dut, f"phy{channel}_rd_valid").value = 0
+                getattr(dut, f"phy{channel}_mrr_valid").value = 0
+                getattr(dut, f"phy{channel}_ca_sample_valid").value = 0
+
+        # The boot set point is clocked from reset and never changes here
+        dut.phy_freq_ack.value = 0
+        dut.phy_freq_ready.value = 1
+        dut.phy_freq_ready_sp.value = self.sp
+
+    async def _start_phy(self):
+        from pdm_tb import lpddr4x, phy
+
+        ranks = 2 if self.two_ranks else 1
+        for channel in range(2):
+            device = lpddr4x.Lpddr4xChannel(f"ch{channel}", ranks=ranks,
+                                            row_bits=self.row_bits)
+            model = phy.PhyModel(self.dut, channel, device, sp=self.sp)
+            self.devices.append(device)
+            self.phys.append(model)
+        for model in self.phys:
+            model.start()
+
+    async def reset(self, cycles=8):
+        dut = self.dut
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 4)
+
+    def set_watchdog(self, cycles):
+        if self.watchdog_task is not None:
+            self.watchdog_task.cancel()
+        self.watchdog_task = cocotb.start_soon(self._watchdog(cycles))
+
+    async def _watchdog(self, cycles):
+        await Timer(cycles * self.period_ps, unit="ps")
+        state = [port.outstanding() for port in self.ports]
+        raise AssertionError(f"watchdog: test still running after {cycles} cycles, "
+                             f"(writes, reads) outstanding per port {state}")
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+    async def read_reg(self, offset, error=False):
+        return await self.apb.read(offset, error_expected=error)
+
+    async def write_reg(self, offset, value, strobe=-1, error=False):
+        await self.apb.write(offset, value, strb=strobe, error_expected=error)
+
+    def ctrl_value(self, start=False, ref=True, mr4=True, zq=True):
+        value = ROW_CODE[self.row_bits] << CTRL_ROW_LSB
+        value |= self.sp << CTRL_BOOT_LSB
+        if self.two_ranks:
+            value |= CTRL_TWO_RANKS
+        if self.bank_xor:
+            value |= CTRL_BANK_XOR
+        if ref:
+            value |= CTRL_REF_EN
+        if mr4:
+            value |= CTRL_MR4_EN
+        if zq:
+            value |= CTRL_ZQ_EN
+        if start:
+            value |= CTRL_INIT_START
+        return value
+
+    async def program(self, **features):
+        for sp in range(4):
+            for address, value in self.set_point_writes(sp):
+                await self.write_reg(address, value)
+        await self.write_reg(REG_INIT_RESET, self.init_reset)
+        await self.write_reg(REG_INIT_CKE, self.init_cke)
+        await self.write_reg(REG_INIT_CMD, self.init_cmd)
+        await self.write_reg(REG_CTRL, self.ctrl_value(**features))
+
+    async def initialize(self, limit=400_000, **features):
+        await self.write_reg(REG_CTRL, self.ctrl_value(start=True, **features))
+        start = self.cycle()
+        while True:
+            status = await self.read_reg(REG_STATUS)
+            if status & STATUS_INIT_DONE:
+                break
+            if self.cycle() - start > limit:
+                raise AssertionError(f"INIT_DONE not set after {limit} cycles")
+            await ClockCycles(self.dut.clk, 16)
+        self.log.info("initialization done after %d cycles", self.cycle() - start)
+
+    async def bring_up(self, watchdog=200_000, **features):
+        await self.start(watchdog)
+        await self.program(**features)
+        await self.initialize(**features)
+
+    # -------------------------------------------------------------------------
+    # Traffic helpers
+    # -------------------------------------------------------------------------
+    async def drain(self, limit=100_000):
+        start = self.cycle()
+        while not all(port.idle() for port in self.ports):
+            if self.cycle() - start > limit:
+                stuck = [port.outstanding() for port in self.ports]
+                raise AssertionError(f"traffic did not drain in {limit} cycles, "
+                                     f"outstanding {stuck}")
+            await ClockCycles(self.dut.clk, 8)
+
+    async def preload(self, base, span, port=0):
+        """Fill a region with random data so that reads of it are checked."""
+        driver = self.ports[port]
+        address = base
+        while address < base + span:
+            size = min(0x1000 - (address & 0xFFF), base + span - address)
+            beats = [(self.rng.getrandbits(128), FULL_STROBE)
+                     for _ in range(size // 16)]
+            driver.write_nowait(address, beats, awid=port)
+            address += size
+        await self.drain()
+
+    def abandon_traffic(self):
+        for port in self.ports:
+            port.abandon()
+        self.model.reset()
+
+    # -------------------------------------------------------------------------
+    # Throughput counters
+    # -------------------------------------------------------------------------
+    async def count_beats(self, cycles):
+        """Data-bus beats per channel over exactly cycles rising edges."""
+        dut = self.dut
+        signals = [(dut.phy0_wr_valid, dut.phy0_rd_valid),
+                   (dut.phy1_wr_valid, dut.phy1_rd_valid)]
+        phy_start = [p.rd_beats + p.wr_beats for p in self.phys]
+        beats = [0, 0]
+        edge = RisingEdge(dut.clk)
+        for _ in range(cycles):
+            await edge
+            for channel, (write, read) in enumerate(signals):
+                beats[channel] += int(write.value) + int(read.value)
+        phy_beats = [(p.rd_beats + p.wr_beats) - start
+                     for p, start in zip(self.phys, phy_start)]
+        return beats, phy_beats
+
+    # -------------------------------------------------------------------------
+    # Command monitor
+    # -------------------------------------------------------------------------
+    def watch_commands(self):
+        """Record every PHY command as (cycle, channel, name code, rank, bank, col)."""
+        self.commands = []
+        self.command_task = cocotb.start_soon(self._watch_commands())
+
+    async def _watch_commands(self):
+        dut = self.dut
+        ports = [(getattr(dut, f"phy{c}_cmd_valid"), getattr(dut, f"phy{c}_cmd"),
+                  getattr(dut, f"phy{c}_cmd_rank"), getattr(dut, f"phy{c}_cmd_bank"),
+                  getattr(dut, f"phy{c}_cmd_col")) for c in range(2)]
+        edge = FallingEdge(dut.clk)
+        while True:
+            await edge
+            for channel, (valid, name, rank, bank, col) in enumerate(ports):
+                if int(valid.value):
+                    self.commands.append((self.cycle(), channel, int(name.value),
+                                          int(rank.value), int(bank.value),
+                                          int(col.value)))
+
+    # -------------------------------------------------------------------------
+    # End of test
+    # -------------------------------------------------------------------------
+    async def finish(self, drain=True):
+        if drain and self.ports:
+            await self.drain()
+        await ClockCycles(self.dut.clk, 16)
+        problems = []
+        if self.model.errors:
+            problems.append(f"reference model: {self.model.errors[:3]}")
+        # The PHY model lists the device model's errors with its own
+        for channel, (model, device) in enumerate(zip(self.phys, self.devices)):
+            own = [e for e in model.errors if e not in device.errors]
+            if own:
+                problems.append(f"PHY model {channel}: {own[:5]}")
+            if device.errors:
+                problems.append(f"device model {channel}: {list(device.errors)[:5]}")
+        self.log.info("reference model: %s", self.model.stats)
+        if self.model.stats["bytes_only_checks"]:
+            self.log.warning("%d line checks fell back to per-byte checking",
+                             self.model.stats["bytes_only_checks"])
+        if self.watchdog_task is not None:
+            self.watchdog_task.cancel()
+        assert not problems, "; ".join(problems)
+
+
+__all__ = ["TopEnv", "HostPort", "beats_from_bytes", "random_burst",
+           "random_beats", "run_random", "BURST_FIXED", "BURST_INCR",
+           "BURST_WRAP", "FULL_STROBE"]

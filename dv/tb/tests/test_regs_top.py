@@ -1,0 +1,191 @@
+# =============================================================================
+# test_regs_top.py : register access through APB at the top
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from pdm_tb import env as tb
+from pdm_tb.env import TopEnv
+
+# Global registers: offset, reset value, writable mask
+GLOBAL = [
+    (tb.REG_ID,           0x5044_4D43, 0x0000_0000),
+    (tb.REG_CTRL,         0x0000_0706, 0x0000_07DE),
+    (tb.REG_STATUS,       0x0000_0030, 0x0000_0000),
+    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_0007),
+    (tb.REG_DECERR_ADDR,  0x0000_0000, 0x0000_0000),
+    (tb.REG_DECERR_INFO,  0x0000_0000, 0x0000_0000),
+    (tb.REG_SCHED_WM,     0x0000_0410, 0x0000_3F3F),
+    (tb.REG_SCHED_STARVE, 0x0000_0400, 0x0000_FFFF),
+    (tb.REG_SCHED_QOS,    0x0000_000C, 0x0000_000F),
+    (tb.REG_ARB_AGE,      0x0000_0040, 0x0000_FFFF),
+    (tb.REG_PORT_QOS,     0x0000_0000, 0x0000_FFFF),
+    (tb.REG_REF_CFG,      0x0000_3038, 0x0000_7F7F),
+    (tb.REG_INIT_RESET,   0x0000_2710, 0x00FF_FFFF),
+    (tb.REG_INIT_CKE,     0x0000_2710, 0x00FF_FFFF),
+    (tb.REG_INIT_CMD,     0x0000_0064, 0x00FF_FFFF),
+    (tb.REG_MR4_STATUS,   0x0000_2222, 0x0000_0000),
+]
+
+# Set-point block: offset, reset value or None, writable mask. TIM5 resets
+# its tZQLAT byte to the largest value. The reset values of the fields whose
+# kind the register table leaves open (WL, DERATE and the wide fields) are
+# checked against either reading, all ones or zero.
+SET_POINT = [
+    (0x00, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (0x04, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (0x08, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (0x0C, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (0x10, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (0x14, None,        0x00FF_FFFF),
+    (0x18, None,        0x0000_FFFF),
+    (0x1C, None,        0x0000_FFFF),
+    (0x20, None,        0x00FF_FFFF),
+    (0x24, None,        0x00FF_FFFF),
+    (0x28, None,        0x0000_FFFF),
+    (0x2C, None,        0x0000_FFFF),
+    (0x30, 0x0000_0000, 0x7FFF_FFFF),
+    (0x34, 0x0000_0000, 0x7FFF_FFFF),
+    (0x38, 0x0000_0000, 0x0000_7F7F),
+]
+
+UNMAPPED = [0x00C, 0x048, 0x04C, 0x080, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC,
+            0x200, 0x204, 0x400, 0x800, 0xFFC]
+
+
+@cocotb.test()
+async def regs_reset_values(dut):
+    env = TopEnv(dut, phy=True)
+    await env.start(watchdog=40_000)
+    wrong = []
+
+    for offset, reset, _ in GLOBAL + [(tb.REG_IRQ_STATUS, 0, 0)]:
+        value = await env.read_reg(offset)
+        if value != reset:
+            wrong.append(f"{offset:#05x} reads {value:#x}, expected {reset:#x}")
+
+    for sp in range(4):
+        base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
+        for offset, reset, mask in SET_POINT:
+            value = await env.read_reg(base + offset)
+            if reset is not None:
+                if value != reset:
+                    wrong.append(f"SP{sp} {offset:#04x} reads {value:#x}, "
+                                 f"expected {reset:#x}")
+            elif offset == 0x14:
+                if value & 0xFF != 0xFF or value & ~mask:
+                    wrong.append(f"SP{sp} TIM5 reads {value:#x}")
+            elif value not in (0, mask):
+                wrong.append(f"SP{sp} {offset:#04x} reads {value:#x}, neither "
+                             f"zero nor every field at its largest value")
+
+    await env.finish(drain=False)
+    assert not wrong, "reset values: " + "; ".join(wrong)
+
+
+@cocotb.test()
+async def regs_pslverr_unmapped(dut):
+    env = TopEnv(dut, phy=True)
+    await env.start(watchdog=40_000)
+    before = {offset: await env.read_reg(offset) for offset, _, _ in GLOBAL}
+
+    for offset in UNMAPPED:
+        value = await env.read_reg(offset, error=True)
+        assert value == 0, f"unmapped {offset:#05x} returned {value:#x}"
+        await env.write_reg(offset, 0xFFFF_FFFF, error=True)
+    for offset, _, _ in GLOBAL:
+        value = await env.read_reg(offset)
+        assert value == before[offset], (
+            f"{offset:#05x} changed from {before[offset]:#x} to {value:#x} "
+            f"by unmapped writes")
+
+    # Mapped accesses answer without PSLVERR
+    await env.read_reg(tb.REG_ID)
+    await env.write_reg(tb.REG_SCHED_QOS, 0xC)
+    await ClockCycles(dut.clk, 4)
+    await env.finish(drain=False)
+
+
+@cocotb.test()
+async def regs_read_write_and_strobes(dut):
+    env = TopEnv(dut, phy=True)
+    await env.start(watchdog=60_000)
+    rng = env.rng
+
+    writable = [(o, m) for o, _, m in GLOBAL if o != tb.REG_CTRL]
+    for sp in range(4):
+        base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
+        writable += [(base + o, m) for o, _, m in SET_POINT]
+
+    shadow = {}
+    for offset, mask in writable:
+        pattern = rng.getrandbits(32)
+        await env.write_reg(offset, pattern)
+        before = shadow.get(offset)
+        shadow[offset] = pattern & mask
+        if mask == 0:
+            shadow[offset] = before
+    for offset, mask in writable:
+        value = await env.read_reg(offset)
+        if mask == 0:
+            continue
+        assert value == shadow[offset], (
+            f"{offset:#05x} reads {value:#x}, expected {shadow[offset]:#x}")
+
+    # Read-only registers keep their values
+    assert await env.read_reg(tb.REG_ID) == tb.ID_VALUE
+    assert await env.read_reg(tb.REG_STATUS) & tb.STATUS_INIT_DONE == 0
+
+    # Byte strobes
+    for offset, mask in writable:
+        if mask == 0:
+            continue
+        strobe = rng.randrange(1, 15)
+        pattern = rng.getrandbits(32)
+        await env.write_reg(offset, pattern, strobe=strobe)
+        lanes = sum(0xFF << (8 * i) for i in range(4) if (strobe >> i) & 1)
+        shadow[offset] = (shadow[offset] & ~lanes) | (pattern & lanes & mask)
+        value = await env.read_reg(offset)
+        assert value == shadow[offset], (
+            f"{offset:#05x} strobe {strobe:#x}: reads {value:#x}, expected {shadow[offset]:#x}")
+
+    # CTRL keeps INIT_START at zero on read
+    await env.write_reg(tb.REG_CTRL, 0x0000_07DE)
+    assert await env.read_reg(tb.REG_CTRL) == 0x0000_07DE
+    await env.finish(drain=False)
+
+
+@cocotb.test()
+async def regs_init_interrupt(dut):
+    env = TopEnv(dut)
+    await env.start(watchdog=100_000)
+    await env.program()
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_INIT_DONE)
+    assert int(dut.irq.value) == 0
+    await env.initialize()
+
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status & tb.STATUS_INIT_DONE
+    assert not status & tb.STATUS_INIT_BUSY, f"STATUS {status:#x} still busy"
+    assert (status >> 2) & 3 == env.sp, f"CUR_SP {(status >> 2) & 3}"
+    await ClockCycles(dut.clk, 200)
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status & (tb.STATUS_CH0_IDLE | tb.STATUS_CH1_IDLE) == (
+        tb.STATUS_CH0_IDLE | tb.STATUS_CH1_IDLE), f"STATUS {status:#x} not idle"
+    assert await env.read_reg(tb.REG_IRQ_STATUS) & tb.IRQ_INIT_DONE
+    assert int(dut.irq.value) == 1, "irq low with INIT_DONE enabled and set"
+
+    await env.write_reg(tb.REG_IRQ_ENABLE, 0)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 0, "irq high with every enable clear"
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_INIT_DONE)
+    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE)
+    assert await env.read_reg(tb.REG_IRQ_STATUS) & tb.IRQ_INIT_DONE == 0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 0, "irq high after W1C"
+
+    # Traffic still runs
+    await env.ports[0].write(0x40, [(0x1234, 0xFFFF)] * 4)
+    await env.ports[1].read(0x40, 3)
+    await env.finish()
