@@ -16,7 +16,7 @@ if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))
 
 BUILD = Path(os.environ.get("PDM_ARB_BUILD_DIR",
-                            Path(os.environ.get("PDM_BUILD_DIR", "/work/build")) / "arb"))
+                            Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "arb"))
 
 CASES = [
     "arb_qos_order",

@@ -14,7 +14,7 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = Path(os.environ.get("PDM_REGS_BUILD_DIR",
-                            Path(os.environ.get("PDM_BUILD_DIR", "/work/build")) / "regs"))
+                            Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "regs"))
 
 if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))

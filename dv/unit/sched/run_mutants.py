@@ -146,7 +146,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", default="")
     parser.add_argument("--tests", default="")
-    parser.add_argument("--out", default="/work/build/sched/mutants")
+    parser.add_argument("--out", default="build/sched/mutants")
     parser.add_argument("--table", action="store_true", help="summarize existing logs only")
     args = parser.parse_args()
     jobs_root = Path(args.out)

@@ -16,7 +16,7 @@ from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  #
 HERE = Path(__file__).resolve().parent
 ROOT = Path(os.environ.get("PDM_SCHED_ROOT", HERE.parents[2]))
 BUILD = Path(os.environ.get("PDM_SCHED_BUILD",
-                            Path(os.environ.get("PDM_BUILD_DIR", "/work/build")) / "sched"))
+                            Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "sched"))
 
 SOURCES = [
     "rtl/pdm_sched.v",
