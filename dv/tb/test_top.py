@@ -52,10 +52,7 @@ CASES = [
     ("test_refresh",    "refresh_mr4_under_traffic",               [],
      "bound checker a_debt_postpone_rank1 fails in channel 1 during the "
      "derate step, refresh debt above REF_CFG.POSTPONE"),
-    ("test_refresh",    "refresh_one_hot_rank",                    [],
-     "one rank at the hot rate refreshes its channel at 0.25 x tREFI, and "
-     "the device model flags refresh pull-in beyond 64 per-bank refreshes "
-     "on the cool rank"),
+    ("test_refresh",    "refresh_one_hot_rank",                    [], None),
     ("test_reset",      "reset_under_traffic",                     [], None),
     ("test_review",     "review_dr1_read_and_write_after_wr_issue", [], None),
     ("test_review",     "review_dr2_back_to_back_same_line",       [], None),
