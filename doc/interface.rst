@@ -185,7 +185,8 @@ Mode-register fields
 --------------------
 
 MRW writes one named field and leaves the other bits of its mode register as
-the PHY last wrote them. The fields are listed in the following table. Values
+the PHY last wrote them. Fields 0 to 5 are written into, and read by MRR from,
+the FSP slot selected by FSP_WR. The fields are listed in the following table. Values
 marked "code" are the device's own operand values for that field, held in the
 set-point registers and passed through unchanged.
 
@@ -296,7 +297,7 @@ in the following table against the registers of the running set point.
    Register      From, to                                Scope
    ============  ======================================  ==================
    tRCD          ACT, RD or WR                           same bank
-   tRPpb         PRE, ACT or REFPB                       same bank
+   tRPpb         PRE, ACT or REFPB or REFAB              same bank
    tRPab         PREA, ACT or REFPB or REFAB             same rank
    tRAS          ACT, PRE or PREA                        same bank
    tRC           ACT, ACT                                same bank
@@ -309,7 +310,7 @@ in the following table against the registers of the running set point.
    tRTW          RD or MRR, WR                           any rank
    tWTR          WR, RD or MRR                           same rank
    tWTRR         WR, RD or MRR                           other rank
-   tRFCpb        REFPB, ACT or REFPB                     same bank
+   tRFCpb        REFPB, ACT or REFPB or REFAB            same bank
    tPBR2PBR      REFPB, REFPB                            same rank, other bank
    tRFCab        REFAB, any command                      same rank
    tMRW          MRW, MRW                                same rank
@@ -341,8 +342,10 @@ round. The refresh debt of a rank is the number of per-bank intervals elapsed
 less the REFPB commands issued (a REFAB counts eight). The debt never exceeds
 the REF_CFG.POSTPONE register, which must not be programmed above the
 specification's postponement limit of eight tREFI, 64 per-bank intervals.
-A rate change takes effect for the debt from the MRR response that reports
-it.
+A rank is refreshed at RATE_1X until its first MR4 read, and a rate change
+takes effect for the debt from the MRR that reads it. Refresh may also run
+ahead of the ticks (pull-in), by at most eight per-bank refreshes in this
+design, well inside the device's own limit.
 
 Initialization
 ==============
@@ -474,12 +477,13 @@ start, reads zero).
                                         [3:2] ROW_BITS (0: 14, 1: 15, 2: 16,
                                         3: 16), [4] BANK_XOR, [7:6] BOOT_SP,
                                         [8] REF_EN, [9] MR4_EN, [10] ZQ_EN
-   0x008   STATUS        RO    0        [0] INIT_DONE, [1] INIT_BUSY,
+   0x008   STATUS        RO    0x0030   [0] INIT_DONE, [1] INIT_BUSY,
                                         [3:2] CUR_SP, [4] CH0_IDLE,
                                         [5] CH1_IDLE
    0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4
    0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
-   0x018   DECERR_ADDR   RO    0        [31:0] address of the last DECERR line
+   0x018   DECERR_ADDR   RO    0        [31:0] line address (bits 5:0 zero)
+                                        of the last DECERR line
    0x01C   DECERR_INFO   RO    0        [1:0] port, [4] write,
                                         [31:16] DECERR lines, saturating
    0x020   SCHED_WM      RW    0x0410   [5:0] WR_HIGH, [13:8] WR_LOW
@@ -492,13 +496,15 @@ start, reads zero).
    0x038   INIT_RESET    RW    0x2710   [23:0] cycles with DRAM reset low
    0x03C   INIT_CKE      RW    0x2710   [23:0] cycles from reset high to CKE
    0x040   INIT_CMD      RW    0x0064   [23:0] cycles from CKE to first MRW
-   0x044   MR4_STATUS    RO    0        [2:0] channel 0 rank 0 rate,
+   0x044   MR4_STATUS    RO    0x2222   [2:0] channel 0 rank 0 rate,
                                         [6:4] channel 0 rank 1,
                                         [10:8] channel 1 rank 0,
                                         [14:12] channel 1 rank 1
    ======  ============  ====  =======  ==========================================
 
-IRQ_STATUS.DECERR is raised by every DECERR line. IRQ_STATUS.MR4 is raised
+Both channels are idle after reset, and every rank reads RATE_1X in
+MR4_STATUS until its first MR4 read. IRQ_STATUS.DECERR is raised by every
+DECERR line. IRQ_STATUS.MR4 is raised
 when the refresh rate read from any rank changes. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
 clocked. A channel is idle when it holds no request and no command or data is
@@ -517,8 +523,9 @@ Set-point registers
 
 Set point ``s`` (0 to 3) has a block of registers at ``0x100 + 0x40 * s``,
 listed in the following table. Timing fields are 8-bit cycle counts unless a
-width is given. PERIOD and TFC are in units of 1/256 ns. Every timing field
-resets to its largest value and the other fields to zero.
+width is given. PERIOD and TFC are in units of 1/256 ns. Every field of TIM0
+to TIM5, TZQCAL, TREFI, MR4_INTERVAL, ZQ_INTERVAL, PERIOD and TFC resets to
+its largest value, and MR_RANK0, MR_RANK1 and VREF_CA reset to zero.
 
 .. table:: Set-point registers
 
@@ -679,7 +686,8 @@ follow in ``g+2`` to ``g+4``.
 
 ``sched_ready_*`` is registered in the scheduler. When it is high in cycle
 ``g``, a line of that kind granted in ``g`` is admitted in ``g+1``, whatever
-was granted in earlier cycles. The arbiter grants at most one line per cycle.
+was granted in earlier cycles. The arbiter grants a line only while the ready
+of its kind is high, and at most one line per cycle.
 
 Channel to ports
 ----------------
@@ -743,9 +751,24 @@ destination. Refresh adds ``ref_cmd_urgent``.
 every command accepted up to cycle ``c-2`` and is set when that command,
 accepted in cycle ``c+2``, meets every rule against those commands. A source
 that acts on it masks its own candidates against the commands accepted in
-cycles ``c-1`` to ``c+1`` of the same bank, of the same rank for ACT, REFPB,
-REFAB, PREA, MRW, MRR and ZQ commands, and of the data bus for RD, WR and
-MRR.
+cycles ``c-1`` to ``c+1``. The masks follow the rules that join the two
+commands, as listed in the following table.
+
+.. table:: Accept masks
+
+   ==============================  ============================================
+   Accepted command                Candidates it masks
+   ==============================  ============================================
+   any command to a bank           every command to that bank, and PREA and
+                                   REFAB of its rank
+   ACT or REFPB                    ACT and REFPB of the same rank
+   REFAB, PREA, MRW, MRR, ZQ, CBT  every command of the same rank
+   RD, WR or MRR                   RD, WR and MRR of either rank
+   ==============================  ============================================
+
+A rule is derated when ``ref_derate`` is high in the accept cycle of the
+earlier command. No command is accepted in the cycle after
+``fsw_tim_load``.
 
 .. table:: Timing ready vectors
 
