@@ -35,9 +35,14 @@ lint:
 # -----------------------------------------------------------------------------
 # Test: unit, model and top-level tests
 # -----------------------------------------------------------------------------
+# Unit benches keep one worker each, because each builds its own model in
+# place; the top-level cases share one build behind a lock and spread out.
 test:
 	mkdir -p $(BUILD)
-	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist loadfile
+	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
+	  --dist loadfile dv/tb/model_tests dv/unit
+	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
+	  --dist load dv/tb/test_top.py
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys reads the design and checks its structure

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import sys
 from pathlib import Path
 
 import pytest
@@ -10,6 +11,8 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
 
