@@ -1,0 +1,63 @@
+==========================
+Porphyry-DMC Design Review
+==========================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed from the customer requirements and the plan alone,
+working concrete cases through it: operations that meet on the same state,
+full queues, errors and resets in mid-operation, and the budgets. Twelve faults
+were shown with failing cases, and the plan was fixed before design work. The
+findings are listed in the following table with the test or run that covers
+each one. Findings whose feature has not landed say so in the last column.
+
+.. table:: Review findings
+
+   =====  ========  =================================================  ==============================================  ==============================================
+   Id     Severity  Failing case                                       Fix                                             Test or run
+   =====  ========  =================================================  ==============================================  ==============================================
+   DR-1   high      A write W to line X issues its WR but stays valid  The hazard compare ignores entries whose final  ``review_dr1_read_and_write_after_wr_issue``
+                    until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit test DR-1 case,
+                    admitted in that window records W as a blocker                                                    and the bound scheduler checker (every blocker
+                    that never clears, turns urgent and locks the                                                      bit names a valid entry that has not issued its
+                    bank.                                                                                              final command)
+   DR-2   high      A write is compared while entry 5, a read of the   The compare covers lines still ahead in the     ``review_dr2_back_to_back_same_line`` (make
+                    same line, issues and frees. The clear misses the  admission pipeline, and the clears of every     test), the scheduler unit test DR-2 case, the
+                    write in the admission pipeline, entry 5 is        cycle the compare spans are applied before the  Murphi pipeline model ``chan_pipe.m`` (make
+                    reused by a read that blocks on the write, and     vector is stored.                               model). The formal no-loss proof has not
+                    the write waits on the stale bit: deadlock.                                                        landed.
+   DR-3   high      A full write allocates ECC line E without a fill.  Per-sector valid bits, a fill even on a hit to  Murphi message model ``chan_msg.m`` (make
+                    A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    model). Inline ECC has not landed, so no RTL
+                    sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                test exists.
+   DR-4   high      Partial writes hold every merge line after their   A merge line is reserved at admission and a     ``ordering_rmw_against_full_writes`` (make
+                    RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         test) covers more partial writes than merge
+                    one: deadlock.                                                                                     lines. The scrubber has not landed.
+   DR-5   medium    An ACT to a bank at cycle n leaves a second bank   Every accepted command masks conflicting        ``review_dr5_timing_under_refresh_and_mr4``
+                    of the rank ready at n+1, breaking tRRD and tFAW,  candidates for the whole pick loop, from every  (make test) with the device model checking
+                    and a REFPB is followed by an ACT inside tRFCpb.   source.                                         every spacing rule, and the bound timing
+                                                                                                                       checker at every accepted command
+   DR-6   medium    A one-cycle pick-to-ready loop does not close at   A registered pick, a two-cycle mask and timers  ``throughput_sp0`` and
+                    the slow corner, and a registered loop with plain  loaded with their value less the loop depth.    ``review_dr6_page_hit_reads`` (make test). The
+                    timers allows a column command only every five or                                                  synthesis timing report of the pick path has
+                    six cycles.                                                                                        not been run.
+   DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     Inline ECC has not landed.
+                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.
+   DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    Murphi message model ``chan_msg.m`` (make
+                    banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  model). Inline ECC has not landed.
+                    urgent and hold the banks their fills need.        and blocked entries hold nothing.
+   DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     Initialization writes the boot set point into
+                    session for the top set point runs from slot 1     mode-register set into the inactive slot.       slot 0 and the device model checks the slot
+                    with reset-default ODT.                                                                            on every command. CA training has not landed.
+   DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit test checks the reload and
+                    set point's count, and debt reaches three times    each clock change with one tick of debt, and    the added tick. Training and switching have
+                    the postponement limit.                            sessions stop when the margin runs out.         not landed.
+   DR-11  high      The PHY never answers after FSP-OP is written.     Ready tagged with the set point, request        Frequency switching has not landed.
+                    The write-back goes out in a state the device      withdrawn before another, and on abort wait
+                    rejects, and a late untagged ready is taken as     tFC, write FSP-OP back, wait tFC, resume.
+                    the return to the old clock.
+   DR-12  high      Counting tFC in cycles with the larger register    tFC is timed in fixed-point nanoseconds from a  Frequency switching has not landed. The PERIOD
+                    misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            and TFC registers exist.
+   =====  ========  =================================================  ==============================================  ==============================================

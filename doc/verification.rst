@@ -1,0 +1,117 @@
+================================
+Porphyry-DMC Verification Plan
+================================
+
+.. sectnum::
+
+Testbench
+=========
+
+The block is verified in cocotb on Verilator, with cocotbext-axi on the four
+host ports and cocotbext-apb on the register port. Every build has the bound
+SystemVerilog checkers of ``dv/checkers`` compiled in with ``--assert``, so a
+protocol or invariant failure stops the simulation and fails the test. The
+top is built with ``--x-assign unique --x-initial unique``, and the cases
+marked random-init run with ``+verilator+rand+reset+2``.
+
+The testbench models sit behind the PHY ports. The PHY model packs each named
+command into LPDDR4 CA frames, and the LPDDR4X model decodes them and checks
+them against the device minimums at the running clock. The device model
+checks every rule of the command spacing table, bank state, CKE and reset,
+the initialization order, refresh rounds, debt and burst limits, MR4 rate and
+derating, FSP slot contents, and ODT and VREF per rank. It also holds the
+memory contents. The transaction model predicts every AXI response from the
+ordering rules of the interface specification and is written without
+reference to the RTL.
+
+Test benches
+============
+
+The benches are listed in the following table. All of them run under
+``make test``.
+
+.. table:: Test benches
+
+   ========================  ============================================================
+   Bench                     Scope
+   ========================  ============================================================
+   ``dv/tb/test_top.py``     top level: every host and register feature, review cases,
+                             throughput, reset under traffic, random initial state
+   ``dv/unit/port``          one host port against a channel model, every burst form,
+                             DECERR, out-of-order return, R and W rate
+   ``dv/unit/sched``         scheduler and timing engine against an independent spacing
+                             model, hazard order, starvation bound, column rate
+   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in, MR4, ZQ
+   ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
+                             interrupts and set-point views, and the C header
+   ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window
+   ``dv/tb/model_tests``     the device, PHY and transaction models on their own
+   ========================  ============================================================
+
+Top-level cases
+===============
+
+The top-level cases and the features they cover are listed in the following
+table. Unless noted, a case boots at SP3 (400 MT/s) with two ranks and 16 row
+bits.
+
+.. table:: Top-level cases
+
+   ==========================================  ==================================================
+   Case                                        Covers
+   ==========================================  ==================================================
+   smoke_all_ports, smoke_axi_master           initialization, a write and a read on every port
+   regs_reset_values, regs_pslverr_unmapped,   register reset values, read and write masks,
+   regs_read_write_and_strobes,                strobes, PSLVERR and the interrupt pin
+   regs_init_interrupt
+   bursts_incr_every_size_and_length,          INCR at every size and length 1 to 256, WRAP,
+   bursts_wrap_and_fixed,                      FIXED, sparse and zero strobes, W before AW,
+   bursts_sparse_and_zero_strobes,             exclusive access answered OKAY
+   bursts_w_before_aw, bursts_exclusive_okay
+   ordering_ids_across_channels,               per-ID order over both channels, the same lines
+   ordering_same_lines_all_ports,              from every port, partial writes against full
+   ordering_rmw_against_full_writes            writes with more partial writes than merge lines
+   random_mixed, random_backpressure,          random traffic, with backpressure on every AXI
+   random_heavy_backpressure                   channel
+   decerr_above_size                           DECERR with 14 row bits and one rank, and the log
+   refresh_mr4_under_traffic,                  refresh and MR4 under traffic, rate and derate
+   refresh_one_hot_rank                        changes, one hot rank setting its channel
+   reset_under_traffic                         reset in mid-traffic, re-initialization
+   review_dr1_read_and_write_after_wr_issue    DR-1, a read and a write at every cycle offset
+                                               around a WR issue
+   review_dr2_back_to_back_same_line           DR-2, same-line admissions while the blocker
+                                               issues
+   review_dr5_timing_under_refresh_and_mr4     DR-5, SP0 traffic with refresh and MR4 polling
+   review_dr6_page_hit_reads                   DR-6, page-hit reads at SP0
+   throughput_sp0                              the throughput target at SP0 (3200 MT/s)
+   smoke_all_ports-randinit,                   random initial state
+   random_mixed-randinit
+   ==========================================  ==================================================
+
+Results
+=======
+
+The figures below were measured by ``make test`` on the release state. The
+throughput case runs 20,000 cycles at SP0 of 64-byte bursts, two writes to
+one read, with sequential lines per port and no bank shared between ports. It
+counts data beats on both PHY interfaces against two beats per cycle.
+
+.. table:: Measured results
+
+   ====================================  ===========  ===========  =============
+   Figure                                Target       Measured     Make target
+   ====================================  ===========  ===========  =============
+   data-bus efficiency, ECC off, SP0     80 %         93.4 %       make test
+   page-hit read efficiency, SP0         none         99.2 %       make test
+   column command spacing on page hits   4 cycles     4 cycles     make test
+   ====================================  ===========  ===========  =============
+
+Not yet run
+===========
+
+Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
+starvation properties, the mutant table, synthesis and layout are not part of
+this release. The starvation bound of the scheduler is argued in the
+scheduler description and exercised in its unit bench, not proven. The
+ECC-on throughput target has no measurement because inline ECC has not
+landed.
