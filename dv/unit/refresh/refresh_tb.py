@@ -34,6 +34,9 @@ RATE_FACTOR = {
 PULLIN_LIMIT = -8
 BANKS = 8
 
+# Banks of a rank blocked at once: the next bank and one closed ahead of it
+BLOCK_LIMIT = 2
+
 # Cycles from an MRR response to the tick timer using the new rate: the rate
 # register, the channel's worse-rate register and the interval register.
 RATE_DELAY = 3
@@ -78,6 +81,9 @@ class Config:
         self.p_busy = 0.5
         self.p_open = 0.5
         self.rate_script = {0: [RATE_1X], 1: [RATE_1X]}
+        # Bank-state stand-in in place of random readiness and traffic
+        self.device = None
+        self.p_close = 0.9
         for key, item in kwargs.items():
             if not hasattr(self, key):
                 raise ValueError(f"unknown setting {key}")
@@ -275,6 +281,76 @@ class RefreshModel:
 
 
 # -----------------------------------------------------------------------------
+# Bank-state stand-in
+# -----------------------------------------------------------------------------
+NEVER = -1000
+
+# Spacing rules of set point SP3 in cycles. tRAS and tRCD are stand-in values,
+# and derating is not modelled.
+SP3_TIMING = {"tRFCpb": 7, "tPBR2PBR": 5, "tRPpb": 1, "tRRD": 1, "tRAS": 3, "tRCD": 1}
+
+
+class Device:
+    """Open banks and the cycles of the last ACT, PRE and REFPB of every bank,
+    with the REFPB, ACT, PRE and column rules of the command table."""
+
+    def __init__(self, timing):
+        self.t = timing
+        self.open = [False] * 16
+        self.last_act = [NEVER] * 16
+        self.last_pre = [NEVER] * 16
+        self.last_refpb = [NEVER] * 16
+        self.prev_state = None
+
+    def state(self):
+        return (list(self.open), list(self.last_act), list(self.last_pre),
+                list(self.last_refpb))
+
+    def refpb_legal(self, state, cycle, rank, bank):
+        opened, act, pre, refpb = state
+        t = self.t
+        i = 8 * rank + bank
+        if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
+            return False
+        for other in range(BANKS):
+            j = 8 * rank + other
+            if other == bank:
+                continue
+            if cycle - refpb[j] < max(t["tPBR2PBR"], t["tRRD"]) or cycle - act[j] < t["tRRD"]:
+                return False
+        return True
+
+    def act_legal(self, state, cycle, rank, bank):
+        opened, act, pre, refpb = state
+        t = self.t
+        i = 8 * rank + bank
+        if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
+            return False
+        for other in range(BANKS):
+            j = 8 * rank + other
+            if other != bank and min(cycle - act[j], cycle - refpb[j]) < t["tRRD"]:
+                return False
+        return True
+
+    def pre_legal(self, state, cycle, index):
+        return state[0][index] and cycle - state[1][index] >= self.t["tRAS"]
+
+    def column_legal(self, state, cycle, index):
+        return state[0][index] and cycle - state[1][index] >= self.t["tRCD"]
+
+    def apply(self, cycle, cmd, rank, bank):
+        i = 8 * rank + bank
+        if cmd == ACT:
+            self.open[i] = True
+            self.last_act[i] = cycle
+        elif cmd == PRE:
+            self.open[i] = False
+            self.last_pre[i] = cycle
+        elif cmd == REFPB:
+            self.last_refpb[i] = cycle
+
+
+# -----------------------------------------------------------------------------
 # Environment: timing engine, scheduler and DFI stand-ins plus checks
 # -----------------------------------------------------------------------------
 class RefreshEnv:
@@ -283,6 +359,7 @@ class RefreshEnv:
         self.cfg = cfg
         self.rng = random.Random(seed)
         self.model = RefreshModel(cfg)
+        self.device = Device(cfg.device) if cfg.device is not None else None
         self.cycle = 0
         self.errors = []
         self.history = deque(maxlen=8)
@@ -293,7 +370,7 @@ class RefreshEnv:
         self.rate_script = {r: deque(cfg.rate_script[r]) for r in (0, 1)}
         self.stats = {"refpb": [0, 0], "mrr": [0, 0], "zqstart": [0, 0], "zqlatch": [0, 0],
                       "urgent": 0, "max_debt": [-99, -99], "rate_changes": 0,
-                      "pullin_done": 0, "ready_misses": 0}
+                      "pullin_done": 0, "ready_misses": 0, "sched": 0}
         self.urgent_only = False
         self.prev_block = 0
         self.zq_starts = []
@@ -365,6 +442,16 @@ class RefreshEnv:
             "mrr_valid": 0,
             "mrr_value": 0,
         }
+        # The ready bits of cycle c account for accepts up to c-2 and hold for
+        # an accept in c+2.
+        current = None
+        if self.device is not None:
+            current = self.device.state()
+            past = self.device.prev_state or current
+            self.device.prev_state = current
+            inp["refpb_ready"] = sum(1 << (8 * r + b) for r in range(2) for b in range(BANKS)
+                                     if self.device.refpb_legal(past, cycle + 2, r, b))
+            inp["open"] = sum(1 << i for i in range(16) if current[0][i])
         if self.mrr_queue and self.mrr_queue[0][0] <= cycle:
             _, value = self.mrr_queue.popleft()
             inp["mrr_valid"] = 1
@@ -401,6 +488,9 @@ class RefreshEnv:
         sched_valid = (rng.random() < cfg.p_sched) or self.urgent_only
         sched_cmd = (rng.choice((ACT, RD, WR, PRE)), rng.randrange(1 + cfg.two_ranks),
                      rng.randrange(BANKS))
+        if self.device is not None:
+            sched_cmd = self.device_command(current, block)
+            sched_valid = sched_cmd is not None and rng.random() < cfg.p_sched
         accepted = None
         ref_accept = 0
         if ref_valid and (ref_urgent or not sched_valid):
@@ -432,6 +522,15 @@ class RefreshEnv:
                 script.popleft()
             self.mrr_queue.append((cycle + rng.randint(3, 12), value))
 
+        if self.device is not None and accepted is not None:
+            if accepted[3] and accepted[0] == REFPB and not self.device.refpb_legal(
+                    current, cycle, accepted[1], accepted[2]):
+                self.error(f"REFPB rank {accepted[1]} bank {accepted[2]} breaks a "
+                           "spacing rule or hits an open bank")
+            if not accepted[3]:
+                self.stats["sched"] += 1
+            self.device.apply(cycle, *accepted[:3])
+
         self.history.append({
             "inp": inp,
             "accepted": accepted,
@@ -441,6 +540,31 @@ class RefreshEnv:
         model.step(cycle, inp, accepted)
         self.cycle += 1
         await FallingEdge(dut.clk)
+
+    def device_command(self, state, block):
+        """A legal command of the scheduler stand-in, or None. Open blocked banks
+        are precharged first, and no blocked bank is activated."""
+        dev, rng, cycle = self.device, self.rng, self.cycle
+        ranks = 1 + self.cfg.two_ranks
+        closing = [i for i in range(8 * ranks)
+                   if (block >> i) & 1 and dev.pre_legal(state, cycle, i)]
+        if closing and rng.random() < self.cfg.p_close:
+            i = rng.choice(closing)
+            return (PRE, i // 8, i % 8)
+        rank = rng.randrange(ranks)
+        bank = rng.randrange(BANKS)
+        i = 8 * rank + bank
+        if not state[0][i]:
+            if (block >> i) & 1 or not dev.act_legal(state, cycle, rank, bank):
+                return None
+            return (ACT, rank, bank)
+        if rng.random() < 0.75:
+            if dev.column_legal(state, cycle, i):
+                return (rng.choice((RD, WR)), rank, bank)
+            return None
+        if dev.pre_legal(state, cycle, i):
+            return (PRE, rank, bank)
+        return None
 
     def past(self, age):
         if len(self.history) < age:
@@ -477,14 +601,17 @@ class RefreshEnv:
             self.error(f"ref_pullin_done {pullin_done}, model {int(model.pullin_done)}")
         self.stats["pullin_done"] += pullin_done
 
-        # Bank preference when a target is taken
+        # Bank preference when a bank is blocked
         for rank in range(2):
             now = (block >> (8 * rank)) & 0xFF
             before = (self.prev_block >> (8 * rank)) & 0xFF
-            if bin(now).count("1") > 1:
-                self.error(f"rank {rank} blocks several banks {now:#x}")
-            if now and not before:
-                self.check_choice(rank, now.bit_length() - 1)
+            if bin(now).count("1") > BLOCK_LIMIT:
+                self.error(f"rank {rank} blocks too many banks {now:#x}")
+            added = now & ~before
+            if bin(added).count("1") > 1:
+                self.error(f"rank {rank} blocks several banks at once {added:#x}")
+            elif added:
+                self.check_choice(rank, added.bit_length() - 1, before)
         self.prev_block = block
 
         if not ref_valid:
@@ -524,19 +651,26 @@ class RefreshEnv:
             return
         self.check_accept(accepted, ref_urgent)
 
-    def check_choice(self, rank, bank):
-        # The choice is made from the inputs of the previous cycle.
+    def check_choice(self, rank, bank, before):
+        # The choice is made from the inputs of the previous cycle, among the
+        # banks of the round that were not blocked yet. When every bank left
+        # in the round is blocked, the choice is the first of the next round.
         previous = self.past(1)
         if previous is None:
             return
         done = previous["round"][rank]
         busy = (previous["inp"]["busy"] >> (8 * rank)) & 0xFF
         opened = (previous["inp"]["open"] >> (8 * rank)) & 0xFF
-        free = [b for b in range(BANKS) if b not in done]
+        free = [b for b in range(BANKS) if b not in done and not (before >> b) & 1]
+        next_round = not free
+        if next_round:
+            free = [b for b in range(BANKS) if not (before >> b) & 1]
         idle = [b for b in free if not (busy >> b) & 1]
         closed = [b for b in idle if not (opened >> b) & 1]
-        if bank in done:
+        if bank in done and not next_round:
             self.error(f"rank {rank} bank {bank} chosen twice in a round")
+        elif bank not in free:
+            self.error(f"rank {rank} bank {bank} chosen while already blocked")
         elif closed and bank not in closed:
             self.error(f"rank {rank} bank {bank} chosen over idle closed banks {closed}")
         elif idle and bank not in idle:
@@ -744,4 +878,31 @@ async def test_single_rank(dut):
     await env.run(4000)
     assert env.stats["refpb"][1] == 0 and env.stats["mrr"][1] == 0
     assert env.stats["refpb"][0] > 50
+    env.finish()
+
+
+@cocotb.test()
+async def test_quarter_rate_sp3(dut):
+    """SP3 registers at the quarter and derate rates against a bank-state
+    stand-in: the debt stays within POSTPONE under traffic."""
+    script = {r: [RATE_QUARTER, RATE_QUARTER, RATE_QUARTER, RATE_DERATE] for r in (0, 1)}
+    cfg = Config(trefi=24, postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
+                 rate_script=script, p_sched=0.9, device=SP3_TIMING)
+    env = await start(dut, cfg, 8)
+    fast = [RATE_QUARTER, RATE_DERATE]
+
+    def note_rate(env):
+        if "quarter_from" not in env.stats and all(r in fast for r in env.model.rate):
+            env.stats["quarter_from"] = env.cycle
+
+    await env.run(6000, note_rate)
+    assert env.model.rate == [RATE_DERATE, RATE_DERATE], env.model.rate
+
+    # At least one tick every six cycles once both ranks run fast
+    ticks = ((env.cycle - env.stats["quarter_from"]) //
+             interval_cycles(cfg.trefi, RATE_QUARTER) - 1)
+    assert ticks > 800, env.stats
+    for rank in range(2):
+        assert env.stats["refpb"][rank] >= ticks - cfg.postpone, env.stats
+    assert env.stats["sched"] > 2000, env.stats
     env.finish()

@@ -25,6 +25,7 @@ TESTS = [
     "test_zq_order",
     "test_load_and_quiesce",
     "test_single_rank",
+    "test_quarter_rate_sp3",
 ]
 
 
