@@ -76,7 +76,7 @@ locality across the four ports, and counts data beats on both channels.
 
 | Item | Reason |
 |---|---|
-| `refresh_mr4_under_traffic` fails (xfail) | At 400 MT/s with the quarter refresh rate the refresh engine falls behind under traffic and the debt passes REF_CFG.POSTPONE. |
+| Refresh margin at the quarter rate | At 400 MT/s with the quarter refresh rate and heavy traffic the debt settles near URGENT, and the unit bench saw peaks of 51 to 55 against POSTPONE 56. URGENT programmed closer to POSTPONE could break the bound. |
 | Scheduler unit case `mixed_throughput_seeds` fails (xfail) | On the unit bench's own mixed traffic, two of three seeds give 79.9 % and 77.4 % column share over 20,000 cycles, so the batching margin is thin. The top-level throughput case is not affected. |
 | Inline ECC, scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. |
 | Coverage, formal proofs, mutants, synthesis and layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven. |
