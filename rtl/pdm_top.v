@@ -5,9 +5,9 @@
 module pdm_top #(
     parameter integer AXI_ID_WIDTH = 6
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    output wire                    irq,
+    input  wire clk,
+    input  wire rst_n,
+    output wire irq,
 
     // ---------------------------------------------------------------------------
     // AXI4 host port 0
@@ -176,81 +176,81 @@ module pdm_top #(
     // ---------------------------------------------------------------------------
     // APB register port
     // ---------------------------------------------------------------------------
-    input  wire                    apb_psel,
-    input  wire                    apb_penable,
-    input  wire                    apb_pwrite,
-    input  wire [            11:0] apb_paddr,
-    input  wire [            31:0] apb_pwdata,
-    input  wire [             3:0] apb_pstrb,
-    input  wire [             2:0] apb_pprot,
-    output wire [            31:0] apb_prdata,
-    output wire                    apb_pready,
-    output wire                    apb_pslverr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
 
     // ---------------------------------------------------------------------------
     // PHY interface of channel 0
     // ---------------------------------------------------------------------------
-    output wire                    phy0_cmd_valid,
-    output wire [             3:0] phy0_cmd,
-    output wire                    phy0_cmd_rank,
-    output wire [             2:0] phy0_cmd_bank,
-    output wire [            15:0] phy0_cmd_row,
-    output wire [             4:0] phy0_cmd_col,
-    output wire [             3:0] phy0_cmd_mrf,
-    output wire [             7:0] phy0_cmd_mrv,
-    output wire                    phy0_wr_valid,
-    output wire [           127:0] phy0_wr_data,
-    input  wire                    phy0_rd_valid,
-    input  wire [           127:0] phy0_rd_data,
-    input  wire                    phy0_mrr_valid,
-    input  wire [             7:0] phy0_mrr_value,
-    output wire                    phy0_ca_valid,
-    output wire                    phy0_ca_rank,
-    output wire [             5:0] phy0_ca_pattern,
-    output wire [             6:0] phy0_ca_vref,
-    input  wire                    phy0_ca_sample_valid,
-    input  wire [             5:0] phy0_ca_sample,
-    output wire [             5:0] phy0_ca_delay0,
-    output wire [             5:0] phy0_ca_delay1,
-    output wire                    phy0_reset_n,
-    output wire [             1:0] phy0_cke,
+    output wire         phy0_cmd_valid,
+    output wire [  3:0] phy0_cmd,
+    output wire         phy0_cmd_rank,
+    output wire [  2:0] phy0_cmd_bank,
+    output wire [ 15:0] phy0_cmd_row,
+    output wire [  4:0] phy0_cmd_col,
+    output wire [  3:0] phy0_cmd_mrf,
+    output wire [  7:0] phy0_cmd_mrv,
+    output wire         phy0_wr_valid,
+    output wire [127:0] phy0_wr_data,
+    input  wire         phy0_rd_valid,
+    input  wire [127:0] phy0_rd_data,
+    input  wire         phy0_mrr_valid,
+    input  wire [  7:0] phy0_mrr_value,
+    output wire         phy0_ca_valid,
+    output wire         phy0_ca_rank,
+    output wire [  5:0] phy0_ca_pattern,
+    output wire [  6:0] phy0_ca_vref,
+    input  wire         phy0_ca_sample_valid,
+    input  wire [  5:0] phy0_ca_sample,
+    output wire [  5:0] phy0_ca_delay0,
+    output wire [  5:0] phy0_ca_delay1,
+    output wire         phy0_reset_n,
+    output wire [  1:0] phy0_cke,
 
     // ---------------------------------------------------------------------------
     // PHY interface of channel 1
     // ---------------------------------------------------------------------------
-    output wire                    phy1_cmd_valid,
-    output wire [             3:0] phy1_cmd,
-    output wire                    phy1_cmd_rank,
-    output wire [             2:0] phy1_cmd_bank,
-    output wire [            15:0] phy1_cmd_row,
-    output wire [             4:0] phy1_cmd_col,
-    output wire [             3:0] phy1_cmd_mrf,
-    output wire [             7:0] phy1_cmd_mrv,
-    output wire                    phy1_wr_valid,
-    output wire [           127:0] phy1_wr_data,
-    input  wire                    phy1_rd_valid,
-    input  wire [           127:0] phy1_rd_data,
-    input  wire                    phy1_mrr_valid,
-    input  wire [             7:0] phy1_mrr_value,
-    output wire                    phy1_ca_valid,
-    output wire                    phy1_ca_rank,
-    output wire [             5:0] phy1_ca_pattern,
-    output wire [             6:0] phy1_ca_vref,
-    input  wire                    phy1_ca_sample_valid,
-    input  wire [             5:0] phy1_ca_sample,
-    output wire [             5:0] phy1_ca_delay0,
-    output wire [             5:0] phy1_ca_delay1,
-    output wire                    phy1_reset_n,
-    output wire [             1:0] phy1_cke,
+    output wire         phy1_cmd_valid,
+    output wire [  3:0] phy1_cmd,
+    output wire         phy1_cmd_rank,
+    output wire [  2:0] phy1_cmd_bank,
+    output wire [ 15:0] phy1_cmd_row,
+    output wire [  4:0] phy1_cmd_col,
+    output wire [  3:0] phy1_cmd_mrf,
+    output wire [  7:0] phy1_cmd_mrv,
+    output wire         phy1_wr_valid,
+    output wire [127:0] phy1_wr_data,
+    input  wire         phy1_rd_valid,
+    input  wire [127:0] phy1_rd_data,
+    input  wire         phy1_mrr_valid,
+    input  wire [  7:0] phy1_mrr_value,
+    output wire         phy1_ca_valid,
+    output wire         phy1_ca_rank,
+    output wire [  5:0] phy1_ca_pattern,
+    output wire [  6:0] phy1_ca_vref,
+    input  wire         phy1_ca_sample_valid,
+    input  wire [  5:0] phy1_ca_sample,
+    output wire [  5:0] phy1_ca_delay0,
+    output wire [  5:0] phy1_ca_delay1,
+    output wire         phy1_reset_n,
+    output wire [  1:0] phy1_cke,
 
     // ---------------------------------------------------------------------------
     // Frequency handshake
     // ---------------------------------------------------------------------------
-    output wire                    phy_freq_req,
-    output wire [             1:0] phy_freq_sp,
-    input  wire                    phy_freq_ack,
-    input  wire                    phy_freq_ready,
-    input  wire [             1:0] phy_freq_ready_sp
+    output wire       phy_freq_req,
+    output wire [1:0] phy_freq_sp,
+    input  wire       phy_freq_ack,
+    input  wire       phy_freq_ready,
+    input  wire [1:0] phy_freq_ready_sp
 );
 
   localparam integer IdW = AXI_ID_WIDTH;
@@ -259,82 +259,82 @@ module pdm_top #(
   // Host port buses, port p in slice p
   // ===========================================================================
 
-  wire [  4*IdW-1:0] axi_awid;
-  wire [      127:0] axi_awaddr;
-  wire [       31:0] axi_awlen;
-  wire [       11:0] axi_awsize;
-  wire [        7:0] axi_awburst;
-  wire [        3:0] axi_awlock;
-  wire [       15:0] axi_awcache;
-  wire [       11:0] axi_awprot;
-  wire [       15:0] axi_awqos;
-  wire [        3:0] axi_awvalid;
-  wire [        3:0] axi_awready;
-  wire [      511:0] axi_wdata;
-  wire [       63:0] axi_wstrb;
-  wire [        3:0] axi_wlast;
-  wire [        3:0] axi_wvalid;
-  wire [        3:0] axi_wready;
-  wire [  4*IdW-1:0] axi_bid;
-  wire [        7:0] axi_bresp;
-  wire [        3:0] axi_bvalid;
-  wire [        3:0] axi_bready;
-  wire [  4*IdW-1:0] axi_arid;
-  wire [      127:0] axi_araddr;
-  wire [       31:0] axi_arlen;
-  wire [       11:0] axi_arsize;
-  wire [        7:0] axi_arburst;
-  wire [        3:0] axi_arlock;
-  wire [       15:0] axi_arcache;
-  wire [       11:0] axi_arprot;
-  wire [       15:0] axi_arqos;
-  wire [        3:0] axi_arvalid;
-  wire [        3:0] axi_arready;
-  wire [  4*IdW-1:0] axi_rid;
-  wire [      511:0] axi_rdata;
-  wire [        7:0] axi_rresp;
-  wire [        3:0] axi_rlast;
-  wire [        3:0] axi_rvalid;
-  wire [        3:0] axi_rready;
+  wire [4*IdW-1:0] axi_awid;
+  wire [    127:0] axi_awaddr;
+  wire [     31:0] axi_awlen;
+  wire [     11:0] axi_awsize;
+  wire [      7:0] axi_awburst;
+  wire [      3:0] axi_awlock;
+  wire [     15:0] axi_awcache;
+  wire [     11:0] axi_awprot;
+  wire [     15:0] axi_awqos;
+  wire [      3:0] axi_awvalid;
+  wire [      3:0] axi_awready;
+  wire [    511:0] axi_wdata;
+  wire [     63:0] axi_wstrb;
+  wire [      3:0] axi_wlast;
+  wire [      3:0] axi_wvalid;
+  wire [      3:0] axi_wready;
+  wire [4*IdW-1:0] axi_bid;
+  wire [      7:0] axi_bresp;
+  wire [      3:0] axi_bvalid;
+  wire [      3:0] axi_bready;
+  wire [4*IdW-1:0] axi_arid;
+  wire [    127:0] axi_araddr;
+  wire [     31:0] axi_arlen;
+  wire [     11:0] axi_arsize;
+  wire [      7:0] axi_arburst;
+  wire [      3:0] axi_arlock;
+  wire [     15:0] axi_arcache;
+  wire [     11:0] axi_arprot;
+  wire [     15:0] axi_arqos;
+  wire [      3:0] axi_arvalid;
+  wire [      3:0] axi_arready;
+  wire [4*IdW-1:0] axi_rid;
+  wire [    511:0] axi_rdata;
+  wire [      7:0] axi_rresp;
+  wire [      3:0] axi_rlast;
+  wire [      3:0] axi_rvalid;
+  wire [      3:0] axi_rready;
 
-  assign axi_awid    = {s3_axi_awid, s2_axi_awid, s1_axi_awid, s0_axi_awid};
-  assign axi_awaddr  = {s3_axi_awaddr, s2_axi_awaddr, s1_axi_awaddr, s0_axi_awaddr};
-  assign axi_awlen   = {s3_axi_awlen, s2_axi_awlen, s1_axi_awlen, s0_axi_awlen};
-  assign axi_awsize  = {s3_axi_awsize, s2_axi_awsize, s1_axi_awsize, s0_axi_awsize};
+  assign axi_awid = {s3_axi_awid, s2_axi_awid, s1_axi_awid, s0_axi_awid};
+  assign axi_awaddr = {s3_axi_awaddr, s2_axi_awaddr, s1_axi_awaddr, s0_axi_awaddr};
+  assign axi_awlen = {s3_axi_awlen, s2_axi_awlen, s1_axi_awlen, s0_axi_awlen};
+  assign axi_awsize = {s3_axi_awsize, s2_axi_awsize, s1_axi_awsize, s0_axi_awsize};
   assign axi_awburst = {s3_axi_awburst, s2_axi_awburst, s1_axi_awburst, s0_axi_awburst};
-  assign axi_awlock  = {s3_axi_awlock, s2_axi_awlock, s1_axi_awlock, s0_axi_awlock};
+  assign axi_awlock = {s3_axi_awlock, s2_axi_awlock, s1_axi_awlock, s0_axi_awlock};
   assign axi_awcache = {s3_axi_awcache, s2_axi_awcache, s1_axi_awcache, s0_axi_awcache};
-  assign axi_awprot  = {s3_axi_awprot, s2_axi_awprot, s1_axi_awprot, s0_axi_awprot};
-  assign axi_awqos   = {s3_axi_awqos, s2_axi_awqos, s1_axi_awqos, s0_axi_awqos};
+  assign axi_awprot = {s3_axi_awprot, s2_axi_awprot, s1_axi_awprot, s0_axi_awprot};
+  assign axi_awqos = {s3_axi_awqos, s2_axi_awqos, s1_axi_awqos, s0_axi_awqos};
   assign axi_awvalid = {s3_axi_awvalid, s2_axi_awvalid, s1_axi_awvalid, s0_axi_awvalid};
-  assign axi_wdata   = {s3_axi_wdata, s2_axi_wdata, s1_axi_wdata, s0_axi_wdata};
-  assign axi_wstrb   = {s3_axi_wstrb, s2_axi_wstrb, s1_axi_wstrb, s0_axi_wstrb};
-  assign axi_wlast   = {s3_axi_wlast, s2_axi_wlast, s1_axi_wlast, s0_axi_wlast};
-  assign axi_wvalid  = {s3_axi_wvalid, s2_axi_wvalid, s1_axi_wvalid, s0_axi_wvalid};
-  assign axi_bready  = {s3_axi_bready, s2_axi_bready, s1_axi_bready, s0_axi_bready};
-  assign axi_arid    = {s3_axi_arid, s2_axi_arid, s1_axi_arid, s0_axi_arid};
-  assign axi_araddr  = {s3_axi_araddr, s2_axi_araddr, s1_axi_araddr, s0_axi_araddr};
-  assign axi_arlen   = {s3_axi_arlen, s2_axi_arlen, s1_axi_arlen, s0_axi_arlen};
-  assign axi_arsize  = {s3_axi_arsize, s2_axi_arsize, s1_axi_arsize, s0_axi_arsize};
+  assign axi_wdata = {s3_axi_wdata, s2_axi_wdata, s1_axi_wdata, s0_axi_wdata};
+  assign axi_wstrb = {s3_axi_wstrb, s2_axi_wstrb, s1_axi_wstrb, s0_axi_wstrb};
+  assign axi_wlast = {s3_axi_wlast, s2_axi_wlast, s1_axi_wlast, s0_axi_wlast};
+  assign axi_wvalid = {s3_axi_wvalid, s2_axi_wvalid, s1_axi_wvalid, s0_axi_wvalid};
+  assign axi_bready = {s3_axi_bready, s2_axi_bready, s1_axi_bready, s0_axi_bready};
+  assign axi_arid = {s3_axi_arid, s2_axi_arid, s1_axi_arid, s0_axi_arid};
+  assign axi_araddr = {s3_axi_araddr, s2_axi_araddr, s1_axi_araddr, s0_axi_araddr};
+  assign axi_arlen = {s3_axi_arlen, s2_axi_arlen, s1_axi_arlen, s0_axi_arlen};
+  assign axi_arsize = {s3_axi_arsize, s2_axi_arsize, s1_axi_arsize, s0_axi_arsize};
   assign axi_arburst = {s3_axi_arburst, s2_axi_arburst, s1_axi_arburst, s0_axi_arburst};
-  assign axi_arlock  = {s3_axi_arlock, s2_axi_arlock, s1_axi_arlock, s0_axi_arlock};
+  assign axi_arlock = {s3_axi_arlock, s2_axi_arlock, s1_axi_arlock, s0_axi_arlock};
   assign axi_arcache = {s3_axi_arcache, s2_axi_arcache, s1_axi_arcache, s0_axi_arcache};
-  assign axi_arprot  = {s3_axi_arprot, s2_axi_arprot, s1_axi_arprot, s0_axi_arprot};
-  assign axi_arqos   = {s3_axi_arqos, s2_axi_arqos, s1_axi_arqos, s0_axi_arqos};
+  assign axi_arprot = {s3_axi_arprot, s2_axi_arprot, s1_axi_arprot, s0_axi_arprot};
+  assign axi_arqos = {s3_axi_arqos, s2_axi_arqos, s1_axi_arqos, s0_axi_arqos};
   assign axi_arvalid = {s3_axi_arvalid, s2_axi_arvalid, s1_axi_arvalid, s0_axi_arvalid};
-  assign axi_rready  = {s3_axi_rready, s2_axi_rready, s1_axi_rready, s0_axi_rready};
+  assign axi_rready = {s3_axi_rready, s2_axi_rready, s1_axi_rready, s0_axi_rready};
 
   assign {s3_axi_awready, s2_axi_awready, s1_axi_awready, s0_axi_awready} = axi_awready;
-  assign {s3_axi_wready, s2_axi_wready, s1_axi_wready, s0_axi_wready}     = axi_wready;
-  assign {s3_axi_bid, s2_axi_bid, s1_axi_bid, s0_axi_bid}                 = axi_bid;
-  assign {s3_axi_bresp, s2_axi_bresp, s1_axi_bresp, s0_axi_bresp}         = axi_bresp;
-  assign {s3_axi_bvalid, s2_axi_bvalid, s1_axi_bvalid, s0_axi_bvalid}     = axi_bvalid;
+  assign {s3_axi_wready, s2_axi_wready, s1_axi_wready, s0_axi_wready} = axi_wready;
+  assign {s3_axi_bid, s2_axi_bid, s1_axi_bid, s0_axi_bid} = axi_bid;
+  assign {s3_axi_bresp, s2_axi_bresp, s1_axi_bresp, s0_axi_bresp} = axi_bresp;
+  assign {s3_axi_bvalid, s2_axi_bvalid, s1_axi_bvalid, s0_axi_bvalid} = axi_bvalid;
   assign {s3_axi_arready, s2_axi_arready, s1_axi_arready, s0_axi_arready} = axi_arready;
-  assign {s3_axi_rid, s2_axi_rid, s1_axi_rid, s0_axi_rid}                 = axi_rid;
-  assign {s3_axi_rdata, s2_axi_rdata, s1_axi_rdata, s0_axi_rdata}         = axi_rdata;
-  assign {s3_axi_rresp, s2_axi_rresp, s1_axi_rresp, s0_axi_rresp}         = axi_rresp;
-  assign {s3_axi_rlast, s2_axi_rlast, s1_axi_rlast, s0_axi_rlast}         = axi_rlast;
-  assign {s3_axi_rvalid, s2_axi_rvalid, s1_axi_rvalid, s0_axi_rvalid}     = axi_rvalid;
+  assign {s3_axi_rid, s2_axi_rid, s1_axi_rid, s0_axi_rid} = axi_rid;
+  assign {s3_axi_rdata, s2_axi_rdata, s1_axi_rdata, s0_axi_rdata} = axi_rdata;
+  assign {s3_axi_rresp, s2_axi_rresp, s1_axi_rresp, s0_axi_rresp} = axi_rresp;
+  assign {s3_axi_rlast, s2_axi_rlast, s1_axi_rlast, s0_axi_rlast} = axi_rlast;
+  assign {s3_axi_rvalid, s2_axi_rvalid, s1_axi_rvalid, s0_axi_rvalid} = axi_rvalid;
 
   // ===========================================================================
   // Internal nets
