@@ -63,7 +63,6 @@ module pdm_refresh (
   localparam [DEBT_W-1:0] DEBT_REFAB = PDM_NUM_BANKS[DEBT_W-1:0];
   localparam [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
 
-  localparam [PDM_NUM_BANKS-1:0] BANKS_ONE = {{(PDM_NUM_BANKS - 1) {1'b0}}, 1'b1};
   localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
   localparam [PDM_INTERVAL_W-1:0] INTERVAL_ONE = {{(PDM_INTERVAL_W - 1) {1'b0}}, 1'b1};
 
@@ -280,36 +279,22 @@ module pdm_refresh (
       reg  [       DEBT_W-1:0] debt_d;
       reg  [PDM_NUM_BANKS-1:0] round_done_q;
       wire [PDM_NUM_BANKS-1:0] round_done_now;
-      reg  [PDM_NUM_BANKS-1:0] plan_q;
-      reg  [PDM_NUM_BANKS-1:0] plan_next_q;
-      wire [PDM_NUM_BANKS-1:0] plan_all;
-      wire [PDM_NUM_BANKS-1:0] plan_bit;
-      wire                     plan_next_round;
-      wire                     round_end;
-      wire [PDM_NUM_BANKS-1:0] plan_now;
-      wire                     plan_add;
-      wire                     plan_many;
-      wire                     plan_full;
-      wire                     ahead;
-      wire                     urgent;
+      reg                      target_valid_q;
+      reg  [   PDM_BANK_W-1:0] target_q;
       wire                     running;
       wire                     tick;
       wire                     need;
       wire                     acc_own_refpb;
       wire                     acc_own_refab;
-      wire [PDM_NUM_BANKS-1:0] acc_own_bank;
+      wire                     target_refreshed;
       wire [PDM_NUM_BANKS-1:0] bank_free;
-      wire [PDM_NUM_BANKS-1:0] bank_pool;
       wire [PDM_NUM_BANKS-1:0] bank_idle;
       wire [PDM_NUM_BANKS-1:0] bank_closed;
-      wire [PDM_NUM_BANKS-1:0] bank_ready;
-      wire [PDM_NUM_BANKS-1:0] bank_masked;
-      wire [PDM_NUM_BANKS-1:0] bank_cand;
-      wire [   PDM_BANK_W-1:0] first_ready;
       wire [   PDM_BANK_W-1:0] first_closed;
       wire [   PDM_BANK_W-1:0] first_idle;
       wire [   PDM_BANK_W-1:0] first_free;
       wire [   PDM_BANK_W-1:0] choice;
+      wire                     mask_bank;
 
       assign running = ref_started_q && cfg_ref_en && ref_rank_used[rank];
 
@@ -360,84 +345,58 @@ module pdm_refresh (
       end
 
       // Round
-      assign acc_own_bank   = {{(PDM_NUM_BANKS - 1) {1'b0}}, acc_own_refpb} << dfi_acc_bank;
-      assign round_done_now = round_done_q | acc_own_bank;
+      assign round_done_now = round_done_q | ({{(PDM_NUM_BANKS - 1) {1'b0}}, acc_own_refpb} <<
+                                              dfi_acc_bank);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           round_done_q <= {PDM_NUM_BANKS{1'b0}};
-        end else if (acc_own_refab || round_end) begin
+        end else if (acc_own_refab || (&round_done_now)) begin
           round_done_q <= {PDM_NUM_BANKS{1'b0}};
         end else begin
           round_done_q <= round_done_now;
         end
       end
 
-      // Planned banks
-      // Up to two banks are blocked at once, so the scheduler can close the
-      // next one while the current REFPB waits for tPBR2PBR. The second bank is
-      // taken only while two or more refreshes stay owed after this cycle's
-      // accept, to avoid leaving a bank blocked once the debt is paid.
+      // Target bank
       assign need = running && ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_FLOOR)));
-      assign ahead = debt_d > ((fsw_pullin_req ? DEBT_FLOOR : DEBT_ZERO) + DEBT_ONE);
-      assign plan_now = plan_q & ~acc_own_bank;
-      assign plan_all = plan_now | plan_next_q;
-      assign plan_many = |(plan_all & (plan_all - BANKS_ONE));
-      assign plan_full = plan_many || ((|plan_all) && !ahead);
-      assign round_end = &round_done_now;
-
-      // Once every bank left in the round is planned, the first bank of the
-      // next round is chosen and blocked early but held back from the
-      // candidates until the round ends, to avoid a gap at every round change.
-      assign bank_free = ~round_done_q & ~plan_q;
-      assign plan_next_round = ~|bank_free;
-      assign bank_pool = plan_next_round ? ~plan_q & ~plan_next_q : bank_free;
-      assign bank_idle = bank_pool & ~sched_bank_busy[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
+      assign bank_free = ~round_done_q;
+      assign bank_idle = bank_free & ~sched_bank_busy[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
       assign bank_closed = bank_idle & ~tim_bank_open[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
-      assign bank_ready = bank_closed & tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
 
-      // Prefer idle closed banks, then idle banks, then any bank of the pool
-      assign first_ready = first_bank(bank_ready);
+      // Prefer idle closed banks, then idle banks, then any bank left in the round
       assign first_closed = first_bank(bank_closed);
       assign first_idle = first_bank(bank_idle);
-      assign first_free = first_bank(bank_pool);
-      assign choice = (|bank_ready) ? first_ready : (|bank_closed) ? first_closed :
-          (|bank_idle) ? first_idle : first_free;
-      assign plan_add = need && !plan_full && (|bank_pool);
-      assign plan_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, plan_add} << choice;
+      assign first_free = first_bank(bank_free);
+      assign choice = (|bank_closed) ? first_closed : (|bank_idle) ? first_idle : first_free;
+
+      assign target_refreshed = acc_own_refpb && (dfi_acc_bank == target_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          plan_q      <= {PDM_NUM_BANKS{1'b0}};
-          plan_next_q <= {PDM_NUM_BANKS{1'b0}};
-        end else if (!running || acc_own_refab) begin
-          plan_q      <= {PDM_NUM_BANKS{1'b0}};
-          plan_next_q <= {PDM_NUM_BANKS{1'b0}};
-        end else if (round_end) begin
-          plan_q      <= plan_next_q | plan_bit;
-          plan_next_q <= {PDM_NUM_BANKS{1'b0}};
-        end else if (plan_next_round) begin
-          plan_q      <= plan_now;
-          plan_next_q <= plan_next_q | plan_bit;
-        end else begin
-          plan_q <= plan_now | plan_bit;
+          target_valid_q <= 1'b0;
+          target_q       <= {PDM_BANK_W{1'b0}};
+        end else if (!running || acc_own_refab || (target_valid_q && target_refreshed)) begin
+          target_valid_q <= 1'b0;
+        end else if (!target_valid_q && need) begin
+          target_valid_q <= 1'b1;
+          target_q       <= choice;
         end
       end
 
       // Candidate
-      assign bank_masked = ({{(PDM_NUM_BANKS - 1) {1'b0}},
-                             acc_valid_q1 && (acc_rank_q1 == RANK_INDEX)} << acc_bank_q1) |
-          ({{(PDM_NUM_BANKS - 1) {1'b0}}, dfi_acc_valid && (dfi_acc_rank == RANK_INDEX)} <<
-           dfi_acc_bank);
-      assign bank_cand = plan_q & tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] & ~bank_masked;
-      assign rank_cand_s0[rank] = fsw_traffic_en && need && (|bank_cand) && !mask_rank_s0[rank];
-      assign urgent = fsw_pullin_req || (debt_q >= ref_urgent_level) ||
+      assign mask_bank = (acc_valid_q1 && (acc_rank_q1 == RANK_INDEX) &&
+                          (acc_bank_q1 == target_q)) ||
+          (dfi_acc_valid && (dfi_acc_rank == RANK_INDEX) && (dfi_acc_bank == target_q));
+      assign rank_cand_s0[rank] = fsw_traffic_en && need && target_valid_q &&
+          tim_refpb_ready[{RANK_INDEX, target_q}] && !mask_rank_s0[rank] && !mask_bank;
+      assign rank_urgent_s0[rank] = fsw_pullin_req || (debt_q >= ref_urgent_level) ||
           (debt_q >= ref_postpone_level);
-      assign rank_urgent_s0[rank] = urgent;
       assign rank_settled[rank] = !running || (debt_q == DEBT_FLOOR);
-      assign rank_target[rank*PDM_BANK_W+:PDM_BANK_W] = first_bank(bank_cand);
+      assign rank_target[rank*PDM_BANK_W+:PDM_BANK_W] = target_q;
       assign ref_debt[rank*DEBT_W+:DEBT_W] = debt_q;
-      assign ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] = plan_q | plan_next_q;
+      assign ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] =
+          {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
     end
   endgenerate
 
@@ -581,43 +540,24 @@ module pdm_refresh (
   // ===========================================================================
   // Command pick, stage 0
   // ===========================================================================
-  reg                   pick_valid_s0;
-  reg                   pick_urgent_s0;
-  reg  [ PDM_CMD_W-1:0] pick_cmd_s0;
-  reg                   pick_rank_s0;
-  reg  [PDM_BANK_W-1:0] pick_bank_s0;
-  wire                  pick_first_s0;
-  wire                  pick_second_s0;
-  wire [PDM_BANK_W-1:0] pick_first_bank_s0;
-  wire [PDM_BANK_W-1:0] pick_second_bank_s0;
-  reg                   pick_valid_s1;
-  reg                   pick_urgent_s1;
-  reg  [ PDM_CMD_W-1:0] pick_cmd_s1;
-  reg                   pick_rank_s1;
-  reg  [PDM_BANK_W-1:0] pick_bank_s1;
-
-  // Rank order
-  // A rank whose REFPB is already in stage 1 goes second, so the other rank
-  // fills the tPBR2PBR gap instead of a pick that the rank mask will drop.
-  assign pick_first_s0 = pick_valid_s1 && (pick_cmd_s1 == PDM_CMD_REFPB) && !pick_rank_s1;
-  assign pick_second_s0 = !pick_first_s0;
-  assign pick_first_bank_s0 = pick_first_s0 ? rank_target[PDM_BANK_W+:PDM_BANK_W] :
-      rank_target[0+:PDM_BANK_W];
-  assign pick_second_bank_s0 = pick_first_s0 ? rank_target[0+:PDM_BANK_W] :
-      rank_target[PDM_BANK_W+:PDM_BANK_W];
+  reg                  pick_valid_s0;
+  reg                  pick_urgent_s0;
+  reg [ PDM_CMD_W-1:0] pick_cmd_s0;
+  reg                  pick_rank_s0;
+  reg [PDM_BANK_W-1:0] pick_bank_s0;
 
   always @(*) begin
     pick_valid_s0  = 1'b1;
     pick_urgent_s0 = 1'b0;
     pick_cmd_s0    = PDM_CMD_REFPB;
-    pick_rank_s0   = pick_first_s0;
-    pick_bank_s0   = pick_first_bank_s0;
-    if (rank_cand_s0[pick_first_s0] && rank_urgent_s0[pick_first_s0]) begin
+    pick_rank_s0   = 1'b0;
+    pick_bank_s0   = rank_target[0+:PDM_BANK_W];
+    if (rank_cand_s0[0] && rank_urgent_s0[0]) begin
       pick_urgent_s0 = 1'b1;
-    end else if (rank_cand_s0[pick_second_s0] && rank_urgent_s0[pick_second_s0]) begin
+    end else if (rank_cand_s0[1] && rank_urgent_s0[1]) begin
       pick_urgent_s0 = 1'b1;
-      pick_rank_s0   = pick_second_s0;
-      pick_bank_s0   = pick_second_bank_s0;
+      pick_rank_s0   = 1'b1;
+      pick_bank_s0   = rank_target[PDM_BANK_W+:PDM_BANK_W];
     end else if (zq_cand_s0) begin
       pick_cmd_s0  = zq_latch_q ? PDM_CMD_ZQLATCH : PDM_CMD_ZQSTART;
       pick_rank_s0 = zq_rank_q;
@@ -626,11 +566,11 @@ module pdm_refresh (
       pick_cmd_s0  = PDM_CMD_MRR;
       pick_rank_s0 = mrr_rank_s0;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
-    end else if (rank_cand_s0[pick_first_s0]) begin
-      pick_rank_s0 = pick_first_s0;
-    end else if (rank_cand_s0[pick_second_s0]) begin
-      pick_rank_s0 = pick_second_s0;
-      pick_bank_s0 = pick_second_bank_s0;
+    end else if (rank_cand_s0[0]) begin
+      pick_rank_s0 = 1'b0;
+    end else if (rank_cand_s0[1]) begin
+      pick_rank_s0 = 1'b1;
+      pick_bank_s0 = rank_target[PDM_BANK_W+:PDM_BANK_W];
     end else begin
       pick_valid_s0 = 1'b0;
     end
@@ -639,6 +579,12 @@ module pdm_refresh (
   // ===========================================================================
   // Stage 1 and presented command
   // ===========================================================================
+  reg                  pick_valid_s1;
+  reg                  pick_urgent_s1;
+  reg [ PDM_CMD_W-1:0] pick_cmd_s1;
+  reg                  pick_rank_s1;
+  reg [PDM_BANK_W-1:0] pick_bank_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1  <= 1'b0;

@@ -185,13 +185,12 @@ module pdm_refresh_checker (
     ref_cmd_rank, ref_cmd_bank
   }]);
 
-  // The engine closes at most one bank ahead of the one it refreshes next.
-  a_block_two_per_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+  a_block_one_per_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       ref_block[7:0]
-  ) <= 2) && ($countones(
+  ) && $onehot0(
       ref_block[15:8]
-  ) <= 2));
+  ));
 
   // ===========================================================================
   // Debt and rounds
@@ -229,15 +228,6 @@ module pdm_refresh_checker (
       end
     end
   end
-
-  // Only the first bank of the next round may be blocked while it is
-  // already refreshed in this round.
-  a_block_in_round :
-  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
-      ref_block[7:0] & round_q[0]
-  ) <= 1) && ($countones(
-      ref_block[15:8] & round_q[1]
-  ) <= 1));
 
   a_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
