@@ -106,6 +106,11 @@ counts data beats on both PHY interfaces against two beats per cycle.
    column command spacing on page hits   4 cycles     4 cycles     make test
    ====================================  ===========  ===========  =============
 
+Three cases are known failures and stay in the suite, marked as expected
+failures: ``refresh_mr4_under_traffic`` at the top, ``test_quarter_rate_sp3``
+in the refresh bench and ``mixed_throughput_seeds`` in the scheduler bench.
+The README gives the reason for each.
+
 Not yet run
 ===========
 

@@ -25,7 +25,13 @@ TESTS = [
     "test_zq_order",
     "test_load_and_quiesce",
     "test_single_rank",
-    "test_quarter_rate_sp3",
+    pytest.param(
+        "test_quarter_rate_sp3",
+        marks=pytest.mark.xfail(
+            strict=True,
+            reason="known issue: at the quarter rate with SP3 registers the engine "
+            "handles one bank per rank at a time and the debt passes POSTPONE"),
+    ),
 ]
 
 

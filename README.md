@@ -76,7 +76,7 @@ locality across the four ports, and counts data beats on both channels.
 
 | Item | Reason |
 |---|---|
-| Refresh margin at the quarter rate | At 400 MT/s with the quarter refresh rate and heavy traffic the debt settles near URGENT, and the unit bench saw peaks of 51 to 55 against POSTPONE 56. URGENT programmed closer to POSTPONE could break the bound. |
+| `refresh_mr4_under_traffic` and the refresh unit case `test_quarter_rate_sp3` fail (xfail) | At 400 MT/s the quarter refresh rate needs one REFPB per rank every 6 cycles. The engine plans one bank per rank at a time and spends about 17 cycles per REFPB, so the debt passes REF_CFG.POSTPONE under traffic. A version that closed a second bank ahead kept the debt in bounds but cut the 3200 MT/s throughput case from 93.4 % to 73.6 %, so it did not land. |
 | Scheduler unit case `mixed_throughput_seeds` fails (xfail) | On the unit bench's own mixed traffic, two of three seeds give 79.9 % and 77.4 % column share over 20,000 cycles, so the batching margin is thin. The top-level throughput case is not affected. |
 | Inline ECC, scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. |
 | Coverage, formal proofs, mutants, synthesis and layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven. |
