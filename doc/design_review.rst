@@ -7,12 +7,13 @@ Porphyry-DMC Design Review
 Findings
 ========
 
-The plan was reviewed from the customer requirements and the plan alone,
-working concrete cases through it: operations that meet on the same state,
-full queues, errors and resets in mid-operation, and the budgets. Twelve faults
-were shown with failing cases, and the plan was fixed before design work. The
-findings are listed in the following table with the test or run that covers
-each one. Findings whose feature has not landed say so in the last column.
+The architecture was reviewed from the customer requirements and the
+architecture description alone, working concrete cases through it:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets. Twelve faults were shown with failing cases,
+and the architecture was fixed before design work. The findings are listed in
+the following table with the test or run that covers each one. Findings whose
+feature has not landed say so in the last column.
 
 .. table:: Review findings
 
