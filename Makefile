@@ -13,8 +13,6 @@ FLOW_HOME  ?= /opt/orfs/flow
 MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
               $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
 
-RTL_FILES  := $(shell grep -v '^+' $(RTL_F))
-
 export TMPDIR ?= /tmp
 
 .PHONY: all lint test elab model clean
@@ -25,6 +23,7 @@ all: lint test elab
 # Lint: Verilator and slang on the shipped RTL, Verilator on the checkers
 # -----------------------------------------------------------------------------
 lint:
+	mkdir -p $(BUILD)
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) \
 	  -f $(RTL_F) -f $(MACRO_F)
 	slang --top $(TOP) -Wextra -f $(RTL_F) -f $(MACRO_F)
