@@ -216,7 +216,7 @@ Write data
 For a WR issued in cycle ``n``, the four 128-bit beats of the line are driven
 on ``phyN_wr_data`` with ``phyN_wr_valid`` high in cycles ``n + WL`` to
 ``n + WL + 3``, where ``WL`` is the write-latency field of the running set
-point (section 7.2). Beat 0 holds line bytes 0 to 15. The smallest supported
+point (section 9.2). Beat 0 holds line bytes 0 to 15. The smallest supported
 ``WL`` is 2. ``phyN_wr_valid`` is never high outside such a window.
 
 Read data
@@ -479,8 +479,10 @@ start, reads zero).
                                         [8] REF_EN, [9] MR4_EN, [10] ZQ_EN
    0x008   STATUS        RO    0x0030   [0] INIT_DONE, [1] INIT_BUSY,
                                         [3:2] CUR_SP, [4] CH0_IDLE,
-                                        [5] CH1_IDLE
-   0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4
+                                        [5] CH1_IDLE, [6] ECC_ON,
+                                        [7] ECC_BUSY
+   0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4,
+                                        [3] ECC_CE, [4] ECC_UE
    0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
    0x018   DECERR_ADDR   RO    0        [31:0] line address (bits 5:0 zero)
                                         of the last DECERR line
@@ -500,12 +502,35 @@ start, reads zero).
                                         [6:4] channel 0 rank 1,
                                         [10:8] channel 1 rank 0,
                                         [14:12] channel 1 rank 1
+   0x048   ECC_CTRL      RW    0        [0] EN, ECC requested on
+   0x050   ECC_COUNT0    RO    0        [15:0] corrected words, [31:16]
+                                        uncorrectable words, channel 0, each
+                                        saturating at 0xFFFF
+   0x054   ECC_COUNT1    RO    0        as ECC_COUNT0, channel 1
+   0x058   ECC_CE_ADDR0  RO    0        DRAM line of the last corrected word
+                                        of channel 0: [4:0] column,
+                                        [20:5] row, [23:21] bank, [24] rank
+   0x05C   ECC_CE_INFO0  RO    0        [7:0] syndrome, [10:8] word within
+                                        the line, [12] found by a
+                                        read-modify-write
+   0x060   ECC_UE_ADDR0  RO    0        as ECC_CE_ADDR0, last uncorrectable
+                                        word of channel 0
+   0x064   ECC_UE_INFO0  RO    0        as ECC_CE_INFO0, last uncorrectable
+                                        word of channel 0
+   0x068   ECC_CE_ADDR1  RO    0        as ECC_CE_ADDR0, channel 1
+   0x06C   ECC_CE_INFO1  RO    0        as ECC_CE_INFO0, channel 1
+   0x070   ECC_UE_ADDR1  RO    0        as ECC_UE_ADDR0, channel 1
+   0x074   ECC_UE_INFO1  RO    0        as ECC_UE_INFO0, channel 1
    ======  ============  ====  =======  ==========================================
 
 Both channels are idle after reset, and every rank reads RATE_1X in
 MR4_STATUS until its first MR4 read. IRQ_STATUS.DECERR is raised by every
 DECERR line. IRQ_STATUS.MR4 is raised
-when the refresh rate read from any rank changes. ``irq`` is high while
+when the refresh rate read from any rank changes. IRQ_STATUS.ECC_CE and
+IRQ_STATUS.ECC_UE are raised by every corrected and uncorrectable report. A
+report counts the words of its kind in one read beat and overwrites the
+channel's ADDR and INFO registers of that kind with the higher-numbered word
+of the beat. Offset 0x04C is unmapped. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
 clocked. A channel is idle when it holds no request and no command or data is
 in flight.
@@ -575,7 +600,141 @@ The outcome of each error is given in the following table.
    APB access to an unmapped address             PSLVERR, no effect
    refresh rate change read by MR4 polling       MR4_STATUS updated, IRQ_STATUS
                                                  MR4 raised
+   line in the carve-out with ECC on             as a line above the device size
+   corrected ECC error (read or                  data corrected, ECC_COUNT and
+   read-modify-write)                            ECC_CE registers updated,
+                                                 IRQ_STATUS ECC_CE raised
+   uncorrectable ECC error on a read             SLVERR on every beat of the
+                                                 line, ECC_COUNT and ECC_UE
+                                                 registers updated, IRQ_STATUS
+                                                 ECC_UE raised
+   uncorrectable ECC error in a                  word poisoned unless fully
+   read-modify-write                             overwritten, logged as above
+                                                 with the RMW bit
    ============================================  ===================================
+
+Inline ECC
+==========
+
+Code
+----
+
+With ECC on, every 64-bit data word is protected by one check byte of a
+(72,64) SECDED Hsiao code. Word ``w`` (0 to 7) of a line is bytes ``8w`` to
+``8w+7``, so beat ``b`` holds words ``2b`` and ``2b+1``. Bit ``i`` of a word
+is bit ``i mod 8`` of byte ``i / 8``. The parity-check column of each bit is
+an 8-bit value, given in the following table. Check bit ``j`` of the code is
+the XOR of every data bit whose column has bit ``j`` set.
+
+.. table:: Parity-check columns
+
+   ==============  ==========================================================
+   Bit             Column
+   ==============  ==========================================================
+   data 0 to 55    the 3-element subsets of {0, ..., 7} in lexicographic
+                   order, bit ``k`` set for each element ``k``: data 0 is
+                   0x07, data 1 is 0x0B, data 2 is 0x13, data 55 is 0xE0
+   data 56 to 63   0x1F rotated left by ``i - 56`` within 8 bits: 0x1F, 0x3E,
+                   0x7C, 0xF8, 0xF1, 0xE3, 0xC7, 0x8F
+   check 0 to 7    ``1 << j``
+   ==============  ==========================================================
+
+The syndrome of a stored word is the check byte computed from its data XOR
+its stored check byte. A zero syndrome is no error. A syndrome equal to the
+column of one bit is a corrected error, and that bit is flipped (a check bit
+in error leaves the data unchanged). Every other syndrome is an uncorrectable
+error. All-zero data with an all-zero check byte is a valid word. The poison
+pattern is the check byte of the stored data XOR 0x03, which always decodes as
+uncorrectable.
+
+Carve-out
+---------
+
+With ECC on, the top eighth of the rows of every bank holds check bytes. A
+host line whose three most significant row bits within ROW_BITS are all ones
+lies in the carve-out and answers DECERR like a line above the device size.
+The check bytes of one data line fill one 8-byte sector, so one 64-byte ECC
+line covers the eight data lines of one row whose column differs only in bits
+2:0. For a data line at rank ``r``, bank ``b``, row ``row`` (``n`` row bits)
+and column ``c``, the ECC line and sector are given in the following table.
+
+.. table:: ECC line of a data line
+
+   ==========  ============================================================
+   Field       Value
+   ==========  ============================================================
+   rank        ``r``
+   bank        ``b ^ 4``
+   row         ``{3'b111, row[n-1:3]}``, ``n`` bits
+   column      ``{row[2:0], c[4:3]}``
+   sector      ``c[2:0]``, bytes ``8 * c[2:0]`` to ``8 * c[2:0] + 7`` of the
+               ECC line, byte ``w`` of the sector for word ``w``
+   ==========  ============================================================
+
+The bank is the bank after BANK_XOR. Since the ECC line lies in the other half
+of the banks, a fill never closes the row that its data line needs.
+
+Host-visible behaviour
+----------------------
+
+Corrected errors are invisible to the host. An uncorrectable error in any word
+of a line answers SLVERR on every R beat that carries bytes of that line. A
+partial write over a line read with an uncorrectable word writes the poison
+pattern for that word unless the write's strobes cover all eight of its bytes,
+so later reads of the word still answer SLVERR. B has already been returned
+for such a write, so the error reaches software through the ECC log and
+interrupt. A full write of a word clears its poison. Reads of memory never
+written are undefined and may answer SLVERR. The outcomes are listed in the
+following table.
+
+.. table:: ECC outcomes seen by the host
+
+   ================================================  =========================
+   Case                                              Outcome
+   ================================================  =========================
+   read of a line with one bit in error per word     data corrected, OKAY,
+   (data or check byte)                              CE counted and logged
+   read of a line with an uncorrectable word         SLVERR on every beat of
+                                                     the line, UE logged
+   partial write over an uncorrectable word, not     word poisoned, UE logged
+   covering all its bytes                            with the RMW bit
+   partial write covering all bytes of that word     word rewritten, no error
+   full write                                        every word rewritten
+   access to the carve-out                           DECERR, no DRAM access
+   ================================================  =========================
+
+Turning ECC on and off
+----------------------
+
+ECC_CTRL.EN requests the mode and STATUS.ECC_ON shows the mode in force. A
+change is applied only while the controller is idle. While STATUS.ECC_BUSY is
+high the ports accept no new AR or AW, the change waits until every port and
+both channels are idle, and it is then applied. Turning ECC off first writes
+every dirty ECC line back to the carve-out and then invalidates the ECC line
+cache, and only then clears STATUS.ECC_ON. Turning ECC on invalidates the
+cache. Before ECC is turned on again, software must write zero to the data
+region and to the carve-out (a zero line with zero check bytes is valid),
+because check bytes left from earlier use do not match data written with ECC
+off.
+
+ECC line cache
+--------------
+
+Each channel holds 16 ECC lines in a cache, with one valid and one dirty bit
+per sector and a pin count per line. A sector is always written whole, so the
+bytes of a sector are valid and dirty together. Every line admitted with ECC
+on pins its ECC line until its last command has issued. A read or
+read-modify-write whose sector is not valid needs an ECC fill, a read of the
+ECC line into the cache. At most one fill per cache line is in flight, and
+later users of the line wait for it. A fill writes only the sectors that are
+still invalid when its data arrives. A full write needs no fill. A miss takes
+an unpinned victim, chosen round robin and preferring lines without dirty
+sectors. A dirty victim is copied into a merge line and written back by an
+ECC write-back entry, as a plain WR when every sector is valid and otherwise
+as a RD of the ECC line followed by a WR in which the cache's valid sectors
+take precedence. Check bytes are written into the cache when a WR issues and
+read from it into the read's tracking record when a RD issues, so the cache
+always matches the DRAM contents in command order.
 
 Unit interfaces
 ===============
@@ -799,3 +958,186 @@ the last beat of a WR has been read from the data RAM, and
 ``dfi_merge_valid`` with ``dfi_merge_line[1:0]`` when the four beats read by
 an RMW are in its merge line. It passes MRR responses to refresh as
 ``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``.
+
+ECC unit
+--------
+
+``pdm_ecc`` (one per channel) holds the ECC line cache. It looks up every
+line in its admission cycle, the cycle in which ``arb_req_valid`` is high,
+and tells the scheduler in the same cycle what the line needs. Its outputs in
+that cycle depend only on the ``arb_req_*`` signals and on its own registered
+state. With ECC off, ``ecc_adm_use``, ``ecc_adm_fill``, ``ecc_adm_wait`` and
+``ecc_adm_wb`` are low and the channel behaves as without ECC.
+
+The 32 scheduler entries fall into two pools. Host lines take entries 0 to
+23. ECC fills, ECC write-backs and scrubs take entries 24 to 31, so host
+traffic can never take the entries that its own lines wait on. In one cycle
+the scheduler admits up to three entries: an ECC write-back (oldest), an ECC
+fill, and the host line (youngest). A write-back may also be admitted alone,
+which is how the cache is flushed when ECC is turned off. The admission
+signals are listed in the following table.
+
+.. table:: ECC admission (admission cycle)
+
+   ======================  =====  =====  ===========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ===========================================
+   ecc_on                  in     1      ECC in force (STATUS.ECC_ON)
+   ecc_adm_use             out    1      the line uses ECC (a data kind with ECC on)
+   ecc_adm_line            out    4      cache line the line pins, hit or victim
+   ecc_adm_fill            out    1      admit a fill of that cache line
+   ecc_adm_fill_rank       out    1      ECC line address of the fill
+   ecc_adm_fill_bank       out    3
+   ecc_adm_fill_row        out    16
+   ecc_adm_fill_col        out    5
+   ecc_adm_wait            out    1      the line waits on the cache line's
+                                         pending fill
+   ecc_adm_wait_entry      out    5      entry of that fill
+   ecc_adm_wb              out    1      admit a write-back of the victim
+   ecc_adm_wb_full         out    1      every sector of the victim is valid
+   ecc_adm_wb_rank         out    1      ECC line address of the victim
+   ecc_adm_wb_bank         out    3
+   ecc_adm_wb_row          out    16
+   ecc_adm_wb_col          out    5
+   sched_adm_fill_entry    in     5      entry the fill takes
+   sched_adm_wb_entry      in     5      entry the write-back takes
+   sched_adm_wb_merge      in     3      merge line the write-back takes
+   sched_ready_ecc         in     1      a write-back alone, presented in the next
+                                         cycle, will be admitted
+   ecc_room                out    1      registered, high when a line admitted in
+                                         the next cycle or the one after finds a
+                                         victim and a free copy slot
+   ======================  =====  =====  ===========================================
+
+``sched_adm_fill_entry``, ``sched_adm_wb_entry`` and ``sched_adm_wb_merge``
+are registered in the scheduler and never depend on the ``ecc_adm_*`` signals
+of the same cycle. They are two different channel entries whenever the
+scheduler's ready signals allow an admission. A line admitted with
+``ecc_adm_fill`` records the fill as a blocker, and so does a line admitted
+with ``ecc_adm_wait``. Both blockers are in addition to the same-address
+hazards. The fill is a read and the write-back a write of its ECC line
+address for the hazard compare, so a fill waits for an older write-back of
+the same ECC line.
+
+With ECC on, ``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw``
+are high only when ``ecc_room`` is high and the channel pool and merge lines
+can take the fill, write-back and merge line of two more lines, because one
+line granted in the last cycle of a high ready may still arrive.
+
+A fill's entry stays allocated after its RD issues. When the fill's last
+beat has been written into the cache, ``pdm_ecc`` raises
+``ecc_fill_done_valid``, and the scheduler then clears that entry's bit in
+every blocker vector and frees the entry in the same cycle, so a reused index
+can never carry a stale fill's clear. A write-back entry takes no command until
+``ecc_copy_done_valid`` names it. It then issues WR when it was admitted with
+``ecc_adm_wb_full``, and otherwise RD, merge and WR like a read-modify-write.
+The completion signals are listed in the following table.
+
+.. table:: ECC completions
+
+   ======================  =====  =====  ===========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ===========================================
+   ecc_fill_done_valid     out    1      fill data is in the cache
+   ecc_fill_done_entry     out    5      entry of the fill
+   ecc_copy_done_valid     out    1      write-back data is in its merge line
+   ecc_copy_done_entry     out    5      entry of the write-back
+   ecc_col_hold            out    1      registered, no RD or WR of an entry that
+                                         uses ECC may be accepted while high
+   ecc_idle                out    1      no fill, copy or sector write in progress
+   ======================  =====  =====  ===========================================
+
+A victim is copied into its write-back's merge line in the four cycles after
+its admission, two sectors a cycle from the two cache banks. ``ecc_col_hold``
+is high in every cycle of a copy, because the copy uses the cache read ports
+and a WR of the new line must not overwrite a sector before it is copied. The
+scheduler withdraws a presented RD or WR of an entry that uses ECC while the
+hold is high.
+
+Every scheduler command carries ``sched_cmd_ecc`` (the entry uses ECC) and
+``sched_cmd_eline[3:0]`` (its cache line, also set for fills), and
+``sched_cmd_row`` holds the entry's row for every command. ``pdm_dfi`` drives
+the cache ports listed in the following table.
+
+.. table:: Cache ports driven by the DFI unit
+
+   ======================  =====  =====  ===========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ===========================================
+   dfi_ecc_rd_valid        in     1      accept cycle of a RD that uses ECC
+   dfi_ecc_rd_line         in     4      its cache line
+   dfi_ecc_rd_sector       in     3      its sector (column bits 2:0)
+   dfi_ecc_rd_unpin        in     1      the RD is the entry's last use (a read)
+   ecc_rd_bytes            out    64     the sector, one cycle after
+                                         ``dfi_ecc_rd_valid``
+   dfi_ecc_wr_valid        in     1      cycle after the accept of a WR that uses
+                                         ECC: write the sector, mark it valid and
+                                         dirty, unpin the line
+   dfi_ecc_wr_line         in     4
+   dfi_ecc_wr_sector       in     3
+   dfi_ecc_wr_bytes        in     64     the entry's check bytes
+   dfi_fill_valid          in     1      fill beat from the PHY
+   dfi_fill_line           in     4      cache line of the fill
+   dfi_fill_beat           in     2      beat, sectors ``2*beat`` and ``2*beat+1``
+   dfi_fill_entry          in     5      entry of the fill
+   dfi_fill_data           in     128
+   ecc_copy_valid          out    1      copy beat into a merge line
+   ecc_copy_merge          out    3      merge line
+   ecc_copy_beat           out    2      beat, sectors ``2*beat`` and ``2*beat+1``
+   ecc_copy_data           out    128
+   ecc_copy_sector_valid   out    2      valid bits of the two sectors
+   ======================  =====  =====  ===========================================
+
+``ecc_rd_bytes`` includes every sector write that has been presented on
+``dfi_ecc_wr_*`` before the cycle of ``dfi_ecc_rd_valid``, whether or not it
+has reached the cache RAM. A sector write that meets a fill beat on the same
+cache bank waits in a two-entry queue, which is forwarded to RD reads and to
+copies. A copy beat writes the merge line in full and records the two sector
+valid bits. The RD of a partial write-back then writes only the sectors that
+were not valid.
+
+The DFI unit computes check bytes and decodes read data. For a WRITE or RMW
+line admitted with ``ecc_adm_use`` it encodes each admitted beat with its
+strobes applied (bytes without a strobe taken as zero) and keeps the eight
+check bytes of the entry. For a read-modify-write it decodes and corrects the
+old line into the merge line and, because the code is linear, adds the check
+bytes of the old bytes that the strobes do not cover to the stored ones. A
+word that was uncorrectable and is not fully covered by the strobes gets the
+poison pattern. ``dfi_merge_valid`` is raised only after the entry's final
+check bytes are stored. Read data of a RD that uses ECC is decoded in two
+stages (syndrome, then correct and classify) with the check bytes captured at
+RD issue, and ``chan_ret_err`` is set on every beat with an uncorrectable
+word. Merge lines number eight (``sched_cmd_merge[2:0]``), and
+``sched_adm_merge[2:0]`` gives the merge line of the RMW line admitted in the
+cycle. The error reports of the channel are listed in the following table.
+
+.. table:: ECC error reports of a channel
+
+   ======================  =====  =====  ===========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ===========================================
+   chan_ce_valid           out    1      corrected words in a read beat
+   chan_ce_count           out    2      number of them, 1 or 2
+   chan_ce_addr            out    25     DRAM line, layout of ECC_CE_ADDR
+   chan_ce_synd            out    8      syndrome of the higher-numbered word
+   chan_ce_word            out    3      that word, 0 to 7
+   chan_ce_rmw             out    1      found by a read-modify-write
+   chan_ue_valid           out    1      uncorrectable words in a read beat
+   chan_ue_count           out    2
+   chan_ue_addr            out    25
+   chan_ue_synd            out    8
+   chan_ue_word            out    3
+   chan_ue_rmw             out    1
+   ======================  =====  =====  ===========================================
+
+ECC mode
+--------
+
+``pdm_ecc_mode`` (one instance) applies changes of ECC_CTRL.EN. It drives
+``ecc_on`` and ``ecc_busy`` to the ports, channels and registers, holds the
+ports' AR and AW acceptance low while busy, and waits until every port and
+both channels are idle. Turning ECC off then raises ``ecc_flush_req`` to both
+channels, each of which admits a write-back for every dirty cache line and
+raises ``ecc_flush_done`` once its cache is clean, idle and invalidated.
+Turning ECC on raises ``ecc_inval`` for one cycle, which invalidates both
+caches.

@@ -127,7 +127,7 @@ module pdm_chan (
   wire [  2:0] sched_cmd_kind;
   wire [  1:0] sched_cmd_port;
   wire [  3:0] sched_cmd_slot;
-  wire [  1:0] sched_cmd_merge;
+  wire [  2:0] sched_cmd_merge;
   wire [ 15:0] sched_bank_busy;
   wire         sched_idle;
   wire [  5:0] sched_count;
@@ -155,7 +155,7 @@ module pdm_chan (
   wire         dfi_wr_done_valid;
   wire [  4:0] dfi_wr_done_entry;
   wire         dfi_merge_valid;
-  wire [  1:0] dfi_merge_line;
+  wire [  2:0] dfi_merge_line;
   wire         dfi_mrr_valid;
   wire [  7:0] dfi_mrr_value;
   wire         dfi_idle;

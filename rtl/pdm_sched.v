@@ -44,7 +44,7 @@ module pdm_sched (
     output wire [  2:0] sched_cmd_kind,
     output wire [  1:0] sched_cmd_port,
     output wire [  3:0] sched_cmd_slot,
-    output wire [  1:0] sched_cmd_merge,
+    output wire [  2:0] sched_cmd_merge,
     input  wire         dfi_sched_accept,
     input  wire         dfi_acc_valid,
     input  wire [  3:0] dfi_acc_cmd,
@@ -53,7 +53,7 @@ module pdm_sched (
     input  wire         dfi_wr_done_valid,
     input  wire [  4:0] dfi_wr_done_entry,
     input  wire         dfi_merge_valid,
-    input  wire [  1:0] dfi_merge_line,
+    input  wire [  2:0] dfi_merge_line,
     output wire         sched_idle,
     output wire [  5:0] sched_count
 );

@@ -24,7 +24,7 @@ module pdm_sched_pick #(
     input  wire [      3*ENTRIES-1:0] pick_kind,
     input  wire [      2*ENTRIES-1:0] pick_port,
     input  wire [      4*ENTRIES-1:0] pick_slot,
-    input  wire [      2*ENTRIES-1:0] pick_merge,
+    input  wire [      3*ENTRIES-1:0] pick_merge,
     input  wire [                5:0] pick_wr_count,
     input  wire [ENTRIES*ENTRIES-1:0] pick_older,
     input  wire [               15:0] tim_act_ready,
@@ -48,7 +48,7 @@ module pdm_sched_pick #(
     output reg  [                2:0] pick_cmd_kind,
     output reg  [                1:0] pick_cmd_port,
     output reg  [                3:0] pick_cmd_slot,
-    output reg  [                1:0] pick_cmd_merge,
+    output reg  [                2:0] pick_cmd_merge,
     output reg                        pick_cmd_refresh,
     output reg                        pick_dir_write,
     output reg  [        ENTRIES-1:0] pick_head
@@ -419,7 +419,7 @@ module pdm_sched_pick #(
   reg  [          2:0] pick_kind_s2;
   reg  [          1:0] pick_port_s2;
   reg  [          3:0] pick_slot_s2;
-  reg  [          1:0] pick_merge_s2;
+  reg  [          2:0] pick_merge_s2;
   reg  [  INDEX_W-1:0] pick_entry_s2;
   reg                  pick_is_col_s2;
   reg                  pick_is_act_s2;
@@ -433,7 +433,7 @@ module pdm_sched_pick #(
     pick_kind_s2   = 3'd0;
     pick_port_s2   = 2'd0;
     pick_slot_s2   = 4'd0;
-    pick_merge_s2  = 2'd0;
+    pick_merge_s2  = 3'd0;
     pick_entry_s2  = {INDEX_W{1'b0}};
     pick_is_col_s2 = 1'b0;
     pick_is_act_s2 = 1'b0;
@@ -443,7 +443,7 @@ module pdm_sched_pick #(
       pick_kind_s2   = pick_kind_s2 | ({3{pick_win_s2[f]}} & pick_kind[3*f+:3]);
       pick_port_s2   = pick_port_s2 | ({2{pick_win_s2[f]}} & pick_port[2*f+:2]);
       pick_slot_s2   = pick_slot_s2 | ({4{pick_win_s2[f]}} & pick_slot[4*f+:4]);
-      pick_merge_s2  = pick_merge_s2 | ({2{pick_win_s2[f]}} & pick_merge[2*f+:2]);
+      pick_merge_s2  = pick_merge_s2 | ({3{pick_win_s2[f]}} & pick_merge[3*f+:3]);
       pick_entry_s2  = pick_entry_s2 | ({INDEX_W{pick_win_s2[f]}} & f[INDEX_W-1:0]);
       pick_is_col_s2 = pick_is_col_s2 | (pick_win_s2[f] & pick_col_s2[f]);
       pick_is_act_s2 = pick_is_act_s2 | (pick_win_s2[f] & pick_act_q[f]);
@@ -490,7 +490,7 @@ module pdm_sched_pick #(
       pick_cmd_kind    <= 3'd0;
       pick_cmd_port    <= 2'd0;
       pick_cmd_slot    <= 4'd0;
-      pick_cmd_merge   <= 2'd0;
+      pick_cmd_merge   <= 3'd0;
       pick_cmd_refresh <= 1'b0;
     end else begin
       pick_cmd_valid <= fsw_traffic_en && (pick_ref_any_s2 || (|pick_select_s2));

@@ -17,7 +17,7 @@ module pdm_sched_checker (
     input logic [  31:0] data_ok,
     input logic [  31:0] write,
     input logic [  95:0] kind,
-    input logic [  63:0] merge,
+    input logic [  95:0] merge,
     input logic [ 799:0] addr,
     input logic [1023:0] blocker,
     input logic [  31:0] settling,
@@ -90,7 +90,7 @@ module pdm_sched_checker (
       for (int j = 0; j < 32; j++) begin
         if (blocker[32*e+j] && !(valid[j] && phase[2*j+:2] != PH_DONE)) stale_blocker = 1'b1;
         if (j > e && valid[e] && valid[j] && kind[3*e+:3] == KIND_RMW &&
-            kind[3*j+:3] == KIND_RMW && merge[2*e+:2] == merge[2*j+:2]) begin
+            kind[3*j+:3] == KIND_RMW && merge[3*e+:3] == merge[3*j+:3]) begin
           line_shared = 1'b1;
         end
       end

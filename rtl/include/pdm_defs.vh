@@ -59,8 +59,9 @@ localparam integer PDM_ENTRIES        = 32;
 localparam integer PDM_ENTRY_W        = 5;
 localparam integer PDM_CHAN_ENTRIES   = 8;
 localparam integer PDM_HOST_ENTRIES   = 24;
-localparam integer PDM_MERGE_LINES    = 4;
-localparam integer PDM_MERGE_W        = 2;
+localparam integer PDM_CHAN_FIRST     = 24;
+localparam integer PDM_MERGE_LINES    = 8;
+localparam integer PDM_MERGE_W        = 3;
 localparam integer PDM_RD_TRACK_DEPTH = 16;
 
 // Entry kinds
@@ -138,3 +139,21 @@ localparam integer PDM_DEBT_W         = 7;
 localparam integer PDM_STARVE_W       = 16;
 localparam integer PDM_WM_W           = 6;
 localparam integer PDM_AGE_W          = 16;
+
+// -----------------------------------------------------------------------------
+// Inline ECC
+// -----------------------------------------------------------------------------
+localparam integer PDM_ECC_LINES      = 16;
+localparam integer PDM_ECC_LINE_W     = 4;
+localparam integer PDM_SECTORS        = 8;
+localparam integer PDM_SECTOR_W       = 3;
+localparam integer PDM_WORDS          = 8;
+localparam integer PDM_WORD_W         = 64;
+localparam integer PDM_CHECK_W        = 8;
+localparam integer PDM_LINE_CHECK_W   = 64;
+localparam integer PDM_ECC_TAG_W      = 22;
+localparam integer PDM_LINE_ADDR_W    = 25;
+localparam integer PDM_PIN_W          = 6;
+localparam [2:0]   PDM_ECC_BANK_FLIP  = 3'b100;
+localparam [2:0]   PDM_ECC_ROW_TOP    = 3'b111;
+localparam [7:0]   PDM_ECC_POISON     = 8'h03;

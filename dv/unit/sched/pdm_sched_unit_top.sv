@@ -51,7 +51,7 @@ module pdm_sched_unit_top (
   logic       dfi_wr_done_valid;
   logic [4:0] dfi_wr_done_entry;
   logic       dfi_merge_valid;
-  logic [1:0] dfi_merge_line;
+  logic [2:0] dfi_merge_line;
 
   assign {dfi_wr_done_valid, dfi_wr_done_entry, dfi_merge_valid, dfi_merge_line} = tb_ret;
 
@@ -93,7 +93,7 @@ module pdm_sched_unit_top (
   logic [  2:0] sched_cmd_kind;
   logic [  1:0] sched_cmd_port;
   logic [  3:0] sched_cmd_slot;
-  logic [  1:0] sched_cmd_merge;
+  logic [  2:0] sched_cmd_merge;
   logic         sched_idle;
   logic [  5:0] sched_count;
 
