@@ -18,8 +18,8 @@ module pdm_sched_unit_top (
     input  logic [ 38:0] tb_req,
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
-    input  logic [  8:0] tb_ret,
-    output logic [ 80:0] tb_obs,
+    input  logic [  9:0] tb_ret,
+    output logic [ 81:0] tb_obs,
     output logic [ 57:0] tb_tim_obs
 );
 

@@ -17,7 +17,7 @@ from sched_model import (
 RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13)
 ENTRIES = 32
 HOST_ENTRIES = 24
-MERGE_LINES = 4
+MERGE_LINES = 8
 
 
 class TestFailure(Exception):
@@ -215,10 +215,10 @@ class SchedEnv:
         ret = 0
         done = self.ret.pop(self.cyc, None)
         if done is not None:
-            ret |= (1 << 8) | (done << 3)
+            ret |= (1 << 9) | (done << 4)
         line = self.merge_ret.pop(self.cyc, None)
         if line is not None:
-            ret |= (1 << 2) | line
+            ret |= (1 << 3) | line
         self._set("tb_ret", ret)
         steal = self.st_drive
         self._set("tb_steal", 0 if steal is None else
@@ -263,18 +263,18 @@ class SchedEnv:
         cmd_bank = field(obs, 6, 3)
         cmd_row = field(obs, 9, 16)
         cmd_entry = field(obs, 30, 5)
-        cmd_merge = field(obs, 38, 2)
-        accept = field(obs, 40, 1)
-        acc_valid = field(obs, 41, 1)
-        acc_cmd = field(obs, 42, 4)
-        acc_rank = field(obs, 46, 1)
-        acc_bank = field(obs, 47, 3)
-        acc_row = field(obs, 50, 16)
-        ready_rd = field(obs, 66, 1)
-        ready_wr = field(obs, 67, 1)
-        ready_rmw = field(obs, 68, 1)
-        adm_entry = field(obs, 69, 5)
-        count = field(obs, 75, 6)
+        cmd_merge = field(obs, 38, 3)
+        accept = field(obs, 41, 1)
+        acc_valid = field(obs, 42, 1)
+        acc_cmd = field(obs, 43, 4)
+        acc_rank = field(obs, 47, 1)
+        acc_bank = field(obs, 48, 3)
+        acc_row = field(obs, 51, 16)
+        ready_rd = field(obs, 67, 1)
+        ready_wr = field(obs, 68, 1)
+        ready_rmw = field(obs, 69, 1)
+        adm_entry = field(obs, 70, 5)
+        count = field(obs, 76, 6)
 
         held_before = len(self.entries)
         if count != held_before:
