@@ -22,7 +22,7 @@ feature has not landed say so in the last column.
    =====  ========  =================================================  ==============================================  ==============================================
    DR-1   high      A write W to line X issues its WR but stays valid  The hazard compare ignores entries whose final  ``review_dr1_read_and_write_after_wr_issue``
                     until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit test DR-1 case,
-                    admitted in that window records W as a blocker                                                    and the bound scheduler checker (every blocker
+                    admitted in that window records W as a blocker                                                     and the bound scheduler checker (every blocker
                     that never clears, turns urgent and locks the                                                      bit names a valid entry that has not issued its
                     bank.                                                                                              final command)
    DR-2   high      A write is compared while entry 5, a read of the   The compare covers lines still ahead in the     ``review_dr2_back_to_back_same_line`` (make
@@ -61,4 +61,45 @@ feature has not landed say so in the last column.
                     the return to the old clock.
    DR-12  high      Counting tFC in cycles with the larger register    tFC is timed in fixed-point nanoseconds from a  Frequency switching has not landed. The PERIOD
                     misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            and TFC registers exist.
+   =====  ========  =================================================  ==============================================  ==============================================
+
+Second reading
+==============
+
+A second reading of the architecture from the requirements found six more
+faults, each shown with a failing case. The architecture was fixed for each,
+and the fix is stated in the interface specification. The findings are listed
+in the following table.
+
+.. table:: Findings of the second reading
+
+   =====  ========  =================================================  ==============================================  ==============================================
+   Id     Severity  Failing case                                       Fix                                             Test or run
+   =====  ========  =================================================  ==============================================  ==============================================
+   DR-13  high      Fill F in entry 25 issues its RD and frees the     A fill's entry stays allocated until its data   ECC13_TESTS
+                    entry. Fill G for another ECC line reuses entry    is in the cache, and its blocker bit is
+                    25 and read S records bit 25. F's data clears bit  cleared in the same cycle as the entry is
+                    25 in S's vector, so S captures check bytes        freed.
+                    before G's data has arrived.
+   DR-14  high      The target's CA eye is closed. The session writes  Every session returns the clock and the CA      CA training has not landed. The case is in the
+                    VREF(CA) and exits CBT at the target's clock, the  delays to the old set point before VREF(CA) is  verification plan.
+                    DRAM misses the exit and stays in CBT while        written and CBT is exited.
+                    traffic resumes.
+   DR-15  high      With ECC on a check byte for data 1 stays dirty    Turning ECC off writes back every dirty ECC     ECC15_TESTS
+                    in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON
+                    and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out
+                    line and corrects zero to 1 with OKAY.             before ECC is turned on again.
+   DR-16  high      After FSP-OP of a switch from 3200 MT/s to a low   An abort after FSP-OP requests the lowest set   Frequency switching has not landed. The case is
+                    set point, the handshake times out and the FSP-OP  point as a recovery clock, writes FSP-OP back   in the verification plan.
+                    write-back goes out at 3200 MT/s through the low   there and waits tFC before the old clock.
+                    set point's VREF(CA) and CA termination.
+   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     Frequency switching has not landed. The case is
+                    period starts right after acknowledge and ready    advances by the longer period on every edge     in the verification plan.
+                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.
+                    edges against a count of 49 and records one tick
+                    where about four were due.
+   DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    Frequency switching has not landed. The case is
+                    blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     in the verification plan.
+                    tRFCpb, so the blackout outside tFC reaches 65 to  has expired.
+                    74 cycles against 64.
    =====  ========  =================================================  ==============================================  ==============================================

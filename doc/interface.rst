@@ -110,7 +110,7 @@ frequency handshake is shared by both channels.
    Port                  Dir    Width  Meaning
    ====================  =====  =====  =========================================
    phyN_cmd_valid        out    1      a command is issued in this cycle
-   phyN_cmd              out    4      command name (section 5.1)
+   phyN_cmd              out    4      command name (section 4.1)
    phyN_cmd_rank         out    1      rank
    phyN_cmd_bank         out    3      bank
    phyN_cmd_row          out    16     row of ACT
@@ -203,7 +203,7 @@ set-point registers and passed through unchanged.
    5      VREF_CA     VREF(CA) code
    6      FSP_WR      FSP slot (0 or 1) that later writes of fields 0 to 5 go to
    7      FSP_OP      FSP slot (0 or 1) that the device operates from
-   8      REF_RATE    read only, by MRR (section 5.4)
+   8      REF_RATE    read only, by MRR (section 4.6)
    =====  ==========  =======================================================
 
 Fields 0 to 5 are held per FSP slot in the device. A slot holds a set point
@@ -216,7 +216,7 @@ Write data
 For a WR issued in cycle ``n``, the four 128-bit beats of the line are driven
 on ``phyN_wr_data`` with ``phyN_wr_valid`` high in cycles ``n + WL`` to
 ``n + WL + 3``, where ``WL`` is the write-latency field of the running set
-point (section 9.2). Beat 0 holds line bytes 0 to 15. The smallest supported
+point (section 10.2). Beat 0 holds line bytes 0 to 15. The smallest supported
 ``WL`` is 2. ``phyN_wr_valid`` is never high outside such a window.
 
 Read data
@@ -368,6 +368,42 @@ the registers. Until it completes every AXI request waits (``awready`` and
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.
+
+Set-point change rules
+======================
+
+This release runs at the boot set point and does not yet switch set points or
+train the CA bus. The rules below bind the frequency-switch sequencer and the
+CA training engine, and the device model checks them, because each one closes
+a case in which a command would reach the DRAM through CA settings that do not
+fit the running clock or refresh would be undercounted.
+
+.. table:: Rules for switching and training
+
+   =====================================  ==============================================
+   Rule                                   Reason
+   =====================================  ==============================================
+   A training session ends by returning   The sweep may have shown that the target's CA
+   the clock and the CA delays to the     eye is closed, so the VREF(CA) write and the
+   set point it started from. Only then   CBT exit must not cross the bus at the
+   are VREF(CA) written and CBT exited.   target's clock. A session stopped early by the
+                                          refresh margin ends the same way.
+   An abort after FSP-OP first requests   The DRAM then runs on the target slot's CA
+   the lowest set point as a recovery     settings, which are not trained for the old
+   clock, writes FSP-OP back there,       clock. The lowest set point is slow enough for
+   waits tFC, and only then requests the  either slot. When the old set point is the
+   old clock.                             lowest, the recovery clock is the old clock.
+   Between the PHY's acknowledge and its  Either clock may run in that interval, so
+   ready, refresh time advances on every  counting edges at the new period alone would
+   edge by the longer of the two clock    lose refreshes that fell due.
+   periods, and every tick this gives is
+   added to the debt.
+   After the refresh debt is paid down    A refresh issued just before the blackout
+   for a switch, new refreshes are held   would hold FSP-OP for up to tRFCpb, which does
+   off and traffic keeps running until    not fit in the 64 cycles allowed outside tFC.
+   every refresh-busy timer has expired.
+   Only then does the blackout start.
+   =====================================  ==============================================
 
 Address map
 ===========

@@ -88,6 +88,38 @@ bits.
    random_mixed-randinit
    ==========================================  ==================================================
 
+Planned cases
+=============
+
+The cases below belong to features that have not landed. Each one is entered
+here so that the feature lands with its test. They are listed in the
+following table.
+
+.. table:: Planned cases
+
+   ==========================================  ==================================================
+   Case                                        Covers
+   ==========================================  ==================================================
+   training_fails_at_top_set_point             DR-14, a closed eye at the top set point: the
+                                               device model rejects any command sent through a
+                                               closed eye, the session returns to the old clock
+                                               before VREF(CA) and CBT exit, the switch to the
+                                               top set point is refused
+   training_stopped_by_refresh_margin          DR-14, a session stopped by the refresh margin at
+                                               a failing tap ends at the old clock
+   switch_abort_after_fsp_op_from_top          DR-16, an abort after FSP-OP of a switch from
+                                               SP0: FSP-OP is written back at the lowest set
+                                               point, and the device model rejects a command
+                                               whose clock does not fit the operating slot's CA
+                                               settings
+   switch_hot_long_ack_to_ready                DR-17, the hottest MR4 rate with a long gap
+                                               between acknowledge and ready, the device model
+                                               checking postponement
+   switch_refresh_late_before_blackout         DR-18, a refresh issued as late as possible
+                                               before the blackout, blackout edges outside tFC
+                                               counted for every set-point pair
+   ==========================================  ==================================================
+
 Results
 =======
 
