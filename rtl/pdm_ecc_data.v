@@ -130,23 +130,23 @@ module pdm_ecc_data (
   // Sector-write queue
   // ===========================================================================
 
-  reg  [          1:0] queue_valid_q;
-  reg  [ LINE_W*2-1:0] queue_line_q;
-  reg  [SECTOR_W*2-1:0] queue_sector_q;
-  reg  [ BYTES_W*2-1:0] queue_bytes_q;
-  wire [          1:0] fill_write;
-  wire [          1:0] queue_bank_busy;
-  wire                 head_bank;
-  wire                 write_bank;
-  wire                 write_direct;
-  wire                 write_enqueue;
-  wire                 head_drain;
-  reg  [          1:0] queue_valid_d;
-  reg  [ LINE_W*2-1:0] queue_line_d;
-  reg  [SECTOR_W*2-1:0] queue_sector_d;
-  reg  [ BYTES_W*2-1:0] queue_bytes_d;
-  reg  [    LINES-1:0] queue_lines_d;
-  integer              q;
+  reg     [           1:0] queue_valid_q;
+  reg     [  LINE_W*2-1:0] queue_line_q;
+  reg     [SECTOR_W*2-1:0] queue_sector_q;
+  reg     [ BYTES_W*2-1:0] queue_bytes_q;
+  wire    [           1:0] fill_write;
+  wire    [           1:0] queue_bank_busy;
+  wire                     head_bank;
+  wire                     write_bank;
+  wire                     write_direct;
+  wire                     write_enqueue;
+  wire                     head_drain;
+  reg     [           1:0] queue_valid_d;
+  reg     [  LINE_W*2-1:0] queue_line_d;
+  reg     [SECTOR_W*2-1:0] queue_sector_d;
+  reg     [ BYTES_W*2-1:0] queue_bytes_d;
+  reg     [     LINES-1:0] queue_lines_d;
+  integer                  q;
 
   assign fill_write = tags_fill_write & {2{dfi_fill_valid}};
   assign head_bank = queue_sector_q[0];
@@ -178,15 +178,15 @@ module pdm_ecc_data (
 
     // Push at the first free slot
     if (write_enqueue && !queue_valid_d[0]) begin
-      queue_valid_d[0]                  = 1'b1;
-      queue_line_d[0+:LINE_W]           = dfi_ecc_wr_line;
-      queue_sector_d[0+:SECTOR_W]       = dfi_ecc_wr_sector;
-      queue_bytes_d[0+:BYTES_W]         = dfi_ecc_wr_bytes;
+      queue_valid_d[0]            = 1'b1;
+      queue_line_d[0+:LINE_W]     = dfi_ecc_wr_line;
+      queue_sector_d[0+:SECTOR_W] = dfi_ecc_wr_sector;
+      queue_bytes_d[0+:BYTES_W]   = dfi_ecc_wr_bytes;
     end else if (write_enqueue && !queue_valid_d[1]) begin
-      queue_valid_d[1]                  = 1'b1;
-      queue_line_d[LINE_W+:LINE_W]      = dfi_ecc_wr_line;
+      queue_valid_d[1]                   = 1'b1;
+      queue_line_d[LINE_W+:LINE_W]       = dfi_ecc_wr_line;
       queue_sector_d[SECTOR_W+:SECTOR_W] = dfi_ecc_wr_sector;
-      queue_bytes_d[BYTES_W+:BYTES_W]   = dfi_ecc_wr_bytes;
+      queue_bytes_d[BYTES_W+:BYTES_W]    = dfi_ecc_wr_bytes;
     end
 
     // Lines with a queued write after this cycle
@@ -218,16 +218,16 @@ module pdm_ecc_data (
   // Bank ports
   // ===========================================================================
 
-  wire [   BANK_AW-1:0] bank_wr_addr   [0:1];
-  wire [   BYTES_W-1:0] bank_wr_data   [0:1];
-  wire [           1:0] bank_wr_en;
-  wire [   BANK_AW-1:0] bank_rd_addr   [0:1];
-  wire [           1:0] bank_rd_want;
-  wire [           1:0] bank_bypass;
-  wire [   BYTES_W-1:0] bank_ram_data  [0:1];
-  wire [   BYTES_W-1:0] bank_out       [0:1];
-  reg  [           1:0] bypass_q;
-  reg  [ BYTES_W*2-1:0] bypass_data_q;
+  wire [  BANK_AW-1:0] bank_wr_addr  [0:1];
+  wire [  BYTES_W-1:0] bank_wr_data  [0:1];
+  wire [          1:0] bank_wr_en;
+  wire [  BANK_AW-1:0] bank_rd_addr  [0:1];
+  wire [          1:0] bank_rd_want;
+  wire [          1:0] bank_bypass;
+  wire [  BYTES_W-1:0] bank_ram_data [0:1];
+  wire [  BYTES_W-1:0] bank_out      [0:1];
+  reg  [          1:0] bypass_q;
+  reg  [BYTES_W*2-1:0] bypass_data_q;
 
   genvar b;
   generate
@@ -258,7 +258,7 @@ module pdm_ecc_data (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          bypass_q[b]                      <= 1'b0;
+          bypass_q[b]                       <= 1'b0;
           bypass_data_q[BYTES_W*b+:BYTES_W] <= {BYTES_W{1'b0}};
         end else if (bank_rd_want[b]) begin
           bypass_q[b] <= bank_bypass[b];
@@ -291,10 +291,10 @@ module pdm_ecc_data (
   // Capture read with queue forwarding
   // ===========================================================================
 
-  reg                 rd_bank_s1;
-  reg                 rd_forward_s1;
-  reg [BYTES_W-1:0]   rd_forward_data_s1;
-  wire [1:0]          queue_match;
+  reg                rd_bank_s1;
+  reg                rd_forward_s1;
+  reg  [BYTES_W-1:0] rd_forward_data_s1;
+  wire [        1:0] queue_match;
 
   assign queue_match[0] = queue_valid_q[0] && (queue_line_q[0+:LINE_W] == dfi_ecc_rd_line) &&
       (queue_sector_q[0+:SECTOR_W] == dfi_ecc_rd_sector);

@@ -3,56 +3,56 @@
 // =============================================================================
 
 module pdm_ecc_tags (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ecc_on,
-    input  wire         ecc_flush_req,
-    input  wire         ecc_inval,
-    input  wire [  1:0] cfg_row_bits,
-    input  wire         arb_req_valid,
-    input  wire [  2:0] arb_req_kind,
-    input  wire         arb_req_rank,
-    input  wire [  2:0] arb_req_bank,
-    input  wire [ 15:0] arb_req_row,
-    input  wire [  4:0] arb_req_col,
-    output wire         ecc_adm_use,
-    output wire [  3:0] ecc_adm_line,
-    output wire         ecc_adm_fill,
-    output wire         ecc_adm_fill_rank,
-    output wire [  2:0] ecc_adm_fill_bank,
-    output wire [ 15:0] ecc_adm_fill_row,
-    output wire [  4:0] ecc_adm_fill_col,
-    output wire         ecc_adm_wait,
-    output wire [  4:0] ecc_adm_wait_entry,
-    output wire         ecc_adm_wb,
-    output wire         ecc_adm_wb_full,
-    output wire         ecc_adm_wb_rank,
-    output wire [  2:0] ecc_adm_wb_bank,
-    output wire [ 15:0] ecc_adm_wb_row,
-    output wire [  4:0] ecc_adm_wb_col,
-    input  wire [  4:0] sched_adm_fill_entry,
-    input  wire         sched_ready_ecc,
-    output reg          ecc_room,
-    output reg          ecc_fill_done_valid,
-    output reg  [  4:0] ecc_fill_done_entry,
-    output reg          ecc_flush_done,
-    input  wire         dfi_ecc_rd_valid,
-    input  wire [  3:0] dfi_ecc_rd_line,
-    input  wire         dfi_ecc_rd_unpin,
-    input  wire         dfi_ecc_wr_valid,
-    input  wire [  3:0] dfi_ecc_wr_line,
-    input  wire [  2:0] dfi_ecc_wr_sector,
-    input  wire         dfi_fill_valid,
-    input  wire [  3:0] dfi_fill_line,
-    input  wire [  1:0] dfi_fill_beat,
-    input  wire [  4:0] dfi_fill_entry,
-    input  wire [ 15:0] data_queue_lines,
-    input  wire         data_copy_pending,
-    input  wire         data_copy_wait,
-    input  wire         data_idle,
-    output wire [  1:0] tags_fill_write,
-    output wire [  7:0] tags_wb_sectors,
-    output wire         tags_fill_idle
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        ecc_on,
+    input  wire        ecc_flush_req,
+    input  wire        ecc_inval,
+    input  wire [ 1:0] cfg_row_bits,
+    input  wire        arb_req_valid,
+    input  wire [ 2:0] arb_req_kind,
+    input  wire        arb_req_rank,
+    input  wire [ 2:0] arb_req_bank,
+    input  wire [15:0] arb_req_row,
+    input  wire [ 4:0] arb_req_col,
+    output wire        ecc_adm_use,
+    output wire [ 3:0] ecc_adm_line,
+    output wire        ecc_adm_fill,
+    output wire        ecc_adm_fill_rank,
+    output wire [ 2:0] ecc_adm_fill_bank,
+    output wire [15:0] ecc_adm_fill_row,
+    output wire [ 4:0] ecc_adm_fill_col,
+    output wire        ecc_adm_wait,
+    output wire [ 4:0] ecc_adm_wait_entry,
+    output wire        ecc_adm_wb,
+    output wire        ecc_adm_wb_full,
+    output wire        ecc_adm_wb_rank,
+    output wire [ 2:0] ecc_adm_wb_bank,
+    output wire [15:0] ecc_adm_wb_row,
+    output wire [ 4:0] ecc_adm_wb_col,
+    input  wire [ 4:0] sched_adm_fill_entry,
+    input  wire        sched_ready_ecc,
+    output reg         ecc_room,
+    output reg         ecc_fill_done_valid,
+    output reg  [ 4:0] ecc_fill_done_entry,
+    output reg         ecc_flush_done,
+    input  wire        dfi_ecc_rd_valid,
+    input  wire [ 3:0] dfi_ecc_rd_line,
+    input  wire        dfi_ecc_rd_unpin,
+    input  wire        dfi_ecc_wr_valid,
+    input  wire [ 3:0] dfi_ecc_wr_line,
+    input  wire [ 2:0] dfi_ecc_wr_sector,
+    input  wire        dfi_fill_valid,
+    input  wire [ 3:0] dfi_fill_line,
+    input  wire [ 1:0] dfi_fill_beat,
+    input  wire [ 4:0] dfi_fill_entry,
+    input  wire [15:0] data_queue_lines,
+    input  wire        data_copy_pending,
+    input  wire        data_copy_wait,
+    input  wire        data_idle,
+    output wire [ 1:0] tags_fill_write,
+    output wire [ 7:0] tags_wb_sectors,
+    output wire        tags_fill_idle
 );
 
   // The shared include declares every project constant, most unused here.
@@ -96,36 +96,36 @@ module pdm_ecc_tags (
   // Request lookup
   // ===========================================================================
 
-  reg  [  LINES*TAG_W-1:0] tag_q;
-  reg  [        LINES-1:0] line_valid_q;
-  reg  [LINES*SECTORS-1:0] sector_valid_q;
-  reg  [LINES*SECTORS-1:0] dirty_q;
-  reg  [  LINES*PIN_W-1:0] pin_q;
-  reg  [        LINES-1:0] pending_q;
-  reg  [LINES*ENTRY_W-1:0] fill_entry_q;
+  reg     [  LINES*TAG_W-1:0] tag_q;
+  reg     [        LINES-1:0] line_valid_q;
+  reg     [LINES*SECTORS-1:0] sector_valid_q;
+  reg     [LINES*SECTORS-1:0] dirty_q;
+  reg     [  LINES*PIN_W-1:0] pin_q;
+  reg     [        LINES-1:0] pending_q;
+  reg     [LINES*ENTRY_W-1:0] fill_entry_q;
 
-  reg  [       LINE_W-1:0] victim_q;
-  reg                      victim_ok_q;
-  reg                      victim_dirty_q;
-  reg  [      SECTORS-1:0] victim_sectors_q;
-  reg                      victim_rank_q;
-  reg  [   PDM_BANK_W-1:0] victim_bank_q;
-  reg  [    PDM_ROW_W-1:0] victim_row_q;
-  reg  [    PDM_COL_W-1:0] victim_col_q;
-  reg                      ready_ecc_q;
+  reg     [       LINE_W-1:0] victim_q;
+  reg                         victim_ok_q;
+  reg                         victim_dirty_q;
+  reg     [      SECTORS-1:0] victim_sectors_q;
+  reg                         victim_rank_q;
+  reg     [   PDM_BANK_W-1:0] victim_bank_q;
+  reg     [    PDM_ROW_W-1:0] victim_row_q;
+  reg     [    PDM_COL_W-1:0] victim_col_q;
+  reg                         ready_ecc_q;
 
-  wire [        TAG_W-1:0] req_tag;
-  wire                     req_data_kind;
-  wire                     req_needs_fill_kind;
-  reg  [        LINES-1:0] req_hit_vec;
-  reg  [        LINES-1:0] req_sector_vec;
-  reg  [      SECTORS-1:0] req_line_sectors;
-  reg  [       LINE_W-1:0] req_hit_line;
-  reg  [      ENTRY_W-1:0] req_wait_entry;
-  wire                     req_hit;
-  wire                     req_sector_valid;
-  wire                     req_pending;
-  integer                  i;
+  wire    [        TAG_W-1:0] req_tag;
+  wire                        req_data_kind;
+  wire                        req_needs_fill_kind;
+  reg     [        LINES-1:0] req_hit_vec;
+  reg     [        LINES-1:0] req_sector_vec;
+  reg     [      SECTORS-1:0] req_line_sectors;
+  reg     [       LINE_W-1:0] req_hit_line;
+  reg     [      ENTRY_W-1:0] req_wait_entry;
+  wire                        req_hit;
+  wire                        req_sector_valid;
+  wire                        req_pending;
+  integer                     i;
 
   assign req_tag = {arb_req_rank, arb_req_bank, arb_req_row, arb_req_col[4:3]};
   assign req_data_kind = (arb_req_kind == PDM_KIND_READ) || (arb_req_kind == PDM_KIND_WRITE) ||
@@ -256,16 +256,16 @@ module pdm_ecc_tags (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tag_q[TAG_W*g+:TAG_W]                <= {TAG_W{1'b0}};
-          line_valid_q[g]                      <= 1'b0;
-          sector_valid_q[SECTORS*g+:SECTORS]   <= {SECTORS{1'b0}};
-          dirty_q[SECTORS*g+:SECTORS]          <= {SECTORS{1'b0}};
-          pin_q[PIN_W*g+:PIN_W]                <= {PIN_W{1'b0}};
-          pending_q[g]                         <= 1'b0;
-          fill_entry_q[ENTRY_W*g+:ENTRY_W]     <= {ENTRY_W{1'b0}};
+          tag_q[TAG_W*g+:TAG_W]              <= {TAG_W{1'b0}};
+          line_valid_q[g]                    <= 1'b0;
+          sector_valid_q[SECTORS*g+:SECTORS] <= {SECTORS{1'b0}};
+          dirty_q[SECTORS*g+:SECTORS]        <= {SECTORS{1'b0}};
+          pin_q[PIN_W*g+:PIN_W]              <= {PIN_W{1'b0}};
+          pending_q[g]                       <= 1'b0;
+          fill_entry_q[ENTRY_W*g+:ENTRY_W]   <= {ENTRY_W{1'b0}};
         end else begin
           sector_valid_q[SECTORS*g+:SECTORS] <= valid_next;
-          dirty_q[SECTORS*g+:SECTORS]        <= dirty_next;
+          dirty_q[SECTORS*g+:SECTORS] <= dirty_next;
           pin_q[PIN_W*g+:PIN_W]              <= pin_q[PIN_W*g+:PIN_W] +
               (pin_up ? PIN_ONE : {PIN_W{1'b0}}) - (pin_down_rd ? PIN_ONE : {PIN_W{1'b0}}) -
               (pin_down_wr ? PIN_ONE : {PIN_W{1'b0}});
@@ -296,18 +296,18 @@ module pdm_ecc_tags (
   // Victim choice for the next cycle
   // ===========================================================================
 
-  reg  [LINES-1:0] pinned_d;
-  reg  [LINES-1:0] candidate_d;
-  reg  [LINES-1:0] prefer_d;
-  reg  [LINES-1:0] upper_d;
-  reg  [LINES-1:0] pin_busy;
-  reg  [LINE_W-1:0] pointer_q;
-  reg  [LINE_W-1:0] victim_d;
-  wire [LINES-1:0] clean_d;
-  wire [LINES-1:0] dirty_cand_d;
-  wire             two_free_d;
-  wire [TAG_W-1:0] victim_tag_d;
-  integer          k;
+  reg     [ LINES-1:0] pinned_d;
+  reg     [ LINES-1:0] candidate_d;
+  reg     [ LINES-1:0] prefer_d;
+  reg     [ LINES-1:0] upper_d;
+  reg     [ LINES-1:0] pin_busy;
+  reg     [LINE_W-1:0] pointer_q;
+  reg     [LINE_W-1:0] victim_d;
+  wire    [ LINES-1:0] clean_d;
+  wire    [ LINES-1:0] dirty_cand_d;
+  wire                 two_free_d;
+  wire    [ TAG_W-1:0] victim_tag_d;
+  integer              k;
 
   // A pin released in this cycle still counts, which keeps the unpin decode
   // off the victim path.
@@ -350,7 +350,7 @@ module pdm_ecc_tags (
     end
   end
 
-  assign two_free_d   = |(candidate_d & (candidate_d - {{(LINES - 1) {1'b0}}, 1'b1}));
+  assign two_free_d   = |(candidate_d & (candidate_d -{{(LINES - 1) {1'b0}}, 1'b1}));
   assign victim_tag_d = tag_q[TAG_W*victim_d+:TAG_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,7 +405,7 @@ module pdm_ecc_tags (
       if (dfi_fill_valid) begin
         ecc_fill_done_entry <= dfi_fill_entry;
       end
-      ecc_flush_done      <= ecc_flush_req && (ecc_flush_done || flush_clear);
+      ecc_flush_done <= ecc_flush_req && (ecc_flush_done || flush_clear);
     end
   end
 

@@ -8,6 +8,10 @@ rtl/pdm_chan.v
 rtl/pdm_dfi.v
 rtl/pdm_dfi_rdret.v
 rtl/pdm_dfi_wdata.v
+rtl/pdm_ecc.v
+rtl/pdm_ecc_data.v
+rtl/pdm_ecc_mode.v
+rtl/pdm_ecc_tags.v
 rtl/pdm_fsw.v
 rtl/pdm_port.v
 rtl/pdm_port_beat.v

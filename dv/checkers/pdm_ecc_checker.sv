@@ -1,0 +1,180 @@
+// =============================================================================
+// pdm_ecc_checker.sv : ECC line cache assertions
+// =============================================================================
+
+module pdm_ecc_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ecc_adm_use,
+    input logic [ 3:0] ecc_adm_line,
+    input logic        ecc_adm_fill,
+    input logic        ecc_adm_wb,
+    input logic [ 4:0] sched_adm_fill_entry,
+    input logic        dfi_ecc_rd_valid,
+    input logic [ 3:0] dfi_ecc_rd_line,
+    input logic        dfi_ecc_rd_unpin,
+    input logic        dfi_ecc_wr_valid,
+    input logic [ 3:0] dfi_ecc_wr_line,
+    input logic        dfi_fill_valid,
+    input logic [ 3:0] dfi_fill_line,
+    input logic [ 4:0] dfi_fill_entry,
+    input logic [ 1:0] fill_write,
+    input logic [ 1:0] bank_wr_en,
+    input logic [95:0] pin,
+    input logic [15:0] pending,
+    input logic [79:0] fill_entry,
+    input logic        hit,
+    input logic        victim_ok,
+    input logic        act_valid,
+    input logic [ 1:0] act_beat,
+    input logic [ 3:0] act_line,
+    input logic        wait_valid,
+    input logic [ 3:0] wait_line,
+    input logic [ 1:0] queue_valid,
+    input logic [ 7:0] queue_line,
+    input logic        write_enqueue,
+    input logic        head_drain
+);
+
+  localparam int PIN_W = 6;
+  localparam int PIN_MAX = (1 << PIN_W) - 1;
+
+  // ===========================================================================
+  // Pin counts
+  // ===========================================================================
+
+  logic [15:0] pin_up;
+  logic [15:0] pin_down;
+  logic [15:0] pin_down_two;
+
+  always_comb begin
+    for (int l = 0; l < 16; l++) begin
+      pin_up[l] = ecc_adm_use && (int'(ecc_adm_line) == l);
+      pin_down[l] = (dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l)) ||
+          (dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l));
+      pin_down_two[l] = dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l) &&
+          dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l);
+    end
+  end
+
+  for (genvar g = 0; g < 16; g++) begin : g_line
+    wire [PIN_W-1:0] count = pin[PIN_W*g+:PIN_W];
+
+    a_pin_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(pin_up[g] && !pin_down[g] && (int'(count) == PIN_MAX)));
+
+    a_pin_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(pin_down[g] && ((int'(count) + (pin_up[g] ? 1 : 0)) < (pin_down_two[g] ? 2 : 1))));
+
+    // A pending fill keeps its line pinned
+    a_pending_pinned :
+    assert property (@(posedge clk) disable iff (!rst_n) pending[g] |-> (count != 0));
+  end
+
+  // ===========================================================================
+  // Victims and fills
+  // ===========================================================================
+
+  wire [PIN_W-1:0] adm_line_pin = pin[PIN_W*ecc_adm_line+:PIN_W];
+
+  a_victim_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_use && !hit) |-> victim_ok);
+
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_use && !hit) |-> (adm_line_pin == 0));
+
+  a_flush_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_wb && !ecc_adm_use) |->
+      (adm_line_pin == 0));
+
+  a_one_fill_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_fill |-> !pending[ecc_adm_line]);
+
+  a_fill_entry_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_fill |-> (sched_adm_fill_entry >= 24));
+
+  // Every fill beat belongs to the pending fill of its line and its invalid
+  // sectors reach the banks in the same cycle.
+  a_fill_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_fill_valid |->
+      (pending[dfi_fill_line] && (fill_entry[5*dfi_fill_line+:5] == dfi_fill_entry)));
+
+  a_fill_beat_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ((fill_write & ~bank_wr_en) == 2'b00));
+
+  // ===========================================================================
+  // Sector-write queue
+  // ===========================================================================
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_enqueue && (queue_valid == 2'b11) && !head_drain));
+
+  a_queue_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid[1] |-> queue_valid[0]);
+
+  // ===========================================================================
+  // Copies
+  // ===========================================================================
+
+  wire [3:0] queue_head_line = queue_line[3:0];
+
+  a_copy_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ecc_adm_wb && wait_valid && act_valid && (act_beat != 2'd3)));
+
+  a_copy_not_during_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_valid && dfi_ecc_rd_valid));
+
+  // Neither the copy in progress nor the waiting one may see its line written
+  a_copy_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) (dfi_fill_valid && (fill_write != 2'b00)) |->
+      !((act_valid && (dfi_fill_line == act_line)) || (wait_valid && (dfi_fill_line == wait_line))));
+
+  a_copy_no_sector_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ecc_wr_valid |->
+      !((act_valid && (dfi_ecc_wr_line == act_line)) ||
+        (wait_valid && (dfi_ecc_wr_line == wait_line))));
+
+  a_copy_no_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) head_drain |->
+      !((act_valid && (queue_head_line == act_line)) ||
+        (wait_valid && (queue_head_line == wait_line))));
+
+endmodule
+
+bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ecc_adm_use         (ecc_adm_use),
+    .ecc_adm_line        (ecc_adm_line),
+    .ecc_adm_fill        (ecc_adm_fill),
+    .ecc_adm_wb          (ecc_adm_wb),
+    .sched_adm_fill_entry(sched_adm_fill_entry),
+    .dfi_ecc_rd_valid    (dfi_ecc_rd_valid),
+    .dfi_ecc_rd_line     (dfi_ecc_rd_line),
+    .dfi_ecc_rd_unpin    (dfi_ecc_rd_unpin),
+    .dfi_ecc_wr_valid    (dfi_ecc_wr_valid),
+    .dfi_ecc_wr_line     (dfi_ecc_wr_line),
+    .dfi_fill_valid      (dfi_fill_valid),
+    .dfi_fill_line       (dfi_fill_line),
+    .dfi_fill_entry      (dfi_fill_entry),
+    .fill_write          (u_data.fill_write),
+    .bank_wr_en          (u_data.bank_wr_en),
+    .pin                 (u_tags.pin_q),
+    .pending             (u_tags.pending_q),
+    .fill_entry          (u_tags.fill_entry_q),
+    .hit                 (u_tags.req_hit),
+    .victim_ok           (u_tags.victim_ok_q),
+    .act_valid           (u_data.act_valid_q),
+    .act_beat            (u_data.act_beat_q),
+    .act_line            (u_data.act_line_q),
+    .wait_valid          (u_data.wait_valid_q),
+    .wait_line           (u_data.wait_line_q),
+    .queue_valid         (u_data.queue_valid_q),
+    .queue_line          (u_data.queue_line_q),
+    .write_enqueue       (u_data.write_enqueue),
+    .head_drain          (u_data.head_drain)
+);
