@@ -1,0 +1,284 @@
+# =============================================================================
+# ecc_cases.py : cocotb cases of the ECC line cache
+# =============================================================================
+
+import cocotb
+
+from ecc_env import EccEnv
+from ecc_model import KIND_READ, KIND_RMW, KIND_WRITE, ROWS_14, ROWS_15, ROWS_16, SECTORS, ecc_address
+
+
+def request(env, kind, tag, sector):
+    rank, bank, row, col_high = tag
+    return env.make_request(kind, rank, bank, row, (col_high << 3) | sector)
+
+
+def decisions(env, start=0):
+    return [entry for entry in env.log[start:] if entry["request"] is not None]
+
+
+async def settle(env, limit=20_000):
+    await env.run_until(env.quiet, limit)
+
+
+async def flush(env, limit=20_000):
+    await settle(env, limit)
+    env.flush_req = 1
+    await env.run_until(lambda: env.model.flush_done and not env.wbs, limit)
+    env.flush_req = 0
+    await env.run(3)
+    assert not env.model.flush_done, "flush done still high after the request dropped"
+
+
+def check_memory(env):
+    wrong = [(addr, sector) for (addr, sector), value in env.truth.items()
+             if env.dram_line(addr)[sector] != value]
+    assert not wrong, f"{len(wrong)} carve-out sectors differ after the flush, first {wrong[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Hit, miss, fill and wait decisions
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def hit_miss_fill_wait(dut):
+    env = EccEnv(dut, seed=11, fill_latency=(20, 20))
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(2)
+    env.script = [request(env, KIND_READ, tags[0], 1), request(env, KIND_READ, tags[0], 2),
+                  request(env, KIND_WRITE, tags[0], 3)]
+    await settle(env)
+    first = decisions(env)
+    assert [entry["ecc_adm_fill"] for entry in first] == [1, 0, 0], first
+    assert [entry["ecc_adm_wait"] for entry in first] == [0, 1, 0], first
+    assert first[1]["ecc_adm_line"] == first[0]["ecc_adm_line"] == first[2]["ecc_adm_line"]
+
+    mark = len(env.log)
+    env.script = [request(env, KIND_READ, tags[0], 2), request(env, KIND_RMW, tags[1], 0),
+                  request(env, KIND_READ, tags[0], 3)]
+    await settle(env)
+    second = decisions(env, mark)
+    assert [entry["ecc_adm_fill"] for entry in second] == [0, 1, 0], second
+    assert [entry["ecc_adm_wait"] for entry in second] == [0, 0, 0], second
+    assert second[1]["ecc_adm_line"] != second[0]["ecc_adm_line"]
+    assert env.checked_reads >= 4, env.checked_reads
+
+
+# -----------------------------------------------------------------------------
+# DR-3: a full write allocates without a fill
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def dr3_full_write(dut):
+    env = EccEnv(dut, seed=12, fill_latency=(2, 2))
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(2)
+
+    # Written sector already in the cache when the fill arrives
+    env.script = [request(env, KIND_WRITE, tags[0], 2)]
+    await settle(env)
+    env.script = [request(env, KIND_READ, tags[0], 5)]
+    await settle(env)
+    env.script = [request(env, KIND_READ, tags[0], 2)]
+    await settle(env)
+    log = decisions(env)
+    assert [(entry["ecc_adm_fill"], entry["ecc_adm_wb"]) for entry in log] == [(0, 0), (1, 0), (0, 0)], log
+
+    # Fill in flight while the write lands
+    env.fill_latency = (30, 30)
+    env.script = [request(env, KIND_WRITE, tags[1], 2), request(env, KIND_READ, tags[1], 5),
+                  request(env, KIND_READ, tags[1], 2)]
+    await settle(env)
+    log = decisions(env)[3:]
+    assert [entry["ecc_adm_fill"] for entry in log] == [0, 1, 0], log
+    assert env.model.coverage.get("fill_sector_kept", 0) >= 2, env.model.coverage
+    assert env.checked_reads >= 4, (env.checked_reads, env.skipped_reads, env.log)
+    await flush(env)
+    check_memory(env)
+
+
+# -----------------------------------------------------------------------------
+# Pins and room
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def pins_and_room(dut):
+    env = EccEnv(dut, seed=13)
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(20)
+    env.issue_enabled = False
+    env.script = [request(env, KIND_WRITE, tags[0], sector) for sector in range(4)]
+    env.script += [request(env, KIND_WRITE, tag, 0) for tag in tags[1:]]
+    await env.run(60)
+    log = decisions(env)
+    lines = [entry["ecc_adm_line"] for entry in log]
+    assert len(set(lines[:4])) == 1, lines
+    assert len(set(lines[4:])) == len(lines[4:]) and lines[0] not in lines[4:], lines
+    assert env.model.room is False and dut.ecc_room.value == 0
+    assert len(set(lines)) in (15, 16), f"{len(set(lines))} cache lines pinned"
+    assert env.script, "admission went on without room"
+    env.issue_enabled = True
+    await settle(env)
+    assert dut.ecc_room.value == 1
+    assert not env.script
+    await flush(env)
+    check_memory(env)
+
+
+# -----------------------------------------------------------------------------
+# DR-7: sector writes meeting fill beats
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def dr7_fill_collision(dut):
+    env = EccEnv(dut, seed=14, fill_latency=(4, 4), fill_gap=0.0)
+    await env.start()
+    await env.run(4)
+
+    # A fill RD, then a WR whose sector write meets the fill beats on bank 0,
+    # then a RD of that sector while the write still waits in the queue
+    tags = env.random_tags(2)
+    env.oldest_first = True
+    env.script = [request(env, KIND_READ, tags[0], 1), request(env, KIND_WRITE, tags[1], 0)]
+    await env.run_until(lambda: env.wr_next is not None, 200)
+    await env.run(1)
+    env.script = [request(env, KIND_READ, tags[1], 0)]
+    await settle(env)
+    assert [entry["ecc_adm_fill"] for entry in decisions(env)] == [1, 0, 0], decisions(env)
+    coverage = env.model.coverage
+    assert coverage.get("fill_collision", 0) >= 1, coverage
+    assert coverage.get("forwarded_read", 0) >= 1, coverage
+    assert env.checked_reads >= 2
+
+    # Random traffic at full fill rate
+    env.oldest_first = False
+    env.fill_latency = (3, 5)
+    env.traffic = {"rate": 0.6, "tags": env.random_tags(20), "sectors": [0, 2], "mix": [40, 40, 20]}
+    await env.run(6000)
+    env.traffic = None
+    await flush(env)
+    check_memory(env)
+    coverage = env.model.coverage
+    dut._log.info(f"coverage {coverage}")
+    assert coverage.get("fill_collision", 0) > 0, coverage
+    assert coverage.get("queued_write", 0) > 0, coverage
+
+
+# -----------------------------------------------------------------------------
+# Copy of dirty victims
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def copy_dirty_victim(dut):
+    env = EccEnv(dut, seed=15)
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(40)
+    script = [request(env, KIND_WRITE, tags[0], sector) for sector in range(SECTORS)]
+    for index, tag in enumerate(tags[1:16]):
+        script += [request(env, KIND_WRITE, tag, sector) for sector in range(1 + index % 4)]
+    env.script = script
+    await settle(env)
+    env.script = [request(env, KIND_READ, tag, 0) for tag in tags[16:40]]
+    await settle(env)
+    coverage = env.model.coverage
+    dut._log.info(f"coverage {coverage} copies {env.checked_copies}")
+    assert coverage.get("wb_full", 0) >= 1 and coverage.get("wb_partial", 0) >= 1, coverage
+    assert env.checked_copies >= 4 * 16, env.checked_copies
+    hold = [entry for entry in env.log if entry["ecc_adm_wb"]]
+    assert len(hold) == 16, len(hold)
+    await flush(env)
+    check_memory(env)
+
+
+# -----------------------------------------------------------------------------
+# Flush and invalidate
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def flush_and_invalidate(dut):
+    env = EccEnv(dut, seed=16, row_code=ROWS_15)
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(12)
+    env.traffic = {"rate": 0.5, "tags": tags}
+    await env.run(1500)
+    env.traffic = None
+    await flush(env)
+    check_memory(env)
+    assert env.model.coverage.get("flush_wb", 0) > 0, env.model.coverage
+
+    # Every line is invalid after the flush
+    mark = len(env.log)
+    env.script = [request(env, KIND_READ, tag, 0) for tag in tags[:4]]
+    await settle(env)
+    assert all(entry["ecc_adm_fill"] for entry in decisions(env, mark))
+
+    # Invalidate while idle
+    mark = len(env.log)
+    env.inval_next = 1
+    await env.run(2)
+    env.script = [request(env, KIND_READ, tag, 0) for tag in tags[:4]]
+    await settle(env)
+    assert all(entry["ecc_adm_fill"] for entry in decisions(env, mark))
+
+
+# -----------------------------------------------------------------------------
+# ECC off
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def ecc_off_quiet(dut):
+    env = EccEnv(dut, seed=17)
+    env.ecc_on = 0
+    await env.start()
+    await env.run(4)
+    env.traffic = {"rate": 0.7, "tags": env.random_tags(30)}
+    await env.run(800)
+    log = decisions(env)
+    assert len(log) > 300, len(log)
+    assert not any(entry["ecc_adm_use"] or entry["ecc_adm_fill"] or entry["ecc_adm_wait"]
+                   or entry["ecc_adm_wb"] for entry in log)
+
+
+# -----------------------------------------------------------------------------
+# Random traffic with reset under traffic
+# -----------------------------------------------------------------------------
+async def random_traffic(dut, seed, row_code):
+    env = EccEnv(dut, seed=seed, row_code=row_code, fill_latency=(2, 9))
+    await env.start()
+    await env.run(4)
+    env.traffic = {"rate": 0.7, "tags": env.random_tags(28)}
+    await env.run(4000)
+    await env.reset(3)
+    await env.run(4000)
+    env.traffic = None
+    await flush(env)
+    check_memory(env)
+    coverage = env.model.coverage
+    dut._log.info(f"coverage {coverage} reads {env.checked_reads} copies {env.checked_copies} "
+                  f"skipped {env.skipped_reads}")
+    for name in ("hit", "miss", "fill", "wait", "host_wb", "wb_full", "wb_partial", "flush_wb"):
+        assert coverage.get(name, 0) > 0, f"{name} never seen: {coverage}"
+
+
+@cocotb.test()
+async def random_rows16(dut):
+    await random_traffic(dut, 21, ROWS_16)
+
+
+@cocotb.test()
+async def random_rows14(dut):
+    await random_traffic(dut, 22, ROWS_14)
+
+
+# Address map of the fill and write-back, checked against the table directly
+@cocotb.test()
+async def ecc_address_table(dut):
+    assert ecc_address((1, 2, 0x1234, 3), ROWS_16) == (1, 6, 0xE000 | (0x1234 >> 3), (4 << 2) | 3)
+    assert ecc_address((0, 5, 0x0ABC, 1), ROWS_14) == (0, 1, 0x3800 | (0x0ABC >> 3), (4 << 2) | 1)
+    assert ecc_address((0, 7, 0x7FF8, 2), ROWS_15) == (0, 3, 0x7000 | 0x0FFF, 2)
+    env = EccEnv(dut, seed=23, row_code=ROWS_14)
+    await env.start()
+    await env.run(4)
+    env.script = [request(env, KIND_READ, (1, 3, 0x2ACF, 2), 6)]
+    await settle(env)
+    entry = decisions(env)[0]
+    assert (entry["ecc_adm_fill_rank"], entry["ecc_adm_fill_bank"], entry["ecc_adm_fill_row"],
+            entry["ecc_adm_fill_col"]) == (1, 7, 0x3800 | (0x2ACF >> 3), (7 << 2) | 2), entry
