@@ -30,6 +30,8 @@ module pdm_dfi (
     input  wire [  1:0] sched_cmd_port,
     input  wire [  3:0] sched_cmd_slot,
     input  wire [  2:0] sched_cmd_merge,
+    input  wire         sched_cmd_ecc,
+    input  wire [  3:0] sched_cmd_eline,
     output wire         dfi_sched_accept,
     output wire         dfi_acc_valid,
     output wire [  3:0] dfi_acc_cmd,
@@ -38,6 +40,8 @@ module pdm_dfi (
     output wire [ 15:0] dfi_acc_row,
     input  wire         sched_adm_valid,
     input  wire [  4:0] sched_adm_entry,
+    input  wire         sched_adm_ecc,
+    input  wire [  2:0] sched_adm_merge,
     input  wire         arb_beat_valid,
     input  wire [  1:0] arb_beat_index,
     input  wire [127:0] arb_beat_data,
@@ -52,6 +56,37 @@ module pdm_dfi (
     output wire [  1:0] chan_ret_beat,
     output wire [127:0] chan_ret_data,
     output wire         chan_ret_err,
+    output wire         dfi_ecc_rd_valid,
+    output wire [  3:0] dfi_ecc_rd_line,
+    output wire [  2:0] dfi_ecc_rd_sector,
+    output wire         dfi_ecc_rd_unpin,
+    input  wire [ 63:0] ecc_rd_bytes,
+    output wire         dfi_ecc_wr_valid,
+    output wire [  3:0] dfi_ecc_wr_line,
+    output wire [  2:0] dfi_ecc_wr_sector,
+    output wire [ 63:0] dfi_ecc_wr_bytes,
+    output wire         dfi_fill_valid,
+    output wire [  3:0] dfi_fill_line,
+    output wire [  1:0] dfi_fill_beat,
+    output wire [  4:0] dfi_fill_entry,
+    output wire [127:0] dfi_fill_data,
+    input  wire         ecc_copy_valid,
+    input  wire [  2:0] ecc_copy_merge,
+    input  wire [  1:0] ecc_copy_beat,
+    input  wire [127:0] ecc_copy_data,
+    input  wire [  1:0] ecc_copy_sector_valid,
+    output wire         dfi_ce_valid,
+    output wire [  1:0] dfi_ce_count,
+    output wire [ 24:0] dfi_ce_addr,
+    output wire [  7:0] dfi_ce_synd,
+    output wire [  2:0] dfi_ce_word,
+    output wire         dfi_ce_rmw,
+    output wire         dfi_ue_valid,
+    output wire [  1:0] dfi_ue_count,
+    output wire [ 24:0] dfi_ue_addr,
+    output wire [  7:0] dfi_ue_synd,
+    output wire [  2:0] dfi_ue_word,
+    output wire         dfi_ue_rmw,
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
     output wire         dfi_idle,
@@ -177,86 +212,250 @@ module pdm_dfi (
   assign phy_cmd_mrv   = phy_cmd_mrv_q;
 
   // ===========================================================================
+  // Command kinds
+  // ===========================================================================
+  wire dfi_cmd_fill;
+  wire dfi_cmd_wb;
+  wire dfi_cmd_ecc;
+  wire dfi_wr_acc_valid;
+  wire dfi_rd_acc_valid;
+
+  assign dfi_cmd_fill     = (sched_cmd_kind == PDM_KIND_ECC_FILL);
+  assign dfi_cmd_wb       = (sched_cmd_kind == PDM_KIND_ECC_WB);
+  assign dfi_cmd_ecc      = sched_cmd_ecc && !dfi_cmd_fill && !dfi_cmd_wb;
+  assign dfi_wr_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_WR);
+  assign dfi_rd_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_RD);
+
+  // ===========================================================================
+  // Check bytes
+  // ===========================================================================
+  // Beats 1 to 3 of a line follow its admission, so the entry and the ECC flag
+  // of beat 0 are held for them.
+  reg                    adm_ecc_q;
+  reg  [PDM_ENTRY_W-1:0] adm_entry_q;
+  wire                   adm_first;
+  wire                   adm_ecc;
+  wire [PDM_ENTRY_W-1:0] adm_entry;
+
+  assign adm_first = (arb_beat_index == {PDM_BEAT_W{1'b0}});
+  assign adm_ecc   = adm_first ? sched_adm_ecc : adm_ecc_q;
+  assign adm_entry = adm_first ? sched_adm_entry : adm_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_ecc_q   <= 1'b0;
+      adm_entry_q <= {PDM_ENTRY_W{1'b0}};
+    end else if (arb_beat_valid && adm_first) begin
+      adm_ecc_q   <= sched_adm_ecc;
+      adm_entry_q <= sched_adm_entry;
+    end
+  end
+
+  // Strobes are kept per entry, so the merge line is first needed at the RD.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     PDM_MERGE_W-1:0] dfi_unused_adm_merge = sched_adm_merge;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                        chk_rmw_valid_s1;
+  wire [     PDM_ENTRY_W-1:0] chk_rmw_entry_s1;
+  wire [      PDM_BEAT_W-1:0] chk_rmw_beat_s1;
+  wire [      PDM_DATA_W-1:0] chk_rmw_data_s2;
+  wire [                 1:0] chk_rmw_ue_s2;
+  wire                        chk_wr_valid;
+  wire [PDM_LINE_CHECK_W-1:0] chk_wr_bytes_s1;
+
+  assign chk_wr_valid = dfi_wr_acc_valid && dfi_cmd_ecc;
+
+  pdm_dfi_check u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .chk_adm_valid   (arb_beat_valid && adm_ecc),
+      .chk_adm_entry   (adm_entry),
+      .chk_adm_beat    (arb_beat_index),
+      .chk_adm_data    (arb_beat_data),
+      .chk_adm_strb    (arb_beat_strb),
+      .chk_rmw_valid_s1(chk_rmw_valid_s1),
+      .chk_rmw_entry_s1(chk_rmw_entry_s1),
+      .chk_rmw_beat_s1 (chk_rmw_beat_s1),
+      .chk_rmw_data_s2 (chk_rmw_data_s2),
+      .chk_rmw_ue_s2   (chk_rmw_ue_s2),
+      .chk_wr_valid    (chk_wr_valid),
+      .chk_wr_entry    (sched_cmd_entry),
+      .chk_wr_bytes_s1 (chk_wr_bytes_s1)
+  );
+
+  // Cache sector write
+  reg                      ecc_wr_valid_s1;
+  reg [PDM_ECC_LINE_W-1:0] ecc_wr_line_s1;
+  reg [  PDM_SECTOR_W-1:0] ecc_wr_sector_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_wr_valid_s1  <= 1'b0;
+      ecc_wr_line_s1   <= {PDM_ECC_LINE_W{1'b0}};
+      ecc_wr_sector_s1 <= {PDM_SECTOR_W{1'b0}};
+    end else begin
+      ecc_wr_valid_s1 <= chk_wr_valid;
+      if (chk_wr_valid) begin
+        ecc_wr_line_s1   <= sched_cmd_eline;
+        ecc_wr_sector_s1 <= sched_cmd_col[PDM_SECTOR_W-1:0];
+      end
+    end
+  end
+
+  assign dfi_ecc_wr_valid  = ecc_wr_valid_s1;
+  assign dfi_ecc_wr_line   = ecc_wr_line_s1;
+  assign dfi_ecc_wr_sector = ecc_wr_sector_s1;
+  assign dfi_ecc_wr_bytes  = chk_wr_bytes_s1;
+
+  // Cache sector read
+  assign dfi_ecc_rd_valid  = dfi_rd_acc_valid && dfi_cmd_ecc;
+  assign dfi_ecc_rd_line   = sched_cmd_eline;
+  assign dfi_ecc_rd_sector = sched_cmd_col[PDM_SECTOR_W-1:0];
+  assign dfi_ecc_rd_unpin  = (sched_cmd_kind == PDM_KIND_READ);
+
+  // ===========================================================================
+  // Merge lines
+  // ===========================================================================
+  wire                   merge_ret_valid;
+  wire [PDM_MERGE_W-1:0] merge_ret_line;
+  wire [ PDM_BEAT_W-1:0] merge_ret_beat;
+  wire [            1:0] merge_ret_sectors;
+  wire [ PDM_DATA_W-1:0] merge_ret_data;
+  wire [PDM_MERGE_W-1:0] merge_sv_line;
+  wire [PDM_SECTORS-1:0] merge_sv_bits;
+  wire                   merge_rd_valid;
+  wire [PDM_MERGE_W-1:0] merge_rd_line;
+  wire [ PDM_BEAT_W-1:0] merge_rd_beat;
+  wire [ PDM_DATA_W-1:0] merge_rd_data;
+
+  pdm_dfi_merge u_merge (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .merge_ret_valid      (merge_ret_valid),
+      .merge_ret_line       (merge_ret_line),
+      .merge_ret_beat       (merge_ret_beat),
+      .merge_ret_sectors    (merge_ret_sectors),
+      .merge_ret_data       (merge_ret_data),
+      .ecc_copy_valid       (ecc_copy_valid),
+      .ecc_copy_merge       (ecc_copy_merge),
+      .ecc_copy_beat        (ecc_copy_beat),
+      .ecc_copy_data        (ecc_copy_data),
+      .ecc_copy_sector_valid(ecc_copy_sector_valid),
+      .merge_sv_line        (merge_sv_line),
+      .merge_sv_bits        (merge_sv_bits),
+      .merge_rd_valid       (merge_rd_valid),
+      .merge_rd_line        (merge_rd_line),
+      .merge_rd_beat        (merge_rd_beat),
+      .merge_rd_data        (merge_rd_data)
+  );
+
+  // ===========================================================================
   // Write data
   // ===========================================================================
-  wire dfi_wr_acc_valid;
   wire dfi_wdata_busy;
-  wire dfi_merge_wr_valid;
-  wire [PDM_MERGE_W-1:0] dfi_merge_wr_line;
-  wire [PDM_BEAT_W-1:0] dfi_merge_wr_beat;
-  wire [PDM_DATA_W-1:0] dfi_merge_wr_data;
-
-  assign dfi_wr_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_WR);
 
   pdm_dfi_wdata u_wdata (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fsw_tim_load      (fsw_tim_load),
-      .cfg_wl            (cfg_wl),
-      .sched_adm_valid   (sched_adm_valid),
-      .sched_adm_entry   (sched_adm_entry),
-      .arb_beat_valid    (arb_beat_valid),
-      .arb_beat_index    (arb_beat_index),
-      .arb_beat_data     (arb_beat_data),
-      .arb_beat_strb     (arb_beat_strb),
-      .dfi_wr_acc_valid  (dfi_wr_acc_valid),
-      .dfi_wr_acc_entry  (sched_cmd_entry),
-      .dfi_wr_acc_rmw    (sched_cmd_kind == PDM_KIND_RMW),
-      .dfi_wr_acc_merge  (sched_cmd_merge),
-      .dfi_merge_wr_valid(dfi_merge_wr_valid),
-      .dfi_merge_wr_line (dfi_merge_wr_line),
-      .dfi_merge_wr_beat (dfi_merge_wr_beat),
-      .dfi_merge_wr_data (dfi_merge_wr_data),
-      .dfi_wr_done_valid (dfi_wr_done_valid),
-      .dfi_wr_done_entry (dfi_wr_done_entry),
-      .dfi_wdata_busy    (dfi_wdata_busy),
-      .phy_wr_valid      (phy_wr_valid),
-      .phy_wr_data       (phy_wr_data)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsw_tim_load     (fsw_tim_load),
+      .cfg_wl           (cfg_wl),
+      .sched_adm_valid  (sched_adm_valid),
+      .sched_adm_entry  (sched_adm_entry),
+      .arb_beat_valid   (arb_beat_valid),
+      .arb_beat_index   (arb_beat_index),
+      .arb_beat_data    (arb_beat_data),
+      .arb_beat_strb    (arb_beat_strb),
+      .dfi_wr_acc_valid (dfi_wr_acc_valid),
+      .dfi_wr_acc_entry (sched_cmd_entry),
+      .dfi_wr_acc_rmw   (sched_cmd_kind == PDM_KIND_RMW),
+      .dfi_wr_acc_wb    (dfi_cmd_wb),
+      .dfi_wr_acc_merge (sched_cmd_merge),
+      .merge_rd_valid   (merge_rd_valid),
+      .merge_rd_line    (merge_rd_line),
+      .merge_rd_beat    (merge_rd_beat),
+      .merge_rd_data    (merge_rd_data),
+      .dfi_wr_done_valid(dfi_wr_done_valid),
+      .dfi_wr_done_entry(dfi_wr_done_entry),
+      .dfi_wdata_busy   (dfi_wdata_busy),
+      .phy_wr_valid     (phy_wr_valid),
+      .phy_wr_data      (phy_wr_data)
   );
 
   // ===========================================================================
   // Read return
   // ===========================================================================
-  wire dfi_rd_acc_valid;
   wire dfi_mrr_acc_valid;
   wire dfi_rdret_busy;
 
-  assign dfi_rd_acc_valid  = dfi_take_sched && (sched_cmd == PDM_CMD_RD);
   assign dfi_mrr_acc_valid = dfi_acc_valid && (acc_cmd == PDM_CMD_MRR);
 
   pdm_dfi_rdret u_rdret (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dfi_rd_acc_valid  (dfi_rd_acc_valid),
-      .dfi_rd_acc_kind   (sched_cmd_kind),
-      .dfi_rd_acc_port   (sched_cmd_port),
-      .dfi_rd_acc_slot   (sched_cmd_slot),
-      .dfi_rd_acc_merge  (sched_cmd_merge),
-      .dfi_mrr_acc_valid (dfi_mrr_acc_valid),
-      .phy_rd_valid      (phy_rd_valid),
-      .phy_rd_data       (phy_rd_data),
-      .phy_mrr_valid     (phy_mrr_valid),
-      .phy_mrr_value     (phy_mrr_value),
-      .chan_ret_valid    (chan_ret_valid),
-      .chan_ret_port     (chan_ret_port),
-      .chan_ret_slot     (chan_ret_slot),
-      .chan_ret_beat     (chan_ret_beat),
-      .chan_ret_data     (chan_ret_data),
-      .chan_ret_err      (chan_ret_err),
-      .dfi_merge_wr_valid(dfi_merge_wr_valid),
-      .dfi_merge_wr_line (dfi_merge_wr_line),
-      .dfi_merge_wr_beat (dfi_merge_wr_beat),
-      .dfi_merge_wr_data (dfi_merge_wr_data),
-      .dfi_merge_valid   (dfi_merge_valid),
-      .dfi_merge_line    (dfi_merge_line),
-      .dfi_mrr_valid     (dfi_mrr_valid),
-      .dfi_mrr_value     (dfi_mrr_value),
-      .dfi_rdret_busy    (dfi_rdret_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dfi_rd_acc_valid (dfi_rd_acc_valid),
+      .dfi_rd_acc_kind  (sched_cmd_kind),
+      .dfi_rd_acc_port  (sched_cmd_port),
+      .dfi_rd_acc_slot  (sched_cmd_slot),
+      .dfi_rd_acc_merge (sched_cmd_merge),
+      .dfi_rd_acc_entry (sched_cmd_entry),
+      .dfi_rd_acc_eline (sched_cmd_eline),
+      .dfi_rd_acc_ecc   (dfi_cmd_ecc),
+      .dfi_rd_acc_rank  (sched_cmd_rank),
+      .dfi_rd_acc_bank  (sched_cmd_bank),
+      .dfi_rd_acc_row   (sched_cmd_row),
+      .dfi_rd_acc_col   (sched_cmd_col),
+      .ecc_rd_bytes     (ecc_rd_bytes),
+      .dfi_mrr_acc_valid(dfi_mrr_acc_valid),
+      .phy_rd_valid     (phy_rd_valid),
+      .phy_rd_data      (phy_rd_data),
+      .phy_mrr_valid    (phy_mrr_valid),
+      .phy_mrr_value    (phy_mrr_value),
+      .chan_ret_valid   (chan_ret_valid),
+      .chan_ret_port    (chan_ret_port),
+      .chan_ret_slot    (chan_ret_slot),
+      .chan_ret_beat    (chan_ret_beat),
+      .chan_ret_data    (chan_ret_data),
+      .chan_ret_err     (chan_ret_err),
+      .dfi_fill_valid   (dfi_fill_valid),
+      .dfi_fill_line    (dfi_fill_line),
+      .dfi_fill_beat    (dfi_fill_beat),
+      .dfi_fill_entry   (dfi_fill_entry),
+      .dfi_fill_data    (dfi_fill_data),
+      .merge_ret_valid  (merge_ret_valid),
+      .merge_ret_line   (merge_ret_line),
+      .merge_ret_beat   (merge_ret_beat),
+      .merge_ret_sectors(merge_ret_sectors),
+      .merge_ret_data   (merge_ret_data),
+      .merge_sv_line    (merge_sv_line),
+      .merge_sv_bits    (merge_sv_bits),
+      .chk_rmw_valid_s1 (chk_rmw_valid_s1),
+      .chk_rmw_entry_s1 (chk_rmw_entry_s1),
+      .chk_rmw_beat_s1  (chk_rmw_beat_s1),
+      .chk_rmw_data_s2  (chk_rmw_data_s2),
+      .chk_rmw_ue_s2    (chk_rmw_ue_s2),
+      .dfi_merge_valid  (dfi_merge_valid),
+      .dfi_merge_line   (dfi_merge_line),
+      .dfi_ce_valid     (dfi_ce_valid),
+      .dfi_ce_count     (dfi_ce_count),
+      .dfi_ce_addr      (dfi_ce_addr),
+      .dfi_ce_synd      (dfi_ce_synd),
+      .dfi_ce_word      (dfi_ce_word),
+      .dfi_ce_rmw       (dfi_ce_rmw),
+      .dfi_ue_valid     (dfi_ue_valid),
+      .dfi_ue_count     (dfi_ue_count),
+      .dfi_ue_addr      (dfi_ue_addr),
+      .dfi_ue_synd      (dfi_ue_synd),
+      .dfi_ue_word      (dfi_ue_word),
+      .dfi_ue_rmw       (dfi_ue_rmw),
+      .dfi_mrr_valid    (dfi_mrr_valid),
+      .dfi_mrr_value    (dfi_mrr_value),
+      .dfi_rdret_busy   (dfi_rdret_busy)
   );
 
   // ===========================================================================
   // Idle
   // ===========================================================================
-  assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy;
+  assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy && !ecc_wr_valid_s1;
 
 endmodule

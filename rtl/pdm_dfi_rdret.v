@@ -1,5 +1,5 @@
 // =============================================================================
-// pdm_dfi_rdret.v : read tracking and read data return
+// pdm_dfi_rdret.v : read tracking, decode and read data return
 // =============================================================================
 
 module pdm_dfi_rdret (
@@ -10,6 +10,14 @@ module pdm_dfi_rdret (
     input  wire [  1:0] dfi_rd_acc_port,
     input  wire [  3:0] dfi_rd_acc_slot,
     input  wire [  2:0] dfi_rd_acc_merge,
+    input  wire [  4:0] dfi_rd_acc_entry,
+    input  wire [  3:0] dfi_rd_acc_eline,
+    input  wire         dfi_rd_acc_ecc,
+    input  wire         dfi_rd_acc_rank,
+    input  wire [  2:0] dfi_rd_acc_bank,
+    input  wire [ 15:0] dfi_rd_acc_row,
+    input  wire [  4:0] dfi_rd_acc_col,
+    input  wire [ 63:0] ecc_rd_bytes,
     input  wire         dfi_mrr_acc_valid,
     input  wire         phy_rd_valid,
     input  wire [127:0] phy_rd_data,
@@ -21,12 +29,37 @@ module pdm_dfi_rdret (
     output wire [  1:0] chan_ret_beat,
     output wire [127:0] chan_ret_data,
     output wire         chan_ret_err,
-    output wire         dfi_merge_wr_valid,
-    output wire [  2:0] dfi_merge_wr_line,
-    output wire [  1:0] dfi_merge_wr_beat,
-    output wire [127:0] dfi_merge_wr_data,
+    output wire         dfi_fill_valid,
+    output wire [  3:0] dfi_fill_line,
+    output wire [  1:0] dfi_fill_beat,
+    output wire [  4:0] dfi_fill_entry,
+    output wire [127:0] dfi_fill_data,
+    output wire         merge_ret_valid,
+    output wire [  2:0] merge_ret_line,
+    output wire [  1:0] merge_ret_beat,
+    output wire [  1:0] merge_ret_sectors,
+    output wire [127:0] merge_ret_data,
+    output wire [  2:0] merge_sv_line,
+    input  wire [  7:0] merge_sv_bits,
+    output wire         chk_rmw_valid_s1,
+    output wire [  4:0] chk_rmw_entry_s1,
+    output wire [  1:0] chk_rmw_beat_s1,
+    output wire [127:0] chk_rmw_data_s2,
+    output wire [  1:0] chk_rmw_ue_s2,
     output wire         dfi_merge_valid,
     output wire [  2:0] dfi_merge_line,
+    output wire         dfi_ce_valid,
+    output wire [  1:0] dfi_ce_count,
+    output wire [ 24:0] dfi_ce_addr,
+    output wire [  7:0] dfi_ce_synd,
+    output wire [  2:0] dfi_ce_word,
+    output wire         dfi_ce_rmw,
+    output wire         dfi_ue_valid,
+    output wire [  1:0] dfi_ue_count,
+    output wire [ 24:0] dfi_ue_addr,
+    output wire [  7:0] dfi_ue_synd,
+    output wire [  2:0] dfi_ue_word,
+    output wire         dfi_ue_rmw,
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
     output wire         dfi_rdret_busy
@@ -41,8 +74,12 @@ module pdm_dfi_rdret (
   // Constants
   // ===========================================================================
   localparam integer TRACK_AW = $clog2(PDM_RD_TRACK_DEPTH);
-  localparam integer TRACK_W = PDM_KIND_W + PDM_PORT_W + PDM_SLOT_W + PDM_MERGE_W;
+  localparam integer ADDR_W = 1 + PDM_BANK_W + PDM_ROW_W + PDM_COL_W;
+  localparam integer TRACK_W = PDM_KIND_W + PDM_PORT_W + PDM_SLOT_W + PDM_MERGE_W +
+      PDM_ENTRY_W + PDM_ECC_LINE_W + 1 + ADDR_W + PDM_LINE_CHECK_W;
   localparam integer MRR_COUNT_W = TRACK_AW + 1;
+  localparam integer BEAT_WORDS = 2;
+  localparam integer BEAT_CHECK_W = BEAT_WORDS * PDM_CHECK_W;
 
   localparam integer BEAT_LAST_INT = PDM_BEATS - 1;
   localparam [PDM_BEAT_W-1:0] BEAT_LAST = BEAT_LAST_INT[PDM_BEAT_W-1:0];
@@ -53,26 +90,45 @@ module pdm_dfi_rdret (
   // Tracking FIFO
   // ===========================================================================
   // Records are pushed in the PHY command cycle, one cycle after the accept,
-  // which is still ahead of the earliest read data.
-  reg                track_push_s1;
-  reg  [TRACK_W-1:0] track_data_s1;
-  wire               track_pop;
-  wire [TRACK_W-1:0] track_head;
-  wire               track_empty;
+  // which is still ahead of the earliest read data. The cache returns the
+  // check bytes in that same cycle, so they join the record at the push.
+  reg                                 track_push_s1;
+  reg  [TRACK_W-PDM_LINE_CHECK_W-1:0] track_fields_s1;
+  reg                                 track_ecc_s1;
+  wire [                 TRACK_W-1:0] track_data_s1;
+  wire                                track_pop;
+  wire [                 TRACK_W-1:0] track_head;
+  wire                                track_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               track_full;
-  wire [ TRACK_AW:0] track_count;
+  wire                                track_full;
+  wire [                  TRACK_AW:0] track_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_push_s1 <= 1'b0;
-      track_data_s1 <= {TRACK_W{1'b0}};
+      track_push_s1   <= 1'b0;
+      track_ecc_s1    <= 1'b0;
+      track_fields_s1 <= {(TRACK_W - PDM_LINE_CHECK_W) {1'b0}};
     end else begin
       track_push_s1 <= dfi_rd_acc_valid;
-      track_data_s1 <= {dfi_rd_acc_kind, dfi_rd_acc_port, dfi_rd_acc_slot, dfi_rd_acc_merge};
+      track_ecc_s1 <= dfi_rd_acc_valid && dfi_rd_acc_ecc;
+      track_fields_s1 <= {
+        dfi_rd_acc_kind,
+        dfi_rd_acc_port,
+        dfi_rd_acc_slot,
+        dfi_rd_acc_merge,
+        dfi_rd_acc_entry,
+        dfi_rd_acc_eline,
+        dfi_rd_acc_ecc,
+        dfi_rd_acc_rank,
+        dfi_rd_acc_bank,
+        dfi_rd_acc_row,
+        dfi_rd_acc_col
+      };
     end
   end
+
+  assign track_data_s1 = {track_fields_s1, track_ecc_s1 ? ecc_rd_bytes : {PDM_LINE_CHECK_W{1'b0}}};
 
   pdm_fifo #(
       .WIDTH (TRACK_W),
@@ -90,22 +146,42 @@ module pdm_dfi_rdret (
       .count    (track_count)
   );
 
-  wire [ PDM_KIND_W-1:0] head_kind;
-  wire [ PDM_PORT_W-1:0] head_port;
-  wire [ PDM_SLOT_W-1:0] head_slot;
-  wire [PDM_MERGE_W-1:0] head_merge;
-  wire                   head_to_port;
-  wire                   head_to_merge;
+  wire [      PDM_KIND_W-1:0] head_kind;
+  wire [      PDM_PORT_W-1:0] head_port;
+  wire [      PDM_SLOT_W-1:0] head_slot;
+  wire [     PDM_MERGE_W-1:0] head_merge;
+  wire [     PDM_ENTRY_W-1:0] head_entry;
+  wire [  PDM_ECC_LINE_W-1:0] head_eline;
+  wire                        head_ecc;
+  wire [          ADDR_W-1:0] head_addr;
+  wire [PDM_LINE_CHECK_W-1:0] head_check;
+  wire                        head_read;
+  wire                        head_fill;
+  wire                        head_wb;
+  wire                        head_rmw;
 
-  assign {head_kind, head_port, head_slot, head_merge} = track_head;
-  assign head_to_port = (head_kind == PDM_KIND_READ);
-  assign head_to_merge = (head_kind == PDM_KIND_RMW) || (head_kind == PDM_KIND_ECC_WB) ||
-      (head_kind == PDM_KIND_SCRUB);
+  assign {head_kind, head_port, head_slot, head_merge, head_entry, head_eline, head_ecc, head_addr,
+          head_check} = track_head;
+
+  assign head_read = (head_kind == PDM_KIND_READ);
+  assign head_fill = (head_kind == PDM_KIND_ECC_FILL);
+  assign head_wb = (head_kind == PDM_KIND_ECC_WB);
+  assign head_rmw = (head_kind == PDM_KIND_RMW) || (head_kind == PDM_KIND_SCRUB);
 
   // ===========================================================================
-  // Beat count
+  // Beat count and routes
   // ===========================================================================
-  reg [PDM_BEAT_W-1:0] rd_beat_q;
+  // Records without ECC keep the one-cycle return of the plain channel. ECC
+  // reads and merges, and every write-back, take the two decode stages. Both
+  // kinds never meet, because ECC changes only while the channel is idle.
+  reg  [  PDM_BEAT_W-1:0] rd_beat_q;
+  wire                    rd_plain_port;
+  wire                    rd_plain_merge;
+  wire                    rd_fill;
+  wire                    rd_dec_port;
+  wire                    rd_dec_merge;
+  wire                    rd_wb;
+  wire [BEAT_CHECK_W-1:0] rd_check;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,54 +191,210 @@ module pdm_dfi_rdret (
     end
   end
 
-  assign track_pop = phy_rd_valid && (rd_beat_q == BEAT_LAST);
+  assign track_pop      = phy_rd_valid && (rd_beat_q == BEAT_LAST);
+
+  assign rd_plain_port  = phy_rd_valid && head_read && !head_ecc;
+  assign rd_plain_merge = phy_rd_valid && head_rmw && !head_ecc;
+  assign rd_fill        = phy_rd_valid && head_fill;
+  assign rd_dec_port    = phy_rd_valid && head_read && head_ecc;
+  assign rd_dec_merge   = phy_rd_valid && head_rmw && head_ecc;
+  assign rd_wb          = phy_rd_valid && head_wb;
+  assign rd_check       = head_check[rd_beat_q*BEAT_CHECK_W+:BEAT_CHECK_W];
 
   // ===========================================================================
-  // Return stage
+  // Plain return stage
   // ===========================================================================
-  reg                   ret_port_valid_q;
-  reg                   ret_merge_valid_q;
-  reg [ PDM_PORT_W-1:0] ret_port_q;
-  reg [ PDM_SLOT_W-1:0] ret_slot_q;
-  reg [ PDM_BEAT_W-1:0] ret_beat_q;
-  reg [PDM_MERGE_W-1:0] ret_merge_q;
-  reg [ PDM_DATA_W-1:0] ret_data_q;
+  reg                      ret_port_valid_q;
+  reg                      ret_merge_valid_q;
+  reg                      ret_fill_valid_q;
+  reg [    PDM_PORT_W-1:0] ret_port_q;
+  reg [    PDM_SLOT_W-1:0] ret_slot_q;
+  reg [    PDM_BEAT_W-1:0] ret_beat_q;
+  reg [   PDM_MERGE_W-1:0] ret_merge_q;
+  reg [   PDM_ENTRY_W-1:0] ret_entry_q;
+  reg [PDM_ECC_LINE_W-1:0] ret_eline_q;
+  reg [    PDM_DATA_W-1:0] ret_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_port_valid_q  <= 1'b0;
       ret_merge_valid_q <= 1'b0;
+      ret_fill_valid_q  <= 1'b0;
       ret_port_q        <= {PDM_PORT_W{1'b0}};
       ret_slot_q        <= {PDM_SLOT_W{1'b0}};
       ret_beat_q        <= {PDM_BEAT_W{1'b0}};
       ret_merge_q       <= {PDM_MERGE_W{1'b0}};
+      ret_entry_q       <= {PDM_ENTRY_W{1'b0}};
+      ret_eline_q       <= {PDM_ECC_LINE_W{1'b0}};
       ret_data_q        <= {PDM_DATA_W{1'b0}};
     end else begin
-      ret_port_valid_q  <= phy_rd_valid && head_to_port;
-      ret_merge_valid_q <= phy_rd_valid && head_to_merge;
-      if (phy_rd_valid) begin
+      ret_port_valid_q  <= rd_plain_port;
+      ret_merge_valid_q <= rd_plain_merge;
+      ret_fill_valid_q  <= rd_fill;
+      if (rd_plain_port || rd_plain_merge || rd_fill) begin
         ret_port_q  <= head_port;
         ret_slot_q  <= head_slot;
         ret_beat_q  <= rd_beat_q;
         ret_merge_q <= head_merge;
+        ret_entry_q <= head_entry;
+        ret_eline_q <= head_eline;
         ret_data_q  <= phy_rd_data;
       end
     end
   end
 
-  assign chan_ret_valid     = ret_port_valid_q;
-  assign chan_ret_port      = ret_port_q;
-  assign chan_ret_slot      = ret_slot_q;
-  assign chan_ret_beat      = ret_beat_q;
-  assign chan_ret_data      = ret_data_q;
-  assign chan_ret_err       = 1'b0;
+  assign dfi_fill_valid = ret_fill_valid_q;
+  assign dfi_fill_line  = ret_eline_q;
+  assign dfi_fill_beat  = ret_beat_q;
+  assign dfi_fill_entry = ret_entry_q;
+  assign dfi_fill_data  = ret_data_q;
 
-  assign dfi_merge_wr_valid = ret_merge_valid_q;
-  assign dfi_merge_wr_line  = ret_merge_q;
-  assign dfi_merge_wr_beat  = ret_beat_q;
-  assign dfi_merge_wr_data  = ret_data_q;
+  // ===========================================================================
+  // Decode stage 1
+  // ===========================================================================
+  wire [  PDM_DATA_W-1:0] dec_data_s1;
+  wire [  BEAT_WORDS-1:0] dec_ce_s1;
+  wire [  BEAT_WORDS-1:0] dec_ue_s1;
+  wire [BEAT_CHECK_W-1:0] dec_synd_s1;
 
-  // The merge line is complete in the cycle after its last beat is written.
+  pdm_ecc_dec u_dec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dec_valid  (rd_dec_port || rd_dec_merge || rd_wb),
+      .dec_enable (!head_wb),
+      .dec_data   (phy_rd_data),
+      .dec_check  (rd_check),
+      .dec_data_s1(dec_data_s1),
+      .dec_ce_s1  (dec_ce_s1),
+      .dec_ue_s1  (dec_ue_s1),
+      .dec_synd_s1(dec_synd_s1)
+  );
+
+  reg                   dec_port_s1;
+  reg                   dec_merge_s1;
+  reg                   dec_wb_s1;
+  reg [ PDM_PORT_W-1:0] dec_port_id_s1;
+  reg [ PDM_SLOT_W-1:0] dec_slot_s1;
+  reg [ PDM_BEAT_W-1:0] dec_beat_s1;
+  reg [PDM_MERGE_W-1:0] dec_merge_line_s1;
+  reg [PDM_ENTRY_W-1:0] dec_entry_s1;
+  reg [     ADDR_W-1:0] dec_addr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_port_s1       <= 1'b0;
+      dec_merge_s1      <= 1'b0;
+      dec_wb_s1         <= 1'b0;
+      dec_port_id_s1    <= {PDM_PORT_W{1'b0}};
+      dec_slot_s1       <= {PDM_SLOT_W{1'b0}};
+      dec_beat_s1       <= {PDM_BEAT_W{1'b0}};
+      dec_merge_line_s1 <= {PDM_MERGE_W{1'b0}};
+      dec_entry_s1      <= {PDM_ENTRY_W{1'b0}};
+      dec_addr_s1       <= {ADDR_W{1'b0}};
+    end else begin
+      dec_port_s1  <= rd_dec_port;
+      dec_merge_s1 <= rd_dec_merge;
+      dec_wb_s1    <= rd_wb;
+      if (rd_dec_port || rd_dec_merge || rd_wb) begin
+        dec_port_id_s1    <= head_port;
+        dec_slot_s1       <= head_slot;
+        dec_beat_s1       <= rd_beat_q;
+        dec_merge_line_s1 <= head_merge;
+        dec_entry_s1      <= head_entry;
+        dec_addr_s1       <= head_addr;
+      end
+    end
+  end
+
+  // Sectors of a write-back that were valid at copy time keep the cache data.
+  wire [1:0] dec_sectors_s1;
+
+  assign merge_sv_line    = dec_merge_line_s1;
+  assign dec_sectors_s1   = dec_wb_s1 ? ~merge_sv_bits[dec_beat_s1*BEAT_WORDS+:BEAT_WORDS] : 2'b11;
+
+  assign chk_rmw_valid_s1 = dec_merge_s1;
+  assign chk_rmw_entry_s1 = dec_entry_s1;
+  assign chk_rmw_beat_s1  = dec_beat_s1;
+
+  // ===========================================================================
+  // Decode stage 2
+  // ===========================================================================
+  reg                    dec_port_s2;
+  reg                    dec_merge_s2;
+  reg                    dec_wb_s2;
+  reg [  PDM_PORT_W-1:0] dec_port_id_s2;
+  reg [  PDM_SLOT_W-1:0] dec_slot_s2;
+  reg [  PDM_BEAT_W-1:0] dec_beat_s2;
+  reg [ PDM_MERGE_W-1:0] dec_merge_line_s2;
+  reg [             1:0] dec_sectors_s2;
+  reg [  PDM_DATA_W-1:0] dec_data_s2;
+  reg [  BEAT_WORDS-1:0] dec_ce_s2;
+  reg [  BEAT_WORDS-1:0] dec_ue_s2;
+  reg [BEAT_CHECK_W-1:0] dec_synd_s2;
+  reg [      ADDR_W-1:0] dec_addr_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_port_s2       <= 1'b0;
+      dec_merge_s2      <= 1'b0;
+      dec_wb_s2         <= 1'b0;
+      dec_port_id_s2    <= {PDM_PORT_W{1'b0}};
+      dec_slot_s2       <= {PDM_SLOT_W{1'b0}};
+      dec_beat_s2       <= {PDM_BEAT_W{1'b0}};
+      dec_merge_line_s2 <= {PDM_MERGE_W{1'b0}};
+      dec_sectors_s2    <= 2'b00;
+      dec_ce_s2         <= {BEAT_WORDS{1'b0}};
+      dec_ue_s2         <= {BEAT_WORDS{1'b0}};
+      dec_synd_s2       <= {BEAT_CHECK_W{1'b0}};
+      dec_addr_s2       <= {ADDR_W{1'b0}};
+    end else begin
+      dec_port_s2  <= dec_port_s1;
+      dec_merge_s2 <= dec_merge_s1;
+      dec_wb_s2    <= dec_wb_s1;
+      dec_ce_s2    <= (dec_port_s1 || dec_merge_s1) ? dec_ce_s1 : {BEAT_WORDS{1'b0}};
+      dec_ue_s2    <= (dec_port_s1 || dec_merge_s1) ? dec_ue_s1 : {BEAT_WORDS{1'b0}};
+      if (dec_port_s1 || dec_merge_s1 || dec_wb_s1) begin
+        dec_port_id_s2    <= dec_port_id_s1;
+        dec_slot_s2       <= dec_slot_s1;
+        dec_beat_s2       <= dec_beat_s1;
+        dec_merge_line_s2 <= dec_merge_line_s1;
+        dec_sectors_s2    <= dec_sectors_s1;
+        dec_synd_s2       <= dec_synd_s1;
+        dec_addr_s2       <= dec_addr_s1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_port_s1 || dec_merge_s1 || dec_wb_s1) begin
+      dec_data_s2 <= dec_data_s1;
+    end
+  end
+
+  assign chk_rmw_data_s2 = dec_data_s2;
+  assign chk_rmw_ue_s2   = dec_ue_s2;
+
+  // ===========================================================================
+  // Host return and merge line writes
+  // ===========================================================================
+  assign chan_ret_valid  = ret_port_valid_q || dec_port_s2;
+  assign chan_ret_port   = dec_port_s2 ? dec_port_id_s2 : ret_port_q;
+  assign chan_ret_slot   = dec_port_s2 ? dec_slot_s2 : ret_slot_q;
+  assign chan_ret_beat   = dec_port_s2 ? dec_beat_s2 : ret_beat_q;
+  assign chan_ret_data   = dec_port_s2 ? dec_data_s2 : ret_data_q;
+  assign chan_ret_err    = dec_port_s2 && (dec_ue_s2 != {BEAT_WORDS{1'b0}});
+
+  wire merge_dec_valid;
+
+  assign merge_dec_valid   = dec_merge_s2 || dec_wb_s2;
+  assign merge_ret_valid   = ret_merge_valid_q || merge_dec_valid;
+  assign merge_ret_line    = merge_dec_valid ? dec_merge_line_s2 : ret_merge_q;
+  assign merge_ret_beat    = merge_dec_valid ? dec_beat_s2 : ret_beat_q;
+  assign merge_ret_sectors = merge_dec_valid ? dec_sectors_s2 : 2'b11;
+  assign merge_ret_data    = merge_dec_valid ? dec_data_s2 : ret_data_q;
+
+  // The merge line and the check bytes are both complete in the cycle after
+  // the last beat is written.
   reg                   merge_done_q;
   reg [PDM_MERGE_W-1:0] merge_done_line_q;
 
@@ -171,13 +403,39 @@ module pdm_dfi_rdret (
       merge_done_q      <= 1'b0;
       merge_done_line_q <= {PDM_MERGE_W{1'b0}};
     end else begin
-      merge_done_q      <= ret_merge_valid_q && (ret_beat_q == BEAT_LAST);
-      merge_done_line_q <= ret_merge_q;
+      merge_done_q      <= merge_ret_valid && (merge_ret_beat == BEAT_LAST);
+      merge_done_line_q <= merge_ret_line;
     end
   end
 
   assign dfi_merge_valid = merge_done_q;
   assign dfi_merge_line  = merge_done_line_q;
+
+  // ===========================================================================
+  // Error reports
+  // ===========================================================================
+  // Each report names the higher-numbered word of its kind in the beat.
+  wire                       report_rmw;
+  wire [PDM_LINE_ADDR_W-1:0] report_addr;
+
+  assign report_rmw = dec_merge_s2;
+  assign report_addr = dec_addr_s2;
+
+  assign dfi_ce_valid = dec_ce_s2 != {BEAT_WORDS{1'b0}};
+  assign dfi_ce_count = {1'b0, dec_ce_s2[0]} + {1'b0, dec_ce_s2[1]};
+  assign dfi_ce_addr = report_addr;
+  assign dfi_ce_synd  = dec_ce_s2[1] ? dec_synd_s2[PDM_CHECK_W+:PDM_CHECK_W] :
+      dec_synd_s2[0+:PDM_CHECK_W];
+  assign dfi_ce_word = {dec_beat_s2, dec_ce_s2[1]};
+  assign dfi_ce_rmw = report_rmw;
+
+  assign dfi_ue_valid = dec_ue_s2 != {BEAT_WORDS{1'b0}};
+  assign dfi_ue_count = {1'b0, dec_ue_s2[0]} + {1'b0, dec_ue_s2[1]};
+  assign dfi_ue_addr = report_addr;
+  assign dfi_ue_synd  = dec_ue_s2[1] ? dec_synd_s2[PDM_CHECK_W+:PDM_CHECK_W] :
+      dec_synd_s2[0+:PDM_CHECK_W];
+  assign dfi_ue_word = {dec_beat_s2, dec_ue_s2[1]};
+  assign dfi_ue_rmw = report_rmw;
 
   // ===========================================================================
   // MRR responses
@@ -224,6 +482,7 @@ module pdm_dfi_rdret (
 
   assign dfi_rdret_busy = track_push_s1 || !track_empty || mrr_push_s1 ||
       (mrr_pending_q != {MRR_COUNT_W{1'b0}}) || ret_port_valid_q || ret_merge_valid_q ||
-      merge_done_q || mrr_valid_q;
+      ret_fill_valid_q || dec_port_s1 || dec_merge_s1 || dec_wb_s1 || dec_port_s2 ||
+      dec_merge_s2 || dec_wb_s2 || merge_done_q || mrr_valid_q;
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// pdm_dfi_wdata.v : write data RAM, merge lines and WL timing
+// pdm_dfi_wdata.v : write data RAM, byte merge and WL timing
 // =============================================================================
 
 module pdm_dfi_wdata (
@@ -16,11 +16,12 @@ module pdm_dfi_wdata (
     input  wire         dfi_wr_acc_valid,
     input  wire [  4:0] dfi_wr_acc_entry,
     input  wire         dfi_wr_acc_rmw,
+    input  wire         dfi_wr_acc_wb,
     input  wire [  2:0] dfi_wr_acc_merge,
-    input  wire         dfi_merge_wr_valid,
-    input  wire [  2:0] dfi_merge_wr_line,
-    input  wire [  1:0] dfi_merge_wr_beat,
-    input  wire [127:0] dfi_merge_wr_data,
+    output wire         merge_rd_valid,
+    output wire [  2:0] merge_rd_line,
+    output wire [  1:0] merge_rd_beat,
+    input  wire [127:0] merge_rd_data,
     output wire         dfi_wr_done_valid,
     output wire [  4:0] dfi_wr_done_entry,
     output wire         dfi_wdata_busy,
@@ -39,14 +40,13 @@ module pdm_dfi_wdata (
   localparam integer SLOT_W = PDM_ENTRY_W + PDM_BEAT_W;
   localparam integer SLOTS = PDM_ENTRIES * PDM_BEATS;
   localparam integer TIME_W = PDM_TIM_W;
-  localparam integer MERGE_BEATS = PDM_MERGE_LINES * PDM_BEATS;
   localparam integer BYTE_W = 8;
 
   // Every pending WR holds its own scheduler entry until its last beat is read,
   // so the queue can never hold more WRs than there are entries.
   localparam integer PEND_DEPTH = PDM_ENTRIES;
   localparam integer PEND_AW = PDM_ENTRY_W;
-  localparam integer PEND_W = TIME_W + PDM_ENTRY_W + 1 + PDM_MERGE_W;
+  localparam integer PEND_W = TIME_W + PDM_ENTRY_W + 2 + PDM_MERGE_W;
 
   localparam [TIME_W-1:0] WL_MIN = 8'd2;
   localparam integer BEAT_LAST_INT = PDM_BEATS - 1;
@@ -110,6 +110,7 @@ module pdm_dfi_wdata (
   reg                   wr_valid_s1;
   reg [PDM_ENTRY_W-1:0] wr_entry_s1;
   reg                   wr_rmw_s1;
+  reg                   wr_wb_s1;
   reg [PDM_MERGE_W-1:0] wr_merge_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -117,11 +118,13 @@ module pdm_dfi_wdata (
       wr_valid_s1 <= 1'b0;
       wr_entry_s1 <= {PDM_ENTRY_W{1'b0}};
       wr_rmw_s1   <= 1'b0;
+      wr_wb_s1    <= 1'b0;
       wr_merge_s1 <= {PDM_MERGE_W{1'b0}};
     end else begin
       wr_valid_s1 <= dfi_wr_acc_valid;
       wr_entry_s1 <= dfi_wr_acc_entry;
       wr_rmw_s1   <= dfi_wr_acc_rmw;
+      wr_wb_s1    <= dfi_wr_acc_wb;
       wr_merge_s1 <= dfi_wr_acc_merge;
     end
   end
@@ -145,7 +148,7 @@ module pdm_dfi_wdata (
 
   assign pend_due_s1 = time_q + wl_m2_q;
   assign pend_push = wr_valid_s1 && !wl_two_q;
-  assign pend_push_data = {pend_due_s1, wr_entry_s1, wr_rmw_s1, wr_merge_s1};
+  assign pend_push_data = {pend_due_s1, wr_entry_s1, wr_rmw_s1, wr_wb_s1, wr_merge_s1};
 
   pdm_fifo #(
       .WIDTH (PEND_W),
@@ -166,9 +169,10 @@ module pdm_dfi_wdata (
   wire [     TIME_W-1:0] head_due;
   wire [PDM_ENTRY_W-1:0] head_entry;
   wire                   head_rmw;
+  wire                   head_wb;
   wire [PDM_MERGE_W-1:0] head_merge;
 
-  assign {head_due, head_entry, head_rmw, head_merge} = pend_head;
+  assign {head_due, head_entry, head_rmw, head_wb, head_merge} = pend_head;
   assign pend_pop = !pend_empty && (head_due == time_q);
 
   // ===========================================================================
@@ -177,16 +181,19 @@ module pdm_dfi_wdata (
   wire                   burst_start;
   wire [PDM_ENTRY_W-1:0] burst_start_entry;
   wire                   burst_start_rmw;
+  wire                   burst_start_wb;
   wire [PDM_MERGE_W-1:0] burst_start_merge;
   reg                    burst_active_q;
   reg  [ PDM_BEAT_W-1:0] burst_beat_q;
   reg  [PDM_ENTRY_W-1:0] burst_entry_q;
   reg                    burst_rmw_q;
+  reg                    burst_wb_q;
   reg  [PDM_MERGE_W-1:0] burst_merge_q;
 
   assign burst_start = (wr_valid_s1 && wl_two_q) || pend_pop;
   assign burst_start_entry = wl_two_q ? wr_entry_s1 : head_entry;
   assign burst_start_rmw = wl_two_q ? wr_rmw_s1 : head_rmw;
+  assign burst_start_wb = wl_two_q ? wr_wb_s1 : head_wb;
   assign burst_start_merge = wl_two_q ? wr_merge_s1 : head_merge;
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,12 +202,14 @@ module pdm_dfi_wdata (
       burst_beat_q   <= {PDM_BEAT_W{1'b0}};
       burst_entry_q  <= {PDM_ENTRY_W{1'b0}};
       burst_rmw_q    <= 1'b0;
+      burst_wb_q     <= 1'b0;
       burst_merge_q  <= {PDM_MERGE_W{1'b0}};
     end else if (burst_start) begin
       burst_active_q <= 1'b1;
       burst_beat_q   <= BEAT_ONE;
       burst_entry_q  <= burst_start_entry;
       burst_rmw_q    <= burst_start_rmw;
+      burst_wb_q     <= burst_start_wb;
       burst_merge_q  <= burst_start_merge;
     end else if (burst_active_q) begin
       burst_active_q <= (burst_beat_q != BEAT_LAST);
@@ -212,15 +221,21 @@ module pdm_dfi_wdata (
   wire [PDM_ENTRY_W-1:0] read_entry;
   wire [ PDM_BEAT_W-1:0] read_beat;
   wire                   read_rmw;
+  wire                   read_wb;
   wire [PDM_MERGE_W-1:0] read_merge;
   wire [     SLOT_W-1:0] read_slot;
+  wire                   read_ram;
 
   assign read_valid = burst_start || burst_active_q;
   assign read_entry = burst_start ? burst_start_entry : burst_entry_q;
   assign read_beat  = burst_start ? {PDM_BEAT_W{1'b0}} : burst_beat_q;
   assign read_rmw   = burst_start ? burst_start_rmw : burst_rmw_q;
+  assign read_wb    = burst_start ? burst_start_wb : burst_wb_q;
   assign read_merge = burst_start ? burst_start_merge : burst_merge_q;
   assign read_slot  = {read_entry, read_beat};
+
+  // A write-back entry has no host beats, so its WR leaves the RAM alone.
+  assign read_ram   = read_valid && !read_wb;
 
   // ===========================================================================
   // Data and strobe RAMs
@@ -238,7 +253,7 @@ module pdm_dfi_wdata (
       .wr_en  (arb_beat_valid),
       .wr_addr(ram_wr_slot),
       .wr_data(arb_beat_data),
-      .rd_en  (read_valid),
+      .rd_en  (read_ram),
       .rd_addr(read_slot),
       .rd_data(ram_rd_data)
   );
@@ -253,49 +268,40 @@ module pdm_dfi_wdata (
       .wr_en  (arb_beat_valid),
       .wr_addr(ram_wr_slot),
       .wr_data(arb_beat_strb),
-      .rd_en  (read_valid),
+      .rd_en  (read_ram),
       .rd_addr(read_slot),
       .rd_data(strb_rd_data)
   );
 
   // ===========================================================================
-  // Merge lines
+  // Merge line read
   // ===========================================================================
-  reg [MERGE_BEATS*PDM_DATA_W-1:0] merge_data_q;
-
-  always @(posedge clk) begin
-    if (dfi_merge_wr_valid) begin
-      merge_data_q[{dfi_merge_wr_line, dfi_merge_wr_beat}*PDM_DATA_W+:PDM_DATA_W] <=
-          dfi_merge_wr_data;
-    end
-  end
+  assign merge_rd_valid = read_valid && (read_rmw || read_wb);
+  assign merge_rd_line  = read_merge;
+  assign merge_rd_beat  = read_beat;
 
   // ===========================================================================
   // Beat pipeline, RAM output stage
   // ===========================================================================
   reg                   beat_valid_s2;
   reg                   beat_rmw_s2;
+  reg                   beat_wb_s2;
   reg                   beat_last_s2;
   reg [PDM_ENTRY_W-1:0] beat_entry_s2;
-  reg [ PDM_DATA_W-1:0] beat_merge_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s2 <= 1'b0;
       beat_rmw_s2   <= 1'b0;
+      beat_wb_s2    <= 1'b0;
       beat_last_s2  <= 1'b0;
       beat_entry_s2 <= {PDM_ENTRY_W{1'b0}};
     end else begin
       beat_valid_s2 <= read_valid;
       beat_rmw_s2   <= read_rmw;
+      beat_wb_s2    <= read_wb;
       beat_last_s2  <= read_valid && (read_beat == BEAT_LAST);
       beat_entry_s2 <= read_entry;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_valid && read_rmw) begin
-      beat_merge_s2 <= merge_data_q[{read_merge, read_beat}*PDM_DATA_W+:PDM_DATA_W];
     end
   end
 
@@ -304,12 +310,13 @@ module pdm_dfi_wdata (
   reg [PDM_DATA_W-1:0] beat_merged;
   integer byte_index;
 
-  assign beat_take_ram = strb_rd_data | {PDM_STRB_W{!beat_rmw_s2}};
+  assign beat_take_ram = beat_wb_s2 ? {PDM_STRB_W{1'b0}} :
+      (strb_rd_data | {PDM_STRB_W{!beat_rmw_s2}});
 
   always @(*) begin
     for (byte_index = 0; byte_index < PDM_STRB_W; byte_index = byte_index + 1) begin
       beat_merged[byte_index*BYTE_W+:BYTE_W] = beat_take_ram[byte_index] ?
-          ram_rd_data[byte_index*BYTE_W+:BYTE_W] : beat_merge_s2[byte_index*BYTE_W+:BYTE_W];
+          ram_rd_data[byte_index*BYTE_W+:BYTE_W] : merge_rd_data[byte_index*BYTE_W+:BYTE_W];
     end
   end
 

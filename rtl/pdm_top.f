@@ -6,8 +6,12 @@ rtl/pdm_age_matrix.v
 rtl/pdm_arb.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
+rtl/pdm_dfi_check.v
+rtl/pdm_dfi_merge.v
 rtl/pdm_dfi_rdret.v
 rtl/pdm_dfi_wdata.v
+rtl/pdm_ecc_dec.v
+rtl/pdm_ecc_enc.v
 rtl/pdm_fsw.v
 rtl/pdm_port.v
 rtl/pdm_port_beat.v
