@@ -3,35 +3,60 @@
 // =============================================================================
 
 module pdm_dfi_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       fsw_tim_load,
-    input logic [7:0] cfg_wl,
-    input logic       seq_cmd_valid,
-    input logic [3:0] seq_cmd,
-    input logic       seq_cmd_rank,
-    input logic       ref_cmd_valid,
-    input logic       ref_cmd_urgent,
-    input logic       sched_cmd_valid,
-    input logic       dfi_ref_accept,
-    input logic       dfi_sched_accept,
-    input logic       dfi_acc_valid,
-    input logic [3:0] dfi_acc_cmd,
-    input logic       dfi_acc_rank,
-    input logic       phy_cmd_valid,
-    input logic [3:0] phy_cmd,
-    input logic       phy_wr_valid,
-    input logic       phy_rd_valid,
-    input logic       phy_mrr_valid,
-    input logic       track_empty,
-    input logic [4:0] mrr_pending,
-    input logic       ram_wr_en,
-    input logic [6:0] ram_wr_addr,
-    input logic       ram_rd_en,
-    input logic [6:0] ram_rd_addr,
-    input logic       burst_start,
-    input logic       burst_active,
-    input logic       wdata_busy
+    input logic          clk,
+    input logic          rst_n,
+    input logic          fsw_tim_load,
+    input logic [   7:0] cfg_wl,
+    input logic          seq_cmd_valid,
+    input logic [   3:0] seq_cmd,
+    input logic          seq_cmd_rank,
+    input logic          ref_cmd_valid,
+    input logic          ref_cmd_urgent,
+    input logic          sched_cmd_valid,
+    input logic          dfi_ref_accept,
+    input logic          dfi_sched_accept,
+    input logic          dfi_acc_valid,
+    input logic [   3:0] dfi_acc_cmd,
+    input logic          dfi_acc_rank,
+    input logic          phy_cmd_valid,
+    input logic [   3:0] phy_cmd,
+    input logic          phy_wr_valid,
+    input logic          phy_rd_valid,
+    input logic          phy_mrr_valid,
+    input logic          track_empty,
+    input logic [   4:0] mrr_pending,
+    input logic          ram_wr_en,
+    input logic [   6:0] ram_wr_addr,
+    input logic          ram_rd_en,
+    input logic [   6:0] ram_rd_addr,
+    input logic          burst_start,
+    input logic          burst_active,
+    input logic          wdata_busy,
+    input logic          sched_adm_ecc,
+    input logic          arb_beat_valid,
+    input logic [   1:0] arb_beat_index,
+    input logic          chk_adm_valid,
+    input logic [   4:0] chk_adm_entry,
+    input logic [   1:0] chk_adm_beat,
+    input logic          chk_wr_valid,
+    input logic [   4:0] sched_cmd_entry,
+    input logic          rd_fill,
+    input logic [ 127:0] phy_rd_data,
+    input logic          dfi_fill_valid,
+    input logic [ 127:0] dfi_fill_data,
+    input logic          ret_port_valid,
+    input logic          ret_merge_valid,
+    input logic          dec_port_valid,
+    input logic          dec_merge_valid,
+    input logic          merge_ret_valid,
+    input logic [   2:0] merge_ret_line,
+    input logic          ecc_copy_valid,
+    input logic [   2:0] ecc_copy_merge,
+    input logic [   1:0] ecc_copy_beat,
+    input logic [ 127:0] ecc_copy_data,
+    input logic [   1:0] ecc_copy_sector_valid,
+    input logic [4095:0] merge_data,
+    input logic [  63:0] merge_sv
 );
 
   // The shared include declares every project constant, most unused here.
@@ -152,36 +177,134 @@ module pdm_dfi_checker (
   a_mrr_response_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> (mrr_pending != '0));
 
+  // Plain and decoded returns share the outputs, so they must never meet.
+  a_return_paths_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ret_port_valid && dec_port_valid) && !(ret_merge_valid && dec_merge_valid));
+
+  // ===========================================================================
+  // Fill beats
+  // ===========================================================================
+  a_fill_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (dfi_fill_valid == $past(
+      rd_fill
+  )) && (!dfi_fill_valid || (dfi_fill_data == $past(
+      phy_rd_data
+  ))));
+
+  // ===========================================================================
+  // Copy beats
+  // ===========================================================================
+  logic         copy_seen_q;
+  logic [  4:0] copy_slot_q;
+  logic [127:0] copy_data_q;
+  logic [  1:0] copy_sv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_seen_q <= 1'b0;
+      copy_slot_q <= '0;
+      copy_data_q <= '0;
+      copy_sv_q   <= '0;
+    end else begin
+      copy_seen_q <= ecc_copy_valid;
+      copy_slot_q <= {ecc_copy_merge, ecc_copy_beat};
+      copy_data_q <= ecc_copy_data;
+      copy_sv_q   <= ecc_copy_sector_valid;
+    end
+  end
+
+  a_copy_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_seen_q |-> (merge_data[copy_slot_q*128+:128] == copy_data_q) &&
+      (merge_sv[copy_slot_q*2+:2] == copy_sv_q));
+
+  a_copy_apart_from_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ecc_copy_valid && merge_ret_valid && (ecc_copy_merge == merge_ret_line)));
+
+  // ===========================================================================
+  // Check-byte store
+  // ===========================================================================
+  // Bit b of an entry's mask is set once beat b of its ECC line is encoded.
+  logic [127:0] check_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_beats_q <= '0;
+    end else begin
+      if (arb_beat_valid && (arb_beat_index == 2'd0)) begin
+        check_beats_q[chk_adm_entry*4+:4] <= '0;
+      end
+      if (chk_adm_valid) begin
+        check_beats_q[{chk_adm_entry, chk_adm_beat}] <= 1'b1;
+      end
+    end
+  end
+
+  a_check_before_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_wr_valid |-> (check_beats_q[sched_cmd_entry*4+:4] == 4'hF));
+
+  a_check_with_ecc_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_beat_valid && (arb_beat_index == 2'd0) |-> (chk_adm_valid == sched_adm_ecc));
+
 endmodule
 
 bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fsw_tim_load    (fsw_tim_load),
-    .cfg_wl          (cfg_wl),
-    .seq_cmd_valid   (seq_cmd_valid),
-    .seq_cmd         (seq_cmd),
-    .seq_cmd_rank    (seq_cmd_rank),
-    .ref_cmd_valid   (ref_cmd_valid),
-    .ref_cmd_urgent  (ref_cmd_urgent),
-    .sched_cmd_valid (sched_cmd_valid),
-    .dfi_ref_accept  (dfi_ref_accept),
-    .dfi_sched_accept(dfi_sched_accept),
-    .dfi_acc_valid   (dfi_acc_valid),
-    .dfi_acc_cmd     (dfi_acc_cmd),
-    .dfi_acc_rank    (dfi_acc_rank),
-    .phy_cmd_valid   (phy_cmd_valid),
-    .phy_cmd         (phy_cmd),
-    .phy_wr_valid    (phy_wr_valid),
-    .phy_rd_valid    (phy_rd_valid),
-    .phy_mrr_valid   (phy_mrr_valid),
-    .track_empty     (u_rdret.track_empty),
-    .mrr_pending     (u_rdret.mrr_pending_q),
-    .ram_wr_en       (u_wdata.arb_beat_valid),
-    .ram_wr_addr     (u_wdata.ram_wr_slot),
-    .ram_rd_en       (u_wdata.read_valid),
-    .ram_rd_addr     (u_wdata.read_slot),
-    .burst_start     (u_wdata.burst_start),
-    .burst_active    (u_wdata.burst_active_q),
-    .wdata_busy      (u_wdata.dfi_wdata_busy)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fsw_tim_load         (fsw_tim_load),
+    .cfg_wl               (cfg_wl),
+    .seq_cmd_valid        (seq_cmd_valid),
+    .seq_cmd              (seq_cmd),
+    .seq_cmd_rank         (seq_cmd_rank),
+    .ref_cmd_valid        (ref_cmd_valid),
+    .ref_cmd_urgent       (ref_cmd_urgent),
+    .sched_cmd_valid      (sched_cmd_valid),
+    .dfi_ref_accept       (dfi_ref_accept),
+    .dfi_sched_accept     (dfi_sched_accept),
+    .dfi_acc_valid        (dfi_acc_valid),
+    .dfi_acc_cmd          (dfi_acc_cmd),
+    .dfi_acc_rank         (dfi_acc_rank),
+    .phy_cmd_valid        (phy_cmd_valid),
+    .phy_cmd              (phy_cmd),
+    .phy_wr_valid         (phy_wr_valid),
+    .phy_rd_valid         (phy_rd_valid),
+    .phy_mrr_valid        (phy_mrr_valid),
+    .track_empty          (u_rdret.track_empty),
+    .mrr_pending          (u_rdret.mrr_pending_q),
+    .ram_wr_en            (u_wdata.arb_beat_valid),
+    .ram_wr_addr          (u_wdata.ram_wr_slot),
+    .ram_rd_en            (u_wdata.read_ram),
+    .ram_rd_addr          (u_wdata.read_slot),
+    .burst_start          (u_wdata.burst_start),
+    .burst_active         (u_wdata.burst_active_q),
+    .wdata_busy           (u_wdata.dfi_wdata_busy),
+    .sched_adm_ecc        (sched_adm_ecc),
+    .arb_beat_valid       (arb_beat_valid),
+    .arb_beat_index       (arb_beat_index),
+    .chk_adm_valid        (u_check.chk_adm_valid),
+    .chk_adm_entry        (u_check.chk_adm_entry),
+    .chk_adm_beat         (u_check.chk_adm_beat),
+    .chk_wr_valid         (chk_wr_valid),
+    .sched_cmd_entry      (sched_cmd_entry),
+    .rd_fill              (u_rdret.rd_fill),
+    .phy_rd_data          (phy_rd_data),
+    .dfi_fill_valid       (dfi_fill_valid),
+    .dfi_fill_data        (dfi_fill_data),
+    .ret_port_valid       (u_rdret.ret_port_valid_q),
+    .ret_merge_valid      (u_rdret.ret_merge_valid_q),
+    .dec_port_valid       (u_rdret.dec_port_s2),
+    .dec_merge_valid      (u_rdret.merge_dec_valid),
+    .merge_ret_valid      (u_merge.merge_ret_valid),
+    .merge_ret_line       (u_merge.merge_ret_line),
+    .ecc_copy_valid       (ecc_copy_valid),
+    .ecc_copy_merge       (ecc_copy_merge),
+    .ecc_copy_beat        (ecc_copy_beat),
+    .ecc_copy_data        (ecc_copy_data),
+    .ecc_copy_sector_valid(ecc_copy_sector_valid),
+    .merge_data           (u_merge.merge_data_q),
+    .merge_sv             (u_merge.merge_sv_q)
 );
