@@ -1,0 +1,545 @@
+# =============================================================================
+# dfi_cases.py : cocotb cases of the DFI unit ECC datapath
+# =============================================================================
+
+import random
+from collections import defaultdict
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+import ecc_model as ecc
+
+CMD_RD, CMD_WR = 2, 3
+KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB = 0, 1, 2, 3, 4
+HOST_ENTRIES = 24
+CHAN_FIRST = 24
+MERGE_LINES = 8
+RD_LATENCY = 6
+WRITE_LATENCY = 4
+FULL_STRB = (1 << 64) - 1
+
+# Extra cycles between a PHY read beat and the unit's output
+PLAIN_DELAY = 1
+DECODE_DELAY = 2
+
+INPUTS = [
+    "fsw_tim_load", "cfg_wl", "seq_cmd_valid", "seq_cmd", "seq_cmd_rank", "seq_cmd_mrf",
+    "seq_cmd_mrv", "ref_cmd_valid", "ref_cmd_urgent", "ref_cmd", "ref_cmd_rank", "ref_cmd_bank",
+    "ref_cmd_mrf", "sched_cmd_valid", "sched_cmd", "sched_cmd_rank", "sched_cmd_bank",
+    "sched_cmd_row", "sched_cmd_col", "sched_cmd_entry", "sched_cmd_kind", "sched_cmd_port",
+    "sched_cmd_slot", "sched_cmd_merge", "sched_cmd_ecc", "sched_cmd_eline", "sched_adm_valid",
+    "sched_adm_entry", "sched_adm_ecc", "sched_adm_merge", "arb_beat_valid", "arb_beat_index",
+    "arb_beat_data", "arb_beat_strb", "ecc_rd_bytes", "ecc_copy_valid", "ecc_copy_merge",
+    "ecc_copy_beat", "ecc_copy_data", "ecc_copy_sector_valid", "phy_rd_valid", "phy_rd_data",
+    "phy_mrr_valid", "phy_mrr_value",
+]
+
+OUTPUTS = [
+    "chan_ret_valid", "chan_ret_port", "chan_ret_slot", "chan_ret_beat", "chan_ret_data",
+    "chan_ret_err", "dfi_ecc_rd_valid", "dfi_ecc_rd_line", "dfi_ecc_rd_sector",
+    "dfi_ecc_rd_unpin", "dfi_ecc_wr_valid", "dfi_ecc_wr_line", "dfi_ecc_wr_sector",
+    "dfi_ecc_wr_bytes", "dfi_fill_valid", "dfi_fill_line", "dfi_fill_beat", "dfi_fill_entry",
+    "dfi_fill_data", "dfi_ce_valid", "dfi_ce_count", "dfi_ce_addr", "dfi_ce_synd",
+    "dfi_ce_word", "dfi_ce_rmw", "dfi_ue_valid", "dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd",
+    "dfi_ue_word", "dfi_ue_rmw", "dfi_merge_valid", "dfi_merge_line", "phy_wr_valid",
+    "phy_wr_data",
+]
+
+# Valid signal and the fields recorded with it
+STREAMS = {
+    "ret": ("chan_ret_valid", ["chan_ret_port", "chan_ret_slot", "chan_ret_beat",
+                               "chan_ret_data", "chan_ret_err"]),
+    "ecc_rd": ("dfi_ecc_rd_valid", ["dfi_ecc_rd_line", "dfi_ecc_rd_sector", "dfi_ecc_rd_unpin"]),
+    "ecc_wr": ("dfi_ecc_wr_valid", ["dfi_ecc_wr_line", "dfi_ecc_wr_sector", "dfi_ecc_wr_bytes"]),
+    "fill": ("dfi_fill_valid", ["dfi_fill_line", "dfi_fill_beat", "dfi_fill_entry",
+                                "dfi_fill_data"]),
+    "ce": ("dfi_ce_valid", ["dfi_ce_count", "dfi_ce_addr", "dfi_ce_synd", "dfi_ce_word",
+                            "dfi_ce_rmw"]),
+    "ue": ("dfi_ue_valid", ["dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd", "dfi_ue_word",
+                            "dfi_ue_rmw"]),
+    "merge": ("dfi_merge_valid", ["dfi_merge_line"]),
+}
+
+
+def byte_mask(strb):
+    return sum(0xFF << (8 * i) for i in range(64) if (strb >> i) & 1)
+
+
+def beat_of(line, beat, width=128):
+    return (line >> (width * beat)) & ((1 << width) - 1)
+
+
+def flip_bit(word, check, position):
+    if position < 64:
+        return word ^ (1 << position), check
+    return word, check ^ (1 << (position - 64))
+
+
+# -----------------------------------------------------------------------------
+# Stored old lines: data and check bytes with planted errors
+# -----------------------------------------------------------------------------
+class ErrorSource:
+    def __init__(self, rng, mix):
+        self.rng = rng
+        self.mix = mix
+        self.single_left = list(range(72))
+        rng.shuffle(self.single_left)
+        self.single_used = set()
+
+    def stored_line(self):
+        """Return (clean data, data as read, check bytes as read)."""
+        words, read_words, checks = [], [], []
+        for _ in range(8):
+            word = self.rng.choice([0, self.rng.getrandbits(64), self.rng.getrandbits(64)])
+            check = ecc.encode(word)
+            kind = self.rng.choice(self.mix)
+            read_word, read_check = word, check
+            if kind == "one":
+                if self.single_left:
+                    position = self.single_left.pop()
+                else:
+                    position = self.rng.randrange(72)
+                self.single_used.add(position)
+                read_word, read_check = flip_bit(word, check, position)
+            elif kind == "two":
+                first, second = self.rng.sample(range(72), 2)
+                read_word, read_check = flip_bit(word, check, first)
+                read_word, read_check = flip_bit(read_word, read_check, second)
+            elif kind == "poison":
+                read_check = check ^ ecc.POISON
+            words.append(word)
+            read_words.append(read_word)
+            checks.append(read_check)
+        return (ecc.line_of(words), ecc.line_of(read_words),
+                sum(c << (8 * w) for w, c in enumerate(checks)))
+
+
+def decode_line(data, checks):
+    """Model decode of a line: corrected words, kinds and syndromes."""
+    results = [ecc.decode(word, (checks >> (8 * w)) & 0xFF)
+               for w, word in enumerate(ecc.words_of(data))]
+    return ([r[0] for r in results], [r[1] for r in results], [r[2] for r in results])
+
+
+# -----------------------------------------------------------------------------
+# Scenario: a timed plan of inputs and the outputs the model expects
+# -----------------------------------------------------------------------------
+class Scenario:
+    def __init__(self, rng, ecc_on=True):
+        self.rng = rng
+        self.ecc_on = ecc_on
+        self.inputs = defaultdict(dict)
+        self.expect = {name: [] for name in STREAMS}
+        self.wr_bursts = []
+        self.rd_next = 20
+        self.wr_next = 20
+        self.adm_next = 10
+        self.copy_next = 10
+        self.entry_free = [0] * 32
+        self.merge_free = [0] * MERGE_LINES
+        self.host_entry = 0
+        self.chan_entry = 0
+        self.merge_next = 0
+        self.cmd_used = set()
+        self.end = 0
+        self._set(2, fsw_tim_load=1)
+
+    # Resource choice -----------------------------------------------------------
+    def _entry(self, host, start):
+        if host:
+            entry = self.host_entry
+            self.host_entry = (self.host_entry + 1) % HOST_ENTRIES
+        else:
+            entry = CHAN_FIRST + self.chan_entry
+            self.chan_entry = (self.chan_entry + 1) % (32 - CHAN_FIRST)
+        return entry, max(start, self.entry_free[entry])
+
+    def _merge(self, start):
+        line = self.merge_next
+        self.merge_next = (self.merge_next + 1) % MERGE_LINES
+        return line, max(start, self.merge_free[line])
+
+    def _address(self):
+        return (self.rng.getrandbits(1), self.rng.getrandbits(3), self.rng.getrandbits(16),
+                self.rng.getrandbits(5))
+
+    # Input plan ----------------------------------------------------------------
+    def _set(self, cycle, **values):
+        for name, value in values.items():
+            assert name not in self.inputs[cycle], f"cycle {cycle}: {name} planned twice"
+            self.inputs[cycle][name] = value
+        self.end = max(self.end, cycle)
+
+    def _admit(self, cycle, entry, ecc_flag, merge, data, strb):
+        for beat in range(4):
+            values = dict(arb_beat_valid=1, arb_beat_index=beat, arb_beat_data=beat_of(data, beat),
+                          arb_beat_strb=(strb >> (16 * beat)) & 0xFFFF)
+            if beat == 0:
+                values.update(sched_adm_valid=1, sched_adm_entry=entry, sched_adm_ecc=ecc_flag,
+                              sched_adm_merge=merge)
+            self._set(cycle + beat, **values)
+
+    def _command(self, cycle, cmd, kind, entry, ecc_flag, eline, merge, address, port=0, slot=0):
+        rank, bank, row, col = address
+        self._set(cycle, sched_cmd_valid=1, sched_cmd=cmd, sched_cmd_kind=kind,
+                  sched_cmd_entry=entry, sched_cmd_ecc=ecc_flag, sched_cmd_eline=eline,
+                  sched_cmd_merge=merge, sched_cmd_rank=rank, sched_cmd_bank=bank,
+                  sched_cmd_row=row, sched_cmd_col=col, sched_cmd_port=port, sched_cmd_slot=slot)
+
+    def _phy_read(self, rd_cycle, data):
+        first = rd_cycle + RD_LATENCY
+        for beat in range(4):
+            self._set(first + beat, phy_rd_valid=1, phy_rd_data=beat_of(data, beat))
+        return first
+
+    # RDs keep four cycles apart so their beats never overlap, and so do WRs.
+    def _cmd_slot(self, earliest):
+        cycle = earliest
+        while cycle in self.cmd_used:
+            cycle += 1
+        self.cmd_used.add(cycle)
+        return cycle
+
+    def _rd_slot(self, earliest):
+        cycle = self._cmd_slot(max(self.rd_next, earliest))
+        self.rd_next = cycle + 4
+        return cycle
+
+    def _wr_slot(self, earliest):
+        cycle = self._cmd_slot(max(self.wr_next, earliest))
+        self.wr_next = cycle + 4
+        return cycle
+
+    def _wr(self, earliest, kind, entry, ecc_flag, eline, merge, address, line_data):
+        cycle = self._wr_slot(earliest)
+        self._command(cycle, CMD_WR, kind, entry, ecc_flag, eline, merge, address)
+        self.wr_bursts.append((cycle, line_data))
+        return cycle
+
+    # Decoded beats ---------------------------------------------------------------
+    def _reports(self, first, kinds, syndromes, address, rmw):
+        rank, bank, row, col = address
+        addr = (rank << 24) | (bank << 21) | (row << 5) | col
+        for beat in range(4):
+            for name in ("ce", "ue"):
+                hits = [w for w in (2 * beat, 2 * beat + 1) if kinds[w] == name]
+                if hits:
+                    word = hits[-1]
+                    self.expect[name].append(
+                        (first + beat + DECODE_DELAY, len(hits), addr, syndromes[word], word,
+                         rmw))
+
+    # Operations ----------------------------------------------------------------
+    def read(self, errors, ecc_flag=None):
+        ecc_flag = self.ecc_on if ecc_flag is None else ecc_flag
+        entry, start = self._entry(True, self.rd_next)
+        address = self._address()
+        port, slot, eline = self.rng.getrandbits(2), self.rng.getrandbits(4), self.rng.getrandbits(4)
+        _, read_data, checks = errors.stored_line()
+        cycle = self._rd_slot(start)
+        self._command(cycle, CMD_RD, KIND_READ, entry, ecc_flag, eline, 0, address, port, slot)
+        if ecc_flag:
+            self._set(cycle + 1, ecc_rd_bytes=checks)
+            self.expect["ecc_rd"].append((cycle, eline, address[3] & 7, 1))
+        else:
+            self._set(cycle + 1, ecc_rd_bytes=self.rng.getrandbits(64))
+        first = self._phy_read(cycle, read_data)
+        if ecc_flag:
+            words, kinds, syndromes = decode_line(read_data, checks)
+            data = ecc.line_of(words)
+            delay = DECODE_DELAY
+            self._reports(first, kinds, syndromes, address, 0)
+        else:
+            kinds = ["ok"] * 8
+            data = read_data
+            delay = PLAIN_DELAY
+        for beat in range(4):
+            err = int("ue" in kinds[2 * beat:2 * beat + 2])
+            self.expect["ret"].append(
+                (first + beat + delay, port, slot, beat, beat_of(data, beat), err))
+        self.entry_free[entry] = first + 8
+
+    def write(self, ecc_flag=None):
+        ecc_flag = self.ecc_on if ecc_flag is None else ecc_flag
+        entry, start = self._entry(True, self.adm_next)
+        address = self._address()
+        eline = self.rng.getrandbits(4)
+        data = self.rng.getrandbits(512)
+        strb = FULL_STRB if self.rng.random() < 0.5 else self.rng.getrandbits(64)
+        adm = start
+        self.adm_next = adm + 4
+        self._admit(adm, entry, ecc_flag, 0, data, strb)
+        cycle = self._wr(adm + 5, KIND_WRITE, entry, ecc_flag, eline, 0, address, data)
+        if ecc_flag:
+            self.expect["ecc_wr"].append(
+                (cycle + 1, eline, address[3] & 7, ecc.line_check(data & byte_mask(strb))))
+        self.entry_free[entry] = cycle + 8
+
+    def rmw(self, errors, ecc_flag=None, strb=None):
+        ecc_flag = self.ecc_on if ecc_flag is None else ecc_flag
+        entry, start = self._entry(True, self.adm_next)
+        merge, start = self._merge(start)
+        address = self._address()
+        eline = self.rng.getrandbits(4)
+        new = self.rng.getrandbits(512)
+        if strb is None:
+            strb = self.rng.getrandbits(64) & ~(0xFF << (8 * self.rng.randrange(8)))
+            for word in self.rng.sample(range(8), 2):
+                strb |= 0xFF << (8 * word)
+        adm = start
+        self.adm_next = adm + 4
+        self._admit(adm, entry, ecc_flag, merge, new, strb)
+        _, read_data, checks = errors.stored_line()
+        rd = self._rd_slot(adm + 1)
+        self._command(rd, CMD_RD, KIND_RMW, entry, ecc_flag, eline, merge, address)
+        first = self._phy_read(rd, read_data)
+        if ecc_flag:
+            self._set(rd + 1, ecc_rd_bytes=checks)
+            self.expect["ecc_rd"].append((rd, eline, address[3] & 7, 0))
+            words, kinds, syndromes = decode_line(read_data, checks)
+            old = ecc.line_of(words)
+            self._reports(first, kinds, syndromes, address, 1)
+            done = first + 3 + DECODE_DELAY + 1
+        else:
+            self._set(rd + 1, ecc_rd_bytes=self.rng.getrandbits(64))
+            old = read_data
+            kinds = ["ok"] * 8
+            done = first + 3 + PLAIN_DELAY + 1
+        self.expect["merge"].append((done, merge))
+        mask = byte_mask(strb)
+        merged = (new & mask) | (old & ~mask & ((1 << 512) - 1))
+        cycle = self._wr(done + 1, KIND_RMW, entry, ecc_flag, eline, merge, address, merged)
+        if ecc_flag:
+            final = 0
+            for w, word in enumerate(ecc.words_of(merged)):
+                check = ecc.encode(word)
+                if kinds[w] == "ue" and ((strb >> (8 * w)) & 0xFF) != 0xFF:
+                    check ^= ecc.POISON
+                final |= check << (8 * w)
+            self.expect["ecc_wr"].append((cycle + 1, eline, address[3] & 7, final))
+        self.entry_free[entry] = cycle + 8
+        self.merge_free[merge] = cycle + 8
+
+    def fill(self):
+        entry, start = self._entry(False, self.rd_next)
+        address = self._address()
+        eline = self.rng.getrandbits(4)
+        data = self.rng.getrandbits(512)
+        cycle = self._rd_slot(start)
+        self._command(cycle, CMD_RD, KIND_FILL, entry, self.rng.getrandbits(1), eline, 0, address)
+        first = self._phy_read(cycle, data)
+        for beat in range(4):
+            self.expect["fill"].append(
+                (first + beat + PLAIN_DELAY, eline, beat, entry, beat_of(data, beat)))
+        self.entry_free[entry] = first + 8
+
+    def writeback(self, full):
+        entry, start = self._entry(False, self.copy_next)
+        merge, start = self._merge(start)
+        address = self._address()
+        copy = start
+        self.copy_next = copy + 4
+        copy_data = self.rng.getrandbits(512)
+        valid = 0xFF if full else self.rng.getrandbits(8)
+        for beat in range(4):
+            self._set(copy + beat, ecc_copy_valid=1, ecc_copy_merge=merge, ecc_copy_beat=beat,
+                      ecc_copy_data=beat_of(copy_data, beat),
+                      ecc_copy_sector_valid=(valid >> (2 * beat)) & 3)
+        line = copy_data
+        earliest = copy + 5
+        if not full:
+            dram = self.rng.getrandbits(512)
+            rd = self._rd_slot(copy + 5)
+            self._command(rd, CMD_RD, KIND_WB, entry, self.rng.getrandbits(1), 0, merge, address)
+            first = self._phy_read(rd, dram)
+            done = first + 3 + DECODE_DELAY + 1
+            self.expect["merge"].append((done, merge))
+            line = 0
+            for sector in range(8):
+                source = copy_data if (valid >> sector) & 1 else dram
+                line |= source & (((1 << 64) - 1) << (64 * sector))
+            earliest = done + 1
+        cycle = self._wr(earliest, KIND_WB, entry, self.rng.getrandbits(1), 0, merge, address, line)
+        self.entry_free[entry] = cycle + 8
+        self.merge_free[merge] = cycle + 8
+
+
+# -----------------------------------------------------------------------------
+# Run a scenario and compare every stream
+# -----------------------------------------------------------------------------
+async def run(dut, scenario, needs):
+    # Every case names the streams it must exercise, so none passes empty.
+    for stream in needs:
+        planned = scenario.wr_bursts if stream == "wr" else scenario.expect[stream]
+        assert planned, f"no {stream} events planned"
+    # The asynchronous reset flops react only to an edge of rst_n, so it falls
+    # once before the first clock edge.
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    dut.cfg_wl.value = WRITE_LATENCY
+    dut.rst_n.value = 1
+    dut.clk.value = 0
+    await Timer(2, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(2, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+
+    cycles = scenario.end + 40
+    samples = []
+    for cycle in range(cycles):
+        await RisingEdge(dut.clk)
+        planned = scenario.inputs.get(cycle, {})
+        for name in INPUTS:
+            getattr(dut, name).value = planned.get(name, 0)
+        dut.cfg_wl.value = WRITE_LATENCY
+        await FallingEdge(dut.clk)
+        samples.append({name: int(getattr(dut, name).value) for name in OUTPUTS})
+
+    errors = []
+    for stream, (valid, fields) in STREAMS.items():
+        seen = [(cycle,) + tuple(sample[f] for f in fields)
+                for cycle, sample in enumerate(samples) if sample[valid]]
+        expected = sorted(scenario.expect[stream])
+        if seen != expected:
+            missing = [e for e in expected if e not in seen][:3]
+            extra = [s for s in seen if s not in expected][:3]
+            errors.append(f"{stream}: {len(seen)} seen, {len(expected)} expected, "
+                          f"missing {fmt(missing)}, unexpected {fmt(extra)}")
+
+    beats = [sample["phy_wr_data"] for sample in samples if sample["phy_wr_valid"]]
+    bursts = [sum(b << (128 * i) for i, b in enumerate(beats[k:k + 4]))
+              for k in range(0, len(beats), 4)]
+    wanted = [data for _, data in sorted(scenario.wr_bursts)]
+    if bursts != wanted:
+        wrong = [k for k, (a, b) in enumerate(zip(bursts, wanted)) if a != b][:3]
+        errors.append(f"write data: {len(bursts)} bursts seen, {len(wanted)} expected, "
+                      f"first wrong bursts {wrong}")
+    assert not errors, "\n".join(errors)
+    return samples
+
+
+def fmt(items):
+    return "[" + ", ".join("(" + ", ".join(f"{v:#x}" for v in item) + ")" for item in items) + "]"
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def dfi_encode_writes(dut):
+    scenario = Scenario(random.Random(11))
+    for _ in range(64):
+        scenario.write()
+    await run(dut, scenario, ("ecc_wr", "wr"))
+
+
+@cocotb.test()
+async def dfi_decode_reads(dut):
+    rng = random.Random(12)
+    errors = ErrorSource(rng, ["none", "one", "one", "two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(48):
+        scenario.read(errors)
+    assert errors.single_used == set(range(72)), "not every bit position was flipped"
+    assert scenario.expect["ue"] and scenario.expect["ce"], "no error reports planned"
+    await run(dut, scenario, ("ret", "ecc_rd", "ce", "ue"))
+
+
+@cocotb.test()
+async def dfi_poison_reads(dut):
+    rng = random.Random(13)
+    errors = ErrorSource(rng, ["poison"])
+    scenario = Scenario(rng)
+    for _ in range(8):
+        scenario.read(errors)
+    assert all(item[-1] == 1 for item in scenario.expect["ret"]), "poison must decode as UE"
+    await run(dut, scenario, ("ret", "ue"))
+
+
+@cocotb.test()
+async def dfi_rmw_merge(dut):
+    rng = random.Random(14)
+    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(40):
+        scenario.rmw(errors)
+    await run(dut, scenario, ("ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr"))
+
+
+@cocotb.test()
+async def dfi_rmw_covered_errors(dut):
+    # Every word uncorrectable, so words fully covered by the strobes must be
+    # rewritten clean and every other word poisoned.
+    rng = random.Random(15)
+    errors = ErrorSource(rng, ["two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(24):
+        strb = 0
+        for word in range(8):
+            cover = rng.choice(["full", "part", "none"])
+            if cover == "full":
+                strb |= 0xFF << (8 * word)
+            elif cover == "part":
+                strb |= rng.randrange(1, 0xFF) << (8 * word)
+        if strb == FULL_STRB:
+            strb ^= 1
+        scenario.rmw(errors, strb=strb)
+    await run(dut, scenario, ("ecc_wr", "merge", "ue", "wr"))
+
+
+@cocotb.test()
+async def dfi_fill_beats(dut):
+    scenario = Scenario(random.Random(16))
+    for _ in range(32):
+        scenario.fill()
+    await run(dut, scenario, ("fill",))
+
+
+@cocotb.test()
+async def dfi_writeback_lines(dut):
+    scenario = Scenario(random.Random(17))
+    for index in range(32):
+        scenario.writeback(full=(index % 3 == 0))
+    await run(dut, scenario, ("merge", "wr"))
+
+
+@cocotb.test()
+async def dfi_mixed_ecc_traffic(dut):
+    rng = random.Random(18)
+    errors = ErrorSource(rng, ["none", "none", "one", "two"])
+    scenario = Scenario(rng)
+    for _ in range(160):
+        choice = rng.choice(["read", "read", "write", "rmw", "rmw", "fill", "wb", "wbfull"])
+        if choice == "read":
+            scenario.read(errors)
+        elif choice == "write":
+            scenario.write()
+        elif choice == "rmw":
+            scenario.rmw(errors)
+        elif choice == "fill":
+            scenario.fill()
+        else:
+            scenario.writeback(full=(choice == "wbfull"))
+    await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "fill", "merge", "ce", "ue", "wr"))
+
+
+@cocotb.test()
+async def dfi_ecc_off_plain(dut):
+    # ECC off: raw data one cycle after the PHY, no check bytes, no reports.
+    rng = random.Random(19)
+    errors = ErrorSource(rng, ["none", "one", "two"])
+    scenario = Scenario(rng, ecc_on=False)
+    for _ in range(60):
+        choice = rng.choice(["read", "write", "rmw"])
+        if choice == "read":
+            scenario.read(errors)
+        elif choice == "write":
+            scenario.write()
+        else:
+            scenario.rmw(errors)
+    assert not scenario.expect["ecc_rd"] and not scenario.expect["ecc_wr"]
+    await run(dut, scenario, ("ret", "merge", "wr"))
