@@ -6,10 +6,14 @@ rtl/pdm_age_matrix.v
 rtl/pdm_arb.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
+rtl/pdm_dfi_check.v
+rtl/pdm_dfi_merge.v
 rtl/pdm_dfi_rdret.v
 rtl/pdm_dfi_wdata.v
 rtl/pdm_ecc.v
 rtl/pdm_ecc_data.v
+rtl/pdm_ecc_dec.v
+rtl/pdm_ecc_enc.v
 rtl/pdm_ecc_mode.v
 rtl/pdm_ecc_tags.v
 rtl/pdm_fsw.v
