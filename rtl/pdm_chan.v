@@ -40,6 +40,7 @@ module pdm_chan (
 
     // refresh and maintenance configuration
     input wire        cfg_two_ranks,
+    input wire [ 1:0] cfg_row_bits,
     input wire        cfg_ref_en,
     input wire        cfg_mr4_en,
     input wire        cfg_zq_en,
@@ -48,6 +49,12 @@ module pdm_chan (
     input wire [23:0] cfg_zq_interval,
     input wire [ 6:0] cfg_postpone,
     input wire [ 6:0] cfg_urgent,
+
+    // ECC mode
+    input  wire ecc_on,
+    input  wire ecc_flush_req,
+    input  wire ecc_inval,
+    output wire chan_flush_done,
 
     // sequencer
     input wire       fsw_traffic_en,
@@ -105,7 +112,21 @@ module pdm_chan (
     output wire       chan_idle,
     output wire       chan_pullin_done,
     output wire [5:0] chan_rank_rate,
-    output wire       chan_rate_change
+    output wire       chan_rate_change,
+
+    // ECC error reports
+    output wire        chan_ce_valid,
+    output wire [ 1:0] chan_ce_count,
+    output wire [24:0] chan_ce_addr,
+    output wire [ 7:0] chan_ce_synd,
+    output wire [ 2:0] chan_ce_word,
+    output wire        chan_ce_rmw,
+    output wire        chan_ue_valid,
+    output wire [ 1:0] chan_ue_count,
+    output wire [24:0] chan_ue_addr,
+    output wire [ 7:0] chan_ue_synd,
+    output wire [ 2:0] chan_ue_word,
+    output wire        chan_ue_rmw
 );
 
   // ===========================================================================
@@ -115,6 +136,57 @@ module pdm_chan (
   // admission
   wire         sched_adm_valid;
   wire [  4:0] sched_adm_entry;
+  wire         sched_adm_ecc;
+  wire [  2:0] sched_adm_merge;
+  wire [  4:0] sched_adm_fill_entry;
+  wire [  4:0] sched_adm_wb_entry;
+  wire [  2:0] sched_adm_wb_merge;
+  wire         sched_ready_ecc;
+
+  // ECC lookup
+  wire         ecc_adm_use;
+  wire [  3:0] ecc_adm_line;
+  wire         ecc_adm_fill;
+  wire         ecc_adm_fill_rank;
+  wire [  2:0] ecc_adm_fill_bank;
+  wire [ 15:0] ecc_adm_fill_row;
+  wire [  4:0] ecc_adm_fill_col;
+  wire         ecc_adm_wait;
+  wire [  4:0] ecc_adm_wait_entry;
+  wire         ecc_adm_wb;
+  wire         ecc_adm_wb_full;
+  wire         ecc_adm_wb_rank;
+  wire [  2:0] ecc_adm_wb_bank;
+  wire [ 15:0] ecc_adm_wb_row;
+  wire [  4:0] ecc_adm_wb_col;
+  wire         ecc_room;
+  wire         ecc_fill_done_valid;
+  wire [  4:0] ecc_fill_done_entry;
+  wire         ecc_copy_done_valid;
+  wire [  4:0] ecc_copy_done_entry;
+  wire         ecc_col_hold;
+  wire         ecc_idle;
+
+  // ECC cache ports
+  wire         dfi_ecc_rd_valid;
+  wire [  3:0] dfi_ecc_rd_line;
+  wire [  2:0] dfi_ecc_rd_sector;
+  wire         dfi_ecc_rd_unpin;
+  wire [ 63:0] ecc_rd_bytes;
+  wire         dfi_ecc_wr_valid;
+  wire [  3:0] dfi_ecc_wr_line;
+  wire [  2:0] dfi_ecc_wr_sector;
+  wire [ 63:0] dfi_ecc_wr_bytes;
+  wire         dfi_fill_valid;
+  wire [  3:0] dfi_fill_line;
+  wire [  1:0] dfi_fill_beat;
+  wire [  4:0] dfi_fill_entry;
+  wire [127:0] dfi_fill_data;
+  wire         ecc_copy_valid;
+  wire [  2:0] ecc_copy_merge;
+  wire [  1:0] ecc_copy_beat;
+  wire [127:0] ecc_copy_data;
+  wire [  1:0] ecc_copy_sector_valid;
 
   // scheduler command
   wire         sched_cmd_valid;
@@ -128,6 +200,8 @@ module pdm_chan (
   wire [  1:0] sched_cmd_port;
   wire [  3:0] sched_cmd_slot;
   wire [  2:0] sched_cmd_merge;
+  wire         sched_cmd_ecc;
+  wire [  3:0] sched_cmd_eline;
   wire [ 15:0] sched_bank_busy;
   wire         sched_idle;
   wire [  5:0] sched_count;
@@ -174,7 +248,7 @@ module pdm_chan (
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
-  assign chan_idle = sched_idle & dfi_idle;
+  assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
   // Queue depth and the all-bank precharge ready are for the switch
   // sequencer's drain step, which this release does not have.
@@ -205,6 +279,34 @@ module pdm_chan (
       .arb_req_col      (arb_req_col),
       .arb_beat_valid   (arb_beat_valid),
       .arb_beat_index   (arb_beat_index),
+      .ecc_on              (ecc_on),
+      .ecc_adm_use         (ecc_adm_use),
+      .ecc_adm_line        (ecc_adm_line),
+      .ecc_adm_fill        (ecc_adm_fill),
+      .ecc_adm_fill_rank   (ecc_adm_fill_rank),
+      .ecc_adm_fill_bank   (ecc_adm_fill_bank),
+      .ecc_adm_fill_row    (ecc_adm_fill_row),
+      .ecc_adm_fill_col    (ecc_adm_fill_col),
+      .ecc_adm_wait        (ecc_adm_wait),
+      .ecc_adm_wait_entry  (ecc_adm_wait_entry),
+      .ecc_adm_wb          (ecc_adm_wb),
+      .ecc_adm_wb_full     (ecc_adm_wb_full),
+      .ecc_adm_wb_rank     (ecc_adm_wb_rank),
+      .ecc_adm_wb_bank     (ecc_adm_wb_bank),
+      .ecc_adm_wb_row      (ecc_adm_wb_row),
+      .ecc_adm_wb_col      (ecc_adm_wb_col),
+      .ecc_room            (ecc_room),
+      .ecc_fill_done_valid (ecc_fill_done_valid),
+      .ecc_fill_done_entry (ecc_fill_done_entry),
+      .ecc_copy_done_valid (ecc_copy_done_valid),
+      .ecc_copy_done_entry (ecc_copy_done_entry),
+      .ecc_col_hold        (ecc_col_hold),
+      .sched_adm_fill_entry(sched_adm_fill_entry),
+      .sched_adm_wb_entry  (sched_adm_wb_entry),
+      .sched_adm_wb_merge  (sched_adm_wb_merge),
+      .sched_ready_ecc     (sched_ready_ecc),
+      .sched_adm_ecc       (sched_adm_ecc),
+      .sched_adm_merge     (sched_adm_merge),
       .sched_ready_rd   (sched_ready_rd),
       .sched_ready_wr   (sched_ready_wr),
       .sched_ready_rmw  (sched_ready_rmw),
@@ -229,6 +331,8 @@ module pdm_chan (
       .sched_cmd_port   (sched_cmd_port),
       .sched_cmd_slot   (sched_cmd_slot),
       .sched_cmd_merge  (sched_cmd_merge),
+      .sched_cmd_ecc    (sched_cmd_ecc),
+      .sched_cmd_eline  (sched_cmd_eline),
       .dfi_sched_accept (dfi_sched_accept),
       .dfi_acc_valid    (dfi_acc_valid),
       .dfi_acc_cmd      (dfi_acc_cmd),
@@ -240,6 +344,71 @@ module pdm_chan (
       .dfi_merge_line   (dfi_merge_line),
       .sched_idle       (sched_idle),
       .sched_count      (sched_count)
+  );
+
+  // ===========================================================================
+  // ECC line cache
+  // ===========================================================================
+
+  pdm_ecc u_ecc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ecc_on               (ecc_on),
+      .ecc_flush_req        (ecc_flush_req),
+      .ecc_inval            (ecc_inval),
+      .ecc_flush_done       (chan_flush_done),
+      .cfg_row_bits         (cfg_row_bits),
+      .arb_req_valid        (arb_req_valid),
+      .arb_req_kind         (arb_req_kind),
+      .arb_req_rank         (arb_req_rank),
+      .arb_req_bank         (arb_req_bank),
+      .arb_req_row          (arb_req_row),
+      .arb_req_col          (arb_req_col),
+      .ecc_adm_use          (ecc_adm_use),
+      .ecc_adm_line         (ecc_adm_line),
+      .ecc_adm_fill         (ecc_adm_fill),
+      .ecc_adm_fill_rank    (ecc_adm_fill_rank),
+      .ecc_adm_fill_bank    (ecc_adm_fill_bank),
+      .ecc_adm_fill_row     (ecc_adm_fill_row),
+      .ecc_adm_fill_col     (ecc_adm_fill_col),
+      .ecc_adm_wait         (ecc_adm_wait),
+      .ecc_adm_wait_entry   (ecc_adm_wait_entry),
+      .ecc_adm_wb           (ecc_adm_wb),
+      .ecc_adm_wb_full      (ecc_adm_wb_full),
+      .ecc_adm_wb_rank      (ecc_adm_wb_rank),
+      .ecc_adm_wb_bank      (ecc_adm_wb_bank),
+      .ecc_adm_wb_row       (ecc_adm_wb_row),
+      .ecc_adm_wb_col       (ecc_adm_wb_col),
+      .sched_adm_fill_entry (sched_adm_fill_entry),
+      .sched_adm_wb_entry   (sched_adm_wb_entry),
+      .sched_adm_wb_merge   (sched_adm_wb_merge),
+      .sched_ready_ecc      (sched_ready_ecc),
+      .ecc_room             (ecc_room),
+      .ecc_fill_done_valid  (ecc_fill_done_valid),
+      .ecc_fill_done_entry  (ecc_fill_done_entry),
+      .ecc_copy_done_valid  (ecc_copy_done_valid),
+      .ecc_copy_done_entry  (ecc_copy_done_entry),
+      .ecc_col_hold         (ecc_col_hold),
+      .ecc_idle             (ecc_idle),
+      .dfi_ecc_rd_valid     (dfi_ecc_rd_valid),
+      .dfi_ecc_rd_line      (dfi_ecc_rd_line),
+      .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
+      .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .ecc_rd_bytes         (ecc_rd_bytes),
+      .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
+      .dfi_ecc_wr_line      (dfi_ecc_wr_line),
+      .dfi_ecc_wr_sector    (dfi_ecc_wr_sector),
+      .dfi_ecc_wr_bytes     (dfi_ecc_wr_bytes),
+      .dfi_fill_valid       (dfi_fill_valid),
+      .dfi_fill_line        (dfi_fill_line),
+      .dfi_fill_beat        (dfi_fill_beat),
+      .dfi_fill_entry       (dfi_fill_entry),
+      .dfi_fill_data        (dfi_fill_data),
+      .ecc_copy_valid       (ecc_copy_valid),
+      .ecc_copy_merge       (ecc_copy_merge),
+      .ecc_copy_beat        (ecc_copy_beat),
+      .ecc_copy_data        (ecc_copy_data),
+      .ecc_copy_sector_valid(ecc_copy_sector_valid)
   );
 
   // ===========================================================================
@@ -343,8 +512,6 @@ module pdm_chan (
   // Command issue and data path
   // ===========================================================================
 
-  // The ECC ports of the DFI unit are tied off until the ECC cache is wired.
-  /* verilator lint_off PINCONNECTEMPTY */
   pdm_dfi u_dfi (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -373,8 +540,8 @@ module pdm_chan (
       .sched_cmd_port       (sched_cmd_port),
       .sched_cmd_slot       (sched_cmd_slot),
       .sched_cmd_merge      (sched_cmd_merge),
-      .sched_cmd_ecc        (1'b0),
-      .sched_cmd_eline      (4'd0),
+      .sched_cmd_ecc        (sched_cmd_ecc),
+      .sched_cmd_eline      (sched_cmd_eline),
       .dfi_sched_accept     (dfi_sched_accept),
       .dfi_acc_valid        (dfi_acc_valid),
       .dfi_acc_cmd          (dfi_acc_cmd),
@@ -383,8 +550,8 @@ module pdm_chan (
       .dfi_acc_row          (dfi_acc_row),
       .sched_adm_valid      (sched_adm_valid),
       .sched_adm_entry      (sched_adm_entry),
-      .sched_adm_ecc        (1'b0),
-      .sched_adm_merge      (3'd0),
+      .sched_adm_ecc        (sched_adm_ecc),
+      .sched_adm_merge      (sched_adm_merge),
       .arb_beat_valid       (arb_beat_valid),
       .arb_beat_index       (arb_beat_index),
       .arb_beat_data        (arb_beat_data),
@@ -399,37 +566,37 @@ module pdm_chan (
       .chan_ret_beat        (chan_ret_beat),
       .chan_ret_data        (chan_ret_data),
       .chan_ret_err         (chan_ret_err),
-      .dfi_ecc_rd_valid     (),
-      .dfi_ecc_rd_line      (),
-      .dfi_ecc_rd_sector    (),
-      .dfi_ecc_rd_unpin     (),
-      .ecc_rd_bytes         (64'd0),
-      .dfi_ecc_wr_valid     (),
-      .dfi_ecc_wr_line      (),
-      .dfi_ecc_wr_sector    (),
-      .dfi_ecc_wr_bytes     (),
-      .dfi_fill_valid       (),
-      .dfi_fill_line        (),
-      .dfi_fill_beat        (),
-      .dfi_fill_entry       (),
-      .dfi_fill_data        (),
-      .ecc_copy_valid       (1'b0),
-      .ecc_copy_merge       (3'd0),
-      .ecc_copy_beat        (2'd0),
-      .ecc_copy_data        (128'd0),
-      .ecc_copy_sector_valid(2'd0),
-      .dfi_ce_valid         (),
-      .dfi_ce_count         (),
-      .dfi_ce_addr          (),
-      .dfi_ce_synd          (),
-      .dfi_ce_word          (),
-      .dfi_ce_rmw           (),
-      .dfi_ue_valid         (),
-      .dfi_ue_count         (),
-      .dfi_ue_addr          (),
-      .dfi_ue_synd          (),
-      .dfi_ue_word          (),
-      .dfi_ue_rmw           (),
+      .dfi_ecc_rd_valid     (dfi_ecc_rd_valid),
+      .dfi_ecc_rd_line      (dfi_ecc_rd_line),
+      .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
+      .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .ecc_rd_bytes         (ecc_rd_bytes),
+      .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
+      .dfi_ecc_wr_line      (dfi_ecc_wr_line),
+      .dfi_ecc_wr_sector    (dfi_ecc_wr_sector),
+      .dfi_ecc_wr_bytes     (dfi_ecc_wr_bytes),
+      .dfi_fill_valid       (dfi_fill_valid),
+      .dfi_fill_line        (dfi_fill_line),
+      .dfi_fill_beat        (dfi_fill_beat),
+      .dfi_fill_entry       (dfi_fill_entry),
+      .dfi_fill_data        (dfi_fill_data),
+      .ecc_copy_valid       (ecc_copy_valid),
+      .ecc_copy_merge       (ecc_copy_merge),
+      .ecc_copy_beat        (ecc_copy_beat),
+      .ecc_copy_data        (ecc_copy_data),
+      .ecc_copy_sector_valid(ecc_copy_sector_valid),
+      .dfi_ce_valid         (chan_ce_valid),
+      .dfi_ce_count         (chan_ce_count),
+      .dfi_ce_addr          (chan_ce_addr),
+      .dfi_ce_synd          (chan_ce_synd),
+      .dfi_ce_word          (chan_ce_word),
+      .dfi_ce_rmw           (chan_ce_rmw),
+      .dfi_ue_valid         (chan_ue_valid),
+      .dfi_ue_count         (chan_ue_count),
+      .dfi_ue_addr          (chan_ue_addr),
+      .dfi_ue_synd          (chan_ue_synd),
+      .dfi_ue_word          (chan_ue_word),
+      .dfi_ue_rmw           (chan_ue_rmw),
       .dfi_mrr_valid        (dfi_mrr_valid),
       .dfi_mrr_value        (dfi_mrr_value),
       .dfi_idle             (dfi_idle),
@@ -448,6 +615,5 @@ module pdm_chan (
       .phy_mrr_valid        (phy_mrr_valid),
       .phy_mrr_value        (phy_mrr_value)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -434,6 +434,28 @@ module pdm_top #(
 
   // channel status
   wire [  1:0] chan_idle;
+  wire [  1:0] chan_flush_done;
+
+  // ECC mode and error reports
+  wire         cfg_ecc_en;
+  wire         ecc_on;
+  wire         ecc_busy;
+  wire         ecc_hold;
+  wire         ecc_flush_req;
+  wire         ecc_inval;
+  wire         port_accept_en;
+  wire [  1:0] ecc_ce_valid;
+  wire [  3:0] ecc_ce_count;
+  wire [ 49:0] ecc_ce_addr;
+  wire [ 15:0] ecc_ce_synd;
+  wire [  5:0] ecc_ce_word;
+  wire [  1:0] ecc_ce_rmw;
+  wire [  1:0] ecc_ue_valid;
+  wire [  3:0] ecc_ue_count;
+  wire [ 49:0] ecc_ue_addr;
+  wire [ 15:0] ecc_ue_synd;
+  wire [  5:0] ecc_ue_word;
+  wire [  1:0] ecc_ue_rmw;
   wire [  1:0] chan_pullin_done;
   wire [  5:0] chan0_rank_rate;
   wire [  5:0] chan1_rank_rate;
@@ -577,7 +599,7 @@ module pdm_top #(
           .cfg_two_ranks    (cfg_two_ranks),
           .cfg_row_bits     (cfg_row_bits),
           .cfg_bank_xor     (cfg_bank_xor),
-          .fsw_init_done    (fsw_init_done),
+          .fsw_init_done    (port_accept_en),
           .port_rd0_valid   (port_rd0_valid[p]),
           .arb_rd0_ready    (arb0_rd_ready[p]),
           .port_rd0_rank    (port_rd0_rank[p]),
@@ -766,7 +788,24 @@ module pdm_top #(
       .chan_idle       (chan_idle[0]),
       .chan_pullin_done(chan_pullin_done[0]),
       .chan_rank_rate  (chan0_rank_rate),
-      .chan_rate_change(chan_rate_change[0])
+      .chan_rate_change(chan_rate_change[0]),
+      .cfg_row_bits    (cfg_row_bits),
+      .ecc_on          (ecc_on),
+      .ecc_flush_req   (ecc_flush_req),
+      .ecc_inval       (ecc_inval),
+      .chan_flush_done (chan_flush_done[0]),
+      .chan_ce_valid   (ecc_ce_valid[0]),
+      .chan_ce_count   (ecc_ce_count[0*2+:2]),
+      .chan_ce_addr    (ecc_ce_addr[0*25+:25]),
+      .chan_ce_synd    (ecc_ce_synd[0*8+:8]),
+      .chan_ce_word    (ecc_ce_word[0*3+:3]),
+      .chan_ce_rmw     (ecc_ce_rmw[0]),
+      .chan_ue_valid   (ecc_ue_valid[0]),
+      .chan_ue_count   (ecc_ue_count[0*2+:2]),
+      .chan_ue_addr    (ecc_ue_addr[0*25+:25]),
+      .chan_ue_synd    (ecc_ue_synd[0*8+:8]),
+      .chan_ue_word    (ecc_ue_word[0*3+:3]),
+      .chan_ue_rmw     (ecc_ue_rmw[0])
   );
 
   // ===========================================================================
@@ -901,7 +940,24 @@ module pdm_top #(
       .chan_idle       (chan_idle[1]),
       .chan_pullin_done(chan_pullin_done[1]),
       .chan_rank_rate  (chan1_rank_rate),
-      .chan_rate_change(chan_rate_change[1])
+      .chan_rate_change(chan_rate_change[1]),
+      .cfg_row_bits    (cfg_row_bits),
+      .ecc_on          (ecc_on),
+      .ecc_flush_req   (ecc_flush_req),
+      .ecc_inval       (ecc_inval),
+      .chan_flush_done (chan_flush_done[1]),
+      .chan_ce_valid   (ecc_ce_valid[1]),
+      .chan_ce_count   (ecc_ce_count[1*2+:2]),
+      .chan_ce_addr    (ecc_ce_addr[1*25+:25]),
+      .chan_ce_synd    (ecc_ce_synd[1*8+:8]),
+      .chan_ce_word    (ecc_ce_word[1*3+:3]),
+      .chan_ce_rmw     (ecc_ce_rmw[1]),
+      .chan_ue_valid   (ecc_ue_valid[1]),
+      .chan_ue_count   (ecc_ue_count[1*2+:2]),
+      .chan_ue_addr    (ecc_ue_addr[1*25+:25]),
+      .chan_ue_synd    (ecc_ue_synd[1*8+:8]),
+      .chan_ue_word    (ecc_ue_word[1*3+:3]),
+      .chan_ue_rmw     (ecc_ue_rmw[1])
   );
 
   // ===========================================================================
@@ -989,6 +1045,26 @@ module pdm_top #(
   );
 
   // ===========================================================================
+  // ECC mode
+  // ===========================================================================
+
+  pdm_ecc_mode u_ecc_mode (
+      .clk           (clk),
+      .rst_n         (sync_rst_n),
+      .cfg_ecc_en    (cfg_ecc_en),
+      .port_idle     (port_idle),
+      .chan_idle     (chan_idle),
+      .ecc_flush_done(chan_flush_done),
+      .ecc_on        (ecc_on),
+      .ecc_busy      (ecc_busy),
+      .ecc_hold      (ecc_hold),
+      .ecc_flush_req (ecc_flush_req),
+      .ecc_inval     (ecc_inval)
+  );
+
+  assign port_accept_en = fsw_init_done && !ecc_hold;
+
+  // ===========================================================================
   // Initialization and set-point sequencer
   // ===========================================================================
 
@@ -1057,7 +1133,6 @@ module pdm_top #(
   // signals below; until it does they are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_top = &{1'b0,
-                      port_idle,
                       chan_pullin_done,
                       cfg_period,
                       cfg_tfc,
