@@ -60,22 +60,23 @@ module pdm_port_rob #(
 
   reg  [          ALL_SLOTS-1:0] port_slot_free_q;
   reg  [          ALL_SLOTS-1:0] port_slot_decerr_q;
-  reg  [             LINK_W-1:0] port_slot_link_q    [0:ALL_SLOTS-1];
+  reg  [             LINK_W-1:0] port_slot_link_q   [0:ALL_SLOTS-1];
   reg  [ALL_SLOTS*PDM_BEATS-1:0] port_rob_arrived_q;
-  reg  [ALL_SLOTS*PDM_BEATS-1:0] port_rob_err_q;
+  reg  [          ALL_SLOTS-1:0] port_slot_err_q;
+  wire [          ALL_SLOTS-1:0] port_slot_filled;
   wire                           rob_line_decerr;
 
   // ===========================================================================
   // Current line of the R engine
   // ===========================================================================
-  wire [  LINK_W+PDM_BEAT_W-1:0] port_rob_beat_index;
   wire [           OUT_ADDR_W:0] port_out_count;
   reg                            port_pipe_valid_q;
 
-  assign port_rob_beat_index = {rob_line, rob_beat};
+  // The channel can flag an uncorrectable error on any beat, and every beat
+  // of that line must answer SLVERR, so R waits until all four have arrived.
   assign rob_free = port_slot_free_q;
   assign rob_line_decerr = port_slot_decerr_q[rob_line];
-  assign rob_beat_ready = rob_line_decerr || port_rob_arrived_q[port_rob_beat_index];
+  assign rob_beat_ready = rob_line_decerr || port_slot_filled[rob_line];
   assign rob_line_next = port_slot_link_q[rob_line];
 
   // The output queue has room for every beat read so far
@@ -88,10 +89,9 @@ module pdm_port_rob #(
   wire [   ALL_SLOTS-1:0] port_slot_take;
   wire [   ALL_SLOTS-1:0] port_slot_spend;
   wire [   ALL_SLOTS-1:0] port_slot_give;
-  wire [   ALL_SLOTS-1:0] port_slot_filled;
   reg  [   ALL_SLOTS-1:0] port_slot_spent_q;
   reg  [ALL_SLOTS*PDM_BEATS-1:0] port_rob_fill;
-  reg  [ALL_SLOTS*PDM_BEATS-1:0] port_rob_fill_err;
+  reg  [   ALL_SLOTS-1:0] port_slot_fill_err;
   wire [ALL_SLOTS*PDM_BEATS-1:0] port_rob_clear;
   wire [PDM_NUM_CHANNELS-1:0] port_ret_own;
   integer fill_chan;
@@ -102,9 +102,9 @@ module pdm_port_rob #(
   assign port_slot_take  = rob_take ? (SLOT_ONE << rob_take_link) : {ALL_SLOTS{1'b0}};
   assign port_slot_spend = rob_consume ? (SLOT_ONE << rob_line) : {ALL_SLOTS{1'b0}};
 
-  // A narrow burst can finish with a line before all four beats are back, so
-  // the slot is released only once the channel has written every beat.
-  assign port_slot_give  = port_slot_spent_q & (port_slot_decerr_q | port_slot_filled);
+  // R reads a line only once all its beats are back, so a spent slot is
+  // released in the next cycle.
+  assign port_slot_give  = port_slot_spent_q;
   assign rob_ready       = port_slot_decerr_q | port_slot_filled;
 
   generate
@@ -119,8 +119,8 @@ module pdm_port_rob #(
   endgenerate
 
   always @(*) begin
-    port_rob_fill     = {(ALL_SLOTS * PDM_BEATS) {1'b0}};
-    port_rob_fill_err = {(ALL_SLOTS * PDM_BEATS) {1'b0}};
+    port_rob_fill      = {(ALL_SLOTS * PDM_BEATS) {1'b0}};
+    port_slot_fill_err = {ALL_SLOTS{1'b0}};
     for (fill_chan = 0; fill_chan < PDM_NUM_CHANNELS; fill_chan = fill_chan + 1) begin
       if (port_ret_own[fill_chan]) begin
         port_rob_fill[{
@@ -128,10 +128,8 @@ module pdm_port_rob #(
           ret_slot[fill_chan*PDM_SLOT_W+:PDM_SLOT_W],
           ret_beat[fill_chan*PDM_BEAT_W+:PDM_BEAT_W]
         }] = 1'b1;
-        port_rob_fill_err[{
-          fill_chan[0],
-          ret_slot[fill_chan*PDM_SLOT_W+:PDM_SLOT_W],
-          ret_beat[fill_chan*PDM_BEAT_W+:PDM_BEAT_W]
+        port_slot_fill_err[{
+          fill_chan[0], ret_slot[fill_chan*PDM_SLOT_W+:PDM_SLOT_W]
         }] = ret_err[fill_chan];
       end
     end
@@ -143,7 +141,7 @@ module pdm_port_rob #(
       port_slot_spent_q  <= {ALL_SLOTS{1'b0}};
       port_slot_decerr_q <= {ALL_SLOTS{1'b0}};
       port_rob_arrived_q <= {(ALL_SLOTS * PDM_BEATS) {1'b0}};
-      port_rob_err_q     <= {(ALL_SLOTS * PDM_BEATS) {1'b0}};
+      port_slot_err_q    <= {ALL_SLOTS{1'b0}};
       for (link = 0; link < ALL_SLOTS; link = link + 1) begin
         port_slot_link_q[link] <= {LINK_W{1'b0}};
       end
@@ -151,7 +149,7 @@ module pdm_port_rob #(
       port_slot_free_q   <= (port_slot_free_q & ~port_slot_take) | port_slot_give;
       port_slot_spent_q  <= (port_slot_spent_q & ~port_slot_give) | port_slot_spend;
       port_rob_arrived_q <= (port_rob_arrived_q & ~port_rob_clear) | port_rob_fill;
-      port_rob_err_q     <= (port_rob_err_q & ~port_rob_clear) | port_rob_fill_err;
+      port_slot_err_q    <= (port_slot_err_q & ~port_slot_give) | port_slot_fill_err;
       if (rob_take) begin
         port_slot_decerr_q[rob_take_link] <= rob_take_decerr;
       end
@@ -220,7 +218,7 @@ module pdm_port_rob #(
         port_pipe_id_q <= rob_read_id;
         port_pipe_last_q <= rob_read_last;
         port_pipe_resp_q <= rob_line_decerr ? PDM_RESP_DECERR
-                          : port_rob_err_q[port_rob_beat_index] ? PDM_RESP_SLVERR : PDM_RESP_OKAY;
+                          : port_slot_err_q[rob_line] ? PDM_RESP_SLVERR : PDM_RESP_OKAY;
       end
     end
   end

@@ -525,6 +525,11 @@ module pdm_top #(
   );
 
   // ===========================================================================
+  // ECC unit tie-offs
+  // ===========================================================================
+  wire ecc_on = 1'b0;  // driven by the ECC unit
+
+  // ===========================================================================
   // Host ports
   // ===========================================================================
 
@@ -577,6 +582,7 @@ module pdm_top #(
           .cfg_two_ranks    (cfg_two_ranks),
           .cfg_row_bits     (cfg_row_bits),
           .cfg_bank_xor     (cfg_bank_xor),
+          .cfg_ecc_on       (ecc_on),
           .fsw_init_done    (fsw_init_done),
           .port_rd0_valid   (port_rd0_valid[p]),
           .arb_rd0_ready    (arb0_rd_ready[p]),

@@ -111,6 +111,10 @@ module pdm_port_checker #(
     r_line, r_beat
   }]);
 
+  // No beat of a line leaves before the last beat of the line is back
+  a_read_after_line :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !r_decerr |-> &arrived[r_line*4+:4]);
+
   // Every held slot is on exactly one burst's line list
   int unsigned listed;
   always_comb begin

@@ -33,8 +33,8 @@ from port_model import (
     PortModel,
     beat_addresses,
     beat_lanes,
+    Poison,
     default_line,
-    poisoned,
 )
 
 PORT_INDEX = 2
@@ -148,7 +148,7 @@ class ChannelModel:
             self.ret["beat"].value = beat
             self.ret["data"].value = int.from_bytes(entry["data"][16 * beat:16 * beat + 16],
                                                     "little")
-            self.ret["err"].value = int(poisoned(self.index, entry["coords"], beat, self.poison))
+            self.ret["err"].value = int(self.poison.beat(self.index, entry["coords"], beat))
             entry["beat"] += 1
             if entry["beat"] == 4:
                 self.pending.remove(entry)
@@ -192,16 +192,16 @@ def pause_gen(rng, rate):
 
 class PortEnv:
     def __init__(self, dut, seed, two_ranks=1, row_bits=2, bank_xor=1, poison=False,
-                 channel_args=None):
+                 channel_args=None, ecc_on=0, poison_lines=None):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.amap = AddressMap(two_ranks, row_bits, bank_xor)
-        self.model = PortModel(self.amap, poison)
+        self.amap = AddressMap(two_ranks, row_bits, bank_xor, ecc_on)
+        self.poison = Poison(poison, poison_lines)
+        self.model = PortModel(self.amap, self.poison)
         if os.environ.get("PORT_TRACE"):
             self.model.trace_line = int(os.environ["PORT_TRACE"], 0) >> 6
             self.model.log = dut._log.info
-        self.cfg = (two_ranks, row_bits, bank_xor)
-        self.poison = poison
+        self.cfg = (two_ranks, row_bits, bank_xor, ecc_on)
         self.channel_args = channel_args or {}
         self.cycle = 0
         self.decerr_seen = []
@@ -209,6 +209,7 @@ class PortEnv:
         self.last_progress = 0
         self.w_rate = []
         self.r_rate = []
+        self.ar_rate = []
         self.ar_tags = deque()
         self.watchdog = 5000
         self.fatal = None
@@ -220,6 +221,7 @@ class PortEnv:
         dut.cfg_two_ranks.value = self.cfg[0]
         dut.cfg_row_bits.value = self.cfg[1]
         dut.cfg_bank_xor.value = self.cfg[2]
+        dut.cfg_ecc_on.value = self.cfg[3]
         dut.fsw_init_done.value = 0
         for name in ("awvalid", "wvalid", "arvalid", "bready", "rready"):
             getattr(dut, f"s_axi_{name}").value = 0
@@ -326,6 +328,7 @@ class PortEnv:
                                         f"cycles, {self.model.outstanding} bursts outstanding")
                 self.w_rate.append(int(dut.s_axi_wvalid.value) & int(dut.s_axi_wready.value))
                 self.r_rate.append(int(dut.s_axi_rvalid.value) & int(dut.s_axi_rready.value))
+                self.ar_rate.append(int(dut.s_axi_arvalid.value) & int(dut.s_axi_arready.value))
             except WatchdogError as err:
                 self.fatal = str(err)
                 self.dut._log.error(self.fatal)

@@ -24,21 +24,35 @@ class ModelError(AssertionError):
 # Address map
 # -----------------------------------------------------------------------------
 class AddressMap:
-    def __init__(self, two_ranks, row_bits, bank_xor):
+    def __init__(self, two_ranks, row_bits, bank_xor, ecc_on=0):
         self.two_ranks = int(two_ranks)
         self.row_bits = int(row_bits)
         self.bank_xor = int(bank_xor)
+        self.ecc_on = int(ecc_on)
         self.rows = {0: 14, 1: 15}.get(self.row_bits, 16)
-        self.size = 1 << (15 + self.two_ranks + self.rows)
+        self.row_lsb = 16 if self.two_ranks else 15
+        self.size = 1 << (self.row_lsb + self.rows)
+        # With ECC on, the top eighth of the rows of every bank holds check bits
+        self.carve_row = 7 << (self.rows - 3)
 
     def above(self, addr):
         return addr >= self.size
 
+    def carved(self, addr):
+        row = (addr >> self.row_lsb) & ((1 << self.rows) - 1)
+        return bool(self.ecc_on) and row >= self.carve_row
+
+    def decerr(self, addr):
+        return self.above(addr) or self.carved(addr)
+
+    def row_addr(self, row):
+        """Lowest host address of a row."""
+        return row << self.row_lsb
+
     def decode(self, addr):
         chan = (addr >> 6) & 1
         col = (addr >> 7) & 0x1F
-        row_lsb = 16 if self.two_ranks else 15
-        row = (addr >> row_lsb) & ((1 << self.rows) - 1)
+        row = (addr >> self.row_lsb) & ((1 << self.rows) - 1)
         rank = (addr >> 15) & 1 if self.two_ranks else 0
         bank = (addr >> 12) & 7
         if self.bank_xor:
@@ -58,13 +72,25 @@ def default_line(chan, coords):
     return out
 
 
-def poisoned(chan, coords, beat, enabled):
-    """Beats the channel model returns with an error, by DRAM place."""
-    if not enabled:
-        return False
-    rank, bank, row, col = coords
-    key = (chan * 131 + rank * 37 + bank * 11 + row * 7 + col * 3) % 29
-    return key == 0 and beat == (col & 3)
+class Poison:
+    """Beats the channel model returns with an error, by DRAM place: a hashed
+    spread over the memory, plus lines named with the beats to flag."""
+
+    def __init__(self, hashed=False, lines=None):
+        self.hashed = bool(hashed)
+        self.lines = dict(lines or {})
+
+    def beat(self, chan, coords, beat):
+        if beat in self.lines.get((chan, coords), ()):
+            return True
+        if not self.hashed:
+            return False
+        rank, bank, row, col = coords
+        key = (chan * 131 + rank * 37 + bank * 11 + row * 7 + col * 3) % 29
+        return key == 0 and beat == (col & 3)
+
+    def line(self, chan, coords):
+        return any(self.beat(chan, coords, beat) for beat in range(4))
 
 
 # -----------------------------------------------------------------------------
@@ -118,7 +144,7 @@ def line_runs(addrs, burst):
 class PortModel:
     """Expected responses of one port, fed from AXI handshakes."""
 
-    def __init__(self, amap, poison=False):
+    def __init__(self, amap, poison):
         self.amap = amap
         self.poison = poison
         self.memory = {}
@@ -180,14 +206,16 @@ class PortModel:
             raise ModelError("B before every W beat of its burst")
         beats = [self.w_beats.popleft() for _ in range(cmd["len"] + 1)]
         addrs = beat_addresses(cmd["addr"], cmd["len"], cmd["size"], cmd["burst"])
-        decerr = self.amap.above(cmd["addr"])
+        decerr = any(self.amap.decerr(addr) for addr in addrs)
         self.trace("B", cmd, addrs)
         want = RESP_DECERR if decerr else RESP_OKAY
         if bresp != want:
             raise ModelError(f"BRESP {bresp} for AW {cmd['addr']:#x}, expected {want}")
+        if any(self.amap.carved(addr) for addr in addrs):
+            self.cover["aw_carved"] += 1
         for run in line_runs(addrs, cmd["burst"]):
             base = addrs[run[0]] & ~(LINE_BYTES - 1)
-            if decerr:
+            if self.amap.decerr(base):
                 self.expect_decerr[(base, 1)] += 1
                 continue
             mask = 0
@@ -206,8 +234,8 @@ class PortModel:
                         raise ModelError(f"B for AW {cmd['addr']:#x} before its line at "
                                          f"{base:#x} was written")
                     self.write_matched[key] += 1
-        if not decerr:
-            for index, addr in enumerate(addrs):
+        for index, addr in enumerate(addrs):
+            if not self.amap.decerr(addr):
                 data, strb = beats[index]
                 base = addr & ~(BUS_BYTES - 1)
                 for lane in range(BUS_BYTES):
@@ -222,24 +250,29 @@ class PortModel:
     # Read side
     def ar(self, arid, addr, length, size, burst, qos, tag=None):
         addrs = beat_addresses(addr, length, size, burst)
-        decerr = self.amap.above(addr)
         self.cover[f"ar_burst{burst}_size{size}"] += 1
+        if any(self.amap.carved(beat_addr) for beat_addr in addrs):
+            self.cover["ar_carved"] += 1
         if addr % (1 << size):
             self.cover["ar_unaligned"] += 1
         beats = []
         for index, beat_addr in enumerate(addrs):
             lanes = list(beat_lanes(beat_addr, size, index == 0))
             base = beat_addr & ~(BUS_BYTES - 1)
-            if decerr:
+            if self.amap.decerr(beat_addr):
                 beats.append((RESP_DECERR, lanes, None))
                 continue
             values = {lane: self.read_byte(base + lane) for lane in lanes}
+            # An error on any beat of the line answers SLVERR on every beat
+            # that carries bytes of that line
             chan, coords = self.amap.decode(beat_addr)
-            bad = poisoned(chan, coords, (beat_addr >> 4) & 3, self.poison)
+            bad = self.poison.line(chan, coords)
+            if bad and not self.poison.beat(chan, coords, (beat_addr >> 4) & 3):
+                self.cover["r_slverr_other_beat"] += 1
             beats.append((RESP_SLVERR if bad else RESP_OKAY, lanes, values))
         for run in line_runs(addrs, burst):
             base = addrs[run[0]] & ~(LINE_BYTES - 1)
-            if decerr:
+            if self.amap.decerr(base):
                 self.expect_decerr[(base, 0)] += 1
             else:
                 chan, coords = self.amap.decode(base)

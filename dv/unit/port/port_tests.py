@@ -11,7 +11,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiMaster, AxiResp
 
 from port_env import BurstGen, PortEnv, pause_gen
-from port_model import BURST_INCR, ModelError
+from port_model import BURST_FIXED, BURST_INCR, BURST_WRAP, AddressMap, ModelError
 
 SEED = int(os.environ.get("PORT_SEED", "1"))
 
@@ -37,10 +37,11 @@ ALL_BURSTS = [f"{kind}_burst{burst}_size{size}" for kind in ("aw", "ar") for bur
 # -----------------------------------------------------------------------------
 # Random bursts through raw channel drivers
 # -----------------------------------------------------------------------------
-async def run_raw(dut, seed, count, cfg, gen_args, channel_args=None, poison=False):
-    env = PortEnv(dut, seed, *cfg, poison=poison, channel_args=channel_args)
-    await env.start()
-    env.raw_drivers()
+async def run_raw(dut, seed, count, cfg, gen_args, channel_args=None, poison=False, env=None):
+    if env is None:
+        env = PortEnv(dut, seed, *cfg, poison=poison, channel_args=channel_args)
+        await env.start()
+        env.raw_drivers()
     gen = BurstGen(env, **gen_args)
     writer = cocotb.start_soon(gen.writer(count))
     reader = cocotb.start_soon(gen.reader(count))
@@ -77,6 +78,144 @@ async def raw_ordering(dut):
                         channel_args=dict(rd_ready=0.4, wr_ready=0.4, ret_rate=0.5,
                                           latency=(2, 80)))
     report(env, "raw_ordering")
+
+
+# -----------------------------------------------------------------------------
+# Directed bursts through raw channel drivers
+# -----------------------------------------------------------------------------
+async def send_write(env, awid, addr, length, size, burst):
+    aw = env.aw_src._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, addr, length, size, burst
+    await env.aw_src.send(aw)
+    for index in range(length + 1):
+        w = env.w_src._transaction_obj()
+        w.wdata, w.wstrb, w.wlast = env.rng.getrandbits(128), 0xFFFF, int(index == length)
+        await env.w_src.send(w)
+
+
+async def send_read(env, arid, addr, length, size, burst):
+    ar = env.ar_src._transaction_obj()
+    ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst = arid, addr, length, size, burst
+    await env.ar_src.send(ar)
+
+
+async def directed(env, bursts):
+    """Every burst written, then every burst read back, in list order."""
+    for ident, burst in enumerate(bursts):
+        await send_write(env, ident % 4, *burst)
+    await env.wait_done()
+    for ident, burst in enumerate(bursts):
+        await send_read(env, ident % 4, *burst)
+    await env.wait_done()
+
+
+# -----------------------------------------------------------------------------
+# ECC carve-out
+# -----------------------------------------------------------------------------
+def carve_bursts(amap):
+    """Bursts at the carve-out boundary, at the device end and above it. An
+    AXI burst stays inside 4 KB and the row starts above bit 14, so a legal
+    burst never crosses the boundary; same-ID neighbours meet at it instead."""
+    edge = amap.row_addr(amap.carve_row)
+    row_bytes = amap.row_addr(1)
+    return [
+        (edge - 0x1000, 255, 4, BURST_INCR),
+        (edge - 0x100, 15, 4, BURST_INCR),
+        (edge, 15, 4, BURST_INCR),
+        (edge - 0x40, 3, 4, BURST_INCR),
+        (edge, 3, 4, BURST_INCR),
+        (edge + 0x20, 7, 2, BURST_WRAP),
+        (edge - 0x30, 11, 2, BURST_INCR),
+        (edge + 0x5040, 3, 4, BURST_FIXED),
+        (edge + 3 * row_bytes + 0x2080, 3, 4, BURST_INCR),
+        (edge - row_bytes + 0x3000, 63, 4, BURST_INCR),
+        (amap.size - 0x40, 3, 4, BURST_INCR),
+        (amap.size - 0x1000, 7, 3, BURST_INCR),
+        (amap.size, 3, 4, BURST_INCR),
+    ]
+
+
+async def run_carve(dut, seed, cfg, ecc_on):
+    env = PortEnv(dut, seed, *cfg, ecc_on=ecc_on)
+    await env.start()
+    env.raw_drivers()
+    await directed(env, carve_bursts(env.amap))
+    edge = env.amap.row_addr(env.amap.carve_row)
+    await run_raw(dut, seed, 150, cfg, dict(ids=8, base=edge - 0x8000, window=0x10000,
+                                            far=0.2, above=0.05, max_len=32), env=env)
+    return env
+
+
+@cocotb.test()
+async def carve_ecc_on(dut):
+    """ECC on, two ranks, 14 row bits: rows 0x3800 and up answer DECERR."""
+    env = await run_carve(dut, SEED + 5, (1, 0, 1), 1)
+    report(env, "carve_ecc_on", ["ar_carved", "aw_carved", "b_resp3", "r_resp3",
+                                 "b_resp0", "r_resp0"])
+
+
+@cocotb.test()
+async def carve_ecc_on_rows16(dut):
+    """ECC on, one rank, 16 row bits: rows 0xE000 and up answer DECERR."""
+    env = await run_carve(dut, SEED + 6, (0, 2, 1), 1)
+    report(env, "carve_ecc_on_rows16", ["ar_carved", "aw_carved", "b_resp3", "r_resp3"])
+
+
+@cocotb.test()
+async def carve_ecc_off(dut):
+    """ECC off, two ranks, 15 row bits: the top eighth of the rows is ordinary memory."""
+    env = await run_carve(dut, SEED + 7, (1, 1, 0), 0)
+    edge = env.amap.row_addr(7 << (env.amap.rows - 3))
+    carved = [(addr, write) for addr, write in env.decerr_seen if edge <= addr < env.amap.size]
+    if carved:
+        raise ModelError(f"DECERR below the device size with ECC off: {carved[:4]}")
+    report(env, "carve_ecc_off", ["b_resp3", "r_resp3", "b_resp0", "r_resp0"])
+
+
+# -----------------------------------------------------------------------------
+# SLVERR on a whole line
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def slverr_lines(dut):
+    """A flagged beat answers SLVERR on every R beat of its line, for full,
+    narrow, wrapping and fixed bursts, with the flagged beat early or late."""
+    base = 0x0020_0000
+    lines = [base + 0x40 * index for index in range(16)]
+    # Line index, flagged beats, burst
+    plan = [
+        (0, {0}, (lines[0], 3, 4, BURST_INCR)),
+        (1, {3}, (lines[1], 3, 4, BURST_INCR)),
+        (2, {3}, (lines[2] + 0x14, 3, 2, BURST_INCR)),
+        (3, {0}, (lines[3] + 0x30, 1, 4, BURST_WRAP)),
+        (4, {1, 2}, (lines[4] + 0x08, 15, 2, BURST_WRAP)),
+        (6, {2}, (lines[5] + 0x20, 3, 4, BURST_INCR)),
+        (7, {3}, (lines[7] + 0x05, 0, 0, BURST_INCR)),
+        (8, {0}, (lines[8] + 0x20, 3, 4, BURST_FIXED)),
+        (9, {3}, (lines[9] + 0x02, 6, 1, BURST_INCR)),
+        (10, {0}, (lines[10] + 0x3C, 0, 2, BURST_INCR)),
+        (12, {1}, (lines[11], 11, 4, BURST_INCR)),
+    ]
+    amap = AddressMap(1, 2, 1)
+    poison_lines = {amap.decode(lines[index]): beats for index, beats, _ in plan}
+    env = PortEnv(dut, SEED + 8, 1, 2, 1, poison_lines=poison_lines,
+                  channel_args=dict(ret_rate=0.3, latency=(2, 30), foreign=0.2))
+    await env.start()
+    env.raw_drivers()
+    for rounds in range(3):
+        for ident, (_, _, burst) in enumerate(plan):
+            await send_read(env, ident % 3, *burst)
+        await env.wait_done()
+    model = env.model
+    want = {"r_resp2", "r_resp0", "r_slverr_other_beat"}
+    missing = [item for item in want if model.cover[item] == 0]
+    if missing:
+        raise ModelError(f"slverr_lines never produced {missing}")
+    # Every beat of the flagged lines, bursts on lines 5 and 11 carry clean beats too
+    beats = sum(burst[1] + 1 for _, _, burst in plan) * 3
+    if model.beats_checked != beats:
+        raise ModelError(f"{model.beats_checked} R beats checked, expected {beats}")
+    dut._log.info(f"slverr_lines: {model.cover['r_resp2']} SLVERR and "
+                  f"{model.cover['r_resp0']} OKAY beats")
 
 
 # -----------------------------------------------------------------------------
@@ -173,6 +312,16 @@ async def throughput(dut):
     dut._log.info(f"R long burst: {beats} beats in {cycles} cycles")
     if beats != 256 or cycles > 256 + 4:
         raise ModelError(f"R throughput, long burst: {beats} beats in {cycles} cycles")
+
+    # Latency of one line read, logged for reference
+    env.r_rate.clear()
+    env.ar_rate.clear()
+    await send_read(env, 2, 0x0010_0400, 3, 4, BURST_INCR)
+    await env.wait_done()
+    start = env.ar_rate.index(1)
+    first = env.r_rate.index(1)
+    dut._log.info(f"R one line: first beat {first - start} cycles and last beat "
+                  f"{first - start + span(env.r_rate)[1] - 1} cycles after AR")
 
     # 64 one-line reads, alternating IDs
     env.r_rate.clear()

@@ -34,7 +34,8 @@ CHECKERS = [
     "dv/checkers/pdm_fifo_checker.sv",
     "dv/checkers/pdm_ram_checker.sv",
 ]
-TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "master_incr", "throughput"]
+TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "carve_ecc_on", "carve_ecc_on_rows16",
+         "carve_ecc_off", "slverr_lines", "master_incr", "throughput"]
 
 
 @pytest.fixture(scope="module")
