@@ -79,7 +79,22 @@ module pdm_regs (
     input  wire [  1:0] rate_change,
     input  wire [  3:0] port_decerr_valid,
     input  wire [127:0] port_decerr_addr,
-    input  wire [  3:0] port_decerr_write
+    input  wire [  3:0] port_decerr_write,
+    output wire         cfg_ecc_en,
+    input  wire         ecc_on,
+    input  wire         ecc_busy,
+    input  wire [  1:0] ecc_ce_valid,
+    input  wire [  3:0] ecc_ce_count,
+    input  wire [ 49:0] ecc_ce_addr,
+    input  wire [ 15:0] ecc_ce_synd,
+    input  wire [  5:0] ecc_ce_word,
+    input  wire [  1:0] ecc_ce_rmw,
+    input  wire [  1:0] ecc_ue_valid,
+    input  wire [  3:0] ecc_ue_count,
+    input  wire [ 49:0] ecc_ue_addr,
+    input  wire [ 15:0] ecc_ue_synd,
+    input  wire [  5:0] ecc_ue_word,
+    input  wire [  1:0] ecc_ue_rmw
 );
 
   // The shared includes declare every project constant, most unused here.
@@ -91,13 +106,14 @@ module pdm_regs (
   // ===========================================================================
   // Register tables
   // ===========================================================================
-  localparam integer NUM_GLOBAL = 11;
+  localparam integer NUM_GLOBAL = 12;
   localparam integer SP_SLOTS = 16;
   localparam integer SP_SLOT_W = 4;
   localparam integer SP_BLOCK_W = 32 * SP_SLOTS;
   localparam integer COUNT_W = 16;
   localparam integer GLOBAL_CTRL = 0;
   localparam integer GLOBAL_IRQ_ENABLE = 1;
+  localparam integer GLOBAL_ECC_CTRL = 11;
 
   // Word slots inside a set-point block
   localparam integer SLOT_TIM0 = {28'd0, PDM_SP_TIM0[5:2]};
@@ -129,22 +145,24 @@ module pdm_regs (
       7:       global_addr = PDM_REG_REF_CFG;
       8:       global_addr = PDM_REG_INIT_RESET;
       9:       global_addr = PDM_REG_INIT_CKE;
-      default: global_addr = PDM_REG_INIT_CMD;
+      10:      global_addr = PDM_REG_INIT_CMD;
+      default: global_addr = PDM_REG_ECC_CTRL;
     endcase
   endfunction
 
   // CTRL bit 0 is the start strobe and is never stored.
   function automatic [31:0] global_mask(input integer index);
     case (index)
-      0:       global_mask = 32'h0000_07DE;
-      1:       global_mask = 32'h0000_0007;
-      2:       global_mask = 32'h0000_3F3F;
-      3:       global_mask = 32'h0000_FFFF;
-      4:       global_mask = 32'h0000_000F;
-      5:       global_mask = 32'h0000_FFFF;
-      6:       global_mask = 32'h0000_FFFF;
-      7:       global_mask = 32'h0000_7F7F;
-      default: global_mask = 32'h00FF_FFFF;
+      0:        global_mask = 32'h0000_07DE;
+      1:        global_mask = 32'h0000_001F;
+      2:        global_mask = 32'h0000_3F3F;
+      3:        global_mask = 32'h0000_FFFF;
+      4:        global_mask = 32'h0000_000F;
+      5:        global_mask = 32'h0000_FFFF;
+      6:        global_mask = 32'h0000_FFFF;
+      7:        global_mask = 32'h0000_7F7F;
+      8, 9, 10: global_mask = 32'h00FF_FFFF;
+      default:  global_mask = 32'h0000_0001;
     endcase
   endfunction
 
@@ -160,7 +178,8 @@ module pdm_regs (
       7:       global_reset = 32'h0000_3038;
       8:       global_reset = 32'h0000_2710;
       9:       global_reset = 32'h0000_2710;
-      default: global_reset = 32'h0000_0064;
+      10:      global_reset = 32'h0000_0064;
+      default: global_reset = 32'h0000_0000;
     endcase
   endfunction
 
@@ -198,6 +217,8 @@ module pdm_regs (
 
   reg [NUM_GLOBAL-1:0] regs_global_hit;
   reg regs_ro_hit;
+  wire regs_ecc_hit = (apb_word_addr >= PDM_REG_ECC_COUNT0) &&
+      (apb_word_addr <= PDM_REG_ECC_UE_INFO1);
   reg [NUM_GLOBAL-1:0] regs_global_sel_q;
   reg [PDM_NUM_SP*SP_SLOTS-1:0] regs_sp_sel_q;
   reg regs_irq_sel_q;
@@ -210,7 +231,8 @@ module pdm_regs (
     end
     regs_ro_hit = (apb_word_addr == PDM_REG_ID) || (apb_word_addr == PDM_REG_STATUS) ||
         (apb_word_addr == PDM_REG_IRQ_STATUS) || (apb_word_addr == PDM_REG_DECERR_ADDR) ||
-        (apb_word_addr == PDM_REG_DECERR_INFO) || (apb_word_addr == PDM_REG_MR4_STATUS);
+        (apb_word_addr == PDM_REG_DECERR_INFO) || (apb_word_addr == PDM_REG_MR4_STATUS) ||
+        regs_ecc_hit;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -277,6 +299,7 @@ module pdm_regs (
   wire [31:0] regs_init_reset = regs_global_flat[32*8+:32];
   wire [31:0] regs_init_cke = regs_global_flat[32*9+:32];
   wire [31:0] regs_init_cmd = regs_global_flat[32*10+:32];
+  wire [31:0] regs_ecc_ctrl = regs_global_flat[32*GLOBAL_ECC_CTRL+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_two_ranks  = regs_ctrl[PDM_CTRL_TWO_RANKS];
@@ -297,6 +320,7 @@ module pdm_regs (
   assign cfg_init_reset = regs_init_reset[PDM_INIT_W-1:0];
   assign cfg_init_cke   = regs_init_cke[PDM_INIT_W-1:0];
   assign cfg_init_cmd   = regs_init_cmd[PDM_INIT_W-1:0];
+  assign cfg_ecc_en     = regs_ecc_ctrl[PDM_ECC_CTRL_EN];
 
   // Start strobe
   always @(posedge clk or negedge rst_n) begin
@@ -318,6 +342,8 @@ module pdm_regs (
   assign regs_irq_event[PDM_IRQ_INIT_DONE] = fsw_init_done && !regs_init_done_q;
   assign regs_irq_event[PDM_IRQ_DECERR] = |port_decerr_valid;
   assign regs_irq_event[PDM_IRQ_MR4] = |rate_change;
+  assign regs_irq_event[PDM_IRQ_ECC_CE] = |ecc_ce_valid;
+  assign regs_irq_event[PDM_IRQ_ECC_UE] = |ecc_ue_valid;
   assign regs_irq_clear = (regs_write && regs_irq_sel_q) ? regs_wdata[PDM_IRQ_W-1:0] :
       {PDM_IRQ_W{1'b0}};
 
@@ -371,6 +397,80 @@ module pdm_regs (
           regs_decerr_sum[COUNT_W-1:0];
     end
   end
+
+  // ===========================================================================
+  // ECC logs
+  // ===========================================================================
+  // Report r is channel r % 2, corrected for r < 2 and uncorrectable above
+  localparam integer ECC_REPORTS = 2 * PDM_NUM_CHANNELS;
+  localparam integer ECC_NUM_W = 2;
+  localparam integer ECC_INFO_W = PDM_ECC_INFO_RMW + 1;
+
+  wire [                ECC_REPORTS-1:0] regs_ecc_valid = {ecc_ue_valid, ecc_ce_valid};
+  wire [      ECC_REPORTS*ECC_NUM_W-1:0] regs_ecc_num = {ecc_ue_count, ecc_ce_count};
+  wire [ ECC_REPORTS*PDM_ECC_ADDR_W-1:0] regs_ecc_line = {ecc_ue_addr, ecc_ce_addr};
+  wire [ ECC_REPORTS*PDM_ECC_SYND_W-1:0] regs_ecc_synd = {ecc_ue_synd, ecc_ce_synd};
+  wire [ ECC_REPORTS*PDM_ECC_WORD_W-1:0] regs_ecc_word = {ecc_ue_word, ecc_ce_word};
+  wire [                ECC_REPORTS-1:0] regs_ecc_rmw = {ecc_ue_rmw, ecc_ce_rmw};
+  wire [ECC_REPORTS*PDM_ECC_COUNT_W-1:0] regs_ecc_count_flat;
+  wire [ ECC_REPORTS*PDM_ECC_ADDR_W-1:0] regs_ecc_addr_flat;
+  wire [     ECC_REPORTS*ECC_INFO_W-1:0] regs_ecc_info_flat;
+
+  genvar report;
+  generate
+    for (report = 0; report < ECC_REPORTS; report = report + 1) begin : g_ecc
+      reg  [PDM_ECC_COUNT_W-1:0] ecc_count_q;
+      reg  [ PDM_ECC_ADDR_W-1:0] ecc_addr_q;
+      reg  [     ECC_INFO_W-1:0] ecc_info_q;
+      wire [  PDM_ECC_COUNT_W:0] ecc_sum;
+
+      assign ecc_sum = {1'b0, ecc_count_q}
+                     + {{(PDM_ECC_COUNT_W - 1) {1'b0}}, regs_ecc_num[report*ECC_NUM_W+:ECC_NUM_W]};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ecc_count_q <= {PDM_ECC_COUNT_W{1'b0}};
+          ecc_addr_q  <= {PDM_ECC_ADDR_W{1'b0}};
+          ecc_info_q  <= {ECC_INFO_W{1'b0}};
+        end else if (regs_ecc_valid[report]) begin
+          ecc_count_q <= ecc_sum[PDM_ECC_COUNT_W] ? {PDM_ECC_COUNT_W{1'b1}}
+                                                  : ecc_sum[PDM_ECC_COUNT_W-1:0];
+          ecc_addr_q <= regs_ecc_line[report*PDM_ECC_ADDR_W+:PDM_ECC_ADDR_W];
+          ecc_info_q <= {
+            regs_ecc_rmw[report],
+            1'b0,
+            regs_ecc_word[report*PDM_ECC_WORD_W+:PDM_ECC_WORD_W],
+            regs_ecc_synd[report*PDM_ECC_SYND_W+:PDM_ECC_SYND_W]
+          };
+        end
+      end
+
+      assign regs_ecc_count_flat[report*PDM_ECC_COUNT_W+:PDM_ECC_COUNT_W] = ecc_count_q;
+      assign regs_ecc_addr_flat[report*PDM_ECC_ADDR_W+:PDM_ECC_ADDR_W]    = ecc_addr_q;
+      assign regs_ecc_info_flat[report*ECC_INFO_W+:ECC_INFO_W]            = ecc_info_q;
+    end
+  endgenerate
+
+  // Read views, channel c at report c (corrected) and c + 2 (uncorrectable)
+  function automatic [31:0] ecc_count_word(input integer chan);
+    ecc_count_word = {
+      regs_ecc_count_flat[(chan+PDM_NUM_CHANNELS)*PDM_ECC_COUNT_W+:PDM_ECC_COUNT_W],
+      regs_ecc_count_flat[chan*PDM_ECC_COUNT_W+:PDM_ECC_COUNT_W]
+    };
+  endfunction
+
+  function automatic [31:0] ecc_addr_word(input integer report_index);
+    ecc_addr_word = {
+      {(32 - PDM_ECC_ADDR_W) {1'b0}},
+      regs_ecc_addr_flat[report_index*PDM_ECC_ADDR_W+:PDM_ECC_ADDR_W]
+    };
+  endfunction
+
+  function automatic [31:0] ecc_info_word(input integer report_index);
+    ecc_info_word = {
+      {(32 - ECC_INFO_W) {1'b0}}, regs_ecc_info_flat[report_index*ECC_INFO_W+:ECC_INFO_W]
+    };
+  endfunction
 
   // ===========================================================================
   // Set-point blocks
@@ -514,6 +614,8 @@ module pdm_regs (
         regs_rd_word[PDM_STATUS_CUR_SP+:PDM_SP_W] = fsw_run_sp;
         regs_rd_word[PDM_STATUS_CH0_IDLE] = chan_idle[0];
         regs_rd_word[PDM_STATUS_CH1_IDLE] = chan_idle[1];
+        regs_rd_word[PDM_STATUS_ECC_ON] = ecc_on;
+        regs_rd_word[PDM_STATUS_ECC_BUSY] = ecc_busy;
       end
       PDM_REG_IRQ_STATUS: regs_rd_word[PDM_IRQ_W-1:0] = regs_irq_status_q;
       PDM_REG_DECERR_ADDR: regs_rd_word = regs_decerr_addr_q;
@@ -528,6 +630,16 @@ module pdm_regs (
         regs_rd_word[10:8]  = ch1_rank_rate[2:0];
         regs_rd_word[14:12] = ch1_rank_rate[5:3];
       end
+      PDM_REG_ECC_COUNT0: regs_rd_word = ecc_count_word(0);
+      PDM_REG_ECC_COUNT1: regs_rd_word = ecc_count_word(1);
+      PDM_REG_ECC_CE_ADDR0: regs_rd_word = ecc_addr_word(0);
+      PDM_REG_ECC_CE_INFO0: regs_rd_word = ecc_info_word(0);
+      PDM_REG_ECC_UE_ADDR0: regs_rd_word = ecc_addr_word(2);
+      PDM_REG_ECC_UE_INFO0: regs_rd_word = ecc_info_word(2);
+      PDM_REG_ECC_CE_ADDR1: regs_rd_word = ecc_addr_word(1);
+      PDM_REG_ECC_CE_INFO1: regs_rd_word = ecc_info_word(1);
+      PDM_REG_ECC_UE_ADDR1: regs_rd_word = ecc_addr_word(3);
+      PDM_REG_ECC_UE_INFO1: regs_rd_word = ecc_info_word(3);
       default: ;
     endcase
     if (regs_sp_hit) begin

@@ -527,7 +527,25 @@ module pdm_top #(
   // ===========================================================================
   // ECC unit tie-offs
   // ===========================================================================
-  wire ecc_on = 1'b0;  // driven by the ECC unit
+  wire        ecc_on = 1'b0;  // driven by the ECC unit
+  wire        ecc_busy = 1'b0;  // driven by the ECC unit
+  wire [ 1:0] ecc_ce_valid = 2'd0;  // driven by the ECC unit
+  wire [ 3:0] ecc_ce_count = 4'd0;  // driven by the ECC unit
+  wire [49:0] ecc_ce_addr = 50'd0;  // driven by the ECC unit
+  wire [15:0] ecc_ce_synd = 16'd0;  // driven by the ECC unit
+  wire [ 5:0] ecc_ce_word = 6'd0;  // driven by the ECC unit
+  wire [ 1:0] ecc_ce_rmw = 2'd0;  // driven by the ECC unit
+  wire [ 1:0] ecc_ue_valid = 2'd0;  // driven by the ECC unit
+  wire [ 3:0] ecc_ue_count = 4'd0;  // driven by the ECC unit
+  wire [49:0] ecc_ue_addr = 50'd0;  // driven by the ECC unit
+  wire [15:0] ecc_ue_synd = 16'd0;  // driven by the ECC unit
+  wire [ 5:0] ecc_ue_word = 6'd0;  // driven by the ECC unit
+  wire [ 1:0] ecc_ue_rmw = 2'd0;  // driven by the ECC unit
+
+  // The ECC unit will take the enable request, and until it does it is unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        cfg_ecc_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Host ports
@@ -991,7 +1009,22 @@ module pdm_top #(
       .rate_change      (chan_rate_change),
       .port_decerr_valid(port_decerr_valid),
       .port_decerr_addr (port_decerr_addr),
-      .port_decerr_write(port_decerr_write)
+      .port_decerr_write(port_decerr_write),
+      .cfg_ecc_en       (cfg_ecc_en),
+      .ecc_on           (ecc_on),
+      .ecc_busy         (ecc_busy),
+      .ecc_ce_valid     (ecc_ce_valid),
+      .ecc_ce_count     (ecc_ce_count),
+      .ecc_ce_addr      (ecc_ce_addr),
+      .ecc_ce_synd      (ecc_ce_synd),
+      .ecc_ce_word      (ecc_ce_word),
+      .ecc_ce_rmw       (ecc_ce_rmw),
+      .ecc_ue_valid     (ecc_ue_valid),
+      .ecc_ue_count     (ecc_ue_count),
+      .ecc_ue_addr      (ecc_ue_addr),
+      .ecc_ue_synd      (ecc_ue_synd),
+      .ecc_ue_word      (ecc_ue_word),
+      .ecc_ue_rmw       (ecc_ue_rmw)
   );
 
   // ===========================================================================

@@ -27,6 +27,17 @@
 #define PDM_REG_INIT_CKE            0x03Cu
 #define PDM_REG_INIT_CMD            0x040u
 #define PDM_REG_MR4_STATUS          0x044u
+#define PDM_REG_ECC_CTRL            0x048u
+#define PDM_REG_ECC_COUNT0          0x050u
+#define PDM_REG_ECC_COUNT1          0x054u
+#define PDM_REG_ECC_CE_ADDR0        0x058u
+#define PDM_REG_ECC_CE_INFO0        0x05Cu
+#define PDM_REG_ECC_UE_ADDR0        0x060u
+#define PDM_REG_ECC_UE_INFO0        0x064u
+#define PDM_REG_ECC_CE_ADDR1        0x068u
+#define PDM_REG_ECC_CE_INFO1        0x06Cu
+#define PDM_REG_ECC_UE_ADDR1        0x070u
+#define PDM_REG_ECC_UE_INFO1        0x074u
 
 #define PDM_ID_VALUE                0x50444D43u
 
@@ -64,15 +75,23 @@
 #define PDM_STATUS_CH0_IDLE_MASK    0x00000010u
 #define PDM_STATUS_CH1_IDLE         5u
 #define PDM_STATUS_CH1_IDLE_MASK    0x00000020u
+#define PDM_STATUS_ECC_ON           6u
+#define PDM_STATUS_ECC_ON_MASK      0x00000040u
+#define PDM_STATUS_ECC_BUSY         7u
+#define PDM_STATUS_ECC_BUSY_MASK    0x00000080u
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define PDM_IRQ_W                   3u
+#define PDM_IRQ_W                   5u
 #define PDM_IRQ_INIT_DONE           0u
 #define PDM_IRQ_INIT_DONE_MASK      0x00000001u
 #define PDM_IRQ_DECERR              1u
 #define PDM_IRQ_DECERR_MASK         0x00000002u
 #define PDM_IRQ_MR4                 2u
 #define PDM_IRQ_MR4_MASK            0x00000004u
+#define PDM_IRQ_ECC_CE              3u
+#define PDM_IRQ_ECC_CE_MASK         0x00000008u
+#define PDM_IRQ_ECC_UE              4u
+#define PDM_IRQ_ECC_UE_MASK         0x00000010u
 
 /* DECERR_INFO */
 #define PDM_DECERR_PORT             0u
@@ -110,6 +129,38 @@
 /* MR4_STATUS, 3-bit rate of channel c rank r at shift 8 * c + 4 * r */
 #define PDM_MR4_RATE_MASK           0x00000007u
 #define PDM_MR4_RATE_SHIFT(c, r)    (8u * (unsigned)(c) + 4u * (unsigned)(r))
+
+/* ECC_CTRL */
+#define PDM_ECC_CTRL_EN             0u
+#define PDM_ECC_CTRL_EN_MASK        0x00000001u
+
+/* ECC_COUNTn, counts of channel n saturating at 0xFFFF */
+#define PDM_ECC_COUNT_W             16u
+#define PDM_ECC_COUNT_CE            0u
+#define PDM_ECC_COUNT_CE_MASK       0x0000FFFFu
+#define PDM_ECC_COUNT_UE            16u
+#define PDM_ECC_COUNT_UE_MASK       0xFFFF0000u
+
+/* ECC_CE_ADDRn and ECC_UE_ADDRn, DRAM line of the logged word */
+#define PDM_ECC_ADDR_W              25u
+#define PDM_ECC_ADDR_COL            0u
+#define PDM_ECC_ADDR_COL_MASK       0x0000001Fu
+#define PDM_ECC_ADDR_ROW            5u
+#define PDM_ECC_ADDR_ROW_MASK       0x001FFFE0u
+#define PDM_ECC_ADDR_BANK           21u
+#define PDM_ECC_ADDR_BANK_MASK      0x00E00000u
+#define PDM_ECC_ADDR_RANK           24u
+#define PDM_ECC_ADDR_RANK_MASK      0x01000000u
+
+/* ECC_CE_INFOn and ECC_UE_INFOn */
+#define PDM_ECC_SYND_W              8u
+#define PDM_ECC_WORD_W              3u
+#define PDM_ECC_INFO_SYND           0u
+#define PDM_ECC_INFO_SYND_MASK      0x000000FFu
+#define PDM_ECC_INFO_WORD           8u
+#define PDM_ECC_INFO_WORD_MASK      0x00000700u
+#define PDM_ECC_INFO_RMW            12u
+#define PDM_ECC_INFO_RMW_MASK       0x00001000u
 
 /* REF_RATE values */
 #define PDM_RATE_4X                 0u

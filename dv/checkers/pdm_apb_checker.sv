@@ -34,6 +34,10 @@ module pdm_apb_checker (
   always_comb begin
     if (word_addr <= PDM_REG_MR4_STATUS) begin
       mapped = word_addr != GLOBAL_HOLE;
+    end else if (word_addr == PDM_REG_ECC_CTRL) begin
+      mapped = 1'b1;
+    end else if (word_addr >= PDM_REG_ECC_COUNT0 && word_addr <= PDM_REG_ECC_UE_INFO1) begin
+      mapped = 1'b1;
     end else if (word_addr >= PDM_REG_SP_BASE && word_addr < SP_END) begin
       mapped = word_addr[5:0] != SP_HOLE;
     end else begin

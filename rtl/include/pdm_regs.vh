@@ -24,6 +24,17 @@ localparam [11:0]  PDM_REG_INIT_RESET  = 12'h038;
 localparam [11:0]  PDM_REG_INIT_CKE    = 12'h03C;
 localparam [11:0]  PDM_REG_INIT_CMD    = 12'h040;
 localparam [11:0]  PDM_REG_MR4_STATUS  = 12'h044;
+localparam [11:0]  PDM_REG_ECC_CTRL    = 12'h048;
+localparam [11:0]  PDM_REG_ECC_COUNT0  = 12'h050;
+localparam [11:0]  PDM_REG_ECC_COUNT1  = 12'h054;
+localparam [11:0]  PDM_REG_ECC_CE_ADDR0 = 12'h058;
+localparam [11:0]  PDM_REG_ECC_CE_INFO0 = 12'h05C;
+localparam [11:0]  PDM_REG_ECC_UE_ADDR0 = 12'h060;
+localparam [11:0]  PDM_REG_ECC_UE_INFO0 = 12'h064;
+localparam [11:0]  PDM_REG_ECC_CE_ADDR1 = 12'h068;
+localparam [11:0]  PDM_REG_ECC_CE_INFO1 = 12'h06C;
+localparam [11:0]  PDM_REG_ECC_UE_ADDR1 = 12'h070;
+localparam [11:0]  PDM_REG_ECC_UE_INFO1 = 12'h074;
 
 localparam [31:0]  PDM_ID_VALUE        = 32'h5044_4D43;
 
@@ -43,12 +54,16 @@ localparam integer PDM_STATUS_INIT_BUSY = 1;
 localparam integer PDM_STATUS_CUR_SP   = 2;
 localparam integer PDM_STATUS_CH0_IDLE = 4;
 localparam integer PDM_STATUS_CH1_IDLE = 5;
+localparam integer PDM_STATUS_ECC_ON   = 6;
+localparam integer PDM_STATUS_ECC_BUSY = 7;
 
 // Interrupt bits
-localparam integer PDM_IRQ_W           = 3;
+localparam integer PDM_IRQ_W           = 5;
 localparam integer PDM_IRQ_INIT_DONE   = 0;
 localparam integer PDM_IRQ_DECERR      = 1;
 localparam integer PDM_IRQ_MR4         = 2;
+localparam integer PDM_IRQ_ECC_CE      = 3;
+localparam integer PDM_IRQ_ECC_UE      = 4;
 
 // DECERR_INFO fields
 localparam integer PDM_DECERR_PORT     = 0;
@@ -62,6 +77,28 @@ localparam integer PDM_WM_LOW          = 8;
 // REF_CFG fields
 localparam integer PDM_REF_POSTPONE    = 0;
 localparam integer PDM_REF_URGENT      = 8;
+
+// ECC_CTRL fields
+localparam integer PDM_ECC_CTRL_EN     = 0;
+
+// ECC_COUNTn fields
+localparam integer PDM_ECC_COUNT_W     = 16;
+localparam integer PDM_ECC_COUNT_CE    = 0;
+localparam integer PDM_ECC_COUNT_UE    = 16;
+
+// ECC_CE_ADDRn and ECC_UE_ADDRn fields
+localparam integer PDM_ECC_ADDR_W      = 25;
+localparam integer PDM_ECC_ADDR_COL    = 0;
+localparam integer PDM_ECC_ADDR_ROW    = 5;
+localparam integer PDM_ECC_ADDR_BANK   = 21;
+localparam integer PDM_ECC_ADDR_RANK   = 24;
+
+// ECC_CE_INFOn and ECC_UE_INFOn fields
+localparam integer PDM_ECC_SYND_W      = 8;
+localparam integer PDM_ECC_WORD_W      = 3;
+localparam integer PDM_ECC_INFO_SYND   = 0;
+localparam integer PDM_ECC_INFO_WORD   = 8;
+localparam integer PDM_ECC_INFO_RMW    = 12;
 
 // -----------------------------------------------------------------------------
 // Set-point blocks: base + index * stride

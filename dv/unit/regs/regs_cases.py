@@ -19,8 +19,8 @@ GLOBAL = [
     (0x004, "CTRL",         "RW",  0x0000_0706, [(1, 1), (3, 2), (4, 4), (7, 6),
                                                   (8, 8), (9, 9), (10, 10)]),
     (0x008, "STATUS",       "RO",  0x0000_0000, []),
-    (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, [(0, 0), (1, 1), (2, 2)]),
-    (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, [(0, 0), (1, 1), (2, 2)]),
+    (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, [(0, 0), (1, 1), (2, 2), (3, 3), (4, 4)]),
+    (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, [(0, 0), (1, 1), (2, 2), (3, 3), (4, 4)]),
     (0x018, "DECERR_ADDR",  "RO",  0x0000_0000, []),
     (0x01C, "DECERR_INFO",  "RO",  0x0000_0000, []),
     (0x020, "SCHED_WM",     "RW",  0x0000_0410, [(5, 0), (13, 8)]),
@@ -33,7 +33,26 @@ GLOBAL = [
     (0x03C, "INIT_CKE",     "RW",  0x0000_2710, [(23, 0)]),
     (0x040, "INIT_CMD",     "RW",  0x0000_0064, [(23, 0)]),
     (0x044, "MR4_STATUS",   "RO",  0x0000_0000, []),
+    (0x048, "ECC_CTRL",     "RW",  0x0000_0000, [(0, 0)]),
+    (0x050, "ECC_COUNT0",   "RO",  0x0000_0000, []),
+    (0x054, "ECC_COUNT1",   "RO",  0x0000_0000, []),
+    (0x058, "ECC_CE_ADDR0", "RO",  0x0000_0000, []),
+    (0x05C, "ECC_CE_INFO0", "RO",  0x0000_0000, []),
+    (0x060, "ECC_UE_ADDR0", "RO",  0x0000_0000, []),
+    (0x064, "ECC_UE_INFO0", "RO",  0x0000_0000, []),
+    (0x068, "ECC_CE_ADDR1", "RO",  0x0000_0000, []),
+    (0x06C, "ECC_CE_INFO1", "RO",  0x0000_0000, []),
+    (0x070, "ECC_UE_ADDR1", "RO",  0x0000_0000, []),
+    (0x074, "ECC_UE_INFO1", "RO",  0x0000_0000, []),
 ]
+
+# ECC log registers of channel c: count word, then address and info of the
+# corrected and the uncorrectable report
+ECC_COUNT = [0x050, 0x054]
+ECC_LOG = {("ce", 0): (0x058, 0x05C), ("ue", 0): (0x060, 0x064),
+           ("ce", 1): (0x068, 0x06C), ("ue", 1): (0x070, 0x074)}
+ECC_INPUTS = [f"ecc_{kind}_{name}" for kind in ("ce", "ue")
+              for name in ("valid", "count", "addr", "synd", "word", "rmw")]
 
 # Set-point block: offset, name, fields as (msb, lsb, is a timing field).
 # Timing fields reset to all ones, the mode-register fields to zero.
@@ -99,11 +118,14 @@ GLOBAL_VIEW = {
     "cfg_port_qos": (0x030, 15, 0), "cfg_postpone": (0x034, 6, 0),
     "cfg_urgent": (0x034, 14, 8), "cfg_init_reset": (0x038, 23, 0),
     "cfg_init_cke": (0x03C, 23, 0), "cfg_init_cmd": (0x040, 23, 0),
+    "cfg_ecc_en": (0x048, 0, 0),
 }
 
 IRQ_INIT_DONE = 1 << 0
 IRQ_DECERR = 1 << 1
 IRQ_MR4 = 1 << 2
+IRQ_ECC_CE = 1 << 3
+IRQ_ECC_UE = 1 << 4
 
 
 def field_mask(msb, lsb):
@@ -181,7 +203,8 @@ class RegsEnv:
         dut.rst_n.value = 0
         for name in ("fsw_run_sp", "fsw_tgt_sp", "fsw_init_done", "fsw_init_busy",
                      "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
-                     "port_decerr_valid", "port_decerr_addr", "port_decerr_write"):
+                     "port_decerr_valid", "port_decerr_addr", "port_decerr_write",
+                     "ecc_on", "ecc_busy", *ECC_INPUTS):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
@@ -295,7 +318,7 @@ async def regs_unmapped_pslverr(dut):
 
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
-    for required in [0x00C, 0x048, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC, 0x200, 0xFFC]:
+    for required in [0x00C, 0x04C, 0x078, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC, 0x200, 0xFFC]:
         assert required in holes
 
     for addr in holes:
@@ -455,6 +478,7 @@ async def regs_status_and_mr4(dut):
 
     for _ in range(40):
         done, busy = rng.getrandbits(1), rng.getrandbits(1)
+        ecc_on, ecc_busy = rng.getrandbits(1), rng.getrandbits(1)
         run_sp, idle = rng.getrandbits(2), rng.getrandbits(2)
         rate0, rate1 = rng.getrandbits(6), rng.getrandbits(6)
         await FallingEdge(dut.clk)
@@ -464,7 +488,10 @@ async def regs_status_and_mr4(dut):
         dut.chan_idle.value = idle
         dut.ch0_rank_rate.value = rate0
         dut.ch1_rank_rate.value = rate1
-        status = done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
+        dut.ecc_on.value = ecc_on
+        dut.ecc_busy.value = ecc_busy
+        status = (done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
+                  | (ecc_on << 6) | (ecc_busy << 7))
         await env.expect(0x008, status, "STATUS")
         mr4 = ((rate0 & 7) | ((rate0 >> 3) << 4) | ((rate1 & 7) << 8) |
                ((rate1 >> 3) << 12))
@@ -523,3 +550,206 @@ async def regs_set_point_views(dut):
     await ClockCycles(clk, 2)
     await ReadOnly()
     check_views(run_sp, tgt_sp, "after a write to the selected blocks")
+
+
+# -----------------------------------------------------------------------------
+# ECC logs
+# -----------------------------------------------------------------------------
+class EccModel:
+    """Expected ECC counters and last-report logs of both channels."""
+
+    def __init__(self):
+        self.count = {(kind, chan): 0 for kind in ("ce", "ue") for chan in range(2)}
+        self.addr = {key: 0 for key in self.count}
+        self.info = {key: 0 for key in self.count}
+
+    def report(self, kind, chan, count, addr, synd, word, rmw, times=1):
+        key = (kind, chan)
+        self.count[key] = min(0xFFFF, self.count[key] + count * times)
+        self.addr[key] = addr
+        self.info[key] = synd | (word << 8) | (rmw << 12)
+
+    def words(self):
+        out = {}
+        for chan in range(2):
+            out[ECC_COUNT[chan]] = self.count[("ce", chan)] | (self.count[("ue", chan)] << 16)
+        for key, (addr_off, info_off) in ECC_LOG.items():
+            out[addr_off] = self.addr[key]
+            out[info_off] = self.info[key]
+        return out
+
+
+class EccDriver:
+    def __init__(self, env):
+        self.env = env
+        self.model = EccModel()
+        self.rng = random.Random(15)
+
+    def random_report(self):
+        rng = self.rng
+        return dict(count=rng.choice([1, 2]), addr=rng.getrandbits(25), synd=rng.getrandbits(8),
+                    word=rng.getrandbits(3), rmw=rng.getrandbits(1))
+
+    async def drive(self, reports, cycles=1):
+        """Hold the reports, a dict of (kind, chan) to fields, for some cycles."""
+        dut = self.env.dut
+        await FallingEdge(dut.clk)
+        for kind in ("ce", "ue"):
+            valid = count = addr = synd = word = rmw = 0
+            for chan in range(2):
+                fields = reports.get((kind, chan))
+                if fields is None:
+                    # Idle fields carry noise that must not be logged
+                    noise = self.random_report()
+                    count |= noise["count"] << (2 * chan)
+                    addr |= noise["addr"] << (25 * chan)
+                    continue
+                valid |= 1 << chan
+                count |= fields["count"] << (2 * chan)
+                addr |= fields["addr"] << (25 * chan)
+                synd |= fields["synd"] << (8 * chan)
+                word |= fields["word"] << (3 * chan)
+                rmw |= fields["rmw"] << chan
+                self.model.report(kind, chan, times=cycles, **fields)
+            getattr(dut, f"ecc_{kind}_valid").value = valid
+            getattr(dut, f"ecc_{kind}_count").value = count
+            getattr(dut, f"ecc_{kind}_addr").value = addr
+            getattr(dut, f"ecc_{kind}_synd").value = synd
+            getattr(dut, f"ecc_{kind}_word").value = word
+            getattr(dut, f"ecc_{kind}_rmw").value = rmw
+        await ClockCycles(dut.clk, cycles, rising=False)
+        dut.ecc_ce_valid.value = 0
+        dut.ecc_ue_valid.value = 0
+
+    async def check(self, what):
+        for addr, value in sorted(self.model.words().items()):
+            await self.env.expect(addr, value, what)
+
+
+@cocotb.test()
+async def regs_ecc_reports(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    ecc = EccDriver(env)
+    rng = ecc.rng
+    keys = [(kind, chan) for kind in ("ce", "ue") for chan in range(2)]
+
+    await ecc.check("ECC logs after reset")
+
+    # One report at a time changes only its own channel and kind
+    for key in keys:
+        await ecc.drive({key: ecc.random_report()})
+        await ecc.check(f"after one {key[0]} report of channel {key[1]}")
+
+    # Every combination of reports in one cycle, including both kinds together
+    for combo in range(1, 16):
+        chosen = {key: ecc.random_report() for bit, key in enumerate(keys) if combo >> bit & 1}
+        await ecc.drive(chosen)
+        await ecc.check(f"after reports {sorted(chosen)}")
+
+    # Back-to-back random reports over many cycles
+    for _ in range(60):
+        chosen = {key: ecc.random_report() for key in keys if rng.random() < 0.4}
+        await ecc.drive(chosen, cycles=rng.randrange(1, 4))
+    await ecc.check("after random reports")
+
+    # Saturation: the corrected count of channel 0 climbs to 0xFFFD, then a
+    # report of two reaches 0xFFFF and more reports leave it there, while the
+    # other counters keep counting
+    fields = dict(addr=0x1AB_CDEF, synd=0x5A, word=6, rmw=1)
+    left = 0xFFFD - ecc.model.count[("ce", 0)]
+    await ecc.drive({("ce", 0): dict(count=2, **fields)}, cycles=left // 2)
+    if left % 2:
+        await ecc.drive({("ce", 0): dict(count=1, **fields)})
+    await ecc.check("channel 0 corrected count at 0xFFFD")
+    await ecc.drive({("ce", 0): dict(count=2, **fields)})
+    await ecc.check("channel 0 corrected count reaching 0xFFFF")
+    await ecc.drive({("ce", 0): dict(count=1, **fields), ("ue", 1): dict(count=1, **fields)},
+                    cycles=5)
+    await ecc.check("channel 0 corrected count held at 0xFFFF")
+    assert ecc.model.count[("ce", 0)] == 0xFFFF
+    await ecc.drive({key: dict(count=2, **fields) for key in keys}, cycles=33_000)
+    await ecc.check("every counter saturated")
+    assert all(value == 0xFFFF for value in ecc.model.count.values())
+
+    # Read-only: writes change nothing
+    for addr in ecc.model.words():
+        await env.write(addr, 0xFFFF_FFFF)
+    await ecc.check("after writes to the ECC logs")
+
+
+@cocotb.test()
+async def regs_ecc_irq(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    ecc = EccDriver(env)
+    clk = dut.clk
+
+    await env.expect(0x010, 0, "IRQ_STATUS after reset")
+
+    # Each kind raises its own bit on either channel
+    for chan in range(2):
+        await ecc.drive({("ce", chan): ecc.random_report()})
+        await env.expect(0x010, IRQ_ECC_CE, f"corrected report of channel {chan}")
+        assert int(dut.irq.value) == 0, "irq with every enable clear"
+        await env.write(0x010, IRQ_ECC_CE)
+        await env.expect(0x010, 0, "ECC_CE cleared")
+        await ecc.drive({("ue", chan): ecc.random_report()})
+        await env.expect(0x010, IRQ_ECC_UE, f"uncorrectable report of channel {chan}")
+        await env.write(0x010, IRQ_ECC_UE)
+        await env.expect(0x010, 0, "ECC_UE cleared")
+
+    await ecc.drive({("ce", 1): ecc.random_report(), ("ue", 0): ecc.random_report()})
+    await env.expect(0x010, IRQ_ECC_CE | IRQ_ECC_UE, "both kinds in one cycle")
+
+    # Enables and the level output
+    for enable in (IRQ_ECC_CE, IRQ_ECC_UE, IRQ_DECERR | IRQ_MR4 | IRQ_INIT_DONE, 0):
+        await env.write(0x014, enable)
+        await RisingEdge(clk)
+        await ReadOnly()
+        want = int(bool(enable & (IRQ_ECC_CE | IRQ_ECC_UE)))
+        assert int(dut.irq.value) == want, f"irq {int(dut.irq.value)} with enable {enable:#x}"
+
+    # W1C of one bit leaves the other
+    await env.write(0x014, IRQ_ECC_UE)
+    await env.write(0x010, IRQ_ECC_CE)
+    await env.expect(0x010, IRQ_ECC_UE, "after clear of ECC_CE")
+    await RisingEdge(clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1
+    await env.write(0x010, IRQ_ECC_UE)
+    await env.expect(0x010, 0, "after clear of ECC_UE")
+    await RisingEdge(clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def regs_ecc_ctrl(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    assert int(dut.cfg_ecc_en.value) == 0, "cfg_ecc_en after reset"
+    await env.write(0x048, 0xFFFF_FFFF)
+    await env.expect(0x048, 0x1, "ECC_CTRL after all ones")
+    assert int(dut.cfg_ecc_en.value) == 1
+    await env.write(0x048, 0x0000_0001, strb=0xE)
+    await env.write(0x048, 0x0000_0000, strb=0xE)
+    await env.expect(0x048, 0x1, "ECC_CTRL without byte-0 strobe")
+    await env.write(0x048, 0x0000_0000)
+    await env.expect(0x048, 0x0, "ECC_CTRL cleared")
+    assert int(dut.cfg_ecc_en.value) == 0
+
+    # EN is a request only, STATUS shows what is in force
+    await env.write(0x048, 0x1)
+    await env.expect(0x008, 0, "STATUS with EN set and the ECC unit idle")
+    for on, busy in ((0, 1), (1, 0), (1, 1)):
+        await FallingEdge(dut.clk)
+        dut.ecc_on.value = on
+        dut.ecc_busy.value = busy
+        await env.expect(0x008, (on << 6) | (busy << 7), f"STATUS with on {on} busy {busy}")
+
+    # 0x04C between ECC_CTRL and ECC_COUNT0 is unmapped
+    await env.read(0x04C, error=True)
+    await env.write(0x04C, 0xFFFF_FFFF, error=True)
+    await env.expect(0x048, 0x1, "ECC_CTRL after a write to 0x04C")

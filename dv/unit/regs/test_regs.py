@@ -29,6 +29,9 @@ CASES = [
     "regs_decerr_log",
     "regs_status_and_mr4",
     "regs_set_point_views",
+    "regs_ecc_reports",
+    "regs_ecc_irq",
+    "regs_ecc_ctrl",
 ]
 
 # -----------------------------------------------------------------------------
