@@ -270,6 +270,43 @@ module pdm_port_checker #(
       pdm_port.u_rd.rd_decerr_addr
   ));
 
+  // No line of the ECC carve-out reaches a channel
+  function automatic logic carved(input logic [1:0] row_bits, input logic [15:0] row);
+    case (row_bits)
+      2'd0:    return &row[13:11];
+      2'd1:    return &row[14:12];
+      default: return &row[15:13];
+    endcase
+  endfunction
+
+  a_carve_rd0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.port_rd0_valid && pdm_port.cfg_ecc_on
+      |-> !carved(
+      pdm_port.cfg_row_bits, pdm_port.port_rd0_row
+  ));
+
+  a_carve_rd1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.port_rd1_valid && pdm_port.cfg_ecc_on
+      |-> !carved(
+      pdm_port.cfg_row_bits, pdm_port.port_rd1_row
+  ));
+
+  a_carve_wr0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.port_wr0_valid && pdm_port.cfg_ecc_on
+      |-> !carved(
+      pdm_port.cfg_row_bits, pdm_port.port_wr0_row
+  ));
+
+  a_carve_wr1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdm_port.port_wr1_valid && pdm_port.cfg_ecc_on
+      |-> !carved(
+      pdm_port.cfg_row_bits, pdm_port.port_wr1_row
+  ));
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> !s_axi_bvalid && !s_axi_rvalid);
 
