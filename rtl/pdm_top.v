@@ -599,6 +599,7 @@ module pdm_top #(
           .cfg_two_ranks    (cfg_two_ranks),
           .cfg_row_bits     (cfg_row_bits),
           .cfg_bank_xor     (cfg_bank_xor),
+          .cfg_ecc_on       (ecc_on),
           .fsw_init_done    (port_accept_en),
           .port_rd0_valid   (port_rd0_valid[p]),
           .arb_rd0_ready    (arb0_rd_ready[p]),
@@ -1041,7 +1042,22 @@ module pdm_top #(
       .rate_change      (chan_rate_change),
       .port_decerr_valid(port_decerr_valid),
       .port_decerr_addr (port_decerr_addr),
-      .port_decerr_write(port_decerr_write)
+      .port_decerr_write(port_decerr_write),
+      .cfg_ecc_en       (cfg_ecc_en),
+      .ecc_on           (ecc_on),
+      .ecc_busy         (ecc_busy),
+      .ecc_ce_valid     (ecc_ce_valid),
+      .ecc_ce_count     (ecc_ce_count),
+      .ecc_ce_addr      (ecc_ce_addr),
+      .ecc_ce_synd      (ecc_ce_synd),
+      .ecc_ce_word      (ecc_ce_word),
+      .ecc_ce_rmw       (ecc_ce_rmw),
+      .ecc_ue_valid     (ecc_ue_valid),
+      .ecc_ue_count     (ecc_ue_count),
+      .ecc_ue_addr      (ecc_ue_addr),
+      .ecc_ue_synd      (ecc_ue_synd),
+      .ecc_ue_word      (ecc_ue_word),
+      .ecc_ue_rmw       (ecc_ue_rmw)
   );
 
   // ===========================================================================
