@@ -44,6 +44,12 @@ REG_INIT_RESET  = 0x038
 REG_INIT_CKE    = 0x03C
 REG_INIT_CMD    = 0x040
 REG_MR4_STATUS  = 0x044
+REG_ECC_CTRL    = 0x048
+REG_ECC_COUNT   = (0x050, 0x054)
+REG_ECC_CE_ADDR = (0x058, 0x068)
+REG_ECC_CE_INFO = (0x05C, 0x06C)
+REG_ECC_UE_ADDR = (0x060, 0x070)
+REG_ECC_UE_INFO = (0x064, 0x074)
 REG_SP_BASE     = 0x100
 REG_SP_STRIDE   = 0x040
 
@@ -62,10 +68,14 @@ STATUS_INIT_DONE = 1 << 0
 STATUS_INIT_BUSY = 1 << 1
 STATUS_CH0_IDLE = 1 << 4
 STATUS_CH1_IDLE = 1 << 5
+STATUS_ECC_ON   = 1 << 6
+STATUS_ECC_BUSY = 1 << 7
 
 IRQ_INIT_DONE   = 1 << 0
 IRQ_DECERR      = 1 << 1
 IRQ_MR4         = 1 << 2
+IRQ_ECC_CE      = 1 << 3
+IRQ_ECC_UE      = 1 << 4
 
 ROW_CODE = {14: 0, 15: 1, 16: 2}
 
@@ -492,6 +502,7 @@ class TopEnv:
         self.init_cmd = waits["INIT_CMD"]
         self.period_ps = int(round(self.set_point_period(sp) * 1000))
         self.model = RefModel(row_bits, two_ranks, log=self.log)
+        self.model.configure(row_bits, two_ranks, bank_xor)
         self.use_phy = phy
         self.bfm = bfm
         self.devices = []
@@ -688,10 +699,138 @@ class TopEnv:
             address += size
         await self.drain()
 
+    async def quiesce(self, limit=100_000):
+        """Drain the ports, then wait until both channels report idle."""
+        await self.drain(limit)
+        start = self.cycle()
+        idle = STATUS_CH0_IDLE | STATUS_CH1_IDLE
+        while (await self.read_reg(REG_STATUS)) & idle != idle:
+            if self.cycle() - start > limit:
+                raise AssertionError(f"channels not idle after {limit} cycles")
+            await ClockCycles(self.dut.clk, 8)
+
     def abandon_traffic(self):
         for port in self.ports:
             port.abandon()
         self.model.reset()
+
+    # -------------------------------------------------------------------------
+    # Inline ECC
+    # -------------------------------------------------------------------------
+    async def set_ecc(self, on, limit=50_000):
+        """Request an ECC mode and wait until it is in force."""
+        await self.write_reg(REG_ECC_CTRL, int(bool(on)))
+
+        # Requests accepted from here on run in the new mode, because the
+        # ports accept nothing while the change is pending.
+        self.model.set_ecc(on, self.cycle())
+        start = self.cycle()
+        while True:
+            status = await self.read_reg(REG_STATUS)
+            if bool(status & STATUS_ECC_ON) == bool(on) and \
+                    not status & STATUS_ECC_BUSY:
+                return self.cycle() - start
+            if self.cycle() - start > limit:
+                raise AssertionError(f"STATUS {status:#x}: ECC {int(on)} not "
+                                     f"in force after {limit} cycles")
+            await ClockCycles(self.dut.clk, 4)
+
+    async def evict_ecc_lines(self):
+        """Write back and invalidate both ECC line caches."""
+        await self.quiesce()
+        await self.set_ecc(False)
+        await self.set_ecc(True)
+
+    async def read_ecc(self, channel):
+        count = await self.read_reg(REG_ECC_COUNT[channel])
+        return {
+            "ce_count": count & 0xFFFF,
+            "ue_count": count >> 16,
+            "ce": (await self.read_reg(REG_ECC_CE_ADDR[channel]),
+                   await self.read_reg(REG_ECC_CE_INFO[channel])),
+            "ue": (await self.read_reg(REG_ECC_UE_ADDR[channel]),
+                   await self.read_reg(REG_ECC_UE_INFO[channel])),
+        }
+
+    async def check_ecc(self, channels=(0, 1)):
+        """Compare the ECC counters, logs and IRQ bits with the model."""
+        problems = []
+        status = await self.read_reg(REG_IRQ_STATUS)
+        for channel in channels:
+            got = await self.read_ecc(channel)
+            want = self.model.ecc_expected(channel)
+            for kind in (refmodel.CE, refmodel.UE):
+                low, high = want["count"][kind]
+                value = got[f"{kind}_count"]
+                if not low <= value <= high:
+                    span = f"{low}" if low == high else f"{low} to {high}"
+                    problems.append(f"channel {channel} {kind.upper()} count "
+                                    f"{value}, expected {span}")
+                if got[kind] not in want["log"][kind]:
+                    shown = ", ".join(f"({a:#x}, {i:#x})"
+                                      for a, i in sorted(want["log"][kind]))
+                    problems.append(f"channel {channel} {kind.upper()} "
+                                    f"ADDR/INFO ({got[kind][0]:#x}, "
+                                    f"{got[kind][1]:#x}), expected {shown}")
+                bit = IRQ_ECC_CE if kind == refmodel.CE else IRQ_ECC_UE
+                if want["irq"][kind] and not status & bit:
+                    problems.append(f"IRQ_STATUS {status:#x} without "
+                                    f"ECC_{kind.upper()}")
+        assert not problems, "; ".join(problems)
+
+    def line_key(self, address):
+        """Channel and device key of the data line of a host address."""
+        channel, rank, bank, row, column = refmodel.decode(
+            address, self.row_bits, self.two_ranks, self.bank_xor)
+        return channel, (rank, bank, row, column)
+
+    def ecc_key(self, address):
+        """Channel, device key of the ECC line and sector of a host address."""
+        return refmodel.ecc_line(address, self.row_bits, self.two_ranks,
+                                 self.bank_xor)
+
+    def ecc_address(self, address):
+        """Host address of the ECC line of a host address."""
+        return refmodel.ecc_host_address(address, self.row_bits,
+                                         self.two_ranks, self.bank_xor)
+
+    def inject_data(self, address, word, bits):
+        """Flip data bits of one stored word, bit i of the word being bit i."""
+        channel, key = self.line_key(address)
+        self.devices[channel].flip_bits(key, [64 * word + bit for bit in bits])
+        self.model.inject(address, word, data_bits=bits)
+
+    def inject_check(self, address, word, bits):
+        """Flip bits of a word's check byte in the carve-out.
+
+        The effect is defined only while the ECC line is not cached, so the
+        caller first forces it out (for example with evict_ecc_lines)."""
+        channel, key, sector = self.ecc_key(address)
+        self.devices[channel].flip_bits(
+            key, [64 * sector + 8 * word + bit for bit in bits])
+        self.model.inject(address, word, check_bits=bits)
+
+    def stored_line(self, address):
+        channel, key = self.line_key(address)
+        return self.devices[channel].read_raw(key)
+
+    def stored_sector(self, address):
+        channel, key, sector = self.ecc_key(address)
+        line = self.devices[channel].read_raw(key)
+        return line[8 * sector:8 * sector + 8]
+
+    async def zero_lines(self, addresses, port=0):
+        """Full writes of zero to every listed line."""
+        driver = self.ports[port]
+        for address in sorted(set(a & ~0x3F for a in addresses)):
+            driver.write_nowait(address, [(0, FULL_STROBE)] * 4, awid=port)
+        await self.drain()
+
+    async def zero_with_check_bytes(self, base, span, port=0):
+        """Zero a region and its carve-out sectors while ECC is off."""
+        lines = list(range(base & ~0x3F, base + span, 0x40))
+        await self.zero_lines(lines, port)
+        await self.zero_lines([self.ecc_address(a) for a in lines], port)
 
     # -------------------------------------------------------------------------
     # Throughput counters

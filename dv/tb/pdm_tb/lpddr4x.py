@@ -477,6 +477,32 @@ class Lpddr4xChannel:
         self.memory[key] = bytes(data)
 
     # -------------------------------------------------------------------------
+    # Stored bytes for error injection
+    # -------------------------------------------------------------------------
+    # A key is (rank, bank, row, column) as issued on the command bus, so the
+    # bank is the one after BANK_XOR and the row and column are DRAM values.
+    def read_raw(self, key):
+        return bytes(self.read_line(key))
+
+    def write_raw(self, key, data):
+        if len(data) != 64:
+            raise ValueError(f"a stored line holds 64 bytes, not {len(data)}")
+        self.write_line(key, data)
+
+    def flip_bits(self, key, bits):
+        """Invert stored bits of a line, bit i being bit i % 8 of byte i / 8."""
+        line = bytearray(self.read_raw(key))
+        for bit in bits:
+            if not 0 <= bit < 512:
+                raise ValueError(f"bit {bit} is outside a 64-byte line")
+            line[bit // 8] ^= 1 << (bit % 8)
+        self.write_line(key, line)
+
+    def flip_byte(self, key, offset, mask):
+        self.flip_bits(key, [8 * offset + bit for bit in range(8)
+                             if mask >> bit & 1])
+
+    # -------------------------------------------------------------------------
     # Command entry
     # -------------------------------------------------------------------------
     def issue(self, frames, time):

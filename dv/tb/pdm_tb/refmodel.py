@@ -4,6 +4,8 @@
 
 from collections import deque
 
+from . import secded
+
 LINE_BYTES = 64
 BUS_BYTES = 16
 NUM_PORTS = 4
@@ -24,6 +26,14 @@ MAX_STATES = 256
 
 class ModelError(AssertionError):
     pass
+
+
+# ECC report kinds and the fields of ECC_CE_INFO and ECC_UE_INFO
+CE = "ce"
+UE = "ue"
+INFO_WORD_LSB = 8
+INFO_RMW = 1 << 12
+COUNT_LIMIT = 0xFFFF
 
 
 # -----------------------------------------------------------------------------
@@ -58,6 +68,45 @@ def encode(channel, rank, bank, row, column, row_bits=16, two_ranks=True,
     else:
         address |= row << 15
     return address
+
+
+def in_carveout(address, row_bits=16, two_ranks=True):
+    """True for a host address in the top eighth of the rows of its bank."""
+    row = decode(address, row_bits, two_ranks)[3]
+    return row >> (row_bits - 3) == 0x7
+
+
+def ecc_line(address, row_bits=16, two_ranks=True, bank_xor=False):
+    """Channel, DRAM ECC line (rank, bank, row, column) and sector of a line."""
+    channel, rank, bank, row, column = decode(address, row_bits, two_ranks,
+                                              bank_xor)
+    ecc_row = (0x7 << (row_bits - 3)) | (row >> 3)
+    ecc_column = ((row & 0x7) << 2) | (column >> 3)
+    return channel, (rank, bank ^ 4, ecc_row, ecc_column), column & 0x7
+
+
+def ecc_host_address(address, row_bits=16, two_ranks=True, bank_xor=False):
+    """Host address of the ECC line that holds the check bytes of a line."""
+    channel, (rank, bank, row, column), _ = ecc_line(address, row_bits,
+                                                     two_ranks, bank_xor)
+    return encode(channel, rank, bank, row, column, row_bits, two_ranks,
+                  bank_xor)
+
+
+def ecc_covered(address, row_bits=16, two_ranks=True, bank_xor=False):
+    """Host line addresses whose check bytes an ECC line holds, by sector."""
+    channel, rank, bank, row, column = decode(address, row_bits, two_ranks,
+                                              bank_xor)
+    data_row = ((row & ((1 << (row_bits - 3)) - 1)) << 3) | (column >> 2)
+    base_column = (column & 0x3) << 3
+    return [encode(channel, rank, bank ^ 4, data_row, base_column | sector,
+                   row_bits, two_ranks, bank_xor) for sector in range(8)]
+
+
+def dram_line_field(address, row_bits=16, two_ranks=True, bank_xor=False):
+    """Line address in the layout of ECC_CE_ADDR and ECC_UE_ADDR."""
+    _, rank, bank, row, column = decode(address, row_bits, two_ranks, bank_xor)
+    return column | (row << 5) | (bank << 21) | (rank << 24)
 
 
 # -----------------------------------------------------------------------------
@@ -426,7 +475,8 @@ class WriteBurst:
 
 class ReadBurst:
     __slots__ = ("arid", "address", "start", "pieces", "beats", "length",
-                 "received", "piece_index", "piece_data", "size", "burst")
+                 "received", "piece_index", "piece_data", "size", "burst",
+                 "expect")
 
     def __init__(self, arid, address, start, pieces, length, size, burst):
         self.arid = arid
@@ -439,6 +489,7 @@ class ReadBurst:
         self.received = 0
         self.piece_index = 0
         self.piece_data = {}
+        self.expect = []
 
 
 # -----------------------------------------------------------------------------
@@ -451,11 +502,15 @@ class RefModel:
         self.stats = {"reads": 0, "writes": 0, "lines_checked": 0,
                       "bytes_only_checks": 0, "decerr_lines": 0,
                       "resolved": 0}
+        self.ecc_on = False
         self.configure(row_bits, two_ranks)
         self.reset()
 
-    def configure(self, row_bits=16, two_ranks=True):
+    def configure(self, row_bits=16, two_ranks=True, bank_xor=False):
         self.size = device_size(row_bits, two_ranks)
+        self.row_bits = row_bits
+        self.two_ranks = two_ranks
+        self.bank_xor = bank_xor
 
     def reset(self):
         self.lines = {}
@@ -465,6 +520,7 @@ class RefModel:
         self.reads = [dict() for _ in range(NUM_PORTS)]
         self.current = [None] * NUM_PORTS
         self.decerr_log = []
+        self._reset_ecc()
 
     def fail(self, text):
         self.errors.append(text)
@@ -489,6 +545,13 @@ class RefModel:
                     horizon = min(horizon, burst.start)
         return horizon
 
+    def _outside(self, line):
+        address = line * LINE_BYTES
+        if address >= self.size:
+            return True
+        return self.ecc_on and in_carveout(address, self.row_bits,
+                                           self.two_ranks)
+
     def _line(self, line):
         entry = self.lines.get(line)
         if entry is None:
@@ -509,7 +572,7 @@ class RefModel:
         lanes = beat_lanes(address, length, size, burst)
         pieces = line_pieces(address, length, size, burst)
         for line, members in pieces:
-            if line * LINE_BYTES >= self.size:
+            if self._outside(line):
                 record.decerr = True
                 self.stats["decerr_lines"] += 1
                 self.decerr_log.append((line * LINE_BYTES, port, True,
@@ -527,6 +590,7 @@ class RefModel:
                         data[offset] = (value >> (8 * lane)) & 0xFF
             if not mask:
                 continue
+            self._ecc_write(port, line, mask)
             self.serial += 1
             self.port_order[port] += 1
             write = LineWrite(self.serial, port, self.port_order[port], cycle,
@@ -562,10 +626,13 @@ class RefModel:
         record = ReadBurst(arid, address, cycle, pieces, length + 1, size,
                            burst)
         for line, members in pieces:
-            if line * LINE_BYTES >= self.size:
+            if self._outside(line):
                 self.stats["decerr_lines"] += 1
                 self.decerr_log.append((line * LINE_BYTES, port, False,
                                         members[0][1][0]))
+                record.expect.append(({RESP_DECERR}, False))
+            else:
+                record.expect.append(self._ecc_read(line))
         self.reads[port].setdefault(arid, deque()).append(record)
         self.stats["reads"] += 1
         return record
@@ -585,11 +652,12 @@ class RefModel:
         beat = burst.received
         burst.received += 1
         line, members = burst.pieces[burst.piece_index]
-        above = line * LINE_BYTES >= self.size
-        expect = RESP_DECERR if above else RESP_OKAY
-        if rresp != expect:
+        allowed, checked = burst.expect[burst.piece_index]
+        above = RESP_DECERR in allowed
+        if rresp not in allowed:
             self.fail(f"port {port}: RRESP {rresp} on beat {beat} of read "
-                      f"{burst.address:#x} id {rid:#x}, expected {expect}")
+                      f"{burst.address:#x} id {rid:#x} (line {line * 64:#x}), "
+                      f"expected {' or '.join(map(str, sorted(allowed)))}")
         want_last = burst.received == burst.length
         if bool(last) != want_last:
             self.fail(f"port {port}: RLAST {int(bool(last))} on beat {beat} of "
@@ -600,7 +668,7 @@ class RefModel:
             lane = byte_address % BUS_BYTES
             burst.piece_data[byte_address % LINE_BYTES] = (data >> (8 * lane)) & 0xFF
         if beat == members[-1][0]:
-            if not above:
+            if not above and checked:
                 self._check_piece(port, burst, line, cycle)
             burst.piece_data = {}
             burst.piece_index += 1
@@ -656,6 +724,200 @@ class RefModel:
             for write in entry.history[-6:]:
                 text += f"\n  history {write}"
         self.fail(text)
+
+    # -------------------------------------------------------------------------
+    # Inline ECC
+    # -------------------------------------------------------------------------
+    # The ECC state covers what DRAM holds apart from the host data itself:
+    # the error syndrome of every damaged word, the lines whose check bytes
+    # no longer match their data, and the counters and logs a read or RMW of
+    # a damaged line must leave. Outcomes are predicted when the request is
+    # accepted, so a damaged line must not be read and written at once.
+    def _reset_ecc(self):
+        self.ecc_on = False
+        self.damage = getattr(self, "damage", {})
+        self.unknown = getattr(self, "unknown", set())
+        self.unknown |= getattr(self, "ecc_written", set())
+        self.ecc_written = set()
+        self.ecc_count = [{CE: [0, 0], UE: [0, 0]} for _ in range(2)]
+        self.ecc_log = [{CE: {(0, 0)}, UE: {(0, 0)}} for _ in range(2)]
+        self.ecc_irq = {CE: [False, False], UE: [False, False]}
+
+    def set_ecc(self, on, cycle=None):
+        """Mode for every request accepted from now on."""
+        if on and not self.ecc_on:
+            if cycle is not None:
+                horizon = self._horizon(cycle)
+                for entry in self.lines.values():
+                    entry.compact(horizon)
+            for line in sorted(self.unknown):
+                if self._zero_and_checked(line):
+                    self.unknown.discard(line)
+        if not on:
+            self.ecc_written = set()
+        self.ecc_on = bool(on)
+
+    def _zero_and_checked(self, line):
+        address = line * LINE_BYTES
+        data = self.known_line(address)
+        if data is None or any(b != 0 for b in data):
+            return False
+        check_address = ecc_host_address(address, self.row_bits,
+                                         self.two_ranks, self.bank_xor)
+        _, _, sector = ecc_line(address, self.row_bits, self.two_ranks,
+                                self.bank_xor)
+        check = self.known_line(check_address)
+        if check is None:
+            return False
+        return all(b == 0 for b in check[8 * sector:8 * sector + 8])
+
+    def inject(self, address, word, data_bits=(), check_bits=()):
+        """Record bits flipped in DRAM in one word of a line and its sector."""
+        line = address // LINE_BYTES
+        words = self.damage.setdefault(line, {})
+        flips, value = words.get(word, (0, 0))
+        for bit in data_bits:
+            flips ^= 1 << bit
+        value ^= secded.error_syndrome(data_bits, check_bits)
+        if value or flips:
+            words[word] = (flips, value)
+        else:
+            words.pop(word, None)
+        if not words:
+            del self.damage[line]
+
+    def word_kind(self, address, word):
+        entry = self.damage.get(address // LINE_BYTES, {}).get(word)
+        return secded.classify(entry[1] if entry else 0)[0]
+
+    def _damaged(self, line):
+        """Damaged words of a line as {word: (kind, syndrome)}."""
+        out = {}
+        for word, (_, value) in self.damage.get(line, {}).items():
+            kind = secded.classify(value)[0]
+            if kind != secded.CLEAN:
+                out[word] = (kind, value)
+        return out
+
+    def _open_writes(self, line):
+        entry = self.lines.get(line)
+        return entry is not None and any(w.end is None for w in entry.history)
+
+    def _report(self, line, words, rmw, optional=()):
+        """Count and log the errors one access of a line finds."""
+        address = line * LINE_BYTES
+        channel = (address >> 6) & 1
+        field = dram_line_field(address, self.row_bits, self.two_ranks,
+                                self.bank_xor)
+        for kind, report in ((CE, secded.CORRECTED),
+                             (UE, secded.UNCORRECTABLE)):
+            sure = sorted(w for w, (k, _) in words.items()
+                          if k == report and w not in optional)
+            maybe = sorted(w for w, (k, _) in words.items()
+                           if k == report and w in optional)
+            count = self.ecc_count[channel][kind]
+            count[0] = min(COUNT_LIMIT, count[0] + len(sure))
+            count[1] = min(COUNT_LIMIT, count[1] + len(sure) + len(maybe))
+
+            def info(word):
+                value = words[word][1] | (word << INFO_WORD_LSB)
+                return field, value | (INFO_RMW if rmw else 0)
+
+            if sure:
+                last = max(sure)
+                allowed = {info(last)}
+                allowed |= {info(w) for w in maybe if w > last}
+                self.ecc_log[channel][kind] = allowed
+                self.ecc_irq[kind][channel] = True
+            elif maybe:
+                self.ecc_log[channel][kind] |= {info(w) for w in maybe}
+
+    def _ecc_read(self, line):
+        """Allowed RRESP of one line read and whether its data is checked."""
+        if not self.ecc_on:
+            if any(flips for flips, _ in self.damage.get(line, {}).values()):
+                return {RESP_OKAY}, False
+            return {RESP_OKAY}, True
+        if line in self.unknown:
+            return {RESP_OKAY, RESP_SLVERR}, False
+        words = self._damaged(line)
+        if not words:
+            return {RESP_OKAY}, True
+        if self._open_writes(line):
+            return {RESP_OKAY, RESP_SLVERR}, False
+        self._report(line, words, rmw=False)
+        if any(kind == secded.UNCORRECTABLE for kind, _ in words.values()):
+            return {RESP_SLVERR}, False
+        return {RESP_OKAY}, True
+
+    def _ecc_write(self, port, line, mask):
+        """Effect of one line write on the stored check state."""
+        address = line * LINE_BYTES
+        full = mask == (1 << LINE_BYTES) - 1
+        if not self.ecc_on:
+            self._plain_write(line, full)
+            return
+        check_line = ecc_host_address(address, self.row_bits, self.two_ranks,
+                                      self.bank_xor) // LINE_BYTES
+        self.lines.pop(check_line, None)
+        self.ecc_written.add(line)
+        if full:
+            self.unknown.discard(line)
+            self.damage.pop(line, None)
+            return
+        if line in self.unknown:
+            return
+        words = self._damaged(line)
+        if not words:
+            return
+        covered = {w for w in range(secded.WORDS_PER_LINE)
+                   if (mask >> (8 * w)) & 0xFF == 0xFF}
+        self._report(line, words, rmw=True, optional=covered)
+
+        # The RMW rewrites every word, so only an uncovered uncorrectable word
+        # keeps an error, now the poison pattern over its merged bytes.
+        kept = {}
+        for word, (flips, _) in self.damage[line].items():
+            if word in covered or words.get(word, (None,))[0] != \
+                    secded.UNCORRECTABLE:
+                continue
+            kept[word] = (flips & ~self._word_mask(mask, word), secded.POISON)
+        if kept:
+            self.damage[line] = kept
+        else:
+            del self.damage[line]
+
+    @staticmethod
+    def _word_mask(mask, word):
+        bits = 0
+        for byte in range(8):
+            if mask >> (8 * word + byte) & 1:
+                bits |= 0xFF << (8 * byte)
+        return bits
+
+    def _plain_write(self, line, full):
+        """A write with ECC off leaves its line's check bytes stale."""
+        address = line * LINE_BYTES
+        if in_carveout(address, self.row_bits, self.two_ranks):
+            for covered in ecc_covered(address, self.row_bits, self.two_ranks,
+                                       self.bank_xor):
+                self.unknown.add(covered // LINE_BYTES)
+            return
+        self.unknown.add(line)
+        if line in self.damage:
+            flipped = any(f for f, _ in self.damage[line].values())
+            del self.damage[line]
+            if flipped and not full:
+                self.lines[line] = Line()
+
+    def ecc_expected(self, channel):
+        """Counter ranges, allowed log values and IRQ bits of a channel."""
+        return {"count": {k: tuple(v) for k, v in self.ecc_count[channel].items()},
+                "log": {k: set(v) for k, v in self.ecc_log[channel].items()},
+                "irq": {k: self.ecc_irq[k][channel] for k in (CE, UE)}}
+
+    def clear_ecc_irq(self):
+        self.ecc_irq = {CE: [False, False], UE: [False, False]}
 
     # -------------------------------------------------------------------------
     # Helpers for tests
