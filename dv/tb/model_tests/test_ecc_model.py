@@ -366,3 +366,40 @@ def test_ecc_write_forgets_the_carveout_contents():
     bench.model.set_ecc(False, bench.tick())
     # The carve-out now holds check bytes the host never wrote
     bench.read(check, [0x55] * 4, [RESP_OKAY] * 4)
+
+
+# -----------------------------------------------------------------------------
+# Injection into the device model
+# -----------------------------------------------------------------------------
+def test_device_flips_agree_with_the_model():
+    from pdm_tb import lpddr4x
+
+    device = lpddr4x.Lpddr4xChannel("ch0")
+    bench = Bench()
+    rng = random.Random(19)
+    data = bytes(rng.getrandbits(8) for _ in range(64))
+    check = bytes(64)
+    data_key = refmodel.decode(LINE)[1:]
+    _, check_key, sector = refmodel.ecc_line(LINE)
+    device.write_raw(data_key, data)
+    stored = bytearray(check)
+    stored[8 * sector:8 * sector + 8] = secded.encode_line(data)
+    device.write_raw(check_key, bytes(stored))
+
+    cases = [(0, [5], []), (3, [0, 63], []), (6, [], [7]), (7, [12], [1])]
+    for word, data_bits, check_bits in cases:
+        device.flip_bits(data_key, [64 * word + b for b in data_bits])
+        device.flip_bits(check_key, [64 * sector + 8 * word + b
+                                     for b in check_bits])
+        bench.model.inject(LINE, word, data_bits, check_bits)
+    line = device.read_raw(data_key)
+    sector_bytes = device.read_raw(check_key)[8 * sector:8 * sector + 8]
+    decoded = secded.decode_line(line, sector_bytes)
+    for word in range(8):
+        assert decoded[word][0] == bench.model.word_kind(LINE, word), word
+    assert decoded[0][1] == int.from_bytes(data[0:8], "little")
+    assert decoded[6][1] == int.from_bytes(data[48:56], "little")
+    with pytest.raises(ValueError):
+        device.flip_bits(data_key, [512])
+    with pytest.raises(ValueError):
+        device.write_raw(data_key, bytes(8))
