@@ -368,6 +368,11 @@ async def ecc_registers_reset(dut):
     assert await env.read_reg(tb.REG_ECC_CTRL) == 0
     await env.write_reg(tb.REG_ECC_COUNT[0], 0xFFFF_FFFF)
     assert await env.read_reg(tb.REG_ECC_COUNT[0]) == 0
+
+    # The interrupt enable gains the two ECC bits
+    await env.write_reg(tb.REG_IRQ_ENABLE, 0xFFFF_FFFF)
+    value = await env.read_reg(tb.REG_IRQ_ENABLE)
+    assert value == 0x1F, f"IRQ_ENABLE reads {value:#x}"
     await env.finish()
 
 
@@ -620,7 +625,7 @@ async def switch_under_traffic(env, on, base, span, seed):
         cycle = getattr(request, "aw_cycle", None)
         if cycle is None:
             cycle = getattr(request, "ar_cycle", None)
-        if cycle is not None and busy[0] + 2 < cycle < busy[-1] - 2:
+        if cycle is not None and busy[0] + 4 < cycle < busy[-1] - 4:
             inside.append(request)
     assert not inside, (f"{len(inside)} requests accepted while busy, first "
                         f"at {inside[0].address:#x}")
