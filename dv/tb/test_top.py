@@ -67,6 +67,7 @@ CASES = [
     ("test_ecc",        "ecc_registers_reset",                     [], NEEDS_ECC),
     ("test_ecc",        "ecc_random_traffic",                      [], NEEDS_ECC),
     ("test_ecc",        "ecc_random_backpressure",                 [], NEEDS_ECC),
+    ("test_ecc",        "ecc_random_bank_xor_rows15",              [], NEEDS_ECC),
     ("test_ecc",        "ecc_reset_under_traffic",                 [], NEEDS_ECC),
     ("test_ecc",        "ecc_double_bit_error",                    [], NEEDS_ECC),
     ("test_ecc",        "ecc_single_bit_errors",                   [], NEEDS_ECC),

@@ -131,6 +131,16 @@ async def ecc_random_backpressure(dut):
 
 
 @cocotb.test()
+async def ecc_random_bank_xor_rows15(dut):
+    # BANK_XOR moves the ECC line with the data line's bank after the XOR
+    env = await ecc_env(dut, seed=29, watchdog=800_000, row_bits=15,
+                        bank_xor=True)
+    await ecc_random_run(env, seed=29, count=120)
+    await flush_and_verify(env, region_lines())
+    await env.finish()
+
+
+@cocotb.test()
 async def ecc_reset_under_traffic(dut):
     env = await ecc_env(dut, seed=23, watchdog=800_000)
     base, span = 0x0C00_0000, 0x2000
