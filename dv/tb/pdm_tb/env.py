@@ -721,8 +721,9 @@ class TopEnv:
         """Request an ECC mode and wait until it is in force."""
         await self.write_reg(REG_ECC_CTRL, int(bool(on)))
 
-        # Requests accepted from here on run in the new mode, because the
-        # ports accept nothing while the change is pending.
+        # The model takes the new mode at once, which is exact only while no
+        # traffic is queued, because a request accepted before ECC_BUSY
+        # rises still runs in the old mode.
         self.model.set_ecc(on, self.cycle())
         start = self.cycle()
         while True:
@@ -795,7 +796,7 @@ class TopEnv:
                                          self.two_ranks, self.bank_xor)
 
     def inject_data(self, address, word, bits):
-        """Flip data bits of one stored word, bit i of the word being bit i."""
+        """Flip data bits (0 to 63) of one stored word of a line."""
         channel, key = self.line_key(address)
         self.devices[channel].flip_bits(key, [64 * word + bit for bit in bits])
         self.model.inject(address, word, data_bits=bits)
