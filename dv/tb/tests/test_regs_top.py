@@ -13,7 +13,7 @@ GLOBAL = [
     (tb.REG_ID,           0x5044_4D43, 0x0000_0000),
     (tb.REG_CTRL,         0x0000_0706, 0x0000_07DE),
     (tb.REG_STATUS,       0x0000_0030, 0x0000_0000),
-    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_0007),
+    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_001F),
     (tb.REG_DECERR_ADDR,  0x0000_0000, 0x0000_0000),
     (tb.REG_DECERR_INFO,  0x0000_0000, 0x0000_0000),
     (tb.REG_SCHED_WM,     0x0000_0410, 0x0000_3F3F),
@@ -26,7 +26,10 @@ GLOBAL = [
     (tb.REG_INIT_CKE,     0x0000_2710, 0x00FF_FFFF),
     (tb.REG_INIT_CMD,     0x0000_0064, 0x00FF_FFFF),
     (tb.REG_MR4_STATUS,   0x0000_2222, 0x0000_0000),
-]
+    (tb.REG_ECC_CTRL,     0x0000_0000, 0x0000_0001),
+] + [(offset, 0x0000_0000, 0x0000_0000)
+     for offset in (tb.REG_ECC_COUNT + tb.REG_ECC_CE_ADDR + tb.REG_ECC_CE_INFO
+                    + tb.REG_ECC_UE_ADDR + tb.REG_ECC_UE_INFO)]
 
 # Set-point block: offset, reset value or None, writable mask. TIM5 resets
 # its tZQLAT byte to the largest value. The reset values of the fields whose
@@ -50,7 +53,7 @@ SET_POINT = [
     (0x38, 0x0000_0000, 0x0000_7F7F),
 ]
 
-UNMAPPED = [0x00C, 0x048, 0x04C, 0x080, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC,
+UNMAPPED = [0x00C, 0x04C, 0x078, 0x07C, 0x080, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC,
             0x200, 0x204, 0x400, 0x800, 0xFFC]
 
 
