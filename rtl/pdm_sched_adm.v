@@ -3,50 +3,85 @@
 // =============================================================================
 
 module pdm_sched_adm #(
-    parameter integer ENTRIES = 32,
-    parameter integer INDEX_W = 5,
-    parameter integer ADDR_W  = 25,
-    parameter integer LINES   = 4,
-    parameter integer LINE_W  = 2,
-    parameter integer HOST    = 24
+    parameter integer ENTRIES    = 32,
+    parameter integer INDEX_W    = 5,
+    parameter integer ADDR_W     = 25,
+    parameter integer LINES      = 8,
+    parameter integer LINE_W     = 3,
+    parameter integer HOST       = 24,
+    parameter integer CHAN_FIRST = 24
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire                       adm_ecc_on,
+    input  wire                       adm_ecc_room,
     input  wire                       adm_req_valid,
     input  wire                       adm_req_write,
     input  wire                       adm_req_merge,
     input  wire [         ADDR_W-1:0] adm_req_addr,
+    input  wire                       adm_fill_valid,
+    input  wire [         ADDR_W-1:0] adm_fill_addr,
+    input  wire                       adm_wait_valid,
+    input  wire [        INDEX_W-1:0] adm_wait_entry,
+    input  wire                       adm_wb_valid,
+    input  wire [         ADDR_W-1:0] adm_wb_addr,
     input  wire [        ENTRIES-1:0] adm_valid,
     input  wire [        ENTRIES-1:0] adm_open,
     input  wire [        ENTRIES-1:0] adm_write,
     input  wire [ ENTRIES*ADDR_W-1:0] adm_addr,
     input  wire [        ENTRIES-1:0] adm_clear,
-    input  wire [                1:0] adm_free_count,
+    input  wire [        ENTRIES-1:0] adm_free,
+    input  wire [                1:0] adm_host_free_count,
     input  wire [          LINES-1:0] adm_line_free,
     output reg                        adm_ready_rd,
     output reg                        adm_ready_wr,
     output reg                        adm_ready_rmw,
+    output reg                        adm_ready_ecc,
     output reg  [        INDEX_W-1:0] adm_entry,
     output reg  [         LINE_W-1:0] adm_line,
-    output reg  [          INDEX_W:0] adm_used,
+    output reg  [        INDEX_W-1:0] adm_fill_entry,
+    output reg  [        INDEX_W-1:0] adm_wb_entry,
+    output reg  [         LINE_W-1:0] adm_wb_line,
+    output wire [          INDEX_W:0] adm_used,
     output wire [        ENTRIES-1:0] adm_settling,
     output wire [ENTRIES*ENTRIES-1:0] adm_blocker,
     output wire [        ENTRIES-1:0] adm_blocked
 );
 
+  localparam integer CHAN = ENTRIES - CHAN_FIRST;
+
   // ===========================================================================
-  // Same-line compare, stage A
+  // Address compare, stage A
   // ===========================================================================
 
   reg     [ENTRIES-1:0] adm_match_a;
+  reg     [ENTRIES-1:0] adm_fill_match_a;
+  reg     [ENTRIES-1:0] adm_wb_match_a;
   integer               e;
+  integer               c;
 
   // Entries still in stage B were written in the previous cycle, so the array
-  // compare also covers the line ahead in the admission pipeline.
+  // compare also covers the lines ahead in the admission pipeline. The line
+  // also waits on the fill admitted with it and on the pending fill it names.
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      adm_match_a[e] = adm_open[e] && (adm_addr[ADDR_W*e+:ADDR_W] == adm_req_addr) &&
-          (adm_req_write || adm_write[e]);
+      adm_match_a[e] = (adm_open[e] && (adm_addr[ADDR_W*e+:ADDR_W] == adm_req_addr) &&
+          (adm_req_write || adm_write[e])) ||
+          (adm_fill_valid && (adm_fill_entry == e[INDEX_W-1:0])) ||
+          (adm_wait_valid && (adm_wait_entry == e[INDEX_W-1:0]));
+    end
+  end
+
+  // Only the channel pool holds ECC line addresses. A fill is a read and a
+  // write-back a write of its address.
+  always @(*) begin
+    adm_fill_match_a = {ENTRIES{1'b0}};
+    adm_wb_match_a   = {ENTRIES{1'b0}};
+    for (c = CHAN_FIRST; c < ENTRIES; c = c + 1) begin
+      adm_fill_match_a[c] = (adm_open[c] && adm_write[c] &&
+          (adm_addr[ADDR_W*c+:ADDR_W] == adm_fill_addr)) ||
+          (adm_wb_valid && (adm_wb_entry == c[INDEX_W-1:0]) && (adm_wb_addr == adm_fill_addr));
+      adm_wb_match_a[c] = adm_open[c] && (adm_addr[ADDR_W*c+:ADDR_W] == adm_wb_addr);
     end
   end
 
@@ -57,30 +92,54 @@ module pdm_sched_adm #(
   reg                adm_b_valid_q;
   reg  [INDEX_W-1:0] adm_b_entry_q;
   reg  [ENTRIES-1:0] adm_b_match_q;
+  reg                adm_b_fill_valid_q;
+  reg  [INDEX_W-1:0] adm_b_fill_entry_q;
+  reg  [ENTRIES-1:0] adm_b_fill_match_q;
+  reg                adm_b_wb_valid_q;
+  reg  [INDEX_W-1:0] adm_b_wb_entry_q;
+  reg  [ENTRIES-1:0] adm_b_wb_match_q;
   reg  [ENTRIES-1:0] adm_b_clear_q;
   wire [ENTRIES-1:0] adm_b_vector;
+  wire [ENTRIES-1:0] adm_b_fill_vector;
+  wire [ENTRIES-1:0] adm_b_wb_vector;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_b_valid_q <= 1'b0;
-      adm_b_entry_q <= {INDEX_W{1'b0}};
-      adm_b_match_q <= {ENTRIES{1'b0}};
-      adm_b_clear_q <= {ENTRIES{1'b0}};
+      adm_b_valid_q      <= 1'b0;
+      adm_b_entry_q      <= {INDEX_W{1'b0}};
+      adm_b_match_q      <= {ENTRIES{1'b0}};
+      adm_b_fill_valid_q <= 1'b0;
+      adm_b_fill_entry_q <= {INDEX_W{1'b0}};
+      adm_b_fill_match_q <= {ENTRIES{1'b0}};
+      adm_b_wb_valid_q   <= 1'b0;
+      adm_b_wb_entry_q   <= {INDEX_W{1'b0}};
+      adm_b_wb_match_q   <= {ENTRIES{1'b0}};
+      adm_b_clear_q      <= {ENTRIES{1'b0}};
     end else begin
-      adm_b_valid_q <= adm_req_valid;
-      adm_b_entry_q <= adm_entry;
-      adm_b_match_q <= adm_req_valid ? adm_match_a : {ENTRIES{1'b0}};
-      adm_b_clear_q <= adm_clear;
+      adm_b_valid_q      <= adm_req_valid;
+      adm_b_entry_q      <= adm_entry;
+      adm_b_match_q      <= adm_req_valid ? adm_match_a : {ENTRIES{1'b0}};
+      adm_b_fill_valid_q <= adm_fill_valid;
+      adm_b_fill_entry_q <= adm_fill_entry;
+      adm_b_fill_match_q <= adm_fill_valid ? adm_fill_match_a : {ENTRIES{1'b0}};
+      adm_b_wb_valid_q   <= adm_wb_valid;
+      adm_b_wb_entry_q   <= adm_wb_entry;
+      adm_b_wb_match_q   <= adm_wb_valid ? adm_wb_match_a : {ENTRIES{1'b0}};
+      adm_b_clear_q      <= adm_clear;
     end
   end
 
   // Clears of both compare cycles are removed before the vector is stored
-  assign adm_b_vector = adm_b_match_q & ~adm_b_clear_q & ~adm_clear;
+  assign adm_b_vector      = adm_b_match_q & ~adm_b_clear_q & ~adm_clear;
+  assign adm_b_fill_vector = adm_b_fill_match_q & ~adm_b_clear_q & ~adm_clear;
+  assign adm_b_wb_vector   = adm_b_wb_match_q & ~adm_b_clear_q & ~adm_clear;
 
   genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_settle
-      assign adm_settling[g] = adm_b_valid_q && (adm_b_entry_q == g);
+      assign adm_settling[g] = (adm_b_valid_q && (adm_b_entry_q == g)) ||
+          (adm_b_fill_valid_q && (adm_b_fill_entry_q == g)) ||
+          (adm_b_wb_valid_q && (adm_b_wb_entry_q == g));
     end
   endgenerate
 
@@ -90,13 +149,21 @@ module pdm_sched_adm #(
 
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_blocker
-      reg [ENTRIES-1:0] blocker_q;
+      reg  [ENTRIES-1:0] blocker_q;
+      wire [ENTRIES-1:0] blocker_load;
+
+      if (g < CHAN_FIRST) begin : g_host
+        assign blocker_load = adm_b_vector;
+      end else begin : g_chan
+        assign blocker_load = (adm_b_fill_valid_q && (adm_b_fill_entry_q == g)) ?
+            adm_b_fill_vector : adm_b_wb_vector;
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           blocker_q <= {ENTRIES{1'b0}};
         end else if (adm_settling[g]) begin
-          blocker_q <= adm_b_vector;
+          blocker_q <= blocker_load;
         end else begin
           blocker_q <= blocker_q & ~adm_clear;
         end
@@ -108,43 +175,79 @@ module pdm_sched_adm #(
   endgenerate
 
   // ===========================================================================
-  // Entry and merge line allocation
+  // Entry allocation
   // ===========================================================================
 
   reg     [ENTRIES-1:0] adm_taken;
   reg     [INDEX_W-1:0] adm_entry_d;
-  reg     [  LINES-1:0] adm_line_busy_q;
-  reg     [  LINES-1:0] adm_line_taken;
-  reg     [ LINE_W-1:0] adm_line_d;
-  wire    [  LINES-1:0] adm_line_busy_d;
+  reg     [INDEX_W-1:0] adm_fill_entry_d;
+  reg     [INDEX_W-1:0] adm_wb_entry_d;
   integer               n;
-  integer               k;
-  integer               m;
 
-  // Frees of this cycle are left out of the next index, which keeps the free
-  // path off the priority encoder.
+  // Frees of this cycle are left out of the next indices, which keeps the
+  // free path off the priority encoders. The fill takes the lowest and the
+  // write-back the highest free channel entry.
   always @(*) begin
     adm_taken = adm_valid;
     if (adm_req_valid) begin
       adm_taken[adm_entry] = 1'b1;
     end
+    if (adm_fill_valid) begin
+      adm_taken[adm_fill_entry] = 1'b1;
+    end
+    if (adm_wb_valid) begin
+      adm_taken[adm_wb_entry] = 1'b1;
+    end
     adm_entry_d = {INDEX_W{1'b0}};
-    for (n = ENTRIES - 1; n >= 0; n = n - 1) begin
+    for (n = HOST - 1; n >= 0; n = n - 1) begin
       if (!adm_taken[n]) begin
         adm_entry_d = n[INDEX_W-1:0];
       end
     end
+    adm_fill_entry_d = CHAN_FIRST[INDEX_W-1:0];
+    for (n = ENTRIES - 1; n >= CHAN_FIRST; n = n - 1) begin
+      if (!adm_taken[n]) begin
+        adm_fill_entry_d = n[INDEX_W-1:0];
+      end
+    end
+    adm_wb_entry_d = CHAN_FIRST[INDEX_W-1:0];
+    for (n = CHAN_FIRST; n < ENTRIES; n = n + 1) begin
+      if (!adm_taken[n]) begin
+        adm_wb_entry_d = n[INDEX_W-1:0];
+      end
+    end
   end
 
+  // ===========================================================================
+  // Merge line allocation
+  // ===========================================================================
+
+  reg     [ LINES-1:0] adm_line_busy_q;
+  reg     [ LINES-1:0] adm_line_taken;
+  reg     [LINE_W-1:0] adm_line_d;
+  reg     [LINE_W-1:0] adm_wb_line_d;
+  wire    [ LINES-1:0] adm_line_busy_d;
+  integer              k;
+
+  // The RMW takes the lowest and the write-back the highest free line
   always @(*) begin
     adm_line_taken = adm_line_busy_q;
     if (adm_req_valid && adm_req_merge) begin
       adm_line_taken[adm_line] = 1'b1;
     end
+    if (adm_wb_valid) begin
+      adm_line_taken[adm_wb_line] = 1'b1;
+    end
     adm_line_d = {LINE_W{1'b0}};
     for (k = LINES - 1; k >= 0; k = k - 1) begin
       if (!adm_line_taken[k]) begin
         adm_line_d = k[LINE_W-1:0];
+      end
+    end
+    adm_wb_line_d = {LINE_W{1'b0}};
+    for (k = 0; k < LINES; k = k + 1) begin
+      if (!adm_line_taken[k]) begin
+        adm_wb_line_d = k[LINE_W-1:0];
       end
     end
   end
@@ -154,11 +257,17 @@ module pdm_sched_adm #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_entry       <= {INDEX_W{1'b0}};
+      adm_fill_entry  <= CHAN_FIRST[INDEX_W-1:0];
+      adm_wb_entry    <= CHAN_FIRST[INDEX_W-1:0];
       adm_line        <= {LINE_W{1'b0}};
+      adm_wb_line     <= {LINE_W{1'b0}};
       adm_line_busy_q <= {LINES{1'b0}};
     end else begin
       adm_entry       <= adm_entry_d;
+      adm_fill_entry  <= adm_fill_entry_d;
+      adm_wb_entry    <= adm_wb_entry_d;
       adm_line        <= adm_line_d;
+      adm_wb_line     <= adm_wb_line_d;
       adm_line_busy_q <= adm_line_busy_d;
     end
   end
@@ -169,42 +278,77 @@ module pdm_sched_adm #(
 
   localparam [INDEX_W:0] ADM_HOST = HOST[INDEX_W:0];
   localparam [LINE_W:0] ADM_LINES = LINES[LINE_W:0];
+  localparam [INDEX_W:0] ADM_CHAN = CHAN[INDEX_W:0];
+  // Fill and write-back entries, or write-back and RMW merge lines, of two lines
+  localparam [INDEX_W:0] ADM_ECC_ENTRIES = 6'd4;
+  localparam [LINE_W:0] ADM_ECC_LINES = 4'd4;
 
-  wire [INDEX_W:0] adm_used_d;
-  wire [INDEX_W:0] adm_used_ahead;
-  reg  [ LINE_W:0] adm_line_count;
-  wire [ LINE_W:0] adm_line_ahead;
-  wire             adm_entry_ok;
-  wire             adm_line_ok;
+  reg     [  INDEX_W:0] adm_host_used_q;
+  reg     [  INDEX_W:0] adm_chan_used_q;
+  wire    [  INDEX_W:0] adm_host_used_d;
+  reg     [  INDEX_W:0] adm_chan_used_d;
+  wire    [  INDEX_W:0] adm_used_ahead;
+  reg     [   LINE_W:0] adm_line_count;
+  wire    [   LINE_W:0] adm_line_ahead;
+  wire    [ENTRIES-1:0] adm_held_d;
+  wire                  adm_entry_ok;
+  wire                  adm_line_ok;
+  wire                  adm_pool_ok;
+  wire                  adm_ecc_ok;
+  integer               m;
+  integer               l;
 
-  assign adm_used_d = adm_used + {{INDEX_W{1'b0}}, adm_req_valid} - {{(INDEX_W - 1) {1'b0}}, adm_free_count};
+  assign adm_host_used_d = adm_host_used_q + {{INDEX_W{1'b0}}, adm_req_valid} -
+      {{(INDEX_W - 1) {1'b0}}, adm_host_free_count};
+
+  assign adm_held_d = adm_taken & ~adm_free;
+
+  always @(*) begin
+    adm_chan_used_d = {(INDEX_W + 1) {1'b0}};
+    for (m = CHAN_FIRST; m < ENTRIES; m = m + 1) begin
+      adm_chan_used_d = adm_chan_used_d + {{INDEX_W{1'b0}}, adm_held_d[m]};
+    end
+  end
 
   always @(*) begin
     adm_line_count = {(LINE_W + 1) {1'b0}};
-    for (m = 0; m < LINES; m = m + 1) begin
-      adm_line_count = adm_line_count + {{LINE_W{1'b0}}, adm_line_busy_d[m]};
+    for (l = 0; l < LINES; l = l + 1) begin
+      adm_line_count = adm_line_count + {{LINE_W{1'b0}}, adm_line_busy_d[l]};
     end
   end
 
   // A line granted while the credit was last shown high may still arrive in
   // the next cycle, so it is counted as if it had been admitted.
-  assign adm_used_ahead = adm_used_d + {{INDEX_W{1'b0}}, adm_ready_rd || adm_ready_wr || adm_ready_rmw};
+  assign adm_used_ahead = adm_host_used_d +
+      {{INDEX_W{1'b0}}, adm_ready_rd || adm_ready_wr || adm_ready_rmw};
   assign adm_line_ahead = adm_line_count + {{LINE_W{1'b0}}, adm_ready_rmw};
   assign adm_entry_ok = (adm_used_ahead < ADM_HOST);
   assign adm_line_ok = (adm_line_ahead < ADM_LINES);
 
+  // With ECC on the pool must also hold the worst case of two more lines,
+  // the one that may still arrive and the next one granted.
+  assign adm_pool_ok = (adm_chan_used_d + ADM_ECC_ENTRIES <= ADM_CHAN) &&
+      (adm_line_count + ADM_ECC_LINES <= ADM_LINES);
+  assign adm_ecc_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_ok);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_used      <= {(INDEX_W + 1) {1'b0}};
-      adm_ready_rd  <= 1'b0;
-      adm_ready_wr  <= 1'b0;
-      adm_ready_rmw <= 1'b0;
+      adm_host_used_q <= {(INDEX_W + 1) {1'b0}};
+      adm_chan_used_q <= {(INDEX_W + 1) {1'b0}};
+      adm_ready_rd    <= 1'b0;
+      adm_ready_wr    <= 1'b0;
+      adm_ready_rmw   <= 1'b0;
+      adm_ready_ecc   <= 1'b0;
     end else begin
-      adm_used      <= adm_used_d;
-      adm_ready_rd  <= adm_entry_ok;
-      adm_ready_wr  <= adm_entry_ok;
-      adm_ready_rmw <= adm_entry_ok && adm_line_ok;
+      adm_host_used_q <= adm_host_used_d;
+      adm_chan_used_q <= adm_chan_used_d;
+      adm_ready_rd    <= adm_entry_ok && adm_ecc_ok;
+      adm_ready_wr    <= adm_entry_ok && adm_ecc_ok;
+      adm_ready_rmw   <= adm_entry_ok && adm_line_ok && adm_ecc_ok;
+      adm_ready_ecc   <= adm_ecc_on && adm_pool_ok;
     end
   end
+
+  assign adm_used = adm_host_used_q + adm_chan_used_q;
 
 endmodule

@@ -12,6 +12,23 @@ module pdm_sched_checker (
     input logic          sched_ready_wr,
     input logic          sched_ready_rmw,
     input logic [   4:0] sched_adm_entry,
+    input logic [   2:0] sched_adm_merge,
+    input logic          adm_fill,
+    input logic          adm_wb,
+    input logic [   4:0] sched_adm_fill_entry,
+    input logic [   4:0] sched_adm_wb_entry,
+    input logic [   2:0] sched_adm_wb_merge,
+    input logic          ecc_on,
+    input logic          ecc_room,
+    input logic          ecc_fill_done_valid,
+    input logic [   4:0] ecc_fill_done_entry,
+    input logic          ecc_copy_done_valid,
+    input logic [   4:0] ecc_copy_done_entry,
+    input logic          ecc_col_hold,
+    input logic [  31:0] fill,
+    input logic [  31:0] copied,
+    input logic [  31:0] ecc,
+    input logic [1023:0] older,
     input logic [  31:0] valid,
     input logic [  63:0] phase,
     input logic [  31:0] data_ok,
@@ -48,7 +65,10 @@ module pdm_sched_checker (
   localparam logic [2:0] KIND_READ = 3'd0;
   localparam logic [2:0] KIND_WRITE = 3'd1;
   localparam logic [2:0] KIND_RMW = 3'd2;
+  localparam logic [2:0] KIND_ECC_FILL = 3'd3;
+  localparam logic [2:0] KIND_ECC_WB = 3'd4;
   localparam int HOST = 24;
+  localparam int CHAN_FIRST = 24;
 
   // ===========================================================================
   // Reference occupancy
@@ -63,12 +83,19 @@ module pdm_sched_checker (
       admitted <= 0;
       freed    <= 0;
     end else begin
-      admitted <= admitted + (arb_req_valid ? 1 : 0);
+      admitted <= admitted + (arb_req_valid ? 1 : 0) + (adm_fill ? 1 : 0) + (adm_wb ? 1 : 0);
       freed    <= freed + $countones(free);
     end
   end
 
-  always_comb held = $countones(valid);
+  int unsigned host_held;
+  int unsigned chan_held;
+
+  always_comb begin
+    held      = $countones(valid);
+    host_held = $countones(valid[CHAN_FIRST-1:0]);
+    chan_held = $countones(valid[31:CHAN_FIRST]);
+  end
 
   // ===========================================================================
   // Derived per-entry checks
@@ -78,21 +105,86 @@ module pdm_sched_checker (
   logic idle_blocker;
   logic free_invalid;
   logic line_shared;
+  logic pool_bad;
+  logic fill_early_free;
 
+  // A fill holds its blocker bits after its RD until its done
   always_comb begin
-    stale_blocker = 1'b0;
-    idle_blocker  = 1'b0;
-    free_invalid  = 1'b0;
-    line_shared   = 1'b0;
+    stale_blocker   = 1'b0;
+    idle_blocker    = 1'b0;
+    free_invalid    = 1'b0;
+    line_shared     = 1'b0;
+    pool_bad        = 1'b0;
+    fill_early_free = 1'b0;
     for (int e = 0; e < 32; e++) begin
       if (|blocker[32*e+:32] && !valid[e]) idle_blocker = 1'b1;
       if (free[e] && !valid[e]) free_invalid = 1'b1;
+      if (free[e] && fill[e] && !(ecc_fill_done_valid && int'(ecc_fill_done_entry) == e)) begin
+        fill_early_free = 1'b1;
+      end
+      if (valid[e] && ((e < CHAN_FIRST) != (kind[3*e+:3] <= KIND_RMW))) pool_bad = 1'b1;
+      if (valid[e] && (fill[e] != (kind[3*e+:3] == KIND_ECC_FILL))) pool_bad = 1'b1;
       for (int j = 0; j < 32; j++) begin
-        if (blocker[32*e+j] && !(valid[j] && phase[2*j+:2] != PH_DONE)) stale_blocker = 1'b1;
-        if (j > e && valid[e] && valid[j] && kind[3*e+:3] == KIND_RMW &&
-            kind[3*j+:3] == KIND_RMW && merge[3*e+:3] == merge[3*j+:3]) begin
+        if (blocker[32*e+j] && !(valid[j] && (phase[2*j+:2] != PH_DONE || fill[j]))) begin
+          stale_blocker = 1'b1;
+        end
+        if (j > e && valid[e] && valid[j] && kind[3*e+:3] inside {KIND_RMW, KIND_ECC_WB} &&
+            kind[3*j+:3] inside {KIND_RMW, KIND_ECC_WB} && merge[3*e+:3] == merge[3*j+:3]) begin
           line_shared = 1'b1;
         end
+      end
+    end
+  end
+
+  // Admissions of one cycle, checked for age order in the next
+  logic        adm_line_q;
+  logic        adm_fill_q;
+  logic        adm_wb_q;
+  logic [ 4:0] adm_line_entry_q;
+  logic [ 4:0] adm_fill_entry_q;
+  logic [ 4:0] adm_wb_entry_q;
+  logic [31:0] adm_before_q;
+  logic        fill_pair_q;
+  logic [ 4:0] fill_pair_line_q;
+  logic [ 4:0] fill_pair_fill_q;
+  logic        age_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_line_q       <= 1'b0;
+      adm_fill_q       <= 1'b0;
+      adm_wb_q         <= 1'b0;
+      adm_line_entry_q <= '0;
+      adm_fill_entry_q <= '0;
+      adm_wb_entry_q   <= '0;
+      adm_before_q     <= '0;
+      fill_pair_q      <= 1'b0;
+      fill_pair_line_q <= '0;
+      fill_pair_fill_q <= '0;
+    end else begin
+      adm_line_q       <= arb_req_valid;
+      adm_fill_q       <= adm_fill;
+      adm_wb_q         <= adm_wb;
+      adm_line_entry_q <= sched_adm_entry;
+      adm_fill_entry_q <= sched_adm_fill_entry;
+      adm_wb_entry_q   <= sched_adm_wb_entry;
+      adm_before_q     <= valid & ~free;
+      fill_pair_q      <= adm_line_q && adm_fill_q;
+      fill_pair_line_q <= adm_line_entry_q;
+      fill_pair_fill_q <= adm_fill_entry_q;
+    end
+  end
+
+  always_comb begin
+    age_bad = 1'b0;
+    if (adm_wb_q && adm_fill_q && !older[32*adm_wb_entry_q+adm_fill_entry_q]) age_bad = 1'b1;
+    if (adm_wb_q && adm_line_q && !older[32*adm_wb_entry_q+adm_line_entry_q]) age_bad = 1'b1;
+    if (adm_fill_q && adm_line_q && !older[32*adm_fill_entry_q+adm_line_entry_q]) age_bad = 1'b1;
+    for (int j = 0; j < 32; j++) begin
+      if (adm_before_q[j]) begin
+        if (adm_wb_q && !older[32*j+int'(adm_wb_entry_q)]) age_bad = 1'b1;
+        if (adm_fill_q && !older[32*j+int'(adm_fill_entry_q)]) age_bad = 1'b1;
+        if (adm_line_q && !older[32*j+int'(adm_line_entry_q)]) age_bad = 1'b1;
       end
     end
   end
@@ -149,7 +241,59 @@ module pdm_sched_checker (
       held == admitted - freed && int'(sched_count) == held);
 
   a_host_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= HOST);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_held <= HOST && chan_held <= 32 - CHAN_FIRST);
+
+  a_pool_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !pool_bad);
+
+  a_admit_pools :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!arb_req_valid || int'(sched_adm_entry) < CHAN_FIRST) &&
+      (!adm_fill || (!valid[sched_adm_fill_entry] && int'(sched_adm_fill_entry) >= CHAN_FIRST)) &&
+      (!adm_wb || (!valid[sched_adm_wb_entry] && int'(sched_adm_wb_entry) >= CHAN_FIRST)) &&
+      (!(adm_fill && adm_wb) || sched_adm_fill_entry != sched_adm_wb_entry));
+
+  a_admit_merge_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_req_valid && arb_req_kind == KIND_RMW && adm_wb |->
+      sched_adm_merge != sched_adm_wb_merge);
+
+  a_admit_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !age_bad);
+
+  a_fill_blocks_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_pair_q |-> blocker[32*fill_pair_line_q+fill_pair_fill_q]);
+
+  a_fill_freed_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_early_free);
+
+  a_wb_copied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_cmd && kind[3*ce+:3] == KIND_ECC_WB |-> copied[ce]);
+
+  a_col_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_cmd && (sched_cmd == RD || sched_cmd == WR) && ecc[ce] |-> !ecc_col_hold);
+
+  a_ecc_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ecc_on
+  ) && !$past(
+      ecc_room
+  ) |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
+
+  // Environment: completions name entries that wait for them
+  a_fill_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_fill_done_valid |-> valid[ecc_fill_done_entry] && fill[ecc_fill_done_entry] &&
+      phase[2*ecc_fill_done_entry+:2] == PH_DONE);
+
+  a_copy_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_copy_done_valid |-> valid[ecc_copy_done_entry] &&
+      kind[3*ecc_copy_done_entry+:3] == KIND_ECC_WB && !copied[ecc_copy_done_entry]);
 
   a_merge_line_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
@@ -203,37 +347,54 @@ module pdm_sched_checker (
 endmodule
 
 bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fsw_traffic_en   (fsw_traffic_en),
-    .arb_req_valid    (arb_req_valid),
-    .arb_req_kind     (arb_req_kind),
-    .sched_ready_rd   (sched_ready_rd),
-    .sched_ready_wr   (sched_ready_wr),
-    .sched_ready_rmw  (sched_ready_rmw),
-    .sched_adm_entry  (sched_adm_entry),
-    .valid            (sched_valid_q),
-    .phase            (sched_phase_q),
-    .data_ok          (sched_data_ok_q),
-    .write            (sched_write_q),
-    .kind             (sched_kind_q),
-    .merge            (sched_merge_q),
-    .addr             (sched_addr_q),
-    .blocker          (sched_blocker),
-    .settling         (sched_settling),
-    .free             (sched_free),
-    .sched_count      (sched_count),
-    .sched_cmd_valid  (sched_cmd_valid),
-    .sched_cmd        (sched_cmd),
-    .sched_cmd_rank   (sched_cmd_rank),
-    .sched_cmd_bank   (sched_cmd_bank),
-    .sched_cmd_row    (sched_cmd_row),
-    .sched_cmd_entry  (sched_cmd_entry),
-    .sched_cmd_refresh(sched_cmd_refresh),
-    .dfi_sched_accept (dfi_sched_accept),
-    .dfi_wr_done_valid(dfi_wr_done_valid),
-    .dfi_wr_done_entry(dfi_wr_done_entry),
-    .tim_bank_open    (tim_bank_open),
-    .tim_bank_row     (tim_bank_row),
-    .ref_block        (ref_block)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .fsw_traffic_en      (fsw_traffic_en),
+    .arb_req_valid       (arb_req_valid),
+    .arb_req_kind        (arb_req_kind),
+    .sched_ready_rd      (sched_ready_rd),
+    .sched_ready_wr      (sched_ready_wr),
+    .sched_ready_rmw     (sched_ready_rmw),
+    .sched_adm_entry     (sched_adm_entry),
+    .sched_adm_merge     (sched_adm_merge),
+    .adm_fill            (sched_adm_fill),
+    .adm_wb              (sched_adm_wb),
+    .sched_adm_fill_entry(sched_adm_fill_entry),
+    .sched_adm_wb_entry  (sched_adm_wb_entry),
+    .sched_adm_wb_merge  (sched_adm_wb_merge),
+    .ecc_on              (ecc_on),
+    .ecc_room            (ecc_room),
+    .ecc_fill_done_valid (ecc_fill_done_valid),
+    .ecc_fill_done_entry (ecc_fill_done_entry),
+    .ecc_copy_done_valid (ecc_copy_done_valid),
+    .ecc_copy_done_entry (ecc_copy_done_entry),
+    .ecc_col_hold        (ecc_col_hold),
+    .fill                (sched_fill_q),
+    .copied              (sched_copied_q),
+    .ecc                 (sched_ecc_q),
+    .older               (sched_older),
+    .valid               (sched_valid_q),
+    .phase               (sched_phase_q),
+    .data_ok             (sched_data_ok_q),
+    .write               (sched_write_q),
+    .kind                (sched_kind_q),
+    .merge               (sched_merge_q),
+    .addr                (sched_addr_q),
+    .blocker             (sched_blocker),
+    .settling            (sched_settling),
+    .free                (sched_free),
+    .sched_count         (sched_count),
+    .sched_cmd_valid     (sched_cmd_valid),
+    .sched_cmd           (sched_cmd),
+    .sched_cmd_rank      (sched_cmd_rank),
+    .sched_cmd_bank      (sched_cmd_bank),
+    .sched_cmd_row       (sched_cmd_row),
+    .sched_cmd_entry     (sched_cmd_entry),
+    .sched_cmd_refresh   (sched_cmd_refresh),
+    .dfi_sched_accept    (dfi_sched_accept),
+    .dfi_wr_done_valid   (dfi_wr_done_valid),
+    .dfi_wr_done_entry   (dfi_wr_done_entry),
+    .tim_bank_open       (tim_bank_open),
+    .tim_bank_row        (tim_bank_row),
+    .ref_block           (ref_block)
 );
