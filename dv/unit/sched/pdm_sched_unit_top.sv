@@ -18,9 +18,11 @@ module pdm_sched_unit_top (
     input  logic [ 38:0] tb_req,
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
-    input  logic [  8:0] tb_ret,
-    output logic [ 80:0] tb_obs,
-    output logic [ 57:0] tb_tim_obs
+    input  logic [  9:0] tb_ret,
+    input  logic [ 78:0] tb_ecc,
+    output logic [ 81:0] tb_obs,
+    output logic [ 57:0] tb_tim_obs,
+    output logic [ 22:0] tb_ecc_obs
 );
 
   // Register order of cfg_tim, low byte first
@@ -54,6 +56,36 @@ module pdm_sched_unit_top (
   logic [2:0] dfi_merge_line;
 
   assign {dfi_wr_done_valid, dfi_wr_done_entry, dfi_merge_valid, dfi_merge_line} = tb_ret;
+
+  // ECC unit side
+  logic        ecc_on;
+  logic        ecc_adm_use;
+  logic [ 3:0] ecc_adm_line;
+  logic        ecc_adm_fill;
+  logic        ecc_adm_fill_rank;
+  logic [ 2:0] ecc_adm_fill_bank;
+  logic [15:0] ecc_adm_fill_row;
+  logic [ 4:0] ecc_adm_fill_col;
+  logic        ecc_adm_wait;
+  logic [ 4:0] ecc_adm_wait_entry;
+  logic        ecc_adm_wb;
+  logic        ecc_adm_wb_full;
+  logic        ecc_adm_wb_rank;
+  logic [ 2:0] ecc_adm_wb_bank;
+  logic [15:0] ecc_adm_wb_row;
+  logic [ 4:0] ecc_adm_wb_col;
+  logic        ecc_room;
+  logic        ecc_fill_done_valid;
+  logic [ 4:0] ecc_fill_done_entry;
+  logic        ecc_copy_done_valid;
+  logic [ 4:0] ecc_copy_done_entry;
+  logic        ecc_col_hold;
+
+  assign {ecc_col_hold, ecc_copy_done_entry, ecc_copy_done_valid, ecc_fill_done_entry,
+          ecc_fill_done_valid, ecc_room, ecc_adm_wb_rank, ecc_adm_wb_bank, ecc_adm_wb_row,
+          ecc_adm_wb_col, ecc_adm_wb_full, ecc_adm_wb, ecc_adm_wait_entry, ecc_adm_wait,
+          ecc_adm_fill_rank, ecc_adm_fill_bank, ecc_adm_fill_row, ecc_adm_fill_col, ecc_adm_fill,
+          ecc_adm_line, ecc_adm_use, ecc_on} = tb_ecc;
 
   // Higher-priority source, always accepted when presented
   logic        steal_valid;
@@ -96,6 +128,14 @@ module pdm_sched_unit_top (
   logic [  2:0] sched_cmd_merge;
   logic         sched_idle;
   logic [  5:0] sched_count;
+  logic [  2:0] sched_adm_merge;
+  logic         sched_adm_ecc;
+  logic [  4:0] sched_adm_fill_entry;
+  logic [  4:0] sched_adm_wb_entry;
+  logic [  2:0] sched_adm_wb_merge;
+  logic         sched_ready_ecc;
+  logic         sched_cmd_ecc;
+  logic [  3:0] sched_cmd_eline;
 
   // Command selection as the issue unit does it
   logic         dfi_sched_accept;
@@ -113,59 +153,89 @@ module pdm_sched_unit_top (
   assign dfi_acc_row      = steal_valid ? steal_row : sched_cmd_row;
 
   pdm_sched u_sched (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_wr_high      (cfg_wr_high),
-      .cfg_wr_low       (cfg_wr_low),
-      .cfg_starve       (cfg_starve),
-      .cfg_high_qos     (cfg_high_qos),
-      .fsw_traffic_en   (fsw_traffic_en),
-      .arb_req_valid    (arb_req_valid),
-      .arb_req_kind     (arb_req_kind),
-      .arb_req_port     (arb_req_port),
-      .arb_req_slot     (arb_req_slot),
-      .arb_req_qos      (arb_req_qos),
-      .arb_req_rank     (arb_req_rank),
-      .arb_req_bank     (arb_req_bank),
-      .arb_req_row      (arb_req_row),
-      .arb_req_col      (arb_req_col),
-      .arb_beat_valid   (arb_beat_valid),
-      .arb_beat_index   (arb_beat_index),
-      .sched_ready_rd   (sched_ready_rd),
-      .sched_ready_wr   (sched_ready_wr),
-      .sched_ready_rmw  (sched_ready_rmw),
-      .sched_adm_valid  (sched_adm_valid),
-      .sched_adm_entry  (sched_adm_entry),
-      .tim_act_ready    (tim_act_ready),
-      .tim_pre_ready    (tim_pre_ready),
-      .tim_rd_ready     (tim_rd_ready),
-      .tim_wr_ready     (tim_wr_ready),
-      .tim_bank_open    (tim_bank_open),
-      .tim_bank_row     (tim_bank_row),
-      .ref_block        (ref_block),
-      .sched_bank_busy  (sched_bank_busy),
-      .sched_cmd_valid  (sched_cmd_valid),
-      .sched_cmd        (sched_cmd),
-      .sched_cmd_rank   (sched_cmd_rank),
-      .sched_cmd_bank   (sched_cmd_bank),
-      .sched_cmd_row    (sched_cmd_row),
-      .sched_cmd_col    (sched_cmd_col),
-      .sched_cmd_entry  (sched_cmd_entry),
-      .sched_cmd_kind   (sched_cmd_kind),
-      .sched_cmd_port   (sched_cmd_port),
-      .sched_cmd_slot   (sched_cmd_slot),
-      .sched_cmd_merge  (sched_cmd_merge),
-      .dfi_sched_accept (dfi_sched_accept),
-      .dfi_acc_valid    (dfi_acc_valid),
-      .dfi_acc_cmd      (dfi_acc_cmd),
-      .dfi_acc_rank     (dfi_acc_rank),
-      .dfi_acc_bank     (dfi_acc_bank),
-      .dfi_wr_done_valid(dfi_wr_done_valid),
-      .dfi_wr_done_entry(dfi_wr_done_entry),
-      .dfi_merge_valid  (dfi_merge_valid),
-      .dfi_merge_line   (dfi_merge_line),
-      .sched_idle       (sched_idle),
-      .sched_count      (sched_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_wr_high         (cfg_wr_high),
+      .cfg_wr_low          (cfg_wr_low),
+      .cfg_starve          (cfg_starve),
+      .cfg_high_qos        (cfg_high_qos),
+      .fsw_traffic_en      (fsw_traffic_en),
+      .arb_req_valid       (arb_req_valid),
+      .arb_req_kind        (arb_req_kind),
+      .arb_req_port        (arb_req_port),
+      .arb_req_slot        (arb_req_slot),
+      .arb_req_qos         (arb_req_qos),
+      .arb_req_rank        (arb_req_rank),
+      .arb_req_bank        (arb_req_bank),
+      .arb_req_row         (arb_req_row),
+      .arb_req_col         (arb_req_col),
+      .arb_beat_valid      (arb_beat_valid),
+      .arb_beat_index      (arb_beat_index),
+      .sched_ready_rd      (sched_ready_rd),
+      .sched_ready_wr      (sched_ready_wr),
+      .sched_ready_rmw     (sched_ready_rmw),
+      .sched_adm_valid     (sched_adm_valid),
+      .sched_adm_entry     (sched_adm_entry),
+      .sched_adm_merge     (sched_adm_merge),
+      .sched_adm_ecc       (sched_adm_ecc),
+      .ecc_on              (ecc_on),
+      .ecc_adm_use         (ecc_adm_use),
+      .ecc_adm_line        (ecc_adm_line),
+      .ecc_adm_fill        (ecc_adm_fill),
+      .ecc_adm_fill_rank   (ecc_adm_fill_rank),
+      .ecc_adm_fill_bank   (ecc_adm_fill_bank),
+      .ecc_adm_fill_row    (ecc_adm_fill_row),
+      .ecc_adm_fill_col    (ecc_adm_fill_col),
+      .ecc_adm_wait        (ecc_adm_wait),
+      .ecc_adm_wait_entry  (ecc_adm_wait_entry),
+      .ecc_adm_wb          (ecc_adm_wb),
+      .ecc_adm_wb_full     (ecc_adm_wb_full),
+      .ecc_adm_wb_rank     (ecc_adm_wb_rank),
+      .ecc_adm_wb_bank     (ecc_adm_wb_bank),
+      .ecc_adm_wb_row      (ecc_adm_wb_row),
+      .ecc_adm_wb_col      (ecc_adm_wb_col),
+      .ecc_room            (ecc_room),
+      .sched_adm_fill_entry(sched_adm_fill_entry),
+      .sched_adm_wb_entry  (sched_adm_wb_entry),
+      .sched_adm_wb_merge  (sched_adm_wb_merge),
+      .sched_ready_ecc     (sched_ready_ecc),
+      .ecc_fill_done_valid (ecc_fill_done_valid),
+      .ecc_fill_done_entry (ecc_fill_done_entry),
+      .ecc_copy_done_valid (ecc_copy_done_valid),
+      .ecc_copy_done_entry (ecc_copy_done_entry),
+      .ecc_col_hold        (ecc_col_hold),
+      .tim_act_ready       (tim_act_ready),
+      .tim_pre_ready       (tim_pre_ready),
+      .tim_rd_ready        (tim_rd_ready),
+      .tim_wr_ready        (tim_wr_ready),
+      .tim_bank_open       (tim_bank_open),
+      .tim_bank_row        (tim_bank_row),
+      .ref_block           (ref_block),
+      .sched_bank_busy     (sched_bank_busy),
+      .sched_cmd_valid     (sched_cmd_valid),
+      .sched_cmd           (sched_cmd),
+      .sched_cmd_rank      (sched_cmd_rank),
+      .sched_cmd_bank      (sched_cmd_bank),
+      .sched_cmd_row       (sched_cmd_row),
+      .sched_cmd_col       (sched_cmd_col),
+      .sched_cmd_entry     (sched_cmd_entry),
+      .sched_cmd_kind      (sched_cmd_kind),
+      .sched_cmd_port      (sched_cmd_port),
+      .sched_cmd_slot      (sched_cmd_slot),
+      .sched_cmd_merge     (sched_cmd_merge),
+      .sched_cmd_ecc       (sched_cmd_ecc),
+      .sched_cmd_eline     (sched_cmd_eline),
+      .dfi_sched_accept    (dfi_sched_accept),
+      .dfi_acc_valid       (dfi_acc_valid),
+      .dfi_acc_cmd         (dfi_acc_cmd),
+      .dfi_acc_rank        (dfi_acc_rank),
+      .dfi_acc_bank        (dfi_acc_bank),
+      .dfi_wr_done_valid   (dfi_wr_done_valid),
+      .dfi_wr_done_entry   (dfi_wr_done_entry),
+      .dfi_merge_valid     (dfi_merge_valid),
+      .dfi_merge_line      (dfi_merge_line),
+      .sched_idle          (sched_idle),
+      .sched_count         (sched_count)
   );
 
   pdm_timing u_timing (
@@ -249,6 +319,17 @@ module pdm_sched_unit_top (
     tim_prea_ready,
     tim_refab_ready,
     tim_refpb_ready
+  };
+
+  assign tb_ecc_obs = {
+    sched_cmd_eline,
+    sched_cmd_ecc,
+    sched_adm_ecc,
+    sched_adm_merge,
+    sched_ready_ecc,
+    sched_adm_wb_merge,
+    sched_adm_wb_entry,
+    sched_adm_fill_entry
   };
 
 endmodule

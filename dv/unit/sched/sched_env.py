@@ -14,10 +14,13 @@ from sched_model import (
     starvation_bound,
 )
 
+ECC_FILL = 3
+ECC_WB = 4
 RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13)
 ENTRIES = 32
 HOST_ENTRIES = 24
-MERGE_LINES = 4
+MERGE_LINES = 8
+CHAN_FIRST = 24
 
 
 class TestFailure(Exception):
@@ -26,7 +29,8 @@ class TestFailure(Exception):
 
 class Line:
     __slots__ = ("seq", "kind", "rank", "bank", "row", "col", "qos", "entry", "adm",
-                 "adm_enabled", "state", "merge", "key", "beats_done", "wait")
+                 "adm_enabled", "state", "merge", "key", "beats_done", "wait", "ecc", "eline",
+                 "fill", "wait_on", "wb", "adm_merge")
 
     def __init__(self, seq, kind, rank, bank, row, col, qos):
         self.seq = seq
@@ -44,6 +48,12 @@ class Line:
         self.key = (rank, bank, row, col)
         self.beats_done = None
         self.wait = None
+        self.ecc = None
+        self.eline = 0
+        self.fill = None
+        self.wait_on = None
+        self.wb = None
+        self.adm_merge = None
 
     @property
     def is_write(self):
@@ -98,6 +108,7 @@ class SchedEnv:
         self.ref_block = 0
         self.driven = {}
         self.tim_load = 0
+        self.ecc_next = 0
 
         # Competing source
         self.p_mrr = 0.0
@@ -153,6 +164,7 @@ class SchedEnv:
         self._set("tb_beat", 0)
         self._set("tb_steal", 0)
         self._set("tb_ret", 0)
+        self._set("tb_ecc", 0)
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -215,10 +227,10 @@ class SchedEnv:
         ret = 0
         done = self.ret.pop(self.cyc, None)
         if done is not None:
-            ret |= (1 << 8) | (done << 3)
+            ret |= (1 << 9) | (done << 4)
         line = self.merge_ret.pop(self.cyc, None)
         if line is not None:
-            ret |= (1 << 2) | line
+            ret |= (1 << 3) | line
         self._set("tb_ret", ret)
         steal = self.st_drive
         self._set("tb_steal", 0 if steal is None else
@@ -228,12 +240,16 @@ class SchedEnv:
         self.tim_load = 0
         self._set("ref_derate", self.derate)
         self._set("ref_block", self.ref_block)
+        self._drive_ecc()
         await ReadOnly()
         obs = int(self.dut.tb_obs.value)
         tobs = int(self.dut.tb_tim_obs.value)
         self._process(obs, tobs, done, line)
         await FallingEdge(self.dut.clk)
         self.cyc += 1
+
+    def _drive_ecc(self):
+        self._set("tb_ecc", self.ecc_next)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -243,7 +259,7 @@ class SchedEnv:
         """Runs until every line has completed; the limit is the cycle watchdog."""
         self.source = None
         start = self.cyc
-        while self.pending or self.entries or self.req_line is not None:
+        while self.pending or self.entries or self.req_line is not None or self._ecc_busy():
             if self.cyc - start > limit:
                 states = sorted((e, l.state, l.kind, self.cyc - l.adm) for e, l in self.entries.items())
                 raise TestFailure(f"watchdog: {len(self.entries)} entries left after {limit} cycles: {states[:8]}")
@@ -263,18 +279,18 @@ class SchedEnv:
         cmd_bank = field(obs, 6, 3)
         cmd_row = field(obs, 9, 16)
         cmd_entry = field(obs, 30, 5)
-        cmd_merge = field(obs, 38, 2)
-        accept = field(obs, 40, 1)
-        acc_valid = field(obs, 41, 1)
-        acc_cmd = field(obs, 42, 4)
-        acc_rank = field(obs, 46, 1)
-        acc_bank = field(obs, 47, 3)
-        acc_row = field(obs, 50, 16)
-        ready_rd = field(obs, 66, 1)
-        ready_wr = field(obs, 67, 1)
-        ready_rmw = field(obs, 68, 1)
-        adm_entry = field(obs, 69, 5)
-        count = field(obs, 75, 6)
+        cmd_merge = field(obs, 38, 3)
+        accept = field(obs, 41, 1)
+        acc_valid = field(obs, 42, 1)
+        acc_cmd = field(obs, 43, 4)
+        acc_rank = field(obs, 47, 1)
+        acc_bank = field(obs, 48, 3)
+        acc_row = field(obs, 51, 16)
+        ready_rd = field(obs, 67, 1)
+        ready_wr = field(obs, 68, 1)
+        ready_rmw = field(obs, 69, 1)
+        adm_entry = field(obs, 70, 5)
+        count = field(obs, 76, 6)
 
         held_before = len(self.entries)
         if count != held_before:
@@ -291,15 +307,18 @@ class SchedEnv:
                 self.error(f"write done for entry {done} not waiting")
             else:
                 del self.entries[done]
-                if line.kind == RMW:
+                if line.merge is not None:
                     self.merge_busy.discard(line.merge)
+                self._freed(line)
         if merge_line is not None:
-            hits = [l for l in self.entries.values() if l.kind == RMW and l.state == "MERGE"
-                    and l.merge == merge_line]
+            hits = [l for l in self.entries.values() if l.kind in (RMW, ECC_WB) and
+                    l.state == "MERGE" and l.merge == merge_line]
             if len(hits) != 1:
                 self.error(f"merge line {merge_line} names {len(hits)} entries")
             else:
                 hits[0].state = "WR"
+
+        self._ecc_cycle(cyc, adm_entry)
 
         # Admission of this cycle
         if self.req_line is not None:
@@ -313,7 +332,9 @@ class SchedEnv:
             line.beats_done = cyc + 3
             self.entries[adm_entry] = line
             self.lines.setdefault(line.key, []).append(line)
-            if len(self.entries) > HOST_ENTRIES:
+            if adm_entry >= CHAN_FIRST:
+                self.error(f"line admitted to channel entry {adm_entry}")
+            if sum(1 for e in self.entries if e < CHAN_FIRST) > HOST_ENTRIES:
                 self.error("more than 24 host entries held")
 
         # Accepted command
@@ -348,7 +369,21 @@ class SchedEnv:
         race_bank = self._race_bank() if self.ref_race else None
         self._competitor(cyc, acc, tobs, race_bank)
         self._traffic(cyc, ready_rd, ready_wr, ready_rmw)
+        self._ecc_end(cyc, ready_rd, ready_wr, ready_rmw)
         self.acc_prev = acc
+
+    # Hooks of the ECC environment, quiet with ECC off
+    def _ecc_cycle(self, cyc, adm_entry):
+        pass
+
+    def _ecc_end(self, cyc, ready_rd, ready_wr, ready_rmw):
+        pass
+
+    def _ecc_busy(self):
+        return False
+
+    def _freed(self, line):
+        pass
 
     def _sched_accept(self, cyc, cmd, rank, bank, row, entry, merge):
         bid = rank * 8 + bank
@@ -388,6 +423,7 @@ class SchedEnv:
             if line.kind == READ:
                 self._final(cyc, line)
                 del self.entries[entry]
+                self._freed(line)
             else:
                 line.state = "MERGE"
                 if merge in self.merge_busy:

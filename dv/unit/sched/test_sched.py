@@ -35,6 +35,8 @@ TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazar
          pytest.param("mixed_throughput_seeds", marks=pytest.mark.xfail(
              reason="known issue: the unit alone falls below 80% in some 20,000-cycle windows",
              strict=False))]
+ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc_write_back",
+             "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random"]
 
 
 @pytest.fixture(scope="module")
@@ -60,6 +62,20 @@ def test_sched(runner, testcase):
     results = runner.test(
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_tests",
+        testcase=testcase,
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
+    assert results is not None
+
+
+@pytest.mark.parametrize("testcase", ECC_TESTS)
+def test_sched_ecc(runner, testcase):
+    results = runner.test(
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_ecc_tests",
         testcase=testcase,
         build_dir=BUILD,
         test_dir=BUILD / testcase,
