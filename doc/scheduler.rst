@@ -8,8 +8,8 @@ Design
 ======
 
 Each channel holds one ``pdm_sched`` and one ``pdm_timing``. The scheduler
-keeps 32 entries, admits one line per cycle from the arbiter, tracks
-same-line hazards and offers one command per cycle to ``pdm_dfi``. The timing
+keeps 32 entries, admits one line per cycle from the arbiter together with
+the ECC fill and write-back it needs, tracks same-line hazards and offers one command per cycle to ``pdm_dfi``. The timing
 engine follows every accepted command of the channel, from any source, and
 returns registered ready vectors and the open row of each bank. Together they
 form a two-cycle pick loop: ready vectors and bank state are registered in
@@ -49,9 +49,18 @@ The scheduler reads the registers listed in the following table.
    ============  ===========  ====================================================
 
 An entry index is also the line's slot in the channel data RAM. Host lines
-may hold at most 24 entries, and the remaining eight are kept for channel
-work. An RMW also takes one of the four merge lines at admission, and keeps it
-until the entry is freed.
+take entries 0 to 23 and channel work (ECC fills, ECC write-backs and scrubs)
+takes entries 24 to 31, so host traffic can never take the entries that its own
+lines wait on. An RMW and an ECC write-back each take one of the eight merge
+lines at admission and keep it until the entry is freed.
+
+One admission cycle admits up to three entries, in age order: the ECC
+write-back (oldest), the ECC fill, and the host line (youngest). A write-back
+can also be admitted without a line, which is how the ECC line cache is
+flushed. The fill takes the lowest free channel entry and the write-back the
+highest, the RMW the lowest free merge line and the write-back the highest.
+All four are registered, so they never depend on the admission signals of the
+same cycle.
 
 Admission runs in two stages. In stage A (the cycle of ``arb_req_valid``) the
 line takes the entry named by ``sched_adm_entry``, its fields are written, and
@@ -69,9 +78,17 @@ high is therefore always admitted one cycle later. The entry index and merge
 line offered to the next admission are registered from the entries and lines
 free at the end of the cycle, without the frees of that cycle.
 
-The entry kinds and their commands are listed in the following table. ECC
-fill, ECC write-back and scrub fit the entry format but have no source in
-this release.
+With ECC on, the three credits also need ``ecc_room`` and room for two more
+lines in the worst case, which is four free channel entries and four free
+merge lines after the admissions and frees of the cycle. ``sched_ready_ecc``
+uses the same pool rule and tells the ECC unit that a write-back presented
+alone in the next cycle will be admitted. With ECC off the credits are those
+of the host pool alone.
+
+The entry kinds and their commands are listed in the following table. Scrub
+fits the entry format but has no source in this release. A fill or write-back
+takes the QoS of the line admitted with it, and zero when it is admitted
+alone.
 
 .. table:: Entry kinds
 
@@ -81,8 +98,8 @@ this release.
    READ        RD                           RD             at RD accept
    WRITE       WR after beat 3              WR             ``dfi_wr_done``
    RMW         RD, merge, WR after beat 3   WR             ``dfi_wr_done``
-   ECC_FILL    RD                           RD             at RD accept
-   ECC_WB      WR                           WR             ``dfi_wr_done``
+   ECC_FILL    RD                           RD             ``ecc_fill_done``
+   ECC_WB      WR, or RD, merge, WR         WR             ``dfi_wr_done``
    SCRUB       RD, merge, WR                WR             ``dfi_wr_done``
    ==========  ===========================  =============  ====================
 
@@ -91,14 +108,35 @@ request, and grants no other write in that time, so a single pointer marks the
 entry whose beat 3 (``arb_beat_index`` = 3) is awaited. An RMW waits after its
 RD until ``dfi_merge_valid`` names its merge line.
 
+An ECC write-back offers no command, not even ACT or PRE, until
+``ecc_copy_done_valid`` names it. It then issues a WR when it was admitted
+with ``ecc_adm_wb_full`` and otherwise a RD, the merge wait and a WR, like an
+RMW. Its data is in its merge line, so it has no beats to wait for.
+
+A fill stays allocated after its RD, outside every compare and offering no
+command, until ``ecc_fill_done_valid`` names it. Its blocker bit is then cleared
+in every vector and the entry is freed in the same cycle, so a reused index can
+never receive a stale fill's clear. Every RD and WR carries ``sched_cmd_ecc``
+and ``sched_cmd_eline`` from its entry. A presented RD or WR of an entry that
+uses ECC is withdrawn while ``ecc_col_hold`` is high, because the cache read
+ports belong to a copy in those cycles. Fills and write-backs do not use ECC
+in this sense and are not held.
+
 Hazards
 =======
 
 A new entry records as blockers the entries to the same line where either
-entry is a write. RMW, ECC_WB and SCRUB count as writes. Entries whose final
+entry is a write. RMW, ECC_WB and SCRUB count as writes. In the same cycle
+the fill is compared as a read of its ECC line address, and the write-back as
+a write of its own, with the channel entries, which are the only ones that
+hold ECC line addresses. A fill therefore waits for an older write-back of the
+same ECC line. The line's vector also takes the fill admitted with it and the
+pending fill named by ``ecc_adm_wait_entry``, when that entry still holds a
+fill. Entries whose final
 command has been accepted are left out of the compare, so a WRITE that
 waits for ``dfi_wr_done`` after its WR blocks nothing. A blocker bit clears
-in the cycle its entry's final command is accepted, and an entry with any
+in the cycle its entry's final command is accepted, or for a fill in the cycle
+of its ``ecc_fill_done_valid``, and an entry with any
 blocker bit set offers no command.
 
 The compare of stage A uses entry state of cycle ``a`` and the vector is
@@ -337,6 +375,39 @@ check and ends with a drain under a cycle watchdog.
                              counted as a failure)
    register_copy             a new register set loaded while quiet, then other values
                              left on the register inputs
+   ========================  ============================================================
+
+The ECC tests drive the ECC unit side from the testbench, which acts as a
+cache that fills missed lines, names pending fills and evicts dirty victims.
+It raises ``ecc_col_hold`` in the four cycles after each write-back and
+returns its ``ecc_copy_done`` one cycle later. Beyond the checks above, the
+testbench checks that no line offers a command before its fills are done, that
+a write-back offers none before its copy is done, and that no RD or WR of a
+line that uses ECC is accepted under the hold. It also checks the command ECC
+fields, the age order and blocker bits of every admission, and that a credit
+shown high had ``ecc_room``, four free channel entries and four free merge
+lines in the cycle before. The ECC tests are listed in the following table.
+
+.. table:: Unit tests with ECC on
+
+   ========================  ============================================================
+   Test                      Stimulus
+   ========================  ============================================================
+   ecc_three_admission       a write-back alone, then an RMW admitted with a fill of the
+                             same ECC line and a partial write-back in one cycle
+   ecc_fill_wait             a read with a fill and a read waiting on it, the fill's
+                             done held for 200 cycles after its RD
+   ecc_dr13_fill_reuse       fill F issues its RD and is held, fill G is admitted and a
+                             read waits on G, F's done comes 300 cycles before G's
+   ecc_write_back            a full and a partial write-back with the copy done held
+                             for 40 cycles
+   ecc_flush                 40 write-backs admitted alone
+   ecc_col_hold              random traffic with random holds of 2 to 12 cycles
+   ecc_credits               every line with a fill and a write-back, fills returning
+                             80 to 160 cycles after their RD, ``ecc_room`` drops
+   ecc_dr8_crossed_fills     reads of banks 0 and 4 of one rank, whose fills lie in the
+                             other bank, SCHED_STARVE = 16
+   ecc_random                as random_mixed with ECC on, holds and ``ecc_room`` drops
    ========================  ============================================================
 
 The testbench programs the register values listed in the following table,
