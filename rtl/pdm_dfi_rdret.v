@@ -231,7 +231,7 @@ module pdm_dfi_rdret (
       ret_port_valid_q  <= rd_plain_port;
       ret_merge_valid_q <= rd_plain_merge;
       ret_fill_valid_q  <= rd_fill;
-      if (rd_plain_port || rd_plain_merge || rd_fill) begin
+      if (phy_rd_valid) begin
         ret_port_q  <= head_port;
         ret_slot_q  <= head_slot;
         ret_beat_q  <= rd_beat_q;
@@ -260,8 +260,8 @@ module pdm_dfi_rdret (
   pdm_ecc_dec u_dec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dec_valid  (rd_dec_port || rd_dec_merge || rd_wb),
-      .dec_enable (!head_wb),
+      .dec_valid  (phy_rd_valid),
+      .dec_enable (head_ecc),
       .dec_data   (phy_rd_data),
       .dec_check  (rd_check),
       .dec_data_s1(dec_data_s1),
@@ -295,7 +295,7 @@ module pdm_dfi_rdret (
       dec_port_s1  <= rd_dec_port;
       dec_merge_s1 <= rd_dec_merge;
       dec_wb_s1    <= rd_wb;
-      if (rd_dec_port || rd_dec_merge || rd_wb) begin
+      if (phy_rd_valid) begin
         dec_port_id_s1    <= head_port;
         dec_slot_s1       <= head_slot;
         dec_beat_s1       <= rd_beat_q;
