@@ -33,6 +33,9 @@ module pdm_dfi_checker (
     input logic          burst_active,
     input logic          wdata_busy,
     input logic          sched_adm_ecc,
+    input logic [   3:0] sched_cmd,
+    input logic [   2:0] sched_cmd_kind,
+    input logic          dfi_idle,
     input logic          arb_beat_valid,
     input logic [   1:0] arb_beat_index,
     input logic          chk_adm_valid,
@@ -192,6 +195,28 @@ module pdm_dfi_checker (
       phy_rd_data
   ))));
 
+  // Every accepted fill RD owes four fill beats, and the unit may not go idle
+  // while one is owed.
+  logic [7:0] fill_owed_q;
+  logic       fill_rd_accept;
+
+  assign fill_rd_accept = dfi_sched_accept && (sched_cmd == PDM_CMD_RD) &&
+      (sched_cmd_kind == PDM_KIND_ECC_FILL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_owed_q <= '0;
+    end else begin
+      fill_owed_q <= fill_owed_q + (fill_rd_accept ? 8'd4 : 8'd0) - (dfi_fill_valid ? 8'd1 : 8'd0);
+    end
+  end
+
+  a_fill_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_fill_valid |-> (fill_owed_q != '0));
+
+  a_fill_beats_before_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_idle |-> (fill_owed_q == '0));
+
   // ===========================================================================
   // Copy beats
   // ===========================================================================
@@ -283,6 +308,9 @@ bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
     .burst_active         (u_wdata.burst_active_q),
     .wdata_busy           (u_wdata.dfi_wdata_busy),
     .sched_adm_ecc        (sched_adm_ecc),
+    .sched_cmd            (sched_cmd),
+    .sched_cmd_kind       (sched_cmd_kind),
+    .dfi_idle             (dfi_idle),
     .arb_beat_valid       (arb_beat_valid),
     .arb_beat_index       (arb_beat_index),
     .chk_adm_valid        (u_check.chk_adm_valid),
