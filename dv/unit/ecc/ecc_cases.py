@@ -135,19 +135,23 @@ async def dr7_fill_collision(dut):
     await env.run(4)
 
     # A fill RD, then a WR whose sector write meets the fill beats on bank 0,
-    # then a RD of that sector while the write still waits in the queue
-    tags = env.random_tags(2)
+    # then a RD of that sector while the write still waits in the queue. With
+    # the shorter latency the queued write drains in the cycle of the RD.
     env.oldest_first = True
-    env.script = [request(env, KIND_READ, tags[0], 1), request(env, KIND_WRITE, tags[1], 0)]
-    await env.run_until(lambda: env.wr_next is not None, 200)
-    await env.run(1)
-    env.script = [request(env, KIND_READ, tags[1], 0)]
-    await settle(env)
-    assert [entry["ecc_adm_fill"] for entry in decisions(env)] == [1, 0, 0], decisions(env)
-    coverage = env.model.coverage
-    assert coverage.get("fill_collision", 0) >= 1, coverage
-    assert coverage.get("forwarded_read", 0) >= 1, coverage
-    assert env.checked_reads >= 2
+    pairs = env.random_tags(4)
+    for latency, tags in ((4, pairs[:2]), (3, pairs[2:])):
+        env.fill_latency = (latency, latency)
+        mark = len(env.log)
+        before = dict(env.model.coverage)
+        env.script = [request(env, KIND_READ, tags[0], 1), request(env, KIND_WRITE, tags[1], 0)]
+        await env.run_until(lambda: env.wr_next is not None, 200)
+        await env.run(1)
+        env.script = [request(env, KIND_READ, tags[1], 0)]
+        await settle(env)
+        assert [entry["ecc_adm_fill"] for entry in decisions(env, mark)] == [1, 0, 0], decisions(env, mark)
+        for name in ("fill_collision", "forwarded_read"):
+            assert env.model.coverage.get(name, 0) > before.get(name, 0), (latency, name)
+    assert env.checked_reads >= 4
 
     # Random traffic at full fill rate
     env.oldest_first = False
@@ -201,7 +205,9 @@ async def flush_and_invalidate(dut):
     env.traffic = {"rate": 0.5, "tags": tags}
     await env.run(1500)
     env.traffic = None
+    env.ready_ecc_block = 0.6
     await flush(env)
+    env.ready_ecc_block = 0.0
     check_memory(env)
     assert env.model.coverage.get("flush_wb", 0) > 0, env.model.coverage
 

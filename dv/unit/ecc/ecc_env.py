@@ -58,6 +58,7 @@ class EccEnv:
         self.spacing = spacing
         self.fill_gap = fill_gap
         self.oldest_first = False
+        self.ready_ecc_block = 0.0
         self.watchdog = watchdog
         self.cycle = 0
         self.ecc_on = 1
@@ -426,7 +427,8 @@ class EccEnv:
             if entry in self.wbs:
                 self.wbs[entry]["copied"] = self.cycle + self.rng.randint(3, 8)
         self.retire_writebacks()
-        self.ready_ecc_next = len(self.pool_free) >= 2 and len(self.merge_free) >= 2
+        self.ready_ecc_next = (len(self.pool_free) >= 2 and len(self.merge_free) >= 2
+                               and self.rng.random() >= self.ready_ecc_block)
 
     def retire_writebacks(self):
         for entry in sorted(self.wbs, key=lambda key: self.wbs[key]["serial"]):

@@ -11,7 +11,7 @@ import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
+ROOT = Path(os.environ.get("PDM_ECC_ROOT", HERE.parents[2]))
 if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))
 

@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : deliberate test bugs against the ECC unit benches
+# =============================================================================
+"""Each mutant is a deliberate test bug applied to a copy of the tree under the
+build folder, never to the product. A mutant is killed when the unit suite
+fails on it through an assertion, a testbench check or the cycle watchdog; a
+build error does not count as a kill."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+MUTANTS = [
+    ("victim_pinned", "rtl/pdm_ecc_tags.v",
+     "candidate_d[k] = !pinned_d[k] && !data_queue_lines[k];",
+     "candidate_d[k] = !data_queue_lines[k];",
+     "pinned lines offered as victims"),
+    ("victim_queued", "rtl/pdm_ecc_tags.v",
+     "candidate_d[k] = !pinned_d[k] && !data_queue_lines[k];",
+     "candidate_d[k] = !pinned_d[k];",
+     "lines with a queued sector write offered as victims"),
+    ("dirty_first", "rtl/pdm_ecc_tags.v",
+     "    if (ecc_flush_req) begin\n      prefer_d = dirty_cand_d;",
+     "    if (1'b1) begin\n      prefer_d = candidate_d;",
+     "victim choice ignores the clean preference"),
+    ("fill_overwrites", "rtl/pdm_ecc_tags.v",
+     "assign tags_fill_write = ~{fill_line_sectors[{dfi_fill_beat, 1'b1}],",
+     "assign tags_fill_write = ~{1'b0 & fill_line_sectors[{dfi_fill_beat, 1'b1}],",
+     "fill beat overwrites a valid odd sector"),
+    ("evict_keeps_valid", "rtl/pdm_ecc_tags.v",
+     "        if (clear_all || evict) begin\n          valid_next = {SECTORS{1'b0}};",
+     "        if (clear_all) begin\n          valid_next = {SECTORS{1'b0}};",
+     "eviction keeps the old sector bits"),
+    ("pending_kept", "rtl/pdm_ecc_tags.v",
+     "pending_q[g] <= 1'b0;",
+     "pending_q[g] <= pending_q[g];",
+     "pending fill never cleared"),
+    ("rd_no_unpin", "rtl/pdm_ecc_tags.v",
+     "assign pin_down_rd = dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (dfi_ecc_rd_line == g);",
+     "assign pin_down_rd = 1'b0;",
+     "RD of a read never releases its pin"),
+    ("room_one_line", "rtl/pdm_ecc_tags.v",
+     "ecc_room    <= two_free_d && !data_copy_pending;",
+     "ecc_room    <= (|candidate_d) && !data_copy_pending;",
+     "room with a single free line"),
+    ("room_copy", "rtl/pdm_ecc_tags.v",
+     "ecc_room    <= two_free_d && !data_copy_pending;",
+     "ecc_room    <= two_free_d;",
+     "room ignores queued copies"),
+    ("wb_full_always", "rtl/pdm_ecc_tags.v",
+     "assign ecc_adm_wb_full = &victim_sectors_q;",
+     "assign ecc_adm_wb_full = |victim_sectors_q;",
+     "partial write-back marked full"),
+    ("flush_no_ready", "rtl/pdm_ecc_tags.v",
+     "!arb_req_valid && ready_ecc_q &&",
+     "!arb_req_valid &&",
+     "flush write-back ignores the scheduler ready"),
+    ("rows14_slice", "rtl/pdm_ecc_tags.v",
+     "PDM_ROWS_14: ecc_row = {2'b00, PDM_ECC_ROW_TOP, row_high[10:0]};",
+     "PDM_ROWS_14: ecc_row = {2'b00, PDM_ECC_ROW_TOP, row_high[11:1]};",
+     "ECC row of 14-bit rows shifted by one"),
+    ("write_ignores_fill", "rtl/pdm_ecc_data.v",
+     "assign write_direct = dfi_ecc_wr_valid && !fill_write[write_bank] && !queue_bank_busy[write_bank];",
+     "assign write_direct = dfi_ecc_wr_valid && !queue_bank_busy[write_bank];",
+     "sector write meeting a fill beat is dropped"),
+    ("no_forward", "rtl/pdm_ecc_data.v",
+     "rd_forward_s1 <= |queue_match;",
+     "rd_forward_s1 <= 1'b0;",
+     "capture read misses queued sector writes"),
+    ("no_bypass", "rtl/pdm_ecc_data.v",
+     "assign bank_bypass[b] = bank_rd_want[b] && bank_wr_en[b] &&",
+     "assign bank_bypass[b] = 1'b0 && bank_wr_en[b] &&",
+     "read of the word being written goes to the RAM"),
+    ("hold_short", "rtl/pdm_ecc_data.v",
+     "assign ecc_col_hold = act_valid_q;",
+     "assign ecc_col_hold = act_valid_q && (act_beat_q != 2'd3);",
+     "hold drops in the last copy cycle"),
+    ("copy_bits_beat0", "rtl/pdm_ecc_data.v",
+     "ecc_copy_sector_valid <= act_sectors_q[{act_beat_q, 1'b0}+:2];",
+     "ecc_copy_sector_valid <= act_sectors_q[0+:2];",
+     "copy sector bits taken from beat 0"),
+    ("mode_one_idle", "rtl/pdm_ecc_mode.v",
+     "assign mode_idle_two = mode_idle_now && mode_idle_q;",
+     "assign mode_idle_two = mode_idle_now;",
+     "mode change after a single idle cycle"),
+    ("mode_one_flush", "rtl/pdm_ecc_mode.v",
+     "if (&ecc_flush_done) begin",
+     "if (|ecc_flush_done) begin",
+     "ECC off after the first channel's flush"),
+]
+
+
+def run_one(mutant, jobs_root, tests):
+    name, path, old, new, _ = mutant
+    work = jobs_root / name
+    if work.exists():
+        shutil.rmtree(work)
+    for part in ("rtl", "dv/checkers", "dv/unit/ecc"):
+        shutil.copytree(ROOT / part, work / part)
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return name, "not applied", ""
+    target.write_text(text.replace(old, new))
+    env = dict(os.environ, PDM_ECC_ROOT=str(work), PDM_ECC_BUILD_DIR=str(work / "build"))
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", str(work / "dv/unit/ecc/test_ecc.py")]
+    if tests:
+        cmd += ["-k", tests]
+    proc = subprocess.run(cmd, cwd=work, env=env, capture_output=True, text=True, timeout=3600)
+    out = proc.stdout + proc.stderr
+    (work / "pytest.log").write_text(out)
+    if "ERROR at setup" in out or "ERROR collecting" in out:
+        return name, "build error", ""
+    if proc.returncode == 0:
+        return name, "survived", ""
+    return name, "killed", first_failure(out)
+
+
+def first_failure(out):
+    """Names the failing test and the first assertion or testbench check."""
+    failed = [line.split("[")[1].split("]")[0] for line in out.splitlines()
+              if line.startswith("FAILED") and "[" in line]
+    cause = ""
+    for line in out.splitlines():
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line) or re.search(r"'(a_\w+)'", line)
+        if match:
+            cause = match.group(1)
+            break
+        if line.startswith("E  ") and "cycle" in line:
+            cause = "testbench: " + line.split("cycle", 1)[1].split(":", 1)[-1].strip()[:60]
+            break
+    return ", ".join(failed) + (f" ({cause})" if cause else "")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--out", default="build/ecc/mutants")
+    args = parser.parse_args()
+    jobs_root = Path(args.out).resolve()
+    jobs_root.mkdir(parents=True, exist_ok=True)
+    chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda m: run_one(m, jobs_root, args.tests), chosen))
+    print("| Deliberate test bug | Effect | Result | First failing test |")
+    print("|---|---|---|---|")
+    for (name, _, _, _, effect), (_, result, failed) in zip(chosen, results):
+        print(f"| {name} | {effect} | {result} | {failed} |")
+    return 0 if all(r[1] == "killed" for r in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
