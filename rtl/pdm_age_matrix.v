@@ -37,7 +37,7 @@ module pdm_age_matrix #(
         if (s == 0) begin : g_first
           assign age_earlier[SLOTS*i+s] = 1'b0;
         end else begin : g_next
-          assign age_earlier[SLOTS*i+s] = age_earlier[SLOTS*i+s-1] || age_hit[SLOTS*i+s-1];
+          assign age_earlier[SLOTS*i+s] = |age_hit[SLOTS*i+:s];
         end
       end
       assign age_new[i] = |age_hit[SLOTS*i+:SLOTS];
