@@ -5,7 +5,6 @@
 import fcntl
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -15,9 +14,11 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "top"
 
-for folder in (HERE, HERE / "tests"):
+for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
 
 BUILD_ARGS = [
     "--assert",
@@ -63,6 +64,12 @@ CASES = [
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
 ]
 
+# -----------------------------------------------------------------------------
+# Cases that must fail: module, cocotb test, plusargs, pattern of the failure
+# -----------------------------------------------------------------------------
+EXPECTED_FAILURES = [
+]
+
 
 def read_file_list(path, includes, sources):
     for raw in Path(path).read_text().splitlines():
@@ -92,8 +99,9 @@ def runner():
     # Simulation models of the RAM macros and the bound checkers
     for extra in (ROOT / "rtl" / "sim" / "macros.f",
                   ROOT / "dv" / "checkers" / "checkers.f"):
-        if extra.exists():
-            read_file_list(extra, includes, sources)
+        if not extra.exists():
+            pytest.fail(f"{extra} is missing, the top cannot be built")
+        read_file_list(extra, includes, sources)
     simulator = get_runner("verilator")
 
     # Sessions running side by side share one build folder, so the build
@@ -119,18 +127,9 @@ def case_id(case):
     return name + ("-randinit" if plusargs else "")
 
 
-def failures(results):
-    found = []
-    for testcase in ElementTree.parse(results).getroot().iter("testcase"):
-        for child in testcase:
-            if child.tag in ("failure", "error"):
-                found.append(f"{testcase.get('name')}: {child.get('message', '')}")
-    return found
-
-
-def params():
+def params(cases):
     out = []
-    for case in CASES:
+    for case in cases:
         marks = []
         if case[3]:
             marks.append(pytest.mark.xfail(strict=True, reason=case[3]))
@@ -138,29 +137,30 @@ def params():
     return out
 
 
-@pytest.mark.parametrize("case", params())
-def test_top(runner, case):
+def run_top(runner, case, expect=None):
     module, name, plusargs, _ = case
     folder = BUILD / "runs" / case_id(case)
-    results = folder / "results.xml"
-    try:
-        runner.test(
-            test_module=module,
-            testcase=name,
-            hdl_toplevel="pdm_top",
-            test_dir=folder,
-            plusargs=plusargs,
-            seed=1234,
-            results_xml=str(results),
-            timescale=("1ns", "1ps"),
-        )
-    except SystemExit as stop:
-        if not results.exists():
-            raise AssertionError(f"{name}: simulator exited with {stop.code} "
-                                 "and wrote no results") from None
-    if not results.exists():
-        raise AssertionError(f"{name}: no results file")
-    found = failures(results)
-    ran = list(ElementTree.parse(results).getroot().iter("testcase"))
-    assert ran, f"{name}: the test did not run"
-    assert not found, "\n".join(found)
+    run_case(
+        runner,
+        name,
+        folder / "results.xml",
+        expect=expect,
+        log=folder / "sim.log" if expect else None,
+        test_module=module,
+        hdl_toplevel="pdm_top",
+        test_dir=folder,
+        plusargs=plusargs,
+        seed=1234,
+        timescale=("1ns", "1ps"),
+    )
+
+
+@pytest.mark.parametrize("case", params(CASES))
+def test_top(runner, case):
+    run_top(runner, case)
+
+
+@pytest.mark.parametrize("case", EXPECTED_FAILURES, ids=case_id)
+def test_top_expected_failure(runner, case):
+    module, name, plusargs, pattern = case
+    run_top(runner, (module, name, plusargs, None), expect=pattern)

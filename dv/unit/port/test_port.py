@@ -11,8 +11,12 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-if str(HERE) not in sys.path:
-    sys.path.insert(0, str(HERE))
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
+
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
 
@@ -58,10 +62,12 @@ def runner():
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_port(runner, testcase):
-    runner.test(
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
         hdl_toplevel="pdm_port",
         test_module="port_tests",
-        testcase=testcase,
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],

@@ -7,15 +7,18 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "refresh"
 
 # The simulator's Python path is taken from this process.
-if str(HERE) not in sys.path:
-    sys.path.insert(0, str(HERE))
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
 
 TESTS = [
     "test_debt_and_rounds",
@@ -54,14 +57,13 @@ def runner():
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_refresh(runner, testcase):
-    results = runner.test(
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
         test_module="refresh_tb",
         hdl_toplevel="pdm_refresh",
-        testcase=testcase,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
         build_dir=BUILD,
     )
-    total, failed = get_results(results)
-    assert total == 1, f"{testcase}: {total} tests ran"
-    assert failed == 0, f"{testcase} failed"

@@ -9,8 +9,11 @@ from pathlib import Path
 import pytest
 from cocotb_tools.runner import get_runner
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents[2]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 
+from benchutil import run_case  # noqa: E402
 from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -57,16 +60,17 @@ def runner():
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_sched(runner, testcase):
-    results = runner.test(
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_tests",
-        testcase=testcase,
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
         extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
     )
-    assert results is not None
 
 
 def test_spacing_model_rejects():

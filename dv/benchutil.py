@@ -1,0 +1,117 @@
+# =============================================================================
+# benchutil.py : cocotb run and results check of every bench
+# =============================================================================
+
+import re
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+LOG_TAIL = 40
+
+
+class BenchError(AssertionError):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Results file
+# -----------------------------------------------------------------------------
+def read_results(results):
+    """Every test case of a cocotb results file as (name, problems)."""
+    path = Path(results)
+    if not path.is_file():
+        raise BenchError(f"no results file {path}")
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError as error:
+        raise BenchError(f"results file {path} cannot be parsed: {error}") from None
+    cases = []
+    for testcase in root.iter("testcase"):
+        problems = []
+        for child in testcase:
+            if child.tag in ("failure", "error"):
+                problems.append(f"{child.tag}: {child.get('message', '')}".rstrip(": "))
+            elif child.tag == "skipped":
+                problems.append(f"skipped: {child.get('message', '')}".rstrip(": "))
+        cases.append((testcase.get("name", ""), problems))
+    return cases
+
+
+def log_tail(log):
+    if log is None or not Path(log).is_file():
+        return ""
+    lines = Path(log).read_text(errors="replace").splitlines()
+    return "\n".join(lines[-LOG_TAIL:])
+
+
+def check_results(results, name, simulator_error=None, expect=None, log=None):
+    """Raise BenchError unless the named test ran and every case passed.
+
+    With expect, a regular expression, the run must instead have failed and
+    the pattern must appear in a failure message or in the simulator log.
+    """
+    try:
+        cases = read_results(results)
+    except BenchError as error:
+        detail = f" ({simulator_error})" if simulator_error else ""
+        raise BenchError(f"{name}: {error}{detail}\n{log_tail(log)}") from None
+
+    if not cases:
+        raise BenchError(f"{name}: the results file holds no test case, nothing ran")
+    names = [case for case, _ in cases]
+    if name not in names:
+        raise BenchError(f"{name}: not among the test cases that ran {names}")
+
+    problems = [f"{case}: {text}" for case, found in cases for text in found]
+    if simulator_error:
+        problems.append(f"simulator: {simulator_error}")
+
+    # Expected failure
+    if expect is not None:
+        if not problems:
+            raise BenchError(f"{name}: passed, but a failure matching {expect!r} was expected")
+        text = "\n".join(problems)
+        if log is not None and Path(log).is_file():
+            text += "\n" + Path(log).read_text(errors="replace")
+        if not re.search(expect, text):
+            raise BenchError(f"{name}: failed without {expect!r}\n" + "\n".join(problems) +
+                             f"\n{log_tail(log)}")
+        return
+
+    if problems:
+        raise BenchError("\n".join(problems) + (f"\n{log_tail(log)}" if log else ""))
+
+
+# -----------------------------------------------------------------------------
+# One cocotb test
+# -----------------------------------------------------------------------------
+def run_case(runner, name, results, expect=None, log=None, **options):
+    """Run one cocotb test through a cocotb runner and check its results.
+
+    The runner leaves by SystemExit when a case fails and by RuntimeError when
+    the simulator exits with an error, so both are caught here and judged
+    from the results file together with the exit status.
+    """
+    results = Path(results)
+    results.parent.mkdir(parents=True, exist_ok=True)
+    if results.exists():
+        results.unlink()
+    simulator_error = None
+    try:
+        runner.test(testcase=name, results_xml=str(results.resolve()), log_file=log,
+                    **options)
+    except SystemExit as stop:
+        if stop.code not in (0, None):
+            simulator_error = f"runner exited with {stop.code}"
+    except RuntimeError as error:
+        simulator_error = str(error)
+
+    # A failed case already explains the exit, so it is reported by itself
+    if simulator_error and simulator_error.startswith("runner exited with 1"):
+        try:
+            if any(found for _, found in read_results(results)):
+                simulator_error = None
+        except BenchError:
+            pass
+    check_results(results, name, simulator_error, expect, log)
+    return results
