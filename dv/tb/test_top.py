@@ -60,6 +60,7 @@ CASES = [
     ("test_review",     "review_dr5_timing_under_refresh_and_mr4", [], None),
     ("test_review",     "review_dr6_page_hit_reads",               [], None),
     ("test_throughput", "throughput_sp0",                          [], None),
+    ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
 ]

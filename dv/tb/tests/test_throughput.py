@@ -12,6 +12,7 @@ WINDOW = 20_000
 WARMUP = 2_000
 WRITES_IN_FLIGHT = 16
 READS_IN_FLIGHT = 8
+SAMPLE_EVERY = 64
 
 
 class Stream:
@@ -34,10 +35,43 @@ class Stream:
         return address
 
 
-async def feed(env, port, stop, rng):
+class LinearStream:
+    """Consecutive 64-byte lines from a base address, as the host sees them."""
+
+    def __init__(self, base):
+        self.address = base
+
+    def next(self):
+        address = self.address
+        self.address = (self.address + 64) & 0xFFFF_FFFF
+        return address
+
+    def head(self):
+        """Rank, bank after BANK_XOR, and row of the next line."""
+        row = self.address >> 16
+        bank = ((self.address >> 12) & 7) ^ (row & 7)
+        return (self.address >> 15) & 1, bank, row
+
+
+# -----------------------------------------------------------------------------
+# Traffic
+# -----------------------------------------------------------------------------
+def own_banks(port):
+    return (Stream(bank=port, row=0x100 * port),
+            Stream(bank=port + 4, row=0x100 * port))
+
+
+# The row bases differ in their low three bits, so BANK_XOR starts the eight
+# streams in eight different banks. Writes advance twice as fast as reads and
+# the ports drift apart, so streams run into each other's banks on both ranks.
+def shared_banks(port):
+    row = 0x400 * port + 2 * port
+    return (LinearStream(row << 16),
+            LinearStream((row + 0x201) << 16))
+
+
+async def feed(env, port, stop, rng, writes, reads):
     driver = env.ports[port]
-    writes = Stream(bank=port, row=0x100 * port)
-    reads = Stream(bank=port + 4, row=0x100 * port)
     pattern = [1, 1, 0]
     step = 0
     while not stop["done"]:
@@ -55,33 +89,71 @@ async def feed(env, port, stop, rng):
             await RisingEdge(env.dut.clk)
 
 
-async def measure(dut, window=WINDOW, label="ecc=off sp=0"):
-    env = TopEnv(dut, sp=0)
+async def count_collisions(dut, streams, stop):
+    """Samples in which two stream heads sit in one bank on different rows."""
+    found = {"samples": 0, "collisions": 0}
+    while not stop["done"]:
+        await ClockCycles(dut.clk, SAMPLE_EVERY)
+        heads = [stream.head() for stream in streams]
+        found["samples"] += 1
+        for index, (rank, bank, row) in enumerate(heads):
+            if any(other[:2] == (rank, bank) and other[2] != row
+                   for other in heads[index + 1:]):
+                found["collisions"] += 1
+                break
+    return found
+
+
+# -----------------------------------------------------------------------------
+# Measurement
+# -----------------------------------------------------------------------------
+async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
+                  bank_xor=False):
+    env = TopEnv(dut, sp=0, bank_xor=bank_xor)
     await env.bring_up(watchdog=WARMUP + window + 80_000)
     stop = {"done": False}
-    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng))
+    pairs = [streams(port) for port in range(4)]
+    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *pairs[port]))
                for port in range(4)]
     await ClockCycles(dut.clk, WARMUP)
 
+    sampled = None
+    if all(hasattr(stream, "head") for pair in pairs for stream in pair):
+        sampled = cocotb.start_soon(
+            count_collisions(dut, [stream for pair in pairs for stream in pair], stop))
     beats, phy_beats = await env.count_beats(window)
     cycles = window
     stop["done"] = True
     for task in feeders:
         await task
+    collisions = await sampled if sampled is not None else None
 
     efficiency = sum(beats) / (2.0 * cycles)
     dut._log.info("beats per channel %s (PHY counters %s) over %d cycles",
                   beats, phy_beats, cycles)
+    if collisions is not None:
+        dut._log.info("stream heads shared a bank on different rows in %d of %d samples",
+                      collisions["collisions"], collisions["samples"])
     print(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%")
     await env.finish()
     for monitor, counter in zip(beats, phy_beats):
         assert abs(monitor - counter) <= 8, (
             f"beat monitor {monitor} and PHY counter {counter} disagree")
-    return efficiency
+    return efficiency, collisions
 
 
 @cocotb.test()
 async def throughput_sp0(dut):
-    efficiency = await measure(dut)
+    efficiency, _ = await measure(dut)
+    assert efficiency >= TARGET, (
+        f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
+
+
+@cocotb.test()
+async def throughput_sp0_bank_collisions(dut):
+    efficiency, collisions = await measure(
+        dut, streams=shared_banks, label="ecc=off sp=0 bank_xor=on shared banks",
+        bank_xor=True)
+    assert collisions["collisions"] > 0, "the streams never met in a bank"
     assert efficiency >= TARGET, (
         f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
