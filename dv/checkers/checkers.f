@@ -10,6 +10,7 @@ dv/checkers/pdm_fifo_checker.sv
 dv/checkers/pdm_phyif_checker.sv
 dv/checkers/pdm_port_checker.sv
 dv/checkers/pdm_ram_checker.sv
+dv/checkers/pdm_rdret_checker.sv
 dv/checkers/pdm_refresh_checker.sv
 dv/checkers/pdm_sched_checker.sv
 dv/checkers/pdm_timing_checker.sv

@@ -61,6 +61,7 @@ CASES = [
     ("test_review",     "review_dr6_page_hit_reads",               [], None),
     ("test_throughput", "throughput_sp0",                          [], None),
     ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
+    ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
 ]
@@ -69,6 +70,7 @@ CASES = [
 # Cases that must fail: module, cocotb test, plusargs, pattern of the failure
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
+    ("test_rdret",      "rdret_latency_past_limit",   [], r"a_track_push_not_full"),
 ]
 
 
