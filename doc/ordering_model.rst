@@ -7,22 +7,28 @@ Porphyry-DMC Channel Ordering Models
 Design
 ======
 
-The ordering protocol of a channel is model-checked in Murphi with two
+The ordering protocol of a channel is model-checked in Murphi with three
 models in ``dv/murphi``. The message model (``chan_msg.m``) holds the queue
-entries, the ECC line cache and the messages that pass between them, and
-checks data, order, ownership and progress over every interleaving. The
-pipeline model (``chan_pipe.m``) follows the scheduler cycle by cycle from
-the arbiter grant through admission, the two-stage pick and the accept, and
-checks that the hazard vectors stay exact while entries are freed and reused.
+entries, a one-line ECC line cache and the messages that pass between them,
+and checks data, order, ownership and progress over every interleaving. The
+two-line cache model (``chan_cross.m``) is a smaller message model with two
+cache lines and three ECC lines, in which two misses can wait on fills in
+each other's banks. The pipeline model (``chan_pipe.m``) follows the
+scheduler cycle by cycle from the arbiter grant through admission, the
+two-stage pick and the accept, and checks that the hazard vectors stay exact
+while entries are freed and reused. A second setting of it replaces the
+data-line writes with fills and write-backs of ECC lines.
 
-Both models are built with rumur and run by ``dv/murphi/run.sh``, which is
-called by ``make model`` outside CI. The script takes a build folder
-(default ``/tmp/pdm_murphi``) and fails on a model error, a missing
-``No error found`` line, a cover that is never reached, or a run longer than
-five minutes.
+The models are built with rumur (two threads) and run by
+``dv/murphi/run.sh``, which is called by ``make model`` outside CI. The
+script takes a build folder (default ``/tmp/pdm_murphi``) and fails on a
+model error, a missing ``No error found`` line, a cover that is never
+reached, or a run longer than five minutes. It also builds copies of the
+models in the build folder with one or more rules switched off by their
+constants, and each of those must stop on its named error.
 
-The rules in section 5 were needed to make the models pass. They bind the
-RTL. Each counterexample in section 6 is written as a directed test.
+The rules in section 6 were needed to make the models pass. They bind the
+RTL. Each counterexample in section 7 is written as a directed test.
 
 Message model
 =============
@@ -105,7 +111,78 @@ Left out
 The model leaves out scrub entries, uncorrectable errors and poison, DRAM
 timing, direction watermarks and QoS. It has one cache line, so the
 crossed-fill deadlock (two misses whose fills sit in each other's banks) can
-not be built in it. See section 7.
+not be built in it. That case is the subject of section 3.
+
+Two-line cache model
+====================
+
+Contents
+--------
+
+The model is the smallest in which the crossed-fill deadlock can be built.
+Read R1 of A (bank 0) and read R2 of B (bank 4) miss, and their fills F1 of
+EA (bank 4) and F2 of EB (bank 0) must be older than the reads and be their
+blockers. Its contents are listed in the following table.
+
+.. table:: Two-line cache model contents
+
+   ========================  ===================================================
+   Element                   Size in the model
+   ========================  ===================================================
+   queue entries             4, of which 2 are kept for fills and write-backs
+   data lines                A and C in bank 0, B in bank 4, each the only
+                             sector of its own ECC line
+   ECC lines                 EA and EC in bank 4, EB in bank 0
+   ECC line cache            2 lines, valid and dirty bits, pin count
+   data values               one byte per line, two distinct write values
+   read tracking FIFO        2 records
+   host requests             read of A, B or C, full write of A
+   entry kinds               READ, WRITE, ECC fill, ECC write-back
+   ========================  ===================================================
+
+Admission follows the message model. A miss may take an empty cache line or
+any unpinned one, chosen freely, and a dirty victim becomes a write-back
+entry older than everything else of the admission. Urgency, the bank and
+direction hold and the issue rule are those of the message model. The
+properties are those of the message model less the merge checks, and the
+covers include both cache lines pinned, two reads each waiting on a fill in
+the other bank, and a fill blocked behind the write-back of its line (the
+dirty line was evicted and a later request missed on it again).
+
+Rule switches
+-------------
+
+The constants in the following table select the rules. The values in the
+second column are those of the RTL, and ``run.sh`` builds the variants in
+the third column, which must deadlock.
+
+.. table:: Two-line cache model switches
+
+   =============  =======  ==============  ======================================
+   Constant       RTL      Variant         Meaning
+   =============  =======  ==============  ======================================
+   FILL_FIRST     true     false           the fill is allocated in the
+                                           admission of its line, ahead of it
+                                           (false: in a later step once an
+                                           entry is free)
+   BLOCKED_HOLDS  false    true            a blocked urgent entry holds its bank
+                                           and the bus direction
+   HOST_WRITES    true     false           host writes of A are offered
+   =============  =======  ==============  ======================================
+
+The following choices were made for the model. An entry whose fill is still
+to be allocated counts as blocked. A write admitted while its line waits for
+a fill is not blocked by the fill, because a full write needs no ECC bytes
+from DRAM. With FILL_FIRST false a fill is younger than the reads it blocks,
+so the check that every blocker is older is relaxed for fills in that
+setting only.
+
+Left out
+--------
+
+The model leaves out RMW, merge lines, partial write-backs and the sectors
+of an ECC line, which the message model covers. It also leaves out scrub
+entries, DRAM timing, direction watermarks and QoS.
 
 Pipeline model
 ==============
@@ -113,8 +190,8 @@ Pipeline model
 Contents
 --------
 
-The pipeline model has three entries, two lines and read and write entries.
-One rule is one clock cycle. Its inputs in every cycle are the arbiter grant
+The pipeline model has three entries, two data lines and read and write
+entries. One rule is one clock cycle. Its inputs in every cycle are the arbiter grant
 (none, or a read or write of either line), a higher-priority command
 announced for the next cycle, and the stage 2 choice. The stages are listed
 in the following table, for a line granted in cycle ``g`` on an idle channel.
@@ -144,15 +221,45 @@ go oldest first. The model constants are listed in the following table.
 
 .. table:: Pipeline model constants
 
-   ========  =====  ====================================================
-   Constant  Value  Meaning
-   ========  =====  ====================================================
-   ENTRIES   3      scheduler entries
-   WR_DONE   3      cycles a write entry stays after its WR accept, less 1
-   STARVE    4      cycles after which an entry is urgent
-   GAP       8      smallest spacing of announced commands
-   BOUND     19     STARVE + 3 x ENTRIES + 6, the checked issue bound
-   ========  =====  ====================================================
+   ===========  =====  ====================================================
+   Constant     Value  Meaning
+   ===========  =====  ====================================================
+   ENTRIES      3      scheduler entries
+   WR_DONE      3      cycles a write entry stays after its WR accept, less 1
+   STARVE       4      cycles after which an entry is urgent
+   GAP          8      smallest spacing of announced commands
+   BOUND        19     STARVE + 3 x ENTRIES + 6, the checked issue bound
+   FILL_LAT     3      cycles from a fill accept to its data in the cache,
+                       less 1
+   FILL_KEEP    true   a fill entry stays allocated until its data is in
+                       the cache (false: freed at its RD accept)
+   ECC_TRAFFIC  false  fills and write-backs of ECC lines in place of the
+                       data-line writes and announced commands
+   ===========  =====  ====================================================
+
+ECC traffic
+-----------
+
+With ECC_TRAFFIC set, data lines 0 and 1 have the ECC lines 2 and 3, which
+start invalid. The arbiter may grant a read of a data line whose ECC line is
+valid or filling, a fill of an ECC line that is neither, or a write-back of
+a valid ECC line that no read in the table or the admission stages uses.
+The write-back invalidates the line at its grant and is an ordinary write of
+the ECC line address, and the fill is an ordinary read of it, so a fill
+granted after a write-back of its line is ordered behind it by the hazard
+compare. A read admitted while a fill of its ECC line is allocated records
+the fill as a blocker, also after the fill's RD accept. The fill leaves the
+hazard compare at its RD accept, and its data is written into the cache
+FILL_LAT + 1 cycles later. In that cycle the ECC line turns valid, the
+fill's blocker bit clears, and the fill entry is freed.
+
+The following choices were made for the model. The fill of a miss is
+granted in its own cycle ahead of the read, where the RTL admits both in
+one admission. A fill accept clears no blocker bit. FILL_LAT is shorter than
+the read latency of any set point, which only shortens the window in which
+an index can be reused. With FILL_KEEP false a blocker bit may name a freed
+fill index, and the blocker invariants allow that in that setting only, so
+that the reuse itself is reached.
 
 Checks
 ------
@@ -176,6 +283,9 @@ The properties of the pipeline model are listed in the following table.
    an admitted line always finds a free entry      assertion at admission
    every entry issues within BOUND cycles of       assertion on one tracked entry
    entering the table
+   a read issues only with its ECC line valid      assertion at accept
+   a fill in flight keeps its entry until its      invariant
+   data is in the cache
    ==============================================  ================================
 
 The bound is checked on one entry at a time, chosen freely when it is
@@ -184,36 +294,53 @@ stored, so every entry is covered while the state stays small.
 Left out
 --------
 
-The pipeline model leaves out RMW, ECC entries, ACT and PRE, the timing ready
-vectors and the bus direction. Column commands are spaced only by the accept
-masks. Refresh and sequencer commands are modelled as announced commands
-that mask every candidate.
+The pipeline model leaves out RMW, scrub entries, ACT and PRE, the timing
+ready vectors and the bus direction. Column commands are spaced only by the
+accept masks. Refresh and sequencer commands are modelled as announced
+commands that mask every candidate. The ECC traffic setting leaves out the
+data-line writes and the announced commands, because the state space of the
+model with both passes five minutes, and it leaves out the cache update of
+a WR.
 
 Results
 =======
 
-The results of ``make model`` are listed in the following table.
+The results of ``make model`` are listed in the following table. The runs
+used two threads, and a variant stops on its first error, so its state count
+varies from run to run.
 
 .. table:: Model results (make model)
 
-   ==========  ========  ==========  =======  ==============
-   Model       States    Rules       Time     Result
-   ==========  ========  ==========  =======  ==============
-   chan_msg    207,970   668,147     33 s     No error found
-   chan_pipe   526,646   1,050,828   13 s     No error found
-   ==========  ========  ==========  =======  ==============
+   ===========================  =====================  ========  ==========  =====  ===============
+   Setting                      Changes                States    Rules       Time   Result
+   ===========================  =====================  ========  ==========  =====  ===============
+   chan_msg                     none                   207,970   668,147     110 s  No error found
+   chan_cross                   none                   66,103    215,898     23 s   No error found
+   chan_pipe                    none                   526,646   1,050,828   42 s   No error found
+   chan_pipe_ecc                ECC_TRAFFIC            92,455    169,113     12 s   No error found
+   cross_late_fill_holds        FILL_FIRST off,        634       947         0 s    deadlock (MT-7)
+                                BLOCKED_HOLDS on
+   cross_late_fill_holds_reads  as above, HOST_WRITES  779       1,293       0 s    deadlock (MT-8)
+                                off
+   pipe_fill_freed_at_rd        ECC_TRAFFIC,           51,162    77,132      6 s    read issued
+                                FILL_KEEP off                                       without its ECC
+                                                                                    sector (OT-8)
+   ===========================  =====================  ========  ==========  =====  ===============
 
-Every cover of the two models is reached. The covers include a partly valid
+Every cover of the models is reached. The covers include a partly valid
 write-back, a fill in flight over a sector that a later WR has made valid, a
 fill blocked behind a write-back of its line, an urgent entry holding its
-bank, a full queue, a blocker bit cleared in the cycle it is stored, and a
-same-line write admitted behind a line in stage 2.
+bank, a full queue, both cache lines pinned, two reads each waiting on a
+fill in the other bank, a read waiting on a fill whose RD has issued, a
+blocker bit cleared in the cycle it is stored, and a same-line write
+admitted behind a line in stage 2. The covers of the pipeline model that
+belong to one setting of ECC_TRAFFIC are taken as reached in the other.
 
 Ordering rules
 ==============
 
 The following rules were needed for the models to pass. They bind the RTL.
-The last column names the counterexample of section 6 that breaks when the
+The last column names the counterexample of section 7 that breaks when the
 rule is removed.
 
 .. table:: Ordering rules
@@ -244,15 +371,15 @@ rule is removed.
    OR-10  An entry admitted while a fill of its ECC line is in        MT-5
           flight records the fill as a blocker, whatever its own
           sector state.
-   OR-11  A fill entry stays allocated until its data has been        MT-6
-          written into the cache. Its blocker bit clears then, and
+   OR-11  A fill entry stays allocated until its data has been        MT-6,
+          written into the cache. Its blocker bit clears then, and    OT-8
           its index is not reused before. It leaves the hazard
           compare at its RD accept.
-   OR-12  Victim write-back, fill and line are allocated in one       none
-          admission, in that age order, and the line waits until
+   OR-12  Victim write-back, fill and line are allocated in one       MT-7,
+          admission, in that age order, and the line waits until      MT-8
           every entry and merge line it needs is free.
-   OR-13  An urgent entry holds its bank and the bus direction only   none
-          while it can issue. Among urgent entries the older one
+   OR-13  An urgent entry holds its bank and the bus direction only   MT-7,
+          while it can issue. Among urgent entries the older one      MT-8
           wins.
    OR-14  A merge line is released when the write data of the entry   none
           that holds it has left the data RAM.
@@ -266,8 +393,8 @@ Counterexamples as tests
 ========================
 
 Each counterexample below was found by running a copy of the model with the
-named rule removed. The model as committed holds every rule. Cycle numbers
-are those of section 3.1 on an idle channel. The RTL pipeline may be deeper,
+named rule removed. The models as committed hold every rule. Cycle numbers
+are those of section 4.1 on an idle channel. The RTL pipeline may be deeper,
 so every directed test sweeps the offset of the second request over at least
 0 to 8 cycles, which places one run on the cycle given.
 
@@ -309,6 +436,18 @@ lines ready in every cycle and queue three entries that turn urgent together.
 Expected: each entry issues within the starvation bound of the scheduler
 specification. Without the oldest-first rule an urgent entry waits past it.
 
+**OT-8** (OR-11). The test needs inline ECC. X0 is a data line of ECC line E
+and Y0 a data line of another ECC line G, and neither ECC line is cached.
+Stimulus: read X0, so that the fill F of E is admitted with it. Then read Y0
+so that the fill of G is admitted in the cycle after the RD of F is
+accepted, sweeping the offset over 0 to 16 cycles around that cycle. In the
+model trace the fill of G is granted in the cycle of the RD accept of F and
+the read of Y0 three cycles later. Expected: X0 and Y0 return correct data
+with OKAY and no ECC error is logged. On the PHY the RD of Y0 follows the
+last beat of the fill RD of G. Without the rule the fill of G takes the
+index of F, the data of F clears that bit, and the read of Y0 issues before
+G's data is in the cache.
+
 Message tests
 -------------
 
@@ -343,17 +482,41 @@ every cycle so that entries are freed and reused while the fill is in
 flight. Expected: X0 returns correct data with OKAY, and the fill's entry is
 not reused before its data is in the cache.
 
+The next two tests use A in bank 0 with its ECC line in bank 4 and B in bank
+4 with its ECC line in bank 0, neither ECC line cached, and SCHED_STARVE at
+its smallest value so that the entries turn urgent before their fills have
+issued. Each was found with both OR-12 and OR-13 removed. A copy with only
+one of the two removed passes (section 8).
+
+**MT-7** (OR-12, OR-13). Stimulus: read B, and a full write of A in the next
+cycle, with no other traffic. Expected: the fill RD of B's ECC line, the RD
+of B and the WR of A all reach the PHY, B returns correct data with OKAY,
+and the watchdog stays quiet. In the counterexample the fill is allocated
+after both host entries. The blocked urgent read of B holds the read
+direction against the write of A, the write holds bank 0, and the fill in
+bank 0 waits behind it.
+
+**MT-8** (OR-12, OR-13). Stimulus: read A and read B in consecutive cycles,
+with no other traffic. Expected: both fill RDs reach the PHY ahead of the
+RDs of A and B, and both reads return correct data with OKAY within the
+starvation bound. In the counterexample both fills are allocated after both
+reads. The urgent read of A holds bank 0 against the fill of B's ECC line,
+and the urgent read of B holds bank 4 against the fill of A's ECC line.
+
 Limits
 ======
 
-At the sizes used, two rules are not shown to be needed. A copy of the
-message model without the reserved entries passes, and so
-does a copy in which blocked urgent entries hold their bank, even with the
-fill allocated after its line. Because every blocker is older and entries
-turn urgent in age order, the oldest entry is never blocked and always
-progresses in these models. OR-12 and OR-13 stay as rules because the
-crossed-fill case needs at least two cache lines and fills that enter later
-than their lines, which the models do not contain.
+At the sizes used, some rules are not shown to be needed. A copy of the
+message model without the reserved entries passes, and so does a copy in
+which blocked urgent entries hold their bank, even with the fill allocated
+after its line. In the two-line cache model the deadlock needs both OR-12
+and OR-13 removed. A copy with FILL_FIRST false alone passes (151,831
+states) and so does a copy with BLOCKED_HOLDS true alone (66,103 states).
+Both were run by hand and are not part of ``make model``. With the fill
+older than its line the oldest entry is never blocked, and with blocked
+entries holding nothing a fill is never held back by the reads that wait on
+it. Both rules stay in the RTL, because the model shows only that one of
+them is enough at this size.
 
 The bound of the pipeline model holds for three entries and read and write
 entries only. It is a check of the pick and mask structure, not of the
