@@ -314,15 +314,15 @@ varies from run to run.
    ===========================  =====================  ========  ==========  =====  ===============
    Setting                      Changes                States    Rules       Time   Result
    ===========================  =====================  ========  ==========  =====  ===============
-   chan_msg                     none                   207,970   668,147     110 s  No error found
-   chan_cross                   none                   66,103    215,898     23 s   No error found
-   chan_pipe                    none                   526,646   1,050,828   42 s   No error found
-   chan_pipe_ecc                ECC_TRAFFIC            92,455    169,113     12 s   No error found
-   cross_late_fill_holds        FILL_FIRST off,        634       947         0 s    deadlock (MT-7)
+   chan_msg                     none                   207,970   668,147     35 s   No error found
+   chan_cross                   none                   66,103    215,898     13 s   No error found
+   chan_pipe                    none                   526,646   1,050,828   31 s   No error found
+   chan_pipe_ecc                ECC_TRAFFIC            92,455    169,113     7 s    No error found
+   cross_late_fill_holds        FILL_FIRST off,        744       1,133       0 s    deadlock (MT-7)
                                 BLOCKED_HOLDS on
-   cross_late_fill_holds_reads  as above, HOST_WRITES  779       1,293       0 s    deadlock (MT-8)
+   cross_late_fill_holds_reads  as above, HOST_WRITES  3,002     6,566       0 s    deadlock (MT-8)
                                 off
-   pipe_fill_freed_at_rd        ECC_TRAFFIC,           51,162    77,132      6 s    read issued
+   pipe_fill_freed_at_rd        ECC_TRAFFIC,           23,382    30,261      1 s    read issued
                                 FILL_KEEP off                                       without its ECC
                                                                                     sector (OT-8)
    ===========================  =====================  ========  ==========  =====  ===============
@@ -383,7 +383,9 @@ rule is removed.
           wins.
    OR-14  A merge line is released when the write data of the entry   none
           that holds it has left the data RAM.
-   OR-15  An RD waits while the read tracking FIFO is full.           none
+   OR-15  No RD is issued into a full read tracking FIFO. The RTL     none
+          has no back-pressure and keeps this rule through the PHY
+          read latency limit of the interface specification.
    =====  ==========================================================  =======
 
 Admission stage 1 may also take an index freed in the same cycle. A copy of

@@ -28,6 +28,10 @@ BUILD_ARGS = [
 
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 
+# Verilator stops at the first failed assertion. A higher limit lets every
+# checker that fires in that cycle report, whatever their evaluation order.
+ERROR_LIMIT = ["+verilator+error+limit+4"]
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -70,7 +74,7 @@ CASES = [
 # Cases that must fail: module, cocotb test, plusargs, pattern of the failure
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
-    ("test_rdret",      "rdret_latency_past_limit",   [], r"a_track_push_not_full"),
+    ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
 ]
 
 
@@ -127,7 +131,7 @@ def runner():
 
 def case_id(case):
     module, name, plusargs, _ = case
-    return name + ("-randinit" if plusargs else "")
+    return name + ("-randinit" if RANDOM_INIT[0] in plusargs else "")
 
 
 def params(cases):
