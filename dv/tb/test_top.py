@@ -5,7 +5,6 @@
 import fcntl
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -15,9 +14,11 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "top"
 
-for folder in (HERE, HERE / "tests"):
+for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
 
 BUILD_ARGS = [
     "--assert",
@@ -28,6 +29,10 @@ BUILD_ARGS = [
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 
 NEEDS_ECC = "needs the ECC RTL"
+
+# Verilator stops at the first failed assertion. A higher limit lets every
+# checker that fires in that cycle report, whatever their evaluation order.
+ERROR_LIMIT = ["+verilator+error+limit+4"]
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -61,6 +66,8 @@ CASES = [
     ("test_review",     "review_dr5_timing_under_refresh_and_mr4", [], None),
     ("test_review",     "review_dr6_page_hit_reads",               [], None),
     ("test_throughput", "throughput_sp0",                          [], None),
+    ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
+    ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
     ("test_ecc",        "ecc_off_carveout_is_memory",              [], None),
@@ -80,6 +87,13 @@ CASES = [
     ("test_ecc",        "ecc_review_dr15_flush_then_zero",         [], NEEDS_ECC),
     ("test_ecc",        "ecc_mode_change_queued",                  [], NEEDS_ECC),
     ("test_ecc",        "ecc_throughput_sp0",                      [], NEEDS_ECC),
+]
+
+# -----------------------------------------------------------------------------
+# Cases that must fail: module, cocotb test, plusargs, pattern of the failure
+# -----------------------------------------------------------------------------
+EXPECTED_FAILURES = [
+    ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
 ]
 
 
@@ -111,8 +125,9 @@ def runner():
     # Simulation models of the RAM macros and the bound checkers
     for extra in (ROOT / "rtl" / "sim" / "macros.f",
                   ROOT / "dv" / "checkers" / "checkers.f"):
-        if extra.exists():
-            read_file_list(extra, includes, sources)
+        if not extra.exists():
+            pytest.fail(f"{extra} is missing, the top cannot be built")
+        read_file_list(extra, includes, sources)
     simulator = get_runner("verilator")
 
     # Sessions running side by side share one build folder, so the build
@@ -135,21 +150,12 @@ def runner():
 
 def case_id(case):
     module, name, plusargs, _ = case
-    return name + ("-randinit" if plusargs else "")
+    return name + ("-randinit" if RANDOM_INIT[0] in plusargs else "")
 
 
-def failures(results):
-    found = []
-    for testcase in ElementTree.parse(results).getroot().iter("testcase"):
-        for child in testcase:
-            if child.tag in ("failure", "error"):
-                found.append(f"{testcase.get('name')}: {child.get('message', '')}")
-    return found
-
-
-def params():
+def params(cases):
     out = []
-    for case in CASES:
+    for case in cases:
         marks = []
         if case[3]:
             marks.append(pytest.mark.xfail(strict=True, reason=case[3]))
@@ -157,29 +163,30 @@ def params():
     return out
 
 
-@pytest.mark.parametrize("case", params())
-def test_top(runner, case):
+def run_top(runner, case, expect=None):
     module, name, plusargs, _ = case
     folder = BUILD / "runs" / case_id(case)
-    results = folder / "results.xml"
-    try:
-        runner.test(
-            test_module=module,
-            testcase=name,
-            hdl_toplevel="pdm_top",
-            test_dir=folder,
-            plusargs=plusargs,
-            seed=1234,
-            results_xml=str(results),
-            timescale=("1ns", "1ps"),
-        )
-    except SystemExit as stop:
-        if not results.exists():
-            raise AssertionError(f"{name}: simulator exited with {stop.code} "
-                                 "and wrote no results") from None
-    if not results.exists():
-        raise AssertionError(f"{name}: no results file")
-    found = failures(results)
-    ran = list(ElementTree.parse(results).getroot().iter("testcase"))
-    assert ran, f"{name}: the test did not run"
-    assert not found, "\n".join(found)
+    run_case(
+        runner,
+        name,
+        folder / "results.xml",
+        expect=expect,
+        log=folder / "sim.log" if expect else None,
+        test_module=module,
+        hdl_toplevel="pdm_top",
+        test_dir=folder,
+        plusargs=plusargs,
+        seed=1234,
+        timescale=("1ns", "1ps"),
+    )
+
+
+@pytest.mark.parametrize("case", params(CASES))
+def test_top(runner, case):
+    run_top(runner, case)
+
+
+@pytest.mark.parametrize("case", EXPECTED_FAILURES, ids=case_id)
+def test_top_expected_failure(runner, case):
+    module, name, plusargs, pattern = case
+    run_top(runner, (module, name, plusargs, None), expect=pattern)
