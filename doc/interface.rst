@@ -227,6 +227,13 @@ The PHY returns the four beats of each RD in command order on
 spaced by idle cycles. The controller never stalls read data, so the PHY may
 return a beat in any cycle.
 
+The controller keeps one record per RD from its command cycle to its last beat
+in a 16-entry tracking FIFO, without back-pressure. The last beat of a RD
+issued on ``phyN_cmd`` in cycle ``n`` must therefore arrive no later than cycle
+``n + 63``, which is a read latency of at most 60 cycles when the four beats
+are back to back, because RDs are at least four cycles apart. MRR responses
+are counted separately and are not bound by this limit.
+
 Mode-register read
 ------------------
 
@@ -457,8 +464,11 @@ Reads
 
 A read burst returns all its beats together, never interleaved with another
 burst. Bursts of one ID return in AR order. Bursts of different IDs may return
-in any order. RRESP is DECERR on every beat of a line above the device size
-and OKAY otherwise.
+in any order. RRESP is DECERR on every beat of a line above the device size,
+SLVERR on every beat that carries bytes of a line in which the channel found an
+uncorrectable error, and OKAY otherwise. DECERR takes priority. No beat of a
+line is sent on R before all four beats of the line have returned from its
+channel, because the channel may flag the error on any of them.
 
 Ordering
 --------
@@ -739,6 +749,14 @@ following table.
    access to the carve-out                           DECERR, no DRAM access
    ================================================  =========================
 
+Every RD of a line with ECC on decodes all eight words, so a read that returns
+only part of a line counts and logs every damaged word of the line, and each
+beat of a FIXED burst counts again. A read-modify-write also decodes all eight
+old words and counts and logs each damaged one with the RMW bit, including a
+word that its strobes cover, which is then rewritten without error. The ADDR
+registers of the ECC log hold the data line, with the bank after BANK_XOR,
+never the ECC line.
+
 Turning ECC on and off
 ----------------------
 
@@ -901,7 +919,7 @@ its reorder-buffer bank for that channel. The bus is never stalled.
    chan_ret_slot        out    4      destination slot
    chan_ret_beat        out    2      beat number within the line
    chan_ret_data        out    128
-   chan_ret_err         out    1      SLVERR for this beat
+   chan_ret_err         out    1      uncorrectable error, SLVERR for the line
    ===================  =====  =====  =============================================
 
 Inside the channel
@@ -937,7 +955,7 @@ cycle, combinationally, to every unit.
    ==================  =====  ===============================================
 
 The scheduler adds ``sched_cmd_entry[4:0]``, ``sched_cmd_kind[2:0]``,
-``sched_cmd_port[1:0]``, ``sched_cmd_slot[3:0]`` and ``sched_cmd_merge[1:0]``,
+``sched_cmd_port[1:0]``, ``sched_cmd_slot[3:0]`` and ``sched_cmd_merge[2:0]``,
 which ``pdm_dfi`` uses to read write data and to record each RD's
 destination. Refresh adds ``ref_cmd_urgent``.
 
@@ -991,7 +1009,7 @@ to prefer idle banks.
 
 ``pdm_dfi`` returns ``dfi_wr_done_valid`` and ``dfi_wr_done_entry[4:0]`` when
 the last beat of a WR has been read from the data RAM, and
-``dfi_merge_valid`` with ``dfi_merge_line[1:0]`` when the four beats read by
+``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four beats read by
 an RMW are in its merge line. It passes MRR responses to refresh as
 ``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``.
 
@@ -1143,7 +1161,14 @@ poison pattern. ``dfi_merge_valid`` is raised only after the entry's final
 check bytes are stored. Read data of a RD that uses ECC is decoded in two
 stages (syndrome, then correct and classify) with the check bytes captured at
 RD issue, and ``chan_ret_err`` is set on every beat with an uncorrectable
-word. Merge lines number eight (``sched_cmd_merge[2:0]``), and
+word. Read data of a RD that uses ECC reaches ``chan_ret_*`` two cycles after
+its PHY beat, one cycle later than without ECC, with its error report in the
+same cycle. Fill beats reach ``dfi_fill_*`` one cycle after the PHY beat.
+Beats of an ECC read-modify-write or a write-back RD are written into the
+merge line two cycles after the PHY beat, and ``dfi_merge_valid`` follows the
+last beat by three cycles (two with ECC off). The check bytes of a line are
+kept per entry together with its strobes. Merge lines number eight
+(``sched_cmd_merge[2:0]``), and
 ``sched_adm_merge[2:0]`` gives the merge line of the RMW line admitted in the
 cycle. The error reports of the channel are listed in the following table.
 
