@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-import ecc_model as ecc
+import dfi_model as ecc
 
 CMD_RD, CMD_WR = 2, 3
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB = 0, 1, 2, 3, 4

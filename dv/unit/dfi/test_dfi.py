@@ -4,7 +4,6 @@
 
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -13,8 +12,11 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-if str(HERE) not in sys.path:
-    sys.path.insert(0, str(HERE))
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
 
 # The machine is shared, so the model build keeps to two jobs.
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -60,38 +62,17 @@ def runner():
     return simulator
 
 
-def failures(results):
-    found = []
-    for testcase in ElementTree.parse(results).getroot().iter("testcase"):
-        for child in testcase:
-            if child.tag in ("failure", "error"):
-                found.append(f"{testcase.get('name')}: {child.get('message', '')}")
-    return found
-
-
 @pytest.mark.parametrize("name", CASES)
 def test_dfi(runner, name):
     folder = BUILD / "runs" / name
-    results = folder / "results.xml"
-    if results.exists():
-        results.unlink()
-    try:
-        runner.test(
-            test_module="dfi_cases",
-            testcase=name,
-            hdl_toplevel="pdm_dfi",
-            test_dir=folder,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
-            seed=1357,
-            results_xml=str(results),
-            timescale=("1ns", "1ps"),
-        )
-    except SystemExit as stop:
-        if not results.exists():
-            raise AssertionError(f"{name}: simulator exited with {stop.code} "
-                                 "and wrote no results") from None
-    assert results.exists(), f"{name}: no results file"
-    ran = list(ElementTree.parse(results).getroot().iter("testcase"))
-    assert ran, f"{name}: the test did not run"
-    found = failures(results)
-    assert not found, "\n".join(found)
+    run_case(
+        runner,
+        name,
+        folder / "results.xml",
+        test_module="dfi_cases",
+        hdl_toplevel="pdm_dfi",
+        test_dir=folder,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
+        seed=1357,
+        timescale=("1ns", "1ps"),
+    )

@@ -1,5 +1,5 @@
 # =============================================================================
-# ecc_model.py : reference (72,64) SECDED code of the inline ECC
+# dfi_model.py : reference (72,64) SECDED code of the inline ECC
 # =============================================================================
 
 from itertools import combinations
