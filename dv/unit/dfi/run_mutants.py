@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : deliberate test bugs against the DFI unit testbench
+# =============================================================================
+"""Each mutant is a deliberate test bug applied to a copy of the tree under the
+build folder, never to the product. A mutant is killed when the unit suite
+fails on it through an assertion or a testbench check; a build error does not
+count as a kill."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+MUTANTS = [
+    ("no_poison", "rtl/pdm_dfi_check.v",
+     "? PDM_ECC_POISON :",
+     "? {PDM_CHECK_W{1'b0}} :",
+     "uncovered uncorrectable word not poisoned"),
+    ("check_bit_ue", "rtl/pdm_ecc_dec.v",
+     "dec_check_hit[word_index] = 1'b1;",
+     "dec_check_hit[word_index] = 1'b0;",
+     "check-bit error classified uncorrectable"),
+    ("wrong_column", "rtl/include/pdm_ecc.vh",
+     "8'h8F, 8'hC7, 8'hE3, 8'hF1, 8'hF8, 8'h7C, 8'h3E, 8'h1F,",
+     "8'h8F, 8'hC7, 8'hE3, 8'hF1, 8'hF8, 8'h7C, 8'h3E, 8'h2F,",
+     "column of data bit 56 mistyped"),
+    ("wb_valid_sectors", "rtl/pdm_dfi_rdret.v",
+     "? ~merge_sv_bits[",
+     "? merge_sv_bits[",
+     "write-back RD overwrites the sectors valid at copy time"),
+    ("fill_last_dropped", "rtl/pdm_dfi_rdret.v",
+     "assign rd_fill        = phy_rd_valid && head_fill;",
+     "assign rd_fill        = phy_rd_valid && head_fill && (rd_beat_q != BEAT_LAST);",
+     "last fill beat of a line dropped"),
+    ("copy_last_dropped", "rtl/pdm_dfi_merge.v",
+     "if (ecc_copy_valid && ({ecc_copy_merge, ecc_copy_beat} == SLOT_INDEX)) begin",
+     "if (ecc_copy_valid && (ecc_copy_beat != 2'd3) &&"
+     " ({ecc_copy_merge, ecc_copy_beat} == SLOT_INDEX)) begin",
+     "last copy beat of a write-back dropped"),
+    ("stale_check_bytes", "rtl/pdm_dfi_check.v",
+     "assign rmw_merged = rmw_stored ^ rmw_kept_check ^ rmw_poison;",
+     "assign rmw_merged = rmw_stored ^ rmw_poison;",
+     "check bytes of the kept old bytes not added"),
+    ("early_merge_done", "rtl/pdm_dfi_rdret.v",
+     "merge_done_q      <= merge_ret_valid && (merge_ret_beat == BEAT_LAST);",
+     "merge_done_q      <= merge_ret_valid && (merge_ret_beat == 2'd2);",
+     "merge reported one beat early"),
+]
+
+
+def run_one(mutant, jobs_root):
+    name, path, old, new, _ = mutant
+    work = jobs_root / name
+    if work.exists():
+        shutil.rmtree(work)
+    for part in ("rtl", "dv/checkers", "dv/unit/dfi"):
+        shutil.copytree(ROOT / part, work / part)
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return name, "not applied", ""
+    target.write_text(text.replace(old, new))
+    env = dict(os.environ, PDM_BUILD_DIR=str(work / "build"))
+    cmd = [sys.executable, "-m", "pytest", "-q", str(work / "dv" / "unit" / "dfi" / "test_dfi.py")]
+    proc = subprocess.run(cmd, cwd=work, env=env, capture_output=True, text=True, timeout=3600)
+    out = proc.stdout + proc.stderr
+    (work / "pytest.log").write_text(out)
+    if "ERROR at setup" in out or "ERROR collecting" in out:
+        return name, "build error", ""
+    if proc.returncode == 0:
+        return name, "survived", ""
+    return name, "killed", first_failure(out)
+
+
+def first_failure(out):
+    """Names the failing tests and the first assertion that fired."""
+    failed = [line.split("[")[1].split("]")[0] for line in out.splitlines()
+              if line.startswith("FAILED") and "[" in line]
+    cause = ""
+    for line in out.splitlines():
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
+        if match:
+            cause = match.group(1)
+            break
+    return ", ".join(failed) + (f" ({cause})" if cause else "")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--out", default="build/dfi/mutants")
+    args = parser.parse_args()
+    jobs_root = Path(args.out).resolve()
+    jobs_root.mkdir(parents=True, exist_ok=True)
+    chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda m: run_one(m, jobs_root), chosen))
+    print("| Deliberate test bug | Effect | Result | Failing tests |")
+    print("|---|---|---|---|")
+    for (name, _, _, _, effect), (_, result, failed) in zip(chosen, results):
+        print(f"| {name} | {effect} | {result} | {failed} |")
+    return 0 if all(r[1] == "killed" for r in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
