@@ -310,11 +310,13 @@ module pdm_ecc_tags (
   integer              k;
 
   // A pin released in this cycle still counts, which keeps the unpin decode
-  // off the victim path.
+  // off the victim path. The new pin is taken from the one-hot hit vector to
+  // keep the encoded line off it as well.
   always @(*) begin
     for (k = 0; k < LINES; k = k + 1) begin
       pin_busy[k] = |pin_q[PIN_W*k+:PIN_W];
-      pinned_d[k] = pin_busy[k] || (adm_use && (adm_line == k[LINE_W-1:0]));
+      pinned_d[k] = pin_busy[k] || (adm_use && req_hit_vec[k]) ||
+          (adm_evict && (victim_q == k[LINE_W-1:0]));
       candidate_d[k] = !pinned_d[k] && !data_queue_lines[k];
       upper_d[k] = (k >= pointer_q);
     end
