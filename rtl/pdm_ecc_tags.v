@@ -308,6 +308,7 @@ module pdm_ecc_tags (
   wire                 two_free_d;
   wire    [ TAG_W-1:0] victim_tag_d;
   integer              k;
+  integer              m;
 
   // A pin released in this cycle still counts, which keeps the unpin decode
   // off the victim path. The new pin is taken from the one-hot hit vector to
@@ -338,15 +339,15 @@ module pdm_ecc_tags (
   // Round robin, lowest candidate at or above the pointer, else the lowest
   always @(*) begin
     victim_d = {LINE_W{1'b0}};
-    for (k = LINES - 1; k >= 0; k = k - 1) begin
-      if (prefer_d[k]) begin
-        victim_d = k[LINE_W-1:0];
+    for (m = LINES - 1; m >= 0; m = m - 1) begin
+      if (prefer_d[m]) begin
+        victim_d = m[LINE_W-1:0];
       end
     end
     if (|(prefer_d & upper_d)) begin
-      for (k = LINES - 1; k >= 0; k = k - 1) begin
-        if (prefer_d[k] && upper_d[k]) begin
-          victim_d = k[LINE_W-1:0];
+      for (m = LINES - 1; m >= 0; m = m - 1) begin
+        if (prefer_d[m] && upper_d[m]) begin
+          victim_d = m[LINE_W-1:0];
         end
       end
     end
