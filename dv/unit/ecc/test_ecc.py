@@ -4,7 +4,6 @@
 
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -12,8 +11,11 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = Path(os.environ.get("PDM_ECC_ROOT", HERE.parents[2]))
-if str(HERE) not in sys.path:
-    sys.path.insert(0, str(HERE))
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case as run_checked  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ECC_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "ecc"))
@@ -58,33 +60,17 @@ def mode_runner():
 
 
 def run_case(simulator, top, module, name, folder):
-    results = folder / "results.xml"
-    if results.exists():
-        results.unlink()
-    try:
-        simulator.test(
-            test_module=module,
-            testcase=name,
-            hdl_toplevel=top,
-            test_dir=folder,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+5"],
-            seed=1357,
-            results_xml=str(results),
-            timescale=("1ns", "1ps"),
-        )
-    except SystemExit as stop:
-        if not results.exists():
-            raise AssertionError(f"{name}: simulator exited with {stop.code} "
-                                 "and wrote no results") from None
-    assert results.exists(), f"{name}: no results file"
-    ran = list(ElementTree.parse(results).getroot().iter("testcase"))
-    assert ran, f"{name}: the test did not run"
-    found = []
-    for testcase in ran:
-        for child in testcase:
-            if child.tag in ("failure", "error"):
-                found.append(f"{testcase.get('name')}: {child.get('message', '')}")
-    assert not found, "\n".join(found)
+    run_checked(
+        simulator,
+        name,
+        folder / "results.xml",
+        test_module=module,
+        hdl_toplevel=top,
+        test_dir=folder,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+5"],
+        seed=1357,
+        timescale=("1ns", "1ps"),
+    )
 
 
 @pytest.mark.parametrize("name", CACHE_CASES)
