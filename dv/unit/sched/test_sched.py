@@ -77,16 +77,17 @@ def test_sched(runner, testcase):
 
 @pytest.mark.parametrize("testcase", ECC_TESTS)
 def test_sched_ecc(runner, testcase):
-    results = runner.test(
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_ecc_tests",
-        testcase=testcase,
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
         extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
     )
-    assert results is not None
 
 
 def test_spacing_model_rejects():
