@@ -657,8 +657,11 @@ module pdm_sched (
   // the two-cycle loop.
   assign sched_cmd_act_blocked = (sched_cmd == PDM_CMD_ACT) &&
       ref_block[{sched_cmd_rank, sched_cmd_bank}];
-  assign sched_cmd_col_held = ecc_col_hold && sched_cmd_ecc &&
-      ((sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR));
+  // A fill's RD is held as well, because its data must not reach a cache line
+  // whose old contents are still being copied out.
+  assign sched_cmd_col_held = ecc_col_hold &&
+      ((sched_cmd_ecc && ((sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR))) ||
+       ((sched_cmd == PDM_CMD_RD) && (sched_cmd_kind == PDM_KIND_ECC_FILL)));
   assign sched_cmd_valid = sched_cmd_valid_q && fsw_traffic_en && !sched_cmd_act_blocked &&
       !sched_cmd_col_held;
 

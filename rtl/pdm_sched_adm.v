@@ -33,9 +33,9 @@ module pdm_sched_adm #(
     input  wire [        ENTRIES-1:0] adm_free,
     input  wire [                1:0] adm_host_free_count,
     input  wire [          LINES-1:0] adm_line_free,
-    output reg                        adm_ready_rd,
-    output reg                        adm_ready_wr,
-    output reg                        adm_ready_rmw,
+    output wire                       adm_ready_rd,
+    output wire                       adm_ready_wr,
+    output wire                       adm_ready_rmw,
     output reg                        adm_ready_ecc,
     output reg  [        INDEX_W-1:0] adm_entry,
     output reg  [         LINE_W-1:0] adm_line,
@@ -295,6 +295,10 @@ module pdm_sched_adm #(
   wire                  adm_line_ok;
   wire                  adm_pool_ok;
   wire                  adm_ecc_ok;
+  reg                   adm_credit_rd_q;
+  reg                   adm_credit_wr_q;
+  reg                   adm_credit_rmw_q;
+  wire                  adm_room_ok;
   integer               m;
   integer               l;
 
@@ -329,26 +333,34 @@ module pdm_sched_adm #(
   // the one that may still arrive and the next one granted.
   assign adm_pool_ok = (adm_chan_used_d + ADM_ECC_ENTRIES <= ADM_CHAN) &&
       (adm_line_count + ADM_ECC_LINES <= ADM_LINES);
-  assign adm_ecc_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_ok);
+  assign adm_ecc_ok = !adm_ecc_on || adm_pool_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_host_used_q <= {(INDEX_W + 1) {1'b0}};
       adm_chan_used_q <= {(INDEX_W + 1) {1'b0}};
-      adm_ready_rd    <= 1'b0;
-      adm_ready_wr    <= 1'b0;
-      adm_ready_rmw   <= 1'b0;
-      adm_ready_ecc   <= 1'b0;
+      adm_credit_rd_q <= 1'b0;
+      adm_credit_wr_q <= 1'b0;
+      adm_credit_rmw_q <= 1'b0;
+      adm_ready_ecc <= 1'b0;
     end else begin
       adm_host_used_q <= adm_host_used_d;
       adm_chan_used_q <= adm_chan_used_d;
-      adm_ready_rd    <= adm_entry_ok && adm_ecc_ok;
-      adm_ready_wr    <= adm_entry_ok && adm_ecc_ok;
-      adm_ready_rmw   <= adm_entry_ok && adm_line_ok && adm_ecc_ok;
-      adm_ready_ecc   <= adm_ecc_on && adm_pool_ok;
+      adm_credit_rd_q <= adm_entry_ok && adm_ecc_ok;
+      adm_credit_wr_q <= adm_entry_ok && adm_ecc_ok;
+      adm_credit_rmw_q <= adm_entry_ok && adm_line_ok && adm_ecc_ok;
+      adm_ready_ecc <= adm_ecc_on && adm_pool_ok;
     end
   end
 
   assign adm_used = adm_host_used_q + adm_chan_used_q;
+
+  // The cache's room flag is already registered for the next two cycles, so
+  // it gates the registered credits directly. Registering it once more would
+  // let a third line arrive before a victim is known to be free.
+  assign adm_room_ok = !adm_ecc_on || adm_ecc_room;
+  assign adm_ready_rd = adm_credit_rd_q && adm_room_ok;
+  assign adm_ready_wr = adm_credit_wr_q && adm_room_ok;
+  assign adm_ready_rmw = adm_credit_rmw_q && adm_room_ok;
 
 endmodule
