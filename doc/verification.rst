@@ -41,7 +41,9 @@ The benches are listed in the following table. All of them run under
                              DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``         scheduler and timing engine against an independent spacing
                              model, hazard order, starvation bound, column rate
-   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in, MR4, ZQ
+   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in, MR4, ZQ,
+                             the quarter rate at every set point against a bank-state
+                             stand-in
    ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
                              interrupts and set-point views, and the C header
    ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window
@@ -106,10 +108,10 @@ counts data beats on both PHY interfaces against two beats per cycle.
    column command spacing on page hits   4 cycles     4 cycles     make test
    ====================================  ===========  ===========  =============
 
-Three cases are known failures and stay in the suite, marked as expected
-failures: ``refresh_mr4_under_traffic`` at the top, ``test_quarter_rate_sp3``
-in the refresh bench and ``mixed_throughput_seeds`` in the scheduler bench.
-The README gives the reason for each.
+Two cases are known failures and stay in the suite, marked as expected
+failures: ``test_quarter_rate_sp3_seeds`` in the refresh bench and
+``mixed_throughput_seeds`` in the scheduler bench. The README gives the
+reason for each.
 
 Not yet run
 ===========

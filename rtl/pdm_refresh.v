@@ -281,12 +281,22 @@ module pdm_refresh (
       wire [PDM_NUM_BANKS-1:0] round_done_now;
       reg                      target_valid_q;
       reg  [   PDM_BANK_W-1:0] target_q;
+      reg                      ahead_valid_q;
+      reg                      ahead_next_q;
+      reg  [   PDM_BANK_W-1:0] ahead_q;
       wire                     running;
       wire                     tick;
       wire                     need;
+      wire                     behind;
       wire                     acc_own_refpb;
       wire                     acc_own_refab;
       wire                     target_refreshed;
+      wire                     ahead_refreshed;
+      wire [PDM_NUM_BANKS-1:0] target_bit;
+      wire [PDM_NUM_BANKS-1:0] ahead_bit;
+      wire [PDM_NUM_BANKS-1:0] bank_masked;
+      wire [PDM_NUM_BANKS-1:0] bank_cand;
+      wire [PDM_NUM_BANKS-1:0] bank_left;
       wire [PDM_NUM_BANKS-1:0] bank_free;
       wire [PDM_NUM_BANKS-1:0] bank_idle;
       wire [PDM_NUM_BANKS-1:0] bank_closed;
@@ -294,7 +304,6 @@ module pdm_refresh (
       wire [   PDM_BANK_W-1:0] first_idle;
       wire [   PDM_BANK_W-1:0] first_free;
       wire [   PDM_BANK_W-1:0] choice;
-      wire                     mask_bank;
 
       assign running = ref_started_q && cfg_ref_en && ref_rank_used[rank];
 
@@ -358,9 +367,17 @@ module pdm_refresh (
         end
       end
 
-      // Target bank
+      // Target and ahead banks
       assign need = running && ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_FLOOR)));
-      assign bank_free = ~round_done_q;
+      assign behind = running && (debt_q > ref_urgent_level);
+      assign target_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
+      assign ahead_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, ahead_valid_q} << ahead_q;
+
+      // When the target is the last bank of the round, the ahead bank is taken
+      // from the next round. It stays out of the candidates until it becomes
+      // the target, which happens at the REFPB that ends the round.
+      assign bank_left = ~round_done_q & ~target_bit;
+      assign bank_free = target_valid_q ? ((|bank_left) ? bank_left : ~target_bit) : ~round_done_q;
       assign bank_idle = bank_free & ~sched_bank_busy[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
       assign bank_closed = bank_idle & ~tim_bank_open[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
 
@@ -371,32 +388,53 @@ module pdm_refresh (
       assign choice = (|bank_closed) ? first_closed : (|bank_idle) ? first_idle : first_free;
 
       assign target_refreshed = acc_own_refpb && (dfi_acc_bank == target_q);
+      assign ahead_refreshed = acc_own_refpb && (dfi_acc_bank == ahead_q);
 
+      // A second bank is blocked only while the debt is above URGENT, so the
+      // scheduler can close it while the first waits out tPBR2PBR. Below that
+      // level a second blocked bank would hold its traffic off for a whole
+      // interval. Either bank of the round may be refreshed first, and the
+      // ahead bank moves up at the target's REFPB.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           target_valid_q <= 1'b0;
           target_q       <= {PDM_BANK_W{1'b0}};
-        end else if (!running || acc_own_refab || (target_valid_q && target_refreshed)) begin
+          ahead_valid_q  <= 1'b0;
+          ahead_next_q   <= 1'b0;
+          ahead_q        <= {PDM_BANK_W{1'b0}};
+        end else if (!running || acc_own_refab) begin
           target_valid_q <= 1'b0;
+          ahead_valid_q  <= 1'b0;
+        end else if (target_valid_q && target_refreshed) begin
+          target_valid_q <= ahead_valid_q;
+          target_q       <= ahead_q;
+          ahead_valid_q  <= 1'b0;
+        end else if (ahead_valid_q && ahead_refreshed) begin
+          ahead_valid_q <= 1'b0;
         end else if (!target_valid_q && need) begin
           target_valid_q <= 1'b1;
           target_q       <= choice;
+        end else if (target_valid_q && !ahead_valid_q && behind) begin
+          ahead_valid_q <= 1'b1;
+          ahead_next_q  <= ~|bank_left;
+          ahead_q       <= choice;
         end
       end
 
       // Candidate
-      assign mask_bank = (acc_valid_q1 && (acc_rank_q1 == RANK_INDEX) &&
-                          (acc_bank_q1 == target_q)) ||
-          (dfi_acc_valid && (dfi_acc_rank == RANK_INDEX) && (dfi_acc_bank == target_q));
-      assign rank_cand_s0[rank] = fsw_traffic_en && need && target_valid_q &&
-          tim_refpb_ready[{RANK_INDEX, target_q}] && !mask_rank_s0[rank] && !mask_bank;
+      assign bank_masked = ({{(PDM_NUM_BANKS - 1) {1'b0}},
+                             acc_valid_q1 && (acc_rank_q1 == RANK_INDEX)} << acc_bank_q1) |
+          ({{(PDM_NUM_BANKS - 1) {1'b0}}, dfi_acc_valid && (dfi_acc_rank == RANK_INDEX)} <<
+           dfi_acc_bank);
+      assign bank_cand = (target_bit | (ahead_next_q ? {PDM_NUM_BANKS{1'b0}} : ahead_bit)) &
+          tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] & ~bank_masked;
+      assign rank_cand_s0[rank] = fsw_traffic_en && need && (|bank_cand) && !mask_rank_s0[rank];
       assign rank_urgent_s0[rank] = fsw_pullin_req || (debt_q >= ref_urgent_level) ||
           (debt_q >= ref_postpone_level);
       assign rank_settled[rank] = !running || (debt_q == DEBT_FLOOR);
-      assign rank_target[rank*PDM_BANK_W+:PDM_BANK_W] = target_q;
+      assign rank_target[rank*PDM_BANK_W+:PDM_BANK_W] = bank_cand[target_q] ? target_q : ahead_q;
       assign ref_debt[rank*DEBT_W+:DEBT_W] = debt_q;
-      assign ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] =
-          {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
+      assign ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] = target_bit | ahead_bit;
     end
   endgenerate
 
@@ -540,24 +578,43 @@ module pdm_refresh (
   // ===========================================================================
   // Command pick, stage 0
   // ===========================================================================
-  reg                  pick_valid_s0;
-  reg                  pick_urgent_s0;
-  reg [ PDM_CMD_W-1:0] pick_cmd_s0;
-  reg                  pick_rank_s0;
-  reg [PDM_BANK_W-1:0] pick_bank_s0;
+  reg                   pick_valid_s0;
+  reg                   pick_urgent_s0;
+  reg  [ PDM_CMD_W-1:0] pick_cmd_s0;
+  reg                   pick_rank_s0;
+  reg  [PDM_BANK_W-1:0] pick_bank_s0;
+  wire                  pick_first_s0;
+  wire                  pick_second_s0;
+  wire [PDM_BANK_W-1:0] pick_first_bank_s0;
+  wire [PDM_BANK_W-1:0] pick_second_bank_s0;
+  reg                   pick_valid_s1;
+  reg                   pick_urgent_s1;
+  reg  [ PDM_CMD_W-1:0] pick_cmd_s1;
+  reg                   pick_rank_s1;
+  reg  [PDM_BANK_W-1:0] pick_bank_s1;
+
+  // Rank order
+  // A rank whose REFPB is already in stage 1 goes second, so the other rank
+  // fills the tPBR2PBR gap instead of a pick that the rank mask will drop.
+  assign pick_first_s0 = pick_valid_s1 && (pick_cmd_s1 == PDM_CMD_REFPB) && !pick_rank_s1;
+  assign pick_second_s0 = !pick_first_s0;
+  assign pick_first_bank_s0 = pick_first_s0 ? rank_target[PDM_BANK_W+:PDM_BANK_W] :
+      rank_target[0+:PDM_BANK_W];
+  assign pick_second_bank_s0 = pick_first_s0 ? rank_target[0+:PDM_BANK_W] :
+      rank_target[PDM_BANK_W+:PDM_BANK_W];
 
   always @(*) begin
     pick_valid_s0  = 1'b1;
     pick_urgent_s0 = 1'b0;
     pick_cmd_s0    = PDM_CMD_REFPB;
-    pick_rank_s0   = 1'b0;
-    pick_bank_s0   = rank_target[0+:PDM_BANK_W];
-    if (rank_cand_s0[0] && rank_urgent_s0[0]) begin
+    pick_rank_s0   = pick_first_s0;
+    pick_bank_s0   = pick_first_bank_s0;
+    if (rank_cand_s0[pick_first_s0] && rank_urgent_s0[pick_first_s0]) begin
       pick_urgent_s0 = 1'b1;
-    end else if (rank_cand_s0[1] && rank_urgent_s0[1]) begin
+    end else if (rank_cand_s0[pick_second_s0] && rank_urgent_s0[pick_second_s0]) begin
       pick_urgent_s0 = 1'b1;
-      pick_rank_s0   = 1'b1;
-      pick_bank_s0   = rank_target[PDM_BANK_W+:PDM_BANK_W];
+      pick_rank_s0   = pick_second_s0;
+      pick_bank_s0   = pick_second_bank_s0;
     end else if (zq_cand_s0) begin
       pick_cmd_s0  = zq_latch_q ? PDM_CMD_ZQLATCH : PDM_CMD_ZQSTART;
       pick_rank_s0 = zq_rank_q;
@@ -566,11 +623,11 @@ module pdm_refresh (
       pick_cmd_s0  = PDM_CMD_MRR;
       pick_rank_s0 = mrr_rank_s0;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
-    end else if (rank_cand_s0[0]) begin
-      pick_rank_s0 = 1'b0;
-    end else if (rank_cand_s0[1]) begin
-      pick_rank_s0 = 1'b1;
-      pick_bank_s0 = rank_target[PDM_BANK_W+:PDM_BANK_W];
+    end else if (rank_cand_s0[pick_first_s0]) begin
+      pick_rank_s0 = pick_first_s0;
+    end else if (rank_cand_s0[pick_second_s0]) begin
+      pick_rank_s0 = pick_second_s0;
+      pick_bank_s0 = pick_second_bank_s0;
     end else begin
       pick_valid_s0 = 1'b0;
     end
@@ -579,12 +636,6 @@ module pdm_refresh (
   // ===========================================================================
   // Stage 1 and presented command
   // ===========================================================================
-  reg                  pick_valid_s1;
-  reg                  pick_urgent_s1;
-  reg [ PDM_CMD_W-1:0] pick_cmd_s1;
-  reg                  pick_rank_s1;
-  reg [PDM_BANK_W-1:0] pick_bank_s1;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1  <= 1'b0;

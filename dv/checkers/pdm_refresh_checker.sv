@@ -11,6 +11,7 @@ module pdm_refresh_checker (
     input logic        cfg_mr4_en,
     input logic        cfg_zq_en,
     input logic [ 6:0] cfg_postpone,
+    input logic [ 6:0] cfg_urgent,
     input logic [15:0] tim_refpb_ready,
     input logic [ 1:0] tim_mr_ready,
     input logic [ 1:0] tim_mrr_ready,
@@ -185,12 +186,12 @@ module pdm_refresh_checker (
     ref_cmd_rank, ref_cmd_bank
   }]);
 
-  a_block_one_per_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  a_block_two_per_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
       ref_block[7:0]
-  ) && $onehot0(
+  ) <= 2) && ($countones(
       ref_block[15:8]
-  ));
+  ) <= 2));
 
   // ===========================================================================
   // Debt and rounds
@@ -228,6 +229,37 @@ module pdm_refresh_checker (
       end
     end
   end
+
+  // A second bank is blocked only from a debt above URGENT
+  logic [1:0] two_now;
+  logic [1:0] two_q;
+  logic [1:0] above_q;
+
+  assign two_now[0] = $countones(ref_block[7:0]) == 2;
+  assign two_now[1] = $countones(ref_block[15:8]) == 2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_q   <= '0;
+      above_q <= '0;
+    end else begin
+      two_q      <= two_now;
+      above_q[0] <= int'(ref_debt[7:0]) > int'(cfg_urgent) + PULLIN_BANKS;
+      above_q[1] <= int'(ref_debt[15:8]) > int'(cfg_urgent) + PULLIN_BANKS;
+    end
+  end
+
+  a_second_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above_q) == 2'b00);
+
+  // Only the first bank of the next round may be blocked while it is
+  // already refreshed in this round.
+  a_block_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      ref_block[7:0] & round_q[0]
+  ) <= 1) && ($countones(
+      ref_block[15:8] & round_q[1]
+  ) <= 1));
 
   a_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -281,6 +313,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_mr4_en     (cfg_mr4_en),
     .cfg_zq_en      (cfg_zq_en),
     .cfg_postpone   (cfg_postpone),
+    .cfg_urgent     (cfg_urgent),
     .tim_refpb_ready(tim_refpb_ready),
     .tim_mr_ready   (tim_mr_ready),
     .tim_mrr_ready  (tim_mrr_ready),

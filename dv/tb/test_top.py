@@ -49,9 +49,7 @@ CASES = [
     ("test_random",     "random_backpressure",                     [], None),
     ("test_random",     "random_heavy_backpressure",               [], None),
     ("test_decerr",     "decerr_above_size",                       [], None),
-    ("test_refresh",    "refresh_mr4_under_traffic",               [],
-     "known issue: at SP3 with the quarter refresh rate the refresh engine "
-     "falls behind under traffic, bound checker a_debt_postpone_rank1 fails"),
+    ("test_refresh",    "refresh_mr4_under_traffic",               [], None),
     ("test_refresh",    "refresh_one_hot_rank",                    [], None),
     ("test_reset",      "reset_under_traffic",                     [], None),
     ("test_review",     "review_dr1_read_and_write_after_wr_issue", [], None),

@@ -285,9 +285,18 @@ class RefreshModel:
 # -----------------------------------------------------------------------------
 NEVER = -1000
 
-# Spacing rules of set point SP3 in cycles. tRAS and tRCD are stand-in values,
-# and derating is not modelled.
-SP3_TIMING = {"tRFCpb": 7, "tPBR2PBR": 5, "tRPpb": 1, "tRRD": 1, "tRAS": 3, "tRCD": 1}
+# Spacing rules and TREFI of the test set points in cycles. Derating is not
+# modelled.
+SP_TIMING = [
+    {"tRFCpb": 56, "tPBR2PBR": 36, "tRPpb": 8, "tRRD": 4, "tRAS": 17, "tRCD": 8,
+     "tRTP": 5, "tWRPRE": 16, "TREFI": 195},
+    {"tRFCpb": 28, "tPBR2PBR": 18, "tRPpb": 4, "tRRD": 2, "tRAS": 9, "tRCD": 4,
+     "tRTP": 4, "tWRPRE": 10, "TREFI": 97},
+    {"tRFCpb": 14, "tPBR2PBR": 9, "tRPpb": 2, "tRRD": 1, "tRAS": 5, "tRCD": 2,
+     "tRTP": 4, "tWRPRE": 8, "TREFI": 48},
+    {"tRFCpb": 7, "tPBR2PBR": 5, "tRPpb": 1, "tRRD": 1, "tRAS": 3, "tRCD": 1,
+     "tRTP": 4, "tWRPRE": 8, "TREFI": 24},
+]
 
 
 class Device:
@@ -300,14 +309,16 @@ class Device:
         self.last_act = [NEVER] * 16
         self.last_pre = [NEVER] * 16
         self.last_refpb = [NEVER] * 16
+        self.last_rd = [NEVER] * 16
+        self.last_wr = [NEVER] * 16
         self.prev_state = None
 
     def state(self):
         return (list(self.open), list(self.last_act), list(self.last_pre),
-                list(self.last_refpb))
+                list(self.last_refpb), list(self.last_rd), list(self.last_wr))
 
     def refpb_legal(self, state, cycle, rank, bank):
-        opened, act, pre, refpb = state
+        opened, act, pre, refpb = state[:4]
         t = self.t
         i = 8 * rank + bank
         if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
@@ -321,7 +332,7 @@ class Device:
         return True
 
     def act_legal(self, state, cycle, rank, bank):
-        opened, act, pre, refpb = state
+        opened, act, pre, refpb = state[:4]
         t = self.t
         i = 8 * rank + bank
         if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
@@ -333,7 +344,10 @@ class Device:
         return True
 
     def pre_legal(self, state, cycle, index):
-        return state[0][index] and cycle - state[1][index] >= self.t["tRAS"]
+        t = self.t
+        return (state[0][index] and cycle - state[1][index] >= t["tRAS"]
+                and cycle - state[4][index] >= t.get("tRTP", 0)
+                and cycle - state[5][index] >= t.get("tWRPRE", 0))
 
     def column_legal(self, state, cycle, index):
         return state[0][index] and cycle - state[1][index] >= self.t["tRCD"]
@@ -348,6 +362,10 @@ class Device:
             self.last_pre[i] = cycle
         elif cmd == REFPB:
             self.last_refpb[i] = cycle
+        elif cmd == RD:
+            self.last_rd[i] = cycle
+        elif cmd == WR:
+            self.last_wr[i] = cycle
 
 
 # -----------------------------------------------------------------------------
@@ -370,7 +388,7 @@ class RefreshEnv:
         self.rate_script = {r: deque(cfg.rate_script[r]) for r in (0, 1)}
         self.stats = {"refpb": [0, 0], "mrr": [0, 0], "zqstart": [0, 0], "zqlatch": [0, 0],
                       "urgent": 0, "max_debt": [-99, -99], "rate_changes": 0,
-                      "pullin_done": 0, "ready_misses": 0, "sched": 0}
+                      "pullin_done": 0, "ready_misses": 0, "sched": 0, "second": 0}
         self.urgent_only = False
         self.prev_block = 0
         self.zq_starts = []
@@ -392,9 +410,10 @@ class RefreshEnv:
         dut.cfg_postpone.value = cfg.postpone
         dut.cfg_urgent.value = cfg.urgent
 
-    async def reset(self):
+    async def reset(self, clock=True):
         dut = self.dut
-        Clock(dut.clk, 10, unit="ns").start()
+        if clock:
+            Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         self.drive_config()
         for name in ("fsw_traffic_en", "fsw_tim_load", "fsw_pullin_req", "tim_refpb_ready",
@@ -612,6 +631,8 @@ class RefreshEnv:
                 self.error(f"rank {rank} blocks several banks at once {added:#x}")
             elif added:
                 self.check_choice(rank, added.bit_length() - 1, before)
+                if before:
+                    self.check_second(rank)
         self.prev_block = block
 
         if not ref_valid:
@@ -675,6 +696,15 @@ class RefreshEnv:
             self.error(f"rank {rank} bank {bank} chosen over idle closed banks {closed}")
         elif idle and bank not in idle:
             self.error(f"rank {rank} bank {bank} chosen over idle banks {idle}")
+
+    def check_second(self, rank):
+        # A second bank is blocked only from a debt above URGENT in the cycle
+        # before.
+        self.stats["second"] += 1
+        previous = self.past(1)
+        if previous is not None and previous["debt"][rank] <= self.cfg.urgent:
+            self.error(f"rank {rank} blocks a second bank at debt "
+                       f"{previous['debt'][rank]}, URGENT {self.cfg.urgent}")
 
     def check_accept(self, accepted, ref_urgent):
         cmd, rank, bank, _ = accepted
@@ -750,9 +780,9 @@ class RefreshEnv:
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
-async def start(dut, cfg, seed):
+async def start(dut, cfg, seed, clock=True):
     env = RefreshEnv(dut, cfg, seed)
-    await env.reset()
+    await env.reset(clock)
     env.load_request = True
     await env.run(20)
     env.traffic_en = 1
@@ -881,28 +911,66 @@ async def test_single_rank(dut):
     env.finish()
 
 
-@cocotb.test()
-async def test_quarter_rate_sp3(dut):
-    """SP3 registers at the quarter and derate rates against a bank-state
-    stand-in: the debt stays within POSTPONE under traffic."""
+async def quarter_rate(dut, sp, cycles, seed, clock=True):
+    """Registers of one set point at the quarter and derate rates against the
+    bank-state stand-in: the debt stays within POSTPONE under traffic."""
+    timing = SP_TIMING[sp]
     script = {r: [RATE_QUARTER, RATE_QUARTER, RATE_QUARTER, RATE_DERATE] for r in (0, 1)}
-    cfg = Config(trefi=24, postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
-                 rate_script=script, p_sched=0.9, device=SP3_TIMING)
-    env = await start(dut, cfg, 8)
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1,
+                 mr4_interval=400, rate_script=script, p_sched=0.9, device=timing)
+    env = await start(dut, cfg, seed, clock)
     fast = [RATE_QUARTER, RATE_DERATE]
 
     def note_rate(env):
         if "quarter_from" not in env.stats and all(r in fast for r in env.model.rate):
             env.stats["quarter_from"] = env.cycle
 
-    await env.run(6000, note_rate)
+    await env.run(cycles, note_rate)
     assert env.model.rate == [RATE_DERATE, RATE_DERATE], env.model.rate
 
-    # At least one tick every six cycles once both ranks run fast
-    ticks = ((env.cycle - env.stats["quarter_from"]) //
-             interval_cycles(cfg.trefi, RATE_QUARTER) - 1)
+    # Every tick after both ranks run fast is refreshed, less POSTPONE
+    interval = interval_cycles(cfg.trefi, RATE_QUARTER)
+    ticks = (env.cycle - env.stats["quarter_from"]) // interval - 1
     assert ticks > 800, env.stats
     for rank in range(2):
         assert env.stats["refpb"][rank] >= ticks - cfg.postpone, env.stats
-    assert env.stats["sched"] > 2000, env.stats
+    assert env.stats["sched"] > cycles // 3, env.stats
     env.finish()
+    return env
+
+
+@cocotb.test()
+async def test_quarter_rate_sp3(dut):
+    """SP3 at the quarter rate: one REFPB per rank every six cycles."""
+    env = await quarter_rate(dut, 3, 6000, 8)
+    assert env.stats["second"] > 0, env.stats
+
+
+@cocotb.test()
+async def test_quarter_rate_sp3_seeds(dut):
+    """SP3 at the quarter rate from six further seeds, each from reset."""
+    failed = []
+    for seed in range(21, 27):
+        try:
+            await quarter_rate(dut, 3, 6000, seed, clock=seed == 21)
+        except AssertionError as error:
+            failed.append(f"seed {seed}: {error}")
+    assert not failed, failed
+
+
+@cocotb.test()
+async def test_quarter_rate_sp0(dut):
+    """SP0 at the quarter rate, over about 900 intervals."""
+    await quarter_rate(dut, 0, 45000, 9)
+
+
+@cocotb.test()
+async def test_quarter_rate_sp1(dut):
+    """SP1 at the quarter rate, over about 900 intervals."""
+    await quarter_rate(dut, 1, 23000, 10)
+
+
+@cocotb.test()
+async def test_quarter_rate_sp2(dut):
+    """SP2 at the quarter rate, over about 900 intervals."""
+    await quarter_rate(dut, 2, 12000, 11)

@@ -25,13 +25,18 @@ TESTS = [
     "test_zq_order",
     "test_load_and_quiesce",
     "test_single_rank",
+    "test_quarter_rate_sp3",
     pytest.param(
-        "test_quarter_rate_sp3",
+        "test_quarter_rate_sp3_seeds",
         marks=pytest.mark.xfail(
             strict=True,
-            reason="known issue: at the quarter rate with SP3 registers the engine "
-            "handles one bank per rank at a time and the debt passes POSTPONE"),
+            reason="known issue: at SP3 and the quarter rate the stand-in traffic of some "
+            "seeds drives the debt past POSTPONE, because tPBR2PBR leaves one cycle "
+            "of slack per REFPB"),
     ),
+    "test_quarter_rate_sp0",
+    "test_quarter_rate_sp1",
+    "test_quarter_rate_sp2",
 ]
 
 
