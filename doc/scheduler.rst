@@ -119,8 +119,9 @@ Stage 1 forms three candidate bits per entry from registered state.
 * An ACT candidate needs the bank closed, ``tim_act_ready``, the bank outside
   ``ref_block`` and the entry's row direction equal to the bus direction.
 * A PRE candidate needs the bank open on another row, ``tim_pre_ready``, no
-  queued entry hitting the open row (unless the entry is the oldest urgent
-  entry) and the entry's row direction equal to the bus direction.
+  queued entry of the bus direction hitting the open row (unless the entry is
+  the oldest urgent entry) and the entry's row direction equal to the bus
+  direction.
 
 An RMW waiting for its merge counts as a write for ACT and PRE. Stage 1 also
 forms one PRE candidate per bank in ``ref_block`` that is open and ready.
@@ -178,14 +179,22 @@ write can move, and back to reads when the count falls to WR_LOW and a read
 can move. It turns earlier when the current direction has nothing that can
 move and the other has, or when an urgent or high-QoS entry that can move
 waits in the other direction and none waits in the current one. An entry can
-move when it can issue a column command, ACT or PRE apart from spacing. A
-miss whose bank is held by a row that another entry hits cannot move, so a
-read direction whose misses all wait on write-held rows turns to writes.
+move when it can issue a column command, ACT or PRE apart from spacing, and a
+write also counts while it waits for its beats. A miss can move unless its
+bank is held by a row that another entry of the miss's own direction hits.
 WR_LOW must be below WR_HIGH.
 
-The page policy is open page. A row is closed only when no queued entry hits
-it, when the oldest urgent entry needs another row of the bank, or when the
-bank is in ``ref_block``. ACT and PRE are offered only for entries of the
+Both refinements keep the bus from turning for a short lull. A write
+direction whose remaining writes wait for beats, or wait on rows that only
+reads hit, would otherwise turn to reads and pay tWTR and tRTW for a batch
+of a few lines.
+
+The page policy is open page. A row is closed only when no queued entry of
+the bus direction hits it, when the oldest urgent entry needs another row of
+the bank, or when the bank is in ``ref_block``. A row left open by the other
+direction is closed by a miss of the current one even while entries of the
+other direction still hit it, and those entries open it again after the
+next turn. ACT and PRE are offered only for entries of the
 current direction, because a row opened for the other direction would hold its
 bank against the current one. They are offered for every bank at once, so the
 row misses of other banks overlap the data transfers of the open rows.
@@ -333,8 +342,7 @@ check and ends with a drain under a cycle watchdog.
    starvation                a row miss and writes behind a stream of read hits, run
                              for longer than the bound, SCHED_STARVE = 64
    mixed_throughput          sequential lines, two writes to one read, 20,000 cycles
-   mixed_throughput_seeds    the same from three further seeds (known issue, not
-                             counted as a failure)
+   mixed_throughput_seeds    the same from three further seeds
    register_copy             a new register set loaded while quiet, then other values
                              left on the register inputs
    ========================  ============================================================
@@ -368,17 +376,19 @@ refresh, against the block's figure for the same traffic.
    ========================================  ==================  ====================
    column spacing on page hits, RD and WR    4 cycles (tCCD)     4 cycles in every
                                                                  one of 4 x 149 gaps
-   column share, two writes to one read      80% (block)         80.3%
+   column share, two writes to one read      80% (block)         81.9%
    of sequential lines, seed 21
-   the same, seeds 1, 2 and 3                80% (block)         83.2%, 79.9%,
-                                                                 77.4%
-   longest wait, random traffic,             within ``B``        818 cycles,
+   the same, seeds 1, 2 and 3                80% (block)         88.7%, 85.2%,
+                                                                 86.7%
+   longest wait, random traffic,             within ``B``        658 cycles,
    SCHED_STARVE = 0x400                                          ``B`` = 17,248
-   longest wait, random traffic,             within ``B``        335 cycles,
+   longest wait, random traffic,             within ``B``        358 cycles,
    SCHED_STARVE = 96                                             ``B`` = 16,320
    longest wait, SCHED_STARVE = 64           within ``B``        231 cycles,
                                                                  ``B`` = 16,288
    ========================================  ==================  ====================
 
-The shares of seeds 2 and 3 fall below the block's figure, which is an open
-issue of the batching policy.
+The case ``register_copy`` is a known failure. A ZQSTART is issued 728 cycles
+before the reload that raises tZQCAL from 400 to 800. The timing engine keeps
+``tim_zql_ready`` set by the old value, while ``a_zql_ready_exact`` applies
+the new one.

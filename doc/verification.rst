@@ -110,8 +110,8 @@ counts data beats on both PHY interfaces against two beats per cycle.
 
 Two cases are known failures and stay in the suite, marked as expected
 failures: ``test_quarter_rate_sp3_seeds`` in the refresh bench and
-``mixed_throughput_seeds`` in the scheduler bench. The README gives the
-reason for each.
+``register_copy`` in the scheduler bench. The README gives the reason for
+each.
 
 Not yet run
 ===========

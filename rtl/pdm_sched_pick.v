@@ -149,7 +149,9 @@ module pdm_sched_pick #(
   reg     [BANK_ID_W-1:0] pick_head_id_q;
   wire    [  ENTRIES-1:0] pick_hit_s1;
   wire    [  ENTRIES-1:0] pick_open_s1;
-  reg     [    BANKS-1:0] pick_bank_used_s1;
+  reg     [    BANKS-1:0] pick_used_rd_s1;
+  reg     [    BANKS-1:0] pick_used_wr_s1;
+  wire    [    BANKS-1:0] pick_bank_used_s1;
   integer                 e;
   integer                 f;
   integer                 h;
@@ -169,14 +171,21 @@ module pdm_sched_pick #(
     end
   endgenerate
 
+  // Open rows in use, split by the direction of the entries that hit them
   always @(*) begin
-    pick_bank_used_s1 = {BANKS{1'b0}};
+    pick_used_rd_s1 = {BANKS{1'b0}};
+    pick_used_wr_s1 = {BANKS{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (pick_queued[e] && pick_hit_s1[e]) begin
-        pick_bank_used_s1[pick_addr[ADDR_W*e+ID_LSB+:BANK_ID_W]] = 1'b1;
+      if (pick_queued[e] && pick_hit_s1[e] && !pick_row_write[e]) begin
+        pick_used_rd_s1[pick_addr[ADDR_W*e+ID_LSB+:BANK_ID_W]] = 1'b1;
+      end
+      if (pick_queued[e] && pick_hit_s1[e] && pick_row_write[e]) begin
+        pick_used_wr_s1[pick_addr[ADDR_W*e+ID_LSB+:BANK_ID_W]] = 1'b1;
       end
     end
   end
+
+  assign pick_bank_used_s1 = pick_dir_write ? pick_used_wr_s1 : pick_used_rd_s1;
 
   // ===========================================================================
   // Stage 1 candidates
@@ -221,10 +230,11 @@ module pdm_sched_pick #(
           tim_pre_ready[cand_id] && (!pick_bank_used_s1[cand_id] || pick_head[g]) &&
           cand_free && !cand_held;
 
-      // Work that can move now, ignoring spacing, so a direction whose misses
-      // all wait on rows held by the other direction counts as having none.
-      assign pick_progress_s1[g] = pick_active[g] &&
-          (pick_hit_s1[g] || !pick_open_s1[g] || !pick_bank_used_s1[cand_id]);
+      // Work that can move now, ignoring spacing. A write whose beats are still
+      // arriving counts, so the bus does not turn for the few cycles it waits.
+      assign pick_progress_s1[g] = (pick_active[g] || (pick_row_ok[g] && pick_wr_phase[g])) &&
+          (pick_hit_s1[g] || !pick_open_s1[g] ||
+           !(pick_row_write[g] ? pick_used_wr_s1[cand_id] : pick_used_rd_s1[cand_id]));
 
       assign pick_high_s1[g] = (pick_qos[4*g+:4] >= cfg_high_qos);
     end
