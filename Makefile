@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, model and synth targets
 # =============================================================================
 
 BUILD      ?= build
@@ -15,7 +15,7 @@ MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model synth clean
 
 all: lint test elab
 
@@ -55,6 +55,31 @@ elab:
 # -----------------------------------------------------------------------------
 model:
 	bash dv/murphi/run.sh $(abspath $(BUILD))/murphi
+
+# -----------------------------------------------------------------------------
+# Synth: flow synthesis for ASAP7 and slow-corner timing (outside CI)
+# -----------------------------------------------------------------------------
+SYN_WORK    = $(abspath $(BUILD))/synth
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(TOP)/base
+SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) FLOW_HOME=$(FLOW_HOME) \
+              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)
+
+# Yosys abc can stall under a dumb or missing TERM and a long TMPDIR.
+synth:
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp TERM=xterm $(SYN_FLOW) synth
+	$(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_WORK)/lib_files.txt
+	test -s $(SYN_WORK)/lib_files.txt
+	$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py --max-bits 4096 \
+	  $(SYN_RESULTS)/mem.json > $(SYN_WORK)/memories.txt
+	PDM_STA_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	PDM_STA_SDC=$(abspath syn/constraints.sdc) \
+	PDM_STA_LIBS="$$(cat $(SYN_WORK)/lib_files.txt)" \
+	PDM_STA_TOP=$(TOP) \
+	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta.rpt 2>&1
+	$(PYTHON) syn/sta_summary.py $(SYN_WORK)/sta.rpt $(SYN_WORK)/memories.txt \
+	  $(SYN_RESULTS)/1_2_yosys.v > $(SYN_WORK)/summary.md
+	cat $(SYN_WORK)/summary.md
 
 clean:
 	rm -rf $(BUILD)
