@@ -278,11 +278,8 @@ module pdm_sched_checker (
       entry_cmd && (sched_cmd == RD || sched_cmd == WR) && ecc[ce] |-> !ecc_col_hold);
 
   a_ecc_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      ecc_on
-  ) && !$past(
-      ecc_room
-  ) |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_on && !ecc_room |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
 
   // Environment: completions name entries that wait for them
   a_fill_done_entry :

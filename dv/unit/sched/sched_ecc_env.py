@@ -297,7 +297,10 @@ class EccEnv(SchedEnv):
     def _ecc_end(self, cyc, ready_rd, ready_wr, ready_rmw):
         ready_ecc = field(self.ecc_obs, 13, 1)
         if self.prev_pool is not None:
-            on, room, chan, lines = self.prev_pool
+            # The pool is judged from the cycle before, the room flag in the
+            # same cycle as the ready it gates.
+            on, _, chan, lines = self.prev_pool
+            room = self.room_now
             pool_ok = chan + POOL_NEED <= CHAN_ENTRIES and lines + POOL_NEED <= MERGE_LINES
             if on and (ready_rd or ready_wr or ready_rmw) and not (room and pool_ok):
                 self.error(f"ready with room {room}, {chan} channel entries, {lines} merge lines")
