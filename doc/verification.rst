@@ -47,6 +47,11 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
                              interrupts and set-point views, and the C header
    ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window
+   ``dv/unit/ecc``           ECC line cache against a cycle model: hit, miss, fill, wait,
+                             victims, pins, room, sector-write queue, copies, flush, and
+                             the ECC mode sequence
+   ``dv/unit/dfi``           DFI ECC datapath against an independent model of the code:
+                             encode, decode, poison, merged check bytes, fill and copy beats
    ``dv/tb/model_tests``     the device, PHY and transaction models on their own
    ========================  ============================================================
 
@@ -86,6 +91,32 @@ bits.
    review_dr5_timing_under_refresh_and_mr4     DR-5, SP0 traffic with refresh and MR4 polling
    review_dr6_page_hit_reads                   DR-6, page-hit reads at SP0
    throughput_sp0                              the throughput target at SP0 (3200 MT/s)
+   throughput_sp0_bank_collisions              the throughput target with the port streams
+                                               sharing banks under BANK_XOR
+   rdret_latency_at_limit                      read tracking FIFO full at the PHY read latency
+                                               limit
+   rdret_latency_past_limit                    one cycle past the limit, expected to fail on
+                                               the tracking FIFO overflow assertion
+   ecc_off_carveout_is_memory                  with ECC off the carve-out is ordinary memory
+   ecc_registers_reset                         ECC register reset values
+   ecc_random_traffic,                         random ECC-on traffic, full and partial writes
+   ecc_random_backpressure,                    and reads within and across ECC lines, with
+   ecc_random_bank_xor_rows15                  backpressure, BANK_XOR and 15 row bits
+   ecc_reset_under_traffic                     reset under ECC-on traffic
+   ecc_double_bit_error                        a double-bit error inside an ECC word: SLVERR on
+                                               every beat of the line, poison kept by a partial
+                                               write, repaired by a covering or full write
+   ecc_single_bit_errors                       single-bit errors in data and check bytes
+   ecc_carveout_decerr                         carve-out DECERR with ECC on
+   ecc_review_dr3_full_write_and_fill          DR-3, a full write allocating without a fill
+   ecc_review_dr4_merge_lines                  DR-4, more partial writes than merge lines
+   ecc_review_dr7_fills_and_writes             DR-7, fills back to back with sector writes
+   ecc_review_dr8_crossed_banks                DR-8, crossed-bank fills under a short
+                                               starvation threshold
+   ecc_review_dr13_fill_reuse                  DR-13, fill entries reused quickly
+   ecc_review_dr15_flush_then_zero             DR-15, ECC off, zeroing, ECC on
+   ecc_mode_change_queued                      ECC mode changes while requests are queued
+   ecc_throughput_sp0                          the ECC-on throughput target at SP0
    smoke_all_ports-randinit,                   random initial state
    random_mixed-randinit
    ==========================================  ==================================================
