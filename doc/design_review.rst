@@ -21,37 +21,47 @@ feature has not landed say so in the last column.
    Id     Severity  Failing case                                       Fix                                             Test or run
    =====  ========  =================================================  ==============================================  ==============================================
    DR-1   high      A write W to line X issues its WR but stays valid  The hazard compare ignores entries whose final  ``review_dr1_read_and_write_after_wr_issue``
-                    until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit test DR-1 case,
-                    admitted in that window records W as a blocker                                                     and the bound scheduler checker (every blocker
-                    that never clears, turns urgent and locks the                                                      bit names a valid entry that has not issued its
-                    bank.                                                                                              final command)
+                    until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit test DR-1
+                    admitted in that window records W as a blocker                                                     case, and the bound scheduler checker (every
+                    that never clears, turns urgent and locks the                                                      blocker bit names a valid entry that has not
+                    bank.                                                                                              issued its final command)
    DR-2   high      A write is compared while entry 5, a read of the   The compare covers lines still ahead in the     ``review_dr2_back_to_back_same_line`` (make
                     same line, issues and frees. The clear misses the  admission pipeline, and the clears of every     test), the scheduler unit test DR-2 case, the
                     write in the admission pipeline, entry 5 is        cycle the compare spans are applied before the  Murphi pipeline model ``chan_pipe.m`` (make
                     reused by a read that blocks on the write, and     vector is stored.                               model). The formal no-loss proof has not
                     the write waits on the stale bit: deadlock.                                                        landed.
-   DR-3   high      A full write allocates ECC line E without a fill.  Per-sector valid bits, a fill even on a hit to  Murphi message model ``chan_msg.m`` (make
-                    A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    model). Inline ECC has not landed, so no RTL
-                    sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                test exists.
-   DR-4   high      Partial writes hold every merge line after their   A merge line is reserved at admission and a     ``ordering_rmw_against_full_writes`` (make
-                    RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         test) covers more partial writes than merge
-                    one: deadlock.                                                                                     lines. The scrubber has not landed.
+   DR-3   high      A full write allocates ECC line E without a fill.  Per-sector valid bits, a fill even on a hit to  ``ecc_review_dr3_full_write_and_fill`` (make
+                    A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    test), the ECC cache unit case
+                    sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                ``dr3_full_write``, and the Murphi message
+                                                                                                                       model ``chan_msg.m`` (make model)
+   DR-4   high      Partial writes hold every merge line after their   A merge line is reserved at admission and a     ``ecc_review_dr4_merge_lines`` and
+                    RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         ``ordering_rmw_against_full_writes`` (make
+                    one: deadlock.                                                                                     test) with more partial writes than merge
+                                                                                                                       lines and a cycle watchdog. The scrubber has
+                                                                                                                       not landed, so the scrub part of the case is
+                                                                                                                       not run.
    DR-5   medium    An ACT to a bank at cycle n leaves a second bank   Every accepted command masks conflicting        ``review_dr5_timing_under_refresh_and_mr4``
                     of the rank ready at n+1, breaking tRRD and tFAW,  candidates for the whole pick loop, from every  (make test) with the device model checking
                     and a REFPB is followed by an ACT inside tRFCpb.   source.                                         every spacing rule, and the bound timing
                                                                                                                        checker at every accepted command
    DR-6   medium    A one-cycle pick-to-ready loop does not close at   A registered pick, a two-cycle mask and timers  ``throughput_sp0`` and
-                    the slow corner, and a registered loop with plain  loaded with their value less the loop depth.    ``review_dr6_page_hit_reads`` (make test). The
-                    timers allows a column command only every five or                                                  synthesis timing report of the pick path has
-                    six cycles.                                                                                        not been run.
-   DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     Inline ECC has not landed.
-                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.
-   DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    Murphi message model ``chan_msg.m`` (make
-                    banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  model). Inline ECC has not landed.
-                    urgent and hold the banks their fills need.        and blocked entries hold nothing.
+                    the slow corner, and a registered loop with plain  loaded with their value less the loop depth.    ``review_dr6_page_hit_reads`` (make test), and
+                    timers allows a column command only every five or                                                  the slow-corner timing of the pick path (make
+                    six cycles.                                                                                        synth)
+   DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     ``ecc_review_dr7_fills_and_writes`` and
+                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.        ``ecc_throughput_sp0`` (make test), the ECC
+                                                                                                                       cache unit case ``dr7_fill_collision``, and
+                                                                                                                       the bound ECC checker (no fill beat or sector
+                                                                                                                       write dropped, the queue never overflows)
+   DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    ``ecc_review_dr8_crossed_banks`` (make test)
+                    banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  with a short starvation threshold, the
+                    urgent and hold the banks their fills need.        and blocked entries hold nothing.               scheduler unit case ``ecc_dr8_crossed_fills``,
+                                                                                                                       and the two-line Murphi model ``chan_cross.m``
+                                                                                                                       (make model). The formal starvation proof has
+                                                                                                                       not landed.
    DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     Initialization writes the boot set point into
-                    session for the top set point runs from slot 1     mode-register set into the inactive slot.       slot 0 and the device model checks the slot
-                    with reset-default ODT.                                                                            on every command. CA training has not landed.
+                    session for the top set point runs from slot 1     mode-register set into the inactive slot.       slot 0 and the device model checks the slot on
+                    with reset-default ODT.                                                                            every command. CA training has not landed.
    DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit test checks the reload and
                     set point's count, and debt reaches three times    each clock change with one tick of debt, and    the added tick. Training and switching have
                     the postponement limit.                            sessions stop when the margin runs out.         not landed.
@@ -76,30 +86,33 @@ in the following table.
    =====  ========  =================================================  ==============================================  ==============================================
    Id     Severity  Failing case                                       Fix                                             Test or run
    =====  ========  =================================================  ==============================================  ==============================================
-   DR-13  high      Fill F in entry 25 issues its RD and frees the     A fill's entry stays allocated until its data   ECC13_TESTS
-                    entry. Fill G for another ECC line reuses entry    is in the cache, and its blocker bit is
-                    25 and read S records bit 25. F's data clears bit  cleared in the same cycle as the entry is
-                    25 in S's vector, so S captures check bytes        freed.
-                    before G's data has arrived.
+   DR-13  high      Fill F in entry 25 issues its RD and frees the     A fill's entry stays allocated until its data   ``ecc_review_dr13_fill_reuse`` (make test),
+                    entry. Fill G for another ECC line reuses entry    is in the cache, and its blocker bit is         the scheduler unit case
+                    25 and read S records bit 25. F's data clears bit  cleared in the same cycle as the entry is       ``ecc_dr13_fill_reuse``, the bound scheduler
+                    25 in S's vector, so S captures check bytes        freed.                                          checker (no fill entry freed before its data,
+                    before G's data has arrived.                                                                       every blocker bit names a valid entry), and
+                                                                                                                       the Murphi pipeline model ``chan_pipe.m`` with
+                                                                                                                       the rule turned off as a counterexample (make
+                                                                                                                       model)
    DR-14  high      The target's CA eye is closed. The session writes  Every session returns the clock and the CA      CA training has not landed. The case is in the
                     VREF(CA) and exits CBT at the target's clock, the  delays to the old set point before VREF(CA) is  verification plan.
                     DRAM misses the exit and stays in CBT while        written and CBT is exited.
                     traffic resumes.
-   DR-15  high      With ECC on a check byte for data 1 stays dirty    Turning ECC off writes back every dirty ECC     ECC15_TESTS
-                    in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON
-                    and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out
+   DR-15  high      With ECC on a check byte for data 1 stays dirty    Turning ECC off writes back every dirty ECC     ``ecc_review_dr15_flush_then_zero`` (make
+                    in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON    test) and the ECC cache unit case
+                    and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out  ``flush_and_invalidate``
                     line and corrects zero to 1 with OKAY.             before ECC is turned on again.
-   DR-16  high      After FSP-OP of a switch from 3200 MT/s to a low   An abort after FSP-OP requests the lowest set   Frequency switching has not landed. The case is
-                    set point, the handshake times out and the FSP-OP  point as a recovery clock, writes FSP-OP back   in the verification plan.
+   DR-16  high      After FSP-OP of a switch from 3200 MT/s to a low   An abort after FSP-OP requests the lowest set   Frequency switching has not landed. The case
+                    set point, the handshake times out and the FSP-OP  point as a recovery clock, writes FSP-OP back   is in the verification plan.
                     write-back goes out at 3200 MT/s through the low   there and waits tFC before the old clock.
                     set point's VREF(CA) and CA termination.
-   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     Frequency switching has not landed. The case is
-                    period starts right after acknowledge and ready    advances by the longer period on every edge     in the verification plan.
+   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     Frequency switching has not landed. The case
+                    period starts right after acknowledge and ready    advances by the longer period on every edge     is in the verification plan.
                     comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.
                     edges against a count of 49 and records one tick
                     where about four were due.
-   DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    Frequency switching has not landed. The case is
-                    blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     in the verification plan.
+   DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    Frequency switching has not landed. The case
+                    blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     is in the verification plan.
                     tRFCpb, so the blackout outside tFC reaches 65 to  has expired.
                     74 cycles against 64.
    =====  ========  =================================================  ==============================================  ==============================================
