@@ -195,7 +195,7 @@ def main():
     parser.add_argument("--out", default="build/sched/mutants")
     parser.add_argument("--table", action="store_true", help="summarize existing logs only")
     args = parser.parse_args()
-    jobs_root = Path(args.out)
+    jobs_root = Path(args.out).resolve()
     jobs_root.mkdir(parents=True, exist_ok=True)
     chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
     if args.table:
