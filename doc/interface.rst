@@ -354,6 +354,15 @@ takes effect for the debt from the MRR that reads it. Refresh may also run
 ahead of the ticks (pull-in), by at most eight per-bank refreshes in this
 design, well inside the device's own limit.
 
+Refresh holds the banks it will refresh next in ``ref_block``. While a rank's
+debt is at or below REF_CFG.URGENT, one bank of the rank is held. While the
+debt is above URGENT, a second bank is held as well, so it can be closed while
+the first waits for tPBR2PBR, and either may be refreshed first. A second bank
+taken from the next round is refreshed only after the round ends. Below
+URGENT refresh yields to traffic, so a bank held early would keep its traffic
+off for a whole per-bank interval. URGENT must be programmed at least eight
+below POSTPONE.
+
 Initialization
 ==============
 
@@ -1074,9 +1083,32 @@ address for the hazard compare, so a fill waits for an older write-back of
 the same ECC line.
 
 With ECC on, ``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw``
-are high only when ``ecc_room`` is high and the channel pool and merge lines
-can take the fill, write-back and merge line of two more lines, because one
-line granted in the last cycle of a high ready may still arrive.
+are the scheduler's registered credits ANDed with ``ecc_room`` of the same
+cycle. The registered credits are high only when the channel pool and merge
+lines, after the admissions and frees of the cycle, can take the fill,
+write-back and merge line of two more lines (four entries and four merge
+lines), because one line granted in the last cycle of a high ready may still
+arrive. ``ecc_room`` is already computed for the next two cycles, so it must
+not be registered again. ``sched_ready_ecc`` follows the same pool rule. While
+``ecc_on`` is low the scheduler ignores every ``ecc_adm_*`` input and
+``sched_ready_ecc`` is low.
+
+The fill takes the lowest free channel entry and the write-back the highest.
+The RMW line takes the lowest free merge line and the write-back the highest.
+A fill or write-back takes the QoS of the line admitted with it, and zero when
+it is admitted alone. An ``ecc_adm_wait_entry`` that no longer holds a fill is
+ignored, because that fill has completed. ``sched_cmd_ecc`` is set only for
+host lines admitted with ``ecc_adm_use``. It is low for fills and write-backs,
+which the DFI unit tells apart by ``sched_cmd_kind``. ``sched_cmd_eline``
+carries the ``ecc_adm_line`` of the admission for every kind.
+
+The victim offered in a cycle is chosen in the cycle before among the free
+lines, those with no pin and no queued sector write, a pin released in the
+choosing cycle still counting. Lines without dirty sectors come first (dirty
+lines first during a flush), taking the lowest index at or above a round-robin
+pointer, else the lowest index. The pointer moves to one past each evicted
+line. ``ecc_room`` is high when at least two lines are free after the cycle's
+pins and no copy is pending.
 
 A fill's entry stays allocated after its RD issues. When the fill's last
 beat has been written into the cache, ``pdm_ecc`` raises
@@ -1105,8 +1137,17 @@ A victim is copied into its write-back's merge line in the four cycles after
 its admission, two sectors a cycle from the two cache banks. ``ecc_col_hold``
 is high in every cycle of a copy, because the copy uses the cache read ports
 and a WR of the new line must not overwrite a sector before it is copied. The
-scheduler withdraws a presented RD or WR of an entry that uses ECC while the
-hold is high.
+scheduler withdraws a presented RD or WR of an entry that uses ECC, and the RD
+of a fill, while the hold is high, because a fill's data must not reach a line
+whose old contents are still being copied. A write-back admitted in cycle
+``t`` with no copy running reads the banks in ``t+1`` to ``t+4``, gives copy
+beats 0 to 3 in ``t+2`` to ``t+5`` and raises ``ecc_copy_done_valid`` in
+``t+6``. A second write-back waits and starts in the cycle after the last read
+of the first. A write-back offers no command at all, ACT and PRE included,
+until ``ecc_copy_done_valid`` names it. A flush write-back is admitted only with
+no host request, no waiting copy, and ``sched_ready_ecc`` high in the previous
+cycle. Fill beats arrive in beat order, and ``ecc_fill_done_valid`` follows
+beat 3 by one cycle.
 
 Every scheduler command carries ``sched_cmd_ecc`` (the entry uses ECC) and
 ``sched_cmd_eline[3:0]`` (its cache line, also set for fills), and
@@ -1145,8 +1186,9 @@ the cache ports listed in the following table.
 ``ecc_rd_bytes`` includes every sector write that has been presented on
 ``dfi_ecc_wr_*`` before the cycle of ``dfi_ecc_rd_valid``, whether or not it
 has reached the cache RAM. A sector write that meets a fill beat on the same
-cache bank waits in a two-entry queue, which is forwarded to RD reads and to
-copies. A copy beat writes the merge line in full and records the two sector
+cache bank waits in a two-entry queue, which is forwarded to RD reads. A line
+with a queued sector write is never chosen as a victim, so copies never need
+the queue. A copy beat writes the merge line in full and records the two sector
 valid bits. The RD of a partial write-back then writes only the sectors that
 were not valid.
 
