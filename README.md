@@ -13,15 +13,16 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
       |                   |
  +----v-----+        +----v-----+      +----------+
  | pdm_port | x4     | pdm_regs |----->| pdm_fsw  |  init and set points
- +----+-----+        +----------+      +----+-----+
-      | lines per channel                    | sequencer commands
- +----v-----+                                |
- | pdm_arb  | x2  QoS, aging                 |
- +----+-----+                                |
- +----v-------------------------------------v------+
+ +----+-----+        +----+-----+      +----+-----+
+      | lines per channel |  +--------------+ |
+ +----v-----+             +->| pdm_ecc_mode | | sequencer commands
+ | pdm_arb  | x2             +------+-------+ |
+ +----+-----+  QoS, aging           |         |
+ +----v-----------------------------v---------v----+
  | pdm_chan x2                                     |
+ |  pdm_ecc (ECC line cache) --> pdm_sched         |
  |  pdm_sched --> pdm_dfi <-- pdm_refresh          |
- |      ^            |  ^          ^               |
+ |      ^            |  ^  codec, merge lines      |
  |      +-- pdm_timing  +-- read return to ports   |
  +------------------+------------------------------+
                     | phy0_*, phy1_*
@@ -38,8 +39,9 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 | Read-modify-write for partial writes | implemented |
 | Per-bank refresh, MR4 polling and derating, periodic ZQ | implemented |
 | Register-triggered initialization into the boot set point | implemented |
-| APB registers, DECERR log, interrupt | implemented |
-| Inline SECDED ECC, ECC line cache, scrubber | not yet implemented |
+| APB registers, DECERR and ECC logs, interrupt | implemented |
+| Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
+| Background scrubber | not yet implemented |
 | Frequency switching between the four set points | not yet implemented |
 | CA training | not yet implemented |
 
@@ -48,7 +50,9 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
 `make test` and `make elab`. `make model` runs the Murphi models of the
-channel ordering protocol and is not part of CI.
+channel ordering protocol, and `make synth` synthesizes the whole design with
+the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
+of CI, because of their tools and run time.
 
 ## Layout
 
@@ -58,7 +62,7 @@ channel ordering protocol and is not part of CI.
 | `dv/` | bound checkers, cocotb benches, PHY, LPDDR4X and transaction models, Murphi models |
 | `doc/` | interface specification, scheduler, ordering models, verification plan, design review |
 | `sw/` | C register header `pdm_regs.h` |
-| `syn/` | Yosys structural check of the whole design |
+| `syn/` | Yosys structural check of the whole design, flow configuration, SDC and timing scripts of `make synth` |
 
 ## Measured results
 
