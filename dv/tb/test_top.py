@@ -83,7 +83,8 @@ CASES = [
     ("test_ecc",        "ecc_review_dr8_crossed_banks",            [], NEEDS_ECC),
     ("test_ecc",        "ecc_review_dr13_fill_reuse",              [], NEEDS_ECC),
     ("test_ecc",        "ecc_review_dr15_flush_then_zero",         [], NEEDS_ECC),
-    ("test_ecc",        "ecc_mode_change_queued",                  [], NEEDS_ECC),
+    ("test_ecc",        "ecc_mode_change_queued",                  [], None),
+    ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], NEEDS_ECC),
 ]
 

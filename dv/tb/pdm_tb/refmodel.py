@@ -35,6 +35,9 @@ INFO_WORD_LSB = 8
 INFO_RMW = 1 << 12
 COUNT_LIMIT = 0xFFFF
 
+# Earlier state of a line whose check bytes were stale
+UNKNOWN_STATE = "unknown"
+
 
 # -----------------------------------------------------------------------------
 # Address map
@@ -590,12 +593,14 @@ class RefModel:
                         data[offset] = (value >> (8 * lane)) & 0xFF
             if not mask:
                 continue
-            self._ecc_write(port, line, mask)
+            before = self._ecc_write(port, line, mask)
             self.serial += 1
             self.port_order[port] += 1
             write = LineWrite(self.serial, port, self.port_order[port], cycle,
                               mask, data)
             self._line(line).history.append(write)
+            if before is not None:
+                self.ecc_settling.setdefault(line, []).append((write, before))
             record.lines.append(write)
         del lanes
         self.writes[port].append(record)
@@ -733,8 +738,11 @@ class RefModel:
     # no longer match their data, and the counters and logs a read or RMW of
     # a damaged line must leave. Outcomes are predicted when the request is
     # accepted, so a damaged line must not be read and written at once.
+    # A write that repairs a line takes effect at its own pace, so until its
+    # B returns a read of the line may still find the state before it.
     def _reset_ecc(self):
         self.ecc_on = False
+        self.ecc_settling = {}
         self.damage = getattr(self, "damage", {})
         self.unknown = getattr(self, "unknown", set())
         self.unknown |= getattr(self, "ecc_written", set())
@@ -840,6 +848,14 @@ class RefModel:
             return {RESP_OKAY}, True
         if line in self.unknown:
             return {RESP_OKAY, RESP_SLVERR}, False
+        earlier = self._earlier_state(line)
+        if earlier is not None:
+            if earlier:
+                self._report(line, earlier, rmw=False, optional=set(earlier))
+            if earlier and all(kind == secded.CORRECTED
+                               for kind, _ in earlier.values()):
+                return {RESP_OKAY}, True
+            return {RESP_OKAY, RESP_SLVERR}, False
         words = self._damaged(line)
         if not words:
             return {RESP_OKAY}, True
@@ -850,26 +866,49 @@ class RefModel:
             return {RESP_SLVERR}, False
         return {RESP_OKAY}, True
 
+    def _earlier_state(self, line):
+        """Damaged words a read may still find behind open repairing writes.
+
+        None when no such write is open, an empty dict when the earlier state
+        had stale check bytes."""
+        pending = [(w, before) for w, before in self.ecc_settling.get(line, [])
+                   if w.end is None]
+        if not pending:
+            self.ecc_settling.pop(line, None)
+            return None
+        self.ecc_settling[line] = pending
+        if any(before is UNKNOWN_STATE for _, before in pending):
+            return {}
+        words = {}
+        for _, before in pending:
+            words.update(before)
+        return words
+
     def _ecc_write(self, port, line, mask):
-        """Effect of one line write on the stored check state."""
+        """Effect of one line write on the stored check state.
+
+        Returns the state the write repairs (UNKNOWN_STATE or the damaged
+        words), or None when it repairs nothing."""
         address = line * LINE_BYTES
         full = mask == (1 << LINE_BYTES) - 1
         if not self.ecc_on:
             self._plain_write(line, full)
-            return
+            return None
         check_line = ecc_host_address(address, self.row_bits, self.two_ranks,
                                       self.bank_xor) // LINE_BYTES
         self.lines.pop(check_line, None)
         self.ecc_written.add(line)
         if full:
+            before = UNKNOWN_STATE if line in self.unknown else \
+                self._damaged(line) or None
             self.unknown.discard(line)
             self.damage.pop(line, None)
-            return
+            return before
         if line in self.unknown:
-            return
+            return None
         words = self._damaged(line)
         if not words:
-            return
+            return None
         covered = {w for w in range(secded.WORDS_PER_LINE)
                    if (mask >> (8 * w)) & 0xFF == 0xFF}
         self._report(line, words, rmw=True, optional=covered)
@@ -886,6 +925,7 @@ class RefModel:
             self.damage[line] = kept
         else:
             del self.damage[line]
+        return words
 
     @staticmethod
     def _word_mask(mask, word):

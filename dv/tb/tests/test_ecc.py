@@ -655,6 +655,46 @@ async def ecc_mode_change_queued(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def ecc_read_beside_repairing_write(dut):
+    env = await ecc_env(dut, seed=37)
+    base, span = 0x0B00_0000, 0x800
+    lines = list(range(base, base + span, 0x40))
+
+    # Lines written with ECC off keep stale check bytes
+    await env.set_ecc(False)
+    for index, address in enumerate(lines):
+        env.ports[index % 4].write_nowait(address, full_line(env.rng),
+                                          awid=index % 4)
+    await env.quiesce()
+    await env.set_ecc(True)
+
+    # Port 1 repairs each line with a full write whose W beats trickle in,
+    # while port 3 reads the line once the AW has been accepted. The read
+    # is not ordered behind the write, so it may still find the stale line.
+    env.ports[1].set_backpressure(env.rng, w=0.8)
+    races = []
+    for address in lines:
+        write = env.ports[1].write_nowait(address, full_line(env.rng), awid=1)
+        while write.aw_cycle is None:
+            await RisingEdge(dut.clk)
+        races.append(env.ports[3].read_nowait(address, 3, arid=3))
+        await env.drain()
+    env.ports[1].set_backpressure(env.rng)
+    early = sum(RESP_SLVERR in request.resp for request in races)
+    dut._log.info("%d of %d reads found the stale line", early, len(races))
+    assert early, "no read reached DRAM ahead of its repairing write"
+
+    # After B every line is consistent
+    reads = [env.ports[index % 4].read_nowait(address, 3, arid=index % 4)
+             for index, address in enumerate(lines)]
+    await env.drain()
+    for request in reads:
+        assert request.resp == [RESP_OKAY] * 4, (
+            f"read {request.address:#x}: {request.resp}")
+    await env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Throughput with ECC on
 # -----------------------------------------------------------------------------
