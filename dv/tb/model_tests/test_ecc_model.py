@@ -348,6 +348,62 @@ def test_carveout_write_with_ecc_off_taints_the_lines_it_covers():
         bench.read(address, [0] * 4, [RESP_SLVERR] * 4)
 
 
+def open_full_write(bench, address, data, port=1):
+    """A full write whose B has not returned yet."""
+    bench.model.write_address(port, 1, address, 3, 4, BURST_INCR,
+                              [(v, FULL) for v in data], bench.tick())
+
+
+def read_from(bench, port, address, values, resps):
+    bench.model.read_address(port, 2, address, len(values) - 1, 4, BURST_INCR,
+                             bench.tick())
+    for index, (value, resp) in enumerate(zip(values, resps)):
+        bench.model.read_beat(port, 2, value, resp, index == len(values) - 1,
+                              bench.tick(1))
+
+
+def test_read_beside_open_repair_of_a_stale_line():
+    bench = Bench(ecc=False)
+    old = values(20)
+    bench.full(LINE, old)
+    bench.model.set_ecc(True, bench.tick())
+    new = values(21)
+    open_full_write(bench, LINE, new)
+    read_from(bench, 3, LINE, old, [RESP_SLVERR] * 4)
+    read_from(bench, 3, LINE, new, [RESP_OKAY] * 4)
+    bench.model.write_response(1, 1, RESP_OKAY, bench.tick())
+    read_from(bench, 3, LINE, new, [RESP_OKAY] * 4)
+    with pytest.raises(ModelError):
+        read_from(bench, 3, LINE, new, [RESP_SLVERR] * 4)
+
+
+def test_read_beside_open_repair_of_a_damaged_line():
+    bench = Bench()
+    bench.full(LINE, values(22))
+    bench.model.inject(LINE, 2, data_bits=[3, 9])
+    channel = (LINE >> 6) & 1
+    open_full_write(bench, LINE, values(23))
+    read_from(bench, 3, LINE, [0] * 4, [RESP_SLVERR] * 4)
+    assert bench.count(channel, UE) == (0, 1)
+    bench.model.write_response(1, 1, RESP_OKAY, bench.tick())
+    with pytest.raises(ModelError):
+        read_from(bench, 3, LINE, [0] * 4, [RESP_SLVERR] * 4)
+
+
+def test_read_beside_open_repair_of_a_corrected_line():
+    bench = Bench()
+    old = values(24)
+    bench.full(LINE, old)
+    bench.model.inject(LINE, 5, data_bits=[7])
+    channel = (LINE >> 6) & 1
+    new = values(25)
+    open_full_write(bench, LINE, new)
+    read_from(bench, 3, LINE, old, [RESP_OKAY] * 4)
+    assert bench.count(channel, CE) == (0, 1)
+    with pytest.raises(ModelError):
+        read_from(bench, 3, LINE, old, [RESP_SLVERR] * 4)
+
+
 def test_reset_loses_cached_check_bytes():
     bench = Bench()
     bench.full(LINE, values(17))
