@@ -371,7 +371,13 @@ def test_read_beside_open_repair_of_a_stale_line():
     open_full_write(bench, LINE, new)
     read_from(bench, 3, LINE, old, [RESP_SLVERR] * 4)
     read_from(bench, 3, LINE, new, [RESP_OKAY] * 4)
+
+    # A read accepted in the cycle of B is not yet ordered behind the write
     bench.model.write_response(1, 1, RESP_OKAY, bench.tick())
+    bench.model.read_address(3, 2, LINE, 3, 4, BURST_INCR, bench.cycle)
+    for index, value in enumerate(old):
+        bench.model.read_beat(3, 2, value, RESP_SLVERR, index == 3,
+                              bench.tick(1))
     read_from(bench, 3, LINE, new, [RESP_OKAY] * 4)
     with pytest.raises(ModelError):
         read_from(bench, 3, LINE, new, [RESP_SLVERR] * 4)

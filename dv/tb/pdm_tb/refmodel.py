@@ -637,7 +637,7 @@ class RefModel:
                                         members[0][1][0]))
                 record.expect.append(({RESP_DECERR}, False))
             else:
-                record.expect.append(self._ecc_read(line))
+                record.expect.append(self._ecc_read(line, cycle))
         self.reads[port].setdefault(arid, deque()).append(record)
         self.stats["reads"] += 1
         return record
@@ -840,7 +840,7 @@ class RefModel:
             elif maybe:
                 self.ecc_log[channel][kind] |= {info(w) for w in maybe}
 
-    def _ecc_read(self, line):
+    def _ecc_read(self, line, cycle):
         """Allowed RRESP of one line read and whether its data is checked."""
         if not self.ecc_on:
             if any(flips for flips, _ in self.damage.get(line, {}).values()):
@@ -848,7 +848,7 @@ class RefModel:
             return {RESP_OKAY}, True
         if line in self.unknown:
             return {RESP_OKAY, RESP_SLVERR}, False
-        earlier = self._earlier_state(line)
+        earlier = self._earlier_state(line, cycle)
         if earlier is not None:
             if earlier:
                 self._report(line, earlier, rmw=False, optional=set(earlier))
@@ -866,13 +866,13 @@ class RefModel:
             return {RESP_SLVERR}, False
         return {RESP_OKAY}, True
 
-    def _earlier_state(self, line):
+    def _earlier_state(self, line, cycle):
         """Damaged words a read may still find behind open repairing writes.
 
         None when no such write is open, an empty dict when the earlier state
         had stale check bytes."""
         pending = [(w, before) for w, before in self.ecc_settling.get(line, [])
-                   if w.end is None]
+                   if w.end is None or w.end >= cycle]
         if not pending:
             self.ecc_settling.pop(line, None)
             return None
