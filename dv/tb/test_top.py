@@ -28,7 +28,6 @@ BUILD_ARGS = [
 
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 
-NEEDS_ECC = "needs the ECC RTL"
 
 # Verilator stops at the first failed assertion. A higher limit lets every
 # checker that fires in that cycle report, whatever their evaluation order.
@@ -69,23 +68,23 @@ CASES = [
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
     ("test_ecc",        "ecc_off_carveout_is_memory",              [], None),
-    ("test_ecc",        "ecc_registers_reset",                     [], NEEDS_ECC),
-    ("test_ecc",        "ecc_random_traffic",                      [], NEEDS_ECC),
-    ("test_ecc",        "ecc_random_backpressure",                 [], NEEDS_ECC),
-    ("test_ecc",        "ecc_random_bank_xor_rows15",              [], NEEDS_ECC),
-    ("test_ecc",        "ecc_reset_under_traffic",                 [], NEEDS_ECC),
-    ("test_ecc",        "ecc_double_bit_error",                    [], NEEDS_ECC),
-    ("test_ecc",        "ecc_single_bit_errors",                   [], NEEDS_ECC),
-    ("test_ecc",        "ecc_carveout_decerr",                     [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr3_full_write_and_fill",      [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr4_merge_lines",              [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr7_fills_and_writes",         [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr8_crossed_banks",            [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr13_fill_reuse",              [], NEEDS_ECC),
-    ("test_ecc",        "ecc_review_dr15_flush_then_zero",         [], NEEDS_ECC),
+    ("test_ecc",        "ecc_registers_reset",                     [], None),
+    ("test_ecc",        "ecc_random_traffic",                      [], None),
+    ("test_ecc",        "ecc_random_backpressure",                 [], None),
+    ("test_ecc",        "ecc_random_bank_xor_rows15",              [], None),
+    ("test_ecc",        "ecc_reset_under_traffic",                 [], None),
+    ("test_ecc",        "ecc_double_bit_error",                    [], None),
+    ("test_ecc",        "ecc_single_bit_errors",                   [], None),
+    ("test_ecc",        "ecc_carveout_decerr",                     [], None),
+    ("test_ecc",        "ecc_review_dr3_full_write_and_fill",      [], None),
+    ("test_ecc",        "ecc_review_dr4_merge_lines",              [], None),
+    ("test_ecc",        "ecc_review_dr7_fills_and_writes",         [], None),
+    ("test_ecc",        "ecc_review_dr8_crossed_banks",            [], None),
+    ("test_ecc",        "ecc_review_dr13_fill_reuse",              [], None),
+    ("test_ecc",        "ecc_review_dr15_flush_then_zero",         [], None),
     ("test_ecc",        "ecc_mode_change_queued",                  [], None),
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
-    ("test_ecc",        "ecc_throughput_sp0",                      [], NEEDS_ECC),
+    ("test_ecc",        "ecc_throughput_sp0",                      [], None),
 ]
 
 # -----------------------------------------------------------------------------
