@@ -86,7 +86,7 @@ CASES = [
     ("test_ecc",        "ecc_review_dr13_fill_reuse",              [], NEEDS_ECC),
     ("test_ecc",        "ecc_review_dr15_flush_then_zero",         [], NEEDS_ECC),
     ("test_ecc",        "ecc_mode_change_queued",                  [], NEEDS_ECC),
-    ("test_ecc",        "ecc_throughput_sp0",                      [], NEEDS_ECC),
+    ("test_ecc",        "ecc_throughput_sp0",                      [], None),
 ]
 
 # -----------------------------------------------------------------------------

@@ -713,12 +713,12 @@ class ColumnCounter:
 @cocotb.test()
 async def ecc_throughput_sp0(dut):
     # The traffic of the ECC-off throughput case, reused without copying
-    from test_throughput import WARMUP, WINDOW, feed
+    from test_throughput import WARMUP, WINDOW, feed, own_banks
 
     env = await ecc_env(dut, sp=0, watchdog=WARMUP + WINDOW + 100_000)
     counter = ColumnCounter(env)
     stop = {"done": False}
-    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng))
+    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *own_banks(port)))
                for port in range(4)]
     await ClockCycles(dut.clk, WARMUP)
     window = cocotb.start_soon(env.count_beats(WINDOW))
