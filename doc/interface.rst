@@ -1075,8 +1075,13 @@ the same ECC line.
 
 With ECC on, ``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw``
 are high only when ``ecc_room`` is high and the channel pool and merge lines
-can take the fill, write-back and merge line of two more lines, because one
-line granted in the last cycle of a high ready may still arrive.
+can take the needs of two more lines, because one line granted in the last
+cycle of a high ready may still arrive. A read can need a fill and a write-back
+with its merge line (two entries and one merge line), a full write only the
+write-back (one entry and one merge line), and an RMW both and its own merge
+line (two entries and two merge lines). The line that may still arrive counts
+with the largest need among the credits shown in that cycle, and the line
+that a credit admits counts with the need of its own kind.
 
 A fill's entry stays allocated after its RD issues. When the fill's last
 beat has been written into the cache, ``pdm_ecc`` raises

@@ -78,12 +78,28 @@ high is therefore always admitted one cycle later. The entry index and merge
 line offered to the next admission are registered from the entries and lines
 free at the end of the cycle, without the frees of that cycle.
 
-With ECC on, the three credits also need ``ecc_room`` and room for two more
-lines in the worst case, which is four free channel entries and four free
-merge lines after the admissions and frees of the cycle. ``sched_ready_ecc``
-uses the same pool rule and tells the ECC unit that a write-back presented
-alone in the next cycle will be admitted. With ECC off the credits are those
-of the host pool alone.
+With ECC on, the three credits also need ``ecc_room`` and room in the channel
+pool and merge lines for two more lines after the admissions and frees of the
+cycle. These are the line that may still arrive and the line the credit
+admits, and each is counted by what its kind can need, as given in the
+following table. The kind of the line that may still arrive is taken from the
+credits shown in the cycle, the larger need when more than one was high.
+
+.. table:: Pool needs of one line with ECC on
+
+   ==========  ===============  ===========
+   Kind        Channel entries  Merge lines
+   ==========  ===============  ===========
+   READ        2                1
+   WRITE       1                1
+   RMW         2                2
+   ==========  ===============  ===========
+
+A full write can never need a fill, so ``sched_ready_wr`` stays high with one
+channel entry fewer than ``sched_ready_rd``. ``sched_ready_ecc`` keeps the
+reserve of two lines of any kind (four channel entries and four merge lines)
+and tells the ECC unit that a write-back presented alone in the next cycle
+will be admitted. With ECC off the credits are those of the host pool alone.
 
 The entry kinds and their commands are listed in the following table. Scrub
 fits the entry format but has no source in this release. A fill or write-back
@@ -385,8 +401,8 @@ testbench checks that no line offers a command before its fills are done, that
 a write-back offers none before its copy is done, and that no RD or WR of a
 line that uses ECC is accepted under the hold. It also checks the command ECC
 fields, the age order and blocker bits of every admission, and that a credit
-shown high had ``ecc_room``, four free channel entries and four free merge
-lines in the cycle before. The ECC tests are listed in the following table.
+shown high had ``ecc_room`` and the pool room of the needs table in the cycle
+before. The ECC tests are listed in the following table.
 
 .. table:: Unit tests with ECC on
 
@@ -404,7 +420,8 @@ lines in the cycle before. The ECC tests are listed in the following table.
    ecc_flush                 40 write-backs admitted alone
    ecc_col_hold              random traffic with random holds of 2 to 12 cycles
    ecc_credits               every line with a fill and a write-back, fills returning
-                             80 to 160 cycles after their RD, ``ecc_room`` drops
+                             80 to 160 cycles after their RD, ``ecc_room`` drops, and
+                             writes credited while reads are not
    ecc_dr8_crossed_fills     reads of banks 0 and 4 of one rank, whose fills lie in the
                              other bank, SCHED_STARVE = 16
    ecc_random                as random_mixed with ECC on, holds and ``ecc_room`` drops

@@ -282,6 +282,11 @@ module pdm_sched_adm #(
   // Fill and write-back entries, or write-back and RMW merge lines, of two lines
   localparam [INDEX_W:0] ADM_ECC_ENTRIES = 6'd4;
   localparam [LINE_W:0] ADM_ECC_LINES = 4'd4;
+  // Pool needs of one line, by kind
+  localparam [INDEX_W:0] ADM_ENTRY_ONE = 6'd1;
+  localparam [INDEX_W:0] ADM_ENTRY_TWO = 6'd2;
+  localparam [LINE_W:0] ADM_LINE_ONE = 4'd1;
+  localparam [LINE_W:0] ADM_LINE_TWO = 4'd2;
 
   reg     [  INDEX_W:0] adm_host_used_q;
   reg     [  INDEX_W:0] adm_chan_used_q;
@@ -294,7 +299,18 @@ module pdm_sched_adm #(
   wire                  adm_entry_ok;
   wire                  adm_line_ok;
   wire                  adm_pool_ok;
-  wire                  adm_ecc_ok;
+  wire    [  INDEX_W:0] adm_entry_ahead;
+  wire    [   LINE_W:0] adm_merge_ahead;
+  wire    [  INDEX_W:0] adm_chan_one_limit;
+  wire    [  INDEX_W:0] adm_chan_two_limit;
+  wire    [   LINE_W:0] adm_merge_one_limit;
+  wire    [   LINE_W:0] adm_merge_two_limit;
+  wire                  adm_pool_rd_ok;
+  wire                  adm_pool_wr_ok;
+  wire                  adm_pool_rmw_ok;
+  wire                  adm_ecc_rd_ok;
+  wire                  adm_ecc_wr_ok;
+  wire                  adm_ecc_rmw_ok;
   integer               m;
   integer               l;
 
@@ -325,11 +341,34 @@ module pdm_sched_adm #(
   assign adm_entry_ok = (adm_used_ahead < ADM_HOST);
   assign adm_line_ok = (adm_line_ahead < ADM_LINES);
 
-  // With ECC on the pool must also hold the worst case of two more lines,
-  // the one that may still arrive and the next one granted.
+  // With ECC on the pool must also hold the needs of two more lines, the one
+  // that may still arrive and the next one granted. A full write needs at most
+  // a write-back, a read a fill and a write-back, and an RMW both and its own
+  // merge line. The line that may still arrive is known only by the credits
+  // shown in this cycle, and the limits are taken from those registers so the
+  // compares follow the counts directly.
+  assign adm_entry_ahead = (adm_ready_rd || adm_ready_rmw) ? ADM_ENTRY_TWO :
+      adm_ready_wr ? ADM_ENTRY_ONE : {(INDEX_W + 1) {1'b0}};
+  assign adm_merge_ahead = adm_ready_rmw ? ADM_LINE_TWO :
+      (adm_ready_rd || adm_ready_wr) ? ADM_LINE_ONE : {(LINE_W + 1) {1'b0}};
+  assign adm_chan_one_limit = ADM_CHAN - ADM_ENTRY_ONE - adm_entry_ahead;
+  assign adm_chan_two_limit = ADM_CHAN - ADM_ENTRY_TWO - adm_entry_ahead;
+  assign adm_merge_one_limit = ADM_LINES - ADM_LINE_ONE - adm_merge_ahead;
+  assign adm_merge_two_limit = ADM_LINES - ADM_LINE_TWO - adm_merge_ahead;
+
+  assign adm_pool_rd_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
+      (adm_line_count <= adm_merge_one_limit);
+  assign adm_pool_wr_ok = (adm_chan_used_d <= adm_chan_one_limit) &&
+      (adm_line_count <= adm_merge_one_limit);
+  assign adm_pool_rmw_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
+      (adm_line_count <= adm_merge_two_limit);
+  assign adm_ecc_rd_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_rd_ok);
+  assign adm_ecc_wr_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_wr_ok);
+  assign adm_ecc_rmw_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_rmw_ok);
+
+  // A write-back alone, as in a flush, keeps the two-line reserve
   assign adm_pool_ok = (adm_chan_used_d + ADM_ECC_ENTRIES <= ADM_CHAN) &&
       (adm_line_count + ADM_ECC_LINES <= ADM_LINES);
-  assign adm_ecc_ok = !adm_ecc_on || (adm_ecc_room && adm_pool_ok);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,9 +381,9 @@ module pdm_sched_adm #(
     end else begin
       adm_host_used_q <= adm_host_used_d;
       adm_chan_used_q <= adm_chan_used_d;
-      adm_ready_rd    <= adm_entry_ok && adm_ecc_ok;
-      adm_ready_wr    <= adm_entry_ok && adm_ecc_ok;
-      adm_ready_rmw   <= adm_entry_ok && adm_line_ok && adm_ecc_ok;
+      adm_ready_rd    <= adm_entry_ok && adm_ecc_rd_ok;
+      adm_ready_wr    <= adm_entry_ok && adm_ecc_wr_ok;
+      adm_ready_rmw   <= adm_entry_ok && adm_line_ok && adm_ecc_rmw_ok;
       adm_ready_ecc   <= adm_ecc_on && adm_pool_ok;
     end
   end

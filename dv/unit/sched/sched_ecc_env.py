@@ -87,6 +87,7 @@ class EccEnv(SchedEnv):
         self.withdrawn = 0
         self.chan_peak = 0
         self.pool_stalls = 0
+        self.write_only_credit = 0
         self.chan_col_in_hold = 0
         self.driven_fill_done = None
         self.driven_copy_done = None
@@ -297,16 +298,30 @@ class EccEnv(SchedEnv):
     def _ecc_end(self, cyc, ready_rd, ready_wr, ready_rmw):
         ready_ecc = field(self.ecc_obs, 13, 1)
         if self.prev_pool is not None:
-            on, room, chan, lines = self.prev_pool
+            on, room, chan, lines, shown = self.prev_pool
             pool_ok = chan + POOL_NEED <= CHAN_ENTRIES and lines + POOL_NEED <= MERGE_LINES
-            if on and (ready_rd or ready_wr or ready_rmw) and not (room and pool_ok):
-                self.error(f"ready with room {room}, {chan} channel entries, {lines} merge lines")
+            # The line that may still arrive needs what its credit allowed
+            was_rd, was_wr, was_rmw = shown
+            ahead = 2 if (was_rd or was_rmw) else 1 if was_wr else 0
+            ahead_lines = 2 if was_rmw else 1 if (was_rd or was_wr) else 0
+            need = {"ready_rd": (2, 1), "ready_wr": (1, 1), "ready_rmw": (2, 2)}
+            for name, ready in (("ready_rd", ready_rd), ("ready_wr", ready_wr),
+                                ("ready_rmw", ready_rmw)):
+                entries, merges = need[name]
+                fits = (chan + ahead + entries <= CHAN_ENTRIES and
+                        lines + ahead_lines + merges <= MERGE_LINES)
+                if on and ready and not (room and fits):
+                    self.error(f"{name} with room {room}, {chan} channel entries, {lines} merge "
+                               f"lines, credits shown {shown}")
             if ready_ecc and not (on and pool_ok):
                 self.error(f"sched_ready_ecc with {chan} channel entries, {lines} merge lines")
-            if on and not (room and pool_ok):
+            read_fits = chan + ahead + 2 <= CHAN_ENTRIES and lines + ahead_lines + 1 <= MERGE_LINES
+            if on and not (room and read_fits):
                 self.pool_stalls += 1
+                self.write_only_credit += bool(ready_wr)
         chan = sum(1 for e in self.entries if e >= CHAN_FIRST)
-        self.prev_pool = (self.ecc_on, self.room_now, chan, len(self.merge_held))
+        self.prev_pool = (self.ecc_on, self.room_now, chan, len(self.merge_held),
+                          (ready_rd, ready_wr, ready_rmw))
 
     def _sched_accept(self, cyc, cmd, rank, bank, row, entry, merge):
         bid = rank * 8 + bank

@@ -221,6 +221,7 @@ async def ecc_credits(dut):
     summary(env, "ecc_credits")
     env.check()
     assert env.pool_stalls > 500, "the pool never limited admission"
+    assert env.write_only_credit > 0, "no write was credited on the smaller write reserve"
     assert env.chan_peak >= 5, "the channel pool never filled"
     assert env.completed > 150
 
