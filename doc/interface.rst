@@ -781,9 +781,16 @@ on pins its ECC line until its last command has issued. A read or
 read-modify-write whose sector is not valid needs an ECC fill, a read of the
 ECC line into the cache. At most one fill per cache line is in flight, and
 later users of the line wait for it. A fill writes only the sectors that are
-still invalid when its data arrives. A full write needs no fill. A miss takes
-an unpinned victim, chosen round robin and preferring lines without dirty
-sectors. A dirty victim is copied into a merge line and written back by an
+still invalid when its data arrives. A full write needs no fill.
+
+A miss takes an unpinned victim. Each line has a recent bit, which is set
+whenever a line is admitted against it. Among the unpinned lines the victim
+is chosen from the first non-empty group in this order: lines without the
+recent bit and without dirty sectors, lines without the recent bit, lines
+without dirty sectors, and all of them. Within a group the choice is round
+robin. In a cycle with no unpinned line left that lacks the recent bit, the
+recent bits of all unpinned lines are cleared. A flush takes dirty lines only
+and ignores the recent bits. A dirty victim is copied into a merge line and written back by an
 ECC write-back entry, as a plain WR when every sector is valid and otherwise
 as a RD of the ECC line followed by a WR in which the cache's valid sectors
 take precedence. Check bytes are written into the cache when a WR issues and

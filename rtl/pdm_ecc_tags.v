@@ -303,8 +303,15 @@ module pdm_ecc_tags (
   reg     [ LINES-1:0] pin_busy;
   reg     [LINE_W-1:0] pointer_q;
   reg     [LINE_W-1:0] victim_d;
+  reg     [ LINES-1:0] recent_q;
+  wire    [ LINES-1:0] recent_d;
+  wire    [ LINES-1:0] new_pin_d;
+  wire    [ LINES-1:0] fresh_d;
+  wire                 sweep_d;
   wire    [ LINES-1:0] clean_d;
   wire    [ LINES-1:0] dirty_cand_d;
+  wire    [ LINES-1:0] fresh_clean_d;
+  wire    [ LINES-1:0] fresh_dirty_d;
   wire                 two_free_d;
   wire    [ TAG_W-1:0] victim_tag_d;
   integer              k;
@@ -316,19 +323,36 @@ module pdm_ecc_tags (
   always @(*) begin
     for (k = 0; k < LINES; k = k + 1) begin
       pin_busy[k] = |pin_q[PIN_W*k+:PIN_W];
-      pinned_d[k] = pin_busy[k] || (adm_use && req_hit_vec[k]) ||
-          (adm_evict && (victim_q == k[LINE_W-1:0]));
+      pinned_d[k] = pin_busy[k] || new_pin_d[k];
       candidate_d[k] = !pinned_d[k] && !data_queue_lines[k];
       upper_d[k] = (k >= pointer_q);
     end
   end
 
+  assign new_pin_d = ({LINES{adm_use}} & req_hit_vec) |
+      ({LINES{adm_evict}} & ({{(LINES - 1) {1'b0}}, 1'b1} << victim_q));
+
+  // Lines pinned since the last sweep are kept while an older line is left,
+  // because an unpinned line of a running stream is pinned again soon.
+  assign fresh_d = candidate_d & ~recent_q;
+  assign sweep_d = ~|fresh_d;
+  assign recent_d = clear_all ? {LINES{1'b0}} :
+      new_pin_d | (recent_q & ~({LINES{sweep_d}} & ~pin_busy));
+
   assign clean_d = candidate_d & ~line_dirty_d;
   assign dirty_cand_d = candidate_d & line_dirty_d;
+  assign fresh_clean_d = fresh_d & ~line_dirty_d;
+  assign fresh_dirty_d = fresh_d & line_dirty_d;
 
+  // A dirty line that is not recent goes before a recent clean one, since its
+  // write-back is due anyway.
   always @(*) begin
     if (ecc_flush_req) begin
       prefer_d = dirty_cand_d;
+    end else if (|fresh_clean_d) begin
+      prefer_d = fresh_clean_d;
+    end else if (|fresh_dirty_d) begin
+      prefer_d = fresh_dirty_d;
     end else if (|clean_d) begin
       prefer_d = clean_d;
     end else begin
@@ -367,6 +391,7 @@ module pdm_ecc_tags (
       victim_row_q     <= {PDM_ROW_W{1'b0}};
       victim_col_q     <= {PDM_COL_W{1'b0}};
       pointer_q        <= {LINE_W{1'b0}};
+      recent_q         <= {LINES{1'b0}};
       ecc_room         <= 1'b0;
       ready_ecc_q      <= 1'b0;
     end else begin
@@ -381,6 +406,7 @@ module pdm_ecc_tags (
       if (adm_evict || adm_flush_wb) begin
         pointer_q <= victim_q + {{(LINE_W - 1) {1'b0}}, 1'b1};
       end
+      recent_q    <= recent_d;
       ecc_room    <= two_free_d && !data_copy_pending;
       ready_ecc_q <= sched_ready_ecc;
     end

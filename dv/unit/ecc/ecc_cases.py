@@ -260,7 +260,8 @@ async def random_traffic(dut, seed, row_code):
     coverage = env.model.coverage
     dut._log.info(f"coverage {coverage} reads {env.checked_reads} copies {env.checked_copies} "
                   f"skipped {env.skipped_reads}")
-    for name in ("hit", "miss", "fill", "wait", "host_wb", "wb_full", "wb_partial", "flush_wb"):
+    for name in ("hit", "miss", "fill", "wait", "host_wb", "wb_full", "wb_partial", "flush_wb",
+                 "recent_sweep", "victim_not_recent"):
         assert coverage.get(name, 0) > 0, f"{name} never seen: {coverage}"
 
 

@@ -55,6 +55,7 @@ class EccModel:
         self.victim = {"line": 0, "ok": False, "dirty": False,
                        "sectors": [False] * SECTORS, "addr": None}
         self.pointer = 0
+        self.recent = [False] * LINES
         self.room = False
         self.ready_ecc = False
         self.queue = []
@@ -301,14 +302,34 @@ class EccModel:
         dirty = [any(entry.dirty) for entry in lines]
         clean = [candidate[index] and not dirty[index] for index in range(LINES)]
         dirty_candidate = [candidate[index] and dirty[index] for index in range(LINES)]
+        fresh = [candidate[index] and not self.recent[index] for index in range(LINES)]
+        fresh_clean = [fresh[index] and not dirty[index] for index in range(LINES)]
+        fresh_dirty = [fresh[index] and dirty[index] for index in range(LINES)]
         if inp["ecc_flush_req"]:
             prefer = dirty_candidate
+        elif any(fresh_clean):
+            prefer = fresh_clean
+        elif any(fresh_dirty):
+            prefer = fresh_dirty
         elif any(clean):
             prefer = clean
         else:
             prefer = dirty_candidate
+        plain = dirty_candidate if inp["ecc_flush_req"] else clean if any(clean) else dirty_candidate
+        sweep = not any(fresh)
+        if sweep:
+            self.count("recent_sweep")
+        for index in range(LINES):
+            if inp["ecc_inval"] or flush_clear:
+                self.recent[index] = False
+            elif use and line == index:
+                self.recent[index] = True
+            elif sweep and pins_start[index] == 0:
+                self.recent[index] = False
         order = list(range(self.pointer, LINES)) + list(range(0, self.pointer))
         chosen = next((index for index in order if prefer[index]), 0)
+        if any(prefer) and chosen != next((index for index in order if plain[index]), 0):
+            self.count("victim_not_recent")
         if miss or flush_wb:
             self.pointer = (self.victim["line"] + 1) % LINES
         chosen_line = lines[chosen]
