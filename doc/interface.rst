@@ -1108,17 +1108,26 @@ The completion signals are listed in the following table.
    ecc_fill_done_entry     out    5      entry of the fill
    ecc_copy_done_valid     out    1      write-back data is in its merge line
    ecc_copy_done_entry     out    5      entry of the write-back
-   ecc_col_hold            out    1      registered, no RD or WR of an entry that
-                                         uses ECC may be accepted while high
+   ecc_col_hold            out    1      registered, no RD of an entry that uses
+                                         ECC may be accepted while high
+   ecc_copy_lines          out    16     registered, cache lines of the copy in
+                                         progress and of the waiting copy, no WR of
+                                         an entry that uses ECC and whose cache
+                                         line is set may be accepted
    ecc_idle                out    1      no fill, copy or sector write in progress
    ======================  =====  =====  ===========================================
 
-A victim is copied into its write-back's merge line in the four cycles after
-its admission, two sectors a cycle from the two cache banks. ``ecc_col_hold``
-is high in every cycle of a copy, because the copy uses the cache read ports
-and a WR of the new line must not overwrite a sector before it is copied. The
-scheduler withdraws a presented RD or WR of an entry that uses ECC while the
-hold is high.
+A victim is copied into its write-back's merge line in four cycles, two
+sectors a cycle from the two cache banks. The copy starts in the cycle after
+its admission, or after the copy ahead of it when one is still in progress,
+which then leaves it waiting. ``ecc_col_hold`` is high in every cycle of a
+copy, because the copy uses the cache read ports, and the scheduler withdraws
+a presented RD of an entry that uses ECC while the hold is high. A sector
+write uses only the write ports, but it must not overwrite a sector of a line
+before that line is copied. ``ecc_copy_lines`` therefore holds the cache line
+of the copy in progress and of the waiting copy, and the scheduler withdraws
+a presented WR of an entry that uses ECC while the bit of its
+``sched_cmd_eline`` is set.
 
 Every scheduler command carries ``sched_cmd_ecc`` (the entry uses ECC) and
 ``sched_cmd_eline[3:0]`` (its cache line, also set for fills), and

@@ -133,10 +133,13 @@ A fill stays allocated after its RD, outside every compare and offering no
 command, until ``ecc_fill_done_valid`` names it. Its blocker bit is then cleared
 in every vector and the entry is freed in the same cycle, so a reused index can
 never receive a stale fill's clear. Every RD and WR carries ``sched_cmd_ecc``
-and ``sched_cmd_eline`` from its entry. A presented RD or WR of an entry that
-uses ECC is withdrawn while ``ecc_col_hold`` is high, because the cache read
-ports belong to a copy in those cycles. Fills and write-backs do not use ECC
-in this sense and are not held.
+and ``sched_cmd_eline`` from its entry. A presented RD of an entry that uses
+ECC is withdrawn while ``ecc_col_hold`` is high, because the cache read ports
+belong to a copy in those cycles. A presented WR of an entry that uses ECC is
+withdrawn while ``ecc_copy_lines`` has the bit of its cache line set, so a
+sector write never reaches a line that is still to be copied. WRs of other
+lines go ahead during a copy. Fills and write-backs do not use ECC in this
+sense and are not held.
 
 Hazards
 =======
@@ -396,10 +399,13 @@ check and ends with a drain under a cycle watchdog.
 The ECC tests drive the ECC unit side from the testbench, which acts as a
 cache that fills missed lines, names pending fills and evicts dirty victims.
 It raises ``ecc_col_hold`` in the four cycles after each write-back and
-returns its ``ecc_copy_done`` one cycle later. Beyond the checks above, the
+returns its ``ecc_copy_done`` one cycle later. It drives ``ecc_copy_lines``
+with the cache line of each write-back in those cycles and with random masks
+in random windows of 2 to 12 cycles. Beyond the checks above, the
 testbench checks that no line offers a command before its fills are done, that
-a write-back offers none before its copy is done, and that no RD or WR of a
-line that uses ECC is accepted under the hold. It also checks the command ECC
+a write-back offers none before its copy is done, that no RD of a line that
+uses ECC is accepted under the hold, and that no WR of a line that uses ECC
+is accepted while its cache line is set in ``ecc_copy_lines``. It also checks the command ECC
 fields, the age order and blocker bits of every admission, and that a credit
 shown high had ``ecc_room`` and the pool room of the needs table in the cycle
 before. The ECC tests are listed in the following table.
@@ -418,7 +424,8 @@ before. The ECC tests are listed in the following table.
    ecc_write_back            a full and a partial write-back with the copy done held
                              for 40 cycles
    ecc_flush                 40 write-backs admitted alone
-   ecc_col_hold              random traffic with random holds of 2 to 12 cycles
+   ecc_col_hold              random traffic with random holds and copy-line masks of 2
+                             to 12 cycles, WRs of other lines accepted under the hold
    ecc_credits               every line with a fill and a write-back, fills returning
                              80 to 160 cycles after their RD, ``ecc_room`` drops, and
                              writes credited while reads are not

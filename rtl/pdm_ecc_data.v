@@ -31,6 +31,7 @@ module pdm_ecc_data (
     output reg          ecc_copy_done_valid,
     output reg  [  4:0] ecc_copy_done_entry,
     output wire         ecc_col_hold,
+    output reg  [ 15:0] ecc_copy_lines,
     output wire [ 15:0] data_queue_lines,
     output wire         data_copy_pending,
     output wire         data_copy_wait,
@@ -71,6 +72,9 @@ module pdm_ecc_data (
   wire               act_stays;
   wire               act_valid_d;
   wire               wait_valid_d;
+  wire [ LINE_W-1:0] act_line_d;
+  wire [ LINE_W-1:0] wait_line_d;
+  wire [  LINES-1:0] copy_lines_d;
 
   assign act_last = act_valid_q && (act_beat_q == 2'd3);
   assign act_stays = act_valid_q && !act_last;
@@ -123,6 +127,20 @@ module pdm_ecc_data (
 
   // The hold covers every cycle in which a copy reads the banks
   assign ecc_col_hold = act_valid_q;
+
+  // Lines of both copies, registered for the WR withdrawal
+  assign act_line_d = act_stays ? act_line_q : wait_valid_q ? wait_line_q : copy_line;
+  assign wait_line_d = (copy_start && (act_stays || wait_valid_q)) ? copy_line : wait_line_q;
+  assign copy_lines_d = ({LINES{act_valid_d}} & ({{(LINES - 1) {1'b0}}, 1'b1} << act_line_d)) |
+      ({LINES{wait_valid_d}} & ({{(LINES - 1) {1'b0}}, 1'b1} << wait_line_d));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_copy_lines <= {LINES{1'b0}};
+    end else begin
+      ecc_copy_lines <= copy_lines_d;
+    end
+  end
   assign data_copy_pending = act_valid_d;
   assign data_copy_wait = wait_valid_q;
 

@@ -54,6 +54,7 @@ module pdm_sched (
     input  wire         ecc_copy_done_valid,
     input  wire [  4:0] ecc_copy_done_entry,
     input  wire         ecc_col_hold,
+    input  wire [ 15:0] ecc_copy_lines,
     input  wire [ 15:0] tim_act_ready,
     input  wire [ 15:0] tim_pre_ready,
     input  wire [ 15:0] tim_rd_ready,
@@ -654,11 +655,13 @@ module pdm_sched (
 
   // A pick made before traffic stopped, before refresh claimed the bank or
   // during a cache copy is withdrawn, because these inputs can change inside
-  // the two-cycle loop.
+  // the two-cycle loop. A copy holds every RD for the cache read ports, and
+  // only the WRs of the lines it copies.
   assign sched_cmd_act_blocked = (sched_cmd == PDM_CMD_ACT) &&
       ref_block[{sched_cmd_rank, sched_cmd_bank}];
-  assign sched_cmd_col_held = ecc_col_hold && sched_cmd_ecc &&
-      ((sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR));
+  assign sched_cmd_col_held = sched_cmd_ecc &&
+      (((sched_cmd == PDM_CMD_RD) && ecc_col_hold) ||
+       ((sched_cmd == PDM_CMD_WR) && ecc_copy_lines[sched_cmd_eline]));
   assign sched_cmd_valid = sched_cmd_valid_q && fsw_traffic_en && !sched_cmd_act_blocked &&
       !sched_cmd_col_held;
 

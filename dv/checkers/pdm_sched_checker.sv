@@ -25,6 +25,8 @@ module pdm_sched_checker (
     input logic          ecc_copy_done_valid,
     input logic [   4:0] ecc_copy_done_entry,
     input logic          ecc_col_hold,
+    input logic [  15:0] ecc_copy_lines,
+    input logic [ 127:0] eline,
     input logic [  31:0] fill,
     input logic [  31:0] copied,
     input logic [  31:0] ecc,
@@ -275,7 +277,11 @@ module pdm_sched_checker (
 
   a_col_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_cmd && (sched_cmd == RD || sched_cmd == WR) && ecc[ce] |-> !ecc_col_hold);
+      entry_cmd && sched_cmd == RD && ecc[ce] |-> !ecc_col_hold);
+
+  a_copy_line_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_cmd && sched_cmd == WR && ecc[ce] |-> !ecc_copy_lines[eline[4*ce+:4]]);
 
   a_ecc_credit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -369,6 +375,8 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .ecc_copy_done_valid (ecc_copy_done_valid),
     .ecc_copy_done_entry (ecc_copy_done_entry),
     .ecc_col_hold        (ecc_col_hold),
+    .ecc_copy_lines      (ecc_copy_lines),
+    .eline               (sched_eline_q),
     .fill                (sched_fill_q),
     .copied              (sched_copied_q),
     .ecc                 (sched_ecc_q),

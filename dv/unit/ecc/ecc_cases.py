@@ -261,7 +261,7 @@ async def random_traffic(dut, seed, row_code):
     dut._log.info(f"coverage {coverage} reads {env.checked_reads} copies {env.checked_copies} "
                   f"skipped {env.skipped_reads}")
     for name in ("hit", "miss", "fill", "wait", "host_wb", "wb_full", "wb_partial", "flush_wb",
-                 "recent_sweep", "victim_not_recent"):
+                 "recent_sweep", "victim_not_recent", "wr_during_copy"):
         assert coverage.get(name, 0) > 0, f"{name} never seen: {coverage}"
 
 

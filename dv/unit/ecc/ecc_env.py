@@ -26,7 +26,7 @@ OUTPUTS = ["ecc_adm_use", "ecc_adm_line", "ecc_adm_fill", "ecc_adm_fill_rank", "
            "ecc_adm_fill_row", "ecc_adm_fill_col", "ecc_adm_wait", "ecc_adm_wait_entry", "ecc_adm_wb",
            "ecc_adm_wb_full", "ecc_adm_wb_rank", "ecc_adm_wb_bank", "ecc_adm_wb_row",
            "ecc_adm_wb_col", "ecc_room", "ecc_fill_done_valid", "ecc_fill_done_entry",
-           "ecc_copy_done_valid", "ecc_copy_done_entry", "ecc_col_hold", "ecc_idle",
+           "ecc_copy_done_valid", "ecc_copy_done_entry", "ecc_col_hold", "ecc_copy_lines", "ecc_idle",
            "ecc_flush_done", "ecc_copy_valid", "ecc_copy_merge", "ecc_copy_beat", "ecc_copy_data",
            "ecc_copy_sector_valid", "ecc_rd_bytes"]
 
@@ -185,11 +185,12 @@ class EccEnv:
 
     def eligible(self):
         hold = self.model.hold()
-        if not self.issue_enabled or hold or self.cycle - self.last_accept < self.spacing:
+        copy_lines = self.model.copy_lines()
+        if not self.issue_enabled or self.cycle - self.last_accept < self.spacing:
             return []
         found = []
         for entry, fill in self.fills.items():
-            if fill["issued"]:
+            if fill["issued"] or hold:
                 continue
             if any(wb["serial"] < fill["serial"] and wb["addr"] == fill["addr"] for wb in self.wbs.values()):
                 continue
@@ -202,9 +203,11 @@ class EccEnv:
             if self.recent_done.get((job.tag, job.sector), -100) + 2 > self.cycle:
                 continue
             if job.kind in (KIND_READ, KIND_RMW) and job.rd_cycle is None:
-                found.append(("rd", job))
+                if not hold:
+                    found.append(("rd", job))
             elif job.kind == KIND_WRITE or (job.rd_cycle is not None and self.cycle >= job.rd_cycle + 2):
-                found.append(("wr", job))
+                if not copy_lines >> job.line & 1:
+                    found.append(("wr", job))
         return found
 
     def plan(self):
@@ -261,6 +264,8 @@ class EccEnv:
                 job = item
                 self.wr_next = (job, self.rng.getrandbits(64))
                 self.finish(job)
+                if self.model.hold():
+                    self.model.count("wr_during_copy")
         # Sector write of the WR accepted in the previous cycle
         if self.wr_pending is not None:
             job, value = self.wr_pending

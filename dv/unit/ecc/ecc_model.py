@@ -76,6 +76,9 @@ class EccModel:
     def hold(self):
         return self.active is not None
 
+    def copy_lines(self):
+        return sum(1 << copy["line"] for copy in (self.active, self.waiting) if copy is not None)
+
     def data_idle(self):
         return (not self.queue and self.active is None and self.waiting is None
                 and self.copy_out is None and self.copy_done_out is None)
@@ -101,6 +104,7 @@ class EccModel:
             "ecc_copy_valid": int(self.copy_out is not None),
             "ecc_copy_done_valid": int(self.copy_done_out is not None),
             "ecc_col_hold": int(self.active is not None),
+            "ecc_copy_lines": self.copy_lines(),
             "ecc_flush_done": int(self.flush_done),
             "ecc_idle": int(self.idle()),
         }

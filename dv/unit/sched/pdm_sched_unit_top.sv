@@ -19,7 +19,7 @@ module pdm_sched_unit_top (
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
     input  logic [  9:0] tb_ret,
-    input  logic [ 78:0] tb_ecc,
+    input  logic [ 94:0] tb_ecc,
     output logic [ 81:0] tb_obs,
     output logic [ 57:0] tb_tim_obs,
     output logic [ 22:0] tb_ecc_obs
@@ -80,8 +80,9 @@ module pdm_sched_unit_top (
   logic        ecc_copy_done_valid;
   logic [ 4:0] ecc_copy_done_entry;
   logic        ecc_col_hold;
+  logic [15:0] ecc_copy_lines;
 
-  assign {ecc_col_hold, ecc_copy_done_entry, ecc_copy_done_valid, ecc_fill_done_entry,
+  assign {ecc_copy_lines, ecc_col_hold, ecc_copy_done_entry, ecc_copy_done_valid, ecc_fill_done_entry,
           ecc_fill_done_valid, ecc_room, ecc_adm_wb_rank, ecc_adm_wb_bank, ecc_adm_wb_row,
           ecc_adm_wb_col, ecc_adm_wb_full, ecc_adm_wb, ecc_adm_wait_entry, ecc_adm_wait,
           ecc_adm_fill_rank, ecc_adm_fill_bank, ecc_adm_fill_row, ecc_adm_fill_col, ecc_adm_fill,
@@ -204,6 +205,7 @@ module pdm_sched_unit_top (
       .ecc_copy_done_valid (ecc_copy_done_valid),
       .ecc_copy_done_entry (ecc_copy_done_entry),
       .ecc_col_hold        (ecc_col_hold),
+      .ecc_copy_lines      (ecc_copy_lines),
       .tim_act_ready       (tim_act_ready),
       .tim_pre_ready       (tim_pre_ready),
       .tim_rd_ready        (tim_rd_ready),

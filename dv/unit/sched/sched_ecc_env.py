@@ -71,6 +71,11 @@ class EccEnv(SchedEnv):
         self.hold_left = 0
         self.hold_until = -1
         self.hold_now = 0
+        self.lines_left = 0
+        self.copy_lines = 0
+        self.copy_lines_now = 0
+        self.wr_under_hold = 0
+        self.wr_line_held = 0
         self.policy = None
         self.wb_alone = []
         self.presented = None
@@ -123,6 +128,9 @@ class EccEnv(SchedEnv):
         hold = 1 if cyc <= self.hold_until or self.hold_left > 0 else 0
         self.hold_now = hold
         bus |= hold << 78
+        copy_lines = self.copy_lines if (cyc <= self.hold_until or self.lines_left > 0) else 0
+        self.copy_lines_now = copy_lines
+        bus |= copy_lines << 79
         fill = self.fill_done_at.pop(cyc, None)
         if fill is not None:
             bus |= (1 << 66) | (fill.entry << 67)
@@ -166,6 +174,11 @@ class EccEnv(SchedEnv):
             self.hold_left -= 1
         elif self.rng.random() < self.p_hold:
             self.hold_left = self.rng.randrange(2, 12)
+        if self.lines_left > 0:
+            self.lines_left -= 1
+        elif self.rng.random() < self.p_hold:
+            self.lines_left = self.rng.randrange(2, 12)
+            self.copy_lines = self.rng.getrandbits(16) & self.rng.getrandbits(16)
         if self.room_left > 0:
             self.room_left -= 1
             if self.room_left == 0:
@@ -197,6 +210,7 @@ class EccEnv(SchedEnv):
         self._check_blockers(cyc)
         if int(self.dut.u_sched.sched_cmd_col_held.value):
             self.withdrawn += 1
+            self.wr_line_held += int(self.dut.u_sched.sched_cmd.value) == WR
 
         # Completions driven in this cycle
         fill = self.driven_fill_done
@@ -231,6 +245,7 @@ class EccEnv(SchedEnv):
             self.merge_held[wb_entry] = wb_merge
             self.merge_busy.add(wb_merge)
             self.hold_until = max(self.hold_until, cyc + COPY_CYCLES)
+            self.copy_lines |= 1 << (wb_new.eline & 15)
             when = cyc + COPY_CYCLES + 1 + self.copy_delay
             while when in self.copy_done_at:
                 when += 1
@@ -340,8 +355,12 @@ class EccEnv(SchedEnv):
                 self.error(f"{name} entry {entry}: sched_cmd_ecc {cmd_ecc}")
             if line.ecc and self.ecc_on and cmd_eline != line.eline:
                 self.error(f"{name} entry {entry}: sched_cmd_eline {cmd_eline}")
-            if cmd in (RD, WR) and line.ecc and self.ecc_on and self.hold_now:
+            if cmd == RD and line.ecc and self.ecc_on and self.hold_now:
                 self.error(f"{name} entry {entry} accepted under ecc_col_hold")
+            if cmd == WR and line.ecc and self.ecc_on and self.copy_lines_now >> line.eline & 1:
+                self.error(f"{name} entry {entry} accepted with line {line.eline} in ecc_copy_lines")
+            if cmd == WR and line.ecc and self.ecc_on and self.hold_now:
+                self.wr_under_hold += 1
             for blocker in (line.fill, line.wait_on):
                 if blocker is not None and (blocker.done_cyc is None or blocker.done_cyc >= cyc):
                     self.error(f"{name} entry {entry} before fill {blocker.entry} is done")

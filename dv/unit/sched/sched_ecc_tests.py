@@ -192,7 +192,8 @@ async def ecc_flush(dut):
 
 @cocotb.test()
 async def ecc_col_hold(dut):
-    """Reads and writes that use ECC are withdrawn while ecc_col_hold is high."""
+    """Reads that use ECC are withdrawn while ecc_col_hold is high, and writes
+    that use ECC while ecc_copy_lines holds their cache line."""
     env = EccEnv(dut, seed=66)
     await env.start()
     env.p_hold = 0.08
@@ -204,6 +205,8 @@ async def ecc_col_hold(dut):
     dut._log.info(f"ecc_col_hold: {env.chan_col_in_hold} fill or write-back columns under hold")
     env.check()
     assert env.withdrawn > 20, "too few picks withdrawn under the hold"
+    assert env.wr_line_held > 0, "no WR was withdrawn for its cache line"
+    assert env.wr_under_hold > 0, "no WR of another line was accepted under the hold"
     assert env.completed > 500
 
 
