@@ -126,14 +126,18 @@ Results
 The figures below were measured by ``make test`` on the release state. The
 throughput case runs 20,000 cycles at SP0 of 64-byte bursts, two writes to
 one read, with sequential lines per port and no bank shared between ports. It
-counts data beats on both PHY interfaces against two beats per cycle.
+counts data beats on both PHY interfaces against two beats per cycle. The
+ECC-on case (``ecc_throughput_sp0``) runs the same traffic and counts only the
+beats of host lines. In it the ECC fills and write-backs add 3,816 beats to
+the 29,172 host beats.
 
 .. table:: Measured results
 
    ====================================  ===========  ===========  =============
    Figure                                Target       Measured     Make target
    ====================================  ===========  ===========  =============
-   data-bus efficiency, ECC off, SP0     80 %         93.4 %       make test
+   data-bus efficiency, ECC off, SP0     80 %         93.3 %       make test
+   host-beat efficiency, ECC on, SP0     68 %         72.9 %       make test
    page-hit read efficiency, SP0         none         99.2 %       make test
    column command spacing on page hits   4 cycles     4 cycles     make test
    ====================================  ===========  ===========  =============
@@ -149,6 +153,4 @@ Not yet run
 Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
 starvation properties, the mutant table, synthesis and layout are not part of
 this release. The starvation bound of the scheduler is argued in the
-scheduler description and exercised in its unit bench, not proven. The
-ECC-on throughput target has no measurement because inline ECC has not
-landed.
+scheduler description and exercised in its unit bench, not proven.

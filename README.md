@@ -64,12 +64,14 @@ channel ordering protocol and is not part of CI.
 
 The figures were measured by `make test`. The throughput case runs 20,000
 cycles at 3200 MT/s of 64-byte bursts, two writes to one read with page
-locality across the four ports, and counts data beats on both channels.
+locality across the four ports, and counts data beats on both channels. With
+ECC on the same traffic runs in `ecc_throughput_sp0`, which counts only the
+beats of host lines, not those of ECC fills and write-backs.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | 80 % | 93.4 % |
-| Data-bus efficiency at 3200 MT/s, ECC on | 68 % | not measured, ECC not implemented |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 72.9 % |
 | Page-hit read efficiency at 3200 MT/s | none | 99.2 % |
 
 ## Known issues
