@@ -790,9 +790,16 @@ on pins its ECC line until its last command has issued. A read or
 read-modify-write whose sector is not valid needs an ECC fill, a read of the
 ECC line into the cache. At most one fill per cache line is in flight, and
 later users of the line wait for it. A fill writes only the sectors that are
-still invalid when its data arrives. A full write needs no fill. A miss takes
-an unpinned victim, chosen round robin and preferring lines without dirty
-sectors. A dirty victim is copied into a merge line and written back by an
+still invalid when its data arrives. A full write needs no fill.
+
+A miss takes an unpinned victim. Each line has a recent bit, which is set
+whenever a line is admitted against it. Among the unpinned lines the victim
+is chosen from the first non-empty group in this order: lines without the
+recent bit and without dirty sectors, lines without the recent bit, lines
+without dirty sectors, and all of them. Within a group the choice is round
+robin. In a cycle with no unpinned line left that lacks the recent bit, the
+recent bits of all unpinned lines are cleared. A flush takes dirty lines only
+and ignores the recent bits. A dirty victim is copied into a merge line and written back by an
 ECC write-back entry, as a plain WR when every sector is valid and otherwise
 as a RD of the ECC line followed by a WR in which the cache's valid sectors
 take precedence. Check bytes are written into the cache when a WR issues and
@@ -1084,14 +1091,19 @@ the same ECC line.
 
 With ECC on, ``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw``
 are the scheduler's registered credits ANDed with ``ecc_room`` of the same
-cycle. The registered credits are high only when the channel pool and merge
-lines, after the admissions and frees of the cycle, can take the fill,
-write-back and merge line of two more lines (four entries and four merge
-lines), because one line granted in the last cycle of a high ready may still
-arrive. ``ecc_room`` is already computed for the next two cycles, so it must
-not be registered again. ``sched_ready_ecc`` follows the same pool rule. While
-``ecc_on`` is low the scheduler ignores every ``ecc_adm_*`` input and
-``sched_ready_ecc`` is low.
+cycle. ``ecc_room`` is already computed for the next two cycles, so it must
+not be registered again. The registered credits are high only when the
+channel pool and merge lines, after the admissions and frees of the cycle, can
+take the needs of two more lines, because one line granted in the last cycle
+of a high ready may still arrive. A read can need a fill and a write-back with
+its merge line (two entries and one merge line), a full write only the
+write-back (one entry and one merge line), and an RMW both and its own merge
+line (two entries and two merge lines). The line that may still arrive counts
+with the largest need among the credits shown in that cycle, and the line
+that a credit admits counts with the need of its own kind. ``sched_ready_ecc``
+keeps the reserve of two lines of the largest need (four entries and four
+merge lines). While ``ecc_on`` is low the scheduler ignores every
+``ecc_adm_*`` input and ``sched_ready_ecc`` is low.
 
 The fill takes the lowest free channel entry and the write-back the highest.
 The RMW line takes the lowest free merge line and the write-back the highest.
@@ -1101,14 +1113,6 @@ ignored, because that fill has completed. ``sched_cmd_ecc`` is set only for
 host lines admitted with ``ecc_adm_use``. It is low for fills and write-backs,
 which the DFI unit tells apart by ``sched_cmd_kind``. ``sched_cmd_eline``
 carries the ``ecc_adm_line`` of the admission for every kind.
-
-The victim offered in a cycle is chosen in the cycle before among the free
-lines, those with no pin and no queued sector write, a pin released in the
-choosing cycle still counting. Lines without dirty sectors come first (dirty
-lines first during a flush), taking the lowest index at or above a round-robin
-pointer, else the lowest index. The pointer moves to one past each evicted
-line. ``ecc_room`` is high when at least two lines are free after the cycle's
-pins and no copy is pending.
 
 A fill's entry stays allocated after its RD issues. When the fill's last
 beat has been written into the cache, ``pdm_ecc`` raises
@@ -1128,26 +1132,34 @@ The completion signals are listed in the following table.
    ecc_fill_done_entry     out    5      entry of the fill
    ecc_copy_done_valid     out    1      write-back data is in its merge line
    ecc_copy_done_entry     out    5      entry of the write-back
-   ecc_col_hold            out    1      registered, no RD or WR of an entry that
-                                         uses ECC may be accepted while high
+   ecc_col_hold            out    1      registered, no RD of an entry that uses
+                                         ECC may be accepted while high
+   ecc_copy_lines          out    16     registered, cache lines of the copy in
+                                         progress and of the waiting copy, no WR of
+                                         an entry that uses ECC and whose cache
+                                         line is set may be accepted
    ecc_idle                out    1      no fill, copy or sector write in progress
    ======================  =====  =====  ===========================================
 
-A victim is copied into its write-back's merge line in the four cycles after
-its admission, two sectors a cycle from the two cache banks. ``ecc_col_hold``
-is high in every cycle of a copy, because the copy uses the cache read ports
-and a WR of the new line must not overwrite a sector before it is copied. The
-scheduler withdraws a presented RD or WR of an entry that uses ECC, and the RD
-of a fill, while the hold is high, because a fill's data must not reach a line
-whose old contents are still being copied. A write-back admitted in cycle
-``t`` with no copy running reads the banks in ``t+1`` to ``t+4``, gives copy
-beats 0 to 3 in ``t+2`` to ``t+5`` and raises ``ecc_copy_done_valid`` in
-``t+6``. A second write-back waits and starts in the cycle after the last read
-of the first. A write-back offers no command at all, ACT and PRE included,
-until ``ecc_copy_done_valid`` names it. A flush write-back is admitted only with
-no host request, no waiting copy, and ``sched_ready_ecc`` high in the previous
-cycle. Fill beats arrive in beat order, and ``ecc_fill_done_valid`` follows
-beat 3 by one cycle.
+A victim is copied into its write-back's merge line in four cycles, two
+sectors a cycle from the two cache banks. The copy starts in the cycle after
+its admission, or after the copy ahead of it when one is still in progress,
+which then leaves it waiting. A write-back admitted in cycle ``t`` with no copy
+running reads the banks in ``t+1`` to ``t+4``, gives copy beats 0 to 3 in
+``t+2`` to ``t+5`` and raises ``ecc_copy_done_valid`` in ``t+6``.
+``ecc_col_hold`` is high in every cycle of a copy, because the copy uses the
+cache read ports, and the scheduler withdraws a presented RD of an entry that
+uses ECC while the hold is high. A sector write uses only the write ports, but
+it must not overwrite a sector of a line before that line is copied.
+``ecc_copy_lines`` therefore holds the cache line of the copy in progress and
+of the waiting copy, and the scheduler withdraws a presented WR of an entry
+that uses ECC, and the RD of a fill, while the bit of its ``sched_cmd_eline``
+is set, so neither a sector write nor a fill's data reaches a line before its
+old contents are copied. A write-back offers no command at all, ACT and PRE
+included, until ``ecc_copy_done_valid`` names it. A flush write-back is
+admitted only with no host request, no waiting copy, and ``sched_ready_ecc``
+high in the previous cycle. Fill beats arrive in beat order, and
+``ecc_fill_done_valid`` follows beat 3 by one cycle.
 
 Every scheduler command carries ``sched_cmd_ecc`` (the entry uses ECC) and
 ``sched_cmd_eline[3:0]`` (its cache line, also set for fills), and

@@ -71,6 +71,11 @@ class EccEnv(SchedEnv):
         self.hold_left = 0
         self.hold_until = -1
         self.hold_now = 0
+        self.lines_left = 0
+        self.copy_lines = 0
+        self.copy_lines_now = 0
+        self.wr_under_hold = 0
+        self.wr_line_held = 0
         self.policy = None
         self.wb_alone = []
         self.presented = None
@@ -87,6 +92,7 @@ class EccEnv(SchedEnv):
         self.withdrawn = 0
         self.chan_peak = 0
         self.pool_stalls = 0
+        self.write_only_credit = 0
         self.chan_col_in_hold = 0
         self.driven_fill_done = None
         self.driven_copy_done = None
@@ -122,6 +128,9 @@ class EccEnv(SchedEnv):
         hold = 1 if cyc <= self.hold_until or self.hold_left > 0 else 0
         self.hold_now = hold
         bus |= hold << 78
+        copy_lines = self.copy_lines if (cyc <= self.hold_until or self.lines_left > 0) else 0
+        self.copy_lines_now = copy_lines
+        bus |= copy_lines << 79
         fill = self.fill_done_at.pop(cyc, None)
         if fill is not None:
             bus |= (1 << 66) | (fill.entry << 67)
@@ -165,6 +174,11 @@ class EccEnv(SchedEnv):
             self.hold_left -= 1
         elif self.rng.random() < self.p_hold:
             self.hold_left = self.rng.randrange(2, 12)
+        if self.lines_left > 0:
+            self.lines_left -= 1
+        elif self.rng.random() < self.p_hold:
+            self.lines_left = self.rng.randrange(2, 12)
+            self.copy_lines = self.rng.getrandbits(16) & self.rng.getrandbits(16)
         if self.room_left > 0:
             self.room_left -= 1
             if self.room_left == 0:
@@ -196,6 +210,7 @@ class EccEnv(SchedEnv):
         self._check_blockers(cyc)
         if int(self.dut.u_sched.sched_cmd_col_held.value):
             self.withdrawn += 1
+            self.wr_line_held += int(self.dut.u_sched.sched_cmd.value) == WR
 
         # Completions driven in this cycle
         fill = self.driven_fill_done
@@ -230,6 +245,7 @@ class EccEnv(SchedEnv):
             self.merge_held[wb_entry] = wb_merge
             self.merge_busy.add(wb_merge)
             self.hold_until = max(self.hold_until, cyc + COPY_CYCLES)
+            self.copy_lines |= 1 << (wb_new.eline & 15)
             when = cyc + COPY_CYCLES + 1 + self.copy_delay
             while when in self.copy_done_at:
                 when += 1
@@ -299,17 +315,31 @@ class EccEnv(SchedEnv):
         if self.prev_pool is not None:
             # The pool is judged from the cycle before, the room flag in the
             # same cycle as the ready it gates.
-            on, _, chan, lines = self.prev_pool
+            on, _, chan, lines, shown = self.prev_pool
             room = self.room_now
             pool_ok = chan + POOL_NEED <= CHAN_ENTRIES and lines + POOL_NEED <= MERGE_LINES
-            if on and (ready_rd or ready_wr or ready_rmw) and not (room and pool_ok):
-                self.error(f"ready with room {room}, {chan} channel entries, {lines} merge lines")
+            # The line that may still arrive needs what its credit allowed
+            was_rd, was_wr, was_rmw = shown
+            ahead = 2 if (was_rd or was_rmw) else 1 if was_wr else 0
+            ahead_lines = 2 if was_rmw else 1 if (was_rd or was_wr) else 0
+            need = {"ready_rd": (2, 1), "ready_wr": (1, 1), "ready_rmw": (2, 2)}
+            for name, ready in (("ready_rd", ready_rd), ("ready_wr", ready_wr),
+                                ("ready_rmw", ready_rmw)):
+                entries, merges = need[name]
+                fits = (chan + ahead + entries <= CHAN_ENTRIES and
+                        lines + ahead_lines + merges <= MERGE_LINES)
+                if on and ready and not (room and fits):
+                    self.error(f"{name} with room {room}, {chan} channel entries, {lines} merge "
+                               f"lines, credits shown {shown}")
             if ready_ecc and not (on and pool_ok):
                 self.error(f"sched_ready_ecc with {chan} channel entries, {lines} merge lines")
-            if on and not (room and pool_ok):
+            read_fits = chan + ahead + 2 <= CHAN_ENTRIES and lines + ahead_lines + 1 <= MERGE_LINES
+            if on and not (room and read_fits):
                 self.pool_stalls += 1
+                self.write_only_credit += bool(ready_wr)
         chan = sum(1 for e in self.entries if e >= CHAN_FIRST)
-        self.prev_pool = (self.ecc_on, self.room_now, chan, len(self.merge_held))
+        self.prev_pool = (self.ecc_on, self.room_now, chan, len(self.merge_held),
+                          (ready_rd, ready_wr, ready_rmw))
 
     def _sched_accept(self, cyc, cmd, rank, bank, row, entry, merge):
         bid = rank * 8 + bank
@@ -328,8 +358,12 @@ class EccEnv(SchedEnv):
                 self.error(f"{name} entry {entry}: sched_cmd_ecc {cmd_ecc}")
             if line.ecc and self.ecc_on and cmd_eline != line.eline:
                 self.error(f"{name} entry {entry}: sched_cmd_eline {cmd_eline}")
-            if cmd in (RD, WR) and line.ecc and self.ecc_on and self.hold_now:
+            if cmd == RD and line.ecc and self.ecc_on and self.hold_now:
                 self.error(f"{name} entry {entry} accepted under ecc_col_hold")
+            if cmd == WR and line.ecc and self.ecc_on and self.copy_lines_now >> line.eline & 1:
+                self.error(f"{name} entry {entry} accepted with line {line.eline} in ecc_copy_lines")
+            if cmd == WR and line.ecc and self.ecc_on and self.hold_now:
+                self.wr_under_hold += 1
             for blocker in (line.fill, line.wait_on):
                 if blocker is not None and (blocker.done_cyc is None or blocker.done_cyc >= cyc):
                     self.error(f"{name} entry {entry} before fill {blocker.entry} is done")
