@@ -82,15 +82,18 @@ beats of host lines, not those of ECC fills and write-backs.
 
 | Item | Reason |
 |---|---|
-| `refresh_mr4_under_traffic` and the refresh unit case `test_quarter_rate_sp3` fail (xfail) | At 400 MT/s the quarter refresh rate needs one REFPB per rank every 6 cycles. The engine plans one bank per rank at a time and spends about 17 cycles per REFPB, so the debt passes REF_CFG.POSTPONE under traffic. A version that closed a second bank ahead kept the debt in bounds but cut the 3200 MT/s throughput case from 93.4 % to 73.6 %, so it did not land. |
-| Scheduler unit case `mixed_throughput_seeds` fails (xfail) | On the unit bench's own mixed traffic, two of three seeds give 79.9 % and 77.4 % column share over 20,000 cycles, so the batching margin is thin. The top-level throughput case is not affected. |
-| Inline ECC, scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. |
-| Coverage, formal proofs, mutants, synthesis and layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven. |
-| No timing result | The arbiter grant path, the port's slot allocation path and the scheduler pick have not been timed. |
+| Refresh unit case `test_quarter_rate_sp3_seeds` fails (xfail) | At 400 MT/s and the quarter refresh rate tPBR2PBR leaves one cycle of slack per REFPB. Against the bench's random stand-in traffic, seeds 23 and 26 drive the debt past POSTPONE 56 with URGENT 48. The top-level refresh cases peak at a debt of 53. |
+| Timing engine keeps an old tZQCAL across a reload | A ZQSTART issued shortly before a timing reload that raises tZQCAL leaves `tim_zql_ready` timed by the old value. The scheduler unit case `register_copy` showed it with one traffic pattern. |
+| Scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. The switching and training rules of the second design review are stated in the interface specification and their cases are in the verification plan. |
+| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc` and `dv/unit/dfi`) are run by hand and are not the release's 30-fault table. |
+| Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
+| ECC-on throughput margin | Channel-pool entries spend most of their life waiting on banks held open on host rows, and the read credit is low in about half of the cycles. The target is met, but this is where the next gain lies. |
+| Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
+| ECC mode change | A change of ECC_CTRL.EN is applied only when every port and both channels are idle. A master that sends W beats without their AW while the change is pending keeps its port busy, so the change waits. |
+| Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh delay | A REFPB needs three cycles without a same-rank ACT or rank-wide command, so a scheduler that issues such commands every cycle to one rank can delay it. The URGENT to POSTPONE margin must cover this. |
-| Read tracking depth | The 16-entry read tracking FIFO has no back-pressure and relies on the PHY read latency staying under 16 column slots. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
 | Register reads | STATUS and IRQ_STATUS are sampled in the APB setup phase, so a read is one cycle old. |
 | Re-initialization | A second INIT_START does not drain traffic already in flight. |
-| Port area | About 17,600 cells per port in a generic Yosys synthesis, most of them line-buffer flops. |
-| Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. |
+| FIFO checker at time zero | With `+verilator+rand+reset+2` and some seeds the bound FIFO checker fires before reset takes effect, so the DFI unit bench pins its seed. |
+| Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. |
