@@ -35,10 +35,7 @@ SOURCES = [
 ]
 TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazard_pool", "page_hit_rate", "dr1_window", "dr2_pipeline",
          "starvation", "mixed_throughput",
-         pytest.param("register_copy", marks=pytest.mark.xfail(
-             reason="known issue: a ZQSTART 728 cycles before the reload to tZQCAL 800 leaves "
-             "tim_zql_ready set by the old value of 400, and a_zql_ready_exact fails",
-             strict=True)),
+         "register_copy",
          "mixed_throughput_seeds"]
 ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc_write_back",
              "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random"]
