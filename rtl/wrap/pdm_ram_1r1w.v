@@ -20,7 +20,9 @@ module pdm_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Mapping
   // ---------------------------------------------------------------------------
-  localparam integer FLOP_MAX_BITS = 4096;
+  // An array that fills one 64x64 macro exactly, such as an ECC cache bank,
+  // takes the macro, because 4,096 flops with their muxes cost far more area.
+  localparam integer MACRO_MIN_BITS = 4096;
   localparam integer TILE_W = 64;
   localparam integer TILE_DEPTH = (DEPTH > 64) ? 128 : 64;
   localparam integer TILE_AW = (TILE_DEPTH == 128) ? 7 : 6;
@@ -29,7 +31,7 @@ module pdm_ram_1r1w #(
   localparam integer ROW_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
   localparam integer PAD_W = TILE_COLS * TILE_W;
   localparam integer EXT_W = (ADDR_W > TILE_AW + ROW_W) ? ADDR_W : TILE_AW + ROW_W;
-  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = (WIDTH * DEPTH >= MACRO_MIN_BITS) ? 1 : 0;
 
   generate
     if (USE_MACRO == 0) begin : g_flop
