@@ -40,8 +40,10 @@ test:
 	mkdir -p $(BUILD)
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist loadfile dv/tb/model_tests dv/unit
+	rm -f $(BUILD)/figures.txt
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist load dv/tb/test_top.py
+	sort $(BUILD)/figures.txt
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys reads the design and checks its structure

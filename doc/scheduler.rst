@@ -483,7 +483,9 @@ refresh, against the block's figure for the same traffic.
                                                                  ``B`` = 16,288
    ========================================  ==================  ====================
 
-The case ``register_copy`` is a known failure. A ZQSTART is issued 728 cycles
-before the reload that raises tZQCAL from 400 to 800. The timing engine keeps
-``tim_zql_ready`` set by the old value, while ``a_zql_ready_exact`` applies
-the new one.
+With one earlier traffic pattern the case ``register_copy`` issued a ZQSTART
+728 cycles before the reload that raises tZQCAL from 400 to 800. The timing
+engine then kept ``tim_zql_ready`` set by the old value, while
+``a_zql_ready_exact`` applied the new one. The case passes with the current
+traffic, and the timing engine has not been changed, so the weakness stays
+listed in the README.

@@ -160,30 +160,34 @@ The figures below were measured by ``make test`` on the release state. The
 throughput case runs 20,000 cycles at SP0 of 64-byte bursts, two writes to
 one read, with sequential lines per port and no bank shared between ports. It
 counts data beats on both PHY interfaces against two beats per cycle. The
-ECC-on case (``ecc_throughput_sp0``) runs the same traffic and counts only the
-beats of host lines. In it the ECC fills and write-backs add 3,816 beats to
-the 29,172 host beats.
+shared-bank case (``throughput_sp0_bank_collisions``) spreads the streams over
+every bank of both ranks with BANK_XOR on. The ECC-on case
+(``ecc_throughput_sp0``) runs the traffic of the first case and counts only
+the beats of host lines. ``make test`` prints every figure at its end.
 
 .. table:: Measured results
 
-   ====================================  ===========  ===========  =============
-   Figure                                Target       Measured     Make target
-   ====================================  ===========  ===========  =============
-   data-bus efficiency, ECC off, SP0     80 %         93.3 %       make test
-   host-beat efficiency, ECC on, SP0     68 %         72.9 %       make test
-   page-hit read efficiency, SP0         none         99.2 %       make test
-   column command spacing on page hits   4 cycles     4 cycles     make test
-   ====================================  ===========  ===========  =============
+   ==========================================  ===========  ===========  =============
+   Figure                                      Target       Measured     Make target
+   ==========================================  ===========  ===========  =============
+   data-bus efficiency, ECC off, SP0           80 %         93.3 %       make test
+   data-bus efficiency, ECC off, SP0, shared   80 %         93.3 %       make test
+   banks
+   host-beat efficiency, ECC on, SP0           68 %         78.3 %       make test
+   page-hit read efficiency, SP0               none         99.4 %       make test
+   column command spacing on page hits         4 cycles     4 cycles     make test
+   ==========================================  ===========  ===========  =============
 
-Two cases are known failures and stay in the suite, marked as expected
-failures: ``test_quarter_rate_sp3_seeds`` in the refresh bench and
-``register_copy`` in the scheduler bench. The README gives the reason for
-each.
+One case is a known failure and stays in the suite, marked as an expected
+failure: ``test_quarter_rate_sp3_seeds`` in the refresh bench. The README
+gives the reason. The case ``rdret_latency_past_limit`` must fail on the read
+tracking FIFO overflow assertion, and passes only when it does.
 
 Not yet run
 ===========
 
 Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
-starvation properties, the mutant table, synthesis and layout are not part of
-this release. The starvation bound of the scheduler is argued in the
-scheduler description and exercised in its unit bench, not proven.
+starvation properties, the mutant table and layout are not part of this
+release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
+The starvation bound of the scheduler is argued in the scheduler description
+and exercised in its unit bench, not proven.

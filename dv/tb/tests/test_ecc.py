@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge, Timer
 
 from pdm_tb import env as tb
-from pdm_tb import refmodel, secded
+from pdm_tb import figures, refmodel, secded
 from pdm_tb.env import TopEnv, run_random
 from pdm_tb.refmodel import (
     RESP_DECERR,
@@ -770,8 +770,8 @@ async def ecc_throughput_sp0(dut):
     efficiency = counts["host"] / (2.0 * WINDOW)
     dut._log.info("host beats %d, ECC beats %d, all beats %s over %d cycles",
                   counts["host"], counts["ecc"], beats, WINDOW)
-    print(f"THROUGHPUT ecc=on sp=0 cycles={WINDOW} "
-          f"efficiency={100 * efficiency:.1f}%")
+    figures.report(f"THROUGHPUT ecc=on sp=0 cycles={WINDOW} "
+                   f"efficiency={100 * efficiency:.1f}%")
     await env.quiesce()
     await env.check_ecc()
     counter.task.cancel()

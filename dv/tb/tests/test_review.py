@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, Combine, RisingEdge
 
 from pdm_tb import env as tb
-from pdm_tb import spec
+from pdm_tb import figures, spec
 from pdm_tb.env import TopEnv, run_random
 
 WR = 3
@@ -150,6 +150,6 @@ async def review_dr6_page_hit_reads(dut):
     for task in tasks:
         await task
     efficiency = sum(beats) / (2.0 * cycles)
-    print(f"THROUGHPUT reads sp=0 cycles={cycles} efficiency={100 * efficiency:.1f}%")
+    figures.report(f"THROUGHPUT reads sp=0 cycles={cycles} efficiency={100 * efficiency:.1f}%")
     await env.finish()
     assert efficiency >= 0.80, f"page-hit read efficiency {100 * efficiency:.1f}%"

@@ -5,6 +5,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from pdm_tb import figures
 from pdm_tb.env import TopEnv
 
 TARGET = 0.80
@@ -134,7 +135,7 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if collisions is not None:
         dut._log.info("stream heads shared a bank on different rows in %d of %d samples",
                       collisions["collisions"], collisions["samples"])
-    print(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%")
+    figures.report(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%")
     await env.finish()
     for monitor, counter in zip(beats, phy_beats):
         assert abs(monitor - counter) <= 8, (

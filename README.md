@@ -66,17 +66,23 @@ of CI, because of their tools and run time.
 
 ## Measured results
 
-The figures were measured by `make test`. The throughput case runs 20,000
-cycles at 3200 MT/s of 64-byte bursts, two writes to one read with page
-locality across the four ports, and counts data beats on both channels. With
-ECC on the same traffic runs in `ecc_throughput_sp0`, which counts only the
-beats of host lines, not those of ECC fills and write-backs.
+The figures below were measured by `make test`, which prints them at its end.
+The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
+writes to one read with page locality across the four ports. The ECC-off
+cases count data beats on both channels. In the first the port streams use
+banks of their own, and in the second BANK_XOR spreads them over every bank of
+both ranks so that they collide in banks. The ECC-on case runs the traffic of
+the first and counts only the beats of host lines, not those of ECC fills and
+write-backs.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Data-bus efficiency at 3200 MT/s, ECC off | 80 % | 93.4 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 72.9 % |
-| Page-hit read efficiency at 3200 MT/s | none | 99.2 % |
+| Data-bus efficiency at 3200 MT/s, ECC off | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 78.3 % |
+| Page-hit read efficiency at 3200 MT/s | none | 99.4 % |
+
+SYNTH_RESULTS
 
 ## Known issues
 
