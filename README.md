@@ -82,8 +82,6 @@ write-backs.
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 78.3 % |
 | Page-hit read efficiency at 3200 MT/s | none | 99.4 % |
 
-SYNTH_RESULTS
-
 ## Known issues
 
 | Item | Reason |
