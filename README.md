@@ -91,7 +91,7 @@ write-backs.
 | Scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. The switching and training rules of the second design review are stated in the interface specification and their cases are in the verification plan. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc` and `dv/unit/dfi`) are run by hand and are not the release's 30-fault table. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
-| ECC-on throughput margin | Channel-pool entries spend most of their life waiting on banks held open on host rows, and the read credit is low in about half of the cycles. The target is met, but this is where the next gain lies. |
+| ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | ECC mode change | A change of ECC_CTRL.EN is applied only when every port and both channels are idle. A master that sends W beats without their AW while the change is pending keeps its port busy, so the change waits. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
