@@ -82,6 +82,36 @@ write-backs.
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 78.3 % |
 | Page-hit read efficiency at 3200 MT/s | none | 99.4 % |
 
+The synthesis figures below were measured by `make synth` on this release, at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement and with no wire load.
+
+| Figure | Measured |
+|---|---|
+| Worst setup slack | +304.6 ps |
+| Total negative slack | 0.0 ps |
+| Failing endpoints | 0 |
+| Cells, RAM macros included | 561,609 |
+| `fakeregfile_128x64` macros | 4 |
+| `fakeregfile_64x64` macros | 20 |
+
+The cell count and the worst slack of paths ending in each unit are listed in the following table. Paired units give the larger count and the smaller slack of the pair.
+
+| Unit | Cells | Worst slack of paths ending there |
+|---|---|---|
+| pdm_port (each) | 35,734 | +742.4 ps |
+| pdm_arb (each) | 4,637 | +1066.8 ps |
+| pdm_dfi | 93,567 | +1342.9 ps |
+| pdm_ecc | 10,011 | +520.7 ps |
+| pdm_sched, own logic | 13,267 | +1223.2 ps |
+| pdm_sched_adm | 7,889 | +752.7 ps |
+| pdm_age_matrix | 6,832 | +1315.4 ps |
+| pdm_sched_pick | 35,678 | +304.6 ps |
+| pdm_timing | 30,405 | +1051.9 ps |
+| pdm_refresh | 3,032 | +1018.9 ps |
+| pdm_regs | 14,135 | +1488.9 ps |
+| pdm_fsw | 688 | +1905.7 ps |
+
+The worst path starts and ends in the channel 0 pick, from the registered `pick_cmd_entry` to `pick_cmd` (+304.6 ps, 44 cells deep). Every RAM behind the wrapper of 4,096 bits or more is a macro. The largest flop arrays are the eight merge lines of each channel (4,096 bits), which read return and victim copies write in the same cycle, and its check-byte store (2,048 bits).
+
 ## Known issues
 
 | Item | Reason |
