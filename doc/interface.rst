@@ -269,16 +269,18 @@ derating.
 Raw CA path and CA delay
 ------------------------
 
-The raw CA path and the CA delay outputs are used by CA training. In this
-release ``phyN_ca_valid`` is held low and ``phyN_ca_delay0`` and
-``phyN_ca_delay1`` are held at zero.
+The raw CA path is used by CA training, which is not part of this release,
+so ``phyN_ca_valid`` is held low. ``phyN_ca_delay0`` and ``phyN_ca_delay1``
+carry the CA_DELAY fields of the running set point for channel N (section
+10.2). They are zero from reset, take the boot set point's values when
+INIT_START is written, and change only when a switch or an abort loads a set
+point's timing (section 7).
 
 Frequency handshake
 -------------------
 
-In this release the controller runs at the boot set point. ``phy_freq_req`` is
-held low and ``phy_freq_sp`` holds the boot set point. The PHY model must
-clock the boot set point from reset.
+The frequency handshake is shared by both channels and is used only by the
+set-point sequencer. Its rules are given in section 7.3.
 
 DRAM reset and CKE
 ------------------
@@ -385,14 +387,204 @@ The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.
 
-Set-point change rules
-======================
+Frequency switch
+================
 
-This release runs at the boot set point and does not yet switch set points or
-train the CA bus. The rules below bind the frequency-switch sequencer and the
-CA training engine, and the device model checks them, because each one closes
-a case in which a command would reach the DRAM through CA settings that do not
-fit the running clock or refresh would be undercounted.
+Switch sequence
+---------------
+
+Software programs the target set point's registers, then writes FSW_CTRL with
+TARGET and REQ. The sequencer runs the steps below on both channels together.
+FSW_STATUS.BUSY is high from the request to its outcome, and STATUS.CUR_SP
+names the set point being clocked throughout.
+
+#. Slot write. With traffic running, for each rank in use: MRW FSP_WR selects
+   the FSP slot that is not operating, then MRW of LATENCY, NWR, ODT_DQ,
+   ODT_CA, VREF_DQ and VREF_CA writes the target's values into it. The slot is
+   recorded as invalid from its first MRW and as holding the target once the
+   last field of the last rank is written. The MRWs are interleaved with
+   traffic and meet every rule of section 5.1.
+#. Refresh paydown. Refresh is pulled in until every rank in use of both
+   channels is eight per-bank refreshes ahead of its ticks (section 5.3). New
+   refreshes, MR4 reads and ZQ calibrations are then held off, and traffic
+   keeps running until no refresh, ZQ calibration or MRR of either channel is
+   still in progress.
+#. Drain. The blackout starts: both channels stop taking commands from their
+   queues, write data and read returns in flight complete, and every rank with
+   an open bank is closed by PREA. Queued requests stay queued. The step ends
+   when every bank of both channels is closed and tRPab has passed.
+#. FSP-OP. MRW FSP_OP selects the newly written slot on each rank in use of
+   both channels. In the cycle after the last of these MRWs, the tFC timer is
+   loaded and ``phy_freq_req`` is raised with ``phy_freq_sp`` set to the target.
+#. Clock change. The step ends when the tFC timer has run out and a ready
+   tagged with the target has been seen after the acknowledge. The request is
+   then withdrawn, the target's timing registers and CA delays are loaded into
+   both channels, and traffic resumes. FSW_STATUS.DONE and IRQ_STATUS.FSW_DONE
+   are raised.
+
+No DRAM command is issued between the FSP-OP writes and the resume. The
+refresh tick, MR4 interval, ZQ interval and time-out counters run from the
+registers of the set point whose clock is running (section 7.4).
+
+Requests
+--------
+
+A request is refused when initialization has not completed, when a switch is
+in progress, after a fatal failure, or when USABLE is clear for the target. A
+refused request sends nothing to the DRAM and changes nothing but
+FSW_STATUS.REFUSED and IRQ_STATUS.FSW_REFUSED. A request for the set point
+already running completes at once with DONE and IRQ_STATUS.FSW_DONE, and sends
+no command. The outcomes of requests that meet a switch in progress are listed
+in the following table.
+
+.. table:: Requests during a switch
+
+   ==============================================  ============================
+   Request                                         Outcome
+   ==============================================  ============================
+   AXI read or write                               accepted while queue room
+                                                   remains, served at whichever
+                                                   set point runs when it
+                                                   issues, ordering unchanged
+   second FSW_CTRL.REQ                             refused as above, the
+                                                   running switch continues
+   CTRL.INIT_START                                 ignored
+   ECC_CTRL.EN change                              applied after the switch,
+                                                   when the channels are idle
+   write of the target's or running set point's    taken by the step that next
+   registers                                       reads it, so software must
+                                                   not write them while BUSY
+   ==============================================  ============================
+
+Frequency handshake
+-------------------
+
+The handshake carries a request with a set point, an acknowledge, and a ready
+tagged with the set point being clocked. The sequencer follows these rules,
+and the PHY must follow those of its side.
+
+* A request is held high until the sequencer withdraws it, and
+  ``phy_freq_sp`` is stable while it is high.
+* A new request is raised only after the last one has been withdrawn and
+  ``phy_freq_ack`` has been seen low.
+* A ready counts for a request only in a cycle after that request's
+  acknowledge was seen high, and only when ``phy_freq_ready_sp`` equals the
+  requested set point. A ready with another tag is ignored and recorded in
+  FSW_STATUS.ABORT_CAUSE should the step later time out.
+* The PHY raises ``phy_freq_ack`` for a request after every earlier change has
+  ended, and lowers it after the request is withdrawn. From the acknowledge to
+  the ready of the new clock either clock may run on ``clk``, and
+  ``phy_freq_ready`` may stay low for as long as the PHY needs.
+
+After reset the PHY clocks the boot set point and keeps ``phy_freq_ready``
+high with that tag.
+
+tFC timer and time base
+-----------------------
+
+PERIOD and TFC of each set point are in units of 1/256 ns. The tFC timer is
+loaded with the target's TFC and subtracts, in every cycle, the period of the
+clock that runs: the old set point's before the acknowledge, the shorter of the
+two between the acknowledge and the ready, and the new set point's after the
+ready. The DRAM therefore always sees at least tFC.
+
+Step time-outs count ticks of a time base that accumulates the running clock's
+period in the same way, with the shorter period between acknowledge and ready,
+and ticks once every 256 ns. A step whose FSW_TIMEOUTn field is ``k`` times out
+at the ``k + 1``-th tick after it starts, so after more than ``256 k`` ns and at
+most ``256 (k + 1)`` ns. The time-outs are listed in the following table.
+
+.. table:: Step time-outs
+
+   =========  ========================================================
+   Field      Step timed
+   =========  ========================================================
+   MRW        step 1, from the request to the last slot MRW
+   PAYDOWN    step 2, until every rank is pulled in
+   REF_WAIT   step 2, from the hold-off until refresh is quiet
+   DRAIN      steps 3 and 4, until the last FSP-OP MRW
+   ACK        every request, until the acknowledge
+   READY      every request, from the acknowledge until the tagged
+              ready (tFC may run longer without a time-out)
+   WITHDRAW   every withdrawal, until the acknowledge is low
+   =========  ========================================================
+
+The refresh debt can grow by up to POSTPONE plus eight per-bank intervals
+during a blackout, so the ACK, READY and WITHDRAW time-outs and tFC must be
+programmed to fit that interval at the fastest refresh rate, twice over for an
+abort after FSP-OP.
+
+Abort and recovery
+------------------
+
+A time-out in steps 1 to 3, or in step 4 before any FSP-OP MRW, aborts before
+FSP-OP. No frequency request has then been made and the clock is the old set
+point, so the sequencer withdraws nothing, records the partly written slot as
+invalid, releases the refresh hold-off and resumes traffic.
+
+A time-out after the first FSP-OP MRW aborts after FSP-OP. The DRAM may now
+run on the target slot's CA settings, which are not fit for the old clock, so
+the sequencer returns through the recovery set point, FSW_CTRL.RECOVERY_SP,
+which must be the slowest set point and is slow enough for either slot.
+
+#. The request is withdrawn and its acknowledge awaited low.
+#. Unless the old set point is the recovery set point and the PHY still
+   reports it, the recovery set point is requested and its ready awaited, and
+   the recovery set point's timing is loaded. The tFC timer runs from the
+   request with the recovery set point's TFC.
+#. When tFC has run out, MRW FSP_OP selects the old slot on each rank in use.
+#. tFC is timed again from the last of these MRWs.
+#. Unless the recovery set point is the old set point, the request is
+   withdrawn, the old set point is requested and its tagged ready awaited.
+#. The old set point's timing and CA delays are loaded, the refresh hold-off
+   is released and traffic resumes. FSW_STATUS.ABORTED, ABORT_STEP and
+   ABORT_CAUSE and IRQ_STATUS.FSW_ABORT are raised.
+
+A time-out while returning (an acknowledge, ready or withdrawal of steps 1, 2
+or 5 above) is fatal. The sequencer withdraws its request, leaves traffic
+stopped and both channels quiesced, and raises FSW_STATUS.FATAL and
+IRQ_STATUS.FSW_FATAL. Queued AXI requests then wait until reset, which always
+recovers the controller.
+
+FSP slots
+---------
+
+After initialization slot 0 holds the boot set point and operates, and slot 1
+is invalid. FSW_STATUS shows each slot's set point, whether it is valid, and
+which slot operates. A switch always writes the slot that is not operating. A
+slot written only in part before an abort stays invalid until a later switch
+writes it in full.
+
+Refresh across a clock change
+-----------------------------
+
+Between the acknowledge and the ready, refresh time advances on every edge by
+the longer of the two clock periods, so the refresh tick counts with the
+per-bank interval of the slower set point and every tick it gives is added to
+the debt. When the new set point's timing is loaded the counters reload from
+its registers and one tick of debt is added to cover the partial interval.
+An MR4 rate read at any time applies to the set point that runs when it is
+read.
+
+Blackout
+--------
+
+The blackout of a switch is measured on the PHY command ports. It runs from the
+cycle after the last ACT, RD or WR issued on either channel before the FSP-OP
+writes to the cycle of the first ACT, RD or WR after them, with requests queued
+on both channels throughout. Its ``clk`` edges that fall outside the tFC
+interval after the last FSP-OP write must number at most 64 for every ordered
+pair of set points when the PHY ends its handshake within tFC.
+
+Set-point change rules
+----------------------
+
+The rules below bind the sequencer and the CA training engine, and the device
+model checks them, because each one closes a case in which a command would
+reach the DRAM through CA settings that do not fit the running clock or
+refresh would be undercounted. While the operating slot does not hold the set
+point being clocked, the only command that may reach the DRAM is MRW, and only
+at the recovery set point's clock.
 
 .. table:: Rules for switching and training
 
@@ -405,10 +597,10 @@ fit the running clock or refresh would be undercounted.
    are VREF(CA) written and CBT exited.   target's clock. A session stopped early by the
                                           refresh margin ends the same way.
    An abort after FSP-OP first requests   The DRAM then runs on the target slot's CA
-   the lowest set point as a recovery     settings, which are not trained for the old
-   clock, writes FSP-OP back there,       clock. The lowest set point is slow enough for
-   waits tFC, and only then requests the  either slot. When the old set point is the
-   old clock.                             lowest, the recovery clock is the old clock.
+   the recovery set point, writes FSP-OP  settings, which are not trained for the old
+   back there, waits tFC, and only then   clock. The slowest set point is slow enough for
+   requests the old clock.                either slot. When the old set point is the
+                                          slowest, the recovery clock is the old clock.
    Between the PHY's acknowledge and its  Either clock may run in that interval, so
    ready, refresh time advances on every  counting edges at the new period alone would
    edge by the longer of the two clock    lose refreshes that fell due.
@@ -535,9 +727,11 @@ start, reads zero).
    0x008   STATUS        RO    0x0030   [0] INIT_DONE, [1] INIT_BUSY,
                                         [3:2] CUR_SP, [4] CH0_IDLE,
                                         [5] CH1_IDLE, [6] ECC_ON,
-                                        [7] ECC_BUSY
+                                        [7] ECC_BUSY, [8] FSW_BUSY
    0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4,
-                                        [3] ECC_CE, [4] ECC_UE
+                                        [3] ECC_CE, [4] ECC_UE, [5] FSW_DONE,
+                                        [6] FSW_ABORT, [7] FSW_FATAL,
+                                        [8] FSW_REFUSED
    0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
    0x018   DECERR_ADDR   RO    0        [31:0] line address (bits 5:0 zero)
                                         of the last DECERR line
@@ -576,19 +770,47 @@ start, reads zero).
    0x06C   ECC_CE_INFO1  RO    0        as ECC_CE_INFO0, channel 1
    0x070   ECC_UE_ADDR1  RO    0        as ECC_UE_ADDR0, channel 1
    0x074   ECC_UE_INFO1  RO    0        as ECC_UE_INFO0, channel 1
+   0x080   FSW_CTRL      RW    0xCF00   [0] REQ (W1S), [5:4] TARGET,
+                                        [11:8] USABLE, one bit per set
+                                        point, [15:14] RECOVERY_SP
+   0x084   FSW_STATUS    RO    0        [0] BUSY, [1] DONE, [2] ABORTED,
+                                        [3] FATAL, [4] REFUSED,
+                                        [9:8] LAST_TARGET,
+                                        [14:12] ABORT_STEP,
+                                        [17:16] ABORT_CAUSE,
+                                        [21:20] SLOT0_SP, [22] SLOT0_VALID,
+                                        [25:24] SLOT1_SP, [26] SLOT1_VALID,
+                                        [28] OP_SLOT, [31:30] FATAL_STEP
+   0x088   FSW_TIMEOUT0  RW    0xFFFF   [7:0] MRW, [15:8] PAYDOWN,
+           FFFF                         [23:16] REF_WAIT, [31:24] DRAIN
+   0x08C   FSW_TIMEOUT1  RW    0x00FF   [7:0] ACK, [15:8] READY,
+           FFFF                         [23:16] WITHDRAW
    ======  ============  ====  =======  ==========================================
 
 Both channels are idle after reset, and every rank reads RATE_1X in
 MR4_STATUS until its first MR4 read. IRQ_STATUS.DECERR is raised by every
 DECERR line. IRQ_STATUS.MR4 is raised
-when the refresh rate read from any rank changes. IRQ_STATUS.ECC_CE and
+when the refresh rate read from any rank changes. IRQ_STATUS.FSW_DONE,
+FSW_ABORT, FSW_FATAL and FSW_REFUSED are raised by the outcomes of section 7.
+IRQ_STATUS.ECC_CE and
 IRQ_STATUS.ECC_UE are raised by every corrected and uncorrectable report. A
 report counts the words of its kind in one read beat and overwrites the
 channel's ADDR and INFO registers of that kind with the higher-numbered word
-of the beat. Offset 0x04C is unmapped. ``irq`` is high while
+of the beat. Offsets 0x04C, 0x078, 0x07C and 0x090 to 0x0FC are unmapped. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
 clocked. A channel is idle when it holds no request and no command or data is
 in flight.
+
+The FSW_STATUS fields follow the switch outcomes of section 7. An accepted
+request clears DONE, ABORTED and REFUSED and sets BUSY and LAST_TARGET. DONE is
+set when the last accepted request ended at its target and ABORTED when it
+ended back at the old set point. REFUSED is set by a refused request and does
+not change the other fields. ABORT_STEP names the step whose time-out caused
+the abort (1 MRW, 2 PAYDOWN, 3 REF_WAIT, 4 DRAIN, 5 ACK, 6 READY), and
+ABORT_CAUSE is 1 for a plain time-out and 2 when a ready with another tag had
+been seen in that step. FATAL_STEP names the return step that failed (1 ACK,
+2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
+slot 0.
 
 The scheduler turns to writes when the queued write count reaches WR_HIGH and
 back to reads when it falls to WR_LOW, or earlier when the current direction
@@ -633,10 +855,13 @@ its largest value, and MR_RANK0, MR_RANK1 and VREF_CA reset to zero.
                                [23:20] ODT_CA, [30:24] VREF_DQ
    0x34    MR_RANK1      RW    as MR_RANK0, for rank 1
    0x38    VREF_CA       RW    [6:0] rank 0 VREF(CA), [14:8] rank 1 VREF(CA)
+   0x3C    CA_DELAY      RW    [5:0] channel 0 rank 0 CA delay tap,
+                               [13:8] channel 0 rank 1, [21:16] channel 1
+                               rank 0, [29:24] channel 1 rank 1
    ======  ============  ====  ==================================================
 
-WL must be at least 2. The block at offset 0x3C and every offset from 0x200
-up are unmapped.
+WL must be at least 2. CA_DELAY resets to zero. Every offset from 0x200 up is
+unmapped.
 
 Errors
 ======
@@ -1256,3 +1481,58 @@ channels, each of which admits a write-back for every dirty cache line and
 raises ``ecc_flush_done`` once its cache is clean, idle and invalidated.
 Turning ECC on raises ``ecc_inval`` for one cycle, which invalidates both
 caches.
+
+Sequencer to channel
+--------------------
+
+``pdm_fsw`` drives both channels with the signals listed in the following
+table. Each channel answers on its own signals, suffixed by its index at the
+top level. The sequencer and every channel output are registered.
+
+.. table:: Sequencer and channel signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_traffic_en           out    1      queue commands and refresh may issue
+   fsw_tim_load             out    1      load the running set point's timing
+                                          copy, refresh counters and CA delays
+   fsw_pullin_req           out    1      pull refresh in (step 2)
+   fsw_ref_hold             out    1      issue no new REFPB, REFAB, MRR or ZQ
+   fsw_freq_window          out    1      between acknowledge and ready
+   fsw_seq_valid            out    2      port command for channel N presented
+   fsw_seq_cmd              out    4      PREA or MRW
+   fsw_seq_rank             out    1
+   fsw_seq_mrf              out    4      field of an MRW
+   fsw_seq_mrv              out    16     value of an MRW, channel N in
+                                          ``[8N +: 8]``
+   chan_seq_accept          in     1      port command accepted in this cycle
+   chan_pullin_done         in     1      every rank in use pulled in
+   chan_ref_quiet           in     1      no refresh, ZQ calibration or MRR in
+                                          progress and none presented
+   chan_drained             in     1      no queue command accepted for four
+                                          cycles, no write data or read return
+                                          in flight
+   chan_rank_open           in     2      a bank of the rank is open
+   chan_closed              in     1      every rank in use closed and past
+                                          tRPab
+   =======================  =====  =====  =========================================
+
+The port command (``fsw_seq_*``) is issued by ``pdm_refresh`` as a command
+with ``ref_cmd_urgent`` set, once the timing engine shows it legal
+(``tim_prea_ready`` or ``tim_mr_ready`` of its rank) and no accepted command
+masks it, whether or not traffic is enabled. It is held until
+``chan_seq_accept``, which is high in its accept cycle, and the sequencer
+lowers the valid of that channel in the next cycle. The direct ``seq_cmd_*``
+path is used only by initialization, when no other source issues.
+
+While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
+debt but presents no refresh or maintenance command of its own. While
+``fsw_freq_window`` is high its tick counts with the shorter of the scaled
+per-bank intervals of ``cfg_trefi`` and ``cfg_tgt_trefi``, the TREFI of the
+running and of the requested set point from ``pdm_regs``. ``pdm_dfi`` takes
+the running set point's CA_DELAY fields of its channel
+(``cfg_ca_delay[11:0]``, rank 1 in the upper half) into the registers that
+drive ``phyN_ca_delay0`` and ``phyN_ca_delay1`` when ``fsw_tim_load`` is
+high.
+

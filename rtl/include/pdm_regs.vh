@@ -35,6 +35,10 @@ localparam [11:0]  PDM_REG_ECC_CE_ADDR1 = 12'h068;
 localparam [11:0]  PDM_REG_ECC_CE_INFO1 = 12'h06C;
 localparam [11:0]  PDM_REG_ECC_UE_ADDR1 = 12'h070;
 localparam [11:0]  PDM_REG_ECC_UE_INFO1 = 12'h074;
+localparam [11:0]  PDM_REG_FSW_CTRL    = 12'h080;
+localparam [11:0]  PDM_REG_FSW_STATUS  = 12'h084;
+localparam [11:0]  PDM_REG_FSW_TIMEOUT0 = 12'h088;
+localparam [11:0]  PDM_REG_FSW_TIMEOUT1 = 12'h08C;
 
 localparam [31:0]  PDM_ID_VALUE        = 32'h5044_4D43;
 
@@ -56,14 +60,19 @@ localparam integer PDM_STATUS_CH0_IDLE = 4;
 localparam integer PDM_STATUS_CH1_IDLE = 5;
 localparam integer PDM_STATUS_ECC_ON   = 6;
 localparam integer PDM_STATUS_ECC_BUSY = 7;
+localparam integer PDM_STATUS_FSW_BUSY = 8;
 
 // Interrupt bits
-localparam integer PDM_IRQ_W           = 5;
+localparam integer PDM_IRQ_W           = 9;
 localparam integer PDM_IRQ_INIT_DONE   = 0;
 localparam integer PDM_IRQ_DECERR      = 1;
 localparam integer PDM_IRQ_MR4         = 2;
 localparam integer PDM_IRQ_ECC_CE      = 3;
 localparam integer PDM_IRQ_ECC_UE      = 4;
+localparam integer PDM_IRQ_FSW_DONE    = 5;
+localparam integer PDM_IRQ_FSW_ABORT   = 6;
+localparam integer PDM_IRQ_FSW_FATAL   = 7;
+localparam integer PDM_IRQ_FSW_REFUSED = 8;
 
 // DECERR_INFO fields
 localparam integer PDM_DECERR_PORT     = 0;
@@ -100,6 +109,56 @@ localparam integer PDM_ECC_INFO_SYND   = 0;
 localparam integer PDM_ECC_INFO_WORD   = 8;
 localparam integer PDM_ECC_INFO_RMW    = 12;
 
+// FSW_CTRL fields
+localparam integer PDM_FSW_CTRL_REQ    = 0;
+localparam integer PDM_FSW_CTRL_TARGET = 4;
+localparam integer PDM_FSW_CTRL_USABLE = 8;
+localparam integer PDM_FSW_CTRL_RECOVERY = 14;
+localparam [31:0]  PDM_FSW_CTRL_RESET  = 32'h0000_CF00;
+
+// FSW_STATUS fields
+localparam integer PDM_FSW_ST_BUSY     = 0;
+localparam integer PDM_FSW_ST_DONE     = 1;
+localparam integer PDM_FSW_ST_ABORTED  = 2;
+localparam integer PDM_FSW_ST_FATAL    = 3;
+localparam integer PDM_FSW_ST_REFUSED  = 4;
+localparam integer PDM_FSW_ST_TARGET   = 8;
+localparam integer PDM_FSW_ST_STEP     = 12;
+localparam integer PDM_FSW_ST_CAUSE    = 16;
+localparam integer PDM_FSW_ST_SLOT0_SP = 20;
+localparam integer PDM_FSW_ST_SLOT0_VALID = 22;
+localparam integer PDM_FSW_ST_SLOT1_SP = 24;
+localparam integer PDM_FSW_ST_SLOT1_VALID = 26;
+localparam integer PDM_FSW_ST_OP_SLOT  = 28;
+localparam integer PDM_FSW_ST_FATAL_STEP = 30;
+
+// Abort steps, causes and fatal steps of FSW_STATUS
+localparam integer PDM_FSW_STEP_W      = 3;
+localparam [2:0]   PDM_FSW_STEP_NONE   = 3'd0;
+localparam [2:0]   PDM_FSW_STEP_MRW    = 3'd1;
+localparam [2:0]   PDM_FSW_STEP_PAYDOWN = 3'd2;
+localparam [2:0]   PDM_FSW_STEP_REF_WAIT = 3'd3;
+localparam [2:0]   PDM_FSW_STEP_DRAIN  = 3'd4;
+localparam [2:0]   PDM_FSW_STEP_ACK    = 3'd5;
+localparam [2:0]   PDM_FSW_STEP_READY  = 3'd6;
+localparam [1:0]   PDM_FSW_CAUSE_NONE  = 2'd0;
+localparam [1:0]   PDM_FSW_CAUSE_TIMEOUT = 2'd1;
+localparam [1:0]   PDM_FSW_CAUSE_WRONG_TAG = 2'd2;
+localparam [1:0]   PDM_FSW_FATAL_NONE  = 2'd0;
+localparam [1:0]   PDM_FSW_FATAL_ACK   = 2'd1;
+localparam [1:0]   PDM_FSW_FATAL_READY = 2'd2;
+localparam [1:0]   PDM_FSW_FATAL_WITHDRAW = 2'd3;
+
+// FSW_TIMEOUT0 and FSW_TIMEOUT1 fields, 256 ns ticks
+localparam integer PDM_FSW_TO_W        = 8;
+localparam integer PDM_FSW_TO_MRW      = 0;
+localparam integer PDM_FSW_TO_PAYDOWN  = 8;
+localparam integer PDM_FSW_TO_REF_WAIT = 16;
+localparam integer PDM_FSW_TO_DRAIN    = 24;
+localparam integer PDM_FSW_TO_ACK      = 0;
+localparam integer PDM_FSW_TO_READY    = 8;
+localparam integer PDM_FSW_TO_WITHDRAW = 16;
+
 // -----------------------------------------------------------------------------
 // Set-point blocks: base + index * stride
 // -----------------------------------------------------------------------------
@@ -121,6 +180,7 @@ localparam [5:0]   PDM_SP_TFC          = 6'h2C;
 localparam [5:0]   PDM_SP_MR_RANK0     = 6'h30;
 localparam [5:0]   PDM_SP_MR_RANK1     = 6'h34;
 localparam [5:0]   PDM_SP_VREF_CA      = 6'h38;
+localparam [5:0]   PDM_SP_CA_DELAY     = 6'h3C;
 
 // Byte lanes of TIM0 to TIM5, low byte first
 //   TIM0 : tRCD     tRPpb    tRPab     tRAS
@@ -140,3 +200,7 @@ localparam integer PDM_MR_VREF_DQ      = 24;
 // VREF_CA fields
 localparam integer PDM_VREFCA_RANK0    = 0;
 localparam integer PDM_VREFCA_RANK1    = 8;
+
+// CA_DELAY fields, channel c rank r at 16 * c + 8 * r
+localparam integer PDM_CA_DELAY_CH1    = 16;
+localparam integer PDM_CA_DELAY_RANK1  = 8;
