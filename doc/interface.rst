@@ -1513,9 +1513,12 @@ top level. The sequencer and every channel output are registered.
    chan_drained             in     1      no queue command accepted for four
                                           cycles, no write data or read return
                                           in flight
-   chan_rank_open           in     2      a bank of the rank is open
-   chan_closed              in     1      every rank in use closed and past
-                                          tRPab
+   chan_prea_ready          in     2      PREA legal to the rank
+                                          (``tim_prea_ready``)
+   chan_mr_ready            in     2      MRW legal to the rank
+                                          (``tim_mr_ready``)
+   chan_rank_closed         in     2      every bank of the rank closed and
+                                          tRPab passed
    =======================  =====  =====  =========================================
 
 The port command (``fsw_seq_*``) is issued by ``pdm_refresh`` as a command
@@ -1523,8 +1526,13 @@ with ``ref_cmd_urgent`` set, once the timing engine shows it legal
 (``tim_prea_ready`` or ``tim_mr_ready`` of its rank) and no accepted command
 masks it, whether or not traffic is enabled. It is held until
 ``chan_seq_accept``, which is high in its accept cycle, and the sequencer
-lowers the valid of that channel in the next cycle. The direct ``seq_cmd_*``
-path is used only by initialization, when no other source issues.
+lowers the valid of that channel in the next cycle. The port carries the slot
+MRWs of switch step 1, which run beside traffic. The direct ``seq_cmd_*`` path
+is used by initialization and, while traffic is stopped, for the PREA and
+FSP-OP writes of the blackout and of an abort. It is always accepted, so the
+sequencer issues a command on it only when ``chan_prea_ready`` or
+``chan_mr_ready`` of the rank is high on both channels, and ignores those
+inputs for three cycles after its own command to the rank.
 
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
 debt but presents no refresh or maintenance command of its own. While
