@@ -71,6 +71,20 @@ module pdm_regs (
     output wire [ 15:0] cfg_tgt_vref_ca,
     output wire [ 15:0] cfg_tgt_period,
     output wire [ 15:0] cfg_tgt_tfc,
+    output wire [ 15:0] cfg_tgt_trefi,
+    output wire [ 23:0] cfg_ca_delay,
+    output wire         regs_fsw_req,
+    output wire [  1:0] cfg_fsw_target,
+    output wire [  3:0] cfg_fsw_usable,
+    output wire [  1:0] cfg_fsw_recovery,
+    output wire [ 31:0] cfg_fsw_timeout0,
+    output wire [ 23:0] cfg_fsw_timeout1,
+    input  wire [ 31:0] fsw_status,
+    input  wire         fsw_busy,
+    input  wire         fsw_irq_done,
+    input  wire         fsw_irq_abort,
+    input  wire         fsw_irq_fatal,
+    input  wire         fsw_irq_refused,
     input  wire         fsw_init_done,
     input  wire         fsw_init_busy,
     input  wire [  1:0] chan_idle,
@@ -106,7 +120,7 @@ module pdm_regs (
   // ===========================================================================
   // Register tables
   // ===========================================================================
-  localparam integer NUM_GLOBAL = 12;
+  localparam integer NUM_GLOBAL = 15;
   localparam integer SP_SLOTS = 16;
   localparam integer SP_SLOT_W = 4;
   localparam integer SP_BLOCK_W = 32 * SP_SLOTS;
@@ -114,6 +128,9 @@ module pdm_regs (
   localparam integer GLOBAL_CTRL = 0;
   localparam integer GLOBAL_IRQ_ENABLE = 1;
   localparam integer GLOBAL_ECC_CTRL = 11;
+  localparam integer GLOBAL_FSW_CTRL = 12;
+  localparam integer GLOBAL_FSW_TIMEOUT0 = 13;
+  localparam integer GLOBAL_FSW_TIMEOUT1 = 14;
 
   // Word slots inside a set-point block
   localparam integer SLOT_TIM0 = {28'd0, PDM_SP_TIM0[5:2]};
@@ -131,6 +148,7 @@ module pdm_regs (
   localparam integer SLOT_MR_RANK0 = {28'd0, PDM_SP_MR_RANK0[5:2]};
   localparam integer SLOT_MR_RANK1 = {28'd0, PDM_SP_MR_RANK1[5:2]};
   localparam integer SLOT_VREF_CA = {28'd0, PDM_SP_VREF_CA[5:2]};
+  localparam integer SLOT_CA_DELAY = {28'd0, PDM_SP_CA_DELAY[5:2]};
 
   // Read-write global registers, index to offset
   function automatic [11:0] global_addr(input integer index);
@@ -146,15 +164,18 @@ module pdm_regs (
       8:       global_addr = PDM_REG_INIT_RESET;
       9:       global_addr = PDM_REG_INIT_CKE;
       10:      global_addr = PDM_REG_INIT_CMD;
-      default: global_addr = PDM_REG_ECC_CTRL;
+      11:      global_addr = PDM_REG_ECC_CTRL;
+      12:      global_addr = PDM_REG_FSW_CTRL;
+      13:      global_addr = PDM_REG_FSW_TIMEOUT0;
+      default: global_addr = PDM_REG_FSW_TIMEOUT1;
     endcase
   endfunction
 
-  // CTRL bit 0 is the start strobe and is never stored.
+  // CTRL.INIT_START and FSW_CTRL.REQ are strobes and are never stored.
   function automatic [31:0] global_mask(input integer index);
     case (index)
       0:        global_mask = 32'h0000_07DE;
-      1:        global_mask = 32'h0000_001F;
+      1:        global_mask = 32'h0000_01FF;
       2:        global_mask = 32'h0000_3F3F;
       3:        global_mask = 32'h0000_FFFF;
       4:        global_mask = 32'h0000_000F;
@@ -162,7 +183,10 @@ module pdm_regs (
       6:        global_mask = 32'h0000_FFFF;
       7:        global_mask = 32'h0000_7F7F;
       8, 9, 10: global_mask = 32'h00FF_FFFF;
-      default:  global_mask = 32'h0000_0001;
+      11:       global_mask = 32'h0000_0001;
+      12:       global_mask = 32'h0000_CF30;
+      13:       global_mask = 32'hFFFF_FFFF;
+      default:  global_mask = 32'h00FF_FFFF;
     endcase
   endfunction
 
@@ -179,7 +203,10 @@ module pdm_regs (
       8:       global_reset = 32'h0000_2710;
       9:       global_reset = 32'h0000_2710;
       10:      global_reset = 32'h0000_0064;
-      default: global_reset = 32'h0000_0000;
+      11:      global_reset = 32'h0000_0000;
+      12:      global_reset = PDM_FSW_CTRL_RESET;
+      13:      global_reset = 32'hFFFF_FFFF;
+      default: global_reset = 32'h00FF_FFFF;
     endcase
   endfunction
 
@@ -193,11 +220,12 @@ module pdm_regs (
       10, 11:        sp_mask = 32'h0000_FFFF;
       12, 13:        sp_mask = 32'h7FFF_FFFF;
       14:            sp_mask = 32'h0000_7F7F;
+      15:            sp_mask = 32'h3F3F_3F3F;
       default:       sp_mask = 32'h0000_0000;
     endcase
   endfunction
 
-  // Timing fields reset to all ones, mode-register values to zero.
+  // Timing fields reset to all ones, mode-register values and delays to zero.
   function automatic [31:0] sp_reset(input integer word);
     sp_reset = (word < 12) ? sp_mask(word) : 32'h0000_0000;
   endfunction
@@ -211,7 +239,7 @@ module pdm_regs (
   wire apb_setup = apb_psel && !apb_penable;
   wire apb_access = apb_psel && apb_penable;
 
-  wire regs_sp_hit = (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:2] != 4'hF);
+  wire regs_sp_hit = (apb_paddr[11:8] == 4'h1);
   wire [PDM_SP_W-1:0] regs_sp_index = apb_paddr[7:6];
   wire [SP_SLOT_W-1:0] regs_sp_slot = apb_paddr[5:2];
 
@@ -232,7 +260,7 @@ module pdm_regs (
     regs_ro_hit = (apb_word_addr == PDM_REG_ID) || (apb_word_addr == PDM_REG_STATUS) ||
         (apb_word_addr == PDM_REG_IRQ_STATUS) || (apb_word_addr == PDM_REG_DECERR_ADDR) ||
         (apb_word_addr == PDM_REG_DECERR_INFO) || (apb_word_addr == PDM_REG_MR4_STATUS) ||
-        regs_ecc_hit;
+        (apb_word_addr == PDM_REG_FSW_STATUS) || regs_ecc_hit;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -300,36 +328,52 @@ module pdm_regs (
   wire [31:0] regs_init_cke = regs_global_flat[32*9+:32];
   wire [31:0] regs_init_cmd = regs_global_flat[32*10+:32];
   wire [31:0] regs_ecc_ctrl = regs_global_flat[32*GLOBAL_ECC_CTRL+:32];
+  wire [31:0] regs_fsw_ctrl = regs_global_flat[32*GLOBAL_FSW_CTRL+:32];
+  wire [31:0] regs_fsw_timeout0 = regs_global_flat[32*GLOBAL_FSW_TIMEOUT0+:32];
+  wire [31:0] regs_fsw_timeout1 = regs_global_flat[32*GLOBAL_FSW_TIMEOUT1+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_two_ranks  = regs_ctrl[PDM_CTRL_TWO_RANKS];
-  assign cfg_row_bits   = regs_ctrl[PDM_CTRL_ROW_BITS+:2];
-  assign cfg_bank_xor   = regs_ctrl[PDM_CTRL_BANK_XOR];
-  assign cfg_boot_sp    = regs_ctrl[PDM_CTRL_BOOT_SP+:PDM_SP_W];
-  assign cfg_ref_en     = regs_ctrl[PDM_CTRL_REF_EN];
-  assign cfg_mr4_en     = regs_ctrl[PDM_CTRL_MR4_EN];
-  assign cfg_zq_en      = regs_ctrl[PDM_CTRL_ZQ_EN];
-  assign cfg_wr_high    = regs_sched_wm[PDM_WM_HIGH+:PDM_WM_W];
-  assign cfg_wr_low     = regs_sched_wm[PDM_WM_LOW+:PDM_WM_W];
-  assign cfg_starve     = regs_sched_starve[PDM_STARVE_W-1:0];
-  assign cfg_high_qos   = regs_sched_qos[PDM_QOS_W-1:0];
-  assign cfg_arb_age    = regs_arb_age[PDM_AGE_W-1:0];
-  assign cfg_port_qos   = regs_port_qos[15:0];
-  assign cfg_postpone   = regs_ref_cfg[PDM_REF_POSTPONE+:PDM_DEBT_W];
-  assign cfg_urgent     = regs_ref_cfg[PDM_REF_URGENT+:PDM_DEBT_W];
-  assign cfg_init_reset = regs_init_reset[PDM_INIT_W-1:0];
-  assign cfg_init_cke   = regs_init_cke[PDM_INIT_W-1:0];
-  assign cfg_init_cmd   = regs_init_cmd[PDM_INIT_W-1:0];
-  assign cfg_ecc_en     = regs_ecc_ctrl[PDM_ECC_CTRL_EN];
+  assign cfg_two_ranks    = regs_ctrl[PDM_CTRL_TWO_RANKS];
+  assign cfg_row_bits     = regs_ctrl[PDM_CTRL_ROW_BITS+:2];
+  assign cfg_bank_xor     = regs_ctrl[PDM_CTRL_BANK_XOR];
+  assign cfg_boot_sp      = regs_ctrl[PDM_CTRL_BOOT_SP+:PDM_SP_W];
+  assign cfg_ref_en       = regs_ctrl[PDM_CTRL_REF_EN];
+  assign cfg_mr4_en       = regs_ctrl[PDM_CTRL_MR4_EN];
+  assign cfg_zq_en        = regs_ctrl[PDM_CTRL_ZQ_EN];
+  assign cfg_wr_high      = regs_sched_wm[PDM_WM_HIGH+:PDM_WM_W];
+  assign cfg_wr_low       = regs_sched_wm[PDM_WM_LOW+:PDM_WM_W];
+  assign cfg_starve       = regs_sched_starve[PDM_STARVE_W-1:0];
+  assign cfg_high_qos     = regs_sched_qos[PDM_QOS_W-1:0];
+  assign cfg_arb_age      = regs_arb_age[PDM_AGE_W-1:0];
+  assign cfg_port_qos     = regs_port_qos[15:0];
+  assign cfg_postpone     = regs_ref_cfg[PDM_REF_POSTPONE+:PDM_DEBT_W];
+  assign cfg_urgent       = regs_ref_cfg[PDM_REF_URGENT+:PDM_DEBT_W];
+  assign cfg_init_reset   = regs_init_reset[PDM_INIT_W-1:0];
+  assign cfg_init_cke     = regs_init_cke[PDM_INIT_W-1:0];
+  assign cfg_init_cmd     = regs_init_cmd[PDM_INIT_W-1:0];
+  assign cfg_ecc_en       = regs_ecc_ctrl[PDM_ECC_CTRL_EN];
+  assign cfg_fsw_target   = regs_fsw_ctrl[PDM_FSW_CTRL_TARGET+:PDM_SP_W];
+  assign cfg_fsw_usable   = regs_fsw_ctrl[PDM_FSW_CTRL_USABLE+:PDM_NUM_SP];
+  assign cfg_fsw_recovery = regs_fsw_ctrl[PDM_FSW_CTRL_RECOVERY+:PDM_SP_W];
+  assign cfg_fsw_timeout0 = regs_fsw_timeout0;
+  assign cfg_fsw_timeout1 = regs_fsw_timeout1[3*PDM_FSW_TO_W-1:0];
 
-  // Start strobe
+  // The strobes rise in the cycle after their write, when the fields written
+  // with them already drive the cfg outputs.
+  reg regs_fsw_req_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_init_start <= 1'b0;
+      regs_fsw_req_q  <= 1'b0;
     end else begin
       regs_init_start <= regs_write && regs_global_sel_q[GLOBAL_CTRL] && regs_wdata[PDM_CTRL_INIT_START];
+      regs_fsw_req_q <= regs_write && regs_global_sel_q[GLOBAL_FSW_CTRL] &&
+          regs_wdata[PDM_FSW_CTRL_REQ];
     end
   end
+
+  assign regs_fsw_req = regs_fsw_req_q;
 
   // ===========================================================================
   // Interrupts
@@ -344,6 +388,10 @@ module pdm_regs (
   assign regs_irq_event[PDM_IRQ_MR4] = |rate_change;
   assign regs_irq_event[PDM_IRQ_ECC_CE] = |ecc_ce_valid;
   assign regs_irq_event[PDM_IRQ_ECC_UE] = |ecc_ue_valid;
+  assign regs_irq_event[PDM_IRQ_FSW_DONE] = fsw_irq_done;
+  assign regs_irq_event[PDM_IRQ_FSW_ABORT] = fsw_irq_abort;
+  assign regs_irq_event[PDM_IRQ_FSW_FATAL] = fsw_irq_fatal;
+  assign regs_irq_event[PDM_IRQ_FSW_REFUSED] = fsw_irq_refused;
   assign regs_irq_clear = (regs_write && regs_irq_sel_q) ? regs_wdata[PDM_IRQ_W-1:0] :
       {PDM_IRQ_W{1'b0}};
 
@@ -484,23 +532,18 @@ module pdm_regs (
       for (slot = 0; slot < SP_SLOTS; slot = slot + 1) begin : g_slot
         localparam [31:0] MASK = sp_mask(slot);
         localparam [31:0] RESET = sp_reset(slot);
+        reg  [31:0] sp_q;
+        wire [31:0] sp_we = regs_byte_mask & MASK;
 
-        if (MASK == 32'd0) begin : g_hole
-          assign regs_sp_flat[SP_BLOCK_W*sp+32*slot+:32] = 32'd0;
-        end else begin : g_reg
-          reg  [31:0] sp_q;
-          wire [31:0] sp_we = regs_byte_mask & MASK;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              sp_q <= RESET;
-            end else if (regs_write && regs_sp_sel_q[SP_SLOTS*sp+slot]) begin
-              sp_q <= (sp_q & ~sp_we) | (apb_pwdata & sp_we);
-            end
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            sp_q <= RESET;
+          end else if (regs_write && regs_sp_sel_q[SP_SLOTS*sp+slot]) begin
+            sp_q <= (sp_q & ~sp_we) | (apb_pwdata & sp_we);
           end
-
-          assign regs_sp_flat[SP_BLOCK_W*sp+32*slot+:32] = sp_q;
         end
+
+        assign regs_sp_flat[SP_BLOCK_W*sp+32*slot+:32] = sp_q;
       end
     end
   endgenerate
@@ -531,21 +574,41 @@ module pdm_regs (
     sp_reset(14), sp_reset(13), sp_reset(12), sp_reset(11), sp_reset(10)
   };
 
+  localparam integer CA_DELAY_W = 2 * PDM_NUM_CHANNELS * PDM_TAP_W;
+  localparam [PDM_TREFI_W-1:0] TREFI_RESET = {PDM_TREFI_W{1'b1}};
+
   // Only the view slots of a block are registered, and their reserved bits
   // are constant zero with no load.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SP_BLOCK_W-1:0] regs_run_block = regs_sp_flat[SP_BLOCK_W*fsw_run_sp+:SP_BLOCK_W];
-  wire [SP_BLOCK_W-1:0] regs_tgt_block = regs_sp_flat[SP_BLOCK_W*fsw_tgt_sp+:SP_BLOCK_W];
-  reg  [     RUN_W-1:0] regs_run_q;
-  reg  [     TGT_W-1:0] regs_tgt_q;
+  wire [ SP_BLOCK_W-1:0] regs_run_block = regs_sp_flat[SP_BLOCK_W*fsw_run_sp+:SP_BLOCK_W];
+  wire [ SP_BLOCK_W-1:0] regs_tgt_block = regs_sp_flat[SP_BLOCK_W*fsw_tgt_sp+:SP_BLOCK_W];
+  reg  [      RUN_W-1:0] regs_run_q;
+  reg  [ CA_DELAY_W-1:0] regs_run_ca_delay_q;
+  reg  [      TGT_W-1:0] regs_tgt_q;
+  reg  [PDM_TREFI_W-1:0] regs_tgt_trefi_q;
+  wire [           31:0] regs_run_ca_word;
+  wire [ CA_DELAY_W-1:0] regs_run_ca_delay;
+
+  // CA delay taps, channel 1 rank 1 down to channel 0 rank 0
+  assign regs_run_ca_word = regs_run_block[32*SLOT_CA_DELAY+:32];
+  assign regs_run_ca_delay = {
+    regs_run_ca_word[PDM_CA_DELAY_CH1+PDM_CA_DELAY_RANK1+:PDM_TAP_W],
+    regs_run_ca_word[PDM_CA_DELAY_CH1+:PDM_TAP_W],
+    regs_run_ca_word[PDM_CA_DELAY_RANK1+:PDM_TAP_W],
+    regs_run_ca_word[0+:PDM_TAP_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_run_q <= RUN_RESET;
-      regs_tgt_q <= TGT_RESET;
+      regs_run_q          <= RUN_RESET;
+      regs_run_ca_delay_q <= {CA_DELAY_W{1'b0}};
+      regs_tgt_q          <= TGT_RESET;
+      regs_tgt_trefi_q    <= TREFI_RESET;
     end else begin
-      regs_run_q <= regs_run_block[RUN_W-1:0];
-      regs_tgt_q <= regs_tgt_block[32*TGT_SLOT+:TGT_W];
+      regs_run_q          <= regs_run_block[RUN_W-1:0];
+      regs_run_ca_delay_q <= regs_run_ca_delay;
+      regs_tgt_q          <= regs_tgt_block[32*TGT_SLOT+:TGT_W];
+      regs_tgt_trefi_q    <= regs_tgt_block[32*SLOT_TREFI+:PDM_TREFI_W];
     end
   end
 
@@ -586,12 +649,14 @@ module pdm_regs (
   assign cfg_zq_interval  = regs_run_q[32*SLOT_ZQ_INTERVAL+:PDM_INTERVAL_W];
   assign cfg_period       = regs_run_q[32*SLOT_PERIOD+:PDM_NS_W];
   assign cfg_tfc          = regs_run_q[32*SLOT_TFC+:PDM_NS_W];
+  assign cfg_ca_delay     = regs_run_ca_delay_q;
 
   assign cfg_tgt_mr_rank0 = regs_tgt_q[32*(SLOT_MR_RANK0-TGT_SLOT)+:32];
   assign cfg_tgt_mr_rank1 = regs_tgt_q[32*(SLOT_MR_RANK1-TGT_SLOT)+:32];
   assign cfg_tgt_vref_ca  = regs_tgt_q[32*(SLOT_VREF_CA-TGT_SLOT)+:16];
   assign cfg_tgt_period   = regs_tgt_q[32*(SLOT_PERIOD-TGT_SLOT)+:PDM_NS_W];
   assign cfg_tgt_tfc      = regs_tgt_q[32*(SLOT_TFC-TGT_SLOT)+:PDM_NS_W];
+  assign cfg_tgt_trefi    = regs_tgt_trefi_q;
 
   // ===========================================================================
   // Read data
@@ -616,6 +681,7 @@ module pdm_regs (
         regs_rd_word[PDM_STATUS_CH1_IDLE] = chan_idle[1];
         regs_rd_word[PDM_STATUS_ECC_ON] = ecc_on;
         regs_rd_word[PDM_STATUS_ECC_BUSY] = ecc_busy;
+        regs_rd_word[PDM_STATUS_FSW_BUSY] = fsw_busy;
       end
       PDM_REG_IRQ_STATUS: regs_rd_word[PDM_IRQ_W-1:0] = regs_irq_status_q;
       PDM_REG_DECERR_ADDR: regs_rd_word = regs_decerr_addr_q;
@@ -640,6 +706,7 @@ module pdm_regs (
       PDM_REG_ECC_CE_INFO1: regs_rd_word = ecc_info_word(1);
       PDM_REG_ECC_UE_ADDR1: regs_rd_word = ecc_addr_word(3);
       PDM_REG_ECC_UE_INFO1: regs_rd_word = ecc_info_word(3);
+      PDM_REG_FSW_STATUS: regs_rd_word = fsw_status;
       default: ;
     endcase
     if (regs_sp_hit) begin

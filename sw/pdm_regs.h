@@ -38,6 +38,10 @@
 #define PDM_REG_ECC_CE_INFO1        0x06Cu
 #define PDM_REG_ECC_UE_ADDR1        0x070u
 #define PDM_REG_ECC_UE_INFO1        0x074u
+#define PDM_REG_FSW_CTRL            0x080u
+#define PDM_REG_FSW_STATUS          0x084u
+#define PDM_REG_FSW_TIMEOUT0        0x088u
+#define PDM_REG_FSW_TIMEOUT1        0x08Cu
 
 #define PDM_ID_VALUE                0x50444D43u
 
@@ -79,9 +83,11 @@
 #define PDM_STATUS_ECC_ON_MASK      0x00000040u
 #define PDM_STATUS_ECC_BUSY         7u
 #define PDM_STATUS_ECC_BUSY_MASK    0x00000080u
+#define PDM_STATUS_FSW_BUSY         8u
+#define PDM_STATUS_FSW_BUSY_MASK    0x00000100u
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define PDM_IRQ_W                   5u
+#define PDM_IRQ_W                   9u
 #define PDM_IRQ_INIT_DONE           0u
 #define PDM_IRQ_INIT_DONE_MASK      0x00000001u
 #define PDM_IRQ_DECERR              1u
@@ -92,6 +98,14 @@
 #define PDM_IRQ_ECC_CE_MASK         0x00000008u
 #define PDM_IRQ_ECC_UE              4u
 #define PDM_IRQ_ECC_UE_MASK         0x00000010u
+#define PDM_IRQ_FSW_DONE            5u
+#define PDM_IRQ_FSW_DONE_MASK       0x00000020u
+#define PDM_IRQ_FSW_ABORT           6u
+#define PDM_IRQ_FSW_ABORT_MASK      0x00000040u
+#define PDM_IRQ_FSW_FATAL           7u
+#define PDM_IRQ_FSW_FATAL_MASK      0x00000080u
+#define PDM_IRQ_FSW_REFUSED         8u
+#define PDM_IRQ_FSW_REFUSED_MASK    0x00000100u
 
 /* DECERR_INFO */
 #define PDM_DECERR_PORT             0u
@@ -162,6 +176,79 @@
 #define PDM_ECC_INFO_RMW            12u
 #define PDM_ECC_INFO_RMW_MASK       0x00001000u
 
+/* FSW_CTRL, REQ is write one to start and reads zero */
+#define PDM_FSW_CTRL_REQ            0u
+#define PDM_FSW_CTRL_REQ_MASK       0x00000001u
+#define PDM_FSW_CTRL_TARGET         4u
+#define PDM_FSW_CTRL_TARGET_MASK    0x00000030u
+#define PDM_FSW_CTRL_USABLE         8u
+#define PDM_FSW_CTRL_USABLE_MASK    0x00000F00u
+#define PDM_FSW_CTRL_RECOVERY       14u
+#define PDM_FSW_CTRL_RECOVERY_MASK  0x0000C000u
+#define PDM_FSW_CTRL_RESET          0x0000CF00u
+
+/* FSW_STATUS */
+#define PDM_FSW_ST_BUSY             0u
+#define PDM_FSW_ST_BUSY_MASK        0x00000001u
+#define PDM_FSW_ST_DONE             1u
+#define PDM_FSW_ST_DONE_MASK        0x00000002u
+#define PDM_FSW_ST_ABORTED          2u
+#define PDM_FSW_ST_ABORTED_MASK     0x00000004u
+#define PDM_FSW_ST_FATAL            3u
+#define PDM_FSW_ST_FATAL_MASK       0x00000008u
+#define PDM_FSW_ST_REFUSED          4u
+#define PDM_FSW_ST_REFUSED_MASK     0x00000010u
+#define PDM_FSW_ST_TARGET           8u
+#define PDM_FSW_ST_TARGET_MASK      0x00000300u
+#define PDM_FSW_ST_STEP             12u
+#define PDM_FSW_ST_STEP_MASK        0x00007000u
+#define PDM_FSW_ST_CAUSE            16u
+#define PDM_FSW_ST_CAUSE_MASK       0x00030000u
+#define PDM_FSW_ST_SLOT0_SP         20u
+#define PDM_FSW_ST_SLOT0_SP_MASK    0x00300000u
+#define PDM_FSW_ST_SLOT0_VALID      22u
+#define PDM_FSW_ST_SLOT0_VALID_MASK 0x00400000u
+#define PDM_FSW_ST_SLOT1_SP         24u
+#define PDM_FSW_ST_SLOT1_SP_MASK    0x03000000u
+#define PDM_FSW_ST_SLOT1_VALID      26u
+#define PDM_FSW_ST_SLOT1_VALID_MASK 0x04000000u
+#define PDM_FSW_ST_OP_SLOT          28u
+#define PDM_FSW_ST_OP_SLOT_MASK     0x10000000u
+#define PDM_FSW_ST_FATAL_STEP       30u
+#define PDM_FSW_ST_FATAL_STEP_MASK  0xC0000000u
+
+/* FSW_STATUS.ABORT_STEP values */
+#define PDM_FSW_STEP_W              3u
+#define PDM_FSW_STEP_NONE           0u
+#define PDM_FSW_STEP_MRW            1u
+#define PDM_FSW_STEP_PAYDOWN        2u
+#define PDM_FSW_STEP_REF_WAIT       3u
+#define PDM_FSW_STEP_DRAIN          4u
+#define PDM_FSW_STEP_ACK            5u
+#define PDM_FSW_STEP_READY          6u
+
+/* FSW_STATUS.ABORT_CAUSE values */
+#define PDM_FSW_CAUSE_NONE          0u
+#define PDM_FSW_CAUSE_TIMEOUT       1u
+#define PDM_FSW_CAUSE_WRONG_TAG     2u
+
+/* FSW_STATUS.FATAL_STEP values */
+#define PDM_FSW_FATAL_NONE          0u
+#define PDM_FSW_FATAL_ACK           1u
+#define PDM_FSW_FATAL_READY         2u
+#define PDM_FSW_FATAL_WITHDRAW      3u
+
+/* FSW_TIMEOUT0 and FSW_TIMEOUT1, 8-bit fields in 256 ns ticks */
+#define PDM_FSW_TO_W                8u
+#define PDM_FSW_TO_MASK             0x000000FFu
+#define PDM_FSW_TO_MRW              0u
+#define PDM_FSW_TO_PAYDOWN          8u
+#define PDM_FSW_TO_REF_WAIT         16u
+#define PDM_FSW_TO_DRAIN            24u
+#define PDM_FSW_TO_ACK              0u
+#define PDM_FSW_TO_READY            8u
+#define PDM_FSW_TO_WITHDRAW         16u
+
 /* REF_RATE values */
 #define PDM_RATE_4X                 0u
 #define PDM_RATE_2X                 1u
@@ -194,6 +281,7 @@
 #define PDM_SP_MR_RANK0             0x30u
 #define PDM_SP_MR_RANK1             0x34u
 #define PDM_SP_VREF_CA              0x38u
+#define PDM_SP_CA_DELAY             0x3Cu
 
 /* Byte lanes of TIM0 to TIM5, 8 bits each */
 #define PDM_TIM_MASK                0x000000FFu
@@ -244,5 +332,11 @@
 #define PDM_VREFCA_RANK0_MASK       0x0000007Fu
 #define PDM_VREFCA_RANK1            8u
 #define PDM_VREFCA_RANK1_MASK       0x00007F00u
+
+/* CA_DELAY, 6-bit tap of channel c rank r at shift 16 * c + 8 * r */
+#define PDM_CA_DELAY_CH1            16u
+#define PDM_CA_DELAY_RANK1          8u
+#define PDM_CA_DELAY_MASK           0x0000003Fu
+#define PDM_CA_DELAY_SHIFT(c, r)    (16u * (unsigned)(c) + 8u * (unsigned)(r))
 
 #endif /* PDM_REGS_H */

@@ -14,7 +14,9 @@ module pdm_apb_checker (
     input logic [ 2:0] apb_pprot,
     input logic [31:0] apb_prdata,
     input logic        apb_pready,
-    input logic        apb_pslverr
+    input logic        apb_pslverr,
+    input logic        regs_init_start,
+    input logic        regs_fsw_req
 );
 
   `include "pdm_regs.vh"
@@ -24,7 +26,6 @@ module pdm_apb_checker (
   // ===========================================================================
   localparam logic [11:0] GLOBAL_HOLE = 12'h00C;
   localparam logic [11:0] SP_END = PDM_REG_SP_BASE + 4 * PDM_REG_SP_STRIDE;
-  localparam logic [5:0] SP_HOLE = 6'h3C;
 
   logic [11:0] word_addr;
   logic        mapped;
@@ -38,8 +39,10 @@ module pdm_apb_checker (
       mapped = 1'b1;
     end else if (word_addr >= PDM_REG_ECC_COUNT0 && word_addr <= PDM_REG_ECC_UE_INFO1) begin
       mapped = 1'b1;
+    end else if (word_addr >= PDM_REG_FSW_CTRL && word_addr <= PDM_REG_FSW_TIMEOUT1) begin
+      mapped = 1'b1;
     end else if (word_addr >= PDM_REG_SP_BASE && word_addr < SP_END) begin
-      mapped = word_addr[5:0] != SP_HOLE;
+      mapped = 1'b1;
     end else begin
       mapped = 1'b0;
     end
@@ -111,19 +114,55 @@ module pdm_apb_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     access && !apb_pwrite && !mapped |-> apb_prdata == 32'h0);
 
+  // ===========================================================================
+  // Write-one-to-start strobes
+  // ===========================================================================
+  logic init_write;
+  logic fsw_write;
+  logic init_write_q;
+  logic fsw_write_q;
+
+  assign init_write = access && apb_pwrite && word_addr == PDM_REG_CTRL && apb_pstrb[0] &&
+      apb_pwdata[PDM_CTRL_INIT_START];
+  assign fsw_write = access && apb_pwrite && word_addr == PDM_REG_FSW_CTRL && apb_pstrb[0] &&
+      apb_pwdata[PDM_FSW_CTRL_REQ];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_write_q <= 1'b0;
+      fsw_write_q  <= 1'b0;
+    end else begin
+      init_write_q <= init_write;
+      fsw_write_q  <= fsw_write;
+    end
+  end
+
+  a_init_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_init_start == init_write_q);
+
+  a_fsw_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_fsw_req == fsw_write_q);
+
+  a_strobes_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && !apb_pwrite && (word_addr == PDM_REG_CTRL || word_addr == PDM_REG_FSW_CTRL)
+      |-> !apb_prdata[0]);
+
 endmodule
 
 bind pdm_regs pdm_apb_checker u_pdm_apb_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_pprot  (apb_pprot),
-    .apb_prdata (apb_prdata),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apb_psel       (apb_psel),
+    .apb_penable    (apb_penable),
+    .apb_pwrite     (apb_pwrite),
+    .apb_paddr      (apb_paddr),
+    .apb_pwdata     (apb_pwdata),
+    .apb_pstrb      (apb_pstrb),
+    .apb_pprot      (apb_pprot),
+    .apb_prdata     (apb_prdata),
+    .apb_pready     (apb_pready),
+    .apb_pslverr    (apb_pslverr),
+    .regs_init_start(regs_init_start),
+    .regs_fsw_req   (regs_fsw_req)
 );

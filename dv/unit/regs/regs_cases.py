@@ -12,15 +12,18 @@ from cocotbext.apb import ApbBus, ApbMaster
 # -----------------------------------------------------------------------------
 # Register map, typed in from the specification's register tables
 # -----------------------------------------------------------------------------
+IRQ_FIELDS = [(bit, bit) for bit in range(9)]
+
 # Global registers: offset, name, type, reset, fields as (msb, lsb). CTRL bit 0
-# is the W1S start strobe and reads zero, so it is not a stored field.
+# and FSW_CTRL bit 0 are W1S strobes that read zero, so they are not stored
+# fields.
 GLOBAL = [
     (0x000, "ID",           "RO",  0x5044_4D43, []),
     (0x004, "CTRL",         "RW",  0x0000_0706, [(1, 1), (3, 2), (4, 4), (7, 6),
                                                   (8, 8), (9, 9), (10, 10)]),
     (0x008, "STATUS",       "RO",  0x0000_0000, []),
-    (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, [(0, 0), (1, 1), (2, 2), (3, 3), (4, 4)]),
-    (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, [(0, 0), (1, 1), (2, 2), (3, 3), (4, 4)]),
+    (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, IRQ_FIELDS),
+    (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, IRQ_FIELDS),
     (0x018, "DECERR_ADDR",  "RO",  0x0000_0000, []),
     (0x01C, "DECERR_INFO",  "RO",  0x0000_0000, []),
     (0x020, "SCHED_WM",     "RW",  0x0000_0410, [(5, 0), (13, 8)]),
@@ -44,6 +47,10 @@ GLOBAL = [
     (0x06C, "ECC_CE_INFO1", "RO",  0x0000_0000, []),
     (0x070, "ECC_UE_ADDR1", "RO",  0x0000_0000, []),
     (0x074, "ECC_UE_INFO1", "RO",  0x0000_0000, []),
+    (0x080, "FSW_CTRL",     "RW",  0x0000_CF00, [(5, 4), (11, 8), (15, 14)]),
+    (0x084, "FSW_STATUS",   "RO",  0x0000_0000, []),
+    (0x088, "FSW_TIMEOUT0", "RW",  0xFFFF_FFFF, [(31, 0)]),
+    (0x08C, "FSW_TIMEOUT1", "RW",  0x00FF_FFFF, [(23, 0)]),
 ]
 
 # ECC log registers of channel c: count word, then address and info of the
@@ -55,7 +62,8 @@ ECC_INPUTS = [f"ecc_{kind}_{name}" for kind in ("ce", "ue")
               for name in ("valid", "count", "addr", "synd", "word", "rmw")]
 
 # Set-point block: offset, name, fields as (msb, lsb, is a timing field).
-# Timing fields reset to all ones, the mode-register fields to zero.
+# Timing fields reset to all ones, the mode-register fields and CA delays to
+# zero.
 BYTES4 = [(7, 0, True), (15, 8, True), (23, 16, True), (31, 24, True)]
 MR_FIELDS = [(7, 0, False), (15, 8, False), (19, 16, False), (23, 20, False),
              (30, 24, False)]
@@ -75,6 +83,8 @@ SET_POINT = [
     (0x30, "MR_RANK0",     MR_FIELDS),
     (0x34, "MR_RANK1",     MR_FIELDS),
     (0x38, "VREF_CA",      [(6, 0, False), (14, 8, False)]),
+    (0x3C, "CA_DELAY",     [(5, 0, False), (13, 8, False), (21, 16, False),
+                            (29, 24, False)]),
 ]
 
 SP_BASE = 0x100
@@ -104,8 +114,13 @@ RUN_VIEW = {
 TGT_VIEW = {
     "cfg_tgt_mr_rank0": (0x30, 31, 0), "cfg_tgt_mr_rank1": (0x34, 31, 0),
     "cfg_tgt_vref_ca": (0x38, 15, 0), "cfg_tgt_period": (0x28, 15, 0),
-    "cfg_tgt_tfc": (0x2C, 15, 0),
+    "cfg_tgt_tfc": (0x2C, 15, 0), "cfg_tgt_trefi": (0x1C, 15, 0),
 }
+
+# cfg_ca_delay packs the four CA_DELAY taps of the running set point:
+# (msb, lsb) of the output for each (msb, lsb) field of the register
+CA_DELAY_PACK = [((5, 0), (5, 0)), ((11, 6), (13, 8)), ((17, 12), (21, 16)),
+                 ((23, 18), (29, 24))]
 
 # Global configuration outputs: register offset, msb, lsb
 GLOBAL_VIEW = {
@@ -118,14 +133,24 @@ GLOBAL_VIEW = {
     "cfg_port_qos": (0x030, 15, 0), "cfg_postpone": (0x034, 6, 0),
     "cfg_urgent": (0x034, 14, 8), "cfg_init_reset": (0x038, 23, 0),
     "cfg_init_cke": (0x03C, 23, 0), "cfg_init_cmd": (0x040, 23, 0),
-    "cfg_ecc_en": (0x048, 0, 0),
+    "cfg_ecc_en": (0x048, 0, 0), "cfg_fsw_target": (0x080, 5, 4),
+    "cfg_fsw_usable": (0x080, 11, 8), "cfg_fsw_recovery": (0x080, 15, 14),
+    "cfg_fsw_timeout0": (0x088, 31, 0), "cfg_fsw_timeout1": (0x08C, 23, 0),
 }
+
+FSW_IRQ_INPUTS = {"fsw_irq_done": 5, "fsw_irq_abort": 6, "fsw_irq_fatal": 7,
+                  "fsw_irq_refused": 8}
 
 IRQ_INIT_DONE = 1 << 0
 IRQ_DECERR = 1 << 1
 IRQ_MR4 = 1 << 2
 IRQ_ECC_CE = 1 << 3
 IRQ_ECC_UE = 1 << 4
+IRQ_FSW_DONE = 1 << 5
+IRQ_FSW_ABORT = 1 << 6
+IRQ_FSW_FATAL = 1 << 7
+IRQ_FSW_REFUSED = 1 << 8
+IRQ_ALL = 0x1FF
 
 
 def field_mask(msb, lsb):
@@ -148,6 +173,11 @@ SP_RESET = {off: sum(field_mask(m, l) for m, l, t in f if t) for off, _, f in SE
 
 def sp_addr(sp, offset):
     return SP_BASE + SP_STRIDE * sp + offset
+
+
+def ca_delay_view(word):
+    return sum(field(word, reg_msb, reg_lsb) << out_lsb
+               for (_, out_lsb), (reg_msb, reg_lsb) in CA_DELAY_PACK)
 
 
 def mapped_addresses():
@@ -196,6 +226,8 @@ class RegsEnv:
         self.apb.return_int = True
         self.init_pulses = 0
         self.init_pulse_long = False
+        self.fsw_pulses = []
+        self.fsw_pulse_long = False
 
     async def start(self, watchdog=200_000):
         dut = self.dut
@@ -204,12 +236,14 @@ class RegsEnv:
         for name in ("fsw_run_sp", "fsw_tgt_sp", "fsw_init_done", "fsw_init_busy",
                      "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
                      "port_decerr_valid", "port_decerr_addr", "port_decerr_write",
-                     "ecc_on", "ecc_busy", *ECC_INPUTS):
+                     "ecc_on", "ecc_busy", *ECC_INPUTS, "fsw_status", "fsw_busy",
+                     *FSW_IRQ_INPUTS):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
         cocotb.start_soon(self._watch_init_start())
+        cocotb.start_soon(self._watch_fsw_req())
         cocotb.start_soon(self._watchdog(watchdog))
 
     async def _watchdog(self, cycles):
@@ -226,6 +260,21 @@ class RegsEnv:
                 self.init_pulses += 1
             if now and previous:
                 self.init_pulse_long = True
+            previous = now
+
+    async def _watch_fsw_req(self):
+        # Each pulse records the switch fields seen with it
+        previous = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            now = int(self.dut.regs_fsw_req.value)
+            if now and not previous:
+                self.fsw_pulses.append((int(self.dut.cfg_fsw_target.value),
+                                        int(self.dut.cfg_fsw_usable.value),
+                                        int(self.dut.cfg_fsw_recovery.value)))
+            if now and previous:
+                self.fsw_pulse_long = True
             previous = now
 
     async def write(self, addr, data, strb=0xF, error=False):
@@ -264,6 +313,7 @@ async def regs_reset_values(dut):
     for name, (off, msb, lsb) in {**RUN_VIEW, **TGT_VIEW}.items():
         got = int(getattr(dut, name).value)
         assert got == field(SP_RESET[off], msb, lsb), f"{name} is {got:#x} after reset"
+    assert int(dut.cfg_ca_delay.value) == 0, "cfg_ca_delay after reset"
     for name, (off, msb, lsb) in GLOBAL_VIEW.items():
         reset = next(r for o, _, _, r, _ in GLOBAL if o == off)
         got = int(getattr(dut, name).value)
@@ -271,6 +321,7 @@ async def regs_reset_values(dut):
     assert int(dut.irq.value) == 0
     assert int(dut.apb_pready.value) == 1
     assert env.init_pulses == 0
+    assert env.fsw_pulses == []
 
 
 @cocotb.test()
@@ -318,8 +369,10 @@ async def regs_unmapped_pslverr(dut):
 
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
-    for required in [0x00C, 0x04C, 0x078, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC, 0x200, 0xFFC]:
+    for required in [0x00C, 0x04C, 0x078, 0x07C, 0x090, 0x0FC, 0x200, 0xFFC]:
         assert required in holes
+    for sp in range(NUM_SP):
+        assert sp_addr(sp, 0x3C) not in holes
 
     for addr in holes:
         got = await env.read(addr, error=True)
@@ -327,7 +380,7 @@ async def regs_unmapped_pslverr(dut):
         await env.write(addr, 0xFFFF_FFFF, error=True)
 
     # Byte offsets inside an unmapped word are unmapped too
-    for addr in (0x00D, 0x13E, 0x201):
+    for addr in (0x00D, 0x07E, 0x092, 0x201):
         await env.read(addr, error=True)
 
     # Mapped accesses answer without an error, and nothing changed
@@ -337,6 +390,7 @@ async def regs_unmapped_pslverr(dut):
             await env.expect(off, reset, "read-only after unmapped writes")
     assert int(dut.irq.value) == 0
     assert env.init_pulses == 0
+    assert env.fsw_pulses == []
 
 
 @cocotb.test()
@@ -481,7 +535,9 @@ async def regs_status_and_mr4(dut):
         ecc_on, ecc_busy = rng.getrandbits(1), rng.getrandbits(1)
         run_sp, idle = rng.getrandbits(2), rng.getrandbits(2)
         rate0, rate1 = rng.getrandbits(6), rng.getrandbits(6)
+        fsw_busy = rng.getrandbits(1)
         await FallingEdge(dut.clk)
+        dut.fsw_busy.value = fsw_busy
         dut.fsw_init_done.value = done
         dut.fsw_init_busy.value = busy
         dut.fsw_run_sp.value = run_sp
@@ -491,7 +547,7 @@ async def regs_status_and_mr4(dut):
         dut.ecc_on.value = ecc_on
         dut.ecc_busy.value = ecc_busy
         status = (done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
-                  | (ecc_on << 6) | (ecc_busy << 7))
+                  | (ecc_on << 6) | (ecc_busy << 7) | (fsw_busy << 8))
         await env.expect(0x008, status, "STATUS")
         mr4 = ((rate0 & 7) | ((rate0 >> 3) << 4) | ((rate1 & 7) << 8) |
                ((rate1 >> 3) << 12))
@@ -508,6 +564,7 @@ async def regs_set_point_views(dut):
     for sp in range(NUM_SP):
         for off, _, _ in SET_POINT:
             await env.write(sp_addr(sp, off), rng.getrandbits(32))
+    # Bit 0 of CTRL and FSW_CTRL is left clear so that no strobe is raised
     for off, _, kind, _, _ in GLOBAL:
         if kind == "RW":
             await env.write(off, rng.getrandbits(32) & ~1)
@@ -521,6 +578,9 @@ async def regs_set_point_views(dut):
             want = field(env.model.sp_value(tgt_sp, off), msb, lsb)
             got = int(getattr(dut, name).value)
             assert got == want, f"{what}: {name} {got:#x}, expected {want:#x} (target SP{tgt_sp})"
+        want = ca_delay_view(env.model.sp_value(run_sp, 0x3C))
+        got = int(dut.cfg_ca_delay.value)
+        assert got == want, f"{what}: cfg_ca_delay {got:#x}, expected {want:#x} (run SP{run_sp})"
 
     await ClockCycles(clk, 2)
     for name, (off, msb, lsb) in GLOBAL_VIEW.items():
@@ -547,9 +607,236 @@ async def regs_set_point_views(dut):
     await RisingEdge(clk)
     await env.write(sp_addr(run_sp, 0x00), 0x1122_3344)
     await env.write(sp_addr(tgt_sp, 0x30), 0x7654_3210)
+    await env.write(sp_addr(run_sp, 0x3C), 0x2A15_3F01)
+    await env.write(sp_addr(tgt_sp, 0x1C), 0x0000_BEEF)
     await ClockCycles(clk, 2)
     await ReadOnly()
     check_views(run_sp, tgt_sp, "after a write to the selected blocks")
+
+
+# -----------------------------------------------------------------------------
+# Frequency switch registers
+# -----------------------------------------------------------------------------
+def fsw_fields(value):
+    return (field(value, 5, 4), field(value, 11, 8), field(value, 15, 14))
+
+
+def check_fsw_outputs(env, what):
+    dut = env.dut
+    for name in ("cfg_fsw_target", "cfg_fsw_usable", "cfg_fsw_recovery",
+                 "cfg_fsw_timeout0", "cfg_fsw_timeout1"):
+        off, msb, lsb = GLOBAL_VIEW[name]
+        want = field(env.model.value[off], msb, lsb)
+        got = int(getattr(dut, name).value)
+        assert got == want, f"{what}: {name} {got:#x}, expected {want:#x}"
+
+
+@cocotb.test()
+async def regs_fsw_req(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+    check_fsw_outputs(env, "after reset")
+
+    # REQ gives one pulse and reads zero
+    await env.write(0x080, 0x0000_CF01)
+    await ClockCycles(clk, 3)
+    assert env.fsw_pulses == [(0, 0xF, 3)], f"pulses {env.fsw_pulses}"
+    assert not env.fsw_pulse_long, "REQ pulse longer than one cycle"
+    await env.expect(0x080, 0x0000_CF00, "FSW_CTRL after REQ")
+
+    # The fields written with REQ already drive the outputs in its pulse
+    await env.write(0x080, 0x0000_4521)
+    await ClockCycles(clk, 3)
+    assert env.fsw_pulses[1:] == [(2, 5, 1)], f"pulses {env.fsw_pulses}"
+    await env.expect(0x080, 0x0000_4520, "FSW_CTRL after TARGET 2 with REQ")
+    check_fsw_outputs(env, "after TARGET 2 with REQ")
+
+    # No pulse without bit 0 or without the byte-0 strobe
+    await env.write(0x080, 0x0000_FFFF, strb=0xE)
+    await env.write(0x080, 0x0000_0030)
+    await env.write(0x080, 0xFFFF_FFFE)
+    await ClockCycles(clk, 3)
+    assert len(env.fsw_pulses) == 2, f"pulses {env.fsw_pulses}"
+    await env.expect(0x080, 0x0000_CF30, "FSW_CTRL after all ones but REQ")
+    check_fsw_outputs(env, "after writes without REQ")
+
+    # Back-to-back requests give one pulse each
+    env.apb.write_nowait(0x080, 0x0000_0011)
+    env.apb.write_nowait(0x080, 0x0000_0001)
+    env.apb.write_nowait(0x080, 0x0000_0021)
+    await env.apb.wait()
+    for data in (0x0000_0011, 0x0000_0001, 0x0000_0021):
+        env.model.write(0x080, data)
+    await ClockCycles(clk, 3)
+    assert env.fsw_pulses[2:] == [(1, 0, 0), (0, 0, 0), (2, 0, 0)], f"pulses {env.fsw_pulses}"
+    assert not env.fsw_pulse_long, "back-to-back REQ pulses merged"
+
+    # Neither strobe is raised by the other's register or by a neighbour
+    assert env.init_pulses == 0, "FSW_CTRL raised INIT_START"
+    await env.write(0x004, 0x0000_0707)
+    await env.write(0x084, 0xFFFF_FFFF)
+    await env.write(0x088, 0xFFFF_FFFF)
+    await env.write(0x07C, 0xFFFF_FFFF, error=True)
+    await env.write(0x090, 0xFFFF_FFFF, error=True)
+    await ClockCycles(clk, 3)
+    assert env.init_pulses == 1
+    assert len(env.fsw_pulses) == 5, f"pulses {env.fsw_pulses}"
+    await env.check_all_stored("after the strobe writes")
+    check_fsw_outputs(env, "after the strobe writes")
+
+
+@cocotb.test()
+async def regs_fsw_status(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(16)
+
+    await env.expect(0x084, 0, "FSW_STATUS after reset")
+    for _ in range(40):
+        word, busy = rng.getrandbits(32), rng.getrandbits(1)
+        await FallingEdge(dut.clk)
+        dut.fsw_status.value = word
+        dut.fsw_busy.value = busy
+        await env.expect(0x084, word, "FSW_STATUS")
+        await env.expect(0x008, busy << 8, "STATUS with only FSW_BUSY driven")
+
+        # Read-only, so a write neither errs nor changes the word
+        await env.write(0x084, ~word & 0xFFFF_FFFF)
+        await env.expect(0x084, word, "FSW_STATUS after a write")
+    await env.check_all_stored("after FSW_STATUS writes")
+
+
+@cocotb.test()
+async def regs_fsw_irq(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+
+    async def settle():
+        await RisingEdge(clk)
+        await ReadOnly()
+
+    async def pulse(names, cycles=1):
+        await FallingEdge(clk)
+        for name in names:
+            getattr(dut, name).value = 1
+        await ClockCycles(clk, cycles, rising=False)
+        for name in names:
+            getattr(dut, name).value = 0
+
+    # Each outcome raises its own bit, under its own enable
+    for name, bit in FSW_IRQ_INPUTS.items():
+        mask = 1 << bit
+        await pulse([name])
+        await env.expect(0x010, mask, f"IRQ_STATUS after {name}")
+        assert int(dut.irq.value) == 0, f"irq after {name} with every enable clear"
+        await env.write(0x014, IRQ_ALL & ~mask)
+        await settle()
+        assert int(dut.irq.value) == 0, f"irq after {name} with only the other enables"
+        await env.write(0x014, mask)
+        await settle()
+        assert int(dut.irq.value) == 1, f"irq after {name} with its enable"
+        await env.write(0x010, IRQ_ALL & ~mask)
+        await env.expect(0x010, mask, f"IRQ_STATUS after clearing the other bits of {name}")
+        await env.write(0x010, mask)
+        await env.expect(0x010, 0, f"IRQ_STATUS after clearing {name}")
+        await settle()
+        assert int(dut.irq.value) == 0, f"irq after clearing {name}"
+        await env.write(0x014, 0)
+
+    # All four in one cycle, cleared by byte: FSW_REFUSED sits in byte 1
+    await pulse(list(FSW_IRQ_INPUTS))
+    fsw_bits = IRQ_FSW_DONE | IRQ_FSW_ABORT | IRQ_FSW_FATAL | IRQ_FSW_REFUSED
+    await env.expect(0x010, fsw_bits, "IRQ_STATUS after every outcome")
+    await env.write(0x010, IRQ_ALL, strb=0x1)
+    await env.expect(0x010, IRQ_FSW_REFUSED, "IRQ_STATUS after clearing byte 0")
+    await env.write(0x010, IRQ_ALL, strb=0xD)
+    await env.expect(0x010, IRQ_FSW_REFUSED, "IRQ_STATUS after a clear without byte 1")
+    await env.write(0x010, IRQ_ALL, strb=0x2)
+    await env.expect(0x010, 0, "IRQ_STATUS after clearing byte 1")
+
+    # An outcome in the cycle of its clear stays raised
+    await env.write(0x014, IRQ_FSW_REFUSED)
+    await pulse(["fsw_irq_refused"])
+    env.apb.write_nowait(0x010, IRQ_FSW_REFUSED)
+    while True:
+        await RisingEdge(clk)
+        await ReadOnly()
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+            break
+    await FallingEdge(clk)
+    dut.fsw_irq_refused.value = 1
+    await RisingEdge(clk)
+    await Timer(1, unit="ns")
+    dut.fsw_irq_refused.value = 0
+    await env.apb.wait()
+    await env.expect(0x010, IRQ_FSW_REFUSED, "FSW_REFUSED during its clear")
+    await settle()
+    assert int(dut.irq.value) == 1
+
+
+@cocotb.test()
+async def regs_ca_delay_trefi_views(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+    run_sp, tgt_sp = 1, 2
+
+    async def settle():
+        await ClockCycles(clk, 2)
+        await ReadOnly()
+
+    def check(what):
+        want_ca = ca_delay_view(env.model.sp_value(run_sp, 0x3C))
+        want_trefi = env.model.sp_value(tgt_sp, 0x1C)
+        want_run_trefi = env.model.sp_value(run_sp, 0x1C)
+        got_ca = int(dut.cfg_ca_delay.value)
+        got_trefi = int(dut.cfg_tgt_trefi.value)
+        got_run_trefi = int(dut.cfg_trefi.value)
+        assert got_ca == want_ca, f"{what}: cfg_ca_delay {got_ca:#x}, expected {want_ca:#x}"
+        assert got_trefi == want_trefi, \
+            f"{what}: cfg_tgt_trefi {got_trefi:#x}, expected {want_trefi:#x}"
+        assert got_run_trefi == want_run_trefi, \
+            f"{what}: cfg_trefi {got_run_trefi:#x}, expected {want_run_trefi:#x}"
+
+    await FallingEdge(clk)
+    dut.fsw_run_sp.value = run_sp
+    dut.fsw_tgt_sp.value = tgt_sp
+    await settle()
+    check("after selecting run SP1 and target SP2")
+
+    # The other blocks do not reach the views
+    await RisingEdge(clk)
+    for sp in range(NUM_SP):
+        if sp != run_sp:
+            await env.write(sp_addr(sp, 0x3C), 0xFFFF_FFFF)
+        if sp != tgt_sp:
+            await env.write(sp_addr(sp, 0x1C), 0x0000_1234 + sp)
+    await settle()
+    check("after writes to the other blocks")
+
+    # Walking one through every bit of CA_DELAY and TREFI
+    for bit in range(32):
+        await RisingEdge(clk)
+        await env.write(sp_addr(run_sp, 0x3C), 1 << bit)
+        await settle()
+        check(f"CA_DELAY bit {bit}")
+    for bit in range(16):
+        await RisingEdge(clk)
+        await env.write(sp_addr(tgt_sp, 0x1C), 1 << bit)
+        await settle()
+        check(f"TREFI bit {bit}")
+
+    # Swapping the selects swaps the views
+    await RisingEdge(clk)
+    await env.write(sp_addr(run_sp, 0x3C), 0x2A15_3F01)
+    await FallingEdge(clk)
+    run_sp, tgt_sp = tgt_sp, run_sp
+    dut.fsw_run_sp.value = run_sp
+    dut.fsw_tgt_sp.value = tgt_sp
+    await settle()
+    check("after swapping the selects")
 
 
 # -----------------------------------------------------------------------------

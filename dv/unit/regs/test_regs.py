@@ -34,6 +34,10 @@ CASES = [
     "regs_ecc_reports",
     "regs_ecc_irq",
     "regs_ecc_ctrl",
+    "regs_fsw_req",
+    "regs_fsw_status",
+    "regs_fsw_irq",
+    "regs_ca_delay_trefi_views",
 ]
 
 # -----------------------------------------------------------------------------
