@@ -512,6 +512,7 @@ module pdm_top #(
   wire [ 23:0] cfg_zq_interval;
   wire [ 15:0] cfg_period;
   wire [ 15:0] cfg_tfc;
+  wire [ 23:0] cfg_ca_delay;
 
   // target set point
   wire [ 31:0] cfg_tgt_mr_rank0;
@@ -519,6 +520,22 @@ module pdm_top #(
   wire [ 15:0] cfg_tgt_vref_ca;
   wire [ 15:0] cfg_tgt_period;
   wire [ 15:0] cfg_tgt_tfc;
+  wire [ 15:0] cfg_tgt_trefi;
+  wire [ 31:0] cfg_tgt_vref_ca_chan;
+
+  // switch control and status
+  wire         regs_fsw_req;
+  wire [  1:0] cfg_fsw_target;
+  wire [  3:0] cfg_fsw_usable;
+  wire [  1:0] cfg_fsw_recovery;
+  wire [ 31:0] cfg_fsw_timeout0;
+  wire [ 23:0] cfg_fsw_timeout1;
+  wire [ 31:0] fsw_status;
+  wire         fsw_busy;
+  wire         fsw_irq_done;
+  wire         fsw_irq_abort;
+  wire         fsw_irq_fatal;
+  wire         fsw_irq_refused;
 
   // sequencer
   wire [  1:0] fsw_run_sp;
@@ -535,6 +552,21 @@ module pdm_top #(
   wire         seq_cmd_rank;
   wire [  3:0] seq_cmd_mrf;
   wire [  7:0] seq_cmd_mrv;
+
+  // sequencer port commands and channel answers, channel c rank r at bit 2c+r
+  wire         fsw_ref_hold;
+  wire         fsw_freq_window;
+  wire [  1:0] fsw_seq_valid;
+  wire [  3:0] fsw_seq_cmd;
+  wire         fsw_seq_rank;
+  wire [  3:0] fsw_seq_mrf;
+  wire [ 15:0] fsw_seq_mrv;
+  wire [  1:0] chan_seq_accept;
+  wire [  1:0] chan_ref_quiet;
+  wire [  1:0] chan_drained;
+  wire [  3:0] chan_prea_ready;
+  wire [  3:0] chan_mr_ready;
+  wire [  3:0] chan_rank_closed;
 
   // ===========================================================================
   // Reset synchronizer
@@ -750,6 +782,20 @@ module pdm_top #(
       .seq_cmd_rank    (seq_cmd_rank),
       .seq_cmd_mrf     (seq_cmd_mrf),
       .seq_cmd_mrv     (seq_cmd_mrv),
+      .fsw_ref_hold    (fsw_ref_hold),
+      .fsw_freq_window (fsw_freq_window),
+      .cfg_tgt_trefi   (cfg_tgt_trefi),
+      .fsw_seq_valid   (fsw_seq_valid[0]),
+      .fsw_seq_cmd     (fsw_seq_cmd),
+      .fsw_seq_rank    (fsw_seq_rank),
+      .fsw_seq_mrf     (fsw_seq_mrf),
+      .fsw_seq_mrv     (fsw_seq_mrv[0*8+:8]),
+      .chan_seq_accept (chan_seq_accept[0]),
+      .chan_ref_quiet  (chan_ref_quiet[0]),
+      .chan_drained    (chan_drained[0]),
+      .chan_prea_ready (chan_prea_ready[0*2+:2]),
+      .chan_mr_ready   (chan_mr_ready[0*2+:2]),
+      .chan_rank_closed(chan_rank_closed[0*2+:2]),
       .arb_req_valid   (arb0_req_valid),
       .arb_req_kind    (arb0_req_kind),
       .arb_req_port    (arb0_req_port),
@@ -786,6 +832,9 @@ module pdm_top #(
       .phy_rd_data     (phy0_rd_data),
       .phy_mrr_valid   (phy0_mrr_valid),
       .phy_mrr_value   (phy0_mrr_value),
+      .cfg_ca_delay    (cfg_ca_delay[0*12+:12]),
+      .phy_ca_delay0   (phy0_ca_delay0),
+      .phy_ca_delay1   (phy0_ca_delay1),
       .chan_idle       (chan_idle[0]),
       .chan_pullin_done(chan_pullin_done[0]),
       .chan_rank_rate  (chan0_rank_rate),
@@ -902,6 +951,20 @@ module pdm_top #(
       .seq_cmd_rank    (seq_cmd_rank),
       .seq_cmd_mrf     (seq_cmd_mrf),
       .seq_cmd_mrv     (seq_cmd_mrv),
+      .fsw_ref_hold    (fsw_ref_hold),
+      .fsw_freq_window (fsw_freq_window),
+      .cfg_tgt_trefi   (cfg_tgt_trefi),
+      .fsw_seq_valid   (fsw_seq_valid[1]),
+      .fsw_seq_cmd     (fsw_seq_cmd),
+      .fsw_seq_rank    (fsw_seq_rank),
+      .fsw_seq_mrf     (fsw_seq_mrf),
+      .fsw_seq_mrv     (fsw_seq_mrv[1*8+:8]),
+      .chan_seq_accept (chan_seq_accept[1]),
+      .chan_ref_quiet  (chan_ref_quiet[1]),
+      .chan_drained    (chan_drained[1]),
+      .chan_prea_ready (chan_prea_ready[1*2+:2]),
+      .chan_mr_ready   (chan_mr_ready[1*2+:2]),
+      .chan_rank_closed(chan_rank_closed[1*2+:2]),
       .arb_req_valid   (arb1_req_valid),
       .arb_req_kind    (arb1_req_kind),
       .arb_req_port    (arb1_req_port),
@@ -938,6 +1001,9 @@ module pdm_top #(
       .phy_rd_data     (phy1_rd_data),
       .phy_mrr_valid   (phy1_mrr_valid),
       .phy_mrr_value   (phy1_mrr_value),
+      .cfg_ca_delay    (cfg_ca_delay[1*12+:12]),
+      .phy_ca_delay0   (phy1_ca_delay0),
+      .phy_ca_delay1   (phy1_ca_delay1),
       .chan_idle       (chan_idle[1]),
       .chan_pullin_done(chan_pullin_done[1]),
       .chan_rank_rate  (chan1_rank_rate),
@@ -1034,6 +1100,20 @@ module pdm_top #(
       .cfg_tgt_vref_ca  (cfg_tgt_vref_ca),
       .cfg_tgt_period   (cfg_tgt_period),
       .cfg_tgt_tfc      (cfg_tgt_tfc),
+      .cfg_tgt_trefi    (cfg_tgt_trefi),
+      .cfg_ca_delay     (cfg_ca_delay),
+      .regs_fsw_req     (regs_fsw_req),
+      .cfg_fsw_target   (cfg_fsw_target),
+      .cfg_fsw_usable   (cfg_fsw_usable),
+      .cfg_fsw_recovery (cfg_fsw_recovery),
+      .cfg_fsw_timeout0 (cfg_fsw_timeout0),
+      .cfg_fsw_timeout1 (cfg_fsw_timeout1),
+      .fsw_status       (fsw_status),
+      .fsw_busy         (fsw_busy),
+      .fsw_irq_done     (fsw_irq_done),
+      .fsw_irq_abort    (fsw_irq_abort),
+      .fsw_irq_fatal    (fsw_irq_fatal),
+      .fsw_irq_refused  (fsw_irq_refused),
       .fsw_init_done    (fsw_init_done),
       .fsw_init_busy    (fsw_init_busy),
       .chan_idle        (chan_idle),
@@ -1084,6 +1164,10 @@ module pdm_top #(
   // Initialization and set-point sequencer
   // ===========================================================================
 
+  // Both channels take the one VREF_CA register until CA training gives each
+  // channel its own result.
+  assign cfg_tgt_vref_ca_chan = {cfg_tgt_vref_ca, cfg_tgt_vref_ca};
+
   pdm_fsw u_fsw (
       .clk              (clk),
       .rst_n            (sync_rst_n),
@@ -1099,7 +1183,36 @@ module pdm_top #(
       .cfg_tzqcal       (cfg_tzqcal),
       .cfg_tgt_mr_rank0 (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1 (cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca  (cfg_tgt_vref_ca),
+      .cfg_tgt_vref_ca  (cfg_tgt_vref_ca_chan),
+      .cfg_period       (cfg_period),
+      .cfg_tgt_period   (cfg_tgt_period),
+      .cfg_tgt_tfc      (cfg_tgt_tfc),
+      .regs_fsw_req     (regs_fsw_req),
+      .cfg_fsw_target   (cfg_fsw_target),
+      .cfg_fsw_usable   (cfg_fsw_usable),
+      .cfg_fsw_recovery (cfg_fsw_recovery),
+      .cfg_fsw_timeout0 (cfg_fsw_timeout0),
+      .cfg_fsw_timeout1 (cfg_fsw_timeout1),
+      .fsw_status       (fsw_status),
+      .fsw_busy         (fsw_busy),
+      .fsw_irq_done     (fsw_irq_done),
+      .fsw_irq_abort    (fsw_irq_abort),
+      .fsw_irq_fatal    (fsw_irq_fatal),
+      .fsw_irq_refused  (fsw_irq_refused),
+      .fsw_ref_hold     (fsw_ref_hold),
+      .fsw_freq_window  (fsw_freq_window),
+      .fsw_seq_valid    (fsw_seq_valid),
+      .fsw_seq_cmd      (fsw_seq_cmd),
+      .fsw_seq_rank     (fsw_seq_rank),
+      .fsw_seq_mrf      (fsw_seq_mrf),
+      .fsw_seq_mrv      (fsw_seq_mrv),
+      .chan_seq_accept  (chan_seq_accept),
+      .chan_pullin_done (chan_pullin_done),
+      .chan_ref_quiet   (chan_ref_quiet),
+      .chan_drained     (chan_drained),
+      .chan_prea_ready  (chan_prea_ready),
+      .chan_mr_ready    (chan_mr_ready),
+      .chan_rank_closed (chan_rank_closed),
       .fsw_run_sp       (fsw_run_sp),
       .fsw_tgt_sp       (fsw_tgt_sp),
       .fsw_tim_load     (fsw_tim_load),
@@ -1122,7 +1235,7 @@ module pdm_top #(
   );
 
   // ===========================================================================
-  // DRAM reset, CKE and CA training outputs
+  // DRAM reset, CKE and raw CA path
   // ===========================================================================
 
   assign phy0_reset_n    = fsw_reset_n;
@@ -1130,30 +1243,21 @@ module pdm_top #(
   assign phy0_cke        = fsw_cke;
   assign phy1_cke        = fsw_cke;
 
-  // CA training is not part of this release, so the raw CA path idles and the
-  // delay taps stay at zero.
+  // The raw CA path belongs to CA training, which is not in this release.
   assign phy0_ca_valid   = 1'b0;
   assign phy0_ca_rank    = 1'b0;
   assign phy0_ca_pattern = 6'd0;
   assign phy0_ca_vref    = 7'd0;
-  assign phy0_ca_delay0  = 6'd0;
-  assign phy0_ca_delay1  = 6'd0;
   assign phy1_ca_valid   = 1'b0;
   assign phy1_ca_rank    = 1'b0;
   assign phy1_ca_pattern = 6'd0;
   assign phy1_ca_vref    = 7'd0;
-  assign phy1_ca_delay0  = 6'd0;
-  assign phy1_ca_delay1  = 6'd0;
 
-  // The switch sequencer will take the drain, pull-in, clock-period and tFC
-  // signals below; until it does they are left unread.
+  // The CA samples are left for training. The sequencer takes tFC from the
+  // target view only, so the running set point's TFC has no load.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_top = &{1'b0,
-                      chan_pullin_done,
-                      cfg_period,
                       cfg_tfc,
-                      cfg_tgt_period,
-                      cfg_tgt_tfc,
                       phy0_ca_sample_valid,
                       phy0_ca_sample,
                       phy1_ca_sample_valid,
