@@ -45,6 +45,7 @@ module pdm_timing (
     output reg  [  1:0] tim_mr_ready,
     output reg  [  1:0] tim_mrr_ready,
     output reg  [  1:0] tim_zql_ready,
+    output reg          tim_ref_busy,
     output wire [ 15:0] tim_bank_open,
     output wire [255:0] tim_bank_row
 );
@@ -64,6 +65,10 @@ module pdm_timing (
   // ===========================================================================
   // Register copy
   // ===========================================================================
+  // A load also clears every spacing counter, so that a count in cycles of the
+  // old clock does not carry into the new one. The switch loads only with every
+  // bank closed, every refresh and ZQ calibration ended and tFC (at least
+  // 250 ns, longer than every rule still running) past since the last command.
 
   reg [PDM_TIM_W-1:0] tim_trcd_q;
   reg [PDM_TIM_W-1:0] tim_trppb_q;
@@ -305,6 +310,7 @@ module pdm_timing (
   wire [PDM_RANK_BANKS-1:0] tim_bank_prea_ok;
   wire [PDM_RANK_BANKS-1:0] tim_bank_col_ok;
   wire [PDM_RANK_BANKS-1:0] tim_bank_refpb_ok;
+  wire [PDM_RANK_BANKS-1:0] tim_bank_refresh_busy;
 
   genvar b;
   generate
@@ -319,33 +325,35 @@ module pdm_timing (
           .CNT_W(TIM_CNT_W),
           .ROW_W(PDM_ROW_W)
       ) u_bank (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .bank_act     (tim_acc_act && bank_hit),
-          .bank_pre     (tim_acc_pre && bank_hit),
-          .bank_close   ((tim_acc_pre && bank_hit) || (tim_acc_prea && bank_rank_hit)),
-          .bank_rd      (tim_acc_rd && bank_hit),
-          .bank_wr      (tim_acc_wr && bank_hit),
-          .bank_refpb   (tim_acc_refpb && bank_hit),
-          .bank_rrd_load((tim_acc_act || tim_acc_refpb) && bank_rank_hit && !bank_hit),
-          .bank_pbr_load(tim_acc_refpb && bank_rank_hit && !bank_hit),
-          .bank_row_in  (dfi_acc_row),
-          .bank_ld_rcd  (tim_ld_rcd),
-          .bank_ld_rppb (tim_ld_rppb),
-          .bank_ld_ras  (tim_ld_ras),
-          .bank_ld_rc   (tim_ld_rc),
-          .bank_ld_rtp  (tim_ld_rtp_q),
-          .bank_ld_wrpre(tim_ld_wrpre_q),
-          .bank_ld_rfcpb(tim_ld_rfcpb_q),
-          .bank_ld_rrd  (tim_ld_rrd),
-          .bank_ld_pbr  (tim_ld_pbr_q),
-          .bank_open_q  (tim_bank_open[b]),
-          .bank_row_q   (tim_bank_row[PDM_ROW_W*b+:PDM_ROW_W]),
-          .bank_act_ok  (tim_bank_act_ok[b]),
-          .bank_pre_ok  (tim_bank_pre_ok[b]),
-          .bank_prea_ok (tim_bank_prea_ok[b]),
-          .bank_col_ok  (tim_bank_col_ok[b]),
-          .bank_refpb_ok(tim_bank_refpb_ok[b])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .bank_clear       (fsw_tim_load),
+          .bank_act         (tim_acc_act && bank_hit),
+          .bank_pre         (tim_acc_pre && bank_hit),
+          .bank_close       ((tim_acc_pre && bank_hit) || (tim_acc_prea && bank_rank_hit)),
+          .bank_rd          (tim_acc_rd && bank_hit),
+          .bank_wr          (tim_acc_wr && bank_hit),
+          .bank_refpb       (tim_acc_refpb && bank_hit),
+          .bank_rrd_load    ((tim_acc_act || tim_acc_refpb) && bank_rank_hit && !bank_hit),
+          .bank_pbr_load    (tim_acc_refpb && bank_rank_hit && !bank_hit),
+          .bank_row_in      (dfi_acc_row),
+          .bank_ld_rcd      (tim_ld_rcd),
+          .bank_ld_rppb     (tim_ld_rppb),
+          .bank_ld_ras      (tim_ld_ras),
+          .bank_ld_rc       (tim_ld_rc),
+          .bank_ld_rtp      (tim_ld_rtp_q),
+          .bank_ld_wrpre    (tim_ld_wrpre_q),
+          .bank_ld_rfcpb    (tim_ld_rfcpb_q),
+          .bank_ld_rrd      (tim_ld_rrd),
+          .bank_ld_pbr      (tim_ld_pbr_q),
+          .bank_open_q      (tim_bank_open[b]),
+          .bank_row_q       (tim_bank_row[PDM_ROW_W*b+:PDM_ROW_W]),
+          .bank_act_ok      (tim_bank_act_ok[b]),
+          .bank_pre_ok      (tim_bank_pre_ok[b]),
+          .bank_prea_ok     (tim_bank_prea_ok[b]),
+          .bank_col_ok      (tim_bank_col_ok[b]),
+          .bank_refpb_ok    (tim_bank_refpb_ok[b]),
+          .bank_refresh_busy(tim_bank_refresh_busy[b])
       );
     end
   endgenerate
@@ -390,6 +398,7 @@ module pdm_timing (
       ) u_rpab (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_prea && rank_hit),
           .cnt_value(tim_ld_rpab),
           .cnt_zero (tim_rpab_zero[r])
@@ -400,6 +409,7 @@ module pdm_timing (
       ) u_rfcab (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_refab && rank_hit),
           .cnt_value(tim_ld_rfcab_q),
           .cnt_zero (tim_rfcab_zero[r])
@@ -410,6 +420,7 @@ module pdm_timing (
       ) u_mrw (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_mrw && rank_hit),
           .cnt_value(tim_ld_mrw_q),
           .cnt_zero (tim_mrw_zero[r])
@@ -420,6 +431,7 @@ module pdm_timing (
       ) u_mrd (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_mrw && rank_hit),
           .cnt_value(tim_ld_mrd_q),
           .cnt_zero (tim_mrd_zero[r])
@@ -430,6 +442,7 @@ module pdm_timing (
       ) u_mrr (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_mrr && rank_hit),
           .cnt_value(tim_ld_mrr_q),
           .cnt_zero (tim_mrr_zero[r])
@@ -440,6 +453,7 @@ module pdm_timing (
       ) u_zqlat (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_zqlatch && rank_hit),
           .cnt_value(tim_ld_zqlat_q),
           .cnt_zero (tim_zqlat_zero[r])
@@ -450,6 +464,7 @@ module pdm_timing (
       ) u_zqcal (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_zqstart && rank_hit),
           .cnt_value(tim_ld_zqcal_q),
           .cnt_zero (tim_zqcal_zero[r])
@@ -460,6 +475,7 @@ module pdm_timing (
       ) u_ccd_rd (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_rdbus && rank_hit),
           .cnt_value(tim_ld_ccd_q),
           .cnt_zero (tim_ccd_rd_zero[r])
@@ -470,6 +486,7 @@ module pdm_timing (
       ) u_ccd_wr (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_wr && rank_hit),
           .cnt_value(tim_ld_ccd_q),
           .cnt_zero (tim_ccd_wr_zero[r])
@@ -480,6 +497,7 @@ module pdm_timing (
       ) u_rtrs_rd (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_rdbus && rank_other),
           .cnt_value(tim_ld_rtrs_q),
           .cnt_zero (tim_rtrs_rd_zero[r])
@@ -490,6 +508,7 @@ module pdm_timing (
       ) u_rtrs_wr (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_wr && rank_other),
           .cnt_value(tim_ld_rtrs_q),
           .cnt_zero (tim_rtrs_wr_zero[r])
@@ -500,6 +519,7 @@ module pdm_timing (
       ) u_wtr (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_wr && rank_hit),
           .cnt_value(tim_ld_wtr_q),
           .cnt_zero (tim_wtr_zero[r])
@@ -510,6 +530,7 @@ module pdm_timing (
       ) u_wtrr (
           .clk      (clk),
           .rst_n    (rst_n),
+          .cnt_clear(fsw_tim_load),
           .cnt_load (tim_acc_wr && rank_other),
           .cnt_value(tim_ld_wtrr_q),
           .cnt_zero (tim_wtrr_zero[r])
@@ -530,6 +551,7 @@ module pdm_timing (
         ) u_faw (
             .clk      (clk),
             .rst_n    (rst_n),
+            .cnt_clear(fsw_tim_load),
             .cnt_load (tim_acc_act && rank_hit && (rank_faw_ptr_q == k)),
             .cnt_value(tim_ld_faw_q),
             .cnt_zero (rank_faw_slot_zero[k])
@@ -549,6 +571,7 @@ module pdm_timing (
   ) u_rtw (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(fsw_tim_load),
       .cnt_load (tim_acc_rdbus),
       .cnt_value(tim_ld_rtw_q),
       .cnt_zero (tim_rtw_zero)
@@ -601,6 +624,8 @@ module pdm_timing (
     end
   endgenerate
 
+  // In the load cycle the counters still hold their old counts, so the ready
+  // vectors take the bank state alone, as the cleared counters will give it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_act_ready   <= {PDM_RANK_BANKS{1'b0}};
@@ -613,6 +638,17 @@ module pdm_timing (
       tim_mr_ready    <= {PDM_NUM_RANKS{1'b0}};
       tim_mrr_ready   <= {PDM_NUM_RANKS{1'b0}};
       tim_zql_ready   <= {PDM_NUM_RANKS{1'b0}};
+    end else if (fsw_tim_load) begin
+      tim_act_ready   <= ~tim_bank_open;
+      tim_pre_ready   <= tim_bank_open;
+      tim_rd_ready    <= tim_bank_open;
+      tim_wr_ready    <= tim_bank_open;
+      tim_refpb_ready <= ~tim_bank_open;
+      tim_refab_ready <= tim_rank_closed;
+      tim_prea_ready  <= {PDM_NUM_RANKS{1'b1}};
+      tim_mr_ready    <= {PDM_NUM_RANKS{1'b1}};
+      tim_mrr_ready   <= {PDM_NUM_RANKS{1'b1}};
+      tim_zql_ready   <= {PDM_NUM_RANKS{1'b1}};
     end else begin
       tim_act_ready   <= tim_act_ready_d;
       tim_pre_ready   <= tim_pre_ready_d;
@@ -624,6 +660,19 @@ module pdm_timing (
       tim_mr_ready    <= tim_rank_mr_ok;
       tim_mrr_ready   <= tim_rank_any_ok & tim_rank_rdbus_ok;
       tim_zql_ready   <= tim_rank_mr_ok & tim_zqcal_zero;
+    end
+  end
+
+  // ===========================================================================
+  // Refresh busy
+  // ===========================================================================
+  // The accept term covers the cycle before the loaded count shows.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ref_busy <= 1'b0;
+    end else begin
+      tim_ref_busy <= !fsw_tim_load && ((|tim_bank_refresh_busy) || !(&tim_rfcab_zero) ||
+                                        tim_acc_refpb || tim_acc_refab);
     end
   end
 

@@ -8,6 +8,7 @@ module pdm_timing_bank #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             bank_clear,
     input  wire             bank_act,
     input  wire             bank_pre,
     input  wire             bank_close,
@@ -32,7 +33,8 @@ module pdm_timing_bank #(
     output wire             bank_pre_ok,
     output wire             bank_prea_ok,
     output wire             bank_col_ok,
-    output wire             bank_refpb_ok
+    output wire             bank_refpb_ok,
+    output wire             bank_refresh_busy
 );
 
   wire rcd_zero;
@@ -76,6 +78,7 @@ module pdm_timing_bank #(
   ) u_rcd (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_act),
       .cnt_value(bank_ld_rcd),
       .cnt_zero (rcd_zero)
@@ -86,6 +89,7 @@ module pdm_timing_bank #(
   ) u_rppb (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_pre),
       .cnt_value(bank_ld_rppb),
       .cnt_zero (rppb_zero)
@@ -96,6 +100,7 @@ module pdm_timing_bank #(
   ) u_ras (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_act),
       .cnt_value(bank_ld_ras),
       .cnt_zero (ras_zero)
@@ -106,6 +111,7 @@ module pdm_timing_bank #(
   ) u_rc (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_act),
       .cnt_value(bank_ld_rc),
       .cnt_zero (rc_zero)
@@ -116,6 +122,7 @@ module pdm_timing_bank #(
   ) u_rtp (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_rd),
       .cnt_value(bank_ld_rtp),
       .cnt_zero (rtp_zero)
@@ -126,6 +133,7 @@ module pdm_timing_bank #(
   ) u_wrpre (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_wr),
       .cnt_value(bank_ld_wrpre),
       .cnt_zero (wrpre_zero)
@@ -136,6 +144,7 @@ module pdm_timing_bank #(
   ) u_rfcpb (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_refpb),
       .cnt_value(bank_ld_rfcpb),
       .cnt_zero (rfcpb_zero)
@@ -146,6 +155,7 @@ module pdm_timing_bank #(
   ) u_rrd (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_rrd_load),
       .cnt_value(bank_ld_rrd),
       .cnt_zero (rrd_zero)
@@ -156,6 +166,7 @@ module pdm_timing_bank #(
   ) u_pbr (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cnt_clear(bank_clear),
       .cnt_load (bank_pbr_load),
       .cnt_value(bank_ld_pbr),
       .cnt_zero (pbr_zero)
@@ -165,10 +176,11 @@ module pdm_timing_bank #(
   // Bank-scope readiness
   // ===========================================================================
 
-  assign bank_act_ok   = !bank_open_q && rppb_zero && rc_zero && rfcpb_zero && rrd_zero;
-  assign bank_pre_ok   = bank_open_q && ras_zero && rtp_zero && wrpre_zero;
-  assign bank_prea_ok  = ras_zero && rtp_zero && wrpre_zero;
-  assign bank_col_ok   = bank_open_q && rcd_zero;
+  assign bank_act_ok = !bank_open_q && rppb_zero && rc_zero && rfcpb_zero && rrd_zero;
+  assign bank_pre_ok = bank_open_q && ras_zero && rtp_zero && wrpre_zero;
+  assign bank_prea_ok = ras_zero && rtp_zero && wrpre_zero;
+  assign bank_col_ok = bank_open_q && rcd_zero;
   assign bank_refpb_ok = !bank_open_q && rppb_zero && rfcpb_zero && rrd_zero && pbr_zero;
+  assign bank_refresh_busy = !rfcpb_zero;
 
 endmodule

@@ -7,6 +7,7 @@ module pdm_timing_cnt #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             cnt_clear,
     input  wire             cnt_load,
     input  wire [WIDTH-1:0] cnt_value,
     output wire             cnt_zero
@@ -14,12 +15,14 @@ module pdm_timing_cnt #(
 
   reg  [WIDTH-1:0] cnt_q;
   wire [WIDTH-1:0] cnt_dec;
+  wire [WIDTH-1:0] cnt_base;
   wire [WIDTH-1:0] cnt_d;
 
   assign cnt_dec  = (cnt_q == {WIDTH{1'b0}}) ? cnt_q : cnt_q - {{(WIDTH - 1) {1'b0}}, 1'b1};
+  assign cnt_base = cnt_clear ? {WIDTH{1'b0}} : cnt_dec;
 
   // A reload never shortens a running spacing, so the later of the two ends wins
-  assign cnt_d    = (cnt_load && (cnt_value > cnt_dec)) ? cnt_value : cnt_dec;
+  assign cnt_d    = (cnt_load && (cnt_value > cnt_base)) ? cnt_value : cnt_base;
 
   assign cnt_zero = (cnt_q == {WIDTH{1'b0}});
 

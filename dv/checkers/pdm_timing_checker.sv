@@ -45,6 +45,7 @@ module pdm_timing_checker (
     input logic [  1:0] tim_mr_ready,
     input logic [  1:0] tim_mrr_ready,
     input logic [  1:0] tim_zql_ready,
+    input logic         tim_ref_busy,
     input logic [ 15:0] tim_bank_open,
     input logic [255:0] tim_bank_row
 );
@@ -325,7 +326,27 @@ module pdm_timing_checker (
       end
     end else begin
       cyc <= cyc + 1;
-      if (dfi_acc_valid) begin
+      if (fsw_tim_load) begin
+        for (int b = 0; b < 16; b++) begin
+          last_act[b] <= NEVER;
+          last_pre[b] <= NEVER;
+          last_rd[b] <= NEVER;
+          last_wr[b] <= NEVER;
+          last_refpb[b] <= NEVER;
+          last_actref[b] <= NEVER;
+        end
+        for (int r = 0; r < 2; r++) begin
+          last_prea[r]  <= NEVER;
+          last_refab[r] <= NEVER;
+          last_mrw[r]   <= NEVER;
+          last_mrr[r]   <= NEVER;
+          last_zql[r]   <= NEVER;
+          last_zqs[r]   <= NEVER;
+          last_rdbus[r] <= NEVER;
+          last_wrbus[r] <= NEVER;
+          for (int k = 0; k < 4; k++) act_hist[r][k] <= NEVER;
+        end
+      end else if (dfi_acc_valid) begin
         automatic int id = int'({dfi_acc_rank, dfi_acc_bank});
         automatic int r = int'(dfi_acc_rank);
         case (dfi_acc_cmd)
@@ -377,27 +398,51 @@ module pdm_timing_checker (
     end
   end
 
+  // A load forgets the lagging history at once, as the engine's ready
+  // vectors of the next cycle do.
   always_ff @(posedge clk) begin
-    last_act_d <= last_act;
-    last_pre_d <= last_pre;
-    last_rd_d <= last_rd;
-    last_wr_d <= last_wr;
-    last_refpb_d <= last_refpb;
-    last_actref_d <= last_actref;
     der_act_d <= der_act;
     der_pre_d <= der_pre;
     der_actref_d <= der_actref;
-    last_prea_d <= last_prea;
-    last_refab_d <= last_refab;
-    last_mrw_d <= last_mrw;
-    last_mrr_d <= last_mrr;
-    last_zql_d <= last_zql;
-    last_zqs_d <= last_zqs;
-    last_rdbus_d <= last_rdbus;
-    last_wrbus_d <= last_wrbus;
     der_prea_d <= der_prea;
-    act_hist_d <= act_hist;
     model_open_d <= model_open;
+    if (fsw_tim_load) begin
+      for (int b = 0; b < 16; b++) begin
+        last_act_d[b] <= NEVER;
+        last_pre_d[b] <= NEVER;
+        last_rd_d[b] <= NEVER;
+        last_wr_d[b] <= NEVER;
+        last_refpb_d[b] <= NEVER;
+        last_actref_d[b] <= NEVER;
+      end
+      for (int r = 0; r < 2; r++) begin
+        last_prea_d[r]  <= NEVER;
+        last_refab_d[r] <= NEVER;
+        last_mrw_d[r]   <= NEVER;
+        last_mrr_d[r]   <= NEVER;
+        last_zql_d[r]   <= NEVER;
+        last_zqs_d[r]   <= NEVER;
+        last_rdbus_d[r] <= NEVER;
+        last_wrbus_d[r] <= NEVER;
+        for (int k = 0; k < 4; k++) act_hist_d[r][k] <= NEVER;
+      end
+    end else begin
+      last_act_d <= last_act;
+      last_pre_d <= last_pre;
+      last_rd_d <= last_rd;
+      last_wr_d <= last_wr;
+      last_refpb_d <= last_refpb;
+      last_actref_d <= last_actref;
+      last_prea_d <= last_prea;
+      last_refab_d <= last_refab;
+      last_mrw_d <= last_mrw;
+      last_mrr_d <= last_mrr;
+      last_zql_d <= last_zql;
+      last_zqs_d <= last_zqs;
+      last_rdbus_d <= last_rdbus;
+      last_wrbus_d <= last_wrbus;
+      act_hist_d <= act_hist;
+    end
   end
 
   // ===========================================================================
@@ -422,6 +467,53 @@ module pdm_timing_checker (
           (rules(ZQSTART, r, 0, cyc + 2, 1'b1) == '0);
       exp_mrr[r] = rules(MRR, r, 0, cyc + 2, 1'b1) == '0;
       exp_zql[r] = exp_mr[r] && (rules(ZQLATCH, r, 0, cyc + 2, 1'b1) == '0);
+    end
+  end
+
+  // Refresh busy: a REFPB or REFAB accepted in the last cycle, or one whose
+  // tRFCpb or tRFCab would still stop a command accepted two cycles from now
+  logic acc_refresh_q;
+  logic exp_ref_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_refresh_q <= 1'b0;
+    end else begin
+      acc_refresh_q <= dfi_acc_valid && (dfi_acc_cmd == REFPB || dfi_acc_cmd == REFAB);
+    end
+  end
+
+  always_comb begin
+    exp_ref_busy = acc_refresh_q;
+    for (int b = 0; b < 16; b++) begin
+      if ((cyc + 2 - last_refpb_d[b]) < t_rfcpb) exp_ref_busy = 1'b1;
+    end
+    for (int r = 0; r < 2; r++) begin
+      if ((cyc + 2 - last_refab_d[r]) < t_rfcab) exp_ref_busy = 1'b1;
+    end
+  end
+
+  // Conditions of a load, against the registers it replaces
+  logic [1:0] zq_open;
+  logic       refresh_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zq_open <= '0;
+    end else if (dfi_acc_valid && dfi_acc_cmd == ZQSTART) begin
+      zq_open[dfi_acc_rank] <= 1'b1;
+    end else if (dfi_acc_valid && dfi_acc_cmd == ZQLATCH) begin
+      zq_open[dfi_acc_rank] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    refresh_running = 1'b0;
+    for (int b = 0; b < 16; b++) begin
+      if ((cyc - last_refpb[b]) < t_rfcpb) refresh_running = 1'b1;
+    end
+    for (int r = 0; r < 2; r++) begin
+      if ((cyc - last_refab[r]) < t_rfcab) refresh_running = 1'b1;
     end
   end
 
@@ -480,6 +572,18 @@ module pdm_timing_checker (
   a_quiet_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |=> !dfi_acc_valid);
 
+  // Environment: a load clears every spacing counter, so it may come only with
+  // no command in its own cycle, every ZQ calibration latched and every
+  // refresh past its tRFCpb or tRFCab.
+  a_quiet_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !dfi_acc_valid);
+
+  a_load_no_zq_open :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> zq_open == '0);
+
+  a_load_after_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !refresh_running);
+
   // Ready vectors exactly as defined: every command accepted up to two cycles
   // back is accounted for, and nothing later. The lagging history needs two
   // cycles after reset and a register copy before the first command.
@@ -510,6 +614,8 @@ module pdm_timing_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_mrr_ready == exp_mrr);
   a_zql_ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_zql_ready == exp_zql);
+  a_ref_busy_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_ref_busy == exp_ref_busy);
 
   // The engine's own bank state follows the model
   logic [15:0] model_open_vec;
@@ -574,6 +680,7 @@ bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
     .tim_mr_ready   (tim_mr_ready),
     .tim_mrr_ready  (tim_mrr_ready),
     .tim_zql_ready  (tim_zql_ready),
+    .tim_ref_busy   (tim_ref_busy),
     .tim_bank_open  (tim_bank_open),
     .tim_bank_row   (tim_bank_row)
 );
