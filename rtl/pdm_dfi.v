@@ -7,6 +7,7 @@ module pdm_dfi (
     input  wire         rst_n,
     input  wire         fsw_tim_load,
     input  wire [  7:0] cfg_wl,
+    input  wire [ 11:0] cfg_ca_delay,
     input  wire         seq_cmd_valid,
     input  wire [  3:0] seq_cmd,
     input  wire         seq_cmd_rank,
@@ -18,6 +19,7 @@ module pdm_dfi (
     input  wire         ref_cmd_rank,
     input  wire [  2:0] ref_cmd_bank,
     input  wire [  3:0] ref_cmd_mrf,
+    input  wire [  7:0] ref_cmd_mrv,
     output wire         dfi_ref_accept,
     input  wire         sched_cmd_valid,
     input  wire [  3:0] sched_cmd,
@@ -90,6 +92,7 @@ module pdm_dfi (
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
     output wire         dfi_idle,
+    output wire         dfi_data_busy,
     output wire         phy_cmd_valid,
     output wire [  3:0] phy_cmd,
     output wire         phy_cmd_rank,
@@ -103,7 +106,9 @@ module pdm_dfi (
     input  wire         phy_rd_valid,
     input  wire [127:0] phy_rd_data,
     input  wire         phy_mrr_valid,
-    input  wire [  7:0] phy_mrr_value
+    input  wire [  7:0] phy_mrr_value,
+    output wire [  5:0] phy_ca_delay0,
+    output wire [  5:0] phy_ca_delay1
 );
 
   // The shared include declares every project constant, most unused here.
@@ -153,6 +158,7 @@ module pdm_dfi (
       acc_rank = ref_cmd_rank;
       acc_bank = ref_cmd_bank;
       acc_mrf  = ref_cmd_mrf;
+      acc_mrv  = ref_cmd_mrv;
     end else if (dfi_take_sched) begin
       acc_cmd  = sched_cmd;
       acc_rank = sched_cmd_rank;
@@ -454,8 +460,28 @@ module pdm_dfi (
   );
 
   // ===========================================================================
-  // Idle
+  // CA delay
+  // ===========================================================================
+  reg [PDM_TAP_W-1:0] ca_delay0_q;
+  reg [PDM_TAP_W-1:0] ca_delay1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ca_delay0_q <= {PDM_TAP_W{1'b0}};
+      ca_delay1_q <= {PDM_TAP_W{1'b0}};
+    end else if (fsw_tim_load) begin
+      ca_delay0_q <= cfg_ca_delay[0+:PDM_TAP_W];
+      ca_delay1_q <= cfg_ca_delay[PDM_TAP_W+:PDM_TAP_W];
+    end
+  end
+
+  assign phy_ca_delay0 = ca_delay0_q;
+  assign phy_ca_delay1 = ca_delay1_q;
+
+  // ===========================================================================
+  // Idle and data in flight
   // ===========================================================================
   assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy && !ecc_wr_valid_s1;
+  assign dfi_data_busy = dfi_wdata_busy || dfi_rdret_busy;
 
 endmodule

@@ -22,7 +22,9 @@ module pdm_phyif_checker (
     input logic [2:0] phy_cmd_bank,
     input logic       phy_wr_valid,
     input logic       phy_rd_valid,
-    input logic       phy_mrr_valid
+    input logic       phy_mrr_valid,
+    input logic [5:0] phy_ca_delay0,
+    input logic [5:0] phy_ca_delay1
 );
 
   `include "pdm_defs.vh"
@@ -180,6 +182,30 @@ module pdm_phyif_checker (
   a_mrr_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> mrr_count_q != '0);
 
+  // ===========================================================================
+  // CA delay
+  // ===========================================================================
+  // The taps move only in the cycle after a load
+  logic       load_q;
+  logic [5:0] ca_delay0_q;
+  logic [5:0] ca_delay1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q      <= 1'b0;
+      ca_delay0_q <= '0;
+      ca_delay1_q <= '0;
+    end else begin
+      load_q      <= fsw_tim_load;
+      ca_delay0_q <= phy_ca_delay0;
+      ca_delay1_q <= phy_ca_delay1;
+    end
+  end
+
+  a_ca_delay_from_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !load_q |-> phy_ca_delay0 == ca_delay0_q && phy_ca_delay1 == ca_delay1_q);
+
 endmodule
 
 bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
@@ -202,5 +228,7 @@ bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
     .phy_cmd_bank    (phy_cmd_bank),
     .phy_wr_valid    (phy_wr_valid),
     .phy_rd_valid    (phy_rd_valid),
-    .phy_mrr_valid   (phy_mrr_valid)
+    .phy_mrr_valid   (phy_mrr_valid),
+    .phy_ca_delay0   (phy_ca_delay0),
+    .phy_ca_delay1   (phy_ca_delay1)
 );

@@ -1,5 +1,5 @@
 # =============================================================================
-# dfi_cases.py : cocotb cases of the DFI unit ECC datapath
+# dfi_cases.py : cocotb cases of the DFI unit
 # =============================================================================
 
 import random
@@ -11,7 +11,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import dfi_model as ecc
 
-CMD_RD, CMD_WR = 2, 3
+CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB = 1, 2, 3, 4, 5, 6
+CMD_MRW, CMD_MRR, CMD_ZQSTART = 8, 9, 10
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB = 0, 1, 2, 3, 4
 HOST_ENTRIES = 24
 CHAN_FIRST = 24
@@ -25,9 +26,9 @@ PLAIN_DELAY = 1
 DECODE_DELAY = 2
 
 INPUTS = [
-    "fsw_tim_load", "cfg_wl", "seq_cmd_valid", "seq_cmd", "seq_cmd_rank", "seq_cmd_mrf",
-    "seq_cmd_mrv", "ref_cmd_valid", "ref_cmd_urgent", "ref_cmd", "ref_cmd_rank", "ref_cmd_bank",
-    "ref_cmd_mrf", "sched_cmd_valid", "sched_cmd", "sched_cmd_rank", "sched_cmd_bank",
+    "fsw_tim_load", "cfg_wl", "cfg_ca_delay", "seq_cmd_valid", "seq_cmd", "seq_cmd_rank",
+    "seq_cmd_mrf", "seq_cmd_mrv", "ref_cmd_valid", "ref_cmd_urgent", "ref_cmd", "ref_cmd_rank",
+    "ref_cmd_bank", "ref_cmd_mrf", "ref_cmd_mrv", "sched_cmd_valid", "sched_cmd", "sched_cmd_rank", "sched_cmd_bank",
     "sched_cmd_row", "sched_cmd_col", "sched_cmd_entry", "sched_cmd_kind", "sched_cmd_port",
     "sched_cmd_slot", "sched_cmd_merge", "sched_cmd_ecc", "sched_cmd_eline", "sched_adm_valid",
     "sched_adm_entry", "sched_adm_ecc", "sched_adm_merge", "arb_beat_valid", "arb_beat_index",
@@ -44,7 +45,9 @@ OUTPUTS = [
     "dfi_fill_data", "dfi_ce_valid", "dfi_ce_count", "dfi_ce_addr", "dfi_ce_synd",
     "dfi_ce_word", "dfi_ce_rmw", "dfi_ue_valid", "dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd",
     "dfi_ue_word", "dfi_ue_rmw", "dfi_merge_valid", "dfi_merge_line", "phy_wr_valid",
-    "phy_wr_data",
+    "phy_wr_data", "dfi_ref_accept", "dfi_sched_accept", "phy_cmd_valid", "phy_cmd",
+    "phy_cmd_rank", "phy_cmd_bank", "phy_cmd_row", "phy_cmd_col", "phy_cmd_mrf", "phy_cmd_mrv",
+    "dfi_mrr_valid", "dfi_mrr_value", "dfi_data_busy", "phy_ca_delay0", "phy_ca_delay1",
 ]
 
 # Valid signal and the fields recorded with it
@@ -60,6 +63,7 @@ STREAMS = {
     "ue": ("dfi_ue_valid", ["dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd", "dfi_ue_word",
                             "dfi_ue_rmw"]),
     "merge": ("dfi_merge_valid", ["dfi_merge_line"]),
+    "mrr": ("dfi_mrr_valid", ["dfi_mrr_value"]),
 }
 
 
@@ -143,6 +147,8 @@ class Scenario:
         self.chan_entry = 0
         self.merge_next = 0
         self.cmd_used = set()
+        self.flights = []
+        self.mrr_used = set()
         self.end = 0
         self._set(2, fsw_tim_load=1)
 
@@ -216,6 +222,8 @@ class Scenario:
         cycle = self._wr_slot(earliest)
         self._command(cycle, CMD_WR, kind, entry, ecc_flag, eline, merge, address)
         self.wr_bursts.append((cycle, line_data))
+        # The PHY takes the WR a cycle after its accept and its beats follow by WL
+        self.flights.append((cycle, cycle + 1 + WRITE_LATENCY + 3))
         return cycle
 
     # Decoded beats ---------------------------------------------------------------
@@ -259,6 +267,7 @@ class Scenario:
             err = int("ue" in kinds[2 * beat:2 * beat + 2])
             self.expect["ret"].append(
                 (first + beat + delay, port, slot, beat, beat_of(data, beat), err))
+        self.flights.append((cycle, first + 3 + delay))
         self.entry_free[entry] = first + 8
 
     def write(self, ecc_flag=None):
@@ -308,6 +317,7 @@ class Scenario:
             kinds = ["ok"] * 8
             done = first + 3 + PLAIN_DELAY + 1
         self.expect["merge"].append((done, merge))
+        self.flights.append((rd, done))
         mask = byte_mask(strb)
         merged = (new & mask) | (old & ~mask & ((1 << 512) - 1))
         cycle = self._wr(done + 1, KIND_RMW, entry, ecc_flag, eline, merge, address, merged)
@@ -333,7 +343,24 @@ class Scenario:
         for beat in range(4):
             self.expect["fill"].append(
                 (first + beat + PLAIN_DELAY, eline, beat, entry, beat_of(data, beat)))
+        self.flights.append((cycle, first + 3 + PLAIN_DELAY))
         self.entry_free[entry] = first + 8
+
+    def mrr(self, latency):
+        """An urgent refresh MRR in a free command slot, answered latency cycles
+        after it reaches the PHY."""
+        cycle = self._cmd_slot(self.rd_next)
+        rank = self.rng.getrandbits(1)
+        value = self.rng.getrandbits(8)
+        self._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=1, ref_cmd=CMD_MRR, ref_cmd_rank=rank,
+                  ref_cmd_mrf=8)
+        answer = cycle + 1 + latency
+        while answer in self.mrr_used:
+            answer += 1
+        self.mrr_used.add(answer)
+        self._set(answer, phy_mrr_valid=1, phy_mrr_value=value)
+        self.expect["mrr"].append((answer + 1, value))
+        self.flights.append((cycle, answer + 1))
 
     def writeback(self, full):
         entry, start = self._entry(False, self.copy_next)
@@ -356,6 +383,7 @@ class Scenario:
             first = self._phy_read(rd, dram)
             done = first + 3 + DECODE_DELAY + 1
             self.expect["merge"].append((done, merge))
+            self.flights.append((rd, done))
             line = 0
             for sector in range(8):
                 source = copy_data if (valid >> sector) & 1 else dram
@@ -543,3 +571,170 @@ async def dfi_ecc_off_plain(dut):
             scenario.rmw(errors)
     assert not scenario.expect["ecc_rd"] and not scenario.expect["ecc_wr"]
     await run(dut, scenario, ("ret", "merge", "wr"))
+
+
+# -----------------------------------------------------------------------------
+# Command sources, CA delay and data in flight
+# -----------------------------------------------------------------------------
+BANK_CMDS = (CMD_ACT, CMD_PRE, CMD_REFPB)
+BUSY_SLACK = 2
+
+
+def source_plan(scenario, first, last):
+    """Random commands from every source, and the accepted source of each
+    cycle by the priority order: sequencer, urgent refresh, scheduler, other
+    refresh."""
+    rng = scenario.rng
+    chosen = {}
+    for cycle in range(first, last):
+        offer = {}
+        if rng.random() < 0.15:
+            offer["seq"] = dict(cmd=rng.choice((CMD_MRW, CMD_PREA)), rank=rng.getrandbits(1),
+                                bank=0, row=0, mrf=rng.randrange(8), mrv=rng.getrandbits(8))
+            scenario._set(cycle, seq_cmd_valid=1, seq_cmd=offer["seq"]["cmd"],
+                          seq_cmd_rank=offer["seq"]["rank"], seq_cmd_mrf=offer["seq"]["mrf"],
+                          seq_cmd_mrv=offer["seq"]["mrv"])
+        if rng.random() < 0.4:
+            urgent = rng.getrandbits(1)
+            offer["ref"] = dict(cmd=rng.choice((CMD_REFPB, CMD_MRW, CMD_PREA, CMD_ZQSTART)),
+                                rank=rng.getrandbits(1), bank=rng.getrandbits(3), row=0,
+                                mrf=rng.randrange(8), mrv=rng.getrandbits(8), urgent=urgent)
+            scenario._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=urgent,
+                          ref_cmd=offer["ref"]["cmd"], ref_cmd_rank=offer["ref"]["rank"],
+                          ref_cmd_bank=offer["ref"]["bank"], ref_cmd_mrf=offer["ref"]["mrf"],
+                          ref_cmd_mrv=offer["ref"]["mrv"])
+        if rng.random() < 0.5:
+            offer["sched"] = dict(cmd=rng.choice((CMD_ACT, CMD_PRE)), rank=rng.getrandbits(1),
+                                  bank=rng.getrandbits(3), row=rng.getrandbits(16), mrf=0, mrv=0)
+            scenario._set(cycle, sched_cmd_valid=1, sched_cmd=offer["sched"]["cmd"],
+                          sched_cmd_rank=offer["sched"]["rank"],
+                          sched_cmd_bank=offer["sched"]["bank"],
+                          sched_cmd_row=offer["sched"]["row"],
+                          sched_cmd_col=rng.getrandbits(5), sched_cmd_entry=rng.randrange(24))
+        ref = offer.get("ref")
+        if "seq" in offer:
+            pick = "seq"
+        elif ref is not None and ref["urgent"]:
+            pick = "ref"
+        elif "sched" in offer:
+            pick = "sched"
+        elif ref is not None:
+            pick = "ref"
+        else:
+            pick = None
+        chosen[cycle] = (pick, offer.get(pick))
+    return chosen
+
+
+def check_sources(samples, chosen):
+    errors = []
+    counts = defaultdict(int)
+    for cycle, (pick, command) in sorted(chosen.items()):
+        now, after = samples[cycle], samples[cycle + 1]
+        counts[pick] += 1
+        if now["dfi_ref_accept"] != int(pick == "ref"):
+            errors.append(f"cycle {cycle}: dfi_ref_accept {now['dfi_ref_accept']}, source {pick}")
+        if now["dfi_sched_accept"] != int(pick == "sched"):
+            errors.append(f"cycle {cycle}: dfi_sched_accept {now['dfi_sched_accept']}, "
+                          f"source {pick}")
+        if after["phy_cmd_valid"] != int(pick is not None):
+            errors.append(f"cycle {cycle + 1}: phy_cmd_valid {after['phy_cmd_valid']}, "
+                          f"source {pick}")
+        if pick is None:
+            continue
+        cmd = command["cmd"]
+        fields = [("phy_cmd", cmd), ("phy_cmd_rank", command["rank"])]
+        if cmd in BANK_CMDS:
+            fields.append(("phy_cmd_bank", command["bank"]))
+        if cmd == CMD_ACT:
+            fields.append(("phy_cmd_row", command["row"]))
+        if cmd == CMD_MRW:
+            fields += [("phy_cmd_mrf", command["mrf"]), ("phy_cmd_mrv", command["mrv"])]
+        for name, value in fields:
+            if after[name] != value:
+                errors.append(f"cycle {cycle + 1}: {name} {after[name]:#x}, {pick} gave {value:#x}")
+    return errors, counts
+
+
+@cocotb.test()
+async def dfi_command_sources(dut):
+    rng = random.Random(21)
+    scenario = Scenario(rng)
+    chosen = source_plan(scenario, 10, 2010)
+    samples = await run(dut, scenario, ())
+    errors, counts = check_sources(samples, chosen)
+    dut._log.info(f"accepted per source: {dict(counts)}")
+    mrw_ref = sum(1 for pick, command in chosen.values()
+                  if pick == "ref" and command["cmd"] == CMD_MRW)
+    assert mrw_ref > 50, f"only {mrw_ref} refresh MRWs accepted"
+    assert all(counts[name] > 100 for name in ("seq", "ref", "sched", None)), dict(counts)
+    assert not errors, "\n".join(errors[:10])
+
+
+@cocotb.test()
+async def dfi_ca_delay(dut):
+    # The taps are zero from reset and take the CA_DELAY fields of the cycle
+    # in which fsw_tim_load is high, from the next cycle on.
+    rng = random.Random(22)
+    scenario = Scenario(rng)
+    loads = {2}
+    for cycle in range(0, 600):
+        scenario._set(cycle, cfg_ca_delay=rng.getrandbits(12))
+        if cycle > 2 and rng.random() < 0.05:
+            scenario._set(cycle, fsw_tim_load=1)
+            loads.add(cycle)
+    samples = await run(dut, scenario, ())
+    taps = (0, 0)
+    errors = []
+    for cycle, sample in enumerate(samples):
+        seen = (sample["phy_ca_delay0"], sample["phy_ca_delay1"])
+        if seen != taps:
+            errors.append(f"cycle {cycle}: taps {seen}, expected {taps}")
+        if cycle in loads:
+            value = scenario.inputs[cycle]["cfg_ca_delay"]
+            taps = (value & 0x3F, value >> 6)
+    assert len(loads) > 20
+    assert not errors, "\n".join(errors[:10])
+
+
+@cocotb.test()
+async def dfi_data_busy(dut):
+    # Busy from the cycle after each RD, WR or MRR until its last PHY beat,
+    # return or merge, and low again soon after the last of them.
+    rng = random.Random(23)
+    errors_src = ErrorSource(rng, ["none", "one", "two"])
+    scenario = Scenario(rng)
+    for _ in range(120):
+        choice = rng.choice(["read", "write", "rmw", "fill", "wb", "mrr", "gap"])
+        if choice == "read":
+            scenario.read(errors_src)
+        elif choice == "write":
+            scenario.write()
+        elif choice == "rmw":
+            scenario.rmw(errors_src)
+        elif choice == "fill":
+            scenario.fill()
+        elif choice == "wb":
+            scenario.writeback(full=rng.random() < 0.5)
+        elif choice == "mrr":
+            scenario.mrr(rng.randrange(1, 30))
+        else:
+            quiet = max(scenario.rd_next, scenario.wr_next, scenario.adm_next,
+                        scenario.copy_next, max(scenario.entry_free), max(scenario.merge_free))
+            quiet += rng.randrange(20, 60)
+            scenario.rd_next = scenario.wr_next = scenario.adm_next = scenario.copy_next = quiet
+    samples = await run(dut, scenario, ("ret", "fill", "merge", "mrr", "wr"))
+    must = set()
+    may = set()
+    for start, last in scenario.flights:
+        must.update(range(start + 1, last + 1))
+        may.update(range(start + 1, last + 1 + BUSY_SLACK))
+    busy = {cycle for cycle, sample in enumerate(samples) if sample["dfi_data_busy"]}
+    low = sorted(must - busy)
+    stuck = sorted(busy - may)
+    quiet = len(samples) - len(may)
+    dut._log.info(f"{len(scenario.flights)} commands, {len(must)} cycles in flight, "
+                  f"{quiet} cycles quiet")
+    assert quiet > 500, "too few quiet cycles"
+    assert not low, f"busy low in flight at cycles {low[:10]}"
+    assert not stuck, f"busy high with nothing in flight at cycles {stuck[:10]}"

@@ -53,6 +53,22 @@ MUTANTS = [
      "merge_done_q      <= merge_ret_valid && (merge_ret_beat == BEAT_LAST);",
      "merge_done_q      <= merge_ret_valid && (merge_ret_beat == 2'd2);",
      "merge reported one beat early"),
+    ("ref_mrv_dropped", "rtl/pdm_dfi.v",
+     "      acc_mrv  = ref_cmd_mrv;\n",
+     "",
+     "MRW value of a refresh-port command not passed to the PHY"),
+    ("ca_delay_ranks_crossed", "rtl/pdm_dfi.v",
+     "ca_delay1_q <= cfg_ca_delay[PDM_TAP_W+:PDM_TAP_W];",
+     "ca_delay1_q <= cfg_ca_delay[0+:PDM_TAP_W];",
+     "rank 1 CA delay taken from the rank 0 field"),
+    ("ca_delay_follows_input", "rtl/pdm_dfi.v",
+     "end else if (fsw_tim_load) begin\n      ca_delay0_q <= cfg_ca_delay[0+:PDM_TAP_W];",
+     "end else begin\n      ca_delay0_q <= cfg_ca_delay[0+:PDM_TAP_W];",
+     "rank 0 CA delay follows the register input without a load"),
+    ("busy_without_reads", "rtl/pdm_dfi.v",
+     "assign dfi_data_busy = dfi_wdata_busy || dfi_rdret_busy;",
+     "assign dfi_data_busy = dfi_wdata_busy;",
+     "data in flight ignores reads and MRR responses"),
 ]
 
 
@@ -63,6 +79,7 @@ def run_one(mutant, jobs_root):
         shutil.rmtree(work)
     for part in ("rtl", "dv/checkers", "dv/unit/dfi"):
         shutil.copytree(ROOT / part, work / part)
+    shutil.copy2(ROOT / "dv" / "benchutil.py", work / "dv" / "benchutil.py")
     target = work / path
     text = target.read_text()
     if text.count(old) != 1:

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_dfi.py : pytest entry of the DFI unit ECC datapath tests
+# test_dfi.py : pytest entry of the DFI unit tests
 # =============================================================================
 
 import os
@@ -36,6 +36,9 @@ CASES = [
     "dfi_writeback_lines",
     "dfi_mixed_ecc_traffic",
     "dfi_ecc_off_plain",
+    "dfi_command_sources",
+    "dfi_ca_delay",
+    "dfi_data_busy",
 ]
 
 
