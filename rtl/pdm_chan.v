@@ -37,6 +37,7 @@ module pdm_chan (
     input wire [ 7:0] cfg_derate,
     input wire [ 7:0] cfg_wl,
     input wire [15:0] cfg_tzqcal,
+    input wire [11:0] cfg_ca_delay,
 
     // refresh and maintenance configuration
     input wire        cfg_two_ranks,
@@ -45,6 +46,7 @@ module pdm_chan (
     input wire        cfg_mr4_en,
     input wire        cfg_zq_en,
     input wire [15:0] cfg_trefi,
+    input wire [15:0] cfg_tgt_trefi,
     input wire [23:0] cfg_mr4_interval,
     input wire [23:0] cfg_zq_interval,
     input wire [ 6:0] cfg_postpone,
@@ -57,14 +59,27 @@ module pdm_chan (
     output wire chan_flush_done,
 
     // sequencer
-    input wire       fsw_traffic_en,
-    input wire       fsw_tim_load,
-    input wire       fsw_pullin_req,
-    input wire       seq_cmd_valid,
-    input wire [3:0] seq_cmd,
-    input wire       seq_cmd_rank,
-    input wire [3:0] seq_cmd_mrf,
-    input wire [7:0] seq_cmd_mrv,
+    input  wire       fsw_traffic_en,
+    input  wire       fsw_tim_load,
+    input  wire       fsw_pullin_req,
+    input  wire       fsw_ref_hold,
+    input  wire       fsw_freq_window,
+    input  wire       seq_cmd_valid,
+    input  wire [3:0] seq_cmd,
+    input  wire       seq_cmd_rank,
+    input  wire [3:0] seq_cmd_mrf,
+    input  wire [7:0] seq_cmd_mrv,
+    input  wire       fsw_seq_valid,
+    input  wire [3:0] fsw_seq_cmd,
+    input  wire       fsw_seq_rank,
+    input  wire [3:0] fsw_seq_mrf,
+    input  wire [7:0] fsw_seq_mrv,
+    output wire       chan_seq_accept,
+    output wire       chan_ref_quiet,
+    output wire       chan_drained,
+    output wire [1:0] chan_prea_ready,
+    output wire [1:0] chan_mr_ready,
+    output wire [1:0] chan_rank_closed,
 
     // line requests from the arbiter
     input  wire         arb_req_valid,
@@ -107,6 +122,8 @@ module pdm_chan (
     input  wire [127:0] phy_rd_data,
     input  wire         phy_mrr_valid,
     input  wire [  7:0] phy_mrr_value,
+    output wire [  5:0] phy_ca_delay0,
+    output wire [  5:0] phy_ca_delay1,
 
     // status
     output wire       chan_idle,
@@ -128,6 +145,11 @@ module pdm_chan (
     output wire [ 2:0] chan_ue_word,
     output wire        chan_ue_rmw
 );
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
   // Internal nets
@@ -214,8 +236,10 @@ module pdm_chan (
   wire         ref_cmd_rank;
   wire [  2:0] ref_cmd_bank;
   wire [  3:0] ref_cmd_mrf;
+  wire [  7:0] ref_cmd_mrv;
   wire [ 15:0] ref_block;
   wire         ref_derate;
+  wire         ref_quiet;
 
   // accepted command
   wire         dfi_sched_accept;
@@ -234,6 +258,7 @@ module pdm_chan (
   wire         dfi_mrr_valid;
   wire [  7:0] dfi_mrr_value;
   wire         dfi_idle;
+  wire         dfi_data_busy;
 
   // timing ready vectors
   wire [ 15:0] tim_act_ready;
@@ -246,15 +271,15 @@ module pdm_chan (
   wire [  1:0] tim_mr_ready;
   wire [  1:0] tim_mrr_ready;
   wire [  1:0] tim_zql_ready;
+  wire         tim_ref_busy;
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
   assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
-  // Queue depth and the all-bank precharge ready are for the switch
-  // sequencer's drain step, which this release does not have.
+  // The queue depth has no reader in this release.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_chan = &{1'b0, sched_count, tim_prea_ready};
+  wire unused_chan = &{1'b0, sched_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -461,6 +486,7 @@ module pdm_chan (
       .tim_mr_ready   (tim_mr_ready),
       .tim_mrr_ready  (tim_mrr_ready),
       .tim_zql_ready  (tim_zql_ready),
+      .tim_ref_busy   (tim_ref_busy),
       .tim_bank_open  (tim_bank_open),
       .tim_bank_row   (tim_bank_row)
   );
@@ -476,11 +502,21 @@ module pdm_chan (
       .fsw_tim_load    (fsw_tim_load),
       .fsw_pullin_req  (fsw_pullin_req),
       .ref_pullin_done (chan_pullin_done),
+      .fsw_ref_hold    (fsw_ref_hold),
+      .fsw_freq_window (fsw_freq_window),
+      .fsw_seq_valid   (fsw_seq_valid),
+      .fsw_seq_cmd     (fsw_seq_cmd),
+      .fsw_seq_rank    (fsw_seq_rank),
+      .fsw_seq_mrf     (fsw_seq_mrf),
+      .fsw_seq_mrv     (fsw_seq_mrv),
+      .ref_seq_accept  (chan_seq_accept),
+      .ref_quiet       (ref_quiet),
       .cfg_two_ranks   (cfg_two_ranks),
       .cfg_ref_en      (cfg_ref_en),
       .cfg_mr4_en      (cfg_mr4_en),
       .cfg_zq_en       (cfg_zq_en),
       .cfg_trefi       (cfg_trefi),
+      .cfg_tgt_trefi   (cfg_tgt_trefi),
       .cfg_mr4_interval(cfg_mr4_interval),
       .cfg_zq_interval (cfg_zq_interval),
       .cfg_postpone    (cfg_postpone),
@@ -505,6 +541,7 @@ module pdm_chan (
       .ref_cmd_rank    (ref_cmd_rank),
       .ref_cmd_bank    (ref_cmd_bank),
       .ref_cmd_mrf     (ref_cmd_mrf),
+      .ref_cmd_mrv     (ref_cmd_mrv),
       .ref_block       (ref_block),
       .ref_derate      (ref_derate),
       .ref_rank_rate   (chan_rank_rate),
@@ -520,6 +557,7 @@ module pdm_chan (
       .rst_n                (rst_n),
       .fsw_tim_load         (fsw_tim_load),
       .cfg_wl               (cfg_wl),
+      .cfg_ca_delay         (cfg_ca_delay),
       .seq_cmd_valid        (seq_cmd_valid),
       .seq_cmd              (seq_cmd),
       .seq_cmd_rank         (seq_cmd_rank),
@@ -531,6 +569,7 @@ module pdm_chan (
       .ref_cmd_rank         (ref_cmd_rank),
       .ref_cmd_bank         (ref_cmd_bank),
       .ref_cmd_mrf          (ref_cmd_mrf),
+      .ref_cmd_mrv          (ref_cmd_mrv),
       .dfi_ref_accept       (dfi_ref_accept),
       .sched_cmd_valid      (sched_cmd_valid),
       .sched_cmd            (sched_cmd),
@@ -603,6 +642,7 @@ module pdm_chan (
       .dfi_mrr_valid        (dfi_mrr_valid),
       .dfi_mrr_value        (dfi_mrr_value),
       .dfi_idle             (dfi_idle),
+      .dfi_data_busy        (dfi_data_busy),
       .phy_cmd_valid        (phy_cmd_valid),
       .phy_cmd              (phy_cmd),
       .phy_cmd_rank         (phy_cmd_rank),
@@ -616,7 +656,40 @@ module pdm_chan (
       .phy_rd_valid         (phy_rd_valid),
       .phy_rd_data          (phy_rd_data),
       .phy_mrr_valid        (phy_mrr_valid),
-      .phy_mrr_value        (phy_mrr_value)
+      .phy_mrr_value        (phy_mrr_value),
+      .phy_ca_delay0        (phy_ca_delay0),
+      .phy_ca_delay1        (phy_ca_delay1)
   );
+
+  // ===========================================================================
+  // Switch status
+  // ===========================================================================
+  localparam integer DRAIN_CYCLES = 4;
+
+  reg  [DRAIN_CYCLES-2:0] chan_drain_hist_q;
+  reg                     chan_ref_quiet_q;
+  reg                     chan_drained_q;
+  wire                    chan_drain_acc;
+
+  // An MRR counts with the queue commands, so its response is awaited too.
+  assign chan_drain_acc = dfi_sched_accept || (dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_MRR));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_drain_hist_q <= {(DRAIN_CYCLES - 1) {1'b0}};
+      chan_ref_quiet_q  <= 1'b0;
+      chan_drained_q    <= 1'b0;
+    end else begin
+      chan_drain_hist_q <= {chan_drain_hist_q[DRAIN_CYCLES-3:0], chan_drain_acc};
+      chan_ref_quiet_q  <= ref_quiet && !tim_ref_busy;
+      chan_drained_q    <= !chan_drain_acc && !(|chan_drain_hist_q) && !dfi_data_busy;
+    end
+  end
+
+  assign chan_ref_quiet   = chan_ref_quiet_q;
+  assign chan_drained     = chan_drained_q;
+  assign chan_prea_ready  = tim_prea_ready;
+  assign chan_mr_ready    = tim_mr_ready;
+  assign chan_rank_closed = tim_refab_ready;
 
 endmodule
