@@ -32,6 +32,7 @@ module pdm_sched_checker (
     input logic [  31:0] ecc,
     input logic [1023:0] older,
     input logic [  31:0] valid,
+    input logic [ 511:0] wait_count,
     input logic [  63:0] phase,
     input logic [  31:0] data_ok,
     input logic [  31:0] write,
@@ -325,6 +326,35 @@ module pdm_sched_checker (
   a_no_issue_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !sched_cmd_valid);
 
+  // A stop holds the starvation timer of every entry that stays queued
+  logic         stopped_q;
+  logic [ 31:0] valid_q;
+  logic [511:0] wait_count_q;
+  logic         wait_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q    <= 1'b0;
+      valid_q      <= '0;
+      wait_count_q <= '0;
+    end else begin
+      stopped_q    <= !fsw_traffic_en;
+      valid_q      <= valid;
+      wait_count_q <= wait_count;
+    end
+  end
+
+  always_comb begin
+    wait_moved = 1'b0;
+    for (int e = 0; e < 32; e++) begin
+      if (stopped_q && valid_q[e] && valid[e] && wait_count[16*e+:16] != wait_count_q[16*e+:16])
+        wait_moved = 1'b1;
+    end
+  end
+
+  a_wait_held_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !wait_moved);
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
@@ -379,6 +409,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .ecc                 (sched_ecc_q),
     .older               (sched_older),
     .valid               (sched_valid_q),
+    .wait_count          (sched_wait_q),
     .phase               (sched_phase_q),
     .data_ok             (sched_data_ok_q),
     .write               (sched_write_q),

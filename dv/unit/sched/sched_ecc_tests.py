@@ -6,7 +6,7 @@ import cocotb
 
 from sched_ecc_env import ChanWork, EccEnv, cache_policy, ecc_address
 from sched_env import ECC_FILL, ECC_WB
-from sched_model import RD, READ, RMW, WR, WRITE
+from sched_model import RD, READ, RMW, TIM_3200, TZQCAL_3200, WR, WRITE
 
 
 def summary(env, name):
@@ -273,3 +273,46 @@ async def ecc_random(dut):
     summary(env, "ecc_random")
     env.check()
     assert env.completed > 500, "too few entries completed"
+
+
+@cocotb.test()
+async def ecc_switch_stop(dut):
+    """Set-point switches with ECC on. Holds, copies and fill completions go
+    on while traffic is stopped, and the withdrawal of picks under a hold must
+    work again after each resume."""
+    env = EccEnv(dut, seed=71)
+    await env.start()
+    env.p_mrr = 0.01
+    env.p_mrw = 0.004
+    env.p_prea = 0.002
+    env.p_refresh = 0.004
+    env.p_zq = 0.002
+    env.p_refab = 0.5
+    env.p_hold = 0.03
+    env.p_room_low = 0.005
+    env.policy = cache_policy()
+    env.source = random_lines(0.6, (3, 2, 1))
+    slow = {name: min(255, 2 * value + 1) for name, value in TIM_3200.items()}
+    sets = [(slow, 2 * TZQCAL_3200), (dict(TIM_3200), TZQCAL_3200)]
+    gaps = [3, 2000, 12, 400, 4, 1000]
+    withdrawn = []
+    sched = dut.u_sched
+    for index, gap in enumerate(gaps):
+        await env.run(1200)
+        tim, tzqcal = sets[index % 2]
+        await env.switch(tim, tzqcal, gap)
+        count = 0
+        for _ in range(300):
+            await env.step()
+            count += int(sched.sched_cmd_valid_q.value) and int(sched.sched_cmd_col_held.value)
+        withdrawn.append(count)
+    await env.drain(20000)
+    summary(env, "ecc_switch_stop")
+    dut._log.info(f"ecc_switch_stop: entries held at each stop {env.stop_held}, picks withdrawn "
+                  f"in the 300 cycles after each resume {withdrawn}")
+    env.check()
+    assert env.switches == len(gaps)
+    lost = [line.seq for line in env.queued if line.wait is None]
+    assert not lost, f"lines never issued: {lost[:8]}"
+    assert sum(1 for count in withdrawn if count > 0) >= len(gaps) // 2, \
+        "too few resumes saw a pick withdrawn"

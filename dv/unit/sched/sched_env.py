@@ -134,6 +134,14 @@ class SchedEnv:
         self.ref_race = False
         self.races = 0
 
+        # Sequencer commands, taken in order whenever legal
+        self.seq_queue = []
+        self.tobs = 0
+        self.switches = 0
+        self.stop_held = []
+        self.adm_stopped = 0
+        self.queued = []
+
     # -------------------------------------------------------------------------
     # Bring-up
     # -------------------------------------------------------------------------
@@ -188,10 +196,14 @@ class SchedEnv:
         """Loads a new register set while the channel is quiet, then leaves
         different values on the register inputs, which the engine must ignore."""
         saved_stop = self.p_stop
+        saved_zq = self.p_zq
         self.p_stop = 0.0
+        self.p_zq = 0.0
         self.stop_left = 0
         self.traffic_en = 1
         await self.drain(5000)
+        await self._zq_latched(5000)
+        self.p_zq = saved_zq
         self.traffic_en = 0
         await self.run(idle)
         self._set("cfg_tim", self.tim_bus(tim))
@@ -208,6 +220,90 @@ class SchedEnv:
         self._set("cfg_tzqcal", 1)
         self.traffic_en = 1
         self.p_stop = saved_stop
+
+    async def _zq_latched(self, limit):
+        """Runs until every ZQ calibration started has been latched."""
+        start = self.cyc
+        while any(self.zq_latch) or (self.st1 or self.st2 or self.st_drive):
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: ZQ calibration open after {limit} cycles")
+            await self.step()
+
+    async def _wait_ready(self, bit, what, limit=2000):
+        start = self.cyc
+        while not self.tobs >> bit & 1:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: {what} not ready after {limit} cycles")
+            await self.step()
+
+    async def _seq(self, cmd, rank, limit=2000):
+        self.seq_queue.append((cmd, rank))
+        start = self.cyc
+        while self.seq_queue or self.st1 is not None or self.st_drive is not None or \
+                self.st2 is not None:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: {CMD_NAME[cmd]} rank {rank} not taken")
+            await self.step()
+
+    async def switch(self, tim, tzqcal, gap, limit=5000):
+        """The channel's side of a set-point switch. Maintenance is held off
+        with traffic running until no refresh, ZQ calibration or refresh-busy
+        time is left, traffic stops, write data and reads in flight complete,
+        both ranks are closed by PREA and written by MRW from the sequencer's
+        slot, and gap cycles later the new set is loaded and traffic resumes."""
+        names = ("p_mrr", "p_mrw", "p_prea", "p_refresh", "p_zq", "p_refab", "p_stop")
+        saved = {name: getattr(self, name) for name in names}
+        for name in names:
+            setattr(self, name, 0.0)
+        self.stop_left = 0
+        self.traffic_en = 1
+
+        # Hold-off until quiet
+        start = self.cyc
+        while any(self.zq_latch) or self.ref_state is not None or \
+                any(want is not None for want in self.refab_want) or \
+                self.st1 is not None or self.st2 is not None or self.st_drive is not None:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: maintenance still busy after {limit} cycles")
+            await self.step()
+        await self.run(max(self.tim["trfcpb"], self.tim["trfcab"]))
+
+        # Blackout: stop, drain, close and write both ranks
+        self.traffic_en = 0
+        self.stop_held.append(len(self.entries))
+        start = self.cyc
+        while self.ret or self.merge_ret:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: data in flight after {limit} cycles")
+            await self.step()
+        for rank in range(2):
+            await self._wait_ready(18 + rank, f"PREA rank {rank}")
+            await self._seq(PREA, rank)
+        for rank in range(2):
+            await self._wait_ready(16 + rank, f"rank {rank} closed")
+        if any(bank is not None for bank in self.model.open):
+            raise TestFailure("a bank is open after PREA of both ranks")
+        for rank in range(2):
+            await self._wait_ready(20 + rank, f"MRW rank {rank}")
+            await self._seq(MRW, rank)
+        await self.run(gap)
+
+        # Load and resume in the next cycle
+        self._set("cfg_tim", self.tim_bus(tim))
+        self._set("cfg_tzqcal", tzqcal)
+        self.tim_load = 1
+        await self.step()
+        self.tim = dict(tim)
+        self.tzqcal = tzqcal
+        self.model.restart(tim, tzqcal)
+        self.bound = max(self.bound,
+                         starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
+        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
+        self._set("cfg_tzqcal", 1)
+        self.traffic_en = 1
+        for name, value in saved.items():
+            setattr(self, name, value)
+        self.switches += 1
 
     def error(self, text):
         msg = f"cycle {self.cyc}: {text}"
@@ -328,6 +424,8 @@ class SchedEnv:
                 self.error(f"entry {adm_entry} admitted while held")
             line.entry = adm_entry
             line.adm = cyc
+            if not self.traffic_en:
+                self.adm_stopped += 1
             line.adm_enabled = self.enabled
             line.beats_done = cyc + 3
             self.entries[adm_entry] = line
@@ -499,6 +597,8 @@ class SchedEnv:
         mr_ready = field(tobs, 20, 2)
         mrr_ready = field(tobs, 22, 2)
 
+        self.tobs = tobs
+
         # Stage 2 to presentation in the next cycle
         self.st_drive = None
         if self.st1 is not None:
@@ -506,6 +606,16 @@ class SchedEnv:
                 self.st_drive = self.st1
                 self.st2 = self.st1
             self.st1 = None
+
+        # Sequencer commands, whether or not traffic runs
+        if self.seq_queue and self.st_drive is None:
+            cmd, rank = self.seq_queue[0]
+            ready = prea_ready if cmd == PREA else mr_ready
+            cand = (cmd, rank, 0)
+            if ready >> rank & 1 and not self._conflict(cand, acc) and \
+                    not self._conflict(cand, self.acc_prev):
+                self.st1 = cand
+                self.seq_queue.pop(0)
 
         # Refresh block of one bank at a time, raised under a picked ACT when
         # the race is on
@@ -529,7 +639,7 @@ class SchedEnv:
             self.refreshes += 1
 
         # Stage 1 from the ready vectors of this cycle
-        if self.st_drive is None and self.traffic_en:
+        if self.st_drive is None and self.st1 is None and self.traffic_en:
             cand = None
             latch = [r for r in range(2) if self.zq_latch[r] and zql_ready >> r & 1]
             refab = [r for r in range(2) if self.refab_want[r] is not None and refab_ready >> r & 1]
@@ -578,6 +688,7 @@ class SchedEnv:
         line = Line(self.seq, kind, rank, bank, row, col, qos)
         self.seq += 1
         self.pending.append(line)
+        self.queued.append(line)
         return line
 
     def _traffic(self, cyc, ready_rd, ready_wr, ready_rmw):

@@ -43,6 +43,14 @@ class SpacingModel:
         self.open = [None] * 16
         self.checked = 0
 
+    def restart(self, tim, tzqcal):
+        """A register load: later commands are timed by the new values and only
+        against commands after the load. Bank state is kept."""
+        self.t = dict(tim)
+        self.tzqcal = tzqcal
+        self.last = {}
+        self.faw = [deque([NEVER] * 4, maxlen=4) for _ in range(2)]
+
     def _get(self, key):
         return self.last.get(key, (NEVER, False))
 

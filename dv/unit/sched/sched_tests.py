@@ -5,7 +5,7 @@
 import cocotb
 
 from sched_env import SchedEnv, TestFailure
-from sched_model import READ, RMW, TIM_3200, WL_3200, WRITE
+from sched_model import READ, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE
 
 
 def random_source(p_req, mix, pool=None, reuse=0.15, rows=3):
@@ -317,6 +317,42 @@ async def mixed_throughput_seeds(dut):
     assert not low, f"column share below 0.80 in {low}"
 
 
+def slow_set():
+    """A second register set, every value about twice the 3200 MT/s one."""
+    slow = {name: min(255, 2 * value + 1) for name, value in TIM_3200.items()}
+    slow["derate"] = 3
+    slow["trc"] = 60
+    return slow
+
+
+@cocotb.test()
+async def switch_stop(dut):
+    """Set-point switches under traffic. Every bank is closed by PREA behind
+    the scheduler, stops are short and long, lines are admitted while stopped,
+    and each resume runs from a new register set."""
+    env = SchedEnv(dut, seed=61)
+    await env.start()
+    await competing(env)
+    env.source = random_source(0.7, (3, 2, 1))
+    sets = [(slow_set(), 2 * TZQCAL_3200), (dict(TIM_3200), TZQCAL_3200)]
+    gaps = [2, 3000, 16, 1500, 5, 60, 800, 3]
+    for index, gap in enumerate(gaps):
+        await env.run(1200)
+        tim, tzqcal = sets[index % 2]
+        await env.switch(tim, tzqcal, gap)
+    await env.run(1200)
+    await env.drain(20000)
+    report(env, "switch_stop")
+    dut._log.info(f"switch_stop: entries held at each stop {env.stop_held}, "
+                  f"{env.adm_stopped} lines admitted while stopped")
+    env.check()
+    assert env.switches == len(gaps)
+    lost = [line.seq for line in env.queued if line.wait is None]
+    assert not lost, f"lines never issued: {lost[:8]}"
+    assert min(env.stop_held) >= 4, "a stop held too few entries"
+    assert env.adm_stopped > 20, "too few lines admitted while stopped"
+
+
 @cocotb.test()
 async def register_copy(dut):
     """Traffic after a reload follows the new copy, not the register inputs."""
@@ -325,9 +361,7 @@ async def register_copy(dut):
     await competing(env)
     env.source = random_source(0.6, (3, 2, 1))
     await env.run(2000)
-    slow = {name: min(255, 2 * value + 1) for name, value in TIM_3200.items()}
-    slow["derate"] = 3
-    slow["trc"] = 60
+    slow = slow_set()
     await env.reload(slow, 800)
     env.source = random_source(0.6, (3, 2, 1))
     await env.run(4000)
