@@ -9,17 +9,28 @@ module pdm_refresh (
     input  wire        fsw_tim_load,
     input  wire        fsw_pullin_req,
     output wire        ref_pullin_done,
+    input  wire        fsw_ref_hold,
+    input  wire        fsw_freq_window,
+    input  wire        fsw_seq_valid,
+    input  wire [ 3:0] fsw_seq_cmd,
+    input  wire        fsw_seq_rank,
+    input  wire [ 3:0] fsw_seq_mrf,
+    input  wire [ 7:0] fsw_seq_mrv,
+    output wire        ref_seq_accept,
+    output wire        ref_quiet,
     input  wire        cfg_two_ranks,
     input  wire        cfg_ref_en,
     input  wire        cfg_mr4_en,
     input  wire        cfg_zq_en,
     input  wire [15:0] cfg_trefi,
+    input  wire [15:0] cfg_tgt_trefi,
     input  wire [23:0] cfg_mr4_interval,
     input  wire [23:0] cfg_zq_interval,
     input  wire [ 6:0] cfg_postpone,
     input  wire [ 6:0] cfg_urgent,
     input  wire [15:0] tim_refpb_ready,
     input  wire [ 1:0] tim_refab_ready,
+    input  wire [ 1:0] tim_prea_ready,
     input  wire [ 1:0] tim_mr_ready,
     input  wire [ 1:0] tim_mrr_ready,
     input  wire [ 1:0] tim_zql_ready,
@@ -38,6 +49,7 @@ module pdm_refresh (
     output wire        ref_cmd_rank,
     output wire [ 2:0] ref_cmd_bank,
     output wire [ 3:0] ref_cmd_mrf,
+    output wire [ 7:0] ref_cmd_mrv,
     output wire [15:0] ref_block,
     output wire        ref_derate,
     output wire [ 5:0] ref_rank_rate,
@@ -59,9 +71,9 @@ module pdm_refresh (
   // The debt registers hold the debt plus the pull-in limit, so a rank that is
   // fully pulled in reads zero and no signed arithmetic is needed.
   localparam [DEBT_W-1:0] DEBT_ZERO = PULLIN_BANKS[DEBT_W-1:0];
-  localparam [DEBT_W-1:0] DEBT_FLOOR = {DEBT_W{1'b0}};
-  localparam [DEBT_W-1:0] DEBT_REFAB = PDM_NUM_BANKS[DEBT_W-1:0];
-  localparam [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
+
+  // Distance below POSTPONE at which a rank falls back to REFAB
+  localparam [DEBT_W-1:0] REFAB_MARGIN = 4;
 
   localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
   localparam [PDM_INTERVAL_W-1:0] INTERVAL_ONE = {{(PDM_INTERVAL_W - 1) {1'b0}}, 1'b1};
@@ -69,19 +81,6 @@ module pdm_refresh (
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function [PDM_BANK_W-1:0] first_bank;
-    input [PDM_NUM_BANKS-1:0] banks;
-    integer i;
-    begin
-      first_bank = {PDM_BANK_W{1'b0}};
-      for (i = PDM_NUM_BANKS - 1; i >= 0; i = i - 1) begin
-        if (banks[i]) begin
-          first_bank = i[PDM_BANK_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Per-bank interval less one, shifted by the refresh rate
   function [TICK_W-1:0] scaled_interval_m1;
     input [PDM_TREFI_W-1:0] trefi;
@@ -148,7 +147,8 @@ module pdm_refresh (
   // Accept history
   // ===========================================================================
   // RD, WR and PRE to another bank place no rule on a refresh or maintenance
-  // command, so only the other commands of a rank mask the whole rank.
+  // command, so only the other commands of a rank mask the whole rank. REFAB
+  // and PREA are masked by every command of their rank.
   wire                  acc_bus_now;
   wire                  acc_rank_wide_now;
   reg                   acc_valid_q1;
@@ -179,16 +179,19 @@ module pdm_refresh (
   end
 
   wire [PDM_NUM_RANKS-1:0] mask_rank_s0;
+  wire [PDM_NUM_RANKS-1:0] mask_any_s0;
   wire                     mask_bus_s0;
 
   assign mask_rank_s0[0] = (acc_rank_wide_q1 && !acc_rank_q1) ||
       (dfi_acc_valid && acc_rank_wide_now && !dfi_acc_rank);
   assign mask_rank_s0[1] = (acc_rank_wide_q1 && acc_rank_q1) ||
       (dfi_acc_valid && acc_rank_wide_now && dfi_acc_rank);
+  assign mask_any_s0[0] = (acc_valid_q1 && !acc_rank_q1) || (dfi_acc_valid && !dfi_acc_rank);
+  assign mask_any_s0[1] = (acc_valid_q1 && acc_rank_q1) || (dfi_acc_valid && dfi_acc_rank);
   assign mask_bus_s0 = acc_bus_q1 || (dfi_acc_valid && acc_bus_now);
 
   // ===========================================================================
-  // Refresh rate
+  // Refresh rate and interval
   // ===========================================================================
   reg  [PDM_RATE_W-1:0] ref_rate_q        [0:PDM_NUM_RANKS-1];
   reg  [PDM_RATE_W-1:0] ref_worse_rate_q;
@@ -198,6 +201,9 @@ module pdm_refresh (
   wire [PDM_RATE_W-1:0] ref_worse_rate_d;
   wire [    TICK_W-1:0] ref_interval_m1_d;
   wire [    TICK_W-1:0] ref_load_m1;
+  wire [    TICK_W-1:0] ref_run_m1;
+  wire [    TICK_W-1:0] ref_tgt_m1;
+  wire [    TICK_W-1:0] ref_window_m1;
   wire [PDM_RATE_W-1:0] mrr_rate;
   reg                   mrr_wait_q;
   reg                   mrr_rank_q;
@@ -225,8 +231,15 @@ module pdm_refresh (
     end
   end
 
-  assign ref_interval_m1_d = scaled_interval_m1(ref_trefi_q, ref_worse_rate_q);
+  // Between the PHY's acknowledge and its ready either clock may run, so every
+  // edge counts as the longer period. That is the shorter of the two per-bank
+  // intervals in cycles.
   assign ref_load_m1 = scaled_interval_m1(cfg_trefi, ref_worse_rate_q);
+  assign ref_run_m1 = scaled_interval_m1(ref_trefi_q, ref_worse_rate_q);
+  assign ref_tgt_m1 = scaled_interval_m1(cfg_tgt_trefi, ref_worse_rate_q);
+  assign ref_window_m1 = (ref_tgt_m1 < ref_load_m1) ? ref_tgt_m1 : ref_load_m1;
+  assign ref_interval_m1_d = fsw_tim_load ? ref_load_m1 : fsw_freq_window ? ref_window_m1 :
+      ref_run_m1;
 
   assign ref_worse_rate_d = (cfg_two_ranks && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] :
       ref_rate_q[0];
@@ -239,7 +252,7 @@ module pdm_refresh (
     end else begin
       ref_worse_rate_q  <= ref_worse_rate_d;
       ref_derate_q      <= (ref_worse_rate_d >= PDM_RATE_DERATE);
-      ref_interval_m1_q <= fsw_tim_load ? ref_load_m1 : ref_interval_m1_d;
+      ref_interval_m1_q <= ref_interval_m1_d;
     end
   end
 
@@ -248,17 +261,16 @@ module pdm_refresh (
   assign ref_rate_change = ref_rate_change_q;
 
   // ===========================================================================
-  // Per-rank tick, debt, round and target
+  // Ranks
   // ===========================================================================
   wire [                  DEBT_W-1:0] ref_urgent_level;
   wire [                  DEBT_W-1:0] ref_postpone_level;
-  wire                                acc_refpb;
-  wire                                acc_refab;
-
+  wire [                  DEBT_W-1:0] ref_refab_level;
   wire [           PDM_NUM_RANKS-1:0] rank_cand_s0;
+  wire [           PDM_NUM_RANKS-1:0] rank_refab_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_urgent_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_settled;
-  wire [PDM_NUM_RANKS*PDM_BANK_W-1:0] rank_target;
+  wire [PDM_NUM_RANKS*PDM_BANK_W-1:0] rank_bank_s0;
 
   // Debt of both ranks, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -267,174 +279,47 @@ module pdm_refresh (
 
   assign ref_urgent_level   = {1'b0, cfg_urgent} + DEBT_ZERO;
   assign ref_postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
-  assign acc_refpb          = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_REFPB);
-  assign acc_refab          = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_REFAB);
+  assign ref_refab_level    = ref_postpone_level - REFAB_MARGIN;
 
   genvar rank;
   generate
     for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_rank
-      localparam [0:0] RANK_INDEX = rank;
-      reg  [       TICK_W-1:0] tick_count_q;
-      reg  [       DEBT_W-1:0] debt_q;
-      reg  [       DEBT_W-1:0] debt_d;
-      reg  [PDM_NUM_BANKS-1:0] round_done_q;
-      wire [PDM_NUM_BANKS-1:0] round_done_now;
-      reg                      target_valid_q;
-      reg  [   PDM_BANK_W-1:0] target_q;
-      reg                      ahead_valid_q;
-      reg                      ahead_next_q;
-      reg  [   PDM_BANK_W-1:0] ahead_q;
-      wire                     running;
-      wire                     tick;
-      wire                     need;
-      wire                     behind;
-      wire                     acc_own_refpb;
-      wire                     acc_own_refab;
-      wire                     target_refreshed;
-      wire                     ahead_refreshed;
-      wire [PDM_NUM_BANKS-1:0] target_bit;
-      wire [PDM_NUM_BANKS-1:0] ahead_bit;
-      wire [PDM_NUM_BANKS-1:0] bank_masked;
-      wire [PDM_NUM_BANKS-1:0] bank_cand;
-      wire [PDM_NUM_BANKS-1:0] bank_left;
-      wire [PDM_NUM_BANKS-1:0] bank_free;
-      wire [PDM_NUM_BANKS-1:0] bank_idle;
-      wire [PDM_NUM_BANKS-1:0] bank_closed;
-      wire [   PDM_BANK_W-1:0] first_closed;
-      wire [   PDM_BANK_W-1:0] first_idle;
-      wire [   PDM_BANK_W-1:0] first_free;
-      wire [   PDM_BANK_W-1:0] choice;
-
-      assign running = ref_started_q && cfg_ref_en && ref_rank_used[rank];
-
-      // Tick timer
-      // A shorter interval after a rate change cuts the current count at once
-      // instead of waiting for the old, longer interval to run out.
-      assign tick = running && !fsw_tim_load && (tick_count_q == {TICK_W{1'b0}});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tick_count_q <= {TICK_W{1'b0}};
-        end else if (fsw_tim_load) begin
-          tick_count_q <= ref_load_m1;
-        end else if (running) begin
-          if (tick_count_q == {TICK_W{1'b0}}) begin
-            tick_count_q <= ref_interval_m1_q;
-          end else if (tick_count_q > ref_interval_m1_q) begin
-            tick_count_q <= ref_interval_m1_q;
-          end else begin
-            tick_count_q <= tick_count_q - TICK_ONE;
-          end
-        end
-      end
-
-      // Debt
-      assign acc_own_refpb = acc_refpb && (dfi_acc_rank == RANK_INDEX);
-      assign acc_own_refab = acc_refab && (dfi_acc_rank == RANK_INDEX);
-
-      always @(*) begin
-        debt_d = debt_q;
-        if (fsw_tim_load ? running : tick) begin
-          debt_d = debt_d + DEBT_ONE;
-        end
-        if (acc_own_refpb) begin
-          debt_d = debt_d - DEBT_ONE;
-        end
-        if (acc_own_refab) begin
-          debt_d = debt_d - DEBT_REFAB;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          debt_q <= DEBT_ZERO;
-        end else begin
-          debt_q <= debt_d;
-        end
-      end
-
-      // Round
-      assign round_done_now = round_done_q | ({{(PDM_NUM_BANKS - 1) {1'b0}}, acc_own_refpb} <<
-                                              dfi_acc_bank);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          round_done_q <= {PDM_NUM_BANKS{1'b0}};
-        end else if (acc_own_refab || (&round_done_now)) begin
-          round_done_q <= {PDM_NUM_BANKS{1'b0}};
-        end else begin
-          round_done_q <= round_done_now;
-        end
-      end
-
-      // Target and ahead banks
-      assign need = running && ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_FLOOR)));
-      assign behind = running && (debt_q > ref_urgent_level);
-      assign target_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
-      assign ahead_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, ahead_valid_q} << ahead_q;
-
-      // When the target is the last bank of the round, the ahead bank is taken
-      // from the next round. It stays out of the candidates until it becomes
-      // the target, which happens at the REFPB that ends the round.
-      assign bank_left = ~round_done_q & ~target_bit;
-      assign bank_free = target_valid_q ? ((|bank_left) ? bank_left : ~target_bit) : ~round_done_q;
-      assign bank_idle = bank_free & ~sched_bank_busy[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
-      assign bank_closed = bank_idle & ~tim_bank_open[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS];
-
-      // Prefer idle closed banks, then idle banks, then any bank left in the round
-      assign first_closed = first_bank(bank_closed);
-      assign first_idle = first_bank(bank_idle);
-      assign first_free = first_bank(bank_free);
-      assign choice = (|bank_closed) ? first_closed : (|bank_idle) ? first_idle : first_free;
-
-      assign target_refreshed = acc_own_refpb && (dfi_acc_bank == target_q);
-      assign ahead_refreshed = acc_own_refpb && (dfi_acc_bank == ahead_q);
-
-      // A second bank is blocked only while the debt is above URGENT, so the
-      // scheduler can close it while the first waits out tPBR2PBR. Below that
-      // level a second blocked bank would hold its traffic off for a whole
-      // interval. Either bank of the round may be refreshed first, and the
-      // ahead bank moves up at the target's REFPB.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          target_valid_q <= 1'b0;
-          target_q       <= {PDM_BANK_W{1'b0}};
-          ahead_valid_q  <= 1'b0;
-          ahead_next_q   <= 1'b0;
-          ahead_q        <= {PDM_BANK_W{1'b0}};
-        end else if (!running || acc_own_refab) begin
-          target_valid_q <= 1'b0;
-          ahead_valid_q  <= 1'b0;
-        end else if (target_valid_q && target_refreshed) begin
-          target_valid_q <= ahead_valid_q;
-          target_q       <= ahead_q;
-          ahead_valid_q  <= 1'b0;
-        end else if (ahead_valid_q && ahead_refreshed) begin
-          ahead_valid_q <= 1'b0;
-        end else if (!target_valid_q && need) begin
-          target_valid_q <= 1'b1;
-          target_q       <= choice;
-        end else if (target_valid_q && !ahead_valid_q && behind) begin
-          ahead_valid_q <= 1'b1;
-          ahead_next_q  <= ~|bank_left;
-          ahead_q       <= choice;
-        end
-      end
-
-      // Candidate
-      assign bank_masked = ({{(PDM_NUM_BANKS - 1) {1'b0}},
-                             acc_valid_q1 && (acc_rank_q1 == RANK_INDEX)} << acc_bank_q1) |
-          ({{(PDM_NUM_BANKS - 1) {1'b0}}, dfi_acc_valid && (dfi_acc_rank == RANK_INDEX)} <<
-           dfi_acc_bank);
-      assign bank_cand = (target_bit | (ahead_next_q ? {PDM_NUM_BANKS{1'b0}} : ahead_bit)) &
-          tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] & ~bank_masked;
-      assign rank_cand_s0[rank] = fsw_traffic_en && need && (|bank_cand) && !mask_rank_s0[rank];
-      assign rank_urgent_s0[rank] = fsw_pullin_req || (debt_q >= ref_urgent_level) ||
-          (debt_q >= ref_postpone_level);
-      assign rank_settled[rank] = !running || (debt_q == DEBT_FLOOR);
-      assign rank_target[rank*PDM_BANK_W+:PDM_BANK_W] = bank_cand[target_q] ? target_q : ahead_q;
-      assign ref_debt[rank*DEBT_W+:DEBT_W] = debt_q;
-      assign ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS] = target_bit | ahead_bit;
+      pdm_refresh_rank #(
+          .RANK(rank)
+      ) u_rank (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .rank_running      (ref_started_q && cfg_ref_en && ref_rank_used[rank]),
+          .fsw_traffic_en    (fsw_traffic_en),
+          .fsw_tim_load      (fsw_tim_load),
+          .fsw_pullin_req    (fsw_pullin_req),
+          .fsw_ref_hold      (fsw_ref_hold),
+          .ref_load_m1       (ref_load_m1),
+          .ref_interval_m1   (ref_interval_m1_q),
+          .ref_urgent_level  (ref_urgent_level),
+          .ref_postpone_level(ref_postpone_level),
+          .ref_refab_level   (ref_refab_level),
+          .dfi_acc_valid     (dfi_acc_valid),
+          .dfi_acc_cmd       (dfi_acc_cmd),
+          .dfi_acc_rank      (dfi_acc_rank),
+          .dfi_acc_bank      (dfi_acc_bank),
+          .acc_valid_q1      (acc_valid_q1),
+          .acc_rank_q1       (acc_rank_q1),
+          .acc_bank_q1       (acc_bank_q1),
+          .mask_wide_s0      (mask_rank_s0[rank]),
+          .mask_any_s0       (mask_any_s0[rank]),
+          .tim_refpb_ready   (tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS]),
+          .tim_refab_ready   (tim_refab_ready[rank]),
+          .tim_bank_open     (tim_bank_open[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS]),
+          .sched_bank_busy   (sched_bank_busy[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS]),
+          .rank_cand_s0      (rank_cand_s0[rank]),
+          .rank_refab_s0     (rank_refab_s0[rank]),
+          .rank_urgent_s0    (rank_urgent_s0[rank]),
+          .rank_bank_s0      (rank_bank_s0[rank*PDM_BANK_W+:PDM_BANK_W]),
+          .rank_settled      (rank_settled[rank]),
+          .rank_debt         (ref_debt[rank*DEBT_W+:DEBT_W]),
+          .rank_block        (ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS])
+      );
     end
   endgenerate
 
@@ -500,8 +385,9 @@ module pdm_refresh (
   end
 
   assign mrr_rank_s0 = !mr4_pending_q[0];
-  assign mrr_cand_s0 = fsw_traffic_en && cfg_mr4_en && (|(mr4_pending_q & ref_rank_used)) &&
-      !mrr_wait_q && tim_mrr_ready[mrr_rank_s0] && !mask_rank_s0[mrr_rank_s0] && !mask_bus_s0;
+  assign mrr_cand_s0 = fsw_traffic_en && !fsw_ref_hold && cfg_mr4_en &&
+      (|(mr4_pending_q & ref_rank_used)) && !mrr_wait_q && tim_mrr_ready[mrr_rank_s0] &&
+      !mask_rank_s0[mrr_rank_s0] && !mask_bus_s0;
 
   // ===========================================================================
   // ZQ calibration
@@ -571,20 +457,44 @@ module pdm_refresh (
     end
   end
 
+  // A calibration already started is latched during the hold-off, because the
+  // hold ends only when no calibration is in progress.
   assign zq_cand_s0 = fsw_traffic_en && cfg_zq_en && zq_active_q &&
-      (zq_latch_q ? tim_zql_ready[zq_rank_q] : tim_mr_ready[zq_rank_q]) &&
+      (zq_latch_q ? tim_zql_ready[zq_rank_q] : (tim_mr_ready[zq_rank_q] && !fsw_ref_hold)) &&
       !mask_rank_s0[zq_rank_q];
+
+  // ===========================================================================
+  // Sequencer port command
+  // ===========================================================================
+  // The port command is rank-wide, so its accept masks the copies picked in
+  // the two cycles before, and the sequencer drops it in the next cycle.
+  wire port_mrw_s0;
+  wire port_prea_s0;
+  wire port_cand_s0;
+  reg  pick_port_s1;
+  reg  ref_port_s2;
+
+  assign port_mrw_s0 = (fsw_seq_cmd == PDM_CMD_MRW) && tim_mr_ready[fsw_seq_rank] &&
+      !mask_rank_s0[fsw_seq_rank];
+  assign port_prea_s0 = (fsw_seq_cmd == PDM_CMD_PREA) && tim_prea_ready[fsw_seq_rank] &&
+      !mask_any_s0[fsw_seq_rank];
+  assign port_cand_s0 = fsw_seq_valid && (port_mrw_s0 || port_prea_s0);
 
   // ===========================================================================
   // Command pick, stage 0
   // ===========================================================================
   reg                   pick_valid_s0;
+  reg                   pick_port_s0;
   reg                   pick_urgent_s0;
   reg  [ PDM_CMD_W-1:0] pick_cmd_s0;
   reg                   pick_rank_s0;
   reg  [PDM_BANK_W-1:0] pick_bank_s0;
+  reg  [ PDM_MRF_W-1:0] pick_mrf_s0;
+  reg  [ PDM_MRV_W-1:0] pick_mrv_s0;
   wire                  pick_first_s0;
   wire                  pick_second_s0;
+  wire [ PDM_CMD_W-1:0] pick_first_cmd_s0;
+  wire [ PDM_CMD_W-1:0] pick_second_cmd_s0;
   wire [PDM_BANK_W-1:0] pick_first_bank_s0;
   wire [PDM_BANK_W-1:0] pick_second_bank_s0;
   reg                   pick_valid_s1;
@@ -592,27 +502,45 @@ module pdm_refresh (
   reg  [ PDM_CMD_W-1:0] pick_cmd_s1;
   reg                   pick_rank_s1;
   reg  [PDM_BANK_W-1:0] pick_bank_s1;
+  reg  [ PDM_MRF_W-1:0] pick_mrf_s1;
+  reg  [ PDM_MRV_W-1:0] pick_mrv_s1;
 
   // Rank order
-  // A rank whose REFPB is already in stage 1 goes second, so the other rank
+  // A rank whose refresh is already in stage 1 goes second, so the other rank
   // fills the tPBR2PBR gap instead of a pick that the rank mask will drop.
-  assign pick_first_s0 = pick_valid_s1 && (pick_cmd_s1 == PDM_CMD_REFPB) && !pick_rank_s1;
+  assign pick_first_s0 = pick_valid_s1 && !pick_port_s1 && !pick_rank_s1 &&
+      ((pick_cmd_s1 == PDM_CMD_REFPB) || (pick_cmd_s1 == PDM_CMD_REFAB));
   assign pick_second_s0 = !pick_first_s0;
-  assign pick_first_bank_s0 = pick_first_s0 ? rank_target[PDM_BANK_W+:PDM_BANK_W] :
-      rank_target[0+:PDM_BANK_W];
-  assign pick_second_bank_s0 = pick_first_s0 ? rank_target[0+:PDM_BANK_W] :
-      rank_target[PDM_BANK_W+:PDM_BANK_W];
+  assign pick_first_cmd_s0 = rank_refab_s0[pick_first_s0] ? PDM_CMD_REFAB : PDM_CMD_REFPB;
+  assign pick_second_cmd_s0 = rank_refab_s0[pick_second_s0] ? PDM_CMD_REFAB : PDM_CMD_REFPB;
+  assign pick_first_bank_s0 = rank_refab_s0[pick_first_s0] ? {PDM_BANK_W{1'b0}} :
+      rank_bank_s0[pick_first_s0*PDM_BANK_W+:PDM_BANK_W];
+  assign pick_second_bank_s0 = rank_refab_s0[pick_second_s0] ? {PDM_BANK_W{1'b0}} :
+      rank_bank_s0[pick_second_s0*PDM_BANK_W+:PDM_BANK_W];
 
+  // Port command, urgent refresh, ZQ, MRR, then refresh that yields to traffic
   always @(*) begin
     pick_valid_s0  = 1'b1;
+    pick_port_s0   = 1'b0;
     pick_urgent_s0 = 1'b0;
-    pick_cmd_s0    = PDM_CMD_REFPB;
+    pick_cmd_s0    = pick_first_cmd_s0;
     pick_rank_s0   = pick_first_s0;
     pick_bank_s0   = pick_first_bank_s0;
-    if (rank_cand_s0[pick_first_s0] && rank_urgent_s0[pick_first_s0]) begin
+    pick_mrf_s0    = {PDM_MRF_W{1'b0}};
+    pick_mrv_s0    = {PDM_MRV_W{1'b0}};
+    if (port_cand_s0) begin
+      pick_port_s0   = 1'b1;
+      pick_urgent_s0 = 1'b1;
+      pick_cmd_s0    = fsw_seq_cmd;
+      pick_rank_s0   = fsw_seq_rank;
+      pick_bank_s0   = {PDM_BANK_W{1'b0}};
+      pick_mrf_s0    = fsw_seq_mrf;
+      pick_mrv_s0    = fsw_seq_mrv;
+    end else if (rank_cand_s0[pick_first_s0] && rank_urgent_s0[pick_first_s0]) begin
       pick_urgent_s0 = 1'b1;
     end else if (rank_cand_s0[pick_second_s0] && rank_urgent_s0[pick_second_s0]) begin
       pick_urgent_s0 = 1'b1;
+      pick_cmd_s0    = pick_second_cmd_s0;
       pick_rank_s0   = pick_second_s0;
       pick_bank_s0   = pick_second_bank_s0;
     end else if (zq_cand_s0) begin
@@ -623,9 +551,11 @@ module pdm_refresh (
       pick_cmd_s0  = PDM_CMD_MRR;
       pick_rank_s0 = mrr_rank_s0;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
+      pick_mrf_s0  = PDM_MRF_REF_RATE;
     end else if (rank_cand_s0[pick_first_s0]) begin
       pick_rank_s0 = pick_first_s0;
     end else if (rank_cand_s0[pick_second_s0]) begin
+      pick_cmd_s0  = pick_second_cmd_s0;
       pick_rank_s0 = pick_second_s0;
       pick_bank_s0 = pick_second_bank_s0;
     end else begin
@@ -634,67 +564,102 @@ module pdm_refresh (
   end
 
   // ===========================================================================
-  // Stage 1 and presented command
+  // Stage 1
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1  <= 1'b0;
+      pick_port_s1   <= 1'b0;
       pick_urgent_s1 <= 1'b0;
       pick_cmd_s1    <= PDM_CMD_NOP;
       pick_rank_s1   <= 1'b0;
       pick_bank_s1   <= {PDM_BANK_W{1'b0}};
+      pick_mrf_s1    <= {PDM_MRF_W{1'b0}};
+      pick_mrv_s1    <= {PDM_MRV_W{1'b0}};
     end else begin
       pick_valid_s1  <= pick_valid_s0;
+      pick_port_s1   <= pick_valid_s0 && pick_port_s0;
       pick_urgent_s1 <= pick_urgent_s0;
       pick_cmd_s1    <= pick_cmd_s0;
       pick_rank_s1   <= pick_rank_s0;
       pick_bank_s1   <= pick_bank_s0;
+      pick_mrf_s1    <= pick_mrf_s0;
+      pick_mrv_s1    <= pick_mrv_s0;
     end
   end
 
   // Last mask: a conflicting accept in this cycle drops the pick, and stage 0
   // tries again from fresh ready bits.
+  wire pick_whole_rank_s1;
   wire mask_s1;
+  wire pick_go_s1;
 
+  assign pick_whole_rank_s1 = (pick_cmd_s1 == PDM_CMD_REFAB) || (pick_cmd_s1 == PDM_CMD_PREA);
   assign mask_s1 = dfi_acc_valid && (((dfi_acc_rank == pick_rank_s1) && (acc_rank_wide_now ||
-      ((pick_cmd_s1 == PDM_CMD_REFPB) && (dfi_acc_bank == pick_bank_s1)))) ||
+      pick_whole_rank_s1 || ((pick_cmd_s1 == PDM_CMD_REFPB) && (dfi_acc_bank == pick_bank_s1)))) ||
       ((pick_cmd_s1 == PDM_CMD_MRR) && acc_bus_now));
 
+  // Own commands stop at once when traffic stops or the hold-off starts, except
+  // the ZQLATCH of a calibration in progress. The port command goes on.
+  assign pick_go_s1 = pick_port_s1 || (fsw_traffic_en &&
+                                       (!fsw_ref_hold || (pick_cmd_s1 == PDM_CMD_ZQLATCH)));
+
+  // ===========================================================================
+  // Stage 2 and presented command
+  // ===========================================================================
   reg                  ref_valid_s2;
   reg                  ref_urgent_s2;
   reg [ PDM_CMD_W-1:0] ref_cmd_s2;
   reg                  ref_rank_s2;
   reg [PDM_BANK_W-1:0] ref_bank_s2;
+  reg [ PDM_MRF_W-1:0] ref_mrf_s2;
+  reg [ PDM_MRV_W-1:0] ref_mrv_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_valid_s2  <= 1'b0;
+      ref_port_s2   <= 1'b0;
       ref_urgent_s2 <= 1'b0;
       ref_cmd_s2    <= PDM_CMD_NOP;
       ref_rank_s2   <= 1'b0;
       ref_bank_s2   <= {PDM_BANK_W{1'b0}};
+      ref_mrf_s2    <= {PDM_MRF_W{1'b0}};
+      ref_mrv_s2    <= {PDM_MRV_W{1'b0}};
     end else begin
-      ref_valid_s2  <= pick_valid_s1 && !mask_s1 && fsw_traffic_en;
+      ref_valid_s2  <= pick_valid_s1 && !mask_s1 && pick_go_s1;
+      ref_port_s2   <= pick_port_s1 && !mask_s1;
       ref_urgent_s2 <= pick_urgent_s1;
       ref_cmd_s2    <= pick_cmd_s1;
       ref_rank_s2   <= pick_rank_s1;
       ref_bank_s2   <= pick_bank_s1;
+      ref_mrf_s2    <= pick_mrf_s1;
+      ref_mrv_s2    <= pick_mrv_s1;
     end
   end
 
-  // The valid is cut at once when traffic stops, because the sequencer owns
-  // the command bus from that cycle on.
-  assign ref_cmd_valid  = ref_valid_s2 && fsw_traffic_en;
+  // The valid of an own command is cut at once when traffic stops, because the
+  // sequencer owns the command bus from that cycle on.
+  wire ref_own_go;
+
+  assign ref_own_go     = fsw_traffic_en && (!fsw_ref_hold || (ref_cmd_s2 == PDM_CMD_ZQLATCH));
+
+  // Presented command
+  assign ref_cmd_valid  = ref_valid_s2 && (ref_port_s2 ? fsw_seq_valid : ref_own_go);
+  assign ref_seq_accept = dfi_ref_accept && ref_port_s2;
+
   assign ref_cmd_urgent = ref_urgent_s2;
   assign ref_cmd        = ref_cmd_s2;
   assign ref_cmd_rank   = ref_rank_s2;
   assign ref_cmd_bank   = ref_bank_s2;
-  assign ref_cmd_mrf    = (ref_cmd_s2 == PDM_CMD_MRR) ? PDM_MRF_REF_RATE : {PDM_MRF_W{1'b0}};
+  assign ref_cmd_mrf    = ref_mrf_s2;
+  assign ref_cmd_mrv    = ref_mrv_s2;
 
-  // REFAB is not issued by this engine, and the port stays for the fixed
-  // interface.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PDM_NUM_RANKS-1:0] ref_unused_refab = tim_refab_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ===========================================================================
+  // Quiet
+  // ===========================================================================
+  wire ref_own_busy;
+
+  assign ref_own_busy = (pick_valid_s1 && !pick_port_s1) || (ref_valid_s2 && !ref_port_s2);
+  assign ref_quiet    = fsw_ref_hold && !ref_own_busy && !zq_latch_q && !mrr_wait_q;
 
 endmodule

@@ -6,6 +6,12 @@ module pdm_refresh_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        fsw_traffic_en,
+    input logic        fsw_ref_hold,
+    input logic        fsw_seq_valid,
+    input logic [ 3:0] fsw_seq_cmd,
+    input logic        fsw_seq_rank,
+    input logic [ 3:0] fsw_seq_mrf,
+    input logic [ 7:0] fsw_seq_mrv,
     input logic        cfg_two_ranks,
     input logic        cfg_ref_en,
     input logic        cfg_mr4_en,
@@ -13,6 +19,8 @@ module pdm_refresh_checker (
     input logic [ 6:0] cfg_postpone,
     input logic [ 6:0] cfg_urgent,
     input logic [15:0] tim_refpb_ready,
+    input logic [ 1:0] tim_refab_ready,
+    input logic [ 1:0] tim_prea_ready,
     input logic [ 1:0] tim_mr_ready,
     input logic [ 1:0] tim_mrr_ready,
     input logic [ 1:0] tim_zql_ready,
@@ -23,10 +31,14 @@ module pdm_refresh_checker (
     input logic        dfi_ref_accept,
     input logic        dfi_mrr_valid,
     input logic        ref_cmd_valid,
+    input logic        ref_cmd_urgent,
     input logic [ 3:0] ref_cmd,
     input logic        ref_cmd_rank,
     input logic [ 2:0] ref_cmd_bank,
     input logic [ 3:0] ref_cmd_mrf,
+    input logic [ 7:0] ref_cmd_mrv,
+    input logic        ref_seq_accept,
+    input logic        ref_quiet,
     input logic [15:0] ref_block,
     input logic [15:0] ref_debt
 );
@@ -43,6 +55,8 @@ module pdm_refresh_checker (
 
   // Ready bits of the last two cycles, and accepts of the last three
   logic [15:0] refpb_ready_q[      1:2];
+  logic [ 1:0] refab_ready_q[      1:2];
+  logic [ 1:0] prea_ready_q [      1:2];
   logic [ 1:0] mr_ready_q   [      1:2];
   logic [ 1:0] mrr_ready_q  [      1:2];
   logic [ 1:0] zql_ready_q  [      1:2];
@@ -65,6 +79,8 @@ module pdm_refresh_checker (
     if (!rst_n) begin
       for (int i = 1; i <= 2; i++) begin
         refpb_ready_q[i] <= '0;
+        refab_ready_q[i] <= '0;
+        prea_ready_q[i]  <= '0;
         mr_ready_q[i]    <= '0;
         mrr_ready_q[i]   <= '0;
         zql_ready_q[i]   <= '0;
@@ -78,10 +94,14 @@ module pdm_refresh_checker (
       end
     end else begin
       refpb_ready_q[1] <= tim_refpb_ready;
+      refab_ready_q[1] <= tim_refab_ready;
+      prea_ready_q[1]  <= tim_prea_ready;
       mr_ready_q[1]    <= tim_mr_ready;
       mrr_ready_q[1]   <= tim_mrr_ready;
       zql_ready_q[1]   <= tim_zql_ready;
       refpb_ready_q[2] <= refpb_ready_q[1];
+      refab_ready_q[2] <= refab_ready_q[1];
+      prea_ready_q[2]  <= prea_ready_q[1];
       mr_ready_q[2]    <= mr_ready_q[1];
       mrr_ready_q[2]   <= mrr_ready_q[1];
       zql_ready_q[2]   <= zql_ready_q[1];
@@ -102,13 +122,18 @@ module pdm_refresh_checker (
 
   logic rank_conflict;
   logic bus_conflict;
+  logic whole_rank;
+
+  // REFAB and PREA are masked by every command of their rank
+  assign whole_rank = (ref_cmd == PDM_CMD_REFAB) || (ref_cmd == PDM_CMD_PREA);
 
   always_comb begin
     rank_conflict = 1'b0;
     bus_conflict  = 1'b0;
     for (int i = 1; i <= HISTORY; i++) begin
       rank_conflict |= hist_valid_q[i] && (hist_rank_q[i] == ref_cmd_rank) &&
-          (hist_wide_q[i] || ((ref_cmd == PDM_CMD_REFPB) && (hist_bank_q[i] == ref_cmd_bank)));
+          (hist_wide_q[i] || whole_rank ||
+           ((ref_cmd == PDM_CMD_REFPB) && (hist_bank_q[i] == ref_cmd_bank)));
       bus_conflict |= hist_bus_q[i];
     end
   end
@@ -117,11 +142,17 @@ module pdm_refresh_checker (
   // Accepted refresh commands
   // ===========================================================================
   logic ref_acc_refpb;
+  logic ref_acc_refab;
+  logic ref_acc_mrw;
+  logic ref_acc_prea;
   logic ref_acc_mrr;
   logic ref_acc_zqstart;
   logic ref_acc_zqlatch;
 
   assign ref_acc_refpb   = dfi_ref_accept && (ref_cmd == PDM_CMD_REFPB);
+  assign ref_acc_refab   = dfi_ref_accept && (ref_cmd == PDM_CMD_REFAB);
+  assign ref_acc_mrw     = dfi_ref_accept && (ref_cmd == PDM_CMD_MRW);
+  assign ref_acc_prea    = dfi_ref_accept && (ref_cmd == PDM_CMD_PREA);
   assign ref_acc_mrr     = dfi_ref_accept && (ref_cmd == PDM_CMD_MRR);
   assign ref_acc_zqstart = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQSTART);
   assign ref_acc_zqlatch = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQLATCH);
@@ -131,6 +162,20 @@ module pdm_refresh_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ref_acc_refpb |-> refpb_ready_q[2][{
     ref_cmd_rank, ref_cmd_bank
   }]);
+
+  // The REFAB ready of the timing engine leaves out each bank's tRPpb and
+  // tRFCpb, so every bank's REFPB ready is required as well.
+  a_refab_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_refab |-> refab_ready_q[2][ref_cmd_rank] &&
+      (&refpb_ready_q[2][ref_cmd_rank*8+:8]));
+
+  a_mrw_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrw |-> mr_ready_q[2][ref_cmd_rank]);
+
+  a_prea_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_prea |-> prea_ready_q[2][ref_cmd_rank]);
 
   a_mrr_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,21 +199,32 @@ module pdm_refresh_checker (
   // ===========================================================================
   // Presented commands
   // ===========================================================================
+  logic port_cmd;
+  logic own_valid;
+
+  assign port_cmd  = (ref_cmd == PDM_CMD_MRW) || (ref_cmd == PDM_CMD_PREA);
+  assign own_valid = ref_cmd_valid && !port_cmd;
+
   a_quiet_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !ref_cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !own_valid);
+
+  // Only the latch of a calibration already started goes out during the hold-off
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_ref_hold && own_valid |-> (ref_cmd == PDM_CMD_ZQLATCH));
 
   a_rank_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ref_cmd_valid && ref_cmd_rank |-> cfg_two_ranks);
+  assert property (@(posedge clk) disable iff (!rst_n) own_valid && ref_cmd_rank |-> cfg_two_ranks);
 
   a_cmd_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_cmd_valid |-> (ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_MRR) ||
-      (ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH));
+      ref_cmd_valid |-> (ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB) ||
+      (ref_cmd == PDM_CMD_MRR) || (ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH) ||
+      port_cmd);
 
-  a_refpb_enabled :
+  a_refresh_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_cmd_valid && (ref_cmd == PDM_CMD_REFPB) |-> cfg_ref_en);
+      ref_cmd_valid && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) |-> cfg_ref_en);
 
   a_mrr_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,12 +242,48 @@ module pdm_refresh_checker (
     ref_cmd_rank, ref_cmd_bank
   }]);
 
-  a_block_two_per_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+  a_refab_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && (ref_cmd == PDM_CMD_REFAB) |-> &ref_block[ref_cmd_rank*8+:8]);
+
+  // Up to two banks for REFPB, or every bank of the rank for REFAB
+  a_block_per_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) (($countones(
       ref_block[7:0]
-  ) <= 2) && ($countones(
+  ) <= 2) || (&ref_block[7:0])) && (($countones(
       ref_block[15:8]
-  ) <= 2));
+  ) <= 2) || (&ref_block[15:8])));
+
+  // ===========================================================================
+  // Sequencer port command
+  // ===========================================================================
+  logic port_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_taken_q <= 1'b0;
+    end else if (ref_seq_accept) begin
+      port_taken_q <= 1'b1;
+    end else if (!fsw_seq_valid) begin
+      port_taken_q <= 1'b0;
+    end
+  end
+
+  a_port_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && port_cmd |-> fsw_seq_valid && ref_cmd_urgent &&
+      (ref_cmd == fsw_seq_cmd) && (ref_cmd_rank == fsw_seq_rank) &&
+      ((ref_cmd != PDM_CMD_MRW) || ((ref_cmd_mrf == fsw_seq_mrf) && (ref_cmd_mrv == fsw_seq_mrv))));
+
+  a_port_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_seq_accept == (dfi_ref_accept && port_cmd));
+
+  a_port_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_seq_accept |-> !port_taken_q);
+
+  a_mrv_own :
+  assert property (@(posedge clk) disable iff (!rst_n) own_valid |-> (ref_cmd_mrv == '0));
 
   // ===========================================================================
   // Debt and rounds
@@ -252,14 +344,44 @@ module pdm_refresh_checker (
   a_second_bank :
   assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above_q) == 2'b00);
 
-  // Only the first bank of the next round may be blocked while it is
-  // already refreshed in this round.
+  // Every bank is held only from a debt within four of POSTPONE
+  localparam int REFAB_MARGIN = 4;
+
+  logic [1:0] all_now;
+  logic [1:0] all_q;
+  logic [1:0] near_q;
+
+  assign all_now[0] = &ref_block[7:0];
+  assign all_now[1] = &ref_block[15:8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_q  <= '0;
+      near_q <= '0;
+    end else begin
+      all_q     <= all_now;
+      near_q[0] <= int'(ref_debt[7:0]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN;
+      near_q[1] <= int'(ref_debt[15:8]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN;
+    end
+  end
+
+  a_all_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) (all_now & ~all_q & ~near_q) == 2'b00);
+
+  // A REFAB never takes a rank past the pull-in limit
+  a_refab_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_acc_refab |-> int'(ref_debt[ref_cmd_rank*8+:8]) >= PULLIN_BANKS);
+
+  // Only the first bank of the next round may be blocked for REFPB while it
+  // is already refreshed in this round.
+  logic [1:0] round_overlap;
+
+  assign round_overlap[0] = $countones(ref_block[7:0] & round_q[0]) > 1;
+  assign round_overlap[1] = $countones(ref_block[15:8] & round_q[1]) > 1;
+
   a_block_in_round :
-  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
-      ref_block[7:0] & round_q[0]
-  ) <= 1) && ($countones(
-      ref_block[15:8] & round_q[1]
-  ) <= 1));
+  assert property (@(posedge clk) disable iff (!rst_n) (round_overlap & ~all_now) == 2'b00);
 
   a_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -302,12 +424,22 @@ module pdm_refresh_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_acc_zqlatch |-> zq_open_q && (zq_rank_q == ref_cmd_rank));
 
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_quiet |-> fsw_ref_hold && !own_valid && !mrr_open_q && !zq_open_q);
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .fsw_traffic_en (fsw_traffic_en),
+    .fsw_ref_hold   (fsw_ref_hold),
+    .fsw_seq_valid  (fsw_seq_valid),
+    .fsw_seq_cmd    (fsw_seq_cmd),
+    .fsw_seq_rank   (fsw_seq_rank),
+    .fsw_seq_mrf    (fsw_seq_mrf),
+    .fsw_seq_mrv    (fsw_seq_mrv),
     .cfg_two_ranks  (cfg_two_ranks),
     .cfg_ref_en     (cfg_ref_en),
     .cfg_mr4_en     (cfg_mr4_en),
@@ -315,6 +447,8 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_postpone   (cfg_postpone),
     .cfg_urgent     (cfg_urgent),
     .tim_refpb_ready(tim_refpb_ready),
+    .tim_refab_ready(tim_refab_ready),
+    .tim_prea_ready (tim_prea_ready),
     .tim_mr_ready   (tim_mr_ready),
     .tim_mrr_ready  (tim_mrr_ready),
     .tim_zql_ready  (tim_zql_ready),
@@ -325,10 +459,14 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .dfi_ref_accept (dfi_ref_accept),
     .dfi_mrr_valid  (dfi_mrr_valid),
     .ref_cmd_valid  (ref_cmd_valid),
+    .ref_cmd_urgent (ref_cmd_urgent),
     .ref_cmd        (ref_cmd),
     .ref_cmd_rank   (ref_cmd_rank),
     .ref_cmd_bank   (ref_cmd_bank),
     .ref_cmd_mrf    (ref_cmd_mrf),
+    .ref_cmd_mrv    (ref_cmd_mrv),
+    .ref_seq_accept (ref_seq_accept),
+    .ref_quiet      (ref_quiet),
     .ref_block      (ref_block),
     .ref_debt       (ref_debt)
 );

@@ -1,0 +1,287 @@
+// =============================================================================
+// pdm_refresh_rank.v : refresh tick, debt and bank plan of one rank
+// =============================================================================
+
+module pdm_refresh_rank #(
+    parameter [0:0] RANK = 1'b0
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        rank_running,
+    input  wire        fsw_traffic_en,
+    input  wire        fsw_tim_load,
+    input  wire        fsw_pullin_req,
+    input  wire        fsw_ref_hold,
+    input  wire [17:0] ref_load_m1,
+    input  wire [17:0] ref_interval_m1,
+    input  wire [ 7:0] ref_urgent_level,
+    input  wire [ 7:0] ref_postpone_level,
+    input  wire [ 7:0] ref_refab_level,
+    input  wire        dfi_acc_valid,
+    input  wire [ 3:0] dfi_acc_cmd,
+    input  wire        dfi_acc_rank,
+    input  wire [ 2:0] dfi_acc_bank,
+    input  wire        acc_valid_q1,
+    input  wire        acc_rank_q1,
+    input  wire [ 2:0] acc_bank_q1,
+    input  wire        mask_wide_s0,
+    input  wire        mask_any_s0,
+    input  wire [ 7:0] tim_refpb_ready,
+    input  wire        tim_refab_ready,
+    input  wire [ 7:0] tim_bank_open,
+    input  wire [ 7:0] sched_bank_busy,
+    output wire        rank_cand_s0,
+    output wire        rank_refab_s0,
+    output wire        rank_urgent_s0,
+    output wire [ 2:0] rank_bank_s0,
+    output wire        rank_settled,
+    output wire [ 7:0] rank_debt,
+    output wire [ 7:0] rank_block
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer TICK_W = PDM_TREFI_W + 2;
+  localparam integer DEBT_W = PDM_DEBT_W + 1;
+  localparam integer PULLIN_BANKS = 8;
+
+  // The debt register holds the debt plus the pull-in limit, so a rank that is
+  // fully pulled in reads zero and no signed arithmetic is needed.
+  localparam [DEBT_W-1:0] DEBT_ZERO = PULLIN_BANKS[DEBT_W-1:0];
+  localparam [DEBT_W-1:0] DEBT_FLOOR = {DEBT_W{1'b0}};
+  localparam [DEBT_W-1:0] DEBT_REFAB = PDM_NUM_BANKS[DEBT_W-1:0];
+  localparam [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
+  localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
+  localparam [PDM_NUM_BANKS-1:0] BANK_ONE = {{(PDM_NUM_BANKS - 1) {1'b0}}, 1'b1};
+
+  function [PDM_BANK_W-1:0] first_bank;
+    input [PDM_NUM_BANKS-1:0] banks;
+    integer i;
+    begin
+      first_bank = {PDM_BANK_W{1'b0}};
+      for (i = PDM_NUM_BANKS - 1; i >= 0; i = i - 1) begin
+        if (banks[i]) begin
+          first_bank = i[PDM_BANK_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tick timer
+  // ===========================================================================
+  reg  [TICK_W-1:0] tick_count_q;
+  wire              tick;
+
+  // A shorter interval after a rate change or at the start of a clock change
+  // cuts the current count at once instead of waiting for the old, longer
+  // interval to run out.
+  assign tick = rank_running && !fsw_tim_load && (tick_count_q == {TICK_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= {TICK_W{1'b0}};
+    end else if (fsw_tim_load) begin
+      tick_count_q <= ref_load_m1;
+    end else if (rank_running) begin
+      if (tick_count_q == {TICK_W{1'b0}}) begin
+        tick_count_q <= ref_interval_m1;
+      end else if (tick_count_q > ref_interval_m1) begin
+        tick_count_q <= ref_interval_m1;
+      end else begin
+        tick_count_q <= tick_count_q - TICK_ONE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Debt
+  // ===========================================================================
+  reg  [DEBT_W-1:0] debt_q;
+  reg  [DEBT_W-1:0] debt_d;
+  wire              acc_own;
+  wire              acc_own_refpb;
+  wire              acc_own_refab;
+
+  assign acc_own       = dfi_acc_valid && (dfi_acc_rank == RANK);
+  assign acc_own_refpb = acc_own && (dfi_acc_cmd == PDM_CMD_REFPB);
+  assign acc_own_refab = acc_own && (dfi_acc_cmd == PDM_CMD_REFAB);
+
+  always @(*) begin
+    debt_d = debt_q;
+    if (fsw_tim_load ? rank_running : tick) begin
+      debt_d = debt_d + DEBT_ONE;
+    end
+    if (acc_own_refpb) begin
+      debt_d = debt_d - DEBT_ONE;
+    end
+    if (acc_own_refab) begin
+      debt_d = debt_d - DEBT_REFAB;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= DEBT_ZERO;
+    end else begin
+      debt_q <= debt_d;
+    end
+  end
+
+  // ===========================================================================
+  // Round
+  // ===========================================================================
+  reg  [PDM_NUM_BANKS-1:0] round_done_q;
+  wire [PDM_NUM_BANKS-1:0] round_done_now;
+
+  assign round_done_now = round_done_q | ({{(PDM_NUM_BANKS - 1) {1'b0}}, acc_own_refpb} <<
+                                          dfi_acc_bank);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_done_q <= {PDM_NUM_BANKS{1'b0}};
+    end else if (acc_own_refab || (&round_done_now)) begin
+      round_done_q <= {PDM_NUM_BANKS{1'b0}};
+    end else begin
+      round_done_q <= round_done_now;
+    end
+  end
+
+  // ===========================================================================
+  // All-bank fallback
+  // ===========================================================================
+  // Per-bank refresh falls behind when tPBR2PBR fills nearly the whole
+  // per-bank interval or traffic keeps the rank busy. Once the debt comes
+  // within the margin of POSTPONE every bank is held, and the next refresh is
+  // one REFAB. The debt must be at least eight, so a REFAB never runs ahead of
+  // the pull-in limit.
+  reg  refab_mode_q;
+  wire refab_want;
+
+  assign refab_want = rank_running && !fsw_ref_hold && (debt_q >= ref_refab_level) &&
+      (debt_q >= DEBT_REFAB);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refab_mode_q <= 1'b0;
+    end else if (!rank_running || fsw_ref_hold || acc_own_refab) begin
+      refab_mode_q <= 1'b0;
+    end else if (refab_want) begin
+      refab_mode_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Target and ahead banks
+  // ===========================================================================
+  reg                      target_valid_q;
+  reg  [   PDM_BANK_W-1:0] target_q;
+  reg                      ahead_valid_q;
+  reg                      ahead_next_q;
+  reg  [   PDM_BANK_W-1:0] ahead_q;
+  wire                     need;
+  wire                     behind;
+  wire                     planning;
+  wire                     target_refreshed;
+  wire                     ahead_refreshed;
+  wire [PDM_NUM_BANKS-1:0] target_bit;
+  wire [PDM_NUM_BANKS-1:0] ahead_bit;
+  wire [PDM_NUM_BANKS-1:0] bank_left;
+  wire [PDM_NUM_BANKS-1:0] bank_free;
+  wire [PDM_NUM_BANKS-1:0] bank_idle;
+  wire [PDM_NUM_BANKS-1:0] bank_closed;
+  wire [   PDM_BANK_W-1:0] first_closed;
+  wire [   PDM_BANK_W-1:0] first_idle;
+  wire [   PDM_BANK_W-1:0] first_free;
+  wire [   PDM_BANK_W-1:0] choice;
+
+  assign need = rank_running && ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_FLOOR)));
+  assign behind = rank_running && (debt_q > ref_urgent_level);
+  assign planning = !refab_mode_q && !fsw_ref_hold;
+  assign target_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
+  assign ahead_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, ahead_valid_q} << ahead_q;
+
+  // When the target is the last bank of the round, the ahead bank is taken
+  // from the next round. It stays out of the candidates until it becomes the
+  // target, which happens at the REFPB that ends the round.
+  assign bank_left = ~round_done_q & ~target_bit;
+  assign bank_free = target_valid_q ? ((|bank_left) ? bank_left : ~target_bit) : ~round_done_q;
+  assign bank_idle = bank_free & ~sched_bank_busy;
+  assign bank_closed = bank_idle & ~tim_bank_open;
+
+  // Prefer idle closed banks, then idle banks, then any bank left in the round
+  assign first_closed = first_bank(bank_closed);
+  assign first_idle = first_bank(bank_idle);
+  assign first_free = first_bank(bank_free);
+  assign choice = (|bank_closed) ? first_closed : (|bank_idle) ? first_idle : first_free;
+
+  assign target_refreshed = acc_own_refpb && (dfi_acc_bank == target_q);
+  assign ahead_refreshed = acc_own_refpb && (dfi_acc_bank == ahead_q);
+
+  // A second bank is held only while the debt is above URGENT, so the
+  // scheduler can close it while the first waits out tPBR2PBR. Below that
+  // level a second held bank would keep its traffic off for a whole interval.
+  // Either bank may be refreshed first, and the ahead bank moves up at the
+  // target's REFPB. The hold-off releases both banks to traffic.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_valid_q <= 1'b0;
+      target_q       <= {PDM_BANK_W{1'b0}};
+      ahead_valid_q  <= 1'b0;
+      ahead_next_q   <= 1'b0;
+      ahead_q        <= {PDM_BANK_W{1'b0}};
+    end else if (!rank_running || fsw_ref_hold || acc_own_refab) begin
+      target_valid_q <= 1'b0;
+      ahead_valid_q  <= 1'b0;
+    end else if (target_valid_q && target_refreshed) begin
+      target_valid_q <= ahead_valid_q;
+      target_q       <= ahead_q;
+      ahead_valid_q  <= 1'b0;
+    end else if (ahead_valid_q && ahead_refreshed) begin
+      ahead_valid_q <= 1'b0;
+    end else if (!target_valid_q && need && planning) begin
+      target_valid_q <= 1'b1;
+      target_q       <= choice;
+    end else if (target_valid_q && !ahead_valid_q && behind && planning) begin
+      ahead_valid_q <= 1'b1;
+      ahead_next_q  <= ~|bank_left;
+      ahead_q       <= choice;
+    end
+  end
+
+  // ===========================================================================
+  // Candidate
+  // ===========================================================================
+  wire [PDM_NUM_BANKS-1:0] bank_masked;
+  wire [PDM_NUM_BANKS-1:0] bank_cand;
+  wire                     refpb_cand;
+  wire                     refab_cand;
+
+  assign bank_masked = ({PDM_NUM_BANKS{acc_valid_q1 && (acc_rank_q1 == RANK)}} &
+                        (BANK_ONE << acc_bank_q1)) | ({PDM_NUM_BANKS{acc_own}} &
+                                                      (BANK_ONE << dfi_acc_bank));
+  assign bank_cand = (target_bit | (ahead_next_q ? {PDM_NUM_BANKS{1'b0}} : ahead_bit)) &
+      tim_refpb_ready & ~bank_masked;
+  assign refpb_cand = !refab_mode_q && need && (|bank_cand) && !mask_wide_s0;
+
+  // The timing engine's REFAB ready covers the rank's closed banks and rank
+  // timers only, so every bank's REFPB ready is required as well for tRPpb
+  // and tRFCpb of each bank.
+  assign refab_cand = refab_mode_q && tim_refab_ready && (&tim_refpb_ready) && !mask_any_s0;
+
+  assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && (refpb_cand || refab_cand);
+  assign rank_refab_s0 = refab_mode_q;
+  assign rank_urgent_s0 = refab_mode_q || fsw_pullin_req || (debt_q >= ref_urgent_level) ||
+      (debt_q >= ref_postpone_level);
+  assign rank_bank_s0 = bank_cand[target_q] ? target_q : ahead_q;
+  assign rank_settled = !rank_running || (debt_q == DEBT_FLOOR);
+  assign rank_debt = debt_q;
+  assign rank_block = refab_mode_q ? {PDM_NUM_BANKS{1'b1}} : (target_bit | ahead_bit);
+
+endmodule
