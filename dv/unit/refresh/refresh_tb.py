@@ -12,13 +12,17 @@ from cocotb.triggers import FallingEdge, Timer
 # -----------------------------------------------------------------------------
 # Project encodings
 # -----------------------------------------------------------------------------
-NOP, ACT, RD, WR, PRE = 0, 1, 2, 3, 4
+NOP, ACT, RD, WR, PRE, PREA = 0, 1, 2, 3, 4, 5
 REFPB, REFAB, MRW, MRR, ZQSTART, ZQLATCH = 6, 7, 8, 9, 10, 11
 MRF_REF_RATE = 8
 RATE_4X, RATE_2X, RATE_1X, RATE_HALF, RATE_QUARTER, RATE_DERATE, RATE_HOT = range(7)
 BUS_CMDS = (RD, WR, MRR)
 # Commands that place no rule on refresh or maintenance to another bank
 RANK_FREE_CMDS = (RD, WR, PRE)
+# Commands masked by every command of their rank
+WHOLE_RANK_CMDS = (REFAB, PREA)
+# Commands of the sequencer port
+PORT_CMDS = (MRW, PREA)
 
 # Refresh interval as a multiple of TREFI, from the REF_RATE table
 RATE_FACTOR = {
@@ -34,8 +38,17 @@ RATE_FACTOR = {
 PULLIN_LIMIT = -8
 BANKS = 8
 
-# Banks of a rank blocked at once: the next bank and one closed ahead of it
+# Banks of a rank blocked at once for REFPB: the next bank and one closed
+# ahead of it. For REFAB every bank is blocked.
 BLOCK_LIMIT = 2
+ALL_BANKS = 0xFF
+
+# A rank falls back to REFAB once its debt is this close to POSTPONE
+REFAB_MARGIN = 4
+
+# Cycles a port command may wait on the random stand-ins before it counts as
+# starved
+PORT_BOUND = 200
 
 # Cycles from an MRR response to the tick timer using the new rate: the rate
 # register, the channel's worse-rate register and the interval register.
@@ -78,12 +91,24 @@ class Config:
         self.p_mr_ready = 0.5
         self.p_mrr_ready = 0.5
         self.p_zql_ready = 0.1
+        self.p_refab_ready = 0.0
+        self.p_prea_ready = 0.5
         self.p_busy = 0.5
         self.p_open = 0.5
         self.rate_script = {0: [RATE_1X], 1: [RATE_1X]}
         # Bank-state stand-in in place of random readiness and traffic
         self.device = None
         self.p_close = 0.9
+        # The stand-in's REFAB ready covers closed banks and rank timers only,
+        # as the timing engine computes it
+        self.refab_rank_only = False
+        # Sequencer: TREFI of the requested set point, port commands and the
+        # direct command path
+        self.tgt_trefi = 64
+        self.p_port = 0.0
+        self.port_cmds = PORT_CMDS
+        self.p_direct = 0.0
+        self.port_bound = PORT_BOUND
         for key, item in kwargs.items():
             if not hasattr(self, key):
                 raise ValueError(f"unknown setting {key}")
@@ -101,7 +126,13 @@ class RefreshModel:
     by the worse rate of the ranks in use. Ticks come one interval after the
     first cycle with traffic enabled and after every timing load, and a load
     while running adds one tick of debt. When the interval shrinks below the
-    time left, the wait is cut to the new interval.
+    time left, the wait is cut to the new interval. Between the PHY's
+    acknowledge and ready the interval is the shorter of those of the running
+    and the requested TREFI.
+
+    A rank whose debt is within REFAB_MARGIN of POSTPONE, and at least zero,
+    holds every bank from the next cycle until its REFAB is accepted. The
+    refresh hold-off ends that state.
     """
 
     def __init__(self, cfg):
@@ -116,6 +147,7 @@ class RefreshModel:
         self.debt = [0, 0]
         self.count = [0, 0]
         self.round = [set(), set()]
+        self.refab_mode = [False, False]
         self.mr4_count = 0
         self.mr4_pending = [False, False]
         self.mr4_pending_since = [None, None]
@@ -173,6 +205,16 @@ class RefreshModel:
                     next_count[rank] = self.interval_m1
                 else:
                     next_count[rank] = self.count[rank] - 1
+
+        # All-bank fallback, decided on the debt of this cycle
+        for rank in range(2):
+            refab_accepted = (accepted is not None and accepted[0] == REFAB
+                              and accepted[1] == rank)
+            if not self.running(rank) or inp["hold"] or refab_accepted:
+                self.refab_mode[rank] = False
+            elif (self.debt[rank] >= cfg.postpone - REFAB_MARGIN
+                  and self.debt[rank] >= 0):
+                self.refab_mode[rank] = True
 
         # Debt and round
         for rank in range(2):
@@ -263,6 +305,9 @@ class RefreshModel:
         self.derate = worse_next >= RATE_DERATE
         if load:
             self.interval_m1 = interval_cycles(cfg.trefi, self.worse) - 1
+        elif inp["window"]:
+            self.interval_m1 = min(interval_cycles(cfg.trefi, self.worse),
+                                   interval_cycles(cfg.tgt_trefi, self.worse)) - 1
         else:
             self.interval_m1 = interval_cycles(self.loaded["trefi"], self.worse) - 1
         self.worse = worse_next
@@ -288,20 +333,21 @@ NEVER = -1000
 # Spacing rules and TREFI of the test set points in cycles. Derating is not
 # modelled.
 SP_TIMING = [
-    {"tRFCpb": 56, "tPBR2PBR": 36, "tRPpb": 8, "tRRD": 4, "tRAS": 17, "tRCD": 8,
-     "tRTP": 5, "tWRPRE": 16, "TREFI": 195},
-    {"tRFCpb": 28, "tPBR2PBR": 18, "tRPpb": 4, "tRRD": 2, "tRAS": 9, "tRCD": 4,
-     "tRTP": 4, "tWRPRE": 10, "TREFI": 97},
-    {"tRFCpb": 14, "tPBR2PBR": 9, "tRPpb": 2, "tRRD": 1, "tRAS": 5, "tRCD": 2,
-     "tRTP": 4, "tWRPRE": 8, "TREFI": 48},
-    {"tRFCpb": 7, "tPBR2PBR": 5, "tRPpb": 1, "tRRD": 1, "tRAS": 3, "tRCD": 1,
-     "tRTP": 4, "tWRPRE": 8, "TREFI": 24},
+    {"tRFCpb": 56, "tPBR2PBR": 36, "tRPpb": 8, "tRPab": 9, "tRFCab": 112, "tRRD": 4,
+     "tRAS": 17, "tRCD": 8, "tRTP": 5, "tWRPRE": 16, "TREFI": 195},
+    {"tRFCpb": 28, "tPBR2PBR": 18, "tRPpb": 4, "tRPab": 5, "tRFCab": 56, "tRRD": 2,
+     "tRAS": 9, "tRCD": 4, "tRTP": 4, "tWRPRE": 10, "TREFI": 97},
+    {"tRFCpb": 14, "tPBR2PBR": 9, "tRPpb": 2, "tRPab": 3, "tRFCab": 28, "tRRD": 1,
+     "tRAS": 5, "tRCD": 2, "tRTP": 4, "tWRPRE": 8, "TREFI": 48},
+    {"tRFCpb": 7, "tPBR2PBR": 5, "tRPpb": 1, "tRPab": 2, "tRFCab": 14, "tRRD": 1,
+     "tRAS": 3, "tRCD": 1, "tRTP": 4, "tWRPRE": 8, "TREFI": 24},
 ]
 
 
 class Device:
-    """Open banks and the cycles of the last ACT, PRE and REFPB of every bank,
-    with the REFPB, ACT, PRE and column rules of the command table."""
+    """Open banks and the cycles of the last ACT, PRE, REFPB, RD and WR of
+    every bank and of the last REFAB and PREA of every rank, with the refresh,
+    ACT, PRE, PREA and column rules of the command table."""
 
     def __init__(self, timing):
         self.t = timing
@@ -311,17 +357,27 @@ class Device:
         self.last_refpb = [NEVER] * 16
         self.last_rd = [NEVER] * 16
         self.last_wr = [NEVER] * 16
+        self.last_refab = [NEVER] * 2
+        self.last_prea = [NEVER] * 2
         self.prev_state = None
 
     def state(self):
         return (list(self.open), list(self.last_act), list(self.last_pre),
-                list(self.last_refpb), list(self.last_rd), list(self.last_wr))
+                list(self.last_refpb), list(self.last_rd), list(self.last_wr),
+                list(self.last_refab), list(self.last_prea))
+
+    def rank_free(self, state, cycle, rank):
+        t = self.t
+        return (cycle - state[6][rank] >= t["tRFCab"]
+                and cycle - state[7][rank] >= t["tRPab"])
 
     def refpb_legal(self, state, cycle, rank, bank):
         opened, act, pre, refpb = state[:4]
         t = self.t
         i = 8 * rank + bank
         if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
+            return False
+        if not self.rank_free(state, cycle, rank):
             return False
         for other in range(BANKS):
             j = 8 * rank + other
@@ -331,11 +387,26 @@ class Device:
                 return False
         return True
 
+    def refab_legal(self, state, cycle, rank, rank_only=False):
+        opened, _, pre, refpb = state[:4]
+        t = self.t
+        if not self.rank_free(state, cycle, rank):
+            return False
+        for bank in range(BANKS):
+            i = 8 * rank + bank
+            if opened[i]:
+                return False
+            if not rank_only and (cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]):
+                return False
+        return True
+
     def act_legal(self, state, cycle, rank, bank):
         opened, act, pre, refpb = state[:4]
         t = self.t
         i = 8 * rank + bank
         if opened[i] or cycle - pre[i] < t["tRPpb"] or cycle - refpb[i] < t["tRFCpb"]:
+            return False
+        if not self.rank_free(state, cycle, rank):
             return False
         for other in range(BANKS):
             j = 8 * rank + other
@@ -343,11 +414,19 @@ class Device:
                 return False
         return True
 
-    def pre_legal(self, state, cycle, index):
+    def closing_legal(self, state, cycle, index):
         t = self.t
-        return (state[0][index] and cycle - state[1][index] >= t["tRAS"]
+        return (cycle - state[1][index] >= t["tRAS"]
                 and cycle - state[4][index] >= t.get("tRTP", 0)
                 and cycle - state[5][index] >= t.get("tWRPRE", 0))
+
+    def pre_legal(self, state, cycle, index):
+        return state[0][index] and self.closing_legal(state, cycle, index)
+
+    def prea_legal(self, state, cycle, rank):
+        return (cycle - state[6][rank] >= self.t["tRFCab"]
+                and all(self.closing_legal(state, cycle, 8 * rank + bank)
+                        for bank in range(BANKS)))
 
     def column_legal(self, state, cycle, index):
         return state[0][index] and cycle - state[1][index] >= self.t["tRCD"]
@@ -362,6 +441,12 @@ class Device:
             self.last_pre[i] = cycle
         elif cmd == REFPB:
             self.last_refpb[i] = cycle
+        elif cmd == REFAB:
+            self.last_refab[rank] = cycle
+        elif cmd == PREA:
+            for other in range(BANKS):
+                self.open[8 * rank + other] = False
+            self.last_prea[rank] = cycle
         elif cmd == RD:
             self.last_rd[i] = cycle
         elif cmd == WR:
@@ -383,15 +468,27 @@ class RefreshEnv:
         self.history = deque(maxlen=8)
         self.traffic_en = 0
         self.pullin = 0
+        self.hold = 0
+        self.hold_age = 0
+        self.window = 0
         self.load_request = False
         self.mrr_queue = deque()
         self.rate_script = {r: deque(cfg.rate_script[r]) for r in (0, 1)}
-        self.stats = {"refpb": [0, 0], "mrr": [0, 0], "zqstart": [0, 0], "zqlatch": [0, 0],
-                      "urgent": 0, "max_debt": [-99, -99], "rate_changes": 0,
-                      "pullin_done": 0, "ready_misses": 0, "sched": 0, "second": 0}
+        self.stats = {"refpb": [0, 0], "refab": [0, 0], "mrr": [0, 0], "zqstart": [0, 0],
+                      "zqlatch": [0, 0], "urgent": 0, "max_debt": [-99, -99],
+                      "rate_changes": 0, "pullin_done": 0, "ready_misses": 0, "sched": 0,
+                      "second": 0, "port": {MRW: 0, PREA: 0}, "port_stopped": 0,
+                      "port_wait": 0, "quiet": 0, "hold_cycles": 0, "hold_zqlatch": 0,
+                      "port_held": 0, "refab_wait": 0}
         self.urgent_only = False
         self.prev_block = 0
         self.zq_starts = []
+        # Sequencer stand-in: the pending port command, and cycles until the
+        # next one may be raised
+        self.port = None
+        self.port_gap = 0
+        self.quiet = 0
+        self.refab_since = [None, None]
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -405,6 +502,7 @@ class RefreshEnv:
         dut.cfg_mr4_en.value = cfg.mr4_en
         dut.cfg_zq_en.value = cfg.zq_en
         dut.cfg_trefi.value = cfg.trefi
+        dut.cfg_tgt_trefi.value = cfg.tgt_trefi
         dut.cfg_mr4_interval.value = cfg.mr4_interval
         dut.cfg_zq_interval.value = cfg.zq_interval
         dut.cfg_postpone.value = cfg.postpone
@@ -416,8 +514,10 @@ class RefreshEnv:
             Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         self.drive_config()
-        for name in ("fsw_traffic_en", "fsw_tim_load", "fsw_pullin_req", "tim_refpb_ready",
-                     "tim_refab_ready", "tim_mr_ready", "tim_mrr_ready", "tim_zql_ready",
+        for name in ("fsw_traffic_en", "fsw_tim_load", "fsw_pullin_req", "fsw_ref_hold",
+                     "fsw_freq_window", "fsw_seq_valid", "fsw_seq_cmd", "fsw_seq_rank",
+                     "fsw_seq_mrf", "fsw_seq_mrv", "tim_refpb_ready", "tim_refab_ready",
+                     "tim_prea_ready", "tim_mr_ready", "tim_mrr_ready", "tim_zql_ready",
                      "tim_bank_open", "sched_bank_busy", "dfi_acc_valid", "dfi_acc_cmd",
                      "dfi_acc_rank", "dfi_acc_bank", "dfi_ref_accept", "dfi_mrr_valid",
                      "dfi_mrr_value"):
@@ -440,6 +540,21 @@ class RefreshEnv:
                 on_cycle(self)
             await self.one_cycle()
 
+    def next_port(self):
+        """Raise a new port command once the last has been taken and dropped."""
+        cfg, rng = self.cfg, self.rng
+        if self.port is not None and self.port["accepted"] is not None:
+            self.port = None
+            self.port_gap = rng.randint(1, 6)
+        if self.port is None:
+            if self.port_gap > 0:
+                self.port_gap -= 1
+            elif rng.random() < cfg.p_port:
+                self.port = {"cmd": rng.choice(cfg.port_cmds),
+                             "rank": rng.randrange(1 + cfg.two_ranks),
+                             "mrf": rng.randrange(16), "mrv": rng.randrange(256),
+                             "since": self.cycle, "accepted": None}
+
     async def one_cycle(self):
         dut, cfg, model = self.dut, self.cfg, self.model
         rng = self.rng
@@ -448,11 +563,18 @@ class RefreshEnv:
         # Inputs that do not depend on this cycle's command
         load = 1 if self.load_request else 0
         self.load_request = False
+        self.hold_age = self.hold_age + 1 if self.hold else 0
+        self.next_port()
+        port = self.port
         inp = {
             "traffic_en": self.traffic_en,
             "load": load,
             "pullin": self.pullin,
+            "hold": self.hold,
+            "window": self.window,
             "refpb_ready": self.random_bits(16, cfg.p_refpb_ready),
+            "refab_ready": self.random_bits(2, cfg.p_refab_ready),
+            "prea_ready": self.random_bits(2, cfg.p_prea_ready),
             "mr_ready": self.random_bits(2, cfg.p_mr_ready),
             "mrr_ready": self.random_bits(2, cfg.p_mrr_ready),
             "zql_ready": self.random_bits(2, cfg.p_zql_ready),
@@ -460,16 +582,22 @@ class RefreshEnv:
             "open": self.random_bits(16, cfg.p_open),
             "mrr_valid": 0,
             "mrr_value": 0,
+            "port": None if port is None else (port["cmd"], port["rank"]),
         }
         # The ready bits of cycle c account for accepts up to c-2 and hold for
         # an accept in c+2.
         current = None
         if self.device is not None:
-            current = self.device.state()
-            past = self.device.prev_state or current
-            self.device.prev_state = current
+            dev = self.device
+            current = dev.state()
+            past = dev.prev_state or current
+            dev.prev_state = current
             inp["refpb_ready"] = sum(1 << (8 * r + b) for r in range(2) for b in range(BANKS)
-                                     if self.device.refpb_legal(past, cycle + 2, r, b))
+                                     if dev.refpb_legal(past, cycle + 2, r, b))
+            inp["refab_ready"] = sum(1 << r for r in range(2)
+                                     if dev.refab_legal(past, cycle + 2, r, cfg.refab_rank_only))
+            inp["prea_ready"] = sum(1 << r for r in range(2)
+                                    if dev.prea_legal(past, cycle + 2, r))
             inp["open"] = sum(1 << i for i in range(16) if current[0][i])
         if self.mrr_queue and self.mrr_queue[0][0] <= cycle:
             _, value = self.mrr_queue.popleft()
@@ -478,8 +606,17 @@ class RefreshEnv:
         dut.fsw_traffic_en.value = inp["traffic_en"]
         dut.fsw_tim_load.value = load
         dut.fsw_pullin_req.value = inp["pullin"]
+        dut.fsw_ref_hold.value = inp["hold"]
+        dut.fsw_freq_window.value = inp["window"]
+        dut.fsw_seq_valid.value = 0 if port is None else 1
+        if port is not None:
+            dut.fsw_seq_cmd.value = port["cmd"]
+            dut.fsw_seq_rank.value = port["rank"]
+            dut.fsw_seq_mrf.value = port["mrf"]
+            dut.fsw_seq_mrv.value = port["mrv"]
         dut.tim_refpb_ready.value = inp["refpb_ready"]
-        dut.tim_refab_ready.value = 0
+        dut.tim_refab_ready.value = inp["refab_ready"]
+        dut.tim_prea_ready.value = inp["prea_ready"]
         dut.tim_mr_ready.value = inp["mr_ready"]
         dut.tim_mrr_ready.value = inp["mrr_ready"]
         dut.tim_zql_ready.value = inp["zql_ready"]
@@ -490,30 +627,40 @@ class RefreshEnv:
         await Timer(1, unit="ns")
 
         # Outputs of this cycle
-        ref_valid = value_of(dut.ref_cmd_valid)
-        ref_urgent = value_of(dut.ref_cmd_urgent)
-        ref_cmd = value_of(dut.ref_cmd)
-        ref_rank = value_of(dut.ref_cmd_rank)
-        ref_bank = value_of(dut.ref_cmd_bank)
-        ref_mrf = value_of(dut.ref_cmd_mrf)
-        block = value_of(dut.ref_block)
-        debt_raw = value_of(dut.ref_debt)
-        rank_rate = value_of(dut.ref_rank_rate)
-        derate = value_of(dut.ref_derate)
-        rate_change = value_of(dut.ref_rate_change)
-        pullin_done = value_of(dut.ref_pullin_done)
+        out = {
+            "valid": value_of(dut.ref_cmd_valid),
+            "urgent": value_of(dut.ref_cmd_urgent),
+            "cmd": value_of(dut.ref_cmd),
+            "rank": value_of(dut.ref_cmd_rank),
+            "bank": value_of(dut.ref_cmd_bank),
+            "mrf": value_of(dut.ref_cmd_mrf),
+            "mrv": value_of(dut.ref_cmd_mrv),
+            "block": value_of(dut.ref_block),
+            "debt": value_of(dut.ref_debt),
+            "rank_rate": value_of(dut.ref_rank_rate),
+            "derate": value_of(dut.ref_derate),
+            "rate_change": value_of(dut.ref_rate_change),
+            "pullin_done": value_of(dut.ref_pullin_done),
+            "quiet": value_of(dut.ref_quiet),
+        }
 
-        # Scheduler and DFI stand-in
+        # Scheduler, sequencer direct path and DFI stand-in. The direct path
+        # is always accepted and carries a rank-wide command.
+        direct = None
+        if self.device is None and rng.random() < cfg.p_direct:
+            direct = (MRW, rng.randrange(1 + cfg.two_ranks), 0)
         sched_valid = (rng.random() < cfg.p_sched) or self.urgent_only
         sched_cmd = (rng.choice((ACT, RD, WR, PRE)), rng.randrange(1 + cfg.two_ranks),
                      rng.randrange(BANKS))
         if self.device is not None:
-            sched_cmd = self.device_command(current, block)
+            sched_cmd = self.device_command(current, out["block"])
             sched_valid = sched_cmd is not None and rng.random() < cfg.p_sched
         accepted = None
         ref_accept = 0
-        if ref_valid and (ref_urgent or not sched_valid):
-            accepted = (ref_cmd, ref_rank, ref_bank, True)
+        if direct is not None:
+            accepted = (direct[0], direct[1], direct[2], False)
+        elif out["valid"] and (out["urgent"] or not sched_valid):
+            accepted = (out["cmd"], out["rank"], out["bank"], True)
             ref_accept = 1
         elif sched_valid and inp["traffic_en"]:
             accepted = (sched_cmd[0], sched_cmd[1], sched_cmd[2], False)
@@ -528,10 +675,11 @@ class RefreshEnv:
             dut.dfi_acc_rank.value = accepted[1]
             dut.dfi_acc_bank.value = accepted[2]
         dut.dfi_ref_accept.value = ref_accept
+        await Timer(1, unit="ns")
+        out["seq_accept"] = value_of(dut.ref_seq_accept)
 
         # Checks against the model state of this cycle
-        self.check_cycle(inp, accepted, ref_valid, ref_urgent, ref_cmd, ref_rank, ref_bank,
-                         ref_mrf, block, debt_raw, rank_rate, derate, rate_change, pullin_done)
+        self.check_cycle(inp, accepted, out)
 
         # MRR answers come back a few cycles later with the next scripted rate
         if accepted is not None and accepted[3] and accepted[0] == MRR:
@@ -546,17 +694,36 @@ class RefreshEnv:
                     current, cycle, accepted[1], accepted[2]):
                 self.error(f"REFPB rank {accepted[1]} bank {accepted[2]} breaks a "
                            "spacing rule or hits an open bank")
+            if accepted[3] and accepted[0] == REFAB and not self.device.refab_legal(
+                    current, cycle, accepted[1]):
+                self.error(f"REFAB rank {accepted[1]} breaks a spacing rule or finds an "
+                           "open bank")
+            if accepted[3] and accepted[0] == PREA and not self.device.prea_legal(
+                    current, cycle, accepted[1]):
+                self.error(f"PREA rank {accepted[1]} breaks a spacing rule")
             if not accepted[3]:
                 self.stats["sched"] += 1
             self.device.apply(cycle, *accepted[:3])
+
+        if port is not None and port["accepted"] is None and cycle - port["since"] > cfg.port_bound:
+            self.error(f"port command {port['cmd']} rank {port['rank']} waits since "
+                       f"{port['since']}")
+            port["since"] = cycle
 
         self.history.append({
             "inp": inp,
             "accepted": accepted,
             "debt": list(model.debt),
             "round": [set(model.round[0]), set(model.round[1])],
+            "refab": list(model.refab_mode),
         })
         model.step(cycle, inp, accepted)
+        self.quiet = out["quiet"]
+        for rank in range(2):
+            if not model.refab_mode[rank]:
+                self.refab_since[rank] = None
+            elif self.refab_since[rank] is None:
+                self.refab_since[rank] = self.cycle + 1
         self.cycle += 1
         await FallingEdge(dut.clk)
 
@@ -590,13 +757,13 @@ class RefreshEnv:
             return None
         return self.history[-age]
 
-    def check_cycle(self, inp, accepted, ref_valid, ref_urgent, ref_cmd, ref_rank, ref_bank,
-                    ref_mrf, block, debt_raw, rank_rate, derate, rate_change, pullin_done):
+    def check_cycle(self, inp, accepted, out):
         cfg, model = self.cfg, self.model
+        block = out["block"]
 
         # Debt against the model
         for rank in range(2):
-            dut_debt = ((debt_raw >> (8 * rank)) & 0xFF) + PULLIN_LIMIT
+            dut_debt = ((out["debt"] >> (8 * rank)) & 0xFF) + PULLIN_LIMIT
             if dut_debt != model.debt[rank]:
                 self.error(f"rank {rank} debt {dut_debt}, model {model.debt[rank]}")
             if model.debt[rank] > cfg.postpone:
@@ -607,25 +774,42 @@ class RefreshEnv:
 
         # Rate outputs
         expect_rate = model.rate[0] | (model.rate[1] << 3)
-        if rank_rate != expect_rate:
-            self.error(f"ref_rank_rate {rank_rate:#x}, model {expect_rate:#x}")
-        if rate_change != int(model.rate_change):
-            self.error(f"ref_rate_change {rate_change}, model {int(model.rate_change)}")
-        self.stats["rate_changes"] += rate_change
-        if derate != int(model.derate):
-            self.error(f"ref_derate {derate}, model {int(model.derate)}")
+        if out["rank_rate"] != expect_rate:
+            self.error(f"ref_rank_rate {out['rank_rate']:#x}, model {expect_rate:#x}")
+        if out["rate_change"] != int(model.rate_change):
+            self.error(f"ref_rate_change {out['rate_change']}, model {int(model.rate_change)}")
+        self.stats["rate_changes"] += out["rate_change"]
+        if out["derate"] != int(model.derate):
+            self.error(f"ref_derate {out['derate']}, model {int(model.derate)}")
 
         # Pull-in status
-        if pullin_done != int(model.pullin_done):
-            self.error(f"ref_pullin_done {pullin_done}, model {int(model.pullin_done)}")
-        self.stats["pullin_done"] += pullin_done
+        if out["pullin_done"] != int(model.pullin_done):
+            self.error(f"ref_pullin_done {out['pullin_done']}, model {int(model.pullin_done)}")
+        self.stats["pullin_done"] += out["pullin_done"]
 
-        # Bank preference when a bank is blocked
+        # Quiet: from the cycle after the hold-off starts the pick pipeline
+        # holds no refresh command, so only an MRR awaiting its response or a
+        # started calibration keeps refresh busy.
+        could_be_quiet = bool(inp["hold"]) and not model.mrr_wait and not model.zq_latch
+        if out["quiet"] and not could_be_quiet:
+            self.error("ref_quiet while refresh is busy or not held off")
+        if self.hold_age >= 2 and out["quiet"] != int(could_be_quiet):
+            self.error(f"ref_quiet {out['quiet']}, expected {int(could_be_quiet)}")
+        self.stats["quiet"] += out["quiet"]
+        self.stats["hold_cycles"] += inp["hold"]
+
+        # Banks held for refresh
         for rank in range(2):
             now = (block >> (8 * rank)) & 0xFF
             before = (self.prev_block >> (8 * rank)) & 0xFF
+            if model.refab_mode[rank]:
+                if now != ALL_BANKS:
+                    self.error(f"rank {rank} waits for REFAB but blocks only {now:#x}")
+                continue
             if bin(now).count("1") > BLOCK_LIMIT:
                 self.error(f"rank {rank} blocks too many banks {now:#x}")
+            if self.hold_age >= 2 and now:
+                self.error(f"rank {rank} blocks {now:#x} during the hold-off")
             added = now & ~before
             if bin(added).count("1") > 1:
                 self.error(f"rank {rank} blocks several banks at once {added:#x}")
@@ -635,19 +819,28 @@ class RefreshEnv:
                     self.check_second(rank)
         self.prev_block = block
 
-        if not ref_valid:
+        self.check_port(inp, accepted, out)
+
+        if not out["valid"]:
             return
 
         # Presented command
-        if not inp["traffic_en"]:
-            self.error("command presented while traffic is stopped")
-        if ref_rank == 1 and not cfg.two_ranks:
-            self.error("command to rank 1 with one rank")
+        ref_cmd, ref_rank, ref_urgent = out["cmd"], out["rank"], out["urgent"]
         decided = self.past(DECIDE_DELAY)
+        if ref_cmd not in PORT_CMDS:
+            if not inp["traffic_en"]:
+                self.error("command presented while traffic is stopped")
+            if inp["hold"] and ref_cmd != ZQLATCH:
+                self.error(f"command {ref_cmd} presented during the hold-off")
+            if ref_rank == 1 and not cfg.two_ranks:
+                self.error("command to rank 1 with one rank")
+            if ref_cmd != MRW and out["mrv"] != 0:
+                self.error(f"command {ref_cmd} carries MRW value {out['mrv']:#x}")
+            self.check_own_over_port()
         if ref_cmd == REFPB:
             if not cfg.ref_en:
                 self.error("REFPB with refresh disabled")
-            if not (block >> (8 * ref_rank + ref_bank)) & 1:
+            if not (block >> (8 * ref_rank + out["bank"])) & 1:
                 self.error("REFPB to a bank that is not blocked")
             if decided is not None:
                 debt = decided["debt"][ref_rank]
@@ -655,9 +848,20 @@ class RefreshEnv:
                              or debt >= cfg.postpone)
                 if ref_urgent != expect:
                     self.error(f"REFPB urgent {ref_urgent} at debt {debt}, expected {expect}")
+                if decided["refab"][ref_rank]:
+                    self.error(f"REFPB to rank {ref_rank} decided while it waits for REFAB")
+        elif ref_cmd == REFAB:
+            if not cfg.ref_en:
+                self.error("REFAB with refresh disabled")
+            if ((block >> (8 * ref_rank)) & 0xFF) != ALL_BANKS:
+                self.error("REFAB while some bank of the rank is not blocked")
+            if not ref_urgent:
+                self.error("REFAB not marked urgent")
+            if decided is not None and not decided["refab"][ref_rank]:
+                self.error(f"REFAB to rank {ref_rank} decided below the fallback level")
         elif ref_cmd == MRR:
-            if not cfg.mr4_en or ref_mrf != MRF_REF_RATE:
-                self.error(f"MRR with MR4 disabled or field {ref_mrf}")
+            if not cfg.mr4_en or out["mrf"] != MRF_REF_RATE:
+                self.error(f"MRR with MR4 disabled or field {out['mrf']}")
             if ref_urgent:
                 self.error("MRR marked urgent")
         elif ref_cmd in (ZQSTART, ZQLATCH):
@@ -665,12 +869,81 @@ class RefreshEnv:
                 self.error("ZQ with ZQ disabled")
             if ref_urgent:
                 self.error("ZQ marked urgent")
-        else:
+        elif ref_cmd not in PORT_CMDS:
             self.error(f"unexpected command {ref_cmd}")
 
         if accepted is None or not accepted[3]:
             return
         self.check_accept(accepted, ref_urgent)
+
+    def port_masked(self, cmd, rank, entry):
+        """Whether the accept of a history entry masks a port command."""
+        other = entry["accepted"] if entry is not None else None
+        if other is None or other[1] != rank:
+            return False
+        return cmd == PREA or other[0] not in RANK_FREE_CMDS
+
+    def check_port(self, inp, accepted, out):
+        port = self.port
+        shown = out["valid"] and out["cmd"] in PORT_CMDS
+        took = accepted is not None and accepted[3] and accepted[0] in PORT_CMDS
+        if out["seq_accept"] != int(took):
+            self.error(f"ref_seq_accept {out['seq_accept']} with accept {accepted}")
+        if not shown:
+            return
+        if port is None:
+            self.error(f"port command {out['cmd']} presented with no command pending")
+            return
+        if port["accepted"] is not None:
+            self.error("port command presented again after its accept")
+        if (out["cmd"], out["rank"]) != (port["cmd"], port["rank"]):
+            self.error(f"port command {out['cmd']} rank {out['rank']}, pending "
+                       f"{port['cmd']} rank {port['rank']}")
+        if port["cmd"] == MRW and (out["mrf"], out["mrv"]) != (port["mrf"], port["mrv"]):
+            self.error(f"MRW field {out['mrf']} value {out['mrv']:#x}, pending "
+                       f"{port['mrf']} {port['mrv']:#x}")
+        if not out["urgent"]:
+            self.error("port command not marked urgent")
+        if not took:
+            return
+
+        # Accepted: readiness two cycles back and masks since
+        cmd, rank = port["cmd"], port["rank"]
+        decided = self.past(DECIDE_DELAY)
+        ready = "mr_ready" if cmd == MRW else "prea_ready"
+        if decided is None or not (decided["inp"][ready] >> rank) & 1:
+            self.error(f"port command {cmd} rank {rank} accepted without its ready bit")
+        for age in range(1, 4):
+            if self.port_masked(cmd, rank, self.past(age)):
+                self.error(f"port command {cmd} rank {rank} within three cycles of accept "
+                           f"{self.past(age)['accepted']}")
+        port["accepted"] = self.cycle
+        self.stats["port"][cmd] += 1
+        self.stats["port_wait"] = max(self.stats["port_wait"], self.cycle - port["since"])
+        if not inp["traffic_en"]:
+            self.stats["port_stopped"] += 1
+        if inp["hold"]:
+            self.stats["port_held"] += 1
+
+    def check_own_over_port(self):
+        # The own command now presented was picked two cycles ago, which is
+        # wrong if the pending port command could have been picked then: valid
+        # and ready, and unmasked by the accepts of that cycle and the one
+        # before.
+        decided = self.past(DECIDE_DELAY)
+        before = self.past(DECIDE_DELAY + 1)
+        if decided is None or before is None:
+            return
+        pending = decided["inp"]["port"]
+        if pending is None:
+            return
+        cmd, rank = pending
+        ready = "mr_ready" if cmd == MRW else "prea_ready"
+        if not (decided["inp"][ready] >> rank) & 1:
+            return
+        if self.port_masked(cmd, rank, before) or self.port_masked(cmd, rank, decided):
+            return
+        self.error(f"own command picked over port command {cmd} rank {rank}")
 
     def check_choice(self, rank, bank, before):
         # The choice is made from the inputs of the previous cycle, among the
@@ -713,11 +986,16 @@ class RefreshEnv:
         if decided is None:
             self.error("accept too soon after reset")
             return
+        if cmd in PORT_CMDS:
+            return
 
         # Ready bits two cycles back
         ready = decided["inp"]
         if cmd == REFPB:
             ok = (ready["refpb_ready"] >> (8 * rank + bank)) & 1
+        elif cmd == REFAB:
+            ok = ((ready["refab_ready"] >> rank) & 1
+                  and ((ready["refpb_ready"] >> (8 * rank)) & 0xFF) == ALL_BANKS)
         elif cmd == MRR:
             ok = (ready["mrr_ready"] >> rank) & 1
         elif cmd == ZQSTART:
@@ -734,7 +1012,8 @@ class RefreshEnv:
                 continue
             other = entry["accepted"]
             same_bank = cmd == REFPB and other[2] == bank
-            if other[1] == rank and (other[0] not in RANK_FREE_CMDS or same_bank):
+            if other[1] == rank and (other[0] not in RANK_FREE_CMDS or same_bank
+                                     or cmd in WHOLE_RANK_CMDS):
                 self.error(f"command {cmd} rank {rank} within three cycles of accept {other}")
             if cmd == MRR and other[0] in BUS_CMDS:
                 self.error("MRR within three cycles of a data-bus accept")
@@ -749,6 +1028,13 @@ class RefreshEnv:
             limit = PULLIN_LIMIT if decided["inp"]["pullin"] else 0
             if decided["debt"][rank] <= limit:
                 self.error(f"REFPB decided at debt {decided['debt'][rank]}, limit {limit}")
+        elif cmd == REFAB:
+            self.stats["refab"][rank] += 1
+            if self.refab_since[rank] is not None:
+                self.stats["refab_wait"] = max(self.stats["refab_wait"],
+                                               self.cycle - self.refab_since[rank])
+            if model.debt[rank] - BANKS < PULLIN_LIMIT:
+                self.error(f"REFAB at debt {model.debt[rank]} passes the pull-in limit")
         elif cmd == MRR:
             self.stats["mrr"][rank] += 1
             if not model.mr4_pending[rank] or model.mrr_wait:
@@ -762,6 +1048,7 @@ class RefreshEnv:
             self.zq_starts.append((self.cycle, rank))
         elif cmd == ZQLATCH:
             self.stats["zqlatch"][rank] += 1
+            self.stats["hold_zqlatch"] += self.hold
             if not model.zq_active or not model.zq_latch or model.zq_rank != rank:
                 self.error(f"ZQLATCH to rank {rank} without its ZQSTART")
 
@@ -911,13 +1198,14 @@ async def test_single_rank(dut):
     env.finish()
 
 
-async def quarter_rate(dut, sp, cycles, seed, clock=True):
+async def quarter_rate(dut, sp, cycles, seed, clock=True, refab_rank_only=False):
     """Registers of one set point at the quarter and derate rates against the
     bank-state stand-in: the debt stays within POSTPONE under traffic."""
     timing = SP_TIMING[sp]
     script = {r: [RATE_QUARTER, RATE_QUARTER, RATE_QUARTER, RATE_DERATE] for r in (0, 1)}
     cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1,
-                 mr4_interval=400, rate_script=script, p_sched=0.9, device=timing)
+                 mr4_interval=400, rate_script=script, p_sched=0.9, device=timing,
+                 refab_rank_only=refab_rank_only)
     env = await start(dut, cfg, seed, clock)
     fast = [RATE_QUARTER, RATE_DERATE]
 
@@ -933,7 +1221,8 @@ async def quarter_rate(dut, sp, cycles, seed, clock=True):
     ticks = (env.cycle - env.stats["quarter_from"]) // interval - 1
     assert ticks > 800, env.stats
     for rank in range(2):
-        assert env.stats["refpb"][rank] >= ticks - cfg.postpone, env.stats
+        refreshed = env.stats["refpb"][rank] + BANKS * env.stats["refab"][rank]
+        assert refreshed >= ticks - cfg.postpone, env.stats
     assert env.stats["sched"] > cycles // 3, env.stats
     env.finish()
     return env
@@ -974,3 +1263,216 @@ async def test_quarter_rate_sp1(dut):
 async def test_quarter_rate_sp2(dut):
     """SP2 at the quarter rate, over about 900 intervals."""
     await quarter_rate(dut, 2, 12000, 11)
+
+
+@cocotb.test()
+async def test_refab_rank_ready(dut):
+    """SP0 at the quarter rate with a REFAB ready that leaves out each bank's
+    tRPpb and tRFCpb. The hold-off drives the debt past the fallback level
+    under traffic, and every REFAB still meets both rules."""
+    timing = SP_TIMING[0]
+    cfg = Config(trefi=timing["TREFI"], postpone=40, urgent=30, mr4_en=1, mr4_interval=400,
+                 rate_script={r: [RATE_QUARTER] for r in (0, 1)}, p_sched=0.9, device=timing,
+                 refab_rank_only=True)
+    env = await start(dut, cfg, 13)
+    await env.run(1500)
+    level = cfg.postpone - REFAB_MARGIN
+    for _ in range(6):
+        env.hold = 1
+        while max(env.model.debt) < level:
+            await env.run(1)
+        env.hold = 0
+        await env.run(env.rng.randint(1200, 2000))
+    assert min(env.stats["refab"]) >= 3, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_every_rate(dut):
+    """Every set point through every MR4 rate under the heaviest stand-in
+    traffic, each from reset."""
+    codes = [RATE_4X, RATE_2X, RATE_1X, RATE_HALF, RATE_QUARTER, RATE_DERATE, RATE_HOT, 7]
+    for sp, timing in enumerate(SP_TIMING):
+        script = {0: list(codes), 1: list(reversed(codes))}
+        cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1,
+                     mr4_interval=600, rate_script=script, p_sched=0.9, device=timing)
+        env = await start(dut, cfg, 30 + sp, clock=sp == 0)
+        seen = [set(), set()]
+
+        def note_rate(env):
+            for rank in range(2):
+                seen[rank].add(env.model.rate[rank])
+
+        await env.run(5400, note_rate)
+        assert seen[0] == seen[1] == set(range(RATE_HOT + 1)), (sp, seen)
+        env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Frequency switch support
+# -----------------------------------------------------------------------------
+async def wait_quiet(env, limit):
+    waited = 0
+    while not env.quiet:
+        assert waited < limit, f"refresh not quiet after {limit} cycles"
+        await env.run(1)
+        waited += 1
+    return waited
+
+
+@cocotb.test()
+async def test_hold_and_quiet(dut):
+    """The hold-off stops every refresh and maintenance command but a started
+    calibration's latch, releases the held banks and keeps counting debt."""
+    cfg = Config(mr4_en=1, zq_en=1, mr4_interval=300, zq_interval=350, p_zql_ready=0.05,
+                 postpone=40, urgent=30)
+    env = await start(dut, cfg, 12)
+    await env.run(800)
+    for turn in range(12):
+        # Start some holds in the middle of a calibration or an MRR
+        if turn % 3 == 1:
+            while not env.model.zq_latch:
+                await env.run(1)
+        elif turn % 3 == 2:
+            while not env.model.mrr_wait:
+                await env.run(1)
+        env.hold = 1
+        await wait_quiet(env, 1000)
+        debt = list(env.model.debt)
+        await env.run(env.rng.randint(100, 300))
+        for rank in range(2):
+            assert env.model.debt[rank] > debt[rank], (debt, env.model.debt)
+        env.hold = 0
+        await env.run(env.rng.randint(150, 400))
+    env.check_service(1200)
+    assert env.stats["hold_zqlatch"] >= 4, env.stats
+    assert min(env.stats["refpb"]) > 100, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_port_commands(dut):
+    """Sequencer MRW and PREA through the port: priority, masks, one accept
+    each, with and without traffic and during the hold-off."""
+    cfg = Config(p_port=0.3, p_direct=0.05, mr4_en=1, zq_en=1, mr4_interval=300,
+                 zq_interval=500, p_sched=0.6, p_mr_ready=0.4, p_prea_ready=0.4, urgent=2)
+    env = await start(dut, cfg, 14)
+    await env.run(3000)
+    env.hold = 1
+    await env.run(500)
+    env.traffic_en = 0
+    await env.run(400)
+    env.traffic_en = 1
+    await env.run(20)
+    env.hold = 0
+    await env.run(2000)
+    env.check_service(600)
+    for cmd in PORT_CMDS:
+        assert env.stats["port"][cmd] > 100, env.stats
+    assert env.stats["port_stopped"] > 20 and env.stats["port_held"] > 40, env.stats
+    assert min(env.stats["refpb"]) > 50, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_port_prea_device(dut):
+    """Port PREA against the bank-state stand-in at SP2, with refresh and
+    scheduler traffic on both ranks."""
+    timing = SP_TIMING[2]
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, p_sched=0.8, device=timing,
+                 p_port=0.02, port_cmds=(PREA,), port_bound=400)
+    env = await start(dut, cfg, 15)
+    await env.run(6000)
+    assert env.stats["port"][PREA] > 40, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_freq_window(dut):
+    """Between acknowledge and ready the tick uses the shorter of the two
+    scaled intervals."""
+    script = {0: [RATE_1X, RATE_QUARTER, RATE_HALF, RATE_QUARTER],
+              1: [RATE_2X, RATE_1X, RATE_QUARTER, RATE_HOT]}
+    cfg = Config(trefi=97, tgt_trefi=24, mr4_en=1, mr4_interval=500, rate_script=script,
+                 postpone=56, urgent=48)
+    env = await start(dut, cfg, 16)
+    await env.run(400)
+
+    # Windows under traffic, with the requested TREFI both shorter and longer
+    for target in (24, 195, 48, 97, 400, 8):
+        cfg.tgt_trefi = target
+        env.drive_config()
+        await env.run(env.rng.randint(20, 80))
+        env.window = 1
+        await env.run(env.rng.randint(30, 300))
+        env.window = 0
+        await env.run(env.rng.randint(100, 300))
+
+    # With refresh held off the debt rises by the ticks of the shorter interval
+    for target in (24, 195):
+        cfg.tgt_trefi = target
+        env.drive_config()
+        env.hold = 1
+        await wait_quiet(env, 1000)
+        worse = env.model.worse
+        interval = min(interval_cycles(cfg.trefi, worse), interval_cycles(target, worse))
+        debt = list(env.model.debt)
+        length = 12 * interval
+        env.window = 1
+        await env.run(length)
+        env.window = 0
+        for rank in range(2):
+            rise = env.model.debt[rank] - debt[rank]
+            assert length // interval - 1 <= rise <= length // interval + 1, (
+                target, interval, debt, env.model.debt)
+        env.hold = 0
+        await env.run(600)
+    env.finish()
+
+
+async def switch(env, target, window):
+    """Step 2 to 5 of a switch as the sequencer runs them, with the PREA of
+    the drain left out."""
+    cfg = env.cfg
+    cfg.tgt_trefi = target
+    env.drive_config()
+    env.pullin = 1
+    waited = 0
+    while not env.model.pullin_done:
+        assert waited < 3000, "pull-in did not settle"
+        await env.run(1)
+        waited += 1
+    env.hold = 1
+    env.pullin = 0
+    await wait_quiet(env, 2000)
+    env.traffic_en = 0
+    await env.run(30)
+    env.window = 1
+    await env.run(window)
+    env.window = 0
+    await env.run(3)
+    cfg.trefi = target
+    env.drive_config()
+    env.load_request = True
+    await env.run(1)
+    env.traffic_en = 1
+    await env.run(1)
+    env.hold = 0
+
+
+@cocotb.test()
+async def test_switch_sequence(dut):
+    """Switches at the hottest rate with a long acknowledge-to-ready gap: the
+    debt follows the model and stays within POSTPONE."""
+    script = {r: [RATE_HOT] for r in (0, 1)}
+    cfg = Config(trefi=195, mr4_en=1, mr4_interval=300, rate_script=script, postpone=56,
+                 urgent=48, p_sched=0.7, zq_en=1, zq_interval=900, p_refpb_ready=0.9,
+                 p_refab_ready=0.5)
+    env = await start(dut, cfg, 17)
+    await env.run(1500)
+    for target, window in ((24, 250), (195, 250), (97, 400), (48, 100), (195, 300)):
+        await switch(env, target, window)
+        await env.run(1500)
+    env.check_service(2000)
+    assert max(env.stats["max_debt"]) > 30, env.stats
+    env.finish()

@@ -29,17 +29,17 @@ TESTS = [
     "test_load_and_quiesce",
     "test_single_rank",
     "test_quarter_rate_sp3",
-    pytest.param(
-        "test_quarter_rate_sp3_seeds",
-        marks=pytest.mark.xfail(
-            strict=True,
-            reason="known issue: at SP3 and the quarter rate the stand-in traffic of some "
-            "seeds drives the debt past POSTPONE, because tPBR2PBR leaves one cycle "
-            "of slack per REFPB"),
-    ),
+    "test_quarter_rate_sp3_seeds",
     "test_quarter_rate_sp0",
     "test_quarter_rate_sp1",
     "test_quarter_rate_sp2",
+    "test_refab_rank_ready",
+    "test_every_rate",
+    "test_hold_and_quiet",
+    "test_port_commands",
+    "test_port_prea_device",
+    "test_freq_window",
+    "test_switch_sequence",
 ]
 
 
@@ -48,6 +48,7 @@ def runner():
     sim = get_runner("verilator")
     sim.build(
         sources=[
+            ROOT / "rtl" / "pdm_refresh_rank.v",
             ROOT / "rtl" / "pdm_refresh.v",
             ROOT / "dv" / "checkers" / "pdm_refresh_checker.sv",
         ],
