@@ -16,6 +16,10 @@ rtl/pdm_ecc_dec.v
 rtl/pdm_ecc_enc.v
 rtl/pdm_ecc_mode.v
 rtl/pdm_ecc_tags.v
+rtl/pdm_fsw_init.v
+rtl/pdm_fsw_slot.v
+rtl/pdm_fsw_status.v
+rtl/pdm_fsw_time.v
 rtl/pdm_fsw.v
 rtl/pdm_port.v
 rtl/pdm_port_beat.v

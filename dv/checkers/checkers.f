@@ -8,6 +8,7 @@ dv/checkers/pdm_axi_checker.sv
 dv/checkers/pdm_dfi_checker.sv
 dv/checkers/pdm_ecc_checker.sv
 dv/checkers/pdm_fifo_checker.sv
+dv/checkers/pdm_fsw_checker.sv
 dv/checkers/pdm_phyif_checker.sv
 dv/checkers/pdm_port_checker.sv
 dv/checkers/pdm_ram_checker.sv

@@ -1,0 +1,238 @@
+// =============================================================================
+// pdm_fsw_checker.sv : set-point sequencer assertions
+// =============================================================================
+
+module pdm_fsw_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fsw_init_done,
+    input logic [ 1:0] fsw_run_sp,
+    input logic        fsw_tim_load,
+    input logic        fsw_traffic_en,
+    input logic        fsw_ref_hold,
+    input logic        fsw_freq_window,
+    input logic [31:0] fsw_status,
+    input logic        fsw_busy,
+    input logic        fsw_irq_done,
+    input logic        fsw_irq_abort,
+    input logic        fsw_irq_fatal,
+    input logic        fsw_irq_refused,
+    input logic        seq_cmd_valid,
+    input logic [ 3:0] seq_cmd,
+    input logic [ 3:0] seq_cmd_mrf,
+    input logic [ 1:0] fsw_seq_valid,
+    input logic        fsw_seq_rank,
+    input logic [ 3:0] fsw_seq_mrf,
+    input logic [15:0] fsw_seq_mrv,
+    input logic [ 1:0] chan_seq_accept,
+    input logic        phy_freq_req,
+    input logic [ 1:0] phy_freq_sp,
+    input logic        phy_freq_ack,
+    input logic        phy_freq_ready,
+    input logic [ 1:0] phy_freq_ready_sp
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  `include "pdm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Status fields
+  // ===========================================================================
+  logic       st_busy;
+  logic       st_done;
+  logic       st_aborted;
+  logic       st_fatal;
+  logic       st_refused;
+  logic [2:0] st_step;
+  logic [1:0] st_cause;
+  logic [1:0] st_slot_sp    [0:1];
+  logic       st_slot_valid [0:1];
+  logic       st_op_slot;
+  logic [1:0] st_fatal_step;
+
+  assign st_busy          = fsw_status[PDM_FSW_ST_BUSY];
+  assign st_done          = fsw_status[PDM_FSW_ST_DONE];
+  assign st_aborted       = fsw_status[PDM_FSW_ST_ABORTED];
+  assign st_fatal         = fsw_status[PDM_FSW_ST_FATAL];
+  assign st_refused       = fsw_status[PDM_FSW_ST_REFUSED];
+  assign st_step          = fsw_status[PDM_FSW_ST_STEP+:3];
+  assign st_cause         = fsw_status[PDM_FSW_ST_CAUSE+:2];
+  assign st_slot_sp[0]    = fsw_status[PDM_FSW_ST_SLOT0_SP+:2];
+  assign st_slot_valid[0] = fsw_status[PDM_FSW_ST_SLOT0_VALID];
+  assign st_slot_sp[1]    = fsw_status[PDM_FSW_ST_SLOT1_SP+:2];
+  assign st_slot_valid[1] = fsw_status[PDM_FSW_ST_SLOT1_VALID];
+  assign st_op_slot       = fsw_status[PDM_FSW_ST_OP_SLOT];
+  assign st_fatal_step    = fsw_status[PDM_FSW_ST_FATAL_STEP+:2];
+
+  a_busy_port :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_busy == st_busy);
+
+  a_outcomes_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(st_done && st_aborted) && !(st_busy && (st_done || st_aborted || st_fatal)) &&
+      !(st_fatal && (st_done || st_aborted)));
+
+  a_fatal_step :
+  assert property (@(posedge clk) disable iff (!rst_n) st_fatal == (st_fatal_step != 2'd0));
+
+  a_abort_step_and_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((st_step != 3'd0) == (st_cause != 2'd0)) && (st_step <= PDM_FSW_STEP_READY) &&
+      (st_aborted -> (st_step != 3'd0)) && (st_done -> (st_step == 3'd0)));
+
+  a_busy_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) st_busy |-> fsw_init_done);
+
+  // Between switches the operating slot holds the set point being clocked.
+  a_operating_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_init_done && !st_busy && !st_fatal |->
+      st_slot_valid[st_op_slot] && (st_slot_sp[st_op_slot] == fsw_run_sp));
+
+  a_irq_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsw_irq_done -> st_done) && (fsw_irq_abort -> st_aborted) &&
+      (fsw_irq_fatal -> st_fatal) && (fsw_irq_refused -> st_refused));
+
+  // ===========================================================================
+  // Frequency handshake
+  // ===========================================================================
+  a_sp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_freq_req && $past(
+      phy_freq_req
+  ) |-> phy_freq_sp == $past(
+      phy_freq_sp
+  ));
+
+  // A withdrawn request leaves a need to see the acknowledge low.
+  logic need_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_low_q <= 1'b0;
+    end else if ($fell(phy_freq_req)) begin
+      need_low_q <= 1'b1;
+    end else if (!phy_freq_req && !phy_freq_ack) begin
+      need_low_q <= 1'b0;
+    end
+  end
+
+  a_req_after_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(phy_freq_req) |-> !need_low_q);
+
+  a_no_traffic_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fsw_traffic_en && phy_freq_req));
+
+  a_window_in_blackout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_freq_window |-> fsw_busy && !fsw_traffic_en && fsw_ref_hold);
+
+  a_stop_holds_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsw_busy || st_fatal) && !fsw_traffic_en |-> fsw_ref_hold);
+
+  // ===========================================================================
+  // Commands around FSP-OP
+  // ===========================================================================
+  logic seq_fspop;
+  logic fspop_open_q;
+
+  assign seq_fspop = seq_cmd_valid && (seq_cmd == PDM_CMD_MRW) && (seq_cmd_mrf == PDM_MRF_FSP_OP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fspop_open_q <= 1'b0;
+    end else if (fsw_tim_load) begin
+      fspop_open_q <= 1'b0;
+    end else if (seq_fspop && fsw_init_done) begin
+      fspop_open_q <= 1'b1;
+    end
+  end
+
+  // From an FSP-OP write to the next timing load only FSP-OP writes pass.
+  a_blackout_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fspop_open_q |-> (fsw_seq_valid == 2'b00) && (!seq_cmd_valid || seq_fspop) &&
+      !fsw_traffic_en);
+
+  // An FSP-OP write with a request up is the write-back at the recovery clock.
+  a_writeback_at_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fspop && phy_freq_req |-> phy_freq_ready && (phy_freq_ready_sp == phy_freq_sp));
+
+  a_load_at_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_tim_load && phy_freq_req |-> phy_freq_ready && (phy_freq_ready_sp == phy_freq_sp) &&
+      (fsw_run_sp == phy_freq_sp));
+
+  // The register views need three cycles to follow fsw_run_sp.
+  a_load_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> $stable(
+      fsw_run_sp
+  ) && $past(
+      $stable(fsw_run_sp), 1
+  ) && $past(
+      $stable(fsw_run_sp), 2
+  ));
+
+  // ===========================================================================
+  // Channel port
+  // ===========================================================================
+  a_port_with_traffic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsw_seq_valid != 2'b00) |-> fsw_traffic_en && fsw_busy);
+
+  for (genvar c = 0; c < 2; c++) begin : g_port
+    a_port_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fsw_seq_valid[c] && chan_seq_accept[c] |=> !fsw_seq_valid[c]);
+
+    a_port_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fsw_seq_valid[c] && !chan_seq_accept[c] ##1 fsw_seq_valid[c] |->
+        $stable(
+        fsw_seq_rank
+    ) && $stable(
+        fsw_seq_mrf
+    ) && $stable(
+        fsw_seq_mrv[8*c+:8]
+    ));
+
+    a_port_accept_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) chan_seq_accept[c] |-> fsw_seq_valid[c]);
+  end
+
+endmodule
+
+bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fsw_init_done    (fsw_init_done),
+    .fsw_run_sp       (fsw_run_sp),
+    .fsw_tim_load     (fsw_tim_load),
+    .fsw_traffic_en   (fsw_traffic_en),
+    .fsw_ref_hold     (fsw_ref_hold),
+    .fsw_freq_window  (fsw_freq_window),
+    .fsw_status       (fsw_status),
+    .fsw_busy         (fsw_busy),
+    .fsw_irq_done     (fsw_irq_done),
+    .fsw_irq_abort    (fsw_irq_abort),
+    .fsw_irq_fatal    (fsw_irq_fatal),
+    .fsw_irq_refused  (fsw_irq_refused),
+    .seq_cmd_valid    (seq_cmd_valid),
+    .seq_cmd          (seq_cmd),
+    .seq_cmd_mrf      (seq_cmd_mrf),
+    .fsw_seq_valid    (fsw_seq_valid),
+    .fsw_seq_rank     (fsw_seq_rank),
+    .fsw_seq_mrf      (fsw_seq_mrf),
+    .fsw_seq_mrv      (fsw_seq_mrv),
+    .chan_seq_accept  (chan_seq_accept),
+    .phy_freq_req     (phy_freq_req),
+    .phy_freq_sp      (phy_freq_sp),
+    .phy_freq_ack     (phy_freq_ack),
+    .phy_freq_ready   (phy_freq_ready),
+    .phy_freq_ready_sp(phy_freq_ready_sp)
+);

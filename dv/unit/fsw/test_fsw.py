@@ -1,0 +1,74 @@
+# =============================================================================
+# test_fsw.py : pytest runner of the set-point sequencer testbench
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "fsw"
+
+# The simulator's Python path is taken from this process.
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
+
+SOURCES = [
+    "rtl/pdm_fsw_init.v",
+    "rtl/pdm_fsw_slot.v",
+    "rtl/pdm_fsw_time.v",
+    "rtl/pdm_fsw_status.v",
+    "rtl/pdm_fsw.v",
+    "dv/checkers/pdm_fsw_checker.sv",
+]
+
+TESTS = [
+    "test_init_sequence",
+    "test_switch_every_pair",
+    "test_switch_one_rank",
+    "test_switch_long_handshake",
+    "test_switch_random",
+    "test_blackout_share",
+    "test_requests_refused_and_same",
+    "test_abort_before_fspop",
+    "test_timeout_window",
+    "test_abort_after_fspop",
+    "test_abort_drain_after_first_fspop",
+    "test_fatal",
+]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sim = get_runner("verilator")
+    sim.build(
+        sources=[ROOT / path for path in SOURCES],
+        includes=[ROOT / "rtl" / "include"],
+        hdl_toplevel="pdm_fsw",
+        build_dir=BUILD,
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        timescale=("1ps", "1ps"),
+        always=False,
+    )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_fsw(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="fsw_tb",
+        hdl_toplevel="pdm_fsw",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )

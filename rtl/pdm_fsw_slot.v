@@ -1,0 +1,169 @@
+// =============================================================================
+// pdm_fsw_slot.v : FSP slot write through the channel port
+// =============================================================================
+
+module pdm_fsw_slot (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        fsw_slot_start,
+    input  wire        fsw_slot_abort,
+    input  wire        fsw_slot_index,
+    input  wire        cfg_two_ranks,
+    input  wire [31:0] cfg_tgt_mr_rank0,
+    input  wire [31:0] cfg_tgt_mr_rank1,
+    input  wire [31:0] cfg_tgt_vref_ca,
+    input  wire [ 1:0] chan_seq_accept,
+    output reg  [ 1:0] fsw_seq_valid,
+    output reg  [ 3:0] fsw_seq_cmd,
+    output reg         fsw_seq_rank,
+    output reg  [ 3:0] fsw_seq_mrf,
+    output reg  [15:0] fsw_seq_mrv,
+    output reg         fsw_slot_done
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  `include "pdm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FIELD_W = 3;
+  localparam [FIELD_W-1:0] FIELD_LAST = 3'd6;
+  localparam integer CHANNELS = 2;
+  localparam integer VREF_CH1 = 16;
+
+  reg slot_busy_q;
+  reg [FIELD_W-1:0] slot_field_q;
+  reg slot_rank_q;
+  reg [CHANNELS-1:0] slot_taken_q;
+
+  // ===========================================================================
+  // Field of the next write
+  // ===========================================================================
+  // Field 0 selects the slot, then LATENCY to VREF_CA in the order of
+  // initialization. Only VREF_CA differs between the channels.
+  reg [FIELD_W-1:0] slot_next_field;
+  reg slot_next_rank;
+  reg [PDM_MRF_W-1:0] slot_mrf;
+  reg [PDM_MRV_W-1:0] slot_mrv_ch0;
+  reg [PDM_MRV_W-1:0] slot_mrv_ch1;
+
+  wire [31:0] slot_mr = slot_next_rank ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
+  wire [PDM_VREF_W-1:0] slot_vref_ch0 = slot_next_rank ?
+      cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_vref_ch1 = slot_next_rank ?
+      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK1+:PDM_VREF_W] :
+      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK0+:PDM_VREF_W];
+
+  always @(*) begin
+    slot_mrv_ch1 = 8'd0;
+    case (slot_next_field)
+      3'd0: begin
+        slot_mrf     = PDM_MRF_FSP_WR;
+        slot_mrv_ch0 = {7'd0, fsw_slot_index};
+      end
+      3'd1: begin
+        slot_mrf     = PDM_MRF_LATENCY;
+        slot_mrv_ch0 = slot_mr[PDM_MR_LATENCY+:8];
+      end
+      3'd2: begin
+        slot_mrf     = PDM_MRF_NWR;
+        slot_mrv_ch0 = slot_mr[PDM_MR_NWR+:8];
+      end
+      3'd3: begin
+        slot_mrf     = PDM_MRF_ODT_DQ;
+        slot_mrv_ch0 = {4'd0, slot_mr[PDM_MR_ODT_DQ+:4]};
+      end
+      3'd4: begin
+        slot_mrf     = PDM_MRF_ODT_CA;
+        slot_mrv_ch0 = {4'd0, slot_mr[PDM_MR_ODT_CA+:4]};
+      end
+      3'd5: begin
+        slot_mrf     = PDM_MRF_VREF_DQ;
+        slot_mrv_ch0 = {1'b0, slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W]};
+      end
+      default: begin
+        slot_mrf     = PDM_MRF_VREF_CA;
+        slot_mrv_ch0 = {1'b0, slot_vref_ch0};
+        slot_mrv_ch1 = {1'b0, slot_vref_ch1};
+      end
+    endcase
+    if (slot_next_field != FIELD_LAST) begin
+      slot_mrv_ch1 = slot_mrv_ch0;
+    end
+  end
+
+  // ===========================================================================
+  // Port handshake
+  // ===========================================================================
+  // A channel that takes the write lowers its valid in the next cycle. The
+  // next write goes out once both channels have taken this one, so valid is
+  // always low for at least one cycle between two writes.
+  wire [CHANNELS-1:0] slot_taken = slot_taken_q | chan_seq_accept;
+  wire slot_all_taken = slot_busy_q && (slot_taken_q == {CHANNELS{1'b1}});
+  wire slot_last_field = (slot_field_q == FIELD_LAST);
+  wire slot_last = slot_last_field && !(cfg_two_ranks && !slot_rank_q);
+  wire slot_present = fsw_slot_start || (slot_all_taken && !slot_last);
+
+  always @(*) begin
+    if (fsw_slot_start) begin
+      slot_next_field = 3'd0;
+      slot_next_rank  = 1'b0;
+    end else if (slot_last_field) begin
+      slot_next_field = 3'd0;
+      slot_next_rank  = 1'b1;
+    end else begin
+      slot_next_field = slot_field_q + 1'b1;
+      slot_next_rank  = slot_rank_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q   <= 1'b0;
+      slot_field_q  <= {FIELD_W{1'b0}};
+      slot_rank_q   <= 1'b0;
+      slot_taken_q  <= {CHANNELS{1'b0}};
+      fsw_seq_valid <= {CHANNELS{1'b0}};
+      fsw_seq_cmd   <= PDM_CMD_NOP;
+      fsw_seq_rank  <= 1'b0;
+      fsw_seq_mrf   <= {PDM_MRF_W{1'b0}};
+      fsw_seq_mrv   <= {(2 * PDM_MRV_W) {1'b0}};
+      fsw_slot_done <= 1'b0;
+    end else begin
+      fsw_slot_done <= 1'b0;
+      fsw_seq_valid <= fsw_seq_valid & ~chan_seq_accept;
+      slot_taken_q  <= slot_taken;
+
+      if (fsw_slot_abort) begin
+        slot_busy_q   <= 1'b0;
+        fsw_seq_valid <= {CHANNELS{1'b0}};
+      end else if (slot_present) begin
+        slot_busy_q   <= 1'b1;
+        slot_field_q  <= slot_next_field;
+        slot_rank_q   <= slot_next_rank;
+        slot_taken_q  <= {CHANNELS{1'b0}};
+        fsw_seq_valid <= {CHANNELS{1'b1}};
+        fsw_seq_cmd   <= PDM_CMD_MRW;
+        fsw_seq_rank  <= slot_next_rank;
+        fsw_seq_mrf   <= slot_mrf;
+        fsw_seq_mrv   <= {slot_mrv_ch1, slot_mrv_ch0};
+      end else if (slot_all_taken) begin
+        slot_busy_q   <= 1'b0;
+        fsw_slot_done <= 1'b1;
+      end
+    end
+  end
+
+  // Bit 31 of MR_RANKn and bits 7 and 15 of each VREF_CA half are reserved.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire slot_unused = |{
+    slot_mr[31],
+    cfg_tgt_vref_ca[31],
+    cfg_tgt_vref_ca[23],
+    cfg_tgt_vref_ca[15],
+    cfg_tgt_vref_ca[7]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
