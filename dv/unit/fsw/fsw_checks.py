@@ -220,7 +220,7 @@ def step_start(env, start, step):
 
 def check_abort_before(env, start, before, target, step, ticks=None):
     slot = 1 - before.op_slot
-    x = abort_cycle(env, start)
+    abort_at = abort_cycle(env, start)
     abort = check_once(env, "irq_abort", start, "FSW_ABORT")
     check_none(env, "irq_done", start, "FSW_DONE")
     check_none(env, "req", start + 1, "frequency request")
@@ -228,7 +228,7 @@ def check_abort_before(env, start, before, target, step, ticks=None):
     if fspop_writes(env, start):
         env.error("FSP-OP written in an abort before FSP-OP")
     if ticks is not None:
-        check_window(env, step_start(env, start, step), x, ticks, step)
+        check_window(env, step_start(env, start, step), abort_at, ticks, step)
     resume = env.find("traffic_en", start, value=1)
     if env.find("traffic_en", start, value=0) and not resume:
         env.error("traffic not resumed")
@@ -253,7 +253,7 @@ def check_abort_before(env, start, before, target, step, ticks=None):
                         ("req", 0), ("run_sp", before.run_sp)):
         if env.out[name] != value:
             env.error(f"{name} is {env.out[name]} after the abort, expected {value}")
-    return x
+    return abort_at
 
 
 # -----------------------------------------------------------------------------
@@ -266,14 +266,14 @@ def check_abort_after(env, start, before, target, step, cause, skip, ticks=None,
     rec = env.cfg["recovery"]
     slot = 1 - before.op_slot
     ranks = ranks_of(env)
-    x = abort_cycle(env, start)
+    abort_at = abort_cycle(env, start)
     if ticks is not None:
-        check_window(env, step_start(env, start, step), x, ticks, step, known_clock)
+        check_window(env, step_start(env, start, step), abort_at, ticks, step, known_clock)
     writes = fspop_writes(env, start)
-    forward = [e for e in writes if e["cycle"] < x]
-    back = [e for e in writes if e["cycle"] > x]
+    forward = [e for e in writes if e["cycle"] < abort_at]
+    back = [e for e in writes if e["cycle"] > abort_at]
     if any(e["mrv"] != slot for e in forward) or any(e["mrv"] != 1 - slot for e in back):
-        env.error(f"FSP-OP values {[(e['cycle'], e['mrv']) for e in writes]}, abort in {x}")
+        env.error(f"FSP-OP values {[(e['cycle'], e['mrv']) for e in writes]}, abort in {abort_at}")
     if sorted(e["rank"] for e in back) != ranks:
         env.error(f"write-back ranks {[e['rank'] for e in back]}, expected {ranks}")
     if not back:
@@ -283,18 +283,18 @@ def check_abort_after(env, start, before, target, step, cause, skip, ticks=None,
 
     # Withdrawal, then the recovery request unless the PHY still runs the old
     # set point and it is the recovery set point.
-    reqs = [e for e in env.find("req", x) if e["value"] == 1]
+    reqs = [e for e in env.find("req", abort_at) if e["value"] == 1]
     if skip:
         if any(e["cycle"] < first_back for e in reqs):
             env.error("recovery request although the old set point is the recovery one")
-        if not tfc_met(env, x, first_back, rec):
+        if not tfc_met(env, abort_at, first_back, rec):
             env.error("write-back sooner than tFC after the abort")
     else:
         rec_req = first(reqs, "recovery request")
         if rec_req["sp"] != rec:
             env.error(f"recovery request for SP{rec_req['sp']}, expected SP{rec}")
-        lows = env.find("ack", x, value=0)
-        acked = [e for e in env.find("ack", start, value=1) if e["cycle"] < x]
+        lows = env.find("ack", abort_at, value=0)
+        acked = [e for e in env.find("ack", start, value=1) if e["cycle"] < abort_at]
         if acked and (not lows or lows[0]["cycle"] >= rec_req["cycle"]):
             env.error("recovery request before the acknowledge was seen low")
         rec_ready = first(env.find("ready", rec_req["cycle"], tag=rec), "recovery ready")
@@ -338,7 +338,7 @@ def check_abort_after(env, start, before, target, step, cause, skip, ticks=None,
                         ("req", 0), ("run_sp", old)):
         if env.out[name] != value:
             env.error(f"{name} is {env.out[name]} after the abort, expected {value}")
-    return x
+    return abort_at
 
 
 # -----------------------------------------------------------------------------

@@ -84,9 +84,9 @@ class SetPoint:
                 self.fields[(chan, rank)] = dict(base, VREF_CA=vref)
 
     def mr_word(self, rank):
-        f = self.fields[(0, rank)]
-        return (f["LATENCY"] | (f["NWR"] << 8) | (f["ODT_DQ"] << 16) | (f["ODT_CA"] << 20) |
-                (f["VREF_DQ"] << 24) | (1 << 31))
+        fields = self.fields[(0, rank)]
+        return (fields["LATENCY"] | (fields["NWR"] << 8) | (fields["ODT_DQ"] << 16) |
+                (fields["ODT_CA"] << 20) | (fields["VREF_DQ"] << 24) | (1 << 31))
 
     def vref_word(self):
         word = 0
@@ -357,7 +357,7 @@ class Phy:
         if current is None and req:
             behaviour = self.script.popleft() if self.script else Behaviour.random(env.rng)
             current = {"sp": sp, "since": cycle, "acked": None, "withdrawn": None,
-                       "b": behaviour, "done": False}
+                       "behaviour": behaviour, "done": False}
             self.request = current
             env.log_event(cycle, "phy_req", sp=sp)
 
@@ -373,15 +373,15 @@ class Phy:
         if current is None:
             return self.ack, self.ready, self.tag
 
-        b = current["b"]
+        behaviour = current["behaviour"]
         if current["withdrawn"] is None and not req:
             current["withdrawn"] = cycle
-            if current["acked"] is not None and not current["done"] and b.late is not None:
-                self.late = (cycle + b.late, current["sp"])
+            if current["acked"] is not None and not current["done"] and behaviour.late is not None:
+                self.late = (cycle + behaviour.late, current["sp"])
         live = current["withdrawn"] is None
 
-        if live and current["acked"] is None and b.ack is not None and \
-                cycle - current["since"] >= b.ack:
+        if live and current["acked"] is None and behaviour.ack is not None and \
+                cycle - current["since"] >= behaviour.ack:
             current["acked"] = cycle
             self.ack = 1
             self.ready = 0
@@ -390,23 +390,24 @@ class Phy:
 
         if live and current["acked"] is not None and not current["done"]:
             after = cycle - current["acked"]
-            if after == b.clock:
+            if after == behaviour.clock:
                 env.change_clock(current["sp"])
-            if b.ready is not None and after == max(b.ready, b.clock):
+            if behaviour.ready is not None and after == max(behaviour.ready, behaviour.clock):
                 self.ready = 1
                 self.tag = current["sp"]
                 self.clocked = current["sp"]
                 current["done"] = True
                 env.log_event(cycle, "ready", tag=current["sp"])
-            elif after in b.wrong:
+            elif after in behaviour.wrong:
                 self.ready = 1
                 self.tag = (current["sp"] + 1 + env.rng.randrange(3)) % 4
                 env.log_event(cycle, "wrong_ready", tag=self.tag)
-            elif self.late is None:
+            else:
                 self.ready = 0
 
         if current["withdrawn"] is not None:
-            if self.ack and b.ack_low is not None and cycle - current["withdrawn"] >= b.ack_low:
+            since = cycle - current["withdrawn"]
+            if self.ack and behaviour.ack_low is not None and since >= behaviour.ack_low:
                 self.ack = 0
                 env.log_event(cycle, "ack", value=0)
             if not self.ack:
@@ -481,8 +482,9 @@ class Env:
         self.events.append(dict(data, cycle=cycle, kind=kind))
 
     def find(self, kind, since=0, **match):
-        return [e for e in self.events if e["kind"] == kind and e["cycle"] >= since and
-                all(e.get(k) == v for k, v in match.items())]
+        return [event for event in self.events if event["kind"] == kind and
+                event["cycle"] >= since and
+                all(event.get(name) == value for name, value in match.items())]
 
     def edge(self, cycle):
         return self.edges[cycle]

@@ -9,10 +9,9 @@ from pathlib import Path
 import cocotb
 
 from fsw_checks import (Snapshot, check_abort_after, check_abort_before, check_done,
-                        check_fatal, check_status, check_window, expected_port_writes, first,
-                        port_writes, ranks_of, step_start)
-from fsw_env import (MR_FIELDS, MRF, MRF_NAME, MRW, STATUS, ZQLATCH, ZQSTART, Behaviour,
-                     BenchError, CAUSE_TIMEOUT, CAUSE_WRONG_TAG, Env, status_field)
+                        check_fatal, check_status, check_window, first, ranks_of)
+from fsw_env import (MR_FIELDS, MRF_NAME, MRW, STATUS, ZQLATCH, ZQSTART, Behaviour, BenchError,
+                     CAUSE_TIMEOUT, CAUSE_WRONG_TAG, Env, status_field)
 
 INIT_LIMIT = 3000
 SWITCH_LIMIT = 20000
@@ -127,12 +126,12 @@ async def test_init_sequence(dut):
         mrws = [e for e in directs if e["cmd"] == MRW]
         if mrws[0]["cycle"] - cke["cycle"] < cfg["init_cmd"]:
             env.error("first MRW sooner than INIT_CMD after CKE")
-        for a, b in zip(mrws, mrws[1:]):
-            if a["rank"] == b["rank"] and b["cycle"] - a["cycle"] < sp.tmrw:
-                env.error(f"MRWs in {a['cycle']} and {b['cycle']} closer than tMRW")
+        for earlier, later in zip(mrws, mrws[1:]):
+            if earlier["rank"] == later["rank"] and later["cycle"] - earlier["cycle"] < sp.tmrw:
+                env.error(f"MRWs in {earlier['cycle']} and {later['cycle']} closer than tMRW")
         zq = [(e["cmd"], e["rank"], e["cycle"]) for e in directs if e["cmd"] != MRW]
         want_zq = [(cmd, rank) for rank in ranks for cmd in (ZQSTART, ZQLATCH)]
-        if [(c, r) for c, r, _ in zq] != want_zq:
+        if [(cmd, rank) for cmd, rank, _ in zq] != want_zq:
             env.error(f"ZQ commands {zq}, expected {want_zq}")
         if zq[0][2] - mrws[-1]["cycle"] < sp.tmrd:
             env.error("ZQSTART sooner than tMRD after the last MRW")
@@ -194,6 +193,17 @@ async def test_switch_long_handshake(dut):
     env = await boot(dut, seed=13, tfc_ns=(40, 60, 80, 100))
     await tour(env, (0, 3, 2, 1, 3), long_ready=True)
     env.finish()
+
+
+@cocotb.test()
+async def test_switch_idle_and_sparse(dut):
+    """Without traffic every rank reads closed before its PREA, and with
+    sparse traffic drained can read true from before the last command, so
+    the registered answers are stale for a few cycles after each change."""
+    for seed, p_sched in ((15, 0.0), (16, 0.1), (17, 0.15)):
+        env = await boot(dut, seed=seed, p_sched=p_sched, drained_lag=2)
+        await tour(env, PAIR_TOUR[:6])
+        env.finish()
 
 
 @cocotb.test()
@@ -402,7 +412,7 @@ ABORT_AFTER = (
     ("ack_missing", 0, 1, 3, "ACK", CAUSE_TIMEOUT, False, 2,
      (Behaviour(ack=None), quick(), quick())),
     ("ready_missing", 1, 0, 3, "READY", CAUSE_TIMEOUT, False, 1,
-     (Behaviour(ack=3, clock=2, ready=None), quick(), quick())),
+     (Behaviour(ack=3, clock=2, ready=None, ack_low=8), quick(), quick())),
     ("wrong_tag", 0, 2, 3, "READY", CAUSE_WRONG_TAG, False, 2,
      (Behaviour(ack=2, clock=1, ready=None, wrong=(3, 9)), quick(), quick())),
     ("late_ready", 2, 0, 3, "READY", CAUSE_TIMEOUT, False, 1,

@@ -34,6 +34,7 @@ TESTS = [
     "test_switch_every_pair",
     "test_switch_one_rank",
     "test_switch_long_handshake",
+    "test_switch_idle_and_sparse",
     "test_switch_random",
     "test_blackout_share",
     "test_requests_refused_and_same",

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : deliberate test bugs against the sequencer testbench
+# =============================================================================
+"""Each mutant is a deliberate test bug applied to a copy of the tree under the
+build folder, never to the product. A mutant is killed when the unit suite
+fails on it through an assertion or a testbench check; a build error does not
+count as a kill."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+MUTANTS = [
+    ("short_guard", "rtl/pdm_fsw.v",
+     "localparam [GUARD_W-1:0] GUARD_CYCLES = 2'd3;",
+     "localparam [GUARD_W-1:0] GUARD_CYCLES = 2'd1;",
+     "stale ready, closed and drained bits trusted after the sequencer's own change"),
+    ("short_settle", "rtl/pdm_fsw.v",
+     "localparam [WAIT_W-1:0] SETTLE_CYCLES = 2'd3;",
+     "localparam [WAIT_W-1:0] SETTLE_CYCLES = 2'd1;",
+     "register views used one cycle after a set-point change"),
+    ("old_period_only", "rtl/pdm_fsw_time.v",
+     "wire [PDM_NS_W-1:0] time_base = fsw_period_window ? time_min_q : time_cur_q;",
+     "wire [PDM_NS_W-1:0] time_base = time_cur_q;",
+     "tFC and time base count the old period between acknowledge and ready"),
+    ("ack_cycle_old_period", "rtl/pdm_fsw_time.v",
+     "wire [TFC_W-1:0] time_tfc_next = fsw_period_ack_now ? time_tfc_min : time_tfc_base;",
+     "wire [TFC_W-1:0] time_tfc_next = time_tfc_base;",
+     "tFC counts the acknowledge cycle at the old period"),
+    ("window_drops_early", "rtl/pdm_fsw.v",
+     ".fsw_period_window  (fsw_freq_window || fsw_period_known_q),",
+     ".fsw_period_window  (fsw_freq_window),",
+     "cycle after the ready counted at the current period before it is updated"),
+    ("half_tfc", "rtl/pdm_fsw.v",
+     "fsw_old_period_q   <= cfg_period;\n"
+     "            fsw_tfc_q          <= {1'b0, cfg_tgt_tfc} - 1'b1;",
+     "fsw_old_period_q   <= cfg_period;\n"
+     "            fsw_tfc_q          <= {2'b0, cfg_tgt_tfc[15:1]};",
+     "tFC timer loaded with half the target's TFC"),
+    ("untagged_ready", "rtl/pdm_fsw.v",
+     "wire fsw_tagged = phy_freq_ready && (phy_freq_ready_sp == fsw_req_sp_q) && fsw_ack_seen_q;",
+     "wire fsw_tagged = phy_freq_ready && fsw_ack_seen_q;",
+     "a ready counts whatever its tag"),
+    ("no_ack_low_wait", "rtl/pdm_fsw.v",
+     "if (!fsw_out_expired && fsw_ack_low_q && fsw_wait_done) begin",
+     "if (!fsw_out_expired && fsw_wait_done) begin",
+     "recovery request raised before the acknowledge is seen low"),
+    ("skip_on_old_clock", "rtl/pdm_fsw.v",
+     "fsw_skip_q <= !fsw_return_q && (fsw_rec_sp_q == fsw_old_sp_q) && phy_freq_ready &&",
+     "fsw_skip_q <= !fsw_return_q && phy_freq_ready &&",
+     "recovery clock skipped whenever the PHY still runs the old set point"),
+    ("writeback_no_tfc", "rtl/pdm_fsw.v",
+     "ST_RC_WRITE: begin\n        if (fsw_tfc_done) begin",
+     "ST_RC_WRITE: begin\n        if (1'b1) begin",
+     "FSP-OP write-back without waiting for tFC"),
+    ("no_return_leg", "rtl/pdm_fsw.v",
+     "if (fsw_rec_sp_q != fsw_old_sp_q) begin",
+     "if (1'b0) begin",
+     "old clock never requested after the write-back"),
+    ("cause_always_timeout", "rtl/pdm_fsw.v",
+     "&& fsw_wrong_tag_q) ?",
+     "&& 1'b0) ?",
+     "a ready with another tag not recorded in ABORT_CAUSE"),
+    ("timeout_one_early", "rtl/pdm_fsw_time.v",
+     "if (time_out_cnt_q == {PDM_FSW_TO_W{1'b0}}) begin",
+     "if (time_out_cnt_q <= 8'd1) begin",
+     "step times out at the k-th tick instead of the (k+1)-th"),
+    ("operating_slot_written", "rtl/pdm_fsw.v",
+     "fsw_new_slot_q    <= !fsw_op_slot;",
+     "fsw_new_slot_q    <= fsw_op_slot;",
+     "switch writes the operating slot"),
+    ("vref_halves_swapped", "rtl/pdm_fsw_slot.v",
+     "fsw_seq_mrv   <= {slot_mrv_ch1, slot_mrv_ch0};",
+     "fsw_seq_mrv   <= {slot_mrv_ch0, slot_mrv_ch1};",
+     "channel values of the port MRW swapped"),
+    ("no_drain_wait", "rtl/pdm_fsw.v",
+     "wire fsw_drain_ok = fsw_drained_q || (&fsw_drained_in_q && fsw_answer_ok);",
+     "wire fsw_drain_ok = 1'b1;",
+     "PREA without waiting for both channels to drain"),
+    ("busy_not_refused", "rtl/pdm_fsw.v",
+     "wire fsw_req_open = regs_fsw_req && fsw_idle && fsw_init_done",
+     "wire fsw_req_open = regs_fsw_req && fsw_init_done",
+     "a request during a switch is not refused"),
+    ("unusable_accepted", "rtl/pdm_fsw.v",
+     "cfg_fsw_usable[cfg_fsw_target];",
+     "1'b1;",
+     "USABLE ignored"),
+]
+
+
+def run_one(mutant, jobs_root):
+    name, path, old, new, _ = mutant
+    work = jobs_root / name
+    if work.exists():
+        shutil.rmtree(work)
+    for part in ("rtl", "dv/checkers", "dv/unit/fsw"):
+        shutil.copytree(ROOT / part, work / part)
+    shutil.copy(ROOT / "dv" / "benchutil.py", work / "dv" / "benchutil.py")
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return name, "not applied", ""
+    target.write_text(text.replace(old, new))
+    env = dict(os.environ, PDM_BUILD_DIR=str(work / "build"))
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+           str(work / "dv" / "unit" / "fsw" / "test_fsw.py")]
+    proc = subprocess.run(cmd, cwd=work, env=env, capture_output=True, text=True, timeout=3600)
+    out = proc.stdout + proc.stderr
+    (work / "pytest.log").write_text(out)
+    if "ERROR at setup" in out or "ERROR collecting" in out:
+        return name, "build error", ""
+    if proc.returncode == 0:
+        return name, "survived", ""
+    return name, "killed", first_failure(out)
+
+
+def first_failure(out):
+    """Names the failing tests and the first assertion that fired."""
+    failed = [line.split("[")[1].split("]")[0] for line in out.splitlines()
+              if line.startswith("FAILED") and "[" in line]
+    cause = ""
+    for line in out.splitlines():
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
+        if match:
+            cause = match.group(1)
+            break
+    return ", ".join(failed) + (f" ({cause})" if cause else "")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--out", default="build/fsw/mutants")
+    args = parser.parse_args()
+    jobs_root = Path(args.out).resolve()
+    jobs_root.mkdir(parents=True, exist_ok=True)
+    chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda m: run_one(m, jobs_root), chosen))
+    print("| Deliberate test bug | Effect | Result | Failing tests |")
+    print("|---|---|---|---|")
+    for (name, _, _, _, effect), (_, result, failed) in zip(chosen, results):
+        print(f"| {name} | {effect} | {result} | {failed} |")
+    return 0 if all(r[1] == "killed" for r in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
