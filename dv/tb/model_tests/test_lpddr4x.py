@@ -747,6 +747,63 @@ def test_strict_raises():
 
 
 # -----------------------------------------------------------------------------
+# Device model across a clock change
+# -----------------------------------------------------------------------------
+def test_debt_runs_in_real_time_across_a_change():
+    # A quarter-rate rank owes a refresh every 122 ns whatever clock runs
+    bench, start = booted(0)
+    device = bench.device
+    device.set_temperature(6)
+    bench.cmd(start + 10, "MRR", mrf=FIELD["REF_RATE"])
+    base = bench.time(start + 10)
+    owed = device.refresh_debt(0, base)
+    bench.phy.set_set_point(3)
+    later = base + 20 * 122
+    assert device.refresh_debt(0, later) - owed == 20
+
+
+def test_temperature_change_mid_switch_applies_from_its_read():
+    bench, start = booted(0)
+    device = bench.device
+    time = bench.time(start + 10)
+    device.set_clock_stable(False, time)
+    device.set_temperature(6)
+    device.set_clock_stable(True, time + 300)
+
+    # Still RATE_1X until the read
+    assert device.refresh_debt(0, time + 4880) - device.refresh_debt(0, time) \
+        == 10
+    phy = bench.phy
+    read = time + 5000
+    phy.command(0, read, COMMAND_CODES["MRR"], 0, mrf=FIELD["REF_RATE"])
+    assert device.ranks[0].rate == 5 and device.ranks[0].derated
+    assert device.refresh_debt(0, read + 1220) - device.refresh_debt(0, read) \
+        == 10
+    assert device.errors == []
+
+
+def test_debt_limit_checked_before_the_refresh_that_pays_it():
+    bench, start = booted(3)
+    device = bench.device
+    interval = 488
+    base = device.ranks[0].debt_time
+    limit = 8 * spec.DEVICE["postpone_trefi"]
+    late = base + (limit + 1) * interval + 10
+    bench.phy.command(0, late, COMMAND_CODES["REFPB"], 0, bank=0)
+    assert "refresh debt" in {rule for _, rule, _ in device.violations}
+
+
+def test_debt_at_the_limit_passes():
+    bench, start = booted(3)
+    device = bench.device
+    base = device.ranks[0].debt_time
+    limit = 8 * spec.DEVICE["postpone_trefi"]
+    bench.phy.command(0, base + limit * 488 + 10, COMMAND_CODES["REFPB"], 0,
+                      bank=0)
+    assert device.errors == []
+
+
+# -----------------------------------------------------------------------------
 # FSP slots
 # -----------------------------------------------------------------------------
 def test_clock_change_without_slot():
@@ -810,13 +867,113 @@ def test_vref_ca_of_other_rank():
     assert "VREF_CA" in bench.device.errors[0]
 
 
-def test_mode_commands_allowed_with_slot_mismatch():
+def test_every_command_needs_the_slot_of_the_clock():
     bench, start = booted(3)
     bench.phy.set_set_point(0)
     cycle = start + 10
-    bench.cmd(cycle, "MRR", mrf=FIELD["REF_RATE"])
-    bench.mrw(cycle + 10, "FSP_WR", 1)
-    bench.cmd(cycle + 20, "ZQSTART")
+    for name in ("MRR", "ZQSTART", "PREA", "REFPB", "ACT"):
+        bench.cmd(cycle, name, mrf=FIELD["REF_RATE"])
+        cycle += 40
+    bench.mrw(cycle, "FSP_WR", 1)
+    assert bench.rules() == {"FSP"}
+    assert bench.device.error_count == 6
+    assert all("at SP0 while FSP_OP slot 0" in e for e in bench.device.errors)
+
+
+def test_slot_never_written():
+    bench, start = booted(3)
+    cycle = start + 10
+    bench.mrw(cycle, "FSP_OP", 1)
+    cycle += bench.reg["tMRD"] + ceil(250 / bench.period)
+    bench.cmd(cycle, "PREA", rank=0)
+    assert bench.rules() == {"FSP"}
+    assert "LATENCY not written" in bench.device.errors[0]
+
+
+def test_mrw_only_at_recovery_clock():
+    bench, start = booted(0)
+    assert bench.device.recovery_sp == spec.RECOVERY_SP == 3
+    bench.phy.set_set_point(3)
+    period = spec.SET_POINTS[3]["period_ns"]
+    time = bench.time(start) + 100
+    reg = spec.timing_registers(3)
+
+    # MRW of any field crosses at the recovery clock
+    phy = bench.phy
+    for field in ("FSP_OP", "FSP_WR", "VREF_CA"):
+        phy.command(0, time, COMMAND_CODES["MRW"], 0, mrf=FIELD[field], mrv=0)
+        time += reg["tMRW"] * period
+    assert bench.device.errors == []
+    assert bench.device.counts["recovery MRW"] == 3
+
+    # Nothing else does, and MRW does not at another clock
+    time += 400
+    phy.command(0, time, COMMAND_CODES["MRR"], 0, mrf=FIELD["REF_RATE"])
+    assert bench.rules() == {"FSP"}
+    bench.device.recovery_sp = 2
+    time += 400
+    phy.command(0, time, COMMAND_CODES["MRW"], 0, mrf=FIELD["FSP_OP"], mrv=0)
+    assert bench.device.error_count == 2
+
+
+def test_recovery_set_point_is_settable():
+    bench, start = booted(0)
+    bench.device.recovery_sp = 2
+    bench.phy.set_set_point(2)
+    bench.mrw(start + 10, "FSP_WR", 1)
+    assert bench.device.errors == []
+    bench.phy.set_set_point(3)
+    bench.mrw(start + 200, "FSP_WR", 0)
+    assert bench.rules() == {"FSP"}
+
+
+def test_command_while_the_clock_changes():
+    bench, start = booted(3)
+    bench.device.set_clock_stable(False, bench.time(start))
+    bench.mrw(start + 10, "FSP_WR", 1)
+    bench.cmd(start + 20, "PREA")
+    assert bench.rules() == {"clock change"}
+    assert bench.device.error_count == 2
+    bench.device.set_clock_stable(True, bench.time(start + 30))
+    bench.cmd(start + 40, "PREA")
+    assert bench.device.error_count == 2
+
+
+def test_partly_written_slot():
+    bench, start = booted(3)
+    cycle = _switch(bench, start, 0, skip=("VREF_DQ",))
+    bench.cmd(cycle, "MRR", rank=1, mrf=FIELD["REF_RATE"])
+    assert bench.rules() == {"FSP"}
+    assert "VREF_DQ not written" in bench.device.errors[0]
+
+
+def test_switch_and_abort_write_back():
+    bench, start = booted(0)
+    tfc = ceil(250 / spec.SET_POINTS[3]["period_ns"]) + 1
+
+    # FSP-OP to a slot holding SP1, then back at the recovery clock
+    cycle = start
+    for rank in range(2):
+        bench.mrw(cycle, "FSP_WR", 1, rank)
+        cycle += bench.reg["tMRW"]
+        cycle = bench.write_slot(cycle, 1, rank)
+    for rank in range(2):
+        bench.mrw(cycle, "FSP_OP", 1, rank)
+        cycle += bench.reg["tMRW"]
+    assert bench.device.errors == []
+
+    # The clock is counted in recovery cycles from here
+    time = bench.time(cycle) + 100
+    bench.phy.set_set_point(3)
+    reg = spec.timing_registers(3)
+    for rank in range(2):
+        bench.phy.command(0, time, COMMAND_CODES["MRW"], rank,
+                          mrf=FIELD["FSP_OP"], mrv=0)
+        time += reg["tMRW"] * 20
+    assert bench.device.errors == []
+    time += tfc * 20
+    bench.phy.set_set_point(0)
+    bench.phy.command(0, time, COMMAND_CODES["ACT"], 1, bank=2)
     assert bench.device.errors == []
 
 

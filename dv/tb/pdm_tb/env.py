@@ -7,9 +7,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.queue import Queue
-from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster
@@ -22,6 +20,7 @@ from cocotbext.axi.axi_channels import (
 )
 
 from pdm_tb import refmodel
+from pdm_tb.clocking import ClockDriver
 from pdm_tb.refmodel import BURST_FIXED, BURST_INCR, BURST_WRAP, RefModel
 
 # -----------------------------------------------------------------------------
@@ -50,6 +49,10 @@ REG_ECC_CE_ADDR = (0x058, 0x068)
 REG_ECC_CE_INFO = (0x05C, 0x06C)
 REG_ECC_UE_ADDR = (0x060, 0x070)
 REG_ECC_UE_INFO = (0x064, 0x074)
+REG_FSW_CTRL    = 0x080
+REG_FSW_STATUS  = 0x084
+REG_FSW_TIMEOUT0 = 0x088
+REG_FSW_TIMEOUT1 = 0x08C
 REG_SP_BASE     = 0x100
 REG_SP_STRIDE   = 0x040
 
@@ -70,12 +73,85 @@ STATUS_CH0_IDLE = 1 << 4
 STATUS_CH1_IDLE = 1 << 5
 STATUS_ECC_ON   = 1 << 6
 STATUS_ECC_BUSY = 1 << 7
+STATUS_CUR_SP_LSB = 2
+STATUS_FSW_BUSY = 1 << 8
 
 IRQ_INIT_DONE   = 1 << 0
 IRQ_DECERR      = 1 << 1
 IRQ_MR4         = 1 << 2
 IRQ_ECC_CE      = 1 << 3
 IRQ_ECC_UE      = 1 << 4
+IRQ_FSW_DONE    = 1 << 5
+IRQ_FSW_ABORT   = 1 << 6
+IRQ_FSW_FATAL   = 1 << 7
+IRQ_FSW_REFUSED = 1 << 8
+
+# FSW_CTRL fields
+FSW_CTRL_REQ          = 1 << 0
+FSW_CTRL_TARGET_LSB   = 4
+FSW_CTRL_USABLE_LSB   = 8
+FSW_CTRL_RECOVERY_LSB = 14
+FSW_CTRL_RESET        = 0xCF00
+
+# FSW_STATUS fields
+FSW_BUSY            = 1 << 0
+FSW_DONE            = 1 << 1
+FSW_ABORTED         = 1 << 2
+FSW_FATAL           = 1 << 3
+FSW_REFUSED         = 1 << 4
+FSW_LAST_TARGET_LSB = 8
+FSW_ABORT_STEP_LSB  = 12
+FSW_ABORT_CAUSE_LSB = 16
+FSW_SLOT0_SP_LSB    = 20
+FSW_SLOT0_VALID     = 1 << 22
+FSW_SLOT1_SP_LSB    = 24
+FSW_SLOT1_VALID     = 1 << 26
+FSW_OP_SLOT         = 1 << 28
+FSW_FATAL_STEP_LSB  = 30
+
+# ABORT_STEP, ABORT_CAUSE and FATAL_STEP codes
+ABORT_STEP_MRW      = 1
+ABORT_STEP_PAYDOWN  = 2
+ABORT_STEP_REF_WAIT = 3
+ABORT_STEP_DRAIN    = 4
+ABORT_STEP_ACK      = 5
+ABORT_STEP_READY    = 6
+ABORT_CAUSE_TIMEOUT = 1
+ABORT_CAUSE_TAG     = 2
+FATAL_STEP_ACK      = 1
+FATAL_STEP_READY    = 2
+FATAL_STEP_WITHDRAW = 3
+
+# FSW_TIMEOUT0 and FSW_TIMEOUT1 fields, register and lsb
+FSW_TIMEOUT_FIELDS = {
+    "mrw":      (REG_FSW_TIMEOUT0, 0),
+    "paydown":  (REG_FSW_TIMEOUT0, 8),
+    "ref_wait": (REG_FSW_TIMEOUT0, 16),
+    "drain":    (REG_FSW_TIMEOUT0, 24),
+    "ack":      (REG_FSW_TIMEOUT1, 0),
+    "ready":    (REG_FSW_TIMEOUT1, 8),
+    "withdraw": (REG_FSW_TIMEOUT1, 16),
+}
+
+
+def fsw_status_fields(status):
+    """FSW_STATUS split into its named fields."""
+    return {
+        "busy":        bool(status & FSW_BUSY),
+        "done":        bool(status & FSW_DONE),
+        "aborted":     bool(status & FSW_ABORTED),
+        "fatal":       bool(status & FSW_FATAL),
+        "refused":     bool(status & FSW_REFUSED),
+        "last_target": (status >> FSW_LAST_TARGET_LSB) & 3,
+        "abort_step":  (status >> FSW_ABORT_STEP_LSB) & 7,
+        "abort_cause": (status >> FSW_ABORT_CAUSE_LSB) & 3,
+        "slot0_sp":    (status >> FSW_SLOT0_SP_LSB) & 3,
+        "slot0_valid": bool(status & FSW_SLOT0_VALID),
+        "slot1_sp":    (status >> FSW_SLOT1_SP_LSB) & 3,
+        "slot1_valid": bool(status & FSW_SLOT1_VALID),
+        "op_slot":     int(bool(status & FSW_OP_SLOT)),
+        "fatal_step":  (status >> FSW_FATAL_STEP_LSB) & 3,
+    }
 
 ROW_CODE = {14: 0, 15: 1, 16: 2}
 
@@ -500,7 +576,7 @@ class TopEnv:
         self.init_reset = waits["INIT_RESET"]
         self.init_cke = waits["INIT_CKE"]
         self.init_cmd = waits["INIT_CMD"]
-        self.period_ps = int(round(self.set_point_period(sp) * 1000))
+        self.clock = ClockDriver(dut.clk, spec.period_ps(sp))
         self.model = RefModel(row_bits, two_ranks, log=self.log)
         self.model.configure(row_bits, two_ranks, bank_xor)
         self.use_phy = phy
@@ -510,6 +586,12 @@ class TopEnv:
         self.ports = []
         self.masters = []
         self.watchdog_task = None
+        self.freq = None
+        self.meter = None
+        self.blackouts = []
+        self.fsw_target = 0
+        self.fsw_usable = 0xF
+        self.fsw_recovery = spec.RECOVERY_SP
 
     # -------------------------------------------------------------------------
     # Set-point data
@@ -533,8 +615,23 @@ class TopEnv:
             writes.append((address, value))
         return writes
 
+    # -------------------------------------------------------------------------
+    # Clock
+    # -------------------------------------------------------------------------
     def cycle(self):
-        return int(get_sim_time("ps")) // self.period_ps
+        """Whole clk periods since the clock started, across period changes.
+
+        At a falling edge this is the number of rising edges so far, and at a
+        rising edge the number before it, as a count of whole periods from
+        time zero gives at a single period."""
+        return self.clock.cycle()
+
+    def clock_period_ns(self):
+        return self.clock.period_ps / 1000
+
+    @property
+    def period_ps(self):
+        return self.clock.period_ps
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -551,7 +648,7 @@ class TopEnv:
         await Timer(self.period_ps // 4, unit="ps")
         dut.rst_n.value = 0
         await Timer(self.period_ps // 4, unit="ps")
-        Clock(dut.clk, self.period_ps, unit="ps").start()
+        self.clock.start()
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
         self.apb.log.setLevel(logging.WARNING)
@@ -593,6 +690,7 @@ class TopEnv:
 
     async def _start_phy(self):
         from pdm_tb import lpddr4x, phy
+        from pdm_tb.blackout import BlackoutMeter
 
         ranks = 2 if self.two_ranks else 1
         for channel in range(2):
@@ -603,6 +701,24 @@ class TopEnv:
             self.phys.append(model)
         for model in self.phys:
             model.start()
+
+        self.freq = phy.FreqModel(self.dut, self.clock, self.sp,
+                                  cores=[model.core for model in self.phys],
+                                  devices=self.devices, log=self.log)
+        self.meter = BlackoutMeter(self.clock.timeline,
+                                   lambda: self.freq.current_sp,
+                                   ranks=ranks)
+        self.blackouts = self.meter.records
+        for model in self.phys:
+            model.core.listeners.append(self.meter.command)
+        self.freq.reset_listeners.append(self._after_reset)
+        self.freq.start()
+
+    def _after_reset(self):
+        self.meter.reset()
+        self.fsw_target = 0
+        self.fsw_usable = 0xF
+        self.fsw_recovery = self.spec.RECOVERY_SP
 
     async def reset(self, cycles=8):
         dut = self.dut
@@ -618,7 +734,7 @@ class TopEnv:
         self.watchdog_task = cocotb.start_soon(self._watchdog(cycles))
 
     async def _watchdog(self, cycles):
-        await Timer(cycles * self.period_ps, unit="ps")
+        await self.clock.wait_cycles(cycles)
         state = [port.outstanding() for port in self.ports]
         raise AssertionError(f"watchdog: test still running after {cycles} cycles, "
                              f"(writes, reads) outstanding per port {state}")
@@ -674,6 +790,59 @@ class TopEnv:
         await self.start(watchdog)
         await self.program(**features)
         await self.initialize(**features)
+
+    # -------------------------------------------------------------------------
+    # Frequency switch
+    # -------------------------------------------------------------------------
+    def fsw_ctrl_value(self, request=False):
+        value = (self.fsw_target & 3) << FSW_CTRL_TARGET_LSB
+        value |= (self.fsw_usable & 0xF) << FSW_CTRL_USABLE_LSB
+        value |= (self.fsw_recovery & 3) << FSW_CTRL_RECOVERY_LSB
+        if request:
+            value |= FSW_CTRL_REQ
+        return value
+
+    async def request_switch(self, target):
+        self.fsw_target = target
+        await self.write_reg(REG_FSW_CTRL, self.fsw_ctrl_value(request=True))
+
+    async def wait_switch(self, limit=200_000, poll=16):
+        """Poll FSW_STATUS until BUSY is low and return the status word."""
+        start = self.cycle()
+        while True:
+            status = await self.read_reg(REG_FSW_STATUS)
+            if not status & FSW_BUSY:
+                return status
+            if self.cycle() - start > limit:
+                raise AssertionError(f"FSW_STATUS {status:#010x}: switch still "
+                                     f"busy after {limit} cycles")
+            await ClockCycles(self.dut.clk, poll)
+
+    async def switch(self, target, limit=200_000):
+        await self.request_switch(target)
+        return await self.wait_switch(limit)
+
+    async def set_switch_timeouts(self, mrw=255, paydown=255, ref_wait=255,
+                                  drain=255, ack=255, ready=255, withdraw=255):
+        values = {"mrw": mrw, "paydown": paydown, "ref_wait": ref_wait,
+                  "drain": drain, "ack": ack, "ready": ready,
+                  "withdraw": withdraw}
+        words = {REG_FSW_TIMEOUT0: 0, REG_FSW_TIMEOUT1: 0}
+        for name, value in values.items():
+            if not 0 <= value <= 255:
+                raise ValueError(f"time-out {name} = {value} does not fit 8 bits")
+            register, lsb = FSW_TIMEOUT_FIELDS[name]
+            words[register] |= value << lsb
+        for register, word in words.items():
+            await self.write_reg(register, word)
+
+    async def set_usable(self, mask):
+        self.fsw_usable = mask & 0xF
+        await self.write_reg(REG_FSW_CTRL, self.fsw_ctrl_value())
+
+    async def set_recovery(self, sp):
+        self.fsw_recovery = sp & 3
+        await self.write_reg(REG_FSW_CTRL, self.fsw_ctrl_value())
 
     # -------------------------------------------------------------------------
     # Traffic helpers
@@ -884,6 +1053,11 @@ class TopEnv:
         problems = []
         if self.model.errors:
             problems.append(f"reference model: {self.model.errors[:3]}")
+        if self.freq is not None and self.freq.errors:
+            problems.append(f"frequency handshake: {self.freq.errors[:5]}")
+        now = self.clock.now_ps() / 1000
+        for device in self.devices:
+            device.finish(now)
         # The PHY model lists the device model's errors with its own
         for channel, (model, device) in enumerate(zip(self.phys, self.devices)):
             own = [e for e in model.errors if e not in device.errors]

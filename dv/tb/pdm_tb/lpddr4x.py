@@ -279,6 +279,9 @@ class Lpddr4xChannel:
         self.last_read = None
         self.wl_override = None
         self.sp = None
+        self.recovery_sp = spec.RECOVERY_SP
+        self.clock_stable = True
+        self.unstable_since = None
         self.set_clock(3, spec.SET_POINTS[3]["period_ns"])
 
     # -------------------------------------------------------------------------
@@ -294,6 +297,11 @@ class Lpddr4xChannel:
         self._load_minimums()
         for rank in self.ranks:
             rank.fsp_ok = None
+
+    # The PHY lowers the clock to unstable from its acknowledge to its ready
+    def set_clock_stable(self, stable, time=None):
+        self.clock_stable = bool(stable)
+        self.unstable_since = None if stable else time
 
     def set_write_latency(self, cycles):
         self.wl_override = cycles
@@ -453,16 +461,23 @@ class Lpddr4xChannel:
                 return sp
         return None
 
-    def _check_fsp(self, rank, command, time):
+    def _check_fsp(self, rank, command, mrw, time):
         if rank.fsp_ok is None:
             rank.fsp_problem = self.slot_mismatch(rank.index, rank.fsp_op,
                                                   self.sp)
             rank.fsp_ok = not rank.fsp_problem
-        if not rank.fsp_ok:
-            self._error(time, "FSP",
-                        f"{command} to rank {rank.index} while FSP_OP slot "
-                        f"{rank.fsp_op} does not hold SP{self.sp}: "
-                        + ", ".join(rank.fsp_problem))
+        if rank.fsp_ok:
+            return
+
+        # The recovery set point is slow enough for either slot's CA
+        # settings, so an MRW may cross there while the slot does not match.
+        if mrw and self.sp == self.recovery_sp:
+            self.counts["recovery MRW"] += 1
+            return
+        self._error(time, "FSP",
+                    f"{command} to rank {rank.index} at SP{self.sp} while "
+                    f"FSP_OP slot {rank.fsp_op} does not hold it: "
+                    + ", ".join(rank.fsp_problem))
 
     # -------------------------------------------------------------------------
     # Memory
@@ -543,6 +558,10 @@ class Lpddr4xChannel:
                        f"{name} after CKE")
         if rank.cbt and name != "CBTEXIT":
             self._error(time, "CBT", f"{name} during CA bus training")
+        if not self.clock_stable:
+            self._error(time, "clock change",
+                        f"{name} to rank {rank.index} while the PHY is "
+                        "changing the clock")
 
         limits = self.minimum
         self._need("tRFCab", rank.refab, time, limits["tRFCab"],
@@ -556,15 +575,20 @@ class Lpddr4xChannel:
             self._need("tFC", rank.fsp_change, time, limits["tFC"],
                        f"{name} after an FSP_OP change")
 
-        if command.name in TRAFFIC:
-            if not rank.initialized:
-                self._error(time, "init order",
-                            f"{name} to rank {rank.index} before ZQ "
-                            "calibration was latched")
-            self._check_fsp(rank, name, time)
+        if command.name in TRAFFIC and not rank.initialized:
+            self._error(time, "init order",
+                        f"{name} to rank {rank.index} before ZQ "
+                        "calibration was latched")
+
+        # Initialization writes the boot set point's slot at the boot clock,
+        # and its order is checked by the ZQ commands, so the slot rule
+        # starts once ZQ calibration has been latched.
+        if rank.initialized:
+            self._check_fsp(rank, name, command.name == "MRW", time)
+
+        # The debt is checked before a refresh pays it, because it peaks there
         self._accrue(rank, time)
-        if command.name not in ("REFPB", "REFAB"):
-            self._check_debt(rank, time)
+        self._check_debt(rank, time)
 
     def _rules(self, rank):
         return self.derated if rank.derated else self.minimum

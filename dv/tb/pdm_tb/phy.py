@@ -160,6 +160,7 @@ class PhyCore:
         self.reads = deque()
         self.mrrs = deque()
         self.fixed_latency = rd_latency
+        self.listeners = []
         self.set_set_point(sp)
 
     @property
@@ -230,6 +231,8 @@ class PhyCore:
             self._error(cycle, "MRW of REF_RATE, which is read only")
             return
         self.commands[name] += 1
+        for listener in self.listeners:
+            listener(self.channel, time, name, rank, mrf, mrv)
 
         frames = pack_command(name, rank, bank, row, col, mrf, mrv,
                               self.shadows[rank])
@@ -465,3 +468,302 @@ class PhyModel:
             if name == "MRW":
                 mrv = int(self.port_cmd_mrv.value)
         self.core.command(cycle, time, code, rank, bank, row, col, mrf, mrv)
+
+
+# -----------------------------------------------------------------------------
+# Frequency handshake
+# -----------------------------------------------------------------------------
+class FreqBehaviour:
+    """How the PHY answers one frequency request.
+
+    ack_delay counts falling edges of clk. The change comes at the first
+    falling edge at least change_delay_ns after the acknowledge, or
+    late_ready_ns after the withdrawal when that is given, and the ready at
+    the first falling edge at least ready_delay_ns after the change.
+    """
+
+    def __init__(self, ack=True, ack_delay=4, change=True, change_delay_ns=20,
+                 ready=True, ready_delay_ns=60, late_ready_ns=None, tag=None):
+        if ack_delay < 1:
+            raise ValueError(f"ack_delay {ack_delay} is below one cycle")
+        if not ready and late_ready_ns is not None:
+            raise ValueError("a late ready needs ready=True")
+        if tag is not None and not 0 <= tag < len(spec.SET_POINTS):
+            raise ValueError(f"tag {tag} is not a set point")
+        for name, value in (("change_delay_ns", change_delay_ns),
+                            ("ready_delay_ns", ready_delay_ns),
+                            ("late_ready_ns", late_ready_ns)):
+            if value is not None and value < 0:
+                raise ValueError(f"{name} {value} is negative")
+        self.ack = ack
+        self.ack_delay = ack_delay
+        self.change = change
+        self.change_delay_ns = change_delay_ns
+        self.ready = ready
+        self.ready_delay_ns = ready_delay_ns
+        self.late_ready_ns = late_ready_ns
+        self.tag = tag
+
+    def __repr__(self):
+        fields = ", ".join(f"{name}={value!r}" for name, value in vars(self).items())
+        return f"FreqBehaviour({fields})"
+
+
+def _level(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else 0
+
+
+class FreqModel:
+    """PHY side of the shared frequency handshake, and the clock it owns.
+
+    Outputs change on falling edges. ready falls with the acknowledge and
+    rises again only with the ready of a later change, so a missing ready
+    leaves it low until the next request is answered.
+    """
+
+    def __init__(self, dut, clock, sp, cores=(), devices=(), log=None):
+        self.dut = dut
+        self.clock = clock
+        self.boot_sp = sp
+        self.current_sp = sp
+        self.cores = list(cores)
+        self.devices = list(devices)
+        self.log = log
+        self.records = []
+        self.errors = []
+        self.queue = deque()
+        self.reset_listeners = []
+        self.stable = True
+        self.ack_high = False
+        self.change_idle = None
+        self.change_task = None
+        self.serve_task = None
+        self.sp_changes = []
+        self.open_request = None
+
+    def plan(self, *behaviours):
+        for behaviour in behaviours:
+            if not isinstance(behaviour, FreqBehaviour):
+                raise TypeError(f"{behaviour!r} is not a FreqBehaviour")
+        self.queue.extend(behaviours)
+
+    # -------------------------------------------------------------------------
+    # Start and reset
+    # -------------------------------------------------------------------------
+    def start(self):
+        import cocotb
+        from cocotb.triggers import Event
+
+        self.change_idle = Event()
+        self.change_idle.set()
+        self._drive_boot()
+        self.serve_task = cocotb.start_soon(self._serve())
+        cocotb.start_soon(self._watch_reset())
+        cocotb.start_soon(self._watch_sp())
+
+    def _drive_boot(self):
+        dut = self.dut
+        dut.phy_freq_ack.value = 0
+        dut.phy_freq_ready.value = 1
+        dut.phy_freq_ready_sp.value = self.boot_sp
+        self.ack_high = False
+
+    def _now_ps(self):
+        return self.clock.now_ps()
+
+    def _error(self, text):
+        message = f"freq {self._now_ps() / 1000:.3f} ns: {text}"
+        self.errors.append(message)
+        if self.log is not None:
+            self.log.error(message)
+
+    async def _watch_reset(self):
+        from cocotb.triggers import FallingEdge
+
+        while True:
+            await FallingEdge(self.dut.rst_n)
+            self._reset()
+
+    def _reset(self):
+        import cocotb
+
+        for task in (self.serve_task, self.change_task):
+            if task is not None and not task.done():
+                task.cancel()
+        self.change_task = None
+        self.open_request = None
+        self._drive_boot()
+        self.change_idle.set()
+        self._set_stable(True)
+        if self.current_sp != self.boot_sp:
+            if _level(self.dut.clk):
+                cocotb.start_soon(self._boot_clock_at_fall())
+                self.current_sp = self.boot_sp
+                for core in self.cores:
+                    core.set_set_point(self.boot_sp)
+            else:
+                self._set_clock(self.boot_sp)
+        for listener in self.reset_listeners:
+            listener()
+        self.serve_task = cocotb.start_soon(self._serve())
+
+    async def _boot_clock_at_fall(self):
+        from cocotb.triggers import FallingEdge
+
+        await FallingEdge(self.dut.clk)
+        self.clock.change(spec.period_ps(self.boot_sp))
+
+    # -------------------------------------------------------------------------
+    # Clock and device window
+    # -------------------------------------------------------------------------
+    def _set_clock(self, sp):
+        self.current_sp = sp
+        self.clock.change(spec.period_ps(sp))
+        for core in self.cores:
+            core.set_set_point(sp)
+
+    def _set_stable(self, stable):
+        self.stable = stable
+        time = self._now_ps() / 1000
+        for device in self.devices:
+            device.set_clock_stable(stable, time)
+
+    # -------------------------------------------------------------------------
+    # Sequencer side rules
+    # -------------------------------------------------------------------------
+    async def _watch_sp(self):
+        signal = self.dut.phy_freq_sp
+        while True:
+            await signal.value_change
+            if self.open_request is not None:
+                self.sp_changes.append(self._now_ps())
+
+    def _check_sp_stable(self, record, fall_ps):
+        start = round(record["t_req"] * 1000)
+        moved = [t for t in self.sp_changes if start < t < fall_ps]
+        if moved:
+            self._error(f"phy_freq_sp changed at {moved[0] / 1000:.3f} ns "
+                        f"while the request of {record['t_req']:.3f} ns "
+                        "was high")
+        self.sp_changes = []
+
+    # -------------------------------------------------------------------------
+    # Requests
+    # -------------------------------------------------------------------------
+    async def _serve(self):
+        from cocotb.triggers import FallingEdge, RisingEdge
+
+        request = self.dut.phy_freq_req
+        falling = FallingEdge(self.dut.clk)
+        while True:
+            if not _level(request):
+                await RisingEdge(request)
+                await falling
+                if not _level(request):
+                    continue
+            await self._answer()
+
+    async def _withdrawn(self):
+        """Wait for the request to go low; return the time it was seen low."""
+        from cocotb.triggers import FallingEdge
+
+        request = self.dut.phy_freq_req
+        if _level(request):
+            await FallingEdge(request)
+        fall_ps = self._now_ps()
+        await FallingEdge(self.dut.clk)
+        return fall_ps
+
+    async def _answer(self):
+        import cocotb
+        from cocotb.triggers import FallingEdge, First
+
+        dut = self.dut
+        falling = FallingEdge(dut.clk)
+        behaviour = self.queue.popleft() if self.queue else FreqBehaviour()
+        record = {
+            "sp":         _level(dut.phy_freq_sp),
+            "t_req":      self._now_ps() / 1000,
+            "t_ack":      None,
+            "t_change":   None,
+            "t_ready":    None,
+            "t_withdraw": None,
+            "t_ack_low":  None,
+            "clock_sp":   None,
+            "behaviour":  behaviour,
+        }
+        self.records.append(record)
+        self.open_request = record
+        self.sp_changes = []
+        if self.ack_high:
+            self._error("phy_freq_req raised while phy_freq_ack is still high")
+
+        # Acknowledge after any earlier change, unless withdrawn first
+        acked = False
+        if behaviour.ack:
+            if not self.change_idle.is_set():
+                await First(self.change_idle.wait(),
+                            FallingEdge(dut.phy_freq_req))
+                if _level(dut.phy_freq_req):
+                    await falling
+            count = 0
+            while _level(dut.phy_freq_req) and count < behaviour.ack_delay:
+                await falling
+                count += 1
+            if _level(dut.phy_freq_req):
+                dut.phy_freq_ack.value = 1
+                dut.phy_freq_ready.value = 0
+                self.ack_high = True
+                acked = True
+                record["t_ack"] = self._now_ps() / 1000
+                self._set_stable(False)
+                if behaviour.late_ready_ns is None:
+                    self.change_task = cocotb.start_soon(
+                        self._change(record, behaviour, behaviour.change_delay_ns))
+
+        # Withdrawal
+        fall_ps = await self._withdrawn()
+        record["t_withdraw"] = self._now_ps() / 1000
+        self._check_sp_stable(record, fall_ps)
+        self.open_request = None
+        if not acked:
+            return
+        if behaviour.late_ready_ns is not None:
+            self.change_task = cocotb.start_soon(
+                self._change(record, behaviour, behaviour.late_ready_ns))
+        early = False
+        for _ in range(behaviour.ack_delay - 1):
+            await falling
+            if _level(dut.phy_freq_req) and not early:
+                early = True
+                self._error("phy_freq_req raised while phy_freq_ack is still high")
+        dut.phy_freq_ack.value = 0
+        self.ack_high = False
+        record["t_ack_low"] = self._now_ps() / 1000
+
+    async def _change(self, record, behaviour, delay_ns):
+        from cocotb.triggers import FallingEdge, Timer
+
+        self.change_idle.clear()
+        falling = FallingEdge(self.dut.clk)
+        delay_ps = round(delay_ns * 1000)
+        if delay_ps > 0:
+            await Timer(delay_ps, unit="ps")
+        await falling
+        target = record["sp"] if behaviour.tag is None else behaviour.tag
+        if behaviour.change:
+            self._set_clock(target)
+            record["t_change"] = self._now_ps() / 1000
+        record["clock_sp"] = self.current_sp
+
+        if behaviour.ready:
+            delay_ps = round(behaviour.ready_delay_ns * 1000)
+            if delay_ps > 0:
+                await Timer(delay_ps, unit="ps")
+            await falling
+            self.dut.phy_freq_ready_sp.value = self.current_sp
+            self.dut.phy_freq_ready.value = 1
+            record["t_ready"] = self._now_ps() / 1000
+            self._set_stable(True)
+        self.change_idle.set()

@@ -178,6 +178,28 @@ def timing_registers(sp: int, margin_cycles: int = 0) -> dict:
 
 
 # -----------------------------------------------------------------------------
+# Frequency switch figures
+# -----------------------------------------------------------------------------
+# From the Porphyry-DMC Interface Specification, section "Frequency switch".
+# RECOVERY_SP is the slowest set point of the test configuration.
+RECOVERY_SP          = 3
+FSW_TICK_NS          = 256
+FSW_TIMEOUT_RESET    = 255
+BLACKOUT_EDGES_LIMIT = 64
+
+
+def tfc_ns(sp=None):
+    """tFC of a set point as programmed, in ns."""
+    if sp is None:
+        return Fraction(DEVICE["tFC"][0])
+    return Fraction(timing_registers(sp)["TFC"], 256)
+
+
+def period_ps(sp):
+    return int(Fraction(str(SET_POINTS[sp]["period_ns"])) * 1000)
+
+
+# -----------------------------------------------------------------------------
 # Mode-register field values per set point and rank
 # -----------------------------------------------------------------------------
 # Every set point differs from the others in each rank, and the ranks differ
