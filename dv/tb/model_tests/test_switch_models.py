@@ -127,13 +127,8 @@ class Stream:
         self.meter = BlackoutMeter(self.timeline, lambda: self.sp)
         self.cycle = 10
 
-    def sample_ns(self, cycle):
-        # Falling edge after the rising edge of cycle
-        return (self.timeline.rise_ps(cycle) + self.timeline.period_at(
-            self.timeline.rise_ps(cycle)) // 2) / 1000
-
     def issue(self, channel, name, rank=0, mrf=0, mrv=0, gap=1):
-        self.meter.command(channel, self.sample_ns(self.cycle), name, rank,
+        self.meter.command(channel, _rise_ns(self, self.cycle), name, rank,
                            mrf, mrv)
         launched = self.cycle
         self.cycle += gap

@@ -19,8 +19,9 @@ class BlackoutMeter:
     slot. Later FSP-OP MRWs join it until ACT, RD or WR is issued or a rank
     already moved in this change is written again, which opens the next
     change (the write-back of an abort). Every record of a blackout is closed
-    by the first ACT, RD or WR after it. Times are in ns at the rising edge
-    that launched the command, cycles are the env cycle() of that edge.
+    by the first ACT, RD or WR after it. Commands come with the time of the
+    rising edge that launched them, in ns. Record times are rising edges in
+    ns and cycles the env cycle() at those edges.
     """
 
     def __init__(self, timeline, clocked_sp, channels=2, ranks=2,
@@ -64,8 +65,7 @@ class BlackoutMeter:
     # Commands
     # -------------------------------------------------------------------------
     def launch_cycle(self, time_ns):
-        # Commands are sampled on the falling edge after their launch edge
-        return self.timeline.cycle(round(time_ns * 1000)) - 1
+        return self.timeline.cycle(round(time_ns * 1000))
 
     def command(self, channel, time_ns, name, rank=0, mrf=0, mrv=0):
         if name in TRAFFIC:

@@ -633,6 +633,17 @@ class TopEnv:
     def period_ps(self):
         return self.clock.period_ps
 
+    def _launch_ns(self):
+        """Rising edge of the cycle whose commands a falling edge samples."""
+        timeline = self.clock.timeline
+        return timeline.rise_ps(timeline.cycle(self.clock.now_ps()) - 1) / 1000
+
+    def set_temperature(self, code, channel=None, rank=None):
+        """MR4 refresh-rate code of the devices, read at their next MR4."""
+        channels = range(len(self.devices)) if channel is None else [channel]
+        for index in channels:
+            self.devices[index].set_temperature(code, rank)
+
     # -------------------------------------------------------------------------
     # Bring-up
     # -------------------------------------------------------------------------
@@ -700,6 +711,7 @@ class TopEnv:
             self.devices.append(device)
             self.phys.append(model)
         for model in self.phys:
+            model.time_source = self._launch_ns
             model.start()
 
         self.freq = phy.FreqModel(self.dut, self.clock, self.sp,

@@ -313,6 +313,7 @@ class PhyModel:
         self.cycle = 0
         self.pins_changed = True
         self.task = None
+        self.time_source = None
 
         prefix = f"phy{channel}_"
         for name in ("cmd_valid", "cmd", "cmd_rank", "cmd_bank", "cmd_row",
@@ -395,7 +396,9 @@ class PhyModel:
 
     # Sample on the falling edge, when the outputs registered by the rising
     # edge have settled on every simulator, and drive inputs there so they
-    # are set up for the next rising edge.
+    # are set up for the next rising edge. With a time source the device
+    # sees the time of the launching rising edge instead, which keeps the
+    # spacing of commands exact across a change of period.
     async def _run(self):
         from cocotb.simtime import get_sim_time
         from cocotb.triggers import FallingEdge
@@ -415,7 +418,10 @@ class PhyModel:
             await falling
             self.cycle += 1
             cycle = self.cycle
-            time = get_sim_time("ns")
+            if self.time_source is None:
+                time = get_sim_time("ns")
+            else:
+                time = self.time_source()
 
             if self.pins_changed:
                 self.pins_changed = False
@@ -677,7 +683,7 @@ class FreqModel:
 
     async def _answer(self):
         import cocotb
-        from cocotb.triggers import FallingEdge, First
+        from cocotb.triggers import FallingEdge
 
         dut = self.dut
         falling = FallingEdge(dut.clk)
@@ -699,14 +705,13 @@ class FreqModel:
         if self.ack_high:
             self._error("phy_freq_req raised while phy_freq_ack is still high")
 
-        # Acknowledge after any earlier change, unless withdrawn first
+        # Acknowledge after any earlier change, unless withdrawn first. The
+        # wait polls each edge rather than use First, because a reset cancels
+        # this task and a task cancelled inside First does not end cleanly.
         acked = False
         if behaviour.ack:
-            if not self.change_idle.is_set():
-                await First(self.change_idle.wait(),
-                            FallingEdge(dut.phy_freq_req))
-                if _level(dut.phy_freq_req):
-                    await falling
+            while not self.change_idle.is_set() and _level(dut.phy_freq_req):
+                await falling
             count = 0
             while _level(dut.phy_freq_req) and count < behaviour.ack_delay:
                 await falling
