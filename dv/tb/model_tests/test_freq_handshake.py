@@ -1,7 +1,8 @@
 # =============================================================================
-# test_freq_handshake.py : pytest entry of the frequency model cases
+# test_freq_handshake.py : pytest entry of the stand-in bench cases
 # =============================================================================
 
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -31,30 +32,54 @@ CASES = [
     "freq_sequencer_rules",
 ]
 
+SWITCH_CASES = [
+    "switch_up_and_down",
+    "switch_abort_through_recovery",
+    "switch_write_back_at_old_clock_fails",
+    "switch_command_inside_the_handshake_fails",
+    "switch_resume_inside_tfc_fails",
+    "switch_long_handshake_cool",
+    "switch_long_handshake_hot_owes_refresh",
+]
 
+
+# Workers share one build folder, so the build is serialized with a lock
 @pytest.fixture(scope="module")
 def runner():
     simulator = get_runner("verilator")
-    simulator.build(
-        sources=[str(HERE / "pdm_freq_stub.v")],
-        hdl_toplevel="pdm_freq_stub",
-        build_dir=BUILD,
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[str(HERE / "pdm_freq_stub.v")],
+            hdl_toplevel="pdm_freq_stub",
+            build_dir=BUILD,
+            timescale=("1ns", "1ps"),
+            always=False,
+        )
+        fcntl.flock(lock, fcntl.LOCK_UN)
     return simulator
 
 
-@pytest.mark.parametrize("name", CASES)
-def test_freq(runner, name):
+def run_stub(runner, module, name):
     folder = BUILD / "runs" / name
     run_case(
         runner,
         name,
         folder / "results.xml",
-        test_module="freq_cases",
+        test_module=module,
         hdl_toplevel="pdm_freq_stub",
         test_dir=folder,
         seed=1357,
         timescale=("1ns", "1ps"),
     )
+
+
+@pytest.mark.parametrize("name", CASES)
+def test_freq(runner, name):
+    run_stub(runner, "freq_cases", name)
+
+
+@pytest.mark.parametrize("name", SWITCH_CASES)
+def test_switch(runner, name):
+    run_stub(runner, "switch_cases", name)

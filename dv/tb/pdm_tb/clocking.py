@@ -114,6 +114,11 @@ class ClockDriver:
         self.clock = Clock(self.signal, period, unit="ps")
         self.clock.start(start_high=True)
 
+    def launch_ns(self):
+        """At a falling edge, the rising edge of the cycle it samples, in ns."""
+        timeline = self.timeline
+        return timeline.rise_ps(timeline.cycle(self.now_ps()) - 1) / 1000
+
     # Each wait runs a timer to the falling edge of its deadline at the
     # present period and is re-armed by every change. No coroutine runs per
     # edge, and First is avoided because a cancelled task awaiting it does

@@ -554,6 +554,25 @@ async def run_random(env, port, rng, count, base, span, limit=8, ids=4,
 
 
 # -----------------------------------------------------------------------------
+# Frequency model and blackout meter
+# -----------------------------------------------------------------------------
+def attach_switch_models(dut, clock, sp, phys, devices, ranks, log=None):
+    """Frequency model and blackout meter wired to running PHY models."""
+    from pdm_tb.blackout import BlackoutMeter
+    from pdm_tb.phy import FreqModel
+
+    freq = FreqModel(dut, clock, sp, cores=[model.core for model in phys],
+                     devices=devices, log=log)
+    meter = BlackoutMeter(clock.timeline, lambda: freq.current_sp,
+                          ranks=ranks)
+    for model in phys:
+        model.time_source = clock.launch_ns
+        model.core.listeners.append(meter.command)
+    freq.reset_listeners.append(meter.reset)
+    return freq, meter
+
+
+# -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 class TopEnv:
@@ -633,11 +652,6 @@ class TopEnv:
     def period_ps(self):
         return self.clock.period_ps
 
-    def _launch_ns(self):
-        """Rising edge of the cycle whose commands a falling edge samples."""
-        timeline = self.clock.timeline
-        return timeline.rise_ps(timeline.cycle(self.clock.now_ps()) - 1) / 1000
-
     def set_temperature(self, code, channel=None, rank=None):
         """MR4 refresh-rate code of the devices, read at their next MR4."""
         channels = range(len(self.devices)) if channel is None else [channel]
@@ -701,7 +715,6 @@ class TopEnv:
 
     async def _start_phy(self):
         from pdm_tb import lpddr4x, phy
-        from pdm_tb.blackout import BlackoutMeter
 
         ranks = 2 if self.two_ranks else 1
         for channel in range(2):
@@ -711,23 +724,15 @@ class TopEnv:
             self.devices.append(device)
             self.phys.append(model)
         for model in self.phys:
-            model.time_source = self._launch_ns
             model.start()
-
-        self.freq = phy.FreqModel(self.dut, self.clock, self.sp,
-                                  cores=[model.core for model in self.phys],
-                                  devices=self.devices, log=self.log)
-        self.meter = BlackoutMeter(self.clock.timeline,
-                                   lambda: self.freq.current_sp,
-                                   ranks=ranks)
+        self.freq, self.meter = attach_switch_models(
+            self.dut, self.clock, self.sp, self.phys, self.devices, ranks,
+            self.log)
         self.blackouts = self.meter.records
-        for model in self.phys:
-            model.core.listeners.append(self.meter.command)
         self.freq.reset_listeners.append(self._after_reset)
         self.freq.start()
 
     def _after_reset(self):
-        self.meter.reset()
         self.fsw_target = 0
         self.fsw_usable = 0xF
         self.fsw_recovery = self.spec.RECOVERY_SP
