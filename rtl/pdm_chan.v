@@ -523,6 +523,7 @@ module pdm_chan (
       .cfg_urgent      (cfg_urgent),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (tim_prea_ready),
       .tim_mr_ready    (tim_mr_ready),
       .tim_mrr_ready   (tim_mrr_ready),
       .tim_zql_ready   (tim_zql_ready),
