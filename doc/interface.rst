@@ -365,6 +365,19 @@ URGENT refresh yields to traffic, so a bank held early would keep its traffic
 off for a whole per-bank interval. URGENT must be programmed at least eight
 below POSTPONE.
 
+A rank falls back to all-bank refresh when per-bank refresh cannot keep up.
+Once its debt is at least zero and within four of POSTPONE, every bank of the
+rank is held in ``ref_block`` from the next cycle and no further REFPB is
+issued to it. One REFAB follows as soon as every bank is closed and past its
+tRPpb and tRFCpb, and per-bank refresh resumes after it. At the quarter rate
+of the slowest set point tPBR2PBR fills five of the six cycles of a per-bank
+interval, so any command to the rank costs it a refresh and per-bank refresh
+alone falls behind under heavy traffic. The margin of four intervals covers
+the closing of the held banks and a tRFCpb still running. At the nominal rate
+the debt stays far below this level. A second bank held at every debt, the
+alternative, costs 16 points of 3200 MT/s efficiency (``throughput_sp0``
+falls from 93.3 % to 77.2 %), so it is not used.
+
 Initialization
 ==============
 
@@ -448,7 +461,8 @@ in the following table.
                                                    issues, ordering unchanged
    second FSW_CTRL.REQ                             refused as above, the
                                                    running switch continues
-   CTRL.INIT_START                                 ignored
+   CTRL.INIT_START                                 ignored, and also after a
+                                                   fatal failure
    ECC_CTRL.EN change                              applied after the switch,
                                                    when the channels are idle
    write of the target's or running set point's    taken by the step that next
@@ -503,7 +517,8 @@ most ``256 (k + 1)`` ns. The time-outs are listed in the following table.
    PAYDOWN    step 2, until every rank is pulled in
    REF_WAIT   step 2, from the hold-off until refresh is quiet
    DRAIN      steps 3 and 4, until the last FSP-OP MRW
-   ACK        every request, until the acknowledge
+   ACK        every request, until the acknowledge, from the cycle
+              after the last FSP-OP MRW for the first request
    READY      every request, from the acknowledge until the tagged
               ready (tFC may run longer without a time-out)
    WITHDRAW   every withdrawal, until the acknowledge is low
@@ -533,7 +548,8 @@ which must be the slowest set point and is slow enough for either slot.
    the recovery set point's timing is loaded. The tFC timer runs from the
    request with the recovery set point's TFC.
 #. When tFC has run out, MRW FSP_OP selects the old slot on each rank in use.
-#. tFC is timed again from the last of these MRWs.
+#. tFC is timed again from the last of these MRWs, with the recovery set
+   point's TFC.
 #. Unless the recovery set point is the old set point, the request is
    withdrawn, the old set point is requested and its tagged ready awaited.
 #. The old set point's timing and CA delays are loaded, the refresh hold-off
@@ -553,7 +569,8 @@ After initialization slot 0 holds the boot set point and operates, and slot 1
 is invalid. FSW_STATUS shows each slot's set point, whether it is valid, and
 which slot operates. A switch always writes the slot that is not operating. A
 slot written only in part before an abort stays invalid until a later switch
-writes it in full.
+writes it in full. A slot written in full stays recorded as holding the target
+when the switch then aborts before FSP-OP.
 
 Refresh across a clock change
 -----------------------------
@@ -805,7 +822,8 @@ The FSW_STATUS fields follow the switch outcomes of section 7. An accepted
 request clears DONE, ABORTED and REFUSED and sets BUSY and LAST_TARGET. DONE is
 set when the last accepted request ended at its target and ABORTED when it
 ended back at the old set point. REFUSED is set by a refused request and does
-not change the other fields. ABORT_STEP names the step whose time-out caused
+not change the other fields. An accepted request also clears ABORT_STEP and
+ABORT_CAUSE. ABORT_STEP names the step whose time-out caused
 the abort (1 MRW, 2 PAYDOWN, 3 REF_WAIT, 4 DRAIN, 5 ACK, 6 READY), and
 ABORT_CAUSE is 1 for a plain time-out and 2 when a ready with another tag had
 been seen in that step. FATAL_STEP names the return step that failed (1 ACK,
@@ -1224,6 +1242,13 @@ A rule is derated when ``ref_derate`` is high in the accept cycle of the
 earlier command. No command is accepted in the cycle after
 ``fsw_tim_load``.
 
+At ``fsw_tim_load`` the timing engine clears every spacing counter. A command
+accepted after the load is timed only against commands after it, and the
+ready vectors of the next cycle show bank state alone. A load therefore comes
+with no command accepted in its cycle or the next, every ZQ calibration
+latched and every refresh past tRFCpb or tRFCab, and the switch's tFC wait
+covers every other rule.
+
 .. table:: Timing ready vectors
 
    ===================  =====  ======================================================
@@ -1234,7 +1259,12 @@ earlier command. No command is accepted in the cycle after
    tim_rd_ready         16     RD legal to the open row of the bank
    tim_wr_ready         16     WR legal to the open row of the bank
    tim_refpb_ready      16     REFPB legal to the bank (closed)
-   tim_refab_ready      2      REFAB legal to the rank
+   tim_refab_ready      2      rank closed, tRPab, tRFCab and rank rules
+                                      met (per-bank tRPpb and tRFCpb are in
+                                      tim_refpb_ready)
+   tim_ref_busy         1      a REFPB or REFAB accepted before this
+                                      cycle still holds a command accepted
+                                      two cycles later by tRFCpb or tRFCab
    tim_prea_ready       2      PREA legal to the rank
    tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
    tim_mrr_ready        2      MRR legal to the rank
@@ -1252,7 +1282,10 @@ to prefer idle banks.
 the last beat of a WR has been read from the data RAM, and
 ``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four beats read by
 an RMW are in its merge line. It passes MRR responses to refresh as
-``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``.
+``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``. Refresh adds
+``ref_cmd_mrv[7:0]``, the value of an MRW it presents. ``pdm_dfi`` drives
+``dfi_data_busy`` while an accepted WR has a beat to send or an accepted RD or
+MRR has data, a response, a return or a merge outstanding.
 
 ECC unit
 --------
@@ -1535,7 +1568,14 @@ sequencer issues a command on it only when ``chan_prea_ready`` or
 inputs for three cycles after its own command to the rank.
 
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
-debt but presents no refresh or maintenance command of its own. While
+debt but presents no refresh or maintenance command of its own, except the
+ZQLATCH of a calibration started before the hold-off, and holds no bank in
+``ref_block``. ``ref_quiet`` is high while the hold-off is in force, no
+refresh command of its own is presented or in the pick pipeline, no
+calibration lies between ZQSTART and ZQLATCH and no MRR awaits its response.
+``chan_drained`` also requires that no MRR has been accepted in the last four
+cycles. A port command whose valid is lowered before its accept is never
+issued. While
 ``fsw_freq_window`` is high its tick counts with the shorter of the scaled
 per-bank intervals of ``cfg_trefi`` and ``cfg_tgt_trefi``, the TREFI of the
 running and of the requested set point from ``pdm_regs``. ``pdm_dfi`` takes
