@@ -374,9 +374,10 @@ of the slowest set point tPBR2PBR fills five of the six cycles of a per-bank
 interval, so any command to the rank costs it a refresh and per-bank refresh
 alone falls behind under heavy traffic. The margin of four intervals covers
 the closing of the held banks and a tRFCpb still running. At the nominal rate
-the debt stays far below this level. A second bank held at every debt, the
-alternative, costs 16 points of 3200 MT/s efficiency (``throughput_sp0``
-falls from 93.3 % to 77.2 %), so it is not used.
+the debt stays far below this level. Closing the next bank ahead at every
+debt instead costs 16 points of efficiency at 3200 MT/s (the make test case
+``throughput_sp0``, run on a copy with that refresh engine, falls from 93.3 %
+to 77.2 %), so it is not used.
 
 Initialization
 ==============
