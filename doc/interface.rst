@@ -613,6 +613,87 @@ at the recovery set point's clock.
    Only then does the blackout start.
    =====================================  ==============================================
 
+CA training
+===========
+
+Sweep
+-----
+
+Each channel's training engine finds, for one rank at a time of a target set
+point T, the CA delay tap and VREF(CA) code at the centre of the CA eye. Both
+channels train in parallel. Taps run from 0 to 63 and VREF(CA) codes from 0 to
+127. A point (tap, code) passes when each of PATTERNS patterns sent at it on
+the raw CA path comes back equal to the pattern sent. The sweep has two passes,
+and every tie below is broken towards the lower tap or code.
+
+#. Coarse pass. The codes ``VREF_MIN + k * VREF_STEP`` for ``k`` from 0 while
+   the code is at most VREF_MAX, at most 32 of them, are each swept over the
+   taps ``0, TAP_STEP, 2 * TAP_STEP, ...`` up to 63. The window of a code is its
+   longest run of consecutive passing points, from first tap ``s`` to last tap
+   ``e``. The widest window over all codes, by number of points, gives the
+   centre tap ``c = (s + e) >> 1``.
+#. VREF choice. A code passes at ``c`` when ``s <= c <= e`` for its window.
+   The longest run of consecutive codes of the coarse pass that pass at ``c``,
+   from code ``v0`` to ``v1``, gives the chosen code ``(v0 + v1) >> 1``.
+#. Fine pass. At the chosen code every tap from 0 to 63 is swept. Its longest
+   run of passing taps, from ``s`` to ``e``, gives the delay result
+   ``(s + e) >> 1`` and the width ``e - s + 1``.
+
+An attempt fails when no point of the coarse pass passes or the fine width is
+below MIN_WIDTH. A failed attempt is repeated once from the start of the
+coarse pass. A second failure marks the rank failed for T, clears
+FSW_CTRL.USABLE for T and raises IRQ_STATUS.CAT_FAIL. A successful attempt
+stores the delay in CA_DELAY, the code in CAT_VREF and the width in
+CAT_WIDTH of T, and sets the rank's TRAINED flag.
+
+Within a point, the patterns are sent back to back and the samples may return
+after any delay, in order. A change of tap is followed by DELAY_SETTLE cycles
+and a change of code by VREF_SETTLE cycles without a pattern in flight before
+the next pattern. The pattern sequence is free.
+
+Sessions
+--------
+
+Training runs in sessions, so that refresh is never postponed past its limit.
+A session of T for rank ``r`` of both channels runs the steps below. Steps 1
+and 2 are those of a switch (section 7.1).
+
+#. Refresh paydown, hold-off and quiet, as switch step 2.
+#. Drain, as switch step 3. Traffic stops.
+#. At the old clock, in the first session of a training only: MRW FSP_WR
+   selects the slot that is not operating, and T's LATENCY, NWR, ODT_DQ,
+   ODT_CA, VREF_DQ and T's default VREF_CA are written into it on every rank
+   in use. The slot is recorded as holding T. Then CBTENTER goes to rank ``r``.
+#. T is requested on the frequency handshake. Patterns start once its tagged
+   ready has been seen and tFC has passed since the request.
+#. Points are swept. ``phyN_ca_delay`` of rank ``r`` carries the tap under
+   test and ``phyN_ca_vref`` the code under test. A point is started only
+   while the debt of every rank in use of the channel is at most POSTPONE less
+   CAT_CFG1.MARGIN, so a session ends after the point in progress when the
+   margin runs out, or when the rank's training has ended.
+#. The old set point is requested, and its ready awaited, with tFC from the
+   request. The CA delay outputs return to the old set point's values.
+#. At the old clock: CBTEXIT to rank ``r``, then, if the rank's training has
+   succeeded, MRW VREF_CA with the chosen code into the slot holding T.
+#. The refresh hold-off is released and traffic resumes.
+
+A session stopped by the margin keeps its place (code, tap and the coarse
+pass results), and the next session of that rank resumes there after refresh
+has caught up. The two ranks are trained one after the other. No command
+other than the raw patterns reaches the DRAM while T is clocked during a
+session. A time-out of any handshake in a session ends the training as a
+switch abort ends a switch (section 7.5), and T stays untrained.
+
+Start
+-----
+
+Software starts a training of T by writing CAT_CTRL with TARGET and START. A
+switch to T (section 7.1) whose CAT_CTRL.NEEDS bit is set while any rank in
+use lacks its TRAINED flag for T first trains T. The switch is then carried
+out if training succeeded and refused otherwise. A START is refused, like a
+switch request, while a switch or training runs, before initialization or
+after a fatal failure.
+
 Address map
 ===========
 
@@ -731,7 +812,8 @@ start, reads zero).
    0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4,
                                         [3] ECC_CE, [4] ECC_UE, [5] FSW_DONE,
                                         [6] FSW_ABORT, [7] FSW_FATAL,
-                                        [8] FSW_REFUSED
+                                        [8] FSW_REFUSED, [9] CAT_DONE,
+                                        [10] CAT_FAIL
    0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
    0x018   DECERR_ADDR   RO    0        [31:0] line address (bits 5:0 zero)
                                         of the last DECERR line
@@ -782,9 +864,19 @@ start, reads zero).
                                         [25:24] SLOT1_SP, [26] SLOT1_VALID,
                                         [28] OP_SLOT, [31:30] FATAL_STEP
    0x088   FSW_TIMEOUT0  RW    0xFFFF   [7:0] MRW, [15:8] PAYDOWN,
-           FFFF                         [23:16] REF_WAIT, [31:24] DRAIN
+                                 FFFF   [23:16] REF_WAIT, [31:24] DRAIN
    0x08C   FSW_TIMEOUT1  RW    0x00FF   [7:0] ACK, [15:8] READY,
-           FFFF                         [23:16] WITHDRAW
+                                 FFFF   [23:16] WITHDRAW
+   0x090   CAT_CTRL      RW    0        [0] START (W1S), [5:4] TARGET,
+                                        [11:8] NEEDS, one bit per set point
+   0x094   CAT_CFG0      RW    0x0444   [6:0] VREF_MIN, [14:8] VREF_MAX,
+                                 7C00   [19:16] VREF_STEP, [23:20]
+                                        TAP_STEP, [29:24] MIN_WIDTH
+   0x098   CAT_CFG1      RW    0x1004   [7:0] VREF_SETTLE, [15:8]
+                                 0810   DELAY_SETTLE, [19:16] PATTERNS,
+                                        [30:24] MARGIN
+   0x09C   CAT_STATUS    RO    0        [0] BUSY, [2:1] TARGET, [3] RANK,
+                                        [7:4] SESSIONS, saturating
    ======  ============  ====  =======  ==========================================
 
 Both channels are idle after reset, and every rank reads RATE_1X in
@@ -796,7 +888,7 @@ IRQ_STATUS.ECC_CE and
 IRQ_STATUS.ECC_UE are raised by every corrected and uncorrectable report. A
 report counts the words of its kind in one read beat and overwrites the
 channel's ADDR and INFO registers of that kind with the higher-numbered word
-of the beat. Offsets 0x04C, 0x078, 0x07C and 0x090 to 0x0FC are unmapped. ``irq`` is high while
+of the beat. Offsets 0x04C, 0x078, 0x07C and 0x0A0 to 0x0FC are unmapped. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
 clocked. A channel is idle when it holds no request and no command or data is
 in flight.
@@ -860,8 +952,33 @@ its largest value, and MR_RANK0, MR_RANK1 and VREF_CA reset to zero.
                                rank 0, [29:24] channel 1 rank 1
    ======  ============  ====  ==================================================
 
-WL must be at least 2. CA_DELAY resets to zero. Every offset from 0x200 up is
-unmapped.
+WL must be at least 2. CA_DELAY resets to zero.
+
+Training results
+----------------
+
+Set point ``s`` has three training result registers at ``0x200 + 0x10 * s``,
+listed in the following table, beside its CA_DELAY. Rank ``r`` of channel
+``c`` is index ``2c + r``. They are written by training and may be written by
+software, which is how trained values are restored without training. Every
+field resets to zero. Offsets 0x20C, 0x21C, 0x22C, 0x23C and every offset from
+0x240 up are unmapped.
+
+.. table:: Training result registers
+
+   ======  ============  ====  ==================================================
+   Offset  Name          Type  Fields
+   ======  ============  ====  ==================================================
+   0x00    CAT_VREF      RW    [6:0] index 0 VREF(CA), [14:8] index 1,
+                               [22:16] index 2, [30:24] index 3
+   0x04    CAT_WIDTH     RW    [5:0] index 0 fine window width, [13:8]
+                               index 1, [21:16] index 2, [29:24] index 3
+   0x08    CAT_FLAGS     RW    [3:0] TRAINED per index, [7:4] FAILED per
+                               index
+   ======  ============  ====  ==================================================
+
+When TRAINED is set for a rank, switch step 1 writes its CAT_VREF code as
+VREF_CA instead of the VREF_CA register's default.
 
 Errors
 ======
