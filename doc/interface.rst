@@ -1653,3 +1653,57 @@ the running set point's CA_DELAY fields of its channel
 drive ``phyN_ca_delay0`` and ``phyN_ca_delay1`` when ``fsw_tim_load`` is
 high.
 
+Training engine
+---------------
+
+``pdm_catrain`` (one per channel) runs the sweep of section 8.1 under the
+control of the sequencer, which runs the session steps of section 8.2. Its
+signals are listed in the following table. Every output is registered.
+
+.. table:: Training engine signals
+
+   ====================  =====  =====  =============================================
+   Signal                Dir    Width  Meaning
+   ====================  =====  =====  =============================================
+   fsw_cat_start         in     1      pulse: a new training of the rank begins at
+                                       attempt 1, clearing the saved place
+   fsw_cat_rank          in     1      rank under training, stable from start to
+                                       done
+   fsw_cat_run           in     1      T is clocked and tFC has passed, so points
+                                       may be swept
+   ref_margin_ok         in     1      every rank in use of the channel has a debt
+                                       of at most POSTPONE less MARGIN
+   cfg_vref_min          in     7      CAT_CFG0 fields
+   cfg_vref_max          in     7
+   cfg_vref_step         in     4
+   cfg_tap_step          in     4
+   cfg_min_width         in     6
+   cfg_vref_settle       in     8      CAT_CFG1 fields
+   cfg_delay_settle      in     8
+   cfg_patterns          in     4
+   cat_session_end       out    1      level: stopped at a point boundary with no
+                                       pattern in flight, because the margin ran
+                                       out or the rank's training ended
+   cat_rank_done         out    1      level: the rank's training has ended
+   cat_rank_fail         out    1      with cat_rank_done: both attempts failed
+   cat_res_tap           out    6      with cat_rank_done and not fail: delay
+   cat_res_vref          out    7      chosen VREF(CA) code
+   cat_res_width         out    6      fine window width
+   cat_delay_valid       out    1      cat_delay drives the CA delay of the rank
+                                       under training
+   cat_delay             out    6      tap under test
+   phy_ca_valid          out    1      raw CA pattern, as the PHY port
+   phy_ca_rank           out    1
+   phy_ca_pattern        out    6
+   phy_ca_vref           out    7
+   phy_ca_sample_valid   in     1      sampled pattern, in order, as the PHY port
+   phy_ca_sample         in     6
+   ====================  =====  =====  =============================================
+
+While ``fsw_cat_run`` is low the engine sends no pattern and keeps its place.
+When ``fsw_cat_run`` rises it waits VREF_SETTLE and DELAY_SETTLE cycles before
+its first pattern, since the clock has just changed. ``cat_session_end`` is
+high while run is high and the engine has stopped, and it falls in the cycle
+after run falls. A point started while ``ref_margin_ok`` was high is always
+completed.
+
