@@ -52,7 +52,10 @@ The benches are listed in the following table. All of them run under
                              the ECC mode sequence
    ``dv/unit/dfi``           DFI ECC datapath against an independent model of the code:
                              encode, decode, poison, merged check bytes, fill and copy beats
-   ``dv/tb/model_tests``     the device, PHY and transaction models on their own
+   ``dv/unit/catrain``       CA training engine against the reference sweep: eyes, ties,
+                             margin stops, retries, settle times, reset (section 4)
+   ``dv/tb/model_tests``     the device, PHY and transaction models on their own, the CA
+                             eye family and the reference sweep
    ========================  ============================================================
 
 Top-level cases
@@ -120,6 +123,136 @@ bits.
    smoke_all_ports-randinit,                   random initial state
    random_mixed-randinit
    ==========================================  ==================================================
+
+CA training
+===========
+
+The training engine is verified in ``dv/unit/catrain`` against a reference
+sweep that was written from the CA training section of the interface
+specification alone. The bench drives ``pdm_catrain`` as the sequencer does
+and models the raw CA path of the PHY. A sample returns the pattern unchanged
+when its point passes for that pattern and with between one and six bits
+inverted otherwise. Samples return in order after a programmable latency, with
+optional jitter. Results, point order and pass decisions are taken from the
+reference sweep and the eye model, never from the RTL.
+
+Eye family
+----------
+
+Each eye is a sheared diamond over delay tap ``t`` (0 to 63) and VREF(CA) code
+``v`` (0 to 127). A point is inside the eye when
+``|t - tc(v)| <= H - |v - vc| * K / 16``, where
+``tc(v) = tc + (v - vc) * D / 16``. The centre of the eye is ``(tc, vc)``,
+and the trained delay is scored against ``tc``. The parameters are integers
+drawn uniformly from the ranges in the following table.
+
+.. table:: Eye parameters
+
+   =========  ===============================================  =======================
+   Parameter  Meaning                                          Range
+   =========  ===============================================  =======================
+   H          half width of the row at ``vc``, in taps         8 to 16
+   K          taps of half width lost per 16 codes from vc     6 to 16
+   D          shift of the row centre per 16 codes, in taps    -4 to 4
+   tc         centre tap                                       H to 63 - H
+   vc         centre code, with ``R = ceil(16 H / K)``         R to 124 - R
+   seed       edge-noise seed                                  32 bits
+   =========  ===============================================  =======================
+
+These ranges keep the whole eye inside taps 0 to 63 and codes 0 to 124, the
+default sweep of CAT_CFG0. The shear is always smaller than the slope, so the
+widest row is the one at ``vc`` and is ``2 H + 1`` taps wide.
+
+A point less than one tap inside the edge of its row fails each pattern with
+probability 1/4. The outcome is a fixed function of the seed, the point and
+the index of the pattern within the point, so a point answers the same at
+every visit and the RTL and the reference sweep judge the same eye.
+
+Three further shapes cover failures. A closed eye passes nowhere. A narrow eye
+has ``H = (MIN_WIDTH - 2) >> 1``, ``K = H`` and no shear, and its centre lies
+on a coarse tap, so the coarse pass finds it but the fine width stays below
+MIN_WIDTH. A phased eye changes from one shape to another after a set number
+of patterns, so the first attempt can fail and the second succeed, or the eye
+can close between the coarse and the fine pass.
+
+Port rules
+----------
+
+The bench checks the rules below on every cycle of every case. A pattern is
+in flight from the cycle it is sent through the cycle its sample returns.
+
+#. A pattern is sent only when ``fsw_cat_run`` was high in the cycle before,
+   never after ``cat_session_end`` has risen in that session, with
+   ``cat_delay_valid`` high and ``phy_ca_rank`` equal to ``fsw_cat_rank``.
+#. Every point sends exactly PATTERNS patterns in consecutive cycles at one
+   tap and code. The points follow the order of the specification, codes
+   upwards and taps upwards within a code, then the fine pass.
+#. After a change of ``cat_delay`` or ``phy_ca_vref``, the next pattern is
+   preceded by at least DELAY_SETTLE or VREF_SETTLE cycles, counted from the
+   cycle the new value appears and skipping cycles with a pattern in flight.
+#. The first pattern of a session comes at least the longer of VREF_SETTLE and
+   DELAY_SETTLE cycles after the cycle in which run rises.
+#. A point starts only if ``ref_margin_ok`` was high in a cycle after the last
+   pattern of the point before. Once the margin has stayed low for the settle,
+   pattern and return time of one point plus 16 cycles, the session must have
+   ended.
+#. ``cat_session_end`` rises with no pattern in flight and at a point boundary,
+   and only when the training has ended or the margin was low since the last
+   point was started. It stays high while run is high and is low from the
+   cycle after run falls.
+#. ``cat_rank_done`` is low in the cycle after a start and falls at no other
+   time, and the results do not change while it is high.
+#. In reset, ``phy_ca_valid``, ``cat_session_end``, ``cat_rank_done`` and
+   ``cat_delay_valid`` are low.
+
+A separate case checks that ``cat_delay_valid`` is low from the cycle after
+run falls, because the CA delays must have returned to the old set point
+before CBT is exited.
+
+Cases
+-----
+
+The cases of the bench are listed in the following table.
+
+.. table:: CA training cases
+
+   ========================================  ===================================================
+   Case                                      Covers
+   ========================================  ===================================================
+   test_exact_random_eyes                    30 trainings at random CAT_CFG0 and CAT_CFG1 values
+                                             with noise-free eyes, latencies 1 to 5 and jitter
+   test_tie_rules                            equal windows within a code, between codes, in the
+                                             run of codes and in the fine pass, a run at tap 63
+   test_random_tables                        24 speckled pass tables with many runs and ties
+   test_accuracy                             the accuracy figure below
+   test_margin_stops                         trainings split into many sessions by the margin,
+                                             margin dips, sessions that begin with the margin
+                                             out, a retry and a closed eye across sessions, the
+                                             same eyes without stops
+   test_restart_clears_place                 a start after a stopped session, on either rank
+   test_closed_and_narrow                    closed, narrow and phased eyes, failed twice with
+                                             two attempts of points, or passed on the retry
+   test_settle_and_rate                      settle times from 0 to 200 cycles, PATTERNS 4 and
+                                             15, latencies 1 to 6 with jitter
+   test_reset_mid_sweep                      reset with patterns in flight in the coarse and fine
+                                             passes, between sessions and after the result
+   test_sweep_corners                        VREF_STEP 0, no code in range, a single code at 127,
+                                             TAP_STEP 1 and 15, PATTERNS 1 and 15, a width of 63
+   test_delay_released_between_sessions      ``cat_delay_valid`` low between sessions
+   ========================================  ===================================================
+
+Accuracy measurement
+--------------------
+
+The accuracy case trains 200 eyes of the family with edge noise, drawn from a
+fixed seed, on both ranks in turn. CAT_CFG0 holds its reset value, so codes 0
+to 124 are swept in steps of four, taps in steps of four and MIN_WIDTH is four,
+and PATTERNS is four. The settle times and the sample latency are one cycle to
+shorten the run, because the PHY model does not depend on them. An eye is a hit
+when its training succeeds with a delay within one tap of ``tc``. The target is
+95 % of the eyes. Every result and point sequence is also checked against the
+reference sweep, and ``make test`` prints the figure as
+``catrain_accuracy_percent``.
 
 Planned cases
 =============

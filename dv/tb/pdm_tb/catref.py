@@ -126,7 +126,10 @@ class Sweep:
         for code in codes:
             flags = [self.point(tap, code, points) for tap in taps]
             run = longest_run(flags)
-            windows.append(None if run is None else (taps[run[0]], taps[run[1]], run[1] - run[0] + 1))
+            if run is None:
+                windows.append(None)
+            else:
+                windows.append((taps[run[0]], taps[run[1]], run[1] - run[0] + 1))
         widest = None
         for window in windows:
             if window is not None and (widest is None or window[2] > widest[2]):

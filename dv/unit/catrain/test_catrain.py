@@ -1,0 +1,86 @@
+# =============================================================================
+# test_catrain.py : pytest runner of the CA training engine testbench
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "catrain"
+RTL_ROOT = Path(os.environ.get("PDM_CATRAIN_ROOT", ROOT))
+FILE_LIST = RTL_ROOT / "rtl" / "pdm_catrain.f"
+
+# The simulator's Python path is taken from this process.
+for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import run_case  # noqa: E402
+
+TESTS = [
+    "test_exact_random_eyes",
+    "test_tie_rules",
+    "test_random_tables",
+    "test_accuracy",
+    "test_margin_stops",
+    "test_restart_clears_place",
+    "test_closed_and_narrow",
+    "test_settle_and_rate",
+    "test_reset_mid_sweep",
+    "test_sweep_corners",
+    "test_delay_released_between_sessions",
+]
+
+
+def read_file_list(path):
+    """Sources and include folders of a Verilator-style file list."""
+    assert path.is_file(), f"missing file list {path}"
+    sources = []
+    includes = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            includes.append(RTL_ROOT / line[len("+incdir+"):])
+        else:
+            sources.append(RTL_ROOT / line)
+    missing = [str(source) for source in sources if not source.exists()]
+    assert not missing, f"missing sources: {missing}"
+    return sources, includes
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources, includes = read_file_list(FILE_LIST)
+    sim = get_runner("verilator")
+    sim.build(
+        sources=sources + [HERE / "pdm_catrain_unit_top.sv"],
+        includes=includes or [RTL_ROOT / "rtl" / "include"],
+        hdl_toplevel="pdm_catrain_unit_top",
+        build_dir=BUILD,
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
+                    "--x-initial", "unique"],
+        always=True,
+    )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_catrain(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="catrain_tb",
+        hdl_toplevel="pdm_catrain_unit_top",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+        log=BUILD / testcase / "sim.log",
+    )
