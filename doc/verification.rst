@@ -192,8 +192,9 @@ in flight from the cycle it is sent through the cycle its sample returns.
    cycle the new value appears and skipping cycles with a pattern in flight.
 #. The first pattern of a session comes at least the longer of VREF_SETTLE and
    DELAY_SETTLE cycles after the cycle in which run rises.
-#. A point starts only if ``ref_margin_ok`` was high in a cycle after the last
-   pattern of the point before. Once the margin has stayed low for the settle,
+#. A point starts only if ``ref_margin_ok`` was high in some cycle from the
+   last pattern of the point before, or from the rise of run, up to the cycle
+   before its own first pattern. Once the margin has stayed low for the settle,
    pattern and return time of one point plus 16 cycles, the session must have
    ended.
 #. ``cat_session_end`` rises with no pattern in flight and at a point boundary,
@@ -230,16 +231,22 @@ The cases of the bench are listed in the following table.
                                              out, a retry and a closed eye across sessions, the
                                              same eyes without stops
    test_restart_clears_place                 a start after a stopped session, on either rank
+   test_start_after_abort                    run dropped inside a point with its samples lost,
+                                             as after a handshake time-out, then a new start
    test_closed_and_narrow                    closed, narrow and phased eyes, failed twice with
                                              two attempts of points, or passed on the retry
    test_settle_and_rate                      settle times from 0 to 200 cycles, PATTERNS 4 and
-                                             15, latencies 1 to 6 with jitter
+                                             15, latencies 1 to 20 with jitter
    test_reset_mid_sweep                      reset with patterns in flight in the coarse and fine
                                              passes, between sessions and after the result
    test_sweep_corners                        VREF_STEP 0, no code in range, a single code at 127,
                                              TAP_STEP 1 and 15, PATTERNS 1 and 15, a width of 63
    test_delay_released_between_sessions      ``cat_delay_valid`` low between sessions
    ========================================  ===================================================
+
+Settings for which the specification gives no result are not tested. These
+are TAP_STEP 0, PATTERNS 0, MIN_WIDTH 0 with no passing fine tap, and a fine
+window of all 64 taps, whose width does not fit CAT_WIDTH.
 
 Accuracy measurement
 --------------------
@@ -251,8 +258,8 @@ and PATTERNS is four. The settle times and the sample latency are one cycle to
 shorten the run, because the PHY model does not depend on them. An eye is a hit
 when its training succeeds with a delay within one tap of ``tc``. The target is
 95 % of the eyes. Every result and point sequence is also checked against the
-reference sweep, and ``make test`` prints the figure as
-``catrain_accuracy_percent``.
+reference sweep. The case records the figure as ``catrain_accuracy_percent``
+with the other measured figures and fails below the target.
 
 Planned cases
 =============
@@ -309,6 +316,8 @@ the beats of host lines. ``make test`` prints every figure at its end.
    host-beat efficiency, ECC on, SP0           68 %         78.3 %       make test
    page-hit read efficiency, SP0               none         99.4 %       make test
    column command spacing on page hits         4 cycles     4 cycles     make test
+   CA training delay within one tap of the     95 %         100.0 %      make test
+   eye centre (section 4.4)
    ==========================================  ===========  ===========  =============
 
 One case is a known failure and stays in the suite, marked as an expected

@@ -53,10 +53,13 @@ class Policy:
     stop_range draws the cycle of a session at which the margin runs out,
     glitch is the chance per cycle of a margin dip of one to three cycles,
     and low_start the chance that a session begins with the margin out.
+    abort_after drops run inside the point that follows that many patterns,
+    as a handshake time-out would, and the PHY loses the samples in flight.
     """
 
     def __init__(self, stop_range=None, glitch=0.0, low_start=0.0, exit_range=(1, 4),
-                 gap_range=(2, 30), start_range=(1, 5)):
+                 gap_range=(2, 30), start_range=(1, 5), abort_after=None):
+        self.abort_after = abort_after
         self.stop_range = stop_range
         self.glitch = glitch
         self.low_start = low_start
@@ -100,6 +103,7 @@ class CatEnv:
         self.run_prev = 0
         self.start_prev = 0
         self.returns = deque()
+        self.drop_samples = False
         self.last_return = -1
         self.last_pattern = -1
         self.tap_state = (0, 0)
@@ -318,16 +322,19 @@ class CatEnv:
                 self.error(f"pattern {index} of point {training.points[-1]} sent at {(tap, code)}")
 
         # Sample return
-        passed = training.oracle(tap, code, index, training.sequence)
-        sample = pattern if passed else pattern ^ (1 + mix(training.sequence) % 63)
+        sequence = training.sequence
+        training.sequence += 1
+        self.last_pattern = n
+        if index == cfg.patterns - 1:
+            training.prev_point_last = n
+        if self.drop_samples:
+            return
+        passed = training.oracle(tap, code, index, sequence)
+        sample = pattern if passed else pattern ^ (1 + mix(sequence) % 63)
         due = n + self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
         due = max(due, self.last_return + 1)
         self.returns.append((due, sample))
         self.last_return = due
-        self.last_pattern = n
-        training.sequence += 1
-        if index == cfg.patterns - 1:
-            training.prev_point_last = n
 
     def session_end_rise(self, n, done):
         training = self.training
@@ -422,6 +429,7 @@ class Training:
         env.start = 0
 
         if self.state == "start":
+            env.drop_samples = False
             env.rank = self.rank
             env.start = 1
             env.run = 0
@@ -433,7 +441,15 @@ class Training:
             if self.timer <= 0:
                 self.rise(n, rng)
         elif self.state == "running":
-            if end:
+            if (policy.abort_after is not None and self.sequence >= policy.abort_after
+                    and self.sequence % env.cfg.patterns):
+                env.run = 0
+                env.returns.clear()
+                env.drop_samples = True
+                env.last_return = n
+                self.state = "ended"
+                self.timer = 20
+            elif end:
                 self.timer = rng.randint(*policy.exit_range)
                 self.state = "leaving"
             elif env.margin == 1 and self.stop_at is not None and n >= self.stop_at:

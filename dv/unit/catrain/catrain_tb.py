@@ -243,6 +243,26 @@ async def test_restart_clears_place(dut):
 
 
 @cocotb.test()
+async def test_start_after_abort(dut):
+    """Run dropped inside a point with its samples lost, then a new start."""
+    rng = random.Random(12)
+    cfg = SweepConfig(vref_min=20, vref_max=100, vref_step=8, vref_settle=2, delay_settle=1)
+    env = CatEnv(dut, 12)
+    await env.begin(cfg)
+    set_phy(env, 4, 2)
+    coarse = coarse_points(cfg) * cfg.patterns
+    for abort_after in (9, 301, coarse + 41, coarse + 250):
+        shape = dataclasses.replace(eye.random_eye(rng, noise=True), vc=rng.randint(40, 80))
+        observed = await env.train(rng.randint(0, 1), shape.passes, Policy(abort_after=abort_after))
+        if observed.result is not None:
+            env.error(f"abort after {abort_after} patterns: the training ended first")
+        shape = dataclasses.replace(eye.random_eye(rng, noise=True), vc=rng.randint(40, 80))
+        observed = await env.train(rng.randint(0, 1), shape.passes)
+        compare(env, f"training after an abort at pattern {abort_after}", cfg, shape, observed)
+    finish(env)
+
+
+@cocotb.test()
 async def test_closed_and_narrow(dut):
     """Eyes that fail both attempts, and a retry that succeeds."""
     rng = random.Random(5)
@@ -287,6 +307,7 @@ async def test_settle_and_rate(dut):
         (3, 30, 1, 2, 1),
         (200, 2, 15, 3, 0),
         (1, 1, 4, 6, 2),
+        (5, 3, 4, 20, 8),
     ]
     policy = Policy(stop_range=(100, 500))
     for index, (vref_settle, delay_settle, patterns, latency, jitter) in enumerate(cases):

@@ -14,6 +14,10 @@ ROOT = HERE.parents[2]
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "catrain"
 RTL_ROOT = Path(os.environ.get("PDM_CATRAIN_ROOT", ROOT))
 FILE_LIST = RTL_ROOT / "rtl" / "pdm_catrain.f"
+CHECKERS = [
+    ROOT / "dv" / "checkers" / "pdm_catrain_checker.sv",
+    ROOT / "dv" / "checkers" / "pdm_ram_checker.sv",
+]
 
 # The simulator's Python path is taken from this process.
 for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
@@ -29,6 +33,7 @@ TESTS = [
     "test_accuracy",
     "test_margin_stops",
     "test_restart_clears_place",
+    "test_start_after_abort",
     "test_closed_and_narrow",
     "test_settle_and_rate",
     "test_reset_mid_sweep",
@@ -58,9 +63,11 @@ def read_file_list(path):
 @pytest.fixture(scope="module")
 def runner():
     sources, includes = read_file_list(FILE_LIST)
+    missing = [str(path) for path in CHECKERS if not path.is_file()]
+    assert not missing, f"missing checkers: {missing}"
     sim = get_runner("verilator")
     sim.build(
-        sources=sources + [HERE / "pdm_catrain_unit_top.sv"],
+        sources=sources + CHECKERS + [HERE / "pdm_catrain_unit_top.sv"],
         includes=includes or [RTL_ROOT / "rtl" / "include"],
         hdl_toplevel="pdm_catrain_unit_top",
         build_dir=BUILD,
