@@ -216,7 +216,7 @@ Write data
 For a WR issued in cycle ``n``, the four 128-bit beats of the line are driven
 on ``phyN_wr_data`` with ``phyN_wr_valid`` high in cycles ``n + WL`` to
 ``n + WL + 3``, where ``WL`` is the write-latency field of the running set
-point (section 10.2). Beat 0 holds line bytes 0 to 15. The smallest supported
+point (section 11.2). Beat 0 holds line bytes 0 to 15. The smallest supported
 ``WL`` is 2. ``phyN_wr_valid`` is never high outside such a window.
 
 Read data
@@ -272,7 +272,7 @@ Raw CA path and CA delay
 The raw CA path is used by CA training, which is not part of this release,
 so ``phyN_ca_valid`` is held low. ``phyN_ca_delay0`` and ``phyN_ca_delay1``
 carry the CA_DELAY fields of the running set point for channel N (section
-10.2). They are zero from reset, take the boot set point's values when
+11.2). They are zero from reset, take the boot set point's values when
 INIT_START is written, and change only when a switch or an abort loads a set
 point's timing (section 7).
 
@@ -1755,4 +1755,55 @@ its first pattern, since the clock has just changed. ``cat_session_end`` is
 high while run is high and the engine has stopped, and it falls in the cycle
 after run falls. A point started while ``ref_margin_ok`` was high is always
 completed.
+
+Sequencer to training engine
+----------------------------
+
+The sequencer runs the sessions of section 8.2 and drives both training
+engines with the signals listed in the following table. Channel answers are
+suffixed by the channel at the top level, as for the switch.
+
+.. table:: Sequencer, training and register signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_cat_start            out    1      pulse to both engines: a rank's
+                                          training begins
+   fsw_cat_rank             out    1      rank under training
+   fsw_cat_run              out    1      T clocked and tFC passed
+   chan_cat_session_end     in     2      per channel, as cat_session_end
+   chan_cat_rank_done       in     2      per channel, as cat_rank_done
+   chan_cat_rank_fail       in     2      per channel, as cat_rank_fail
+   chan_cat_res_tap         in     12     channel c in ``[6c +: 6]``
+   chan_cat_res_vref        in     14     channel c in ``[7c +: 7]``
+   chan_cat_res_width       in     12     channel c in ``[6c +: 6]``
+   fsw_cat_commit           out    1      pulse to pdm_regs: store the results
+                                          of fsw_cat_rank for set point
+                                          fsw_cat_sp, both channels
+   fsw_cat_sp               out    2      set point under training
+   fsw_cat_status           out    8      CAT_STATUS word
+   fsw_irq_cat_done         out    1      pulse: a training ended with every
+                                          rank trained
+   fsw_irq_cat_fail         out    1      pulse: a rank failed twice
+   regs_cat_start           in     1      pulse, CAT_CTRL.START written 1
+   cfg_cat_target           in     2      CAT_CTRL.TARGET
+   cfg_cat_needs            in     4      CAT_CTRL.NEEDS
+   cfg_cat_trained          in     4      per set point: TRAINED set for every
+                                          rank in use of both channels
+   cfg_tgt_vref_default     in     16     VREF_CA register of fsw_tgt_sp
+   =======================  =====  =====  =========================================
+
+At ``fsw_cat_commit`` the register block writes, for each channel, either the
+tap into CA_DELAY, the code into CAT_VREF and the width into CAT_WIDTH with
+TRAINED set and FAILED clear, or, for a failed rank, FAILED set and TRAINED
+clear together with FSW_CTRL.USABLE of the set point cleared. A software
+write of the same registers in the same cycle loses. ``cfg_tgt_vref_ca`` of
+the target view carries CAT_VREF for each trained rank and the VREF_CA
+register otherwise, so switch step 1 writes trained codes. The session's CBT
+commands, slot writes and FSP_WR go on the direct path with traffic stopped,
+and the per-channel VREF_CA write of step 7 on the port. During a session a
+timing load at each clock change keeps refresh counting from the running
+clock, and the CA delay of the rank under training is driven by
+``cat_delay`` while ``cat_delay_valid`` is high.
 
