@@ -13,7 +13,7 @@ GLOBAL = [
     (tb.REG_ID,           0x5044_4D43, 0x0000_0000),
     (tb.REG_CTRL,         0x0000_0706, 0x0000_07DE),
     (tb.REG_STATUS,       0x0000_0030, 0x0000_0000),
-    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_001F),
+    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_01FF),
     (tb.REG_DECERR_ADDR,  0x0000_0000, 0x0000_0000),
     (tb.REG_DECERR_INFO,  0x0000_0000, 0x0000_0000),
     (tb.REG_SCHED_WM,     0x0000_0410, 0x0000_3F3F),
@@ -27,6 +27,10 @@ GLOBAL = [
     (tb.REG_INIT_CMD,     0x0000_0064, 0x00FF_FFFF),
     (tb.REG_MR4_STATUS,   0x0000_2222, 0x0000_0000),
     (tb.REG_ECC_CTRL,     0x0000_0000, 0x0000_0001),
+    (tb.REG_FSW_CTRL,     0x0000_CF00, 0x0000_CF30),
+    (tb.REG_FSW_STATUS,   0x0000_0000, 0x0000_0000),
+    (tb.REG_FSW_TIMEOUT0, 0xFFFF_FFFF, 0xFFFF_FFFF),
+    (tb.REG_FSW_TIMEOUT1, 0x00FF_FFFF, 0x00FF_FFFF),
 ] + [(offset, 0x0000_0000, 0x0000_0000)
      for offset in (tb.REG_ECC_COUNT + tb.REG_ECC_CE_ADDR + tb.REG_ECC_CE_INFO
                     + tb.REG_ECC_UE_ADDR + tb.REG_ECC_UE_INFO)]
@@ -51,10 +55,17 @@ SET_POINT = [
     (0x30, 0x0000_0000, 0x7FFF_FFFF),
     (0x34, 0x0000_0000, 0x7FFF_FFFF),
     (0x38, 0x0000_0000, 0x0000_7F7F),
+    (0x3C, 0x0000_0000, 0x3F3F_3F3F),
 ]
 
-UNMAPPED = [0x00C, 0x04C, 0x078, 0x07C, 0x080, 0x0FC, 0x13C, 0x17C, 0x1BC, 0x1FC,
+UNMAPPED = [0x00C, 0x04C, 0x078, 0x07C, 0x090, 0x094, 0x0A0, 0x0C0, 0x0FC,
             0x200, 0x204, 0x400, 0x800, 0xFFC]
+
+FSW_IRQ_BITS = (tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_FATAL
+                | tb.IRQ_FSW_REFUSED)
+
+# Slot 0 holding the boot set point SP3, valid and operating
+FSW_STATUS_AFTER_INIT = (3 << tb.FSW_SLOT0_SP_LSB) | tb.FSW_SLOT0_VALID
 
 
 @cocotb.test()
@@ -191,4 +202,84 @@ async def regs_init_interrupt(dut):
     # Traffic still runs
     await env.ports[0].write(0x40, [(0x1234, 0xFFFF)] * 4)
     await env.ports[1].read(0x40, 3)
+    await env.finish()
+
+
+@cocotb.test()
+async def regs_fsw_access(dut):
+    env = TopEnv(dut, phy=True)
+    await env.start(watchdog=40_000)
+
+    # FSW_CTRL fields read back, REQ reads zero
+    value = (2 << tb.FSW_CTRL_TARGET_LSB) | (0x5 << tb.FSW_CTRL_USABLE_LSB)
+    value |= 2 << tb.FSW_CTRL_RECOVERY_LSB
+    await env.write_reg(tb.REG_FSW_CTRL, value)
+    assert await env.read_reg(tb.REG_FSW_CTRL) == value
+    assert await env.read_reg(tb.REG_FSW_STATUS) == 0
+
+    # A request before initialization is refused and changes nothing else
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_FSW_REFUSED)
+    await env.write_reg(tb.REG_FSW_CTRL, value | tb.FSW_CTRL_REQ)
+    await ClockCycles(dut.clk, 8)
+    ctrl = await env.read_reg(tb.REG_FSW_CTRL)
+    assert ctrl == value, f"FSW_CTRL {ctrl:#x} after REQ, expected {value:#x}"
+    status = await env.read_reg(tb.REG_FSW_STATUS)
+    assert status == tb.FSW_REFUSED, f"FSW_STATUS {status:#x} after a refusal"
+    irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
+    assert irq_status & FSW_IRQ_BITS == tb.IRQ_FSW_REFUSED, (
+        f"IRQ_STATUS {irq_status:#x} after a refusal")
+    assert int(dut.irq.value) == 1, "irq low with FSW_REFUSED enabled and raised"
+    assert int(dut.phy_freq_req.value) == 0, "refused request reached the PHY"
+    assert not await env.read_reg(tb.REG_STATUS) & tb.STATUS_FSW_BUSY
+
+    # FSW_STATUS ignores writes, IRQ_STATUS clears by W1C
+    await env.write_reg(tb.REG_FSW_STATUS, 0xFFFF_FFFF)
+    assert await env.read_reg(tb.REG_FSW_STATUS) == tb.FSW_REFUSED
+    await env.write_reg(tb.REG_IRQ_STATUS, FSW_IRQ_BITS)
+    assert await env.read_reg(tb.REG_IRQ_STATUS) & FSW_IRQ_BITS == 0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 0, "irq high after W1C"
+
+    # The time-out fields hold every value
+    for register, mask in ((tb.REG_FSW_TIMEOUT0, 0xFFFF_FFFF),
+                           (tb.REG_FSW_TIMEOUT1, 0x00FF_FFFF)):
+        for pattern in (0, 0x0102_0304, 0xA5A5_A5A5):
+            await env.write_reg(register, pattern)
+            got = await env.read_reg(register)
+            assert got == pattern & mask, (
+                f"{register:#05x} reads {got:#x}, expected {pattern & mask:#x}")
+    await env.finish(drain=False)
+
+
+@cocotb.test()
+async def regs_fsw_after_init(dut):
+    env = TopEnv(dut)
+    await env.start(watchdog=100_000)
+    await env.program()
+
+    # CA delay outputs stay zero until INIT_START loads the boot set point
+    taps = [0x2A, 0x15, 0x3F, 0x01]
+    base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * env.sp
+    word = sum(tap << (8 * index) for index, tap in enumerate(taps))
+    await env.write_reg(base + 0x3C, word)
+    await ClockCycles(dut.clk, 4)
+
+    def outputs():
+        return [int(getattr(dut, f"phy{channel}_ca_delay{rank}").value)
+                for channel in range(2) for rank in range(2)]
+
+    assert outputs() == [0, 0, 0, 0], f"CA delays {outputs()} before INIT_START"
+    assert await env.read_reg(tb.REG_FSW_STATUS) == 0
+    await env.initialize()
+    assert outputs() == taps, f"CA delays {outputs()} after INIT_START, expected {taps}"
+    status = await env.read_reg(tb.REG_FSW_STATUS)
+    assert status == FSW_STATUS_AFTER_INIT, (
+        f"FSW_STATUS {status:#010x} after initialization, expected "
+        f"{FSW_STATUS_AFTER_INIT:#010x}")
+    assert await env.read_reg(tb.REG_IRQ_STATUS) & FSW_IRQ_BITS == 0
+
+    # A later CA_DELAY write waits for a switch to load it
+    await env.write_reg(base + 0x3C, 0x0102_0304)
+    await ClockCycles(dut.clk, 32)
+    assert outputs() == taps, f"CA delays {outputs()} changed without a switch"
     await env.finish()
