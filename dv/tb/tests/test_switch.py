@@ -120,6 +120,56 @@ class Traffic:
         await self.env.drain(limit)
 
 
+class Streams:
+    """Full-line writes streamed through every bank, and read back.
+
+    Port p writes sequential lines of banks 4p to 4p + 3 (rank and bank)
+    in turn and reads each line back 64 lines later, so every bank stays
+    open on page hits and refresh, which yields to traffic below URGENT,
+    falls behind."""
+
+    def __init__(self, env, seed, writes=12, reads=6):
+        self.env = env
+        self.rng = random.Random(seed)
+        self.writes = writes
+        self.reads = reads
+        self.running = False
+        self.tasks = []
+
+    def address(self, port, line):
+        position, stream = divmod(line, 4)
+        pair = 4 * port + stream
+        column, channel = divmod(position % 64, 2)
+        row = 0x200 * port + position // 64
+        return ((channel << 6) | (column << 7) | ((pair & 7) << 12)
+                | ((pair >> 3) << 15) | (row << 16))
+
+    async def feed(self, port):
+        driver = self.env.ports[port]
+        line = 0
+        while self.running:
+            open_writes, open_reads = driver.outstanding()
+            if open_writes < self.writes:
+                beats = [(self.rng.getrandbits(128), tb.FULL_STROBE)
+                         for _ in range(4)]
+                driver.write_nowait(self.address(port, line), beats, awid=port)
+                line += 1
+            elif line > 64 and open_reads < self.reads:
+                driver.read_nowait(self.address(port, line - 64), 3, arid=port)
+            else:
+                await RisingEdge(self.env.dut.clk)
+
+    def start(self):
+        self.running = True
+        self.tasks = [cocotb.start_soon(self.feed(port)) for port in range(4)]
+
+    async def stop(self, limit=400_000):
+        self.running = False
+        for task in self.tasks:
+            await task
+        await self.env.drain(limit)
+
+
 # -----------------------------------------------------------------------------
 # Switching bench
 # -----------------------------------------------------------------------------
@@ -136,6 +186,7 @@ class SwitchBench:
         self.fspop_debts = []
         self.problems = []
         self.worst = {}
+        self.report = False
         self.traffic = Traffic(self.env, seed)
 
     # -------------------------------------------------------------------------
@@ -154,9 +205,14 @@ class SwitchBench:
             self.fspop_debts.append(
                 (time, channel, rank, device.refresh_debt(rank, time)))
 
-    async def program(self, ref_cfg=None):
+    async def program(self, ref_cfg=None, timing=None):
         env = self.env
         await env.program()
+        for sp, fields in (timing or {}).items():
+            values = spec.set_point_values(sp)
+            values.update(fields)
+            for address, value in spec.register_writes({sp: values}):
+                await env.write_reg(address, value)
         for sp in range(4):
             base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
             await env.write_reg(base + CA_DELAY_OFFSET, ca_word(sp))
@@ -172,16 +228,18 @@ class SwitchBench:
         self.check_slots(status, "after initialization")
         await self.check_running(self.boot, "after initialization")
 
-    async def bring_up(self, watchdog=2_000_000, ref_cfg=None, preload=True):
+    async def bring_up(self, watchdog=2_000_000, ref_cfg=None, timing=None,
+                       preload=True):
         await self.start(watchdog)
-        await self.program(ref_cfg)
+        await self.program(ref_cfg, timing)
         await self.initialize()
         if preload:
             await self.traffic.preload()
 
     async def finish(self):
-        for (old, new), edges in sorted(self.worst.items()):
-            figures.report(f"blackout_sp{old}_sp{new}_edges_outside_tfc={edges}")
+        if self.report:
+            for (old, new), edges in sorted(self.worst.items()):
+                figures.report(f"blackout_sp{old}_sp{new}_edges_outside_tfc={edges}")
         await self.env.finish()
         assert not self.problems, "; ".join(self.problems[:8])
 
@@ -565,24 +623,21 @@ async def check_lines(bench, lines, port=2):
 # -----------------------------------------------------------------------------
 # Every ordered pair
 # -----------------------------------------------------------------------------
-async def pair_walk(dut, points, boot, seed):
-    bench = SwitchBench(dut, boot=boot, seed=seed)
+@cocotb.test()
+async def switch_every_pair(dut):
+    bench = SwitchBench(dut, boot=PAIR_WALK[0], seed=21)
+    bench.report = True
     await bench.bring_up()
-    bench.traffic.start()
-    await walk(bench, points, dwell_ns=4000)
-    await bench.run_for(2000)
-    await bench.traffic.stop()
+
+    # The walk runs twice, the second time under heavier traffic
+    for limit in (6, 12):
+        bench.traffic.limit = limit
+        bench.traffic.start()
+        await walk(bench, PAIR_WALK[1:], dwell_ns=4000)
+        await bench.run_for(2000)
+        await bench.traffic.stop()
+    assert len(bench.worst) == 12, f"pairs measured {sorted(bench.worst)}"
     await bench.finish()
-
-
-@cocotb.test()
-async def switch_every_pair_first_half(dut):
-    await pair_walk(dut, PAIR_WALK[1:7], boot=PAIR_WALK[0], seed=21)
-
-
-@cocotb.test()
-async def switch_every_pair_second_half(dut):
-    await pair_walk(dut, PAIR_WALK[7:], boot=PAIR_WALK[6], seed=22)
 
 
 # -----------------------------------------------------------------------------
@@ -593,17 +648,22 @@ async def switch_refresh_owed_writes_pending(dut):
     bench = SwitchBench(dut, boot=3, seed=31)
     env = bench.env
 
-    # URGENT 52 below POSTPONE 60 lets heavy traffic run the debt up
+    # URGENT 52 below POSTPONE 60, the hot rate at SP2 (a quarter of the
+    # interval, with three cycles of tPBR2PBR slack per REFPB) and page-hit
+    # streams through every bank. Refresh still runs ahead most of the time,
+    # so the request waits for a rank that owes two refreshes, ten short of
+    # the paydown target.
     await bench.bring_up(ref_cfg=(52 << 8) | 60)
-    bench.traffic.limit = 12
-    bench.traffic.start()
-    await bench.switch(0)
-
+    await bench.switch(2, blackout=False)
+    set_codes(env, CODE_HOT)
+    await wait_rates(bench, CODE_HOT, 4 * spec.MR4_INTERVAL_NS)
+    streams = Streams(env, seed=32)
+    streams.start()
     start = bench.now_ns()
-    while peak_debt(env, bench.now_ns()) < 24:
+    while peak_debt(env, bench.now_ns()) < 2:
         assert bench.now_ns() - start < 60_000, (
             f"refresh debt reached only {peak_debt(env, bench.now_ns())}")
-        await ClockCycles(dut.clk, 64)
+        await ClockCycles(dut.clk, 4)
     debt = peak_debt(env, bench.now_ns())
     lines = await write_lines(bench, 0x5600_0000, 48)
     await ClockCycles(dut.clk, 8)
@@ -612,41 +672,40 @@ async def switch_refresh_owed_writes_pending(dut):
     env.log.info("request with debt %d and %d writes queued", debt, queued)
 
     result = await bench.switch(1)
+    env.log.info("device debt at FSP-OP %s", bench.fspop_debts[-8:])
 
-    # Paydown leaves every rank eight ahead, and at most four intervals pass
-    # at the 1x rate between hold-off and FSP-OP (quiet wait, drain, MRWs).
+    # Paydown leaves every rank eight ahead. Between hold-off and FSP-OP
+    # (quiet wait, drain and MRWs, under 600 ns) at most five hot intervals
+    # pass.
     first = result["first_fspop"]
     at_fspop = [d for t, _, _, d in bench.fspop_debts if t >= first - 1e-6]
-    assert at_fspop and max(at_fspop) <= -4, (
+    assert at_fspop and max(at_fspop) <= -3, (
         f"device refresh debt at FSP-OP {at_fspop}, not paid down")
 
-    await check_lines(bench, lines)
     await bench.run_for(4000)
-    await bench.traffic.stop()
+    await streams.stop()
+    await check_lines(bench, lines)
     await bench.finish()
 
 
 # -----------------------------------------------------------------------------
 # MR4 rate change during a switch
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def switch_mr4_derate_mid_switch(dut):
-    bench = SwitchBench(dut, boot=3, seed=41)
+async def derate_mid_switch(bench, path):
+    """Derate between the request and the resume of the first switch, hot
+    at the acknowledge of the second, then a third switch."""
     env = bench.env
-    await bench.bring_up()
-    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
-    bench.traffic.start()
-
-    # Derate between the request and the resume, read at SP0
-    await bench.switch(0, during=lambda: set_codes(env, CODE_DERATE))
+    dut = bench.dut
     interval_ns = spec.MR4_INTERVAL_NS
+    first, second, third = path
+
+    await bench.switch(first, during=lambda: set_codes(env, CODE_DERATE))
     await wait_rates(bench, CODE_DERATE, 4 * interval_ns)
     assert await env.read_reg(tb.REG_IRQ_STATUS) & tb.IRQ_MR4, "no MR4 interrupt"
     assert all(rank.derated for device in env.devices for rank in device.ranks)
     await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
     await bench.run_for(6000)
 
-    # Hot between the acknowledge and the ready of SP0 to SP1
     set_codes(env, CODE_COOL)
     await wait_rates(bench, CODE_COOL, 4 * interval_ns)
 
@@ -655,14 +714,37 @@ async def switch_mr4_derate_mid_switch(dut):
         set_codes(env, CODE_HOT)
 
     heater = cocotb.start_soon(heat_at_ack())
-    await bench.switch(1, FreqBehaviour(ready_delay_ns=120))
+    await bench.switch(second, FreqBehaviour(ready_delay_ns=120))
     assert heater.done(), "no acknowledge seen"
     await wait_rates(bench, CODE_HOT, 4 * interval_ns)
     await bench.run_for(6000)
 
-    # Derating read at SP1 applies at SP0 after the next switch
-    await bench.switch(0)
+    await bench.switch(third)
     await bench.run_for(8000)
+
+
+@cocotb.test()
+async def switch_mr4_derate_mid_switch(dut):
+    bench = SwitchBench(dut, boot=3, seed=41)
+    await bench.bring_up()
+    await bench.env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
+    bench.traffic.start()
+    await derate_mid_switch(bench, (0, 1, 0))
+    await bench.traffic.stop()
+    await bench.finish()
+
+
+@cocotb.test()
+async def switch_mr4_derate_mid_switch_sp0(dut):
+    bench = SwitchBench(dut, boot=3, seed=42)
+    await bench.bring_up()
+    await bench.env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
+    bench.traffic.start()
+    await bench.switch(0)
+    await bench.run_for(3000)
+
+    # The rate read at SP1 is applied at SP0, where derating is tightest
+    await derate_mid_switch(bench, (1, 0, 2))
     await bench.traffic.stop()
     await bench.finish()
 
@@ -691,41 +773,37 @@ async def abort_then_switch(bench, target):
 async def switch_abort_mrw(dut):
     bench = SwitchBench(dut, boot=3, seed=51)
     env = bench.env
-    await bench.start(watchdog=2_000_000)
-    await bench.program()
 
     # With tMRW raised to ten cycles the slot write at SP3 needs 1.2 us. A
-    # field of one, not zero, makes sure that the first MRWs go out. The
-    # channels copy the timing at INIT_START, so this is written before it.
-    registers = spec.timing_registers(3)
-    tim3 = (registers["tWTR"] | (registers["tWTRR"] << 8) | (10 << 16)
-            | (registers["tMRD"] << 24))
-    await env.write_reg(tb.REG_SP_BASE + 3 * tb.REG_SP_STRIDE + 0x0C, tim3)
-    await bench.initialize()
-    await bench.traffic.preload()
+    # field of one, not zero, makes sure that the first MRWs go out.
+    await bench.bring_up(timing={3: {"tMRW": 10}})
+    await env.set_switch_timeouts(mrw=1, ack=SHORT, ready=SHORT, withdraw=SHORT)
     bench.traffic.start()
     await bench.run_for(2000)
-    await env.set_switch_timeouts(mrw=1, ack=SHORT, ready=SHORT, withdraw=SHORT)
     await bench.abort(0, tb.ABORT_STEP_MRW)
     await abort_then_switch(bench, 0)
 
 
 @cocotb.test()
 async def switch_abort_paydown(dut):
-    bench = await abort_bench(dut, boot=3, seed=52)
+    bench = SwitchBench(dut, boot=3, seed=52)
     env = bench.env
-    bench.traffic.limit = 12
-    bench.traffic.start()
 
-    # A rank four in debt owes twelve REFPBs, over 1 us of tPBR2PBR, and
-    # the slot write before the paydown has room for at most four of them.
+    # tPBR2PBR of SP3 raised to eight cycles (160 ns). A rank that owes a
+    # refresh at the request still owes five at the paydown, after at most
+    # two in the slot write, and five need 640 ns.
+    await bench.bring_up(timing={3: {"tPBR2PBR": 8}})
+    streams = Streams(env, seed=53)
+    streams.start()
     start = bench.now_ns()
-    while peak_debt(env, bench.now_ns()) < 4:
-        assert bench.now_ns() - start < 40_000, "refresh debt stays below four"
+    while peak_debt(env, bench.now_ns()) < 1:
+        assert bench.now_ns() - start < 40_000, "no rank owes a refresh"
         await ClockCycles(dut.clk, 16)
     await env.set_switch_timeouts(paydown=0, ack=SHORT, ready=SHORT,
                                   withdraw=SHORT)
     await bench.abort(0, tb.ABORT_STEP_PAYDOWN)
+    await streams.stop()
+    bench.traffic.start()
     await abort_then_switch(bench, 0)
 
 
@@ -876,6 +954,7 @@ async def switch_fatal_return(dut):
     await bench.run_for(3000)
 
     where = "fatal return SP0 to SP1"
+    slot = 1 - bench.op_slot
     env.freq.plan(FreqBehaviour(ack=False), FreqBehaviour(ack=False))
     mark = await bench.request(1)
     fields = await bench.outcome(400_000)
@@ -891,7 +970,7 @@ async def switch_fatal_return(dut):
     completed = [p.completed_reads for p in env.ports]
     await bench.run_for(4000)
     commands = bench.since(mark)
-    first = min(bench.fspop_times(commands, 1))
+    first = min(bench.fspop_times(commands, slot))
     bench.check_quiet(commands, first, bench.now_ns(), where, allow_fspop=True)
     assert [p.completed_reads for p in env.ports] == completed, (
         f"{where}: reads completed after the fatal failure")
@@ -982,12 +1061,16 @@ async def switch_hot_long_ack_to_ready(dut):
     await wait_rates(bench, CODE_HOT, 4 * spec.MR4_INTERVAL_NS)
     await bench.run_for(4000)
 
-    # SP0 to SP2 with SP2 clocked right after the acknowledge. The ready
-    # comes 6.6 us later, inside READY 28 (more than 7,168 ns), so the debt
-    # at resume is near URGENT and any tick lost in the window shows as a
-    # postponement error under the traffic that follows.
-    await env.set_switch_timeouts(ready=28)
-    await bench.switch(2, FreqBehaviour(change_delay_ns=0, ready_delay_ns=6600),
+    # The time-out base counts the shorter period between acknowledge and
+    # ready and refresh the longer one, so READY 6 (at most 1,792 ns of the
+    # base) keeps both windows below POSTPONE plus eight hot intervals: SP2
+    # clocked from SP0 runs the base four times slow, and SP0 clocked from
+    # SP2 runs refresh four times fast.
+    await env.set_switch_timeouts(ready=6)
+
+    # SP0 to SP2, SP2 clocked right after the acknowledge and the ready
+    # 5.5 us later, then heavy traffic
+    await bench.switch(2, FreqBehaviour(change_delay_ns=0, ready_delay_ns=5500),
                        blackout=False)
     peak = peak_debt(env, bench.now_ns())
     for _ in range(40):
@@ -995,7 +1078,7 @@ async def switch_hot_long_ack_to_ready(dut):
         peak = max(peak, peak_debt(env, bench.now_ns()))
 
     # Back to SP0, where the fast clock runs in the window
-    await bench.switch(0, FreqBehaviour(change_delay_ns=0, ready_delay_ns=2000),
+    await bench.switch(0, FreqBehaviour(change_delay_ns=0, ready_delay_ns=1000),
                        blackout=False)
     for _ in range(10):
         await bench.run_for(1000)
@@ -1025,7 +1108,8 @@ async def switch_refresh_late_before_blackout(dut):
         while not [c for c in bench.commands[count:] if c.name == "REFPB"]:
             await ClockCycles(dut.clk, 1)
         interval = float(spec.DEVICE["tREFIpb"][0])
-        await bench.run_for(interval * (index % 6) / 6)
+        if index % 6:
+            await bench.run_for(interval * (index % 6) / 6)
         result = await bench.switch(target)
         gap = bench.last_refresh_gap(result["first_fspop"],
                                      result["mark"]["time"])
@@ -1038,7 +1122,6 @@ async def switch_refresh_late_before_blackout(dut):
     figures.report(f"switch_refresh_late_min_refpb_to_fspop_ns={min(late):.1f}")
     worst = max(bench.worst.values())
     figures.report(f"switch_refresh_late_worst_edges_outside_tfc={worst}")
-    bench.worst = {}
     await bench.traffic.stop()
     await bench.finish()
 
