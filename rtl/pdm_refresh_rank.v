@@ -159,13 +159,15 @@ module pdm_refresh_rank #(
   // Per-bank refresh falls behind when tPBR2PBR fills nearly the whole
   // per-bank interval or traffic keeps the rank busy. Once the debt comes
   // within the margin of POSTPONE every bank is held, and the next refresh is
-  // one REFAB. The debt must be at least eight, so a REFAB never runs ahead of
-  // the pull-in limit.
+  // one REFAB. A pull-in pays down by REFAB as well, because at the quarter
+  // rate per-bank refresh only just keeps pace with the ticks and the
+  // paydown would not end. The debt must be at least eight, so a REFAB never
+  // runs ahead of the pull-in limit.
   reg  refab_mode_q;
   wire refab_want;
 
-  assign refab_want = rank_running && !fsw_ref_hold && (debt_q >= ref_refab_level) &&
-      (debt_q >= DEBT_REFAB);
+  assign refab_want = rank_running && !fsw_ref_hold &&
+      ((debt_q >= ref_refab_level) || fsw_pullin_req) && (debt_q >= DEBT_REFAB);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -198,6 +198,10 @@ module pdm_sched_pick #(
   wire [ENTRIES-1:0] pick_high_s1;
   wire [  BANKS-1:0] pick_ref_pre_s1;
 
+  // A rank with every bank held waits for a REFAB, and hits on its open rows
+  // would keep their banks from closing, so its column commands stop too.
+  wire [1:0] pick_rank_held = {&ref_block[15:8], &ref_block[7:0]};
+
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_cand
       wire [BANK_ID_W-1:0] cand_id;
@@ -217,7 +221,7 @@ module pdm_sched_pick #(
       assign cand_row_dir_ok = (pick_row_write[g] == pick_dir_write);
 
       assign pick_col_s1[g] = pick_active[g] && pick_hit_s1[g] && cand_col_ready && cand_dir_ok &&
-          cand_free && !pick_kill_bus_s1 && !cand_held;
+          cand_free && !pick_kill_bus_s1 && !cand_held && !pick_rank_held[cand_rank];
 
       // Rows are opened and closed for the current direction only, because a row
       // opened for the other direction would hold its bank against this one.

@@ -6,6 +6,7 @@ module pdm_refresh_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        fsw_traffic_en,
+    input logic        fsw_pullin_req,
     input logic        fsw_ref_hold,
     input logic        fsw_seq_valid,
     input logic [ 3:0] fsw_seq_cmd,
@@ -344,7 +345,8 @@ module pdm_refresh_checker (
   a_second_bank :
   assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above_q) == 2'b00);
 
-  // Every bank is held only from a debt within four of POSTPONE
+  // Every bank is held only from a debt within four of POSTPONE, or in a
+  // pull-in with the debt at zero or more
   localparam int REFAB_MARGIN = 4;
 
   logic [1:0] all_now;
@@ -360,8 +362,10 @@ module pdm_refresh_checker (
       near_q <= '0;
     end else begin
       all_q     <= all_now;
-      near_q[0] <= int'(ref_debt[7:0]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN;
-      near_q[1] <= int'(ref_debt[15:8]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN;
+      near_q[0] <= (int'(ref_debt[7:0]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN) ||
+          (fsw_pullin_req && (int'(ref_debt[7:0]) >= PULLIN_BANKS));
+      near_q[1] <= (int'(ref_debt[15:8]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN) ||
+          (fsw_pullin_req && (int'(ref_debt[15:8]) >= PULLIN_BANKS));
     end
   end
 
@@ -434,6 +438,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .fsw_traffic_en (fsw_traffic_en),
+    .fsw_pullin_req (fsw_pullin_req),
     .fsw_ref_hold   (fsw_ref_hold),
     .fsw_seq_valid  (fsw_seq_valid),
     .fsw_seq_cmd    (fsw_seq_cmd),

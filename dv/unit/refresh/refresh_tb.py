@@ -130,9 +130,9 @@ class RefreshModel:
     acknowledge and ready the interval is the shorter of those of the running
     and the requested TREFI.
 
-    A rank whose debt is within REFAB_MARGIN of POSTPONE, and at least zero,
-    holds every bank from the next cycle until its REFAB is accepted. The
-    refresh hold-off ends that state.
+    A rank whose debt is at least zero and within REFAB_MARGIN of POSTPONE, or
+    at least zero during a pull-in, holds every bank from the next cycle until
+    its REFAB is accepted. The refresh hold-off ends that state.
     """
 
     def __init__(self, cfg):
@@ -212,7 +212,7 @@ class RefreshModel:
                               and accepted[1] == rank)
             if not self.running(rank) or inp["hold"] or refab_accepted:
                 self.refab_mode[rank] = False
-            elif (self.debt[rank] >= cfg.postpone - REFAB_MARGIN
+            elif ((self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"])
                   and self.debt[rank] >= 0):
                 self.refab_mode[rank] = True
 
@@ -652,6 +652,11 @@ class RefreshEnv:
         sched_valid = (rng.random() < cfg.p_sched) or self.urgent_only
         sched_cmd = (rng.choice((ACT, RD, WR, PRE)), rng.randrange(1 + cfg.two_ranks),
                      rng.randrange(BANKS))
+        # The scheduler sends nothing to a rank whose every bank is held,
+        # other than the precharges of those banks.
+        if (self.device is None and sched_cmd[0] != PRE
+                and ((out["block"] >> (8 * sched_cmd[1])) & 0xFF) == 0xFF):
+            sched_valid = False
         if self.device is not None:
             sched_cmd = self.device_command(current, out["block"])
             sched_valid = sched_cmd is not None and rng.random() < cfg.p_sched
@@ -1112,7 +1117,7 @@ async def test_urgent_escalation(dut):
 @cocotb.test()
 async def test_pullin(dut):
     """Pull-in requests drive every rank to eight refreshes ahead."""
-    cfg = Config(p_refpb_ready=0.5, p_sched=0.6)
+    cfg = Config(p_refpb_ready=0.9, p_refab_ready=0.5, p_sched=0.6)
     env = await start(dut, cfg, 3)
     await env.run(500)
     for _ in range(3):
