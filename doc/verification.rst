@@ -121,6 +121,185 @@ bits.
    random_mixed-randinit
    ==========================================  ==================================================
 
+Frequency switch
+================
+
+Switching testbench
+-------------------
+
+The PHY frequency model answers each request on the shared handshake and owns
+the clock. A planned behaviour per request sets the acknowledge delay, the
+delay from the acknowledge to the clock change and from the change to the
+ready, and can leave out the acknowledge or the ready, give the ready only
+after the request is withdrawn, or clock and tag another set point. The
+device and PHY models take the new set point at every clock change. The
+device model checks every command against the contents of the operating FSP
+slot and the running clock, allows only MRW at the recovery set point while
+the two disagree, rejects any command between the acknowledge and the ready,
+and keeps the refresh debt in real time across clock changes.
+
+A blackout meter watches both command streams and keeps one record per change
+of the operating slot. It counts the ``clk`` edges from the cycle after the
+last ACT, RD or WR before the FSP-OP writes to the first ACT, RD or WR after
+them, and those of them that fall outside tFC after the last FSP-OP write.
+
+Every switch case boots at SP3 unless noted, with the CA_DELAY fields of the
+four set points all different, and runs random traffic or page-hit streams
+on all four ports with ECC off and fixed seeds. The transaction model checks
+every AXI response and the device model every command.
+
+Checks of a switch
+------------------
+
+Each switch that must complete is checked as listed in the following table.
+
+.. table:: Checks of a completed switch
+
+   ========================================  ================================================
+   Observed                                  Expected
+   ========================================  ================================================
+   FSW_STATUS and STATUS eight cycles        BUSY and FSW_BUSY high
+   after the request
+   FSW_STATUS at the outcome                 DONE and LAST_TARGET, no ABORTED, FATAL or
+                                             REFUSED, slot fields and OP_SLOT as the slot
+                                             record kept by the test
+   STATUS.CUR_SP, clock of the PHY model     the target
+   ``phyN_ca_delay0``, ``phyN_ca_delay1``    the target's CA_DELAY fields
+   IRQ_STATUS                                FSW_DONE alone among the switch bits, cleared
+                                             by W1C
+   frequency requests                        one, for the target, acknowledged and ready
+   MRWs of each rank of both channels        FSP_WR of the slot not operating, the six fields
+                                             with the target's values in the order of the
+                                             specification, then FSP_OP of that slot, all at
+                                             the old clock
+   commands after the last FSP-OP MRW        none until tFC has passed and the ready is given
+   refresh before the first FSP-OP MRW       no REFPB within tRFCpb, REFAB within tRFCab or
+                                             ZQLATCH within tZQLAT, no ZQ calibration open
+   blackout meter                            one record with the old and new set point, at
+                                             most 64 edges outside tFC
+   ========================================  ================================================
+
+An abort is checked for ABORTED, ABORT_STEP, ABORT_CAUSE and LAST_TARGET,
+IRQ_STATUS.FSW_ABORT alone, STATUS.CUR_SP, the PHY clock and the CA delays of
+the old set point, and the slot record. A slot cut short in step 1 must read
+invalid, and a slot written in full reads as holding the target while the
+operating slot stays the old one. An abort before FSP-OP must make no
+frequency request and no FSP-OP write, and its slot MRWs must be a prefix of
+the slot write. An abort after FSP-OP must write FSP_OP back to the old slot
+on every rank at the recovery set point's clock (DR-16), send nothing but
+FSP-OP MRWs from the first FSP-OP write until the old set point runs again,
+and make the requests the specification lists for the case. After every
+abort the traffic runs on, and the same switch is then made again and must
+complete.
+
+Switch cases
+------------
+
+The switch cases are listed in the following table.
+
+.. table:: Switch cases
+
+   ==========================================  ==================================================
+   Case                                        Stimulus and checks
+   ==========================================  ==================================================
+   switch_every_pair                           a closed walk through all 12 ordered pairs, run
+                                               twice under random traffic of six and then twelve
+                                               requests per port, every check of a completed
+                                               switch, the worst blackout figure of each pair
+   switch_refresh_owed_writes_pending          URGENT 52 and POSTPONE 60, the MR4 hot code at
+                                               SP2 and page-hit streams through every bank until
+                                               a rank owes two refreshes, 48 full-line writes
+                                               queued at the request to SP1 and read back
+                                               afterwards, device debt at FSP-OP no more than the
+                                               ticks since the rank's last REFPB above -8
+   switch_mr4_derate_mid_switch                MR4 derate code set between the request and the
+                                               resume of SP3 to SP0, the hot code set at the
+                                               acknowledge of SP0 to SP1, then SP1 to SP0, with
+                                               MR4_STATUS, IRQ_STATUS.MR4 and derated timing
+                                               checked
+   switch_mr4_derate_mid_switch_sp0            the same from SP0: SP0 to SP1 derated, SP1 to SP0
+                                               hot, SP0 to SP2, so a rate read at SP1 is applied
+                                               at SP0
+   switch_abort_mrw                            tMRW of SP3 raised to 10 cycles and an MRW
+                                               time-out of 1: abort in step 1 with the slot MRWs
+                                               cut short, slot 1 invalid
+   switch_abort_paydown                        tPBR2PBR of SP3 raised to 8 cycles, a rank owing a
+                                               refresh, PAYDOWN time-out 0: abort in step 2
+   switch_abort_ref_wait                       MRR responses held back by the testbench, REF_WAIT
+                                               time-out 0: abort in step 3
+   switch_abort_drain                          read-only traffic at a read latency of 50 cycles,
+                                               DRAIN time-out 0: abort in step 4
+   switch_abort_no_ack_from_sp0                SP0 to SP2 without an acknowledge: abort in step
+                                               5, withdrawal inside the window of the ACK field,
+                                               return through SP3 (DR-16)
+   switch_abort_no_ready                       SP1 to SP0, clock changed without a ready: abort
+                                               in step 6
+   switch_abort_late_ready                     SP2 to SP1, change and ready 400 ns after the
+                                               withdrawal (DR-11)
+   switch_abort_wrong_tag                      SP0 to SP1 with SP2 clocked and tagged: abort in
+                                               step 6 with ABORT_CAUSE 2
+   switch_abort_no_ack_at_recovery             SP3 to SP1 without an acknowledge: FSP-OP written
+                                               back at SP3 with no further request
+   switch_abort_no_ready_at_recovery           SP3 to SP0, clock changed without a ready: SP3
+                                               requested back and nothing more
+   switch_fatal_return                         no acknowledge for the request or for the
+                                               recovery request: FATAL with FATAL_STEP 1 and
+                                               IRQ_STATUS.FSW_FATAL, the request withdrawn, no
+                                               command and no read completed for 4 us, a later
+                                               request refused, then reset, bring-up and a switch
+   switch_reset_mid_switch                     reset during the slot MRWs, during the blackout
+                                               before the acknowledge, and between the
+                                               acknowledge and the ready, each followed by
+                                               initialization and a switch
+   switch_hot_long_ack_to_ready                DR-17, MR4 hot code, SP0 to SP2 with the clock
+                                               changed at the acknowledge and the ready 5.5 us
+                                               later, 40 us of heavy traffic, then SP2 to SP0
+                                               with a 1 us gap, READY 6, device debt checked
+                                               throughout
+   switch_refresh_late_before_blackout         DR-18, all 12 pairs, each request placed at a
+                                               different point after a REFPB, at least half of
+                                               the switches refreshing in their paydown, the
+                                               refresh rule and the blackout figure checked
+   switch_refusals                             requests before initialization, for the running
+                                               set point, for an unusable target and while busy,
+                                               INIT_START while busy, the first switch completes
+   regs_fsw_access, regs_fsw_after_init        FSW_CTRL fields and REQ, a refusal before
+                                               initialization, FSW_STATUS read-only, the
+                                               time-out fields, the slot fields after
+                                               initialization, CA delay outputs loaded only at
+                                               INIT_START
+   ==========================================  ==================================================
+
+The READY field of the DR-17 case is chosen against the refresh budget of the
+blackout, POSTPONE plus eight per-bank intervals at the hot rate (7.8 us).
+The time base counts the shorter period and refresh the longer one between
+the acknowledge and the ready, so the budget is spent four times faster than
+the time base runs when either of SP0 and SP2 is clocked in place of the
+other. READY 6 covers both directions, and a field that does not was seen to
+drive the debt past POSTPONE, which the refresh checker reports.
+
+Limits of the switch cases
+--------------------------
+
+The following limits apply to the switch cases.
+
+* Random and page-hit traffic do not raise the refresh debt far, because
+  refresh runs ahead of its ticks even at a busy data bus. The
+  refresh-owed case therefore needs the hot rate at SP2 and requests at a
+  debt of two. A larger debt at the request is not covered.
+* The DR-18 case cannot place a REFPB at the pull-in floor edge on purpose. It
+  spreads the requests over the per-bank interval and requires a REFPB in the
+  paydown of at least half of the switches.
+* The MRR hold of the REF_WAIT abort wraps the PHY model's MRR response in the
+  test, since the PHY model has no MRR delay of its own.
+* ABORT_STEP windows are checked against the time-out field for ACK only. For
+  READY only the lower bound is checked, because the time base runs slow
+  while the slower clock runs.
+* After an abort in steps 2 to 4 the written slot is expected to read valid
+  with the target. The specification marks a slot invalid only while it is
+  written in part.
+* Every case runs one fixed seed.
+
 Planned cases
 =============
 
@@ -140,17 +319,6 @@ following table.
                                                top set point is refused
    training_stopped_by_refresh_margin          DR-14, a session stopped by the refresh margin at
                                                a failing tap ends at the old clock
-   switch_abort_after_fsp_op_from_top          DR-16, an abort after FSP-OP of a switch from
-                                               SP0: FSP-OP is written back at the lowest set
-                                               point, and the device model rejects a command
-                                               whose clock does not fit the operating slot's CA
-                                               settings
-   switch_hot_long_ack_to_ready                DR-17, the hottest MR4 rate with a long gap
-                                               between acknowledge and ready, the device model
-                                               checking postponement
-   switch_refresh_late_before_blackout         DR-18, a refresh issued as late as possible
-                                               before the blackout, blackout edges outside tFC
-                                               counted for every set-point pair
    ==========================================  ==================================================
 
 Results
@@ -163,7 +331,14 @@ counts data beats on both PHY interfaces against two beats per cycle. The
 shared-bank case (``throughput_sp0_bank_collisions``) spreads the streams over
 every bank of both ranks with BANK_XOR on. The ECC-on case
 (``ecc_throughput_sp0``) runs the traffic of the first case and counts only
-the beats of host lines. ``make test`` prints every figure at its end.
+the beats of host lines. The blackout figures are the worst of the two walks
+of ``switch_every_pair`` for each ordered pair. The late-refresh figures come
+from ``switch_refresh_late_before_blackout``, where tRFCpb is the old set
+point's register (140 ns or more). The debt figure is the highest device debt
+sampled in ``switch_hot_long_ack_to_ready`` against the device limit of eight
+tREFI. These switch figures were taken from a run of the switch cases of
+``dv/tb/test_top.py`` alone, with the pytest command of ``make test``.
+``make test`` prints every figure at its end.
 
 .. table:: Measured results
 
@@ -176,6 +351,21 @@ the beats of host lines. ``make test`` prints every figure at its end.
    host-beat efficiency, ECC on, SP0           68 %         78.3 %       make test
    page-hit read efficiency, SP0               none         99.4 %       make test
    column command spacing on page hits         4 cycles     4 cycles     make test
+   blackout edges outside tFC, SP0 to SP1      64           39           make test
+   blackout edges outside tFC, SP0 to SP2      64           37           make test
+   blackout edges outside tFC, SP0 to SP3      64           37           make test
+   blackout edges outside tFC, SP1 to SP0      64           31           make test
+   blackout edges outside tFC, SP1 to SP2      64           30           make test
+   blackout edges outside tFC, SP1 to SP3      64           31           make test
+   blackout edges outside tFC, SP2 to SP0      64           31           make test
+   blackout edges outside tFC, SP2 to SP1      64           26           make test
+   blackout edges outside tFC, SP2 to SP3      64           26           make test
+   blackout edges outside tFC, SP3 to SP0      64           34           make test
+   blackout edges outside tFC, SP3 to SP1      64           28           make test
+   blackout edges outside tFC, SP3 to SP2      64           24           make test
+   blackout edges outside tFC, late refresh    64           37           make test
+   REFPB to FSP-OP, shortest, late refresh     tRFCpb       250 ns       make test
+   device refresh debt, hot long window        64           38           make test
    ==========================================  ===========  ===========  =============
 
 One case is a known failure and stays in the suite, marked as an expected

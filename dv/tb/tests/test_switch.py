@@ -2,6 +2,7 @@
 # test_switch.py : frequency switches between set points at the top
 # =============================================================================
 
+import math
 import random
 from collections import namedtuple
 
@@ -125,8 +126,7 @@ class Streams:
 
     Port p writes sequential lines of banks 4p to 4p + 3 (rank and bank)
     in turn and reads each line back 64 lines later, so every bank stays
-    open on page hits and refresh, which yields to traffic below URGENT,
-    falls behind."""
+    open on page hits."""
 
     def __init__(self, env, seed, writes=12, reads=6):
         self.env = env
@@ -672,15 +672,23 @@ async def switch_refresh_owed_writes_pending(dut):
     env.log.info("request with debt %d and %d writes queued", debt, queued)
 
     result = await bench.switch(1)
-    env.log.info("device debt at FSP-OP %s", bench.fspop_debts[-8:])
 
-    # Paydown leaves every rank eight ahead. Between hold-off and FSP-OP
-    # (quiet wait, drain and MRWs, under 600 ns) at most five hot intervals
-    # pass.
+    # Paydown leaves every rank eight ahead of its ticks at its last REFPB,
+    # so at FSP-OP the device may owe only the ticks since then, plus one
+    # for the phase between the two tick counts.
     first = result["first_fspop"]
-    at_fspop = [d for t, _, _, d in bench.fspop_debts if t >= first - 1e-6]
-    assert at_fspop and max(at_fspop) <= -3, (
-        f"device refresh debt at FSP-OP {at_fspop}, not paid down")
+    registers = spec.timing_registers(2)
+    tick_ns = (registers["TREFI"] * spec.SET_POINTS[2]["period_ns"]
+               * float(spec.RATE_FACTOR[spec.decode_ref_rate(CODE_HOT)]))
+    for time, channel, rank, debt in bench.fspop_debts:
+        if time < first - 1e-6:
+            continue
+        last = max(c.time for c in bench.commands if c.name == "REFPB"
+                   and c.channel == channel and c.rank == rank and c.time < first)
+        bound = -8 + math.ceil((time - last) / tick_ns) + 1
+        assert debt <= bound, (
+            f"channel {channel} rank {rank}: device owes {debt} at FSP-OP, "
+            f"{time - last:.1f} ns after its last REFPB, at most {bound} allowed")
 
     await bench.run_for(4000)
     await streams.stop()
