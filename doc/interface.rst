@@ -351,7 +351,9 @@ round. The refresh debt of a rank is the number of per-bank intervals elapsed
 less the REFPB commands issued (a REFAB counts eight). The debt never exceeds
 the REF_CFG.POSTPONE register, which must not be programmed above the
 specification's postponement limit of eight tREFI, 64 per-bank intervals.
-A rank is refreshed at RATE_1X until its first MR4 read, and a rate change
+With CTRL.REF_EN clear no refresh is issued and no debt is counted, which
+is meant for bring-up only, since the device then keeps no data. A rank is
+refreshed at RATE_1X until its first MR4 read, and a rate change
 takes effect for the debt from the MRR that reads it. Refresh may also run
 ahead of the ticks (pull-in), by at most eight per-bank refreshes in this
 design, well inside the device's own limit.
@@ -528,7 +530,10 @@ most ``256 (k + 1)`` ns. The time-outs are listed in the following table.
 The refresh debt can grow by up to POSTPONE plus eight per-bank intervals
 during a blackout, so the ACK, READY and WITHDRAW time-outs and tFC must be
 programmed to fit that interval at the fastest refresh rate, twice over for an
-abort after FSP-OP.
+abort after FSP-OP. Between acknowledge and ready the time base counts the
+shorter period while refresh counts the longer, so in that interval the debt
+can grow faster than the time base runs by the ratio of the two periods,
+eight between SP0 and SP3 of a 3200 to 400 MT/s configuration.
 
 Abort and recovery
 ------------------
