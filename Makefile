@@ -38,9 +38,9 @@ lint:
 # place; the top-level cases share one build behind a lock and spread out.
 test:
 	mkdir -p $(BUILD)
+	rm -f $(BUILD)/figures.txt
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist loadfile dv/tb/model_tests dv/unit
-	rm -f $(BUILD)/figures.txt
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist load dv/tb/test_top.py
 	sort $(BUILD)/figures.txt
