@@ -19,6 +19,7 @@ module pdm_fsw (
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
     input  wire [31:0] cfg_tgt_vref_ca,
+    input  wire [15:0] cfg_tgt_vref_default,
     input  wire [15:0] cfg_tgt_period,
     input  wire [15:0] cfg_tgt_tfc,
     input  wire        regs_fsw_req,
@@ -27,6 +28,10 @@ module pdm_fsw (
     input  wire [ 1:0] cfg_fsw_recovery,
     input  wire [31:0] cfg_fsw_timeout0,
     input  wire [23:0] cfg_fsw_timeout1,
+    input  wire        regs_cat_start,
+    input  wire [ 1:0] cfg_cat_target,
+    input  wire [ 3:0] cfg_cat_needs,
+    input  wire [ 3:0] cfg_cat_trained,
     output reg  [ 1:0] fsw_run_sp,
     output reg  [ 1:0] fsw_tgt_sp,
     output reg         fsw_tim_load,
@@ -42,6 +47,18 @@ module pdm_fsw (
     output wire        fsw_irq_abort,
     output wire        fsw_irq_fatal,
     output wire        fsw_irq_refused,
+    output wire        fsw_cat_start,
+    output wire        fsw_cat_rank,
+    output reg         fsw_cat_run,
+    output wire        fsw_cat_commit,
+    output wire [ 1:0] fsw_cat_sp,
+    output wire [ 7:0] fsw_cat_status,
+    output wire        fsw_irq_cat_done,
+    output wire        fsw_irq_cat_fail,
+    input  wire [ 1:0] chan_cat_session_end,
+    input  wire [ 1:0] chan_cat_rank_done,
+    input  wire [ 1:0] chan_cat_rank_fail,
+    input  wire [13:0] chan_cat_res_vref,
     output reg         seq_cmd_valid,
     output reg  [ 3:0] seq_cmd,
     output reg         seq_cmd_rank,
@@ -72,30 +89,8 @@ module pdm_fsw (
   /* verilator lint_off UNUSEDPARAM */
   `include "pdm_defs.vh"
   `include "pdm_regs.vh"
+  `include "pdm_fsw_states.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // ===========================================================================
-  // States
-  // ===========================================================================
-  localparam integer STATE_W = 5;
-  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
-  localparam [STATE_W-1:0] ST_INIT = 5'd1;
-  localparam [STATE_W-1:0] ST_SW_SETTLE = 5'd2;
-  localparam [STATE_W-1:0] ST_SW_SLOT = 5'd3;
-  localparam [STATE_W-1:0] ST_SW_PULLIN = 5'd4;
-  localparam [STATE_W-1:0] ST_SW_QUIET = 5'd5;
-  localparam [STATE_W-1:0] ST_SW_DRAIN = 5'd6;
-  localparam [STATE_W-1:0] ST_SW_FSPOP = 5'd7;
-  localparam [STATE_W-1:0] ST_SW_ACK = 5'd8;
-  localparam [STATE_W-1:0] ST_SW_READY = 5'd9;
-  localparam [STATE_W-1:0] ST_SW_RESUME = 5'd10;
-  localparam [STATE_W-1:0] ST_SW_ON = 5'd11;
-  localparam [STATE_W-1:0] ST_RC_WITHDRAW = 5'd12;
-  localparam [STATE_W-1:0] ST_RC_REQ = 5'd13;
-  localparam [STATE_W-1:0] ST_RC_LOAD = 5'd14;
-  localparam [STATE_W-1:0] ST_RC_WRITE = 5'd15;
-  localparam [STATE_W-1:0] ST_RC_TFC = 5'd16;
-  localparam [STATE_W-1:0] ST_FATAL = 5'd17;
 
   // The register views are registered behind fsw_run_sp and fsw_tgt_sp, so
   // every use of a view waits three cycles for it to follow a change.
@@ -110,38 +105,10 @@ module pdm_fsw (
   localparam integer TFC_W = PDM_NS_W + 1;
   localparam integer RANKS = PDM_NUM_RANKS;
 
-  reg  [STATE_W-1:0] fsw_state_q;
-  reg  [ WAIT_W-1:0] fsw_wait_q;
+  reg [FSW_STATE_W-1:0] fsw_state_q;
+  reg [WAIT_W-1:0] fsw_wait_q;
 
-  wire               fsw_wait_done = (fsw_wait_q <= 2'd1);
-
-  // ===========================================================================
-  // Channel answers
-  // ===========================================================================
-  reg  [        1:0] fsw_pullin_done_q;
-  reg  [        1:0] fsw_quiet_q;
-  reg  [        1:0] fsw_drained_in_q;
-  reg  [        3:0] fsw_prea_ready_q;
-  reg  [        3:0] fsw_mr_ready_q;
-  reg  [        3:0] fsw_closed_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fsw_pullin_done_q <= 2'b00;
-      fsw_quiet_q       <= 2'b00;
-      fsw_drained_in_q  <= 2'b00;
-      fsw_prea_ready_q  <= 4'd0;
-      fsw_mr_ready_q    <= 4'd0;
-      fsw_closed_q      <= 4'd0;
-    end else begin
-      fsw_pullin_done_q <= chan_pullin_done;
-      fsw_quiet_q       <= chan_ref_quiet;
-      fsw_drained_in_q  <= chan_drained;
-      fsw_prea_ready_q  <= chan_prea_ready;
-      fsw_mr_ready_q    <= chan_mr_ready;
-      fsw_closed_q      <= chan_rank_closed;
-    end
-  end
+  wire fsw_wait_done = (fsw_wait_q <= 2'd1);
 
   reg [GUARD_W-1:0] fsw_answer_guard_q;
   reg [RANKS*GUARD_W-1:0] fsw_rank_guard_q;
@@ -155,14 +122,10 @@ module pdm_fsw (
     fsw_rank_guard_q[0+:GUARD_W] == {GUARD_W{1'b0}}
   };
 
-  // Channel c rank r at bit 2c + r
-  wire [RANKS-1:0] fsw_prea_both = fsw_prea_ready_q[1:0] & fsw_prea_ready_q[3:2];
-  wire [RANKS-1:0] fsw_mr_both = fsw_mr_ready_q[1:0] & fsw_mr_ready_q[3:2];
-  wire [RANKS-1:0] fsw_closed_both = fsw_closed_q[1:0] & fsw_closed_q[3:2];
-  wire fsw_all_closed = &(~fsw_ranks | (fsw_closed_both & fsw_guard_clear));
-  wire fsw_all_pulled = &fsw_pullin_done_q && fsw_answer_ok;
-  wire fsw_all_quiet = &fsw_quiet_q && fsw_answer_ok;
-  wire fsw_drain_ok = fsw_drained_q || (&fsw_drained_in_q && fsw_answer_ok);
+  wire fsw_all_closed;
+  wire fsw_all_pulled;
+  wire fsw_all_quiet;
+  wire fsw_drain_ok;
 
   // ===========================================================================
   // Switch record
@@ -181,6 +144,7 @@ module pdm_fsw (
   reg fsw_skip_q;
   reg fsw_fspop_begun_q;
   reg fsw_pullin_q;
+  reg fsw_back_q;
   reg [PDM_NS_W-1:0] fsw_old_period_q;
   reg [TFC_W-1:0] fsw_tfc_q;
 
@@ -193,48 +157,100 @@ module pdm_fsw (
   wire fsw_ack_now = phy_freq_ack && !fsw_ack_seen_q;
 
   // ===========================================================================
-  // Direct commands of the switch
+  // Training record and step decode
   // ===========================================================================
-  // PREA in the drain, FSP-OP in step 4 and its write-back, one rank a cycle
-  reg [RANKS-1:0] fsw_issue_ok;
+  wire fsw_ct_busy;
+  wire fsw_ct_switch;
+  wire fsw_ct_first;
+  wire fsw_ct_session_end;
+  wire fsw_ct_rank_done;
+  wire fsw_ct_rank_fail;
+  wire [RANKS-1:0] fsw_field_todo;
+  wire [PDM_MRF_W-1:0] fsw_field_mrf0;
+  wire [PDM_MRV_W-1:0] fsw_field_mrv0;
+  wire [PDM_MRF_W-1:0] fsw_field_mrf1;
+  wire [PDM_MRV_W-1:0] fsw_field_mrv1;
+  wire [RANKS-1:0] fsw_cat_rank_bit = fsw_cat_rank ? 2'b10 : 2'b01;
 
-  always @(*) begin
-    fsw_issue_ok = {RANKS{1'b0}};
-    case (fsw_state_q)
-      ST_SW_DRAIN: begin
-        if (fsw_drain_ok) begin
-          fsw_issue_ok = fsw_todo_q & fsw_prea_both & fsw_guard_clear;
-        end
-      end
-      ST_SW_FSPOP: begin
-        fsw_issue_ok = fsw_todo_q & fsw_mr_both & fsw_guard_clear;
-      end
-      ST_RC_WRITE: begin
-        if (fsw_tfc_done) begin
-          fsw_issue_ok = fsw_todo_q & fsw_mr_both & fsw_guard_clear;
-        end
-      end
-      default: begin
-        fsw_issue_ok = {RANKS{1'b0}};
-      end
-    endcase
-  end
+  wire fsw_issue;
+  wire fsw_issue_rank;
+  wire [RANKS-1:0] fsw_issue_bit;
+  wire fsw_issue_last;
+  wire [PDM_CMD_W-1:0] fsw_issue_cmd;
+  wire [PDM_MRF_W-1:0] fsw_issue_mrf;
+  wire [PDM_MRV_W-1:0] fsw_issue_mrv;
+  wire fsw_abort_before;
+  wire fsw_abort_after;
+  wire fsw_fatal_now;
+  wire [PDM_FSW_STEP_W-1:0] fsw_abort_step;
+  wire [1:0] fsw_abort_cause;
+  wire [1:0] fsw_fatal_step;
 
-  wire fsw_issue = |fsw_issue_ok && !fsw_out_expired;
-  wire fsw_issue_rank = !fsw_issue_ok[0];
-  wire [RANKS-1:0] fsw_issue_bit = fsw_issue_rank ? 2'b10 : 2'b01;
-  wire fsw_issue_last = ((fsw_todo_q & ~fsw_issue_bit) == {RANKS{1'b0}});
+  pdm_fsw_step u_step (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .chan_pullin_done(chan_pullin_done),
+      .chan_ref_quiet  (chan_ref_quiet),
+      .chan_drained    (chan_drained),
+      .chan_prea_ready (chan_prea_ready),
+      .chan_mr_ready   (chan_mr_ready),
+      .chan_rank_closed(chan_rank_closed),
+      .fsw_ranks       (fsw_ranks),
+      .fsw_answer_ok   (fsw_answer_ok),
+      .fsw_drained     (fsw_drained_q),
+      .fsw_all_closed  (fsw_all_closed),
+      .fsw_all_pulled  (fsw_all_pulled),
+      .fsw_all_quiet   (fsw_all_quiet),
+      .fsw_drain_ok    (fsw_drain_ok),
+      .fsw_state       (fsw_state_q),
+      .fsw_out_expired (fsw_out_expired),
+      .fsw_tfc_done    (fsw_tfc_done),
+      .fsw_todo        (fsw_todo_q),
+      .fsw_field_todo  (fsw_field_todo),
+      .fsw_guard_clear (fsw_guard_clear),
+      .fsw_fspop_begun (fsw_fspop_begun_q),
+      .fsw_aborting    (fsw_aborting_q),
+      .fsw_ack_low     (fsw_ack_low_q),
+      .fsw_wrong_tag   (fsw_wrong_tag_q),
+      .fsw_new_slot    (fsw_new_slot_q),
+      .fsw_field_mrf0  (fsw_field_mrf0),
+      .fsw_field_mrv0  (fsw_field_mrv0),
+      .fsw_field_mrf1  (fsw_field_mrf1),
+      .fsw_field_mrv1  (fsw_field_mrv1),
+      .fsw_issue       (fsw_issue),
+      .fsw_issue_rank  (fsw_issue_rank),
+      .fsw_issue_bit   (fsw_issue_bit),
+      .fsw_issue_last  (fsw_issue_last),
+      .fsw_issue_cmd   (fsw_issue_cmd),
+      .fsw_issue_mrf   (fsw_issue_mrf),
+      .fsw_issue_mrv   (fsw_issue_mrv),
+      .fsw_abort_before(fsw_abort_before),
+      .fsw_abort_after (fsw_abort_after),
+      .fsw_fatal_now   (fsw_fatal_now),
+      .fsw_abort_step  (fsw_abort_step),
+      .fsw_abort_cause (fsw_abort_cause),
+      .fsw_fatal_step  (fsw_fatal_step)
+  );
 
   // ===========================================================================
   // Events
   // ===========================================================================
-  wire fsw_idle = (fsw_state_q == ST_IDLE);
+  wire fsw_idle = (fsw_state_q == FSW_IDLE);
   wire fsw_init_go = fsw_idle && regs_init_start;
   wire fsw_req_open = regs_fsw_req && fsw_idle && fsw_init_done && !regs_init_start &&
       cfg_fsw_usable[cfg_fsw_target];
   wire fsw_req_accept = fsw_req_open && (cfg_fsw_target != fsw_run_sp);
   wire fsw_req_same = fsw_req_open && (cfg_fsw_target == fsw_run_sp);
   wire fsw_req_refuse = regs_fsw_req && !fsw_req_open;
+
+  // A switch to a set point that needs training trains it first.
+  wire fsw_req_train = fsw_req_accept && cfg_cat_needs[cfg_fsw_target] &&
+      !cfg_cat_trained[cfg_fsw_target];
+  wire fsw_cat_open = regs_cat_start && !regs_fsw_req && fsw_idle && fsw_init_done &&
+      !regs_init_start;
+  wire fsw_cat_refuse = regs_cat_start && !fsw_cat_open;
+  wire fsw_train_go = fsw_cat_open || fsw_req_train;
+  wire [PDM_SP_W-1:0] fsw_accept_sp = fsw_cat_open ? cfg_cat_target : cfg_fsw_target;
 
   wire fsw_init_load;
   wire fsw_init_cmd_valid;
@@ -245,70 +261,32 @@ module pdm_fsw (
   wire fsw_init_end;
 
   // The slot writer is started and stopped in the cycle of the decision.
-  wire fsw_slot_start = (fsw_state_q == ST_SW_SETTLE) && fsw_wait_done && !fsw_out_expired;
-  wire fsw_slot_abort = (fsw_state_q == ST_SW_SLOT) && fsw_out_expired;
-  wire fsw_slot_written = (fsw_state_q == ST_SW_SLOT) && fsw_slot_done && !fsw_out_expired;
-  wire fsw_op_new = (fsw_state_q == ST_SW_FSPOP) && fsw_issue && fsw_issue_last;
-  wire fsw_op_old = (fsw_state_q == ST_RC_WRITE) && fsw_issue && fsw_issue_last;
+  wire fsw_slot_start = (fsw_state_q == FSW_SW_SETTLE) && fsw_wait_done && !fsw_out_expired;
+  wire fsw_slot_abort = ((fsw_state_q == FSW_SW_SLOT) || (fsw_state_q == FSW_CT_VREF)) &&
+      fsw_out_expired;
+  wire fsw_slot_written = (fsw_state_q == FSW_SW_SLOT) && fsw_slot_done && !fsw_out_expired;
+  wire fsw_op_new = (fsw_state_q == FSW_SW_FSPOP) && fsw_issue && fsw_issue_last;
+  wire fsw_op_old = (fsw_state_q == FSW_RC_WRITE) && fsw_issue && fsw_issue_last;
 
-  // Time-outs before the first FSP-OP write leave the clock alone.
-  reg fsw_abort_before;
-  reg fsw_abort_after;
-  reg fsw_fatal_now;
-  reg [PDM_FSW_STEP_W-1:0] fsw_abort_step;
-  reg [1:0] fsw_fatal_step;
-
-  always @(*) begin
-    fsw_abort_before = 1'b0;
-    fsw_abort_after  = 1'b0;
-    fsw_fatal_now    = 1'b0;
-    fsw_abort_step   = PDM_FSW_STEP_NONE;
-    fsw_fatal_step   = PDM_FSW_FATAL_WITHDRAW;
-    case (fsw_state_q)
-      ST_SW_SETTLE, ST_SW_SLOT: begin
-        fsw_abort_before = fsw_out_expired;
-        fsw_abort_step   = PDM_FSW_STEP_MRW;
-      end
-      ST_SW_PULLIN: begin
-        fsw_abort_before = fsw_out_expired;
-        fsw_abort_step   = PDM_FSW_STEP_PAYDOWN;
-      end
-      ST_SW_QUIET: begin
-        fsw_abort_before = fsw_out_expired;
-        fsw_abort_step   = PDM_FSW_STEP_REF_WAIT;
-      end
-      ST_SW_DRAIN: begin
-        fsw_abort_before = fsw_out_expired;
-        fsw_abort_step   = PDM_FSW_STEP_DRAIN;
-      end
-      ST_SW_FSPOP: begin
-        fsw_abort_before = fsw_out_expired && !fsw_fspop_begun_q;
-        fsw_abort_after  = fsw_out_expired && fsw_fspop_begun_q;
-        fsw_abort_step   = PDM_FSW_STEP_DRAIN;
-      end
-      ST_SW_ACK: begin
-        fsw_abort_after = fsw_out_expired && !fsw_aborting_q;
-        fsw_fatal_now   = fsw_out_expired && fsw_aborting_q;
-        fsw_abort_step  = PDM_FSW_STEP_ACK;
-        fsw_fatal_step  = PDM_FSW_FATAL_ACK;
-      end
-      ST_SW_READY: begin
-        fsw_abort_after = fsw_out_expired && !fsw_aborting_q;
-        fsw_fatal_now   = fsw_out_expired && fsw_aborting_q;
-        fsw_abort_step  = PDM_FSW_STEP_READY;
-        fsw_fatal_step  = PDM_FSW_FATAL_READY;
-      end
-      ST_RC_WITHDRAW: begin
-        fsw_fatal_now = fsw_out_expired;
-      end
-      default: begin
-        fsw_fatal_now = 1'b0;
-      end
-    endcase
-  end
-
-  wire [1:0] fsw_abort_cause = ((fsw_state_q == ST_SW_READY) && fsw_wrong_tag_q) ?
-      PDM_FSW_CAUSE_WRONG_TAG : PDM_FSW_CAUSE_TIMEOUT;
+  // Session events
+  wire fsw_drain_end = (fsw_state_q == FSW_SW_DRAIN) && !fsw_out_expired &&
+      (fsw_todo_q == {RANKS{1'b0}}) && fsw_all_closed;
+  wire fsw_ct_slot_begin = fsw_drain_end && fsw_ct_busy && fsw_ct_first;
+  wire fsw_ct_slot_done = (fsw_state_q == FSW_CT_SLOT) && !fsw_out_expired &&
+      (fsw_field_todo == {RANKS{1'b0}});
+  wire fsw_ct_exit = (fsw_state_q == FSW_CT_EXIT) && fsw_issue;
+  wire fsw_ct_rank_ok = fsw_ct_rank_done && !fsw_ct_rank_fail;
+  wire fsw_vref_start = fsw_ct_exit && !fsw_aborting_q && fsw_ct_rank_ok;
+  wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
+      !fsw_aborting_q;
+  wire fsw_ct_commit = fsw_ct_resume && fsw_ct_rank_done;
+  wire fsw_ct_more = !fsw_ct_rank_fail && cfg_two_ranks && !fsw_cat_rank;
+  wire fsw_ct_next_rank = fsw_ct_commit && fsw_ct_more;
+  wire fsw_ct_finish = fsw_ct_commit && !fsw_ct_more;
+  wire fsw_ct_end = fsw_ct_finish || (fsw_ct_busy && ((fsw_state_q == FSW_SW_ON) || fsw_fatal_now));
+  wire fsw_ct_decide = (fsw_state_q == FSW_CT_END) && fsw_wait_done;
+  wire fsw_ct_go_on = fsw_ct_switch && cfg_fsw_usable[fsw_new_sp_q] &&
+      cfg_cat_trained[fsw_new_sp_q];
 
   // ===========================================================================
   // Time base controls
@@ -337,7 +315,7 @@ module pdm_fsw (
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsw_state_q           <= ST_IDLE;
+      fsw_state_q           <= FSW_IDLE;
       fsw_wait_q            <= {WAIT_W{1'b0}};
       fsw_run_sp            <= {PDM_SP_W{1'b0}};
       fsw_tgt_sp            <= {PDM_SP_W{1'b0}};
@@ -349,6 +327,8 @@ module pdm_fsw (
       seq_cmd_mrf           <= {PDM_MRF_W{1'b0}};
       seq_cmd_mrv           <= {PDM_MRV_W{1'b0}};
       fsw_pullin_q          <= 1'b0;
+      fsw_back_q            <= 1'b0;
+      fsw_cat_run           <= 1'b0;
       fsw_ref_hold          <= 1'b0;
       fsw_freq_window       <= 1'b0;
       fsw_answer_guard_q    <= {GUARD_W{1'b0}};
@@ -426,13 +406,13 @@ module pdm_fsw (
         seq_cmd_mrv   <= fsw_init_cmd_mrv;
       end
 
-      // Direct command of the switch
+      // Direct command of the switch or session
       if (fsw_issue) begin
         seq_cmd_valid <= 1'b1;
-        seq_cmd       <= (fsw_state_q == ST_SW_DRAIN) ? PDM_CMD_PREA : PDM_CMD_MRW;
+        seq_cmd       <= fsw_issue_cmd;
         seq_cmd_rank  <= fsw_issue_rank;
-        seq_cmd_mrf   <= PDM_MRF_FSP_OP;
-        seq_cmd_mrv   <= {7'd0, (fsw_state_q == ST_RC_WRITE) ? !fsw_new_slot_q : fsw_new_slot_q};
+        seq_cmd_mrf   <= fsw_issue_mrf;
+        seq_cmd_mrv   <= fsw_issue_mrv;
         fsw_todo_q    <= fsw_todo_q & ~fsw_issue_bit;
         if (fsw_issue_rank) begin
           fsw_rank_guard_q[GUARD_W+:GUARD_W] <= GUARD_CYCLES;
@@ -443,15 +423,15 @@ module pdm_fsw (
 
       case (fsw_state_q)
         // Start of initialization or of a switch
-        ST_IDLE: begin
+        FSW_IDLE: begin
           if (fsw_init_go) begin
             fsw_run_sp     <= cfg_boot_sp;
             fsw_tgt_sp     <= cfg_boot_sp;
             fsw_traffic_en <= 1'b0;
-            fsw_state_q    <= ST_INIT;
-          end else if (fsw_req_accept) begin
-            fsw_tgt_sp        <= cfg_fsw_target;
-            fsw_new_sp_q      <= cfg_fsw_target;
+            fsw_state_q    <= FSW_INIT;
+          end else if (fsw_req_accept || fsw_cat_open) begin
+            fsw_tgt_sp        <= fsw_accept_sp;
+            fsw_new_sp_q      <= fsw_accept_sp;
             fsw_old_sp_q      <= fsw_run_sp;
             fsw_new_slot_q    <= !fsw_op_slot;
             fsw_aborting_q    <= 1'b0;
@@ -459,58 +439,62 @@ module pdm_fsw (
             fsw_fspop_begun_q <= 1'b0;
             fsw_ack_seen_q    <= 1'b0;
             fsw_wait_q        <= SETTLE_CYCLES;
-            fsw_out_load_q    <= 1'b1;
-            fsw_out_value_q   <= fsw_to_mrw;
-            fsw_state_q       <= ST_SW_SETTLE;
+            if (fsw_train_go) begin
+              fsw_state_q <= FSW_CT_BEGIN;
+            end else begin
+              fsw_out_load_q  <= 1'b1;
+              fsw_out_value_q <= fsw_to_mrw;
+              fsw_state_q     <= FSW_SW_SETTLE;
+            end
           end
         end
 
-        ST_INIT: begin
+        FSW_INIT: begin
           if (fsw_init_end) begin
             fsw_traffic_en <= 1'b1;
-            fsw_state_q    <= ST_IDLE;
+            fsw_state_q    <= FSW_IDLE;
           end
         end
 
         // ---------------------------------------------------------------------
         // Step 1: slot write
         // ---------------------------------------------------------------------
-        ST_SW_SETTLE: begin
+        FSW_SW_SETTLE: begin
           if (fsw_slot_start) begin
             fsw_period_start_q <= 1'b1;
             fsw_period_cur_q   <= cfg_period;
             fsw_period_req_q   <= cfg_tgt_period;
             fsw_old_period_q   <= cfg_period;
             fsw_tfc_q          <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            fsw_state_q        <= ST_SW_SLOT;
+            fsw_state_q        <= FSW_SW_SLOT;
           end
         end
 
-        ST_SW_SLOT: begin
+        FSW_SW_SLOT: begin
           if (fsw_slot_written) begin
             fsw_pullin_q       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
             fsw_out_load_q     <= 1'b1;
             fsw_out_value_q    <= fsw_to_paydown;
-            fsw_state_q        <= ST_SW_PULLIN;
+            fsw_state_q        <= FSW_SW_PULLIN;
           end
         end
 
         // ---------------------------------------------------------------------
         // Step 2: refresh paydown and hold-off
         // ---------------------------------------------------------------------
-        ST_SW_PULLIN: begin
+        FSW_SW_PULLIN: begin
           if (!fsw_out_expired && fsw_all_pulled) begin
             fsw_pullin_q       <= 1'b0;
             fsw_ref_hold       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
             fsw_out_load_q     <= 1'b1;
             fsw_out_value_q    <= fsw_to_ref_wait;
-            fsw_state_q        <= ST_SW_QUIET;
+            fsw_state_q        <= FSW_SW_QUIET;
           end
         end
 
-        ST_SW_QUIET: begin
+        FSW_SW_QUIET: begin
           if (!fsw_out_expired && fsw_all_quiet) begin
             fsw_traffic_en     <= 1'b0;
             fsw_answer_guard_q <= GUARD_CYCLES;
@@ -518,25 +502,31 @@ module pdm_fsw (
             fsw_todo_q         <= fsw_ranks;
             fsw_out_load_q     <= 1'b1;
             fsw_out_value_q    <= fsw_to_drain;
-            fsw_state_q        <= ST_SW_DRAIN;
+            fsw_state_q        <= FSW_SW_DRAIN;
           end
         end
 
         // ---------------------------------------------------------------------
         // Step 3: drain and precharge
         // ---------------------------------------------------------------------
-        ST_SW_DRAIN: begin
+        FSW_SW_DRAIN: begin
           fsw_drained_q <= fsw_drain_ok;
-          if (!fsw_out_expired && (fsw_todo_q == {RANKS{1'b0}}) && fsw_all_closed) begin
+          if (fsw_drain_end) begin
             fsw_todo_q  <= fsw_ranks;
-            fsw_state_q <= ST_SW_FSPOP;
+            fsw_state_q <= FSW_SW_FSPOP;
+            if (fsw_ct_busy) begin
+              fsw_period_req_load_q <= 1'b1;
+              fsw_period_req_q      <= cfg_tgt_period;
+              fsw_todo_q            <= fsw_cat_rank_bit;
+              fsw_state_q           <= fsw_ct_first ? FSW_CT_SLOT : FSW_CT_ENTER;
+            end
           end
         end
 
         // ---------------------------------------------------------------------
         // Step 4: FSP-OP, then the frequency request
         // ---------------------------------------------------------------------
-        ST_SW_FSPOP: begin
+        FSW_SW_FSPOP: begin
           if (fsw_issue) begin
             fsw_fspop_begun_q <= 1'b1;
           end
@@ -545,40 +535,43 @@ module pdm_fsw (
             fsw_tfc_load_q  <= 1'b1;
             fsw_out_load_q  <= 1'b1;
             fsw_out_value_q <= fsw_to_ack;
-            fsw_state_q     <= ST_SW_ACK;
+            fsw_state_q     <= FSW_SW_ACK;
           end
         end
 
         // ---------------------------------------------------------------------
         // Step 5: clock change, also for the requests of a recovery
         // ---------------------------------------------------------------------
-        ST_SW_ACK: begin
+        FSW_SW_ACK: begin
           if (!fsw_out_expired && !fsw_req_q) begin
             if (fsw_ack_low_q) begin
               fsw_req_q      <= 1'b1;
               fsw_ack_seen_q <= 1'b0;
               fsw_ack_low_q  <= 1'b0;
+              fsw_tfc_load_q <= fsw_ct_busy;
             end
           end else if (!fsw_out_expired && fsw_ack_now) begin
             fsw_freq_window <= 1'b1;
             fsw_wrong_tag_q <= 1'b0;
             fsw_out_load_q  <= 1'b1;
             fsw_out_value_q <= fsw_to_ready;
-            fsw_state_q     <= ST_SW_READY;
+            fsw_state_q     <= FSW_SW_READY;
           end
         end
 
-        ST_SW_READY: begin
+        FSW_SW_READY: begin
           if (!fsw_out_expired && fsw_tagged) begin
             fsw_freq_window    <= 1'b0;
             fsw_period_known_q <= 1'b1;
             fsw_out_stop_q     <= 1'b1;
             fsw_run_sp         <= fsw_req_sp_q;
             fsw_wait_q         <= SETTLE_CYCLES;
-            if (fsw_aborting_q && !fsw_return_q) begin
-              fsw_state_q <= ST_RC_LOAD;
+            if (fsw_ct_busy) begin
+              fsw_state_q <= FSW_CT_LOAD;
+            end else if (fsw_aborting_q && !fsw_return_q) begin
+              fsw_state_q <= FSW_RC_LOAD;
             end else begin
-              fsw_state_q <= ST_SW_RESUME;
+              fsw_state_q <= FSW_SW_RESUME;
             end
           end else if (!fsw_out_expired && fsw_other_tag) begin
             fsw_wrong_tag_q <= 1'b1;
@@ -587,21 +580,21 @@ module pdm_fsw (
 
         // The request is withdrawn with the timing load, so traffic never
         // runs while a request is up.
-        ST_SW_RESUME: begin
+        FSW_SW_RESUME: begin
           if (fsw_wait_done && fsw_tfc_done) begin
             fsw_req_q    <= 1'b0;
             fsw_tim_load <= 1'b1;
-            fsw_state_q  <= ST_SW_ON;
+            fsw_state_q  <= FSW_SW_ON;
           end
         end
 
         // Outcome, also of an abort before FSP-OP
-        ST_SW_ON: begin
+        FSW_SW_ON: begin
           fsw_traffic_en  <= 1'b1;
           fsw_ref_hold    <= 1'b0;
           fsw_pullin_q    <= 1'b0;
           fsw_freq_window <= 1'b0;
-          fsw_state_q     <= ST_IDLE;
+          fsw_state_q     <= FSW_IDLE;
         end
 
         // ---------------------------------------------------------------------
@@ -609,7 +602,7 @@ module pdm_fsw (
         // ---------------------------------------------------------------------
         // Once an acknowledge has been seen the clock is not known until a
         // tagged ready, so the shorter period is counted.
-        ST_RC_WITHDRAW: begin
+        FSW_RC_WITHDRAW: begin
           if (!fsw_return_q && (fsw_ack_seen_q || phy_freq_ack)) begin
             fsw_period_unknown_q <= 1'b1;
             fsw_freq_window      <= 1'b1;
@@ -626,51 +619,51 @@ module pdm_fsw (
             fsw_skip_q <= !fsw_return_q && (fsw_rec_sp_q == fsw_old_sp_q) && phy_freq_ready &&
                 (phy_freq_ready_sp == fsw_old_sp_q);
             fsw_wait_q <= SETTLE_CYCLES;
-            fsw_state_q <= ST_RC_REQ;
+            fsw_state_q <= FSW_RC_REQ;
           end
         end
 
         // The request waits for the shorter period of the new pair.
-        ST_RC_REQ: begin
+        FSW_RC_REQ: begin
           if (fsw_wait_done) begin
             if (fsw_skip_q) begin
               fsw_period_known_q <= 1'b1;
               fsw_freq_window    <= 1'b0;
               fsw_tfc_load_q     <= 1'b1;
               fsw_todo_q         <= fsw_ranks;
-              fsw_state_q        <= ST_RC_WRITE;
+              fsw_state_q        <= FSW_RC_WRITE;
             end else begin
               fsw_req_q       <= 1'b1;
               fsw_req_sp_q    <= fsw_return_q ? fsw_old_sp_q : fsw_rec_sp_q;
               fsw_ack_seen_q  <= 1'b0;
               fsw_ack_low_q   <= 1'b0;
-              fsw_tfc_load_q  <= !fsw_return_q;
+              fsw_tfc_load_q  <= !fsw_return_q || fsw_ct_busy;
               fsw_out_load_q  <= 1'b1;
               fsw_out_value_q <= fsw_to_ack;
-              fsw_state_q     <= ST_SW_ACK;
+              fsw_state_q     <= FSW_SW_ACK;
             end
           end
         end
 
         // Recovery clock runs
-        ST_RC_LOAD: begin
+        FSW_RC_LOAD: begin
           if (fsw_wait_done) begin
             fsw_tim_load     <= 1'b1;
             fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
             fsw_todo_q       <= fsw_ranks;
-            fsw_state_q      <= ST_RC_WRITE;
+            fsw_state_q      <= FSW_RC_WRITE;
           end
         end
 
         // FSP-OP back to the old slot once tFC has run out
-        ST_RC_WRITE: begin
+        FSW_RC_WRITE: begin
           if (fsw_op_old) begin
             fsw_tfc_load_q <= 1'b1;
-            fsw_state_q    <= ST_RC_TFC;
+            fsw_state_q    <= FSW_RC_TFC;
           end
         end
 
-        ST_RC_TFC: begin
+        FSW_RC_TFC: begin
           if (fsw_tfc_done) begin
             if (fsw_rec_sp_q != fsw_old_sp_q) begin
               fsw_req_q       <= 1'b0;
@@ -679,26 +672,180 @@ module pdm_fsw (
               fsw_wait_q      <= SETTLE_CYCLES;
               fsw_out_load_q  <= 1'b1;
               fsw_out_value_q <= fsw_to_withdraw;
-              fsw_state_q     <= ST_RC_WITHDRAW;
+              fsw_state_q     <= FSW_RC_WITHDRAW;
             end else begin
-              fsw_state_q <= ST_SW_RESUME;
+              fsw_state_q <= FSW_SW_RESUME;
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Training sessions
+        // ---------------------------------------------------------------------
+        FSW_CT_BEGIN: begin
+          if (fsw_wait_done) begin
+            fsw_period_start_q <= 1'b1;
+            fsw_period_cur_q   <= cfg_period;
+            fsw_period_req_q   <= cfg_tgt_period;
+            fsw_old_period_q   <= cfg_period;
+            fsw_state_q        <= FSW_CT_SESSION;
+          end
+        end
+
+        // Paydown, quiet and drain are those of a switch.
+        FSW_CT_SESSION: begin
+          fsw_tgt_sp         <= fsw_new_sp_q;
+          fsw_back_q         <= 1'b0;
+          fsw_return_q       <= 1'b0;
+          fsw_pullin_q       <= 1'b1;
+          fsw_answer_guard_q <= GUARD_CYCLES;
+          fsw_out_load_q     <= 1'b1;
+          fsw_out_value_q    <= fsw_to_paydown;
+          fsw_state_q        <= FSW_SW_PULLIN;
+        end
+
+        FSW_CT_SLOT: begin
+          if (fsw_ct_slot_done) begin
+            fsw_state_q <= FSW_CT_ENTER;
+          end
+        end
+
+        // The ACK time-out runs from the cycle after CBTENTER, and tFC from
+        // the request.
+        FSW_CT_ENTER: begin
+          if (fsw_issue) begin
+            fsw_tfc_q       <= {1'b0, cfg_tgt_tfc} - 1'b1;
+            fsw_req_sp_q    <= fsw_new_sp_q;
+            fsw_out_load_q  <= 1'b1;
+            fsw_out_value_q <= fsw_to_ack;
+            fsw_state_q     <= FSW_SW_ACK;
+          end
+        end
+
+        // Tagged ready seen: once tFC has run out the request is withdrawn
+        // with the timing load of the running clock.
+        FSW_CT_LOAD: begin
+          if (fsw_wait_done && fsw_tfc_done) begin
+            fsw_req_q        <= 1'b0;
+            fsw_tim_load     <= 1'b1;
+            fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
+            if (fsw_back_q) begin
+              fsw_todo_q  <= fsw_cat_rank_bit;
+              fsw_state_q <= FSW_CT_EXIT;
+            end else begin
+              fsw_cat_run        <= 1'b1;
+              fsw_answer_guard_q <= GUARD_CYCLES;
+              fsw_out_load_q     <= 1'b1;
+              fsw_out_value_q    <= fsw_to_withdraw;
+              fsw_state_q        <= FSW_CT_RUN;
+            end
+          end
+        end
+
+        FSW_CT_RUN: begin
+          if (fsw_ack_low_q) begin
+            fsw_out_stop_q <= 1'b1;
+          end
+          if (fsw_answer_ok && fsw_ct_session_end) begin
+            fsw_cat_run <= 1'b0;
+            fsw_back_q  <= 1'b1;
+            fsw_tgt_sp  <= fsw_old_sp_q;
+            fsw_wait_q  <= SETTLE_CYCLES;
+            fsw_state_q <= FSW_CT_BACK;
+          end
+        end
+
+        // Return to the old clock. After an acknowledge without its ready
+        // the clock is not known, so the shorter period is counted.
+        FSW_CT_BACK: begin
+          if (fsw_aborting_q && (fsw_ack_seen_q || phy_freq_ack)) begin
+            fsw_period_unknown_q <= 1'b1;
+            fsw_freq_window      <= 1'b1;
+          end
+          if (fsw_wait_done && fsw_ack_low_q) begin
+            fsw_out_stop_q        <= 1'b1;
+            fsw_period_req_load_q <= 1'b1;
+            fsw_period_req_q      <= cfg_tgt_period;
+            fsw_tfc_q             <= {1'b0, cfg_tgt_tfc} - 1'b1;
+            fsw_return_q          <= 1'b1;
+            fsw_skip_q            <= 1'b0;
+            fsw_wait_q            <= SETTLE_CYCLES;
+            fsw_state_q           <= FSW_RC_REQ;
+          end
+        end
+
+        FSW_CT_EXIT: begin
+          if (fsw_ct_exit) begin
+            if (fsw_vref_start) begin
+              fsw_out_load_q  <= 1'b1;
+              fsw_out_value_q <= fsw_to_mrw;
+              fsw_state_q     <= FSW_CT_VREF;
+            end else begin
+              fsw_state_q <= FSW_CT_NEXT;
+            end
+          end
+        end
+
+        FSW_CT_VREF: begin
+          if (fsw_slot_done) begin
+            fsw_state_q <= FSW_CT_NEXT;
+          end
+        end
+
+        // Traffic resumes after the guard of the CBT exit.
+        FSW_CT_NEXT: begin
+          if (fsw_guard_clear[fsw_cat_rank] && fsw_aborting_q) begin
+            fsw_state_q <= FSW_SW_ON;
+          end else if (fsw_ct_resume) begin
+            fsw_traffic_en  <= 1'b1;
+            fsw_ref_hold    <= 1'b0;
+            fsw_freq_window <= 1'b0;
+            fsw_wait_q      <= SETTLE_CYCLES;
+            fsw_state_q     <= fsw_ct_finish ? FSW_CT_END : FSW_CT_SESSION;
+          end
+        end
+
+        // The commit has reached the registers before the switch decides.
+        FSW_CT_END: begin
+          if (fsw_ct_decide) begin
+            if (fsw_ct_go_on) begin
+              fsw_tgt_sp      <= fsw_new_sp_q;
+              fsw_wait_q      <= SETTLE_CYCLES;
+              fsw_out_load_q  <= 1'b1;
+              fsw_out_value_q <= fsw_to_mrw;
+              fsw_state_q     <= FSW_SW_SETTLE;
+            end else begin
+              fsw_state_q <= FSW_IDLE;
             end
           end
         end
 
         // Traffic stays off and the hold stays on until reset.
-        ST_FATAL: begin
-          fsw_state_q <= ST_FATAL;
+        FSW_FATAL: begin
+          fsw_state_q <= FSW_FATAL;
         end
 
         default: begin
-          fsw_state_q <= ST_IDLE;
+          fsw_state_q <= FSW_IDLE;
         end
       endcase
 
       // Time-outs, after the steps so that they take precedence
+      // A session withdraws and returns to the old clock, since its FSP-OP
+      // never changed.
+      if (fsw_abort_after && fsw_ct_busy) begin
+        fsw_req_q       <= 1'b0;
+        fsw_aborting_q  <= 1'b1;
+        fsw_back_q      <= 1'b1;
+        fsw_tgt_sp      <= fsw_old_sp_q;
+        fsw_wait_q      <= SETTLE_CYCLES;
+        fsw_out_load_q  <= 1'b1;
+        fsw_out_value_q <= fsw_to_withdraw;
+        fsw_state_q     <= FSW_CT_BACK;
+      end
+
       // Abort after FSP-OP: withdraw, then return through the recovery clock
-      if (fsw_abort_after) begin
+      if (fsw_abort_after && !fsw_ct_busy) begin
         fsw_req_q       <= 1'b0;
         fsw_aborting_q  <= 1'b1;
         fsw_rec_sp_q    <= cfg_fsw_recovery;
@@ -706,17 +853,18 @@ module pdm_fsw (
         fsw_wait_q      <= SETTLE_CYCLES;
         fsw_out_load_q  <= 1'b1;
         fsw_out_value_q <= fsw_to_withdraw;
-        fsw_state_q     <= ST_RC_WITHDRAW;
+        fsw_state_q     <= FSW_RC_WITHDRAW;
       end
 
       if (fsw_abort_before) begin
-        fsw_state_q <= ST_SW_ON;
+        fsw_state_q <= FSW_SW_ON;
       end
 
       if (fsw_fatal_now) begin
         fsw_req_q       <= 1'b0;
+        fsw_cat_run     <= 1'b0;
         fsw_freq_window <= 1'b0;
-        fsw_state_q     <= ST_FATAL;
+        fsw_state_q     <= FSW_FATAL;
       end
     end
   end
@@ -757,22 +905,25 @@ module pdm_fsw (
   );
 
   pdm_fsw_slot u_slot (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fsw_slot_start  (fsw_slot_start),
-      .fsw_slot_abort  (fsw_slot_abort),
-      .fsw_slot_index  (fsw_new_slot_q),
-      .cfg_two_ranks   (cfg_two_ranks),
-      .cfg_tgt_mr_rank0(cfg_tgt_mr_rank0),
-      .cfg_tgt_mr_rank1(cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca (cfg_tgt_vref_ca),
-      .chan_seq_accept (chan_seq_accept),
-      .fsw_seq_valid   (fsw_seq_valid),
-      .fsw_seq_cmd     (fsw_seq_cmd),
-      .fsw_seq_rank    (fsw_seq_rank),
-      .fsw_seq_mrf     (fsw_seq_mrf),
-      .fsw_seq_mrv     (fsw_seq_mrv),
-      .fsw_slot_done   (fsw_slot_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fsw_slot_start     (fsw_slot_start),
+      .fsw_slot_abort     (fsw_slot_abort),
+      .fsw_slot_index     (fsw_new_slot_q),
+      .fsw_slot_vref_start(fsw_vref_start),
+      .fsw_slot_vref_rank (fsw_cat_rank),
+      .chan_cat_res_vref  (chan_cat_res_vref),
+      .cfg_two_ranks      (cfg_two_ranks),
+      .cfg_tgt_mr_rank0   (cfg_tgt_mr_rank0),
+      .cfg_tgt_mr_rank1   (cfg_tgt_mr_rank1),
+      .cfg_tgt_vref_ca    (cfg_tgt_vref_ca),
+      .chan_seq_accept    (chan_seq_accept),
+      .fsw_seq_valid      (fsw_seq_valid),
+      .fsw_seq_cmd        (fsw_seq_cmd),
+      .fsw_seq_rank       (fsw_seq_rank),
+      .fsw_seq_mrf        (fsw_seq_mrf),
+      .fsw_seq_mrv        (fsw_seq_mrv),
+      .fsw_slot_done      (fsw_slot_done)
   );
 
   // The cycle after a tagged ready still counts the shorter period, because
@@ -797,18 +948,62 @@ module pdm_fsw (
       .fsw_out_expired    (fsw_out_expired)
   );
 
+  pdm_fsw_train u_train (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ct_begin            (fsw_idle && fsw_train_go && !fsw_init_go),
+      .ct_begin_sp         (fsw_accept_sp),
+      .ct_begin_switch     (!fsw_cat_open),
+      .ct_session          (fsw_state_q == FSW_CT_SESSION),
+      .ct_field_issue      ((fsw_state_q == FSW_CT_SLOT) && fsw_issue),
+      .ct_field_rank       (fsw_issue_rank),
+      .ct_slot_done        (fsw_ct_slot_done),
+      .ct_next_rank        (fsw_ct_next_rank),
+      .ct_commit           (fsw_ct_commit),
+      .ct_end              (fsw_ct_end),
+      .ct_end_trained      (fsw_ct_finish && !fsw_ct_rank_fail),
+      .fsw_slot_index      (fsw_new_slot_q),
+      .cfg_two_ranks       (cfg_two_ranks),
+      .cfg_tgt_mr_rank0    (cfg_tgt_mr_rank0),
+      .cfg_tgt_mr_rank1    (cfg_tgt_mr_rank1),
+      .cfg_tgt_vref_default(cfg_tgt_vref_default),
+      .chan_cat_session_end(chan_cat_session_end),
+      .chan_cat_rank_done  (chan_cat_rank_done),
+      .chan_cat_rank_fail  (chan_cat_rank_fail),
+      .ct_busy             (fsw_ct_busy),
+      .ct_switch           (fsw_ct_switch),
+      .ct_first            (fsw_ct_first),
+      .ct_session_end      (fsw_ct_session_end),
+      .ct_rank_done        (fsw_ct_rank_done),
+      .ct_rank_fail        (fsw_ct_rank_fail),
+      .ct_field_todo       (fsw_field_todo),
+      .ct_field_mrf0       (fsw_field_mrf0),
+      .ct_field_mrv0       (fsw_field_mrv0),
+      .ct_field_mrf1       (fsw_field_mrf1),
+      .ct_field_mrv1       (fsw_field_mrv1),
+      .fsw_cat_start       (fsw_cat_start),
+      .fsw_cat_rank        (fsw_cat_rank),
+      .fsw_cat_commit      (fsw_cat_commit),
+      .fsw_cat_sp          (fsw_cat_sp),
+      .fsw_cat_status      (fsw_cat_status),
+      .fsw_irq_cat_done    (fsw_irq_cat_done),
+      .fsw_irq_cat_fail    (fsw_irq_cat_fail)
+  );
+
   pdm_fsw_status u_status (
       .clk               (clk),
       .rst_n             (rst_n),
       .fsw_ev_init_start (fsw_init_go),
       .fsw_ev_init_end   (fsw_init_end),
       .fsw_ev_init_sp    (fsw_run_sp),
-      .fsw_ev_accept     (fsw_req_accept),
+      .fsw_ev_accept     (fsw_req_accept || fsw_cat_open),
       .fsw_ev_same       (fsw_req_same),
-      .fsw_ev_refuse     (fsw_req_refuse),
-      .fsw_ev_target     (cfg_fsw_target),
-      .fsw_ev_slot_begin (fsw_slot_start),
-      .fsw_ev_slot_done  (fsw_slot_written),
+      .fsw_ev_refuse     (fsw_req_refuse || fsw_cat_refuse),
+      .fsw_ev_target     (fsw_accept_sp),
+      .fsw_ev_release    (fsw_ct_decide && !fsw_ct_switch),
+      .fsw_ev_refuse_end (fsw_ct_decide && fsw_ct_switch && !fsw_ct_go_on),
+      .fsw_ev_slot_begin (fsw_slot_start || fsw_ct_slot_begin),
+      .fsw_ev_slot_done  (fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first)),
       .fsw_ev_slot       (fsw_new_slot_q),
       .fsw_ev_slot_sp    (fsw_new_sp_q),
       .fsw_ev_op_new     (fsw_op_new),
@@ -816,7 +1011,7 @@ module pdm_fsw (
       .fsw_ev_abort      (fsw_abort_before || fsw_abort_after),
       .fsw_ev_abort_step (fsw_abort_step),
       .fsw_ev_abort_cause(fsw_abort_cause),
-      .fsw_ev_end        (fsw_state_q == ST_SW_ON),
+      .fsw_ev_end        (fsw_state_q == FSW_SW_ON),
       .fsw_ev_fatal      (fsw_fatal_now),
       .fsw_ev_fatal_step (fsw_fatal_step),
       .fsw_status        (fsw_status),

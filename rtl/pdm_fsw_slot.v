@@ -8,6 +8,9 @@ module pdm_fsw_slot (
     input  wire        fsw_slot_start,
     input  wire        fsw_slot_abort,
     input  wire        fsw_slot_index,
+    input  wire        fsw_slot_vref_start,
+    input  wire        fsw_slot_vref_rank,
+    input  wire [13:0] chan_cat_res_vref,
     input  wire        cfg_two_ranks,
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
@@ -35,6 +38,7 @@ module pdm_fsw_slot (
   reg slot_busy_q;
   reg [FIELD_W-1:0] slot_field_q;
   reg slot_rank_q;
+  reg slot_vref_q;
   reg [CHANNELS-1:0] slot_taken_q;
 
   // ===========================================================================
@@ -91,6 +95,13 @@ module pdm_fsw_slot (
     if (slot_next_field != FIELD_LAST) begin
       slot_mrv_ch1 = slot_mrv_ch0;
     end
+
+    // Trained code of each channel after a training session
+    if (fsw_slot_vref_start) begin
+      slot_mrf     = PDM_MRF_VREF_CA;
+      slot_mrv_ch0 = {1'b0, chan_cat_res_vref[0+:PDM_VREF_W]};
+      slot_mrv_ch1 = {1'b0, chan_cat_res_vref[PDM_VREF_W+:PDM_VREF_W]};
+    end
   end
 
   // ===========================================================================
@@ -102,13 +113,16 @@ module pdm_fsw_slot (
   wire [CHANNELS-1:0] slot_taken = slot_taken_q | chan_seq_accept;
   wire slot_all_taken = slot_busy_q && (slot_taken_q == {CHANNELS{1'b1}});
   wire slot_last_field = (slot_field_q == FIELD_LAST);
-  wire slot_last = slot_last_field && !(cfg_two_ranks && !slot_rank_q);
-  wire slot_present = fsw_slot_start || (slot_all_taken && !slot_last);
+  wire slot_last = slot_vref_q || (slot_last_field && !(cfg_two_ranks && !slot_rank_q));
+  wire slot_present = fsw_slot_start || fsw_slot_vref_start || (slot_all_taken && !slot_last);
 
   always @(*) begin
     if (fsw_slot_start) begin
       slot_next_field = 3'd0;
       slot_next_rank  = 1'b0;
+    end else if (fsw_slot_vref_start) begin
+      slot_next_field = FIELD_LAST;
+      slot_next_rank  = fsw_slot_vref_rank;
     end else if (slot_last_field) begin
       slot_next_field = 3'd0;
       slot_next_rank  = 1'b1;
@@ -123,6 +137,7 @@ module pdm_fsw_slot (
       slot_busy_q   <= 1'b0;
       slot_field_q  <= {FIELD_W{1'b0}};
       slot_rank_q   <= 1'b0;
+      slot_vref_q   <= 1'b0;
       slot_taken_q  <= {CHANNELS{1'b0}};
       fsw_seq_valid <= {CHANNELS{1'b0}};
       fsw_seq_cmd   <= PDM_CMD_NOP;
@@ -140,6 +155,7 @@ module pdm_fsw_slot (
         fsw_seq_valid <= {CHANNELS{1'b0}};
       end else if (slot_present) begin
         slot_busy_q   <= 1'b1;
+        slot_vref_q   <= fsw_slot_vref_start || (slot_vref_q && !fsw_slot_start);
         slot_field_q  <= slot_next_field;
         slot_rank_q   <= slot_next_rank;
         slot_taken_q  <= {CHANNELS{1'b0}};

@@ -12,6 +12,8 @@ module pdm_fsw_status (
     input  wire        fsw_ev_same,
     input  wire        fsw_ev_refuse,
     input  wire [ 1:0] fsw_ev_target,
+    input  wire        fsw_ev_release,
+    input  wire        fsw_ev_refuse_end,
     input  wire        fsw_ev_slot_begin,
     input  wire        fsw_ev_slot_done,
     input  wire        fsw_ev_slot,
@@ -97,6 +99,18 @@ module pdm_fsw_status (
         st_step_q    <= PDM_FSW_STEP_NONE;
         st_cause_q   <= PDM_FSW_CAUSE_NONE;
         fsw_irq_done <= fsw_ev_same;
+      end
+
+      // A training started by CAT_CTRL ends without a switch outcome, and a
+      // switch whose training failed ends refused.
+      if (fsw_ev_release) begin
+        st_busy_q <= 1'b0;
+      end
+
+      if (fsw_ev_refuse_end) begin
+        st_busy_q       <= 1'b0;
+        st_refused_q    <= 1'b1;
+        fsw_irq_refused <= 1'b1;
       end
 
       if (fsw_ev_abort) begin

@@ -88,6 +88,11 @@ class SetPoint:
         return (fields["LATENCY"] | (fields["NWR"] << 8) | (fields["ODT_DQ"] << 16) |
                 (fields["ODT_CA"] << 20) | (fields["VREF_DQ"] << 24) | (1 << 31))
 
+    def default_word(self):
+        """VREF_CA register, taken as the channel 0 codes."""
+        return (self.fields[(0, 0)]["VREF_CA"] | (self.fields[(0, 1)]["VREF_CA"] << 8) |
+                0x8080)
+
     def vref_word(self):
         word = 0
         for chan in (0, 1):
@@ -556,6 +561,7 @@ class Env:
         dut.cfg_tgt_mr_rank0.value = tgt.mr_word(0)
         dut.cfg_tgt_mr_rank1.value = tgt.mr_word(1)
         dut.cfg_tgt_vref_ca.value = tgt.vref_word()
+        dut.cfg_tgt_vref_default.value = tgt.default_word()
         dut.cfg_tgt_period.value = tgt.period
         dut.cfg_tgt_tfc.value = tgt.tfc
 
@@ -573,7 +579,9 @@ class Env:
         self.drive_views()
         for name in ("regs_init_start", "regs_fsw_req", "cfg_fsw_target", "chan_seq_accept",
                      "chan_pullin_done", "chan_ref_quiet", "chan_drained", "chan_prea_ready",
-                     "chan_mr_ready", "chan_rank_closed"):
+                     "chan_mr_ready", "chan_rank_closed", "regs_cat_start", "cfg_cat_target",
+                     "cfg_cat_needs", "cfg_cat_trained", "chan_cat_session_end",
+                     "chan_cat_rank_done", "chan_cat_rank_fail", "chan_cat_res_vref"):
             getattr(dut, name).value = 0
         dut.phy_freq_ack.value = 0
         dut.phy_freq_ready.value = 1

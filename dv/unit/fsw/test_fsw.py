@@ -25,6 +25,8 @@ SOURCES = [
     "rtl/pdm_fsw_slot.v",
     "rtl/pdm_fsw_time.v",
     "rtl/pdm_fsw_status.v",
+    "rtl/pdm_fsw_step.v",
+    "rtl/pdm_fsw_train.v",
     "rtl/pdm_fsw.v",
     "dv/checkers/pdm_fsw_checker.sv",
 ]

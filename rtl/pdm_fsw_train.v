@@ -1,0 +1,208 @@
+// =============================================================================
+// pdm_fsw_train.v : CA training record and session slot writes
+// =============================================================================
+
+module pdm_fsw_train (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        ct_begin,
+    input  wire [ 1:0] ct_begin_sp,
+    input  wire        ct_begin_switch,
+    input  wire        ct_session,
+    input  wire        ct_field_issue,
+    input  wire        ct_field_rank,
+    input  wire        ct_slot_done,
+    input  wire        ct_next_rank,
+    input  wire        ct_commit,
+    input  wire        ct_end,
+    input  wire        ct_end_trained,
+    input  wire        fsw_slot_index,
+    input  wire        cfg_two_ranks,
+    input  wire [31:0] cfg_tgt_mr_rank0,
+    input  wire [31:0] cfg_tgt_mr_rank1,
+    input  wire [15:0] cfg_tgt_vref_default,
+    input  wire [ 1:0] chan_cat_session_end,
+    input  wire [ 1:0] chan_cat_rank_done,
+    input  wire [ 1:0] chan_cat_rank_fail,
+    output wire        ct_busy,
+    output wire        ct_switch,
+    output wire        ct_first,
+    output wire        ct_session_end,
+    output wire        ct_rank_done,
+    output wire        ct_rank_fail,
+    output wire [ 1:0] ct_field_todo,
+    output reg  [ 3:0] ct_field_mrf0,
+    output reg  [ 7:0] ct_field_mrv0,
+    output reg  [ 3:0] ct_field_mrf1,
+    output reg  [ 7:0] ct_field_mrv1,
+    output reg         fsw_cat_start,
+    output wire        fsw_cat_rank,
+    output reg         fsw_cat_commit,
+    output wire [ 1:0] fsw_cat_sp,
+    output wire [ 7:0] fsw_cat_status,
+    output reg         fsw_irq_cat_done,
+    output reg         fsw_irq_cat_fail
+);
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  `include "pdm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FIELD_W = 3;
+  localparam [FIELD_W-1:0] FIELD_DONE = 3'd7;
+  localparam integer COUNT_W = 4;
+
+  // ===========================================================================
+  // Training record
+  // ===========================================================================
+  reg                busy_q;
+  reg                switch_q;
+  reg                first_q;
+  reg                rank_q;
+  reg [PDM_SP_W-1:0] sp_q;
+  reg [ COUNT_W-1:0] sessions_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q           <= 1'b0;
+      switch_q         <= 1'b0;
+      first_q          <= 1'b0;
+      rank_q           <= 1'b0;
+      sp_q             <= {PDM_SP_W{1'b0}};
+      sessions_q       <= {COUNT_W{1'b0}};
+      fsw_cat_start    <= 1'b0;
+      fsw_cat_commit   <= 1'b0;
+      fsw_irq_cat_done <= 1'b0;
+      fsw_irq_cat_fail <= 1'b0;
+    end else begin
+      fsw_cat_start    <= 1'b0;
+      fsw_cat_commit   <= 1'b0;
+      fsw_irq_cat_done <= 1'b0;
+      fsw_irq_cat_fail <= 1'b0;
+
+      if (ct_begin) begin
+        busy_q        <= 1'b1;
+        switch_q      <= ct_begin_switch;
+        first_q       <= 1'b1;
+        rank_q        <= 1'b0;
+        sp_q          <= ct_begin_sp;
+        sessions_q    <= {COUNT_W{1'b0}};
+        fsw_cat_start <= 1'b1;
+      end
+
+      if (ct_session && (sessions_q != {COUNT_W{1'b1}})) begin
+        sessions_q <= sessions_q + 1'b1;
+      end
+
+      if (ct_slot_done) begin
+        first_q <= 1'b0;
+      end
+
+      if (ct_next_rank) begin
+        rank_q        <= 1'b1;
+        fsw_cat_start <= 1'b1;
+      end
+
+      if (ct_commit) begin
+        fsw_cat_commit   <= 1'b1;
+        fsw_irq_cat_fail <= ct_rank_fail;
+      end
+
+      if (ct_end) begin
+        busy_q           <= 1'b0;
+        fsw_irq_cat_done <= ct_end_trained;
+      end
+    end
+  end
+
+  assign ct_busy = busy_q;
+  assign ct_switch = switch_q;
+  assign ct_first = first_q;
+
+  assign fsw_cat_rank = rank_q;
+  assign fsw_cat_sp = sp_q;
+  assign fsw_cat_status = {sessions_q, rank_q, sp_q, busy_q};
+
+  // ===========================================================================
+  // Engine answers
+  // ===========================================================================
+  reg [1:0] session_end_q;
+  reg [1:0] rank_done_q;
+  reg [1:0] rank_fail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_end_q <= 2'b00;
+      rank_done_q   <= 2'b00;
+      rank_fail_q   <= 2'b00;
+    end else begin
+      session_end_q <= chan_cat_session_end;
+      rank_done_q   <= chan_cat_rank_done;
+      rank_fail_q   <= chan_cat_rank_fail & chan_cat_rank_done;
+    end
+  end
+
+  assign ct_session_end = &session_end_q;
+  assign ct_rank_done   = &rank_done_q;
+  assign ct_rank_fail   = |rank_fail_q;
+
+  // ===========================================================================
+  // Slot write of the first session
+  // ===========================================================================
+  // One field counter per rank, so the two ranks interleave on the direct
+  // path and each rank's tMRW overlaps the other's writes.
+  reg [FIELD_W-1:0] field0_q;
+  reg [FIELD_W-1:0] field1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field0_q <= FIELD_DONE;
+      field1_q <= FIELD_DONE;
+    end else if (ct_begin) begin
+      field0_q <= {FIELD_W{1'b0}};
+      field1_q <= cfg_two_ranks ? {FIELD_W{1'b0}} : FIELD_DONE;
+    end else if (ct_field_issue) begin
+      if (ct_field_rank) begin
+        field1_q <= field1_q + 1'b1;
+      end else begin
+        field0_q <= field0_q + 1'b1;
+      end
+    end
+  end
+
+  assign ct_field_todo = {field1_q != FIELD_DONE, field0_q != FIELD_DONE};
+
+  // Field order of initialization, with the default VREF_CA of the set point
+  function automatic [PDM_MRF_W+PDM_MRV_W-1:0] field_command(
+      input [FIELD_W-1:0] field, input [30:0] mr_word, input [PDM_VREF_W-1:0] vref);
+    case (field)
+      3'd0:    field_command = {PDM_MRF_FSP_WR, 7'd0, fsw_slot_index};
+      3'd1:    field_command = {PDM_MRF_LATENCY, mr_word[PDM_MR_LATENCY+:8]};
+      3'd2:    field_command = {PDM_MRF_NWR, mr_word[PDM_MR_NWR+:8]};
+      3'd3:    field_command = {PDM_MRF_ODT_DQ, 4'd0, mr_word[PDM_MR_ODT_DQ+:4]};
+      3'd4:    field_command = {PDM_MRF_ODT_CA, 4'd0, mr_word[PDM_MR_ODT_CA+:4]};
+      3'd5:    field_command = {PDM_MRF_VREF_DQ, 1'b0, mr_word[PDM_MR_VREF_DQ+:PDM_VREF_W]};
+      default: field_command = {PDM_MRF_VREF_CA, 1'b0, vref};
+    endcase
+  endfunction
+
+  always @(*) begin
+    {ct_field_mrf0, ct_field_mrv0} = field_command(
+        field0_q, cfg_tgt_mr_rank0[30:0], cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]);
+    {ct_field_mrf1, ct_field_mrv1} = field_command(
+        field1_q, cfg_tgt_mr_rank1[30:0], cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]);
+  end
+
+  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire train_unused = |{
+    cfg_tgt_mr_rank0[31],
+    cfg_tgt_mr_rank1[31],
+    cfg_tgt_vref_default[15],
+    cfg_tgt_vref_default[7]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
