@@ -68,7 +68,8 @@ module pdm_regs (
     output wire [ 15:0] cfg_tfc,
     output wire [ 31:0] cfg_tgt_mr_rank0,
     output wire [ 31:0] cfg_tgt_mr_rank1,
-    output wire [ 15:0] cfg_tgt_vref_ca,
+    output wire [ 31:0] cfg_tgt_vref_ca,
+    output wire [ 15:0] cfg_tgt_vref_default,
     output wire [ 15:0] cfg_tgt_period,
     output wire [ 15:0] cfg_tgt_tfc,
     output wire [ 15:0] cfg_tgt_trefi,
@@ -85,6 +86,29 @@ module pdm_regs (
     input  wire         fsw_irq_abort,
     input  wire         fsw_irq_fatal,
     input  wire         fsw_irq_refused,
+    output reg          regs_cat_start,
+    output wire [  1:0] cfg_cat_target,
+    output wire [  3:0] cfg_cat_needs,
+    output wire [  3:0] cfg_cat_trained,
+    output wire [  6:0] cfg_cat_vref_min,
+    output wire [  6:0] cfg_cat_vref_max,
+    output wire [  3:0] cfg_cat_vref_step,
+    output wire [  3:0] cfg_cat_tap_step,
+    output wire [  5:0] cfg_cat_min_width,
+    output wire [  7:0] cfg_cat_vref_settle,
+    output wire [  7:0] cfg_cat_delay_settle,
+    output wire [  3:0] cfg_cat_patterns,
+    output wire [  6:0] cfg_cat_margin,
+    input  wire [  7:0] fsw_cat_status,
+    input  wire         fsw_cat_commit,
+    input  wire [  1:0] fsw_cat_sp,
+    input  wire         fsw_cat_rank,
+    input  wire         fsw_irq_cat_done,
+    input  wire         fsw_irq_cat_fail,
+    input  wire [  1:0] chan_cat_rank_fail,
+    input  wire [ 11:0] chan_cat_res_tap,
+    input  wire [ 13:0] chan_cat_res_vref,
+    input  wire [ 11:0] chan_cat_res_width,
     input  wire         fsw_init_done,
     input  wire         fsw_init_busy,
     input  wire [  1:0] chan_idle,
@@ -120,17 +144,21 @@ module pdm_regs (
   // ===========================================================================
   // Register tables
   // ===========================================================================
-  localparam integer NUM_GLOBAL = 15;
+  localparam integer NUM_GLOBAL = 18;
   localparam integer SP_SLOTS = 16;
   localparam integer SP_SLOT_W = 4;
   localparam integer SP_BLOCK_W = 32 * SP_SLOTS;
   localparam integer COUNT_W = 16;
+  localparam integer CAT_WORDS = 4;
   localparam integer GLOBAL_CTRL = 0;
   localparam integer GLOBAL_IRQ_ENABLE = 1;
   localparam integer GLOBAL_ECC_CTRL = 11;
   localparam integer GLOBAL_FSW_CTRL = 12;
   localparam integer GLOBAL_FSW_TIMEOUT0 = 13;
   localparam integer GLOBAL_FSW_TIMEOUT1 = 14;
+  localparam integer GLOBAL_CAT_CTRL = 15;
+  localparam integer GLOBAL_CAT_CFG0 = 16;
+  localparam integer GLOBAL_CAT_CFG1 = 17;
 
   // Word slots inside a set-point block
   localparam integer SLOT_TIM0 = {28'd0, PDM_SP_TIM0[5:2]};
@@ -167,15 +195,19 @@ module pdm_regs (
       11:      global_addr = PDM_REG_ECC_CTRL;
       12:      global_addr = PDM_REG_FSW_CTRL;
       13:      global_addr = PDM_REG_FSW_TIMEOUT0;
-      default: global_addr = PDM_REG_FSW_TIMEOUT1;
+      14:      global_addr = PDM_REG_FSW_TIMEOUT1;
+      15:      global_addr = PDM_REG_CAT_CTRL;
+      16:      global_addr = PDM_REG_CAT_CFG0;
+      default: global_addr = PDM_REG_CAT_CFG1;
     endcase
   endfunction
 
-  // CTRL.INIT_START and FSW_CTRL.REQ are strobes and are never stored.
+  // CTRL.INIT_START, FSW_CTRL.REQ and CAT_CTRL.START are strobes and are
+  // never stored.
   function automatic [31:0] global_mask(input integer index);
     case (index)
       0:        global_mask = 32'h0000_07DE;
-      1:        global_mask = 32'h0000_01FF;
+      1:        global_mask = 32'h0000_07FF;
       2:        global_mask = 32'h0000_3F3F;
       3:        global_mask = 32'h0000_FFFF;
       4:        global_mask = 32'h0000_000F;
@@ -186,7 +218,10 @@ module pdm_regs (
       11:       global_mask = 32'h0000_0001;
       12:       global_mask = 32'h0000_CF30;
       13:       global_mask = 32'hFFFF_FFFF;
-      default:  global_mask = 32'h00FF_FFFF;
+      14:       global_mask = 32'h00FF_FFFF;
+      15:       global_mask = 32'h0000_0F30;
+      16:       global_mask = 32'h3FFF_7F7F;
+      default:  global_mask = 32'h7F0F_FFFF;
     endcase
   endfunction
 
@@ -206,7 +241,10 @@ module pdm_regs (
       11:      global_reset = 32'h0000_0000;
       12:      global_reset = PDM_FSW_CTRL_RESET;
       13:      global_reset = 32'hFFFF_FFFF;
-      default: global_reset = 32'h00FF_FFFF;
+      14:      global_reset = 32'h00FF_FFFF;
+      15:      global_reset = 32'h0000_0000;
+      16:      global_reset = PDM_CAT_CFG0_RESET;
+      default: global_reset = PDM_CAT_CFG1_RESET;
     endcase
   endfunction
 
@@ -243,12 +281,18 @@ module pdm_regs (
   wire [PDM_SP_W-1:0] regs_sp_index = apb_paddr[7:6];
   wire [SP_SLOT_W-1:0] regs_sp_slot = apb_paddr[5:2];
 
+  // Training results, three words of every 16-byte block
+  wire regs_cat_hit = (apb_paddr[11:6] == 6'b001000) && (apb_paddr[3:2] != 2'b11);
+  wire [PDM_SP_W-1:0] regs_cat_index = apb_paddr[5:4];
+  wire [1:0] regs_cat_word = apb_paddr[3:2];
+
   reg [NUM_GLOBAL-1:0] regs_global_hit;
   reg regs_ro_hit;
   wire regs_ecc_hit = (apb_word_addr >= PDM_REG_ECC_COUNT0) &&
       (apb_word_addr <= PDM_REG_ECC_UE_INFO1);
   reg [NUM_GLOBAL-1:0] regs_global_sel_q;
   reg [PDM_NUM_SP*SP_SLOTS-1:0] regs_sp_sel_q;
+  reg [PDM_NUM_SP*CAT_WORDS-1:0] regs_cat_sel_q;
   reg regs_irq_sel_q;
   reg regs_err_q;
 
@@ -260,13 +304,15 @@ module pdm_regs (
     regs_ro_hit = (apb_word_addr == PDM_REG_ID) || (apb_word_addr == PDM_REG_STATUS) ||
         (apb_word_addr == PDM_REG_IRQ_STATUS) || (apb_word_addr == PDM_REG_DECERR_ADDR) ||
         (apb_word_addr == PDM_REG_DECERR_INFO) || (apb_word_addr == PDM_REG_MR4_STATUS) ||
-        (apb_word_addr == PDM_REG_FSW_STATUS) || regs_ecc_hit;
+        (apb_word_addr == PDM_REG_FSW_STATUS) || (apb_word_addr == PDM_REG_CAT_STATUS) ||
+        regs_ecc_hit;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_global_sel_q <= {NUM_GLOBAL{1'b0}};
       regs_sp_sel_q     <= {(PDM_NUM_SP * SP_SLOTS) {1'b0}};
+      regs_cat_sel_q    <= {(PDM_NUM_SP * CAT_WORDS) {1'b0}};
       regs_irq_sel_q    <= 1'b0;
       regs_err_q        <= 1'b0;
     end else if (apb_setup) begin
@@ -275,8 +321,12 @@ module pdm_regs (
       if (regs_sp_hit) begin
         regs_sp_sel_q[{regs_sp_index, regs_sp_slot}] <= 1'b1;
       end
+      regs_cat_sel_q <= {(PDM_NUM_SP * CAT_WORDS) {1'b0}};
+      if (regs_cat_hit) begin
+        regs_cat_sel_q[{regs_cat_index, regs_cat_word}] <= 1'b1;
+      end
       regs_irq_sel_q <= (apb_word_addr == PDM_REG_IRQ_STATUS);
-      regs_err_q     <= !(|regs_global_hit || regs_ro_hit || regs_sp_hit);
+      regs_err_q     <= !(|regs_global_hit || regs_ro_hit || regs_sp_hit || regs_cat_hit);
     end
   end
 
@@ -290,6 +340,57 @@ module pdm_regs (
   assign apb_pslverr = apb_access && regs_err_q;
 
   // ===========================================================================
+  // Training commit
+  // ===========================================================================
+  // Each channel stores the results of fsw_cat_rank, or marks the rank failed
+  // and clears USABLE of the set point. The commit wins over a software write
+  // of the same fields in the same cycle.
+  reg [31:0] regs_commit_vref;
+  reg [31:0] regs_commit_width;
+  reg [31:0] regs_commit_flags;
+  reg [31:0] regs_commit_delay;
+  reg [31:0] regs_commit_vref_mask;
+  reg [31:0] regs_commit_width_mask;
+  reg [31:0] regs_commit_flags_mask;
+  reg [31:0] regs_commit_delay_mask;
+  reg [31:0] regs_usable_clear;
+
+  integer commit_chan;
+  always @(*) begin
+    regs_commit_vref       = 32'd0;
+    regs_commit_width      = 32'd0;
+    regs_commit_flags      = 32'd0;
+    regs_commit_delay      = 32'd0;
+    regs_commit_vref_mask  = 32'd0;
+    regs_commit_width_mask = 32'd0;
+    regs_commit_flags_mask = 32'd0;
+    regs_commit_delay_mask = 32'd0;
+    regs_usable_clear      = 32'd0;
+    for (commit_chan = 0; commit_chan < PDM_NUM_CHANNELS; commit_chan = commit_chan + 1) begin
+      if (fsw_cat_commit) begin
+        regs_commit_flags_mask[PDM_CAT_TRAINED+2*commit_chan+fsw_cat_rank] = 1'b1;
+        regs_commit_flags_mask[PDM_CAT_FAILED+2*commit_chan+fsw_cat_rank]  = 1'b1;
+        if (chan_cat_rank_fail[commit_chan]) begin
+          regs_commit_flags[PDM_CAT_FAILED+2*commit_chan+fsw_cat_rank] = 1'b1;
+          regs_usable_clear[PDM_FSW_CTRL_USABLE+{30'd0, fsw_cat_sp}]   = 1'b1;
+        end else begin
+          regs_commit_flags[PDM_CAT_TRAINED+2*commit_chan+fsw_cat_rank] = 1'b1;
+          regs_commit_vref[16*commit_chan+8*fsw_cat_rank+:PDM_VREF_W] =
+              chan_cat_res_vref[PDM_VREF_W*commit_chan+:PDM_VREF_W];
+          regs_commit_vref_mask[16*commit_chan+8*fsw_cat_rank+:PDM_VREF_W] = {PDM_VREF_W{1'b1}};
+          regs_commit_width[16*commit_chan+8*fsw_cat_rank+:PDM_TAP_W] =
+              chan_cat_res_width[PDM_TAP_W*commit_chan+:PDM_TAP_W];
+          regs_commit_width_mask[16*commit_chan+8*fsw_cat_rank+:PDM_TAP_W] = {PDM_TAP_W{1'b1}};
+          regs_commit_delay[PDM_CA_DELAY_CH1*commit_chan+PDM_CA_DELAY_RANK1*fsw_cat_rank+:PDM_TAP_W] =
+              chan_cat_res_tap[PDM_TAP_W*commit_chan+:PDM_TAP_W];
+          regs_commit_delay_mask[PDM_CA_DELAY_CH1*commit_chan+PDM_CA_DELAY_RANK1*fsw_cat_rank+:PDM_TAP_W] =
+              {PDM_TAP_W{1'b1}};
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Global registers
   // ===========================================================================
   wire [32*NUM_GLOBAL-1:0] regs_global_flat;
@@ -299,14 +400,17 @@ module pdm_regs (
     for (global_reg = 0; global_reg < NUM_GLOBAL; global_reg = global_reg + 1) begin : g_global
       localparam [31:0] MASK = global_mask(global_reg);
       localparam [31:0] RESET = global_reset(global_reg);
-      reg  [31:0] global_q;
+      reg [31:0] global_q;
       wire [31:0] global_we = regs_byte_mask & MASK;
+      wire [31:0] global_sw = (regs_write && regs_global_sel_q[global_reg]) ?
+          ((global_q & ~global_we) | (apb_pwdata & global_we)) : global_q;
+      wire [31:0] global_clear = (global_reg == GLOBAL_FSW_CTRL) ? regs_usable_clear : 32'd0;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           global_q <= RESET;
-        end else if (regs_write && regs_global_sel_q[global_reg]) begin
-          global_q <= (global_q & ~global_we) | (apb_pwdata & global_we);
+        end else begin
+          global_q <= global_sw & ~global_clear;
         end
       end
 
@@ -331,32 +435,47 @@ module pdm_regs (
   wire [31:0] regs_fsw_ctrl = regs_global_flat[32*GLOBAL_FSW_CTRL+:32];
   wire [31:0] regs_fsw_timeout0 = regs_global_flat[32*GLOBAL_FSW_TIMEOUT0+:32];
   wire [31:0] regs_fsw_timeout1 = regs_global_flat[32*GLOBAL_FSW_TIMEOUT1+:32];
+  wire [31:0] regs_cat_ctrl = regs_global_flat[32*GLOBAL_CAT_CTRL+:32];
+  wire [31:0] regs_cat_cfg0 = regs_global_flat[32*GLOBAL_CAT_CFG0+:32];
+  wire [31:0] regs_cat_cfg1 = regs_global_flat[32*GLOBAL_CAT_CFG1+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_two_ranks    = regs_ctrl[PDM_CTRL_TWO_RANKS];
-  assign cfg_row_bits     = regs_ctrl[PDM_CTRL_ROW_BITS+:2];
-  assign cfg_bank_xor     = regs_ctrl[PDM_CTRL_BANK_XOR];
-  assign cfg_boot_sp      = regs_ctrl[PDM_CTRL_BOOT_SP+:PDM_SP_W];
-  assign cfg_ref_en       = regs_ctrl[PDM_CTRL_REF_EN];
-  assign cfg_mr4_en       = regs_ctrl[PDM_CTRL_MR4_EN];
-  assign cfg_zq_en        = regs_ctrl[PDM_CTRL_ZQ_EN];
-  assign cfg_wr_high      = regs_sched_wm[PDM_WM_HIGH+:PDM_WM_W];
-  assign cfg_wr_low       = regs_sched_wm[PDM_WM_LOW+:PDM_WM_W];
-  assign cfg_starve       = regs_sched_starve[PDM_STARVE_W-1:0];
-  assign cfg_high_qos     = regs_sched_qos[PDM_QOS_W-1:0];
-  assign cfg_arb_age      = regs_arb_age[PDM_AGE_W-1:0];
-  assign cfg_port_qos     = regs_port_qos[15:0];
-  assign cfg_postpone     = regs_ref_cfg[PDM_REF_POSTPONE+:PDM_DEBT_W];
-  assign cfg_urgent       = regs_ref_cfg[PDM_REF_URGENT+:PDM_DEBT_W];
-  assign cfg_init_reset   = regs_init_reset[PDM_INIT_W-1:0];
-  assign cfg_init_cke     = regs_init_cke[PDM_INIT_W-1:0];
-  assign cfg_init_cmd     = regs_init_cmd[PDM_INIT_W-1:0];
-  assign cfg_ecc_en       = regs_ecc_ctrl[PDM_ECC_CTRL_EN];
-  assign cfg_fsw_target   = regs_fsw_ctrl[PDM_FSW_CTRL_TARGET+:PDM_SP_W];
-  assign cfg_fsw_usable   = regs_fsw_ctrl[PDM_FSW_CTRL_USABLE+:PDM_NUM_SP];
-  assign cfg_fsw_recovery = regs_fsw_ctrl[PDM_FSW_CTRL_RECOVERY+:PDM_SP_W];
-  assign cfg_fsw_timeout0 = regs_fsw_timeout0;
-  assign cfg_fsw_timeout1 = regs_fsw_timeout1[3*PDM_FSW_TO_W-1:0];
+  assign cfg_two_ranks        = regs_ctrl[PDM_CTRL_TWO_RANKS];
+  assign cfg_row_bits         = regs_ctrl[PDM_CTRL_ROW_BITS+:2];
+  assign cfg_bank_xor         = regs_ctrl[PDM_CTRL_BANK_XOR];
+  assign cfg_boot_sp          = regs_ctrl[PDM_CTRL_BOOT_SP+:PDM_SP_W];
+  assign cfg_ref_en           = regs_ctrl[PDM_CTRL_REF_EN];
+  assign cfg_mr4_en           = regs_ctrl[PDM_CTRL_MR4_EN];
+  assign cfg_zq_en            = regs_ctrl[PDM_CTRL_ZQ_EN];
+  assign cfg_wr_high          = regs_sched_wm[PDM_WM_HIGH+:PDM_WM_W];
+  assign cfg_wr_low           = regs_sched_wm[PDM_WM_LOW+:PDM_WM_W];
+  assign cfg_starve           = regs_sched_starve[PDM_STARVE_W-1:0];
+  assign cfg_high_qos         = regs_sched_qos[PDM_QOS_W-1:0];
+  assign cfg_arb_age          = regs_arb_age[PDM_AGE_W-1:0];
+  assign cfg_port_qos         = regs_port_qos[15:0];
+  assign cfg_postpone         = regs_ref_cfg[PDM_REF_POSTPONE+:PDM_DEBT_W];
+  assign cfg_urgent           = regs_ref_cfg[PDM_REF_URGENT+:PDM_DEBT_W];
+  assign cfg_init_reset       = regs_init_reset[PDM_INIT_W-1:0];
+  assign cfg_init_cke         = regs_init_cke[PDM_INIT_W-1:0];
+  assign cfg_init_cmd         = regs_init_cmd[PDM_INIT_W-1:0];
+  assign cfg_ecc_en           = regs_ecc_ctrl[PDM_ECC_CTRL_EN];
+  assign cfg_fsw_target       = regs_fsw_ctrl[PDM_FSW_CTRL_TARGET+:PDM_SP_W];
+  assign cfg_fsw_usable       = regs_fsw_ctrl[PDM_FSW_CTRL_USABLE+:PDM_NUM_SP];
+  assign cfg_fsw_recovery     = regs_fsw_ctrl[PDM_FSW_CTRL_RECOVERY+:PDM_SP_W];
+  assign cfg_fsw_timeout0     = regs_fsw_timeout0;
+  assign cfg_fsw_timeout1     = regs_fsw_timeout1[3*PDM_FSW_TO_W-1:0];
+
+  assign cfg_cat_target       = regs_cat_ctrl[PDM_CAT_CTRL_TARGET+:PDM_SP_W];
+  assign cfg_cat_needs        = regs_cat_ctrl[PDM_CAT_CTRL_NEEDS+:PDM_NUM_SP];
+  assign cfg_cat_vref_min     = regs_cat_cfg0[PDM_CAT_VREF_MIN+:PDM_VREF_W];
+  assign cfg_cat_vref_max     = regs_cat_cfg0[PDM_CAT_VREF_MAX+:PDM_VREF_W];
+  assign cfg_cat_vref_step    = regs_cat_cfg0[PDM_CAT_VREF_STEP+:4];
+  assign cfg_cat_tap_step     = regs_cat_cfg0[PDM_CAT_TAP_STEP+:4];
+  assign cfg_cat_min_width    = regs_cat_cfg0[PDM_CAT_MIN_WIDTH+:PDM_TAP_W];
+  assign cfg_cat_vref_settle  = regs_cat_cfg1[PDM_CAT_VREF_SETTLE+:8];
+  assign cfg_cat_delay_settle = regs_cat_cfg1[PDM_CAT_DELAY_SETTLE+:8];
+  assign cfg_cat_patterns     = regs_cat_cfg1[PDM_CAT_PATTERNS+:4];
+  assign cfg_cat_margin       = regs_cat_cfg1[PDM_CAT_MARGIN+:PDM_DEBT_W];
 
   // The strobes rise in the cycle after their write, when the fields written
   // with them already drive the cfg outputs.
@@ -366,7 +485,10 @@ module pdm_regs (
     if (!rst_n) begin
       regs_init_start <= 1'b0;
       regs_fsw_req_q  <= 1'b0;
+      regs_cat_start  <= 1'b0;
     end else begin
+      regs_cat_start <= regs_write && regs_global_sel_q[GLOBAL_CAT_CTRL] &&
+          regs_wdata[PDM_CAT_CTRL_START];
       regs_init_start <= regs_write && regs_global_sel_q[GLOBAL_CTRL] && regs_wdata[PDM_CTRL_INIT_START];
       regs_fsw_req_q <= regs_write && regs_global_sel_q[GLOBAL_FSW_CTRL] &&
           regs_wdata[PDM_FSW_CTRL_REQ];
@@ -392,6 +514,8 @@ module pdm_regs (
   assign regs_irq_event[PDM_IRQ_FSW_ABORT] = fsw_irq_abort;
   assign regs_irq_event[PDM_IRQ_FSW_FATAL] = fsw_irq_fatal;
   assign regs_irq_event[PDM_IRQ_FSW_REFUSED] = fsw_irq_refused;
+  assign regs_irq_event[PDM_IRQ_CAT_DONE] = fsw_irq_cat_done;
+  assign regs_irq_event[PDM_IRQ_CAT_FAIL] = fsw_irq_cat_fail;
   assign regs_irq_clear = (regs_write && regs_irq_sel_q) ? regs_wdata[PDM_IRQ_W-1:0] :
       {PDM_IRQ_W{1'b0}};
 
@@ -532,14 +656,18 @@ module pdm_regs (
       for (slot = 0; slot < SP_SLOTS; slot = slot + 1) begin : g_slot
         localparam [31:0] MASK = sp_mask(slot);
         localparam [31:0] RESET = sp_reset(slot);
-        reg  [31:0] sp_q;
+        reg [31:0] sp_q;
         wire [31:0] sp_we = regs_byte_mask & MASK;
+        wire [31:0] sp_sw = (regs_write && regs_sp_sel_q[SP_SLOTS*sp+slot]) ?
+            ((sp_q & ~sp_we) | (apb_pwdata & sp_we)) : sp_q;
+        wire sp_commit = (slot == SLOT_CA_DELAY) && (fsw_cat_sp == sp);
+        wire [31:0] sp_hw_mask = sp_commit ? regs_commit_delay_mask : 32'd0;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             sp_q <= RESET;
-          end else if (regs_write && regs_sp_sel_q[SP_SLOTS*sp+slot]) begin
-            sp_q <= (sp_q & ~sp_we) | (apb_pwdata & sp_we);
+          end else begin
+            sp_q <= (sp_sw & ~sp_hw_mask) | (regs_commit_delay & sp_hw_mask);
           end
         end
 
@@ -547,6 +675,54 @@ module pdm_regs (
       end
     end
   endgenerate
+
+  // ===========================================================================
+  // Training results
+  // ===========================================================================
+  localparam integer CAT_BLOCK_W = 32 * 3;
+
+  wire [CAT_BLOCK_W*PDM_NUM_SP-1:0] regs_cat_flat;
+  wire [PDM_NUM_SP-1:0] regs_cat_trained;
+
+  genvar cat_sp;
+  genvar cat_word;
+  generate
+    for (cat_sp = 0; cat_sp < PDM_NUM_SP; cat_sp = cat_sp + 1) begin : g_cat
+      wire cat_commit = (fsw_cat_sp == cat_sp);
+      wire [31:0] cat_flags;
+
+      for (cat_word = 0; cat_word < 3; cat_word = cat_word + 1) begin : g_word
+        localparam [31:0] MASK = (cat_word == 0) ? 32'h7F7F_7F7F :
+            (cat_word == 1) ? 32'h3F3F_3F3F : 32'h0000_00FF;
+        reg [31:0] cat_q;
+        wire [31:0] cat_we = regs_byte_mask & MASK;
+        wire [31:0] cat_sw = (regs_write && regs_cat_sel_q[CAT_WORDS*cat_sp+cat_word]) ?
+            ((cat_q & ~cat_we) | (apb_pwdata & cat_we)) : cat_q;
+        wire [31:0] cat_hw = (cat_word == 0) ? regs_commit_vref :
+            (cat_word == 1) ? regs_commit_width : regs_commit_flags;
+        wire [31:0] cat_hw_mask = !cat_commit ? 32'd0 : (cat_word == 0) ? regs_commit_vref_mask :
+            (cat_word == 1) ? regs_commit_width_mask : regs_commit_flags_mask;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cat_q <= 32'd0;
+          end else begin
+            cat_q <= (cat_sw & ~cat_hw_mask) | (cat_hw & cat_hw_mask);
+          end
+        end
+
+        assign regs_cat_flat[CAT_BLOCK_W*cat_sp+32*cat_word+:32] = cat_q;
+      end
+
+      // Every rank in use of both channels, index 2c + r
+      assign cat_flags = regs_cat_flat[CAT_BLOCK_W*cat_sp+64+:32];
+      assign regs_cat_trained[cat_sp] = cat_flags[PDM_CAT_TRAINED+0] &&
+          cat_flags[PDM_CAT_TRAINED+2] && (!cfg_two_ranks ||
+          (cat_flags[PDM_CAT_TRAINED+1] && cat_flags[PDM_CAT_TRAINED+3]));
+    end
+  endgenerate
+
+  assign cfg_cat_trained = regs_cat_trained;
 
   // ---------------------------------------------------------------------------
   // Running and target views
@@ -586,6 +762,11 @@ module pdm_regs (
   reg  [ CA_DELAY_W-1:0] regs_run_ca_delay_q;
   reg  [      TGT_W-1:0] regs_tgt_q;
   reg  [PDM_TREFI_W-1:0] regs_tgt_trefi_q;
+  reg  [           31:0] regs_tgt_vref_q;
+  reg  [           31:0] regs_tgt_vref;
+  wire [           31:0] regs_tgt_cat_vref;
+  wire [           31:0] regs_tgt_cat_flags;
+  wire [           31:0] regs_tgt_vref_word;
   wire [           31:0] regs_run_ca_word;
   wire [ CA_DELAY_W-1:0] regs_run_ca_delay;
 
@@ -598,13 +779,32 @@ module pdm_regs (
     regs_run_ca_word[0+:PDM_TAP_W]
   };
 
+  // Trained codes replace the VREF_CA default rank by rank, channel c in the
+  // half at 16 * c.
+  assign regs_tgt_cat_vref = regs_cat_flat[CAT_BLOCK_W*fsw_tgt_sp+:32];
+  assign regs_tgt_cat_flags = regs_cat_flat[CAT_BLOCK_W*fsw_tgt_sp+64+:32];
+  assign regs_tgt_vref_word = regs_tgt_block[32*SLOT_VREF_CA+:32];
+
+  integer vref_index;
+  always @(*) begin
+    regs_tgt_vref = 32'd0;
+    for (vref_index = 0; vref_index < 2 * PDM_NUM_CHANNELS; vref_index = vref_index + 1) begin
+      regs_tgt_vref[8*vref_index+:PDM_VREF_W] =
+          regs_tgt_cat_flags[PDM_CAT_TRAINED+vref_index] ?
+          regs_tgt_cat_vref[8*vref_index+:PDM_VREF_W] :
+          regs_tgt_vref_word[8*(vref_index%2)+:PDM_VREF_W];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_run_q          <= RUN_RESET;
       regs_run_ca_delay_q <= {CA_DELAY_W{1'b0}};
       regs_tgt_q          <= TGT_RESET;
       regs_tgt_trefi_q    <= TREFI_RESET;
+      regs_tgt_vref_q     <= 32'd0;
     end else begin
+      regs_tgt_vref_q     <= regs_tgt_vref;
       regs_run_q          <= regs_run_block[RUN_W-1:0];
       regs_run_ca_delay_q <= regs_run_ca_delay;
       regs_tgt_q          <= regs_tgt_block[32*TGT_SLOT+:TGT_W];
@@ -620,43 +820,44 @@ module pdm_regs (
   wire [31:0] regs_run_tim5 = regs_run_q[32*SLOT_TIM5+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_trcd         = regs_run_tim0[7:0];
-  assign cfg_trppb        = regs_run_tim0[15:8];
-  assign cfg_trpab        = regs_run_tim0[23:16];
-  assign cfg_tras         = regs_run_tim0[31:24];
-  assign cfg_trc          = regs_run_tim1[7:0];
-  assign cfg_trrd         = regs_run_tim1[15:8];
-  assign cfg_tfaw         = regs_run_tim1[23:16];
-  assign cfg_trtp         = regs_run_tim1[31:24];
-  assign cfg_twrpre       = regs_run_tim2[7:0];
-  assign cfg_tccd         = regs_run_tim2[15:8];
-  assign cfg_trtrs        = regs_run_tim2[23:16];
-  assign cfg_trtw         = regs_run_tim2[31:24];
-  assign cfg_twtr         = regs_run_tim3[7:0];
-  assign cfg_twtrr        = regs_run_tim3[15:8];
-  assign cfg_tmrw         = regs_run_tim3[23:16];
-  assign cfg_tmrd         = regs_run_tim3[31:24];
-  assign cfg_trfcpb       = regs_run_tim4[7:0];
-  assign cfg_trfcab       = regs_run_tim4[15:8];
-  assign cfg_tpbr2pbr     = regs_run_tim4[23:16];
-  assign cfg_tmrr         = regs_run_tim4[31:24];
-  assign cfg_tzqlat       = regs_run_tim5[7:0];
-  assign cfg_wl           = regs_run_tim5[15:8];
-  assign cfg_derate       = regs_run_tim5[23:16];
-  assign cfg_tzqcal       = regs_run_q[32*SLOT_TZQCAL+:PDM_TZQCAL_W];
-  assign cfg_trefi        = regs_run_q[32*SLOT_TREFI+:PDM_TREFI_W];
-  assign cfg_mr4_interval = regs_run_q[32*SLOT_MR4_INTERVAL+:PDM_INTERVAL_W];
-  assign cfg_zq_interval  = regs_run_q[32*SLOT_ZQ_INTERVAL+:PDM_INTERVAL_W];
-  assign cfg_period       = regs_run_q[32*SLOT_PERIOD+:PDM_NS_W];
-  assign cfg_tfc          = regs_run_q[32*SLOT_TFC+:PDM_NS_W];
-  assign cfg_ca_delay     = regs_run_ca_delay_q;
+  assign cfg_trcd             = regs_run_tim0[7:0];
+  assign cfg_trppb            = regs_run_tim0[15:8];
+  assign cfg_trpab            = regs_run_tim0[23:16];
+  assign cfg_tras             = regs_run_tim0[31:24];
+  assign cfg_trc              = regs_run_tim1[7:0];
+  assign cfg_trrd             = regs_run_tim1[15:8];
+  assign cfg_tfaw             = regs_run_tim1[23:16];
+  assign cfg_trtp             = regs_run_tim1[31:24];
+  assign cfg_twrpre           = regs_run_tim2[7:0];
+  assign cfg_tccd             = regs_run_tim2[15:8];
+  assign cfg_trtrs            = regs_run_tim2[23:16];
+  assign cfg_trtw             = regs_run_tim2[31:24];
+  assign cfg_twtr             = regs_run_tim3[7:0];
+  assign cfg_twtrr            = regs_run_tim3[15:8];
+  assign cfg_tmrw             = regs_run_tim3[23:16];
+  assign cfg_tmrd             = regs_run_tim3[31:24];
+  assign cfg_trfcpb           = regs_run_tim4[7:0];
+  assign cfg_trfcab           = regs_run_tim4[15:8];
+  assign cfg_tpbr2pbr         = regs_run_tim4[23:16];
+  assign cfg_tmrr             = regs_run_tim4[31:24];
+  assign cfg_tzqlat           = regs_run_tim5[7:0];
+  assign cfg_wl               = regs_run_tim5[15:8];
+  assign cfg_derate           = regs_run_tim5[23:16];
+  assign cfg_tzqcal           = regs_run_q[32*SLOT_TZQCAL+:PDM_TZQCAL_W];
+  assign cfg_trefi            = regs_run_q[32*SLOT_TREFI+:PDM_TREFI_W];
+  assign cfg_mr4_interval     = regs_run_q[32*SLOT_MR4_INTERVAL+:PDM_INTERVAL_W];
+  assign cfg_zq_interval      = regs_run_q[32*SLOT_ZQ_INTERVAL+:PDM_INTERVAL_W];
+  assign cfg_period           = regs_run_q[32*SLOT_PERIOD+:PDM_NS_W];
+  assign cfg_tfc              = regs_run_q[32*SLOT_TFC+:PDM_NS_W];
+  assign cfg_ca_delay         = regs_run_ca_delay_q;
 
-  assign cfg_tgt_mr_rank0 = regs_tgt_q[32*(SLOT_MR_RANK0-TGT_SLOT)+:32];
-  assign cfg_tgt_mr_rank1 = regs_tgt_q[32*(SLOT_MR_RANK1-TGT_SLOT)+:32];
-  assign cfg_tgt_vref_ca  = regs_tgt_q[32*(SLOT_VREF_CA-TGT_SLOT)+:16];
-  assign cfg_tgt_period   = regs_tgt_q[32*(SLOT_PERIOD-TGT_SLOT)+:PDM_NS_W];
-  assign cfg_tgt_tfc      = regs_tgt_q[32*(SLOT_TFC-TGT_SLOT)+:PDM_NS_W];
-  assign cfg_tgt_trefi    = regs_tgt_trefi_q;
+  assign cfg_tgt_mr_rank0     = regs_tgt_q[32*(SLOT_MR_RANK0-TGT_SLOT)+:32];
+  assign cfg_tgt_mr_rank1     = regs_tgt_q[32*(SLOT_MR_RANK1-TGT_SLOT)+:32];
+  assign cfg_tgt_vref_ca      = regs_tgt_vref_q;
+  assign cfg_tgt_vref_default = regs_tgt_q[32*(SLOT_VREF_CA-TGT_SLOT)+:16];
+  assign cfg_tgt_period       = regs_tgt_q[32*(SLOT_PERIOD-TGT_SLOT)+:PDM_NS_W];
+  assign cfg_tgt_tfc          = regs_tgt_q[32*(SLOT_TFC-TGT_SLOT)+:PDM_NS_W];
+  assign cfg_tgt_trefi        = regs_tgt_trefi_q;
 
   // ===========================================================================
   // Read data
@@ -707,10 +908,14 @@ module pdm_regs (
       PDM_REG_ECC_UE_ADDR1: regs_rd_word = ecc_addr_word(3);
       PDM_REG_ECC_UE_INFO1: regs_rd_word = ecc_info_word(3);
       PDM_REG_FSW_STATUS: regs_rd_word = fsw_status;
+      PDM_REG_CAT_STATUS: regs_rd_word[PDM_CAT_STATUS_W-1:0] = fsw_cat_status;
       default: ;
     endcase
     if (regs_sp_hit) begin
       regs_rd_word = regs_sp_flat[SP_BLOCK_W*regs_sp_index+32*regs_sp_slot+:32];
+    end
+    if (regs_cat_hit) begin
+      regs_rd_word = regs_cat_flat[CAT_BLOCK_W*regs_cat_index+32*regs_cat_word+:32];
     end
   end
 

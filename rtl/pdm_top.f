@@ -4,6 +4,7 @@ rtl/wrap/pdm_ram_1r1w.v
 rtl/wrap/pdm_rst_sync.v
 rtl/pdm_age_matrix.v
 rtl/pdm_arb.v
+rtl/pdm_catrain.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
 rtl/pdm_dfi_check.v
@@ -19,6 +20,8 @@ rtl/pdm_ecc_tags.v
 rtl/pdm_fsw_init.v
 rtl/pdm_fsw_slot.v
 rtl/pdm_fsw_status.v
+rtl/pdm_fsw_step.v
+rtl/pdm_fsw_train.v
 rtl/pdm_fsw_time.v
 rtl/pdm_fsw.v
 rtl/pdm_port.v

@@ -42,6 +42,10 @@
 #define PDM_REG_FSW_STATUS          0x084u
 #define PDM_REG_FSW_TIMEOUT0        0x088u
 #define PDM_REG_FSW_TIMEOUT1        0x08Cu
+#define PDM_REG_CAT_CTRL            0x090u
+#define PDM_REG_CAT_CFG0            0x094u
+#define PDM_REG_CAT_CFG1            0x098u
+#define PDM_REG_CAT_STATUS          0x09Cu
 
 #define PDM_ID_VALUE                0x50444D43u
 
@@ -87,7 +91,7 @@
 #define PDM_STATUS_FSW_BUSY_MASK    0x00000100u
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define PDM_IRQ_W                   9u
+#define PDM_IRQ_W                   11u
 #define PDM_IRQ_INIT_DONE           0u
 #define PDM_IRQ_INIT_DONE_MASK      0x00000001u
 #define PDM_IRQ_DECERR              1u
@@ -106,6 +110,10 @@
 #define PDM_IRQ_FSW_FATAL_MASK      0x00000080u
 #define PDM_IRQ_FSW_REFUSED         8u
 #define PDM_IRQ_FSW_REFUSED_MASK    0x00000100u
+#define PDM_IRQ_CAT_DONE            9u
+#define PDM_IRQ_CAT_DONE_MASK       0x00000200u
+#define PDM_IRQ_CAT_FAIL            10u
+#define PDM_IRQ_CAT_FAIL_MASK       0x00000400u
 
 /* DECERR_INFO */
 #define PDM_DECERR_PORT             0u
@@ -249,6 +257,49 @@
 #define PDM_FSW_TO_READY            8u
 #define PDM_FSW_TO_WITHDRAW         16u
 
+/* CAT_CTRL, START is write one to start and reads zero */
+#define PDM_CAT_CTRL_START          0u
+#define PDM_CAT_CTRL_START_MASK     0x00000001u
+#define PDM_CAT_CTRL_TARGET         4u
+#define PDM_CAT_CTRL_TARGET_MASK    0x00000030u
+#define PDM_CAT_CTRL_NEEDS          8u
+#define PDM_CAT_CTRL_NEEDS_MASK     0x00000F00u
+
+/* CAT_CFG0 */
+#define PDM_CAT_VREF_MIN            0u
+#define PDM_CAT_VREF_MIN_MASK       0x0000007Fu
+#define PDM_CAT_VREF_MAX            8u
+#define PDM_CAT_VREF_MAX_MASK       0x00007F00u
+#define PDM_CAT_VREF_STEP           16u
+#define PDM_CAT_VREF_STEP_MASK      0x000F0000u
+#define PDM_CAT_TAP_STEP            20u
+#define PDM_CAT_TAP_STEP_MASK       0x00F00000u
+#define PDM_CAT_MIN_WIDTH           24u
+#define PDM_CAT_MIN_WIDTH_MASK      0x3F000000u
+#define PDM_CAT_CFG0_RESET          0x04447C00u
+
+/* CAT_CFG1 */
+#define PDM_CAT_VREF_SETTLE         0u
+#define PDM_CAT_VREF_SETTLE_MASK    0x000000FFu
+#define PDM_CAT_DELAY_SETTLE        8u
+#define PDM_CAT_DELAY_SETTLE_MASK   0x0000FF00u
+#define PDM_CAT_PATTERNS            16u
+#define PDM_CAT_PATTERNS_MASK       0x000F0000u
+#define PDM_CAT_MARGIN              24u
+#define PDM_CAT_MARGIN_MASK         0x7F000000u
+#define PDM_CAT_CFG1_RESET          0x10040810u
+
+/* CAT_STATUS */
+#define PDM_CAT_ST_BUSY             0u
+#define PDM_CAT_ST_BUSY_MASK        0x00000001u
+#define PDM_CAT_ST_TARGET           1u
+#define PDM_CAT_ST_TARGET_MASK      0x00000006u
+#define PDM_CAT_ST_RANK             3u
+#define PDM_CAT_ST_RANK_MASK        0x00000008u
+#define PDM_CAT_ST_SESSIONS         4u
+#define PDM_CAT_ST_SESSIONS_MASK    0x000000F0u
+#define PDM_CAT_STATUS_W            8u
+
 /* REF_RATE values */
 #define PDM_RATE_4X                 0u
 #define PDM_RATE_2X                 1u
@@ -338,5 +389,25 @@
 #define PDM_CA_DELAY_RANK1          8u
 #define PDM_CA_DELAY_MASK           0x0000003Fu
 #define PDM_CA_DELAY_SHIFT(c, r)    (16u * (unsigned)(c) + 8u * (unsigned)(r))
+
+/* -----------------------------------------------------------------------------
+ * Training results: base + index * stride, index 2c + r for channel c rank r
+ * ----------------------------------------------------------------------------- */
+#define PDM_REG_CAT_BASE            0x200u
+#define PDM_REG_CAT_STRIDE          0x010u
+#define PDM_REG_CAT(s, off)         (PDM_REG_CAT_BASE + PDM_REG_CAT_STRIDE * (unsigned)(s) + (off))
+
+#define PDM_CAT_VREF                0x0u
+#define PDM_CAT_WIDTH               0x4u
+#define PDM_CAT_FLAGS               0x8u
+
+/* CAT_VREF and CAT_WIDTH, field of index i at shift 8 * i */
+#define PDM_CAT_VREF_MASK           0x0000007Fu
+#define PDM_CAT_WIDTH_MASK          0x0000003Fu
+#define PDM_CAT_SHIFT(c, r)         (8u * (2u * (unsigned)(c) + (unsigned)(r)))
+
+/* CAT_FLAGS, bit of index i above each base */
+#define PDM_CAT_TRAINED             0u
+#define PDM_CAT_FAILED              4u
 
 #endif /* PDM_REGS_H */

@@ -5,6 +5,7 @@ dv/checkers/pdm_apb_checker.sv
 dv/checkers/pdm_arb_checker.sv
 dv/checkers/pdm_arbif_checker.sv
 dv/checkers/pdm_axi_checker.sv
+dv/checkers/pdm_catrain_checker.sv
 dv/checkers/pdm_dfi_checker.sv
 dv/checkers/pdm_ecc_checker.sv
 dv/checkers/pdm_fifo_checker.sv

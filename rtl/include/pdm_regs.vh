@@ -39,6 +39,10 @@ localparam [11:0]  PDM_REG_FSW_CTRL    = 12'h080;
 localparam [11:0]  PDM_REG_FSW_STATUS  = 12'h084;
 localparam [11:0]  PDM_REG_FSW_TIMEOUT0 = 12'h088;
 localparam [11:0]  PDM_REG_FSW_TIMEOUT1 = 12'h08C;
+localparam [11:0]  PDM_REG_CAT_CTRL    = 12'h090;
+localparam [11:0]  PDM_REG_CAT_CFG0    = 12'h094;
+localparam [11:0]  PDM_REG_CAT_CFG1    = 12'h098;
+localparam [11:0]  PDM_REG_CAT_STATUS  = 12'h09C;
 
 localparam [31:0]  PDM_ID_VALUE        = 32'h5044_4D43;
 
@@ -63,7 +67,7 @@ localparam integer PDM_STATUS_ECC_BUSY = 7;
 localparam integer PDM_STATUS_FSW_BUSY = 8;
 
 // Interrupt bits
-localparam integer PDM_IRQ_W           = 9;
+localparam integer PDM_IRQ_W           = 11;
 localparam integer PDM_IRQ_INIT_DONE   = 0;
 localparam integer PDM_IRQ_DECERR      = 1;
 localparam integer PDM_IRQ_MR4         = 2;
@@ -73,6 +77,8 @@ localparam integer PDM_IRQ_FSW_DONE    = 5;
 localparam integer PDM_IRQ_FSW_ABORT   = 6;
 localparam integer PDM_IRQ_FSW_FATAL   = 7;
 localparam integer PDM_IRQ_FSW_REFUSED = 8;
+localparam integer PDM_IRQ_CAT_DONE    = 9;
+localparam integer PDM_IRQ_CAT_FAIL    = 10;
 
 // DECERR_INFO fields
 localparam integer PDM_DECERR_PORT     = 0;
@@ -159,6 +165,33 @@ localparam integer PDM_FSW_TO_ACK      = 0;
 localparam integer PDM_FSW_TO_READY    = 8;
 localparam integer PDM_FSW_TO_WITHDRAW = 16;
 
+// CAT_CTRL fields
+localparam integer PDM_CAT_CTRL_START  = 0;
+localparam integer PDM_CAT_CTRL_TARGET = 4;
+localparam integer PDM_CAT_CTRL_NEEDS  = 8;
+
+// CAT_CFG0 fields
+localparam integer PDM_CAT_VREF_MIN    = 0;
+localparam integer PDM_CAT_VREF_MAX    = 8;
+localparam integer PDM_CAT_VREF_STEP   = 16;
+localparam integer PDM_CAT_TAP_STEP    = 20;
+localparam integer PDM_CAT_MIN_WIDTH   = 24;
+localparam [31:0]  PDM_CAT_CFG0_RESET  = 32'h0444_7C00;
+
+// CAT_CFG1 fields
+localparam integer PDM_CAT_VREF_SETTLE = 0;
+localparam integer PDM_CAT_DELAY_SETTLE = 8;
+localparam integer PDM_CAT_PATTERNS    = 16;
+localparam integer PDM_CAT_MARGIN      = 24;
+localparam [31:0]  PDM_CAT_CFG1_RESET  = 32'h1004_0810;
+
+// CAT_STATUS fields
+localparam integer PDM_CAT_ST_BUSY     = 0;
+localparam integer PDM_CAT_ST_TARGET   = 1;
+localparam integer PDM_CAT_ST_RANK     = 3;
+localparam integer PDM_CAT_ST_SESSIONS = 4;
+localparam integer PDM_CAT_STATUS_W    = 8;
+
 // -----------------------------------------------------------------------------
 // Set-point blocks: base + index * stride
 // -----------------------------------------------------------------------------
@@ -204,3 +237,17 @@ localparam integer PDM_VREFCA_RANK1    = 8;
 // CA_DELAY fields, channel c rank r at 16 * c + 8 * r
 localparam integer PDM_CA_DELAY_CH1    = 16;
 localparam integer PDM_CA_DELAY_RANK1  = 8;
+
+// -----------------------------------------------------------------------------
+// Training results: base + index * stride, index 2c + r for channel c rank r
+// -----------------------------------------------------------------------------
+localparam [11:0]  PDM_REG_CAT_BASE    = 12'h200;
+localparam [11:0]  PDM_REG_CAT_STRIDE  = 12'h010;
+
+localparam [3:0]   PDM_CAT_VREF        = 4'h0;
+localparam [3:0]   PDM_CAT_WIDTH       = 4'h4;
+localparam [3:0]   PDM_CAT_FLAGS       = 4'h8;
+
+// CAT_FLAGS fields
+localparam integer PDM_CAT_TRAINED     = 0;
+localparam integer PDM_CAT_FAILED      = 4;
