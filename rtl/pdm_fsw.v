@@ -706,6 +706,7 @@ module pdm_fsw (
 
         FSW_CT_SLOT: begin
           if (fsw_ct_slot_done) begin
+            fsw_todo_q  <= fsw_cat_rank_bit;
             fsw_state_q <= FSW_CT_ENTER;
           end
         end

@@ -63,6 +63,7 @@ module pdm_fsw_train (
   reg                rank_q;
   reg [PDM_SP_W-1:0] sp_q;
   reg [ COUNT_W-1:0] sessions_q;
+  reg                next_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,6 +73,7 @@ module pdm_fsw_train (
       rank_q           <= 1'b0;
       sp_q             <= {PDM_SP_W{1'b0}};
       sessions_q       <= {COUNT_W{1'b0}};
+      next_q           <= 1'b0;
       fsw_cat_start    <= 1'b0;
       fsw_cat_commit   <= 1'b0;
       fsw_irq_cat_done <= 1'b0;
@@ -100,7 +102,10 @@ module pdm_fsw_train (
         first_q <= 1'b0;
       end
 
-      if (ct_next_rank) begin
+      // The rank moves on after the commit pulse, which names the rank it
+      // stores.
+      next_q <= ct_next_rank;
+      if (next_q) begin
         rank_q        <= 1'b1;
         fsw_cat_start <= 1'b1;
       end

@@ -29,7 +29,11 @@ module pdm_fsw_checker (
     input logic [ 1:0] phy_freq_sp,
     input logic        phy_freq_ack,
     input logic        phy_freq_ready,
-    input logic [ 1:0] phy_freq_ready_sp
+    input logic [ 1:0] phy_freq_ready_sp,
+    input logic        fsw_cat_run,
+    input logic        fsw_cat_commit,
+    input logic [ 1:0] fsw_cat_sp,
+    input logic [ 7:0] fsw_cat_status
 );
 
   // The shared include declares every project constant, most unused here.
@@ -181,9 +185,11 @@ module pdm_fsw_checker (
   // ===========================================================================
   // Channel port
   // ===========================================================================
+  // With traffic stopped the port carries only the trained VREF(CA) code.
   a_port_with_traffic :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fsw_seq_valid != 2'b00) |-> fsw_traffic_en && fsw_busy);
+      (fsw_seq_valid != 2'b00) |-> fsw_busy &&
+      (fsw_traffic_en || (cat_busy && (fsw_seq_mrf == PDM_MRF_VREF_CA))));
 
   for (genvar c = 0; c < 2; c++) begin : g_port
     a_port_drop :
@@ -204,6 +210,56 @@ module pdm_fsw_checker (
     a_port_accept_valid :
     assert property (@(posedge clk) disable iff (!rst_n) chan_seq_accept[c] |-> fsw_seq_valid[c]);
   end
+
+  // ===========================================================================
+  // Training sessions
+  // ===========================================================================
+  logic       cat_busy;
+  logic [1:0] cat_target;
+  logic [1:0] cat_home_q;
+  logic       cat_away;
+  logic       seq_cbt;
+
+  assign cat_busy   = fsw_cat_status[PDM_CAT_ST_BUSY];
+  assign cat_target = fsw_cat_status[PDM_CAT_ST_TARGET+:2];
+  assign seq_cbt    = seq_cmd_valid && ((seq_cmd == PDM_CMD_CBTENTER) ||
+      (seq_cmd == PDM_CMD_CBTEXIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cat_home_q <= 2'd0;
+    end else if (!cat_busy) begin
+      cat_home_q <= fsw_run_sp;
+    end
+  end
+
+  // Away from the old clock: a request up, the clock unknown, or another set
+  // point clocked.
+  assign cat_away = cat_busy && (phy_freq_req || fsw_freq_window || (fsw_run_sp != cat_home_q));
+
+  a_session_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cat_away |-> !seq_cmd_valid && (fsw_seq_valid == 2'b00) && !fsw_traffic_en);
+
+  a_cbt_at_old_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cbt |-> cat_busy && !cat_away && !fsw_traffic_en && fsw_ref_hold);
+
+  a_session_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cat_busy && !fsw_traffic_en |-> fsw_ref_hold);
+
+  a_run_at_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_run |-> cat_busy && (fsw_run_sp == cat_target) && !phy_freq_req &&
+      !fsw_freq_window && !fsw_traffic_en && phy_freq_ready && (phy_freq_ready_sp == cat_target));
+
+  a_commit_of_training :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_commit |-> $past(cat_busy) && (fsw_cat_sp == cat_target) && !fsw_cat_run);
+
+  a_cat_busy_in_fsw_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cat_busy |-> fsw_busy);
 
 endmodule
 
@@ -234,5 +290,9 @@ bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
     .phy_freq_sp      (phy_freq_sp),
     .phy_freq_ack     (phy_freq_ack),
     .phy_freq_ready   (phy_freq_ready),
-    .phy_freq_ready_sp(phy_freq_ready_sp)
+    .phy_freq_ready_sp(phy_freq_ready_sp),
+    .fsw_cat_run      (fsw_cat_run),
+    .fsw_cat_commit   (fsw_cat_commit),
+    .fsw_cat_sp       (fsw_cat_sp),
+    .fsw_cat_status   (fsw_cat_status)
 );

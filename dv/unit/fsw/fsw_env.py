@@ -14,6 +14,7 @@ from cocotb.utils import get_sim_time
 # Project encodings
 # -----------------------------------------------------------------------------
 NOP, ACT, RD, WR, PREA, MRW, ZQSTART, ZQLATCH = 0, 1, 2, 3, 5, 8, 10, 11
+CBTENTER, CBTEXIT = 12, 13
 MR_FIELDS = ("LATENCY", "NWR", "ODT_DQ", "ODT_CA", "VREF_DQ", "VREF_CA")
 MRF = {"LATENCY": 0, "NWR": 1, "ODT_DQ": 2, "ODT_CA": 3, "VREF_DQ": 4, "VREF_CA": 5,
        "FSP_WR": 6, "FSP_OP": 7}
@@ -314,6 +315,77 @@ class Channel:
 
 
 # -----------------------------------------------------------------------------
+# Training engine stand-in
+# -----------------------------------------------------------------------------
+class Engine:
+    """One channel's training engine as the sequencer sees it.
+
+    A rank's training is a number of points. While run is high the engine
+    waits a settle time, then sweeps points one by one, and stops once the
+    points of the session (the refresh margin) or of the rank are used up.
+    session_end is high while run is high and the engine has stopped, and
+    falls in the cycle after run falls. Outputs of cycle n come from the
+    inputs of cycle n - 1.
+    """
+
+    def __init__(self, env, index):
+        self.env = env
+        self.index = index
+        self.plan = {0: (6, 4, False), 1: (6, 4, False)}
+        self.settle = 3
+        self.point_cycles = 2
+        self.left = 0
+        self.fail = False
+        self.rank = 0
+        self.results = {}
+        self.session_end = 0
+        self.done = 0
+        self.stopped = False
+        self.session_left = 0
+        self.timer = 0
+        self.run_prev = 0
+        self.sessions = []
+
+    def result(self, rank):
+        # Distinct codes per channel, rank and set point
+        return (0x20 + 16 * self.env.train_sp + 4 * rank + self.index) & 0x7F
+
+    def step(self, out):
+        run = out["cat_run"]
+        if out["cat_start"]:
+            self.rank = out["cat_rank"]
+            points, _, fail = self.plan[self.rank]
+            self.left = points
+            self.fail = fail
+            self.done = 0
+            self.stopped = False
+        elif self.done or self.left == 0:
+            pass
+        if run and not self.run_prev:
+            _, per_session, _ = self.plan[self.rank]
+            self.session_left = per_session
+            self.timer = self.settle
+            self.stopped = bool(self.done)
+            self.sessions.append((self.env.cycle, self.rank))
+        if run and not self.stopped:
+            if self.timer > 0:
+                self.timer -= 1
+            else:
+                self.left -= 1
+                self.session_left -= 1
+                self.timer = self.point_cycles
+                if self.left == 0:
+                    self.done = 1
+                    self.stopped = True
+                elif self.session_left == 0:
+                    self.stopped = True
+        self.session_end = int(run and self.stopped)
+        self.run_prev = run
+        return {"session_end": self.session_end, "done": self.done,
+                "fail": int(self.done and self.fail), "vref": self.result(self.rank)}
+
+
+# -----------------------------------------------------------------------------
 # PHY stand-in
 # -----------------------------------------------------------------------------
 class Behaviour:
@@ -469,6 +541,11 @@ class Env:
         self.run_history = deque([0] * 8, maxlen=8)
         self.tgt_history = deque([0] * 8, maxlen=8)
         self.chan = [Channel(self, 0), Channel(self, 1)]
+        self.engine = [Engine(self, 0), Engine(self, 1)]
+        self.train_sp = 0
+        self.needs = 0
+        self.trained_flags = [0, 0, 0, 0]
+        self.reg_delay = []
         self.phy = Phy(self, self.cfg["boot_sp"])
         self.clock = None
         self.period_ps = self.sp[self.cfg["boot_sp"]].period_ps
@@ -594,6 +671,27 @@ class Env:
     def request(self, target):
         self.pulse["req"] = target
 
+    def cat_start(self, target):
+        self.pulse["cat"] = target
+
+    def trained(self, sp):
+        """TRAINED set for every rank in use of both channels."""
+        ranks = (0, 1) if self.cfg["two_ranks"] else (0,)
+        return all(self.trained_flags[sp] >> (2 * chan + rank) & 1
+                   for chan in (0, 1) for rank in ranks)
+
+    def commit(self, sp, rank, fails):
+        """Register block at fsw_cat_commit, as the specification gives it."""
+        for chan in (0, 1):
+            bit = 1 << (2 * chan + rank)
+            if fails[chan]:
+                self.trained_flags[sp] &= ~bit
+                usable = value_of(self.dut.cfg_fsw_usable) & ~(1 << sp)
+                self.dut.cfg_fsw_usable.value = usable
+                self.log_event(self.cycle, "usable", value=usable)
+            else:
+                self.trained_flags[sp] |= bit
+
     def init_start(self):
         self.pulse["init"] = True
 
@@ -655,19 +753,33 @@ class Env:
             "cke": value_of(dut.fsw_cke),
             "req": value_of(dut.phy_freq_req),
             "req_sp": value_of(dut.phy_freq_sp),
+            "cat_start": value_of(dut.fsw_cat_start),
+            "cat_rank": value_of(dut.fsw_cat_rank),
+            "cat_run": value_of(dut.fsw_cat_run),
+            "cat_commit": value_of(dut.fsw_cat_commit),
+            "cat_sp": value_of(dut.fsw_cat_sp),
+            "cat_status": value_of(dut.fsw_cat_status),
+            "irq_cat_done": value_of(dut.fsw_irq_cat_done),
+            "irq_cat_fail": value_of(dut.fsw_irq_cat_fail),
         }
 
     def log_changes(self, cycle, out):
         prev = self.prev
         for name in ("traffic_en", "pullin", "hold", "window", "run_sp", "tgt_sp", "busy",
-                     "init_busy", "init_done", "reset_n", "cke", "status"):
+                     "init_busy", "init_done", "reset_n", "cke", "status", "cat_run",
+                     "cat_rank", "cat_status"):
             if prev is None or prev[name] != out[name]:
                 self.log_event(cycle, name, value=out[name])
         if prev is None or prev["req"] != out["req"]:
             self.log_event(cycle, "req", value=out["req"], sp=out["req_sp"])
         if out["seq_valid"] and (prev is None or not prev["seq_valid"]):
             self.log_event(cycle, "present", rank=out["seq_rank"], mrf=out["seq_mrf"])
-        for name in ("irq_done", "irq_abort", "irq_fatal", "irq_refused"):
+        if out["cat_start"]:
+            self.log_event(cycle, "cat_start", rank=out["cat_rank"])
+        if out["cat_commit"]:
+            self.log_event(cycle, "cat_commit", sp=out["cat_sp"], rank=out["cat_rank"])
+        for name in ("irq_done", "irq_abort", "irq_fatal", "irq_refused", "irq_cat_done",
+                     "irq_cat_fail"):
             if out[name]:
                 self.log_event(cycle, name)
         if out["tim_load"]:
@@ -689,7 +801,7 @@ class Env:
         if out["cmd_valid"]:
             direct = {"cmd": out["cmd"], "rank": out["cmd_rank"], "mrf": out["cmd_mrf"],
                       "mrv": out["cmd_mrv"]}
-            self.log_event(cycle, "direct", **direct)
+            self.log_event(cycle, "direct", clocked=self.phy.clocked, **direct)
             if self.load_last_cycle:
                 self.error("direct command in the cycle after fsw_tim_load")
             self.check_direct(cycle, direct)
@@ -710,6 +822,21 @@ class Env:
         dut.chan_rank_closed.value = answers[0]["closed"] | (answers[1]["closed"] << 2)
         self.load_last_cycle = bool(out["tim_load"])
 
+        # Training engines and the register block's training fields
+        engines = [engine.step(out) for engine in self.engine]
+        dut.chan_cat_session_end.value = engines[0]["session_end"] | (
+            engines[1]["session_end"] << 1)
+        dut.chan_cat_rank_done.value = engines[0]["done"] | (engines[1]["done"] << 1)
+        dut.chan_cat_rank_fail.value = engines[0]["fail"] | (engines[1]["fail"] << 1)
+        dut.chan_cat_res_vref.value = engines[0]["vref"] | (engines[1]["vref"] << 7)
+        self.engine_out = engines
+        if out["cat_run"] and (self.phy.clocked != self.train_sp or out["req"] == 0 and
+                               self.phy.clocked is None):
+            self.error(f"fsw_cat_run high while SP{self.phy.clocked} is clocked")
+        if out["cat_commit"]:
+            self.commit(out["cat_sp"], out["cat_rank"], [e["fail"] for e in engines])
+        dut.cfg_cat_trained.value = sum(int(self.trained(sp)) << sp for sp in range(4))
+        dut.cfg_cat_needs.value = self.needs
         # PHY
         ack, ready, tag = self.phy.step(cycle, out["req"], out["req_sp"])
         dut.phy_freq_ack.value = ack
@@ -728,6 +855,11 @@ class Env:
             dut.regs_fsw_req.value = 1
             dut.cfg_fsw_target.value = self.pulse["req"]
             self.log_event(cycle, "request", target=self.pulse["req"])
+        dut.regs_cat_start.value = 0
+        if "cat" in self.pulse:
+            dut.regs_cat_start.value = 1
+            dut.cfg_cat_target.value = self.pulse["cat"]
+            self.log_event(cycle, "cat_request", target=self.pulse["cat"])
         if "init" in self.pulse:
             dut.regs_init_start.value = 1
             self.log_event(cycle, "init_start")
@@ -743,11 +875,20 @@ class Env:
 
     def check_direct(self, cycle, direct):
         cmd, rank = direct["cmd"], direct["rank"]
-        if cmd not in (PREA, MRW, ZQSTART, ZQLATCH):
+        if cmd not in (PREA, MRW, ZQSTART, ZQLATCH, CBTENTER, CBTEXIT):
             self.error(f"direct command {cmd}")
         if self.out["init_busy"] or self.ignore_checks:
             return
-        if cmd != PREA and not (cmd == MRW and MRF_NAME.get(direct["mrf"]) == "FSP_OP"):
+        training = self.out["cat_status"] & 1
+        session_write = training and cmd == MRW and MRF_NAME.get(direct["mrf"]) in (
+            "FSP_WR",) + MR_FIELDS
+        if cmd in (CBTENTER, CBTEXIT) and not training:
+            self.error(f"CBT command {cmd} outside a training")
+        if cmd in (CBTENTER, CBTEXIT, MRW) and training and \
+                self.phy.clocked != self.out["run_sp"]:
+            self.error(f"session command {cmd} while SP{self.phy.clocked} is clocked")
+        if cmd not in (PREA, CBTENTER, CBTEXIT) and not session_write and \
+                not (cmd == MRW and MRF_NAME.get(direct["mrf"]) == "FSP_OP"):
             self.error(f"direct command {cmd} field {direct['mrf']} outside initialization")
         if self.out["traffic_en"]:
             self.error(f"direct command {cmd} with traffic enabled")
@@ -760,7 +901,7 @@ class Env:
                            f"{cycle}, legal from {start}")
             if cmd == PREA and not chan.drained_state(cycle - 1):
                 self.error(f"PREA before channel {chan.index} is drained")
-            if cmd == MRW:
+            if cmd in (MRW, CBTENTER):
                 for other in ranks:
                     if not chan.closed_at(other, cycle, cycle - 1):
                         self.error(f"FSP-OP before channel {chan.index} rank {other} is closed "

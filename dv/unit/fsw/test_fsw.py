@@ -47,6 +47,16 @@ TESTS = [
     "test_fatal",
 ]
 
+TRAIN_TESTS = [
+    "test_train_start",
+    "test_train_session_length",
+    "test_train_then_switch",
+    "test_train_fail",
+    "test_train_refused",
+    "test_train_abort",
+    "test_train_fatal",
+]
+
 
 @pytest.fixture(scope="module")
 def runner():
@@ -70,6 +80,20 @@ def test_fsw(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         test_module="fsw_tb",
+        hdl_toplevel="pdm_fsw",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+
+
+@pytest.mark.parametrize("testcase", TRAIN_TESTS)
+def test_fsw_train(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="fsw_train_tb",
         hdl_toplevel="pdm_fsw",
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],

@@ -1,0 +1,447 @@
+# =============================================================================
+# fsw_train_tb.py : cocotb tests of the sequencer's CA training sessions
+# =============================================================================
+
+import cocotb
+
+from fsw_checks import Snapshot, check_status, first, ranks_of, tfc_met
+from fsw_env import (CBTENTER, CBTEXIT, MR_FIELDS, MRF, MRF_NAME, MRW, PREA, Behaviour,
+                     BenchError, Env)
+from fsw_tb import boot, refused, switch, write_figures
+
+TRAIN_LIMIT = 40000
+
+
+# -----------------------------------------------------------------------------
+# Common sequences
+# -----------------------------------------------------------------------------
+def cat_field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+async def train(env, target, by_switch=False, *behaviours):
+    """Start a training by CAT_CTRL.START, or by a switch to a set point that
+    needs it, and run until the sequencer is no longer busy."""
+    for behaviour in behaviours:
+        env.phy.script.append(behaviour)
+    env.train_sp = target
+    before = Snapshot(env)
+    if by_switch:
+        env.request(target)
+    else:
+        env.cat_start(target)
+    await env.step()
+    start = env.cycle
+    seen_busy = False
+    for _ in range(TRAIN_LIMIT):
+        await env.step()
+        if env.out["busy"]:
+            seen_busy = True
+        if env.out["irq_fatal"] or (seen_busy and not env.out["busy"]):
+            break
+    else:
+        raise BenchError(f"training of SP{target} not over in {TRAIN_LIMIT} cycles")
+    await env.run(8)
+    return start, before
+
+
+def sessions_expected(env):
+    counts = []
+    for rank in ranks_of(env):
+        points, per_session, _ = env.engine[0].plan[rank]
+        counts.append((rank, -(-points // per_session)))
+    return counts
+
+
+def slot_writes_expected(env, target, slot):
+    want = {}
+    for rank in ranks_of(env):
+        fields = env.sp[target].fields[(0, rank)]
+        want[rank] = [("FSP_WR", slot)] + [(name, fields[name]) for name in MR_FIELDS]
+    return want
+
+
+# -----------------------------------------------------------------------------
+# Completed training
+# -----------------------------------------------------------------------------
+def check_sessions(env, start, before, target, fails=None):
+    """Every session in the order of the specification. Returns the cycle of
+    the last resume."""
+    fails = fails or {}
+    old = before.run_sp
+    slot = 1 - before.op_slot
+    rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
+    falls = [e["cycle"] for e in env.find("cat_run", start, value=0)]
+    plan = [rank for rank, count in sessions_expected(env) for _ in range(count)]
+    failed_rank = min(fails) if fails else None
+    if failed_rank is not None:
+        plan = [rank for rank in plan if rank <= failed_rank]
+    if len(rises) != len(plan) or len(falls) != len(plan):
+        env.error(f"{len(rises)} sessions ({len(falls)} ends), expected {len(plan)} "
+                  f"for ranks {plan}")
+        return start
+    since = start
+    for index, (rise, fall, rank) in enumerate(zip(rises, falls, plan)):
+        what = f"session {index} (rank {rank})"
+        last_of_rank = index + 1 == len(plan) or plan[index + 1] != rank
+
+        # Paydown, hold-off and drain
+        pull = first(env.find("pullin", since, value=1), f"{what} pull-in")["cycle"]
+        hold = first(env.find("hold", pull, value=1), f"{what} hold-off")["cycle"]
+        stop = first(env.find("traffic_en", hold, value=0), f"{what} traffic stop")["cycle"]
+        if stop > rise:
+            env.error(f"{what}: traffic stops after the session runs")
+        directs = [e for e in env.find("direct", stop) if e["cycle"] < rise]
+        preas = [e for e in directs if e["cmd"] == PREA]
+        mrws = [e for e in directs if e["cmd"] == MRW]
+        enters = [e for e in directs if e["cmd"] == CBTENTER]
+        others = [e for e in directs if e["cmd"] not in (PREA, MRW, CBTENTER)]
+        if others:
+            env.error(f"{what}: direct commands {others} before the clock change")
+        if len(enters) != 1 or enters[0]["rank"] != rank:
+            env.error(f"{what}: CBTENTER {enters}, expected one to rank {rank}")
+            continue
+        enter = enters[0]
+        if preas and max(e["cycle"] for e in preas) > min(e["cycle"] for e in mrws + enters):
+            env.error(f"{what}: PREA after the slot writes or CBTENTER")
+        if enter["clocked"] != old:
+            env.error(f"{what}: CBTENTER at SP{enter['clocked']}")
+
+        # Slot write of the first session, rank by rank in order
+        if index == 0:
+            want = slot_writes_expected(env, target, slot)
+            for slot_rank in ranks_of(env):
+                got = [(MRF_NAME[e["mrf"]], e["mrv"]) for e in mrws if e["rank"] == slot_rank]
+                if got != want[slot_rank]:
+                    env.error(f"{what}: slot writes to rank {slot_rank} {got}, expected "
+                              f"{want[slot_rank]}")
+            if mrws and max(e["cycle"] for e in mrws) > enter["cycle"]:
+                env.error(f"{what}: slot write after CBTENTER")
+            if any(e["clocked"] != old for e in mrws):
+                env.error(f"{what}: slot write away from the old clock")
+        elif mrws:
+            env.error(f"{what}: slot writes {mrws} in a later session")
+
+        # Clock to the target, then the sweep
+        request = first([e for e in env.find("req", enter["cycle"], value=1, sp=target)
+                         if e["cycle"] < rise], f"{what} request of SP{target}")["cycle"]
+        ready = first([e for e in env.find("ready", request, tag=target) if e["cycle"] < rise],
+                      f"{what} ready of SP{target}")["cycle"]
+        if not tfc_met(env, request, rise, target):
+            env.error(f"{what}: run rises before tFC of SP{target} from the request")
+        load = [e for e in env.find("load", ready) if e["cycle"] <= rise]
+        if not load or load[-1]["run_sp"] != target:
+            env.error(f"{what}: no timing load of SP{target} before the sweep")
+        if any(e["cycle"] < fall for e in env.find("port", enter["cycle"])):
+            env.error(f"{what}: port command while the target is clocked")
+
+        # Back to the old clock, CBT exit, VREF write
+        back = first(env.find("req", fall, value=1, sp=old), f"{what} request of SP{old}")
+        back_ready = first(env.find("ready", back["cycle"], tag=old),
+                           f"{what} ready of SP{old}")["cycle"]
+        exits = [e for e in env.find("direct", fall) if e["cmd"] == CBTEXIT]
+        if not exits or exits[0]["rank"] != rank:
+            env.error(f"{what}: CBTEXIT {exits[:1]}, expected rank {rank}")
+            continue
+        exit_cycle = exits[0]["cycle"]
+        if exits[0]["clocked"] != old or exit_cycle < back_ready:
+            env.error(f"{what}: CBTEXIT in {exit_cycle} at SP{exits[0]['clocked']}, ready of "
+                      f"SP{old} in {back_ready}")
+        if not tfc_met(env, back["cycle"], exit_cycle, old):
+            env.error(f"{what}: CBTEXIT before tFC of SP{old} from its request")
+        resume = first(env.find("traffic_en", exit_cycle, value=1), f"{what} resume")["cycle"]
+        ports = [e for e in env.find("port", exit_cycle) if e["cycle"] < resume]
+        if last_of_rank and rank not in fails:
+            want = sorted((chan, rank, MRF["VREF_CA"], env.engine[chan].result(rank))
+                          for chan in (0, 1))
+            got = sorted((e["chan"], e["rank"], e["mrf"], e["mrv"]) for e in ports)
+            if got != want:
+                env.error(f"{what}: VREF writes {got}, expected {want}")
+        elif ports:
+            env.error(f"{what}: port writes {ports} after a session that trained nothing")
+        releases = env.find("hold", exit_cycle, value=0)
+        if not releases or releases[0]["cycle"] > resume:
+            env.error(f"{what}: hold-off not released with the resume")
+        since = resume
+    return since
+
+
+def check_trained(env, start, before, target, by_switch=False, fails=None):
+    fails = fails or {}
+    end = check_sessions(env, start, before, target, fails)
+    ranks = ranks_of(env)
+    trained_ranks = [r for r in ranks if not fails or r < min(fails)]
+    commits = [(e["sp"], e["rank"]) for e in env.find("cat_commit", start)]
+    want = [(target, r) for r in ranks if not fails or r <= min(fails)]
+    if commits != want:
+        env.error(f"commits {commits}, expected {want}")
+    starts = [e["rank"] for e in env.find("cat_start", start)]
+    if starts != [r for _, r in want]:
+        env.error(f"fsw_cat_start for ranks {starts}, expected {[r for _, r in want]}")
+    done = env.find("irq_cat_done", start)
+    fail = env.find("irq_cat_fail", start)
+    if fails:
+        if done or len(fail) != 1:
+            env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses after a failure")
+    elif len(done) != 1 or fail:
+        env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses, expected one done")
+    for rank in trained_ranks:
+        for chan in (0, 1):
+            if not env.trained_flags[target] >> (2 * chan + rank) & 1:
+                env.error(f"channel {chan} rank {rank} not committed as trained")
+
+    # Status words
+    sessions = len(env.find("cat_run", start, value=1))
+    word = env.out["cat_status"]
+    got = (word & 1, cat_field(word, 1, 2), cat_field(word, 3, 1), cat_field(word, 4, 4))
+    last_rank = want[-1][1] if want else 0
+    if got != (0, target, last_rank, min(sessions, 15)):
+        env.error(f"CAT_STATUS {got}, expected (0, {target}, {last_rank}, {min(sessions, 15)})")
+    slot = 1 - before.op_slot
+    expect = {f"SLOT{slot}_SP": target, f"SLOT{slot}_VALID": 1, "BUSY": 0, "ABORTED": 0,
+              "FATAL": 0, "LAST_TARGET": target}
+    if not by_switch:
+        expect.update({"DONE": 0, "OP_SLOT": before.op_slot})
+    check_status(env, expect)
+    if not by_switch and env.out["run_sp"] != before.run_sp:
+        env.error(f"SP{env.out['run_sp']} runs after a training started by CAT_CTRL")
+    return end
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_train_start(dut):
+    """A training started by CAT_CTRL.START: sessions split by the refresh
+    margin, rank 0 then rank 1, slot write and CBT commands at the old clock,
+    the trained VREF written on the port, one commit per rank."""
+    cases = ((3, 0, 1, (7, 3), (2, 4)), (0, 3, 1, (4, 4), (9, 5)), (1, 2, 0, (5, 2), None))
+    for index, (boot_sp, target, two_ranks, plan0, plan1) in enumerate(cases):
+        env = await boot(dut, seed=200 + index, boot_sp=boot_sp, two_ranks=two_ranks)
+        for engine in env.engine:
+            engine.plan = {0: plan0 + (False,), 1: (plan1 or (1, 1)) + (False,)}
+        start, before = await train(env, target)
+        check_trained(env, start, before, target)
+        env.finish()
+
+        # A second training of the same set point starts over, slot write
+        # included
+        start, before = await train(env, target)
+        check_trained(env, start, before, target)
+        env.finish()
+
+        # The set point is then reached by an ordinary switch
+        start, before = await switch(env, target)
+        check_status(env, {"DONE": 1, "LAST_TARGET": target})
+        if env.out["run_sp"] != target:
+            env.error(f"SP{env.out['run_sp']} runs after the switch to SP{target}")
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_session_length(dut):
+    """Sessions at the default engine settings of one point per session and a
+    long sweep, for the record of cycles per session."""
+    env = await boot(dut, seed=210, boot_sp=3, two_ranks=0)
+    for engine in env.engine:
+        engine.plan = {0: (3, 1, False), 1: (1, 1, False)}
+        engine.settle = 24
+        engine.point_cycles = 8
+    start, before = await train(env, 0)
+    check_trained(env, start, before, 0)
+    rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
+    pulls = [e["cycle"] for e in env.find("pullin", start, value=1)]
+    resumes = [e["cycle"] for e in env.find("traffic_en", start, value=1)]
+    lengths = [resume - pull for pull, resume in zip(pulls, resumes)]
+    stops = [e["cycle"] for e in env.find("traffic_en", start, value=0)]
+    blackouts = [resume - stop for stop, resume in zip(stops, resumes)]
+    write_figures(env, "session_length", {"sessions": len(rises), "pull_to_resume": lengths,
+                                          "stop_to_resume": blackouts})
+    env.finish()
+
+
+@cocotb.test()
+async def test_train_then_switch(dut):
+    """A switch to a set point whose NEEDS bit is set trains it first and is
+    then carried out; a second switch to it needs no training."""
+    for index, (boot_sp, target) in enumerate(((3, 1), (0, 2))):
+        env = await boot(dut, seed=220 + index, boot_sp=boot_sp)
+        env.needs = 1 << target
+        start, before = await train(env, target, True)
+        check_trained(env, start, before, target, by_switch=True)
+        check_status(env, {"DONE": 1, "REFUSED": 0, "OP_SLOT": 1 - before.op_slot})
+        if env.out["run_sp"] != target:
+            env.error(f"SP{env.out['run_sp']} runs after the switch to SP{target}")
+        switched = env.find("irq_done", start)
+        if len(switched) != 1:
+            env.error(f"{len(switched)} FSW_DONE pulses after training and switch")
+        env.finish()
+
+        # Back and forth again: trained, so no session
+        await switch(env, boot_sp)
+        mark = env.cycle
+        await switch(env, target)
+        if env.find("cat_run", mark, value=1) or env.find("cat_start", mark):
+            env.error("a trained set point was trained again")
+        check_status(env, {"DONE": 1})
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_fail(dut):
+    """A rank that fails on one channel ends the training after its commit with
+    CAT_FAIL, clears USABLE and refuses the switch that asked for it."""
+    for index, (by_switch, fail_rank) in enumerate(((True, 0), (False, 1), (True, 1))):
+        env = await boot(dut, seed=230 + index, boot_sp=3)
+        target = 1
+        env.needs = 1 << target
+        env.engine[1].plan = {0: (5, 3, fail_rank == 0), 1: (4, 3, fail_rank == 1)}
+        env.engine[0].plan = {0: (5, 3, False), 1: (4, 3, False)}
+        start, before = await train(env, target, by_switch)
+        check_trained(env, start, before, target, by_switch=True, fails={fail_rank: 1})
+        if by_switch:
+            check_status(env, {"REFUSED": 1, "DONE": 0})
+            refusals = env.find("irq_refused", start)
+            if len(refusals) != 1:
+                env.error(f"{len(refusals)} FSW_REFUSED pulses for the failed training")
+        if int(env.dut.cfg_fsw_usable.value) >> target & 1:
+            env.error("USABLE still set after the failed commit")
+        if env.out["run_sp"] != before.run_sp:
+            env.error("the clock stayed away after a failed training")
+        env.finish()
+
+        # The switch is now refused for USABLE
+        await refused(env, target)
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_refused(dut):
+    """START is refused before initialization, while a switch or a training
+    runs, and after a fatal failure."""
+    env = await boot(dut, seed=240, boot_sp=3)
+    # During a switch
+    env.request(0)
+    await env.step()
+    mark = env.cycle
+    await env.run(6)
+    env.cat_start(1)
+    await env.step()
+    refusal = env.cycle
+    for _ in range(20000):
+        await env.step()
+        if env.out["irq_done"]:
+            break
+    if [e["cycle"] for e in env.find("irq_refused", refusal)] != [refusal + 1]:
+        env.error("START during a switch not refused at once")
+    if env.find("cat_start", mark) or env.find("cat_run", mark, value=1):
+        env.error("START during a switch reached the engines")
+    check_status(env, {"DONE": 1, "REFUSED": 1})
+    env.finish()
+
+    # During a training
+    env.train_sp = 1
+    env.cat_start(1)
+    await env.run(12)
+    env.cat_start(2)
+    await env.step()
+    refusal = env.cycle
+    await env.run(3)
+    if [e["cycle"] for e in env.find("irq_refused", refusal)] != [refusal + 1]:
+        env.error("START during a training not refused")
+    for _ in range(30000):
+        await env.step()
+        if not env.out["busy"]:
+            break
+    if any(e["sp"] != 1 for e in env.find("cat_commit", refusal)):
+        env.error("the refused START changed the training's target")
+    env.finish()
+
+    # Before initialization
+    env = Env(dut, seed=241)
+    await env.reset()
+    await env.run(2)
+    env.cat_start(1)
+    await env.step()
+    start = env.cycle
+    await env.run(10)
+    if [e["cycle"] for e in env.find("irq_refused", start)] != [start + 1]:
+        env.error("START before initialization not refused")
+    if env.find("direct", start) or env.find("cat_start", start):
+        env.error("START before initialization sent something")
+    env.finish()
+
+
+@cocotb.test()
+async def test_train_abort(dut):
+    """A handshake time-out in a session withdraws, returns to the old clock
+    with its tFC, exits CBT, resumes with ABORTED and leaves the set point
+    untrained."""
+    cases = (
+        ("ACK", "ACK", (Behaviour(ack=None), Behaviour(ack=2, clock=1, ready=4))),
+        ("READY", "READY", (Behaviour(ack=3, clock=2, ready=None, ack_low=2),
+                            Behaviour(ack=2, clock=1, ready=5))),
+        ("back_ACK", "ACK", (Behaviour(ack=2, clock=1, ready=4), Behaviour(ack=None),
+                             Behaviour(ack=2, clock=1, ready=4))),
+    )
+    for index, (name, step, behaviours) in enumerate(cases):
+        env = await boot(dut, seed=250 + index, boot_sp=3)
+        env.set_timeout("ACK", 2)
+        env.set_timeout("READY", 2)
+        target = 0
+        dut._log.info("session abort case %s", name)
+        start, before = await train(env, target, False, *behaviours)
+        check_status(env, {"ABORTED": 1, "DONE": 0, "FATAL": 0, "BUSY": 0,
+                           "ABORT_STEP": {"ACK": 5, "READY": 6}[step]})
+        if len(env.find("irq_abort", start)) != 1:
+            env.error("no single FSW_ABORT pulse")
+        for kind in ("cat_commit", "irq_cat_done", "irq_cat_fail"):
+            if env.find(kind, start):
+                env.error(f"{kind} after an aborted session")
+        exits = [e for e in env.find("direct", start) if e["cmd"] == CBTEXIT]
+        enters = [e for e in env.find("direct", start) if e["cmd"] == CBTENTER]
+        if len(exits) != len(enters) or not exits:
+            env.error(f"{len(enters)} CBTENTER and {len(exits)} CBTEXIT")
+        else:
+            withdraw = [e for e in env.find("req", enters[-1]["cycle"], value=0)]
+            back = [e for e in env.find("req", withdraw[0]["cycle"], value=1,
+                                        sp=before.run_sp)]
+            if not back:
+                env.error("the old clock was not requested")
+            elif exits[-1]["clocked"] != before.run_sp or not tfc_met(
+                    env, back[-1]["cycle"], exits[-1]["cycle"], before.run_sp):
+                env.error("CBTEXIT away from the old clock or before its tFC")
+        if env.out["run_sp"] != before.run_sp or not env.out["traffic_en"]:
+            env.error("traffic not resumed at the old set point")
+        if env.trained(target):
+            env.error("the aborted set point reads trained")
+        env.finish()
+
+        # A later training of the same set point completes
+        start, before = await train(env, target)
+        check_trained(env, start, before, target)
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_fatal(dut):
+    """A time-out on the return of an aborted session is fatal."""
+    env = await boot(dut, seed=260, boot_sp=3)
+    env.set_timeout("ACK", 1)
+    start, before = await train(env, 0, False, Behaviour(ack=None), Behaviour(ack=None))
+    check_status(env, {"FATAL": 1, "FATAL_STEP": 1, "BUSY": 0})
+    if len(env.find("irq_fatal", start)) != 1:
+        env.error("no single FSW_FATAL pulse")
+    await env.run(100)
+    if env.out["traffic_en"] or not env.out["hold"] or env.out["cat_run"]:
+        env.error("traffic resumed, hold released or sweep running after the fatal failure")
+    if env.out["cat_status"] & 1:
+        env.error("CAT_STATUS.BUSY after the fatal failure")
+    env.cat_start(1)
+    await env.step()
+    refusal = env.cycle
+    await env.run(4)
+    if [e["cycle"] for e in env.find("irq_refused", refusal)] != [refusal + 1]:
+        env.error("START after a fatal failure not refused")
+    env.finish()
