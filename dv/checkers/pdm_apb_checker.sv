@@ -26,6 +26,7 @@ module pdm_apb_checker (
   // ===========================================================================
   localparam logic [11:0] GLOBAL_HOLE = 12'h00C;
   localparam logic [11:0] SP_END = PDM_REG_SP_BASE + 4 * PDM_REG_SP_STRIDE;
+  localparam logic [11:0] CAT_END = PDM_REG_CAT_BASE + 4 * PDM_REG_CAT_STRIDE;
 
   logic [11:0] word_addr;
   logic        mapped;
@@ -39,10 +40,12 @@ module pdm_apb_checker (
       mapped = 1'b1;
     end else if (word_addr >= PDM_REG_ECC_COUNT0 && word_addr <= PDM_REG_ECC_UE_INFO1) begin
       mapped = 1'b1;
-    end else if (word_addr >= PDM_REG_FSW_CTRL && word_addr <= PDM_REG_FSW_TIMEOUT1) begin
+    end else if (word_addr >= PDM_REG_FSW_CTRL && word_addr <= PDM_REG_CAT_STATUS) begin
       mapped = 1'b1;
     end else if (word_addr >= PDM_REG_SP_BASE && word_addr < SP_END) begin
       mapped = 1'b1;
+    end else if (word_addr >= PDM_REG_CAT_BASE && word_addr < CAT_END) begin
+      mapped = word_addr[3:2] != 2'b11;
     end else begin
       mapped = 1'b0;
     end

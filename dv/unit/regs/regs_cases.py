@@ -12,11 +12,11 @@ from cocotbext.apb import ApbBus, ApbMaster
 # -----------------------------------------------------------------------------
 # Register map, typed in from the specification's register tables
 # -----------------------------------------------------------------------------
-IRQ_FIELDS = [(bit, bit) for bit in range(9)]
+IRQ_FIELDS = [(bit, bit) for bit in range(11)]
 
-# Global registers: offset, name, type, reset, fields as (msb, lsb). CTRL bit 0
-# and FSW_CTRL bit 0 are W1S strobes that read zero, so they are not stored
-# fields.
+# Global registers: offset, name, type, reset, fields as (msb, lsb). Bit 0 of
+# CTRL, FSW_CTRL and CAT_CTRL is a W1S strobe that reads zero, so it is not a
+# stored field.
 GLOBAL = [
     (0x000, "ID",           "RO",  0x5044_4D43, []),
     (0x004, "CTRL",         "RW",  0x0000_0706, [(1, 1), (3, 2), (4, 4), (7, 6),
@@ -51,7 +51,22 @@ GLOBAL = [
     (0x084, "FSW_STATUS",   "RO",  0x0000_0000, []),
     (0x088, "FSW_TIMEOUT0", "RW",  0xFFFF_FFFF, [(31, 0)]),
     (0x08C, "FSW_TIMEOUT1", "RW",  0x00FF_FFFF, [(23, 0)]),
+    (0x090, "CAT_CTRL",     "RW",  0x0000_0000, [(5, 4), (11, 8)]),
+    (0x094, "CAT_CFG0",     "RW",  0x0444_7C00, [(6, 0), (14, 8), (19, 16), (23, 20),
+                                                  (29, 24)]),
+    (0x098, "CAT_CFG1",     "RW",  0x1004_0810, [(7, 0), (15, 8), (19, 16), (30, 24)]),
+    (0x09C, "CAT_STATUS",   "RO",  0x0000_0000, []),
 ]
+
+# Training result block of set point s at CAT_BASE + CAT_STRIDE * s, index
+# 2c + r for channel c rank r
+CAT_BLOCK = [
+    (0x0, "CAT_VREF",  [(6, 0), (14, 8), (22, 16), (30, 24)]),
+    (0x4, "CAT_WIDTH", [(5, 0), (13, 8), (21, 16), (29, 24)]),
+    (0x8, "CAT_FLAGS", [(7, 0)]),
+]
+CAT_BASE = 0x200
+CAT_STRIDE = 0x10
 
 # ECC log registers of channel c: count word, then address and info of the
 # corrected and the uncorrectable report
@@ -113,7 +128,7 @@ RUN_VIEW = {
 # Outputs of the target view
 TGT_VIEW = {
     "cfg_tgt_mr_rank0": (0x30, 31, 0), "cfg_tgt_mr_rank1": (0x34, 31, 0),
-    "cfg_tgt_vref_ca": (0x38, 15, 0), "cfg_tgt_period": (0x28, 15, 0),
+    "cfg_tgt_vref_default": (0x38, 15, 0), "cfg_tgt_period": (0x28, 15, 0),
     "cfg_tgt_tfc": (0x2C, 15, 0), "cfg_tgt_trefi": (0x1C, 15, 0),
 }
 
@@ -136,6 +151,12 @@ GLOBAL_VIEW = {
     "cfg_ecc_en": (0x048, 0, 0), "cfg_fsw_target": (0x080, 5, 4),
     "cfg_fsw_usable": (0x080, 11, 8), "cfg_fsw_recovery": (0x080, 15, 14),
     "cfg_fsw_timeout0": (0x088, 31, 0), "cfg_fsw_timeout1": (0x08C, 23, 0),
+    "cfg_cat_target": (0x090, 5, 4), "cfg_cat_needs": (0x090, 11, 8),
+    "cfg_cat_vref_min": (0x094, 6, 0), "cfg_cat_vref_max": (0x094, 14, 8),
+    "cfg_cat_vref_step": (0x094, 19, 16), "cfg_cat_tap_step": (0x094, 23, 20),
+    "cfg_cat_min_width": (0x094, 29, 24), "cfg_cat_vref_settle": (0x098, 7, 0),
+    "cfg_cat_delay_settle": (0x098, 15, 8), "cfg_cat_patterns": (0x098, 19, 16),
+    "cfg_cat_margin": (0x098, 30, 24),
 }
 
 FSW_IRQ_INPUTS = {"fsw_irq_done": 5, "fsw_irq_abort": 6, "fsw_irq_fatal": 7,
@@ -150,7 +171,14 @@ IRQ_FSW_DONE = 1 << 5
 IRQ_FSW_ABORT = 1 << 6
 IRQ_FSW_FATAL = 1 << 7
 IRQ_FSW_REFUSED = 1 << 8
-IRQ_ALL = 0x1FF
+IRQ_CAT_DONE = 1 << 9
+IRQ_CAT_FAIL = 1 << 10
+IRQ_ALL = 0x7FF
+
+CAT_IRQ_INPUTS = {"fsw_irq_cat_done": 9, "fsw_irq_cat_fail": 10}
+CAT_INPUTS = ["fsw_cat_status", "fsw_cat_commit", "fsw_cat_sp", "fsw_cat_rank",
+              "chan_cat_rank_fail", "chan_cat_res_tap", "chan_cat_res_vref", "chan_cat_res_width",
+              *CAT_IRQ_INPUTS]
 
 
 def field_mask(msb, lsb):
@@ -169,6 +197,36 @@ GLOBAL_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, _, _, f in G
 GLOBAL_TYPE = {off: kind for off, _, kind, _, _ in GLOBAL}
 SP_MASK = {off: sum(field_mask(m, l) for m, l, _ in f) for off, _, f in SET_POINT}
 SP_RESET = {off: sum(field_mask(m, l) for m, l, t in f if t) for off, _, f in SET_POINT}
+CAT_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, f in CAT_BLOCK}
+
+
+def cat_addr(sp, offset):
+    return CAT_BASE + CAT_STRIDE * sp + offset
+
+
+def tgt_vref_view(model, sp):
+    """cfg_tgt_vref_ca: CAT_VREF for each trained index, else VREF_CA of the
+    rank, channel c in the half at 16 * c."""
+    flags = model.value[cat_addr(sp, 0x8)]
+    trained = model.value[cat_addr(sp, 0x0)]
+    default = model.sp_value(sp, 0x38)
+    word = 0
+    for chan in (0, 1):
+        for rank in (0, 1):
+            index = 2 * chan + rank
+            code = field(trained, 8 * index + 6, 8 * index) if flags >> index & 1 else \
+                field(default, 8 * rank + 6, 8 * rank)
+            word |= code << (16 * chan + 8 * rank)
+    return word
+
+
+def trained_view(model, two_ranks):
+    bits = 0
+    for sp in range(NUM_SP):
+        flags = model.value[cat_addr(sp, 0x8)]
+        need = 0xF if two_ranks else 0x5
+        bits |= int(flags & need == need) << sp
+    return bits
 
 
 def sp_addr(sp, offset):
@@ -184,6 +242,7 @@ def mapped_addresses():
     found = {off for off, _, _, _, _ in GLOBAL}
     for sp in range(NUM_SP):
         found |= {sp_addr(sp, off) for off, _, _ in SET_POINT}
+        found |= {cat_addr(sp, off) for off, _, _ in CAT_BLOCK}
     return found
 
 
@@ -199,8 +258,12 @@ class RegModel:
         for sp in range(NUM_SP):
             for off, _, _ in SET_POINT:
                 self.value[sp_addr(sp, off)] = SP_RESET[off]
+            for off, _, _ in CAT_BLOCK:
+                self.value[cat_addr(sp, off)] = 0
 
     def mask(self, addr):
+        if addr >= CAT_BASE:
+            return CAT_MASK[(addr - CAT_BASE) % CAT_STRIDE]
         if addr >= SP_BASE:
             return SP_MASK[(addr - SP_BASE) % SP_STRIDE]
         return GLOBAL_MASK[addr]
@@ -228,6 +291,8 @@ class RegsEnv:
         self.init_pulse_long = False
         self.fsw_pulses = []
         self.fsw_pulse_long = False
+        self.cat_pulses = []
+        self.cat_pulse_long = False
 
     async def start(self, watchdog=200_000):
         dut = self.dut
@@ -237,13 +302,14 @@ class RegsEnv:
                      "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
                      "port_decerr_valid", "port_decerr_addr", "port_decerr_write",
                      "ecc_on", "ecc_busy", *ECC_INPUTS, "fsw_status", "fsw_busy",
-                     *FSW_IRQ_INPUTS):
+                     *FSW_IRQ_INPUTS, *CAT_INPUTS):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
         cocotb.start_soon(self._watch_init_start())
         cocotb.start_soon(self._watch_fsw_req())
+        cocotb.start_soon(self._watch_cat_start())
         cocotb.start_soon(self._watchdog(watchdog))
 
     async def _watchdog(self, cycles):
@@ -277,6 +343,20 @@ class RegsEnv:
                 self.fsw_pulse_long = True
             previous = now
 
+    async def _watch_cat_start(self):
+        # Each pulse records the training fields seen with it
+        previous = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            now = int(self.dut.regs_cat_start.value)
+            if now and not previous:
+                self.cat_pulses.append((int(self.dut.cfg_cat_target.value),
+                                        int(self.dut.cfg_cat_needs.value)))
+            if now and previous:
+                self.cat_pulse_long = True
+            previous = now
+
     async def write(self, addr, data, strb=0xF, error=False):
         await self.apb.write(addr, data, strb=strb, error_expected=error)
         if not error:
@@ -308,6 +388,10 @@ async def regs_reset_values(dut):
     for sp in range(NUM_SP):
         for off, name, _ in SET_POINT:
             await env.expect(sp_addr(sp, off), SP_RESET[off], f"reset SP{sp} {name}")
+        for off, name, _ in CAT_BLOCK:
+            await env.expect(cat_addr(sp, off), 0, f"reset SP{sp} {name}")
+    assert int(dut.cfg_tgt_vref_ca.value) == 0, "cfg_tgt_vref_ca after reset"
+    assert int(dut.cfg_cat_trained.value) == 0, "cfg_cat_trained after reset"
 
     # Views and global outputs after reset, with both set points at zero
     for name, (off, msb, lsb) in {**RUN_VIEW, **TGT_VIEW}.items():
@@ -322,6 +406,7 @@ async def regs_reset_values(dut):
     assert int(dut.apb_pready.value) == 1
     assert env.init_pulses == 0
     assert env.fsw_pulses == []
+    assert env.cat_pulses == []
 
 
 @cocotb.test()
@@ -369,8 +454,11 @@ async def regs_unmapped_pslverr(dut):
 
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
-    for required in [0x00C, 0x04C, 0x078, 0x07C, 0x090, 0x0FC, 0x200, 0xFFC]:
+    for required in [0x00C, 0x04C, 0x078, 0x07C, 0x0A0, 0x0FC, 0x20C, 0x21C, 0x22C, 0x23C,
+                     0x240, 0xFFC]:
         assert required in holes
+    for required in [0x090, 0x09C, 0x200, 0x238]:
+        assert required not in holes
     for sp in range(NUM_SP):
         assert sp_addr(sp, 0x3C) not in holes
 
@@ -380,7 +468,7 @@ async def regs_unmapped_pslverr(dut):
         await env.write(addr, 0xFFFF_FFFF, error=True)
 
     # Byte offsets inside an unmapped word are unmapped too
-    for addr in (0x00D, 0x07E, 0x092, 0x201):
+    for addr in (0x00D, 0x07E, 0x0A2, 0x20D):
         await env.read(addr, error=True)
 
     # Mapped accesses answer without an error, and nothing changed
@@ -391,6 +479,7 @@ async def regs_unmapped_pslverr(dut):
     assert int(dut.irq.value) == 0
     assert env.init_pulses == 0
     assert env.fsw_pulses == []
+    assert env.cat_pulses == []
 
 
 @cocotb.test()
@@ -564,7 +653,10 @@ async def regs_set_point_views(dut):
     for sp in range(NUM_SP):
         for off, _, _ in SET_POINT:
             await env.write(sp_addr(sp, off), rng.getrandbits(32))
-    # Bit 0 of CTRL and FSW_CTRL is left clear so that no strobe is raised
+        for off, _, _ in CAT_BLOCK:
+            await env.write(cat_addr(sp, off), rng.getrandbits(32))
+    # Bit 0 of CTRL, FSW_CTRL and CAT_CTRL is left clear so that no strobe is
+    # raised
     for off, _, kind, _, _ in GLOBAL:
         if kind == "RW":
             await env.write(off, rng.getrandbits(32) & ~1)
@@ -581,6 +673,12 @@ async def regs_set_point_views(dut):
         want = ca_delay_view(env.model.sp_value(run_sp, 0x3C))
         got = int(dut.cfg_ca_delay.value)
         assert got == want, f"{what}: cfg_ca_delay {got:#x}, expected {want:#x} (run SP{run_sp})"
+        want = tgt_vref_view(env.model, tgt_sp)
+        got = int(dut.cfg_tgt_vref_ca.value)
+        assert got == want, f"{what}: cfg_tgt_vref_ca {got:#x}, expected {want:#x}"
+        want = trained_view(env.model, field(env.model.value[0x004], 1, 1))
+        got = int(dut.cfg_cat_trained.value)
+        assert got == want, f"{what}: cfg_cat_trained {got:#x}, expected {want:#x}"
 
     await ClockCycles(clk, 2)
     for name, (off, msb, lsb) in GLOBAL_VIEW.items():
@@ -678,9 +776,10 @@ async def regs_fsw_req(dut):
     await env.write(0x084, 0xFFFF_FFFF)
     await env.write(0x088, 0xFFFF_FFFF)
     await env.write(0x07C, 0xFFFF_FFFF, error=True)
-    await env.write(0x090, 0xFFFF_FFFF, error=True)
+    await env.write(0x0A0, 0xFFFF_FFFF, error=True)
     await ClockCycles(clk, 3)
     assert env.init_pulses == 1
+    assert env.cat_pulses == [], "a neighbour raised CAT_CTRL.START"
     assert len(env.fsw_pulses) == 5, f"pulses {env.fsw_pulses}"
     await env.check_all_stored("after the strobe writes")
     check_fsw_outputs(env, "after the strobe writes")
@@ -1040,3 +1139,227 @@ async def regs_ecc_ctrl(dut):
     await env.read(0x04C, error=True)
     await env.write(0x04C, 0xFFFF_FFFF, error=True)
     await env.expect(0x048, 0x1, "ECC_CTRL after a write to 0x04C")
+
+
+# -----------------------------------------------------------------------------
+# CA training registers
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def regs_cat_start(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+
+    # START gives one pulse, reads zero, and the fields written with it
+    # already drive the outputs in its pulse
+    await env.write(0x090, 0x0000_0A21)
+    await ClockCycles(clk, 3)
+    assert env.cat_pulses == [(2, 0xA)], f"pulses {env.cat_pulses}"
+    assert not env.cat_pulse_long, "START pulse longer than one cycle"
+    await env.expect(0x090, 0x0000_0A20, "CAT_CTRL after START")
+
+    # No pulse without bit 0 or without the byte-0 strobe
+    await env.write(0x090, 0x0000_0F31, strb=0xE)
+    await env.write(0x090, 0xFFFF_FFFE)
+    await ClockCycles(clk, 3)
+    assert len(env.cat_pulses) == 1, f"pulses {env.cat_pulses}"
+    await env.expect(0x090, 0x0000_0F30, "CAT_CTRL after all ones but START")
+
+    # Back-to-back starts give one pulse each, and no other strobe
+    env.apb.write_nowait(0x090, 0x0000_0111)
+    env.apb.write_nowait(0x090, 0x0000_0201)
+    await env.apb.wait()
+    for data in (0x0000_0111, 0x0000_0201):
+        env.model.write(0x090, data)
+    await ClockCycles(clk, 3)
+    assert env.cat_pulses[1:] == [(1, 1), (0, 2)], f"pulses {env.cat_pulses}"
+    assert env.init_pulses == 0 and env.fsw_pulses == [], "CAT_CTRL raised another strobe"
+
+    # The configuration words drive their fields
+    for word0, word1 in ((0x3FFF_7F7F, 0x7F0F_FFFF), (0x1234_5678, 0x5A0C_3C96), (0, 0)):
+        await env.write(0x094, word0)
+        await env.write(0x098, word1)
+        await ClockCycles(clk, 2)
+        for name, (off, msb, lsb) in GLOBAL_VIEW.items():
+            if name.startswith("cfg_cat_"):
+                want = field(env.model.value[off], msb, lsb)
+                got = int(getattr(dut, name).value)
+                assert got == want, f"{name} {got:#x}, expected {want:#x}"
+    await env.check_all_stored("after the CAT_CTRL writes")
+
+
+@cocotb.test()
+async def regs_cat_status(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(21)
+
+    await env.expect(0x09C, 0, "CAT_STATUS after reset")
+    for _ in range(30):
+        word = rng.getrandbits(8)
+        await FallingEdge(dut.clk)
+        dut.fsw_cat_status.value = word
+        await env.expect(0x09C, word, "CAT_STATUS")
+        await env.write(0x09C, 0xFFFF_FFFF)
+        await env.expect(0x09C, word, "CAT_STATUS after a write")
+    await env.check_all_stored("after CAT_STATUS writes")
+
+
+class CommitModel:
+    """Expected effect of fsw_cat_commit, from the specification."""
+
+    def __init__(self, env):
+        self.env = env
+
+    def apply(self, sp, rank, fail, tap, vref, width):
+        model = self.env.model.value
+        for chan in (0, 1):
+            index = 2 * chan + rank
+            flags = model[cat_addr(sp, 0x8)] & ~((1 << index) | (1 << (4 + index)))
+            if fail[chan]:
+                model[cat_addr(sp, 0x8)] = flags | (1 << (4 + index))
+                model[0x080] &= ~(1 << (8 + sp))
+                continue
+            model[cat_addr(sp, 0x8)] = flags | (1 << index)
+            shift = 8 * index
+            model[cat_addr(sp, 0x0)] = (model[cat_addr(sp, 0x0)] & ~(0x7F << shift)) | \
+                (vref[chan] << shift)
+            model[cat_addr(sp, 0x4)] = (model[cat_addr(sp, 0x4)] & ~(0x3F << shift)) | \
+                (width[chan] << shift)
+            shift = 16 * chan + 8 * rank
+            model[sp_addr(sp, 0x3C)] = (model[sp_addr(sp, 0x3C)] & ~(0x3F << shift)) | \
+                (tap[chan] << shift)
+
+
+async def drive_commit(dut, sp, rank, fail, tap, vref, width):
+    await FallingEdge(dut.clk)
+    dut.fsw_cat_commit.value = 1
+    dut.fsw_cat_sp.value = sp
+    dut.fsw_cat_rank.value = rank
+    dut.chan_cat_rank_fail.value = fail[0] | (fail[1] << 1)
+    dut.chan_cat_res_tap.value = tap[0] | (tap[1] << 6)
+    dut.chan_cat_res_vref.value = vref[0] | (vref[1] << 7)
+    dut.chan_cat_res_width.value = width[0] | (width[1] << 6)
+    await FallingEdge(dut.clk)
+    dut.fsw_cat_commit.value = 0
+    # The result inputs change freely outside the commit pulse
+    dut.chan_cat_res_tap.value = 0xFFF
+    dut.chan_cat_res_vref.value = 0x3FFF
+    dut.chan_cat_res_width.value = 0xFFF
+    dut.chan_cat_rank_fail.value = 3
+
+
+@cocotb.test()
+async def regs_cat_commit(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(22)
+    commit = CommitModel(env)
+
+    # Known contents everywhere first, so untouched fields show up
+    for addr in sorted(env.model.value):
+        if addr >= SP_BASE:
+            await env.write(addr, rng.getrandbits(32))
+    for sp in range(NUM_SP):
+        await env.write(cat_addr(sp, 0x8), 0)
+    await env.write(0x004, 0x0000_0706)
+
+    for step in range(48):
+        sp, rank = rng.randrange(NUM_SP), rng.randrange(2)
+        fail = [int(rng.random() < 0.25), int(rng.random() < 0.25)]
+        tap = [rng.getrandbits(6), rng.getrandbits(6)]
+        vref = [rng.getrandbits(7), rng.getrandbits(7)]
+        width = [rng.getrandbits(6), rng.getrandbits(6)]
+        await drive_commit(dut, sp, rank, fail, tap, vref, width)
+        commit.apply(sp, rank, fail, tap, vref, width)
+        await ClockCycles(dut.clk, 2)
+        for off in (0x0, 0x4, 0x8):
+            await env.expect(cat_addr(sp, off), env.model.value[cat_addr(sp, off)],
+                             f"commit {step} SP{sp} rank {rank} fail {fail}")
+        await env.expect(sp_addr(sp, 0x3C), env.model.value[sp_addr(sp, 0x3C)],
+                         f"commit {step} CA_DELAY")
+        await env.expect(0x080, env.model.value[0x080], f"commit {step} FSW_CTRL")
+        if step % 8 == 7:
+            # Software restores USABLE between commits
+            await env.write(0x080, 0x0000_CF00)
+    await env.check_all_stored("after the commits")
+
+    # cfg_cat_trained with one and with two ranks
+    for two_ranks in (0, 1):
+        await env.write(0x004, 0x0000_0704 | (two_ranks << 1))
+        for sp in range(NUM_SP):
+            await env.write(cat_addr(sp, 0x8), rng.choice((0x0F, 0x05, 0x07, 0x0D, 0x50, 0x3F)))
+        await ClockCycles(dut.clk, 2)
+        want = trained_view(env.model, two_ranks)
+        got = int(dut.cfg_cat_trained.value)
+        assert got == want, f"cfg_cat_trained {got:#x}, expected {want:#x} (two ranks {two_ranks})"
+
+
+@cocotb.test()
+async def regs_cat_commit_wins(dut):
+    """A commit and a software write of the same register in the same cycle:
+    the fields the commit writes take its values."""
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+    commit = CommitModel(env)
+
+    cases = ((cat_addr(2, 0x0), [0, 0]), (cat_addr(2, 0x8), [0, 1]),
+             (sp_addr(2, 0x3C), [0, 0]), (0x080, [1, 0]), (cat_addr(2, 0x4), [0, 0]))
+    for addr, fail in cases:
+        data = 0xFFFF_FFFF if addr != 0x080 else 0x0000_CF00
+        env.apb.write_nowait(addr, data)
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+                break
+        await FallingEdge(clk)
+        dut.fsw_cat_commit.value = 1
+        dut.fsw_cat_sp.value = 2
+        dut.fsw_cat_rank.value = 1
+        dut.chan_cat_rank_fail.value = fail[0] | (fail[1] << 1)
+        dut.chan_cat_res_tap.value = 0x05 | (0x0A << 6)
+        dut.chan_cat_res_vref.value = 0x11 | (0x22 << 7)
+        dut.chan_cat_res_width.value = 0x03 | (0x04 << 6)
+        await RisingEdge(clk)
+        await Timer(1, unit="ns")
+        dut.fsw_cat_commit.value = 0
+        await env.apb.wait()
+        env.model.write(addr, data)
+        commit.apply(2, 1, fail, [0x05, 0x0A], [0x11, 0x22], [0x03, 0x04])
+        await env.check_all_stored(f"commit with a software write of {addr:#05x}")
+
+
+@cocotb.test()
+async def regs_cat_irq(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    clk = dut.clk
+
+    for name, bit in CAT_IRQ_INPUTS.items():
+        mask = 1 << bit
+        await FallingEdge(clk)
+        getattr(dut, name).value = 1
+        await FallingEdge(clk)
+        getattr(dut, name).value = 0
+        await env.expect(0x010, mask, f"IRQ_STATUS after {name}")
+        assert int(dut.irq.value) == 0, f"irq after {name} with every enable clear"
+        await env.write(0x014, IRQ_ALL & ~mask)
+        await RisingEdge(clk)
+        await ReadOnly()
+        assert int(dut.irq.value) == 0, f"irq after {name} with only the other enables"
+        await env.write(0x014, mask)
+        await RisingEdge(clk)
+        await ReadOnly()
+        assert int(dut.irq.value) == 1, f"irq after {name} with its enable"
+        await env.write(0x010, IRQ_ALL & ~mask)
+        await env.expect(0x010, mask, f"IRQ_STATUS after clearing the other bits of {name}")
+        await env.write(0x010, mask, strb=0x1)
+        await env.expect(0x010, mask, f"IRQ_STATUS after a byte-0 clear of {name}")
+        await env.write(0x010, mask, strb=0x2)
+        await env.expect(0x010, 0, f"IRQ_STATUS after clearing {name}")
+        await env.write(0x014, 0)
+    await env.expect(0x014, 0, "IRQ_ENABLE")
+    await env.write(0x014, 0xFFFF_FFFF)
+    await env.expect(0x014, IRQ_ALL, "IRQ_ENABLE holds eleven bits")

@@ -38,6 +38,11 @@ CASES = [
     "regs_fsw_status",
     "regs_fsw_irq",
     "regs_ca_delay_trefi_views",
+    "regs_cat_start",
+    "regs_cat_status",
+    "regs_cat_commit",
+    "regs_cat_commit_wins",
+    "regs_cat_irq",
 ]
 
 # -----------------------------------------------------------------------------
