@@ -241,24 +241,26 @@ async def test_train_start(dut):
 
 @cocotb.test()
 async def test_train_session_length(dut):
-    """Sessions at the default engine settings of one point per session and a
-    long sweep, for the record of cycles per session."""
-    env = await boot(dut, seed=210, boot_sp=3, two_ranks=0)
-    for engine in env.engine:
-        engine.plan = {0: (3, 1, False), 1: (1, 1, False)}
-        engine.settle = 24
-        engine.point_cycles = 8
-    start, before = await train(env, 0)
-    check_trained(env, start, before, 0)
-    rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
-    pulls = [e["cycle"] for e in env.find("pullin", start, value=1)]
-    resumes = [e["cycle"] for e in env.find("traffic_en", start, value=1)]
-    lengths = [resume - pull for pull, resume in zip(pulls, resumes)]
-    stops = [e["cycle"] for e in env.find("traffic_en", start, value=0)]
-    blackouts = [resume - stop for stop, resume in zip(stops, resumes)]
-    write_figures(env, "session_length", {"sessions": len(rises), "pull_to_resume": lengths,
-                                          "stop_to_resume": blackouts})
-    env.finish()
+    """Cycles a session spends around the sweep: from the traffic stop to the
+    rise of run, and from its fall to the resume, for SP3 to SP0 and back."""
+    figures = {}
+    for boot_sp, target in ((3, 0), (0, 3)):
+        env = await boot(dut, seed=210 + boot_sp, boot_sp=boot_sp, two_ranks=1)
+        for engine in env.engine:
+            engine.plan = {0: (3, 1, False), 1: (2, 1, False)}
+        start, before = await train(env, target)
+        check_trained(env, start, before, target)
+        rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
+        falls = [e["cycle"] for e in env.find("cat_run", start, value=0)]
+        stops = [e["cycle"] for e in env.find("traffic_en", start, value=0)]
+        resumes = [e["cycle"] for e in env.find("traffic_en", start, value=1)]
+        figures[f"SP{boot_sp}_to_SP{target}"] = {
+            "sessions": len(rises),
+            "stop_to_run": [rise - stop for stop, rise in zip(stops, rises)],
+            "run_to_resume": [resume - fall for fall, resume in zip(falls, resumes)],
+        }
+        env.finish()
+    write_figures(env, "session_overhead", figures)
 
 
 @cocotb.test()
