@@ -25,6 +25,8 @@ SOURCES = [
     "rtl/pdm_fsw_slot.v",
     "rtl/pdm_fsw_time.v",
     "rtl/pdm_fsw_status.v",
+    "rtl/pdm_fsw_step.v",
+    "rtl/pdm_fsw_train.v",
     "rtl/pdm_fsw.v",
     "dv/checkers/pdm_fsw_checker.sv",
 ]
@@ -43,6 +45,16 @@ TESTS = [
     "test_abort_after_fspop",
     "test_abort_drain_after_first_fspop",
     "test_fatal",
+]
+
+TRAIN_TESTS = [
+    "test_train_start",
+    "test_train_session_length",
+    "test_train_then_switch",
+    "test_train_fail",
+    "test_train_refused",
+    "test_train_abort",
+    "test_train_fatal",
 ]
 
 
@@ -68,6 +80,20 @@ def test_fsw(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         test_module="fsw_tb",
+        hdl_toplevel="pdm_fsw",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+
+
+@pytest.mark.parametrize("testcase", TRAIN_TESTS)
+def test_fsw_train(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="fsw_train_tb",
         hdl_toplevel="pdm_fsw",
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
