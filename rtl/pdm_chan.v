@@ -81,6 +81,26 @@ module pdm_chan (
     output wire [1:0] chan_mr_ready,
     output wire [1:0] chan_rank_closed,
 
+    // CA training
+    input  wire       fsw_cat_start,
+    input  wire       fsw_cat_rank,
+    input  wire       fsw_cat_run,
+    input  wire [6:0] cfg_cat_vref_min,
+    input  wire [6:0] cfg_cat_vref_max,
+    input  wire [3:0] cfg_cat_vref_step,
+    input  wire [3:0] cfg_cat_tap_step,
+    input  wire [5:0] cfg_cat_min_width,
+    input  wire [7:0] cfg_cat_vref_settle,
+    input  wire [7:0] cfg_cat_delay_settle,
+    input  wire [3:0] cfg_cat_patterns,
+    input  wire [6:0] cfg_cat_margin,
+    output wire       chan_cat_session_end,
+    output wire       chan_cat_rank_done,
+    output wire       chan_cat_rank_fail,
+    output wire [5:0] chan_cat_res_tap,
+    output wire [6:0] chan_cat_res_vref,
+    output wire [5:0] chan_cat_res_width,
+
     // line requests from the arbiter
     input  wire         arb_req_valid,
     input  wire [  2:0] arb_req_kind,
@@ -124,6 +144,12 @@ module pdm_chan (
     input  wire [  7:0] phy_mrr_value,
     output wire [  5:0] phy_ca_delay0,
     output wire [  5:0] phy_ca_delay1,
+    output wire         phy_ca_valid,
+    output wire         phy_ca_rank,
+    output wire [  5:0] phy_ca_pattern,
+    output wire [  6:0] phy_ca_vref,
+    input  wire         phy_ca_sample_valid,
+    input  wire [  5:0] phy_ca_sample,
 
     // status
     output wire       chan_idle,
@@ -240,6 +266,11 @@ module pdm_chan (
   wire [ 15:0] ref_block;
   wire         ref_derate;
   wire         ref_quiet;
+  wire         ref_margin_ok;
+
+  // CA training
+  wire         cat_delay_valid;
+  wire [  5:0] cat_delay;
 
   // accepted command
   wire         dfi_sched_accept;
@@ -521,6 +552,8 @@ module pdm_chan (
       .cfg_zq_interval (cfg_zq_interval),
       .cfg_postpone    (cfg_postpone),
       .cfg_urgent      (cfg_urgent),
+      .cfg_cat_margin  (cfg_cat_margin),
+      .ref_margin_ok   (ref_margin_ok),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (tim_prea_ready),
@@ -559,6 +592,9 @@ module pdm_chan (
       .fsw_tim_load         (fsw_tim_load),
       .cfg_wl               (cfg_wl),
       .cfg_ca_delay         (cfg_ca_delay),
+      .fsw_cat_rank         (fsw_cat_rank),
+      .cat_delay_valid      (cat_delay_valid),
+      .cat_delay            (cat_delay),
       .seq_cmd_valid        (seq_cmd_valid),
       .seq_cmd              (seq_cmd),
       .seq_cmd_rank         (seq_cmd_rank),
@@ -660,6 +696,41 @@ module pdm_chan (
       .phy_mrr_value        (phy_mrr_value),
       .phy_ca_delay0        (phy_ca_delay0),
       .phy_ca_delay1        (phy_ca_delay1)
+  );
+
+  // ===========================================================================
+  // CA training
+  // ===========================================================================
+
+  pdm_catrain u_catrain (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fsw_cat_start      (fsw_cat_start),
+      .fsw_cat_rank       (fsw_cat_rank),
+      .fsw_cat_run        (fsw_cat_run),
+      .ref_margin_ok      (ref_margin_ok),
+      .cfg_vref_min       (cfg_cat_vref_min),
+      .cfg_vref_max       (cfg_cat_vref_max),
+      .cfg_vref_step      (cfg_cat_vref_step),
+      .cfg_tap_step       (cfg_cat_tap_step),
+      .cfg_min_width      (cfg_cat_min_width),
+      .cfg_vref_settle    (cfg_cat_vref_settle),
+      .cfg_delay_settle   (cfg_cat_delay_settle),
+      .cfg_patterns       (cfg_cat_patterns),
+      .cat_session_end    (chan_cat_session_end),
+      .cat_rank_done      (chan_cat_rank_done),
+      .cat_rank_fail      (chan_cat_rank_fail),
+      .cat_res_tap        (chan_cat_res_tap),
+      .cat_res_vref       (chan_cat_res_vref),
+      .cat_res_width      (chan_cat_res_width),
+      .cat_delay_valid    (cat_delay_valid),
+      .cat_delay          (cat_delay),
+      .phy_ca_valid       (phy_ca_valid),
+      .phy_ca_rank        (phy_ca_rank),
+      .phy_ca_pattern     (phy_ca_pattern),
+      .phy_ca_vref        (phy_ca_vref),
+      .phy_ca_sample_valid(phy_ca_sample_valid),
+      .phy_ca_sample      (phy_ca_sample)
   );
 
   // ===========================================================================

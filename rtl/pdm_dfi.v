@@ -8,6 +8,9 @@ module pdm_dfi (
     input  wire         fsw_tim_load,
     input  wire [  7:0] cfg_wl,
     input  wire [ 11:0] cfg_ca_delay,
+    input  wire         fsw_cat_rank,
+    input  wire         cat_delay_valid,
+    input  wire [  5:0] cat_delay,
     input  wire         seq_cmd_valid,
     input  wire [  3:0] seq_cmd,
     input  wire         seq_cmd_rank,
@@ -462,16 +465,33 @@ module pdm_dfi (
   // ===========================================================================
   // CA delay
   // ===========================================================================
-  reg [PDM_TAP_W-1:0] ca_delay0_q;
-  reg [PDM_TAP_W-1:0] ca_delay1_q;
+  // The loaded taps are kept apart from the port registers, so the port
+  // returns to them when training lets go of its rank.
+  reg  [PDM_TAP_W-1:0] ca_load0_q;
+  reg  [PDM_TAP_W-1:0] ca_load1_q;
+  reg  [PDM_TAP_W-1:0] ca_delay0_q;
+  reg  [PDM_TAP_W-1:0] ca_delay1_q;
+  wire [PDM_TAP_W-1:0] ca_load0_d;
+  wire [PDM_TAP_W-1:0] ca_load1_d;
+  wire                 ca_train0;
+  wire                 ca_train1;
+
+  assign ca_load0_d = fsw_tim_load ? cfg_ca_delay[0+:PDM_TAP_W] : ca_load0_q;
+  assign ca_load1_d = fsw_tim_load ? cfg_ca_delay[PDM_TAP_W+:PDM_TAP_W] : ca_load1_q;
+  assign ca_train0  = cat_delay_valid && !fsw_cat_rank;
+  assign ca_train1  = cat_delay_valid && fsw_cat_rank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ca_load0_q  <= {PDM_TAP_W{1'b0}};
+      ca_load1_q  <= {PDM_TAP_W{1'b0}};
       ca_delay0_q <= {PDM_TAP_W{1'b0}};
       ca_delay1_q <= {PDM_TAP_W{1'b0}};
-    end else if (fsw_tim_load) begin
-      ca_delay0_q <= cfg_ca_delay[0+:PDM_TAP_W];
-      ca_delay1_q <= cfg_ca_delay[PDM_TAP_W+:PDM_TAP_W];
+    end else begin
+      ca_load0_q  <= ca_load0_d;
+      ca_load1_q  <= ca_load1_d;
+      ca_delay0_q <= ca_train0 ? cat_delay : ca_load0_d;
+      ca_delay1_q <= ca_train1 ? cat_delay : ca_load1_d;
     end
   end
 

@@ -28,6 +28,8 @@ module pdm_refresh (
     input  wire [23:0] cfg_zq_interval,
     input  wire [ 6:0] cfg_postpone,
     input  wire [ 6:0] cfg_urgent,
+    input  wire [ 6:0] cfg_cat_margin,
+    output wire        ref_margin_ok,
     input  wire [15:0] tim_refpb_ready,
     input  wire [ 1:0] tim_refab_ready,
     input  wire [ 1:0] tim_prea_ready,
@@ -272,10 +274,7 @@ module pdm_refresh (
   wire [           PDM_NUM_RANKS-1:0] rank_settled;
   wire [PDM_NUM_RANKS*PDM_BANK_W-1:0] rank_bank_s0;
 
-  // Debt of both ranks, read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [    PDM_NUM_RANKS*DEBT_W-1:0] ref_debt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ref_urgent_level   = {1'b0, cfg_urgent} + DEBT_ZERO;
   assign ref_postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
@@ -322,6 +321,38 @@ module pdm_refresh (
       );
     end
   endgenerate
+
+  // ===========================================================================
+  // Training margin
+  // ===========================================================================
+  // The margin is added to the debt rather than taken from POSTPONE, so a
+  // margin above POSTPONE needs a pulled-in debt and never wraps.
+  localparam integer MARGIN_W = DEBT_W + 1;
+
+  reg     [PDM_NUM_RANKS-1:0] ref_rank_margin;
+  reg                         ref_margin_ok_q;
+  wire    [     MARGIN_W-1:0] ref_margin_limit;
+  integer                     margin_rank;
+
+  assign ref_margin_limit = {1'b0, ref_postpone_level};
+
+  always @(*) begin
+    for (margin_rank = 0; margin_rank < PDM_NUM_RANKS; margin_rank = margin_rank + 1) begin
+      ref_rank_margin[margin_rank] = !ref_rank_used[margin_rank] ||
+          (({1'b0, ref_debt[margin_rank*DEBT_W+:DEBT_W]} + {2'b00, cfg_cat_margin}) <=
+           ref_margin_limit);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_margin_ok_q <= 1'b0;
+    end else begin
+      ref_margin_ok_q <= &ref_rank_margin;
+    end
+  end
+
+  assign ref_margin_ok = ref_margin_ok_q;
 
   reg ref_pullin_done_q;
 

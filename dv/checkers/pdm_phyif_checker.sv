@@ -3,28 +3,32 @@
 // =============================================================================
 
 module pdm_phyif_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       fsw_tim_load,
-    input logic [7:0] cfg_wl,
-    input logic       seq_cmd_valid,
-    input logic       ref_cmd_valid,
-    input logic       dfi_ref_accept,
-    input logic       sched_cmd_valid,
-    input logic       dfi_sched_accept,
-    input logic       dfi_acc_valid,
-    input logic [3:0] dfi_acc_cmd,
-    input logic       dfi_acc_rank,
-    input logic [2:0] dfi_acc_bank,
-    input logic       phy_cmd_valid,
-    input logic [3:0] phy_cmd,
-    input logic       phy_cmd_rank,
-    input logic [2:0] phy_cmd_bank,
-    input logic       phy_wr_valid,
-    input logic       phy_rd_valid,
-    input logic       phy_mrr_valid,
-    input logic [5:0] phy_ca_delay0,
-    input logic [5:0] phy_ca_delay1
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fsw_tim_load,
+    input logic [ 7:0] cfg_wl,
+    input logic        seq_cmd_valid,
+    input logic        ref_cmd_valid,
+    input logic        dfi_ref_accept,
+    input logic        sched_cmd_valid,
+    input logic        dfi_sched_accept,
+    input logic        dfi_acc_valid,
+    input logic [ 3:0] dfi_acc_cmd,
+    input logic        dfi_acc_rank,
+    input logic [ 2:0] dfi_acc_bank,
+    input logic        phy_cmd_valid,
+    input logic [ 3:0] phy_cmd,
+    input logic        phy_cmd_rank,
+    input logic [ 2:0] phy_cmd_bank,
+    input logic        phy_wr_valid,
+    input logic        phy_rd_valid,
+    input logic        phy_mrr_valid,
+    input logic [ 5:0] phy_ca_delay0,
+    input logic [ 5:0] phy_ca_delay1,
+    input logic [11:0] cfg_ca_delay,
+    input logic        fsw_cat_rank,
+    input logic        cat_delay_valid,
+    input logic [ 5:0] cat_delay
 );
 
   `include "pdm_defs.vh"
@@ -185,26 +189,41 @@ module pdm_phyif_checker (
   // ===========================================================================
   // CA delay
   // ===========================================================================
-  // The taps move only in the cycle after a load
-  logic       load_q;
-  logic [5:0] ca_delay0_q;
-  logic [5:0] ca_delay1_q;
+  // Each tap is the training tap of the cycle before while training drives
+  // its rank, and otherwise the value of the last load.
+  logic [5:0] ca_loaded0_q;
+  logic [5:0] ca_loaded1_q;
+  logic       ca_loaded_q;
+  logic [5:0] ca_expect0_q;
+  logic [5:0] ca_expect1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_q      <= 1'b0;
-      ca_delay0_q <= '0;
-      ca_delay1_q <= '0;
+      ca_loaded0_q <= '0;
+      ca_loaded1_q <= '0;
+      ca_loaded_q  <= 1'b0;
+      ca_expect0_q <= '0;
+      ca_expect1_q <= '0;
     end else begin
-      load_q      <= fsw_tim_load;
-      ca_delay0_q <= phy_ca_delay0;
-      ca_delay1_q <= phy_ca_delay1;
+      if (fsw_tim_load) begin
+        ca_loaded0_q <= cfg_ca_delay[5:0];
+        ca_loaded1_q <= cfg_ca_delay[11:6];
+        ca_loaded_q  <= 1'b1;
+      end
+      ca_expect0_q <= (cat_delay_valid && !fsw_cat_rank) ? cat_delay :
+          fsw_tim_load ? cfg_ca_delay[5:0] : ca_loaded0_q;
+      ca_expect1_q <= (cat_delay_valid && fsw_cat_rank) ? cat_delay :
+          fsw_tim_load ? cfg_ca_delay[11:6] : ca_loaded1_q;
     end
   end
 
-  a_ca_delay_from_load :
+  a_ca_delay_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !load_q |-> phy_ca_delay0 == ca_delay0_q && phy_ca_delay1 == ca_delay1_q);
+    phy_ca_delay0 == ca_expect0_q && phy_ca_delay1 == ca_expect1_q);
+
+  // Training starts after the first load
+  a_ca_train_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) cat_delay_valid |-> ca_loaded_q);
 
 endmodule
 
@@ -230,5 +249,9 @@ bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
     .phy_rd_valid    (phy_rd_valid),
     .phy_mrr_valid   (phy_mrr_valid),
     .phy_ca_delay0   (phy_ca_delay0),
-    .phy_ca_delay1   (phy_ca_delay1)
+    .phy_ca_delay1   (phy_ca_delay1),
+    .cfg_ca_delay    (cfg_ca_delay),
+    .fsw_cat_rank    (fsw_cat_rank),
+    .cat_delay_valid (cat_delay_valid),
+    .cat_delay       (cat_delay)
 );

@@ -26,7 +26,8 @@ PLAIN_DELAY = 1
 DECODE_DELAY = 2
 
 INPUTS = [
-    "fsw_tim_load", "cfg_wl", "cfg_ca_delay", "seq_cmd_valid", "seq_cmd", "seq_cmd_rank",
+    "fsw_tim_load", "cfg_wl", "cfg_ca_delay", "fsw_cat_rank", "cat_delay_valid", "cat_delay",
+    "seq_cmd_valid", "seq_cmd", "seq_cmd_rank",
     "seq_cmd_mrf", "seq_cmd_mrv", "ref_cmd_valid", "ref_cmd_urgent", "ref_cmd", "ref_cmd_rank",
     "ref_cmd_bank", "ref_cmd_mrf", "ref_cmd_mrv", "sched_cmd_valid", "sched_cmd", "sched_cmd_rank", "sched_cmd_bank",
     "sched_cmd_row", "sched_cmd_col", "sched_cmd_entry", "sched_cmd_kind", "sched_cmd_port",
