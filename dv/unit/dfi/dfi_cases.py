@@ -13,6 +13,7 @@ import dfi_model as ecc
 
 CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB = 1, 2, 3, 4, 5, 6
 CMD_MRW, CMD_MRR, CMD_ZQSTART = 8, 9, 10
+CMD_CBTENTER, CMD_CBTEXIT = 12, 13
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB = 0, 1, 2, 3, 4
 HOST_ENTRIES = 24
 CHAN_FIRST = 24
@@ -578,6 +579,8 @@ async def dfi_ecc_off_plain(dut):
 # Command sources, CA delay and data in flight
 # -----------------------------------------------------------------------------
 BANK_CMDS = (CMD_ACT, CMD_PRE, CMD_REFPB)
+# Commands of the direct sequencer path, training entry and exit included
+SEQ_CMDS = (CMD_MRW, CMD_PREA, CMD_CBTENTER, CMD_CBTEXIT)
 BUSY_SLACK = 2
 
 
@@ -590,7 +593,7 @@ def source_plan(scenario, first, last):
     for cycle in range(first, last):
         offer = {}
         if rng.random() < 0.15:
-            offer["seq"] = dict(cmd=rng.choice((CMD_MRW, CMD_PREA)), rank=rng.getrandbits(1),
+            offer["seq"] = dict(cmd=rng.choice(SEQ_CMDS), rank=rng.getrandbits(1),
                                 bank=0, row=0, mrf=rng.randrange(8), mrv=rng.getrandbits(8))
             scenario._set(cycle, seq_cmd_valid=1, seq_cmd=offer["seq"]["cmd"],
                           seq_cmd_rank=offer["seq"]["rank"], seq_cmd_mrf=offer["seq"]["mrf"],
@@ -669,6 +672,10 @@ async def dfi_command_sources(dut):
                   if pick == "ref" and command["cmd"] == CMD_MRW)
     assert mrw_ref > 50, f"only {mrw_ref} refresh MRWs accepted"
     assert all(counts[name] > 100 for name in ("seq", "ref", "sched", None)), dict(counts)
+    cbt = {cmd: sum(1 for pick, command in chosen.values()
+                    if pick == "seq" and command["cmd"] == cmd)
+           for cmd in (CMD_CBTENTER, CMD_CBTEXIT)}
+    assert min(cbt.values()) > 30, f"CBT commands accepted {cbt}"
     assert not errors, "\n".join(errors[:10])
 
 
@@ -695,6 +702,56 @@ async def dfi_ca_delay(dut):
             value = scenario.inputs[cycle]["cfg_ca_delay"]
             taps = (value & 0x3F, value >> 6)
     assert len(loads) > 20
+    assert not errors, "\n".join(errors[:10])
+
+
+@cocotb.test()
+async def dfi_ca_delay_training(dut):
+    # While cat_delay_valid is high the tap of rank fsw_cat_rank is cat_delay
+    # from the next cycle on, and the other rank keeps its loaded tap. When it
+    # falls both taps show the last load again, including a load made while
+    # training held the rank.
+    rng = random.Random(24)
+    scenario = Scenario(rng)
+    loads = {2}
+    training = False
+    rank = 0
+    for cycle in range(0, 3000):
+        scenario._set(cycle, cfg_ca_delay=rng.getrandbits(12))
+        if cycle > 2 and rng.random() < 0.03:
+            scenario._set(cycle, fsw_tim_load=1)
+            loads.add(cycle)
+        if cycle > 4 and rng.random() < 0.04:
+            training = not training
+            rank = rng.getrandbits(1)
+        if training:
+            scenario._set(cycle, cat_delay_valid=1, fsw_cat_rank=rank,
+                          cat_delay=rng.getrandbits(6) if rng.random() < 0.3 else cycle % 64)
+        elif rng.random() < 0.5:
+            scenario._set(cycle, fsw_cat_rank=rng.getrandbits(1), cat_delay=rng.getrandbits(6))
+    samples = await run(dut, scenario, ())
+    loaded = [0, 0]
+    taps = (0, 0)
+    errors = []
+    counts = defaultdict(int)
+    for cycle, sample in enumerate(samples):
+        seen = (sample["phy_ca_delay0"], sample["phy_ca_delay1"])
+        if seen != taps:
+            errors.append(f"cycle {cycle}: taps {seen}, expected {taps}")
+        planned = scenario.inputs.get(cycle, {})
+        if cycle in loads:
+            value = planned["cfg_ca_delay"]
+            loaded = [value & 0x3F, value >> 6]
+        taps = list(loaded)
+        if planned.get("cat_delay_valid", 0):
+            taps[planned["fsw_cat_rank"]] = planned["cat_delay"]
+            counts[f"rank{planned['fsw_cat_rank']}"] += 1
+            counts["load while training"] += cycle in loads
+        taps = tuple(taps)
+    dut._log.info(f"training cycles per rank and loads while training: {dict(counts)}")
+    assert len(loads) > 40
+    assert min(counts["rank0"], counts["rank1"]) > 300, dict(counts)
+    assert counts["load while training"] > 5, dict(counts)
     assert not errors, "\n".join(errors[:10])
 
 

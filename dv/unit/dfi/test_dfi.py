@@ -38,6 +38,7 @@ CASES = [
     "dfi_ecc_off_plain",
     "dfi_command_sources",
     "dfi_ca_delay",
+    "dfi_ca_delay_training",
     "dfi_data_busy",
 ]
 

@@ -85,6 +85,8 @@ class Config:
         self.zq_interval = 1300
         self.postpone = 24
         self.urgent = 14
+        # CAT_CFG1.MARGIN of the training engine's refresh flag
+        self.cat_margin = 16
         # Environment behaviour
         self.p_sched = 0.5
         self.p_refpb_ready = 0.4
@@ -479,7 +481,8 @@ class RefreshEnv:
                       "rate_changes": 0, "pullin_done": 0, "ready_misses": 0, "sched": 0,
                       "second": 0, "port": {MRW: 0, PREA: 0}, "port_stopped": 0,
                       "port_wait": 0, "quiet": 0, "hold_cycles": 0, "hold_zqlatch": 0,
-                      "port_held": 0, "refab_wait": 0}
+                      "port_held": 0, "refab_wait": 0,
+                      "margin": {"ok": 0, "low": 0, "rank0_only": 0, "rank1_only": 0}}
         self.urgent_only = False
         self.prev_block = 0
         self.zq_starts = []
@@ -489,6 +492,9 @@ class RefreshEnv:
         self.port_gap = 0
         self.quiet = 0
         self.refab_since = [None, None]
+        # Training margin flag expected in the next cycle, None before the
+        # first check after reset
+        self.margin_expect = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -507,6 +513,7 @@ class RefreshEnv:
         dut.cfg_zq_interval.value = cfg.zq_interval
         dut.cfg_postpone.value = cfg.postpone
         dut.cfg_urgent.value = cfg.urgent
+        dut.cfg_cat_margin.value = cfg.cat_margin
 
     async def reset(self, clock=True):
         dut = self.dut
@@ -642,6 +649,7 @@ class RefreshEnv:
             "rate_change": value_of(dut.ref_rate_change),
             "pullin_done": value_of(dut.ref_pullin_done),
             "quiet": value_of(dut.ref_quiet),
+            "margin_ok": value_of(dut.ref_margin_ok),
         }
 
         # Scheduler, sequencer direct path and DFI stand-in. The direct path
@@ -819,6 +827,7 @@ class RefreshEnv:
                     self.check_second(rank)
         self.prev_block = block
 
+        self.check_margin(out)
         self.check_port(inp, accepted, out)
 
         if not out["valid"]:
@@ -875,6 +884,23 @@ class RefreshEnv:
         if accepted is None or not accepted[3]:
             return
         self.check_accept(accepted, ref_urgent)
+
+    def check_margin(self, out):
+        """ref_margin_ok is high in the cycle after every rank in use had a
+        debt of at most POSTPONE less MARGIN."""
+        cfg, model = self.cfg, self.model
+        if self.margin_expect is not None and out["margin_ok"] != int(self.margin_expect):
+            self.error(f"ref_margin_ok {out['margin_ok']}, expected {int(self.margin_expect)} "
+                       f"from debt {self.margin_debt} and margin {self.margin_value}")
+        over = [rank for rank in range(2)
+                if model.used(rank) and model.debt[rank] > cfg.postpone - cfg.cat_margin]
+        self.margin_expect = not over
+        self.margin_debt = list(model.debt)
+        self.margin_value = cfg.cat_margin
+        stats = self.stats["margin"]
+        stats["ok" if not over else "low"] += 1
+        if len(over) == 1:
+            stats[f"rank{over[0]}_only"] += 1
 
     def port_masked(self, cmd, rank, entry):
         """Whether the accept of a history entry masks a port command."""
@@ -1427,6 +1453,46 @@ async def test_freq_window(dut):
                 target, interval, debt, env.model.debt)
         env.hold = 0
         await env.run(600)
+    env.finish()
+
+
+@cocotb.test()
+async def test_margin_flag(dut):
+    """The training margin flag against the debt of both ranks, over refresh
+    hold-offs that take the debt from the pull-in limit to near POSTPONE and
+    margins from zero to above POSTPONE plus the pull-in limit."""
+    cfg = Config(trefi=24, postpone=40, urgent=30, p_refpb_ready=0.5, p_refab_ready=0.5,
+                 p_sched=0.5)
+    env = await start(dut, cfg, 18)
+    rng = env.rng
+    margins = [0, 1, 4, 20, 39, 40, 41, 48, 49, 127]
+    await env.run(300)
+    for turn in range(16):
+        # Refresh pulled in, then held off as in a training session
+        if turn % 2 == 0:
+            env.pullin = 1
+            await env.run(rng.randint(100, 300))
+            env.pullin = 0
+        env.hold = 1
+        held = 0
+        # The hold ends eight intervals short of POSTPONE, which per-bank
+        # refresh on the random stand-ins can still catch up.
+        level = cfg.postpone - 8 - rng.randint(0, 6)
+        while held < 1200 and max(env.model.debt) < level:
+            if held % 25 == 0:
+                cfg.cat_margin = rng.choice(margins + [rng.randint(0, 60)])
+                env.drive_config()
+            await env.run(1)
+            held += 1
+        env.hold = 0
+        for _ in range(rng.randint(4, 12)):
+            cfg.cat_margin = rng.choice(margins + [rng.randint(0, 60)])
+            env.drive_config()
+            await env.run(rng.randint(10, 60))
+    margin = env.stats["margin"]
+    assert margin["ok"] > 1000 and margin["low"] > 1000, margin
+    assert margin["rank0_only"] > 50 and margin["rank1_only"] > 50, margin
+    assert max(env.stats["max_debt"]) >= cfg.postpone - 14, env.stats
     env.finish()
 
 

@@ -40,6 +40,7 @@ TESTS = [
     "test_port_prea_device",
     "test_freq_window",
     "test_switch_sequence",
+    "test_margin_flag",
 ]
 
 
