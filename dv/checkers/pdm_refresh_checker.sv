@@ -18,6 +18,7 @@ module pdm_refresh_checker (
     input logic        cfg_zq_en,
     input logic [ 6:0] cfg_postpone,
     input logic [ 6:0] cfg_urgent,
+    input logic [ 6:0] cfg_cat_margin,
     input logic [15:0] tim_refpb_ready,
     input logic [ 1:0] tim_refab_ready,
     input logic [ 1:0] tim_prea_ready,
@@ -40,7 +41,8 @@ module pdm_refresh_checker (
     input logic        ref_seq_accept,
     input logic        ref_quiet,
     input logic [15:0] ref_block,
-    input logic [15:0] ref_debt
+    input logic [15:0] ref_debt,
+    input logic        ref_margin_ok
 );
 
   // The shared include declares every project constant, most unused here.
@@ -428,6 +430,32 @@ module pdm_refresh_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_quiet |-> fsw_ref_hold && !own_valid && !mrr_open_q && !zq_open_q);
 
+  // ===========================================================================
+  // Training margin
+  // ===========================================================================
+  // Debt values are signed here, so a margin above POSTPONE is met only by a
+  // pulled-in rank.
+  logic margin_met;
+  logic margin_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_armed_q <= 1'b0;
+    end else begin
+      margin_armed_q <= 1'b1;
+    end
+  end
+
+  assign margin_met = (int'(ref_debt[7:0]) - PULLIN_BANKS <= int'(cfg_postpone) -
+                       int'(cfg_cat_margin)) && (!cfg_two_ranks ||
+                       (int'(ref_debt[15:8]) - PULLIN_BANKS <= int'(cfg_postpone) -
+                        int'(cfg_cat_margin)));
+
+  a_margin_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) margin_armed_q |-> ref_margin_ok == $past(
+      margin_met
+  ));
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -468,5 +496,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .ref_seq_accept (ref_seq_accept),
     .ref_quiet      (ref_quiet),
     .ref_block      (ref_block),
-    .ref_debt       (ref_debt)
+    .ref_debt       (ref_debt),
+    .cfg_cat_margin (cfg_cat_margin),
+    .ref_margin_ok  (ref_margin_ok)
 );
