@@ -1750,11 +1750,22 @@ signals are listed in the following table. Every output is registered.
    ====================  =====  =====  =============================================
 
 While ``fsw_cat_run`` is low the engine sends no pattern and keeps its place.
-When ``fsw_cat_run`` rises it waits VREF_SETTLE and DELAY_SETTLE cycles before
-its first pattern, since the clock has just changed. ``cat_session_end`` is
-high while run is high and the engine has stopped, and it falls in the cycle
-after run falls. A point started while ``ref_margin_ok`` was high is always
-completed.
+When ``fsw_cat_run`` rises it waits VREF_SETTLE plus DELAY_SETTLE cycles
+before its first pattern, because the clock has just changed and the CA delay
+of the rank has just been taken over. A change of code also returns the tap to
+0 and waits the same sum. ``cat_session_end`` is high while run is high and
+the engine has stopped, and it falls in the cycle after run falls. A point
+started while ``ref_margin_ok`` was high is always completed.
+
+A fine window of all 64 taps is reported as a width of 63, the largest value
+that CAT_WIDTH holds, and it meets every MIN_WIDTH. A fine pass with no
+passing tap fails at every MIN_WIDTH, zero included. A TAP_STEP of zero is
+taken as one.
+
+The engine reads CAT_CFG0 and CAT_CFG1 throughout a training, and the VREF
+choice rebuilds each coarse code from VREF_MIN and VREF_STEP. Neither register
+may therefore be written while CAT_STATUS.BUSY is set, and a training during
+which either changes has undefined results.
 
 Sequencer to training engine
 ----------------------------

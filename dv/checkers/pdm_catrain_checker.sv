@@ -10,6 +10,9 @@ module pdm_catrain_checker (
     input logic       ref_margin_ok,
     input logic [6:0] cfg_vref_min,
     input logic [6:0] cfg_vref_max,
+    input logic [3:0] cfg_vref_step,
+    input logic [3:0] cfg_tap_step,
+    input logic [5:0] cfg_min_width,
     input logic [7:0] cfg_vref_settle,
     input logic [7:0] cfg_delay_settle,
     input logic [3:0] cfg_patterns,
@@ -194,6 +197,39 @@ module pdm_catrain_checker (
       cat_res_width
   ));
 
+  // ===========================================================================
+  // Sweep settings
+  // ===========================================================================
+  // Settings of the last start, checked in every session
+  logic        started_q;
+  logic [47:0] cfg_start_q;
+  logic [47:0] cfg_now;
+
+  assign cfg_now = {
+    cfg_vref_min,
+    cfg_vref_max,
+    cfg_vref_step,
+    cfg_tap_step,
+    cfg_min_width,
+    cfg_vref_settle,
+    cfg_delay_settle,
+    cfg_patterns
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      cfg_start_q <= '0;
+    end else if (fsw_cat_start) begin
+      started_q   <= 1'b1;
+      cfg_start_q <= cfg_now;
+    end
+  end
+
+  a_cfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_run && started_q |-> cfg_now == cfg_start_q);
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cat_session_end, cat_rank_done, cat_rank_fail, cat_delay_valid, phy_ca_valid}
@@ -209,6 +245,9 @@ bind pdm_catrain pdm_catrain_checker u_pdm_catrain_checker (
     .ref_margin_ok      (ref_margin_ok),
     .cfg_vref_min       (cfg_vref_min),
     .cfg_vref_max       (cfg_vref_max),
+    .cfg_vref_step      (cfg_vref_step),
+    .cfg_tap_step       (cfg_tap_step),
+    .cfg_min_width      (cfg_min_width),
     .cfg_vref_settle    (cfg_vref_settle),
     .cfg_delay_settle   (cfg_delay_settle),
     .cfg_patterns       (cfg_patterns),
