@@ -14,6 +14,7 @@ from cocotb.triggers import FallingEdge, Timer
 # -----------------------------------------------------------------------------
 NOP, ACT, RD, WR, PRE, PREA = 0, 1, 2, 3, 4, 5
 REFPB, REFAB, MRW, MRR, ZQSTART, ZQLATCH = 6, 7, 8, 9, 10, 11
+CBTENTER, CBTEXIT = 12, 13
 MRF_REF_RATE = 8
 RATE_4X, RATE_2X, RATE_1X, RATE_HALF, RATE_QUARTER, RATE_DERATE, RATE_HOT = range(7)
 BUS_CMDS = (RD, WR, MRR)
@@ -23,6 +24,8 @@ RANK_FREE_CMDS = (RD, WR, PRE)
 WHOLE_RANK_CMDS = (REFAB, PREA)
 # Commands of the sequencer port
 PORT_CMDS = (MRW, PREA)
+# Rank-wide commands of the direct sequencer path in these tests
+DIRECT_CMDS = (MRW, CBTENTER, CBTEXIT)
 
 # Refresh interval as a multiple of TREFI, from the REF_RATE table
 RATE_FACTOR = {
@@ -482,7 +485,8 @@ class RefreshEnv:
                       "second": 0, "port": {MRW: 0, PREA: 0}, "port_stopped": 0,
                       "port_wait": 0, "quiet": 0, "hold_cycles": 0, "hold_zqlatch": 0,
                       "port_held": 0, "refab_wait": 0,
-                      "margin": {"ok": 0, "low": 0, "rank0_only": 0, "rank1_only": 0}}
+                      "margin": {"ok": 0, "low": 0, "rank0_only": 0, "rank1_only": 0},
+                      "direct": {cmd: 0 for cmd in DIRECT_CMDS}}
         self.urgent_only = False
         self.prev_block = 0
         self.zq_starts = []
@@ -656,7 +660,8 @@ class RefreshEnv:
         # is always accepted and carries a rank-wide command.
         direct = None
         if self.device is None and rng.random() < cfg.p_direct:
-            direct = (MRW, rng.randrange(1 + cfg.two_ranks), 0)
+            direct = (rng.choice(DIRECT_CMDS), rng.randrange(1 + cfg.two_ranks), 0)
+            self.stats["direct"][direct[0]] += 1
         sched_valid = (rng.random() < cfg.p_sched) or self.urgent_only
         sched_cmd = (rng.choice((ACT, RD, WR, PRE)), rng.randrange(1 + cfg.two_ranks),
                      rng.randrange(BANKS))
@@ -1379,7 +1384,8 @@ async def test_hold_and_quiet(dut):
 @cocotb.test()
 async def test_port_commands(dut):
     """Sequencer MRW and PREA through the port: priority, masks, one accept
-    each, with and without traffic and during the hold-off."""
+    each, with and without traffic and during the hold-off. Direct MRW,
+    CBTENTER and CBTEXIT mask their rank like any rank-wide command."""
     cfg = Config(p_port=0.3, p_direct=0.05, mr4_en=1, zq_en=1, mr4_interval=300,
                  zq_interval=500, p_sched=0.6, p_mr_ready=0.4, p_prea_ready=0.4, urgent=2)
     env = await start(dut, cfg, 14)
@@ -1395,6 +1401,8 @@ async def test_port_commands(dut):
     env.check_service(600)
     for cmd in PORT_CMDS:
         assert env.stats["port"][cmd] > 100, env.stats
+    for cmd in DIRECT_CMDS:
+        assert env.stats["direct"][cmd] > 50, env.stats
     assert env.stats["port_stopped"] > 20 and env.stats["port_held"] > 40, env.stats
     assert min(env.stats["refpb"]) > 50, env.stats
     env.finish()
