@@ -1474,7 +1474,7 @@ async def test_margin_flag(dut):
     """The training margin flag against the debt of both ranks, over refresh
     hold-offs that take the debt from the pull-in limit to near POSTPONE and
     margins from zero to above POSTPONE plus the pull-in limit."""
-    cfg = Config(trefi=24, postpone=40, urgent=30, p_refpb_ready=0.5, p_refab_ready=0.5,
+    cfg = Config(trefi=24, postpone=40, urgent=30, p_refpb_ready=0.9, p_refab_ready=0.5,
                  p_sched=0.5)
     env = await start(dut, cfg, 18)
     rng = env.rng
