@@ -13,7 +13,7 @@ GLOBAL = [
     (tb.REG_ID,           0x5044_4D43, 0x0000_0000),
     (tb.REG_CTRL,         0x0000_0706, 0x0000_07DE),
     (tb.REG_STATUS,       0x0000_0030, 0x0000_0000),
-    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_01FF),
+    (tb.REG_IRQ_ENABLE,   0x0000_0000, 0x0000_07FF),
     (tb.REG_DECERR_ADDR,  0x0000_0000, 0x0000_0000),
     (tb.REG_DECERR_INFO,  0x0000_0000, 0x0000_0000),
     (tb.REG_SCHED_WM,     0x0000_0410, 0x0000_3F3F),
@@ -31,7 +31,13 @@ GLOBAL = [
     (tb.REG_FSW_STATUS,   0x0000_0000, 0x0000_0000),
     (tb.REG_FSW_TIMEOUT0, 0xFFFF_FFFF, 0xFFFF_FFFF),
     (tb.REG_FSW_TIMEOUT1, 0x00FF_FFFF, 0x00FF_FFFF),
-] + [(offset, 0x0000_0000, 0x0000_0000)
+    (0x090,               0x0000_0000, 0x0000_0F30),
+    (0x094,               0x0444_7C00, 0x3FFF_7F7F),
+    (0x098,               0x1004_0810, 0x7F0F_FFFF),
+    (0x09C,               0x0000_0000, 0x0000_0000),
+] + [(0x200 + 0x10 * sp + offset, 0x0000_0000, mask)
+     for sp in range(4)
+     for offset, mask in ((0x0, 0x7F7F_7F7F), (0x4, 0x3F3F_3F3F), (0x8, 0x0000_00FF))] + [(offset, 0x0000_0000, 0x0000_0000)
      for offset in (tb.REG_ECC_COUNT + tb.REG_ECC_CE_ADDR + tb.REG_ECC_CE_INFO
                     + tb.REG_ECC_UE_ADDR + tb.REG_ECC_UE_INFO)]
 
@@ -58,8 +64,8 @@ SET_POINT = [
     (0x3C, 0x0000_0000, 0x3F3F_3F3F),
 ]
 
-UNMAPPED = [0x00C, 0x04C, 0x078, 0x07C, 0x090, 0x094, 0x0A0, 0x0C0, 0x0FC,
-            0x200, 0x204, 0x400, 0x800, 0xFFC]
+UNMAPPED = [0x00C, 0x04C, 0x078, 0x07C, 0x0A0, 0x0C0, 0x0FC, 0x20C, 0x21C,
+            0x22C, 0x23C, 0x240, 0x400, 0x800, 0xFFC]
 
 FSW_IRQ_BITS = (tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_FATAL
                 | tb.IRQ_FSW_REFUSED)
