@@ -62,15 +62,26 @@ feature has not landed say so in the last column.
    DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     Initialization writes the boot set point into
                     session for the top set point runs from slot 1     mode-register set into the inactive slot.       slot 0 and the device model checks the slot on
                     with reset-default ODT.                                                                            every command. CA training has not landed.
-   DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit test checks the reload and
-                    set point's count, and debt reaches three times    each clock change with one tick of debt, and    the added tick. Training and switching have
-                    the postponement limit.                            sessions stop when the margin runs out.         not landed.
-   DR-11  high      The PHY never answers after FSP-OP is written.     Ready tagged with the set point, request        Frequency switching has not landed.
-                    The write-back goes out in a state the device      withdrawn before another, and on abort wait
-                    rejects, and a late untagged ready is taken as     tFC, write FSP-OP back, wait tFC, resume.
-                    the return to the old clock.
-   DR-12  high      Counting tFC in cycles with the larger register    tFC is timed in fixed-point nanoseconds from a  Frequency switching has not landed. The PERIOD
-                    misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            and TFC registers exist.
+   DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit cases ``test_freq_window``
+                    set point's count, and debt reaches three times    each clock change with one tick of debt, and    and ``test_switch_sequence`` check the reload,
+                    the postponement limit.                            sessions stop when the margin runs out.         the added tick and the window interval, and
+                                                                                                                       ``switch_hot_long_ack_to_ready`` (make test)
+                                                                                                                       checks postponement across switches with the
+                                                                                                                       device model. Training has not landed.
+   DR-11  high      The PHY never answers after FSP-OP is written.     Ready tagged with the set point, request        ``switch_abort_no_ready``,
+                    The write-back goes out in a state the device      withdrawn before another, and on abort wait     ``switch_abort_late_ready``,
+                    rejects, and a late untagged ready is taken as     tFC, write FSP-OP back, wait tFC, resume.       ``switch_abort_wrong_tag``,
+                    the return to the old clock.                                                                       ``switch_abort_no_ack_from_sp0`` and
+                                                                                                                       ``switch_fatal_return`` (make test), the
+                                                                                                                       sequencer unit cases
+                                                                                                                       ``test_abort_after_fspop`` and ``test_fatal``,
+                                                                                                                       and the bound sequencer checker (no new
+                                                                                                                       request before the acknowledge is seen low)
+   DR-12  high      Counting tFC in cycles with the larger register    tFC is timed in fixed-point nanoseconds from a  ``switch_every_pair`` (make test) measures the
+                    misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            blackout of all 12 ordered pairs, worst 39
+                                                                                                                       edges outside tFC against 64, and the
+                                                                                                                       sequencer unit case ``test_blackout_share``
+                                                                                                                       times tFC in real time
    =====  ========  =================================================  ==============================================  ==============================================
 
 Second reading
@@ -102,17 +113,24 @@ in the following table.
                     in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON    test) and the ECC cache unit case
                     and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out  ``flush_and_invalidate``
                     line and corrects zero to 1 with OKAY.             before ECC is turned on again.
-   DR-16  high      After FSP-OP of a switch from 3200 MT/s to a low   An abort after FSP-OP requests the lowest set   Frequency switching has not landed. The case
-                    set point, the handshake times out and the FSP-OP  point as a recovery clock, writes FSP-OP back   is in the verification plan.
-                    write-back goes out at 3200 MT/s through the low   there and waits tFC before the old clock.
-                    set point's VREF(CA) and CA termination.
-   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     Frequency switching has not landed. The case
-                    period starts right after acknowledge and ready    advances by the longer period on every edge     is in the verification plan.
-                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.
-                    edges against a count of 49 and records one tick
+   DR-16  high      After FSP-OP of a switch from 3200 MT/s to a low   An abort after FSP-OP requests the lowest set   ``switch_abort_no_ack_from_sp0`` (make test)
+                    set point, the handshake times out and the FSP-OP  point as a recovery clock, writes FSP-OP back   aborts after FSP-OP from the top set point,
+                    write-back goes out at 3200 MT/s through the low   there and waits tFC before the old clock.       and the device model rejects every command but
+                    set point's VREF(CA) and CA termination.                                                           MRW at the recovery clock while the operating
+                                                                                                                       slot does not hold the running set point.
+                                                                                                                       ``switch_abort_no_ack_at_recovery`` and
+                                                                                                                       ``switch_abort_no_ready_at_recovery`` cover an
+                                                                                                                       old set point that is the recovery set point.
+   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     ``switch_hot_long_ack_to_ready`` (make test),
+                    period starts right after acknowledge and ready    advances by the longer period on every edge     with the device model checking postponement in
+                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.            real time (highest device debt 38 against 64),
+                    edges against a count of 49 and records one tick                                                   and the refresh unit case ``test_freq_window``
                     where about four were due.
-   DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    Frequency switching has not landed. The case
-                    blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     is in the verification plan.
-                    tRFCpb, so the blackout outside tFC reaches 65 to  has expired.
-                    74 cycles against 64.
+   DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    ``switch_refresh_late_before_blackout`` (make
+                    blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     test) requires a REFPB in the paydown of at
+                    tRFCpb, so the blackout outside tFC reaches 65 to  has expired.                                    least half its switches and measures at least
+                    74 cycles against 64.                                                                              250 ns from the last REFPB to FSP-OP against
+                                                                                                                       tRFCpb of 140 ns and at most 37 blackout edges
+                                                                                                                       outside tFC against 64. The case cannot place
+                                                                                                                       the REFPB in the last possible cycle.
    =====  ========  =================================================  ==============================================  ==============================================
