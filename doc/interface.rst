@@ -269,12 +269,16 @@ derating.
 Raw CA path and CA delay
 ------------------------
 
-The raw CA path is used by CA training, which is not part of this release,
-so ``phyN_ca_valid`` is held low. ``phyN_ca_delay0`` and ``phyN_ca_delay1``
-carry the CA_DELAY fields of the running set point for channel N (section
-11.2). They are zero from reset, take the boot set point's values when
-INIT_START is written, and change only when a switch or an abort loads a set
-point's timing (section 7).
+The raw CA path carries the patterns of CA training (section 8) and is idle
+otherwise. A pattern is sent in every cycle in which ``phyN_ca_valid`` is
+high, to rank ``phyN_ca_rank`` with VREF(CA) code ``phyN_ca_vref``, and the
+PHY returns each sampled pattern on ``phyN_ca_sample`` with
+``phyN_ca_sample_valid`` high, in order and after any delay.
+``phyN_ca_delay0`` and ``phyN_ca_delay1`` carry the CA_DELAY fields of the
+running set point for channel N (section 11.2). They are zero from reset,
+take the boot set point's values when INIT_START is written, and change when
+a switch, an abort or a training session loads a set point's timing. During a
+session the tap of the rank under training is the one under test.
 
 Frequency handshake
 -------------------
@@ -710,7 +714,12 @@ switch abort ends a switch (section 7.5), and T stays untrained.
 Start
 -----
 
-Software starts a training of T by writing CAT_CTRL with TARGET and START. A
+Software starts a training of T by writing CAT_CTRL with TARGET and START.
+FSW_STATUS treats it as an accepted request: BUSY and LAST_TARGET are set and
+DONE, ABORTED and REFUSED are cleared. It ends without DONE, or with ABORTED
+after a time-out. A switch whose training fails ends with REFUSED. A time-out
+of the request that returns a session to the old clock is an abort and asks
+for the old clock again, and a second time-out there is fatal. A
 switch to T (section 7.1) whose CAT_CTRL.NEEDS bit is set while any rank in
 use lacks its TRAINED flag for T first trains T. The switch is then carried
 out if training succeeded and refused otherwise. A START is refused, like a
@@ -1814,7 +1823,7 @@ At ``fsw_cat_commit`` the register block writes, for each channel, either the
 tap into CA_DELAY, the code into CAT_VREF and the width into CAT_WIDTH with
 TRAINED set and FAILED clear, or, for a failed rank, FAILED set and TRAINED
 clear together with FSW_CTRL.USABLE of the set point cleared. A software
-write of the same registers in the same cycle loses. ``cfg_tgt_vref_ca`` of
+write in the same cycle loses only the fields the commit writes. ``cfg_tgt_vref_ca`` of
 the target view carries CAT_VREF for each trained rank and the VREF_CA
 register otherwise, so switch step 1 writes trained codes. The session's CBT
 commands, slot writes and FSP_WR go on the direct path with traffic stopped,
