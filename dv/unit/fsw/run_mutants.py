@@ -2,22 +2,16 @@
 # =============================================================================
 # run_mutants.py : deliberate test bugs against the sequencer testbench
 # =============================================================================
-"""Each mutant is a deliberate test bug applied to a copy of the tree under the
-build folder, never to the product. A mutant is killed when the unit suite
-fails on it through an assertion or a testbench check; a build error does not
-count as a kill."""
+"""The deliberate test bugs of this bench, run by the shared runner in
+dv/mutants.py on copies of the tree."""
 
-import argparse
-import os
-import re
-import shutil
-import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE.parents[1]))
+
+import mutants  # noqa: E402
 
 MUTANTS = [
     ("short_guard", "rtl/pdm_fsw.v",
@@ -97,62 +91,12 @@ MUTANTS = [
 ]
 
 
-def run_one(mutant, jobs_root):
-    name, path, old, new, _ = mutant
-    work = jobs_root / name
-    if work.exists():
-        shutil.rmtree(work)
-    for part in ("rtl", "dv/checkers", "dv/unit/fsw"):
-        shutil.copytree(ROOT / part, work / part)
-    shutil.copy(ROOT / "dv" / "benchutil.py", work / "dv" / "benchutil.py")
-    target = work / path
-    text = target.read_text()
-    if text.count(old) != 1:
-        return name, "not applied", ""
-    target.write_text(text.replace(old, new))
-    env = dict(os.environ, PDM_BUILD_DIR=str(work / "build"))
+def run_one(mutant, work, tests):
     cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
            str(work / "dv" / "unit" / "fsw" / "test_fsw.py")]
-    proc = subprocess.run(cmd, cwd=work, env=env, capture_output=True, text=True, timeout=3600)
-    out = proc.stdout + proc.stderr
-    (work / "pytest.log").write_text(out)
-    if "ERROR at setup" in out or "ERROR collecting" in out:
-        return name, "build error", ""
-    if proc.returncode == 0:
-        return name, "survived", ""
-    return name, "killed", first_failure(out)
-
-
-def first_failure(out):
-    """Names the failing tests and the first assertion that fired."""
-    failed = [line.split("[")[1].split("]")[0] for line in out.splitlines()
-              if line.startswith("FAILED") and "[" in line]
-    cause = ""
-    for line in out.splitlines():
-        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
-        if match:
-            cause = match.group(1)
-            break
-    return ", ".join(failed) + (f" ({cause})" if cause else "")
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", default="")
-    parser.add_argument("--out", default="build/fsw/mutants")
-    args = parser.parse_args()
-    jobs_root = Path(args.out).resolve()
-    jobs_root.mkdir(parents=True, exist_ok=True)
-    chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda m: run_one(m, jobs_root), chosen))
-    print("| Deliberate test bug | Effect | Result | Failing tests |")
-    print("|---|---|---|---|")
-    for (name, _, _, _, effect), (_, result, failed) in zip(chosen, results):
-        print(f"| {name} | {effect} | {result} | {failed} |")
-    return 0 if all(r[1] == "killed" for r in results) else 1
+    return mutants.run_mutant(mutant, work, ("rtl", "dv/checkers", "dv/unit/fsw"), cmd,
+                              dict(PDM_BUILD_DIR=str(work / "build")))
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(mutants.main(MUTANTS, run_one, "build/fsw/mutants", jobs=2))

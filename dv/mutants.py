@@ -1,0 +1,105 @@
+# =============================================================================
+# mutants.py : shared runner of deliberate test bugs
+# =============================================================================
+"""A mutant is a deliberate test bug applied to a copy of the tree under the
+build folder, never to the product. It is killed when its unit suite fails on
+it through an assertion, a testbench check or the cycle watchdog. A build
+error or a mutant whose old text is not found once is no kill."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+
+
+def first_failure(out):
+    """Names the failing tests and the first assertion or testbench check."""
+    failed = [line.split("[")[1].split("]")[0] for line in out.splitlines()
+              if line.startswith("FAILED") and "[" in line]
+    cause = ""
+    for line in out.splitlines():
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line) or re.search(r"'(a_\w+)'", line)
+        if match:
+            cause = match.group(1)
+            break
+        if (line.startswith("E  ") or "ERROR    cocotb" in line) and "cycle" in line:
+            cause = "testbench: " + line.split("cycle", 1)[1].split(":", 1)[-1].strip()[:60]
+            break
+        if "watchdog" in line:
+            cause = "cycle watchdog"
+            break
+    return ", ".join(failed) + (f" ({cause})" if cause else "")
+
+
+def classify(out, returncode):
+    if "ERROR at setup" in out or "ERROR collecting" in out:
+        return "build error", ""
+    if returncode == 0:
+        return "survived", ""
+    return "killed", first_failure(out)
+
+
+def run_mutant(mutant, work, parts, command, env_extra):
+    """Copies the parts of the tree into work, applies the mutant there and
+    runs the command in it."""
+    name, path, old, new, _ = mutant
+    if work.exists():
+        shutil.rmtree(work)
+    for part in parts:
+        shutil.copytree(ROOT / part, work / part)
+    shutil.copy2(ROOT / "dv" / "benchutil.py", work / "dv" / "benchutil.py")
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return name, "not applied", ""
+    target.write_text(text.replace(old, new))
+    env = dict(os.environ, **env_extra)
+    proc = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True,
+                          timeout=3600)
+    out = proc.stdout + proc.stderr
+    (work / "pytest.log").write_text(out)
+    return (name,) + classify(out, proc.returncode)
+
+
+def main(mutants, run_one, default_out, jobs=2):
+    """Runs the chosen mutants, prints their table and fails unless every one
+    is killed. run_one(mutant, work, tests) returns (name, result, tests)."""
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=jobs)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--out", default=default_out)
+    parser.add_argument("--table", action="store_true", help="summarize existing logs only")
+    args = parser.parse_args()
+    jobs_root = Path(args.out).resolve()
+    jobs_root.mkdir(parents=True, exist_ok=True)
+    chosen = [m for m in mutants if not args.only or m[0] in args.only.split(",")]
+    if args.table:
+        results = []
+        for mutant in chosen:
+            log = jobs_root / mutant[0] / "pytest.log"
+            if log.exists():
+                out = log.read_text()
+                returncode = 0 if " passed" in out and "failed" not in out else 1
+                results.append((mutant[0],) + classify(out, returncode))
+            else:
+                results.append((mutant[0], "not run", ""))
+    else:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(
+                lambda m: run_one(m, jobs_root / m[0], args.tests), chosen))
+    print("| Deliberate test bug | Effect | Result | Failing tests |")
+    print("|---|---|---|---|")
+    for (name, _, _, _, effect), (_, result, failed) in zip(chosen, results):
+        print(f"| {name} | {effect} | {result} | {failed} |")
+    return 0 if all(r[1] == "killed" for r in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit("run the run_mutants.py of a unit bench")
