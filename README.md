@@ -119,7 +119,7 @@ The worst path starts and ends in the channel 0 pick, from the registered `pick_
 | Refresh unit case `test_quarter_rate_sp3_seeds` fails (xfail) | At 400 MT/s and the quarter refresh rate tPBR2PBR leaves one cycle of slack per REFPB. Against the bench's random stand-in traffic, seeds 23 and 26 drive the debt past POSTPONE 56 with URGENT 48. The top-level refresh cases peak at a debt of 53. |
 | Timing engine keeps an old tZQCAL across a reload | A ZQSTART issued shortly before a timing reload that raises tZQCAL leaves `tim_zql_ready` timed by the old value. The scheduler unit case `register_copy` showed it with one traffic pattern. |
 | Scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. The switching and training rules of the second design review are stated in the interface specification and their cases are in the verification plan. |
-| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc` and `dv/unit/dfi`) are run by hand and are not the release's 30-fault table. |
+| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
