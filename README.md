@@ -37,12 +37,12 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 | QoS arbitration with per-port minimum and aging | implemented |
 | 32-entry reordering scheduler with hazard tracking, batching, starvation bound | implemented |
 | Read-modify-write for partial writes | implemented |
-| Per-bank refresh, MR4 polling and derating, periodic ZQ | implemented |
+| Per-bank refresh with an all-bank fallback, MR4 polling and derating, periodic ZQ | implemented |
 | Register-triggered initialization into the boot set point | implemented |
-| APB registers, DECERR and ECC logs, interrupt | implemented |
+| APB registers, DECERR and ECC logs, switch status, interrupt | implemented |
 | Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
 | Background scrubber | not yet implemented |
-| Frequency switching between the four set points | not yet implemented |
+| Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training | not yet implemented |
 
 ## Build and test
@@ -82,6 +82,27 @@ write-backs.
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 78.3 % |
 | Page-hit read efficiency at 3200 MT/s | none | 99.4 % |
 
+The switch case `switch_every_pair` of `make test` walks all twelve ordered
+pairs of set points twice under traffic on all four ports. The blackout is
+counted on the PHY command ports from the last ACT, RD or WR before the FSP-OP
+writes to the first one after them, and the edges of it that fall outside the
+tFC interval after the last FSP-OP write must number at most 64 (the worst of
+the two walks is given). The test set points run at 3200, 1600, 800 and
+400 MT/s (SP0 to SP3) with tFC at 250 ns.
+
+| Blackout edges outside tFC, from \ to | SP0 | SP1 | SP2 | SP3 |
+|---|---|---|---|---|
+| SP0 | | 39 | 37 | 37 |
+| SP1 | 31 | | 30 | 31 |
+| SP2 | 31 | 26 | | 26 |
+| SP3 | 34 | 28 | 24 | |
+
+In `switch_refresh_late_before_blackout` the blackout reached at most 37
+edges outside tFC with at least 250 ns from the last REFPB to FSP-OP, and in
+`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 38
+against its limit of 64 per-bank intervals. Every refresh unit case, the
+400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
+
 The synthesis figures below were measured by `make synth` on this release, at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement and with no wire load.
 
 | Figure | Measured |
@@ -116,9 +137,11 @@ The worst path starts and ends in the channel 0 pick, from the registered `pick_
 
 | Item | Reason |
 |---|---|
-| Refresh unit case `test_quarter_rate_sp3_seeds` fails (xfail) | At 400 MT/s and the quarter refresh rate tPBR2PBR leaves one cycle of slack per REFPB. Against the bench's random stand-in traffic, seeds 23 and 26 drive the debt past POSTPONE 56 with URGENT 48. The top-level refresh cases peak at a debt of 53. |
-| Timing engine keeps an old tZQCAL across a reload | A ZQSTART issued shortly before a timing reload that raises tZQCAL leaves `tim_zql_ready` timed by the old value. The scheduler unit case `register_copy` showed it with one traffic pattern. |
-| Scrubber, frequency switching, CA training | Not yet implemented. The raw CA path idles, the CA delay taps are zero and `phy_freq_req` stays low. The switching and training rules of the second design review are stated in the interface specification and their cases are in the verification plan. |
+| Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every load. |
+| Scrubber, CA training | Not yet implemented. The raw CA path idles. The training rules of the design review are stated in the interface specification and their cases are in the verification plan. |
+| Switch checks the tests cannot make | The refresh debt at a switch request could not be raised above two by traffic, so a large debt at the request is not covered. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
+| Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
+| Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc` and `dv/unit/dfi`) are run by hand and are not the release's 30-fault table. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
