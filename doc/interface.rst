@@ -415,14 +415,15 @@ Switch sequence
 
 Software programs the target set point's registers, then writes FSW_CTRL with
 TARGET and REQ. The sequencer runs the steps below on both channels together.
-FSW_STATUS.BUSY is high from the request to its outcome, and STATUS.CUR_SP
-names the set point being clocked throughout.
+FSW_STATUS.BUSY (and STATUS.FSW_BUSY) reads high from the cycle after the
+request is written until its outcome, also for a request that is then
+refused, and STATUS.CUR_SP names the set point being clocked throughout.
 
 #. Slot write. With traffic running, for each rank in use: MRW FSP_WR selects
    the FSP slot that is not operating, then MRW of LATENCY, NWR, ODT_DQ,
    ODT_CA, VREF_DQ and VREF_CA writes the target's values into it. The slot is
-   recorded as invalid from its first MRW and as holding the target once the
-   last field of the last rank is written. The MRWs are interleaved with
+   recorded as invalid from the start of the step and as holding the target
+   once the last field of the last rank is written. The MRWs are interleaved with
    traffic and meet every rule of section 5.1.
 #. Refresh paydown. Refresh is pulled in until every rank in use of both
    channels is eight per-bank refreshes ahead of its ticks (section 5.3). New
@@ -1687,7 +1688,8 @@ top level. The sequencer and every channel output are registered.
    =======================  =====  =====  =========================================
 
 The port command (``fsw_seq_*``) is issued by ``pdm_refresh`` as a command
-with ``ref_cmd_urgent`` set, once the timing engine shows it legal
+with ``ref_cmd_urgent`` set, after any urgent refresh of either rank, once the
+timing engine shows it legal
 (``tim_prea_ready`` or ``tim_mr_ready`` of its rank) and no accepted command
 masks it, whether or not traffic is enabled. It is held until
 ``chan_seq_accept``, which is high in its accept cycle, and the sequencer

@@ -549,7 +549,14 @@ module pdm_refresh (
   assign pick_second_bank_s0 = rank_refab_s0[pick_second_s0] ? {PDM_BANK_W{1'b0}} :
       rank_bank_s0[pick_second_s0*PDM_BANK_W+:PDM_BANK_W];
 
-  // Port command, urgent refresh, ZQ, MRR, then refresh that yields to traffic
+  // Urgent refresh, port command, ZQ, MRR, then refresh that yields to traffic.
+  // The slot writes of a switch run beside traffic, so a rank near its limit
+  // is refreshed before them.
+  wire pick_ref_urgent_s0;
+
+  assign pick_ref_urgent_s0 = (rank_cand_s0[pick_first_s0] && rank_urgent_s0[pick_first_s0]) ||
+      (rank_cand_s0[pick_second_s0] && rank_urgent_s0[pick_second_s0]);
+
   always @(*) begin
     pick_valid_s0  = 1'b1;
     pick_port_s0   = 1'b0;
@@ -559,7 +566,7 @@ module pdm_refresh (
     pick_bank_s0   = pick_first_bank_s0;
     pick_mrf_s0    = {PDM_MRF_W{1'b0}};
     pick_mrv_s0    = {PDM_MRV_W{1'b0}};
-    if (port_cand_s0) begin
+    if (port_cand_s0 && !pick_ref_urgent_s0) begin
       pick_port_s0   = 1'b1;
       pick_urgent_s0 = 1'b1;
       pick_cmd_s0    = fsw_seq_cmd;

@@ -882,7 +882,7 @@ module pdm_regs (
         regs_rd_word[PDM_STATUS_CH1_IDLE] = chan_idle[1];
         regs_rd_word[PDM_STATUS_ECC_ON] = ecc_on;
         regs_rd_word[PDM_STATUS_ECC_BUSY] = ecc_busy;
-        regs_rd_word[PDM_STATUS_FSW_BUSY] = fsw_busy;
+        regs_rd_word[PDM_STATUS_FSW_BUSY] = fsw_busy || regs_fsw_req_q || regs_cat_start;
       end
       PDM_REG_IRQ_STATUS: regs_rd_word[PDM_IRQ_W-1:0] = regs_irq_status_q;
       PDM_REG_DECERR_ADDR: regs_rd_word = regs_decerr_addr_q;
@@ -907,8 +907,15 @@ module pdm_regs (
       PDM_REG_ECC_CE_INFO1: regs_rd_word = ecc_info_word(1);
       PDM_REG_ECC_UE_ADDR1: regs_rd_word = ecc_addr_word(3);
       PDM_REG_ECC_UE_INFO1: regs_rd_word = ecc_info_word(3);
-      PDM_REG_FSW_STATUS: regs_rd_word = fsw_status;
-      PDM_REG_CAT_STATUS: regs_rd_word[PDM_CAT_STATUS_W-1:0] = fsw_cat_status;
+      PDM_REG_FSW_STATUS: begin
+        regs_rd_word = fsw_status;
+        regs_rd_word[PDM_FSW_ST_BUSY] = fsw_status[PDM_FSW_ST_BUSY] || regs_fsw_req_q ||
+            regs_cat_start;
+      end
+      PDM_REG_CAT_STATUS: begin
+        regs_rd_word[PDM_CAT_STATUS_W-1:0] = fsw_cat_status;
+        regs_rd_word[PDM_CAT_ST_BUSY] = fsw_cat_status[PDM_CAT_ST_BUSY] || regs_cat_start;
+      end
       default: ;
     endcase
     if (regs_sp_hit) begin
