@@ -85,3 +85,15 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Stress: 200 random frequency switches under traffic (outside CI)
+# -----------------------------------------------------------------------------
+.PHONY: stress
+
+stress:
+	mkdir -p $(BUILD)
+	rm -f $(BUILD)/figures.txt
+	PDM_BUILD_DIR=$(abspath $(BUILD)) PYTHONPATH=$(abspath dv/tb) \
+	  $(PYTHON) -m pytest -q -ra -p no:cacheprovider dv/tb/tests/test_stress.py; \
+	  status=$$?; sort $(BUILD)/figures.txt; exit $$status

@@ -85,6 +85,11 @@ CASES = [
     ("test_ecc",        "ecc_mode_change_queued",                  [], None),
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
+    ("test_stress",     "stress_switch_short",                     [],
+     "FSW_STATUS.BUSY reads low in the APB read right after REQ"),
+    ("test_stress",     "stress_switch_short_ecc",                 [],
+     "BUSY low right after REQ, refresh debt past POSTPONE in a slot write "
+     "at SP3 with RATE_QUARTER"),
 ]
 
 # -----------------------------------------------------------------------------

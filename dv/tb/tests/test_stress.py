@@ -1,0 +1,894 @@
+# =============================================================================
+# test_stress.py : random frequency-switch stress under traffic
+# =============================================================================
+
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
+
+from pdm_tb import env as tb
+from pdm_tb import figures, spec
+from pdm_tb.env import TopEnv, run_random
+from pdm_tb.lpddr4x import FIELD_NAMES
+from pdm_tb.phy import FreqBehaviour
+
+# -----------------------------------------------------------------------------
+# Configuration
+# -----------------------------------------------------------------------------
+BOOT_SP    = 3
+RECOVERY   = spec.RECOVERY_SP
+TICK_NS    = spec.FSW_TICK_NS
+EDGE_LIMIT = spec.BLACKOUT_EDGES_LIMIT
+POINTS     = range(len(spec.SET_POINTS))
+
+FIELD = {name: code for code, name in enumerate(FIELD_NAMES)}
+FSP_WR = FIELD["FSP_WR"]
+FSP_OP = FIELD["FSP_OP"]
+CA_DELAY_OFFSET = 0x3C
+SWITCH_IRQS = (tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_FATAL
+               | tb.IRQ_FSW_REFUSED)
+
+# Time-outs of the run. Twice ACK 4, READY 1, WITHDRAW 2 and tFC come to
+# 5.6 us, inside the 7.8 us that a blackout may last at the quarter refresh
+# rate. ACK 4 also covers a late ready, which holds back the next acknowledge.
+TIMEOUTS = {"mrw": 255, "paydown": 255, "ref_wait": 255, "drain": 255,
+            "ack": 4, "ready": 1, "withdraw": 2}
+
+# Injected faults and their weights
+FAULTS = [
+    ("none",          52),
+    ("zero_mrw",       4),
+    ("zero_paydown",   4),
+    ("zero_ref_wait",  4),
+    ("zero_drain",     6),
+    ("no_ack",         8),
+    ("no_ready",       8),
+    ("late_ready",     7),
+    ("wrong_tag",      7),
+]
+ZERO_FIELDS = {
+    "zero_mrw":      ("mrw",      tb.ABORT_STEP_MRW),
+    "zero_paydown":  ("paydown",  tb.ABORT_STEP_PAYDOWN),
+    "zero_ref_wait": ("ref_wait", tb.ABORT_STEP_REF_WAIT),
+    "zero_drain":    ("drain",    tb.ABORT_STEP_DRAIN),
+}
+HANDSHAKE_STEPS = {
+    "no_ack":     (tb.ABORT_STEP_ACK,   tb.ABORT_CAUSE_TIMEOUT),
+    "no_ready":   (tb.ABORT_STEP_READY, tb.ABORT_CAUSE_TIMEOUT),
+    "late_ready": (tb.ABORT_STEP_READY, tb.ABORT_CAUSE_TIMEOUT),
+    "wrong_tag":  (tb.ABORT_STEP_READY, tb.ABORT_CAUSE_TAG),
+}
+
+# MR4 device codes and weights: 4x, 2x, 1x, half, quarter, derate, hot
+MR4_CODES = [(1, 2), (2, 2), (3, 6), (4, 2), (5, 2), (6, 1), (7, 1)]
+
+# Ports 0 and 1 share a small preloaded region, ports 2 and 3 roam over
+# rows and banks. Every region lies below the ECC carve-out.
+REGIONS = [
+    (0x0A00_0000, 0x2000),
+    (0x0A00_0000, 0x0800),
+    (0x3450_0000, 0x4_0000),
+    (0x6100_0000, 0x2_0000),
+]
+PRELOAD = [(0x0A00_0000, 0x2000), (0x6100_0000, 0x1000)]
+
+
+def weighted(rng, table):
+    total = sum(weight for _, weight in table)
+    pick = rng.uniform(0, total)
+    for value, weight in table:
+        pick -= weight
+        if pick <= 0:
+            return value
+    return table[-1][0]
+
+
+def period_ns(sp):
+    return float(spec.SET_POINTS[sp]["period_ns"])
+
+
+def slot_write(target, slot, rank):
+    values = spec.mr_values(target)
+    return ([(FSP_WR, slot)]
+            + [(FIELD[name], values[name][rank]) for name in spec.MR_FIELDS])
+
+
+# -----------------------------------------------------------------------------
+# Stress bench
+# -----------------------------------------------------------------------------
+class Stress:
+    def __init__(self, dut, name, seed, switches, ecc):
+        self.dut = dut
+        self.name = name
+        self.switches = switches
+        self.ecc = ecc
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.env = TopEnv(dut, sp=BOOT_SP, seed=seed)
+        self.log = self.env.log
+        self.sp = BOOT_SP
+        self.slots = [(BOOT_SP, True), (None, False)]
+        self.op_slot = 0
+        self.commands = []
+        self.slot_started = Event()
+        self.problems = []
+        self.counts = Counter()
+        self.worst = {}
+        self.unbounded = 0
+        self.reported = False
+        self.tasks = []
+        self.device_errors = [0, 0]
+        self.model_errors = 0
+        self.ca_taps = []
+        taps = self.rng.sample(range(64), 16)
+        for sp in POINTS:
+            self.ca_taps.append(tuple(taps[4 * sp:4 * sp + 4]))
+
+    # -------------------------------------------------------------------------
+    # Bring-up
+    # -------------------------------------------------------------------------
+    async def bring_up(self, watchdog):
+        env = self.env
+        await env.start(watchdog)
+        for phy in env.phys:
+            phy.core.listeners.append(self._command)
+        await env.program()
+        for sp in POINTS:
+            word = 0
+            for index, tap in enumerate(self.ca_taps[sp]):
+                word |= tap << (8 * index)
+            base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
+            await env.write_reg(base + CA_DELAY_OFFSET, word)
+        await env.initialize()
+        await env.set_switch_timeouts(**TIMEOUTS)
+        await env.write_reg(tb.REG_IRQ_ENABLE, SWITCH_IRQS)
+        if self.ecc:
+            await env.set_ecc(True)
+        await self.check_running(BOOT_SP, "after initialization")
+        fields = tb.fsw_status_fields(await env.read_reg(tb.REG_FSW_STATUS))
+        self.check_slots(fields, "after initialization")
+        for base, span in PRELOAD:
+            await env.preload(base, span, 0)
+
+    def _command(self, channel, time, name, rank, mrf, mrv):
+        self.commands.append((time, channel, name, rank, mrf, mrv,
+                              self.env.freq.current_sp))
+        if name == "MRW" and mrf == FSP_WR:
+            self.slot_started.set()
+
+    # -------------------------------------------------------------------------
+    # Traffic
+    # -------------------------------------------------------------------------
+    def start_traffic(self):
+        for port, (base, span) in enumerate(REGIONS):
+            rng = random.Random(1000 * self.seed + port)
+            pause = [rng.choice((0.0, 0.0, 0.1, 0.3, 0.6)) for _ in range(5)]
+            self.env.ports[port].set_backpressure(rng, *pause)
+            self.tasks.append(cocotb.start_soon(run_random(
+                self.env, port, rng, 10 ** 9, base, span, limit=8, ids=4,
+                write_share=0.5, max_beats=32)))
+
+    async def stop_traffic(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+        await self.env.drain(limit=400_000)
+
+    # -------------------------------------------------------------------------
+    # Observation
+    # -------------------------------------------------------------------------
+    def now_ns(self):
+        return self.env.clock.now_ps() / 1000
+
+    def problem(self, text):
+        self.problems.append(f"seed {self.seed} {text}")
+        self.log.error("%s", text)
+
+    def expect(self, condition, text):
+        if not condition:
+            self.problem(text)
+        return condition
+
+    def ca_outputs(self):
+        dut = self.dut
+        return tuple(int(getattr(dut, f"phy{channel}_ca_delay{rank}").value)
+                     for channel in range(2) for rank in range(2))
+
+    async def check_running(self, sp, where):
+        env = self.env
+        status = await env.read_reg(tb.REG_STATUS)
+        current = (status >> tb.STATUS_CUR_SP_LSB) & 3
+        self.expect(current == sp, f"{where}: STATUS.CUR_SP {current}, expected {sp}")
+        self.expect(not status & tb.STATUS_FSW_BUSY,
+                    f"{where}: STATUS {status:#x} with FSW_BUSY after the outcome")
+        self.expect(env.freq.current_sp == sp,
+                    f"{where}: the PHY clocks SP{env.freq.current_sp}, expected SP{sp}")
+        self.expect(int(self.dut.phy_freq_req.value) == 0,
+                    f"{where}: phy_freq_req high after the outcome")
+        taps = self.ca_outputs()
+        self.expect(taps == self.ca_taps[sp],
+                    f"{where}: CA delay outputs {taps}, expected SP{sp} "
+                    f"{self.ca_taps[sp]}")
+
+    def check_slots(self, fields, where):
+        for slot in (0, 1):
+            sp, valid = self.slots[slot]
+            self.expect(fields[f"slot{slot}_valid"] == valid,
+                        f"{where}: SLOT{slot}_VALID {int(fields[f'slot{slot}_valid'])}, "
+                        f"expected {int(valid)}")
+            if valid and fields[f"slot{slot}_valid"]:
+                self.expect(fields[f"slot{slot}_sp"] == sp,
+                            f"{where}: SLOT{slot}_SP {fields[f'slot{slot}_sp']}, "
+                            f"expected {sp}")
+        self.expect(fields["op_slot"] == self.op_slot,
+                    f"{where}: OP_SLOT {fields['op_slot']}, expected {self.op_slot}")
+
+        # The devices must agree with the slot record
+        for channel, device in enumerate(self.env.devices):
+            for rank in range(device.rank_count):
+                operating = device.ranks[rank].fsp_op
+                self.expect(operating == self.op_slot,
+                            f"{where}: channel {channel} rank {rank} operates "
+                            f"slot {operating}, expected {self.op_slot}")
+                for slot in (0, 1):
+                    sp, valid = self.slots[slot]
+                    if valid:
+                        held = device.slot_holds(rank, slot)
+                        self.expect(held == sp,
+                                    f"{where}: channel {channel} rank {rank} slot "
+                                    f"{slot} holds SP{held}, expected SP{sp}")
+
+    async def take_irq(self, bits, where):
+        env = self.env
+        raised = await env.read_reg(tb.REG_IRQ_STATUS) & SWITCH_IRQS
+        self.expect(raised == bits, f"{where}: switch bits of IRQ_STATUS "
+                    f"{raised:#x}, expected {bits:#x}")
+        if bits:
+            self.expect(int(self.dut.irq.value) == 1,
+                        f"{where}: irq low with IRQ_STATUS {raised:#x} enabled")
+        await env.write_reg(tb.REG_IRQ_STATUS, SWITCH_IRQS)
+        await ClockCycles(self.dut.clk, 2)
+        self.expect(int(self.dut.irq.value) == 0, f"{where}: irq high after W1C")
+
+    def check_models(self, where):
+        """Attribute new model errors to the step that just ran."""
+        for channel, phy in enumerate(self.env.phys):
+            errors = phy.errors
+            if len(errors) > self.device_errors[channel]:
+                for text in errors[self.device_errors[channel]:][:3]:
+                    self.problem(f"{where}: {text}")
+                self.device_errors[channel] = len(errors)
+        model = self.env.model.errors
+        if len(model) > self.model_errors:
+            for text in model[self.model_errors:][:3]:
+                self.problem(f"{where}: reference model: {text}")
+            self.model_errors = len(model)
+        freq = self.env.freq.errors
+        if freq:
+            for text in freq[:3]:
+                self.problem(f"{where}: frequency model: {text}")
+            freq.clear()
+
+    def debts(self):
+        now = self.now_ns()
+        return [device.refresh_debt(rank, now) for device in self.env.devices
+                for rank in range(device.rank_count)]
+
+    # With a quarter rate the per-bank interval at SP3 is one cycle above
+    # tPBR2PBR, so refresh under traffic may not get eight ahead in time and
+    # a PAYDOWN time-out is then a legal outcome.
+    def quarter_rate(self, mr4_status):
+        return any(((mr4_status >> (4 * index)) & 7) >= 4 for index in range(4))
+
+    def transactions(self):
+        stats = self.env.model.stats
+        return stats["reads"] + stats["writes"]
+
+    def completed(self):
+        return sum(port.completed_reads + port.completed_writes
+                   for port in self.env.ports)
+
+    async def check_progress(self, where, cycles=4000):
+        """Traffic that is waiting must complete something after the outcome."""
+        start = self.completed()
+        for _ in range(cycles // 8):
+            if self.completed() != start:
+                return
+            if all(port.idle() for port in self.env.ports):
+                return
+            await ClockCycles(self.dut.clk, 8)
+        stuck = [port.outstanding() for port in self.env.ports]
+        self.problem(f"{where}: no AXI transaction completed in {cycles} cycles "
+                     f"after the outcome, (writes, reads) outstanding {stuck}")
+
+    def trim_commands(self):
+        cut = self.now_ns() - 2000
+        self.commands = [c for c in self.commands if c[0] >= cut]
+
+    # -------------------------------------------------------------------------
+    # Random choices
+    # -------------------------------------------------------------------------
+    def fast_behaviour(self):
+        return FreqBehaviour(ack_delay=self.rng.randint(1, 3),
+                             change_delay_ns=self.rng.randint(0, 30),
+                             ready_delay_ns=self.rng.randint(10, 60))
+
+    # A slow ready still lands before the READY time-out of more than
+    # 256 ns from the acknowledge, but may end the handshake after tFC.
+    def slow_behaviour(self):
+        change = self.rng.randint(0, 40)
+        return FreqBehaviour(ack_delay=self.rng.randint(1, 4),
+                             change_delay_ns=change,
+                             ready_delay_ns=self.rng.randint(150, 220) - change)
+
+    def fault_behaviour(self, fault, old):
+        rng = self.rng
+        if fault == "no_ack":
+            return FreqBehaviour(ack=False)
+        if fault == "no_ready":
+            return FreqBehaviour(ack_delay=rng.randint(1, 4),
+                                 change=rng.random() < 0.6,
+                                 change_delay_ns=rng.randint(0, 40),
+                                 ready=False)
+        if fault == "late_ready":
+            return FreqBehaviour(ack_delay=rng.randint(1, 4),
+                                 late_ready_ns=rng.randint(0, 300),
+                                 ready_delay_ns=rng.randint(10, 60))
+
+        # The PHY stays on the old clock and reports it, which is the only
+        # other tag that the PHY side of the handshake allows.
+        return FreqBehaviour(ack_delay=rng.randint(1, 4), tag=old,
+                             change_delay_ns=rng.randint(0, 40),
+                             ready_delay_ns=rng.randint(10, 60))
+
+    # -------------------------------------------------------------------------
+    # Side injections during a switch
+    # -------------------------------------------------------------------------
+    async def refuse_while_busy(self, when, state):
+        dut = self.dut
+        if when == "early":
+            await ClockCycles(dut.clk, self.rng.randint(2, 12))
+        elif when == "slot":
+            await self.slot_started.wait()
+        else:
+            await RisingEdge(dut.phy_freq_req)
+        other = self.rng.choice(list(POINTS))
+        state["started"] = True
+        await self.env.request_switch(other)
+        state["done"] = True
+
+    async def heat_mid_switch(self, when, state):
+        if when == "ack":
+            await RisingEdge(self.dut.phy_freq_ack)
+        else:
+            await Timer(self.rng.randint(0, 1500), unit="ns")
+        code = weighted(self.rng, MR4_CODES)
+        channel = self.rng.choice((None, 0, 1))
+        self.env.set_temperature(code, channel=channel)
+        state["code"] = code
+
+    def weather(self):
+        code = weighted(self.rng, MR4_CODES)
+        channel = self.rng.choice((None, 0, 1))
+        rank = self.rng.choice((None, 0, 1))
+        self.env.set_temperature(code, channel=channel, rank=rank)
+        self.counts["mr4_changes"] += 1
+
+    # -------------------------------------------------------------------------
+    # One switch
+    # -------------------------------------------------------------------------
+    async def switch(self, index, target=None, fault=None, behaviour=None):
+        env = self.env
+        rng = self.rng
+        old = self.sp
+        if target is None:
+            target = rng.choice([sp for sp in POINTS if sp != old])
+        if fault is None:
+            fault = weighted(rng, FAULTS)
+        slot = 1 - self.op_slot
+        where = f"switch {index} SP{old} to SP{target} {fault}"
+
+        if fault in ZERO_FIELDS:
+            field, _ = ZERO_FIELDS[fault]
+            await env.set_switch_timeouts(**dict(TIMEOUTS, **{field: 0}))
+        if behaviour is None:
+            if fault in HANDSHAKE_STEPS:
+                behaviour = self.fault_behaviour(fault, old)
+            elif rng.random() < 0.2:
+                behaviour = self.slow_behaviour()
+            else:
+                behaviour = self.fast_behaviour()
+        env.freq.queue.clear()
+        env.freq.plan(behaviour)
+
+        self.trim_commands()
+        self.slot_started.clear()
+        first_command = len(self.commands)
+        first_request = len(env.freq.records)
+        first_blackout = len(env.blackouts)
+
+        self.log.info("%s: request, device refresh debts %s", where, self.debts())
+        await env.request_switch(target)
+        t_written = self.now_ns()
+
+        side = []
+        busy = {}
+        if rng.random() < 0.12:
+            choices = ["early", "slot"]
+            if fault not in ZERO_FIELDS:
+                choices.append("handshake")
+            busy["when"] = rng.choice(choices)
+            side.append(cocotb.start_soon(self.refuse_while_busy(busy["when"], busy)))
+        heat = {}
+        if rng.random() < 0.15:
+            heat["when"] = "ack" if fault not in ZERO_FIELDS and rng.random() < 0.5 \
+                else "time"
+            side.append(cocotb.start_soon(self.heat_mid_switch(heat["when"], heat)))
+
+        # Counted apart from the other problems so that it cannot hide them
+        first = await env.read_reg(tb.REG_FSW_STATUS)
+        if not first & tb.FSW_BUSY:
+            later = await env.read_reg(tb.REG_FSW_STATUS)
+            self.log.error("%s: FSW_STATUS %#010x in the APB read right after "
+                           "the request, %#010x in the next", where, first, later)
+            self.counts["busy_low_after_request"] += 1
+        word = await env.wait_switch(limit=200_000, poll=8)
+        if busy.get("started") and not busy.get("done"):
+            self.problem(f"{where}: the second request was still being written "
+                         "at the outcome")
+            await side[0]
+        for task in side:
+            if not task.done():
+                task.cancel()
+        if "code" in heat:
+            self.counts["mr4_mid_switch"] += 1
+        fields = tb.fsw_status_fields(word)
+        if fields["fatal"]:
+            raise AssertionError(f"seed {self.seed} {where}: FATAL, FSW_STATUS "
+                                 f"{word:#010x}, step {fields['fatal_step']}")
+
+        refused = busy.get("done", False)
+        if refused:
+            self.counts["refused_busy"] += 1
+        commands = self.commands[first_command:]
+        records = env.freq.records[first_request:]
+        blackouts = env.blackouts[first_blackout:]
+        info = {"old": old, "target": target, "slot": slot, "fault": fault,
+                "behaviour": behaviour, "t_written": t_written,
+                "commands": commands,
+                "records": records, "blackouts": blackouts, "where": where,
+                "word": word,
+                "mr4_status": await env.read_reg(tb.REG_MR4_STATUS)}
+
+        # Status common to every outcome
+        self.expect(fields["last_target"] == target,
+                    f"{where}: LAST_TARGET {fields['last_target']}")
+        self.expect(fields["refused"] == refused,
+                    f"{where}: REFUSED {int(fields['refused'])}, a refused request "
+                    f"{'was' if refused else 'was not'} made while busy")
+        self.expect(fields["done"] != fields["aborted"],
+                    f"{where}: FSW_STATUS {word:#010x}, expected DONE or ABORTED")
+
+        if fields["done"]:
+            await self.check_done(fields, info)
+        elif fields["aborted"]:
+            self.check_aborted(fields, info)
+        irq = tb.IRQ_FSW_DONE if fields["done"] else tb.IRQ_FSW_ABORT
+        await self.take_irq(irq | (tb.IRQ_FSW_REFUSED if refused else 0), where)
+        await self.check_running(self.sp, where)
+        self.check_slots(fields, where)
+
+        if fault in ZERO_FIELDS:
+            await env.set_switch_timeouts(**TIMEOUTS)
+        env.freq.queue.clear()
+        await self.check_progress(where)
+        self.check_models(where)
+
+    # -------------------------------------------------------------------------
+    # Outcome checks
+    # -------------------------------------------------------------------------
+    def mrws(self, commands, channel, rank):
+        return [c for c in commands
+                if c[2] == "MRW" and c[1] == channel and c[3] == rank]
+
+    def ranks(self):
+        return [(channel, rank) for channel, device in enumerate(self.env.devices)
+                for rank in range(device.rank_count)]
+
+    def quiet(self, commands, start, end, where, allow_fspop):
+        for time, channel, name, rank, mrf, _, _ in commands:
+            if not start < time < end:
+                continue
+            if allow_fspop and name == "MRW" and mrf == FSP_OP:
+                continue
+            self.problem(f"{where}: {name} to channel {channel} rank {rank} at "
+                         f"{time:.1f} ns, inside the quiet window {start:.1f} "
+                         f"to {end:.1f} ns")
+            return
+
+    def slot_time(self, info):
+        """ns from the request to the last slot MRW, as a lower bound."""
+        times = [c[0] for c in info["commands"]
+                 if c[2] == "MRW" and c[4] != FSP_OP]
+        return (max(times) - info["t_written"]) if times else None
+
+    async def check_done(self, fields, info):
+        old, target, slot = info["old"], info["target"], info["slot"]
+        where = info["where"]
+        fault = info["fault"]
+        commands = info["commands"]
+        self.counts["done"] += 1
+        self.sp = target
+        self.op_slot = slot
+        self.slots[slot] = (target, True)
+        if fault in HANDSHAKE_STEPS:
+            self.problem(f"{where}: DONE although the PHY handshake failed, "
+                         f"{info['behaviour']}")
+        if fault == "zero_mrw":
+            # A zero field times out at the first tick, so a slot write that
+            # completed must have fitted inside one tick
+            span = self.slot_time(info)
+            slack = 4 * period_ns(old)
+            self.expect(span is not None and span <= TICK_NS + slack,
+                        f"{where}: DONE with MRW time-out 0 after a slot write "
+                        f"of {span} ns")
+        if fault in ZERO_FIELDS:
+            self.counts[f"{fault}_done"] += 1
+
+        # Slot write and FSP-OP at the old clock
+        for channel, rank in self.ranks():
+            seen = self.mrws(commands, channel, rank)
+            pairs = [(c[4], c[5]) for c in seen]
+            want = slot_write(target, slot, rank) + [(FSP_OP, slot)]
+            label = f"{where}: channel {channel} rank {rank}"
+            self.expect(pairs == want, f"{label} MRWs {pairs}, expected {want}")
+            clocks = {c[6] for c in seen}
+            self.expect(clocks <= {old}, f"{label} MRWs sent at SP{sorted(clocks)}")
+
+        # Handshake
+        requested = [r["sp"] for r in info["records"]]
+        self.expect(requested == [target],
+                    f"{where}: frequency requests {requested}, expected [{target}]")
+        record = info["records"][0] if info["records"] else None
+
+        # No command from the first FSP-OP write until tFC and the ready
+        fspops = [c[0] for c in commands if c[2] == "MRW" and c[4] == FSP_OP]
+        if fspops and record is not None and record["t_ready"] is not None:
+            end = max(max(fspops) + float(spec.tfc_ns(target)), record["t_ready"])
+            self.quiet(commands, min(fspops), end, where, allow_fspop=True)
+
+        # Blackout
+        blackouts = info["blackouts"]
+        if not self.expect(len(blackouts) == 1,
+                           f"{where}: {len(blackouts)} blackout records"):
+            return
+        meter = blackouts[0]
+        for _ in range(500):
+            if meter["t_end"] is not None:
+                break
+            await ClockCycles(self.dut.clk, 8)
+        self.expect((meter["old_sp"], meter["new_sp"]) == (old, target),
+                    f"{where}: blackout record SP{meter['old_sp']} to "
+                    f"SP{meter['new_sp']}")
+        edges = meter["edges_outside_tfc"]
+        if not self.expect(edges is not None, f"{where}: no ACT, RD or WR in "
+                           f"4,000 cycles after the resume, {meter}"):
+            return
+        within = record is not None and record["t_ready"] is not None and \
+            record["t_ready"] <= meter["t_fspop"] + meter["tfc_ns"]
+        if within:
+            pair = (old, target)
+            self.worst[pair] = max(edges, self.worst.get(pair, 0))
+            self.expect(edges <= EDGE_LIMIT,
+                        f"{where}: {edges} blackout edges outside tFC, limit "
+                        f"{EDGE_LIMIT}, handshake {info['behaviour']}")
+        else:
+            self.unbounded += 1
+        self.log.info("%s: DONE, %s of %s blackout edges outside tFC%s", where,
+                      edges, meter["edges_total"],
+                      "" if within else " (handshake past tFC)")
+
+    def check_aborted(self, fields, info):
+        old, target, slot = info["old"], info["target"], info["slot"]
+        where = info["where"]
+        fault = info["fault"]
+        commands = info["commands"]
+        step, cause = fields["abort_step"], fields["abort_cause"]
+        moved = [c for c in commands
+                 if c[2] == "MRW" and c[4] == FSP_OP and c[5] == slot]
+        after = bool(moved)
+        self.counts[f"aborted_step{step}_{'after' if after else 'before'}"] += 1
+        self.counts["aborted"] += 1
+
+        # The injected fault decides the step, and only a fault may abort
+        if fault in HANDSHAKE_STEPS:
+            want = HANDSHAKE_STEPS[fault]
+        elif fault in ZERO_FIELDS:
+            want = (ZERO_FIELDS[fault][1], tb.ABORT_CAUSE_TIMEOUT)
+            self.counts[f"{fault}_aborted"] += 1
+        else:
+            want = None
+        early = want is None or want[0] > tb.ABORT_STEP_PAYDOWN
+        if early and step == tb.ABORT_STEP_PAYDOWN and \
+                self.quarter_rate(info["mr4_status"]):
+            self.counts["paydown_quarter_rate"] += 1
+            if want is not None:
+                self.counts["faults_not_reached"] += 1
+            self.log.warning("%s: PAYDOWN timed out at a quarter refresh rate, "
+                             "MR4_STATUS %#06x, device refresh debts %s", where,
+                             info["mr4_status"], self.debts())
+        elif want is None:
+            self.problem(f"{where}: ABORTED at step {step} cause {cause} with "
+                         f"no fault injected, handshake {info['behaviour']}, "
+                         f"device refresh debts {self.debts()}, MR4_STATUS "
+                         f"{info['mr4_status']:#06x}")
+        else:
+            self.expect((step, cause) == want,
+                        f"{where}: ABORT_STEP {step} ABORT_CAUSE {cause}, "
+                        f"expected {want[0]} and {want[1]}")
+        if step != tb.ABORT_STEP_DRAIN:
+            self.expect(after == (step > tb.ABORT_STEP_DRAIN),
+                        f"{where}: abort at step {step} with "
+                        f"{'an' if after else 'no'} FSP-OP write to the new slot")
+
+        # Time-out windows of the failing handshake step
+        records = info["records"]
+        if fault in HANDSHAKE_STEPS and records:
+            self.check_window(fault, records[0], old, target, where)
+        if fault == "zero_mrw" and step == tb.ABORT_STEP_MRW:
+            span = self.slot_time(info)
+            slack = 4 * period_ns(old)
+            self.expect(span is None or span <= TICK_NS + slack,
+                        f"{where}: slot MRWs ran {span} ns after the request, "
+                        f"past the first tick of a zero MRW time-out")
+
+        # Slot writes
+        written = {}
+        for channel, rank in self.ranks():
+            seen = self.mrws(commands, channel, rank)
+            pairs = [(c[4], c[5]) for c in seen]
+            want_slot = slot_write(target, slot, rank)
+            label = f"{where}: channel {channel} rank {rank}"
+            written[channel, rank] = min(len(pairs), len(want_slot))
+            if not after:
+                self.expect(pairs == want_slot[:len(pairs)],
+                            f"{label} MRWs {pairs}, expected a prefix of {want_slot}")
+                continue
+            tail = pairs[len(want_slot):]
+            self.expect(pairs[:len(want_slot)] == want_slot,
+                        f"{label} slot MRWs {pairs[:len(want_slot)]}, "
+                        f"expected {want_slot}")
+            self.expect(tail in ([(FSP_OP, slot), (FSP_OP, 1 - slot)],
+                                 [(FSP_OP, 1 - slot)]),
+                        f"{label} FSP-OP MRWs {tail}, expected a write-back "
+                        f"to slot {1 - slot}")
+            for command in seen[len(want_slot):]:
+                back = command[5] == 1 - slot
+                clock = RECOVERY if back else old
+                self.expect(command[6] == clock,
+                            f"{label} FSP_OP={command[5]} at {command[0]:.1f} ns "
+                            f"sent at SP{command[6]}, expected SP{clock}")
+        complete = all(count == len(slot_write(target, slot, 0))
+                       for count in written.values())
+        if step > tb.ABORT_STEP_MRW:
+            self.expect(complete, f"{where}: slot MRWs per rank "
+                        f"{sorted(written.values())} before a step {step} abort")
+        if complete:
+            self.slots[slot] = (target, True)
+        elif any(written.values()):
+            self.slots[slot] = (None, False)
+
+        # Requests and quiet windows
+        requested = [r["sp"] for r in records]
+        if not after:
+            self.expect(requested == [], f"{where}: frequency requests {requested} "
+                        "in an abort before FSP-OP")
+            self.expect(info["blackouts"] == [],
+                        f"{where}: FSP-OP changes {info['blackouts']}")
+        else:
+            still = fault in ("no_ack", "wrong_tag") or step == tb.ABORT_STEP_DRAIN
+            want = [target] if step > tb.ABORT_STEP_DRAIN else []
+            if not (old == RECOVERY and still):
+                want.append(RECOVERY)
+            if old != RECOVERY:
+                want.append(old)
+            self.expect(requested == want,
+                        f"{where}: frequency requests {requested}, expected {want}")
+            backs = [c[0] for c in commands
+                     if c[2] == "MRW" and c[4] == FSP_OP and c[5] == 1 - slot]
+            readies = [r["t_ready"] for r in records[1:] if r["t_ready"] is not None]
+            if backs:
+                end = max([max(backs) + float(spec.tfc_ns(RECOVERY))] + readies)
+                self.quiet(commands, min(c[0] for c in moved), end, where,
+                           allow_fspop=True)
+        self.log.info("%s: ABORTED at step %d cause %d, FSW_STATUS %#010x, "
+                      "requests %s, slot MRWs per rank %s", where, step, cause,
+                      info["word"], requested, sorted(written.values()))
+
+    def check_window(self, fault, record, old, target, where):
+        """Withdrawal inside the window that the failing field gives."""
+        if record["t_withdraw"] is None:
+            self.problem(f"{where}: request never withdrawn {record}")
+            return
+        slack = 4 * max(period_ns(old), period_ns(target))
+        if fault == "no_ack":
+            field = TIMEOUTS["ack"]
+            span = record["t_withdraw"] - record["t_req"]
+            high = TICK_NS * (field + 1) + slack
+        else:
+            field = TIMEOUTS["ready"]
+            if record["t_ack"] is None:
+                self.problem(f"{where}: request not acknowledged {record}")
+                return
+
+            # The time base counts the shorter period from the acknowledge,
+            # so a slow clock in that window stretches the time-out.
+            stretch = max(period_ns(old), period_ns(target)) / \
+                min(period_ns(old), period_ns(target))
+            span = record["t_withdraw"] - record["t_ack"]
+            high = TICK_NS * (field + 1) * stretch + slack
+        low = TICK_NS * field - slack
+        self.expect(low < span <= high,
+                    f"{where}: request withdrawn {span:.1f} ns into the step, "
+                    f"field {field} allows {low:.1f} to {high:.1f} ns")
+
+    # -------------------------------------------------------------------------
+    # Requests that must be refused or finish at once
+    # -------------------------------------------------------------------------
+    async def refuse_unusable(self, index):
+        env = self.env
+        target = self.rng.choice([sp for sp in POINTS if sp != self.sp])
+        where = f"request {index} for unusable SP{target}"
+        before = await env.read_reg(tb.REG_FSW_STATUS)
+        first_command = len(self.commands)
+        first_request = len(env.freq.records)
+        await env.set_usable(0xF & ~(1 << target))
+        await env.request_switch(target)
+        await ClockCycles(self.dut.clk, 40)
+        word = await env.read_reg(tb.REG_FSW_STATUS)
+        self.expect(word == before | tb.FSW_REFUSED,
+                    f"{where}: FSW_STATUS {word:#010x}, expected "
+                    f"{before | tb.FSW_REFUSED:#010x}")
+        await self.take_irq(tb.IRQ_FSW_REFUSED, where)
+        mrws = [c for c in self.commands[first_command:] if c[2] == "MRW"]
+        self.expect(not mrws, f"{where}: MRWs {mrws[:3]} after a refused request")
+        self.expect(len(env.freq.records) == first_request,
+                    f"{where}: a refused request reached the PHY")
+        await env.set_usable(0xF)
+        await self.check_running(self.sp, where)
+        self.counts["refused_unusable"] += 1
+
+    async def same_point(self, index):
+        env = self.env
+        where = f"request {index} for the running SP{self.sp}"
+        first_command = len(self.commands)
+        first_request = len(env.freq.records)
+        await env.request_switch(self.sp)
+
+        # The status lags the request by a few cycles, which the switch
+        # path already reports, so this read waits for it to settle.
+        await ClockCycles(self.dut.clk, 8)
+        word = await env.wait_switch(limit=20_000, poll=4)
+        fields = tb.fsw_status_fields(word)
+        self.expect(fields["done"] and not (fields["aborted"] or fields["refused"])
+                    and fields["last_target"] == self.sp,
+                    f"{where}: FSW_STATUS {word:#010x}")
+        await self.take_irq(tb.IRQ_FSW_DONE, where)
+        mrws = [c for c in self.commands[first_command:] if c[2] == "MRW"]
+        self.expect(not mrws, f"{where}: MRWs {mrws[:3]}")
+        self.expect(len(env.freq.records) == first_request,
+                    f"{where}: a request for the running set point reached the PHY")
+        self.check_slots(fields, where)
+        self.counts["same_point"] += 1
+
+    # -------------------------------------------------------------------------
+    # Run and figures
+    # -------------------------------------------------------------------------
+    async def run(self):
+        rng = self.rng
+        self.start_traffic()
+        await Timer(2000, unit="ns")
+        index = 0
+        while self.counts["switches"] < self.switches:
+            await Timer(rng.randint(300, 3000), unit="ns")
+            if rng.random() < 0.2:
+                self.weather()
+            pick = rng.random()
+            if pick < 0.05:
+                await self.refuse_unusable(index)
+            elif pick < 0.08:
+                await self.same_point(index)
+            else:
+                await self.switch(index)
+                self.counts["switches"] += 1
+                self.log.info("progress: %d switches, %d done, %d aborted, %d "
+                              "problems, %d transactions", self.counts["switches"],
+                              self.counts["done"], self.counts["aborted"],
+                              len(self.problems), self.transactions())
+            index += 1
+        await Timer(3000, unit="ns")
+        await self.stop_traffic()
+        self.check_models("end of run")
+
+    def report_figures(self):
+        if self.reported:
+            return
+        self.reported = True
+        stats = self.env.model.stats
+        prefix = self.name
+        lines = [f"{prefix}_switches={self.counts['switches']}",
+                 f"{prefix}_done={self.counts['done']}",
+                 f"{prefix}_aborted={self.counts['aborted']}"]
+        for step in range(1, 7):
+            for side in ("before", "after"):
+                count = self.counts[f"aborted_step{step}_{side}"]
+                if count:
+                    lines.append(f"{prefix}_aborts_step{step}_{side}_fspop={count}")
+        for name in ("refused_busy", "refused_unusable", "same_point",
+                     "mr4_changes", "mr4_mid_switch", "paydown_quarter_rate",
+                     "faults_not_reached", "busy_low_after_request"):
+            lines.append(f"{prefix}_{name}={self.counts[name]}")
+        for fault in ZERO_FIELDS:
+            for outcome in ("aborted", "done"):
+                lines.append(f"{prefix}_{fault}_{outcome}="
+                             f"{self.counts[fault + '_' + outcome]}")
+        for (old, new), edges in sorted(self.worst.items()):
+            lines.append(f"{prefix}_blackout_sp{old}_sp{new}_worst_edges_outside_tfc"
+                         f"={edges}")
+        lines.append(f"{prefix}_done_past_tfc_unbounded={self.unbounded}")
+        lines.append(f"{prefix}_transactions_checked={self.transactions()}")
+        lines.append(f"{prefix}_lines_checked={stats['lines_checked']}")
+        for line in lines:
+            figures.report(line)
+
+    async def finish(self):
+        self.report_figures()
+        await self.env.finish(drain=False)
+        late = self.counts["busy_low_after_request"]
+        assert not (late or self.problems), (
+            f"FSW_STATUS.BUSY low in the read right after {late} of "
+            f"{self.counts['switches']} requests; {len(self.problems)} other "
+            "problems: " + "; ".join(self.problems[:8]))
+
+
+async def stress(dut, name, seed, switches, ecc):
+    bench = Stress(dut, name, seed, switches, ecc)
+
+    # A bound checker that fires stops the simulator, and the figures of the
+    # switches made so far are still recorded when the test is torn down.
+    try:
+        await bench.bring_up(watchdog=200_000 + 40_000 * switches)
+        await bench.run()
+        await bench.finish()
+    finally:
+        bench.report_figures()
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def stress_switch_short(dut):
+    await stress(dut, "stress_switch_short", seed=501, switches=60, ecc=False)
+
+
+@cocotb.test()
+async def stress_switch_short_ecc(dut):
+    await stress(dut, "stress_switch_short_ecc", seed=502, switches=60, ecc=True)
+
+
+@cocotb.test()
+async def stress_switch_long(dut):
+    await stress(dut, "stress_switch_long", seed=503, switches=200, ecc=True)
+
+
+# -----------------------------------------------------------------------------
+# Long run, started by make stress outside the simulator
+# -----------------------------------------------------------------------------
+if not cocotb.is_simulation:
+    from test_top import run_top, runner  # noqa: F401
+
+    def test_stress_long(runner):  # noqa: F811
+        run_top(runner, ("test_stress", "stress_switch_long", [], None))
