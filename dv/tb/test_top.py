@@ -106,6 +106,8 @@ CASES = [
     ("test_switch",     "switch_hot_long_ack_to_ready",            [], None),
     ("test_switch",     "switch_refresh_late_before_blackout",     [], None),
     ("test_switch",     "switch_refusals",                         [], None),
+    ("test_stress",     "stress_switch_short",                     [], None),
+    ("test_stress",     "stress_switch_short_ecc",                 [], None),
 ]
 
 # -----------------------------------------------------------------------------
