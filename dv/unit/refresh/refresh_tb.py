@@ -855,7 +855,7 @@ class RefreshEnv:
                 self.error("command to rank 1 with one rank")
             if ref_cmd != MRW and out["mrv"] != 0:
                 self.error(f"command {ref_cmd} carries MRW value {out['mrv']:#x}")
-            self.check_own_over_port()
+            self.check_own_over_port(ref_cmd, ref_urgent)
         if ref_cmd == REFPB:
             if not cfg.ref_en:
                 self.error("REFPB with refresh disabled")
@@ -961,11 +961,13 @@ class RefreshEnv:
         if inp["hold"]:
             self.stats["port_held"] += 1
 
-    def check_own_over_port(self):
+    def check_own_over_port(self, ref_cmd, ref_urgent):
         # The own command now presented was picked two cycles ago, which is
         # wrong if the pending port command could have been picked then: valid
         # and ready, and unmasked by the accepts of that cycle and the one
-        # before.
+        # before. Only an urgent refresh goes ahead of a port command.
+        if ref_urgent and ref_cmd in (REFPB, REFAB):
+            return
         decided = self.past(DECIDE_DELAY)
         before = self.past(DECIDE_DELAY + 1)
         if decided is None or before is None:
