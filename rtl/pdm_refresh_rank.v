@@ -169,10 +169,13 @@ module pdm_refresh_rank #(
   assign refab_want = rank_running && !fsw_ref_hold &&
       ((debt_q >= ref_refab_level) || fsw_pullin_req) && (debt_q >= DEBT_REFAB);
 
+  // A REFPB still in the pick pipeline when the state is entered can take the
+  // debt below eight, so the state also ends there and the REFAB candidate
+  // checks the debt again.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refab_mode_q <= 1'b0;
-    end else if (!rank_running || fsw_ref_hold || acc_own_refab) begin
+    end else if (!rank_running || fsw_ref_hold || acc_own_refab || (debt_q < DEBT_REFAB)) begin
       refab_mode_q <= 1'b0;
     end else if (refab_want) begin
       refab_mode_q <= 1'b1;
@@ -275,7 +278,8 @@ module pdm_refresh_rank #(
   // The timing engine's REFAB ready covers the rank's closed banks and rank
   // timers only, so every bank's REFPB ready is required as well for tRPpb
   // and tRFCpb of each bank.
-  assign refab_cand = refab_mode_q && tim_refab_ready && (&tim_refpb_ready) && !mask_any_s0;
+  assign refab_cand = refab_mode_q && (debt_q >= DEBT_REFAB) && tim_refab_ready &&
+      (&tim_refpb_ready) && !mask_any_s0;
 
   assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && (refpb_cand || refab_cand);
   assign rank_refab_s0 = refab_mode_q;

@@ -137,7 +137,8 @@ class RefreshModel:
 
     A rank whose debt is at least zero and within REFAB_MARGIN of POSTPONE, or
     at least zero during a pull-in, holds every bank from the next cycle until
-    its REFAB is accepted. The refresh hold-off ends that state.
+    its REFAB is accepted or the debt falls below zero. The refresh hold-off
+    ends that state.
     """
 
     def __init__(self, cfg):
@@ -215,7 +216,8 @@ class RefreshModel:
         for rank in range(2):
             refab_accepted = (accepted is not None and accepted[0] == REFAB
                               and accepted[1] == rank)
-            if not self.running(rank) or inp["hold"] or refab_accepted:
+            if (not self.running(rank) or inp["hold"] or refab_accepted
+                    or self.debt[rank] < 0):
                 self.refab_mode[rank] = False
             elif ((self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"])
                   and self.debt[rank] >= 0):
