@@ -14,6 +14,8 @@ from pdm_tb.phy import COMMAND_CODES, FreqBehaviour, PhyModel
 FIELD = {name: code for code, name in enumerate(FIELD_NAMES)}
 COMMAND_FIELDS = ("cmd_rank", "cmd_bank", "cmd_row", "cmd_col", "cmd_mrf",
                   "cmd_mrv")
+CA_FIELDS = ("ca_valid", "ca_rank", "ca_pattern", "ca_vref", "ca_delay0",
+             "ca_delay1")
 
 
 # -----------------------------------------------------------------------------
@@ -44,7 +46,7 @@ class Bench:
         dut.seq_sp.value = self.sp
         for channel in range(2):
             for name in ("cmd_valid", "cmd", "wr_valid", "wr_data", "reset_n",
-                         "cke") + COMMAND_FIELDS:
+                         "cke") + COMMAND_FIELDS + CA_FIELDS:
                 self.port(channel, name).value = 0
         await Timer(self.clock.period_ps // 4, unit="ps")
         dut.rst_n.value = 0

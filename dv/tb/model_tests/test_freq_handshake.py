@@ -42,6 +42,12 @@ SWITCH_CASES = [
     "switch_long_handshake_hot_owes_refresh",
 ]
 
+CBT_CASES = [
+    "cbt_session_through_the_phy",
+    "cbt_pattern_inside_the_handshake_fails",
+    "cbt_pattern_without_cbt_is_not_answered",
+]
+
 
 # Workers share one build folder, so the build is serialized with a lock
 @pytest.fixture(scope="module")
@@ -83,3 +89,8 @@ def test_freq(runner, name):
 @pytest.mark.parametrize("name", SWITCH_CASES)
 def test_switch(runner, name):
     run_stub(runner, "switch_cases", name)
+
+
+@pytest.mark.parametrize("name", CBT_CASES)
+def test_cbt(runner, name):
+    run_stub(runner, "cbt_cases", name)

@@ -59,7 +59,7 @@ class Eye:
         reach = 16 * self.half_width - abs(offset) * self.slope
         return reach - abs(16 * (tap - self.tc) - offset * self.shear)
 
-    def inside(self, tap, code):
+    def inside(self, tap, code, sequence=0):
         return self.margin(tap, code) >= 0
 
     def edge(self, tap, code):
@@ -77,6 +77,9 @@ class Eye:
 class ClosedEye:
     centre = None
 
+    def inside(self, tap, code, sequence=0):
+        return False
+
     def passes(self, tap, code, pattern, sequence=0):
         return False
 
@@ -90,9 +93,14 @@ class PhasedEye:
         self.switch_at = switch_at
         self.centre = getattr(second, "centre", None)
 
+    def _shape(self, sequence):
+        return self.first if sequence < self.switch_at else self.second
+
+    def inside(self, tap, code, sequence=0):
+        return self._shape(sequence).inside(tap, code, sequence)
+
     def passes(self, tap, code, pattern, sequence=0):
-        eye = self.first if sequence < self.switch_at else self.second
-        return eye.passes(tap, code, pattern, sequence)
+        return self._shape(sequence).passes(tap, code, pattern, sequence)
 
 
 # -----------------------------------------------------------------------------

@@ -7,6 +7,7 @@ from fractions import Fraction
 from math import floor
 
 from . import spec
+from .eye import mix
 
 EPS = 1e-6
 
@@ -217,6 +218,10 @@ class _Rank:
         self.written = [set(), set()]
         self.fsp_ok = None
         self.cbt = False
+        self.cbt_sp = None
+        self.cbt_delay = None
+        self.ca_run = None
+        self.ca_index = 0
         self.initialized = False
         self.prea = None
         self.refab = None
@@ -282,6 +287,12 @@ class Lpddr4xChannel:
         self.recovery_sp = spec.RECOVERY_SP
         self.clock_stable = True
         self.unstable_since = None
+        self.request_time = None
+        self.eyes = {}
+        self.ca_sequence = Counter()
+        self.ca_patterns = 4
+        self.ca_delay = [0] * ranks
+        self.trained_vref = {}
         self.set_clock(3, spec.SET_POINTS[3]["period_ns"])
 
     # -------------------------------------------------------------------------
@@ -303,6 +314,9 @@ class Lpddr4xChannel:
         self.clock_stable = bool(stable)
         self.unstable_since = None if stable else time
 
+    def clock_request(self, time):
+        self.request_time = time
+
     def set_write_latency(self, cycles):
         self.wl_override = cycles
         self.wl = cycles
@@ -322,6 +336,36 @@ class Lpddr4xChannel:
         targets = self.ranks if rank is None else [self.ranks[rank]]
         for target in targets:
             target.temperature = rate_code & 7
+
+    # -------------------------------------------------------------------------
+    # CA eyes and training results
+    # -------------------------------------------------------------------------
+    def set_eye(self, sp, rank, shape):
+        """CA eye of one rank at one set point, None for an open bus."""
+        if shape is None:
+            self.eyes.pop((sp, rank), None)
+        else:
+            self.eyes[sp, rank] = shape
+        self.ca_sequence[sp, rank] = 0
+
+    def expect_vref(self, sp, rank, code):
+        """VREF(CA) a slot must hold for sp once the rank is trained."""
+        if code is None:
+            self.trained_vref.pop((sp, rank), None)
+        else:
+            self.trained_vref[sp, rank] = code & 0x7F
+        for target in self.ranks:
+            target.fsp_ok = None
+
+    def set_ca_delays(self, taps):
+        for rank, tap in enumerate(taps[:self.rank_count]):
+            self.ca_delay[rank] = tap & 0x3F
+
+    def eye_open(self, sp, rank_index, tap, code):
+        shape = self.eyes.get((sp, rank_index))
+        if shape is None:
+            return True
+        return shape.inside(tap, code, self.ca_sequence[sp, rank_index])
 
     # -------------------------------------------------------------------------
     # Error reporting
@@ -440,13 +484,15 @@ class Lpddr4xChannel:
     # -------------------------------------------------------------------------
     # FSP slot contents
     # -------------------------------------------------------------------------
-    def slot_mismatch(self, rank_index, slot, sp):
+    def slot_mismatch(self, rank_index, slot, sp, trained=True):
         rank = self.ranks[rank_index]
         expected = self.mr_table(sp)
         problems = []
         for field in spec.MR_FIELDS:
             ma, lsb, mask = FIELD_MAP[field]
             want = expected[field][rank_index]
+            if field == "VREF_CA" and trained:
+                want = self.trained_vref.get((sp, rank_index), want)
             if ma not in rank.written[slot]:
                 problems.append(f"{field} not written")
                 continue
@@ -478,6 +524,56 @@ class Lpddr4xChannel:
                     f"{command} to rank {rank.index} at SP{self.sp} while "
                     f"FSP_OP slot {rank.fsp_op} does not hold it: "
                     + ", ".join(rank.fsp_problem))
+
+    # -------------------------------------------------------------------------
+    # Raw CA patterns of CA bus training
+    # -------------------------------------------------------------------------
+    def ca_pattern(self, rank_index, pattern, code, time):
+        """Sample of one training pattern, or None when the rank does not
+        answer. The tap is the rank's CA delay as last set."""
+        if rank_index >= self.rank_count:
+            self._error(time, "CBT", f"pattern to rank {rank_index}, not fitted")
+            return None
+        rank = self.ranks[rank_index]
+        self.counts["CA pattern"] += 1
+        if not self.reset_n or not rank.cbt:
+            self._error(time, "CBT", f"pattern to rank {rank_index}, which is "
+                        "not in CA bus training")
+            return None
+        if not self.clock_stable:
+            self._error(time, "clock change",
+                        f"pattern to rank {rank_index} while the PHY is "
+                        "changing the clock")
+        self._need("tFC", self.request_time, time, self.minimum["tFC"],
+                   f"pattern to rank {rank_index} after the clock request")
+
+        # The rank trains on its FSP_WR slot, which must hold the whole set of
+        # the clocked set point with its default VREF(CA).
+        problems = self.slot_mismatch(rank_index, rank.fsp_wr, self.sp,
+                                      trained=False)
+        if problems:
+            self._error(time, "CBT slot",
+                        f"pattern to rank {rank_index} at SP{self.sp} while "
+                        f"FSP_WR slot {rank.fsp_wr} does not hold it: "
+                        + ", ".join(problems))
+
+        # Patterns in a row at one point are numbered within the point
+        tap = self.ca_delay[rank_index]
+        point = (tap, code & 0x7F, self.sp)
+        if point == rank.ca_run and rank.ca_index + 1 < self.ca_patterns:
+            rank.ca_index += 1
+        else:
+            rank.ca_run = point
+            rank.ca_index = 0
+        key = (self.sp, rank_index)
+        sequence = self.ca_sequence[key]
+        self.ca_sequence[key] += 1
+        shape = self.eyes.get(key)
+        if shape is None or shape.passes(tap, code & 0x7F, rank.ca_index,
+                                         sequence):
+            return pattern & 0x3F
+        self.counts["CA pattern failed"] += 1
+        return (pattern ^ (1 + mix(sequence) % 63)) & 0x3F
 
     # -------------------------------------------------------------------------
     # Memory
@@ -556,8 +652,13 @@ class Lpddr4xChannel:
         if rank.cke_time is not None and not rank.initialized:
             self._need("tINIT5", rank.cke_time, time, self.waits["cmd"],
                        f"{name} after CKE")
-        if rank.cbt and name != "CBTEXIT":
-            self._error(time, "CBT", f"{name} during CA bus training")
+        training = [other.index for other in self.ranks if other.cbt]
+        if training and not (name == "CBTEXIT" and rank.cbt):
+            self._error(time, "CBT",
+                        f"{name} to rank {rank.index} while rank "
+                        f"{training[0]} is in CA bus training")
+        if name == "CBTEXIT" and rank.cbt:
+            self._check_cbt_exit(rank, time)
         if not self.clock_stable:
             self._error(time, "clock change",
                         f"{name} to rank {rank.index} while the PHY is "
@@ -586,9 +687,31 @@ class Lpddr4xChannel:
         if rank.initialized:
             self._check_fsp(rank, name, command.name == "MRW", time)
 
+        self._check_eye(rank, name, time)
+
         # The debt is checked before a refresh pays it, because it peaks there
         self._accrue(rank, time)
         self._check_debt(rank, time)
+
+    def _check_eye(self, rank, name, time):
+        tap = self.ca_delay[rank.index]
+        code = rank.slots[rank.fsp_op][12] & 0x7F
+        if not self.eye_open(self.sp, rank.index, tap, code):
+            self._error(time, "CA eye",
+                        f"{name} to rank {rank.index} at SP{self.sp} through "
+                        f"tap {tap} and VREF(CA) {code:#x} of slot "
+                        f"{rank.fsp_op}, outside the eye")
+
+    def _check_cbt_exit(self, rank, time):
+        if rank.cbt_sp != self.sp:
+            self._error(time, "CBT",
+                        f"CBTEXIT to rank {rank.index} at SP{self.sp}, "
+                        f"entered at SP{rank.cbt_sp}")
+        tap = self.ca_delay[rank.index]
+        if tap != rank.cbt_delay:
+            self._error(time, "CBT delay",
+                        f"CBTEXIT to rank {rank.index} with CA delay {tap}, "
+                        f"entered with {rank.cbt_delay}")
 
     def _rules(self, rank):
         return self.derated if rank.derated else self.minimum
@@ -781,6 +904,10 @@ class Lpddr4xChannel:
         if ma == 13:
             if (op ^ rank.mr[13]) & MR13_FSP_OP:
                 rank.fsp_change = time
+            if op & MR13_CBT and not rank.cbt:
+                rank.cbt_sp = self.sp
+                rank.cbt_delay = self.ca_delay[rank.index]
+                rank.ca_run = None
             rank.cbt = bool(op & MR13_CBT)
             rank.mr[13] = op
             rank.fsp_ok = None

@@ -159,6 +159,10 @@ class PhyCore:
         self.writes = deque()
         self.reads = deque()
         self.mrrs = deque()
+        self.ca_returns = deque()
+        self.ca_latency = 3
+        self.ca_jitter = 0
+        self.ca_last_due = 0
         self.fixed_latency = rd_latency
         self.listeners = []
         self.set_set_point(sp)
@@ -200,6 +204,12 @@ class PhyCore:
         self.rd_latency = cycles
         self._check_latency()
 
+    def set_ca_latency(self, cycles, jitter=0):
+        if cycles < 1 or jitter < 0:
+            raise ValueError(f"CA sample latency {cycles} with jitter {jitter}")
+        self.ca_latency = cycles
+        self.ca_jitter = jitter
+
     # -------------------------------------------------------------------------
     # Pins
     # -------------------------------------------------------------------------
@@ -210,6 +220,7 @@ class PhyCore:
             self.writes.clear()
             self.reads.clear()
             self.mrrs.clear()
+            self.ca_returns.clear()
         self.device.set_pins(reset_n, cke, time)
 
     # -------------------------------------------------------------------------
@@ -296,6 +307,28 @@ class PhyCore:
             return None
         return self.mrrs.popleft()[1]
 
+    # -------------------------------------------------------------------------
+    # Raw CA path
+    # -------------------------------------------------------------------------
+    def ca_delays(self, taps):
+        self.device.set_ca_delays(taps)
+
+    def ca_pattern(self, cycle, time, rank, pattern, vref):
+        sample = self.device.ca_pattern(rank, pattern, vref, time)
+        if sample is None:
+            return
+        due = cycle + self.ca_latency
+        if self.ca_jitter:
+            due += self.random.randint(0, self.ca_jitter)
+        due = max(due, self.ca_last_due + 1)
+        self.ca_last_due = due
+        self.ca_returns.append((due, sample))
+
+    def ca_sample(self, cycle):
+        if cycle < self.ca_returns[0][0]:
+            return None
+        return self.ca_returns.popleft()[1]
+
 
 # -----------------------------------------------------------------------------
 # cocotb component
@@ -316,10 +349,14 @@ class PhyModel:
         self.time_source = None
 
         prefix = f"phy{channel}_"
-        for name in ("cmd_valid", "cmd", "cmd_rank", "cmd_bank", "cmd_row",
-                     "cmd_col", "cmd_mrf", "cmd_mrv", "wr_valid", "wr_data",
-                     "rd_valid", "rd_data", "mrr_valid", "mrr_value",
-                     "ca_sample_valid", "ca_sample", "reset_n", "cke"):
+        names = ["cmd_valid", "cmd", "cmd_rank", "cmd_bank", "cmd_row",
+                 "cmd_col", "cmd_mrf", "cmd_mrv", "wr_valid", "wr_data",
+                 "rd_valid", "rd_data", "mrr_valid", "mrr_value", "reset_n",
+                 "cke"]
+        if drive_ca:
+            names += ["ca_valid", "ca_rank", "ca_pattern", "ca_vref",
+                      "ca_sample_valid", "ca_sample", "ca_delay0", "ca_delay1"]
+        for name in names:
             setattr(self, "port_" + name, getattr(dut, prefix + name))
 
     # Counters and settings of the core
@@ -360,6 +397,9 @@ class PhyModel:
 
     def set_set_point(self, sp):
         self.core.set_set_point(sp)
+
+    def set_ca_latency(self, cycles, jitter=0):
+        self.core.set_ca_latency(cycles, jitter)
 
     # -------------------------------------------------------------------------
     # Start
@@ -413,6 +453,12 @@ class PhyModel:
         mrr_value = self.port_mrr_value
         rd_high = False
         mrr_high = False
+        drive_ca = self.drive_ca
+        ca_high = False
+        if drive_ca:
+            ca_valid = self.port_ca_valid
+            ca_sample_valid = self.port_ca_sample_valid
+            ca_sample = self.port_ca_sample
 
         while True:
             await falling
@@ -428,8 +474,16 @@ class PhyModel:
                 core.pins(int(self.port_reset_n.value),
                           int(self.port_cke.value), time)
 
-            if int(cmd_valid.value):
+            command = int(cmd_valid.value)
+            pattern = drive_ca and int(ca_valid.value)
+            if command or pattern:
+                core.ca_delays(self._ca_taps())
+            if command:
                 self._command(cycle, time)
+            if pattern:
+                core.ca_pattern(cycle, time, int(self.port_ca_rank.value),
+                                int(self.port_ca_pattern.value),
+                                int(self.port_ca_vref.value))
 
             valid = int(wr_valid.value)
             if valid or core.writes:
@@ -455,8 +509,22 @@ class PhyModel:
                 mrr_valid.value = 0
                 mrr_high = False
 
+            if drive_ca:
+                sample = core.ca_sample(cycle) if core.ca_returns else None
+                if sample is not None:
+                    ca_sample.value = sample
+                    if not ca_high:
+                        ca_sample_valid.value = 1
+                        ca_high = True
+                elif ca_high:
+                    ca_sample_valid.value = 0
+                    ca_high = False
+
             if cycle % self.advance_every == 0:
                 self.device.advance(time)
+
+    def _ca_taps(self):
+        return (int(self.port_ca_delay0.value), int(self.port_ca_delay1.value))
 
     def _command(self, cycle, time):
         code = int(self.port_cmd.value)
@@ -701,6 +769,10 @@ class FreqModel:
         }
         self.records.append(record)
         self.open_request = record
+        # The device times tFC from the rising edge that raised the request
+        launch = self.clock.launch_ns()
+        for device in self.devices:
+            device.clock_request(launch)
         self.sp_changes = []
         if self.ack_high:
             self._error("phy_freq_req raised while phy_freq_ack is still high")
