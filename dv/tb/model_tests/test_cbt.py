@@ -449,3 +449,33 @@ def test_eye_uses_the_operating_slot_vref():
     session.command("PREA", 0, gap=4)
     assert rules(device) == ["CA eye"]
     assert f"VREF(CA) {code:#x} of slot 1" in device.errors[0]
+
+
+def test_recovery_mrw_crosses_a_closed_eye():
+    bench, start = booted(0)
+    device = bench.device
+    device.set_eye(3, 0, eye.ClosedEye())
+    session = Session(bench, start)
+    session.write_slot(1, 1)
+    for rank in range(2):
+        session.mrw("FSP_OP", 1, rank)
+    session.change_clock(3)
+    for rank in range(2):
+        session.mrw("FSP_OP", 0, rank)
+    assert device.errors == []
+    assert device.counts["recovery MRW"] == 2
+
+
+def test_exit_after_a_failing_point_is_counted():
+    bench, start = booted(3)
+    bench.device.set_eye(0, 0, eye.ClosedEye())
+    session = enter(bench, start)
+    session.pattern(0, 0x05, 40, 3)
+    leave(session, 3)
+    assert bench.device.counts["CBTEXIT after a failing point"] == 1
+    session.command("CBTENTER", 0)
+    session.change_clock(0)
+    session.wait_tfc()
+    leave(session, 3)
+    assert bench.device.counts["CBTEXIT after a failing point"] == 1
+    assert bench.device.errors == []

@@ -53,8 +53,21 @@ REG_FSW_CTRL    = 0x080
 REG_FSW_STATUS  = 0x084
 REG_FSW_TIMEOUT0 = 0x088
 REG_FSW_TIMEOUT1 = 0x08C
+REG_CAT_CTRL    = 0x090
+REG_CAT_CFG0    = 0x094
+REG_CAT_CFG1    = 0x098
+REG_CAT_STATUS  = 0x09C
 REG_SP_BASE     = 0x100
 REG_SP_STRIDE   = 0x040
+REG_CAT_BASE    = 0x200
+REG_CAT_STRIDE  = 0x010
+
+# Offsets inside a set-point block and a training result block
+SP_VREF_CA      = 0x38
+SP_CA_DELAY     = 0x3C
+CAT_VREF        = 0x00
+CAT_WIDTH       = 0x04
+CAT_FLAGS       = 0x08
 
 ID_VALUE        = 0x5044_4D43
 
@@ -85,6 +98,21 @@ IRQ_FSW_DONE    = 1 << 5
 IRQ_FSW_ABORT   = 1 << 6
 IRQ_FSW_FATAL   = 1 << 7
 IRQ_FSW_REFUSED = 1 << 8
+IRQ_CAT_DONE    = 1 << 9
+IRQ_CAT_FAIL    = 1 << 10
+
+# CAT_CTRL, CAT_CFG1 and CAT_STATUS fields
+CAT_CTRL_START      = 1 << 0
+CAT_CTRL_TARGET_LSB = 4
+CAT_CTRL_NEEDS_LSB  = 8
+CAT_CFG0_RESET      = 0x0444_7C00
+CAT_CFG1_RESET      = 0x1004_0810
+CAT_CFG1_MARGIN_LSB = 24
+CAT_BUSY            = 1 << 0
+CAT_TARGET_LSB      = 1
+CAT_RANK            = 1 << 3
+CAT_SESSIONS_LSB    = 4
+CAT_FLAGS_FAILED_LSB = 4
 
 # FSW_CTRL fields
 FSW_CTRL_REQ          = 1 << 0
@@ -156,6 +184,16 @@ def fsw_status_fields(status):
 ROW_CODE = {14: 0, 15: 1, 16: 2}
 
 FULL_STROBE = 0xFFFF
+
+
+def cat_status_fields(status):
+    """CAT_STATUS split into its named fields."""
+    return {
+        "busy":     bool(status & CAT_BUSY),
+        "target":   (status >> CAT_TARGET_LSB) & 3,
+        "rank":     int(bool(status & CAT_RANK)),
+        "sessions": (status >> CAT_SESSIONS_LSB) & 0xF,
+    }
 
 
 def random_pause(rng, probability):
@@ -611,6 +649,9 @@ class TopEnv:
         self.fsw_target = 0
         self.fsw_usable = 0xF
         self.fsw_recovery = spec.RECOVERY_SP
+        self.cat_needs = 0
+        self.cat_patterns = 4
+        self.ca_delay_words = {}
 
     # -------------------------------------------------------------------------
     # Set-point data
@@ -736,6 +777,8 @@ class TopEnv:
         self.fsw_target = 0
         self.fsw_usable = 0xF
         self.fsw_recovery = self.spec.RECOVERY_SP
+        self.cat_needs = 0
+        self.set_ca_patterns(4)
 
     async def reset(self, cycles=8):
         dut = self.dut
@@ -753,8 +796,12 @@ class TopEnv:
     async def _watchdog(self, cycles):
         await self.clock.wait_cycles(cycles)
         state = [port.outstanding() for port in self.ports]
+        found = [error for device in self.devices for error in device.errors]
+        if self.freq is not None:
+            found += self.freq.errors
         raise AssertionError(f"watchdog: test still running after {cycles} cycles, "
-                             f"(writes, reads) outstanding per port {state}")
+                             f"(writes, reads) outstanding per port {state}, "
+                             f"model errors {found[:4]}")
 
     # -------------------------------------------------------------------------
     # Registers
@@ -786,6 +833,9 @@ class TopEnv:
         for sp in range(4):
             for address, value in self.set_point_writes(sp):
                 await self.write_reg(address, value)
+            if sp in self.ca_delay_words:
+                await self.write_reg(self.sp_register(sp, SP_CA_DELAY),
+                                     self.ca_delay_words[sp])
         await self.write_reg(REG_INIT_RESET, self.init_reset)
         await self.write_reg(REG_INIT_CKE, self.init_cke)
         await self.write_reg(REG_INIT_CMD, self.init_cmd)
@@ -860,6 +910,96 @@ class TopEnv:
     async def set_recovery(self, sp):
         self.fsw_recovery = sp & 3
         await self.write_reg(REG_FSW_CTRL, self.fsw_ctrl_value())
+
+    # -------------------------------------------------------------------------
+    # CA training
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def sp_register(sp, offset):
+        return REG_SP_BASE + REG_SP_STRIDE * sp + offset
+
+    @staticmethod
+    def cat_register(sp, offset):
+        return REG_CAT_BASE + REG_CAT_STRIDE * sp + offset
+
+    def set_eye(self, sp, channel, rank, shape):
+        """CA eye of one rank of one channel at a set point, None for open."""
+        self.devices[channel].set_eye(sp, rank, shape)
+
+    def expect_trained_vref(self, sp, channel, rank, code):
+        """VREF(CA) the device must hold for a trained set point."""
+        self.devices[channel].expect_vref(sp, rank, code)
+
+    def set_ca_patterns(self, patterns):
+        self.cat_patterns = patterns
+        for device in self.devices:
+            device.ca_patterns = max(patterns, 1)
+
+    async def set_cat_config(self, cfg0=CAT_CFG0_RESET, cfg1=CAT_CFG1_RESET):
+        await self.write_reg(REG_CAT_CFG0, cfg0)
+        await self.write_reg(REG_CAT_CFG1, cfg1)
+        self.set_ca_patterns((cfg1 >> 16) & 0xF)
+
+    def cat_ctrl_value(self, target=0, start=False):
+        value = (target & 3) << CAT_CTRL_TARGET_LSB
+        value |= (self.cat_needs & 0xF) << CAT_CTRL_NEEDS_LSB
+        if start:
+            value |= CAT_CTRL_START
+        return value
+
+    async def set_needs(self, mask):
+        self.cat_needs = mask & 0xF
+        await self.write_reg(REG_CAT_CTRL, self.cat_ctrl_value())
+
+    async def start_training(self, target):
+        await self.write_reg(REG_CAT_CTRL, self.cat_ctrl_value(target, True))
+
+    async def wait_training(self, limit=2_000_000, poll=64):
+        """Poll CAT_STATUS until BUSY is low and return its fields."""
+        start = self.cycle()
+        while True:
+            status = await self.read_reg(REG_CAT_STATUS)
+            if not status & CAT_BUSY:
+                return cat_status_fields(status)
+            if self.cycle() - start > limit:
+                raise AssertionError(f"CAT_STATUS {status:#x}: training still "
+                                     f"busy after {limit} cycles")
+            await ClockCycles(self.dut.clk, poll)
+
+    async def read_training(self, sp):
+        """Results of a set point per index 2 * channel + rank."""
+        delays = await self.read_reg(self.sp_register(sp, SP_CA_DELAY))
+        vrefs = await self.read_reg(self.cat_register(sp, CAT_VREF))
+        widths = await self.read_reg(self.cat_register(sp, CAT_WIDTH))
+        flags = await self.read_reg(self.cat_register(sp, CAT_FLAGS))
+        results = []
+        for index in range(4):
+            results.append({
+                "tap":     (delays >> (8 * index)) & 0x3F,
+                "vref":    (vrefs >> (8 * index)) & 0x7F,
+                "width":   (widths >> (8 * index)) & 0x3F,
+                "trained": bool(flags >> index & 1),
+                "failed":  bool(flags >> (CAT_FLAGS_FAILED_LSB + index) & 1),
+            })
+        return results
+
+    async def restore_training(self, sp, results):
+        """Write results per index as software restores them."""
+        delays = vrefs = widths = flags = 0
+        for index, result in enumerate(results):
+            if result is None:
+                continue
+            delays |= result["tap"] << (8 * index)
+            vrefs |= result["vref"] << (8 * index)
+            widths |= result["width"] << (8 * index)
+            flags |= 1 << index
+        await self.write_reg(self.sp_register(sp, SP_CA_DELAY), delays)
+        await self.write_reg(self.cat_register(sp, CAT_VREF), vrefs)
+        await self.write_reg(self.cat_register(sp, CAT_WIDTH), widths)
+        await self.write_reg(self.cat_register(sp, CAT_FLAGS), flags)
+
+    async def read_usable(self):
+        return (await self.read_reg(REG_FSW_CTRL) >> FSW_CTRL_USABLE_LSB) & 0xF
 
     # -------------------------------------------------------------------------
     # Traffic helpers

@@ -222,6 +222,7 @@ class _Rank:
         self.cbt_delay = None
         self.ca_run = None
         self.ca_index = 0
+        self.ca_passed = None
         self.initialized = False
         self.prea = None
         self.refab = None
@@ -569,8 +570,13 @@ class Lpddr4xChannel:
         sequence = self.ca_sequence[key]
         self.ca_sequence[key] += 1
         shape = self.eyes.get(key)
-        if shape is None or shape.passes(tap, code & 0x7F, rank.ca_index,
-                                         sequence):
+        passed = shape is None or shape.passes(tap, code & 0x7F, rank.ca_index,
+                                               sequence)
+        if rank.ca_index == 0:
+            rank.ca_passed = passed
+        else:
+            rank.ca_passed = rank.ca_passed and passed
+        if passed:
             return pattern & 0x3F
         self.counts["CA pattern failed"] += 1
         return (pattern ^ (1 + mix(sequence) % 63)) & 0x3F
@@ -687,7 +693,10 @@ class Lpddr4xChannel:
         if rank.initialized:
             self._check_fsp(rank, name, command.name == "MRW", time)
 
-        self._check_eye(rank, name, time)
+        # A slot that does not hold the clocked set point is the slot rule's
+        # case, and its MRW at the recovery clock crosses whatever the eye.
+        if rank.initialized and rank.fsp_ok:
+            self._check_eye(rank, name, time)
 
         # The debt is checked before a refresh pays it, because it peaks there
         self._accrue(rank, time)
@@ -707,6 +716,8 @@ class Lpddr4xChannel:
             self._error(time, "CBT",
                         f"CBTEXIT to rank {rank.index} at SP{self.sp}, "
                         f"entered at SP{rank.cbt_sp}")
+        if rank.ca_passed is False:
+            self.counts["CBTEXIT after a failing point"] += 1
         tap = self.ca_delay[rank.index]
         if tap != rank.cbt_delay:
             self._error(time, "CBT delay",
@@ -908,6 +919,7 @@ class Lpddr4xChannel:
                 rank.cbt_sp = self.sp
                 rank.cbt_delay = self.ca_delay[rank.index]
                 rank.ca_run = None
+                rank.ca_passed = None
             rank.cbt = bool(op & MR13_CBT)
             rank.mr[13] = op
             rank.fsp_ok = None
