@@ -85,6 +85,13 @@ CASES = [
     ("test_ecc",        "ecc_mode_change_queued",                  [], None),
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
+    ("test_train",      "training_every_pair",                     [], None),
+    ("test_train",      "training_hot_every_pair",                 [], None),
+    ("test_train",      "training_fails_at_top_set_point",         [], None),
+    ("test_train",      "training_reset_mid_session",              [], None),
+    ("test_train",      "training_stopped_by_refresh_margin",      [], None),
+    ("test_train",      "training_first_switch_untrained_top",     [], None),
+    ("test_train",      "training_accuracy_top",                   [], None),
 ]
 
 # -----------------------------------------------------------------------------
