@@ -652,6 +652,7 @@ class TopEnv:
         self.cat_needs = 0
         self.cat_patterns = 4
         self.ca_delay_words = {}
+        self.eye_table = {}
 
     # -------------------------------------------------------------------------
     # Set-point data
@@ -764,6 +765,8 @@ class TopEnv:
             model = phy.PhyModel(self.dut, channel, device, sp=self.sp)
             self.devices.append(device)
             self.phys.append(model)
+        for (sp, channel, rank), shape in self.eye_table.items():
+            self.devices[channel].set_eye(sp, rank, shape)
         for model in self.phys:
             model.start()
         self.freq, self.meter = attach_switch_models(
@@ -923,8 +926,11 @@ class TopEnv:
         return REG_CAT_BASE + REG_CAT_STRIDE * sp + offset
 
     def set_eye(self, sp, channel, rank, shape):
-        """CA eye of one rank of one channel at a set point, None for open."""
-        self.devices[channel].set_eye(sp, rank, shape)
+        """CA eye of one rank of one channel at a set point, None for open.
+        Eyes set before start are given to the devices when they are made."""
+        self.eye_table[sp, channel, rank] = shape
+        if self.devices:
+            self.devices[channel].set_eye(sp, rank, shape)
 
     def expect_trained_vref(self, sp, channel, rank, code):
         """VREF(CA) the device must hold for a trained set point."""
