@@ -402,6 +402,27 @@ class TrainBench:
             self.problem(f"{where}: CA delay outputs {taps}, CA_DELAY {want}")
         return status
 
+    async def switch_outcome(self, where, limit=4_000_000, poll=64):
+        """FSW_STATUS at the end of a request that may train first. BUSY
+        must stay high while the training of the request runs."""
+        env = self.env
+        start = env.cycle()
+        reported = False
+        while True:
+            status = await env.read_reg(tb.REG_FSW_STATUS)
+            training = await env.read_reg(tb.REG_CAT_STATUS) & tb.CAT_BUSY
+            if not status & tb.FSW_BUSY:
+                if not training:
+                    return tb.fsw_status_fields(status)
+                if not reported:
+                    self.problem(f"{where}: FSW_STATUS.BUSY low while the "
+                                 "training of the request runs")
+                    reported = True
+            if env.cycle() - start > limit:
+                raise AssertionError(f"{where}: FSW_STATUS {status:#x} after "
+                                     f"{limit} cycles")
+            await ClockCycles(self.dut.clk, poll)
+
     async def wait_rate(self, rate, limit=400_000):
         """Until every rank of both channels shows rate in MR4_STATUS."""
         env = self.env
@@ -481,9 +502,9 @@ async def training_fails_at_top_set_point(dut):
     mark = len(bench.commands)
     patterns = [device.counts["CA pattern"] for device in env.devices]
     await bench.irq_bits(0x7FF)
-    await env.request_switch(0)
-    status = tb.fsw_status_fields(await env.wait_switch(limit=4_000_000))
     where = "switch to SP0 with a closed eye"
+    await env.request_switch(0)
+    status = await bench.switch_outcome(where)
     if not status["refused"] or status["done"] or status["aborted"]:
         bench.problem(f"{where}: FSW_STATUS {status}")
     raised = await bench.irq_bits(tb.IRQ_CAT_FAIL | tb.IRQ_CAT_DONE
@@ -660,9 +681,9 @@ async def training_first_switch_untrained_top(dut):
 
     mark = len(bench.commands)
     await bench.irq_bits(0x7FF)
-    await env.request_switch(0)
-    status = tb.fsw_status_fields(await env.wait_switch(limit=4_000_000))
     where = "first switch to SP0"
+    await env.request_switch(0)
+    status = await bench.switch_outcome(where)
     if not status["done"] or status["refused"] or status["aborted"]:
         bench.problem(f"{where}: FSW_STATUS {status}")
     raised = await bench.irq_bits(0x7FF & ~tb.IRQ_MR4)
