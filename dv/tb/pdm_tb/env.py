@@ -960,17 +960,24 @@ class TopEnv:
     async def start_training(self, target):
         await self.write_reg(REG_CAT_CTRL, self.cat_ctrl_value(target, True))
 
-    async def wait_training(self, limit=2_000_000, poll=64):
-        """Poll CAT_STATUS until BUSY is low and return its fields."""
+    async def wait_training(self, limit=2_000_000, poll=64, rise=64):
+        """Poll CAT_STATUS until BUSY has been high and is low again, and
+        return its fields. BUSY is given rise cycles to appear, and
+        "seen_busy" tells whether it did."""
         start = self.cycle()
+        seen = False
         while True:
             status = await self.read_reg(REG_CAT_STATUS)
-            if not status & CAT_BUSY:
-                return cat_status_fields(status)
+            busy = bool(status & CAT_BUSY)
+            seen = seen or busy
+            if not busy and (seen or self.cycle() - start > rise):
+                fields = cat_status_fields(status)
+                fields["seen_busy"] = seen
+                return fields
             if self.cycle() - start > limit:
                 raise AssertionError(f"CAT_STATUS {status:#x}: training still "
                                      f"busy after {limit} cycles")
-            await ClockCycles(self.dut.clk, poll)
+            await ClockCycles(self.dut.clk, poll if seen else 4)
 
     async def read_training(self, sp):
         """Results of a set point per index 2 * channel + rank."""

@@ -277,6 +277,8 @@ class TrainBench:
         cycles = env.cycle() - start_cycle
         micros = (env.clock.now_ps() / 1000 - start_ns) / 1000
         where = f"training SP{target} from SP{old}"
+        if not status["seen_busy"]:
+            self.problem(f"{where}: CAT_STATUS.BUSY not seen after START")
 
         await self.check_results(target, where)
         failed = any(outcome.failed for outcome in reference)
