@@ -410,12 +410,17 @@ class TrainBench:
         env = self.env
         start = env.cycle()
         reported = False
+        seen = False
         while True:
             status = await env.read_reg(tb.REG_FSW_STATUS)
             training = await env.read_reg(tb.REG_CAT_STATUS) & tb.CAT_BUSY
+            seen = seen or bool(status & tb.FSW_BUSY) or bool(training)
             if not status & tb.FSW_BUSY:
-                if not training:
+                if not training and (seen or env.cycle() - start > 64):
                     return tb.fsw_status_fields(status)
+                if not training:
+                    await ClockCycles(self.dut.clk, 4)
+                    continue
                 if not reported:
                     self.problem(f"{where}: FSW_STATUS.BUSY low while the "
                                  "training of the request runs")
