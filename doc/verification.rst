@@ -55,7 +55,8 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/catrain``       CA training engine against the reference sweep: eyes, ties,
                              margin stops, retries, settle times, reset (section 4)
    ``dv/tb/model_tests``     the device, PHY and transaction models on their own, the CA
-                             eye family and the reference sweep
+                             eye family, the reference sweep, CA bus training in the
+                             device model and the raw CA path of the PHY model
    ========================  ============================================================
 
 Top-level cases
@@ -261,6 +262,105 @@ when its training succeeds with a delay within one tap of ``tc``. The target is
 reference sweep. The case records the figure as ``catrain_accuracy_percent``
 with the other measured figures and fails below the target.
 
+CA bus training in the device model
+------------------------------------
+
+At the top level the sweep runs against the device model rather than a bench
+stand-in. Each device channel holds an eye for every set point and rank that a
+case configures, taken from the family above, and a set point without an eye
+has an open bus. CBTENTER and CBTEXIT are MR13 writes of the CBT bit, so the
+device model tracks CBT per rank.
+
+The PHY model answers ``phyN_ca_valid`` with ``phyN_ca_sample_valid`` for one
+cycle, in pattern order. With a sample latency of ``L`` cycles (3 unless a
+case sets it, with optional jitter) the sample is captured by the controller
+at the ``L + 1``-th rising edge after the one that launched the pattern. The
+tap of a pattern is ``phyN_ca_delayR`` of its rank in the launch cycle, its
+code is ``phyN_ca_vref``, and its eye is that of the set point being clocked.
+Patterns sent back to back at one tap and code are numbered within their point
+from 0 to PATTERNS less one, which is the pattern index of the eye's edge
+noise. A passing pattern comes back unchanged and a failing one with between
+one and six bits inverted.
+
+The device model adds the rules below to those of the command and slot checks.
+A rule is reported under the name in the first column.
+
+.. table:: CA bus training rules of the device model
+
+   ============  ================================================================
+   Rule          Error
+   ============  ================================================================
+   CBT           a command other than CBTEXIT to the rank in CBT while any rank
+                 of the channel is in CBT, a CBTEXIT at another set point than
+                 the CBTENTER, or a pattern to a rank that is not in CBT, which
+                 is then not answered
+   CBT delay     a CBTEXIT with a CA delay that differs from the one at CBTENTER
+   CBT slot      a pattern at set point S while the FSP_WR slot of its rank does
+                 not hold the six fields of S with the default VREF_CA of S
+   tFC           a pattern less than tFC after the last frequency request
+   clock change  a pattern between the acknowledge and the ready
+   CA eye        a command through an operating slot that holds the clocked set
+                 point, while the rank's CA delay and the slot's VREF(CA) lie
+                 outside that set point's eye (DR-14)
+   FSP           a command through a slot whose VREF_CA differs from the trained
+                 code, once a case has declared the set point trained
+   ============  ================================================================
+
+The CA eye rule is not applied to a slot that holds another set point, because
+the slot rule already covers that case and allows the recovery MRW at any eye.
+It also starts only after ZQ calibration is latched, since initialization runs
+on the device's reset VREF(CA). A closed eye at a set point therefore fails
+every command sent there through its own slot. The trained code of a set
+point is declared from the reference sweep, never read from the design.
+
+Top-level training cases
+------------------------
+
+The training cases boot at SP3 with two ranks and run random traffic on all
+four ports, checked by the transaction model, unless noted. Every result
+register (CA_DELAY, CAT_VREF, CAT_WIDTH, CAT_FLAGS) is compared with the
+reference sweep of the same eye, and the number of patterns per channel with
+the reference's points. The command stream of each training is checked for
+the slot write of the target before the first CBTENTER, no command at the
+target's clock, matching CBTENTER and CBTEXIT counts on both channels and the
+chosen VREF_CA after the last exit of a trained rank. The cases are listed in
+the following table.
+
+.. table:: Top-level training cases
+
+   ======================================  ==================================================
+   Case                                    Covers
+   ======================================  ==================================================
+   training_every_pair                     every ordered pair of set points once, each
+                                           training followed by a switch to its target
+                                           through the trained eye, sweep codes 4 to 124 in
+                                           steps of 8
+   training_hot_every_pair                 the same walk at the hottest MR4 rate, the device
+                                           model checking postponement, codes in steps of 12
+                                           and taps in steps of 6
+   training_fails_at_top_set_point         DR-14, closed eyes at SP0 only: the switch that
+                                           trains SP0 is refused with CAT_FAIL, FAILED set,
+                                           USABLE cleared and no VREF(CA) write, a second
+                                           request is refused at once, and the other set
+                                           points still switch under traffic
+   training_reset_mid_session              reset while a rank is in CBT at SP0, the
+                                           re-initialization checked by the device model,
+                                           then a whole training and a switch
+   training_stopped_by_refresh_margin      MARGIN of 50, so sessions stop by the margin,
+                                           at least one after a failing point, and the same
+                                           results as a training at the reset margin
+   training_first_switch_untrained_top     DR-9, a switch to untrained SP0 with NEEDS set
+                                           trains it first, then writes the trained codes in
+                                           switch step 1, and the next switch does not train
+   training_accuracy_top                   three rounds of four eyes at SP0 with the reset
+                                           sweep, trained delay within one tap of ``tc``
+   ======================================  ==================================================
+
+The training cases record, for every training, the sessions per rank, the
+cycles and the time from START to the end of BUSY, and
+``training_accuracy_top`` records ``training_top_accuracy_percent`` against
+the target of 95 %.
+
 Planned cases
 =============
 
@@ -273,13 +373,6 @@ following table.
    ==========================================  ==================================================
    Case                                        Covers
    ==========================================  ==================================================
-   training_fails_at_top_set_point             DR-14, a closed eye at the top set point: the
-                                               device model rejects any command sent through a
-                                               closed eye, the session returns to the old clock
-                                               before VREF(CA) and CBT exit, the switch to the
-                                               top set point is refused
-   training_stopped_by_refresh_margin          DR-14, a session stopped by the refresh margin at
-                                               a failing tap ends at the old clock
    switch_abort_after_fsp_op_from_top          DR-16, an abort after FSP-OP of a switch from
                                                SP0: FSP-OP is written back at the lowest set
                                                point, and the device model rejects a command
