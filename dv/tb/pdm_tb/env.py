@@ -876,21 +876,29 @@ class TopEnv:
         self.fsw_target = target
         await self.write_reg(REG_FSW_CTRL, self.fsw_ctrl_value(request=True))
 
-    async def wait_switch(self, limit=200_000, poll=16):
-        """Poll FSW_STATUS until BUSY is low and return the status word."""
+    async def wait_switch(self, limit=200_000, poll=16, rise=0):
+        """Poll FSW_STATUS until BUSY is low and return the status word.
+
+        With rise, a BUSY that is not yet high is awaited for that many
+        cycles, and busy_rise holds the cycles until it was first seen high
+        (None if it never was)."""
         start = self.cycle()
+        self.busy_rise = None
         while True:
             status = await self.read_reg(REG_FSW_STATUS)
-            if not status & FSW_BUSY:
+            if status & FSW_BUSY and self.busy_rise is None:
+                self.busy_rise = self.cycle() - start
+            if not status & FSW_BUSY and (self.busy_rise is not None
+                                          or self.cycle() - start >= rise):
                 return status
             if self.cycle() - start > limit:
                 raise AssertionError(f"FSW_STATUS {status:#010x}: switch still "
                                      f"busy after {limit} cycles")
             await ClockCycles(self.dut.clk, poll)
 
-    async def switch(self, target, limit=200_000):
+    async def switch(self, target, limit=200_000, rise=0):
         await self.request_switch(target)
-        return await self.wait_switch(limit)
+        return await self.wait_switch(limit, rise=rise)
 
     async def set_switch_timeouts(self, mrw=255, paydown=255, ref_wait=255,
                                   drain=255, ack=255, ready=255, withdraw=255):

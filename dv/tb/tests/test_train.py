@@ -51,6 +51,9 @@ MARGIN_RESET = 16
 ACCURACY_TARGET = 95.0
 ACCURACY_ROUNDS = 3
 
+# Cycles a plain switch is given to show FSW_STATUS.BUSY after its request
+BUSY_RISE = 16
+
 Command = namedtuple("Command", "cycle time channel name rank mrf mrv clock")
 
 
@@ -137,6 +140,7 @@ class TrainBench:
         self.commands = []
         self.problems = []
         self.figures = []
+        self.busy_rises = []
         self.traffic = Traffic(self.env, seed)
 
     # -------------------------------------------------------------------------
@@ -207,6 +211,9 @@ class TrainBench:
 
     async def finish(self):
         await self.traffic.stop()
+        if self.busy_rises:
+            self.log.info("FSW_STATUS.BUSY first seen after %s cycles",
+                          sorted(set(self.busy_rises), key=str))
         for line in self.figures:
             figures.report(line)
         await self.env.finish()
@@ -387,8 +394,10 @@ class TrainBench:
     async def switch(self, target, limit=4_000_000):
         env = self.env
         await self.irq_bits(tb.IRQ_FSW_DONE)
-        status = tb.fsw_status_fields(await env.switch(target, limit))
+        status = tb.fsw_status_fields(await env.switch(target, limit,
+                                                       rise=BUSY_RISE))
         where = f"switch SP{self.sp} to SP{target}"
+        self.busy_rises.append(env.busy_rise)
         if not status["done"] or status["aborted"] or status["refused"]:
             self.problem(f"{where}: FSW_STATUS {status}")
         if await self.irq_bits(tb.IRQ_FSW_DONE) != tb.IRQ_FSW_DONE:
