@@ -51,7 +51,8 @@ MARGIN_RESET = 16
 ACCURACY_TARGET = 95.0
 ACCURACY_ROUNDS = 3
 
-# Cycles a plain switch is given to show FSW_STATUS.BUSY after its request
+# FSW_STATUS.BUSY is given this many cycles to rise after a request. Only
+# training_first_switch_untrained_top requires it in the first read.
 BUSY_RISE = 16
 
 Command = namedtuple("Command", "cycle time channel name rank mrf mrv clock")
@@ -414,30 +415,33 @@ class TrainBench:
         return status
 
     async def switch_outcome(self, where, limit=4_000_000, poll=64):
-        """FSW_STATUS at the end of a request that may train first. BUSY
-        must stay high while the training of the request runs."""
+        """FSW_STATUS fields at the end of a request that may train first,
+        and whether BUSY was high in the first read after the request. BUSY
+        must be high while the training of the request runs, once BUSY_RISE
+        cycles have passed."""
         env = self.env
         start = env.cycle()
         reported = False
         seen = False
+        first = None
         while True:
             status = await env.read_reg(tb.REG_FSW_STATUS)
             training = await env.read_reg(tb.REG_CAT_STATUS) & tb.CAT_BUSY
-            seen = seen or bool(status & tb.FSW_BUSY) or bool(training)
-            if not status & tb.FSW_BUSY:
-                if not training and (seen or env.cycle() - start > 64):
-                    return tb.fsw_status_fields(status)
-                if not training:
-                    await ClockCycles(self.dut.clk, 4)
-                    continue
-                if not reported:
-                    self.problem(f"{where}: FSW_STATUS.BUSY low while the "
-                                 "training of the request runs")
-                    reported = True
+            busy = bool(status & tb.FSW_BUSY)
+            if first is None:
+                first = busy
+            seen = seen or busy
+            settled = env.cycle() - start > BUSY_RISE
+            if not busy and not training and (seen or settled):
+                return tb.fsw_status_fields(status), first
+            if not busy and training and settled and not reported:
+                self.problem(f"{where}: FSW_STATUS.BUSY low while the "
+                             "training of the request runs")
+                reported = True
             if env.cycle() - start > limit:
                 raise AssertionError(f"{where}: FSW_STATUS {status:#x} after "
                                      f"{limit} cycles")
-            await ClockCycles(self.dut.clk, poll)
+            await ClockCycles(self.dut.clk, poll if seen else 4)
 
     async def wait_rate(self, rate, limit=400_000):
         """Until every rank of both channels shows rate in MR4_STATUS."""
@@ -520,7 +524,7 @@ async def training_fails_at_top_set_point(dut):
     await bench.irq_bits(0x7FF)
     where = "switch to SP0 with a closed eye"
     await env.request_switch(0)
-    status = await bench.switch_outcome(where)
+    status, _ = await bench.switch_outcome(where)
     if not status["refused"] or status["done"] or status["aborted"]:
         bench.problem(f"{where}: FSW_STATUS {status}")
     raised = await bench.irq_bits(tb.IRQ_CAT_FAIL | tb.IRQ_CAT_DONE
@@ -699,7 +703,10 @@ async def training_first_switch_untrained_top(dut):
     await bench.irq_bits(0x7FF)
     where = "first switch to SP0"
     await env.request_switch(0)
-    status = await bench.switch_outcome(where)
+    status, first_busy = await bench.switch_outcome(where)
+    if not first_busy:
+        bench.problem(f"{where}: FSW_STATUS.BUSY low in the first read after "
+                      "the request")
     if not status["done"] or status["refused"] or status["aborted"]:
         bench.problem(f"{where}: FSW_STATUS {status}")
     raised = await bench.irq_bits(0x7FF & ~tb.IRQ_MR4)
