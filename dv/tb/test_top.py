@@ -92,6 +92,8 @@ CASES = [
     ("test_train",      "training_stopped_by_refresh_margin",      [], None),
     ("test_train",      "training_first_switch_untrained_top",     [], None),
     ("test_train",      "training_accuracy_top",                   [], None),
+    ("test_train",      "training_switch_busy_in_first_read",      [],
+     "FSW_STATUS.BUSY is first seen between 4 and 8 cycles after the REQ write"),
 ]
 
 # -----------------------------------------------------------------------------

@@ -52,7 +52,7 @@ ACCURACY_TARGET = 95.0
 ACCURACY_ROUNDS = 3
 
 # FSW_STATUS.BUSY is given this many cycles to rise after a request. Only
-# training_first_switch_untrained_top requires it in the first read.
+# training_switch_busy_in_first_read requires it in the first read.
 BUSY_RISE = 16
 
 Command = namedtuple("Command", "cycle time channel name rank mrf mrv clock")
@@ -127,7 +127,8 @@ class Traffic:
 # Training bench
 # -----------------------------------------------------------------------------
 class TrainBench:
-    def __init__(self, dut, seed=1, cfg=RESET_SWEEP, margin=MARGIN_RESET):
+    def __init__(self, dut, seed=1, cfg=RESET_SWEEP, margin=MARGIN_RESET,
+                 limit=6):
         self.dut = dut
         self.env = TopEnv(dut, sp=BOOT, seed=seed)
         self.log = self.env.log
@@ -142,7 +143,7 @@ class TrainBench:
         self.problems = []
         self.figures = []
         self.busy_rises = []
-        self.traffic = Traffic(self.env, seed)
+        self.traffic = Traffic(self.env, seed, limit)
 
     # -------------------------------------------------------------------------
     # Eyes and their reference results
@@ -403,8 +404,8 @@ class TrainBench:
             self.problem(f"{where}: FSW_STATUS {status}")
         if await self.irq_bits(tb.IRQ_FSW_DONE) != tb.IRQ_FSW_DONE:
             self.problem(f"{where}: IRQ_STATUS.FSW_DONE not raised")
-        self.sp = target
         current = await self.current_sp()
+        self.sp = current
         if current != target or env.freq.current_sp != target:
             self.problem(f"{where}: CUR_SP {current}, PHY SP{env.freq.current_sp}")
         got = await env.read_training(target)
@@ -466,8 +467,8 @@ class TrainBench:
 # -----------------------------------------------------------------------------
 # Walk over every pair
 # -----------------------------------------------------------------------------
-async def _walk(dut, seed, cfg, hot):
-    bench = TrainBench(dut, seed=seed, cfg=cfg)
+async def _walk(dut, seed, cfg, hot, limit):
+    bench = TrainBench(dut, seed=seed, cfg=cfg, limit=limit)
     for sp in range(4):
         bench.random_eyes(sp)
     await bench.bring_up()
@@ -479,7 +480,9 @@ async def _walk(dut, seed, cfg, hot):
         await bench.wait_rate(RATE_HOT)
 
     for old, target in zip(PAIR_WALK, PAIR_WALK[1:]):
-        assert bench.sp == old
+        if bench.sp != old:
+            raise AssertionError(f"the walk is at SP{bench.sp}, not SP{old}: "
+                                 + "; ".join(bench.problems[:4]))
         done = bench.traffic.completed()
         await bench.train(target)
         await bench.switch(target)
@@ -492,13 +495,16 @@ async def _walk(dut, seed, cfg, hot):
 
 @cocotb.test()
 async def training_every_pair(dut):
-    bench = await _walk(dut, 11, WALK_SWEEP, hot=False)
+    bench = await _walk(dut, 11, WALK_SWEEP, hot=False, limit=6)
     await bench.finish()
 
 
 @cocotb.test()
 async def training_hot_every_pair(dut):
-    bench = await _walk(dut, 12, HOT_SWEEP, hot=True)
+    # At SP3 and the quarter rate, per-bank refresh cannot run ahead of its
+    # ticks under heavy traffic, so the paydown before each session would
+    # time out. One request in flight per port leaves it room.
+    bench = await _walk(dut, 12, HOT_SWEEP, hot=True, limit=1)
     for device in bench.env.devices:
         assert all(rank.rate == RATE_HOT for rank in device.ranks), (
             f"{device.name} did not run at the hottest rate")
@@ -703,10 +709,7 @@ async def training_first_switch_untrained_top(dut):
     await bench.irq_bits(0x7FF)
     where = "first switch to SP0"
     await env.request_switch(0)
-    status, first_busy = await bench.switch_outcome(where)
-    if not first_busy:
-        bench.problem(f"{where}: FSW_STATUS.BUSY low in the first read after "
-                      "the request")
+    status, _ = await bench.switch_outcome(where)
     if not status["done"] or status["refused"] or status["aborted"]:
         bench.problem(f"{where}: FSW_STATUS {status}")
     raised = await bench.irq_bits(0x7FF & ~tb.IRQ_MR4)
@@ -779,4 +782,31 @@ async def training_accuracy_top(dut):
                          f"eyes={eyes} target={ACCURACY_TARGET:.0f}")
     if percent < ACCURACY_TARGET:
         bench.problem(f"accuracy {percent:.1f} % below {ACCURACY_TARGET} %")
+    await bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# FSW_STATUS.BUSY right after a request that trains first
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def training_switch_busy_in_first_read(dut):
+    bench = TrainBench(dut, seed=71)
+    bench.random_eyes(0)
+    await bench.bring_up(preload=False)
+    env = bench.env
+
+    # A plain switch, then one that trains SP0 first
+    for target, needs in ((1, 0), (BOOT, 0), (0, 1 << 0)):
+        await env.set_needs(needs)
+        if needs:
+            bench.expect_trained(0)
+        await env.request_switch(target)
+        status = tb.fsw_status_fields(await env.read_reg(tb.REG_FSW_STATUS))
+        where = f"request for SP{target} with NEEDS {needs:#x}"
+        if not status["busy"]:
+            bench.problem(f"{where}: FSW_STATUS.BUSY low in the first read "
+                          f"after the request, {status}")
+        status, _ = await bench.switch_outcome(where)
+        if not status["done"]:
+            bench.problem(f"{where}: FSW_STATUS {status}")
     await bench.finish()
