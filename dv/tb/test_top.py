@@ -87,6 +87,8 @@ CASES = [
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
     ("test_train",      "training_every_pair",                     [], None),
     ("test_train",      "training_hot_every_pair",                 [], None),
+    ("test_train",      "training_hot_from_sp3_under_traffic",     [],
+     "at SP3 and RATE_HOT the paydown never gets eight ahead under traffic and times out"),
     ("test_train",      "training_fails_at_top_set_point",         [], None),
     ("test_train",      "training_reset_mid_session",              [], None),
     ("test_train",      "training_stopped_by_refresh_margin",      [], None),

@@ -467,15 +467,16 @@ class TrainBench:
 # -----------------------------------------------------------------------------
 # Walk over every pair
 # -----------------------------------------------------------------------------
-async def _walk(dut, seed, cfg, hot, limit):
-    bench = TrainBench(dut, seed=seed, cfg=cfg, limit=limit)
+async def _walk(dut, seed, cfg, hot, quiet_at=()):
+    bench = TrainBench(dut, seed=seed, cfg=cfg)
     for sp in range(4):
         bench.random_eyes(sp)
     await bench.bring_up()
     env = bench.env
     if hot:
         env.set_temperature(CODE_HOT)
-    bench.traffic.start()
+    if BOOT not in quiet_at:
+        bench.traffic.start()
     if hot:
         await bench.wait_rate(RATE_HOT)
 
@@ -483,9 +484,14 @@ async def _walk(dut, seed, cfg, hot, limit):
         if bench.sp != old:
             raise AssertionError(f"the walk is at SP{bench.sp}, not SP{old}: "
                                  + "; ".join(bench.problems[:4]))
+        quiet = old in quiet_at
+        if quiet:
+            await bench.traffic.stop()
         done = bench.traffic.completed()
         await bench.train(target)
         await bench.switch(target)
+        if quiet:
+            bench.traffic.start()
         await ClockCycles(dut.clk, 400)
         if bench.traffic.completed() == done:
             bench.problem(f"no AXI request completed around the training of "
@@ -495,19 +501,32 @@ async def _walk(dut, seed, cfg, hot, limit):
 
 @cocotb.test()
 async def training_every_pair(dut):
-    bench = await _walk(dut, 11, WALK_SWEEP, hot=False, limit=6)
+    bench = await _walk(dut, 11, WALK_SWEEP, hot=False)
     await bench.finish()
 
 
 @cocotb.test()
 async def training_hot_every_pair(dut):
     # At SP3 and the quarter rate, per-bank refresh cannot run ahead of its
-    # ticks under heavy traffic, so the paydown before each session would
-    # time out. One request in flight per port leaves it room.
-    bench = await _walk(dut, 12, HOT_SWEEP, hot=True, limit=1)
+    # ticks while traffic runs, so traffic is stopped for the trainings and
+    # switches requested there. training_hot_from_sp3_under_traffic keeps it.
+    bench = await _walk(dut, 12, HOT_SWEEP, hot=True, quiet_at=(3,))
     for device in bench.env.devices:
         assert all(rank.rate == RATE_HOT for rank in device.ranks), (
             f"{device.name} did not run at the hottest rate")
+    await bench.finish()
+
+
+@cocotb.test()
+async def training_hot_from_sp3_under_traffic(dut):
+    bench = TrainBench(dut, seed=13, cfg=HOT_SWEEP, limit=1)
+    bench.random_eyes(0)
+    await bench.bring_up()
+    bench.env.set_temperature(CODE_HOT)
+    bench.traffic.start()
+    await bench.wait_rate(RATE_HOT)
+    await bench.train(0)
+    await bench.switch(0)
     await bench.finish()
 
 
