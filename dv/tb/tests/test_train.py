@@ -41,7 +41,7 @@ RATE_HOT = 6
 # Sweeps: the reset sweep, a shorter one for the walks and a coarse one for
 # the walk at the hottest rate
 RESET_SWEEP = SweepConfig()
-WALK_SWEEP = SweepConfig(vref_min=4, vref_max=124, vref_step=8, tap_step=4,
+WALK_SWEEP = SweepConfig(vref_min=4, vref_max=124, vref_step=8, tap_step=8,
                          min_width=4, patterns=4, vref_settle=8,
                          delay_settle=4)
 HOT_SWEEP = SweepConfig(vref_min=4, vref_max=124, vref_step=15, tap_step=15,
