@@ -129,9 +129,10 @@ class Traffic:
 # Training bench
 # -----------------------------------------------------------------------------
 class TrainBench:
-    def __init__(self, dut, seed=1, cfg=RESET_SWEEP, margin=MARGIN_RESET,
-                 limit=6):
+    def __init__(self, dut, case, seed=1, cfg=RESET_SWEEP,
+                 margin=MARGIN_RESET, limit=6):
         self.dut = dut
+        self.case = case
         self.env = TopEnv(dut, sp=BOOT, seed=seed)
         self.log = self.env.log
         self.rng = random.Random(seed)
@@ -318,7 +319,7 @@ class TrainBench:
             self.problem(f"{where}: CAT_STATUS.SESSIONS {status['sessions']}, "
                          f"{total} sessions seen")
         self.figures.append(
-            f"training_sp{target}_from_sp{old}_sessions={total} "
+            f"{self.case}_sp{target}_from_sp{old}_sessions={total} "
             f"per_rank={[sessions[rank] for rank in range(RANKS)]} "
             f"cycles={cycles} time_us={micros:.1f}")
         self.log.info("%s: %d sessions, %d cycles, %.1f us", where, total,
@@ -473,8 +474,8 @@ class TrainBench:
 # -----------------------------------------------------------------------------
 # Walk over every pair
 # -----------------------------------------------------------------------------
-async def _walk(dut, seed, cfg, hot, walk=PAIR_WALK, quiet_at=()):
-    bench = TrainBench(dut, seed=seed, cfg=cfg)
+async def _walk(dut, case, seed, cfg, hot, walk=PAIR_WALK, quiet_at=()):
+    bench = TrainBench(dut, case, seed=seed, cfg=cfg)
     for sp in range(4):
         bench.random_eyes(sp)
     await bench.bring_up()
@@ -518,15 +519,15 @@ async def _walk(dut, seed, cfg, hot, walk=PAIR_WALK, quiet_at=()):
 
 @cocotb.test()
 async def training_every_pair(dut):
-    bench = await _walk(dut, 11, WALK_SWEEP, hot=False)
+    bench = await _walk(dut, "training_every_pair", 11, WALK_SWEEP, hot=False)
     await bench.finish()
 
 
 # At SP3 and the quarter rate, per-bank refresh cannot run ahead of its ticks
 # while traffic runs, so traffic is stopped for the trainings and switches
 # requested there. training_hot_from_sp3_under_traffic keeps it running.
-async def _hot_walk(dut, seed, walk):
-    bench = await _walk(dut, seed, HOT_SWEEP, hot=True, walk=walk,
+async def _hot_walk(dut, case, seed, walk):
+    bench = await _walk(dut, case, seed, HOT_SWEEP, hot=True, walk=walk,
                         quiet_at=(BOOT,))
     for device in bench.env.devices:
         assert all(rank.rate == RATE_HOT for rank in device.ranks), (
@@ -536,17 +537,17 @@ async def _hot_walk(dut, seed, walk):
 
 @cocotb.test()
 async def training_hot_every_pair_from_sp3(dut):
-    await _hot_walk(dut, 12, WALK_HALVES[0])
+    await _hot_walk(dut, "training_hot_every_pair_from_sp3", 12, WALK_HALVES[0])
 
 
 @cocotb.test()
 async def training_hot_every_pair_from_sp0(dut):
-    await _hot_walk(dut, 14, WALK_HALVES[1])
+    await _hot_walk(dut, "training_hot_every_pair_from_sp0", 14, WALK_HALVES[1])
 
 
 @cocotb.test()
 async def training_hot_from_sp3_under_traffic(dut):
-    bench = TrainBench(dut, seed=13, cfg=HOT_SWEEP, limit=1)
+    bench = TrainBench(dut, "training_hot_from_sp3_under_traffic", seed=13, cfg=HOT_SWEEP, limit=1)
     bench.random_eyes(0)
     await bench.bring_up()
     bench.env.set_temperature(CODE_HOT)
@@ -562,7 +563,7 @@ async def training_hot_from_sp3_under_traffic(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def training_fails_at_top_set_point(dut):
-    bench = TrainBench(dut, seed=21)
+    bench = TrainBench(dut, "training_fails_at_top_set_point", seed=21)
     for channel, rank in INDICES:
         bench.set_eye(0, channel, rank, eye.ClosedEye())
     await bench.bring_up()
@@ -612,7 +613,7 @@ async def training_fails_at_top_set_point(dut):
             bench.problem(f"{where}: channel {channel} {len(vref_writes)} "
                           f"VREF_CA writes, expected the {RANKS} of the slot")
     bench.figures.append(
-        f"training_closed_sp0_sessions="
+        f"training_fails_at_top_set_point_sp0_sessions="
         f"{sum(1 for c in stream if c.channel == 0 and c.name == 'CBTENTER')}")
 
     # A new request is refused at once and sends nothing
@@ -643,7 +644,7 @@ async def training_fails_at_top_set_point(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def training_reset_mid_session(dut):
-    bench = TrainBench(dut, seed=31)
+    bench = TrainBench(dut, "training_reset_mid_session", seed=31)
     bench.random_eyes(0)
     await bench.bring_up()
     env = bench.env
@@ -705,7 +706,8 @@ async def training_reset_mid_session(dut):
 async def training_stopped_by_refresh_margin(dut):
     # A point may start only while the debt is at most POSTPONE less MARGIN,
     # 56 - 50 = 6 here, so each session holds a few hundred points at SP0.
-    bench = TrainBench(dut, seed=41, margin=50)
+    bench = TrainBench(dut, "training_stopped_by_refresh_margin", seed=41,
+                       margin=50)
     bench.random_eyes(0)
     await bench.bring_up()
     env = bench.env
@@ -743,7 +745,7 @@ async def training_stopped_by_refresh_margin(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def training_first_switch_untrained_top(dut):
-    bench = TrainBench(dut, seed=51)
+    bench = TrainBench(dut, "training_first_switch_untrained_top", seed=51)
     bench.random_eyes(0)
     await bench.bring_up()
     env = bench.env
@@ -787,7 +789,7 @@ async def training_first_switch_untrained_top(dut):
     if taps != want:
         bench.problem(f"{where}: CA delay outputs {taps}, reference {want}")
     cycles = stream[-1].cycle - stream[0].cycle if stream else 0
-    bench.figures.append(f"training_first_switch_sp0_cycles={cycles}")
+    bench.figures.append(f"training_first_switch_untrained_top_cycles={cycles}")
 
     # Once trained, the next switch to SP0 does not train again
     await bench.switch(BOOT)
@@ -804,7 +806,7 @@ async def training_first_switch_untrained_top(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def training_accuracy_top(dut):
-    bench = TrainBench(dut, seed=61)
+    bench = TrainBench(dut, "training_accuracy_top", seed=61)
     bench.random_eyes(0)
     await bench.bring_up()
     bench.traffic.start()
@@ -836,7 +838,7 @@ async def training_accuracy_top(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def training_switch_busy_in_first_read(dut):
-    bench = TrainBench(dut, seed=71)
+    bench = TrainBench(dut, "training_switch_busy_in_first_read", seed=71)
     bench.random_eyes(0)
     await bench.bring_up(preload=False)
     env = bench.env
