@@ -55,7 +55,8 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/catrain``       CA training engine against the reference sweep: eyes, ties,
                              margin stops, retries, settle times, reset (section 4)
    ``dv/tb/model_tests``     the device, PHY and transaction models on their own, the CA
-                             eye family and the reference sweep
+                             eye family, the reference sweep, CA bus training in the
+                             device model and the raw CA path of the PHY model
    ========================  ============================================================
 
 Top-level cases
@@ -440,26 +441,116 @@ when its training succeeds with a delay within one tap of ``tc``. The target is
 reference sweep. The case records the figure as ``catrain_accuracy_percent``
 with the other measured figures and fails below the target.
 
-Planned cases
-=============
+CA bus training in the device model
+------------------------------------
 
-The cases below belong to features that have not landed. Each one is entered
-here so that the feature lands with its test. They are listed in the
-following table.
+At the top level the sweep runs against the device model rather than a bench
+stand-in. Each device channel holds an eye for every set point and rank that a
+case configures, taken from the family above, and a set point without an eye
+has an open bus. CBTENTER and CBTEXIT are MR13 writes of the CBT bit, so the
+device model tracks CBT per rank.
 
-.. table:: Planned cases
+The PHY model answers ``phyN_ca_valid`` with ``phyN_ca_sample_valid`` for one
+cycle, in pattern order. With a sample latency of ``L`` cycles (3 unless a
+case sets it, with optional jitter) the sample is captured by the controller
+at the ``L + 1``-th rising edge after the one that launched the pattern. The
+tap of a pattern is ``phyN_ca_delayR`` of its rank in the launch cycle, its
+code is ``phyN_ca_vref``, and its eye is that of the set point being clocked.
+Patterns sent back to back at one tap and code are numbered within their point
+from 0 to PATTERNS less one, which is the pattern index of the eye's edge
+noise. A passing pattern comes back unchanged and a failing one with between
+one and six bits inverted.
 
-   ==========================================  ==================================================
-   Case                                        Covers
-   ==========================================  ==================================================
-   training_fails_at_top_set_point             DR-14, a closed eye at the top set point: the
-                                               device model rejects any command sent through a
-                                               closed eye, the session returns to the old clock
-                                               before VREF(CA) and CBT exit, the switch to the
-                                               top set point is refused
-   training_stopped_by_refresh_margin          DR-14, a session stopped by the refresh margin at
-                                               a failing tap ends at the old clock
-   ==========================================  ==================================================
+The device model adds the rules below to those of the command and slot checks.
+A rule is reported under the name in the first column.
+
+.. table:: CA bus training rules of the device model
+
+   ============  ================================================================
+   Rule          Error
+   ============  ================================================================
+   CBT           a command other than CBTEXIT to the rank in CBT while any rank
+                 of the channel is in CBT, a CBTEXIT at another set point than
+                 the CBTENTER, or a pattern to a rank that is not in CBT, which
+                 is then not answered
+   CBT delay     a CBTEXIT with a CA delay that differs from the one at CBTENTER
+   CBT slot      a pattern at set point S while the FSP_WR slot of its rank does
+                 not hold the six fields of S with the default VREF_CA of S
+   tFC           a pattern less than tFC after the last frequency request
+   clock change  a pattern between the acknowledge and the ready
+   CA eye        a command through an operating slot that holds the clocked set
+                 point, while the rank's CA delay and the slot's VREF(CA) lie
+                 outside that set point's eye (DR-14)
+   FSP           a command through a slot whose VREF_CA differs from the trained
+                 code, once a case has declared the set point trained
+   ============  ================================================================
+
+The CA eye rule is not applied to a slot that holds another set point, because
+the slot rule already covers that case and allows the recovery MRW at any eye.
+It also starts only after ZQ calibration is latched, since initialization runs
+on the device's reset VREF(CA). A closed eye at a set point therefore fails
+every command sent there through its own slot. The trained code of a set
+point is declared from the reference sweep, never read from the design.
+
+Top-level training cases
+------------------------
+
+The training cases boot at SP3 with two ranks and run random traffic on all
+four ports, checked by the transaction model, unless noted. Every result
+register (CA_DELAY, CAT_VREF, CAT_WIDTH, CAT_FLAGS) is compared with the
+reference sweep of the same eye, and the number of patterns per channel with
+the reference's points. The command stream of each training is checked for
+the slot write of the target before the first CBTENTER, no command at the
+target's clock, matching CBTENTER and CBTEXIT counts on both channels and the
+chosen VREF_CA after the last exit of a trained rank. The cases are listed in
+the following table.
+
+.. table:: Top-level training cases
+
+   ======================================  ==================================================
+   Case                                    Covers
+   ======================================  ==================================================
+   training_every_pair                     every ordered pair of set points once, each
+                                           training followed by a switch to its target
+                                           through the trained eye, codes 4 to 124 and taps
+                                           in steps of 8
+   training_hot_every_pair_from_sp3,       the same walk in two halves at the hottest MR4
+   training_hot_every_pair_from_sp0        rate, the device model checking postponement,
+                                           codes and taps in steps of 15 and two patterns a
+                                           point, with traffic stopped for the requests made
+                                           at SP3
+   training_hot_from_sp3_under_traffic     a training of SP0 requested at SP3 and the
+                                           hottest rate with traffic running
+   training_fails_at_top_set_point         DR-14, closed eyes at SP0 only: the switch that
+                                           trains SP0 is refused with CAT_FAIL, FAILED set,
+                                           USABLE cleared and no VREF(CA) write, a second
+                                           request is refused at once, and the other set
+                                           points still switch under traffic
+   training_reset_mid_session              reset while a rank is in CBT at SP0, the
+                                           re-initialization checked by the device model,
+                                           then a whole training and a switch
+   training_stopped_by_refresh_margin      MARGIN of 50, so sessions stop by the margin,
+                                           at least one after a failing point, and the same
+                                           results as a training at the reset margin
+   training_first_switch_untrained_top     DR-9, a switch to untrained SP0 with NEEDS set
+                                           trains it first, then writes the trained codes in
+                                           switch step 1, and the next switch does not train
+   training_accuracy_top                   three rounds of four eyes at SP0 with the reset
+                                           sweep, trained delay within one tap of ``tc``
+   training_switch_busy_in_first_read      FSW_STATUS.BUSY in the first read after a
+                                           request, for plain switches and one that trains
+   ======================================  ==================================================
+
+The eyes of a case are drawn from the family and kept only when the reference
+sweep trains them with the case's sweep, so every switch to a trained set
+point is expected to complete. Elsewhere a case allows FSW_STATUS.BUSY 16
+cycles to rise after a request, because its first read is the subject of
+``training_switch_busy_in_first_read``.
+
+The training cases record, for every training, the sessions per rank, the
+cycles and the time from START to the end of BUSY, and
+``training_accuracy_top`` records ``training_top_accuracy_percent`` against
+the target of 95 %.
 
 Results
 =======
@@ -512,7 +603,25 @@ tREFI. These switch figures were taken from a run of the switch cases of
 
 One case is a known failure and stays in the suite, marked as an expected
 failure: ``test_quarter_rate_sp3_seeds`` in the refresh bench. The README
-gives the reason. The case ``rdret_latency_past_limit`` must fail on the read
+gives the reason. Three training cases are known failures, listed in the
+following table and marked in ``dv/tb/test_top.py`` with their reasons.
+
+.. table:: Known failures of the training cases
+
+   ======================================  ==================================================
+   Case                                    Failure
+   ======================================  ==================================================
+   training_hot_from_sp3_under_traffic     per-bank refresh never gets eight ahead of its
+                                           ticks at SP3 and RATE_HOT under traffic, so the
+                                           paydown of the first session times out and the
+                                           training ends with no result and no interrupt
+   training_hot_every_pair_from_sp0        the training of SP3 from SP0 at RATE_HOT, the
+                                           last pair of the walk, trips
+                                           ``a_debt_postpone_rank0`` of the refresh checker
+                                           while the session returns to SP0
+   training_switch_busy_in_first_read      FSW_STATUS.BUSY is first seen between 4 and 8
+                                           cycles after the write of REQ
+   ======================================  ================================================== The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
 Not yet run

@@ -108,6 +108,16 @@ CASES = [
     ("test_switch",     "switch_refusals",                         [], None),
     ("test_stress",     "stress_switch_short",                     [], None),
     ("test_stress",     "stress_switch_short_ecc",                 [], None),
+    ("test_train",      "training_every_pair",                     [], None),
+    ("test_train",      "training_hot_every_pair_from_sp3",        [], None),
+    ("test_train",      "training_hot_every_pair_from_sp0",        [], None),
+    ("test_train",      "training_hot_from_sp3_under_traffic",     [], None),
+    ("test_train",      "training_fails_at_top_set_point",         [], None),
+    ("test_train",      "training_reset_mid_session",              [], None),
+    ("test_train",      "training_stopped_by_refresh_margin",      [], None),
+    ("test_train",      "training_first_switch_untrained_top",     [], None),
+    ("test_train",      "training_accuracy_top",                   [], None),
+    ("test_train",      "training_switch_busy_in_first_read",      [], None),
 ]
 
 # -----------------------------------------------------------------------------
