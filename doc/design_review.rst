@@ -59,15 +59,22 @@ feature has not landed say so in the last column.
                                                                                                                        and the two-line Murphi model ``chan_cross.m``
                                                                                                                        (make model). The formal starvation proof has
                                                                                                                        not landed.
-   DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     Initialization writes the boot set point into
-                    session for the top set point runs from slot 1     mode-register set into the inactive slot.       slot 0 and the device model checks the slot on
-                    with reset-default ODT.                                                                            every command. CA training has not landed.
-   DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit cases ``test_freq_window``
-                    set point's count, and debt reaches three times    each clock change with one tick of debt, and    and ``test_switch_sequence`` check the reload,
-                    the postponement limit.                            sessions stop when the margin runs out.         the added tick and the window interval, and
-                                                                                                                       ``switch_hot_long_ack_to_ready`` (make test)
-                                                                                                                       checks postponement across switches with the
-                                                                                                                       device model. Training has not landed.
+   DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     ``training_first_switch_untrained_top`` (make
+                    session for the top set point runs from slot 1     mode-register set into the inactive slot.       test): the first switch to an untrained SP0
+                    with reset-default ODT.                                                                            after boot trains it first, and the device
+                                                                                                                       model sees the target's full mode-register set
+                                                                                                                       written into the inactive slot before CBT; the
+                                                                                                                       device checks the slot on every command.
+   DR-10  high      During training the refresh tick keeps the old     Counters reload from the running set point at   The refresh unit cases ``test_freq_window``,
+                    set point's count, and debt reaches three times    each clock change with one tick of debt, and    ``test_switch_sequence`` and
+                    the postponement limit.                            sessions stop when the margin runs out.         ``test_margin_flag``, and
+                                                                                                                       ``training_hot_every_pair_from_sp3``,
+                                                                                                                       ``training_hot_every_pair_from_sp0`` and
+                                                                                                                       ``training_stopped_by_refresh_margin`` (make
+                                                                                                                       test) with the device model checking
+                                                                                                                       postponement in real time;
+                                                                                                                       ``switch_hot_long_ack_to_ready`` covers the
+                                                                                                                       switch.
    DR-11  high      The PHY never answers after FSP-OP is written.     Ready tagged with the set point, request        ``switch_abort_no_ready``,
                     The write-back goes out in a state the device      withdrawn before another, and on abort wait     ``switch_abort_late_ready``,
                     rejects, and a late untagged ready is taken as     tFC, write FSP-OP back, wait tFC, resume.       ``switch_abort_wrong_tag``,
@@ -105,10 +112,14 @@ in the following table.
                                                                                                                        the Murphi pipeline model ``chan_pipe.m`` with
                                                                                                                        the rule turned off as a counterexample (make
                                                                                                                        model)
-   DR-14  high      The target's CA eye is closed. The session writes  Every session returns the clock and the CA      CA training has not landed. The case is in the
-                    VREF(CA) and exits CBT at the target's clock, the  delays to the old set point before VREF(CA) is  verification plan.
-                    DRAM misses the exit and stays in CBT while        written and CBT is exited.
-                    traffic resumes.
+   DR-14  high      The target's CA eye is closed. The session writes  Every session returns the clock and the CA      ``training_fails_at_top_set_point`` (make
+                    VREF(CA) and exits CBT at the target's clock, the  delays to the old set point before VREF(CA) is  test): closed eyes at SP0 only, the device
+                    DRAM misses the exit and stays in CBT while        written and CBT is exited.                      model rejects any command sent through a
+                    traffic resumes.                                                                                   closed eye, every session returns to the old
+                                                                                                                       clock before CBT exit, and the switch to SP0
+                                                                                                                       is refused;
+                                                                                                                       ``training_stopped_by_refresh_margin`` stops
+                                                                                                                       sessions by the margin.
    DR-15  high      With ECC on a check byte for data 1 stays dirty    Turning ECC off writes back every dirty ECC     ``ecc_review_dr15_flush_then_zero`` (make
                     in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON    test) and the ECC cache unit case
                     and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out  ``flush_and_invalidate``

@@ -601,27 +601,29 @@ tREFI. These switch figures were taken from a run of the switch cases of
    eye centre (section 4.4)
    ==========================================  ===========  ===========  =============
 
-One case is a known failure and stays in the suite, marked as an expected
-failure: ``test_quarter_rate_sp3_seeds`` in the refresh bench. The README
-gives the reason. Three training cases are known failures, listed in the
-following table and marked in ``dv/tb/test_top.py`` with their reasons.
+Two training cases are known failures, listed in the following table and
+marked in ``dv/tb/test_top.py`` with their reasons. They stay in the suite.
 
 .. table:: Known failures of the training cases
 
    ======================================  ==================================================
    Case                                    Failure
    ======================================  ==================================================
-   training_hot_from_sp3_under_traffic     per-bank refresh never gets eight ahead of its
-                                           ticks at SP3 and RATE_HOT under traffic, so the
-                                           paydown of the first session times out and the
-                                           training ends with no result and no interrupt
+   training_hot_from_sp3_under_traffic     at SP3 and RATE_HOT per-bank refresh only keeps
+                                           pace with its ticks under traffic, and the pull-in
+                                           REFAB applies only from a debt of zero, so the
+                                           paydown of the first session never gets eight
+                                           ahead and times out, and the training ends with no
+                                           result and no interrupt
    training_hot_every_pair_from_sp0        the training of SP3 from SP0 at RATE_HOT, the
                                            last pair of the walk, trips
                                            ``a_debt_postpone_rank0`` of the refresh checker
-                                           while the session returns to SP0
-   training_switch_busy_in_first_read      FSW_STATUS.BUSY is first seen between 4 and 8
-                                           cycles after the write of REQ
-   ======================================  ================================================== The case ``rdret_latency_past_limit`` must fail on the read
+                                           while the session returns to SP0, with the device
+                                           model's own debt at -12, so the controller's count
+                                           across the clock changes runs ahead of real time
+   ======================================  ==================================================
+
+The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
 Not yet run

@@ -43,13 +43,15 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 | Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
 | Background scrubber | not yet implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
-| CA training | not yet implemented |
+| CA training per channel: command bus training of both ranks on the inactive FSP slot, coarse and fine sweep of CA delay and VREF(CA), sessions within the refresh margin, one retry, unusable set points, trained values restored by software, training before a switch to an untrained set point | implemented |
 
 ## Build and test
 
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
-`make test` and `make elab`. `make model` runs the Murphi models of the
+`make test` and `make elab`. `make stress` runs 200 random frequency
+switches under traffic with ECC on, outside CI because of its run time. `make
+model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
 the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
 of CI, because of their tools and run time.
@@ -138,7 +140,8 @@ The worst path starts and ends in the channel 0 pick, from the registered `pick_
 | Item | Reason |
 |---|---|
 | Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every load. |
-| Scrubber, CA training | Not yet implemented. The raw CA path idles. The training rules of the design review are stated in the interface specification and their cases are in the verification plan. |
+| Background scrubber | Not yet implemented. The SCRUB entry kind is routed in the DFI unit but never admitted. |
+| Training at SP3 and RATE_HOT | Two training cases are known failures (`training_hot_from_sp3_under_traffic`, `training_hot_every_pair_from_sp0`). At the quarter refresh rate of the 400 MT/s set point, per-bank refresh under traffic only keeps pace with its ticks, and the pull-in REFAB applies only from a debt of zero, so a paydown can time out. In the second case the controller's debt count across the session's clock changes runs ahead of real time and passes POSTPONE while the device's own debt is -12. The switch stress accepts a PAYDOWN time-out while a rank reads the quarter rate or hotter for the same reason. |
 | Switch checks the tests cannot make | The refresh debt at a switch request could not be raised above two by traffic, so a large debt at the request is not covered. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
