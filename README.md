@@ -105,6 +105,19 @@ edges outside tFC with at least 250 ns from the last REFPB to FSP-OP, and in
 against its limit of 64 per-bank intervals. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
 
+CA training was measured by `make test` against the eye family of the
+verification plan. The training engine's unit bench trains 200 random eyes
+from fixed seeds, and at the top `training_accuracy_top` trains 12. The
+training time is that of `training_every_pair` under traffic, with the
+default sweep settings.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Trained delay within one tap of the eye centre, unit bench | 95 % | 100.0 % of 200 |
+| Trained delay within one tap of the eye centre, top level | 95 % | 100.0 % of 12 |
+| Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 21 us |
+| Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 138 to 141 us |
+
 The synthesis figures below were measured by `make synth` on this release, at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement and with no wire load.
 
 | Figure | Measured |
