@@ -710,7 +710,9 @@ pass results), and the next session of that rank resumes there after refresh
 has caught up. The two ranks are trained one after the other. No command
 other than the raw patterns reaches the DRAM while T is clocked during a
 session. A time-out of any handshake in a session ends the training as a
-switch abort ends a switch (section 7.5), and T stays untrained.
+switch abort ends a switch (section 7.5), and T stays untrained. A time-out
+of a session's paydown, refresh wait or drain ends the training as an abort
+before FSP-OP ends a switch, with T untrained.
 
 Start
 -----
@@ -909,7 +911,8 @@ start, reads zero).
                                  0810   DELAY_SETTLE, [19:16] PATTERNS,
                                         [30:24] MARGIN
    0x09C   CAT_STATUS    RO    0        [0] BUSY, [2:1] TARGET, [3] RANK,
-                                        [7:4] SESSIONS, saturating
+                                        [7:4] SESSIONS of the current or
+                                        last training, saturating
    ======  ============  ====  =======  ==========================================
 
 Both channels are idle after reset, and every rank reads RATE_1X in
