@@ -421,7 +421,9 @@ class HostPort:
             if probability:
                 channel.set_pause_generator(random_pause(rng, probability))
             else:
+                # Clearing the generator leaves a paused channel paused
                 channel.clear_pause_generator()
+                channel.pause = False
 
     # -------------------------------------------------------------------------
     # Channel handling
