@@ -8,8 +8,9 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
+from pdm_tb import catref, eye, figures, spec
 from pdm_tb import env as tb
-from pdm_tb import figures, spec
+from pdm_tb.catref import SweepConfig
 from pdm_tb.env import TopEnv, run_random
 from pdm_tb.lpddr4x import FIELD_NAMES
 from pdm_tb.phy import FreqBehaviour
@@ -29,6 +30,25 @@ FSP_OP = FIELD["FSP_OP"]
 CA_DELAY_OFFSET = 0x3C
 SWITCH_IRQS = (tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_FATAL
                | tb.IRQ_FSW_REFUSED)
+TRAINING_IRQS = tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL
+INDICES = [(channel, rank) for channel in range(2) for rank in range(2)]
+
+# A coarse sweep keeps a training to a few microseconds
+SWEEP = SweepConfig(vref_min=4, vref_max=124, vref_step=15, tap_step=15,
+                    min_width=4, patterns=2, vref_settle=4, delay_settle=2)
+MARGIN = 16
+
+# Eyes of the trainable set points SP0 to SP2 and their weights. SP3 boots
+# with an open bus and never trains.
+EYE_KINDS = [
+    ("open",      1),
+    ("trainable", 4),
+    ("closed",    2),
+]
+# Per loop pass: chance of restoring a failed point, of retraining a
+# trained one
+RESTORE_SHARE = 0.25
+RETRAIN_SHARE = 0.04
 
 # Time-outs of the run. Twice ACK 4, READY 1, WITHDRAW 2 and tFC come to
 # 5.6 us, inside the 7.8 us that a blackout may last at the quarter refresh
@@ -89,10 +109,21 @@ def period_ns(sp):
     return float(spec.SET_POINTS[sp]["period_ns"])
 
 
-def slot_write(target, slot, rank):
-    values = spec.mr_values(target)
+def slot_write(target, slot, rank, vref=None):
+    values = dict((name, value[rank])
+                  for name, value in spec.mr_values(target).items())
+    if vref is not None:
+        values["VREF_CA"] = vref
     return ([(FSP_WR, slot)]
-            + [(FIELD[name], values[name][rank]) for name in spec.MR_FIELDS])
+            + [(FIELD[name], values[name]) for name in spec.MR_FIELDS])
+
+
+def sweep_words():
+    cfg0 = SWEEP.vref_min | SWEEP.vref_max << 8 | SWEEP.vref_step << 16
+    cfg0 |= SWEEP.tap_step << 20 | SWEEP.min_width << 24
+    cfg1 = SWEEP.vref_settle | SWEEP.delay_settle << 8 | SWEEP.patterns << 16
+    cfg1 |= MARGIN << tb.CAT_CFG1_MARGIN_LSB
+    return cfg0, cfg1
 
 
 # -----------------------------------------------------------------------------
@@ -126,6 +157,78 @@ class Stress:
         for sp in POINTS:
             self.ca_taps.append(tuple(taps[4 * sp:4 * sp + 4]))
 
+        # Training state as software keeps it
+        self.usable = 0xF
+        self.needs = 0
+        self.kinds = {}
+        self.eyes = {}
+        self.outcomes = {}
+        self.trained = set()
+        self.vrefs = {}
+        for sp in POINTS:
+            if sp != BOOT_SP:
+                self.new_eyes(sp, weighted(self.rng, EYE_KINDS))
+
+    # -------------------------------------------------------------------------
+    # Eyes and their reference results
+    # -------------------------------------------------------------------------
+    def new_eyes(self, sp, kind):
+        """Trainable eyes, or closed ones on rank 1 of some channels or on
+        every rank, which fail twice and leave sp unusable."""
+        rng = self.rng
+        closed = set()
+        if kind == "closed":
+            if rng.random() < 0.5:
+                closed = set(INDICES)
+            else:
+                channels = rng.choice(((0,), (1,), (0, 1)))
+                closed = {(channel, 1) for channel in channels}
+        self.kinds[sp] = kind
+        outcomes = []
+        for channel, rank in INDICES:
+            if kind == "open":
+                shape = None
+            elif (channel, rank) in closed:
+                shape = eye.ClosedEye()
+            else:
+                while True:
+                    shape = eye.random_eye(rng, noise=True)
+                    if not catref.train(SWEEP, shape.passes).failed:
+                        break
+            self.eyes[sp, channel, rank] = shape
+            self.env.set_eye(sp, channel, rank, shape)
+            outcomes.append(None if shape is None
+                            else catref.train(SWEEP, shape.passes))
+        self.outcomes[sp] = outcomes
+        if self.env.devices:
+            self.expect_vrefs(sp)
+        if kind == "open":
+            self.needs &= ~(1 << sp)
+        else:
+            self.needs |= 1 << sp
+
+    def trains(self, sp):
+        return bool(self.needs >> sp & 1) and sp not in self.trained
+
+    # The devices hold a set point's slot to the reference code from the
+    # moment its eyes are set, because the switch after a training sends
+    # commands at the new clock before the outcome can be read.
+    def expect_vrefs(self, sp):
+        for index, (channel, rank) in enumerate(INDICES):
+            outcome = self.outcomes[sp][index]
+            code = None if outcome is None or outcome.failed else outcome.vref
+            self.env.expect_trained_vref(sp, channel, rank, code)
+
+    def set_vref(self, sp, channel, rank, code):
+        if code is None:
+            self.vrefs.pop((sp, channel, rank), None)
+        else:
+            self.vrefs[sp, channel, rank] = code
+
+    def slot_write(self, target, slot, channel, rank):
+        return slot_write(target, slot, rank,
+                          self.vrefs.get((target, channel, rank)))
+
     # -------------------------------------------------------------------------
     # Bring-up
     # -------------------------------------------------------------------------
@@ -134,7 +237,11 @@ class Stress:
         await env.start(watchdog)
         for phy in env.phys:
             phy.core.listeners.append(self._command)
+        for sp in self.outcomes:
+            self.expect_vrefs(sp)
         await env.program()
+        await env.set_cat_config(*sweep_words())
+        await env.set_needs(self.needs)
         for sp in POINTS:
             word = 0
             for index, tap in enumerate(self.ca_taps[sp]):
@@ -384,16 +491,25 @@ class Stress:
         rng = self.rng
         old = self.sp
         if target is None:
-            target = rng.choice([sp for sp in POINTS if sp != old])
-        if fault is None:
+            target = rng.choice(await self.targets())
+        training = self.trains(target)
+
+        # Faults are injected only into switches that do not train first
+        if training:
+            fault = "none"
+            behaviour = None
+        elif fault is None:
             fault = weighted(rng, FAULTS)
         slot = 1 - self.op_slot
-        where = f"switch {index} SP{old} to SP{target} {fault}"
+        where = (f"switch {index} SP{old} to SP{target} {fault}"
+                 + (f" training {self.kinds[target]} eyes" if training else ""))
 
         if fault in ZERO_FIELDS:
             field, _ = ZERO_FIELDS[fault]
             await env.set_switch_timeouts(**dict(TIMEOUTS, **{field: 0}))
-        if behaviour is None:
+        if training:
+            self.expect_vrefs(target)
+        elif behaviour is None:
             if fault in HANDSHAKE_STEPS:
                 behaviour = self.fault_behaviour(fault, old)
             elif rng.random() < 0.2:
@@ -401,7 +517,8 @@ class Stress:
             else:
                 behaviour = self.fast_behaviour()
         env.freq.queue.clear()
-        env.freq.plan(behaviour)
+        if behaviour is not None:
+            env.freq.plan(behaviour)
 
         self.trim_commands()
         self.slot_started.clear()
@@ -409,20 +526,21 @@ class Stress:
         first_request = len(env.freq.records)
         first_blackout = len(env.blackouts)
 
-        self.log.info("%s: request, device refresh debts %s", where, self.debts())
+        self.log.info("%s: request, device refresh debts %s, MR4_STATUS %#06x",
+                      where, self.debts(),
+                      await env.read_reg(tb.REG_MR4_STATUS))
         await env.request_switch(target)
         t_written = self.now_ns()
 
         side = []
         busy = {}
-        if rng.random() < 0.12:
-            choices = ["early", "slot"]
-            if fault not in ZERO_FIELDS:
-                choices.append("handshake")
-            busy["when"] = rng.choice(choices)
+        # A zero time-out may end the switch before the second request is
+        # written, which then starts a switch of its own, so none is made.
+        if fault not in ZERO_FIELDS and rng.random() < 0.12:
+            busy["when"] = rng.choice(("early", "slot", "handshake"))
             side.append(cocotb.start_soon(self.refuse_while_busy(busy["when"], busy)))
         heat = {}
-        if rng.random() < 0.15:
+        if not training and rng.random() < 0.15:
             heat["when"] = "ack" if fault not in ZERO_FIELDS and rng.random() < 0.5 \
                 else "time"
             side.append(cocotb.start_soon(self.heat_mid_switch(heat["when"], heat)))
@@ -452,6 +570,8 @@ class Stress:
         refused = busy.get("done", False)
         if refused:
             self.counts["refused_busy"] += 1
+        if training:
+            self.counts["trainings_while_busy_refused"] += int(refused)
         commands = self.commands[first_command:]
         records = env.freq.records[first_request:]
         blackouts = env.blackouts[first_blackout:]
@@ -462,20 +582,43 @@ class Stress:
                 "word": word,
                 "mr4_status": await env.read_reg(tb.REG_MR4_STATUS)}
 
+        # Training outcome, which may refuse the switch
+        outcome = None
+        if training:
+            outcome = await self.check_training(fields, info)
+        elif any(c[2] == "CBTENTER" for c in commands):
+            self.problem(f"{where}: CBT session in a switch to SP{target} with "
+                         f"NEEDS {self.needs:#x} and TRAINED set")
+        failed = outcome == "failed"
+
         # Status common to every outcome
         self.expect(fields["last_target"] == target,
                     f"{where}: LAST_TARGET {fields['last_target']}")
-        self.expect(fields["refused"] == refused,
+        self.expect(fields["refused"] == (refused or failed),
                     f"{where}: REFUSED {int(fields['refused'])}, a refused request "
-                    f"{'was' if refused else 'was not'} made while busy")
-        self.expect(fields["done"] != fields["aborted"],
-                    f"{where}: FSW_STATUS {word:#010x}, expected DONE or ABORTED")
+                    f"{'was' if refused else 'was not'} made while busy, training "
+                    f"{'failed' if failed else 'did not fail'}")
+        if failed:
+            self.expect(not (fields["done"] or fields["aborted"]),
+                        f"{where}: FSW_STATUS {word:#010x} after a failed "
+                        "training, expected REFUSED alone")
+        else:
+            self.expect(fields["done"] != fields["aborted"],
+                        f"{where}: FSW_STATUS {word:#010x}, expected DONE or "
+                        "ABORTED")
 
-        if fields["done"]:
+        if outcome == "incomplete":
+            self.resync(fields)
+        elif failed:
+            pass
+        elif fields["done"]:
             await self.check_done(fields, info)
         elif fields["aborted"]:
             self.check_aborted(fields, info)
-        irq = tb.IRQ_FSW_DONE if fields["done"] else tb.IRQ_FSW_ABORT
+        if failed:
+            irq = tb.IRQ_FSW_REFUSED
+        else:
+            irq = tb.IRQ_FSW_DONE if fields["done"] else tb.IRQ_FSW_ABORT
         await self.take_irq(irq | (tb.IRQ_FSW_REFUSED if refused else 0), where)
         await self.check_running(self.sp, where)
         self.check_slots(fields, where)
@@ -485,6 +628,253 @@ class Stress:
         env.freq.queue.clear()
         await self.check_progress(where)
         self.check_models(where)
+
+    # -------------------------------------------------------------------------
+    # Training outcome
+    # -------------------------------------------------------------------------
+    async def check_training(self, fields, info):
+        """Results, interrupts and command stream of the training that a
+        switch ran first. Returns "trained", "failed" or "incomplete", and
+        leaves the switch's own commands and requests in info."""
+        env = self.env
+        old, target, slot = info["old"], info["target"], info["slot"]
+        where = info["where"]
+        commands = info["commands"]
+        outcomes = self.outcomes[target]
+        failing = any(outcome.failed for outcome in outcomes)
+        self.counts["trainings"] += 1
+        exits = [c[0] for c in commands if c[2] == "CBTEXIT"]
+        if not exits or fields["aborted"]:
+            self.problem(f"{where}: FSW_STATUS {info['word']:#010x}, "
+                         f"{len(exits)} CBTEXIT commands, training not ended")
+            results = await env.read_training(target)
+            for index, (channel, rank) in enumerate(INDICES):
+                if not results[index]["trained"]:
+                    env.expect_trained_vref(target, channel, rank, None)
+            await env.write_reg(tb.REG_IRQ_STATUS, TRAINING_IRQS)
+            return "incomplete"
+        last_exit = max(exits)
+
+        # Rank 1 may be left untouched once a rank 0 has failed
+        results = await env.read_training(target)
+        skippable = any(outcomes[2 * channel].failed for channel in range(2))
+        skipped = set()
+        for index, (channel, rank) in enumerate(INDICES):
+            outcome, result = outcomes[index], results[index]
+            label = f"{where}: index {index}"
+            if rank == 1 and skippable and not (result["trained"]
+                                                or result["failed"]):
+                skipped.add((channel, rank))
+                continue
+            if outcome.failed:
+                self.expect(result["failed"] and not result["trained"],
+                            f"{label} expected FAILED, flags {result}")
+                continue
+            want = (outcome.tap, outcome.vref, outcome.width, True, False)
+            have = (result["tap"], result["vref"], result["width"],
+                    result["trained"], result["failed"])
+            self.expect(have == want, f"{label} (tap, vref, width, trained, "
+                        f"failed) {have}, reference {want}")
+
+        status = tb.cat_status_fields(await env.read_reg(tb.REG_CAT_STATUS))
+        self.expect(not status["busy"] and status["target"] == target,
+                    f"{where}: CAT_STATUS {status} at the outcome")
+        raised = await env.read_reg(tb.REG_IRQ_STATUS) & TRAINING_IRQS
+        want_irq = tb.IRQ_CAT_FAIL if failing else tb.IRQ_CAT_DONE
+        self.expect(raised == want_irq, f"{where}: training bits of IRQ_STATUS "
+                    f"{raised:#x}, expected {want_irq:#x}")
+        await env.write_reg(tb.REG_IRQ_STATUS, TRAINING_IRQS)
+
+        # Slot write at the old clock before CBT, chosen code after it
+        for channel, rank in INDICES:
+            stream = [c for c in commands if c[1] == channel]
+            label = f"{where}: channel {channel} rank {rank}"
+            enters = [i for i, c in enumerate(stream) if c[2] == "CBTENTER"]
+            if not self.expect(enters, f"{label} channel never entered CBT"):
+                continue
+            before = [(c[4], c[5]) for c in stream[:enters[0]]
+                      if c[2] == "MRW" and c[3] == rank]
+            selects = [i for i, pair in enumerate(before) if pair[0] == FSP_WR]
+            want = slot_write(target, slot, rank)
+            got = [before[selects[-1]]] + sorted(before[selects[-1] + 1:]) \
+                if selects else before
+            self.expect(got == [want[0]] + sorted(want[1:]),
+                        f"{label} MRWs before CBTENTER {before}, expected {want} "
+                        "in any order after FSP_WR")
+            late = [c for c in stream if c[0] <= last_exit and c[6] == target]
+            if rank == 0:
+                self.expect(not late, f"{label} {late[:1]} at the target's "
+                            "clock during training")
+            if (channel, rank) in skipped:
+                continue
+            rank_exits = [i for i, c in enumerate(stream)
+                          if c[2] == "CBTEXIT" and c[3] == rank]
+            if not self.expect(rank_exits, f"{label} never left CBT"):
+                continue
+            after = [c for c in stream[rank_exits[-1] + 1:]
+                     if c[2] == "MRW" and c[3] == rank]
+            wrote = bool(after) and after[0][4] == FIELD["VREF_CA"]
+            outcome = outcomes[2 * channel + rank]
+            if outcome.failed:
+                self.expect(not wrote, f"{label} failed and still had VREF_CA "
+                            "written")
+            else:
+                shown = after[0][5] if wrote else None
+                self.expect(shown == outcome.vref, f"{label} VREF_CA after "
+                            f"CBTEXIT {shown}, reference {outcome.vref}, MRWs "
+                            f"after it {[(c[4], c[5]) for c in after[:4]]}, "
+                            f"FLAGS {results[2 * channel + rank]}")
+
+        # Session requests alternate between the target and the old point
+        records = info["records"]
+        sessions = [r["sp"] for r in records if r["t_req"] < last_exit]
+        pairs = len(sessions) // 2
+        self.expect(sessions and sessions == [target, old] * pairs,
+                    f"{where}: session frequency requests {sessions}")
+        self.counts["training_sessions"] += pairs
+        self.slots[slot] = (target, True)
+
+        # A failed training refuses the switch and clears USABLE
+        trained = [(channel, rank) for index, (channel, rank) in enumerate(INDICES)
+                   if not outcomes[index].failed and (channel, rank) not in skipped]
+        taps = list(self.ca_taps[target])
+        for channel, rank in trained:
+            outcome = outcomes[2 * channel + rank]
+            self.set_vref(target, channel, rank, outcome.vref)
+            taps[2 * channel + rank] = outcome.tap
+        self.ca_taps[target] = tuple(taps)
+        for channel, rank in skipped:
+            env.expect_trained_vref(target, channel, rank, None)
+        if failing:
+            self.counts["training_failures"] += 1
+            usable = await env.read_usable()
+            want = self.usable & ~(1 << target)
+            self.expect(usable == want, f"{where}: USABLE {usable:#x} after a "
+                        f"failed training, expected {want:#x}")
+            self.usable = want
+            env.fsw_usable = want
+            late = [r["sp"] for r in records if r["t_req"] >= last_exit]
+            fspop = [c for c in commands if c[2] == "MRW" and c[4] == FSP_OP]
+            self.expect(not late and not fspop,
+                        f"{where}: requests {late} and {len(fspop)} FSP-OP writes "
+                        "after a failed training")
+            self.log.info("%s: training failed, switch refused, USABLE %#x",
+                          where, usable)
+            return "failed"
+
+        self.trained.add(target)
+        firsts = {}
+        for c in commands:
+            if c[0] > last_exit and c[2] == "MRW" and c[4] == FSP_WR:
+                firsts.setdefault((c[1], c[3]), c[0])
+        info["commands"] = [
+            c for c in commands if c[0] > last_exit and not (
+                c[2] == "MRW" and c[4] == FIELD["VREF_CA"]
+                and c[0] < firsts.get((c[1], c[3]), float("inf")))]
+        info["records"] = [r for r in records if r["t_req"] >= last_exit]
+        self.log.info("%s: trained in %d sessions", where, pairs)
+        return "trained"
+
+    def trained_codes(self, sp):
+        return any(key[0] == sp for key in self.vrefs)
+
+    # The meter names a slot's set point from the boot VREF_CA codes, so a
+    # slot holding trained codes shows as None. Its contents are compared
+    # here instead, and its tFC must then still be that of the target.
+    def check_meter_slot(self, meter, old, target, slot, where):
+        self.counts["blackout_trained_slot"] += 1
+        self.expect(meter["old_sp"] == old, f"{where}: blackout record "
+                    f"SP{meter['old_sp']} to a trained slot")
+        for channel, rank in self.ranks():
+            contents = self.env.meter.slots[channel, rank][slot]
+            want = dict(self.slot_write(target, slot, channel, rank)[1:])
+            got = {FIELD[name]: contents.get(name) for name in spec.MR_FIELDS}
+            self.expect(got == want, f"{where}: meter slot {slot} of channel "
+                        f"{channel} rank {rank} holds {got}, expected {want}")
+        self.expect(meter["tfc_ns"] == float(spec.tfc_ns(target)),
+                    f"{where}: blackout tFC {meter['tfc_ns']} ns, SP{target} "
+                    f"has {float(spec.tfc_ns(target))} ns")
+
+    def resync(self, fields):
+        """Take the slot record from FSW_STATUS after a reported problem,
+        so that one fault is not reported again at every later switch."""
+        for slot in (0, 1):
+            valid = bool(fields[f"slot{slot}_valid"])
+            self.slots[slot] = (fields[f"slot{slot}_sp"] if valid else None, valid)
+        self.op_slot = fields["op_slot"]
+
+    async def targets(self):
+        """Usable set points to switch to. Trainings from SP3 are avoided
+        while any rank runs at the quarter refresh rate or hotter."""
+        points = [sp for sp in POINTS
+                  if sp != self.sp and self.usable >> sp & 1]
+        if self.sp == 3:
+            status = await self.env.read_reg(tb.REG_MR4_STATUS)
+            warm = self.quarter_rate(status) or any(
+                rank.rate >= 4 for device in self.env.devices
+                for rank in device.ranks)
+            if warm and any(self.trains(sp) for sp in points):
+                self.counts["trainings_avoided_warm_sp3"] += 1
+                points = [sp for sp in points if not self.trains(sp)]
+        return points
+
+    # -------------------------------------------------------------------------
+    # Software recovery of trained set points
+    # -------------------------------------------------------------------------
+    def idle_points(self):
+        """Set points that neither run nor sit in a slot record."""
+        held = {sp for sp, valid in self.slots if valid}
+        return [sp for sp in POINTS if sp != BOOT_SP and sp != self.sp
+                and sp not in held]
+
+    async def clear_results(self, sp):
+        await self.env.write_reg(self.env.cat_register(sp, tb.CAT_FLAGS), 0)
+        for channel, rank in INDICES:
+            self.set_vref(sp, channel, rank, None)
+        self.trained.discard(sp)
+
+    async def recover(self, sp, restore):
+        """A failed set point gets new eyes, then either the reference
+        results written back or its results cleared so that it trains again."""
+        env = self.env
+        if restore:
+            self.new_eyes(sp, "trainable")
+            results = [{"tap": o.tap, "vref": o.vref, "width": o.width}
+                       for o in self.outcomes[sp]]
+            await env.restore_training(sp, results)
+            for index, (channel, rank) in enumerate(INDICES):
+                self.set_vref(sp, channel, rank, results[index]["vref"])
+            self.ca_taps[sp] = tuple(result["tap"] for result in results)
+            self.trained.add(sp)
+            self.counts["restored"] += 1
+        else:
+            self.new_eyes(sp, weighted(self.rng, EYE_KINDS[1:]))
+            await self.clear_results(sp)
+            self.counts["cleared_to_retrain"] += 1
+        await env.set_needs(self.needs)
+        self.usable |= 1 << sp
+        await env.set_usable(self.usable)
+        self.log.info("SP%d %s, USABLE %#x", sp,
+                      "restored" if restore else "cleared to train again",
+                      self.usable)
+
+    async def retrain(self, sp):
+        self.new_eyes(sp, weighted(self.rng, EYE_KINDS[1:]))
+        await self.clear_results(sp)
+        await self.env.set_needs(self.needs)
+        self.counts["eyes_changed"] += 1
+        self.log.info("SP%d given %s eyes and its results cleared", sp,
+                      self.kinds[sp])
+
+    async def software(self):
+        rng = self.rng
+        idle = self.idle_points()
+        failed = [sp for sp in idle if not self.usable >> sp & 1]
+        trained = [sp for sp in idle if sp in self.trained]
+        if failed and rng.random() < RESTORE_SHARE:
+            await self.recover(rng.choice(failed), rng.random() < 0.5)
+        elif trained and rng.random() < RETRAIN_SHARE:
+            await self.retrain(rng.choice(trained))
 
     # -------------------------------------------------------------------------
     # Outcome checks
@@ -541,7 +931,7 @@ class Stress:
         for channel, rank in self.ranks():
             seen = self.mrws(commands, channel, rank)
             pairs = [(c[4], c[5]) for c in seen]
-            want = slot_write(target, slot, rank) + [(FSP_OP, slot)]
+            want = self.slot_write(target, slot, channel, rank) + [(FSP_OP, slot)]
             label = f"{where}: channel {channel} rank {rank}"
             self.expect(pairs == want, f"{label} MRWs {pairs}, expected {want}")
             clocks = {c[6] for c in seen}
@@ -569,9 +959,12 @@ class Stress:
             if meter["t_end"] is not None:
                 break
             await ClockCycles(self.dut.clk, 8)
-        self.expect((meter["old_sp"], meter["new_sp"]) == (old, target),
-                    f"{where}: blackout record SP{meter['old_sp']} to "
-                    f"SP{meter['new_sp']}")
+        if meter["new_sp"] is None and self.trained_codes(target):
+            self.check_meter_slot(meter, old, target, slot, where)
+        else:
+            self.expect((meter["old_sp"], meter["new_sp"]) == (old, target),
+                        f"{where}: blackout record SP{meter['old_sp']} to "
+                        f"SP{meter['new_sp']}")
         edges = meter["edges_outside_tfc"]
         if not self.expect(edges is not None, f"{where}: no ACT, RD or WR in "
                            f"4,000 cycles after the resume, {meter}"):
@@ -649,7 +1042,7 @@ class Stress:
         for channel, rank in self.ranks():
             seen = self.mrws(commands, channel, rank)
             pairs = [(c[4], c[5]) for c in seen]
-            want_slot = slot_write(target, slot, rank)
+            want_slot = self.slot_write(target, slot, channel, rank)
             label = f"{where}: channel {channel} rank {rank}"
             written[channel, rank] = min(len(pairs), len(want_slot))
             if not after:
@@ -739,12 +1132,18 @@ class Stress:
     # -------------------------------------------------------------------------
     async def refuse_unusable(self, index):
         env = self.env
-        target = self.rng.choice([sp for sp in POINTS if sp != self.sp])
-        where = f"request {index} for unusable SP{target}"
+        failed = [sp for sp in POINTS if not self.usable >> sp & 1]
+        if failed and self.rng.random() < 0.7:
+            target = self.rng.choice(failed)
+            where = f"request {index} for SP{target} after its training failed"
+            self.counts["refused_after_failure"] += 1
+        else:
+            target = self.rng.choice([sp for sp in POINTS if sp != self.sp])
+            where = f"request {index} for unusable SP{target}"
         before = await env.read_reg(tb.REG_FSW_STATUS)
         first_command = len(self.commands)
         first_request = len(env.freq.records)
-        await env.set_usable(0xF & ~(1 << target))
+        await env.set_usable(self.usable & ~(1 << target))
         await env.request_switch(target)
         await ClockCycles(self.dut.clk, 40)
         word = await env.read_reg(tb.REG_FSW_STATUS)
@@ -756,7 +1155,10 @@ class Stress:
         self.expect(not mrws, f"{where}: MRWs {mrws[:3]} after a refused request")
         self.expect(len(env.freq.records) == first_request,
                     f"{where}: a refused request reached the PHY")
-        await env.set_usable(0xF)
+        sessions = [c for c in self.commands[first_command:]
+                    if c[2] == "CBTENTER"]
+        self.expect(not sessions, f"{where}: CBT after a refused request")
+        await env.set_usable(self.usable)
         await self.check_running(self.sp, where)
         self.counts["refused_unusable"] += 1
 
@@ -795,10 +1197,11 @@ class Stress:
             await Timer(rng.randint(300, 3000), unit="ns")
             if rng.random() < 0.2:
                 self.weather()
+            await self.software()
             pick = rng.random()
             if pick < 0.05:
                 await self.refuse_unusable(index)
-            elif pick < 0.08:
+            elif pick < 0.08 or not await self.targets():
                 await self.same_point(index)
             else:
                 await self.switch(index)
@@ -826,7 +1229,12 @@ class Stress:
                 count = self.counts[f"aborted_step{step}_{side}"]
                 if count:
                     lines.append(f"{prefix}_aborts_step{step}_{side}_fspop={count}")
-        for name in ("refused_busy", "refused_unusable", "same_point",
+        for name in ("trainings", "training_sessions", "training_failures",
+                     "refused_after_failure", "restored", "cleared_to_retrain",
+                     "eyes_changed", "trainings_avoided_warm_sp3",
+                     "blackout_trained_slot",
+                     "trainings_while_busy_refused",
+                     "refused_busy", "refused_unusable", "same_point",
                      "mr4_changes", "mr4_mid_switch", "paydown_quarter_rate",
                      "faults_not_reached", "busy_low_after_request"):
             lines.append(f"{prefix}_{name}={self.counts[name]}")
@@ -859,7 +1267,7 @@ async def stress(dut, name, seed, switches, ecc):
     # A bound checker that fires stops the simulator, and the figures of the
     # switches made so far are still recorded when the test is torn down.
     try:
-        await bench.bring_up(watchdog=200_000 + 40_000 * switches)
+        await bench.bring_up(watchdog=200_000 + 60_000 * switches)
         await bench.run()
         await bench.finish()
     finally:
