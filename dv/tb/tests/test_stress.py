@@ -161,7 +161,6 @@ class Stress:
         self.usable = 0xF
         self.needs = 0
         self.kinds = {}
-        self.eyes = {}
         self.outcomes = {}
         self.trained = set()
         self.vrefs = {}
@@ -195,7 +194,6 @@ class Stress:
                     shape = eye.random_eye(rng, noise=True)
                     if not catref.train(SWEEP, shape.passes).failed:
                         break
-            self.eyes[sp, channel, rank] = shape
             self.env.set_eye(sp, channel, rank, shape)
             outcomes.append(None if shape is None
                             else catref.train(SWEEP, shape.passes))
