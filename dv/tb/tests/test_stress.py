@@ -130,11 +130,12 @@ def sweep_words():
 # Stress bench
 # -----------------------------------------------------------------------------
 class Stress:
-    def __init__(self, dut, name, seed, switches, ecc):
+    def __init__(self, dut, name, seed, switches, ecc, training):
         self.dut = dut
         self.name = name
         self.switches = switches
         self.ecc = ecc
+        self.training = training
         self.rng = random.Random(seed)
         self.seed = seed
         self.env = TopEnv(dut, sp=BOOT_SP, seed=seed)
@@ -164,9 +165,10 @@ class Stress:
         self.outcomes = {}
         self.trained = set()
         self.vrefs = {}
+        # Without training every set point keeps an open bus and needs none
         for sp in POINTS:
             if sp != BOOT_SP:
-                self.new_eyes(sp, weighted(self.rng, EYE_KINDS))
+                self.new_eyes(sp, weighted(self.rng, EYE_KINDS) if training else "open")
 
     # -------------------------------------------------------------------------
     # Eyes and their reference results
@@ -1195,7 +1197,8 @@ class Stress:
             await Timer(rng.randint(300, 3000), unit="ns")
             if rng.random() < 0.2:
                 self.weather()
-            await self.software()
+            if self.training:
+                await self.software()
             pick = rng.random()
             if pick < 0.05:
                 await self.refuse_unusable(index)
@@ -1259,8 +1262,8 @@ class Stress:
             "problems: " + "; ".join(self.problems[:8]))
 
 
-async def stress(dut, name, seed, switches, ecc):
-    bench = Stress(dut, name, seed, switches, ecc)
+async def stress(dut, name, seed, switches, ecc, training):
+    bench = Stress(dut, name, seed, switches, ecc, training)
 
     # A bound checker that fires stops the simulator, and the figures of the
     # switches made so far are still recorded when the test is torn down.
@@ -1277,17 +1280,26 @@ async def stress(dut, name, seed, switches, ecc):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def stress_switch_short(dut):
-    await stress(dut, "stress_switch_short", seed=501, switches=60, ecc=False)
+    await stress(dut, "stress_switch_short", seed=501, switches=60, ecc=False,
+                 training=False)
 
 
 @cocotb.test()
 async def stress_switch_short_ecc(dut):
-    await stress(dut, "stress_switch_short_ecc", seed=502, switches=60, ecc=True)
+    await stress(dut, "stress_switch_short_ecc", seed=502, switches=60, ecc=True,
+                 training=False)
+
+
+@cocotb.test()
+async def stress_train_short(dut):
+    await stress(dut, "stress_train_short", seed=502, switches=60, ecc=True,
+                 training=True)
 
 
 @cocotb.test()
 async def stress_switch_long(dut):
-    await stress(dut, "stress_switch_long", seed=503, switches=200, ecc=True)
+    await stress(dut, "stress_switch_long", seed=503, switches=200, ecc=True,
+                 training=True)
 
 
 # -----------------------------------------------------------------------------
