@@ -379,10 +379,10 @@ async def ecc_registers_reset(dut):
     await env.write_reg(tb.REG_ECC_COUNT[0], 0xFFFF_FFFF)
     assert await env.read_reg(tb.REG_ECC_COUNT[0]) == 0
 
-    # The interrupt enable gains the two ECC bits
+    # The interrupt enable holds every interrupt bit, the two ECC bits among them
     await env.write_reg(tb.REG_IRQ_ENABLE, 0xFFFF_FFFF)
     value = await env.read_reg(tb.REG_IRQ_ENABLE)
-    assert value == 0x1F, f"IRQ_ENABLE reads {value:#x}"
+    assert value == 0x7FF, f"IRQ_ENABLE reads {value:#x}"
     await env.finish()
 
 

@@ -675,9 +675,11 @@ class Stress:
         if step > tb.ABORT_STEP_MRW:
             self.expect(complete, f"{where}: slot MRWs per rank "
                         f"{sorted(written.values())} before a step {step} abort")
+        # The slot reads invalid from the start of step 1, whether or not a
+        # slot MRW went out before the time-out
         if complete:
             self.slots[slot] = (target, True)
-        elif any(written.values()):
+        else:
             self.slots[slot] = (None, False)
 
         # Requests and quiet windows
