@@ -108,6 +108,8 @@ CASES = [
     ("test_switch",     "switch_refusals",                         [], None),
     ("test_stress",     "stress_switch_short",                     [], None),
     ("test_stress",     "stress_switch_short_ecc",                 [], None),
+    ("test_stress",     "stress_train_short",                      [],
+     "a rank trained beside a failed rank gets no VREF_CA write after its CBTEXIT"),
     ("test_train",      "training_every_pair",                     [], None),
     ("test_train",      "training_hot_every_pair_from_sp3",        [], None),
     ("test_train",      "training_hot_every_pair_from_sp0",        [],
