@@ -154,6 +154,7 @@ The worst path starts and ends in the channel 0 pick, from the registered `pick_
 |---|---|
 | Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every load. |
 | Background scrubber | Not yet implemented. The SCRUB entry kind is routed in the DFI unit but never admitted. |
+| Training beside a failed rank | The stress with training (`stress_train_short`, a known failure, and `make stress`) found three faults. A rank trained in the same training as a failed rank gets TRAINED and its results but no VREF_CA write after its CBTEXIT, so its slot does not hold the set point (seed 502, switch 58). A closed-eye training of SP2 from SP0 at the nominal refresh rate fired the refresh checker's POSTPONE bound (seed 501, switch 15, found while the stress was built). A training of SP2 from SP3 at the nominal rate ended by a PAYDOWN time-out (seed 503, switch 8). |
 | Training at SP3 and RATE_HOT | Two training cases are known failures (`training_hot_from_sp3_under_traffic`, `training_hot_every_pair_from_sp0`). At the quarter refresh rate of the 400 MT/s set point, per-bank refresh under traffic only keeps pace with its ticks, and the pull-in REFAB applies only from a debt of zero, so a paydown can time out. In the second case the controller's debt count across the session's clock changes runs ahead of real time and passes POSTPONE while the device's own debt is -12. The switch stress accepts a PAYDOWN time-out while a rank reads the quarter rate or hotter for the same reason. |
 | Switch checks the tests cannot make | The refresh debt at a switch request could not be raised above two by traffic, so a large debt at the request is not covered. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
