@@ -105,6 +105,20 @@ edges outside tFC with at least 250 ns from the last REFPB to FSP-OP, and in
 against its limit of 64 per-bank intervals. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
 
+`make stress` requests 200 switches between random set points under random
+traffic on all four ports with ECC on, with handshake faults, zero step
+time-outs, MR4 changes, refused requests and trainings that pass or fail
+injected at random, and the reference model checking every AXI response. It
+fails today on the training faults listed under known issues. Its last run
+gave the figures below, in 528 s of wall time.
+
+| Figure | Measured |
+|---|---|
+| Switches done / aborted | 98 / 96 |
+| Trainings / sessions / trainings failed | 12 / 26 / 5 |
+| Worst blackout edges outside tFC, any pair (limit 64) | 51 |
+| AXI transactions checked | 8,036 |
+
 CA training was measured by `make test` against the eye family of the
 verification plan. The training engine's unit bench trains 200 random eyes
 from fixed seeds, and at the top `training_accuracy_top` trains 12. The
