@@ -132,35 +132,48 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 21 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 138 to 141 us |
 
-The synthesis figures below were measured by `make synth` on this release, at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement and with no wire load.
+The synthesis figures below were measured by `make synth` at the slow corner
+(WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement
+and with no wire load. The run was made on the design with frequency
+switching and before the training engines were wired into the channels, so
+they do not cover `pdm_catrain` or the training parts of the sequencer and
+registers. Synthesis of the training engine alone, outside `make synth`, left
++1,879 ps of register-to-register slack.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +304.6 ps |
+| Worst setup slack | +70.8 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 561,609 |
+| Cells, RAM macros included | 574,787 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
-The cell count and the worst slack of paths ending in each unit are listed in the following table. Paired units give the larger count and the smaller slack of the pair.
+The worst slack of paths ending in each unit is listed in the following table.
+Paired units give the smaller slack of the pair.
 
-| Unit | Cells | Worst slack of paths ending there |
-|---|---|---|
-| pdm_port (each) | 35,734 | +742.4 ps |
-| pdm_arb (each) | 4,637 | +1066.8 ps |
-| pdm_dfi | 93,567 | +1342.9 ps |
-| pdm_ecc | 10,011 | +520.7 ps |
-| pdm_sched, own logic | 13,267 | +1223.2 ps |
-| pdm_sched_adm | 7,889 | +752.7 ps |
-| pdm_age_matrix | 6,832 | +1315.4 ps |
-| pdm_sched_pick | 35,678 | +304.6 ps |
-| pdm_timing | 30,405 | +1051.9 ps |
-| pdm_refresh | 3,032 | +1018.9 ps |
-| pdm_regs | 14,135 | +1488.9 ps |
-| pdm_fsw | 688 | +1905.7 ps |
+| Unit | Worst slack of paths ending there |
+|---|---|
+| pdm_port | +757.1 ps |
+| pdm_arb | +980.0 ps |
+| pdm_dfi | +354.5 ps |
+| pdm_ecc | +487.3 ps |
+| pdm_sched, own logic | +1173.1 ps |
+| pdm_sched_adm | +672.0 ps |
+| pdm_age_matrix | +1203.8 ps |
+| pdm_sched_pick | +305.0 ps |
+| pdm_timing | +392.7 ps |
+| pdm_refresh | +70.8 ps |
+| pdm_regs | +1515.6 ps |
+| pdm_fsw | +1003.1 ps |
 
-The worst path starts and ends in the channel 0 pick, from the registered `pick_cmd_entry` to `pick_cmd` (+304.6 ps, 44 cells deep). Every RAM behind the wrapper of 4,096 bits or more is a macro. The largest flop arrays are the eight merge lines of each channel (4,096 bits), which read return and victim copies write in the same cycle, and its check-byte store (2,048 bits).
+The worst path runs from the sequencer's `fsw_tim_load` flop into the refresh
+debt of channel 1, where the load adds its tick of debt. `fsw_tim_load`
+reaches every register copy and spacing counter of both channels, so it is
+the largest data fanout of the design and is not buffered before placement. A
+first run, in which a load cleared every bit of every spacing counter, failed
+by 8.85 ns on that net, and each counter now keeps the clear as one flag
+instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 
 ## Known issues
 
