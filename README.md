@@ -137,8 +137,7 @@ The synthesis figures below were measured by `make synth` at the slow corner
 and with no wire load. The run was made on the design with frequency
 switching and before the training engines were wired into the channels, so
 they do not cover `pdm_catrain` or the training parts of the sequencer and
-registers. Synthesis of the training engine alone, outside `make synth`, left
-+1,879 ps of register-to-register slack.
+registers.
 
 | Figure | Measured |
 |---|---|
