@@ -304,6 +304,38 @@ The following limits apply to the switch cases.
   written in part.
 * Every case runs one fixed seed.
 
+Switch stress
+-------------
+
+The switch stress requests switches between random set points at random times
+while random traffic runs on all four ports, with the reference model checking
+every AXI response and the device model every command. About half of the
+switches carry one injected fault: a missing acknowledge, a missing or late
+ready, a ready tagged with the old set point, or a zero MRW, PAYDOWN, REF_WAIT
+or DRAIN time-out. MR4 codes change at random times, and refused requests and
+requests for the running set point are mixed in. With training, SP0 to SP2
+each get an open bus, trainable random eyes or closed eyes, so that switches
+train first, trainings fail and set points are refused, and software restores
+or retrains set points now and then. Each outcome is checked for FSW_STATUS,
+STATUS.CUR_SP, the PHY clock, the CA delays, IRQ_STATUS, the FSP slots against
+the device, the MRWs and requests, the training results against the reference
+sweep, and at most 64 blackout edges outside tFC when the handshake ends
+within tFC. A PAYDOWN time-out with no fault injected is accepted only while a
+rank reads RATE_QUARTER or hotter. The stress cases are listed in the
+following table.
+
+.. table:: Stress cases
+
+   =======================  ====  ===  ========  ========  ==============================
+   Case                     Seed  ECC  Training  Switches  Status
+   =======================  ====  ===  ========  ========  ==============================
+   stress_switch_short      501   off  no        60        make test
+   stress_switch_short_ecc  502   on   no        60        make test
+   stress_train_short       502   on   yes       60        make test, known failure
+   stress_switch_long       503   on   yes       200       make stress, fails on the
+                                                           training faults of the README
+   =======================  ====  ===  ========  ========  ==============================
+
 CA training
 ===========
 
