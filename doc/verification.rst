@@ -20,8 +20,14 @@ them against the device minimums at the running clock. The device model
 checks every rule of the command spacing table, bank state, CKE and reset,
 the initialization order, refresh rounds, debt and burst limits, MR4 rate and
 derating, FSP slot contents, and ODT and VREF per rank. It also holds the
-memory contents. The transaction model predicts every AXI response from the
-ordering rules of the interface specification and is written without
+memory contents. The PHY model owns the clock and answers the frequency
+handshake as each test plans it, and it answers raw CA patterns through the
+CA eye of the set point being clocked. The device model rejects any command
+other than MRW at the recovery set point while the operating slot does not
+hold the set point being clocked, any command between the acknowledge and
+the ready, and any command sent through a closed CA eye. A meter counts the
+blackout edges outside tFC. The transaction model predicts every AXI response
+from the ordering rules of the interface specification and is written without
 reference to the RTL.
 
 Test benches
