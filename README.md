@@ -132,19 +132,16 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 21 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 138 to 141 us |
 
-The synthesis figures below were measured by `make synth` at the slow corner
-(WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement
-and with no wire load. The run was made on the design with frequency
-switching and before the training engines were wired into the channels, so
-they do not cover `pdm_catrain` or the training parts of the sequencer and
-registers.
+The synthesis figures below were measured by `make synth` on this release, at
+the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
+before placement and with no wire load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +70.8 ps |
+| Worst setup slack | +264.3 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 574,787 |
+| Cells, RAM macros included | 581,480 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
@@ -153,26 +150,28 @@ Paired units give the smaller slack of the pair.
 
 | Unit | Worst slack of paths ending there |
 |---|---|
-| pdm_port | +757.1 ps |
-| pdm_arb | +980.0 ps |
-| pdm_dfi | +354.5 ps |
-| pdm_ecc | +487.3 ps |
-| pdm_sched, own logic | +1173.1 ps |
-| pdm_sched_adm | +672.0 ps |
-| pdm_age_matrix | +1203.8 ps |
-| pdm_sched_pick | +305.0 ps |
-| pdm_timing | +392.7 ps |
-| pdm_refresh | +70.8 ps |
-| pdm_regs | +1515.6 ps |
-| pdm_fsw | +1003.1 ps |
+| pdm_port | +766.1 ps |
+| pdm_arb | +1000.1 ps |
+| pdm_dfi | +361.3 ps |
+| pdm_ecc | +524.8 ps |
+| pdm_sched, own logic | +1202.7 ps |
+| pdm_sched_adm | +636.6 ps |
+| pdm_age_matrix | +1245.8 ps |
+| pdm_sched_pick | +264.3 ps |
+| pdm_timing | +398.9 ps |
+| pdm_refresh | +265.1 ps |
+| pdm_catrain | +1759.6 ps |
+| pdm_regs | +1521.8 ps |
+| pdm_fsw | +799.9 ps |
 
-The worst path runs from the sequencer's `fsw_tim_load` flop into the refresh
-debt of channel 1, where the load adds its tick of debt. `fsw_tim_load`
-reaches every register copy and spacing counter of both channels, so it is
-the largest data fanout of the design and is not buffered before placement. A
-first run, in which a load cleared every bit of every spacing counter, failed
-by 8.85 ns on that net, and each counter now keeps the clear as one flag
-instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
+The worst path starts and ends in the channel 0 pick, from the registered
+`pick_cmd_entry` to `pick_cmd` (46 cells deep). Next come the paths from the
+sequencer's `fsw_tim_load` flop into the refresh debt. `fsw_tim_load` reaches
+every register copy and spacing counter of both channels, so it is the
+largest data fanout of the design and is not buffered before placement. An
+earlier run, in which a load cleared every bit of every spacing counter,
+failed by 8.85 ns on that net, and each counter now keeps the clear as one
+flag instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 
 ## Known issues
 
