@@ -29,6 +29,7 @@ module pdm_fsw_slot (
   `include "pdm_defs.vh"
   `include "pdm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "pdm_slot_field.vh"
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_LAST = 3'd6;
@@ -44,8 +45,7 @@ module pdm_fsw_slot (
   // ===========================================================================
   // Field of the next write
   // ===========================================================================
-  // Field 0 selects the slot, then LATENCY to VREF_CA in the order of
-  // initialization. Only VREF_CA differs between the channels.
+  // Only VREF_CA differs between the channels.
   reg [FIELD_W-1:0] slot_next_field;
   reg slot_next_rank;
   reg [PDM_MRF_W-1:0] slot_mrf;
@@ -60,41 +60,9 @@ module pdm_fsw_slot (
       cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK0+:PDM_VREF_W];
 
   always @(*) begin
-    slot_mrv_ch1 = 8'd0;
-    case (slot_next_field)
-      3'd0: begin
-        slot_mrf     = PDM_MRF_FSP_WR;
-        slot_mrv_ch0 = {7'd0, fsw_slot_index};
-      end
-      3'd1: begin
-        slot_mrf     = PDM_MRF_LATENCY;
-        slot_mrv_ch0 = slot_mr[PDM_MR_LATENCY+:8];
-      end
-      3'd2: begin
-        slot_mrf     = PDM_MRF_NWR;
-        slot_mrv_ch0 = slot_mr[PDM_MR_NWR+:8];
-      end
-      3'd3: begin
-        slot_mrf     = PDM_MRF_ODT_DQ;
-        slot_mrv_ch0 = {4'd0, slot_mr[PDM_MR_ODT_DQ+:4]};
-      end
-      3'd4: begin
-        slot_mrf     = PDM_MRF_ODT_CA;
-        slot_mrv_ch0 = {4'd0, slot_mr[PDM_MR_ODT_CA+:4]};
-      end
-      3'd5: begin
-        slot_mrf     = PDM_MRF_VREF_DQ;
-        slot_mrv_ch0 = {1'b0, slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W]};
-      end
-      default: begin
-        slot_mrf     = PDM_MRF_VREF_CA;
-        slot_mrv_ch0 = {1'b0, slot_vref_ch0};
-        slot_mrv_ch1 = {1'b0, slot_vref_ch1};
-      end
-    endcase
-    if (slot_next_field != FIELD_LAST) begin
-      slot_mrv_ch1 = slot_mrv_ch0;
-    end
+    {slot_mrf, slot_mrv_ch0} =
+        pdm_slot_field(slot_next_field, fsw_slot_index, slot_mr[30:0], slot_vref_ch0);
+    slot_mrv_ch1 = (slot_next_field == FIELD_LAST) ? {1'b0, slot_vref_ch1} : slot_mrv_ch0;
 
     // Trained code of each channel after a training session
     if (fsw_slot_vref_start) begin

@@ -49,6 +49,7 @@ module pdm_fsw_train (
   `include "pdm_defs.vh"
   `include "pdm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "pdm_slot_field.vh"
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_DONE = 3'd7;
@@ -179,25 +180,20 @@ module pdm_fsw_train (
 
   assign ct_field_todo = {field1_q != FIELD_DONE, field0_q != FIELD_DONE};
 
-  // Field order of initialization, with the default VREF_CA of the set point
-  function automatic [PDM_MRF_W+PDM_MRV_W-1:0] field_command(
-      input [FIELD_W-1:0] field, input [30:0] mr_word, input [PDM_VREF_W-1:0] vref);
-    case (field)
-      3'd0:    field_command = {PDM_MRF_FSP_WR, 7'd0, fsw_slot_index};
-      3'd1:    field_command = {PDM_MRF_LATENCY, mr_word[PDM_MR_LATENCY+:8]};
-      3'd2:    field_command = {PDM_MRF_NWR, mr_word[PDM_MR_NWR+:8]};
-      3'd3:    field_command = {PDM_MRF_ODT_DQ, 4'd0, mr_word[PDM_MR_ODT_DQ+:4]};
-      3'd4:    field_command = {PDM_MRF_ODT_CA, 4'd0, mr_word[PDM_MR_ODT_CA+:4]};
-      3'd5:    field_command = {PDM_MRF_VREF_DQ, 1'b0, mr_word[PDM_MR_VREF_DQ+:PDM_VREF_W]};
-      default: field_command = {PDM_MRF_VREF_CA, 1'b0, vref};
-    endcase
-  endfunction
 
   always @(*) begin
-    {ct_field_mrf0, ct_field_mrv0} = field_command(
-        field0_q, cfg_tgt_mr_rank0[30:0], cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]);
-    {ct_field_mrf1, ct_field_mrv1} = field_command(
-        field1_q, cfg_tgt_mr_rank1[30:0], cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]);
+    {ct_field_mrf0, ct_field_mrv0} = pdm_slot_field(
+      field0_q,
+      fsw_slot_index,
+      cfg_tgt_mr_rank0[30:0],
+      cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]
+    );
+    {ct_field_mrf1, ct_field_mrv1} = pdm_slot_field(
+      field1_q,
+      fsw_slot_index,
+      cfg_tgt_mr_rank1[30:0],
+      cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]
+    );
   end
 
   // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved.
