@@ -1,5 +1,5 @@
 /* =============================================================================
- * pdm_regs.h : register offsets and field positions
+ * pdm_regs.h : register offsets, reset values, access masks and fields
  * ============================================================================= */
 
 #ifndef PDM_REGS_H
@@ -28,6 +28,7 @@
 #define PDM_REG_INIT_CMD            0x040u
 #define PDM_REG_MR4_STATUS          0x044u
 #define PDM_REG_ECC_CTRL            0x048u
+#define PDM_REG_ECC_CE_LIMIT        0x04Cu
 #define PDM_REG_ECC_COUNT0          0x050u
 #define PDM_REG_ECC_COUNT1          0x054u
 #define PDM_REG_ECC_CE_ADDR0        0x058u
@@ -38,6 +39,7 @@
 #define PDM_REG_ECC_CE_INFO1        0x06Cu
 #define PDM_REG_ECC_UE_ADDR1        0x070u
 #define PDM_REG_ECC_UE_INFO1        0x074u
+#define PDM_REG_ECC_POISON          0x078u
 #define PDM_REG_FSW_CTRL            0x080u
 #define PDM_REG_FSW_STATUS          0x084u
 #define PDM_REG_FSW_TIMEOUT0        0x088u
@@ -46,6 +48,429 @@
 #define PDM_REG_CAT_CFG0            0x094u
 #define PDM_REG_CAT_CFG1            0x098u
 #define PDM_REG_CAT_STATUS          0x09Cu
+#define PDM_REG_SCRUB_CTRL          0x0A0u
+#define PDM_REG_SCRUB_INTERVAL      0x0A4u
+#define PDM_REG_SCRUB_START         0x0A8u
+#define PDM_REG_SCRUB_END           0x0ACu
+#define PDM_REG_SCRUB_POS0          0x0B0u
+#define PDM_REG_SCRUB_POS1          0x0B4u
+#define PDM_REG_SCRUB_PASSES        0x0B8u
+#define PDM_REG_SCRUB_COUNT0        0x0BCu
+#define PDM_REG_SCRUB_COUNT1        0x0C0u
+#define PDM_REG_ECC_FIRST_ADDR0     0x0C4u
+#define PDM_REG_ECC_FIRST_INFO0     0x0C8u
+#define PDM_REG_ECC_FIRST_ADDR1     0x0CCu
+#define PDM_REG_ECC_FIRST_INFO1     0x0D0u
+#define PDM_REG_CAT_FAIL_LOG        0x0D4u
+#define PDM_REG_FSW_ABORT_LOG       0x0D8u
+#define PDM_REG_FSW_FATAL_LOG       0x0DCu
+#define PDM_REG_REF_DEBT            0x0E0u
+#define PDM_REG_REF_DEBT_MAX        0x0E4u
+#define PDM_REG_REF_ALARM           0x0E8u
+
+/* -----------------------------------------------------------------------------
+ * Global reset values and access masks
+ * -----------------------------------------------------------------------------
+ * RW read-write, RO read-only, W1C write one to clear, W1S write one to start
+ * (reads zero), WC any write clears. Bits outside every mask read as zero. */
+#define PDM_REG_ID_RESET                0x50444D43u
+#define PDM_REG_ID_RW                   0x00000000u
+#define PDM_REG_ID_RO                   0xFFFFFFFFu
+#define PDM_REG_ID_W1C                  0x00000000u
+#define PDM_REG_ID_W1S                  0x00000000u
+#define PDM_REG_ID_WC                   0x00000000u
+
+#define PDM_REG_CTRL_RESET              0x00000706u
+#define PDM_REG_CTRL_RW                 0x000007DEu
+#define PDM_REG_CTRL_RO                 0x00000000u
+#define PDM_REG_CTRL_W1C                0x00000000u
+#define PDM_REG_CTRL_W1S                0x00000001u
+#define PDM_REG_CTRL_WC                 0x00000000u
+
+#define PDM_REG_STATUS_RESET            0x00000030u
+#define PDM_REG_STATUS_RW               0x00000000u
+#define PDM_REG_STATUS_RO               0x000003FFu
+#define PDM_REG_STATUS_W1C              0x00000000u
+#define PDM_REG_STATUS_W1S              0x00000000u
+#define PDM_REG_STATUS_WC               0x00000000u
+
+#define PDM_REG_IRQ_STATUS_RESET        0x00000000u
+#define PDM_REG_IRQ_STATUS_RW           0x00000000u
+#define PDM_REG_IRQ_STATUS_RO           0x00000000u
+#define PDM_REG_IRQ_STATUS_W1C          0x00003FFFu
+#define PDM_REG_IRQ_STATUS_W1S          0x00000000u
+#define PDM_REG_IRQ_STATUS_WC           0x00000000u
+
+#define PDM_REG_IRQ_ENABLE_RESET        0x00000000u
+#define PDM_REG_IRQ_ENABLE_RW           0x00003FFFu
+#define PDM_REG_IRQ_ENABLE_RO           0x00000000u
+#define PDM_REG_IRQ_ENABLE_W1C          0x00000000u
+#define PDM_REG_IRQ_ENABLE_W1S          0x00000000u
+#define PDM_REG_IRQ_ENABLE_WC           0x00000000u
+
+#define PDM_REG_DECERR_ADDR_RESET       0x00000000u
+#define PDM_REG_DECERR_ADDR_RW          0x00000000u
+#define PDM_REG_DECERR_ADDR_RO          0xFFFFFFC0u
+#define PDM_REG_DECERR_ADDR_W1C         0x00000000u
+#define PDM_REG_DECERR_ADDR_W1S         0x00000000u
+#define PDM_REG_DECERR_ADDR_WC          0x00000000u
+
+#define PDM_REG_DECERR_INFO_RESET       0x00000000u
+#define PDM_REG_DECERR_INFO_RW          0x00000000u
+#define PDM_REG_DECERR_INFO_RO          0xFFFF0013u
+#define PDM_REG_DECERR_INFO_W1C         0x00000000u
+#define PDM_REG_DECERR_INFO_W1S         0x00000000u
+#define PDM_REG_DECERR_INFO_WC          0x00000000u
+
+#define PDM_REG_SCHED_WM_RESET          0x00000410u
+#define PDM_REG_SCHED_WM_RW             0x00003F3Fu
+#define PDM_REG_SCHED_WM_RO             0x00000000u
+#define PDM_REG_SCHED_WM_W1C            0x00000000u
+#define PDM_REG_SCHED_WM_W1S            0x00000000u
+#define PDM_REG_SCHED_WM_WC             0x00000000u
+
+#define PDM_REG_SCHED_STARVE_RESET      0x00000400u
+#define PDM_REG_SCHED_STARVE_RW         0x0000FFFFu
+#define PDM_REG_SCHED_STARVE_RO         0x00000000u
+#define PDM_REG_SCHED_STARVE_W1C        0x00000000u
+#define PDM_REG_SCHED_STARVE_W1S        0x00000000u
+#define PDM_REG_SCHED_STARVE_WC         0x00000000u
+
+#define PDM_REG_SCHED_QOS_RESET         0x0000000Cu
+#define PDM_REG_SCHED_QOS_RW            0x0000000Fu
+#define PDM_REG_SCHED_QOS_RO            0x00000000u
+#define PDM_REG_SCHED_QOS_W1C           0x00000000u
+#define PDM_REG_SCHED_QOS_W1S           0x00000000u
+#define PDM_REG_SCHED_QOS_WC            0x00000000u
+
+#define PDM_REG_ARB_AGE_RESET           0x00000040u
+#define PDM_REG_ARB_AGE_RW              0x0000FFFFu
+#define PDM_REG_ARB_AGE_RO              0x00000000u
+#define PDM_REG_ARB_AGE_W1C             0x00000000u
+#define PDM_REG_ARB_AGE_W1S             0x00000000u
+#define PDM_REG_ARB_AGE_WC              0x00000000u
+
+#define PDM_REG_PORT_QOS_RESET          0x00000000u
+#define PDM_REG_PORT_QOS_RW             0x0000FFFFu
+#define PDM_REG_PORT_QOS_RO             0x00000000u
+#define PDM_REG_PORT_QOS_W1C            0x00000000u
+#define PDM_REG_PORT_QOS_W1S            0x00000000u
+#define PDM_REG_PORT_QOS_WC             0x00000000u
+
+#define PDM_REG_REF_CFG_RESET           0x00003038u
+#define PDM_REG_REF_CFG_RW              0x00007F7Fu
+#define PDM_REG_REF_CFG_RO              0x00000000u
+#define PDM_REG_REF_CFG_W1C             0x00000000u
+#define PDM_REG_REF_CFG_W1S             0x00000000u
+#define PDM_REG_REF_CFG_WC              0x00000000u
+
+#define PDM_REG_INIT_RESET_RESET        0x00002710u
+#define PDM_REG_INIT_RESET_RW           0x00FFFFFFu
+#define PDM_REG_INIT_RESET_RO           0x00000000u
+#define PDM_REG_INIT_RESET_W1C          0x00000000u
+#define PDM_REG_INIT_RESET_W1S          0x00000000u
+#define PDM_REG_INIT_RESET_WC           0x00000000u
+
+#define PDM_REG_INIT_CKE_RESET          0x00002710u
+#define PDM_REG_INIT_CKE_RW             0x00FFFFFFu
+#define PDM_REG_INIT_CKE_RO             0x00000000u
+#define PDM_REG_INIT_CKE_W1C            0x00000000u
+#define PDM_REG_INIT_CKE_W1S            0x00000000u
+#define PDM_REG_INIT_CKE_WC             0x00000000u
+
+#define PDM_REG_INIT_CMD_RESET          0x00000064u
+#define PDM_REG_INIT_CMD_RW             0x00FFFFFFu
+#define PDM_REG_INIT_CMD_RO             0x00000000u
+#define PDM_REG_INIT_CMD_W1C            0x00000000u
+#define PDM_REG_INIT_CMD_W1S            0x00000000u
+#define PDM_REG_INIT_CMD_WC             0x00000000u
+
+#define PDM_REG_MR4_STATUS_RESET        0x00002222u
+#define PDM_REG_MR4_STATUS_RW           0x00000000u
+#define PDM_REG_MR4_STATUS_RO           0x00007777u
+#define PDM_REG_MR4_STATUS_W1C          0x00000000u
+#define PDM_REG_MR4_STATUS_W1S          0x00000000u
+#define PDM_REG_MR4_STATUS_WC           0x00000000u
+
+#define PDM_REG_ECC_CTRL_RESET          0x00000000u
+#define PDM_REG_ECC_CTRL_RW             0x00000001u
+#define PDM_REG_ECC_CTRL_RO             0x00000000u
+#define PDM_REG_ECC_CTRL_W1C            0x00000000u
+#define PDM_REG_ECC_CTRL_W1S            0x00000000u
+#define PDM_REG_ECC_CTRL_WC             0x00000000u
+
+#define PDM_REG_ECC_CE_LIMIT_RESET      0x00000000u
+#define PDM_REG_ECC_CE_LIMIT_RW         0x0000FFFFu
+#define PDM_REG_ECC_CE_LIMIT_RO         0x00000000u
+#define PDM_REG_ECC_CE_LIMIT_W1C        0x00000000u
+#define PDM_REG_ECC_CE_LIMIT_W1S        0x00000000u
+#define PDM_REG_ECC_CE_LIMIT_WC         0x00000000u
+
+#define PDM_REG_ECC_COUNT0_RESET        0x00000000u
+#define PDM_REG_ECC_COUNT0_RW           0x00000000u
+#define PDM_REG_ECC_COUNT0_RO           0x00000000u
+#define PDM_REG_ECC_COUNT0_W1C          0x00000000u
+#define PDM_REG_ECC_COUNT0_W1S          0x00000000u
+#define PDM_REG_ECC_COUNT0_WC           0xFFFFFFFFu
+
+#define PDM_REG_ECC_COUNT1_RESET        0x00000000u
+#define PDM_REG_ECC_COUNT1_RW           0x00000000u
+#define PDM_REG_ECC_COUNT1_RO           0x00000000u
+#define PDM_REG_ECC_COUNT1_W1C          0x00000000u
+#define PDM_REG_ECC_COUNT1_W1S          0x00000000u
+#define PDM_REG_ECC_COUNT1_WC           0xFFFFFFFFu
+
+#define PDM_REG_ECC_CE_ADDR0_RESET      0x00000000u
+#define PDM_REG_ECC_CE_ADDR0_RW         0x00000000u
+#define PDM_REG_ECC_CE_ADDR0_RO         0x01FFFFFFu
+#define PDM_REG_ECC_CE_ADDR0_W1C        0x00000000u
+#define PDM_REG_ECC_CE_ADDR0_W1S        0x00000000u
+#define PDM_REG_ECC_CE_ADDR0_WC         0x00000000u
+
+#define PDM_REG_ECC_CE_INFO0_RESET      0x00000000u
+#define PDM_REG_ECC_CE_INFO0_RW         0x00000000u
+#define PDM_REG_ECC_CE_INFO0_RO         0x000037FFu
+#define PDM_REG_ECC_CE_INFO0_W1C        0x00000000u
+#define PDM_REG_ECC_CE_INFO0_W1S        0x00000000u
+#define PDM_REG_ECC_CE_INFO0_WC         0x00000000u
+
+#define PDM_REG_ECC_UE_ADDR0_RESET      0x00000000u
+#define PDM_REG_ECC_UE_ADDR0_RW         0x00000000u
+#define PDM_REG_ECC_UE_ADDR0_RO         0x01FFFFFFu
+#define PDM_REG_ECC_UE_ADDR0_W1C        0x00000000u
+#define PDM_REG_ECC_UE_ADDR0_W1S        0x00000000u
+#define PDM_REG_ECC_UE_ADDR0_WC         0x00000000u
+
+#define PDM_REG_ECC_UE_INFO0_RESET      0x00000000u
+#define PDM_REG_ECC_UE_INFO0_RW         0x00000000u
+#define PDM_REG_ECC_UE_INFO0_RO         0x000037FFu
+#define PDM_REG_ECC_UE_INFO0_W1C        0x00000000u
+#define PDM_REG_ECC_UE_INFO0_W1S        0x00000000u
+#define PDM_REG_ECC_UE_INFO0_WC         0x00000000u
+
+#define PDM_REG_ECC_CE_ADDR1_RESET      0x00000000u
+#define PDM_REG_ECC_CE_ADDR1_RW         0x00000000u
+#define PDM_REG_ECC_CE_ADDR1_RO         0x01FFFFFFu
+#define PDM_REG_ECC_CE_ADDR1_W1C        0x00000000u
+#define PDM_REG_ECC_CE_ADDR1_W1S        0x00000000u
+#define PDM_REG_ECC_CE_ADDR1_WC         0x00000000u
+
+#define PDM_REG_ECC_CE_INFO1_RESET      0x00000000u
+#define PDM_REG_ECC_CE_INFO1_RW         0x00000000u
+#define PDM_REG_ECC_CE_INFO1_RO         0x000037FFu
+#define PDM_REG_ECC_CE_INFO1_W1C        0x00000000u
+#define PDM_REG_ECC_CE_INFO1_W1S        0x00000000u
+#define PDM_REG_ECC_CE_INFO1_WC         0x00000000u
+
+#define PDM_REG_ECC_UE_ADDR1_RESET      0x00000000u
+#define PDM_REG_ECC_UE_ADDR1_RW         0x00000000u
+#define PDM_REG_ECC_UE_ADDR1_RO         0x01FFFFFFu
+#define PDM_REG_ECC_UE_ADDR1_W1C        0x00000000u
+#define PDM_REG_ECC_UE_ADDR1_W1S        0x00000000u
+#define PDM_REG_ECC_UE_ADDR1_WC         0x00000000u
+
+#define PDM_REG_ECC_UE_INFO1_RESET      0x00000000u
+#define PDM_REG_ECC_UE_INFO1_RW         0x00000000u
+#define PDM_REG_ECC_UE_INFO1_RO         0x000037FFu
+#define PDM_REG_ECC_UE_INFO1_W1C        0x00000000u
+#define PDM_REG_ECC_UE_INFO1_W1S        0x00000000u
+#define PDM_REG_ECC_UE_INFO1_WC         0x00000000u
+
+#define PDM_REG_ECC_POISON_RESET        0x00000000u
+#define PDM_REG_ECC_POISON_RW           0x00000000u
+#define PDM_REG_ECC_POISON_RO           0xFFFFFFFFu
+#define PDM_REG_ECC_POISON_W1C          0x00000000u
+#define PDM_REG_ECC_POISON_W1S          0x00000000u
+#define PDM_REG_ECC_POISON_WC           0x00000000u
+
+#define PDM_REG_FSW_CTRL_RESET          0x0000CF00u
+#define PDM_REG_FSW_CTRL_RW             0x0000CF30u
+#define PDM_REG_FSW_CTRL_RO             0x00000000u
+#define PDM_REG_FSW_CTRL_W1C            0x00000000u
+#define PDM_REG_FSW_CTRL_W1S            0x00000001u
+#define PDM_REG_FSW_CTRL_WC             0x00000000u
+
+#define PDM_REG_FSW_STATUS_RESET        0x00000000u
+#define PDM_REG_FSW_STATUS_RW           0x00000000u
+#define PDM_REG_FSW_STATUS_RO           0xD773731Fu
+#define PDM_REG_FSW_STATUS_W1C          0x00000000u
+#define PDM_REG_FSW_STATUS_W1S          0x00000000u
+#define PDM_REG_FSW_STATUS_WC           0x00000000u
+
+#define PDM_REG_FSW_TIMEOUT0_RESET      0xFFFFFFFFu
+#define PDM_REG_FSW_TIMEOUT0_RW         0xFFFFFFFFu
+#define PDM_REG_FSW_TIMEOUT0_RO         0x00000000u
+#define PDM_REG_FSW_TIMEOUT0_W1C        0x00000000u
+#define PDM_REG_FSW_TIMEOUT0_W1S        0x00000000u
+#define PDM_REG_FSW_TIMEOUT0_WC         0x00000000u
+
+#define PDM_REG_FSW_TIMEOUT1_RESET      0x00FFFFFFu
+#define PDM_REG_FSW_TIMEOUT1_RW         0x00FFFFFFu
+#define PDM_REG_FSW_TIMEOUT1_RO         0x00000000u
+#define PDM_REG_FSW_TIMEOUT1_W1C        0x00000000u
+#define PDM_REG_FSW_TIMEOUT1_W1S        0x00000000u
+#define PDM_REG_FSW_TIMEOUT1_WC         0x00000000u
+
+#define PDM_REG_CAT_CTRL_RESET          0x00000000u
+#define PDM_REG_CAT_CTRL_RW             0x00000F30u
+#define PDM_REG_CAT_CTRL_RO             0x00000000u
+#define PDM_REG_CAT_CTRL_W1C            0x00000000u
+#define PDM_REG_CAT_CTRL_W1S            0x00000001u
+#define PDM_REG_CAT_CTRL_WC             0x00000000u
+
+#define PDM_REG_CAT_CFG0_RESET          0x04447C00u
+#define PDM_REG_CAT_CFG0_RW             0x3FFF7F7Fu
+#define PDM_REG_CAT_CFG0_RO             0x00000000u
+#define PDM_REG_CAT_CFG0_W1C            0x00000000u
+#define PDM_REG_CAT_CFG0_W1S            0x00000000u
+#define PDM_REG_CAT_CFG0_WC             0x00000000u
+
+#define PDM_REG_CAT_CFG1_RESET          0x10040810u
+#define PDM_REG_CAT_CFG1_RW             0x7F0FFFFFu
+#define PDM_REG_CAT_CFG1_RO             0x00000000u
+#define PDM_REG_CAT_CFG1_W1C            0x00000000u
+#define PDM_REG_CAT_CFG1_W1S            0x00000000u
+#define PDM_REG_CAT_CFG1_WC             0x00000000u
+
+#define PDM_REG_CAT_STATUS_RESET        0x00000000u
+#define PDM_REG_CAT_STATUS_RW           0x00000000u
+#define PDM_REG_CAT_STATUS_RO           0x000000FFu
+#define PDM_REG_CAT_STATUS_W1C          0x00000000u
+#define PDM_REG_CAT_STATUS_W1S          0x00000000u
+#define PDM_REG_CAT_STATUS_WC           0x00000000u
+
+#define PDM_REG_SCRUB_CTRL_RESET        0x00000000u
+#define PDM_REG_SCRUB_CTRL_RW           0x00000001u
+#define PDM_REG_SCRUB_CTRL_RO           0x00000000u
+#define PDM_REG_SCRUB_CTRL_W1C          0x00000000u
+#define PDM_REG_SCRUB_CTRL_W1S          0x00000000u
+#define PDM_REG_SCRUB_CTRL_WC           0x00000000u
+
+#define PDM_REG_SCRUB_INTERVAL_RESET    0x00000400u
+#define PDM_REG_SCRUB_INTERVAL_RW       0x00FFFFFFu
+#define PDM_REG_SCRUB_INTERVAL_RO       0x00000000u
+#define PDM_REG_SCRUB_INTERVAL_W1C      0x00000000u
+#define PDM_REG_SCRUB_INTERVAL_W1S      0x00000000u
+#define PDM_REG_SCRUB_INTERVAL_WC       0x00000000u
+
+#define PDM_REG_SCRUB_START_RESET       0x00000000u
+#define PDM_REG_SCRUB_START_RW          0x01FFFFFFu
+#define PDM_REG_SCRUB_START_RO          0x00000000u
+#define PDM_REG_SCRUB_START_W1C         0x00000000u
+#define PDM_REG_SCRUB_START_W1S         0x00000000u
+#define PDM_REG_SCRUB_START_WC          0x00000000u
+
+#define PDM_REG_SCRUB_END_RESET         0x01FFFFFFu
+#define PDM_REG_SCRUB_END_RW            0x01FFFFFFu
+#define PDM_REG_SCRUB_END_RO            0x00000000u
+#define PDM_REG_SCRUB_END_W1C           0x00000000u
+#define PDM_REG_SCRUB_END_W1S           0x00000000u
+#define PDM_REG_SCRUB_END_WC            0x00000000u
+
+#define PDM_REG_SCRUB_POS0_RESET        0x00000000u
+#define PDM_REG_SCRUB_POS0_RW           0x00000000u
+#define PDM_REG_SCRUB_POS0_RO           0x01FFFFFFu
+#define PDM_REG_SCRUB_POS0_W1C          0x00000000u
+#define PDM_REG_SCRUB_POS0_W1S          0x00000000u
+#define PDM_REG_SCRUB_POS0_WC           0x00000000u
+
+#define PDM_REG_SCRUB_POS1_RESET        0x00000000u
+#define PDM_REG_SCRUB_POS1_RW           0x00000000u
+#define PDM_REG_SCRUB_POS1_RO           0x01FFFFFFu
+#define PDM_REG_SCRUB_POS1_W1C          0x00000000u
+#define PDM_REG_SCRUB_POS1_W1S          0x00000000u
+#define PDM_REG_SCRUB_POS1_WC           0x00000000u
+
+#define PDM_REG_SCRUB_PASSES_RESET      0x00000000u
+#define PDM_REG_SCRUB_PASSES_RW         0x00000000u
+#define PDM_REG_SCRUB_PASSES_RO         0xFFFFFFFFu
+#define PDM_REG_SCRUB_PASSES_W1C        0x00000000u
+#define PDM_REG_SCRUB_PASSES_W1S        0x00000000u
+#define PDM_REG_SCRUB_PASSES_WC         0x00000000u
+
+#define PDM_REG_SCRUB_COUNT0_RESET      0x00000000u
+#define PDM_REG_SCRUB_COUNT0_RW         0x00000000u
+#define PDM_REG_SCRUB_COUNT0_RO         0x00000000u
+#define PDM_REG_SCRUB_COUNT0_W1C        0x00000000u
+#define PDM_REG_SCRUB_COUNT0_W1S        0x00000000u
+#define PDM_REG_SCRUB_COUNT0_WC         0xFFFFFFFFu
+
+#define PDM_REG_SCRUB_COUNT1_RESET      0x00000000u
+#define PDM_REG_SCRUB_COUNT1_RW         0x00000000u
+#define PDM_REG_SCRUB_COUNT1_RO         0x00000000u
+#define PDM_REG_SCRUB_COUNT1_W1C        0x00000000u
+#define PDM_REG_SCRUB_COUNT1_W1S        0x00000000u
+#define PDM_REG_SCRUB_COUNT1_WC         0xFFFFFFFFu
+
+#define PDM_REG_ECC_FIRST_ADDR0_RESET   0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR0_RW      0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR0_RO      0x01FFFFFFu
+#define PDM_REG_ECC_FIRST_ADDR0_W1C     0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR0_W1S     0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR0_WC      0x00000000u
+
+#define PDM_REG_ECC_FIRST_INFO0_RESET   0x00000000u
+#define PDM_REG_ECC_FIRST_INFO0_RW      0x00000000u
+#define PDM_REG_ECC_FIRST_INFO0_RO      0x0000F7FFu
+#define PDM_REG_ECC_FIRST_INFO0_W1C     0x00000000u
+#define PDM_REG_ECC_FIRST_INFO0_W1S     0x00000000u
+#define PDM_REG_ECC_FIRST_INFO0_WC      0x00000000u
+
+#define PDM_REG_ECC_FIRST_ADDR1_RESET   0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR1_RW      0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR1_RO      0x01FFFFFFu
+#define PDM_REG_ECC_FIRST_ADDR1_W1C     0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR1_W1S     0x00000000u
+#define PDM_REG_ECC_FIRST_ADDR1_WC      0x00000000u
+
+#define PDM_REG_ECC_FIRST_INFO1_RESET   0x00000000u
+#define PDM_REG_ECC_FIRST_INFO1_RW      0x00000000u
+#define PDM_REG_ECC_FIRST_INFO1_RO      0x0000F7FFu
+#define PDM_REG_ECC_FIRST_INFO1_W1C     0x00000000u
+#define PDM_REG_ECC_FIRST_INFO1_W1S     0x00000000u
+#define PDM_REG_ECC_FIRST_INFO1_WC      0x00000000u
+
+#define PDM_REG_CAT_FAIL_LOG_RESET      0x00000000u
+#define PDM_REG_CAT_FAIL_LOG_RW         0x00000000u
+#define PDM_REG_CAT_FAIL_LOG_RO         0xFFFF003Fu
+#define PDM_REG_CAT_FAIL_LOG_W1C        0x00000000u
+#define PDM_REG_CAT_FAIL_LOG_W1S        0x00000000u
+#define PDM_REG_CAT_FAIL_LOG_WC         0x00000000u
+
+#define PDM_REG_FSW_ABORT_LOG_RESET     0x00000000u
+#define PDM_REG_FSW_ABORT_LOG_RW        0x00000000u
+#define PDM_REG_FSW_ABORT_LOG_RO        0xFFFF0337u
+#define PDM_REG_FSW_ABORT_LOG_W1C       0x00000000u
+#define PDM_REG_FSW_ABORT_LOG_W1S       0x00000000u
+#define PDM_REG_FSW_ABORT_LOG_WC        0x00000000u
+
+#define PDM_REG_FSW_FATAL_LOG_RESET     0x00000000u
+#define PDM_REG_FSW_FATAL_LOG_RW        0x00000000u
+#define PDM_REG_FSW_FATAL_LOG_RO        0x00010733u
+#define PDM_REG_FSW_FATAL_LOG_W1C       0x00000000u
+#define PDM_REG_FSW_FATAL_LOG_W1S       0x00000000u
+#define PDM_REG_FSW_FATAL_LOG_WC        0x00000000u
+
+#define PDM_REG_REF_DEBT_RESET          0x00000000u
+#define PDM_REG_REF_DEBT_RW             0x00000000u
+#define PDM_REG_REF_DEBT_RO             0xFFFFFFFFu
+#define PDM_REG_REF_DEBT_W1C            0x00000000u
+#define PDM_REG_REF_DEBT_W1S            0x00000000u
+#define PDM_REG_REF_DEBT_WC             0x00000000u
+
+#define PDM_REG_REF_DEBT_MAX_RESET      0x00000000u
+#define PDM_REG_REF_DEBT_MAX_RW         0x00000000u
+#define PDM_REG_REF_DEBT_MAX_RO         0x00000000u
+#define PDM_REG_REF_DEBT_MAX_W1C        0x00000000u
+#define PDM_REG_REF_DEBT_MAX_W1S        0x00000000u
+#define PDM_REG_REF_DEBT_MAX_WC         0xFFFFFFFFu
+
+#define PDM_REG_REF_ALARM_RESET         0x00000034u
+#define PDM_REG_REF_ALARM_RW            0x0000007Fu
+#define PDM_REG_REF_ALARM_RO            0x00000000u
+#define PDM_REG_REF_ALARM_W1C           0x00000000u
+#define PDM_REG_REF_ALARM_W1S           0x00000000u
+#define PDM_REG_REF_ALARM_WC            0x00000000u
 
 #define PDM_ID_VALUE                0x50444D43u
 
@@ -89,9 +514,11 @@
 #define PDM_STATUS_ECC_BUSY_MASK    0x00000080u
 #define PDM_STATUS_FSW_BUSY         8u
 #define PDM_STATUS_FSW_BUSY_MASK    0x00000100u
+#define PDM_STATUS_SCRUB_ON         9u
+#define PDM_STATUS_SCRUB_ON_MASK    0x00000200u
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define PDM_IRQ_W                   11u
+#define PDM_IRQ_W                   14u
 #define PDM_IRQ_INIT_DONE           0u
 #define PDM_IRQ_INIT_DONE_MASK      0x00000001u
 #define PDM_IRQ_DECERR              1u
@@ -114,6 +541,12 @@
 #define PDM_IRQ_CAT_DONE_MASK       0x00000200u
 #define PDM_IRQ_CAT_FAIL            10u
 #define PDM_IRQ_CAT_FAIL_MASK       0x00000400u
+#define PDM_IRQ_ECC_LIMIT           11u
+#define PDM_IRQ_ECC_LIMIT_MASK      0x00000800u
+#define PDM_IRQ_REF_NEAR            12u
+#define PDM_IRQ_REF_NEAR_MASK       0x00001000u
+#define PDM_IRQ_INIT_REFUSED        13u
+#define PDM_IRQ_INIT_REFUSED_MASK   0x00002000u
 
 /* DECERR_INFO */
 #define PDM_DECERR_PORT             0u
@@ -156,14 +589,19 @@
 #define PDM_ECC_CTRL_EN             0u
 #define PDM_ECC_CTRL_EN_MASK        0x00000001u
 
-/* ECC_COUNTn, counts of channel n saturating at 0xFFFF */
+/* ECC_CE_LIMIT */
+#define PDM_ECC_LIMIT               0u
+#define PDM_ECC_LIMIT_MASK          0x0000FFFFu
+
+/* ECC_COUNTn, counts of channel n saturating at 0xFFFF, cleared by any write */
 #define PDM_ECC_COUNT_W             16u
 #define PDM_ECC_COUNT_CE            0u
 #define PDM_ECC_COUNT_CE_MASK       0x0000FFFFu
 #define PDM_ECC_COUNT_UE            16u
 #define PDM_ECC_COUNT_UE_MASK       0xFFFF0000u
 
-/* ECC_CE_ADDRn and ECC_UE_ADDRn, DRAM line of the logged word */
+/* ECC_CE_ADDRn, ECC_UE_ADDRn and ECC_FIRST_ADDRn, DRAM line of the logged word,
+ * also the line layout of SCRUB_START, SCRUB_END and SCRUB_POSn */
 #define PDM_ECC_ADDR_W              25u
 #define PDM_ECC_ADDR_COL            0u
 #define PDM_ECC_ADDR_COL_MASK       0x0000001Fu
@@ -174,7 +612,7 @@
 #define PDM_ECC_ADDR_RANK           24u
 #define PDM_ECC_ADDR_RANK_MASK      0x01000000u
 
-/* ECC_CE_INFOn and ECC_UE_INFOn */
+/* ECC_CE_INFOn, ECC_UE_INFOn and ECC_FIRST_INFOn */
 #define PDM_ECC_SYND_W              8u
 #define PDM_ECC_WORD_W              3u
 #define PDM_ECC_INFO_SYND           0u
@@ -183,6 +621,18 @@
 #define PDM_ECC_INFO_WORD_MASK      0x00000700u
 #define PDM_ECC_INFO_RMW            12u
 #define PDM_ECC_INFO_RMW_MASK       0x00001000u
+#define PDM_ECC_INFO_SCRUB          13u
+#define PDM_ECC_INFO_SCRUB_MASK     0x00002000u
+#define PDM_ECC_INFO_UE             14u
+#define PDM_ECC_INFO_UE_MASK        0x00004000u
+#define PDM_ECC_INFO_VALID          15u
+#define PDM_ECC_INFO_VALID_MASK     0x00008000u
+
+/* ECC_POISON, poisoned words of channel c at shift 16 * c, saturating */
+#define PDM_ECC_POISON_CH0          0u
+#define PDM_ECC_POISON_CH1          16u
+#define PDM_ECC_POISON_MASK         0x0000FFFFu
+#define PDM_ECC_POISON_SHIFT(c)     (16u * (unsigned)(c))
 
 /* FSW_CTRL, REQ is write one to start and reads zero */
 #define PDM_FSW_CTRL_REQ            0u
@@ -300,6 +750,69 @@
 #define PDM_CAT_ST_SESSIONS_MASK    0x000000F0u
 #define PDM_CAT_STATUS_W            8u
 
+/* SCRUB_CTRL */
+#define PDM_SCRUB_CTRL_EN           0u
+#define PDM_SCRUB_CTRL_EN_MASK      0x00000001u
+
+/* SCRUB_INTERVAL, SCRUB_START, SCRUB_END and SCRUB_POSn */
+#define PDM_SCRUB_INTERVAL_W        24u
+#define PDM_SCRUB_INTERVAL_MASK     0x00FFFFFFu
+#define PDM_SCRUB_LINE_MASK         0x01FFFFFFu
+
+/* SCRUB_PASSES, passes of channel c at shift 16 * c, saturating */
+#define PDM_SCRUB_PASSES_CH0        0u
+#define PDM_SCRUB_PASSES_CH1        16u
+#define PDM_SCRUB_PASSES_MASK       0x0000FFFFu
+#define PDM_SCRUB_PASSES_SHIFT(c)   (16u * (unsigned)(c))
+
+/* SCRUB_COUNTn, saturating, cleared by any write */
+#define PDM_SCRUB_COUNT_FIXED       0u
+#define PDM_SCRUB_COUNT_FIXED_MASK  0x0000FFFFu
+#define PDM_SCRUB_COUNT_UNCORR      16u
+#define PDM_SCRUB_COUNT_UNCORR_MASK 0xFFFF0000u
+
+/* CAT_FAIL_LOG */
+#define PDM_CAT_FAIL_SP             0u
+#define PDM_CAT_FAIL_SP_MASK        0x00000003u
+#define PDM_CAT_FAIL_CHAN           2u
+#define PDM_CAT_FAIL_CHAN_MASK      0x0000000Cu
+#define PDM_CAT_FAIL_RANK           4u
+#define PDM_CAT_FAIL_RANK_MASK      0x00000010u
+#define PDM_CAT_FAIL_RETRY          5u
+#define PDM_CAT_FAIL_RETRY_MASK     0x00000020u
+#define PDM_CAT_FAIL_COUNT          16u
+#define PDM_CAT_FAIL_COUNT_MASK     0xFFFF0000u
+
+/* FSW_ABORT_LOG */
+#define PDM_FSW_ABORT_STEP          0u
+#define PDM_FSW_ABORT_STEP_MASK     0x00000007u
+#define PDM_FSW_ABORT_TARGET        4u
+#define PDM_FSW_ABORT_TARGET_MASK   0x00000030u
+#define PDM_FSW_ABORT_CAUSE         8u
+#define PDM_FSW_ABORT_CAUSE_MASK    0x00000300u
+#define PDM_FSW_ABORT_COUNT         16u
+#define PDM_FSW_ABORT_COUNT_MASK    0xFFFF0000u
+
+/* FSW_FATAL_LOG */
+#define PDM_FSW_FATAL_STEP          0u
+#define PDM_FSW_FATAL_STEP_MASK     0x00000003u
+#define PDM_FSW_FATAL_SP            4u
+#define PDM_FSW_FATAL_SP_MASK       0x00000030u
+#define PDM_FSW_FATAL_ABORT_STEP    8u
+#define PDM_FSW_FATAL_ABORT_STEP_MASK 0x00000700u
+#define PDM_FSW_FATAL_VALID         16u
+#define PDM_FSW_FATAL_VALID_MASK    0x00010000u
+
+/* REF_DEBT and REF_DEBT_MAX, 8-bit debt of channel c rank r at shift
+ * 16 * c + 8 * r, two's complement in REF_DEBT */
+#define PDM_REF_DEBT_W              8u
+#define PDM_REF_DEBT_MASK           0x000000FFu
+#define PDM_REF_DEBT_SHIFT(c, r)    (16u * (unsigned)(c) + 8u * (unsigned)(r))
+
+/* REF_ALARM */
+#define PDM_REF_ALARM_LEVEL         0u
+#define PDM_REF_ALARM_LEVEL_MASK    0x0000007Fu
+
 /* REF_RATE values */
 #define PDM_RATE_4X                 0u
 #define PDM_RATE_2X                 1u
@@ -315,6 +828,8 @@
 #define PDM_NUM_SP                  4u
 #define PDM_REG_SP_BASE             0x100u
 #define PDM_REG_SP_STRIDE           0x040u
+#define PDM_SP_BASE                 0x100u
+#define PDM_SP_STRIDE               0x040u
 #define PDM_REG_SP(s, off)          (PDM_REG_SP_BASE + PDM_REG_SP_STRIDE * (unsigned)(s) + (off))
 
 #define PDM_SP_TIM0                 0x00u
@@ -333,6 +848,119 @@
 #define PDM_SP_MR_RANK1             0x34u
 #define PDM_SP_VREF_CA              0x38u
 #define PDM_SP_CA_DELAY             0x3Cu
+
+/* Set-point reset values and access masks, every field RW */
+#define PDM_SP_TIM0_RESET               0xFFFFFFFFu
+#define PDM_SP_TIM0_RW                  0xFFFFFFFFu
+#define PDM_SP_TIM0_RO                  0x00000000u
+#define PDM_SP_TIM0_W1C                 0x00000000u
+#define PDM_SP_TIM0_W1S                 0x00000000u
+#define PDM_SP_TIM0_WC                  0x00000000u
+
+#define PDM_SP_TIM1_RESET               0xFFFFFFFFu
+#define PDM_SP_TIM1_RW                  0xFFFFFFFFu
+#define PDM_SP_TIM1_RO                  0x00000000u
+#define PDM_SP_TIM1_W1C                 0x00000000u
+#define PDM_SP_TIM1_W1S                 0x00000000u
+#define PDM_SP_TIM1_WC                  0x00000000u
+
+#define PDM_SP_TIM2_RESET               0xFFFFFFFFu
+#define PDM_SP_TIM2_RW                  0xFFFFFFFFu
+#define PDM_SP_TIM2_RO                  0x00000000u
+#define PDM_SP_TIM2_W1C                 0x00000000u
+#define PDM_SP_TIM2_W1S                 0x00000000u
+#define PDM_SP_TIM2_WC                  0x00000000u
+
+#define PDM_SP_TIM3_RESET               0xFFFFFFFFu
+#define PDM_SP_TIM3_RW                  0xFFFFFFFFu
+#define PDM_SP_TIM3_RO                  0x00000000u
+#define PDM_SP_TIM3_W1C                 0x00000000u
+#define PDM_SP_TIM3_W1S                 0x00000000u
+#define PDM_SP_TIM3_WC                  0x00000000u
+
+#define PDM_SP_TIM4_RESET               0xFFFFFFFFu
+#define PDM_SP_TIM4_RW                  0xFFFFFFFFu
+#define PDM_SP_TIM4_RO                  0x00000000u
+#define PDM_SP_TIM4_W1C                 0x00000000u
+#define PDM_SP_TIM4_W1S                 0x00000000u
+#define PDM_SP_TIM4_WC                  0x00000000u
+
+#define PDM_SP_TIM5_RESET               0x00FFFFFFu
+#define PDM_SP_TIM5_RW                  0x00FFFFFFu
+#define PDM_SP_TIM5_RO                  0x00000000u
+#define PDM_SP_TIM5_W1C                 0x00000000u
+#define PDM_SP_TIM5_W1S                 0x00000000u
+#define PDM_SP_TIM5_WC                  0x00000000u
+
+#define PDM_SP_TZQCAL_RESET             0x0000FFFFu
+#define PDM_SP_TZQCAL_RW                0x0000FFFFu
+#define PDM_SP_TZQCAL_RO                0x00000000u
+#define PDM_SP_TZQCAL_W1C               0x00000000u
+#define PDM_SP_TZQCAL_W1S               0x00000000u
+#define PDM_SP_TZQCAL_WC                0x00000000u
+
+#define PDM_SP_TREFI_RESET              0x0000FFFFu
+#define PDM_SP_TREFI_RW                 0x0000FFFFu
+#define PDM_SP_TREFI_RO                 0x00000000u
+#define PDM_SP_TREFI_W1C                0x00000000u
+#define PDM_SP_TREFI_W1S                0x00000000u
+#define PDM_SP_TREFI_WC                 0x00000000u
+
+#define PDM_SP_MR4_INTERVAL_RESET       0x00FFFFFFu
+#define PDM_SP_MR4_INTERVAL_RW          0x00FFFFFFu
+#define PDM_SP_MR4_INTERVAL_RO          0x00000000u
+#define PDM_SP_MR4_INTERVAL_W1C         0x00000000u
+#define PDM_SP_MR4_INTERVAL_W1S         0x00000000u
+#define PDM_SP_MR4_INTERVAL_WC          0x00000000u
+
+#define PDM_SP_ZQ_INTERVAL_RESET        0x00FFFFFFu
+#define PDM_SP_ZQ_INTERVAL_RW           0x00FFFFFFu
+#define PDM_SP_ZQ_INTERVAL_RO           0x00000000u
+#define PDM_SP_ZQ_INTERVAL_W1C          0x00000000u
+#define PDM_SP_ZQ_INTERVAL_W1S          0x00000000u
+#define PDM_SP_ZQ_INTERVAL_WC           0x00000000u
+
+#define PDM_SP_PERIOD_RESET             0x0000FFFFu
+#define PDM_SP_PERIOD_RW                0x0000FFFFu
+#define PDM_SP_PERIOD_RO                0x00000000u
+#define PDM_SP_PERIOD_W1C               0x00000000u
+#define PDM_SP_PERIOD_W1S               0x00000000u
+#define PDM_SP_PERIOD_WC                0x00000000u
+
+#define PDM_SP_TFC_RESET                0x0000FFFFu
+#define PDM_SP_TFC_RW                   0x0000FFFFu
+#define PDM_SP_TFC_RO                   0x00000000u
+#define PDM_SP_TFC_W1C                  0x00000000u
+#define PDM_SP_TFC_W1S                  0x00000000u
+#define PDM_SP_TFC_WC                   0x00000000u
+
+#define PDM_SP_MR_RANK0_RESET           0x00000000u
+#define PDM_SP_MR_RANK0_RW              0x7FFFFFFFu
+#define PDM_SP_MR_RANK0_RO              0x00000000u
+#define PDM_SP_MR_RANK0_W1C             0x00000000u
+#define PDM_SP_MR_RANK0_W1S             0x00000000u
+#define PDM_SP_MR_RANK0_WC              0x00000000u
+
+#define PDM_SP_MR_RANK1_RESET           0x00000000u
+#define PDM_SP_MR_RANK1_RW              0x7FFFFFFFu
+#define PDM_SP_MR_RANK1_RO              0x00000000u
+#define PDM_SP_MR_RANK1_W1C             0x00000000u
+#define PDM_SP_MR_RANK1_W1S             0x00000000u
+#define PDM_SP_MR_RANK1_WC              0x00000000u
+
+#define PDM_SP_VREF_CA_RESET            0x00000000u
+#define PDM_SP_VREF_CA_RW               0x00007F7Fu
+#define PDM_SP_VREF_CA_RO               0x00000000u
+#define PDM_SP_VREF_CA_W1C              0x00000000u
+#define PDM_SP_VREF_CA_W1S              0x00000000u
+#define PDM_SP_VREF_CA_WC               0x00000000u
+
+#define PDM_SP_CA_DELAY_RESET           0x00000000u
+#define PDM_SP_CA_DELAY_RW              0x3F3F3F3Fu
+#define PDM_SP_CA_DELAY_RO              0x00000000u
+#define PDM_SP_CA_DELAY_W1C             0x00000000u
+#define PDM_SP_CA_DELAY_W1S             0x00000000u
+#define PDM_SP_CA_DELAY_WC              0x00000000u
 
 /* Byte lanes of TIM0 to TIM5, 8 bits each */
 #define PDM_TIM_MASK                0x000000FFu
@@ -395,11 +1023,35 @@
  * ----------------------------------------------------------------------------- */
 #define PDM_REG_CAT_BASE            0x200u
 #define PDM_REG_CAT_STRIDE          0x010u
+#define PDM_CAT_RES_BASE            0x200u
+#define PDM_CAT_RES_STRIDE          0x010u
 #define PDM_REG_CAT(s, off)         (PDM_REG_CAT_BASE + PDM_REG_CAT_STRIDE * (unsigned)(s) + (off))
 
 #define PDM_CAT_VREF                0x0u
 #define PDM_CAT_WIDTH               0x4u
 #define PDM_CAT_FLAGS               0x8u
+
+/* Training result reset values and access masks, every field RW */
+#define PDM_CAT_VREF_RESET              0x00000000u
+#define PDM_CAT_VREF_RW                 0x7F7F7F7Fu
+#define PDM_CAT_VREF_RO                 0x00000000u
+#define PDM_CAT_VREF_W1C                0x00000000u
+#define PDM_CAT_VREF_W1S                0x00000000u
+#define PDM_CAT_VREF_WC                 0x00000000u
+
+#define PDM_CAT_WIDTH_RESET             0x00000000u
+#define PDM_CAT_WIDTH_RW                0x3F3F3F3Fu
+#define PDM_CAT_WIDTH_RO                0x00000000u
+#define PDM_CAT_WIDTH_W1C               0x00000000u
+#define PDM_CAT_WIDTH_W1S               0x00000000u
+#define PDM_CAT_WIDTH_WC                0x00000000u
+
+#define PDM_CAT_FLAGS_RESET             0x00000000u
+#define PDM_CAT_FLAGS_RW                0x000000FFu
+#define PDM_CAT_FLAGS_RO                0x00000000u
+#define PDM_CAT_FLAGS_W1C               0x00000000u
+#define PDM_CAT_FLAGS_W1S               0x00000000u
+#define PDM_CAT_FLAGS_WC                0x00000000u
 
 /* CAT_VREF and CAT_WIDTH, field of index i at shift 8 * i */
 #define PDM_CAT_VREF_MASK           0x0000007Fu
