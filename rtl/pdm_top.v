@@ -1107,6 +1107,30 @@ module pdm_top #(
   // ===========================================================================
   // Registers
   // ===========================================================================
+  // Log and status sources whose units do not drive them yet are held at
+  // zero in this group, and the scrub settings have no load yet.
+  wire [ 1:0] ecc_ce_scrub = 2'b00;
+  wire [ 1:0] ecc_ue_scrub = 2'b00;
+  wire [ 1:0] ecc_poison_valid = 2'b00;
+  wire [ 3:0] ecc_poison_count = 4'd0;
+  wire [ 1:0] scrub_done_valid = 2'b00;
+  wire [ 1:0] scrub_done_fixed = 2'b00;
+  wire [ 1:0] scrub_done_uncorr = 2'b00;
+  wire [ 1:0] scrub_pass_done = 2'b00;
+  wire [49:0] scrub_pos = 50'd0;
+  wire [ 1:0] scrub_on = 2'b00;
+  wire [31:0] ref_debt = 32'd0;
+  wire        fsw_cat_fail_valid = 1'b0;
+  wire [ 1:0] fsw_cat_fail_sp = 2'b00;
+  wire [ 1:0] fsw_cat_fail_chan = 2'b00;
+  wire        fsw_cat_fail_rank = 1'b0;
+  wire        fsw_cat_fail_retry = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        cfg_scrub_en;
+  wire [23:0] cfg_scrub_interval;
+  wire [24:0] cfg_scrub_start;
+  wire [24:0] cfg_scrub_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pdm_regs u_regs (
       .clk                 (clk),
@@ -1238,7 +1262,28 @@ module pdm_top #(
       .ecc_ue_addr         (ecc_ue_addr),
       .ecc_ue_synd         (ecc_ue_synd),
       .ecc_ue_word         (ecc_ue_word),
-      .ecc_ue_rmw          (ecc_ue_rmw)
+      .ecc_ue_rmw          (ecc_ue_rmw),
+      .port_idle           (port_idle),
+      .ecc_ce_scrub        (ecc_ce_scrub),
+      .ecc_ue_scrub        (ecc_ue_scrub),
+      .ecc_poison_valid    (ecc_poison_valid),
+      .ecc_poison_count    (ecc_poison_count),
+      .scrub_done_valid    (scrub_done_valid),
+      .scrub_done_fixed    (scrub_done_fixed),
+      .scrub_done_uncorr   (scrub_done_uncorr),
+      .scrub_pass_done     (scrub_pass_done),
+      .scrub_pos           (scrub_pos),
+      .scrub_on            (scrub_on),
+      .ref_debt            (ref_debt),
+      .fsw_cat_fail_valid  (fsw_cat_fail_valid),
+      .fsw_cat_fail_sp     (fsw_cat_fail_sp),
+      .fsw_cat_fail_chan   (fsw_cat_fail_chan),
+      .fsw_cat_fail_rank   (fsw_cat_fail_rank),
+      .fsw_cat_fail_retry  (fsw_cat_fail_retry),
+      .cfg_scrub_en        (cfg_scrub_en),
+      .cfg_scrub_interval  (cfg_scrub_interval),
+      .cfg_scrub_start     (cfg_scrub_start),
+      .cfg_scrub_end       (cfg_scrub_end)
   );
 
   // ===========================================================================

@@ -25,6 +25,7 @@ localparam [11:0]  PDM_REG_INIT_CKE    = 12'h03C;
 localparam [11:0]  PDM_REG_INIT_CMD    = 12'h040;
 localparam [11:0]  PDM_REG_MR4_STATUS  = 12'h044;
 localparam [11:0]  PDM_REG_ECC_CTRL    = 12'h048;
+localparam [11:0]  PDM_REG_ECC_CE_LIMIT = 12'h04C;
 localparam [11:0]  PDM_REG_ECC_COUNT0  = 12'h050;
 localparam [11:0]  PDM_REG_ECC_COUNT1  = 12'h054;
 localparam [11:0]  PDM_REG_ECC_CE_ADDR0 = 12'h058;
@@ -35,6 +36,7 @@ localparam [11:0]  PDM_REG_ECC_CE_ADDR1 = 12'h068;
 localparam [11:0]  PDM_REG_ECC_CE_INFO1 = 12'h06C;
 localparam [11:0]  PDM_REG_ECC_UE_ADDR1 = 12'h070;
 localparam [11:0]  PDM_REG_ECC_UE_INFO1 = 12'h074;
+localparam [11:0]  PDM_REG_ECC_POISON  = 12'h078;
 localparam [11:0]  PDM_REG_FSW_CTRL    = 12'h080;
 localparam [11:0]  PDM_REG_FSW_STATUS  = 12'h084;
 localparam [11:0]  PDM_REG_FSW_TIMEOUT0 = 12'h088;
@@ -43,6 +45,78 @@ localparam [11:0]  PDM_REG_CAT_CTRL    = 12'h090;
 localparam [11:0]  PDM_REG_CAT_CFG0    = 12'h094;
 localparam [11:0]  PDM_REG_CAT_CFG1    = 12'h098;
 localparam [11:0]  PDM_REG_CAT_STATUS  = 12'h09C;
+localparam [11:0]  PDM_REG_SCRUB_CTRL  = 12'h0A0;
+localparam [11:0]  PDM_REG_SCRUB_INTERVAL = 12'h0A4;
+localparam [11:0]  PDM_REG_SCRUB_START = 12'h0A8;
+localparam [11:0]  PDM_REG_SCRUB_END   = 12'h0AC;
+localparam [11:0]  PDM_REG_SCRUB_POS0  = 12'h0B0;
+localparam [11:0]  PDM_REG_SCRUB_POS1  = 12'h0B4;
+localparam [11:0]  PDM_REG_SCRUB_PASSES = 12'h0B8;
+localparam [11:0]  PDM_REG_SCRUB_COUNT0 = 12'h0BC;
+localparam [11:0]  PDM_REG_SCRUB_COUNT1 = 12'h0C0;
+localparam [11:0]  PDM_REG_ECC_FIRST_ADDR0 = 12'h0C4;
+localparam [11:0]  PDM_REG_ECC_FIRST_INFO0 = 12'h0C8;
+localparam [11:0]  PDM_REG_ECC_FIRST_ADDR1 = 12'h0CC;
+localparam [11:0]  PDM_REG_ECC_FIRST_INFO1 = 12'h0D0;
+localparam [11:0]  PDM_REG_CAT_FAIL_LOG = 12'h0D4;
+localparam [11:0]  PDM_REG_FSW_ABORT_LOG = 12'h0D8;
+localparam [11:0]  PDM_REG_FSW_FATAL_LOG = 12'h0DC;
+localparam [11:0]  PDM_REG_REF_DEBT    = 12'h0E0;
+localparam [11:0]  PDM_REG_REF_DEBT_MAX = 12'h0E4;
+localparam [11:0]  PDM_REG_REF_ALARM   = 12'h0E8;
+
+// Reset values and writable bits of the read-write global registers
+localparam [31:0]  PDM_REG_CTRL_RESET  = 32'h0000_0706;
+localparam [31:0]  PDM_REG_CTRL_RW     = 32'h0000_07DE;
+localparam [31:0]  PDM_REG_IRQ_ENABLE_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_IRQ_ENABLE_RW = 32'h0000_3FFF;
+localparam [31:0]  PDM_REG_SCHED_WM_RESET = 32'h0000_0410;
+localparam [31:0]  PDM_REG_SCHED_WM_RW = 32'h0000_3F3F;
+localparam [31:0]  PDM_REG_SCHED_STARVE_RESET = 32'h0000_0400;
+localparam [31:0]  PDM_REG_SCHED_STARVE_RW = 32'h0000_FFFF;
+localparam [31:0]  PDM_REG_SCHED_QOS_RESET = 32'h0000_000C;
+localparam [31:0]  PDM_REG_SCHED_QOS_RW = 32'h0000_000F;
+localparam [31:0]  PDM_REG_ARB_AGE_RESET = 32'h0000_0040;
+localparam [31:0]  PDM_REG_ARB_AGE_RW  = 32'h0000_FFFF;
+localparam [31:0]  PDM_REG_PORT_QOS_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_PORT_QOS_RW = 32'h0000_FFFF;
+localparam [31:0]  PDM_REG_REF_CFG_RESET = 32'h0000_3038;
+localparam [31:0]  PDM_REG_REF_CFG_RW  = 32'h0000_7F7F;
+localparam [31:0]  PDM_REG_INIT_RESET_RESET = 32'h0000_2710;
+localparam [31:0]  PDM_REG_INIT_RESET_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_INIT_CKE_RESET = 32'h0000_2710;
+localparam [31:0]  PDM_REG_INIT_CKE_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_INIT_CMD_RESET = 32'h0000_0064;
+localparam [31:0]  PDM_REG_INIT_CMD_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_ECC_CTRL_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_ECC_CTRL_RW = 32'h0000_0001;
+localparam [31:0]  PDM_REG_ECC_CE_LIMIT_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_ECC_CE_LIMIT_RW = 32'h0000_FFFF;
+localparam [31:0]  PDM_REG_FSW_CTRL_RESET = 32'h0000_CF00;
+localparam [31:0]  PDM_REG_FSW_CTRL_RW = 32'h0000_CF30;
+localparam [31:0]  PDM_REG_FSW_TIMEOUT0_RESET = 32'hFFFF_FFFF;
+localparam [31:0]  PDM_REG_FSW_TIMEOUT0_RW = 32'hFFFF_FFFF;
+localparam [31:0]  PDM_REG_FSW_TIMEOUT1_RESET = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_FSW_TIMEOUT1_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_CAT_CTRL_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_CAT_CTRL_RW = 32'h0000_0F30;
+localparam [31:0]  PDM_REG_CAT_CFG0_RESET = 32'h0444_7C00;
+localparam [31:0]  PDM_REG_CAT_CFG0_RW = 32'h3FFF_7F7F;
+localparam [31:0]  PDM_REG_CAT_CFG1_RESET = 32'h1004_0810;
+localparam [31:0]  PDM_REG_CAT_CFG1_RW = 32'h7F0F_FFFF;
+localparam [31:0]  PDM_REG_SCRUB_CTRL_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_SCRUB_CTRL_RW = 32'h0000_0001;
+localparam [31:0]  PDM_REG_SCRUB_INTERVAL_RESET = 32'h0000_0400;
+localparam [31:0]  PDM_REG_SCRUB_INTERVAL_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_REG_SCRUB_START_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_SCRUB_START_RW = 32'h01FF_FFFF;
+localparam [31:0]  PDM_REG_SCRUB_END_RESET = 32'h01FF_FFFF;
+localparam [31:0]  PDM_REG_SCRUB_END_RW = 32'h01FF_FFFF;
+localparam [31:0]  PDM_REG_REF_ALARM_RESET = 32'h0000_0034;
+localparam [31:0]  PDM_REG_REF_ALARM_RW = 32'h0000_007F;
+
+// Bits of FSW_STATUS that the register shows
+localparam [31:0]  PDM_REG_FSW_STATUS_RO = 32'hD773_731F;
 
 localparam [31:0]  PDM_ID_VALUE        = 32'h5044_4D43;
 
@@ -65,9 +139,10 @@ localparam integer PDM_STATUS_CH1_IDLE = 5;
 localparam integer PDM_STATUS_ECC_ON   = 6;
 localparam integer PDM_STATUS_ECC_BUSY = 7;
 localparam integer PDM_STATUS_FSW_BUSY = 8;
+localparam integer PDM_STATUS_SCRUB_ON = 9;
 
 // Interrupt bits
-localparam integer PDM_IRQ_W           = 11;
+localparam integer PDM_IRQ_W           = 14;
 localparam integer PDM_IRQ_INIT_DONE   = 0;
 localparam integer PDM_IRQ_DECERR      = 1;
 localparam integer PDM_IRQ_MR4         = 2;
@@ -79,6 +154,9 @@ localparam integer PDM_IRQ_FSW_FATAL   = 7;
 localparam integer PDM_IRQ_FSW_REFUSED = 8;
 localparam integer PDM_IRQ_CAT_DONE    = 9;
 localparam integer PDM_IRQ_CAT_FAIL    = 10;
+localparam integer PDM_IRQ_ECC_LIMIT   = 11;
+localparam integer PDM_IRQ_REF_NEAR    = 12;
+localparam integer PDM_IRQ_INIT_REFUSED = 13;
 
 // DECERR_INFO fields
 localparam integer PDM_DECERR_PORT     = 0;
@@ -96,6 +174,11 @@ localparam integer PDM_REF_URGENT      = 8;
 // ECC_CTRL fields
 localparam integer PDM_ECC_CTRL_EN     = 0;
 
+// ECC_CE_LIMIT and ECC_POISON fields
+localparam integer PDM_ECC_LIMIT       = 0;
+localparam integer PDM_ECC_POISON_CH0  = 0;
+localparam integer PDM_ECC_POISON_CH1  = 16;
+
 // ECC_COUNTn fields
 localparam integer PDM_ECC_COUNT_W     = 16;
 localparam integer PDM_ECC_COUNT_CE    = 0;
@@ -108,12 +191,15 @@ localparam integer PDM_ECC_ADDR_ROW    = 5;
 localparam integer PDM_ECC_ADDR_BANK   = 21;
 localparam integer PDM_ECC_ADDR_RANK   = 24;
 
-// ECC_CE_INFOn and ECC_UE_INFOn fields
+// ECC_CE_INFOn, ECC_UE_INFOn and ECC_FIRST_INFOn fields
 localparam integer PDM_ECC_SYND_W      = 8;
 localparam integer PDM_ECC_WORD_W      = 3;
 localparam integer PDM_ECC_INFO_SYND   = 0;
 localparam integer PDM_ECC_INFO_WORD   = 8;
 localparam integer PDM_ECC_INFO_RMW    = 12;
+localparam integer PDM_ECC_INFO_SCRUB  = 13;
+localparam integer PDM_ECC_INFO_UE     = 14;
+localparam integer PDM_ECC_INFO_VALID  = 15;
 
 // FSW_CTRL fields
 localparam integer PDM_FSW_CTRL_REQ    = 0;
@@ -191,6 +277,35 @@ localparam integer PDM_CAT_ST_TARGET   = 1;
 localparam integer PDM_CAT_ST_RANK     = 3;
 localparam integer PDM_CAT_ST_SESSIONS = 4;
 localparam integer PDM_CAT_STATUS_W    = 8;
+
+// Scrubber fields
+localparam integer PDM_SCRUB_CTRL_EN   = 0;
+localparam integer PDM_SCRUB_INTERVAL_W = 24;
+localparam integer PDM_SCRUB_PASSES_CH0 = 0;
+localparam integer PDM_SCRUB_PASSES_CH1 = 16;
+localparam integer PDM_SCRUB_COUNT_FIXED = 0;
+localparam integer PDM_SCRUB_COUNT_UNCORR = 16;
+
+// CAT_FAIL_LOG fields
+localparam integer PDM_CAT_FAIL_SP     = 0;
+localparam integer PDM_CAT_FAIL_CHAN   = 2;
+localparam integer PDM_CAT_FAIL_RANK   = 4;
+localparam integer PDM_CAT_FAIL_RETRY  = 5;
+localparam integer PDM_CAT_FAIL_COUNT  = 16;
+
+// FSW_ABORT_LOG and FSW_FATAL_LOG fields
+localparam integer PDM_FSW_ABORT_STEP  = 0;
+localparam integer PDM_FSW_ABORT_TARGET = 4;
+localparam integer PDM_FSW_ABORT_CAUSE = 8;
+localparam integer PDM_FSW_ABORT_COUNT = 16;
+localparam integer PDM_FSW_FATAL_STEP  = 0;
+localparam integer PDM_FSW_FATAL_SP    = 4;
+localparam integer PDM_FSW_FATAL_ABORT_STEP = 8;
+localparam integer PDM_FSW_FATAL_VALID = 16;
+
+// REF_DEBT, REF_DEBT_MAX and REF_ALARM fields, channel c rank r at 16 * c + 8 * r
+localparam integer PDM_REF_DEBT_W      = 8;
+localparam integer PDM_REF_ALARM_LEVEL = 0;
 
 // -----------------------------------------------------------------------------
 // Set-point blocks: base + index * stride

@@ -85,8 +85,9 @@ def test_header_matches_include():
 def runner():
     simulator = get_runner("verilator")
     simulator.build(
-        sources=[str(ROOT / "rtl" / "pdm_regs.v"),
-                 str(ROOT / "dv" / "checkers" / "pdm_apb_checker.sv")],
+        sources=[str(ROOT / "rtl" / name) for name in
+                 ("pdm_regs.v", "pdm_regs_irq.v", "pdm_regs_log.v", "pdm_regs_sp.v")]
+        + [str(ROOT / "dv" / "checkers" / "pdm_apb_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_regs",
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
