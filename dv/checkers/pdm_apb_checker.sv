@@ -16,7 +16,26 @@ module pdm_apb_checker (
     input logic        apb_pready,
     input logic        apb_pslverr,
     input logic        regs_init_start,
-    input logic        regs_fsw_req
+    input logic        regs_fsw_req,
+    input logic        regs_cat_start,
+    input logic [13:0] regs_irq_status,
+    input logic        fsw_init_done,
+    input logic        fsw_init_busy,
+    input logic        fsw_busy,
+    input logic [ 3:0] port_idle,
+    input logic [ 1:0] chan_idle,
+    input logic [ 3:0] port_decerr_valid,
+    input logic [ 1:0] rate_change,
+    input logic [ 1:0] ecc_ce_valid,
+    input logic [ 3:0] ecc_ce_count,
+    input logic [ 1:0] ecc_ue_valid,
+    input logic        fsw_irq_done,
+    input logic        fsw_irq_abort,
+    input logic        fsw_irq_fatal,
+    input logic        fsw_irq_refused,
+    input logic        fsw_irq_cat_done,
+    input logic        fsw_irq_cat_fail,
+    input logic [31:0] ref_debt
 );
 
   `include "pdm_regs.vh"
@@ -25,6 +44,7 @@ module pdm_apb_checker (
   // Register map
   // ===========================================================================
   localparam logic [11:0] GLOBAL_HOLE = 12'h00C;
+  localparam logic [11:0] ECC_HOLE = 12'h07C;
   localparam logic [11:0] SP_END = PDM_REG_SP_BASE + 4 * PDM_REG_SP_STRIDE;
   localparam logic [11:0] CAT_END = PDM_REG_CAT_BASE + 4 * PDM_REG_CAT_STRIDE;
 
@@ -34,14 +54,8 @@ module pdm_apb_checker (
   assign word_addr = {apb_paddr[11:2], 2'b00};
 
   always_comb begin
-    if (word_addr <= PDM_REG_MR4_STATUS) begin
-      mapped = word_addr != GLOBAL_HOLE;
-    end else if (word_addr == PDM_REG_ECC_CTRL) begin
-      mapped = 1'b1;
-    end else if (word_addr >= PDM_REG_ECC_COUNT0 && word_addr <= PDM_REG_ECC_UE_INFO1) begin
-      mapped = 1'b1;
-    end else if (word_addr >= PDM_REG_FSW_CTRL && word_addr <= PDM_REG_CAT_STATUS) begin
-      mapped = 1'b1;
+    if (word_addr <= PDM_REG_REF_ALARM) begin
+      mapped = word_addr != GLOBAL_HOLE && word_addr != ECC_HOLE;
     end else if (word_addr >= PDM_REG_SP_BASE && word_addr < SP_END) begin
       mapped = 1'b1;
     end else if (word_addr >= PDM_REG_CAT_BASE && word_addr < CAT_END) begin
@@ -140,8 +154,28 @@ module pdm_apb_checker (
     end
   end
 
+  // A second initialization is accepted only with every port and both
+  // channels idle, and never while a sequence or a switch is under way.
+  logic init_open;
+
+  assign init_open = !fsw_init_busy && !regs_init_start && !fsw_busy && !regs_fsw_req &&
+      !regs_cat_start && (!fsw_init_done || (&port_idle && &chan_idle));
+
+  logic init_refused;
+  logic init_open_q;
+
+  assign init_refused = init_write && !init_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_open_q <= 1'b0;
+    end else begin
+      init_open_q <= init_open;
+    end
+  end
+
   a_init_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_init_start == init_write_q);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_init_start == (init_write_q && init_open_q));
 
   a_fsw_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_fsw_req == fsw_write_q);
@@ -151,21 +185,170 @@ module pdm_apb_checker (
     access && !apb_pwrite && (word_addr == PDM_REG_CTRL || word_addr == PDM_REG_FSW_CTRL)
       |-> !apb_prdata[0]);
 
+  // ===========================================================================
+  // Interrupt status
+  // ===========================================================================
+  // The checker keeps its own copy of ECC_CE_LIMIT, REF_ALARM and the
+  // corrected counts, so that each bit's event is known independently.
+  localparam int IRQ_W = PDM_IRQ_W;
+  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
+
+  logic [31:0] byte_mask;
+  logic        write_now;
+  logic [31:0] write_data;
+
+  assign byte_mask  = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+  assign write_now  = access && apb_pwrite && mapped;
+  assign write_data = apb_pwdata & byte_mask;
+
+  logic [15:0] limit_q;
+  logic [ 6:0] level_q;
+  logic [15:0] ce_count_q  [2];
+  logic [16:0] ce_sum      [2];
+  logic [15:0] ce_base     [2];
+  logic [ 1:0] limit_hit;
+  logic [ 7:0] debt_q      [4];
+  logic [ 3:0] near_hit;
+  logic        init_done_q;
+
+  always_comb begin
+    for (int chan = 0; chan < 2; chan++) begin
+      ce_base[chan] = (write_now && word_addr == PDM_REG_ECC_COUNT0 + 12'(4 * chan)) ? 16'd0 :
+          ce_count_q[chan];
+      ce_sum[chan] = {1'b0, ce_base[chan]} + (ecc_ce_valid[chan] ? 17'(ecc_ce_count[2*chan+:2]) : 17'd0);
+      limit_hit[chan] = limit_q != 16'd0 && ce_base[chan] < limit_q && ce_sum[chan] >= {1'b0, limit_q};
+    end
+    for (int rank = 0; rank < 4; rank++) begin
+      near_hit[rank] = level_q != 7'd0 && $signed(debt_q[rank]) < $signed({1'b0, level_q}) &&
+          $signed(ref_debt[8*rank+:8]) >= $signed({1'b0, level_q});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q     <= 16'd0;
+      level_q     <= 7'h34;
+      init_done_q <= 1'b0;
+      for (int chan = 0; chan < 2; chan++) ce_count_q[chan] <= 16'd0;
+      for (int rank = 0; rank < 4; rank++) debt_q[rank] <= 8'd0;
+    end else begin
+      if (write_now && word_addr == PDM_REG_ECC_CE_LIMIT) begin
+        limit_q <= (limit_q & ~byte_mask[15:0]) | write_data[15:0];
+      end
+      if (write_now && word_addr == PDM_REG_REF_ALARM && apb_pstrb[0]) begin
+        level_q <= apb_pwdata[6:0];
+      end
+      for (int chan = 0; chan < 2; chan++) begin
+        ce_count_q[chan] <= ce_sum[chan][16] ? COUNT_MAX : ce_sum[chan][15:0];
+      end
+      for (int rank = 0; rank < 4; rank++) debt_q[rank] <= ref_debt[8*rank+:8];
+      init_done_q <= fsw_init_done;
+    end
+  end
+
+  logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_clear;
+
+  // The history checks start one cycle after a reset was seen, so that no
+  // sample from before the reset takes part.
+  logic             reset_seen = 1'b0;
+  logic             history = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    history <= reset_seen && rst_n;
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[PDM_IRQ_INIT_DONE] = fsw_init_done && !init_done_q;
+    irq_event[PDM_IRQ_DECERR] = |port_decerr_valid;
+    irq_event[PDM_IRQ_MR4] = |rate_change;
+    irq_event[PDM_IRQ_ECC_CE] = |ecc_ce_valid;
+    irq_event[PDM_IRQ_ECC_UE] = |ecc_ue_valid;
+    irq_event[PDM_IRQ_FSW_DONE] = fsw_irq_done;
+    irq_event[PDM_IRQ_FSW_ABORT] = fsw_irq_abort;
+    irq_event[PDM_IRQ_FSW_FATAL] = fsw_irq_fatal;
+    irq_event[PDM_IRQ_FSW_REFUSED] = fsw_irq_refused;
+    irq_event[PDM_IRQ_CAT_DONE] = fsw_irq_cat_done;
+    irq_event[PDM_IRQ_CAT_FAIL] = fsw_irq_cat_fail;
+    irq_event[PDM_IRQ_ECC_LIMIT] = |limit_hit;
+    irq_event[PDM_IRQ_REF_NEAR] = |near_hit;
+    irq_event[PDM_IRQ_INIT_REFUSED] = init_refused;
+    irq_clear = (write_now && word_addr == PDM_REG_IRQ_STATUS) ? write_data[IRQ_W-1:0] : '0;
+  end
+
+  // Status, events and clears of the previous cycle
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_event_q;
+  logic [IRQ_W-1:0] irq_clear_q;
+  logic [IRQ_W-1:0] irq_rose;
+  logic [IRQ_W-1:0] irq_fell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_event_q  <= '0;
+      irq_clear_q  <= '0;
+    end else begin
+      irq_status_q <= regs_irq_status;
+      irq_event_q  <= irq_event;
+      irq_clear_q  <= irq_clear;
+    end
+  end
+
+  assign irq_rose = regs_irq_status & ~irq_status_q;
+  assign irq_fell = ~regs_irq_status & irq_status_q;
+
+  a_irq_rises_on_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !history) (irq_rose & ~irq_event_q) == '0);
+
+  a_irq_event_sets :
+  assert property (@(posedge clk) disable iff (!rst_n || !history)
+    (irq_event_q & ~regs_irq_status) == '0);
+
+  a_irq_falls_on_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !history) (irq_fell & ~irq_clear_q) == '0);
+
 endmodule
 
 bind pdm_regs pdm_apb_checker u_pdm_apb_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .apb_psel       (apb_psel),
-    .apb_penable    (apb_penable),
-    .apb_pwrite     (apb_pwrite),
-    .apb_paddr      (apb_paddr),
-    .apb_pwdata     (apb_pwdata),
-    .apb_pstrb      (apb_pstrb),
-    .apb_pprot      (apb_pprot),
-    .apb_prdata     (apb_prdata),
-    .apb_pready     (apb_pready),
-    .apb_pslverr    (apb_pslverr),
-    .regs_init_start(regs_init_start),
-    .regs_fsw_req   (regs_fsw_req)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_paddr        (apb_paddr),
+    .apb_pwdata       (apb_pwdata),
+    .apb_pstrb        (apb_pstrb),
+    .apb_pprot        (apb_pprot),
+    .apb_prdata       (apb_prdata),
+    .apb_pready       (apb_pready),
+    .apb_pslverr      (apb_pslverr),
+    .regs_init_start  (regs_init_start),
+    .regs_fsw_req     (regs_fsw_req),
+    .regs_cat_start   (regs_cat_start),
+    .regs_irq_status  (regs_irq_status),
+    .fsw_init_done    (fsw_init_done),
+    .fsw_init_busy    (fsw_init_busy),
+    .fsw_busy         (fsw_busy),
+    .port_idle        (port_idle),
+    .chan_idle        (chan_idle),
+    .port_decerr_valid(port_decerr_valid),
+    .rate_change      (rate_change),
+    .ecc_ce_valid     (ecc_ce_valid),
+    .ecc_ce_count     (ecc_ce_count),
+    .ecc_ue_valid     (ecc_ue_valid),
+    .fsw_irq_done     (fsw_irq_done),
+    .fsw_irq_abort    (fsw_irq_abort),
+    .fsw_irq_fatal    (fsw_irq_fatal),
+    .fsw_irq_refused  (fsw_irq_refused),
+    .fsw_irq_cat_done (fsw_irq_cat_done),
+    .fsw_irq_cat_fail (fsw_irq_cat_fail),
+    .ref_debt         (ref_debt)
 );

@@ -12,16 +12,18 @@ from cocotbext.apb import ApbBus, ApbMaster
 # -----------------------------------------------------------------------------
 # Register map, typed in from the specification's register tables
 # -----------------------------------------------------------------------------
-IRQ_FIELDS = [(bit, bit) for bit in range(11)]
+IRQ_FIELDS = [(bit, bit) for bit in range(14)]
 
 # Global registers: offset, name, type, reset, fields as (msb, lsb). Bit 0 of
 # CTRL, FSW_CTRL and CAT_CTRL is a W1S strobe that reads zero, so it is not a
-# stored field.
+# stored field. The reset of a read-only register that shows an input is the
+# value with the inputs at their levels after reset (STATUS with both
+# channels idle, MR4_STATUS with every rank at RATE_1X).
 GLOBAL = [
     (0x000, "ID",           "RO",  0x5044_4D43, []),
     (0x004, "CTRL",         "RW",  0x0000_0706, [(1, 1), (3, 2), (4, 4), (7, 6),
                                                   (8, 8), (9, 9), (10, 10)]),
-    (0x008, "STATUS",       "RO",  0x0000_0000, []),
+    (0x008, "STATUS",       "RO",  0x0000_0030, []),
     (0x010, "IRQ_STATUS",   "W1C", 0x0000_0000, IRQ_FIELDS),
     (0x014, "IRQ_ENABLE",   "RW",  0x0000_0000, IRQ_FIELDS),
     (0x018, "DECERR_ADDR",  "RO",  0x0000_0000, []),
@@ -35,10 +37,11 @@ GLOBAL = [
     (0x038, "INIT_RESET",   "RW",  0x0000_2710, [(23, 0)]),
     (0x03C, "INIT_CKE",     "RW",  0x0000_2710, [(23, 0)]),
     (0x040, "INIT_CMD",     "RW",  0x0000_0064, [(23, 0)]),
-    (0x044, "MR4_STATUS",   "RO",  0x0000_0000, []),
+    (0x044, "MR4_STATUS",   "RO",  0x0000_2222, []),
     (0x048, "ECC_CTRL",     "RW",  0x0000_0000, [(0, 0)]),
-    (0x050, "ECC_COUNT0",   "RO",  0x0000_0000, []),
-    (0x054, "ECC_COUNT1",   "RO",  0x0000_0000, []),
+    (0x04C, "ECC_CE_LIMIT", "RW",  0x0000_0000, [(15, 0)]),
+    (0x050, "ECC_COUNT0",   "WC",  0x0000_0000, []),
+    (0x054, "ECC_COUNT1",   "WC",  0x0000_0000, []),
     (0x058, "ECC_CE_ADDR0", "RO",  0x0000_0000, []),
     (0x05C, "ECC_CE_INFO0", "RO",  0x0000_0000, []),
     (0x060, "ECC_UE_ADDR0", "RO",  0x0000_0000, []),
@@ -47,6 +50,7 @@ GLOBAL = [
     (0x06C, "ECC_CE_INFO1", "RO",  0x0000_0000, []),
     (0x070, "ECC_UE_ADDR1", "RO",  0x0000_0000, []),
     (0x074, "ECC_UE_INFO1", "RO",  0x0000_0000, []),
+    (0x078, "ECC_POISON",   "RO",  0x0000_0000, []),
     (0x080, "FSW_CTRL",     "RW",  0x0000_CF00, [(5, 4), (11, 8), (15, 14)]),
     (0x084, "FSW_STATUS",   "RO",  0x0000_0000, []),
     (0x088, "FSW_TIMEOUT0", "RW",  0xFFFF_FFFF, [(31, 0)]),
@@ -56,7 +60,30 @@ GLOBAL = [
                                                   (29, 24)]),
     (0x098, "CAT_CFG1",     "RW",  0x1004_0810, [(7, 0), (15, 8), (19, 16), (30, 24)]),
     (0x09C, "CAT_STATUS",   "RO",  0x0000_0000, []),
+    (0x0A0, "SCRUB_CTRL",   "RW",  0x0000_0000, [(0, 0)]),
+    (0x0A4, "SCRUB_INTERVAL", "RW", 0x0000_0400, [(23, 0)]),
+    (0x0A8, "SCRUB_START",  "RW",  0x0000_0000, [(24, 0)]),
+    (0x0AC, "SCRUB_END",    "RW",  0x01FF_FFFF, [(24, 0)]),
+    (0x0B0, "SCRUB_POS0",   "RO",  0x0000_0000, []),
+    (0x0B4, "SCRUB_POS1",   "RO",  0x0000_0000, []),
+    (0x0B8, "SCRUB_PASSES", "RO",  0x0000_0000, []),
+    (0x0BC, "SCRUB_COUNT0", "WC",  0x0000_0000, []),
+    (0x0C0, "SCRUB_COUNT1", "WC",  0x0000_0000, []),
+    (0x0C4, "ECC_FIRST_ADDR0", "RO", 0x0000_0000, []),
+    (0x0C8, "ECC_FIRST_INFO0", "RO", 0x0000_0000, []),
+    (0x0CC, "ECC_FIRST_ADDR1", "RO", 0x0000_0000, []),
+    (0x0D0, "ECC_FIRST_INFO1", "RO", 0x0000_0000, []),
+    (0x0D4, "CAT_FAIL_LOG", "RO",  0x0000_0000, []),
+    (0x0D8, "FSW_ABORT_LOG", "RO", 0x0000_0000, []),
+    (0x0DC, "FSW_FATAL_LOG", "RO", 0x0000_0000, []),
+    (0x0E0, "REF_DEBT",     "RO",  0x0000_0000, []),
+    (0x0E4, "REF_DEBT_MAX", "WC",  0x0000_0000, []),
+    (0x0E8, "REF_ALARM",    "RW",  0x0000_0034, [(6, 0)]),
 ]
+
+# Bits of FSW_STATUS that the register shows
+FSW_STATUS_FIELDS = [(4, 0), (9, 8), (14, 12), (17, 16), (21, 20), (22, 22), (25, 24),
+                     (26, 26), (28, 28), (31, 30)]
 
 # Training result block of set point s at CAT_BASE + CAT_STRIDE * s, index
 # 2c + r for channel c rank r
@@ -74,7 +101,13 @@ ECC_COUNT = [0x050, 0x054]
 ECC_LOG = {("ce", 0): (0x058, 0x05C), ("ue", 0): (0x060, 0x064),
            ("ce", 1): (0x068, 0x06C), ("ue", 1): (0x070, 0x074)}
 ECC_INPUTS = [f"ecc_{kind}_{name}" for kind in ("ce", "ue")
-              for name in ("valid", "count", "addr", "synd", "word", "rmw")]
+              for name in ("valid", "count", "addr", "synd", "word", "rmw", "scrub")]
+ECC_FIRST = [(0x0C4, 0x0C8), (0x0CC, 0x0D0)]
+ECC_POISON = 0x078
+LOG_INPUTS = ["ecc_poison_valid", "ecc_poison_count", "scrub_done_valid", "scrub_done_fixed",
+              "scrub_done_uncorr", "scrub_pass_done", "scrub_pos", "scrub_on", "ref_debt",
+              "port_idle", "fsw_cat_fail_valid", "fsw_cat_fail_sp", "fsw_cat_fail_chan",
+              "fsw_cat_fail_rank", "fsw_cat_fail_retry"]
 
 # Set-point block: offset, name, fields as (msb, lsb, is a timing field).
 # Timing fields reset to all ones, the mode-register fields and CA delays to
@@ -156,11 +189,15 @@ GLOBAL_VIEW = {
     "cfg_cat_vref_step": (0x094, 19, 16), "cfg_cat_tap_step": (0x094, 23, 20),
     "cfg_cat_min_width": (0x094, 29, 24), "cfg_cat_vref_settle": (0x098, 7, 0),
     "cfg_cat_delay_settle": (0x098, 15, 8), "cfg_cat_patterns": (0x098, 19, 16),
-    "cfg_cat_margin": (0x098, 30, 24),
+    "cfg_cat_margin": (0x098, 30, 24), "cfg_scrub_en": (0x0A0, 0, 0),
+    "cfg_scrub_interval": (0x0A4, 23, 0), "cfg_scrub_start": (0x0A8, 24, 0),
+    "cfg_scrub_end": (0x0AC, 24, 0),
 }
 
 FSW_IRQ_INPUTS = {"fsw_irq_done": 5, "fsw_irq_abort": 6, "fsw_irq_fatal": 7,
                   "fsw_irq_refused": 8}
+
+RATE_1X = 2
 
 IRQ_INIT_DONE = 1 << 0
 IRQ_DECERR = 1 << 1
@@ -173,7 +210,10 @@ IRQ_FSW_FATAL = 1 << 7
 IRQ_FSW_REFUSED = 1 << 8
 IRQ_CAT_DONE = 1 << 9
 IRQ_CAT_FAIL = 1 << 10
-IRQ_ALL = 0x7FF
+IRQ_ECC_LIMIT = 1 << 11
+IRQ_REF_NEAR = 1 << 12
+IRQ_INIT_REFUSED = 1 << 13
+IRQ_ALL = 0x3FFF
 
 CAT_IRQ_INPUTS = {"fsw_irq_cat_done": 9, "fsw_irq_cat_fail": 10}
 CAT_INPUTS = ["fsw_cat_status", "fsw_cat_commit", "fsw_cat_sp", "fsw_cat_rank",
@@ -195,6 +235,8 @@ def strobe_mask(strb):
 
 GLOBAL_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, _, _, f in GLOBAL}
 GLOBAL_TYPE = {off: kind for off, _, kind, _, _ in GLOBAL}
+GLOBAL_RESET = {off: reset for off, _, _, reset, _ in GLOBAL}
+FSW_STATUS_MASK = sum(field_mask(m, l) for m, l in FSW_STATUS_FIELDS)
 SP_MASK = {off: sum(field_mask(m, l) for m, l, _ in f) for off, _, f in SET_POINT}
 SP_RESET = {off: sum(field_mask(m, l) for m, l, t in f if t) for off, _, f in SET_POINT}
 CAT_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, f in CAT_BLOCK}
@@ -302,8 +344,14 @@ class RegsEnv:
                      "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
                      "port_decerr_valid", "port_decerr_addr", "port_decerr_write",
                      "ecc_on", "ecc_busy", *ECC_INPUTS, "fsw_status", "fsw_busy",
-                     *FSW_IRQ_INPUTS, *CAT_INPUTS):
+                     *FSW_IRQ_INPUTS, *CAT_INPUTS, *LOG_INPUTS):
             getattr(dut, name).value = 0
+        # Levels of a controller after reset: both channels and every port
+        # idle, every rank at RATE_1X
+        dut.chan_idle.value = 0b11
+        dut.port_idle.value = 0xF
+        dut.ch0_rank_rate.value = RATE_1X | (RATE_1X << 3)
+        dut.ch1_rank_rate.value = RATE_1X | (RATE_1X << 3)
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
@@ -426,9 +474,10 @@ async def regs_read_write_masks(dut):
         await env.write(addr, rng.getrandbits(32))
     await env.check_all_stored("random words")
 
-    # Read-only registers ignore writes without an error
+    # Read-only registers ignore writes without an error, and a write of a WC
+    # register clears it, here from its reset value
     for off, name, kind, reset, _ in GLOBAL:
-        if kind == "RO":
+        if kind in ("RO", "WC"):
             await env.write(off, 0xFFFF_FFFF)
             await env.expect(off, reset, f"{name} after write")
     await env.check_all_stored("after read-only writes")
@@ -454,11 +503,12 @@ async def regs_unmapped_pslverr(dut):
 
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
-    for required in [0x00C, 0x04C, 0x078, 0x07C, 0x0A0, 0x0FC, 0x20C, 0x21C, 0x22C, 0x23C,
-                     0x240, 0xFFC]:
+    for required in [0x00C, 0x07C, 0x0EC, 0x0F0, 0x0F4, 0x0F8, 0x0FC, 0x20C, 0x21C, 0x22C,
+                     0x23C, 0x240, 0x2FC, 0xFFC]:
         assert required in holes
-    for required in [0x090, 0x09C, 0x200, 0x238]:
+    for required in [0x04C, 0x078, 0x090, 0x09C, 0x0A0, 0x0E8, 0x200, 0x238]:
         assert required not in holes
+    assert len(holes) == 1024 - 57 - 4 * 16 - 4 * 3
     for sp in range(NUM_SP):
         assert sp_addr(sp, 0x3C) not in holes
 
@@ -468,13 +518,13 @@ async def regs_unmapped_pslverr(dut):
         await env.write(addr, 0xFFFF_FFFF, error=True)
 
     # Byte offsets inside an unmapped word are unmapped too
-    for addr in (0x00D, 0x07E, 0x0A2, 0x20D):
+    for addr in (0x00D, 0x07E, 0x0EE, 0x0FF, 0x20D):
         await env.read(addr, error=True)
 
     # Mapped accesses answer without an error, and nothing changed
     await env.check_all_stored("after unmapped writes")
     for off, _, kind, reset, _ in GLOBAL:
-        if kind == "RO":
+        if kind in ("RO", "WC"):
             await env.expect(off, reset, "read-only after unmapped writes")
     assert int(dut.irq.value) == 0
     assert env.init_pulses == 0
@@ -624,8 +674,9 @@ async def regs_status_and_mr4(dut):
         ecc_on, ecc_busy = rng.getrandbits(1), rng.getrandbits(1)
         run_sp, idle = rng.getrandbits(2), rng.getrandbits(2)
         rate0, rate1 = rng.getrandbits(6), rng.getrandbits(6)
-        fsw_busy = rng.getrandbits(1)
+        fsw_busy, scrub_on = rng.getrandbits(1), rng.getrandbits(2)
         await FallingEdge(dut.clk)
+        dut.scrub_on.value = scrub_on
         dut.fsw_busy.value = fsw_busy
         dut.fsw_init_done.value = done
         dut.fsw_init_busy.value = busy
@@ -636,7 +687,7 @@ async def regs_status_and_mr4(dut):
         dut.ecc_on.value = ecc_on
         dut.ecc_busy.value = ecc_busy
         status = (done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
-                  | (ecc_on << 6) | (ecc_busy << 7) | (fsw_busy << 8))
+                  | (ecc_on << 6) | (ecc_busy << 7) | (fsw_busy << 8) | (int(scrub_on != 0) << 9))
         await env.expect(0x008, status, "STATUS")
         mr4 = ((rate0 & 7) | ((rate0 >> 3) << 4) | ((rate1 & 7) << 8) |
                ((rate1 >> 3) << 12))
@@ -776,7 +827,7 @@ async def regs_fsw_req(dut):
     await env.write(0x084, 0xFFFF_FFFF)
     await env.write(0x088, 0xFFFF_FFFF)
     await env.write(0x07C, 0xFFFF_FFFF, error=True)
-    await env.write(0x0A0, 0xFFFF_FFFF, error=True)
+    await env.write(0x0EC, 0xFFFF_FFFF, error=True)
     await ClockCycles(clk, 3)
     assert env.init_pulses == 1
     assert env.cat_pulses == [], "a neighbour raised CAT_CTRL.START"
@@ -797,12 +848,12 @@ async def regs_fsw_status(dut):
         await FallingEdge(dut.clk)
         dut.fsw_status.value = word
         dut.fsw_busy.value = busy
-        await env.expect(0x084, word, "FSW_STATUS")
-        await env.expect(0x008, busy << 8, "STATUS with only FSW_BUSY driven")
+        await env.expect(0x084, word & FSW_STATUS_MASK, "FSW_STATUS")
+        await env.expect(0x008, 0x30 | (busy << 8), "STATUS with only FSW_BUSY driven")
 
         # Read-only, so a write neither errs nor changes the word
         await env.write(0x084, ~word & 0xFFFF_FFFF)
-        await env.expect(0x084, word, "FSW_STATUS after a write")
+        await env.expect(0x084, word & FSW_STATUS_MASK, "FSW_STATUS after a write")
     await env.check_all_stored("after FSW_STATUS writes")
 
 
@@ -942,26 +993,61 @@ async def regs_ca_delay_trefi_views(dut):
 # ECC logs
 # -----------------------------------------------------------------------------
 class EccModel:
-    """Expected ECC counters and last-report logs of both channels."""
+    """Expected ECC counters, last-report, first-report and poison logs of
+    both channels."""
 
     def __init__(self):
         self.count = {(kind, chan): 0 for kind in ("ce", "ue") for chan in range(2)}
         self.addr = {key: 0 for key in self.count}
         self.info = {key: 0 for key in self.count}
+        self.first_addr = [0, 0]
+        self.first_info = [0, 0]
+        self.poison = [0, 0]
 
-    def report(self, kind, chan, count, addr, synd, word, rmw, times=1):
+    @staticmethod
+    def info_word(synd, word, rmw, scrub):
+        return synd | (word << 8) | (rmw << 12) | (scrub << 13)
+
+    def report(self, kind, chan, count, addr, synd, word, rmw, scrub=0, times=1):
         key = (kind, chan)
         self.count[key] = min(0xFFFF, self.count[key] + count * times)
         self.addr[key] = addr
-        self.info[key] = synd | (word << 8) | (rmw << 12)
+        self.info[key] = self.info_word(synd, word, rmw, scrub)
+
+    def first(self, chan, ce, ue):
+        """First report since reset or the last clear. An uncorrectable
+        report wins over a corrected one in the same cycle."""
+        if self.first_info[chan] & (1 << 15):
+            return
+        fields, is_ue = (ue, 1) if ue is not None else (ce, 0)
+        if fields is None:
+            return
+        self.first_addr[chan] = fields["addr"]
+        self.first_info[chan] = (self.info_word(fields["synd"], fields["word"], fields["rmw"],
+                                                fields.get("scrub", 0))
+                                 | (is_ue << 14) | (1 << 15))
+
+    def add_poison(self, chan, count, times=1):
+        self.poison[chan] = min(0xFFFF, self.poison[chan] + count * times)
+
+    def clear(self, chan):
+        """Any write of ECC_COUNTn"""
+        self.count[("ce", chan)] = 0
+        self.count[("ue", chan)] = 0
+        self.first_addr[chan] = 0
+        self.first_info[chan] = 0
+        self.poison[chan] = 0
 
     def words(self):
         out = {}
         for chan in range(2):
             out[ECC_COUNT[chan]] = self.count[("ce", chan)] | (self.count[("ue", chan)] << 16)
+            out[ECC_FIRST[chan][0]] = self.first_addr[chan]
+            out[ECC_FIRST[chan][1]] = self.first_info[chan]
         for key, (addr_off, info_off) in ECC_LOG.items():
             out[addr_off] = self.addr[key]
             out[info_off] = self.info[key]
+        out[ECC_POISON] = self.poison[0] | (self.poison[1] << 16)
         return out
 
 
@@ -974,14 +1060,17 @@ class EccDriver:
     def random_report(self):
         rng = self.rng
         return dict(count=rng.choice([1, 2]), addr=rng.getrandbits(25), synd=rng.getrandbits(8),
-                    word=rng.getrandbits(3), rmw=rng.getrandbits(1))
+                    word=rng.getrandbits(3), rmw=rng.getrandbits(1), scrub=rng.getrandbits(1))
 
-    async def drive(self, reports, cycles=1):
-        """Hold the reports, a dict of (kind, chan) to fields, for some cycles."""
+    async def drive(self, reports, cycles=1, poison=None):
+        """Hold the reports, a dict of (kind, chan) to fields, and the poison
+        counts, a dict of chan to words, for some cycles."""
         dut = self.env.dut
         await FallingEdge(dut.clk)
+        for chan in range(2):
+            self.model.first(chan, reports.get(("ce", chan)), reports.get(("ue", chan)))
         for kind in ("ce", "ue"):
-            valid = count = addr = synd = word = rmw = 0
+            valid = count = addr = synd = word = rmw = scrub = 0
             for chan in range(2):
                 fields = reports.get((kind, chan))
                 if fields is None:
@@ -989,6 +1078,7 @@ class EccDriver:
                     noise = self.random_report()
                     count |= noise["count"] << (2 * chan)
                     addr |= noise["addr"] << (25 * chan)
+                    scrub |= noise["scrub"] << chan
                     continue
                 valid |= 1 << chan
                 count |= fields["count"] << (2 * chan)
@@ -996,6 +1086,7 @@ class EccDriver:
                 synd |= fields["synd"] << (8 * chan)
                 word |= fields["word"] << (3 * chan)
                 rmw |= fields["rmw"] << chan
+                scrub |= fields.get("scrub", 0) << chan
                 self.model.report(kind, chan, times=cycles, **fields)
             getattr(dut, f"ecc_{kind}_valid").value = valid
             getattr(dut, f"ecc_{kind}_count").value = count
@@ -1003,9 +1094,22 @@ class EccDriver:
             getattr(dut, f"ecc_{kind}_synd").value = synd
             getattr(dut, f"ecc_{kind}_word").value = word
             getattr(dut, f"ecc_{kind}_rmw").value = rmw
+            getattr(dut, f"ecc_{kind}_scrub").value = scrub
+        poison_valid = poison_count = 0
+        for chan in range(2):
+            words = (poison or {}).get(chan)
+            if words is None:
+                poison_count |= self.rng.getrandbits(2) << (2 * chan)
+                continue
+            poison_valid |= 1 << chan
+            poison_count |= words << (2 * chan)
+            self.model.add_poison(chan, words, times=cycles)
+        dut.ecc_poison_valid.value = poison_valid
+        dut.ecc_poison_count.value = poison_count
         await ClockCycles(dut.clk, cycles, rising=False)
         dut.ecc_ce_valid.value = 0
         dut.ecc_ue_valid.value = 0
+        dut.ecc_poison_valid.value = 0
 
     async def check(self, what):
         for addr, value in sorted(self.model.words().items()):
@@ -1058,10 +1162,12 @@ async def regs_ecc_reports(dut):
     await ecc.check("every counter saturated")
     assert all(value == 0xFFFF for value in ecc.model.count.values())
 
-    # Read-only: writes change nothing
+    # Read-only: writes change nothing, except that a write of a count word
+    # clears that channel's counts, poison count and first-error log
     for addr in ecc.model.words():
-        await env.write(addr, 0xFFFF_FFFF)
-    await ecc.check("after writes to the ECC logs")
+        if addr not in ECC_COUNT:
+            await env.write(addr, 0xFFFF_FFFF)
+    await ecc.check("after writes to the read-only ECC logs")
 
 
 @cocotb.test()
@@ -1128,17 +1234,18 @@ async def regs_ecc_ctrl(dut):
 
     # EN is a request only, STATUS shows what is in force
     await env.write(0x048, 0x1)
-    await env.expect(0x008, 0, "STATUS with EN set and the ECC unit idle")
+    await env.expect(0x008, 0x30, "STATUS with EN set and the ECC unit idle")
     for on, busy in ((0, 1), (1, 0), (1, 1)):
         await FallingEdge(dut.clk)
         dut.ecc_on.value = on
         dut.ecc_busy.value = busy
-        await env.expect(0x008, (on << 6) | (busy << 7), f"STATUS with on {on} busy {busy}")
+        await env.expect(0x008, 0x30 | (on << 6) | (busy << 7),
+                         f"STATUS with on {on} busy {busy}")
 
-    # 0x04C between ECC_CTRL and ECC_COUNT0 is unmapped
-    await env.read(0x04C, error=True)
-    await env.write(0x04C, 0xFFFF_FFFF, error=True)
-    await env.expect(0x048, 0x1, "ECC_CTRL after a write to 0x04C")
+    # ECC_CE_LIMIT beside it is a separate register
+    await env.write(0x04C, 0xFFFF_FFFF)
+    await env.expect(0x048, 0x1, "ECC_CTRL after a write to ECC_CE_LIMIT")
+    await env.expect(0x04C, 0xFFFF, "ECC_CE_LIMIT after all ones")
 
 
 # -----------------------------------------------------------------------------
@@ -1362,4 +1469,450 @@ async def regs_cat_irq(dut):
         await env.write(0x014, 0)
     await env.expect(0x014, 0, "IRQ_ENABLE")
     await env.write(0x014, 0xFFFF_FFFF)
-    await env.expect(0x014, IRQ_ALL, "IRQ_ENABLE holds eleven bits")
+    await env.expect(0x014, IRQ_ALL, "IRQ_ENABLE holds fourteen bits")
+
+
+# -----------------------------------------------------------------------------
+# ECC first-error log, poison count, clears and the corrected-count limit
+# -----------------------------------------------------------------------------
+async def write_in_cycle_of(env, addr, data, drive, release):
+    """Start a write and call drive in the falling edge before its access
+    cycle ends, so that the inputs and the write meet in one cycle."""
+    dut = env.dut
+    env.apb.write_nowait(addr, data)
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+            break
+    await FallingEdge(dut.clk)
+    drive()
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    release()
+    await env.apb.wait()
+
+
+async def expect_irq_line(env, want, what):
+    await RisingEdge(env.dut.clk)
+    await ReadOnly()
+    got = int(env.dut.irq.value)
+    assert got == want, f"{what}: irq {got}, expected {want}"
+
+
+@cocotb.test()
+async def regs_ecc_first_and_clear(dut):
+    env = RegsEnv(dut)
+    await env.start(watchdog=300_000)
+    ecc = EccDriver(env)
+    rng = ecc.rng
+
+    await ecc.check("after reset")
+
+    # The first report of a channel is kept, later ones are not
+    first = ecc.random_report()
+    await ecc.drive({("ce", 0): first})
+    await ecc.check("first corrected report of channel 0")
+    assert ecc.model.first_info[0] == (0x8000 | EccModel.info_word(
+        first["synd"], first["word"], first["rmw"], first["scrub"]))
+    await ecc.drive({("ue", 0): ecc.random_report(), ("ce", 0): ecc.random_report()})
+    await ecc.drive({("ue", 0): ecc.random_report()}, cycles=3)
+    await ecc.check("later reports of channel 0")
+
+    # Both kinds in one cycle: the uncorrectable word is the first
+    await ecc.drive({("ce", 1): ecc.random_report(), ("ue", 1): ecc.random_report()})
+    await ecc.check("both kinds first on channel 1")
+    assert ecc.model.first_info[1] & 0xC000 == 0xC000
+
+    # Poisoned words of either channel
+    await ecc.drive({}, poison={0: 2, 1: 1})
+    await ecc.drive({}, poison={1: 2}, cycles=5)
+    await ecc.check("after poisoned words")
+
+    # Any write of ECC_COUNT0, even without strobes, clears channel 0 only
+    for data, strb in ((0, 0), (0xFFFF_FFFF, 0xF), (rng.getrandbits(32), 0x5)):
+        await ecc.drive({("ce", 0): ecc.random_report(), ("ue", 1): ecc.random_report()},
+                        poison={0: 1, 1: 1})
+        await env.write(0x050, data, strb=strb)
+        ecc.model.clear(0)
+        await ecc.check(f"after a write of ECC_COUNT0 {data:#x} strobes {strb:#x}")
+    await ecc.drive({("ue", 0): ecc.random_report()})
+    await ecc.check("first report after the clear")
+    await env.write(0x054, rng.getrandbits(32), strb=rng.getrandbits(4))
+    ecc.model.clear(1)
+    await ecc.check("after a write of ECC_COUNT1")
+
+    # A report in the cycle of the clear is counted after it
+    report = dict(count=2, addr=0x0AB_CDEF, synd=0x11, word=3, rmw=0, scrub=1)
+
+    def drive():
+        dut.ecc_ce_valid.value = 0b01
+        dut.ecc_ce_count.value = 2
+        dut.ecc_ce_addr.value = report["addr"]
+        dut.ecc_ce_synd.value = report["synd"]
+        dut.ecc_ce_word.value = report["word"]
+        dut.ecc_ce_rmw.value = 0
+        dut.ecc_ce_scrub.value = 1
+
+    def release():
+        dut.ecc_ce_valid.value = 0
+
+    await ecc.drive({("ce", 0): ecc.random_report()}, poison={0: 2})
+    await write_in_cycle_of(env, 0x050, 0, drive, release)
+    ecc.model.clear(0)
+    ecc.model.first(0, report, None)
+    ecc.model.report("ce", 0, **report)
+    await ecc.check("report in the cycle of the clear")
+
+    # Poison counts saturate at 0xFFFF
+    await ecc.drive({}, poison={0: 2, 1: 2}, cycles=32_770)
+    await ecc.check("poison counts saturated")
+    assert ecc.model.poison == [0xFFFF, 0xFFFF]
+
+
+@cocotb.test()
+async def regs_ecc_limit(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    ecc = EccDriver(env)
+
+    def ce(count):
+        return dict(count=count, addr=0x155_5555, synd=0x33, word=1, rmw=0, scrub=0)
+
+    # LIMIT 0 never raises ECC_LIMIT
+    await ecc.drive({("ce", 0): ce(2), ("ce", 1): ce(2)}, cycles=20)
+    await env.expect(0x010, IRQ_ECC_CE, "LIMIT 0")
+    await env.write(0x010, IRQ_ALL)
+
+    # From below LIMIT to above it raises, once
+    await env.write(0x050, 0)
+    await env.write(0x04C, 5)
+    await ecc.drive({("ce", 0): ce(2)}, cycles=2)
+    await env.expect(0x010, IRQ_ECC_CE, "count 4 below LIMIT 5")
+    await ecc.drive({("ce", 0): ce(2)})
+    await env.expect(0x010, IRQ_ECC_CE | IRQ_ECC_LIMIT, "count 6 over LIMIT 5")
+    await env.write(0x010, IRQ_ECC_LIMIT)
+    await ecc.drive({("ce", 0): ce(1)}, cycles=3)
+    await env.expect(0x010, IRQ_ECC_CE, "count staying above LIMIT")
+
+    # Uncorrectable words do not count, and reaching LIMIT exactly raises
+    await env.write(0x010, IRQ_ALL)
+    await env.write(0x054, 0)
+    await env.write(0x04C, 3)
+    await ecc.drive({("ue", 1): ce(2)}, cycles=4)
+    await env.expect(0x010, IRQ_ECC_UE, "uncorrectable words against LIMIT")
+    await ecc.drive({("ce", 1): ce(2)})
+    await ecc.drive({("ce", 1): ce(1)})
+    await env.expect(0x010, IRQ_ECC_UE | IRQ_ECC_CE | IRQ_ECC_LIMIT,
+                     "channel 1 reaching LIMIT exactly")
+
+    # Lowering LIMIT under the count does not raise, and the enable masks it
+    await env.write(0x010, IRQ_ALL)
+    await env.write(0x04C, 1)
+    await ClockCycles(dut.clk, 3)
+    await env.expect(0x010, 0, "LIMIT written under the count")
+    await env.write(0x050, 0)
+    await env.write(0x014, IRQ_ALL & ~IRQ_ECC_LIMIT & ~IRQ_ECC_CE)
+    await ecc.drive({("ce", 0): ce(1)})
+    await env.expect(0x010, IRQ_ECC_CE | IRQ_ECC_LIMIT, "channel 0 reaching LIMIT 1")
+    await expect_irq_line(env, 0, "ECC_LIMIT masked")
+    await env.write(0x014, IRQ_ECC_LIMIT)
+    await expect_irq_line(env, 1, "ECC_LIMIT enabled")
+    await env.write(0x010, IRQ_ECC_LIMIT)
+    await expect_irq_line(env, 0, "ECC_LIMIT cleared")
+    await env.expect(0x04C, 1, "ECC_CE_LIMIT")
+
+
+# -----------------------------------------------------------------------------
+# Scrub registers
+# -----------------------------------------------------------------------------
+async def hold_inputs(dut, values, cycles=1):
+    """Drive the named inputs for some cycles, then set them back to zero."""
+    await FallingEdge(dut.clk)
+    for name, value in values.items():
+        getattr(dut, name).value = value
+    await ClockCycles(dut.clk, cycles, rising=False)
+    for name in values:
+        getattr(dut, name).value = 0
+
+
+@cocotb.test()
+async def regs_scrub_logs(dut):
+    env = RegsEnv(dut)
+    await env.start(watchdog=300_000)
+    rng = random.Random(31)
+    fixed, uncorr, passes = [0, 0], [0, 0], [0, 0]
+
+    async def check(what):
+        for chan in range(2):
+            await env.expect(0x0BC + 4 * chan, fixed[chan] | (uncorr[chan] << 16),
+                             f"{what}: SCRUB_COUNT{chan}")
+        await env.expect(0x0B8, passes[0] | (passes[1] << 16), f"{what}: SCRUB_PASSES")
+
+    # Positions are the scrubbers' own, and writes do not reach them
+    for _ in range(10):
+        pos = [rng.getrandbits(25), rng.getrandbits(25)]
+        await FallingEdge(dut.clk)
+        dut.scrub_pos.value = pos[0] | (pos[1] << 25)
+        await env.write(0x0B0, 0xFFFF_FFFF)
+        await env.expect(0x0B0, pos[0], "SCRUB_POS0")
+        await env.expect(0x0B4, pos[1], "SCRUB_POS1")
+
+    # Completed scrubs by outcome, and flags without valid count nothing
+    await check("after reset")
+    for _ in range(40):
+        valid, fix, unc, done = (rng.getrandbits(2) for _ in range(4))
+        await hold_inputs(dut, dict(scrub_done_valid=valid, scrub_done_fixed=fix,
+                                    scrub_done_uncorr=unc, scrub_pass_done=done))
+        for chan in range(2):
+            if valid >> chan & 1:
+                fixed[chan] += fix >> chan & 1
+                uncorr[chan] += unc >> chan & 1
+            passes[chan] += done >> chan & 1
+    await check("after random completions")
+
+    # Any write of SCRUB_COUNTn clears that channel's counts, not the passes
+    await env.write(0x0BC, 0, strb=0)
+    fixed[0] = uncorr[0] = 0
+    await check("after a write of SCRUB_COUNT0")
+    await hold_inputs(dut, dict(scrub_done_valid=3, scrub_done_fixed=3, scrub_done_uncorr=2))
+    fixed = [1, fixed[1] + 1]
+    uncorr = [0, uncorr[1] + 1]
+    await env.write(0x0C0, 0x1234_5678)
+    fixed[1] = uncorr[1] = 0
+    await check("after a write of SCRUB_COUNT1")
+    await env.write(0x0B8, 0xFFFF_FFFF)
+    await check("after a write of SCRUB_PASSES")
+
+    # Every count saturates at 0xFFFF
+    await hold_inputs(dut, dict(scrub_done_valid=3, scrub_done_fixed=3, scrub_done_uncorr=3,
+                                scrub_pass_done=3), cycles=65_540)
+    fixed, uncorr, passes = [0xFFFF] * 2, [0xFFFF] * 2, [0xFFFF] * 2
+    await check("saturated")
+    await env.expect(0x010, 0, "IRQ_STATUS after scrub reports")
+
+
+# -----------------------------------------------------------------------------
+# Training failure, switch abort and fatal logs
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def regs_training_fail_log(dut):
+    env = RegsEnv(dut)
+    await env.start(watchdog=300_000)
+    rng = random.Random(32)
+    count = 0
+
+    await env.expect(0x0D4, 0, "CAT_FAIL_LOG after reset")
+    for _ in range(20):
+        sp, chan, rank, retry = rng.getrandbits(2), rng.choice((1, 2, 3)), rng.getrandbits(1), \
+            rng.getrandbits(1)
+        await hold_inputs(dut, dict(fsw_cat_fail_valid=1, fsw_cat_fail_sp=sp,
+                                    fsw_cat_fail_chan=chan, fsw_cat_fail_rank=rank,
+                                    fsw_cat_fail_retry=retry))
+        count += 1
+        want = sp | (chan << 2) | (rank << 4) | (retry << 5) | (count << 16)
+        await env.expect(0x0D4, want, "CAT_FAIL_LOG")
+
+        # Fields without the valid pulse are not logged
+        await hold_inputs(dut, dict(fsw_cat_fail_sp=rng.getrandbits(2), fsw_cat_fail_chan=3,
+                                    fsw_cat_fail_rank=1, fsw_cat_fail_retry=1), cycles=3)
+        await env.write(0x0D4, 0)
+        await env.expect(0x0D4, want, "CAT_FAIL_LOG after fields without valid and a write")
+
+    await hold_inputs(dut, dict(fsw_cat_fail_valid=1, fsw_cat_fail_sp=2, fsw_cat_fail_chan=1),
+                      cycles=65_540)
+    await env.expect(0x0D4, 2 | (1 << 2) | (0xFFFF << 16), "CAT_FAIL_LOG saturated")
+
+
+@cocotb.test()
+async def regs_fsw_logs(dut):
+    env = RegsEnv(dut)
+    await env.start(watchdog=300_000)
+    rng = random.Random(33)
+    aborts = 0
+
+    def status_word(step, target, cause, fatal_step):
+        noise = rng.getrandbits(32) & ~(0x7 << 12 | 0x3 << 8 | 0x3 << 16 | 0x3 << 30)
+        return noise | (step << 12) | (target << 8) | (cause << 16) | (fatal_step << 30)
+
+    await env.expect(0x0D8, 0, "FSW_ABORT_LOG after reset")
+    await env.expect(0x0DC, 0, "FSW_FATAL_LOG after reset")
+
+    # Each abort takes ABORT_STEP, LAST_TARGET and ABORT_CAUSE from FSW_STATUS
+    for _ in range(16):
+        step, target, cause = rng.randrange(1, 7), rng.getrandbits(2), rng.choice((1, 2))
+        await FallingEdge(dut.clk)
+        dut.fsw_status.value = status_word(step, target, cause, rng.getrandbits(2))
+        await hold_inputs(dut, dict(fsw_irq_abort=1))
+        aborts += 1
+        want = step | (target << 4) | (cause << 8) | (aborts << 16)
+        dut.fsw_status.value = rng.getrandbits(32)
+        await ClockCycles(dut.clk, 2)
+        await env.expect(0x0D8, want, "FSW_ABORT_LOG")
+        await env.write(0x0D8, 0xFFFF_FFFF)
+        await env.expect(0x0D8, want, "FSW_ABORT_LOG after a write")
+    await env.expect(0x0DC, 0, "FSW_FATAL_LOG after aborts only")
+
+    # The fatal log takes FATAL_STEP, CUR_SP and the abort step that led to it
+    step, fatal_step, run_sp = 5, 2, 3
+    await FallingEdge(dut.clk)
+    dut.fsw_status.value = status_word(step, 1, 1, fatal_step)
+    dut.fsw_run_sp.value = run_sp
+    await hold_inputs(dut, dict(fsw_irq_fatal=1))
+    dut.fsw_status.value = 0
+    dut.fsw_run_sp.value = 0
+    await env.expect(0x0DC, fatal_step | (run_sp << 4) | (step << 8) | (1 << 16),
+                     "FSW_FATAL_LOG")
+    await env.expect(0x0D8, want, "FSW_ABORT_LOG after the fatal failure")
+
+    # The abort count saturates
+    await FallingEdge(dut.clk)
+    dut.fsw_status.value = status_word(4, 2, 2, 0)
+    await hold_inputs(dut, dict(fsw_irq_abort=1), cycles=65_540)
+    await env.expect(0x0D8, 4 | (2 << 4) | (2 << 8) | (0xFFFF << 16), "FSW_ABORT_LOG saturated")
+
+
+# -----------------------------------------------------------------------------
+# Refresh debt, high-water mark and alarm
+# -----------------------------------------------------------------------------
+def debt_word(debts):
+    return sum((d & 0xFF) << (8 * i) for i, d in enumerate(debts))
+
+
+@cocotb.test()
+async def regs_ref_debt(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(34)
+    highest = [0, 0, 0, 0]
+
+    async def set_debts(debts, cycles=1):
+        await FallingEdge(dut.clk)
+        dut.ref_debt.value = debt_word(debts)
+        await ClockCycles(dut.clk, cycles, rising=False)
+        for rank, debt in enumerate(debts):
+            highest[rank] = max(highest[rank], debt)
+
+    # REF_DEBT shows the debt, REF_DEBT_MAX the highest since reset, never
+    # below zero, and REF_ALARM above every debt used here raises nothing
+    await env.write(0x0E8, 0x7F)
+    for _ in range(30):
+        debts = [rng.randrange(-128, 127) for _ in range(4)]
+        await set_debts(debts)
+        await env.expect(0x0E0, debt_word(debts), "REF_DEBT")
+        await env.expect(0x0E4, debt_word(highest), "REF_DEBT_MAX")
+    await env.write(0x0E0, 0xFFFF_FFFF)
+    await env.expect(0x0E0, debt_word(debts), "REF_DEBT after a write")
+
+    # A write of REF_DEBT_MAX restarts the mark from the debt now
+    await set_debts([-3, 5, 0, 17])
+    await env.write(0x0E4, 0, strb=0)
+    highest = [0, 5, 0, 17]
+    await env.expect(0x0E4, debt_word(highest), "REF_DEBT_MAX after a write")
+    await set_debts([-1, 2, 9, -100])
+    await env.expect(0x0E4, debt_word(highest), "REF_DEBT_MAX after smaller debts")
+
+    # REF_NEAR on the crossing of LEVEL from below, the reset LEVEL first
+    await env.write(0x0E8, 0x34)
+    await set_debts([0, 0, 0, 0])
+    await env.write(0x010, IRQ_ALL)
+    await set_debts([0, 0, 0x33, 0])
+    await env.expect(0x010, 0, "debt one under LEVEL")
+    await set_debts([0, 0, 0x34, 0])
+    await env.expect(0x010, IRQ_REF_NEAR, "debt reaching LEVEL")
+    await env.write(0x010, IRQ_REF_NEAR)
+    await set_debts([0, 0, 0x40, 0])
+    await set_debts([0, 0, 0x34, 0])
+    await env.expect(0x010, 0, "debt staying at or above LEVEL")
+    await set_debts([0, 0, 0x10, 0])
+    await set_debts([0, 0, 0x7F, 0])
+    await env.expect(0x010, IRQ_REF_NEAR, "second crossing")
+
+    # Every rank, from a negative debt, under its enable
+    await env.write(0x0E8, 1)
+    for rank in range(4):
+        await env.write(0x010, IRQ_ALL)
+        debts = [0, 0, 0, 0]
+        debts[rank] = -5
+        await set_debts(debts)
+        await env.expect(0x010, 0, f"rank {rank} negative")
+        debts[rank] = 1
+        await set_debts(debts)
+        await env.expect(0x010, IRQ_REF_NEAR, f"rank {rank} crossing LEVEL 1")
+    await env.write(0x014, IRQ_ALL & ~IRQ_REF_NEAR)
+    await expect_irq_line(env, 0, "REF_NEAR masked")
+    await env.write(0x014, IRQ_REF_NEAR)
+    await expect_irq_line(env, 1, "REF_NEAR enabled")
+    await env.write(0x010, IRQ_REF_NEAR)
+    await expect_irq_line(env, 0, "REF_NEAR cleared")
+
+    # LEVEL 0 never raises, and lowering LEVEL under the debt does not raise
+    await env.write(0x0E8, 0)
+    await set_debts([-128, -128, -128, -128])
+    await set_debts([127, 127, 127, 127])
+    await env.write(0x0E8, 0x10)
+    await ClockCycles(dut.clk, 3)
+    await env.expect(0x010, 0, "LEVEL 0 and LEVEL lowered under the debt")
+    await env.expect(0x0E8, 0x10, "REF_ALARM")
+
+
+# -----------------------------------------------------------------------------
+# Refused initialization
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def regs_init_refused(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    async def start_init(what, accepted):
+        pulses = env.init_pulses
+        await env.write(0x010, IRQ_INIT_REFUSED)
+        await env.write(0x004, 0x0000_0707)
+        await ClockCycles(dut.clk, 3)
+        want = pulses + int(accepted)
+        assert env.init_pulses == want, f"{what}: {env.init_pulses - pulses} start pulses"
+        await env.expect(0x010, 0 if accepted else IRQ_INIT_REFUSED, what)
+        await env.expect(0x004, 0x0000_0706, f"{what}: CTRL")
+
+    async def set_inputs(**values):
+        await FallingEdge(dut.clk)
+        for name, value in values.items():
+            getattr(dut, name).value = value
+
+    # Before the first initialization waiting requests do not matter
+    await set_inputs(port_idle=0, chan_idle=0)
+    await start_init("first start with busy ports and channels", True)
+    await set_inputs(fsw_init_busy=1)
+    await start_init("start during INIT_BUSY", False)
+    await set_inputs(fsw_init_busy=0, fsw_busy=1)
+    await start_init("start during FSW_BUSY", False)
+
+    # A second initialization needs every port and both channels idle
+    await set_inputs(fsw_busy=0, fsw_init_done=1, port_idle=0xF, chan_idle=3)
+    await env.write(0x010, IRQ_ALL)
+    await start_init("second start with everything idle", True)
+    for port in range(4):
+        await set_inputs(port_idle=0xF & ~(1 << port))
+        await start_init(f"second start with port {port} busy", False)
+    await set_inputs(port_idle=0xF)
+    for chan in range(2):
+        await set_inputs(chan_idle=3 & ~(1 << chan))
+        await start_init(f"second start with channel {chan} busy", False)
+    await set_inputs(chan_idle=3, fsw_init_busy=1)
+    await start_init("second start during INIT_BUSY", False)
+
+    # A write without INIT_START is no request
+    await set_inputs(fsw_init_busy=0, port_idle=0)
+    await env.write(0x010, IRQ_ALL)
+    await env.write(0x004, 0x0000_0706)
+    await ClockCycles(dut.clk, 3)
+    await env.expect(0x010, 0, "CTRL write without INIT_START")
+
+    # The interrupt under its enable
+    await env.write(0x004, 0x0000_0707)
+    await env.write(0x014, IRQ_ALL & ~IRQ_INIT_REFUSED)
+    await expect_irq_line(env, 0, "INIT_REFUSED masked")
+    await env.write(0x014, IRQ_INIT_REFUSED)
+    await expect_irq_line(env, 1, "INIT_REFUSED enabled")
+    await env.write(0x010, IRQ_INIT_REFUSED)
+    await expect_irq_line(env, 0, "INIT_REFUSED cleared")

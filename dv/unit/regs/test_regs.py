@@ -43,6 +43,13 @@ CASES = [
     "regs_cat_commit",
     "regs_cat_commit_wins",
     "regs_cat_irq",
+    "regs_ecc_first_and_clear",
+    "regs_ecc_limit",
+    "regs_scrub_logs",
+    "regs_training_fail_log",
+    "regs_fsw_logs",
+    "regs_ref_debt",
+    "regs_init_refused",
 ]
 
 # -----------------------------------------------------------------------------
