@@ -820,114 +820,232 @@ Registers
 
 Every register is 32 bits wide at a word address. Fields not listed read as
 zero and ignore writes. A read or write of an unmapped address answers
-PSLVERR, returns zero and changes nothing. A write honours ``apb_pstrb``.
+PSLVERR, returns zero and changes nothing. A write honours ``apb_pstrb``,
+except that a write of a WC register clears it whatever its data and strobes.
+The reset value, the address and the bits of each access type of every
+register are also given in ``sw/pdm_regs.h`` as ``PDM_REG_<NAME>``,
+``PDM_REG_<NAME>_RESET`` and the masks ``_RW``, ``_RO``, ``_W1C``, ``_W1S``
+and ``_WC``.
 
 Global registers
 ----------------
 
 The global registers are listed in the following table. Types are RW
-(read-write), RO (read-only), W1C (write one to clear) and W1S (write one to
-start, reads zero).
+(read-write), RO (read-only), W1C (write one to clear), W1S (write one to
+start, reads zero) and WC (any write clears the register and the side effects
+named with it, reads are plain). The reset of a read-only register that shows
+a unit's state is the value that unit shows after reset.
 
 .. table:: Global registers
 
-   ======  ============  ====  =======  ==========================================
-   Offset  Name          Type  Reset    Fields
-   ======  ============  ====  =======  ==========================================
-   0x000   ID            RO    0x5044   [31:0] 0x50444D43
-                                 4D43
-   0x004   CTRL          RW    0x0706   [0] INIT_START (W1S), [1] TWO_RANKS,
-                                        [3:2] ROW_BITS (0: 14, 1: 15, 2: 16,
-                                        3: 16), [4] BANK_XOR, [7:6] BOOT_SP,
-                                        [8] REF_EN, [9] MR4_EN, [10] ZQ_EN
-   0x008   STATUS        RO    0x0030   [0] INIT_DONE, [1] INIT_BUSY,
-                                        [3:2] CUR_SP, [4] CH0_IDLE,
-                                        [5] CH1_IDLE, [6] ECC_ON,
-                                        [7] ECC_BUSY, [8] FSW_BUSY
-   0x010   IRQ_STATUS    W1C   0        [0] INIT_DONE, [1] DECERR, [2] MR4,
-                                        [3] ECC_CE, [4] ECC_UE, [5] FSW_DONE,
-                                        [6] FSW_ABORT, [7] FSW_FATAL,
-                                        [8] FSW_REFUSED, [9] CAT_DONE,
-                                        [10] CAT_FAIL
-   0x014   IRQ_ENABLE    RW    0        same bits as IRQ_STATUS
-   0x018   DECERR_ADDR   RO    0        [31:0] line address (bits 5:0 zero)
-                                        of the last DECERR line
-   0x01C   DECERR_INFO   RO    0        [1:0] port, [4] write,
-                                        [31:16] DECERR lines, saturating
-   0x020   SCHED_WM      RW    0x0410   [5:0] WR_HIGH, [13:8] WR_LOW
-   0x024   SCHED_STARVE  RW    0x0400   [15:0] starvation threshold, cycles
-   0x028   SCHED_QOS     RW    0x000C   [3:0] HIGH_QOS
-   0x02C   ARB_AGE       RW    0x0040   [15:0] aging period, cycles
-   0x030   PORT_QOS      RW    0        [3:0] port 0 minimum QoS, [7:4] port 1,
-                                        [11:8] port 2, [15:12] port 3
-   0x034   REF_CFG       RW    0x3038   [6:0] POSTPONE, [14:8] URGENT
-   0x038   INIT_RESET    RW    0x2710   [23:0] cycles with DRAM reset low
-   0x03C   INIT_CKE      RW    0x2710   [23:0] cycles from reset high to CKE
-   0x040   INIT_CMD      RW    0x0064   [23:0] cycles from CKE to first MRW
-   0x044   MR4_STATUS    RO    0x2222   [2:0] channel 0 rank 0 rate,
-                                        [6:4] channel 0 rank 1,
-                                        [10:8] channel 1 rank 0,
-                                        [14:12] channel 1 rank 1
-   0x048   ECC_CTRL      RW    0        [0] EN, ECC requested on
-   0x050   ECC_COUNT0    RO    0        [15:0] corrected words, [31:16]
-                                        uncorrectable words, channel 0, each
-                                        saturating at 0xFFFF
-   0x054   ECC_COUNT1    RO    0        as ECC_COUNT0, channel 1
-   0x058   ECC_CE_ADDR0  RO    0        DRAM line of the last corrected word
-                                        of channel 0: [4:0] column,
-                                        [20:5] row, [23:21] bank, [24] rank
-   0x05C   ECC_CE_INFO0  RO    0        [7:0] syndrome, [10:8] word within
-                                        the line, [12] found by a
-                                        read-modify-write
-   0x060   ECC_UE_ADDR0  RO    0        as ECC_CE_ADDR0, last uncorrectable
-                                        word of channel 0
-   0x064   ECC_UE_INFO0  RO    0        as ECC_CE_INFO0, last uncorrectable
-                                        word of channel 0
-   0x068   ECC_CE_ADDR1  RO    0        as ECC_CE_ADDR0, channel 1
-   0x06C   ECC_CE_INFO1  RO    0        as ECC_CE_INFO0, channel 1
-   0x070   ECC_UE_ADDR1  RO    0        as ECC_UE_ADDR0, channel 1
-   0x074   ECC_UE_INFO1  RO    0        as ECC_UE_INFO0, channel 1
-   0x080   FSW_CTRL      RW    0xCF00   [0] REQ (W1S), [5:4] TARGET,
-                                        [11:8] USABLE, one bit per set
-                                        point, [15:14] RECOVERY_SP
-   0x084   FSW_STATUS    RO    0        [0] BUSY, [1] DONE, [2] ABORTED,
-                                        [3] FATAL, [4] REFUSED,
-                                        [9:8] LAST_TARGET,
-                                        [14:12] ABORT_STEP,
-                                        [17:16] ABORT_CAUSE,
-                                        [21:20] SLOT0_SP, [22] SLOT0_VALID,
-                                        [25:24] SLOT1_SP, [26] SLOT1_VALID,
-                                        [28] OP_SLOT, [31:30] FATAL_STEP
-   0x088   FSW_TIMEOUT0  RW    0xFFFF   [7:0] MRW, [15:8] PAYDOWN,
-                                 FFFF   [23:16] REF_WAIT, [31:24] DRAIN
-   0x08C   FSW_TIMEOUT1  RW    0x00FF   [7:0] ACK, [15:8] READY,
-                                 FFFF   [23:16] WITHDRAW
-   0x090   CAT_CTRL      RW    0        [0] START (W1S), [5:4] TARGET,
-                                        [11:8] NEEDS, one bit per set point
-   0x094   CAT_CFG0      RW    0x0444   [6:0] VREF_MIN, [14:8] VREF_MAX,
-                                 7C00   [19:16] VREF_STEP, [23:20]
-                                        TAP_STEP, [29:24] MIN_WIDTH
-   0x098   CAT_CFG1      RW    0x1004   [7:0] VREF_SETTLE, [15:8]
-                                 0810   DELAY_SETTLE, [19:16] PATTERNS,
-                                        [30:24] MARGIN
-   0x09C   CAT_STATUS    RO    0        [0] BUSY, [2:1] TARGET, [3] RANK,
-                                        [7:4] SESSIONS of the current or
-                                        last training, saturating
-   ======  ============  ====  =======  ==========================================
+   ======  ===============  ====  =======  =====================================
+   Offset  Name             Type  Reset    Fields
+   ======  ===============  ====  =======  =====================================
+   0x000   ID               RO    0x5044   [31:0] 0x50444D43
+                                  4D43
+   0x004   CTRL             RW    0x0706   [0] INIT_START (W1S), [1] TWO_RANKS,
+                                           [3:2] ROW_BITS (0: 14, 1: 15,
+                                           2: 16, 3: 16), [4] BANK_XOR,
+                                           [7:6] BOOT_SP, [8] REF_EN,
+                                           [9] MR4_EN, [10] ZQ_EN
+   0x008   STATUS           RO    0x0030   [0] INIT_DONE, [1] INIT_BUSY,
+                                           [3:2] CUR_SP, [4] CH0_IDLE,
+                                           [5] CH1_IDLE, [6] ECC_ON,
+                                           [7] ECC_BUSY, [8] FSW_BUSY,
+                                           [9] SCRUB_ON
+   0x010   IRQ_STATUS       W1C   0        [0] INIT_DONE, [1] DECERR,
+                                           [2] MR4, [3] ECC_CE, [4] ECC_UE,
+                                           [5] FSW_DONE, [6] FSW_ABORT,
+                                           [7] FSW_FATAL, [8] FSW_REFUSED,
+                                           [9] CAT_DONE, [10] CAT_FAIL,
+                                           [11] ECC_LIMIT, [12] REF_NEAR,
+                                           [13] INIT_REFUSED
+   0x014   IRQ_ENABLE       RW    0        same bits as IRQ_STATUS
+   0x018   DECERR_ADDR      RO    0        [31:6] line address of the last
+                                           DECERR line (bits 5:0 read zero)
+   0x01C   DECERR_INFO      RO    0        [1:0] port, [4] write,
+                                           [31:16] DECERR lines, saturating
+   0x020   SCHED_WM         RW    0x0410   [5:0] WR_HIGH, [13:8] WR_LOW
+   0x024   SCHED_STARVE     RW    0x0400   [15:0] starvation threshold,
+                                           cycles
+   0x028   SCHED_QOS        RW    0x000C   [3:0] HIGH_QOS
+   0x02C   ARB_AGE          RW    0x0040   [15:0] aging period, cycles
+   0x030   PORT_QOS         RW    0        [3:0] port 0 minimum QoS,
+                                           [7:4] port 1, [11:8] port 2,
+                                           [15:12] port 3
+   0x034   REF_CFG          RW    0x3038   [6:0] POSTPONE, [14:8] URGENT
+   0x038   INIT_RESET       RW    0x2710   [23:0] cycles with DRAM reset low
+   0x03C   INIT_CKE         RW    0x2710   [23:0] cycles from reset high to
+                                           CKE
+   0x040   INIT_CMD         RW    0x0064   [23:0] cycles from CKE to first
+                                           MRW
+   0x044   MR4_STATUS       RO    0x2222   [2:0] channel 0 rank 0 rate,
+                                           [6:4] channel 0 rank 1,
+                                           [10:8] channel 1 rank 0,
+                                           [14:12] channel 1 rank 1
+   0x048   ECC_CTRL         RW    0        [0] EN, ECC requested on
+   0x04C   ECC_CE_LIMIT     RW    0        [15:0] LIMIT of corrected words
+                                           per channel, 0 disables
+                                           ECC_LIMIT
+   0x050   ECC_COUNT0       WC    0        [15:0] corrected words,
+                                           [31:16] uncorrectable words,
+                                           channel 0, each saturating at
+                                           0xFFFF. A write also clears
+                                           ECC_POISON[15:0],
+                                           ECC_FIRST_ADDR0 and
+                                           ECC_FIRST_INFO0
+   0x054   ECC_COUNT1       WC    0        as ECC_COUNT0, channel 1, with
+                                           ECC_POISON[31:16] and the FIRST
+                                           registers of channel 1
+   0x058   ECC_CE_ADDR0     RO    0        DRAM line of the last corrected
+                                           word of channel 0: [4:0] column,
+                                           [20:5] row, [23:21] bank,
+                                           [24] rank
+   0x05C   ECC_CE_INFO0     RO    0        [7:0] syndrome, [10:8] word
+                                           within the line, [12] RMW (found
+                                           by a read-modify-write),
+                                           [13] SCRUB (found by a scrub)
+   0x060   ECC_UE_ADDR0     RO    0        as ECC_CE_ADDR0, last
+                                           uncorrectable word of channel 0
+   0x064   ECC_UE_INFO0     RO    0        as ECC_CE_INFO0, last
+                                           uncorrectable word of channel 0
+   0x068   ECC_CE_ADDR1     RO    0        as ECC_CE_ADDR0, channel 1
+   0x06C   ECC_CE_INFO1     RO    0        as ECC_CE_INFO0, channel 1
+   0x070   ECC_UE_ADDR1     RO    0        as ECC_UE_ADDR0, channel 1
+   0x074   ECC_UE_INFO1     RO    0        as ECC_UE_INFO0, channel 1
+   0x078   ECC_POISON       RO    0        [15:0] channel 0 words written
+                                           with the poison pattern,
+                                           [31:16] channel 1, saturating
+   0x080   FSW_CTRL         RW    0xCF00   [0] REQ (W1S), [5:4] TARGET,
+                                           [11:8] USABLE, one bit per set
+                                           point, [15:14] RECOVERY_SP
+   0x084   FSW_STATUS       RO    0        [0] BUSY, [1] DONE, [2] ABORTED,
+                                           [3] FATAL, [4] REFUSED,
+                                           [9:8] LAST_TARGET,
+                                           [14:12] ABORT_STEP,
+                                           [17:16] ABORT_CAUSE,
+                                           [21:20] SLOT0_SP,
+                                           [22] SLOT0_VALID,
+                                           [25:24] SLOT1_SP,
+                                           [26] SLOT1_VALID, [28] OP_SLOT,
+                                           [31:30] FATAL_STEP
+   0x088   FSW_TIMEOUT0     RW    0xFFFF   [7:0] MRW, [15:8] PAYDOWN,
+                                  FFFF     [23:16] REF_WAIT, [31:24] DRAIN
+   0x08C   FSW_TIMEOUT1     RW    0x00FF   [7:0] ACK, [15:8] READY,
+                                  FFFF     [23:16] WITHDRAW
+   0x090   CAT_CTRL         RW    0        [0] START (W1S), [5:4] TARGET,
+                                           [11:8] NEEDS, one bit per set
+                                           point
+   0x094   CAT_CFG0         RW    0x0444   [6:0] VREF_MIN, [14:8] VREF_MAX,
+                                  7C00     [19:16] VREF_STEP,
+                                           [23:20] TAP_STEP,
+                                           [29:24] MIN_WIDTH
+   0x098   CAT_CFG1         RW    0x1004   [7:0] VREF_SETTLE,
+                                  0810     [15:8] DELAY_SETTLE,
+                                           [19:16] PATTERNS, [30:24] MARGIN
+   0x09C   CAT_STATUS       RO    0        [0] BUSY, [2:1] TARGET, [3] RANK,
+                                           [7:4] SESSIONS of the current or
+                                           last training, saturating
+   0x0A0   SCRUB_CTRL       RW    0        [0] EN
+   0x0A4   SCRUB_INTERVAL   RW    0x0400   [23:0] cycles from one scrub's
+                                           completion to the next request
+   0x0A8   SCRUB_START      RW    0        [24:0] first line of a pass,
+                                           laid out as ECC_CE_ADDR0
+   0x0AC   SCRUB_END        RW    0x01FF   [24:0] last line of a pass
+                                  FFFF
+   0x0B0   SCRUB_POS0       RO    0        [24:0] line the next scrub of
+                                           channel 0 reads
+   0x0B4   SCRUB_POS1       RO    0        as SCRUB_POS0, channel 1
+   0x0B8   SCRUB_PASSES     RO    0        [15:0] channel 0 completed
+                                           passes, [31:16] channel 1,
+                                           saturating
+   0x0BC   SCRUB_COUNT0     WC    0        [15:0] lines written back
+                                           corrected, [31:16] lines with an
+                                           uncorrectable word, channel 0,
+                                           saturating
+   0x0C0   SCRUB_COUNT1     WC    0        as SCRUB_COUNT0, channel 1
+   0x0C4   ECC_FIRST_ADDR0  RO    0        as ECC_CE_ADDR0, first corrected
+                                           or uncorrectable word of channel
+                                           0 since reset or the last write
+                                           of ECC_COUNT0
+   0x0C8   ECC_FIRST_INFO0  RO    0        as ECC_CE_INFO0 for that word,
+                                           [14] UE (1 uncorrectable,
+                                           0 corrected), [15] VALID
+   0x0CC   ECC_FIRST_ADDR1  RO    0        as ECC_FIRST_ADDR0, channel 1
+   0x0D0   ECC_FIRST_INFO1  RO    0        as ECC_FIRST_INFO0, channel 1
+   0x0D4   CAT_FAIL_LOG     RO    0        last failed training attempt:
+                                           [1:0] SP, [3:2] CHAN (one bit per
+                                           failing channel), [4] RANK,
+                                           [5] RETRY (second attempt),
+                                           [31:16] failed attempts,
+                                           saturating
+   0x0D8   FSW_ABORT_LOG    RO    0        last abort: [2:0] STEP (as
+                                           ABORT_STEP), [5:4] TARGET,
+                                           [9:8] CAUSE, [31:16] aborts,
+                                           saturating
+   0x0DC   FSW_FATAL_LOG    RO    0        [1:0] STEP (as FATAL_STEP),
+                                           [5:4] SP clocked when the fatal
+                                           state was entered,
+                                           [10:8] ABORT_STEP of the abort
+                                           that led to it, [16] VALID
+   0x0E0   REF_DEBT         RO    0        refresh debt per rank in
+                                           per-bank refreshes, two's
+                                           complement: [7:0] channel 0
+                                           rank 0, [15:8] channel 0 rank 1,
+                                           [23:16] channel 1 rank 0,
+                                           [31:24] channel 1 rank 1
+   0x0E4   REF_DEBT_MAX     WC    0        highest debt per rank since
+                                           reset or the last write, same
+                                           layout, never below zero
+   0x0E8   REF_ALARM        RW    0x0034   [6:0] LEVEL of refresh debt,
+                                           0 disables REF_NEAR
+   ======  ===============  ====  =======  =====================================
 
 Both channels are idle after reset, and every rank reads RATE_1X in
-MR4_STATUS until its first MR4 read. IRQ_STATUS.DECERR is raised by every
-DECERR line. IRQ_STATUS.MR4 is raised
-when the refresh rate read from any rank changes. IRQ_STATUS.FSW_DONE,
-FSW_ABORT, FSW_FATAL and FSW_REFUSED are raised by the outcomes of section 7.
-IRQ_STATUS.ECC_CE and
-IRQ_STATUS.ECC_UE are raised by every corrected and uncorrectable report. A
-report counts the words of its kind in one read beat and overwrites the
-channel's ADDR and INFO registers of that kind with the higher-numbered word
-of the beat. Offsets 0x04C, 0x078, 0x07C and 0x0A0 to 0x0FC are unmapped. ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero. CUR_SP is the set point being
-clocked. A channel is idle when it holds no request and no command or data is
-in flight.
+MR4_STATUS until its first MR4 read. ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero. Every IRQ_STATUS bit is set by its
+event and cleared by writing one to it. An event in the cycle of the clear
+leaves its bit set. CUR_SP is the set point being clocked. A channel is idle
+when it holds no request, no scrub and no command or data in flight. Offsets
+0x07C and 0x0EC to 0x0FC are unmapped.
+
+The events of the interrupt bits are listed in the following table.
+
+.. table:: Interrupt events
+
+   ============  ==========================================================
+   Bit           Raised by
+   ============  ==========================================================
+   INIT_DONE     the rise of STATUS.INIT_DONE
+   DECERR        every DECERR line
+   MR4           a change of the refresh rate read from any rank
+   ECC_CE        every corrected report
+   ECC_UE        every uncorrectable report
+   FSW_DONE,     the outcomes of section 7
+   FSW_ABORT,
+   FSW_FATAL,
+   FSW_REFUSED
+   CAT_DONE,     the training outcomes of section 8
+   CAT_FAIL
+   ECC_LIMIT     the cycle in which a channel's corrected count goes from
+                 below LIMIT to LIMIT or above
+   REF_NEAR      the cycle in which a rank's debt goes from below LEVEL to
+                 LEVEL or above
+   INIT_REFUSED  a refused CTRL.INIT_START
+   ============  ==========================================================
+
+A write of ECC_CE_LIMIT or REF_ALARM below the present count or debt raises
+nothing, and neither does a value of 0.
+
+CTRL.INIT_START is accepted when INIT_BUSY and FSW_BUSY are low and, once
+INIT_DONE is set, every host port and both channels are idle. Before the
+first initialization AXI requests may already wait in the ports, so the idle
+condition does not apply then. A refused start starts nothing and raises
+INIT_REFUSED. The other CTRL fields of that write are stored either way.
+
+STATUS.SCRUB_ON is set while the scrubber of either channel walks, that is
+while SCRUB_CTRL.EN, ECC_ON and INIT_DONE are set and neither FSW_BUSY nor
+ECC_BUSY is.
 
 The FSW_STATUS fields follow the switch outcomes of section 7. An accepted
 request clears DONE, ABORTED and REFUSED and sets BUSY and LAST_TARGET. DONE is
@@ -939,7 +1057,8 @@ the abort (1 MRW, 2 PAYDOWN, 3 REF_WAIT, 4 DRAIN, 5 ACK, 6 READY), and
 ABORT_CAUSE is 1 for a plain time-out and 2 when a ready with another tag had
 been seen in that step. FATAL_STEP names the return step that failed (1 ACK,
 2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
-slot 0.
+slot 0. FSW_ABORT_LOG and FSW_FATAL_LOG take their fields from FSW_STATUS and
+CUR_SP in the cycle in which FSW_ABORT or FSW_FATAL is raised.
 
 The scheduler turns to writes when the queued write count reaches WR_HIGH and
 back to reads when it falls to WR_LOW, or earlier when the current direction
@@ -948,6 +1067,23 @@ direction. A request whose AxQOS, raised to its port's minimum, is at least
 HIGH_QOS is high-QoS. A request that has waited the starvation threshold
 becomes urgent. Refresh takes priority over traffic to a bank once the rank's
 debt reaches URGENT.
+
+Error logs
+----------
+
+A report counts the words of its kind in one read beat and overwrites the
+channel's ADDR and INFO registers of that kind with the higher-numbered word
+of the beat. A report of a scrub's read has SCRUB set and RMW clear.
+ECC_FIRST_ADDRn and ECC_FIRST_INFOn take the first report of either kind
+after reset or after a write of ECC_COUNTn and then hold until the next such
+write. When a corrected and an uncorrectable report of one channel arrive in
+the same cycle, the uncorrectable one is taken. A report in the cycle of a
+write of its WC register is counted after the clear, so it is never lost.
+
+SCRUB_COUNTn counts each completed scrub of channel n that issued its write
+(a corrected line) in [15:0] and each one whose line had an uncorrectable
+word in [31:16]. One scrub can count in both halves. SCRUB_PASSES and the
+counts of the training and switch logs are cleared only by reset.
 
 Set-point registers
 -------------------
@@ -1020,7 +1156,8 @@ VREF_CA instead of the VREF_CA register's default.
 Errors
 ======
 
-The outcome of each error is given in the following table.
+The outcome of each error is given in the following table. Every ECC report
+also updates the channel's ECC_FIRST registers when they hold no report.
 
 .. table:: Error outcomes
 
@@ -1045,6 +1182,29 @@ The outcome of each error is given in the following table.
    uncorrectable ECC error in a                  word poisoned unless fully
    read-modify-write                             overwritten, logged as above
                                                  with the RMW bit
+   corrected ECC error found by a scrub          line written back corrected,
+                                                 logged as a corrected error with
+                                                 the SCRUB bit, SCRUB_COUNT[15:0]
+                                                 counted
+   uncorrectable ECC error found by a scrub      logged as an uncorrectable error
+                                                 with the SCRUB bit,
+                                                 SCRUB_COUNT[31:16] counted, the
+                                                 word poisoned if the line is
+                                                 written back for a corrected
+                                                 word, otherwise left as it is
+   word written with the poison pattern          ECC_POISON of the channel counted
+   corrected count of a channel reaching         IRQ_STATUS ECC_LIMIT raised
+   ECC_CE_LIMIT
+   refresh debt of a rank reaching               IRQ_STATUS REF_NEAR raised
+   REF_ALARM.LEVEL
+   CTRL.INIT_START while initialization or a     nothing starts, IRQ_STATUS
+   switch runs, or after initialization while    INIT_REFUSED raised
+   a port or a channel is busy
+   failed training attempt of a rank             CAT_FAIL_LOG updated
+   switch abort                                  FSW_ABORT_LOG updated, IRQ_STATUS
+                                                 FSW_ABORT raised
+   switch fatal failure                          FSW_FATAL_LOG set, IRQ_STATUS
+                                                 FSW_FATAL raised
    ============================================  ===================================
 
 Inline ECC
