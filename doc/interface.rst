@@ -994,9 +994,9 @@ a unit's state is the value that unit shows after reset.
                                            rank 0, [15:8] channel 0 rank 1,
                                            [23:16] channel 1 rank 0,
                                            [31:24] channel 1 rank 1
-   0x0E4   REF_DEBT_MAX     WC    0        highest debt per rank since
-                                           reset or the last write, same
-                                           layout, never below zero
+   0x0E4   REF_DEBT_MAX     WC    0        as REF_DEBT, highest debt per
+                                           rank since reset or the last
+                                           write, never below zero
    0x0E8   REF_ALARM        RW    0x0034   [6:0] LEVEL of refresh debt,
                                            0 disables REF_NEAR
    ======  ===============  ====  =======  =====================================

@@ -86,6 +86,108 @@ def test_header_matches_include():
 
 
 # -----------------------------------------------------------------------------
+# C header against the register tables of the interface specification
+# -----------------------------------------------------------------------------
+TYPES = ("RW", "RO", "W1C", "W1S", "WC")
+FIELD = re.compile(r"(?<![A-Za-z0-9_])\[(\d+)(?::(\d+))?\]")
+
+
+def doc_table(text, title):
+    """Rows of one simple table as dicts of column name to joined text."""
+    lines = text[text.index(f".. table:: {title}"):].splitlines()[2:]
+    rule = lines[0]
+    spans = [(m.start(), m.end()) for m in re.finditer(r"=+", rule)]
+    names = [lines[1][a:b].strip() for a, b in spans]
+    rows = []
+    for line in lines[3:]:
+        if line.startswith("   ==="):
+            break
+        cells = [line[a:b if i < len(spans) - 1 else None].strip()
+                 for i, (a, b) in enumerate(spans)]
+        if cells[0]:
+            rows.append({name: cell for name, cell in zip(names, cells)})
+        else:
+            for name, cell in zip(names, cells):
+                if cell:
+                    joiner = "" if name == "Reset" else " "
+                    rows[-1][name] = (rows[-1][name] + joiner + cell).strip()
+    return rows
+
+
+def doc_bits(rows):
+    """Bits and W1S bits of every row, following "as NAME" references."""
+    bits, starts = {}, {}
+    for row in rows:
+        text = row["Fields"]
+        mask = start = 0
+        reference = re.match(r"(?:same bits as|as) (\w+)", text)
+        if reference:
+            mask, start = bits[reference.group(1)], starts[reference.group(1)]
+        for part in text.split(", "):
+            for match in FIELD.finditer(part):
+                msb = int(match.group(1))
+                lsb = int(match.group(2)) if match.group(2) else msb
+                field = ((1 << (msb - lsb + 1)) - 1) << lsb
+                mask |= field
+                if "(W1S)" in part:
+                    start |= field
+        bits[row["Name"]], starts[row["Name"]] = mask, start
+    return bits, starts
+
+
+def header_values():
+    header = {}
+    for line in (ROOT / "sw" / "pdm_regs.h").read_text().splitlines():
+        match = H_LINE.match(line)
+        if match:
+            header[match.group(1)] = int(match.group(2), 0)
+    return header
+
+
+def check_rows(header, rows, prefix, resets):
+    bits, starts = doc_bits(rows)
+    problems = []
+    for row in rows:
+        name, kind = row["Name"], row["Type"]
+        macro = f"{prefix}{name}"
+        want = {"": int(row["Offset"], 16), "_RESET": resets(row, bits[name])}
+        for kind_name in TYPES:
+            want[f"_{kind_name}"] = 0
+        want["_W1S"] = starts[name]
+        want[f"_{kind}"] = bits[name] & ~starts[name]
+        for suffix, value in want.items():
+            got = header.get(macro + suffix)
+            if got != value:
+                problems.append(f"{macro}{suffix} is {got if got is None else hex(got)}, "
+                                f"the specification gives {value:#x}")
+    return problems
+
+
+def test_header_matches_specification():
+    text = (ROOT / "doc" / "interface.rst").read_text()
+    header = header_values()
+    global_rows = doc_table(text, "Global registers")
+    sp_rows = doc_table(text, "Set-point registers")
+    cat_rows = doc_table(text, "Training result registers")
+    assert len(global_rows) == 57 and len(sp_rows) == 16 and len(cat_rows) == 3
+
+    # Set-point timing fields reset to all ones, the rest to zero, and every
+    # training result to zero
+    timing = {"TIM0", "TIM1", "TIM2", "TIM3", "TIM4", "TIM5", "TZQCAL", "TREFI",
+              "MR4_INTERVAL", "ZQ_INTERVAL", "PERIOD", "TFC"}
+    problems = check_rows(header, global_rows, "PDM_REG_",
+                          lambda row, bits: int(row["Reset"], 16))
+    problems += check_rows(header, sp_rows, "PDM_SP_",
+                           lambda row, bits: bits if row["Name"] in timing else 0)
+    problems += check_rows(header, cat_rows, "PDM_", lambda row, bits: 0)
+    for name, value in (("PDM_SP_BASE", 0x100), ("PDM_SP_STRIDE", 0x40),
+                        ("PDM_CAT_RES_BASE", 0x200), ("PDM_CAT_RES_STRIDE", 0x10)):
+        if header.get(name) != value:
+            problems.append(f"{name} is {header.get(name)}, the specification gives {value:#x}")
+    assert not problems, "\n".join(problems)
+
+
+# -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
 @pytest.fixture(scope="session")
