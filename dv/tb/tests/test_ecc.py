@@ -371,9 +371,10 @@ async def ecc_registers_reset(dut):
     status = await env.read_reg(tb.REG_STATUS)
     assert not status & (tb.STATUS_ECC_ON | tb.STATUS_ECC_BUSY), (
         f"STATUS {status:#x}")
-    await env.read_reg(0x04C, error=True)
+    # ECC_CE_LIMIT
+    assert await env.read_reg(0x04C) == 0
 
-    # Only EN is writable, the logs are read-only
+    # Only EN is writable, and a write of a count clears it
     await env.write_reg(tb.REG_ECC_CTRL, 0xFFFF_FFFE)
     assert await env.read_reg(tb.REG_ECC_CTRL) == 0
     await env.write_reg(tb.REG_ECC_COUNT[0], 0xFFFF_FFFF)
@@ -382,7 +383,7 @@ async def ecc_registers_reset(dut):
     # The interrupt enable holds every interrupt bit, the two ECC bits among them
     await env.write_reg(tb.REG_IRQ_ENABLE, 0xFFFF_FFFF)
     value = await env.read_reg(tb.REG_IRQ_ENABLE)
-    assert value == 0x7FF, f"IRQ_ENABLE reads {value:#x}"
+    assert value == 0x3FFF, f"IRQ_ENABLE reads {value:#x}"
     await env.finish()
 
 
