@@ -118,6 +118,7 @@ module pdm_chan (
     output wire         sched_ready_rd,
     output wire         sched_ready_wr,
     output wire         sched_ready_rmw,
+    output wire         sched_ready_scrub,
 
     // read return to the ports
     output wire         chan_ret_valid,
@@ -156,6 +157,15 @@ module pdm_chan (
     output wire       chan_pullin_done,
     output wire [5:0] chan_rank_rate,
     output wire       chan_rate_change,
+
+    // scrub and poison reports
+    output wire       chan_scrub_done_valid,
+    output wire       chan_scrub_done_fixed,
+    output wire       chan_scrub_done_uncorr,
+    output wire       chan_ce_scrub,
+    output wire       chan_ue_scrub,
+    output wire       chan_poison_valid,
+    output wire [1:0] chan_poison_count,
 
     // ECC error reports
     output wire        chan_ce_valid,
@@ -306,7 +316,16 @@ module pdm_chan (
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
-  assign chan_idle = sched_idle & dfi_idle & ecc_idle;
+  assign chan_idle              = sched_idle & dfi_idle & ecc_idle;
+
+  assign sched_ready_scrub      = 1'b0;
+  assign chan_scrub_done_valid  = 1'b0;
+  assign chan_scrub_done_fixed  = 1'b0;
+  assign chan_scrub_done_uncorr = 1'b0;
+  assign chan_ce_scrub          = 1'b0;
+  assign chan_ue_scrub          = 1'b0;
+  assign chan_poison_valid      = 1'b0;
+  assign chan_poison_count      = 2'b00;
 
   // The queue depth has no reader in this release.
   /* verilator lint_off UNUSEDSIGNAL */
