@@ -231,6 +231,8 @@ module pdm_chan (
   wire [  3:0] dfi_ecc_rd_line;
   wire [  2:0] dfi_ecc_rd_sector;
   wire         dfi_ecc_rd_unpin;
+  wire         dfi_ecc_unpin_valid;
+  wire [  3:0] dfi_ecc_unpin_line;
   wire [ 63:0] ecc_rd_bytes;
   wire         dfi_ecc_wr_valid;
   wire [  3:0] dfi_ecc_wr_line;
@@ -296,6 +298,7 @@ module pdm_chan (
   wire [  4:0] dfi_wr_done_entry;
   wire         dfi_merge_valid;
   wire [  2:0] dfi_merge_line;
+  wire         dfi_merge_fixed;
   wire         dfi_mrr_valid;
   wire [  7:0] dfi_mrr_value;
   wire         dfi_idle;
@@ -316,16 +319,7 @@ module pdm_chan (
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
-  assign chan_idle              = sched_idle & dfi_idle & ecc_idle;
-
-  assign sched_ready_scrub      = 1'b0;
-  assign chan_scrub_done_valid  = 1'b0;
-  assign chan_scrub_done_fixed  = 1'b0;
-  assign chan_scrub_done_uncorr = 1'b0;
-  assign chan_ce_scrub          = 1'b0;
-  assign chan_ue_scrub          = 1'b0;
-  assign chan_poison_valid      = 1'b0;
-  assign chan_poison_count      = 2'b00;
+  assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
   // The queue depth has no reader in this release.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -387,6 +381,7 @@ module pdm_chan (
       .sched_ready_rd      (sched_ready_rd),
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
+      .sched_ready_scrub   (sched_ready_scrub),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
       .tim_act_ready       (tim_act_ready),
@@ -419,6 +414,7 @@ module pdm_chan (
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),
       .dfi_merge_line      (dfi_merge_line),
+      .dfi_merge_fixed     (dfi_merge_fixed),
       .sched_idle          (sched_idle),
       .sched_count         (sched_count)
   );
@@ -472,6 +468,8 @@ module pdm_chan (
       .dfi_ecc_rd_line      (dfi_ecc_rd_line),
       .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
       .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .dfi_ecc_unpin_valid  (dfi_ecc_unpin_valid),
+      .dfi_ecc_unpin_line   (dfi_ecc_unpin_line),
       .ecc_rd_bytes         (ecc_rd_bytes),
       .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
       .dfi_ecc_wr_line      (dfi_ecc_wr_line),
@@ -658,6 +656,7 @@ module pdm_chan (
       .dfi_wr_done_entry    (dfi_wr_done_entry),
       .dfi_merge_valid      (dfi_merge_valid),
       .dfi_merge_line       (dfi_merge_line),
+      .dfi_merge_fixed      (dfi_merge_fixed),
       .chan_ret_valid       (chan_ret_valid),
       .chan_ret_port        (chan_ret_port),
       .chan_ret_slot        (chan_ret_slot),
@@ -668,6 +667,8 @@ module pdm_chan (
       .dfi_ecc_rd_line      (dfi_ecc_rd_line),
       .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
       .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .dfi_ecc_unpin_valid  (dfi_ecc_unpin_valid),
+      .dfi_ecc_unpin_line   (dfi_ecc_unpin_line),
       .ecc_rd_bytes         (ecc_rd_bytes),
       .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
       .dfi_ecc_wr_line      (dfi_ecc_wr_line),
@@ -689,12 +690,19 @@ module pdm_chan (
       .dfi_ce_synd          (chan_ce_synd),
       .dfi_ce_word          (chan_ce_word),
       .dfi_ce_rmw           (chan_ce_rmw),
+      .dfi_ce_scrub         (chan_ce_scrub),
       .dfi_ue_valid         (chan_ue_valid),
       .dfi_ue_count         (chan_ue_count),
       .dfi_ue_addr          (chan_ue_addr),
       .dfi_ue_synd          (chan_ue_synd),
       .dfi_ue_word          (chan_ue_word),
       .dfi_ue_rmw           (chan_ue_rmw),
+      .dfi_ue_scrub         (chan_ue_scrub),
+      .dfi_poison_valid     (chan_poison_valid),
+      .dfi_poison_count     (chan_poison_count),
+      .dfi_scrub_done_valid (chan_scrub_done_valid),
+      .dfi_scrub_done_fixed (chan_scrub_done_fixed),
+      .dfi_scrub_done_uncorr(chan_scrub_done_uncorr),
       .dfi_mrr_valid        (dfi_mrr_valid),
       .dfi_mrr_value        (dfi_mrr_value),
       .dfi_idle             (dfi_idle),

@@ -55,6 +55,7 @@ module pdm_dfi (
     output wire [  4:0] dfi_wr_done_entry,
     output wire         dfi_merge_valid,
     output wire [  2:0] dfi_merge_line,
+    output wire         dfi_merge_fixed,
     output wire         chan_ret_valid,
     output wire [  1:0] chan_ret_port,
     output wire [  3:0] chan_ret_slot,
@@ -65,6 +66,8 @@ module pdm_dfi (
     output wire [  3:0] dfi_ecc_rd_line,
     output wire [  2:0] dfi_ecc_rd_sector,
     output wire         dfi_ecc_rd_unpin,
+    output wire         dfi_ecc_unpin_valid,
+    output wire [  3:0] dfi_ecc_unpin_line,
     input  wire [ 63:0] ecc_rd_bytes,
     output wire         dfi_ecc_wr_valid,
     output wire [  3:0] dfi_ecc_wr_line,
@@ -86,12 +89,19 @@ module pdm_dfi (
     output wire [  7:0] dfi_ce_synd,
     output wire [  2:0] dfi_ce_word,
     output wire         dfi_ce_rmw,
+    output wire         dfi_ce_scrub,
     output wire         dfi_ue_valid,
     output wire [  1:0] dfi_ue_count,
     output wire [ 24:0] dfi_ue_addr,
     output wire [  7:0] dfi_ue_synd,
     output wire [  2:0] dfi_ue_word,
     output wire         dfi_ue_rmw,
+    output wire         dfi_ue_scrub,
+    output wire         dfi_poison_valid,
+    output wire [  1:0] dfi_poison_count,
+    output wire         dfi_scrub_done_valid,
+    output wire         dfi_scrub_done_fixed,
+    output wire         dfi_scrub_done_uncorr,
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
     output wire         dfi_idle,
@@ -225,12 +235,14 @@ module pdm_dfi (
   // ===========================================================================
   wire dfi_cmd_fill;
   wire dfi_cmd_wb;
+  wire dfi_cmd_scrub;
   wire dfi_cmd_ecc;
   wire dfi_wr_acc_valid;
   wire dfi_rd_acc_valid;
 
   assign dfi_cmd_fill     = (sched_cmd_kind == PDM_KIND_ECC_FILL);
   assign dfi_cmd_wb       = (sched_cmd_kind == PDM_KIND_ECC_WB);
+  assign dfi_cmd_scrub    = (sched_cmd_kind == PDM_KIND_SCRUB);
   assign dfi_cmd_ecc      = sched_cmd_ecc && !dfi_cmd_fill && !dfi_cmd_wb;
   assign dfi_wr_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_WR);
   assign dfi_rd_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_RD);
@@ -266,6 +278,8 @@ module pdm_dfi (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire                        chk_rmw_valid_s1;
+  wire                        chk_rmw_scrub_s1;
+  wire [                 1:0] chk_rmw_poison_s2;
   wire [     PDM_ENTRY_W-1:0] chk_rmw_entry_s1;
   wire [      PDM_BEAT_W-1:0] chk_rmw_beat_s1;
   wire [      PDM_DATA_W-1:0] chk_rmw_data_s2;
@@ -276,21 +290,23 @@ module pdm_dfi (
   assign chk_wr_valid = dfi_wr_acc_valid && dfi_cmd_ecc;
 
   pdm_dfi_check u_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .chk_adm_valid   (arb_beat_valid && adm_ecc),
-      .chk_adm_entry   (adm_entry),
-      .chk_adm_beat    (arb_beat_index),
-      .chk_adm_data    (arb_beat_data),
-      .chk_adm_strb    (arb_beat_strb),
-      .chk_rmw_valid_s1(chk_rmw_valid_s1),
-      .chk_rmw_entry_s1(chk_rmw_entry_s1),
-      .chk_rmw_beat_s1 (chk_rmw_beat_s1),
-      .chk_rmw_data_s2 (chk_rmw_data_s2),
-      .chk_rmw_ue_s2   (chk_rmw_ue_s2),
-      .chk_wr_valid    (chk_wr_valid),
-      .chk_wr_entry    (sched_cmd_entry),
-      .chk_wr_bytes_s1 (chk_wr_bytes_s1)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chk_adm_valid    (arb_beat_valid && adm_ecc),
+      .chk_adm_entry    (adm_entry),
+      .chk_adm_beat     (arb_beat_index),
+      .chk_adm_data     (arb_beat_data),
+      .chk_adm_strb     (arb_beat_strb),
+      .chk_rmw_valid_s1 (chk_rmw_valid_s1),
+      .chk_rmw_scrub_s1 (chk_rmw_scrub_s1),
+      .chk_rmw_entry_s1 (chk_rmw_entry_s1),
+      .chk_rmw_beat_s1  (chk_rmw_beat_s1),
+      .chk_rmw_data_s2  (chk_rmw_data_s2),
+      .chk_rmw_ue_s2    (chk_rmw_ue_s2),
+      .chk_rmw_poison_s2(chk_rmw_poison_s2),
+      .chk_wr_valid     (chk_wr_valid),
+      .chk_wr_entry     (sched_cmd_entry),
+      .chk_wr_bytes_s1  (chk_wr_bytes_s1)
   );
 
   // Cache sector write
@@ -337,6 +353,8 @@ module pdm_dfi (
   wire [PDM_MERGE_W-1:0] merge_rd_line;
   wire [ PDM_BEAT_W-1:0] merge_rd_beat;
   wire [ PDM_DATA_W-1:0] merge_rd_data;
+  wire                   merge_rd_poison_valid;
+  wire [            1:0] merge_rd_poison;
 
   pdm_dfi_merge u_merge (
       .clk                  (clk),
@@ -346,6 +364,7 @@ module pdm_dfi (
       .merge_ret_beat       (merge_ret_beat),
       .merge_ret_sectors    (merge_ret_sectors),
       .merge_ret_data       (merge_ret_data),
+      .merge_ret_poison     (chk_rmw_poison_s2),
       .ecc_copy_valid       (ecc_copy_valid),
       .ecc_copy_merge       (ecc_copy_merge),
       .ecc_copy_beat        (ecc_copy_beat),
@@ -356,7 +375,9 @@ module pdm_dfi (
       .merge_rd_valid       (merge_rd_valid),
       .merge_rd_line        (merge_rd_line),
       .merge_rd_beat        (merge_rd_beat),
-      .merge_rd_data        (merge_rd_data)
+      .merge_rd_data        (merge_rd_data),
+      .merge_rd_poison_valid(merge_rd_poison_valid),
+      .merge_rd_poison      (merge_rd_poison)
   );
 
   // ===========================================================================
@@ -378,7 +399,7 @@ module pdm_dfi (
       .dfi_wr_acc_valid (dfi_wr_acc_valid),
       .dfi_wr_acc_entry (sched_cmd_entry),
       .dfi_wr_acc_rmw   (sched_cmd_kind == PDM_KIND_RMW),
-      .dfi_wr_acc_wb    (dfi_cmd_wb),
+      .dfi_wr_acc_wb    (dfi_cmd_wb || dfi_cmd_scrub),
       .dfi_wr_acc_merge (sched_cmd_merge),
       .merge_rd_valid   (merge_rd_valid),
       .merge_rd_line    (merge_rd_line),
@@ -396,6 +417,8 @@ module pdm_dfi (
   // ===========================================================================
   wire dfi_mrr_acc_valid;
   wire dfi_rdret_busy;
+  wire dfi_merge_uncorr;
+  wire dfi_merge_scrub;
 
   assign dfi_mrr_acc_valid = dfi_acc_valid && (acc_cmd == PDM_CMD_MRR);
 
@@ -439,28 +462,103 @@ module pdm_dfi (
       .merge_sv_line    (merge_sv_line),
       .merge_sv_bits    (merge_sv_bits),
       .chk_rmw_valid_s1 (chk_rmw_valid_s1),
+      .chk_rmw_scrub_s1 (chk_rmw_scrub_s1),
       .chk_rmw_entry_s1 (chk_rmw_entry_s1),
       .chk_rmw_beat_s1  (chk_rmw_beat_s1),
       .chk_rmw_data_s2  (chk_rmw_data_s2),
       .chk_rmw_ue_s2    (chk_rmw_ue_s2),
       .dfi_merge_valid  (dfi_merge_valid),
       .dfi_merge_line   (dfi_merge_line),
+      .dfi_merge_fixed  (dfi_merge_fixed),
+      .dfi_merge_uncorr (dfi_merge_uncorr),
+      .dfi_merge_scrub  (dfi_merge_scrub),
       .dfi_ce_valid     (dfi_ce_valid),
       .dfi_ce_count     (dfi_ce_count),
       .dfi_ce_addr      (dfi_ce_addr),
       .dfi_ce_synd      (dfi_ce_synd),
       .dfi_ce_word      (dfi_ce_word),
       .dfi_ce_rmw       (dfi_ce_rmw),
+      .dfi_ce_scrub     (dfi_ce_scrub),
       .dfi_ue_valid     (dfi_ue_valid),
       .dfi_ue_count     (dfi_ue_count),
       .dfi_ue_addr      (dfi_ue_addr),
       .dfi_ue_synd      (dfi_ue_synd),
       .dfi_ue_word      (dfi_ue_word),
       .dfi_ue_rmw       (dfi_ue_rmw),
+      .dfi_ue_scrub     (dfi_ue_scrub),
       .dfi_mrr_valid    (dfi_mrr_valid),
       .dfi_mrr_value    (dfi_mrr_value),
       .dfi_rdret_busy   (dfi_rdret_busy)
   );
+
+  // ===========================================================================
+  // Poison and scrub reports
+  // ===========================================================================
+  reg                       poison_valid_q;
+  reg  [               1:0] poison_count_q;
+  reg                       scrub_wr_q;
+  reg                       scrub_uncorr_q;
+  reg  [   PDM_ENTRY_W-1:0] scrub_entry_q;
+  reg  [PDM_ECC_LINE_W-1:0] scrub_eline_q;
+  reg                       scrub_unpin_q;
+  reg                       scrub_done_q;
+  reg                       scrub_done_fixed_q;
+  reg                       scrub_done_uncorr_q;
+  wire                      scrub_clean;
+  wire                      scrub_wr_done;
+
+  // Words go out poisoned with the WR beats that carry them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid_q <= 1'b0;
+      poison_count_q <= 2'b00;
+    end else begin
+      poison_valid_q <= merge_rd_poison_valid && (merge_rd_poison != 2'b00);
+      poison_count_q <= {1'b0, merge_rd_poison[0]} + {1'b0, merge_rd_poison[1]};
+    end
+  end
+
+  // Only one scrub is in flight, so its entry and cache line are kept from its
+  // RD. A scrub without a corrected word ends at its merge report and gives
+  // back its pin here, because it issues no WR.
+  assign scrub_clean   = dfi_merge_valid && dfi_merge_scrub && !dfi_merge_fixed;
+  assign scrub_wr_done = scrub_wr_q && dfi_wr_done_valid && (dfi_wr_done_entry == scrub_entry_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wr_q          <= 1'b0;
+      scrub_uncorr_q      <= 1'b0;
+      scrub_entry_q       <= {PDM_ENTRY_W{1'b0}};
+      scrub_eline_q       <= {PDM_ECC_LINE_W{1'b0}};
+      scrub_unpin_q       <= 1'b0;
+      scrub_done_q        <= 1'b0;
+      scrub_done_fixed_q  <= 1'b0;
+      scrub_done_uncorr_q <= 1'b0;
+    end else begin
+      if (dfi_rd_acc_valid && dfi_cmd_scrub) begin
+        scrub_entry_q <= sched_cmd_entry;
+        scrub_eline_q <= sched_cmd_eline;
+      end
+      if (dfi_merge_valid && dfi_merge_scrub) begin
+        scrub_wr_q     <= dfi_merge_fixed;
+        scrub_uncorr_q <= dfi_merge_uncorr;
+      end else if (scrub_wr_done) begin
+        scrub_wr_q <= 1'b0;
+      end
+      scrub_unpin_q       <= scrub_clean;
+      scrub_done_q        <= scrub_clean || scrub_wr_done;
+      scrub_done_fixed_q  <= scrub_wr_done;
+      scrub_done_uncorr_q <= scrub_clean ? dfi_merge_uncorr : (scrub_wr_done && scrub_uncorr_q);
+    end
+  end
+
+  assign dfi_poison_valid      = poison_valid_q;
+  assign dfi_poison_count      = poison_count_q;
+  assign dfi_ecc_unpin_valid   = scrub_unpin_q;
+  assign dfi_ecc_unpin_line    = scrub_eline_q;
+  assign dfi_scrub_done_valid  = scrub_done_q;
+  assign dfi_scrub_done_fixed  = scrub_done_fixed_q;
+  assign dfi_scrub_done_uncorr = scrub_done_uncorr_q;
 
   // ===========================================================================
   // CA delay
@@ -501,7 +599,8 @@ module pdm_dfi (
   // ===========================================================================
   // Idle and data in flight
   // ===========================================================================
-  assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy && !ecc_wr_valid_s1;
+  assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy && !ecc_wr_valid_s1 &&
+      !scrub_unpin_q && !scrub_wr_q && !scrub_done_q && !poison_valid_q;
   assign dfi_data_busy = dfi_wdata_busy || dfi_rdret_busy;
 
 endmodule

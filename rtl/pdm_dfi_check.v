@@ -11,10 +11,12 @@ module pdm_dfi_check (
     input  wire [127:0] chk_adm_data,
     input  wire [ 15:0] chk_adm_strb,
     input  wire         chk_rmw_valid_s1,
+    input  wire         chk_rmw_scrub_s1,
     input  wire [  4:0] chk_rmw_entry_s1,
     input  wire [  1:0] chk_rmw_beat_s1,
     input  wire [127:0] chk_rmw_data_s2,
     input  wire [  1:0] chk_rmw_ue_s2,
+    output wire [  1:0] chk_rmw_poison_s2,
     input  wire         chk_wr_valid,
     input  wire [  4:0] chk_wr_entry,
     output wire [ 63:0] chk_wr_bytes_s1
@@ -55,23 +57,31 @@ module pdm_dfi_check (
   // The strobe copy is read at stage 1, so its data lines up with the
   // corrected old beat at stage 2.
   reg                    rmw_valid_s2;
+  reg                    rmw_scrub_s2;
   reg  [PDM_ENTRY_W-1:0] rmw_entry_s2;
   reg  [ PDM_BEAT_W-1:0] rmw_beat_s2;
+  wire [ PDM_STRB_W-1:0] rmw_strb_ram_s2;
   wire [ PDM_STRB_W-1:0] rmw_strb_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_valid_s2 <= 1'b0;
+      rmw_scrub_s2 <= 1'b0;
       rmw_entry_s2 <= {PDM_ENTRY_W{1'b0}};
       rmw_beat_s2  <= {PDM_BEAT_W{1'b0}};
     end else begin
       rmw_valid_s2 <= chk_rmw_valid_s1;
+      rmw_scrub_s2 <= chk_rmw_scrub_s1;
       if (chk_rmw_valid_s1) begin
         rmw_entry_s2 <= chk_rmw_entry_s1;
         rmw_beat_s2  <= chk_rmw_beat_s1;
       end
     end
   end
+
+  // A scrub has no beats, so its entry's strobe and check slots hold another
+  // line's values. It merges as a write with no byte strobed.
+  assign rmw_strb_s2 = rmw_scrub_s2 ? {PDM_STRB_W{1'b0}} : rmw_strb_ram_s2;
 
   pdm_ram_1r1w #(
       .WIDTH (PDM_STRB_W),
@@ -85,13 +95,14 @@ module pdm_dfi_check (
       .wr_data(chk_adm_strb),
       .rd_en  (chk_rmw_valid_s1),
       .rd_addr({chk_rmw_entry_s1, chk_rmw_beat_s1}),
-      .rd_data(rmw_strb_s2)
+      .rd_data(rmw_strb_ram_s2)
   );
 
   // Old bytes outside the strobes
   reg     [  PDM_DATA_W-1:0] rmw_kept;
   reg     [  BEAT_WORDS-1:0] rmw_covered;
   reg     [BEAT_CHECK_W-1:0] rmw_poison;
+  reg     [  BEAT_WORDS-1:0] rmw_poisoned;
   wire    [BEAT_CHECK_W-1:0] rmw_kept_check;
   integer                    rmw_byte;
   integer                    rmw_word;
@@ -103,11 +114,13 @@ module pdm_dfi_check (
     end
     for (rmw_word = 0; rmw_word < BEAT_WORDS; rmw_word = rmw_word + 1) begin
       rmw_covered[rmw_word] = &rmw_strb_s2[rmw_word*WORD_BYTES+:WORD_BYTES];
+      rmw_poisoned[rmw_word] = chk_rmw_ue_s2[rmw_word] && !rmw_covered[rmw_word];
       rmw_poison[rmw_word*PDM_CHECK_W+:PDM_CHECK_W] =
-          (chk_rmw_ue_s2[rmw_word] && !rmw_covered[rmw_word]) ? PDM_ECC_POISON :
-          {PDM_CHECK_W{1'b0}};
+          rmw_poisoned[rmw_word] ? PDM_ECC_POISON : {PDM_CHECK_W{1'b0}};
     end
   end
+
+  assign chk_rmw_poison_s2 = rmw_valid_s2 ? rmw_poisoned : {BEAT_WORDS{1'b0}};
 
   genvar word;
   generate
@@ -134,7 +147,8 @@ module pdm_dfi_check (
   wire [                BEAT_CHECK_W-1:0] rmw_merged;
 
   assign rmw_stored = chk_store_q[{rmw_entry_s2, rmw_beat_s2}*BEAT_CHECK_W+:BEAT_CHECK_W];
-  assign rmw_merged = rmw_stored ^ rmw_kept_check ^ rmw_poison;
+  assign rmw_merged = (rmw_scrub_s2 ? {BEAT_CHECK_W{1'b0}} : rmw_stored) ^ rmw_kept_check ^
+      rmw_poison;
 
   genvar slot;
   generate

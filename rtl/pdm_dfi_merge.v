@@ -10,6 +10,7 @@ module pdm_dfi_merge (
     input  wire [  1:0] merge_ret_beat,
     input  wire [  1:0] merge_ret_sectors,
     input  wire [127:0] merge_ret_data,
+    input  wire [  1:0] merge_ret_poison,
     input  wire         ecc_copy_valid,
     input  wire [  2:0] ecc_copy_merge,
     input  wire [  1:0] ecc_copy_beat,
@@ -20,7 +21,9 @@ module pdm_dfi_merge (
     input  wire         merge_rd_valid,
     input  wire [  2:0] merge_rd_line,
     input  wire [  1:0] merge_rd_beat,
-    output wire [127:0] merge_rd_data
+    output wire [127:0] merge_rd_data,
+    output wire         merge_rd_poison_valid,
+    output wire [  1:0] merge_rd_poison
 );
 
   // The shared include declares every project constant, most unused here.
@@ -81,9 +84,28 @@ module pdm_dfi_merge (
   assign merge_sv_bits = merge_sv_q[merge_sv_line*PDM_SECTORS+:PDM_SECTORS];
 
   // ===========================================================================
+  // Poisoned words
+  // ===========================================================================
+  // A copy clears the bits, so the WR of a write-back never reports poison.
+  reg [SLOTS*BEAT_SECTORS-1:0] merge_poison_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_poison_q <= {(SLOTS * BEAT_SECTORS) {1'b0}};
+    end else if (ecc_copy_valid) begin
+      merge_poison_q[{ecc_copy_merge, ecc_copy_beat}*BEAT_SECTORS+:BEAT_SECTORS] <= 2'b00;
+    end else if (merge_ret_valid) begin
+      merge_poison_q[{merge_ret_line, merge_ret_beat}*BEAT_SECTORS+:BEAT_SECTORS] <=
+          merge_ret_poison;
+    end
+  end
+
+  // ===========================================================================
   // WR read
   // ===========================================================================
   reg [PDM_DATA_W-1:0] merge_rd_data_q;
+  reg                  merge_rd_poison_valid_q;
+  reg [           1:0] merge_rd_poison_q;
 
   always @(posedge clk) begin
     if (merge_rd_valid) begin
@@ -91,6 +113,19 @@ module pdm_dfi_merge (
     end
   end
 
-  assign merge_rd_data = merge_rd_data_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_rd_poison_valid_q <= 1'b0;
+      merge_rd_poison_q       <= 2'b00;
+    end else begin
+      merge_rd_poison_valid_q <= merge_rd_valid;
+      merge_rd_poison_q       <=
+          merge_poison_q[{merge_rd_line, merge_rd_beat}*BEAT_SECTORS+:BEAT_SECTORS];
+    end
+  end
+
+  assign merge_rd_data         = merge_rd_data_q;
+  assign merge_rd_poison_valid = merge_rd_poison_valid_q;
+  assign merge_rd_poison       = merge_rd_poison_q;
 
 endmodule

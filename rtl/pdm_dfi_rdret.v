@@ -42,24 +42,30 @@ module pdm_dfi_rdret (
     output wire [  2:0] merge_sv_line,
     input  wire [  7:0] merge_sv_bits,
     output wire         chk_rmw_valid_s1,
+    output wire         chk_rmw_scrub_s1,
     output wire [  4:0] chk_rmw_entry_s1,
     output wire [  1:0] chk_rmw_beat_s1,
     output wire [127:0] chk_rmw_data_s2,
     output wire [  1:0] chk_rmw_ue_s2,
     output wire         dfi_merge_valid,
     output wire [  2:0] dfi_merge_line,
+    output wire         dfi_merge_fixed,
+    output wire         dfi_merge_uncorr,
+    output wire         dfi_merge_scrub,
     output wire         dfi_ce_valid,
     output wire [  1:0] dfi_ce_count,
     output wire [ 24:0] dfi_ce_addr,
     output wire [  7:0] dfi_ce_synd,
     output wire [  2:0] dfi_ce_word,
     output wire         dfi_ce_rmw,
+    output wire         dfi_ce_scrub,
     output wire         dfi_ue_valid,
     output wire [  1:0] dfi_ue_count,
     output wire [ 24:0] dfi_ue_addr,
     output wire [  7:0] dfi_ue_synd,
     output wire [  2:0] dfi_ue_word,
     output wire         dfi_ue_rmw,
+    output wire         dfi_ue_scrub,
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
     output wire         dfi_rdret_busy
@@ -159,6 +165,7 @@ module pdm_dfi_rdret (
   wire                        head_fill;
   wire                        head_wb;
   wire                        head_rmw;
+  wire                        head_scrub;
 
   assign {head_kind, head_port, head_slot, head_merge, head_entry, head_eline, head_ecc, head_addr,
           head_check} = track_head;
@@ -167,6 +174,7 @@ module pdm_dfi_rdret (
   assign head_fill = (head_kind == PDM_KIND_ECC_FILL);
   assign head_wb = (head_kind == PDM_KIND_ECC_WB);
   assign head_rmw = (head_kind == PDM_KIND_RMW) || (head_kind == PDM_KIND_SCRUB);
+  assign head_scrub = (head_kind == PDM_KIND_SCRUB);
 
   // ===========================================================================
   // Beat count and routes
@@ -273,6 +281,7 @@ module pdm_dfi_rdret (
   reg                   dec_port_s1;
   reg                   dec_merge_s1;
   reg                   dec_wb_s1;
+  reg                   dec_scrub_s1;
   reg [ PDM_PORT_W-1:0] dec_port_id_s1;
   reg [ PDM_SLOT_W-1:0] dec_slot_s1;
   reg [ PDM_BEAT_W-1:0] dec_beat_s1;
@@ -285,6 +294,7 @@ module pdm_dfi_rdret (
       dec_port_s1       <= 1'b0;
       dec_merge_s1      <= 1'b0;
       dec_wb_s1         <= 1'b0;
+      dec_scrub_s1      <= 1'b0;
       dec_port_id_s1    <= {PDM_PORT_W{1'b0}};
       dec_slot_s1       <= {PDM_SLOT_W{1'b0}};
       dec_beat_s1       <= {PDM_BEAT_W{1'b0}};
@@ -295,6 +305,7 @@ module pdm_dfi_rdret (
       dec_port_s1  <= rd_dec_port;
       dec_merge_s1 <= rd_dec_merge;
       dec_wb_s1    <= rd_wb;
+      dec_scrub_s1 <= rd_dec_merge && head_scrub;
       if (phy_rd_valid) begin
         dec_port_id_s1    <= head_port;
         dec_slot_s1       <= head_slot;
@@ -313,6 +324,7 @@ module pdm_dfi_rdret (
   assign dec_sectors_s1   = dec_wb_s1 ? ~merge_sv_bits[dec_beat_s1*BEAT_WORDS+:BEAT_WORDS] : 2'b11;
 
   assign chk_rmw_valid_s1 = dec_merge_s1;
+  assign chk_rmw_scrub_s1 = dec_scrub_s1;
   assign chk_rmw_entry_s1 = dec_entry_s1;
   assign chk_rmw_beat_s1  = dec_beat_s1;
 
@@ -322,6 +334,7 @@ module pdm_dfi_rdret (
   reg                    dec_port_s2;
   reg                    dec_merge_s2;
   reg                    dec_wb_s2;
+  reg                    dec_scrub_s2;
   reg [  PDM_PORT_W-1:0] dec_port_id_s2;
   reg [  PDM_SLOT_W-1:0] dec_slot_s2;
   reg [  PDM_BEAT_W-1:0] dec_beat_s2;
@@ -338,6 +351,7 @@ module pdm_dfi_rdret (
       dec_port_s2       <= 1'b0;
       dec_merge_s2      <= 1'b0;
       dec_wb_s2         <= 1'b0;
+      dec_scrub_s2      <= 1'b0;
       dec_port_id_s2    <= {PDM_PORT_W{1'b0}};
       dec_slot_s2       <= {PDM_SLOT_W{1'b0}};
       dec_beat_s2       <= {PDM_BEAT_W{1'b0}};
@@ -351,6 +365,7 @@ module pdm_dfi_rdret (
       dec_port_s2  <= dec_port_s1;
       dec_merge_s2 <= dec_merge_s1;
       dec_wb_s2    <= dec_wb_s1;
+      dec_scrub_s2 <= dec_scrub_s1;
       dec_ce_s2    <= (dec_port_s1 || dec_merge_s1) ? dec_ce_s1 : {BEAT_WORDS{1'b0}};
       dec_ue_s2    <= (dec_port_s1 || dec_merge_s1) ? dec_ue_s1 : {BEAT_WORDS{1'b0}};
       if (dec_port_s1 || dec_merge_s1 || dec_wb_s1) begin
@@ -395,30 +410,62 @@ module pdm_dfi_rdret (
 
   // The merge line and the check bytes are both complete in the cycle after
   // the last beat is written.
-  reg                   merge_done_q;
-  reg [PDM_MERGE_W-1:0] merge_done_line_q;
+  reg                    merge_done_q;
+  reg  [PDM_MERGE_W-1:0] merge_done_line_q;
+  reg                    merge_done_fixed_q;
+  reg                    merge_done_uncorr_q;
+  reg                    merge_done_scrub_q;
+  reg                    line_ce_q;
+  reg                    line_ue_q;
+  wire                   merge_last;
+  wire                   line_ce_d;
+  wire                   line_ue_d;
+
+  // Corrected and uncorrectable words of the line, gathered over its beats
+  assign merge_last = merge_ret_valid && (merge_ret_beat == BEAT_LAST);
+  assign line_ce_d  = (dec_merge_s2 && (dec_ce_s2 != {BEAT_WORDS{1'b0}})) ||
+      (line_ce_q && (merge_ret_beat != {PDM_BEAT_W{1'b0}}));
+  assign line_ue_d  = (dec_merge_s2 && (dec_ue_s2 != {BEAT_WORDS{1'b0}})) ||
+      (line_ue_q && (merge_ret_beat != {PDM_BEAT_W{1'b0}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_done_q      <= 1'b0;
-      merge_done_line_q <= {PDM_MERGE_W{1'b0}};
+      merge_done_q        <= 1'b0;
+      merge_done_line_q   <= {PDM_MERGE_W{1'b0}};
+      merge_done_fixed_q  <= 1'b0;
+      merge_done_uncorr_q <= 1'b0;
+      merge_done_scrub_q  <= 1'b0;
+      line_ce_q           <= 1'b0;
+      line_ue_q           <= 1'b0;
     end else begin
-      merge_done_q      <= merge_ret_valid && (merge_ret_beat == BEAT_LAST);
-      merge_done_line_q <= merge_ret_line;
+      merge_done_q        <= merge_last;
+      merge_done_line_q   <= merge_ret_line;
+      merge_done_fixed_q  <= merge_last && line_ce_d;
+      merge_done_uncorr_q <= merge_last && line_ue_d;
+      merge_done_scrub_q  <= merge_last && dec_scrub_s2;
+      if (merge_ret_valid) begin
+        line_ce_q <= line_ce_d;
+        line_ue_q <= line_ue_d;
+      end
     end
   end
 
-  assign dfi_merge_valid = merge_done_q;
-  assign dfi_merge_line  = merge_done_line_q;
+  assign dfi_merge_valid  = merge_done_q;
+  assign dfi_merge_line   = merge_done_line_q;
+  assign dfi_merge_fixed  = merge_done_fixed_q;
+  assign dfi_merge_uncorr = merge_done_uncorr_q;
+  assign dfi_merge_scrub  = merge_done_scrub_q;
 
   // ===========================================================================
   // Error reports
   // ===========================================================================
   // Each report names the higher-numbered word of its kind in the beat.
   wire                       report_rmw;
+  wire                       report_scrub;
   wire [PDM_LINE_ADDR_W-1:0] report_addr;
 
-  assign report_rmw = dec_merge_s2;
+  assign report_rmw = dec_merge_s2 && !dec_scrub_s2;
+  assign report_scrub = dec_scrub_s2;
   assign report_addr = dec_addr_s2;
 
   assign dfi_ce_valid = dec_ce_s2 != {BEAT_WORDS{1'b0}};
@@ -428,6 +475,7 @@ module pdm_dfi_rdret (
       dec_synd_s2[0+:PDM_CHECK_W];
   assign dfi_ce_word = {dec_beat_s2, dec_ce_s2[1]};
   assign dfi_ce_rmw = report_rmw;
+  assign dfi_ce_scrub = report_scrub;
 
   assign dfi_ue_valid = dec_ue_s2 != {BEAT_WORDS{1'b0}};
   assign dfi_ue_count = {1'b0, dec_ue_s2[0]} + {1'b0, dec_ue_s2[1]};
@@ -436,6 +484,7 @@ module pdm_dfi_rdret (
       dec_synd_s2[0+:PDM_CHECK_W];
   assign dfi_ue_word = {dec_beat_s2, dec_ue_s2[1]};
   assign dfi_ue_rmw = report_rmw;
+  assign dfi_ue_scrub = report_scrub;
 
   // ===========================================================================
   // MRR responses

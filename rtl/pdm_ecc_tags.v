@@ -39,6 +39,8 @@ module pdm_ecc_tags (
     input  wire        dfi_ecc_rd_valid,
     input  wire [ 3:0] dfi_ecc_rd_line,
     input  wire        dfi_ecc_rd_unpin,
+    input  wire        dfi_ecc_unpin_valid,
+    input  wire [ 3:0] dfi_ecc_unpin_line,
     input  wire        dfi_ecc_wr_valid,
     input  wire [ 3:0] dfi_ecc_wr_line,
     input  wire [ 2:0] dfi_ecc_wr_sector,
@@ -128,9 +130,11 @@ module pdm_ecc_tags (
   integer                     i;
 
   assign req_tag = {arb_req_rank, arb_req_bank, arb_req_row, arb_req_col[4:3]};
+  // A scrub is looked up like a read-modify-write
   assign req_data_kind = (arb_req_kind == PDM_KIND_READ) || (arb_req_kind == PDM_KIND_WRITE) ||
-      (arb_req_kind == PDM_KIND_RMW);
-  assign req_needs_fill_kind = (arb_req_kind == PDM_KIND_READ) || (arb_req_kind == PDM_KIND_RMW);
+      (arb_req_kind == PDM_KIND_RMW) || (arb_req_kind == PDM_KIND_SCRUB);
+  assign req_needs_fill_kind = (arb_req_kind == PDM_KIND_READ) ||
+      (arb_req_kind == PDM_KIND_RMW) || (arb_req_kind == PDM_KIND_SCRUB);
 
   // Tag compare and hit encode
   always @(*) begin
@@ -221,6 +225,7 @@ module pdm_ecc_tags (
       wire               pin_up;
       wire               pin_down_rd;
       wire               pin_down_wr;
+      wire               pin_down_scrub;
       wire               fill_beat_here;
       wire               sector_write_here;
       wire [SECTORS-1:0] fill_set;
@@ -233,6 +238,7 @@ module pdm_ecc_tags (
       assign pin_up = adm_use && (adm_line == g);
       assign pin_down_rd = dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (dfi_ecc_rd_line == g);
       assign pin_down_wr = dfi_ecc_wr_valid && (dfi_ecc_wr_line == g);
+      assign pin_down_scrub = dfi_ecc_unpin_valid && (dfi_ecc_unpin_line == g);
       assign fill_beat_here = dfi_fill_valid && (dfi_fill_line == g);
       assign sector_write_here = dfi_ecc_wr_valid && (dfi_ecc_wr_line == g);
       assign fill_set = fill_beat_here ? ({6'b0, tags_fill_write} << {dfi_fill_beat, 1'b0}) :
@@ -268,7 +274,8 @@ module pdm_ecc_tags (
           dirty_q[SECTORS*g+:SECTORS] <= dirty_next;
           pin_q[PIN_W*g+:PIN_W]              <= pin_q[PIN_W*g+:PIN_W] +
               (pin_up ? PIN_ONE : {PIN_W{1'b0}}) - (pin_down_rd ? PIN_ONE : {PIN_W{1'b0}}) -
-              (pin_down_wr ? PIN_ONE : {PIN_W{1'b0}});
+              (pin_down_wr ? PIN_ONE : {PIN_W{1'b0}}) -
+              (pin_down_scrub ? PIN_ONE : {PIN_W{1'b0}});
 
           // Tag and line valid
           if (clear_all) begin

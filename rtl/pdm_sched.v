@@ -24,6 +24,7 @@ module pdm_sched (
     output wire         sched_ready_rd,
     output wire         sched_ready_wr,
     output wire         sched_ready_rmw,
+    output wire         sched_ready_scrub,
     output wire         sched_adm_valid,
     output wire [  4:0] sched_adm_entry,
     output wire [  2:0] sched_adm_merge,
@@ -85,6 +86,7 @@ module pdm_sched (
     input  wire [  4:0] dfi_wr_done_entry,
     input  wire         dfi_merge_valid,
     input  wire [  2:0] dfi_merge_line,
+    input  wire         dfi_merge_fixed,
     output wire         sched_idle,
     output wire [  5:0] sched_count
 );
@@ -165,6 +167,9 @@ module pdm_sched (
   wire [              ADDR_W-1:0] sched_fill_addr;
   wire [              ADDR_W-1:0] sched_wb_addr;
   wire [             INDEX_W-1:0] sched_adm_index;
+  wire [             INDEX_W-1:0] sched_scrub_index;
+  wire [             INDEX_W-1:0] sched_line_index;
+  wire                            sched_req_scrub;
   wire [             INDEX_W-1:0] sched_fill_index;
   wire [             INDEX_W-1:0] sched_wb_index;
   wire [         PDM_MERGE_W-1:0] sched_adm_line;
@@ -184,6 +189,8 @@ module pdm_sched (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sched_req_addr = {arb_req_rank, arb_req_bank, arb_req_row, arb_req_col};
+  assign sched_req_scrub = (arb_req_kind == PDM_KIND_SCRUB);
+  assign sched_line_index = sched_req_scrub ? sched_scrub_index : sched_adm_index;
   assign sched_fill_addr = {
     ecc_adm_fill_rank, ecc_adm_fill_bank, ecc_adm_fill_row, ecc_adm_fill_col
   };
@@ -199,7 +206,7 @@ module pdm_sched (
   assign sched_chan_qos = arb_req_valid ? arb_req_qos : {PDM_QOS_W{1'b0}};
 
   assign sched_adm_valid = arb_req_valid;
-  assign sched_adm_entry = sched_adm_index;
+  assign sched_adm_entry = sched_line_index;
   assign sched_adm_merge = sched_adm_line;
   assign sched_adm_ecc = arb_req_valid && sched_adm_use;
   assign sched_adm_fill_entry = sched_fill_index;
@@ -235,6 +242,8 @@ module pdm_sched (
   wire [        ENTRIES-1:0] sched_row_write;
   wire [        ENTRIES-1:0] sched_urgent;
   wire [PDM_MERGE_LINES-1:0] sched_line_free;
+  wire [        ENTRIES-1:0] sched_scrub_end;
+  wire [        ENTRIES-1:0] sched_scrub;
 
   assign sched_beat_last = arb_beat_valid && (arb_beat_index == SCHED_BEAT_LAST);
 
@@ -252,6 +261,7 @@ module pdm_sched (
       wire                   ent_done;
       wire                   ent_fill_done;
       wire                   ent_copy_done;
+      wire                   ent_scrub;
       wire [            1:0] ent_phase;
       reg  [     ADDR_W-1:0] ent_addr_d;
       reg  [ PDM_KIND_W-1:0] ent_kind_d;
@@ -264,14 +274,14 @@ module pdm_sched (
       reg                    ent_copied_d;
       reg                    ent_ecc_d;
 
-      // Host lines take entries below the channel pool, fills and write-backs
-      // the entries of the pool.
+      // Host lines take entries below the channel pool. Fills, write-backs
+      // and scrubs take the entries of the pool.
       if (g < PDM_CHAN_FIRST) begin : g_host
-        assign ent_adm_line = arb_req_valid && (sched_adm_index == g);
+        assign ent_adm_line = arb_req_valid && !sched_req_scrub && (sched_adm_index == g);
         assign ent_adm_fill = 1'b0;
         assign ent_adm_wb   = 1'b0;
       end else begin : g_chan
-        assign ent_adm_line = 1'b0;
+        assign ent_adm_line = arb_req_valid && sched_req_scrub && (sched_scrub_index == g);
         assign ent_adm_fill = sched_adm_fill && (sched_fill_index == g);
         assign ent_adm_wb   = sched_adm_wb && (sched_wb_index == g);
       end
@@ -287,14 +297,20 @@ module pdm_sched (
       assign ent_fill_done = ecc_fill_done_valid && (ecc_fill_done_entry == g) &&
           sched_valid_q[g] && sched_fill_q[g];
       assign ent_copy_done = ecc_copy_done_valid && (ecc_copy_done_entry == g);
+      assign ent_scrub = sched_valid_q[g] &&
+          (sched_kind_q[PDM_KIND_W*g+:PDM_KIND_W] == PDM_KIND_SCRUB);
+
+      // A scrub whose line had no corrected word ends at its merge report
+      assign sched_scrub[g] = ent_scrub;
+      assign sched_scrub_end[g] = ent_scrub && ent_merge && !dfi_merge_fixed;
 
       // Final column command and release. A fill keeps its entry and its
       // blocker bits after its RD until its data is in the cache, so the
       // index cannot be reused while a clear for it is still due.
       assign sched_clear[g] = ent_wr || (ent_rd && !sched_write_q[g] && !sched_fill_q[g]) ||
-          ent_fill_done;
+          ent_fill_done || sched_scrub_end[g];
       assign sched_free[g] = (ent_rd && !sched_write_q[g] && !sched_fill_q[g]) ||
-          (ent_done && sched_valid_q[g]) || ent_fill_done;
+          (ent_done && sched_valid_q[g]) || ent_fill_done || sched_scrub_end[g];
 
       assign sched_open[g] = sched_valid_q[g] && (ent_phase != PH_DONE);
       assign sched_active[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
@@ -391,6 +407,8 @@ module pdm_sched (
           sched_phase_q[2*g+:2] <= PH_DONE;
         end else if (ent_rd && sched_write_q[g]) begin
           sched_phase_q[2*g+:2] <= PH_MERGE;
+        end else if (sched_scrub_end[g]) begin
+          sched_phase_q[2*g+:2] <= PH_DONE;
         end else if (ent_merge) begin
           sched_phase_q[2*g+:2] <= PH_WR;
         end else if (ent_wr) begin
@@ -472,6 +490,11 @@ module pdm_sched (
   wire [         1:0] sched_wr_adm_count;
   wire [         1:0] sched_wr_dec;
 
+  wire                sched_scrub_held;
+
+  // The scrub credit counts a scrub until the cycle of its free
+  assign sched_scrub_held = |(sched_scrub & ~sched_free);
+
   // A host read frees at its RD and a host write at its done, at most one each
   assign sched_host_free_count =
       {1'b0, |(sched_free[HOST_LAST:0] & ~sched_write_q[HOST_LAST:0])} +
@@ -480,7 +503,8 @@ module pdm_sched (
   assign sched_wr_adm_count = {1'b0, arb_req_valid && f_is_write(
       arb_req_kind
   )} + {1'b0, sched_adm_wb};
-  assign sched_wr_dec = {1'b0, sched_acc_wr};
+  // A scrub that ends at its merge report leaves the count without a WR
+  assign sched_wr_dec = {1'b0, sched_acc_wr} + {1'b0, |sched_scrub_end};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,6 +561,7 @@ module pdm_sched (
       .adm_req_valid      (arb_req_valid),
       .adm_req_write      (f_is_write(arb_req_kind)),
       .adm_req_merge      (f_has_merge(arb_req_kind)),
+      .adm_req_scrub      (sched_req_scrub),
       .adm_req_addr       (sched_req_addr),
       .adm_fill_valid     (sched_adm_fill),
       .adm_fill_addr      (sched_fill_addr),
@@ -552,11 +577,14 @@ module pdm_sched (
       .adm_free           (sched_free),
       .adm_host_free_count(sched_host_free_count),
       .adm_line_free      (sched_line_free),
+      .adm_scrub_held     (sched_scrub_held),
       .adm_ready_rd       (sched_ready_rd),
       .adm_ready_wr       (sched_ready_wr),
       .adm_ready_rmw      (sched_ready_rmw),
       .adm_ready_ecc      (sched_ready_ecc),
+      .adm_ready_scrub    (sched_ready_scrub),
       .adm_entry          (sched_adm_index),
+      .adm_scrub_entry    (sched_scrub_index),
       .adm_line           (sched_adm_line),
       .adm_fill_entry     (sched_fill_index),
       .adm_wb_entry       (sched_wb_index),
@@ -582,7 +610,7 @@ module pdm_sched (
       .clk            (clk),
       .rst_n          (rst_n),
       .age_alloc      ({arb_req_valid, sched_adm_fill, sched_adm_wb}),
-      .age_alloc_index({sched_adm_index, sched_fill_index, sched_wb_index}),
+      .age_alloc_index({sched_line_index, sched_fill_index, sched_wb_index}),
       .age_older      (sched_older)
   );
 

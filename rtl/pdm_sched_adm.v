@@ -18,6 +18,7 @@ module pdm_sched_adm #(
     input  wire                       adm_req_valid,
     input  wire                       adm_req_write,
     input  wire                       adm_req_merge,
+    input  wire                       adm_req_scrub,
     input  wire [         ADDR_W-1:0] adm_req_addr,
     input  wire                       adm_fill_valid,
     input  wire [         ADDR_W-1:0] adm_fill_addr,
@@ -33,11 +34,14 @@ module pdm_sched_adm #(
     input  wire [        ENTRIES-1:0] adm_free,
     input  wire [                1:0] adm_host_free_count,
     input  wire [          LINES-1:0] adm_line_free,
+    input  wire                       adm_scrub_held,
     output wire                       adm_ready_rd,
     output wire                       adm_ready_wr,
     output wire                       adm_ready_rmw,
     output reg                        adm_ready_ecc,
+    output wire                       adm_ready_scrub,
     output reg  [        INDEX_W-1:0] adm_entry,
+    output reg  [        INDEX_W-1:0] adm_scrub_entry,
     output reg  [         LINE_W-1:0] adm_line,
     output reg  [        INDEX_W-1:0] adm_fill_entry,
     output reg  [        INDEX_W-1:0] adm_wb_entry,
@@ -49,6 +53,13 @@ module pdm_sched_adm #(
 );
 
   localparam integer CHAN = ENTRIES - CHAN_FIRST;
+
+  // A scrub is a line of the channel pool, every other line a host line
+  wire               adm_req_host;
+  wire [INDEX_W-1:0] adm_line_entry;
+
+  assign adm_req_host   = adm_req_valid && !adm_req_scrub;
+  assign adm_line_entry = adm_req_scrub ? adm_scrub_entry : adm_entry;
 
   // ===========================================================================
   // Address compare, stage A
@@ -117,7 +128,7 @@ module pdm_sched_adm #(
       adm_b_clear_q      <= {ENTRIES{1'b0}};
     end else begin
       adm_b_valid_q      <= adm_req_valid;
-      adm_b_entry_q      <= adm_entry;
+      adm_b_entry_q      <= adm_line_entry;
       adm_b_match_q      <= adm_req_valid ? adm_match_a : {ENTRIES{1'b0}};
       adm_b_fill_valid_q <= adm_fill_valid;
       adm_b_fill_entry_q <= adm_fill_entry;
@@ -155,8 +166,9 @@ module pdm_sched_adm #(
       if (g < CHAN_FIRST) begin : g_host
         assign blocker_load = adm_b_vector;
       end else begin : g_chan
-        assign blocker_load = (adm_b_fill_valid_q && (adm_b_fill_entry_q == g)) ?
-            adm_b_fill_vector : adm_b_wb_vector;
+        assign blocker_load = (adm_b_valid_q && (adm_b_entry_q == g)) ? adm_b_vector :
+            (adm_b_fill_valid_q && (adm_b_fill_entry_q == g)) ? adm_b_fill_vector :
+            adm_b_wb_vector;
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -182,15 +194,18 @@ module pdm_sched_adm #(
   reg     [INDEX_W-1:0] adm_entry_d;
   reg     [INDEX_W-1:0] adm_fill_entry_d;
   reg     [INDEX_W-1:0] adm_wb_entry_d;
+  reg     [INDEX_W-1:0] adm_scrub_entry_d;
+  reg     [ENTRIES-1:0] adm_scrub_taken;
   integer               n;
 
   // Frees of this cycle are left out of the next indices, which keeps the
   // free path off the priority encoders. The fill takes the lowest and the
-  // write-back the highest free channel entry.
+  // write-back the highest free channel entry, and a scrub the lowest one
+  // above the fill's.
   always @(*) begin
     adm_taken = adm_valid;
     if (adm_req_valid) begin
-      adm_taken[adm_entry] = 1'b1;
+      adm_taken[adm_line_entry] = 1'b1;
     end
     if (adm_fill_valid) begin
       adm_taken[adm_fill_entry] = 1'b1;
@@ -214,6 +229,14 @@ module pdm_sched_adm #(
     for (n = CHAN_FIRST; n < ENTRIES; n = n + 1) begin
       if (!adm_taken[n]) begin
         adm_wb_entry_d = n[INDEX_W-1:0];
+      end
+    end
+    adm_scrub_taken = adm_taken;
+    adm_scrub_taken[adm_fill_entry_d] = 1'b1;
+    adm_scrub_entry_d = CHAN_FIRST[INDEX_W-1:0];
+    for (n = ENTRIES - 1; n >= CHAN_FIRST; n = n - 1) begin
+      if (!adm_scrub_taken[n]) begin
+        adm_scrub_entry_d = n[INDEX_W-1:0];
       end
     end
   end
@@ -257,6 +280,7 @@ module pdm_sched_adm #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_entry       <= {INDEX_W{1'b0}};
+      adm_scrub_entry <= CHAN_FIRST[INDEX_W-1:0];
       adm_fill_entry  <= CHAN_FIRST[INDEX_W-1:0];
       adm_wb_entry    <= CHAN_FIRST[INDEX_W-1:0];
       adm_line        <= {LINE_W{1'b0}};
@@ -264,6 +288,7 @@ module pdm_sched_adm #(
       adm_line_busy_q <= {LINES{1'b0}};
     end else begin
       adm_entry       <= adm_entry_d;
+      adm_scrub_entry <= adm_scrub_entry_d;
       adm_fill_entry  <= adm_fill_entry_d;
       adm_wb_entry    <= adm_wb_entry_d;
       adm_line        <= adm_line_d;
@@ -287,6 +312,9 @@ module pdm_sched_adm #(
   localparam [INDEX_W:0] ADM_ENTRY_TWO = 6'd2;
   localparam [LINE_W:0] ADM_LINE_ONE = 4'd1;
   localparam [LINE_W:0] ADM_LINE_TWO = 4'd2;
+  // A scrub with its fill and write-back, and its own and the write-back's line
+  localparam [INDEX_W:0] ADM_ENTRY_SCRUB = 6'd3;
+  localparam [LINE_W:0] ADM_LINE_SCRUB = 4'd2;
 
   reg     [  INDEX_W:0] adm_host_used_q;
   reg     [  INDEX_W:0] adm_chan_used_q;
@@ -314,11 +342,15 @@ module pdm_sched_adm #(
   reg                   adm_credit_rd_q;
   reg                   adm_credit_wr_q;
   reg                   adm_credit_rmw_q;
+  reg                   adm_credit_scrub_q;
+  wire                  adm_pool_scrub_ok;
+  wire    [  INDEX_W:0] adm_chan_scrub_limit;
+  wire    [   LINE_W:0] adm_merge_scrub_limit;
   wire                  adm_room_ok;
   integer               m;
   integer               l;
 
-  assign adm_host_used_d = adm_host_used_q + {{INDEX_W{1'b0}}, adm_req_valid} -
+  assign adm_host_used_d = adm_host_used_q + {{INDEX_W{1'b0}}, adm_req_host} -
       {{(INDEX_W - 1) {1'b0}}, adm_host_free_count};
 
   assign adm_held_d = adm_taken & ~adm_free;
@@ -338,10 +370,11 @@ module pdm_sched_adm #(
   end
 
   // A line granted while the credit was last shown high may still arrive in
-  // the next cycle, so it is counted as if it had been admitted.
+  // the next cycle, so it is counted as if it had been admitted. A scrub
+  // takes no host entry.
   assign adm_used_ahead = adm_host_used_d +
       {{INDEX_W{1'b0}}, adm_ready_rd || adm_ready_wr || adm_ready_rmw};
-  assign adm_line_ahead = adm_line_count + {{LINE_W{1'b0}}, adm_ready_rmw};
+  assign adm_line_ahead = adm_line_count + {{LINE_W{1'b0}}, adm_ready_rmw || adm_ready_scrub};
   assign adm_entry_ok = (adm_used_ahead < ADM_HOST);
   assign adm_line_ok = (adm_line_ahead < ADM_LINES);
 
@@ -351,14 +384,17 @@ module pdm_sched_adm #(
   // merge line. The line that may still arrive is known only by the credits
   // shown in this cycle, and the limits are taken from those registers so the
   // compares follow the counts directly.
-  assign adm_entry_ahead = (adm_ready_rd || adm_ready_rmw) ? ADM_ENTRY_TWO :
+  assign adm_entry_ahead = adm_ready_scrub ? ADM_ENTRY_SCRUB :
+      (adm_ready_rd || adm_ready_rmw) ? ADM_ENTRY_TWO :
       adm_ready_wr ? ADM_ENTRY_ONE : {(INDEX_W + 1) {1'b0}};
-  assign adm_merge_ahead = adm_ready_rmw ? ADM_LINE_TWO :
+  assign adm_merge_ahead = (adm_ready_rmw || adm_ready_scrub) ? ADM_LINE_TWO :
       (adm_ready_rd || adm_ready_wr) ? ADM_LINE_ONE : {(LINE_W + 1) {1'b0}};
   assign adm_chan_one_limit = ADM_CHAN - ADM_ENTRY_ONE - adm_entry_ahead;
   assign adm_chan_two_limit = ADM_CHAN - ADM_ENTRY_TWO - adm_entry_ahead;
   assign adm_merge_one_limit = ADM_LINES - ADM_LINE_ONE - adm_merge_ahead;
   assign adm_merge_two_limit = ADM_LINES - ADM_LINE_TWO - adm_merge_ahead;
+  assign adm_chan_scrub_limit = ADM_CHAN - ADM_ENTRY_SCRUB - adm_entry_ahead;
+  assign adm_merge_scrub_limit = ADM_LINES - ADM_LINE_SCRUB - adm_merge_ahead;
 
   assign adm_pool_rd_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
       (adm_line_count <= adm_merge_one_limit);
@@ -366,6 +402,8 @@ module pdm_sched_adm #(
       (adm_line_count <= adm_merge_one_limit);
   assign adm_pool_rmw_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
       (adm_line_count <= adm_merge_two_limit);
+  assign adm_pool_scrub_ok = (adm_chan_used_d <= adm_chan_scrub_limit) &&
+      (adm_line_count <= adm_merge_scrub_limit);
   assign adm_ecc_rd_ok = !adm_ecc_on || adm_pool_rd_ok;
   assign adm_ecc_wr_ok = !adm_ecc_on || adm_pool_wr_ok;
   assign adm_ecc_rmw_ok = !adm_ecc_on || adm_pool_rmw_ok;
@@ -381,14 +419,19 @@ module pdm_sched_adm #(
       adm_credit_rd_q <= 1'b0;
       adm_credit_wr_q <= 1'b0;
       adm_credit_rmw_q <= 1'b0;
+      adm_credit_scrub_q <= 1'b0;
       adm_ready_ecc <= 1'b0;
     end else begin
       adm_host_used_q <= adm_host_used_d;
       adm_chan_used_q <= adm_chan_used_d;
-      adm_credit_rd_q  <= adm_entry_ok && adm_ecc_rd_ok;
-      adm_credit_wr_q  <= adm_entry_ok && adm_ecc_wr_ok;
+      adm_credit_rd_q <= adm_entry_ok && adm_ecc_rd_ok;
+      adm_credit_wr_q <= adm_entry_ok && adm_ecc_wr_ok;
       adm_credit_rmw_q <= adm_entry_ok && adm_line_ok && adm_ecc_rmw_ok;
-      adm_ready_ecc    <= adm_ecc_on && adm_pool_ok;
+      adm_ready_ecc <= adm_ecc_on && adm_pool_ok;
+      // One scrub at a time. A scrub granted in this cycle arrives only in the
+      // next, so a credit shown now keeps the next one low.
+      adm_credit_scrub_q <= adm_ecc_on && adm_pool_scrub_ok && !adm_scrub_held &&
+          !(adm_req_valid && adm_req_scrub) && !adm_ready_scrub;
     end
   end
 
@@ -401,5 +444,6 @@ module pdm_sched_adm #(
   assign adm_ready_rd = adm_credit_rd_q && adm_room_ok;
   assign adm_ready_wr = adm_credit_wr_q && adm_room_ok;
   assign adm_ready_rmw = adm_credit_rmw_q && adm_room_ok;
+  assign adm_ready_scrub = adm_credit_scrub_q && adm_room_ok;
 
 endmodule
