@@ -87,18 +87,24 @@ module pdm_dfi_merge (
   // Poisoned words
   // ===========================================================================
   // A copy clears the bits, so the WR of a write-back never reports poison.
+  // A copy and a returned beat can reach two different lines in one cycle.
   reg [SLOTS*BEAT_SECTORS-1:0] merge_poison_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_poison_q <= {(SLOTS * BEAT_SECTORS) {1'b0}};
-    end else if (ecc_copy_valid) begin
-      merge_poison_q[{ecc_copy_merge, ecc_copy_beat}*BEAT_SECTORS+:BEAT_SECTORS] <= 2'b00;
-    end else if (merge_ret_valid) begin
-      merge_poison_q[{merge_ret_line, merge_ret_beat}*BEAT_SECTORS+:BEAT_SECTORS] <=
-          merge_ret_poison;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_poison
+      localparam [SLOT_W-1:0] SLOT_INDEX = slot;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          merge_poison_q[slot*BEAT_SECTORS+:BEAT_SECTORS] <= 2'b00;
+        end else if (ecc_copy_valid && ({ecc_copy_merge, ecc_copy_beat} == SLOT_INDEX)) begin
+          merge_poison_q[slot*BEAT_SECTORS+:BEAT_SECTORS] <= 2'b00;
+        end else if (merge_ret_valid && ({merge_ret_line, merge_ret_beat} == SLOT_INDEX)) begin
+          merge_poison_q[slot*BEAT_SECTORS+:BEAT_SECTORS] <= merge_ret_poison;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ===========================================================================
   // WR read

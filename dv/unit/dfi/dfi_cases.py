@@ -14,7 +14,7 @@ import dfi_model as ecc
 CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB = 1, 2, 3, 4, 5, 6
 CMD_MRW, CMD_MRR, CMD_ZQSTART = 8, 9, 10
 CMD_CBTENTER, CMD_CBTEXIT = 12, 13
-KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB = 0, 1, 2, 3, 4
+KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB, KIND_SCRUB = 0, 1, 2, 3, 4, 5
 HOST_ENTRIES = 24
 CHAN_FIRST = 24
 MERGE_LINES = 8
@@ -47,6 +47,9 @@ OUTPUTS = [
     "dfi_fill_data", "dfi_ce_valid", "dfi_ce_count", "dfi_ce_addr", "dfi_ce_synd",
     "dfi_ce_word", "dfi_ce_rmw", "dfi_ue_valid", "dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd",
     "dfi_ue_word", "dfi_ue_rmw", "dfi_merge_valid", "dfi_merge_line", "phy_wr_valid",
+    "dfi_ce_scrub", "dfi_ue_scrub", "dfi_merge_fixed", "dfi_poison_valid", "dfi_poison_count",
+    "dfi_scrub_done_valid", "dfi_scrub_done_fixed", "dfi_scrub_done_uncorr",
+    "dfi_ecc_unpin_valid", "dfi_ecc_unpin_line",
     "phy_wr_data", "dfi_ref_accept", "dfi_sched_accept", "phy_cmd_valid", "phy_cmd",
     "phy_cmd_rank", "phy_cmd_bank", "phy_cmd_row", "phy_cmd_col", "phy_cmd_mrf", "phy_cmd_mrv",
     "dfi_mrr_valid", "dfi_mrr_value", "dfi_data_busy", "phy_ca_delay0", "phy_ca_delay1",
@@ -61,10 +64,13 @@ STREAMS = {
     "fill": ("dfi_fill_valid", ["dfi_fill_line", "dfi_fill_beat", "dfi_fill_entry",
                                 "dfi_fill_data"]),
     "ce": ("dfi_ce_valid", ["dfi_ce_count", "dfi_ce_addr", "dfi_ce_synd", "dfi_ce_word",
-                            "dfi_ce_rmw"]),
+                            "dfi_ce_rmw", "dfi_ce_scrub"]),
     "ue": ("dfi_ue_valid", ["dfi_ue_count", "dfi_ue_addr", "dfi_ue_synd", "dfi_ue_word",
-                            "dfi_ue_rmw"]),
-    "merge": ("dfi_merge_valid", ["dfi_merge_line"]),
+                            "dfi_ue_rmw", "dfi_ue_scrub"]),
+    "merge": ("dfi_merge_valid", ["dfi_merge_line", "dfi_merge_fixed"]),
+    "poison": ("dfi_poison_valid", ["dfi_poison_count"]),
+    "scrub_done": ("dfi_scrub_done_valid", ["dfi_scrub_done_fixed", "dfi_scrub_done_uncorr"]),
+    "unpin": ("dfi_ecc_unpin_valid", ["dfi_ecc_unpin_line"]),
     "mrr": ("dfi_mrr_valid", ["dfi_mrr_value"]),
 }
 
@@ -148,6 +154,7 @@ class Scenario:
         self.host_entry = 0
         self.chan_entry = 0
         self.merge_next = 0
+        self.scrub_free = 0
         self.cmd_used = set()
         self.flights = []
         self.mrr_used = set()
@@ -229,7 +236,7 @@ class Scenario:
         return cycle
 
     # Decoded beats ---------------------------------------------------------------
-    def _reports(self, first, kinds, syndromes, address, rmw):
+    def _reports(self, first, kinds, syndromes, address, rmw, scrub=0):
         rank, bank, row, col = address
         addr = (rank << 24) | (bank << 21) | (row << 5) | col
         for beat in range(4):
@@ -239,7 +246,7 @@ class Scenario:
                     word = hits[-1]
                     self.expect[name].append(
                         (first + beat + DECODE_DELAY, len(hits), addr, syndromes[word], word,
-                         rmw))
+                         rmw, scrub))
 
     # Operations ----------------------------------------------------------------
     def read(self, errors, ecc_flag=None):
@@ -318,7 +325,7 @@ class Scenario:
             old = read_data
             kinds = ["ok"] * 8
             done = first + 3 + PLAIN_DELAY + 1
-        self.expect["merge"].append((done, merge))
+        self.expect["merge"].append((done, merge, int("ce" in kinds)))
         self.flights.append((rd, done))
         mask = byte_mask(strb)
         merged = (new & mask) | (old & ~mask & ((1 << 512) - 1))
@@ -331,8 +338,70 @@ class Scenario:
                     check ^= ecc.POISON
                 final |= check << (8 * w)
             self.expect["ecc_wr"].append((cycle + 1, eline, address[3] & 7, final))
+            poisoned = [kinds[w] == "ue" and ((strb >> (8 * w)) & 0xFF) != 0xFF
+                        for w in range(8)]
+            self._poison(cycle, poisoned)
         self.entry_free[entry] = cycle + 8
         self.merge_free[merge] = cycle + 8
+
+    def _poison(self, wr_cycle, poisoned):
+        # A poisoned word is reported with the PHY beat that carries it
+        for beat in range(4):
+            count = poisoned[2 * beat] + poisoned[2 * beat + 1]
+            if count:
+                self.expect["poison"].append((wr_cycle + 1 + WRITE_LATENCY + beat, count))
+
+    def scrub(self, errors, stale=True):
+        """A scrub: RD into a merge line as an RMW with no byte strobed, then
+        a WR of the corrected line only when some word was corrected. With
+        stale, the entry first gets admission beats of an earlier line, whose
+        strobes and check bytes the scrub must ignore. The scheduler holds one
+        scrub at a time, so the RD waits for the end of the previous one."""
+        entry, start = self._entry(False, max(self.adm_next, self.scrub_free))
+        merge, start = self._merge(start)
+        address = self._address()
+        eline = self.rng.getrandbits(4)
+        adm = start
+        self.adm_next = adm + 4
+        if stale:
+            self._admit(adm, entry, 1, merge, self.rng.getrandbits(512),
+                        self.rng.getrandbits(64))
+        _, read_data, checks = errors.stored_line()
+        rd = self._rd_slot(adm + 5)
+        self._command(rd, CMD_RD, KIND_SCRUB, entry, 1, eline, merge, address)
+        self._set(rd + 1, ecc_rd_bytes=checks)
+        self.expect["ecc_rd"].append((rd, eline, address[3] & 7, 0))
+        first = self._phy_read(rd, read_data)
+        words, kinds, syndromes = decode_line(read_data, checks)
+        fixed = int("ce" in kinds)
+        uncorr = int("ue" in kinds)
+        self._reports(first, kinds, syndromes, address, 0, 1)
+        done = first + 3 + DECODE_DELAY + 1
+        self.expect["merge"].append((done, merge, fixed))
+        self.flights.append((rd, done))
+        if not fixed:
+            self.expect["unpin"].append((done + 1, eline))
+            self.expect["scrub_done"].append((done + 1, 0, uncorr))
+            self.scrub_free = done + 1
+            self.entry_free[entry] = done + 8
+            self.merge_free[merge] = done + 8
+            return fixed, uncorr
+        corrected = ecc.line_of(words)
+        cycle = self._wr(done + 1, KIND_SCRUB, entry, 1, eline, merge, address, corrected)
+        final = 0
+        for w, word in enumerate(words):
+            check = ecc.encode(word)
+            if kinds[w] == "ue":
+                check ^= ecc.POISON
+            final |= check << (8 * w)
+        self.expect["ecc_wr"].append((cycle + 1, eline, address[3] & 7, final))
+        self._poison(cycle, [kind == "ue" for kind in kinds])
+        # Freed when its last beat leaves the RAM, WL + 3 cycles after the accept
+        self.expect["scrub_done"].append((cycle + WRITE_LATENCY + 4, 1, uncorr))
+        self.scrub_free = cycle + WRITE_LATENCY + 4
+        self.entry_free[entry] = cycle + 8
+        self.merge_free[merge] = cycle + 8
+        return fixed, uncorr
 
     def fill(self):
         entry, start = self._entry(False, self.rd_next)
@@ -384,7 +453,7 @@ class Scenario:
             self._command(rd, CMD_RD, KIND_WB, entry, self.rng.getrandbits(1), 0, merge, address)
             first = self._phy_read(rd, dram)
             done = first + 3 + DECODE_DELAY + 1
-            self.expect["merge"].append((done, merge))
+            self.expect["merge"].append((done, merge, 0))
             self.flights.append((rd, done))
             line = 0
             for sector in range(8):
@@ -519,6 +588,72 @@ async def dfi_rmw_covered_errors(dut):
             strb ^= 1
         scenario.rmw(errors, strb=strb)
     await run(dut, scenario, ("ecc_wr", "merge", "ue", "wr"))
+
+
+@cocotb.test()
+async def dfi_scrub_lines(dut):
+    # Lines with corrected, uncorrectable and clean words, each scrub on an
+    # entry holding the strobes and check bytes of an earlier line
+    rng = random.Random(31)
+    errors = ErrorSource(rng, ["none", "none", "none", "one", "two", "poison"])
+    single = ErrorSource(rng, ["none", "none", "none", "one"])
+    clean = ErrorSource(rng, ["none"])
+    scenario = Scenario(rng)
+    outcomes = set()
+    for _ in range(48):
+        outcomes.add(scenario.scrub(rng.choice([clean, single, errors, errors])))
+    assert outcomes == {(0, 0), (0, 1), (1, 0), (1, 1)}, f"outcomes planned {outcomes}"
+    await run(dut, scenario, ("ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr", "poison",
+                              "scrub_done", "unpin"))
+
+
+@cocotb.test()
+async def dfi_scrub_clean(dut):
+    # No error anywhere, so no scrub writes and every one gives back its pin
+    rng = random.Random(32)
+    errors = ErrorSource(rng, ["none"])
+    scenario = Scenario(rng)
+    for _ in range(16):
+        assert scenario.scrub(errors) == (0, 0)
+    assert not scenario.wr_bursts
+    await run(dut, scenario, ("ecc_rd", "merge", "scrub_done", "unpin"))
+
+
+@cocotb.test()
+async def dfi_scrub_uncorrectable_only(dut):
+    # Only uncorrectable words, which a scrub reports and leaves unwritten
+    rng = random.Random(33)
+    errors = ErrorSource(rng, ["none", "two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(16):
+        fixed, uncorr = scenario.scrub(errors)
+        assert not fixed
+    assert not scenario.wr_bursts and not scenario.expect["poison"]
+    await run(dut, scenario, ("ecc_rd", "merge", "ue", "scrub_done", "unpin"))
+
+
+@cocotb.test()
+async def dfi_scrub_mixed_traffic(dut):
+    # Scrubs between reads, writes, RMWs, fills and write-backs
+    rng = random.Random(34)
+    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(80):
+        choice = rng.choice(["read", "write", "rmw", "fill", "wb", "scrub", "scrub"])
+        if choice == "read":
+            scenario.read(errors)
+        elif choice == "write":
+            scenario.write()
+        elif choice == "rmw":
+            scenario.rmw(errors)
+        elif choice == "fill":
+            scenario.fill()
+        elif choice == "wb":
+            scenario.writeback(rng.random() < 0.5)
+        else:
+            scenario.scrub(errors)
+    await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr", "poison",
+                              "scrub_done", "unpin"))
 
 
 @cocotb.test()
