@@ -11,6 +11,7 @@ module pdm_sched_checker (
     input logic          sched_ready_rd,
     input logic          sched_ready_wr,
     input logic          sched_ready_rmw,
+    input logic          sched_ready_scrub,
     input logic [   4:0] sched_adm_entry,
     input logic [   2:0] sched_adm_merge,
     input logic          adm_fill,
@@ -53,6 +54,9 @@ module pdm_sched_checker (
     input logic          dfi_sched_accept,
     input logic          dfi_wr_done_valid,
     input logic [   4:0] dfi_wr_done_entry,
+    input logic          dfi_merge_valid,
+    input logic [   2:0] dfi_merge_line,
+    input logic          dfi_merge_fixed,
     input logic [  15:0] tim_bank_open,
     input logic [ 255:0] tim_bank_row,
     input logic [  15:0] ref_block
@@ -70,6 +74,8 @@ module pdm_sched_checker (
   localparam logic [2:0] KIND_RMW = 3'd2;
   localparam logic [2:0] KIND_ECC_FILL = 3'd3;
   localparam logic [2:0] KIND_ECC_WB = 3'd4;
+  localparam logic [2:0] KIND_SCRUB = 3'd5;
+  localparam logic [1:0] PH_MERGE = 2'd1;
   localparam int HOST = 24;
   localparam int CHAN_FIRST = 24;
 
@@ -131,8 +137,9 @@ module pdm_sched_checker (
         if (blocker[32*e+j] && !(valid[j] && (phase[2*j+:2] != PH_DONE || fill[j]))) begin
           stale_blocker = 1'b1;
         end
-        if (j > e && valid[e] && valid[j] && kind[3*e+:3] inside {KIND_RMW, KIND_ECC_WB} &&
-            kind[3*j+:3] inside {KIND_RMW, KIND_ECC_WB} && merge[3*e+:3] == merge[3*j+:3]) begin
+        if (j > e && valid[e] && valid[j] && kind[3*e+:3] inside {KIND_RMW, KIND_ECC_WB, KIND_SCRUB} &&
+            kind[3*j+:3] inside {KIND_RMW, KIND_ECC_WB, KIND_SCRUB} &&
+            merge[3*e+:3] == merge[3*j+:3]) begin
           line_shared = 1'b1;
         end
       end
@@ -218,9 +225,64 @@ module pdm_sched_checker (
     end
   end
 
+  // Scrub entries
+  logic [31:0] scrub_valid;
+  logic [31:0] scrub_merge;
+  logic [31:0] scrub_fixed_q;
+  logic        scrub_adm;
+  logic        scrub_clean_kept;
+  int unsigned scrub_live;
+
+  assign scrub_adm = arb_req_valid && arb_req_kind == KIND_SCRUB;
+
+  always_comb begin
+    scrub_clean_kept = 1'b0;
+    for (int e = 0; e < 32; e++) begin
+      scrub_valid[e] = valid[e] && kind[3*e+:3] == KIND_SCRUB;
+      scrub_merge[e] = scrub_valid[e] && dfi_merge_valid && phase[2*e+:2] == PH_MERGE &&
+          merge[3*e+:3] == dfi_merge_line;
+      if (scrub_merge[e] && !dfi_merge_fixed && !free[e]) scrub_clean_kept = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_fixed_q <= '0;
+      scrub_live    <= 0;
+    end else begin
+      for (int e = 0; e < 32; e++) begin
+        if (scrub_adm && int'(sched_adm_entry) == e) scrub_fixed_q[e] <= 1'b0;
+        else if (scrub_merge[e]) scrub_fixed_q[e] <= dfi_merge_fixed;
+      end
+      scrub_live <= scrub_live + (scrub_adm ? 1 : 0) - $countones(free & scrub_valid);
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  a_scrub_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(scrub_valid) <= 1);
+
+  a_scrub_admit_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_adm |-> scrub_valid == '0 && ecc_on);
+
+  a_scrub_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_live <= 1 && $countones(scrub_valid) == scrub_live &&
+      $countones(free & scrub_valid) <= scrub_live);
+
+  a_scrub_clean_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_clean_kept);
+
+  a_scrub_wr_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_cmd && sched_cmd == WR && scrub_valid[ce] |-> scrub_fixed_q[ce]);
+
+  a_scrub_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_ready_scrub |-> ecc_on && ecc_room && scrub_valid == '0);
 
   a_blocker_live :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_blocker);
@@ -252,14 +314,16 @@ module pdm_sched_checker (
 
   a_admit_pools :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!arb_req_valid || int'(sched_adm_entry) < CHAN_FIRST) &&
+      (!arb_req_valid || ((int'(sched_adm_entry) < CHAN_FIRST) == !scrub_adm)) &&
+      (!(scrub_adm && adm_fill) || sched_adm_entry != sched_adm_fill_entry) &&
+      (!(scrub_adm && adm_wb) || sched_adm_entry != sched_adm_wb_entry) &&
       (!adm_fill || (!valid[sched_adm_fill_entry] && int'(sched_adm_fill_entry) >= CHAN_FIRST)) &&
       (!adm_wb || (!valid[sched_adm_wb_entry] && int'(sched_adm_wb_entry) >= CHAN_FIRST)) &&
       (!(adm_fill && adm_wb) || sched_adm_fill_entry != sched_adm_wb_entry));
 
   a_admit_merge_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_req_valid && arb_req_kind == KIND_RMW && adm_wb |->
+      arb_req_valid && arb_req_kind inside {KIND_RMW, KIND_SCRUB} && adm_wb |->
       sched_adm_merge != sched_adm_wb_merge);
 
   a_admit_age_order :
@@ -286,7 +350,8 @@ module pdm_sched_checker (
 
   a_ecc_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ecc_on && !ecc_room |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
+      ecc_on && !ecc_room |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw &&
+      !sched_ready_scrub);
 
   // Environment: completions name entries that wait for them
   a_fill_done_entry :
@@ -312,6 +377,8 @@ module pdm_sched_checker (
       sched_ready_wr
   )) || (arb_req_kind == KIND_RMW && $past(
       sched_ready_rmw
+  )) || (arb_req_kind == KIND_SCRUB && $past(
+      sched_ready_scrub
   )));
 
   a_cmd_unblocked :
@@ -388,6 +455,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .sched_ready_rd      (sched_ready_rd),
     .sched_ready_wr      (sched_ready_wr),
     .sched_ready_rmw     (sched_ready_rmw),
+    .sched_ready_scrub   (sched_ready_scrub),
     .sched_adm_entry     (sched_adm_entry),
     .sched_adm_merge     (sched_adm_merge),
     .adm_fill            (sched_adm_fill),
@@ -430,6 +498,9 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .dfi_sched_accept    (dfi_sched_accept),
     .dfi_wr_done_valid   (dfi_wr_done_valid),
     .dfi_wr_done_entry   (dfi_wr_done_entry),
+    .dfi_merge_valid     (dfi_merge_valid),
+    .dfi_merge_line      (dfi_merge_line),
+    .dfi_merge_fixed     (dfi_merge_fixed),
     .tim_bank_open       (tim_bank_open),
     .tim_bank_row        (tim_bank_row),
     .ref_block           (ref_block)

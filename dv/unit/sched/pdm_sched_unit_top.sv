@@ -18,9 +18,9 @@ module pdm_sched_unit_top (
     input  logic [ 38:0] tb_req,
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
-    input  logic [  9:0] tb_ret,
+    input  logic [ 10:0] tb_ret,
     input  logic [ 94:0] tb_ecc,
-    output logic [ 81:0] tb_obs,
+    output logic [ 82:0] tb_obs,
     output logic [ 57:0] tb_tim_obs,
     output logic [ 22:0] tb_ecc_obs
 );
@@ -54,8 +54,10 @@ module pdm_sched_unit_top (
   logic [4:0] dfi_wr_done_entry;
   logic       dfi_merge_valid;
   logic [2:0] dfi_merge_line;
+  logic       dfi_merge_fixed;
 
-  assign {dfi_wr_done_valid, dfi_wr_done_entry, dfi_merge_valid, dfi_merge_line} = tb_ret;
+  assign {dfi_merge_fixed, dfi_wr_done_valid, dfi_wr_done_entry, dfi_merge_valid,
+          dfi_merge_line} = tb_ret;
 
   // ECC unit side
   logic        ecc_on;
@@ -101,6 +103,7 @@ module pdm_sched_unit_top (
   logic         sched_ready_rd;
   logic         sched_ready_wr;
   logic         sched_ready_rmw;
+  logic         sched_ready_scrub;
   logic         sched_adm_valid;
   logic [  4:0] sched_adm_entry;
   logic [ 15:0] tim_act_ready;
@@ -176,6 +179,7 @@ module pdm_sched_unit_top (
       .sched_ready_rd      (sched_ready_rd),
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
+      .sched_ready_scrub   (sched_ready_scrub),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
       .sched_adm_merge     (sched_adm_merge),
@@ -237,6 +241,7 @@ module pdm_sched_unit_top (
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),
       .dfi_merge_line      (dfi_merge_line),
+      .dfi_merge_fixed     (dfi_merge_fixed),
       .sched_idle          (sched_idle),
       .sched_count         (sched_count)
   );
@@ -291,6 +296,7 @@ module pdm_sched_unit_top (
 
   // Observation buses, one read per cycle each
   assign tb_obs = {
+    sched_ready_scrub,
     sched_count,
     sched_idle,
     sched_adm_entry,

@@ -3,7 +3,7 @@
 # =============================================================================
 
 from sched_env import (
-    CHAN_FIRST, ECC_FILL, ECC_WB, ENTRIES, HOST_ENTRIES, MERGE_LINES, SchedEnv, field,
+    CHAN_FIRST, ECC_FILL, ECC_WB, ENTRIES, HOST_ENTRIES, MERGE_LINES, SCRUB, SchedEnv, field,
 )
 from sched_model import ACT, CMD_NAME, PRE, RD, READ, RMW, WR, WRITE
 
@@ -96,6 +96,9 @@ class EccEnv(SchedEnv):
         self.chan_col_in_hold = 0
         self.driven_fill_done = None
         self.driven_copy_done = None
+        self.scrub_adm_cycle = None
+        self.scrub_credits = 0
+        self.scrub_ahead = 0
 
     # -------------------------------------------------------------------------
     # Stimulus
@@ -257,22 +260,29 @@ class EccEnv(SchedEnv):
         if line is not None:
             if adm_ecc != (line.ecc & self.ecc_on):
                 self.error(f"sched_adm_ecc {adm_ecc} for a line with ECC use {line.ecc}")
-            if line.kind == RMW:
+            if line.kind in (RMW, SCRUB):
                 line.adm_merge = adm_merge
                 if adm_merge in self.merge_held.values():
                     self.error(f"RMW takes merge line {adm_merge} already held")
                 self.merge_held[adm_entry] = adm_merge
             taken.append(adm_entry)
             self.blocker_checks.append((cyc + 2, line, adm_entry, fill_new, wait_on))
+            if line.kind == SCRUB:
+                self.scrub_adm_cycle = cyc
         if len(set(taken)) != len(taken):
             self.error(f"admissions of one cycle share an entry: {taken}")
         self.last_adm = (taken, held_before)
         chan = sum(1 for e in self.entries if e >= CHAN_FIRST)
+        if line is not None and line.kind == SCRUB:
+            chan += 1
         self.chan_peak = max(self.chan_peak, chan)
         if chan > CHAN_ENTRIES:
             self.error(f"{chan} channel entries held")
         if len(self.merge_held) > MERGE_LINES:
             self.error(f"{len(self.merge_held)} merge lines held")
+        scrubs = [e for e, w in self.entries.items() if getattr(w, "kind", None) == SCRUB]
+        if line is not None and line.kind == SCRUB and scrubs:
+            self.error(f"scrub admitted to entry {adm_entry} while scrub entry {scrubs} is held")
 
     def _admit_chan(self, cyc, work, entry, held_before):
         if entry < CHAN_FIRST:
@@ -312,19 +322,31 @@ class EccEnv(SchedEnv):
 
     def _ecc_end(self, cyc, ready_rd, ready_wr, ready_rmw):
         ready_ecc = field(self.ecc_obs, 13, 1)
+        ready_scrub = self.ready_scrub_now
+        scrub_held = any(getattr(w, "kind", None) == SCRUB for w in self.entries.values())
         if self.prev_pool is not None:
             # The pool is judged from the cycle before, the room flag in the
             # same cycle as the ready it gates.
-            on, _, chan, lines, shown = self.prev_pool
+            on, _, chan, lines, shown, held_before = self.prev_pool
             room = self.room_now
             pool_ok = chan + POOL_NEED <= CHAN_ENTRIES and lines + POOL_NEED <= MERGE_LINES
-            # The line that may still arrive needs what its credit allowed
-            was_rd, was_wr, was_rmw = shown
-            ahead = 2 if (was_rd or was_rmw) else 1 if was_wr else 0
-            ahead_lines = 2 if was_rmw else 1 if (was_rd or was_wr) else 0
-            need = {"ready_rd": (2, 1), "ready_wr": (1, 1), "ready_rmw": (2, 2)}
+            # The line that may still arrive needs what its credit allowed. A
+            # scrub needs itself, a fill and a write-back, and two merge lines.
+            was_rd, was_wr, was_rmw, was_scrub = shown
+            ahead = 3 if was_scrub else 2 if (was_rd or was_rmw) else 1 if was_wr else 0
+            ahead_lines = 2 if (was_rmw or was_scrub) else 1 if (was_rd or was_wr) else 0
+            self.scrub_ahead += bool(was_scrub and (ready_rd or ready_wr or ready_rmw))
+            need = {"ready_rd": (2, 1), "ready_wr": (1, 1), "ready_rmw": (2, 2),
+                    "ready_scrub": (3, 2)}
+            if ready_scrub:
+                self.scrub_credits += 1
+                if not on:
+                    self.error("sched_ready_scrub with ECC off")
+                if held_before or was_scrub:
+                    self.error(f"sched_ready_scrub with a scrub held ({held_before}) or still "
+                               f"to arrive ({was_scrub})")
             for name, ready in (("ready_rd", ready_rd), ("ready_wr", ready_wr),
-                                ("ready_rmw", ready_rmw)):
+                                ("ready_rmw", ready_rmw), ("ready_scrub", ready_scrub)):
                 entries, merges = need[name]
                 fits = (chan + ahead + entries <= CHAN_ENTRIES and
                         lines + ahead_lines + merges <= MERGE_LINES)
@@ -339,7 +361,7 @@ class EccEnv(SchedEnv):
                 self.write_only_credit += bool(ready_wr)
         chan = sum(1 for e in self.entries if e >= CHAN_FIRST)
         self.prev_pool = (self.ecc_on, self.room_now, chan, len(self.merge_held),
-                          (ready_rd, ready_wr, ready_rmw))
+                          (ready_rd, ready_wr, ready_rmw, ready_scrub), scrub_held)
 
     def _sched_accept(self, cyc, cmd, rank, bank, row, entry, merge):
         bid = rank * 8 + bank
@@ -367,8 +389,8 @@ class EccEnv(SchedEnv):
             for blocker in (line.fill, line.wait_on):
                 if blocker is not None and (blocker.done_cyc is None or blocker.done_cyc >= cyc):
                     self.error(f"{name} entry {entry} before fill {blocker.entry} is done")
-            if cmd == RD and line.kind == RMW and merge != line.adm_merge:
-                self.error(f"RMW entry {entry} reads into merge {merge}, admitted with {line.adm_merge}")
+            if cmd == RD and line.kind in (RMW, SCRUB) and merge != line.adm_merge:
+                self.error(f"entry {entry} reads into merge {merge}, admitted with {line.adm_merge}")
         super()._sched_accept(cyc, cmd, rank, bank, row, entry, merge)
 
     def _chan_accept(self, cyc, cmd, rank, bank, row, work, merge, cmd_ecc, cmd_eline):

@@ -16,6 +16,7 @@ from sched_model import (
 
 ECC_FILL = 3
 ECC_WB = 4
+SCRUB = 5
 RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13)
 ENTRIES = 32
 HOST_ENTRIES = 24
@@ -30,7 +31,7 @@ class TestFailure(Exception):
 class Line:
     __slots__ = ("seq", "kind", "rank", "bank", "row", "col", "qos", "entry", "adm",
                  "adm_enabled", "state", "merge", "key", "beats_done", "wait", "ecc", "eline",
-                 "fill", "wait_on", "wb", "adm_merge")
+                 "fill", "wait_on", "wb", "adm_merge", "fixed", "cmds", "freed")
 
     def __init__(self, seq, kind, rank, bank, row, col, qos):
         self.seq = seq
@@ -54,9 +55,16 @@ class Line:
         self.wait_on = None
         self.wb = None
         self.adm_merge = None
+        self.fixed = 0
+        self.cmds = []
+        self.freed = None
 
     @property
     def is_write(self):
+        return self.kind in (WRITE, RMW, SCRUB)
+
+    @property
+    def has_beats(self):
         return self.kind in (WRITE, RMW)
 
 
@@ -102,6 +110,7 @@ class SchedEnv:
         self.wr_grant_block = 0
         self.ret = {}
         self.merge_ret = {}
+        self.merge_fixed = {}
         self.traffic_en = 0
         self.stop_left = 0
         self.derate = 0
@@ -141,6 +150,13 @@ class SchedEnv:
         self.stop_held = []
         self.adm_stopped = 0
         self.queued = []
+
+        # Scrubs, offered below every host line
+        self.scrubs = deque()
+        self.ready_scrub_now = 0
+        self.scrub_log = []
+        self.scrub_since = {}
+        self.scrub_age = 64
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -326,7 +342,7 @@ class SchedEnv:
             ret |= (1 << 9) | (done << 4)
         line = self.merge_ret.pop(self.cyc, None)
         if line is not None:
-            ret |= (1 << 3) | line
+            ret |= (1 << 3) | line | (self.merge_fixed.pop(self.cyc, 0) << 10)
         self._set("tb_ret", ret)
         steal = self.st_drive
         self._set("tb_steal", 0 if steal is None else
@@ -355,7 +371,8 @@ class SchedEnv:
         """Runs until every line has completed; the limit is the cycle watchdog."""
         self.source = None
         start = self.cyc
-        while self.pending or self.entries or self.req_line is not None or self._ecc_busy():
+        while self.pending or self.scrubs or self.entries or self.req_line is not None or \
+                self._ecc_busy():
             if self.cyc - start > limit:
                 states = sorted((e, l.state, l.kind, self.cyc - l.adm) for e, l in self.entries.items())
                 raise TestFailure(f"watchdog: {len(self.entries)} entries left after {limit} cycles: {states[:8]}")
@@ -387,6 +404,7 @@ class SchedEnv:
         ready_rmw = field(obs, 69, 1)
         adm_entry = field(obs, 70, 5)
         count = field(obs, 76, 6)
+        self.ready_scrub_now = field(obs, 82, 1)
 
         held_before = len(self.entries)
         if count != held_before:
@@ -407,12 +425,23 @@ class SchedEnv:
                     self.merge_busy.discard(line.merge)
                 self._freed(line)
         if merge_line is not None:
-            hits = [l for l in self.entries.values() if l.kind in (RMW, ECC_WB) and
+            hits = [l for l in self.entries.values() if l.kind in (RMW, ECC_WB, SCRUB) and
                     l.state == "MERGE" and l.merge == merge_line]
             if len(hits) != 1:
                 self.error(f"merge line {merge_line} names {len(hits)} entries")
+            elif hits[0].kind == SCRUB and not hits[0].fixed:
+                # A scrub without a corrected word ends at its merge report
+                line = hits[0]
+                line.state = "FREE"
+                line.freed = cyc
+                line.cmds.append((cyc, "merge"))
+                del self.entries[line.entry]
+                self.merge_busy.discard(line.merge)
+                self._freed(line)
+                self._final(cyc, line)
             else:
                 hits[0].state = "WR"
+                hits[0].cmds.append((cyc, "merge"))
 
         self._ecc_cycle(cyc, adm_entry)
 
@@ -430,8 +459,9 @@ class SchedEnv:
             line.beats_done = cyc + 3
             self.entries[adm_entry] = line
             self.lines.setdefault(line.key, []).append(line)
-            if adm_entry >= CHAN_FIRST:
-                self.error(f"line admitted to channel entry {adm_entry}")
+            if (adm_entry >= CHAN_FIRST) != (line.kind == SCRUB):
+                self.error(f"{'scrub' if line.kind == SCRUB else 'host line'} admitted to "
+                           f"entry {adm_entry}")
             if sum(1 for e in self.entries if e < CHAN_FIRST) > HOST_ENTRIES:
                 self.error("more than 24 host entries held")
 
@@ -515,6 +545,7 @@ class SchedEnv:
             if other.seq < line.seq and (other.is_write or line.is_write):
                 self.error(f"hazard: {CMD_NAME[cmd]} of line {line.seq} before line {other.seq}")
         self.col_cycles.append(cyc)
+        line.cmds.append((cyc, CMD_NAME[cmd]))
         if cmd == RD:
             if line.state != "RD":
                 self.error(f"RD for entry {entry} in state {line.state}")
@@ -532,11 +563,14 @@ class SchedEnv:
                 while when in self.merge_ret:
                     when += 1
                 self.merge_ret[when] = merge
+                self.merge_fixed[when] = line.fixed if line.kind == SCRUB else self.rng.getrandbits(1)
         else:
             if line.state != "WR":
                 self.error(f"WR for entry {entry} in state {line.state}")
             if cyc <= line.beats_done:
                 self.error(f"WR for entry {entry} before its beats")
+            if line.kind == SCRUB and not line.fixed:
+                self.error(f"WR of scrub entry {entry} without a corrected word")
             line.state = "DONE"
             self._final(cyc, line)
             when = cyc + 4 + self.wl
@@ -691,24 +725,45 @@ class SchedEnv:
         self.queued.append(line)
         return line
 
+    def queue_scrub(self, rank, bank, row, col, fixed):
+        """A scrub of the line, granted when no host line is and its credit
+        is high. Fixed tells whether its merge report has a corrected word."""
+        line = Line(self.seq, SCRUB, rank, bank, row, col, 0)
+        line.fixed = fixed
+        self.seq += 1
+        self.scrub_since[line.seq] = self.cyc
+        self.scrubs.append(line)
+        self.queued.append(line)
+        return line
+
     def _traffic(self, cyc, ready_rd, ready_wr, ready_rmw):
         self.req_next = 0
         if self.source is not None:
             self.source(self)
-        if not self.pending:
+        line = self.pending[0] if self.pending else None
+        # A scrub that has waited scrub_age cycles goes ahead of host lines,
+        # though never inside a write's beat train
+        head = self.scrubs[0] if self.scrubs else None
+        if head is not None and self.ready_scrub_now and cyc >= self.wr_grant_block and \
+                cyc - self.scrub_since[head.seq] >= self.scrub_age:
+            line = None
+        elif line is not None:
+            ready = {READ: ready_rd, WRITE: ready_wr, RMW: ready_rmw}[line.kind]
+            if not ready or (line.has_beats and cyc < self.wr_grant_block):
+                line = None
+            else:
+                self.pending.popleft()
+        # A scrub goes only in a cycle without a host grant
+        if line is None and self.scrubs and self.ready_scrub_now:
+            line = self.scrubs.popleft()
+            self.scrub_log.append(cyc)
+        if line is None:
             return
-        line = self.pending[0]
-        ready = {READ: ready_rd, WRITE: ready_wr, RMW: ready_rmw}[line.kind]
-        if not ready:
-            return
-        if line.is_write and cyc < self.wr_grant_block:
-            return
-        self.pending.popleft()
         self.req_line = line
         self.req_next = ((1 << 38) | (line.kind << 35) | ((line.seq & 3) << 33) |
                          ((line.seq & 15) << 29) | (line.qos << 25) | (line.rank << 24) |
                          (line.bank << 21) | (line.row << 5) | line.col)
-        if line.is_write:
+        if line.has_beats:
             for beat in range(1, 4):
                 self.beats[cyc + 1 + beat] = beat
             self.beats[cyc + 1] = 0

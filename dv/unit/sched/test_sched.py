@@ -40,6 +40,8 @@ TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazar
 ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc_write_back",
              "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random",
              "ecc_switch_stop"]
+SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
+               "scrub_credit_full_pool", "scrub_random"]
 
 
 @pytest.fixture(scope="module")
@@ -103,3 +105,18 @@ def test_spacing_model_rejects():
     assert any("tras" in text for text in model.check(TIM_3200["tras"] - 1, PRE, 0, 1))
     assert any("closed bank" in text for text in model.check(100, RD, 1, 1))
     assert any("open bank" in text for text in model.check(100, ACT, 0, 1))
+
+
+@pytest.mark.parametrize("testcase", SCRUB_TESTS)
+def test_sched_scrub(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_scrub_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
