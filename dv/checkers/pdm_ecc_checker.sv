@@ -13,6 +13,8 @@ module pdm_ecc_checker (
     input logic        dfi_ecc_rd_valid,
     input logic [ 3:0] dfi_ecc_rd_line,
     input logic        dfi_ecc_rd_unpin,
+    input logic        dfi_ecc_unpin_valid,
+    input logic [ 3:0] dfi_ecc_unpin_line,
     input logic        dfi_ecc_wr_valid,
     input logic [ 3:0] dfi_ecc_wr_line,
     input logic        dfi_fill_valid,
@@ -44,16 +46,15 @@ module pdm_ecc_checker (
   // ===========================================================================
 
   logic [15:0] pin_up;
-  logic [15:0] pin_down;
-  logic [15:0] pin_down_two;
+  int unsigned pin_downs[16];
 
+  // Unpins by a read, a sector write and a scrub that ends unwritten
   always_comb begin
     for (int l = 0; l < 16; l++) begin
       pin_up[l] = ecc_adm_use && (int'(ecc_adm_line) == l);
-      pin_down[l] = (dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l)) ||
-          (dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l));
-      pin_down_two[l] = dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l) &&
-          dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l);
+      pin_downs[l] = ((dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l)) ? 1 : 0) +
+          ((dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l)) ? 1 : 0) +
+          ((dfi_ecc_unpin_valid && (int'(dfi_ecc_unpin_line) == l)) ? 1 : 0);
     end
   end
 
@@ -62,11 +63,11 @@ module pdm_ecc_checker (
 
     a_pin_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(pin_up[g] && !pin_down[g] && (int'(count) == PIN_MAX)));
+        !(pin_up[g] && pin_downs[g] == 0 && (int'(count) == PIN_MAX)));
 
     a_pin_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(pin_down[g] && ((int'(count) + (pin_up[g] ? 1 : 0)) < (pin_down_two[g] ? 2 : 1))));
+        !(pin_downs[g] != 0 && ((int'(count) + (pin_up[g] ? 1 : 0)) < pin_downs[g])));
 
     // A pending fill keeps its line pinned
     a_pending_pinned :
@@ -156,6 +157,8 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .dfi_ecc_rd_valid    (dfi_ecc_rd_valid),
     .dfi_ecc_rd_line     (dfi_ecc_rd_line),
     .dfi_ecc_rd_unpin    (dfi_ecc_rd_unpin),
+    .dfi_ecc_unpin_valid (dfi_ecc_unpin_valid),
+    .dfi_ecc_unpin_line  (dfi_ecc_unpin_line),
     .dfi_ecc_wr_valid    (dfi_ecc_wr_valid),
     .dfi_ecc_wr_line     (dfi_ecc_wr_line),
     .dfi_fill_valid      (dfi_fill_valid),

@@ -5,7 +5,7 @@
 import cocotb
 
 from ecc_env import EccEnv
-from ecc_model import KIND_READ, KIND_RMW, KIND_WRITE, ROWS_14, ROWS_15, ROWS_16, SECTORS, ecc_address
+from ecc_model import KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, ROWS_14, ROWS_15, ROWS_16, SECTORS, ecc_address
 
 
 def request(env, kind, tag, sector):
@@ -273,6 +273,63 @@ async def random_rows16(dut):
 @cocotb.test()
 async def random_rows14(dut):
     await random_traffic(dut, 22, ROWS_14)
+
+
+# -----------------------------------------------------------------------------
+# Scrubs
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def scrub_lookup(dut):
+    # A scrub fills an invalid sector, waits on a pending fill, evicts a dirty
+    # victim like an RMW, and a scrub that ends unwritten gives its pin back.
+    env = EccEnv(dut, seed=31, fill_latency=(20, 20))
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(20)
+    env.scrub_clean = 1.0
+    env.script = [request(env, KIND_SCRUB, tags[0], 1), request(env, KIND_SCRUB, tags[0], 1),
+                  request(env, KIND_WRITE, tags[0], 4)]
+    await settle(env)
+    first = decisions(env)
+    assert [entry["ecc_adm_use"] for entry in first] == [1, 1, 1], first
+    assert [entry["ecc_adm_fill"] for entry in first] == [1, 0, 0], first
+    assert [entry["ecc_adm_wait"] for entry in first] == [0, 1, 0], first
+    assert len({entry["ecc_adm_line"] for entry in first}) == 1, first
+    assert env.model.coverage.get("scrub_unpin", 0) == 2, env.model.coverage
+    assert all(line.pin == 0 for line in env.model.lines), "a clean scrub kept its pin"
+
+    # Dirty every line with writes, then scrubs that miss must evict
+    mark = len(env.log)
+    env.scrub_clean = 0.0
+    env.script = [request(env, KIND_WRITE, tag, 0) for tag in tags[1:17]]
+    env.script += [request(env, KIND_SCRUB, tag, 2) for tag in tags[17:20]]
+    await settle(env)
+    scrubs = [entry for entry in decisions(env, mark) if entry["request"]["kind"] == KIND_SCRUB]
+    assert len(scrubs) == 3 and all(entry["ecc_adm_wb"] and entry["ecc_adm_fill"]
+                                    for entry in scrubs), scrubs
+    await flush(env)
+    check_memory(env)
+
+
+@cocotb.test()
+async def random_scrubs(dut):
+    # Random host lines with scrubs, half of which end without a WR. The fill
+    # latency is fixed as a PHY's read latency is, because this many fills with
+    # a random latency bunch their beats beyond what the shared data bus allows
+    # and overflow the sector-write queue of the model.
+    env = EccEnv(dut, seed=32, row_code=ROWS_16, fill_latency=(6, 6))
+    await env.start()
+    await env.run(4)
+    env.traffic = {"rate": 0.7, "tags": env.random_tags(28), "mix": [35, 25, 15, 25]}
+    await env.run(6000)
+    env.traffic = None
+    await flush(env)
+    check_memory(env)
+    coverage = env.model.coverage
+    dut._log.info(f"coverage {coverage} reads {env.checked_reads}")
+    for name in ("hit", "miss", "fill", "wait", "host_wb", "scrub_unpin"):
+        assert coverage.get(name, 0) > 0, f"{name} never seen: {coverage}"
+    assert all(line.pin == 0 for line in env.model.lines), "pins left after the flush"
 
 
 # Address map of the fill and write-back, checked against the table directly

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from ecc_model import (KIND_READ, KIND_RMW, KIND_WRITE, MASK64, SECTORS, SKIP, EccModel,
+from ecc_model import (KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, MASK64, SECTORS, SKIP, EccModel,
                        ModelError, ecc_address, row_count)
 
 HOST_ENTRIES = 24
@@ -18,7 +18,8 @@ MERGE_LINES = 8
 INPUTS = ["ecc_on", "ecc_flush_req", "ecc_inval", "cfg_row_bits", "arb_req_valid", "arb_req_kind",
           "arb_req_rank", "arb_req_bank", "arb_req_row", "arb_req_col", "sched_adm_fill_entry",
           "sched_adm_wb_entry", "sched_adm_wb_merge", "sched_ready_ecc", "dfi_ecc_rd_valid",
-          "dfi_ecc_rd_line", "dfi_ecc_rd_sector", "dfi_ecc_rd_unpin", "dfi_ecc_wr_valid",
+          "dfi_ecc_rd_line", "dfi_ecc_rd_sector", "dfi_ecc_rd_unpin", "dfi_ecc_unpin_valid",
+          "dfi_ecc_unpin_line", "dfi_ecc_wr_valid",
           "dfi_ecc_wr_line", "dfi_ecc_wr_sector", "dfi_ecc_wr_bytes", "dfi_fill_valid",
           "dfi_fill_line", "dfi_fill_beat", "dfi_fill_entry", "dfi_fill_data"]
 
@@ -31,8 +32,17 @@ OUTPUTS = ["ecc_adm_use", "ecc_adm_line", "ecc_adm_fill", "ecc_adm_fill_rank", "
            "ecc_copy_sector_valid", "ecc_rd_bytes"]
 
 
+def job_is_clean_scrub(job, rng, share):
+    """Whether a scrub's line had no corrected word, drawn once per scrub."""
+    if job.kind != KIND_SCRUB:
+        return False
+    if job.clean is None:
+        job.clean = rng.random() < share
+    return job.clean
+
+
 class Job:
-    """A host line in the stand-in scheduler."""
+    """A host line or scrub in the stand-in scheduler."""
 
     def __init__(self, serial, kind, tag, sector, admit):
         self.serial = serial
@@ -45,6 +55,7 @@ class Job:
         self.rd_cycle = None
         self.done_cycle = None
         self.entry = None
+        self.clean = None
 
 
 class EccEnv:
@@ -58,6 +69,7 @@ class EccEnv:
         self.spacing = spacing
         self.fill_gap = fill_gap
         self.oldest_first = False
+        self.scrub_clean = 0.5
         self.ready_ecc_block = 0.0
         self.watchdog = watchdog
         self.cycle = 0
@@ -154,7 +166,9 @@ class EccEnv:
 
     def random_request(self, tags):
         rank, bank, row, col_high = self.rng.choice(tags)
-        kind = self.rng.choices([KIND_READ, KIND_WRITE, KIND_RMW], self.traffic.get("mix", [45, 35, 20]))[0]
+        mix = self.traffic.get("mix", [45, 35, 20])
+        kinds = [KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB][:len(mix)]
+        kind = self.rng.choices(kinds, mix)[0]
         sector = self.rng.choice(self.traffic.get("sectors", range(SECTORS)))
         return self.make_request(kind, rank, bank, row, (col_high << 3) | sector)
 
@@ -202,7 +216,7 @@ class EccEnv:
                 continue
             if self.recent_done.get((job.tag, job.sector), -100) + 2 > self.cycle:
                 continue
-            if job.kind in (KIND_READ, KIND_RMW) and job.rd_cycle is None:
+            if job.kind in (KIND_READ, KIND_RMW, KIND_SCRUB) and job.rd_cycle is None:
                 if not hold:
                     found.append(("rd", job))
             elif job.kind == KIND_WRITE or (job.rd_cycle is not None and self.cycle >= job.rd_cycle + 2):
@@ -260,6 +274,10 @@ class EccEnv:
                 self.pending_read = ecc_address(job.tag, self.row_code), job.sector
                 if job.kind == KIND_READ:
                     self.finish(job)
+            elif job_is_clean_scrub(item, self.rng, self.scrub_clean):
+                # A scrub without a corrected word gives its pin back unwritten
+                inp.update({"dfi_ecc_unpin_valid": 1, "dfi_ecc_unpin_line": item.line})
+                self.finish(item)
             else:
                 job = item
                 self.wr_next = (job, self.rng.getrandbits(64))

@@ -4,7 +4,7 @@
 
 LINES = 16
 SECTORS = 8
-KIND_READ, KIND_WRITE, KIND_RMW = 0, 1, 2
+KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB = 0, 1, 2, 5
 ROWS_14, ROWS_15, ROWS_16 = 0, 1, 2
 MASK64 = (1 << 64) - 1
 SKIP = "skip"
@@ -117,7 +117,9 @@ class EccModel:
 
         # Admission decisions
         kind = inp["arb_req_kind"]
-        use = bool(inp["ecc_on"] and inp["arb_req_valid"] and kind in (KIND_READ, KIND_WRITE, KIND_RMW))
+        # A scrub is looked up like a read-modify-write
+        use = bool(inp["ecc_on"] and inp["arb_req_valid"] and
+                   kind in (KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB))
         tag = data_tag(inp["arb_req_rank"], inp["arb_req_bank"], inp["arb_req_row"], inp["arb_req_col"])
         sector = inp["arb_req_col"] & 7
         hit = self.find(tag) if use else None
@@ -226,6 +228,9 @@ class EccModel:
             target.pin -= 1
         if inp["dfi_ecc_rd_valid"] and inp["dfi_ecc_rd_unpin"]:
             lines[inp["dfi_ecc_rd_line"]].pin -= 1
+        if inp["dfi_ecc_unpin_valid"]:
+            lines[inp["dfi_ecc_unpin_line"]].pin -= 1
+            self.count("scrub_unpin")
         for entry in lines:
             if entry.pin < 0:
                 raise ModelError("pin count below zero")
