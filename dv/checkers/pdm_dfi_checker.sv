@@ -59,7 +59,14 @@ module pdm_dfi_checker (
     input logic [ 127:0] ecc_copy_data,
     input logic [   1:0] ecc_copy_sector_valid,
     input logic [4095:0] merge_data,
-    input logic [  63:0] merge_sv
+    input logic [  63:0] merge_sv,
+    input logic          rmw_valid_s2,
+    input logic [   4:0] rmw_entry_s2,
+    input logic [   1:0] rmw_beat_s2,
+    input logic          dfi_rd_acc_valid,
+    input logic          dfi_wr_acc_valid,
+    input logic          scrub_wr,
+    input logic          dfi_scrub_done_valid
 );
 
   // The shared include declares every project constant, most unused here.
@@ -261,8 +268,15 @@ module pdm_dfi_checker (
       if (arb_beat_valid && (arb_beat_index == 2'd0)) begin
         check_beats_q[chk_adm_entry*4+:4] <= '0;
       end
+      if (dfi_rd_acc_valid && sched_cmd_kind == PDM_KIND_SCRUB) begin
+        check_beats_q[sched_cmd_entry*4+:4] <= '0;
+      end
       if (chk_adm_valid) begin
         check_beats_q[{chk_adm_entry, chk_adm_beat}] <= 1'b1;
+      end
+      // A scrub's check bytes come from its merge alone
+      if (rmw_valid_s2) begin
+        check_beats_q[{rmw_entry_s2, rmw_beat_s2}] <= 1'b1;
       end
     end
   end
@@ -274,6 +288,36 @@ module pdm_dfi_checker (
   a_check_with_ecc_admission :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_beat_valid && (arb_beat_index == 2'd0) |-> (chk_adm_valid == sched_adm_ecc));
+
+  // ===========================================================================
+  // Scrubs
+  // ===========================================================================
+  logic scrub_busy_q;
+  logic scrub_rd;
+  logic scrub_wr_acc;
+
+  assign scrub_rd     = dfi_rd_acc_valid && sched_cmd_kind == PDM_KIND_SCRUB;
+  assign scrub_wr_acc = dfi_wr_acc_valid && sched_cmd_kind == PDM_KIND_SCRUB;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q <= 1'b0;
+    end else if (scrub_rd) begin
+      scrub_busy_q <= 1'b1;
+    end else if (dfi_scrub_done_valid) begin
+      scrub_busy_q <= 1'b0;
+    end
+  end
+
+  a_scrub_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_rd |-> !scrub_busy_q);
+
+  a_scrub_wr_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_wr_acc |-> scrub_wr);
+
+  a_scrub_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_scrub_done_valid |-> scrub_busy_q && !scrub_rd);
 
 endmodule
 
@@ -334,5 +378,12 @@ bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
     .ecc_copy_data        (ecc_copy_data),
     .ecc_copy_sector_valid(ecc_copy_sector_valid),
     .merge_data           (u_merge.merge_data_q),
-    .merge_sv             (u_merge.merge_sv_q)
+    .merge_sv             (u_merge.merge_sv_q),
+    .rmw_valid_s2         (u_check.rmw_valid_s2),
+    .rmw_entry_s2         (u_check.rmw_entry_s2),
+    .rmw_beat_s2          (u_check.rmw_beat_s2),
+    .dfi_rd_acc_valid     (dfi_rd_acc_valid),
+    .dfi_wr_acc_valid     (dfi_wr_acc_valid),
+    .scrub_wr             (scrub_wr_q),
+    .dfi_scrub_done_valid (dfi_scrub_done_valid)
 );

@@ -10,7 +10,15 @@ module pdm_rdret_checker #(
     input logic            rst_n,
     input logic            track_push,
     input logic            track_full,
-    input logic [ADDR_W:0] track_count
+    input logic [ADDR_W:0] track_count,
+    input logic            dfi_ce_valid,
+    input logic            dfi_ce_rmw,
+    input logic            dfi_ce_scrub,
+    input logic            dfi_ue_rmw,
+    input logic            dfi_ue_scrub,
+    input logic            dfi_merge_valid,
+    input logic            dfi_merge_fixed,
+    input logic            dfi_merge_scrub
 );
 
   // ===========================================================================
@@ -25,15 +33,51 @@ module pdm_rdret_checker #(
   a_track_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(track_count) <= DEPTH);
 
+  // ===========================================================================
+  // Scrub reports
+  // ===========================================================================
+  a_report_one_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dfi_ce_rmw && dfi_ce_scrub) && !(dfi_ue_rmw && dfi_ue_scrub));
+
+  a_merge_flags_with_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dfi_merge_valid |-> !dfi_merge_fixed && !dfi_merge_scrub);
+
+  // A corrected word of a merge read is reported before the line's merge. The
+  // next line's first report can come in the cycle of that merge.
+  logic ce_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_seen_q <= 1'b0;
+    end else begin
+      ce_seen_q <= (ce_seen_q && !dfi_merge_valid) ||
+          (dfi_ce_valid && (dfi_ce_rmw || dfi_ce_scrub));
+    end
+  end
+
+  a_merge_fixed_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_merge_valid && dfi_merge_scrub |-> dfi_merge_fixed == ce_seen_q);
+
 endmodule
 
 bind pdm_dfi_rdret pdm_rdret_checker #(
     .DEPTH (PDM_RD_TRACK_DEPTH),
     .ADDR_W(TRACK_AW)
 ) u_pdm_rdret_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .track_push (track_push_s1),
-    .track_full (track_full),
-    .track_count(track_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .track_push     (track_push_s1),
+    .track_full     (track_full),
+    .track_count    (track_count),
+    .dfi_ce_valid   (dfi_ce_valid),
+    .dfi_ce_rmw     (dfi_ce_rmw),
+    .dfi_ce_scrub   (dfi_ce_scrub),
+    .dfi_ue_rmw     (dfi_ue_rmw),
+    .dfi_ue_scrub   (dfi_ue_scrub),
+    .dfi_merge_valid(dfi_merge_valid),
+    .dfi_merge_fixed(dfi_merge_fixed),
+    .dfi_merge_scrub(dfi_merge_scrub)
 );

@@ -226,12 +226,12 @@ module pdm_sched_checker (
   end
 
   // Scrub entries
-  logic [31:0] scrub_valid;
-  logic [31:0] scrub_merge;
-  logic [31:0] scrub_fixed_q;
-  logic        scrub_adm;
-  logic        scrub_clean_kept;
-  int unsigned scrub_live;
+  logic        [31:0] scrub_valid;
+  logic        [31:0] scrub_merge;
+  logic        [31:0] scrub_fixed_q;
+  logic               scrub_adm;
+  logic               scrub_clean_kept;
+  int unsigned        scrub_live;
 
   assign scrub_adm = arb_req_valid && arb_req_kind == KIND_SCRUB;
 
@@ -269,9 +269,11 @@ module pdm_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n) scrub_adm |-> scrub_valid == '0 && ecc_on);
 
   a_scrub_free_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_live <= 1 && $countones(scrub_valid) == scrub_live &&
-      $countones(free & scrub_valid) <= scrub_live);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_live <= 1 && $countones(
+      scrub_valid
+  ) == scrub_live && $countones(
+      free & scrub_valid
+  ) <= scrub_live);
 
   a_scrub_clean_freed :
   assert property (@(posedge clk) disable iff (!rst_n) !scrub_clean_kept);

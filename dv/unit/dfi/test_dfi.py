@@ -58,6 +58,7 @@ def runner():
          str(ROOT / "rtl" / "sim" / "fakeregfile_64x64.v"),
          str(ROOT / "dv" / "checkers" / "pdm_dfi_checker.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_phyif_checker.sv"),
+         str(ROOT / "dv" / "checkers" / "pdm_rdret_checker.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_fifo_checker.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_ram_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
