@@ -1326,6 +1326,24 @@ Its admission side is the arbiter interface above, plus
 so the data-RAM slot) taken by the line admitted in this cycle. Write beats
 are stored at ``{entry, beat}``.
 
+A scrub arrives on ``arb_req_*`` with ``arb_req_kind`` = SCRUB and no beats.
+It takes a channel-pool entry (24 to 31) and one merge line, and it counts as
+a write for the hazard compare. ``sched_ready_scrub`` is its credit, and it
+follows the rule of the host credits: when it is high in cycle ``g``, a scrub
+granted in ``g`` is admitted in ``g+1``. It is registered and high only while
+ECC is on, ``ecc_room`` is high, no SCRUB entry is valid or can still arrive,
+and the channel pool and merge lines after the admissions and frees of the
+cycle hold three entries and two merge lines on top of the need of the line
+that may still arrive. The host credits in turn count a scrub that may still
+arrive by that need. The credit is low in the cycle after it was high, so at
+most one scrub is ever queued.
+
+A scrub issues a RD into its merge line. When the merge report carries
+``dfi_merge_fixed`` it then issues a WR and is freed at its
+``dfi_wr_done_valid``. Otherwise the merge report is its final event, and
+its entry and merge line are freed and its blocker bits cleared in that cycle.
+A scrub entry keeps ``chan_idle`` low from its admission to its free.
+
 Command sources present registered commands to ``pdm_dfi``. The sequencer
 (``seq_cmd_*``) has the highest priority and is always accepted. Then comes
 refresh with ``ref_cmd_urgent`` set, then the scheduler (``sched_cmd_*``),
@@ -1415,9 +1433,11 @@ engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
 to prefer idle banks.
 
 ``pdm_dfi`` returns ``dfi_wr_done_valid`` and ``dfi_wr_done_entry[4:0]`` when
-the last beat of a WR has been read from the data RAM, and
-``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four beats read by
-an RMW are in its merge line. It passes MRR responses to refresh as
+the last beat of a WR has been read from the data RAM, WL + 3 cycles after the
+WR's accept, and ``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four
+beats read by an RMW or a scrub are in its merge line. ``dfi_merge_fixed`` is
+high with a merge report whose line had at least one corrected word. The
+scheduler reads it only for scrubs. It passes MRR responses to refresh as
 ``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``. Refresh adds
 ``ref_cmd_mrv[7:0]``, the value of an MRW it presents. ``pdm_dfi`` drives
 ``dfi_data_busy`` while an accepted WR has a beat to send or an accepted RD or
@@ -1447,7 +1467,8 @@ signals are listed in the following table.
    Signal                  Dir    Width  Meaning
    ======================  =====  =====  ===========================================
    ecc_on                  in     1      ECC in force (STATUS.ECC_ON)
-   ecc_adm_use             out    1      the line uses ECC (a data kind with ECC on)
+   ecc_adm_use             out    1      the line uses ECC (a data kind or a scrub
+                                         with ECC on)
    ecc_adm_line            out    4      cache line the line pins, hit or victim
    ecc_adm_fill            out    1      admit a fill of that cache line
    ecc_adm_fill_rank       out    1      ECC line address of the fill
@@ -1472,6 +1493,10 @@ signals are listed in the following table.
                                          the next cycle or the one after finds a
                                          victim and a free copy slot
    ======================  =====  =====  ===========================================
+
+A scrub is looked up exactly like a read-modify-write. It pins its ECC line,
+needs a fill when its sector is invalid, waits on a pending fill, and may
+evict a victim.
 
 ``sched_adm_fill_entry``, ``sched_adm_wb_entry`` and ``sched_adm_wb_merge``
 are registered in the scheduler and never depend on the ``ecc_adm_*`` signals
@@ -1569,6 +1594,9 @@ the cache ports listed in the following table.
    dfi_ecc_rd_line         in     4      its cache line
    dfi_ecc_rd_sector       in     3      its sector (column bits 2:0)
    dfi_ecc_rd_unpin        in     1      the RD is the entry's last use (a read)
+   dfi_ecc_unpin_valid     in     1      a scrub ended without a WR: unpin the line,
+                                         one cycle after its merge report
+   dfi_ecc_unpin_line      in     4      its cache line
    ecc_rd_bytes            out    64     the sector, one cycle after
                                          ``dfi_ecc_rd_valid``
    dfi_ecc_wr_valid        in     1      cycle after the accept of a WR that uses
@@ -1605,7 +1633,11 @@ check bytes of the entry. For a read-modify-write it decodes and corrects the
 old line into the merge line and, because the code is linear, adds the check
 bytes of the old bytes that the strobes do not cover to the stored ones. A
 word that was uncorrectable and is not fully covered by the strobes gets the
-poison pattern. ``dfi_merge_valid`` is raised only after the entry's final
+poison pattern. A scrub merges in the same way with no byte strobed. Its entry
+never holds beats, so its strobes and stored check bytes are taken as zero,
+and its check bytes are those of the corrected line, with the poison pattern
+for each uncorrectable word, which keeps its data. The WR of a scrub takes
+every byte from its merge line. ``dfi_merge_valid`` is raised only after the entry's final
 check bytes are stored. Read data of a RD that uses ECC is decoded in two
 stages (syndrome, then correct and classify) with the check bytes captured at
 RD issue, and ``chan_ret_err`` is set on every beat with an uncorrectable
@@ -1631,13 +1663,38 @@ cycle. The error reports of the channel are listed in the following table.
    chan_ce_synd            out    8      syndrome of the higher-numbered word
    chan_ce_word            out    3      that word, 0 to 7
    chan_ce_rmw             out    1      found by a read-modify-write
+   chan_ce_scrub           out    1      found by a scrub
    chan_ue_valid           out    1      uncorrectable words in a read beat
    chan_ue_count           out    2
    chan_ue_addr            out    25
    chan_ue_synd            out    8
    chan_ue_word            out    3
    chan_ue_rmw             out    1
+   chan_ue_scrub           out    1      found by a scrub
    ======================  =====  =====  ===========================================
+
+``chan_ce_rmw`` and ``chan_ce_scrub`` are never high together, and a scrub's
+reports leave the RMW flag low. The scrub and poison reports are registered
+and listed in the following table.
+
+.. table:: Scrub and poison reports of a channel
+
+   ======================  =====  =====  ===========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ===========================================
+   chan_scrub_done_valid   out    1      a scrub entry was freed, one cycle after
+                                         its merge report or its
+                                         ``dfi_wr_done_valid``
+   chan_scrub_done_fixed   out    1      its WR was issued
+   chan_scrub_done_uncorr  out    1      its line had an uncorrectable word
+   chan_poison_valid       out    1      a WR beat of an RMW or scrub carries words
+                                         with the poison pattern, in the cycle of
+                                         that beat on ``phyN_wr_data``
+   chan_poison_count       out    2      number of those words, 1 or 2
+   ======================  =====  =====  ===========================================
+
+A scrub whose line had only uncorrectable words issues no WR, so its words
+are reported by ``chan_ue_*`` and never by ``chan_poison_*``.
 
 ECC mode
 --------

@@ -51,16 +51,18 @@ The scheduler reads the registers listed in the following table.
 An entry index is also the line's slot in the channel data RAM. Host lines
 take entries 0 to 23 and channel work (ECC fills, ECC write-backs and scrubs)
 takes entries 24 to 31, so host traffic can never take the entries that its own
-lines wait on. An RMW and an ECC write-back each take one of the eight merge
-lines at admission and keep it until the entry is freed.
+lines wait on. An RMW, an ECC write-back and a scrub each take one of the eight
+merge lines at admission and keep it until the entry is freed.
 
 One admission cycle admits up to three entries, in age order: the ECC
-write-back (oldest), the ECC fill, and the host line (youngest). A write-back
-can also be admitted without a line, which is how the ECC line cache is
-flushed. The fill takes the lowest free channel entry and the write-back the
-highest, the RMW the lowest free merge line and the write-back the highest.
-All four are registered, so they never depend on the admission signals of the
-same cycle.
+write-back (oldest), the ECC fill, and the line (youngest). The line is a host
+line or a scrub (``arb_req_kind`` = SCRUB), which the arbiter presents like a
+host line without beats. A write-back can also be admitted without a line,
+which is how the ECC line cache is flushed. The fill takes the lowest free
+channel entry, the scrub the lowest free channel entry above the fill's, and
+the write-back the highest. The RMW or scrub takes the lowest free merge line
+and the write-back the highest. All five are registered, so they never depend
+on the admission signals of the same cycle.
 
 Admission runs in two stages. In stage A (the cycle of ``arb_req_valid``) the
 line takes the entry named by ``sched_adm_entry``, its fields are written, and
@@ -70,7 +72,8 @@ entry's blocker vector. The entry offers no command while it is in stage B.
 A line still in stage B has its fields in the array already, so the compare
 in stage A also covers the line one place ahead in the pipeline.
 
-``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw`` are registered.
+``sched_ready_rd``, ``sched_ready_wr``, ``sched_ready_rmw`` and
+``sched_ready_scrub`` are registered.
 Each is computed from the entry count after the admissions and frees of the
 cycle, plus one for a line that may have been granted against the credit
 shown in that cycle and so may still arrive. A grant made while the credit is
@@ -78,12 +81,14 @@ high is therefore always admitted one cycle later. The entry index and merge
 line offered to the next admission are registered from the entries and lines
 free at the end of the cycle, without the frees of that cycle.
 
-With ECC on, the three credits also need ``ecc_room`` and room in the channel
+With ECC on, the four credits also need ``ecc_room`` and room in the channel
 pool and merge lines for two more lines after the admissions and frees of the
 cycle. These are the line that may still arrive and the line the credit
 admits, and each is counted by what its kind can need, as given in the
 following table. The kind of the line that may still arrive is taken from the
-credits shown in the cycle, the larger need when more than one was high.
+credits shown in the cycle, the larger need when more than one was high, so a
+scrub credit shown in a cycle makes every credit of the next cycle count three
+channel entries and two merge lines for it.
 
 .. table:: Pool needs of one line with ECC on
 
@@ -93,7 +98,15 @@ credits shown in the cycle, the larger need when more than one was high.
    READ        2                1
    WRITE       1                1
    RMW         2                2
+   SCRUB       3                2
    ==========  ===============  ===========
+
+A scrub needs its own entry, a fill and a write-back, and its own merge line
+and the write-back's. ``sched_ready_scrub`` is low while ECC is off, while a
+SCRUB entry is valid after the frees of the cycle, in the cycle after a SCRUB
+is admitted, and in the cycle after it was shown high, because a scrub granted
+against it may still arrive. Only one scrub is therefore ever in the queue, and
+the credit is high in at most every other cycle.
 
 A full write can never need a fill, so ``sched_ready_wr`` stays high with one
 channel entry fewer than ``sched_ready_rd``. ``sched_ready_ecc`` keeps the
@@ -101,10 +114,9 @@ reserve of two lines of any kind (four channel entries and four merge lines)
 and tells the ECC unit that a write-back presented alone in the next cycle
 will be admitted. With ECC off the credits are those of the host pool alone.
 
-The entry kinds and their commands are listed in the following table. Scrub
-fits the entry format but has no source in this release. A fill or write-back
-takes the QoS of the line admitted with it, and zero when it is admitted
-alone.
+The entry kinds and their commands are listed in the following table. A fill
+or write-back takes the QoS of the line admitted with it, and zero when it is
+admitted alone.
 
 .. table:: Entry kinds
 
@@ -117,7 +129,15 @@ alone.
    ECC_FILL    RD                           RD             ``ecc_fill_done``
    ECC_WB      WR, or RD, merge, WR         WR             ``dfi_wr_done``
    SCRUB       RD, merge, WR                WR             ``dfi_wr_done``
+   SCRUB       RD, merge                    merge report   at the merge report
    ==========  ===========================  =============  ====================
+
+A scrub takes the second row when ``dfi_merge_fixed`` is high with its merge
+report (the line had a corrected word) and the third row otherwise. Its WR
+writes the corrected line from its merge line. A scrub that ends at its merge
+report clears its blocker bits in every vector and frees its entry and merge
+line in that cycle, and leaves the queued write count, which it joined at
+admission as every write kind does.
 
 The arbiter sends beats 1 to 3 of a write in the three cycles after the
 request, and grants no other write in that time, so a single pointer marks the
@@ -154,9 +174,12 @@ pending fill named by ``ecc_adm_wait_entry``, when that entry still holds a
 fill. Entries whose final
 command has been accepted are left out of the compare, so a WRITE that
 waits for ``dfi_wr_done`` after its WR blocks nothing. A blocker bit clears
-in the cycle its entry's final command is accepted, or for a fill in the cycle
-of its ``ecc_fill_done_valid``, and an entry with any
-blocker bit set offers no command.
+in the cycle its entry's final command is accepted, for a fill in the cycle
+of its ``ecc_fill_done_valid``, and for a scrub without a WR in the cycle of
+its merge report. An entry with any blocker bit set offers no command. A host
+write admitted after a scrub of its line therefore waits for the scrub's WR or
+merge report, and a scrub admitted after a host write waits for that write's
+WR and then reads the host's data.
 
 The compare of stage A uses entry state of cycle ``a`` and the vector is
 stored at the end of cycle ``a+1``. The clears of both cycles are removed from
@@ -441,6 +464,41 @@ before. The ECC tests are listed in the following table.
                              other bank, SCHED_STARVE = 16
    ecc_random                as random_mixed with ECC on, holds and ``ecc_room`` drops
    ========================  ============================================================
+
+The scrub tests offer scrubs below the host lines, as the arbiter does, and a
+scrub that has waited 64 cycles ahead of them. The testbench chooses for each
+scrub whether its merge report has a corrected word. Beyond the checks above,
+it checks that a scrub takes a channel entry, never shares the queue with
+another scrub, issues a WR exactly when its merge report has the flag, and is
+freed at its merge report otherwise. It checks that ``sched_ready_scrub`` had
+ECC on, ``ecc_room``, no scrub held or still to arrive, and the pool room of
+the needs table in the cycle before, and it judges the host credits with a
+scrub still to arrive by its need. The scrub tests are listed in the
+following table.
+
+.. table:: Unit tests with scrubs
+
+   ========================  ============================================================
+   Test                      Stimulus
+   ========================  ============================================================
+   scrub_clean_frees         a scrub without a corrected word, then a host write of the
+                             same line
+   scrub_fixed_writes        a scrub with a corrected word, then a read of the same line
+   scrub_host_race           a scrub and a host write of one line in both orders, with
+                             both merge outcomes
+   scrub_credit_full_pool    40 RMWs (more than the merge lines), every line with a fill
+                             and a write-back, fills returning 60 to 140 cycles after
+                             their RD, a scrub on offer in every cycle
+   scrub_random              as ecc_random with a scrub on offer in every cycle
+   ========================  ============================================================
+
+Under the load of ``scrub_random`` the scrub credit is rarely high, because it
+needs three free channel entries on top of the line that may still arrive.
+The test asserts at least 20 granted scrubs in 8,000 cycles, and 28 were
+granted in the run of ``dv/unit/sched/test_sched.py`` that ``make test``
+makes. Host traffic that keeps more
+than three channel entries busy can therefore hold scrubs back for long
+stretches, which the arbiter's age rule does not help with.
 
 The testbench programs the register values listed in the following table,
 which are LPDDR4X figures at 3200 MT/s rounded up to 2.5 ns cycles. WL is 4

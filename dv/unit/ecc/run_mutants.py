@@ -98,6 +98,18 @@ MUTANTS = [
      "if (&ecc_flush_done) begin",
      "if (|ecc_flush_done) begin",
      "ECC off after the first channel's flush"),
+    ("scrub_no_fill", "rtl/pdm_ecc_tags.v",
+     "(arb_req_kind == PDM_KIND_RMW) || (arb_req_kind == PDM_KIND_SCRUB);\n  assign req_needs",
+     "(arb_req_kind == PDM_KIND_RMW);\n  assign req_needs",
+     "scrub not looked up"),
+    ("scrub_fill_skipped", "rtl/pdm_ecc_tags.v",
+     "(arb_req_kind == PDM_KIND_RMW) || (arb_req_kind == PDM_KIND_SCRUB);\n\n",
+     "(arb_req_kind == PDM_KIND_RMW);\n\n",
+     "scrub of an invalid sector admitted without a fill"),
+    ("scrub_unpin_ignored", "rtl/pdm_ecc_tags.v",
+     "assign pin_down_scrub = dfi_ecc_unpin_valid && (dfi_ecc_unpin_line == g);",
+     "assign pin_down_scrub = 1'b0;",
+     "unpin of a scrub without a WR ignored"),
 ]
 
 
