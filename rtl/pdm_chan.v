@@ -118,6 +118,7 @@ module pdm_chan (
     output wire         sched_ready_rd,
     output wire         sched_ready_wr,
     output wire         sched_ready_rmw,
+    output wire         sched_ready_scrub,
 
     // read return to the ports
     output wire         chan_ret_valid,
@@ -156,6 +157,15 @@ module pdm_chan (
     output wire       chan_pullin_done,
     output wire [5:0] chan_rank_rate,
     output wire       chan_rate_change,
+
+    // scrub and poison reports
+    output wire       chan_scrub_done_valid,
+    output wire       chan_scrub_done_fixed,
+    output wire       chan_scrub_done_uncorr,
+    output wire       chan_ce_scrub,
+    output wire       chan_ue_scrub,
+    output wire       chan_poison_valid,
+    output wire [1:0] chan_poison_count,
 
     // ECC error reports
     output wire        chan_ce_valid,
@@ -221,6 +231,8 @@ module pdm_chan (
   wire [  3:0] dfi_ecc_rd_line;
   wire [  2:0] dfi_ecc_rd_sector;
   wire         dfi_ecc_rd_unpin;
+  wire         dfi_ecc_unpin_valid;
+  wire [  3:0] dfi_ecc_unpin_line;
   wire [ 63:0] ecc_rd_bytes;
   wire         dfi_ecc_wr_valid;
   wire [  3:0] dfi_ecc_wr_line;
@@ -286,6 +298,7 @@ module pdm_chan (
   wire [  4:0] dfi_wr_done_entry;
   wire         dfi_merge_valid;
   wire [  2:0] dfi_merge_line;
+  wire         dfi_merge_fixed;
   wire         dfi_mrr_valid;
   wire [  7:0] dfi_mrr_value;
   wire         dfi_idle;
@@ -368,6 +381,7 @@ module pdm_chan (
       .sched_ready_rd      (sched_ready_rd),
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
+      .sched_ready_scrub   (sched_ready_scrub),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
       .tim_act_ready       (tim_act_ready),
@@ -400,6 +414,7 @@ module pdm_chan (
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),
       .dfi_merge_line      (dfi_merge_line),
+      .dfi_merge_fixed     (dfi_merge_fixed),
       .sched_idle          (sched_idle),
       .sched_count         (sched_count)
   );
@@ -453,6 +468,8 @@ module pdm_chan (
       .dfi_ecc_rd_line      (dfi_ecc_rd_line),
       .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
       .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .dfi_ecc_unpin_valid  (dfi_ecc_unpin_valid),
+      .dfi_ecc_unpin_line   (dfi_ecc_unpin_line),
       .ecc_rd_bytes         (ecc_rd_bytes),
       .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
       .dfi_ecc_wr_line      (dfi_ecc_wr_line),
@@ -639,6 +656,7 @@ module pdm_chan (
       .dfi_wr_done_entry    (dfi_wr_done_entry),
       .dfi_merge_valid      (dfi_merge_valid),
       .dfi_merge_line       (dfi_merge_line),
+      .dfi_merge_fixed      (dfi_merge_fixed),
       .chan_ret_valid       (chan_ret_valid),
       .chan_ret_port        (chan_ret_port),
       .chan_ret_slot        (chan_ret_slot),
@@ -649,6 +667,8 @@ module pdm_chan (
       .dfi_ecc_rd_line      (dfi_ecc_rd_line),
       .dfi_ecc_rd_sector    (dfi_ecc_rd_sector),
       .dfi_ecc_rd_unpin     (dfi_ecc_rd_unpin),
+      .dfi_ecc_unpin_valid  (dfi_ecc_unpin_valid),
+      .dfi_ecc_unpin_line   (dfi_ecc_unpin_line),
       .ecc_rd_bytes         (ecc_rd_bytes),
       .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
       .dfi_ecc_wr_line      (dfi_ecc_wr_line),
@@ -670,12 +690,19 @@ module pdm_chan (
       .dfi_ce_synd          (chan_ce_synd),
       .dfi_ce_word          (chan_ce_word),
       .dfi_ce_rmw           (chan_ce_rmw),
+      .dfi_ce_scrub         (chan_ce_scrub),
       .dfi_ue_valid         (chan_ue_valid),
       .dfi_ue_count         (chan_ue_count),
       .dfi_ue_addr          (chan_ue_addr),
       .dfi_ue_synd          (chan_ue_synd),
       .dfi_ue_word          (chan_ue_word),
       .dfi_ue_rmw           (chan_ue_rmw),
+      .dfi_ue_scrub         (chan_ue_scrub),
+      .dfi_poison_valid     (chan_poison_valid),
+      .dfi_poison_count     (chan_poison_count),
+      .dfi_scrub_done_valid (chan_scrub_done_valid),
+      .dfi_scrub_done_fixed (chan_scrub_done_fixed),
+      .dfi_scrub_done_uncorr(chan_scrub_done_uncorr),
       .dfi_mrr_valid        (dfi_mrr_valid),
       .dfi_mrr_value        (dfi_mrr_value),
       .dfi_idle             (dfi_idle),
