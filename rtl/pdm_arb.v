@@ -28,6 +28,13 @@ module pdm_arb (
     input  wire         sched_ready_rd,
     input  wire         sched_ready_wr,
     input  wire         sched_ready_rmw,
+    input  wire         scrub_req_valid,
+    input  wire         scrub_req_rank,
+    input  wire [  2:0] scrub_req_bank,
+    input  wire [ 15:0] scrub_req_row,
+    input  wire [  4:0] scrub_req_col,
+    input  wire         sched_ready_scrub,
+    output wire         arb_scrub_ready,
     output reg          arb_req_valid,
     output reg  [  2:0] arb_req_kind,
     output reg  [  1:0] arb_req_port,
@@ -72,6 +79,17 @@ module pdm_arb (
   assign arb_src_valid = {port_wr_valid, port_rd_valid};
 
   // ---------------------------------------------------------------------------
+  // Scrub source
+  // ---------------------------------------------------------------------------
+  // The scrub sits below every host line. Once it has waited ARB_AGE cycles it
+  // holds the host lines off in the next cycle where it can be granted.
+  reg [PDM_AGE_W-1:0] arb_scrub_wait_q;
+
+  wire arb_scrub_elig = scrub_req_valid && sched_ready_scrub && !arb_wr_busy_q;
+  wire arb_scrub_aged = (arb_scrub_wait_q >= cfg_arb_age) && (arb_scrub_wait_q != {PDM_AGE_W{1'b0}});
+  wire arb_scrub_first = arb_scrub_elig && arb_scrub_aged;
+
+  // ---------------------------------------------------------------------------
   // Eligibility and level
   // ---------------------------------------------------------------------------
   integer src;
@@ -87,11 +105,12 @@ module pdm_arb (
       if (src < PDM_NUM_PORTS) begin
         arb_line_qos = port_rd_qos[src*PDM_QOS_W+:PDM_QOS_W];
         arb_min_qos = cfg_port_qos[src*PDM_QOS_W+:PDM_QOS_W];
-        arb_src_elig[src] = port_rd_valid[src] && sched_ready_rd;
+        arb_src_elig[src] = port_rd_valid[src] && sched_ready_rd && !arb_scrub_first;
       end else begin
         arb_line_qos = port_wr_qos[(src-PDM_NUM_PORTS)*PDM_QOS_W+:PDM_QOS_W];
         arb_min_qos = cfg_port_qos[(src-PDM_NUM_PORTS)*PDM_QOS_W+:PDM_QOS_W];
         arb_src_elig[src] = port_wr_valid[src-PDM_NUM_PORTS] && !arb_wr_busy_q &&
+            !arb_scrub_first &&
             (port_wr_partial[src-PDM_NUM_PORTS] ? sched_ready_rmw : sched_ready_wr);
       end
       if (arb_min_qos > arb_line_qos) begin
@@ -164,8 +183,11 @@ module pdm_arb (
   wire [PDM_NUM_PORTS-1:0] arb_wr_grant = arb_take_wr ? arb_wr_pick : {PDM_NUM_PORTS{1'b0}};
   wire [      NUM_SRC-1:0] arb_src_grant = {arb_wr_grant, arb_rd_grant};
 
-  assign arb_rd_ready = arb_rd_grant;
-  assign arb_wr_ready = arb_wr_grant;
+  wire                     arb_take_scrub = arb_scrub_elig && !arb_take_rd && !arb_take_wr;
+
+  assign arb_rd_ready    = arb_rd_grant;
+  assign arb_wr_ready    = arb_wr_grant;
+  assign arb_scrub_ready = arb_take_scrub;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,6 +236,16 @@ module pdm_arb (
       end
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_scrub_wait_q <= {PDM_AGE_W{1'b0}};
+    end else if (!scrub_req_valid || arb_take_scrub) begin
+      arb_scrub_wait_q <= {PDM_AGE_W{1'b0}};
+    end else if (arb_scrub_wait_q != {PDM_AGE_W{1'b1}}) begin
+      arb_scrub_wait_q <= arb_scrub_wait_q + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Granted line
@@ -271,8 +303,17 @@ module pdm_arb (
       arb_req_row   <= {PDM_ROW_W{1'b0}};
       arb_req_col   <= {PDM_COL_W{1'b0}};
     end else begin
-      arb_req_valid <= arb_take_rd || arb_take_wr;
-      if (arb_take_rd || arb_take_wr) begin
+      arb_req_valid <= arb_take_rd || arb_take_wr || arb_take_scrub;
+      if (arb_take_scrub) begin
+        arb_req_kind <= PDM_KIND_SCRUB;
+        arb_req_port <= {PDM_PORT_W{1'b0}};
+        arb_req_slot <= {PDM_SLOT_W{1'b0}};
+        arb_req_qos  <= {PDM_QOS_W{1'b0}};
+        arb_req_rank <= scrub_req_rank;
+        arb_req_bank <= scrub_req_bank;
+        arb_req_row  <= scrub_req_row;
+        arb_req_col  <= scrub_req_col;
+      end else if (arb_take_rd || arb_take_wr) begin
         arb_req_kind <= arb_take_rd ? PDM_KIND_READ :
             (arb_line_partial ? PDM_KIND_RMW : PDM_KIND_WRITE);
         arb_req_port <= arb_line_port;

@@ -16,9 +16,22 @@ module pdm_arb_checker (
     input logic         sched_ready_rd,
     input logic         sched_ready_wr,
     input logic         sched_ready_rmw,
+    input logic         scrub_req_valid,
+    input logic         scrub_req_rank,
+    input logic [  2:0] scrub_req_bank,
+    input logic [ 15:0] scrub_req_row,
+    input logic [  4:0] scrub_req_col,
+    input logic         sched_ready_scrub,
+    input logic         arb_scrub_ready,
     input logic         arb_req_valid,
     input logic [  2:0] arb_req_kind,
     input logic [  1:0] arb_req_port,
+    input logic [  3:0] arb_req_slot,
+    input logic [  3:0] arb_req_qos,
+    input logic         arb_req_rank,
+    input logic [  2:0] arb_req_bank,
+    input logic [ 15:0] arb_req_row,
+    input logic [  4:0] arb_req_col,
     input logic         arb_beat_valid,
     input logic [  1:0] arb_beat_index,
     input logic [127:0] arb_beat_data,
@@ -31,7 +44,9 @@ module pdm_arb_checker (
   // A request whose class stays ready reaches the top level after 15 aging
   // periods. From there a read waits at most 8 cycles (four read grants, one
   // in every two cycles) and a write at most 20 (four write grants, each at
-  // most five cycles apart). 24 cycles of margin cover both.
+  // most five cycles apart). 24 cycles of margin cover both. A cycle that
+  // grants the scrub is not counted, because an aged scrub may take it from a
+  // ready host line.
   localparam int TOP_STEPS = 15;
   localparam int TOP_MARGIN = 24;
 
@@ -59,7 +74,9 @@ module pdm_arb_checker (
       for (int src = 0; src < 8; src++) check_wait[src] <= 0;
     end else begin
       for (int src = 0; src < 8; src++) begin
-        if (check_valid[src] && check_ready[src] && !check_grant[src]) begin
+        if (arb_scrub_ready) begin
+          check_wait[src] <= check_wait[src];
+        end else if (check_valid[src] && check_ready[src] && !check_grant[src]) begin
           check_wait[src] <= check_wait[src] + 1;
         end else begin
           check_wait[src] <= 0;
@@ -150,6 +167,47 @@ module pdm_arb_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !check_late);
 
   // ---------------------------------------------------------------------------
+  // Scrub source
+  // ---------------------------------------------------------------------------
+  logic [15:0] check_scrub_wait;
+  logic        check_scrub_aged;
+  logic        check_scrub_elig;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_scrub_wait <= 16'd0;
+    end else if (!scrub_req_valid || arb_scrub_ready) begin
+      check_scrub_wait <= 16'd0;
+    end else if (check_scrub_wait != 16'hFFFF) begin
+      check_scrub_wait <= check_scrub_wait + 16'd1;
+    end
+  end
+
+  assign check_scrub_aged = check_scrub_wait >= ((cfg_arb_age == 16'd0) ? 16'd1 : cfg_arb_age);
+  assign check_scrub_elig = scrub_req_valid && sched_ready_scrub && (check_beats_left == 2'd0);
+
+  a_scrub_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> scrub_req_valid);
+
+  a_scrub_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> sched_ready_scrub);
+
+  a_scrub_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> check_grant == 8'd0);
+
+  a_scrub_not_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_scrub_ready |-> check_beats_left == 2'd0);
+
+  a_scrub_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_scrub_elig && (check_grant == 8'd0) |-> arb_scrub_ready);
+
+  a_scrub_aged_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_scrub_elig && check_scrub_aged |-> arb_scrub_ready);
+
+  // ---------------------------------------------------------------------------
   // Registered outputs
   // ---------------------------------------------------------------------------
   a_req_follows_grant :
@@ -159,7 +217,19 @@ module pdm_arb_checker (
   )));
 
   a_req_needs_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|check_grant) |=> !arb_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|check_grant) && !arb_scrub_ready |=> !arb_req_valid);
+
+  a_req_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_scrub_ready |=> arb_req_valid && (arb_req_kind == 3'd5) && (arb_req_port == 2'd0) &&
+          (arb_req_slot == 4'd0) && (arb_req_qos == 4'd0) &&
+          ({arb_req_rank, arb_req_bank, arb_req_row, arb_req_col} == $past(
+      {scrub_req_rank, scrub_req_bank, scrub_req_row, scrub_req_col}
+  )));
+
+  a_no_beat_after_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |=> !arb_beat_valid);
 
   a_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n) (|check_grant) |=> arb_req_kind == (!$past(
@@ -195,24 +265,37 @@ module pdm_arb_checker (
 endmodule
 
 bind pdm_arb pdm_arb_checker u_pdm_arb_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_arb_age    (cfg_arb_age),
-    .port_rd_valid  (port_rd_valid),
-    .arb_rd_ready   (arb_rd_ready),
-    .port_wr_valid  (port_wr_valid),
-    .port_wr_partial(port_wr_partial),
-    .port_wr_data   (port_wr_data),
-    .port_wr_strb   (port_wr_strb),
-    .arb_wr_ready   (arb_wr_ready),
-    .sched_ready_rd (sched_ready_rd),
-    .sched_ready_wr (sched_ready_wr),
-    .sched_ready_rmw(sched_ready_rmw),
-    .arb_req_valid  (arb_req_valid),
-    .arb_req_kind   (arb_req_kind),
-    .arb_req_port   (arb_req_port),
-    .arb_beat_valid (arb_beat_valid),
-    .arb_beat_index (arb_beat_index),
-    .arb_beat_data  (arb_beat_data),
-    .arb_beat_strb  (arb_beat_strb)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_arb_age      (cfg_arb_age),
+    .port_rd_valid    (port_rd_valid),
+    .arb_rd_ready     (arb_rd_ready),
+    .port_wr_valid    (port_wr_valid),
+    .port_wr_partial  (port_wr_partial),
+    .port_wr_data     (port_wr_data),
+    .port_wr_strb     (port_wr_strb),
+    .arb_wr_ready     (arb_wr_ready),
+    .sched_ready_rd   (sched_ready_rd),
+    .sched_ready_wr   (sched_ready_wr),
+    .sched_ready_rmw  (sched_ready_rmw),
+    .scrub_req_valid  (scrub_req_valid),
+    .scrub_req_rank   (scrub_req_rank),
+    .scrub_req_bank   (scrub_req_bank),
+    .scrub_req_row    (scrub_req_row),
+    .scrub_req_col    (scrub_req_col),
+    .sched_ready_scrub(sched_ready_scrub),
+    .arb_scrub_ready  (arb_scrub_ready),
+    .arb_req_valid    (arb_req_valid),
+    .arb_req_kind     (arb_req_kind),
+    .arb_req_port     (arb_req_port),
+    .arb_req_slot     (arb_req_slot),
+    .arb_req_qos      (arb_req_qos),
+    .arb_req_rank     (arb_req_rank),
+    .arb_req_bank     (arb_req_bank),
+    .arb_req_row      (arb_req_row),
+    .arb_req_col      (arb_req_col),
+    .arb_beat_valid   (arb_beat_valid),
+    .arb_beat_index   (arb_beat_index),
+    .arb_beat_data    (arb_beat_data),
+    .arb_beat_strb    (arb_beat_strb)
 );

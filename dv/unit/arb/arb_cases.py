@@ -10,7 +10,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 NUM_PORTS = 4
 TOP_LEVEL = 15
-KIND_READ, KIND_WRITE, KIND_RMW = 0, 1, 2
+KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB = 0, 1, 2, 5
+SCRUB = 2 * NUM_PORTS
 FULL_STRB = 0xFFFF
 
 
@@ -39,8 +40,16 @@ class Line:
         return 0x7FFF if (self.partial and index == 1) else FULL_STRB
 
 
+class ScrubLine:
+    def __init__(self, rng):
+        self.rank = rng.getrandbits(1)
+        self.bank = rng.getrandbits(3)
+        self.row = rng.getrandbits(16)
+        self.col = rng.getrandbits(5)
+
+
 # -----------------------------------------------------------------------------
-# Environment: four ports, a scheduler ready source and a reference check
+# Environment: four ports, a scrub source, scheduler readies and a reference
 # -----------------------------------------------------------------------------
 class ArbEnv:
     def __init__(self, dut, seed):
@@ -55,6 +64,11 @@ class ArbEnv:
         self.port_qos = [0] * NUM_PORTS
         self.age = 64
         self.ready = (1, 1, 1)
+        self.scrub = None
+        self.scrub_queue = []
+        self.scrub_ready = 1
+        self.scrub_wait = 0
+        self.scrub_grants = []
         self.beat_line = None
         self.beat_index = 0
         self.expect_req = None
@@ -63,11 +77,12 @@ class ArbEnv:
         self.cycle = 0
         self.window = 0
 
-    async def start(self, port_qos=(0, 0, 0, 0), age=64, watchdog=100_000):
+    async def start(self, port_qos=(0, 0, 0, 0), age=64, watchdog=100_000, clock=True):
         dut = self.dut
         self.port_qos = list(port_qos)
         self.age = age
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.cfg_port_qos.value = pack(self.port_qos, 4)
         dut.cfg_arb_age.value = age
@@ -88,8 +103,16 @@ class ArbEnv:
         boost = min(TOP_LEVEL, self.wait[source] // max(1, self.age))
         return min(TOP_LEVEL, effective + boost)
 
+    def scrub_eligible(self):
+        return self.scrub is not None and self.scrub_ready and not self.window
+
+    def scrub_aged(self):
+        return self.scrub_wait >= max(1, self.age)
+
     def eligible(self, source):
         ready_rd, ready_wr, ready_rmw = self.ready
+        if self.scrub_eligible() and self.scrub_aged():
+            return False
         if source < NUM_PORTS:
             return self.rd_lines[source] is not None and ready_rd
         line = self.wr_lines[source - NUM_PORTS]
@@ -129,6 +152,13 @@ class ArbEnv:
         dut.sched_ready_rd.value = self.ready[0]
         dut.sched_ready_wr.value = self.ready[1]
         dut.sched_ready_rmw.value = self.ready[2]
+        scrub = self.scrub
+        dut.scrub_req_valid.value = scrub is not None
+        dut.scrub_req_rank.value = scrub.rank if scrub else 0
+        dut.scrub_req_bank.value = scrub.bank if scrub else 0
+        dut.scrub_req_row.value = scrub.row if scrub else 0
+        dut.scrub_req_col.value = scrub.col if scrub else 0
+        dut.sched_ready_scrub.value = self.scrub_ready
 
     async def step(self):
         """One cycle: present requests, check the grant, check registered outputs."""
@@ -142,19 +172,33 @@ class ArbEnv:
                 # A port with a write in its beat window presents nothing new
                 if self.beat_line is None or self.beat_line.port != port:
                     self.wr_lines[port] = self.wr_queue[port].pop(0)
+        if self.scrub is None and self.scrub_queue:
+            self.scrub = self.scrub_queue.pop(0)
         self._drive()
         await Timer(1, unit="ns")
 
         rd_ready = int(dut.arb_rd_ready.value)
         wr_ready = int(dut.arb_wr_ready.value)
-        grant = rd_ready | (wr_ready << NUM_PORTS)
-        assert grant & (grant - 1) == 0, f"cycle {self.cycle}: grants {grant:#04x}"
+        scrub_ready = int(dut.arb_scrub_ready.value)
+        grant = rd_ready | (wr_ready << NUM_PORTS) | (scrub_ready << SCRUB)
+        assert grant & (grant - 1) == 0, f"cycle {self.cycle}: grants {grant:#05x}"
         self.expect_req = None
         self.expect_beat = None
         if self.beat_line is not None:
             self.expect_beat = (self.beat_index, self.beat_line.beat(self.beat_index),
                                 self.beat_line.strb(self.beat_index))
-        if grant:
+        host_eligible = any(self.eligible(s) for s in range(2 * NUM_PORTS))
+        if scrub_ready:
+            assert self.scrub_eligible(), f"cycle {self.cycle}: scrub granted, not eligible"
+            assert not host_eligible, f"cycle {self.cycle}: scrub granted over a host line"
+            line = self.scrub
+            self.scrub = None
+            self.expect_req = (KIND_SCRUB, 0, 0, 0, line.rank, line.bank, line.row, line.col)
+            self.scrub_grants.append((self.cycle, self.scrub_wait))
+            self.grants.append((self.cycle, SCRUB, self.scrub_wait))
+        elif self.scrub_eligible() and not host_eligible:
+            raise AssertionError(f"cycle {self.cycle}: eligible scrub left waiting")
+        elif grant:
             source = grant.bit_length() - 1
             assert self.eligible(source), f"cycle {self.cycle}: source {source} not eligible"
             top = max(self.level(s) for s in range(2 * NUM_PORTS) if self.eligible(s))
@@ -175,8 +219,12 @@ class ArbEnv:
             self.expect_req = (kind, port, line.slot if kind == KIND_READ else None, qos,
                                line.rank, line.bank, line.row, line.col)
             self.grants.append((self.cycle, source, self.wait[source]))
-        elif any(self.eligible(s) for s in range(2 * NUM_PORTS)):
+        elif host_eligible:
             raise AssertionError(f"cycle {self.cycle}: no grant with an eligible request")
+        if self.scrub is not None:
+            self.scrub_wait += 1
+        else:
+            self.scrub_wait = 0
 
         # Waiting time of every presented request, granted or not
         for source in range(2 * NUM_PORTS):
@@ -235,7 +283,8 @@ class ArbEnv:
     async def drain(self, limit):
         for _ in range(limit):
             busy = (any(self.rd_lines) or any(self.wr_lines) or any(self.rd_queue)
-                    or any(self.wr_queue) or self.beat_line is not None)
+                    or any(self.wr_queue) or self.beat_line is not None
+                    or self.scrub is not None or self.scrub_queue)
             if not busy and self.expect_req is None and self.expect_beat is None:
                 return
             await self.step()
@@ -322,3 +371,102 @@ async def arb_random(dut):
         await env.step()
     kinds = {source for _, source, _ in env.grants}
     assert kinds == set(range(2 * NUM_PORTS)), f"sources granted {sorted(kinds)}"
+
+
+# -----------------------------------------------------------------------------
+# Scrub source cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def arb_scrub_idle(dut):
+    env = ArbEnv(dut, 31)
+    await env.start(age=0xFFFF)
+    rng = env.rng
+    env.scrub_queue = [ScrubLine(rng) for _ in range(400)]
+    for _ in range(1500):
+        # Sparse host reads, so the channel is idle in some cycles only
+        for port in range(NUM_PORTS):
+            if rng.random() < 0.08:
+                env.rd_queue[port].append(Line(rng, port, False))
+        await env.step()
+    assert env.scrub_grants, "scrub never granted"
+    host = {cycle for cycle, source, _ in env.grants if source != SCRUB}
+    scrub = {cycle for cycle, _ in env.scrub_grants}
+    assert not host & scrub
+    assert len(host) > 100, f"only {len(host)} host grants"
+
+
+@cocotb.test()
+async def arb_scrub_aging(dut):
+    for seed, age in ((32, 8), (33, 1), (34, 0), (35, 50)):
+        env = ArbEnv(dut, seed)
+        await env.start(age=age, clock=(seed == 32))
+        rng = env.rng
+        for port in range(NUM_PORTS):
+            env.rd_queue[port] = [Line(rng, port, False, qos=15) for _ in range(3000)]
+            env.wr_queue[port] = [Line(rng, port, True, qos=15) for _ in range(3000)]
+        env.scrub_queue = [ScrubLine(rng) for _ in range(3000)]
+        await env.run(1200)
+        waits = [wait for _, wait in env.scrub_grants]
+        low = max(1, age)
+        assert len(waits) >= 1200 // (low + 4) - 1, f"age {age}: {len(waits)} scrub grants"
+        # An aged scrub waits for the end of a beat window at most
+        assert all(low <= wait <= low + 3 for wait in waits), f"age {age}: waits {waits}"
+        host = [source for _, source, _ in env.grants if source != SCRUB]
+        assert len(host) > 1200 // (low + 4), f"age {age}: host lines starved"
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def arb_scrub_beats(dut):
+    env = ArbEnv(dut, 36)
+    await env.start(age=2)
+    rng = env.rng
+    for port in range(NUM_PORTS):
+        env.wr_queue[port] = [Line(rng, port, True, partial=rng.random() < 0.5)
+                              for _ in range(400)]
+    env.scrub_queue = [ScrubLine(rng) for _ in range(400)]
+    await env.run(1000)
+    writes = [cycle for cycle, source, _ in env.grants if NUM_PORTS <= source < SCRUB]
+    scrubs = [cycle for cycle, _ in env.scrub_grants]
+    assert len(scrubs) > 50 and len(writes) > 100
+    inside = [c for c in scrubs if any(w < c <= w + 3 for w in writes)]
+    assert not inside, f"scrub granted during write beats at {inside[:5]}"
+
+
+@cocotb.test()
+async def arb_scrub_ready_low(dut):
+    env = ArbEnv(dut, 37)
+    await env.start(age=4)
+    rng = env.rng
+    env.scrub_queue = [ScrubLine(rng) for _ in range(200)]
+    for port in range(NUM_PORTS):
+        env.rd_queue[port] = [Line(rng, port, False) for _ in range(2000)]
+    # Held low for a long stretch, then toggled
+    env.scrub_ready = 0
+    await env.run(300)
+    assert not env.scrub_grants, "scrub granted while its ready was low"
+    env.scrub_ready = 1
+    await env.step()
+    assert len(env.scrub_grants) == 1 and env.scrub_grants[0][1] == 300, env.scrub_grants
+    for _ in range(1500):
+        env.scrub_ready = int(rng.random() < 0.3)
+        await env.step()
+    assert len(env.scrub_grants) > 30, f"{len(env.scrub_grants)} scrub grants"
+
+
+@cocotb.test()
+async def arb_scrub_random(dut):
+    env = ArbEnv(dut, 38)
+    await env.start(port_qos=(1, 0, 3, 0), age=5)
+    rng = env.rng
+    for port in range(NUM_PORTS):
+        env.rd_queue[port] = [Line(rng, port, False) for _ in range(250)]
+        env.wr_queue[port] = [Line(rng, port, True, partial=rng.random() < 0.3)
+                              for _ in range(120)]
+    for _ in range(3000):
+        env.ready = (rng.random() < 0.8, rng.random() < 0.7, rng.random() < 0.6)
+        env.scrub_ready = int(rng.random() < 0.7)
+        if env.scrub is None and not env.scrub_queue and rng.random() < 0.2:
+            env.scrub_queue.append(ScrubLine(rng))
+        await env.step()
+    assert len(env.scrub_grants) > 20, f"{len(env.scrub_grants)} scrub grants"

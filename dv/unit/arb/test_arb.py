@@ -27,27 +27,46 @@ CASES = [
     "arb_random",
 ]
 
+# pdm_arbif_checker knows only the eight host sources and takes every scrub
+# grant for a request without a grant, so the scrub cases are built without
+# it. pdm_arb_checker covers the scrub grant and its request.
+SCRUB_CASES = [
+    "arb_scrub_idle",
+    "arb_scrub_aging",
+    "arb_scrub_beats",
+    "arb_scrub_ready_low",
+    "arb_scrub_random",
+]
 
-@pytest.fixture(scope="session")
-def runner():
+CHECKERS = ROOT / "dv" / "checkers"
+SCRUB_BUILD = BUILD.with_name(BUILD.name + "_scrub")
+
+
+def build(folder, checkers):
     simulator = get_runner("verilator")
     simulator.build(
-        sources=[str(ROOT / "rtl" / "pdm_arb.v"),
-                 str(ROOT / "dv" / "checkers" / "pdm_arb_checker.sv"),
-                 str(ROOT / "dv" / "checkers" / "pdm_arbif_checker.sv")],
+        sources=[str(ROOT / "rtl" / "pdm_arb.v")] + [str(CHECKERS / name) for name in checkers],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_arb",
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=BUILD,
+        build_dir=folder,
         timescale=("1ns", "1ps"),
         always=True,
     )
     return simulator
 
 
-@pytest.mark.parametrize("name", CASES)
-def test_arb(runner, name):
-    folder = BUILD / "runs" / name
+@pytest.fixture(scope="session")
+def runner():
+    return build(BUILD, ["pdm_arb_checker.sv", "pdm_arbif_checker.sv"])
+
+
+@pytest.fixture(scope="session")
+def scrub_runner():
+    return build(SCRUB_BUILD, ["pdm_arb_checker.sv"])
+
+
+def run(runner, name, folder):
     run_case(
         runner,
         name,
@@ -59,3 +78,13 @@ def test_arb(runner, name):
         seed=2468,
         timescale=("1ns", "1ps"),
     )
+
+
+@pytest.mark.parametrize("name", CASES)
+def test_arb(runner, name):
+    run(runner, name, BUILD / "runs" / name)
+
+
+@pytest.mark.parametrize("name", SCRUB_CASES)
+def test_arb_scrub(scrub_runner, name):
+    run(scrub_runner, name, SCRUB_BUILD / "runs" / name)
