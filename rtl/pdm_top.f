@@ -36,6 +36,7 @@ rtl/pdm_regs.v
 rtl/pdm_sched.v
 rtl/pdm_sched_adm.v
 rtl/pdm_sched_pick.v
+rtl/pdm_scrub.v
 rtl/pdm_timing.v
 rtl/pdm_timing_bank.v
 rtl/pdm_timing_cnt.v

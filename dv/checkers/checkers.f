@@ -16,4 +16,5 @@ dv/checkers/pdm_ram_checker.sv
 dv/checkers/pdm_rdret_checker.sv
 dv/checkers/pdm_refresh_checker.sv
 dv/checkers/pdm_sched_checker.sv
+dv/checkers/pdm_scrub_checker.sv
 dv/checkers/pdm_timing_checker.sv
