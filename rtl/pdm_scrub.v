@@ -71,12 +71,17 @@ module pdm_scrub (
   reg                   scrub_en_q;
   reg  [    WAIT_W-1:0] scrub_wait_q;
 
+  wire                  scrub_active = cfg_scrub_en && ecc_on && !scrub_pause;
+
   wire                  pos_rank = scrub_pos_q[LINE_RANK_BIT];
   wire [PDM_BANK_W-1:0] pos_bank = scrub_pos_q[LINE_BANK_LSB+:PDM_BANK_W];
   wire [ PDM_ROW_W-1:0] pos_row = scrub_pos_q[LINE_ROW_LSB+:PDM_ROW_W];
   wire [ PDM_COL_W-1:0] pos_col = scrub_pos_q[LINE_COL_LSB+:PDM_COL_W];
 
-  assign scrub_req_valid = scrub_req_q;
+  // The request is masked in the first cycle of a pause, before the flop
+  // drops it, so no scrub is granted once STATUS shows a switch, an ECC mode
+  // change or an initialization under way.
+  assign scrub_req_valid = scrub_req_q && scrub_active;
   assign scrub_req_rank  = pos_rank;
   assign scrub_req_bank  = pos_bank;
   assign scrub_req_row   = pos_row;
@@ -143,9 +148,8 @@ module pdm_scrub (
   // ---------------------------------------------------------------------------
   // Request, interval and pass
   // ---------------------------------------------------------------------------
-  wire scrub_active = cfg_scrub_en && ecc_on && !scrub_pause;
   wire scrub_en_rise = cfg_scrub_en && !scrub_en_q;
-  wire scrub_grant = scrub_req_q && arb_scrub_ready;
+  wire scrub_grant = scrub_req_valid && arb_scrub_ready;
   wire scrub_done = scrub_busy_q && chan_scrub_done_valid;
   wire scrub_wait_end = (scrub_wait_q == {WAIT_W{1'b0}}) || (scrub_wait_q == WAIT_ONE);
   wire scrub_no_wait = (cfg_scrub_interval == {WAIT_W{1'b0}});

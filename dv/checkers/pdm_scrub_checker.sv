@@ -86,17 +86,16 @@ module pdm_scrub_checker (
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_req_valid && !arb_scrub_ready && scrub_active && $stable(
+      scrub_req_valid && !arb_scrub_ready && $stable(
       cfg_row_bits
   ) && $stable(
       cfg_two_ranks
-  ) |=> scrub_req_valid && $stable(
+  ) |=> !scrub_active || (scrub_req_valid && $stable(
       req_line
-  ));
+  )));
 
   a_no_request_while_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !scrub_active && !scrub_req_valid |=> !scrub_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_req_valid |-> scrub_active);
 
   // ===========================================================================
   // One scrub in flight

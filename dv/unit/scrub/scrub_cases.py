@@ -39,7 +39,7 @@ class ScrubEnv:
         self.done_wraps = False
         self.expect_pass = False
         self.expect_on = 0
-        self.last_valid = 0
+        self.holding = False
         self.granted = []
         self.passes = 0
         self.rises = []
@@ -94,9 +94,6 @@ class ScrubEnv:
         dut = self.dut
         await FallingEdge(dut.clk)
         cycle = self.cycle
-        valid = int(dut.scrub_req_valid.value)
-        line = join(int(dut.scrub_req_rank.value), int(dut.scrub_req_bank.value),
-                    int(dut.scrub_req_row.value), int(dut.scrub_req_col.value))
         position = int(dut.scrub_pos.value)
         pass_done = int(dut.scrub_pass_done.value)
 
@@ -107,42 +104,50 @@ class ScrubEnv:
         assert position == self.expect_line, (
             f"cycle {cycle}: position {position:#09x}, expected {self.expect_line:#09x}")
 
-        # Request timing
-        assert valid or not self.last_valid, f"cycle {cycle}: request dropped before its grant"
-        if valid and not self.last_valid:
-            self.rises.append(cycle)
-            assert self.expect_rise is not None, f"cycle {cycle}: request not expected"
-            assert cycle == self.expect_rise, (
-                f"cycle {cycle}: request raised, expected in cycle {self.expect_rise}")
-            self.expect_rise = None
-        elif not valid and self.expect_rise is not None:
-            assert cycle < self.expect_rise, (
-                f"cycle {cycle}: request missing, expected in cycle {self.expect_rise}")
-        if valid:
-            assert self.in_flight is None, f"cycle {cycle}: request with a scrub in flight"
-            assert line == self.expect_line, (
-                f"cycle {cycle}: request {split(line)}, expected {split(self.expect_line)}")
-            assert self.walk.usable(line), f"cycle {cycle}: line {split(line)} not usable"
-
-        # EN changes apply from this cycle
+        # Inputs of this cycle, EN changes included
         en_rise = False
         if en is not None:
             en_rise = en and not self.en
             self.en = int(en)
         paused = self.paused(cycle)
+        done = int(self.in_flight is not None and self.in_flight == cycle)
+        self._drive(0, done)
+        await Timer(1, unit="ns")
+
+        # Request of this cycle: a pause masks it at once and withdraws it
+        valid = int(dut.scrub_req_valid.value)
+        line = join(int(dut.scrub_req_rank.value), int(dut.scrub_req_bank.value),
+                    int(dut.scrub_req_row.value), int(dut.scrub_req_col.value))
+        raised = self.holding or self.expect_rise == cycle
+        if raised and paused:
+            want = 0
+            self.holding = False
+            self.expect_rise = request_cycle(cycle, 0, self.paused) if self.en else None
+        else:
+            want = int(raised)
+        assert valid == want, (
+            f"cycle {cycle}: scrub_req_valid {valid}, expected {want} "
+            f"(next request expected in cycle {self.expect_rise})")
+        if valid:
+            if not self.holding:
+                self.rises.append(cycle)
+            self.holding = True
+            self.expect_rise = None
+            assert self.in_flight is None, f"cycle {cycle}: request with a scrub in flight"
+            assert line == self.expect_line, (
+                f"cycle {cycle}: request {split(line)}, expected {split(self.expect_line)}")
+            assert self.walk.usable(line), f"cycle {cycle}: line {split(line)} not usable"
 
         ready = int(valid and self.rng.random() < self.grant_chance)
-        done = int(self.in_flight is not None and self.in_flight == cycle)
         self._drive(ready, done)
         await Timer(1, unit="ns")
 
         # Reference of this cycle's events
         if ready:
+            self.holding = False
             self.granted.append((cycle, line))
             self.expect_line, self.done_wraps = self.walk.step(line)
             self.in_flight = cycle + self.rng.randint(*self.latency)
-        elif valid and paused and self.en:
-            self.expect_rise = request_cycle(cycle, 0, self.paused)
         if en_rise:
             self.expect_line = self.walk.first()
         if done:
@@ -152,10 +157,10 @@ class ScrubEnv:
             self.expect_pass = False
         if not self.en:
             self.expect_rise = None
+            self.holding = False
         elif (done or en_rise) and self.in_flight is None:
             self.expect_rise = request_cycle(cycle, self.interval, self.paused)
         self.expect_on = int(not paused)
-        self.last_valid = valid and not ready and not paused
 
         await RisingEdge(dut.clk)
         self.cycle += 1
@@ -167,7 +172,7 @@ class ScrubEnv:
     async def stop(self):
         """EN low, then wait for the scrub in flight to complete."""
         await self.step(en=0)
-        while self.in_flight is not None or self.last_valid:
+        while self.in_flight is not None:
             await self.step()
         await self.step()
 
