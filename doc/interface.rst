@@ -1185,6 +1185,158 @@ take precedence. Check bytes are written into the cache when a WR issues and
 read from it into the read's tracking record when a RD issues, so the cache
 always matches the DRAM contents in command order.
 
+Scrubber
+========
+
+Each channel has a scrubber (``pdm_scrub``) that reads the channel's data
+lines one after the other. A scrub reads a line, corrects it through the ECC
+unit and writes it back only when a word was corrected, so a single-bit error
+is removed before a second error in the same word makes it uncorrectable. A
+channel has at most one scrub in flight, so scrubbing takes little bandwidth
+and never starves host traffic.
+
+Operation
+---------
+
+A scrubber walks in unpaused cycles, in which SCRUB_CTRL.EN, STATUS.ECC_ON and
+STATUS.INIT_DONE are set and no pause is in force. STATUS.SCRUB_ON shows this
+condition one cycle later. The scrubber requests the line held in its position
+register (SCRUB_POSn), and the arbiter grants it as a SCRUB line. The position
+is advanced to the next line of the walk by the grant, so SCRUB_POSn shows the
+line that the next scrub reads from the cycle after the grant. When the scrub
+completes (``chan_scrub_done_valid``), the interval starts, and the next
+request follows when it has run out.
+
+The position is 0 after reset (the reset value of SCRUB_START) and is loaded
+with the first line of a pass in the cycle in which SCRUB_CTRL.EN goes from 0
+to 1. It is kept while EN is low, while ECC is off and during a pause, so the
+walk resumes where it stopped. A new SCRUB_END applies from the next step of
+the walk, and a new SCRUB_START from the end of the current pass or the next
+EN rise. CTRL.ROW_BITS and CTRL.TWO_RANKS must not change while EN is set.
+
+Walk order
+----------
+
+A line is named ``{rank, bank, row, col}`` in the layout of ECC_CE_ADDR, with
+the bank as the DRAM sees it (after BANK_XOR). The walk visits the usable
+lines in ascending order of this 25-bit value. A line is usable when its row
+lies within ROW_BITS and outside the carve-out (its three most significant
+row bits within ROW_BITS are not all ones) and its rank is 0 or TWO_RANKS is
+set. The scrubber never requests any other line. The step from one line to
+the next is given in the following table.
+
+.. table:: Walk steps
+
+   =============================================  ==============================
+   Line just granted                              Next line
+   =============================================  ==============================
+   column below 31                                column + 1
+   column 31, next row usable                     row + 1, column 0
+   column 31, next row in the carve-out or        row 0, column 0 of bank + 1,
+   above ROW_BITS                                 or of bank 0 of rank 1 after
+                                                  bank 7 of rank 0 with
+                                                  TWO_RANKS set
+   last usable line of bank 7 of the last rank    first line of the pass
+   at or below SCRUB_END, with the next line      first line of the pass
+   above SCRUB_END
+   =============================================  ==============================
+
+The first line of a pass is SCRUB_START, with its rank bit taken as 0 when
+TWO_RANKS is clear. A START that is not usable moves on to row 0, column 0
+of the next bank, and a START in the carve-out of bank 7 of the last rank
+moves on to line 0. A pass therefore covers every usable line from START to
+END. An END in the carve-out closes the pass at the last usable row of its
+bank. When START lies above END, the pass runs from START to the last usable
+line of the device.
+
+A pass ends with the scrub of its last line. ``scrub_pass_done`` pulses in
+the cycle after that scrub completes, and SCRUB_PASSES counts it then.
+
+Interval
+--------
+
+The interval is counted in unpaused cycles. Cycles in which the scrubber is
+paused or disabled or ECC is off do not count, and the count resumes where it
+stopped. Counting starts at a completion of a scrub or at
+the rise of EN, in the cycle ``d`` of that event, as given in the following
+table.
+
+.. table:: Request after a completion or EN rise in cycle d
+
+   ===================  =====================================================
+   SCRUB_INTERVAL       Request raised in
+   ===================  =====================================================
+   0                    cycle ``d+1``, or, when cycle ``d`` is paused, the
+                        cycle after the first unpaused cycle
+   N from 1             the cycle after the N-th unpaused cycle from ``d+1``
+                        on
+   ===================  =====================================================
+
+With every cycle unpaused a request is raised in cycle ``d+1+N``. A rise of
+EN while a scrub is still in flight reloads the position only, and the
+interval starts when that scrub completes.
+
+Arbitration
+-----------
+
+``pdm_arb`` takes the scrub as a ninth source of the lowest priority. The
+scrub is granted in a cycle in which no host line is granted,
+``sched_ready_scrub`` is high and no write is sending beats 1 to 3. Once a
+scrub request has waited ARB_AGE cycles (an ARB_AGE of 0 counts as 1), it is
+granted ahead of every host line in the next cycle in which
+``sched_ready_scrub`` is high and no write beat train is in progress, and no
+host line is granted in that cycle. The aging of the host lines is not reset
+by such a cycle. A granted scrub is presented to the channel as a line with
+``arb_req_kind`` = SCRUB (5), port 0, slot 0, QoS 0 and no beats.
+
+The signals of ``pdm_scrub`` are listed in the following table. The arbiter
+takes the request and returns ``arb_scrub_ready``, and it takes
+``sched_ready_scrub`` (a SCRUB granted now will be admitted) from the
+channel.
+
+.. table:: Scrubber signals
+
+   =====================  =====  =====  ============================================
+   Signal                 Dir    Width  Meaning
+   =====================  =====  =====  ============================================
+   scrub_req_valid        out    1      scrub request, held until granted or paused
+   scrub_req_rank         out    1      line of the request, the position
+   scrub_req_bank         out    3      bank after BANK_XOR
+   scrub_req_row          out    16
+   scrub_req_col          out    5
+   arb_scrub_ready        in     1      granted in this cycle
+   chan_scrub_done_valid  in     1      the scrub in flight has completed
+   scrub_pos              out    25     SCRUB_POSn
+   scrub_pass_done        out    1      pulse, one pass completed
+   scrub_on               out    1      registered SCRUB_ON of the channel
+   =====================  =====  =====  ============================================
+
+The request is registered, but it is masked in every paused cycle, so a
+scrub is never granted in a paused cycle.
+
+Pause
+-----
+
+The scrubber is paused while a switch or a training is requested or running
+(STATUS.FSW_BUSY), while an ECC mode change is pending (STATUS.ECC_BUSY), and
+while initialization is not done, from the cycle of a CTRL.INIT_START write
+on. During a pause no scrub is granted. A request not yet granted is
+withdrawn, and it is raised again in the cycle after the first unpaused
+cycle. A scrub already granted completes like any admitted entry. The switch
+blackout drains it, and an ECC mode change or a second initialization waits
+for the channel to become idle.
+
+Races
+-----
+
+A scrub counts as a write in the hazard compare of the channel, so a scrub and
+a host write of the same line are ordered by their admission. A host write
+admitted after a scrub waits for the scrub's final event (its WR, or the
+merge report when no WR is needed), so the host's data is what stays. A scrub
+admitted after a host write waits for that write, then reads and keeps the
+host's data. A channel with a scrub in flight is not idle, so STATUS.CHn_IDLE
+is low from its admission to its completion.
+
 Unit interfaces
 ===============
 
