@@ -701,18 +701,28 @@ and 2 are those of a switch (section 7.1).
    margin runs out, or when the rank's training has ended.
 #. The old set point is requested, and its ready awaited, with tFC from the
    request. The CA delay outputs return to the old set point's values.
-#. At the old clock: CBTEXIT to rank ``r``, then, if the rank's training has
-   succeeded, MRW VREF_CA with the chosen code into the slot holding T.
+#. At the old clock: CBTEXIT to rank ``r``, then, once the rank's training
+   has ended, MRW VREF_CA with the chosen code into the slot holding T on
+   each channel on which the rank passed. A channel on which the rank failed
+   keeps T's default VREF_CA.
 #. The refresh hold-off is released and traffic resumes.
 
 A session stopped by the margin keeps its place (code, tap and the coarse
 pass results), and the next session of that rank resumes there after refresh
-has caught up. The two ranks are trained one after the other. No command
-other than the raw patterns reaches the DRAM while T is clocked during a
-session. A time-out of any handshake in a session ends the training as a
-switch abort ends a switch (section 7.5), and T stays untrained. A time-out
-of a session's paydown, refresh wait or drain ends the training as an abort
-before FSP-OP ends a switch, with T untrained.
+has caught up. The two ranks are trained one after the other, and rank 1 is
+not trained once rank 0 has failed on either channel. A rank that fails on
+one channel and passes on the other is committed per channel, so the passing
+channel gets TRAINED, its results and its VREF_CA write. No command other
+than the raw patterns reaches the DRAM while T is clocked during a session.
+
+A time-out of any handshake in a session ends the training as a switch abort
+ends a switch (section 7.5), and T stays untrained. A time-out of a session's
+paydown, refresh wait or drain ends the training as an abort before FSP-OP
+ends a switch, with T untrained. The slot is recorded as invalid from the
+start of the VREF_CA writes of step 7 and as holding T again once every
+channel has taken them, so a time-out of these writes (the MRW field of
+FSW_TIMEOUT0), which also ends the training as an abort before FSP-OP, leaves
+the slot invalid and the rank uncommitted.
 
 Start
 -----

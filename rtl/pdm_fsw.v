@@ -165,6 +165,7 @@ module pdm_fsw (
   wire fsw_ct_session_end;
   wire fsw_ct_rank_done;
   wire fsw_ct_rank_fail;
+  wire [1:0] fsw_ct_rank_pass;
   wire [RANKS-1:0] fsw_field_todo;
   wire [PDM_MRF_W-1:0] fsw_field_mrf0;
   wire [PDM_MRV_W-1:0] fsw_field_mrv0;
@@ -275,8 +276,11 @@ module pdm_fsw (
   wire fsw_ct_slot_done = (fsw_state_q == FSW_CT_SLOT) && !fsw_out_expired &&
       (fsw_field_todo == {RANKS{1'b0}});
   wire fsw_ct_exit = (fsw_state_q == FSW_CT_EXIT) && fsw_issue;
-  wire fsw_ct_rank_ok = fsw_ct_rank_done && !fsw_ct_rank_fail;
-  wire fsw_vref_start = fsw_ct_exit && !fsw_aborting_q && fsw_ct_rank_ok;
+  // A rank that passed on one channel only still gets that channel's code,
+  // because its TRAINED flag and results are committed.
+  wire fsw_vref_start = fsw_ct_exit && !fsw_aborting_q && fsw_ct_rank_done &&
+      (fsw_ct_rank_pass != 2'b00);
+  wire fsw_vref_done = (fsw_state_q == FSW_CT_VREF) && fsw_slot_done;
   wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
       !fsw_aborting_q;
   wire fsw_ct_commit = fsw_ct_resume && fsw_ct_rank_done;
@@ -788,7 +792,7 @@ module pdm_fsw (
         end
 
         FSW_CT_VREF: begin
-          if (fsw_slot_done) begin
+          if (fsw_vref_done) begin
             fsw_state_q <= FSW_CT_NEXT;
           end
         end
@@ -913,6 +917,7 @@ module pdm_fsw (
       .fsw_slot_index     (fsw_new_slot_q),
       .fsw_slot_vref_start(fsw_vref_start),
       .fsw_slot_vref_rank (fsw_cat_rank),
+      .fsw_slot_vref_chan (fsw_ct_rank_pass),
       .chan_cat_res_vref  (chan_cat_res_vref),
       .cfg_two_ranks      (cfg_two_ranks),
       .cfg_tgt_mr_rank0   (cfg_tgt_mr_rank0),
@@ -977,6 +982,7 @@ module pdm_fsw (
       .ct_session_end      (fsw_ct_session_end),
       .ct_rank_done        (fsw_ct_rank_done),
       .ct_rank_fail        (fsw_ct_rank_fail),
+      .ct_rank_pass        (fsw_ct_rank_pass),
       .ct_field_todo       (fsw_field_todo),
       .ct_field_mrf0       (fsw_field_mrf0),
       .ct_field_mrv0       (fsw_field_mrv0),
@@ -1003,8 +1009,8 @@ module pdm_fsw (
       .fsw_ev_target     (fsw_accept_sp),
       .fsw_ev_release    (fsw_ct_decide && !fsw_ct_switch),
       .fsw_ev_refuse_end (fsw_ct_decide && fsw_ct_switch && !fsw_ct_go_on),
-      .fsw_ev_slot_begin (fsw_slot_start || fsw_ct_slot_begin),
-      .fsw_ev_slot_done  (fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first)),
+      .fsw_ev_slot_begin (fsw_slot_start || fsw_ct_slot_begin || fsw_vref_start),
+      .fsw_ev_slot_done  (fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first) || fsw_vref_done),
       .fsw_ev_slot       (fsw_new_slot_q),
       .fsw_ev_slot_sp    (fsw_new_sp_q),
       .fsw_ev_op_new     (fsw_op_new),

@@ -10,6 +10,7 @@ module pdm_fsw_slot (
     input  wire        fsw_slot_index,
     input  wire        fsw_slot_vref_start,
     input  wire        fsw_slot_vref_rank,
+    input  wire [ 1:0] fsw_slot_vref_chan,
     input  wire [13:0] chan_cat_res_vref,
     input  wire        cfg_two_ranks,
     input  wire [31:0] cfg_tgt_mr_rank0,
@@ -132,6 +133,12 @@ module pdm_fsw_slot (
         fsw_seq_rank  <= slot_next_rank;
         fsw_seq_mrf   <= slot_mrf;
         fsw_seq_mrv   <= {slot_mrv_ch1, slot_mrv_ch0};
+
+        // Trained code only on the channels whose rank passed
+        if (fsw_slot_vref_start) begin
+          slot_taken_q  <= ~fsw_slot_vref_chan;
+          fsw_seq_valid <= fsw_slot_vref_chan;
+        end
       end else if (slot_all_taken) begin
         slot_busy_q   <= 1'b0;
         fsw_slot_done <= 1'b1;

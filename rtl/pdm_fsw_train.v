@@ -30,6 +30,7 @@ module pdm_fsw_train (
     output wire        ct_session_end,
     output wire        ct_rank_done,
     output wire        ct_rank_fail,
+    output wire [ 1:0] ct_rank_pass,
     output wire [ 1:0] ct_field_todo,
     output reg  [ 3:0] ct_field_mrf0,
     output reg  [ 7:0] ct_field_mrv0,
@@ -153,6 +154,7 @@ module pdm_fsw_train (
   assign ct_session_end = &session_end_q;
   assign ct_rank_done   = &rank_done_q;
   assign ct_rank_fail   = |rank_fail_q;
+  assign ct_rank_pass   = rank_done_q & ~rank_fail_q;
 
   // ===========================================================================
   // Slot write of the first session

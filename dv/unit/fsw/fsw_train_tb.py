@@ -53,6 +53,13 @@ def sessions_expected(env):
     return counts
 
 
+def failing_channels(fails, rank):
+    """Channels on which a rank fails, from a map of rank to one channel or
+    a set of channels."""
+    chans = fails.get(rank, ())
+    return {chans} if isinstance(chans, int) else set(chans)
+
+
 def slot_writes_expected(env, target, slot):
     want = {}
     for rank in ranks_of(env):
@@ -151,9 +158,10 @@ def check_sessions(env, start, before, target, fails=None):
             env.error(f"{what}: CBTEXIT before tFC of SP{old} from its request")
         resume = first(env.find("traffic_en", exit_cycle, value=1), f"{what} resume")["cycle"]
         ports = [e for e in env.find("port", exit_cycle) if e["cycle"] < resume]
-        if last_of_rank and rank not in fails:
+        if last_of_rank:
+            failed = failing_channels(fails, rank)
             want = sorted((chan, rank, MRF["VREF_CA"], env.engine[chan].result(rank))
-                          for chan in (0, 1))
+                          for chan in (0, 1) if chan not in failed)
             got = sorted((e["chan"], e["rank"], e["mrf"], e["mrv"]) for e in ports)
             if got != want:
                 env.error(f"{what}: VREF writes {got}, expected {want}")
@@ -185,10 +193,16 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
             env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses after a failure")
     elif len(done) != 1 or fail:
         env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses, expected one done")
-    for rank in trained_ranks:
+    for rank in trained_ranks + list(fails):
         for chan in (0, 1):
-            if not env.trained_flags[target] >> (2 * chan + rank) & 1:
-                env.error(f"channel {chan} rank {rank} not committed as trained")
+            trained = bool(env.trained_flags[target] >> (2 * chan + rank) & 1)
+            if trained == (chan in failing_channels(fails, rank)):
+                env.error(f"channel {chan} rank {rank} committed with TRAINED {int(trained)}")
+
+    # A switch after a successful training writes the slot again from the
+    # register views, which this bench does not update with the results.
+    if fails or not by_switch:
+        check_slot_contents(env, before, target, fails)
 
     # Status words
     sessions = len(env.find("cat_run", start, value=1))
@@ -206,6 +220,25 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
     if not by_switch and env.out["run_sp"] != before.run_sp:
         env.error(f"SP{env.out['run_sp']} runs after a training started by CAT_CTRL")
     return end
+
+
+def check_slot_contents(env, before, target, fails):
+    """The written slot holds the target's values on every rank of both
+    channels, with the engine's code where the rank passed and the default
+    code where it failed or was never trained."""
+    slot = 1 - before.op_slot
+    failed_rank = min(fails) if fails else None
+    for chan in (0, 1):
+        for rank in ranks_of(env):
+            fields = dict(env.sp[target].fields[(0, rank)])
+            passed = (failed_rank is None or rank < failed_rank or
+                      (rank == failed_rank and chan not in failing_channels(fails, rank)))
+            if passed:
+                fields["VREF_CA"] = env.engine[chan].result(rank)
+            held = env.chan[chan].slots[rank].values[slot]
+            if not env.chan[chan].slots[rank].holds(slot, fields):
+                env.error(f"channel {chan} rank {rank} slot {slot} holds {held}, expected "
+                          f"{fields}")
 
 
 # -----------------------------------------------------------------------------
@@ -315,6 +348,25 @@ async def test_train_fail(dut):
 
         # The switch is now refused for USABLE
         await refused(env, target)
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_fail_one_channel(dut):
+    """A rank that fails on one channel and passes on the other gets the
+    passing channel's VREF(CA) write after its CBTEXIT, its TRAINED flag on
+    that channel, and a slot that holds what the record says."""
+    cases = ((3, 1, {1: 0}), (0, 2, {0: 1}), (3, 0, {0: (0, 1)}))
+    for index, (boot_sp, target, fails) in enumerate(cases):
+        env = await boot(dut, seed=270 + index, boot_sp=boot_sp)
+        for chan, engine in enumerate(env.engine):
+            engine.plan = {rank: (4 + rank, 3, chan in failing_channels(fails, rank))
+                           for rank in (0, 1)}
+        start, before = await train(env, target)
+        check_trained(env, start, before, target, fails=fails)
+        check_status(env, {"DONE": 0, "ABORTED": 0, "OP_SLOT": before.op_slot})
+        if int(env.dut.cfg_fsw_usable.value) >> target & 1:
+            env.error("USABLE still set after the failed commit")
         env.finish()
 
 
