@@ -739,6 +739,34 @@ out if training succeeded and refused otherwise. A START is refused, like a
 switch request, while a switch or training runs, before initialization or
 after a fatal failure.
 
+Failure log
+-----------
+
+The sequencer reports every failed rank to the register block for the
+training-failure log. The outputs are registered and are listed in the
+following table.
+
+.. table:: Training-failure outputs of the sequencer
+
+   ======================  =====  =====  ==========================================
+   Signal                  Dir    Width  Meaning
+   ======================  =====  =====  ==========================================
+   fsw_cat_fail_valid      out    1      pulse: a rank's training ended with
+                                         ``chan_cat_rank_fail`` on at least one
+                                         channel
+   fsw_cat_fail_sp         out    2      set point T under training
+   fsw_cat_fail_chan       out    2      bit per channel on which the rank failed
+   fsw_cat_fail_rank       out    1      rank that failed
+   fsw_cat_fail_retry      out    1      1 for the second attempt
+   ======================  =====  =====  ==========================================
+
+The pulse comes in the cycle after the sequencer takes the end of the rank's
+last session, before its CBTEXIT, and the other outputs hold their values
+until the next pulse. It is also given when the return to the old clock then
+times out. The training engine raises its fail flag only after its second
+attempt, so every pulse carries RETRY set and a first attempt that fails is
+not reported.
+
 Address map
 ===========
 

@@ -55,6 +55,11 @@ module pdm_fsw (
     output wire [ 7:0] fsw_cat_status,
     output wire        fsw_irq_cat_done,
     output wire        fsw_irq_cat_fail,
+    output wire        fsw_cat_fail_valid,
+    output wire [ 1:0] fsw_cat_fail_sp,
+    output wire [ 1:0] fsw_cat_fail_chan,
+    output wire        fsw_cat_fail_rank,
+    output wire        fsw_cat_fail_retry,
     input  wire [ 1:0] chan_cat_session_end,
     input  wire [ 1:0] chan_cat_rank_done,
     input  wire [ 1:0] chan_cat_rank_fail,
@@ -284,6 +289,8 @@ module pdm_fsw (
   wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
       !fsw_aborting_q;
   wire fsw_ct_commit = fsw_ct_resume && fsw_ct_rank_done;
+  wire fsw_ct_rank_end = (fsw_state_q == FSW_CT_RUN) && fsw_answer_ok && fsw_ct_session_end &&
+      fsw_ct_rank_done;
   wire fsw_ct_more = !fsw_ct_rank_fail && cfg_two_ranks && !fsw_cat_rank;
   wire fsw_ct_next_rank = fsw_ct_commit && fsw_ct_more;
   wire fsw_ct_finish = fsw_ct_commit && !fsw_ct_more;
@@ -966,6 +973,7 @@ module pdm_fsw (
       .ct_slot_done        (fsw_ct_slot_done),
       .ct_next_rank        (fsw_ct_next_rank),
       .ct_commit           (fsw_ct_commit),
+      .ct_rank_end         (fsw_ct_rank_end),
       .ct_end              (fsw_ct_end),
       .ct_end_trained      (fsw_ct_finish && !fsw_ct_rank_fail),
       .fsw_slot_index      (fsw_new_slot_q),
@@ -994,7 +1002,12 @@ module pdm_fsw (
       .fsw_cat_sp          (fsw_cat_sp),
       .fsw_cat_status      (fsw_cat_status),
       .fsw_irq_cat_done    (fsw_irq_cat_done),
-      .fsw_irq_cat_fail    (fsw_irq_cat_fail)
+      .fsw_irq_cat_fail    (fsw_irq_cat_fail),
+      .fsw_cat_fail_valid  (fsw_cat_fail_valid),
+      .fsw_cat_fail_sp     (fsw_cat_fail_sp),
+      .fsw_cat_fail_chan   (fsw_cat_fail_chan),
+      .fsw_cat_fail_rank   (fsw_cat_fail_rank),
+      .fsw_cat_fail_retry  (fsw_cat_fail_retry)
   );
 
   pdm_fsw_status u_status (

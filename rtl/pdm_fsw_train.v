@@ -14,6 +14,7 @@ module pdm_fsw_train (
     input  wire        ct_slot_done,
     input  wire        ct_next_rank,
     input  wire        ct_commit,
+    input  wire        ct_rank_end,
     input  wire        ct_end,
     input  wire        ct_end_trained,
     input  wire        fsw_slot_index,
@@ -42,7 +43,12 @@ module pdm_fsw_train (
     output wire [ 1:0] fsw_cat_sp,
     output wire [ 7:0] fsw_cat_status,
     output reg         fsw_irq_cat_done,
-    output reg         fsw_irq_cat_fail
+    output reg         fsw_irq_cat_fail,
+    output reg         fsw_cat_fail_valid,
+    output reg  [ 1:0] fsw_cat_fail_sp,
+    output reg  [ 1:0] fsw_cat_fail_chan,
+    output reg         fsw_cat_fail_rank,
+    output reg         fsw_cat_fail_retry
 );
 
   // The shared include declares every project constant, most unused here.
@@ -148,6 +154,29 @@ module pdm_fsw_train (
       session_end_q <= chan_cat_session_end;
       rank_done_q   <= chan_cat_rank_done;
       rank_fail_q   <= chan_cat_rank_fail & chan_cat_rank_done;
+    end
+  end
+
+  // ===========================================================================
+  // Failure log
+  // ===========================================================================
+  // The engine raises its fail flag only at the end of its second attempt,
+  // so every entry is a retry.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsw_cat_fail_valid <= 1'b0;
+      fsw_cat_fail_sp    <= {PDM_SP_W{1'b0}};
+      fsw_cat_fail_chan  <= 2'b00;
+      fsw_cat_fail_rank  <= 1'b0;
+      fsw_cat_fail_retry <= 1'b0;
+    end else begin
+      fsw_cat_fail_valid <= ct_rank_end && ct_rank_fail;
+      if (ct_rank_end && ct_rank_fail) begin
+        fsw_cat_fail_sp    <= sp_q;
+        fsw_cat_fail_chan  <= rank_fail_q;
+        fsw_cat_fail_rank  <= rank_q;
+        fsw_cat_fail_retry <= 1'b1;
+      end
     end
   end
 

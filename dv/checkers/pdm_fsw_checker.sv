@@ -33,7 +33,12 @@ module pdm_fsw_checker (
     input logic        fsw_cat_run,
     input logic        fsw_cat_commit,
     input logic [ 1:0] fsw_cat_sp,
-    input logic [ 7:0] fsw_cat_status
+    input logic [ 7:0] fsw_cat_status,
+    input logic        fsw_cat_fail_valid,
+    input logic [ 1:0] fsw_cat_fail_sp,
+    input logic [ 1:0] fsw_cat_fail_chan,
+    input logic        fsw_cat_fail_rank,
+    input logic        fsw_cat_fail_retry
 );
 
   // The shared include declares every project constant, most unused here.
@@ -220,10 +225,9 @@ module pdm_fsw_checker (
   logic       cat_away;
   logic       seq_cbt;
 
-  assign cat_busy   = fsw_cat_status[PDM_CAT_ST_BUSY];
+  assign cat_busy = fsw_cat_status[PDM_CAT_ST_BUSY];
   assign cat_target = fsw_cat_status[PDM_CAT_ST_TARGET+:2];
-  assign seq_cbt    = seq_cmd_valid && ((seq_cmd == PDM_CMD_CBTENTER) ||
-      (seq_cmd == PDM_CMD_CBTEXIT));
+  assign seq_cbt = seq_cmd_valid && ((seq_cmd == PDM_CMD_CBTENTER) || (seq_cmd == PDM_CMD_CBTEXIT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,44 +259,67 @@ module pdm_fsw_checker (
       !fsw_freq_window && !fsw_traffic_en && phy_freq_ready && (phy_freq_ready_sp == cat_target));
 
   a_commit_of_training :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fsw_cat_commit |-> $past(cat_busy) && (fsw_cat_sp == cat_target) && !fsw_cat_run);
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_commit |-> $past(
+      cat_busy
+  ) && (fsw_cat_sp == cat_target) && !fsw_cat_run);
 
   a_cat_busy_in_fsw_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cat_busy |-> fsw_busy);
 
+  // ===========================================================================
+  // Failure log
+  // ===========================================================================
+  a_fail_log_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_fail_valid |-> cat_busy && (fsw_cat_fail_sp == cat_target) &&
+      (fsw_cat_fail_chan != 2'b00) && (fsw_cat_fail_rank == fsw_cat_status[PDM_CAT_ST_RANK]) &&
+      fsw_cat_fail_retry && !fsw_cat_run);
+
+  a_fail_log_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_fail_valid |=> !fsw_cat_fail_valid);
+
+  a_fail_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsw_cat_fail_valid |-> $stable(
+      {fsw_cat_fail_sp, fsw_cat_fail_chan, fsw_cat_fail_rank, fsw_cat_fail_retry}
+  ));
+
 endmodule
 
 bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fsw_init_done    (fsw_init_done),
-    .fsw_run_sp       (fsw_run_sp),
-    .fsw_tim_load     (fsw_tim_load),
-    .fsw_traffic_en   (fsw_traffic_en),
-    .fsw_ref_hold     (fsw_ref_hold),
-    .fsw_freq_window  (fsw_freq_window),
-    .fsw_status       (fsw_status),
-    .fsw_busy         (fsw_busy),
-    .fsw_irq_done     (fsw_irq_done),
-    .fsw_irq_abort    (fsw_irq_abort),
-    .fsw_irq_fatal    (fsw_irq_fatal),
-    .fsw_irq_refused  (fsw_irq_refused),
-    .seq_cmd_valid    (seq_cmd_valid),
-    .seq_cmd          (seq_cmd),
-    .seq_cmd_mrf      (seq_cmd_mrf),
-    .fsw_seq_valid    (fsw_seq_valid),
-    .fsw_seq_rank     (fsw_seq_rank),
-    .fsw_seq_mrf      (fsw_seq_mrf),
-    .fsw_seq_mrv      (fsw_seq_mrv),
-    .chan_seq_accept  (chan_seq_accept),
-    .phy_freq_req     (phy_freq_req),
-    .phy_freq_sp      (phy_freq_sp),
-    .phy_freq_ack     (phy_freq_ack),
-    .phy_freq_ready   (phy_freq_ready),
-    .phy_freq_ready_sp(phy_freq_ready_sp),
-    .fsw_cat_run      (fsw_cat_run),
-    .fsw_cat_commit   (fsw_cat_commit),
-    .fsw_cat_sp       (fsw_cat_sp),
-    .fsw_cat_status   (fsw_cat_status)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsw_init_done     (fsw_init_done),
+    .fsw_run_sp        (fsw_run_sp),
+    .fsw_tim_load      (fsw_tim_load),
+    .fsw_traffic_en    (fsw_traffic_en),
+    .fsw_ref_hold      (fsw_ref_hold),
+    .fsw_freq_window   (fsw_freq_window),
+    .fsw_status        (fsw_status),
+    .fsw_busy          (fsw_busy),
+    .fsw_irq_done      (fsw_irq_done),
+    .fsw_irq_abort     (fsw_irq_abort),
+    .fsw_irq_fatal     (fsw_irq_fatal),
+    .fsw_irq_refused   (fsw_irq_refused),
+    .seq_cmd_valid     (seq_cmd_valid),
+    .seq_cmd           (seq_cmd),
+    .seq_cmd_mrf       (seq_cmd_mrf),
+    .fsw_seq_valid     (fsw_seq_valid),
+    .fsw_seq_rank      (fsw_seq_rank),
+    .fsw_seq_mrf       (fsw_seq_mrf),
+    .fsw_seq_mrv       (fsw_seq_mrv),
+    .chan_seq_accept   (chan_seq_accept),
+    .phy_freq_req      (phy_freq_req),
+    .phy_freq_sp       (phy_freq_sp),
+    .phy_freq_ack      (phy_freq_ack),
+    .phy_freq_ready    (phy_freq_ready),
+    .phy_freq_ready_sp (phy_freq_ready_sp),
+    .fsw_cat_run       (fsw_cat_run),
+    .fsw_cat_commit    (fsw_cat_commit),
+    .fsw_cat_sp        (fsw_cat_sp),
+    .fsw_cat_status    (fsw_cat_status),
+    .fsw_cat_fail_valid(fsw_cat_fail_valid),
+    .fsw_cat_fail_sp   (fsw_cat_fail_sp),
+    .fsw_cat_fail_chan (fsw_cat_fail_chan),
+    .fsw_cat_fail_rank (fsw_cat_fail_rank),
+    .fsw_cat_fail_retry(fsw_cat_fail_retry)
 );

@@ -761,6 +761,11 @@ class Env:
             "cat_status": value_of(dut.fsw_cat_status),
             "irq_cat_done": value_of(dut.fsw_irq_cat_done),
             "irq_cat_fail": value_of(dut.fsw_irq_cat_fail),
+            "cat_fail_valid": value_of(dut.fsw_cat_fail_valid),
+            "cat_fail_sp": value_of(dut.fsw_cat_fail_sp),
+            "cat_fail_chan": value_of(dut.fsw_cat_fail_chan),
+            "cat_fail_rank": value_of(dut.fsw_cat_fail_rank),
+            "cat_fail_retry": value_of(dut.fsw_cat_fail_retry),
         }
 
     def log_changes(self, cycle, out):
@@ -778,6 +783,9 @@ class Env:
             self.log_event(cycle, "cat_start", rank=out["cat_rank"])
         if out["cat_commit"]:
             self.log_event(cycle, "cat_commit", sp=out["cat_sp"], rank=out["cat_rank"])
+        if out["cat_fail_valid"]:
+            self.log_event(cycle, "cat_fail", sp=out["cat_fail_sp"], chan=out["cat_fail_chan"],
+                           rank=out["cat_fail_rank"], retry=out["cat_fail_retry"])
         for name in ("irq_done", "irq_abort", "irq_fatal", "irq_refused", "irq_cat_done",
                      "irq_cat_fail"):
             if out[name]:

@@ -198,6 +198,7 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
             trained = bool(env.trained_flags[target] >> (2 * chan + rank) & 1)
             if trained == (chan in failing_channels(fails, rank)):
                 env.error(f"channel {chan} rank {rank} committed with TRAINED {int(trained)}")
+    check_fail_log(env, start, target, fails)
 
     # A switch after a successful training writes the slot again from the
     # register views, which this bench does not update with the results.
@@ -220,6 +221,24 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
     if not by_switch and env.out["run_sp"] != before.run_sp:
         env.error(f"SP{env.out['run_sp']} runs after a training started by CAT_CTRL")
     return end
+
+
+def check_fail_log(env, start, target, fails):
+    """One log pulse per failed rank, inside the rank's last session, naming
+    the failing channels. The engine reports a failure only after its second
+    attempt, so every entry is a retry."""
+    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
+    want = [(target, sum(1 << chan for chan in failing_channels(fails, rank)), rank, 1)
+            for rank in sorted(fails)]
+    if got != want:
+        env.error(f"failure log (sp, chan, rank, retry) {got}, expected {want}")
+        return
+    rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
+    exits = [e["cycle"] for e in env.find("direct", start) if e["cmd"] == CBTEXIT]
+    for pulse in env.find("cat_fail", start):
+        if not rises or pulse["cycle"] < rises[-1] or not exits or pulse["cycle"] > exits[-1]:
+            env.error(f"failure log pulse in cycle {pulse['cycle']} outside the last session "
+                      f"(run from {rises[-1:]}, CBTEXIT {exits[-1:]})")
 
 
 def check_slot_contents(env, before, target, fails):
@@ -355,7 +374,8 @@ async def test_train_fail(dut):
 async def test_train_fail_one_channel(dut):
     """A rank that fails on one channel and passes on the other gets the
     passing channel's VREF(CA) write after its CBTEXIT, its TRAINED flag on
-    that channel, and a slot that holds what the record says."""
+    that channel, one failure log entry, and a slot that holds what the
+    record says."""
     cases = ((3, 1, {1: 0}), (0, 2, {0: 1}), (3, 0, {0: (0, 1)}))
     for index, (boot_sp, target, fails) in enumerate(cases):
         env = await boot(dut, seed=270 + index, boot_sp=boot_sp)
@@ -368,6 +388,56 @@ async def test_train_fail_one_channel(dut):
         if int(env.dut.cfg_fsw_usable.value) >> target & 1:
             env.error("USABLE still set after the failed commit")
         env.finish()
+
+
+@cocotb.test()
+async def test_train_fail_log(dut):
+    """The failure log pulses once per failed rank, in the rank's last
+    session, holds its fields until the next pulse, stays quiet for ranks
+    that pass, and still reports a rank whose return to the old clock then
+    times out."""
+    env = await boot(dut, seed=280, boot_sp=3)
+
+    # Rank 0 fails on channel 1 after three sessions
+    env.engine[0].plan = {0: (7, 3, False), 1: (2, 3, False)}
+    env.engine[1].plan = {0: (7, 3, True), 1: (2, 3, False)}
+    start, before = await train(env, 0)
+    check_trained(env, start, before, 0, fails={0: 1})
+    env.finish()
+    await env.run(40)
+    held = tuple(env.out[f"cat_fail_{name}"] for name in ("sp", "chan", "rank", "retry"))
+    if held != (0, 2, 0, 1):
+        env.error(f"failure log fields {held} between trainings, expected (0, 2, 0, 1)")
+
+    # Rank 1 fails on both channels, rank 0 passes
+    for engine in env.engine:
+        engine.plan = {0: (3, 3, False), 1: (5, 2, True)}
+    start, before = await train(env, 2)
+    check_trained(env, start, before, 2, fails={1: (0, 1)})
+    env.finish()
+
+    # Every rank passes
+    for engine in env.engine:
+        engine.plan = {0: (3, 2, False), 1: (3, 2, False)}
+    start, before = await train(env, 1)
+    check_trained(env, start, before, 1)
+    env.finish()
+
+    # The return after the failed rank's session times out
+    env = await boot(dut, seed=281, boot_sp=3)
+    env.set_timeout("ACK", 2)
+    env.engine[0].plan = {0: (2, 3, True), 1: (2, 3, False)}
+    env.engine[1].plan = {0: (2, 3, False), 1: (2, 3, False)}
+    start, before = await train(env, 0, False, Behaviour(ack=2, clock=1, ready=4),
+                                Behaviour(ack=None), Behaviour(ack=2, clock=1, ready=4))
+    check_status(env, {"ABORTED": 1, "FATAL": 0, "BUSY": 0})
+    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
+    if got != [(0, 1, 0, 1)]:
+        env.error(f"failure log {got} for a failed rank whose return timed out, "
+                  "expected [(0, 1, 0, 1)]")
+    if env.find("cat_commit", start):
+        env.error("commit after an aborted return")
+    env.finish()
 
 
 @cocotb.test()
