@@ -88,6 +88,20 @@ MUTANTS = [
      "cfg_fsw_usable[cfg_fsw_target];",
      "1'b1;",
      "USABLE ignored"),
+    ("vref_on_failed_channel", "rtl/pdm_fsw_slot.v",
+     "slot_taken_q  <= ~fsw_slot_vref_chan;\n"
+     "          fsw_seq_valid <= fsw_slot_vref_chan;",
+     "slot_taken_q  <= {CHANNELS{1'b0}};\n"
+     "          fsw_seq_valid <= {CHANNELS{1'b1}};",
+     "trained code written on a channel on which the rank failed"),
+    ("vref_only_if_both_pass", "rtl/pdm_fsw.v",
+     "(fsw_ct_rank_pass != 2'b00);",
+     "(fsw_ct_rank_pass == 2'b11);",
+     "no VREF_CA write for a rank that failed on one channel only"),
+    ("fail_log_channel_0", "rtl/pdm_fsw_train.v",
+     "fsw_cat_fail_chan  <= rank_fail_q;",
+     "fsw_cat_fail_chan  <= {1'b0, rank_fail_q[0]};",
+     "failure log names channel 0 only"),
 ]
 
 
