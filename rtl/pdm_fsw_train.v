@@ -14,6 +14,7 @@ module pdm_fsw_train (
     input  wire        ct_slot_done,
     input  wire        ct_next_rank,
     input  wire        ct_commit,
+    input  wire        ct_rank_end,
     input  wire        ct_end,
     input  wire        ct_end_trained,
     input  wire        fsw_slot_index,
@@ -30,6 +31,7 @@ module pdm_fsw_train (
     output wire        ct_session_end,
     output wire        ct_rank_done,
     output wire        ct_rank_fail,
+    output wire [ 1:0] ct_rank_pass,
     output wire [ 1:0] ct_field_todo,
     output reg  [ 3:0] ct_field_mrf0,
     output reg  [ 7:0] ct_field_mrv0,
@@ -41,7 +43,12 @@ module pdm_fsw_train (
     output wire [ 1:0] fsw_cat_sp,
     output wire [ 7:0] fsw_cat_status,
     output reg         fsw_irq_cat_done,
-    output reg         fsw_irq_cat_fail
+    output reg         fsw_irq_cat_fail,
+    output reg         fsw_cat_fail_valid,
+    output reg  [ 1:0] fsw_cat_fail_sp,
+    output reg  [ 1:0] fsw_cat_fail_chan,
+    output reg         fsw_cat_fail_rank,
+    output reg         fsw_cat_fail_retry
 );
 
   // The shared include declares every project constant, most unused here.
@@ -150,9 +157,33 @@ module pdm_fsw_train (
     end
   end
 
+  // ===========================================================================
+  // Failure log
+  // ===========================================================================
+  // The engine raises its fail flag only at the end of its second attempt,
+  // so every entry is a retry.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsw_cat_fail_valid <= 1'b0;
+      fsw_cat_fail_sp    <= {PDM_SP_W{1'b0}};
+      fsw_cat_fail_chan  <= 2'b00;
+      fsw_cat_fail_rank  <= 1'b0;
+      fsw_cat_fail_retry <= 1'b0;
+    end else begin
+      fsw_cat_fail_valid <= ct_rank_end && ct_rank_fail;
+      if (ct_rank_end && ct_rank_fail) begin
+        fsw_cat_fail_sp    <= sp_q;
+        fsw_cat_fail_chan  <= rank_fail_q;
+        fsw_cat_fail_rank  <= rank_q;
+        fsw_cat_fail_retry <= 1'b1;
+      end
+    end
+  end
+
   assign ct_session_end = &session_end_q;
   assign ct_rank_done   = &rank_done_q;
   assign ct_rank_fail   = |rank_fail_q;
+  assign ct_rank_pass   = rank_done_q & ~rank_fail_q;
 
   // ===========================================================================
   // Slot write of the first session

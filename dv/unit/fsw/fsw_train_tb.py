@@ -53,6 +53,13 @@ def sessions_expected(env):
     return counts
 
 
+def failing_channels(fails, rank):
+    """Channels on which a rank fails, from a map of rank to one channel or
+    a set of channels."""
+    chans = fails.get(rank, ())
+    return {chans} if isinstance(chans, int) else set(chans)
+
+
 def slot_writes_expected(env, target, slot):
     want = {}
     for rank in ranks_of(env):
@@ -151,9 +158,10 @@ def check_sessions(env, start, before, target, fails=None):
             env.error(f"{what}: CBTEXIT before tFC of SP{old} from its request")
         resume = first(env.find("traffic_en", exit_cycle, value=1), f"{what} resume")["cycle"]
         ports = [e for e in env.find("port", exit_cycle) if e["cycle"] < resume]
-        if last_of_rank and rank not in fails:
+        if last_of_rank:
+            failed = failing_channels(fails, rank)
             want = sorted((chan, rank, MRF["VREF_CA"], env.engine[chan].result(rank))
-                          for chan in (0, 1))
+                          for chan in (0, 1) if chan not in failed)
             got = sorted((e["chan"], e["rank"], e["mrf"], e["mrv"]) for e in ports)
             if got != want:
                 env.error(f"{what}: VREF writes {got}, expected {want}")
@@ -185,10 +193,17 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
             env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses after a failure")
     elif len(done) != 1 or fail:
         env.error(f"{len(done)} CAT_DONE and {len(fail)} CAT_FAIL pulses, expected one done")
-    for rank in trained_ranks:
+    for rank in trained_ranks + list(fails):
         for chan in (0, 1):
-            if not env.trained_flags[target] >> (2 * chan + rank) & 1:
-                env.error(f"channel {chan} rank {rank} not committed as trained")
+            trained = bool(env.trained_flags[target] >> (2 * chan + rank) & 1)
+            if trained == (chan in failing_channels(fails, rank)):
+                env.error(f"channel {chan} rank {rank} committed with TRAINED {int(trained)}")
+    check_fail_log(env, start, target, fails)
+
+    # A switch after a successful training writes the slot again from the
+    # register views, which this bench does not update with the results.
+    if fails or not by_switch:
+        check_slot_contents(env, before, target, fails)
 
     # Status words
     sessions = len(env.find("cat_run", start, value=1))
@@ -206,6 +221,43 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
     if not by_switch and env.out["run_sp"] != before.run_sp:
         env.error(f"SP{env.out['run_sp']} runs after a training started by CAT_CTRL")
     return end
+
+
+def check_fail_log(env, start, target, fails):
+    """One log pulse per failed rank, inside the rank's last session, naming
+    the failing channels. The engine reports a failure only after its second
+    attempt, so every entry is a retry."""
+    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
+    want = [(target, sum(1 << chan for chan in failing_channels(fails, rank)), rank, 1)
+            for rank in sorted(fails)]
+    if got != want:
+        env.error(f"failure log (sp, chan, rank, retry) {got}, expected {want}")
+        return
+    rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
+    exits = [e["cycle"] for e in env.find("direct", start) if e["cmd"] == CBTEXIT]
+    for pulse in env.find("cat_fail", start):
+        if not rises or pulse["cycle"] < rises[-1] or not exits or pulse["cycle"] > exits[-1]:
+            env.error(f"failure log pulse in cycle {pulse['cycle']} outside the last session "
+                      f"(run from {rises[-1:]}, CBTEXIT {exits[-1:]})")
+
+
+def check_slot_contents(env, before, target, fails):
+    """The written slot holds the target's values on every rank of both
+    channels, with the engine's code where the rank passed and the default
+    code where it failed or was never trained."""
+    slot = 1 - before.op_slot
+    failed_rank = min(fails) if fails else None
+    for chan in (0, 1):
+        for rank in ranks_of(env):
+            fields = dict(env.sp[target].fields[(0, rank)])
+            passed = (failed_rank is None or rank < failed_rank or
+                      (rank == failed_rank and chan not in failing_channels(fails, rank)))
+            if passed:
+                fields["VREF_CA"] = env.engine[chan].result(rank)
+            held = env.chan[chan].slots[rank].values[slot]
+            if not env.chan[chan].slots[rank].holds(slot, fields):
+                env.error(f"channel {chan} rank {rank} slot {slot} holds {held}, expected "
+                          f"{fields}")
 
 
 # -----------------------------------------------------------------------------
@@ -316,6 +368,76 @@ async def test_train_fail(dut):
         # The switch is now refused for USABLE
         await refused(env, target)
         env.finish()
+
+
+@cocotb.test()
+async def test_train_fail_one_channel(dut):
+    """A rank that fails on one channel and passes on the other gets the
+    passing channel's VREF(CA) write after its CBTEXIT, its TRAINED flag on
+    that channel, one failure log entry, and a slot that holds what the
+    record says."""
+    cases = ((3, 1, {1: 0}), (0, 2, {0: 1}), (3, 0, {0: (0, 1)}))
+    for index, (boot_sp, target, fails) in enumerate(cases):
+        env = await boot(dut, seed=270 + index, boot_sp=boot_sp)
+        for chan, engine in enumerate(env.engine):
+            engine.plan = {rank: (4 + rank, 3, chan in failing_channels(fails, rank))
+                           for rank in (0, 1)}
+        start, before = await train(env, target)
+        check_trained(env, start, before, target, fails=fails)
+        check_status(env, {"DONE": 0, "ABORTED": 0, "OP_SLOT": before.op_slot})
+        if int(env.dut.cfg_fsw_usable.value) >> target & 1:
+            env.error("USABLE still set after the failed commit")
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_fail_log(dut):
+    """The failure log pulses once per failed rank, in the rank's last
+    session, holds its fields until the next pulse, stays quiet for ranks
+    that pass, and still reports a rank whose return to the old clock then
+    times out."""
+    env = await boot(dut, seed=280, boot_sp=3)
+
+    # Rank 0 fails on channel 1 after three sessions
+    env.engine[0].plan = {0: (7, 3, False), 1: (2, 3, False)}
+    env.engine[1].plan = {0: (7, 3, True), 1: (2, 3, False)}
+    start, before = await train(env, 0)
+    check_trained(env, start, before, 0, fails={0: 1})
+    env.finish()
+    await env.run(40)
+    held = tuple(env.out[f"cat_fail_{name}"] for name in ("sp", "chan", "rank", "retry"))
+    if held != (0, 2, 0, 1):
+        env.error(f"failure log fields {held} between trainings, expected (0, 2, 0, 1)")
+
+    # Rank 1 fails on both channels, rank 0 passes
+    for engine in env.engine:
+        engine.plan = {0: (3, 3, False), 1: (5, 2, True)}
+    start, before = await train(env, 2)
+    check_trained(env, start, before, 2, fails={1: (0, 1)})
+    env.finish()
+
+    # Every rank passes
+    for engine in env.engine:
+        engine.plan = {0: (3, 2, False), 1: (3, 2, False)}
+    start, before = await train(env, 1)
+    check_trained(env, start, before, 1)
+    env.finish()
+
+    # The return after the failed rank's session times out
+    env = await boot(dut, seed=281, boot_sp=3)
+    env.set_timeout("ACK", 2)
+    env.engine[0].plan = {0: (2, 3, True), 1: (2, 3, False)}
+    env.engine[1].plan = {0: (2, 3, False), 1: (2, 3, False)}
+    start, before = await train(env, 0, False, Behaviour(ack=2, clock=1, ready=4),
+                                Behaviour(ack=None), Behaviour(ack=2, clock=1, ready=4))
+    check_status(env, {"ABORTED": 1, "FATAL": 0, "BUSY": 0})
+    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
+    if got != [(0, 1, 0, 1)]:
+        env.error(f"failure log {got} for a failed rank whose return timed out, "
+                  "expected [(0, 1, 0, 1)]")
+    if env.find("cat_commit", start):
+        env.error("commit after an aborted return")
+    env.finish()
 
 
 @cocotb.test()
