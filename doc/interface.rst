@@ -359,8 +359,8 @@ With CTRL.REF_EN clear no refresh is issued and no debt is counted, which
 is meant for bring-up only, since the device then keeps no data. A rank is
 refreshed at RATE_1X until its first MR4 read, and a rate change
 takes effect for the debt from the MRR that reads it. Refresh may also run
-ahead of the ticks (pull-in), by at most eight per-bank refreshes in this
-design, well inside the device's own limit.
+ahead of the ticks (pull-in). The debt never falls below -16, well inside the
+device's own limit of 64 per-bank refreshes ahead.
 
 Refresh holds the banks it will refresh next in ``ref_block``. While a rank's
 debt is at or below REF_CFG.URGENT, one bank of the rank is held. While the
@@ -384,6 +384,24 @@ the debt stays far below this level. Closing the next bank ahead at every
 debt instead costs 16 points of efficiency at 3200 MT/s (the make test case
 ``throughput_sp0``, run on a copy with that refresh engine, falls from 93.3 %
 to 77.2 %), so it is not used.
+
+While the sequencer requests a pull-in, a rank is pulled in once its debt is
+-8 or less. REFPB is then issued down to a debt of -8 and REFAB from a debt
+of zero, both ahead of traffic. Under heavy traffic at the quarter rate of the
+slowest set point, per-bank refresh only keeps pace with the ticks, so a
+pull-in that has seen eight ticks of a rank escalates for the rest of the
+request. Every bank of an escalated rank is held from a debt of -11, and its
+REFAB is issued from a debt of -8 and lands at -16. The rank then stays
+pulled in at every later tick, so every rank of both channels is pulled in
+at once.
+
+A pull-in therefore ends within a bounded time at every set point and every
+refresh rate. From a debt ``D`` at the request, every rank is pulled in
+within 13 per-bank intervals plus ``(D + 8) / 4 + 2`` (rounded down) REFAB
+periods, where a REFAB period is tRFCab plus the time to close every bank of
+the rank (tRAS, tWRPRE and tRPpb) plus eight cycles. The bound assumes that
+the scheduler closes held banks and that no MRR or ZQ calibration of the rank
+is in progress.
 
 Initialization
 ==============
@@ -426,7 +444,8 @@ refused, and STATUS.CUR_SP names the set point being clocked throughout.
    once the last field of the last rank is written. The MRWs are interleaved with
    traffic and meet every rule of section 5.1.
 #. Refresh paydown. Refresh is pulled in until every rank in use of both
-   channels is eight per-bank refreshes ahead of its ticks (section 5.3). New
+   channels is at least eight per-bank refreshes ahead of its ticks (section
+   5.3). New
    refreshes, MR4 reads and ZQ calibrations are then held off, and traffic
    keeps running until no refresh, ZQ calibration or MRR of either channel is
    still in progress.
@@ -587,12 +606,26 @@ Refresh across a clock change
 -----------------------------
 
 Between the acknowledge and the ready, refresh time advances on every edge by
-the longer of the two clock periods, so the refresh tick counts with the
-per-bank interval of the slower set point and every tick it gives is added to
-the debt. When the new set point's timing is loaded the counters reload from
-its registers and one tick of debt is added to cover the partial interval.
-An MR4 rate read at any time applies to the set point that runs when it is
-read.
+the longest clock period in play, so the refresh tick counts with the
+smallest per-bank interval in cycles among the running set point and every
+set point requested since the acknowledge. Every tick it gives is added to the
+debt. When that interval is shorter than the one in use, a tick is given at
+once and the count restarts from the new interval, because the count left was
+made in edges of the faster clock. From the tagged ready on, the tick counts
+with the requested set point's interval. The timing load then keeps the tick
+count, so no partial interval is lost and no tick is added at the load. The
+MR4, ZQ and time-out counters reload from the new registers at the load. An
+MR4 rate read at any time applies to the set point that runs when it is read.
+
+The debt counted in this way is never below the device's own debt. It runs
+ahead of the device by less than one per-bank interval of time per clock
+change, and in addition by the time that each edge between the acknowledge
+and the ready falls short of the longest period in play. This second part
+grows with the number of edges of the faster clock in that interval, by up to
+seven eighths of a period of the slower clock per edge between 3200 and
+400 MT/s. The refresh checker bounds the counted debt by POSTPONE, so the
+refresh margin of a training session must cover the return to the old clock
+with this excess.
 
 Blackout
 --------
@@ -1413,6 +1446,22 @@ ACT from the scheduler and is precharged by it when open and when no accepted
 column command to it is still due. It drives ``ref_derate`` to the timing
 engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
 to prefer idle banks.
+
+The refresh debt is passed to the register block on the signals listed in the
+following table.
+
+.. table:: Refresh debt
+
+   ===================  =====  ======================================================
+   Signal               Width  Meaning
+   ===================  =====  ======================================================
+   ref_debt             16     debt of rank ``r`` in ``[8r +: 8]``, in per-bank
+                               refreshes, two's complement, registered, so it shows
+                               the debt of the cycle before. Debts above 127 read
+                               127. Output of ``pdm_refresh``.
+   chan_ref_debt        16     ``ref_debt`` of the channel, last output of
+                               ``pdm_chan``
+   ===================  =====  ======================================================
 
 ``pdm_dfi`` returns ``dfi_wr_done_valid`` and ``dfi_wr_done_entry[4:0]`` when
 the last beat of a WR has been read from the data RAM, and

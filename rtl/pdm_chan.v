@@ -169,7 +169,10 @@ module pdm_chan (
     output wire [24:0] chan_ue_addr,
     output wire [ 7:0] chan_ue_synd,
     output wire [ 2:0] chan_ue_word,
-    output wire        chan_ue_rmw
+    output wire        chan_ue_rmw,
+
+    // refresh debt per rank for the registers
+    output wire [15:0] chan_ref_debt
 );
 
   // The shared include declares every project constant, most unused here.
@@ -579,7 +582,8 @@ module pdm_chan (
       .ref_block       (ref_block),
       .ref_derate      (ref_derate),
       .ref_rank_rate   (chan_rank_rate),
-      .ref_rate_change (chan_rate_change)
+      .ref_rate_change (chan_rate_change),
+      .ref_debt        (chan_ref_debt)
   );
 
   // ===========================================================================

@@ -55,7 +55,8 @@ module pdm_refresh (
     output wire [15:0] ref_block,
     output wire        ref_derate,
     output wire [ 5:0] ref_rank_rate,
-    output wire        ref_rate_change
+    output wire        ref_rate_change,
+    output wire [15:0] ref_debt
 );
 
   // The shared include declares every project constant, most unused here.
@@ -69,10 +70,15 @@ module pdm_refresh (
   localparam integer TICK_W = PDM_TREFI_W + 2;
   localparam integer DEBT_W = PDM_DEBT_W + 1;
   localparam integer PULLIN_BANKS = 8;
+  localparam integer DEBT_BIAS = 2 * PULLIN_BANKS;
 
-  // The debt registers hold the debt plus the pull-in limit, so a rank that is
-  // fully pulled in reads zero and no signed arithmetic is needed.
-  localparam [DEBT_W-1:0] DEBT_ZERO = PULLIN_BANKS[DEBT_W-1:0];
+  // The debt registers hold the debt plus twice the pull-in limit, so no
+  // signed arithmetic is needed.
+  localparam [DEBT_W-1:0] DEBT_ZERO = DEBT_BIAS[DEBT_W-1:0];
+
+  // Largest debt shown on ref_debt
+  localparam [DEBT_W-1:0] SHOWN_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam [DEBT_W-1:0] DEBT_SHOWN_MAX = DEBT_ZERO + SHOWN_MAX;
 
   // Distance below POSTPONE at which a rank falls back to REFAB
   localparam [DEBT_W-1:0] REFAB_MARGIN = 4;
@@ -233,15 +239,52 @@ module pdm_refresh (
     end
   end
 
+  // ===========================================================================
+  // Interval across a clock change
+  // ===========================================================================
   // Between the PHY's acknowledge and its ready either clock may run, so every
-  // edge counts as the longer period. That is the shorter of the two per-bank
-  // intervals in cycles.
+  // edge counts as the longest period in play. That is the smallest TREFI of
+  // the running copy and of every set point requested since the window
+  // opened, kept because an abort can change the target inside the window.
+  // From the tagged ready to the timing load the requested set point's clock
+  // runs, and its interval is used at once.
+  reg  [PDM_TREFI_W-1:0] ref_window_trefi_q;
+  reg                    ref_window_q;
+  reg                    ref_clock_new_q;
+  wire                   ref_restart;
+  wire [     TICK_W-1:0] ref_restart_m1;
+  wire [PDM_TREFI_W-1:0] ref_window_base;
+  wire [PDM_TREFI_W-1:0] ref_window_trefi;
+
+  assign ref_window_base  = ref_window_q ? ref_window_trefi_q : ref_trefi_q;
+  assign ref_window_trefi = (cfg_tgt_trefi < ref_window_base) ? cfg_tgt_trefi : ref_window_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_window_trefi_q <= {PDM_TREFI_W{1'b0}};
+      ref_window_q       <= 1'b0;
+      ref_clock_new_q    <= 1'b0;
+    end else begin
+      ref_window_trefi_q <= ref_window_trefi;
+      ref_window_q       <= fsw_freq_window;
+      ref_clock_new_q    <= !fsw_tim_load && !fsw_freq_window && (ref_clock_new_q || ref_window_q);
+    end
+  end
+
   assign ref_load_m1 = scaled_interval_m1(cfg_trefi, ref_worse_rate_q);
   assign ref_run_m1 = scaled_interval_m1(ref_trefi_q, ref_worse_rate_q);
   assign ref_tgt_m1 = scaled_interval_m1(cfg_tgt_trefi, ref_worse_rate_q);
-  assign ref_window_m1 = (ref_tgt_m1 < ref_load_m1) ? ref_tgt_m1 : ref_load_m1;
+  assign ref_window_m1 = scaled_interval_m1(ref_window_trefi, ref_worse_rate_q);
   assign ref_interval_m1_d = fsw_tim_load ? ref_load_m1 : fsw_freq_window ? ref_window_m1 :
-      ref_run_m1;
+      ref_clock_new_q ? ref_tgt_m1 : ref_run_m1;
+
+  // A window interval below the one in use means that a slower clock may now
+  // run, so the ranks restart their count with a tick. The restart cycle may
+  // already run on the slower clock, so it counts as the first edge of the
+  // new interval.
+  assign ref_restart = fsw_freq_window && !fsw_tim_load && (ref_window_m1 < ref_interval_m1_q);
+  assign ref_restart_m1 = (ref_window_m1 == {TICK_W{1'b0}}) ? ref_window_m1 :
+      ref_window_m1 - TICK_ONE;
 
   assign ref_worse_rate_d = (cfg_two_ranks && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] :
       ref_rate_q[0];
@@ -274,7 +317,7 @@ module pdm_refresh (
   wire [           PDM_NUM_RANKS-1:0] rank_settled;
   wire [PDM_NUM_RANKS*PDM_BANK_W-1:0] rank_bank_s0;
 
-  wire [    PDM_NUM_RANKS*DEBT_W-1:0] ref_debt;
+  wire [    PDM_NUM_RANKS*DEBT_W-1:0] ref_debt_stored;
 
   assign ref_urgent_level   = {1'b0, cfg_urgent} + DEBT_ZERO;
   assign ref_postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
@@ -295,6 +338,8 @@ module pdm_refresh (
           .fsw_ref_hold      (fsw_ref_hold),
           .ref_load_m1       (ref_load_m1),
           .ref_interval_m1   (ref_interval_m1_q),
+          .ref_restart       (ref_restart),
+          .ref_restart_m1    (ref_restart_m1),
           .ref_urgent_level  (ref_urgent_level),
           .ref_postpone_level(ref_postpone_level),
           .ref_refab_level   (ref_refab_level),
@@ -316,7 +361,7 @@ module pdm_refresh (
           .rank_urgent_s0    (rank_urgent_s0[rank]),
           .rank_bank_s0      (rank_bank_s0[rank*PDM_BANK_W+:PDM_BANK_W]),
           .rank_settled      (rank_settled[rank]),
-          .rank_debt         (ref_debt[rank*DEBT_W+:DEBT_W]),
+          .rank_debt         (ref_debt_stored[rank*DEBT_W+:DEBT_W]),
           .rank_block        (ref_block[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS])
       );
     end
@@ -339,7 +384,7 @@ module pdm_refresh (
   always @(*) begin
     for (margin_rank = 0; margin_rank < PDM_NUM_RANKS; margin_rank = margin_rank + 1) begin
       ref_rank_margin[margin_rank] = !ref_rank_used[margin_rank] ||
-          (({1'b0, ref_debt[margin_rank*DEBT_W+:DEBT_W]} + {2'b00, cfg_cat_margin}) <=
+          (({1'b0, ref_debt_stored[margin_rank*DEBT_W+:DEBT_W]} + {2'b00, cfg_cat_margin}) <=
            ref_margin_limit);
     end
   end
@@ -365,6 +410,27 @@ module pdm_refresh (
   end
 
   assign ref_pullin_done = ref_pullin_done_q;
+
+  // ===========================================================================
+  // Debt for the registers
+  // ===========================================================================
+  // Debts above 127 are shown as 127.
+  reg     [PDM_NUM_RANKS*DEBT_W-1:0] ref_debt_q;
+  integer                            shown_rank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_debt_q <= {(PDM_NUM_RANKS * DEBT_W) {1'b0}};
+    end else begin
+      for (shown_rank = 0; shown_rank < PDM_NUM_RANKS; shown_rank = shown_rank + 1) begin
+        ref_debt_q[shown_rank*DEBT_W+:DEBT_W] <=
+            (ref_debt_stored[shown_rank*DEBT_W+:DEBT_W] > DEBT_SHOWN_MAX) ? SHOWN_MAX :
+            ref_debt_stored[shown_rank*DEBT_W+:DEBT_W] - DEBT_ZERO;
+      end
+    end
+  end
+
+  assign ref_debt = ref_debt_q;
 
   // ===========================================================================
   // MR4 polling
@@ -679,18 +745,25 @@ module pdm_refresh (
   // sequencer owns the command bus from that cycle on.
   wire ref_own_go;
 
-  assign ref_own_go     = fsw_traffic_en && (!fsw_ref_hold || (ref_cmd_s2 == PDM_CMD_ZQLATCH));
+  assign ref_own_go = fsw_traffic_en && (!fsw_ref_hold || (ref_cmd_s2 == PDM_CMD_ZQLATCH));
+
+  // A REFAB decided in a pull-in is cut when its rank leaves the fallback,
+  // because the pull-in may end while it is in the pipeline.
+  wire ref_refab_live;
+
+  assign ref_refab_live = (ref_cmd_s2 != PDM_CMD_REFAB) || rank_refab_s0[ref_rank_s2];
 
   // Presented command
-  assign ref_cmd_valid  = ref_valid_s2 && (ref_port_s2 ? fsw_seq_valid : ref_own_go);
+  assign ref_cmd_valid  = ref_valid_s2 && ref_refab_live &&
+      (ref_port_s2 ? fsw_seq_valid : ref_own_go);
   assign ref_seq_accept = dfi_ref_accept && ref_port_s2;
 
   assign ref_cmd_urgent = ref_urgent_s2;
-  assign ref_cmd        = ref_cmd_s2;
-  assign ref_cmd_rank   = ref_rank_s2;
-  assign ref_cmd_bank   = ref_bank_s2;
-  assign ref_cmd_mrf    = ref_mrf_s2;
-  assign ref_cmd_mrv    = ref_mrv_s2;
+  assign ref_cmd = ref_cmd_s2;
+  assign ref_cmd_rank = ref_rank_s2;
+  assign ref_cmd_bank = ref_bank_s2;
+  assign ref_cmd_mrf = ref_mrf_s2;
+  assign ref_cmd_mrv = ref_mrv_s2;
 
   // ===========================================================================
   // Quiet

@@ -14,6 +14,8 @@ module pdm_refresh_rank #(
     input  wire        fsw_ref_hold,
     input  wire [17:0] ref_load_m1,
     input  wire [17:0] ref_interval_m1,
+    input  wire        ref_restart,
+    input  wire [17:0] ref_restart_m1,
     input  wire [ 7:0] ref_urgent_level,
     input  wire [ 7:0] ref_postpone_level,
     input  wire [ 7:0] ref_refab_level,
@@ -50,13 +52,23 @@ module pdm_refresh_rank #(
   localparam integer TICK_W = PDM_TREFI_W + 2;
   localparam integer DEBT_W = PDM_DEBT_W + 1;
   localparam integer PULLIN_BANKS = 8;
+  localparam integer DEBT_BIAS = 2 * PULLIN_BANKS;
 
-  // The debt register holds the debt plus the pull-in limit, so a rank that is
-  // fully pulled in reads zero and no signed arithmetic is needed.
-  localparam [DEBT_W-1:0] DEBT_ZERO = PULLIN_BANKS[DEBT_W-1:0];
-  localparam [DEBT_W-1:0] DEBT_FLOOR = {DEBT_W{1'b0}};
+  // Pull-in patience in ticks, and the lead in ticks with which an escalated
+  // pull-in closes every bank before its REFAB
+  localparam integer PATIENCE = 8;
+  localparam integer PATIENCE_W = 4;
+  localparam integer CLOSE_LEAD = 3;
+
+  // The debt register holds the debt plus twice the pull-in limit, so a REFAB
+  // at the limit still lands on a value that needs no sign.
+  localparam [DEBT_W-1:0] DEBT_ZERO = DEBT_BIAS[DEBT_W-1:0];
+  localparam [DEBT_W-1:0] DEBT_SETTLED = DEBT_ZERO - PULLIN_BANKS[DEBT_W-1:0];
+  localparam [DEBT_W-1:0] DEBT_LEAD = DEBT_SETTLED - CLOSE_LEAD[DEBT_W-1:0];
   localparam [DEBT_W-1:0] DEBT_REFAB = PDM_NUM_BANKS[DEBT_W-1:0];
   localparam [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
+  localparam [PATIENCE_W-1:0] PATIENCE_ONE = {{(PATIENCE_W - 1) {1'b0}}, 1'b1};
+  localparam [PATIENCE_W-1:0] PATIENCE_FULL = PATIENCE[PATIENCE_W-1:0];
   localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
   localparam [PDM_NUM_BANKS-1:0] BANK_ONE = {{(PDM_NUM_BANKS - 1) {1'b0}}, 1'b1};
 
@@ -79,18 +91,22 @@ module pdm_refresh_rank #(
   reg  [TICK_W-1:0] tick_count_q;
   wire              tick;
 
-  // A shorter interval after a rate change or at the start of a clock change
-  // cuts the current count at once instead of waiting for the old, longer
-  // interval to run out.
-  assign tick = rank_running && !fsw_tim_load && (tick_count_q == {TICK_W{1'b0}});
+  // A restart ticks at once, because the count left was made in edges of a
+  // faster clock and could lag if the slower clock now runs. A shorter
+  // interval after a rate change cuts the count instead. A timing load keeps
+  // the count of a running rank, since the interval already follows the new
+  // clock from its ready on.
+  assign tick = rank_running && (ref_restart || (tick_count_q == {TICK_W{1'b0}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= {TICK_W{1'b0}};
-    end else if (fsw_tim_load) begin
+    end else if (fsw_tim_load && !rank_running) begin
       tick_count_q <= ref_load_m1;
     end else if (rank_running) begin
-      if (tick_count_q == {TICK_W{1'b0}}) begin
+      if (ref_restart) begin
+        tick_count_q <= ref_restart_m1;
+      end else if (tick) begin
         tick_count_q <= ref_interval_m1;
       end else if (tick_count_q > ref_interval_m1) begin
         tick_count_q <= ref_interval_m1;
@@ -115,7 +131,7 @@ module pdm_refresh_rank #(
 
   always @(*) begin
     debt_d = debt_q;
-    if (fsw_tim_load ? rank_running : tick) begin
+    if (tick) begin
       debt_d = debt_d + DEBT_ONE;
     end
     if (acc_own_refpb) begin
@@ -154,28 +170,55 @@ module pdm_refresh_rank #(
   end
 
   // ===========================================================================
+  // Pull-in escalation
+  // ===========================================================================
+  // At the quarter rate of the slowest set point per-bank refresh under
+  // traffic only keeps pace with the ticks, so a pull-in that has run for
+  // PATIENCE ticks goes over to REFAB for the rest of the request.
+  reg  [PATIENCE_W-1:0] patience_q;
+  wire                  escalated;
+
+  assign escalated = (patience_q == PATIENCE_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patience_q <= {PATIENCE_W{1'b0}};
+    end else if (!fsw_pullin_req || !rank_running) begin
+      patience_q <= {PATIENCE_W{1'b0}};
+    end else if (tick && !escalated) begin
+      patience_q <= patience_q + PATIENCE_ONE;
+    end
+  end
+
+  // ===========================================================================
   // All-bank fallback
   // ===========================================================================
   // Per-bank refresh falls behind when tPBR2PBR fills nearly the whole
   // per-bank interval or traffic keeps the rank busy. Once the debt comes
   // within the margin of POSTPONE every bank is held, and the next refresh is
-  // one REFAB. A pull-in pays down by REFAB as well, because at the quarter
-  // rate per-bank refresh only just keeps pace with the ticks and the
-  // paydown would not end. The debt must be at least eight, so a REFAB never
-  // runs ahead of the pull-in limit.
+  // one REFAB. A pull-in pays down by REFAB from a debt of zero. An escalated
+  // pull-in holds every bank from CLOSE_LEAD ticks below the pull-in limit and
+  // issues its REFAB at the limit, so the rank stays pulled in from then on
+  // and every rank of both channels is pulled in at once.
   reg  refab_mode_q;
+  wire refab_keep;
+  wire refab_allowed;
   wire refab_want;
 
-  assign refab_want = rank_running && !fsw_ref_hold &&
-      ((debt_q >= ref_refab_level) || fsw_pullin_req) && (debt_q >= DEBT_REFAB);
+  assign refab_keep = (debt_q >= DEBT_ZERO) ||
+      (fsw_pullin_req && escalated && (debt_q >= DEBT_LEAD));
+  assign refab_allowed = (debt_q >= DEBT_ZERO) ||
+      (fsw_pullin_req && escalated && (debt_q >= DEBT_SETTLED));
+  assign refab_want = rank_running && !fsw_ref_hold && refab_keep &&
+      ((debt_q >= ref_refab_level) || fsw_pullin_req);
 
   // A REFPB still in the pick pipeline when the state is entered can take the
-  // debt below eight, so the state also ends there and the REFAB candidate
-  // checks the debt again.
+  // debt below the entry level, so the state also ends there and the REFAB
+  // candidate checks the debt again.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refab_mode_q <= 1'b0;
-    end else if (!rank_running || fsw_ref_hold || acc_own_refab || (debt_q < DEBT_REFAB)) begin
+    end else if (!rank_running || fsw_ref_hold || acc_own_refab || !refab_keep) begin
       refab_mode_q <= 1'b0;
     end else if (refab_want) begin
       refab_mode_q <= 1'b1;
@@ -206,7 +249,8 @@ module pdm_refresh_rank #(
   wire [   PDM_BANK_W-1:0] first_free;
   wire [   PDM_BANK_W-1:0] choice;
 
-  assign need = rank_running && ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_FLOOR)));
+  assign need = rank_running && ((debt_q > DEBT_ZERO) ||
+                                 (fsw_pullin_req && (debt_q > DEBT_SETTLED)));
   assign behind = rank_running && (debt_q > ref_urgent_level);
   assign planning = !refab_mode_q && !fsw_ref_hold;
   assign target_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
@@ -278,7 +322,7 @@ module pdm_refresh_rank #(
   // The timing engine's REFAB ready covers the rank's closed banks and rank
   // timers only, so every bank's REFPB ready is required as well for tRPpb
   // and tRFCpb of each bank.
-  assign refab_cand = refab_mode_q && (debt_q >= DEBT_REFAB) && tim_refab_ready &&
+  assign refab_cand = refab_mode_q && refab_allowed && tim_refab_ready &&
       (&tim_refpb_ready) && !mask_any_s0;
 
   assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && (refpb_cand || refab_cand);
@@ -286,7 +330,7 @@ module pdm_refresh_rank #(
   assign rank_urgent_s0 = refab_mode_q || fsw_pullin_req || (debt_q >= ref_urgent_level) ||
       (debt_q >= ref_postpone_level);
   assign rank_bank_s0 = bank_cand[target_q] ? target_q : ahead_q;
-  assign rank_settled = !rank_running || (debt_q == DEBT_FLOOR);
+  assign rank_settled = !rank_running || (debt_q <= DEBT_SETTLED);
   assign rank_debt = debt_q;
   assign rank_block = refab_mode_q ? {PDM_NUM_BANKS{1'b1}} : (target_bit | ahead_bit);
 

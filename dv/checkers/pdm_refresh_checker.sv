@@ -291,17 +291,30 @@ module pdm_refresh_checker (
   // ===========================================================================
   // Debt and rounds
   // ===========================================================================
-  // The engine stores the debt plus the pull-in limit of eight. A debt below
-  // the limit wraps to a large value and fails these checks as well.
+  // ref_debt shows the debt of the cycle before as a signed count, so the
+  // checks below are made on the debt that the engine decided on.
   localparam int PULLIN_BANKS = 8;
 
+  // A REFAB at the pull-in limit lands at twice the limit
+  localparam int DEBT_FLOOR = -2 * PULLIN_BANKS;
+
+  // An escalated pull-in holds every bank from three below the pull-in limit
+  localparam int CLOSE_LEAD = 3;
+
+  int debt[0:1];
+
+  assign debt[0] = int'($signed(ref_debt[7:0]));
+  assign debt[1] = int'($signed(ref_debt[15:8]));
+
   a_debt_postpone_rank0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(ref_debt[7:0]) <= int'(cfg_postpone) + PULLIN_BANKS);
+  assert property (@(posedge clk) disable iff (!rst_n) debt[0] <= int'(cfg_postpone));
 
   a_debt_postpone_rank1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(ref_debt[15:8]) <= int'(cfg_postpone) + PULLIN_BANKS);
+  assert property (@(posedge clk) disable iff (!rst_n) debt[1] <= int'(cfg_postpone));
+
+  a_debt_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) (debt[0] >= DEBT_FLOOR) &&
+      (debt[1] >= DEBT_FLOOR));
 
   logic [7:0] round_q   [0:1];
   logic       acc_refpb;
@@ -328,56 +341,63 @@ module pdm_refresh_checker (
   // A second bank is blocked only from a debt above URGENT
   logic [1:0] two_now;
   logic [1:0] two_q;
-  logic [1:0] above_q;
+  logic [1:0] above;
 
   assign two_now[0] = $countones(ref_block[7:0]) == 2;
   assign two_now[1] = $countones(ref_block[15:8]) == 2;
+  assign above[0]   = debt[0] > int'(cfg_urgent);
+  assign above[1]   = debt[1] > int'(cfg_urgent);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      two_q   <= '0;
-      above_q <= '0;
+      two_q <= '0;
     end else begin
-      two_q      <= two_now;
-      above_q[0] <= int'(ref_debt[7:0]) > int'(cfg_urgent) + PULLIN_BANKS;
-      above_q[1] <= int'(ref_debt[15:8]) > int'(cfg_urgent) + PULLIN_BANKS;
+      two_q <= two_now;
     end
   end
 
   a_second_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above_q) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above) == 2'b00);
 
   // Every bank is held only from a debt within four of POSTPONE, or in a
-  // pull-in with the debt at zero or more
+  // pull-in with the debt at zero or more, or at CLOSE_LEAD below the pull-in
+  // limit or more once the pull-in has escalated. The escalation is internal,
+  // so the last case is allowed in every pull-in.
   localparam int REFAB_MARGIN = 4;
 
   logic [1:0] all_now;
   logic [1:0] all_q;
-  logic [1:0] near_q;
+  logic [1:0] near;
+  logic       pullin_q;
 
   assign all_now[0] = &ref_block[7:0];
   assign all_now[1] = &ref_block[15:8];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_q  <= '0;
-      near_q <= '0;
+      all_q    <= '0;
+      pullin_q <= 1'b0;
     end else begin
-      all_q     <= all_now;
-      near_q[0] <= (int'(ref_debt[7:0]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN) ||
-          (fsw_pullin_req && (int'(ref_debt[7:0]) >= PULLIN_BANKS));
-      near_q[1] <= (int'(ref_debt[15:8]) >= int'(cfg_postpone) + PULLIN_BANKS - REFAB_MARGIN) ||
-          (fsw_pullin_req && (int'(ref_debt[15:8]) >= PULLIN_BANKS));
+      all_q    <= all_now;
+      pullin_q <= fsw_pullin_req;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
+          (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD));
     end
   end
 
   a_all_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) (all_now & ~all_q & ~near_q) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (all_now & ~all_q & ~near) == 2'b00);
 
-  // A REFAB never takes a rank past the pull-in limit
+  // A REFAB is issued from a debt of zero or more, or from the pull-in limit
+  // during a pull-in, so it never lands below twice the limit.
   a_refab_debt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_acc_refab |-> int'(ref_debt[ref_cmd_rank*8+:8]) >= PULLIN_BANKS);
+      ref_acc_refab |-> debt[ref_cmd_rank] >= (pullin_q ? -PULLIN_BANKS : 0));
 
   // Only the first bank of the next round may be blocked for REFPB while it
   // is already refreshed in this round.
@@ -438,27 +458,33 @@ module pdm_refresh_checker (
   // Training margin
   // ===========================================================================
   // Debt values are signed here, so a margin above POSTPONE is met only by a
-  // pulled-in rank.
-  logic margin_met;
-  logic margin_armed_q;
+  // pulled-in rank. The flag is registered, so it is checked against the
+  // settings of the cycle before, as ref_debt is.
+  logic       margin_met;
+  logic       margin_armed_q;
+  logic       two_ranks_q;
+  logic [6:0] postpone_q;
+  logic [6:0] cat_margin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       margin_armed_q <= 1'b0;
+      two_ranks_q    <= 1'b0;
+      postpone_q     <= '0;
+      cat_margin_q   <= '0;
     end else begin
       margin_armed_q <= 1'b1;
+      two_ranks_q    <= cfg_two_ranks;
+      postpone_q     <= cfg_postpone;
+      cat_margin_q   <= cfg_cat_margin;
     end
   end
 
-  assign margin_met = (int'(ref_debt[7:0]) - PULLIN_BANKS <= int'(cfg_postpone) -
-                       int'(cfg_cat_margin)) && (!cfg_two_ranks ||
-                       (int'(ref_debt[15:8]) - PULLIN_BANKS <= int'(cfg_postpone) -
-                        int'(cfg_cat_margin)));
+  assign margin_met = (debt[0] <= int'(postpone_q) - int'(cat_margin_q)) &&
+      (!two_ranks_q || (debt[1] <= int'(postpone_q) - int'(cat_margin_q)));
 
   a_margin_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) margin_armed_q |-> ref_margin_ok == $past(
-      margin_met
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) margin_armed_q |-> ref_margin_ok == margin_met);
 
 endmodule
 

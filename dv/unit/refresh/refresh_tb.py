@@ -41,6 +41,17 @@ RATE_FACTOR = {
 PULLIN_LIMIT = -8
 BANKS = 8
 
+# A REFAB at the pull-in limit lands here, the lowest debt the engine holds
+DEBT_FLOOR = 2 * PULLIN_LIMIT
+
+# Ticks of a pull-in before it goes over to REFAB, and the ticks below the
+# pull-in limit from which an escalated pull-in holds every bank
+PATIENCE = 8
+CLOSE_LEAD = 3
+
+# ref_debt shows at most this debt
+SHOWN_MAX = 127
+
 # Banks of a rank blocked at once for REFPB: the next bank and one closed
 # ahead of it. For REFAB every bank is blocked.
 BLOCK_LIMIT = 2
@@ -135,10 +146,20 @@ class RefreshModel:
     acknowledge and ready the interval is the shorter of those of the running
     and the requested TREFI.
 
+    Between acknowledge and ready the interval is that of the smallest TREFI
+    of the loaded copy and of every requested TREFI seen since the window
+    opened. When that interval is below the one in use, the count restarts
+    with a tick in that cycle, which counts as the first edge of the new
+    interval. From the end of the window to the next
+    timing load the requested TREFI is used. A load while the rank runs keeps
+    its count and adds no tick.
+
     A rank whose debt is at least zero and within REFAB_MARGIN of POSTPONE, or
     at least zero during a pull-in, holds every bank from the next cycle until
-    its REFAB is accepted or the debt falls below zero. The refresh hold-off
-    ends that state.
+    its REFAB is accepted or the debt falls below zero. A pull-in that has
+    seen PATIENCE ticks escalates: the rank then holds every bank from
+    CLOSE_LEAD below the pull-in limit, and its REFAB may go from the limit.
+    The refresh hold-off ends that state.
     """
 
     def __init__(self, cfg):
@@ -154,6 +175,10 @@ class RefreshModel:
         self.count = [0, 0]
         self.round = [set(), set()]
         self.refab_mode = [False, False]
+        self.patience = [0, 0]
+        self.window_q = False
+        self.window_trefi = 0
+        self.clock_new = False
         self.mr4_count = 0
         self.mr4_pending = [False, False]
         self.mr4_pending_since = [None, None]
@@ -179,13 +204,31 @@ class RefreshModel:
         return rates[0]
 
     def settled(self):
-        return all((not self.running(r)) or self.debt[r] == PULLIN_LIMIT for r in range(2))
+        return all((not self.running(r)) or self.debt[r] <= PULLIN_LIMIT for r in range(2))
+
+    def escalated(self, rank):
+        return self.patience[rank] == PATIENCE
+
+    def refab_keep(self, rank, pullin):
+        debt = self.debt[rank]
+        return debt >= 0 or (pullin and self.escalated(rank)
+                             and debt >= PULLIN_LIMIT - CLOSE_LEAD)
+
+    def refab_allowed(self, rank, pullin):
+        debt = self.debt[rank]
+        return debt >= 0 or (pullin and self.escalated(rank) and debt >= PULLIN_LIMIT)
+
+    def window_base(self):
+        return self.window_trefi if self.window_q else self.loaded["trefi"]
 
     def need(self, rank, pullin):
         if not self.running(rank):
             return False
         limit = PULLIN_LIMIT if pullin else 0
         return self.debt[rank] > limit
+
+    def shown(self, rank):
+        return min(self.debt[rank], SHOWN_MAX)
 
     def step(self, cycle, inp, accepted):
         """Advance over one cycle. inp holds this cycle's inputs, accepted the
@@ -197,14 +240,23 @@ class RefreshModel:
         response = inp["mrr_valid"] and self.mrr_wait
         response_rank = self.mrr_rank
 
+        # Restart at a window interval below the one in use, which counts
+        # this cycle as its first edge
+        window_trefi = min(cfg.tgt_trefi, self.window_base())
+        window_m1 = interval_cycles(window_trefi, self.worse) - 1
+        restart = bool(inp["window"]) and not load and window_m1 < self.interval_m1
+
         # Ticks of this cycle
         ticks = [False, False]
         next_count = list(self.count)
         for rank in range(2):
-            if load:
+            if load and not self.running(rank):
                 next_count[rank] = interval_cycles(cfg.trefi, self.worse) - 1
             elif self.running(rank):
-                if self.count[rank] == 0:
+                if restart:
+                    ticks[rank] = True
+                    next_count[rank] = max(window_m1 - 1, 0)
+                elif self.count[rank] == 0:
                     ticks[rank] = True
                     next_count[rank] = self.interval_m1
                 elif self.count[rank] > self.interval_m1:
@@ -216,19 +268,22 @@ class RefreshModel:
         for rank in range(2):
             refab_accepted = (accepted is not None and accepted[0] == REFAB
                               and accepted[1] == rank)
-            if (not self.running(rank) or inp["hold"] or refab_accepted
-                    or self.debt[rank] < 0):
+            keep = self.refab_keep(rank, inp["pullin"])
+            if (not self.running(rank) or inp["hold"] or refab_accepted or not keep):
                 self.refab_mode[rank] = False
-            elif ((self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"])
-                  and self.debt[rank] >= 0):
+            elif self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"]:
                 self.refab_mode[rank] = True
+
+        # Pull-in escalation
+        for rank in range(2):
+            if not inp["pullin"] or not self.running(rank):
+                self.patience[rank] = 0
+            elif ticks[rank] and not self.escalated(rank):
+                self.patience[rank] += 1
 
         # Debt and round
         for rank in range(2):
-            if load:
-                if self.running(rank):
-                    self.debt[rank] += 1
-            elif ticks[rank]:
+            if ticks[rank]:
                 self.debt[rank] += 1
         if accepted is not None:
             cmd, rank, bank, _ = accepted
@@ -307,16 +362,22 @@ class RefreshModel:
                     self.zq_pending_since[rank] = cycle
                 self.zq_pending[rank] = True
 
-        # Registered rate pipeline
+        # Registered rate pipeline and the interval across a clock change
         worse_next = self.worse_of(self.rate)
         self.derate = worse_next >= RATE_DERATE
         if load:
-            self.interval_m1 = interval_cycles(cfg.trefi, self.worse) - 1
+            interval_m1 = interval_cycles(cfg.trefi, self.worse) - 1
         elif inp["window"]:
-            self.interval_m1 = min(interval_cycles(cfg.trefi, self.worse),
-                                   interval_cycles(cfg.tgt_trefi, self.worse)) - 1
+            interval_m1 = window_m1
+        elif self.clock_new:
+            interval_m1 = interval_cycles(cfg.tgt_trefi, self.worse) - 1
         else:
-            self.interval_m1 = interval_cycles(self.loaded["trefi"], self.worse) - 1
+            interval_m1 = interval_cycles(self.loaded["trefi"], self.worse) - 1
+        self.interval_m1 = interval_m1
+        self.clock_new = (not load and not inp["window"]
+                          and (self.clock_new or self.window_q))
+        self.window_trefi = window_trefi
+        self.window_q = bool(inp["window"])
         self.worse = worse_next
         self.rate = new_rate
 
@@ -649,7 +710,8 @@ class RefreshEnv:
             "mrf": value_of(dut.ref_cmd_mrf),
             "mrv": value_of(dut.ref_cmd_mrv),
             "block": value_of(dut.ref_block),
-            "debt": value_of(dut.ref_debt),
+            "debt": value_of(dut.ref_debt_stored),
+            "shown": value_of(dut.ref_debt),
             "rank_rate": value_of(dut.ref_rank_rate),
             "derate": value_of(dut.ref_derate),
             "rate_change": value_of(dut.ref_rate_change),
@@ -734,8 +796,10 @@ class RefreshEnv:
             "inp": inp,
             "accepted": accepted,
             "debt": list(model.debt),
+            "shown": [model.shown(0), model.shown(1)],
             "round": [set(model.round[0]), set(model.round[1])],
             "refab": list(model.refab_mode),
+            "refab_allowed": [model.refab_allowed(r, inp["pullin"]) for r in range(2)],
         })
         model.step(cycle, inp, accepted)
         self.quiet = out["quiet"]
@@ -760,6 +824,10 @@ class RefreshEnv:
         rank = rng.randrange(ranks)
         bank = rng.randrange(BANKS)
         i = 8 * rank + bank
+        # A rank with every bank held takes only the precharges above, as the
+        # scheduler stops its column commands too.
+        if ((block >> (8 * rank)) & 0xFF) == ALL_BANKS:
+            return None
         if not state[0][i]:
             if (block >> i) & 1 or not dev.act_legal(state, cycle, rank, bank):
                 return None
@@ -781,15 +849,21 @@ class RefreshEnv:
         cfg, model = self.cfg, self.model
         block = out["block"]
 
-        # Debt against the model
+        # Debt against the model. ref_debt shows the debt of the cycle before
+        # as an 8-bit two's complement count.
+        previous = self.past(1)
         for rank in range(2):
-            dut_debt = ((out["debt"] >> (8 * rank)) & 0xFF) + PULLIN_LIMIT
+            dut_debt = ((out["debt"] >> (8 * rank)) & 0xFF) + DEBT_FLOOR
             if dut_debt != model.debt[rank]:
                 self.error(f"rank {rank} debt {dut_debt}, model {model.debt[rank]}")
+            shown = (out["shown"] >> (8 * rank)) & 0xFF
+            shown -= 256 if shown & 0x80 else 0
+            if previous is not None and shown != previous["shown"][rank]:
+                self.error(f"rank {rank} ref_debt {shown}, model {previous['shown'][rank]}")
             if model.debt[rank] > cfg.postpone:
                 self.error(f"rank {rank} debt {model.debt[rank]} above POSTPONE")
-            if model.debt[rank] < PULLIN_LIMIT:
-                self.error(f"rank {rank} debt {model.debt[rank]} below the pull-in limit")
+            if model.debt[rank] < DEBT_FLOOR:
+                self.error(f"rank {rank} debt {model.debt[rank]} below the REFAB floor")
             self.stats["max_debt"][rank] = max(self.stats["max_debt"][rank], model.debt[rank])
 
         # Rate outputs
@@ -1073,8 +1147,10 @@ class RefreshEnv:
             if self.refab_since[rank] is not None:
                 self.stats["refab_wait"] = max(self.stats["refab_wait"],
                                                self.cycle - self.refab_since[rank])
-            if model.debt[rank] - BANKS < PULLIN_LIMIT:
-                self.error(f"REFAB at debt {model.debt[rank]} passes the pull-in limit")
+            if not decided["refab_allowed"][rank]:
+                self.error(f"REFAB at debt {decided['debt'][rank]} decided below its floor")
+            if model.debt[rank] - BANKS < DEBT_FLOOR:
+                self.error(f"REFAB at debt {model.debt[rank]} passes the REFAB floor")
         elif cmd == MRR:
             self.stats["mrr"][rank] += 1
             if not model.mr4_pending[rank] or model.mrr_wait:
@@ -1430,6 +1506,16 @@ async def test_port_prea_device(dut):
     env.finish()
 
 
+async def end_change(env):
+    """The ready of the running set point and the timing load after it, which
+    close every window at the top."""
+    env.cfg.tgt_trefi = env.cfg.trefi
+    env.drive_config()
+    await env.run(env.rng.randint(2, 20))
+    env.load_request = True
+    await env.run(1)
+
+
 @cocotb.test()
 async def test_freq_window(dut):
     """Between acknowledge and ready the tick uses the shorter of the two
@@ -1446,9 +1532,14 @@ async def test_freq_window(dut):
         cfg.tgt_trefi = target
         env.drive_config()
         await env.run(env.rng.randint(20, 80))
+        # At most 16 ticks of the window interval, which random readiness can
+        # still pay down
+        worse = env.model.worse
+        interval = min(interval_cycles(cfg.trefi, worse), interval_cycles(target, worse))
         env.window = 1
-        await env.run(env.rng.randint(30, 300))
+        await env.run(min(env.rng.randint(30, 300), 16 * interval))
         env.window = 0
+        await end_change(env)
         await env.run(env.rng.randint(100, 300))
 
     # With refresh held off the debt rises by the ticks of the shorter interval
@@ -1468,6 +1559,7 @@ async def test_freq_window(dut):
             rise = env.model.debt[rank] - debt[rank]
             assert length // interval - 1 <= rise <= length // interval + 1, (
                 target, interval, debt, env.model.debt)
+        await end_change(env)
         env.hold = 0
         await env.run(600)
     env.finish()
@@ -1558,4 +1650,152 @@ async def test_switch_sequence(dut):
         await env.run(1500)
     env.check_service(2000)
     assert max(env.stats["max_debt"]) > 30, env.stats
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Pull-in bound and refresh time across a clock change
+# -----------------------------------------------------------------------------
+def pullin_bound(timing, interval, debt):
+    """Cycles within which a pull-in from debt settles every rank: PATIENCE
+    ticks, CLOSE_LEAD ticks to close the banks, then one REFAB period for
+    every four of debt above the pull-in limit and two more, each period
+    long enough to close every bank and wait out tRFCab."""
+    period = timing["tRFCab"] + timing["tRAS"] + timing["tWRPRE"] + timing["tRPpb"] + 8
+    return (PATIENCE + CLOSE_LEAD + 2) * interval + ((debt - PULLIN_LIMIT) // 4 + 2) * period
+
+
+@cocotb.test()
+async def test_pullin_hot_traffic(dut):
+    """Pull-in at RATE_HOT under the heaviest stand-in traffic at every set
+    point settles every rank within pullin_bound and keeps it there."""
+    for sp, timing in enumerate(SP_TIMING):
+        cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
+                     rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=0.95, p_close=0.6,
+                     device=timing)
+        env = await start(dut, cfg, 40 + sp, clock=sp == 0)
+        interval = interval_cycles(cfg.trefi, RATE_HOT)
+        while env.model.rate != [RATE_HOT, RATE_HOT]:
+            await env.run(1)
+        for turn in range(6):
+            await env.run(env.rng.randint(20, 60) * interval)
+            if turn % 2:
+                # A hold-off first drives the debt up, as a session's does
+                env.hold = 1
+                while max(env.model.debt) < cfg.urgent:
+                    await env.run(1)
+                env.hold = 0
+            debt = max(env.model.debt)
+            bound = pullin_bound(timing, interval, debt)
+            env.pullin = 1
+            waited = 0
+            while not env.model.pullin_done:
+                assert waited < bound, (
+                    f"SP{sp}: pull-in from debt {debt} not settled after {bound} cycles, "
+                    f"debt {env.model.debt}")
+                await env.run(1)
+                waited += 1
+            env.stats.setdefault("pullin_wait", []).append((sp, debt, waited, bound))
+            # A rank that has escalated stays pulled in from its next REFAB on
+            # while the request is held, so both channels can settle together.
+            escalated = [env.model.escalated(rank) for rank in range(2)]
+            env.stats.setdefault("escalated", []).append(escalated)
+            refabs = list(env.stats["refab"])
+            waited = 0
+            while any(escalated[r] and env.stats["refab"][r] == refabs[r] for r in range(2)):
+                assert waited < 12 * interval, f"SP{sp}: no REFAB after the escalation"
+                await env.run(1)
+                waited += 1
+            for _ in range(12 * interval):
+                await env.run(1)
+                for rank in range(2):
+                    assert not escalated[rank] or env.model.debt[rank] <= PULLIN_LIMIT, (
+                        f"SP{sp}: rank {rank} left the pull-in, debt {env.model.debt}")
+            env.pullin = 0
+        assert any(any(flags) for flags in env.stats["escalated"]), env.stats["escalated"]
+        env.finish()
+
+
+class ClockTrace:
+    """Refresh time of the device across clock changes, in units of the
+    fast clock's period, from the cycle of a tick on. Both set points keep
+    the per-bank interval at the same length in time."""
+
+    def __init__(self, env, length):
+        self.env = env
+        self.length = length
+        self.time = 0
+        self.excess = 0
+        self.changes = 0
+        self.base = list(env.model.debt)
+        self.worst = [0, 0]
+
+    async def cycle(self, period, long_period=None):
+        await self.env.run(1)
+        self.time += period
+        if long_period is not None:
+            self.excess += long_period - period
+        due = self.time // self.length
+        limit = (self.time + self.excess + self.changes * self.length) // self.length
+        for rank in range(2):
+            ticks = self.env.model.debt[rank] - self.base[rank]
+            assert ticks >= due, (
+                f"rank {rank} counted {ticks} ticks, {due} due at time {self.time}")
+            assert ticks <= limit, (
+                f"rank {rank} counted {ticks} ticks, at most {limit} allowed at time "
+                f"{self.time} with excess {self.excess}")
+            self.worst[rank] = max(self.worst[rank], ticks - due)
+
+
+@cocotb.test()
+async def test_clock_change_time(dut):
+    """Refresh held off across clock changes between a clock with TREFI 48
+    and one eight times slower with TREFI 6. The debt never falls behind the
+    device's time, and runs ahead by less than one interval per change plus
+    the window's excess of the longer period over the running one."""
+    fast, slow = {"trefi": 48, "period": 1}, {"trefi": 6, "period": 8}
+    cfg = Config(trefi=fast["trefi"], tgt_trefi=slow["trefi"], postpone=120, urgent=100)
+    env = await start(dut, cfg, 19)
+    rng = env.rng
+    await env.run(200)
+    env.hold = 1
+    await wait_quiet(env, 1000)
+
+    # Start at a tick
+    debt = list(env.model.debt)
+    while env.model.debt == debt:
+        await env.run(1)
+    trace = ClockTrace(env, fast["trefi"] * fast["period"])
+    old, new = fast, slow
+    for turn in range(16):
+        cfg.tgt_trefi = new["trefi"]
+        env.drive_config()
+        for _ in range(rng.randint(1, 60)):
+            await trace.cycle(old["period"])
+
+        # Window. The clock may change from its first cycle on, and ready
+        # follows the change.
+        longer = max(old["period"], new["period"])
+        trace.changes += 1
+        env.window = 1
+        for _ in range(rng.choice((0, 0, 1, 3, 20))):
+            await trace.cycle(old["period"], longer)
+        for _ in range(rng.choice((1, 2, 8, 40))):
+            await trace.cycle(new["period"], longer)
+        env.window = 0
+
+        # Ready to load, then the load of the new set point
+        for _ in range(rng.randint(2, 30)):
+            await trace.cycle(new["period"])
+        cfg.trefi = new["trefi"]
+        env.drive_config()
+        env.load_request = True
+        for _ in range(rng.randint(10, 40)):
+            await trace.cycle(new["period"])
+        old, new = new, old
+        if max(env.model.debt) > 90:
+            break
+    env.stats["ahead"] = trace.worst
+    env.stats["changes"] = trace.changes
+    assert trace.changes >= 8, trace.changes
     env.finish()

@@ -41,6 +41,8 @@ TESTS = [
     "test_freq_window",
     "test_switch_sequence",
     "test_margin_flag",
+    "test_pullin_hot_traffic",
+    "test_clock_change_time",
 ]
 
 
