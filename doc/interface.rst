@@ -445,10 +445,9 @@ refused, and STATUS.CUR_SP names the set point being clocked throughout.
    traffic and meet every rule of section 5.1.
 #. Refresh paydown. Refresh is pulled in until every rank in use of both
    channels is at least eight per-bank refreshes ahead of its ticks (section
-   5.3). New
-   refreshes, MR4 reads and ZQ calibrations are then held off, and traffic
-   keeps running until no refresh, ZQ calibration or MRR of either channel is
-   still in progress.
+   5.3). New refreshes, MR4 reads and ZQ calibrations are then held off, and
+   traffic keeps running until no refresh, ZQ calibration or MRR of either
+   channel is still in progress.
 #. Drain. The blackout starts: both channels stop taking commands from their
    queues, write data and read returns in flight complete, and every rank with
    an open bank is closed by PREA. Queued requests stay queued. The step ends
