@@ -621,6 +621,14 @@ module pdm_top #(
   wire [  1:0] ecc_poison_valid;
   wire [  3:0] ecc_poison_count;
 
+  // refresh debt, rank r of channel c in [16c+8r +: 8], and training failures
+  wire [ 31:0] ref_debt;
+  wire         fsw_cat_fail_valid;
+  wire [  1:0] fsw_cat_fail_sp;
+  wire [  1:0] fsw_cat_fail_chan;
+  wire         fsw_cat_fail_rank;
+  wire         fsw_cat_fail_retry;
+
   // ===========================================================================
   // Reset synchronizer
   // ===========================================================================
@@ -970,7 +978,8 @@ module pdm_top #(
       .chan_ue_addr          (ecc_ue_addr[0*25+:25]),
       .chan_ue_synd          (ecc_ue_synd[0*8+:8]),
       .chan_ue_word          (ecc_ue_word[0*3+:3]),
-      .chan_ue_rmw           (ecc_ue_rmw[0])
+      .chan_ue_rmw           (ecc_ue_rmw[0]),
+      .chan_ref_debt         (ref_debt[0*16+:16])
   );
 
   // ===========================================================================
@@ -1201,36 +1210,13 @@ module pdm_top #(
       .chan_ue_addr          (ecc_ue_addr[1*25+:25]),
       .chan_ue_synd          (ecc_ue_synd[1*8+:8]),
       .chan_ue_word          (ecc_ue_word[1*3+:3]),
-      .chan_ue_rmw           (ecc_ue_rmw[1])
+      .chan_ue_rmw           (ecc_ue_rmw[1]),
+      .chan_ref_debt         (ref_debt[1*16+:16])
   );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // Log and status sources whose units do not drive them yet are held at
-  // zero in this group, and the scrub settings have no load yet.
-  wire [ 1:0] ecc_ce_scrub = 2'b00;
-  wire [ 1:0] ecc_ue_scrub = 2'b00;
-  wire [ 1:0] ecc_poison_valid = 2'b00;
-  wire [ 3:0] ecc_poison_count = 4'd0;
-  wire [ 1:0] scrub_done_valid = 2'b00;
-  wire [ 1:0] scrub_done_fixed = 2'b00;
-  wire [ 1:0] scrub_done_uncorr = 2'b00;
-  wire [ 1:0] scrub_pass_done = 2'b00;
-  wire [49:0] scrub_pos = 50'd0;
-  wire [ 1:0] scrub_on = 2'b00;
-  wire [31:0] ref_debt = 32'd0;
-  wire        fsw_cat_fail_valid = 1'b0;
-  wire [ 1:0] fsw_cat_fail_sp = 2'b00;
-  wire [ 1:0] fsw_cat_fail_chan = 2'b00;
-  wire        fsw_cat_fail_rank = 1'b0;
-  wire        fsw_cat_fail_retry = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        cfg_scrub_en;
-  wire [23:0] cfg_scrub_interval;
-  wire [24:0] cfg_scrub_start;
-  wire [24:0] cfg_scrub_end;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   pdm_regs u_regs (
       .clk                 (clk),
@@ -1498,7 +1484,12 @@ module pdm_top #(
       .phy_freq_sp         (phy_freq_sp),
       .phy_freq_ack        (phy_freq_ack),
       .phy_freq_ready      (phy_freq_ready),
-      .phy_freq_ready_sp   (phy_freq_ready_sp)
+      .phy_freq_ready_sp   (phy_freq_ready_sp),
+      .fsw_cat_fail_valid  (fsw_cat_fail_valid),
+      .fsw_cat_fail_sp     (fsw_cat_fail_sp),
+      .fsw_cat_fail_chan   (fsw_cat_fail_chan),
+      .fsw_cat_fail_rank   (fsw_cat_fail_rank),
+      .fsw_cat_fail_retry  (fsw_cat_fail_retry)
   );
 
   // ===========================================================================
