@@ -1257,9 +1257,8 @@ Interval
 
 The interval is counted in unpaused cycles. Cycles in which the scrubber is
 paused or disabled or ECC is off do not count, and the count resumes where it
-stopped. Counting starts at a completion of a scrub or at
-the rise of EN, in the cycle ``d`` of that event, as given in the following
-table.
+stopped. Counting starts at a completion of a scrub or at the rise of EN, in
+the cycle ``d`` of that event, as given in the following table.
 
 .. table:: Request after a completion or EN rise in cycle d
 
@@ -1268,7 +1267,7 @@ table.
    ===================  =====================================================
    0                    cycle ``d+1``, or, when cycle ``d`` is paused, the
                         cycle after the first unpaused cycle
-   N from 1             the cycle after the N-th unpaused cycle from ``d+1``
+   N of 1 or more       the cycle after the N-th unpaused cycle from ``d+1``
                         on
    ===================  =====================================================
 
@@ -1319,12 +1318,12 @@ Pause
 
 The scrubber is paused while a switch or a training is requested or running
 (STATUS.FSW_BUSY), while an ECC mode change is pending (STATUS.ECC_BUSY), and
-while initialization is not done, from the cycle of a CTRL.INIT_START write
-on. During a pause no scrub is granted. A request not yet granted is
-withdrawn, and it is raised again in the cycle after the first unpaused
-cycle. A scrub already granted completes like any admitted entry. The switch
-blackout drains it, and an ECC mode change or a second initialization waits
-for the channel to become idle.
+while initialization is not done, from the cycle in which a CTRL.INIT_START
+write takes effect. During a pause no scrub is granted. A request not yet
+granted is withdrawn, and it is raised again in the cycle after the first
+unpaused cycle. A scrub already granted completes like any admitted entry. The
+switch blackout drains it, and an ECC mode change or a second initialization
+waits for the channel to become idle.
 
 Races
 -----
@@ -1334,8 +1333,9 @@ a host write of the same line are ordered by their admission. A host write
 admitted after a scrub waits for the scrub's final event (its WR, or the
 merge report when no WR is needed), so the host's data is what stays. A scrub
 admitted after a host write waits for that write, then reads and keeps the
-host's data. A channel with a scrub in flight is not idle, so STATUS.CHn_IDLE
-is low from its admission to its completion.
+host's data. A channel with a scrub in flight is not idle, so its
+STATUS.CH0_IDLE or CH1_IDLE bit is low from the admission of the scrub to its
+completion.
 
 Unit interfaces
 ===============
