@@ -13,6 +13,7 @@ module pdm_arbif_checker (
     input logic        sched_ready_rd,
     input logic        sched_ready_wr,
     input logic        sched_ready_rmw,
+    input logic        arb_scrub_ready,
     input logic        arb_req_valid,
     input logic [ 2:0] arb_req_kind,
     input logic [ 1:0] arb_req_port,
@@ -36,7 +37,7 @@ module pdm_arbif_checker (
   assign wr_grant         = port_wr_valid & arb_wr_ready;
   assign wr_full_grant    = wr_grant & ~port_wr_partial;
   assign wr_partial_grant = wr_grant & port_wr_partial;
-  assign any_grant        = |{rd_grant, wr_grant};
+  assign any_grant        = |{rd_grant, wr_grant, arb_scrub_ready};
 
   logic [1:0] grant_port;
 
@@ -86,7 +87,9 @@ module pdm_arbif_checker (
     end else begin
       exp_valid_q <= any_grant;
       exp_port_q  <= grant_port;
-      if (|rd_grant) begin
+      if (arb_scrub_ready) begin
+        exp_kind_q <= PDM_KIND_SCRUB;
+      end else if (|rd_grant) begin
         exp_kind_q <= PDM_KIND_READ;
       end else if (|wr_partial_grant) begin
         exp_kind_q <= PDM_KIND_RMW;
@@ -122,7 +125,7 @@ module pdm_arbif_checker (
   ));
 
   a_one_grant_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_grant, wr_grant}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_grant, wr_grant, arb_scrub_ready}));
 
   a_read_grant_ready :
   assert property (@(posedge clk) disable iff (!rst_n) |rd_grant |-> sched_ready_rd);
@@ -183,6 +186,7 @@ bind pdm_arb pdm_arbif_checker u_pdm_arbif_checker (
     .sched_ready_rd (sched_ready_rd),
     .sched_ready_wr (sched_ready_wr),
     .sched_ready_rmw(sched_ready_rmw),
+    .arb_scrub_ready(arb_scrub_ready),
     .arb_req_valid  (arb_req_valid),
     .arb_req_kind   (arb_req_kind),
     .arb_req_port   (arb_req_port),
