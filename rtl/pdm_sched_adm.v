@@ -444,6 +444,7 @@ module pdm_sched_adm #(
   assign adm_ready_rd = adm_credit_rd_q && adm_room_ok;
   assign adm_ready_wr = adm_credit_wr_q && adm_room_ok;
   assign adm_ready_rmw = adm_credit_rmw_q && adm_room_ok;
-  assign adm_ready_scrub = adm_credit_scrub_q && adm_room_ok;
+  // The scrub credit was computed with ECC on, and it drops with ECC at once
+  assign adm_ready_scrub = adm_credit_scrub_q && adm_ecc_on && adm_ecc_room;
 
 endmodule
