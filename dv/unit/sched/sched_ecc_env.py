@@ -340,7 +340,7 @@ class EccEnv(SchedEnv):
                     "ready_scrub": (3, 2)}
             if ready_scrub:
                 self.scrub_credits += 1
-                if not on:
+                if not on or not self.ecc_on:
                     self.error("sched_ready_scrub with ECC off")
                 if held_before or was_scrub:
                     self.error(f"sched_ready_scrub with a scrub held ({held_before}) or still "

@@ -201,3 +201,23 @@ async def scrub_random(dut):
     # which this load leaves free in few cycles, so scrubs stay rare here.
     assert len(env.scrub_log) >= 20, "too few scrubs granted"
     assert env.completed > 300
+
+
+@cocotb.test()
+async def scrub_ecc_off(dut):
+    """ECC turned off and on again while the channel is idle, at random points
+    of the scrub credit. No scrub credit is shown with ECC off."""
+    env = EccEnv(dut, seed=86)
+    await env.start()
+    rng = env.rng
+    for index in range(30):
+        env.ecc_on = 1
+        env.queue_scrub(index % 2, index % 8, 20 + index, index % 32, rng.getrandbits(1))
+        await env.drain(3000)
+        await env.run(rng.randrange(0, 4))
+        env.ecc_on = 0
+        await env.run(rng.randrange(2, 8))
+    summary(env, "scrub_ecc_off")
+    env.check()
+    check_scrubs(env)
+    assert len(env.scrub_log) == 30

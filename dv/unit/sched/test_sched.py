@@ -41,7 +41,7 @@ ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc
              "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random",
              "ecc_switch_stop"]
 SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
-               "scrub_credit_full_pool", "scrub_random"]
+               "scrub_credit_full_pool", "scrub_random", "scrub_ecc_off"]
 
 
 @pytest.fixture(scope="module")
