@@ -490,6 +490,8 @@ following table.
                              and a write-back, fills returning 60 to 140 cycles after
                              their RD, a scrub on offer in every cycle
    scrub_random              as ecc_random with a scrub on offer in every cycle
+   scrub_ecc_off             30 scrubs, ECC turned off at a random cycle after each
+                             drain and on again before the next
    ========================  ============================================================
 
 Under the load of ``scrub_random`` the scrub credit is rarely high, because it
