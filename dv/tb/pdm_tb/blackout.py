@@ -22,6 +22,11 @@ class BlackoutMeter:
     by the first ACT, RD or WR after it. Commands come with the time of the
     rising edge that launched them, in ns. Record times are rising edges in
     ns and cycles the env cycle() at those edges.
+
+    A slot holds a set point once every rank in use has all six fields of
+    that set point in it. VREF_CA is the trained code of a rank whose
+    results are TRAINED, given by expect_vref, and the register default
+    otherwise.
     """
 
     def __init__(self, timeline, clocked_sp, channels=2, ranks=2,
@@ -35,7 +40,9 @@ class BlackoutMeter:
         self.reset()
 
     def reset(self):
-        """Device reset: slot 0 operates and nothing is written."""
+        """Device reset: slot 0 operates, nothing is written and the
+        training results are cleared."""
+        self.trained = {}
         self.fsp_wr = {}
         self.fsp_op = {}
         self.slots = {}
@@ -52,12 +59,25 @@ class BlackoutMeter:
     # -------------------------------------------------------------------------
     # Slot contents from the MRW stream
     # -------------------------------------------------------------------------
-    def slot_holds(self, channel, rank, slot):
-        contents = self.slots[channel, rank][slot]
+    def expect_vref(self, sp, channel, rank, code):
+        """Trained VREF(CA) of a rank at sp, None while it is not TRAINED."""
+        if code is None:
+            self.trained.pop((sp, channel, rank), None)
+        else:
+            self.trained[sp, channel, rank] = code & 0x7F
+
+    def set_point_fields(self, sp, channel, rank):
+        values = spec.mr_values(sp)
+        fields = {field: values[field][rank] for field in spec.MR_FIELDS}
+        code = self.trained.get((sp, channel, rank))
+        if code is not None:
+            fields["VREF_CA"] = code
+        return fields
+
+    def slot_holds(self, slot):
         for sp in range(len(spec.SET_POINTS)):
-            values = spec.mr_values(sp)
-            if all(contents.get(field) == values[field][rank]
-                   for field in spec.MR_FIELDS):
+            if all(self.slots[key][slot] == self.set_point_fields(sp, *key)
+                   for key in self.slots):
                 return sp
         return None
 
@@ -101,7 +121,7 @@ class BlackoutMeter:
             self.current["t_fspop"] = self.timeline.rise_ps(cycle) / 1000
 
     def _open(self, key, cycle, slot):
-        new_sp = self.slot_holds(key[0], key[1], slot)
+        new_sp = self.slot_holds(slot)
         start = None if self.last_traffic is None else self.last_traffic + 1
         record = {
             "old_sp":            self.clocked_sp(),

@@ -224,6 +224,16 @@ class Stress:
             self.vrefs.pop((sp, channel, rank), None)
         else:
             self.vrefs[sp, channel, rank] = code
+        self.env.meter.expect_vref(sp, channel, rank, code)
+
+    # A training run by a switch sets TRAINED before that switch's FSP-OP,
+    # so the meter is given the reference codes of the ranks that will pass
+    # before the request. The outcome replaces them once it has been read.
+    def announce_training(self, sp):
+        for index, (channel, rank) in enumerate(INDICES):
+            outcome = self.outcomes[sp][index]
+            if not outcome.failed:
+                self.env.meter.expect_vref(sp, channel, rank, outcome.vref)
 
     def slot_write(self, target, slot, channel, rank):
         return slot_write(target, slot, rank,
@@ -509,6 +519,7 @@ class Stress:
             await env.set_switch_timeouts(**dict(TIMEOUTS, **{field: 0}))
         if training:
             self.expect_vrefs(target)
+            self.announce_training(target)
         elif behaviour is None:
             if fault in HANDSHAKE_STEPS:
                 behaviour = self.fault_behaviour(fault, old)
@@ -651,6 +662,7 @@ class Stress:
             for index, (channel, rank) in enumerate(INDICES):
                 if not results[index]["trained"]:
                     env.expect_trained_vref(target, channel, rank, None)
+                    self.set_vref(target, channel, rank, None)
             await env.write_reg(tb.REG_IRQ_STATUS, TRAINING_IRQS)
             return "incomplete"
         last_exit = max(exits)
@@ -738,6 +750,9 @@ class Stress:
         trained = [(channel, rank) for index, (channel, rank) in enumerate(INDICES)
                    if not outcomes[index].failed and (channel, rank) not in skipped]
         taps = list(self.ca_taps[target])
+        for channel, rank in INDICES:
+            if (channel, rank) not in trained:
+                self.set_vref(target, channel, rank, None)
         for channel, rank in trained:
             outcome = outcomes[2 * channel + rank]
             self.set_vref(target, channel, rank, outcome.vref)
@@ -778,13 +793,12 @@ class Stress:
     def trained_codes(self, sp):
         return any(key[0] == sp for key in self.vrefs)
 
-    # The meter names a slot's set point from the boot VREF_CA codes, so a
-    # slot holding trained codes shows as None. Its contents are compared
-    # here instead, and its tFC must then still be that of the target.
-    def check_meter_slot(self, meter, old, target, slot, where):
-        self.counts["blackout_trained_slot"] += 1
-        self.expect(meter["old_sp"] == old, f"{where}: blackout record "
-                    f"SP{meter['old_sp']} to a trained slot")
+    # The meter names the set point from the trained codes it was given, so
+    # its slot contents are also compared with the slot write the test
+    # expects, to keep a wrong code given to both from passing.
+    def check_meter_slot(self, meter, target, slot, where):
+        if self.trained_codes(target):
+            self.counts["blackout_trained_slot"] += 1
         for channel, rank in self.ranks():
             contents = self.env.meter.slots[channel, rank][slot]
             want = dict(self.slot_write(target, slot, channel, rank)[1:])
@@ -959,12 +973,10 @@ class Stress:
             if meter["t_end"] is not None:
                 break
             await ClockCycles(self.dut.clk, 8)
-        if meter["new_sp"] is None and self.trained_codes(target):
-            self.check_meter_slot(meter, old, target, slot, where)
-        else:
-            self.expect((meter["old_sp"], meter["new_sp"]) == (old, target),
-                        f"{where}: blackout record SP{meter['old_sp']} to "
-                        f"SP{meter['new_sp']}")
+        self.expect((meter["old_sp"], meter["new_sp"]) == (old, target),
+                    f"{where}: blackout record SP{meter['old_sp']} to "
+                    f"SP{meter['new_sp']}")
+        self.check_meter_slot(meter, target, slot, where)
         edges = meter["edges_outside_tfc"]
         if not self.expect(edges is not None, f"{where}: no ACT, RD or WR in "
                            f"4,000 cycles after the resume, {meter}"):
