@@ -4,7 +4,7 @@
 
 import math
 import random
-from collections import namedtuple
+from collections import Counter, namedtuple
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
@@ -165,6 +165,59 @@ class Streams:
 
     async def stop(self, limit=400_000):
         self.running = False
+        for task in self.tasks:
+            await task
+        await self.env.drain(limit)
+
+
+class RowStreams:
+    """Full-line writes from all four ports to one open row of one bank of
+    rank 0, on both channels.
+
+    Port p writes columns 8p to 8p + 7 of the row in turn. A WR every four
+    cycles to one bank keeps tWRPRE running, so the bank never closes while
+    the stream lasts. Refresh below URGENT yields to it, and the round cannot
+    pass the bank once it is held, so the debt of rank 0 grows."""
+
+    def __init__(self, env, seed, bank=5, row=0x2345, depth=8):
+        self.env = env
+        self.rng = random.Random(seed)
+        self.bank = bank
+        self.row = row
+        self.depth = depth
+        self.running = False
+        self.tasks = []
+        self.lines = {}
+
+    def address(self, port, line):
+        column = 8 * port + (line >> 1) % 8
+        channel = line & 1
+        return ((self.row << 16) | (self.bank << 12) | (column << 7)
+                | (channel << 6))
+
+    async def feed(self, port):
+        driver = self.env.ports[port]
+        line = 0
+        while self.running:
+            if driver.outstanding()[0] < self.depth:
+                address = self.address(port, line)
+                beats = [(self.rng.getrandbits(128), tb.FULL_STROBE)
+                         for _ in range(4)]
+                self.lines[address] = (beats, driver.write_nowait(
+                    address, beats, awid=port))
+                line += 1
+            else:
+                await RisingEdge(self.env.dut.clk)
+
+    def start(self):
+        self.running = True
+        self.tasks = [cocotb.start_soon(self.feed(port)) for port in range(4)]
+
+    def halt(self):
+        self.running = False
+
+    async def stop(self, limit=400_000):
+        self.halt()
         for task in self.tasks:
             await task
         await self.env.drain(limit)
@@ -590,6 +643,30 @@ def peak_debt(env, time_ns):
                for device in env.devices for rank in range(RANKS))
 
 
+def rank_debt(env, rank, time_ns):
+    """Smaller debt of one rank over the two channels."""
+    return min(device.refresh_debt(rank, time_ns) for device in env.devices)
+
+
+def check_fspop_debts(bench, result, old, code):
+    """Paydown leaves every rank eight ahead of its ticks at its last REFPB,
+    so at FSP-OP the device may owe only the ticks since then, plus one for
+    the phase between the two tick counts."""
+    first = result["first_fspop"]
+    registers = spec.timing_registers(old)
+    tick_ns = (registers["TREFI"] * spec.SET_POINTS[old]["period_ns"]
+               * float(spec.RATE_FACTOR[spec.decode_ref_rate(code)]))
+    for time, channel, rank, debt in bench.fspop_debts:
+        if time < first - 1e-6:
+            continue
+        last = max(c.time for c in bench.commands if c.name == "REFPB"
+                   and c.channel == channel and c.rank == rank and c.time < first)
+        bound = -8 + math.ceil((time - last) / tick_ns) + 1
+        assert debt <= bound, (
+            f"channel {channel} rank {rank}: device owes {debt} at FSP-OP, "
+            f"{time - last:.1f} ns after its last REFPB, at most {bound} allowed")
+
+
 async def walk(bench, points, dwell_ns, behaviour=None):
     results = []
     for target in points:
@@ -672,23 +749,7 @@ async def switch_refresh_owed_writes_pending(dut):
     env.log.info("request with debt %d and %d writes queued", debt, queued)
 
     result = await bench.switch(1)
-
-    # Paydown leaves every rank eight ahead of its ticks at its last REFPB,
-    # so at FSP-OP the device may owe only the ticks since then, plus one
-    # for the phase between the two tick counts.
-    first = result["first_fspop"]
-    registers = spec.timing_registers(2)
-    tick_ns = (registers["TREFI"] * spec.SET_POINTS[2]["period_ns"]
-               * float(spec.RATE_FACTOR[spec.decode_ref_rate(CODE_HOT)]))
-    for time, channel, rank, debt in bench.fspop_debts:
-        if time < first - 1e-6:
-            continue
-        last = max(c.time for c in bench.commands if c.name == "REFPB"
-                   and c.channel == channel and c.rank == rank and c.time < first)
-        bound = -8 + math.ceil((time - last) / tick_ns) + 1
-        assert debt <= bound, (
-            f"channel {channel} rank {rank}: device owes {debt} at FSP-OP, "
-            f"{time - last:.1f} ns after its last REFPB, at most {bound} allowed")
+    check_fspop_debts(bench, result, 2, CODE_HOT)
 
     await bench.run_for(4000)
     await streams.stop()
@@ -1131,6 +1192,90 @@ async def switch_refresh_late_before_blackout(dut):
     worst = max(bench.worst.values())
     figures.report(f"switch_refresh_late_worst_edges_outside_tfc={worst}")
     await bench.traffic.stop()
+    await bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Large refresh debt at the request
+# -----------------------------------------------------------------------------
+# REF_CFG fields, as after reset
+URGENT   = 48
+POSTPONE = 56
+
+# Old set point, target, the rank 0 debt that the request waits for, and
+# whether the row streams run on through the switch
+DEBT_STEPS = [
+    (0, 1, 16, False),
+    (1, 2, 40, False),
+    (2, 0, 24, True),
+    (0, 1, 40, True),
+]
+
+
+@cocotb.test()
+async def switch_refresh_debt_high(dut):
+    bench = SwitchBench(dut, boot=3, seed=121)
+    env = bench.env
+    await bench.bring_up(ref_cfg=(URGENT << 8) | POSTPONE)
+    bench.traffic.start()
+    await bench.run_for(2000)
+    await bench.switch(0)
+    await bench.traffic.stop()
+
+    for index, (old, target, goal, hold) in enumerate(DEBT_STEPS):
+        assert bench.sp == old, f"step {index} starts at SP{bench.sp}"
+        where = f"SP{old} to SP{target} at debt {goal}"
+        streams = RowStreams(env, seed=122 + index)
+        streams.start()
+        start = bench.now_ns()
+        while rank_debt(env, 0, bench.now_ns()) < goal:
+            assert bench.now_ns() - start < 80_000, (
+                f"{where}: rank 0 debt reached only "
+                f"{rank_debt(env, 0, bench.now_ns())}")
+            await ClockCycles(dut.clk, 4)
+        debt = rank_debt(env, 0, bench.now_ns())
+
+        # Random traffic joins at the request. Unless held, the streams end
+        # there, and the random traffic keeps requests queued on both
+        # channels through the paydown and the blackout.
+        def handover():
+            if not hold:
+                streams.halt()
+            bench.traffic.start()
+
+        result = await bench.switch(target, during=handover)
+        check_fspop_debts(bench, result, old, CODE_COOL)
+
+        # Every paydown from such a debt must refresh per bank
+        gap = bench.last_refresh_gap(result["first_fspop"],
+                                     result["mark"]["time"])
+        assert gap is not None, f"{where}: no REFPB in the paydown"
+        paid = [c for c in result["commands"] if c.name in ("REFPB", "REFAB")
+                and c.time < result["first_fspop"]]
+        counts = Counter((c.name, c.channel, c.rank) for c in paid)
+        refpbs = [c.time for c in paid if c.name == "REFPB"]
+        to_blackout = result["blackout"]["t_start"] - max(refpbs)
+        pair = f"sp{old}_sp{target}" + ("_held" if hold else "")
+        figures.report(f"switch_refresh_debt_high_{pair}_debt_at_request={debt}")
+        for name in ("REFPB", "REFAB"):
+            least = min(counts[name, channel, 0] for channel in range(2))
+            figures.report(f"switch_refresh_debt_high_{pair}_rank0_"
+                           f"{name.lower()}={least}")
+        figures.report(f"switch_refresh_debt_high_{pair}_last_refpb_to_"
+                       f"blackout_ns={to_blackout:.1f}")
+        figures.report(f"switch_refresh_debt_high_{pair}_last_refpb_to_"
+                       f"fspop_ns={gap:.1f}")
+        figures.report(f"switch_refresh_debt_high_{pair}_edges_outside_tfc="
+                       f"{result['blackout']['edges_outside_tfc']}")
+        env.log.info("%s: debt %d at the request, refreshes before FSP-OP %s, "
+                     "last REFPB %.1f ns before the blackout and %.1f ns "
+                     "before FSP-OP", where, debt, sorted(counts.items()),
+                     to_blackout, gap)
+        await bench.run_for(2000)
+        bench.traffic.cancel()
+        await streams.stop()
+        await check_lines(bench, streams.lines)
+
     await bench.finish()
 
 
