@@ -715,6 +715,14 @@ one channel and passes on the other is committed per channel, so the passing
 channel gets TRAINED, its results and its VREF_CA write. No command other
 than the raw patterns reaches the DRAM while T is clocked during a session.
 
+Refresh is held on both channels during a session, so the session ends as soon
+as the engine of one channel has stopped for its margin with its rank not yet
+done. The point in progress on the other channel is then dropped and sent
+again in full in the next session. A channel whose rank has ended is no longer
+checked against the margin while the other channel sweeps on. Its debt then
+grows at its own rate until the other channel stops, and it can pass POSTPONE
+when its ranks read a faster refresh rate than those of the other channel.
+
 A time-out of any handshake in a session ends the training as a switch abort
 ends a switch (section 7.5), and T stays untrained. A time-out of a session's
 paydown, refresh wait or drain ends the training as an abort before FSP-OP

@@ -180,7 +180,10 @@ module pdm_fsw_train (
     end
   end
 
-  assign ct_session_end = &session_end_q;
+  // Refresh is held on both channels, so a channel out of margin ends the
+  // session at once. The point in progress on the other channel is then cut
+  // off, and its engine sends it again in full in the next session.
+  assign ct_session_end = (&session_end_q) || (|(session_end_q & ~rank_done_q));
   assign ct_rank_done   = &rank_done_q;
   assign ct_rank_fail   = |rank_fail_q;
   assign ct_rank_pass   = rank_done_q & ~rank_fail_q;

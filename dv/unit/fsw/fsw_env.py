@@ -838,6 +838,9 @@ class Env:
         dut.chan_cat_rank_fail.value = engines[0]["fail"] | (engines[1]["fail"] << 1)
         dut.chan_cat_res_vref.value = engines[0]["vref"] | (engines[1]["vref"] << 7)
         self.engine_out = engines
+        for chan, engine in enumerate(engines):
+            if out["cat_run"] and engine["session_end"] and not engine["done"]:
+                self.log_event(cycle, "margin_stop", chan=chan)
         if out["cat_run"] and (self.phy.clocked != self.train_sp or out["req"] == 0 and
                                self.phy.clocked is None):
             self.error(f"fsw_cat_run high while SP{self.phy.clocked} is clocked")

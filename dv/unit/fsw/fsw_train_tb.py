@@ -199,6 +199,7 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
             if trained == (chan in failing_channels(fails, rank)):
                 env.error(f"channel {chan} rank {rank} committed with TRAINED {int(trained)}")
     check_fail_log(env, start, target, fails)
+    check_margin_stops(env, start)
 
     # A switch after a successful training writes the slot again from the
     # register views, which this bench does not update with the results.
@@ -221,6 +222,25 @@ def check_trained(env, start, before, target, by_switch=False, fails=None):
     if not by_switch and env.out["run_sp"] != before.run_sp:
         env.error(f"SP{env.out['run_sp']} runs after a training started by CAT_CTRL")
     return end
+
+
+# A channel out of margin has its refresh held for as long as the run stays
+# high, so the session must end within the answer path of the sequencer.
+MARGIN_STOP_LIMIT = 4
+
+
+def check_margin_stops(env, start):
+    """No channel stays stopped for its margin, with its rank not done, for
+    more than MARGIN_STOP_LIMIT cycles while the run is high."""
+    for chan in (0, 1):
+        cycles = [e["cycle"] for e in env.find("margin_stop", start, chan=chan)]
+        length = longest = 0
+        for index, cycle in enumerate(cycles):
+            length = length + 1 if index and cycle == cycles[index - 1] + 1 else 1
+            longest = max(longest, length)
+        if longest > MARGIN_STOP_LIMIT:
+            env.error(f"channel {chan} stopped for its margin for {longest} cycles with "
+                      "the run still high")
 
 
 def check_fail_log(env, start, target, fails):
@@ -438,6 +458,32 @@ async def test_train_fail_log(dut):
     if env.find("cat_commit", start):
         env.error("commit after an aborted return")
     env.finish()
+
+
+@cocotb.test()
+async def test_train_margin_one_channel(dut):
+    """A channel whose margin runs out ends the session although the other
+    channel could sweep on, and the point cut off there is swept again in the
+    next session, so both channels still train in full."""
+    cases = ((3, 0, (6, 2), (6, 6)), (0, 3, (9, 9), (9, 3)), (3, 1, (5, 2), (7, 4)))
+    for index, (boot_sp, target, plan0, plan1) in enumerate(cases):
+        env = await boot(dut, seed=290 + index, boot_sp=boot_sp, two_ranks=0)
+        env.engine[0].plan = {0: plan0 + (False,), 1: (1, 1, False)}
+        env.engine[1].plan = {0: plan1 + (False,), 1: (1, 1, False)}
+        start, before = await train(env, target)
+        check_margin_stops(env, start)
+        commits = [(e["sp"], e["rank"]) for e in env.find("cat_commit", start)]
+        if commits != [(target, 0)]:
+            env.error(f"commits {commits}, expected [({target}, 0)]")
+        for chan in (0, 1):
+            if not env.trained_flags[target] >> (2 * chan) & 1:
+                env.error(f"channel {chan} rank 0 not committed as trained")
+        sessions = len(env.find("cat_run", start, value=1))
+        fewest = max(-(-plan0[0] // plan0[1]), -(-plan1[0] // plan1[1]))
+        if sessions < fewest:
+            env.error(f"{sessions} sessions, at least {fewest} needed by the margins")
+        check_status(env, {"BUSY": 0, "ABORTED": 0, "FATAL": 0})
+        env.finish()
 
 
 @cocotb.test()

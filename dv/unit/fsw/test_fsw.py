@@ -54,6 +54,7 @@ TRAIN_TESTS = [
     "test_train_fail",
     "test_train_fail_one_channel",
     "test_train_fail_log",
+    "test_train_margin_one_channel",
     "test_train_refused",
     "test_train_abort",
     "test_train_fatal",
