@@ -105,6 +105,7 @@ CASES = [
     ("test_switch",     "switch_reset_mid_switch",                 [], None),
     ("test_switch",     "switch_hot_long_ack_to_ready",            [], None),
     ("test_switch",     "switch_refresh_late_before_blackout",     [], None),
+    ("test_switch",     "switch_refresh_debt_high",                [], None),
     ("test_switch",     "switch_refusals",                         [], None),
     ("test_stress",     "stress_switch_short",                     [], None),
     ("test_stress",     "stress_switch_short_ecc",                 [], None),
