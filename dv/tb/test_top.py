@@ -122,6 +122,23 @@ CASES = [
     ("test_train",      "training_first_switch_untrained_top",     [], None),
     ("test_train",      "training_accuracy_top",                   [], None),
     ("test_train",      "training_switch_busy_in_first_read",      [], None),
+    ("test_regmap",     "regmap_header_matches_spec",              [], None),
+    ("test_regmap",     "regmap_reset_values",                     [], None),
+    ("test_regmap",     "regmap_rw_ro_and_strobes",                [], None),
+    ("test_regmap",     "regmap_w1s_w1c_wc",                       [], None),
+    ("test_regmap",     "regmap_unmapped_pslverr",                 [], None),
+    ("test_regmap",     "regmap_start_side_effects",               [], None),
+    ("test_regmap",     "regmap_clear_side_effects",               [], None),
+    ("test_irq",        "irq_init_done",                           [], None),
+    ("test_irq",        "irq_decerr",                              [], None),
+    ("test_irq",        "irq_mr4",                                 [], None),
+    ("test_irq",        "irq_ecc_ce_ue",                           [], None),
+    ("test_irq",        "irq_ecc_limit",                           [], None),
+    ("test_irq",        "irq_fsw_done_abort_refused",              [], None),
+    ("test_irq",        "irq_fsw_fatal",                           [], None),
+    ("test_irq",        "irq_cat_done_fail",                       [], None),
+    ("test_irq",        "irq_ref_near",                            [], None),
+    ("test_irq",        "irq_init_refused",                        [], None),
 ]
 
 # -----------------------------------------------------------------------------
