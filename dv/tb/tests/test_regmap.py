@@ -7,7 +7,7 @@ import re
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Timer
 
 from pdm_tb import env as tb
 from pdm_tb import refmodel
@@ -396,7 +396,7 @@ async def regmap_header_matches_spec(dut):
         problems.check(values.get(f"PDM_IRQ_{name}") == bit,
                        f"PDM_IRQ_{name} {values.get(f'PDM_IRQ_{name}')}, "
                        f"specified {bit}")
-    await ClockCycles(dut.clk, 1)
+    await Timer(1, unit="ns")
     problems.finish("header against the register tables")
 
 
@@ -752,6 +752,9 @@ async def regmap_clear_side_effects(dut):
 
     # The next error after the clear is logged as first again
     good = lines[0][0]
+    await env.ports[0].write(good, [(rng.getrandbits(128), 0xFFFF)
+                                    for _ in range(4)])
+    await env.quiesce()
     env.inject_data(good, 4, [17])
     await env.ports[3].read(good, 3)
     await env.quiesce()
