@@ -140,10 +140,12 @@ async def irq_init_done(dut):
     # A second initialization with every port and channel idle
     await env.quiesce()
     await check.arm(bit, False)
-    await env.initialize()
-    status = await env.read_reg(tb.REG_STATUS)
-    problems.check(status & tb.STATUS_INIT_DONE, f"STATUS {status:#x}")
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
     await check.raised(bit, False, "second initialization", wait=64)
+    status = await env.read_reg(tb.REG_STATUS)
+    problems.check(status & tb.STATUS_INIT_DONE and
+                   not status & tb.STATUS_INIT_BUSY,
+                   f"STATUS {status:#x} after the second initialization")
     await check.quiet(irq_bit("INIT_REFUSED"), "second initialization")
 
     await env.ports[0].write(0x40, [(0x1234, 0xFFFF)] * 4)

@@ -591,9 +591,18 @@ async def regmap_unmapped_pslverr(dut):
 # -----------------------------------------------------------------------------
 # Side effects
 # -----------------------------------------------------------------------------
-async def first_read(env, offset, mask):
-    """The first read after a write, and whether mask was set in it."""
+async def first_read(env, offset, mask, limit=64):
+    """The first read after a write, and whether mask was set in it. When it
+    was not, the cycles until it shows are logged."""
+    start = env.cycle()
     value = await env.read_reg(offset)
+    if not value & mask:
+        later = value
+        while not later & mask and env.cycle() - start < limit:
+            later = await env.read_reg(offset)
+        env.log.warning("%#05x bit %#x first seen %s cycles after the write",
+                        offset, mask, env.cycle() - start
+                        if later & mask else f"more than {limit}")
     return value, bool(value & mask)
 
 
