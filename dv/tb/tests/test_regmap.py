@@ -592,18 +592,15 @@ async def regmap_unmapped_pslverr(dut):
 # Side effects
 # -----------------------------------------------------------------------------
 async def first_read(env, offset, mask, limit=64):
-    """The first read after a write, and whether mask was set in it. When it
-    was not, the cycles until it shows are logged."""
+    """The first read after a write, whether mask was set in it, and the
+    cycles from the write until a read shows it."""
     start = env.cycle()
     value = await env.read_reg(offset)
-    if not value & mask:
-        later = value
-        while not later & mask and env.cycle() - start < limit:
-            later = await env.read_reg(offset)
-        env.log.warning("%#05x bit %#x first seen %s cycles after the write",
-                        offset, mask, env.cycle() - start
-                        if later & mask else f"more than {limit}")
-    return value, bool(value & mask)
+    later = value
+    while not later & mask and env.cycle() - start < limit:
+        later = await env.read_reg(offset)
+    delay = env.cycle() - start if later & mask else f"more than {limit}"
+    return value, bool(value & mask), delay
 
 
 @cocotb.test()
@@ -616,8 +613,10 @@ async def regmap_start_side_effects(dut):
 
     # INIT_START starts initialization, with INIT_BUSY in the next read
     await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
-    status, busy = await first_read(env, tb.REG_STATUS, tb.STATUS_INIT_BUSY)
-    problems.check(busy, f"STATUS {status:#x} right after INIT_START, no INIT_BUSY")
+    status, busy, delay = await first_read(env, tb.REG_STATUS,
+                                           tb.STATUS_INIT_BUSY)
+    problems.check(busy, f"STATUS {status:#x} in the first read after "
+                   f"INIT_START, INIT_BUSY seen {delay} cycles after the write")
     ctrl = await env.read_reg(tb.REG_CTRL)
     problems.check(ctrl & tb.CTRL_INIT_START == 0, f"CTRL {ctrl:#x} keeps INIT_START")
     start = env.cycle()
@@ -627,8 +626,9 @@ async def regmap_start_side_effects(dut):
 
     # FSW_CTRL.REQ starts a switch, BUSY in the next read of either register
     await env.request_switch(1)
-    fsw, busy = await first_read(env, tb.REG_FSW_STATUS, tb.FSW_BUSY)
-    problems.check(busy, f"FSW_STATUS {fsw:#x} right after REQ, no BUSY")
+    fsw, busy, delay = await first_read(env, tb.REG_FSW_STATUS, tb.FSW_BUSY)
+    problems.check(busy, f"FSW_STATUS {fsw:#x} in the first read after REQ, "
+                   f"BUSY seen {delay} cycles after the write")
     status = await env.read_reg(tb.REG_STATUS)
     problems.check(status & tb.STATUS_FSW_BUSY or not busy,
                    f"STATUS {status:#x} without FSW_BUSY while FSW_STATUS is busy")
@@ -641,8 +641,9 @@ async def regmap_start_side_effects(dut):
     cfg1 = 4 | 2 << 8 | 2 << 16 | 16 << 24
     await env.set_cat_config(cfg0, cfg1)
     await env.start_training(0)
-    cat, busy = await first_read(env, tb.REG_CAT_STATUS, tb.CAT_BUSY)
-    problems.check(busy, f"CAT_STATUS {cat:#x} right after START, no BUSY")
+    cat, busy, delay = await first_read(env, tb.REG_CAT_STATUS, tb.CAT_BUSY)
+    problems.check(busy, f"CAT_STATUS {cat:#x} in the first read after START, "
+                   f"BUSY seen {delay} cycles after the write")
     fsw = await env.read_reg(tb.REG_FSW_STATUS)
     problems.check(fsw & tb.FSW_BUSY, f"FSW_STATUS {fsw:#x} without BUSY "
                    "while training")
