@@ -129,6 +129,7 @@ CASES = [
     ("test_regmap",     "regmap_unmapped_pslverr",                 [], None),
     ("test_regmap",     "regmap_start_side_effects",               [], None),
     ("test_regmap",     "regmap_clear_side_effects",               [], None),
+    ("test_regmap",     "regmap_scrub_count_clear",                [], None),
     ("test_irq",        "irq_init_done",                           [], None),
     ("test_irq",        "irq_decerr",                              [], None),
     ("test_irq",        "irq_mr4",                                 [], None),

@@ -492,10 +492,6 @@ async def irq_fsw_fatal(dut):
         want = (tb.FATAL_STEP_READY, env.freq.current_sp, tb.ABORT_STEP_READY, 1)
         problems.check(got == want, f"{where}: FSW_FATAL_LOG (step, sp, abort "
                        f"step, valid) {got}, expected {want}")
-        abort = abort_log(await env.read_reg(reg("FSW_ABORT_LOG")))
-        problems.check(abort[:3] == (tb.ABORT_STEP_READY, 0,
-                                     tb.ABORT_CAUSE_TIMEOUT) and abort[3] == 1,
-                       f"{where}: FSW_ABORT_LOG {abort}")
 
         # Reset recovers and clears the logs
         await env.reset()

@@ -812,3 +812,48 @@ def tb_reg(named, name):
 def signed8(value):
     value &= 0xFF
     return value - 0x100 if value & 0x80 else value
+
+
+@cocotb.test()
+async def regmap_scrub_count_clear(dut):
+    registers = register_map()
+    named = by_name(registers)
+    env = TopEnv(dut, seed=9)
+    await env.bring_up(watchdog=2_000_000)
+    await env.set_ecc(True)
+    problems = Problems()
+    rng = env.rng
+
+    # Three written lines of channel 0, one with a corrected word
+    place = (0, 1, 3, 0x0444, 10)
+    lines = [refmodel.encode(*place[:4], place[4] + index) for index in range(3)]
+    for address in lines:
+        await env.ports[0].write(address, [(rng.getrandbits(128), 0xFFFF)
+                                           for _ in range(4)])
+    await env.quiesce()
+    env.inject_data(lines[1], 3, [21])
+
+    # Walk only those lines, one scrub every 16 cycles
+    start = place[4] | place[3] << 5 | place[2] << 21 | place[1] << 24
+    await env.write_reg(named["SCRUB_START"].offset, start)
+    await env.write_reg(named["SCRUB_END"].offset, start + 2)
+    await env.write_reg(named["SCRUB_INTERVAL"].offset, 16)
+    await env.write_reg(named["SCRUB_CTRL"].offset, 1)
+    count = 0
+    begin = env.cycle()
+    while env.cycle() - begin < 100_000:
+        count = await env.read_reg(named["SCRUB_COUNT0"].offset)
+        if count:
+            break
+        await ClockCycles(dut.clk, 256)
+    await env.write_reg(named["SCRUB_CTRL"].offset, 0)
+    problems.check(count & 0xFFFF == 1 and count >> 16 == 0,
+                   f"SCRUB_COUNT0 {count:#x}, one line to correct")
+
+    # Any write clears it, here with no byte strobed
+    await ClockCycles(dut.clk, 64)
+    await env.write_reg(named["SCRUB_COUNT0"].offset, ALL, strobe=0)
+    value = await env.read_reg(named["SCRUB_COUNT0"].offset)
+    problems.check(value == 0, f"SCRUB_COUNT0 {value:#x} after a write")
+    await env.finish()
+    problems.finish("SCRUB_COUNT clear")
