@@ -134,19 +134,32 @@ async def irq_init_done(dut):
     await check.arm(bit, True)
     level = await check.pin()
     problems.check(level == 0, "irq high before initialization")
-    await env.initialize()
-    await check.raised(bit, True, "first initialization")
+
+    # A second INIT_START right behind the first finds the sequence busy
+    mrws = [phy.commands["MRW"] for phy in env.phys]
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    await check.raised(bit, True, "first initialization", wait=64)
+    first = [phy.commands["MRW"] - count for phy, count in zip(env.phys, mrws)]
+    status = await env.read_reg(reg("IRQ_STATUS"))
+    problems.check(status & irq_bit("INIT_REFUSED"), f"IRQ_STATUS {status:#x}: "
+                   "INIT_START written twice back to back, no INIT_REFUSED")
 
     # A second initialization with every port and channel idle
     await env.quiesce()
     await check.arm(bit, False)
+    mrws = [phy.commands["MRW"] for phy in env.phys]
     await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
     await check.raised(bit, False, "second initialization", wait=64)
+    second = [phy.commands["MRW"] - count for phy, count in zip(env.phys, mrws)]
     status = await env.read_reg(tb.REG_STATUS)
     problems.check(status & tb.STATUS_INIT_DONE and
                    not status & tb.STATUS_INIT_BUSY,
                    f"STATUS {status:#x} after the second initialization")
     await check.quiet(irq_bit("INIT_REFUSED"), "second initialization")
+    problems.check(first == second and min(second) > 0,
+                   f"MRWs per channel {first} for the first initialization, "
+                   f"{second} for the second")
 
     await env.ports[0].write(0x40, [(0x1234, 0xFFFF)] * 4)
     await env.ports[1].read(0x40, 3)
