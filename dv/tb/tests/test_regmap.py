@@ -786,6 +786,8 @@ async def regmap_clear_side_effects(dut):
     await env.drain(400_000)
     peak = await env.read_reg(debt_max)
     debts = await env.read_reg(tb_reg(named, "REF_DEBT"))
+    problems.check(peak != 0, "REF_DEBT_MAX zero after the traffic, so the "
+                   "clear of a debt maximum cannot be shown")
     for rank in range(4):
         top = peak >> (8 * rank) & 0xFF
         now = signed8(debts >> (8 * rank))
