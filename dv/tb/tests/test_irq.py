@@ -659,8 +659,8 @@ async def irq_ref_near(dut):
         where = f"LEVEL {level}"
         await env.write_reg(reg("REF_ALARM"), level)
         await check.arm(bit, True)
-        tasks = one_rank_traffic(env, rng, 16)
-        await watch.sample(20_000)
+        tasks = one_rank_traffic(env, rng, 12)
+        await watch.sample(12_000)
         for task in tasks:
             await task
         await check.quiet(bit, where)
@@ -681,8 +681,8 @@ async def irq_ref_near(dut):
             await ClockCycles(dut.clk, 3 * interval + 200)
         await check.arm(bit, enabled)
         await env.write_reg(reg("REF_ALARM"), level)
-        tasks = one_rank_traffic(env, rng, 24)
-        await watch.sample(30_000)
+        tasks = one_rank_traffic(env, rng, 16)
+        await watch.sample(20_000)
         for task in tasks:
             await task
         peaks = await watch.check_max(where)

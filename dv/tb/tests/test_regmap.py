@@ -843,7 +843,7 @@ async def regmap_scrub_count_clear(dut):
     await env.write_reg(named["SCRUB_CTRL"].offset, 1)
     count = 0
     begin = env.cycle()
-    while env.cycle() - begin < 100_000:
+    while env.cycle() - begin < 40_000:
         count = await env.read_reg(named["SCRUB_COUNT0"].offset)
         if count:
             break
