@@ -95,6 +95,19 @@ class IrqCheck:
             self.problems.check(level == want, f"{where}: irq {level} with "
                                 f"{bit:#x} masked, IRQ_STATUS {status:#x} "
                                 f"IRQ_ENABLE {enable:#x}")
+
+            # Other bits raised by the same event are masked as well, so irq
+            # must be low, and enabling the bit alone must raise it
+            others = IRQ_ALL & ~status
+            await env.write_reg(reg("IRQ_ENABLE"), others)
+            level = await self.pin()
+            self.problems.check(level == 0, f"{where}: irq high with IRQ_STATUS "
+                                f"{status:#x} and IRQ_ENABLE {others:#x}")
+            await env.write_reg(reg("IRQ_ENABLE"), others | bit)
+            level = await self.pin()
+            self.problems.check(level == 1, f"{where}: irq low once {bit:#x} "
+                                "is enabled")
+            await env.write_reg(reg("IRQ_ENABLE"), enable)
         await env.write_reg(reg("IRQ_STATUS"), bit)
         status = await env.read_reg(reg("IRQ_STATUS"))
         self.problems.check(not status & bit, f"{where}: IRQ_STATUS {status:#x} "
