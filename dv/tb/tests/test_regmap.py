@@ -108,11 +108,11 @@ class Register:
         self.reset = reset
         self.masks = masks
 
-    def __getattr__(self, kind):
-        masks = self.__dict__.get("masks", {})
-        if kind.upper() in masks:
-            return masks[kind.upper()]
-        raise AttributeError(kind)
+    rw = property(lambda self: self.masks["RW"])
+    ro = property(lambda self: self.masks["RO"])
+    w1c = property(lambda self: self.masks["W1C"])
+    w1s = property(lambda self: self.masks["W1S"])
+    wc = property(lambda self: self.masks["WC"])
 
     @property
     def defined(self):
@@ -785,7 +785,7 @@ async def regmap_clear_side_effects(dut):
                                          [(line, 0xFFFF)] * 4, awid=port)
     await env.drain(400_000)
     peak = await env.read_reg(debt_max)
-    debts = await env.read_reg(tb_reg(named, "REF_DEBT"))
+    debts = await env.read_reg(named["REF_DEBT"].offset)
     problems.check(peak != 0, "REF_DEBT_MAX zero after the traffic, so the "
                    "clear of a debt maximum cannot be shown")
     for rank in range(4):
@@ -796,7 +796,7 @@ async def regmap_clear_side_effects(dut):
                        f"current debt {now}")
     await env.write_reg(debt_max, ALL, strobe=0x1)
     after = await env.read_reg(debt_max)
-    debts = await env.read_reg(tb_reg(named, "REF_DEBT"))
+    debts = await env.read_reg(named["REF_DEBT"].offset)
     for rank in range(4):
         top = after >> (8 * rank) & 0xFF
         now = signed8(debts >> (8 * rank))
@@ -805,10 +805,6 @@ async def regmap_clear_side_effects(dut):
                        f"{top}, current debt {now}")
     await env.finish()
     problems.finish("clear side effects")
-
-
-def tb_reg(named, name):
-    return named[name].offset
 
 
 def signed8(value):
