@@ -1119,7 +1119,8 @@ CTRL.INIT_START is accepted when INIT_BUSY and FSW_BUSY are low and, once
 INIT_DONE is set, every host port and both channels are idle. Before the
 first initialization AXI requests may already wait in the ports, so the idle
 condition does not apply then. A refused start starts nothing and raises
-INIT_REFUSED. The other CTRL fields of that write are stored either way.
+INIT_REFUSED. The other CTRL fields of that write are stored either way. An
+accepted start shows STATUS.INIT_BUSY from the cycle after its write.
 
 STATUS.SCRUB_ON is set while the scrubber of either channel walks, that is
 while SCRUB_CTRL.EN, ECC_ON and INIT_DONE are set and neither FSW_BUSY nor

@@ -736,7 +736,7 @@ module pdm_regs (
   always @(*) begin
     regs_status_word = 32'd0;
     regs_status_word[PDM_STATUS_INIT_DONE] = fsw_init_done;
-    regs_status_word[PDM_STATUS_INIT_BUSY] = fsw_init_busy;
+    regs_status_word[PDM_STATUS_INIT_BUSY] = fsw_init_busy || regs_init_start;
     regs_status_word[PDM_STATUS_CUR_SP+:PDM_SP_W] = fsw_run_sp;
     regs_status_word[PDM_STATUS_CH0_IDLE] = chan_idle[0];
     regs_status_word[PDM_STATUS_CH1_IDLE] = chan_idle[1];
