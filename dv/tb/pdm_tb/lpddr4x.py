@@ -275,6 +275,7 @@ class Lpddr4xChannel:
                           for rate, factor in spec.RATE_FACTOR.items()}
         self.counts = Counter()
         self.memory = {}
+        self.column_log = None
         self.ranks = [_Rank(index) for index in range(ranks)]
         self.waits = {key: float(value)
                       for key, value in spec.init_waits_ns(init_scale).items()}
@@ -647,6 +648,8 @@ class Lpddr4xChannel:
             self._error(time, "CA decode", f"{command.name} not supported")
             return command
         handler(rank, command, time)
+        if self.column_log is not None and name in ("RD", "WR"):
+            self.column_log.append((time, name, command.key))
         return command
 
     def _check_common(self, rank, command, name, time):

@@ -33,6 +33,7 @@ CE = "ce"
 UE = "ue"
 INFO_WORD_LSB = 8
 INFO_RMW = 1 << 12
+INFO_SCRUB = 1 << 13
 COUNT_LIMIT = 0xFFFF
 
 # Earlier state of a line whose check bytes were stale
@@ -811,7 +812,7 @@ class RefModel:
         entry = self.lines.get(line)
         return entry is not None and any(w.end is None for w in entry.history)
 
-    def _report(self, line, words, rmw, optional=()):
+    def _report(self, line, words, rmw, optional=(), scrub=False):
         """Count and log the errors one access of a line finds."""
         address = line * LINE_BYTES
         channel = (address >> 6) & 1
@@ -829,6 +830,7 @@ class RefModel:
 
             def info(word):
                 value = words[word][1] | (word << INFO_WORD_LSB)
+                value |= INFO_SCRUB if scrub else 0
                 return field, value | (INFO_RMW if rmw else 0)
 
             if sure:
@@ -927,6 +929,28 @@ class RefModel:
             del self.damage[line]
         return words
 
+    def scrub_line(self, address):
+        """Damaged words one scrub of a data line finds, as {word: (kind,
+        syndrome)}, with their effect on the stored line.
+
+        A scrub that corrects a word writes the line back, so corrected words
+        become clean and uncorrectable words keep their data under the poison
+        pattern. Without a corrected word the line is left as it was."""
+        line = address // LINE_BYTES
+        words = self._damaged(line)
+        if not words:
+            return words
+        self._report(line, words, rmw=False, scrub=True)
+        if any(kind == secded.CORRECTED for kind, _ in words.values()):
+            kept = {word: (self.damage[line][word][0], secded.POISON)
+                    for word, (kind, _) in words.items()
+                    if kind == secded.UNCORRECTABLE}
+            if kept:
+                self.damage[line] = kept
+            else:
+                del self.damage[line]
+        return words
+
     @staticmethod
     def _word_mask(mask, word):
         bits = 0
@@ -955,6 +979,10 @@ class RefModel:
         return {"count": {k: tuple(v) for k, v in self.ecc_count[channel].items()},
                 "log": {k: set(v) for k, v in self.ecc_log[channel].items()},
                 "irq": {k: self.ecc_irq[k][channel] for k in (CE, UE)}}
+
+    def clear_ecc_count(self, channel):
+        """A write of ECC_COUNTn, which clears both counts of the channel."""
+        self.ecc_count[channel] = {CE: [0, 0], UE: [0, 0]}
 
     def clear_ecc_irq(self):
         self.ecc_irq = {CE: [False, False], UE: [False, False]}
