@@ -122,6 +122,14 @@ CASES = [
     ("test_train",      "training_first_switch_untrained_top",     [], None),
     ("test_train",      "training_accuracy_top",                   [], None),
     ("test_train",      "training_switch_busy_in_first_read",      [], None),
+    ("test_scrub",      "scrub_corrects_single_bit",               [], None),
+    ("test_scrub",      "scrub_leaves_double_bit",                 [], None),
+    ("test_scrub",      "scrub_host_write_race",                   [], None),
+    ("test_scrub",      "scrub_dr4_merge_pressure",                [], None),
+    ("test_scrub",      "scrub_walk_and_passes",                   [], None),
+    ("test_scrub",      "scrub_pauses_for_switch",                 [], None),
+    ("test_scrub",      "scrub_off_and_ecc_off",                   [], None),
+    ("test_scrub",      "scrub_under_traffic",                     [], None),
 ]
 
 # -----------------------------------------------------------------------------
