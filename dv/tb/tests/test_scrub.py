@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Combine, RisingEdge
+from cocotb.triggers import ClockCycles, Combine
 
 from pdm_tb import env as tb
 from pdm_tb import figures, refmodel, secded
@@ -933,7 +933,7 @@ async def scrub_under_traffic(dut):
         if count != (tally.fixed, 0):
             problems.append(f"channel {channel}: SCRUB_COUNT {count}, expected "
                             f"{(tally.fixed, 0)}")
-    for (channel, pos), address in targets.items():
+    for address in targets.values():
         if any(env.stored_line(address)):
             problems.append(f"line {address:#x} not corrected in DRAM")
     assert not problems, "; ".join(problems)
