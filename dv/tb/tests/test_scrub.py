@@ -666,9 +666,10 @@ async def scrub_walk_and_passes(dut):
                 problems.append(f"{where}: SCRUB_POS {shown(positions[channel])} "
                                 f"after {len(seen)} scrubs, expected "
                                 f"{shown(following)}")
-            # SCRUB_POS may show START itself until it has been skipped
+            # The first reads after the EN write may still show the old
+            # position, and START itself may show until it has been skipped
             order = samples[channel]
-            if order and order[0] == start != walk.first:
+            while order and order[0] not in every:
                 order = order[1:]
             for earlier, later in zip(order, order[1:]):
                 if walk.step(earlier)[0] != later:
@@ -724,8 +725,11 @@ def pause_problems(log, samples, mark, lines, label):
     low, high = busy[0][0], busy[-1][0]
     if not any(s[1] for s in busy):
         problems.append(f"{label}: STATUS.FSW_BUSY never seen high")
-    for time, switching, _, scrub_on, _ in busy:
-        if switching and scrub_on:
+    # SCRUB_ON follows the pause one cycle late, so the STATUS read in the
+    # cycle FSW_BUSY rises may still show it
+    for index, (time, switching, _, scrub_on, _) in enumerate(samples):
+        edge = index == 0 or not samples[index - 1][1]
+        if switching and scrub_on and not edge:
             problems.append(f"{label}: STATUS with FSW_BUSY and SCRUB_ON at "
                             f"{time:.1f} ns")
             break
