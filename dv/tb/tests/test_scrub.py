@@ -768,8 +768,10 @@ async def scrub_pauses_for_switch(dut):
     await ClockCycles(dut.clk, 3000)
 
     problems = []
+    # SP2 is trained but never switched to, because its trained VREF(CA) is
+    # not known to the device model
     steps = [("switch to SP1", lambda: env.request_switch(1), None),
-             ("training of SP3", lambda: env.start_training(3), tb.CAT_BUSY),
+             ("training of SP2", lambda: env.start_training(2), tb.CAT_BUSY),
              ("switch to SP3", lambda: env.request_switch(3), None)]
     for label, begin, busy_bits in steps:
         samples = await watch_pause(env, begin, busy_bits)
