@@ -601,6 +601,7 @@ async def scrub_dr4_merge_pressure(dut):
 # Walk order and passes
 # -----------------------------------------------------------------------------
 # ROW_BITS 14 puts the first carve-out row at 0x3800
+WALK_INTERVAL = 48
 WALKS = [
     ("carve-out row ends the bank", position(0, 2, 0x37FE, 28),
      position(0, 3, 0x0000, 3)),
@@ -625,7 +626,7 @@ async def scrub_walk_and_passes(dut):
         ecc_lines = {env.ecc_key(host_address(env, 0, pos))[1] for pos in every}
         mark = log.mark()
         passes_before = await read_passes(env)
-        await configure(env, start, end, 48)
+        await configure(env, start, end, WALK_INTERVAL)
         await enable(env)
 
         # Sample SCRUB_POS until two passes are done
@@ -657,6 +658,13 @@ async def scrub_walk_and_passes(dut):
                 problems.append(f"{where}: scrub RD {index} at {shown(seen[index])}, "
                                 f"walk gives {shown(want[index])}")
                 continue
+            # Each request waits the interval after the previous completion
+            times = [time for time, pos in log.commands(channel, mark)]
+            least = WALK_INTERVAL * env.clock_period_ns()
+            gaps = [later - earlier for earlier, later in zip(times, times[1:])]
+            if gaps and min(gaps) < least:
+                problems.append(f"{where}: scrub RDs {min(gaps):.1f} ns apart, "
+                                f"the interval alone is {least:.1f} ns")
             got_passes = passes[channel] - passes_before[channel]
             if got_passes != want_passes:
                 problems.append(f"{where}: {len(seen)} scrubs completed "
