@@ -601,7 +601,7 @@ async def scrub_dr4_merge_pressure(dut):
 # Walk order and passes
 # -----------------------------------------------------------------------------
 # ROW_BITS 14 puts the first carve-out row at 0x3800
-WALK_INTERVAL = 48
+WALK_INTERVAL = 200
 WALKS = [
     ("carve-out row ends the bank", position(0, 2, 0x37FE, 28),
      position(0, 3, 0x0000, 3)),
@@ -662,6 +662,9 @@ async def scrub_walk_and_passes(dut):
             times = [time for time, pos in log.commands(channel, mark)]
             least = WALK_INTERVAL * env.clock_period_ns()
             gaps = [later - earlier for earlier, later in zip(times, times[1:])]
+            if gaps:
+                env.log.info("%s: scrub RDs at least %.1f ns apart", where,
+                             min(gaps))
             if gaps and min(gaps) < least:
                 problems.append(f"{where}: scrub RDs {min(gaps):.1f} ns apart, "
                                 f"the interval alone is {least:.1f} ns")
