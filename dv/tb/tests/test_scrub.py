@@ -602,6 +602,7 @@ async def scrub_dr4_merge_pressure(dut):
 # -----------------------------------------------------------------------------
 # ROW_BITS 14 puts the first carve-out row at 0x3800
 WALK_INTERVAL = 200
+WALK_SLACK = 120
 WALKS = [
     ("carve-out row ends the bank", position(0, 2, 0x37FE, 28),
      position(0, 3, 0x0000, 3)),
@@ -658,16 +659,21 @@ async def scrub_walk_and_passes(dut):
                 problems.append(f"{where}: scrub RD {index} at {shown(seen[index])}, "
                                 f"walk gives {shown(want[index])}")
                 continue
-            # Each request waits the interval after the previous completion
+            # Each request waits the interval after the previous completion.
+            # The upper bound allows a scrub and an ECC fill, far less than a
+            # second interval.
             times = [time for time, pos in log.commands(channel, mark)]
-            least = WALK_INTERVAL * env.clock_period_ns()
-            gaps = [later - earlier for earlier, later in zip(times, times[1:])]
+            period = env.clock_period_ns()
+            gaps = [(later - earlier) / period
+                    for earlier, later in zip(times, times[1:])]
             if gaps:
-                env.log.info("%s: scrub RDs at least %.1f ns apart", where,
-                             min(gaps))
-            if gaps and min(gaps) < least:
-                problems.append(f"{where}: scrub RDs {min(gaps):.1f} ns apart, "
-                                f"the interval alone is {least:.1f} ns")
+                env.log.info("%s: scrub RDs %.0f to %.0f cycles apart", where,
+                             min(gaps), max(gaps))
+            if gaps and not WALK_INTERVAL <= min(gaps) <= max(gaps) <= \
+                    WALK_INTERVAL + WALK_SLACK:
+                problems.append(f"{where}: scrub RDs {min(gaps):.0f} to "
+                                f"{max(gaps):.0f} cycles apart at interval "
+                                f"{WALK_INTERVAL}")
             got_passes = passes[channel] - passes_before[channel]
             if got_passes != want_passes:
                 problems.append(f"{where}: {len(seen)} scrubs completed "
