@@ -501,22 +501,42 @@ async def scrub_host_write_race(dut):
     await enable(env)
 
     # Each line written and read back while the scrubber circles the range,
-    # the write AW delayed so that it lands on either side of a scrub
+    # the write AW delayed so that it lands on either side of a scrub. A
+    # full write issues no RD, so the RDs of its line around its WR are
+    # scrubs, and their side of the WR gives the order.
     rng = random.Random(4300)
     lines = list(range(base, base + span, 0x40))
-    for round_index in range(48):
+    orders = {"scrub first": 0, "write first": 0}
+    for round_index in range(64):
         port = round_index % 4
         address = rng.choice(lines)
-        if round_index % 2:
+        full = round_index % 2 == 0
+        if full:
+            beats = full_line(rng)
+        else:
             beats = [(rng.getrandbits(128), rng.getrandbits(16) | 1)]
             address += 0x10 * rng.randrange(4)
+        before = log.mark()
+        write = env.ports[port].write_nowait(address, beats, awid=1,
+                                             lead=rng.randrange(24))
+        if full:
+            await write.done.wait()
+            await ClockCycles(dut.clk, 200)
+            channel, key = env.line_key(address)
+            kinds = [kind for _, kind, where in
+                     env.devices[channel].column_log[before[channel]:]
+                     if where == key]
+            if "WR" in kinds:
+                at = kinds.index("WR")
+                orders["scrub first"] += "RD" in kinds[:at]
+                orders["write first"] += "RD" in kinds[at + 1:]
         else:
-            beats = full_line(rng)
-        env.ports[port].write_nowait(address, beats, awid=1,
-                                     lead=rng.randrange(24))
-        await ClockCycles(dut.clk, rng.randrange(40))
+            await ClockCycles(dut.clk, rng.randrange(40))
         env.ports[(port + 1) % 4].read_nowait(address & ~0x3F, 3, arid=2)
         await env.drain()
+    dut._log.info("full writes with a scrub of their line on each side: %s",
+                  orders)
+    assert all(orders.values()), f"one order of scrub and write never seen {orders}"
 
     # Random full and partial traffic on all four ports
     tasks = []
