@@ -34,12 +34,13 @@ feature has not landed say so in the last column.
                     A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    test), the ECC cache unit case
                     sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                ``dr3_full_write``, and the Murphi message
                                                                                                                        model ``chan_msg.m`` (make model)
-   DR-4   high      Partial writes hold every merge line after their   A merge line is reserved at admission and a     ``ecc_review_dr4_merge_lines`` and
-                    RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         ``ordering_rmw_against_full_writes`` (make
-                    one: deadlock.                                                                                     test) with more partial writes than merge
-                                                                                                                       lines and a cycle watchdog. The scrubber has
-                                                                                                                       not landed, so the scrub part of the case is
-                                                                                                                       not run.
+   DR-4   high      Partial writes hold every merge line after their   A merge line is reserved at admission and a     ``scrub_dr4_merge_pressure``,
+                    RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         ``ecc_review_dr4_merge_lines`` and
+                    one: deadlock.                                                                                     ``ordering_rmw_against_full_writes`` (make
+                                                                                                                       test) with more partial writes than merge
+                                                                                                                       lines and a cycle watchdog, the first with
+                                                                                                                       the scrubber at a short interval, and the
+                                                                                                                       scheduler unit cases of scrub credits
    DR-5   medium    An ACT to a bank at cycle n leaves a second bank   Every accepted command masks conflicting        ``review_dr5_timing_under_refresh_and_mr4``
                     of the rank ready at n+1, breaking tRRD and tFAW,  candidates for the whole pick loop, from every  (make test) with the device model checking
                     and a REFPB is followed by an ACT inside tRFCpb.   source.                                         every spacing rule, and the bound timing

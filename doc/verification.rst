@@ -52,7 +52,10 @@ The benches are listed in the following table. All of them run under
                              stand-in
    ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
                              interrupts and set-point views, and the C header
-   ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window
+   ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window, scrub
+                             grants and their aging
+   ``dv/unit/scrub``         scrub walk against its own walk model: ROW_BITS, carve-out
+                             skip, START and END, passes, interval and pause
    ``dv/unit/ecc``           ECC line cache against a cycle model: hit, miss, fill, wait,
                              victims, pins, room, sector-write queue, copies, flush, and
                              the ECC mode sequence
@@ -270,6 +273,13 @@ The switch cases are listed in the following table.
                                                different point after a REFPB, at least half of
                                                the switches refreshing in their paydown, the
                                                refresh rule and the blackout figure checked
+   switch_refresh_debt_high                    REF_CFG URGENT 48 and POSTPONE 56, every port
+                                               writing one open row of bank 5 of rank 0 so that
+                                               refresh falls behind, requests at device debts
+                                               of 16, 40, 24 and 40 (the streams held through
+                                               the last two), every check of a completed
+                                               switch, the device debt at FSP-OP and a REFPB in
+                                               every paydown
    switch_refusals                             requests before initialization, for the running
                                                set point, for an unusable target and while busy,
                                                INIT_START while busy, the first switch completes
@@ -294,12 +304,14 @@ Limits of the switch cases
 The following limits apply to the switch cases.
 
 * Random and page-hit traffic do not raise the refresh debt far, because
-  refresh runs ahead of its ticks even at a busy data bus. The
-  refresh-owed case therefore needs the hot rate at SP2 and requests at a
-  debt of two. A larger debt at the request is not covered.
+  refresh runs ahead of its ticks even at a busy data bus. Row streams held
+  on one bank raise it to 40 at the request, but not above URGENT, because
+  refresh then takes priority over the stream. The case reads the device
+  model's debt and loads only rank 0.
 * The DR-18 case cannot place a REFPB at the pull-in floor edge on purpose. It
   spreads the requests over the per-bank interval and requires a REFPB in the
-  paydown of at least half of the switches.
+  paydown of at least half of the switches. In the high-debt case the last
+  REFPB lands about one tRFCpb before the blackout.
 * The MRR hold of the REF_WAIT abort wraps the PHY model's MRR response in the
   test, since the PHY model has no MRR delay of its own.
 * ABORT_STEP windows are checked against the time-out field for ACK only. For
@@ -589,6 +601,84 @@ The training cases record, for every training, the sessions per rank, the
 cycles and the time from START to the end of BUSY, and
 ``training_accuracy_top`` records ``training_top_accuracy_percent`` against
 the target of 95 %.
+
+Scrubber, registers and interrupts
+==================================
+
+Scrubber cases
+--------------
+
+The scrubber cases run with ECC on at SP3. Each keeps its own walk model of
+the scrub order (column, row, bank, rank, the carve-out skipped, START and END
+wrapped), and the device model logs every RD and WR so that the scrubbed lines
+and their order can be read back. Bit errors are injected in the device model
+and the raw DRAM contents are read from it after the scrub. The cases are
+listed in the following table.
+
+.. table:: Scrubber cases
+
+   ==========================  ======================================================
+   Case                        Covers
+   ==========================  ======================================================
+   scrub_corrects_single_bit   single-bit errors in a data word and in a check byte
+                               are written back corrected (raw DRAM read), counted in
+                               SCRUB_COUNT and ECC_COUNT, logged with the SCRUB bit,
+                               ECC_FIRST and IRQ ECC_CE
+   scrub_leaves_double_bit     a double-bit error is logged as uncorrectable, its raw
+                               data is unchanged and a host read still answers SLVERR
+   scrub_host_write_race       full and partial host writes to lines being scrubbed at
+                               interval 0, in both orders, keep the host's data
+   scrub_dr4_merge_pressure    DR-4, more partial writes than merge lines on all four
+                               ports with the scrubber at a short interval and a cycle
+                               watchdog
+   scrub_walk_and_passes       SCRUB_POS and the RD order follow the walk model with 14
+                               row bits, no carve-out line is read, passes counted
+   scrub_pauses_for_switch     no scrub is requested during a switch or a training, the
+                               position is kept and the walk resumes
+   scrub_off_and_ecc_off       EN cleared stops requests, ECC off stops the scrubber
+                               and the mode change completes
+   scrub_under_traffic         random traffic on four ports with scrubs at interval 0
+                               and injected single-bit errors, the ECC-on throughput
+                               target at SP0
+   ==========================  ======================================================
+
+Register and interrupt cases
+----------------------------
+
+The register cases parse ``sw/pdm_regs.h``, fail on any line they cannot parse,
+and compare it with a table typed in from the register tables of the interface
+specification. The interrupt cases raise each source by the event that causes
+it, once enabled and once masked, check the logs that go with it, and clear it
+by W1C. The cases are listed in the following table.
+
+.. table:: Register and interrupt cases
+
+   ==========================  ======================================================
+   Case                        Covers
+   ==========================  ======================================================
+   regmap_header_matches_spec  header offsets, reset values, access masks and IRQ bits
+                               against the specification
+   regmap_reset_values         every register's reset value
+   regmap_rw_ro_and_strobes    RW bits with ones, zeros and random data in every byte
+                               lane and random strobes, RO bits ignore writes
+   regmap_w1s_w1c_wc           W1S reads zero, W1C cleared by one only, WC cleared by
+                               any write
+   regmap_unmapped_pslverr     PSLVERR and zero data on every unmapped word, with no
+                               mapped register changed
+   regmap_start_side_effects   INIT_START, FSW_CTRL.REQ and CAT_CTRL.START with BUSY
+                               in the first read, restored training results
+   regmap_clear_side_effects   ECC_COUNTn clears its counts, poison count and first
+                               error, REF_DEBT_MAX clear
+   regmap_scrub_count_clear    SCRUB_COUNTn clear
+   irq_init_done, irq_decerr,  one case per source or group of sources: INIT_DONE,
+   irq_mr4, irq_ecc_ce_ue,     DECERR, MR4, ECC_CE and ECC_UE, ECC_LIMIT, FSW_DONE,
+   irq_ecc_limit,              FSW_ABORT and FSW_REFUSED with FSW_ABORT_LOG,
+   irq_fsw_done_abort_refused, FSW_FATAL with FSW_FATAL_LOG, CAT_DONE and CAT_FAIL with
+   irq_fsw_fatal,              CAT_FAIL_LOG, REF_NEAR with REF_DEBT and REF_DEBT_MAX,
+   irq_cat_done_fail,          INIT_REFUSED under traffic and during a switch
+   irq_ref_near,
+   irq_init_refused
+   ==========================  ======================================================
 
 Results
 =======
