@@ -388,20 +388,29 @@ to 77.2 %), so it is not used.
 While the sequencer requests a pull-in, a rank is pulled in once its debt is
 -8 or less. REFPB is then issued down to a debt of -8 and REFAB from a debt
 of zero, both ahead of traffic. Under heavy traffic at the quarter rate of the
-slowest set point, per-bank refresh only keeps pace with the ticks, so a
-pull-in that has seen eight ticks of a rank escalates for the rest of the
-request. Every bank of an escalated rank is held from a debt of -11, and its
-REFAB is issued from a debt of -8 and lands at -16. The rank then stays
-pulled in at every later tick, so every rank of both channels is pulled in
-at once.
+slowest set point, per-bank refresh only keeps pace with the ticks, so a rank
+that has spent 48 ticks of a pull-in at a debt between -8 and zero escalates
+for the rest of the request. A rank that nothing else addresses gains one
+refresh in five ticks by REFPB at that rate, so it settles before then. Every
+bank of an escalated rank is held from a debt of -11, and its REFAB is issued
+from a debt of -8 and lands at -16. Provided the held banks close within
+three intervals, the rank then stays pulled in at every later tick, so every
+rank of both channels is pulled in at once.
 
 A pull-in therefore ends within a bounded time at every set point and every
 refresh rate. From a debt ``D`` at the request, every rank is pulled in
-within 13 per-bank intervals plus ``(D + 8) / 4 + 2`` (rounded down) REFAB
+within 53 per-bank intervals plus ``(D + 8) / 4 + 2`` (rounded down) REFAB
 periods, where a REFAB period is tRFCab plus the time to close every bank of
 the rank (tRAS, tWRPRE and tRPpb) plus eight cycles. The bound assumes that
 the scheduler closes held banks and that no MRR or ZQ calibration of the rank
 is in progress.
+
+Only an escalated pull-in runs more than eight refreshes ahead. The paydown
+after a training session must stay within the device's burst limit of 128
+per-bank refreshes in any window of two tREFI, of which the ticks take 64 at
+the quarter rate. CAT_CFG1.MARGIN must therefore keep the debt at the end of
+a session at or below 48 at that rate, so that an escalated paydown to -16
+stays within the limit.
 
 Initialization
 ==============

@@ -54,10 +54,14 @@ module pdm_refresh_rank #(
   localparam integer PULLIN_BANKS = 8;
   localparam integer DEBT_BIAS = 2 * PULLIN_BANKS;
 
-  // Pull-in patience in ticks, and the lead in ticks with which an escalated
-  // pull-in closes every bank before its REFAB
-  localparam integer PATIENCE = 8;
-  localparam integer PATIENCE_W = 4;
+  // Pull-in patience in ticks spent between the pull-in limit and zero. A
+  // rank that nothing else addresses gains one refresh in five ticks at the
+  // quarter rate of the slowest set point, so per-bank refresh settles it
+  // within 40 ticks when it can.
+  localparam integer PATIENCE = 48;
+  localparam integer PATIENCE_W = 6;
+
+  // Ticks ahead of its REFAB at which an escalated pull-in holds every bank
   localparam integer CLOSE_LEAD = 3;
 
   // The debt register holds the debt plus twice the pull-in limit, so a REFAB
@@ -173,8 +177,10 @@ module pdm_refresh_rank #(
   // Pull-in escalation
   // ===========================================================================
   // At the quarter rate of the slowest set point per-bank refresh under
-  // traffic only keeps pace with the ticks, so a pull-in that has run for
-  // PATIENCE ticks goes over to REFAB for the rest of the request.
+  // traffic only keeps pace with the ticks, so a pull-in that has spent
+  // PATIENCE ticks below zero goes over to REFAB for the rest of the request.
+  // The debt goes below the pull-in limit only then, because the deeper
+  // pull-in adds to the refresh burst of the paydown.
   reg  [PATIENCE_W-1:0] patience_q;
   wire                  escalated;
 
@@ -185,7 +191,7 @@ module pdm_refresh_rank #(
       patience_q <= {PATIENCE_W{1'b0}};
     end else if (!fsw_pullin_req || !rank_running) begin
       patience_q <= {PATIENCE_W{1'b0}};
-    end else if (tick && !escalated) begin
+    end else if (tick && !escalated && (debt_q > DEBT_SETTLED) && (debt_q < DEBT_ZERO)) begin
       patience_q <= patience_q + PATIENCE_ONE;
     end
   end

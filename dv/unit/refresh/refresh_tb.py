@@ -44,9 +44,10 @@ BANKS = 8
 # A REFAB at the pull-in limit lands here, the lowest debt the engine holds
 DEBT_FLOOR = 2 * PULLIN_LIMIT
 
-# Ticks of a pull-in before it goes over to REFAB, and the ticks below the
-# pull-in limit from which an escalated pull-in holds every bank
-PATIENCE = 8
+# Ticks of a pull-in between the pull-in limit and zero before it goes over
+# to REFAB, and the ticks below the limit from which an escalated pull-in
+# holds every bank
+PATIENCE = 48
 CLOSE_LEAD = 3
 
 # ref_debt shows at most this debt
@@ -157,7 +158,8 @@ class RefreshModel:
     A rank whose debt is at least zero and within REFAB_MARGIN of POSTPONE, or
     at least zero during a pull-in, holds every bank from the next cycle until
     its REFAB is accepted or the debt falls below zero. A pull-in that has
-    seen PATIENCE ticks escalates: the rank then holds every bank from
+    seen PATIENCE ticks between the pull-in limit and zero escalates: the
+    rank then holds every bank from
     CLOSE_LEAD below the pull-in limit, and its REFAB may go from the limit.
     The refresh hold-off ends that state.
     """
@@ -278,7 +280,8 @@ class RefreshModel:
         for rank in range(2):
             if not inp["pullin"] or not self.running(rank):
                 self.patience[rank] = 0
-            elif ticks[rank] and not self.escalated(rank):
+            elif (ticks[rank] and not self.escalated(rank)
+                  and PULLIN_LIMIT < self.debt[rank] < 0):
                 self.patience[rank] += 1
 
         # Debt and round
@@ -798,6 +801,7 @@ class RefreshEnv:
             "debt": list(model.debt),
             "shown": [model.shown(0), model.shown(1)],
             "round": [set(model.round[0]), set(model.round[1])],
+            "mr4_pending": list(model.mr4_pending),
             "refab": list(model.refab_mode),
             "refab_allowed": [model.refab_allowed(r, inp["pullin"]) for r in range(2)],
         })
@@ -1155,7 +1159,9 @@ class RefreshEnv:
             self.stats["mrr"][rank] += 1
             if not model.mr4_pending[rank] or model.mrr_wait:
                 self.error(f"MRR to rank {rank} that was not due")
-            if rank == 1 and model.mr4_pending[0]:
+            # The rank is chosen at the pick, so a poll of rank 0 that falls
+            # due after it does not count.
+            if rank == 1 and model.mr4_pending[0] and decided["mr4_pending"][0]:
                 self.error("MRR to rank 1 ahead of rank 0")
         elif cmd == ZQSTART:
             self.stats["zqstart"][rank] += 1
@@ -1668,7 +1674,7 @@ def pullin_bound(timing, interval, debt):
 @cocotb.test()
 async def test_pullin_hot_traffic(dut):
     """Pull-in at RATE_HOT under the heaviest stand-in traffic at every set
-    point settles every rank within pullin_bound and keeps it there."""
+    point settles every rank within pullin_bound."""
     for sp, timing in enumerate(SP_TIMING):
         cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
                      rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=0.95, p_close=0.6,
@@ -1696,24 +1702,52 @@ async def test_pullin_hot_traffic(dut):
                 await env.run(1)
                 waited += 1
             env.stats.setdefault("pullin_wait", []).append((sp, debt, waited, bound))
-            # A rank that has escalated stays pulled in from its next REFAB on
-            # while the request is held, so both channels can settle together.
-            escalated = [env.model.escalated(rank) for rank in range(2)]
-            env.stats.setdefault("escalated", []).append(escalated)
+            await env.run(env.rng.randint(0, 3 * interval))
+            env.pullin = 0
+        env.finish()
+
+
+@cocotb.test()
+async def test_pullin_escalation(dut):
+    """SP3 at RATE_HOT with a scheduler stand-in that offers a command in
+    every cycle, so per-bank refresh rarely gets ahead: pull-ins escalate,
+    settle through REFAB within pullin_bound, and a rank that has escalated
+    stays pulled in from its next REFAB on while the request is held."""
+    timing = SP_TIMING[3]
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
+                 rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=1.0, p_close=0.9,
+                 device=timing)
+    env = await start(dut, cfg, 45)
+    interval = interval_cycles(cfg.trefi, RATE_HOT)
+    while env.model.rate != [RATE_HOT, RATE_HOT]:
+        await env.run(1)
+    escalations = 0
+    for _ in range(8):
+        await env.run(env.rng.randint(20, 60) * interval)
+        debt = max(env.model.debt)
+        bound = pullin_bound(timing, interval, debt)
+        env.pullin = 1
+        waited = 0
+        while not env.model.pullin_done:
+            assert waited < bound, (
+                f"pull-in from debt {debt} not settled after {bound} cycles, "
+                f"debt {env.model.debt}")
+            await env.run(1)
+            waited += 1
+        if all(env.model.escalated(rank) for rank in range(2)):
+            escalations += 1
             refabs = list(env.stats["refab"])
             waited = 0
-            while any(escalated[r] and env.stats["refab"][r] == refabs[r] for r in range(2)):
-                assert waited < 12 * interval, f"SP{sp}: no REFAB after the escalation"
+            while any(env.stats["refab"][r] == refabs[r] for r in range(2)):
+                assert waited < 12 * interval, "no REFAB after the escalation"
                 await env.run(1)
                 waited += 1
             for _ in range(12 * interval):
                 await env.run(1)
-                for rank in range(2):
-                    assert not escalated[rank] or env.model.debt[rank] <= PULLIN_LIMIT, (
-                        f"SP{sp}: rank {rank} left the pull-in, debt {env.model.debt}")
-            env.pullin = 0
-        assert any(any(flags) for flags in env.stats["escalated"]), env.stats["escalated"]
-        env.finish()
+                assert env.model.settled(), f"a rank left the pull-in, debt {env.model.debt}"
+        env.pullin = 0
+    assert escalations >= 3, escalations
+    env.finish()
 
 
 class ClockTrace:

@@ -42,6 +42,7 @@ TESTS = [
     "test_switch_sequence",
     "test_margin_flag",
     "test_pullin_hot_traffic",
+    "test_pullin_escalation",
     "test_clock_change_time",
 ]
 
