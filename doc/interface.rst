@@ -1333,9 +1333,10 @@ follows the rule of the host credits: when it is high in cycle ``g``, a scrub
 granted in ``g`` is admitted in ``g+1``. It is registered and high only while
 ECC is on, ``ecc_room`` is high, no SCRUB entry is valid or can still arrive,
 and the channel pool and merge lines after the admissions and frees of the
-cycle hold three entries and two merge lines on top of the need of the line
-that may still arrive. The host credits in turn count a scrub that may still
-arrive by that need. The credit is low in the cycle after it was high, so at
+cycle hold the scrub's need (three entries and two merge lines) and the
+largest need of a host line (two entries and two merge lines) on top of the
+need of the line that may still arrive. The host credits in turn count a scrub
+that may still arrive by the scrub's need. The credit is low in the cycle after it was high, so at
 most one scrub is ever queued.
 
 A scrub issues a RD into its merge line. When the merge report carries

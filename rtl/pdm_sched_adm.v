@@ -393,8 +393,10 @@ module pdm_sched_adm #(
   assign adm_chan_two_limit = ADM_CHAN - ADM_ENTRY_TWO - adm_entry_ahead;
   assign adm_merge_one_limit = ADM_LINES - ADM_LINE_ONE - adm_merge_ahead;
   assign adm_merge_two_limit = ADM_LINES - ADM_LINE_TWO - adm_merge_ahead;
-  assign adm_chan_scrub_limit = ADM_CHAN - ADM_ENTRY_SCRUB - adm_entry_ahead;
-  assign adm_merge_scrub_limit = ADM_LINES - ADM_LINE_SCRUB - adm_merge_ahead;
+  // The scrub also leaves room for one host line of the largest need, so the
+  // host credits of the next cycle lose nothing by counting it as ahead.
+  assign adm_chan_scrub_limit = ADM_CHAN - ADM_ENTRY_SCRUB - ADM_ENTRY_TWO - adm_entry_ahead;
+  assign adm_merge_scrub_limit = ADM_LINES - ADM_LINE_SCRUB - ADM_LINE_TWO - adm_merge_ahead;
 
   assign adm_pool_rd_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
       (adm_line_count <= adm_merge_one_limit);

@@ -336,8 +336,10 @@ class EccEnv(SchedEnv):
             ahead = 3 if was_scrub else 2 if (was_rd or was_rmw) else 1 if was_wr else 0
             ahead_lines = 2 if (was_rmw or was_scrub) else 1 if (was_rd or was_wr) else 0
             self.scrub_ahead += bool(was_scrub and (ready_rd or ready_wr or ready_rmw))
+            # The scrub credit keeps room for a host line of the largest need
+            # on top of the scrub itself
             need = {"ready_rd": (2, 1), "ready_wr": (1, 1), "ready_rmw": (2, 2),
-                    "ready_scrub": (3, 2)}
+                    "ready_scrub": (3 + 2, 2 + 2)}
             if ready_scrub:
                 self.scrub_credits += 1
                 if not on or not self.ecc_on:
