@@ -1413,7 +1413,8 @@ ECC line cache
 Each channel holds 16 ECC lines in a cache, with one valid and one dirty bit
 per sector and a pin count per line. A sector is always written whole, so the
 bytes of a sector are valid and dirty together. Every line admitted with ECC
-on pins its ECC line until its last command has issued. A read or
+on pins its ECC line until its last command has issued, and a scrub that
+issues no WR until its merge report. A read or
 read-modify-write whose sector is not valid needs an ECC fill, a read of the
 ECC line into the cache. At most one fill per cache line is in flight, and
 later users of the line wait for it. A fill writes only the sectors that are
@@ -1680,7 +1681,7 @@ follow in ``g+2`` to ``g+4``.
    Signal               Dir    Width  Meaning
    ===================  =====  =====  =============================================
    arb_req_valid        out    1      line admitted in this cycle
-   arb_req_kind         out    3      READ, WRITE or RMW entry kind
+   arb_req_kind         out    3      READ, WRITE, RMW or SCRUB entry kind
    arb_req_port         out    2      source port
    arb_req_slot         out    4      reorder slot of a read
    arb_req_qos          out    4      AxQOS raised to the port minimum
@@ -1695,6 +1696,7 @@ follow in ``g+2`` to ``g+4``.
    sched_ready_rd       in     1      a READ granted now will be admitted
    sched_ready_wr       in     1      a WRITE granted now will be admitted
    sched_ready_rmw      in     1      an RMW granted now will be admitted
+   sched_ready_scrub    in     1      a SCRUB granted now will be admitted
    ===================  =====  =====  =============================================
 
 ``sched_ready_*`` is registered in the scheduler. When it is high in cycle
