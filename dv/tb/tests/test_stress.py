@@ -393,12 +393,6 @@ class Stress:
         return [device.refresh_debt(rank, now) for device in self.env.devices
                 for rank in range(device.rank_count)]
 
-    # With a quarter rate the per-bank interval at SP3 is one cycle above
-    # tPBR2PBR, so refresh under traffic may not get eight ahead in time and
-    # a PAYDOWN time-out is then a legal outcome.
-    def quarter_rate(self, mr4_status):
-        return any(((mr4_status >> (4 * index)) & 7) >= 4 for index in range(4))
-
     def transactions(self):
         stats = self.env.model.stats
         return stats["reads"] + stats["writes"]
@@ -818,19 +812,9 @@ class Stress:
         self.op_slot = fields["op_slot"]
 
     async def targets(self):
-        """Usable set points to switch to. Trainings from SP3 are avoided
-        while any rank runs at the quarter refresh rate or hotter."""
-        points = [sp for sp in POINTS
-                  if sp != self.sp and self.usable >> sp & 1]
-        if self.sp == 3:
-            status = await self.env.read_reg(tb.REG_MR4_STATUS)
-            warm = self.quarter_rate(status) or any(
-                rank.rate >= 4 for device in self.env.devices
-                for rank in device.ranks)
-            if warm and any(self.trains(sp) for sp in points):
-                self.counts["trainings_avoided_warm_sp3"] += 1
-                points = [sp for sp in points if not self.trains(sp)]
-        return points
+        """Usable set points to switch to."""
+        return [sp for sp in POINTS
+                if sp != self.sp and self.usable >> sp & 1]
 
     # -------------------------------------------------------------------------
     # Software recovery of trained set points
@@ -1015,16 +999,7 @@ class Stress:
             self.counts[f"{fault}_aborted"] += 1
         else:
             want = None
-        early = want is None or want[0] > tb.ABORT_STEP_PAYDOWN
-        if early and step == tb.ABORT_STEP_PAYDOWN and \
-                self.quarter_rate(info["mr4_status"]):
-            self.counts["paydown_quarter_rate"] += 1
-            if want is not None:
-                self.counts["faults_not_reached"] += 1
-            self.log.warning("%s: PAYDOWN timed out at a quarter refresh rate, "
-                             "MR4_STATUS %#06x, device refresh debts %s", where,
-                             info["mr4_status"], self.debts())
-        elif want is None:
+        if want is None:
             self.problem(f"{where}: ABORTED at step {step} cause {cause} with "
                          f"no fault injected, handshake {info['behaviour']}, "
                          f"device refresh debts {self.debts()}, MR4_STATUS "
@@ -1246,12 +1221,12 @@ class Stress:
                     lines.append(f"{prefix}_aborts_step{step}_{side}_fspop={count}")
         for name in ("trainings", "training_sessions", "training_failures",
                      "refused_after_failure", "restored", "cleared_to_retrain",
-                     "eyes_changed", "trainings_avoided_warm_sp3",
+                     "eyes_changed",
                      "blackout_trained_slot",
                      "trainings_while_busy_refused",
                      "refused_busy", "refused_unusable", "same_point",
-                     "mr4_changes", "mr4_mid_switch", "paydown_quarter_rate",
-                     "faults_not_reached", "busy_low_after_request"):
+                     "mr4_changes", "mr4_mid_switch",
+                     "busy_low_after_request"):
             lines.append(f"{prefix}_{name}={self.counts[name]}")
         for fault in ZERO_FIELDS:
             for outcome in ("aborted", "done"):

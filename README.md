@@ -16,8 +16,8 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
  +----+-----+        +----+-----+      +----+-----+
       | lines per channel |  +--------------+ |
  +----v-----+             +->| pdm_ecc_mode | | sequencer commands
- | pdm_arb  | x2             +------+-------+ |
- +----+-----+  QoS, aging           |         |
+ | pdm_arb  |<- pdm_scrub   +------+-------+ |
+ +----+-----+  x2, QoS, aging       |         |
  +----v-----------------------------v---------v----+
  | pdm_chan x2                                     |
  |  pdm_ecc (ECC line cache) --> pdm_sched         |
@@ -39,9 +39,9 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 | Read-modify-write for partial writes | implemented |
 | Per-bank refresh with an all-bank fallback, MR4 polling and derating, periodic ZQ | implemented |
 | Register-triggered initialization into the boot set point | implemented |
-| APB registers, DECERR and ECC logs, switch status, interrupt | implemented |
+| APB register map with reset values and access types in `sw/pdm_regs.h`, error logs (ECC counts, first and last error, poison, scrub, DECERR, training failures, switch aborts, fatal cause, refresh debt and its high-water mark), 14 interrupt sources with W1C status and enables, refused second initialization | implemented |
 | Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
-| Background scrubber | not yet implemented |
+| Background scrubber per channel: programmed range and interval, lowest priority through the channel pool, corrected write-back only, pause during switches and training | implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, coarse and fine sweep of CA delay and VREF(CA), sessions within the refresh margin, one retry, unusable set points, trained values restored by software, training before a switch to an untrained set point | implemented |
 
