@@ -20,6 +20,7 @@ module pdm_catrain (
     output reg        cat_session_end,
     output reg        cat_rank_done,
     output reg        cat_rank_fail,
+    output reg        cat_attempt_fail,
     output reg  [5:0] cat_res_tap,
     output reg  [6:0] cat_res_vref,
     output reg  [5:0] cat_res_width,
@@ -263,6 +264,7 @@ module pdm_catrain (
       cat_vbest_len_q  <= VLEN_ZERO;
       cat_rank_done    <= 1'b0;
       cat_rank_fail    <= 1'b0;
+      cat_attempt_fail <= 1'b0;
       cat_res_tap      <= TAP_ZERO;
       cat_res_vref     <= {PDM_VREF_W{1'b0}};
       cat_res_width    <= TAP_ZERO;
@@ -272,8 +274,9 @@ module pdm_catrain (
       phy_ca_vref      <= {PDM_VREF_W{1'b0}};
     end else begin
       // Pulses and the table read stage
-      phy_ca_valid    <= 1'b0;
-      cat_scan_data_q <= cat_tab_rd_en;
+      phy_ca_valid     <= 1'b0;
+      cat_attempt_fail <= 1'b0;
+      cat_scan_data_q  <= cat_tab_rd_en;
 
       // Settle counters
       // The first pattern reaches the port one cycle after a counter reads
@@ -492,8 +495,9 @@ module pdm_catrain (
           // One more attempt, then the rank fails
           ST_RETRY: begin
             if (!cat_retry_q) begin
-              cat_retry_q <= 1'b1;
-              cat_state_q <= ST_BEGIN;
+              cat_retry_q      <= 1'b1;
+              cat_attempt_fail <= 1'b1;
+              cat_state_q      <= ST_BEGIN;
             end else begin
               cat_rank_fail <= 1'b1;
               cat_rank_done <= 1'b1;

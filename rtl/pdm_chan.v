@@ -97,6 +97,8 @@ module pdm_chan (
     output wire       chan_cat_session_end,
     output wire       chan_cat_rank_done,
     output wire       chan_cat_rank_fail,
+    output wire       chan_cat_attempt_fail,
+    output wire       chan_ref_margin_ok,
     output wire [5:0] chan_cat_res_tap,
     output wire [6:0] chan_cat_res_vref,
     output wire [5:0] chan_cat_res_width,
@@ -751,6 +753,7 @@ module pdm_chan (
       .cat_session_end    (chan_cat_session_end),
       .cat_rank_done      (chan_cat_rank_done),
       .cat_rank_fail      (chan_cat_rank_fail),
+      .cat_attempt_fail   (chan_cat_attempt_fail),
       .cat_res_tap        (chan_cat_res_tap),
       .cat_res_vref       (chan_cat_res_vref),
       .cat_res_width      (chan_cat_res_width),
@@ -789,10 +792,13 @@ module pdm_chan (
     end
   end
 
-  assign chan_ref_quiet   = chan_ref_quiet_q;
-  assign chan_drained     = chan_drained_q;
-  assign chan_prea_ready  = tim_prea_ready;
-  assign chan_mr_ready    = tim_mr_ready;
-  assign chan_rank_closed = tim_refab_ready;
+  assign chan_ref_quiet     = chan_ref_quiet_q;
+  assign chan_drained       = chan_drained_q;
+  assign chan_prea_ready    = tim_prea_ready;
+  assign chan_mr_ready      = tim_mr_ready;
+  assign chan_rank_closed   = tim_refab_ready;
+
+  // Margin of the training engine, for a channel whose rank is done
+  assign chan_ref_margin_ok = ref_margin_ok;
 
 endmodule

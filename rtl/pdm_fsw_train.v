@@ -25,6 +25,8 @@ module pdm_fsw_train (
     input  wire [ 1:0] chan_cat_session_end,
     input  wire [ 1:0] chan_cat_rank_done,
     input  wire [ 1:0] chan_cat_rank_fail,
+    input  wire [ 1:0] chan_cat_attempt_fail,
+    input  wire [ 1:0] chan_ref_margin_ok,
     output wire        ct_busy,
     output wire        ct_switch,
     output wire        ct_first,
@@ -144,24 +146,33 @@ module pdm_fsw_train (
   reg [1:0] session_end_q;
   reg [1:0] rank_done_q;
   reg [1:0] rank_fail_q;
+  reg [1:0] attempt_fail_q;
+  reg [1:0] margin_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_end_q <= 2'b00;
-      rank_done_q   <= 2'b00;
-      rank_fail_q   <= 2'b00;
+      session_end_q  <= 2'b00;
+      rank_done_q    <= 2'b00;
+      rank_fail_q    <= 2'b00;
+      attempt_fail_q <= 2'b00;
+      margin_ok_q    <= 2'b00;
     end else begin
-      session_end_q <= chan_cat_session_end;
-      rank_done_q   <= chan_cat_rank_done;
-      rank_fail_q   <= chan_cat_rank_fail & chan_cat_rank_done;
+      session_end_q  <= chan_cat_session_end;
+      rank_done_q    <= chan_cat_rank_done;
+      rank_fail_q    <= chan_cat_rank_fail & chan_cat_rank_done;
+      attempt_fail_q <= chan_cat_attempt_fail;
+      margin_ok_q    <= chan_ref_margin_ok;
     end
   end
 
   // ===========================================================================
   // Failure log
   // ===========================================================================
-  // The engine raises its fail flag only at the end of its second attempt,
-  // so every entry is a retry.
+  // A first attempt ends while its rank is still sweeping on the same channel,
+  // so it never meets the end of a failed rank, which needs both channels done.
+  wire log_first = busy_q && (attempt_fail_q != 2'b00);
+  wire log_retry = ct_rank_end && ct_rank_fail;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsw_cat_fail_valid <= 1'b0;
@@ -170,23 +181,30 @@ module pdm_fsw_train (
       fsw_cat_fail_rank  <= 1'b0;
       fsw_cat_fail_retry <= 1'b0;
     end else begin
-      fsw_cat_fail_valid <= ct_rank_end && ct_rank_fail;
-      if (ct_rank_end && ct_rank_fail) begin
+      fsw_cat_fail_valid <= log_first || log_retry;
+      if (log_retry) begin
         fsw_cat_fail_sp    <= sp_q;
         fsw_cat_fail_chan  <= rank_fail_q;
         fsw_cat_fail_rank  <= rank_q;
         fsw_cat_fail_retry <= 1'b1;
+      end else if (log_first) begin
+        fsw_cat_fail_sp    <= sp_q;
+        fsw_cat_fail_chan  <= attempt_fail_q;
+        fsw_cat_fail_rank  <= rank_q;
+        fsw_cat_fail_retry <= 1'b0;
       end
     end
   end
 
   // Refresh is held on both channels, so a channel out of margin ends the
   // session at once. The point in progress on the other channel is then cut
-  // off, and its engine sends it again in full in the next session.
-  assign ct_session_end = (&session_end_q) || (|(session_end_q & ~rank_done_q));
-  assign ct_rank_done   = &rank_done_q;
-  assign ct_rank_fail   = |rank_fail_q;
-  assign ct_rank_pass   = rank_done_q & ~rank_fail_q;
+  // off, and its engine sends it again in full in the next session. A channel
+  // whose rank is done no longer stops by itself, so its margin is taken here.
+  assign ct_session_end = (&session_end_q) || (|(session_end_q & ~rank_done_q)) ||
+      (|(rank_done_q & ~margin_ok_q));
+  assign ct_rank_done = &rank_done_q;
+  assign ct_rank_fail = |rank_fail_q;
+  assign ct_rank_pass = rank_done_q & ~rank_fail_q;
 
   // ===========================================================================
   // Slot write of the first session
