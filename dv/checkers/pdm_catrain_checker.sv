@@ -19,6 +19,7 @@ module pdm_catrain_checker (
     input logic       cat_session_end,
     input logic       cat_rank_done,
     input logic       cat_rank_fail,
+    input logic       cat_attempt_fail,
     input logic [5:0] cat_res_tap,
     input logic [6:0] cat_res_vref,
     input logic [5:0] cat_res_width,
@@ -198,6 +199,31 @@ module pdm_catrain_checker (
   ));
 
   // ===========================================================================
+  // Failed first attempt
+  // ===========================================================================
+  logic attempt_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_seen_q <= 1'b0;
+    end else if (fsw_cat_start) begin
+      attempt_seen_q <= 1'b0;
+    end else if (cat_attempt_fail) begin
+      attempt_seen_q <= 1'b1;
+    end
+  end
+
+  a_attempt_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cat_attempt_fail |-> !attempt_seen_q);
+
+  a_attempt_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cat_attempt_fail |-> !cat_rank_done && !phy_ca_valid && inflight_q == 0);
+
+  a_fail_after_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n) cat_rank_fail |-> attempt_seen_q);
+
+  // ===========================================================================
   // Sweep settings
   // ===========================================================================
   // Settings of the last start, checked in every session
@@ -232,7 +258,14 @@ module pdm_catrain_checker (
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {cat_session_end, cat_rank_done, cat_rank_fail, cat_delay_valid, phy_ca_valid}
+      {
+        cat_session_end,
+        cat_rank_done,
+        cat_rank_fail,
+        cat_attempt_fail,
+        cat_delay_valid,
+        phy_ca_valid
+      }
   ));
 
 endmodule
@@ -254,6 +287,7 @@ bind pdm_catrain pdm_catrain_checker u_pdm_catrain_checker (
     .cat_session_end    (cat_session_end),
     .cat_rank_done      (cat_rank_done),
     .cat_rank_fail      (cat_rank_fail),
+    .cat_attempt_fail   (cat_attempt_fail),
     .cat_res_tap        (cat_res_tap),
     .cat_res_vref       (cat_res_vref),
     .cat_res_width      (cat_res_width),

@@ -38,7 +38,10 @@ module pdm_fsw_checker (
     input logic [ 1:0] fsw_cat_fail_sp,
     input logic [ 1:0] fsw_cat_fail_chan,
     input logic        fsw_cat_fail_rank,
-    input logic        fsw_cat_fail_retry
+    input logic        fsw_cat_fail_retry,
+    input logic [ 1:0] chan_cat_rank_done,
+    input logic [ 1:0] chan_cat_attempt_fail,
+    input logic [ 1:0] chan_ref_margin_ok
 );
 
   // The shared include declares every project constant, most unused here.
@@ -270,56 +273,97 @@ module pdm_fsw_checker (
   // Failure log
   // ===========================================================================
   a_fail_log_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fsw_cat_fail_valid |-> cat_busy && (fsw_cat_fail_sp == cat_target) &&
-      (fsw_cat_fail_chan != 2'b00) && (fsw_cat_fail_rank == fsw_cat_status[PDM_CAT_ST_RANK]) &&
-      fsw_cat_fail_retry && !fsw_cat_run);
+  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_fail_valid |-> $past(
+      cat_busy
+  ) && (fsw_cat_fail_sp == cat_target) && (fsw_cat_fail_chan != 2'b00) &&
+      (fsw_cat_fail_rank == fsw_cat_status[PDM_CAT_ST_RANK]));
 
+  a_fail_log_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_fail_valid && fsw_cat_fail_retry |-> cat_busy && !fsw_cat_run);
+
+  a_fail_log_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_fail_valid && !fsw_cat_fail_retry |-> $past(
+      chan_cat_attempt_fail, 2
+  ) == fsw_cat_fail_chan);
+
+  // The log takes the two kinds of entry apart only because an engine never
+  // ends its first attempt with its rank done.
+  a_attempt_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chan_cat_attempt_fail & chan_cat_rank_done) == 2'b00);
+
+  // First attempts that end one cycle apart give entries back to back.
   a_fail_log_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_fail_valid |=> !fsw_cat_fail_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_fail_valid && fsw_cat_fail_retry |=> !fsw_cat_fail_valid);
 
   a_fail_log_held :
   assert property (@(posedge clk) disable iff (!rst_n) !fsw_cat_fail_valid |-> $stable(
       {fsw_cat_fail_sp, fsw_cat_fail_chan, fsw_cat_fail_rank, fsw_cat_fail_retry}
   ));
 
+  // ===========================================================================
+  // Margin of a finished channel
+  // ===========================================================================
+  localparam int MARGIN_LOST_MAX = 6;
+
+  int margin_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_lost_q <= 0;
+    end else if (fsw_cat_run && ((chan_cat_rank_done & ~chan_ref_margin_ok) != 2'b00)) begin
+      margin_lost_q <= margin_lost_q + 1;
+    end else begin
+      margin_lost_q <= 0;
+    end
+  end
+
+  a_margin_lost_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n) margin_lost_q <= MARGIN_LOST_MAX);
+
 endmodule
 
 bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .fsw_init_done     (fsw_init_done),
-    .fsw_run_sp        (fsw_run_sp),
-    .fsw_tim_load      (fsw_tim_load),
-    .fsw_traffic_en    (fsw_traffic_en),
-    .fsw_ref_hold      (fsw_ref_hold),
-    .fsw_freq_window   (fsw_freq_window),
-    .fsw_status        (fsw_status),
-    .fsw_busy          (fsw_busy),
-    .fsw_irq_done      (fsw_irq_done),
-    .fsw_irq_abort     (fsw_irq_abort),
-    .fsw_irq_fatal     (fsw_irq_fatal),
-    .fsw_irq_refused   (fsw_irq_refused),
-    .seq_cmd_valid     (seq_cmd_valid),
-    .seq_cmd           (seq_cmd),
-    .seq_cmd_mrf       (seq_cmd_mrf),
-    .fsw_seq_valid     (fsw_seq_valid),
-    .fsw_seq_rank      (fsw_seq_rank),
-    .fsw_seq_mrf       (fsw_seq_mrf),
-    .fsw_seq_mrv       (fsw_seq_mrv),
-    .chan_seq_accept   (chan_seq_accept),
-    .phy_freq_req      (phy_freq_req),
-    .phy_freq_sp       (phy_freq_sp),
-    .phy_freq_ack      (phy_freq_ack),
-    .phy_freq_ready    (phy_freq_ready),
-    .phy_freq_ready_sp (phy_freq_ready_sp),
-    .fsw_cat_run       (fsw_cat_run),
-    .fsw_cat_commit    (fsw_cat_commit),
-    .fsw_cat_sp        (fsw_cat_sp),
-    .fsw_cat_status    (fsw_cat_status),
-    .fsw_cat_fail_valid(fsw_cat_fail_valid),
-    .fsw_cat_fail_sp   (fsw_cat_fail_sp),
-    .fsw_cat_fail_chan (fsw_cat_fail_chan),
-    .fsw_cat_fail_rank (fsw_cat_fail_rank),
-    .fsw_cat_fail_retry(fsw_cat_fail_retry)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fsw_init_done        (fsw_init_done),
+    .fsw_run_sp           (fsw_run_sp),
+    .fsw_tim_load         (fsw_tim_load),
+    .fsw_traffic_en       (fsw_traffic_en),
+    .fsw_ref_hold         (fsw_ref_hold),
+    .fsw_freq_window      (fsw_freq_window),
+    .fsw_status           (fsw_status),
+    .fsw_busy             (fsw_busy),
+    .fsw_irq_done         (fsw_irq_done),
+    .fsw_irq_abort        (fsw_irq_abort),
+    .fsw_irq_fatal        (fsw_irq_fatal),
+    .fsw_irq_refused      (fsw_irq_refused),
+    .seq_cmd_valid        (seq_cmd_valid),
+    .seq_cmd              (seq_cmd),
+    .seq_cmd_mrf          (seq_cmd_mrf),
+    .fsw_seq_valid        (fsw_seq_valid),
+    .fsw_seq_rank         (fsw_seq_rank),
+    .fsw_seq_mrf          (fsw_seq_mrf),
+    .fsw_seq_mrv          (fsw_seq_mrv),
+    .chan_seq_accept      (chan_seq_accept),
+    .phy_freq_req         (phy_freq_req),
+    .phy_freq_sp          (phy_freq_sp),
+    .phy_freq_ack         (phy_freq_ack),
+    .phy_freq_ready       (phy_freq_ready),
+    .phy_freq_ready_sp    (phy_freq_ready_sp),
+    .fsw_cat_run          (fsw_cat_run),
+    .fsw_cat_commit       (fsw_cat_commit),
+    .fsw_cat_sp           (fsw_cat_sp),
+    .fsw_cat_status       (fsw_cat_status),
+    .fsw_cat_fail_valid   (fsw_cat_fail_valid),
+    .fsw_cat_fail_sp      (fsw_cat_fail_sp),
+    .fsw_cat_fail_chan    (fsw_cat_fail_chan),
+    .fsw_cat_fail_rank    (fsw_cat_fail_rank),
+    .fsw_cat_fail_retry   (fsw_cat_fail_retry),
+    .chan_cat_rank_done   (chan_cat_rank_done),
+    .chan_cat_attempt_fail(chan_cat_attempt_fail),
+    .chan_ref_margin_ok   (chan_ref_margin_ok)
 );

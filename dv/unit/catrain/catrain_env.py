@@ -26,6 +26,7 @@ OBS_RES_TAP     = 35
 OBS_FAIL        = 41
 OBS_DONE        = 42
 OBS_END         = 43
+OBS_ATTEMPT     = 44
 
 # Cycles past the settle, pattern and return time of a point after which a
 # stop on the margin must have shown as cat_session_end
@@ -42,6 +43,8 @@ class Observed:
         self.empty_sessions = 0
         self.stops = 0
         self.cycles = 0
+        # Points sent before each cat_attempt_fail pulse
+        self.attempt_fails = []
 
 
 # -----------------------------------------------------------------------------
@@ -115,6 +118,7 @@ class CatEnv:
         self.low_since = None
         self.end_prev = 0
         self.done_prev = 0
+        self.attempt_prev = 0
         self.result_prev = None
         self.training = None
 
@@ -248,6 +252,19 @@ class CatEnv:
             if n - self.low_since > bound:
                 self.error(f"margin low since cycle {self.low_since} and no session end")
                 self.low_since = None
+
+        # Failed first attempt
+        attempt = (obs >> OBS_ATTEMPT) & 1
+        if attempt:
+            if training is None:
+                self.error("cat_attempt_fail with no training")
+            else:
+                training.observed.attempt_fails.append(len(training.points))
+            if self.attempt_prev:
+                self.error("cat_attempt_fail high for more than one cycle")
+            if done:
+                self.error("cat_attempt_fail with cat_rank_done high")
+        self.attempt_prev = attempt
 
         # Rank done and results
         result = ((obs >> OBS_FAIL) & 1, (obs >> OBS_RES_TAP) & 0x3F,

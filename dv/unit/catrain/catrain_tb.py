@@ -61,6 +61,10 @@ def compare(env, label, cfg, oracle, observed):
         want = points[index] if index < len(points) else None
         env.error(f"{label}: {len(observed.points)} points, expected {len(points)}, first "
                   f"difference at point {index}: {seen}, expected {want}")
+    attempt_fails = [len(expected.attempts[0].points)] if expected.attempts[0].failed else []
+    if observed.attempt_fails != attempt_fails:
+        env.error(f"{label}: cat_attempt_fail after {observed.attempt_fails} points, expected "
+                  f"after {attempt_fails}")
     return expected
 
 
@@ -290,6 +294,37 @@ async def test_closed_and_narrow(dut):
             env.error(f"{label}: result {observed.result}, expected fail {fails}")
         if len(observed.points) != points:
             env.error(f"{label}: {len(observed.points)} points, expected {points}")
+    finish(env)
+
+
+@cocotb.test()
+async def test_attempt_fail_pulse(dut):
+    """cat_attempt_fail pulses once where a first attempt fails and the retry
+    starts, with sessions stopped by the margin, and never for a first
+    attempt that passes."""
+    rng = random.Random(13)
+    cfg = SweepConfig(**FAST)
+    env = CatEnv(dut, 13)
+    await env.begin(cfg)
+    set_phy(env, 2, 1)
+    coarse = coarse_points(cfg)
+    wide = eye.Eye(tc=32, vc=64, half_width=12, slope=8, shear=0)
+    cases = [
+        ("open eye", cfg, wide, []),
+        ("closed", cfg, eye.ClosedEye(), [coarse]),
+        ("narrow", cfg, eye.narrow_eye(rng, 4, 4), [coarse + 64]),
+        ("opening for the retry", cfg,
+         eye.PhasedEye(eye.ClosedEye(), wide, coarse * cfg.patterns), [coarse]),
+        ("no code", dataclasses.replace(cfg, vref_min=90, vref_max=80), wide, [0]),
+    ]
+    for policy in (Policy(), Policy(stop_range=(40, 400))):
+        for index, (label, case_cfg, oracle, pulses) in enumerate(cases):
+            env.configure(case_cfg)
+            observed = await env.train(index % 2, oracle.passes, policy)
+            compare(env, label, case_cfg, oracle, observed)
+            if observed.attempt_fails != pulses:
+                env.error(f"{label}: cat_attempt_fail after {observed.attempt_fails} points, "
+                          f"expected after {pulses}")
     finish(env)
 
 

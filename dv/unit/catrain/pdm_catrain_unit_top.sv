@@ -19,12 +19,13 @@ module pdm_catrain_unit_top (
     input  logic [ 3:0] cfg_patterns,
     input  logic        phy_ca_sample_valid,
     input  logic [ 5:0] phy_ca_sample,
-    output logic [43:0] tb_obs
+    output logic [44:0] tb_obs
 );
 
   logic       cat_session_end;
   logic       cat_rank_done;
   logic       cat_rank_fail;
+  logic       cat_attempt_fail;
   logic [5:0] cat_res_tap;
   logic [6:0] cat_res_vref;
   logic [5:0] cat_res_width;
@@ -53,6 +54,7 @@ module pdm_catrain_unit_top (
       .cat_session_end    (cat_session_end),
       .cat_rank_done      (cat_rank_done),
       .cat_rank_fail      (cat_rank_fail),
+      .cat_attempt_fail   (cat_attempt_fail),
       .cat_res_tap        (cat_res_tap),
       .cat_res_vref       (cat_res_vref),
       .cat_res_width      (cat_res_width),
@@ -68,6 +70,7 @@ module pdm_catrain_unit_top (
 
   // One read per cycle for the testbench
   assign tb_obs = {
+    cat_attempt_fail,
     cat_session_end,
     cat_rank_done,
     cat_rank_fail,

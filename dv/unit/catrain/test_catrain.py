@@ -35,6 +35,7 @@ TESTS = [
     "test_restart_clears_place",
     "test_start_after_abort",
     "test_closed_and_narrow",
+    "test_attempt_fail_pulse",
     "test_settle_and_rate",
     "test_reset_mid_sweep",
     "test_sweep_corners",

@@ -326,12 +326,26 @@ class Engine:
     session_end is high while run is high and the engine has stopped, and
     falls in the cycle after run falls. Outputs of cycle n come from the
     inputs of cycle n - 1.
+
+    A plan entry is (points, per_session, fail) or (points, per_session,
+    fail, first). attempt_fail pulses once the first attempt has failed,
+    after first points of the rank, and a rank that fails always failed its
+    first attempt (at half its points unless first is given). first of None
+    is a first attempt that passes. margin_after_done, when set, drops the
+    margin flag that many run cycles after the rank is done or the run rose,
+    as a faster refresh rate would, and every run rise restores it.
     """
 
     def __init__(self, env, index):
         self.env = env
         self.index = index
         self.plan = {0: (6, 4, False), 1: (6, 4, False)}
+        self.margin_after_done = None
+        self.margin = 1
+        self.margin_count = 0
+        self.first_left = None
+        self.attempt_fail = 0
+        self.attempts = []
         self.settle = 3
         self.point_cycles = 2
         self.left = 0
@@ -350,23 +364,37 @@ class Engine:
         # Distinct codes per channel, rank and set point
         return (0x20 + 16 * self.env.train_sp + 4 * rank + self.index) & 0x7F
 
+    def first_fail(self, rank):
+        """Points of the rank after which its first attempt fails, or None."""
+        entry = self.plan[rank]
+        if len(entry) > 3:
+            return entry[3]
+        return entry[0] // 2 if entry[2] else None
+
     def step(self, out):
         run = out["cat_run"]
+        self.attempt_fail = 0
         if out["cat_start"]:
             self.rank = out["cat_rank"]
-            points, _, fail = self.plan[self.rank]
+            points, _, fail = self.plan[self.rank][:3]
             self.left = points
             self.fail = fail
             self.done = 0
             self.stopped = False
-        elif self.done or self.left == 0:
-            pass
+            first = self.first_fail(self.rank)
+            self.first_left = None if first is None else points - first
+        elif self.first_left is not None and self.left == self.first_left:
+            self.first_left = None
+            self.attempt_fail = 1
+            self.attempts.append((self.env.cycle, self.rank))
         if run and not self.run_prev:
-            _, per_session, _ = self.plan[self.rank]
+            per_session = self.plan[self.rank][1]
             self.session_left = per_session
             self.timer = self.settle
             self.stopped = bool(self.done)
             self.sessions.append((self.env.cycle, self.rank))
+            self.margin = 1
+            self.margin_count = 0
         if run and not self.stopped:
             if self.timer > 0:
                 self.timer -= 1
@@ -377,12 +405,24 @@ class Engine:
                 if self.left == 0:
                     self.done = 1
                     self.stopped = True
+                    self.margin_count = 0
                 elif self.session_left == 0:
                     self.stopped = True
+
+        # Margin flag
+        if not run:
+            self.margin = 1
+        elif not self.done:
+            self.margin = int(not self.stopped)
+        elif self.margin_after_done is not None:
+            self.margin_count += 1
+            if self.margin_count > self.margin_after_done:
+                self.margin = 0
         self.session_end = int(run and self.stopped)
         self.run_prev = run
         return {"session_end": self.session_end, "done": self.done,
-                "fail": int(self.done and self.fail), "vref": self.result(self.rank)}
+                "fail": int(self.done and self.fail), "vref": self.result(self.rank),
+                "attempt_fail": self.attempt_fail, "margin": self.margin}
 
 
 # -----------------------------------------------------------------------------
@@ -658,8 +698,10 @@ class Env:
                      "chan_pullin_done", "chan_ref_quiet", "chan_drained", "chan_prea_ready",
                      "chan_mr_ready", "chan_rank_closed", "regs_cat_start", "cfg_cat_target",
                      "cfg_cat_needs", "cfg_cat_trained", "chan_cat_session_end",
-                     "chan_cat_rank_done", "chan_cat_rank_fail", "chan_cat_res_vref"):
+                     "chan_cat_rank_done", "chan_cat_rank_fail", "chan_cat_res_vref",
+                     "chan_cat_attempt_fail"):
             getattr(dut, name).value = 0
+        dut.chan_ref_margin_ok.value = 3
         dut.phy_freq_ack.value = 0
         dut.phy_freq_ready.value = 1
         dut.phy_freq_ready_sp.value = self.cfg["boot_sp"]
@@ -837,9 +879,15 @@ class Env:
         dut.chan_cat_rank_done.value = engines[0]["done"] | (engines[1]["done"] << 1)
         dut.chan_cat_rank_fail.value = engines[0]["fail"] | (engines[1]["fail"] << 1)
         dut.chan_cat_res_vref.value = engines[0]["vref"] | (engines[1]["vref"] << 7)
+        dut.chan_cat_attempt_fail.value = engines[0]["attempt_fail"] | (
+            engines[1]["attempt_fail"] << 1)
+        dut.chan_ref_margin_ok.value = engines[0]["margin"] | (engines[1]["margin"] << 1)
         self.engine_out = engines
         for chan, engine in enumerate(engines):
-            if out["cat_run"] and engine["session_end"] and not engine["done"]:
+            if engine["attempt_fail"]:
+                self.log_event(cycle, "attempt_fail", chan=chan, rank=self.engine[chan].rank)
+            lost = engine["done"] and not engine["margin"]
+            if out["cat_run"] and ((engine["session_end"] and not engine["done"]) or lost):
                 self.log_event(cycle, "margin_stop", chan=chan)
         if out["cat_run"] and (self.phy.clocked != self.train_sp or out["req"] == 0 and
                                self.phy.clocked is None):

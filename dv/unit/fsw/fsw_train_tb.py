@@ -48,7 +48,7 @@ async def train(env, target, by_switch=False, *behaviours):
 def sessions_expected(env):
     counts = []
     for rank in ranks_of(env):
-        points, per_session, _ = env.engine[0].plan[rank]
+        points, per_session = env.engine[0].plan[rank][:2]
         counts.append((rank, -(-points // per_session)))
     return counts
 
@@ -243,20 +243,44 @@ def check_margin_stops(env, start):
                       "the run still high")
 
 
+# Cycles from chan_cat_attempt_fail to the log pulse of that first attempt
+ATTEMPT_LOG_DELAY = 2
+
+
+def fail_log_expected(env, start, target, fails):
+    """Log entries as (sp, chan, rank, retry, cycle) in order: every failed
+    first attempt, with the channels whose engines reported it in the same
+    cycle, then the failed rank with RETRY set and no fixed cycle."""
+    first = {}
+    for event in env.find("attempt_fail", start):
+        key = (event["cycle"], event["rank"])
+        first[key] = first.get(key, 0) | (1 << event["chan"])
+    want = [(target, chans, rank, 0, cycle + ATTEMPT_LOG_DELAY)
+            for (cycle, rank), chans in first.items()]
+    want += [(target, sum(1 << chan for chan in failing_channels(fails, rank)), rank, 1, None)
+             for rank in sorted(fails)]
+    return sorted(want, key=lambda entry: (entry[2], entry[3], entry[4] or 0))
+
+
 def check_fail_log(env, start, target, fails):
-    """One log pulse per failed rank, inside the rank's last session, naming
-    the failing channels. The engine reports a failure only after its second
-    attempt, so every entry is a retry."""
-    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
-    want = [(target, sum(1 << chan for chan in failing_channels(fails, rank)), rank, 1)
-            for rank in sorted(fails)]
-    if got != want:
-        env.error(f"failure log (sp, chan, rank, retry) {got}, expected {want}")
+    """One log pulse per failed first attempt, two cycles after the engine
+    reports it, and one per failed rank, inside the rank's last session,
+    each naming the failing channels."""
+    pulses = env.find("cat_fail", start)
+    got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in pulses]
+    want = fail_log_expected(env, start, target, fails)
+    if got != [entry[:4] for entry in want]:
+        env.error(f"failure log (sp, chan, rank, retry) {got}, expected "
+                  f"{[entry[:4] for entry in want]}")
         return
     rises = [e["cycle"] for e in env.find("cat_run", start, value=1)]
     exits = [e["cycle"] for e in env.find("direct", start) if e["cmd"] == CBTEXIT]
-    for pulse in env.find("cat_fail", start):
-        if not rises or pulse["cycle"] < rises[-1] or not exits or pulse["cycle"] > exits[-1]:
+    for pulse, entry in zip(pulses, want):
+        if entry[4] is not None:
+            if pulse["cycle"] != entry[4]:
+                env.error(f"first-attempt log pulse in cycle {pulse['cycle']}, expected "
+                          f"{entry[4]}")
+        elif not rises or pulse["cycle"] < rises[-1] or not exits or pulse["cycle"] > exits[-1]:
             env.error(f"failure log pulse in cycle {pulse['cycle']} outside the last session "
                       f"(run from {rises[-1:]}, CBTEXIT {exits[-1:]})")
 
@@ -412,10 +436,10 @@ async def test_train_fail_one_channel(dut):
 
 @cocotb.test()
 async def test_train_fail_log(dut):
-    """The failure log pulses once per failed rank, in the rank's last
-    session, holds its fields until the next pulse, stays quiet for ranks
-    that pass, and still reports a rank whose return to the old clock then
-    times out."""
+    """The failure log pulses for the failed first attempt and again for the
+    failed rank, in the rank's last session, holds its fields until the next
+    pulse, stays quiet for ranks that pass, and still reports a rank whose
+    return to the old clock then times out."""
     env = await boot(dut, seed=280, boot_sp=3)
 
     # Rank 0 fails on channel 1 after three sessions
@@ -452,9 +476,9 @@ async def test_train_fail_log(dut):
                                 Behaviour(ack=None), Behaviour(ack=2, clock=1, ready=4))
     check_status(env, {"ABORTED": 1, "FATAL": 0, "BUSY": 0})
     got = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
-    if got != [(0, 1, 0, 1)]:
+    if got != [(0, 1, 0, 0), (0, 1, 0, 1)]:
         env.error(f"failure log {got} for a failed rank whose return timed out, "
-                  "expected [(0, 1, 0, 1)]")
+                  "expected [(0, 1, 0, 0), (0, 1, 0, 1)]")
     if env.find("cat_commit", start):
         env.error("commit after an aborted return")
     env.finish()
@@ -482,6 +506,89 @@ async def test_train_margin_one_channel(dut):
         fewest = max(-(-plan0[0] // plan0[1]), -(-plan1[0] // plan1[1]))
         if sessions < fewest:
             env.error(f"{sessions} sessions, at least {fewest} needed by the margins")
+        check_status(env, {"BUSY": 0, "ABORTED": 0, "FATAL": 0})
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_first_attempt_log(dut):
+    """A failed first attempt is logged with RETRY clear as soon as the engine
+    reports it, for each channel on its own or for both together, whether
+    the retry then passes or fails."""
+    # Plans per channel and rank as (points, per_session, fail, first)
+    cases = (
+        ("retry passes on channel 0", 0,
+         {0: (6, 3, False, 2), 1: (2, 3, False)}, {0: (6, 3, False), 1: (2, 3, False)}),
+        ("both channels in one cycle", 0,
+         {0: (6, 3, False, 3), 1: (2, 3, False)}, {0: (6, 3, False, 3), 1: (2, 3, False)}),
+        ("channels apart, rank 1", 1,
+         {0: (2, 3, False), 1: (7, 3, False, 1)}, {0: (2, 3, False), 1: (7, 3, True, 4)}),
+        ("before the first session", 1,
+         {0: (4, 2, True, 0), 1: (2, 3, False)}, {0: (4, 2, False), 1: (2, 3, False)}),
+        ("channels one cycle apart", 0,
+         {0: (6, 3, True, 2), 1: (2, 3, False)}, {0: (6, 3, True, 2), 1: (2, 3, False)}),
+    )
+    for index, (label, two_ranks, plan0, plan1) in enumerate(cases):
+        env = await boot(dut, seed=300 + index, boot_sp=3, two_ranks=two_ranks)
+        env.engine[0].plan = plan0
+        env.engine[1].plan = plan1
+        if label == "channels one cycle apart":
+            env.engine[1].settle = env.engine[0].settle + 1
+        fails = {}
+        for rank in ranks_of(env):
+            chans = tuple(chan for chan in (0, 1) if env.engine[chan].plan[rank][2])
+            if chans:
+                fails[rank] = chans
+                break
+        reported = sum(1 for engine in (plan0, plan1) for rank in ranks_of(env)
+                       if (not fails or rank <= min(fails)) and
+                       (len(engine[rank]) > 3 or engine[rank][2]))
+        start, before = await train(env, 0)
+        check_trained(env, start, before, 0, fails=fails)
+        seen = len(env.find("attempt_fail", start))
+        if seen != reported:
+            env.error(f"{label}: {seen} first attempts reported by the engines, {reported} "
+                      "planned")
+        firsts = [e for e in env.find("cat_fail", start) if e["retry"] == 0]
+        if not firsts:
+            env.error(f"{label}: no first-attempt entry in the failure log")
+        if label == "channels one cycle apart":
+            cycles = [e["cycle"] for e in firsts]
+            if len(cycles) != 2 or cycles[1] != cycles[0] + 1:
+                env.error(f"{label}: first-attempt entries in cycles {cycles}, expected two "
+                          "back to back")
+        dut._log.info("%s: log entries %s", label,
+                      [(e["cycle"], e["chan"], e["rank"], e["retry"])
+                       for e in env.find("cat_fail", start)])
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_margin_done_channel(dut):
+    """A channel whose rank is done still ends the session when its own margin
+    runs out while the other channel sweeps on."""
+    # (two_ranks, channel done first, its plan, plan of the other channel)
+    cases = ((0, 0, (2, 9), (14, 14)), (0, 1, (3, 9), (12, 12)), (1, 0, (2, 9), (10, 10)))
+    for index, (two_ranks, early, plan_early, plan_late) in enumerate(cases):
+        env = await boot(dut, seed=320 + index, boot_sp=3, two_ranks=two_ranks)
+        late = 1 - early
+        env.engine[early].plan = {0: plan_early + (False,), 1: plan_early + (False,)}
+        env.engine[late].plan = {0: plan_late + (False,), 1: plan_late + (False,)}
+        env.engine[early].margin_after_done = 6
+        start, before = await train(env, 0)
+        check_margin_stops(env, start)
+        check_fail_log(env, start, 0, {})
+        commits = [(e["sp"], e["rank"]) for e in env.find("cat_commit", start)]
+        want = [(0, rank) for rank in ranks_of(env)]
+        if commits != want:
+            env.error(f"commits {commits}, expected {want}")
+        for chan in (0, 1):
+            for rank in ranks_of(env):
+                if not env.trained_flags[0] >> (2 * chan + rank) & 1:
+                    env.error(f"channel {chan} rank {rank} not committed as trained")
+        sessions = len(env.find("cat_run", start, value=1))
+        if sessions < 2 * len(ranks_of(env)):
+            env.error(f"{sessions} sessions, the margin of the finished channel never ended one")
         check_status(env, {"BUSY": 0, "ABORTED": 0, "FATAL": 0})
         env.finish()
 

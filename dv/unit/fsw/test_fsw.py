@@ -55,6 +55,8 @@ TRAIN_TESTS = [
     "test_train_fail_one_channel",
     "test_train_fail_log",
     "test_train_margin_one_channel",
+    "test_train_first_attempt_log",
+    "test_train_margin_done_channel",
     "test_train_refused",
     "test_train_abort",
     "test_train_fatal",
