@@ -701,7 +701,8 @@ and every tie below is broken towards the lower tap or code.
 
 An attempt fails when no point of the coarse pass passes or the fine width is
 below MIN_WIDTH. A failed attempt is repeated once from the start of the
-coarse pass. A second failure marks the rank failed for T, clears
+coarse pass, and the engine asserts ``chan_cat_attempt_fail`` for one cycle
+as the repeat starts. A second failure marks the rank failed for T, clears
 FSW_CTRL.USABLE for T and raises IRQ_STATUS.CAT_FAIL. A successful attempt
 stores the delay in CA_DELAY, the code in CAT_VREF and the width in
 CAT_WIDTH of T, and sets the rank's TRAINED flag.
@@ -750,10 +751,12 @@ than the raw patterns reaches the DRAM while T is clocked during a session.
 Refresh is held on both channels during a session, so the session ends as soon
 as the engine of one channel has stopped for its margin with its rank not yet
 done. The point in progress on the other channel is then dropped and sent
-again in full in the next session. A channel whose rank has ended is no longer
-checked against the margin while the other channel sweeps on. Its debt then
-grows at its own rate until the other channel stops, and it can pass POSTPONE
-when its ranks read a faster refresh rate than those of the other channel.
+again in full in the next session. A channel whose rank has ended still
+counts. Its margin flag (``chan_ref_margin_ok``, the flag its own engine
+uses) is watched while the other channel sweeps on, and the session ends in
+the same way once it falls. A channel whose ranks read a faster refresh rate
+than those of the other channel is thereby kept within POSTPONE as a channel
+still sweeping is.
 
 A time-out of any handshake in a session ends the training as a switch abort
 ends a switch (section 7.5), and T stays untrained. A time-out of a session's
@@ -782,30 +785,52 @@ after a fatal failure.
 Failure log
 -----------
 
-The sequencer reports every failed rank to the register block for the
-training-failure log. The outputs are registered and are listed in the
-following table.
+The sequencer reports every failed attempt to the register block for the
+training-failure log, the first attempt of a rank as well as its repeat. The
+engine signals that the sequencer takes for this are listed in the following
+table, one bit per channel.
+
+.. table:: Training-engine signals of the failure log and session end
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   chan_cat_attempt_fail    in     2      one-cycle pulse: the first attempt of
+                                          the rank failed and the repeat starts
+   chan_cat_rank_fail       in     2      the rank failed its second attempt,
+                                          valid with ``chan_cat_rank_done``
+   chan_ref_margin_ok       in     2      debt of every rank in use of the
+                                          channel at most POSTPONE less MARGIN
+   =======================  =====  =====  =========================================
+
+The log outputs are registered and are listed in the following table.
 
 .. table:: Training-failure outputs of the sequencer
 
    ======================  =====  =====  ==========================================
    Signal                  Dir    Width  Meaning
    ======================  =====  =====  ==========================================
-   fsw_cat_fail_valid      out    1      pulse: a rank's training ended with
-                                         ``chan_cat_rank_fail`` on at least one
-                                         channel
+   fsw_cat_fail_valid      out    1      pulse: an attempt of the rank failed on
+                                         at least one channel
    fsw_cat_fail_sp         out    2      set point T under training
-   fsw_cat_fail_chan       out    2      bit per channel on which the rank failed
-   fsw_cat_fail_rank       out    1      rank that failed
-   fsw_cat_fail_retry      out    1      1 for the second attempt
+   fsw_cat_fail_chan       out    2      bit per channel on which the attempt
+                                         failed
+   fsw_cat_fail_rank       out    1      rank under training
+   fsw_cat_fail_retry      out    1      0 for the first attempt, 1 for the
+                                         second
    ======================  =====  =====  ==========================================
 
-The pulse comes in the cycle after the sequencer takes the end of the rank's
-last session, before its CBTEXIT, and the other outputs hold their values
-until the next pulse. It is also given when the return to the old clock then
-times out. The training engine raises its fail flag only after its second
-attempt, so every pulse carries RETRY set and a first attempt that fails is
-not reported.
+A failed first attempt is logged with RETRY 0 two cycles after
+``chan_cat_attempt_fail``, inside a session or between sessions. An attempt
+that ends after the training has been aborted is not logged. Both channels are named in one entry when their
+first attempts fail in the same cycle, and two entries can follow back to
+back when they fail one cycle apart. A failed second attempt is logged with
+RETRY 1 in the cycle after the sequencer takes the end of the rank's last
+session, before its CBTEXIT, and names every channel on which the rank
+failed. It is also given when the return to the old clock then times out.
+Between pulses the outputs hold their values. A rank that fails therefore
+gives at least two entries, and a rank whose repeat passes gives one entry
+with RETRY 0 and keeps its TRAINED flag.
 
 Address map
 ===========
