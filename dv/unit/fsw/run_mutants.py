@@ -102,6 +102,20 @@ MUTANTS = [
      "fsw_cat_fail_chan  <= rank_fail_q;",
      "fsw_cat_fail_chan  <= {1'b0, rank_fail_q[0]};",
      "failure log names channel 0 only"),
+    ("first_attempt_not_logged", "rtl/pdm_fsw_train.v",
+     "wire log_first = busy_q && (attempt_fail_q != 2'b00);",
+     "wire log_first = 1'b0;",
+     "a failed first attempt gives no failure log entry"),
+    ("first_attempt_as_retry", "rtl/pdm_fsw_train.v",
+     "fsw_cat_fail_chan  <= attempt_fail_q;\n        fsw_cat_fail_rank  <= rank_q;\n"
+     "        fsw_cat_fail_retry <= 1'b0;",
+     "fsw_cat_fail_chan  <= attempt_fail_q;\n        fsw_cat_fail_rank  <= rank_q;\n"
+     "        fsw_cat_fail_retry <= 1'b1;",
+     "a failed first attempt logged with RETRY set"),
+    ("done_margin_ignored", "rtl/pdm_fsw_train.v",
+     "(|(rank_done_q & ~margin_ok_q))",
+     "1'b0",
+     "a channel whose rank is done is no longer checked against its margin"),
 ]
 
 
