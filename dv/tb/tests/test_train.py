@@ -312,8 +312,8 @@ class TrainBench:
 
         sessions = self.check_sessions(self.commands[mark:], target, old,
                                        reference, where)
-        self.check_pattern_count(patterns, reference, where)
         total = sum(sessions.values())
+        self.check_pattern_count(patterns, reference, total, where)
         if status["sessions"] not in (min(total, 15),
                                       min(sessions[RANKS - 1], 15)):
             self.problem(f"{where}: CAT_STATUS.SESSIONS {status['sessions']}, "
@@ -328,15 +328,20 @@ class TrainBench:
             self.expect_trained(target)
         return sessions
 
-    def check_pattern_count(self, before, reference, where):
-        """Patterns per channel against the reference's points."""
+    def check_pattern_count(self, before, reference, sessions, where):
+        """Patterns per channel against the reference's points. A session
+        that ends on the other channel's margin drops the point in progress
+        and sends it again in full, so each session end may add one point."""
         for channel, device in enumerate(self.env.devices):
             sent = device.counts["CA pattern"] - before[channel]
             want = sum(len(reference[2 * channel + rank].points)
                        for rank in range(RANKS)) * self.cfg.patterns
-            if sent != want:
+            extra = sent - want
+            repeated = extra % self.cfg.patterns == 0 and \
+                0 <= extra <= self.cfg.patterns * max(sessions - 1, 0)
+            if not repeated:
                 self.problem(f"{where}: channel {channel} got {sent} patterns, "
-                             f"reference sweep {want}")
+                             f"reference sweep {want} in {sessions} sessions")
 
     def check_sessions(self, commands, target, old, reference, where):
         """Command stream of a training, per channel: slot set written at the
