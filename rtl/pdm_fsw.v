@@ -270,6 +270,11 @@ module pdm_fsw (
 
   // The slot writer is started and stopped in the cycle of the decision.
   wire fsw_slot_start = (fsw_state_q == FSW_SW_SETTLE) && fsw_wait_done && !fsw_out_expired;
+
+  // A time-out in the settle cycles ends step 1 before its first MRW, and the
+  // slot still reads invalid, as for any abort in the step.
+  wire fsw_settle_abort = (fsw_state_q == FSW_SW_SETTLE) && fsw_out_expired;
+
   wire fsw_slot_abort = ((fsw_state_q == FSW_SW_SLOT) || (fsw_state_q == FSW_CT_VREF)) &&
       fsw_out_expired;
   wire fsw_slot_written = (fsw_state_q == FSW_SW_SLOT) && fsw_slot_done && !fsw_out_expired;
@@ -288,6 +293,7 @@ module pdm_fsw (
   wire fsw_vref_start = fsw_ct_exit && !fsw_aborting_q && fsw_ct_rank_done &&
       (fsw_ct_rank_pass != 2'b00);
   wire fsw_vref_done = (fsw_state_q == FSW_CT_VREF) && fsw_slot_done;
+  wire fsw_slot_begin = fsw_slot_start || fsw_settle_abort || fsw_ct_slot_begin || fsw_vref_start;
   wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
       !fsw_aborting_q;
   wire fsw_ct_commit = fsw_ct_resume && fsw_ct_rank_done;
@@ -1026,7 +1032,7 @@ module pdm_fsw (
       .fsw_ev_target     (fsw_accept_sp),
       .fsw_ev_release    (fsw_ct_decide && !fsw_ct_switch),
       .fsw_ev_refuse_end (fsw_ct_decide && fsw_ct_switch && !fsw_ct_go_on),
-      .fsw_ev_slot_begin (fsw_slot_start || fsw_ct_slot_begin || fsw_vref_start),
+      .fsw_ev_slot_begin (fsw_slot_begin),
       .fsw_ev_slot_done  (fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first) || fsw_vref_done),
       .fsw_ev_slot       (fsw_new_slot_q),
       .fsw_ev_slot_sp    (fsw_new_sp_q),
