@@ -178,10 +178,9 @@ flag instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 | Item | Reason |
 |---|---|
 | Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every load. |
-| Background scrubber | Not yet implemented. The SCRUB entry kind is routed in the DFI unit but never admitted. |
-| Training beside a failed rank | The stress with training (`stress_train_short`, a known failure, and `make stress`) found three faults. A rank trained in the same training as a failed rank gets TRAINED and its results but no VREF_CA write after its CBTEXIT, so its slot does not hold the set point (seed 502, switch 58). A closed-eye training of SP2 from SP0 at the nominal refresh rate fired the refresh checker's POSTPONE bound (seed 501, switch 15, found while the stress was built). A training of SP2 from SP3 at the nominal rate ended by a PAYDOWN time-out (seed 503, switch 8). |
-| Training at SP3 and RATE_HOT | Two training cases are known failures (`training_hot_from_sp3_under_traffic`, `training_hot_every_pair_from_sp0`). At the quarter refresh rate of the 400 MT/s set point, per-bank refresh under traffic only keeps pace with its ticks, and the pull-in REFAB applies only from a debt of zero, so a paydown can time out. In the second case the controller's debt count across the session's clock changes runs ahead of real time and passes POSTPONE while the device's own debt is -12. The switch stress accepts a PAYDOWN time-out while a rank reads the quarter rate or hotter for the same reason. |
-| Switch checks the tests cannot make | The refresh debt at a switch request could not be raised above two by traffic, so a large debt at the request is not covered. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
+| Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
+| Training margin | A session whose channel has already lost its margin when the CA pattern run starts ends without a point, so a MARGIN too large for the paydown stops progress. |
+| Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
@@ -192,7 +191,8 @@ flag instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh delay | A REFPB needs three cycles without a same-rank ACT or rank-wide command, so a scheduler that issues such commands every cycle to one rank can delay it. The URGENT to POSTPONE margin must cover this. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
-| Register reads | STATUS and IRQ_STATUS are sampled in the APB setup phase, so a read is one cycle old. |
-| Re-initialization | A second INIT_START does not drain traffic already in flight. |
+| Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | FIFO checker at time zero | With `+verilator+rand+reset+2` and some seeds the bound FIFO checker fires before reset takes effect, so the DFI unit bench pins its seed. |
+| Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
+| Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
 | Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. |
