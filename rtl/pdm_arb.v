@@ -35,6 +35,7 @@ module pdm_arb (
     input  wire [  4:0] scrub_req_col,
     input  wire         sched_ready_scrub,
     output wire         arb_scrub_ready,
+    output reg          arb_scrub_aged,
     output reg          arb_req_valid,
     output reg  [  2:0] arb_req_kind,
     output reg  [  1:0] arb_req_port,
@@ -82,11 +83,13 @@ module pdm_arb (
   // Scrub source
   // ---------------------------------------------------------------------------
   // The scrub sits below every host line. Once it has waited ARB_AGE cycles it
-  // holds the host lines off in the next cycle where it can be granted.
+  // holds the host lines off in the next cycle where it can be granted. The
+  // aged flag also goes to the scheduler, which then holds the host credits
+  // low until the scrub credit shows.
   reg [PDM_AGE_W-1:0] arb_scrub_wait_q;
+  reg [PDM_AGE_W-1:0] arb_scrub_wait_d;
 
   wire arb_scrub_elig = scrub_req_valid && sched_ready_scrub && !arb_wr_busy_q;
-  wire arb_scrub_aged = (arb_scrub_wait_q >= cfg_arb_age) && (arb_scrub_wait_q != {PDM_AGE_W{1'b0}});
   wire arb_scrub_first = arb_scrub_elig && arb_scrub_aged;
 
   // ---------------------------------------------------------------------------
@@ -237,13 +240,23 @@ module pdm_arb (
     end
   endgenerate
 
+  always @(*) begin
+    arb_scrub_wait_d = arb_scrub_wait_q;
+    if (!scrub_req_valid || arb_take_scrub) begin
+      arb_scrub_wait_d = {PDM_AGE_W{1'b0}};
+    end else if (arb_scrub_wait_q != {PDM_AGE_W{1'b1}}) begin
+      arb_scrub_wait_d = arb_scrub_wait_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_scrub_wait_q <= {PDM_AGE_W{1'b0}};
-    end else if (!scrub_req_valid || arb_take_scrub) begin
-      arb_scrub_wait_q <= {PDM_AGE_W{1'b0}};
-    end else if (arb_scrub_wait_q != {PDM_AGE_W{1'b1}}) begin
-      arb_scrub_wait_q <= arb_scrub_wait_q + 1'b1;
+      arb_scrub_aged   <= 1'b0;
+    end else begin
+      arb_scrub_wait_q <= arb_scrub_wait_d;
+      arb_scrub_aged   <= (arb_scrub_wait_d >= cfg_arb_age) &&
+          (arb_scrub_wait_d != {PDM_AGE_W{1'b0}});
     end
   end
 

@@ -119,6 +119,7 @@ module pdm_chan (
     output wire         sched_ready_wr,
     output wire         sched_ready_rmw,
     output wire         sched_ready_scrub,
+    input  wire         arb_scrub_aged,
 
     // read return to the ports
     output wire         chan_ret_valid,
@@ -385,6 +386,7 @@ module pdm_chan (
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
       .sched_ready_scrub   (sched_ready_scrub),
+      .arb_scrub_aged      (arb_scrub_aged),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
       .tim_act_ready       (tim_act_ready),

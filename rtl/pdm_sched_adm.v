@@ -35,6 +35,7 @@ module pdm_sched_adm #(
     input  wire [                1:0] adm_host_free_count,
     input  wire [          LINES-1:0] adm_line_free,
     input  wire                       adm_scrub_held,
+    input  wire                       adm_scrub_aged,
     output wire                       adm_ready_rd,
     output wire                       adm_ready_wr,
     output wire                       adm_ready_rmw,
@@ -347,6 +348,7 @@ module pdm_sched_adm #(
   wire    [  INDEX_W:0] adm_chan_scrub_limit;
   wire    [   LINE_W:0] adm_merge_scrub_limit;
   wire                  adm_room_ok;
+  wire                  adm_host_hold;
   integer               m;
   integer               l;
 
@@ -410,6 +412,11 @@ module pdm_sched_adm #(
   assign adm_ecc_wr_ok = !adm_ecc_on || adm_pool_wr_ok;
   assign adm_ecc_rmw_ok = !adm_ecc_on || adm_pool_rmw_ok;
 
+  // An aged scrub holds the host credits low until the pool has drained
+  // enough for its own credit. The hold acts on the registered credits, so a
+  // line granted against a credit already shown still arrives.
+  assign adm_host_hold = adm_ecc_on && adm_scrub_aged;
+
   // A write-back alone, as in a flush, keeps the two-line reserve
   assign adm_pool_ok = (adm_chan_used_d + ADM_ECC_ENTRIES <= ADM_CHAN) &&
       (adm_line_count + ADM_ECC_LINES <= ADM_LINES);
@@ -426,9 +433,9 @@ module pdm_sched_adm #(
     end else begin
       adm_host_used_q <= adm_host_used_d;
       adm_chan_used_q <= adm_chan_used_d;
-      adm_credit_rd_q <= adm_entry_ok && adm_ecc_rd_ok;
-      adm_credit_wr_q <= adm_entry_ok && adm_ecc_wr_ok;
-      adm_credit_rmw_q <= adm_entry_ok && adm_line_ok && adm_ecc_rmw_ok;
+      adm_credit_rd_q <= adm_entry_ok && adm_ecc_rd_ok && !adm_host_hold;
+      adm_credit_wr_q <= adm_entry_ok && adm_ecc_wr_ok && !adm_host_hold;
+      adm_credit_rmw_q <= adm_entry_ok && adm_line_ok && adm_ecc_rmw_ok && !adm_host_hold;
       adm_ready_ecc <= adm_ecc_on && adm_pool_ok;
       // One scrub at a time. A scrub granted in this cycle arrives only in the
       // next, so a credit shown now keeps the next one low.

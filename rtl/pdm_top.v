@@ -609,6 +609,7 @@ module pdm_top #(
   wire [ 31:0] scrub_req_row;
   wire [  9:0] scrub_req_col;
   wire [  1:0] arb_scrub_ready;
+  wire [  1:0] arb_scrub_aged;
   wire [  1:0] sched_ready_scrub;
   wire [  1:0] scrub_done_valid;
   wire [  1:0] scrub_done_fixed;
@@ -787,6 +788,7 @@ module pdm_top #(
       .scrub_req_col    (scrub_req_col[0*5+:5]),
       .sched_ready_scrub(sched_ready_scrub[0]),
       .arb_scrub_ready  (arb_scrub_ready[0]),
+      .arb_scrub_aged   (arb_scrub_aged[0]),
       .arb_req_valid    (arb0_req_valid),
       .arb_req_kind     (arb0_req_kind),
       .arb_req_port     (arb0_req_port),
@@ -928,6 +930,7 @@ module pdm_top #(
       .sched_ready_wr        (chan0_ready_wr),
       .sched_ready_rmw       (chan0_ready_rmw),
       .sched_ready_scrub     (sched_ready_scrub[0]),
+      .arb_scrub_aged        (arb_scrub_aged[0]),
       .chan_ret_valid        (chan0_ret_valid),
       .chan_ret_port         (chan0_ret_port),
       .chan_ret_slot         (chan0_ret_slot),
@@ -1019,6 +1022,7 @@ module pdm_top #(
       .scrub_req_col    (scrub_req_col[1*5+:5]),
       .sched_ready_scrub(sched_ready_scrub[1]),
       .arb_scrub_ready  (arb_scrub_ready[1]),
+      .arb_scrub_aged   (arb_scrub_aged[1]),
       .arb_req_valid    (arb1_req_valid),
       .arb_req_kind     (arb1_req_kind),
       .arb_req_port     (arb1_req_port),
@@ -1160,6 +1164,7 @@ module pdm_top #(
       .sched_ready_wr        (chan1_ready_wr),
       .sched_ready_rmw       (chan1_ready_rmw),
       .sched_ready_scrub     (sched_ready_scrub[1]),
+      .arb_scrub_aged        (arb_scrub_aged[1]),
       .chan_ret_valid        (chan1_ret_valid),
       .chan_ret_port         (chan1_ret_port),
       .chan_ret_slot         (chan1_ret_slot),

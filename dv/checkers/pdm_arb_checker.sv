@@ -23,6 +23,7 @@ module pdm_arb_checker (
     input logic [  4:0] scrub_req_col,
     input logic         sched_ready_scrub,
     input logic         arb_scrub_ready,
+    input logic         arb_scrub_aged,
     input logic         arb_req_valid,
     input logic [  2:0] arb_req_kind,
     input logic [  1:0] arb_req_port,
@@ -207,6 +208,11 @@ module pdm_arb_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       check_scrub_elig && check_scrub_aged |-> arb_scrub_ready);
 
+  // The registered flag follows a change of ARB_AGE one cycle late
+  a_scrub_aged_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $stable(cfg_arb_age) |-> arb_scrub_aged == check_scrub_aged);
+
   // ---------------------------------------------------------------------------
   // Registered outputs
   // ---------------------------------------------------------------------------
@@ -285,6 +291,7 @@ bind pdm_arb pdm_arb_checker u_pdm_arb_checker (
     .scrub_req_col    (scrub_req_col),
     .sched_ready_scrub(sched_ready_scrub),
     .arb_scrub_ready  (arb_scrub_ready),
+    .arb_scrub_aged   (arb_scrub_aged),
     .arb_req_valid    (arb_req_valid),
     .arb_req_kind     (arb_req_kind),
     .arb_req_port     (arb_req_port),

@@ -12,6 +12,7 @@ module pdm_sched_checker (
     input logic          sched_ready_wr,
     input logic          sched_ready_rmw,
     input logic          sched_ready_scrub,
+    input logic          arb_scrub_aged,
     input logic [   4:0] sched_adm_entry,
     input logic [   2:0] sched_adm_merge,
     input logic          adm_fill,
@@ -286,6 +287,10 @@ module pdm_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ready_scrub |-> ecc_on && ecc_room && scrub_valid == '0);
 
+  a_scrub_aged_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_on && arb_scrub_aged |=> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
+
   a_blocker_live :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_blocker);
 
@@ -458,6 +463,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .sched_ready_wr      (sched_ready_wr),
     .sched_ready_rmw     (sched_ready_rmw),
     .sched_ready_scrub   (sched_ready_scrub),
+    .arb_scrub_aged      (arb_scrub_aged),
     .sched_adm_entry     (sched_adm_entry),
     .sched_adm_merge     (sched_adm_merge),
     .adm_fill            (sched_adm_fill),

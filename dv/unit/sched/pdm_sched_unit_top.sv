@@ -20,6 +20,7 @@ module pdm_sched_unit_top (
     input  logic [ 24:0] tb_steal,
     input  logic [ 10:0] tb_ret,
     input  logic [ 94:0] tb_ecc,
+    input  logic         arb_scrub_aged,
     output logic [ 82:0] tb_obs,
     output logic [ 57:0] tb_tim_obs,
     output logic [ 22:0] tb_ecc_obs
@@ -180,6 +181,7 @@ module pdm_sched_unit_top (
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
       .sched_ready_scrub   (sched_ready_scrub),
+      .arb_scrub_aged      (arb_scrub_aged),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
       .sched_adm_merge     (sched_adm_merge),

@@ -157,6 +157,8 @@ class SchedEnv:
         self.scrub_log = []
         self.scrub_since = {}
         self.scrub_age = 64
+        self.scrub_aged_count = {}
+        self.scrub_aged_waits = []
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -189,6 +191,7 @@ class SchedEnv:
         self._set("tb_steal", 0)
         self._set("tb_ret", 0)
         self._set("tb_ecc", 0)
+        self._set("arb_scrub_aged", 0)
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -334,6 +337,7 @@ class SchedEnv:
 
     async def step(self):
         self._set("tb_req", self.req_next)
+        self._set("arb_scrub_aged", self._scrub_aged())
         beat = self.beats.pop(self.cyc, None)
         self._set("tb_beat", 0 if beat is None else (4 | beat))
         ret = 0
@@ -736,6 +740,18 @@ class SchedEnv:
         self.queued.append(line)
         return line
 
+    def _scrub_aged(self):
+        """The arbiter's registered aged flag, high from the cycle in which
+        the head scrub has waited scrub_age cycles until it is granted. The
+        aged wait counts only cycles with traffic enabled and ECC room, as
+        the grant bound does."""
+        head = self.scrubs[0] if self.scrubs else None
+        if head is None or self.cyc - self.scrub_since[head.seq] < self.scrub_age:
+            return 0
+        counted = self.traffic_en and getattr(self, "room", 1)
+        self.scrub_aged_count[head.seq] = self.scrub_aged_count.get(head.seq, 0) + int(counted)
+        return 1
+
     def _traffic(self, cyc, ready_rd, ready_wr, ready_rmw):
         self.req_next = 0
         if self.source is not None:
@@ -757,6 +773,8 @@ class SchedEnv:
         if line is None and self.scrubs and self.ready_scrub_now:
             line = self.scrubs.popleft()
             self.scrub_log.append(cyc)
+            if line.seq in self.scrub_aged_count:
+                self.scrub_aged_waits.append(self.scrub_aged_count[line.seq])
         if line is None:
             return
         self.req_line = line

@@ -168,3 +168,16 @@ def starvation_bound(tim, starve, entries, merge_latency, loop=4):
     t_ref = tim["trppb"] + d + tim["trfcpb"] + tim["trfcab"]
     service = 4 * (t_pre + t_act + 2 * t_col + 4 * loop) + merge_latency + t_ref
     return starve + entries * service
+
+
+def scrub_grant_bound(tim, starve, entries, chan_entries, merge_latency, fill_max, wl):
+    """Aged-flag-to-grant bound of an aged scrub while the host credits are held.
+
+    No channel work arrives two cycles after the flag rises, so every line left
+    in the pool issues its final command within the starvation bound and frees
+    within the longest of its completions. Each completion can slip one cycle
+    per channel entry sharing its return cycle. Four cycles cover the line
+    still arriving, the registered credit and the cycle after a credit shown.
+    """
+    completion = max(fill_max, merge_latency, 4 + wl) + chan_entries
+    return starvation_bound(tim, starve, entries, merge_latency) + completion + 4

@@ -4,9 +4,9 @@
 
 import cocotb
 
-from sched_ecc_env import EccEnv, cache_policy
-from sched_env import CHAN_FIRST, SCRUB
-from sched_model import RD, READ, RMW, WR, WRITE
+from sched_ecc_env import CHAN_ENTRIES, EccEnv, cache_policy
+from sched_env import CHAN_FIRST, ENTRIES, SCRUB
+from sched_model import RD, READ, RMW, WR, WRITE, scrub_grant_bound
 
 
 def summary(env, name):
@@ -16,7 +16,8 @@ def summary(env, name):
         f"{len(env.scrub_log)} granted, {env.scrub_credits} cycles of scrub credit, "
         f"{env.scrub_ahead} host credits with a scrub ahead, {len(env.fills)} fills, "
         f"{len(env.wbs)} write-backs, {env.pool_stalls} cycles without ECC credit, "
-        f"channel peak {env.chan_peak}, max wait {env.max_wait} (bound {env.bound})")
+        f"channel peak {env.chan_peak}, max wait {env.max_wait} (bound {env.bound}), "
+        f"aged scrub waits {len(env.scrub_aged_waits)}, longest {max(env.scrub_aged_waits, default=0)}")
 
 
 def commands(line):
@@ -85,6 +86,16 @@ def check_scrubs(env):
         assert names.count("WR") == line.fixed, f"scrub {line.seq} fixed {line.fixed}: {names}"
         if not line.fixed:
             assert line.freed is not None, f"scrub {line.seq} was not freed at its merge"
+
+
+def check_aged(env):
+    """Every aged scrub is granted within the grant bound, counted in cycles
+    with traffic enabled and ECC room."""
+    bound = scrub_grant_bound(env.tim, env.starve, ENTRIES, CHAN_ENTRIES, env.merge_latency,
+                              env.fill_latency[1], env.wl)
+    assert env.scrub_aged_waits, "no scrub reached its age"
+    longest = max(env.scrub_aged_waits)
+    assert longest <= bound, f"aged scrub waited {longest} > bound {bound}"
 
 
 @cocotb.test()
@@ -170,6 +181,7 @@ async def scrub_credit_full_pool(dut):
     summary(env, "scrub_credit_full_pool")
     env.check()
     check_scrubs(env)
+    check_aged(env)
     assert len(env.scrub_log) >= 20, "too few scrubs granted"
     assert env.scrub_ahead > 0, "no host credit was judged with a scrub still to arrive"
     assert env.pool_stalls > 200, "the pool never limited admission"
@@ -197,8 +209,7 @@ async def scrub_random(dut):
     summary(env, "scrub_random")
     env.check()
     check_scrubs(env)
-    # The scrub credit needs three channel entries on top of the host reserve,
-    # which this load leaves free in few cycles, so scrubs stay rare here.
+    check_aged(env)
     assert len(env.scrub_log) >= 20, "too few scrubs granted"
     assert env.completed > 300
 

@@ -42,11 +42,8 @@ ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc
              "ecc_switch_stop"]
 SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
                "scrub_credit_full_pool", "scrub_random", "scrub_ecc_off"]
-# Known failures: the run must fail, and with this message. The scrub credit
-# keeps room for a host line as well as the scrub, so under these loads it is
-# shown too seldom for the scrub count the tests ask for.
-SCRUB_KNOWN = {"scrub_credit_full_pool": "too few scrubs granted",
-               "scrub_random": "too few scrubs granted"}
+# Known failures: the run must fail, and with this message
+SCRUB_KNOWN = {}
 
 
 @pytest.fixture(scope="module")
@@ -120,7 +117,7 @@ def test_sched_scrub(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         expect=expect,
-        log=BUILD / testcase / "sim.log" if expect else None,
+        log=BUILD / testcase / "sim.log",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_scrub_tests",
         build_dir=BUILD,
