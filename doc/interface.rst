@@ -1536,6 +1536,15 @@ host line is granted in that cycle. The aging of the host lines is not reset
 by such a cycle. A granted scrub is presented to the channel as a line with
 ``arb_req_kind`` = SCRUB (5), port 0, slot 0, QoS 0 and no beats.
 
+The arbiter also drives the registered ``arb_scrub_aged`` to the channel. It
+is high from the cycle in which the request has waited ARB_AGE cycles up to
+and including the cycle of its grant, and it falls when the request is
+withdrawn. While it is high with ECC on, the channel holds its host credits
+low from the next cycle on, so its pool drains until ``sched_ready_scrub``
+can be shown. Host traffic therefore never starves a scrub, and an aged scrub
+is granted within the bound given in the scheduler datasheet (section
+Urgency and starvation bound).
+
 The signals of ``pdm_scrub`` are listed in the following table. The arbiter
 takes the request and returns ``arb_scrub_ready``, and it takes
 ``sched_ready_scrub`` (a SCRUB granted now will be admitted) from the
@@ -1742,7 +1751,10 @@ cycle hold the scrub's need (three entries and two merge lines) and the
 largest need of a host line (two entries and two merge lines) on top of the
 need of the line that may still arrive. The host credits in turn count a scrub
 that may still arrive by the scrub's need. The credit is low in the cycle after it was high, so at
-most one scrub is ever queued.
+most one scrub is ever queued. While ``arb_scrub_aged`` is high with ECC on,
+``sched_ready_rd``, ``sched_ready_wr`` and ``sched_ready_rmw`` are low in the
+next cycle. A line granted against a host credit shown high is still
+admitted, and the host credits never admit more than the pools hold.
 
 A scrub issues a RD into its merge line. When the merge report carries
 ``dfi_merge_fixed`` it then issues a WR and is freed at its

@@ -112,6 +112,17 @@ is admitted, and in the cycle after it was shown high, because a scrub granted
 against it may still arrive. Only one scrub is therefore ever in the queue, and
 the credit is high in at most every other cycle.
 
+While ``arb_scrub_aged`` is high with ECC on, ``sched_ready_rd``,
+``sched_ready_wr`` and ``sched_ready_rmw`` are held low from the next cycle
+on. The arbiter raises the flag when its scrub request has waited ARB_AGE
+cycles and lowers it in the cycle after the grant. A line granted against a
+credit shown in the cycle the flag rises still arrives and is counted as
+ahead. After that no channel work arrives except a write-back presented
+alone, so the pool drains by its own frees until ``sched_ready_scrub`` can be
+shown, the arbiter grants the scrub, and the host credits return one cycle
+after the flag falls. Each aged grant therefore costs the host lines at least
+two cycles of credit. The flag has no effect while ECC is off.
+
 A full write can never need a fill, so ``sched_ready_wr`` stays high with one
 channel entry fewer than ``sched_ready_rd``. ``sched_ready_ecc`` keeps the
 reserve of two lines of any kind (four channel entries and four merge lines)
@@ -337,6 +348,29 @@ The bound follows from these steps.
 Step 4 assumes the refresh engine behaviour of the specification's Refresh
 section, and ``M`` depends on the read latency of the PHY.
 
+An aged scrub is granted within ``G`` cycles of its ``arb_scrub_aged``,
+not counting cycles with ``fsw_traffic_en`` or ``ecc_room`` low and with no
+ECC flush in progress. The terms are listed in the following table.
+
+.. table:: Terms of the aged scrub grant bound
+
+   ===========  ===============================================================
+   Term         Value
+   ===========  ===============================================================
+   ``B``        the starvation bound above
+   ``F``        longest time from a fill's RD to its ``ecc_fill_done_valid``
+   ``W``        longest time from a WR accept to its ``dfi_wr_done_valid``
+   ``C``        8, the channel entries
+   ``G``        B + max(F, M, W) + C + 4
+   ===========  ===============================================================
+
+Two cycles after the flag rises no further channel line is admitted. Every
+channel line then left issues its final command within ``B`` cycles of its
+admission and frees at its fill done, merge report or write done, each of
+which can slip by one cycle for every other channel entry returning in the
+same cycle. The four cycles cover the line still arriving, the registered
+credit and the cycle after a credit shown.
+
 Timing engine
 =============
 
@@ -498,15 +532,25 @@ following table.
                              drain and on again before the next
    ========================  ============================================================
 
-Under the loads of ``scrub_credit_full_pool`` and ``scrub_random`` the scrub
-credit is seldom high, because it needs five free channel entries and four
-free merge lines on top of the line that may still arrive. Both tests ask for
-at least 20 granted scrubs and fail that check, with 5 and 4 scrubs granted in
-the run of ``dv/unit/sched/test_sched.py`` that ``make test`` also makes. They
-are kept as known failures, which the runner expects to fail with that
-message. ECC traffic that keeps the channel pool busy can therefore hold
-scrubs back for long stretches, and the arbiter's age rule does not help,
-because it waits for the credit.
+The scrub tests drive ``arb_scrub_aged`` as the arbiter does and check in
+every aged wait that the grant comes within ``G``, and the bound checker
+asserts the credit hold (``a_scrub_aged_hold``). The results of
+``scrub_credit_full_pool`` and ``scrub_random`` are listed in the following
+table, measured by the run of ``dv/unit/sched/test_sched.py`` that
+``make test`` also makes, where ``F`` is the testbench's longest fill latency
+(140 and 40 cycles), ``M`` is 14 and ``W`` is 4 + WL. Note that ``G`` is a
+worst-case figure far above the waits seen, so the count of granted scrubs
+(at least 20, the figure the tests already asked for) is the check that fails
+when the hold is missing.
+
+.. table:: Aged scrub results
+
+   ========================  ======  =================  ==============  ============
+   Test                      ``G``   Longest aged wait  Scrubs granted  Target
+   ========================  ======  =================  ==============  ============
+   scrub_credit_full_pool    17400   132                32              at least 20
+   scrub_random              17300   161                55              at least 20
+   ========================  ======  =================  ==============  ============
 
 The testbench programs the register values listed in the following table,
 which are LPDDR4X figures at 3200 MT/s rounded up to 2.5 ns cycles. WL is 4
