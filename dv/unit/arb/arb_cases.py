@@ -69,6 +69,7 @@ class ArbEnv:
         self.scrub_ready = 1
         self.scrub_wait = 0
         self.scrub_grants = []
+        self.aged_cycles = 0
         self.beat_line = None
         self.beat_index = 0
         self.expect_req = None
@@ -188,6 +189,11 @@ class ArbEnv:
             self.expect_beat = (self.beat_index, self.beat_line.beat(self.beat_index),
                                 self.beat_line.strb(self.beat_index))
         host_eligible = any(self.eligible(s) for s in range(2 * NUM_PORTS))
+        aged = int(dut.arb_scrub_aged.value)
+        expect_aged = int(self.scrub is not None and self.scrub_aged())
+        assert aged == expect_aged, f"cycle {self.cycle}: arb_scrub_aged {aged}, model {expect_aged}"
+        if expect_aged:
+            self.aged_cycles += 1
         if scrub_ready:
             assert self.scrub_eligible(), f"cycle {self.cycle}: scrub granted, not eligible"
             assert not host_eligible, f"cycle {self.cycle}: scrub granted over a host line"
@@ -445,6 +451,7 @@ async def arb_scrub_ready_low(dut):
     env.scrub_ready = 0
     await env.run(300)
     assert not env.scrub_grants, "scrub granted while its ready was low"
+    assert env.aged_cycles >= 300 - 4, f"scrub aged in {env.aged_cycles} cycles"
     env.scrub_ready = 1
     await env.step()
     assert len(env.scrub_grants) == 1 and env.scrub_grants[0][1] == 300, env.scrub_grants
