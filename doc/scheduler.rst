@@ -218,7 +218,10 @@ Stage 1 forms three candidate bits per entry from registered state.
   the oldest urgent entry) and the entry's row direction equal to the bus
   direction.
 
-An RMW waiting for its merge counts as a write for ACT and PRE. Stage 1 also
+An RMW waiting for its merge counts as a write for ACT and PRE. A scrub
+waiting for its merge forms no ACT or PRE candidate, because a merge report
+without a corrected word frees it while such a command could still be on its
+way to the bus. Stage 1 also
 forms one PRE candidate per bank in ``ref_block`` that is open and ready.
 
 A ready vector seen in cycle ``c`` covers the commands accepted up to

@@ -317,8 +317,11 @@ module pdm_sched (
       assign sched_active[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
           sched_copied_q[g] &&
           ((ent_phase == PH_RD) || ((ent_phase == PH_WR) && sched_data_ok_q[g]));
+      // A scrub waiting for its merge report offers no ACT or PRE. A clean
+      // report frees it, and a row command already picked for it would then
+      // issue for a free entry.
       assign sched_row_ok[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
-          sched_copied_q[g];
+          sched_copied_q[g] && !(ent_scrub && (ent_phase == PH_MERGE));
       assign sched_wr_phase[g] = (ent_phase == PH_WR);
       assign sched_row_write[g] = (ent_phase == PH_WR) || (ent_phase == PH_MERGE);
       assign sched_urgent[g] = sched_valid_q[g] &&
