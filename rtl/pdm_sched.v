@@ -25,6 +25,7 @@ module pdm_sched (
     output wire         sched_ready_wr,
     output wire         sched_ready_rmw,
     output wire         sched_ready_scrub,
+    input  wire         arb_scrub_aged,
     output wire         sched_adm_valid,
     output wire [  4:0] sched_adm_entry,
     output wire [  2:0] sched_adm_merge,
@@ -316,8 +317,11 @@ module pdm_sched (
       assign sched_active[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
           sched_copied_q[g] &&
           ((ent_phase == PH_RD) || ((ent_phase == PH_WR) && sched_data_ok_q[g]));
+      // A scrub waiting for its merge report offers no ACT or PRE. A clean
+      // report frees it, and a row command already picked for it would then
+      // issue for a free entry.
       assign sched_row_ok[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
-          sched_copied_q[g];
+          sched_copied_q[g] && !(ent_scrub && (ent_phase == PH_MERGE));
       assign sched_wr_phase[g] = (ent_phase == PH_WR);
       assign sched_row_write[g] = (ent_phase == PH_WR) || (ent_phase == PH_MERGE);
       assign sched_urgent[g] = sched_valid_q[g] &&
@@ -578,6 +582,7 @@ module pdm_sched (
       .adm_host_free_count(sched_host_free_count),
       .adm_line_free      (sched_line_free),
       .adm_scrub_held     (sched_scrub_held),
+      .adm_scrub_aged     (arb_scrub_aged),
       .adm_ready_rd       (sched_ready_rd),
       .adm_ready_wr       (sched_ready_wr),
       .adm_ready_rmw      (sched_ready_rmw),
