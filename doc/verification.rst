@@ -46,12 +46,17 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/port``          one host port against a channel model, every burst form,
                              DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``         scheduler and timing engine against an independent spacing
-                             model, hazard order, starvation bound, column rate
-   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in, MR4, ZQ,
-                             the quarter rate at every set point against a bank-state
-                             stand-in
+                             model, hazard order, starvation bound, column rate, scrub
+                             admission, credits, frees, races and the aged-scrub hold
+   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in and its
+                             escalation under traffic at every set point and the hot
+                             rate, the count across a clock change against elapsed
+                             time, MR4, ZQ, the quarter rate at every set point against
+                             a bank-state stand-in
    ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
-                             interrupts and set-point views, and the C header
+                             interrupts, logs and their saturation, set-point views, the
+                             refused INIT_START, and the C header against the register
+                             tables
    ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window, scrub
                              grants and their aging
    ``dv/unit/scrub``         scrub walk against its own walk model: ROW_BITS, carve-out
@@ -60,9 +65,14 @@ The benches are listed in the following table. All of them run under
                              victims, pins, room, sector-write queue, copies, flush, and
                              the ECC mode sequence
    ``dv/unit/dfi``           DFI ECC datapath against an independent model of the code:
-                             encode, decode, poison, merged check bytes, fill and copy beats
+                             encode, decode, poison, merged check bytes, fill and copy
+                             beats, scrub merges, writes and reports
    ``dv/unit/catrain``       CA training engine against the reference sweep: eyes, ties,
-                             margin stops, retries, settle times, reset (section 4)
+                             margin stops, retries and the first-attempt pulse, settle
+                             times, reset (section 4)
+   ``dv/unit/fsw``           sequencer with stand-in channels and engines: switch steps,
+                             time-outs, aborts, sessions, the per-channel VREF write, the
+                             failure log and session ends on either channel's margin
    ``dv/tb/model_tests``     the device, PHY and transaction models on their own, the CA
                              eye family, the reference sweep, CA bus training in the
                              device model and the raw CA path of the PHY model
@@ -728,28 +738,6 @@ tREFI. These switch figures were taken from a run of the switch cases of
    CA training delay within one tap of the     95 %         100.0 %      make test
    eye centre (section 4.4)
    ==========================================  ===========  ===========  =============
-
-Two training cases are known failures, listed in the following table and
-marked in ``dv/tb/test_top.py`` with their reasons. They stay in the suite.
-
-.. table:: Known failures of the training cases
-
-   ======================================  ==================================================
-   Case                                    Failure
-   ======================================  ==================================================
-   training_hot_from_sp3_under_traffic     at SP3 and RATE_HOT per-bank refresh only keeps
-                                           pace with its ticks under traffic, and the pull-in
-                                           REFAB applies only from a debt of zero, so the
-                                           paydown of the first session never gets eight
-                                           ahead and times out, and the training ends with no
-                                           result and no interrupt
-   training_hot_every_pair_from_sp0        the training of SP3 from SP0 at RATE_HOT, the
-                                           last pair of the walk, trips
-                                           ``a_debt_postpone_rank0`` of the refresh checker
-                                           while the session returns to SP0, with the device
-                                           model's own debt at -12, so the controller's count
-                                           across the clock changes runs ahead of real time
-   ======================================  ==================================================
 
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
