@@ -181,17 +181,24 @@ module pdm_refresh_rank #(
   // PATIENCE ticks below zero goes over to REFAB for the rest of the request.
   // The debt goes below the pull-in limit only then, because the deeper
   // pull-in adds to the refresh burst of the paydown.
+  //
+  // A tick is counted on the debt it leaves, so a tick that lifts the rank off
+  // the pull-in limit counts. A rank that REFPB returns to the limit after
+  // every tick is pulled in for only part of each interval and must escalate
+  // as well, or the ranks of the two channels may never be pulled in at once.
   reg  [PATIENCE_W-1:0] patience_q;
   wire                  escalated;
+  wire                  patience_tick;
 
   assign escalated = (patience_q == PATIENCE_FULL);
+  assign patience_tick = tick && !escalated && (debt_d > DEBT_SETTLED) && (debt_d <= DEBT_ZERO);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       patience_q <= {PATIENCE_W{1'b0}};
     end else if (!fsw_pullin_req || !rank_running) begin
       patience_q <= {PATIENCE_W{1'b0}};
-    end else if (tick && !escalated && (debt_q > DEBT_SETTLED) && (debt_q < DEBT_ZERO)) begin
+    end else if (patience_tick) begin
       patience_q <= patience_q + PATIENCE_ONE;
     end
   end

@@ -44,9 +44,9 @@ BANKS = 8
 # A REFAB at the pull-in limit lands here, the lowest debt the engine holds
 DEBT_FLOOR = 2 * PULLIN_LIMIT
 
-# Ticks of a pull-in between the pull-in limit and zero before it goes over
-# to REFAB, and the ticks below the limit from which an escalated pull-in
-# holds every bank
+# Ticks of a pull-in that leave the debt above the pull-in limit and at most
+# zero before it goes over to REFAB, and the ticks below the limit from which
+# an escalated pull-in holds every bank
 PATIENCE = 48
 CLOSE_LEAD = 3
 
@@ -116,6 +116,9 @@ class Config:
         # Bank-state stand-in in place of random readiness and traffic
         self.device = None
         self.p_close = 0.9
+        # Share of the stand-in's cycles with a bank left to close that also
+        # offer traffic
+        self.p_traffic = 1.0
         # The stand-in's REFAB ready covers closed banks and rank timers only,
         # as the timing engine computes it
         self.refab_rank_only = False
@@ -158,9 +161,9 @@ class RefreshModel:
     A rank whose debt is at least zero and within REFAB_MARGIN of POSTPONE, or
     at least zero during a pull-in, holds every bank from the next cycle until
     its REFAB is accepted or the debt falls below zero. A pull-in that has
-    seen PATIENCE ticks between the pull-in limit and zero escalates: the
-    rank then holds every bank from
-    CLOSE_LEAD below the pull-in limit, and its REFAB may go from the limit.
+    seen PATIENCE ticks that leave the debt above the pull-in limit and at
+    most zero escalates: the rank then holds every bank from CLOSE_LEAD below
+    the pull-in limit, and its REFAB may go from the limit.
     The refresh hold-off ends that state.
     """
 
@@ -276,12 +279,18 @@ class RefreshModel:
             elif self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"]:
                 self.refab_mode[rank] = True
 
-        # Pull-in escalation
+        # Pull-in escalation, counted on the debt that a tick leaves
         for rank in range(2):
+            left = self.debt[rank] + int(ticks[rank])
+            if accepted is not None and accepted[1] == rank:
+                if accepted[0] == REFPB:
+                    left -= 1
+                elif accepted[0] == REFAB:
+                    left -= BANKS
             if not inp["pullin"] or not self.running(rank):
                 self.patience[rank] = 0
             elif (ticks[rank] and not self.escalated(rank)
-                  and PULLIN_LIMIT < self.debt[rank] < 0):
+                  and PULLIN_LIMIT < left <= 0):
                 self.patience[rank] += 1
 
         # Debt and round
@@ -825,6 +834,8 @@ class RefreshEnv:
         if closing and rng.random() < self.cfg.p_close:
             i = rng.choice(closing)
             return (PRE, i // 8, i % 8)
+        if self.cfg.p_traffic < 1.0 and rng.random() >= self.cfg.p_traffic:
+            return None
         rank = rng.randrange(ranks)
         bank = rng.randrange(BANKS)
         i = 8 * rank + bank
@@ -1747,6 +1758,60 @@ async def test_pullin_escalation(dut):
                 assert env.model.settled(), f"a rank left the pull-in, debt {env.model.debt}"
         env.pullin = 0
     assert escalations >= 3, escalations
+    env.finish()
+
+
+def shown_debts(dut):
+    word = value_of(dut.ref_debt)
+    debts = []
+    for rank in range(2):
+        byte = (word >> (8 * rank)) & 0xFF
+        debts.append(byte - 256 if byte & 0x80 else byte)
+    return debts
+
+
+@cocotb.test()
+async def test_pullin_held_at_limit(dut):
+    """SP3 at RATE_HOT under light traffic, so REFPB brings each rank back to
+    the pull-in limit soon after every tick. A pull-in held from its first
+    settled cycle still escalates every rank within pullin_bound, and both
+    ranks then stay pulled in at every cycle, as seen on ref_debt and
+    ref_pullin_done."""
+    timing = SP_TIMING[3]
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1, mr4_interval=400,
+                 rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=1.0, p_close=0.9,
+                 p_traffic=0.0, device=timing)
+    env = await start(dut, cfg, 47)
+    interval = interval_cycles(cfg.trefi, RATE_HOT)
+    while env.model.rate != [RATE_HOT, RATE_HOT]:
+        await env.run(1)
+    for turn in range(3):
+        await env.run(env.rng.randint(20, 60) * interval)
+        env.pullin = 1
+        waited = 0
+        while not value_of(dut.ref_pullin_done):
+            assert waited < 4000, f"turn {turn}: pull-in never settled, debt {shown_debts(dut)}"
+            await env.run(1)
+            waited += 1
+
+        # From the first settled cycle every tick lifts a rank off the limit
+        bound = pullin_bound(timing, interval, PULLIN_LIMIT)
+        refabs = list(env.stats["refab"])
+        waited = 0
+        while any(env.stats["refab"][r] == refabs[r] for r in range(2)):
+            assert waited < bound, (
+                f"turn {turn}: no REFAB to rank(s) "
+                f"{[r for r in range(2) if env.stats['refab'][r] == refabs[r]]} "
+                f"{bound} cycles into a held pull-in, debt {shown_debts(dut)}")
+            await env.run(1)
+            waited += 1
+        await env.run(4)
+        for _ in range(12 * interval):
+            await env.run(1)
+            debts = shown_debts(dut)
+            assert max(debts) <= PULLIN_LIMIT, f"turn {turn}: a rank left the pull-in, {debts}"
+            assert value_of(dut.ref_pullin_done), f"turn {turn}: ref_pullin_done low, {debts}"
+        env.pullin = 0
     env.finish()
 
 

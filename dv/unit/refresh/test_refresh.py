@@ -43,6 +43,7 @@ TESTS = [
     "test_margin_flag",
     "test_pullin_hot_traffic",
     "test_pullin_escalation",
+    "test_pullin_held_at_limit",
     "test_clock_change_time",
 ]
 
