@@ -389,13 +389,17 @@ While the sequencer requests a pull-in, a rank is pulled in once its debt is
 -8 or less. REFPB is then issued down to a debt of -8 and REFAB from a debt
 of zero, both ahead of traffic. Under heavy traffic at the quarter rate of the
 slowest set point, per-bank refresh only keeps pace with the ticks, so a rank
-that has spent 48 ticks of a pull-in at a debt between -8 and zero escalates
-for the rest of the request. A rank that nothing else addresses gains one
-refresh in five ticks by REFPB at that rate, so it settles before then. Every
-bank of an escalated rank is held from a debt of -11, and its REFAB is issued
-from a debt of -8 and lands at -16. Provided the held banks close within
-three intervals, the rank then stays pulled in at every later tick, so every
-rank of both channels is pulled in at once.
+escalates for the rest of the request once 48 ticks of the pull-in have left
+its debt above -8 and at most zero. A rank that nothing else addresses gains
+one refresh in five ticks by REFPB at that rate and reaches -8 well before
+then. Note that a tick which lifts the rank from -8 to -7 also counts. A rank
+that REFPB brings back to -8 after every tick is pulled in for only part of
+each interval, and the ranks of the two channels may then never be pulled in
+in the same cycle, so such a rank escalates as well. Every bank of an
+escalated rank is held from a debt of -11, and its REFAB is issued from a
+debt of -8 and lands at -16. Provided the held banks close within three
+intervals, the rank then stays pulled in at every later tick, so every rank
+of both channels is pulled in at once.
 
 A pull-in therefore ends within a bounded time at every set point and every
 refresh rate. From a debt ``D`` at the request, every rank is pulled in
