@@ -50,7 +50,8 @@ The benches are listed in the following table. All of them run under
                              admission, credits, frees, races and the aged-scrub hold
    ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in and its
                              escalation under traffic at every set point and the hot
-                             rate, the count across a clock change against elapsed
+                             rate, a pull-in held at its limit, the count across a
+                             clock change against elapsed
                              time, MR4, ZQ, the quarter rate at every set point against
                              a bank-state stand-in
    ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
