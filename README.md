@@ -31,6 +31,11 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 
 ## Features
 
+Every feature of the first release, listed in the following table, is in the
+RTL, wired into `pdm_top` and tested at the top level by `make test`. The
+sign-off runs of coverage, formal proofs, the mutant table and layout have not
+been run yet (see the known issues).
+
 | Feature | State |
 |---|---|
 | Four AXI4 ports: INCR, WRAP, FIXED, narrow, sparse strobes, per-ID order, reorder buffer | implemented |
@@ -132,16 +137,19 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 21 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 138 to 141 us |
 
-The synthesis figures below were measured by `make synth` on this release, at
-the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
-before placement and with no wire load.
+The synthesis figures below were measured by `make synth` at commit b27a69b,
+at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
+delays, before placement and with no wire load. That commit holds the
+scrubber and the full register map but not the last changes to the training
+failure log, the aged-scrub credit hold and the pull-in count, which were not
+synthesized.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +264.3 ps |
+| Worst setup slack | +24.8 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 581,480 |
+| Cells, RAM macros included | 596,671 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
@@ -150,28 +158,31 @@ Paired units give the smaller slack of the pair.
 
 | Unit | Worst slack of paths ending there |
 |---|---|
-| pdm_port | +766.1 ps |
-| pdm_arb | +1000.1 ps |
-| pdm_dfi | +361.3 ps |
-| pdm_ecc | +524.8 ps |
-| pdm_sched, own logic | +1202.7 ps |
-| pdm_sched_adm | +636.6 ps |
-| pdm_age_matrix | +1245.8 ps |
-| pdm_sched_pick | +264.3 ps |
-| pdm_timing | +398.9 ps |
-| pdm_refresh | +265.1 ps |
-| pdm_catrain | +1759.6 ps |
-| pdm_regs | +1521.8 ps |
-| pdm_fsw | +799.9 ps |
+| pdm_port | +662.4 ps |
+| pdm_arb | +896.9 ps |
+| pdm_dfi | +337.4 ps |
+| pdm_ecc | +482.0 ps |
+| pdm_sched, own logic | +1064.7 ps |
+| pdm_sched_adm | +567.1 ps |
+| pdm_age_matrix | +1116.3 ps |
+| pdm_sched_pick | +285.4 ps |
+| pdm_timing | +309.9 ps |
+| pdm_refresh | +24.8 ps |
+| pdm_catrain | +1706.5 ps |
+| pdm_regs | +1172.3 ps |
+| pdm_fsw | +766.5 ps |
+| pdm_top level, the scrubbers among it | +720.1 ps |
 
-The worst path starts and ends in the channel 0 pick, from the registered
-`pick_cmd_entry` to `pick_cmd` (46 cells deep). Next come the paths from the
-sequencer's `fsw_tim_load` flop into the refresh debt. `fsw_tim_load` reaches
-every register copy and spacing counter of both channels, so it is the
-largest data fanout of the design and is not buffered before placement. An
-earlier run, in which a load cleared every bit of every spacing counter,
-failed by 8.85 ns on that net, and each counter now keeps the clear as one
-flag instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
+The worst paths start at the sequencer's `fsw_tim_load` flop and end in the
+ZQ interval counters of the channel 1 refresh engine. `fsw_tim_load` reaches
+every register copy, spacing counter and refresh counter of both channels, so
+it is the largest data fanout of the design, and before placement it is one
+unbuffered inverter with 383 loads (1.35 ns of the path). The worst slack of
+paths ending in the refresh engine was +265.1 ps in the run of the previous
+release and is +24.8 ps now. An earlier run, in which a load cleared every bit of every spacing
+counter, failed by 8.85 ns on that net, and each counter now keeps the clear as
+one flag instead. Every RAM behind the wrapper of 4,096 bits or more is a
+macro.
 
 ## Known issues
 
@@ -184,6 +195,7 @@ flag instead. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Load fanout | The paths from `fsw_tim_load` into the refresh engine keep +24.8 ps before placement and rely on placement buffering of its 383 loads for margin. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
