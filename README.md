@@ -99,30 +99,34 @@ the two walks is given). The test set points run at 3200, 1600, 800 and
 
 | Blackout edges outside tFC, from \ to | SP0 | SP1 | SP2 | SP3 |
 |---|---|---|---|---|
-| SP0 | | 39 | 37 | 37 |
-| SP1 | 31 | | 30 | 31 |
-| SP2 | 31 | 26 | | 26 |
+| SP0 | | 38 | 39 | 35 |
+| SP1 | 31 | | 30 | 29 |
+| SP2 | 32 | 27 | | 27 |
 | SP3 | 34 | 28 | 24 | |
 
 In `switch_refresh_late_before_blackout` the blackout reached at most 37
 edges outside tFC with at least 250 ns from the last REFPB to FSP-OP, and in
-`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 38
+`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 40
 against its limit of 64 per-bank intervals. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
 
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
-injected at random, and the reference model checking every AXI response. It
-fails today on the training faults listed under known issues. Its last run
-gave the figures below, in 528 s of wall time.
+injected at random, and the reference model checking every AXI response. Its
+last run, at commit 75cc8d2, passed and gave the figures below, in 571 s of
+wall time.
 
 | Figure | Measured |
 |---|---|
-| Switches done / aborted | 98 / 96 |
-| Trainings / sessions / trainings failed | 12 / 26 / 5 |
+| Switches done / aborted | 120 / 75 |
+| Trainings / sessions / trainings failed | 13 / 30 / 5 |
 | Worst blackout edges outside tFC, any pair (limit 64) | 51 |
-| AXI transactions checked | 8,036 |
+| AXI transactions checked | 5,050 |
+
+With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
+the ECC-on throughput traffic at SP0 and measured 77.1 % host-beat efficiency
+with 176 scrubs in 20,000 cycles, against the ECC-on target of 68 %.
 
 CA training was measured by `make test` against the eye family of the
 verification plan. The training engine's unit bench trains 200 random eyes
@@ -134,8 +138,8 @@ default sweep settings.
 |---|---|---|
 | Trained delay within one tap of the eye centre, unit bench | 95 % | 100.0 % of 200 |
 | Trained delay within one tap of the eye centre, top level | 95 % | 100.0 % of 12 |
-| Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 21 us |
-| Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 138 to 141 us |
+| Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
+| Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
 The synthesis figures below were measured by `make synth` at commit b27a69b,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
