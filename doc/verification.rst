@@ -349,9 +349,9 @@ or retrains set points now and then. Each outcome is checked for FSW_STATUS,
 STATUS.CUR_SP, the PHY clock, the CA delays, IRQ_STATUS, the FSP slots against
 the device, the MRWs and requests, the training results against the reference
 sweep, and at most 64 blackout edges outside tFC when the handshake ends
-within tFC. A PAYDOWN time-out with no fault injected is accepted only while a
-rank reads RATE_QUARTER or hotter. The stress cases are listed in the
-following table.
+within tFC. An abort is accepted only in the step of its injected fault, at
+every refresh rate, and trainings start from every set point at every MR4
+rate. The stress cases are listed in the following table.
 
 .. table:: Stress cases
 
@@ -360,9 +360,8 @@ following table.
    =======================  ====  ===  ========  ========  ==============================
    stress_switch_short      501   off  no        60        make test
    stress_switch_short_ecc  502   on   no        60        make test
-   stress_train_short       502   on   yes       60        make test, known failure
-   stress_switch_long       503   on   yes       200       make stress, fails on the
-                                                           training faults of the README
+   stress_train_short       502   on   yes       60        make test
+   stress_switch_long       503   on   yes       200       make stress
    =======================  ====  ===  ========  ========  ==============================
 
 CA training
