@@ -295,6 +295,62 @@ def test_meter_reset_closes_nothing():
     assert stream.meter.fsp_op[0, 0] == 0
 
 
+def _write_trained_slot(stream, sp, slot, codes):
+    """Slot write of sp with the trained VREF(CA) code of each rank."""
+    values = spec.mr_values(sp)
+    for channel in range(2):
+        for rank in range(2):
+            stream.issue(channel, "MRW", rank, FIELD["FSP_WR"], slot)
+            for field in spec.MR_FIELDS:
+                value = values[field][rank]
+                if field == "VREF_CA":
+                    value = codes[channel, rank]
+                stream.issue(channel, "MRW", rank, FIELD[field], value)
+
+
+# Trained codes that differ from every default VREF_CA of the test set points
+TRAINED_CODES = {(0, 0): 0x51, (0, 1): 0x52, (1, 0): 0x53, (1, 1): 0x54}
+
+
+def _trained_stream(expected):
+    stream = Stream(3)
+    stream.write_slot(3, 0)
+    for (channel, rank), code in expected.items():
+        stream.meter.expect_vref(0, channel, rank, code)
+    _write_trained_slot(stream, 0, 1, TRAINED_CODES)
+    stream.issue(0, "RD")
+    stream.fsp_op(1)
+    return stream.meter.records[0]
+
+
+def test_trained_slot_named_with_the_trained_codes():
+    defaults = {spec.mr_values(0)["VREF_CA"][rank] for rank in range(2)}
+    assert not defaults & set(TRAINED_CODES.values())
+    assert _trained_stream(TRAINED_CODES)["new_sp"] == 0
+
+
+def test_trained_slot_without_expected_codes_has_no_set_point():
+    assert _trained_stream({})["new_sp"] is None
+
+
+def test_trained_slot_with_one_rank_at_its_default_has_no_set_point():
+    expected = dict(TRAINED_CODES)
+    del expected[1, 1]
+    assert _trained_stream(expected)["new_sp"] is None
+
+
+def test_meter_reset_clears_the_trained_codes():
+    stream = Stream(3)
+    for (channel, rank), code in TRAINED_CODES.items():
+        stream.meter.expect_vref(0, channel, rank, code)
+    stream.meter.reset()
+    stream.write_slot(3, 0)
+    _write_trained_slot(stream, 0, 1, TRAINED_CODES)
+    stream.issue(0, "RD")
+    stream.fsp_op(1)
+    assert stream.meter.records[0]["new_sp"] is None
+
+
 # -----------------------------------------------------------------------------
 # Behaviour arguments
 # -----------------------------------------------------------------------------
