@@ -186,12 +186,26 @@ module pdm_refresh_rank #(
   // the pull-in limit counts. A rank that REFPB returns to the limit after
   // every tick is pulled in for only part of each interval and must escalate
   // as well, or the ranks of the two channels may never be pulled in at once.
+  //
+  // The tick is counted one cycle late, on the registered debt, which is the
+  // debt it left. This keeps the timing-load fanout and the debt adder off
+  // the patience counter.
   reg  [PATIENCE_W-1:0] patience_q;
+  reg                   patience_tick_q;
   wire                  escalated;
   wire                  patience_tick;
 
   assign escalated = (patience_q == PATIENCE_FULL);
-  assign patience_tick = tick && !escalated && (debt_d > DEBT_SETTLED) && (debt_d <= DEBT_ZERO);
+  assign patience_tick = patience_tick_q && !escalated && (debt_q > DEBT_SETTLED) &&
+      (debt_q <= DEBT_ZERO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patience_tick_q <= 1'b0;
+    end else begin
+      patience_tick_q <= tick && fsw_pullin_req && rank_running;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

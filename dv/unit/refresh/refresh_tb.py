@@ -181,6 +181,7 @@ class RefreshModel:
         self.round = [set(), set()]
         self.refab_mode = [False, False]
         self.patience = [0, 0]
+        self.patience_tick = [False, False]
         self.window_q = False
         self.window_trefi = 0
         self.clock_new = False
@@ -279,19 +280,16 @@ class RefreshModel:
             elif self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"]:
                 self.refab_mode[rank] = True
 
-        # Pull-in escalation, counted on the debt that a tick leaves
+        # Pull-in escalation, counted one cycle after the tick on the debt
+        # that the tick left
         for rank in range(2):
-            left = self.debt[rank] + int(ticks[rank])
-            if accepted is not None and accepted[1] == rank:
-                if accepted[0] == REFPB:
-                    left -= 1
-                elif accepted[0] == REFAB:
-                    left -= BANKS
             if not inp["pullin"] or not self.running(rank):
                 self.patience[rank] = 0
-            elif (ticks[rank] and not self.escalated(rank)
-                  and PULLIN_LIMIT < left <= 0):
+            elif (self.patience_tick[rank] and not self.escalated(rank)
+                  and PULLIN_LIMIT < self.debt[rank] <= 0):
                 self.patience[rank] += 1
+            self.patience_tick[rank] = bool(ticks[rank] and inp["pullin"]
+                                            and self.running(rank))
 
         # Debt and round
         for rank in range(2):
