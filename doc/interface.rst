@@ -1426,15 +1426,40 @@ Turning ECC on and off
 ----------------------
 
 ECC_CTRL.EN requests the mode and STATUS.ECC_ON shows the mode in force. A
-change is applied only while the controller is idle. While STATUS.ECC_BUSY is
-high the ports accept no new AR or AW, the change waits until every port and
-both channels are idle, and it is then applied. Turning ECC off first writes
-every dirty ECC line back to the carve-out and then invalidates the ECC line
-cache, and only then clears STATUS.ECC_ON. Turning ECC on invalidates the
-cache. Before ECC is turned on again, software must write zero to the data
-region and to the carve-out (a zero line with zero check bytes is valid),
-because check bytes left from earlier use do not match data written with ECC
-off.
+write of EN that differs from ECC_ON raises STATUS.ECC_BUSY from the next
+cycle until the change is in force. While ECC_BUSY is high the ports accept no
+AR or AW. They go on taking W beats into their W buffer, which holds 4 beats
+per port, and a W beat beyond those waits until its AW has been accepted.
+
+The change waits only for the requests accepted before ECC_BUSY rose. A port
+is idle once every AW it has accepted has had its B handshake and every AR its
+last R handshake. W beats taken ahead of their AW are not a request and never
+keep a port busy, so a master may hold its AW until its W beats have been
+taken. A channel is idle as STATUS.CH0_IDLE and CH1_IDLE define it. From the
+first cycle in which every port and both channels are idle, the change
+completes within the bounds listed in the following table.
+
+.. table:: Completion of an ECC mode change
+
+   =========  ==============================================================
+   Change     Completion
+   =========  ==============================================================
+   off to on  both ECC line caches invalidated, ECC_ON set in the third
+              cycle and ECC_BUSY cleared in the fourth cycle after it
+   on to off  every dirty ECC line written back to the carve-out (at most 16
+              per channel) and both caches invalidated, then ECC_ON cleared
+              in the second cycle and ECC_BUSY in the third cycle after the
+              first cycle in which both channels have finished the flush and
+              are idle
+   =========  ==============================================================
+
+A write burst takes the mode in force when its AW is accepted, for the
+carve-out check of each line (DECERR) and for its check bytes, whether its W
+beats were taken before or after the change. A request accepted before
+ECC_BUSY rose completes in the old mode. Before ECC is turned on again,
+software must write zero to the data region and to the carve-out (a zero line
+with zero check bytes is valid), because check bytes left from earlier use do
+not match data written with ECC off.
 
 ECC line cache
 --------------
@@ -2166,12 +2191,13 @@ ECC mode
 
 ``pdm_ecc_mode`` (one instance) applies changes of ECC_CTRL.EN. It drives
 ``ecc_on`` and ``ecc_busy`` to the ports, channels and registers, holds the
-ports' AR and AW acceptance low while busy, and waits until every port and
-both channels are idle. Turning ECC off then raises ``ecc_flush_req`` to both
-channels, each of which admits a write-back for every dirty cache line and
-raises ``ecc_flush_done`` once its cache is clean, idle and invalidated.
-Turning ECC on raises ``ecc_inval`` for one cycle, which invalidates both
-caches.
+ports' AR and AW acceptance low with ``ecc_hold`` while busy, and waits until
+``port_idle`` and ``chan_idle`` have been high in two consecutive cycles. A
+port's W buffer is not held and does not count in ``port_idle``. Turning ECC
+off then raises ``ecc_flush_req`` to both channels, each of which admits a
+write-back for every dirty cache line and raises ``ecc_flush_done`` once its
+cache is clean, idle and invalidated. Turning ECC on raises ``ecc_inval`` for
+one cycle, which invalidates both caches.
 
 Sequencer to channel
 --------------------
