@@ -12,7 +12,8 @@ host ports and cocotbext-apb on the register port. Every build has the bound
 SystemVerilog checkers of ``dv/checkers`` compiled in with ``--assert``, so a
 protocol or invariant failure stops the simulation and fails the test. The
 top is built with ``--x-assign unique --x-initial unique``, and the cases
-marked random-init run with ``+verilator+rand+reset+2``.
+marked random-init run with ``+verilator+rand+reset+2``. Every checker is
+armed by the first reset, so the random state before it is never checked.
 
 The testbench models sit behind the PHY ports. The PHY model packs each named
 command into LPDDR4 CA frames, and the LPDDR4X model decodes them and checks
@@ -141,8 +142,10 @@ bits.
    ecc_review_dr15_flush_then_zero             DR-15, ECC off, zeroing, ECC on
    ecc_mode_change_queued                      ECC mode changes while requests are queued
    ecc_throughput_sp0                          the ECC-on throughput target at SP0
-   smoke_all_ports-randinit,                   random initial state
-   random_mixed-randinit
+   smoke_all_ports-randinit7,                  random initial state, Verilator seeds
+   random_mixed-randinit7,                     7, 1 and 2
+   random_mixed-randinit1,
+   random_mixed-randinit2
    ==========================================  ==================================================
 
 Frequency switch

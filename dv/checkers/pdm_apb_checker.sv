@@ -38,6 +38,23 @@ module pdm_apb_checker (
     input logic [31:0] ref_debt
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   `include "pdm_regs.vh"
 
   // ===========================================================================
@@ -75,60 +92,60 @@ module pdm_apb_checker (
   // Requester side, checked as assertions
   // ===========================================================================
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({apb_psel, apb_penable}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({apb_psel, apb_penable}));
 
   a_payload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) apb_psel |-> !$isunknown(
       {apb_pwrite, apb_paddr, apb_pstrb}
   ));
 
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (!armed) apb_penable |-> apb_psel);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access && $stable(
+  assert property (@(posedge clk) disable iff (!armed) setup |=> access && $stable(
       {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot}
   ));
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !apb_pready |=> access && $stable(
+  assert property (@(posedge clk) disable iff (!armed) access && !apb_pready |=> access && $stable(
       {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot}
   ));
 
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) access && apb_pready |=> !apb_penable);
+  assert property (@(posedge clk) disable iff (!armed) access && apb_pready |=> !apb_penable);
 
   a_read_strobes_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     apb_psel && !apb_pwrite |-> apb_pstrb == 4'b0000);
 
   // ===========================================================================
   // Completer side
   // ===========================================================================
   a_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({apb_pready, apb_pslverr}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({apb_pready, apb_pslverr}));
 
   a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  assert property (@(posedge clk) disable iff (!armed) apb_pready);
 
   a_slverr_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> access && apb_pready);
+  assert property (@(posedge clk) disable iff (!armed) apb_pslverr |-> access && apb_pready);
 
   a_slverr_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     access && apb_pready |-> apb_pslverr == !mapped);
 
   a_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !apb_pwrite |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) access && !apb_pwrite |-> !$isunknown(
       apb_prdata
   ));
 
   a_id_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     access && !apb_pwrite && word_addr == PDM_REG_ID |-> apb_prdata == PDM_ID_VALUE);
 
   a_unmapped_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     access && !apb_pwrite && !mapped |-> apb_prdata == 32'h0);
 
   // ===========================================================================
@@ -175,13 +192,13 @@ module pdm_apb_checker (
   end
 
   a_init_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_init_start == (init_write_q && init_open_q));
+  assert property (@(posedge clk) disable iff (!armed) regs_init_start == (init_write_q && init_open_q));
 
   a_fsw_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_fsw_req == fsw_write_q);
+  assert property (@(posedge clk) disable iff (!armed) regs_fsw_req == fsw_write_q);
 
   a_strobes_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     access && !apb_pwrite && (word_addr == PDM_REG_CTRL || word_addr == PDM_REG_FSW_CTRL)
       |-> !apb_prdata[0]);
 
@@ -306,14 +323,14 @@ module pdm_apb_checker (
   assign irq_fell = ~regs_irq_status & irq_status_q;
 
   a_irq_rises_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !history) (irq_rose & ~irq_event_q) == '0);
+  assert property (@(posedge clk) disable iff (!armed || !history) (irq_rose & ~irq_event_q) == '0);
 
   a_irq_event_sets :
-  assert property (@(posedge clk) disable iff (!rst_n || !history)
+  assert property (@(posedge clk) disable iff (!armed || !history)
     (irq_event_q & ~regs_irq_status) == '0);
 
   a_irq_falls_on_clear :
-  assert property (@(posedge clk) disable iff (!rst_n || !history) (irq_fell & ~irq_clear_q) == '0);
+  assert property (@(posedge clk) disable iff (!armed || !history) (irq_fell & ~irq_clear_q) == '0);
 
 endmodule
 

@@ -39,6 +39,23 @@ module pdm_arb_checker (
     input logic [ 15:0] arb_beat_strb
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // ---------------------------------------------------------------------------
   // Starvation bound
   // ---------------------------------------------------------------------------
@@ -152,20 +169,20 @@ module pdm_arb_checker (
   // Grant rules
   // ---------------------------------------------------------------------------
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_grant));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(check_grant));
 
   a_grant_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (check_grant & ~check_valid) == 8'd0);
+  assert property (@(posedge clk) disable iff (!armed) (check_grant & ~check_valid) == 8'd0);
 
   a_grant_needs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (check_grant & ~check_ready) == 8'd0);
+  assert property (@(posedge clk) disable iff (!armed) (check_grant & ~check_ready) == 8'd0);
 
   a_no_write_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(check_write_grant && (check_beats_left != 2'd0)));
 
   a_no_starvation :
-  assert property (@(posedge clk) disable iff (!rst_n) !check_late);
+  assert property (@(posedge clk) disable iff (!armed) !check_late);
 
   // ---------------------------------------------------------------------------
   // Scrub source
@@ -188,46 +205,46 @@ module pdm_arb_checker (
   assign check_scrub_elig = scrub_req_valid && sched_ready_scrub && (check_beats_left == 2'd0);
 
   a_scrub_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> scrub_req_valid);
+  assert property (@(posedge clk) disable iff (!armed) arb_scrub_ready |-> scrub_req_valid);
 
   a_scrub_needs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> sched_ready_scrub);
+  assert property (@(posedge clk) disable iff (!armed) arb_scrub_ready |-> sched_ready_scrub);
 
   a_scrub_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |-> check_grant == 8'd0);
+  assert property (@(posedge clk) disable iff (!armed) arb_scrub_ready |-> check_grant == 8'd0);
 
   a_scrub_not_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_scrub_ready |-> check_beats_left == 2'd0);
 
   a_scrub_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       check_scrub_elig && (check_grant == 8'd0) |-> arb_scrub_ready);
 
   a_scrub_aged_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       check_scrub_elig && check_scrub_aged |-> arb_scrub_ready);
 
   // The registered flag follows a change of ARB_AGE one cycle late
   a_scrub_aged_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       $stable(cfg_arb_age) |-> arb_scrub_aged == check_scrub_aged);
 
   // ---------------------------------------------------------------------------
   // Registered outputs
   // ---------------------------------------------------------------------------
   a_req_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (|check_grant) |=> arb_req_valid && (arb_req_port == $past(
       check_grant_port
   )));
 
   a_req_needs_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(|check_grant) && !arb_scrub_ready |=> !arb_req_valid);
 
   a_req_scrub :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_scrub_ready |=> arb_req_valid && (arb_req_kind == 3'd5) && (arb_req_port == 2'd0) &&
           (arb_req_slot == 4'd0) && (arb_req_qos == 4'd0) &&
           ({arb_req_rank, arb_req_bank, arb_req_row, arb_req_col} == $past(
@@ -235,17 +252,17 @@ module pdm_arb_checker (
   )));
 
   a_no_beat_after_scrub :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_scrub_ready |=> !arb_beat_valid);
+  assert property (@(posedge clk) disable iff (!armed) arb_scrub_ready |=> !arb_beat_valid);
 
   a_req_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) (|check_grant) |=> arb_req_kind == (!$past(
+  assert property (@(posedge clk) disable iff (!armed) (|check_grant) |=> arb_req_kind == (!$past(
       check_write_grant
   ) ? 3'd0 : ($past(
       |(port_wr_partial & arb_wr_ready)
   ) ? 3'd2 : 3'd1)));
 
   a_beat_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       check_write_grant |=> arb_beat_valid && (arb_beat_index == 2'd0) &&
           (arb_beat_data == $past(
       check_grant_data
@@ -254,7 +271,7 @@ module pdm_arb_checker (
   )));
 
   a_beat_follow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (check_beats_left != 2'd0) |=> arb_beat_valid &&
           (arb_beat_index == $past(
       check_beat_next
@@ -265,7 +282,7 @@ module pdm_arb_checker (
   )));
 
   a_beat_only_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (!check_write_grant && (check_beats_left == 2'd0)) |=> !arb_beat_valid);
 
 endmodule

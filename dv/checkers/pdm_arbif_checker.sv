@@ -22,6 +22,23 @@ module pdm_arbif_checker (
     input logic [15:0] arb_beat_strb
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   `include "pdm_defs.vh"
 
   // ===========================================================================
@@ -120,57 +137,57 @@ module pdm_arbif_checker (
   // Grants
   // ===========================================================================
   a_grant_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {arb_rd_ready, arb_wr_ready, arb_req_valid, arb_beat_valid}
   ));
 
   a_one_grant_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_grant, wr_grant, arb_scrub_ready}));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0({rd_grant, wr_grant, arb_scrub_ready}));
 
   a_read_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) |rd_grant |-> sched_ready_rd);
+  assert property (@(posedge clk) disable iff (!armed) |rd_grant |-> sched_ready_rd);
 
   a_write_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) |wr_full_grant |-> sched_ready_wr);
+  assert property (@(posedge clk) disable iff (!armed) |wr_full_grant |-> sched_ready_wr);
 
   a_rmw_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) |wr_partial_grant |-> sched_ready_rmw);
+  assert property (@(posedge clk) disable iff (!armed) |wr_partial_grant |-> sched_ready_rmw);
 
   // ===========================================================================
   // Request one cycle after its grant
   // ===========================================================================
   a_request_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_req_valid == exp_valid_q);
+  assert property (@(posedge clk) disable iff (!armed) arb_req_valid == exp_valid_q);
 
   a_request_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     arb_req_valid |-> arb_req_kind == exp_kind_q && arb_req_port == exp_port_q);
 
   // ===========================================================================
   // Write beats
   // ===========================================================================
   a_beat0_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     req_write |-> arb_beat_valid && arb_beat_index == 2'd0);
 
   a_beats_follow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beats_left_q != 2'd0 |-> arb_beat_valid && arb_beat_index == beat_next_q);
 
   a_no_stray_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     arb_beat_valid |-> req_write || beats_left_q != 2'd0);
 
   a_no_write_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_left_q != 2'd0 |-> !req_write);
+  assert property (@(posedge clk) disable iff (!armed) beats_left_q != 2'd0 |-> !req_write);
 
   // Full lines carry every strobe, partial lines some but not all
   a_full_line_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     last_beat && line_kind_q == PDM_KIND_WRITE |-> strb_all_now);
 
   a_partial_line_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     last_beat && line_kind_q == PDM_KIND_RMW |-> strb_any_now && !strb_all_now);
 
 endmodule

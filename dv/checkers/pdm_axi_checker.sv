@@ -49,6 +49,23 @@ module pdm_axi_checker #(
     input logic                    s_axi_rready
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   `include "pdm_defs.vh"
 
   localparam logic [1:0] RESP_EXOKAY = 2'd1;
@@ -186,27 +203,27 @@ module pdm_axi_checker #(
   // Master side, checked as assertions
   // ===========================================================================
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
        s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_awqos}
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
        s_axi_arlock, s_axi_arcache, s_axi_arprot, s_axi_arqos}
   ));
 
   a_master_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {s_axi_awvalid, s_axi_wvalid, s_axi_arvalid, s_axi_bready, s_axi_rready}
   ));
 
@@ -214,78 +231,78 @@ module pdm_axi_checker #(
   // Slave side
   // ===========================================================================
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
       {s_axi_bid, s_axi_bresp}
   ));
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
       {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
   a_slave_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}
   ));
 
   a_b_payload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) s_axi_bvalid |-> !$isunknown(
       {s_axi_bid, s_axi_bresp}
   ));
 
   a_r_payload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) s_axi_rvalid |-> !$isunknown(
       {s_axi_rid, s_axi_rresp, s_axi_rlast}
   ));
 
   // Nothing accepted before initialization
   a_no_accept_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !fsw_init_done |-> !s_axi_awready && !s_axi_arready);
 
   // Exclusive accesses are answered OKAY
   a_bresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_bvalid |-> s_axi_bresp == PDM_RESP_OKAY || s_axi_bresp == PDM_RESP_DECERR);
 
   a_rresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rresp != RESP_EXOKAY);
+  assert property (@(posedge clk) disable iff (!armed) s_axi_rvalid |-> s_axi_rresp != RESP_EXOKAY);
 
   // ===========================================================================
   // Read bursts
   // ===========================================================================
   a_r_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_known);
+  assert property (@(posedge clk) disable iff (!armed) s_axi_rvalid |-> r_known);
 
   // A burst returns whole, never interleaved with another
   a_r_not_interleaved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_rvalid && r_in_burst_q |-> s_axi_rid == ar_id_q[r_slot_q]);
 
   a_rlast_on_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_rvalid && r_known |-> s_axi_rlast == (r_beat == r_len));
 
   a_ar_table_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> ar_free);
+  assert property (@(posedge clk) disable iff (!armed) ar_fire |-> ar_free);
 
   // ===========================================================================
   // Write responses
   // ===========================================================================
   a_b_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> b_count_q < aw_count_q);
+  assert property (@(posedge clk) disable iff (!armed) s_axi_bvalid |-> b_count_q < aw_count_q);
 
   a_b_after_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> b_count_q < wlast_count_q);
+  assert property (@(posedge clk) disable iff (!armed) s_axi_bvalid |-> b_count_q < wlast_count_q);
 
   a_b_in_aw_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     s_axi_bvalid && b_count_q < aw_count_q |-> s_axi_bid == aw_id_q[b_count_q[AW_INDEX_W-1:0]]);
 
   a_aw_table_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     aw_fire |-> aw_count_q - b_count_q < AW_SLOTS);
 
 endmodule

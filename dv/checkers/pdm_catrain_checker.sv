@@ -30,6 +30,23 @@ module pdm_catrain_checker (
     input logic       phy_ca_sample_valid
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // ===========================================================================
   // History
   // ===========================================================================
@@ -99,23 +116,23 @@ module pdm_catrain_checker (
   // ===========================================================================
   // Registered outputs follow the run by one cycle.
   a_pattern_with_run :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_ca_valid |-> $past(fsw_cat_run));
+  assert property (@(posedge clk) disable iff (!armed) phy_ca_valid |-> $past(fsw_cat_run));
 
   a_pattern_with_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_ca_valid |-> cat_delay_valid);
+  assert property (@(posedge clk) disable iff (!armed) phy_ca_valid |-> cat_delay_valid);
 
   a_pattern_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_ca_valid |-> !cat_rank_done && !cat_session_end);
 
   a_pattern_code_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_ca_valid |-> (phy_ca_vref >= cfg_vref_min) && (phy_ca_vref <= cfg_vref_max));
 
   // The margin is sampled when the point starts, two cycles before its first
   // pattern reaches the port.
   a_point_margin :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_ca_valid && !$past(
+  assert property (@(posedge clk) disable iff (!armed) phy_ca_valid && !$past(
       phy_ca_valid
   ) |-> $past(
       ref_margin_ok, 2
@@ -123,7 +140,7 @@ module pdm_catrain_checker (
 
   // Back to back, PATTERNS of them, unless the run fell during the point
   a_point_length :
-  assert property (@(posedge clk) disable iff (!rst_n) !phy_ca_valid && $past(
+  assert property (@(posedge clk) disable iff (!armed) !phy_ca_valid && $past(
       phy_ca_valid
   ) && $past(
       fsw_cat_run
@@ -133,36 +150,36 @@ module pdm_catrain_checker (
   // Tap and code changes
   // ===========================================================================
   a_tap_change_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_delay != delay_q |-> inflight_q == 0);
+  assert property (@(posedge clk) disable iff (!armed) cat_delay != delay_q |-> inflight_q == 0);
 
   a_code_change_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) code_change |-> inflight_q == 0);
+  assert property (@(posedge clk) disable iff (!armed) code_change |-> inflight_q == 0);
 
   // Settle counted in whole cycles after the change
   a_delay_settle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_ca_valid |-> tap_age > int'(cfg_delay_settle));
 
   a_vref_settle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_ca_valid |-> code_age > int'(cfg_vref_settle));
 
   a_run_settle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_ca_valid |-> wake_age > int'(cfg_vref_settle) + int'(cfg_delay_settle));
 
   // ===========================================================================
   // Session end
   // ===========================================================================
   a_session_end_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       cat_session_end |-> inflight_q == 0 && !phy_ca_valid);
 
   a_session_end_with_run :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_session_end |-> $past(fsw_cat_run));
+  assert property (@(posedge clk) disable iff (!armed) cat_session_end |-> $past(fsw_cat_run));
 
   a_session_end_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       cat_rank_done
   ) && $past(
       fsw_cat_run
@@ -174,17 +191,17 @@ module pdm_catrain_checker (
   // Results
   // ===========================================================================
   a_fail_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_rank_fail |-> cat_rank_done);
+  assert property (@(posedge clk) disable iff (!armed) cat_rank_fail |-> cat_rank_done);
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       cat_rank_done
   ) && !$past(
       fsw_cat_start
   ) |-> cat_rank_done);
 
   a_results_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_rank_done && $past(
+  assert property (@(posedge clk) disable iff (!armed) cat_rank_done && $past(
       cat_rank_done
   ) && !$past(
       fsw_cat_start
@@ -214,14 +231,14 @@ module pdm_catrain_checker (
   end
 
   a_attempt_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_attempt_fail |-> !attempt_seen_q);
+  assert property (@(posedge clk) disable iff (!armed) cat_attempt_fail |-> !attempt_seen_q);
 
   a_attempt_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       cat_attempt_fail |-> !cat_rank_done && !phy_ca_valid && inflight_q == 0);
 
   a_fail_after_attempt :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_rank_fail |-> attempt_seen_q);
+  assert property (@(posedge clk) disable iff (!armed) cat_rank_fail |-> attempt_seen_q);
 
   // ===========================================================================
   // Sweep settings
@@ -253,11 +270,11 @@ module pdm_catrain_checker (
   end
 
   a_cfg_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_cat_run && started_q |-> cfg_now == cfg_start_q);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         cat_session_end,
         cat_rank_done,

@@ -69,6 +69,23 @@ module pdm_dfi_checker (
     input logic          dfi_scrub_done_valid
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // The shared include declares every project constant, most unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "pdm_defs.vh"
@@ -78,36 +95,36 @@ module pdm_dfi_checker (
   // Source select
   // ===========================================================================
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dfi_ref_accept && dfi_sched_accept));
+  assert property (@(posedge clk) disable iff (!armed) !(dfi_ref_accept && dfi_sched_accept));
 
   a_seq_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       seq_cmd_valid |-> dfi_acc_valid && !dfi_ref_accept && !dfi_sched_accept &&
       (dfi_acc_cmd == seq_cmd) && (dfi_acc_rank == seq_cmd_rank));
 
   a_urgent_before_sched :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !seq_cmd_valid && ref_cmd_valid && ref_cmd_urgent |-> dfi_ref_accept);
 
   a_sched_before_ref :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !seq_cmd_valid && sched_cmd_valid && !(ref_cmd_valid && ref_cmd_urgent) |->
       dfi_sched_accept);
 
   a_idle_ref_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !seq_cmd_valid && !sched_cmd_valid && ref_cmd_valid |-> dfi_ref_accept);
 
   a_accept_has_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (dfi_ref_accept |-> ref_cmd_valid) and (dfi_sched_accept |-> sched_cmd_valid));
 
   a_acc_valid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
 
   a_phy_cmd_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid == $past(
+  assert property (@(posedge clk) disable iff (!armed) phy_cmd_valid == $past(
       dfi_acc_valid
   ) && (!phy_cmd_valid || phy_cmd == $past(
       dfi_acc_cmd
@@ -146,16 +163,16 @@ module pdm_dfi_checker (
   end
 
   a_wr_beats_at_wl :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_wr_valid == window_q[0]);
+  assert property (@(posedge clk) disable iff (!armed) phy_wr_valid == window_q[0]);
 
   a_wr_windows_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) (window_next & window_new) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (window_next & window_new) == '0);
 
   a_wr_burst_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_start |-> !burst_active);
+  assert property (@(posedge clk) disable iff (!armed) burst_start |-> !burst_active);
 
   a_load_when_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !wdata_busy);
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !wdata_busy);
 
   // ===========================================================================
   // Data RAM slots
@@ -176,27 +193,27 @@ module pdm_dfi_checker (
   end
 
   a_slot_written_before_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> slot_written_q[ram_rd_addr]);
+  assert property (@(posedge clk) disable iff (!armed) ram_rd_en |-> slot_written_q[ram_rd_addr]);
 
   // ===========================================================================
   // Read return
   // ===========================================================================
   a_read_data_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_rd_valid |-> !track_empty);
+  assert property (@(posedge clk) disable iff (!armed) phy_rd_valid |-> !track_empty);
 
   a_mrr_response_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> (mrr_pending != '0));
+  assert property (@(posedge clk) disable iff (!armed) phy_mrr_valid |-> (mrr_pending != '0));
 
   // Plain and decoded returns share the outputs, so they must never meet.
   a_return_paths_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(ret_port_valid && dec_port_valid) && !(ret_merge_valid && dec_merge_valid));
 
   // ===========================================================================
   // Fill beats
   // ===========================================================================
   a_fill_beat_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (dfi_fill_valid == $past(
+  assert property (@(posedge clk) disable iff (!armed) (dfi_fill_valid == $past(
       rd_fill
   )) && (!dfi_fill_valid || (dfi_fill_data == $past(
       phy_rd_data
@@ -219,10 +236,10 @@ module pdm_dfi_checker (
   end
 
   a_fill_beat_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_fill_valid |-> (fill_owed_q != '0));
+  assert property (@(posedge clk) disable iff (!armed) dfi_fill_valid |-> (fill_owed_q != '0));
 
   a_fill_beats_before_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_idle |-> (fill_owed_q == '0));
+  assert property (@(posedge clk) disable iff (!armed) dfi_idle |-> (fill_owed_q == '0));
 
   // ===========================================================================
   // Copy beats
@@ -247,12 +264,12 @@ module pdm_dfi_checker (
   end
 
   a_copy_beat_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       copy_seen_q |-> (merge_data[copy_slot_q*128+:128] == copy_data_q) &&
       (merge_sv[copy_slot_q*2+:2] == copy_sv_q));
 
   a_copy_apart_from_return :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(ecc_copy_valid && merge_ret_valid && (ecc_copy_merge == merge_ret_line)));
 
   // ===========================================================================
@@ -282,11 +299,11 @@ module pdm_dfi_checker (
   end
 
   a_check_before_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chk_wr_valid |-> (check_beats_q[sched_cmd_entry*4+:4] == 4'hF));
 
   a_check_with_ecc_admission :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_beat_valid && (arb_beat_index == 2'd0) |-> (chk_adm_valid == sched_adm_ecc));
 
   // ===========================================================================
@@ -310,13 +327,13 @@ module pdm_dfi_checker (
   end
 
   a_scrub_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_rd |-> !scrub_busy_q);
+  assert property (@(posedge clk) disable iff (!armed) scrub_rd |-> !scrub_busy_q);
 
   a_scrub_wr_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_wr_acc |-> scrub_wr);
+  assert property (@(posedge clk) disable iff (!armed) scrub_wr_acc |-> scrub_wr);
 
   a_scrub_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dfi_scrub_done_valid |-> scrub_busy_q && !scrub_rd);
 
 endmodule

@@ -38,6 +38,23 @@ module pdm_ecc_checker (
     input logic        head_drain
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   localparam int PIN_W = 6;
   localparam int PIN_MAX = (1 << PIN_W) - 1;
 
@@ -62,16 +79,16 @@ module pdm_ecc_checker (
     wire [PIN_W-1:0] count = pin[PIN_W*g+:PIN_W];
 
     a_pin_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         !(pin_up[g] && pin_downs[g] == 0 && (int'(count) == PIN_MAX)));
 
     a_pin_not_negative :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         !(pin_downs[g] != 0 && ((int'(count) + (pin_up[g] ? 1 : 0)) < pin_downs[g])));
 
     // A pending fill keeps its line pinned
     a_pending_pinned :
-    assert property (@(posedge clk) disable iff (!rst_n) pending[g] |-> (count != 0));
+    assert property (@(posedge clk) disable iff (!armed) pending[g] |-> (count != 0));
   end
 
   // ===========================================================================
@@ -81,40 +98,40 @@ module pdm_ecc_checker (
   wire [PIN_W-1:0] adm_line_pin = pin[PIN_W*ecc_adm_line+:PIN_W];
 
   a_victim_exists :
-  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_use && !hit) |-> victim_ok);
+  assert property (@(posedge clk) disable iff (!armed) (ecc_adm_use && !hit) |-> victim_ok);
 
   a_victim_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_use && !hit) |-> (adm_line_pin == 0));
+  assert property (@(posedge clk) disable iff (!armed) (ecc_adm_use && !hit) |-> (adm_line_pin == 0));
 
   a_flush_victim_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) (ecc_adm_wb && !ecc_adm_use) |->
+  assert property (@(posedge clk) disable iff (!armed) (ecc_adm_wb && !ecc_adm_use) |->
       (adm_line_pin == 0));
 
   a_one_fill_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_fill |-> !pending[ecc_adm_line]);
+  assert property (@(posedge clk) disable iff (!armed) ecc_adm_fill |-> !pending[ecc_adm_line]);
 
   a_fill_entry_pool :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_fill |-> (sched_adm_fill_entry >= 24));
+  assert property (@(posedge clk) disable iff (!armed) ecc_adm_fill |-> (sched_adm_fill_entry >= 24));
 
   // Every fill beat belongs to the pending fill of its line and its invalid
   // sectors reach the banks in the same cycle.
   a_fill_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_fill_valid |->
+  assert property (@(posedge clk) disable iff (!armed) dfi_fill_valid |->
       (pending[dfi_fill_line] && (fill_entry[5*dfi_fill_line+:5] == dfi_fill_entry)));
 
   a_fill_beat_written :
-  assert property (@(posedge clk) disable iff (!rst_n) ((fill_write & ~bank_wr_en) == 2'b00));
+  assert property (@(posedge clk) disable iff (!armed) ((fill_write & ~bank_wr_en) == 2'b00));
 
   // ===========================================================================
   // Sector-write queue
   // ===========================================================================
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(write_enqueue && (queue_valid == 2'b11) && !head_drain));
 
   a_queue_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_valid[1] |-> queue_valid[0]);
+  assert property (@(posedge clk) disable iff (!armed) queue_valid[1] |-> queue_valid[0]);
 
   // ===========================================================================
   // Copies
@@ -123,24 +140,24 @@ module pdm_ecc_checker (
   wire [3:0] queue_head_line = queue_line[3:0];
 
   a_copy_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(ecc_adm_wb && wait_valid && act_valid && (act_beat != 2'd3)));
 
   a_copy_not_during_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) !(act_valid && dfi_ecc_rd_valid));
+  assert property (@(posedge clk) disable iff (!armed) !(act_valid && dfi_ecc_rd_valid));
 
   // Neither the copy in progress nor the waiting one may see its line written
   a_copy_no_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (dfi_fill_valid && (fill_write != 2'b00)) |->
+  assert property (@(posedge clk) disable iff (!armed) (dfi_fill_valid && (fill_write != 2'b00)) |->
       !((act_valid && (dfi_fill_line == act_line)) || (wait_valid && (dfi_fill_line == wait_line))));
 
   a_copy_no_sector_write :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_ecc_wr_valid |->
+  assert property (@(posedge clk) disable iff (!armed) dfi_ecc_wr_valid |->
       !((act_valid && (dfi_ecc_wr_line == act_line)) ||
         (wait_valid && (dfi_ecc_wr_line == wait_line))));
 
   a_copy_no_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) head_drain |->
+  assert property (@(posedge clk) disable iff (!armed) head_drain |->
       !((act_valid && (queue_head_line == act_line)) ||
         (wait_valid && (queue_head_line == wait_line))));
 

@@ -15,6 +15,23 @@ module pdm_fifo_checker #(
     input logic [ADDR_W:0] count
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // Reference occupancy
   int unsigned check_count;
 
@@ -28,26 +45,26 @@ module pdm_fifo_checker #(
 
   // Strobes legal
   a_push_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({push, pop}));
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && full));
+  assert property (@(posedge clk) disable iff (!armed) !(push && full));
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty));
+  assert property (@(posedge clk) disable iff (!armed) !(pop && empty));
 
   // Count consistent
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == int'(check_count));
+  assert property (@(posedge clk) disable iff (!armed) int'(count) == int'(check_count));
 
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) int'(count) <= DEPTH);
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == 0));
+  assert property (@(posedge clk) disable iff (!armed) empty == (count == 0));
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (int'(count) == DEPTH));
+  assert property (@(posedge clk) disable iff (!armed) full == (int'(count) == DEPTH));
 
 endmodule
 

@@ -44,6 +44,23 @@ module pdm_fsw_checker (
     input logic [ 1:0] chan_ref_margin_ok
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // The shared include declares every project constant, most unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "pdm_defs.vh"
@@ -80,32 +97,32 @@ module pdm_fsw_checker (
   assign st_fatal_step    = fsw_status[PDM_FSW_ST_FATAL_STEP+:2];
 
   a_busy_port :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_busy == st_busy);
+  assert property (@(posedge clk) disable iff (!armed) fsw_busy == st_busy);
 
   a_outcomes_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(st_done && st_aborted) && !(st_busy && (st_done || st_aborted || st_fatal)) &&
       !(st_fatal && (st_done || st_aborted)));
 
   a_fatal_step :
-  assert property (@(posedge clk) disable iff (!rst_n) st_fatal == (st_fatal_step != 2'd0));
+  assert property (@(posedge clk) disable iff (!armed) st_fatal == (st_fatal_step != 2'd0));
 
   a_abort_step_and_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ((st_step != 3'd0) == (st_cause != 2'd0)) && (st_step <= PDM_FSW_STEP_READY) &&
       (st_aborted -> (st_step != 3'd0)) && (st_done -> (st_step == 3'd0)));
 
   a_busy_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) st_busy |-> fsw_init_done);
+  assert property (@(posedge clk) disable iff (!armed) st_busy |-> fsw_init_done);
 
   // Between switches the operating slot holds the set point being clocked.
   a_operating_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_init_done && !st_busy && !st_fatal |->
       st_slot_valid[st_op_slot] && (st_slot_sp[st_op_slot] == fsw_run_sp));
 
   a_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (fsw_irq_done -> st_done) && (fsw_irq_abort -> st_aborted) &&
       (fsw_irq_fatal -> st_fatal) && (fsw_irq_refused -> st_refused));
 
@@ -113,7 +130,7 @@ module pdm_fsw_checker (
   // Frequency handshake
   // ===========================================================================
   a_sp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_freq_req && $past(
+  assert property (@(posedge clk) disable iff (!armed) phy_freq_req && $past(
       phy_freq_req
   ) |-> phy_freq_sp == $past(
       phy_freq_sp
@@ -133,17 +150,17 @@ module pdm_fsw_checker (
   end
 
   a_req_after_ack_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(phy_freq_req) |-> !need_low_q);
+  assert property (@(posedge clk) disable iff (!armed) $rose(phy_freq_req) |-> !need_low_q);
 
   a_no_traffic_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fsw_traffic_en && phy_freq_req));
+  assert property (@(posedge clk) disable iff (!armed) !(fsw_traffic_en && phy_freq_req));
 
   a_window_in_blackout :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_freq_window |-> fsw_busy && !fsw_traffic_en && fsw_ref_hold);
 
   a_stop_holds_refresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (fsw_busy || st_fatal) && !fsw_traffic_en |-> fsw_ref_hold);
 
   // ===========================================================================
@@ -166,23 +183,23 @@ module pdm_fsw_checker (
 
   // From an FSP-OP write to the next timing load only FSP-OP writes pass.
   a_blackout_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fspop_open_q |-> (fsw_seq_valid == 2'b00) && (!seq_cmd_valid || seq_fspop) &&
       !fsw_traffic_en);
 
   // An FSP-OP write with a request up is the write-back at the recovery clock.
   a_writeback_at_clock :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       seq_fspop && phy_freq_req |-> phy_freq_ready && (phy_freq_ready_sp == phy_freq_sp));
 
   a_load_at_clock :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_tim_load && phy_freq_req |-> phy_freq_ready && (phy_freq_ready_sp == phy_freq_sp) &&
       (fsw_run_sp == phy_freq_sp));
 
   // The register views need three cycles to follow fsw_run_sp.
   a_load_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> $stable(
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> $stable(
       fsw_run_sp
   ) && $past(
       $stable(fsw_run_sp), 1
@@ -195,17 +212,17 @@ module pdm_fsw_checker (
   // ===========================================================================
   // With traffic stopped the port carries only the trained VREF(CA) code.
   a_port_with_traffic :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (fsw_seq_valid != 2'b00) |-> fsw_busy &&
       (fsw_traffic_en || (cat_busy && (fsw_seq_mrf == PDM_MRF_VREF_CA))));
 
   for (genvar c = 0; c < 2; c++) begin : g_port
     a_port_drop :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         fsw_seq_valid[c] && chan_seq_accept[c] |=> !fsw_seq_valid[c]);
 
     a_port_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         fsw_seq_valid[c] && !chan_seq_accept[c] ##1 fsw_seq_valid[c] |->
         $stable(
         fsw_seq_rank
@@ -216,7 +233,7 @@ module pdm_fsw_checker (
     ));
 
     a_port_accept_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) chan_seq_accept[c] |-> fsw_seq_valid[c]);
+    assert property (@(posedge clk) disable iff (!armed) chan_seq_accept[c] |-> fsw_seq_valid[c]);
   end
 
   // ===========================================================================
@@ -245,45 +262,45 @@ module pdm_fsw_checker (
   assign cat_away = cat_busy && (phy_freq_req || fsw_freq_window || (fsw_run_sp != cat_home_q));
 
   a_session_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       cat_away |-> !seq_cmd_valid && (fsw_seq_valid == 2'b00) && !fsw_traffic_en);
 
   a_cbt_at_old_clock :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       seq_cbt |-> cat_busy && !cat_away && !fsw_traffic_en && fsw_ref_hold);
 
   a_session_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       cat_busy && !fsw_traffic_en |-> fsw_ref_hold);
 
   a_run_at_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_cat_run |-> cat_busy && (fsw_run_sp == cat_target) && !phy_freq_req &&
       !fsw_freq_window && !fsw_traffic_en && phy_freq_ready && (phy_freq_ready_sp == cat_target));
 
   a_commit_of_training :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_commit |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) fsw_cat_commit |-> $past(
       cat_busy
   ) && (fsw_cat_sp == cat_target) && !fsw_cat_run);
 
   a_cat_busy_in_fsw_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_busy |-> fsw_busy);
+  assert property (@(posedge clk) disable iff (!armed) cat_busy |-> fsw_busy);
 
   // ===========================================================================
   // Failure log
   // ===========================================================================
   a_fail_log_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_cat_fail_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) fsw_cat_fail_valid |-> $past(
       cat_busy
   ) && (fsw_cat_fail_sp == cat_target) && (fsw_cat_fail_chan != 2'b00) &&
       (fsw_cat_fail_rank == fsw_cat_status[PDM_CAT_ST_RANK]));
 
   a_fail_log_retry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_cat_fail_valid && fsw_cat_fail_retry |-> cat_busy && !fsw_cat_run);
 
   a_fail_log_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_cat_fail_valid && !fsw_cat_fail_retry |-> $past(
       chan_cat_attempt_fail, 2
   ) == fsw_cat_fail_chan);
@@ -291,16 +308,16 @@ module pdm_fsw_checker (
   // The log takes the two kinds of entry apart only because an engine never
   // ends its first attempt with its rank done.
   a_attempt_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (chan_cat_attempt_fail & chan_cat_rank_done) == 2'b00);
 
   // First attempts that end one cycle apart give entries back to back.
   a_fail_log_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_cat_fail_valid && fsw_cat_fail_retry |=> !fsw_cat_fail_valid);
 
   a_fail_log_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !fsw_cat_fail_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!armed) !fsw_cat_fail_valid |-> $stable(
       {fsw_cat_fail_sp, fsw_cat_fail_chan, fsw_cat_fail_rank, fsw_cat_fail_retry}
   ));
 
@@ -322,7 +339,7 @@ module pdm_fsw_checker (
   end
 
   a_margin_lost_ends_run :
-  assert property (@(posedge clk) disable iff (!rst_n) margin_lost_q <= MARGIN_LOST_MAX);
+  assert property (@(posedge clk) disable iff (!armed) margin_lost_q <= MARGIN_LOST_MAX);
 
 endmodule
 

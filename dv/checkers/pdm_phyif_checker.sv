@@ -31,6 +31,23 @@ module pdm_phyif_checker (
     input logic [ 5:0] cat_delay
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   `include "pdm_defs.vh"
 
   localparam integer WL_MIN = 2;
@@ -122,42 +139,42 @@ module pdm_phyif_checker (
   // Commands
   // ===========================================================================
   a_phy_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({phy_cmd_valid, phy_wr_valid}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({phy_cmd_valid, phy_wr_valid}));
 
   a_phy_cmd_known :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) phy_cmd_valid |-> !$isunknown(
       {phy_cmd, phy_cmd_rank}
   ));
 
   a_phy_cmd_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     phy_cmd_valid |-> phy_cmd >= PDM_CMD_ACT && phy_cmd <= PDM_CMD_CBTEXIT);
 
   // One accept per cycle, the sequencer always taken
   a_one_source_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       {seq_cmd_valid, dfi_ref_accept, dfi_sched_accept}
   ));
 
   a_ref_accept_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_ref_accept |-> ref_cmd_valid);
+  assert property (@(posedge clk) disable iff (!armed) dfi_ref_accept |-> ref_cmd_valid);
 
   a_sched_accept_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_sched_accept |-> sched_cmd_valid);
+  assert property (@(posedge clk) disable iff (!armed) dfi_sched_accept |-> sched_cmd_valid);
 
   a_acc_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
 
   a_phy_cmd_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_cmd_valid == acc_valid_q);
+  assert property (@(posedge clk) disable iff (!armed) phy_cmd_valid == acc_valid_q);
 
   a_phy_cmd_matches_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     phy_cmd_valid |-> phy_cmd == acc_cmd_q && phy_cmd_rank == acc_rank_q);
 
   a_phy_bank_matches_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     phy_cmd_valid && (phy_cmd == PDM_CMD_RD || phy_cmd == PDM_CMD_WR || phy_cmd == PDM_CMD_ACT
                       || phy_cmd == PDM_CMD_PRE || phy_cmd == PDM_CMD_REFPB)
     |-> phy_cmd_bank == acc_bank_q);
@@ -166,25 +183,25 @@ module pdm_phyif_checker (
   // Write data
   // ===========================================================================
   a_wl_supported :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> cfg_wl >= 8'(WL_MIN));
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> cfg_wl >= 8'(WL_MIN));
 
   a_wr_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_wr |-> wl_loaded_q);
+  assert property (@(posedge clk) disable iff (!armed) phy_wr |-> wl_loaded_q);
 
   a_wr_data_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_wr_valid |-> wr_due_q[0]);
+  assert property (@(posedge clk) disable iff (!armed) phy_wr_valid |-> wr_due_q[0]);
 
   a_wr_data_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_due_q[0] |-> phy_wr_valid);
+  assert property (@(posedge clk) disable iff (!armed) wr_due_q[0] |-> phy_wr_valid);
 
   // ===========================================================================
   // Read data
   // ===========================================================================
   a_rd_data_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_rd_valid |-> rd_beats_q != '0);
+  assert property (@(posedge clk) disable iff (!armed) phy_rd_valid |-> rd_beats_q != '0);
 
   a_mrr_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_mrr_valid |-> mrr_count_q != '0);
+  assert property (@(posedge clk) disable iff (!armed) phy_mrr_valid |-> mrr_count_q != '0);
 
   // ===========================================================================
   // CA delay
@@ -218,12 +235,12 @@ module pdm_phyif_checker (
   end
 
   a_ca_delay_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     phy_ca_delay0 == ca_expect0_q && phy_ca_delay1 == ca_expect1_q);
 
   // Training starts after the first load
   a_ca_train_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) cat_delay_valid |-> ca_loaded_q);
+  assert property (@(posedge clk) disable iff (!armed) cat_delay_valid |-> ca_loaded_q);
 
 endmodule
 

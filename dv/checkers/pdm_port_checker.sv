@@ -25,6 +25,23 @@ module pdm_port_checker #(
     input logic                    port_idle
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   localparam integer BURSTS = 8;
   localparam integer SLOTS = 32;
   localparam integer B_DEPTH = 16;
@@ -64,28 +81,28 @@ module pdm_port_checker #(
 
   // Slot allocation and release
   a_take_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> free[emit_link]);
+  assert property (@(posedge clk) disable iff (!armed) emit |-> free[emit_link]);
 
   a_release_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) consume |-> !free[r_line] && !spent[r_line]);
+  assert property (@(posedge clk) disable iff (!armed) consume |-> !free[r_line] && !spent[r_line]);
 
   a_release_spent_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (give & ~spent) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (give & ~spent) == '0);
 
   a_release_after_all_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (give & ~pdm_port.u_rd.u_rob.port_slot_decerr_q & ~pdm_port.u_rd.u_rob.port_slot_filled) == '0);
 
   a_spent_not_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (spent & free) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (spent & free) == '0);
 
   a_request_held_slot0 :
-  assert property (@(posedge clk) disable iff (!rst_n) port_rd0_valid |-> !free[{
+  assert property (@(posedge clk) disable iff (!armed) port_rd0_valid |-> !free[{
     1'b0, port_rd0_slot
   }]);
 
   a_request_held_slot1 :
-  assert property (@(posedge clk) disable iff (!rst_n) port_rd1_valid |-> !free[{
+  assert property (@(posedge clk) disable iff (!armed) port_rd1_valid |-> !free[{
     1'b1, port_rd1_slot
   }]);
 
@@ -96,10 +113,10 @@ module pdm_port_checker #(
       wire [4:0] ret_link = {chan[0], ret_slot[chan*4+:4]};
 
       a_return_to_held_slot :
-      assert property (@(posedge clk) disable iff (!rst_n) ret_own[chan] |-> !free[ret_link]);
+      assert property (@(posedge clk) disable iff (!armed) ret_own[chan] |-> !free[ret_link]);
 
       a_return_once :
-      assert property (@(posedge clk) disable iff (!rst_n) ret_own[chan] |-> !arrived[{
+      assert property (@(posedge clk) disable iff (!armed) ret_own[chan] |-> !arrived[{
         ret_link, ret_beat[chan*2+:2]
       }]);
     end
@@ -107,13 +124,13 @@ module pdm_port_checker #(
 
   // A beat is read only after it arrived
   a_read_after_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && !r_decerr |-> arrived[{
+  assert property (@(posedge clk) disable iff (!armed) issue && !r_decerr |-> arrived[{
     r_line, r_beat
   }]);
 
   // No beat of a line leaves before the last beat of the line is back
   a_read_after_line :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && !r_decerr |-> &arrived[r_line*4+:4]);
+  assert property (@(posedge clk) disable iff (!armed) issue && !r_decerr |-> &arrived[r_line*4+:4]);
 
   // Every held slot is on exactly one burst's line list
   int unsigned listed;
@@ -125,7 +142,7 @@ module pdm_port_checker #(
   end
 
   a_slots_accounted :
-  assert property (@(posedge clk) disable iff (!rst_n) listed + $countones(
+  assert property (@(posedge clk) disable iff (!armed) listed + $countones(
       free
   ) + $countones(
       spent
@@ -163,7 +180,7 @@ module pdm_port_checker #(
   end
 
   a_r_start_id_order :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> !older_same_id)
+  assert property (@(posedge clk) disable iff (!armed) load |-> !older_same_id)
   else
     $error(
         "R start of burst %0d (head %0d) with an older burst of its ID open: valid %b done %b",
@@ -174,7 +191,7 @@ module pdm_port_checker #(
     );
 
   a_r_start_escape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       load |-> (pick == head) || pdm_port.u_rd.port_bt_split_q[pick]);
 
   // ===========================================================================
@@ -205,35 +222,35 @@ module pdm_port_checker #(
   end
 
   a_b_in_aw_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       s_axi_bvalid |-> (aw_count != 0) && (s_axi_bid == aw_ids[aw_rd_ptr]));
 
   a_aw_shadow_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_count <= B_DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) aw_count <= B_DEPTH);
 
   // No all-zero line reaches a channel
   a_no_empty_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.u_wr.port_asm_go && pdm_port.u_wr.port_asm_send
       |-> (pdm_port.u_wr.port_asm_mask != 64'd0));
 
   // Beats 1 to 3 follow a grant with no new request
   a_wr0_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       port_wr0_valid && arb_wr0_ready |=> !port_wr0_valid [* 3]);
 
   a_wr1_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       port_wr1_valid && arb_wr1_ready |=> !port_wr1_valid [* 3]);
 
   a_wr0_beat_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       port_wr0_valid && arb_wr0_ready |=> (pdm_port.u_wr.g_send[0].send_beat_q == 2'd1)
       ##1 (pdm_port.u_wr.g_send[0].send_beat_q == 2'd2)
       ##1 (pdm_port.u_wr.g_send[0].send_beat_q == 2'd3));
 
   a_wr1_beat_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       port_wr1_valid && arb_wr1_ready |=> (pdm_port.u_wr.g_send[1].send_beat_q == 2'd1)
       ##1 (pdm_port.u_wr.g_send[1].send_beat_q == 2'd2)
       ##1 (pdm_port.u_wr.g_send[1].send_beat_q == 2'd3));
@@ -251,20 +268,20 @@ module pdm_port_checker #(
   end
 
   a_pending_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !pend_underflow);
+  assert property (@(posedge clk) disable iff (!armed) !pend_underflow);
 
   // ===========================================================================
   // Port
   // ===========================================================================
   a_decerr_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.u_wr.wr_decerr_valid && !pdm_port.u_wr.wr_decerr_taken
       |=> pdm_port.u_wr.wr_decerr_valid && $stable(
       pdm_port.u_wr.wr_decerr_addr
   ));
 
   a_decerr_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.u_rd.rd_decerr_valid && !pdm_port.u_rd.rd_decerr_taken
       |=> pdm_port.u_rd.rd_decerr_valid && $stable(
       pdm_port.u_rd.rd_decerr_addr
@@ -280,38 +297,38 @@ module pdm_port_checker #(
   endfunction
 
   a_carve_rd0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.port_rd0_valid && pdm_port.cfg_ecc_on
       |-> !carved(
       pdm_port.cfg_row_bits, pdm_port.port_rd0_row
   ));
 
   a_carve_rd1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.port_rd1_valid && pdm_port.cfg_ecc_on
       |-> !carved(
       pdm_port.cfg_row_bits, pdm_port.port_rd1_row
   ));
 
   a_carve_wr0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.port_wr0_valid && pdm_port.cfg_ecc_on
       |-> !carved(
       pdm_port.cfg_row_bits, pdm_port.port_wr0_row
   ));
 
   a_carve_wr1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pdm_port.port_wr1_valid && pdm_port.cfg_ecc_on
       |-> !carved(
       pdm_port.cfg_row_bits, pdm_port.port_wr1_row
   ));
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> !s_axi_bvalid && !s_axi_rvalid);
+  assert property (@(posedge clk) disable iff (!armed) port_idle |-> !s_axi_bvalid && !s_axi_rvalid);
 
   a_idle_no_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> (aw_count == 0));
+  assert property (@(posedge clk) disable iff (!armed) port_idle |-> (aw_count == 0));
 
 endmodule
 

@@ -14,27 +14,44 @@ module pdm_ram_checker #(
     input logic [ADDR_W-1:0] rd_addr
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // Enables known
   a_wr_en_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wr_en));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(wr_en));
 
   a_rd_en_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_en));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(rd_en));
 
   // Addresses known and in range
   a_wr_addr_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(
       wr_addr
   ) && (int'(wr_addr) < DEPTH));
 
   a_rd_addr_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) rd_en |-> !$isunknown(
       rd_addr
   ) && (int'(rd_addr) < DEPTH));
 
   // No read of the word being written
   a_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_en && rd_en && (wr_addr == rd_addr)));
+  assert property (@(posedge clk) disable iff (!armed) !(wr_en && rd_en && (wr_addr == rd_addr)));
 
 endmodule
 

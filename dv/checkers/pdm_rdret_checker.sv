@@ -21,6 +21,23 @@ module pdm_rdret_checker #(
     input logic            dfi_merge_scrub
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // ===========================================================================
   // Overflow
   // ===========================================================================
@@ -28,20 +45,20 @@ module pdm_rdret_checker #(
   // in a cycle that also pops. A failure here means the PHY read latency is
   // past its specification limit or RDs were issued closer than tCCD.
   a_track_push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) track_push |-> !track_full);
+  assert property (@(posedge clk) disable iff (!armed) track_push |-> !track_full);
 
   a_track_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(track_count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) int'(track_count) <= DEPTH);
 
   // ===========================================================================
   // Scrub reports
   // ===========================================================================
   a_report_one_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(dfi_ce_rmw && dfi_ce_scrub) && !(dfi_ue_rmw && dfi_ue_scrub));
 
   a_merge_flags_with_merge :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !dfi_merge_valid |-> !dfi_merge_fixed && !dfi_merge_scrub);
 
   // A corrected word of a merge read is reported before the line's merge. The
@@ -58,7 +75,7 @@ module pdm_rdret_checker #(
   end
 
   a_merge_fixed_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dfi_merge_valid && dfi_merge_scrub |-> dfi_merge_fixed == ce_seen_q);
 
 endmodule

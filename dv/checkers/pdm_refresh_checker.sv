@@ -46,6 +46,23 @@ module pdm_refresh_checker (
     input logic        ref_margin_ok
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // The shared include declares every project constant, most unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "pdm_defs.vh"
@@ -162,42 +179,42 @@ module pdm_refresh_checker (
 
   // Readiness two cycles before the accept
   a_refpb_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_refpb |-> refpb_ready_q[2][{
+  assert property (@(posedge clk) disable iff (!armed) ref_acc_refpb |-> refpb_ready_q[2][{
     ref_cmd_rank, ref_cmd_bank
   }]);
 
   // The REFAB ready of the timing engine leaves out each bank's tRPpb and
   // tRFCpb, so every bank's REFPB ready is required as well.
   a_refab_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_refab |-> refab_ready_q[2][ref_cmd_rank] &&
       (&refpb_ready_q[2][ref_cmd_rank*8+:8]));
 
   a_mrw_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrw |-> mr_ready_q[2][ref_cmd_rank]);
+  assert property (@(posedge clk) disable iff (!armed) ref_acc_mrw |-> mr_ready_q[2][ref_cmd_rank]);
 
   a_prea_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_prea |-> prea_ready_q[2][ref_cmd_rank]);
 
   a_mrr_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_mrr |-> mrr_ready_q[2][ref_cmd_rank]);
 
   a_zqstart_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_zqstart |-> mr_ready_q[2][ref_cmd_rank]);
 
   a_zqlatch_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_zqlatch |-> zql_ready_q[2][ref_cmd_rank]);
 
   // No accept since those ready bits that they do not account for
   a_rank_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_ref_accept |-> !rank_conflict);
+  assert property (@(posedge clk) disable iff (!armed) dfi_ref_accept |-> !rank_conflict);
 
   a_bus_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrr |-> !bus_conflict);
+  assert property (@(posedge clk) disable iff (!armed) ref_acc_mrr |-> !bus_conflict);
 
   // ===========================================================================
   // Presented commands
@@ -209,49 +226,49 @@ module pdm_refresh_checker (
   assign own_valid = ref_cmd_valid && !port_cmd;
 
   a_quiet_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !own_valid);
+  assert property (@(posedge clk) disable iff (!armed) !fsw_traffic_en |-> !own_valid);
 
   // Only the latch of a calibration already started goes out during the hold-off
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fsw_ref_hold && own_valid |-> (ref_cmd == PDM_CMD_ZQLATCH));
 
   a_rank_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) own_valid && ref_cmd_rank |-> cfg_two_ranks);
+  assert property (@(posedge clk) disable iff (!armed) own_valid && ref_cmd_rank |-> cfg_two_ranks);
 
   a_cmd_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid |-> (ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB) ||
       (ref_cmd == PDM_CMD_MRR) || (ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH) ||
       port_cmd);
 
   a_refresh_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) |-> cfg_ref_en);
 
   a_mrr_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && (ref_cmd == PDM_CMD_MRR) |-> cfg_mr4_en &&
       (ref_cmd_mrf == PDM_MRF_REF_RATE));
 
   a_zq_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && ((ref_cmd == PDM_CMD_ZQSTART) || (ref_cmd == PDM_CMD_ZQLATCH)) |->
       cfg_zq_en);
 
   a_refpb_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && (ref_cmd == PDM_CMD_REFPB) |-> ref_block[{
     ref_cmd_rank, ref_cmd_bank
   }]);
 
   a_refab_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && (ref_cmd == PDM_CMD_REFAB) |-> &ref_block[ref_cmd_rank*8+:8]);
 
   // Up to two banks for REFPB, or every bank of the rank for REFAB
   a_block_per_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) (($countones(
+  assert property (@(posedge clk) disable iff (!armed) (($countones(
       ref_block[7:0]
   ) <= 2) || (&ref_block[7:0])) && (($countones(
       ref_block[15:8]
@@ -273,20 +290,20 @@ module pdm_refresh_checker (
   end
 
   a_port_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_cmd_valid && port_cmd |-> fsw_seq_valid && ref_cmd_urgent &&
       (ref_cmd == fsw_seq_cmd) && (ref_cmd_rank == fsw_seq_rank) &&
       ((ref_cmd != PDM_CMD_MRW) || ((ref_cmd_mrf == fsw_seq_mrf) && (ref_cmd_mrv == fsw_seq_mrv))));
 
   a_port_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_seq_accept == (dfi_ref_accept && port_cmd));
 
   a_port_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_seq_accept |-> !port_taken_q);
+  assert property (@(posedge clk) disable iff (!armed) ref_seq_accept |-> !port_taken_q);
 
   a_mrv_own :
-  assert property (@(posedge clk) disable iff (!rst_n) own_valid |-> (ref_cmd_mrv == '0));
+  assert property (@(posedge clk) disable iff (!armed) own_valid |-> (ref_cmd_mrv == '0));
 
   // ===========================================================================
   // Debt and rounds
@@ -307,13 +324,13 @@ module pdm_refresh_checker (
   assign debt[1] = int'($signed(ref_debt[15:8]));
 
   a_debt_postpone_rank0 :
-  assert property (@(posedge clk) disable iff (!rst_n) debt[0] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(cfg_postpone));
 
   a_debt_postpone_rank1 :
-  assert property (@(posedge clk) disable iff (!rst_n) debt[1] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(cfg_postpone));
 
   a_debt_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) (debt[0] >= DEBT_FLOOR) &&
+  assert property (@(posedge clk) disable iff (!armed) (debt[0] >= DEBT_FLOOR) &&
       (debt[1] >= DEBT_FLOOR));
 
   logic [7:0] round_q   [0:1];
@@ -357,7 +374,7 @@ module pdm_refresh_checker (
   end
 
   a_second_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) (two_now & ~two_q & ~above) == 2'b00);
+  assert property (@(posedge clk) disable iff (!armed) (two_now & ~two_q & ~above) == 2'b00);
 
   // Every bank is held only from a debt within four of POSTPONE, or in a
   // pull-in with the debt at zero or more, or at CLOSE_LEAD below the pull-in
@@ -391,12 +408,12 @@ module pdm_refresh_checker (
   end
 
   a_all_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) (all_now & ~all_q & ~near) == 2'b00);
+  assert property (@(posedge clk) disable iff (!armed) (all_now & ~all_q & ~near) == 2'b00);
 
   // A REFAB is issued from a debt of zero or more, or from the pull-in limit
   // during a pull-in, so it never lands below twice the limit.
   a_refab_debt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_refab |-> debt[ref_cmd_rank] >= (pullin_q ? -PULLIN_BANKS : 0));
 
   // Only the first bank of the next round may be blocked for REFPB while it
@@ -407,10 +424,10 @@ module pdm_refresh_checker (
   assign round_overlap[1] = $countones(ref_block[15:8] & round_q[1]) > 1;
 
   a_block_in_round :
-  assert property (@(posedge clk) disable iff (!rst_n) (round_overlap & ~all_now) == 2'b00);
+  assert property (@(posedge clk) disable iff (!armed) (round_overlap & ~all_now) == 2'b00);
 
   a_once_per_round :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acc_refpb |-> !round_q[dfi_acc_rank][dfi_acc_bank]);
 
   // ===========================================================================
@@ -441,17 +458,17 @@ module pdm_refresh_checker (
   end
 
   a_mrr_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_mrr |-> !mrr_open_q);
+  assert property (@(posedge clk) disable iff (!armed) ref_acc_mrr |-> !mrr_open_q);
 
   a_zqstart_one_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_acc_zqstart |-> !zq_open_q);
+  assert property (@(posedge clk) disable iff (!armed) ref_acc_zqstart |-> !zq_open_q);
 
   a_zqlatch_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_acc_zqlatch |-> zq_open_q && (zq_rank_q == ref_cmd_rank));
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ref_quiet |-> fsw_ref_hold && !own_valid && !mrr_open_q && !zq_open_q);
 
   // ===========================================================================
@@ -484,7 +501,7 @@ module pdm_refresh_checker (
       (!two_ranks_q || (debt[1] <= int'(postpone_q) - int'(cat_margin_q)));
 
   a_margin_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) margin_armed_q |-> ref_margin_ok == margin_met);
+  assert property (@(posedge clk) disable iff (!armed) margin_armed_q |-> ref_margin_ok == margin_met);
 
 endmodule
 

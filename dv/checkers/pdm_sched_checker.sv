@@ -63,6 +63,23 @@ module pdm_sched_checker (
     input logic [  15:0] ref_block
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   localparam logic [3:0] ACT = 4'd1;
   localparam logic [3:0] RD = 4'd2;
   localparam logic [3:0] WR = 4'd3;
@@ -264,63 +281,63 @@ module pdm_sched_checker (
   // ===========================================================================
 
   a_scrub_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(scrub_valid) <= 1);
+  assert property (@(posedge clk) disable iff (!armed) $countones(scrub_valid) <= 1);
 
   a_scrub_admit_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_adm |-> scrub_valid == '0 && ecc_on);
+  assert property (@(posedge clk) disable iff (!armed) scrub_adm |-> scrub_valid == '0 && ecc_on);
 
   a_scrub_free_once :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_live <= 1 && $countones(
+  assert property (@(posedge clk) disable iff (!armed) scrub_live <= 1 && $countones(
       scrub_valid
   ) == scrub_live && $countones(
       free & scrub_valid
   ) <= scrub_live);
 
   a_scrub_clean_freed :
-  assert property (@(posedge clk) disable iff (!rst_n) !scrub_clean_kept);
+  assert property (@(posedge clk) disable iff (!armed) !scrub_clean_kept);
 
   a_scrub_wr_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       entry_cmd && sched_cmd == WR && scrub_valid[ce] |-> scrub_fixed_q[ce]);
 
   a_scrub_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_ready_scrub |-> ecc_on && ecc_room && scrub_valid == '0);
 
   a_scrub_aged_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ecc_on && arb_scrub_aged |=> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw);
 
   a_blocker_live :
-  assert property (@(posedge clk) disable iff (!rst_n) !stale_blocker);
+  assert property (@(posedge clk) disable iff (!armed) !stale_blocker);
 
   a_blocker_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !idle_blocker);
+  assert property (@(posedge clk) disable iff (!armed) !idle_blocker);
 
   a_admit_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_req_valid |-> !valid[sched_adm_entry]);
+  assert property (@(posedge clk) disable iff (!armed) arb_req_valid |-> !valid[sched_adm_entry]);
 
   a_free_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !free_invalid);
+  assert property (@(posedge clk) disable iff (!armed) !free_invalid);
 
   a_wr_done_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dfi_wr_done_valid |-> valid[dfi_wr_done_entry] && write[dfi_wr_done_entry] &&
       phase[2*dfi_wr_done_entry+:2] == PH_DONE);
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       held == admitted - freed && int'(sched_count) == held);
 
   a_host_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       host_held <= HOST && chan_held <= 32 - CHAN_FIRST);
 
   a_pool_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !pool_bad);
+  assert property (@(posedge clk) disable iff (!armed) !pool_bad);
 
   a_admit_pools :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (!arb_req_valid || ((int'(sched_adm_entry) < CHAN_FIRST) == !scrub_adm)) &&
       (!(scrub_adm && adm_fill) || sched_adm_entry != sched_adm_fill_entry) &&
       (!(scrub_adm && adm_wb) || sched_adm_entry != sched_adm_wb_entry) &&
@@ -329,54 +346,54 @@ module pdm_sched_checker (
       (!(adm_fill && adm_wb) || sched_adm_fill_entry != sched_adm_wb_entry));
 
   a_admit_merge_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_req_valid && arb_req_kind inside {KIND_RMW, KIND_SCRUB} && adm_wb |->
       sched_adm_merge != sched_adm_wb_merge);
 
   a_admit_age_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_bad);
+  assert property (@(posedge clk) disable iff (!armed) !age_bad);
 
   a_fill_blocks_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       fill_pair_q |-> blocker[32*fill_pair_line_q+fill_pair_fill_q]);
 
   a_fill_freed_at_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !fill_early_free);
+  assert property (@(posedge clk) disable iff (!armed) !fill_early_free);
 
   a_wb_copied :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       entry_cmd && kind[3*ce+:3] == KIND_ECC_WB |-> copied[ce]);
 
   a_col_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       entry_cmd && sched_cmd == RD && ecc[ce] |-> !ecc_col_hold);
 
   a_copy_line_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       entry_cmd && sched_cmd == WR && ecc[ce] |-> !ecc_copy_lines[eline[4*ce+:4]]);
 
   a_ecc_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ecc_on && !ecc_room |-> !sched_ready_rd && !sched_ready_wr && !sched_ready_rmw &&
       !sched_ready_scrub);
 
   // Environment: completions name entries that wait for them
   a_fill_done_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ecc_fill_done_valid |-> valid[ecc_fill_done_entry] && fill[ecc_fill_done_entry] &&
       phase[2*ecc_fill_done_entry+:2] == PH_DONE);
 
   a_copy_done_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ecc_copy_done_valid |-> valid[ecc_copy_done_entry] &&
       kind[3*ecc_copy_done_entry+:3] == KIND_ECC_WB && !copied[ecc_copy_done_entry]);
 
   a_merge_line_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
+  assert property (@(posedge clk) disable iff (!armed) !line_shared);
 
   // Environment: the arbiter grants only against a credit shown high
   a_grant_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_req_valid |->
       (arb_req_kind == KIND_READ && $past(
       sched_ready_rd
@@ -389,16 +406,16 @@ module pdm_sched_checker (
   )));
 
   a_cmd_unblocked :
-  assert property (@(posedge clk) disable iff (!rst_n) !cmd_blocked);
+  assert property (@(posedge clk) disable iff (!armed) !cmd_blocked);
 
   a_cmd_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !cmd_state_bad);
+  assert property (@(posedge clk) disable iff (!armed) !cmd_state_bad);
 
   a_cmd_place :
-  assert property (@(posedge clk) disable iff (!rst_n) !cmd_place_bad);
+  assert property (@(posedge clk) disable iff (!armed) !cmd_place_bad);
 
   a_no_issue_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !sched_cmd_valid);
+  assert property (@(posedge clk) disable iff (!armed) !fsw_traffic_en |-> !sched_cmd_valid);
 
   // A stop holds the starvation timer of every entry that stays queued
   logic         stopped_q;
@@ -427,28 +444,28 @@ module pdm_sched_checker (
   end
 
   a_wait_held_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !wait_moved);
+  assert property (@(posedge clk) disable iff (!armed) !wait_moved);
 
   a_refresh_pre :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
 
   a_no_act_blocked_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && dfi_sched_accept && sched_cmd == ACT |-> !ref_block[cid] &&
       !tim_bank_open[cid]);
 
   a_column_open_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && dfi_sched_accept && (sched_cmd == RD || sched_cmd == WR) |->
       tim_bank_open[cid] && tim_bank_row[16*cid+:16] == addr[25*ce+5+:16]);
 
   a_pre_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && dfi_sched_accept && sched_cmd == PRE |-> tim_bank_open[cid]);
 
   a_act_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd == ACT |-> sched_cmd_row == addr[25*ce+5+:16]);
 
 endmodule

@@ -22,6 +22,23 @@ module pdm_scrub_checker (
     input logic [24:0] scrub_pos
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   // ===========================================================================
   // Usable lines
   // ===========================================================================
@@ -76,16 +93,16 @@ module pdm_scrub_checker (
   // Request
   // ===========================================================================
   a_req_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(scrub_req_valid));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(scrub_req_valid));
 
   a_req_usable_line :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_req_valid |-> line_usable(req_line));
+  assert property (@(posedge clk) disable iff (!armed) scrub_req_valid |-> line_usable(req_line));
 
   a_req_is_position :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_req_valid |-> req_line == scrub_pos);
+  assert property (@(posedge clk) disable iff (!armed) scrub_req_valid |-> req_line == scrub_pos);
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       scrub_req_valid && !arb_scrub_ready && $stable(
       cfg_row_bits
   ) && $stable(
@@ -95,19 +112,19 @@ module pdm_scrub_checker (
   )));
 
   a_no_request_while_off :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_req_valid |-> scrub_active);
+  assert property (@(posedge clk) disable iff (!armed) scrub_req_valid |-> scrub_active);
 
   // ===========================================================================
   // One scrub in flight
   // ===========================================================================
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 1);
+  assert property (@(posedge clk) disable iff (!armed) in_flight <= 1);
 
   a_no_request_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_req_valid |-> in_flight == 0);
+  assert property (@(posedge clk) disable iff (!armed) scrub_req_valid |-> in_flight == 0);
 
   a_done_needs_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_scrub_done_valid |-> in_flight == 1);
+  assert property (@(posedge clk) disable iff (!armed) chan_scrub_done_valid |-> in_flight == 1);
 
   // ===========================================================================
   // Walk order
@@ -116,7 +133,7 @@ module pdm_scrub_checker (
   // first line of the pass. With START at or below END it never leaves that
   // range.
   a_walk_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_grant && $stable(
+  assert property (@(posedge clk) disable iff (!armed) scrub_grant && $stable(
       cfg_scrub_start
   ) && !(cfg_scrub_en && !$past(
       cfg_scrub_en
@@ -127,7 +144,7 @@ module pdm_scrub_checker (
   )));
 
   a_walk_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       scrub_grant && (first_line <= cfg_scrub_end) && (req_line >= first_line) &&
       (req_line <= cfg_scrub_end) && $stable(
       cfg_scrub_start

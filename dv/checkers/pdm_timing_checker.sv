@@ -50,6 +50,23 @@ module pdm_timing_checker (
     input logic [255:0] tim_bank_row
 );
 
+  // Armed from the first reset. The initial block keeps the random power-up
+  // value of check_reset and reset stores its complement, so no variable is
+  // written by both an initial and an always process.
+  logic check_boot;
+  logic check_reset;
+  logic armed;
+
+  initial check_boot = check_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reset <= !check_boot;
+    end
+  end
+
+  assign armed = rst_n && (check_reset != check_boot);
+
   localparam logic [3:0] ACT = 4'd1;
   localparam logic [3:0] RD = 4'd2;
   localparam logic [3:0] WR = 4'd3;
@@ -522,67 +539,67 @@ module pdm_timing_checker (
   // ===========================================================================
 
   a_trcd :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RCD]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RCD]);
   a_trppb :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RPPB]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RPPB]);
   a_trpab :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RPAB]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RPAB]);
   a_tras :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RAS]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RAS]);
   a_trc :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RC]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RC]);
   a_trrd :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RRD]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RRD]);
   a_tfaw :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_FAW]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_FAW]);
   a_trtp :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTP]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RTP]);
   a_twrpre :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WRPRE]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_WRPRE]);
   a_tccd :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_CCD]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_CCD]);
   a_trtrs :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTRS]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RTRS]);
   a_trtw :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RTW]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RTW]);
   a_twtr :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WTR]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_WTR]);
   a_twtrr :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_WTRR]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_WTRR]);
   a_trfcpb :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RFCPB]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RFCPB]);
   a_tpbr2pbr :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_PBR2PBR]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_PBR2PBR]);
   a_trfcab :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_RFCAB]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_RFCAB]);
   a_tmrw :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRW]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_MRW]);
   a_tmrd :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRD]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_MRD]);
   a_tmrr :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_MRR]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_MRR]);
   a_tzqlat :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_ZQLAT]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_ZQLAT]);
   a_tzqcal :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_ZQCAL]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_ZQCAL]);
   a_bank_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !viol[R_STATE]);
+  assert property (@(posedge clk) disable iff (!armed) !viol[R_STATE]);
 
   // Environment: the load values follow the register copy by one cycle
   a_quiet_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |=> !dfi_acc_valid);
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |=> !dfi_acc_valid);
 
   // Environment: a load clears every spacing counter, so it may come only with
   // no command in its own cycle, every ZQ calibration latched and every
   // refresh past its tRFCpb or tRFCab.
   a_quiet_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !dfi_acc_valid);
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !dfi_acc_valid);
 
   a_load_no_zq_open :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> zq_open == '0);
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> zq_open == '0);
 
   a_load_after_refresh :
-  assert property (@(posedge clk) disable iff (!rst_n) fsw_tim_load |-> !refresh_running);
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !refresh_running);
 
   // Ready vectors exactly as defined: every command accepted up to two cycles
   // back is accounted for, and nothing later. The lagging history needs two
@@ -595,27 +612,27 @@ module pdm_timing_checker (
   end
 
   a_act_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_act_ready == exp_act);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_act_ready == exp_act);
   a_pre_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_pre_ready == exp_pre);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_pre_ready == exp_pre);
   a_rd_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_rd_ready == exp_rd);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_rd_ready == exp_rd);
   a_wr_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_wr_ready == exp_wr);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_wr_ready == exp_wr);
   a_refpb_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_refpb_ready == exp_refpb);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_refpb_ready == exp_refpb);
   a_refab_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_refab_ready == exp_refab);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_refab_ready == exp_refab);
   a_prea_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_prea_ready == exp_prea);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_prea_ready == exp_prea);
   a_mr_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_mr_ready == exp_mr);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_mr_ready == exp_mr);
   a_mrr_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_mrr_ready == exp_mrr);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_mrr_ready == exp_mrr);
   a_zql_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_zql_ready == exp_zql);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_zql_ready == exp_zql);
   a_ref_busy_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) tim_ref_busy == exp_ref_busy);
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_ref_busy == exp_ref_busy);
 
   // The engine's own bank state follows the model
   logic [15:0] model_open_vec;
@@ -630,10 +647,10 @@ module pdm_timing_checker (
   end
 
   a_open_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) tim_bank_open == model_open_vec);
+  assert property (@(posedge clk) disable iff (!armed) tim_bank_open == model_open_vec);
 
   a_row_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) !model_row_bad);
+  assert property (@(posedge clk) disable iff (!armed) !model_row_bad);
 
 endmodule
 

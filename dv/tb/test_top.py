@@ -26,7 +26,14 @@ BUILD_ARGS = [
     "--x-initial", "unique",
 ]
 
-RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
+RANDOM_RESET = "+verilator+rand+reset+2"
+
+
+def random_init(seed):
+    return [RANDOM_RESET, f"+verilator+seed+{seed}"]
+
+
+RANDOM_INIT = random_init(7)
 
 
 # Verilator stops at the first failed assertion. A higher limit lets every
@@ -69,6 +76,8 @@ CASES = [
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
+    ("test_random",     "random_mixed",                random_init(1), None),
+    ("test_random",     "random_mixed",                random_init(2), None),
     ("test_ecc",        "ecc_off_carveout_is_memory",              [], None),
     ("test_ecc",        "ecc_registers_reset",                     [], None),
     ("test_ecc",        "ecc_random_traffic",                      [], None),
@@ -209,7 +218,10 @@ def runner():
 
 def case_id(case):
     module, name, plusargs, _ = case
-    return name + ("-randinit" if RANDOM_INIT[0] in plusargs else "")
+    if RANDOM_RESET not in plusargs:
+        return name
+    seed = [arg for arg in plusargs if arg.startswith("+verilator+seed+")]
+    return name + "-randinit" + (seed[0].rsplit("+", 1)[1] if seed else "")
 
 
 def params(cases):

@@ -71,9 +71,14 @@ def runner():
     return simulator
 
 
+# Random initial state, each case on three seeds
+SEEDS = [1, 2, 3]
+
+
+@pytest.mark.parametrize("seed", SEEDS)
 @pytest.mark.parametrize("name", CASES)
-def test_dfi(runner, name):
-    folder = BUILD / "runs" / name
+def test_dfi(runner, name, seed):
+    folder = BUILD / "runs" / f"{name}-seed{seed}"
     run_case(
         runner,
         name,
@@ -81,7 +86,7 @@ def test_dfi(runner, name):
         test_module="dfi_cases",
         hdl_toplevel="pdm_dfi",
         test_dir=folder,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         seed=1357,
         timescale=("1ns", "1ps"),
     )

@@ -209,7 +209,6 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Urgent refresh delay | A REFPB needs three cycles without a same-rank ACT or rank-wide command, so a scheduler that issues such commands every cycle to one rank can delay it. The URGENT to POSTPONE margin must cover this. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
-| FIFO checker at time zero | With `+verilator+rand+reset+2` and some seeds the bound FIFO checker fires before reset takes effect, so the DFI unit bench pins its seed. |
 | Scrub row commands | The pick stage holds a registered ACT or PRE candidate for one cycle, so an entry freed without a command of its own could still receive one. Only a scrub freed by a clean merge report is freed that way, so a scrub waiting for its merge report offers no ACT or PRE, and a scrub with a corrected word opens its row only after the report. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
