@@ -84,6 +84,16 @@ module pdm_regs_log (
     saturate = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
+  // CE and UE info words share one layout, bit 11 reads as zero
+  function automatic [INFO_W-1:0] ecc_info(input scrub, input rmw, input [PDM_ECC_WORD_W-1:0] word,
+                                           input [PDM_ECC_SYND_W-1:0] synd);
+    ecc_info = {INFO_W{1'b0}};
+    ecc_info[PDM_ECC_INFO_SCRUB] = scrub;
+    ecc_info[PDM_ECC_INFO_RMW] = rmw;
+    ecc_info[PDM_ECC_INFO_WORD+:PDM_ECC_WORD_W] = word;
+    ecc_info[PDM_ECC_INFO_SYND+:PDM_ECC_SYND_W] = synd;
+  endfunction
+
   // ===========================================================================
   // DECERR log
   // ===========================================================================
@@ -163,20 +173,18 @@ module pdm_regs_log (
 
       wire [PDM_ECC_ADDR_W-1:0] ce_addr = ecc_ce_addr[PDM_ECC_ADDR_W*chan+:PDM_ECC_ADDR_W];
       wire [PDM_ECC_ADDR_W-1:0] ue_addr = ecc_ue_addr[PDM_ECC_ADDR_W*chan+:PDM_ECC_ADDR_W];
-      wire [INFO_W-1:0] ce_info = {
-        ecc_ce_scrub[chan],
-        ecc_ce_rmw[chan],
-        1'b0,
-        ecc_ce_word[PDM_ECC_WORD_W*chan+:PDM_ECC_WORD_W],
-        ecc_ce_synd[PDM_ECC_SYND_W*chan+:PDM_ECC_SYND_W]
-      };
-      wire [INFO_W-1:0] ue_info = {
-        ecc_ue_scrub[chan],
-        ecc_ue_rmw[chan],
-        1'b0,
-        ecc_ue_word[PDM_ECC_WORD_W*chan+:PDM_ECC_WORD_W],
-        ecc_ue_synd[PDM_ECC_SYND_W*chan+:PDM_ECC_SYND_W]
-      };
+      wire [INFO_W-1:0] ce_info = ecc_info(
+          ecc_ce_scrub[chan],
+          ecc_ce_rmw[chan],
+          ecc_ce_word[PDM_ECC_WORD_W*chan+:PDM_ECC_WORD_W],
+          ecc_ce_synd[PDM_ECC_SYND_W*chan+:PDM_ECC_SYND_W]
+      );
+      wire [INFO_W-1:0] ue_info = ecc_info(
+          ecc_ue_scrub[chan],
+          ecc_ue_rmw[chan],
+          ecc_ue_word[PDM_ECC_WORD_W*chan+:PDM_ECC_WORD_W],
+          ecc_ue_synd[PDM_ECC_SYND_W*chan+:PDM_ECC_SYND_W]
+      );
 
       // The first-error log takes the uncorrectable word when both kinds
       // arrive in one cycle.
