@@ -330,6 +330,18 @@ module pdm_port_checker #(
   a_idle_no_shadow :
   assert property (@(posedge clk) disable iff (!armed) port_idle |-> (aw_count == 0));
 
+  // ECC mode change
+  a_held_no_request :
+  assert property (@(posedge clk) disable iff (!armed)
+      !pdm_port.fsw_init_done |-> !s_axi_awready && !pdm_port.s_axi_arready);
+
+  a_held_takes_w :
+  assert property (@(posedge clk) disable iff (!armed)
+      !pdm_port.u_wr.port_w_full |-> pdm_port.s_axi_wready);
+
+  a_mode_stable_busy :
+  assert property (@(posedge clk) disable iff (!armed) !port_idle |-> $stable(pdm_port.cfg_ecc_on));
+
 endmodule
 
 bind pdm_port pdm_port_checker #(

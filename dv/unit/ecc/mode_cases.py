@@ -235,3 +235,42 @@ async def mode_reset(dut):
     dut.rst_n.value = 1
     dut.cfg_ecc_en.value = 1
     await env.wait_for(settled(dut, 1), 20)
+
+
+@cocotb.test()
+async def mode_bound(dut):
+    env = ModeEnv(dut, 35)
+    await env.start()
+    await env.step(3)
+
+    async def first_cycle(condition, limit, idle_fn=None):
+        await env.wait_for(condition, limit, idle_fn)
+        return env.cycle
+
+    # Off to on: ECC_ON by the third and busy clear by the fourth cycle after
+    # the first cycle with every port and channel idle
+    for busy_cycles in (0, 25):
+        start = env.cycle + 1
+        idle_from = start + busy_cycles
+        await env.set_enable(1)
+        idle_fn = lambda cycle: (0xF if cycle >= idle_from else 0xB, 0x3)
+        on = await first_cycle(lambda: int(dut.ecc_on.value) == 1, 60, idle_fn)
+        done = await first_cycle(settled(dut, 1), 60, idle_fn)
+        assert on - idle_from <= 3, f"ECC on {on - idle_from} cycles after idle"
+        assert done - idle_from <= 4, f"busy clear {done - idle_from} cycles after idle"
+
+        # On to off: the same after both flushes are done and the channels idle
+        env.flush_delay = (6, 11)
+        await env.set_enable(0)
+        flush_end = None
+        off = None
+        while not (int(dut.ecc_on.value) == 0 and int(dut.ecc_busy.value) == 0):
+            await env.step(1)
+            if flush_end is None and env.flush_done == 0x3:
+                flush_end = env.cycle
+            assert env.cycle - start < 200, "cycle watchdog: ECC off not in force"
+            if int(dut.ecc_on.value) == 0 and off is None:
+                off = env.cycle
+        assert flush_end is not None
+        assert off - flush_end <= 2, f"ECC off {off - flush_end} cycles after the flush"
+        assert env.cycle - flush_end <= 3, f"busy clear {env.cycle - flush_end} cycles after the flush"

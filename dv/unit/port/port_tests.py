@@ -352,3 +352,76 @@ async def throughput(dut):
     if beats != 256:
         raise ModelError(f"R line bursts, out-of-order return: {beats} beats")
     report(env, "throughput")
+
+
+# -----------------------------------------------------------------------------
+# W beats ahead of their AW while acceptance is held
+# -----------------------------------------------------------------------------
+W_BUFFER = 4
+
+
+async def held_w_beats(env, count, cycles):
+    """Offers count W beats with acceptance held low and returns how many
+    were taken in the given cycles. The port must stay idle and refuse AW."""
+    dut = env.dut
+    for index in range(count):
+        w = env.w_src._transaction_obj()
+        w.wdata, w.wstrb, w.wlast = env.rng.getrandbits(128), 0xFFFF, int(index == count - 1)
+        env.w_src.send_nowait(w)
+    taken = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        taken += int(dut.s_axi_wvalid.value) & int(dut.s_axi_wready.value)
+        if not int(dut.port_idle.value):
+            raise ModelError("W beats without their AW made the port busy")
+        if int(dut.s_axi_awready.value) or int(dut.s_axi_arready.value):
+            raise ModelError("AW or AR ready while acceptance is held")
+    return taken
+
+
+async def send_aw(env, awid, addr, length):
+    aw = env.aw_src._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, addr, length, 4, BURST_INCR
+    await env.aw_src.send(aw)
+
+
+@cocotb.test()
+async def w_ahead_of_held_aw(dut):
+    """Acceptance held as in an ECC mode change: W beats are taken up to the
+    W buffer, the port stays idle, and the line takes the mode in force when
+    its AW is accepted."""
+    env = PortEnv(dut, SEED + 11, 1, 0, 1, ecc_on=0)
+    await env.start()
+    env.raw_drivers(0, 0, 0, 0, 0)
+    edge = env.amap.row_addr(env.amap.carve_row)
+
+    # One line into the carve-out, its W beats taken with ECC off
+    dut.fsw_init_done.value = 0
+    taken = await held_w_beats(env, 4, 40)
+    if taken != 4:
+        raise ModelError(f"{taken} of 4 W beats taken while held")
+
+    # ECC turns on while the port is idle, then the AW answers DECERR
+    dut.cfg_ecc_on.value = 1
+    env.amap.ecc_on = 1
+    await RisingEdge(dut.clk)
+    dut.fsw_init_done.value = 1
+    await send_aw(env, 1, edge + 0x40, 3)
+    await env.wait_done()
+    if not env.decerr_seen:
+        raise ModelError("the carve-out line written ahead of its AW was not refused")
+
+    # A burst longer than the buffer: W waits for its AW past the fourth beat
+    dut.fsw_init_done.value = 0
+    taken = await held_w_beats(env, 8, 40)
+    if taken != W_BUFFER:
+        raise ModelError(f"{taken} of 8 W beats taken while held, buffer is {W_BUFFER}")
+    dut.fsw_init_done.value = 1
+    await send_aw(env, 2, edge - 0x1000, 7)
+    await env.wait_done()
+
+    # Both lines read back with ECC on
+    await send_read(env, 3, edge - 0x1000, 7, 4, BURST_INCR)
+    await send_read(env, 3, edge + 0x40, 3, 4, BURST_INCR)
+    await env.wait_done()
+    report(env, "w_ahead_of_held_aw", ["w_before_aw", "b_resp3", "b_resp0", "r_resp3"])

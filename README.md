@@ -204,7 +204,6 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
-| ECC mode change | A change of ECC_CTRL.EN is applied only when every port and both channels are idle. A master that sends W beats without their AW while the change is pending keeps its port busy, so the change waits. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh delay | A REFPB needs three cycles without a same-rank ACT or rank-wide command, so a scheduler that issues such commands every cycle to one rank can delay it. The URGENT to POSTPONE margin must cover this. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
