@@ -141,6 +141,10 @@ bits.
    ecc_review_dr15_flush_then_zero             DR-15, ECC off, zeroing, ECC on
    ecc_mode_change_queued                      ECC mode changes while requests are queued
    ecc_throughput_sp0                          the ECC-on throughput target at SP0
+   ecc_mode_change_w_before_aw_on,             W beats of a burst on every port ahead of the
+   ecc_mode_change_w_before_aw_off             ECC_CTRL.EN write and of their AW, turning ECC
+                                               on and off: the change completes within a cycle
+                                               limit and every line reads back
    smoke_all_ports-randinit,                   random initial state
    random_mixed-randinit
    ==========================================  ==================================================
@@ -599,6 +603,12 @@ the following table.
                                            sweep, trained delay within one tap of ``tc``
    training_switch_busy_in_first_read      FSW_STATUS.BUSY in the first read after a
                                            request, for plain switches and one that trains
+   training_margin_beyond_paydown          MARGIN of 100, beyond any paydown: the training
+                                           ends within a cycle limit after nine sessions
+                                           without a pattern, rank 0 failed on both
+                                           channels, USABLE cleared, CAT_FAIL and the
+                                           failure log, traffic checked after the failure,
+                                           then a training at the reset margin
    ======================================  ==================================================
 
 The eyes of a case are drawn from the family and kept only when the reference

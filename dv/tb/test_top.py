@@ -146,6 +146,9 @@ CASES = [
     ("test_scrub",      "scrub_pauses_for_switch",                 [], None),
     ("test_scrub",      "scrub_off_and_ecc_off",                   [], None),
     ("test_scrub",      "scrub_under_traffic",                     [], None),
+    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
+    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
+    ("test_train_margin", "training_margin_beyond_paydown",        [], None),
 ]
 
 # -----------------------------------------------------------------------------
