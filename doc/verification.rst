@@ -145,6 +145,10 @@ bits.
    ecc_mode_change_w_before_aw_off             ECC_CTRL.EN write and of their AW, turning ECC
                                                on and off: the change completes within a cycle
                                                limit and every line reads back
+   urgent_refpb_row_misses_sp0,                row misses on every bank of rank 0 at SP0 and
+   urgent_refpb_row_misses_sp3                 SP3 at the hot rate: the delay from the device
+                                               debt rising above URGENT to the REFPB within its
+                                               bound, and the device debt within POSTPONE
    smoke_all_ports-randinit,                   random initial state
    random_mixed-randinit
    ==========================================  ==================================================

@@ -8,13 +8,19 @@ from cocotb.triggers import ClockCycles
 from pdm_tb import env as tb
 from pdm_tb.env import BURST_INCR, FULL_STROBE, TopEnv, WriteRequest
 
-# Each port writes two lines of its own, one on each channel
+# Each port writes lines of its own. A port's W buffer holds 4 beats, so a
+# one-line burst is taken whole ahead of its AW and a two-line burst leaves
+# its fifth beat waiting for the AW.
 BASE = 0x0C00_0000
 PORT_STRIDE = 0x1000
-BURST_BEATS = 8
+W_BUFFER = 4
 
-# Cycle limits of the steps
+# Cycle limits of the steps. With every port and channel idle at the EN
+# write, turning ECC on completes four cycles after ECC_BUSY rises, and
+# STATUS is read one cycle old over a three-cycle APB read.
 W_LIMIT = 200
+HOLD_CYCLES = 64
+ON_LIMIT = 24
 CHANGE_LIMIT = 20_000
 WRITE_LIMIT = 20_000
 
@@ -38,20 +44,28 @@ def send_aw(driver, request):
     driver.aw_feed.put_nowait(request)
 
 
-async def wait_w_taken(env, limit=W_LIMIT):
-    """Cycles until every port has taken its W beats, or None at the limit.
+def w_waiting(port):
+    """W beats of a port not yet taken, the one presented included."""
+    return port.w.count() + int(bool(port.w.active))
 
-    The specification gives no depth for W beats held ahead of their AW, so
-    a port that stops taking them is logged and the case goes on."""
+
+async def wait_w_taken(env, beats, limit=W_LIMIT):
+    """Wait until every port has taken the W beats its buffer holds, and
+    check that it takes no more while the AW is held back."""
+    want = max(beats - W_BUFFER, 0)
     start = env.cycle()
-    while not all(port.w.idle() for port in env.ports):
+    while not all(w_waiting(port) <= want for port in env.ports):
         if env.cycle() - start > limit:
-            left = [port.w.count() for port in env.ports]
-            env.log.warning("W beats still queued per port after %d cycles: %s",
-                            limit, left)
-            return None
+            left = [w_waiting(port) for port in env.ports]
+            raise AssertionError(f"W beats left per port {left} after {limit} "
+                                 f"cycles, the W buffer must take "
+                                 f"{min(beats, W_BUFFER)} ahead of the AW")
         await ClockCycles(env.dut.clk, 1)
-    return env.cycle() - start
+    await ClockCycles(env.dut.clk, HOLD_CYCLES)
+    left = [w_waiting(port) for port in env.ports]
+    assert left == [want] * 4, (
+        f"W beats left per port {left} {HOLD_CYCLES} cycles later, expected "
+        f"{want} waiting for the AW behind a buffer of {W_BUFFER}")
 
 
 async def wait_mode(env, on, limit):
@@ -61,14 +75,17 @@ async def wait_mode(env, on, limit):
     and the cycles to completion."""
     start = env.cycle()
     first = None
+    busy_seen = []
     while True:
         status = await env.read_reg(tb.REG_STATUS)
         busy = bool(status & tb.STATUS_ECC_BUSY)
         done = not busy and bool(status & tb.STATUS_ECC_ON) == on
         if first is None and (busy or done):
             first = status
+        if busy:
+            busy_seen.append(env.cycle())
         if done:
-            return first, env.cycle() - start
+            return first, env.cycle() - start, busy_seen
         if env.cycle() - start > limit:
             held = [port.outstanding() for port in env.ports]
             raise AssertionError(
@@ -94,7 +111,7 @@ async def wait_writes(env, requests, limit):
 # -----------------------------------------------------------------------------
 # Case body
 # -----------------------------------------------------------------------------
-async def change_with_w_first(dut, on, seed):
+async def change_with_w_first(dut, on, beats, seed):
     env = TopEnv(dut, seed=seed)
     await env.bring_up(watchdog=400_000)
     rng = env.rng
@@ -107,9 +124,8 @@ async def change_with_w_first(dut, on, seed):
 
     # The lines hold known data in the old mode
     for port in range(4):
-        beats = [(rng.getrandbits(128), FULL_STROBE)
-                 for _ in range(BURST_BEATS)]
-        env.ports[port].write_nowait(BASE + PORT_STRIDE * port, beats,
+        old = [(rng.getrandbits(128), FULL_STROBE) for _ in range(beats)]
+        env.ports[port].write_nowait(BASE + PORT_STRIDE * port, old,
                                      awid=port)
     await env.quiesce()
 
@@ -117,47 +133,42 @@ async def change_with_w_first(dut, on, seed):
     requests = []
     for port in range(4):
         address = BASE + PORT_STRIDE * port
-        beats = [(rng.getrandbits(128), FULL_STROBE)
-                 for _ in range(BURST_BEATS)]
-        requests.append(send_w(env.ports[port], address, beats, awid=port))
-    taken = await wait_w_taken(env)
-    env.log.info("W beats taken after %s cycles", taken)
+        data = [(rng.getrandbits(128), FULL_STROBE) for _ in range(beats)]
+        requests.append(send_w(env.ports[port], address, data, awid=port))
+    await wait_w_taken(env, beats)
     await env.write_reg(tb.REG_ECC_CTRL, int(on))
+    written = env.cycle()
 
-    # Once STATUS shows the change pending or done, no AW is accepted in
-    # the old mode, so the writes sent now run in the new one.
-    start = env.cycle()
-    while True:
-        status = await env.read_reg(tb.REG_STATUS)
-        if status & tb.STATUS_ECC_BUSY or \
-                bool(status & tb.STATUS_ECC_ON) == on:
-            break
-        if env.cycle() - start > CHANGE_LIMIT:
-            raise AssertionError(f"STATUS {status:#x}: ECC change to {int(on)} "
-                                 f"neither pending nor done after "
-                                 f"{CHANGE_LIMIT} cycles")
-        await ClockCycles(dut.clk, 2)
-    env.model.set_ecc(on, env.cycle())
+    # ECC_BUSY is high from the cycle after the write, so every AW sent now
+    # is accepted in the new mode.
+    env.model.set_ecc(on, written)
     for port in range(4):
         send_aw(env.ports[port], requests[port])
+    first, cycles, busy_seen = await wait_mode(env, on, CHANGE_LIMIT)
+    env.log.info("ECC change to %d: first STATUS %#x, complete %d cycles "
+                 "after the EN write", on, first, cycles)
+    if on:
+        assert cycles <= ON_LIMIT, (
+            f"ECC on with every port and channel idle took {cycles} cycles "
+            f"from the EN write to STATUS, limit {ON_LIMIT}")
 
-    first, cycles = await wait_mode(env, on, CHANGE_LIMIT)
-    env.log.info("ECC change to %d: first STATUS %#x, complete after %d "
-                 "cycles", on, first, cycles)
     await wait_writes(env, requests, WRITE_LIMIT)
     for port, request in enumerate(requests):
         assert request.resp == 0, f"port {port}: BRESP {request.resp}"
-        assert request.aw_cycle is not None, f"port {port}: AW not accepted"
+        if busy_seen:
+            assert request.aw_cycle >= busy_seen[-1] - 4, (
+                f"port {port}: AW accepted in cycle {request.aw_cycle}, "
+                f"STATUS showed ECC_BUSY in cycle {busy_seen[-1]}")
 
     # Every line reads back through another port, checked by the model
     reads = []
     for port in range(4):
         address = BASE + PORT_STRIDE * port
         reads.append(env.ports[(port + 1) % 4].read_nowait(
-            address, BURST_BEATS - 1, arid=port))
+            address, beats - 1, arid=port))
     await env.drain(WRITE_LIMIT)
     for request in reads:
-        assert request.resp == [0] * BURST_BEATS, (
+        assert request.resp == [0] * beats, (
             f"read {request.address:#x}: RRESP {request.resp}")
     status = await env.read_reg(tb.REG_STATUS)
     assert bool(status & tb.STATUS_ECC_ON) == on and \
@@ -169,9 +180,9 @@ async def change_with_w_first(dut, on, seed):
 
 @cocotb.test()
 async def ecc_mode_change_w_before_aw_on(dut):
-    await change_with_w_first(dut, True, seed=81)
+    await change_with_w_first(dut, True, W_BUFFER, seed=81)
 
 
 @cocotb.test()
 async def ecc_mode_change_w_before_aw_off(dut):
-    await change_with_w_first(dut, False, seed=82)
+    await change_with_w_first(dut, False, 2 * W_BUFFER, seed=82)
