@@ -3,9 +3,10 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from pdm_tb import env as tb
+from pdm_tb import phy
 from pdm_tb.env import BURST_INCR, FULL_STROBE, TopEnv, WriteRequest
 
 # Each port writes lines of its own. A port's W buffer holds 4 beats, so a
@@ -15,14 +16,64 @@ BASE = 0x0C00_0000
 PORT_STRIDE = 0x1000
 W_BUFFER = 4
 
-# Cycle limits of the steps. With every port and channel idle at the EN
-# write, turning ECC on completes four cycles after ECC_BUSY rises, and
-# STATUS is read one cycle old over a three-cycle APB read.
+# Completion of a mode change, in cycles after the first cycle from which it
+# is counted: ECC_ON changes in the first cycle listed and ECC_BUSY clears in
+# the second.
+ON_SET, ON_CLEAR = 3, 4
+OFF_CLEAR_ON, OFF_CLEAR = 2, 3
+FLUSH_LINES = 16
+
 W_LIMIT = 200
 HOLD_CYCLES = 64
-ON_LIMIT = 24
 CHANGE_LIMIT = 20_000
 WRITE_LIMIT = 20_000
+
+WR = phy.COMMAND_CODES["WR"]
+
+
+# -----------------------------------------------------------------------------
+# Register accesses seen on the APB port
+# -----------------------------------------------------------------------------
+class ApbLog:
+    """Every completed APB access as (access cycle, write, address, data).
+
+    A read in access cycle A shows the register as it was in its setup or
+    access cycle, so its value stands for a state in cycle A - 1 or A."""
+
+    def __init__(self, env):
+        self.env = env
+        self.accesses = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        edge = FallingEdge(dut.clk)
+        while True:
+            await edge
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and \
+                    int(dut.apb_pready.value):
+                write = bool(int(dut.apb_pwrite.value))
+                data = dut.apb_pwdata.value if write else dut.apb_prdata.value
+                self.accesses.append((self.env.cycle(), write,
+                                      int(dut.apb_paddr.value), int(data)))
+
+    async def last_write(self, address):
+        """Access cycle of the latest write of address.
+
+        The APB driver returns at the falling edge of the access cycle, at
+        which the access may not be logged yet."""
+        await ReadOnly()
+        cycles = [cycle for cycle, write, offset, _ in self.accesses
+                  if write and offset == address]
+        assert cycles, f"no APB write of {address:#x} seen"
+        return max(cycles)
+
+    def status_reads(self, after):
+        return [(cycle, value) for cycle, write, offset, value in self.accesses
+                if not write and offset == tb.REG_STATUS and cycle > after]
+
+    def stop(self):
+        self.task.cancel()
 
 
 # -----------------------------------------------------------------------------
@@ -68,32 +119,94 @@ async def wait_w_taken(env, beats, limit=W_LIMIT):
         f"{want} waiting for the AW behind a buffer of {W_BUFFER}")
 
 
-async def wait_mode(env, on, limit):
-    """Poll STATUS until ECC_ON shows the mode and ECC_BUSY is low.
+def change_done(status, on):
+    return not status & tb.STATUS_ECC_BUSY and \
+        bool(status & tb.STATUS_ECC_ON) == on
 
-    Returns the first STATUS word that showed the change pending or done,
-    and the cycles to completion."""
+
+async def wait_mode(env, on, limit):
+    """Read STATUS back to back until ECC_ON shows the mode and ECC_BUSY is
+    low, and return the last value read."""
     start = env.cycle()
-    first = None
-    busy_seen = []
     while True:
         status = await env.read_reg(tb.REG_STATUS)
-        busy = bool(status & tb.STATUS_ECC_BUSY)
-        done = not busy and bool(status & tb.STATUS_ECC_ON) == on
-        if first is None and (busy or done):
-            first = status
-        if busy:
-            busy_seen.append(env.cycle())
-        if done:
-            return first, env.cycle() - start, busy_seen
+        if change_done(status, on):
+            return status
         if env.cycle() - start > limit:
             held = [port.outstanding() for port in env.ports]
             raise AssertionError(
                 f"watchdog: ECC change to {int(on)} not complete after "
-                f"{limit} cycles, STATUS {status:#x} (ECC_BUSY "
-                f"{int(busy)}, ECC_ON {int(bool(status & tb.STATUS_ECC_ON))}), "
-                f"(writes, reads) outstanding per port {held}")
-        await ClockCycles(env.dut.clk, 4)
+                f"{limit} cycles, STATUS {status:#x}, (writes, reads) "
+                f"outstanding per port {held}")
+
+
+# -----------------------------------------------------------------------------
+# Checks of the change against the completion table
+# -----------------------------------------------------------------------------
+def check_change(env, log, on, written, requests):
+    idle = tb.STATUS_CH0_IDLE | tb.STATUS_CH1_IDLE
+    reads = log.status_reads(written)
+    done = next(cycle for cycle, value in reads if change_done(value, on))
+    problems = []
+
+    # No AW while ECC_BUSY is high
+    busy = [cycle for cycle, value in reads
+            if value & tb.STATUS_ECC_BUSY and cycle <= done]
+    for port, request in enumerate(requests):
+        accepted = request.aw_cycle
+        shown = [cycle for cycle in busy if cycle - 1 >= accepted]
+        if accepted <= written:
+            problems.append(f"port {port}: AW accepted in cycle {accepted}, "
+                            f"not after the EN write in cycle {written}")
+        elif shown:
+            problems.append(f"port {port}: AW accepted in cycle {accepted}, "
+                            f"after the EN write in cycle {written} and "
+                            f"before STATUS read in cycle {shown[-1]} showed "
+                            f"ECC_BUSY")
+
+    # Start of the count
+    if on:
+        start = next((cycle for cycle, value in reads
+                      if value & idle == idle), done)
+        start = max(start, written + 1)
+        set_by, clear_by = start + ON_SET, start + ON_CLEAR
+        origin = (f"first cycle with ECC_BUSY and both channels idle, at "
+                  f"the latest cycle {start}")
+    else:
+        flush = [(cycle, channel) for cycle, channel, code, *_ in env.commands
+                 if code == WR and written < cycle < done]
+        for channel in range(2):
+            count = sum(1 for _, owner in flush if owner == channel)
+            if not 1 <= count <= FLUSH_LINES:
+                problems.append(f"channel {channel}: {count} WRs during the "
+                                f"change, expected the write-back of 1 to "
+                                f"{FLUSH_LINES} dirty ECC lines")
+        last = max((cycle for cycle, _ in flush), default=written)
+        start = next((cycle for cycle, value in reads
+                      if value & idle == idle and cycle - 1 > last), done)
+        set_by, clear_by = start + OFF_CLEAR_ON, start + OFF_CLEAR
+        origin = (f"first cycle with the flush finished (last WR in cycle "
+                  f"{last}) and both channels idle, at the latest cycle "
+                  f"{start}")
+
+    # Mode in force within the bound
+    for cycle, value in reads:
+        if cycle - 1 >= set_by and bool(value & tb.STATUS_ECC_ON) != on:
+            problems.append(f"STATUS {value:#x} read in cycle {cycle}: ECC_ON "
+                            f"must be {int(on)} from cycle {set_by}, "
+                            f"{set_by - start} cycles after the {origin}")
+            break
+    for cycle, value in reads:
+        if cycle - 1 >= clear_by and value & tb.STATUS_ECC_BUSY:
+            problems.append(f"STATUS {value:#x} read in cycle {cycle}: "
+                            f"ECC_BUSY must be low from cycle {clear_by}, "
+                            f"{clear_by - start} cycles after the {origin}")
+            break
+    env.log.info("ECC change to %d: EN written in cycle %d, count from cycle "
+                 "%d, mode in force by cycle %d, AW accepted in cycles %s",
+                 on, written, start, done,
+                 [request.aw_cycle for request in requests])
+    return problems
 
 
 async def wait_writes(env, requests, limit):
@@ -136,29 +249,33 @@ async def change_with_w_first(dut, on, beats, seed):
         data = [(rng.getrandbits(128), FULL_STROBE) for _ in range(beats)]
         requests.append(send_w(env.ports[port], address, data, awid=port))
     await wait_w_taken(env, beats)
+    log = ApbLog(env)
+    env.watch_commands()
     await env.write_reg(tb.REG_ECC_CTRL, int(on))
-    written = env.cycle()
+    held = [port.outstanding() for port in env.ports]
 
-    # ECC_BUSY is high from the cycle after the write, so every AW sent now
-    # is accepted in the new mode.
-    env.model.set_ecc(on, written)
+    # The driver returns within the access cycle, so each AW is presented
+    # from the first cycle in which ECC_BUSY is high and must be held
+    # from there on.
     for port in range(4):
         send_aw(env.ports[port], requests[port])
-    first, cycles, busy_seen = await wait_mode(env, on, CHANGE_LIMIT)
-    env.log.info("ECC change to %d: first STATUS %#x, complete %d cycles "
-                 "after the EN write", on, first, cycles)
-    if on:
-        assert cycles <= ON_LIMIT, (
-            f"ECC on with every port and channel idle took {cycles} cycles "
-            f"from the EN write to STATUS, limit {ON_LIMIT}")
-
+    written = await log.last_write(tb.REG_ECC_CTRL)
+    env.model.set_ecc(on, written)
+    assert held == [(0, 0)] * 4, (
+        f"(writes, reads) outstanding per port {held} at the EN write")
+    await wait_mode(env, on, CHANGE_LIMIT)
     await wait_writes(env, requests, WRITE_LIMIT)
+    await ClockCycles(env.dut.clk, 2)
+    log.stop()
+    env.command_task.cancel()
+    problems = check_change(env, log, on, written, requests)
     for port, request in enumerate(requests):
-        assert request.resp == 0, f"port {port}: BRESP {request.resp}"
-        if busy_seen:
-            assert request.aw_cycle >= busy_seen[-1] - 4, (
-                f"port {port}: AW accepted in cycle {request.aw_cycle}, "
-                f"STATUS showed ECC_BUSY in cycle {busy_seen[-1]}")
+        if request.resp != 0:
+            problems.append(f"port {port}: BRESP {request.resp}")
+
+    # A write accepted in the wrong mode reads back with a model error, so
+    # the change is reported first.
+    assert not problems, "; ".join(problems)
 
     # Every line reads back through another port, checked by the model
     reads = []
@@ -168,14 +285,18 @@ async def change_with_w_first(dut, on, beats, seed):
             address, beats - 1, arid=port))
     await env.drain(WRITE_LIMIT)
     for request in reads:
-        assert request.resp == [0] * beats, (
-            f"read {request.address:#x}: RRESP {request.resp}")
+        if request.resp != [0] * beats:
+            problems.append(f"read {request.address:#x}: RRESP {request.resp}")
     status = await env.read_reg(tb.REG_STATUS)
-    assert bool(status & tb.STATUS_ECC_ON) == on and \
-        not status & tb.STATUS_ECC_BUSY, f"STATUS {status:#x} after the reads"
-    if on:
-        await env.check_ecc()
-    await env.finish()
+    if not change_done(status, on):
+        problems.append(f"STATUS {status:#x} after the reads")
+    try:
+        if on:
+            await env.check_ecc()
+        await env.finish()
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
