@@ -142,13 +142,22 @@ bits.
    ecc_mode_change_queued                      ECC mode changes while requests are queued
    ecc_throughput_sp0                          the ECC-on throughput target at SP0
    ecc_mode_change_w_before_aw_on,             W beats of a burst on every port ahead of the
-   ecc_mode_change_w_before_aw_off             ECC_CTRL.EN write and of their AW, turning ECC
-                                               on and off: the change completes within a cycle
-                                               limit and every line reads back
-   urgent_refpb_row_misses_sp0,                row misses on every bank of rank 0 at SP0 and
-   urgent_refpb_row_misses_sp3                 SP3 at the hot rate: the delay from the device
-                                               debt rising above URGENT to the REFPB within its
-                                               bound, and the device debt within POSTPONE
+   ecc_mode_change_w_before_aw_off             ECC_CTRL.EN write and their AW presented from
+                                               the next cycle, turning ECC on and off: no AW
+                                               accepted while STATUS shows ECC_BUSY, ECC_ON and
+                                               ECC_BUSY within the completion bounds counted
+                                               from the first STATUS read with both channels
+                                               idle (after the last flush WR when turning ECC
+                                               off), 1 to 16 write-backs per channel, every
+                                               line read back in the new mode
+   urgent_refpb_row_misses_sp0,                row-miss writes on every bank of rank 0 at SP0
+   urgent_refpb_row_misses_sp3                 and SP3 at the hot, derated rate, so that the
+                                               ACT stream holds refresh back until the debt
+                                               reaches URGENT (8 at SP0, 48 at SP3): at least
+                                               one urgent wait, the delay from the device debt
+                                               rising above URGENT to the REFPB within its
+                                               bound, the device debt within POSTPONE, and a
+                                               sample of the lines read back
    smoke_all_ports-randinit,                   random initial state
    random_mixed-randinit
    ==========================================  ==================================================
@@ -610,9 +619,10 @@ the following table.
    training_margin_beyond_paydown          MARGIN of 100, beyond any paydown: the training
                                            ends within a cycle limit after nine sessions
                                            without a pattern, rank 0 failed on both
-                                           channels, USABLE cleared, CAT_FAIL and the
-                                           failure log, traffic checked after the failure,
-                                           then a training at the reset margin
+                                           channels, USABLE cleared, CAT_FAIL in
+                                           IRQ_STATUS and on ``irq`` and the failure log,
+                                           traffic checked after the failure, then a
+                                           training at the reset margin
    ======================================  ==================================================
 
 The eyes of a case are drawn from the family and kept only when the reference

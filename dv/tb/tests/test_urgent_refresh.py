@@ -17,7 +17,10 @@ from pdm_tb.lpddr4x import EPS
 # -----------------------------------------------------------------------------
 # Test configuration
 # -----------------------------------------------------------------------------
-URGENT = 48
+# At SP0 the command slots outnumber what the row misses use, and the debt
+# of the stream peaks near 16, so URGENT is programmed at 8 there. At SP3 it
+# keeps its reset value.
+URGENT = {0: 8, 3: 48}
 POSTPONE = 56
 CODE_HOT = 7
 RATE_HOT = 6
@@ -29,7 +32,8 @@ TREFI = {0: 192, 3: 24}
 
 # Rows of the stream, one new row per line so that every access misses
 ROW_BASE = 0x0100
-DEPTH = 8
+DEPTH = 16
+READ_BACK = 512
 RUN_CYCLES = {0: 60_000, 3: 30_000}
 SETTLE_LIMIT = 200_000
 
@@ -57,23 +61,29 @@ def urgent_bound(timing, others):
 # Row-miss streams on every bank of one rank
 # -----------------------------------------------------------------------------
 class MissStreams:
-    """Port p sends single-line writes and reads to banks p and p + 4 of
-    rank 0 on both channels, each to a row the bank has not just opened."""
+    """Port p sends single-line writes to banks p and p + 4 of rank 0 on both
+    channels, each to a row the bank has not just opened.
+
+    Writes alone keep a column command ready every tCCD, so every bank of the
+    rank waits for its ACT and an ACT can issue each time tRRD runs out.
+    Refresh below URGENT yields to them and falls behind, so the debt rises
+    to URGENT. Reads would add bus turnarounds and leave gaps in the ACT stream,
+    so the written lines are read back once the streams have stopped."""
 
     def __init__(self, env, seed):
         self.env = env
         self.rng = random.Random(seed)
         self.running = False
         self.tasks = []
-        self.written = {}
+        self.written = []
 
     async def feed(self, port):
         driver = self.env.ports[port]
         rng = self.rng
         count = 0
         while self.running:
-            writes, reads = driver.outstanding()
-            if writes + reads >= DEPTH:
+            writes, _ = driver.outstanding()
+            if writes >= DEPTH:
                 await RisingEdge(self.env.dut.clk)
                 continue
             bank = port + 4 * (count & 1)
@@ -81,14 +91,9 @@ class MissStreams:
             row = ROW_BASE + rng.randrange(1 << 12)
             column = rng.randrange(32)
             address = line_address(row, bank, column, channel)
-            if self.written and rng.random() < 0.33:
-                target = rng.choice(list(self.written))
-                driver.read_nowait(target, 3, arid=port)
-            else:
-                beats = [(rng.getrandbits(128), tb.FULL_STROBE)
-                         for _ in range(4)]
-                driver.write_nowait(address, beats, awid=port)
-                self.written[address] = True
+            beats = [(rng.getrandbits(128), tb.FULL_STROBE) for _ in range(4)]
+            driver.write_nowait(address, beats, awid=port)
+            self.written.append(address)
             count += 1
 
     def start(self):
@@ -99,6 +104,13 @@ class MissStreams:
         self.running = False
         for task in self.tasks:
             await task
+        await self.env.drain(400_000)
+
+    async def read_back(self, count):
+        """Read a sample of the written lines, checked by the model."""
+        sample = self.rng.sample(self.written, min(count, len(self.written)))
+        for index, address in enumerate(sample):
+            self.env.ports[index % 4].read_nowait(address, 3, arid=index % 4)
         await self.env.drain(400_000)
 
 
@@ -116,9 +128,10 @@ class UrgentMeter:
     wait is started only at a debt one above each level of the
     specification. That can start a wait late, never early."""
 
-    def __init__(self, env, rank, ratio):
+    def __init__(self, env, rank, ratio, urgent):
         self.env = env
         self.rank = rank
+        self.urgent = urgent
         self.ratio = ratio
         self.armed = False
         self.waits = [None, None]
@@ -168,7 +181,7 @@ class UrgentMeter:
         device = self.env.devices[channel]
         _, counted = self.debts(device, rank, time)
         counted -= 8 if name == "REFAB" else 1
-        if counted >= URGENT + 1:
+        if counted >= self.urgent + 1:
             self.begin(channel, cycle + 1, counted, "after refresh")
 
     async def sample(self):
@@ -187,7 +200,7 @@ class UrgentMeter:
                     if rank != self.rank:
                         continue
                     wait = self.waits[channel]
-                    if wait is None and counted >= URGENT + 1:
+                    if wait is None and counted >= self.urgent + 1:
                         self.begin(channel, cycle, counted, "urgent")
                     elif wait is not None and not wait["fallback"] and \
                             counted >= POSTPONE - 4 + 1:
@@ -207,7 +220,7 @@ async def urgent_case(dut, sp, seed):
     await env.program()
     sp_base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
     await env.write_reg(sp_base + 0x1C, TREFI[sp])
-    await env.write_reg(tb.REG_REF_CFG, (URGENT << 8) | POSTPONE)
+    await env.write_reg(tb.REG_REF_CFG, (URGENT[sp] << 8) | POSTPONE)
     timing = spec.timing_registers(sp)
     timing["TREFI"] = TREFI[sp]
     env.set_temperature(CODE_HOT)
@@ -226,7 +239,7 @@ async def urgent_case(dut, sp, seed):
         assert env.cycle() - start < SETTLE_LIMIT, "hot rate not read by MR4"
         await ClockCycles(dut.clk, 64)
 
-    meter = UrgentMeter(env, RANK, ratio)
+    meter = UrgentMeter(env, RANK, ratio, URGENT[sp])
     streams = MissStreams(env, seed)
     streams.start()
     meter.armed = True
@@ -234,6 +247,7 @@ async def urgent_case(dut, sp, seed):
     meter.armed = False
     await streams.stop()
     meter.stop()
+    await streams.read_back(READ_BACK)
 
     # Every wait against the bound with its own count of other-rank refreshes
     records = meter.records
