@@ -57,6 +57,10 @@ async def training_margin_beyond_paydown(dut):
     assert usable == 0xF, f"USABLE {usable:#x} before the training"
     log_before = fail_log_fields(await env.read_reg(REG_CAT_FAIL_LOG))
     await bench.irq_bits(tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL)
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_CAT_FAIL)
+    if int(dut.irq.value):
+        bench.problem("irq high with only CAT_FAIL enabled before the "
+                      "training")
     mark = len(bench.commands)
     patterns = [device.counts["CA pattern"] for device in env.devices]
 
@@ -110,10 +114,13 @@ async def training_margin_beyond_paydown(dut):
                           f"trained {result['trained']} failed "
                           f"{result['failed']}, expected failed "
                           f"{want_failed}")
+    if not int(dut.irq.value):
+        bench.problem(f"{where}: irq low with CAT_FAIL enabled")
     raised = await bench.irq_bits(tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL)
     if raised != tb.IRQ_CAT_FAIL:
         bench.problem(f"{where}: training bits of IRQ_STATUS {raised:#x}, "
                       f"expected CAT_FAIL only")
+    await env.write_reg(tb.REG_IRQ_ENABLE, 0)
 
     # One entry per failed attempt: the first attempts of both channels in
     # one or two entries, and the repeat in one entry naming both
