@@ -336,7 +336,11 @@ module pdm_chan (
   // Scheduler
   // ===========================================================================
 
-  pdm_sched u_sched (
+  pdm_sched #(
+      .ENTRIES     (PDM_ENTRIES),
+      .CHAN_ENTRIES(PDM_CHAN_ENTRIES),
+      .INDEX_W     (PDM_ENTRY_W)
+  ) u_sched (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_wr_high         (cfg_wr_high),

@@ -1,95 +1,99 @@
 // =============================================================================
-// pdm_sched.v : 32-entry reordering scheduler of one channel
+// pdm_sched.v : reordering scheduler of one channel
 // =============================================================================
 
-module pdm_sched (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  5:0] cfg_wr_high,
-    input  wire [  5:0] cfg_wr_low,
-    input  wire [ 15:0] cfg_starve,
-    input  wire [  3:0] cfg_high_qos,
-    input  wire         fsw_traffic_en,
-    input  wire         arb_req_valid,
-    input  wire [  2:0] arb_req_kind,
-    input  wire [  1:0] arb_req_port,
-    input  wire [  3:0] arb_req_slot,
-    input  wire [  3:0] arb_req_qos,
-    input  wire         arb_req_rank,
-    input  wire [  2:0] arb_req_bank,
-    input  wire [ 15:0] arb_req_row,
-    input  wire [  4:0] arb_req_col,
-    input  wire         arb_beat_valid,
-    input  wire [  1:0] arb_beat_index,
-    output wire         sched_ready_rd,
-    output wire         sched_ready_wr,
-    output wire         sched_ready_rmw,
-    output wire         sched_ready_scrub,
-    input  wire         arb_scrub_aged,
-    output wire         sched_adm_valid,
-    output wire [  4:0] sched_adm_entry,
-    output wire [  2:0] sched_adm_merge,
-    output wire         sched_adm_ecc,
-    input  wire         ecc_on,
-    input  wire         ecc_adm_use,
-    input  wire [  3:0] ecc_adm_line,
-    input  wire         ecc_adm_fill,
-    input  wire         ecc_adm_fill_rank,
-    input  wire [  2:0] ecc_adm_fill_bank,
-    input  wire [ 15:0] ecc_adm_fill_row,
-    input  wire [  4:0] ecc_adm_fill_col,
-    input  wire         ecc_adm_wait,
-    input  wire [  4:0] ecc_adm_wait_entry,
-    input  wire         ecc_adm_wb,
-    input  wire         ecc_adm_wb_full,
-    input  wire         ecc_adm_wb_rank,
-    input  wire [  2:0] ecc_adm_wb_bank,
-    input  wire [ 15:0] ecc_adm_wb_row,
-    input  wire [  4:0] ecc_adm_wb_col,
-    input  wire         ecc_room,
-    output wire [  4:0] sched_adm_fill_entry,
-    output wire [  4:0] sched_adm_wb_entry,
-    output wire [  2:0] sched_adm_wb_merge,
-    output wire         sched_ready_ecc,
-    input  wire         ecc_fill_done_valid,
-    input  wire [  4:0] ecc_fill_done_entry,
-    input  wire         ecc_copy_done_valid,
-    input  wire [  4:0] ecc_copy_done_entry,
-    input  wire         ecc_col_hold,
-    input  wire [ 15:0] ecc_copy_lines,
-    input  wire [ 15:0] tim_act_ready,
-    input  wire [ 15:0] tim_pre_ready,
-    input  wire [ 15:0] tim_rd_ready,
-    input  wire [ 15:0] tim_wr_ready,
-    input  wire [ 15:0] tim_bank_open,
-    input  wire [255:0] tim_bank_row,
-    input  wire [ 15:0] ref_block,
-    output reg  [ 15:0] sched_bank_busy,
-    output wire         sched_cmd_valid,
-    output wire [  3:0] sched_cmd,
-    output wire         sched_cmd_rank,
-    output wire [  2:0] sched_cmd_bank,
-    output wire [ 15:0] sched_cmd_row,
-    output wire [  4:0] sched_cmd_col,
-    output wire [  4:0] sched_cmd_entry,
-    output wire [  2:0] sched_cmd_kind,
-    output wire [  1:0] sched_cmd_port,
-    output wire [  3:0] sched_cmd_slot,
-    output wire [  2:0] sched_cmd_merge,
-    output wire         sched_cmd_ecc,
-    output wire [  3:0] sched_cmd_eline,
-    input  wire         dfi_sched_accept,
-    input  wire         dfi_acc_valid,
-    input  wire [  3:0] dfi_acc_cmd,
-    input  wire         dfi_acc_rank,
-    input  wire [  2:0] dfi_acc_bank,
-    input  wire         dfi_wr_done_valid,
-    input  wire [  4:0] dfi_wr_done_entry,
-    input  wire         dfi_merge_valid,
-    input  wire [  2:0] dfi_merge_line,
-    input  wire         dfi_merge_fixed,
-    output wire         sched_idle,
-    output wire [  5:0] sched_count
+module pdm_sched #(
+    parameter integer ENTRIES      = 32,
+    parameter integer CHAN_ENTRIES = 8,
+    parameter integer INDEX_W      = $clog2(ENTRIES)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [        5:0] cfg_wr_high,
+    input  wire [        5:0] cfg_wr_low,
+    input  wire [       15:0] cfg_starve,
+    input  wire [        3:0] cfg_high_qos,
+    input  wire               fsw_traffic_en,
+    input  wire               arb_req_valid,
+    input  wire [        2:0] arb_req_kind,
+    input  wire [        1:0] arb_req_port,
+    input  wire [        3:0] arb_req_slot,
+    input  wire [        3:0] arb_req_qos,
+    input  wire               arb_req_rank,
+    input  wire [        2:0] arb_req_bank,
+    input  wire [       15:0] arb_req_row,
+    input  wire [        4:0] arb_req_col,
+    input  wire               arb_beat_valid,
+    input  wire [        1:0] arb_beat_index,
+    output wire               sched_ready_rd,
+    output wire               sched_ready_wr,
+    output wire               sched_ready_rmw,
+    output wire               sched_ready_scrub,
+    input  wire               arb_scrub_aged,
+    output wire               sched_adm_valid,
+    output wire [INDEX_W-1:0] sched_adm_entry,
+    output wire [        2:0] sched_adm_merge,
+    output wire               sched_adm_ecc,
+    input  wire               ecc_on,
+    input  wire               ecc_adm_use,
+    input  wire [        3:0] ecc_adm_line,
+    input  wire               ecc_adm_fill,
+    input  wire               ecc_adm_fill_rank,
+    input  wire [        2:0] ecc_adm_fill_bank,
+    input  wire [       15:0] ecc_adm_fill_row,
+    input  wire [        4:0] ecc_adm_fill_col,
+    input  wire               ecc_adm_wait,
+    input  wire [INDEX_W-1:0] ecc_adm_wait_entry,
+    input  wire               ecc_adm_wb,
+    input  wire               ecc_adm_wb_full,
+    input  wire               ecc_adm_wb_rank,
+    input  wire [        2:0] ecc_adm_wb_bank,
+    input  wire [       15:0] ecc_adm_wb_row,
+    input  wire [        4:0] ecc_adm_wb_col,
+    input  wire               ecc_room,
+    output wire [INDEX_W-1:0] sched_adm_fill_entry,
+    output wire [INDEX_W-1:0] sched_adm_wb_entry,
+    output wire [        2:0] sched_adm_wb_merge,
+    output wire               sched_ready_ecc,
+    input  wire               ecc_fill_done_valid,
+    input  wire [INDEX_W-1:0] ecc_fill_done_entry,
+    input  wire               ecc_copy_done_valid,
+    input  wire [INDEX_W-1:0] ecc_copy_done_entry,
+    input  wire               ecc_col_hold,
+    input  wire [       15:0] ecc_copy_lines,
+    input  wire [       15:0] tim_act_ready,
+    input  wire [       15:0] tim_pre_ready,
+    input  wire [       15:0] tim_rd_ready,
+    input  wire [       15:0] tim_wr_ready,
+    input  wire [       15:0] tim_bank_open,
+    input  wire [      255:0] tim_bank_row,
+    input  wire [       15:0] ref_block,
+    output reg  [       15:0] sched_bank_busy,
+    output wire               sched_cmd_valid,
+    output wire [        3:0] sched_cmd,
+    output wire               sched_cmd_rank,
+    output wire [        2:0] sched_cmd_bank,
+    output wire [       15:0] sched_cmd_row,
+    output wire [        4:0] sched_cmd_col,
+    output wire [INDEX_W-1:0] sched_cmd_entry,
+    output wire [        2:0] sched_cmd_kind,
+    output wire [        1:0] sched_cmd_port,
+    output wire [        3:0] sched_cmd_slot,
+    output wire [        2:0] sched_cmd_merge,
+    output wire               sched_cmd_ecc,
+    output wire [        3:0] sched_cmd_eline,
+    input  wire               dfi_sched_accept,
+    input  wire               dfi_acc_valid,
+    input  wire [        3:0] dfi_acc_cmd,
+    input  wire               dfi_acc_rank,
+    input  wire [        2:0] dfi_acc_bank,
+    input  wire               dfi_wr_done_valid,
+    input  wire [INDEX_W-1:0] dfi_wr_done_entry,
+    input  wire               dfi_merge_valid,
+    input  wire [        2:0] dfi_merge_line,
+    input  wire               dfi_merge_fixed,
+    output wire               sched_idle,
+    output wire [  INDEX_W:0] sched_count
 );
 
   // The shared include declares every project constant, most unused here.
@@ -97,8 +101,8 @@ module pdm_sched (
   `include "pdm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ENTRIES = PDM_ENTRIES;
-  localparam integer INDEX_W = PDM_ENTRY_W;
+  localparam integer HOST = ENTRIES - CHAN_ENTRIES;
+  localparam integer CHAN_FIRST = HOST;
   localparam integer ADDR_W = 1 + PDM_BANK_W + PDM_ROW_W + PDM_COL_W;
   localparam integer ID_LSB = PDM_COL_W + PDM_ROW_W;
   localparam integer BEAT_LAST = PDM_BEATS - 1;
@@ -277,7 +281,7 @@ module pdm_sched (
 
       // Host lines take entries below the channel pool. Fills, write-backs
       // and scrubs take the entries of the pool.
-      if (g < PDM_CHAN_FIRST) begin : g_host
+      if (g < CHAN_FIRST) begin : g_host
         assign ent_adm_line = arb_req_valid && !sched_req_scrub && (sched_adm_index == g);
         assign ent_adm_fill = 1'b0;
         assign ent_adm_wb   = 1'b0;
@@ -487,7 +491,7 @@ module pdm_sched (
   // Queue counts
   // ===========================================================================
 
-  localparam integer HOST_LAST = PDM_CHAN_FIRST - 1;
+  localparam integer HOST_LAST = HOST - 1;
 
   reg  [PDM_WM_W-1:0] sched_wr_count_q;
   wire [         1:0] sched_host_free_count;
@@ -555,8 +559,8 @@ module pdm_sched (
       .ADDR_W    (ADDR_W),
       .LINES     (PDM_MERGE_LINES),
       .LINE_W    (PDM_MERGE_W),
-      .HOST      (PDM_HOST_ENTRIES),
-      .CHAN_FIRST(PDM_CHAN_FIRST)
+      .HOST      (HOST),
+      .CHAN_FIRST(CHAN_FIRST)
   ) u_adm (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -302,55 +302,84 @@ module pdm_sched_adm #(
   // Admission credits
   // ===========================================================================
 
+  // Limits are one bit wider than the counts, so a pool too small for a need
+  // gives a negative limit rather than a wrapped one.
+  localparam integer LIMIT_W = INDEX_W + 2;
+  localparam integer MLIMIT_W = LINE_W + 2;
+  localparam integer ECC_ENTRIES = 4;
+  localparam integer ECC_LINES = 4;
+  localparam integer ENTRY_SCRUB = 3;
+  localparam integer LINE_SCRUB = 2;
+
   localparam [INDEX_W:0] ADM_HOST = HOST[INDEX_W:0];
   localparam [LINE_W:0] ADM_LINES = LINES[LINE_W:0];
-  localparam [INDEX_W:0] ADM_CHAN = CHAN[INDEX_W:0];
+  localparam [LIMIT_W-1:0] ADM_CHAN = CHAN[LIMIT_W-1:0];
+  localparam [MLIMIT_W-1:0] ADM_LINES_WIDE = LINES[MLIMIT_W-1:0];
   // Fill and write-back entries, or write-back and RMW merge lines, of two lines
-  localparam [INDEX_W:0] ADM_ECC_ENTRIES = 6'd4;
-  localparam [LINE_W:0] ADM_ECC_LINES = 4'd4;
+  localparam [LIMIT_W-1:0] ADM_ECC_ENTRIES = ECC_ENTRIES[LIMIT_W-1:0];
+  localparam [MLIMIT_W-1:0] ADM_ECC_LINES = ECC_LINES[MLIMIT_W-1:0];
   // Pool needs of one line, by kind
-  localparam [INDEX_W:0] ADM_ENTRY_ONE = 6'd1;
-  localparam [INDEX_W:0] ADM_ENTRY_TWO = 6'd2;
-  localparam [LINE_W:0] ADM_LINE_ONE = 4'd1;
-  localparam [LINE_W:0] ADM_LINE_TWO = 4'd2;
+  localparam [LIMIT_W-1:0] ADM_ENTRY_ONE = 1;
+  localparam [LIMIT_W-1:0] ADM_ENTRY_TWO = 2;
+  localparam [MLIMIT_W-1:0] ADM_LINE_ONE = 1;
+  localparam [MLIMIT_W-1:0] ADM_LINE_TWO = 2;
   // A scrub with its fill and write-back, and its own and the write-back's line
-  localparam [INDEX_W:0] ADM_ENTRY_SCRUB = 6'd3;
-  localparam [LINE_W:0] ADM_LINE_SCRUB = 4'd2;
+  localparam [LIMIT_W-1:0] ADM_ENTRY_SCRUB = ENTRY_SCRUB[LIMIT_W-1:0];
+  localparam [MLIMIT_W-1:0] ADM_LINE_SCRUB = LINE_SCRUB[MLIMIT_W-1:0];
 
-  reg     [  INDEX_W:0] adm_host_used_q;
-  reg     [  INDEX_W:0] adm_chan_used_q;
-  wire    [  INDEX_W:0] adm_host_used_d;
-  reg     [  INDEX_W:0] adm_chan_used_d;
-  wire    [  INDEX_W:0] adm_used_ahead;
-  reg     [   LINE_W:0] adm_line_count;
-  wire    [   LINE_W:0] adm_line_ahead;
-  wire    [ENTRIES-1:0] adm_held_d;
-  wire                  adm_entry_ok;
-  wire                  adm_line_ok;
-  wire                  adm_pool_ok;
-  wire    [  INDEX_W:0] adm_entry_ahead;
-  wire    [   LINE_W:0] adm_merge_ahead;
-  wire    [  INDEX_W:0] adm_chan_one_limit;
-  wire    [  INDEX_W:0] adm_chan_two_limit;
-  wire    [   LINE_W:0] adm_merge_one_limit;
-  wire    [   LINE_W:0] adm_merge_two_limit;
-  wire                  adm_pool_rd_ok;
-  wire                  adm_pool_wr_ok;
-  wire                  adm_pool_rmw_ok;
-  wire                  adm_ecc_rd_ok;
-  wire                  adm_ecc_wr_ok;
-  wire                  adm_ecc_rmw_ok;
-  reg                   adm_credit_rd_q;
-  reg                   adm_credit_wr_q;
-  reg                   adm_credit_rmw_q;
-  reg                   adm_credit_scrub_q;
-  wire                  adm_pool_scrub_ok;
-  wire    [  INDEX_W:0] adm_chan_scrub_limit;
-  wire    [   LINE_W:0] adm_merge_scrub_limit;
-  wire                  adm_room_ok;
-  wire                  adm_host_hold;
-  integer               m;
-  integer               l;
+  // Count within a limit that may be negative
+  function automatic f_fits;
+    input [LIMIT_W-1:0] count;
+    input [LIMIT_W-1:0] limit;
+    begin
+      f_fits = !limit[LIMIT_W-1] && (count <= limit);
+    end
+  endfunction
+
+  function automatic f_line_fits;
+    input [MLIMIT_W-1:0] count;
+    input [MLIMIT_W-1:0] limit;
+    begin
+      f_line_fits = !limit[MLIMIT_W-1] && (count <= limit);
+    end
+  endfunction
+
+  reg     [   INDEX_W:0] adm_host_used_q;
+  reg     [   INDEX_W:0] adm_chan_used_q;
+  wire    [   INDEX_W:0] adm_host_used_d;
+  reg     [   INDEX_W:0] adm_chan_used_d;
+  wire    [   INDEX_W:0] adm_used_ahead;
+  reg     [    LINE_W:0] adm_line_count;
+  wire    [    LINE_W:0] adm_line_ahead;
+  wire    [ ENTRIES-1:0] adm_held_d;
+  wire                   adm_entry_ok;
+  wire                   adm_line_ok;
+  wire                   adm_pool_ok;
+  wire    [ LIMIT_W-1:0] adm_entry_ahead;
+  wire    [MLIMIT_W-1:0] adm_merge_ahead;
+  wire    [ LIMIT_W-1:0] adm_chan_one_limit;
+  wire    [ LIMIT_W-1:0] adm_chan_two_limit;
+  wire    [MLIMIT_W-1:0] adm_merge_one_limit;
+  wire    [MLIMIT_W-1:0] adm_merge_two_limit;
+  wire    [ LIMIT_W-1:0] adm_chan_used_wide;
+  wire    [MLIMIT_W-1:0] adm_line_count_wide;
+  wire                   adm_pool_rd_ok;
+  wire                   adm_pool_wr_ok;
+  wire                   adm_pool_rmw_ok;
+  wire                   adm_ecc_rd_ok;
+  wire                   adm_ecc_wr_ok;
+  wire                   adm_ecc_rmw_ok;
+  reg                    adm_credit_rd_q;
+  reg                    adm_credit_wr_q;
+  reg                    adm_credit_rmw_q;
+  reg                    adm_credit_scrub_q;
+  wire                   adm_pool_scrub_ok;
+  wire    [ LIMIT_W-1:0] adm_chan_scrub_limit;
+  wire    [MLIMIT_W-1:0] adm_merge_scrub_limit;
+  wire                   adm_room_ok;
+  wire                   adm_host_hold;
+  integer                m;
+  integer                l;
 
   assign adm_host_used_d = adm_host_used_q + {{INDEX_W{1'b0}}, adm_req_host} -
       {{(INDEX_W - 1) {1'b0}}, adm_host_free_count};
@@ -388,26 +417,41 @@ module pdm_sched_adm #(
   // compares follow the counts directly.
   assign adm_entry_ahead = adm_ready_scrub ? ADM_ENTRY_SCRUB :
       (adm_ready_rd || adm_ready_rmw) ? ADM_ENTRY_TWO :
-      adm_ready_wr ? ADM_ENTRY_ONE : {(INDEX_W + 1) {1'b0}};
+      adm_ready_wr ? ADM_ENTRY_ONE : {LIMIT_W{1'b0}};
   assign adm_merge_ahead = (adm_ready_rmw || adm_ready_scrub) ? ADM_LINE_TWO :
-      (adm_ready_rd || adm_ready_wr) ? ADM_LINE_ONE : {(LINE_W + 1) {1'b0}};
+      (adm_ready_rd || adm_ready_wr) ? ADM_LINE_ONE : {MLIMIT_W{1'b0}};
   assign adm_chan_one_limit = ADM_CHAN - ADM_ENTRY_ONE - adm_entry_ahead;
   assign adm_chan_two_limit = ADM_CHAN - ADM_ENTRY_TWO - adm_entry_ahead;
-  assign adm_merge_one_limit = ADM_LINES - ADM_LINE_ONE - adm_merge_ahead;
-  assign adm_merge_two_limit = ADM_LINES - ADM_LINE_TWO - adm_merge_ahead;
+  assign adm_merge_one_limit = ADM_LINES_WIDE - ADM_LINE_ONE - adm_merge_ahead;
+  assign adm_merge_two_limit = ADM_LINES_WIDE - ADM_LINE_TWO - adm_merge_ahead;
   // The scrub also leaves room for one host line of the largest need, so the
   // host credits of the next cycle lose nothing by counting it as ahead.
   assign adm_chan_scrub_limit = ADM_CHAN - ADM_ENTRY_SCRUB - ADM_ENTRY_TWO - adm_entry_ahead;
   assign adm_merge_scrub_limit = ADM_LINES - ADM_LINE_SCRUB - ADM_LINE_TWO - adm_merge_ahead;
 
-  assign adm_pool_rd_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
-      (adm_line_count <= adm_merge_one_limit);
-  assign adm_pool_wr_ok = (adm_chan_used_d <= adm_chan_one_limit) &&
-      (adm_line_count <= adm_merge_one_limit);
-  assign adm_pool_rmw_ok = (adm_chan_used_d <= adm_chan_two_limit) &&
-      (adm_line_count <= adm_merge_two_limit);
-  assign adm_pool_scrub_ok = (adm_chan_used_d <= adm_chan_scrub_limit) &&
-      (adm_line_count <= adm_merge_scrub_limit);
+  assign adm_chan_used_wide = {1'b0, adm_chan_used_d};
+  assign adm_line_count_wide = {1'b0, adm_line_count};
+
+  assign adm_pool_rd_ok = f_fits(
+      adm_chan_used_wide, adm_chan_two_limit
+  ) && f_line_fits(
+      adm_line_count_wide, adm_merge_one_limit
+  );
+  assign adm_pool_wr_ok = f_fits(
+      adm_chan_used_wide, adm_chan_one_limit
+  ) && f_line_fits(
+      adm_line_count_wide, adm_merge_one_limit
+  );
+  assign adm_pool_rmw_ok = f_fits(
+      adm_chan_used_wide, adm_chan_two_limit
+  ) && f_line_fits(
+      adm_line_count_wide, adm_merge_two_limit
+  );
+  assign adm_pool_scrub_ok = f_fits(
+      adm_chan_used_wide, adm_chan_scrub_limit
+  ) && f_line_fits(
+      adm_line_count_wide, adm_merge_scrub_limit
+  );
   assign adm_ecc_rd_ok = !adm_ecc_on || adm_pool_rd_ok;
   assign adm_ecc_wr_ok = !adm_ecc_on || adm_pool_wr_ok;
   assign adm_ecc_rmw_ok = !adm_ecc_on || adm_pool_rmw_ok;
@@ -418,8 +462,8 @@ module pdm_sched_adm #(
   assign adm_host_hold = adm_ecc_on && adm_scrub_aged;
 
   // A write-back alone, as in a flush, keeps the two-line reserve
-  assign adm_pool_ok = (adm_chan_used_d + ADM_ECC_ENTRIES <= ADM_CHAN) &&
-      (adm_line_count + ADM_ECC_LINES <= ADM_LINES);
+  assign adm_pool_ok = (adm_chan_used_wide + ADM_ECC_ENTRIES <= ADM_CHAN) &&
+      (adm_line_count_wide + ADM_ECC_LINES <= ADM_LINES_WIDE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
