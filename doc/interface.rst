@@ -371,6 +371,47 @@ URGENT refresh yields to traffic, so a bank held early would keep its traffic
 off for a whole per-bank interval. URGENT must be programmed at least eight
 below POSTPONE.
 
+While a rank's debt is at or above URGENT and above zero, the scheduler issues
+no ACT to the rank and no RD or WR to a bank of the rank held in
+``ref_block``. RD, WR and PRE to the other banks of the rank go on, and the
+held banks are closed by PRE. The rank's next refresh command therefore
+follows within a bounded delay, counted in ``clk`` cycles from the start of
+the wait to the cycle in which that REFPB or REFAB is on the PHY command
+port. A wait starts in the latest of the following cycles:
+
+- the cycle in which the rank's debt reaches URGENT (or 1 if URGENT is zero),
+- the cycle after the rank's previous REFPB or REFAB is on the PHY command
+  port, if the debt is then still at or above URGENT,
+- the cycle after the debt reaches POSTPONE less four, from which the rank
+  waits for its REFAB.
+
+The delay is at most ``max(A, B) + tMRR + tZQLAT + 12 + N`` cycles, with the
+terms given in the following table. The registers are those of the running
+set point, and DERATE is counted whether or not derating is active.
+
+.. table:: Terms of the urgent refresh bound
+
+   =====  ===========================================================  ==============================
+   Term   Value                                                        Covers
+   =====  ===========================================================  ==============================
+   A      max(tRAS + DERATE, tRTP + 2, tWRPRE + 2) + tRPpb + DERATE    closing the held banks, up to
+          + 16                                                         eight in the all-bank fallback
+   B      max(tRFCpb, tPBR2PBR, tRFCab) + 6                            a refresh of the rank still
+                                                                       running
+   N      number of REFPB and REFAB commands issued to the other       refresh of the other rank
+          rank of the channel during the wait                          taking the command slot
+   =====  ===========================================================  ==============================
+
+The bound holds while traffic runs, outside frequency switches and training
+sessions, with the registers unchanged, and when at most one MRR, one ZQSTART
+and one ZQLATCH are issued to the rank during the wait. The MR4 and ZQ
+intervals ensure the last when both are longer than the bound. At the
+3200 MT/s figures of the scheduler unit bench (tRAS 17, tRTP 3, tWRPRE 15,
+tRPpb 8, tRFCpb 36, tPBR2PBR 36, tRFCab 72, tMRR 2, tZQLAT 12, DERATE 1) the
+bound is 104 cycles with N zero. A read of REF_DEBT shows the debt of an
+earlier cycle, so a count started at the first read that shows the rank at
+URGENT is never longer than the delay defined here.
+
 A rank falls back to all-bank refresh when per-bank refresh cannot keep up.
 Once its debt is at least zero and within four of POSTPONE, every bank of the
 rank is held in ``ref_block`` from the next cycle and no further REFPB is
