@@ -1920,7 +1920,11 @@ covers every other rule.
 ACT from the scheduler and is precharged by it when open and when no accepted
 column command to it is still due. It drives ``ref_derate`` to the timing
 engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
-to prefer idle banks.
+to prefer idle banks. ``ref_urgent[1:0]`` is high for a rank that is refreshed,
+not held off by the sequencer, and whose debt is above zero and at or above
+URGENT. From that cycle the scheduler presents no ACT to the rank and no RD
+or WR to a bank of the rank held in ``ref_block``, which gives the bound of the
+Refresh section.
 
 The refresh debt is passed to the register block on the signals listed in the
 following table.
@@ -1943,7 +1947,12 @@ the last beat of a WR has been read from the data RAM, WL + 3 cycles after the
 WR's accept, and ``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four
 beats read by an RMW or a scrub are in its merge line. ``dfi_merge_fixed`` is
 high with a merge report whose line had at least one corrected word. The
-scheduler reads it only for scrubs. It passes MRR responses to refresh as
+scheduler reads it only for scrubs. The scheduler in turn raises
+``sched_scrub_done`` in the cycle in which it frees a scrub entry, with
+``sched_scrub_fixed`` high when the scrub was freed at the write done of its
+WR and low when it was freed at its merge report. ``pdm_dfi`` answers with
+the scrub report and, for a scrub without a WR, the unpin of the cache line
+it kept from the scrub's RD. It passes MRR responses to refresh as
 ``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``. Refresh adds
 ``ref_cmd_mrv[7:0]``, the value of an MRW it presents. ``pdm_dfi`` drives
 ``dfi_data_busy`` while an accepted WR has a beat to send or an accepted RD or
@@ -2153,10 +2162,9 @@ same cycle. Fill beats reach ``dfi_fill_*`` one cycle after the PHY beat.
 Beats of an ECC read-modify-write or a write-back RD are written into the
 merge line two cycles after the PHY beat, and ``dfi_merge_valid`` follows the
 last beat by three cycles (two with ECC off). The check bytes of a line are
-kept per entry together with its strobes. Merge lines number eight
-(``sched_cmd_merge[2:0]``), and
-``sched_adm_merge[2:0]`` gives the merge line of the RMW line admitted in the
-cycle. The error reports of the channel are listed in the following table.
+kept per entry together with its strobes, so the merge line is first needed
+at the RD. Merge lines number eight (``sched_cmd_merge[2:0]``). The error
+reports of the channel are listed in the following table.
 
 .. table:: ECC error reports of a channel
 

@@ -212,17 +212,25 @@ Stage 1 forms three candidate bits per entry from registered state.
   or ``tim_wr_ready`` bit, and the entry's direction equal to the bus
   direction.
 * An ACT candidate needs the bank closed, ``tim_act_ready``, the bank outside
-  ``ref_block`` and the entry's row direction equal to the bus direction.
+  ``ref_block``, the rank's ``ref_urgent`` bit low and the entry's row
+  direction equal to the bus direction.
 * A PRE candidate needs the bank open on another row, ``tim_pre_ready``, no
   queued entry of the bus direction hitting the open row (unless the entry is
   the oldest urgent entry) and the entry's row direction equal to the bus
   direction.
 
-An RMW waiting for its merge counts as a write for ACT and PRE. A scrub
-waiting for its merge forms no ACT or PRE candidate, because a merge report
-without a corrected word frees it while such a command could still be on its
-way to the bus. Stage 1 also
-forms one PRE candidate per bank in ``ref_block`` that is open and ready.
+An RMW or a scrub waiting for its merge counts as a write for ACT and PRE.
+While a rank's ``ref_urgent`` bit is high, its banks in ``ref_block`` form no
+column candidate. Stage 1 also forms one PRE candidate per bank in
+``ref_block`` that is open and ready.
+
+Stage 1 registers, with the candidates, which entries were freed in its
+cycle. Stage 2 drops the candidates of those entries and of the entries freed
+in its own cycle, whatever freed them, so a command never reaches an entry
+that has lost the request that offered it. An entry freed in the cycle its
+command is presented still holds that request, and the command goes out.
+The free of the stage 2 cycle is formed from the accept in parallel with the
+stage 2 masks of the accepted command and is no deeper than they are.
 
 A ready vector seen in cycle ``c`` covers the commands accepted up to
 ``c-2``. Candidates formed in cycle ``c`` are therefore masked against the
@@ -260,8 +268,10 @@ and no older entry is, which is a 32-input AND-reduce per entry.
 
 The pick is registered with its entry, kind, port, slot and merge line. An
 entry changes state only in a cycle in which ``dfi_sched_accept`` is high.
-``sched_cmd_valid`` is low while ``fsw_traffic_en`` is low, and an ACT to a
-bank that has entered ``ref_block`` since it was picked is withdrawn.
+``sched_cmd_valid`` is low while ``fsw_traffic_en`` is low. An ACT to a bank
+that has entered ``ref_block`` or to a rank whose ``ref_urgent`` bit has risen
+since it was picked is withdrawn, and so is a RD or WR to a bank in
+``ref_block`` of such a rank.
 
 On streaming page hits the loop reaches a column command every four cycles
 with tCCD = 4. A column command accepted in cycle ``n`` clears the bus mask
@@ -437,7 +447,12 @@ accepted command in ``pdm_timing_checker``, which also asserts that each
 ready vector equals the legality it defines, computed from its own command
 history. The unit testbench joins both units as the channel does and checks
 spacing, bank state, hazard order, entries, the starvation bound and the
-column rate with its own Python model.
+column rate with its own Python model. The scheduler checker also asserts
+that every issued command names an entry that has held the same admission
+since its candidate registered (``a_issue_same_admission``), and that no ACT
+is issued to a rank whose ``ref_urgent`` bit is high and no RD or WR to a
+bank of that rank in ``ref_block`` (``a_no_act_urgent_rank``,
+``a_no_hit_held_urgent``).
 
 The unit tests are listed in the following table. Every test runs every
 check and ends with a drain under a cycle watchdog.
@@ -466,6 +481,9 @@ check and ends with a drain under a cycle watchdog.
    mixed_throughput_seeds    the same from three further seeds
    register_copy             a new register set loaded while quiet, then other values
                              left on the register inputs
+   urgent_refresh_bound      rank 0's refresh made urgent on one held bank again and
+                             again, under row misses on every bank of the rank, hits on
+                             the held bank and rank 1 reads, with both register sets
    ========================  ============================================================
 
 The ECC tests drive the ECC unit side from the testbench, which acts as a
@@ -531,6 +549,9 @@ following table.
                              and a write-back, fills returning 60 to 140 cycles after
                              their RD, a scrub on offer in every cycle
    scrub_random              as ecc_random with a scrub on offer in every cycle
+   scrub_free_after_pick     clean scrubs on two banks whose rows host reads close, the
+                             merge report often brought forward to the cycle after the
+                             scrub forms an ACT or PRE candidate
    scrub_ecc_off             30 scrubs, ECC turned off at a random cycle after each
                              drain and on again before the next
    ========================  ============================================================
@@ -594,7 +615,17 @@ refresh, against the block's figure for the same traffic.
    SCHED_STARVE = 96                                             ``B`` = 16,320
    longest wait, SCHED_STARVE = 64           within ``B``        231 cycles,
                                                                  ``B`` = 16,288
+   longest delay from URGENT to REFPB,       within the bound    32 cycles in 151
+   3200 MT/s register set                    (104 cycles)        waits
+   the same, slow register set               within the bound    68 cycles in 132
+                                             (193 cycles)        waits
    ========================================  ==================  ====================
+
+The delays of ``urgent_refresh_bound`` are counted only over waits with at
+most one MRR, one ZQSTART and one ZQLATCH of the rank, as the bound requires.
+The testbench stands in for the refresh engine and refreshes one bank at a
+time, so the case covers neither the all-bank fallback nor refresh of the
+other rank.
 
 With one earlier traffic pattern the case ``register_copy`` issued a ZQSTART
 728 cycles before the reload that raises tZQCAL from 400 to 800. The timing

@@ -201,7 +201,8 @@ module pdm_chan (
   wire         sched_adm_valid;
   wire [  4:0] sched_adm_entry;
   wire         sched_adm_ecc;
-  wire [  2:0] sched_adm_merge;
+  wire         sched_scrub_done;
+  wire         sched_scrub_fixed;
   wire [  4:0] sched_adm_fill_entry;
   wire [  4:0] sched_adm_wb_entry;
   wire [  2:0] sched_adm_wb_merge;
@@ -282,6 +283,7 @@ module pdm_chan (
   wire [  3:0] ref_cmd_mrf;
   wire [  7:0] ref_cmd_mrv;
   wire [ 15:0] ref_block;
+  wire [  1:0] ref_urgent;
   wire         ref_derate;
   wire         ref_quiet;
   wire         ref_margin_ok;
@@ -387,7 +389,6 @@ module pdm_chan (
       .sched_adm_wb_merge  (sched_adm_wb_merge),
       .sched_ready_ecc     (sched_ready_ecc),
       .sched_adm_ecc       (sched_adm_ecc),
-      .sched_adm_merge     (sched_adm_merge),
       .sched_ready_rd      (sched_ready_rd),
       .sched_ready_wr      (sched_ready_wr),
       .sched_ready_rmw     (sched_ready_rmw),
@@ -402,6 +403,7 @@ module pdm_chan (
       .tim_bank_open       (tim_bank_open),
       .tim_bank_row        (tim_bank_row),
       .ref_block           (ref_block),
+      .ref_urgent          (ref_urgent),
       .sched_bank_busy     (sched_bank_busy),
       .sched_cmd_valid     (sched_cmd_valid),
       .sched_cmd           (sched_cmd),
@@ -426,6 +428,8 @@ module pdm_chan (
       .dfi_merge_valid     (dfi_merge_valid),
       .dfi_merge_line      (dfi_merge_line),
       .dfi_merge_fixed     (dfi_merge_fixed),
+      .sched_scrub_done    (sched_scrub_done),
+      .sched_scrub_fixed   (sched_scrub_fixed),
       .sched_idle          (sched_idle),
       .sched_count         (sched_count)
   );
@@ -605,6 +609,7 @@ module pdm_chan (
       .ref_cmd_mrf     (ref_cmd_mrf),
       .ref_cmd_mrv     (ref_cmd_mrv),
       .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
       .ref_derate      (ref_derate),
       .ref_rank_rate   (chan_rank_rate),
       .ref_rate_change (chan_rate_change),
@@ -659,7 +664,8 @@ module pdm_chan (
       .sched_adm_valid      (sched_adm_valid),
       .sched_adm_entry      (sched_adm_entry),
       .sched_adm_ecc        (sched_adm_ecc),
-      .sched_adm_merge      (sched_adm_merge),
+      .sched_scrub_done     (sched_scrub_done),
+      .sched_scrub_fixed    (sched_scrub_fixed),
       .arb_beat_valid       (arb_beat_valid),
       .arb_beat_index       (arb_beat_index),
       .arb_beat_data        (arb_beat_data),

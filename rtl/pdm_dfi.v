@@ -46,7 +46,8 @@ module pdm_dfi (
     input  wire         sched_adm_valid,
     input  wire [  4:0] sched_adm_entry,
     input  wire         sched_adm_ecc,
-    input  wire [  2:0] sched_adm_merge,
+    input  wire         sched_scrub_done,
+    input  wire         sched_scrub_fixed,
     input  wire         arb_beat_valid,
     input  wire [  1:0] arb_beat_index,
     input  wire [127:0] arb_beat_data,
@@ -272,11 +273,6 @@ module pdm_dfi (
     end
   end
 
-  // Strobes are kept per entry, so the merge line is first needed at the RD.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     PDM_MERGE_W-1:0] dfi_unused_adm_merge = sched_adm_merge;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   wire                        chk_rmw_valid_s1;
   wire                        chk_rmw_scrub_s1;
   wire [                 1:0] chk_rmw_poison_s2;
@@ -496,9 +492,7 @@ module pdm_dfi (
   // ===========================================================================
   reg                       poison_valid_q;
   reg  [               1:0] poison_count_q;
-  reg                       scrub_wr_q;
   reg                       scrub_uncorr_q;
-  reg  [   PDM_ENTRY_W-1:0] scrub_entry_q;
   reg  [PDM_ECC_LINE_W-1:0] scrub_eline_q;
   reg                       scrub_unpin_q;
   reg                       scrub_done_q;
@@ -518,17 +512,16 @@ module pdm_dfi (
     end
   end
 
-  // Only one scrub is in flight, so its entry and cache line are kept from its
-  // RD. A scrub without a corrected word ends at its merge report and gives
-  // back its pin here, because it issues no WR.
-  assign scrub_clean   = dfi_merge_valid && dfi_merge_scrub && !dfi_merge_fixed;
-  assign scrub_wr_done = scrub_wr_q && dfi_wr_done_valid && (dfi_wr_done_entry == scrub_entry_q);
+  // Only one scrub is in flight, so its cache line is kept from its RD. A
+  // scrub freed at its merge report gives back its pin here, because it
+  // issues no WR. The uncorrectable flag of the report is kept for a scrub
+  // freed at its write done.
+  assign scrub_clean   = sched_scrub_done && !sched_scrub_fixed;
+  assign scrub_wr_done = sched_scrub_done && sched_scrub_fixed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_wr_q          <= 1'b0;
       scrub_uncorr_q      <= 1'b0;
-      scrub_entry_q       <= {PDM_ENTRY_W{1'b0}};
       scrub_eline_q       <= {PDM_ECC_LINE_W{1'b0}};
       scrub_unpin_q       <= 1'b0;
       scrub_done_q        <= 1'b0;
@@ -536,14 +529,10 @@ module pdm_dfi (
       scrub_done_uncorr_q <= 1'b0;
     end else begin
       if (dfi_rd_acc_valid && dfi_cmd_scrub) begin
-        scrub_entry_q <= sched_cmd_entry;
         scrub_eline_q <= sched_cmd_eline;
       end
       if (dfi_merge_valid && dfi_merge_scrub) begin
-        scrub_wr_q     <= dfi_merge_fixed;
         scrub_uncorr_q <= dfi_merge_uncorr;
-      end else if (scrub_wr_done) begin
-        scrub_wr_q <= 1'b0;
       end
       scrub_unpin_q       <= scrub_clean;
       scrub_done_q        <= scrub_clean || scrub_wr_done;
@@ -600,7 +589,7 @@ module pdm_dfi (
   // Idle and data in flight
   // ===========================================================================
   assign dfi_idle = !phy_cmd_valid_q && !dfi_wdata_busy && !dfi_rdret_busy && !ecc_wr_valid_s1 &&
-      !scrub_unpin_q && !scrub_wr_q && !scrub_done_q && !poison_valid_q;
+      !scrub_unpin_q && !scrub_done_q && !poison_valid_q;
   assign dfi_data_busy = dfi_wdata_busy || dfi_rdret_busy;
 
 endmodule

@@ -35,6 +35,7 @@ module pdm_refresh_rank #(
     output wire        rank_cand_s0,
     output wire        rank_refab_s0,
     output wire        rank_urgent_s0,
+    output wire        rank_act_hold,
     output wire [ 2:0] rank_bank_s0,
     output wire        rank_settled,
     output wire [ 7:0] rank_debt,
@@ -356,6 +357,10 @@ module pdm_refresh_rank #(
   assign rank_refab_s0 = refab_mode_q;
   assign rank_urgent_s0 = refab_mode_q || fsw_pullin_req || (debt_q >= ref_urgent_level) ||
       (debt_q >= ref_postpone_level);
+  // From URGENT on the scheduler issues no ACT to the rank and no column
+  // command to its held banks, so the REFPB cannot be put off for good.
+  assign rank_act_hold = rank_running && !fsw_ref_hold && (debt_q > DEBT_ZERO) &&
+      (debt_q >= ref_urgent_level);
   assign rank_bank_s0 = bank_cand[target_q] ? target_q : ahead_q;
   assign rank_settled = !rank_running || (debt_q <= DEBT_SETTLED);
   assign rank_debt = debt_q;

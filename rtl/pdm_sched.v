@@ -32,7 +32,6 @@ module pdm_sched #(
     input  wire               arb_scrub_aged,
     output wire               sched_adm_valid,
     output wire [INDEX_W-1:0] sched_adm_entry,
-    output wire [        2:0] sched_adm_merge,
     output wire               sched_adm_ecc,
     input  wire               ecc_on,
     input  wire               ecc_adm_use,
@@ -68,6 +67,7 @@ module pdm_sched #(
     input  wire [       15:0] tim_bank_open,
     input  wire [      255:0] tim_bank_row,
     input  wire [       15:0] ref_block,
+    input  wire [        1:0] ref_urgent,
     output reg  [       15:0] sched_bank_busy,
     output wire               sched_cmd_valid,
     output wire [        3:0] sched_cmd,
@@ -92,6 +92,8 @@ module pdm_sched #(
     input  wire               dfi_merge_valid,
     input  wire [        2:0] dfi_merge_line,
     input  wire               dfi_merge_fixed,
+    output wire               sched_scrub_done,
+    output wire               sched_scrub_fixed,
     output wire               sched_idle,
     output wire [  INDEX_W:0] sched_count
 );
@@ -212,7 +214,6 @@ module pdm_sched #(
 
   assign sched_adm_valid = arb_req_valid;
   assign sched_adm_entry = sched_line_index;
-  assign sched_adm_merge = sched_adm_line;
   assign sched_adm_ecc = arb_req_valid && sched_adm_use;
   assign sched_adm_fill_entry = sched_fill_index;
   assign sched_adm_wb_entry = sched_wb_index;
@@ -266,7 +267,6 @@ module pdm_sched #(
       wire                   ent_done;
       wire                   ent_fill_done;
       wire                   ent_copy_done;
-      wire                   ent_scrub;
       wire [            1:0] ent_phase;
       reg  [     ADDR_W-1:0] ent_addr_d;
       reg  [ PDM_KIND_W-1:0] ent_kind_d;
@@ -302,12 +302,11 @@ module pdm_sched #(
       assign ent_fill_done = ecc_fill_done_valid && (ecc_fill_done_entry == g) &&
           sched_valid_q[g] && sched_fill_q[g];
       assign ent_copy_done = ecc_copy_done_valid && (ecc_copy_done_entry == g);
-      assign ent_scrub = sched_valid_q[g] &&
+      assign sched_scrub[g] = sched_valid_q[g] &&
           (sched_kind_q[PDM_KIND_W*g+:PDM_KIND_W] == PDM_KIND_SCRUB);
 
       // A scrub whose line had no corrected word ends at its merge report
-      assign sched_scrub[g] = ent_scrub;
-      assign sched_scrub_end[g] = ent_scrub && ent_merge && !dfi_merge_fixed;
+      assign sched_scrub_end[g] = sched_scrub[g] && ent_merge && !dfi_merge_fixed;
 
       // Final column command and release. A fill keeps its entry and its
       // blocker bits after its RD until its data is in the cache, so the
@@ -321,11 +320,8 @@ module pdm_sched #(
       assign sched_active[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
           sched_copied_q[g] &&
           ((ent_phase == PH_RD) || ((ent_phase == PH_WR) && sched_data_ok_q[g]));
-      // A scrub waiting for its merge report offers no ACT or PRE. A clean
-      // report frees it, and a row command already picked for it would then
-      // issue for a free entry.
       assign sched_row_ok[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
-          sched_copied_q[g] && !(ent_scrub && (ent_phase == PH_MERGE));
+          sched_copied_q[g];
       assign sched_wr_phase[g] = (ent_phase == PH_WR);
       assign sched_row_write[g] = (ent_phase == PH_WR) || (ent_phase == PH_MERGE);
       assign sched_urgent[g] = sched_valid_q[g] &&
@@ -503,6 +499,10 @@ module pdm_sched #(
   // The scrub credit counts a scrub until the cycle of its free
   assign sched_scrub_held = |(sched_scrub & ~sched_free);
 
+  // Scrub free, at its merge report or at the write done of its WR
+  assign sched_scrub_done = |(sched_scrub & sched_free);
+  assign sched_scrub_fixed = !(|sched_scrub_end);
+
   // A host read frees at its RD and a host write at its done, at most one each
   assign sched_host_free_count =
       {1'b0, |(sched_free[HOST_LAST:0] & ~sched_write_q[HOST_LAST:0])} +
@@ -652,6 +652,7 @@ module pdm_sched #(
       .pick_merge      (sched_merge_q),
       .pick_wr_count   (sched_wr_count_q),
       .pick_older      (sched_older),
+      .pick_gone       (sched_free),
       .tim_act_ready   (tim_act_ready),
       .tim_pre_ready   (tim_pre_ready),
       .tim_rd_ready    (tim_rd_ready),
@@ -659,6 +660,7 @@ module pdm_sched #(
       .tim_bank_open   (tim_bank_open),
       .tim_bank_row    (tim_bank_row),
       .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
       .dfi_acc_valid   (dfi_acc_valid),
       .dfi_acc_cmd     (dfi_acc_cmd),
       .dfi_acc_rank    (dfi_acc_rank),
@@ -685,6 +687,7 @@ module pdm_sched #(
 
   wire sched_cmd_act_blocked;
   wire sched_cmd_col_held;
+  wire sched_cmd_ref_held;
 
   // Entry fields do not change while the entry holds a presented command
   assign sched_cmd_ecc = sched_ecc_q[sched_cmd_entry] && !sched_cmd_refresh;
@@ -695,7 +698,11 @@ module pdm_sched #(
   // the two-cycle loop. A copy holds every RD for the cache read ports, and
   // only the WRs of the lines it copies.
   assign sched_cmd_act_blocked = (sched_cmd == PDM_CMD_ACT) &&
-      ref_block[{sched_cmd_rank, sched_cmd_bank}];
+      (ref_block[{sched_cmd_rank, sched_cmd_bank}] || ref_urgent[sched_cmd_rank]);
+  // Hits on a held bank of an urgent rank stop too, or they could keep
+  // putting off the PRE that its REFPB needs.
+  assign sched_cmd_ref_held = ((sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR)) &&
+      ref_block[{sched_cmd_rank, sched_cmd_bank}] && ref_urgent[sched_cmd_rank];
   // A fill's RD is held while its cache line is still being copied out, so
   // its data cannot reach the line first.
   assign sched_cmd_col_held =
@@ -704,6 +711,6 @@ module pdm_sched #(
        ecc_copy_lines[sched_cmd_eline]) ||
       ((sched_cmd == PDM_CMD_WR) && sched_cmd_ecc && ecc_copy_lines[sched_cmd_eline]);
   assign sched_cmd_valid = sched_cmd_valid_q && fsw_traffic_en && !sched_cmd_act_blocked &&
-      !sched_cmd_col_held;
+      !sched_cmd_col_held && !sched_cmd_ref_held;
 
 endmodule

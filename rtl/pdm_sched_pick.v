@@ -27,6 +27,7 @@ module pdm_sched_pick #(
     input  wire [      3*ENTRIES-1:0] pick_merge,
     input  wire [                5:0] pick_wr_count,
     input  wire [ENTRIES*ENTRIES-1:0] pick_older,
+    input  wire [        ENTRIES-1:0] pick_gone,
     input  wire [               15:0] tim_act_ready,
     input  wire [               15:0] tim_pre_ready,
     input  wire [               15:0] tim_rd_ready,
@@ -34,6 +35,7 @@ module pdm_sched_pick #(
     input  wire [               15:0] tim_bank_open,
     input  wire [              255:0] tim_bank_row,
     input  wire [               15:0] ref_block,
+    input  wire [                1:0] ref_urgent,
     input  wire                       dfi_acc_valid,
     input  wire [                3:0] dfi_acc_cmd,
     input  wire                       dfi_acc_rank,
@@ -196,7 +198,7 @@ module pdm_sched_pick #(
   wire [ENTRIES-1:0] pick_act_s1;
   wire [ENTRIES-1:0] pick_pre_s1;
   wire [ENTRIES-1:0] pick_high_s1;
-  wire [  BANKS-1:0] pick_ref_pre_s1;
+  wire [BANKS-1:0] pick_ref_pre_s1;
 
   // A rank with every bank held waits for a REFAB, and hits on its open rows
   // would keep their banks from closing, so its column commands stop too.
@@ -221,12 +223,14 @@ module pdm_sched_pick #(
       assign cand_row_dir_ok = (pick_row_write[g] == pick_dir_write);
 
       assign pick_col_s1[g] = pick_active[g] && pick_hit_s1[g] && cand_col_ready && cand_dir_ok &&
-          cand_free && !pick_kill_bus_s1 && !cand_held && !pick_rank_held[cand_rank];
+          cand_free && !pick_kill_bus_s1 && !cand_held && !pick_rank_held[cand_rank] &&
+          !(ref_block[cand_id] && ref_urgent[cand_rank]);
 
       // Rows are opened and closed for the current direction only, because a row
-      // opened for the other direction would hold its bank against this one.
+      // opened for the other direction would hold its bank against this one. A
+      // rank whose refresh is urgent opens no row until its REFPB.
       assign pick_act_s1[g] = pick_row_ok[g] && cand_row_dir_ok && !pick_open_s1[g] &&
-          tim_act_ready[cand_id] && !ref_block[cand_id] && cand_free &&
+          tim_act_ready[cand_id] && !ref_block[cand_id] && !ref_urgent[cand_rank] && cand_free &&
           !pick_kill_act_s1[cand_rank] && !cand_held;
 
       // The oldest urgent entry may close a row that younger entries still hit
@@ -343,9 +347,11 @@ module pdm_sched_pick #(
   reg [ENTRIES-1:0] pick_high_q;
   reg [ENTRIES-1:0] pick_wr_phase_q;
   reg [  BANKS-1:0] pick_ref_pre_q;
+  reg [ENTRIES-1:0] pick_gone_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_gone_q     <= {ENTRIES{1'b0}};
       pick_col_q      <= {ENTRIES{1'b0}};
       pick_act_q      <= {ENTRIES{1'b0}};
       pick_pre_q      <= {ENTRIES{1'b0}};
@@ -354,6 +360,7 @@ module pdm_sched_pick #(
       pick_wr_phase_q <= {ENTRIES{1'b0}};
       pick_ref_pre_q  <= {BANKS{1'b0}};
     end else begin
+      pick_gone_q     <= pick_gone;
       pick_col_q      <= fsw_traffic_en ? pick_col_s1 : {ENTRIES{1'b0}};
       pick_act_q      <= fsw_traffic_en ? pick_act_s1 : {ENTRIES{1'b0}};
       pick_pre_q      <= fsw_traffic_en ? pick_pre_s1 : {ENTRIES{1'b0}};
@@ -379,13 +386,22 @@ module pdm_sched_pick #(
   wire [ENTRIES-1:0] pick_select_s2;
   wire [ENTRIES-1:0] pick_win_s2;
 
+  // The candidate of an entry freed in the cycle it registered or in this
+  // one is dropped, because the entry may already hold another request. The
+  // free of this cycle comes off the accept beside the bank masks, so it
+  // adds no depth to the late path.
+  wire [ENTRIES-1:0] pick_live_s2;
+
+  assign pick_live_s2 = ~pick_gone_q & ~pick_gone;
+
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_late
       wire [BANK_ID_W-1:0] late_id;
       wire                 late_free;
 
       assign late_id = pick_addr[ADDR_W*g+ID_LSB+:BANK_ID_W];
-      assign late_free = !pick_kill_bank_now[late_id] && !pick_kill_rank_now[late_id[BANK_ID_W-1]];
+      assign late_free = pick_live_s2[g] && !pick_kill_bank_now[late_id] &&
+          !pick_kill_rank_now[late_id[BANK_ID_W-1]];
 
       assign pick_col_s2[g] = pick_col_q[g] && late_free && !pick_kill_bus_now;
       assign pick_row_s2[g] = late_free && (pick_pre_q[g] ||

@@ -65,7 +65,10 @@ module pdm_dfi_checker (
     input logic [   1:0] rmw_beat_s2,
     input logic          dfi_rd_acc_valid,
     input logic          dfi_wr_acc_valid,
-    input logic          scrub_wr,
+    input logic          scrub_merge_valid,
+    input logic          dfi_merge_fixed,
+    input logic          sched_scrub_done,
+    input logic          sched_scrub_fixed,
     input logic          dfi_scrub_done_valid
 );
 
@@ -293,6 +296,7 @@ module pdm_dfi_checker (
   // Scrubs
   // ===========================================================================
   logic scrub_busy_q;
+  logic scrub_wr;
   logic scrub_rd;
   logic scrub_wr_acc;
 
@@ -308,6 +312,21 @@ module pdm_dfi_checker (
       scrub_busy_q <= 1'b0;
     end
   end
+
+  // A scrub may write only after a merge report with a corrected word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wr <= 1'b0;
+    end else if (scrub_merge_valid) begin
+      scrub_wr <= dfi_merge_fixed;
+    end else if (dfi_scrub_done_valid) begin
+      scrub_wr <= 1'b0;
+    end
+  end
+
+  a_scrub_free_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_scrub_done |-> scrub_busy_q && (sched_scrub_fixed == scrub_wr));
 
   a_scrub_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_rd |-> !scrub_busy_q);
@@ -384,6 +403,9 @@ bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
     .rmw_beat_s2          (u_check.rmw_beat_s2),
     .dfi_rd_acc_valid     (dfi_rd_acc_valid),
     .dfi_wr_acc_valid     (dfi_wr_acc_valid),
-    .scrub_wr             (scrub_wr_q),
+    .scrub_merge_valid    (dfi_merge_valid && dfi_merge_scrub),
+    .dfi_merge_fixed      (dfi_merge_fixed),
+    .sched_scrub_done     (sched_scrub_done),
+    .sched_scrub_fixed    (sched_scrub_fixed),
     .dfi_scrub_done_valid (dfi_scrub_done_valid)
 );

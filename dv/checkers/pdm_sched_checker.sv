@@ -14,7 +14,7 @@ module pdm_sched_checker (
     input logic          sched_ready_scrub,
     input logic          arb_scrub_aged,
     input logic [   4:0] sched_adm_entry,
-    input logic [   2:0] sched_adm_merge,
+    input logic [   2:0] sched_adm_line,
     input logic          adm_fill,
     input logic          adm_wb,
     input logic [   4:0] sched_adm_fill_entry,
@@ -60,7 +60,8 @@ module pdm_sched_checker (
     input logic          dfi_merge_fixed,
     input logic [  15:0] tim_bank_open,
     input logic [ 255:0] tim_bank_row,
-    input logic [  15:0] ref_block
+    input logic [  15:0] ref_block,
+    input logic [   1:0] ref_urgent
 );
 
   localparam logic [3:0] ACT = 4'd1;
@@ -226,6 +227,45 @@ module pdm_sched_checker (
     end
   end
 
+  // Admission serial of each entry, kept for the two cycles of the pick
+  logic [ 7:0] serial       [32];
+  logic [ 7:0] serial_q1    [32];
+  logic [ 7:0] serial_q2    [32];
+  logic [31:0] valid_q1;
+  logic [31:0] valid_q2;
+  logic        issued;
+  logic        issued_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 32; e++) begin
+        serial[e]    <= '0;
+        serial_q1[e] <= '0;
+        serial_q2[e] <= '0;
+      end
+      valid_q1 <= '0;
+      valid_q2 <= '0;
+    end else begin
+      for (int e = 0; e < 32; e++) begin
+        if ((arb_req_valid && int'(sched_adm_entry) == e) ||
+            (adm_fill && int'(sched_adm_fill_entry) == e) ||
+            (adm_wb && int'(sched_adm_wb_entry) == e)) begin
+          serial[e] <= serial[e] + 8'd1;
+        end
+        serial_q1[e] <= serial[e];
+        serial_q2[e] <= serial_q1[e];
+      end
+      valid_q1 <= valid;
+      valid_q2 <= valid_q1;
+    end
+  end
+
+  // A command issued in cycle n was offered by its entry in stage 1 of cycle
+  // n-2, so the entry must have been held since then under the same admission.
+  assign issued = sched_cmd_valid && dfi_sched_accept && !sched_cmd_refresh;
+  assign issued_stale = issued && !(valid[ce] && valid_q1[ce] && valid_q2[ce] &&
+      serial[ce] == serial_q2[ce]);
+
   // Scrub entries
   logic        [31:0] scrub_valid;
   logic        [31:0] scrub_merge;
@@ -331,7 +371,7 @@ module pdm_sched_checker (
   a_admit_merge_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_req_valid && arb_req_kind inside {KIND_RMW, KIND_SCRUB} && adm_wb |->
-      sched_adm_merge != sched_adm_wb_merge);
+      sched_adm_line != sched_adm_wb_merge);
 
   a_admit_age_order :
   assert property (@(posedge clk) disable iff (!rst_n) !age_bad);
@@ -397,6 +437,9 @@ module pdm_sched_checker (
   a_cmd_place :
   assert property (@(posedge clk) disable iff (!rst_n) !cmd_place_bad);
 
+  a_issue_same_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) !issued_stale);
+
   a_no_issue_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en |-> !sched_cmd_valid);
 
@@ -438,6 +481,15 @@ module pdm_sched_checker (
       sched_cmd_valid && dfi_sched_accept && sched_cmd == ACT |-> !ref_block[cid] &&
       !tim_bank_open[cid]);
 
+  a_no_act_urgent_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued && sched_cmd == ACT |-> !ref_urgent[sched_cmd_rank]);
+
+  a_no_hit_held_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued && (sched_cmd == RD || sched_cmd == WR) |-> !(ref_block[cid] &&
+      ref_urgent[sched_cmd_rank]));
+
   a_column_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cmd_valid && dfi_sched_accept && (sched_cmd == RD || sched_cmd == WR) |->
@@ -465,7 +517,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .sched_ready_scrub   (sched_ready_scrub),
     .arb_scrub_aged      (arb_scrub_aged),
     .sched_adm_entry     (sched_adm_entry),
-    .sched_adm_merge     (sched_adm_merge),
+    .sched_adm_line      (sched_adm_line),
     .adm_fill            (sched_adm_fill),
     .adm_wb              (sched_adm_wb),
     .sched_adm_fill_entry(sched_adm_fill_entry),
@@ -511,5 +563,6 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .dfi_merge_fixed     (dfi_merge_fixed),
     .tim_bank_open       (tim_bank_open),
     .tim_bank_row        (tim_bank_row),
-    .ref_block           (ref_block)
+    .ref_block           (ref_block),
+    .ref_urgent          (ref_urgent)
 );

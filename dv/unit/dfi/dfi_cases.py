@@ -33,7 +33,8 @@ INPUTS = [
     "ref_cmd_bank", "ref_cmd_mrf", "ref_cmd_mrv", "sched_cmd_valid", "sched_cmd", "sched_cmd_rank", "sched_cmd_bank",
     "sched_cmd_row", "sched_cmd_col", "sched_cmd_entry", "sched_cmd_kind", "sched_cmd_port",
     "sched_cmd_slot", "sched_cmd_merge", "sched_cmd_ecc", "sched_cmd_eline", "sched_adm_valid",
-    "sched_adm_entry", "sched_adm_ecc", "sched_adm_merge", "arb_beat_valid", "arb_beat_index",
+    "sched_adm_entry", "sched_adm_ecc", "sched_scrub_done", "sched_scrub_fixed",
+    "arb_beat_valid", "arb_beat_index",
     "arb_beat_data", "arb_beat_strb", "ecc_rd_bytes", "ecc_copy_valid", "ecc_copy_merge",
     "ecc_copy_beat", "ecc_copy_data", "ecc_copy_sector_valid", "phy_rd_valid", "phy_rd_data",
     "phy_mrr_valid", "phy_mrr_value",
@@ -187,13 +188,12 @@ class Scenario:
             self.inputs[cycle][name] = value
         self.end = max(self.end, cycle)
 
-    def _admit(self, cycle, entry, ecc_flag, merge, data, strb):
+    def _admit(self, cycle, entry, ecc_flag, data, strb):
         for beat in range(4):
             values = dict(arb_beat_valid=1, arb_beat_index=beat, arb_beat_data=beat_of(data, beat),
                           arb_beat_strb=(strb >> (16 * beat)) & 0xFFFF)
             if beat == 0:
-                values.update(sched_adm_valid=1, sched_adm_entry=entry, sched_adm_ecc=ecc_flag,
-                              sched_adm_merge=merge)
+                values.update(sched_adm_valid=1, sched_adm_entry=entry, sched_adm_ecc=ecc_flag)
             self._set(cycle + beat, **values)
 
     def _command(self, cycle, cmd, kind, entry, ecc_flag, eline, merge, address, port=0, slot=0):
@@ -288,7 +288,7 @@ class Scenario:
         strb = FULL_STRB if self.rng.random() < 0.5 else self.rng.getrandbits(64)
         adm = start
         self.adm_next = adm + 4
-        self._admit(adm, entry, ecc_flag, 0, data, strb)
+        self._admit(adm, entry, ecc_flag, data, strb)
         cycle = self._wr(adm + 5, KIND_WRITE, entry, ecc_flag, eline, 0, address, data)
         if ecc_flag:
             self.expect["ecc_wr"].append(
@@ -308,7 +308,7 @@ class Scenario:
                 strb |= 0xFF << (8 * word)
         adm = start
         self.adm_next = adm + 4
-        self._admit(adm, entry, ecc_flag, merge, new, strb)
+        self._admit(adm, entry, ecc_flag, new, strb)
         _, read_data, checks = errors.stored_line()
         rd = self._rd_slot(adm + 1)
         self._command(rd, CMD_RD, KIND_RMW, entry, ecc_flag, eline, merge, address)
@@ -364,7 +364,7 @@ class Scenario:
         adm = start
         self.adm_next = adm + 4
         if stale:
-            self._admit(adm, entry, 1, merge, self.rng.getrandbits(512),
+            self._admit(adm, entry, 1, self.rng.getrandbits(512),
                         self.rng.getrandbits(64))
         _, read_data, checks = errors.stored_line()
         rd = self._rd_slot(adm + 5)
@@ -380,6 +380,8 @@ class Scenario:
         self.expect["merge"].append((done, merge, fixed))
         self.flights.append((rd, done))
         if not fixed:
+            # The scheduler frees the scrub in the cycle of its merge report
+            self._set(done, sched_scrub_done=1)
             self.expect["unpin"].append((done + 1, eline))
             self.expect["scrub_done"].append((done + 1, 0, uncorr))
             self.scrub_free = done + 1
@@ -396,7 +398,9 @@ class Scenario:
             final |= check << (8 * w)
         self.expect["ecc_wr"].append((cycle + 1, eline, address[3] & 7, final))
         self._poison(cycle, [kind == "ue" for kind in kinds])
-        # Freed when its last beat leaves the RAM, WL + 3 cycles after the accept
+        # Freed when its last beat leaves the RAM, WL + 3 cycles after the accept,
+        # at the write done that the scheduler answers with the free
+        self._set(cycle + WRITE_LATENCY + 3, sched_scrub_done=1, sched_scrub_fixed=1)
         self.expect["scrub_done"].append((cycle + WRITE_LATENCY + 4, 1, uncorr))
         self.scrub_free = cycle + WRITE_LATENCY + 4
         self.entry_free[entry] = cycle + 8

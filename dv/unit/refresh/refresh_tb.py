@@ -728,6 +728,7 @@ class RefreshEnv:
             "pullin_done": value_of(dut.ref_pullin_done),
             "quiet": value_of(dut.ref_quiet),
             "margin_ok": value_of(dut.ref_margin_ok),
+            "act_hold": value_of(dut.ref_urgent),
         }
 
         # Scheduler, sequencer direct path and DFI stand-in. The direct path
@@ -878,6 +879,17 @@ class RefreshEnv:
             if model.debt[rank] < DEBT_FLOOR:
                 self.error(f"rank {rank} debt {model.debt[rank]} below the REFAB floor")
             self.stats["max_debt"][rank] = max(self.stats["max_debt"][rank], model.debt[rank])
+
+        # Ranks on which the scheduler holds its ACTs: running, not held off,
+        # and with a debt above zero and at or above URGENT
+        for rank in range(2):
+            debt = model.debt[rank]
+            expect = int(model.running(rank) and not inp["hold"] and debt > 0 and
+                         debt >= cfg.urgent)
+            if (out["act_hold"] >> rank) & 1 != expect:
+                self.error(f"rank {rank} ref_urgent {(out['act_hold'] >> rank) & 1} at debt "
+                           f"{debt}, expected {expect}")
+            self.stats["act_hold"] = self.stats.get("act_hold", 0) + expect
 
         # Rate outputs
         expect_rate = model.rate[0] | (model.rate[1] << 3)

@@ -15,6 +15,7 @@ module pdm_sched_unit_top (
     input  logic [ 15:0] cfg_tzqcal,
     input  logic         ref_derate,
     input  logic [ 15:0] ref_block,
+    input  logic [  1:0] ref_urgent,
     input  logic [ 38:0] tb_req,
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
@@ -133,8 +134,10 @@ module pdm_sched_unit_top (
   logic [  3:0] sched_cmd_slot;
   logic [  2:0] sched_cmd_merge;
   logic         sched_idle;
+  logic         sched_scrub_done;
+  logic         sched_scrub_fixed;
   logic [  5:0] sched_count;
-  logic [  2:0] sched_adm_merge;
+  logic [  2:0] sched_adm_line;
   logic         sched_adm_ecc;
   logic [  4:0] sched_adm_fill_entry;
   logic [  4:0] sched_adm_wb_entry;
@@ -184,7 +187,6 @@ module pdm_sched_unit_top (
       .arb_scrub_aged      (arb_scrub_aged),
       .sched_adm_valid     (sched_adm_valid),
       .sched_adm_entry     (sched_adm_entry),
-      .sched_adm_merge     (sched_adm_merge),
       .sched_adm_ecc       (sched_adm_ecc),
       .ecc_on              (ecc_on),
       .ecc_adm_use         (ecc_adm_use),
@@ -220,6 +222,7 @@ module pdm_sched_unit_top (
       .tim_bank_open       (tim_bank_open),
       .tim_bank_row        (tim_bank_row),
       .ref_block           (ref_block),
+      .ref_urgent          (ref_urgent),
       .sched_bank_busy     (sched_bank_busy),
       .sched_cmd_valid     (sched_cmd_valid),
       .sched_cmd           (sched_cmd),
@@ -244,6 +247,8 @@ module pdm_sched_unit_top (
       .dfi_merge_valid     (dfi_merge_valid),
       .dfi_merge_line      (dfi_merge_line),
       .dfi_merge_fixed     (dfi_merge_fixed),
+      .sched_scrub_done    (sched_scrub_done),
+      .sched_scrub_fixed   (sched_scrub_fixed),
       .sched_idle          (sched_idle),
       .sched_count         (sched_count)
   );
@@ -296,6 +301,9 @@ module pdm_sched_unit_top (
       .tim_bank_row   (tim_bank_row)
   );
 
+  // Admitted merge line, read inside the scheduler
+  assign sched_adm_line = u_sched.sched_adm_line;
+
   // Observation buses, one read per cycle each
   assign tb_obs = {
     sched_ready_scrub,
@@ -337,7 +345,7 @@ module pdm_sched_unit_top (
     sched_cmd_eline,
     sched_cmd_ecc,
     sched_adm_ecc,
-    sched_adm_merge,
+    sched_adm_line,
     sched_ready_ecc,
     sched_adm_wb_merge,
     sched_adm_wb_entry,

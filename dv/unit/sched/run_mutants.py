@@ -177,7 +177,7 @@ MUTANTS = [
      "(ent_done && sched_valid_q[g]) || ent_fill_done;",
      "scrub without a corrected word never freed"),
     ("scrub_always_writes", "rtl/pdm_sched.v",
-     "assign sched_scrub_end[g] = ent_scrub && ent_merge && !dfi_merge_fixed;",
+     "assign sched_scrub_end[g] = sched_scrub[g] && ent_merge && !dfi_merge_fixed;",
      "assign sched_scrub_end[g] = 1'b0;",
      "scrub issues its WR without a corrected word"),
     ("scrub_host_entry", "rtl/pdm_sched.v",

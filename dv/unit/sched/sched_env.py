@@ -102,6 +102,8 @@ class SchedEnv:
         self.col_cycles = []
         self.cmd_counts = {}
         self.steals = 0
+        self.freed_now = {}
+        self.late_row_cmds = 0
 
         # Inputs of the next cycle
         self.req_next = 0
@@ -115,6 +117,7 @@ class SchedEnv:
         self.stop_left = 0
         self.derate = 0
         self.ref_block = 0
+        self.ref_urgent = 0
         self.driven = {}
         self.tim_load = 0
         self.ecc_next = 0
@@ -186,6 +189,7 @@ class SchedEnv:
         self._set("cfg_tzqcal", self.tzqcal)
         self._set("ref_derate", 0)
         self._set("ref_block", 0)
+        self._set("ref_urgent", 0)
         self._set("tb_req", 0)
         self._set("tb_beat", 0)
         self._set("tb_steal", 0)
@@ -356,6 +360,7 @@ class SchedEnv:
         self.tim_load = 0
         self._set("ref_derate", self.derate)
         self._set("ref_block", self.ref_block)
+        self._set("ref_urgent", self.ref_urgent)
         self._drive_ecc()
         await ReadOnly()
         obs = int(self.dut.tb_obs.value)
@@ -419,11 +424,15 @@ class SchedEnv:
             self.error("command presented with traffic stopped")
 
         # Returns driven in this cycle
+        self.freed_now = {}
+        scrub_done = None
         if done is not None:
             line = self.entries.get(done)
             if line is None or line.state != "DONE":
                 self.error(f"write done for entry {done} not waiting")
             else:
+                if line.kind == SCRUB:
+                    scrub_done = 1
                 del self.entries[done]
                 if line.merge is not None:
                     self.merge_busy.discard(line.merge)
@@ -439,6 +448,8 @@ class SchedEnv:
                 line.state = "FREE"
                 line.freed = cyc
                 line.cmds.append((cyc, "merge"))
+                self.freed_now[line.entry] = line
+                scrub_done = 0
                 del self.entries[line.entry]
                 self.merge_busy.discard(line.merge)
                 self._freed(line)
@@ -446,6 +457,11 @@ class SchedEnv:
             else:
                 hits[0].state = "WR"
                 hits[0].cmds.append((cyc, "merge"))
+        seen = int(self.dut.sched_scrub_done.value)
+        if seen != (scrub_done is not None):
+            self.error(f"sched_scrub_done {seen}, scrub freed {scrub_done is not None}")
+        elif seen and int(self.dut.sched_scrub_fixed.value) != scrub_done:
+            self.error(f"scrub free with sched_scrub_fixed {1 - scrub_done}, expected {scrub_done}")
 
         self._ecc_cycle(cyc, adm_entry)
 
@@ -522,6 +538,11 @@ class SchedEnv:
         if cmd == PRE and self.ref_block >> bid & 1:
             return
         line = self.entries.get(entry)
+        if line is None and cmd in (ACT, PRE) and entry in self.freed_now:
+            # The entry is still held in this cycle, and its clean merge report
+            # frees it at the end of the cycle.
+            self.late_row_cmds += 1
+            return
         if line is None:
             self.error(f"{CMD_NAME.get(cmd)} for free entry {entry}")
             return

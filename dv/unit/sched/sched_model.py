@@ -181,3 +181,13 @@ def scrub_grant_bound(tim, starve, entries, chan_entries, merge_latency, fill_ma
     """
     completion = max(fill_max, merge_latency, 4 + wl) + chan_entries
     return starvation_bound(tim, starve, entries, merge_latency) + completion + 4
+
+
+def urgent_delay_bound(tim):
+    """Longest delay from the start of an urgent refresh wait of a rank to its
+    refresh command at the PHY command port, by the formula of the refresh
+    section of the interface specification, derating counted throughout."""
+    d = tim["derate"]
+    close = max(tim["tras"] + d, tim["trtp"] + 2, tim["twrpre"] + 2) + tim["trppb"] + d + 16
+    spacing = max(tim["trfcpb"], tim["tpbr2pbr"], tim["trfcab"]) + 6
+    return max(close, spacing) + tim["tmrr"] + tim["tzqlat"] + 12

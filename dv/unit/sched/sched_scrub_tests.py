@@ -215,6 +215,61 @@ async def scrub_random(dut):
 
 
 @cocotb.test()
+async def scrub_free_after_pick(dut):
+    """Clean scrubs wait for their merge reports on two banks whose rows host
+    reads close and host writes reopen. When a waiting scrub forms an ACT or
+    PRE candidate, its merge report is often brought forward to the next
+    cycle, so the scrub is freed in the cycle after its candidate registered
+    or in the cycle it registers again. No command may reach an entry freed
+    since its candidate registered, and both orders must occur."""
+    env = EccEnv(dut, seed=87, merge_latency=40)
+    await env.start()
+    rng = env.rng
+    env.policy = cache_policy(p_fill=0.0, p_wb=0.0)
+    pick = dut.u_sched.u_pick
+    counts = {"after": 0, "during": 0, "moved": 0}
+
+    def bring_forward(env, line):
+        rd = max(cyc for cyc, name in line.cmds if name == "RD")
+        when = env.cyc + 1
+        if when < rd + 6 or when in env.merge_ret:
+            return
+        for due, merge in list(env.merge_ret.items()):
+            if merge == line.merge and due > when:
+                env.merge_ret[when] = env.merge_ret.pop(due)
+                env.merge_fixed[when] = env.merge_fixed.pop(due, 0)
+                counts["moved"] += 1
+
+    def scrubs_and_lines(env):
+        if not env.scrubs:
+            env.queue_scrub(0, rng.randrange(2), 40 + rng.randrange(4), rng.randrange(32), 0)
+        if len(env.pending) <= 2 and rng.random() < 0.6:
+            kind, row = rng.choice(((READ, 60), (WRITE, 50)))
+            env.queue(kind, 0, rng.randrange(2), row + rng.randrange(4), rng.randrange(32))
+        forming = int(pick.pick_act_s1.value) | int(pick.pick_pre_s1.value)
+        for line in list(env.entries.values()):
+            if line.kind == SCRUB and line.state == "MERGE" and forming >> line.entry & 1 and \
+                    rng.random() < 0.5:
+                bring_forward(env, line)
+        cand = int(pick.pick_act_q.value) | int(pick.pick_pre_q.value)
+        counts["after"] += bin(cand & int(pick.pick_gone.value)).count("1")
+        counts["during"] += bin(cand & int(pick.pick_gone_q.value)).count("1")
+
+    env.source = scrubs_and_lines
+    await env.run(12000)
+    await env.drain(5000)
+    summary(env, "scrub_free_after_pick")
+    dut._log.info(f"candidates of freed entries: {counts['after']} freed in the next cycle, "
+                  f"{counts['during']} freed in the registering cycle, {counts['moved']} "
+                  f"reports brought forward, {env.late_row_cmds} row commands in the cycle "
+                  f"of the free")
+    env.check()
+    check_scrubs(env)
+    assert counts["after"] > 0, "no entry freed in the cycle after its candidate registered"
+    assert counts["during"] > 0, "no entry freed in the cycle its candidate registered"
+
+
+@cocotb.test()
 async def scrub_ecc_off(dut):
     """ECC turned off and on again while the channel is idle, at random points
     of the scrub credit. No scrub credit is shown with ECC off."""

@@ -5,7 +5,9 @@
 import cocotb
 
 from sched_env import SchedEnv, TestFailure
-from sched_model import READ, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE
+from sched_model import (
+    MRR, READ, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE, ZQLATCH, ZQSTART, urgent_delay_bound,
+)
 
 
 def random_source(p_req, mix, pool=None, reuse=0.15, rows=3):
@@ -370,3 +372,87 @@ async def register_copy(dut):
     env.check()
     assert env.model.t["trc"] == slow["trc"]
     assert env.completed > 500, "too few lines completed"
+
+
+async def urgent_pressure(env, cycles, hot_rows=1):
+    """Row misses on every bank of rank 0, hits on one bank's open row and
+    some rank 1 traffic, while rank 0's refresh turns urgent on one held bank
+    again and again, the hit bank most of the time. Returns the delays from
+    each start of urgency to the REFPB, counted to the PHY command port, of
+    the waits with at most one MRR, one ZQSTART and one ZQLATCH of rank 0."""
+    rng = env.rng
+    state = {"start": None, "next": 200, "hot": 3, "maint": None}
+    delays = []
+    crowded = []
+
+    def source(env):
+        cyc = env.cyc
+        if len(env.pending) <= 3:
+            pick = rng.random()
+            if pick < 0.45:
+                kind = rng.choice((READ, WRITE))
+                env.queue(kind, 0, state["hot"], 90 + rng.randrange(hot_rows), rng.randrange(32))
+            elif pick < 0.9:
+                kind = rng.choice((READ, READ, WRITE))
+                env.queue(kind, 0, rng.randrange(8), 100 + rng.randrange(200), rng.randrange(32))
+            else:
+                env.queue(READ, 1, rng.randrange(8), 100 + rng.randrange(200), rng.randrange(32))
+        if state["start"] is not None and env.acc_prev is not None:
+            cmd, rank, _ = env.acc_prev
+            if rank == 0 and cmd in (MRR, ZQSTART, ZQLATCH):
+                state["maint"][cmd] += 1
+        if state["start"] is None:
+            if cyc >= state["next"] and env.ref_state is None:
+                bank = state["hot"] if rng.random() < 0.7 else rng.randrange(8)
+                env.ref_bank = bank
+                env.ref_block = 1 << bank
+                env.ref_state = "wait"
+                env.ref_since = cyc
+                env.ref_urgent = 1
+                state["start"] = cyc + 1
+                state["maint"] = {MRR: 0, ZQSTART: 0, ZQLATCH: 0}
+        elif env.ref_state == "hold" and env.ref_since == cyc:
+            delay = cyc + 1 - state["start"]
+            if max(state["maint"].values()) <= 1:
+                delays.append(delay)
+            else:
+                crowded.append(delay)
+            env.ref_urgent = 0
+            state["start"] = None
+            state["next"] = cyc + rng.randrange(4, 160)
+            if rng.random() < 0.2:
+                state["hot"] = rng.randrange(8)
+
+    env.source = source
+    await env.run(cycles)
+    env.ref_urgent = 0
+    return delays, crowded
+
+
+@cocotb.test()
+async def urgent_refresh_bound(dut):
+    """Once rank 0's refresh is urgent its REFPB follows within the bound of
+    the interface specification, at 3200 MT/s and with the slow register set,
+    under ACT pressure on every bank of the rank and hits on the held bank."""
+    env = SchedEnv(dut, seed=71)
+    await env.start()
+    env.p_mrr = 0.003
+    env.p_zq = 0.001
+    env.p_derate = 0.002
+    results = []
+    for tim, tzqcal in ((dict(TIM_3200), TZQCAL_3200), (slow_set(), 2 * TZQCAL_3200)):
+        if tim != env.tim:
+            env.source = None
+            await env.reload(tim, tzqcal)
+        bound = urgent_delay_bound(env.tim)
+        delays, crowded = await urgent_pressure(env, 15000)
+        results.append((bound, delays, crowded))
+        dut._log.info(f"urgent_refresh_bound: {len(delays)} waits, longest {max(delays)}, "
+                      f"bound {bound}, {len(crowded)} waits with more maintenance "
+                      f"(longest {max(crowded, default=0)})")
+    await env.drain(20000)
+    report(env, "urgent_refresh_bound")
+    env.check()
+    for bound, delays, _ in results:
+        assert len(delays) >= 50, f"only {len(delays)} urgent waits"
+        assert max(delays) <= bound, f"REFPB {max(delays)} cycles after URGENT > bound {bound}"

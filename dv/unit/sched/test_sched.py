@@ -36,12 +36,12 @@ SOURCES = [
 TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazard_pool", "page_hit_rate", "dr1_window", "dr2_pipeline",
          "starvation", "mixed_throughput",
          "register_copy", "switch_stop",
-         "mixed_throughput_seeds"]
+         "mixed_throughput_seeds", "urgent_refresh_bound"]
 ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc_write_back",
              "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random",
              "ecc_switch_stop"]
 SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
-               "scrub_credit_full_pool", "scrub_random", "scrub_ecc_off"]
+               "scrub_credit_full_pool", "scrub_random", "scrub_free_after_pick", "scrub_ecc_off"]
 # Known failures: the run must fail, and with this message
 SCRUB_KNOWN = {}
 
@@ -70,6 +70,7 @@ def test_sched(runner, testcase):
         runner,
         testcase,
         BUILD / testcase / "results.xml",
+        log=BUILD / testcase / "sim.log",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_tests",
         build_dir=BUILD,

@@ -198,7 +198,6 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Training margin | A session whose channel has already lost its margin when the CA pattern run starts ends without a point, so a MARGIN too large for the paydown stops progress. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
@@ -206,11 +205,10 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | ECC mode change | A change of ECC_CTRL.EN is applied only when every port and both channels are idle. A master that sends W beats without their AW while the change is pending keeps its port busy, so the change waits. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
-| Urgent refresh delay | A REFPB needs three cycles without a same-rank ACT or rank-wide command, so a scheduler that issues such commands every cycle to one rank can delay it. The URGENT to POSTPONE margin must cover this. |
+| Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | FIFO checker at time zero | With `+verilator+rand+reset+2` and some seeds the bound FIFO checker fires before reset takes effect, so the DFI unit bench pins its seed. |
-| Scrub row commands | The pick stage holds a registered ACT or PRE candidate for one cycle, so an entry freed without a command of its own could still receive one. Only a scrub freed by a clean merge report is freed that way, so a scrub waiting for its merge report offers no ACT or PRE, and a scrub with a corrected word opens its row only after the report. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
 | Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. |
