@@ -1922,9 +1922,8 @@ column command to it is still due. It drives ``ref_derate`` to the timing
 engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
 to prefer idle banks. ``ref_urgent[1:0]`` is high for a rank that is refreshed,
 not held off by the sequencer, and whose debt is above zero and at or above
-URGENT. From that cycle the scheduler presents no ACT to the rank and no RD
-or WR to a bank of the rank held in ``ref_block``, which gives the bound of the
-Refresh section.
+URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
+rank's held banks, as the Refresh section describes.
 
 The refresh debt is passed to the register block on the signals listed in the
 following table.
