@@ -371,6 +371,47 @@ URGENT refresh yields to traffic, so a bank held early would keep its traffic
 off for a whole per-bank interval. URGENT must be programmed at least eight
 below POSTPONE.
 
+While a rank's debt is at or above URGENT and above zero, the scheduler issues
+no ACT to the rank and no RD or WR to a bank of the rank held in
+``ref_block``. RD, WR and PRE to the other banks of the rank go on, and the
+held banks are closed by PRE. The rank's next refresh command therefore
+follows within a bounded delay, counted in ``clk`` cycles from the start of
+the wait to the cycle in which that REFPB or REFAB is on the PHY command
+port. A wait starts in the latest of the following cycles:
+
+- the cycle in which the rank's debt reaches URGENT (or 1 if URGENT is zero),
+- the cycle after the rank's previous REFPB or REFAB is on the PHY command
+  port, if the debt is then still at or above URGENT,
+- the cycle after the debt reaches POSTPONE less four, from which the rank
+  waits for its REFAB.
+
+The delay is at most ``max(A, B) + tMRR + tZQLAT + 12 + N`` cycles, with the
+terms given in the following table. The registers are those of the running
+set point, and DERATE is counted whether or not derating is active.
+
+.. table:: Terms of the urgent refresh bound
+
+   =====  ===========================================================  ==============================
+   Term   Value                                                        Covers
+   =====  ===========================================================  ==============================
+   A      max(tRAS + DERATE, tRTP + 2, tWRPRE + 2) + tRPpb + DERATE    closing the held banks, up to
+          + 16                                                         eight in the all-bank fallback
+   B      max(tRFCpb, tPBR2PBR, tRFCab) + 6                            a refresh of the rank still
+                                                                       running
+   N      number of REFPB and REFAB commands issued to the other       refresh of the other rank
+          rank of the channel during the wait                          taking the command slot
+   =====  ===========================================================  ==============================
+
+The bound holds while traffic runs, outside frequency switches and training
+sessions, with the registers unchanged, and when at most one MRR, one ZQSTART
+and one ZQLATCH are issued to the rank during the wait. The MR4 and ZQ
+intervals ensure the last when both are longer than the bound. At the
+3200 MT/s figures of the scheduler unit bench (tRAS 17, tRTP 3, tWRPRE 15,
+tRPpb 8, tRFCpb 36, tPBR2PBR 36, tRFCab 72, tMRR 2, tZQLAT 12, DERATE 1) the
+bound is 104 cycles with N zero. A read of REF_DEBT shows the debt of an
+earlier cycle, so a count started at the first read that shows the rank at
+URGENT is never longer than the delay defined here.
+
 A rank falls back to all-bank refresh when per-bank refresh cannot keep up.
 Once its debt is at least zero and within four of POSTPONE, every bank of the
 rank is held in ``ref_block`` from the next cycle and no further REFPB is
@@ -1904,7 +1945,10 @@ covers every other rule.
 ACT from the scheduler and is precharged by it when open and when no accepted
 column command to it is still due. It drives ``ref_derate`` to the timing
 engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
-to prefer idle banks.
+to prefer idle banks. ``ref_urgent[1:0]`` is high for a rank that is refreshed,
+not held off by the sequencer, and whose debt is above zero and at or above
+URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
+rank's held banks, as the Refresh section describes.
 
 The refresh debt is passed to the register block on the signals listed in the
 following table.
@@ -1927,7 +1971,12 @@ the last beat of a WR has been read from the data RAM, WL + 3 cycles after the
 WR's accept, and ``dfi_merge_valid`` with ``dfi_merge_line[2:0]`` when the four
 beats read by an RMW or a scrub are in its merge line. ``dfi_merge_fixed`` is
 high with a merge report whose line had at least one corrected word. The
-scheduler reads it only for scrubs. It passes MRR responses to refresh as
+scheduler reads it only for scrubs. The scheduler in turn raises
+``sched_scrub_done`` in the cycle in which it frees a scrub entry, with
+``sched_scrub_fixed`` high when the scrub was freed at the write done of its
+WR and low when it was freed at its merge report. ``pdm_dfi`` answers with
+the scrub report and, for a scrub without a WR, the unpin of the cache line
+it kept from the scrub's RD. It passes MRR responses to refresh as
 ``dfi_mrr_valid`` and ``dfi_mrr_value[7:0]``. Refresh adds
 ``ref_cmd_mrv[7:0]``, the value of an MRW it presents. ``pdm_dfi`` drives
 ``dfi_data_busy`` while an accepted WR has a beat to send or an accepted RD or
@@ -2137,10 +2186,9 @@ same cycle. Fill beats reach ``dfi_fill_*`` one cycle after the PHY beat.
 Beats of an ECC read-modify-write or a write-back RD are written into the
 merge line two cycles after the PHY beat, and ``dfi_merge_valid`` follows the
 last beat by three cycles (two with ECC off). The check bytes of a line are
-kept per entry together with its strobes. Merge lines number eight
-(``sched_cmd_merge[2:0]``), and
-``sched_adm_merge[2:0]`` gives the merge line of the RMW line admitted in the
-cycle. The error reports of the channel are listed in the following table.
+kept per entry together with its strobes, so the merge line is first needed
+at the RD. Merge lines number eight (``sched_cmd_merge[2:0]``). The error
+reports of the channel are listed in the following table.
 
 .. table:: ECC error reports of a channel
 
