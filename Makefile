@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, model and synth targets
+# Makefile : lint, test, elab, formal, model and synth targets
 # =============================================================================
 
 BUILD      ?= build
@@ -15,7 +15,7 @@ MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab formal model synth clean
 
 all: lint test elab
 
@@ -51,6 +51,17 @@ test:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl -- $(TOP) $(RTL_F) $(MACRO_LIBS)
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs of the harnesses in dv/formal
+# -----------------------------------------------------------------------------
+FORMAL_JOBS    ?= 4
+FORMAL_TIMEOUT ?= 280
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT)
 
 # -----------------------------------------------------------------------------
 # Model: Murphi models of the channel ordering protocol (outside CI)

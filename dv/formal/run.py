@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : run the SymbiYosys proofs and print their table
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+
+# Proof, property, unit and size. Mode, depth and engine come from the .sby
+# file, so the table cannot drift from what ran.
+PROOFS = [
+    ("rdret_track", "read tracking FIFO neither loses nor duplicates a record",
+     "pdm_dfi_rdret", "16 records (full depth)"),
+]
+
+
+def sby_options(path):
+    """Mode, depth and engine line of one .sby file."""
+    section = None
+    mode, depth, engine = None, None, None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        head = re.fullmatch(r"\[(\w+)\]", line)
+        if head:
+            section = head.group(1)
+            continue
+        if not line or line.startswith("#"):
+            continue
+        if section == "options":
+            key, _, value = line.partition(" ")
+            if key == "mode":
+                mode = value.strip()
+            elif key == "depth":
+                depth = int(value)
+        elif section == "engines" and engine is None:
+            engine = line
+    if mode is None or engine is None:
+        raise SystemExit(f"{path.name}: no mode or engine")
+    return mode, depth, engine
+
+
+def run_one(name, build, timeout):
+    sby = HERE / f"pdm_formal_{name}.sby"
+    work = build / name
+    log = build / f"{name}.log"
+    start = time.monotonic()
+    try:
+        with open(log, "w") as out:
+            subprocess.run(["sby", "-f", "-d", str(work), str(sby)], cwd=ROOT,
+                           stdout=out, stderr=subprocess.STDOUT, timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", time.monotonic() - start
+    status = work / "status"
+    if not status.exists():
+        return "ERROR", time.monotonic() - start
+    words = status.read_text().split()
+    return (words[0] if words else "ERROR"), time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=280)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    chosen = [p for p in PROOFS if not args.names or p[0] in args.names]
+    if not chosen:
+        raise SystemExit("no proof selected")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {p[0]: pool.submit(run_one, p[0], build, args.timeout) for p in chosen}
+        results = {name: f.result() for name, f in futures.items()}
+
+    rows = []
+    for name, prop, unit, size in chosen:
+        mode, depth, engine = sby_options(HERE / f"pdm_formal_{name}.sby")
+        if mode == "prove":
+            reach = "unbounded"
+        else:
+            reach = f"{depth} cycles"
+        status, seconds = results[name]
+        # Only a finished proof counts, any other status fails the target
+        result = "pass" if status == "PASS" else f"FAIL ({status.lower()})"
+        rows.append((prop, unit, size, reach, engine, result, f"{seconds:.0f} s"))
+
+    head = ("Property", "Unit", "Size", "Depth", "Engine", "Result", "Time")
+    widths = [max(len(r[i]) for r in rows + [head]) for i in range(len(head))]
+    print()
+    for row in [head, tuple("-" * w for w in widths)] + rows:
+        print("| " + " | ".join(c.ljust(w) for c, w in zip(row, widths)) + " |")
+    print()
+    failed = [r for r in rows if r[5] != "pass"]
+    if failed:
+        print(f"make formal: {len(failed)} of {len(rows)} proofs did not pass")
+        return 1
+    print(f"make formal: all {len(rows)} proofs passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
