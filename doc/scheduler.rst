@@ -319,12 +319,22 @@ following table.
    ``N``        32, the queue depth
    ``L``        4, the cycles from a command's accept to the next dependent one
    ``D``        DERATE, or 0 when derating is never active
-   ``M``        cycles from an RMW's RD accept to its ``dfi_merge_valid``
+   ``M``        cycles from an RMW's or scrub's RD accept to its
+                ``dfi_merge_valid``
+   ``F``        cycles from a fill's RD accept to its ``ecc_fill_done_valid``
+   ``Q``        cycles from a write-back's admission to its
+                ``ecc_copy_done_valid``
    ``T_pre``    max(tRAS + D, tRTP, tWRPRE)
    ``T_act``    max(tRPpb + D, tRPab + D, tRC + D, tRRD + D, tFAW, tRFCpb)
    ``T_col``    max(tRCD + D, tCCD, tRTRS, tRTW, tWTR, tWTRR)
-   ``T_ref``    tRPpb + D + tRFCpb + tRFCab
-   ``H``        4 (T_pre + T_act + 2 T_col + 4 L) + M + T_ref
+   ``T_ref``    tRPpb + D + tPBR2PBR + tRFCpb + tRFCab
+   ``R``        the urgent refresh delay bound of the interface specification
+                (Refresh section), with its ``N`` term
+   ``K``        POSTPONE - URGENT + 1, plus one for each per-bank refresh
+                interval that ends within ``K R``
+   ``U``        K R
+   ``H``        4 (T_pre + T_act + 2 (T_col + Q) + 4 L) + max(M, F) + Q
+                + T_ref + U
    ``B``        S + N H
    ===========  ===============================================================
 
@@ -339,17 +349,61 @@ The bound follows from these steps.
 #. While an entry is head, no other entry takes its bank or turns the bus,
    and its candidate wins stage 2 whenever it is formed. It needs at most a
    PRE, an ACT and two column commands (RMW) with the merge wait ``M`` between
-   them. Each step waits at most its spacing ``T_x`` and ``L`` cycles of loop.
-   When its candidate is formed it can still be masked by the at most three
-   commands already in the loop, each of which moves the step by at most
-   ``T_x``, so a step ends within ``4 (T_x + L)``.
-#. Refresh can hold the head's bank or rank once, for ``T_ref``, because the
-   refresh engine visits each bank once per round.
+   them. Each step waits at most its spacing ``T_x`` and ``L`` cycles of loop,
+   and a column command that uses ECC can be withdrawn for up to ``Q`` cycles
+   by a copy. When its candidate is formed it can still be masked by the at
+   most three commands already in the loop, each of which moves the step by
+   at most ``T_x``, so a step ends within ``4 (T_x + L)``.
+#. A fill frees the lines that wait on it at its ``ecc_fill_done_valid``,
+   ``F`` cycles after its RD, so its time as head ends within ``F`` of its
+   last command. A write-back can issue only after its copy, within ``Q`` of
+   its admission.
+#. Refresh can hold the head's bank once per round, because the refresh
+   engine visits each bank once per round. While the rank's debt is above
+   URGENT two banks are held, and the head's bank can be the second one,
+   refreshed tPBR2PBR after the first. Both waits and a fallback REFAB give
+   ``T_ref``.
+#. While the rank's debt is at or above URGENT, no ACT is issued to the rank.
+   Each wait for the rank's next refresh command ends within ``R``, and each
+   command lowers the debt by one, so the debt is below URGENT after at most
+   ``K`` commands and the hold ends within ``U``. ``K`` is finite only when
+   ``R`` is shorter than the per-bank refresh interval, which holds for every
+   set point of the specification.
 #. Each entry ahead of ``E`` is head for at most ``H`` cycles, and so is
    ``E``, which gives ``B = S + N H``.
 
-Step 4 assumes the refresh engine behaviour of the specification's Refresh
-section, and ``M`` depends on the read latency of the PHY.
+The bound rests on the assumptions about the scheduler's inputs listed in the
+following table, and on no others. A formal proof of the bound must assume
+exactly these of its free inputs.
+
+.. table:: Assumptions of the starvation bound
+
+   ======================================  ===========================================
+   Input                                   Assumption
+   ======================================  ===========================================
+   ``fsw_traffic_en``                      cycles with it low are not counted
+   ``dfi_sched_accept``                    high for every presented command, except
+                                           in a cycle whose slot a refresh command
+                                           of the channel takes
+   ``tim_*_ready``                         set within the spacing ``T_x`` of the last
+                                           command that cleared it, and held until
+                                           the next such command
+   ``ref_block``                           holds a bank once per refresh round, for
+                                           at most ``T_ref`` per hold
+   refresh hold of an urgent rank          lifts within ``U``
+   ``dfi_merge_valid``                     within ``M`` of the RD
+   ``ecc_fill_done_valid``                 within ``F`` of the fill's RD
+   ``ecc_copy_done_valid``                 within ``Q`` of the write-back's
+                                           admission
+   ``ecc_col_hold``, ``ecc_copy_lines``    withdraw a presented column command for
+                                           at most ``Q`` cycles at a time
+   ======================================  ===========================================
+
+Step 5 and step 6 assume the refresh engine behaviour of the specification's
+Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
+``Q`` on the copy queue of the ECC unit. The unit bench checks its waits
+against the form of the bound without ``F``, ``Q``, ``U`` and tPBR2PBR, which
+is the smaller figure (Verification section).
 
 An aged scrub is granted within ``G`` cycles of its ``arb_scrub_aged``,
 not counting cycles with ``fsw_traffic_en`` or ``ecc_room`` low and with no
