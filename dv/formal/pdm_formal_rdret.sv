@@ -6,23 +6,23 @@ module pdm_formal_rdret (
     input wire clk,
     input wire rst_n,
     input wire acc_valid,
-    input wire [  2:0] acc_kind,
-    input wire [  1:0] acc_port,
-    input wire [  3:0] acc_slot,
-    input wire [  2:0] acc_merge,
-    input wire [  3:0] acc_eline,
+    input wire [2:0] acc_kind,
+    input wire [1:0] acc_port,
+    input wire [3:0] acc_slot,
+    input wire [2:0] acc_merge,
+    input wire [3:0] acc_eline,
     input wire acc_ecc,
     input wire acc_rank,
-    input wire [  2:0] acc_bank,
-    input wire [ 15:0] acc_row,
-    input wire [  4:0] acc_col,
-    input wire [ 63:0] rd_bytes,
+    input wire [2:0] acc_bank,
+    input wire [15:0] acc_row,
+    input wire [4:0] acc_col,
+    input wire [63:0] rd_bytes,
     input wire mrr_acc_valid,
     input wire phy_rd_valid,
     input wire [127:0] phy_rd_data,
     input wire phy_mrr_valid,
-    input wire [  7:0] phy_mrr_value,
-    input wire [  7:0] sv_bits
+    input wire [7:0] phy_mrr_value,
+    input wire [7:0] sv_bits
 );
 
   localparam integer DEPTH = 16;
@@ -201,7 +201,8 @@ module pdm_formal_rdret (
       a_track_beat : assert (unit_beat == shadow_beat_q);
       a_track_push : assert (unit_push == shadow_push_q);
       a_track_push_entry : assert (!unit_push || (unit_push_entry == shadow_push_seq_q - 1'b1));
-      a_track_order : assert (shadow_push_seq_q - shadow_pop_seq_q
+      a_track_order :
+      assert (shadow_push_seq_q - shadow_pop_seq_q
                               == shadow_count_q[SEQ_W-1:0] + {{(SEQ_W - 1) {1'b0}}, shadow_push_q});
     end
   end
@@ -237,6 +238,19 @@ module pdm_formal_rdret (
   always @(*) begin
     if (!first_q && rst_n && (shadow_count_q != {COUNT_W{1'b0}})) begin
       a_track_owed_busy : assert (busy);
+    end
+  end
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+  // Covers of a full FIFO, a push with a pop and a record read after the
+  // pointers wrapped
+  always @(*) begin
+    if (!first_q && rst_n) begin
+      c_track_full : cover (fifo_count == DEPTH[4:0]);
+      c_track_push_pop : cover (unit_push && shadow_pop);
+      c_track_wrapped : cover (shadow_pop && (fifo_wr_ptr < fifo_rd_ptr));
     end
   end
 

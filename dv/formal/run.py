@@ -15,10 +15,25 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 
 # Proof, property, unit and size. Mode, depth and engine come from the .sby
-# file, so the table cannot drift from what ran.
+# file, so the table cannot drift from what ran. A cover run passes only when
+# every cover statement of its harness is reached.
+SCHED_SIZE = "10 entries (2 host, 8 channel)"
+TAGS_SIZE = "16 lines (full size)"
+TRACK_SIZE = "16 records (full depth)"
+
 PROOFS = [
+    ("sched_noloss", "scheduler entries neither lost nor duplicated",
+     "pdm_sched", SCHED_SIZE),
+    ("sched_reach", "scheduler harness reaches reuse and every release",
+     "pdm_sched", SCHED_SIZE),
+    ("ecc_tags", "ECC cache line pins, fill and victim owned once",
+     "pdm_ecc_tags", TAGS_SIZE),
+    ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",
+     "pdm_ecc_tags", TAGS_SIZE),
     ("rdret_track", "read tracking FIFO neither loses nor duplicates a record",
-     "pdm_dfi_rdret", "16 records (full depth)"),
+     "pdm_dfi_rdret", TRACK_SIZE),
+    ("rdret_reach", "read tracking harness reaches a full and a wrapped FIFO",
+     "pdm_dfi_rdret", TRACK_SIZE),
 ]
 
 
@@ -87,7 +102,9 @@ def main():
     for name, prop, unit, size in chosen:
         mode, depth, engine = sby_options(HERE / f"pdm_formal_{name}.sby")
         if mode == "prove":
-            reach = "unbounded"
+            reach = f"unbounded (k {depth})"
+        elif mode == "cover":
+            reach = f"cover, {depth} cycles"
         else:
             reach = f"{depth} cycles"
         status, seconds = results[name]

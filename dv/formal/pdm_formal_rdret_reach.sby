@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include --top pdm_formal_rdret rtl/pdm_ecc_enc.v rtl/pdm_ecc_dec.v rtl/wrap/pdm_fifo.v rtl/pdm_dfi_rdret.v pdm_formal_rdret.sv
+prep -top pdm_formal_rdret
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_rdret.sv dv/formal/pdm_formal_rdret.sv
