@@ -3,39 +3,45 @@
 // =============================================================================
 
 module pdm_ecc_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ecc_adm_use,
-    input logic [ 3:0] ecc_adm_line,
-    input logic        ecc_adm_fill,
-    input logic        ecc_adm_wb,
-    input logic [ 4:0] sched_adm_fill_entry,
-    input logic        dfi_ecc_rd_valid,
-    input logic [ 3:0] dfi_ecc_rd_line,
-    input logic        dfi_ecc_rd_unpin,
-    input logic        dfi_ecc_unpin_valid,
-    input logic [ 3:0] dfi_ecc_unpin_line,
-    input logic        dfi_ecc_wr_valid,
-    input logic [ 3:0] dfi_ecc_wr_line,
-    input logic        dfi_fill_valid,
-    input logic [ 3:0] dfi_fill_line,
-    input logic [ 4:0] dfi_fill_entry,
-    input logic [ 1:0] fill_write,
-    input logic [ 1:0] bank_wr_en,
-    input logic [95:0] pin,
-    input logic [15:0] pending,
-    input logic [79:0] fill_entry,
-    input logic        hit,
-    input logic        victim_ok,
-    input logic        act_valid,
-    input logic [ 1:0] act_beat,
-    input logic [ 3:0] act_line,
-    input logic        wait_valid,
-    input logic [ 3:0] wait_line,
-    input logic [ 1:0] queue_valid,
-    input logic [ 7:0] queue_line,
-    input logic        write_enqueue,
-    input logic        head_drain
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ecc_adm_use,
+    input logic [  3:0] ecc_adm_line,
+    input logic         ecc_adm_fill,
+    input logic         ecc_adm_wb,
+    input logic [  4:0] sched_adm_fill_entry,
+    input logic         dfi_ecc_rd_valid,
+    input logic [  3:0] dfi_ecc_rd_line,
+    input logic         dfi_ecc_rd_unpin,
+    input logic         dfi_ecc_unpin_valid,
+    input logic [  3:0] dfi_ecc_unpin_line,
+    input logic         dfi_ecc_wr_valid,
+    input logic [  3:0] dfi_ecc_wr_line,
+    input logic         dfi_fill_valid,
+    input logic [  3:0] dfi_fill_line,
+    input logic [  4:0] dfi_fill_entry,
+    input logic [  1:0] fill_write,
+    input logic [  1:0] bank_wr_en,
+    input logic [ 95:0] pin,
+    input logic [ 15:0] pending,
+    input logic [ 79:0] fill_entry,
+    input logic         hit,
+    input logic         victim_ok,
+    input logic         act_valid,
+    input logic [  1:0] act_beat,
+    input logic [  3:0] act_line,
+    input logic         wait_valid,
+    input logic [  3:0] wait_line,
+    input logic [  1:0] queue_valid,
+    input logic [  7:0] queue_line,
+    input logic         write_enqueue,
+    input logic         head_drain,
+    input logic [351:0] tag,
+    input logic [ 15:0] line_valid,
+    input logic [  3:0] victim,
+    input logic [ 15:0] queue_lines,
+    input logic         ecc_adm_wait,
+    input logic [  4:0] ecc_adm_wait_entry
 );
 
   localparam int PIN_W = 6;
@@ -144,6 +150,43 @@ module pdm_ecc_checker (
       !((act_valid && (queue_head_line == act_line)) ||
         (wait_valid && (queue_head_line == wait_line))));
 
+  // ===========================================================================
+  // Line ownership (twins of the formal harness)
+  // ===========================================================================
+  // Users are counted from the admissions and unpins alone
+  logic [PIN_W-1:0] users[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 16; l++) begin
+        users[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < 16; l++) begin
+        users[l] <= users[l] + PIN_W'(pin_up[l]) - PIN_W'(pin_downs[l]);
+      end
+    end
+  end
+
+  for (genvar g = 0; g < 16; g++) begin : g_owner
+    a_pin_users :
+    assert property (@(posedge clk) disable iff (!rst_n) pin[PIN_W*g+:PIN_W] == users[g]);
+
+    for (genvar h = g + 1; h < 16; h++) begin : g_other
+      a_tag_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(line_valid[g] && line_valid[h] && (tag[22*g+:22] == tag[22*h+:22])));
+    end
+  end
+
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_ok |->
+      ((pin[PIN_W*victim+:PIN_W] == 0) && !pending[victim] && !queue_lines[victim]));
+
+  a_wait_names_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_wait |->
+      (pending[ecc_adm_line] && (fill_entry[5*ecc_adm_line+:5] == ecc_adm_wait_entry)));
+
 endmodule
 
 bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
@@ -179,5 +222,11 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .queue_valid         (u_data.queue_valid_q),
     .queue_line          (u_data.queue_line_q),
     .write_enqueue       (u_data.write_enqueue),
-    .head_drain          (u_data.head_drain)
+    .head_drain          (u_data.head_drain),
+    .tag                 (u_tags.tag_q),
+    .line_valid          (u_tags.line_valid_q),
+    .victim              (u_tags.victim_q),
+    .queue_lines         (u_tags.data_queue_lines),
+    .ecc_adm_wait        (ecc_adm_wait),
+    .ecc_adm_wait_entry  (ecc_adm_wait_entry)
 );

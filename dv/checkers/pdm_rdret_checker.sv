@@ -3,22 +3,27 @@
 // =============================================================================
 
 module pdm_rdret_checker #(
-    parameter integer DEPTH  = 16,
-    parameter integer ADDR_W = 4
+    parameter integer DEPTH   = 16,
+    parameter integer ADDR_W  = 4,
+    parameter integer FIELD_W = 51
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            track_push,
-    input logic            track_full,
-    input logic [ADDR_W:0] track_count,
-    input logic            dfi_ce_valid,
-    input logic            dfi_ce_rmw,
-    input logic            dfi_ce_scrub,
-    input logic            dfi_ue_rmw,
-    input logic            dfi_ue_scrub,
-    input logic            dfi_merge_valid,
-    input logic            dfi_merge_fixed,
-    input logic            dfi_merge_scrub
+    input logic               clk,
+    input logic               rst_n,
+    input logic               track_push,
+    input logic               track_full,
+    input logic [   ADDR_W:0] track_count,
+    input logic               dfi_ce_valid,
+    input logic               dfi_ce_rmw,
+    input logic               dfi_ce_scrub,
+    input logic               dfi_ue_rmw,
+    input logic               dfi_ue_scrub,
+    input logic               dfi_merge_valid,
+    input logic               dfi_merge_fixed,
+    input logic               dfi_merge_scrub,
+    input logic [FIELD_W-1:0] track_fields,
+    input logic [FIELD_W-1:0] track_head_fields,
+    input logic               track_pop,
+    input logic               phy_rd_valid
 );
 
   // ===========================================================================
@@ -61,23 +66,55 @@ module pdm_rdret_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_merge_valid && dfi_merge_scrub |-> dfi_merge_fixed == ce_seen_q);
 
+  // ===========================================================================
+  // Record order (twins of the formal harness)
+  // ===========================================================================
+  // A queue of the records pushed and not yet popped, kept apart from the
+  // FIFO, so that a lost, repeated or reordered record shows at its beats.
+  logic [FIELD_W-1:0] shadow[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      if (track_pop && (shadow.size() != 0)) begin
+        void'(shadow.pop_front());
+      end
+      if (track_push) begin
+        shadow.push_back(track_fields);
+      end
+    end
+  end
+
+  a_track_beat_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_rd_valid |-> (shadow.size() != 0) && (track_head_fields == shadow[0]));
+
+  a_track_count_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(track_count) == shadow.size());
+
 endmodule
 
 bind pdm_dfi_rdret pdm_rdret_checker #(
-    .DEPTH (PDM_RD_TRACK_DEPTH),
-    .ADDR_W(TRACK_AW)
+    .DEPTH  (PDM_RD_TRACK_DEPTH),
+    .ADDR_W (TRACK_AW),
+    .FIELD_W(TRACK_W - PDM_LINE_CHECK_W)
 ) u_pdm_rdret_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .track_push     (track_push_s1),
-    .track_full     (track_full),
-    .track_count    (track_count),
-    .dfi_ce_valid   (dfi_ce_valid),
-    .dfi_ce_rmw     (dfi_ce_rmw),
-    .dfi_ce_scrub   (dfi_ce_scrub),
-    .dfi_ue_rmw     (dfi_ue_rmw),
-    .dfi_ue_scrub   (dfi_ue_scrub),
-    .dfi_merge_valid(dfi_merge_valid),
-    .dfi_merge_fixed(dfi_merge_fixed),
-    .dfi_merge_scrub(dfi_merge_scrub)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .track_push       (track_push_s1),
+    .track_full       (track_full),
+    .track_count      (track_count),
+    .dfi_ce_valid     (dfi_ce_valid),
+    .dfi_ce_rmw       (dfi_ce_rmw),
+    .dfi_ce_scrub     (dfi_ce_scrub),
+    .dfi_ue_rmw       (dfi_ue_rmw),
+    .dfi_ue_scrub     (dfi_ue_scrub),
+    .dfi_merge_valid  (dfi_merge_valid),
+    .dfi_merge_fixed  (dfi_merge_fixed),
+    .dfi_merge_scrub  (dfi_merge_scrub),
+    .track_fields     (track_fields_s1),
+    .track_head_fields(track_head[TRACK_W-1:PDM_LINE_CHECK_W]),
+    .track_pop        (track_pop),
+    .phy_rd_valid     (phy_rd_valid)
 );

@@ -451,6 +451,74 @@ module pdm_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cmd_valid && sched_cmd == ACT |-> sched_cmd_row == addr[25*ce+5+:16]);
 
+  // ===========================================================================
+  // Entry bookkeeping (twins of the formal harness)
+  // ===========================================================================
+  // The admissions and the accepted final commands alone give each entry's
+  // shadow, against which the valid bits and every command are checked.
+  logic [31:0] adm_line_vec;
+  logic [31:0] adm_fill_vec;
+  logic [31:0] adm_wb_vec;
+  logic [31:0] shadow_live;
+  logic [31:0] shadow_final;
+  logic        entry_acc;
+  logic [31:0] free_due;
+
+  assign adm_line_vec = arb_req_valid ? (32'd1 << sched_adm_entry) : '0;
+  assign adm_fill_vec = adm_fill ? (32'd1 << sched_adm_fill_entry) : '0;
+  assign adm_wb_vec   = adm_wb ? (32'd1 << sched_adm_wb_entry) : '0;
+  assign entry_acc    = sched_cmd_valid && dfi_sched_accept && !sched_cmd_refresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_live  <= '0;
+      shadow_final <= '0;
+    end else begin
+      for (int e = 0; e < 32; e++) begin
+        if (adm_line_vec[e] || adm_fill_vec[e] || adm_wb_vec[e]) begin
+          shadow_live[e]  <= 1'b1;
+          shadow_final[e] <= 1'b0;
+        end else begin
+          if (free[e]) begin
+            shadow_live[e] <= 1'b0;
+          end
+          if (entry_acc && (int'(sched_cmd_entry) == e) &&
+              ((sched_cmd == WR) || ((sched_cmd == RD) && ((kind[3*e+:3] == KIND_READ) ||
+              (kind[3*e+:3] == KIND_ECC_FILL))))) begin
+            shadow_final[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_entry_adm_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((adm_line_vec & adm_fill_vec) | (adm_line_vec & adm_wb_vec) | (adm_fill_vec & adm_wb_vec)) == '0);
+
+  a_entry_adm_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((adm_line_vec | adm_fill_vec | adm_wb_vec) & shadow_live) == '0);
+
+  a_entry_valid_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) valid == shadow_live);
+
+  a_entry_cmd_final_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_acc |-> shadow_live[sched_cmd_entry] && !shadow_final[sched_cmd_entry]);
+
+  // A read frees at its own RD and a clean scrub at its merge report
+  always_comb begin
+    for (int e = 0; e < 32; e++) begin
+      free_due[e] = shadow_final[e] || (scrub_merge[e] && !dfi_merge_fixed) ||
+          (entry_acc && (int'(sched_cmd_entry) == e) && (sched_cmd == RD) &&
+           (kind[3*e+:3] == KIND_READ));
+    end
+  end
+
+  a_entry_free_after_final :
+  assert property (@(posedge clk) disable iff (!rst_n) (free & ~(shadow_live & free_due)) == '0);
+
 endmodule
 
 bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
