@@ -1,6 +1,9 @@
 [options]
 mode prove
 depth 5
+# An induction trace of this harness takes minutes to write as VCD, longer
+# than the time-out, so a failure keeps only its witness file.
+vcd off
 
 [engines]
 smtbmc bitwuzla

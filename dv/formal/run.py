@@ -5,8 +5,10 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -67,12 +69,16 @@ def run_one(name, build, timeout):
     work = build / name
     log = build / f"{name}.log"
     start = time.monotonic()
-    try:
-        with open(log, "w") as out:
-            subprocess.run(["sby", "-f", "-d", str(work), str(sby)], cwd=ROOT,
-                           stdout=out, stderr=subprocess.STDOUT, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", time.monotonic() - start
+    # sby runs in a session of its own, so a time-out also ends its solvers
+    with open(log, "w") as out:
+        proc = subprocess.Popen(["sby", "-f", "-d", str(work), str(sby)], cwd=ROOT,
+                                stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "TIMEOUT", time.monotonic() - start
     status = work / "status"
     if not status.exists():
         return "ERROR", time.monotonic() - start
