@@ -41,7 +41,11 @@ module pdm_ecc_checker (
     input logic [  3:0] victim,
     input logic [ 15:0] queue_lines,
     input logic         ecc_adm_wait,
-    input logic [  4:0] ecc_adm_wait_entry
+    input logic [  4:0] ecc_adm_wait_entry,
+    input logic [  4:0] sched_adm_wb_entry,
+    input logic         ecc_copy_done_valid,
+    input logic [  4:0] ecc_copy_done_entry,
+    input logic [ 15:0] ecc_copy_lines
 );
 
   localparam int PIN_W = 6;
@@ -187,6 +191,37 @@ module pdm_ecc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_wait |->
       (pending[ecc_adm_line] && (fill_entry[5*ecc_adm_line+:5] == ecc_adm_wait_entry)));
 
+  // ===========================================================================
+  // Victim copies (twins of the formal harness)
+  // ===========================================================================
+  // Copies are done once each, in the order of their write-backs, and the
+  // line of every copy in the engine is held.
+  logic [4:0] copy_shadow[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_shadow.delete();
+    end else begin
+      if (ecc_copy_done_valid && (copy_shadow.size() != 0)) begin
+        void'(copy_shadow.pop_front());
+      end
+      if (ecc_adm_wb) begin
+        copy_shadow.push_back(sched_adm_wb_entry);
+      end
+    end
+  end
+
+  a_copy_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_copy_done_valid |->
+      (copy_shadow.size() != 0) && (ecc_copy_done_entry == copy_shadow[0]));
+
+  a_copy_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_shadow.size() <= 3);
+
+  a_copy_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!act_valid || ecc_copy_lines[act_line]) && (!wait_valid || ecc_copy_lines[wait_line]));
+
 endmodule
 
 bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
@@ -228,5 +263,9 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .victim              (u_tags.victim_q),
     .queue_lines         (u_tags.data_queue_lines),
     .ecc_adm_wait        (ecc_adm_wait),
-    .ecc_adm_wait_entry  (ecc_adm_wait_entry)
+    .ecc_adm_wait_entry  (ecc_adm_wait_entry),
+    .sched_adm_wb_entry  (sched_adm_wb_entry),
+    .ecc_copy_done_valid (ecc_copy_done_valid),
+    .ecc_copy_done_entry (ecc_copy_done_entry),
+    .ecc_copy_lines      (ecc_copy_lines)
 );
