@@ -403,7 +403,9 @@ Step 5 and step 6 assume the refresh engine behaviour of the specification's
 Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
 ``Q`` on the copy queue of the ECC unit. The unit bench checks its waits
 against the form of the bound without ``F``, ``Q``, ``U`` and tPBR2PBR, which
-is the smaller figure (Verification section).
+is the smaller figure (Verification section). The bound has no formal proof
+yet. The entry bookkeeping it relies on, that every admitted entry is held
+once and freed once after its final command, is proven by ``make formal``.
 
 An aged scrub is granted within ``G`` cycles of its ``arb_scrub_aged``,
 not counting cycles with ``fsw_traffic_en`` or ``ecc_room`` low and with no

@@ -742,11 +742,225 @@ integration script at commit 75cc8d2.
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
+Formal proofs
+=============
+
+The proofs run under SymbiYosys in ``make formal``, which CI runs after
+``make test``. Each harness in ``dv/formal`` drives one unit from free inputs,
+assumes what the unit's neighbours guarantee, and keeps a shadow of the unit's
+state written from its interface alone. Yosys takes only immediate assertions
+and one-expression clocked assertions, so every property is written once as an
+immediate assertion in the harness and once as a concurrent twin in the unit's
+bound checker, where ``make test`` runs it on every bench. The twins are
+listed in the following table.
+
+.. table:: Harness properties and their checker twins
+
+   ====================================  ======================================
+   Harness property                      Checker twin
+   ====================================  ======================================
+   ``a_sched_adm_free``                  ``a_entry_adm_not_held``
+   ``a_sched_adm_line_fill`` and pairs   ``a_entry_adm_apart``
+   ``a_sched_valid``                     ``a_entry_valid_shadow``
+   ``a_sched_cmd_held``                  ``a_entry_cmd_final_due``
+   ``a_sched_free_once``                 ``a_entry_free_after_final``
+   ``a_sched_merge_owner``               ``a_merge_line_unique``
+   ``a_tags_pin_count``                  ``a_pin_users``
+   ``a_tags_unique``                     ``a_tag_unique``
+   ``a_tags_victim_free``                ``a_victim_free``
+   ``a_tags_wait_entry``                 ``a_wait_names_fill``
+   ``a_copy_done_entry``                 ``a_copy_done_order``
+   ``a_copy_in_flight``                  ``a_copy_in_flight``
+   ``a_copy_line_held``                  ``a_copy_line_held``
+   ``a_track_beat_record``               ``a_track_beat_record``
+   ``a_track_count``                     ``a_track_count_shadow``
+   ====================================  ======================================
+
+A proof counts only when its engine ends in PASS. A failed, undecided or
+timed-out proof fails ``make formal``, and every proof has a time-out of
+280 s. A proof whose assumptions left only trivial states would also pass, so
+every harness has a cover run as well, which fails unless each of its cover
+statements is reached. The covers show entry reuse in both pools, both pools
+busy, three admissions in one cycle and every kind of release, shared ECC
+lines, fill waits, an eviction beside a shared line and a flush, three victim
+copies in flight, and a full and a wrapped read tracking FIFO.
+
+Sizes
+-----
+
+The sizes of the harnesses and the reasons they are enough are listed in the
+following table.
+
+.. table:: Harness sizes
+
+   ==================  =====================  ==========================================
+   Unit                Size                   Reason
+   ==================  =====================  ==========================================
+   ``pdm_sched``       10 entries, 2 host     A scrub is admitted only while the pool
+                       and 8 channel          keeps room for its own three entries, two
+                                              for the next host line and up to three for
+                                              the line ahead, so a smaller pool would
+                                              admit scrubs only part of the time. Every
+                                              rule of an entry is per index, and two
+                                              host entries give reuse and two host lines
+                                              in flight. One bank bit, one row bit and
+                                              one column bit keep hits, misses and
+                                              conflicts.
+   ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
+                                              row bit and two column bits give tag hits
+                                              and conflicts.
+   ``pdm_ecc_data``    2 copy slots (full     The whole copy engine. The banks and the
+                       size)                  sector-write queue run from free inputs,
+                                              and copy data is not checked.
+   ``pdm_dfi_rdret``   16 records (full       The whole FIFO.
+                       depth)
+   ==================  =====================  ==========================================
+
+The assumptions of each harness are listed in the following table. Inputs
+not named there are free in every cycle.
+
+.. table:: Harness assumptions
+
+   ==================  ==========================================================
+   Harness             Assumptions
+   ==================  ==========================================================
+   ``pdm_sched``       Reset in the first cycle only. Registers and the ECC mode
+                       stay constant. A line arrives only against the credit of
+                       its kind shown one cycle earlier, and a write's beats come
+                       in the next three cycles with no other write between. The
+                       ECC lookup answers in the admission cycle, a write-back
+                       comes with an evicting line or alone in a flush, and a
+                       flush starts with the channel idle and holds every line.
+                       Write done, fill done, copy done and merge report each name
+                       an entry that waits for one. Commands of other sources are
+                       never ACT, RD or WR. Timing permits, open rows, refresh
+                       holds, PHY accepts, ECC holds and copies are free.
+   ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
+                       constant. Every user holds one of 32 scheduler entries,
+                       only a user unpins and a waiter only after its fill. A line
+                       is granted only against the room flag of the cycle before
+                       and never during or just after a flush. Fill beats come in
+                       order for a pending line. Invalidation comes with no line
+                       held. A line enters the sector-write queue only while it
+                       is held or just released.
+   ``pdm_ecc_data``    Reset in the first cycle only. A write-back is admitted
+                       only while the waiting copy slot is free or moves up in
+                       that cycle, which the bound ECC checker asserts
+                       (``a_copy_no_overflow``).
+   ``pdm_dfi_rdret``   Reset in the first cycle only. Read data comes only for an
+                       accepted RD, and at most 16 reads are in flight, which the
+                       bound checker asserts in simulation.
+   ==================  ==========================================================
+
+Every proof is unbounded, by k-induction. The induction step assumes ``k``
+consecutive states that meet every assertion, which covers the pick and
+admission pipeline registers, at most two cycles deep. The longer-lived state
+(entry fields and phases, pool counts, merge line flags, the write count, the
+age order, FIFO pointers and stored records) is tied to the shadow by
+strengthening assertions, which are part of the proof. The cover runs are
+bounded, and each depth is at or past the step in which the last cover of
+its harness is reached.
+
+Results
+-------
+
+The results of ``make formal`` at the commit that adds this table are listed
+in the following table. The times are wall-clock times with two proofs in
+parallel (``FORMAL_JOBS=2``) on a shared machine.
+
+.. table:: Formal results
+
+   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
+   Property                                                     Unit               Size              Depth             Engine           Result  Time  Make target
+   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
+   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2     unbounded (k 5)   smtbmc bitwuzla  pass    59 s  make formal
+                                                                                   host, 8 channel)
+   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2     cover, 12 cycles  smtbmc yices     pass    41 s  make formal
+                                                                                   host, 8 channel)
+   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full    unbounded (k 3)   smtbmc yices     pass    62 s  make formal
+                                                                                   size)
+   ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full    cover, 12 cycles  smtbmc yices     pass    8 s   make formal
+                                                                                   size)
+   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots      unbounded (k 4)   smtbmc yices     pass    1 s   make formal
+                                                                                   (full size)
+   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots      cover, 24 cycles  smtbmc yices     pass    1 s   make formal
+                                                                                   (full size)
+   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full  unbounded (k 3)   smtbmc yices     pass    14 s  make formal
+                                                                                   depth)
+   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full  cover, 24 cycles  smtbmc yices     pass    6 s   make formal
+                                                                                   depth)
+   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
+
+The harness asserts that no admission takes an entry that is still held, that
+no two entries take one admission, that every command names a held entry
+whose final command is still due, that an entry is freed only once and only
+after its final command, and that no two held entries own one merge line.
+The final command is the RD of a read or a fill and the WR of every other
+kind, except for a scrub that a clean merge report ends. Together these give
+a final command at most once per admission and none missing at a free. That
+every entry reaches its final command at all is the starvation bound, which
+is not proven. The ECC tag harness
+counts the users of each line from admissions and unpins and asserts the pin
+counts, the pending fill and its owning entry, unique tags, and a victim
+with no users, no pending fill and no queued sector write. The copy harness
+asserts that every victim copy gives four beats with its merge line and
+sectors and one done naming its entry, in the order of the write-backs, and
+that its line is in ``ecc_copy_lines`` from the cycle after its start until
+its last beat is read.
+
+Planted faults
+--------------
+
+To show that each proof can fail, at least one deliberate test bug per
+harness was planted in a copy of the tree outside the repository and run
+once. None of these is in the product. Each made ``make formal`` fail at the
+assertion named in the table. Where it failed as unknown, the basecase passed
+at the induction depth and the induction step failed, so a bounded run of the
+same harness from reset (depth 12, 16 for the tag harness and 24 for the copy
+harness) was added, and it found a real trace. The first assertion to fail in
+that trace can be a strengthening assertion rather than the property itself.
+They are listed in the following table.
+
+.. table:: Deliberate test bugs of the formal harnesses
+
+   ================  ==========================================  ==================  ===========================
+   Proof             Deliberate test bug                         ``make formal``     Bounded run from reset
+   ================  ==========================================  ==================  ===========================
+   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at   fails in step 5 at
+                     (``pdm_sched_adm``)                         a_sched_adm_free    a_sched_chan_used
+   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at   fails in step 8 at
+                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held    a_sched_cmd_held
+   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at   fails in step 5 at
+                     (``pdm_ecc_tags``)                          a_tags_victim_free  a_tags_victim_free
+   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at      fails in step 3 at
+                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held    a_copy_line_held
+   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at   fails in step 6 at
+                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry   a_copy_wait_entry
+   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at   fails in step 6 at
+                     (``pdm_dfi_rdret``)                         a_track_count       a_track_count
+   ================  ==========================================  ==================  ===========================
+
+Not proven
+----------
+
+The following properties have no proof yet.
+
+* The starvation bound of the scheduler description (section "Urgency and
+  starvation bound"). It is argued there and exercised in the scheduler unit
+  bench. No harness has been written for it. Its free inputs need the
+  fairness assumptions of that section's assumption table, and the bound is
+  hundreds of cycles even at the smallest useful size, so a bounded run
+  cannot reach it and the proof needs an inductive ranking of the entries.
+* Same-ID order in the port read path. The order is kept by the slot links
+  of ``pdm_port_rd`` together with ``pdm_port_rob``, and a harness of both
+  has not been written.
+* That no fill, sector write or queued drain reaches a line while its copy
+  is in the engine. This needs the tag unit, the data unit and the
+  scheduler's withdrawal together, and it is asserted in simulation only
+  (``a_copy_no_fill``, ``a_copy_no_sector_write``, ``a_copy_no_drain``).
+
 Not yet run
 ===========
 
-Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
-starvation properties, the mutant table and layout are not part of this
+Coverage collection, the mutant table and layout are not part of this
 release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
-The starvation bound of the scheduler is argued in the scheduler description
-and exercised in its unit bench, not proven.

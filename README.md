@@ -32,9 +32,10 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 ## Features
 
 Every feature of the first release, listed in the following table, is in the
-RTL, wired into `pdm_top` and tested at the top level by `make test`. The
-sign-off runs of coverage, formal proofs, the mutant table and layout have not
-been run yet (see the known issues).
+RTL, wired into `pdm_top` and tested at the top level by `make test`. Four
+properties are proven by `make formal` (see Formal proofs). The sign-off runs
+of coverage, the other proofs, the mutant table and layout have not been run
+yet (see the known issues).
 
 | Feature | State |
 |---|---|
@@ -54,7 +55,7 @@ been run yet (see the known issues).
 
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
-`make test` and `make elab`. `make stress` runs 200 random frequency
+`make test`, `make elab` and `make formal`. `make stress` runs 200 random frequency
 switches under traffic with ECC on, outside CI because of its run time. `make
 model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
@@ -189,6 +190,26 @@ endpoint and +24.8 ps on its worst paths, from `fsw_tim_load` into the ZQ
 interval counters. Every RAM
 behind the wrapper of 4,096 bits or more is a macro.
 
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
+them fails, is left undecided or passes its time-out of 280 s. Each proof has
+a cover run beside it, which fails unless the harness reaches every one of
+its cover statements. The results of `make formal` are listed in the
+following table. The verification plan gives the sizes, the reasons they are
+enough and the properties that are not proven yet.
+
+| Property | Unit | Size | Depth | Engine | Result | Time | Make target |
+|---|---|---|---|---|---|---|---|
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 59 s | `make formal` |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 41 s | `make formal` |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 62 s | `make formal` |
+| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 8 s | `make formal` |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
+| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 14 s | `make formal` |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 6 s | `make formal` |
+
 ## Known issues
 
 | Item | Reason |
@@ -199,7 +220,7 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
-| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Coverage, remaining proofs, mutant table, layout | Coverage, the mutant table and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
