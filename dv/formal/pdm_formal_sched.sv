@@ -50,6 +50,7 @@ module pdm_formal_sched #(
     input wire [       15:0] tim_bank_open,
     input wire [       15:0] tim_bank_row_low,
     input wire [       15:0] ref_block,
+    input wire [        1:0] ref_urgent,
     input wire               dfi_sched_accept,
     input wire               other_valid,
     input wire [        3:0] other_cmd,
@@ -89,7 +90,9 @@ module pdm_formal_sched #(
   wire               ready_scrub;
   wire               ready_ecc;
   wire [INDEX_W-1:0] adm_entry;
-  wire [        2:0] adm_merge;
+  // The merge line of an admitted RMW or scrub is not a port, so it is read
+  // from the allocator.
+  wire [        2:0] adm_merge = u_sched.sched_adm_line;
   wire [INDEX_W-1:0] adm_fill_entry;
   wire [INDEX_W-1:0] adm_wb_entry;
   wire [        2:0] adm_wb_merge;
@@ -145,7 +148,6 @@ module pdm_formal_sched #(
       .arb_scrub_aged      (arb_scrub_aged),
       .sched_adm_valid     (),
       .sched_adm_entry     (adm_entry),
-      .sched_adm_merge     (adm_merge),
       .sched_adm_ecc       (),
       .ecc_on              (ecc_on),
       .ecc_adm_use         (adm_use),
@@ -181,6 +183,7 @@ module pdm_formal_sched #(
       .tim_bank_open       (tim_bank_open),
       .tim_bank_row        (bank_row),
       .ref_block           (ref_block),
+      .ref_urgent          (ref_urgent),
       .sched_bank_busy     (),
       .sched_cmd_valid     (cmd_valid),
       .sched_cmd           (cmd),
@@ -205,6 +208,8 @@ module pdm_formal_sched #(
       .dfi_merge_valid     (merge_valid),
       .dfi_merge_line      (merge_line),
       .dfi_merge_fixed     (merge_fixed),
+      .sched_scrub_done    (),
+      .sched_scrub_fixed   (),
       .sched_idle          (),
       .sched_count         ()
   );
