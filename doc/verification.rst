@@ -864,8 +864,8 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at the commit that adds this table are listed
-in the following table. The times are wall-clock times with two proofs in
+The results of ``make formal`` at commit 98da86c are listed in the following
+table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
@@ -873,21 +873,21 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
    Property                                                     Unit               Size              Depth             Engine           Result  Time  Make target
    ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2     unbounded (k 5)   smtbmc bitwuzla  pass    59 s  make formal
+   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2     unbounded (k 5)   smtbmc bitwuzla  pass    58 s  make formal
                                                                                    host, 8 channel)
-   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2     cover, 12 cycles  smtbmc yices     pass    41 s  make formal
+   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2     cover, 12 cycles  smtbmc yices     pass    40 s  make formal
                                                                                    host, 8 channel)
-   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full    unbounded (k 3)   smtbmc yices     pass    62 s  make formal
+   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full    unbounded (k 3)   smtbmc yices     pass    66 s  make formal
                                                                                    size)
    ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full    cover, 12 cycles  smtbmc yices     pass    8 s   make formal
                                                                                    size)
-   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots      unbounded (k 4)   smtbmc yices     pass    1 s   make formal
+   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots      unbounded (k 4)   smtbmc yices     pass    2 s   make formal
                                                                                    (full size)
-   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots      cover, 24 cycles  smtbmc yices     pass    1 s   make formal
+   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots      cover, 24 cycles  smtbmc yices     pass    2 s   make formal
                                                                                    (full size)
-   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full  unbounded (k 3)   smtbmc yices     pass    14 s  make formal
+   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full  unbounded (k 3)   smtbmc yices     pass    13 s  make formal
                                                                                    depth)
-   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full  cover, 24 cycles  smtbmc yices     pass    6 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full  cover, 24 cycles  smtbmc yices     pass    7 s   make formal
                                                                                    depth)
    ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
 
