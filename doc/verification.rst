@@ -949,8 +949,15 @@ The following properties have no proof yet.
   starvation bound"). It is argued there and exercised in the scheduler unit
   bench. No harness has been written for it. Its free inputs need the
   fairness assumptions of that section's assumption table, and the bound is
-  hundreds of cycles even at the smallest useful size, so a bounded run
-  cannot reach it and the proof needs an inductive ranking of the entries.
+  more than a hundred cycles even with two entries, because each head alone
+  may take ``16 L``, so a bounded run cannot reach it and the proof needs an
+  inductive ranking of the entries. Note that the table bounds a permit's
+  wait only from the last command that cleared it. With free permits, ACTs
+  of younger entries to other banks could clear the head's ACT permit again
+  and again. In the design the rank-wide rules (tRRD, tFAW) release every
+  bank of the rank together and the head wins that cycle, but the table does
+  not state this, so a proof needs it as a further assumption or a model of
+  the timing engine. This was found by reading the argument, not by a run.
 * Same-ID order in the port read path. The order is kept by the slot links
   of ``pdm_port_rd`` together with ``pdm_port_rob``, and a harness of both
   has not been written.
