@@ -919,8 +919,10 @@ at the induction depth and the induction step failed, so a bounded run of the
 same harness from reset (depth 12, 16 for the tag harness and 24 for the copy
 harness) was added, and it found a real trace. The first assertion to fail in
 that trace can be a strengthening assertion rather than the property itself.
-The faults were run on the RTL of commit 8a11213, before the scheduler
-changes merged in 98da86c, and have not been repeated since.
+The faults were run on the RTL of commit 8a11213. The two scheduler faults
+were run again on the RTL of 98da86c, after the scheduler changes, with the
+same results and steps. The other faults were not repeated, because their
+units did not change.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
