@@ -191,21 +191,21 @@ module pdm_ecc_checker (
 
   for (genvar g = 0; g < 16; g++) begin : g_owner
     a_pin_users :
-    assert property (@(posedge clk) disable iff (!rst_n) pin[PIN_W*g+:PIN_W] == users[g]);
+    assert property (@(posedge clk) disable iff (!armed) pin[PIN_W*g+:PIN_W] == users[g]);
 
     for (genvar h = g + 1; h < 16; h++) begin : g_other
       a_tag_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           !(line_valid[g] && line_valid[h] && (tag[22*g+:22] == tag[22*h+:22])));
     end
   end
 
   a_victim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) victim_ok |->
+  assert property (@(posedge clk) disable iff (!armed) victim_ok |->
       ((pin[PIN_W*victim+:PIN_W] == 0) && !pending[victim] && !queue_lines[victim]));
 
   a_wait_names_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_adm_wait |->
+  assert property (@(posedge clk) disable iff (!armed) ecc_adm_wait |->
       (pending[ecc_adm_line] && (fill_entry[5*ecc_adm_line+:5] == ecc_adm_wait_entry)));
 
   // ===========================================================================
@@ -229,14 +229,14 @@ module pdm_ecc_checker (
   end
 
   a_copy_done_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_copy_done_valid |->
+  assert property (@(posedge clk) disable iff (!armed) ecc_copy_done_valid |->
       (copy_shadow.size() != 0) && (ecc_copy_done_entry == copy_shadow[0]));
 
   a_copy_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_shadow.size() <= 3);
+  assert property (@(posedge clk) disable iff (!armed) copy_shadow.size() <= 3);
 
   a_copy_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (!act_valid || ecc_copy_lines[act_line]) && (!wait_valid || ecc_copy_lines[wait_line]));
 
 endmodule

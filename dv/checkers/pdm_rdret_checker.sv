@@ -104,11 +104,11 @@ module pdm_rdret_checker #(
   end
 
   a_track_beat_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       phy_rd_valid |-> (shadow.size() != 0) && (track_head_fields == shadow[0]));
 
   a_track_count_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(track_count) == shadow.size());
+  assert property (@(posedge clk) disable iff (!armed) int'(track_count) == shadow.size());
 
 endmodule
 

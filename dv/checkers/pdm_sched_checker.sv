@@ -562,18 +562,18 @@ module pdm_sched_checker (
   end
 
   a_entry_adm_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ((adm_line_vec & adm_fill_vec) | (adm_line_vec & adm_wb_vec) | (adm_fill_vec & adm_wb_vec)) == '0);
 
   a_entry_adm_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ((adm_line_vec | adm_fill_vec | adm_wb_vec) & shadow_live) == '0);
 
   a_entry_valid_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) valid == shadow_live);
+  assert property (@(posedge clk) disable iff (!armed) valid == shadow_live);
 
   a_entry_cmd_final_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       entry_acc |-> shadow_live[sched_cmd_entry] && !shadow_final[sched_cmd_entry]);
 
   // A read frees at its own RD and a clean scrub at its merge report
@@ -586,7 +586,7 @@ module pdm_sched_checker (
   end
 
   a_entry_free_after_final :
-  assert property (@(posedge clk) disable iff (!rst_n) (free & ~(shadow_live & free_due)) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (free & ~(shadow_live & free_due)) == '0);
 
 endmodule
 
