@@ -755,11 +755,23 @@ and 2 are those of a switch (section 7.1).
 
 A session stopped by the margin keeps its place (code, tap and the coarse
 pass results), and the next session of that rank resumes there after refresh
-has caught up. The two ranks are trained one after the other, and rank 1 is
-not trained once rank 0 has failed on either channel. A rank that fails on
-one channel and passes on the other is committed per channel, so the passing
-channel gets TRAINED, its results and its VREF_CA write. No command other
-than the raw patterns reaches the DRAM while T is clocked during a session.
+has caught up.
+
+A MARGIN that the paydown cannot meet would otherwise stop the training for
+good, so a channel's attempt also fails after four consecutive sessions in
+which its engine completes no point. A point cut off because the other
+channel ended the session is not completed. The count restarts at every
+completed point and at the start of every attempt. The attempt fails as the
+pattern run of the next session begins, exactly as an attempt without a
+passing point does (section 8.1). It is repeated once, and a second failure
+marks the rank failed, clears FSW_CTRL.USABLE for T, is logged and raises
+IRQ_STATUS.CAT_FAIL.
+
+The two ranks are trained one after the other, and rank 1 is not trained
+once rank 0 has failed on either channel. A rank that fails on one channel
+and passes on the other is committed per channel, so the passing channel gets
+TRAINED, its results and its VREF_CA write. No command other than the raw
+patterns reaches the DRAM while T is clocked during a session.
 
 Refresh is held on both channels during a session, so the session ends as soon
 as the engine of one channel has stopped for its margin with its rank not yet

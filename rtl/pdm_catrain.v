@@ -38,6 +38,7 @@ module pdm_catrain (
   /* verilator lint_off UNUSEDPARAM */
   `include "pdm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "pdm_cat_limits.vh"
 
   // ===========================================================================
   // States
@@ -98,6 +99,10 @@ module pdm_catrain (
   reg [SETTLE_W-1:0] cat_settle_q;
   reg [SETTLE_W-1:0] cat_wake_q;
 
+  // Sessions of the attempt without a completed point
+  reg cat_progress_q;
+  reg [PDM_CAT_STALL_W-1:0] cat_stall_q;
+
   // Point in progress
   reg [COUNT_W-1:0] cat_sent_q;
   reg [COUNT_W-1:0] cat_recv_q;
@@ -140,6 +145,9 @@ module pdm_catrain (
   wire cat_settled = (cat_settle_q == SETTLE_ZERO) && (cat_wake_q == SETTLE_ZERO);
   wire cat_point_go = fsw_cat_run && ref_margin_ok && !cat_stop_q && cat_settled && !cat_run_rise;
   wire [SETTLE_W-1:0] cat_delay_wait = {1'b0, cfg_delay_settle};
+  wire cat_run_fall = !fsw_cat_run && cat_run_q;
+  wire cat_sweeping = (cat_state_q == ST_SETTLE) || (cat_state_q == ST_POINT);
+  wire cat_stalled = (cat_stall_q == PDM_CAT_STALL_SESSIONS);
 
   // A code step also moves the tap back to zero, so both settle times are
   // waited one after the other, as they are when the run rises.
@@ -235,6 +243,8 @@ module pdm_catrain (
       cat_fine_q       <= 1'b0;
       cat_settle_q     <= SETTLE_ZERO;
       cat_wake_q       <= SETTLE_ZERO;
+      cat_progress_q   <= 1'b0;
+      cat_stall_q      <= {PDM_CAT_STALL_W{1'b0}};
       cat_sent_q       <= COUNT_ZERO;
       cat_recv_q       <= COUNT_ZERO;
       cat_miss_q       <= 1'b0;
@@ -301,9 +311,24 @@ module pdm_catrain (
         cat_stop_q <= 1'b1;
       end
 
+      // Stalled sessions
+      // A run that ends with no point completed since it rose counts once, and
+      // a completed point or a new attempt clears the count.
+      if (cat_run_rise) begin
+        cat_progress_q <= 1'b0;
+      end else if (cat_state_q == ST_EVAL) begin
+        cat_progress_q <= 1'b1;
+      end
+      if (cat_state_q == ST_EVAL) begin
+        cat_stall_q <= {PDM_CAT_STALL_W{1'b0}};
+      end else if (cat_run_fall && cat_sweeping && !cat_progress_q && !cat_stalled) begin
+        cat_stall_q <= cat_stall_q + 1'b1;
+      end
+
       if (fsw_cat_start) begin
         // New training of the rank
         cat_state_q     <= ST_BEGIN;
+        cat_stall_q     <= {PDM_CAT_STALL_W{1'b0}};
         cat_retry_q     <= 1'b0;
         cat_stop_q      <= 1'b0;
         cat_send_lfsr_q <= cat_check_lfsr_q;
@@ -316,6 +341,7 @@ module pdm_catrain (
         case (cat_state_q)
           // Start of an attempt at the first coarse code
           ST_BEGIN: begin
+            cat_stall_q    <= {PDM_CAT_STALL_W{1'b0}};
             phy_ca_vref    <= cfg_vref_min;
             cat_delay      <= TAP_ZERO;
             cat_index_q    <= {INDEX_W{1'b0}};
@@ -332,8 +358,12 @@ module pdm_catrain (
           end
 
           // Settle, then start a point if the refresh margin allows
+          // An attempt whose sessions keep ending without a point fails as
+          // the next run rises, so the rank end falls inside a session.
           ST_SETTLE: begin
-            if (cat_point_go) begin
+            if (cat_stalled && fsw_cat_run) begin
+              cat_state_q <= ST_RETRY;
+            end else if (cat_point_go) begin
               cat_recv_q <= COUNT_ZERO;
               cat_miss_q <= 1'b0;
               if (cfg_patterns == COUNT_ZERO) begin
