@@ -56,13 +56,15 @@ class Policy:
     stop_range draws the cycle of a session at which the margin runs out,
     glitch is the chance per cycle of a margin dip of one to three cycles,
     and low_start the chance that a session begins with the margin out.
+    The first low_first sessions of a training always begin with it out.
     abort_after drops run inside the point that follows that many patterns,
     as a handshake time-out would, and the PHY loses the samples in flight.
     """
 
     def __init__(self, stop_range=None, glitch=0.0, low_start=0.0, exit_range=(1, 4),
-                 gap_range=(2, 30), start_range=(1, 5), abort_after=None):
+                 gap_range=(2, 30), start_range=(1, 5), abort_after=None, low_first=0):
         self.abort_after = abort_after
+        self.low_first = low_first
         self.stop_range = stop_range
         self.glitch = glitch
         self.low_start = low_start
@@ -513,7 +515,8 @@ class Training:
         self.end_seen = False
         self.glitch_until = -1
         self.observed.sessions += 1
-        if policy.low_start and rng.random() < policy.low_start:
+        if self.observed.sessions <= policy.low_first or (
+                policy.low_start and rng.random() < policy.low_start):
             env.margin = 0
             self.stop_at = n
             self.observed.empty_sessions += 1

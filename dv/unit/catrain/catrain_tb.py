@@ -18,6 +18,10 @@ FAST = {"vref_settle": 1, "delay_settle": 1}
 ACCURACY_EYES   = 200
 ACCURACY_TARGET = 95.0
 
+# Consecutive sessions without a completed point that fail an attempt, as the
+# interface specification gives it
+STALL_SESSIONS  = 4
+
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -223,6 +227,61 @@ async def test_margin_stops(dut):
                       observed.stops, observed.cycles)
     if empty == 0:
         env.error("no session began with the margin out")
+    finish(env)
+
+
+@cocotb.test()
+async def test_stalled_sessions(dut):
+    """Sessions that complete no point fail the attempt after the stated number."""
+    rng = random.Random(14)
+    cfg = SweepConfig(vref_settle=6, delay_settle=5)
+    env = CatEnv(dut, 14)
+    await env.begin(cfg)
+    set_phy(env, 2, 1)
+    wide = eye.Eye(tc=32, vc=64, half_width=12, slope=8, shear=0)
+    stalled = 2 * STALL_SESSIONS + 1
+
+    # Margin out at every rise, or lost inside the settle time
+    for label, policy in (("margin out at the rise", Policy(low_start=1.0)),
+                          ("margin lost while settling", Policy(stop_range=(1, 4)))):
+        for rank in (0, 1):
+            observed = await env.train(rank, wide.passes, policy)
+            if observed.result is None or not observed.result[0]:
+                env.error(f"{label}, rank {rank}: result {observed.result}, expected a failure")
+            if observed.points:
+                env.error(f"{label}, rank {rank}: {len(observed.points)} points sent")
+            if observed.attempt_fails != [0]:
+                env.error(f"{label}, rank {rank}: cat_attempt_fail after "
+                          f"{observed.attempt_fails} points, expected after [0]")
+            if observed.sessions != stalled:
+                env.error(f"{label}, rank {rank}: {observed.sessions} sessions, "
+                          f"expected {stalled}")
+
+    # One stalled session short of the limit, then the limit itself with a
+    # retry that sweeps in full
+    shape = eye.random_eye(rng, noise=True)
+    observed = await env.train(0, shape.passes, Policy(low_first=STALL_SESSIONS - 1))
+    compare(env, "stalled below the limit", cfg, shape, observed)
+    if observed.sessions != STALL_SESSIONS:
+        env.error(f"stalled below the limit: {observed.sessions} sessions, "
+                  f"expected {STALL_SESSIONS}")
+    expected = catref.train(cfg, wide.passes)
+    observed = await env.train(1, wide.passes, Policy(low_first=STALL_SESSIONS + 1))
+    if observed.attempt_fails != [0]:
+        env.error(f"stalled at the limit: cat_attempt_fail after {observed.attempt_fails} "
+                  "points, expected after [0]")
+    if expected.attempts[0].failed or observed.result is None:
+        env.error(f"stalled at the limit: reference attempt failed or no result "
+                  f"{observed.result}")
+    elif observed.result != (0, expected.tap, expected.vref, expected.width):
+        env.error(f"stalled at the limit: result {observed.result}, expected "
+                  f"{(0, expected.tap, expected.vref, expected.width)}")
+    if observed.points != expected.points:
+        env.error(f"stalled at the limit: {len(observed.points)} points, "
+                  f"expected {len(expected.points)}")
+    if observed.sessions != STALL_SESSIONS + 2:
+        env.error(f"stalled at the limit: {observed.sessions} sessions, "
+                  f"expected {STALL_SESSIONS + 2}")
     finish(env)
 
 

@@ -32,6 +32,7 @@ TESTS = [
     "test_random_tables",
     "test_accuracy",
     "test_margin_stops",
+    "test_stalled_sessions",
     "test_restart_clears_place",
     "test_start_after_abort",
     "test_closed_and_narrow",
