@@ -32,15 +32,15 @@ module pdm_fsw (
     input  wire [ 1:0] cfg_cat_target,
     input  wire [ 3:0] cfg_cat_needs,
     input  wire [ 3:0] cfg_cat_trained,
-    output reg  [ 1:0] fsw_run_sp,
-    output reg  [ 1:0] fsw_tgt_sp,
-    output reg         fsw_tim_load,
-    output reg         fsw_traffic_en,
+    output wire [ 1:0] fsw_run_sp,
+    output wire [ 1:0] fsw_tgt_sp,
+    output wire        fsw_tim_load,
+    output wire        fsw_traffic_en,
     output wire        fsw_init_done,
     output wire        fsw_init_busy,
     output wire        fsw_pullin_req,
-    output reg         fsw_ref_hold,
-    output reg         fsw_freq_window,
+    output wire        fsw_ref_hold,
+    output wire        fsw_freq_window,
     output wire [31:0] fsw_status,
     output wire        fsw_busy,
     output wire        fsw_irq_done,
@@ -49,7 +49,7 @@ module pdm_fsw (
     output wire        fsw_irq_refused,
     output wire        fsw_cat_start,
     output wire        fsw_cat_rank,
-    output reg         fsw_cat_run,
+    output wire        fsw_cat_run,
     output wire        fsw_cat_commit,
     output wire [ 1:0] fsw_cat_sp,
     output wire [ 7:0] fsw_cat_status,
@@ -99,69 +99,39 @@ module pdm_fsw (
   `include "pdm_fsw_states.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The register views are registered behind fsw_run_sp and fsw_tgt_sp, so
-  // every use of a view waits three cycles for it to follow a change.
-  localparam integer WAIT_W = 2;
-  localparam [WAIT_W-1:0] SETTLE_CYCLES = 2'd3;
-
-  // Ready and closed bits lag their accept by up to two cycles, and the copy
-  // taken here adds one more.
-  localparam integer GUARD_W = 2;
-  localparam [GUARD_W-1:0] GUARD_CYCLES = 2'd3;
-
   localparam integer TFC_W = PDM_NS_W + 1;
   localparam integer RANKS = PDM_NUM_RANKS;
 
-  reg [FSW_STATE_W-1:0] fsw_state_q;
-  reg [WAIT_W-1:0] fsw_wait_q;
-
-  wire fsw_wait_done = (fsw_wait_q <= 2'd1);
-
-  reg [GUARD_W-1:0] fsw_answer_guard_q;
-  reg [RANKS*GUARD_W-1:0] fsw_rank_guard_q;
-  reg [RANKS-1:0] fsw_todo_q;
-  reg fsw_drained_q;
-
   wire [RANKS-1:0] fsw_ranks = {cfg_two_ranks, 1'b1};
-  wire fsw_answer_ok = (fsw_answer_guard_q == {GUARD_W{1'b0}});
-  wire [RANKS-1:0] fsw_guard_clear = {
-    fsw_rank_guard_q[GUARD_W+:GUARD_W] == {GUARD_W{1'b0}},
-    fsw_rank_guard_q[0+:GUARD_W] == {GUARD_W{1'b0}}
-  };
+
+  // ===========================================================================
+  // Sequencer state
+  // ===========================================================================
+  wire [FSW_STATE_W-1:0] fsw_state_q;
+  wire fsw_wait_done;
+  wire fsw_answer_ok;
+  wire [RANKS-1:0] fsw_guard_clear;
+  wire [RANKS-1:0] fsw_todo_q;
+  wire fsw_drained_q;
+  wire fsw_req_q;
+  wire [PDM_SP_W-1:0] fsw_req_sp_q;
+  wire fsw_ack_low_q;
+  wire fsw_ack_now;
+  wire fsw_wrong_tag_q;
+  wire [PDM_SP_W-1:0] fsw_new_sp_q;
+  wire fsw_new_slot_q;
+  wire fsw_aborting_q;
+  wire fsw_fspop_begun_q;
+  wire fsw_pullin_q;
 
   wire fsw_all_closed;
   wire fsw_all_pulled;
   wire fsw_all_quiet;
   wire fsw_drain_ok;
-
-  // ===========================================================================
-  // Switch record
-  // ===========================================================================
-  reg fsw_req_q;
-  reg [PDM_SP_W-1:0] fsw_req_sp_q;
-  reg fsw_ack_seen_q;
-  reg fsw_ack_low_q;
-  reg fsw_wrong_tag_q;
-  reg [PDM_SP_W-1:0] fsw_old_sp_q;
-  reg [PDM_SP_W-1:0] fsw_new_sp_q;
-  reg [PDM_SP_W-1:0] fsw_rec_sp_q;
-  reg fsw_new_slot_q;
-  reg fsw_aborting_q;
-  reg fsw_return_q;
-  reg fsw_skip_q;
-  reg fsw_fspop_begun_q;
-  reg fsw_pullin_q;
-  reg fsw_back_q;
-  reg [PDM_NS_W-1:0] fsw_old_period_q;
-  reg [TFC_W-1:0] fsw_tfc_q;
-
   wire fsw_tfc_done;
   wire fsw_out_expired;
   wire fsw_op_slot;
   wire fsw_slot_done;
-  wire fsw_tagged = phy_freq_ready && (phy_freq_ready_sp == fsw_req_sp_q) && fsw_ack_seen_q;
-  wire fsw_other_tag = phy_freq_ready && (phy_freq_ready_sp != fsw_req_sp_q) && fsw_ack_seen_q;
-  wire fsw_ack_now = phy_freq_ack && !fsw_ack_seen_q;
 
   // ===========================================================================
   // Training record and step decode
@@ -178,7 +148,6 @@ module pdm_fsw (
   wire [PDM_MRV_W-1:0] fsw_field_mrv0;
   wire [PDM_MRF_W-1:0] fsw_field_mrf1;
   wire [PDM_MRV_W-1:0] fsw_field_mrv1;
-  wire [RANKS-1:0] fsw_cat_rank_bit = fsw_cat_rank ? 2'b10 : 2'b01;
 
   wire fsw_issue;
   wire fsw_issue_rank;
@@ -310,113 +279,122 @@ module pdm_fsw (
   // ===========================================================================
   // Time base controls
   // ===========================================================================
-  reg fsw_period_start_q;
-  reg fsw_period_req_load_q;
-  reg [PDM_NS_W-1:0] fsw_period_cur_q;
-  reg [PDM_NS_W-1:0] fsw_period_req_q;
-  reg fsw_period_known_q;
-  reg fsw_period_unknown_q;
-  reg fsw_tfc_load_q;
-  reg fsw_out_load_q;
-  reg [PDM_FSW_TO_W-1:0] fsw_out_value_q;
-  reg fsw_out_stop_q;
-
-  wire [PDM_FSW_TO_W-1:0] fsw_to_mrw = cfg_fsw_timeout0[PDM_FSW_TO_MRW+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_paydown = cfg_fsw_timeout0[PDM_FSW_TO_PAYDOWN+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_ref_wait = cfg_fsw_timeout0[PDM_FSW_TO_REF_WAIT+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_drain = cfg_fsw_timeout0[PDM_FSW_TO_DRAIN+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_ack = cfg_fsw_timeout1[PDM_FSW_TO_ACK+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_ready = cfg_fsw_timeout1[PDM_FSW_TO_READY+:PDM_FSW_TO_W];
-  wire [PDM_FSW_TO_W-1:0] fsw_to_withdraw = cfg_fsw_timeout1[PDM_FSW_TO_WITHDRAW+:PDM_FSW_TO_W];
+  wire fsw_period_start_q;
+  wire fsw_period_req_load_q;
+  wire [PDM_NS_W-1:0] fsw_period_cur_q;
+  wire [PDM_NS_W-1:0] fsw_period_req_q;
+  wire fsw_period_known_q;
+  wire fsw_period_unknown_q;
+  wire fsw_tfc_load_q;
+  wire fsw_out_load_q;
+  wire [PDM_FSW_TO_W-1:0] fsw_out_value_q;
+  wire fsw_out_stop_q;
+  wire [TFC_W-1:0] fsw_tfc_q;
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+  pdm_fsw_seq u_seq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_two_ranks        (cfg_two_ranks),
+      .cfg_boot_sp          (cfg_boot_sp),
+      .cfg_period           (cfg_period),
+      .cfg_tgt_period       (cfg_tgt_period),
+      .cfg_tgt_tfc          (cfg_tgt_tfc),
+      .cfg_fsw_recovery     (cfg_fsw_recovery),
+      .cfg_fsw_timeout0     (cfg_fsw_timeout0),
+      .cfg_fsw_timeout1     (cfg_fsw_timeout1),
+      .phy_freq_ack         (phy_freq_ack),
+      .phy_freq_ready       (phy_freq_ready),
+      .phy_freq_ready_sp    (phy_freq_ready_sp),
+      .fsw_init_go          (fsw_init_go),
+      .fsw_req_accept       (fsw_req_accept),
+      .fsw_cat_open         (fsw_cat_open),
+      .fsw_train_go         (fsw_train_go),
+      .fsw_accept_sp        (fsw_accept_sp),
+      .fsw_op_slot          (fsw_op_slot),
+      .fsw_slot_start       (fsw_slot_start),
+      .fsw_slot_written     (fsw_slot_written),
+      .fsw_drain_end        (fsw_drain_end),
+      .fsw_op_new           (fsw_op_new),
+      .fsw_op_old           (fsw_op_old),
+      .fsw_ct_slot_done     (fsw_ct_slot_done),
+      .fsw_ct_exit          (fsw_ct_exit),
+      .fsw_vref_start       (fsw_vref_start),
+      .fsw_vref_done        (fsw_vref_done),
+      .fsw_ct_resume        (fsw_ct_resume),
+      .fsw_ct_finish        (fsw_ct_finish),
+      .fsw_ct_decide        (fsw_ct_decide),
+      .fsw_ct_go_on         (fsw_ct_go_on),
+      .fsw_init_load        (fsw_init_load),
+      .fsw_init_end         (fsw_init_end),
+      .fsw_all_pulled       (fsw_all_pulled),
+      .fsw_all_quiet        (fsw_all_quiet),
+      .fsw_drain_ok         (fsw_drain_ok),
+      .fsw_issue            (fsw_issue),
+      .fsw_issue_rank       (fsw_issue_rank),
+      .fsw_issue_bit        (fsw_issue_bit),
+      .fsw_abort_before     (fsw_abort_before),
+      .fsw_abort_after      (fsw_abort_after),
+      .fsw_fatal_now        (fsw_fatal_now),
+      .fsw_tfc_done         (fsw_tfc_done),
+      .fsw_out_expired      (fsw_out_expired),
+      .fsw_ct_busy          (fsw_ct_busy),
+      .fsw_ct_first         (fsw_ct_first),
+      .fsw_ct_session_end   (fsw_ct_session_end),
+      .fsw_cat_rank         (fsw_cat_rank),
+      .fsw_state_q          (fsw_state_q),
+      .fsw_run_sp           (fsw_run_sp),
+      .fsw_tgt_sp           (fsw_tgt_sp),
+      .fsw_tim_load         (fsw_tim_load),
+      .fsw_traffic_en       (fsw_traffic_en),
+      .fsw_ref_hold         (fsw_ref_hold),
+      .fsw_freq_window      (fsw_freq_window),
+      .fsw_cat_run          (fsw_cat_run),
+      .fsw_req_q            (fsw_req_q),
+      .fsw_req_sp_q         (fsw_req_sp_q),
+      .fsw_pullin_q         (fsw_pullin_q),
+      .fsw_todo_q           (fsw_todo_q),
+      .fsw_drained_q        (fsw_drained_q),
+      .fsw_fspop_begun_q    (fsw_fspop_begun_q),
+      .fsw_aborting_q       (fsw_aborting_q),
+      .fsw_ack_low_q        (fsw_ack_low_q),
+      .fsw_wrong_tag_q      (fsw_wrong_tag_q),
+      .fsw_new_slot_q       (fsw_new_slot_q),
+      .fsw_new_sp_q         (fsw_new_sp_q),
+      .fsw_period_start_q   (fsw_period_start_q),
+      .fsw_period_cur_q     (fsw_period_cur_q),
+      .fsw_period_req_load_q(fsw_period_req_load_q),
+      .fsw_period_req_q     (fsw_period_req_q),
+      .fsw_period_known_q   (fsw_period_known_q),
+      .fsw_period_unknown_q (fsw_period_unknown_q),
+      .fsw_tfc_load_q       (fsw_tfc_load_q),
+      .fsw_tfc_q            (fsw_tfc_q),
+      .fsw_out_load_q       (fsw_out_load_q),
+      .fsw_out_value_q      (fsw_out_value_q),
+      .fsw_out_stop_q       (fsw_out_stop_q),
+      .fsw_wait_done        (fsw_wait_done),
+      .fsw_answer_ok        (fsw_answer_ok),
+      .fsw_guard_clear      (fsw_guard_clear),
+      .fsw_ack_now          (fsw_ack_now)
+  );
+
+
+  // ===========================================================================
+  // Direct command path
+  // ===========================================================================
+  // A direct command of the switch or session wins over initialization,
+  // which never runs beside it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsw_state_q           <= FSW_IDLE;
-      fsw_wait_q            <= {WAIT_W{1'b0}};
-      fsw_run_sp            <= {PDM_SP_W{1'b0}};
-      fsw_tgt_sp            <= {PDM_SP_W{1'b0}};
-      fsw_tim_load          <= 1'b0;
-      fsw_traffic_en        <= 1'b0;
-      seq_cmd_valid         <= 1'b0;
-      seq_cmd               <= PDM_CMD_NOP;
-      seq_cmd_rank          <= 1'b0;
-      seq_cmd_mrf           <= {PDM_MRF_W{1'b0}};
-      seq_cmd_mrv           <= {PDM_MRV_W{1'b0}};
-      fsw_pullin_q          <= 1'b0;
-      fsw_back_q            <= 1'b0;
-      fsw_cat_run           <= 1'b0;
-      fsw_ref_hold          <= 1'b0;
-      fsw_freq_window       <= 1'b0;
-      fsw_answer_guard_q    <= {GUARD_W{1'b0}};
-      fsw_rank_guard_q      <= {(RANKS * GUARD_W) {1'b0}};
-      fsw_todo_q            <= {RANKS{1'b0}};
-      fsw_drained_q         <= 1'b0;
-      fsw_req_q             <= 1'b0;
-      fsw_req_sp_q          <= {PDM_SP_W{1'b0}};
-      fsw_ack_seen_q        <= 1'b0;
-      fsw_ack_low_q         <= 1'b0;
-      fsw_wrong_tag_q       <= 1'b0;
-      fsw_old_sp_q          <= {PDM_SP_W{1'b0}};
-      fsw_new_sp_q          <= {PDM_SP_W{1'b0}};
-      fsw_rec_sp_q          <= {PDM_SP_W{1'b0}};
-      fsw_new_slot_q        <= 1'b0;
-      fsw_aborting_q        <= 1'b0;
-      fsw_return_q          <= 1'b0;
-      fsw_skip_q            <= 1'b0;
-      fsw_fspop_begun_q     <= 1'b0;
-      fsw_old_period_q      <= {PDM_NS_W{1'b1}};
-      fsw_tfc_q             <= {TFC_W{1'b0}};
-      fsw_period_start_q    <= 1'b0;
-      fsw_period_req_load_q <= 1'b0;
-      fsw_period_cur_q      <= {PDM_NS_W{1'b1}};
-      fsw_period_req_q      <= {PDM_NS_W{1'b1}};
-      fsw_period_known_q    <= 1'b0;
-      fsw_period_unknown_q  <= 1'b0;
-      fsw_tfc_load_q        <= 1'b0;
-      fsw_out_load_q        <= 1'b0;
-      fsw_out_value_q       <= {PDM_FSW_TO_W{1'b0}};
-      fsw_out_stop_q        <= 1'b0;
+      seq_cmd_valid <= 1'b0;
+      seq_cmd       <= PDM_CMD_NOP;
+      seq_cmd_rank  <= 1'b0;
+      seq_cmd_mrf   <= {PDM_MRF_W{1'b0}};
+      seq_cmd_mrv   <= {PDM_MRV_W{1'b0}};
     end else begin
-      fsw_tim_load          <= 1'b0;
-      seq_cmd_valid         <= 1'b0;
-      fsw_period_start_q    <= 1'b0;
-      fsw_period_req_load_q <= 1'b0;
-      fsw_period_known_q    <= 1'b0;
-      fsw_period_unknown_q  <= 1'b0;
-      fsw_tfc_load_q        <= 1'b0;
-      fsw_out_load_q        <= 1'b0;
-      fsw_out_stop_q        <= 1'b0;
-      if (!fsw_wait_done) begin
-        fsw_wait_q <= fsw_wait_q - 1'b1;
-      end
-
-      // Guards and handshake history
-      if (!fsw_answer_ok) begin
-        fsw_answer_guard_q <= fsw_answer_guard_q - 1'b1;
-      end
-      if (!fsw_guard_clear[0]) begin
-        fsw_rank_guard_q[0+:GUARD_W] <= fsw_rank_guard_q[0+:GUARD_W] - 1'b1;
-      end
-      if (!fsw_guard_clear[1]) begin
-        fsw_rank_guard_q[GUARD_W+:GUARD_W] <= fsw_rank_guard_q[GUARD_W+:GUARD_W] - 1'b1;
-      end
-      if (phy_freq_ack) begin
-        fsw_ack_seen_q <= 1'b1;
-      end
-      if (!fsw_req_q && !phy_freq_ack) begin
-        fsw_ack_low_q <= 1'b1;
-      end
-
-      // Initialization commands and timing copy
-      if (fsw_init_load) begin
-        fsw_tim_load       <= 1'b1;
-        fsw_period_start_q <= 1'b1;
-        fsw_period_cur_q   <= cfg_period;
-        fsw_period_req_q   <= cfg_period;
-      end
+      seq_cmd_valid <= 1'b0;
       if (fsw_init_cmd_valid) begin
         seq_cmd_valid <= 1'b1;
         seq_cmd       <= fsw_init_cmd;
@@ -424,467 +402,12 @@ module pdm_fsw (
         seq_cmd_mrf   <= fsw_init_cmd_mrf;
         seq_cmd_mrv   <= fsw_init_cmd_mrv;
       end
-
-      // Direct command of the switch or session
       if (fsw_issue) begin
         seq_cmd_valid <= 1'b1;
         seq_cmd       <= fsw_issue_cmd;
         seq_cmd_rank  <= fsw_issue_rank;
         seq_cmd_mrf   <= fsw_issue_mrf;
         seq_cmd_mrv   <= fsw_issue_mrv;
-        fsw_todo_q    <= fsw_todo_q & ~fsw_issue_bit;
-        if (fsw_issue_rank) begin
-          fsw_rank_guard_q[GUARD_W+:GUARD_W] <= GUARD_CYCLES;
-        end else begin
-          fsw_rank_guard_q[0+:GUARD_W] <= GUARD_CYCLES;
-        end
-      end
-
-      case (fsw_state_q)
-        // Start of initialization or of a switch
-        FSW_IDLE: begin
-          if (fsw_init_go) begin
-            fsw_run_sp     <= cfg_boot_sp;
-            fsw_tgt_sp     <= cfg_boot_sp;
-            fsw_traffic_en <= 1'b0;
-            fsw_state_q    <= FSW_INIT;
-          end else if (fsw_req_accept || fsw_cat_open) begin
-            fsw_tgt_sp        <= fsw_accept_sp;
-            fsw_new_sp_q      <= fsw_accept_sp;
-            fsw_old_sp_q      <= fsw_run_sp;
-            fsw_new_slot_q    <= !fsw_op_slot;
-            fsw_aborting_q    <= 1'b0;
-            fsw_return_q      <= 1'b0;
-            fsw_fspop_begun_q <= 1'b0;
-            fsw_ack_seen_q    <= 1'b0;
-            fsw_wait_q        <= SETTLE_CYCLES;
-            if (fsw_train_go) begin
-              fsw_state_q <= FSW_CT_BEGIN;
-            end else begin
-              fsw_out_load_q  <= 1'b1;
-              fsw_out_value_q <= fsw_to_mrw;
-              fsw_state_q     <= FSW_SW_SETTLE;
-            end
-          end
-        end
-
-        FSW_INIT: begin
-          if (fsw_init_end) begin
-            fsw_traffic_en <= 1'b1;
-            fsw_state_q    <= FSW_IDLE;
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Step 1: slot write
-        // ---------------------------------------------------------------------
-        FSW_SW_SETTLE: begin
-          if (fsw_slot_start) begin
-            fsw_period_start_q <= 1'b1;
-            fsw_period_cur_q   <= cfg_period;
-            fsw_period_req_q   <= cfg_tgt_period;
-            fsw_old_period_q   <= cfg_period;
-            fsw_tfc_q          <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            fsw_state_q        <= FSW_SW_SLOT;
-          end
-        end
-
-        FSW_SW_SLOT: begin
-          if (fsw_slot_written) begin
-            fsw_pullin_q       <= 1'b1;
-            fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_out_load_q     <= 1'b1;
-            fsw_out_value_q    <= fsw_to_paydown;
-            fsw_state_q        <= FSW_SW_PULLIN;
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Step 2: refresh paydown and hold-off
-        // ---------------------------------------------------------------------
-        FSW_SW_PULLIN: begin
-          if (!fsw_out_expired && fsw_all_pulled) begin
-            fsw_pullin_q       <= 1'b0;
-            fsw_ref_hold       <= 1'b1;
-            fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_out_load_q     <= 1'b1;
-            fsw_out_value_q    <= fsw_to_ref_wait;
-            fsw_state_q        <= FSW_SW_QUIET;
-          end
-        end
-
-        FSW_SW_QUIET: begin
-          if (!fsw_out_expired && fsw_all_quiet) begin
-            fsw_traffic_en     <= 1'b0;
-            fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_drained_q      <= 1'b0;
-            fsw_todo_q         <= fsw_ranks;
-            fsw_out_load_q     <= 1'b1;
-            fsw_out_value_q    <= fsw_to_drain;
-            fsw_state_q        <= FSW_SW_DRAIN;
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Step 3: drain and precharge
-        // ---------------------------------------------------------------------
-        FSW_SW_DRAIN: begin
-          fsw_drained_q <= fsw_drain_ok;
-          if (fsw_drain_end) begin
-            fsw_todo_q  <= fsw_ranks;
-            fsw_state_q <= FSW_SW_FSPOP;
-            if (fsw_ct_busy) begin
-              fsw_period_req_load_q <= 1'b1;
-              fsw_period_req_q      <= cfg_tgt_period;
-              fsw_todo_q            <= fsw_cat_rank_bit;
-              fsw_state_q           <= fsw_ct_first ? FSW_CT_SLOT : FSW_CT_ENTER;
-            end
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Step 4: FSP-OP, then the frequency request
-        // ---------------------------------------------------------------------
-        FSW_SW_FSPOP: begin
-          if (fsw_issue) begin
-            fsw_fspop_begun_q <= 1'b1;
-          end
-          if (fsw_op_new) begin
-            fsw_req_sp_q    <= fsw_new_sp_q;
-            fsw_tfc_load_q  <= 1'b1;
-            fsw_out_load_q  <= 1'b1;
-            fsw_out_value_q <= fsw_to_ack;
-            fsw_state_q     <= FSW_SW_ACK;
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Step 5: clock change, also for the requests of a recovery
-        // ---------------------------------------------------------------------
-        FSW_SW_ACK: begin
-          if (!fsw_out_expired && !fsw_req_q) begin
-            if (fsw_ack_low_q) begin
-              fsw_req_q      <= 1'b1;
-              fsw_ack_seen_q <= 1'b0;
-              fsw_ack_low_q  <= 1'b0;
-              fsw_tfc_load_q <= fsw_ct_busy;
-            end
-          end else if (!fsw_out_expired && fsw_ack_now) begin
-            fsw_freq_window <= 1'b1;
-            fsw_wrong_tag_q <= 1'b0;
-            fsw_out_load_q  <= 1'b1;
-            fsw_out_value_q <= fsw_to_ready;
-            fsw_state_q     <= FSW_SW_READY;
-          end
-        end
-
-        FSW_SW_READY: begin
-          if (!fsw_out_expired && fsw_tagged) begin
-            fsw_freq_window    <= 1'b0;
-            fsw_period_known_q <= 1'b1;
-            fsw_out_stop_q     <= 1'b1;
-            fsw_run_sp         <= fsw_req_sp_q;
-            fsw_wait_q         <= SETTLE_CYCLES;
-            if (fsw_ct_busy) begin
-              fsw_state_q <= FSW_CT_LOAD;
-            end else if (fsw_aborting_q && !fsw_return_q) begin
-              fsw_state_q <= FSW_RC_LOAD;
-            end else begin
-              fsw_state_q <= FSW_SW_RESUME;
-            end
-          end else if (!fsw_out_expired && fsw_other_tag) begin
-            fsw_wrong_tag_q <= 1'b1;
-          end
-        end
-
-        // The request is withdrawn with the timing load, so traffic never
-        // runs while a request is up.
-        FSW_SW_RESUME: begin
-          if (fsw_wait_done && fsw_tfc_done) begin
-            fsw_req_q    <= 1'b0;
-            fsw_tim_load <= 1'b1;
-            fsw_state_q  <= FSW_SW_ON;
-          end
-        end
-
-        // Outcome, also of an abort before FSP-OP
-        FSW_SW_ON: begin
-          fsw_traffic_en  <= 1'b1;
-          fsw_ref_hold    <= 1'b0;
-          fsw_pullin_q    <= 1'b0;
-          fsw_freq_window <= 1'b0;
-          fsw_state_q     <= FSW_IDLE;
-        end
-
-        // ---------------------------------------------------------------------
-        // Abort after FSP-OP
-        // ---------------------------------------------------------------------
-        // Once an acknowledge has been seen the clock is not known until a
-        // tagged ready, so the shorter period is counted.
-        FSW_RC_WITHDRAW: begin
-          if (!fsw_return_q && (fsw_ack_seen_q || phy_freq_ack)) begin
-            fsw_period_unknown_q <= 1'b1;
-            fsw_freq_window      <= 1'b1;
-          end
-          if (!fsw_out_expired && fsw_ack_low_q && fsw_wait_done) begin
-            fsw_out_stop_q        <= 1'b1;
-            fsw_period_req_load_q <= 1'b1;
-            if (fsw_return_q) begin
-              fsw_period_req_q <= fsw_old_period_q;
-            end else begin
-              fsw_period_req_q <= cfg_tgt_period;
-              fsw_tfc_q        <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            end
-            fsw_skip_q <= !fsw_return_q && (fsw_rec_sp_q == fsw_old_sp_q) && phy_freq_ready &&
-                (phy_freq_ready_sp == fsw_old_sp_q);
-            fsw_wait_q <= SETTLE_CYCLES;
-            fsw_state_q <= FSW_RC_REQ;
-          end
-        end
-
-        // The request waits for the shorter period of the new pair.
-        FSW_RC_REQ: begin
-          if (fsw_wait_done) begin
-            if (fsw_skip_q) begin
-              fsw_period_known_q <= 1'b1;
-              fsw_freq_window    <= 1'b0;
-              fsw_tfc_load_q     <= 1'b1;
-              fsw_todo_q         <= fsw_ranks;
-              fsw_state_q        <= FSW_RC_WRITE;
-            end else begin
-              fsw_req_q       <= 1'b1;
-              fsw_req_sp_q    <= fsw_return_q ? fsw_old_sp_q : fsw_rec_sp_q;
-              fsw_ack_seen_q  <= 1'b0;
-              fsw_ack_low_q   <= 1'b0;
-              fsw_tfc_load_q  <= !fsw_return_q || fsw_ct_busy;
-              fsw_out_load_q  <= 1'b1;
-              fsw_out_value_q <= fsw_to_ack;
-              fsw_state_q     <= FSW_SW_ACK;
-            end
-          end
-        end
-
-        // Recovery clock runs
-        FSW_RC_LOAD: begin
-          if (fsw_wait_done) begin
-            fsw_tim_load     <= 1'b1;
-            fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
-            fsw_todo_q       <= fsw_ranks;
-            fsw_state_q      <= FSW_RC_WRITE;
-          end
-        end
-
-        // FSP-OP back to the old slot once tFC has run out
-        FSW_RC_WRITE: begin
-          if (fsw_op_old) begin
-            fsw_tfc_load_q <= 1'b1;
-            fsw_state_q    <= FSW_RC_TFC;
-          end
-        end
-
-        FSW_RC_TFC: begin
-          if (fsw_tfc_done) begin
-            if (fsw_rec_sp_q != fsw_old_sp_q) begin
-              fsw_req_q       <= 1'b0;
-              fsw_return_q    <= 1'b1;
-              fsw_tgt_sp      <= fsw_old_sp_q;
-              fsw_wait_q      <= SETTLE_CYCLES;
-              fsw_out_load_q  <= 1'b1;
-              fsw_out_value_q <= fsw_to_withdraw;
-              fsw_state_q     <= FSW_RC_WITHDRAW;
-            end else begin
-              fsw_state_q <= FSW_SW_RESUME;
-            end
-          end
-        end
-
-        // ---------------------------------------------------------------------
-        // Training sessions
-        // ---------------------------------------------------------------------
-        FSW_CT_BEGIN: begin
-          if (fsw_wait_done) begin
-            fsw_period_start_q <= 1'b1;
-            fsw_period_cur_q   <= cfg_period;
-            fsw_period_req_q   <= cfg_tgt_period;
-            fsw_old_period_q   <= cfg_period;
-            fsw_state_q        <= FSW_CT_SESSION;
-          end
-        end
-
-        // Paydown, quiet and drain are those of a switch.
-        FSW_CT_SESSION: begin
-          fsw_tgt_sp         <= fsw_new_sp_q;
-          fsw_back_q         <= 1'b0;
-          fsw_return_q       <= 1'b0;
-          fsw_pullin_q       <= 1'b1;
-          fsw_answer_guard_q <= GUARD_CYCLES;
-          fsw_out_load_q     <= 1'b1;
-          fsw_out_value_q    <= fsw_to_paydown;
-          fsw_state_q        <= FSW_SW_PULLIN;
-        end
-
-        FSW_CT_SLOT: begin
-          if (fsw_ct_slot_done) begin
-            fsw_todo_q  <= fsw_cat_rank_bit;
-            fsw_state_q <= FSW_CT_ENTER;
-          end
-        end
-
-        // The ACK time-out runs from the cycle after CBTENTER, and tFC from
-        // the request.
-        FSW_CT_ENTER: begin
-          if (fsw_issue) begin
-            fsw_tfc_q       <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            fsw_req_sp_q    <= fsw_new_sp_q;
-            fsw_out_load_q  <= 1'b1;
-            fsw_out_value_q <= fsw_to_ack;
-            fsw_state_q     <= FSW_SW_ACK;
-          end
-        end
-
-        // Tagged ready seen: once tFC has run out the request is withdrawn
-        // with the timing load of the running clock.
-        FSW_CT_LOAD: begin
-          if (fsw_wait_done && fsw_tfc_done) begin
-            fsw_req_q        <= 1'b0;
-            fsw_tim_load     <= 1'b1;
-            fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
-            if (fsw_back_q) begin
-              fsw_todo_q  <= fsw_cat_rank_bit;
-              fsw_state_q <= FSW_CT_EXIT;
-            end else begin
-              fsw_cat_run        <= 1'b1;
-              fsw_answer_guard_q <= GUARD_CYCLES;
-              fsw_out_load_q     <= 1'b1;
-              fsw_out_value_q    <= fsw_to_withdraw;
-              fsw_state_q        <= FSW_CT_RUN;
-            end
-          end
-        end
-
-        FSW_CT_RUN: begin
-          if (fsw_ack_low_q) begin
-            fsw_out_stop_q <= 1'b1;
-          end
-          if (fsw_answer_ok && fsw_ct_session_end) begin
-            fsw_cat_run <= 1'b0;
-            fsw_back_q  <= 1'b1;
-            fsw_tgt_sp  <= fsw_old_sp_q;
-            fsw_wait_q  <= SETTLE_CYCLES;
-            fsw_state_q <= FSW_CT_BACK;
-          end
-        end
-
-        // Return to the old clock. After an acknowledge without its ready
-        // the clock is not known, so the shorter period is counted.
-        FSW_CT_BACK: begin
-          if (fsw_aborting_q && (fsw_ack_seen_q || phy_freq_ack)) begin
-            fsw_period_unknown_q <= 1'b1;
-            fsw_freq_window      <= 1'b1;
-          end
-          if (fsw_wait_done && fsw_ack_low_q) begin
-            fsw_out_stop_q        <= 1'b1;
-            fsw_period_req_load_q <= 1'b1;
-            fsw_period_req_q      <= cfg_tgt_period;
-            fsw_tfc_q             <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            fsw_return_q          <= 1'b1;
-            fsw_skip_q            <= 1'b0;
-            fsw_wait_q            <= SETTLE_CYCLES;
-            fsw_state_q           <= FSW_RC_REQ;
-          end
-        end
-
-        FSW_CT_EXIT: begin
-          if (fsw_ct_exit) begin
-            if (fsw_vref_start) begin
-              fsw_out_load_q  <= 1'b1;
-              fsw_out_value_q <= fsw_to_mrw;
-              fsw_state_q     <= FSW_CT_VREF;
-            end else begin
-              fsw_state_q <= FSW_CT_NEXT;
-            end
-          end
-        end
-
-        FSW_CT_VREF: begin
-          if (fsw_vref_done) begin
-            fsw_state_q <= FSW_CT_NEXT;
-          end
-        end
-
-        // Traffic resumes after the guard of the CBT exit.
-        FSW_CT_NEXT: begin
-          if (fsw_guard_clear[fsw_cat_rank] && fsw_aborting_q) begin
-            fsw_state_q <= FSW_SW_ON;
-          end else if (fsw_ct_resume) begin
-            fsw_traffic_en  <= 1'b1;
-            fsw_ref_hold    <= 1'b0;
-            fsw_freq_window <= 1'b0;
-            fsw_wait_q      <= SETTLE_CYCLES;
-            fsw_state_q     <= fsw_ct_finish ? FSW_CT_END : FSW_CT_SESSION;
-          end
-        end
-
-        // The commit has reached the registers before the switch decides.
-        FSW_CT_END: begin
-          if (fsw_ct_decide) begin
-            if (fsw_ct_go_on) begin
-              fsw_tgt_sp      <= fsw_new_sp_q;
-              fsw_wait_q      <= SETTLE_CYCLES;
-              fsw_out_load_q  <= 1'b1;
-              fsw_out_value_q <= fsw_to_mrw;
-              fsw_state_q     <= FSW_SW_SETTLE;
-            end else begin
-              fsw_state_q <= FSW_IDLE;
-            end
-          end
-        end
-
-        // Traffic stays off and the hold stays on until reset.
-        FSW_FATAL: begin
-          fsw_state_q <= FSW_FATAL;
-        end
-
-        default: begin
-          fsw_state_q <= FSW_IDLE;
-        end
-      endcase
-
-      // Time-outs, after the steps so that they take precedence
-      // A session withdraws and returns to the old clock, since its FSP-OP
-      // never changed.
-      if (fsw_abort_after && fsw_ct_busy) begin
-        fsw_req_q       <= 1'b0;
-        fsw_aborting_q  <= 1'b1;
-        fsw_back_q      <= 1'b1;
-        fsw_tgt_sp      <= fsw_old_sp_q;
-        fsw_wait_q      <= SETTLE_CYCLES;
-        fsw_out_load_q  <= 1'b1;
-        fsw_out_value_q <= fsw_to_withdraw;
-        fsw_state_q     <= FSW_CT_BACK;
-      end
-
-      // Abort after FSP-OP: withdraw, then return through the recovery clock
-      if (fsw_abort_after && !fsw_ct_busy) begin
-        fsw_req_q       <= 1'b0;
-        fsw_aborting_q  <= 1'b1;
-        fsw_rec_sp_q    <= cfg_fsw_recovery;
-        fsw_tgt_sp      <= cfg_fsw_recovery;
-        fsw_wait_q      <= SETTLE_CYCLES;
-        fsw_out_load_q  <= 1'b1;
-        fsw_out_value_q <= fsw_to_withdraw;
-        fsw_state_q     <= FSW_RC_WITHDRAW;
-      end
-
-      if (fsw_abort_before) begin
-        fsw_state_q <= FSW_SW_ON;
-      end
-
-      if (fsw_fatal_now) begin
-        fsw_req_q       <= 1'b0;
-        fsw_cat_run     <= 1'b0;
-        fsw_freq_window <= 1'b0;
-        fsw_state_q     <= FSW_FATAL;
       end
     end
   end

@@ -18,6 +18,7 @@ rtl/pdm_ecc_enc.v
 rtl/pdm_ecc_mode.v
 rtl/pdm_ecc_tags.v
 rtl/pdm_fsw_init.v
+rtl/pdm_fsw_seq.v
 rtl/pdm_fsw_slot.v
 rtl/pdm_fsw_status.v
 rtl/pdm_fsw_step.v

@@ -27,6 +27,7 @@ SOURCES = [
     "rtl/pdm_fsw_status.v",
     "rtl/pdm_fsw_step.v",
     "rtl/pdm_fsw_train.v",
+    "rtl/pdm_fsw_seq.v",
     "rtl/pdm_fsw.v",
     "dv/checkers/pdm_fsw_checker.sv",
 ]
