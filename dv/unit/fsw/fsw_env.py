@@ -36,6 +36,9 @@ TIMEOUT_FIELD = {"MRW": (0, 0), "PAYDOWN": (0, 8), "REF_WAIT": (0, 16), "DRAIN":
                  "ACK": (1, 0), "READY": (1, 8), "WITHDRAW": (1, 16)}
 
 PERIODS_PS = (2500, 5000, 10000, 20000)
+
+# Sessions in a row without a point that fail a training attempt
+STALL_SESSIONS = 4
 TICK_PS = 256000
 
 
@@ -334,6 +337,12 @@ class Engine:
     is a first attempt that passes. margin_after_done, when set, drops the
     margin flag that many run cycles after the rank is done or the run rose,
     as a faster refresh rate would, and every run rise restores it.
+
+    stalled, when set, begins every session with the margin out, so no point
+    is swept. As the specification gives it, an attempt then fails as the run
+    rises after STALL_SESSIONS runs in a row without a point: a first attempt
+    pulses attempt_fail and starts again, and a second one ends the rank
+    failed.
     """
 
     def __init__(self, env, index):
@@ -341,6 +350,10 @@ class Engine:
         self.index = index
         self.plan = {0: (6, 4, False), 1: (6, 4, False)}
         self.margin_after_done = None
+        self.stalled = False
+        self.stall_count = 0
+        self.stall_retried = False
+        self.session_points = 0
         self.margin = 1
         self.margin_count = 0
         self.first_left = None
@@ -383,15 +396,31 @@ class Engine:
             self.stopped = False
             first = self.first_fail(self.rank)
             self.first_left = None if first is None else points - first
+            self.stall_count = 0
+            self.stall_retried = False
         elif self.first_left is not None and self.left == self.first_left:
             self.first_left = None
             self.attempt_fail = 1
             self.attempts.append((self.env.cycle, self.rank))
+        if not run and self.run_prev and not self.done and self.session_points == 0:
+            self.stall_count += 1
         if run and not self.run_prev:
             per_session = self.plan[self.rank][1]
             self.session_left = per_session
             self.timer = self.settle
-            self.stopped = bool(self.done)
+            self.session_points = 0
+            if not self.done and self.stall_count >= STALL_SESSIONS:
+                self.stall_count = 0
+                if self.stall_retried:
+                    self.done = 1
+                    self.fail = True
+                else:
+                    self.stall_retried = True
+                    self.first_left = None
+                    self.left = self.plan[self.rank][0]
+                    self.attempt_fail = 1
+                    self.attempts.append((self.env.cycle, self.rank))
+            self.stopped = bool(self.done) or self.stalled
             self.sessions.append((self.env.cycle, self.rank))
             self.margin = 1
             self.margin_count = 0
@@ -399,6 +428,8 @@ class Engine:
             if self.timer > 0:
                 self.timer -= 1
             else:
+                self.session_points += 1
+                self.stall_count = 0
                 self.left -= 1
                 self.session_left -= 1
                 self.timer = self.point_cycles

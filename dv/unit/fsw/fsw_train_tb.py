@@ -5,8 +5,8 @@
 import cocotb
 
 from fsw_checks import Snapshot, check_status, first, ranks_of, tfc_met
-from fsw_env import (CBTENTER, CBTEXIT, MR_FIELDS, MRF, MRF_NAME, MRW, PREA, Behaviour,
-                     BenchError, Env)
+from fsw_env import (CBTENTER, CBTEXIT, MR_FIELDS, MRF, MRF_NAME, MRW, PREA, STALL_SESSIONS,
+                     Behaviour, BenchError, Env)
 from fsw_tb import boot, refused, switch, write_figures
 
 TRAIN_LIMIT = 40000
@@ -590,6 +590,50 @@ async def test_train_margin_done_channel(dut):
         if sessions < 2 * len(ranks_of(env)):
             env.error(f"{sessions} sessions, the margin of the finished channel never ended one")
         check_status(env, {"BUSY": 0, "ABORTED": 0, "FATAL": 0})
+        env.finish()
+
+
+@cocotb.test()
+async def test_train_stalled_sessions(dut):
+    """Sessions that begin with the margin out on both channels fail the
+    attempt, then its retry, so the training ends with the rank failed,
+    USABLE cleared, two log entries and CAT_FAIL, and traffic runs on at the
+    old set point."""
+    cases = ((3, 0, 1, False), (0, 2, 0, True), (1, 3, 1, True))
+    for index, (boot_sp, target, two_ranks, by_switch) in enumerate(cases):
+        env = await boot(dut, seed=330 + index, boot_sp=boot_sp, two_ranks=two_ranks)
+        env.needs = 1 << target
+        for engine in env.engine:
+            engine.stalled = True
+        start, before = await train(env, target, by_switch)
+        label = f"SP{boot_sp} to SP{target}"
+        sessions = len(env.find("cat_run", start, value=1))
+        if sessions != 2 * STALL_SESSIONS + 1:
+            env.error(f"{label}: {sessions} sessions, expected {2 * STALL_SESSIONS + 1}")
+        commits = [(e["sp"], e["rank"]) for e in env.find("cat_commit", start)]
+        if commits != [(target, 0)]:
+            env.error(f"{label}: commits {commits}, expected [({target}, 0)]")
+        starts = [e["rank"] for e in env.find("cat_start", start)]
+        if starts != [0]:
+            env.error(f"{label}: training starts for ranks {starts}, expected [0]")
+        log = [(e["sp"], e["chan"], e["rank"], e["retry"]) for e in env.find("cat_fail", start)]
+        if log != [(target, 3, 0, 0), (target, 3, 0, 1)]:
+            env.error(f"{label}: failure log {log}, expected "
+                      f"{[(target, 3, 0, 0), (target, 3, 0, 1)]}")
+        if len(env.find("irq_cat_fail", start)) != 1 or env.find("irq_cat_done", start):
+            env.error(f"{label}: CAT_FAIL {len(env.find('irq_cat_fail', start))} times, "
+                      f"CAT_DONE {len(env.find('irq_cat_done', start))} times")
+        if int(env.dut.cfg_fsw_usable.value) >> target & 1:
+            env.error(f"{label}: USABLE still set after the failed commit")
+        if env.trained(target):
+            env.error(f"{label}: set point committed as trained")
+        if env.out["run_sp"] != before.run_sp or not env.out["traffic_en"]:
+            env.error(f"{label}: SP{env.out['run_sp']} running, traffic "
+                      f"{env.out['traffic_en']}, expected SP{before.run_sp} with traffic")
+        want = {"BUSY": 0, "ABORTED": 0, "FATAL": 0}
+        if by_switch:
+            want["REFUSED"] = 1
+        check_status(env, want)
         env.finish()
 
 
