@@ -2238,6 +2238,16 @@ sequencer issues a command on it only when ``chan_prea_ready`` or
 ``chan_mr_ready`` of the rank is high on both channels, and ignores those
 inputs for three cycles after its own command to the rank.
 
+Each channel registers ``fsw_tim_load`` and gives its copy to its timing
+engine, refresh engine and ``pdm_dfi``, so every unit of a channel takes the
+load one cycle after the sequencer raises it, and the timing load of the
+sections on those units is this copy. The values sampled at the load are
+steady across both cycles. The running set point's register views follow
+``fsw_run_sp``, which is unchanged from three cycles before the load until
+the next tagged ready, and ``fsw_freq_window`` is low. The sequencer raises
+``fsw_traffic_en`` and lowers ``fsw_ref_hold`` no earlier than two cycles
+after its load, so no command reaches a channel before the channel's copy.
+
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
 debt but presents no refresh or maintenance command of its own, except the
 ZQLATCH of a calibration started before the hold-off, and holds no bank in

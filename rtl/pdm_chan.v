@@ -495,13 +495,28 @@ module pdm_chan (
   );
 
   // ===========================================================================
+  // Timing load
+  // ===========================================================================
+  // Each channel takes its own copy of the load one cycle late, so that the
+  // sequencer flop no longer drives every counter of both channels.
+  reg chan_tim_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_tim_load_q <= 1'b0;
+    end else begin
+      chan_tim_load_q <= fsw_tim_load;
+    end
+  end
+
+  // ===========================================================================
   // Timing engine
   // ===========================================================================
 
   pdm_timing u_timing (
       .clk            (clk),
       .rst_n          (rst_n),
-      .fsw_tim_load   (fsw_tim_load),
+      .fsw_tim_load   (chan_tim_load_q),
       .cfg_trcd       (cfg_trcd),
       .cfg_trppb      (cfg_trppb),
       .cfg_trpab      (cfg_trpab),
@@ -554,7 +569,7 @@ module pdm_chan (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
-      .fsw_tim_load    (fsw_tim_load),
+      .fsw_tim_load    (chan_tim_load_q),
       .fsw_pullin_req  (fsw_pullin_req),
       .ref_pullin_done (chan_pullin_done),
       .fsw_ref_hold    (fsw_ref_hold),
@@ -614,7 +629,7 @@ module pdm_chan (
   pdm_dfi u_dfi (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .fsw_tim_load         (fsw_tim_load),
+      .fsw_tim_load         (chan_tim_load_q),
       .cfg_wl               (cfg_wl),
       .cfg_ca_delay         (cfg_ca_delay),
       .fsw_cat_rank         (fsw_cat_rank),

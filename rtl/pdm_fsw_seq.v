@@ -402,12 +402,14 @@ module pdm_fsw_seq (
         end
 
         // The request is withdrawn with the timing load, so traffic never
-        // runs while a request is up.
+        // runs while a request is up. The outcome follows one cycle after the
+        // load, because each channel takes its copy of the load a cycle late.
         FSW_SW_RESUME: begin
-          if (fsw_wait_done && fsw_tfc_done) begin
+          if (fsw_tim_load) begin
+            fsw_state_q <= FSW_SW_ON;
+          end else if (fsw_wait_done && fsw_tfc_done) begin
             fsw_req_q    <= 1'b0;
             fsw_tim_load <= 1'b1;
-            fsw_state_q  <= FSW_SW_ON;
           end
         end
 

@@ -190,6 +190,12 @@ module pdm_fsw_checker (
       $stable(fsw_run_sp), 2
   ));
 
+  // Each channel takes the load a cycle late, so traffic and refresh resume
+  // after its copy.
+  a_resume_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsw_tim_load || $past(fsw_tim_load) |-> !$rose(fsw_traffic_en) && !$fell(fsw_ref_hold));
+
   // ===========================================================================
   // Channel port
   // ===========================================================================

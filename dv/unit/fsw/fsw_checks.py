@@ -139,9 +139,10 @@ def check_done(env, start, before, target):
     loads = env.find("load", start)
     resume = first(env.find("traffic_en", stop, value=1), "resume")["cycle"]
     req_off = first(env.find("req", start, value=0), "withdrawal")["cycle"]
-    if len(loads) != 1 or loads[0]["run_sp"] != target or not ready < loads[0]["cycle"] < resume:
-        env.error(f"timing loads {loads}, expected one of SP{target} between the ready "
-                  f"{ready} and the resume {resume}")
+    if (len(loads) != 1 or loads[0]["run_sp"] != target
+            or not ready < loads[0]["cycle"] < resume - 1):
+        env.error(f"timing loads {loads}, expected one of SP{target} after the ready "
+                  f"{ready} and at least two cycles before the resume {resume}")
     if req_off > resume:
         env.error(f"request withdrawn in {req_off}, after the resume {resume}")
 
@@ -322,9 +323,11 @@ def check_abort_after(env, start, before, target, step, cause, skip, ticks=None,
     resume = first(env.find("traffic_en", end_from, value=1), "resume")["cycle"]
     if rec == old and not tfc_met(env, last_back + 1, resume, rec):
         env.error("resume sooner than tFC after the write-back")
+    # Each channel takes the load a cycle late, and traffic follows a cycle
+    # after that.
     final = [e for e in env.find("load", end_from) if e["cycle"] < resume]
-    if not final or final[-1]["run_sp"] != old or final[-1]["cycle"] != resume - 1:
-        env.error(f"final timing loads {final}, expected SP{old} just before the resume")
+    if not final or final[-1]["run_sp"] != old or final[-1]["cycle"] != resume - 2:
+        env.error(f"final timing loads {final}, expected SP{old} two cycles before the resume")
     abort = check_once(env, "irq_abort", start, "FSW_ABORT")
     if abort is not None and abort != resume:
         env.error(f"FSW_ABORT in {abort}, resume in {resume}")
