@@ -2,6 +2,7 @@
 # test_catrain.py : pytest runner of the CA training engine testbench
 # =============================================================================
 
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -68,15 +69,21 @@ def runner():
     missing = [str(path) for path in CHECKERS if not path.is_file()]
     assert not missing, f"missing checkers: {missing}"
     sim = get_runner("verilator")
-    sim.build(
-        sources=sources + CHECKERS + [HERE / "pdm_catrain_unit_top.sv"],
-        includes=includes or [RTL_ROOT / "rtl" / "include"],
-        hdl_toplevel="pdm_catrain_unit_top",
-        build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
-                    "--x-initial", "unique"],
-        always=True,
-    )
+
+    # Workers running side by side share one build folder, so the build is
+    # serialized with a lock to keep them from compiling over each other.
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sim.build(
+            sources=sources + CHECKERS + [HERE / "pdm_catrain_unit_top.sv"],
+            includes=includes or [RTL_ROOT / "rtl" / "include"],
+            hdl_toplevel="pdm_catrain_unit_top",
+            build_dir=BUILD,
+            build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
+                        "--x-initial", "unique"],
+            always=True,
+        )
     return sim
 
 

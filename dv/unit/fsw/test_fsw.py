@@ -2,6 +2,7 @@
 # test_fsw.py : pytest runner of the set-point sequencer testbench
 # =============================================================================
 
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -68,15 +69,21 @@ TRAIN_TESTS = [
 @pytest.fixture(scope="module")
 def runner():
     sim = get_runner("verilator")
-    sim.build(
-        sources=[ROOT / path for path in SOURCES],
-        includes=[ROOT / "rtl" / "include"],
-        hdl_toplevel="pdm_fsw",
-        build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
-        timescale=("1ps", "1ps"),
-        always=False,
-    )
+
+    # Workers running side by side share one build folder, so the build is
+    # serialized with a lock to keep them from compiling over each other.
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sim.build(
+            sources=[ROOT / path for path in SOURCES],
+            includes=[ROOT / "rtl" / "include"],
+            hdl_toplevel="pdm_fsw",
+            build_dir=BUILD,
+            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+            timescale=("1ps", "1ps"),
+            always=False,
+        )
     return sim
 
 
