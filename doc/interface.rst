@@ -712,10 +712,10 @@ and every tie below is broken towards the lower tap or code.
    run of passing taps, from ``s`` to ``e``, gives the delay result
    ``(s + e) >> 1`` and the width ``e - s + 1``.
 
-An attempt fails when no point of the coarse pass passes or the fine width is
-below MIN_WIDTH. A failed attempt is repeated once from the start of the
-coarse pass, and the engine asserts ``chan_cat_attempt_fail`` for one cycle
-as the repeat starts. A second failure marks the rank failed for T, clears
+An attempt fails when no point of the coarse pass passes, when the fine width
+is below MIN_WIDTH, or when its sessions complete no point (section 8.2). A
+failed attempt is repeated once from the start of the coarse pass, and the
+engine asserts ``chan_cat_attempt_fail`` for one cycle as the repeat starts. A second failure marks the rank failed for T, clears
 FSW_CTRL.USABLE for T and raises IRQ_STATUS.CAT_FAIL. A successful attempt
 stores the delay in CA_DELAY, the code in CAT_VREF and the width in
 CAT_WIDTH of T, and sets the rank's TRAINED flag.
@@ -2247,6 +2247,9 @@ steady across both cycles. The running set point's register views follow
 the next tagged ready, and ``fsw_freq_window`` is low. The sequencer raises
 ``fsw_traffic_en`` and lowers ``fsw_ref_hold`` no earlier than two cycles
 after its load, so no command reaches a channel before the channel's copy.
+``fsw_cat_run`` rises with the sequencer's load at the start of a session and
+is not delayed, because the training engine reads no loaded value. Its first
+pattern leaves at least two cycles after the rise, after the channel's copy.
 
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
 debt but presents no refresh or maintenance command of its own, except the
@@ -2298,6 +2301,8 @@ signals are listed in the following table. Every output is registered.
                                        out or the rank's training ended
    cat_rank_done         out    1      level: the rank's training has ended
    cat_rank_fail         out    1      with cat_rank_done: both attempts failed
+   cat_attempt_fail      out    1      one-cycle pulse: the first attempt failed
+                                       and the repeat starts
    cat_res_tap           out    6      with cat_rank_done and not fail: delay
    cat_res_vref          out    7      chosen VREF(CA) code
    cat_res_width         out    6      fine window width
