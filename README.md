@@ -141,16 +141,16 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
-The synthesis figures below were measured by `make synth` at commit af0e14f,
+The synthesis figures below were measured by `make synth` at commit 632b077,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | -66.2 ps |
-| Total negative slack | -264.5 ps |
-| Failing endpoints | 8 |
-| Cells, RAM macros included | 594,032 |
+| Worst setup slack | +260.2 ps |
+| Total negative slack | 0.0 ps |
+| Failing endpoints | 0 |
+| Cells, RAM macros included | 595,845 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
@@ -159,35 +159,27 @@ Paired units give the smaller slack of the pair.
 
 | Unit | Worst slack of paths ending there |
 |---|---|
-| pdm_port | +588.9 ps |
-| pdm_arb | +869.5 ps |
-| pdm_dfi | +355.5 ps |
-| pdm_ecc | +456.0 ps |
-| pdm_sched, own logic | +1141.7 ps |
-| pdm_sched_adm | +622.3 ps |
-| pdm_age_matrix | +1315.7 ps |
-| pdm_sched_pick | +151.9 ps |
-| pdm_timing | +394.9 ps |
-| pdm_refresh | -66.2 ps |
-| pdm_catrain | +1743.4 ps |
+| pdm_port | +603.9 ps |
+| pdm_arb | +903.0 ps |
+| pdm_dfi | +1263.1 ps |
+| pdm_ecc | +473.6 ps |
+| pdm_sched, own logic | +1039.3 ps |
+| pdm_sched_adm | +592.6 ps |
+| pdm_age_matrix | +1085.3 ps |
+| pdm_sched_pick | +260.2 ps |
+| pdm_timing | +1012.7 ps |
+| pdm_refresh | +755.3 ps |
+| pdm_catrain | +1707.8 ps |
 | pdm_regs | +1193.4 ps |
-| pdm_fsw | +770.7 ps |
-| pdm_top level, the scrubbers among it | +705.3 ps |
+| pdm_fsw | +712.0 ps |
+| pdm_chan, own logic | +1428.4 ps |
+| pdm_top level, the scrubbers among it | +756.6 ps |
 
-The eight failing paths start at the sequencer's `fsw_tim_load` flop and end
-in the pull-in patience counters of the channel 1 refresh engine, through the
-tick, the debt adder and the patience compare. `fsw_tim_load` reaches every
-register copy, spacing counter and refresh counter of both channels, so it is
-the largest data fanout of the design, and before placement it is one
-unbuffered inverter with 379 loads (1.33 ns of the path). The patience counter
-now counts each tick one cycle late on the registered debt, which takes both
-the fanout and the adder off it. That change came after this run and has not
-been synthesized. The twenty worst paths of the report all end in those
-counters, so the slack of the next paths is not known from this run. An
-earlier run at b27a69b, before the last pull-in change, had no failing
-endpoint and +24.8 ps on its worst paths, from `fsw_tim_load` into the ZQ
-interval counters. Every RAM
-behind the wrapper of 4,096 bits or more is a macro.
+No endpoint fails. The twenty worst paths start at the rank 0 target flop of
+the channel 0 refresh engine and end in the scheduler's pick register, 49
+stages deep. Each channel registers its own copy of `fsw_tim_load`, and the
+worst path from a copy (+928.6 ps) ends in a refresh tick counter of
+channel 1. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 
 ## Known issues
 
@@ -199,7 +191,6 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
-| Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters, when that one flop drove 379 loads in both channels. The counters were retimed afterwards, and each channel now takes its own registered copy of the load one cycle late, with traffic and refresh resuming one cycle later to match. Neither change has been synthesized, so the slack of the release is not measured. Each copy still drives every counter of its channel and relies on placement buffering. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
