@@ -753,10 +753,10 @@ and every tie below is broken towards the lower tap or code.
    run of passing taps, from ``s`` to ``e``, gives the delay result
    ``(s + e) >> 1`` and the width ``e - s + 1``.
 
-An attempt fails when no point of the coarse pass passes or the fine width is
-below MIN_WIDTH. A failed attempt is repeated once from the start of the
-coarse pass, and the engine asserts ``chan_cat_attempt_fail`` for one cycle
-as the repeat starts. A second failure marks the rank failed for T, clears
+An attempt fails when no point of the coarse pass passes, when the fine width
+is below MIN_WIDTH, or when its sessions complete no point (section 8.2). A
+failed attempt is repeated once from the start of the coarse pass, and the
+engine asserts ``chan_cat_attempt_fail`` for one cycle as the repeat starts. A second failure marks the rank failed for T, clears
 FSW_CTRL.USABLE for T and raises IRQ_STATUS.CAT_FAIL. A successful attempt
 stores the delay in CA_DELAY, the code in CAT_VREF and the width in
 CAT_WIDTH of T, and sets the rank's TRAINED flag.
@@ -796,11 +796,23 @@ and 2 are those of a switch (section 7.1).
 
 A session stopped by the margin keeps its place (code, tap and the coarse
 pass results), and the next session of that rank resumes there after refresh
-has caught up. The two ranks are trained one after the other, and rank 1 is
-not trained once rank 0 has failed on either channel. A rank that fails on
-one channel and passes on the other is committed per channel, so the passing
-channel gets TRAINED, its results and its VREF_CA write. No command other
-than the raw patterns reaches the DRAM while T is clocked during a session.
+has caught up.
+
+A MARGIN that the paydown cannot meet would otherwise stop the training for
+good, so a channel's attempt also fails after four consecutive sessions in
+which its engine completes no point. A point cut off because the other
+channel ended the session is not completed. The count restarts at every
+completed point and at the start of every attempt. The attempt fails as the
+pattern run of the next session begins, exactly as an attempt without a
+passing point does (section 8.1). It is repeated once, and a second failure
+marks the rank failed, clears FSW_CTRL.USABLE for T, is logged and raises
+IRQ_STATUS.CAT_FAIL.
+
+The two ranks are trained one after the other, and rank 1 is not trained
+once rank 0 has failed on either channel. A rank that fails on one channel
+and passes on the other is committed per channel, so the passing channel gets
+TRAINED, its results and its VREF_CA write. No command other than the raw
+patterns reaches the DRAM while T is clocked during a session.
 
 Refresh is held on both channels during a session, so the session ends as soon
 as the engine of one channel has stopped for its margin with its rank not yet
@@ -2300,6 +2312,19 @@ sequencer issues a command on it only when ``chan_prea_ready`` or
 ``chan_mr_ready`` of the rank is high on both channels, and ignores those
 inputs for three cycles after its own command to the rank.
 
+Each channel registers ``fsw_tim_load`` and gives its copy to its timing
+engine, refresh engine and ``pdm_dfi``, so every unit of a channel takes the
+load one cycle after the sequencer raises it, and the timing load of the
+sections on those units is this copy. The values sampled at the load are
+steady across both cycles. The running set point's register views follow
+``fsw_run_sp``, which is unchanged from three cycles before the load until
+the next tagged ready, and ``fsw_freq_window`` is low. The sequencer raises
+``fsw_traffic_en`` and lowers ``fsw_ref_hold`` no earlier than two cycles
+after its load, so no command reaches a channel before the channel's copy.
+``fsw_cat_run`` rises with the sequencer's load at the start of a session and
+is not delayed, because the training engine reads no loaded value. Its first
+pattern leaves at least two cycles after the rise, after the channel's copy.
+
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
 debt but presents no refresh or maintenance command of its own, except the
 ZQLATCH of a calibration started before the hold-off, and holds no bank in
@@ -2350,6 +2375,8 @@ signals are listed in the following table. Every output is registered.
                                        out or the rank's training ended
    cat_rank_done         out    1      level: the rank's training has ended
    cat_rank_fail         out    1      with cat_rank_done: both attempts failed
+   cat_attempt_fail      out    1      one-cycle pulse: the first attempt failed
+                                       and the repeat starts
    cat_res_tap           out    6      with cat_rank_done and not fail: delay
    cat_res_vref          out    7      chosen VREF(CA) code
    cat_res_width         out    6      fine window width

@@ -142,16 +142,16 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
-The synthesis figures below were measured by `make synth` at commit af0e14f,
+The synthesis figures below were measured by `make synth` at commit 632b077,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | -66.2 ps |
-| Total negative slack | -264.5 ps |
-| Failing endpoints | 8 |
-| Cells, RAM macros included | 594,032 |
+| Worst setup slack | +260.2 ps |
+| Total negative slack | 0.0 ps |
+| Failing endpoints | 0 |
+| Cells, RAM macros included | 595,845 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
@@ -160,35 +160,27 @@ Paired units give the smaller slack of the pair.
 
 | Unit | Worst slack of paths ending there |
 |---|---|
-| pdm_port | +588.9 ps |
-| pdm_arb | +869.5 ps |
-| pdm_dfi | +355.5 ps |
-| pdm_ecc | +456.0 ps |
-| pdm_sched, own logic | +1141.7 ps |
-| pdm_sched_adm | +622.3 ps |
-| pdm_age_matrix | +1315.7 ps |
-| pdm_sched_pick | +151.9 ps |
-| pdm_timing | +394.9 ps |
-| pdm_refresh | -66.2 ps |
-| pdm_catrain | +1743.4 ps |
+| pdm_port | +603.9 ps |
+| pdm_arb | +903.0 ps |
+| pdm_dfi | +1263.1 ps |
+| pdm_ecc | +473.6 ps |
+| pdm_sched, own logic | +1039.3 ps |
+| pdm_sched_adm | +592.6 ps |
+| pdm_age_matrix | +1085.3 ps |
+| pdm_sched_pick | +260.2 ps |
+| pdm_timing | +1012.7 ps |
+| pdm_refresh | +755.3 ps |
+| pdm_catrain | +1707.8 ps |
 | pdm_regs | +1193.4 ps |
-| pdm_fsw | +770.7 ps |
-| pdm_top level, the scrubbers among it | +705.3 ps |
+| pdm_fsw | +712.0 ps |
+| pdm_chan, own logic | +1428.4 ps |
+| pdm_top level, the scrubbers among it | +756.6 ps |
 
-The eight failing paths start at the sequencer's `fsw_tim_load` flop and end
-in the pull-in patience counters of the channel 1 refresh engine, through the
-tick, the debt adder and the patience compare. `fsw_tim_load` reaches every
-register copy, spacing counter and refresh counter of both channels, so it is
-the largest data fanout of the design, and before placement it is one
-unbuffered inverter with 379 loads (1.33 ns of the path). The patience counter
-now counts each tick one cycle late on the registered debt, which takes both
-the fanout and the adder off it. That change came after this run and has not
-been synthesized. The twenty worst paths of the report all end in those
-counters, so the slack of the next paths is not known from this run. An
-earlier run at b27a69b, before the last pull-in change, had no failing
-endpoint and +24.8 ps on its worst paths, from `fsw_tim_load` into the ZQ
-interval counters. Every RAM
-behind the wrapper of 4,096 bits or more is a macro.
+No endpoint fails. The twenty worst paths start at the rank 0 target flop of
+the channel 0 refresh engine and end in the scheduler's pick register, 49
+stages deep. Each channel registers its own copy of `fsw_tim_load`, and the
+worst path from a copy (+928.6 ps) ends in a refresh tick counter of
+channel 1. Every RAM behind the wrapper of 4,096 bits or more is a macro.
 
 ## Formal proofs
 
@@ -217,11 +209,9 @@ enough and the properties that are not proven yet.
 |---|---|
 | Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every load. |
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
-| Training margin | A session whose channel has already lost its margin when the CA pattern run starts ends without a point, so a MARGIN too large for the paydown stops progress. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Coverage, remaining proofs, mutant table, layout | Coverage, the mutant table and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
-| Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
