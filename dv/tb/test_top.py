@@ -162,9 +162,7 @@ CASES = [
      "AW accepted in the cycle after the EN write, while ECC_BUSY is high"),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
-    ("test_train_margin", "training_margin_beyond_paydown",        [],
-     "sessions without a point repeat until the cycle watchdog, no attempt "
-     "fails after four of them"),
+    ("test_train_margin", "training_margin_beyond_paydown",        [], None),
 ]
 
 # -----------------------------------------------------------------------------
