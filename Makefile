@@ -15,7 +15,7 @@ MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test mutants elab model synth clean
 
 all: lint test elab
 
@@ -44,6 +44,15 @@ test:
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist load dv/tb/test_top.py
 	sort $(BUILD)/figures.txt
+
+# -----------------------------------------------------------------------------
+# Mutants: the release's deliberate test bugs, each on its own copy of the tree
+# -----------------------------------------------------------------------------
+MUTANT_JOBS = $(if $(filter auto,$(JOBS)),$(shell nproc),$(JOBS))
+
+mutants:
+	mkdir -p $(BUILD)
+	$(PYTHON) dv/mutants/release.py --jobs $(MUTANT_JOBS) --out $(abspath $(BUILD))/mutants
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys reads the design and checks its structure

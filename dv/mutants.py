@@ -67,6 +67,91 @@ def run_mutant(mutant, work, parts, command, env_extra):
     return (name,) + classify(out, proc.returncode)
 
 
+# -----------------------------------------------------------------------------
+# Copies, content search and pytest outcomes
+# -----------------------------------------------------------------------------
+COPY_IGNORE = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml")
+
+
+def copy_tree(work, parts):
+    """A fresh copy of the named files and folders of the tree in work."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for part in parts:
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, work / part, ignore=COPY_IGNORE)
+        else:
+            (work / part).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, work / part)
+
+
+def apply_by_content(work, files, old, new):
+    """Replaces old by new in the one file of files (paths relative to work)
+    that holds it. Returns that file, or None unless old occurs exactly once
+    across all of them."""
+    hits = [(path, (work / path).read_text()) for path in files]
+    counts = [(path, text.count(old), text) for path, text in hits]
+    if sum(count for _, count, _ in counts) != 1:
+        return None
+    path, _, text = next(item for item in counts if item[1] == 1)
+    (work / path).write_text(text.replace(old, new))
+    return path
+
+
+def run_command(work, command, env_extra, timeout):
+    """Runs command in work with the PDM_ settings of this process removed,
+    so that the copy builds and runs on its own. Returns the exit status, or
+    None after a wall-clock time-out, and the output."""
+    env = {key: value for key, value in os.environ.items() if not key.startswith("PDM_")}
+    env.update(env_extra)
+    try:
+        proc = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired as stop:
+        out = (stop.stdout or b"").decode(errors="replace") if isinstance(stop.stdout, bytes) \
+            else (stop.stdout or "")
+        return None, out
+    return proc.returncode, proc.stdout + proc.stderr
+
+
+def pytest_counts(out):
+    """Counts of the last pytest summary line, or None without one."""
+    lines = [line for line in out.splitlines()
+             if re.search(r"\b(passed|failed|error|errors|no tests ran)\b", line)
+             and re.search(r"\bin [0-9.]+s\b", line)]
+    if not lines:
+        return None
+    counts = {}
+    for number, word in re.findall(r"(\d+) (passed|failed|errors?|skipped|xfailed|xpassed|"
+                                   r"deselected|warnings?)", lines[-1]):
+        counts[word.rstrip("s") if word.startswith(("error", "warning")) else word] = \
+            int(number)
+    return counts
+
+
+def pytest_outcome(out, returncode, expected):
+    """killed, survived, build error or time-out of one run of expected tests.
+
+    Only a run in which every test was collected, none ended in an error and
+    at least one failed is a kill. A time-out, a missing summary or a skipped
+    test is no kill and no survival."""
+    if returncode is None:
+        return "time-out"
+    counts = pytest_counts(out)
+    if counts is None or counts.get("error") or "ERROR at setup" in out \
+            or "ERROR collecting" in out:
+        return "build error"
+    ran = counts.get("passed", 0) + counts.get("failed", 0)
+    if ran != expected or counts.get("skipped") or counts.get("xfailed") \
+            or counts.get("xpassed"):
+        return "build error"
+    if counts.get("failed"):
+        return "killed" if returncode == 1 else "build error"
+    return "survived" if returncode == 0 else "build error"
+
+
 def main(mutants, run_one, default_out, jobs=2):
     """Runs the chosen mutants, prints their table and fails unless every one
     is killed. run_one(mutant, work, tests) returns (name, result, tests)."""
