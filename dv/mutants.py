@@ -90,13 +90,19 @@ def copy_tree(work, parts):
 def apply_by_content(work, files, old, new):
     """Replaces old by new in the one file of files (paths relative to work)
     that holds it. Returns that file, or None unless old occurs exactly once
-    across all of them."""
-    hits = [(path, (work / path).read_text()) for path in files]
-    counts = [(path, text.count(old), text) for path, text in hits]
-    if sum(count for _, count, _ in counts) != 1:
+    across all of them.
+
+    Runs of white space match any run of white space, so the text still
+    applies after it is moved into another module or aligned again."""
+    pattern = re.compile(r"\s+".join(re.escape(word) for word in old.split()))
+    found = []
+    for path in files:
+        text = (work / path).read_text()
+        found += [(path, text, match) for match in pattern.finditer(text)]
+    if len(found) != 1:
         return None
-    path, _, text = next(item for item in counts if item[1] == 1)
-    (work / path).write_text(text.replace(old, new))
+    path, text, match = found[0]
+    (work / path).write_text(text[:match.start()] + new.strip() + text[match.end():])
     return path
 
 

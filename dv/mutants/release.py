@@ -113,15 +113,20 @@ def pytest_command(tests):
     return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"] + tests.split()
 
 
-def run_baseline(unit, tests, work):
-    """The tests of one unit's mutants on an unmodified copy."""
+def bench_of(test):
+    """The unit bench folder of a pytest node id."""
+    return Path(test.split("::")[0]).parent.name
+
+
+def run_baseline(bench, tests, work):
+    """The named tests of one bench on an unmodified copy."""
     start = time.time()
     mutants.copy_tree(work, PARTS)
     status, out = mutants.run_command(work, pytest_command(" ".join(tests)),
                                       {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
     (work / "pytest.log").write_text(out)
     outcome = mutants.pytest_outcome(out, status, len(tests))
-    return unit, ("passed" if outcome == "survived" else outcome), time.time() - start
+    return bench, ("passed" if outcome == "survived" else outcome), time.time() - start
 
 
 def run_mutant(row, work):
@@ -172,8 +177,8 @@ def report(rows, results, baselines, elapsed):
         print(f"{row['name']:28} {row['unit']:8} {row['kind']:8} {outcome:16} "
               f"{seconds:5.0f}s  {detail}")
     print()
-    for unit, outcome, seconds in baselines:
-        print(f"Baseline of {unit:8} {outcome:16} {seconds:5.0f}s")
+    for bench, outcome, seconds in baselines:
+        print(f"Unmodified {bench:8} bench {outcome:16} {seconds:5.0f}s")
     print()
     counts = {outcome: 0 for outcome in OUTCOMES}
     for outcome, _, _ in results.values():
@@ -200,35 +205,36 @@ def main():
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    # Every test of a unit runs once unmodified beside the mutants
-    unit_tests = {}
+    # Every named test runs once unmodified beside the mutants, one copy per bench
+    bench_tests = {}
     for row in chosen:
         for test in row["tests"].split():
-            unit_tests.setdefault(row["unit"], [])
-            if test not in unit_tests[row["unit"]]:
-                unit_tests[row["unit"]].append(test)
+            tests = bench_tests.setdefault(bench_of(test), [])
+            if test not in tests:
+                tests.append(test)
 
     # The scheduler bench builds longest, so its runs start first
-    def cost(unit):
-        return 0 if unit in ("sched", "timing") else 1
+    def cost(bench):
+        return 0 if bench == "sched" else 1
 
-    chosen.sort(key=lambda row: cost(row["unit"]))
-    unit_tests = dict(sorted(unit_tests.items(), key=lambda item: cost(item[0])))
+    order = sorted(chosen, key=lambda row: cost(bench_of(row["tests"].split()[0])))
+    bench_tests = dict(sorted(bench_tests.items(), key=lambda item: cost(item[0])))
 
     start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline_jobs = [pool.submit(run_baseline, unit, tests, out / f"baseline_{unit}")
-                         for unit, tests in unit_tests.items()]
+        baseline_jobs = [pool.submit(run_baseline, bench, tests, out / f"baseline_{bench}")
+                         for bench, tests in bench_tests.items()]
         mutant_jobs = {row["name"]: pool.submit(run_mutant, row, out / row["name"])
-                       for row in chosen}
+                       for row in order}
         baselines = [job.result() for job in baseline_jobs]
         results = {name: job.result() for name, job in mutant_jobs.items()}
     elapsed = time.time() - start
 
-    # A kill on a unit whose tests fail unmodified shows nothing
-    failed_units = {unit for unit, outcome, _ in baselines if outcome != "passed"}
+    # A kill on a bench whose tests fail unmodified shows nothing
+    failed_benches = {bench for bench, outcome, _ in baselines if outcome != "passed"}
     for row in chosen:
-        if row["unit"] in failed_units and results[row["name"]][0] == "killed":
+        benches = {bench_of(test) for test in row["tests"].split()}
+        if benches & failed_benches and results[row["name"]][0] == "killed":
             results[row["name"]] = ("baseline failed",) + results[row["name"]][1:]
 
     counts = report(chosen, results, baselines, elapsed)
@@ -238,7 +244,7 @@ def main():
                 row["result"] = results[row["name"]][0]
         write_table(rows)
     failing = sum(count for outcome, count in counts.items() if outcome not in PASSING)
-    return 1 if failing or problems or failed_units else 0
+    return 1 if failing or problems or failed_benches else 0
 
 
 if __name__ == "__main__":
