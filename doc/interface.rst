@@ -755,11 +755,23 @@ and 2 are those of a switch (section 7.1).
 
 A session stopped by the margin keeps its place (code, tap and the coarse
 pass results), and the next session of that rank resumes there after refresh
-has caught up. The two ranks are trained one after the other, and rank 1 is
-not trained once rank 0 has failed on either channel. A rank that fails on
-one channel and passes on the other is committed per channel, so the passing
-channel gets TRAINED, its results and its VREF_CA write. No command other
-than the raw patterns reaches the DRAM while T is clocked during a session.
+has caught up.
+
+A MARGIN that the paydown cannot meet would otherwise stop the training for
+good, so a channel's attempt also fails after four consecutive sessions in
+which its engine completes no point. A point cut off because the other
+channel ended the session is not completed. The count restarts at every
+completed point and at the start of every attempt. The attempt fails as the
+pattern run of the next session begins, exactly as an attempt without a
+passing point does (section 8.1). It is repeated once, and a second failure
+marks the rank failed, clears FSW_CTRL.USABLE for T, is logged and raises
+IRQ_STATUS.CAT_FAIL.
+
+The two ranks are trained one after the other, and rank 1 is not trained
+once rank 0 has failed on either channel. A rank that fails on one channel
+and passes on the other is committed per channel, so the passing channel gets
+TRAINED, its results and its VREF_CA write. No command other than the raw
+patterns reaches the DRAM while T is clocked during a session.
 
 Refresh is held on both channels during a session, so the session ends as soon
 as the engine of one channel has stopped for its margin with its rank not yet
@@ -2225,6 +2237,16 @@ FSP-OP writes of the blackout and of an abort. It is always accepted, so the
 sequencer issues a command on it only when ``chan_prea_ready`` or
 ``chan_mr_ready`` of the rank is high on both channels, and ignores those
 inputs for three cycles after its own command to the rank.
+
+Each channel registers ``fsw_tim_load`` and gives its copy to its timing
+engine, refresh engine and ``pdm_dfi``, so every unit of a channel takes the
+load one cycle after the sequencer raises it, and the timing load of the
+sections on those units is this copy. The values sampled at the load are
+steady across both cycles. The running set point's register views follow
+``fsw_run_sp``, which is unchanged from three cycles before the load until
+the next tagged ready, and ``fsw_freq_window`` is low. The sequencer raises
+``fsw_traffic_en`` and lowers ``fsw_ref_hold`` no earlier than two cycles
+after its load, so no command reaches a channel before the channel's copy.
 
 While ``fsw_ref_hold`` is high the refresh engine keeps counting ticks and
 debt but presents no refresh or maintenance command of its own, except the

@@ -27,6 +27,7 @@ SOURCES = [
     "rtl/pdm_fsw_status.v",
     "rtl/pdm_fsw_step.v",
     "rtl/pdm_fsw_train.v",
+    "rtl/pdm_fsw_seq.v",
     "rtl/pdm_fsw.v",
     "dv/checkers/pdm_fsw_checker.sv",
 ]
@@ -57,6 +58,7 @@ TRAIN_TESTS = [
     "test_train_margin_one_channel",
     "test_train_first_attempt_log",
     "test_train_margin_done_channel",
+    "test_train_stalled_sessions",
     "test_train_refused",
     "test_train_abort",
     "test_train_fatal",
