@@ -5,7 +5,8 @@
 """Every mutant of table.tsv is a deliberate test bug. It is applied to its
 own copy of the tree under the build folder, never to the product, and run
 against the tests named in its row. The old text is found by content in the
-files of the mutant's unit, so it must occur exactly once across them."""
+file of its row and must occur there exactly once. A text that is not found
+is an error of the table and fails the run."""
 
 import argparse
 import os
@@ -21,7 +22,6 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(HERE))
 
 import mutants  # noqa: E402
-from draw import UNITS  # noqa: E402
 
 TABLE = HERE / "table.tsv"
 DRAW = HERE / "draw.txt"
@@ -51,7 +51,10 @@ def escape(text):
 
 
 def read_table(path=TABLE):
+    """Rows of the table. Lines of # before the header are its notes."""
     lines = path.read_text().splitlines()
+    notes = [line for line in lines if line.startswith("#")]
+    lines = [line for line in lines if not line.startswith("#")]
     header = lines[0].split("\t")
     if header != COLUMNS:
         sys.exit(f"{path}: columns {header}, expected {COLUMNS}")
@@ -64,11 +67,11 @@ def read_table(path=TABLE):
         row["old"] = unescape(row["old"])
         row["new"] = unescape(row["new"])
         rows.append(row)
-    return rows
+    return rows, notes
 
 
-def write_table(rows, path=TABLE):
-    out = ["\t".join(COLUMNS)]
+def write_table(rows, notes, path=TABLE):
+    out = notes + ["\t".join(COLUMNS)]
     for row in rows:
         fields = dict(row, old=escape(row["old"]), new=escape(row["new"]))
         out.append("\t".join(fields[column] for column in COLUMNS))
@@ -94,16 +97,25 @@ def check_table(rows):
             problems.append(f"{row['name']}: new text equals old text")
         if row["tests"] in ("", "-"):
             problems.append(f"{row['name']}: no test named")
+        found = occurrences(ROOT, row["file"], row["old"])
+        if found != 1:
+            problems.append(f"{row['name']}: old text found {found} times in {row['file']}, "
+                            f"expected once: {row['old']!r}")
     waived = [row["name"] for row in rows if row["waiver"] not in ("", "-")]
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} mutants waived, at most {MAX_WAIVED}: {waived}")
     return problems
 
 
-def unit_files(work, unit):
-    pattern = dict(UNITS)[unit]
-    return sorted(str(path.relative_to(work)) for path in (work / "rtl").glob("*.v")
-                  if re.fullmatch(pattern, path.name))
+def text_pattern(old):
+    return re.compile(r"\s+".join(re.escape(word) for word in old.split()))
+
+
+def occurrences(work, path, old):
+    target = work / path
+    if not target.is_file():
+        return 0
+    return len(text_pattern(old).findall(target.read_text()))
 
 
 # -----------------------------------------------------------------------------
@@ -133,9 +145,10 @@ def run_mutant(row, work):
     """One mutant on its own copy, then its proof if it survived."""
     start = time.time()
     mutants.copy_tree(work, PARTS)
-    if mutants.apply_by_content(work, unit_files(work, row["unit"]), row["old"],
-                                row["new"]) is None:
-        return "not applied", "", time.time() - start
+    if mutants.apply_by_content(work, [row["file"]], row["old"], row["new"]) is None:
+        found = occurrences(work, row["file"], row["old"])
+        return "not applied", f"old text found {found} times in {row['file']}", \
+            time.time() - start
     tests = row["tests"].split()
     status, out = mutants.run_command(work, pytest_command(row["tests"]),
                                       {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
@@ -197,10 +210,10 @@ def main():
                         help="write the results into the result column of table.tsv")
     args = parser.parse_args()
 
-    rows = read_table()
+    rows, notes = read_table()
     problems = check_table(rows)
     for problem in problems:
-        print(f"table: {problem}")
+        print(f"ERROR table: {problem}", file=sys.stderr)
     chosen = [row for row in rows if not args.only or row["name"] in args.only.split(",")]
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -242,9 +255,15 @@ def main():
         for row in rows:
             if row["name"] in results:
                 row["result"] = results[row["name"]][0]
-        write_table(rows)
+        write_table(rows, notes)
     failing = sum(count for outcome, count in counts.items() if outcome not in PASSING)
-    return 1 if failing or problems or failed_benches else 0
+    for problem in problems:
+        print(f"ERROR table: {problem}")
+    if failing or problems or failed_benches:
+        print(f"FAIL: {failing} mutants neither killed, proved nor waived, "
+              f"{len(problems)} table errors, {len(failed_benches)} benches failing unmodified")
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
