@@ -5,7 +5,13 @@
 """Lists the candidate lines of every unit, shares the mutants among the units
 by their number of candidate lines and draws the lines with shuf from a fixed
 seed. The draw was made once on the commit below and its lines are kept in
-table.tsv. Running this script again prints the same draw."""
+table.tsv. Running this script again prints the same draw.
+
+A drawn line that a later fix deletes is replaced once, never redrawn as a
+whole. Its replacement is drawn with --replace FILE:KIND from the candidates
+of the same file and kind at the current commit, less the lines already in
+the table, by the same shuf procedure with the seed of the unit and kind
+followed by -replace."""
 
 import argparse
 import re
@@ -256,7 +262,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--commit", default=DRAW_COMMIT)
     parser.add_argument("--list", action="store_true", help="print every candidate line")
+    parser.add_argument("--replace", default="",
+                        help="FILE:KIND of a deleted line, drawn again at --commit")
     args = parser.parse_args()
+    if args.replace:
+        return replace(args.commit, *args.replace.rsplit(":", 1))
 
     files = unit_files(args.commit)
     pools = {}
@@ -293,6 +303,22 @@ def main():
 
 def pool_lines(pools, unit, kind):
     return pools[unit][kind]
+
+
+def replace(commit, path, kind):
+    """One replacement line of the given file and kind."""
+    unit = next(name for name, pattern in UNITS if re.fullmatch(pattern, Path(path).name))
+    taken = set()
+    for line in (Path(__file__).resolve().parent / "table.tsv").read_text().splitlines():
+        fields = line.split("\t")
+        if not line.startswith("#") and len(fields) > 5 and fields[4] == path:
+            taken.add(" ".join(fields[5].replace("\\n", " ").split()))
+    lines = [f"{path}:{number}\t{code}" for number, code, found in candidates(read(commit, path))
+             if found == kind and not any(" ".join(code.split()) in text for text in taken)]
+    print(f"# replacement in {path} at {commit}, seed {SEED}-{unit}-{kind}-replace")
+    for line in shuf(lines, 1, f"{SEED}-{unit}-{kind}-replace"):
+        print(f"{unit}\t{kind}\t{line}")
+    return 0
 
 
 if __name__ == "__main__":
