@@ -48,11 +48,14 @@ test:
 # -----------------------------------------------------------------------------
 # Mutants: the release's deliberate test bugs, each on its own copy of the tree
 # -----------------------------------------------------------------------------
-MUTANT_JOBS = $(if $(filter auto,$(JOBS)),$(shell nproc),$(JOBS))
+MUTANT_JOBS  = $(if $(filter auto,$(JOBS)),$(shell nproc),$(JOBS))
+MUTANT_FLAGS ?=
 
+# MUTANT_FLAGS=--record writes each result into the table's result column.
 mutants:
 	mkdir -p $(BUILD)
-	$(PYTHON) dv/mutants/release.py --jobs $(MUTANT_JOBS) --out $(abspath $(BUILD))/mutants
+	$(PYTHON) dv/mutants/release.py --jobs $(MUTANT_JOBS) --out $(abspath $(BUILD))/mutants \
+	  $(MUTANT_FLAGS)
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys reads the design and checks its structure

@@ -138,7 +138,8 @@ def run_baseline(bench, tests, work):
                                       {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
     (work / "pytest.log").write_text(out)
     outcome = mutants.pytest_outcome(out, status, len(tests))
-    return bench, ("passed" if outcome == "survived" else outcome), time.time() - start
+    named = {"survived": "passed", "killed": "failed"}
+    return bench, named.get(outcome, outcome), time.time() - start
 
 
 def run_mutant(row, work):
@@ -154,7 +155,7 @@ def run_mutant(row, work):
                                       {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
     (work / "pytest.log").write_text(out)
     outcome = mutants.pytest_outcome(out, status, len(tests))
-    detail = mutants.first_failure(out) if outcome == "killed" else ""
+    detail = failure_detail(out) if outcome == "killed" else ""
     if outcome == "survived":
         proof = PROOFS / f"{row['name']}.eqy"
         if proof.is_file():
@@ -162,6 +163,22 @@ def run_mutant(row, work):
         elif row["waiver"] not in ("", "-"):
             outcome, detail = "waived", row["waiver"]
     return outcome, detail, time.time() - start
+
+
+def failure_detail(out):
+    """The failing cases and the first assertion or testbench message."""
+    failed = [line.split("[")[1].split("]")[0] if "[" in line else line.split("::")[-1].split()[0]
+              for line in out.splitlines() if line.startswith("FAILED")]
+    cause = ""
+    for line in out.splitlines():
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
+        if match:
+            cause = match.group(1)
+            break
+        match = re.search(r"BenchError: (?:\w+: )?(?:failure: )?(.+)", line)
+        if match and not cause:
+            cause = match.group(1).strip()[:70]
+    return ", ".join(failed) + (f" ({cause})" if cause else "")
 
 
 def run_proof(row, work, proof):

@@ -503,3 +503,29 @@ async def test_delay_released_between_sessions(dut):
     if env.delay_held:
         env.error(f"cat_delay_valid high in {env.delay_held} cycles after run was low")
     finish(env)
+
+
+@cocotb.test()
+async def test_full_code_table(dut):
+    """Sweeps of all 32 codes in which every code passes at the centre tap,
+    so the longest run of codes fills the table."""
+    cfg = SweepConfig(**FAST)
+    env = CatEnv(dut, 10)
+    await env.begin(cfg)
+    set_phy(env, 2)
+    open_eye = Table(block(range(8, 49), range(128)))
+    cases = [
+        ("codes 0 to 62", dataclasses.replace(cfg, vref_min=0, vref_max=62, vref_step=2,
+                                              tap_step=8)),
+        ("codes 3 to 127", dataclasses.replace(cfg, vref_min=3, vref_max=127, vref_step=4,
+                                               tap_step=8)),
+        ("codes 10 to 103 of 120", dataclasses.replace(cfg, vref_min=10, vref_max=120,
+                                                       vref_step=3, tap_step=8)),
+    ]
+    for index, (label, case_cfg) in enumerate(cases):
+        assert len(case_cfg.codes()) == 32, f"{label}: {len(case_cfg.codes())} codes"
+        env.configure(case_cfg)
+        observed = await env.train(index % 2, open_eye.passes)
+        expected = compare(env, label, case_cfg, open_eye, observed)
+        assert not expected.failed, f"{label}: the reference training failed"
+    finish(env)

@@ -93,3 +93,7 @@ def test_catrain(runner, testcase):
         build_dir=BUILD,
         log=BUILD / testcase / "sim.log",
     )
+
+
+def test_catrain_full_code_table(runner):
+    test_catrain(runner, "test_full_code_table")

@@ -931,3 +931,73 @@ async def dfi_data_busy(dut):
     assert quiet > 500, "too few quiet cycles"
     assert not low, f"busy low in flight at cycles {low[:10]}"
     assert not stuck, f"busy high with nothing in flight at cycles {stuck[:10]}"
+
+
+# -----------------------------------------------------------------------------
+# Admission bus between lines
+# -----------------------------------------------------------------------------
+IDLE_NOISE = {"sched_adm_entry": 5, "sched_adm_ecc": 1, "sched_adm_merge": 3,
+              "arb_beat_index": 2, "arb_beat_data": 128, "arb_beat_strb": 16}
+
+
+@cocotb.test()
+async def dfi_rmw_merge_idle_bus(dut):
+    # Each merge falls while the admission bus is idle, and the idle bus
+    # carries random entry, beat, data and strobes. Only the valids qualify
+    # these fields, so the check bytes of every merged line must still match.
+    rng = random.Random(16)
+    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
+    scenario = Scenario(rng)
+    for _ in range(32):
+        scenario.rmw(errors)
+        quiet = max(scenario.rd_next, scenario.wr_next, scenario.adm_next,
+                    max(scenario.entry_free), max(scenario.merge_free))
+        scenario.rd_next = scenario.wr_next = scenario.adm_next = quiet + rng.randrange(2, 12)
+    noisy = 0
+    for cycle in range(scenario.end + 40):
+        planned = scenario.inputs[cycle]
+        if planned.get("arb_beat_valid") or planned.get("sched_adm_valid"):
+            continue
+        for name, width in IDLE_NOISE.items():
+            planned[name] = rng.getrandbits(width)
+        noisy += 1
+    assert noisy > 200, "too few idle cycles on the admission bus"
+    await run(dut, scenario, ("ecc_rd", "ecc_wr", "merge", "wr"))
+
+
+# -----------------------------------------------------------------------------
+# Column commands
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def dfi_column_fields(dut):
+    # Every RD and WR of the scheduler reaches the PHY a cycle after its
+    # accept with the command, rank, bank and column it was offered.
+    rng = random.Random(17)
+    errors_src = ErrorSource(rng, ["none", "none", "one"])
+    scenario = Scenario(rng)
+    for _ in range(48):
+        choice = rng.choice(["read", "write", "rmw"])
+        if choice == "read":
+            scenario.read(errors_src)
+        elif choice == "write":
+            scenario.write()
+        else:
+            scenario.rmw(errors_src)
+    samples = await run(dut, scenario, ("ret", "ecc_wr", "wr"))
+    offered = [(cycle, planned) for cycle, planned in sorted(scenario.inputs.items())
+               if planned.get("sched_cmd_valid")]
+    errors = []
+    for cycle, planned in offered:
+        now, after = samples[cycle], samples[cycle + 1]
+        if not now["dfi_sched_accept"] or not after["phy_cmd_valid"]:
+            errors.append(f"cycle {cycle}: scheduler command not accepted")
+            continue
+        for phy, sched in (("phy_cmd", "sched_cmd"), ("phy_cmd_rank", "sched_cmd_rank"),
+                           ("phy_cmd_bank", "sched_cmd_bank"), ("phy_cmd_col", "sched_cmd_col")):
+            if after[phy] != planned.get(sched, 0):
+                errors.append(f"cycle {cycle + 1}: {phy} {after[phy]:#x}, "
+                              f"scheduler gave {planned.get(sched, 0):#x}")
+    columns = {planned.get("sched_cmd_col", 0) for _, planned in offered}
+    assert len(offered) >= 48, f"only {len(offered)} column commands"
+    assert len(columns) > 16, f"only {len(columns)} distinct columns"
+    assert not errors, "\n".join(errors[:10])

@@ -85,3 +85,11 @@ def test_dfi(runner, name):
         seed=1357,
         timescale=("1ns", "1ps"),
     )
+
+
+def test_dfi_idle_bus(runner):
+    test_dfi(runner, "dfi_rmw_merge_idle_bus")
+
+
+def test_dfi_column_fields(runner):
+    test_dfi(runner, "dfi_column_fields")

@@ -506,3 +506,44 @@ async def test_fatal(dut):
         if env.out["traffic_en"] or not env.out["hold"]:
             env.error("traffic resumed or hold released after the fatal failure")
         env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Frequency window of the recovery requests
+# -----------------------------------------------------------------------------
+def window_at(windows, cycle):
+    value = 0
+    for event in windows:
+        if event["cycle"] > cycle:
+            break
+        value = event["value"]
+    return value
+
+
+@cocotb.test()
+async def test_abort_recovery_window(dut):
+    """fsw_freq_window is high from each acknowledge to its tagged ready for
+    the recovery and return requests of an abort, as for a plain switch."""
+    checked = 0
+    for index, case in enumerate(ABORT_AFTER):
+        name, boot_sp, target, rec, step, cause, skip, ticks, behaviours = case
+        if skip:
+            continue
+        env = await boot(dut, seed=80 + index, boot_sp=boot_sp, recovery=rec)
+        env.set_timeout(step, ticks)
+        dut._log.info("recovery window case %s", name)
+        start, before = await switch(env, target, *behaviours)
+        abort_at = check_abort_after(env, start, before, target, step, cause, skip, ticks,
+                                     known_clock=(step != "READY"))
+        windows = env.find("window")
+        for request in env.find("req", abort_at, value=1):
+            ack = first(env.find("ack", request["cycle"], value=1), "acknowledge")["cycle"]
+            ready = first(env.find("ready", ack, tag=request["sp"]), "tagged ready")["cycle"]
+            low = [cycle for cycle in range(ack + 2, ready + 1)
+                   if not window_at(windows, cycle)]
+            if low or window_at(windows, ready + 2):
+                env.error(f"{name}: window low in {low[:4]} or high after the ready for the "
+                          f"SP{request['sp']} request, acknowledge {ack}, ready {ready}")
+            checked += 1
+        env.finish()
+    assert checked >= 8, f"only {checked} recovery requests checked"

@@ -106,3 +106,7 @@ def test_fsw_train(runner, testcase):
         test_args=["+verilator+rand+reset+2"],
         build_dir=BUILD,
     )
+
+
+def test_fsw_recovery_window(runner):
+    test_fsw(runner, "test_abort_recovery_window")
