@@ -742,11 +742,127 @@ integration script at commit 75cc8d2.
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
+Mutant table
+============
+
+The release mutant table holds 30 deliberate test bugs. Each is a one-line
+fault in the RTL, kept as the old text of its line, the new text, the unit
+test that must catch it and the last result. ``make mutants`` applies every
+mutant to its own copy of the tree under the build folder, never to the
+product, and runs the named tests there. CI runs it after ``make test``.
+
+Draw
+----
+
+The lines were drawn once at commit 8bb06c5 by the draw script beside the
+table, with ``shuf`` reading a fixed seed per unit and kind. A candidate line
+is a statement of a unit's files (an assignment, an if or case condition, a
+case label or a continuation of one of these). It is control when it is a
+condition or assigns a state, valid, ready, enable, grant, hold or busy
+signal, and data otherwise. The 30 mutants are shared among the units by
+their number of candidate lines, at least one each, and half of them are
+control. The shares are given in the following table.
+
+.. table:: Mutant shares
+
+   ========  ===============  =======  ====
+   Unit      Candidate lines  Control  Data
+   ========  ===============  =======  ====
+   port      430              2        1
+   arb       138              0        1
+   sched     465              2        2
+   timing    142              1        0
+   refresh   305              1        1
+   dfi       372              1        2
+   ecc       305              1        1
+   scrub     80               1        0
+   fsw       824              3        3
+   catrain   191              1        1
+   regs      573              2        3
+   total     3825             15       15
+   ========  ===============  =======  ====
+
+Where a drawn line is not unique in its file, the old text also holds the
+lines above it, and only the drawn line changes. The text is matched with
+any run of white space standing for any other. A drawn line whose text later
+moved to another file keeps its text and names the new file, which is how
+the five sequencer lines drawn in ``pdm_fsw.v`` now name ``pdm_fsw_seq.v``.
+A drawn line deleted by a later fix is replaced once, from the same file and
+kind, by the draw script's ``--replace`` option, which applies the same
+``shuf`` procedure with the seed of the unit and kind followed by
+``-replace``. No drawn line has been deleted.
+
+Kill rules
+----------
+
+A mutant is killed only when every named test was collected and ran and at
+least one failed, through a bound assertion, a mismatch with a reference
+model or a testbench's cycle watchdog. A build error, a skipped test, a
+missing pytest summary or a wall-clock time-out of 900 s is no kill, and it
+fails the run. So does an old text that is not found exactly once in its
+file, which the runner reports before it starts. Every bench named in the
+table also runs its named tests once on an unmodified copy, and a failure
+there fails the run. A surviving mutant must get a new test, be proved
+equivalent by eqy (a proof file named after the mutant in the ``proofs``
+folder beside the table) or be waived with a written reason, and at most two
+may be waived. The run prints the counts and fails on any mutant that is
+neither killed, proved nor waived.
+
+Results
+-------
+
+The first run of the table killed 26 mutants. The four survivors, listed in
+the following table, were not redrawn and the RTL was not changed. Each got
+a new test of its unit bench, which passed on an unmodified copy and failed
+on the mutant, and the table now names that test.
+
+.. table:: Survivors of the first run
+
+   ==========================  ==========================================  ==============================
+   Mutant                      Why the named test missed it                New test
+   ==========================  ==========================================  ==============================
+   dfi_check_store_no_valid    the bench drove the idle admission bus to   ``dfi_rmw_merge_idle_bus``,
+                               zero and ran admissions back to back, so    merges on an idle bus that
+                               the unqualified store never changed a slot  carries random entry, beat,
+                               before its write                            data and strobes
+   dfi_col_plus_one            no DFI case checked the column of an RD or  ``dfi_column_fields``
+                               WR on the PHY port
+   fsw_recovery_skips_ack      the recovery checks did not look at         ``test_abort_recovery_window``
+                               ``fsw_freq_window``
+   catrain_vrun_step_two       doubled run lengths keep their order        ``test_full_code_table``, three
+                               unless a run of all 32 codes wraps the      sweeps of 32 codes that all
+                               counter, and no case swept such a table     pass at the centre tap
+   ==========================  ==========================================  ==============================
+
+The counts of the last run are given in the following table.
+
+.. table:: Mutant results
+
+   =================================  ==========================  ===========  =============
+   Figure                             Target                      Measured     Make target
+   =================================  ==========================  ===========  =============
+   mutants killed by the named test   30, at most two waived      30           make mutants
+   survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
+                                      survivor
+   wall time                          well under 10 min, 8 jobs   1,428 s      make mutants
+                                      in CI
+   =================================  ==========================  ===========  =============
+
+These figures were measured by ``make mutants`` at commit e228d53 with
+``JOBS=2``, on a machine whose eight cores were shared with other work at a
+load average near 30, so the wall time is not that of the CI condition, which
+has not been measured. Each scheduler bench run took about 200 s there, most
+of it in the model build, and the other runs 21 s to 76 s.
+
+In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
+first reports the missing FSP-OP of rank 1 and then stops with a Python error
+on the empty list of FSP-OP writes. The test fails either way, but the check
+should report the missing writes without the error.
+
 Not yet run
 ===========
 
 Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
-starvation properties, the mutant table and layout are not part of this
-release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
+starvation properties and layout are not part of this release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
 The starvation bound of the scheduler is argued in the scheduler description
 and exercised in its unit bench, not proven.

@@ -33,8 +33,8 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. The
-sign-off runs of coverage, formal proofs, the mutant table and layout have not
-been run yet (see the known issues).
+sign-off runs of coverage, formal proofs and layout have not been run yet (see
+the known issues).
 
 | Feature | State |
 |---|---|
@@ -54,9 +54,9 @@ been run yet (see the known issues).
 
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
-`make test` and `make elab`. `make stress` runs 200 random frequency
-switches under traffic with ECC on, outside CI because of its run time. `make
-model` runs the Murphi models of the
+`make test`, `make mutants` and `make elab`. `make stress` runs 200 random
+frequency switches under traffic with ECC on, outside CI because of its run
+time. `make model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
 the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
 of CI, because of their tools and run time.
@@ -141,6 +141,23 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
+`make mutants` runs the release's 30 deliberate test bugs, one-line RTL faults
+on lines drawn once with `shuf` from a fixed seed (section Mutant table of the
+verification plan). Each is applied to its own copy of the tree and run
+against its unit test, and every named test also runs once on an unmodified
+copy. A drawn line deleted by a later fix is replaced once from the same file
+and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
+The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
+`dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
+and are run by hand. The last run of `make mutants`, at commit e228d53, gave
+the figures below.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Mutants killed by their named test | 30, at most two waived | 30 |
+| Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,428 s with `JOBS=2` on a shared 8-core machine (not measured in CI) |
+
 The synthesis figures below were measured by `make synth` at commit af0e14f,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
@@ -197,7 +214,7 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Coverage, formal proofs, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters, when that one flop drove 379 loads in both channels. The counters were retimed afterwards, and each channel now takes its own registered copy of the load one cycle late, with traffic and refresh resuming one cycle later to match. Neither change has been synthesized, so the slack of the release is not measured. Each copy still drives every counter of its channel and relies on placement buffering. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
