@@ -33,9 +33,9 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. Four
-properties are proven by `make formal` (see Formal proofs). The sign-off runs
-of coverage, the other proofs, the mutant table and layout have not been run
-yet (see the known issues).
+properties are proven by `make formal` and the 30-fault mutant table runs in
+`make mutants` (see their results). Coverage and layout have not been run yet
+(see the known issues).
 
 | Feature | State |
 |---|---|
@@ -55,9 +55,9 @@ yet (see the known issues).
 
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
-`make test`, `make elab` and `make formal`. `make stress` runs 200 random frequency
-switches under traffic with ECC on, outside CI because of its run time. `make
-model` runs the Murphi models of the
+`make test`, `make mutants`, `make elab` and `make formal`. `make stress` runs
+200 random frequency switches under traffic with ECC on, outside CI because of
+its run time. `make model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
 the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
 of CI, because of their tools and run time.
@@ -142,6 +142,23 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
+`make mutants` runs the release's 30 deliberate test bugs, one-line RTL faults
+on lines drawn once with `shuf` from a fixed seed (section Mutant table of the
+verification plan). Each is applied to its own copy of the tree and run
+against its unit test, and every named test also runs once on an unmodified
+copy. A drawn line deleted by a later fix is replaced once from the same file
+and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
+The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
+`dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
+and are run by hand. The last run of `make mutants`, at commit e228d53, gave
+the figures below.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Mutants killed by their named test | 30, at most two waived | 30 |
+| Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,428 s with `JOBS=2` on a shared 8-core machine (not measured in CI) |
+
 The synthesis figures below were measured by `make synth` at commit 632b077,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
@@ -211,7 +228,7 @@ enough and the properties that are not proven yet.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Coverage, remaining proofs, mutant table, layout | Coverage, the mutant table and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Coverage, remaining proofs, layout | Coverage and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
