@@ -886,7 +886,6 @@ first reports the missing FSP-OP of rank 1 and then stops with a Python error
 on the empty list of FSP-OP writes. The test fails either way, but the check
 should report the missing writes without the error.
 
-
 Formal proofs
 =============
 
