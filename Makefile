@@ -36,9 +36,11 @@ lint:
 # -----------------------------------------------------------------------------
 # Unit benches keep one worker each, because each builds its own model in
 # place; the top-level cases share one build behind a lock and spread out.
+# Every model counts coverage, and the data of earlier runs is removed first.
 test:
 	mkdir -p $(BUILD)
 	rm -f $(BUILD)/figures.txt
+	find $(BUILD) -name coverage.dat -delete
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist loadfile dv/tb/model_tests dv/unit
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \

@@ -8,6 +8,10 @@ from pathlib import Path
 
 LOG_TAIL = 40
 
+# Every model is built with line, branch and cover-point counters. Each run
+# writes coverage.dat into its own test folder, which make coverage merges.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 
 class BenchError(AssertionError):
     pass

@@ -18,13 +18,13 @@ for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 BUILD_ARGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
-]
+] + COVERAGE_ARGS
 
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 

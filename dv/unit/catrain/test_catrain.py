@@ -24,7 +24,7 @@ for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 TESTS = [
     "test_exact_random_eyes",
@@ -73,7 +73,7 @@ def runner():
         hdl_toplevel="pdm_catrain_unit_top",
         build_dir=BUILD,
         build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
-                    "--x-initial", "unique"],
+                    "--x-initial", "unique"] + COVERAGE_ARGS,
         always=True,
     )
     return sim

@@ -16,7 +16,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 # The machine is shared, so the model build keeps to two jobs.
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -63,7 +63,7 @@ def runner():
          str(ROOT / "dv" / "checkers" / "pdm_ram_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_dfi",
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
         always=True,

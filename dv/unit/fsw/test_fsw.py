@@ -18,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 SOURCES = [
     "rtl/pdm_fsw_init.v",
@@ -71,7 +71,7 @@ def runner():
         includes=[ROOT / "rtl" / "include"],
         hdl_toplevel="pdm_fsw",
         build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         timescale=("1ps", "1ps"),
         always=False,
     )

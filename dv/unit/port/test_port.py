@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
@@ -54,7 +54,7 @@ def runner():
         hdl_toplevel="pdm_port",
         parameters={"AXI_ID_WIDTH": 6, "PORT_INDEX": 2},
         build_args=["--assert", "-Wno-fatal",
-                    "--x-initial", "unique", "--x-assign", "unique"],
+                    "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         always=True,
     )

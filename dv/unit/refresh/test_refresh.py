@@ -18,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 TESTS = [
     "test_debt_and_rounds",
@@ -60,7 +60,7 @@ def runner():
         includes=[ROOT / "rtl" / "include"],
         hdl_toplevel="pdm_refresh",
         build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         always=False,
     )
     return sim

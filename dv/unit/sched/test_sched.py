@@ -13,7 +13,7 @@ for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -57,7 +57,7 @@ def runner():
         includes=[ROOT / "rtl/include"],
         hdl_toplevel="pdm_sched_unit_top",
         build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSED",
-                    "--x-initial", "unique", "--x-assign", "unique"],
+                    "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         always=os.environ.get("PDM_SCHED_REBUILD", "1") == "1",
     )

@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "scrub"
 
@@ -37,7 +37,7 @@ def runner():
                  str(ROOT / "dv" / "checkers" / "pdm_scrub_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_scrub",
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
         always=True,
