@@ -15,7 +15,7 @@ MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab coverage model synth clean
 
 all: lint test elab
 
@@ -53,6 +53,13 @@ test:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl -- $(TOP) $(RTL_F) $(MACRO_LIBS)
+
+# -----------------------------------------------------------------------------
+# Coverage: line, branch and cover-point figures of the make test data
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD)) \
+	  --files $(RTL_F) --exclusions dv/coverage/exclusions.txt
 
 # -----------------------------------------------------------------------------
 # Model: Murphi models of the channel ordering protocol (outside CI)
