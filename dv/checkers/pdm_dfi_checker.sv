@@ -319,6 +319,17 @@ module pdm_dfi_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_scrub_done_valid |-> scrub_busy_q && !scrub_rd);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  // The error report is read from the bound datapath.
+  c_uncorrectable_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pdm_dfi.dfi_ue_valid && !pdm_dfi.dfi_ue_scrub);
+
+  c_scrub_uncorrectable_word :
+  cover property (@(posedge clk) disable iff (!rst_n) pdm_dfi.dfi_ue_valid && pdm_dfi.dfi_ue_scrub);
+
 endmodule
 
 bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (

@@ -324,6 +324,119 @@ module pdm_fsw_checker (
   a_margin_lost_ends_run :
   assert property (@(posedge clk) disable iff (!rst_n) margin_lost_q <= MARGIN_LOST_MAX);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  localparam logic [1:0] CV_TOP_SP = 2'd0;
+
+  logic [1:0] cv_from_q;
+  logic       cv_done_q;
+  logic       cv_aborted_q;
+  logic       cv_done;
+  logic       cv_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cv_from_q    <= 2'd0;
+      cv_done_q    <= 1'b0;
+      cv_aborted_q <= 1'b0;
+    end else begin
+      if (!st_busy) cv_from_q <= fsw_run_sp;
+      cv_done_q    <= st_done;
+      cv_aborted_q <= st_aborted;
+    end
+  end
+
+  assign cv_done  = st_done && !cv_done_q;
+  assign cv_abort = st_aborted && !cv_aborted_q;
+
+  // Switches completed, by ordered pair of set points
+  c_switch_sp0_sp1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd0) && (fsw_run_sp == 2'd1));
+
+  c_switch_sp0_sp2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd0) && (fsw_run_sp == 2'd2));
+
+  c_switch_sp0_sp3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd0) && (fsw_run_sp == 2'd3));
+
+  c_switch_sp1_sp0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd1) && (fsw_run_sp == 2'd0));
+
+  c_switch_sp1_sp2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd1) && (fsw_run_sp == 2'd2));
+
+  c_switch_sp1_sp3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd1) && (fsw_run_sp == 2'd3));
+
+  c_switch_sp2_sp0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd2) && (fsw_run_sp == 2'd0));
+
+  c_switch_sp2_sp1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd2) && (fsw_run_sp == 2'd1));
+
+  c_switch_sp2_sp3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd2) && (fsw_run_sp == 2'd3));
+
+  c_switch_sp3_sp0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd3) && (fsw_run_sp == 2'd0));
+
+  c_switch_sp3_sp1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd3) && (fsw_run_sp == 2'd1));
+
+  c_switch_sp3_sp2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_done && (cv_from_q == 2'd3) && (fsw_run_sp == 2'd2));
+
+  // Aborts, by step and cause
+  c_abort_mrw_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_MRW && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_paydown_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_PAYDOWN && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_ref_wait_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_REF_WAIT && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_drain_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_DRAIN && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_ack_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_ACK && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_ready_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_READY && st_cause == PDM_FSW_CAUSE_TIMEOUT);
+
+  c_abort_ready_wrong_tag :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_abort && st_step == PDM_FSW_STEP_READY && st_cause == PDM_FSW_CAUSE_WRONG_TAG);
+
+  // Trainings
+  c_training_fails_at_top :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsw_cat_fail_valid && fsw_cat_fail_retry && fsw_cat_fail_sp == CV_TOP_SP);
+
+  // The reset itself is the event, so this point has no disable.
+  c_reset_in_training :
+  cover property (@(posedge clk) rst_n && cat_busy ##1 !rst_n);
+
 endmodule
 
 bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (

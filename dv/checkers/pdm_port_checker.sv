@@ -313,6 +313,16 @@ module pdm_port_checker #(
   a_idle_no_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) port_idle |-> (aw_count == 0));
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  c_rob_bank_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (free[15:0] == 16'h0000) || (free[31:16] == 16'h0000));
+
+  c_rob_full :
+  cover property (@(posedge clk) disable iff (!rst_n) free == '0);
+
 endmodule
 
 bind pdm_port pdm_port_checker #(

@@ -486,6 +486,23 @@ module pdm_refresh_checker (
   a_margin_flag :
   assert property (@(posedge clk) disable iff (!rst_n) margin_armed_q |-> ref_margin_ok == margin_met);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  // The rate outputs are read from the bound engine.
+  logic cv_in_switch;
+
+  assign cv_in_switch = fsw_pullin_req || fsw_ref_hold || !fsw_traffic_en;
+
+  c_paydown_with_debt :
+  cover property (@(posedge clk) disable iff (!rst_n) fsw_pullin_req && !$past(
+      fsw_pullin_req
+  ) && (ref_debt != '0));
+
+  c_mr4_derate_in_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pdm_refresh.ref_rate_change && cv_in_switch ##1 pdm_refresh.ref_derate);
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (

@@ -451,6 +451,49 @@ module pdm_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cmd_valid && sched_cmd == ACT |-> sched_cmd_row == addr[25*ce+5+:16]);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  logic [7:0] cv_merge_used;
+  logic       cv_line_hazard;
+  logic       cv_fill_meets_wb;
+
+  always_comb begin
+    cv_merge_used    = '0;
+    cv_line_hazard   = 1'b0;
+    cv_fill_meets_wb = 1'b0;
+    for (int e = 0; e < 32; e++) begin
+      if (valid[e] && kind[3*e+:3] inside {KIND_RMW, KIND_ECC_WB, KIND_SCRUB}) begin
+        cv_merge_used[merge[3*e+:3]] = 1'b1;
+      end
+      for (int j = 0; j < 32; j++) begin
+        if (valid[e] && valid[j] && (j != e) && (addr[25*e+:25] == addr[25*j+:25])) begin
+          if (blocker[32*e+j]) cv_line_hazard = 1'b1;
+          if (kind[3*e+:3] == KIND_ECC_FILL && kind[3*j+:3] == KIND_ECC_WB) begin
+            cv_fill_meets_wb = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  c_full_with_line_hazard :
+  cover property (@(posedge clk) disable iff (!rst_n) (&valid) && cv_line_hazard);
+
+  c_every_merge_line :
+  cover property (@(posedge clk) disable iff (!rst_n) &cv_merge_used);
+
+  c_fill_meets_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) cv_fill_meets_wb);
+
+  c_scrub_corrects_word :
+  cover property (@(posedge clk) disable iff (!rst_n) (|scrub_merge) && dfi_merge_fixed);
+
+  c_stop_with_writes_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) !fsw_traffic_en && $past(
+      fsw_traffic_en
+  ) && (|(valid & write)));
+
 endmodule
 
 bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
