@@ -19,6 +19,10 @@ ROOT = Path(__file__).resolve().parents[2]
 CHECKERS = ROOT / "dv" / "checkers"
 TARGET = 90.0
 
+# Build folders of the benches that build shipped RTL, the top and every unit
+BENCHES = ["top"] + sorted(path.name for path in (ROOT / "dv" / "unit").iterdir()
+                           if path.is_dir() and not path.name.startswith(("_", ".")))
+
 # Unit of a file: first matching name prefix, else the word after pdm_
 UNITS = [
     ("port",    ("pdm_port",)),
@@ -37,7 +41,8 @@ UNITS = [
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
-EXCLUSION = re.compile(r"^(\S+?):(\d+|/.+/)(?::(\w+))?\s+(\S.*)$")
+EXCLUSION = re.compile(r"^(\S+)\s+/(.+?)/(?:\.\./(.+?)/)?(?:\s+:(\w+))?\s+(\S.*)$")
+ARMS = ("block", "case", "if", "elsif", "else", "cond_then", "cond_else")
 
 
 class CoverageError(Exception):
@@ -80,6 +85,15 @@ def merge(build):
     data = sorted(path for path in build.rglob("coverage.dat") if out not in path.parents)
     if not data:
         raise CoverageError(f"no coverage.dat under {build}, run make test first")
+    # Every bench of the shipped RTL ran, and each of its runs left counts
+    missing = []
+    for bench in BENCHES:
+        runs = sorted(path.parent for path in (build / bench).rglob("results.xml"))
+        if not runs:
+            missing.append(f"{bench}: no run")
+        missing += [str(run) for run in runs if not (run / "coverage.dat").is_file()]
+    if missing:
+        raise CoverageError("runs without coverage.dat:\n  " + "\n  ".join(missing))
     empty = [str(path) for path in data if path.stat().st_size == 0]
     if empty:
         raise CoverageError("empty coverage data: " + ", ".join(empty))
@@ -102,7 +116,13 @@ def read_points(merged):
         match = POINT.match(line)
         if not match:
             raise CoverageError(f"{merged}:{number}: line not understood: {line[:80]}")
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item]
+        fields = dict(item for item in items if len(item) == 2)
+        if len(fields) != len(items) or not all(k in fields for k in ("f", "l", "t", "o")):
+            raise CoverageError(f"{merged}:{number}: point without file, line, type "
+                                f"or comment: {line[:80]!r}")
+        if not fields["l"].isdigit():
+            raise CoverageError(f"{merged}:{number}: line number {fields['l']!r}")
         key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"])
         points[key] += int(match.group(2))
     if not points:
@@ -113,7 +133,10 @@ def read_points(merged):
 # -----------------------------------------------------------------------------
 # Exclusions
 # -----------------------------------------------------------------------------
-def read_exclusions(path):
+def read_exclusions(path, sources):
+    """Each entry names its lines by the text of the source, never by number,
+    so an entry whose text has moved still finds it, and one whose text has
+    gone or become ambiguous stops the report."""
     rules = []
     for number, raw in enumerate((ROOT / path).read_text().splitlines(), 1):
         line = raw.strip()
@@ -121,25 +144,37 @@ def read_exclusions(path):
             continue
         match = EXCLUSION.match(line)
         if not match:
-            raise CoverageError(f"{path}:{number}: needs file:line[:arm] and a reason")
-        where = match.group(2)
-        rule = {"file": match.group(1), "arm": match.group(3), "text": line,
-                "line": int(where) if where.isdigit() else None,
-                "pattern": re.compile(where[1:-1]) if not where.isdigit() else None,
-                "used": 0}
-        if not (ROOT / rule["file"]).is_file():
-            raise CoverageError(f"{path}:{number}: no file {rule['file']}")
-        rules.append(rule)
+            raise CoverageError(f"{path}:{number}: needs file /start/[../end/] [:arm] reason")
+        name, start, end, arm, _ = match.groups()
+        if name not in sources:
+            raise CoverageError(f"{path}:{number}: {name} is not a shipped source")
+        if arm and arm not in ARMS:
+            raise CoverageError(f"{path}:{number}: arm {arm} is none of {', '.join(ARMS)}")
+        text = sources[name]
+        found = [index for index, source in enumerate(text, 1) if re.search(start, source)]
+        if len(found) != 1:
+            raise CoverageError(f"{path}:{number}: /{start}/ matches {len(found)} lines "
+                                f"of {name}, it must match exactly one")
+        first = last = found[0]
+        if end:
+            closing = [index for index in range(first, len(text) + 1)
+                       if re.search(end, text[index - 1])]
+            if not closing:
+                raise CoverageError(f"{path}:{number}: /{end}/ matches no line of {name} "
+                                    f"after line {first}")
+            last = closing[0]
+        rules.append({"file": name, "arm": arm, "text": line, "lines": range(first, last + 1),
+                      "where": f"{name}:{first}-{last}", "used": 0, "hit": 0})
     return rules
 
 
-def excluded(rules, sources, path, line, arm):
+def excluded(rules, path, line, arm, count):
     for rule in rules:
         if rule["file"] != path or (rule["arm"] and rule["arm"] != arm):
             continue
-        if rule["line"] == line or (rule["pattern"] and
-                                    rule["pattern"].search(sources[path][line - 1])):
+        if line in rule["lines"]:
             rule["used"] += 1
+            rule["hit"] += 1 if count else 0
             return True
     return False
 
@@ -157,7 +192,7 @@ def report(args):
     points = read_points(merged)
     files = shipped_files(args.files)
     sources = {path: (ROOT / path).read_text().splitlines() for path in files}
-    rules = read_exclusions(args.exclusions)
+    rules = read_exclusions(args.exclusions, sources)
 
     # Line and branch points of the shipped RTL
     counts = defaultdict(lambda: [0, 0, 0, 0])
@@ -167,7 +202,7 @@ def report(args):
         path = relative(name)
         if path not in sources or kind not in ("line", "branch"):
             continue
-        if excluded(rules, sources, path, line, arm):
+        if excluded(rules, path, line, arm, count):
             dropped += 1
             continue
         figure = counts[unit_of(path)]
@@ -176,23 +211,41 @@ def report(args):
         if count:
             figure[offset] += 1
         else:
-            gaps.append(f"{path}:{line}:{arm}")
+            gaps.append(f"{path}:{line}: {kind} {arm}")
     unused = [rule["text"] for rule in rules if not rule["used"]]
     if unused:
         raise CoverageError("exclusions matching no point:\n  " + "\n  ".join(unused))
+    reached = [f"{rule['where']} ({rule['hit']} hit): {rule['text']}"
+               for rule in rules if rule["hit"]]
+    if reached:
+        raise CoverageError("excluded points that a test reached, so not unreachable:\n  "
+                            + "\n  ".join(reached))
     if not counts:
         raise CoverageError("no point of the shipped RTL in the data")
 
     # Cover properties of the checkers, by label
     declared = {}
+    places = {}
     for checker in sorted(CHECKERS.glob("*.sv")):
-        for label in COVER.findall(checker.read_text()):
-            declared[(checker.name, label)] = 0
+        text = checker.read_text()
+        for match in COVER.finditer(text):
+            declared[(checker.name, match.group(1))] = 0
+            places[(checker.name, match.group(1))] = text.count("\n", 0, match.end()) + 1
+    stale = []
     for (name, line, column, kind, arm), count in points.items():
         if kind == "user" and Path(name).parent.resolve() == CHECKERS:
             key = (Path(name).name, arm)
-            if key in declared:
+            if key not in declared:
+                stale.append(f"{key[0]}:{line} {arm} is no longer declared")
+            elif line != places[key]:
+                stale.append(f"{key[0]}:{line} {arm} is now at line {places[key]}")
+            else:
                 declared[key] += count
+
+    # A cover point counted by an older checker may have changed its event
+    if stale:
+        raise CoverageError("cover data older than the checkers, run make test again:\n  "
+                            + "\n  ".join(sorted(set(stale))))
 
     # Table
     (build / "coverage" / "gaps.txt").write_text("\n".join(sorted(gaps)) + "\n")
