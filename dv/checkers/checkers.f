@@ -18,3 +18,4 @@ dv/checkers/pdm_refresh_checker.sv
 dv/checkers/pdm_sched_checker.sv
 dv/checkers/pdm_scrub_checker.sv
 dv/checkers/pdm_timing_checker.sv
+dv/checkers/pdm_top_checker.sv

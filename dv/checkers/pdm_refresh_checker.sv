@@ -494,10 +494,11 @@ module pdm_refresh_checker (
 
   assign cv_in_switch = fsw_pullin_req || fsw_ref_hold || !fsw_traffic_en;
 
+  // A negative debt is refresh pulled in ahead, so only a positive one is owed.
   c_paydown_with_debt :
   cover property (@(posedge clk) disable iff (!rst_n) fsw_pullin_req && !$past(
       fsw_pullin_req
-  ) && (ref_debt != '0));
+  ) && ((debt[0] > 0) || (debt[1] > 0)));
 
   c_mr4_derate_in_switch :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,63 @@
+// =============================================================================
+// pdm_top_checker.sv : cover points across sequencer and channels
+// =============================================================================
+
+module pdm_top_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        regs_fsw_req,
+    input logic        fsw_busy,
+    input logic        fsw_pullin_req,
+    input logic [31:0] ref_debt,
+    input logic [31:0] chan0_valid,
+    input logic [31:0] chan0_write,
+    input logic [31:0] chan1_valid,
+    input logic [31:0] chan1_write
+);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  logic cv_owed;
+  logic cv_writes;
+  logic cv_request_q;
+
+  // Debt of each rank, signed, positive when refresh is owed
+  always_comb begin
+    cv_owed = 1'b0;
+    for (int r = 0; r < 4; r++) begin
+      if ($signed(ref_debt[8*r+:8]) > 0) cv_owed = 1'b1;
+    end
+  end
+
+  assign cv_writes = |(chan0_valid & chan0_write) || |(chan1_valid & chan1_write);
+
+  // Each request decides afresh, so a refused one is forgotten at the next.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cv_request_q <= 1'b0;
+    end else if (regs_fsw_req && !fsw_busy) begin
+      cv_request_q <= cv_owed && cv_writes;
+    end
+  end
+
+  c_switch_owed_writes_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_request_q && fsw_busy && fsw_pullin_req && !$past(
+      fsw_pullin_req
+  ));
+
+endmodule
+
+bind pdm_top pdm_top_checker u_pdm_top_checker (
+    .clk           (clk),
+    .rst_n         (sync_rst_n),
+    .regs_fsw_req  (regs_fsw_req),
+    .fsw_busy      (fsw_busy),
+    .fsw_pullin_req(fsw_pullin_req),
+    .ref_debt      (ref_debt),
+    .chan0_valid   (u_chan0.u_sched.sched_valid_q),
+    .chan0_write   (u_chan0.u_sched.sched_write_q),
+    .chan1_valid   (u_chan1.u_sched.sched_valid_q),
+    .chan1_write   (u_chan1.u_sched.sched_write_q)
+);
