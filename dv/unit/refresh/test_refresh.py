@@ -46,6 +46,14 @@ TESTS = [
     "test_pullin_held_at_limit",
     "test_clock_change_time",
 ]
+COVER_TESTS = [
+    "cover_slow_rates",
+    "cover_zero_mr4_interval",
+]
+# Known failures: the run must fail, and with this message
+COVER_KNOWN = {
+    "cover_zero_mr4_interval": r"MR4 of rank 1 due at \d+ still waits",
+}
 
 
 @pytest.fixture(scope="module")
@@ -73,6 +81,22 @@ def test_refresh(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         test_module="refresh_tb",
+        hdl_toplevel="pdm_refresh",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_refresh_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        expect=COVER_KNOWN.get(testcase),
+        log=BUILD / testcase / "sim.log",
+        test_module="refresh_cover_tb",
         hdl_toplevel="pdm_refresh",
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
