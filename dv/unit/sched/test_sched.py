@@ -44,6 +44,7 @@ SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
                "scrub_credit_full_pool", "scrub_random", "scrub_ecc_off"]
 # Known failures: the run must fail, and with this message
 SCRUB_KNOWN = {}
+COVER_TESTS = ["cover_short_zq_calibration", "cover_full_pool_line_hazard"]
 
 
 @pytest.fixture(scope="module")
@@ -120,6 +121,21 @@ def test_sched_scrub(runner, testcase):
         log=BUILD / testcase / "sim.log",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_scrub_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_sched_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_cover_tests",
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
