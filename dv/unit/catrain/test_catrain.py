@@ -41,6 +41,13 @@ TESTS = [
     "test_sweep_corners",
     "test_delay_released_between_sessions",
 ]
+COVER_TESTS = [
+    "cover_full_width",
+]
+# Known failures: the run must fail, and with this message
+COVER_KNOWN = {
+    "cover_full_width": r"width 64: tap, code, width \(\d+, \d+, 63\), expected \(\d+, \d+, 64\)",
+}
 
 
 def read_file_list(path):
@@ -86,6 +93,22 @@ def test_catrain(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         test_module="catrain_tb",
+        hdl_toplevel="pdm_catrain_unit_top",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+        log=BUILD / testcase / "sim.log",
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_catrain_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        expect=COVER_KNOWN.get(testcase),
+        test_module="catrain_cover_tb",
         hdl_toplevel="pdm_catrain_unit_top",
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],

@@ -40,6 +40,7 @@ CHECKERS = [
 ]
 TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "carve_ecc_on", "carve_ecc_on_rows16",
          "carve_ecc_off", "slverr_lines", "master_incr", "throughput"]
+COVER_TESTS = ["cover_decerr_one_rank_rows15"]
 
 
 @pytest.fixture(scope="module")
@@ -74,4 +75,19 @@ def test_port(runner, testcase):
         test_args=["+verilator+rand+reset+2"],
         extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", ""),
                    "PORT_TRACE": os.environ.get("PORT_TRACE", "")},
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_port_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        hdl_toplevel="pdm_port",
+        test_module="port_cover_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
     )
