@@ -88,3 +88,22 @@ def test_arb(runner, name):
 @pytest.mark.parametrize("name", SCRUB_CASES)
 def test_arb_scrub(scrub_runner, name):
     run(scrub_runner, name, SCRUB_BUILD / "runs" / name)
+
+
+COVER_CASES = ["cover_scrub_wait_saturates"]
+
+
+@pytest.mark.parametrize("name", COVER_CASES)
+def test_arb_cover(scrub_runner, name):
+    folder = SCRUB_BUILD / "runs" / name
+    run_case(
+        scrub_runner,
+        name,
+        folder / "results.xml",
+        test_module="arb_cover_cases",
+        hdl_toplevel="pdm_arb",
+        test_dir=folder,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
+        seed=2468,
+        timescale=("1ns", "1ps"),
+    )
