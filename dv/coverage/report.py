@@ -88,7 +88,8 @@ def merge(build):
     # Every bench of the shipped RTL ran, and each of its runs left counts
     missing = []
     for bench in BENCHES:
-        runs = sorted(path.parent for path in (build / bench).rglob("results.xml"))
+        folders = [build / bench] + sorted(build.glob(bench + "_*"))
+        runs = sorted(path.parent for folder in folders for path in folder.rglob("results.xml"))
         if not runs:
             missing.append(f"{bench}: no run")
         missing += [str(run) for run in runs if not (run / "coverage.dat").is_file()]
@@ -281,17 +282,20 @@ def report(args):
     return 1 if failures else 0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--files", required=True)
-    parser.add_argument("--exclusions", required=True)
-    args = parser.parse_args()
+def report_or_fail(args):
     try:
         return report(args)
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"FAIL: {error}")
         return 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--files", required=True)
+    parser.add_argument("--exclusions", required=True)
+    return report_or_fail(parser.parse_args())
 
 
 if __name__ == "__main__":
