@@ -4,7 +4,7 @@
 
 import cocotb
 
-from refresh_tb import RATE_1X, RATE_2X, RATE_4X, Config, start
+from refresh_tb import RATE_1X, RATE_2X, RATE_4X, RATE_DERATE, Config, start
 
 
 @cocotb.test()
@@ -40,3 +40,27 @@ async def cover_zero_mr4_interval(dut):
     env.finish()
     assert min(env.stats["mrr"]) >= 8, env.stats
     assert min(env.stats["zqstart"]) >= 2, env.stats
+
+
+@cocotb.test()
+async def cover_derate_in_paydown(dut):
+    """MR4 reads go on while a switch's paydown pulls refresh in, so a rate
+    that derates can arrive in the paydown and must derate at once."""
+    script = {rank: [RATE_1X, RATE_1X, RATE_DERATE, RATE_DERATE, RATE_1X, RATE_1X, RATE_DERATE]
+              for rank in (0, 1)}
+    cfg = Config(mr4_en=1, mr4_interval=80, p_mrr_ready=0.9, p_refpb_ready=0.9,
+                 p_refab_ready=0.5, p_sched=0.6, rate_script=script, postpone=40, urgent=30)
+    env = await start(dut, cfg, 43)
+    derated_in_paydown = 0
+    for _ in range(6):
+        env.pullin = 1
+        for _ in range(300):
+            before = env.model.derate
+            await env.run(1)
+            if env.model.derate and not before:
+                derated_in_paydown += 1
+        env.pullin = 0
+        await env.run(300)
+    env.check_service(400)
+    env.finish()
+    assert derated_in_paydown > 0, "no derating rate arrived in a paydown"

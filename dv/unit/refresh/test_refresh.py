@@ -49,6 +49,7 @@ TESTS = [
 COVER_TESTS = [
     "cover_slow_rates",
     "cover_zero_mr4_interval",
+    "cover_derate_in_paydown",
 ]
 # Known failures: the run must fail, and with this message
 COVER_KNOWN = {
