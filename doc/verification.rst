@@ -690,6 +690,176 @@ by W1C. The cases are listed in the following table.
    irq_init_refused
    ==========================  ======================================================
 
+Coverage
+========
+
+Collection
+----------
+
+Every model that ``make test`` builds, the unit benches and the top, is
+compiled with ``--coverage-line --coverage-user``, and each run writes its
+counts to ``coverage.dat`` in its own test folder. ``make test`` removes the
+data of earlier runs when it starts, so the suite runs once for both results.
+``make coverage`` reads that data and never runs a test itself. It merges the
+data with ``verilator_coverage``, keeps the points of the files listed in
+``rtl/pdm_top.f``, and writes the merged data, an annotated copy of the
+sources and a list of the points not hit (``gaps.txt``) to
+``build/coverage``.
+
+A line point is a statement block, an ``if`` or ``else`` block or a case arm,
+and a branch point is one arm of an ``if`` or of a conditional operator, as
+Verilator places them. Each point is merged over instances and builds, so it
+counts as hit when any run of any bench hits it. The targets are 90 % of line
+points and 90 % of branch points over the whole shipped RTL. ``make coverage``
+fails in each of the following cases:
+
+#. the line or the branch figure of the whole design is below 90 %,
+#. a cover point of the checkers is not hit,
+#. a bench (the top or a folder of ``dv/unit``) has no run, or a run that left
+   a results file left no ``coverage.dat``,
+#. a data file is empty, or a line of the merged data cannot be read,
+#. a cover point in the data no longer sits on the line of its label in the
+   checker, which shows data taken from an older checker,
+#. an exclusion matches no line, more than one start line or no point, or one
+   of its points was hit.
+
+The figures are given per unit, and a file belongs to the unit of its name
+prefix, as listed in the following table. A new file falls into its unit by
+name.
+
+.. table:: Coverage units
+
+   ========  ==================================================================
+   Unit      Files
+   ========  ==================================================================
+   port      ``pdm_port*``
+   arb       ``pdm_arb*``
+   sched     ``pdm_sched*``, ``pdm_age_matrix``
+   timing    ``pdm_timing*``
+   refresh   ``pdm_refresh*``
+   dfi       ``pdm_dfi*``
+   ecc       ``pdm_ecc*``
+   scrub     ``pdm_scrub*``
+   fsw       ``pdm_fsw*``
+   catrain   ``pdm_catrain*``
+   regs      ``pdm_regs*``
+   top       ``pdm_top``, ``pdm_chan`` and the wrappers of ``rtl/wrap``
+   ========  ==================================================================
+
+Exclusions
+----------
+
+Points that no legal stimulus can reach are listed in
+``dv/coverage/exclusions.txt``, one entry a line, each with its reason. An
+entry names a file and a regular expression that must match exactly one of
+its lines, optionally a second one for the last line of a range, and
+optionally the arm it takes (``block``, ``case``, ``if``, ``elsif``,
+``else``, ``cond_then``, ``cond_else``). Entries never give line numbers, so
+an entry follows its code when other changes move it, and fails loudly when
+its code is changed or removed. A point that a test can reach is never
+excluded, and the RTL carries no coverage pragmas. The exclusions are listed
+in the following table.
+
+.. table:: Coverage exclusions
+
+   ==================  ======================  ===============================================
+   File                Points                  Reason
+   ==================  ======================  ===============================================
+   ``pdm_regs``        ``global_mask``,        constant functions, called only for the MASK
+                       ``global_reset``        and RESET localparams of each register
+   ``pdm_regs_sp``     ``sp_mask``,            as above, for the set-point words
+                       ``sp_reset``
+   ``pdm_ecc_mode``    default arm of the      six states in three bits, and the register
+                       state case              is only loaded with a named state
+   ``pdm_fsw``         default arm of the      29 states in five bits, as above
+                       state case
+   ``pdm_refresh``     saturation of the       the debt passes POSTPONE (at most 64) only
+                       shown debt at 127       when a step time-out or a fatal state
+                                               outlasts the refresh budget, which the
+                                               programming rule forbids, and the bound
+                                               checker fails such a run at POSTPONE
+   ==================  ======================  ===============================================
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in a block of their own at
+the end of the bound checkers, and the corner that spans the sequencer and
+both channels sits in ``pdm_top_checker``. They are listed in the following
+table with the events they wait for. A point is merged over the instances of
+its checker. The sequencer reports a wrong tag only at step 6, so the seven
+abort points take every step and cause it can report.
+
+.. table:: Cover points
+
+   ================================  ==========  ==========================================
+   Cover point                       Checker     Event
+   ================================  ==========  ==========================================
+   ``c_switch_sp0_sp1`` to           fsw         a switch completes, one point per ordered
+   ``c_switch_sp3_sp2`` (12 points)              pair of set points
+   ``c_abort_mrw_timeout``           fsw         abort at step 1 (MRW) by time-out
+   ``c_abort_paydown_timeout``       fsw         abort at step 2 (PAYDOWN) by time-out
+   ``c_abort_ref_wait_timeout``      fsw         abort at step 3 (REF_WAIT) by time-out
+   ``c_abort_drain_timeout``         fsw         abort at step 4 (DRAIN) by time-out
+   ``c_abort_ack_timeout``           fsw         abort at step 5 (ACK) by time-out
+   ``c_abort_ready_timeout``         fsw         abort at step 6 (READY) by time-out
+   ``c_abort_ready_wrong_tag``       fsw         abort at step 6 on a ready tagged with
+                                                 another set point
+   ``c_training_fails_at_top``       fsw         the retry of a training of SP0, the top
+                                                 set point, fails
+   ``c_reset_in_training``           fsw         reset while a training is in progress
+   ``c_switch_owed_writes_pending``  top         a switch request taken while a rank owes
+                                                 refresh and a scheduler holds a write
+                                                 reaches its paydown
+   ``c_paydown_with_debt``           refresh     a switch starts its refresh paydown
+                                                 while a rank owes refresh
+   ``c_stop_with_writes_queued``     sched       traffic stops for a switch while writes
+                                                 are held in the pool
+   ``c_mr4_derate_in_switch``        refresh     an MR4 rate change during a switch that
+                                                 leaves the timings derated
+   ``c_full_with_line_hazard``       sched       all 32 entries valid, one of them blocked
+                                                 by an entry of the same line
+   ``c_every_merge_line``            sched       all eight merge lines held at once
+   ``c_fill_meets_write_back``       sched       an ECC fill and an ECC write-back of the
+                                                 same line held together
+   ``c_scrub_corrects_word``         sched       a scrub's merge report with a corrected
+                                                 word
+   ``c_uncorrectable_word``          dfi         a double-bit error in a word read by a
+                                                 host read or a read-modify-write
+   ``c_scrub_uncorrectable_word``    dfi         a double-bit error in a word read by a
+                                                 scrub
+   ``c_rob_bank_full``               port        every reorder-buffer slot of one channel
+                                                 taken
+   ``c_rob_full``                    port        every reorder-buffer slot of both
+                                                 channels taken
+   ================================  ==========  ==========================================
+
+Directed coverage cases
+-----------------------
+
+The cases below were added to the unit benches for points that the other
+cases left unhit. Each checks its results against the bench's reference
+model. They are listed in the following table.
+
+.. table:: Directed coverage cases
+
+   ====================================  ========  ==============================================
+   Case                                  Bench     Reaches
+   ====================================  ========  ==============================================
+   ``cover_slow_rates``                  refresh   MR4 rates 4X and 2X on both ranks, so the
+                                                   worse rate stretches the interval
+   ``cover_zero_mr4_interval``           refresh   an MR4_INTERVAL of zero (known failure, see
+                                                   the results)
+   ``cover_short_zq_calibration``        sched     a tZQCAL shorter than the engine's loop time
+   ``cover_full_pool_line_hazard``       sched     all 32 entries held, host hits of a few
+                                                   lines waiting on each other and the channel
+                                                   entries taken by fills and write-backs,
+                                                   while traffic is stopped
+   ``cover_decerr_one_rank_rows15``      port      DECERR with one rank and 15 row bits
+   ``cover_full_width``                  catrain   a window over all 64 taps (known failure,
+                                                   see the results)
+   ====================================  ========  ==============================================
+
 Results
 =======
 
@@ -742,11 +912,60 @@ integration script at commit 75cc8d2.
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
+The coverage figures below were measured by ``make coverage`` over one
+``make test`` run of the release RTL, with the refresh unit bench and the
+directed coverage cases run again on the final checkers. All 33 cover points
+were hit. The targets are 90 % of line points and 90 % of branch points over
+the whole design.
+
+.. table:: Coverage figures
+
+   ==========  =============  ========  =============  ========  ===============
+   Unit        Line points    Lines     Branch points  Branches  Make target
+   ==========  =============  ========  =============  ========  ===============
+   arb         27/27          100.0 %   52/52          100.0 %   make coverage
+   catrain     20/20          100.0 %   61/62          98.4 %    make coverage
+   dfi         55/55          100.0 %   156/156        100.0 %   make coverage
+   ecc         54/55          98.2 %    106/106        100.0 %   make coverage
+   fsw         119/119        100.0 %   259/260        99.6 %    make coverage
+   port        67/67          100.0 %   124/124        100.0 %   make coverage
+   refresh     77/77          100.0 %   103/103        100.0 %   make coverage
+   regs        67/67          100.0 %   106/106        100.0 %   make coverage
+   sched       88/88          100.0 %   130/130        100.0 %   make coverage
+   scrub       20/20          100.0 %   15/16          93.8 %    make coverage
+   timing      21/21          100.0 %   38/38          100.0 %   make coverage
+   top         15/15          100.0 %   22/22          100.0 %   make coverage
+   design      630/631        99.8 %    1172/1175      99.7 %    make coverage
+   ==========  =============  ========  =============  ========  ===============
+
+Four points are left unhit, with the reasons in the following table.
+
+.. table:: Coverage points not hit
+
+   ==================  ============================================================
+   File                Point and reason
+   ==================  ============================================================
+   ``pdm_catrain``     a CAT_CFG1.PATTERNS of zero, not run because the bench
+                       counts patterns modulo that number
+   ``pdm_scrub``       the position fix for a walk left outside the usable rows,
+                       which needs ROW_BITS or the rank count changed while the
+                       scrubber runs, for which the walk model has no rule
+   ``pdm_ecc_data``    forwarding from the older of two queued sector writes to
+                       a read, no directed case yet
+   ``pdm_fsw``         step 5 entered with the acknowledge of the last handshake
+                       still high, no directed case yet
+   ==================  ============================================================
+
+Two directed coverage cases are known failures and must fail with their
+reports. ``cover_zero_mr4_interval`` shows that an MR4_INTERVAL of zero
+leaves rank 1 unpolled. ``cover_full_width`` shows that a window over all 64
+taps is reported as 63, where the reference sweep gives 64 and the interface
+specification does not say which.
+
 Not yet run
 ===========
 
-Coverage collection, SymbiYosys proofs of the scheduler's no-loss and
-starvation properties, the mutant table and layout are not part of this
-release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
+SymbiYosys proofs of the scheduler's no-loss and starvation properties, the
+mutant table and layout are not part of this release. Synthesis and slow-corner timing run in ``make synth``, outside CI.
 The starvation bound of the scheduler is argued in the scheduler description
 and exercised in its unit bench, not proven.

@@ -54,7 +54,8 @@ been run yet (see the known issues).
 
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
-`make test` and `make elab`. `make stress` runs 200 random frequency
+`make test`, `make coverage` and `make elab`. Every model of `make test` is
+built with coverage counters, and `make coverage` reads the data that it left. `make stress` runs 200 random frequency
 switches under traffic with ECC on, outside CI because of its run time. `make
 model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
@@ -141,6 +142,49 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
+`make coverage` merged the data of one `make test` run of this branch, on
+the RTL of 8bb06c5, with the refresh unit bench and the directed coverage
+cases of the refresh, scheduler, port, training and arbiter benches run again
+afterwards on the final checkers. It found 294 data sets and left out 66
+points under 7 listed exclusions. Line and branch points are those Verilator
+places, merged over instances and benches. The targets are 90 % of each over
+the whole design, and every cover point of the checkers must be hit. The
+figures per unit are listed in the following table, all measured by `make
+coverage`.
+
+| Unit | Line points hit | Lines | Branch points hit | Branches |
+|---|---|---|---|---|
+| arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
+| catrain | 20 / 20 | 100.0 % | 61 / 62 | 98.4 % |
+| dfi | 55 / 55 | 100.0 % | 156 / 156 | 100.0 % |
+| ecc | 54 / 55 | 98.2 % | 106 / 106 | 100.0 % |
+| fsw | 119 / 119 | 100.0 % | 259 / 260 | 99.6 % |
+| port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
+| refresh | 77 / 77 | 100.0 % | 103 / 103 | 100.0 % |
+| regs | 67 / 67 | 100.0 % | 106 / 106 | 100.0 % |
+| sched | 88 / 88 | 100.0 % | 130 / 130 | 100.0 % |
+| scrub | 20 / 20 | 100.0 % | 15 / 16 | 93.8 % |
+| timing | 21 / 21 | 100.0 % | 38 / 38 | 100.0 % |
+| top | 15 / 15 | 100.0 % | 22 / 22 | 100.0 % |
+| whole design (target 90 %) | 630 / 631 | 99.8 % | 1172 / 1175 | 99.7 % |
+
+
+`make coverage` found all 33 cover points of the checkers hit. Four points
+are left unhit. A CAT_CFG1.PATTERNS of zero (`pdm_catrain`) is not run,
+because the training bench counts patterns modulo that number. The scrub
+position fix for a walk left outside the usable rows (`pdm_scrub`) needs
+ROW_BITS or the rank count changed while the scrubber runs, for which the
+walk model has no rule. The older of two queued sector writes forwarding to
+a read (`pdm_ecc_data`) and a switch that finds the acknowledge of the last
+handshake still high at step 5 (`pdm_fsw`) have no directed case yet.
+
+The suite of that run took 76 min with four jobs on a machine shared with
+other work (load average near 30), 16 min for the model and unit benches and
+60 min for the top-level cases. It was not run without coverage. Four
+top-level cases run without coverage under the same load took 418 s against
+657 s with it (1.57 times), and the refresh unit bench 453 s against 531 s
+(1.17 times). The top build took 13 min with coverage and 9 min without.
+
 The synthesis figures below were measured by `make synth` at commit af0e14f,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
@@ -199,7 +243,7 @@ behind the wrapper of 4,096 bits or more is a macro.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
-| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
@@ -212,5 +256,7 @@ behind the wrapper of 4,096 bits or more is a macro.
 | FIFO checker at time zero | With `+verilator+rand+reset+2` and some seeds the bound FIFO checker fires before reset takes effect, so the DFI unit bench pins its seed. |
 | Scrub row commands | The pick stage holds a registered ACT or PRE candidate for one cycle, so an entry freed without a command of its own could still receive one. Only a scrub freed by a clean merge report is freed that way, so a scrub waiting for its merge report offers no ACT or PRE, and a scrub with a corrected word opens its row only after the report. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
+| MR4 interval of zero | With MR4_INTERVAL at 0 the refresh engine polls rank 0 back to back and never polls rank 1, which the reference model flags. `cover_zero_mr4_interval` of the refresh unit bench is kept as a known failure that must fail with that report. A probe run with ZQ_INTERVAL at 0 left rank 1 without ZQ calibrations in the same way and was not kept as a case. |
+| Training window of 64 taps | For a window over all 64 taps the reference sweep gives a width of 64, which the six-bit result field cannot hold, and the engine reports 63. The interface specification does not say which value is shown, so `cover_full_width` of the training unit bench is kept as a known failure that must fail on that width. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
 | Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. |
