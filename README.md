@@ -55,8 +55,9 @@ been run yet (see the known issues).
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
 `make test`, `make coverage` and `make elab`. Every model of `make test` is
-built with coverage counters, and `make coverage` reads the data that it left. `make stress` runs 200 random frequency
-switches under traffic with ECC on, outside CI because of its run time. `make
+built with coverage counters, and `make coverage` reads the data that it
+left. `make stress` runs 200 random frequency switches under traffic with ECC
+on, outside CI because of its run time. `make
 model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
 the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
