@@ -15,7 +15,7 @@ MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test mutants elab formal model synth clean
+.PHONY: all lint test coverage mutants elab formal model synth clean
 
 all: lint test elab
 
@@ -36,9 +36,11 @@ lint:
 # -----------------------------------------------------------------------------
 # Unit benches keep one worker each, because each builds its own model in
 # place; the top-level cases share one build behind a lock and spread out.
+# Every model counts coverage, and the data of earlier runs is removed first.
 test:
 	mkdir -p $(BUILD)
 	rm -f $(BUILD)/figures.txt
+	find $(BUILD) -name coverage.dat -delete
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist loadfile dv/tb/model_tests dv/unit
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
@@ -74,6 +76,13 @@ formal:
 	mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT)
+
+# -----------------------------------------------------------------------------
+# Coverage: line, branch and cover-point figures of the make test data
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD)) \
+	  --files $(RTL_F) --exclusions dv/coverage/exclusions.txt
 
 # -----------------------------------------------------------------------------
 # Model: Murphi models of the channel ordering protocol (outside CI)

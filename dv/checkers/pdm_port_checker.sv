@@ -342,6 +342,16 @@ module pdm_port_checker #(
   a_mode_stable_busy :
   assert property (@(posedge clk) disable iff (!armed) !port_idle |-> $stable(pdm_port.cfg_ecc_on));
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  c_rob_bank_full :
+  cover property (@(posedge clk) disable iff (!armed)
+      (free[15:0] == 16'h0000) || (free[31:16] == 16'h0000));
+
+  c_rob_full :
+  cover property (@(posedge clk) disable iff (!armed) free == '0);
+
 endmodule
 
 bind pdm_port pdm_port_checker #(

@@ -503,6 +503,24 @@ module pdm_refresh_checker (
   a_margin_flag :
   assert property (@(posedge clk) disable iff (!armed) margin_armed_q |-> ref_margin_ok == margin_met);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  // The rate outputs are read from the bound engine.
+  logic cv_in_switch;
+
+  assign cv_in_switch = fsw_pullin_req || fsw_ref_hold || !fsw_traffic_en;
+
+  // A negative debt is refresh pulled in ahead, so only a positive one is owed.
+  c_paydown_with_debt :
+  cover property (@(posedge clk) disable iff (!armed) fsw_pullin_req && !$past(
+      fsw_pullin_req
+  ) && ((debt[0] > 0) || (debt[1] > 0)));
+
+  c_mr4_derate_in_switch :
+  cover property (@(posedge clk) disable iff (!armed)
+      pdm_refresh.ref_rate_change && cv_in_switch ##1 pdm_refresh.ref_derate);
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (

@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ARB_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "arb"))
@@ -48,7 +48,7 @@ def build(folder, checkers):
         sources=[str(ROOT / "rtl" / "pdm_arb.v")] + [str(CHECKERS / name) for name in checkers],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_arb",
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=folder,
         timescale=("1ns", "1ps"),
         always=True,
@@ -88,3 +88,22 @@ def test_arb(runner, name):
 @pytest.mark.parametrize("name", SCRUB_CASES)
 def test_arb_scrub(scrub_runner, name):
     run(scrub_runner, name, SCRUB_BUILD / "runs" / name)
+
+
+COVER_CASES = ["cover_scrub_wait_saturates"]
+
+
+@pytest.mark.parametrize("name", COVER_CASES)
+def test_arb_cover(scrub_runner, name):
+    folder = SCRUB_BUILD / "runs" / name
+    run_case(
+        scrub_runner,
+        name,
+        folder / "results.xml",
+        test_module="arb_cover_cases",
+        hdl_toplevel="pdm_arb",
+        test_dir=folder,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
+        seed=2468,
+        timescale=("1ns", "1ps"),
+    )

@@ -25,7 +25,7 @@ for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 TESTS = [
     "test_exact_random_eyes",
@@ -43,6 +43,13 @@ TESTS = [
     "test_sweep_corners",
     "test_delay_released_between_sessions",
 ]
+COVER_TESTS = [
+    "cover_full_width",
+]
+# Known failures: the run must fail, and with this message
+COVER_KNOWN = {
+    "cover_full_width": r"width 64: tap, code, width \(\d+, \d+, 63\), expected \(\d+, \d+, 64\)",
+}
 
 
 def read_file_list(path):
@@ -81,7 +88,7 @@ def runner():
             hdl_toplevel="pdm_catrain_unit_top",
             build_dir=BUILD,
             build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
-                        "--x-initial", "unique"],
+                        "--x-initial", "unique"] + COVERAGE_ARGS,
             always=True,
         )
     return sim
@@ -104,3 +111,19 @@ def test_catrain(runner, testcase):
 
 def test_catrain_full_code_table(runner):
     test_catrain(runner, "test_full_code_table")
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_catrain_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        expect=COVER_KNOWN.get(testcase),
+        test_module="catrain_cover_tb",
+        hdl_toplevel="pdm_catrain_unit_top",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+        log=BUILD / testcase / "sim.log",
+    )

@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
@@ -40,6 +40,7 @@ CHECKERS = [
 ]
 TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "carve_ecc_on", "carve_ecc_on_rows16",
          "carve_ecc_off", "slverr_lines", "master_incr", "throughput", "w_ahead_of_held_aw"]
+COVER_TESTS = ["cover_decerr_one_rank_rows15"]
 
 
 @pytest.fixture(scope="module")
@@ -54,7 +55,7 @@ def runner():
         hdl_toplevel="pdm_port",
         parameters={"AXI_ID_WIDTH": 6, "PORT_INDEX": 2},
         build_args=["--assert", "-Wno-fatal",
-                    "--x-initial", "unique", "--x-assign", "unique"],
+                    "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         always=True,
     )
@@ -74,4 +75,19 @@ def test_port(runner, testcase):
         test_args=["+verilator+rand+reset+2"],
         extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", ""),
                    "PORT_TRACE": os.environ.get("PORT_TRACE", "")},
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_port_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        hdl_toplevel="pdm_port",
+        test_module="port_cover_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
     )

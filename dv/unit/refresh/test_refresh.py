@@ -18,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 TESTS = [
     "test_debt_and_rounds",
@@ -46,6 +46,15 @@ TESTS = [
     "test_pullin_held_at_limit",
     "test_clock_change_time",
 ]
+COVER_TESTS = [
+    "cover_slow_rates",
+    "cover_zero_mr4_interval",
+    "cover_derate_in_paydown",
+]
+# Known failures: the run must fail, and with this message
+COVER_KNOWN = {
+    "cover_zero_mr4_interval": r"MR4 of rank 1 due at \d+ still waits",
+}
 
 
 @pytest.fixture(scope="module")
@@ -60,7 +69,7 @@ def runner():
         includes=[ROOT / "rtl" / "include"],
         hdl_toplevel="pdm_refresh",
         build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         always=False,
     )
     return sim
@@ -73,6 +82,22 @@ def test_refresh(runner, testcase):
         testcase,
         BUILD / testcase / "results.xml",
         test_module="refresh_tb",
+        hdl_toplevel="pdm_refresh",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_refresh_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        expect=COVER_KNOWN.get(testcase),
+        log=BUILD / testcase / "sim.log",
+        test_module="refresh_cover_tb",
         hdl_toplevel="pdm_refresh",
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],

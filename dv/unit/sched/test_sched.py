@@ -13,7 +13,7 @@ for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -44,6 +44,7 @@ SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
                "scrub_credit_full_pool", "scrub_random", "scrub_free_after_pick", "scrub_ecc_off"]
 # Known failures: the run must fail, and with this message
 SCRUB_KNOWN = {}
+COVER_TESTS = ["cover_short_zq_calibration", "cover_full_pool_line_hazard"]
 
 
 @pytest.fixture(scope="module")
@@ -57,7 +58,7 @@ def runner():
         includes=[ROOT / "rtl/include"],
         hdl_toplevel="pdm_sched_unit_top",
         build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSED",
-                    "--x-initial", "unique", "--x-assign", "unique"],
+                    "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         always=os.environ.get("PDM_SCHED_REBUILD", "1") == "1",
     )
@@ -121,6 +122,21 @@ def test_sched_scrub(runner, testcase):
         log=BUILD / testcase / "sim.log",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_scrub_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+def test_sched_cover(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_cover_tests",
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
