@@ -13,7 +13,8 @@ SystemVerilog checkers of ``dv/checkers`` compiled in with ``--assert``, so a
 protocol or invariant failure stops the simulation and fails the test. The
 top is built with ``--x-assign unique --x-initial unique``, and the cases
 marked random-init run with ``+verilator+rand+reset+2``. Every checker is
-armed by the first reset, so the random state before it is never checked.
+armed by the first reset through its own instance of ``pdm_check_arm``, so the
+random state before it is never checked.
 
 The testbench models sit behind the PHY ports. The PHY model packs each named
 command into LPDDR4 CA frames, and the LPDDR4X model decodes them and checks

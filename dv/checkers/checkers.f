@@ -1,6 +1,7 @@
 // =============================================================================
 // checkers.f : bound interface and unit checkers
 // =============================================================================
+dv/checkers/pdm_check_arm.sv
 dv/checkers/pdm_apb_checker.sv
 dv/checkers/pdm_arb_checker.sv
 dv/checkers/pdm_arbif_checker.sv

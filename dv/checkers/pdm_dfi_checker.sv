@@ -69,22 +69,14 @@ module pdm_dfi_checker (
     input logic          dfi_scrub_done_valid
 );
 
-  // Armed from the first reset. The initial block keeps the random power-up
-  // value of check_reset and reset stores its complement, so no variable is
-  // written by both an initial and an always process.
-  logic check_boot;
-  logic check_reset;
+  // Armed from the first reset
   logic armed;
 
-  initial check_boot = check_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_reset <= !check_boot;
-    end
-  end
-
-  assign armed = rst_n && (check_reset != check_boot);
+  pdm_check_arm u_check_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
   // The shared include declares every project constant, most unused here.
   /* verilator lint_off UNUSEDPARAM */

@@ -25,22 +25,14 @@ module pdm_port_checker #(
     input logic                    port_idle
 );
 
-  // Armed from the first reset. The initial block keeps the random power-up
-  // value of check_reset and reset stores its complement, so no variable is
-  // written by both an initial and an always process.
-  logic check_boot;
-  logic check_reset;
+  // Armed from the first reset
   logic armed;
 
-  initial check_boot = check_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_reset <= !check_boot;
-    end
-  end
-
-  assign armed = rst_n && (check_reset != check_boot);
+  pdm_check_arm u_check_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
   localparam integer BURSTS = 8;
   localparam integer SLOTS = 32;

@@ -58,12 +58,12 @@ def build(folder, checkers):
 
 @pytest.fixture(scope="session")
 def runner():
-    return build(BUILD, ["pdm_arb_checker.sv", "pdm_arbif_checker.sv"])
+    return build(BUILD, ["pdm_check_arm.sv", "pdm_arb_checker.sv", "pdm_arbif_checker.sv"])
 
 
 @pytest.fixture(scope="session")
 def scrub_runner():
-    return build(SCRUB_BUILD, ["pdm_arb_checker.sv"])
+    return build(SCRUB_BUILD, ["pdm_check_arm.sv", "pdm_arb_checker.sv"])
 
 
 def run(runner, name, folder):

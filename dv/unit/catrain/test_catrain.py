@@ -15,6 +15,7 @@ BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "catrain"
 RTL_ROOT = Path(os.environ.get("PDM_CATRAIN_ROOT", ROOT))
 FILE_LIST = RTL_ROOT / "rtl" / "pdm_catrain.f"
 CHECKERS = [
+    ROOT / "dv" / "checkers" / "pdm_check_arm.sv",
     ROOT / "dv" / "checkers" / "pdm_catrain_checker.sv",
     ROOT / "dv" / "checkers" / "pdm_ram_checker.sv",
 ]

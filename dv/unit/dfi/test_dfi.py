@@ -56,6 +56,7 @@ def runner():
          str(ROOT / "rtl" / "wrap" / "pdm_ram_1r1w.v"),
          str(ROOT / "rtl" / "sim" / "fakeregfile_128x64.v"),
          str(ROOT / "rtl" / "sim" / "fakeregfile_64x64.v"),
+         str(ROOT / "dv" / "checkers" / "pdm_check_arm.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_dfi_checker.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_phyif_checker.sv"),
          str(ROOT / "dv" / "checkers" / "pdm_rdret_checker.sv"),

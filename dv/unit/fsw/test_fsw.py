@@ -28,6 +28,7 @@ SOURCES = [
     "rtl/pdm_fsw_step.v",
     "rtl/pdm_fsw_train.v",
     "rtl/pdm_fsw.v",
+    "dv/checkers/pdm_check_arm.sv",
     "dv/checkers/pdm_fsw_checker.sv",
 ]
 

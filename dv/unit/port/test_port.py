@@ -33,6 +33,7 @@ RTL = [
     "rtl/sim/fakeregfile_128x64.v",
 ]
 CHECKERS = [
+    "dv/checkers/pdm_check_arm.sv",
     "dv/checkers/pdm_axi_checker.sv",
     "dv/checkers/pdm_port_checker.sv",
     "dv/checkers/pdm_fifo_checker.sv",

@@ -55,6 +55,7 @@ def runner():
         sources=[
             ROOT / "rtl" / "pdm_refresh_rank.v",
             ROOT / "rtl" / "pdm_refresh.v",
+            ROOT / "dv" / "checkers" / "pdm_check_arm.sv",
             ROOT / "dv" / "checkers" / "pdm_refresh_checker.sv",
         ],
         includes=[ROOT / "rtl" / "include"],

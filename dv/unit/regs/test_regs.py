@@ -196,7 +196,7 @@ def runner():
     simulator.build(
         sources=[str(ROOT / "rtl" / name) for name in
                  ("pdm_regs.v", "pdm_regs_irq.v", "pdm_regs_log.v", "pdm_regs_sp.v")]
-        + [str(ROOT / "dv" / "checkers" / "pdm_apb_checker.sv")],
+        + [str(ROOT / "dv" / "checkers" / name) for name in ("pdm_check_arm.sv", "pdm_apb_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_regs",
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],

@@ -29,6 +29,7 @@ SOURCES = [
     "rtl/pdm_timing.v",
     "rtl/pdm_timing_bank.v",
     "rtl/pdm_timing_cnt.v",
+    "dv/checkers/pdm_check_arm.sv",
     "dv/checkers/pdm_sched_checker.sv",
     "dv/checkers/pdm_timing_checker.sv",
     "dv/unit/sched/pdm_sched_unit_top.sv",

@@ -34,6 +34,7 @@ def runner():
     simulator = get_runner("verilator")
     simulator.build(
         sources=[str(ROOT / "rtl" / "pdm_scrub.v"),
+                 str(ROOT / "dv" / "checkers" / "pdm_check_arm.sv"),
                  str(ROOT / "dv" / "checkers" / "pdm_scrub_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_scrub",
