@@ -1426,18 +1426,23 @@ Turning ECC on and off
 ----------------------
 
 ECC_CTRL.EN requests the mode and STATUS.ECC_ON shows the mode in force. A
-write of EN that differs from ECC_ON raises STATUS.ECC_BUSY from the next
-cycle until the change is in force. While ECC_BUSY is high the ports accept no
-AR or AW. They go on taking W beats into their W buffer, which holds 4 beats
-per port, and a W beat beyond those waits until its AW has been accepted.
+write of EN that differs from ECC_ON raises STATUS.ECC_BUSY from the cycle
+after its APB access phase until the change is in force. While ECC_BUSY is
+high the ports accept no AR or AW. An AR or AW presented in the cycle after the
+write is therefore already held. The ports go on taking W beats into their W
+buffer, which holds 4 beats per port, and a W beat beyond those waits until
+its AW has been accepted. A write of EN made while a change is pending is
+applied as a second change once the first is in force, and ECC_BUSY stays
+high in between.
 
 The change waits only for the requests accepted before ECC_BUSY rose. A port
 is idle once every AW it has accepted has had its B handshake and every AR its
 last R handshake. W beats taken ahead of their AW are not a request and never
 keep a port busy, so a master may hold its AW until its W beats have been
-taken. A channel is idle as STATUS.CH0_IDLE and CH1_IDLE define it. From the
-first cycle in which every port and both channels are idle, the change
-completes within the bounds listed in the following table.
+taken. A channel is idle as STATUS.CH0_IDLE and CH1_IDLE define it. The change
+counts from the first of two consecutive cycles of ECC_BUSY in which every
+port and both channels are idle, and completes within the bounds listed in the
+following table.
 
 .. table:: Completion of an ECC mode change
 
@@ -1445,13 +1450,20 @@ completes within the bounds listed in the following table.
    Change     Completion
    =========  ==============================================================
    off to on  both ECC line caches invalidated, ECC_ON set in the third
-              cycle and ECC_BUSY cleared in the fourth cycle after it
+              cycle and ECC_BUSY cleared in the fourth cycle after the first
+              of the two idle cycles
    on to off  every dirty ECC line written back to the carve-out (at most 16
               per channel) and both caches invalidated, then ECC_ON cleared
               in the second cycle and ECC_BUSY in the third cycle after the
-              first cycle in which both channels have finished the flush and
-              are idle
+              first of two consecutive idle cycles that begin once both
+              channels have finished the flush
    =========  ==============================================================
+
+Two idle cycles are needed because a scrub granted in the cycle of the EN
+write reaches its channel one cycle later and is not shown by a single idle
+cycle. No master can delay the pair, because the ports take no request while
+ECC_BUSY is high. Refresh, ZQ and MR4 commands lower CH0_IDLE or CH1_IDLE
+while they are in flight and can move the pair later.
 
 A write burst takes the mode in force when its AW is accepted, for the
 carve-out check of each line (DECERR) and for its check bytes, whether its W
@@ -2192,7 +2204,10 @@ ECC mode
 ``pdm_ecc_mode`` (one instance) applies changes of ECC_CTRL.EN. It drives
 ``ecc_on`` and ``ecc_busy`` to the ports, channels and registers, holds the
 ports' AR and AW acceptance low with ``ecc_hold`` while busy, and waits until
-``port_idle`` and ``chan_idle`` have been high in two consecutive cycles. A
+``port_idle`` and ``chan_idle`` have been high in two consecutive cycles of
+the hold. ``ecc_busy`` and ``ecc_hold`` are the same signal. They are high
+from the first cycle in which ``cfg_ecc_en`` differs from ``ecc_on``, ahead of
+the sequence state, and that cycle can be the first of the two idle cycles. A
 port's W buffer is not held and does not count in ``port_idle``. Turning ECC
 off then raises ``ecc_flush_req`` to both channels, each of which admits a
 write-back for every dirty cache line and raises ``ecc_flush_done`` once its

@@ -66,7 +66,7 @@ The benches are listed in the following table. All of them run under
                              skip, START and END, passes, interval and pause
    ``dv/unit/ecc``           ECC line cache against a cycle model: hit, miss, fill, wait,
                              victims, pins, room, sector-write queue, copies, flush, and
-                             the ECC mode sequence
+                             the ECC mode sequence with its bound checker
    ``dv/unit/dfi``           DFI ECC datapath against an independent model of the code:
                              encode, decode, poison, merged check bytes, fill and copy
                              beats, scrub merges, writes and reports

@@ -31,11 +31,20 @@ module pdm_ecc_mode (
   reg        mode_target_q;
   reg        mode_busy_q;
   reg        mode_idle_q;
+  wire       mode_change;
+  wire       mode_hold;
   wire       mode_idle_now;
   wire       mode_idle_two;
 
-  // A port raises its idle one cycle after it accepts a request, so idle
-  // counts only when it has been seen in two consecutive cycles.
+  // Busy and hold rise in the first cycle the register shows the new enable,
+  // one cycle ahead of the state, so a request sent just after the write is
+  // already held.
+  assign mode_change = (cfg_ecc_en != ecc_on);
+  assign mode_hold = mode_busy_q || mode_change;
+
+  // A request granted by the arbiter reaches the channel one cycle after it
+  // left the port, so idle counts only when it has been seen in two
+  // consecutive cycles of the hold.
   assign mode_idle_now = (&port_idle) && (&chan_idle);
   assign mode_idle_two = mode_idle_now && mode_idle_q;
 
@@ -53,7 +62,7 @@ module pdm_ecc_mode (
       ecc_flush_req <= 1'b0;
       ecc_inval     <= 1'b0;
     end else begin
-      mode_idle_q <= mode_idle_now && (mode_state_q != ST_STEADY);
+      mode_idle_q <= mode_idle_now && mode_hold;
       ecc_inval   <= 1'b0;
       case (mode_state_q)
         ST_STEADY: begin
@@ -102,7 +111,7 @@ module pdm_ecc_mode (
     end
   end
 
-  assign ecc_busy = mode_busy_q;
-  assign ecc_hold = mode_busy_q;
+  assign ecc_busy = mode_hold;
+  assign ecc_hold = mode_hold;
 
 endmodule

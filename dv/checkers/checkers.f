@@ -9,6 +9,8 @@ dv/checkers/pdm_axi_checker.sv
 dv/checkers/pdm_catrain_checker.sv
 dv/checkers/pdm_dfi_checker.sv
 dv/checkers/pdm_ecc_checker.sv
+dv/checkers/pdm_ecc_hold_checker.sv
+dv/checkers/pdm_ecc_mode_checker.sv
 dv/checkers/pdm_fifo_checker.sv
 dv/checkers/pdm_fsw_checker.sv
 dv/checkers/pdm_phyif_checker.sv

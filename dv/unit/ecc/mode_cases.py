@@ -101,6 +101,8 @@ class ModeEnv:
         self.flush_done = 0
         self.flush_delay = (5, 5)
         self.flush_timer = [None, None]
+        self.enable = None
+        self.reset_level = None
 
     async def start(self):
         dut = self.dut
@@ -119,6 +121,12 @@ class ModeEnv:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.reset_level is not None:
+                dut.rst_n.value = self.reset_level
+                self.reset_level = None
+            if self.enable is not None:
+                dut.cfg_ecc_en.value = self.enable
+                self.enable = None
             if idle_fn is not None:
                 self.port_idle, self.chan_idle = idle_fn(self.cycle)
 
@@ -147,9 +155,10 @@ class ModeEnv:
             await self.step(1, idle_fn)
         raise AssertionError(f"cycle watchdog: not reached within {limit} cycles")
 
-    async def set_enable(self, value):
-        await FallingEdge(self.dut.clk)
-        self.dut.cfg_ecc_en.value = value
+    async def set_enable(self, value, idle_fn=None):
+        # The enable changes inside a monitored step, so no cycle goes unchecked
+        self.enable = value
+        await self.step(1, idle_fn)
 
 
 def settled(dut, value):
@@ -226,14 +235,13 @@ async def mode_reset(dut):
     env.flush_delay = (50, 50)
     await env.set_enable(0)
     await env.wait_for(lambda: int(dut.ecc_flush_req.value) == 1, 20)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
+    env.reset_level = 0
     await env.step(3)
     assert int(dut.ecc_on.value) == 0 and int(dut.ecc_flush_req.value) == 0
     assert int(dut.ecc_busy.value) == 0
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.cfg_ecc_en.value = 1
+    env.reset_level = 1
+    env.enable = 1
+    await env.step(1)
     await env.wait_for(settled(dut, 1), 20)
 
 
@@ -247,17 +255,17 @@ async def mode_bound(dut):
         await env.wait_for(condition, limit, idle_fn)
         return env.cycle
 
-    # Off to on: ECC_ON by the third and busy clear by the fourth cycle after
+    # Off to on: ECC_ON in the third and busy clear in the fourth cycle after
     # the first cycle with every port and channel idle
     for busy_cycles in (0, 25):
         start = env.cycle + 1
         idle_from = start + busy_cycles
-        await env.set_enable(1)
         idle_fn = lambda cycle: (0xF if cycle >= idle_from else 0xB, 0x3)
+        await env.set_enable(1, idle_fn)
         on = await first_cycle(lambda: int(dut.ecc_on.value) == 1, 60, idle_fn)
         done = await first_cycle(settled(dut, 1), 60, idle_fn)
-        assert on - idle_from <= 3, f"ECC on {on - idle_from} cycles after idle"
-        assert done - idle_from <= 4, f"busy clear {done - idle_from} cycles after idle"
+        assert on - idle_from == 3, f"ECC on {on - idle_from} cycles after idle"
+        assert done - idle_from == 4, f"busy clear {done - idle_from} cycles after idle"
 
         # On to off: the same after both flushes are done and the channels idle
         env.flush_delay = (6, 11)
@@ -272,5 +280,5 @@ async def mode_bound(dut):
             if int(dut.ecc_on.value) == 0 and off is None:
                 off = env.cycle
         assert flush_end is not None
-        assert off - flush_end <= 2, f"ECC off {off - flush_end} cycles after the flush"
-        assert env.cycle - flush_end <= 3, f"busy clear {env.cycle - flush_end} cycles after the flush"
+        assert off - flush_end == 2, f"ECC off {off - flush_end} cycles after the flush"
+        assert env.cycle - flush_end == 3, f"busy clear {env.cycle - flush_end} cycles after the flush"

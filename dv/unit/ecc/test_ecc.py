@@ -24,7 +24,8 @@ CACHE_SOURCES = ["rtl/wrap/pdm_ram_1r1w.v", "rtl/sim/fakeregfile_64x64.v",
                  "rtl/sim/fakeregfile_128x64.v", "rtl/pdm_ecc.v", "rtl/pdm_ecc_tags.v",
                  "rtl/pdm_ecc_data.v", "dv/checkers/pdm_ecc_checker.sv",
                  "dv/checkers/pdm_ram_checker.sv", "dv/checkers/pdm_check_arm.sv"]
-MODE_SOURCES = ["rtl/pdm_ecc_mode.v"]
+MODE_SOURCES = ["rtl/pdm_ecc_mode.v", "dv/checkers/pdm_check_arm.sv",
+                "dv/checkers/pdm_ecc_mode_checker.sv"]
 
 CACHE_CASES = ["hit_miss_fill_wait", "dr3_full_write", "pins_and_room", "dr7_fill_collision",
                "copy_dirty_victim", "flush_and_invalidate", "ecc_off_quiet", "random_rows16",
