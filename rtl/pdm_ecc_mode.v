@@ -42,9 +42,9 @@ module pdm_ecc_mode (
   assign mode_change = (cfg_ecc_en != ecc_on);
   assign mode_hold = mode_busy_q || mode_change;
 
-  // A request granted by the arbiter reaches the channel one cycle after it
-  // left the port, so idle counts only when it has been seen in two
-  // consecutive cycles of the hold.
+  // A scrub granted in the cycle of the write shows in no idle bit until the
+  // channel admits it a cycle later, so idle counts only when it has been
+  // seen in two consecutive cycles of the hold.
   assign mode_idle_now = (&port_idle) && (&chan_idle);
   assign mode_idle_two = mode_idle_now && mode_idle_q;
 

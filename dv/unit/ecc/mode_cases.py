@@ -256,7 +256,7 @@ async def mode_bound(dut):
         return env.cycle
 
     # Off to on: ECC_ON in the third and busy clear in the fourth cycle after
-    # the first cycle with every port and channel idle
+    # the first of the idle cycles, which last to the end
     for busy_cycles in (0, 25):
         start = env.cycle + 1
         idle_from = start + busy_cycles
