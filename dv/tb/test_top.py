@@ -155,11 +155,8 @@ CASES = [
     ("test_scrub",      "scrub_pauses_for_switch",                 [], None),
     ("test_scrub",      "scrub_off_and_ecc_off",                   [], None),
     ("test_scrub",      "scrub_under_traffic",                     [], None),
-    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [],
-     "AW accepted in the cycle after the EN write, while ECC_BUSY is high, "
-     "and ECC_ON set 35 cycles past its bound"),
-    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [],
-     "AW accepted in the cycle after the EN write, while ECC_BUSY is high"),
+    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
+    ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [],
