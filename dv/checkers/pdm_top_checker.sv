@@ -15,6 +15,14 @@ module pdm_top_checker (
     input logic [31:0] chan1_write
 );
 
+  logic armed;
+
+  pdm_check_arm u_check_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
   // ===========================================================================
   // Cover points
   // ===========================================================================
