@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, model and synth targets
+# Makefile : lint, test, elab, model, synth, pnr and netsim targets
 # =============================================================================
 
 BUILD      ?= build
@@ -97,3 +97,66 @@ stress:
 	PDM_BUILD_DIR=$(abspath $(BUILD)) PYTHONPATH=$(abspath dv/tb) \
 	  $(PYTHON) -m pytest -q -ra -p no:cacheprovider dv/tb/tests/test_stress.py; \
 	  status=$$?; sort $(BUILD)/figures.txt; exit $$status
+
+# -----------------------------------------------------------------------------
+# Pnr: flow layout of each unit and its timing at both corners (outside CI)
+# -----------------------------------------------------------------------------
+PNR_UNITS ?= pdm_port pdm_arb pdm_sched pdm_timing pdm_refresh pdm_dfi \
+             pdm_ecc pdm_scrub pdm_fsw pdm_catrain pdm_regs
+UNIT      ?= $(PNR_UNITS)
+PNR_WORK  ?= $(abspath $(BUILD))/pnr
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) FLOW_HOME=$(FLOW_HOME) \
+             DESIGN_CONFIG=$(abspath syn/pnr.mk)
+
+# A unit that fails goes on to the next, and the table then fails on its
+# missing reports.
+.PHONY: pnr pnr-summary
+
+pnr:
+	status=0; \
+	for unit in $(UNIT); do \
+	  mkdir -p $(PNR_WORK)/$$unit; \
+	  echo "pnr: $$unit, log $(PNR_WORK)/$$unit/flow.log"; \
+	  ( TMPDIR=/tmp TERM=xterm $(PNR_FLOW) PDM_UNIT=$$unit \
+	      WORK_HOME=$(PNR_WORK)/$$unit finish && \
+	    $(PNR_FLOW) PDM_UNIT=$$unit WORK_HOME=$(PNR_WORK)/$$unit run \
+	      RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=7_corners \
+	  ) > $(PNR_WORK)/$$unit/flow.log 2>&1 || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-summary UNIT="$(UNIT)" || status=1; \
+	exit $$status
+
+pnr-summary:
+	$(PYTHON) syn/pnr_summary.py $(foreach u,$(UNIT),$(PNR_WORK)/$(u))
+
+# -----------------------------------------------------------------------------
+# Netsim: the synthesized netlist of pdm_top in Icarus (outside CI)
+# -----------------------------------------------------------------------------
+NETLIST      ?= $(SYN_RESULTS)/1_2_yosys.v
+NETSIM_WORK   = $(abspath $(BUILD))/netsim
+STDCELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+STDCELL_MODELS = $(sort $(wildcard $(STDCELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
+                 $(STDCELL_DIR)/empty.v
+MACRO_MODELS  = $(sort $(wildcard rtl/sim/fakeregfile_*.v))
+
+.PHONY: netsim
+
+# The reset check runs first, with every flop and macro word at X, and the
+# smoke case follows through cocotb.
+netsim:
+	@test -s $(NETLIST) || { echo "netsim: netlist $(NETLIST) is missing, run make synth or set NETLIST"; exit 1; }
+	@test -n "$(MACRO_MODELS)" || { echo "netsim: no macro model in rtl/sim"; exit 1; }
+	@test -n "$(wildcard $(STDCELL_DIR)/asap7sc7p5t_*_RVT_*.v)" || { echo "netsim: no cell model in $(STDCELL_DIR)"; exit 1; }
+	@for model in $(STDCELL_MODELS); do \
+	  test -s $$model || { echo "netsim: cell model $$model is missing"; exit 1; }; \
+	done
+	mkdir -p $(NETSIM_WORK)
+	iverilog -g2005 -Wno-timescale -s pdm_netsim_tb -o $(NETSIM_WORK)/reset.vvp \
+	  dv/netsim/pdm_netsim_tb.v $(NETLIST) $(STDCELL_MODELS) $(MACRO_MODELS) \
+	  > $(NETSIM_WORK)/reset_build.log 2>&1 || { tail -n 20 $(NETSIM_WORK)/reset_build.log; exit 1; }
+	vvp -n $(NETSIM_WORK)/reset.vvp > $(NETSIM_WORK)/reset.log 2>&1; \
+	  status=$$?; cat $(NETSIM_WORK)/reset.log; \
+	  test $$status -eq 0 && grep -q '^netsim: PASS' $(NETSIM_WORK)/reset.log
+	PDM_BUILD_DIR=$(abspath $(BUILD)) PDM_NETSIM_NETLIST=$(abspath $(NETLIST)) \
+	PDM_NETSIM_CELLS="$(STDCELL_MODELS)" \
+	  $(PYTHON) -m pytest -q -ra -s -p no:cacheprovider dv/netsim/test_netsim.py

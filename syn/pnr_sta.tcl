@@ -1,0 +1,71 @@
+# =============================================================================
+# pnr_sta.tcl : routed unit timing per corner and unrouted nets
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set report_file $::env(REPORTS_DIR)/7_corners.rpt
+set out [open $report_file w]
+
+# -----------------------------------------------------------------------------
+# Parasitics
+# -----------------------------------------------------------------------------
+# The extracted SPEF of the finish step is read for every corner. Without it
+# the global route estimate stands in, and the report says which was used.
+set_propagated_clock [all_clocks]
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  foreach name [get_scenes] {
+    read_spef -corner $name $spef
+  }
+  puts $out "PDM_PARASITICS spef"
+} else {
+  estimate_parasitics -global_routing
+  puts $out "PDM_PARASITICS global_route"
+}
+
+# -----------------------------------------------------------------------------
+# Unrouted nets
+# -----------------------------------------------------------------------------
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "PDM_SECTION routing"
+puts $out "PDM_SIGNAL_NETS $signal_nets"
+puts $out "PDM_UNROUTED_NETS $unrouted"
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+puts $out "PDM_SECTION timing"
+puts $out [format "%-6s %-6s %12s %12s %10s" corner check worst_ps tns_ps failing]
+foreach name [get_scenes] {
+  set scene [sta::find_scene $name]
+  foreach check {max min} {
+    set worst [sta::worst_slack_scene $scene $check]
+    set tns [sta::total_negative_slack_scene_cmd $scene $check]
+    set failing [llength [find_timing_paths -scenes $name -path_delay $check \
+      -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
+    puts $out [format "%-6s %-6s %12.1f %12.1f %10d" $name \
+      [expr {$check eq "max" ? "setup" : "hold"}] [expr {$worst * 1e12}] \
+      [expr {$tns * 1e12}] $failing]
+  }
+}
+
+puts $out "PDM_SECTION end"
+close $out
+puts "pnr_sta: wrote $report_file"
