@@ -109,15 +109,22 @@ def corner_timing(path):
     return routing, timing
 
 
-# A corner with no constrained path reports an infinite slack
+# A corner with no constrained path reports an infinite slack, which fails
+# the unit because every port carries a delay.
+def unconstrained(value):
+    return abs(value) > 1e20
+
+
 def slack_text(value):
-    return "none" if abs(value) > 1e20 else f"{value:+.1f}"
+    return "none" if unconstrained(value) else f"{value:+.1f}"
 
 
 def unit_row(work):
     files = unit_files(work)
     cells = metric(files["finish_json"], "finish__design__instance__count__stdcell")
     macros = metric(files["finish_json"], "finish__design__instance__count__macros")
+    die_area = metric(files["finish_json"], "finish__design__die__area")
+    utilization = metric(files["finish_json"], "finish__design__instance__utilization")
     drc_metric = metric(files["route_json"], "detailedroute__route__drc_errors")
     drc = drc_count(files["drc"])
     if drc != drc_metric:
@@ -129,26 +136,28 @@ def unit_row(work):
     for corner in CORNERS:
         for check in CHECKS:
             worst, tns, failing = timing[(corner, check)]
-            passed = passed and worst >= 0 and failing == 0
+            passed = passed and worst >= 0 and failing == 0 and not unconstrained(worst)
             cols.append(f"{slack_text(worst)} / {tns:.1f}")
-    return passed, (f"| {work.name} | {cells} | {macros} | {routing['UNROUTED_NETS']} | "
-                    f"{drc} | " + " | ".join(cols) + f" | {'pass' if passed else 'FAIL'} |")
+    return passed, (f"| {work.name} | {float(die_area):,.0f} | {100 * float(utilization):.0f} % | "
+                    f"{cells:,} | {macros} | {routing['UNROUTED_NETS']} | {drc} | "
+                    + " | ".join(cols) + f" | {'pass' if passed else 'FAIL'} |")
 
 
 def main():
     if len(sys.argv) < 2:
         print("usage: pnr_summary.py UNIT_WORK_DIR...", file=sys.stderr)
         return 2
-    print("| Unit | Cells | Macros | Unrouted nets | DRC | WC setup WS / TNS (ps) | "
-          "WC hold WS / TNS (ps) | BC setup WS / TNS (ps) | BC hold WS / TNS (ps) | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+    print("| Unit | Die area (um2) | Utilization | Cells | Macros | Unrouted nets | DRC | "
+          "WC setup WS / TNS (ps) | WC hold WS / TNS (ps) | BC setup WS / TNS (ps) | "
+          "BC hold WS / TNS (ps) | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|")
     status = 0
     for arg in sys.argv[1:]:
         work = Path(arg)
         try:
             passed, row = unit_row(work)
         except ReportError as error:
-            print(f"| {work.name} | error: {error} |||||||||")
+            print(f"| {work.name} | error: {error} |||||||||||")
             status = 1
             continue
         print(row)
