@@ -105,8 +105,9 @@ PNR_UNITS ?= pdm_port pdm_arb pdm_sched pdm_timing pdm_refresh pdm_dfi \
              pdm_ecc pdm_scrub pdm_fsw pdm_catrain pdm_regs
 UNIT      ?= $(PNR_UNITS)
 PNR_WORK  ?= $(abspath $(BUILD))/pnr
+PNR_RTL   ?= $(CURDIR)
 PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) FLOW_HOME=$(FLOW_HOME) \
-             DESIGN_CONFIG=$(abspath syn/pnr.mk)
+             DESIGN_CONFIG=$(abspath syn/pnr.mk) PDM_RTL_ROOT=$(abspath $(PNR_RTL))
 
 # A unit that fails goes on to the next, and the table then fails on its
 # missing reports.

@@ -4,13 +4,18 @@
 
 PDM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# A unit can be laid out from the RTL of another checkout with these settings.
+PDM_RTL_ROOT          ?= $(PDM_ROOT)
+
 # -----------------------------------------------------------------------------
 # Unit and size
 # -----------------------------------------------------------------------------
 PDM_UNIT              ?= pdm_arb
 
-# Top parameters of a unit laid out at a reduced size, as name and value pairs
-PNR_PARAMS_pdm_sched  ?= ENTRIES 8
+# Top parameters of a unit laid out at a reduced size, as name and value pairs.
+# The scheduler keeps its eight channel-pool entries and eight of its 24 host
+# entries.
+PNR_PARAMS_pdm_sched  ?= ENTRIES 16 CHAN_ENTRIES 8
 
 export PLATFORM                = asap7
 export DESIGN_NAME             = $(PDM_UNIT)
@@ -18,8 +23,8 @@ export DESIGN_NICKNAME         = $(PDM_UNIT)
 
 export VERILOG_TOP_PARAMS      = $(PNR_PARAMS_$(PDM_UNIT))
 
-export VERILOG_FILES           = $(addprefix $(PDM_ROOT)/,$(filter-out +%,$(shell cat $(PDM_ROOT)/rtl/pdm_top.f)))
-export VERILOG_INCLUDE_DIRS    = $(PDM_ROOT)/rtl/include
+export VERILOG_FILES           = $(addprefix $(PDM_RTL_ROOT)/,$(filter-out +%,$(shell cat $(PDM_RTL_ROOT)/rtl/pdm_top.f)))
+export VERILOG_INCLUDE_DIRS    = $(PDM_RTL_ROOT)/rtl/include
 export SDC_FILE                = $(PDM_ROOT)/syn/pnr.sdc
 
 # -----------------------------------------------------------------------------
