@@ -189,6 +189,37 @@ endpoint and +24.8 ps on its worst paths, from `fsw_tim_load` into the ZQ
 interval counters. Every RAM
 behind the wrapper of 4,096 bits or more is a macro.
 
+### Unit layout
+
+`make pnr` lays out each unit alone with the stock OpenROAD flow for ASAP7,
+from one set of flow settings (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`). The
+clock is 2.5 ns and every port but the clock carries a 0.5 ns input or output
+delay. Only `rst_n` is a false path, because it comes from the reset
+synchronizer of `pdm_top`. A unit of fewer than 40,000 cells is laid out
+whole, and a larger one at a reduced size set by its parameters. After the
+final stage the routed design is timed on the extracted parasitics at the
+slow (WC) and fast (BC) corners, and `make pnr-summary` reads the flow's
+reports into the table below. It fails on a missing report, section or line
+it cannot parse. A unit passes with every signal net routed, no violation
+left by the detail router and no negative setup or hold slack at either
+corner.
+
+The units below were laid out by `make pnr` with the flow settings of
+commit 512b7b9 and tabled by `make pnr-summary` at 66051c9. Slacks are the
+worst slack and the total negative slack in picoseconds.
+
+| Unit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| pdm_arb | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
+| pdm_scrub | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
+
+The other units have not been laid out yet. Note that the fast-corner
+library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
+and half-adder cells of the slow-corner library (warning STA-1111), so the
+BC figures of paths through those arcs do not come from the fast library.
+The RAM macros have only a typical-corner Liberty view, which stands in at
+both corners.
+
 ## Known issues
 
 | Item | Reason |
