@@ -15,6 +15,7 @@ MACRO_CELL = re.compile(r"^fakeregfile_\w+$")
 MODULE = re.compile(r"^module\s+(\S+)\s*\(")
 INSTANCE = re.compile(r"^\s+(\S+)\s+(\S+)\s+\($")
 BIT_INDEX = re.compile(r"(\[\d+\])+$")
+GENERATE_INDEX = re.compile(r"\[\d+\]")
 
 
 def fail(message):
@@ -26,12 +27,13 @@ def unescape(name):
     return name[1:] if name.startswith("\\") else name
 
 
-# Register name of a flop instance, without bit index or cell suffix
+# Register name of a flop instance, without bit index or cell suffix, and
+# with generate indices folded so that the entries of one array form a group
 def register_of(instance):
     name = unescape(instance)
     name = name.split("$_", 1)[0]
     name = BIT_INDEX.sub("", name)
-    return name
+    return GENERATE_INDEX.sub("[]", name)
 
 
 # -----------------------------------------------------------------------------
