@@ -119,11 +119,12 @@ def main():
 
     print(f"Flops in {top}: {total_flops}")
     print()
-    print("| Module | Register | Bits per instance | Instances | Bits in all |")
-    print("|---|---|---|---|---|")
-    for (module, register, bits), (count, total, _) in sorted(
+    print("| Module | Instances | Register | Bits per instance | Count | Bits in all |")
+    print("|---|---|---|---|---|---|")
+    for (module, register, bits), (count, total, paths) in sorted(
             arrays.items(), key=lambda item: -item[1][1]):
-        print(f"| {module} | `{register}` | {bits:,} | {count} | {total:,} |")
+        where = ", ".join(sorted({GENERATE_INDEX.sub("[]", path) for path in paths}))
+        print(f"| {module} | `{where}` | `{register}` | {bits:,} | {count} | {total:,} |")
 
 
 if __name__ == "__main__":
