@@ -141,53 +141,69 @@ default sweep settings.
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
-The synthesis figures below were measured by `make synth` at commit af0e14f,
+The synthesis figures below were measured by `make synth` at commit 632b077,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
 delays, before placement and with no wire load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | -66.2 ps |
-| Total negative slack | -264.5 ps |
-| Failing endpoints | 8 |
-| Cells, RAM macros included | 594,032 |
+| Worst setup slack | +260.2 ps |
+| Total negative slack | 0.0 ps |
+| Failing endpoints | 0 |
+| Cells, RAM macros included | 595,845 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
-The worst slack of paths ending in each unit is listed in the following table.
-Paired units give the smaller slack of the pair.
+The cells of each unit and the worst slack of paths ending there are listed
+in the following table from the same run. The cells are those of one
+instance, and the slack is the smaller of the instances.
 
-| Unit | Worst slack of paths ending there |
-|---|---|
-| pdm_port | +588.9 ps |
-| pdm_arb | +869.5 ps |
-| pdm_dfi | +355.5 ps |
-| pdm_ecc | +456.0 ps |
-| pdm_sched, own logic | +1141.7 ps |
-| pdm_sched_adm | +622.3 ps |
-| pdm_age_matrix | +1315.7 ps |
-| pdm_sched_pick | +151.9 ps |
-| pdm_timing | +394.9 ps |
-| pdm_refresh | -66.2 ps |
-| pdm_catrain | +1743.4 ps |
-| pdm_regs | +1193.4 ps |
-| pdm_fsw | +770.7 ps |
-| pdm_top level, the scrubbers among it | +705.3 ps |
+| Unit | Instances | Cells per instance | Worst slack of paths ending there |
+|---|---|---|---|
+| pdm_port | 4 | 35,476 to 35,689 | +603.9 ps |
+| pdm_arb | 2 | 4,187 to 4,220 | +903.0 ps |
+| pdm_sched, own logic | 2 | 13,959 to 14,155 | +1039.3 ps |
+| pdm_sched_adm | 2 | 7,944 to 8,018 | +592.6 ps |
+| pdm_age_matrix | 2 | 6,717 to 6,785 | +1085.3 ps |
+| pdm_sched_pick | 2 | 36,228 to 36,573 | +260.2 ps |
+| pdm_timing | 2 | 29,684 to 30,785 | +1012.7 ps |
+| pdm_refresh | 2 | 4,115 to 4,160 | +755.3 ps |
+| pdm_dfi | 2 | 91,700 to 91,726 | +1263.1 ps |
+| pdm_ecc | 2 | 9,752 to 10,189 | +473.6 ps |
+| pdm_catrain | 2 | 3,817 to 3,822 | +1707.8 ps |
+| pdm_regs | 1 | 29,281 | +1193.4 ps |
+| pdm_fsw | 1 | 3,494 | +712.0 ps |
+| pdm_chan, own logic | 2 | 23 | +1428.4 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,949 | +756.6 ps |
 
-The eight failing paths start at the sequencer's `fsw_tim_load` flop and end
-in the pull-in patience counters of the channel 1 refresh engine, through the
-tick, the debt adder and the patience compare. `fsw_tim_load` reaches every
-register copy, spacing counter and refresh counter of both channels, so it is
-the largest data fanout of the design, and before placement it is one
-unbuffered inverter with 379 loads (1.33 ns of the path). The patience counter
-now counts each tick one cycle late on the registered debt, which takes both
-the fanout and the adder off it. That change came after this run and has not
-been synthesized. The twenty worst paths of the report all end in those
-counters, so the slack of the next paths is not known from this run. An
-earlier run at b27a69b, before the last pull-in change, had no failing
-endpoint and +24.8 ps on its worst paths, from `fsw_tim_load` into the ZQ
-interval counters. Every RAM
-behind the wrapper of 4,096 bits or more is a macro.
+The scheduler (pdm_sched with its admission, age matrix and pick stages) has
+about 65,000 cells per channel and pdm_dfi about 92,000, so both are laid out
+at a reduced size. The twenty worst paths of the run start at the refresh
+engine's target valid flop of rank 0 and end in the pick stage's command
+register, 49 cells deep. Every RAM behind the wrapper of 4,096 bits or more
+is a macro.
+
+The largest flop arrays of the same netlist, counted by
+`syn/flop_arrays.py`, are listed in the following table with the reason each
+stays in flops. The RAM wrapper can place only the 1R1W macros
+`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, because
+the `fakeram7` macros have one port and no write mask.
+
+| Array | Instances | Bits each | Macro fit |
+|---|---|---|---|
+| Port line FIFO (`u_wr.g_send[].u_line_fifo`), 2 x 608 | 8 | 1,216 | Stays in flops. Two entries are far below the 32 rows of the smallest macro. |
+| DFI strobe RAMs (`u_check.u_strb_ram`, `u_wdata.u_strb_ram`), 128 x 16 | 4 | 2,048 | Fits `fakeregfile_128x64` with 48 of its 64 bits unused, so the wrapper keeps it in flops below its 4,096-bit threshold. |
+| Merge lines (`u_dfi.u_merge.merge_data_q`), 32 x 128 | 2 | 4,096 | Stays in flops. A copy and a returned beat write two lines in one cycle, which a 1R1W macro cannot take. |
+| Stored check bytes (`u_dfi.u_check.chk_store_q`), 128 x 16 | 2 | 2,048 | Stays in flops. Admission and read-modify-write write two beats in one cycle, and a WR reads a whole line while a merge reads one beat. |
+| Read track FIFO (`u_rdret.u_track_fifo`), 16 x 111 | 2 | 1,776 | Fits three `fakeregfile_32x46` at half depth with a one-entry read-ahead, but `pdm_fifo` does not go through the RAM wrapper. |
+| Port W FIFO and DFI pending FIFO, 4 x 144 | 6 | 576 | Stays in flops. Four entries are too shallow for a macro. |
+| ROB output FIFO (`u_rob.u_out_fifo`), 4 x 137 | 4 | 548 | Stays in flops, for the same reason. |
+| Scheduler blocker matrix (`u_adm.g_blocker[].blocker_q`), 32 x 32 | 2 | 1,024 | Stays in flops. Every entry reads its row in every cycle. |
+| Port line assembly (`u_wr.port_asm_data_q`), 4 x 128 | 4 | 512 | Stays in flops. Beats are written one at a time and the line is read whole. |
+| Age matrix (`u_age` cells), 32 x 31 | 2 | 992 | Stays in flops. The pick stage reads every cell in every cycle. |
+| Per-entry addresses (`u_sched.sched_addr_q`), 32 x 25 | 2 | 800 | Stays in flops. The address of every entry is read in every cycle for the bank and row checks. |
+| Set-point register copies (`u_regs.u_sp` slots), 4 set points | 1 | 1,584 | Stays in flops. The running and the target set point are each read whole in every cycle, and four rows are too few for a macro. |
+| Starvation counters (`u_sched.sched_wait_q`), 32 x 16 | 2 | 512 | Stays in flops. Every waiting entry counts down in every cycle. |
 
 ### Unit layout
 
