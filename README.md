@@ -33,8 +33,8 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. The
-sign-off runs of coverage, formal proofs, the mutant table and layout have not
-been run yet (see the known issues).
+sign-off runs of coverage, formal proofs and the mutant table have not been
+run yet, and layout covers part of the units (see the known issues).
 
 | Feature | State |
 |---|---|
@@ -246,9 +246,10 @@ both corners.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
-| Coverage, formal proofs, mutant table, layout | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
-| Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
-| Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
+| Coverage, formal proofs, mutant table | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_catrain, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh, pdm_dfi and pdm_fsw wait for their RTL changes. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh pull-in patience counters. The run at 632b077, with a registered copy of the load in each channel and the retimed counters, has no failing endpoint. |
+| Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | ECC mode change | A change of ECC_CTRL.EN is applied only when every port and both channels are idle. A master that sends W beats without their AW while the change is pending keeps its port busy, so the change waits. |
