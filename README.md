@@ -58,8 +58,9 @@ which installs the Python packages into `build/venv` and runs `make lint`,
 switches under traffic with ECC on, outside CI because of its run time. `make
 model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
-the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
-of CI, because of their tools and run time.
+the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
+out each unit with the same flow, and `make netsim` simulates the synthesized
+netlist. None of these is part of CI, because of their tools and run time.
 
 ## Layout
 
@@ -220,14 +221,16 @@ it cannot parse. A unit passes with every signal net routed, no violation
 left by the detail router and no negative setup or hold slack at either
 corner.
 
-The units below were laid out by `make pnr` with the flow settings of
-commit 512b7b9 and tabled by `make pnr-summary` at 66051c9. Slacks are the
-worst slack and the total negative slack in picoseconds.
+The units below were laid out by `make pnr` at the commit given for each
+and tabled by `make pnr-summary` at 66051c9. The flow settings of the two
+commits differ only in the scheduler's size and the RTL folder. Slacks are
+the worst slack and the total negative slack in picoseconds.
 
-| Unit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| pdm_arb | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
-| pdm_scrub | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
+| Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| pdm_arb | 512b7b9 | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
+| pdm_catrain | a61c862 | whole | 1,496 | 4,368 | 0 | 0 | +1344.0 / 0.0 | +81.6 / 0.0 | +1705.1 / 0.0 | +38.8 / 0.0 | pass |
+| pdm_scrub | 512b7b9 | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
 
 The other units have not been laid out yet. Note that the fast-corner
 library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
@@ -235,6 +238,30 @@ and half-adder cells of the slow-corner library (warning STA-1111), so the
 BC figures of paths through those arcs do not come from the fast library.
 The RAM macros have only a typical-corner Liberty view, which stands in at
 both corners.
+
+### Netlist simulation
+
+`make netsim` runs the synthesized netlist of `pdm_top` in Icarus with the
+flow's ASAP7 cell models and the macro models of `rtl/sim`. Every flop and
+macro word starts at X, with no random initial values. The reset check
+(`dv/netsim/pdm_netsim_tb.v`) holds reset for eight cycles and then requires
+every control output to be known on each of the next sixteen cycles: the AXI
+valids and readies of the four ports, PREADY and PSLVERR, the PHY command,
+command valid, write valid and CA valid, CKE and RESET_n of both channels,
+the frequency request and its set point, and the interrupt. The cocotb case
+`smoke_all_ports` of the top-level testbench then runs on the netlist through
+`dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
+models, so the netlist is simulated without delays or timing checks.
+
+The figures below were measured by `make netsim` at commit aa1d224 on the
+netlist of `make synth` at 632b077.
+
+| Step | Result | Wall time |
+|---|---|---|
+| Build of the reset check | done | 1 min 50 s |
+| Reset from X, 16 cycles after release | pass, no unknown sample | 67 s |
+| Build for cocotb | done | 1 min |
+| `smoke_all_ports` | not finished at the time of writing | more than 4 min |
 
 ## Known issues
 
@@ -247,7 +274,7 @@ both corners.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
-| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_catrain, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh, pdm_dfi and pdm_fsw wait for their RTL changes. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh, pdm_dfi and pdm_fsw wait for their RTL changes. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh pull-in patience counters. The run at 632b077, with a registered copy of the load in each channel and the retimed counters, has no failing endpoint. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
