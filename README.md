@@ -186,9 +186,11 @@ is a macro.
 
 The largest flop arrays of the same netlist, counted by
 `syn/flop_arrays.py`, are listed in the following table with the reason each
-stays in flops. The RAM wrapper can place only the 1R1W macros
-`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, because
-the `fakeram7` macros have one port and no write mask.
+stays in flops or would fit a macro. The platform's 1R1W macros are
+`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, of which
+the RAM wrapper uses the first two. The `fakeram7` macros have one port and
+no write mask, so none of these arrays, each read and written in one cycle,
+can use them.
 
 | Array | Instances | Bits each | Macro fit |
 |---|---|---|---|
