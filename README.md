@@ -262,8 +262,9 @@ netlist of `make synth` at 632b077.
 |---|---|---|
 | Build of the reset check | done | 1 min 50 s |
 | Reset from X, 16 cycles after release | pass, no unknown sample | 67 s |
-| Build for cocotb | done | 1 min |
-| `smoke_all_ports` | not finished at the time of writing | more than 4 min |
+| Build for cocotb | done | 58 s |
+| `smoke_all_ports`, 35,750 ns (14,300 cycles) | pass | 650 s |
+| Whole of `make netsim` | pass | 14 min 54 s, 6.8 GB peak memory |
 
 ## Known issues
 
