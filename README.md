@@ -277,7 +277,7 @@ netlist of `make synth` at 632b077.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Scheduler and held banks | A bank held for refresh still takes column hits on its open row until the rank's debt brings every bank under hold, so a stream of hits can delay a REFPB below the all-bank fallback level. |
 | Coverage, formal proofs, mutant table | Not yet run. The scheduler's starvation bound is argued in `doc/scheduler.rst`, not proven, and it does not yet include the data latency of an ECC fill or the wait for a second refresh bank. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
-| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh, pdm_dfi and pdm_fsw wait for their RTL changes. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh and pdm_fsw were queued behind them. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh pull-in patience counters. The run at 632b077, with a registered copy of the load in each channel and the retimed counters, has no failing endpoint. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
