@@ -34,7 +34,8 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
-the performance figures. Layout has not been run yet (see the known issues).
+the performance figures. Layout covers part of the units (see the known
+issues).
 
 | Feature | State |
 |---|---|
@@ -60,8 +61,9 @@ coverage` reads the data that it left. `make stress` runs 200 random frequency
 switches under traffic with ECC on, outside CI because of its run time. `make
 model` runs the Murphi models of the
 channel ordering protocol, and `make synth` synthesizes the whole design with
-the OpenROAD flow for ASAP7 and times it at the slow corner. Neither is part
-of CI, because of their tools and run time.
+the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
+out each unit with the same flow, and `make netsim` simulates the synthesized
+netlist. None of these is part of CI, because of their tools and run time.
 
 ## Layout
 
@@ -216,32 +218,118 @@ delays, before placement and with no wire load.
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
-The worst slack of paths ending in each unit is listed in the following table.
-Paired units give the smaller slack of the pair.
+The cells of each unit and the worst slack of paths ending there are listed
+in the following table from the same run. The cells are those of one
+instance, and the slack is the smaller of the instances.
 
-| Unit | Worst slack of paths ending there |
-|---|---|
-| pdm_port | +603.9 ps |
-| pdm_arb | +903.0 ps |
-| pdm_dfi | +1263.1 ps |
-| pdm_ecc | +473.6 ps |
-| pdm_sched, own logic | +1039.3 ps |
-| pdm_sched_adm | +592.6 ps |
-| pdm_age_matrix | +1085.3 ps |
-| pdm_sched_pick | +260.2 ps |
-| pdm_timing | +1012.7 ps |
-| pdm_refresh | +755.3 ps |
-| pdm_catrain | +1707.8 ps |
-| pdm_regs | +1193.4 ps |
-| pdm_fsw | +712.0 ps |
-| pdm_chan, own logic | +1428.4 ps |
-| pdm_top level, the scrubbers among it | +756.6 ps |
+| Unit | Instances | Cells per instance | Worst slack of paths ending there |
+|---|---|---|---|
+| pdm_port | 4 | 35,476 to 35,689 | +603.9 ps |
+| pdm_arb | 2 | 4,187 to 4,220 | +903.0 ps |
+| pdm_sched, own logic | 2 | 13,959 to 14,155 | +1039.3 ps |
+| pdm_sched_adm | 2 | 7,944 to 8,018 | +592.6 ps |
+| pdm_age_matrix | 2 | 6,717 to 6,785 | +1085.3 ps |
+| pdm_sched_pick | 2 | 36,228 to 36,573 | +260.2 ps |
+| pdm_timing | 2 | 29,684 to 30,785 | +1012.7 ps |
+| pdm_refresh | 2 | 4,115 to 4,160 | +755.3 ps |
+| pdm_dfi | 2 | 91,700 to 91,726 | +1263.1 ps |
+| pdm_ecc | 2 | 9,752 to 10,189 | +473.6 ps |
+| pdm_catrain | 2 | 3,817 to 3,822 | +1707.8 ps |
+| pdm_regs | 1 | 29,281 | +1193.4 ps |
+| pdm_fsw | 1 | 3,494 | +712.0 ps |
+| pdm_chan, own logic | 2 | 23 | +1428.4 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,949 | +756.6 ps |
 
-No endpoint fails. The twenty worst paths start at the rank 0 target flop of
-the channel 0 refresh engine and end in the scheduler's pick register, 49
-stages deep. Each channel registers its own copy of `fsw_tim_load`, and the
-worst path from a copy (+928.6 ps) ends in a refresh tick counter of
-channel 1. Every RAM behind the wrapper of 4,096 bits or more is a macro.
+The scheduler (pdm_sched with its admission, age matrix and pick stages) has
+about 65,000 cells per channel and pdm_dfi about 92,000, so both are laid out
+at a reduced size. The twenty worst paths of the run start at the refresh
+engine's target valid flop of rank 0 and end in the pick stage's command
+register, 49 cells deep. Each channel registers its own copy of
+`fsw_tim_load`, and the worst path from a copy (+928.6 ps) ends in a refresh
+tick counter of channel 1. Every RAM behind the wrapper of 4,096 bits or more
+is a macro.
+
+The largest flop arrays of the same netlist, counted by
+`syn/flop_arrays.py`, are listed in the following table with the reason each
+stays in flops or would fit a macro. The platform's 1R1W macros are
+`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, of which
+the RAM wrapper uses the first two. The `fakeram7` macros have one port and
+no write mask, so none of these arrays, each read and written in one cycle,
+can use them.
+
+| Array | Instances | Bits each | Macro fit |
+|---|---|---|---|
+| Port line FIFO (`u_wr.g_send[].u_line_fifo`), 2 x 608 | 8 | 1,216 | Stays in flops. Two entries are far below the 32 rows of the smallest macro. |
+| DFI strobe RAMs (`u_check.u_strb_ram`, `u_wdata.u_strb_ram`), 128 x 16 | 4 | 2,048 | Fits `fakeregfile_128x64` with 48 of its 64 bits unused, so the wrapper keeps it in flops below its 4,096-bit threshold. |
+| Merge lines (`u_dfi.u_merge.merge_data_q`), 32 x 128 | 2 | 4,096 | Stays in flops. A copy and a returned beat write two lines in one cycle, which a 1R1W macro cannot take. |
+| Stored check bytes (`u_dfi.u_check.chk_store_q`), 128 x 16 | 2 | 2,048 | Stays in flops. Admission and read-modify-write write two beats in one cycle, and a WR reads a whole line while a merge reads one beat. |
+| Read track FIFO (`u_rdret.u_track_fifo`), 16 x 111 | 2 | 1,776 | Fits three `fakeregfile_32x46` at half depth with a one-entry read-ahead, but `pdm_fifo` does not go through the RAM wrapper. |
+| Port W FIFO and DFI pending FIFO, 4 x 144 | 6 | 576 | Stays in flops. Four entries are too shallow for a macro. |
+| ROB output FIFO (`u_rob.u_out_fifo`), 4 x 137 | 4 | 548 | Stays in flops, for the same reason. |
+| Scheduler blocker matrix (`u_adm.g_blocker[].blocker_q`), 32 x 32 | 2 | 1,024 | Stays in flops. Every entry reads its row in every cycle. |
+| Port line assembly (`u_wr.port_asm_data_q`), 4 x 128 | 4 | 512 | Stays in flops. Beats are written one at a time and the line is read whole. |
+| Age matrix (`u_age` cells), 32 x 31 | 2 | 992 | Stays in flops. The pick stage reads every cell in every cycle. |
+| Per-entry addresses (`u_sched.sched_addr_q`), 32 x 25 | 2 | 800 | Stays in flops. The address of every entry is read in every cycle for the bank and row checks. |
+| Set-point register copies (`u_regs.u_sp` slots), 4 set points | 1 | 1,584 | Stays in flops. The running and the target set point are each read whole in every cycle, and four rows are too few for a macro. |
+| Starvation counters (`u_sched.sched_wait_q`), 32 x 16 | 2 | 512 | Stays in flops. Every waiting entry counts down in every cycle. |
+
+### Unit layout
+
+`make pnr` lays out each unit alone with the stock OpenROAD flow for ASAP7,
+from one set of flow settings (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`). The
+clock is 2.5 ns and every port but the clock carries a 0.5 ns input or output
+delay. Only `rst_n` is a false path, because it comes from the reset
+synchronizer of `pdm_top`. A unit of fewer than 40,000 cells is laid out
+whole, and a larger one at a reduced size set by its parameters. After the
+final stage the routed design is timed on the extracted parasitics at the
+slow (WC) and fast (BC) corners, and `make pnr-summary` reads the flow's
+reports into the table below. It fails on a missing report, section or line
+it cannot parse. A unit passes with every signal net routed, no violation
+left by the detail router and no negative setup or hold slack at either
+corner.
+
+The units below were laid out by `make pnr` at the commit given for each
+and tabled by `make pnr-summary` at 66051c9. The flow settings of the two
+commits differ only in the scheduler's size and the RTL folder. Slacks are
+the worst slack and the total negative slack in picoseconds.
+
+| Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| pdm_arb | 512b7b9 | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
+| pdm_catrain | a61c862 | whole | 1,496 | 4,368 | 0 | 0 | +1344.0 / 0.0 | +81.6 / 0.0 | +1705.1 / 0.0 | +38.8 / 0.0 | pass |
+| pdm_scrub | 512b7b9 | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
+
+The other units have not been laid out yet. Note that the fast-corner
+library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
+and half-adder cells of the slow-corner library (warning STA-1111), so the
+BC figures of paths through those arcs do not come from the fast library.
+The RAM macros have only a typical-corner Liberty view, which stands in at
+both corners.
+
+### Netlist simulation
+
+`make netsim` runs the synthesized netlist of `pdm_top` in Icarus with the
+flow's ASAP7 cell models and the macro models of `rtl/sim`. Every flop and
+macro word starts at X, with no random initial values. The reset check
+(`dv/netsim/pdm_netsim_tb.v`) holds reset for eight cycles and then requires
+every control output to be known on each of the next sixteen cycles: the AXI
+valids and readies of the four ports, PREADY and PSLVERR, the PHY command,
+command valid, write valid and CA valid, CKE and RESET_n of both channels,
+the frequency request and its set point, and the interrupt. The cocotb case
+`smoke_all_ports` of the top-level testbench then runs on the netlist through
+`dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
+models, so the netlist is simulated without delays or timing checks.
+
+The figures below were measured by `make netsim` at commit aa1d224 on the
+netlist of `make synth` at 632b077.
+
+| Step | Result | Wall time |
+|---|---|---|
+| Build of the reset check | done | 1 min 50 s |
+| Reset from X, 16 cycles after release | pass, no unknown sample | 67 s |
+| Build for cocotb | done | 58 s |
+| `smoke_all_ports`, 35,750 ns (14,300 cycles) | pass | 650 s |
+| Whole of `make netsim` | pass | 14 min 54 s, 6.8 GB peak memory |
 
 ## Formal proofs
 
@@ -272,8 +360,9 @@ enough and the properties that are not proven yet.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Remaining proofs, layout | Layout has not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. |
-| Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
+| Remaining proofs | The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. |
+| Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh and pdm_fsw were queued behind them. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
