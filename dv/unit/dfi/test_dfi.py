@@ -93,9 +93,11 @@ def test_dfi(runner, name, seed):
     )
 
 
-def test_dfi_idle_bus(runner):
-    test_dfi(runner, "dfi_rmw_merge_idle_bus")
+@pytest.mark.parametrize("seed", SEEDS)
+def test_dfi_idle_bus(runner, seed):
+    test_dfi(runner, "dfi_rmw_merge_idle_bus", seed)
 
 
-def test_dfi_column_fields(runner):
-    test_dfi(runner, "dfi_column_fields")
+@pytest.mark.parametrize("seed", SEEDS)
+def test_dfi_column_fields(runner, seed):
+    test_dfi(runner, "dfi_column_fields", seed)
