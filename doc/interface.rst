@@ -457,6 +457,13 @@ the quarter rate. CAT_CFG1.MARGIN must therefore keep the debt at the end of
 a session at or below 48 at that rate, so that an escalated paydown to -16
 stays within the limit.
 
+An MR4 read of every rank in use falls due once in MR4_INTERVAL cycles, and a
+ZQ calibration of each rank in use once in ZQ_INTERVAL cycles. An interval of
+zero is taken as one cycle. A channel has one MRR awaiting its response and
+one calibration in progress at a time. When both ranks are due they are
+served in turn, rank 0 first after reset and otherwise the rank not served
+last, so a due rank is never passed over by the other rank more than once.
+
 Initialization
 ==============
 

@@ -441,6 +441,7 @@ module pdm_refresh (
   reg  [ PDM_NUM_RANKS-1:0] mr4_pending_q;
   wire                      mr4_running;
   wire                      mr4_due;
+  wire [ PDM_NUM_RANKS-1:0] mr4_waiting;
   wire                      mrr_rank_s0;
   wire                      mrr_cand_s0;
   wire                      ref_acc_mrr;
@@ -483,9 +484,23 @@ module pdm_refresh (
     end
   end
 
-  assign mrr_rank_s0 = !mr4_pending_q[0];
-  assign mrr_cand_s0 = fsw_traffic_en && !fsw_ref_hold && cfg_mr4_en &&
-      (|(mr4_pending_q & ref_rank_used)) && !mrr_wait_q && tim_mrr_ready[mrr_rank_s0] &&
+  // Rank turn
+  // A rank due again before the other rank was polled would win every pick at
+  // short intervals, so the rank not polled last goes first when both are due.
+  reg mr4_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mr4_next_q <= 1'b0;
+    end else if (ref_acc_mrr) begin
+      mr4_next_q <= !ref_cmd_rank;
+    end
+  end
+
+  assign mr4_waiting = mr4_pending_q & ref_rank_used;
+  assign mrr_rank_s0 = mr4_waiting[1] && (!mr4_waiting[0] || mr4_next_q);
+  assign mrr_cand_s0 = fsw_traffic_en && !fsw_ref_hold && cfg_mr4_en && (|mr4_waiting) &&
+      !mrr_wait_q && tim_mrr_ready[mrr_rank_s0] &&
       !mask_rank_s0[mrr_rank_s0] && !mask_bus_s0;
 
   // ===========================================================================
@@ -524,11 +539,23 @@ module pdm_refresh (
   assign ref_acc_zqstart = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQSTART);
   assign ref_acc_zqlatch = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQLATCH);
 
-  wire zq_start_rank;
-  wire zq_take;
+  wire [PDM_NUM_RANKS-1:0] zq_waiting;
+  wire                     zq_start_rank;
+  wire                     zq_take;
+  reg                      zq_next_q;
 
-  assign zq_start_rank = !zq_pending_q[0];
-  assign zq_take = !zq_active_q && (|(zq_pending_q & ref_rank_used));
+  // Rank turn, as for MR4
+  assign zq_waiting = zq_pending_q & ref_rank_used;
+  assign zq_start_rank = zq_waiting[1] && (!zq_waiting[0] || zq_next_q);
+  assign zq_take = !zq_active_q && (|zq_waiting);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zq_next_q <= 1'b0;
+    end else if (zq_take) begin
+      zq_next_q <= !zq_start_rank;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -43,6 +43,20 @@ async def cover_zero_mr4_interval(dut):
 
 
 @cocotb.test()
+async def cover_zero_zq_interval(dut):
+    """A ZQ interval of zero is taken as one cycle, so each rank is due again
+    as soon as its calibration has been taken."""
+    cfg = Config(mr4_en=1, zq_en=1, mr4_interval=300, zq_interval=0, p_zql_ready=0.1,
+                 p_mrr_ready=0.8, p_refpb_ready=0.5, p_sched=0.3, postpone=40, urgent=30)
+    env = await start(dut, cfg, 44)
+    await env.run(3000)
+    env.check_service(400)
+    env.finish()
+    assert min(env.stats["zqstart"]) >= 8, env.stats
+    assert min(env.stats["mrr"]) >= 2, env.stats
+
+
+@cocotb.test()
 async def cover_derate_in_paydown(dut):
     """MR4 reads go on while a switch's paydown pulls refresh in, so a rate
     that derates can arrive in the paydown and must derate at once."""

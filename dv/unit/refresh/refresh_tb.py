@@ -165,6 +165,9 @@ class RefreshModel:
     most zero escalates: the rank then holds every bank from CLOSE_LEAD below
     the pull-in limit, and its REFAB may go from the limit.
     The refresh hold-off ends that state.
+
+    MR4 polls and ZQ calibrations are served one at a time. When both ranks
+    are due, the rank not served last goes first, starting with rank 0.
     """
 
     def __init__(self, cfg):
@@ -190,12 +193,14 @@ class RefreshModel:
         self.mr4_pending_since = [None, None]
         self.mrr_wait = False
         self.mrr_rank = 0
+        self.mr4_next = 0
         self.zq_count = [0, 0]
         self.zq_pending = [False, False]
         self.zq_pending_since = [None, None]
         self.zq_active = False
         self.zq_rank = 0
         self.zq_latch = False
+        self.zq_next = 0
         self.pullin_done = False
 
     def used(self, rank):
@@ -235,6 +240,13 @@ class RefreshModel:
 
     def shown(self, rank):
         return min(self.debt[rank], SHOWN_MAX)
+
+    def turn(self, pending, next_rank):
+        """Rank served next among the pending ranks in use."""
+        waiting = [pending[r] and self.used(r) for r in range(2)]
+        if waiting[0] and waiting[1]:
+            return next_rank
+        return 1 if waiting[1] else 0
 
     def step(self, cycle, inp, accepted):
         """Advance over one cycle. inp holds this cycle's inputs, accepted the
@@ -323,6 +335,7 @@ class RefreshModel:
             self.mr4_pending_since[accepted[1]] = None
             self.mrr_wait = True
             self.mrr_rank = accepted[1]
+            self.mr4_next = 1 - accepted[1]
         elif inp["mrr_valid"]:
             self.mrr_wait = False
         if mr4_due:
@@ -354,13 +367,14 @@ class RefreshModel:
                     self.zq_count[rank] -= 1
         take = (not self.zq_active) and any(
             self.zq_pending[r] and self.used(r) for r in range(2))
-        take_rank = 0 if self.zq_pending[0] else 1
+        take_rank = self.turn(self.zq_pending, self.zq_next)
         if take:
             self.zq_pending[take_rank] = False
             self.zq_pending_since[take_rank] = None
             self.zq_active = True
             self.zq_rank = take_rank
             self.zq_latch = False
+            self.zq_next = 1 - take_rank
         elif accepted is not None and accepted[3] and accepted[0] == ZQSTART:
             self.zq_latch = True
         elif accepted is not None and accepted[3] and accepted[0] == ZQLATCH:
@@ -810,6 +824,7 @@ class RefreshEnv:
             "shown": [model.shown(0), model.shown(1)],
             "round": [set(model.round[0]), set(model.round[1])],
             "mr4_pending": list(model.mr4_pending),
+            "mr4_next": model.mr4_next,
             "refab": list(model.refab_mode),
             "refab_allowed": [model.refab_allowed(r, inp["pullin"]) for r in range(2)],
         })
@@ -1180,10 +1195,12 @@ class RefreshEnv:
             self.stats["mrr"][rank] += 1
             if not model.mr4_pending[rank] or model.mrr_wait:
                 self.error(f"MRR to rank {rank} that was not due")
-            # The rank is chosen at the pick, so a poll of rank 0 that falls
-            # due after it does not count.
-            if rank == 1 and model.mr4_pending[0] and decided["mr4_pending"][0]:
-                self.error("MRR to rank 1 ahead of rank 0")
+            # The rank is chosen at the pick, so a poll of the other rank that
+            # falls due after it does not count.
+            other = 1 - rank
+            if (model.mr4_pending[other] and decided["mr4_pending"][other]
+                    and model.used(other) and decided["mr4_next"] != rank):
+                self.error(f"MRR to rank {rank} out of turn")
         elif cmd == ZQSTART:
             self.stats["zqstart"][rank] += 1
             if not model.zq_active or model.zq_latch or model.zq_rank != rank:

@@ -49,12 +49,11 @@ TESTS = [
 COVER_TESTS = [
     "cover_slow_rates",
     "cover_zero_mr4_interval",
+    "cover_zero_zq_interval",
     "cover_derate_in_paydown",
 ]
 # Known failures: the run must fail, and with this message
-COVER_KNOWN = {
-    "cover_zero_mr4_interval": r"MR4 of rank 1 due at \d+ still waits",
-}
+COVER_KNOWN = {}
 
 
 @pytest.fixture(scope="module")
