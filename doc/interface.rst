@@ -758,7 +758,9 @@ and every tie below is broken towards the lower tap or code.
    from code ``v0`` to ``v1``, gives the chosen code ``(v0 + v1) >> 1``.
 #. Fine pass. At the chosen code every tap from 0 to 63 is swept. Its longest
    run of passing taps, from ``s`` to ``e``, gives the delay result
-   ``(s + e) >> 1`` and the width ``e - s + 1``.
+   ``(s + e) >> 1`` and the width ``e - s + 1``. A window of all 64 taps is
+   given as a width of 63, the largest value that CAT_WIDTH holds, and meets
+   every MIN_WIDTH.
 
 An attempt fails when no point of the coarse pass passes, when the fine width
 is below MIN_WIDTH, or when its sessions complete no point (section 8.2). A
@@ -2406,10 +2408,8 @@ of the rank has just been taken over. A change of code also returns the tap to
 the engine has stopped, and it falls in the cycle after run falls. A point
 started while ``ref_margin_ok`` was high is always completed.
 
-A fine window of all 64 taps is reported as a width of 63, the largest value
-that CAT_WIDTH holds, and it meets every MIN_WIDTH. A fine pass with no
-passing tap fails at every MIN_WIDTH, zero included. A TAP_STEP of zero is
-taken as one.
+A fine pass with no passing tap fails at every MIN_WIDTH, zero included. A
+TAP_STEP of zero is taken as one.
 
 The engine reads CAT_CFG0 and CAT_CFG1 throughout a training, and the VREF
 choice rebuilds each coarse code from VREF_MIN and VREF_STEP. Neither register

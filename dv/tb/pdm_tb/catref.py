@@ -7,6 +7,7 @@ from dataclasses import dataclass, field
 TAPS       = 64
 MAX_CODES  = 32
 ATTEMPTS   = 2
+WIDTH_MAX  = 63
 
 
 # -----------------------------------------------------------------------------
@@ -150,7 +151,8 @@ class Sweep:
             if cfg.min_width == 0:
                 raise ValueError("MIN_WIDTH of zero with no passing fine tap has no defined result")
             return Attempt(failed=True, coarse_tap=centre, vref=vref, points=points)
-        width = run[1] - run[0] + 1
+        # A window of all 64 taps is reported as 63, the top of CAT_WIDTH
+        width = min(run[1] - run[0] + 1, WIDTH_MAX)
         tap = (run[0] + run[1]) >> 1
         return Attempt(failed=width < cfg.min_width, coarse_tap=centre, tap=tap, vref=vref,
                        width=width, points=points)

@@ -8,20 +8,22 @@ import cocotb
 
 from catrain_env import CatEnv
 from catrain_tb import FAST, Table, compare, finish, set_phy
-from pdm_tb.catref import SweepConfig
+from pdm_tb.catref import WIDTH_MAX, SweepConfig
 
 
 @cocotb.test()
 async def cover_full_width(dut):
-    """A window over all 64 taps. The reference gives a width of 64, which the
-    six-bit result field cannot hold."""
+    """A window over all 64 taps, whose width is reported as 63."""
     cfg = SweepConfig(**FAST)
     env = CatEnv(dut, 10)
     await env.begin(cfg)
     set_phy(env, 2)
-    case_cfg = dataclasses.replace(cfg, vref_min=60, vref_max=68)
     oracle = Table([(tap, code) for tap in range(64) for code in range(60, 69)])
-    env.configure(case_cfg)
-    observed = await env.train(0, oracle.passes)
-    compare(env, "width 64", case_cfg, oracle, observed)
+    for index, min_width in enumerate((cfg.min_width, 63)):
+        case_cfg = dataclasses.replace(cfg, vref_min=60, vref_max=68, min_width=min_width)
+        env.configure(case_cfg)
+        observed = await env.train(index % 2, oracle.passes)
+        expected = compare(env, f"width 64 at MIN_WIDTH {min_width}", case_cfg, oracle,
+                           observed)
+        assert (expected.failed, expected.width) == (False, WIDTH_MAX), expected
     finish(env)

@@ -47,9 +47,7 @@ COVER_TESTS = [
     "cover_full_width",
 ]
 # Known failures: the run must fail, and with this message
-COVER_KNOWN = {
-    "cover_full_width": r"width 64: tap, code, width \(\d+, \d+, 63\), expected \(\d+, \d+, 64\)",
-}
+COVER_KNOWN = {}
 
 
 def read_file_list(path):
