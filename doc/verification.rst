@@ -506,8 +506,7 @@ The cases of the bench are listed in the following table.
    ========================================  ===================================================
 
 Settings for which the specification gives no result are not tested. These
-are TAP_STEP 0, PATTERNS 0, MIN_WIDTH 0 with no passing fine tap, and a fine
-window of all 64 taps, whose width does not fit CAT_WIDTH.
+are TAP_STEP 0, PATTERNS 0 and MIN_WIDTH 0 with no passing fine tap.
 
 Accuracy measurement
 --------------------
@@ -876,16 +875,18 @@ model. They are listed in the following table.
    ====================================  ========  ==============================================
    ``cover_slow_rates``                  refresh   MR4 rates 4X and 2X on both ranks, so the
                                                    worse rate stretches the interval
-   ``cover_zero_mr4_interval``           refresh   an MR4_INTERVAL of zero (known failure, see
-                                                   the results)
+   ``cover_zero_mr4_interval``           refresh   an MR4_INTERVAL of zero, both ranks polled
+                                                   in turn
+   ``cover_zero_zq_interval``            refresh   a ZQ_INTERVAL of zero, both ranks calibrated
+                                                   in turn
    ``cover_short_zq_calibration``        sched     a tZQCAL shorter than the engine's loop time
    ``cover_full_pool_line_hazard``       sched     all 32 entries held, host hits of a few
                                                    lines waiting on each other and the channel
                                                    entries taken by fills and write-backs,
                                                    while traffic is stopped
    ``cover_decerr_one_rank_rows15``      port      DECERR with one rank and 15 row bits
-   ``cover_full_width``                  catrain   a window over all 64 taps (known failure,
-                                                   see the results)
+   ``cover_full_width``                  catrain   a window over all 64 taps, reported as
+                                                   width 63, at MIN_WIDTH 4 and 63
    ====================================  ========  ==============================================
 
 Results
@@ -983,12 +984,6 @@ Four points are left unhit, with the reasons in the following table.
    ``pdm_fsw``         step 5 entered with the acknowledge of the last handshake
                        still high, no directed case yet
    ==================  ============================================================
-
-Two directed coverage cases are known failures and must fail with their
-reports. ``cover_zero_mr4_interval`` shows that an MR4_INTERVAL of zero
-leaves rank 1 unpolled. ``cover_full_width`` shows that a window over all 64
-taps is reported as 63, where the reference sweep gives 64 and the interface
-specification does not say which.
 
 Mutant table
 ============
