@@ -28,8 +28,8 @@ feature has not landed say so in the last column.
    DR-2   high      A write is compared while entry 5, a read of the   The compare covers lines still ahead in the     ``review_dr2_back_to_back_same_line`` (make
                     same line, issues and frees. The clear misses the  admission pipeline, and the clears of every     test), the scheduler unit test DR-2 case, the
                     write in the admission pipeline, entry 5 is        cycle the compare spans are applied before the  Murphi pipeline model ``chan_pipe.m`` (make
-                    reused by a read that blocks on the write, and     vector is stored.                               model). The formal no-loss proof has not
-                    the write waits on the stale bit: deadlock.                                                        landed.
+                    reused by a read that blocks on the write, and     vector is stored.                               model), and the scheduler no-loss proof
+                    the write waits on the stale bit: deadlock.                                                        (make formal).
    DR-3   high      A full write allocates ECC line E without a fill.  Per-sector valid bits, a fill even on a hit to  ``ecc_review_dr3_full_write_and_fill`` (make
                     A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    test), the ECC cache unit case
                     sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                ``dr3_full_write``, and the Murphi message
@@ -135,7 +135,7 @@ in the following table.
                                                                                                                        old set point that is the recovery set point.
    DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     ``switch_hot_long_ack_to_ready`` (make test),
                     period starts right after acknowledge and ready    advances by the longer period on every edge     with the device model checking postponement in
-                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.            real time (highest device debt 38 against 64),
+                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.            real time (highest device debt 40 against 64),
                     edges against a count of 49 and records one tick                                                   and the refresh unit case ``test_freq_window``
                     where about four were due.
    DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    ``switch_refresh_late_before_blackout`` (make
