@@ -342,6 +342,56 @@ module pdm_port_checker #(
   a_mode_stable_busy :
   assert property (@(posedge clk) disable iff (!armed) !port_idle |-> $stable(pdm_port.cfg_ecc_on));
 
+  // ===========================================================================
+  // Same-ID read order (twins of the formal harness)
+  // ===========================================================================
+  // Each ID queues the lengths of its accepted reads in AR order. An R beat
+  // must belong to the oldest open read of its ID and end on its length.
+  localparam integer IDS = 1 << AXI_ID_WIDTH;
+
+  logic [7:0] ar_lens [IDS] [$];
+  logic [8:0] r_beats [IDS];
+  logic       ar_take;
+  logic       r_take;
+  logic       r_open;
+  logic [7:0] r_len;
+
+  assign ar_take = pdm_port.s_axi_arvalid && pdm_port.s_axi_arready;
+  assign r_take  = pdm_port.s_axi_rvalid && pdm_port.s_axi_rready;
+
+  always_comb begin
+    r_open = ar_lens[pdm_port.s_axi_rid].size() != 0;
+    r_len  = r_open ? ar_lens[pdm_port.s_axi_rid][0] : 8'd0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        ar_lens[id].delete();
+        r_beats[id] <= '0;
+      end
+    end else begin
+      if (r_take) begin
+        r_beats[pdm_port.s_axi_rid] <= pdm_port.s_axi_rlast ? 9'd0
+                                     : r_beats[pdm_port.s_axi_rid] + 9'd1;
+      end
+      if (r_take && pdm_port.s_axi_rlast && r_open) begin
+        void'(ar_lens[pdm_port.s_axi_rid].pop_front());
+      end
+      if (ar_take) begin
+        ar_lens[pdm_port.s_axi_arid].push_back(pdm_port.s_axi_arlen);
+      end
+    end
+  end
+
+  a_r_id_open :
+  assert property (@(posedge clk) disable iff (!armed) pdm_port.s_axi_rvalid |-> r_open);
+
+  a_r_last_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      pdm_port.s_axi_rvalid && r_open
+      |-> pdm_port.s_axi_rlast == (r_beats[pdm_port.s_axi_rid] == {1'b0, r_len}));
+
 endmodule
 
 bind pdm_port pdm_port_checker #(

@@ -22,6 +22,7 @@ ROOT = HERE.parents[1]
 SCHED_SIZE = "10 entries (2 host, 8 channel)"
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
+PORT_SIZE = "2 IDs, 32 ROB slots (full size)"
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -40,6 +41,10 @@ PROOFS = [
      "pdm_dfi_rdret", TRACK_SIZE),
     ("rdret_reach", "read tracking harness reaches a full and a wrapped FIFO",
      "pdm_dfi_rdret", TRACK_SIZE),
+    ("port_order", "port read bursts of one ID leave in AR order",
+     "pdm_port_rd", PORT_SIZE),
+    ("port_reach", "port read harness reaches overtaking across IDs",
+     "pdm_port_rd", PORT_SIZE),
 ]
 
 
@@ -116,7 +121,7 @@ def main():
         elif mode == "cover":
             reach = f"cover, {depth} cycles"
         else:
-            reach = f"{depth} cycles"
+            reach = f"bounded, {depth} cycles"
         status, seconds = results[name]
         # Only a finished proof counts, any other status fails the target
         result = "pass" if status == "PASS" else f"FAIL ({status.lower()})"
