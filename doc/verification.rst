@@ -801,6 +801,8 @@ listed in the following table.
    ``a_copy_line_held``                  ``a_copy_line_held``
    ``a_track_beat_record``               ``a_track_beat_record``
    ``a_track_count``                     ``a_track_count_shadow``
+   ``a_r_id_open``                       ``a_r_id_open``
+   ``a_r_last_in_order``                 ``a_r_last_in_order``
    ====================================  ======================================
 
 A proof counts only when its engine ends in PASS. A failed, undecided or
@@ -810,7 +812,8 @@ every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
-copies in flight, and a full and a wrapped read tracking FIFO.
+copies in flight, a full and a wrapped read tracking FIFO, and a read burst
+of one ID that overtakes an older burst of the other ID.
 
 Sizes
 -----
@@ -841,6 +844,16 @@ following table.
                                               and copy data is not checked.
    ``pdm_dfi_rdret``   16 records (full       The whole FIFO.
                        depth)
+   ``pdm_port_rd``     2 IDs, 32 ROB slots    The reorder buffer depth and the burst
+                       and 8 bursts (full     table are fixed sizes, not parameters, so
+                       size)                  they are proven at full size. One ID bit
+                                              (``AXI_ID_WIDTH`` 1) is the fewest that
+                                              lets a burst overtake a burst of another
+                                              ID, and address bit 6 spreads the lines of
+                                              a burst over both channels. The ROB RAMs
+                                              are replaced by a wrapper whose read data
+                                              is free, because no ordering decision
+                                              reads the data.
    ==================  =====================  ==========================================
 
 The assumptions of each harness are listed in the following table. Inputs
@@ -877,10 +890,19 @@ not named there are free in every cycle.
    ``pdm_dfi_rdret``   Reset in the first cycle only. Read data comes only for an
                        accepted RD, and at most 16 reads are in flight, which the
                        bound checker asserts in simulation.
+   ``pdm_port_rd``     Reset in the first cycle only. Registers stay constant.
+                       Every AR is a legal AXI4 read of a 128-bit port (no beat
+                       wider than the bus, no reserved burst type, wrap bursts of
+                       2, 4, 8 or 16 beats on an aligned address, and no INCR
+                       burst across a 4 KB boundary). Each channel returns every
+                       beat of a line request it took exactly once, in any order
+                       and at any time after the request, while beats of other
+                       ports are free. Request ready, R ready, the DECERR report
+                       and the initialization flag are free.
    ==================  ==========================================================
 
-Every proof is unbounded, by k-induction. The induction step assumes ``k``
-consecutive states that meet every assertion, which covers the pick and
+Every proof except the port read order is unbounded, by k-induction. The
+induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
 admission pipeline registers, at most two cycles deep. The longer-lived state
 (entry fields and phases, pool counts, merge line flags, the write count, the
 age order, FIFO pointers and stored records) is tied to the shadow by
@@ -891,32 +913,26 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit 98da86c are listed in the following
+The results of ``make formal`` at commit 7a75b6b are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
-   Property                                                     Unit               Size              Depth             Engine           Result  Time  Make target
-   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2     unbounded (k 5)   smtbmc bitwuzla  pass    58 s  make formal
-                                                                                   host, 8 channel)
-   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2     cover, 12 cycles  smtbmc yices     pass    40 s  make formal
-                                                                                   host, 8 channel)
-   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full    unbounded (k 3)   smtbmc yices     pass    66 s  make formal
-                                                                                   size)
-   ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full    cover, 12 cycles  smtbmc yices     pass    8 s   make formal
-                                                                                   size)
-   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots      unbounded (k 4)   smtbmc yices     pass    2 s   make formal
-                                                                                   (full size)
-   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots      cover, 24 cycles  smtbmc yices     pass    2 s   make formal
-                                                                                   (full size)
-   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full  unbounded (k 3)   smtbmc yices     pass    13 s  make formal
-                                                                                   depth)
-   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full  cover, 24 cycles  smtbmc yices     pass    7 s   make formal
-                                                                                   depth)
-   ===========================================================  =================  ================  ================  ===============  ======  ====  ===========
+   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
+   Property                                                     Unit               Size                             Depth               Engine           Result  Time  Make target
+   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
+   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2 host, 8 channel)   unbounded (k 5)     smtbmc bitwuzla  pass    45 s  make formal
+   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2 host, 8 channel)   cover, 12 cycles    smtbmc yices     pass    34 s  make formal
+   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full size)             unbounded (k 3)     smtbmc yices     pass    53 s  make formal
+   ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full size)             cover, 12 cycles    smtbmc yices     pass    5 s   make formal
+   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots (full size)         unbounded (k 4)     smtbmc yices     pass    1 s   make formal
+   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots (full size)         cover, 24 cycles    smtbmc yices     pass    1 s   make formal
+   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full depth)          unbounded (k 3)     smtbmc yices     pass    11 s  make formal
+   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full depth)          cover, 24 cycles    smtbmc yices     pass    5 s   make formal
+   port read bursts of one ID leave in AR order                 ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  bounded, 12 cycles  abc bmc3         pass    47 s  make formal
+   port read harness reaches overtaking across IDs              ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  cover, 13 cycles    smtbmc yices     pass    53 s  make formal
+   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -933,7 +949,16 @@ with no users, no pending fill and no queued sector write. The copy harness
 asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
-its last beat is read.
+its last beat is read. The port harness queues the length of every accepted
+read per ID and asserts that every R beat has an open read of its ID and
+that RLAST comes exactly on the length of the oldest one. Lengths are free,
+so two reads of one ID that left out of order would show as an early or a
+late RLAST. The port read order is bounded at 12 cycles from reset with
+``abc bmc3``, because frame 12 alone ran for more than four minutes. Its
+cover run reaches two reads of one ID completing back to back in step 6, a
+read overtaking an older read of the other ID in step 9 (with DECERR
+bursts) and the first beat of channel data on R in step 12. The whole
+``make formal`` took 2 min 20 s.
 
 Planted faults
 --------------
@@ -946,7 +971,8 @@ at the induction depth and the induction step failed, so a bounded run of the
 same harness from reset (depth 12, 16 for the tag harness and 24 for the copy
 harness) was added, and it found a real trace. The first assertion to fail in
 that trace can be a strengthening assertion rather than the property itself.
-The faults were run on the RTL of commit 8a11213. The two scheduler faults
+The faults were run on the RTL of commit 8a11213, except the port fault,
+which was run on the RTL of df92c3e. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change.
@@ -969,6 +995,8 @@ They are listed in the following table.
                      up is dropped (``pdm_ecc_data``)            a_copy_wait_entry   a_copy_wait_entry
    ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at   fails in step 6 at
                      (``pdm_dfi_rdret``)                         a_track_count       a_track_count
+   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at      the proof is the bounded
+                     same ID (``pdm_port_rd``)                   a_r_last_in_order   run, step 9
    ================  ==========================================  ==================  ===========================
 
 Not proven
@@ -989,9 +1017,16 @@ The following properties have no proof yet.
   bank of the rank together and the head wins that cycle, but the table does
   not state this, so a proof needs it as a further assumption or a model of
   the timing engine. This was found by reading the argument, not by a run.
-* Same-ID order in the port read path. The order is kept by the slot links
-  of ``pdm_port_rd`` together with ``pdm_port_rob``, and a harness of both
-  has not been written.
+* Same-ID order in the port read path beyond the bounded depth. The proof
+  of ``pdm_port_rd`` with ``pdm_port_rob`` is a bounded run from reset. The
+  first beat of channel data can leave on R in step 12 (``c_data_beat``), so
+  within the depth R carries DECERR bursts and at most the first data beat,
+  and overtaking is shown with DECERR bursts only. Each frame past the depth
+  takes minutes with every engine tried (smtbmc yices, bitwuzla and
+  boolector, abc bmc3 and abc pdr). An unbounded proof needs strengthening
+  assertions that tie the shadow to the AR FIFO, the burst table, the R
+  engine and the output FIFO, and these have not been written. The same
+  property is asserted in simulation by the port checker twins.
 * That no fill, sector write or queued drain reaches a line while its copy
   is in the engine. This needs the tag unit, the data unit and the
   scheduler's withdrawal together, and it is asserted in simulation only
