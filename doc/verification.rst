@@ -957,7 +957,8 @@ late RLAST. The port read order is bounded at 12 cycles from reset with
 ``abc bmc3``, because frame 12 alone ran for more than four minutes. Its
 cover run reaches two reads of one ID completing back to back in step 6, a
 read overtaking an older read of the other ID in step 9 (with DECERR
-bursts) and the first beat of channel data on R in step 12. The whole
+bursts) and the first beat of channel data on R in step 12, which lies one
+step past the bounded proof. The whole
 ``make formal`` took 2 min 20 s.
 
 Planted faults
@@ -1019,9 +1020,9 @@ The following properties have no proof yet.
   the timing engine. This was found by reading the argument, not by a run.
 * Same-ID order in the port read path beyond the bounded depth. The proof
   of ``pdm_port_rd`` with ``pdm_port_rob`` is a bounded run from reset. The
-  first beat of channel data can leave on R in step 12 (``c_data_beat``), so
-  within the depth R carries DECERR bursts and at most the first data beat,
-  and overtaking is shown with DECERR bursts only. Each frame past the depth
+  first beat of channel data can leave on R in step 12 (``c_data_beat``),
+  one step past the 12 steps checked, so within the depth R carries only
+  DECERR bursts, and channel data is checked only inside the unit up to R. Each frame past the depth
   takes minutes with every engine tried (smtbmc yices, bitwuzla and
   boolector, abc bmc3 and abc pdr). An unbounded proof needs strengthening
   assertions that tie the shadow to the AR FIFO, the burst table, the R

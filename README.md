@@ -224,7 +224,7 @@ enough and the properties that are not proven yet.
 | Training margin | A session whose channel has already lost its margin when the CA pattern run starts ends without a point, so a MARGIN too large for the paydown stops progress. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Coverage, remaining proofs, mutant table, layout | Coverage, the mutant table and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path is proven only to a bounded depth, within which R carries DECERR bursts and at most the first beat of channel data. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
+| Coverage, remaining proofs, mutant table, layout | Coverage, the mutant table and layout have not been run. The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path is proven only to a bounded depth, within which R carries only DECERR bursts, because the first beat of channel data reaches R one step later. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`, `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`, run by the shared runner `dv/mutants.py`) are run by hand and are not the release's 30-fault table. |
 | Load fanout and refresh timing | `make synth` at af0e14f failed by 66.2 ps on eight paths from `fsw_tim_load` into the refresh engine's pull-in patience counters. The counters were retimed afterwards and the design was not synthesized again, so the slack of the release is not measured. The other paths from `fsw_tim_load` (+24.8 ps into the ZQ interval counters at b27a69b) rely on placement buffering of its 379 loads. A registered copy per channel would move the load by a cycle against the other sequencer outputs and has not been made. |
 | Timing is pre-placement only | `make synth` times the netlist at the slow corner with no wire load and an ideal clock. Hold, the fast corner and layout have not been run, and the RAM macros have only a typical-corner Liberty view. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
