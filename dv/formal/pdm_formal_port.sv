@@ -33,7 +33,8 @@ module pdm_formal_port (
   localparam integer PTR_W = 5;
   localparam integer SEQ_W = 6;
   localparam integer SLOTS = 16;
-  localparam [1:0] BURST_FIXED = 2'd0;
+  localparam [1:0] BURST_INCR = 2'd1;
+  localparam [1:0] BURST_RESERVED = 2'd3;
   localparam [1:0] BURST_WRAP = 2'd2;
 
   // ===========================================================================
@@ -121,9 +122,9 @@ module pdm_formal_port (
   always @(*) begin
     if (!first_q) begin
       assume (arsize <= 3'd4);
-      assume (arburst != 2'd3);
+      assume (arburst != BURST_RESERVED);
       assume (arburst != BURST_WRAP || (ar_wrap_len && (ar_start == {1'b0, araddr[11:0]})));
-      assume (arburst != 2'd1 || (ar_start + ar_bytes <= 13'd4096));
+      assume (arburst != BURST_INCR || (ar_start + ar_bytes <= 13'd4096));
     end
   end
 
