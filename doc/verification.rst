@@ -913,7 +913,7 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit 7a75b6b are listed in the following
+The results of ``make formal`` at commit a13c46e are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
@@ -922,16 +922,16 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
    Property                                                     Unit               Size                             Depth               Engine           Result  Time  Make target
    ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2 host, 8 channel)   unbounded (k 5)     smtbmc bitwuzla  pass    45 s  make formal
-   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2 host, 8 channel)   cover, 12 cycles    smtbmc yices     pass    34 s  make formal
-   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full size)             unbounded (k 3)     smtbmc yices     pass    53 s  make formal
+   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2 host, 8 channel)   unbounded (k 5)     smtbmc bitwuzla  pass    39 s  make formal
+   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2 host, 8 channel)   cover, 12 cycles    smtbmc yices     pass    32 s  make formal
+   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full size)             unbounded (k 3)     smtbmc yices     pass    46 s  make formal
    ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full size)             cover, 12 cycles    smtbmc yices     pass    5 s   make formal
    ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots (full size)         unbounded (k 4)     smtbmc yices     pass    1 s   make formal
    ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots (full size)         cover, 24 cycles    smtbmc yices     pass    1 s   make formal
-   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full depth)          unbounded (k 3)     smtbmc yices     pass    11 s  make formal
+   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full depth)          unbounded (k 3)     smtbmc yices     pass    10 s  make formal
    read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full depth)          cover, 24 cycles    smtbmc yices     pass    5 s   make formal
-   port read bursts of one ID leave in AR order                 ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  bounded, 12 cycles  abc bmc3         pass    47 s  make formal
-   port read harness reaches overtaking across IDs              ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  cover, 13 cycles    smtbmc yices     pass    53 s  make formal
+   port read bursts of one ID leave in AR order                 ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  bounded, 12 cycles  abc bmc3         pass    42 s  make formal
+   port read harness reaches overtaking across IDs              ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  cover, 13 cycles    smtbmc yices     pass    58 s  make formal
    ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
@@ -959,7 +959,7 @@ cover run reaches two reads of one ID completing back to back in step 6, a
 read overtaking an older read of the other ID in step 9 (with DECERR
 bursts) and the first beat of channel data on R in step 12, which lies one
 step past the bounded proof. The whole
-``make formal`` took 2 min 20 s.
+``make formal`` took 2 min 17 s.
 
 Planted faults
 --------------
@@ -973,7 +973,8 @@ same harness from reset (depth 12, 16 for the tag harness and 24 for the copy
 harness) was added, and it found a real trace. The first assertion to fail in
 that trace can be a strengthening assertion rather than the property itself.
 The faults were run on the RTL of commit 8a11213, except the port fault,
-which was run on the RTL of df92c3e. The two scheduler faults
+which was run on the RTL of df92c3e, and whose run is itself the bounded
+run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change.

@@ -197,23 +197,23 @@ them fails, is left undecided or passes its time-out of 280 s. Every proof is
 unbounded except the port read order, which is a bounded run of 12 cycles
 from reset. Each proof has
 a cover run beside it, which fails unless the harness reaches every one of
-its cover statements. The results of `make formal` at commit 7a75b6b, with
+its cover statements. The results of `make formal` at commit a13c46e, with
 two proofs in parallel on a shared machine, are listed in the following
 table. The verification plan gives the sizes, the reasons they are
 enough and the properties that are not proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 45 s | `make formal` |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 34 s | `make formal` |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 53 s | `make formal` |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 39 s | `make formal` |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 32 s | `make formal` |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 46 s | `make formal` |
 | ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 5 s | `make formal` |
 | ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 11 s | `make formal` |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 10 s | `make formal` |
 | read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 5 s | `make formal` |
-| port read bursts of one ID leave in AR order | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | bounded, 12 cycles | abc bmc3 | pass | 47 s | `make formal` |
-| port read harness reaches overtaking across IDs | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | cover, 13 cycles | smtbmc yices | pass | 53 s | `make formal` |
+| port read bursts of one ID leave in AR order | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | bounded, 12 cycles | abc bmc3 | pass | 42 s | `make formal` |
+| port read harness reaches overtaking across IDs | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | cover, 13 cycles | smtbmc yices | pass | 58 s | `make formal` |
 
 ## Known issues
 
