@@ -1018,7 +1018,10 @@ The following properties have no proof yet.
   and again. In the design the rank-wide rules (tRRD, tFAW) release every
   bank of the rank together and the head wins that cycle, but the table does
   not state this, so a proof needs it as a further assumption or a model of
-  the timing engine. This was found by reading the argument, not by a run.
+  the timing engine. The assumption that excludes it is that each permit of
+  the head's next command is high in at least one cycle of every ``T_x``
+  consecutive cycles while the head waits for it. This was found by reading
+  the argument, not by a run.
 * Same-ID order in the port read path beyond the bounded depth. The proof
   of ``pdm_port_rd`` with ``pdm_port_rob`` is a bounded run from reset. The
   first beat of channel data can leave on R in step 12 (``c_data_beat``),
