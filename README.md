@@ -334,23 +334,27 @@ netlist of `make synth` at 632b077.
 ## Formal proofs
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
-them fails, is left undecided or passes its time-out of 280 s. Each proof has
+them fails, is left undecided or passes its time-out of 280 s. Every proof is
+unbounded except the port read order, which is a bounded run of 12 cycles
+from reset. Each proof has
 a cover run beside it, which fails unless the harness reaches every one of
-its cover statements. The results of `make formal` at commit 98da86c, with
+its cover statements. The results of `make formal` at commit a13c46e, with
 two proofs in parallel on a shared machine, are listed in the following
 table. The verification plan gives the sizes, the reasons they are
 enough and the properties that are not proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 58 s | `make formal` |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 40 s | `make formal` |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 66 s | `make formal` |
-| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 8 s | `make formal` |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 2 s | `make formal` |
-| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | `make formal` |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 13 s | `make formal` |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 7 s | `make formal` |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 39 s | `make formal` |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 32 s | `make formal` |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 46 s | `make formal` |
+| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 5 s | `make formal` |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
+| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 10 s | `make formal` |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 5 s | `make formal` |
+| port read bursts of one ID leave in AR order | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | bounded, 12 cycles | abc bmc3 | pass | 42 s | `make formal` |
+| port read harness reaches overtaking across IDs | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | cover, 13 cycles | smtbmc yices | pass | 58 s | `make formal` |
 
 ## Known issues
 
@@ -360,7 +364,7 @@ enough and the properties that are not proven yet.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Remaining proofs | The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path and the rule that no write reaches an ECC line while its victim copy is in the engine have no proof either. |
+| Remaining proofs | The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path is proven only to a bounded depth, within which R carries only DECERR bursts, because the first beat of channel data reaches R one step later. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. |
 | Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh and pdm_fsw were queued behind them. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
