@@ -690,32 +690,32 @@ by W1C. The cases are listed in the following table.
 
 .. table:: Register and interrupt cases
 
-   ==========================  ======================================================
-   Case                        Covers
-   ==========================  ======================================================
-   regmap_header_matches_spec  header offsets, reset values, access masks and IRQ bits
-                               against the specification
-   regmap_reset_values         every register's reset value
-   regmap_rw_ro_and_strobes    RW bits with ones, zeros and random data in every byte
-                               lane and random strobes, RO bits ignore writes
-   regmap_w1s_w1c_wc           W1S reads zero, W1C cleared by one only, WC cleared by
-                               any write
-   regmap_unmapped_pslverr     PSLVERR and zero data on every unmapped word, with no
-                               mapped register changed
-   regmap_start_side_effects   INIT_START, FSW_CTRL.REQ and CAT_CTRL.START with BUSY
-                               in the first read, restored training results
-   regmap_clear_side_effects   ECC_COUNTn clears its counts, poison count and first
-                               error, REF_DEBT_MAX clear
-   regmap_scrub_count_clear    SCRUB_COUNTn clear
-   irq_init_done, irq_decerr,  one case per source or group of sources: INIT_DONE,
-   irq_mr4, irq_ecc_ce_ue,     DECERR, MR4, ECC_CE and ECC_UE, ECC_LIMIT, FSW_DONE,
-   irq_ecc_limit,              FSW_ABORT and FSW_REFUSED with FSW_ABORT_LOG,
-   irq_fsw_done_abort_refused, FSW_FATAL with FSW_FATAL_LOG, CAT_DONE and CAT_FAIL with
-   irq_fsw_fatal,              CAT_FAIL_LOG, REF_NEAR with REF_DEBT and REF_DEBT_MAX,
-   irq_cat_done_fail,          INIT_REFUSED under traffic and during a switch
+   ============================  ======================================================
+   Case                          Covers
+   ============================  ======================================================
+   regmap_header_matches_spec    header offsets, reset values, access masks and IRQ bits
+                                 against the specification
+   regmap_reset_values           every register's reset value
+   regmap_rw_ro_and_strobes      RW bits with ones, zeros and random data in every byte
+                                 lane and random strobes, RO bits ignore writes
+   regmap_w1s_w1c_wc             W1S reads zero, W1C cleared by one only, WC cleared by
+                                 any write
+   regmap_unmapped_pslverr       PSLVERR and zero data on every unmapped word, with no
+                                 mapped register changed
+   regmap_start_side_effects     INIT_START, FSW_CTRL.REQ and CAT_CTRL.START with BUSY
+                                 in the first read, restored training results
+   regmap_clear_side_effects     ECC_COUNTn clears its counts, poison count and first
+                                 error, REF_DEBT_MAX clear
+   regmap_scrub_count_clear      SCRUB_COUNTn clear
+   irq_init_done, irq_decerr,    one case per source or group of sources: INIT_DONE,
+   irq_mr4, irq_ecc_ce_ue,       DECERR, MR4, ECC_CE and ECC_UE, ECC_LIMIT, FSW_DONE,
+   irq_ecc_limit,                FSW_ABORT and FSW_REFUSED with FSW_ABORT_LOG,
+   irq_fsw_done_abort_refused,   FSW_FATAL with FSW_FATAL_LOG, CAT_DONE and CAT_FAIL with
+   irq_fsw_fatal,                CAT_FAIL_LOG, REF_NEAR with REF_DEBT and REF_DEBT_MAX,
+   irq_cat_done_fail,            INIT_REFUSED under traffic and during a switch
    irq_ref_near,
    irq_init_refused
-   ==========================  ======================================================
+   ============================  ======================================================
 
 Coverage
 ========
