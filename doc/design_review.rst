@@ -141,8 +141,8 @@ in the following table.
    DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    ``switch_refresh_late_before_blackout`` (make
                     blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     test) requires a REFPB in the paydown of at
                     tRFCpb, so the blackout outside tFC reaches 65 to  has expired.                                    least half its switches and measures at least
-                    74 cycles against 64.                                                                              250 ns from the last REFPB to FSP-OP against
-                                                                                                                       tRFCpb of 140 ns and at most 37 blackout edges
+                    74 cycles against 64.                                                                              245 ns from the last REFPB to FSP-OP against
+                                                                                                                       tRFCpb of 140 ns and at most 38 blackout edges
                                                                                                                        outside tFC against 64. The case cannot place
                                                                                                                        the REFPB in the last possible cycle.
    =====  ========  =================================================  ==============================================  ==============================================

@@ -904,8 +904,8 @@ of ``switch_every_pair`` for each ordered pair. The late-refresh figures come
 from ``switch_refresh_late_before_blackout``, where tRFCpb is the old set
 point's register (140 ns or more). The debt figure is the highest device debt
 sampled in ``switch_hot_long_ack_to_ready`` against the device limit of eight
-tREFI. These figures were taken from the ``make test`` run of the continuous
-integration script at commit 75cc8d2.
+tREFI. These figures were taken from a ``make test`` run of the continuous
+integration script at commit b6c2076.
 ``make test`` prints every figure at its end.
 
 .. table:: Measured results
@@ -919,20 +919,20 @@ integration script at commit 75cc8d2.
    host-beat efficiency, ECC on, SP0           68 %         78.3 %       make test
    page-hit read efficiency, SP0               none         99.4 %       make test
    column command spacing on page hits         4 cycles     4 cycles     make test
-   blackout edges outside tFC, SP0 to SP1      64           38           make test
-   blackout edges outside tFC, SP0 to SP2      64           39           make test
-   blackout edges outside tFC, SP0 to SP3      64           35           make test
-   blackout edges outside tFC, SP1 to SP0      64           31           make test
-   blackout edges outside tFC, SP1 to SP2      64           30           make test
-   blackout edges outside tFC, SP1 to SP3      64           29           make test
-   blackout edges outside tFC, SP2 to SP0      64           32           make test
+   blackout edges outside tFC, SP0 to SP1      64           39           make test
+   blackout edges outside tFC, SP0 to SP2      64           40           make test
+   blackout edges outside tFC, SP0 to SP3      64           36           make test
+   blackout edges outside tFC, SP1 to SP0      64           32           make test
+   blackout edges outside tFC, SP1 to SP2      64           31           make test
+   blackout edges outside tFC, SP1 to SP3      64           31           make test
+   blackout edges outside tFC, SP2 to SP0      64           33           make test
    blackout edges outside tFC, SP2 to SP1      64           27           make test
-   blackout edges outside tFC, SP2 to SP3      64           27           make test
-   blackout edges outside tFC, SP3 to SP0      64           34           make test
-   blackout edges outside tFC, SP3 to SP1      64           28           make test
-   blackout edges outside tFC, SP3 to SP2      64           24           make test
-   blackout edges outside tFC, late refresh    64           37           make test
-   REFPB to FSP-OP, shortest, late refresh     tRFCpb       250 ns       make test
+   blackout edges outside tFC, SP2 to SP3      64           28           make test
+   blackout edges outside tFC, SP3 to SP0      64           35           make test
+   blackout edges outside tFC, SP3 to SP1      64           29           make test
+   blackout edges outside tFC, SP3 to SP2      64           22           make test
+   blackout edges outside tFC, late refresh    64           38           make test
+   REFPB to FSP-OP, shortest, late refresh     tRFCpb       245 ns       make test
    device refresh debt, hot long window        64           40           make test
    CA training delay within one tap of the     95 %         100.0 %      make test
    eye centre (section 4.4)

@@ -77,7 +77,8 @@ netlist. None of these is part of CI, because of their tools and run time.
 
 ## Measured results
 
-The figures below were measured by `make test`, which prints them at its end.
+The figures below were measured by `make test` at commit b6c2076, which
+prints them at its end.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
 writes to one read with page locality across the four ports. The ECC-off
 cases count data beats on both channels. In the first the port streams use
@@ -103,13 +104,13 @@ the two walks is given). The test set points run at 3200, 1600, 800 and
 
 | Blackout edges outside tFC, from \ to | SP0 | SP1 | SP2 | SP3 |
 |---|---|---|---|---|
-| SP0 | | 38 | 39 | 35 |
-| SP1 | 31 | | 30 | 29 |
-| SP2 | 32 | 27 | | 27 |
-| SP3 | 34 | 28 | 24 | |
+| SP0 | | 39 | 40 | 36 |
+| SP1 | 32 | | 31 | 31 |
+| SP2 | 33 | 27 | | 28 |
+| SP3 | 35 | 29 | 22 | |
 
-In `switch_refresh_late_before_blackout` the blackout reached at most 37
-edges outside tFC with at least 250 ns from the last REFPB to FSP-OP, and in
+In `switch_refresh_late_before_blackout` the blackout reached at most 38
+edges outside tFC with at least 245 ns from the last REFPB to FSP-OP, and in
 `switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 40
 against its limit of 64 per-bank intervals. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
