@@ -163,48 +163,41 @@ the figures below.
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
 | Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,428 s with `JOBS=2` on a shared 8-core machine (not measured in CI) |
 
-`make coverage` merged the data of one `make test` run of this branch, on
-the RTL of 8bb06c5, with the refresh unit bench and the directed coverage
-cases of the refresh, scheduler, port, training and arbiter benches run again
-afterwards on the final checkers. It found 294 data sets and left out 66
-points under 7 listed exclusions. Line and branch points are those Verilator
-places, merged over instances and benches. The targets are 90 % of each over
-the whole design, and every cover point of the checkers must be hit. The
-figures per unit are listed in the following table, all measured by `make
-coverage`.
+`make coverage` reads the data that the coverage-built models of `make test`
+left. The figures below were measured by `make coverage` over the `make test`
+run of the continuous integration script at commit b6c2076 (with the
+exclusion file of the next commit, which only names the file that now holds
+one excluded default arm). It found 349 data sets and left out 66 points
+under 7 listed exclusions (`dv/coverage/exclusions.txt`, each with its
+reason). Line and branch points are those Verilator places, merged over
+instances and benches. The targets are 90 % of each over the whole design,
+and every cover point of the checkers must be hit.
 
 | Unit | Line points hit | Lines | Branch points hit | Branches |
 |---|---|---|---|---|
 | arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
-| catrain | 20 / 20 | 100.0 % | 61 / 62 | 98.4 % |
-| dfi | 55 / 55 | 100.0 % | 156 / 156 | 100.0 % |
+| catrain | 23 / 23 | 100.0 % | 65 / 66 | 98.5 % |
+| dfi | 54 / 54 | 100.0 % | 156 / 156 | 100.0 % |
 | ecc | 54 / 55 | 98.2 % | 106 / 106 | 100.0 % |
-| fsw | 119 / 119 | 100.0 % | 259 / 260 | 99.6 % |
+| fsw | 121 / 121 | 100.0 % | 263 / 264 | 99.6 % |
 | port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
 | refresh | 77 / 77 | 100.0 % | 103 / 103 | 100.0 % |
-| regs | 67 / 67 | 100.0 % | 106 / 106 | 100.0 % |
-| sched | 88 / 88 | 100.0 % | 130 / 130 | 100.0 % |
+| regs | 68 / 68 | 100.0 % | 106 / 106 | 100.0 % |
+| sched | 90 / 90 | 100.0 % | 130 / 130 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 16 | 93.8 % |
 | timing | 21 / 21 | 100.0 % | 38 / 38 | 100.0 % |
-| top | 15 / 15 | 100.0 % | 22 / 22 | 100.0 % |
-| whole design (target 90 %) | 630 / 631 | 99.8 % | 1172 / 1175 | 99.7 % |
+| top | 16 / 16 | 100.0 % | 24 / 24 | 100.0 % |
+| whole design (target 90 %) | 638 / 639 | 99.8 % | 1182 / 1185 | 99.7 % |
 
-
-`make coverage` found all 33 cover points of the checkers hit. Four points
-are left unhit. A CAT_CFG1.PATTERNS of zero (`pdm_catrain`) is not run,
-because the training bench counts patterns modulo that number. The scrub
-position fix for a walk left outside the usable rows (`pdm_scrub`) needs
-ROW_BITS or the rank count changed while the scrubber runs, for which the
-walk model has no rule. The older of two queued sector writes forwarding to
-a read (`pdm_ecc_data`) and a switch that finds the acknowledge of the last
-handshake still high at step 5 (`pdm_fsw`) have no directed case yet.
-
-The suite of that run took 76 min with four jobs on a machine shared with
-other work (load average near 30), 16 min for the model and unit benches and
-60 min for the top-level cases. It was not run without coverage. Four
-top-level cases run without coverage under the same load took 418 s against
-657 s with it (1.57 times), and the refresh unit bench 453 s against 531 s
-(1.17 times). The top build took 13 min with coverage and 9 min without.
+All 33 cover points of the checkers were hit, among them the corner cases of
+the verification plan. Four points are left unhit and are not excluded. A
+CAT_CFG1.PATTERNS of zero (`pdm_catrain`) is not run, because the training
+bench counts patterns modulo that number. The scrub position fix for a walk
+left outside the usable rows (`pdm_scrub`) needs ROW_BITS or the rank count
+changed while the scrubber runs, for which the walk model has no rule. The
+older of two queued sector writes forwarding to a read (`pdm_ecc_data`) and a
+switch that finds the acknowledge of the last handshake still high at step 5
+(`pdm_fsw`) have no directed case yet.
 
 The synthesis figures below were measured by `make synth` at commit 632b077,
 at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
