@@ -941,10 +941,9 @@ integration script at commit b6c2076.
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
-The coverage figures below were measured by ``make coverage`` over one
-``make test`` run of the release RTL, with the refresh unit bench and the
-directed coverage cases run again on the final checkers. All 33 cover points
-were hit. The targets are 90 % of line points and 90 % of branch points over
+The coverage figures below were measured by ``make coverage`` over the
+``make test`` run of the continuous integration script at commit b6c2076.
+All 33 cover points were hit. The targets are 90 % of line points and 90 % of branch points over
 the whole design.
 
 .. table:: Coverage figures
@@ -953,18 +952,18 @@ the whole design.
    Unit        Line points    Lines     Branch points  Branches  Make target
    ==========  =============  ========  =============  ========  ===============
    arb         27/27          100.0 %   52/52          100.0 %   make coverage
-   catrain     20/20          100.0 %   61/62          98.4 %    make coverage
-   dfi         55/55          100.0 %   156/156        100.0 %   make coverage
+   catrain     23/23          100.0 %   65/66          98.5 %    make coverage
+   dfi         54/54          100.0 %   156/156        100.0 %   make coverage
    ecc         54/55          98.2 %    106/106        100.0 %   make coverage
-   fsw         119/119        100.0 %   259/260        99.6 %    make coverage
+   fsw         121/121        100.0 %   263/264        99.6 %    make coverage
    port        67/67          100.0 %   124/124        100.0 %   make coverage
    refresh     77/77          100.0 %   103/103        100.0 %   make coverage
-   regs        67/67          100.0 %   106/106        100.0 %   make coverage
-   sched       88/88          100.0 %   130/130        100.0 %   make coverage
+   regs        68/68          100.0 %   106/106        100.0 %   make coverage
+   sched       90/90          100.0 %   130/130        100.0 %   make coverage
    scrub       20/20          100.0 %   15/16          93.8 %    make coverage
    timing      21/21          100.0 %   38/38          100.0 %   make coverage
-   top         15/15          100.0 %   22/22          100.0 %   make coverage
-   design      630/631        99.8 %    1172/1175      99.7 %    make coverage
+   top         16/16          100.0 %   24/24          100.0 %   make coverage
+   design      638/639        99.8 %    1182/1185      99.7 %    make coverage
    ==========  =============  ========  =============  ========  ===============
 
 Four points are left unhit, with the reasons in the following table.
