@@ -358,13 +358,15 @@ enough and the properties that are not proven yet.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Remaining proofs | The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path is proven only to a bounded depth, within which R carries only DECERR bursts, because the first beat of channel data reaches R one step later. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. |
+| Remaining proofs | The scheduler's starvation bound is argued in the scheduler description (section Urgency and starvation bound) and exercised in its unit bench, but not proven. Same-ID order in the port read path is proven only to a bounded depth, within which R carries only DECERR bursts, because the first beat of channel data reaches R one step later, and it tells two reads of one ID apart only by their lengths. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. |
 | Unit layout | `make pnr` has laid out only the units in the layout table. pdm_port, pdm_timing, pdm_ecc and pdm_regs were still running at the time of writing, and pdm_sched, pdm_refresh and pdm_fsw were queued behind them. pdm_dfi has about 92,000 cells and no size parameter yet, so it cannot be laid out under the 40,000-cell limit. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
-| Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. |
+| Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
+| ECC mode change cases | The top-level cases count the completion bound from the first STATUS read that shows both channels idle, while the interface specification counts it from the first of two consecutive idle cycles. A refresh, ZQ or MR4 command in the second cycle could fail a design that meets the specification. The cases passed on their seeds. |
+| MR4 and ZQ rank turns | The rule that both ranks are served in turn when both are due is checked by the refresh unit bench's model only, not by a bound assertion. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
