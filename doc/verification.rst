@@ -1086,15 +1086,14 @@ The counts of the last run are given in the following table.
    mutants killed by the named test   30, at most two waived      30           make mutants
    survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
                                       survivor
-   wall time                          well under 10 min, 8 jobs   1,428 s      make mutants
+   wall time                          well under 10 min, 8 jobs   376 s        make mutants
                                       in CI
    =================================  ==========================  ===========  =============
 
-These figures were measured by ``make mutants`` at commit e228d53 with
-``JOBS=2``, on a machine whose eight cores were shared with other work at a
-load average near 30, so the wall time is not that of the CI condition, which
-has not been measured. Each scheduler bench run took about 200 s there, most
-of it in the model build, and the other runs 21 s to 76 s.
+These figures were measured by ``make mutants`` in the continuous integration
+script at commit b6c2076, with eight jobs on a machine shared with other
+runs. Each scheduler bench run took about 240 s there, most of it in the
+model build, and the other runs 17 s to 85 s.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
 first reports the missing FSP-OP of rank 1 and then stops with a Python error

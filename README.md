@@ -119,15 +119,16 @@ against its limit of 64 per-bank intervals. Every refresh unit case, the
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
 injected at random, and the reference model checking every AXI response. Its
-last run, at commit 75cc8d2, passed and gave the figures below, in 571 s of
-wall time.
+last run, at commit 240c2cb, passed and gave the figures below, in 874 s of
+wall time. No RTL file has changed since that commit.
 
 | Figure | Measured |
 |---|---|
-| Switches done / aborted | 120 / 75 |
-| Trainings / sessions / trainings failed | 13 / 30 / 5 |
-| Worst blackout edges outside tFC, any pair (limit 64) | 51 |
-| AXI transactions checked | 5,050 |
+| Switches requested / done / aborted | 200 / 122 / 73 |
+| Trainings / sessions / trainings failed | 13 / 28 / 5 |
+| MR4 changes / of them during a switch | 45 / 21 |
+| Worst blackout edges outside tFC, any pair (limit 64) | 52 |
+| AXI transactions checked / lines read back | 4,648 / 9,732 |
 
 With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
 the ECC-on throughput traffic at SP0 and measured 77.1 % host-beat efficiency
@@ -154,14 +155,14 @@ copy. A drawn line deleted by a later fix is replaced once from the same file
 and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. The last run of `make mutants`, at commit e228d53, gave
-the figures below.
+and are run by hand. The run of `make mutants` in the continuous integration
+script at commit b6c2076 gave the figures below.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Mutants killed by their named test | 30, at most two waived | 30 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,428 s with `JOBS=2` on a shared 8-core machine (not measured in CI) |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 376 s with 8 jobs, on a machine shared with other runs |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
