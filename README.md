@@ -65,12 +65,12 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took about 33 minutes of wall time at
+The continuous integration script took about 31 minutes of wall time at
 commit b6c2076 on this 8-core machine while other runs shared it: 24 minutes
 for the installs, `make lint` and `make test` (8 minutes of unit and model
-tests and 15 minutes of top-level cases, all built with coverage), 1 minute
-for `make coverage`, 6 minutes for `make mutants`, and under a minute each
-for `make elab` and `make formal`.
+tests and 15 minutes of top-level cases, all built with coverage), 6 minutes
+for `make mutants`, and under a minute each for `make coverage`, `make elab`
+and `make formal`.
 
 ## Layout
 
