@@ -485,6 +485,8 @@ the registers. Until it completes every AXI request waits (``awready`` and
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.
+CTRL.TWO_RANKS, ROW_BITS and BANK_XOR define the address map and the ranks
+in use, so they must not change after INIT_START has been written.
 
 Frequency switch
 ================

@@ -148,9 +148,22 @@ module pdm_refresh (
     end
   end
 
+  // Rank count copy
+  // CTRL.TWO_RANKS fans out to every port and both channels, and the load
+  // delay of that net sat on the MRR pick path into the scheduler, so the
+  // engine uses a registered copy. The field is static after INIT_START.
+  reg                      ref_two_ranks_q;
   wire [PDM_NUM_RANKS-1:0] ref_rank_used;
 
-  assign ref_rank_used = {cfg_two_ranks, 1'b1};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_two_ranks_q <= 1'b0;
+    end else begin
+      ref_two_ranks_q <= cfg_two_ranks;
+    end
+  end
+
+  assign ref_rank_used = {ref_two_ranks_q, 1'b1};
 
   // ===========================================================================
   // Accept history
@@ -287,7 +300,7 @@ module pdm_refresh (
   assign ref_restart_m1 = (ref_window_m1 == {TICK_W{1'b0}}) ? ref_window_m1 :
       ref_window_m1 - TICK_ONE;
 
-  assign ref_worse_rate_d = (cfg_two_ranks && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] :
+  assign ref_worse_rate_d = (ref_two_ranks_q && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] :
       ref_rate_q[0];
 
   always @(posedge clk or negedge rst_n) begin
