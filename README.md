@@ -65,12 +65,12 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took about 31 minutes of wall time at
-commit b6c2076 on this 8-core machine while other runs shared it: 24 minutes
-for the installs, `make lint` and `make test` (8 minutes of unit and model
-tests and 15 minutes of top-level cases, all built with coverage), 6 minutes
-for `make mutants`, and under a minute each for `make coverage`, `make elab`
-and `make formal`.
+The continuous integration script took 26 min 48 s of wall time at commit
+06b8950, run from a clean clone with an empty HOME on this 8-core machine
+while other runs shared it: about 5 minutes of unit and model tests and
+13 minutes of top-level cases, all built with coverage, 7 minutes for `make
+mutants`, and the remaining 2 min 19 s for the installs, `make lint`, `make
+coverage`, `make elab` and `make formal`.
 
 ## Layout
 
@@ -291,8 +291,11 @@ left by the detail router and no negative setup or hold slack at either
 corner.
 
 The units below were laid out by `make pnr` at the commit given for each
-and tabled by `make pnr-summary` at 66051c9. The flow settings of the two
-commits differ only in the scheduler's size and the RTL folder. Slacks are
+and tabled by `make pnr-summary` at 66051c9 (the first three) and at 240c2cb
+(the last two). The flow settings of those commits differ only in the
+scheduler's size and the RTL folder. The refresh engine's RTL changed after
+240c2cb by one registered copy of CTRL.TWO_RANKS, which was not laid out
+again. Slacks are
 the worst slack and the total negative slack in picoseconds.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
@@ -300,6 +303,8 @@ the worst slack and the total negative slack in picoseconds.
 | pdm_arb | 512b7b9 | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
 | pdm_catrain | a61c862 | whole | 1,496 | 4,368 | 0 | 0 | +1344.0 / 0.0 | +81.6 / 0.0 | +1705.1 / 0.0 | +38.8 / 0.0 | pass |
 | pdm_scrub | 512b7b9 | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
+| pdm_refresh | 240c2cb | whole | 1,372 | 4,827 | 0 | 0 | +655.2 / 0.0 | +60.3 / 0.0 | +1223.5 / 0.0 | +27.4 / 0.0 | pass |
+| pdm_fsw | 240c2cb | whole | 1,195 | 4,271 | 0 | 0 | +969.6 / 0.0 | +76.4 / 0.0 | +1505.3 / 0.0 | +34.7 / 0.0 | pass |
 
 The other units have not been laid out yet. Note that the fast-corner
 library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
