@@ -126,8 +126,9 @@ against its limit of 64 per-bank intervals. Every refresh unit case, the
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
 injected at random, and the reference model checking every AXI response. Its
-last run, at commit 240c2cb, passed and gave the figures below, in 874 s of
-wall time. No RTL file has changed since that commit.
+last run, at commit cfa7437, passed and gave the figures below, in 957 s of
+wall time. No RTL file has changed since that commit. The run at 240c2cb,
+before the last refresh change, gave the same figures.
 
 | Figure | Measured |
 |---|---|
