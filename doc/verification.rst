@@ -942,7 +942,7 @@ The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
 The coverage figures below were measured by ``make coverage`` over the
-``make test`` run of the continuous integration script at commit b6c2076.
+``make test`` run of the continuous integration script at commit cfa7437.
 All 33 cover points were hit. The targets are 90 % of line points and 90 % of branch points over
 the whole design.
 
@@ -957,13 +957,13 @@ the whole design.
    ecc         54/55          98.2 %    106/106        100.0 %   make coverage
    fsw         121/121        100.0 %   263/264        99.6 %    make coverage
    port        67/67          100.0 %   124/124        100.0 %   make coverage
-   refresh     77/77          100.0 %   103/103        100.0 %   make coverage
+   refresh     82/82          100.0 %   109/109        100.0 %   make coverage
    regs        68/68          100.0 %   106/106        100.0 %   make coverage
    sched       90/90          100.0 %   130/130        100.0 %   make coverage
    scrub       20/20          100.0 %   15/16          93.8 %    make coverage
    timing      21/21          100.0 %   38/38          100.0 %   make coverage
    top         16/16          100.0 %   24/24          100.0 %   make coverage
-   design      638/639        99.8 %    1182/1185      99.7 %    make coverage
+   design      643/644        99.8 %    1188/1191      99.7 %    make coverage
    ==========  =============  ========  =============  ========  ===============
 
 Four points are left unhit, with the reasons in the following table.

@@ -174,9 +174,8 @@ script at commit b6c2076 gave the figures below.
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the continuous integration script at commit b6c2076 (with the
-exclusion file of the next commit, which only names the file that now holds
-one excluded default arm). It found 349 data sets and left out 66 points
+run of the continuous integration script at commit cfa7437, the RTL of this
+landing. It found 350 data sets and left out 66 points
 under 7 listed exclusions (`dv/coverage/exclusions.txt`, each with its
 reason). Line and branch points are those Verilator places, merged over
 instances and benches. The targets are 90 % of each over the whole design,
@@ -190,13 +189,13 @@ and every cover point of the checkers must be hit.
 | ecc | 54 / 55 | 98.2 % | 106 / 106 | 100.0 % |
 | fsw | 121 / 121 | 100.0 % | 263 / 264 | 99.6 % |
 | port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
-| refresh | 77 / 77 | 100.0 % | 103 / 103 | 100.0 % |
+| refresh | 82 / 82 | 100.0 % | 109 / 109 | 100.0 % |
 | regs | 68 / 68 | 100.0 % | 106 / 106 | 100.0 % |
 | sched | 90 / 90 | 100.0 % | 130 / 130 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 16 | 93.8 % |
 | timing | 21 / 21 | 100.0 % | 38 / 38 | 100.0 % |
 | top | 16 / 16 | 100.0 % | 24 / 24 | 100.0 % |
-| whole design (target 90 %) | 638 / 639 | 99.8 % | 1182 / 1185 | 99.7 % |
+| whole design (target 90 %) | 643 / 644 | 99.8 % | 1188 / 1191 | 99.7 % |
 
 All 33 cover points of the checkers were hit, among them the corner cases of
 the verification plan. Four points are left unhit and are not excluded. A
