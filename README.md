@@ -207,21 +207,30 @@ older of two queued sector writes forwarding to a read (`pdm_ecc_data`) and a
 switch that finds the acknowledge of the last handshake still high at step 5
 (`pdm_fsw`) have no directed case yet.
 
-The synthesis figures below were measured by `make synth` at commit 632b077,
-at the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
-delays, before placement and with no wire load.
+The synthesis figures below were measured by `make synth` at commit cfa7437,
+the RTL of this landing, at the slow corner (WC) with a 2.5 ns clock and
+0.5 ns input and output delays, before placement and with no wire load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +260.2 ps |
+| Worst setup slack | +193.0 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 595,845 |
+| Cells, RAM macros included | 597,697 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
+The run at 240c2cb failed by 7.3 ps on three endpoints of the pick stage's
+command register, on paths that started at the CTRL.TWO_RANKS flop, whose
+inverter drove about 50 loads in 248 ps. The refresh engine now works from a
+registered copy of that field. At cfa7437 the worst paths start at the
+flop of bit 12 of REF_CFG and again end in the pick
+stage's command register, 48 cells deep.
+
 The cells of each unit and the worst slack of paths ending there are listed
-in the following table from the same run. The cells are those of one
+in the following table from the run at 632b077, before the scheduler and
+refresh changes of this landing (the pick stage's worst slack was +193.0 ps
+at cfa7437). The cells are those of one
 instance, and the slack is the smaller of the instances.
 
 | Unit | Instances | Cells per instance | Worst slack of paths ending there |
