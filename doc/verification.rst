@@ -1086,12 +1086,12 @@ The counts of the last run are given in the following table.
    mutants killed by the named test   30, at most two waived      30           make mutants
    survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
                                       survivor
-   wall time                          well under 10 min, 8 jobs   376 s        make mutants
+   wall time                          well under 10 min, 8 jobs   418 s        make mutants
                                       in CI
    =================================  ==========================  ===========  =============
 
 These figures were measured by ``make mutants`` in the continuous integration
-script at commit b6c2076, with eight jobs on a machine shared with other
+script at commit cfa7437, with eight jobs on a machine shared with other
 runs. Each scheduler bench run took about 240 s there, most of it in the
 model build, and the other runs 17 s to 85 s.
 

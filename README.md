@@ -70,7 +70,8 @@ The continuous integration script took 26 min 48 s of wall time at commit
 while other runs shared it: about 5 minutes of unit and model tests and
 13 minutes of top-level cases, all built with coverage, 7 minutes for `make
 mutants`, and the remaining 2 min 19 s for the installs, `make lint`, `make
-coverage`, `make elab` and `make formal`.
+coverage`, `make elab` and `make formal`. At cfa7437 it took 36 min 15 s,
+with a synthesis and three layouts running beside it.
 
 ## Layout
 
@@ -164,13 +165,13 @@ and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
 and are run by hand. The run of `make mutants` in the continuous integration
-script at commit b6c2076 gave the figures below.
+script at commit cfa7437 gave the figures below.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Mutants killed by their named test | 30, at most two waived | 30 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 376 s with 8 jobs, on a machine shared with other runs |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 418 s with 8 jobs, on a machine shared with other runs |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
