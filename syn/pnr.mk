@@ -58,7 +58,17 @@ export BC_LIB_FILES            = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION       ?= 40
+# The units of about 30,000 cells and more start at a lower utilization, so
+# that the detail router has room for pin access; the first attempts at
+# pdm_port and pdm_timing at 40 % left thousands of violations after the
+# router's first passes.
+PNR_UTIL_pdm_port     ?= 30
+PNR_UTIL_pdm_sched    ?= 30
+PNR_UTIL_pdm_timing   ?= 30
+PNR_UTIL_pdm_dfi      ?= 30
+PNR_UTIL_pdm_regs     ?= 30
+
+export CORE_UTILIZATION       ?= $(if $(PNR_UTIL_$(PDM_UNIT)),$(PNR_UTIL_$(PDM_UNIT)),40)
 export CORE_ASPECT_RATIO       = 1
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
