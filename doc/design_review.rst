@@ -21,15 +21,17 @@ feature has not landed say so in the last column.
    Id     Severity  Failing case                                       Fix                                             Test or run
    =====  ========  =================================================  ==============================================  ==============================================
    DR-1   high      A write W to line X issues its WR but stays valid  The hazard compare ignores entries whose final  ``review_dr1_read_and_write_after_wr_issue``
-                    until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit test DR-1
-                    admitted in that window records W as a blocker                                                     case, and the bound scheduler checker (every
-                    that never clears, turns urgent and locks the                                                      blocker bit names a valid entry that has not
-                    bank.                                                                                              issued its final command)
+                    until its data leaves the data RAM. A read to X    command has been accepted.                      (make test), the scheduler unit case
+                    admitted in that window records W as a blocker                                                     ``dr1_window``, and the bound scheduler
+                    that never clears, turns urgent and locks the                                                      assertion ``a_blocker_live`` (every blocker
+                    bank.                                                                                              bit names a valid entry that has not issued
+                                                                                                                       its final command)
    DR-2   high      A write is compared while entry 5, a read of the   The compare covers lines still ahead in the     ``review_dr2_back_to_back_same_line`` (make
-                    same line, issues and frees. The clear misses the  admission pipeline, and the clears of every     test), the scheduler unit test DR-2 case, the
-                    write in the admission pipeline, entry 5 is        cycle the compare spans are applied before the  Murphi pipeline model ``chan_pipe.m`` (make
-                    reused by a read that blocks on the write, and     vector is stored.                               model), and the scheduler no-loss proof
-                    the write waits on the stale bit: deadlock.                                                        (make formal).
+                    same line, issues and frees. The clear misses the  admission pipeline, and the clears of every     test), the scheduler unit case
+                    write in the admission pipeline, entry 5 is        cycle the compare spans are applied before the  ``dr2_pipeline``, the Murphi pipeline model
+                    reused by a read that blocks on the write, and     vector is stored.                               ``chan_pipe.m`` (make model), and the
+                    the write waits on the stale bit: deadlock.                                                        scheduler no-loss proof ``sched_noloss`` (make
+                                                                                                                       formal).
    DR-3   high      A full write allocates ECC line E without a fill.  Per-sector valid bits, a fill even on a hit to  ``ecc_review_dr3_full_write_and_fill`` (make
                     A read of another line in E captures an invalid    an invalid sector, one fill per line, a fill    test), the ECC cache unit case
                     sector, or a fill overwrites it with stale bytes.  writes only still-invalid bytes.                ``dr3_full_write``, and the Murphi message
@@ -38,9 +40,12 @@ feature has not landed say so in the last column.
                     RDs while an older scrub turns urgent and needs    line is admitted only when one is free.         ``ecc_review_dr4_merge_lines`` and
                     one: deadlock.                                                                                     ``ordering_rmw_against_full_writes`` (make
                                                                                                                        test) with more partial writes than merge
-                                                                                                                       lines and a cycle watchdog, the first with
-                                                                                                                       the scrubber at a short interval, and the
-                                                                                                                       scheduler unit cases of scrub credits
+                                                                                                                       lines and a cycle watchdog, the first with the
+                                                                                                                       scrubber at a short interval, and the
+                                                                                                                       scheduler unit case
+                                                                                                                       ``scrub_credit_full_pool``, which runs 40
+                                                                                                                       partial writes with a scrub on offer in every
+                                                                                                                       cycle
    DR-5   medium    An ACT to a bank at cycle n leaves a second bank   Every accepted command masks conflicting        ``review_dr5_timing_under_refresh_and_mr4``
                     of the rank ready at n+1, breaking tRRD and tFAW,  candidates for the whole pick loop, from every  (make test) with the device model checking
                     and a REFPB is followed by an ACT inside tRFCpb.   source.                                         every spacing rule, and the bound timing
@@ -52,8 +57,11 @@ feature has not landed say so in the last column.
    DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     ``ecc_review_dr7_fills_and_writes`` and
                     one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.        ``ecc_throughput_sp0`` (make test), the ECC
                                                                                                                        cache unit case ``dr7_fill_collision``, and
-                                                                                                                       the bound ECC checker (no fill beat or sector
-                                                                                                                       write dropped, the queue never overflows)
+                                                                                                                       the bound ECC assertions
+                                                                                                                       ``a_fill_beat_written`` and
+                                                                                                                       ``a_queue_no_overflow`` (no fill beat or
+                                                                                                                       sector write dropped, the queue never
+                                                                                                                       overflows)
    DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    ``ecc_review_dr8_crossed_banks`` (make test)
                     banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  with a short starvation threshold, the
                     urgent and hold the banks their fills need.        and blocked entries hold nothing.               scheduler unit case ``ecc_dr8_crossed_fills``,
@@ -83,10 +91,14 @@ feature has not landed say so in the last column.
                                                                                                                        ``switch_fatal_return`` (make test), the
                                                                                                                        sequencer unit cases
                                                                                                                        ``test_abort_after_fspop`` and ``test_fatal``,
-                                                                                                                       and the bound sequencer checker (no new
-                                                                                                                       request before the acknowledge is seen low)
+                                                                                                                       the bound sequencer assertion
+                                                                                                                       ``a_req_after_ack_low`` (no new request before
+                                                                                                                       the acknowledge is seen low), and
+                                                                                                                       ``stress_switch_long`` (make stress), 200
+                                                                                                                       switches under traffic with injected handshake
+                                                                                                                       faults and training failures
    DR-12  high      Counting tFC in cycles with the larger register    tFC is timed in fixed-point nanoseconds from a  ``switch_every_pair`` (make test) measures the
-                    misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            blackout of all 12 ordered pairs, worst 39
+                    misses tFC plus 64 cycles from 3200 to 800 MT/s.   per-set-point clock period register.            blackout of all 12 ordered pairs, worst 40
                                                                                                                        edges outside tFC against 64, and the
                                                                                                                        sequencer unit case ``test_blackout_share``
                                                                                                                        times tFC in real time
@@ -108,19 +120,22 @@ in the following table.
    DR-13  high      Fill F in entry 25 issues its RD and frees the     A fill's entry stays allocated until its data   ``ecc_review_dr13_fill_reuse`` (make test),
                     entry. Fill G for another ECC line reuses entry    is in the cache, and its blocker bit is         the scheduler unit case
                     25 and read S records bit 25. F's data clears bit  cleared in the same cycle as the entry is       ``ecc_dr13_fill_reuse``, the bound scheduler
-                    25 in S's vector, so S captures check bytes        freed.                                          checker (no fill entry freed before its data,
-                    before G's data has arrived.                                                                       every blocker bit names a valid entry), and
-                                                                                                                       the Murphi pipeline model ``chan_pipe.m`` with
-                                                                                                                       the rule turned off as a counterexample (make
-                                                                                                                       model)
+                    25 in S's vector, so S captures check bytes        freed.                                          assertions ``a_fill_freed_at_done`` and
+                    before G's data has arrived.                                                                       ``a_blocker_live`` (no fill entry freed before
+                                                                                                                       its data, every blocker bit names a valid
+                                                                                                                       entry), and the Murphi pipeline model
+                                                                                                                       ``chan_pipe.m`` with the rule turned off as
+                                                                                                                       the counterexample setting
+                                                                                                                       ``pipe_fill_freed_at_rd`` (make model)
    DR-14  high      The target's CA eye is closed. The session writes  Every session returns the clock and the CA      ``training_fails_at_top_set_point`` (make
                     VREF(CA) and exits CBT at the target's clock, the  delays to the old set point before VREF(CA) is  test): closed eyes at SP0 only, the device
                     DRAM misses the exit and stays in CBT while        written and CBT is exited.                      model rejects any command sent through a
                     traffic resumes.                                                                                   closed eye, every session returns to the old
                                                                                                                        clock before CBT exit, and the switch to SP0
-                                                                                                                       is refused;
+                                                                                                                       is refused.
                                                                                                                        ``training_stopped_by_refresh_margin`` stops
-                                                                                                                       sessions by the margin.
+                                                                                                                       sessions by the margin and requires at least
+                                                                                                                       one of them to end at a failing point.
    DR-15  high      With ECC on a check byte for data 1 stays dirty    Turning ECC off writes back every dirty ECC     ``ecc_review_dr15_flush_then_zero`` (make
                     in the cache. ECC is turned off, memory is zeroed  line and invalidates the cache before ECC_ON    test) and the ECC cache unit case
                     and ECC is turned on. A read hits the old cache    clears, and software zeroes data and carve-out  ``flush_and_invalidate``
