@@ -430,8 +430,8 @@ async def ecc_review_dr3_full_write_and_fill(dut):
 
 @cocotb.test()
 async def ecc_review_dr4_merge_lines(dut):
-    # The scrubber is not part of this design yet, so only partial writes
-    # and write-backs compete for the eight merge lines here.
+    # Scrubs stay off here, so only partial writes and write-backs compete
+    # for the eight merge lines. scrub_dr4_merge_pressure adds the scrubber.
     env = await ecc_env(dut, seed=31, watchdog=600_000)
     rng = env.rng
     lines = [line_at(c, 0, (3 * i) % 8, 0x0200 + i, i % 32)
