@@ -101,6 +101,10 @@ The register port is APB4 with a 12-bit byte address.
    apb_pslverr   out    1      error on an unmapped address
    ============  =====  =====  ==============================================
 
+Read data is sampled in the setup phase and driven in the access phase, so
+a register that shows the state of another unit (STATUS, IRQ_STATUS, the
+scrub positions) reads as it was one cycle before the access phase.
+
 Each channel has its own PHY interface with the prefix ``phyN_``. The
 frequency handshake is shared by both channels.
 
