@@ -2,7 +2,13 @@
 // pdm_dfi.v : command issue, write data and read return
 // =============================================================================
 
-module pdm_dfi (
+// Sizes below the defaults are for layout of the unit alone. Each must be a
+// power of two no larger than its default, and the scheduler then never gives
+// the higher entry or merge line numbers.
+module pdm_dfi #(
+    parameter integer ENTRIES     = 32,
+    parameter integer MERGE_LINES = 8
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         fsw_tim_load,
@@ -131,6 +137,51 @@ module pdm_dfi (
   /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam integer INDEX_W = $clog2(ENTRIES);
+  localparam integer MERGE_W = $clog2(MERGE_LINES);
+
+  wire [INDEX_W-1:0] cmd_index;
+  wire [INDEX_W-1:0] adm_index;
+  wire [INDEX_W-1:0] wr_done_index;
+  wire [INDEX_W-1:0] fill_index;
+  wire [MERGE_W-1:0] cmd_merge;
+  wire [MERGE_W-1:0] copy_merge;
+  wire [MERGE_W-1:0] merge_done_line;
+
+  assign cmd_index  = sched_cmd_entry[INDEX_W-1:0];
+  assign adm_index  = sched_adm_entry[INDEX_W-1:0];
+  assign cmd_merge  = sched_cmd_merge[MERGE_W-1:0];
+  assign copy_merge = ecc_copy_merge[MERGE_W-1:0];
+
+  generate
+    if (INDEX_W < PDM_ENTRY_W) begin : g_entry_pad
+      assign dfi_wr_done_entry = {{(PDM_ENTRY_W - INDEX_W) {1'b0}}, wr_done_index};
+      assign dfi_fill_entry    = {{(PDM_ENTRY_W - INDEX_W) {1'b0}}, fill_index};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire dfi_unused_entry = ^{sched_cmd_entry[PDM_ENTRY_W-1:INDEX_W],
+                                sched_adm_entry[PDM_ENTRY_W-1:INDEX_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_entry_full
+      assign dfi_wr_done_entry = wr_done_index;
+      assign dfi_fill_entry    = fill_index;
+    end
+
+    if (MERGE_W < PDM_MERGE_W) begin : g_merge_pad
+      assign dfi_merge_line = {{(PDM_MERGE_W - MERGE_W) {1'b0}}, merge_done_line};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire dfi_unused_merge = ^{sched_cmd_merge[PDM_MERGE_W-1:MERGE_W],
+                                ecc_copy_merge[PDM_MERGE_W-1:MERGE_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_merge_full
+      assign dfi_merge_line = merge_done_line;
+    end
+  endgenerate
+
+  // ===========================================================================
   // Source select
   // ===========================================================================
   wire dfi_take_seq;
@@ -253,30 +304,30 @@ module pdm_dfi (
   // ===========================================================================
   // Beats 1 to 3 of a line follow its admission, so the entry and the ECC flag
   // of beat 0 are held for them.
-  reg                    adm_ecc_q;
-  reg  [PDM_ENTRY_W-1:0] adm_entry_q;
-  wire                   adm_first;
-  wire                   adm_ecc;
-  wire [PDM_ENTRY_W-1:0] adm_entry;
+  reg                adm_ecc_q;
+  reg  [INDEX_W-1:0] adm_entry_q;
+  wire               adm_first;
+  wire               adm_ecc;
+  wire [INDEX_W-1:0] adm_entry;
 
   assign adm_first = (arb_beat_index == {PDM_BEAT_W{1'b0}});
   assign adm_ecc   = adm_first ? sched_adm_ecc : adm_ecc_q;
-  assign adm_entry = adm_first ? sched_adm_entry : adm_entry_q;
+  assign adm_entry = adm_first ? adm_index : adm_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_ecc_q   <= 1'b0;
-      adm_entry_q <= {PDM_ENTRY_W{1'b0}};
+      adm_entry_q <= {INDEX_W{1'b0}};
     end else if (arb_beat_valid && adm_first) begin
       adm_ecc_q   <= sched_adm_ecc;
-      adm_entry_q <= sched_adm_entry;
+      adm_entry_q <= adm_index;
     end
   end
 
   wire                        chk_rmw_valid_s1;
   wire                        chk_rmw_scrub_s1;
   wire [                 1:0] chk_rmw_poison_s2;
-  wire [     PDM_ENTRY_W-1:0] chk_rmw_entry_s1;
+  wire [         INDEX_W-1:0] chk_rmw_entry_s1;
   wire [      PDM_BEAT_W-1:0] chk_rmw_beat_s1;
   wire [      PDM_DATA_W-1:0] chk_rmw_data_s2;
   wire [                 1:0] chk_rmw_ue_s2;
@@ -285,7 +336,9 @@ module pdm_dfi (
 
   assign chk_wr_valid = dfi_wr_acc_valid && dfi_cmd_ecc;
 
-  pdm_dfi_check u_check (
+  pdm_dfi_check #(
+      .ENTRIES(ENTRIES)
+  ) u_check (
       .clk              (clk),
       .rst_n            (rst_n),
       .chk_adm_valid    (arb_beat_valid && adm_ecc),
@@ -301,7 +354,7 @@ module pdm_dfi (
       .chk_rmw_ue_s2    (chk_rmw_ue_s2),
       .chk_rmw_poison_s2(chk_rmw_poison_s2),
       .chk_wr_valid     (chk_wr_valid),
-      .chk_wr_entry     (sched_cmd_entry),
+      .chk_wr_entry     (cmd_index),
       .chk_wr_bytes_s1  (chk_wr_bytes_s1)
   );
 
@@ -339,20 +392,22 @@ module pdm_dfi (
   // Merge lines
   // ===========================================================================
   wire                   merge_ret_valid;
-  wire [PDM_MERGE_W-1:0] merge_ret_line;
+  wire [    MERGE_W-1:0] merge_ret_line;
   wire [ PDM_BEAT_W-1:0] merge_ret_beat;
   wire [            1:0] merge_ret_sectors;
   wire [ PDM_DATA_W-1:0] merge_ret_data;
-  wire [PDM_MERGE_W-1:0] merge_sv_line;
+  wire [    MERGE_W-1:0] merge_sv_line;
   wire [PDM_SECTORS-1:0] merge_sv_bits;
   wire                   merge_rd_valid;
-  wire [PDM_MERGE_W-1:0] merge_rd_line;
+  wire [    MERGE_W-1:0] merge_rd_line;
   wire [ PDM_BEAT_W-1:0] merge_rd_beat;
   wire [ PDM_DATA_W-1:0] merge_rd_data;
   wire                   merge_rd_poison_valid;
   wire [            1:0] merge_rd_poison;
 
-  pdm_dfi_merge u_merge (
+  pdm_dfi_merge #(
+      .MERGE_LINES(MERGE_LINES)
+  ) u_merge (
       .clk                  (clk),
       .rst_n                (rst_n),
       .merge_ret_valid      (merge_ret_valid),
@@ -362,7 +417,7 @@ module pdm_dfi (
       .merge_ret_data       (merge_ret_data),
       .merge_ret_poison     (chk_rmw_poison_s2),
       .ecc_copy_valid       (ecc_copy_valid),
-      .ecc_copy_merge       (ecc_copy_merge),
+      .ecc_copy_merge       (copy_merge),
       .ecc_copy_beat        (ecc_copy_beat),
       .ecc_copy_data        (ecc_copy_data),
       .ecc_copy_sector_valid(ecc_copy_sector_valid),
@@ -381,28 +436,31 @@ module pdm_dfi (
   // ===========================================================================
   wire dfi_wdata_busy;
 
-  pdm_dfi_wdata u_wdata (
+  pdm_dfi_wdata #(
+      .ENTRIES(ENTRIES),
+      .MERGE_W(MERGE_W)
+  ) u_wdata (
       .clk              (clk),
       .rst_n            (rst_n),
       .fsw_tim_load     (fsw_tim_load),
       .cfg_wl           (cfg_wl),
       .sched_adm_valid  (sched_adm_valid),
-      .sched_adm_entry  (sched_adm_entry),
+      .sched_adm_entry  (adm_index),
       .arb_beat_valid   (arb_beat_valid),
       .arb_beat_index   (arb_beat_index),
       .arb_beat_data    (arb_beat_data),
       .arb_beat_strb    (arb_beat_strb),
       .dfi_wr_acc_valid (dfi_wr_acc_valid),
-      .dfi_wr_acc_entry (sched_cmd_entry),
+      .dfi_wr_acc_entry (cmd_index),
       .dfi_wr_acc_rmw   (sched_cmd_kind == PDM_KIND_RMW),
       .dfi_wr_acc_wb    (dfi_cmd_wb || dfi_cmd_scrub),
-      .dfi_wr_acc_merge (sched_cmd_merge),
+      .dfi_wr_acc_merge (cmd_merge),
       .merge_rd_valid   (merge_rd_valid),
       .merge_rd_line    (merge_rd_line),
       .merge_rd_beat    (merge_rd_beat),
       .merge_rd_data    (merge_rd_data),
       .dfi_wr_done_valid(dfi_wr_done_valid),
-      .dfi_wr_done_entry(dfi_wr_done_entry),
+      .dfi_wr_done_entry(wr_done_index),
       .dfi_wdata_busy   (dfi_wdata_busy),
       .phy_wr_valid     (phy_wr_valid),
       .phy_wr_data      (phy_wr_data)
@@ -418,15 +476,18 @@ module pdm_dfi (
 
   assign dfi_mrr_acc_valid = dfi_acc_valid && (acc_cmd == PDM_CMD_MRR);
 
-  pdm_dfi_rdret u_rdret (
+  pdm_dfi_rdret #(
+      .INDEX_W(INDEX_W),
+      .MERGE_W(MERGE_W)
+  ) u_rdret (
       .clk              (clk),
       .rst_n            (rst_n),
       .dfi_rd_acc_valid (dfi_rd_acc_valid),
       .dfi_rd_acc_kind  (sched_cmd_kind),
       .dfi_rd_acc_port  (sched_cmd_port),
       .dfi_rd_acc_slot  (sched_cmd_slot),
-      .dfi_rd_acc_merge (sched_cmd_merge),
-      .dfi_rd_acc_entry (sched_cmd_entry),
+      .dfi_rd_acc_merge (cmd_merge),
+      .dfi_rd_acc_entry (cmd_index),
       .dfi_rd_acc_eline (sched_cmd_eline),
       .dfi_rd_acc_ecc   (dfi_cmd_ecc),
       .dfi_rd_acc_rank  (sched_cmd_rank),
@@ -448,7 +509,7 @@ module pdm_dfi (
       .dfi_fill_valid   (dfi_fill_valid),
       .dfi_fill_line    (dfi_fill_line),
       .dfi_fill_beat    (dfi_fill_beat),
-      .dfi_fill_entry   (dfi_fill_entry),
+      .dfi_fill_entry   (fill_index),
       .dfi_fill_data    (dfi_fill_data),
       .merge_ret_valid  (merge_ret_valid),
       .merge_ret_line   (merge_ret_line),
@@ -464,7 +525,7 @@ module pdm_dfi (
       .chk_rmw_data_s2  (chk_rmw_data_s2),
       .chk_rmw_ue_s2    (chk_rmw_ue_s2),
       .dfi_merge_valid  (dfi_merge_valid),
-      .dfi_merge_line   (dfi_merge_line),
+      .dfi_merge_line   (merge_done_line),
       .dfi_merge_fixed  (dfi_merge_fixed),
       .dfi_merge_uncorr (dfi_merge_uncorr),
       .dfi_merge_scrub  (dfi_merge_scrub),

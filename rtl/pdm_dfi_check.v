@@ -2,24 +2,27 @@
 // pdm_dfi_check.v : per-entry check bytes and read-modify-write merge
 // =============================================================================
 
-module pdm_dfi_check (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         chk_adm_valid,
-    input  wire [  4:0] chk_adm_entry,
-    input  wire [  1:0] chk_adm_beat,
-    input  wire [127:0] chk_adm_data,
-    input  wire [ 15:0] chk_adm_strb,
-    input  wire         chk_rmw_valid_s1,
-    input  wire         chk_rmw_scrub_s1,
-    input  wire [  4:0] chk_rmw_entry_s1,
-    input  wire [  1:0] chk_rmw_beat_s1,
-    input  wire [127:0] chk_rmw_data_s2,
-    input  wire [  1:0] chk_rmw_ue_s2,
-    output wire [  1:0] chk_rmw_poison_s2,
-    input  wire         chk_wr_valid,
-    input  wire [  4:0] chk_wr_entry,
-    output wire [ 63:0] chk_wr_bytes_s1
+module pdm_dfi_check #(
+    parameter integer ENTRIES = 32,
+    parameter integer INDEX_W = $clog2(ENTRIES)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               chk_adm_valid,
+    input  wire [INDEX_W-1:0] chk_adm_entry,
+    input  wire [        1:0] chk_adm_beat,
+    input  wire [      127:0] chk_adm_data,
+    input  wire [       15:0] chk_adm_strb,
+    input  wire               chk_rmw_valid_s1,
+    input  wire               chk_rmw_scrub_s1,
+    input  wire [INDEX_W-1:0] chk_rmw_entry_s1,
+    input  wire [        1:0] chk_rmw_beat_s1,
+    input  wire [      127:0] chk_rmw_data_s2,
+    input  wire [        1:0] chk_rmw_ue_s2,
+    output wire [        1:0] chk_rmw_poison_s2,
+    input  wire               chk_wr_valid,
+    input  wire [INDEX_W-1:0] chk_wr_entry,
+    output wire [       63:0] chk_wr_bytes_s1
 );
 
   // The shared include declares every project constant, most unused here.
@@ -34,8 +37,8 @@ module pdm_dfi_check (
   localparam integer BEAT_WORDS = 2;
   localparam integer BEAT_CHECK_W = BEAT_WORDS * PDM_CHECK_W;
   localparam integer WORD_BYTES = PDM_WORD_W / BYTE_W;
-  localparam integer SLOT_W = PDM_ENTRY_W + PDM_BEAT_W;
-  localparam integer SLOTS = PDM_ENTRIES * PDM_BEATS;
+  localparam integer SLOT_W = INDEX_W + PDM_BEAT_W;
+  localparam integer SLOTS = ENTRIES * PDM_BEATS;
 
   // ===========================================================================
   // Admission encode
@@ -56,18 +59,18 @@ module pdm_dfi_check (
   // ===========================================================================
   // The strobe copy is read at stage 1, so its data lines up with the
   // corrected old beat at stage 2.
-  reg                    rmw_valid_s2;
-  reg                    rmw_scrub_s2;
-  reg  [PDM_ENTRY_W-1:0] rmw_entry_s2;
-  reg  [ PDM_BEAT_W-1:0] rmw_beat_s2;
-  wire [ PDM_STRB_W-1:0] rmw_strb_ram_s2;
-  wire [ PDM_STRB_W-1:0] rmw_strb_s2;
+  reg                   rmw_valid_s2;
+  reg                   rmw_scrub_s2;
+  reg  [   INDEX_W-1:0] rmw_entry_s2;
+  reg  [PDM_BEAT_W-1:0] rmw_beat_s2;
+  wire [PDM_STRB_W-1:0] rmw_strb_ram_s2;
+  wire [PDM_STRB_W-1:0] rmw_strb_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_valid_s2 <= 1'b0;
       rmw_scrub_s2 <= 1'b0;
-      rmw_entry_s2 <= {PDM_ENTRY_W{1'b0}};
+      rmw_entry_s2 <= {INDEX_W{1'b0}};
       rmw_beat_s2  <= {PDM_BEAT_W{1'b0}};
     end else begin
       rmw_valid_s2 <= chk_rmw_valid_s1;
@@ -142,9 +145,9 @@ module pdm_dfi_check (
   // ===========================================================================
   // Flops rather than a RAM wrapper, because admission beats and merges write
   // different entries in one cycle and each write covers a quarter of a row.
-  reg  [PDM_ENTRIES*PDM_LINE_CHECK_W-1:0] chk_store_q;
-  wire [                BEAT_CHECK_W-1:0] rmw_stored;
-  wire [                BEAT_CHECK_W-1:0] rmw_merged;
+  reg  [ENTRIES*PDM_LINE_CHECK_W-1:0] chk_store_q;
+  wire [            BEAT_CHECK_W-1:0] rmw_stored;
+  wire [            BEAT_CHECK_W-1:0] rmw_merged;
 
   assign rmw_stored = chk_store_q[{rmw_entry_s2, rmw_beat_s2}*BEAT_CHECK_W+:BEAT_CHECK_W];
   assign rmw_merged = (rmw_scrub_s2 ? {BEAT_CHECK_W{1'b0}} : rmw_stored) ^ rmw_kept_check ^

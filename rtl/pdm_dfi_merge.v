@@ -2,28 +2,31 @@
 // pdm_dfi_merge.v : merge lines and copy-time sector valid bits
 // =============================================================================
 
-module pdm_dfi_merge (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         merge_ret_valid,
-    input  wire [  2:0] merge_ret_line,
-    input  wire [  1:0] merge_ret_beat,
-    input  wire [  1:0] merge_ret_sectors,
-    input  wire [127:0] merge_ret_data,
-    input  wire [  1:0] merge_ret_poison,
-    input  wire         ecc_copy_valid,
-    input  wire [  2:0] ecc_copy_merge,
-    input  wire [  1:0] ecc_copy_beat,
-    input  wire [127:0] ecc_copy_data,
-    input  wire [  1:0] ecc_copy_sector_valid,
-    input  wire [  2:0] merge_sv_line,
-    output wire [  7:0] merge_sv_bits,
-    input  wire         merge_rd_valid,
-    input  wire [  2:0] merge_rd_line,
-    input  wire [  1:0] merge_rd_beat,
-    output wire [127:0] merge_rd_data,
-    output wire         merge_rd_poison_valid,
-    output wire [  1:0] merge_rd_poison
+module pdm_dfi_merge #(
+    parameter integer MERGE_LINES = 8,
+    parameter integer MERGE_W     = $clog2(MERGE_LINES)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               merge_ret_valid,
+    input  wire [MERGE_W-1:0] merge_ret_line,
+    input  wire [        1:0] merge_ret_beat,
+    input  wire [        1:0] merge_ret_sectors,
+    input  wire [      127:0] merge_ret_data,
+    input  wire [        1:0] merge_ret_poison,
+    input  wire               ecc_copy_valid,
+    input  wire [MERGE_W-1:0] ecc_copy_merge,
+    input  wire [        1:0] ecc_copy_beat,
+    input  wire [      127:0] ecc_copy_data,
+    input  wire [        1:0] ecc_copy_sector_valid,
+    input  wire [MERGE_W-1:0] merge_sv_line,
+    output wire [        7:0] merge_sv_bits,
+    input  wire               merge_rd_valid,
+    input  wire [MERGE_W-1:0] merge_rd_line,
+    input  wire [        1:0] merge_rd_beat,
+    output wire [      127:0] merge_rd_data,
+    output wire               merge_rd_poison_valid,
+    output wire [        1:0] merge_rd_poison
 );
 
   // The shared include declares every project constant, most unused here.
@@ -34,8 +37,8 @@ module pdm_dfi_merge (
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam integer SLOT_W = PDM_MERGE_W + PDM_BEAT_W;
-  localparam integer SLOTS = PDM_MERGE_LINES * PDM_BEATS;
+  localparam integer SLOT_W = MERGE_W + PDM_BEAT_W;
+  localparam integer SLOTS = MERGE_LINES * PDM_BEATS;
   localparam integer BEAT_SECTORS = 2;
   localparam integer SECTOR_BITS = PDM_WORD_W;
 
@@ -70,11 +73,11 @@ module pdm_dfi_merge (
   // ===========================================================================
   // Sector valid bits
   // ===========================================================================
-  reg [PDM_MERGE_LINES*PDM_SECTORS-1:0] merge_sv_q;
+  reg [MERGE_LINES*PDM_SECTORS-1:0] merge_sv_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_sv_q <= {(PDM_MERGE_LINES * PDM_SECTORS) {1'b0}};
+      merge_sv_q <= {(MERGE_LINES * PDM_SECTORS) {1'b0}};
     end else if (ecc_copy_valid) begin
       merge_sv_q[{ecc_copy_merge, ecc_copy_beat}*BEAT_SECTORS+:BEAT_SECTORS] <=
           ecc_copy_sector_valid;

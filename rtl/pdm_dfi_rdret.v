@@ -2,73 +2,76 @@
 // pdm_dfi_rdret.v : read tracking, decode and read data return
 // =============================================================================
 
-module pdm_dfi_rdret (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         dfi_rd_acc_valid,
-    input  wire [  2:0] dfi_rd_acc_kind,
-    input  wire [  1:0] dfi_rd_acc_port,
-    input  wire [  3:0] dfi_rd_acc_slot,
-    input  wire [  2:0] dfi_rd_acc_merge,
-    input  wire [  4:0] dfi_rd_acc_entry,
-    input  wire [  3:0] dfi_rd_acc_eline,
-    input  wire         dfi_rd_acc_ecc,
-    input  wire         dfi_rd_acc_rank,
-    input  wire [  2:0] dfi_rd_acc_bank,
-    input  wire [ 15:0] dfi_rd_acc_row,
-    input  wire [  4:0] dfi_rd_acc_col,
-    input  wire [ 63:0] ecc_rd_bytes,
-    input  wire         dfi_mrr_acc_valid,
-    input  wire         phy_rd_valid,
-    input  wire [127:0] phy_rd_data,
-    input  wire         phy_mrr_valid,
-    input  wire [  7:0] phy_mrr_value,
-    output wire         chan_ret_valid,
-    output wire [  1:0] chan_ret_port,
-    output wire [  3:0] chan_ret_slot,
-    output wire [  1:0] chan_ret_beat,
-    output wire [127:0] chan_ret_data,
-    output wire         chan_ret_err,
-    output wire         dfi_fill_valid,
-    output wire [  3:0] dfi_fill_line,
-    output wire [  1:0] dfi_fill_beat,
-    output wire [  4:0] dfi_fill_entry,
-    output wire [127:0] dfi_fill_data,
-    output wire         merge_ret_valid,
-    output wire [  2:0] merge_ret_line,
-    output wire [  1:0] merge_ret_beat,
-    output wire [  1:0] merge_ret_sectors,
-    output wire [127:0] merge_ret_data,
-    output wire [  2:0] merge_sv_line,
-    input  wire [  7:0] merge_sv_bits,
-    output wire         chk_rmw_valid_s1,
-    output wire         chk_rmw_scrub_s1,
-    output wire [  4:0] chk_rmw_entry_s1,
-    output wire [  1:0] chk_rmw_beat_s1,
-    output wire [127:0] chk_rmw_data_s2,
-    output wire [  1:0] chk_rmw_ue_s2,
-    output wire         dfi_merge_valid,
-    output wire [  2:0] dfi_merge_line,
-    output wire         dfi_merge_fixed,
-    output wire         dfi_merge_uncorr,
-    output wire         dfi_merge_scrub,
-    output wire         dfi_ce_valid,
-    output wire [  1:0] dfi_ce_count,
-    output wire [ 24:0] dfi_ce_addr,
-    output wire [  7:0] dfi_ce_synd,
-    output wire [  2:0] dfi_ce_word,
-    output wire         dfi_ce_rmw,
-    output wire         dfi_ce_scrub,
-    output wire         dfi_ue_valid,
-    output wire [  1:0] dfi_ue_count,
-    output wire [ 24:0] dfi_ue_addr,
-    output wire [  7:0] dfi_ue_synd,
-    output wire [  2:0] dfi_ue_word,
-    output wire         dfi_ue_rmw,
-    output wire         dfi_ue_scrub,
-    output wire         dfi_mrr_valid,
-    output wire [  7:0] dfi_mrr_value,
-    output wire         dfi_rdret_busy
+module pdm_dfi_rdret #(
+    parameter integer INDEX_W = 5,
+    parameter integer MERGE_W = 3
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               dfi_rd_acc_valid,
+    input  wire [        2:0] dfi_rd_acc_kind,
+    input  wire [        1:0] dfi_rd_acc_port,
+    input  wire [        3:0] dfi_rd_acc_slot,
+    input  wire [MERGE_W-1:0] dfi_rd_acc_merge,
+    input  wire [INDEX_W-1:0] dfi_rd_acc_entry,
+    input  wire [        3:0] dfi_rd_acc_eline,
+    input  wire               dfi_rd_acc_ecc,
+    input  wire               dfi_rd_acc_rank,
+    input  wire [        2:0] dfi_rd_acc_bank,
+    input  wire [       15:0] dfi_rd_acc_row,
+    input  wire [        4:0] dfi_rd_acc_col,
+    input  wire [       63:0] ecc_rd_bytes,
+    input  wire               dfi_mrr_acc_valid,
+    input  wire               phy_rd_valid,
+    input  wire [      127:0] phy_rd_data,
+    input  wire               phy_mrr_valid,
+    input  wire [        7:0] phy_mrr_value,
+    output wire               chan_ret_valid,
+    output wire [        1:0] chan_ret_port,
+    output wire [        3:0] chan_ret_slot,
+    output wire [        1:0] chan_ret_beat,
+    output wire [      127:0] chan_ret_data,
+    output wire               chan_ret_err,
+    output wire               dfi_fill_valid,
+    output wire [        3:0] dfi_fill_line,
+    output wire [        1:0] dfi_fill_beat,
+    output wire [INDEX_W-1:0] dfi_fill_entry,
+    output wire [      127:0] dfi_fill_data,
+    output wire               merge_ret_valid,
+    output wire [MERGE_W-1:0] merge_ret_line,
+    output wire [        1:0] merge_ret_beat,
+    output wire [        1:0] merge_ret_sectors,
+    output wire [      127:0] merge_ret_data,
+    output wire [MERGE_W-1:0] merge_sv_line,
+    input  wire [        7:0] merge_sv_bits,
+    output wire               chk_rmw_valid_s1,
+    output wire               chk_rmw_scrub_s1,
+    output wire [INDEX_W-1:0] chk_rmw_entry_s1,
+    output wire [        1:0] chk_rmw_beat_s1,
+    output wire [      127:0] chk_rmw_data_s2,
+    output wire [        1:0] chk_rmw_ue_s2,
+    output wire               dfi_merge_valid,
+    output wire [MERGE_W-1:0] dfi_merge_line,
+    output wire               dfi_merge_fixed,
+    output wire               dfi_merge_uncorr,
+    output wire               dfi_merge_scrub,
+    output wire               dfi_ce_valid,
+    output wire [        1:0] dfi_ce_count,
+    output wire [       24:0] dfi_ce_addr,
+    output wire [        7:0] dfi_ce_synd,
+    output wire [        2:0] dfi_ce_word,
+    output wire               dfi_ce_rmw,
+    output wire               dfi_ce_scrub,
+    output wire               dfi_ue_valid,
+    output wire [        1:0] dfi_ue_count,
+    output wire [       24:0] dfi_ue_addr,
+    output wire [        7:0] dfi_ue_synd,
+    output wire [        2:0] dfi_ue_word,
+    output wire               dfi_ue_rmw,
+    output wire               dfi_ue_scrub,
+    output wire               dfi_mrr_valid,
+    output wire [        7:0] dfi_mrr_value,
+    output wire               dfi_rdret_busy
 );
 
   // The shared include declares every project constant, most unused here.
@@ -81,8 +84,8 @@ module pdm_dfi_rdret (
   // ===========================================================================
   localparam integer TRACK_AW = $clog2(PDM_RD_TRACK_DEPTH);
   localparam integer ADDR_W = 1 + PDM_BANK_W + PDM_ROW_W + PDM_COL_W;
-  localparam integer TRACK_W = PDM_KIND_W + PDM_PORT_W + PDM_SLOT_W + PDM_MERGE_W +
-      PDM_ENTRY_W + PDM_ECC_LINE_W + 1 + ADDR_W + PDM_LINE_CHECK_W;
+  localparam integer TRACK_W = PDM_KIND_W + PDM_PORT_W + PDM_SLOT_W + MERGE_W +
+      INDEX_W + PDM_ECC_LINE_W + 1 + ADDR_W + PDM_LINE_CHECK_W;
   localparam integer MRR_COUNT_W = TRACK_AW + 1;
   localparam integer BEAT_WORDS = 2;
   localparam integer BEAT_CHECK_W = BEAT_WORDS * PDM_CHECK_W;
@@ -155,8 +158,8 @@ module pdm_dfi_rdret (
   wire [      PDM_KIND_W-1:0] head_kind;
   wire [      PDM_PORT_W-1:0] head_port;
   wire [      PDM_SLOT_W-1:0] head_slot;
-  wire [     PDM_MERGE_W-1:0] head_merge;
-  wire [     PDM_ENTRY_W-1:0] head_entry;
+  wire [         MERGE_W-1:0] head_merge;
+  wire [         INDEX_W-1:0] head_entry;
   wire [  PDM_ECC_LINE_W-1:0] head_eline;
   wire                        head_ecc;
   wire [          ADDR_W-1:0] head_addr;
@@ -218,8 +221,8 @@ module pdm_dfi_rdret (
   reg [    PDM_PORT_W-1:0] ret_port_q;
   reg [    PDM_SLOT_W-1:0] ret_slot_q;
   reg [    PDM_BEAT_W-1:0] ret_beat_q;
-  reg [   PDM_MERGE_W-1:0] ret_merge_q;
-  reg [   PDM_ENTRY_W-1:0] ret_entry_q;
+  reg [       MERGE_W-1:0] ret_merge_q;
+  reg [       INDEX_W-1:0] ret_entry_q;
   reg [PDM_ECC_LINE_W-1:0] ret_eline_q;
   reg [    PDM_DATA_W-1:0] ret_data_q;
 
@@ -231,8 +234,8 @@ module pdm_dfi_rdret (
       ret_port_q        <= {PDM_PORT_W{1'b0}};
       ret_slot_q        <= {PDM_SLOT_W{1'b0}};
       ret_beat_q        <= {PDM_BEAT_W{1'b0}};
-      ret_merge_q       <= {PDM_MERGE_W{1'b0}};
-      ret_entry_q       <= {PDM_ENTRY_W{1'b0}};
+      ret_merge_q       <= {MERGE_W{1'b0}};
+      ret_entry_q       <= {INDEX_W{1'b0}};
       ret_eline_q       <= {PDM_ECC_LINE_W{1'b0}};
       ret_data_q        <= {PDM_DATA_W{1'b0}};
     end else begin
@@ -278,16 +281,16 @@ module pdm_dfi_rdret (
       .dec_synd_s1(dec_synd_s1)
   );
 
-  reg                   dec_port_s1;
-  reg                   dec_merge_s1;
-  reg                   dec_wb_s1;
-  reg                   dec_scrub_s1;
-  reg [ PDM_PORT_W-1:0] dec_port_id_s1;
-  reg [ PDM_SLOT_W-1:0] dec_slot_s1;
-  reg [ PDM_BEAT_W-1:0] dec_beat_s1;
-  reg [PDM_MERGE_W-1:0] dec_merge_line_s1;
-  reg [PDM_ENTRY_W-1:0] dec_entry_s1;
-  reg [     ADDR_W-1:0] dec_addr_s1;
+  reg                  dec_port_s1;
+  reg                  dec_merge_s1;
+  reg                  dec_wb_s1;
+  reg                  dec_scrub_s1;
+  reg [PDM_PORT_W-1:0] dec_port_id_s1;
+  reg [PDM_SLOT_W-1:0] dec_slot_s1;
+  reg [PDM_BEAT_W-1:0] dec_beat_s1;
+  reg [   MERGE_W-1:0] dec_merge_line_s1;
+  reg [   INDEX_W-1:0] dec_entry_s1;
+  reg [    ADDR_W-1:0] dec_addr_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,8 +301,8 @@ module pdm_dfi_rdret (
       dec_port_id_s1    <= {PDM_PORT_W{1'b0}};
       dec_slot_s1       <= {PDM_SLOT_W{1'b0}};
       dec_beat_s1       <= {PDM_BEAT_W{1'b0}};
-      dec_merge_line_s1 <= {PDM_MERGE_W{1'b0}};
-      dec_entry_s1      <= {PDM_ENTRY_W{1'b0}};
+      dec_merge_line_s1 <= {MERGE_W{1'b0}};
+      dec_entry_s1      <= {INDEX_W{1'b0}};
       dec_addr_s1       <= {ADDR_W{1'b0}};
     end else begin
       dec_port_s1  <= rd_dec_port;
@@ -338,7 +341,7 @@ module pdm_dfi_rdret (
   reg [  PDM_PORT_W-1:0] dec_port_id_s2;
   reg [  PDM_SLOT_W-1:0] dec_slot_s2;
   reg [  PDM_BEAT_W-1:0] dec_beat_s2;
-  reg [ PDM_MERGE_W-1:0] dec_merge_line_s2;
+  reg [     MERGE_W-1:0] dec_merge_line_s2;
   reg [             1:0] dec_sectors_s2;
   reg [  PDM_DATA_W-1:0] dec_data_s2;
   reg [  BEAT_WORDS-1:0] dec_ce_s2;
@@ -355,7 +358,7 @@ module pdm_dfi_rdret (
       dec_port_id_s2    <= {PDM_PORT_W{1'b0}};
       dec_slot_s2       <= {PDM_SLOT_W{1'b0}};
       dec_beat_s2       <= {PDM_BEAT_W{1'b0}};
-      dec_merge_line_s2 <= {PDM_MERGE_W{1'b0}};
+      dec_merge_line_s2 <= {MERGE_W{1'b0}};
       dec_sectors_s2    <= 2'b00;
       dec_ce_s2         <= {BEAT_WORDS{1'b0}};
       dec_ue_s2         <= {BEAT_WORDS{1'b0}};
@@ -410,16 +413,16 @@ module pdm_dfi_rdret (
 
   // The merge line and the check bytes are both complete in the cycle after
   // the last beat is written.
-  reg                    merge_done_q;
-  reg  [PDM_MERGE_W-1:0] merge_done_line_q;
-  reg                    merge_done_fixed_q;
-  reg                    merge_done_uncorr_q;
-  reg                    merge_done_scrub_q;
-  reg                    line_ce_q;
-  reg                    line_ue_q;
-  wire                   merge_last;
-  wire                   line_ce_d;
-  wire                   line_ue_d;
+  reg                merge_done_q;
+  reg  [MERGE_W-1:0] merge_done_line_q;
+  reg                merge_done_fixed_q;
+  reg                merge_done_uncorr_q;
+  reg                merge_done_scrub_q;
+  reg                line_ce_q;
+  reg                line_ue_q;
+  wire               merge_last;
+  wire               line_ce_d;
+  wire               line_ue_d;
 
   // Corrected and uncorrectable words of the line, gathered over its beats
   assign merge_last = merge_ret_valid && (merge_ret_beat == BEAT_LAST);
@@ -431,7 +434,7 @@ module pdm_dfi_rdret (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_done_q        <= 1'b0;
-      merge_done_line_q   <= {PDM_MERGE_W{1'b0}};
+      merge_done_line_q   <= {MERGE_W{1'b0}};
       merge_done_fixed_q  <= 1'b0;
       merge_done_uncorr_q <= 1'b0;
       merge_done_scrub_q  <= 1'b0;

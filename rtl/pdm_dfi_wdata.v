@@ -2,31 +2,35 @@
 // pdm_dfi_wdata.v : write data RAM, byte merge and WL timing
 // =============================================================================
 
-module pdm_dfi_wdata (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         fsw_tim_load,
-    input  wire [  7:0] cfg_wl,
-    input  wire         sched_adm_valid,
-    input  wire [  4:0] sched_adm_entry,
-    input  wire         arb_beat_valid,
-    input  wire [  1:0] arb_beat_index,
-    input  wire [127:0] arb_beat_data,
-    input  wire [ 15:0] arb_beat_strb,
-    input  wire         dfi_wr_acc_valid,
-    input  wire [  4:0] dfi_wr_acc_entry,
-    input  wire         dfi_wr_acc_rmw,
-    input  wire         dfi_wr_acc_wb,
-    input  wire [  2:0] dfi_wr_acc_merge,
-    output wire         merge_rd_valid,
-    output wire [  2:0] merge_rd_line,
-    output wire [  1:0] merge_rd_beat,
-    input  wire [127:0] merge_rd_data,
-    output wire         dfi_wr_done_valid,
-    output wire [  4:0] dfi_wr_done_entry,
-    output wire         dfi_wdata_busy,
-    output wire         phy_wr_valid,
-    output wire [127:0] phy_wr_data
+module pdm_dfi_wdata #(
+    parameter integer ENTRIES = 32,
+    parameter integer INDEX_W = $clog2(ENTRIES),
+    parameter integer MERGE_W = 3
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               fsw_tim_load,
+    input  wire [        7:0] cfg_wl,
+    input  wire               sched_adm_valid,
+    input  wire [INDEX_W-1:0] sched_adm_entry,
+    input  wire               arb_beat_valid,
+    input  wire [        1:0] arb_beat_index,
+    input  wire [      127:0] arb_beat_data,
+    input  wire [       15:0] arb_beat_strb,
+    input  wire               dfi_wr_acc_valid,
+    input  wire [INDEX_W-1:0] dfi_wr_acc_entry,
+    input  wire               dfi_wr_acc_rmw,
+    input  wire               dfi_wr_acc_wb,
+    input  wire [MERGE_W-1:0] dfi_wr_acc_merge,
+    output wire               merge_rd_valid,
+    output wire [MERGE_W-1:0] merge_rd_line,
+    output wire [        1:0] merge_rd_beat,
+    input  wire [      127:0] merge_rd_data,
+    output wire               dfi_wr_done_valid,
+    output wire [INDEX_W-1:0] dfi_wr_done_entry,
+    output wire               dfi_wdata_busy,
+    output wire               phy_wr_valid,
+    output wire [      127:0] phy_wr_data
 );
 
   // The shared include declares every project constant, most unused here.
@@ -37,16 +41,16 @@ module pdm_dfi_wdata (
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam integer SLOT_W = PDM_ENTRY_W + PDM_BEAT_W;
-  localparam integer SLOTS = PDM_ENTRIES * PDM_BEATS;
+  localparam integer SLOT_W = INDEX_W + PDM_BEAT_W;
+  localparam integer SLOTS = ENTRIES * PDM_BEATS;
   localparam integer TIME_W = PDM_TIM_W;
   localparam integer BYTE_W = 8;
 
   // Every pending WR holds its own scheduler entry until its last beat is read,
   // so the queue can never hold more WRs than there are entries.
-  localparam integer PEND_DEPTH = PDM_ENTRIES;
-  localparam integer PEND_AW = PDM_ENTRY_W;
-  localparam integer PEND_W = TIME_W + PDM_ENTRY_W + 2 + PDM_MERGE_W;
+  localparam integer PEND_DEPTH = ENTRIES;
+  localparam integer PEND_AW = INDEX_W;
+  localparam integer PEND_W = TIME_W + INDEX_W + 2 + MERGE_W;
 
   localparam [TIME_W-1:0] WL_MIN = 8'd2;
   localparam integer BEAT_LAST_INT = PDM_BEATS - 1;
@@ -57,9 +61,9 @@ module pdm_dfi_wdata (
   // ===========================================================================
   // Data and strobe RAM writes
   // ===========================================================================
-  reg  [PDM_ENTRY_W-1:0] adm_entry_q;
-  wire [PDM_ENTRY_W-1:0] adm_entry;
-  wire [     SLOT_W-1:0] ram_wr_slot;
+  reg  [INDEX_W-1:0] adm_entry_q;
+  wire [INDEX_W-1:0] adm_entry;
+  wire [ SLOT_W-1:0] ram_wr_slot;
 
   // Beat 0 arrives with the admission, so its entry is taken straight from
   // the scheduler and held for beats 1 to 3.
@@ -68,7 +72,7 @@ module pdm_dfi_wdata (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_entry_q <= {PDM_ENTRY_W{1'b0}};
+      adm_entry_q <= {INDEX_W{1'b0}};
     end else if (arb_beat_valid && (arb_beat_index == {PDM_BEAT_W{1'b0}})) begin
       adm_entry_q <= sched_adm_entry;
     end
@@ -107,19 +111,19 @@ module pdm_dfi_wdata (
   // ===========================================================================
   // Accepted WR, stage 1
   // ===========================================================================
-  reg                   wr_valid_s1;
-  reg [PDM_ENTRY_W-1:0] wr_entry_s1;
-  reg                   wr_rmw_s1;
-  reg                   wr_wb_s1;
-  reg [PDM_MERGE_W-1:0] wr_merge_s1;
+  reg               wr_valid_s1;
+  reg [INDEX_W-1:0] wr_entry_s1;
+  reg               wr_rmw_s1;
+  reg               wr_wb_s1;
+  reg [MERGE_W-1:0] wr_merge_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid_s1 <= 1'b0;
-      wr_entry_s1 <= {PDM_ENTRY_W{1'b0}};
+      wr_entry_s1 <= {INDEX_W{1'b0}};
       wr_rmw_s1   <= 1'b0;
       wr_wb_s1    <= 1'b0;
-      wr_merge_s1 <= {PDM_MERGE_W{1'b0}};
+      wr_merge_s1 <= {MERGE_W{1'b0}};
     end else begin
       wr_valid_s1 <= dfi_wr_acc_valid;
       wr_entry_s1 <= dfi_wr_acc_entry;
@@ -166,11 +170,11 @@ module pdm_dfi_wdata (
       .count    (pend_count)
   );
 
-  wire [     TIME_W-1:0] head_due;
-  wire [PDM_ENTRY_W-1:0] head_entry;
-  wire                   head_rmw;
-  wire                   head_wb;
-  wire [PDM_MERGE_W-1:0] head_merge;
+  wire [ TIME_W-1:0] head_due;
+  wire [INDEX_W-1:0] head_entry;
+  wire               head_rmw;
+  wire               head_wb;
+  wire [MERGE_W-1:0] head_merge;
 
   assign {head_due, head_entry, head_rmw, head_wb, head_merge} = pend_head;
   assign pend_pop = !pend_empty && (head_due == time_q);
@@ -178,17 +182,17 @@ module pdm_dfi_wdata (
   // ===========================================================================
   // Burst read
   // ===========================================================================
-  wire                   burst_start;
-  wire [PDM_ENTRY_W-1:0] burst_start_entry;
-  wire                   burst_start_rmw;
-  wire                   burst_start_wb;
-  wire [PDM_MERGE_W-1:0] burst_start_merge;
-  reg                    burst_active_q;
-  reg  [ PDM_BEAT_W-1:0] burst_beat_q;
-  reg  [PDM_ENTRY_W-1:0] burst_entry_q;
-  reg                    burst_rmw_q;
-  reg                    burst_wb_q;
-  reg  [PDM_MERGE_W-1:0] burst_merge_q;
+  wire                  burst_start;
+  wire [   INDEX_W-1:0] burst_start_entry;
+  wire                  burst_start_rmw;
+  wire                  burst_start_wb;
+  wire [   MERGE_W-1:0] burst_start_merge;
+  reg                   burst_active_q;
+  reg  [PDM_BEAT_W-1:0] burst_beat_q;
+  reg  [   INDEX_W-1:0] burst_entry_q;
+  reg                   burst_rmw_q;
+  reg                   burst_wb_q;
+  reg  [   MERGE_W-1:0] burst_merge_q;
 
   assign burst_start = (wr_valid_s1 && wl_two_q) || pend_pop;
   assign burst_start_entry = wl_two_q ? wr_entry_s1 : head_entry;
@@ -200,10 +204,10 @@ module pdm_dfi_wdata (
     if (!rst_n) begin
       burst_active_q <= 1'b0;
       burst_beat_q   <= {PDM_BEAT_W{1'b0}};
-      burst_entry_q  <= {PDM_ENTRY_W{1'b0}};
+      burst_entry_q  <= {INDEX_W{1'b0}};
       burst_rmw_q    <= 1'b0;
       burst_wb_q     <= 1'b0;
-      burst_merge_q  <= {PDM_MERGE_W{1'b0}};
+      burst_merge_q  <= {MERGE_W{1'b0}};
     end else if (burst_start) begin
       burst_active_q <= 1'b1;
       burst_beat_q   <= BEAT_ONE;
@@ -217,14 +221,14 @@ module pdm_dfi_wdata (
     end
   end
 
-  wire                   read_valid;
-  wire [PDM_ENTRY_W-1:0] read_entry;
-  wire [ PDM_BEAT_W-1:0] read_beat;
-  wire                   read_rmw;
-  wire                   read_wb;
-  wire [PDM_MERGE_W-1:0] read_merge;
-  wire [     SLOT_W-1:0] read_slot;
-  wire                   read_ram;
+  wire                  read_valid;
+  wire [   INDEX_W-1:0] read_entry;
+  wire [PDM_BEAT_W-1:0] read_beat;
+  wire                  read_rmw;
+  wire                  read_wb;
+  wire [   MERGE_W-1:0] read_merge;
+  wire [    SLOT_W-1:0] read_slot;
+  wire                  read_ram;
 
   assign read_valid = burst_start || burst_active_q;
   assign read_entry = burst_start ? burst_start_entry : burst_entry_q;
@@ -283,11 +287,11 @@ module pdm_dfi_wdata (
   // ===========================================================================
   // Beat pipeline, RAM output stage
   // ===========================================================================
-  reg                   beat_valid_s2;
-  reg                   beat_rmw_s2;
-  reg                   beat_wb_s2;
-  reg                   beat_last_s2;
-  reg [PDM_ENTRY_W-1:0] beat_entry_s2;
+  reg               beat_valid_s2;
+  reg               beat_rmw_s2;
+  reg               beat_wb_s2;
+  reg               beat_last_s2;
+  reg [INDEX_W-1:0] beat_entry_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +299,7 @@ module pdm_dfi_wdata (
       beat_rmw_s2   <= 1'b0;
       beat_wb_s2    <= 1'b0;
       beat_last_s2  <= 1'b0;
-      beat_entry_s2 <= {PDM_ENTRY_W{1'b0}};
+      beat_entry_s2 <= {INDEX_W{1'b0}};
     end else begin
       beat_valid_s2 <= read_valid;
       beat_rmw_s2   <= read_rmw;
