@@ -16,8 +16,8 @@ PDM_UNIT              ?= pdm_arb
 # The scheduler keeps its eight channel-pool entries and eight of its 24 host
 # entries.
 PNR_PARAMS_pdm_sched  ?= ENTRIES 16 CHAN_ENTRIES 8
-# The DFI unit keeps two of its eight merge lines and 16 of its 32 entries.
-PNR_PARAMS_pdm_dfi    ?= ENTRIES 16 MERGE_LINES 2
+# The DFI unit keeps two of its eight merge lines and eight of its 32 entries.
+PNR_PARAMS_pdm_dfi    ?= ENTRIES 8 MERGE_LINES 2
 
 export PLATFORM                = asap7
 export DESIGN_NAME             = $(PDM_UNIT)
