@@ -81,6 +81,17 @@ The benches are listed in the following table. All of them run under
                              device model and the raw CA path of the PHY model
    ========================  ============================================================
 
+The rank turn of MR4 reads and ZQ calibrations is checked by the refresh
+bench's model and by the bound refresh checker on every bench
+(``a_mrr_turn`` and ``a_zqstart_turn``). Both ranks fall due in the same
+cycle and a due command stays owed until it is sent, so with two ranks the
+turn rule leaves one order: rank 0 first after reset, then the ranks
+alternate. The check applies while TWO_RANKS has been set since reset. A copy
+of the refresh engine that always serves rank 0 first when both ranks are
+owed fails ``cover_zero_mr4_interval`` on ``a_mrr_turn``, and the same fault
+in the ZQ turn fails ``cover_zero_zq_interval`` on ``a_zqstart_turn``. These
+copies are test bugs outside the mutant table.
+
 Top-level cases
 ===============
 
@@ -844,6 +855,10 @@ abort points take every step and cause it can report.
                                                  are held in the pool
    ``c_mr4_derate_in_switch``        refresh     an MR4 rate change during a switch that
                                                  leaves the timings derated
+   ``c_mr4_turn_contested``          refresh     an MR4 read of rank 1 while the next read
+                                                 of rank 0 is already owed
+   ``c_zq_turn_contested``           refresh     a ZQ calibration taken for rank 1 while
+                                                 both ranks owe one
    ``c_full_with_line_hazard``       sched       all 32 entries valid, one of them blocked
                                                  by an entry of the same line
    ``c_every_merge_line``            sched       all eight merge lines held at once

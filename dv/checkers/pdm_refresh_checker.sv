@@ -464,6 +464,50 @@ module pdm_refresh_checker (
       ref_quiet |-> fsw_ref_hold && !own_valid && !mrr_open_q && !zq_open_q);
 
   // ===========================================================================
+  // MR4 and ZQ rank turn
+  // ===========================================================================
+  // The MR4 reads of both ranks fall due in the same cycle, and so do their
+  // ZQ calibrations, whose counts start and reload together. A due command
+  // stays owed until it is sent, so once one rank has been served the other
+  // rank's command is owed, and the turn rule leaves exactly one order: rank 0
+  // first after reset, then the ranks alternate. The check holds only while
+  // TWO_RANKS has been set in every cycle since reset, because it must not
+  // change after initialization.
+  logic two_ranks_held_q;
+  logic mrr_turn_q;
+  logic zq_turn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_ranks_held_q <= 1'b1;
+      mrr_turn_q       <= 1'b0;
+      zq_turn_q        <= 1'b0;
+    end else begin
+      if (!cfg_two_ranks) begin
+        two_ranks_held_q <= 1'b0;
+      end
+      if (ref_acc_mrr) begin
+        mrr_turn_q <= !ref_cmd_rank;
+      end
+      if (ref_acc_zqstart) begin
+        zq_turn_q <= !ref_cmd_rank;
+      end
+    end
+  end
+
+  logic two_ranks_run;
+
+  assign two_ranks_run = two_ranks_held_q && cfg_two_ranks;
+
+  a_mrr_turn :
+  assert property (@(posedge clk) disable iff (!armed)
+      ref_acc_mrr && two_ranks_run |-> (ref_cmd_rank == mrr_turn_q));
+
+  a_zqstart_turn :
+  assert property (@(posedge clk) disable iff (!armed)
+      ref_acc_zqstart && two_ranks_run |-> (ref_cmd_rank == zq_turn_q));
+
+  // ===========================================================================
   // Training margin
   // ===========================================================================
   // Debt values are signed here, so a margin above POSTPONE is met only by a
@@ -508,6 +552,16 @@ module pdm_refresh_checker (
   cover property (@(posedge clk) disable iff (!armed) fsw_pullin_req && !$past(
       fsw_pullin_req
   ) && ((debt[0] > 0) || (debt[1] > 0)));
+
+  // Rank 1 is served while rank 0 is owed again, as at an interval of zero
+  c_mr4_turn_contested :
+  cover property (@(posedge clk) disable iff (!armed)
+      ref_acc_mrr && ref_cmd_rank && two_ranks_run && pdm_refresh.mr4_waiting[0]);
+
+  c_zq_turn_contested :
+  cover property (@(posedge clk) disable iff (!armed)
+      pdm_refresh.zq_take && two_ranks_run && (pdm_refresh.zq_waiting == 2'b11) &&
+      pdm_refresh.zq_start_rank);
 
   c_mr4_derate_in_switch :
   cover property (@(posedge clk) disable iff (!armed)
