@@ -902,6 +902,9 @@ model. They are listed in the following table.
    ``cover_decerr_one_rank_rows15``      port      DECERR with one rank and 15 row bits
    ``cover_full_width``                  catrain   a window over all 64 taps, reported as
                                                    width 63, at MIN_WIDTH 4 and 63
+   ``cover_zero_patterns``               catrain   a CAT_CFG1.PATTERNS of zero on both ranks:
+                                                   no pattern sent, every point passing and
+                                                   the result of an eye open everywhere
    ====================================  ========  ==============================================
 
 Results

@@ -27,3 +27,21 @@ async def cover_full_width(dut):
                            observed)
         assert (expected.failed, expected.width) == (False, WIDTH_MAX), expected
     finish(env)
+
+
+@cocotb.test()
+async def cover_zero_patterns(dut):
+    """A PATTERNS of zero sends no pattern, so every point passes and the
+    result is that of an eye open everywhere, whatever the PHY would return.
+    Without patterns the points are not seen on the port, so only the result
+    is compared."""
+    cfg = SweepConfig(vref_min=40, vref_max=72, vref_step=8, tap_step=8, patterns=0, **FAST)
+    env = CatEnv(dut, 11)
+    await env.begin(cfg)
+    set_phy(env, 2)
+    closed = Table([])
+    for rank in (0, 1):
+        observed = await env.train(rank, closed.passes)
+        expected = compare(env, f"PATTERNS 0, rank {rank}", cfg, closed, observed, sent=False)
+        assert not expected.failed and expected.width == WIDTH_MAX, expected
+    finish(env)

@@ -308,6 +308,9 @@ class CatEnv:
             self.error(f"pattern for rank {rank}, training rank {self.rank}")
         if not tap_state[0]:
             self.error("pattern sent with cat_delay_valid low")
+        if not cfg.patterns:
+            self.error("pattern sent with PATTERNS 0")
+            return
 
         index = training.sequence % cfg.patterns
         if index == 0:
@@ -362,7 +365,7 @@ class CatEnv:
             return
         if self.last_return >= n:
             self.error("cat_session_end with a pattern in flight")
-        if training.sequence % self.cfg.patterns:
+        if self.cfg.patterns and training.sequence % self.cfg.patterns:
             self.error("cat_session_end inside a point")
         if not done:
             window = training.window_start if training.window_start is not None \

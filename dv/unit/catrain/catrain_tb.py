@@ -44,8 +44,9 @@ def coarse_points(cfg):
     return len(cfg.codes()) * len(cfg.coarse_taps())
 
 
-def compare(env, label, cfg, oracle, observed):
-    """Check a training against the reference sweep and return the reference."""
+def compare(env, label, cfg, oracle, observed, sent=True):
+    """Check a training against the reference sweep and return the reference.
+    With sent False no pattern may go out, so the points are not seen."""
     expected = catref.train(cfg, oracle.passes)
     if observed.result is None:
         env.error(f"{label}: the training gave no result")
@@ -57,7 +58,7 @@ def compare(env, label, cfg, oracle, observed):
                                                         expected.width):
         env.error(f"{label}: tap, code, width {(tap, vref, width)}, expected "
                   f"{(expected.tap, expected.vref, expected.width)}")
-    points = expected.points
+    points = expected.points if sent else []
     if observed.points != points:
         index = next((i for i, (a, b) in enumerate(zip(observed.points, points)) if a != b),
                      min(len(observed.points), len(points)))

@@ -46,6 +46,7 @@ TESTS = [
 ]
 COVER_TESTS = [
     "cover_full_width",
+    "cover_zero_patterns",
 ]
 # Known failures: the run must fail, and with this message
 COVER_KNOWN = {}
