@@ -159,8 +159,8 @@ bits.
                                                the next cycle, turning ECC on and off: no AW
                                                accepted while STATUS shows ECC_BUSY, ECC_ON and
                                                ECC_BUSY within the completion bounds counted
-                                               from the first STATUS read with both channels
-                                               idle (after the last flush WR when turning ECC
+                                               from the first of two idle cycles seen at the
+                                               ports (after the last flush WR when turning ECC
                                                off), 1 to 16 write-backs per channel, every
                                                line read back in the new mode
    urgent_refpb_row_misses_sp0,                row-miss writes on every bank of rank 0 at SP0
@@ -176,6 +176,22 @@ bits.
    random_mixed-randinit1,
    random_mixed-randinit2
    ==========================================  ==================================================
+
+The two ``ecc_mode_change_w_before_aw`` cases count the completion of an ECC
+mode change from the first of two consecutive cycles of ECC_BUSY in which
+every port and both channels are idle, as the interface specification does.
+The testbench sees only the top's ports, so it takes a port as idle with no
+AW or AR outstanding and a channel as idle in a cycle with no PHY command, no
+RD awaiting a read beat, no WR awaiting a write beat and no MRR awaiting its
+response. A STATUS read that shows a channel busy rules out the two cycles it
+may stand for. Work held inside a channel before it reaches the PHY (a scrub,
+a refresh, ZQ or MR4 command, the start of the flush) and read data merged
+after its last beat are not seen, so the pair found can begin earlier than
+the specified one, which makes the check stricter. The pair can also begin
+later if a channel counts itself idle in the cycle of a command or beat on
+the PHY port. In the runs of these cases the AW of every port was accepted
+in exactly the cycle in which the bound from the pair found lets ECC_BUSY
+clear.
 
 Frequency switch
 ================

@@ -16,9 +16,9 @@ BASE = 0x0C00_0000
 PORT_STRIDE = 0x1000
 W_BUFFER = 4
 
-# Completion of a mode change, in cycles after the first cycle from which it
-# is counted: ECC_ON changes in the first cycle listed and ECC_BUSY clears in
-# the second.
+# Completion of a mode change, in cycles after the first of the two idle
+# cycles from which it is counted: ECC_ON changes in the first cycle listed
+# and ECC_BUSY clears in the second.
 ON_SET, ON_CLEAR = 3, 4
 OFF_CLEAR_ON, OFF_CLEAR = 2, 3
 FLUSH_LINES = 16
@@ -29,6 +29,9 @@ CHANGE_LIMIT = 20_000
 WRITE_LIMIT = 20_000
 
 WR = phy.COMMAND_CODES["WR"]
+RD = phy.COMMAND_CODES["RD"]
+MRR = phy.COMMAND_CODES["MRR"]
+BEATS = 4
 
 
 # -----------------------------------------------------------------------------
@@ -74,6 +77,90 @@ class ApbLog:
 
     def stop(self):
         self.task.cancel()
+
+
+# -----------------------------------------------------------------------------
+# Port and channel activity seen at the top's ports
+# -----------------------------------------------------------------------------
+class BusLog:
+    """Cycles in which a host port or a channel is seen at work.
+
+    A port is at work from the cycle of an AW or AR handshake to the cycle of
+    its B or last R handshake. A channel is at work in the cycle of every PHY
+    command, from a RD to its fourth read beat, from a WR to its fourth write
+    beat and from a MRR to its response. Counting starts with no request
+    outstanding, which the case checks at the EN write."""
+
+    def __init__(self, env):
+        self.env = env
+        self.busy = set()
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        hosts = []
+        for port in range(4):
+            def wire(name, port=port):
+                return getattr(dut, f"s{port}_axi_{name}")
+            hosts.append([(wire("awvalid"), wire("awready"), 1),
+                          (wire("arvalid"), wire("arready"), 1),
+                          (wire("bvalid"), wire("bready"), -1),
+                          (wire("rvalid"), wire("rready"), -1, wire("rlast"))])
+        channels = [[getattr(dut, f"phy{c}_{name}") for name in
+                     ("cmd_valid", "cmd", "wr_valid", "rd_valid", "mrr_valid")]
+                    for c in range(2)]
+        open_requests = [0] * 4
+        owed = [{"rd": 0, "wr": 0, "mrr": 0} for _ in range(2)]
+        edge = FallingEdge(dut.clk)
+        while True:
+            await edge
+            active = False
+
+            # Host ports
+            for port, handshakes in enumerate(hosts):
+                moved = False
+                for valid, ready, step, *last in handshakes:
+                    if int(valid.value) and int(ready.value):
+                        moved = True
+                        if not last or int(last[0].value):
+                            open_requests[port] += step
+                active |= moved or open_requests[port] > 0
+
+            # Channels
+            for channel, (cmd_valid, cmd, wr_valid, rd_valid, mrr_valid) in \
+                    enumerate(channels):
+                count = owed[channel]
+                beats = [int(cmd_valid.value), int(wr_valid.value),
+                         int(rd_valid.value), int(mrr_valid.value)]
+                active |= any(beats) or any(count.values())
+                count["wr"] -= beats[1]
+                count["rd"] -= beats[2]
+                count["mrr"] -= beats[3]
+                if beats[0]:
+                    code = int(cmd.value)
+                    count["wr"] += BEATS if code == WR else 0
+                    count["rd"] += BEATS if code == RD else 0
+                    count["mrr"] += 1 if code == MRR else 0
+            if active:
+                self.busy.add(self.env.cycle())
+
+    def stop(self):
+        self.task.cancel()
+
+
+def idle_pair(bus, log, first, last):
+    """First cycle from first to last that begins two cycles in which no
+    port and no channel is seen at work and no STATUS read shows a channel
+    busy. A read in access cycle A showing a busy channel rules out only the
+    pair A - 1 and A, because its value stands for either cycle."""
+    idle = tb.STATUS_CH0_IDLE | tb.STATUS_CH1_IDLE
+    shown_busy = {cycle for cycle, value in log.status_reads(first - 1)
+                  if value & idle != idle}
+    for cycle in range(first, last + 1):
+        if cycle not in bus.busy and cycle + 1 not in bus.busy and \
+                cycle + 1 not in shown_busy:
+            return cycle
+    return None
 
 
 # -----------------------------------------------------------------------------
@@ -143,7 +230,7 @@ async def wait_mode(env, on, limit):
 # -----------------------------------------------------------------------------
 # Checks of the change against the completion table
 # -----------------------------------------------------------------------------
-def check_change(env, log, on, written, requests):
+def check_change(env, log, bus, on, written, requests):
     idle = tb.STATUS_CH0_IDLE | tb.STATUS_CH1_IDLE
     reads = log.status_reads(written)
     done = next(cycle for cycle, value in reads if change_done(value, on))
@@ -164,14 +251,19 @@ def check_change(env, log, on, written, requests):
                             f"before STATUS read in cycle {shown[-1]} showed "
                             f"ECC_BUSY")
 
-    # Start of the count
+    # Start of the count. ECC_BUSY is high from the cycle after the EN
+    # access phase. The bench sees a channel's work only at the PHY port, so
+    # the pair it finds can begin earlier than the one the specification
+    # counts from, when a scrub, a refresh, ZQ or MR4 command or the start of
+    # the write-back is still held inside a channel, or read data is still
+    # being merged after its last beat. It can begin later when the channel
+    # already counts itself idle in the cycle of a command or beat on the
+    # port. A STATUS read showing a channel busy after the pair is named in
+    # the report, because it points to such hidden work.
     if on:
-        start = next((cycle for cycle, value in reads
-                      if value & idle == idle), done)
-        start = max(start, written + 1)
-        set_by, clear_by = start + ON_SET, start + ON_CLEAR
-        origin = (f"first cycle with ECC_BUSY and both channels idle, at "
-                  f"the latest cycle {start}")
+        first = written + 1
+        set_after, clear_after = ON_SET, ON_CLEAR
+        origin = f"first of two idle cycles from cycle {first}"
     else:
         flush = [(cycle, channel) for cycle, channel, code, *_ in env.commands
                  if code == WR and written < cycle < done]
@@ -182,12 +274,22 @@ def check_change(env, log, on, written, requests):
                                 f"change, expected the write-back of 1 to "
                                 f"{FLUSH_LINES} dirty ECC lines")
         last = max((cycle for cycle, _ in flush), default=written)
-        start = next((cycle for cycle, value in reads
-                      if value & idle == idle and cycle - 1 > last), done)
-        set_by, clear_by = start + OFF_CLEAR_ON, start + OFF_CLEAR
-        origin = (f"first cycle with the flush finished (last WR in cycle "
-                  f"{last}) and both channels idle, at the latest cycle "
-                  f"{start}")
+        first = max(written, last) + 1
+        set_after, clear_after = OFF_CLEAR_ON, OFF_CLEAR
+        origin = f"first of two idle cycles after the flush (last WR in cycle {last})"
+    start = idle_pair(bus, log, first, done)
+    if start is None:
+        problems.append(f"no two idle cycles seen from cycle {first} to the "
+                        f"STATUS read in cycle {done} that shows the change "
+                        f"complete")
+        return problems
+    set_by, clear_by = start + set_after, start + clear_after
+    origin += f", cycle {start}"
+    late_busy = [cycle for cycle, value in reads
+                 if start + 1 < cycle <= done and value & idle != idle]
+    if late_busy:
+        origin += (f", with STATUS showing a channel busy later, in the read "
+                   f"of cycle {late_busy[0]}")
 
     # Mode in force within the bound
     for cycle, value in reads:
@@ -250,6 +352,7 @@ async def change_with_w_first(dut, on, beats, seed):
         requests.append(send_w(env.ports[port], address, data, awid=port))
     await wait_w_taken(env, beats)
     log = ApbLog(env)
+    bus = BusLog(env)
     env.watch_commands()
     await env.write_reg(tb.REG_ECC_CTRL, int(on))
     held = [port.outstanding() for port in env.ports]
@@ -267,8 +370,9 @@ async def change_with_w_first(dut, on, beats, seed):
     await wait_writes(env, requests, WRITE_LIMIT)
     await ClockCycles(env.dut.clk, 2)
     log.stop()
+    bus.stop()
     env.command_task.cancel()
-    problems = check_change(env, log, on, written, requests)
+    problems = check_change(env, log, bus, on, written, requests)
     for port, request in enumerate(requests):
         if request.resp != 0:
             problems.append(f"port {port}: BRESP {request.resp}")
