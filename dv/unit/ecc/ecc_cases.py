@@ -8,6 +8,9 @@ from ecc_env import EccEnv
 from ecc_model import KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, ROWS_14, ROWS_15, ROWS_16, SECTORS, ecc_address
 
 
+FORWARD_ATTEMPTS = 40
+
+
 def request(env, kind, tag, sector):
     rank, bank, row, col_high = tag
     return env.make_request(kind, rank, bank, row, (col_high << 3) | sector)
@@ -165,6 +168,35 @@ async def dr7_fill_collision(dut):
     dut._log.info(f"coverage {coverage}")
     assert coverage.get("fill_collision", 0) > 0, coverage
     assert coverage.get("queued_write", 0) > 0, coverage
+
+
+@cocotb.test()
+async def forward_younger_queued_write(dut):
+    """Two fills back to back keep both cache banks busy for eight cycles, so
+    two sector writes can wait in the queue together and a RD of the younger
+    one takes its bytes from the second queue slot. The accept order is
+    random, so the sequence is repeated with new lines until it has formed."""
+    env = EccEnv(dut, seed=21, fill_latency=(8, 8), fill_gap=0.0)
+    await env.start()
+    await env.run(4)
+    attempts = 0
+    while env.model.coverage.get("forwarded_read_younger", 0) == 0:
+        attempts += 1
+        assert attempts <= FORWARD_ATTEMPTS, env.model.coverage
+        tags = env.random_tags(3)
+        env.script = [request(env, KIND_READ, tags[0], 0), request(env, KIND_READ, tags[1], 0),
+                      request(env, KIND_WRITE, tags[2], 0), request(env, KIND_WRITE, tags[2], 1)]
+        for _ in range(2):
+            await env.run_until(lambda: env.wr_next is not None, 200)
+            younger = env.wr_next[0]
+            await env.run(1)
+        env.script = [request(env, KIND_READ, younger.tag, younger.sector)]
+        await settle(env)
+        await flush(env)
+    dut._log.info(f"forwarded from the younger queued write after {attempts} attempts, "
+                  f"coverage {env.model.coverage}")
+    assert env.model.coverage.get("queued_write", 0) >= 2, env.model.coverage
+    check_memory(env)
 
 
 # -----------------------------------------------------------------------------

@@ -245,6 +245,8 @@ class EccModel:
             rd_next = SKIP if (same_write or same_fill) else data_start[key[0]][key[1]]
             if any(entry[:2] == key for entry in queue_start):
                 self.count("forwarded_read")
+            if len(queue_start) == 2 and queue_start[1][:2] == key:
+                self.count("forwarded_read_younger")
 
         # Sector-write queue
         if inp["dfi_ecc_wr_valid"]:
