@@ -234,6 +234,32 @@ async def test_switch_random(dut):
             env.finish()
 
 
+# Cycles from a withdrawal to the acknowledge falling, longer than steps 1 to
+# 4 of the next switch
+ACK_LOW_LATE = 4000
+
+
+@cocotb.test()
+async def test_request_after_ack_low(dut):
+    """The PHY keeps the acknowledge of a switch high long after the
+    withdrawal, so the next switch reaches step 5 with it still high and may
+    raise its request only after the acknowledge has been seen low."""
+    env = await boot(dut, seed=19)
+    late = Behaviour(ack=2, clock=1, ready=4, ack_low=ACK_LOW_LATE)
+    start, before = await switch(env, 1, late)
+    check_done(env, start, before, 1)
+    start, before = await switch(env, 2, Behaviour())
+    figure = check_done(env, start, before, 2)
+    low = first(env.find("ack", start, value=0), "acknowledge low")["cycle"]
+    request = first(env.find("req", start, value=1), "request")["cycle"]
+    if low <= figure["fspop"]:
+        env.error(f"acknowledge low in cycle {low}, before the last FSP-OP write in cycle "
+                  f"{figure['fspop']}, so step 5 began with it low")
+    if request <= low:
+        env.error(f"request in cycle {request}, acknowledge seen low only in cycle {low}")
+    env.finish()
+
+
 @cocotb.test()
 async def test_blackout_share(dut):
     """Cycles of the sequencer from the traffic stop to the last FSP-OP and

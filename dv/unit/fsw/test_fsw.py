@@ -42,6 +42,7 @@ TESTS = [
     "test_switch_idle_and_sparse",
     "test_switch_random",
     "test_blackout_share",
+    "test_request_after_ack_low",
     "test_requests_refused_and_same",
     "test_abort_before_fspop",
     "test_timeout_window",
