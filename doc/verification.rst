@@ -832,6 +832,10 @@ in the following table.
                                                outlasts the refresh budget, which the
                                                programming rule forbids, and the bound
                                                checker fails such a run at POSTPONE
+   ``pdm_scrub``       position fix of a walk  the position is only ever loaded with usable
+                       left outside the        lines, and ROW_BITS and TWO_RANKS may change
+                       usable lines            only before INIT_START with EN low, so the
+                                               EN rise reloads the position after any change
    ==================  ======================  ===============================================
 
 Cover points
@@ -918,6 +922,12 @@ model. They are listed in the following table.
    ``cover_decerr_one_rank_rows15``      port      DECERR with one rank and 15 row bits
    ``cover_full_width``                  catrain   a window over all 64 taps, reported as
                                                    width 63, at MIN_WIDTH 4 and 63
+   ``forward_younger_queued_write``      ecc       two sector writes queued behind two fills
+                                                   back to back, and a RD of the younger one
+                                                   answered from the second queue slot
+   ``test_request_after_ack_low``        fsw       step 5 entered with the acknowledge of the
+                                                   last handshake still high, the request
+                                                   raised only after it falls
    ``cover_zero_patterns``               catrain   a CAT_CFG1.PATTERNS of zero on both ranks:
                                                    no pattern sent, every point passing and
                                                    the result of an eye open everywhere
@@ -1000,22 +1010,29 @@ the whole design.
    design      643/644        99.8 %    1188/1191      99.7 %    make coverage
    ==========  =============  ========  =============  ========  ===============
 
-Four points are left unhit, with the reasons in the following table.
+Four points were left unhit at that commit. Three of them are now reached by
+directed cases and one is excluded, as listed in the following table. This
+was checked in the coverage data of the unit bench runs alone
+(``python -m pytest dv/unit/<bench>`` with the bench's coverage build), not by
+``make coverage``, which needs the data of every bench and every top-level
+case. The figures above are therefore not yet measured again. The cover
+points ``c_mr4_turn_contested`` and ``c_zq_turn_contested`` were added after
+that commit, and the refresh bench runs hit them.
 
-.. table:: Coverage points not hit
+.. table:: Points not hit at commit cfa7437
 
    ==================  ============================================================
-   File                Point and reason
+   File                Point and what now covers it
    ==================  ============================================================
-   ``pdm_catrain``     a CAT_CFG1.PATTERNS of zero, not run because the bench
-                       counts patterns modulo that number
+   ``pdm_catrain``     a CAT_CFG1.PATTERNS of zero, reached by
+                       ``cover_zero_patterns`` (208 points on two ranks)
    ``pdm_scrub``       the position fix for a walk left outside the usable rows,
-                       which needs ROW_BITS or the rank count changed while the
-                       scrubber runs, for which the walk model has no rule
-   ``pdm_ecc_data``    forwarding from the older of two queued sector writes to
-                       a read, no directed case yet
+                       excluded because only a change of ROW_BITS or TWO_RANKS
+                       while EN is set can reach it
+   ``pdm_ecc_data``    forwarding from the younger of two queued sector writes to
+                       a read, reached by ``forward_younger_queued_write``
    ``pdm_fsw``         step 5 entered with the acknowledge of the last handshake
-                       still high, no directed case yet
+                       still high, reached by ``test_request_after_ack_low``
    ==================  ============================================================
 
 Mutant table
