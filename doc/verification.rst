@@ -81,6 +81,17 @@ The benches are listed in the following table. All of them run under
                              device model and the raw CA path of the PHY model
    ========================  ============================================================
 
+The rank turn of MR4 reads and ZQ calibrations is checked by the refresh
+bench's model and by the bound refresh checker on every bench
+(``a_mrr_turn`` and ``a_zqstart_turn``). Both ranks fall due in the same
+cycle and a due command stays owed until it is sent, so with two ranks the
+turn rule leaves one order: rank 0 first after reset, then the ranks
+alternate. The check applies while TWO_RANKS has been set since reset. A copy
+of the refresh engine that always serves rank 0 first when both ranks are
+owed fails ``cover_zero_mr4_interval`` on ``a_mrr_turn``, and the same fault
+in the ZQ turn fails ``cover_zero_zq_interval`` on ``a_zqstart_turn``. These
+copies are test bugs outside the mutant table.
+
 Top-level cases
 ===============
 
@@ -148,8 +159,8 @@ bits.
                                                the next cycle, turning ECC on and off: no AW
                                                accepted while STATUS shows ECC_BUSY, ECC_ON and
                                                ECC_BUSY within the completion bounds counted
-                                               from the first STATUS read with both channels
-                                               idle (after the last flush WR when turning ECC
+                                               from the first of two idle cycles seen at the
+                                               ports (after the last flush WR when turning ECC
                                                off), 1 to 16 write-backs per channel, every
                                                line read back in the new mode
    urgent_refpb_row_misses_sp0,                row-miss writes on every bank of rank 0 at SP0
@@ -165,6 +176,22 @@ bits.
    random_mixed-randinit1,
    random_mixed-randinit2
    ==========================================  ==================================================
+
+The two ``ecc_mode_change_w_before_aw`` cases count the completion of an ECC
+mode change from the first of two consecutive cycles of ECC_BUSY in which
+every port and both channels are idle, as the interface specification does.
+The testbench sees only the top's ports, so it takes a port as idle with no
+AW or AR outstanding and a channel as idle in a cycle with no PHY command, no
+RD awaiting a read beat, no WR awaiting a write beat and no MRR awaiting its
+response. A STATUS read that shows a channel busy rules out the two cycles it
+may stand for. Work held inside a channel before it reaches the PHY (a scrub,
+a refresh, ZQ or MR4 command, the start of the flush) and read data merged
+after its last beat are not seen, so the pair found can begin earlier than
+the specified one, which makes the check stricter. The pair can also begin
+later if a channel counts itself idle in the cycle of a command or beat on
+the PHY port. In the runs of these cases the AW of every port was accepted
+in exactly the cycle in which the bound from the pair found lets ECC_BUSY
+clear.
 
 Frequency switch
 ================
@@ -805,6 +832,10 @@ in the following table.
                                                outlasts the refresh budget, which the
                                                programming rule forbids, and the bound
                                                checker fails such a run at POSTPONE
+   ``pdm_scrub``       position fix of a walk  the position is only ever loaded with usable
+                       left outside the        lines, and ROW_BITS and TWO_RANKS may change
+                       usable lines            only before INIT_START with EN low, so the
+                                               EN rise reloads the position after any change
    ==================  ======================  ===============================================
 
 Cover points
@@ -844,6 +875,10 @@ abort points take every step and cause it can report.
                                                  are held in the pool
    ``c_mr4_derate_in_switch``        refresh     an MR4 rate change during a switch that
                                                  leaves the timings derated
+   ``c_mr4_turn_contested``          refresh     an MR4 read of rank 1 while the next read
+                                                 of rank 0 is already owed
+   ``c_zq_turn_contested``           refresh     a ZQ calibration taken for rank 1 while
+                                                 both ranks owe one
    ``c_full_with_line_hazard``       sched       all 32 entries valid, one of them blocked
                                                  by an entry of the same line
    ``c_every_merge_line``            sched       all eight merge lines held at once
@@ -887,6 +922,15 @@ model. They are listed in the following table.
    ``cover_decerr_one_rank_rows15``      port      DECERR with one rank and 15 row bits
    ``cover_full_width``                  catrain   a window over all 64 taps, reported as
                                                    width 63, at MIN_WIDTH 4 and 63
+   ``forward_younger_queued_write``      ecc       two sector writes queued behind two fills
+                                                   back to back, and a RD of the younger one
+                                                   answered from the second queue slot
+   ``test_request_after_ack_low``        fsw       step 5 entered with the acknowledge of the
+                                                   last handshake still high, the request
+                                                   raised only after it falls
+   ``cover_zero_patterns``               catrain   a CAT_CFG1.PATTERNS of zero on both ranks:
+                                                   no pattern sent, every point passing and
+                                                   the result of an eye open everywhere
    ====================================  ========  ==============================================
 
 Results
@@ -966,22 +1010,29 @@ the whole design.
    design      643/644        99.8 %    1188/1191      99.7 %    make coverage
    ==========  =============  ========  =============  ========  ===============
 
-Four points are left unhit, with the reasons in the following table.
+Four points were left unhit at that commit. Three of them are now reached by
+directed cases and one is excluded, as listed in the following table. This
+was checked in the coverage data of the unit bench runs alone
+(``python -m pytest dv/unit/<bench>`` with the bench's coverage build), not by
+``make coverage``, which needs the data of every bench and every top-level
+case. The figures above are therefore not yet measured again. The cover
+points ``c_mr4_turn_contested`` and ``c_zq_turn_contested`` were added after
+that commit, and the refresh bench runs hit them.
 
-.. table:: Coverage points not hit
+.. table:: Points not hit at commit cfa7437
 
    ==================  ============================================================
-   File                Point and reason
+   File                Point and what now covers it
    ==================  ============================================================
-   ``pdm_catrain``     a CAT_CFG1.PATTERNS of zero, not run because the bench
-                       counts patterns modulo that number
+   ``pdm_catrain``     a CAT_CFG1.PATTERNS of zero, reached by
+                       ``cover_zero_patterns`` (208 points on two ranks)
    ``pdm_scrub``       the position fix for a walk left outside the usable rows,
-                       which needs ROW_BITS or the rank count changed while the
-                       scrubber runs, for which the walk model has no rule
-   ``pdm_ecc_data``    forwarding from the older of two queued sector writes to
-                       a read, no directed case yet
+                       excluded because only a change of ROW_BITS or TWO_RANKS
+                       while EN is set can reach it
+   ``pdm_ecc_data``    forwarding from the younger of two queued sector writes to
+                       a read, reached by ``forward_younger_queued_write``
    ``pdm_fsw``         step 5 entered with the acknowledge of the last handshake
-                       still high, no directed case yet
+                       still high, reached by ``test_request_after_ack_low``
    ==================  ============================================================
 
 Mutant table
