@@ -123,6 +123,7 @@ CASES = [
     ("test_train",      "training_hot_every_pair_from_sp3",        [], None),
     ("test_train",      "training_hot_every_pair_from_sp0",        [], None),
     ("test_train",      "training_hot_from_sp3_under_traffic",     [], None),
+    ("test_train",      "training_hot_long_ack_to_ready",          [], None),
     ("test_train",      "training_fails_at_top_set_point",         [], None),
     ("test_train",      "training_reset_mid_session",              [], None),
     ("test_train",      "training_stopped_by_refresh_margin",      [], None),

@@ -4,6 +4,8 @@
 
 import random
 from collections import Counter, namedtuple
+from fractions import Fraction
+from math import ceil
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
@@ -13,6 +15,7 @@ from pdm_tb import env as tb
 from pdm_tb.catref import SweepConfig
 from pdm_tb.env import TopEnv, run_random
 from pdm_tb.lpddr4x import FIELD_NAMES
+from pdm_tb.phy import FreqBehaviour
 
 # -----------------------------------------------------------------------------
 # Test configuration
@@ -560,6 +563,124 @@ async def training_hot_from_sp3_under_traffic(dut):
     await bench.wait_rate(RATE_HOT)
     await bench.train(0)
     await bench.switch(0)
+    await bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# DR-17: hottest rate and a long acknowledge to ready in every session
+# -----------------------------------------------------------------------------
+LONG_READY_NS     = 500
+LONG_WATCHDOG     = 1_000_000
+DEVICE_DEBT_LIMIT = 8 * spec.DEVICE["postpone_trefi"]
+HOT_INTERVAL_NS   = (Fraction(spec.DEVICE["tREFIpb"][0])
+                     * spec.RATE_FACTOR[RATE_HOT])
+
+# REF_CFG.POSTPONE after reset, and the highest debt at the end of a session
+# that lets an escalated paydown to -16 meet the burst limit at this rate
+POSTPONE          = 0x38
+SESSION_END_LIMIT = 48
+
+# Ticks of the point in progress when the margin runs out
+POINT_SLACK       = 3
+
+
+def window_ticks(running, requested, ready_ns=LONG_READY_NS):
+    """Ticks counted from the acknowledge to the ready of a request whose
+    clock starts at the acknowledge, with refresh time advanced by the longer
+    period on every edge of the requested clock."""
+    longest = max(spec.period_ps(running), spec.period_ps(requested))
+    edges = ceil(Fraction(ready_ns * 1000, spec.period_ps(requested))) + 1
+    return ceil(edges * Fraction(longest, 1000) / HOT_INTERVAL_NS) + 1
+
+
+def session_margin(old, target):
+    """CAT_CFG1.MARGIN that covers the return of a session to the old clock
+    and ends it at or below SESSION_END_LIMIT at the quarter rate."""
+    return (POSTPONE - SESSION_END_LIMIT + window_ticks(target, old)
+            + POINT_SLACK)
+
+
+async def sample_device_debt(bench, peaks):
+    env = bench.env
+    while True:
+        now = env.clock.now_ps() / 1000
+        for channel, device in enumerate(env.devices):
+            for rank in range(RANKS):
+                debt = device.refresh_debt(rank, now)
+                peaks[channel, rank] = max(peaks.get((channel, rank), debt),
+                                           debt)
+        await ClockCycles(bench.dut.clk, 8)
+
+
+async def train_long(bench, target):
+    old = bench.sp
+    margin = session_margin(old, target)
+    cfg0, cfg1 = cfg_words(bench.cfg, margin)
+    await bench.env.set_cat_config(cfg0, cfg1)
+    freq = bench.env.freq
+    mark = len(freq.records)
+    await bench.train(target)
+    records = freq.records[mark:]
+    where = f"training SP{target} from SP{old}"
+    if len(records) < 2:
+        bench.problem(f"{where}: {len(records)} frequency requests")
+    for record in records:
+        gap = (record["t_ready"] or 0) - (record["t_ack"] or 0)
+        if record["t_ready"] is None or gap < LONG_READY_NS:
+            bench.problem(f"{where}: request for SP{record['sp']} at "
+                          f"{record['t_req']:.1f} ns, acknowledge to ready "
+                          f"{gap:.1f} ns")
+        elif record["t_change"] - record["t_ack"] > spec.period_ps(3) / 1000:
+            bench.problem(f"{where}: clock of SP{record['sp']} started "
+                          f"{record['t_change'] - record['t_ack']:.1f} ns "
+                          "after the acknowledge")
+    bench.figures.append(f"training_hot_long_ack_to_ready_sp{target}_from_"
+                         f"sp{old}_margin={margin} requests={len(records)}")
+    return records
+
+
+@cocotb.test()
+async def training_hot_long_ack_to_ready(dut):
+    bench = TrainBench(dut, "training_hot_long_ack_to_ready", seed=17,
+                       cfg=HOT_SWEEP)
+    for sp in (0, BOOT):
+        bench.random_eyes(sp)
+    await bench.bring_up(watchdog=LONG_WATCHDOG)
+    env = bench.env
+    env.set_temperature(CODE_HOT)
+    await bench.wait_rate(RATE_HOT)
+    peaks = {}
+    sampler = cocotb.start_soon(sample_device_debt(bench, peaks))
+
+    # Every request from here on, switches included, clocks the new set
+    # point at the acknowledge and gives the ready 500 ns later. The queue
+    # is never allowed to run dry, so no request takes the default answer.
+    long = FreqBehaviour(change_delay_ns=0, ready_delay_ns=LONG_READY_NS)
+    env.freq.plan(*[long] * 2000)
+
+    # SP0 from SP3 with traffic stopped, each session returning to the
+    # 20 ns clock, then SP3 from SP0 under traffic, each session entering it
+    await train_long(bench, 0)
+    await bench.switch(0)
+    bench.traffic.start()
+    await train_long(bench, BOOT)
+    await bench.traffic.stop()
+    await bench.switch(BOOT)
+    if not env.freq.queue:
+        bench.problem("the planned answers ran out, so a request had the "
+                      "default acknowledge to ready")
+    env.freq.queue.clear()
+
+    sampler.cancel()
+    for device in env.devices:
+        if not all(rank.rate == RATE_HOT for rank in device.ranks):
+            bench.problem(f"{device.name} did not run at the hottest rate")
+    peak = max(peaks.values())
+    bench.figures.append(f"training_hot_long_ack_to_ready_peak_device_debt="
+                         f"{peak} limit={DEVICE_DEBT_LIMIT} "
+                         f"cycles={env.cycle()} watchdog={LONG_WATCHDOG}")
+    if peak > DEVICE_DEBT_LIMIT:
+        bench.problem(f"device debt reached {peak}, limit {DEVICE_DEBT_LIMIT}")
     await bench.finish()
 
 
