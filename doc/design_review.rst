@@ -148,11 +148,16 @@ in the following table.
                                                                                                                        ``switch_abort_no_ack_at_recovery`` and
                                                                                                                        ``switch_abort_no_ready_at_recovery`` cover an
                                                                                                                        old set point that is the recovery set point.
-   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     ``switch_hot_long_ack_to_ready`` (make test),
-                    period starts right after acknowledge and ready    advances by the longer period on every edge     with the device model checking postponement in
-                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.            real time (highest device debt 40 against 64),
-                    edges against a count of 49 and records one tick                                                   and the refresh unit case ``test_freq_window``
-                    where about four were due.
+   DR-17  high      At the quarter refresh rate a clock of 20 ns       Between acknowledge and ready, refresh time     ``switch_hot_long_ack_to_ready`` and
+                    period starts right after acknowledge and ready    advances by the longer period on every edge     ``training_hot_long_ack_to_ready`` (make
+                    comes 500 ns later. The tick counter sees 25       and every tick is added to the debt.            test), with the device model checking
+                    edges against a count of 49 and records one tick                                                   postponement in real time (highest device debt
+                    where about four were due.                                                                         40 in the switch case and 19 in the training
+                                                                                                                       case, against 64), and the refresh unit case
+                                                                                                                       ``test_freq_window``. The training case trains
+                                                                                                                       SP0 from SP3 and SP3 from SP0 with 500 ns from
+                                                                                                                       acknowledge to ready at every clock change of
+                                                                                                                       its sessions.
    DR-18  medium    The last paydown refresh issues just before the    After paydown new refreshes are held off and    ``switch_refresh_late_before_blackout`` (make
                     blackout, and FSP-OP waits about 56 cycles for     traffic runs until every refresh-busy timer     test) requires a REFPB in the paydown of at
                     tRFCpb, so the blackout outside tFC reaches 65 to  has expired.                                    least half its switches and measures at least

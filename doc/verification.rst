@@ -601,6 +601,13 @@ the following table.
                                            at SP3
    training_hot_from_sp3_under_traffic     a training of SP0 requested at SP3 and the
                                            hottest rate with traffic running
+   training_hot_long_ack_to_ready          DR-17, SP0 trained from SP3 with traffic stopped,
+                                           then SP3 from SP0 under traffic, at the hottest
+                                           MR4 rate with the new clock started at every
+                                           acknowledge and its ready 500 ns later, MARGIN set
+                                           for each training to cover the return to the old
+                                           clock, the device model checking postponement in
+                                           real time and the highest device debt reported
    training_fails_at_top_set_point         DR-14, closed eyes at SP0 only: the switch that
                                            trains SP0 is refused with CAT_FAIL, FAILED set,
                                            USABLE cleared and no VREF(CA) write, a second
