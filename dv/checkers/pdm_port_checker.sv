@@ -347,41 +347,81 @@ module pdm_port_checker #(
   // ===========================================================================
   // Same-ID read order (twins of the formal harness)
   // ===========================================================================
-  // Each ID queues the lengths of its accepted reads in AR order. An R beat
-  // must belong to the oldest open read of its ID and end on its length.
+  // Each ID queues its accepted reads in AR order. An R beat must belong to
+  // the oldest open read of its ID and end on its length, and a burst runs
+  // on R with no beat of another read between its first beat and RLAST.
   localparam integer IDS = 1 << AXI_ID_WIDTH;
 
-  logic [7:0] ar_lens [IDS] [$];
-  logic [8:0] r_beats [IDS];
-  logic       ar_take;
-  logic       r_take;
-  logic       r_open;
-  logic [7:0] r_len;
+  typedef struct packed {
+    logic [11:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+  } ar_record_t;
+
+  logic       [             7:0] ar_lens     [IDS] [$];
+  ar_record_t                    ar_starts   [IDS] [$];
+  logic       [             8:0] r_beats     [IDS];
+  logic                          ar_take;
+  logic                          r_take;
+  logic                          r_open;
+  logic       [             7:0] r_len;
+  logic                          r_busy;
+  logic       [AXI_ID_WIDTH-1:0] r_busy_id;
+  ar_record_t                    ar_record;
+  ar_record_t                    load_record;
+  logic       [AXI_ID_WIDTH-1:0] load_id;
+  logic                          load_open;
+  ar_record_t                    load_oldest;
 
   assign ar_take = pdm_port.s_axi_arvalid && pdm_port.s_axi_arready;
-  assign r_take  = pdm_port.s_axi_rvalid && pdm_port.s_axi_rready;
+  assign r_take = pdm_port.s_axi_rvalid && pdm_port.s_axi_rready;
+  assign ar_record = '{
+          addr: pdm_port.s_axi_araddr[11:0],
+          len: pdm_port.s_axi_arlen,
+          size: pdm_port.s_axi_arsize,
+          burst: pdm_port.s_axi_arburst
+      };
+  assign load_id = pdm_port.u_rd.port_bt_id_q[pick];
+  assign load_record = '{
+          addr: pdm_port.u_rd.port_bt_addr_q[pick],
+          len: pdm_port.u_rd.port_bt_len_q[pick],
+          size: pdm_port.u_rd.port_bt_size_q[pick],
+          burst: pdm_port.u_rd.port_bt_burst_q[pick]
+      };
 
   always_comb begin
     r_open = ar_lens[pdm_port.s_axi_rid].size() != 0;
-    r_len  = r_open ? ar_lens[pdm_port.s_axi_rid][0] : 8'd0;
+    r_len = r_open ? ar_lens[pdm_port.s_axi_rid][0] : 8'd0;
+    load_open = ar_starts[load_id].size() != 0;
+    load_oldest = load_open ? ar_starts[load_id][0] : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) begin
         ar_lens[id].delete();
+        ar_starts[id].delete();
         r_beats[id] <= '0;
       end
+      r_busy    <= 1'b0;
+      r_busy_id <= '0;
     end else begin
       if (r_take) begin
         r_beats[pdm_port.s_axi_rid] <= pdm_port.s_axi_rlast ? 9'd0
                                      : r_beats[pdm_port.s_axi_rid] + 9'd1;
+        r_busy <= !pdm_port.s_axi_rlast;
+        r_busy_id <= pdm_port.s_axi_rid;
       end
       if (r_take && pdm_port.s_axi_rlast && r_open) begin
         void'(ar_lens[pdm_port.s_axi_rid].pop_front());
       end
+      if (load && load_open) begin
+        void'(ar_starts[load_id].pop_front());
+      end
       if (ar_take) begin
         ar_lens[pdm_port.s_axi_arid].push_back(pdm_port.s_axi_arlen);
+        ar_starts[pdm_port.s_axi_arid].push_back(ar_record);
       end
     end
   end
@@ -393,6 +433,17 @@ module pdm_port_checker #(
   assert property (@(posedge clk) disable iff (!armed)
       pdm_port.s_axi_rvalid && r_open
       |-> pdm_port.s_axi_rlast == (r_beats[pdm_port.s_axi_rid] == {1'b0, r_len}));
+
+  // A started burst keeps R until its RLAST
+  a_r_burst_whole :
+  assert property (@(posedge clk) disable iff (!armed)
+      pdm_port.s_axi_rvalid && r_busy |-> pdm_port.s_axi_rid == r_busy_id);
+
+  // The R engine starts the oldest unstarted read of the ID, which the
+  // address, length, size and burst type tell apart from reads of equal length
+  a_r_start_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      load |-> load_open && (load_record == load_oldest));
 
 endmodule
 
