@@ -1,6 +1,6 @@
 [options]
-# Bounded, because frame 12 alone runs past four minutes and no strengthening
-# ties the shadow to the burst table yet.
+# Bounded, because frame 12 alone runs for minutes with every engine tried
+# and no strengthening ties the counters to the burst table and line lists.
 mode bmc
 depth 12
 
@@ -8,9 +8,7 @@ depth 12
 abc bmc3
 
 [script]
-# The order of bursts never depends on read data, so the ROB RAMs are cut
-# out and their read data is free.
-read_slang -I rtl/include --top pdm_formal_port rtl/wrap/pdm_fifo.v pdm_formal_ram_cut.sv rtl/pdm_port_decode.v rtl/pdm_port_beat.v rtl/pdm_port_rob.v rtl/pdm_port_rd.v pdm_formal_port.sv
+read_slang -I rtl/include --top pdm_formal_port rtl/wrap/pdm_fifo.v pdm_formal_ram_tag.sv rtl/pdm_port_decode.v rtl/pdm_port_beat.v rtl/pdm_port_rob.v rtl/pdm_port_rd.v pdm_formal_port.sv
 prep -top pdm_formal_port
 flatten
 techmap t:$shiftx
@@ -19,4 +17,4 @@ setundef -anyseq
 [files]
 rtl rtl
 pdm_formal_port.sv dv/formal/pdm_formal_port.sv
-pdm_formal_ram_cut.sv dv/formal/pdm_formal_ram_cut.sv
+pdm_formal_ram_tag.sv dv/formal/pdm_formal_ram_tag.sv

@@ -22,7 +22,7 @@ ROOT = HERE.parents[1]
 SCHED_SIZE = "10 entries (2 host, 8 channel)"
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
-PORT_SIZE = "2 IDs, 32 ROB slots (full size)"
+PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -41,9 +41,13 @@ PROOFS = [
      "pdm_dfi_rdret", TRACK_SIZE),
     ("rdret_reach", "read tracking harness reaches a full and a wrapped FIFO",
      "pdm_dfi_rdret", TRACK_SIZE),
-    ("port_order", "port read bursts of one ID leave in AR order",
+    ("port_order", "port read bursts of one ID leave R in AR order, whole, with own data",
      "pdm_port_rd", PORT_SIZE),
-    ("port_reach", "port read harness reaches overtaking across IDs",
+    ("port_reach", "port read harness reaches a data pair, channel reorder and overtaking",
+     "pdm_port_rd", PORT_SIZE),
+    ("port_start", "port R engine starts reads of one ID in AR order, each whole",
+     "pdm_port_rd", PORT_SIZE),
+    ("port_start_reach", "port start harness reaches a ready read held behind its ID",
      "pdm_port_rd", PORT_SIZE),
 ]
 
