@@ -274,7 +274,6 @@ module pdm_formal_port (
   reg b_data_q;
   reg b_early_q;
   reg c_first_q;
-  reg c_between_q;
 
   wire [COUNT_W-1:0] open_ar = open_q[arid] - {{(COUNT_W - 1) {1'b0}}, r_end && (rid == arid)};
   wire a_turn = (a_phase_q == PHASE_WAIT) && (a_ahead_q == {COUNT_W{1'b0}});
@@ -305,7 +304,6 @@ module pdm_formal_port (
       b_data_q  <= 1'b0;
       b_early_q <= 1'b0;
       c_first_q <= 1'b0;
-      c_between_q <= 1'b0;
     end else begin
       for (id = 0; id < 2; id = id + 1) begin
         open_q[id] <= open_q[id]
@@ -350,9 +348,8 @@ module pdm_formal_port (
         b_data_q  <= b_data_q || has_data;
       end
       if (r_end && c_beat) begin
-        c_phase_q   <= PHASE_DONE;
-        c_first_q   <= (a_phase_q == PHASE_WAIT);
-        c_between_q <= (a_phase_q == PHASE_DONE) && (b_phase_q == PHASE_WAIT);
+        c_phase_q <= PHASE_DONE;
+        c_first_q <= (a_phase_q == PHASE_WAIT);
       end
       if (|ret_b_early) begin
         b_early_q <= 1'b1;
@@ -364,11 +361,12 @@ module pdm_formal_port (
   // ===========================================================================
   // Start order inside the unit
   // ===========================================================================
-  // A and B are followed through the AR FIFO and the burst table. The R
-  // engine must not start B before it finishes A, and must issue exactly
-  // ARLEN + 1 beats for each. The other assertions tie the followed reads to
-  // the FIFO entries, the burst table and the R engine, so that k-induction
-  // closes.
+  // A and B are followed through the AR FIFO, the burst table, the R engine
+  // and the R output queue. The R engine must not start B before it finishes
+  // A and must issue exactly ARLEN + 1 beats for each, the last beat of A
+  // must reach R with RLAST and its ID, and no beat of B may leave R before
+  // it. The other assertions tie the followed reads to the unit state, so
+  // that k-induction closes.
   localparam integer AR_DEPTH = 4;
   localparam integer AR_W = 50;
   localparam [1:0] WHERE_NONE = 2'd0;

@@ -45,7 +45,7 @@ PROOFS = [
      "pdm_port_rd", PORT_SIZE),
     ("port_reach", "port read harness reaches a data pair, channel reorder and overtaking",
      "pdm_port_rd", PORT_SIZE),
-    ("port_start", "port R engine starts reads of one ID in AR order, each whole",
+    ("port_start", "port reads of one ID start and leave R in AR order, each whole",
      "pdm_port_rd", PORT_SIZE),
     ("port_start_reach", "port start harness reaches a ready read held behind its ID",
      "pdm_port_rd", PORT_SIZE),
