@@ -1133,7 +1133,11 @@ listed in the following table.
    ``a_track_beat_record``               ``a_track_beat_record``
    ``a_track_count``                     ``a_track_count_shadow``
    ``a_r_id_open``                       ``a_r_id_open``
-   ``a_r_last_in_order``                 ``a_r_last_in_order``
+   ``a_a_last``, ``a_b_last``            ``a_r_last_in_order``
+   ``a_a_whole``, ``a_b_whole``          ``a_r_burst_whole``
+   ``a_start_b_after_a``                 ``a_r_start_id_order`` and
+                                         ``a_r_start_in_order``
+   ``a_pair_order``, ``a_r_b_after_a``   ``a_r_last_in_order``
    ====================================  ======================================
 
 A proof counts only when its engine ends in PASS. A failed, undecided or
@@ -1143,8 +1147,11 @@ every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
-copies in flight, a full and a wrapped read tracking FIFO, and a read burst
-of one ID that overtakes an older burst of the other ID.
+copies in flight, a full and a wrapped read tracking FIFO, two port reads of
+one ID with channel data and different lengths, one of whose lines came back
+from the channel ahead of the other's, a read of the other ID that overtakes
+them, and a read that the R engine holds behind an older read of its ID
+although its first line is back.
 
 Sizes
 -----
@@ -1180,11 +1187,16 @@ following table.
                        size)                  they are proven at full size. One ID bit
                                               (``AXI_ID_WIDTH`` 1) is the fewest that
                                               lets a burst overtake a burst of another
-                                              ID, and address bit 6 spreads the lines of
-                                              a burst over both channels. The ROB RAMs
-                                              are replaced by a wrapper whose read data
-                                              is free, because no ordering decision
-                                              reads the data.
+                                              ID. The port compares IDs only for
+                                              equality, so two IDs give every case of
+                                              one ID and of two IDs. Address bit 6
+                                              spreads the lines of a burst over both
+                                              channels. The ROB RAMs
+                                              are replaced by a wrapper that stores the
+                                              three mark bits of each beat with the
+                                              registered read of the flop model and
+                                              leaves the other 125 bits free, because
+                                              the properties read only the marks.
    ==================  =====================  ==========================================
 
 The assumptions of each harness are listed in the following table. Inputs
@@ -1229,11 +1241,19 @@ not named there are free in every cycle.
                        beat of a line request it took exactly once, in any order
                        and at any time after the request, while beats of other
                        ports are free. Request ready, R ready, the DECERR report
-                       and the initialization flag are free.
+                       and the initialization flag are free. Bits 0 to 2 of
+                       ARQOS mark at most one read A, one later read B of the
+                       ID of A and one later read C of the other ID, and are
+                       zero on every other read. A channel beat carries the
+                       marks of its line request's QoS in data bits 0 to 2.
+                       QoS only travels with the line requests, so the marks
+                       lose no generality. The cover runs also fix the
+                       configuration, keep every read to one aligned line and
+                       take no unmarked read after A.
    ==================  ==========================================================
 
-Every proof except the port read order is unbounded, by k-induction. The
-induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
+Every proof except the port order run (``port_order``) is unbounded, by
+k-induction. The induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
 admission pipeline registers, at most two cycles deep. The longer-lived state
 (entry fields and phases, pool counts, merge line flags, the write count, the
 age order, FIFO pointers and stored records) is tied to the shadow by
@@ -1244,26 +1264,28 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit a13c46e are listed in the following
+The results of ``make formal`` at commit 6238a00 are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
-   Property                                                     Unit               Size                             Depth               Engine           Result  Time  Make target
-   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                ``pdm_sched``      10 entries (2 host, 8 channel)   unbounded (k 5)     smtbmc bitwuzla  pass    39 s  make formal
-   scheduler harness reaches reuse and every release            ``pdm_sched``      10 entries (2 host, 8 channel)   cover, 12 cycles    smtbmc yices     pass    32 s  make formal
-   ECC cache line pins, fill and victim owned once              ``pdm_ecc_tags``   16 lines (full size)             unbounded (k 3)     smtbmc yices     pass    46 s  make formal
-   ECC tag harness reaches sharing, eviction and flush          ``pdm_ecc_tags``   16 lines (full size)             cover, 12 cycles    smtbmc yices     pass    5 s   make formal
-   ECC victim copies done once, in order, with their line held  ``pdm_ecc_data``   2 copy slots (full size)         unbounded (k 4)     smtbmc yices     pass    1 s   make formal
-   ECC copy harness reaches three copies in flight              ``pdm_ecc_data``   2 copy slots (full size)         cover, 24 cycles    smtbmc yices     pass    1 s   make formal
-   read tracking FIFO neither loses nor duplicates a record     ``pdm_dfi_rdret``  16 records (full depth)          unbounded (k 3)     smtbmc yices     pass    10 s  make formal
-   read tracking harness reaches a full and a wrapped FIFO      ``pdm_dfi_rdret``  16 records (full depth)          cover, 24 cycles    smtbmc yices     pass    5 s   make formal
-   port read bursts of one ID leave in AR order                 ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  bounded, 12 cycles  abc bmc3         pass    42 s  make formal
-   port read harness reaches overtaking across IDs              ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)  cover, 13 cycles    smtbmc yices     pass    58 s  make formal
-   ===========================================================  =================  ===============================  ==================  ===============  ======  ====  ===========
+   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
+   Property                                                               Unit               Size                                       Depth               Engine           Result  Time  Make target
+   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
+   scheduler entries neither lost nor duplicated                          ``pdm_sched``      10 entries (2 host, 8 channel)             unbounded (k 5)     smtbmc bitwuzla  pass    41 s  make formal
+   scheduler harness reaches reuse and every release                      ``pdm_sched``      10 entries (2 host, 8 channel)             cover, 12 cycles    smtbmc yices     pass    29 s  make formal
+   ECC cache line pins, fill and victim owned once                        ``pdm_ecc_tags``   16 lines (full size)                       unbounded (k 3)     smtbmc yices     pass    47 s  make formal
+   ECC tag harness reaches sharing, eviction and flush                    ``pdm_ecc_tags``   16 lines (full size)                       cover, 12 cycles    smtbmc yices     pass    4 s   make formal
+   ECC victim copies done once, in order, with their line held            ``pdm_ecc_data``   2 copy slots (full size)                   unbounded (k 4)     smtbmc yices     pass    1 s   make formal
+   ECC copy harness reaches three copies in flight                        ``pdm_ecc_data``   2 copy slots (full size)                   cover, 24 cycles    smtbmc yices     pass    1 s   make formal
+   read tracking FIFO neither loses nor duplicates a record               ``pdm_dfi_rdret``  16 records (full depth)                    unbounded (k 3)     smtbmc yices     pass    9 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                ``pdm_dfi_rdret``  16 records (full depth)                    cover, 24 cycles    smtbmc yices     pass    5 s   make formal
+   port read bursts of one ID leave R in AR order, whole, with own data   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  bounded, 12 cycles  abc bmc3         pass    55 s  make formal
+   port read harness reaches a data pair, channel reorder and overtaking  ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  cover, 20 cycles    smtbmc yices     pass    99 s  make formal
+   port reads of one ID start and leave R in AR order, each whole         ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  unbounded (k 3)     smtbmc yices     pass    9 s   make formal
+   port start harness reaches a ready read held behind its ID             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  cover, 20 cycles    smtbmc yices     pass    38 s  make formal
+   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1280,17 +1302,44 @@ with no users, no pending fill and no queued sector write. The copy harness
 asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
-its last beat is read. The port harness queues the length of every accepted
-read per ID and asserts that every R beat has an open read of its ID and
-that RLAST comes exactly on the length of the oldest one. Lengths are free,
-so two reads of one ID that left out of order would show as an early or a
-late RLAST. The port read order is bounded at 12 cycles from reset with
-``abc bmc3``, because frame 12 alone ran for more than four minutes. Its
-cover run reaches two reads of one ID completing back to back in step 6, a
-read overtaking an older read of the other ID in step 9 (with DECERR
-bursts) and the first beat of channel data on R in step 12, which lies one
-step past the bounded proof. The whole
-``make formal`` took 2 min 17 s.
+its last beat is read.
+
+The port harness follows a pair of reads of one ID, A and then B, chosen by
+the host through their QoS marks, and a read C of the other ID taken after
+A. It counts the open reads of each ID, so it knows how many reads of the ID
+of A must end on R before A, and the same for B. The order proof
+(``port_order``) asserts that every R beat has an open read of its ID, that
+the beats of A come exactly in the place of A, run with no beat of another
+read between them and end with RLAST on the length of A, that the same holds
+for B, that a data beat carries the mark of A or B exactly when it is a beat
+of A or B, and that no beat of B leaves before the last beat of A. The marks
+catch a read that took the place of another read of equal length. DECERR
+beats carry zero data and are checked by place and length only. The proof
+runs from reset with ``abc bmc3`` and is bounded at 12 cycles, because each
+further frame takes minutes with every engine tried (smtbmc yices and
+bitwuzla, abc bmc3 and abc pdr). The cover run reaches the first pair with
+channel data in step 14, past the bound, so the bound does not cover a data
+pair on R.
+
+The start proof (``port_start``) is unbounded. It follows A and B through
+the AR FIFO, the burst table, the R engine and the R output queue (the
+pipeline register and the output FIFO) and asserts that the R engine never
+starts or issues a beat of B before it has finished A, that it issues exactly
+ARLEN + 1 beats for each, that the last beat of A reaches R with RLAST and
+the ID of A, and that the first beat of B leaves R only after the last beat
+of A. Its strengthening assertions tie A and B to their FIFO entries, their
+burst table entries, the dependence bit of B on A, the R engine state and
+their places in the output queue. It does not follow the line lists or the
+ROB data, and it identifies beats by their place rather than by a mark, so
+the data of each beat is checked only in the bounded order run and by the
+bench checkers.
+
+The order cover run reaches A and B ending on R with channel data and
+different lengths in step 14, the same with a beat of B back from a channel
+while a line of A was still due, and C ending on R while A still waits. The
+start cover run reaches B starting after A with its first line back while A
+was still open in step 12, and the first beat of B leaving R in step 14. The whole
+``make formal`` took 2 min 54 s.
 
 Planted faults
 --------------
@@ -1303,9 +1352,9 @@ at the induction depth and the induction step failed, so a bounded run of the
 same harness from reset (depth 12, 16 for the tag harness and 24 for the copy
 harness) was added, and it found a real trace. The first assertion to fail in
 that trace can be a strengthening assertion rather than the property itself.
-The faults were run on the RTL of commit 8a11213, except the port fault,
-which was run on the RTL of df92c3e, and whose run is itself the bounded
-run from reset. The two scheduler faults
+The faults were run on the RTL of commit 8a11213, except the port faults,
+which were run on the RTL of ec30fc3 with the port harnesses of 955b388.
+The order run is itself the bounded run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change.
@@ -1329,7 +1378,11 @@ They are listed in the following table.
    ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at   fails in step 6 at
                      (``pdm_dfi_rdret``)                         a_track_count       a_track_count
    ``port_order``    R start ignores older open bursts of the    FAIL (fail) at      the proof is the bounded
-                     same ID (``pdm_port_rd``)                   a_r_last_in_order   run, step 9
+                     same ID (``pdm_port_rd``)                   a_a_last            run, step 9
+   ``port_start``    the same fault                              FAIL (unknown) at   fails in step 6 at
+                                                                 a_start_b_after_a   a_start_b_after_a
+   ``port_start``    the R output credit admits a fifth beat     FAIL (unknown) at   fails in step 9 at
+                     (``pdm_port_rob``)                          a_out_room          a_out_room
    ================  ==========================================  ==================  ===========================
 
 Not proven
@@ -1353,16 +1406,14 @@ The following properties have no proof yet.
   the head's next command is high in at least one cycle of every ``T_x``
   consecutive cycles while the head waits for it. This was found by reading
   the argument, not by a run.
-* Same-ID order in the port read path beyond the bounded depth. The proof
-  of ``pdm_port_rd`` with ``pdm_port_rob`` is a bounded run from reset. The
-  first beat of channel data can leave on R in step 12 (``c_data_beat``),
-  one step past the 12 steps checked, so within the depth R carries only
-  DECERR bursts, and channel data is checked only inside the unit up to R. Each frame past the depth
-  takes minutes with every engine tried (smtbmc yices, bitwuzla and
-  boolector, abc bmc3 and abc pdr). An unbounded proof needs strengthening
-  assertions that tie the shadow to the AR FIFO, the burst table, the R
-  engine and the output FIFO, and these have not been written. The same
-  property is asserted in simulation by the port checker twins.
+* The data of port read beats beyond 12 cycles. The order of the bursts of
+  one ID from AR to R, their beat counts and their RLAST are proven
+  unbounded (``port_start``), but that every beat carries the data of its
+  own line, through the line lists and the ROB, is proven only in the
+  bounded order run, which ends before a data pair reaches R. An unbounded
+  proof needs strengthening assertions for the line lists, the slot states,
+  the channel model and the ROB contents, and these have not been written.
+  The bench checkers and the scoreboards check the data in simulation.
 * That no fill, sector write or queued drain reaches a line while its copy
   is in the engine. This needs the tag unit, the data unit and the
   scheduler's withdrawal together, and it is asserted in simulation only
