@@ -1335,8 +1335,11 @@ the data of each beat is checked only in the bounded order run and by the
 bench checkers.
 
 The order cover run reaches A and B ending on R with channel data and
-different lengths in step 14, the same with a beat of B back from a channel
-while a line of A was still due, and C ending on R while A still waits. The
+different lengths in step 14, also with a beat of B back from a channel
+while a line of A was still due, and C ending on R while A still waits in
+step 16. These are separate traces, because a single trace with C between
+A and B was not reached up to step 17 in a trial run of three and a half
+minutes. The
 start cover run reaches B starting after A with its first line back while A
 was still open in step 12, and the first beat of B leaving R in step 14. The whole
 ``make formal`` took 2 min 54 s.
