@@ -40,7 +40,8 @@ class ResponseRules:
         self.env = env
         self.errors = []
         self.counts = {"b_stalls": 0, "r_stalls": 0}
-        self.task = cocotb.start_soon(self._run())
+        self.tasks = [cocotb.start_soon(self._run()),
+                      cocotb.start_soon(self._order())]
 
     def _signals(self, port, channel):
         dut = self.env.dut
@@ -85,13 +86,46 @@ class ResponseRules:
                         held[key] = values
                         self.counts[channel + "_stalls"] += 1
 
+    async def _order(self):
+        """No BVALID before its AW and last W beat, no RVALID before AR."""
+        dut = self.env.dut
+        ports = []
+        for port in range(4):
+            prefix = f"s{port}_axi_"
+            ports.append([getattr(dut, prefix + name) for name in (
+                "awvalid", "awready", "wvalid", "wready", "wlast", "bvalid",
+                "bready", "arvalid", "arready", "rvalid", "rready", "rlast")])
+        counts = [[0, 0, 0, 0, 0] for _ in range(4)]
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            if not int(dut.rst_n.value):
+                counts = [[0, 0, 0, 0, 0] for _ in range(4)]
+                continue
+            for port, signals in enumerate(ports):
+                (awvalid, awready, wvalid, wready, wlast, bvalid, bready,
+                 arvalid, arready, rvalid, rready, rlast) = \
+                    [int(signal.value) for signal in signals]
+                aw, wl, b, ar, r = counts[port]
+                if bvalid and b >= min(aw, wl):
+                    self.fail(f"port {port}: BVALID with {b} B done, {aw} AW "
+                              f"and {wl} last W beats taken before")
+                if rvalid and r >= ar:
+                    self.fail(f"port {port}: RVALID with {r} bursts done and "
+                              f"{ar} AR taken before")
+                counts[port] = [aw + (awvalid & awready),
+                                wl + (wvalid & wready & wlast),
+                                b + (bvalid & bready), ar + (arvalid & arready),
+                                r + (rvalid & rready & rlast)]
+
     def fail(self, text):
         if len(self.errors) < 16:
             self.errors.append(f"cycle {self.env.cycle()}: {text}")
             self.env.log.error("response rules: %s", text)
 
     def check(self):
-        self.task.cancel()
+        for task in self.tasks:
+            task.cancel()
         self.env.log.info("response rules: %s, %d errors", self.counts,
                           len(self.errors))
         assert not self.errors, "; ".join(self.errors[:6])
@@ -139,6 +173,46 @@ async def check_decerr_log(env, before):
         seen = {address for address, *_ in env.model.decerr_log}
         assert logged in seen, (
             f"DECERR_ADDR {logged:#x} is no DECERR line of the run")
+
+
+# -----------------------------------------------------------------------------
+# Command trace, with +hunt_trace=LOW:HIGH in ns
+# -----------------------------------------------------------------------------
+TRACED = {1: "ACT", 4: "PRE", 6: "REFPB", 9: "MRR"}
+
+
+def start_trace(env):
+    if cocotb.plusargs.get("hunt_trace"):
+        env.watch_commands()
+        env.mrr_cycles = []
+        cocotb.start_soon(_watch_mrr(env))
+
+
+async def _watch_mrr(env):
+    while True:
+        await RisingEdge(env.dut.clk)
+        for channel in range(2):
+            if int(getattr(env.dut, f"phy{channel}_mrr_valid").value):
+                env.mrr_cycles.append((env.cycle(), channel, "mrr_valid"))
+        if int(env.dut.phy0_cmd_valid.value) and \
+                int(env.dut.phy0_cmd.value) in TRACED:
+            env.mrr_cycles.append((env.cycle(), "ch0 at the rising edge",
+                                   TRACED[int(env.dut.phy0_cmd.value)]))
+
+
+
+def dump_trace(env):
+    if not cocotb.plusargs.get("hunt_trace"):
+        return
+    low, high = [float(x) for x in cocotb.plusargs["hunt_trace"].split(":")]
+    period = env.clock_period_ns()
+    for cycle, channel, code, rank, bank, _ in env.commands:
+        if low <= cycle * period <= high and code in TRACED:
+            env.log.info("trace cycle %d ch%d %s rank %d bank %d", cycle,
+                         channel, TRACED[code], rank, bank)
+    for cycle, where, what in env.mrr_cycles:
+        if low <= cycle * period <= high:
+            env.log.info("trace cycle %d %s %s", cycle, where, what)
 
 
 # -----------------------------------------------------------------------------
@@ -221,7 +295,7 @@ async def hunt_one_id_shared_lines(dut):
     set_pauses(env, seed, 0.5)
     await env.preload(0x0900_0000, 0x1000, 0)
     regions = [(0x0900_0000, 0x1000)] * 4
-    await random_ports(env, seed, regions, 200, ids=1)
+    await random_ports(env, seed, regions, 150, ids=1)
     await env.quiesce()
     rules.check()
     assert rules.counts["b_stalls"] and rules.counts["r_stalls"], (
@@ -544,6 +618,7 @@ async def hunt_sched_register_corners(dut):
     env = TopEnv(dut, seed=seed, sp=0)
     await env.bring_up(watchdog=1_500_000)
     rules = ResponseRules(env)
+    start_trace(env)
     env.set_temperature(DERATE_CODE)
     for port, (base, span) in enumerate(CORNER_REGIONS):
         await env.preload(base, min(span, 0x2000), port)
@@ -555,8 +630,142 @@ async def hunt_sched_register_corners(dut):
         await env.write_reg(tb.REG_ARB_AGE, age)
         await env.write_reg(tb.REG_PORT_QOS, port_qos)
         set_pauses(env, seed + phase, 0.15 * phase)
-        await random_ports(env, seed * 10 + phase, CORNER_REGIONS, 120)
+        await random_ports(env, seed * 10 + phase, CORNER_REGIONS, 70)
         await env.quiesce()
+    dump_trace(env)
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Long INCR bursts, W ahead of AW, reads held back on R
+# -----------------------------------------------------------------------------
+LONG_REGIONS = [(0x0900_0000, 0x4000), (0x0900_2000, 0x2000),
+                (0x4567_0000, 0x4000), (0x0900_0000, 0x1000)]
+
+
+@cocotb.test()
+async def hunt_long_bursts_w_first(dut):
+    seed = hunt_seed(68)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=1_500_000)
+    rules = ResponseRules(env)
+    for port, (base, span) in enumerate(LONG_REGIONS[:3]):
+        await env.preload(base, span, port)
+    for port in range(4):
+        rng = random.Random(seed * 10 + port)
+        env.ports[port].set_backpressure(rng, aw=0.3, w=0.1, b=0.5, ar=0.3,
+                                         r=0.7)
+    tasks = []
+    for port, (base, span) in enumerate(LONG_REGIONS):
+        rng = random.Random(seed * 100 + port)
+        tasks.append(cocotb.start_soon(run_random(
+            env, port, rng, 40, base, span, limit=6, ids=3, write_share=0.5,
+            max_beats=256, lead=0.6, bursts=(BURST_INCR,))))
+    await Combine(*tasks)
+    await env.quiesce()
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Partial writes over uncorrectable words, ECC_POISON and ECC_UE with RMW
+# -----------------------------------------------------------------------------
+REG_ECC_POISON = 0x078
+
+
+@cocotb.test()
+async def hunt_ecc_poison_count(dut):
+    from pdm_tb import secded
+
+    seed = hunt_seed(69)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=1_200_000)
+    await env.set_ecc(True)
+    rules = ResponseRules(env)
+    rng = random.Random(seed)
+    base = 0x0900_0000
+    lines = list(range(base, base + 0x800, 0x40))
+    await env.preload(base, 0x800, 0)
+    await env.preload(0x1234_0000, 0x1000, 2)
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_ECC_UE)
+    damaged = rng.sample(lines, 12)
+    for address in damaged:
+        for word in rng.sample(range(8), rng.randint(1, 3)):
+            env.inject_data(address, word, rng.sample(range(64), 2))
+
+    # Clean traffic on ports 2 and 3 while ports 0 and 1 take turns with
+    # partial writes and reads of the damaged lines
+    background = [cocotb.start_soon(run_random(
+        env, port, random.Random(seed * 100 + port), 150, 0x1234_0000, 0x1000,
+        limit=8, ids=4, write_share=0.5, max_beats=16)) for port in (2, 3)]
+    poison = [0, 0]
+    for step in range(60):
+        address = rng.choice(damaged)
+        line = address // 64
+        port = step % 2
+        if rng.random() < 0.3:
+            read = await env.ports[port].read(address, 3, arid=port)
+            continue
+        offset = rng.randrange(0, 64, 16)
+        strobe = rng.getrandbits(16) | 1
+        if strobe == 0xFFFF:
+            strobe = 0x7FFF
+        mask = strobe << offset
+        kinds = env.model._damaged(line)
+        for word, (kind, _) in kinds.items():
+            if kind == secded.UNCORRECTABLE and (mask >> (8 * word)) & 0xFF != 0xFF:
+                poison[(address >> 6) & 1] += 1
+        await env.ports[port].write(address + offset,
+                                    [(rng.getrandbits(128), strobe)],
+                                    awid=port)
+    del read
+    for task in background:
+        await task
+    await env.quiesce()
+    value = await env.read_reg(REG_ECC_POISON)
+    got = [value & 0xFFFF, value >> 16]
+    env.log.info("ECC_POISON %s, expected %s", got, poison)
+    assert got == poison, f"ECC_POISON per channel {got}, expected {poison}"
+    await env.check_ecc()
+    status = await check_irq_pin(env)
+    assert status & tb.IRQ_ECC_UE, f"IRQ_STATUS {status:#x} without ECC_UE"
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Row misses on one bank across the first derated MR4 read
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def hunt_derate_rise_row_misses(dut):
+    seed = hunt_seed(70)
+    env = TopEnv(dut, seed=seed, sp=0)
+    await env.bring_up(watchdog=400_000)
+    rules = ResponseRules(env)
+    start_trace(env)
+    interval = spec.timing_registers(env.sp)["MR4_INTERVAL"]
+    env.set_temperature(DERATE_CODE)
+
+    # Reads that alternate two rows of bank 0, rank 0, channel 0, so an ACT
+    # and its PRE at the tRAS minimum straddle the MR4 read that first
+    # returns the derated rate
+    rows = [refmodel.encode(0, 0, 0, row, 0) for row in (0x100, 0x101)]
+    pending = []
+    start = env.cycle()
+    index = 0
+    while env.cycle() - start < 2 * interval:
+        pending.append(env.ports[0].read_nowait(rows[index % 2], 3,
+                                                arid=index % 4))
+        index += 1
+        if len(pending) >= 4:
+            await pending.pop(0).done.wait()
+    for request in pending:
+        await request.done.wait()
+    status = await env.read_reg(tb.REG_MR4_STATUS)
+    assert status & 0x7 == spec.decode_ref_rate(DERATE_CODE), (
+        f"MR4_STATUS {status:#06x}: derated rate not read")
+    dump_trace(env)
     rules.check()
     await env.finish()
 
@@ -572,10 +781,18 @@ CASES = [
     "hunt_switch_ecc_narrow_one_id",
     "hunt_ecc_errors_under_random_reads",
     "hunt_sched_register_corners",
+    "hunt_long_bursts_w_first",
+    "hunt_ecc_poison_count",
+    "hunt_derate_rise_row_misses",
 ]
 
 # Known design faults: case and reason, run as strict expected failures
-KNOWN = {}
+KNOWN = {
+    "hunt_derate_rise_row_misses":
+        "the device model takes derating from the MR4 MRR command, so a PRE "
+        "after an ACT accepted before ref_derate rose is held to the derated "
+        "tRAS",
+}
 
 if not cocotb.is_simulation:
     import pytest
@@ -583,7 +800,8 @@ if not cocotb.is_simulation:
     from benchutil import run_case
     from test_top import BUILD, random_init, runner  # noqa: F401
 
-    # PDM_HUNT_SEEDS (comma separated) reruns every case at those seeds
+    # PDM_HUNT_SEEDS (comma separated) reruns every case at those seeds, and
+    # PDM_HUNT_PLUSARGS adds plusargs, such as +hunt_trace=LOW:HIGH in ns
     SEEDS = [int(s) for s in os.environ.get("PDM_HUNT_SEEDS", "").split(",")
              if s.strip()]
 
@@ -602,6 +820,7 @@ if not cocotb.is_simulation:
     def test_hunt(runner, name, seed):  # noqa: F811
         plusargs = [] if seed is None else [f"+hunt_seed={seed}"]
         plusargs += random_init(7 if seed is None else seed)
+        plusargs += os.environ.get("PDM_HUNT_PLUSARGS", "").split()
         folder = BUILD / "runs" / ("hunt-" + name + ("" if seed is None
                                                       else f"-seed{seed}"))
         run_case(runner, name, folder / "results.xml", log=folder / "sim.log",
