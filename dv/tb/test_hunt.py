@@ -175,6 +175,23 @@ async def check_decerr_log(env, before):
             f"DECERR_ADDR {logged:#x} is no DECERR line of the run")
 
 
+async def derate_before_traffic(env):
+    """Set the derate code and wait for its MR4 read with the ports idle.
+
+    Traffic across that read meets the device model fault listed for
+    hunt_derate_rise_row_misses, so the other cases keep it quiet."""
+    env.set_temperature(DERATE_CODE)
+    want = 0
+    for index in range(4):
+        want |= spec.decode_ref_rate(DERATE_CODE) << (4 * index)
+    for _ in range(400):
+        status = await env.read_reg(tb.REG_MR4_STATUS)
+        if status == want:
+            break
+        await ClockCycles(env.dut.clk, 64)
+    assert status == want, f"MR4_STATUS {status:#06x}, expected {want:#06x}"
+
+
 # -----------------------------------------------------------------------------
 # Command trace, with +hunt_trace=LOW:HIGH in ns
 # -----------------------------------------------------------------------------
@@ -184,21 +201,20 @@ TRACED = {1: "ACT", 4: "PRE", 6: "REFPB", 9: "MRR"}
 def start_trace(env):
     if cocotb.plusargs.get("hunt_trace"):
         env.watch_commands()
-        env.mrr_cycles = []
-        cocotb.start_soon(_watch_mrr(env))
+        env.trace_cycles = []
+        cocotb.start_soon(_watch_ports(env))
 
 
-async def _watch_mrr(env):
+async def _watch_ports(env):
     while True:
         await RisingEdge(env.dut.clk)
         for channel in range(2):
             if int(getattr(env.dut, f"phy{channel}_mrr_valid").value):
-                env.mrr_cycles.append((env.cycle(), channel, "mrr_valid"))
+                env.trace_cycles.append((env.cycle(), channel, "mrr_valid"))
         if int(env.dut.phy0_cmd_valid.value) and \
                 int(env.dut.phy0_cmd.value) in TRACED:
-            env.mrr_cycles.append((env.cycle(), "ch0 at the rising edge",
+            env.trace_cycles.append((env.cycle(), "ch0 at the rising edge",
                                    TRACED[int(env.dut.phy0_cmd.value)]))
-
 
 
 def dump_trace(env):
@@ -210,7 +226,7 @@ def dump_trace(env):
         if low <= cycle * period <= high and code in TRACED:
             env.log.info("trace cycle %d ch%d %s rank %d bank %d", cycle,
                          channel, TRACED[code], rank, bank)
-    for cycle, where, what in env.mrr_cycles:
+    for cycle, where, what in env.trace_cycles:
         if low <= cycle * period <= high:
             env.log.info("trace cycle %d %s %s", cycle, where, what)
 
@@ -333,7 +349,7 @@ async def hunt_sp0_derate_scrub_shared_ecc_lines(dut):
                           bank_xor=True)
     rules = ResponseRules(env)
     rng = random.Random(seed)
-    env.set_temperature(DERATE_CODE)
+    await derate_before_traffic(env)
     log = ColumnLog(env)
 
     # Row 0x900 of bank 0 after the XOR. Columns 0 to 3 hold the injected
@@ -355,17 +371,6 @@ async def hunt_sp0_derate_scrub_shared_ecc_lines(dut):
             awid=index % 4)
     await env.quiesce()
     set_pauses(env, seed, 0.2)
-
-    # Wait until the derated rate is in force on every rank
-    want = 0
-    for index in range(4):
-        want |= spec.decode_ref_rate(DERATE_CODE) << (4 * index)
-    for _ in range(400):
-        status = await env.read_reg(tb.REG_MR4_STATUS)
-        if status == want:
-            break
-        await ClockCycles(dut.clk, 64)
-    assert status == want, f"MR4_STATUS {status:#06x}, expected {want:#06x}"
 
     await configure(env, start, end, 8)
     await clear_logs(env)
@@ -619,7 +624,7 @@ async def hunt_sched_register_corners(dut):
     await env.bring_up(watchdog=1_500_000)
     rules = ResponseRules(env)
     start_trace(env)
-    env.set_temperature(DERATE_CODE)
+    await derate_before_traffic(env)
     for port, (base, span) in enumerate(CORNER_REGIONS):
         await env.preload(base, min(span, 0x2000), port)
     for phase, (label, (wm, starve, qos, age, port_qos)) in enumerate(CORNERS):
@@ -705,7 +710,7 @@ async def hunt_ecc_poison_count(dut):
         line = address // 64
         port = step % 2
         if rng.random() < 0.3:
-            read = await env.ports[port].read(address, 3, arid=port)
+            await env.ports[port].read(address, 3, arid=port)
             continue
         offset = rng.randrange(0, 64, 16)
         strobe = rng.getrandbits(16) | 1
@@ -719,7 +724,6 @@ async def hunt_ecc_poison_count(dut):
         await env.ports[port].write(address + offset,
                                     [(rng.getrandbits(128), strobe)],
                                     awid=port)
-    del read
     for task in background:
         await task
     await env.quiesce()
