@@ -2,9 +2,15 @@
 // pdm_sched_checker.sv : scheduler entry and hazard assertions
 // =============================================================================
 
-module pdm_sched_checker (
+module pdm_sched_checker #(
+    // Service term of the starvation bound in the unit bench's form, at the
+    // slowest timing a bench loads (every register twice the 3200 set point
+    // plus one, derating 3) and a merge latency of 14
+    parameter int STARVE_SERVICE = 960
+) (
     input logic          clk,
     input logic          rst_n,
+    input logic [  15:0] cfg_starve,
     input logic          fsw_traffic_en,
     input logic          arb_req_valid,
     input logic [   2:0] arb_req_kind,
@@ -481,6 +487,46 @@ module pdm_sched_checker (
   a_wait_held_stopped :
   assert property (@(posedge clk) disable iff (!armed) !wait_moved);
 
+  // Starvation bound, counted in cycles with traffic on from admission to
+  // the final command
+  localparam int QUEUE = 32;
+
+  logic [31:0] starve_adm;
+  logic [31:0] starve_due;
+  logic [31:0] starve_wait  [QUEUE];
+  logic [31:0] starve_limit;
+  logic        starve_over;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE; e++) begin
+      starve_adm[e] = (arb_req_valid && sched_adm_entry == 5'(e)) ||
+          (adm_fill && sched_adm_fill_entry == 5'(e)) || (adm_wb && sched_adm_wb_entry == 5'(e));
+      starve_due[e] = valid[e] && phase[2*e+:2] != PH_DONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < QUEUE; e++) starve_wait[e] <= '0;
+    end else begin
+      for (int e = 0; e < QUEUE; e++) begin
+        if (starve_adm[e]) starve_wait[e] <= '0;
+        else if (starve_due[e] && fsw_traffic_en) starve_wait[e] <= starve_wait[e] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    starve_limit = 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
+    starve_over  = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;
+    end
+  end
+
+  a_starve_bound :
+  assert property (@(posedge clk) disable iff (!armed) !starve_over);
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
@@ -628,6 +674,7 @@ endmodule
 bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .cfg_starve          (cfg_starve),
     .fsw_traffic_en      (fsw_traffic_en),
     .arb_req_valid       (arb_req_valid),
     .arb_req_kind        (arb_req_kind),
