@@ -20,6 +20,8 @@ ROOT = HERE.parents[1]
 # file, so the table cannot drift from what ran. A cover run passes only when
 # every cover statement of its harness is reached.
 SCHED_SIZE = "10 entries (2 host, 8 channel)"
+STARVE_SIZE = ("4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, "
+               "SCHED_STARVE up to 3")
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots (full size)"
@@ -29,6 +31,10 @@ PROOFS = [
      "pdm_sched", SCHED_SIZE),
     ("sched_reach", "scheduler harness reaches reuse and every release",
      "pdm_sched", SCHED_SIZE),
+    ("sched_starve", "scheduler entries urgent within SCHED_STARVE, older ones first",
+     "pdm_sched", STARVE_SIZE),
+    ("sched_starve_reach", "starvation harness reaches an urgent head and a long wait",
+     "pdm_sched", STARVE_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",

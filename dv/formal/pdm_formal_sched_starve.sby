@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 5
+vcd off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include -G CHECK_BOUND=0 --top pdm_formal_sched_starve rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_sched.sv pdm_formal_sched_starve.sv
+prep -top pdm_formal_sched_starve
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_sched.sv dv/formal/pdm_formal_sched.sv
+pdm_formal_sched_starve.sv dv/formal/pdm_formal_sched_starve.sv

@@ -1,0 +1,18 @@
+[options]
+mode cover
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include --top pdm_formal_sched_starve rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_sched.sv pdm_formal_sched_starve.sv
+prep -top pdm_formal_sched_starve
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_sched.sv dv/formal/pdm_formal_sched.sv
+pdm_formal_sched_starve.sv dv/formal/pdm_formal_sched_starve.sv
