@@ -505,6 +505,21 @@ module pdm_sched_checker #(
     end
   end
 
+  // An entry admitted before a change of SCHED_STARVE keeps its old load, so
+  // it is left out of these checks.
+  logic [15:0] starve_cfg_q;
+  logic [31:0] starve_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_cfg_q <= '0;
+      starve_known <= '0;
+    end else begin
+      starve_cfg_q <= cfg_starve;
+      starve_known <= (cfg_starve != starve_cfg_q) ? starve_adm : (starve_known | starve_adm);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < QUEUE; e++) starve_wait[e] <= '0;
@@ -520,12 +535,47 @@ module pdm_sched_checker #(
     starve_limit = 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
     starve_over  = 1'b0;
     for (int e = 0; e < QUEUE; e++) begin
-      if (starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;
+      if (starve_known[e] && starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;
     end
   end
 
   a_starve_bound :
   assert property (@(posedge clk) disable iff (!armed) !starve_over);
+
+  // Countdowns stay within SCHED_STARVE, reach zero within SCHED_STARVE
+  // cycles and keep the age order
+  logic starve_load_bad;
+  logic starve_late;
+  logic starve_order_bad;
+
+  always_comb begin
+    starve_load_bad  = 1'b0;
+    starve_late      = 1'b0;
+    starve_order_bad = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (starve_known[e] && valid[e] && wait_count[16*e+:16] > cfg_starve) starve_load_bad = 1'b1;
+      if (starve_known[e] && starve_due[e] && wait_count[16*e+:16] != 16'd0 &&
+          32'(wait_count[16*e+:16]) + starve_wait[e] > 32'(cfg_starve)) begin
+        starve_late = 1'b1;
+      end
+      for (int j = 0; j < QUEUE; j++) begin
+        if (j != e && starve_known[e] && starve_known[j] && valid[e] && valid[j] &&
+            older[QUEUE*j+e] &&
+            wait_count[16*j+:16] > wait_count[16*e+:16]) begin
+          starve_order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_starve_load :
+  assert property (@(posedge clk) disable iff (!armed) !starve_load_bad);
+
+  a_starve_urgent :
+  assert property (@(posedge clk) disable iff (!armed) !starve_late);
+
+  a_starve_older :
+  assert property (@(posedge clk) disable iff (!armed) !starve_order_bad);
 
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)

@@ -14,7 +14,7 @@ module pdm_formal_sched_starve #(
     parameter integer U = 4,
     parameter integer STARVE = 3,
     parameter integer LOOP = 4,
-    // Bound of the scheduler datasheet at these figures
+    // Starvation bound of the scheduler description at these figures
     parameter integer HEAD         = 4 * (T_X + T_X + 2 * (T_X + Q) + 4 * LOOP) +
         (M > F ? M : F) + Q + T_REF + U,
     parameter integer BOUND = STARVE + ENTRIES * HEAD,
@@ -113,9 +113,10 @@ module pdm_formal_sched_starve #(
   // ===========================================================================
   // Every spacing rule is T_X cycles, and a permit is low for exactly T_X
   // cycles after the last accepted command that its rules time it from. A
-  // permit that may rise early for one bank and late for another lets a
-  // stream of commands to other banks keep the head waiting, so the permits
-  // follow the rules of the timing engine rather than a free upper bound.
+  // permit that could rise early for one bank and late for another might
+  // let a stream of commands to other banks keep the head waiting, so the
+  // permits follow the rules of the timing engine rather than a free upper
+  // bound.
   // ACT waits on a PRE of its bank and on every ACT and refresh of its rank,
   // PRE on an ACT, RD or WR of its bank, and RD and WR on an ACT of their
   // bank and on every column command of the channel.
