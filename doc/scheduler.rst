@@ -413,9 +413,34 @@ Step 5 and step 6 assume the refresh engine behaviour of the specification's
 Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
 ``Q`` on the copy queue of the ECC unit. The unit bench checks its waits
 against the form of the bound without ``F``, ``Q``, ``U`` and tPBR2PBR, which
-is the smaller figure (Verification section). The bound has no formal proof
-yet. The entry bookkeeping it relies on, that every admitted entry is held
-once and freed once after its final command, is proven by ``make formal``.
+is the smaller figure (Verification section). The entry bookkeeping it relies
+on, that every admitted entry is held once and freed once after its final
+command, is proven by ``make formal``.
+
+Steps 1 and 2 are proven unbounded by ``make formal`` on a scheduler of four
+entries (two host, two channel). Every held entry's countdown is at most
+SCHED_STARVE, an entry is urgent once it has waited SCHED_STARVE counted
+cycles, and an older held entry's countdown never exceeds a younger one's.
+Steps 3 to 7, and so the bound itself, have no formal proof. The harness
+also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
+``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``
+= 499), but no engine closed that assertion within the time-out, so it is
+checked only along the cover run of the harness (Verification section).
+
+The bound counts fewer cycles than the RTL needs in one case. A command is
+issued only when ``fsw_traffic_en`` was high in the two cycles of the pick
+loop and is high in the cycle it is presented, so the two cycles after each
+rise are lost as well. An enable that toggles every cycle lets no command
+issue at all, so those two cycles must also be left out of the count. The
+harness counts only cycles with the enable high in that cycle and the two
+before it.
+
+The harness sets every timing permit exactly when its spacing from the last
+command that cleared it ends, as the timing engine does, which is narrower
+than the assumption in the table above. With permits that may rise early
+for one bank and late for another, a stream of commands to other banks
+could keep the head's permit low, so the looser form is not known to be
+enough.
 
 An aged scrub is granted within ``G`` cycles of its ``arb_scrub_aged``,
 not counting cycles with ``fsw_traffic_en`` or ``ecc_room`` low and with no

@@ -1123,6 +1123,10 @@ listed in the following table.
    ``a_sched_cmd_held``                  ``a_entry_cmd_final_due``
    ``a_sched_free_once``                 ``a_entry_free_after_final``
    ``a_sched_merge_owner``               ``a_merge_line_unique``
+   ``a_sched_starve_load``               ``a_starve_load``
+   ``a_sched_starve_urgent``             ``a_starve_urgent``
+   ``a_sched_starve_older``              ``a_starve_older``
+   ``a_sched_starve`` (not proven)       ``a_starve_bound``
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
@@ -1141,7 +1145,8 @@ timed-out proof fails ``make formal``, and every proof has a time-out of
 280 s. A proof whose assumptions left only trivial states would also pass, so
 every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
-busy, three admissions in one cycle and every kind of release, shared ECC
+busy, three admissions in one cycle and every kind of release, an urgent
+head and a wait of 24 counted cycles in the starvation harness, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
 copies in flight, a full and a wrapped read tracking FIFO, and a read burst
 of one ID that overtakes an older burst of the other ID.
@@ -1167,6 +1172,17 @@ following table.
                                               in flight. One bank bit, one row bit and
                                               one column bit keep hits, misses and
                                               conflicts.
+   ``pdm_sched``       4 entries, 2 host and  The countdowns, their load and the age
+   (starvation)        2 channel              order are per entry and per pair, so four
+                                              entries give every pair of kinds. Two
+                                              channel entries are the fewest that admit
+                                              an ECC line with its fill and write-back,
+                                              and at this size only while the pool is
+                                              empty. Every spacing is 2 cycles,
+                                              ``M``, ``F`` and ``Q`` are 2, ``T_ref``
+                                              and ``U`` are 4 and SCHED_STARVE is at
+                                              most 3, each small but nonzero, so every
+                                              input it limits can still stall an entry.
    ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
                                               row bit and two column bits give tag hits
                                               and conflicts.
@@ -1206,6 +1222,24 @@ not named there are free in every cycle.
                        an entry that waits for one. Commands of other sources are
                        never ACT, RD or WR. Timing permits, open rows, refresh
                        holds, PHY accepts, ECC holds and copies are free.
+   ``pdm_sched``       The assumptions of the scheduler harness, which it
+   (starvation)        instantiates, and those of the starvation bound
+                       (scheduler description, table "Assumptions of the
+                       starvation bound") at the figures of the sizes table.
+                       Open rows follow the accepted ACTs and PREs. Every timing
+                       permit is low for exactly 2 cycles after an accepted
+                       command it is timed from (ACT after a PRE of its bank
+                       and any ACT or refresh of its rank, PRE after an ACT, RD
+                       or WR of its bank, RD and WR after an ACT of their bank
+                       and any column command), which is narrower than the
+                       bound's own assumption. The PHY accepts every command
+                       except in a cycle taken by a refresh command, and
+                       refresh commands come only for a held bank or an urgent
+                       rank. Only the four banks that entries address are
+                       held, and a bank or rank hold starts again only 500
+                       cycles after the last one ended. Cycles in
+                       which ``fsw_traffic_en`` or either of its two previous
+                       values is low are not counted.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1273,7 +1307,16 @@ The final command is the RD of a read or a fill and the WR of every other
 kind, except for a scrub that a clean merge report ends. Together these give
 a final command at most once per admission and none missing at a free. That
 every entry reaches its final command at all is the starvation bound, which
-is not proven. The ECC tag harness
+is not proven. The starvation harness counts, for every entry, the counted
+cycles from its admission to its final command. It proves unbounded, by
+k-induction, that a held entry's countdown never exceeds SCHED_STARVE, that
+an entry is urgent once it has waited SCHED_STARVE counted cycles, and that
+an older held entry's countdown never exceeds a younger one's, which are
+steps 1 and 2 of the bound. Its assertion of the bound itself
+(``a_sched_starve``, 499 counted cycles at the harness's figures) is left
+out of the proof, because neither ``abc pdr`` nor ``abc bmc3`` decided it
+within the time-out, and it is checked only along the 30 cycles of the cover
+run. The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
@@ -1308,29 +1351,34 @@ which was run on the RTL of df92c3e, and whose run is itself the bounded
 run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
-units did not change.
+units did not change. The two starvation faults were run on the RTL of
+ec30fc3, with a bounded run of depth 16.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
 
-   ================  ==========================================  ==================  ===========================
-   Proof             Deliberate test bug                         ``make formal``     Bounded run from reset
-   ================  ==========================================  ==================  ===========================
-   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at   fails in step 5 at
-                     (``pdm_sched_adm``)                         a_sched_adm_free    a_sched_chan_used
-   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at   fails in step 8 at
-                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held    a_sched_cmd_held
-   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at   fails in step 5 at
-                     (``pdm_ecc_tags``)                          a_tags_victim_free  a_tags_victim_free
-   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at      fails in step 3 at
-                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held    a_copy_line_held
-   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at   fails in step 6 at
-                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry   a_copy_wait_entry
-   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at   fails in step 6 at
-                     (``pdm_dfi_rdret``)                         a_track_count       a_track_count
-   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at      the proof is the bounded
-                     same ID (``pdm_port_rd``)                   a_r_last_in_order   run, step 9
-   ================  ==========================================  ==================  ===========================
+   ================  ==========================================  ======================  ===========================
+   Proof             Deliberate test bug                         ``make formal``         Bounded run from reset
+   ================  ==========================================  ======================  ===========================
+   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
+                     (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
+   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
+                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
+   ``sched_starve``  countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
+                     (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
+   ``sched_starve``  host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
+                     (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
+   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
+                     (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
+   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
+                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
+   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
+                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
+   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
+                     (``pdm_dfi_rdret``)                         a_track_count           a_track_count
+   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
+                     same ID (``pdm_port_rd``)                   a_r_last_in_order       run, step 9
+   ================  ==========================================  ======================  ===========================
 
 Not proven
 ----------
@@ -1338,21 +1386,30 @@ Not proven
 The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
-  starvation bound"). It is argued there and exercised in the scheduler unit
-  bench. No harness has been written for it. Its free inputs need the
-  fairness assumptions of that section's assumption table, and the bound is
-  more than a hundred cycles even with two entries, because each head alone
-  may take ``16 L``, so a bounded run cannot reach it and the proof needs an
-  inductive ranking of the entries. Note that the table bounds a permit's
-  wait only from the last command that cleared it. With free permits, ACTs
-  of younger entries to other banks could clear the head's ACT permit again
-  and again. In the design the rank-wide rules (tRRD, tFAW) release every
-  bank of the rank together and the head wins that cycle, but the table does
-  not state this, so a proof needs it as a further assumption or a model of
-  the timing engine. The assumption that excludes it is that each permit of
-  the head's next command is high in at least one cycle of every ``T_x``
-  consecutive cycles while the head waits for it. This was found by reading
-  the argument, not by a run.
+  starvation bound"), beyond its steps 1 and 2. It is argued there, checked
+  in simulation by ``a_starve_bound`` in every bench that binds the
+  scheduler checker and exercised in the scheduler unit bench. The harness
+  ``pdm_formal_sched_starve`` asserts it (``a_sched_starve``) at small
+  figures, where it is 499 counted cycles. In runs outside ``make formal``,
+  ``abc pdr`` left it undecided after four to five minutes, ``abc bmc3``
+  slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
+  cycles were reachable even with three entries, every figure at 1 and
+  SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
+  time-out. A proof needs an inductive ranking of the head's progress.
+  The harness models the timing permits as the timing engine sets them,
+  because the assumption table bounds a permit's wait only from the last
+  command that cleared it, and with free permits the ACTs and column
+  commands of younger entries to other banks could clear the head's permit
+  again and again (found by reading the pick loop, not by a run). The
+  harness also leaves out the two cycles after each rise of
+  ``fsw_traffic_en``, because a command needs the enable in both cycles of
+  the pick loop. With the enable toggling every cycle and entries held, a
+  cover of any command issue stays unreached for 24 cycles (a run outside
+  ``make formal``). An RMW can also need more than the service of step 3.
+  While it waits for its merge report it is not the head, so a younger
+  urgent entry of the same bank can close its row, and the RMW then needs a
+  second ACT that step 3 does not count. A bounded run outside ``make
+  formal`` showed this trace.
 * Same-ID order in the port read path beyond the bounded depth. The proof
   of ``pdm_port_rd`` with ``pdm_port_rob`` is a bounded run from reset. The
   first beat of channel data can leave on R in step 12 (``c_data_beat``),
