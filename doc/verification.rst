@@ -1388,7 +1388,13 @@ The following properties have no proof yet.
 * The starvation bound of the scheduler description (section "Urgency and
   starvation bound"), beyond its steps 1 and 2. It is argued there, checked
   in simulation by ``a_starve_bound`` in every bench that binds the
-  scheduler checker and exercised in the scheduler unit bench. The harness
+  scheduler checker and exercised in the scheduler unit bench. The checker
+  takes the service term in the unit bench's form (without ``F``, ``Q``,
+  ``U`` and tPBR2PBR) at the slowest timing a bench loads, every register at
+  twice its 3200 MT/s value plus one with DERATE 3, and a merge latency of
+  14, which gives 960 cycles per entry (checker parameter
+  ``STARVE_SERVICE``). Entries admitted before a change of SCHED_STARVE are
+  left out of the check. The harness
   ``pdm_formal_sched_starve`` asserts it (``a_sched_starve``) at small
   figures, where it is 499 counted cycles. In runs outside ``make formal``,
   ``abc pdr`` left it undecided after four to five minutes, ``abc bmc3``
