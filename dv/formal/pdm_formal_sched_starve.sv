@@ -401,7 +401,7 @@ module pdm_formal_sched_starve #(
         end
       end
 
-      // Steps 1 and 2 of the bound: a held entry's countdown never exceeds
+      // Step 1 of the bound: a held entry's countdown never exceeds
       // SCHED_STARVE, an entry is urgent once it has waited SCHED_STARVE
       // counted cycles, and an older entry is urgent no later.
       always @(*) begin
