@@ -82,6 +82,8 @@ module pdm_formal_sched_starve #(
   // than the bound, so an entry sees at most one hold of each, as in one
   // refresh round.
   localparam integer ROUND = BOUND + 1;
+  localparam [1:0] PH_MERGE = 2'd1;
+  localparam [1:0] PH_DONE = 2'd3;
   localparam integer CNT_W = $clog2(BOUND + 2) + 1;
 
   // ===========================================================================
@@ -394,6 +396,31 @@ module pdm_formal_sched_starve #(
 
       wire [15:0] countdown = u_env.u_sched.sched_wait_q[16*e+:16];
       wire        valid = u_env.u_sched.sched_valid_q[e];
+      wire [ 1:0] phase = u_env.u_sched.sched_phase_q[2*e+:2];
+      reg         issued_q;
+
+      // Any command of the entry seen since its admission
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          issued_q <= 1'b0;
+        end else if (u_env.g_shadow[e].adm_here) begin
+          issued_q <= 1'b0;
+        end else if (u_env.named_vec[e]) begin
+          issued_q <= 1'b1;
+        end
+      end
+
+      // An entry that has issued a command has no blocker left, because
+      // blockers are loaded only at admission
+      always @(*) begin
+        if (!first && rst_n && valid) begin
+          a_sched_starve_issued_seen :
+          assert (issued_q || !(final_seen[e] || merge_wait[e] || (phase == PH_MERGE) ||
+                                (phase == PH_DONE)));
+          a_sched_starve_issued_free :
+          assert (!issued_q || (u_env.u_sched.sched_blocker[ENTRIES*e+:ENTRIES] == {ENTRIES{1'b0}}));
+        end
+      end
 
       always @(*) begin
         if (!first && rst_n && due && CHECK_BOUND) begin
@@ -425,6 +452,21 @@ module pdm_formal_sched_starve #(
           always @(*) begin
             if (!first && rst_n && valid && u_env.u_sched.sched_valid_q[f] && older) begin
               a_sched_starve_older : assert (other <= countdown);
+            end
+          end
+
+          // Step 2: a blocker is a held entry older than the one it blocks,
+          // so the oldest urgent entry has none
+          wire blocker = u_env.u_sched.sched_blocker[ENTRIES*e+f];
+          wire blocker_open = (u_env.u_sched.sched_phase_q[2*f+:2] != PH_DONE) || u_env.fill_q[f];
+
+          always @(*) begin
+            if (!first && rst_n && !valid) begin
+              a_sched_starve_blocker_idle : assert (!blocker);
+            end
+            if (!first && rst_n && valid && blocker) begin
+              a_sched_starve_blocker_held : assert (u_env.u_sched.sched_valid_q[f] && blocker_open);
+              a_sched_starve_blocker : assert (u_env.u_sched.sched_older[ENTRIES*f+e]);
             end
           end
         end
