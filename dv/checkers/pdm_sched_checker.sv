@@ -577,6 +577,21 @@ module pdm_sched_checker #(
   a_starve_older :
   assert property (@(posedge clk) disable iff (!armed) !starve_order_bad);
 
+  // Blockers are older than the entry they block
+  logic blocker_young;
+
+  always_comb begin
+    blocker_young = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      for (int j = 0; j < QUEUE; j++) begin
+        if (valid[e] && blocker[QUEUE*e+j] && !older[QUEUE*j+e]) blocker_young = 1'b1;
+      end
+    end
+  end
+
+  a_blocker_older :
+  assert property (@(posedge clk) disable iff (!armed) !blocker_young);
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
