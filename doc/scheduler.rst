@@ -417,11 +417,12 @@ is the smaller figure (Verification section). The entry bookkeeping it relies
 on, that every admitted entry is held once and freed once after its final
 command, is proven by ``make formal``.
 
-Step 1 is proven unbounded by ``make formal`` on a scheduler of four entries
-(two host, two channel). Every held entry's countdown is at most
+Steps 1 and 2 are proven unbounded by ``make formal`` on a scheduler of four
+entries (two host, two channel). Every held entry's countdown is at most
 SCHED_STARVE, an entry is urgent once it has waited SCHED_STARVE counted
-cycles, and an older held entry's countdown never exceeds a younger one's.
-Steps 2 to 7, and so the bound itself, have no formal proof. The harness
+cycles, an older held entry's countdown never exceeds a younger one's, and
+every blocker is a held entry older than the entry it blocks. Steps 3 to 7,
+and so the bound itself, have no formal proof. The harness
 also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
 ``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``
 = 499), but no engine closed that assertion within the time-out, so it is

@@ -1126,6 +1126,7 @@ listed in the following table.
    ``a_sched_starve_load``               ``a_starve_load``
    ``a_sched_starve_urgent``             ``a_starve_urgent``
    ``a_sched_starve_older``              ``a_starve_older``
+   ``a_sched_starve_blocker``            ``a_blocker_older``
    ``a_sched_starve`` (not proven)       ``a_starve_bound``
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
@@ -1278,28 +1279,28 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit bbfe12a are listed in the following
+The results of ``make formal`` at commit fb72748 are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   ==============================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
-   Property                                                        Unit               Size                                                                            Depth               Engine           Result  Time  Make target
-   ==============================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    42 s  make formal
-   scheduler harness reaches reuse and every release               ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    32 s  make formal
-   scheduler entries urgent within SCHED_STARVE, older ones first  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    8 s   make formal
-   starvation harness reaches an urgent head and a long wait       ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    33 s  make formal
-   ECC cache line pins, fill and victim owned once                 ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    43 s  make formal
-   ECC tag harness reaches sharing, eviction and flush             ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s   make formal
-   ECC victim copies done once, in order, with their line held     ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s   make formal
-   ECC copy harness reaches three copies in flight                 ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s   make formal
-   read tracking FIFO neither loses nor duplicates a record        ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    9 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO         ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s   make formal
-   port read bursts of one ID leave in AR order                    ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)                                                 bounded, 12 cycles  abc bmc3         pass    37 s  make formal
-   port read harness reaches overtaking across IDs                 ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)                                                 cover, 13 cycles    smtbmc yices     pass    48 s  make formal
-   ==============================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   Property                                                                   Unit               Size                                                                            Depth               Engine           Result  Time  Make target
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   scheduler entries neither lost nor duplicated                              ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    49 s  make formal
+   scheduler harness reaches reuse and every release                          ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    36 s  make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s  make formal
+   starvation harness reaches an urgent head and a long wait                  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s  make formal
+   ECC cache line pins, fill and victim owned once                            ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    55 s  make formal
+   ECC tag harness reaches sharing, eviction and flush                        ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    6 s   make formal
+   ECC victim copies done once, in order, with their line held                ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s   make formal
+   ECC copy harness reaches three copies in flight                            ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s   make formal
+   read tracking FIFO neither loses nor duplicates a record                   ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s  make formal
+   read tracking harness reaches a full and a wrapped FIFO                    ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s   make formal
+   port read bursts of one ID leave in AR order                               ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)                                                 bounded, 12 cycles  abc bmc3         pass    73 s  make formal
+   port read harness reaches overtaking across IDs                            ``pdm_port_rd``    2 IDs, 32 ROB slots (full size)                                                 cover, 13 cycles    smtbmc yices     pass    98 s  make formal
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1313,8 +1314,9 @@ is not proven. The starvation harness counts, for every entry, the counted
 cycles from its admission to its final command. It proves unbounded, by
 k-induction, that a held entry's countdown never exceeds SCHED_STARVE, that
 an entry is urgent once it has waited SCHED_STARVE counted cycles, and that
-an older held entry's countdown never exceeds a younger one's, which is
-step 1 of the bound. Its assertion of the bound itself
+an older held entry's countdown never exceeds a younger one's, and that
+every blocker is a held entry older than the entry it blocks, which are
+steps 1 and 2 of the bound. Its assertion of the bound itself
 (``a_sched_starve``, 499 counted cycles at the harness's figures) is left
 out of the proof, because neither ``abc pdr`` nor ``abc bmc3`` decided it
 within the time-out, and it is checked only along the 30 cycles of the cover
@@ -1335,7 +1337,7 @@ cover run reaches two reads of one ID completing back to back in step 6, a
 read overtaking an older read of the other ID in step 9 (with DECERR
 bursts) and the first beat of channel data on R in step 12, which lies one
 step past the bounded proof. The whole
-``make formal`` took 2 min 18 s.
+``make formal`` took 3 min 30 s.
 
 Planted faults
 --------------
@@ -1353,7 +1355,7 @@ which was run on the RTL of df92c3e, and whose run is itself the bounded
 run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
-units did not change. The two starvation faults were run on the RTL of
+units did not change. The three starvation faults were run on the RTL of
 ec30fc3, with a bounded run of depth 16.
 They are listed in the following table.
 
@@ -1370,6 +1372,8 @@ They are listed in the following table.
                      (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
    ``sched_starve``  host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
                      (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
+   ``sched_starve``  line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
+                     matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
    ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
                      (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
    ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
@@ -1388,7 +1392,7 @@ Not proven
 The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
-  starvation bound"), beyond its step 1. It is argued there, checked
+  starvation bound"), beyond its steps 1 and 2. It is argued there, checked
   in simulation by ``a_starve_bound`` in every bench that binds the
   scheduler checker and exercised in the scheduler unit bench. The checker
   takes the service term in the unit bench's form (without ``F``, ``Q``,
@@ -1403,9 +1407,7 @@ The following properties have no proof yet.
   slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
   cycles were reachable even with three entries, every figure at 1 and
   SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
-  time-out. A proof needs an inductive ranking of the head's progress. An
-  assertion of step 2 (every blocker is older than the entry it blocks)
-  failed in the induction step at k 5 and was left out of the harness.
+  time-out. A proof needs an inductive ranking of the head's progress.
   The harness models the timing permits as the timing engine sets them,
   because the assumption table bounds a permit's wait only from the last
   command that cleared it, and with free permits the ACTs and column
