@@ -426,7 +426,7 @@ and so the bound itself, have no formal proof. The harness
 also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
 ``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``
 = 499), but no engine closed that assertion within the time-out, so it is
-checked only along the cover run of the harness (Verification section).
+left out of ``make formal`` (Verification section).
 
 The bound counts fewer cycles than the RTL needs in one case. A command is
 issued only when ``fsw_traffic_en`` was high in the two cycles of the pick

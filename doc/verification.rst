@@ -1318,9 +1318,9 @@ an older held entry's countdown never exceeds a younger one's, and that
 every blocker is a held entry older than the entry it blocks, which are
 steps 1 and 2 of the bound. Its assertion of the bound itself
 (``a_sched_starve``, 499 counted cycles at the harness's figures) is left
-out of the proof, because neither ``abc pdr`` nor ``abc bmc3`` decided it
-within the time-out, and it is checked only along the 30 cycles of the cover
-run. The ECC tag harness
+out of the proof (``CHECK_BOUND`` 0), because neither ``abc pdr`` nor
+``abc bmc3`` decided it within the time-out. A cover run does not check
+assertions, so ``make formal`` does not check it at all. The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
