@@ -1181,6 +1181,11 @@ listed in the following table.
    ``a_sched_cmd_held``                  ``a_entry_cmd_final_due``
    ``a_sched_free_once``                 ``a_entry_free_after_final``
    ``a_sched_merge_owner``               ``a_merge_line_unique``
+   ``a_sched_starve_load``               ``a_starve_load``
+   ``a_sched_starve_urgent``             ``a_starve_urgent``
+   ``a_sched_starve_older``              ``a_starve_older``
+   ``a_sched_starve_blocker``            ``a_blocker_older``
+   ``a_sched_starve`` (not proven)       ``a_starve_bound``
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
@@ -1203,7 +1208,8 @@ timed-out proof fails ``make formal``, and every proof has a time-out of
 280 s. A proof whose assumptions left only trivial states would also pass, so
 every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
-busy, three admissions in one cycle and every kind of release, shared ECC
+busy, three admissions in one cycle and every kind of release, an urgent
+head and a wait of 24 counted cycles in the starvation harness, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
 copies in flight, a full and a wrapped read tracking FIFO, two port reads of
 one ID with channel data and different lengths, one of whose lines came back
@@ -1232,6 +1238,17 @@ following table.
                                               in flight. One bank bit, one row bit and
                                               one column bit keep hits, misses and
                                               conflicts.
+   ``pdm_sched``       4 entries, 2 host and  The countdowns, their load and the age
+   (starvation)        2 channel              order are per entry and per pair, so four
+                                              entries give every pair of kinds. Two
+                                              channel entries are the fewest that admit
+                                              an ECC line with its fill and write-back,
+                                              and at this size only while the pool is
+                                              empty. Every spacing is 2 cycles,
+                                              ``M``, ``F`` and ``Q`` are 2, ``T_ref``
+                                              and ``U`` are 4 and SCHED_STARVE is at
+                                              most 3, each small but nonzero, so every
+                                              input it limits can still stall an entry.
    ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
                                               row bit and two column bits give tag hits
                                               and conflicts.
@@ -1276,6 +1293,24 @@ not named there are free in every cycle.
                        an entry that waits for one. Commands of other sources are
                        never ACT, RD or WR. Timing permits, open rows, refresh
                        holds, PHY accepts, ECC holds and copies are free.
+   ``pdm_sched``       The assumptions of the scheduler harness, which it
+   (starvation)        instantiates, and those of the starvation bound
+                       (scheduler description, table "Assumptions of the
+                       starvation bound") at the figures of the sizes table.
+                       Open rows follow the accepted ACTs and PREs. Every timing
+                       permit is low for exactly 2 cycles after an accepted
+                       command it is timed from (ACT after a PRE of its bank
+                       and any ACT or refresh of its rank, PRE after an ACT, RD
+                       or WR of its bank, RD and WR after an ACT of their bank
+                       and any column command), which is narrower than the
+                       bound's own assumption. The PHY accepts every command
+                       except in a cycle taken by a refresh command, and
+                       refresh commands come only for a held bank or an urgent
+                       rank. Only the four banks that entries address are
+                       held, and a bank or rank hold starts again only 500
+                       cycles after the last one ended. Cycles in
+                       which ``fsw_traffic_en`` or either of its two previous
+                       values is low are not counted.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1322,28 +1357,30 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit 6238a00 are listed in the following
+The results of ``make formal`` at commit fb72748 are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
-   Property                                                               Unit               Size                                       Depth               Engine           Result  Time  Make target
-   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                          ``pdm_sched``      10 entries (2 host, 8 channel)             unbounded (k 5)     smtbmc bitwuzla  pass    41 s  make formal
-   scheduler harness reaches reuse and every release                      ``pdm_sched``      10 entries (2 host, 8 channel)             cover, 12 cycles    smtbmc yices     pass    29 s  make formal
-   ECC cache line pins, fill and victim owned once                        ``pdm_ecc_tags``   16 lines (full size)                       unbounded (k 3)     smtbmc yices     pass    47 s  make formal
-   ECC tag harness reaches sharing, eviction and flush                    ``pdm_ecc_tags``   16 lines (full size)                       cover, 12 cycles    smtbmc yices     pass    4 s   make formal
-   ECC victim copies done once, in order, with their line held            ``pdm_ecc_data``   2 copy slots (full size)                   unbounded (k 4)     smtbmc yices     pass    1 s   make formal
-   ECC copy harness reaches three copies in flight                        ``pdm_ecc_data``   2 copy slots (full size)                   cover, 24 cycles    smtbmc yices     pass    1 s   make formal
-   read tracking FIFO neither loses nor duplicates a record               ``pdm_dfi_rdret``  16 records (full depth)                    unbounded (k 3)     smtbmc yices     pass    9 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                ``pdm_dfi_rdret``  16 records (full depth)                    cover, 24 cycles    smtbmc yices     pass    5 s   make formal
-   port read bursts of one ID leave R in AR order, whole, with own data   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  bounded, 12 cycles  abc bmc3         pass    55 s  make formal
-   port read harness reaches a data pair, channel reorder and overtaking  ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  cover, 20 cycles    smtbmc yices     pass    99 s  make formal
-   port reads of one ID start and leave R in AR order, each whole         ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  unbounded (k 3)     smtbmc yices     pass    9 s   make formal
-   port start harness reaches a ready read held behind its ID             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)  cover, 20 cycles    smtbmc yices     pass    38 s  make formal
-   =====================================================================  =================  =========================================  ==================  ===============  ======  ====  ===========
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   Property                                                                   Unit               Size                                                                            Depth               Engine           Result  Time  Make target
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   scheduler entries neither lost nor duplicated                              ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    49 s  make formal
+   scheduler harness reaches reuse and every release                          ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    36 s  make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s  make formal
+   starvation harness reaches an urgent head and a long wait                  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s  make formal
+   ECC cache line pins, fill and victim owned once                            ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    55 s  make formal
+   ECC tag harness reaches sharing, eviction and flush                        ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    6 s   make formal
+   ECC victim copies done once, in order, with their line held                ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s   make formal
+   ECC copy harness reaches three copies in flight                            ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s   make formal
+   read tracking FIFO neither loses nor duplicates a record                   ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s  make formal
+   read tracking harness reaches a full and a wrapped FIFO                    ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s   make formal
+   port read bursts of one ID leave R in AR order, whole, with own data       ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    55 s  make formal
+   port read harness reaches a data pair, channel reorder and overtaking      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    99 s  make formal
+   port reads of one ID start and leave R in AR order, each whole             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    9 s   make formal
+   port start harness reaches a ready read held behind its ID                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    38 s  make formal
+   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1353,7 +1390,17 @@ The final command is the RD of a read or a fill and the WR of every other
 kind, except for a scrub that a clean merge report ends. Together these give
 a final command at most once per admission and none missing at a free. That
 every entry reaches its final command at all is the starvation bound, which
-is not proven. The ECC tag harness
+is not proven. The starvation harness counts, for every entry, the counted
+cycles from its admission to its final command. It proves unbounded, by
+k-induction, that a held entry's countdown never exceeds SCHED_STARVE, that
+an entry is urgent once it has waited SCHED_STARVE counted cycles, and that
+an older held entry's countdown never exceeds a younger one's, and that
+every blocker is a held entry older than the entry it blocks, which are
+steps 1 and 2 of the bound. Its assertion of the bound itself
+(``a_sched_starve``, 499 counted cycles at the harness's figures) is left
+out of the proof (``CHECK_BOUND`` 0), because neither ``abc pdr`` nor
+``abc bmc3`` decided it within the time-out. A cover run does not check
+assertions, so ``make formal`` does not check it at all. The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
@@ -1418,33 +1465,40 @@ which were run on the RTL of ec30fc3 with the port harnesses of 955b388.
 The order run is itself the bounded run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
-units did not change.
+units did not change. The three starvation faults were run on the RTL of
+ec30fc3, with a bounded run of depth 16.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
 
-   ================  ==========================================  ==================  ===========================
-   Proof             Deliberate test bug                         ``make formal``     Bounded run from reset
-   ================  ==========================================  ==================  ===========================
-   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at   fails in step 5 at
-                     (``pdm_sched_adm``)                         a_sched_adm_free    a_sched_chan_used
-   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at   fails in step 8 at
-                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held    a_sched_cmd_held
-   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at   fails in step 5 at
-                     (``pdm_ecc_tags``)                          a_tags_victim_free  a_tags_victim_free
-   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at      fails in step 3 at
-                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held    a_copy_line_held
-   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at   fails in step 6 at
-                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry   a_copy_wait_entry
-   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at   fails in step 6 at
-                     (``pdm_dfi_rdret``)                         a_track_count       a_track_count
-   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at      the proof is the bounded
-                     same ID (``pdm_port_rd``)                   a_a_last            run, step 9
-   ``port_start``    the same fault                              FAIL (unknown) at   fails in step 6 at
-                                                                 a_start_b_after_a   a_start_b_after_a
-   ``port_start``    the R output credit admits a fifth beat     FAIL (unknown) at   fails in step 9 at
-                     (``pdm_port_rob``)                          a_out_room          a_out_room
-   ================  ==========================================  ==================  ===========================
+   ================  ==========================================  ======================  ===========================
+   Proof             Deliberate test bug                         ``make formal``         Bounded run from reset
+   ================  ==========================================  ======================  ===========================
+   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
+                     (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
+   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
+                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
+   ``sched_starve``  countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
+                     (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
+   ``sched_starve``  host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
+                     (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
+   ``sched_starve``  line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
+                     matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
+   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
+                     (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
+   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
+                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
+   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
+                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
+   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
+                     (``pdm_dfi_rdret``)                         a_track_count           a_track_count
+   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
+                     same ID (``pdm_port_rd``)                   a_a_last                run, step 9
+   ``port_start``    the same fault                              FAIL (unknown) at       fails in step 6 at
+                                                                 a_start_b_after_a       a_start_b_after_a
+   ``port_start``    the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
+                     (``pdm_port_rob``)                          a_out_room              a_out_room
+   ================  ==========================================  ======================  ===========================
 
 Not proven
 ----------
@@ -1452,21 +1506,36 @@ Not proven
 The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
-  starvation bound"). It is argued there and exercised in the scheduler unit
-  bench. No harness has been written for it. Its free inputs need the
-  fairness assumptions of that section's assumption table, and the bound is
-  more than a hundred cycles even with two entries, because each head alone
-  may take ``16 L``, so a bounded run cannot reach it and the proof needs an
-  inductive ranking of the entries. Note that the table bounds a permit's
-  wait only from the last command that cleared it. With free permits, ACTs
-  of younger entries to other banks could clear the head's ACT permit again
-  and again. In the design the rank-wide rules (tRRD, tFAW) release every
-  bank of the rank together and the head wins that cycle, but the table does
-  not state this, so a proof needs it as a further assumption or a model of
-  the timing engine. The assumption that excludes it is that each permit of
-  the head's next command is high in at least one cycle of every ``T_x``
-  consecutive cycles while the head waits for it. This was found by reading
-  the argument, not by a run.
+  starvation bound"), beyond its steps 1 and 2. It is argued there, checked
+  in simulation by ``a_starve_bound`` in every bench that binds the
+  scheduler checker and exercised in the scheduler unit bench. The checker
+  takes the service term in the unit bench's form (without ``F``, ``Q``,
+  ``U`` and tPBR2PBR) at the slowest timing a bench loads, every register at
+  twice its 3200 MT/s value plus one with DERATE 3, and a merge latency of
+  14, which gives 960 cycles per entry (checker parameter
+  ``STARVE_SERVICE``). Entries admitted before a change of SCHED_STARVE are
+  left out of the check. The harness
+  ``pdm_formal_sched_starve`` asserts it (``a_sched_starve``) at small
+  figures, where it is 499 counted cycles. In runs outside ``make formal``,
+  ``abc pdr`` left it undecided after four to five minutes, ``abc bmc3``
+  slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
+  cycles were reachable even with three entries, every figure at 1 and
+  SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
+  time-out. A proof needs an inductive ranking of the head's progress.
+  The harness models the timing permits as the timing engine sets them,
+  because the assumption table bounds a permit's wait only from the last
+  command that cleared it, and with free permits the ACTs and column
+  commands of younger entries to other banks could clear the head's permit
+  again and again (found by reading the pick loop, not by a run). The
+  harness also leaves out the two cycles after each rise of
+  ``fsw_traffic_en``, because a command needs the enable in both cycles of
+  the pick loop. With the enable toggling every cycle and entries held, a
+  cover of any command issue stays unreached for 24 cycles (a run outside
+  ``make formal``). An RMW can also need more than the service of step 3.
+  While it waits for its merge report it is not the head, so a younger
+  urgent entry of the same bank can close its row, and the RMW then needs a
+  second ACT that step 3 does not count. A bounded run outside ``make
+  formal`` showed this trace.
 * The data of port read beats beyond 12 cycles. The order of the bursts of
   one ID from AR to R, their beat counts and their RLAST are proven
   unbounded (``port_start``), but that every beat carries the data of its

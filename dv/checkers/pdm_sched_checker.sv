@@ -2,9 +2,15 @@
 // pdm_sched_checker.sv : scheduler entry and hazard assertions
 // =============================================================================
 
-module pdm_sched_checker (
+module pdm_sched_checker #(
+    // Service term of the starvation bound in the unit bench's form, at the
+    // slowest timing a bench loads (every register twice the 3200 set point
+    // plus one, derating 3) and a merge latency of 14
+    parameter int STARVE_SERVICE = 960
+) (
     input logic          clk,
     input logic          rst_n,
+    input logic [  15:0] cfg_starve,
     input logic          fsw_traffic_en,
     input logic          arb_req_valid,
     input logic [   2:0] arb_req_kind,
@@ -481,6 +487,111 @@ module pdm_sched_checker (
   a_wait_held_stopped :
   assert property (@(posedge clk) disable iff (!armed) !wait_moved);
 
+  // Starvation bound, counted in cycles with traffic on from admission to
+  // the final command
+  localparam int QUEUE = 32;
+
+  logic [31:0] starve_adm;
+  logic [31:0] starve_due;
+  logic [31:0] starve_wait  [QUEUE];
+  logic [31:0] starve_limit;
+  logic        starve_over;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE; e++) begin
+      starve_adm[e] = (arb_req_valid && sched_adm_entry == 5'(e)) ||
+          (adm_fill && sched_adm_fill_entry == 5'(e)) || (adm_wb && sched_adm_wb_entry == 5'(e));
+      starve_due[e] = valid[e] && phase[2*e+:2] != PH_DONE;
+    end
+  end
+
+  // An entry admitted before a change of SCHED_STARVE keeps its old load, so
+  // it is left out of these checks.
+  logic [15:0] starve_cfg_q;
+  logic [31:0] starve_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_cfg_q <= '0;
+      starve_known <= '0;
+    end else begin
+      starve_cfg_q <= cfg_starve;
+      starve_known <= (cfg_starve != starve_cfg_q) ? starve_adm : (starve_known | starve_adm);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < QUEUE; e++) starve_wait[e] <= '0;
+    end else begin
+      for (int e = 0; e < QUEUE; e++) begin
+        if (starve_adm[e]) starve_wait[e] <= '0;
+        else if (starve_due[e] && fsw_traffic_en) starve_wait[e] <= starve_wait[e] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    starve_limit = 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
+    starve_over  = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (starve_known[e] && starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;
+    end
+  end
+
+  a_starve_bound :
+  assert property (@(posedge clk) disable iff (!armed) !starve_over);
+
+  // Countdowns stay within SCHED_STARVE, reach zero within SCHED_STARVE
+  // cycles and keep the age order
+  logic starve_load_bad;
+  logic starve_late;
+  logic starve_order_bad;
+
+  always_comb begin
+    starve_load_bad  = 1'b0;
+    starve_late      = 1'b0;
+    starve_order_bad = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (starve_known[e] && valid[e] && wait_count[16*e+:16] > cfg_starve) starve_load_bad = 1'b1;
+      if (starve_known[e] && starve_due[e] && wait_count[16*e+:16] != 16'd0 &&
+          32'(wait_count[16*e+:16]) + starve_wait[e] > 32'(cfg_starve)) begin
+        starve_late = 1'b1;
+      end
+      for (int j = 0; j < QUEUE; j++) begin
+        if (j != e && starve_known[e] && starve_known[j] && valid[e] && valid[j] &&
+            older[QUEUE*j+e] &&
+            wait_count[16*j+:16] > wait_count[16*e+:16]) begin
+          starve_order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_starve_load :
+  assert property (@(posedge clk) disable iff (!armed) !starve_load_bad);
+
+  a_starve_urgent :
+  assert property (@(posedge clk) disable iff (!armed) !starve_late);
+
+  a_starve_older :
+  assert property (@(posedge clk) disable iff (!armed) !starve_order_bad);
+
+  // Blockers are older than the entry they block
+  logic blocker_young;
+
+  always_comb begin
+    blocker_young = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      for (int j = 0; j < QUEUE; j++) begin
+        if (valid[e] && blocker[QUEUE*e+j] && !older[QUEUE*j+e]) blocker_young = 1'b1;
+      end
+    end
+  end
+
+  a_blocker_older :
+  assert property (@(posedge clk) disable iff (!armed) !blocker_young);
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
@@ -628,6 +739,7 @@ endmodule
 bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .cfg_starve          (cfg_starve),
     .fsw_traffic_en      (fsw_traffic_en),
     .arb_req_valid       (arb_req_valid),
     .arb_req_kind        (arb_req_kind),
