@@ -583,6 +583,18 @@ DERATE_CASES = [
 ]
 
 
+# First cycle in which a command sent is timed at the rate read by an MRR
+def _rate_from(bench, mrr_cycle):
+    return (mrr_cycle + bench.phy.rd_latency + spec.DERATE_FOLLOW_CYCLES
+            + spec.COMMAND_PATH_CYCLES)
+
+
+def _read_rate(bench, cycle, code, rank=0):
+    bench.device.set_temperature(code, rank)
+    bench.cmd(cycle, "MRR", rank=rank, mrf=FIELD["REF_RATE"])
+    return _rate_from(bench, cycle)
+
+
 @pytest.mark.parametrize("rule, sp, build", DERATE_CASES)
 def test_derating_after_hot_rate(rule, sp, build):
     # Hot but not yet read: the plain minimum still passes
@@ -591,18 +603,73 @@ def test_derating_after_hot_rate(rule, sp, build):
     build(bench, start + 10, bench.reg[rule])
     assert bench.device.errors == []
 
-    # After MRR reports it the plain minimum fails and DERATE added passes
+    # Once the response has reached ref_derate the plain minimum fails and
+    # DERATE added passes
     bench, start = booted(sp)
-    bench.device.set_temperature(MR4_DERATE)
-    bench.cmd(start, "MRR", mrf=FIELD["REF_RATE"])
-    build(bench, start + 10, bench.reg[rule])
+    begin = _read_rate(bench, start, MR4_DERATE)
+    build(bench, begin, bench.reg[rule])
     assert rule in bench.rules()
 
     bench, start = booted(sp)
-    bench.device.set_temperature(MR4_DERATE)
-    bench.cmd(start, "MRR", mrf=FIELD["REF_RATE"])
-    build(bench, start + 10, bench.reg[rule] + bench.reg["DERATE"])
+    begin = _read_rate(bench, start, MR4_DERATE)
+    build(bench, begin, bench.reg[rule] + bench.reg["DERATE"])
     assert bench.device.errors == []
+
+
+# The earlier command of the pair decides, in the cycle its rate takes hold
+@pytest.mark.parametrize("sp", [sp for sp in range(4)
+                                if _derating_case(sp, "tRAS")])
+def test_derating_takes_hold_after_the_response(sp):
+    plain = spec.timing_registers(sp)["tRAS"]
+    outcome = {}
+    for offset in (-1, 0):
+        bench, start = booted(sp)
+        begin = _read_rate(bench, start, MR4_DERATE)
+        _tras(bench, begin + offset, plain, "PRE")
+        outcome[offset] = bench.rules()
+    assert outcome == {-1: set(), 0: {"tRAS"}}
+
+
+# Both ACTs before the response, the second one after the MRR
+def test_trrd_across_the_mrr_is_plain():
+    bench, start = booted(0)
+    _read_rate(bench, start, MR4_DERATE)
+    _trrd(bench, start + 2, bench.reg["tRRD"], "ACT", "ACT")
+    assert bench.device.errors == []
+
+
+# A slower PHY answer moves the point with it
+def test_derating_follows_the_phy_latency():
+    bench, start = booted(0)
+    bench.phy.set_rd_latency(bench.phy.rd_latency + 5)
+    begin = _read_rate(bench, start, MR4_DERATE)
+    assert begin == start + spec.SET_POINTS[0]["rd_latency"] + 5 + 4
+    _tras(bench, begin - 1, bench.reg["tRAS"], "PRE")
+    assert bench.device.errors == []
+    _tras(bench, begin + 40, bench.reg["tRAS"], "PRE")
+    assert bench.rules() == {"tRAS"}
+
+
+# On cooling, commands sent while derating was in force keep it
+@pytest.mark.parametrize("offset, rules", [(-1, {"tRAS"}), (0, set())])
+def test_derating_held_until_the_cool_rate_takes_hold(offset, rules):
+    bench, start = booted(0)
+    hot = _read_rate(bench, start, MR4_DERATE)
+    cool = _read_rate(bench, hot + 200, MR4_LOW_TEMP)
+    _tras(bench, cool + offset, bench.reg["tRAS"], "PRE")
+    assert bench.rules() == rules
+
+
+# The rank that read the hot rate is derated, the other is not
+def test_derating_is_per_rank():
+    bench, start = booted(0)
+    begin = _read_rate(bench, start, MR4_DERATE, rank=1)
+    bench.cmd(begin, "ACT", rank=0, bank=2)
+    bench.cmd(begin + bench.reg["tRAS"], "PRE", rank=0, bank=2)
+    assert bench.device.errors == []
+    bench.cmd(begin + 40, "ACT", rank=1, bank=2)
+    bench.cmd(begin + 40 + bench.reg["tRAS"], "PRE", rank=1, bank=2)
+    assert bench.rules() == {"tRAS"}
 
 
 # At the four set points the rounded tRCD and tRPpb already cover the derated
@@ -621,10 +688,10 @@ def test_derating_at_ns(rule):
     for derated in (False, True):
         for gap in (18.0, 19.875):
             bench, start = booted(0)
+            begin = start + 20
             if derated:
-                bench.device.set_temperature(MR4_DERATE)
-                bench.cmd(start, "MRR", mrf=FIELD["REF_RATE"])
-            base = bench.time(start + 10)
+                begin = _read_rate(bench, start, MR4_DERATE)
+            base = bench.time(begin)
             _at_ns(bench, base, "ACT")
             if rule == "tRCD":
                 _at_ns(bench, base + gap, "RD")

@@ -236,6 +236,7 @@ class _Rank:
         self.round = set()
         self.rate = 2
         self.derated = False
+        self.derating = []
         self.debt_time = None
         self.debt_acc = 0.0
         self.refs = 0
@@ -295,6 +296,7 @@ class Lpddr4xChannel:
         self.ca_patterns = 4
         self.ca_delay = [0] * ranks
         self.trained_vref = {}
+        self.response_cycles = None
         self.set_clock(3, spec.SET_POINTS[3]["period_ns"])
 
     # -------------------------------------------------------------------------
@@ -727,8 +729,27 @@ class Lpddr4xChannel:
                         f"CBTEXIT to rank {rank.index} with CA delay {tap}, "
                         f"entered with {rank.cbt_delay}")
 
-    def _rules(self, rank):
-        return self.derated if rank.derated else self.minimum
+    # A pair of commands is held to the derated figure when derating was in
+    # force as its earlier command was sent. The controller learns a new rate
+    # only from the MR4 response, so a read moves that state once ref_derate
+    # has followed the response and a command accepted then reaches the PHY.
+    def _derated_at(self, rank, time):
+        for start, derated in reversed(rank.derating):
+            if time >= start - EPS:
+                return derated
+        return False
+
+    def _limit(self, rank, rule, since):
+        if since is not None and self._derated_at(rank, since):
+            return self.derated[rule]
+        return self.minimum[rule]
+
+    def _derate_start(self, time):
+        response = self.response_cycles
+        if response is None:
+            response = spec.SET_POINTS[self.sp]["rd_latency"]
+        cycles = response + spec.DERATE_FOLLOW_CYCLES + spec.COMMAND_PATH_CYCLES
+        return time + cycles * self.period_ns
 
     def _other_ranks(self, rank):
         return [other for other in self.ranks if other is not rank]
@@ -753,20 +774,24 @@ class Lpddr4xChannel:
     # Row commands
     # -------------------------------------------------------------------------
     def _do_ACT(self, rank, command, time):
-        limits = self._rules(rank)
+        limits = self.minimum
         bank = self._bank(rank, command, time)
         where = f"rank {rank.index} bank {command.bank}"
         if bank.open:
             self._error(time, "bank state", f"ACT to open {where}")
         if command.row >> self.row_bits:
             self._error(time, "CA decode", f"row {command.row:#x} out of range")
-        self._need("tRPpb", bank.pre, time, limits["tRPpb"], f"ACT {where} after PRE")
-        self._need("tRPab", rank.prea, time, limits["tRPab"], f"ACT {where} after PREA")
-        self._need("tRC", bank.act, time, limits["tRC"], f"ACT {where} after ACT")
+        self._need("tRPpb", bank.pre, time, self._limit(rank, "tRPpb", bank.pre),
+                   f"ACT {where} after PRE")
+        self._need("tRPab", rank.prea, time, self._limit(rank, "tRPab", rank.prea),
+                   f"ACT {where} after PREA")
+        self._need("tRC", bank.act, time, self._limit(rank, "tRC", bank.act),
+                   f"ACT {where} after ACT")
         self._need("tRFCpb", bank.refpb, time, limits["tRFCpb"],
                    f"ACT {where} after REFPB")
-        self._need("tRRD", self._last_other_bank(rank, bank, ("act", "refpb")),
-                   time, limits["tRRD"], f"ACT {where} after ACT or REFPB")
+        last = self._last_other_bank(rank, bank, ("act", "refpb"))
+        self._need("tRRD", last, time, self._limit(rank, "tRRD", last),
+                   f"ACT {where} after ACT or REFPB")
         if len(rank.acts) == 4:
             self._need("tFAW", rank.acts[0], time, limits["tFAW"],
                        f"fifth ACT to rank {rank.index}")
@@ -776,8 +801,9 @@ class Lpddr4xChannel:
         bank.act = time
 
     def _close(self, rank, bank, where, name, time):
-        limits = self._rules(rank)
-        self._need("tRAS", bank.act, time, limits["tRAS"], f"{name} {where} after ACT")
+        limits = self.minimum
+        self._need("tRAS", bank.act, time, self._limit(rank, "tRAS", bank.act),
+                   f"{name} {where} after ACT")
         self._need("tRTP", bank.rd, time, limits["tRTP"], f"{name} {where} after RD")
         self._need("tWRPRE", bank.wr, time, limits["tWRPRE"],
                    f"{name} {where} after WR")
@@ -807,7 +833,7 @@ class Lpddr4xChannel:
         where = f"rank {rank.index} bank {command.bank}"
         if not bank.open:
             self._error(time, "bank state", f"{command.name} to closed {where}")
-        self._need("tRCD", bank.act, time, self._rules(rank)["tRCD"],
+        self._need("tRCD", bank.act, time, self._limit(rank, "tRCD", bank.act),
                    f"{command.name} {where} after ACT")
         if command.column & 0x1F:
             self._error(time, "CA decode",
@@ -861,18 +887,20 @@ class Lpddr4xChannel:
     # Refresh
     # -------------------------------------------------------------------------
     def _do_REFPB(self, rank, command, time):
-        limits = self._rules(rank)
+        limits = self.minimum
         bank = self._bank(rank, command, time)
         where = f"rank {rank.index} bank {command.bank}"
         if bank.open:
             self._error(time, "bank state", f"REFPB to open {where}")
-        self._need("tRPpb", bank.pre, time, limits["tRPpb"], f"REFPB {where} after PRE")
-        self._need("tRPab", rank.prea, time, limits["tRPab"],
+        self._need("tRPpb", bank.pre, time, self._limit(rank, "tRPpb", bank.pre),
+                   f"REFPB {where} after PRE")
+        self._need("tRPab", rank.prea, time, self._limit(rank, "tRPab", rank.prea),
                    f"REFPB {where} after PREA")
         self._need("tRFCpb", bank.refpb, time, limits["tRFCpb"],
                    f"REFPB {where} after REFPB")
-        self._need("tRRD", self._last_other_bank(rank, bank, ("act", "refpb")),
-                   time, limits["tRRD"], f"REFPB {where} after ACT or REFPB")
+        last = self._last_other_bank(rank, bank, ("act", "refpb"))
+        self._need("tRRD", last, time, self._limit(rank, "tRRD", last),
+                   f"REFPB {where} after ACT or REFPB")
         self._need("tPBR2PBR", self._last_other_bank(rank, bank, ("refpb",)),
                    time, limits["tPBR2PBR"], f"REFPB {where} after REFPB")
         if command.bank in rank.round:
@@ -887,7 +915,7 @@ class Lpddr4xChannel:
         self._check_burst(rank, time, 1)
 
     def _do_REFAB(self, rank, command, time):
-        limits = self._rules(rank)
+        limits = self.minimum
         for index, bank in enumerate(rank.banks):
             where = f"rank {rank.index} bank {index}"
             if bank.open:
@@ -895,11 +923,12 @@ class Lpddr4xChannel:
 
             # Not in the command table, but the device needs the bank's own
             # precharge and per-bank refresh to finish before REFAB.
-            self._need("tRPpb", bank.pre, time, limits["tRPpb"],
+            self._need("tRPpb", bank.pre, time,
+                       self._limit(rank, "tRPpb", bank.pre),
                        f"REFAB after PRE to {where}")
             self._need("tRFCpb", bank.refpb, time, limits["tRFCpb"],
                        f"REFAB after REFPB to {where}")
-        self._need("tRPab", rank.prea, time, limits["tRPab"],
+        self._need("tRPab", rank.prea, time, self._limit(rank, "tRPab", rank.prea),
                    f"REFAB to rank {rank.index} after PREA")
         rank.round = set()
         rank.refab = time
@@ -949,12 +978,15 @@ class Lpddr4xChannel:
         rank.mrr = time
         command.value = self.mode_register(rank.index, command.ma)
 
-        # The new rate counts from this read because it is the first moment
-        # the controller can know it.
+        # The new rate counts for the debt from this read because it is the
+        # first moment the controller can know it. Spacing follows later.
         if command.ma == 4:
             self._accrue(rank, time)
             rank.rate = spec.decode_ref_rate(command.value)
-            rank.derated = rank.rate in spec.RATE_DERATED
+            derated = rank.rate in spec.RATE_DERATED
+            if derated != rank.derated:
+                rank.derating.append((self._derate_start(time), derated))
+            rank.derated = derated
 
     # -------------------------------------------------------------------------
     # ZQ calibration

@@ -191,6 +191,7 @@ class PhyCore:
         self.device.wl_override = None
         self.device.set_clock(sp, point["period_ns"])
         self.rd_latency = self.fixed_latency or point["rd_latency"]
+        self.device.response_cycles = self.rd_latency
         self._check_latency()
 
     def set_wl(self, cycles):
@@ -202,6 +203,7 @@ class PhyCore:
     def set_rd_latency(self, cycles):
         self.fixed_latency = cycles
         self.rd_latency = cycles
+        self.device.response_cycles = cycles
         self._check_latency()
 
     def set_ca_latency(self, cycles, jitter=0):

@@ -77,6 +77,11 @@ RATE_FACTOR = {
 }
 RATE_DERATED = (5, 6, 7)
 
+# Cycles from an MR4 response on phyN_mrr_valid to ref_derate following it,
+# and from a command's accept to the PHY command port
+DERATE_FOLLOW_CYCLES = 3
+COMMAND_PATH_CYCLES  = 1
+
 # JEDEC MR4 refresh-rate code after reset (1x tREFI)
 MR4_DEFAULT_CODE = 3
 
