@@ -178,8 +178,8 @@ async def check_decerr_log(env, before):
 async def derate_before_traffic(env):
     """Set the derate code and wait for its MR4 read with the ports idle.
 
-    Traffic across that read meets the device model fault listed for
-    hunt_derate_rise_row_misses, so the other cases keep it quiet."""
+    Traffic across that read is the case of hunt_derate_rise_row_misses, so
+    the other cases start their traffic derated."""
     env.set_temperature(DERATE_CODE)
     want = 0
     for index in range(4):
@@ -791,12 +791,7 @@ CASES = [
 ]
 
 # Known design faults: case and reason, run as strict expected failures
-KNOWN = {
-    "hunt_derate_rise_row_misses":
-        "the device model takes derating from the MR4 MRR command, so a PRE "
-        "after an ACT accepted before ref_derate rose is held to the derated "
-        "tRAS",
-}
+KNOWN = {}
 
 if not cocotb.is_simulation:
     import pytest
