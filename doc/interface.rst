@@ -1949,8 +1949,9 @@ commands, as listed in the following table.
 A rule is derated when ``ref_derate`` is high in the accept cycle of the
 earlier command. After an MR4 response on ``phyN_mrr_valid`` in cycle ``v``,
 ``ref_derate`` shows the derating of the channel's new worse rate from cycle
-``v+3``, whether it rises or falls, so an earlier command on the PHY port in
-cycle ``v+4`` or later is the first one timed at that derating. No command is
+``v+3``, whether it rises or falls. A rule whose earlier command is on the PHY
+port in cycle ``v+4`` or later therefore follows the new derating, and one
+whose earlier command is sent before then follows the old. No command is
 accepted in the cycle after ``fsw_tim_load``.
 
 At ``fsw_tim_load`` the timing engine clears every spacing counter. A command
