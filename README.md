@@ -391,10 +391,10 @@ enough and the properties that are not proven yet.
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
-| ECC mode change cases | The top-level cases count the completion bound from the first STATUS read that shows both channels idle, while the interface specification counts it from the first of two consecutive idle cycles. A refresh, ZQ or MR4 command in the second cycle could fail a design that meets the specification. The cases passed on their seeds. |
-| MR4 and ZQ rank turns | The rule that both ranks are served in turn when both are due is checked by the refresh unit bench's model only, not by a bound assertion. |
+| ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
+| MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | MRR responses carry no source | Refresh is the only unit that issues MRR. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
-| Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. |
+| Checks the tests cannot make | Reads of memory never written are undefined, so their data is not checked. On lines hit hard by every port the transaction model checks bytes, not line atomicity, until a quiet read settles the line. After a read of a line with stale check bytes the model does not widen the ECC counts it allows, so that case does not check the ECC log. The device model derates the spacing of each rank from that rank's own MR4 value, while `ref_derate` is one flag per channel, so for the cooler rank of a hot channel the model is looser than the controller's rule. It converts the point at which a new derating takes hold into time with the clock period of the MR4 read, so a clock change between the read and its response is not handled. |
