@@ -210,57 +210,53 @@ older of two queued sector writes forwarding to a read (`pdm_ecc_data`) and a
 switch that finds the acknowledge of the last handshake still high at step 5
 (`pdm_fsw`) have no directed case yet.
 
-The synthesis figures below were measured by `make synth` at commit cfa7437,
-the RTL of this landing, at the slow corner (WC) with a 2.5 ns clock and
-0.5 ns input and output delays, before placement and with no wire load.
+The synthesis figures below were measured by `make synth` at commit 82d2665,
+whose RTL is that of this landing, at the slow corner (WC) with a 2.5 ns
+clock and 0.5 ns input and output delays, before placement and with no wire
+load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +193.0 ps |
+| Worst setup slack | +194.2 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 597,697 |
+| Cells, RAM macros included | 597,700 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
-The run at 240c2cb failed by 7.3 ps on three endpoints of the pick stage's
-command register, on paths that started at the CTRL.TWO_RANKS flop, whose
-inverter drove about 50 loads in 248 ps. The refresh engine now works from a
-registered copy of that field. At cfa7437 the worst paths start at the
-flop of bit 12 of REF_CFG and again end in the pick
-stage's command register, 48 cells deep.
+The worst paths start at the flop of bit 12 of REF_CFG and end in the pick
+stage's command register of channel 0, 53 cells deep. Paths from
+CTRL.TWO_RANKS, which failed by 7.3 ps at 240c2cb through an inverter with
+about 50 loads, now start at the refresh engine's registered copy of the
+field.
 
 The cells of each unit and the worst slack of paths ending there are listed
-in the following table from the run at 632b077, before the scheduler and
-refresh changes of this landing (the pick stage's worst slack was +193.0 ps
-at cfa7437). The cells are those of one
-instance, and the slack is the smaller of the instances.
+in the following table, from the same run (cell counts from the synthesis
+statistics, slacks from the timing summary of `make synth`). The cells are
+those of one instance, and the slack is the smaller of the instances.
 
 | Unit | Instances | Cells per instance | Worst slack of paths ending there |
 |---|---|---|---|
-| pdm_port | 4 | 35,476 to 35,689 | +603.9 ps |
-| pdm_arb | 2 | 4,187 to 4,220 | +903.0 ps |
-| pdm_sched, own logic | 2 | 13,959 to 14,155 | +1039.3 ps |
-| pdm_sched_adm | 2 | 7,944 to 8,018 | +592.6 ps |
-| pdm_age_matrix | 2 | 6,717 to 6,785 | +1085.3 ps |
-| pdm_sched_pick | 2 | 36,228 to 36,573 | +260.2 ps |
-| pdm_timing | 2 | 29,684 to 30,785 | +1012.7 ps |
-| pdm_refresh | 2 | 4,115 to 4,160 | +755.3 ps |
-| pdm_dfi | 2 | 91,700 to 91,726 | +1263.1 ps |
-| pdm_ecc | 2 | 9,752 to 10,189 | +473.6 ps |
-| pdm_catrain | 2 | 3,817 to 3,822 | +1707.8 ps |
-| pdm_regs | 1 | 29,281 | +1193.4 ps |
-| pdm_fsw | 1 | 3,494 | +712.0 ps |
-| pdm_chan, own logic | 2 | 23 | +1428.4 ps |
-| pdm_top level, the scrubbers among it | 1 | 1,949 | +756.6 ps |
+| pdm_port | 4 | 35,458 to 35,671 | +594.0 ps |
+| pdm_arb | 2 | 4,186 to 4,219 | +879.2 ps |
+| pdm_sched, own logic | 2 | 13,811 to 13,825 | +1136.7 ps |
+| pdm_sched_adm | 2 | 8,009 to 8,019 | +565.1 ps |
+| pdm_age_matrix | 2 | 6,746 to 6,776 | +1248.6 ps |
+| pdm_sched_pick | 2 | 36,434 to 37,558 | +194.2 ps |
+| pdm_timing | 2 | 29,508 to 30,589 | +985.5 ps |
+| pdm_refresh | 2 | 4,132 to 4,174 | +755.2 ps |
+| pdm_dfi | 2 | 92,374 to 92,379 | +1035.4 ps |
+| pdm_ecc | 2 | 9,744 to 9,787 | +450.5 ps |
+| pdm_catrain | 2 | 3,815 to 3,820 | +1707.8 ps |
+| pdm_regs | 1 | 29,310 | +1206.4 ps |
+| pdm_fsw | 1 | 3,486 | +712.0 ps |
+| pdm_chan, own logic | 2 | 22 | +1395.3 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,941 | +715.2 ps |
 
 The scheduler (pdm_sched with its admission, age matrix and pick stages) has
 about 65,000 cells per channel and pdm_dfi about 92,000, so both are laid out
-at a reduced size. The twenty worst paths of the run start at the refresh
-engine's target valid flop of rank 0 and end in the pick stage's command
-register, 49 cells deep. Each channel registers its own copy of
-`fsw_tim_load`, and the worst path from a copy (+928.6 ps) ends in a refresh
-tick counter of channel 1. Every RAM behind the wrapper of 4,096 bits or more
+at a reduced size. Each channel registers its own copy of `fsw_tim_load`.
+Every RAM behind the wrapper of 4,096 bits or more
 is a macro.
 
 The largest flop arrays of the same netlist, counted by
