@@ -1,0 +1,268 @@
+// =============================================================================
+// pdm_formal_sched_head.sv : scheduler head service proof
+// =============================================================================
+
+module pdm_formal_sched_head #(
+    parameter integer ENTRIES = 4,
+    parameter integer CHAN_ENTRIES = 2,
+    parameter integer INDEX_W = 2,
+    parameter integer T_X = 2,
+    parameter integer Q = 2,
+    parameter integer LOOP = 4,
+    parameter integer LAG = 3,
+    parameter integer CHECK_PROGRESS = 1,
+    // Longest service step of the scheduler description at these figures
+    parameter integer STEP = 4 * (T_X + LOOP) + Q
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [        5:0] cfg_wr_high,
+    input wire [        5:0] cfg_wr_low,
+    input wire [       15:0] cfg_starve,
+    input wire [        3:0] cfg_high_qos,
+    input wire               fsw_traffic_en,
+    input wire               ecc_on,
+    input wire               req_valid,
+    input wire [        2:0] req_kind,
+    input wire [        1:0] req_port,
+    input wire [        3:0] req_slot,
+    input wire [        3:0] req_qos,
+    input wire               req_rank,
+    input wire               req_bank,
+    input wire               req_row,
+    input wire               req_col,
+    input wire               arb_scrub_aged,
+    input wire               adm_use,
+    input wire [        3:0] adm_line,
+    input wire               adm_fill,
+    input wire               adm_fill_bank,
+    input wire               adm_fill_row,
+    input wire               adm_wait,
+    input wire [INDEX_W-1:0] adm_wait_entry,
+    input wire               adm_wb,
+    input wire               adm_wb_full,
+    input wire               adm_wb_bank,
+    input wire               adm_wb_row,
+    input wire               ecc_room,
+    input wire               fill_done_valid,
+    input wire [INDEX_W-1:0] fill_done_entry,
+    input wire               copy_done_valid,
+    input wire [INDEX_W-1:0] copy_done_entry,
+    input wire               ecc_col_hold,
+    input wire [       15:0] ecc_copy_lines,
+    input wire [       15:0] ref_block,
+    input wire [        1:0] ref_urgent,
+    input wire               dfi_sched_accept,
+    input wire               other_valid,
+    input wire [        3:0] other_cmd,
+    input wire               other_rank,
+    input wire [        2:0] other_bank,
+    input wire               wr_done_valid,
+    input wire [INDEX_W-1:0] wr_done_entry,
+    input wire               merge_valid,
+    input wire [        2:0] merge_line,
+    input wire               merge_fixed,
+    input wire               flush
+);
+
+  `include "pdm_defs.vh"
+
+  localparam [1:0] PH_RD = 2'd0;
+  localparam [1:0] PH_WR = 2'd2;
+  localparam [1:0] PH_DONE = 2'd3;
+  localparam integer ADDR_W = 25;
+  localparam integer ID_LSB = 21;
+  localparam integer CNT_W = $clog2(STEP + 2) + 1;
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // The starvation harness holds the unit, its protocol and every figure the
+  // bound assumes. Its bound assertion stays off here.
+  pdm_formal_sched_starve #(
+      .ENTRIES     (ENTRIES),
+      .CHAN_ENTRIES(CHAN_ENTRIES),
+      .INDEX_W     (INDEX_W),
+      .T_X         (T_X),
+      .Q           (Q),
+      .LOOP        (LOOP),
+      .CHECK_BOUND (0)
+  ) u_starve (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_wr_high     (cfg_wr_high),
+      .cfg_wr_low      (cfg_wr_low),
+      .cfg_starve      (cfg_starve),
+      .cfg_high_qos    (cfg_high_qos),
+      .fsw_traffic_en  (fsw_traffic_en),
+      .ecc_on          (ecc_on),
+      .req_valid       (req_valid),
+      .req_kind        (req_kind),
+      .req_port        (req_port),
+      .req_slot        (req_slot),
+      .req_qos         (req_qos),
+      .req_rank        (req_rank),
+      .req_bank        (req_bank),
+      .req_row         (req_row),
+      .req_col         (req_col),
+      .arb_scrub_aged  (arb_scrub_aged),
+      .adm_use         (adm_use),
+      .adm_line        (adm_line),
+      .adm_fill        (adm_fill),
+      .adm_fill_bank   (adm_fill_bank),
+      .adm_fill_row    (adm_fill_row),
+      .adm_wait        (adm_wait),
+      .adm_wait_entry  (adm_wait_entry),
+      .adm_wb          (adm_wb),
+      .adm_wb_full     (adm_wb_full),
+      .adm_wb_bank     (adm_wb_bank),
+      .adm_wb_row      (adm_wb_row),
+      .ecc_room        (ecc_room),
+      .fill_done_valid (fill_done_valid),
+      .fill_done_entry (fill_done_entry),
+      .copy_done_valid (copy_done_valid),
+      .copy_done_entry (copy_done_entry),
+      .ecc_col_hold    (ecc_col_hold),
+      .ecc_copy_lines  (ecc_copy_lines),
+      .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
+      .dfi_sched_accept(dfi_sched_accept),
+      .other_valid     (other_valid),
+      .other_cmd       (other_cmd),
+      .other_rank      (other_rank),
+      .other_bank      (other_bank),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_entry   (wr_done_entry),
+      .merge_valid     (merge_valid),
+      .merge_line      (merge_line),
+      .merge_fixed     (merge_fixed),
+      .flush           (flush)
+  );
+
+  wire               first = u_starve.u_env.first_q;
+  wire [ENTRIES-1:0] head = u_starve.u_env.u_sched.sched_head;
+  wire [ENTRIES-1:0] valid = u_starve.u_env.u_sched.sched_valid_q;
+  wire [ENTRIES-1:0] settling = u_starve.u_env.u_sched.sched_settling;
+  wire [ENTRIES-1:0] copied = u_starve.u_env.u_sched.sched_copied_q;
+  wire [ENTRIES-1:0] data_ok = u_starve.u_env.u_sched.sched_data_ok_q;
+  wire [ENTRIES*ENTRIES-1:0] blocker = u_starve.u_env.u_sched.sched_blocker;
+  wire [ENTRIES*ENTRIES-1:0] older = u_starve.u_env.u_sched.sched_older;
+  wire [ENTRIES-1:0] named = u_starve.u_env.named_vec;
+  wire               issue = u_starve.u_env.issue;
+  wire [INDEX_W-1:0] cmd_entry = u_starve.u_env.cmd_entry;
+  wire [        3:0] cmd = u_starve.u_env.cmd;
+  wire [        3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
+  wire               counted = u_starve.counted;
+  wire               dir_write = u_starve.u_env.u_sched.sched_dir_write;
+
+  // ===========================================================================
+  // Head of the description
+  // ===========================================================================
+  // The oldest urgent entry that can issue: held, unblocked, settled, copied,
+  // and in its RD phase or its WR phase with every beat in. The pick stage
+  // registers it, so the unit's head is this one a cycle late.
+  wire [ENTRIES-1:0] can_issue;
+  wire [ENTRIES-1:0] urgent_ok;
+  wire [ENTRIES-1:0] head_d;
+  reg  [ENTRIES-1:0] head_q;
+
+  genvar e;
+  genvar f;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_issue
+      wire [1:0] phase = u_starve.u_env.u_sched.sched_phase_q[2*e+:2];
+      wire [15:0] countdown = u_starve.u_env.u_sched.sched_wait_q[16*e+:16];
+      wire [ENTRIES-1:0] ahead;
+
+      assign can_issue[e] = valid[e] && (phase != PH_DONE) && !settling[e] &&
+          (blocker[ENTRIES*e+:ENTRIES] == {ENTRIES{1'b0}}) && copied[e] &&
+          ((phase == PH_RD) || ((phase == PH_WR) && data_ok[e]));
+      assign urgent_ok[e] = can_issue[e] && (countdown == 16'd0);
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_ahead
+        assign ahead[f] = (f != e) && urgent_ok[f] && older[ENTRIES*f+e];
+      end
+
+      assign head_d[e] = urgent_ok[e] && (ahead == {ENTRIES{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= {ENTRIES{1'b0}};
+    end else begin
+      head_q <= head_d;
+    end
+  end
+
+  always @(*) begin
+    if (!first && rst_n) begin
+      a_sched_head_def : assert (head == head_q);
+      a_sched_head_one : assert ((head & (head - 1'b1)) == {ENTRIES{1'b0}});
+    end
+  end
+
+  // ===========================================================================
+  // Head bank and bus direction
+  // ===========================================================================
+  // A command reaches the PHY two cycles after its candidate is formed, so
+  // the masks of a new head hold from its LAG-th cycle on.
+  reg  [1:0] run_q [0:ENTRIES-1];
+  wire [ENTRIES-1:0] prog_half_vec;
+  wire [ENTRIES-1:0] miss_issue_vec;
+
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_head
+      localparam [INDEX_W-1:0] INDEX = e;
+      wire [3:0] head_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+ID_LSB+:4];
+      wire       head_write = (u_starve.u_env.u_sched.sched_phase_q[2*e+:2] == PH_WR);
+      wire       settled = head[e] && (run_q[e] >= LAG - 1);
+      wire       col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
+      wire       held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
+      reg [CNT_W-1:0] prog_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_q[e] <= 2'd0;
+        end else if (!head[e]) begin
+          run_q[e] <= 2'd0;
+        end else if (run_q[e] != 2'd3) begin
+          run_q[e] <= run_q[e] + 2'd1;
+        end
+      end
+
+      always @(*) begin
+        if (!first && rst_n && settled) begin
+          if (issue && (cmd_entry != INDEX)) begin
+            a_sched_head_bank : assert (cmd_id != head_id);
+          end
+          if (col) begin
+            a_sched_head_dir : assert ((cmd == PDM_CMD_WR) == head_write);
+          end
+        end
+      end
+
+      // Counted cycles since the entry became head or since its last command.
+      // A hold of its bank or rank by refresh starts the count again.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          prog_q <= {CNT_W{1'b0}};
+        end else if (!head[e] || named[e] || held) begin
+          prog_q <= {CNT_W{1'b0}};
+        end else if (counted && (prog_q != {CNT_W{1'b1}})) begin
+          prog_q <= prog_q + 1'b1;
+        end
+      end
+
+      always @(*) begin
+        if (!first && rst_n && CHECK_PROGRESS) begin
+          a_sched_head_progress : assert (prog_q <= STEP);
+        end
+      end
+
+      assign prog_half_vec[e] = head[e] && (prog_q >= STEP / 2);
+      assign miss_issue_vec[e] = 1'b0;
+    end
+  endgenerate
+
+endmodule
