@@ -11,6 +11,7 @@ module pdm_formal_sched_head #(
     parameter integer LOOP = 4,
     parameter integer LAG = 3,
     parameter integer CHECK_PROGRESS = 1,
+    parameter integer COVERS = 0,
     // Longest service step of the scheduler description at these figures
     parameter integer STEP = 4 * (T_X + LOOP) + Q
 ) (
@@ -73,6 +74,7 @@ module pdm_formal_sched_head #(
   localparam integer ADDR_W = 25;
   localparam integer ID_LSB = 21;
   localparam integer CNT_W = $clog2(STEP + 2) + 1;
+  localparam [ADDR_W-1:0] ADDR_USED = {1'b1, 3'b001, 16'h0001, 5'h01};
 
   // ===========================================================================
   // Environment
@@ -217,6 +219,7 @@ module pdm_formal_sched_head #(
       wire [3:0] head_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+ID_LSB+:4];
       wire       head_write = (u_starve.u_env.u_sched.sched_phase_q[2*e+:2] == PH_WR);
       wire       settled = head[e] && (run_q[e] >= LAG - 1);
+      wire [ADDR_W-1:0] addr = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+:ADDR_W];
       wire       col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
       wire       held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
       reg [CNT_W-1:0] prog_q;
@@ -228,6 +231,14 @@ module pdm_formal_sched_head #(
           run_q[e] <= 2'd0;
         end else if (run_q[e] != 2'd3) begin
           run_q[e] <= run_q[e] + 2'd1;
+        end
+      end
+
+      // Entries hold only the rank, bank bit, row bit and column bit that
+      // the environment drives
+      always @(*) begin
+        if (!first && rst_n) begin
+          a_sched_head_addr : assert ((addr & ~ADDR_USED) == {ADDR_W{1'b0}});
         end
       end
 
@@ -261,7 +272,21 @@ module pdm_formal_sched_head #(
       end
 
       assign prog_half_vec[e] = head[e] && (prog_q >= STEP / 2);
-      assign miss_issue_vec[e] = 1'b0;
+      assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+  generate
+    if (COVERS) begin : g_covers
+      always @(*) begin
+        if (!first && rst_n) begin
+          c_sched_head_miss : cover (|miss_issue_vec);
+          c_sched_head_half : cover (|prog_half_vec);
+        end
+      end
     end
   endgenerate
 

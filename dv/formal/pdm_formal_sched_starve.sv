@@ -15,7 +15,7 @@ module pdm_formal_sched_starve #(
     parameter integer STARVE = 3,
     parameter integer LOOP = 4,
     // Starvation bound of the scheduler description at these figures
-    parameter integer HEAD         = 4 * (T_X + T_X + 2 * (T_X + Q) + 4 * LOOP) +
+    parameter integer HEAD         = 4 * (2 * T_X + 2 * T_X + 2 * (T_X + Q) + 6 * LOOP) +
         (M > F ? M : F) + Q + T_REF + U,
     parameter integer BOUND = STARVE + ENTRIES * HEAD,
     parameter integer CHECK_BOUND = 1,

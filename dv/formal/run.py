@@ -39,6 +39,8 @@ PROOFS = [
     ("sched_head",
      "scheduler head as described, its bank and bus direction kept from other entries",
      "pdm_sched", STARVE_SIZE),
+    ("sched_head_reach", "head harness reaches a head PRE on a row miss and a head wait of half its step",
+     "pdm_sched", STARVE_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",

@@ -1,0 +1,20 @@
+[options]
+mode cover
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include -G COVERS=1 --top pdm_formal_sched_head rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_sched.sv pdm_formal_sched_starve.sv pdm_formal_sched_head.sv
+prep -top pdm_formal_sched_head
+flatten
+chformal -cover -remove t:$check n:u_starve.* %i
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_sched.sv dv/formal/pdm_formal_sched.sv
+pdm_formal_sched_starve.sv dv/formal/pdm_formal_sched_starve.sv
+pdm_formal_sched_head.sv dv/formal/pdm_formal_sched_head.sv
