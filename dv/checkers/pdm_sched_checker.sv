@@ -50,6 +50,7 @@ module pdm_sched_checker #(
     input logic [1023:0] blocker,
     input logic [  31:0] settling,
     input logic [  31:0] free,
+    input logic [  31:0] head,
     input logic [   5:0] sched_count,
     input logic          sched_cmd_valid,
     input logic [   3:0] sched_cmd,
@@ -592,6 +593,76 @@ module pdm_sched_checker #(
   a_blocker_older :
   assert property (@(posedge clk) disable iff (!armed) !blocker_young);
 
+  // Head bank kept from other entries
+  // A command is presented two cycles after its candidate is formed, so the
+  // mask of a new head holds from its third cycle as head.
+  logic [31:0] head_q;
+  logic [31:0] head_qq;
+  logic        head_bank_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      head_qq <= '0;
+    end else begin
+      head_q  <= head;
+      head_qq <= head_q;
+    end
+  end
+
+  always_comb begin
+    head_bank_taken = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (head[e] && head_q[e] && head_qq[e] && sched_cmd_valid && dfi_sched_accept &&
+          !sched_cmd_refresh && (sched_cmd_entry != e[4:0]) &&
+          ({sched_cmd_rank, sched_cmd_bank} == addr[25*e+21+:4])) begin
+        head_bank_taken = 1'b1;
+      end
+    end
+  end
+
+  a_head_bank :
+  assert property (@(posedge clk) disable iff (!armed) !head_bank_taken);
+
+  // Bus direction follows the head
+  logic head_dir_bad;
+
+  always_comb begin
+    head_dir_bad = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (head[e] && head_q[e] && head_qq[e] && sched_cmd_valid && dfi_sched_accept &&
+          ((sched_cmd == RD) || (sched_cmd == WR)) &&
+          ((sched_cmd == WR) != (phase[2*e+:2] == PH_WR))) begin
+        head_dir_bad = 1'b1;
+      end
+    end
+  end
+
+  a_head_dir :
+  assert property (@(posedge clk) disable iff (!armed) !head_dir_bad);
+
+  // Head is the oldest urgent entry that can issue, one cycle late
+  logic [31:0] head_due;
+
+  always_comb begin
+    logic [31:0] ready;
+    for (int e = 0; e < QUEUE; e++) begin
+      ready[e] = valid[e] && (phase[2*e+:2] != PH_DONE) && !settling[e] &&
+          (blocker[QUEUE*e+:QUEUE] == '0) && copied[e] &&
+          ((phase[2*e+:2] == PH_RD) || ((phase[2*e+:2] == PH_WR) && data_ok[e])) &&
+          (wait_count[16*e+:16] == '0);
+    end
+    for (int e = 0; e < QUEUE; e++) begin
+      head_due[e] = ready[e];
+      for (int j = 0; j < QUEUE; j++) begin
+        if ((j != e) && ready[j] && older[QUEUE*j+e]) head_due[e] = 1'b0;
+      end
+    end
+  end
+
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!armed) head == $past(head_due));
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
@@ -779,6 +850,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .blocker             (sched_blocker),
     .settling            (sched_settling),
     .free                (sched_free),
+    .head                (sched_head),
     .sched_count         (sched_count),
     .sched_cmd_valid     (sched_cmd_valid),
     .sched_cmd           (sched_cmd),

@@ -155,7 +155,6 @@ module pdm_formal_sched_head #(
   wire [        3:0] cmd = u_starve.u_env.cmd;
   wire [        3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
   wire               counted = u_starve.counted;
-  wire               dir_write = u_starve.u_env.u_sched.sched_dir_write;
 
   // ===========================================================================
   // Head of the description
