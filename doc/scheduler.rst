@@ -312,13 +312,17 @@ Urgency and starvation bound
 
 Every entry loads SCHED_STARVE at admission and counts down in every cycle
 with ``fsw_traffic_en`` high. At zero it is urgent. The oldest urgent entry
-that can issue (unblocked, not waiting for beats or a merge) is the head. The
-head's bank is masked for every other entry, the head may close a row that
-other entries hit, and the bus direction follows the head.
+that can issue (past stage B, unblocked, copied if a write-back, and not
+waiting for beats, a merge or a fill) is the head. The head's bank is masked
+for every other entry, the head may close a row that other entries hit, and
+the bus direction follows the head.
 
 An entry issues its final command within ``B`` cycles of admission, not
-counting cycles with ``fsw_traffic_en`` low, where the terms are listed in the
-following table.
+counting cycles with ``fsw_traffic_en`` low nor the two cycles after each rise
+of ``fsw_traffic_en``. A command is issued only when the enable was high in
+both cycles of the pick loop and is high in the cycle it is presented, so an
+enable that toggles every cycle lets no command issue at all. The terms of
+the bound are listed in the following table.
 
 .. table:: Terms of the starvation bound
 
@@ -343,8 +347,8 @@ following table.
    ``K``        POSTPONE - URGENT + 1, plus one for each per-bank refresh
                 interval that ends within ``K R``
    ``U``        K R
-   ``H``        4 (T_pre + T_act + 2 (T_col + Q) + 4 L) + max(M, F) + Q
-                + T_ref + U
+   ``H``        4 (2 T_pre + 2 T_act + 2 (T_col + Q) + 6 L) + max(M, F)
+                + Q + T_ref + U
    ``B``        S + N H
    ===========  ===============================================================
 
@@ -356,14 +360,21 @@ The bound follows from these steps.
 #. Blockers are older than the entry they block. The oldest urgent entry
    therefore has no blocker, and at most ``N - 1`` entries precede ``E`` in
    the urgent order.
-#. While an entry is head, no other entry takes its bank or turns the bus,
-   and its candidate wins stage 2 whenever it is formed. It needs at most a
-   PRE, an ACT and two column commands (RMW) with the merge wait ``M`` between
-   them. Each step waits at most its spacing ``T_x`` and ``L`` cycles of loop,
-   and a column command that uses ECC can be withdrawn for up to ``Q`` cycles
-   by a copy. When its candidate is formed it can still be masked by the at
-   most three commands already in the loop, each of which moves the step by
-   at most ``T_x``, so a step ends within ``4 (T_x + L)``.
+#. From its third cycle as head, no other entry has a command accepted to the
+   head's bank, and every accepted column command has the head's direction. The
+   head's candidate wins stage 2 whenever it is formed, except against a
+   refresh PRE and against a row command of an older urgent entry that waits
+   for its merge report or its beats. An entry needs at most a PRE, an ACT and
+   a column command, and an RMW a second column command after its merge wait
+   ``M``. While an RMW waits for its merge report it is not the head, so a
+   younger urgent entry of its bank can close its row, and the RMW then needs a
+   second PRE and ACT before its WR. That gives at most six steps, two of each
+   command. Each step waits at most its spacing ``T_x`` and ``L`` cycles of
+   loop, and a column command that uses ECC can be withdrawn for up to ``Q``
+   cycles by a copy. When its candidate is formed it can still be masked by the
+   at most three commands already in the loop, each of which moves the step by
+   at most ``T_x``, so a step ends within ``4 (T_x + L)`` and a column step
+   within ``4 (T_col + Q + L)``. The six steps give the first term of ``H``.
 #. A fill frees the lines that wait on it at its ``ecc_fill_done_valid``,
    ``F`` cycles after its RD, so its time as head ends within ``F`` of its
    last command. A write-back can issue only after its copy, within ``Q`` of
@@ -391,7 +402,9 @@ exactly these of its free inputs.
    ======================================  ===========================================
    Input                                   Assumption
    ======================================  ===========================================
-   ``fsw_traffic_en``                      cycles with it low are not counted
+   ``fsw_traffic_en``                      cycles with it low, and the two
+                                           cycles after each rise, are not
+                                           counted
    ``dfi_sched_accept``                    high for every presented command, except
                                            in a cycle whose slot a refresh command
                                            of the channel takes
@@ -412,8 +425,9 @@ exactly these of its free inputs.
 Step 5 and step 6 assume the refresh engine behaviour of the specification's
 Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
 ``Q`` on the copy queue of the ECC unit. The unit bench checks its waits
-against the form of the bound without ``F``, ``Q``, ``U`` and tPBR2PBR, which
-is the smaller figure (Verification section). The entry bookkeeping it relies
+against an earlier form of the bound, with one PRE and one ACT per entry and
+without ``F``, ``Q``, ``U`` and tPBR2PBR, which is the smaller figure
+(Verification section). The entry bookkeeping it relies
 on, that every admitted entry is held once and freed once after its final
 command, is proven by ``make formal``.
 
@@ -421,20 +435,18 @@ Steps 1 and 2 are proven unbounded by ``make formal`` on a scheduler of four
 entries (two host, two channel). Every held entry's countdown is at most
 SCHED_STARVE, an entry is urgent once it has waited SCHED_STARVE counted
 cycles, an older held entry's countdown never exceeds a younger one's, and
-every blocker is a held entry older than the entry it blocks. Steps 3 to 7,
-and so the bound itself, have no formal proof. The harness
+every blocker is a held entry older than the entry it blocks. The first
+part of step 3 is proven the same way: the pick stage's head is the oldest
+urgent entry that can issue, one cycle late, and from its third cycle as head
+no other entry has a command accepted to its bank and every accepted column
+command has its direction. The time of each step of step 3 and steps 4 to 7,
+and so the bound itself, are argued only. Steps 5 and 6 rest on the
+behaviour of the refresh engine, which the harness assumes. The harness
 also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
 ``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``
-= 499), but no engine closed that assertion within the time-out, so it is
-left out of ``make formal`` (Verification section).
-
-The bound counts fewer cycles than the RTL needs in one case. A command is
-issued only when ``fsw_traffic_en`` was high in the two cycles of the pick
-loop and is high in the cycle it is presented, so the two cycles after each
-rise are lost as well. An enable that toggles every cycle lets no command
-issue at all, so those two cycles must also be left out of the count. The
-harness counts only cycles with the enable high in that cycle and the two
-before it.
+= 691), but no engine closed that assertion within the time-out, so it is
+left out of ``make formal`` (Verification section). The harness counts only
+cycles with the enable high in that cycle and the two before it.
 
 The harness sets every timing permit exactly when its spacing from the last
 command that cleared it ends, as the timing engine does, which is narrower
@@ -678,7 +690,10 @@ and tZQCAL is 400.
 
 The results are listed in the following table, measured by ``make test``
 (``dv/unit/sched/test_sched.py``). The column share is the unit alone, with no
-refresh, against the block's figure for the same traffic.
+refresh, against the block's figure for the same traffic. The ``B`` of the
+wait rows is the bench's smaller figure (section "Urgency and starvation
+bound"), with one PRE and one ACT per entry, which is below the bound of the
+terms table.
 
 .. table:: Unit results
 

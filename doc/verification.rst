@@ -1186,6 +1186,11 @@ listed in the following table.
    ``a_sched_starve_older``              ``a_starve_older``
    ``a_sched_starve_blocker``            ``a_blocker_older``
    ``a_sched_starve`` (not proven)       ``a_starve_bound``
+   ``a_sched_head_def``                  ``a_head_oldest``
+   ``a_sched_head_bank``                 ``a_head_bank``
+   ``a_sched_head_dir``                  ``a_head_dir``
+   ``a_sched_head_progress`` (not        none
+   proven)
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
@@ -1209,7 +1214,9 @@ timed-out proof fails ``make formal``, and every proof has a time-out of
 every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, an urgent
-head and a wait of 24 counted cycles in the starvation harness, shared ECC
+head and a wait of 24 counted cycles in the starvation harness, a head's PRE
+on a row miss and a head that waits 13 counted cycles (half its step) in the
+head harness, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
 copies in flight, a full and a wrapped read tracking FIFO, two port reads of
 one ID with channel data and different lengths, one of whose lines came back
@@ -1249,6 +1256,9 @@ following table.
                                               and ``U`` are 4 and SCHED_STARVE is at
                                               most 3, each small but nonzero, so every
                                               input it limits can still stall an entry.
+   ``pdm_sched``       as the starvation      The head harness instantiates the
+   (head)              harness                starvation harness, so its environment,
+                                              figures and size are the same.
    ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
                                               row bit and two column bits give tag hits
                                               and conflicts.
@@ -1307,10 +1317,14 @@ not named there are free in every cycle.
                        except in a cycle taken by a refresh command, and
                        refresh commands come only for a held bank or an urgent
                        rank. Only the four banks that entries address are
-                       held, and a bank or rank hold starts again only 500
+                       held, and a bank or rank hold starts again only 692
                        cycles after the last one ended. Cycles in
                        which ``fsw_traffic_en`` or either of its two previous
                        values is low are not counted.
+   ``pdm_sched``       The assumptions of the starvation harness, which it
+   (head)              instantiates. The progress run, which is not part of
+                       ``make formal``, also assumes the assertions of the
+                       entry, starvation and head proofs, which are proven.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1357,30 +1371,32 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit fb72748 are listed in the following
+The results of ``make formal`` at commit df5c537 are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
-   Property                                                                   Unit               Size                                                                            Depth               Engine           Result  Time  Make target
-   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
-   scheduler entries neither lost nor duplicated                              ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    49 s  make formal
-   scheduler harness reaches reuse and every release                          ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    36 s  make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s  make formal
-   starvation harness reaches an urgent head and a long wait                  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s  make formal
-   ECC cache line pins, fill and victim owned once                            ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    55 s  make formal
-   ECC tag harness reaches sharing, eviction and flush                        ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    6 s   make formal
-   ECC victim copies done once, in order, with their line held                ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s   make formal
-   ECC copy harness reaches three copies in flight                            ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s   make formal
-   read tracking FIFO neither loses nor duplicates a record                   ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s  make formal
-   read tracking harness reaches a full and a wrapped FIFO                    ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s   make formal
-   port read bursts of one ID leave R in AR order, whole, with own data       ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    55 s  make formal
-   port read harness reaches a data pair, channel reorder and overtaking      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    99 s  make formal
-   port reads of one ID start and leave R in AR order, each whole             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    9 s   make formal
-   port start harness reaches a ready read held behind its ID                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    38 s  make formal
-   =========================================================================  =================  ==============================================================================  ==================  ===============  ======  ====  ===========
+   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   Property                                                                         Unit               Size                                                                            Depth               Engine           Result  Time   Make target
+   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   scheduler entries neither lost nor duplicated                                    ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    46 s   make formal
+   scheduler harness reaches reuse and every release                                ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    38 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older        ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    9 s    make formal
+   starvation harness reaches an urgent head and a long wait                        ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    47 s   make formal
+   scheduler head as described, its bank and bus direction kept from other entries  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s   make formal
+   head harness reaches a head PRE on a row miss and a head wait of half its step   ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    19 s   make formal
+   ECC cache line pins, fill and victim owned once                                  ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    54 s   make formal
+   ECC tag harness reaches sharing, eviction and flush                              ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    7 s    make formal
+   ECC victim copies done once, in order, with their line held                      ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
+   ECC copy harness reaches three copies in flight                                  ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
+   read tracking FIFO neither loses nor duplicates a record                         ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    12 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                          ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    6 s    make formal
+   port read bursts of one ID leave R in AR order, whole, with own data             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    68 s   make formal
+   port read harness reaches a data pair, channel reorder and overtaking            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    119 s  make formal
+   port reads of one ID start and leave R in AR order, each whole                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    10 s   make formal
+   port start harness reaches a ready read held behind its ID                       ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    45 s   make formal
+   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1397,10 +1413,40 @@ an entry is urgent once it has waited SCHED_STARVE counted cycles, and that
 an older held entry's countdown never exceeds a younger one's, and that
 every blocker is a held entry older than the entry it blocks, which are
 steps 1 and 2 of the bound. Its assertion of the bound itself
-(``a_sched_starve``, 499 counted cycles at the harness's figures) is left
+(``a_sched_starve``, 691 counted cycles at the harness's figures) is left
 out of the proof (``CHECK_BOUND`` 0), because neither ``abc pdr`` nor
 ``abc bmc3`` decided it within the time-out. A cover run does not check
-assertions, so ``make formal`` does not check it at all. The ECC tag harness
+assertions, so ``make formal`` does not check it at all.
+
+The head harness (``sched_head``) wraps the starvation harness and proves
+the first part of step 3. It writes the head as the scheduler description
+defines it, the oldest urgent entry that is held, past stage B, unblocked,
+copied and in its RD phase or in its WR phase with every beat in, and
+asserts that the pick stage's head equals it one cycle late and names at
+most one entry (``a_sched_head_def``). From the head's third cycle as head,
+no command of another entry is accepted to the head's rank and bank
+(``a_sched_head_bank``), and every accepted column command has the head's
+direction (``a_sched_head_dir``). A refresh PRE on the scheduler port names
+no entry and is not counted as another entry's command. The third cycle is
+needed because a command reaches the PHY two cycles after its candidate is
+formed, and with the masks required from the second cycle the induction
+step fails. A strengthening assertion (``a_sched_head_addr``) keeps every
+entry's address to the rank, bank bit, row bit and column bit that the
+environment drives.
+
+The harness also holds the progress assertion of step 3
+(``a_sched_head_progress``), which counts the counted cycles since the entry
+became head or since its last accepted command, restarts the count while
+refresh holds the head's bank or its rank is urgent, and bounds it by
+``4 (T_x + L) + Q``, 26 cycles at the harness's figures. It is left out of
+the proof (``CHECK_PROGRESS`` 0), because no engine decided it. The count
+runs only in counted cycles, which the enable can space out without limit,
+so k-induction fails at both depths tried (5 and 16) from states in which
+the count starts near its bound. ``abc pdr`` on the assertion of one entry,
+with every other assertion of the entry, starvation and head proofs taken as
+an assumption, reached frame 31 without a counterexample and was stopped
+undecided after 15 minutes. A bounded run from reset passed its first 32
+steps, which is far short of a long head wait. The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
@@ -1447,7 +1493,7 @@ A and B was not reached up to step 17 in a trial run of three and a half
 minutes. The
 start cover run reaches B starting after A with its first line back while A
 was still open in step 12, and the first beat of B leaving R in step 14. The whole
-``make formal`` took 2 min 54 s.
+``make formal`` took 4 min 10 s.
 
 Planted faults
 --------------
@@ -1466,7 +1512,9 @@ The order run is itself the bounded run from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change. The three starvation faults were run on the RTL of
-ec30fc3, with a bounded run of depth 16.
+ec30fc3, with a bounded run of depth 16. The head faults were run on the RTL
+of 0d32860 with the head harness of df5c537, with a bounded run of depth 16,
+or 24 for the fault that no run caught.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
@@ -1498,6 +1546,15 @@ They are listed in the following table.
                                                                  a_start_b_after_a       a_start_b_after_a
    ``port_start``    the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
                      (``pdm_port_rob``)                          a_out_room              a_out_room
+   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       passes 24 steps, not
+                     (``pdm_sched_pick``)                        a_sched_head_bank       caught
+   ``sched_head``    stage 1 drops the head's bank mask and the  FAIL (unknown) at       fails in step 12 at
+                     head's PRE waits for hits like any other    a_sched_head_bank       a_sched_head_bank
+                     (``pdm_sched_pick``)
+   ``sched_head``    the bus direction ignores the urgent        FAIL (unknown) at       fails in step 12 at
+                     entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
+   ``sched_head``    the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
+                     only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
    ================  ==========================================  ======================  ===========================
 
 Not proven
@@ -1506,36 +1563,42 @@ Not proven
 The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
-  starvation bound"), beyond its steps 1 and 2. It is argued there, checked
-  in simulation by ``a_starve_bound`` in every bench that binds the
-  scheduler checker and exercised in the scheduler unit bench. The checker
-  takes the service term in the unit bench's form (without ``F``, ``Q``,
-  ``U`` and tPBR2PBR) at the slowest timing a bench loads, every register at
-  twice its 3200 MT/s value plus one with DERATE 3, and a merge latency of
-  14, which gives 960 cycles per entry (checker parameter
+  starvation bound"). Steps 1 and 2 and the first part of step 3 (the head
+  as defined, its bank kept from other entries and the bus direction
+  following it) are proven unbounded. The time of each step of step 3
+  (``a_sched_head_progress``) and steps 4, 5, 6 and 7 are argued only, and
+  steps 5 and 6 rest on the behaviour of the refresh engine, which is an
+  assumption of the environment. The bound is checked in simulation by
+  ``a_starve_bound`` in every bench that binds the scheduler checker and
+  exercised in the scheduler unit bench. The checker takes the service term
+  in the unit bench's form (one PRE and one ACT per entry, and no ``F``,
+  ``Q``, ``U`` or tPBR2PBR) at the slowest timing a bench loads, every
+  register at twice its 3200 MT/s value plus one with DERATE 3, and a merge
+  latency of 14, which gives 960 cycles per entry (checker parameter
   ``STARVE_SERVICE``). Entries admitted before a change of SCHED_STARVE are
-  left out of the check. The harness
-  ``pdm_formal_sched_starve`` asserts it (``a_sched_starve``) at small
-  figures, where it is 499 counted cycles. In runs outside ``make formal``,
+  left out of the check. The harness ``pdm_formal_sched_starve`` asserts the
+  bound (``a_sched_starve``) at small figures, where it is 691 counted
+  cycles. In runs outside ``make formal`` at the earlier figure of 499,
   ``abc pdr`` left it undecided after four to five minutes, ``abc bmc3``
   slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
   cycles were reachable even with three entries, every figure at 1 and
   SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
-  time-out. A proof needs an inductive ranking of the head's progress.
-  The harness models the timing permits as the timing engine sets them,
-  because the assumption table bounds a permit's wait only from the last
-  command that cleared it, and with free permits the ACTs and column
-  commands of younger entries to other banks could clear the head's permit
-  again and again (found by reading the pick loop, not by a run). The
-  harness also leaves out the two cycles after each rise of
-  ``fsw_traffic_en``, because a command needs the enable in both cycles of
-  the pick loop. With the enable toggling every cycle and entries held, a
-  cover of any command issue stays unreached for 24 cycles (a run outside
-  ``make formal``). An RMW can also need more than the service of step 3.
-  While it waits for its merge report it is not the head, so a younger
-  urgent entry of the same bank can close its row, and the RMW then needs a
-  second ACT that step 3 does not count. A bounded run outside ``make
-  formal`` showed this trace.
+  time-out. The progress assertion needs an inductive ranking of the head's
+  progress, which has not been written. The head cover run reaches a head
+  that has waited 13 counted cycles, half its step, 19 cycles after reset,
+  while refresh commands of two other banks take the PHY slot and restart
+  the ACT spacing of the head's rank. Step 3 does not count such refresh
+  commands of other banks, and whether the step still ends within
+  ``4 (T_x + L) + Q`` with every other bank refreshed once is not known. The
+  harness models the timing permits as the timing engine sets them, because
+  the assumption table bounds a permit's wait only from the last command
+  that cleared it, and with free permits the ACTs and column commands of
+  younger entries to other banks could clear the head's permit again and
+  again (found by reading the pick loop, not by a run). With every spacing
+  at 2 cycles, the head's bank mask of stage 1 is not needed for
+  ``a_sched_head_bank`` in the states a bounded run of 24 cycles reaches
+  (see the deliberate test bugs), likely because another entry's candidate
+  for the head's bank then waits for the same permits as the head.
 * The data of port read beats beyond 12 cycles. The order of the bursts of
   one ID from AR to R, their beat counts and their RLAST are proven
   unbounded (``port_start``), but that every beat carries the data of its
