@@ -439,8 +439,10 @@ every blocker is a held entry older than the entry it blocks. The first
 part of step 3 is proven the same way: the pick stage's head is the oldest
 urgent entry that can issue, one cycle late, and from its third cycle as head
 no other entry has a command accepted to its bank and every accepted column
-command has its direction. The time of each step of step 3 and steps 4 to 7,
-and so the bound itself, are argued only. Steps 5 and 6 rest on the
+command has its direction. No entry is head two cycles after its final
+command, which is the head-time part of step 4. The time of each step of
+step 3, the rest of step 4 and steps 5 to 7, and so the bound itself, are
+argued only. Steps 5 and 6 rest on the
 behaviour of the refresh engine, which the harness assumes. The harness
 also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
 ``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``

@@ -1189,6 +1189,7 @@ listed in the following table.
    ``a_sched_head_def``                  ``a_head_oldest``
    ``a_sched_head_bank``                 ``a_head_bank``
    ``a_sched_head_dir``                  ``a_head_dir``
+   ``a_sched_head_final``                none
    ``a_sched_head_progress`` (not        none
    proven)
    ``a_tags_pin_count``                  ``a_pin_users``
@@ -1430,7 +1431,10 @@ direction (``a_sched_head_dir``). A refresh PRE on the scheduler port names
 no entry and is not counted as another entry's command. The third cycle is
 needed because a command reaches the PHY two cycles after its candidate is
 formed, and with the masks required from the second cycle the induction
-step fails. A strengthening assertion (``a_sched_head_addr``) keeps every
+step fails. For the head-time part of step 4, no entry is head two cycles
+after its final command (``a_sched_head_final``), and the next urgent entry
+that can issue takes over by ``a_sched_head_def``. A strengthening assertion
+(``a_sched_head_addr``) keeps every
 entry's address to the rank, bank bit, row bit and column bit that the
 environment drives.
 
@@ -1513,8 +1517,11 @@ were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change. The three starvation faults were run on the RTL of
 ec30fc3, with a bounded run of depth 16. The head faults were run on the RTL
-of 0d32860 with the head harness of df5c537, with a bounded run of depth 16,
-or 24 for the fault that no run caught.
+of 0d32860, the first four with the head harness of df5c537 and the last
+with the harness that adds ``a_sched_head_final``, with a bounded run of
+depth 16, or 24 for the fault that no run caught. The last head fault is
+caught by ``a_sched_head_def`` before ``a_sched_head_final``, which follows
+from it.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
@@ -1555,6 +1562,9 @@ They are listed in the following table.
                      entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
    ``sched_head``    the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
                      only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
+   ``sched_head``    the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
+                     no entry can take over                      a_sched_head_def        a_sched_head_def
+                     (``pdm_sched_pick``)
    ================  ==========================================  ======================  ===========================
 
 Not proven
@@ -1565,8 +1575,10 @@ The following properties have no proof yet.
 * The starvation bound of the scheduler description (section "Urgency and
   starvation bound"). Steps 1 and 2 and the first part of step 3 (the head
   as defined, its bank kept from other entries and the bus direction
-  following it) are proven unbounded. The time of each step of step 3
-  (``a_sched_head_progress``) and steps 4, 5, 6 and 7 are argued only, and
+  following it) and the head-time part of step 4 (the head gives way after
+  its final command) are proven unbounded. The time of each step of step 3
+  (``a_sched_head_progress``), the rest of step 4 and steps 5, 6 and 7 are
+  argued only, and
   steps 5 and 6 rest on the behaviour of the refresh engine, which is an
   assumption of the environment. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and

@@ -222,6 +222,7 @@ module pdm_formal_sched_head #(
       wire       col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
       wire       held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
       reg [CNT_W-1:0] prog_q;
+      reg             final_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -249,6 +250,22 @@ module pdm_formal_sched_head #(
           if (col) begin
             a_sched_head_dir : assert ((cmd == PDM_CMD_WR) == head_write);
           end
+        end
+      end
+
+      // Step 4: the head gives way within two cycles of its final command,
+      // and the next urgent entry takes over by a_sched_head_def
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          final_q <= 1'b0;
+        end else begin
+          final_q <= u_starve.final_seen[e];
+        end
+      end
+
+      always @(*) begin
+        if (!first && rst_n && u_starve.final_seen[e] && final_q) begin
+          a_sched_head_final : assert (!head[e]);
         end
       end
 

@@ -37,7 +37,7 @@ PROOFS = [
     ("sched_starve_reach", "starvation harness reaches an urgent head and a long wait",
      "pdm_sched", STARVE_SIZE),
     ("sched_head",
-     "scheduler head as described, its bank and bus direction kept from other entries",
+     "scheduler head as described, keeps its bank and bus direction, gives way when done",
      "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
      "head harness reaches a head PRE on a row miss and a head wait of half its step",
