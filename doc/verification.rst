@@ -1372,32 +1372,32 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit df5c537 are listed in the following
+The results of ``make formal`` at commit b6d85f0 are listed in the following
 table. The times are wall-clock times with two proofs in
 parallel (``FORMAL_JOBS=2``) on a shared machine.
 
 .. table:: Formal results
 
-   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-   Property                                                                         Unit               Size                                                                            Depth               Engine           Result  Time   Make target
-   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                    ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    46 s   make formal
-   scheduler harness reaches reuse and every release                                ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    38 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older        ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    9 s    make formal
-   starvation harness reaches an urgent head and a long wait                        ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    47 s   make formal
-   scheduler head as described, its bank and bus direction kept from other entries  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s   make formal
-   head harness reaches a head PRE on a row miss and a head wait of half its step   ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    19 s   make formal
-   ECC cache line pins, fill and victim owned once                                  ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    54 s   make formal
-   ECC tag harness reaches sharing, eviction and flush                              ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    7 s    make formal
-   ECC victim copies done once, in order, with their line held                      ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
-   ECC copy harness reaches three copies in flight                                  ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
-   read tracking FIFO neither loses nor duplicates a record                         ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    12 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                          ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    6 s    make formal
-   port read bursts of one ID leave R in AR order, whole, with own data             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    68 s   make formal
-   port read harness reaches a data pair, channel reorder and overtaking            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    119 s  make formal
-   port reads of one ID start and leave R in AR order, each whole                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    10 s   make formal
-   port start harness reaches a ready read held behind its ID                       ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    45 s   make formal
-   ===============================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   Property                                                                            Unit               Size                                                                            Depth               Engine           Result  Time   Make target
+   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    38 s   make formal
+   scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    31 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    9 s    make formal
+   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s   make formal
+   scheduler head as described, keeps its bank and bus direction, gives way when done  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s   make formal
+   head harness reaches a head PRE on a row miss and a head wait of half its step      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    18 s   make formal
+   ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    48 s   make formal
+   ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
+   ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
+   ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
+   read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s    make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    56 s   make formal
+   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    107 s  make formal
+   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    11 s   make formal
+   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    42 s   make formal
+   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1497,7 +1497,7 @@ A and B was not reached up to step 17 in a trial run of three and a half
 minutes. The
 start cover run reaches B starting after A with its first line back while A
 was still open in step 12, and the first beat of B leaving R in step 14. The whole
-``make formal`` took 4 min 10 s.
+``make formal`` took 3 min 43 s.
 
 Planted faults
 --------------

@@ -141,20 +141,20 @@ module pdm_formal_sched_head #(
       .flush           (flush)
   );
 
-  wire               first = u_starve.u_env.first_q;
-  wire [ENTRIES-1:0] head = u_starve.u_env.u_sched.sched_head;
-  wire [ENTRIES-1:0] valid = u_starve.u_env.u_sched.sched_valid_q;
-  wire [ENTRIES-1:0] settling = u_starve.u_env.u_sched.sched_settling;
-  wire [ENTRIES-1:0] copied = u_starve.u_env.u_sched.sched_copied_q;
-  wire [ENTRIES-1:0] data_ok = u_starve.u_env.u_sched.sched_data_ok_q;
+  wire                       first = u_starve.u_env.first_q;
+  wire [        ENTRIES-1:0] head = u_starve.u_env.u_sched.sched_head;
+  wire [        ENTRIES-1:0] valid = u_starve.u_env.u_sched.sched_valid_q;
+  wire [        ENTRIES-1:0] settling = u_starve.u_env.u_sched.sched_settling;
+  wire [        ENTRIES-1:0] copied = u_starve.u_env.u_sched.sched_copied_q;
+  wire [        ENTRIES-1:0] data_ok = u_starve.u_env.u_sched.sched_data_ok_q;
   wire [ENTRIES*ENTRIES-1:0] blocker = u_starve.u_env.u_sched.sched_blocker;
   wire [ENTRIES*ENTRIES-1:0] older = u_starve.u_env.u_sched.sched_older;
-  wire [ENTRIES-1:0] named = u_starve.u_env.named_vec;
-  wire               issue = u_starve.u_env.issue;
-  wire [INDEX_W-1:0] cmd_entry = u_starve.u_env.cmd_entry;
-  wire [        3:0] cmd = u_starve.u_env.cmd;
-  wire [        3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
-  wire               counted = u_starve.counted;
+  wire [        ENTRIES-1:0] named = u_starve.u_env.named_vec;
+  wire                       issue = u_starve.u_env.issue;
+  wire [        INDEX_W-1:0] cmd_entry = u_starve.u_env.cmd_entry;
+  wire [                3:0] cmd = u_starve.u_env.cmd;
+  wire [                3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
+  wire                       counted = u_starve.counted;
 
   // ===========================================================================
   // Head of the description
@@ -162,10 +162,10 @@ module pdm_formal_sched_head #(
   // The oldest urgent entry that can issue: held, unblocked, settled, copied,
   // and in its RD phase or its WR phase with every beat in. The pick stage
   // registers it, so the unit's head is this one a cycle late.
-  wire [ENTRIES-1:0] can_issue;
-  wire [ENTRIES-1:0] urgent_ok;
-  wire [ENTRIES-1:0] head_d;
-  reg  [ENTRIES-1:0] head_q;
+  wire [        ENTRIES-1:0] can_issue;
+  wire [        ENTRIES-1:0] urgent_ok;
+  wire [        ENTRIES-1:0] head_d;
+  reg  [        ENTRIES-1:0] head_q;
 
   genvar e;
   genvar f;
@@ -208,21 +208,21 @@ module pdm_formal_sched_head #(
   // ===========================================================================
   // A command reaches the PHY two cycles after its candidate is formed, so
   // the masks of a new head hold from its LAG-th cycle on.
-  reg  [1:0] run_q [0:ENTRIES-1];
+  reg [1:0] run_q[0:ENTRIES-1];
   wire [ENTRIES-1:0] prog_half_vec;
   wire [ENTRIES-1:0] miss_issue_vec;
 
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_head
       localparam [INDEX_W-1:0] INDEX = e;
-      wire [3:0] head_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+ID_LSB+:4];
-      wire       head_write = (u_starve.u_env.u_sched.sched_phase_q[2*e+:2] == PH_WR);
-      wire       settled = head[e] && (run_q[e] >= LAG - 1);
+      wire [       3:0] head_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+ID_LSB+:4];
+      wire              head_write = (u_starve.u_env.u_sched.sched_phase_q[2*e+:2] == PH_WR);
+      wire              settled = head[e] && (run_q[e] >= LAG - 1);
       wire [ADDR_W-1:0] addr = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+:ADDR_W];
-      wire       col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
-      wire       held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
-      reg [CNT_W-1:0] prog_q;
-      reg             final_q;
+      wire              col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
+      wire              held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
+      reg  [ CNT_W-1:0] prog_q;
+      reg               final_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -287,7 +287,7 @@ module pdm_formal_sched_head #(
         end
       end
 
-      assign prog_half_vec[e] = head[e] && (prog_q >= STEP / 2);
+      assign prog_half_vec[e]  = head[e] && (prog_q >= STEP / 2);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
     end
   endgenerate
