@@ -1433,10 +1433,9 @@ needed because a command reaches the PHY two cycles after its candidate is
 formed, and with the masks required from the second cycle the induction
 step fails. For the head-time part of step 4, no entry is head two cycles
 after its final command (``a_sched_head_final``), and the next urgent entry
-that can issue takes over by ``a_sched_head_def``. A strengthening assertion
-(``a_sched_head_addr``) keeps every
-entry's address to the rank, bank bit, row bit and column bit that the
-environment drives.
+that can issue takes over by ``a_sched_head_def``. A strengthening
+assertion (``a_sched_head_addr``) keeps every entry's address to the rank,
+bank bit, row bit and column bit that the environment drives.
 
 The harness also holds the progress assertion of step 3
 (``a_sched_head_progress``), which counts the counted cycles since the entry
@@ -1450,7 +1449,9 @@ the count starts near its bound. ``abc pdr`` on the assertion of one entry,
 with every other assertion of the entry, starvation and head proofs taken as
 an assumption, reached frame 31 without a counterexample and was stopped
 undecided after 15 minutes. A bounded run from reset passed its first 32
-steps, which is far short of a long head wait. The ECC tag harness
+steps, which is far short of a long head wait. These runs were made outside
+``make formal`` on the harness before ``a_sched_head_addr`` and the present
+bound figures were added. The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
@@ -1578,9 +1579,8 @@ The following properties have no proof yet.
   following it) and the head-time part of step 4 (the head gives way after
   its final command) are proven unbounded. The time of each step of step 3
   (``a_sched_head_progress``), the rest of step 4 and steps 5, 6 and 7 are
-  argued only, and
-  steps 5 and 6 rest on the behaviour of the refresh engine, which is an
-  assumption of the environment. The bound is checked in simulation by
+  argued only, and steps 5 and 6 rest on the behaviour of the refresh
+  engine, which is an assumption of the environment. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and
   exercised in the scheduler unit bench. The checker takes the service term
   in the unit bench's form (one PRE and one ACT per entry, and no ``F``,
