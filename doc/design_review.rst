@@ -65,9 +65,11 @@ feature has not landed say so in the last column.
    DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    ``ecc_review_dr8_crossed_banks`` (make test)
                     banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  with a short starvation threshold, the
                     urgent and hold the banks their fills need.        and blocked entries hold nothing.               scheduler unit case ``ecc_dr8_crossed_fills``,
-                                                                                                                       and the two-line Murphi model ``chan_cross.m``
-                                                                                                                       (make model). The formal starvation proof has
-                                                                                                                       not landed.
+                                                                                                                       the two-line Murphi model ``chan_cross.m``
+                                                                                                                       (make model), and the proofs ``sched_starve``
+                                                                                                                       (every blocker older than the entry it blocks)
+                                                                                                                       and ``sched_head`` (make formal). The head's
+                                                                                                                       progress within its step is not proven.
    DR-9   high      After boot only slot 0 is written. A training      Each session first writes the target's full     ``training_first_switch_untrained_top`` (make
                     session for the top set point runs from slot 1     mode-register set into the inactive slot.       test): the first switch to an untrained SP0
                     with reset-default ODT.                                                                            after boot trains it first, and the device

@@ -522,5 +522,6 @@ them is enough at this size.
 
 The bound of the pipeline model holds for three entries and read and write
 entries only. It is a check of the pick and mask structure, not of the
-starvation bound of the full scheduler, which is proved separately at the
-RTL.
+starvation bound of the full scheduler. At the RTL, ``make formal`` proves
+the urgency order, the blocker order and the head's hold on its bank, and
+the bound itself is argued in the scheduler description.
