@@ -128,10 +128,11 @@ against its limit of 64 per-bank intervals. Every refresh unit case, the
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
-injected at random, and the reference model checking every AXI response. Its
-last run, at commit cfa7437, passed and gave the figures below, in 957 s of
-wall time. No RTL file has changed since that commit. The run at 240c2cb,
-before the last refresh change, gave the same figures.
+injected at random, and the reference model checking every AXI response
+(none lost, duplicated or corrupted, which the run fails on). Its last run,
+at commit b4cc92f with the RTL of this landing, passed and gave the figures
+below, in 866 s of wall time. The runs at cfa7437 and 240c2cb gave the same
+figures.
 
 | Figure | Measured |
 |---|---|
@@ -303,20 +304,19 @@ and tabled by `make pnr-summary` at that commit. The ECC unit holds two RAM
 macros. The flow settings of those commits differ in the scheduler's size,
 the RTL folder and, from ec30fc3, a core utilization of 30 % instead of 40 %
 for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of each
-unit laid out before ec30fc3 is unchanged since, except pdm_catrain, which
-gained the limit of four sessions without a point after a61c862. Slacks are
-the worst slack and the total negative slack in picoseconds.
+unit laid out before ec30fc3 is unchanged since. Slacks are the worst slack
+and the total negative slack in picoseconds.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | pdm_arb | 512b7b9 | whole | 1,409 | 5,416 | 0 | 0 | +76.6 / 0.0 | +91.0 / 0.0 | +812.1 / 0.0 | +42.5 / 0.0 | pass |
-| pdm_catrain | a61c862 | whole | 1,496 | 4,368 | 0 | 0 | +1344.0 / 0.0 | +81.6 / 0.0 | +1705.1 / 0.0 | +38.8 / 0.0 | pass |
 | pdm_scrub | 512b7b9 | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
 | pdm_fsw | 240c2cb | whole | 1,195 | 4,271 | 0 | 0 | +969.6 / 0.0 | +76.4 / 0.0 | +1505.3 / 0.0 | +34.7 / 0.0 | pass |
 | pdm_ecc | 240c2cb | whole | 4,677 | 11,977 | 0 | 0 | +245.8 / 0.0 | +83.5 / 0.0 | +1056.0 / 0.0 | +39.4 / 0.0 | pass |
 | pdm_refresh | ec30fc3 | whole | 1,363 | 4,758 | 0 | 0 | +586.2 / 0.0 | +66.5 / 0.0 | +1211.0 / 0.0 | +30.5 / 0.0 | pass |
 | pdm_timing | ec30fc3 | whole | 10,766 | 27,818 | 0 | 0 | +1237.5 / 0.0 | +82.4 / 0.0 | +1618.8 / 0.0 | +34.6 / 0.0 | pass |
 | pdm_regs | ec30fc3 | whole | 10,099 | 27,120 | 0 | 0 | +1127.9 / 0.0 | +80.8 / 0.0 | +1445.9 / 0.0 | +37.6 / 0.0 | pass |
+| pdm_catrain | 82d2665 | whole | 1,496 | 4,363 | 0 | 0 | +1394.5 / 0.0 | +80.0 / 0.0 | +1712.6 / 0.0 | +37.4 / 0.0 | pass |
 
 The other units have not been laid out yet. Note that the fast-corner
 library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
