@@ -128,8 +128,8 @@ against its limit of 64 per-bank intervals. Every refresh unit case, the
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
-injected at random, and the reference model checking every AXI response
-(none lost, duplicated or corrupted, which the run fails on). Its last run,
+injected at random, and the reference model checking every AXI response.
+Its last run,
 at commit b4cc92f with the RTL of this landing, passed and gave the figures
 below, in 866 s of wall time. The runs at cfa7437 and 240c2cb gave the same
 figures.
