@@ -87,8 +87,9 @@ with a synthesis and three layouts running beside it.
 
 ## Measured results
 
-The figures below were measured by `make test` at commit b6c2076, which
-prints them at its end.
+The figures below were measured by `make test` in the continuous
+integration run at commit b4cc92f, which prints them at its end. Where a
+figure comes from an earlier run, its commit is given beside it.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
 writes to one read with page locality across the four ports. The ECC-off
 cases count data beats on both channels. In the first the port streams use
@@ -122,7 +123,10 @@ the two walks is given). The test set points run at 3200, 1600, 800 and
 In `switch_refresh_late_before_blackout` the blackout reached at most 38
 edges outside tFC with at least 245 ns from the last REFPB to FSP-OP, and in
 `switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 40
-against its limit of 64 per-bank intervals. Every refresh unit case, the
+against its limit of 64 per-bank intervals (both read from the case logs of
+`make test` at b6c2076). In `training_hot_long_ack_to_ready`, with every
+acknowledge-to-ready gap of the training sessions at 500 ns at the quarter
+refresh rate, the debt peaked at 19. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
 
 `make stress` requests 200 switches between random set points under random
@@ -178,38 +182,36 @@ script at commit cfa7437 gave the figures below.
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the continuous integration script at commit cfa7437, the RTL of this
-landing. It found 350 data sets and left out 66 points
-under 7 listed exclusions (`dv/coverage/exclusions.txt`, each with its
-reason). Line and branch points are those Verilator places, merged over
-instances and benches. The targets are 90 % of each over the whole design,
-and every cover point of the checkers must be hit.
+run of the continuous integration script at commit b4cc92f, the RTL of this
+landing. It found 364 data sets and left out 67 points under 8 listed
+exclusions (`dv/coverage/exclusions.txt`, each with its reason). Line and
+branch points are those Verilator places, merged over instances and benches.
+The targets are 90 % of each over the whole design, and every cover point of
+the checkers must be hit.
 
 | Unit | Line points hit | Lines | Branch points hit | Branches |
 |---|---|---|---|---|
 | arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
-| catrain | 23 / 23 | 100.0 % | 65 / 66 | 98.5 % |
+| catrain | 23 / 23 | 100.0 % | 66 / 66 | 100.0 % |
 | dfi | 54 / 54 | 100.0 % | 156 / 156 | 100.0 % |
-| ecc | 54 / 55 | 98.2 % | 106 / 106 | 100.0 % |
-| fsw | 121 / 121 | 100.0 % | 263 / 264 | 99.6 % |
+| ecc | 55 / 55 | 100.0 % | 106 / 106 | 100.0 % |
+| fsw | 121 / 121 | 100.0 % | 264 / 264 | 100.0 % |
 | port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
 | refresh | 82 / 82 | 100.0 % | 109 / 109 | 100.0 % |
 | regs | 68 / 68 | 100.0 % | 106 / 106 | 100.0 % |
 | sched | 90 / 90 | 100.0 % | 130 / 130 | 100.0 % |
-| scrub | 20 / 20 | 100.0 % | 15 / 16 | 93.8 % |
+| scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
 | timing | 21 / 21 | 100.0 % | 38 / 38 | 100.0 % |
 | top | 16 / 16 | 100.0 % | 24 / 24 | 100.0 % |
-| whole design (target 90 %) | 643 / 644 | 99.8 % | 1188 / 1191 | 99.7 % |
+| whole design (target 90 %) | 644 / 644 | 100.0 % | 1190 / 1190 | 100.0 % |
 
-All 33 cover points of the checkers were hit, among them the corner cases of
-the verification plan. Four points are left unhit and are not excluded. A
-CAT_CFG1.PATTERNS of zero (`pdm_catrain`) is not run, because the training
-bench counts patterns modulo that number. The scrub position fix for a walk
-left outside the usable rows (`pdm_scrub`) needs ROW_BITS or the rank count
-changed while the scrubber runs, for which the walk model has no rule. The
-older of two queued sector writes forwarding to a read (`pdm_ecc_data`) and a
-switch that finds the acknowledge of the last handshake still high at step 5
-(`pdm_fsw`) have no directed case yet.
+All 35 cover points of the checkers were hit, among them the corner cases of
+the verification plan. The three points left unhit at the previous landing
+are now reached by directed unit cases (`cover_zero_patterns` of the training
+bench, `forward_younger_queued_write` of the ECC bench and
+`test_request_after_ack_low` of the sequencer bench). The scrub position fix
+is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
+scrubber runs, which the programming rules forbid.
 
 The synthesis figures below were measured by `make synth` at commit 82d2665,
 whose RTL is that of this landing, at the slow corner (WC) with a 2.5 ns
