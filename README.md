@@ -67,13 +67,14 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took 26 min 48 s of wall time at commit
-06b8950, run from a clean clone with an empty HOME on this 8-core machine
-while other runs shared it: about 5 minutes of unit and model tests and
-13 minutes of top-level cases, all built with coverage, 7 minutes for `make
-mutants`, and the remaining 2 min 19 s for the installs, `make lint`, `make
-coverage`, `make elab` and `make formal`. At cfa7437 it took 36 min 15 s,
-with a synthesis and three layouts running beside it.
+The continuous integration script took 34 min 59 s of wall time at commit
+b4cc92f, run from a clean clone with an empty HOME on this 8-core machine
+while a layout and `make stress` shared it: 8 min 7 s of unit and model
+tests and 15 min 20 s of top-level cases, all built with coverage, 7 min 51 s
+for `make mutants`, and the remaining 3 min 41 s for the installs, `make
+lint`, `make coverage`, `make elab` and `make formal`. The aim is half an
+hour. The run of the CI service at the previous landing, c3c5a93, took
+20 min 16 s.
 
 ## Layout
 
@@ -172,13 +173,13 @@ and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
 and are run by hand. The run of `make mutants` in the continuous integration
-script at commit cfa7437 gave the figures below.
+script at commit b4cc92f gave the figures below.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Mutants killed by their named test | 30, at most two waived | 30 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 418 s with 8 jobs, on a machine shared with other runs |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 471 s with 8 jobs, on a machine shared with a layout run |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
@@ -356,26 +357,39 @@ netlist of `make synth` at 82d2665, the RTL of this landing.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
 them fails, is left undecided or passes its time-out of 280 s. Every proof is
-unbounded except the port read order, which is a bounded run of 12 cycles
-from reset. Each proof has
-a cover run beside it, which fails unless the harness reaches every one of
-its cover statements. The results of `make formal` at commit a13c46e, with
-two proofs in parallel on a shared machine, are listed in the following
-table. The verification plan gives the sizes, the reasons they are
-enough and the properties that are not proven yet.
+unbounded except the port read order with data marks, which is a bounded run
+of 12 cycles from reset. Each proof has a cover run beside it, which fails
+unless the harness reaches every one of its cover statements. Every proven
+property also has a concurrent SVA twin in a bound checker that runs in
+`make test`. The results of `make formal` in the continuous integration run
+at commit b4cc92f, with four proofs in parallel on a shared machine, are
+listed in the following table. The verification plan gives the sizes, the
+reasons they are enough, the assumptions and the properties that are not
+proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 39 s | `make formal` |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 32 s | `make formal` |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 46 s | `make formal` |
-| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 5 s | `make formal` |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 44 s | `make formal` |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 35 s | `make formal` |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 8 s | `make formal` |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 45 s | `make formal` |
+| scheduler head as described, keeps its bank and bus direction, gives way when done | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 9 s | `make formal` |
+| head harness reaches a head PRE on a row miss and a head wait of half its step | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 20 s | `make formal` |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 53 s | `make formal` |
+| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 6 s | `make formal` |
 | ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
 | read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 10 s | `make formal` |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 5 s | `make formal` |
-| port read bursts of one ID leave in AR order | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | bounded, 12 cycles | abc bmc3 | pass | 42 s | `make formal` |
-| port read harness reaches overtaking across IDs | `pdm_port_rd` | 2 IDs, 32 ROB slots (full size) | cover, 13 cycles | smtbmc yices | pass | 58 s | `make formal` |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 4 s | `make formal` |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 59 s | `make formal` |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 102 s | `make formal` |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 11 s | `make formal` |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 47 s | `make formal` |
+
+The starvation bound itself is not among them. Its steps 1 and 2, the head's
+hold on its bank and bus direction and the head's hand-over are proven, while
+the head's progress within each step and the end-to-end bound were left
+undecided by every engine tried (see the known issues).
 
 ## Known issues
 
