@@ -1624,8 +1624,11 @@ The following properties have no proof yet.
   scheduler's withdrawal together, and it is asserted in simulation only
   (``a_copy_no_fill``, ``a_copy_no_sector_write``, ``a_copy_no_drain``).
 
-Not yet run
-===========
+Runs outside CI
+===============
 
-Layout is not part of this release. Synthesis and slow-corner timing run in
-``make synth``, outside CI.
+Synthesis with slow-corner timing (``make synth``), the unit layouts
+(``make pnr``), the netlist simulation (``make netsim``), the switch stress
+(``make stress``) and the Murphi models (``make model``) run outside CI,
+because of their tools and run time. Their figures are given with the
+block's measured results, each with the commit it ran on.
