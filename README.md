@@ -35,7 +35,8 @@ Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
 the performance figures. Layout covers part of the units (see the known
-issues).
+issues). The block is not yet called release 1.0, because the starvation
+bound is proven only in part and three units have no finished layout.
 
 | Feature | State |
 |---|---|
