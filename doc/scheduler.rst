@@ -442,7 +442,12 @@ no other entry has a command accepted to its bank and every accepted column
 command has its direction. No entry is head two cycles after its final
 command, which is the head-time part of step 4. The time of each step of
 step 3, the rest of step 4 and steps 5 to 7, and so the bound itself, are
-argued only. Steps 5 and 6 rest on the
+argued only. A bounded run of the proof harness found that step 3 leaves
+out refresh commands of other banks and of the other rank, which take the
+PHY slot from the head's command and restart the rank's ACT spacing, and
+that repeated ``ecc_col_hold`` withdrawals are not bounded by the
+assumption table. Both must be added to ``H`` before the bound can be
+proven (Verification section). Steps 5 and 6 rest on the
 behaviour of the refresh engine, which the harness assumes. The harness
 also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
 ``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``

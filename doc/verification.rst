@@ -1599,9 +1599,23 @@ The following properties have no proof yet.
   progress, which has not been written. The head cover run reaches a head
   that has waited 13 counted cycles, half its step, 19 cycles after reset,
   while refresh commands of two other banks take the PHY slot and restart
-  the ACT spacing of the head's rank. Step 3 does not count such refresh
-  commands of other banks, and whether the step still ends within
-  ``4 (T_x + L) + Q`` with every other bank refreshed once is not known. The
+  the ACT spacing of the head's rank. A later bounded run from reset, with
+  ``fsw_traffic_en`` held high and every assertion but the progress one
+  removed (the others are proven by ``sched_head``), fails
+  ``a_sched_head_progress`` in step 33 with a count of 27 against 26. In
+  that trace the head's ACT is presented in ten cycles and each time a
+  refresh command of another bank or of the other rank (PRE, REFPB, REFAB)
+  takes the slot, a REFPB restarts the rank's ACT spacing, and the
+  scheduler's own refresh PRE takes one more slot. The step figure of step 3
+  therefore leaves out refresh commands to other banks, which the bound must
+  count per refresh round, and the assertion is false at the harness's
+  figures, not only undecided. The harness lets refresh commands come in
+  every cycle of a hold, which is looser than the refresh engine. With
+  refresh held off the same bounded run passes 44 steps. A second mechanism
+  was seen in an induction counterexample: ``ecc_col_hold`` high for two
+  cycles and low for one is allowed by the assumption table (at most ``Q``
+  cycles at a time) and withdraws the head's column command again and
+  again, so the table needs a bound on how often a hold may recur. The
   harness models the timing permits as the timing engine sets them, because
   the assumption table bounds a permit's wait only from the last command
   that cleared it, and with free permits the ACTs and column commands of
