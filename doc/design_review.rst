@@ -12,8 +12,7 @@ architecture description alone, working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Twelve faults were shown with failing cases,
 and the architecture was fixed before design work. The findings are listed in
-the following table with the test or run that covers each one. Findings whose
-feature has not landed say so in the last column.
+the following table with the test or run that covers each one.
 
 .. table:: Review findings
 
@@ -50,6 +49,8 @@ feature has not landed say so in the last column.
                     of the rank ready at n+1, breaking tRRD and tFAW,  candidates for the whole pick loop, from every  (make test) with the device model checking
                     and a REFPB is followed by an ACT inside tRFCpb.   source.                                         every spacing rule, and the bound timing
                                                                                                                        checker at every accepted command
+                                                                                                                       (``a_trrd``, ``a_tfaw``, ``a_trfcpb`` and the
+                                                                                                                       other spacing assertions)
    DR-6   medium    A one-cycle pick-to-ready loop does not close at   A registered pick, a two-cycle mask and timers  ``throughput_sp0`` and
                     the slow corner, and a registered loop with plain  loaded with their value less the loop depth.    ``review_dr6_page_hit_reads`` (make test), and
                     timers allows a column command only every five or                                                  the slow-corner timing of the pick path (make
