@@ -34,9 +34,10 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
-the performance figures. Layout covers part of the units (see the known
-issues). The block is not yet called release 1.0, because the starvation
-bound is proven only in part and pdm_dfi has no finished layout.
+the performance figures. `make pnr` has laid out ten of the eleven units
+(see the known issues). The block is not yet called release 1.0, because
+the starvation bound is proven only in part and pdm_dfi has no finished
+layout.
 
 | Feature | State |
 |---|---|
@@ -52,7 +53,7 @@ bound is proven only in part and pdm_dfi has no finished layout.
 | Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
 | Background scrubber per channel: programmed range and interval, lowest priority through the channel pool, corrected write-back only, pause during switches and training | implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
-| CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points, trained values restored by software, training before a switch to an untrained set point | implemented |
+| CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 
 ## Build and test
 
@@ -73,19 +74,21 @@ b4cc92f, run from a clean clone with an empty HOME on this 8-core machine
 while a layout and `make stress` shared it: 8 min 7 s of unit and model
 tests and 15 min 20 s of top-level cases, all built with coverage, 7 min 51 s
 for `make mutants`, and the remaining 3 min 41 s for the installs, `make
-lint`, `make coverage`, `make elab` and `make formal`. The aim is half an
-hour. The run of the CI service at the previous landing, c3c5a93, took
-20 min 16 s.
+lint`, `make coverage`, `make elab` and `make formal`. Every step passed.
+Verilator and slang reported no warning in `make lint`, and `make elab`
+reported no problem. The aim is half an hour. The run of the CI service at
+the previous landing, c3c5a93, took 20 min 16 s.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `pdm_top.f` (synthesis file list), `include/` (localparam files), `wrap/` (RAM, FIFO and reset wrappers), `sim/` (simulation models of the RAM macros, `macros.f`) |
-| `dv/` | bound checkers, cocotb benches, PHY, LPDDR4X and transaction models, Murphi models |
+| `dv/` | bound checkers (`checkers/`), top-level cocotb testbench with its PHY, LPDDR4X and transaction models (`tb/`), unit benches (`unit/`), formal harnesses (`formal/`), Murphi models (`murphi/`), mutant table and its scripts (`mutants/`), coverage report and exclusions (`coverage/`), netlist testbench (`netsim/`) |
 | `doc/` | interface specification, scheduler, ordering models, verification plan, design review |
 | `sw/` | C register header `pdm_regs.h` |
-| `syn/` | Yosys structural check of the whole design, flow configuration, SDC and timing scripts of `make synth` |
+| `syn/` | Yosys structural check of the whole design, flow configuration, SDC and timing scripts of `make synth` and `make pnr`, and the readers of their reports |
+| `.ci/` | `run`, the continuous integration script |
 
 ## Measured results
 
@@ -98,14 +101,15 @@ cases count data beats on both channels. In the first the port streams use
 banks of their own, and in the second BANK_XOR spreads them over every bank of
 both ranks so that they collide in banks. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
-write-backs.
+write-backs. The page-hit case counts 5,000 cycles of reads that hit open
+rows on all four ports.
 
-| Figure | Target | Measured |
-|---|---|---|
-| Data-bus efficiency at 3200 MT/s, ECC off | 80 % | 93.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | 80 % | 93.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | 68 % | 78.3 % |
-| Page-hit read efficiency at 3200 MT/s | none | 99.4 % |
+| Figure | Case of `make test` | Target | Measured |
+|---|---|---|---|
+| Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
+| Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
 pairs of set points twice under traffic on all four ports. The blackout is
@@ -125,19 +129,21 @@ the two walks is given). The test set points run at 3200, 1600, 800 and
 In `switch_refresh_late_before_blackout` the blackout reached at most 38
 edges outside tFC with at least 245 ns from the last REFPB to FSP-OP, and in
 `switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 40
-against its limit of 64 per-bank intervals (both read from the case logs of
-`make test` at b6c2076). In `training_hot_long_ack_to_ready`, with every
-acknowledge-to-ready gap of the training sessions at 500 ns at the quarter
-refresh rate, the debt peaked at 19. Every refresh unit case, the
+against its limit of 64 per-bank intervals. In
+`training_hot_long_ack_to_ready`, with every acknowledge-to-ready gap of
+the training sessions at 500 ns at the quarter refresh rate, the debt peaked
+at 19. Every refresh unit case, the
 400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
 
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
 time-outs, MR4 changes, refused requests and trainings that pass or fail
 injected at random, and the reference model checking every AXI response.
-Its last run,
-at commit b4cc92f with the RTL of this landing, passed and gave the figures
-below, in 866 s of wall time. The runs at cfa7437 and 240c2cb gave the same
+The target is that no transaction is lost, duplicated or silently corrupted
+across the 200 switches. A run passes only when all traffic has drained
+within its cycle limit and neither the reference model nor the device model
+has reported an error. Its last run, at commit b4cc92f with the RTL of this
+landing, passed and gave the figures below, in 866 s of wall time. The runs at cfa7437 and 240c2cb gave the same
 figures.
 
 | Figure | Measured |
@@ -164,6 +170,11 @@ default sweep settings.
 | Trained delay within one tap of the eye centre, top level | 95 % | 100.0 % of 12 |
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
+
+`make model` checks the Murphi models of the channel ordering protocol. Its
+four settings finish with no error found, and its three rule variants fail
+with their expected errors (section Results of the channel ordering models,
+with the state counts).
 
 `make mutants` runs the release's 30 deliberate test bugs, one-line RTL faults
 on lines drawn once with `shuf` from a fixed seed (section Mutant table of the
