@@ -143,8 +143,8 @@ The target is that no transaction is lost, duplicated or silently corrupted
 across the 200 switches. A run passes only when all traffic has drained
 within its cycle limit and neither the reference model nor the device model
 has reported an error. Its last run, at commit b4cc92f with the RTL of this
-landing, passed and gave the figures below, in 866 s of wall time. The runs at cfa7437 and 240c2cb gave the same
-figures.
+landing, passed and gave the figures below, in 866 s of wall time. The runs
+at cfa7437 and 240c2cb gave the same figures.
 
 | Figure | Measured |
 |---|---|
