@@ -993,9 +993,11 @@ The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
 The coverage figures below were measured by ``make coverage`` over the
-``make test`` run of the continuous integration script at commit cfa7437.
-All 33 cover points were hit. The targets are 90 % of line points and 90 % of branch points over
-the whole design.
+``make test`` run of the continuous integration script at commit b4cc92f.
+It read 364 data sets and left out 67 points under the 8 exclusions of
+``dv/coverage/exclusions.txt``, and all 35 cover points were hit. The
+targets are 90 % of line points and 90 % of branch points over the whole
+design.
 
 .. table:: Coverage figures
 
@@ -1003,28 +1005,25 @@ the whole design.
    Unit        Line points    Lines     Branch points  Branches  Make target
    ==========  =============  ========  =============  ========  ===============
    arb         27/27          100.0 %   52/52          100.0 %   make coverage
-   catrain     23/23          100.0 %   65/66          98.5 %    make coverage
+   catrain     23/23          100.0 %   66/66          100.0 %   make coverage
    dfi         54/54          100.0 %   156/156        100.0 %   make coverage
-   ecc         54/55          98.2 %    106/106        100.0 %   make coverage
-   fsw         121/121        100.0 %   263/264        99.6 %    make coverage
+   ecc         55/55          100.0 %   106/106        100.0 %   make coverage
+   fsw         121/121        100.0 %   264/264        100.0 %   make coverage
    port        67/67          100.0 %   124/124        100.0 %   make coverage
    refresh     82/82          100.0 %   109/109        100.0 %   make coverage
    regs        68/68          100.0 %   106/106        100.0 %   make coverage
    sched       90/90          100.0 %   130/130        100.0 %   make coverage
-   scrub       20/20          100.0 %   15/16          93.8 %    make coverage
+   scrub       20/20          100.0 %   15/15          100.0 %   make coverage
    timing      21/21          100.0 %   38/38          100.0 %   make coverage
    top         16/16          100.0 %   24/24          100.0 %   make coverage
-   design      643/644        99.8 %    1188/1191      99.7 %    make coverage
+   design      644/644        100.0 %   1190/1190      100.0 %   make coverage
    ==========  =============  ========  =============  ========  ===============
 
-Four points were left unhit at that commit. Three of them are now reached by
-directed cases and one is excluded, as listed in the following table. This
-was checked in the coverage data of the unit bench runs alone
-(``python -m pytest dv/unit/<bench>`` with the bench's coverage build), not by
-``make coverage``, which needs the data of every bench and every top-level
-case. The figures above are therefore not yet measured again. The cover
-points ``c_mr4_turn_contested`` and ``c_zq_turn_contested`` were added after
-that commit, and the refresh bench runs hit them.
+Four points were left unhit at the earlier commit cfa7437. Three of them are
+now reached by directed cases and one is excluded, as listed in the
+following table. The cover points ``c_mr4_turn_contested`` and
+``c_zq_turn_contested`` were added after that commit, and only the refresh
+bench runs hit them.
 
 .. table:: Points not hit at commit cfa7437
 
@@ -1144,14 +1143,14 @@ The counts of the last run are given in the following table.
    mutants killed by the named test   30, at most two waived      30           make mutants
    survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
                                       survivor
-   wall time                          well under 10 min, 8 jobs   418 s        make mutants
+   wall time                          well under 10 min, 8 jobs   471 s        make mutants
                                       in CI
    =================================  ==========================  ===========  =============
 
 These figures were measured by ``make mutants`` in the continuous integration
-script at commit cfa7437, with eight jobs on a machine shared with other
-runs. Each scheduler bench run took about 240 s there, most of it in the
-model build, and the other runs 17 s to 85 s.
+script at commit b4cc92f, with eight jobs on a machine shared with a layout
+run. Each scheduler bench run took 298 s to 355 s there, most of it in the
+model build, and the other runs 23 s to 102 s.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
 first reports the missing FSP-OP of rank 1 and then stops with a Python error
