@@ -275,9 +275,10 @@ at a reduced size. Each channel registers its own copy of `fsw_tim_load`.
 Every RAM behind the wrapper of 4,096 bits or more
 is a macro.
 
-The largest flop arrays of the same netlist, counted by
-`syn/flop_arrays.py`, are listed in the following table with the reason each
-stays in flops or would fit a macro. The platform's 1R1W macros are
+The largest flop arrays of the same netlist of `make synth` are listed in
+the following table with the reason each stays in flops or would fit a
+macro. They were counted by `syn/flop_arrays.py`, which no make target runs,
+so it was started by hand on that netlist. The platform's 1R1W macros are
 `fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, of which
 the RAM wrapper uses the first two. The `fakeram7` macros have one port and
 no write mask, so none of these arrays, each read and written in one cycle,
