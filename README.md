@@ -277,8 +277,8 @@ is a macro.
 
 The largest flop arrays of the same netlist of `make synth` are listed in
 the following table with the reason each stays in flops or would fit a
-macro. They were counted by `syn/flop_arrays.py`, which no make target runs,
-so it was started by hand on that netlist. The platform's 1R1W macros are
+macro. They were counted on that netlist by `syn/flop_arrays.py`, a script
+that no make target runs. The platform's 1R1W macros are
 `fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`, of which
 the RAM wrapper uses the first two. The `fakeram7` macros have one port and
 no write mask, so none of these arrays, each read and written in one cycle,
