@@ -45,6 +45,13 @@ The benches are listed in the following table. All of them run under
    ========================  ============================================================
    ``dv/tb/test_top.py``     top level: every host and register feature, review cases,
                              throughput, reset under traffic, random initial state
+   ``dv/tb/test_hunt.py``    top level: random traffic beside the main list, at one
+                             rank and 14 row bits, with BANK_XOR, one ID on shared
+                             lines, derating and scrubs at SP0, ECC errors and poison
+                             under random reads, a switch with narrow bursts,
+                             scheduler register corners, long bursts with W first and
+                             a derating rise under row misses, with the AXI response
+                             rules checked on B and R
    ``dv/unit/port``          one host port against a channel model, every burst form,
                              DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``         scheduler and timing engine against an independent spacing
