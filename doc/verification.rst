@@ -1160,9 +1160,9 @@ run. Each scheduler bench run took 298 s to 355 s there, most of it in the
 model build, and the other runs 23 s to 102 s.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
-first reports the missing FSP-OP of rank 1 and then stops with a Python error
-on the empty list of FSP-OP writes. The test fails either way, but the check
-should report the missing writes without the error.
+reports the missing FSP-OP of rank 1 and then fails on the missing write
+itself (``make mutants --only`` run of that mutant after the check was
+changed, 76 s).
 
 Formal proofs
 =============

@@ -12,6 +12,12 @@ def first(events, what):
     return events[0]
 
 
+def last(events, what):
+    if not events:
+        raise BenchError(f"no {what}")
+    return events[-1]
+
+
 def tfc_met(env, start_edge, end_edge, sp):
     """The interval between two rising edges covers tFC of the set point."""
     return (env.edge(end_edge) - env.edge(start_edge)) * 256 >= env.sp[sp].tfc * 1000
@@ -106,7 +112,7 @@ def check_done(env, start, before, target):
         want = expected_port_writes(env, chan, target, slot)
         if got != want:
             env.error(f"channel {chan} slot writes {got}, expected {want}")
-    last_port = max(e["cycle"] for e in env.find("port", start))
+    last_port = last(env.find("port", start), "slot write")["cycle"]
 
     pull = first(env.find("pullin", start, value=1), "pull-in request")["cycle"]
     hold = first(env.find("hold", start, value=1), "refresh hold")["cycle"]
@@ -129,7 +135,7 @@ def check_done(env, start, before, target):
     if preas and fspops and (min(e["cycle"] for e in preas) <= stop or
                              min(e["cycle"] for e in fspops) <= max(e["cycle"] for e in preas)):
         env.error("PREA before the traffic stop or FSP-OP before the last PREA")
-    last_fspop = max(e["cycle"] for e in fspops)
+    last_fspop = last(fspops, "FSP-OP write")["cycle"]
 
     reqs = env.find("req", start, value=1)
     if len(reqs) != 1 or reqs[0]["sp"] != target or reqs[0]["cycle"] <= last_fspop:
