@@ -1161,8 +1161,9 @@ model build, and the other runs 23 s to 102 s.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
 reports the missing FSP-OP of rank 1 and then fails on the missing write
-itself (``make mutants --only`` run of that mutant after the check was
-changed, 76 s).
+itself. This was seen in a run of that mutant alone
+(``dv/mutants/release.py --only fsw_drain_rank0_only``) after the check was
+changed.
 
 Formal proofs
 =============
