@@ -45,7 +45,9 @@ module pdm_ecc_checker (
     input logic [  4:0] sched_adm_wb_entry,
     input logic         ecc_copy_done_valid,
     input logic [  4:0] ecc_copy_done_entry,
-    input logic [ 15:0] ecc_copy_lines
+    input logic [ 15:0] ecc_copy_lines,
+    input logic [  5:0] bank0_wr_addr,
+    input logic [  5:0] bank1_wr_addr
 );
 
   // Armed from the first reset
@@ -231,6 +233,73 @@ module pdm_ecc_checker (
   assert property (@(posedge clk) disable iff (!armed)
       (!act_valid || ecc_copy_lines[act_line]) && (!wait_valid || ecc_copy_lines[wait_line]));
 
+  // ===========================================================================
+  // Writes off copied lines (twins of the formal harness)
+  // ===========================================================================
+  // The registered copy lines name exactly the lines in the engine. A cache
+  // write follows a WR accepted while its line was out of the engine and
+  // pinned by its own entry, a copy starts only on a free line, and a queued
+  // line was pinned or queued a cycle earlier.
+  logic [15:0] engine_lines;
+  logic [15:0] copy_lines_last;
+  logic [15:0] held_last;
+  logic [15:0] queued_last;
+  logic [15:0] unpinned_last;
+  logic [15:0] line_held;
+
+  always_comb begin
+    for (int l = 0; l < 16; l++) begin
+      engine_lines[l] = (act_valid && (int'(act_line) == l)) ||
+          (wait_valid && (int'(wait_line) == l));
+      line_held[l] = int'(pin[PIN_W*l+:PIN_W]) > pin_downs[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_lines_last <= '0;
+      held_last       <= '0;
+      queued_last     <= '0;
+      unpinned_last   <= '0;
+    end else begin
+      copy_lines_last <= ecc_copy_lines;
+      held_last       <= line_held;
+      queued_last     <= queue_lines;
+      for (int l = 0; l < 16; l++) begin
+        unpinned_last[l] <= (pin_downs[l] != 0);
+      end
+    end
+  end
+
+  a_copy_lines_exact :
+  assert property (@(posedge clk) disable iff (!armed) ecc_copy_lines == engine_lines);
+
+  a_wr_line_out_before :
+  assert property (@(posedge clk) disable iff (!armed) dfi_ecc_wr_valid |->
+      !copy_lines_last[dfi_ecc_wr_line]);
+
+  a_wr_pinned_before :
+  assert property (@(posedge clk) disable iff (!armed) dfi_ecc_wr_valid |->
+      held_last[dfi_ecc_wr_line]);
+
+  a_copy_start_free :
+  assert property (@(posedge clk) disable iff (!armed) ecc_adm_wb |->
+      ((adm_line_pin == 0) && !pending[ecc_adm_line] && !queue_lines[ecc_adm_line]));
+
+  for (genvar g = 0; g < 16; g++) begin : g_queued
+    a_queue_line_pinned :
+    assert property (@(posedge clk) disable iff (!armed) queue_lines[g] |->
+        (queued_last[g] || (pin[PIN_W*g+:PIN_W] != 0) || unpinned_last[g] || pending[g]));
+  end
+
+  a_copy_no_bank0_write :
+  assert property (@(posedge clk) disable iff (!armed) bank_wr_en[0] |->
+      !engine_lines[bank0_wr_addr[5:2]]);
+
+  a_copy_no_bank1_write :
+  assert property (@(posedge clk) disable iff (!armed) bank_wr_en[1] |->
+      !engine_lines[bank1_wr_addr[5:2]]);
+
 endmodule
 
 bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
@@ -276,5 +345,7 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .sched_adm_wb_entry  (sched_adm_wb_entry),
     .ecc_copy_done_valid (ecc_copy_done_valid),
     .ecc_copy_done_entry (ecc_copy_done_entry),
-    .ecc_copy_lines      (ecc_copy_lines)
+    .ecc_copy_lines      (ecc_copy_lines),
+    .bank0_wr_addr       (u_data.bank_wr_addr[0]),
+    .bank1_wr_addr       (u_data.bank_wr_addr[1])
 );

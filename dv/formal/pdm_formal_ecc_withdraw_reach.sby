@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include --top pdm_formal_ecc_withdraw rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_ecc_withdraw.sv
+prep -top pdm_formal_ecc_withdraw
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_ecc_withdraw.sv dv/formal/pdm_formal_ecc_withdraw.sv
