@@ -1199,6 +1199,20 @@ listed in the following table.
    ``a_copy_done_entry``                 ``a_copy_done_order``
    ``a_copy_in_flight``                  ``a_copy_in_flight``
    ``a_copy_line_held``                  ``a_copy_line_held``
+   ``a_victim_no_fill``                  ``a_copy_no_fill``
+   ``a_victim_no_sector_write``          ``a_copy_no_sector_write``
+   ``a_victim_no_drain``                 ``a_copy_no_drain``
+   ``a_victim_bank0``                    ``a_copy_no_bank0_write``
+   ``a_victim_bank1``                    ``a_copy_no_bank1_write``
+   ``a_victim_lines_exact``              ``a_copy_lines_exact``
+   ``a_victim_queue_pinned``             ``a_queue_line_pinned``
+   ``a_victim_start_no_fill``,           none
+   ``a_victim_start_no_sector_write``
+   ``a_tags_evict_free`` (assumed by     ``a_copy_start_free``
+   the victim harness)
+   ``a_withdraw_wr``                     ``a_wr_line_out_before``
+   ``a_withdraw_fill``                   none
+   ``a_withdraw_rd``                     ``a_copy_not_during_capture``
    ``a_track_beat_record``               ``a_track_beat_record``
    ``a_track_count``                     ``a_track_count_shadow``
    ``a_r_id_open``                       ``a_r_id_open``
@@ -1266,6 +1280,16 @@ following table.
    ``pdm_ecc_data``    2 copy slots (full     The whole copy engine. The banks and the
                        size)                  sector-write queue run from free inputs,
                                               and copy data is not checked.
+   ``pdm_ecc_data``    16 lines, 2 copy       The whole bank write port, sector-write
+   (victim)            slots and 2 queued     queue and copy engine. Write and copy data
+                       writes (full size)     are free and not checked, because the
+                                              property reads only write enables and
+                                              addresses.
+   ``pdm_sched``       32 entries, 24 host    The whole scheduler with every input free.
+   (withdrawal)        and 8 channel (full    The withdrawal is a function of the
+                       size)                  presented command and the ECC inputs of
+                                              the same cycle, so no scheduler state
+                                              needs a constraint.
    ``pdm_dfi_rdret``   16 records (full       The whole FIFO.
                        depth)
    ``pdm_port_rd``     2 IDs, 32 ROB slots    The reorder buffer depth and the burst
@@ -1338,6 +1362,27 @@ not named there are free in every cycle.
                        only while the waiting copy slot is free or moves up in
                        that cycle, which the bound ECC checker asserts
                        (``a_copy_no_overflow``).
+   ``pdm_ecc_data``    Reset in the first cycle only. A write-back is admitted
+   (victim)            as in the copy harness. Users are counted as in the tag
+                       harness, every user holds one of 32 scheduler entries and
+                       only a user unpins. A copy starts only on a line without
+                       users, a pending fill or a write left in the sector-write
+                       queue, which the tag proof asserts (``a_tags_evict_free``).
+                       A WR is presented only by an entry that still holds its
+                       own pin of the line after the other unpins of that cycle
+                       (not proven, checked in simulation by
+                       ``a_wr_pinned_before``). The harness withdraws a WR or a
+                       fill RD of a line in ``ecc_copy_lines``, as the withdrawal
+                       proof shows the scheduler does, and delivers an accepted
+                       WR one cycle later, as ``pdm_dfi`` registers it (read from
+                       the RTL, checked in simulation by
+                       ``a_wr_line_out_before``). A fill is admitted with its
+                       first user to a line without a pending fill, its RD is
+                       presented once, and its four beats come in order only
+                       after the RD was accepted (the record order is proven by
+                       the read tracking proof, the rest is read from the RTL).
+   ``pdm_sched``       Reset in the first cycle only.
+   (withdrawal)
    ``pdm_dfi_rdret``   Reset in the first cycle only. Read data comes only for an
                        accepted RD, and at most 16 reads are in flight, which the
                        bound checker asserts in simulation.
@@ -1459,6 +1504,55 @@ asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
 its last beat is read.
+
+The victim harness (``ecc_victim``) proves that no write reaches an ECC line
+while its victim copy is in the engine. Three events write the storage of a
+line in ``pdm_ecc_data``. A fill beat writes its invalid sectors, a sector
+write of a host write or a scrub (the check bytes of ``pdm_dfi_check``, one
+cycle after its WR is accepted) goes straight to its bank, and a sector write
+that meets a fill beat or an older queued write on its bank is drained later
+from the sector-write queue. A copy is in the engine from the cycle after its
+start, in the active or the waiting slot, until the cycle in which its last
+beat is read. The harness asserts for each of the three sources, and at both
+bank write ports, that no write names a line in the engine. In the start
+cycle of a copy no fill beat or direct sector write names its line. A queued
+write can still drain to the line in that cycle, and the bank takes it before
+the first copy read. The strengthening assertions show that the registered
+``ecc_copy_lines`` names exactly the lines in the engine, which is the
+register stage the withdrawal in the scheduler relies on, and that no write
+in flight, no queued write and no issued fill names one of them. The harness
+also proves the sector-write queue assumption of the tag harness
+(``a_victim_queue_pinned``).
+
+The withdrawal harness (``ecc_withdraw``) proves at full size that the
+scheduler never presents a cache WR or a fill RD of a line in
+``ecc_copy_lines``, nor a cache RD while a copy reads the banks. Two links
+between the proofs are not proven. Every presented WR must belong to an entry
+that holds its own pin of the line, and ``pdm_dfi`` must deliver the accepted
+WR in the next cycle and the fill beats after their RD. The bound ECC checker
+checks the first link and the WR part of the second in simulation.
+
+The following deliberate test bugs were applied by hand to copies of the
+tree outside ``make formal`` and ``make mutants``, to show that the proofs
+can fail.
+
+.. table:: Deliberate test bugs of the victim and withdrawal proofs
+
+   ==========================================  ================  ==============================================
+   Test bug                                    Proof             Result
+   ==========================================  ================  ==============================================
+   ``ecc_copy_lines`` one cycle late           ``ecc_victim``    base case fails ``a_victim_lines_exact`` in
+   (registered from the present slots)                           step 2, and with the strengthening removed a
+                                                                 bounded run fails ``a_victim_no_sector_write``
+                                                                 and ``a_victim_bank0`` in step 3
+   line of the waiting copy left out of        ``ecc_victim``    base case fails ``a_victim_lines_exact`` in
+   ``ecc_copy_lines``                                            step 3, and with the strengthening removed a
+                                                                 bounded run fails ``a_victim_no_sector_write``
+                                                                 in step 4
+   cache WR term left out of the withdrawal    ``ecc_withdraw``  induction fails ``a_withdraw_wr`` (status
+                                                                 UNKNOWN), because one step from reset presents
+                                                                 no WR
+   ==========================================  ================  ==============================================
 
 The port harness follows a pair of reads of one ID, A and then B, chosen by
 the host through their QoS marks, and a read C of the other ID taken after
