@@ -1233,7 +1233,10 @@ head and a wait of 24 counted cycles in the starvation harness, a head's PRE
 on a row miss and a head that waits 13 counted cycles (half its step) in the
 head harness, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
-copies in flight, a full and a wrapped read tracking FIFO, two port reads of
+copies in flight, a sector write and a fill beat to other lines during a copy,
+a WR and a fill RD of a copied line held for three cycles and taken once the
+copy ends, a WR held for the line of the waiting copy, a cache WR and a fill
+RD withdrawn by the scheduler, a full and a wrapped read tracking FIFO, two port reads of
 one ID with channel data and different lengths, one of whose lines came back
 from the channel ahead of the other's, a read of the other ID that overtakes
 them, and a read that the R engine holds behind an older read of its ID
@@ -1436,6 +1439,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
    ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
+   no ECC line write reaches a line in the copy engine                                 ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             unbounded (k 4)     smtbmc yices     pass    2 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one            ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             cover, 16 cycles    smtbmc yices     pass    2 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                          ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      unbounded (k 1)     smtbmc yices     pass    38 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                         ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      cover, 8 cycles     smtbmc yices     pass    61 s   make formal
    read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s    make formal
    port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    56 s   make formal
@@ -1443,6 +1450,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    42 s   make formal
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+
+The four rows of the victim and withdrawal proofs come from a later run of
+``make formal`` at commit 5bd3d78, also with ``FORMAL_JOBS=2``, in which every
+other proof of the table passed as well.
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
