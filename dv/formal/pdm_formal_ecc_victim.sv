@@ -211,7 +211,7 @@ module pdm_formal_ecc_victim (
           if (fill_want && (fill_want_line == LINE)) begin
             assume (pending_q[l] && !issued_q[l]);
           end
-          // Pdm_ecc_tags evicts or flushes only a line without users, a
+          // The tags evict or flush only a line without users, a
           // pending fill or a queued write, which the tag proof asserts as
           // a_tags_evict_free.
           if (copy_start && (copy_line == LINE)) begin
