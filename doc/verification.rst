@@ -1559,7 +1559,9 @@ can fail.
    line of the waiting copy left out of        ``ecc_victim``    base case fails ``a_victim_lines_exact`` in
    ``ecc_copy_lines``                                            step 3, and with the strengthening removed a
                                                                  bounded run fails ``a_victim_no_sector_write``
-                                                                 in step 4
+                                                                 in step 4. The top-level case
+                                                                 ``ecc_random_traffic`` stops on the checker
+                                                                 twin ``a_copy_lines_exact`` in channel 1.
    cache WR term left out of the withdrawal    ``ecc_withdraw``  induction fails ``a_withdraw_wr`` (status
                                                                  UNKNOWN), because one step from reset presents
                                                                  no WR
