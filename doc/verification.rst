@@ -1206,6 +1206,20 @@ listed in the following table.
    ``a_copy_done_entry``                 ``a_copy_done_order``
    ``a_copy_in_flight``                  ``a_copy_in_flight``
    ``a_copy_line_held``                  ``a_copy_line_held``
+   ``a_victim_no_fill``                  ``a_copy_no_fill``
+   ``a_victim_no_sector_write``          ``a_copy_no_sector_write``
+   ``a_victim_no_drain``                 ``a_copy_no_drain``
+   ``a_victim_bank0``                    ``a_copy_no_bank0_write``
+   ``a_victim_bank1``                    ``a_copy_no_bank1_write``
+   ``a_victim_lines_exact``              ``a_copy_lines_exact``
+   ``a_victim_queue_pinned``             ``a_queue_line_pinned``
+   ``a_victim_start_no_fill``,           none
+   ``a_victim_start_no_sector_write``
+   ``a_tags_evict_free`` (assumed by     ``a_copy_start_free``
+   the victim harness)
+   ``a_withdraw_wr``                     ``a_wr_line_out_before``
+   ``a_withdraw_fill``                   none
+   ``a_withdraw_rd``                     ``a_copy_not_during_capture``
    ``a_track_beat_record``               ``a_track_beat_record``
    ``a_track_count``                     ``a_track_count_shadow``
    ``a_r_id_open``                       ``a_r_id_open``
@@ -1226,7 +1240,10 @@ head and a wait of 24 counted cycles in the starvation harness, a head's PRE
 on a row miss and a head that waits 13 counted cycles (half its step) in the
 head harness, shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
-copies in flight, a full and a wrapped read tracking FIFO, two port reads of
+copies in flight, a sector write and a fill beat to other lines during a copy,
+a WR and a fill RD of a copied line held for three cycles and taken once the
+copy ends, a WR held for the line of the waiting copy, a cache WR and a fill
+RD withdrawn by the scheduler, a full and a wrapped read tracking FIFO, two port reads of
 one ID with channel data and different lengths, one of whose lines came back
 from the channel ahead of the other's, a read of the other ID that overtakes
 them, and a read that the R engine holds behind an older read of its ID
@@ -1273,6 +1290,16 @@ following table.
    ``pdm_ecc_data``    2 copy slots (full     The whole copy engine. The banks and the
                        size)                  sector-write queue run from free inputs,
                                               and copy data is not checked.
+   ``pdm_ecc_data``    16 lines, 2 copy       The whole bank write port, sector-write
+   (victim)            slots and 2 queued     queue and copy engine. Write and copy data
+                       writes (full size)     are free and not checked, because the
+                                              property reads only write enables and
+                                              addresses.
+   ``pdm_sched``       32 entries, 24 host    The whole scheduler with every input free.
+   (withdrawal)        and 8 channel (full    The withdrawal is a function of the
+                       size)                  presented command and the ECC inputs of
+                                              the same cycle, so no scheduler state
+                                              needs a constraint.
    ``pdm_dfi_rdret``   16 records (full       The whole FIFO.
                        depth)
    ``pdm_port_rd``     2 IDs, 32 ROB slots    The reorder buffer depth and the burst
@@ -1345,6 +1372,27 @@ not named there are free in every cycle.
                        only while the waiting copy slot is free or moves up in
                        that cycle, which the bound ECC checker asserts
                        (``a_copy_no_overflow``).
+   ``pdm_ecc_data``    Reset in the first cycle only. A write-back is admitted
+   (victim)            as in the copy harness. Users are counted as in the tag
+                       harness, every user holds one of 32 scheduler entries and
+                       only a user unpins. A copy starts only on a line without
+                       users, a pending fill or a write left in the sector-write
+                       queue, which the tag proof asserts (``a_tags_evict_free``).
+                       A WR is presented only by an entry that still holds its
+                       own pin of the line after the other unpins of that cycle
+                       (not proven, checked in simulation by
+                       ``a_wr_pinned_before``). The harness withdraws a WR or a
+                       fill RD of a line in ``ecc_copy_lines``, as the withdrawal
+                       proof shows the scheduler does, and delivers an accepted
+                       WR one cycle later, as ``pdm_dfi`` registers it (read from
+                       the RTL, checked in simulation by
+                       ``a_wr_line_out_before``). A fill is admitted with its
+                       first user to a line without a pending fill, its RD is
+                       presented once, and its four beats come in order only
+                       after the RD was accepted (the record order is proven by
+                       the read tracking proof, the rest is read from the RTL).
+   ``pdm_sched``       Reset in the first cycle only.
+   (withdrawal)
    ``pdm_dfi_rdret``   Reset in the first cycle only. Read data comes only for an
                        accepted RD, and at most 16 reads are in flight, which the
                        bound checker asserts in simulation.
@@ -1398,6 +1446,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
    ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
+   no ECC line write reaches a line in the copy engine                                 ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             unbounded (k 4)     smtbmc yices     pass    2 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one            ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             cover, 16 cycles    smtbmc yices     pass    2 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                          ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      unbounded (k 1)     smtbmc yices     pass    38 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                         ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      cover, 8 cycles     smtbmc yices     pass    61 s   make formal
    read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s    make formal
    port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    56 s   make formal
@@ -1405,6 +1457,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    42 s   make formal
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+
+The four rows of the victim and withdrawal proofs come from a later run of
+``make formal`` at commit 5bd3d78, also with ``FORMAL_JOBS=2``, in which every
+other proof of the table passed as well.
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1466,6 +1522,57 @@ asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
 its last beat is read.
+
+The victim harness (``ecc_victim``) proves that no write reaches an ECC line
+while its victim copy is in the engine. Three events write the storage of a
+line in ``pdm_ecc_data``. A fill beat writes its invalid sectors, a sector
+write of a host write or a scrub (the check bytes of ``pdm_dfi_check``, one
+cycle after its WR is accepted) goes straight to its bank, and a sector write
+that meets a fill beat or an older queued write on its bank is drained later
+from the sector-write queue. A copy is in the engine from the cycle after its
+start, in the active or the waiting slot, until the cycle in which its last
+beat is read. The harness asserts for each of the three sources, and at both
+bank write ports, that no write names a line in the engine. In the start
+cycle of a copy no fill beat or direct sector write names its line. A queued
+write can still drain to the line in that cycle, and the bank takes it before
+the first copy read. The strengthening assertions show that the registered
+``ecc_copy_lines`` names exactly the lines in the engine, which is the
+register stage the withdrawal in the scheduler relies on, and that no write
+in flight, no queued write and no issued fill names one of them. The harness
+also proves the sector-write queue assumption of the tag harness
+(``a_victim_queue_pinned``).
+
+The withdrawal harness (``ecc_withdraw``) proves at full size that the
+scheduler never presents a cache WR or a fill RD of a line in
+``ecc_copy_lines``, nor a cache RD while a copy reads the banks. Two links
+between the proofs are not proven. Every presented WR must belong to an entry
+that holds its own pin of the line, and ``pdm_dfi`` must deliver the accepted
+WR in the next cycle and the fill beats after their RD. The bound ECC checker
+checks the first link and the WR part of the second in simulation.
+
+The following deliberate test bugs were applied by hand to copies of the
+tree outside ``make formal`` and ``make mutants``, to show that the proofs
+can fail.
+
+.. table:: Deliberate test bugs of the victim and withdrawal proofs
+
+   ==========================================  ================  ==============================================
+   Test bug                                    Proof             Result
+   ==========================================  ================  ==============================================
+   ``ecc_copy_lines`` one cycle late           ``ecc_victim``    base case fails ``a_victim_lines_exact`` in
+   (registered from the present slots)                           step 2, and with the strengthening removed a
+                                                                 bounded run fails ``a_victim_no_sector_write``
+                                                                 and ``a_victim_bank0`` in step 3
+   line of the waiting copy left out of        ``ecc_victim``    base case fails ``a_victim_lines_exact`` in
+   ``ecc_copy_lines``                                            step 3, and with the strengthening removed a
+                                                                 bounded run fails ``a_victim_no_sector_write``
+                                                                 in step 4. The top-level case
+                                                                 ``ecc_random_traffic`` stops on the checker
+                                                                 twin ``a_copy_lines_exact`` in channel 1.
+   cache WR term left out of the withdrawal    ``ecc_withdraw``  induction fails ``a_withdraw_wr`` (status
+                                                                 UNKNOWN), because one step from reset presents
+                                                                 no WR
+   ==========================================  ================  ==============================================
 
 The port harness follows a pair of reads of one ID, A and then B, chosen by
 the host through their QoS marks, and a read C of the other ID taken after
