@@ -131,6 +131,21 @@ class ResponseRules:
         assert not self.errors, "; ".join(self.errors[:6])
 
 
+# -----------------------------------------------------------------------------
+# Opening of a case
+# -----------------------------------------------------------------------------
+async def hunt_env(dut, seed, watchdog, ecc=False, irq=None, **options):
+    """Top env after bring-up with the response rules running."""
+    env = TopEnv(dut, seed=seed, **options)
+    await env.bring_up(watchdog=watchdog)
+    if ecc:
+        await env.set_ecc(True)
+    rules = ResponseRules(env)
+    if irq is not None:
+        await env.write_reg(tb.REG_IRQ_ENABLE, irq)
+    return env, rules
+
+
 async def check_irq_pin(env):
     """irq must equal the OR of IRQ_STATUS & IRQ_ENABLE."""
     status = await env.read_reg(tb.REG_IRQ_STATUS)
@@ -242,10 +257,8 @@ ONE_RANK_REGIONS = [(0x0900_0000, 0x4000), (0x0900_0000, 0x800),
 @cocotb.test()
 async def hunt_one_rank_rows14(dut):
     seed = hunt_seed(61)
-    env = TopEnv(dut, seed=seed, row_bits=14, two_ranks=False)
-    await env.bring_up(watchdog=900_000)
-    rules = ResponseRules(env)
-    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_DECERR)
+    env, rules = await hunt_env(dut, seed, 900_000, irq=tb.IRQ_DECERR,
+                                row_bits=14, two_ranks=False)
     set_pauses(env, seed, 0.3)
     for port, (base, span) in enumerate(ONE_RANK_REGIONS[:3]):
         await env.preload(base, span, port)
@@ -271,12 +284,10 @@ async def hunt_ecc_one_rank_bank_xor(dut):
     from test_ecc import flush_and_verify
 
     seed = hunt_seed(62)
-    env = TopEnv(dut, seed=seed, two_ranks=False, bank_xor=True)
-    await env.bring_up(watchdog=1_200_000)
-    await env.set_ecc(True)
-    rules = ResponseRules(env)
-    await env.write_reg(tb.REG_IRQ_ENABLE,
-                        tb.IRQ_DECERR | tb.IRQ_ECC_CE | tb.IRQ_ECC_UE)
+    env, rules = await hunt_env(
+        dut, seed, 1_200_000, ecc=True,
+        irq=tb.IRQ_DECERR | tb.IRQ_ECC_CE | tb.IRQ_ECC_UE,
+        two_ranks=False, bank_xor=True)
     set_pauses(env, seed, 0.3)
     for port, (base, span) in enumerate(ECC_XOR_REGIONS[:3]):
         await env.preload(base, span, port)
@@ -305,9 +316,7 @@ async def hunt_ecc_one_rank_bank_xor(dut):
 @cocotb.test()
 async def hunt_one_id_shared_lines(dut):
     seed = hunt_seed(63)
-    env = TopEnv(dut, seed=seed)
-    await env.bring_up(watchdog=900_000)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 900_000)
     set_pauses(env, seed, 0.5)
     await env.preload(0x0900_0000, 0x1000, 0)
     regions = [(0x0900_0000, 0x1000)] * 4
@@ -339,15 +348,14 @@ async def hunt_sp0_derate_scrub_shared_ecc_lines(dut):
         host_address,
         position,
         replay,
-        scrub_env,
         stop,
         wait_passes,
     )
 
     seed = hunt_seed(64)
-    env = await scrub_env(dut, seed=seed, sp=0, watchdog=1_500_000,
-                          bank_xor=True)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 1_500_000, ecc=True,
+                                irq=tb.IRQ_ECC_CE | tb.IRQ_ECC_UE, sp=0,
+                                bank_xor=True)
     rng = random.Random(seed)
     await derate_before_traffic(env)
     log = ColumnLog(env)
@@ -448,10 +456,7 @@ CLEAN_REGIONS = [(0x1234_0000, 0x2000), (0x1234_1000, 0x1000)]
 @cocotb.test()
 async def hunt_ecc_errors_under_random_reads(dut):
     seed = hunt_seed(66)
-    env = TopEnv(dut, seed=seed)
-    await env.bring_up(watchdog=1_200_000)
-    await env.set_ecc(True)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 1_200_000, ecc=True)
     rng = random.Random(seed)
     base, span = DAMAGED_REGION
     await env.preload(base, span, 0)
@@ -620,9 +625,7 @@ CORNER_REGIONS = [(0x0900_0000, 0x2000), (0x0900_0000, 0x800),
 @cocotb.test()
 async def hunt_sched_register_corners(dut):
     seed = hunt_seed(67)
-    env = TopEnv(dut, seed=seed, sp=0)
-    await env.bring_up(watchdog=1_500_000)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 1_500_000, sp=0)
     start_trace(env)
     await derate_before_traffic(env)
     for port, (base, span) in enumerate(CORNER_REGIONS):
@@ -652,9 +655,7 @@ LONG_REGIONS = [(0x0900_0000, 0x4000), (0x0900_2000, 0x2000),
 @cocotb.test()
 async def hunt_long_bursts_w_first(dut):
     seed = hunt_seed(68)
-    env = TopEnv(dut, seed=seed)
-    await env.bring_up(watchdog=1_500_000)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 1_500_000)
     for port, (base, span) in enumerate(LONG_REGIONS[:3]):
         await env.preload(base, span, port)
     for port in range(4):
@@ -684,10 +685,7 @@ async def hunt_ecc_poison_count(dut):
     from pdm_tb import secded
 
     seed = hunt_seed(69)
-    env = TopEnv(dut, seed=seed)
-    await env.bring_up(watchdog=1_200_000)
-    await env.set_ecc(True)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 1_200_000, ecc=True)
     rng = random.Random(seed)
     base = 0x0900_0000
     lines = list(range(base, base + 0x800, 0x40))
@@ -744,9 +742,7 @@ async def hunt_ecc_poison_count(dut):
 @cocotb.test()
 async def hunt_derate_rise_row_misses(dut):
     seed = hunt_seed(70)
-    env = TopEnv(dut, seed=seed, sp=0)
-    await env.bring_up(watchdog=400_000)
-    rules = ResponseRules(env)
+    env, rules = await hunt_env(dut, seed, 400_000, sp=0)
     start_trace(env)
     interval = spec.timing_registers(env.sp)["MR4_INTERVAL"]
     env.set_temperature(DERATE_CODE)
