@@ -437,6 +437,38 @@ class Scenario:
         self.expect["mrr"].append((answer + 1, value))
         self.flights.append((cycle, answer + 1))
 
+    def traffic(self, errors, count, choices):
+        """count steps drawn from choices. A "wb" step is full or partial at random."""
+        for _ in range(count):
+            choice = self.rng.choice(choices)
+            if choice == "read":
+                self.read(errors)
+            elif choice == "write":
+                self.write()
+            elif choice == "rmw":
+                self.rmw(errors)
+            elif choice == "fill":
+                self.fill()
+            elif choice == "wb":
+                self.writeback(self.rng.random() < 0.5)
+            elif choice in ("wbpart", "wbfull"):
+                self.writeback(choice == "wbfull")
+            elif choice == "scrub":
+                self.scrub(errors)
+            elif choice == "mrr":
+                self.mrr(self.rng.randrange(1, 30))
+            elif choice == "gap":
+                self.gap()
+            else:
+                raise ValueError(f"no traffic step {choice!r}")
+
+    def gap(self):
+        """Every stream idle for a random 20 to 59 cycles."""
+        quiet = max(self.rd_next, self.wr_next, self.adm_next, self.copy_next,
+                    max(self.entry_free), max(self.merge_free))
+        quiet += self.rng.randrange(20, 60)
+        self.rd_next = self.wr_next = self.adm_next = self.copy_next = quiet
+
     def writeback(self, full):
         entry, start = self._entry(False, self.copy_next)
         merge, start = self._merge(start)
@@ -642,20 +674,7 @@ async def dfi_scrub_mixed_traffic(dut):
     rng = random.Random(34)
     errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
     scenario = Scenario(rng)
-    for _ in range(80):
-        choice = rng.choice(["read", "write", "rmw", "fill", "wb", "scrub", "scrub"])
-        if choice == "read":
-            scenario.read(errors)
-        elif choice == "write":
-            scenario.write()
-        elif choice == "rmw":
-            scenario.rmw(errors)
-        elif choice == "fill":
-            scenario.fill()
-        elif choice == "wb":
-            scenario.writeback(rng.random() < 0.5)
-        else:
-            scenario.scrub(errors)
+    scenario.traffic(errors, 80, ["read", "write", "rmw", "fill", "wb", "scrub", "scrub"])
     await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr", "poison",
                               "scrub_done", "unpin"))
 
@@ -681,18 +700,8 @@ async def dfi_mixed_ecc_traffic(dut):
     rng = random.Random(18)
     errors = ErrorSource(rng, ["none", "none", "one", "two"])
     scenario = Scenario(rng)
-    for _ in range(160):
-        choice = rng.choice(["read", "read", "write", "rmw", "rmw", "fill", "wb", "wbfull"])
-        if choice == "read":
-            scenario.read(errors)
-        elif choice == "write":
-            scenario.write()
-        elif choice == "rmw":
-            scenario.rmw(errors)
-        elif choice == "fill":
-            scenario.fill()
-        else:
-            scenario.writeback(full=(choice == "wbfull"))
+    scenario.traffic(errors, 160,
+                     ["read", "read", "write", "rmw", "rmw", "fill", "wbpart", "wbfull"])
     await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "fill", "merge", "ce", "ue", "wr"))
 
 
@@ -702,14 +711,7 @@ async def dfi_ecc_off_plain(dut):
     rng = random.Random(19)
     errors = ErrorSource(rng, ["none", "one", "two"])
     scenario = Scenario(rng, ecc_on=False)
-    for _ in range(60):
-        choice = rng.choice(["read", "write", "rmw"])
-        if choice == "read":
-            scenario.read(errors)
-        elif choice == "write":
-            scenario.write()
-        else:
-            scenario.rmw(errors)
+    scenario.traffic(errors, 60, ["read", "write", "rmw"])
     assert not scenario.expect["ecc_rd"] and not scenario.expect["ecc_wr"]
     await run(dut, scenario, ("ret", "merge", "wr"))
 
@@ -901,25 +903,7 @@ async def dfi_data_busy(dut):
     rng = random.Random(23)
     errors_src = ErrorSource(rng, ["none", "one", "two"])
     scenario = Scenario(rng)
-    for _ in range(120):
-        choice = rng.choice(["read", "write", "rmw", "fill", "wb", "mrr", "gap"])
-        if choice == "read":
-            scenario.read(errors_src)
-        elif choice == "write":
-            scenario.write()
-        elif choice == "rmw":
-            scenario.rmw(errors_src)
-        elif choice == "fill":
-            scenario.fill()
-        elif choice == "wb":
-            scenario.writeback(full=rng.random() < 0.5)
-        elif choice == "mrr":
-            scenario.mrr(rng.randrange(1, 30))
-        else:
-            quiet = max(scenario.rd_next, scenario.wr_next, scenario.adm_next,
-                        scenario.copy_next, max(scenario.entry_free), max(scenario.merge_free))
-            quiet += rng.randrange(20, 60)
-            scenario.rd_next = scenario.wr_next = scenario.adm_next = scenario.copy_next = quiet
+    scenario.traffic(errors_src, 120, ["read", "write", "rmw", "fill", "wb", "mrr", "gap"])
     samples = await run(dut, scenario, ("ret", "fill", "merge", "mrr", "wr"))
     must = set()
     may = set()
@@ -979,14 +963,7 @@ async def dfi_column_fields(dut):
     rng = random.Random(17)
     errors_src = ErrorSource(rng, ["none", "none", "one"])
     scenario = Scenario(rng)
-    for _ in range(48):
-        choice = rng.choice(["read", "write", "rmw"])
-        if choice == "read":
-            scenario.read(errors_src)
-        elif choice == "write":
-            scenario.write()
-        else:
-            scenario.rmw(errors_src)
+    scenario.traffic(errors_src, 48, ["read", "write", "rmw"])
     samples = await run(dut, scenario, ("ret", "ecc_wr", "wr"))
     offered = [(cycle, planned) for cycle, planned in sorted(scenario.inputs.items())
                if planned.get("sched_cmd_valid")]
