@@ -17,8 +17,13 @@ for folder in (HERE, HERE / "tests", HERE.parent):
 
 from pdm_tb import env as tb  # noqa: E402
 from pdm_tb import refmodel, spec  # noqa: E402
-from pdm_tb.env import TopEnv, run_random  # noqa: E402
-from pdm_tb.refmodel import BURST_FIXED, BURST_INCR, BURST_WRAP  # noqa: E402
+from pdm_tb.env import (  # noqa: E402
+    TopEnv,
+    random_ports,
+    run_random,
+    set_pauses,
+)
+from pdm_tb.refmodel import BURST_INCR  # noqa: E402
 
 
 # -----------------------------------------------------------------------------
@@ -154,24 +159,6 @@ async def check_irq_pin(env):
     assert pin == int(bool(status & enable)), (
         f"irq {pin} with IRQ_STATUS {status:#x} and IRQ_ENABLE {enable:#x}")
     return status
-
-
-def set_pauses(env, seed, pause):
-    for port in range(4):
-        rng = random.Random(seed * 10 + port)
-        env.ports[port].set_backpressure(rng, aw=pause, w=pause, b=pause,
-                                         ar=pause, r=pause)
-
-
-async def random_ports(env, seed, regions, count, ids=4, max_beats=32,
-                       bursts=(BURST_INCR, BURST_WRAP, BURST_FIXED)):
-    tasks = []
-    for port, (base, span) in enumerate(regions):
-        rng = random.Random(seed * 100 + port)
-        tasks.append(cocotb.start_soon(run_random(
-            env, port, rng, count, base, span, limit=10, ids=ids,
-            write_share=0.5, max_beats=max_beats, bursts=bursts)))
-    await Combine(*tasks)
 
 
 async def check_decerr_log(env, before):
@@ -662,13 +649,8 @@ async def hunt_long_bursts_w_first(dut):
         rng = random.Random(seed * 10 + port)
         env.ports[port].set_backpressure(rng, aw=0.3, w=0.1, b=0.5, ar=0.3,
                                          r=0.7)
-    tasks = []
-    for port, (base, span) in enumerate(LONG_REGIONS):
-        rng = random.Random(seed * 100 + port)
-        tasks.append(cocotb.start_soon(run_random(
-            env, port, rng, 40, base, span, limit=6, ids=3, write_share=0.5,
-            max_beats=256, lead=0.6, bursts=(BURST_INCR,))))
-    await Combine(*tasks)
+    await random_ports(env, seed, LONG_REGIONS, 40, limit=6, ids=3,
+                       max_beats=256, lead=0.6, bursts=(BURST_INCR,))
     await env.quiesce()
     rules.check()
     await env.finish()

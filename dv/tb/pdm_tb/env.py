@@ -8,7 +8,14 @@ from collections import deque
 
 import cocotb
 from cocotb.queue import Queue
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import (
+    ClockCycles,
+    Combine,
+    Event,
+    FallingEdge,
+    RisingEdge,
+    Timer,
+)
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_channels import (
@@ -591,6 +598,26 @@ async def run_random(env, port, rng, count, base, span, limit=8, ids=4,
             await ClockCycles(env.dut.clk, rng.randint(1, 8))
     for request in pending:
         await request.done.wait()
+
+
+def set_pauses(env, seed, pause):
+    """The same pause share on every channel of every port."""
+    for port in range(4):
+        rng = random.Random(seed * 10 + port)
+        env.ports[port].set_backpressure(rng, aw=pause, w=pause, b=pause,
+                                         ar=pause, r=pause)
+
+
+async def random_ports(env, seed, regions, count, limit=10, ids=4,
+                       max_beats=32, **options):
+    """run_random on every port at once, each over its own region."""
+    tasks = []
+    for port, (base, span) in enumerate(regions):
+        rng = random.Random(seed * 100 + port)
+        tasks.append(cocotb.start_soon(run_random(
+            env, port, rng, count, base, span, limit=limit, ids=ids,
+            write_share=0.5, max_beats=max_beats, **options)))
+    await Combine(*tasks)
 
 
 # -----------------------------------------------------------------------------

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge, Timer
 
 from pdm_tb import env as tb
 from pdm_tb import figures, refmodel, secded
-from pdm_tb.env import TopEnv, run_random
+from pdm_tb.env import TopEnv, random_ports, run_random, set_pauses
 from pdm_tb.refmodel import (
     RESP_DECERR,
     RESP_OKAY,
@@ -88,21 +88,11 @@ async def clear_irq(env):
 # Random traffic
 # -----------------------------------------------------------------------------
 async def ecc_random_run(env, seed, pause=0.0, count=200):
-    for port in range(4):
-        rng = random.Random(seed * 10 + port)
-        if pause:
-            env.ports[port].set_backpressure(rng, aw=pause, w=pause, b=pause,
-                                             ar=pause, r=pause)
+    if pause:
+        set_pauses(env, seed, pause)
     for port, (base, span) in enumerate(REGIONS):
         await env.preload(base, span, port)
-    tasks = []
-    for port in range(4):
-        rng = random.Random(seed * 100 + port)
-        base, span = REGIONS[port]
-        tasks.append(cocotb.start_soon(run_random(
-            env, port, rng, count, base, span, limit=10, ids=4,
-            write_share=0.5, max_beats=32)))
-    await Combine(*tasks)
+    await random_ports(env, seed, REGIONS, count)
     await env.quiesce()
     await env.check_ecc()
 
