@@ -323,18 +323,24 @@ class RegModel:
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
+class Pulses(list):
+    """Fields seen at each rising edge of a strobe, and whether it ever stayed
+    high into a second cycle."""
+
+    def __init__(self):
+        super().__init__()
+        self.long = False
+
+
 class RegsEnv:
     def __init__(self, dut):
         self.dut = dut
         self.model = RegModel()
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
-        self.init_pulses = 0
-        self.init_pulse_long = False
-        self.fsw_pulses = []
-        self.fsw_pulse_long = False
-        self.cat_pulses = []
-        self.cat_pulse_long = False
+        self.init_pulses = Pulses()
+        self.fsw_pulses = Pulses()
+        self.cat_pulses = Pulses()
 
     async def start(self, watchdog=200_000):
         dut = self.dut
@@ -355,54 +361,29 @@ class RegsEnv:
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
-        cocotb.start_soon(self._watch_init_start())
-        cocotb.start_soon(self._watch_fsw_req())
-        cocotb.start_soon(self._watch_cat_start())
+        cocotb.start_soon(self._watch_pulse(dut.regs_init_start, (), self.init_pulses))
+        cocotb.start_soon(self._watch_pulse(
+            dut.regs_fsw_req, (dut.cfg_fsw_target, dut.cfg_fsw_usable, dut.cfg_fsw_recovery),
+            self.fsw_pulses))
+        cocotb.start_soon(self._watch_pulse(
+            dut.regs_cat_start, (dut.cfg_cat_target, dut.cfg_cat_needs), self.cat_pulses))
         cocotb.start_soon(self._watchdog(watchdog))
 
     async def _watchdog(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
         raise AssertionError(f"cycle watchdog: test still running after {cycles} cycles")
 
-    async def _watch_init_start(self):
+    async def _watch_pulse(self, strobe, fields, pulses):
+        # Each pulse records the fields seen with it
         previous = 0
         while True:
             await RisingEdge(self.dut.clk)
             await ReadOnly()
-            now = int(self.dut.regs_init_start.value)
+            now = int(strobe.value)
             if now and not previous:
-                self.init_pulses += 1
+                pulses.append(tuple(int(field.value) for field in fields))
             if now and previous:
-                self.init_pulse_long = True
-            previous = now
-
-    async def _watch_fsw_req(self):
-        # Each pulse records the switch fields seen with it
-        previous = 0
-        while True:
-            await RisingEdge(self.dut.clk)
-            await ReadOnly()
-            now = int(self.dut.regs_fsw_req.value)
-            if now and not previous:
-                self.fsw_pulses.append((int(self.dut.cfg_fsw_target.value),
-                                        int(self.dut.cfg_fsw_usable.value),
-                                        int(self.dut.cfg_fsw_recovery.value)))
-            if now and previous:
-                self.fsw_pulse_long = True
-            previous = now
-
-    async def _watch_cat_start(self):
-        # Each pulse records the training fields seen with it
-        previous = 0
-        while True:
-            await RisingEdge(self.dut.clk)
-            await ReadOnly()
-            now = int(self.dut.regs_cat_start.value)
-            if now and not previous:
-                self.cat_pulses.append((int(self.dut.cfg_cat_target.value),
-                                        int(self.dut.cfg_cat_needs.value)))
-            if now and previous:
-                self.cat_pulse_long = True
+                pulses.long = True
             previous = now
 
     async def write(self, addr, data, strb=0xF, error=False):
@@ -452,7 +433,7 @@ async def regs_reset_values(dut):
         assert got == field(reset, msb, lsb), f"{name} is {got:#x} after reset"
     assert int(dut.irq.value) == 0
     assert int(dut.apb_pready.value) == 1
-    assert env.init_pulses == 0
+    assert len(env.init_pulses) == 0
     assert env.fsw_pulses == []
     assert env.cat_pulses == []
 
@@ -527,7 +508,7 @@ async def regs_unmapped_pslverr(dut):
         if kind in ("RO", "WC"):
             await env.expect(off, reset, "read-only after unmapped writes")
     assert int(dut.irq.value) == 0
-    assert env.init_pulses == 0
+    assert len(env.init_pulses) == 0
     assert env.fsw_pulses == []
     assert env.cat_pulses == []
 
@@ -539,20 +520,20 @@ async def regs_init_start(dut):
 
     await env.write(0x004, 0x0000_0707)
     await ClockCycles(dut.clk, 3)
-    assert env.init_pulses == 1, f"{env.init_pulses} start pulses, expected 1"
-    assert not env.init_pulse_long, "start pulse longer than one cycle"
+    assert len(env.init_pulses) == 1, f"{len(env.init_pulses)} start pulses, expected 1"
+    assert not env.init_pulses.long, "start pulse longer than one cycle"
     await env.expect(0x004, 0x0000_0706, "CTRL after start")
 
     # No pulse without the byte-0 strobe or without bit 0
     await env.write(0x004, 0x0000_0001, strb=0xE)
     await env.write(0x004, 0x0000_0706)
     await ClockCycles(dut.clk, 3)
-    assert env.init_pulses == 1, "start pulse without strobe or bit 0"
+    assert len(env.init_pulses) == 1, "start pulse without strobe or bit 0"
 
     # A start together with new fields shows the new fields on the outputs
     await env.write(0x004, 0x0000_00C3)
     await ClockCycles(dut.clk, 3)
-    assert env.init_pulses == 2
+    assert len(env.init_pulses) == 2
     assert int(dut.cfg_boot_sp.value) == 3 and int(dut.cfg_two_ranks.value) == 1
     assert int(dut.cfg_ref_en.value) == 0
     await env.check_all_stored("after start writes")
@@ -791,7 +772,7 @@ async def regs_fsw_req(dut):
     await env.write(0x080, 0x0000_CF01)
     await ClockCycles(clk, 3)
     assert env.fsw_pulses == [(0, 0xF, 3)], f"pulses {env.fsw_pulses}"
-    assert not env.fsw_pulse_long, "REQ pulse longer than one cycle"
+    assert not env.fsw_pulses.long, "REQ pulse longer than one cycle"
     await env.expect(0x080, 0x0000_CF00, "FSW_CTRL after REQ")
 
     # The fields written with REQ already drive the outputs in its pulse
@@ -819,17 +800,17 @@ async def regs_fsw_req(dut):
         env.model.write(0x080, data)
     await ClockCycles(clk, 3)
     assert env.fsw_pulses[2:] == [(1, 0, 0), (0, 0, 0), (2, 0, 0)], f"pulses {env.fsw_pulses}"
-    assert not env.fsw_pulse_long, "back-to-back REQ pulses merged"
+    assert not env.fsw_pulses.long, "back-to-back REQ pulses merged"
 
     # Neither strobe is raised by the other's register or by a neighbour
-    assert env.init_pulses == 0, "FSW_CTRL raised INIT_START"
+    assert len(env.init_pulses) == 0, "FSW_CTRL raised INIT_START"
     await env.write(0x004, 0x0000_0707)
     await env.write(0x084, 0xFFFF_FFFF)
     await env.write(0x088, 0xFFFF_FFFF)
     await env.write(0x07C, 0xFFFF_FFFF, error=True)
     await env.write(0x0EC, 0xFFFF_FFFF, error=True)
     await ClockCycles(clk, 3)
-    assert env.init_pulses == 1
+    assert len(env.init_pulses) == 1
     assert env.cat_pulses == [], "a neighbour raised CAT_CTRL.START"
     assert len(env.fsw_pulses) == 5, f"pulses {env.fsw_pulses}"
     await env.check_all_stored("after the strobe writes")
@@ -1262,7 +1243,7 @@ async def regs_cat_start(dut):
     await env.write(0x090, 0x0000_0A21)
     await ClockCycles(clk, 3)
     assert env.cat_pulses == [(2, 0xA)], f"pulses {env.cat_pulses}"
-    assert not env.cat_pulse_long, "START pulse longer than one cycle"
+    assert not env.cat_pulses.long, "START pulse longer than one cycle"
     await env.expect(0x090, 0x0000_0A20, "CAT_CTRL after START")
 
     # No pulse without bit 0 or without the byte-0 strobe
@@ -1280,7 +1261,7 @@ async def regs_cat_start(dut):
         env.model.write(0x090, data)
     await ClockCycles(clk, 3)
     assert env.cat_pulses[1:] == [(1, 1), (0, 2)], f"pulses {env.cat_pulses}"
-    assert env.init_pulses == 0 and env.fsw_pulses == [], "CAT_CTRL raised another strobe"
+    assert len(env.init_pulses) == 0 and env.fsw_pulses == [], "CAT_CTRL raised another strobe"
 
     # The configuration words drive their fields
     for word0, word1 in ((0x3FFF_7F7F, 0x7F0F_FFFF), (0x1234_5678, 0x5A0C_3C96), (0, 0)):
@@ -1865,12 +1846,13 @@ async def regs_init_refused(dut):
     await env.start()
 
     async def start_init(what, accepted):
-        pulses = env.init_pulses
+        pulses = len(env.init_pulses)
         await env.write(0x010, IRQ_INIT_REFUSED)
         await env.write(0x004, 0x0000_0707)
         await ClockCycles(dut.clk, 3)
         want = pulses + int(accepted)
-        assert env.init_pulses == want, f"{what}: {env.init_pulses - pulses} start pulses"
+        assert len(env.init_pulses) == want, (
+            f"{what}: {len(env.init_pulses) - pulses} start pulses")
         await env.expect(0x010, 0 if accepted else IRQ_INIT_REFUSED, what)
         await env.expect(0x004, 0x0000_0706, f"{what}: CTRL")
 
