@@ -347,10 +347,24 @@ the bound are listed in the following table.
    ``K``        POSTPONE - URGENT + 1, plus one for each per-bank refresh
                 interval that ends within ``K R``
    ``U``        K R
-   ``H``        4 (2 T_pre + 2 T_act + 2 (T_col + Q) + 6 L) + max(M, F)
-                + Q + T_ref + U
+   ``E``        T_act + L, the delay one refresh command in the slot adds to
+                a step
+   ``I``        0.25 TREFI, the shortest per-bank refresh interval
+   ``J``        POSTPONE + 17, the refresh a rank can issue ahead of its
+                elapsed intervals in any window
+   ``Z(T)``     4 (T / I + J), the refresh commands of the channel within
+                ``T`` cycles
+   ``P``        16 + N, the ECC victim copies that start within one head time
+   ``H_0``      4 (2 T_pre + 2 T_act + 2 T_col + 6 L) + max(M, F) + Q + T_ref
+                + U
+   ``H``        (H_0 + 4 E J + P (4 + L)) / (1 - 4 E / I), rounded up
    ``B``        S + N H
    ===========  ===============================================================
+
+``H`` is the solution of ``H = H_0 + E Z(H) + P (4 + L)``, because the
+refresh commands that fall within one head time depend on the head time
+itself. It is finite only when ``4 E`` is shorter than ``I``, which holds
+for every set point of the specification.
 
 The bound follows from these steps.
 
@@ -370,11 +384,11 @@ The bound follows from these steps.
    younger urgent entry of its bank can close its row, and the RMW then needs a
    second PRE and ACT before its WR. That gives at most six steps, two of each
    command. Each step waits at most its spacing ``T_x`` and ``L`` cycles of
-   loop, and a column command that uses ECC can be withdrawn for up to ``Q``
-   cycles by a copy. When its candidate is formed it can still be masked by the
-   at most three commands already in the loop, each of which moves the step by
-   at most ``T_x``, so a step ends within ``4 (T_x + L)`` and a column step
-   within ``4 (T_col + Q + L)``. The six steps give the first term of ``H``.
+   loop. When its candidate is formed it can still be masked by the at most
+   three commands already in the loop, each of which moves the step by at
+   most ``T_x``, so a step ends within ``4 (T_x + L)`` cycles that are not
+   excused by step 6 or step 7. The six steps give the first term of
+   ``H_0``.
 #. A fill frees the lines that wait on it at its ``ecc_fill_done_valid``,
    ``F`` cycles after its RD, so its time as head ends within ``F`` of its
    last command. A write-back can issue only after its copy, within ``Q`` of
@@ -383,13 +397,36 @@ The bound follows from these steps.
    engine visits each bank once per round. While the rank's debt is above
    URGENT two banks are held, and the head's bank can be the second one,
    refreshed tPBR2PBR after the first. Both waits and a fallback REFAB give
-   ``T_ref``.
-#. While the rank's debt is at or above URGENT, no ACT is issued to the rank.
-   Each wait for the rank's next refresh command ends within ``R``, and each
-   command lowers the debt by one, so the debt is below URGENT after at most
-   ``K`` commands and the hold ends within ``U``. ``K`` is finite only when
-   ``R`` is shorter than the per-bank refresh interval, which holds for every
-   set point of the specification.
+   ``T_ref``. While the rank's debt is at or above URGENT, no ACT is issued
+   to the rank. Each wait for the rank's next refresh command ends within
+   ``R``, and each command lowers the debt by one, so the debt is below
+   URGENT after at most ``K`` commands and the hold ends within ``U``. ``K``
+   is finite only when ``R`` is shorter than the per-bank refresh interval,
+   which holds for every set point of the specification.
+#. A refresh command of the channel in the command slot (a refresh PRE of
+   the scheduler, or a PRE, REFPB or REFAB of the refresh engine to either
+   rank) delays the head's step by at most ``E``. It takes the slot, and a
+   REFPB or REFAB of the head's rank restarts the rank's ACT spacing. Each
+   rank has at most one PRE and one REFPB per bank per round, and a REFAB
+   counts eight refreshes and is preceded by at most eight PREs. A rank's
+   refresh within ``T`` cycles is at most its elapsed intervals ``T / I`` at
+   the fastest rate plus its postponed debt of at most POSTPONE and its
+   pull-in of at most 16, so the channel has at most ``Z(T)`` refresh
+   commands within ``T``. These cycles are counted once per head time,
+   not once per step.
+#. A column hold withdraws the head's command for as long as it lasts, and
+   the pick then needs ``L`` cycles to present it again. A copy lasts four
+   beats, and copies chain through the active and the waiting slot of the
+   ECC unit. ``ecc_col_hold`` withdraws the head only when it is an ECC RD,
+   and ``ecc_copy_lines`` only when its own line is being copied. A copy
+   starts at a write-back admission, which needs a dirty victim, and
+   victims are never pinned lines. While an ECC RD is head every accepted
+   column command is a RD, so no line turns dirty except by the sector
+   writes of WRs accepted before the head time, at most one for each entry.
+   Each of the 16 lines is therefore copied at most once in the head time,
+   plus once for each such write, which gives ``P`` copies and at most
+   ``P (4 + L)`` withdrawn cycles. A head WR or fill RD is withdrawn only
+   by the one copy of the victim its line replaced.
 #. Each entry ahead of ``E`` is head for at most ``H`` cycles, and so is
    ``E``, which gives ``B = S + N H``.
 
@@ -414,20 +451,27 @@ exactly these of its free inputs.
    ``ref_block``                           holds a bank once per refresh round, for
                                            at most ``T_ref`` per hold
    refresh hold of an urgent rank          lifts within ``U``
+   refresh commands of the channel         at most ``Z(T)`` within any ``T``
+                                           cycles, each a PRE of a held bank, a
+                                           REFPB of a held closed bank or a REFAB
+                                           of an urgent closed rank
    ``dfi_merge_valid``                     within ``M`` of the RD
    ``ecc_fill_done_valid``                 within ``F`` of the fill's RD
    ``ecc_copy_done_valid``                 within ``Q`` of the write-back's
                                            admission
    ``ecc_col_hold``, ``ecc_copy_lines``    withdraw a presented column command for
-                                           at most ``Q`` cycles at a time
+                                           at most ``Q`` cycles at a time, and
+                                           the head's command for at most ``4 P``
+                                           cycles within one head time
    ======================================  ===========================================
 
 Step 5 and step 6 assume the refresh engine behaviour of the specification's
 Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
-``Q`` on the copy queue of the ECC unit. The unit bench checks its waits
-against an earlier form of the bound, with one PRE and one ACT per entry and
-without ``F``, ``Q``, ``U`` and tPBR2PBR, which is the smaller figure
-(Verification section). The entry bookkeeping it relies
+``Q`` on the copy queue of the ECC unit. The copy count ``P`` of step 7 is
+argued from the ECC unit's design and is not proven. The unit bench checks
+its waits against an earlier form of the bound, with one PRE and one ACT per
+entry and without ``F``, ``Q``, ``U``, tPBR2PBR, ``Z`` and ``P``, which is
+the smaller figure (Verification section). The entry bookkeeping it relies
 on, that every admitted entry is held once and freed once after its final
 command, is proven by ``make formal``.
 
@@ -440,19 +484,23 @@ part of step 3 is proven the same way: the pick stage's head is the oldest
 urgent entry that can issue, one cycle late, and from its third cycle as head
 no other entry has a command accepted to its bank and every accepted column
 command has its direction. No entry is head two cycles after its final
-command, which is the head-time part of step 4. The time of each step of
-step 3, the rest of step 4 and steps 5 to 7, and so the bound itself, are
-argued only. A bounded run of the proof harness found that step 3 leaves
-out refresh commands of other banks and of the other rank, which take the
-PHY slot from the head's command and restart the rank's ACT spacing, and
-that repeated ``ecc_col_hold`` withdrawals are not bounded by the
-assumption table. Both must be added to ``H`` before the bound can be
-proven (Verification section). Steps 5 and 6 rest on the
-behaviour of the refresh engine, which the harness assumes. The harness
-also asserts ``B`` at its own figures (every ``T_x`` 2, ``M``, ``F`` and
-``Q`` 2, ``T_ref`` and ``U`` 4 and SCHED_STARVE at most 3, which give ``B``
-= 691), but no engine closed that assertion within the time-out, so it is
-left out of ``make formal`` (Verification section). The harness counts only
+command, which is the head-time part of step 4.
+
+The harness states the time of each step of step 3 as a count of counted
+cycles that are not excused, taken from the cycle the entry becomes head or
+issues a command, and restarted while refresh holds its bank or rank. A
+refresh command in the slot excuses ``E`` cycles (``T_x + L`` at the
+harness figures), and a column hold that withdraws the head's command
+excuses its own cycles and ``L`` after. The count must stay within
+``4 (T_x + L)``, 24 at the harness figures. No engine closed this step
+property unbounded, so it is left out of ``make formal``, and only a
+bounded run from reset was made (Verification section). Steps 5 to 8, and
+so the bound itself, are argued only. The harness also asserts ``B`` at its
+own figures (every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, ``T_ref`` and ``U``
+4 and SCHED_STARVE at most 3), but that assertion still uses ``H_0`` with
+the withdrawals of step 3 in place of steps 6 and 7, the harness does not
+bound how often column holds recur, and no engine closed it within the
+time-out, so it is left out of ``make formal``. The harness counts only
 cycles with the enable high in that cycle and the two before it.
 
 The harness sets every timing permit exactly when its spacing from the last

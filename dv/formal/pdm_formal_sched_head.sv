@@ -12,8 +12,10 @@ module pdm_formal_sched_head #(
     parameter integer LAG = 3,
     parameter integer CHECK_PROGRESS = 1,
     parameter integer COVERS = 0,
-    // Longest service step of the scheduler description at these figures
-    parameter integer STEP = 4 * (T_X + LOOP) + Q
+    // Longest service step and refresh excuse of the scheduler description
+    // at these figures
+    parameter integer STEP = 4 * (T_X + LOOP),
+    parameter integer EXCUSE = T_X + LOOP
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -155,6 +157,43 @@ module pdm_formal_sched_head #(
   wire [                3:0] cmd = u_starve.u_env.cmd;
   wire [                3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
   wire                       counted = u_starve.counted;
+  wire                       cmd_valid_q = u_starve.u_env.u_sched.sched_cmd_valid_q;
+  wire                       cmd_refresh = u_starve.u_env.sched_refresh;
+  wire                       col_held = u_starve.u_env.u_sched.sched_cmd_col_held;
+
+  // ===========================================================================
+  // Excused cycles
+  // ===========================================================================
+  // A refresh command in the slot, from the scheduler or the refresh engine,
+  // excuses EXCUSE cycles, the ACT spacing it restarts and the loop. A column
+  // hold that withdraws the head's command excuses its own cycles and LOOP
+  // after them. The description counts both once per head time.
+  localparam integer EXC_W = $clog2(EXCUSE + LOOP + 1) + 1;
+
+  wire             ref_slot = other_valid || (u_starve.u_env.sched_taken && cmd_refresh);
+  wire             head_withdrawn = cmd_valid_q && fsw_traffic_en && !cmd_refresh && col_held &&
+      head[cmd_entry];
+  reg  [EXC_W-1:0] excuse_q;
+  wire [EXC_W-1:0] excuse_left = (excuse_q != {EXC_W{1'b0}}) ? excuse_q - 1'b1 : {EXC_W{1'b0}};
+  wire             excused = ref_slot || head_withdrawn || (excuse_q != {EXC_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excuse_q <= {EXC_W{1'b0}};
+    end else if (ref_slot && (excuse_left < EXCUSE)) begin
+      excuse_q <= EXCUSE[EXC_W-1:0];
+    end else if (head_withdrawn && (excuse_left < LOOP)) begin
+      excuse_q <= LOOP[EXC_W-1:0];
+    end else begin
+      excuse_q <= excuse_left;
+    end
+  end
+
+  always @(*) begin
+    if (!first && rst_n) begin
+      a_sched_head_excuse : assert (excuse_q <= ((EXCUSE > LOOP) ? EXCUSE : LOOP));
+    end
+  end
 
   // ===========================================================================
   // Head of the description
@@ -211,6 +250,8 @@ module pdm_formal_sched_head #(
   reg [1:0] run_q[0:ENTRIES-1];
   wire [ENTRIES-1:0] prog_half_vec;
   wire [ENTRIES-1:0] miss_issue_vec;
+  wire [ENTRIES-1:0] ref_step_vec;
+  wire [ENTRIES-1:0] withdrawn_vec;
 
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_head
@@ -269,14 +310,15 @@ module pdm_formal_sched_head #(
         end
       end
 
-      // Counted cycles since the entry became head or since its last command.
-      // A hold of its bank or rank by refresh starts the count again.
+      // Counted cycles that are not excused since the entry became head or
+      // since its last command. A hold of its bank or rank by refresh starts
+      // the count again.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           prog_q <= {CNT_W{1'b0}};
         end else if (!head[e] || named[e] || held) begin
           prog_q <= {CNT_W{1'b0}};
-        end else if (counted && (prog_q != {CNT_W{1'b1}})) begin
+        end else if (counted && !excused && (prog_q != {CNT_W{1'b1}})) begin
           prog_q <= prog_q + 1'b1;
         end
       end
@@ -289,6 +331,9 @@ module pdm_formal_sched_head #(
 
       assign prog_half_vec[e]  = head[e] && (prog_q >= STEP / 2);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
+      assign ref_step_vec[e] = head[e] && (prog_q != {CNT_W{1'b0}}) && cmd_valid_q &&
+          !cmd_refresh && (cmd_entry == INDEX) && other_valid;
+      assign withdrawn_vec[e] = head[e] && head_withdrawn && (cmd_entry == INDEX);
     end
   endgenerate
 
@@ -301,6 +346,8 @@ module pdm_formal_sched_head #(
         if (!first && rst_n) begin
           c_sched_head_miss : cover (|miss_issue_vec);
           c_sched_head_half : cover (|prog_half_vec);
+          c_sched_head_ref_slot : cover (|ref_step_vec);
+          c_sched_head_withdrawn : cover (|withdrawn_vec);
         end
       end
     end

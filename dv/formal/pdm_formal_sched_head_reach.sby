@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 20
+depth 26
 
 [engines]
 smtbmc yices
