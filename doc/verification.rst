@@ -1190,6 +1190,10 @@ listed in the following table.
    ``a_sched_head_bank``                 ``a_head_bank``
    ``a_sched_head_dir``                  ``a_head_dir``
    ``a_sched_head_final``                none
+   ``a_sched_head_col_cand``, ``_act``   ``a_head_cand``
+   and ``_pre_cand``
+   ``a_sched_head_win``                  ``a_head_win``
+   ``a_sched_head_excuse``               none
    ``a_sched_head_progress`` (not        none
    proven)
    ``a_tags_pin_count``                  ``a_pin_users``
@@ -1323,9 +1327,10 @@ not named there are free in every cycle.
                        which ``fsw_traffic_en`` or either of its two previous
                        values is low are not counted.
    ``pdm_sched``       The assumptions of the starvation harness, which it
-   (head)              instantiates. The progress run, which is not part of
-                       ``make formal``, also assumes the assertions of the
-                       entry, starvation and head proofs, which are proven.
+   (head)              instantiates. The harness does not assume the
+                       rows of that table on the number of refresh commands
+                       and on the column hold cycles within one head time,
+                       because its step count excuses those cycles instead.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1437,21 +1442,34 @@ that can issue takes over by ``a_sched_head_def``. A strengthening
 assertion (``a_sched_head_addr``) keeps every entry's address to the rank,
 bank bit, row bit and column bit that the environment drives.
 
-The harness also holds the progress assertion of step 3
-(``a_sched_head_progress``), which counts the counted cycles since the entry
-became head or since its last accepted command, restarts the count while
-refresh holds the head's bank or its rank is urgent, and bounds it by
-``4 (T_x + L) + Q``, 26 cycles at the harness's figures. It is left out of
-the proof (``CHECK_PROGRESS`` 0), because no engine decided it. The count
-runs only in counted cycles, which the enable can space out without limit,
-so k-induction fails at both depths tried (5 and 16) from states in which
-the count starts near its bound. ``abc pdr`` on the assertion of one entry,
-with every other assertion of the entry, starvation and head proofs taken as
-an assumption, reached frame 31 without a counterexample and was stopped
-undecided after 15 minutes. A bounded run from reset passed its first 32
-steps, which is far short of a long head wait. These runs were made outside
-``make formal`` on the harness before ``a_sched_head_addr`` and the present
-bound figures were added. The ECC tag harness
+The head harness also proves the pick rules that step 3 rests on. A head
+in its third cycle that stays head and is not held by refresh forms the
+candidate of the command it needs (RD or WR on a hit, ACT on a closed bank,
+PRE on a miss) in every cycle in which that command's permit is up and no
+command accepted in that cycle or the one before masks its bank, its rank
+or, for a column command, the data bus (``a_sched_head_col_cand``,
+``a_sched_head_act_cand``, ``a_sched_head_pre_cand``). A head candidate
+that survives the late masks of stage 2 wins it, unless a refresh PRE or a
+row command of an older urgent entry is in stage 2 (``a_sched_head_win``).
+A counter of excused cycles (``a_sched_head_excuse``) is proven within its
+range.
+
+The progress assertion of step 3 (``a_sched_head_progress``) counts the
+counted cycles that are not excused since the entry became head or since its
+last accepted command, restarts the count while refresh holds the head's
+bank or its rank is urgent, and bounds it by ``4 (T_x + L)``, 24 cycles at
+the harness's figures. A refresh command in the slot excuses ``T_x + L``
+cycles and a column hold that withdraws the head's command excuses its own
+cycles and ``L`` after, as steps 6 and 7 of the scheduler description
+count them. It is left out of ``make formal`` (``CHECK_PROGRESS`` 0),
+because no engine proves it unbounded. The count pauses in uncounted and
+excused cycles, which the environment can string out without limit, so
+k-induction at depth 10 fails from a state in which the count starts near
+its bound. A bounded run from reset (``pdm_formal_sched_head_progress.sby``,
+run by ``sby`` outside ``make formal``) is the only check of it, and its
+result is given in the following paragraph.
+
+The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
 counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness

@@ -170,12 +170,12 @@ module pdm_formal_sched_head #(
   // after them. The description counts both once per head time.
   localparam integer EXC_W = $clog2(EXCUSE + LOOP + 1) + 1;
 
-  wire             ref_slot = other_valid || (u_starve.u_env.sched_taken && cmd_refresh);
+  wire ref_slot = other_valid || (u_starve.u_env.sched_taken && cmd_refresh);
   wire             head_withdrawn = cmd_valid_q && fsw_traffic_en && !cmd_refresh && col_held &&
       head[cmd_entry];
-  reg  [EXC_W-1:0] excuse_q;
+  reg [EXC_W-1:0] excuse_q;
   wire [EXC_W-1:0] excuse_left = (excuse_q != {EXC_W{1'b0}}) ? excuse_q - 1'b1 : {EXC_W{1'b0}};
-  wire             excused = ref_slot || head_withdrawn || (excuse_q != {EXC_W{1'b0}});
+  wire excused = ref_slot || head_withdrawn || (excuse_q != {EXC_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,10 +201,10 @@ module pdm_formal_sched_head #(
   // The oldest urgent entry that can issue: held, unblocked, settled, copied,
   // and in its RD phase or its WR phase with every beat in. The pick stage
   // registers it, so the unit's head is this one a cycle late.
-  wire [        ENTRIES-1:0] can_issue;
-  wire [        ENTRIES-1:0] urgent_ok;
-  wire [        ENTRIES-1:0] head_d;
-  reg  [        ENTRIES-1:0] head_q;
+  wire [ENTRIES-1:0] can_issue;
+  wire [ENTRIES-1:0] urgent_ok;
+  wire [ENTRIES-1:0] head_d;
+  reg  [ENTRIES-1:0] head_q;
 
   genvar e;
   genvar f;
@@ -243,6 +243,40 @@ module pdm_formal_sched_head #(
   end
 
   // ===========================================================================
+  // Accepted command masks
+  // ===========================================================================
+  // Accepts of this cycle and the last, by bank, by rank for a command that
+  // masks the whole rank, by rank for ACT and REFPB, and column commands
+  wire acc_valid = u_starve.acc_valid;
+  wire [3:0] acc_cmd = u_starve.acc_cmd;
+  wire [3:0] acc_id = u_starve.acc_id;
+  wire acc_bus_now = acc_valid && ((acc_cmd == PDM_CMD_RD) || (acc_cmd == PDM_CMD_WR));
+  wire [15:0] acc_bank_now = acc_valid ? (16'd1 << acc_id) : 16'd0;
+  wire        acc_rank_wide = acc_valid && (acc_cmd != PDM_CMD_ACT) && (acc_cmd != PDM_CMD_REFPB) &&
+      (acc_cmd != PDM_CMD_RD) && (acc_cmd != PDM_CMD_WR) && (acc_cmd != PDM_CMD_PRE);
+  wire [1:0] acc_rank_now = acc_rank_wide ? (2'd1 << acc_id[3]) : 2'd0;
+  wire [ 1:0] acc_act_now = (acc_valid && ((acc_cmd == PDM_CMD_ACT) || (acc_cmd == PDM_CMD_REFPB))) ?
+      (2'd1 << acc_id[3]) : 2'd0;
+  reg acc_bus_q;
+  reg [15:0] acc_bank_q;
+  reg [1:0] acc_rank_q;
+  reg [1:0] acc_act_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_bus_q  <= 1'b0;
+      acc_bank_q <= 16'd0;
+      acc_rank_q <= 2'd0;
+      acc_act_q  <= 2'd0;
+    end else begin
+      acc_bus_q  <= acc_bus_now;
+      acc_bank_q <= acc_bank_now;
+      acc_rank_q <= acc_rank_now;
+      acc_act_q  <= acc_act_now;
+    end
+  end
+
+  // ===========================================================================
   // Head bank and bus direction
   // ===========================================================================
   // A command reaches the PHY two cycles after its candidate is formed, so
@@ -251,6 +285,10 @@ module pdm_formal_sched_head #(
   wire [ENTRIES-1:0] prog_half_vec;
   wire [ENTRIES-1:0] miss_issue_vec;
   wire [ENTRIES-1:0] ref_step_vec;
+  wire [ENTRIES-1:0] col_due_vec;
+  wire [ENTRIES-1:0] act_due_vec;
+  wire [ENTRIES-1:0] pre_due_vec;
+  wire [ENTRIES-1:0] win_rival_vec;
   wire [ENTRIES-1:0] withdrawn_vec;
 
   generate
@@ -329,7 +367,77 @@ module pdm_formal_sched_head #(
         end
       end
 
-      assign prog_half_vec[e]  = head[e] && (prog_q >= STEP / 2);
+      // Stage 1: a settled head forms the candidate of the command it needs
+      // once that command's permit is up and no accept of this cycle or the
+      // last masks its bank, its rank or, for a column command, the bus
+      wire open = u_starve.bank_open_q[head_id];
+      wire hit = open && (u_starve.bank_row_q[head_id] == addr[5]);
+      wire col_need = hit;
+      wire act_need = !open;
+      wire pre_need = open && !hit;
+      wire bank_quiet = !(acc_bank_now[head_id] || acc_bank_q[head_id]);
+      wire rank_quiet = !(acc_rank_now[head_id[3]] || acc_rank_q[head_id[3]]);
+      wire act_quiet = !(acc_act_now[head_id[3]] || acc_act_q[head_id[3]]);
+      wire bus_quiet = !(acc_bus_now || acc_bus_q);
+      wire stays = head[e] && head_d[e] && settled && !held;
+      wire col_cand = u_starve.u_env.u_sched.u_pick.pick_col_s1[e];
+      wire act_cand = u_starve.u_env.u_sched.u_pick.pick_act_s1[e];
+      wire pre_cand = u_starve.u_env.u_sched.u_pick.pick_pre_s1[e];
+
+      wire quiet = !first && rst_n && stays && bank_quiet && rank_quiet;
+      wire col_due = quiet && col_need && u_starve.col_ready[head_id] && bus_quiet;
+      wire act_due = quiet && act_need && u_starve.act_ready[head_id] && act_quiet;
+      wire pre_due = quiet && pre_need && u_starve.pre_ready[head_id];
+
+      always @(*) begin
+        if (col_due) begin
+          a_sched_head_col_cand : assert (col_cand);
+        end
+        if (act_due) begin
+          a_sched_head_act_cand : assert (act_cand);
+        end
+        if (pre_due) begin
+          a_sched_head_pre_cand : assert (pre_cand);
+        end
+      end
+
+      // Stage 2: the head's candidate that survives the late masks wins,
+      // except against a refresh PRE and a row command of an older urgent
+      // entry
+      wire late = u_starve.u_env.u_sched.u_pick.pick_col_s2[e] ||
+          u_starve.u_env.u_sched.u_pick.pick_row_s2[e];
+      wire [ENTRIES-1:0] older_row;
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_older_row
+        assign older_row[f] = (f != e) && older[ENTRIES*f+e] &&
+            u_starve.u_env.u_sched.u_pick.pick_urgent_q[f] &&
+            u_starve.u_env.u_sched.u_pick.pick_row_s2[f];
+      end
+
+      wire win_due = !first && rst_n && head[e] && late &&
+          !u_starve.u_env.u_sched.u_pick.pick_ref_any_s2 && (older_row == {ENTRIES{1'b0}});
+
+      always @(*) begin
+        if (win_due) begin
+          a_sched_head_win : assert (u_starve.u_env.u_sched.u_pick.pick_win_s2[e]);
+        end
+      end
+
+      // The head wins against another candidate of the urgent class or a
+      // lower class
+      wire [ENTRIES-1:0] rival;
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_rival
+        assign rival[f] = (f != e) && (u_starve.u_env.u_sched.u_pick.pick_col_s2[f] ||
+                                       u_starve.u_env.u_sched.u_pick.pick_row_s2[f]);
+      end
+
+      assign col_due_vec[e] = col_due;
+      assign act_due_vec[e] = act_due;
+      assign pre_due_vec[e] = pre_due;
+      assign win_rival_vec[e] = win_due && (rival != {ENTRIES{1'b0}});
+
+      assign prog_half_vec[e] = head[e] && (prog_q >= STEP / 2);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
       assign ref_step_vec[e] = head[e] && (prog_q != {CNT_W{1'b0}}) && cmd_valid_q &&
           !cmd_refresh && (cmd_entry == INDEX) && other_valid;
@@ -348,6 +456,10 @@ module pdm_formal_sched_head #(
           c_sched_head_half : cover (|prog_half_vec);
           c_sched_head_ref_slot : cover (|ref_step_vec);
           c_sched_head_withdrawn : cover (|withdrawn_vec);
+          c_sched_head_col_due : cover (|col_due_vec);
+          c_sched_head_act_due : cover (|act_due_vec);
+          c_sched_head_pre_due : cover (|pre_due_vec);
+          c_sched_head_win_rival : cover (|win_rival_vec);
         end
       end
     end
