@@ -68,7 +68,23 @@ module pdm_sched_checker #(
     input logic [  15:0] tim_bank_open,
     input logic [ 255:0] tim_bank_row,
     input logic [  15:0] ref_block,
-    input logic [   1:0] ref_urgent
+    input logic [   1:0] ref_urgent,
+    input logic [  15:0] tim_act_ready,
+    input logic [  15:0] tim_pre_ready,
+    input logic [  15:0] tim_rd_ready,
+    input logic [  15:0] tim_wr_ready,
+    input logic          dfi_acc_valid,
+    input logic [   3:0] dfi_acc_cmd,
+    input logic          dfi_acc_rank,
+    input logic [   2:0] dfi_acc_bank,
+    input logic [  31:0] pick_col_s1,
+    input logic [  31:0] pick_act_s1,
+    input logic [  31:0] pick_pre_s1,
+    input logic [  31:0] pick_col_s2,
+    input logic [  31:0] pick_row_s2,
+    input logic [  31:0] pick_win_s2,
+    input logic [  31:0] pick_urgent_q,
+    input logic          pick_ref_any_s2
 );
 
   // Armed from the first reset
@@ -84,6 +100,8 @@ module pdm_sched_checker #(
   localparam logic [3:0] RD = 4'd2;
   localparam logic [3:0] WR = 4'd3;
   localparam logic [3:0] PRE = 4'd4;
+  localparam logic [3:0] REFPB = 4'd6;
+  localparam logic [3:0] MRR = 4'd9;
   localparam logic [1:0] PH_RD = 2'd0;
   localparam logic [1:0] PH_WR = 2'd2;
   localparam logic [1:0] PH_DONE = 2'd3;
@@ -663,6 +681,97 @@ module pdm_sched_checker #(
   a_head_oldest :
   assert property (@(posedge clk) disable iff (!armed) head == $past(head_due));
 
+  // Head candidate formed once its permit is up and no accept of this cycle
+  // or the last masks its bank, its rank or, for a column command, the bus
+  logic [15:0] acc_bank_now;
+  logic [15:0] acc_bank_q;
+  logic [ 1:0] acc_rank_now;
+  logic [ 1:0] acc_rank_q;
+  logic [ 1:0] acc_act_now;
+  logic [ 1:0] acc_act_q;
+  logic        acc_bus_now;
+  logic        acc_bus_q;
+  logic        head_cand_missing;
+
+  always_comb begin
+    acc_bank_now = '0;
+    acc_rank_now = '0;
+    acc_act_now  = '0;
+    acc_bus_now  = 1'b0;
+    if (dfi_acc_valid) begin
+      acc_bank_now[{dfi_acc_rank, dfi_acc_bank}] = 1'b1;
+      acc_bus_now = (dfi_acc_cmd == RD) || (dfi_acc_cmd == WR) || (dfi_acc_cmd == MRR);
+      if ((dfi_acc_cmd == ACT) || (dfi_acc_cmd == REFPB)) acc_act_now[dfi_acc_rank] = 1'b1;
+      else if ((dfi_acc_cmd != RD) && (dfi_acc_cmd != WR) && (dfi_acc_cmd != PRE)) begin
+        acc_rank_now[dfi_acc_rank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_bank_q <= '0;
+      acc_rank_q <= '0;
+      acc_act_q  <= '0;
+      acc_bus_q  <= 1'b0;
+    end else begin
+      acc_bank_q <= acc_bank_now;
+      acc_rank_q <= acc_rank_now;
+      acc_act_q  <= acc_act_now;
+      acc_bus_q  <= acc_bus_now;
+    end
+  end
+
+  always_comb begin
+    head_cand_missing = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      logic [3:0] id;
+      logic       open;
+      logic       hit;
+      id   = addr[25*e+21+:4];
+      open = tim_bank_open[id];
+      hit  = open && (tim_bank_row[16*id+:16] == addr[25*e+5+:16]);
+      if (head[e] && head_q[e] && head_qq[e] && head_due[e] && !ref_block[id] &&
+          !ref_urgent[id[3]] && !acc_bank_now[id] && !acc_bank_q[id] && !acc_rank_now[id[3]] &&
+          !acc_rank_q[id[3]]) begin
+        if (hit && ((phase[2*e+:2] == PH_WR) ? tim_wr_ready[id] : tim_rd_ready[id]) &&
+            !acc_bus_now && !acc_bus_q && !pick_col_s1[e]) begin
+          head_cand_missing = 1'b1;
+        end
+        if (!open && tim_act_ready[id] && !acc_act_now[id[3]] && !acc_act_q[id[3]] &&
+            !pick_act_s1[e]) begin
+          head_cand_missing = 1'b1;
+        end
+        if (open && !hit && tim_pre_ready[id] && !pick_pre_s1[e]) head_cand_missing = 1'b1;
+      end
+    end
+  end
+
+  a_head_cand :
+  assert property (@(posedge clk) disable iff (!armed) !head_cand_missing);
+
+  // Head candidate that survives stage 2 wins, except against a refresh PRE
+  // and a row command of an older urgent entry
+  logic head_win_lost;
+
+  always_comb begin
+    head_win_lost = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      logic older_row;
+      older_row = 1'b0;
+      for (int j = 0; j < QUEUE; j++) begin
+        if ((j != e) && older[QUEUE*j+e] && pick_urgent_q[j] && pick_row_s2[j]) older_row = 1'b1;
+      end
+      if (head[e] && (pick_col_s2[e] || pick_row_s2[e]) && !pick_ref_any_s2 && !older_row &&
+          !pick_win_s2[e]) begin
+        head_win_lost = 1'b1;
+      end
+    end
+  end
+
+  a_head_win :
+  assert property (@(posedge clk) disable iff (!armed) !head_win_lost);
+
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && sched_cmd_refresh |-> sched_cmd == PRE);
@@ -868,5 +977,21 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .tim_bank_open       (tim_bank_open),
     .tim_bank_row        (tim_bank_row),
     .ref_block           (ref_block),
-    .ref_urgent          (ref_urgent)
+    .ref_urgent          (ref_urgent),
+    .tim_act_ready       (tim_act_ready),
+    .tim_pre_ready       (tim_pre_ready),
+    .tim_rd_ready        (tim_rd_ready),
+    .tim_wr_ready        (tim_wr_ready),
+    .dfi_acc_valid       (dfi_acc_valid),
+    .dfi_acc_cmd         (dfi_acc_cmd),
+    .dfi_acc_rank        (dfi_acc_rank),
+    .dfi_acc_bank        (dfi_acc_bank),
+    .pick_col_s1         (u_pick.pick_col_s1),
+    .pick_act_s1         (u_pick.pick_act_s1),
+    .pick_pre_s1         (u_pick.pick_pre_s1),
+    .pick_col_s2         (u_pick.pick_col_s2),
+    .pick_row_s2         (u_pick.pick_row_s2),
+    .pick_win_s2         (u_pick.pick_win_s2),
+    .pick_urgent_q       (u_pick.pick_urgent_q),
+    .pick_ref_any_s2     (u_pick.pick_ref_any_s2)
 );
