@@ -347,8 +347,8 @@ the bound are listed in the following table.
    ``K``        POSTPONE - URGENT + 1, plus one for each per-bank refresh
                 interval that ends within ``K R``
    ``U``        K R
-   ``E``        T_act + L, the delay one refresh command in the slot adds to
-                a step
+   ``E``        tRRD + D + L, the delay one refresh command in the slot adds
+                to a step
    ``I``        0.25 TREFI, the shortest per-bank refresh interval
    ``J``        POSTPONE + 17, the refresh a rank can issue ahead of its
                 elapsed intervals in any window
@@ -357,14 +357,17 @@ the bound are listed in the following table.
    ``P``        16 + N, the ECC victim copies that start within one head time
    ``H_0``      4 (2 T_pre + 2 T_act + 2 T_col + 6 L) + max(M, F) + Q + T_ref
                 + U
-   ``H``        (H_0 + 4 E J + P (4 + L)) / (1 - 4 E / I), rounded up
+   ``H``        (H_0 + 4 E J + 2 (N - 1) E + P (4 + L)) / (1 - 4 E / I),
+                rounded up
    ``B``        S + N H
    ===========  ===============================================================
 
-``H`` is the solution of ``H = H_0 + E Z(H) + P (4 + L)``, because the
-refresh commands that fall within one head time depend on the head time
-itself. It is finite only when ``4 E`` is shorter than ``I``, which holds
-for every set point of the specification.
+``H`` is the solution of ``H = H_0 + E Z(H) + 2 (N - 1) E + P (4 + L)``,
+because the refresh commands that fall within one head time depend on the
+head time itself. It is finite only when ``4 E`` is shorter than ``I``,
+which must hold at every set point in use. At the 3200 MT/s figures of the
+unit bench (tRRD 4, DERATE 1) ``E`` is 9, and the device's per-bank interval
+of 488 ns gives ``I`` 48 at 400 MHz, above the 36 needed.
 
 The bound follows from these steps.
 
@@ -388,7 +391,10 @@ The bound follows from these steps.
    three commands already in the loop, each of which moves the step by at
    most ``T_x``, so a step ends within ``4 (T_x + L)`` cycles that are not
    excused by step 6 or step 7. The six steps give the first term of
-   ``H_0``.
+   ``H_0``. An older urgent entry that waits for its merge report or its
+   beats works only on other banks, needs at most a PRE and an ACT to open
+   its row, and each of them can delay the head by at most ``E``, which
+   gives ``2 (N - 1) E`` once per head time.
 #. A fill frees the lines that wait on it at its ``ecc_fill_done_valid``,
    ``F`` cycles after its RD, so its time as head ends within ``F`` of its
    last command. A write-back can issue only after its copy, within ``Q`` of
@@ -406,7 +412,9 @@ The bound follows from these steps.
 #. A refresh command of the channel in the command slot (a refresh PRE of
    the scheduler, or a PRE, REFPB or REFAB of the refresh engine to either
    rank) delays the head's step by at most ``E``. It takes the slot, and a
-   REFPB or REFAB of the head's rank restarts the rank's ACT spacing. Each
+   REFPB of another bank of the head's rank restarts the rank's ACT spacing
+   (tRRD). A REFAB of the head's rank comes only while the rank is urgent,
+   which step 5 counts. Each
    rank has at most one PRE and one REFPB per bank per round, and a REFAB
    counts eight refreshes and is preceded by at most eight PREs. A rank's
    refresh within ``T`` cycles is at most its elapsed intervals ``T / I`` at
