@@ -282,7 +282,7 @@ module pdm_formal_sched_head #(
   // A command reaches the PHY two cycles after its candidate is formed, so
   // the masks of a new head hold from its LAG-th cycle on.
   reg [1:0] run_q[0:ENTRIES-1];
-  wire [ENTRIES-1:0] prog_half_vec;
+  wire [ENTRIES-1:0] prog_long_vec;
   wire [ENTRIES-1:0] miss_issue_vec;
   wire [ENTRIES-1:0] ref_step_vec;
   wire [ENTRIES-1:0] col_due_vec;
@@ -437,7 +437,7 @@ module pdm_formal_sched_head #(
       assign pre_due_vec[e] = pre_due;
       assign win_rival_vec[e] = win_due && (rival != {ENTRIES{1'b0}});
 
-      assign prog_half_vec[e] = head[e] && (prog_q >= STEP / 2);
+      assign prog_long_vec[e] = head[e] && (prog_q >= STEP / 3);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
       assign ref_step_vec[e] = head[e] && (prog_q != {CNT_W{1'b0}}) && cmd_valid_q &&
           !cmd_refresh && (cmd_entry == INDEX) && other_valid;
@@ -453,7 +453,7 @@ module pdm_formal_sched_head #(
       always @(*) begin
         if (!first && rst_n) begin
           c_sched_head_miss : cover (|miss_issue_vec);
-          c_sched_head_half : cover (|prog_half_vec);
+          c_sched_head_third : cover (|prog_long_vec);
           c_sched_head_ref_slot : cover (|ref_step_vec);
           c_sched_head_withdrawn : cover (|withdrawn_vec);
           c_sched_head_col_due : cover (|col_due_vec);

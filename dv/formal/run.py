@@ -42,7 +42,7 @@ PROOFS = [
      "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
      "head harness reaches a head PRE on a row miss, a refresh in the head's slot, a withdrawn "
-     "head command, each candidate rule and a head wait of half its step",
+     "head command, each candidate rule and a head wait of a third of its step",
      "pdm_sched", STARVE_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
