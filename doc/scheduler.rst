@@ -491,8 +491,13 @@ every blocker is a held entry older than the entry it blocks. The first
 part of step 3 is proven the same way: the pick stage's head is the oldest
 urgent entry that can issue, one cycle late, and from its third cycle as head
 no other entry has a command accepted to its bank and every accepted column
-command has its direction. No entry is head two cycles after its final
-command, which is the head-time part of step 4.
+command has its direction. From that cycle the head also forms the
+candidate of the command it needs whenever that command's permit is up and
+no command accepted in that cycle or the one before masks its bank, its
+rank or the bus, and a head candidate that survives stage 2 wins it except
+against a refresh PRE or a row command of an older urgent entry. No entry
+is head two cycles after its final command, which is the head-time part of
+step 4.
 
 The harness states the time of each step of step 3 as a count of counted
 cycles that are not excused, taken from the cycle the entry becomes head or

@@ -1540,7 +1540,10 @@ of 0d32860, the first four with the head harness of df5c537 and the last
 with the harness that adds ``a_sched_head_final``, with a bounded run of
 depth 16, or 24 for the fault that no run caught. The last head fault is
 caught by ``a_sched_head_def`` before ``a_sched_head_final``, which follows
-from it.
+from it. The last three head faults were run on the RTL of 20739fc with the
+head harness of 7f66a00, with a bounded run by ``abc bmc3`` that keeps only
+the assertion named in the last column, and for the PRE fault also a
+bounded run that keeps only ``a_sched_head_progress``.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
@@ -1584,6 +1587,14 @@ They are listed in the following table.
    ``sched_head``    the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
                      no entry can take over                      a_sched_head_def        a_sched_head_def
                      (``pdm_sched_pick``)
+   ``sched_head``    stage 2 puts urgent candidates in the       FAIL (unknown) at       fails in step 7 at
+                     classes of their QoS (``pdm_sched_pick``)   a_sched_head_win        a_sched_head_win
+   ``sched_head``    the head's PRE waits for hits like any      FAIL (unknown) at       fails in step 10 at
+                     other (``pdm_sched_pick``)                  a_sched_head_pre_cand   a_sched_head_pre_cand, and
+                                                                                         in step 31 at
+                                                                                         a_sched_head_progress
+   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       passes 21 steps, not
+                     (``pdm_sched_pick``)                        a_sched_head_bank       caught
    ================  ==========================================  ======================  ===========================
 
 Not proven
@@ -1593,10 +1604,11 @@ The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
   starvation bound"). Steps 1 and 2 and the first part of step 3 (the head
-  as defined, its bank kept from other entries and the bus direction
-  following it) and the head-time part of step 4 (the head gives way after
-  its final command) are proven unbounded. The time of each step of step 3
-  (``a_sched_head_progress``), the rest of step 4 and steps 5, 6 and 7 are
+  as defined, its bank kept from other entries, the bus direction
+  following it, its candidate formed once its permit is up and its win in
+  stage 2) and the head-time part of step 4 (the head gives way after its
+  final command) are proven unbounded. The time of each step of step 3
+  (``a_sched_head_progress``), the rest of step 4 and steps 5 to 8 are
   argued only, and steps 5 and 6 rest on the behaviour of the refresh
   engine, which is an assumption of the environment. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and
@@ -1613,32 +1625,25 @@ The following properties have no proof yet.
   slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
   cycles were reachable even with three entries, every figure at 1 and
   SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
-  time-out. The progress assertion needs an inductive ranking of the head's
-  progress, which has not been written. The head cover run reaches a head
-  that has waited 13 counted cycles, half its step, 19 cycles after reset,
-  while refresh commands of two other banks take the PHY slot and restart
-  the ACT spacing of the head's rank. A later bounded run from reset, with
-  ``fsw_traffic_en`` held high and every assertion but the progress one
-  removed (the others are proven by ``sched_head``), fails
-  ``a_sched_head_progress`` in step 33 with a count of 27 against 26. In
-  that trace the head's ACT is presented in ten cycles and each time a
-  refresh command of another bank or of the other rank (PRE, REFPB, REFAB)
-  takes the slot, a REFPB restarts the rank's ACT spacing, and the
-  scheduler's own refresh PRE takes one more slot. The step figure of step 3
-  therefore leaves out refresh commands to other banks, which the bound must
-  count per refresh round, and the assertion is false at the harness's
-  figures, not only undecided. The harness lets refresh commands come in
-  every cycle of a hold, which is looser than the refresh engine. With
-  refresh held off the same bounded run passes 44 steps. A second mechanism
-  was seen in an induction counterexample: ``ecc_col_hold`` high for two
-  cycles and low for one is allowed by the assumption table (at most ``Q``
-  cycles at a time) and withdraws the head's column command again and
-  again, so the table needs a bound on how often a hold may recur. The
-  harness models the timing permits as the timing engine sets them, because
-  the assumption table bounds a permit's wait only from the last command
-  that cleared it, and with free permits the ACTs and column commands of
-  younger entries to other banks could clear the head's permit again and
-  again (found by reading the pick loop, not by a run). With every spacing
+  time-out. The progress assertion of step 3 needs an inductive ranking
+  of the head's progress, which has not been written. An earlier bounded
+  run found that the step figure left out refresh commands of other banks
+  and of the other rank, which take the PHY slot and restart the rank's ACT
+  spacing, and that ``ecc_col_hold`` high for two cycles and low for one,
+  allowed by the assumption table, withdraws the head's command again and
+  again. Steps 6 and 7 of the scheduler description now count both once per
+  head time, and the assertion excuses those cycles. The bounded run of the
+  present assertion is described with the head harness. The row commands
+  of older urgent entries that win stage 2 over the head (step 3) and the
+  copy count ``P`` (step 7) are argued from the design only. The harness
+  lets refresh commands come in every cycle of a hold, which is looser than
+  the refresh engine, and it does not bound how often column holds recur,
+  so it cannot check ``B`` itself. The harness models the timing permits as
+  the timing engine sets them, because the assumption table bounds a
+  permit's wait only from the last command that cleared it, and with free
+  permits the ACTs and column commands of younger entries to other banks
+  could clear the head's permit again and again (found by reading the pick
+  loop, not by a run). With every spacing
   at 2 cycles, the head's bank mask of stage 1 is not needed for
   ``a_sched_head_bank`` in the states a bounded run of 24 cycles reaches
   (see the deliberate test bugs), likely because another entry's candidate
