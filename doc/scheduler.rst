@@ -491,7 +491,8 @@ every blocker is a held entry older than the entry it blocks. The first
 part of step 3 is proven the same way: the pick stage's head is the oldest
 urgent entry that can issue, one cycle late, and from its third cycle as head
 no other entry has a command accepted to its bank and every accepted column
-command has its direction. From that cycle the head also forms the
+command has its direction. While an entry is head, stage 1 forms no
+candidate of another entry for its bank. From its third cycle the head forms the
 candidate of the command it needs whenever that command's permit is up and
 no command accepted in that cycle or the one before masks its bank, its
 rank or the bus, and a head candidate that survives stage 2 wins it except
@@ -507,7 +508,8 @@ harness figures), and a column hold that withdraws the head's command
 excuses its own cycles and ``L`` after. The count must stay within
 ``4 (T_x + L)``, 24 at the harness figures. No engine closed this step
 property unbounded, so it is left out of ``make formal``, and only a
-bounded run from reset was made (Verification section). Steps 5 to 8, and
+bounded run from reset, which passes 39 steps, was made (Verification
+section). Steps 5 to 8, and
 so the bound itself, are argued only. The harness also asserts ``B`` at its
 own figures (every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, ``T_ref`` and ``U``
 4 and SCHED_STARVE at most 3), but that assertion still uses ``H_0`` with

@@ -1193,6 +1193,7 @@ listed in the following table.
    ``a_sched_head_col_cand``, ``_act``   ``a_head_cand``
    and ``_pre_cand``
    ``a_sched_head_win``                  ``a_head_win``
+   ``a_sched_head_mask``                 ``a_head_mask``
    ``a_sched_head_excuse``               none
    ``a_sched_head_progress`` (not        none
    proven)
@@ -1442,8 +1443,9 @@ that can issue takes over by ``a_sched_head_def``. A strengthening
 assertion (``a_sched_head_addr``) keeps every entry's address to the rank,
 bank bit, row bit and column bit that the environment drives.
 
-The head harness also proves the pick rules that step 3 rests on. A head
-in its third cycle that stays head and is not held by refresh forms the
+The head harness also proves the pick rules that step 3 rests on. While an
+entry is head, stage 1 forms no candidate of another entry for the head's
+bank (``a_sched_head_mask``). A head in its third cycle that stays head and is not held by refresh forms the
 candidate of the command it needs (RD or WR on a hit, ACT on a closed bank,
 PRE on a miss) in every cycle in which that command's permit is up and no
 command accepted in that cycle or the one before masks its bank, its rank
@@ -1452,7 +1454,10 @@ or, for a column command, the data bus (``a_sched_head_col_cand``,
 that survives the late masks of stage 2 wins it, unless a refresh PRE or a
 row command of an older urgent entry is in stage 2 (``a_sched_head_win``).
 A counter of excused cycles (``a_sched_head_excuse``) is proven within its
-range.
+range. The cover run reaches a refresh command in the slot of a waiting
+head, a head command withdrawn by a column hold, the premise of each of
+these rules, a head with another active entry of its bank, and a head that
+has waited 8 cycles that are not excused, a third of its step.
 
 The progress assertion of step 3 (``a_sched_head_progress``) counts the
 counted cycles that are not excused since the entry became head or since its
@@ -1465,9 +1470,18 @@ count them. It is left out of ``make formal`` (``CHECK_PROGRESS`` 0),
 because no engine proves it unbounded. The count pauses in uncounted and
 excused cycles, which the environment can string out without limit, so
 k-induction at depth 10 fails from a state in which the count starts near
-its bound. A bounded run from reset (``pdm_formal_sched_head_progress.sby``,
-run by ``sby`` outside ``make formal``) is the only check of it, and its
-result is given in the following paragraph.
+its bound. ``abc pdr`` with every other assertion of the harness taken as an
+assumption was stopped at frame 11 after two minutes, undecided. The only
+check of it is a bounded run from reset by ``abc bmc3``
+(``pdm_formal_sched_head_progress.sby``, run by ``sby`` outside ``make
+formal``), which keeps only the progress assertion because the others are
+proven by ``sched_head``. It passes 39 steps (0 to 38) in about 11 minutes
+and takes several minutes for each further step. A count above 24 needs at
+least 25 counted cycles without excuse after an entry first becomes head,
+which is about step 31, so the run covers a first head whose wait starts
+within the first eight or so cycles after reset. It does not cover a head
+that follows other heads or a wait that starts later, and it is no proof of
+the assertion.
 
 The ECC tag harness
 counts the users of each line from admissions and unpins and asserts the pin
@@ -1541,9 +1555,12 @@ with the harness that adds ``a_sched_head_final``, with a bounded run of
 depth 16, or 24 for the fault that no run caught. The last head fault is
 caught by ``a_sched_head_def`` before ``a_sched_head_final``, which follows
 from it. The last three head faults were run on the RTL of 20739fc with the
-head harness of 7f66a00, with a bounded run by ``abc bmc3`` that keeps only
-the assertion named in the last column, and for the PRE fault also a
-bounded run that keeps only ``a_sched_head_progress``.
+head harness of 7f66a00, or for the bank mask fault with the harness that
+adds ``a_sched_head_mask``, and with a bounded run by ``abc bmc3`` that
+keeps only the assertion named in the last column. For the PRE fault a
+bounded run that keeps only ``a_sched_head_progress`` fails too. For the
+stage 2 fault the same run was stopped undecided at step 31 after eight
+minutes, so the progress assertion alone is not shown to catch it.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
@@ -1593,8 +1610,8 @@ They are listed in the following table.
                      other (``pdm_sched_pick``)                  a_sched_head_pre_cand   a_sched_head_pre_cand, and
                                                                                          in step 31 at
                                                                                          a_sched_head_progress
-   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       passes 21 steps, not
-                     (``pdm_sched_pick``)                        a_sched_head_bank       caught
+   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       fails in step 6 at
+                     (``pdm_sched_pick``)                        a_sched_head_mask       a_sched_head_mask
    ================  ==========================================  ======================  ===========================
 
 Not proven

@@ -286,6 +286,7 @@ module pdm_formal_sched_head #(
   wire [ENTRIES-1:0] miss_issue_vec;
   wire [ENTRIES-1:0] ref_step_vec;
   wire [ENTRIES-1:0] col_due_vec;
+  wire [ENTRIES-1:0] same_bank_vec;
   wire [ENTRIES-1:0] act_due_vec;
   wire [ENTRIES-1:0] pre_due_vec;
   wire [ENTRIES-1:0] win_rival_vec;
@@ -432,6 +433,28 @@ module pdm_formal_sched_head #(
                                        u_starve.u_env.u_sched.u_pick.pick_row_s2[f]);
       end
 
+      // Stage 1 forms no candidate of another entry for the head's bank
+      wire [ENTRIES-1:0] same_bank_cand;
+      wire [ENTRIES-1:0] same_bank_active;
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_same
+        wire [3:0] other_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*f+ID_LSB+:4];
+
+        assign same_bank_active[f] = (f != e) && (other_id == head_id) &&
+            u_starve.u_env.u_sched.sched_active[f];
+        assign same_bank_cand[f] = (f != e) && (other_id == head_id) &&
+            (u_starve.u_env.u_sched.u_pick.pick_col_s1[f] ||
+             u_starve.u_env.u_sched.u_pick.pick_act_s1[f] ||
+             u_starve.u_env.u_sched.u_pick.pick_pre_s1[f]);
+      end
+
+      always @(*) begin
+        if (!first && rst_n && head[e]) begin
+          a_sched_head_mask : assert (same_bank_cand == {ENTRIES{1'b0}});
+        end
+      end
+
+      assign same_bank_vec[e] = head[e] && (same_bank_active != {ENTRIES{1'b0}});
       assign col_due_vec[e] = col_due;
       assign act_due_vec[e] = act_due;
       assign pre_due_vec[e] = pre_due;
@@ -460,6 +483,7 @@ module pdm_formal_sched_head #(
           c_sched_head_act_due : cover (|act_due_vec);
           c_sched_head_pre_due : cover (|pre_due_vec);
           c_sched_head_win_rival : cover (|win_rival_vec);
+          c_sched_head_same_bank : cover (|same_bank_vec);
         end
       end
     end
