@@ -478,8 +478,8 @@ Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
 ``Q`` on the copy queue of the ECC unit. The copy count ``P`` of step 7 is
 argued from the ECC unit's design and is not proven. The unit bench checks
 its waits against an earlier form of the bound, with one PRE and one ACT per
-entry and without ``F``, ``Q``, ``U``, tPBR2PBR, ``Z`` and ``P``, which is
-the smaller figure (Verification section). The entry bookkeeping it relies
+entry and without ``F``, ``Q``, ``U``, tPBR2PBR and the terms of steps 6
+and 7 and of older urgent entries, which is the smaller figure (Verification section). The entry bookkeeping it relies
 on, that every admitted entry is held once and freed once after its final
 command, is proven by ``make formal``.
 
@@ -492,10 +492,10 @@ part of step 3 is proven the same way: the pick stage's head is the oldest
 urgent entry that can issue, one cycle late, and from its third cycle as head
 no other entry has a command accepted to its bank and every accepted column
 command has its direction. While an entry is head, stage 1 forms no
-candidate of another entry for its bank. From its third cycle the head forms the
-candidate of the command it needs whenever that command's permit is up and
-no command accepted in that cycle or the one before masks its bank, its
-rank or the bus, and a head candidate that survives stage 2 wins it except
+candidate of another entry for its bank. From its third cycle the head
+forms the candidate of the command it needs whenever that command's permit
+is up and no command accepted in that cycle or the one before masks its
+bank, its rank or the bus, and a head candidate that survives stage 2 wins it except
 against a refresh PRE or a row command of an older urgent entry. No entry
 is head two cycles after its final command, which is the head-time part of
 step 4.
@@ -509,8 +509,7 @@ excuses its own cycles and ``L`` after. The count must stay within
 ``4 (T_x + L)``, 24 at the harness figures. No engine closed this step
 property unbounded, so it is left out of ``make formal``, and only a
 bounded run from reset, which passes 39 steps, was made (Verification
-section). Steps 5 to 8, and
-so the bound itself, are argued only. The harness also asserts ``B`` at its
+section). Steps 5 to 8, and so the bound itself, are argued only. The harness also asserts ``B`` at its
 own figures (every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, ``T_ref`` and ``U``
 4 and SCHED_STARVE at most 3), but that assertion still uses ``H_0`` with
 the withdrawals of step 3 in place of steps 6 and 7, the harness does not

@@ -750,6 +750,24 @@ module pdm_sched_checker #(
   a_head_cand :
   assert property (@(posedge clk) disable iff (!armed) !head_cand_missing);
 
+  // No other entry forms a candidate for the head's bank
+  logic head_mask_bad;
+
+  always_comb begin
+    head_mask_bad = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      for (int j = 0; j < QUEUE; j++) begin
+        if (head[e] && (j != e) && (addr[25*j+21+:4] == addr[25*e+21+:4]) &&
+            (pick_col_s1[j] || pick_act_s1[j] || pick_pre_s1[j])) begin
+          head_mask_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_head_mask :
+  assert property (@(posedge clk) disable iff (!armed) !head_mask_bad);
+
   // Head candidate that survives stage 2 wins, except against a refresh PRE
   // and a row command of an older urgent entry
   logic head_win_lost;
