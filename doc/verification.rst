@@ -1380,7 +1380,8 @@ Results
 
 The results of ``make formal`` at commit b6d85f0 are listed in the following
 table. The times are wall-clock times with two proofs in
-parallel (``FORMAL_JOBS=2``) on a shared machine.
+parallel (``FORMAL_JOBS=2``) on a shared machine. The four rows of the
+starvation and head harnesses are from a later run at commit a48e809.
 
 .. table:: Formal results
 
@@ -1389,10 +1390,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
    scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    38 s   make formal
    scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    31 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    9 s    make formal
-   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s   make formal
-   scheduler head as described, keeps its bank and bus direction, gives way when done  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s   make formal
-   head harness reaches a head PRE on a row miss and a head wait of half its step      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    18 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    12 s   make formal
+   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    55 s   make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way     ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    15 s   make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    43 s   make formal
    ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    48 s   make formal
    ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal

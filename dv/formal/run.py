@@ -37,12 +37,10 @@ PROOFS = [
     ("sched_starve_reach", "starvation harness reaches an urgent head and a long wait",
      "pdm_sched", STARVE_SIZE),
     ("sched_head",
-     "scheduler head as described, keeps its bank and bus direction, forms and wins its "
-     "command, gives way when done",
+     "scheduler head as described, keeps bank and direction, wins its pick, gives way",
      "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
-     "head harness reaches a head PRE on a row miss, a refresh in the head's slot, a withdrawn "
-     "head command, each candidate rule and a head wait of a third of its step",
+     "head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule",
      "pdm_sched", STARVE_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
