@@ -1470,12 +1470,12 @@ cycles and ``L`` after, as steps 6 and 7 of the scheduler description
 count them. It is left out of ``make formal`` (``CHECK_PROGRESS`` 0),
 because no engine proves it unbounded. The count pauses in uncounted and
 excused cycles, which the environment can string out without limit, so
-k-induction at depth 10 fails from a state in which the count starts near
-its bound. ``abc pdr`` with every other assertion of the harness taken as an
-assumption was stopped at frame 11 after two minutes, undecided. The only
-check of it is a bounded run from reset by ``abc bmc3``
-(``pdm_formal_sched_head_progress.sby``, run by ``sby`` outside ``make
-formal``), which keeps only the progress assertion because the others are
+k-induction at depth 10, with yices and with bitwuzla, fails from a state
+in which the count starts near its bound. ``abc pdr``, with every other
+assertion of the harness taken as an assumption, reached frame 12 and was
+stopped undecided at 11 minutes. The only check of it is a bounded run
+from reset by ``abc bmc3`` (``pdm_formal_sched_head_progress.sby``, run by
+``sby`` from the repository root outside ``make formal``), which keeps only the progress assertion because the others are
 proven by ``sched_head``. It passes 39 steps (0 to 38) in about 11 minutes
 and takes several minutes for each further step. A count above 24 needs at
 least 25 counted cycles without excuse after an entry first becomes head,
@@ -1484,9 +1484,8 @@ within the first eight or so cycles after reset. It does not cover a head
 that follows other heads or a wait that starts later, and it is no proof of
 the assertion.
 
-The ECC tag harness
-counts the users of each line from admissions and unpins and asserts the pin
-counts, the pending fill and its owning entry, unique tags, and a victim
+The ECC tag harness counts the users of each line from admissions and
+unpins and asserts the pin counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
 asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
