@@ -1197,6 +1197,11 @@ listed in the following table.
    ``a_sched_head_bank``                 ``a_head_bank``
    ``a_sched_head_dir``                  ``a_head_dir``
    ``a_sched_head_final``                none
+   ``a_sched_head_col_cand``, ``_act``   ``a_head_cand``
+   and ``_pre_cand``
+   ``a_sched_head_win``                  ``a_head_win``
+   ``a_sched_head_mask``                 ``a_head_mask``
+   ``a_sched_head_excuse``               none
    ``a_sched_head_progress`` (not        none
    proven)
    ``a_tags_pin_count``                  ``a_pin_users``
@@ -1357,9 +1362,10 @@ not named there are free in every cycle.
                        which ``fsw_traffic_en`` or either of its two previous
                        values is low are not counted.
    ``pdm_sched``       The assumptions of the starvation harness, which it
-   (head)              instantiates. The progress run, which is not part of
-                       ``make formal``, also assumes the assertions of the
-                       entry, starvation and head proofs, which are proven.
+   (head)              instantiates. The harness does not assume the
+                       rows of that table on the number of refresh commands
+                       and on the column hold cycles within one head time,
+                       because its step count excuses those cycles instead.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1429,7 +1435,8 @@ Results
 
 The results of ``make formal`` at commit b6d85f0 are listed in the following
 table. The times are wall-clock times with two proofs in
-parallel (``FORMAL_JOBS=2``) on a shared machine.
+parallel (``FORMAL_JOBS=2``) on a shared machine. The four rows of the
+starvation and head harnesses are from a later run at commit a48e809.
 
 .. table:: Formal results
 
@@ -1438,10 +1445,10 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
    scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    38 s   make formal
    scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    31 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    9 s    make formal
-   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    48 s   make formal
-   scheduler head as described, keeps its bank and bus direction, gives way when done  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    10 s   make formal
-   head harness reaches a head PRE on a row miss and a head wait of half its step      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    18 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    12 s   make formal
+   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    55 s   make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way     ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    15 s   make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    43 s   make formal
    ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    48 s   make formal
    ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
@@ -1500,23 +1507,48 @@ that can issue takes over by ``a_sched_head_def``. A strengthening
 assertion (``a_sched_head_addr``) keeps every entry's address to the rank,
 bank bit, row bit and column bit that the environment drives.
 
-The harness also holds the progress assertion of step 3
-(``a_sched_head_progress``), which counts the counted cycles since the entry
-became head or since its last accepted command, restarts the count while
-refresh holds the head's bank or its rank is urgent, and bounds it by
-``4 (T_x + L) + Q``, 26 cycles at the harness's figures. It is left out of
-the proof (``CHECK_PROGRESS`` 0), because no engine decided it. The count
-runs only in counted cycles, which the enable can space out without limit,
-so k-induction fails at both depths tried (5 and 16) from states in which
-the count starts near its bound. ``abc pdr`` on the assertion of one entry,
-with every other assertion of the entry, starvation and head proofs taken as
-an assumption, reached frame 31 without a counterexample and was stopped
-undecided after 15 minutes. A bounded run from reset passed its first 32
-steps, which is far short of a long head wait. These runs were made outside
-``make formal`` on the harness before ``a_sched_head_addr`` and the present
-bound figures were added. The ECC tag harness
-counts the users of each line from admissions and unpins and asserts the pin
-counts, the pending fill and its owning entry, unique tags, and a victim
+The head harness also proves the pick rules that step 3 rests on. While an
+entry is head, stage 1 forms no candidate of another entry for the head's
+bank (``a_sched_head_mask``). A head in its third cycle that stays head and is not held by refresh forms the
+candidate of the command it needs (RD or WR on a hit, ACT on a closed bank,
+PRE on a miss) in every cycle in which that command's permit is up and no
+command accepted in that cycle or the one before masks its bank, its rank
+or, for a column command, the data bus (``a_sched_head_col_cand``,
+``a_sched_head_act_cand``, ``a_sched_head_pre_cand``). A head candidate
+that survives the late masks of stage 2 wins it, unless a refresh PRE or a
+row command of an older urgent entry is in stage 2 (``a_sched_head_win``).
+A counter of excused cycles (``a_sched_head_excuse``) is proven within its
+range. The cover run reaches a refresh command in the slot of a waiting
+head, a head command withdrawn by a column hold, the premise of each of
+these rules, a head with another active entry of its bank, and a head that
+has waited 8 cycles that are not excused, a third of its step.
+
+The progress assertion of step 3 (``a_sched_head_progress``) counts the
+counted cycles that are not excused since the entry became head or since its
+last accepted command, restarts the count while refresh holds the head's
+bank or its rank is urgent, and bounds it by ``4 (T_x + L)``, 24 cycles at
+the harness's figures. A refresh command in the slot excuses ``T_x + L``
+cycles and a column hold that withdraws the head's command excuses its own
+cycles and ``L`` after, as steps 6 and 7 of the scheduler description
+count them. It is left out of ``make formal`` (``CHECK_PROGRESS`` 0),
+because no engine proves it unbounded. The count pauses in uncounted and
+excused cycles, which the environment can string out without limit, so
+k-induction at depth 10, with yices and with bitwuzla, fails from a state
+in which the count starts near its bound. ``abc pdr``, with every other
+assertion of the harness taken as an assumption, reached frame 12 and was
+stopped undecided at 11 minutes. The only check of it is a bounded run
+from reset by ``abc bmc3`` (``pdm_formal_sched_head_progress.sby``, run by
+``sby`` from the repository root outside ``make formal``), which keeps only the progress assertion because the others are
+proven by ``sched_head``. It passes 39 steps (0 to 38) in about 11 minutes
+and takes several minutes for each further step. A count above 24 needs at
+least 25 counted cycles without excuse after an entry first becomes head,
+which is about step 31, so the run covers a first head whose wait starts
+within the first eight or so cycles after reset. It does not cover a head
+that follows other heads or a wait that starts later, and it is no proof of
+the assertion.
+
+The ECC tag harness counts the users of each line from admissions and
+unpins and asserts the pin counts, the pending fill and its owning entry, unique tags, and a victim
 with no users, no pending fill and no queued sector write. The copy harness
 asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
@@ -1636,7 +1668,13 @@ of 0d32860, the first four with the head harness of df5c537 and the last
 with the harness that adds ``a_sched_head_final``, with a bounded run of
 depth 16, or 24 for the fault that no run caught. The last head fault is
 caught by ``a_sched_head_def`` before ``a_sched_head_final``, which follows
-from it.
+from it. The last three head faults were run on the RTL of 20739fc with the
+head harness of 7f66a00, or for the bank mask fault with the harness that
+adds ``a_sched_head_mask``, and with a bounded run by ``abc bmc3`` that
+keeps only the assertion named in the last column. For the PRE fault a
+bounded run that keeps only ``a_sched_head_progress`` fails too. For the
+stage 2 fault the same run was stopped undecided at step 31 after eight
+minutes, so the progress assertion alone is not shown to catch it.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
@@ -1680,6 +1718,14 @@ They are listed in the following table.
    ``sched_head``    the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
                      no entry can take over                      a_sched_head_def        a_sched_head_def
                      (``pdm_sched_pick``)
+   ``sched_head``    stage 2 puts urgent candidates in the       FAIL (unknown) at       fails in step 7 at
+                     classes of their QoS (``pdm_sched_pick``)   a_sched_head_win        a_sched_head_win
+   ``sched_head``    the head's PRE waits for hits like any      FAIL (unknown) at       fails in step 10 at
+                     other (``pdm_sched_pick``)                  a_sched_head_pre_cand   a_sched_head_pre_cand, and
+                                                                                         in step 31 at
+                                                                                         a_sched_head_progress
+   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       fails in step 6 at
+                     (``pdm_sched_pick``)                        a_sched_head_mask       a_sched_head_mask
    ================  ==========================================  ======================  ===========================
 
 Not proven
@@ -1689,10 +1735,11 @@ The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
   starvation bound"). Steps 1 and 2 and the first part of step 3 (the head
-  as defined, its bank kept from other entries and the bus direction
-  following it) and the head-time part of step 4 (the head gives way after
-  its final command) are proven unbounded. The time of each step of step 3
-  (``a_sched_head_progress``), the rest of step 4 and steps 5, 6 and 7 are
+  as defined, its bank kept from other entries, the bus direction
+  following it, its candidate formed once its permit is up and its win in
+  stage 2) and the head-time part of step 4 (the head gives way after its
+  final command) are proven unbounded. The time of each step of step 3
+  (``a_sched_head_progress``), the rest of step 4 and steps 5 to 8 are
   argued only, and steps 5 and 6 rest on the behaviour of the refresh
   engine, which is an assumption of the environment. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and
@@ -1709,32 +1756,25 @@ The following properties have no proof yet.
   slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
   cycles were reachable even with three entries, every figure at 1 and
   SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
-  time-out. The progress assertion needs an inductive ranking of the head's
-  progress, which has not been written. The head cover run reaches a head
-  that has waited 13 counted cycles, half its step, 19 cycles after reset,
-  while refresh commands of two other banks take the PHY slot and restart
-  the ACT spacing of the head's rank. A later bounded run from reset, with
-  ``fsw_traffic_en`` held high and every assertion but the progress one
-  removed (the others are proven by ``sched_head``), fails
-  ``a_sched_head_progress`` in step 33 with a count of 27 against 26. In
-  that trace the head's ACT is presented in ten cycles and each time a
-  refresh command of another bank or of the other rank (PRE, REFPB, REFAB)
-  takes the slot, a REFPB restarts the rank's ACT spacing, and the
-  scheduler's own refresh PRE takes one more slot. The step figure of step 3
-  therefore leaves out refresh commands to other banks, which the bound must
-  count per refresh round, and the assertion is false at the harness's
-  figures, not only undecided. The harness lets refresh commands come in
-  every cycle of a hold, which is looser than the refresh engine. With
-  refresh held off the same bounded run passes 44 steps. A second mechanism
-  was seen in an induction counterexample: ``ecc_col_hold`` high for two
-  cycles and low for one is allowed by the assumption table (at most ``Q``
-  cycles at a time) and withdraws the head's column command again and
-  again, so the table needs a bound on how often a hold may recur. The
-  harness models the timing permits as the timing engine sets them, because
-  the assumption table bounds a permit's wait only from the last command
-  that cleared it, and with free permits the ACTs and column commands of
-  younger entries to other banks could clear the head's permit again and
-  again (found by reading the pick loop, not by a run). With every spacing
+  time-out. The progress assertion of step 3 needs an inductive ranking
+  of the head's progress, which has not been written. An earlier bounded
+  run found that the step figure left out refresh commands of other banks
+  and of the other rank, which take the PHY slot and restart the rank's ACT
+  spacing, and that ``ecc_col_hold`` high for two cycles and low for one,
+  allowed by the assumption table, withdraws the head's command again and
+  again. Steps 6 and 7 of the scheduler description now count both once per
+  head time, and the assertion excuses those cycles. The bounded run of the
+  present assertion is described with the head harness. The row commands
+  of older urgent entries that win stage 2 over the head (step 3) and the
+  copy count ``P`` (step 7) are argued from the design only. The harness
+  lets refresh commands come in every cycle of a hold, which is looser than
+  the refresh engine, and it does not bound how often column holds recur,
+  so it cannot check ``B`` itself. The harness models the timing permits as
+  the timing engine sets them, because the assumption table bounds a
+  permit's wait only from the last command that cleared it, and with free
+  permits the ACTs and column commands of younger entries to other banks
+  could clear the head's permit again and again (found by reading the pick
+  loop, not by a run). With every spacing
   at 2 cycles, the head's bank mask of stage 1 is not needed for
   ``a_sched_head_bank`` in the states a bounded run of 24 cycles reaches
   (see the deliberate test bugs), likely because another entry's candidate
