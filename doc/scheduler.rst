@@ -364,10 +364,15 @@ the bound are listed in the following table.
 
 ``H`` is the solution of ``H = H_0 + E Z(H) + 2 (N - 1) E + P (4 + L)``,
 because the refresh commands that fall within one head time depend on the
-head time itself. It is finite only when ``4 E`` is shorter than ``I``,
-which must hold at every set point in use. At the 3200 MT/s figures of the
-unit bench (tRRD 4, DERATE 1) ``E`` is 9, and the device's per-bank interval
-of 488 ns gives ``I`` 48 at 400 MHz, above the 36 needed.
+head time itself. It is finite only when ``4 E`` is shorter than ``I``.
+At the 3200 MT/s figures of the unit bench (tRRD 4, DERATE 1) ``E`` is 9,
+and the device's per-bank interval of 488 ns gives ``I`` 48 at 400 MHz,
+above the 36 needed. At the slower set points the interval spans fewer
+controller cycles while the loop ``L`` stays at four, so the condition fails
+there (at 1600 MT/s, with tRRD 2 and DERATE 1, ``E`` is 7 and ``I`` is 24),
+and the bound gives no figure for them. The argument charges every refresh
+command of the channel a full ``E`` against the head, which no tighter
+figure replaces yet.
 
 The bound follows from these steps.
 
