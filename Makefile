@@ -44,7 +44,8 @@ test:
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
 	  --dist loadfile dv/tb/model_tests dv/unit
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
-	  --dist load dv/tb/test_top.py dv/tb/test_hunt.py
+	  --dist load dv/tb/test_top.py dv/tb/test_hunt.py \
+	  dv/tb/test_hunt_release.py
 	sort $(BUILD)/figures.txt
 
 # -----------------------------------------------------------------------------

@@ -1,0 +1,638 @@
+# =============================================================================
+# test_hunt_release.py : customer sequences beside the top-level lists
+# =============================================================================
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles, Combine, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE / "tests", HERE.parent):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from pdm_tb import env as tb  # noqa: E402
+from pdm_tb import refmodel, spec  # noqa: E402
+from pdm_tb.env import TopEnv, run_random  # noqa: E402
+from pdm_tb.refmodel import BURST_FIXED, BURST_INCR, BURST_WRAP  # noqa: E402
+from test_hunt import (  # noqa: E402
+    ResponseRules,
+    check_irq_pin,
+    hunt_seed,
+    random_ports,
+    set_pauses,
+)
+
+REG_SCRUB_CTRL = 0x0A0
+REG_SCRUB_INTERVAL = 0x0A4
+REG_SCRUB_START = 0x0A8
+REG_SCRUB_END = 0x0AC
+REG_SCRUB_PASSES = 0x0B8
+STATUS_SCRUB_ON = 1 << 9
+IRQ_INIT_REFUSED = 1 << 13
+REG_REF_DEBT = 0x0E0
+REG_REF_DEBT_MAX = 0x0E4
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+class Feeder:
+    """Requests of one port with at most limit in flight."""
+
+    def __init__(self, env, port, limit=8):
+        self.driver = env.ports[port]
+        self.limit = limit
+        self.pending = deque()
+
+    async def room(self):
+        while len(self.pending) >= self.limit:
+            await self.pending.popleft().done.wait()
+
+    async def write(self, address, beats, **options):
+        await self.room()
+        self.pending.append(self.driver.write_nowait(address, beats, **options))
+
+    async def read(self, address, length, **options):
+        await self.room()
+        self.pending.append(self.driver.read_nowait(address, length, **options))
+
+    async def done(self):
+        while self.pending:
+            await self.pending.popleft().done.wait()
+
+
+async def read_back(env, regions, port=0):
+    """Whole-line reads of every line of the regions, checked by the model."""
+    feeder = Feeder(env, port)
+    for base, span in regions:
+        for address in range(base & ~0x3F, base + span, 0x40):
+            await feeder.read(address, 3, arid=port)
+    await feeder.done()
+
+
+async def wait_status(env, mask, want, limit, label):
+    start = env.cycle()
+    while True:
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & mask == want:
+            return status
+        assert env.cycle() - start < limit, (
+            f"{label}: STATUS {status:#x} after {limit} cycles")
+        await ClockCycles(env.dut.clk, 8)
+
+
+async def wait_rates(env, code, limit):
+    want = 0
+    for index in range(4):
+        want |= spec.decode_ref_rate(code) << (4 * index)
+    start = env.cycle()
+    while True:
+        status = await env.read_reg(tb.REG_MR4_STATUS)
+        if status == want:
+            return env.cycle() - start
+        assert env.cycle() - start < limit, (
+            f"MR4_STATUS {status:#06x}, expected {want:#06x} for code {code}")
+        await ClockCycles(env.dut.clk, 32)
+
+
+def check_switch(status, target, label):
+    fields = tb.fsw_status_fields(status)
+    assert fields["done"] and not fields["aborted"] and not fields["fatal"], (
+        f"{label}: FSW_STATUS {status:#010x} {fields}")
+    assert fields["last_target"] == target, f"{label}: {fields}"
+
+
+# -----------------------------------------------------------------------------
+# WRAP and FIXED at every size, sparse strobes across ECC words, ECC on
+# -----------------------------------------------------------------------------
+# Sixteen lines shared by every port, so that the words of one ECC line are
+# merged from several ports at once
+WRAP_BASE = 0x0900_0000
+WRAP_SPAN = 0x400
+
+
+async def wrap_fixed_port(env, port, rng):
+    feeder = Feeder(env, port, limit=6)
+    bursts = []
+    for size in range(5):
+        nbytes = 1 << size
+        for count in (2, 4, 8, 16):
+            total = count * nbytes
+            block = WRAP_BASE + rng.randrange(WRAP_SPAN // total) * total
+            bursts.append((block + rng.randrange(count) * nbytes, count - 1,
+                           size, BURST_WRAP))
+        for _ in range(3):
+            count = rng.randint(1, 16)
+            address = WRAP_BASE + rng.randrange(WRAP_SPAN - 16)
+            if rng.random() < 0.5:
+                address &= ~(nbytes - 1)
+            bursts.append((address, count - 1, size, BURST_FIXED))
+    rng.shuffle(bursts)
+    for index, (address, length, size, burst) in enumerate(bursts):
+        beats = tb.random_beats(rng, address, length, size, burst, sparse=0.7,
+                                empty=0.1)
+        await feeder.write(address, beats, awid=index % 4, burst=burst,
+                           size=size)
+        # A read of the same bytes on another ID, in flight with the write
+        await feeder.read(address, length, arid=(index + 1) % 4, burst=burst,
+                          size=size)
+    await feeder.done()
+
+
+@cocotb.test()
+async def release_wrap_fixed_sizes_ecc_sparse(dut):
+    seed = hunt_seed(81)
+    env = TopEnv(dut, seed=seed, sp=1)
+    await env.bring_up(watchdog=1_200_000)
+    await env.set_ecc(True)
+    rules = ResponseRules(env)
+    await env.preload(WRAP_BASE, WRAP_SPAN, 0)
+    set_pauses(env, seed, 0.2)
+    for phase in range(2):
+        await Combine(*[cocotb.start_soon(wrap_fixed_port(
+            env, port, random.Random(seed * 100 + 10 * phase + port)))
+            for port in range(4)])
+    await env.quiesce()
+    await read_back(env, [(WRAP_BASE, WRAP_SPAN)])
+    await env.check_ecc()
+    status = await check_irq_pin(env)
+    assert not status & (tb.IRQ_ECC_CE | tb.IRQ_ECC_UE), (
+        f"IRQ_STATUS {status:#x}: ECC error raised with no error injected")
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Bursts ending at 4 KB edges, one ID on every port, reads between writes
+# -----------------------------------------------------------------------------
+EDGE_PAGES = [0x0900_0000, 0x0900_3000, 0x1357_F000, 0x2468_1000]
+
+
+async def edge_port(env, port, rng):
+    feeder = Feeder(env, port, limit=8)
+    shared_id = 0x2A
+    for step in range(40):
+        page = rng.choice(EDGE_PAGES) + 0x1000
+        size = rng.choice((0, 2, 3, 4, 4))
+        nbytes = 1 << size
+        room = min(256, 0x1000 // nbytes)
+        count = rng.choice((1, 2, room, rng.randint(1, room)))
+        address = page - count * nbytes
+        if size and rng.random() < 0.3:
+            address += rng.randrange(1, nbytes)
+        length = count - 1
+        if rng.random() < 0.5:
+            beats = tb.random_beats(rng, address, length, size, BURST_INCR,
+                                    sparse=0.3, empty=0.05)
+            await feeder.write(address, beats, awid=shared_id, size=size)
+        else:
+            await feeder.read(address, length, arid=shared_id, size=size)
+
+        # One line written and read on two IDs back to back, both in flight
+        line = rng.choice(EDGE_PAGES) + 0x1000 - 0x40 * rng.randint(1, 4)
+        beats = [(rng.getrandbits(128), rng.choice((tb.FULL_STROBE,
+                                                    rng.getrandbits(16))))
+                 for _ in range(4)]
+        await feeder.write(line, beats, awid=step % 3)
+        await feeder.read(line, 3, arid=3 + step % 3)
+        await feeder.write(line + 0x10 * (step % 4), beats[:1],
+                           awid=3 + step % 3)
+        await feeder.read(line, 3, arid=step % 3)
+    await feeder.done()
+
+
+@cocotb.test()
+async def release_4k_edges_shared_id_sp0_xor(dut):
+    seed = hunt_seed(82)
+    env = TopEnv(dut, seed=seed, sp=0, bank_xor=True)
+    await env.bring_up(watchdog=1_500_000)
+    rules = ResponseRules(env)
+    for port, page in enumerate(EDGE_PAGES):
+        await env.preload(page, 0x1000, port)
+    set_pauses(env, seed, 0.3)
+    await Combine(*[cocotb.start_soon(edge_port(
+        env, port, random.Random(seed * 100 + port))) for port in range(4)])
+    await env.quiesce()
+    await read_back(env, [(page + 0xC00, 0x400) for page in EDGE_PAGES])
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Requests queued before INIT_START, a second INIT_START while busy
+# -----------------------------------------------------------------------------
+INIT_REGION = (0x0900_0000, 0x800)
+
+
+@cocotb.test()
+async def release_init_queued_second_start(dut):
+    seed = hunt_seed(83)
+    env = TopEnv(dut, seed=seed)
+    await env.start(watchdog=900_000)
+    await env.program()
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_INIT_DONE | IRQ_INIT_REFUSED)
+    rules = ResponseRules(env)
+    rng = random.Random(seed)
+
+    # Writes and reads of every port wait in the ports for initialization
+    base, span = INIT_REGION
+    queued = []
+    for port in range(4):
+        for index in range(6):
+            address = base + 0x40 * (4 * index + port)
+            beats = [(rng.getrandbits(128), tb.FULL_STROBE) for _ in range(4)]
+            queued.append(env.ports[port].write_nowait(address, beats,
+                                                       awid=index % 2))
+            queued.append(env.ports[port].read_nowait(address, 3,
+                                                      arid=index % 2))
+    await ClockCycles(dut.clk, 200)
+    early = [r for r in queued if getattr(r, "aw_cycle", None) is not None or
+             getattr(r, "ar_cycle", None) is not None]
+    assert not early, f"{len(early)} requests accepted before INIT_START"
+
+    # INIT_START, then two more while INIT_BUSY is high
+    start = env.cycle()
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status & tb.STATUS_INIT_BUSY, f"STATUS {status:#x} without INIT_BUSY"
+    await ClockCycles(dut.clk, env.init_reset + env.init_cke // 2)
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    status = await env.read_reg(tb.REG_IRQ_STATUS)
+    assert status & IRQ_INIT_REFUSED, (
+        f"IRQ_STATUS {status:#x}: INIT_START while INIT_BUSY not refused")
+    assert int(dut.irq.value) == 1, "irq low with INIT_REFUSED enabled"
+    await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
+    await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY,
+                      tb.STATUS_INIT_DONE, 400_000, "initialization")
+    done = env.cycle()
+    for request in queued:
+        await request.done.wait()
+    earliest = start + env.init_reset + env.init_cke + env.init_cmd
+    first = min(getattr(r, "aw_cycle", None) or r.ar_cycle for r in queued)
+    assert first >= earliest, (
+        f"a queued request was accepted at cycle {first}, before the DRAM "
+        f"could be ready at {earliest} (INIT_DONE seen at {done})")
+    status = await check_irq_pin(env)
+    assert status == tb.IRQ_INIT_DONE, f"IRQ_STATUS {status:#x}"
+
+    set_pauses(env, seed, 0.2)
+    await random_ports(env, seed, [INIT_REGION] * 4, 80)
+    await env.quiesce()
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Interrupt events while masked, then unmasked one at a time
+# -----------------------------------------------------------------------------
+class MaskedPin:
+    """irq must stay low while IRQ_ENABLE is zero."""
+
+    def __init__(self, env):
+        self.env = env
+        self.masked = True
+        self.errors = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if self.masked and int(self.env.dut.irq.value):
+                if len(self.errors) < 4:
+                    self.errors.append(f"cycle {self.env.cycle()}: irq high "
+                                       "with IRQ_ENABLE zero")
+
+    def check(self):
+        self.task.cancel()
+        assert not self.errors, "; ".join(self.errors)
+
+
+@cocotb.test()
+async def release_irq_masked_then_unmasked(dut):
+    seed = hunt_seed(84)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=1_500_000)
+    rules = ResponseRules(env)
+    pin = MaskedPin(env)
+    rng = random.Random(seed)
+    await env.set_ecc(True)
+    base, span = 0x0900_0000, 0x800
+    await env.preload(base, span, 0)
+    set_pauses(env, seed, 0.2)
+    background = [cocotb.start_soon(run_random(
+        env, port, random.Random(seed * 100 + port), 120, 0x2345_0000, 0x1000,
+        limit=6)) for port in (2, 3)]
+
+    # ECC_CE and ECC_UE
+    env.inject_data(base + 0x40, 1, [rng.randrange(64)])
+    env.inject_data(base + 0x80, 2, rng.sample(range(64), 2))
+    for address in (base + 0x40, base + 0x80):
+        await env.ports[0].read(address, 3, arid=1)
+
+    # DECERR from the carve-out
+    carve = refmodel.encode(1, 0, 2, 0xE000, 3)
+    assert refmodel.in_carveout(carve)
+    await env.ports[1].read(carve, 3, arid=2)
+
+    # MR4, a switch done and a refused switch
+    env.set_temperature(1)
+    await wait_rates(env, 1, 60_000)
+    check_switch(await env.switch(2), 2, "switch to SP2")
+    await env.set_usable(0b0111)
+    await env.request_switch(3)
+    status = await env.wait_switch(rise=64)
+    assert tb.fsw_status_fields(status)["refused"], f"FSW_STATUS {status:#x}"
+    await env.set_usable(0xF)
+
+    # INIT_START with a read held on R, so the port is not idle
+    env.ports[0].r.set_pause_generator(iter(lambda: True, False))
+    held = env.ports[0].read_nowait(base, 3, arid=3)
+    while held.ar_cycle is None:
+        await ClockCycles(dut.clk, 4)
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    await ClockCycles(dut.clk, 16)
+    env.ports[0].r.clear_pause_generator()
+    env.ports[0].r.pause = False
+    await held.done.wait()
+    for task in background:
+        await task
+    await env.quiesce()
+
+    expected = (tb.IRQ_INIT_DONE | tb.IRQ_DECERR | tb.IRQ_MR4 | tb.IRQ_ECC_CE |
+                tb.IRQ_ECC_UE | tb.IRQ_FSW_DONE | tb.IRQ_FSW_REFUSED |
+                IRQ_INIT_REFUSED)
+    status = await env.read_reg(tb.REG_IRQ_STATUS)
+    assert status == expected, (
+        f"IRQ_STATUS {status:#x} with every source masked, expected "
+        f"{expected:#x}")
+    assert (await env.read_reg(tb.REG_STATUS)) & tb.STATUS_INIT_DONE
+    pin.check()
+
+    # One source at a time: the pin follows the enable, W1C clears it
+    pending = status
+    for bit in range(14):
+        mask = 1 << bit
+        if not pending & mask:
+            continue
+        await env.write_reg(tb.REG_IRQ_ENABLE, mask)
+        await ClockCycles(dut.clk, 2)
+        assert int(dut.irq.value) == 1, f"irq low with bit {bit} pending and enabled"
+        await env.write_reg(tb.REG_IRQ_STATUS, mask)
+        await ClockCycles(dut.clk, 2)
+        assert int(dut.irq.value) == 0, f"irq high after bit {bit} was cleared"
+        pending &= ~mask
+        status = await check_irq_pin(env)
+        assert status == pending, (
+            f"IRQ_STATUS {status:#x} after clearing bit {bit}, expected "
+            f"{pending:#x}")
+
+    # The same events again, with everything enabled
+    await env.write_reg(tb.REG_IRQ_ENABLE, expected)
+    check_switch(await env.switch(3), 3, "switch back to SP3")
+    status = await check_irq_pin(env)
+    assert status == tb.IRQ_FSW_DONE, f"IRQ_STATUS {status:#x}"
+    await env.write_reg(tb.REG_IRQ_STATUS, status)
+    status = await check_irq_pin(env)
+    assert status == 0, f"IRQ_STATUS {status:#x} after W1C of every bit"
+    await env.check_ecc()
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Timing registers of the running set point written under traffic
+# -----------------------------------------------------------------------------
+# Every spacing at one cycle and WL at its minimum of 2 would break the device
+# rules and the write data timing at SP0 if they were taken while running.
+FAST_WORDS = {0x00: 0x0101_0101, 0x04: 0x0101_0101, 0x08: 0x0101_0101,
+              0x0C: 0x0101_0101, 0x10: 0x0101_0101, 0x14: 0x0001_0201,
+              0x18: 0x0001}
+RUN_REGIONS = [(0x0900_0000, 0x2000), (0x0900_0000, 0x800),
+               (0x3456_0000, 0x4000), (0x0900_1000, 0x1000)]
+
+
+@cocotb.test()
+async def release_running_sp_timing_writes(dut):
+    seed = hunt_seed(85)
+    env = TopEnv(dut, seed=seed, sp=0)
+    await env.bring_up(watchdog=1_500_000)
+    rules = ResponseRules(env)
+    for port, (base, span) in enumerate(RUN_REGIONS):
+        await env.preload(base, span, port)
+    set_pauses(env, seed, 0.2)
+    traffic = cocotb.start_soon(random_ports(env, seed, RUN_REGIONS, 150))
+    await ClockCycles(dut.clk, 1000)
+    block = tb.REG_SP_BASE
+    original = {address - block: value for address, value in
+                env.set_point_writes(0) if block <= address < block + 0x1C}
+    for offset, value in FAST_WORDS.items():
+        await env.write_reg(block + offset, value)
+    for offset, value in FAST_WORDS.items():
+        got = await env.read_reg(block + offset)
+        assert got == value, f"SP0 word {offset:#x} reads {got:#x}"
+    await traffic
+    await env.quiesce()
+
+    # Restored values are taken by the next switch into SP0
+    for offset, value in original.items():
+        await env.write_reg(block + offset, value)
+    traffic = cocotb.start_soon(random_ports(env, seed + 1, RUN_REGIONS, 150))
+    check_switch(await env.switch(2), 2, "switch to SP2")
+    await ClockCycles(dut.clk, 2000)
+    check_switch(await env.switch(0), 0, "switch back to SP0")
+    await traffic
+    await env.quiesce()
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Frequency switches requested during ECC mode changes, scrubber running
+# -----------------------------------------------------------------------------
+SCRUB_START = (3 << 21) | (0x0777 << 5)
+SCRUB_END = (3 << 21) | (0x0778 << 5) | 31
+MODE_REGIONS = [(0x0900_0000, 0x1000), (0x0900_0000, 0x400),
+                (0x2345_0000, 0x1000), (0x0900_0800, 0x800)]
+
+
+async def mode_change_with_switch(env, on, target, switch_first, seed):
+    """ECC_CTRL.EN and a switch request back to back, traffic queued behind."""
+    if switch_first:
+        await env.request_switch(target)
+        await env.write_reg(tb.REG_ECC_CTRL, int(on))
+    else:
+        await env.write_reg(tb.REG_ECC_CTRL, int(on))
+        await env.request_switch(target)
+
+    # The ports take no request while ECC_BUSY is high, so the traffic below
+    # runs in the new mode
+    env.model.set_ecc(on, env.cycle())
+    status = await env.read_reg(tb.REG_STATUS)
+    env.log.info("ECC %d and switch to SP%d requested, STATUS %#x", on, target,
+                 status)
+    traffic = cocotb.start_soon(random_ports(env, seed, MODE_REGIONS, 60))
+    check_switch(await env.wait_switch(limit=300_000), target,
+                 f"switch to SP{target}")
+    await wait_status(env, tb.STATUS_ECC_ON | tb.STATUS_ECC_BUSY,
+                      tb.STATUS_ECC_ON if on else 0, 300_000,
+                      f"ECC {int(on)}")
+    await traffic
+    await env.quiesce()
+
+
+@cocotb.test()
+async def release_switch_during_ecc_change_scrub(dut):
+    seed = hunt_seed(86)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=2_000_000)
+    await env.set_ecc(True)
+    rules = ResponseRules(env)
+    for port, (base, span) in enumerate(MODE_REGIONS):
+        await env.preload(base, span, port)
+    await env.write_reg(REG_SCRUB_INTERVAL, 8)
+    await env.write_reg(REG_SCRUB_START, SCRUB_START)
+    await env.write_reg(REG_SCRUB_END, SCRUB_END)
+    await env.write_reg(REG_SCRUB_CTRL, 1)
+    set_pauses(env, seed, 0.2)
+
+    # Dirty ECC lines, then ECC off with a switch requested during the flush
+    await random_ports(env, seed, MODE_REGIONS, 60)
+    await env.quiesce()
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status & STATUS_SCRUB_ON, f"STATUS {status:#x} without SCRUB_ON"
+    await mode_change_with_switch(env, False, 1, False, seed + 1)
+
+    # Zero the regions and their check bytes, then ECC on requested during
+    # a switch
+    for base, span in MODE_REGIONS[:3]:
+        await env.zero_with_check_bytes(base, span)
+    await mode_change_with_switch(env, True, 0, True, seed + 2)
+    passes = await env.read_reg(REG_SCRUB_PASSES)
+    start = env.cycle()
+    while await env.read_reg(REG_SCRUB_PASSES) == passes:
+        assert env.cycle() - start < 200_000, (
+            f"SCRUB_PASSES {passes:#x} did not move after the changes")
+        await ClockCycles(dut.clk, 64)
+
+    # Back to SP3 with ECC on and both ports busy
+    traffic = cocotb.start_soon(random_ports(env, seed + 3, MODE_REGIONS, 60))
+    check_switch(await env.switch(3), 3, "switch to SP3")
+    await traffic
+    await env.quiesce()
+    await env.write_reg(REG_SCRUB_CTRL, 0)
+    await env.quiesce()
+    await read_back(env, MODE_REGIONS)
+    await env.check_ecc()
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# MR4 rate rising and falling under traffic, long idle, then a burst
+# -----------------------------------------------------------------------------
+# Device codes: 3 is 1x, 6 is the derated quarter rate, 1 the 4x interval
+# and 2 the 2x interval
+DERATE_WALK = [6, 3, 6, 1, 6, 2, 3, 6, 3]
+SWING_REGIONS = [(0x0900_0000, 0x2000), (0x0900_0000, 0x800),
+                 (0x2345_0000, 0x4_0000), (0x0900_1000, 0x1000)]
+
+
+@cocotb.test()
+async def release_derate_swings_idle_burst(dut):
+    seed = hunt_seed(87)
+    env = TopEnv(dut, seed=seed, sp=0)
+    await env.bring_up(watchdog=2_500_000)
+    rules = ResponseRules(env)
+    await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_MR4)
+    interval = spec.timing_registers(0)["MR4_INTERVAL"]
+    for port, (base, span) in enumerate(SWING_REGIONS):
+        await env.preload(base, min(span, 0x2000), port)
+    set_pauses(env, seed, 0.15)
+    for step, code in enumerate(DERATE_WALK):
+        traffic = cocotb.start_soon(random_ports(
+            env, seed * 10 + step, SWING_REGIONS, 25))
+        env.set_temperature(code)
+        await wait_rates(env, code, 3 * interval)
+        status = await check_irq_pin(env)
+        assert status & tb.IRQ_MR4, f"IRQ_STATUS {status:#x} without MR4"
+        await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
+        await traffic
+
+    # Idle across many refresh intervals at the quarter rate, then every
+    # port at once
+    env.set_temperature(6)
+    await wait_rates(env, 6, 3 * interval)
+    await env.quiesce()
+    await env.write_reg(REG_REF_DEBT_MAX, 0)
+    await ClockCycles(dut.clk, 30_000)
+    debt = await env.read_reg(REG_REF_DEBT)
+    set_pauses(env, seed, 0.0)
+    await random_ports(env, seed + 99, SWING_REGIONS, 80)
+    await env.quiesce()
+    worst = await env.read_reg(REG_REF_DEBT_MAX)
+    postpone = (await env.read_reg(tb.REG_REF_CFG)) & 0x7F
+    for rank in range(4):
+        value = (worst >> (8 * rank)) & 0xFF
+        assert value <= postpone, (
+            f"REF_DEBT_MAX {worst:#010x}: rank {rank} reached {value}, "
+            f"above POSTPONE {postpone}")
+    env.log.info("REF_DEBT_MAX %#010x, REF_DEBT before the burst %#010x",
+                 worst, debt)
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# pytest entry
+# -----------------------------------------------------------------------------
+CASES = [
+    "release_wrap_fixed_sizes_ecc_sparse",
+    "release_4k_edges_shared_id_sp0_xor",
+    "release_init_queued_second_start",
+    "release_irq_masked_then_unmasked",
+    "release_running_sp_timing_writes",
+    "release_switch_during_ecc_change_scrub",
+    "release_derate_swings_idle_burst",
+]
+
+# Known design faults: case and reason, run as strict expected failures
+KNOWN = {}
+
+if not cocotb.is_simulation:
+    import pytest
+
+    from benchutil import run_case
+    from test_top import BUILD, random_init, runner  # noqa: F401
+
+    # PDM_HUNT_SEEDS (comma separated) reruns every case at those seeds
+    SEEDS = [int(s) for s in os.environ.get("PDM_HUNT_SEEDS", "").split(",")
+             if s.strip()]
+
+    def release_params():
+        out = []
+        for name in CASES:
+            marks = []
+            if name in KNOWN:
+                marks.append(pytest.mark.xfail(strict=True, reason=KNOWN[name]))
+            for seed in SEEDS or [None]:
+                case_name = name if seed is None else f"{name}-seed{seed}"
+                out.append(pytest.param(name, seed, id=case_name, marks=marks))
+        return out
+
+    @pytest.mark.parametrize("name, seed", release_params())
+    def test_hunt_release(runner, name, seed):  # noqa: F811
+        plusargs = [] if seed is None else [f"+hunt_seed={seed}"]
+        plusargs += random_init(7 if seed is None else seed)
+        folder = BUILD / "runs" / ("release-" + name + ("" if seed is None
+                                                         else f"-seed{seed}"))
+        run_case(runner, name, folder / "results.xml", log=folder / "sim.log",
+                 test_module="test_hunt_release",
+                 hdl_toplevel="pdm_top", test_dir=folder, plusargs=plusargs,
+                 seed=1234 if seed is None else seed, timescale=("1ns", "1ps"))
