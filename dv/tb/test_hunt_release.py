@@ -374,6 +374,7 @@ async def release_irq_masked_then_unmasked(dut):
         f"{expected:#x}")
     assert (await env.read_reg(tb.REG_STATUS)) & tb.STATUS_INIT_DONE
     pin.check()
+    await env.check_ecc()
 
     # One source at a time: the pin follows the enable, W1C clears it
     pending = status
@@ -401,7 +402,6 @@ async def release_irq_masked_then_unmasked(dut):
     await env.write_reg(tb.REG_IRQ_STATUS, status)
     status = await check_irq_pin(env)
     assert status == 0, f"IRQ_STATUS {status:#x} after W1C of every bit"
-    await env.check_ecc()
     rules.check()
     await env.finish()
 
