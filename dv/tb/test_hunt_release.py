@@ -9,7 +9,13 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, Combine, RisingEdge
+from cocotb.triggers import (
+    ClockCycles,
+    Combine,
+    FallingEdge,
+    RisingEdge,
+    Timer,
+)
 
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE / "tests", HERE.parent):
@@ -35,6 +41,8 @@ REG_SCRUB_END = 0x0AC
 REG_SCRUB_PASSES = 0x0B8
 STATUS_SCRUB_ON = 1 << 9
 IRQ_INIT_REFUSED = 1 << 13
+IRQ_ECC_LIMIT = 1 << 11
+REG_ECC_CE_LIMIT = 0x04C
 REG_REF_DEBT = 0x0E0
 REG_REF_DEBT_MAX = 0x0E4
 
@@ -285,6 +293,59 @@ async def release_init_queued_second_start(dut):
     set_pauses(env, seed, 0.2)
     await random_ports(env, seed, [INIT_REGION] * 4, 80)
     await env.quiesce()
+
+    # A second initialization with the ports and channels idle is accepted.
+    # ECC stays on across it, and full-line writes presented right after the
+    # start wait for it like the first ones.
+    await env.zero_with_check_bytes(base, span)
+    await env.set_ecc(True)
+    await random_ports(env, seed + 1, [INIT_REGION] * 4, 40)
+    await env.quiesce()
+    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE)
+
+    # A refresh, ZQ or MR4 command in flight leaves a channel busy, which
+    # refuses the start, so it is tried again as software would
+    refusals = 0
+    while True:
+        start = env.cycle()
+        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & tb.STATUS_INIT_BUSY:
+            break
+        irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
+        assert irq_status & IRQ_INIT_REFUSED, (
+            f"STATUS {status:#x}, IRQ_STATUS {irq_status:#x}: INIT_START "
+            "neither accepted nor refused")
+        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
+        refusals += 1
+        assert refusals < 20, (
+            f"INIT_START with every port idle refused {refusals} times, "
+            f"last STATUS {status:#x}")
+        await ClockCycles(dut.clk, env.rng.randint(1, 40))
+    env.log.info("second INIT_START accepted after %d refusals", refusals)
+    queued = []
+    for port in range(4):
+        for index in range(4):
+            address = base + 0x40 * (4 * index + port)
+            beats = [(rng.getrandbits(128), tb.FULL_STROBE) for _ in range(4)]
+            queued.append(env.ports[port].write_nowait(address, beats,
+                                                       awid=index % 2))
+    await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY |
+                      tb.STATUS_ECC_ON, tb.STATUS_INIT_DONE | tb.STATUS_ECC_ON,
+                      400_000, "second initialization")
+    for request in queued:
+        await request.done.wait()
+    first = min(r.aw_cycle for r in queued)
+    assert first >= start + env.init_reset + env.init_cke + env.init_cmd, (
+        f"a write was accepted at cycle {first}, during the second "
+        f"initialization started at {start}")
+    status = await check_irq_pin(env)
+    assert status == tb.IRQ_INIT_DONE, f"IRQ_STATUS {status:#x}"
+    await env.preload(base, span, 1)
+    await random_ports(env, seed + 2, [INIT_REGION] * 4, 60)
+    await env.quiesce()
+    await read_back(env, [INIT_REGION])
+    await env.check_ecc()
     rules.check()
     await env.finish()
 
@@ -384,7 +445,8 @@ async def release_irq_masked_then_unmasked(dut):
             continue
         await env.write_reg(tb.REG_IRQ_ENABLE, mask)
         await ClockCycles(dut.clk, 2)
-        assert int(dut.irq.value) == 1, f"irq low with bit {bit} pending and enabled"
+        assert int(dut.irq.value) == 1, (
+            f"irq low with bit {bit} pending and enabled")
         await env.write_reg(tb.REG_IRQ_STATUS, mask)
         await ClockCycles(dut.clk, 2)
         assert int(dut.irq.value) == 0, f"irq high after bit {bit} was cleared"
@@ -393,6 +455,35 @@ async def release_irq_masked_then_unmasked(dut):
         assert status == pending, (
             f"IRQ_STATUS {status:#x} after clearing bit {bit}, expected "
             f"{pending:#x}")
+
+    # ECC_LIMIT rises only when a count crosses it, never on a write of the
+    # limit at or below the count
+    damaged = base + 0x40
+    channel = (damaged >> 6) & 1
+    await env.write_reg(tb.REG_IRQ_ENABLE, IRQ_ECC_LIMIT)
+    for raise_limit in (0, 1, 2):
+        count = (await env.read_reg(tb.REG_ECC_COUNT[channel])) & 0xFFFF
+        await env.write_reg(REG_ECC_CE_LIMIT, count + raise_limit)
+        await ClockCycles(dut.clk, 4)
+        status = await check_irq_pin(env)
+        assert not status & IRQ_ECC_LIMIT, (
+            f"IRQ_STATUS {status:#x}: ECC_LIMIT raised by a write of "
+            f"{count + raise_limit} with {count} corrected")
+        for _ in range(raise_limit or 1):
+            await env.ports[0].read(damaged, 3, arid=1)
+        after = (await env.read_reg(tb.REG_ECC_COUNT[channel])) & 0xFFFF
+        assert after == count + (raise_limit or 1), (
+            f"ECC_COUNT{channel} corrected {after}, expected "
+            f"{count + (raise_limit or 1)}")
+        status = await check_irq_pin(env)
+        crossed = raise_limit > 0
+        assert bool(status & IRQ_ECC_LIMIT) == crossed, (
+            f"IRQ_STATUS {status:#x}: count {count} to {after} with LIMIT "
+            f"{count + raise_limit}, ECC_LIMIT expected {int(crossed)}")
+        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_ECC_LIMIT)
+    await env.write_reg(REG_ECC_CE_LIMIT, 0)
+    await env.check_ecc()
+    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_ECC_CE)
 
     # The same events again, with everything enabled
     await env.write_reg(tb.REG_IRQ_ENABLE, expected)
@@ -414,6 +505,7 @@ async def release_irq_masked_then_unmasked(dut):
 FAST_WORDS = {0x00: 0x0101_0101, 0x04: 0x0101_0101, 0x08: 0x0101_0101,
               0x0C: 0x0101_0101, 0x10: 0x0101_0101, 0x14: 0x0001_0201,
               0x18: 0x0001}
+CMD_MRW = 8
 RUN_REGIONS = [(0x0900_0000, 0x2000), (0x0900_0000, 0x800),
                (0x3456_0000, 0x4000), (0x0900_1000, 0x1000)]
 
@@ -437,7 +529,19 @@ async def release_running_sp_timing_writes(dut):
     for offset, value in FAST_WORDS.items():
         got = await env.read_reg(block + offset)
         assert got == value, f"SP0 word {offset:#x} reads {got:#x}"
+
+    # A request for the running set point completes at once and sends no
+    # command, so it must not load the words written above either
+    env.watch_commands()
+    mark = env.cycle()
+    status = await env.switch(0, rise=64)
+    check_switch(status, 0, "switch to the running SP0")
+    writes = [c for c in env.commands if c[0] >= mark and c[2] == CMD_MRW]
+    assert not writes, (f"{len(writes)} MRW sent for a request of the running "
+                        f"set point, first at cycle {writes[0][0]}")
+    env.command_task.cancel()
     await traffic
+    await random_ports(env, seed + 2, RUN_REGIONS, 60)
     await env.quiesce()
 
     # Restored values are taken by the next switch into SP0
@@ -521,6 +625,27 @@ async def release_switch_during_ecc_change_scrub(dut):
             f"SCRUB_PASSES {passes:#x} did not move after the changes")
         await ClockCycles(dut.clk, 64)
 
+    # EN off and on again while the first change is pending: ECC_BUSY stays
+    # high until the second change is in force
+    await env.write_reg(tb.REG_ECC_CTRL, 0)
+    await env.write_reg(tb.REG_ECC_CTRL, 1)
+    env.model.set_ecc(False, env.cycle())
+    env.model.set_ecc(True, env.cycle())
+    traffic = cocotb.start_soon(random_ports(env, seed + 4, MODE_REGIONS, 30))
+    seen = []
+    start = env.cycle()
+    while True:
+        status = await env.read_reg(tb.REG_STATUS)
+        seen.append(status & (tb.STATUS_ECC_ON | tb.STATUS_ECC_BUSY))
+        if not status & tb.STATUS_ECC_BUSY:
+            break
+        assert env.cycle() - start < 100_000, f"STATUS {status:#x}"
+    assert seen[-1] == tb.STATUS_ECC_ON, (
+        f"ECC off and on: STATUS ECC bits {seen[-1]:#x} at the end")
+    assert len(seen) > 1, "ECC_BUSY not seen after two changes of EN"
+    await traffic
+    await env.quiesce()
+
     # Back to SP3 with ECC on and both ports busy
     traffic = cocotb.start_soon(random_ports(env, seed + 3, MODE_REGIONS, 60))
     check_switch(await env.switch(3), 3, "switch to SP3")
@@ -590,6 +715,95 @@ async def release_derate_swings_idle_burst(dut):
 
 
 # -----------------------------------------------------------------------------
+# Reset at SP0 during an ECC mode change, traffic restarted after bring-up
+# -----------------------------------------------------------------------------
+RESET_REGIONS = [(0x0900_0000, 0x1000), (0x0900_0000, 0x400),
+                 (0x2345_0000, 0x1000), (0x0900_0800, 0x800)]
+
+
+async def pulse_reset(env, tasks):
+    """Assert rst_n between edges, drop every request, release it."""
+    dut = env.dut
+    await Timer(round(env.clock_period_ns() * 1000 / 3), unit="ps")
+    dut.rst_n.value = 0
+    for task in tasks:
+        task.cancel()
+    env.abandon_traffic()
+    await ClockCycles(dut.clk, 12)
+    for channel in range(2):
+        assert int(getattr(dut, f"phy{channel}_reset_n").value) == 0, (
+            f"phy{channel}_reset_n high during reset")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 4)
+    assert env.freq.current_sp == env.sp, (
+        f"the PHY clocks SP{env.freq.current_sp} after reset")
+
+
+@cocotb.test()
+async def release_reset_in_ecc_change_at_sp0(dut):
+    seed = hunt_seed(88)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=2_000_000)
+    await env.set_ecc(True)
+    for port, (base, span) in enumerate(RESET_REGIONS):
+        await env.preload(base, span, port)
+    await env.write_reg(REG_SCRUB_INTERVAL, 4)
+    await env.write_reg(REG_SCRUB_START, SCRUB_START)
+    await env.write_reg(REG_SCRUB_END, SCRUB_END)
+    await env.write_reg(REG_SCRUB_CTRL, 1)
+    check_switch(await env.switch(0), 0, "switch to SP0")
+
+    # Traffic with W ahead of AW and R held back, then ECC off requested and
+    # reset asserted while the change waits for the ports
+    for port in range(4):
+        rng = random.Random(seed * 10 + port)
+        env.ports[port].set_backpressure(rng, aw=0.3, w=0.1, b=0.4, ar=0.3,
+                                         r=0.6)
+    tasks = [cocotb.start_soon(run_random(
+        env, port, random.Random(seed * 100 + port), 100_000, base, span,
+        limit=8, lead=0.5)) for port, (base, span) in enumerate(RESET_REGIONS)]
+    await ClockCycles(dut.clk, 3000)
+    await env.write_reg(tb.REG_ECC_CTRL, 0)
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status & tb.STATUS_ECC_BUSY, f"STATUS {status:#x} without ECC_BUSY"
+    await ClockCycles(dut.clk, 5)
+    await pulse_reset(env, tasks)
+
+    status = await env.read_reg(tb.REG_STATUS)
+    assert status == 0x0030, f"STATUS {status:#x} after reset"
+    for register in (tb.REG_ECC_CTRL, tb.REG_IRQ_STATUS, tb.REG_FSW_STATUS,
+                     REG_SCRUB_CTRL):
+        value = await env.read_reg(register)
+        assert value == 0, f"register {register:#x} reads {value:#x} after reset"
+
+    # Bring-up again at the boot set point, ECC off, then data written now
+    # must read back right, first with ECC off and then with it on
+    await env.program()
+    await env.initialize()
+    rules = ResponseRules(env)
+    set_pauses(env, seed, 0.2)
+    for port, (base, span) in enumerate(RESET_REGIONS):
+        await env.preload(base, span, port)
+    await random_ports(env, seed + 1, RESET_REGIONS, 60)
+    await env.quiesce()
+    await read_back(env, RESET_REGIONS)
+    for base, span in RESET_REGIONS[:3]:
+        await env.zero_with_check_bytes(base, span)
+    await env.set_ecc(True)
+    check_switch(await env.switch(0), 0, "switch to SP0 after the reset")
+    await random_ports(env, seed + 2, RESET_REGIONS, 60)
+    await env.quiesce()
+    await read_back(env, RESET_REGIONS)
+    await env.check_ecc()
+    status = await check_irq_pin(env)
+    assert not status & (tb.IRQ_ECC_CE | tb.IRQ_ECC_UE), (
+        f"IRQ_STATUS {status:#x}: ECC error raised with no error injected")
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
 # pytest entry
 # -----------------------------------------------------------------------------
 CASES = [
@@ -600,6 +814,7 @@ CASES = [
     "release_running_sp_timing_writes",
     "release_switch_during_ecc_change_scrub",
     "release_derate_swings_idle_burst",
+    "release_reset_in_ecc_change_at_sp0",
 ]
 
 # Known design faults: case and reason, run as strict expected failures
