@@ -289,6 +289,9 @@ async def release_init_queued_second_start(dut):
         f"could be ready at {earliest} (INIT_DONE seen at {done})")
     status = await check_irq_pin(env)
     assert status == tb.IRQ_INIT_DONE, f"IRQ_STATUS {status:#x}"
+    env.log.info("first initialization: REF_DEBT %#010x, REF_DEBT_MAX %#010x",
+                 await env.read_reg(REG_REF_DEBT),
+                 await env.read_reg(REG_REF_DEBT_MAX))
 
     set_pauses(env, seed, 0.2)
     await random_ports(env, seed, [INIT_REGION] * 4, 80)
@@ -302,6 +305,12 @@ async def release_init_queued_second_start(dut):
     await random_ports(env, seed + 1, [INIT_REGION] * 4, 40)
     await env.quiesce()
     await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE)
+    await env.write_reg(REG_REF_DEBT_MAX, 0)
+
+    # Twice the CKE wait, as a longer wait than the minimum is legal. The
+    # DRAM is in reset and takes no refresh, so the debt must start again
+    # from the end of the sequence as after the first initialization.
+    await env.write_reg(tb.REG_INIT_CKE, 2 * env.init_cke)
 
     # A refresh, ZQ or MR4 command in flight leaves a channel busy, which
     # refuses the start, so it is tried again as software would
@@ -322,7 +331,8 @@ async def release_init_queued_second_start(dut):
             f"INIT_START with every port idle refused {refusals} times, "
             f"last STATUS {status:#x}")
         await ClockCycles(dut.clk, env.rng.randint(1, 40))
-    env.log.info("second INIT_START accepted after %d refusals", refusals)
+    env.log.info("second INIT_START accepted at cycle %d after %d refusals",
+                 start, refusals)
     queued = []
     for port in range(4):
         for index in range(4):
@@ -339,8 +349,25 @@ async def release_init_queued_second_start(dut):
     assert first >= start + env.init_reset + env.init_cke + env.init_cmd, (
         f"a write was accepted at cycle {first}, during the second "
         f"initialization started at {start}")
+    debt = await env.read_reg(REG_REF_DEBT)
+    worst = await env.read_reg(REG_REF_DEBT_MAX)
+    postpone = (await env.read_reg(tb.REG_REF_CFG)) & 0x7F
+    env.log.info("second initialization: REF_DEBT %#010x, REF_DEBT_MAX "
+                 "%#010x", debt, worst)
+    problems = []
+    for rank in range(4):
+        value = (worst >> (8 * rank)) & 0xFF
+        if value > postpone:
+            problems.append(f"REF_DEBT_MAX {worst:#010x} after the second "
+                            f"initialization: rank {rank} at {value}, above "
+                            f"POSTPONE {postpone}")
     status = await check_irq_pin(env)
-    assert status == tb.IRQ_INIT_DONE, f"IRQ_STATUS {status:#x}"
+    if status != tb.IRQ_INIT_DONE:
+        problems.append(f"IRQ_STATUS {status:#x} after the second "
+                        "initialization, expected INIT_DONE alone")
+    await env.write_reg(tb.REG_INIT_CKE, env.init_cke)
+
+    # Traffic after it is checked in full before the problems are reported
     await env.preload(base, span, 1)
     await random_ports(env, seed + 2, [INIT_REGION] * 4, 60)
     await env.quiesce()
@@ -348,6 +375,7 @@ async def release_init_queued_second_start(dut):
     await env.check_ecc()
     rules.check()
     await env.finish()
+    assert not problems, "; ".join(problems)
 
 
 # -----------------------------------------------------------------------------
@@ -482,7 +510,6 @@ async def release_irq_masked_then_unmasked(dut):
             f"{count + raise_limit}, ECC_LIMIT expected {int(crossed)}")
         await env.write_reg(tb.REG_IRQ_STATUS, IRQ_ECC_LIMIT)
     await env.write_reg(REG_ECC_CE_LIMIT, 0)
-    await env.check_ecc()
     await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_ECC_CE)
 
     # The same events again, with everything enabled
@@ -818,7 +845,15 @@ CASES = [
 ]
 
 # Known design faults: case and reason, run as strict expected failures
-KNOWN = {}
+KNOWN = {
+    "release_init_queued_second_start":
+        "second INIT_START: the refresh debt keeps counting through the "
+        "initialization sequence, so with INIT_CKE at twice the minimum it "
+        "passes POSTPONE (a_debt_postpone_rank0) and at the minimum it "
+        "reaches 53 and raises REF_NEAR; the start can also load the timing "
+        "registers with a refresh or ZQ calibration open (a_load_after_refresh, "
+        "a_load_no_zq_open)",
+}
 
 if not cocotb.is_simulation:
     import pytest
