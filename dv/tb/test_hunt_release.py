@@ -346,7 +346,8 @@ async def release_init_queued_second_start(dut):
     for request in queued:
         await request.done.wait()
     first = min(r.aw_cycle for r in queued)
-    assert first >= start + env.init_reset + env.init_cke + env.init_cmd, (
+    ready = start + env.init_reset + 2 * env.init_cke + env.init_cmd
+    assert first >= ready, (
         f"a write was accepted at cycle {first}, during the second "
         f"initialization started at {start}")
     debt = await env.read_reg(REG_REF_DEBT)
@@ -367,7 +368,8 @@ async def release_init_queued_second_start(dut):
                         "initialization, expected INIT_DONE alone")
     await env.write_reg(tb.REG_INIT_CKE, env.init_cke)
 
-    # Traffic after it is checked in full before the problems are reported
+    # Register problems are reported after this traffic has been checked. A
+    # bound checker that fires during the sequence stops the run earlier.
     await env.preload(base, span, 1)
     await random_ports(env, seed + 2, [INIT_REGION] * 4, 60)
     await env.quiesce()
