@@ -187,6 +187,72 @@ module pdm_port_checker #(
       load |-> (pick == head) || pdm_port.u_rd.port_bt_split_q[pick]);
 
   // ===========================================================================
+  // Own data on R (twins of the formal data harness)
+  // ===========================================================================
+  // Every returned beat is kept by slot and beat, and every line taken for a
+  // burst notes the burst as owner. A read beat must come from a line of the
+  // burst on the R engine, and every R beat with data must carry exactly the
+  // data returned for the slot and beat it was issued from.
+  typedef struct packed {
+    logic         zero;
+    logic [127:0] data;
+  } issued_beat_t;
+
+  logic         [127:0] returned    [SLOTS*4];
+  logic         [  2:0] slot_owner  [SLOTS];
+  issued_beat_t         issued_beats[$];
+  logic         [  2:0] r_tag;
+  logic         [  2:0] split_tag;
+  logic                 r_take_data;
+  logic                 own_data_ok;
+
+  assign r_tag       = pdm_port.u_rd.port_r_tag_q;
+  assign split_tag   = pdm_port.u_rd.port_split_tag_q;
+  assign r_take_data = pdm_port.s_axi_rvalid && pdm_port.s_axi_rready;
+
+  always_comb begin
+    own_data_ok = 1'b1;
+    if (pdm_port.s_axi_rvalid && (pdm_port.u_rd.s_axi_rresp != 2'd3)) begin
+      own_data_ok = (issued_beats.size() != 0) && !issued_beats[0].zero
+                 && (pdm_port.u_rd.s_axi_rdata == issued_beats[0].data);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_beats.delete();
+    end else begin
+      for (int ret_chan = 0; ret_chan < 2; ret_chan++) begin
+        if (ret_own[ret_chan]) begin
+          returned[{ret_chan[0], ret_slot[ret_chan*4+:4], ret_beat[ret_chan*2+:2]}]
+              <= pdm_port.u_rd.ret_data[ret_chan*128+:128];
+        end
+      end
+      if (emit) begin
+        slot_owner[emit_link] <= split_tag;
+      end
+      if (r_take_data && (issued_beats.size() != 0)) begin
+        void'(issued_beats.pop_front());
+      end
+      if (issue) begin
+        issued_beats.push_back('{zero: r_decerr, data: returned[{r_line, r_beat}]});
+      end
+    end
+  end
+
+  a_read_own_line :
+  assert property (@(posedge clk) disable iff (!armed) issue |-> slot_owner[r_line] == r_tag);
+
+  a_r_own_data :
+  assert property (@(posedge clk) disable iff (!armed) own_data_ok);
+
+  // A burst leaves the table with no line left on its list
+  a_retire_no_lines :
+  assert property (@(posedge clk) disable iff (!armed)
+      pdm_port.u_rd.port_bt_retire
+      |-> pdm_port.u_rd.port_bt_lcount_q[pdm_port.u_rd.port_bt_head_q] == '0);
+
+  // ===========================================================================
   // Write side
   // ===========================================================================
   // Shadow queue of AW IDs: B must come back in exactly this order

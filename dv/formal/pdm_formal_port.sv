@@ -165,6 +165,7 @@ module pdm_formal_port (
   reg  [1:0] c_phase_q;
   reg        a_id_q;
 
+`ifndef PDM_FORMAL_DATA
   always @(*) begin
     if (live && ar_take) begin
       assume (!arqos[0] || (a_phase_q == PHASE_NONE));
@@ -176,12 +177,15 @@ module pdm_formal_port (
     end
   end
 
+`endif
+
   // ===========================================================================
   // Channel assumptions
   // ===========================================================================
   // A channel returns each beat of a requested slot exactly once, in any
   // order and at any time after the request, and beats of other ports pass
-  // by. The data of a beat carries the marks of the request's QoS.
+  // by. The data of a beat carries the marks of the request's QoS, and in
+  // the data proof also its beat number.
   reg  [  SLOTS-1:0] chan_sent_q [0:1];
   reg  [SLOTS*4-1:0] chan_back_q [0:1];
   reg  [  TAG_W-1:0] chan_tag_q  [0:1] [0:SLOTS-1];
@@ -220,6 +224,9 @@ module pdm_formal_port (
         if (live && ret_own[chan]) begin
           assume (chan_sent_q[chan][slot] && !chan_back_q[chan][{slot, beat}]);
           assume (ret_tag == chan_tag_q[chan][slot]);
+`ifdef PDM_FORMAL_DATA
+          assume (ret_data[chan*128+TAG_W+:2] == beat);
+`endif
         end
       end
 
@@ -659,6 +666,446 @@ module pdm_formal_port (
     end
   end
 
+`elsif PDM_FORMAL_DATA
+  // ===========================================================================
+  // Data of every R beat
+  // ===========================================================================
+  // The QoS marks of a read are free here. They are followed from AR through
+  // the AR FIFO into the burst table, and each line taken for a burst is
+  // given the burst tag as owner and its place in the burst. Every R beat
+  // with data must then carry the marks of the burst that the R engine
+  // issued it for and the number of the beat it read. The other assertions
+  // tie the slots, line lists, requests, channel returns and RAM words to
+  // the owner, so that k-induction closes. Line counts are checked against
+  // the number of lines the burst covers, so no slot outlives its burst.
+  localparam integer BURSTS = 8;
+  localparam integer ALL_SLOTS = 2 * SLOTS;
+  localparam integer SEQ_W = 9;
+  localparam integer MARK_W = 3;
+  localparam integer DATA_W = MARK_W + 2;
+  localparam integer AR_W = 50;
+  localparam integer REQ_W = 33;
+  localparam integer OUT_W = 132;
+  localparam [1:0] BURST_FIXED = 2'd0;
+
+  // Unit state
+  wire                   ar_push = u_rd.u_ar_fifo.fifo_push;
+  wire [            1:0] ar_wr_ptr = u_rd.u_ar_fifo.fifo_wr_ptr_q;
+  wire [            1:0] ar_rd_ptr = u_rd.u_ar_fifo.fifo_rd_ptr_q;
+  wire [            2:0] ar_count = u_rd.u_ar_fifo.fifo_count_q;
+  wire [     AR_W*4-1:0] ar_store = u_rd.u_ar_fifo.fifo_store;
+
+  wire                   split_load = u_rd.port_split_load;
+  wire                   split_emit = u_rd.port_split_emit;
+  wire                   split_active = u_rd.port_split_active_q;
+  wire [            2:0] split_tag = u_rd.port_split_tag_q;
+  wire [            4:0] split_link = u_rd.port_split_link;
+  wire [            8:0] split_left = u_rd.port_split_left_q;
+  wire [            2:0] split_size = u_rd.port_split_size_q;
+  wire [            1:0] split_burst = u_rd.port_split_burst_q;
+  wire [           31:0] split_addr = u_rd.port_split_addr_q;
+  wire [           11:0] split_wrap = u_rd.port_split_wrap_q;
+  wire                   split_single = u_rd.port_split_single_q;
+  wire [            3:0] split_qos = u_rd.port_split_qos_q;
+
+  wire [            2:0] bt_tail = u_rd.port_bt_tail_q;
+  wire [            7:0] bt_valid = u_rd.port_bt_valid_q;
+  wire [            7:0] bt_started = u_rd.port_bt_started_q;
+  wire [            7:0] bt_done = u_rd.port_bt_done_q;
+  wire [            7:0] bt_split = u_rd.port_bt_split_q;
+
+  wire                   r_active = u_rd.port_r_active_q;
+  wire [            2:0] r_tag = u_rd.port_r_tag_q;
+  wire                   r_issue = u_rd.port_r_issue;
+  wire                   r_consume = u_rd.port_r_consume;
+  wire [            4:0] r_line = u_rd.port_r_line;
+  wire [            1:0] r_beat = u_rd.port_r_beat;
+  wire [           11:0] r_addr = u_rd.port_r_addr_q;
+  wire [            7:0] r_left = u_rd.port_r_left_q;
+  wire [            7:0] r_len = u_rd.port_r_len_q;
+  wire [            2:0] r_size = u_rd.port_r_size_q;
+  wire [            1:0] r_burst = u_rd.port_r_burst_q;
+
+  wire [  ALL_SLOTS-1:0] slot_free = u_rd.u_rob.port_slot_free_q;
+  wire [  ALL_SLOTS-1:0] slot_spent = u_rd.u_rob.port_slot_spent_q;
+  wire [  ALL_SLOTS-1:0] slot_decerr = u_rd.u_rob.port_slot_decerr_q;
+  wire [ALL_SLOTS*4-1:0] slot_arrived = u_rd.u_rob.port_rob_arrived_q;
+  wire [  ALL_SLOTS-1:0] slot_live = ~slot_free & ~slot_spent;
+
+  wire                   pipe_valid = u_rd.u_rob.port_pipe_valid_q;
+  wire                   pipe_zero = u_rd.u_rob.port_pipe_zero_q;
+  wire                   pipe_chan = u_rd.u_rob.port_pipe_chan_q;
+  wire [            1:0] pipe_resp = u_rd.u_rob.port_pipe_resp_q;
+  wire                   out_push = u_rd.u_rob.u_out_fifo.fifo_push;
+  wire [            2:0] out_count = u_rd.u_rob.u_out_fifo.fifo_count_q;
+  wire [            1:0] out_rd_ptr = u_rd.u_rob.u_out_fifo.fifo_rd_ptr_q;
+  wire [            1:0] out_wr_ptr = u_rd.u_rob.u_out_fifo.fifo_wr_ptr_q;
+  wire [    OUT_W*4-1:0] out_store = u_rd.u_rob.u_out_fifo.fifo_store;
+  wire [   DATA_W*2-1:0] ram_rd_tag = {
+    u_rd.u_rob.g_rob[1].u_rob_ram.ram_rd_tag_q, u_rd.u_rob.g_rob[0].u_rob_ram.ram_rd_tag_q
+  };
+  wire [ DATA_W*64-1:0] ram_bits [0:1];
+
+  assign ram_bits[0] = u_rd.u_rob.g_rob[0].u_rob_ram.ram_bits_q;
+  assign ram_bits[1] = u_rd.u_rob.g_rob[1].u_rob_ram.ram_bits_q;
+
+  // Lines a run of beats covers from a line offset, counted on the offset
+  // of the first beat rounded down to the beat size
+  function automatic [SEQ_W-1:0] span_lines(input [5:0] offset, input [8:0] beats,
+                                            input [2:0] size);
+    reg [15:0] low;
+    reg [15:0] bytes;
+    begin
+      low        = {10'd0, offset} & ~((16'd1 << size) - 16'd1);
+      bytes      = {7'd0, beats} << size;
+      span_lines = SEQ_W'((low + bytes + 16'd63) >> 6);
+    end
+  endfunction
+
+  // A fixed burst takes one line a beat and a wrap of at most a line one line
+  function automatic [SEQ_W-1:0] burst_lines(input [5:0] offset, input [8:0] beats,
+                                             input [2:0] size, input [1:0] kind,
+                                             input [7:0] len);
+    reg [12:0] region;
+    begin
+      region = ({5'd0, len} + 13'd1) << size;
+      if (kind == BURST_FIXED) begin
+        burst_lines = beats;
+      end else if ((kind == BURST_WRAP) && (region <= 13'd64)) begin
+        burst_lines = 9'd1;
+      end else begin
+        burst_lines = span_lines(offset, beats, size);
+      end
+    end
+  endfunction
+
+  function automatic legal_shape(input [2:0] size, input [1:0] kind, input [7:0] len);
+    legal_shape = (size <= 3'd4)
+               && ((kind != BURST_WRAP)
+                   || (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15));
+  endfunction
+
+  // ===========================================================================
+  // Marks, owners and places
+  // ===========================================================================
+  reg  [MARK_W-1:0] ar_mark_q  [0:3];
+  reg  [MARK_W-1:0] bt_mark_q  [0:BURSTS-1];
+  reg  [ SEQ_W-1:0] emitted_q  [0:BURSTS-1];
+  reg  [ SEQ_W-1:0] consumed_q [0:BURSTS-1];
+  reg  [       2:0] owner_q    [0:ALL_SLOTS-1];
+  reg  [ SEQ_W-1:0] place_q    [0:ALL_SLOTS-1];
+  reg  [DATA_W-1:0] pipe_tag_q;
+  reg  [DATA_W-1:0] out_tag_q  [0:3];
+  reg               second_line_q;
+  integer           reset_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (reset_index = 0; reset_index < 4; reset_index = reset_index + 1) begin
+        ar_mark_q[reset_index] <= {MARK_W{1'b0}};
+        out_tag_q[reset_index] <= {DATA_W{1'b0}};
+      end
+      for (reset_index = 0; reset_index < BURSTS; reset_index = reset_index + 1) begin
+        bt_mark_q[reset_index]  <= {MARK_W{1'b0}};
+        emitted_q[reset_index]  <= {SEQ_W{1'b0}};
+        consumed_q[reset_index] <= {SEQ_W{1'b0}};
+      end
+      for (reset_index = 0; reset_index < ALL_SLOTS; reset_index = reset_index + 1) begin
+        owner_q[reset_index] <= 3'd0;
+        place_q[reset_index] <= {SEQ_W{1'b0}};
+      end
+      pipe_tag_q    <= {DATA_W{1'b0}};
+      second_line_q <= 1'b0;
+    end else begin
+      if (ar_push) begin
+        ar_mark_q[ar_wr_ptr] <= arqos[MARK_W-1:0];
+      end
+      if (split_load) begin
+        bt_mark_q[bt_tail]  <= ar_mark_q[ar_rd_ptr];
+        emitted_q[bt_tail]  <= {SEQ_W{1'b0}};
+        consumed_q[bt_tail] <= {SEQ_W{1'b0}};
+      end
+      if (split_emit) begin
+        emitted_q[split_tag] <= emitted_q[split_tag] + 1'b1;
+        owner_q[split_link]  <= split_tag;
+        place_q[split_link]  <= emitted_q[split_tag];
+      end
+      if (r_consume) begin
+        consumed_q[r_tag] <= consumed_q[r_tag] + 1'b1;
+      end
+      if (r_issue) begin
+        pipe_tag_q <= {r_beat, bt_mark_q[r_tag]};
+      end
+      if (out_push) begin
+        out_tag_q[out_wr_ptr] <= pipe_tag_q;
+      end
+      if (r_issue && !slot_decerr[r_line] && (consumed_q[r_tag] != {SEQ_W{1'b0}})) begin
+        second_line_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Property
+  // ===========================================================================
+  always @(*) begin
+    if (live && rvalid && (rresp != RESP_DECERR)) begin
+      a_r_own_data : assert (rdata[DATA_W-1:0] == out_tag_q[out_rd_ptr]);
+    end
+  end
+
+  // ===========================================================================
+  // AR FIFO, line split and R engine
+  // ===========================================================================
+  genvar ar_entry;
+  generate
+    for (ar_entry = 0; ar_entry < 4; ar_entry = ar_entry + 1) begin : g_ar_entry
+      wire [AR_W-1:0] word = ar_store[ar_entry*AR_W+:AR_W];
+      wire [     1:0] place = 2'(ar_entry) - ar_rd_ptr;
+
+      always @(*) begin
+        if (live && ({1'b0, place} < ar_count)) begin
+          a_ar_word : assert ((word[48:46] == ar_mark_q[ar_entry])
+                              && legal_shape(word[43:41], word[45:44], word[40:33]));
+        end
+      end
+    end
+  endgenerate
+
+  wire [SEQ_W-1:0] split_lines = split_single ? 9'd1
+                               : (split_burst == BURST_FIXED) ? split_left
+                               : span_lines(split_addr[5:0], split_left, split_size);
+  wire [SEQ_W-1:0] r_lines = burst_lines(r_addr[5:0], {1'b0, r_left} + 9'd1, r_size, r_burst,
+                                         r_len);
+
+  always @(*) begin
+    if (live) begin
+      a_ar_fifo : assert ((ar_count <= 3'd4) && (ar_wr_ptr == ar_rd_ptr + ar_count[1:0]));
+      a_split :
+      assert (!split_active
+              || (bt_valid[split_tag] && !bt_split[split_tag] && (split_left != 9'd0)
+                  && (split_size <= 3'd4) && (split_qos[MARK_W-1:0] == bt_mark_q[split_tag])
+                  && ((split_burst != BURST_WRAP) || split_single || (split_wrap[5:0] == 6'h3f))));
+      a_r_engine :
+      assert (!r_active
+              || (bt_valid[r_tag] && bt_started[r_tag] && !bt_done[r_tag]
+                  && legal_shape(r_size, r_burst, r_len)));
+    end
+  end
+
+  // ===========================================================================
+  // Burst table entries and their line lists
+  // ===========================================================================
+  reg     [8:0] live_total;
+  reg     [8:0] list_total;
+  integer       sum_index;
+
+  always @(*) begin
+    live_total = 9'd0;
+    list_total = 9'd0;
+    for (sum_index = 0; sum_index < ALL_SLOTS; sum_index = sum_index + 1) begin
+      live_total = live_total + {8'd0, slot_live[sum_index]};
+    end
+    for (sum_index = 0; sum_index < BURSTS; sum_index = sum_index + 1) begin
+      list_total = list_total + {3'd0, u_rd.port_bt_lcount_q[sum_index]};
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      a_slots_listed : assert (live_total == list_total);
+    end
+  end
+
+  genvar burst;
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
+      wire [      5:0] count = u_rd.port_bt_lcount_q[burst];
+      wire [      4:0] head = u_rd.port_bt_lhead_q[burst];
+      wire [      4:0] tail = u_rd.port_bt_ltail_q[burst];
+      wire [SEQ_W-1:0] emitted = emitted_q[burst];
+      wire [SEQ_W-1:0] consumed = consumed_q[burst];
+      wire [SEQ_W-1:0] lines = burst_lines(
+          u_rd.port_bt_addr_q[burst][5:0],
+          {1'b0, u_rd.port_bt_len_q[burst]} + 9'd1,
+          u_rd.port_bt_size_q[burst],
+          u_rd.port_bt_burst_q[burst],
+          u_rd.port_bt_len_q[burst]
+      );
+      wire splitting = split_active && (split_tag == burst);
+
+      always @(*) begin
+        if (live && !bt_valid[burst]) begin
+          a_idle : assert (count == 6'd0);
+        end
+        if (live && bt_valid[burst]) begin
+          a_shape :
+          assert (legal_shape(u_rd.port_bt_size_q[burst], u_rd.port_bt_burst_q[burst],
+                              u_rd.port_bt_len_q[burst]));
+          a_splitting : assert (bt_split[burst] != splitting);
+          a_split_lines : assert (!splitting || (emitted + split_lines == lines));
+          a_split_all : assert (!bt_split[burst] || (emitted == lines));
+          a_count :
+          assert ((consumed <= emitted) && (emitted <= lines)
+                  && ({3'd0, count} == emitted - consumed));
+          a_unstarted : assert (bt_started[burst] || (consumed == {SEQ_W{1'b0}}));
+          a_running :
+          assert (!bt_started[burst] || bt_done[burst]
+                  || (r_active && (r_tag == burst) && (consumed + r_lines == lines)));
+          a_finished : assert (!bt_done[burst] || (bt_started[burst] && (consumed == lines)));
+          a_head :
+          assert ((count == 6'd0)
+                  || (slot_live[head] && (owner_q[head] == burst) && (place_q[head] == consumed)));
+          a_tail :
+          assert ((count == 6'd0)
+                  || (slot_live[tail] && (owner_q[tail] == burst)
+                      && (place_q[tail] + 1'b1 == emitted)));
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Slots, channel returns and RAM words
+  // ===========================================================================
+  genvar slot;
+  generate
+    for (slot = 0; slot < ALL_SLOTS; slot = slot + 1) begin : g_slot
+      localparam integer CHAN = slot / SLOTS;
+      localparam integer INDEX = slot % SLOTS;
+      wire [       2:0] owner = owner_q[slot];
+      wire [ SEQ_W-1:0] place = place_q[slot];
+      wire [       4:0] next = u_rd.u_rob.port_slot_link_q[slot];
+      wire [       3:0] arrived = slot_arrived[slot*4+:4];
+      wire              sent = chan_sent_q[CHAN][INDEX];
+      wire [       3:0] back = chan_back_q[CHAN][INDEX*4+:4];
+      wire [MARK_W-1:0] mark = bt_mark_q[owner];
+      wire [ SEQ_W-1:0] emitted = emitted_q[owner];
+      wire [ SEQ_W-1:0] consumed = consumed_q[owner];
+      genvar beat;
+
+      always @(*) begin
+        if (live && slot_free[slot]) begin
+          a_free : assert ((arrived == 4'd0) && !sent && !slot_spent[slot]);
+        end
+        if (live && slot_spent[slot]) begin
+          a_spent : assert (!sent);
+        end
+        if (live && slot_live[slot]) begin
+          a_owner : assert (bt_valid[owner] && !bt_done[owner]);
+          a_place : assert ((place >= consumed) && (place < emitted));
+          a_first : assert ((place != consumed) || (u_rd.port_bt_lhead_q[owner] == slot));
+          a_last : assert ((place + 1'b1 != emitted) || (u_rd.port_bt_ltail_q[owner] == slot));
+          a_link :
+          assert ((place + 1'b1 >= emitted)
+                  || (slot_live[next] && (owner_q[next] == owner)
+                      && (place_q[next] == place + 1'b1)));
+          a_decerr : assert (!slot_decerr[slot] || (!sent && (arrived == 4'd0)));
+        end
+        if (live && sent) begin
+          a_sent :
+          assert (slot_live[slot] && !slot_decerr[slot] && (chan_tag_q[CHAN][INDEX] == mark)
+                  && (back == arrived) && (back != 4'hf));
+        end
+      end
+
+      for (beat = 0; beat < 4; beat = beat + 1) begin : g_beat
+        wire [DATA_W-1:0] word = ram_bits[CHAN][(INDEX*4+beat)*DATA_W+:DATA_W];
+
+        always @(*) begin
+          if (live && slot_live[slot] && !slot_decerr[slot] && arrived[beat]) begin
+            a_word : assert (word == {2'(beat), mark});
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Line requests
+  // ===========================================================================
+  genvar req_chan;
+  generate
+    for (req_chan = 0; req_chan < 2; req_chan = req_chan + 1) begin : g_req
+      wire [REQ_W*2-1:0] store = u_rd.g_req[req_chan].u_req_fifo.fifo_store;
+      wire [        1:0] count = u_rd.g_req[req_chan].u_req_fifo.fifo_count_q;
+      wire               rd_ptr = u_rd.g_req[req_chan].u_req_fifo.fifo_rd_ptr_q;
+      wire               wr_ptr = u_rd.g_req[req_chan].u_req_fifo.fifo_wr_ptr_q;
+      wire [  REQ_W-1:0] first = store[rd_ptr*REQ_W+:REQ_W];
+      wire [  REQ_W-1:0] second = store[(!rd_ptr)*REQ_W+:REQ_W];
+      wire [  REQ_W-1:0] held = u_rd.g_req[req_chan].req_line_q;
+      wire               held_valid = u_rd.g_req[req_chan].req_valid_q;
+      wire [        2:0] queued = {held_valid, count >= 2'd2, count != 2'd0};
+      wire [       11:0] words = {held[3:0], second[3:0], first[3:0]};
+      genvar queued_index;
+
+      always @(*) begin
+        if (live) begin
+          a_req_fifo : assert ((count <= 2'd2) && (wr_ptr == (rd_ptr ^ count[0])));
+          a_req_apart :
+          assert ((!queued[0] || !queued[1] || (first[3:0] != second[3:0]))
+                  && (!queued[0] || !queued[2] || (first[3:0] != held[3:0]))
+                  && (!queued[1] || !queued[2] || (second[3:0] != held[3:0])));
+        end
+      end
+
+      for (queued_index = 0; queued_index < 3; queued_index = queued_index + 1) begin : g_queued
+        wire [3:0] index = words[queued_index*4+:4];
+        wire [4:0] link = {req_chan[0], index};
+        wire [2:0] qos = (queued_index == 0) ? first[6:4] : (queued_index == 1) ? second[6:4]
+                       : held[6:4];
+
+        always @(*) begin
+          if (live && queued[queued_index]) begin
+            a_req_line :
+            assert (slot_live[link] && !slot_decerr[link] && !chan_sent_q[req_chan][index]
+                    && (slot_arrived[link*4+:4] == 4'd0) && (qos == bt_mark_q[owner_q[link]]));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Read pipeline and R output queue
+  // ===========================================================================
+  wire [2:0] out_held = out_count + {2'd0, pipe_valid};
+
+  always @(*) begin
+    if (live) begin
+      a_out_room : assert (out_held <= 3'd4);
+      a_out_ptr : assert (out_wr_ptr == out_rd_ptr + out_count[1:0]);
+      a_pipe_zero : assert (!pipe_valid || (pipe_zero == (pipe_resp == RESP_DECERR)));
+      a_pipe_word :
+      assert (!pipe_valid || pipe_zero || (ram_rd_tag[pipe_chan*DATA_W+:DATA_W] == pipe_tag_q));
+    end
+  end
+
+  genvar out_entry;
+  generate
+    for (out_entry = 0; out_entry < 4; out_entry = out_entry + 1) begin : g_out
+      wire [OUT_W-1:0] word = out_store[out_entry*OUT_W+:OUT_W];
+      wire [      1:0] place = 2'(out_entry) - out_rd_ptr;
+
+      always @(*) begin
+        if (live && ({1'b0, place} < out_count) && (word[130:129] != RESP_DECERR)) begin
+          a_out_word : assert (word[DATA_W-1:0] == out_tag_q[out_entry]);
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+  // A marked beat of a later line of its burst leaves R
+  always @(*) begin
+    if (live) begin
+      c_later_line : cover (r_take && (rresp != RESP_DECERR) && (rdata[MARK_W-1:0] != 3'd0)
+                            && second_line_q && !rlast);
+    end
+  end
+
 `else
   // ===========================================================================
   // Properties
@@ -694,23 +1141,29 @@ module pdm_formal_port (
   // ===========================================================================
   // The cover run only looks for a witness, so it fixes the configuration,
   // keeps every read to one aligned line of data and takes no unmarked read
-  // after A, to shorten the search.
+  // after A, to shorten the search. The data proof instead reads four beats
+  // from the middle of a line, so every read spans two lines.
   always @(*) begin
     if (!first_q) begin
       assume (init_done);
       assume (!cfg_ecc_on && !cfg_two_ranks);
-      assume ((araddr & ~32'h40) == 32'd0);
       assume (arsize == 3'd4 && arburst == BURST_INCR);
-      assume (arlen == {7'd0, arqos[1]});
-      assume (!ar_take || (arqos[2:0] != 3'd0) || (a_phase_q == PHASE_NONE));
       assume (cfg_row_bits == 2'd0 && !cfg_bank_xor);
       assume (ret_port == 4'd0 && ret_err == 2'd0);
       assume (rready && (req_ready == 2'b11));
+`ifdef PDM_FORMAL_DATA
+      assume (araddr == 32'h20 && arlen == 8'd3);
+`else
+      assume ((araddr & ~32'h40) == 32'd0);
+      assume (arlen == {7'd0, arqos[1]});
+      assume (!ar_take || (arqos[2:0] != 3'd0) || (a_phase_q == PHASE_NONE));
+`endif
     end
   end
 
 `endif
 `ifndef PDM_FORMAL_START
+`ifndef PDM_FORMAL_DATA
   // ===========================================================================
   // Reach
   // ===========================================================================
@@ -727,6 +1180,7 @@ module pdm_formal_port (
     end
   end
 
+`endif
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Stands in for the RAM wrapper in proofs that follow tag bits through the
-// data. The low TAG_W bits are stored with the registered read of the
+// data. The low TAG_W bits (five in the data proof, which adds the beat
+// number to the marks) are stored with the registered read of the
 // wrapper, and a read of the word being written returns a free value as the
 // macro model does. The other read data bits are left undriven, and the
 // harness script turns them into free inputs of every cycle.
@@ -22,21 +23,27 @@ module pdm_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+`ifdef PDM_FORMAL_DATA
+  localparam integer TAG_W = 5;
+`else
   localparam integer TAG_W = 3;
+`endif
 
-  reg [TAG_W-1:0] ram_array[0:DEPTH-1];
+  // Kept as one vector, so that a harness can read every word
+  reg [DEPTH*TAG_W-1:0] ram_bits_q;
   reg [TAG_W-1:0] ram_rd_tag_q;
   wire [TAG_W-1:0] ram_collide_tag;
 
   always @(posedge clk) begin
     if (wr_en) begin
-      ram_array[wr_addr] <= wr_data[TAG_W-1:0];
+      ram_bits_q[wr_addr*TAG_W+:TAG_W] <= wr_data[TAG_W-1:0];
     end
   end
 
   always @(posedge clk) begin
     if (rd_en) begin
-      ram_rd_tag_q <= (wr_en && (wr_addr == rd_addr)) ? ram_collide_tag : ram_array[rd_addr];
+      ram_rd_tag_q <= (wr_en && (wr_addr == rd_addr)) ? ram_collide_tag
+                                                      : ram_bits_q[rd_addr*TAG_W+:TAG_W];
     end
   end
 
