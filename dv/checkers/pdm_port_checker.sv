@@ -199,8 +199,8 @@ module pdm_port_checker #(
   } issued_beat_t;
 
   logic         [127:0] returned    [SLOTS*4];
-  logic         [  2:0] slot_owner  [SLOTS];
-  issued_beat_t         issued_beats[$];
+  logic         [  2:0] slot_owner  [  SLOTS];
+  issued_beat_t         issued_beats[      $];
   logic         [  2:0] r_tag;
   logic         [  2:0] split_tag;
   logic                 r_take_data;
@@ -224,8 +224,9 @@ module pdm_port_checker #(
     end else begin
       for (int ret_chan = 0; ret_chan < 2; ret_chan++) begin
         if (ret_own[ret_chan]) begin
-          returned[{ret_chan[0], ret_slot[ret_chan*4+:4], ret_beat[ret_chan*2+:2]}]
-              <= pdm_port.u_rd.ret_data[ret_chan*128+:128];
+          returned[{
+            ret_chan[0], ret_slot[ret_chan*4+:4], ret_beat[ret_chan*2+:2]
+          }] <= pdm_port.u_rd.ret_data[ret_chan*128+:128];
         end
       end
       if (emit) begin

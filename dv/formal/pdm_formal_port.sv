@@ -983,6 +983,7 @@ module pdm_formal_port (
       wire [ SEQ_W-1:0] emitted = emitted_q[owner];
       wire [ SEQ_W-1:0] consumed = consumed_q[owner];
       genvar beat;
+      genvar other;
 
       always @(*) begin
         if (live && slot_free[slot]) begin
@@ -1006,6 +1007,15 @@ module pdm_formal_port (
           a_sent :
           assert (slot_live[slot] && !slot_decerr[slot] && (chan_tag_q[CHAN][INDEX] == mark)
                   && (back == arrived) && (back != 4'hf));
+        end
+      end
+
+      // No two held slots take the same place of one burst
+      for (other = slot + 1; other < ALL_SLOTS; other = other + 1) begin : g_other
+        always @(*) begin
+          if (live && slot_live[slot] && slot_live[other] && (owner_q[other] == owner)) begin
+            a_apart : assert (place_q[other] != place);
+          end
         end
       end
 
@@ -1073,7 +1083,7 @@ module pdm_formal_port (
 
   always @(*) begin
     if (live) begin
-      a_out_room : assert (out_held <= 3'd4);
+      a_out_room : assert ((out_count <= 3'd4) && (out_held <= 3'd4));
       a_out_ptr : assert (out_wr_ptr == out_rd_ptr + out_count[1:0]);
       a_pipe_zero : assert (!pipe_valid || (pipe_zero == (pipe_resp == RESP_DECERR)));
       a_pipe_word :
