@@ -1282,7 +1282,9 @@ following table.
                                               three mark bits of each beat with the
                                               registered read of the flop model and
                                               leaves the other 125 bits free, because
-                                              the properties read only the marks.
+                                              the properties read only the marks. The
+                                              data harness stores five bits, the marks
+                                              and the beat number.
    ==================  =====================  ==========================================
 
 The assumptions of each harness are listed in the following table. Inputs
@@ -1357,7 +1359,11 @@ not named there are free in every cycle.
                        QoS only travels with the line requests, so the marks
                        lose no generality. The cover runs also fix the
                        configuration, keep every read to one aligned line and
-                       take no unmarked read after A.
+                       take no unmarked read after A. In the data harness the
+                       marks of every read are free, a channel beat also
+                       carries its beat number in data bits 3 and 4, and its
+                       cover run reads four beats from byte 32 of a line, so
+                       that every read spans two lines.
    ==================  ==========================================================
 
 Every proof except the port order run (``port_order``) is unbounded, by
@@ -1486,9 +1492,26 @@ the ID of A, and that the first beat of B leaves R only after the last beat
 of A. Its strengthening assertions tie A and B to their FIFO entries, their
 burst table entries, the dependence bit of B on A, the R engine state and
 their places in the output queue. It does not follow the line lists or the
-ROB data, and it identifies beats by their place rather than by a mark, so
-the data of each beat is checked only in the bounded order run and by the
-bench checkers.
+ROB data, and it identifies beats by their place rather than by a mark.
+
+The data harness (``pdm_formal_port_data.sby``, define ``PDM_FORMAL_DATA``)
+follows the data instead. The marks of every read are free. They are kept
+with each AR FIFO entry and each burst table entry, and every line taken for
+a burst notes the burst as owner and the line's place in the burst. The
+property (``a_r_own_data``) is that every R beat with data carries the marks
+of the burst for which the R engine issued it and the number of the beat it
+read. With the start proof, which shows that the beats issued for a burst
+leave R whole and in AR order, this is the data part of the order property.
+The beat number is the one the R engine reads (address bits 5 and 4), so the
+beat address sequence is not checked by this harness. The strengthening
+assertions tie the line lists (head, tail, links and places, with no two
+held slots in one place of a burst), the slot states, the line requests,
+the channel model, the ROB words, the read pipeline and the output queue to
+the owners. They also check the lines each burst has split and consumed
+against the number of lines that its address, length, size and burst type
+cover, and the held slots against the sum of the list counts, so that no
+slot outlives its burst. This proof is not part of ``make formal`` yet, as
+described under "Not proven".
 
 The order cover run reaches A and B ending on R with channel data and
 different lengths in step 14, also with a beat of B back from a channel

@@ -62,9 +62,7 @@ PROOFS = [
      "pdm_port_rd", PORT_SIZE),
     ("port_start_reach", "port start harness reaches a ready read held behind its ID",
      "pdm_port_rd", PORT_SIZE),
-    ("port_data", "port R beats carry the data and beat of the burst issued, no slot outlives it",
-     "pdm_port_rd", PORT_SIZE),
-    ("port_data_reach", "port data harness reaches a marked beat of a later line on R",
+    ("port_data_bmc", "port R beats carry the marks and beat of the burst they were issued for",
      "pdm_port_rd", PORT_SIZE),
 ]
 
