@@ -1366,7 +1366,8 @@ not named there are free in every cycle.
                        that every read spans two lines.
    ==================  ==========================================================
 
-Every proof except the port order run (``port_order``) is unbounded, by
+Every proof except the port order and port data runs (``port_order`` and
+``port_data_bmc``) is unbounded, by
 k-induction. The induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
 admission pipeline registers, at most two cycles deep. The longer-lived state
 (entry fields and phases, pool counts, merge line flags, the write count, the
@@ -1380,7 +1381,9 @@ Results
 
 The results of ``make formal`` at commit b6d85f0 are listed in the following
 table. The times are wall-clock times with two proofs in
-parallel (``FORMAL_JOBS=2``) on a shared machine.
+parallel (``FORMAL_JOBS=2``) on a shared machine. The port data row was
+run later and alone, through the same runner at commit 7c72ba9, whose RTL is
+that of b6d85f0's successors without change to the port.
 
 .. table:: Formal results
 
@@ -1403,6 +1406,7 @@ parallel (``FORMAL_JOBS=2``) on a shared machine.
    port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    107 s  make formal
    port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    42 s   make formal
+   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    72 s   make formal
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
@@ -1511,7 +1515,10 @@ the owners. They also check the lines each burst has split and consumed
 against the number of lines that its address, length, size and burst type
 cover, and the held slots against the sum of the list counts, so that no
 slot outlives its burst. This proof is not part of ``make formal`` yet, as
-described under "Not proven".
+described under "Not proven". Its bounded run (``port_data_bmc``) removes
+the strengthening assertions and checks only the property from reset. It
+ends at step 12, the first step in which the ROB faults below fail, so it
+covers the data of the first beats to reach R but no second burst of an ID.
 
 The order cover run reaches A and B ending on R with channel data and
 different lengths in step 14, also with a beat of B back from a channel
@@ -1536,7 +1543,9 @@ harness) was added, and it found a real trace. The first assertion to fail in
 that trace can be a strengthening assertion rather than the property itself.
 The faults were run on the RTL of commit 8a11213, except the port faults,
 which were run on the RTL of ec30fc3 with the port harnesses of 955b388.
-The order run is itself the bounded run from reset. The two scheduler faults
+The port data faults were run on the RTL of 20739fc with the data harness
+of 98cce25, at depth 14. The order run and the port data run are
+themselves bounded runs from reset. The two scheduler faults
 were run again on the RTL of 98da86c, after the scheduler changes, with the
 same results and steps. The other faults were not repeated, because their
 units did not change. The three starvation faults were run on the RTL of
@@ -1550,46 +1559,50 @@ They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
 
-   ================  ==========================================  ======================  ===========================
-   Proof             Deliberate test bug                         ``make formal``         Bounded run from reset
-   ================  ==========================================  ======================  ===========================
-   ``sched_noloss``  entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
-                     (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
-   ``sched_noloss``  stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
-                     and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
-   ``sched_starve``  countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
-                     (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
-   ``sched_starve``  host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
-                     (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
-   ``sched_starve``  line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
-                     matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
-   ``ecc_tags``      victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
-                     (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
-   ``ecc_copy``      waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
-                     ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
-   ``ecc_copy``      a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
-                     up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
-   ``rdret_track``   tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
-                     (``pdm_dfi_rdret``)                         a_track_count           a_track_count
-   ``port_order``    R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
-                     same ID (``pdm_port_rd``)                   a_a_last                run, step 9
-   ``port_start``    the same fault                              FAIL (unknown) at       fails in step 6 at
-                                                                 a_start_b_after_a       a_start_b_after_a
-   ``port_start``    the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
-                     (``pdm_port_rob``)                          a_out_room              a_out_room
-   ``sched_head``    stage 1 drops the head's bank mask          FAIL (unknown) at       passes 24 steps, not
-                     (``pdm_sched_pick``)                        a_sched_head_bank       caught
-   ``sched_head``    stage 1 drops the head's bank mask and the  FAIL (unknown) at       fails in step 12 at
-                     head's PRE waits for hits like any other    a_sched_head_bank       a_sched_head_bank
-                     (``pdm_sched_pick``)
-   ``sched_head``    the bus direction ignores the urgent        FAIL (unknown) at       fails in step 12 at
-                     entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
-   ``sched_head``    the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
-                     only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
-   ``sched_head``    the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
-                     no entry can take over                      a_sched_head_def        a_sched_head_def
-                     (``pdm_sched_pick``)
-   ================  ==========================================  ======================  ===========================
+   =================  ==========================================  ======================  ===========================
+   Proof              Deliberate test bug                         ``make formal``         Bounded run from reset
+   =================  ==========================================  ======================  ===========================
+   ``sched_noloss``   entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
+                      (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
+   ``sched_noloss``   stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
+                      and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
+   ``sched_starve``   countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
+                      (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
+   ``sched_starve``   host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
+                      (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
+   ``sched_starve``   line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
+                      matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
+   ``ecc_tags``       victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
+                      (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
+   ``ecc_copy``       waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
+                      ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
+   ``ecc_copy``       a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
+                      up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
+   ``rdret_track``    tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
+                      (``pdm_dfi_rdret``)                         a_track_count           a_track_count
+   ``port_order``     R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
+                      same ID (``pdm_port_rd``)                   a_a_last                run, step 9
+   ``port_start``     the same fault                              FAIL (unknown) at       fails in step 6 at
+                                                                  a_start_b_after_a       a_start_b_after_a
+   ``port_start``     the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
+                      (``pdm_port_rob``)                          a_out_room              a_out_room
+   ``port_data_bmc``  the ROB read takes the neighbouring slot    FAIL (fail) at          the proof is the bounded
+                      of its line (``pdm_port_rob``)              a_r_own_data            run, step 12
+   ``port_data_bmc``  the ROB read swaps beats 0 and 1 of a       FAIL (fail) at          the proof is the bounded
+                      line (``pdm_port_rob``)                     a_r_own_data            run, step 12
+   ``sched_head``     stage 1 drops the head's bank mask          FAIL (unknown) at       passes 24 steps, not
+                      (``pdm_sched_pick``)                        a_sched_head_bank       caught
+   ``sched_head``     stage 1 drops the head's bank mask and the  FAIL (unknown) at       fails in step 12 at
+                      head's PRE waits for hits like any other    a_sched_head_bank       a_sched_head_bank
+                      (``pdm_sched_pick``)
+   ``sched_head``     the bus direction ignores the urgent        FAIL (unknown) at       fails in step 12 at
+                      entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
+   ``sched_head``     the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
+                      only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
+   ``sched_head``     the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
+                      no entry can take over                      a_sched_head_def        a_sched_head_def
+                      (``pdm_sched_pick``)
+   =================  ==========================================  ======================  ===========================
 
 Not proven
 ----------
@@ -1648,14 +1661,22 @@ The following properties have no proof yet.
   ``a_sched_head_bank`` in the states a bounded run of 24 cycles reaches
   (see the deliberate test bugs), likely because another entry's candidate
   for the head's bank then waits for the same permits as the head.
-* The data of port read beats beyond 12 cycles. The order of the bursts of
+* The data of port read beats without a bound. The order of the bursts of
   one ID from AR to R, their beat counts and their RLAST are proven
-  unbounded (``port_start``), but that every beat carries the data of its
-  own line, through the line lists and the ROB, is proven only in the
-  bounded order run, which ends before a data pair reaches R. An unbounded
-  proof needs strengthening assertions for the line lists, the slot states,
-  the channel model and the ROB contents, and these have not been written.
-  The bench checkers and the scoreboards check the data in simulation.
+  unbounded (``port_start``). The data harness has strengthening
+  assertions for the line lists, the slot states, the line requests, the
+  channel model, the ROB words and the output queue, but its unbounded run
+  (``pdm_formal_port_data.sby``) is not part of ``make formal``. Three
+  1-induction counterexamples were removed (two harness errors and an output
+  FIFO count of 7, now excluded by ``a_out_room``), and the next 1-induction
+  step with smtbmc yices was still undecided after 25 minutes on a shared
+  machine, so it is neither proven nor refuted. The bounded data run ends at
+  step 12 and the order run at step 12, before the order harness's first
+  data pair (step 14), so no run checks the data of a second burst of an ID.
+  A fault that writes a line link behind the tail of an empty list needs
+  such a burst and was not run to an answer. The bench checkers
+  (``a_r_own_data``, ``a_read_own_line`` and ``a_retire_no_lines``) and the
+  scoreboards check the data in simulation.
 * That no fill, sector write or queued drain reaches a line while its copy
   is in the engine. This needs the tag unit, the data unit and the
   scheduler's withdrawal together, and it is asserted in simulation only
