@@ -1222,8 +1222,9 @@ lines, fill waits, an eviction beside a shared line and a flush, three victim
 copies in flight, a full and a wrapped read tracking FIFO, two port reads of
 one ID with channel data and different lengths, one of whose lines came back
 from the channel ahead of the other's, a read of the other ID that overtakes
-them, and a read that the R engine holds behind an older read of its ID
-although its first line is back.
+them, a read that the R engine holds behind an older read of its ID
+although its first line is back, and in the data harness a marked beat of
+the second line of a burst leaving R.
 
 Sizes
 -----
@@ -1518,7 +1519,10 @@ slot outlives its burst. This proof is not part of ``make formal`` yet, as
 described under "Not proven". Its bounded run (``port_data_bmc``) removes
 the strengthening assertions and checks only the property from reset. It
 ends at step 12, the first step in which the ROB faults below fail, so it
-covers the data of the first beats to reach R but no second burst of an ID.
+covers the data of the first beats to reach R. The data cover run reaches a
+marked beat of the second line of a burst on R in step 13, one step past the
+bound, so the bounded run covers no beat read through a line link and no
+second burst of an ID.
 
 The order cover run reaches A and B ending on R with channel data and
 different lengths in step 14, also with a beat of B back from a channel
@@ -1669,10 +1673,12 @@ The following properties have no proof yet.
   (``pdm_formal_port_data.sby``) is not part of ``make formal``. Three
   1-induction counterexamples were removed (two harness errors and an output
   FIFO count of 7, now excluded by ``a_out_room``), and the next 1-induction
-  step with smtbmc yices was still undecided after 25 minutes on a shared
+  step with smtbmc yices was still undecided after 24 minutes on a shared
   machine, so it is neither proven nor refuted. The bounded data run ends at
-  step 12 and the order run at step 12, before the order harness's first
-  data pair (step 14), so no run checks the data of a second burst of an ID.
+  step 12, before the first beat of a second line reaches R (step 13 in the
+  data cover run), and the order run at step 12, before the order harness's
+  first data pair (step 14), so no proof checks the data of a beat read
+  through a line link or of a second burst of an ID.
   A fault that writes a line link behind the tail of an empty list needs
   such a burst and was not run to an answer. The bench checkers
   (``a_r_own_data``, ``a_read_own_line`` and ``a_retire_no_lines``) and the

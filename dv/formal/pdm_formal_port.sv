@@ -689,62 +689,62 @@ module pdm_formal_port (
   localparam [1:0] BURST_FIXED = 2'd0;
 
   // Unit state
-  wire                   ar_push = u_rd.u_ar_fifo.fifo_push;
-  wire [            1:0] ar_wr_ptr = u_rd.u_ar_fifo.fifo_wr_ptr_q;
-  wire [            1:0] ar_rd_ptr = u_rd.u_ar_fifo.fifo_rd_ptr_q;
-  wire [            2:0] ar_count = u_rd.u_ar_fifo.fifo_count_q;
-  wire [     AR_W*4-1:0] ar_store = u_rd.u_ar_fifo.fifo_store;
+  wire ar_push = u_rd.u_ar_fifo.fifo_push;
+  wire [1:0] ar_wr_ptr = u_rd.u_ar_fifo.fifo_wr_ptr_q;
+  wire [1:0] ar_rd_ptr = u_rd.u_ar_fifo.fifo_rd_ptr_q;
+  wire [2:0] ar_count = u_rd.u_ar_fifo.fifo_count_q;
+  wire [AR_W*4-1:0] ar_store = u_rd.u_ar_fifo.fifo_store;
 
-  wire                   split_load = u_rd.port_split_load;
-  wire                   split_emit = u_rd.port_split_emit;
-  wire                   split_active = u_rd.port_split_active_q;
-  wire [            2:0] split_tag = u_rd.port_split_tag_q;
-  wire [            4:0] split_link = u_rd.port_split_link;
-  wire [            8:0] split_left = u_rd.port_split_left_q;
-  wire [            2:0] split_size = u_rd.port_split_size_q;
-  wire [            1:0] split_burst = u_rd.port_split_burst_q;
-  wire [           31:0] split_addr = u_rd.port_split_addr_q;
-  wire [           11:0] split_wrap = u_rd.port_split_wrap_q;
-  wire                   split_single = u_rd.port_split_single_q;
-  wire [            3:0] split_qos = u_rd.port_split_qos_q;
+  wire split_load = u_rd.port_split_load;
+  wire split_emit = u_rd.port_split_emit;
+  wire split_active = u_rd.port_split_active_q;
+  wire [2:0] split_tag = u_rd.port_split_tag_q;
+  wire [4:0] split_link = u_rd.port_split_link;
+  wire [8:0] split_left = u_rd.port_split_left_q;
+  wire [2:0] split_size = u_rd.port_split_size_q;
+  wire [1:0] split_burst = u_rd.port_split_burst_q;
+  wire [31:0] split_addr = u_rd.port_split_addr_q;
+  wire [11:0] split_wrap = u_rd.port_split_wrap_q;
+  wire split_single = u_rd.port_split_single_q;
+  wire [3:0] split_qos = u_rd.port_split_qos_q;
 
-  wire [            2:0] bt_tail = u_rd.port_bt_tail_q;
-  wire [            7:0] bt_valid = u_rd.port_bt_valid_q;
-  wire [            7:0] bt_started = u_rd.port_bt_started_q;
-  wire [            7:0] bt_done = u_rd.port_bt_done_q;
-  wire [            7:0] bt_split = u_rd.port_bt_split_q;
+  wire [2:0] bt_tail = u_rd.port_bt_tail_q;
+  wire [7:0] bt_valid = u_rd.port_bt_valid_q;
+  wire [7:0] bt_started = u_rd.port_bt_started_q;
+  wire [7:0] bt_done = u_rd.port_bt_done_q;
+  wire [7:0] bt_split = u_rd.port_bt_split_q;
 
-  wire                   r_active = u_rd.port_r_active_q;
-  wire [            2:0] r_tag = u_rd.port_r_tag_q;
-  wire                   r_issue = u_rd.port_r_issue;
-  wire                   r_consume = u_rd.port_r_consume;
-  wire [            4:0] r_line = u_rd.port_r_line;
-  wire [            1:0] r_beat = u_rd.port_r_beat;
-  wire [           11:0] r_addr = u_rd.port_r_addr_q;
-  wire [            7:0] r_left = u_rd.port_r_left_q;
-  wire [            7:0] r_len = u_rd.port_r_len_q;
-  wire [            2:0] r_size = u_rd.port_r_size_q;
-  wire [            1:0] r_burst = u_rd.port_r_burst_q;
+  wire r_active = u_rd.port_r_active_q;
+  wire [2:0] r_tag = u_rd.port_r_tag_q;
+  wire r_issue = u_rd.port_r_issue;
+  wire r_consume = u_rd.port_r_consume;
+  wire [4:0] r_line = u_rd.port_r_line;
+  wire [1:0] r_beat = u_rd.port_r_beat;
+  wire [11:0] r_addr = u_rd.port_r_addr_q;
+  wire [7:0] r_left = u_rd.port_r_left_q;
+  wire [7:0] r_len = u_rd.port_r_len_q;
+  wire [2:0] r_size = u_rd.port_r_size_q;
+  wire [1:0] r_burst = u_rd.port_r_burst_q;
 
-  wire [  ALL_SLOTS-1:0] slot_free = u_rd.u_rob.port_slot_free_q;
-  wire [  ALL_SLOTS-1:0] slot_spent = u_rd.u_rob.port_slot_spent_q;
-  wire [  ALL_SLOTS-1:0] slot_decerr = u_rd.u_rob.port_slot_decerr_q;
+  wire [ALL_SLOTS-1:0] slot_free = u_rd.u_rob.port_slot_free_q;
+  wire [ALL_SLOTS-1:0] slot_spent = u_rd.u_rob.port_slot_spent_q;
+  wire [ALL_SLOTS-1:0] slot_decerr = u_rd.u_rob.port_slot_decerr_q;
   wire [ALL_SLOTS*4-1:0] slot_arrived = u_rd.u_rob.port_rob_arrived_q;
-  wire [  ALL_SLOTS-1:0] slot_live = ~slot_free & ~slot_spent;
+  wire [ALL_SLOTS-1:0] slot_live = ~slot_free & ~slot_spent;
 
-  wire                   pipe_valid = u_rd.u_rob.port_pipe_valid_q;
-  wire                   pipe_zero = u_rd.u_rob.port_pipe_zero_q;
-  wire                   pipe_chan = u_rd.u_rob.port_pipe_chan_q;
-  wire [            1:0] pipe_resp = u_rd.u_rob.port_pipe_resp_q;
-  wire                   out_push = u_rd.u_rob.u_out_fifo.fifo_push;
-  wire [            2:0] out_count = u_rd.u_rob.u_out_fifo.fifo_count_q;
-  wire [            1:0] out_rd_ptr = u_rd.u_rob.u_out_fifo.fifo_rd_ptr_q;
-  wire [            1:0] out_wr_ptr = u_rd.u_rob.u_out_fifo.fifo_wr_ptr_q;
-  wire [    OUT_W*4-1:0] out_store = u_rd.u_rob.u_out_fifo.fifo_store;
-  wire [   DATA_W*2-1:0] ram_rd_tag = {
+  wire pipe_valid = u_rd.u_rob.port_pipe_valid_q;
+  wire pipe_zero = u_rd.u_rob.port_pipe_zero_q;
+  wire pipe_chan = u_rd.u_rob.port_pipe_chan_q;
+  wire [1:0] pipe_resp = u_rd.u_rob.port_pipe_resp_q;
+  wire out_push = u_rd.u_rob.u_out_fifo.fifo_push;
+  wire [2:0] out_count = u_rd.u_rob.u_out_fifo.fifo_count_q;
+  wire [1:0] out_rd_ptr = u_rd.u_rob.u_out_fifo.fifo_rd_ptr_q;
+  wire [1:0] out_wr_ptr = u_rd.u_rob.u_out_fifo.fifo_wr_ptr_q;
+  wire [OUT_W*4-1:0] out_store = u_rd.u_rob.u_out_fifo.fifo_store;
+  wire [DATA_W*2-1:0] ram_rd_tag = {
     u_rd.u_rob.g_rob[1].u_rob_ram.ram_rd_tag_q, u_rd.u_rob.g_rob[0].u_rob_ram.ram_rd_tag_q
   };
-  wire [ DATA_W*64-1:0] ram_bits [0:1];
+  wire [DATA_W*64-1:0] ram_bits[0:1];
 
   assign ram_bits[0] = u_rd.u_rob.g_rob[0].u_rob_ram.ram_bits_q;
   assign ram_bits[1] = u_rd.u_rob.g_rob[1].u_rob_ram.ram_bits_q;
@@ -764,8 +764,7 @@ module pdm_formal_port (
 
   // A fixed burst takes one line a beat and a wrap of at most a line one line
   function automatic [SEQ_W-1:0] burst_lines(input [5:0] offset, input [8:0] beats,
-                                             input [2:0] size, input [1:0] kind,
-                                             input [7:0] len);
+                                             input [2:0] size, input [1:0] kind, input [7:0] len);
     reg [12:0] region;
     begin
       region = ({5'd0, len} + 13'd1) << size;
@@ -788,16 +787,16 @@ module pdm_formal_port (
   // ===========================================================================
   // Marks, owners and places
   // ===========================================================================
-  reg  [MARK_W-1:0] ar_mark_q  [0:3];
-  reg  [MARK_W-1:0] bt_mark_q  [0:BURSTS-1];
-  reg  [ SEQ_W-1:0] emitted_q  [0:BURSTS-1];
-  reg  [ SEQ_W-1:0] consumed_q [0:BURSTS-1];
-  reg  [       2:0] owner_q    [0:ALL_SLOTS-1];
-  reg  [ SEQ_W-1:0] place_q    [0:ALL_SLOTS-1];
-  reg  [DATA_W-1:0] pipe_tag_q;
-  reg  [DATA_W-1:0] out_tag_q  [0:3];
-  reg               second_line_q;
-  integer           reset_index;
+  reg     [MARK_W-1:0] ar_mark_q     [          0:3];
+  reg     [MARK_W-1:0] bt_mark_q     [   0:BURSTS-1];
+  reg     [ SEQ_W-1:0] emitted_q     [   0:BURSTS-1];
+  reg     [ SEQ_W-1:0] consumed_q    [   0:BURSTS-1];
+  reg     [       2:0] owner_q       [0:ALL_SLOTS-1];
+  reg     [ SEQ_W-1:0] place_q       [0:ALL_SLOTS-1];
+  reg     [DATA_W-1:0] pipe_tag_q;
+  reg     [DATA_W-1:0] out_tag_q     [          0:3];
+  reg                  second_line_q;
+  integer              reset_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -865,8 +864,10 @@ module pdm_formal_port (
 
       always @(*) begin
         if (live && ({1'b0, place} < ar_count)) begin
-          a_ar_word : assert ((word[48:46] == ar_mark_q[ar_entry])
-                              && legal_shape(word[43:41], word[45:44], word[40:33]));
+          a_ar_word :
+          assert ((word[48:46] == ar_mark_q[ar_entry]) && legal_shape(
+              word[43:41], word[45:44], word[40:33]
+          ));
         end
       end
     end
@@ -874,9 +875,12 @@ module pdm_formal_port (
 
   wire [SEQ_W-1:0] split_lines = split_single ? 9'd1
                                : (split_burst == BURST_FIXED) ? split_left
-                               : span_lines(split_addr[5:0], split_left, split_size);
-  wire [SEQ_W-1:0] r_lines = burst_lines(r_addr[5:0], {1'b0, r_left} + 9'd1, r_size, r_burst,
-                                         r_len);
+                               : span_lines(
+      split_addr[5:0], split_left, split_size
+  );
+  wire [SEQ_W-1:0] r_lines = burst_lines(
+      r_addr[5:0], {1'b0, r_left} + 9'd1, r_size, r_burst, r_len
+  );
 
   always @(*) begin
     if (live) begin
@@ -887,9 +891,9 @@ module pdm_formal_port (
                   && (split_size <= 3'd4) && (split_qos[MARK_W-1:0] == bt_mark_q[split_tag])
                   && ((split_burst != BURST_WRAP) || split_single || (split_wrap[5:0] == 6'h3f))));
       a_r_engine :
-      assert (!r_active
-              || (bt_valid[r_tag] && bt_started[r_tag] && !bt_done[r_tag]
-                  && legal_shape(r_size, r_burst, r_len)));
+      assert (!r_active || (bt_valid[r_tag] && bt_started[r_tag] && !bt_done[r_tag] && legal_shape(
+          r_size, r_burst, r_len
+      )));
     end
   end
 
@@ -920,9 +924,9 @@ module pdm_formal_port (
   genvar burst;
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
-      wire [      5:0] count = u_rd.port_bt_lcount_q[burst];
-      wire [      4:0] head = u_rd.port_bt_lhead_q[burst];
-      wire [      4:0] tail = u_rd.port_bt_ltail_q[burst];
+      wire [5:0] count = u_rd.port_bt_lcount_q[burst];
+      wire [4:0] head = u_rd.port_bt_lhead_q[burst];
+      wire [4:0] tail = u_rd.port_bt_ltail_q[burst];
       wire [SEQ_W-1:0] emitted = emitted_q[burst];
       wire [SEQ_W-1:0] consumed = consumed_q[burst];
       wire [SEQ_W-1:0] lines = burst_lines(
@@ -940,8 +944,9 @@ module pdm_formal_port (
         end
         if (live && bt_valid[burst]) begin
           a_shape :
-          assert (legal_shape(u_rd.port_bt_size_q[burst], u_rd.port_bt_burst_q[burst],
-                              u_rd.port_bt_len_q[burst]));
+          assert (legal_shape(
+              u_rd.port_bt_size_q[burst], u_rd.port_bt_burst_q[burst], u_rd.port_bt_len_q[burst]
+          ));
           a_splitting : assert (bt_split[burst] != splitting);
           a_split_lines : assert (!splitting || (emitted + split_lines == lines));
           a_split_all : assert (!bt_split[burst] || (emitted == lines));
@@ -1111,7 +1116,8 @@ module pdm_formal_port (
   // A marked beat of a later line of its burst leaves R
   always @(*) begin
     if (live) begin
-      c_later_line : cover (r_take && (rresp != RESP_DECERR) && (rdata[MARK_W-1:0] != 3'd0)
+      c_later_line :
+      cover (r_take && (rresp != RESP_DECERR) && (rdata[MARK_W-1:0] != 3'd0)
                             && second_line_q && !rlast);
     end
   end

@@ -1,6 +1,8 @@
 [options]
+# Not in make formal, because the induction step at this depth was still
+# undecided after 24 minutes with yices and 10 minutes with bitwuzla.
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc yices

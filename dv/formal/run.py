@@ -64,6 +64,8 @@ PROOFS = [
      "pdm_port_rd", PORT_SIZE),
     ("port_data_bmc", "port R beats carry the marks and beat of the burst they were issued for",
      "pdm_port_rd", PORT_SIZE),
+    ("port_data_reach", "port data harness reaches a marked beat of a later line on R",
+     "pdm_port_rd", PORT_SIZE),
 ]
 
 
