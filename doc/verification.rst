@@ -1382,9 +1382,9 @@ Results
 
 The results of ``make formal`` at commit b6d85f0 are listed in the following
 table. The times are wall-clock times with two proofs in
-parallel (``FORMAL_JOBS=2``) on a shared machine. The port data row was
-run later and alone, through the same runner at commit 7c72ba9, whose RTL is
-that of b6d85f0's successors without change to the port.
+parallel (``FORMAL_JOBS=2``) on a shared machine. The port rows were
+run again at commit 4b38cd0, one proof at a time (``--jobs 1``), and their
+times are from that run.
 
 .. table:: Formal results
 
@@ -1403,11 +1403,12 @@ that of b6d85f0's successors without change to the port.
    ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
    read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s    make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    56 s   make formal
-   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    107 s  make formal
-   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    11 s   make formal
-   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    42 s   make formal
-   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    72 s   make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    51 s   make formal
+   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    81 s   make formal
+   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    13 s   make formal
+   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    79 s   make formal
+   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    75 s   make formal
+   port data harness reaches a marked beat of a later line on R                        ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    62 s   make formal
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
@@ -1522,7 +1523,9 @@ ends at step 12, the first step in which the ROB faults below fail, so it
 covers the data of the first beats to reach R. The data cover run reaches a
 marked beat of the second line of a burst on R in step 13, one step past the
 bound, so the bounded run covers no beat read through a line link and no
-second burst of an ID.
+second burst of an ID. A run of the same property to depth 14 with smtbmc
+bitwuzla passed in 345 s, which covers step 13, but it is past the 280 s
+time-out of ``make formal`` and is not in the table.
 
 The order cover run reaches A and B ending on R with channel data and
 different lengths in step 14, also with a beat of B back from a channel
@@ -1677,8 +1680,10 @@ The following properties have no proof yet.
   machine, so it is neither proven nor refuted. The bounded data run ends at
   step 12, before the first beat of a second line reaches R (step 13 in the
   data cover run), and the order run at step 12, before the order harness's
-  first data pair (step 14), so no proof checks the data of a beat read
-  through a line link or of a second burst of an ID.
+  first data pair (step 14), so no proof in ``make formal`` checks the data
+  of a beat read through a line link or of a second burst of an ID. The
+  depth 14 data run outside ``make formal`` covers the first beat read
+  through a line link.
   A fault that writes a line link behind the tail of an empty list needs
   such a burst and was not run to an answer. The bench checkers
   (``a_r_own_data``, ``a_read_own_line`` and ``a_retire_no_lines``) and the
