@@ -676,8 +676,9 @@ module pdm_formal_port (
   // with data must then carry the marks of the burst that the R engine
   // issued it for and the number of the beat it read. The other assertions
   // tie the slots, line lists, requests, channel returns and RAM words to
-  // the owner, so that k-induction closes. Line counts are checked against
-  // the number of lines the burst covers, so no slot outlives its burst.
+  // the owner as strengthening for k-induction. Line counts are checked
+  // against the number of lines the burst covers, so no slot outlives its
+  // burst. The bounded run removes all but the property.
   localparam integer BURSTS = 8;
   localparam integer ALL_SLOTS = 2 * SLOTS;
   localparam integer SEQ_W = 9;
