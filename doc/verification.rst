@@ -1685,7 +1685,9 @@ The following properties have no proof yet.
   depth 14 data run outside ``make formal`` covers the first beat read
   through a line link.
   A fault that writes a line link behind the tail of an empty list needs
-  such a burst and was not run to an answer. The bench checkers
+  such a burst and was not run to an answer in formal. On copies of the tree
+  the port unit bench (case ``raw_mixed``) fails ``a_read_own_line`` with
+  that fault and ``a_r_own_data`` with each of the two ROB faults. The bench checkers
   (``a_r_own_data``, ``a_read_own_line`` and ``a_retire_no_lines``) and the
   scoreboards check the data in simulation.
 * That no fill, sector write or queued drain reaches a line while its copy
