@@ -415,7 +415,7 @@ undecided by every engine tried (see the known issues).
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Remaining proofs | The scheduler's starvation bound (scheduler description, section Urgency and starvation bound) is proven only in part. `make formal` proves its steps 1 and 2 (urgency within SCHED_STARVE in age order, blockers older than the entries they block), the head's hold on its bank and bus direction of step 3 and the hand-over of step 4, at 4 entries with small timing figures. The head's progress within each step (step 3) and the end-to-end bound were left undecided by k-induction and abc pdr, so they are not in `make formal`, and steps 5 and 6 rest on the refresh engine's behaviour as an assumption. A bounded run then failed the head-progress assertion at step 33, because the step figure of the argument leaves out refresh commands to other banks that take the head's PHY slot, and the assumption table does not bound how often `ecc_col_hold` may withdraw a column command, so the stated bound needs these terms before it can be proven. This is a fault of the written bound, not of the scheduler, which gives refresh the slot by design; the simulation check `a_starve_bound`, with the unit bench's figure of 960 cycles per entry, has not failed. The bound is checked in simulation by `a_starve_bound`. The data of port read beats is proven only to 12 cycles, which ends before a data pair reaches R, while the order, beat counts and RLAST of same-ID bursts are proven unbounded. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. |
-| Unit layout | `make pnr` has laid out all eleven units, pdm_sched at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. pdm_port passed on its second attempt (the first, at 40 % utilization, was stopped with about 4,200 violations left after the router's first pass). pdm_dfi passed on its second attempt (the first was stopped in detail route to keep the machine's memory for other runs). Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Unit layout | `make pnr` has laid out all eleven units, pdm_sched at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. pdm_port passed on its second attempt (the first, at 40 % utilization, was stopped with about 4,200 violations left after the router's first pass). The pdm_dfi run was stopped once in detail route to keep the machine's memory for other runs, and finished later from its saved global route. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
