@@ -401,9 +401,15 @@ class Lpddr4xChannel:
                 self.reset_time = time
                 for rank in self.ranks:
                     rank.clear()
+                    rank.cke_time = None
             elif self.reset_time is None:
                 self._error(time, "tINIT1", "RESET_n high without a low phase")
             else:
+                # The device needs CKE low before RESET_n is released
+                for rank in self.ranks:
+                    if rank.cke or (cke >> rank.index) & 1:
+                        self._error(time, "init order",
+                                    f"RESET_n high with CKE{rank.index} high")
                 low = time - self.reset_time
                 rule = "tPW_RESET" if self.powered_up else "tINIT1"
                 limit = self.waits["pulse" if self.powered_up else "reset"]
