@@ -5,7 +5,7 @@
 import os
 import random
 import sys
-from collections import deque
+from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
@@ -378,6 +378,136 @@ async def release_init_queued_second_start(dut):
     rules.check()
     await env.finish()
     assert not problems, "; ".join(problems)
+
+
+# -----------------------------------------------------------------------------
+# Rows left open across a second initialization
+# -----------------------------------------------------------------------------
+OPEN_ROW_COLUMNS = 4
+
+
+def open_row_lines():
+    """Lines of one row in every bank of both ranks of both channels."""
+    lines = []
+    for channel in range(2):
+        for rank in range(2):
+            for bank in range(8):
+                row = 0x0123 + 0x111 * bank + 0x40 * rank
+                for column in range(OPEN_ROW_COLUMNS):
+                    lines.append(refmodel.encode(channel, rank, bank, row,
+                                                 column))
+    return lines
+
+
+async def open_rows_pass(env, lines, rng, write, read):
+    feeders = [Feeder(env, port) for port in range(4)]
+    for index, address in enumerate(lines):
+        feeder = feeders[index % 4]
+        if write:
+            beats = [(rng.getrandbits(128), tb.FULL_STROBE) for _ in range(4)]
+            await feeder.write(address, beats, awid=index % 2)
+        if read:
+            await feeder.read(address, 3, arid=index % 2)
+    for feeder in feeders:
+        await feeder.done()
+
+
+class OpenBanks:
+    """Banks the device models hold open, sampled until RESET_n falls."""
+
+    def __init__(self, env):
+        self.env = env
+        self.banks = []
+        self.cycle = None
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        pins = (dut.phy0_reset_n, dut.phy1_reset_n)
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            if not all(int(pin.value) for pin in pins):
+                return
+            self.cycle = self.env.cycle()
+            self.banks = [(channel, rank.index, index, bank.row)
+                          for channel, device in enumerate(self.env.devices)
+                          for rank in device.ranks
+                          for index, bank in enumerate(rank.banks)
+                          if bank.open]
+
+
+@cocotb.test()
+async def release_second_init_open_rows(dut):
+    seed = hunt_seed(89)
+    env = TopEnv(dut, seed=seed)
+    await env.bring_up(watchdog=900_000)
+    rules = ResponseRules(env)
+    rng = random.Random(seed)
+    lines = open_row_lines()
+
+    # Write every line and read it back. A short last pass of one line per
+    # bank reopens the rows, and the start follows its last response at once,
+    # before refresh can close the banks. It is retried while a channel is
+    # still busy.
+    await open_rows_pass(env, lines, rng, write=True, read=False)
+    await open_rows_pass(env, lines, rng, write=False, read=True)
+    await open_rows_pass(env, lines[::OPEN_ROW_COLUMNS], rng, write=False,
+                         read=True)
+    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE)
+    sampler = OpenBanks(env)
+    refusals = 0
+    while True:
+        start = env.cycle()
+        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & tb.STATUS_INIT_BUSY:
+            break
+        irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
+        assert irq_status & IRQ_INIT_REFUSED, (
+            f"STATUS {status:#x}, IRQ_STATUS {irq_status:#x}: INIT_START "
+            "neither accepted nor refused")
+        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
+        refusals += 1
+        assert refusals < 40, (
+            f"INIT_START with every port idle refused {refusals} times, "
+            f"last STATUS {status:#x}")
+        await ClockCycles(dut.clk, env.rng.randint(1, 8))
+    await sampler.task
+    before = [len(device.violations) for device in env.devices]
+    assert sampler.banks, (
+        f"no bank was open when RESET_n fell after the start at cycle {start}, "
+        "so the case did not reach its condition")
+    env.log.info("second INIT_START accepted at cycle %d after %d refusals, "
+                 "%d banks open at cycle %d: %s", start, refusals,
+                 len(sampler.banks), sampler.cycle, sampler.banks)
+
+    # The DRAM reset closed every bank and left the data undefined, so the
+    # same rows are written before they are read. The writes are presented
+    # during the sequence and wait for INIT_DONE, so they reach the scheduler
+    # at once. A RD, WR or PRE sent to a bank the reset closed is a bank state
+    # error of the device model, which is counted from the fall of RESET_n.
+    writes = cocotb.start_soon(open_rows_pass(env, lines, rng, write=True,
+                                              read=False))
+    await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY,
+                      tb.STATUS_INIT_DONE, 400_000, "second initialization")
+    done = env.cycle()
+    await writes
+    await open_rows_pass(env, lines, rng, write=False, read=True)
+    await env.drain()
+    period = env.clock_period_ns()
+    found = []
+    kinds = Counter()
+    for channel, device in enumerate(env.devices):
+        for time, rule, text in device.violations[before[channel]:]:
+            found.append(f"channel {channel} cycle {time / period:.0f}: "
+                         f"{rule}: {text}")
+            kinds[f"{rule}: {text.split()[0]}"] += 1
+    assert not found, (
+        f"second initialization started at cycle {start}, INIT_DONE seen at "
+        f"{done}: {len(found)} device errors {dict(kinds)}, first {found[:4]}")
+    rules.check()
+    await env.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -839,6 +969,7 @@ CASES = [
     "release_wrap_fixed_sizes_ecc_sparse",
     "release_4k_edges_shared_id_sp0_xor",
     "release_init_queued_second_start",
+    "release_second_init_open_rows",
     "release_irq_masked_then_unmasked",
     "release_running_sp_timing_writes",
     "release_switch_during_ecc_change_scrub",
@@ -855,6 +986,10 @@ KNOWN = {
         "reaches 53 and raises REF_NEAR; the start can also load the timing "
         "registers with a refresh or ZQ calibration open (a_load_after_refresh, "
         "a_load_no_zq_open)",
+    "release_second_init_open_rows":
+        "second INIT_START: banks left open before the start stay open in the "
+        "controller, so after INIT_DONE it sends PRE to banks the DRAM reset "
+        "closed (device model bank state errors)",
 }
 
 if not cocotb.is_simulation:
