@@ -60,6 +60,7 @@ module pdm_chan (
 
     // sequencer
     input  wire       fsw_traffic_en,
+    input  wire       fsw_init_busy,
     input  wire       fsw_tim_load,
     input  wire       fsw_pullin_req,
     input  wire       fsw_ref_hold,
@@ -525,6 +526,7 @@ module pdm_chan (
       .clk            (clk),
       .rst_n          (rst_n),
       .fsw_tim_load   (chan_tim_load_q),
+      .fsw_init_busy  (fsw_init_busy),
       .cfg_trcd       (cfg_trcd),
       .cfg_trppb      (cfg_trppb),
       .cfg_trpab      (cfg_trpab),
@@ -577,6 +579,7 @@ module pdm_chan (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_init_busy   (fsw_init_busy),
       .fsw_tim_load    (chan_tim_load_q),
       .fsw_pullin_req  (fsw_pullin_req),
       .ref_pullin_done (chan_pullin_done),

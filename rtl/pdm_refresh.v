@@ -6,6 +6,7 @@ module pdm_refresh (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        fsw_traffic_en,
+    input  wire        fsw_init_busy,
     input  wire        fsw_tim_load,
     input  wire        fsw_pullin_req,
     output wire        ref_pullin_done,
@@ -139,9 +140,13 @@ module pdm_refresh (
     end
   end
 
-  // Counting starts when traffic is first enabled, at the end of initialization.
+  // Counting starts when traffic is enabled at the end of initialization, and
+  // stops for the whole of a later initialization, whose DRAM reset takes no
+  // refresh, MR4 read or calibration.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ref_started_q <= 1'b0;
+    end else if (fsw_init_busy) begin
       ref_started_q <= 1'b0;
     end else if (fsw_traffic_en) begin
       ref_started_q <= 1'b1;
@@ -346,6 +351,7 @@ module pdm_refresh (
           .clk               (clk),
           .rst_n             (rst_n),
           .rank_running      (ref_started_q && cfg_ref_en && ref_rank_used[rank]),
+          .fsw_init_busy     (fsw_init_busy),
           .fsw_traffic_en    (fsw_traffic_en),
           .fsw_tim_load      (fsw_tim_load),
           .fsw_pullin_req    (fsw_pullin_req),
@@ -477,6 +483,8 @@ module pdm_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mr4_pending_q <= {PDM_NUM_RANKS{1'b0}};
+    end else if (fsw_init_busy) begin
+      mr4_pending_q <= {PDM_NUM_RANKS{1'b0}};
     end else begin
       mr4_pending_q <= (mr4_pending_q & ~({{(PDM_NUM_RANKS - 1) {1'b0}}, ref_acc_mrr} <<
                                           ref_cmd_rank)) | ({PDM_NUM_RANKS{mr4_due}} &
@@ -484,11 +492,15 @@ module pdm_refresh (
     end
   end
 
-  // One MRR in flight at a time, so each response belongs to the last MRR.
+  // One MRR in flight at a time, so each response belongs to the last MRR. A
+  // response still owed at an initialization start is dropped, because the
+  // DRAM reset may swallow it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrr_wait_q <= 1'b0;
       mrr_rank_q <= 1'b0;
+    end else if (fsw_init_busy) begin
+      mrr_wait_q <= 1'b0;
     end else if (ref_acc_mrr) begin
       mrr_wait_q <= 1'b1;
       mrr_rank_q <= ref_cmd_rank;
@@ -562,9 +574,15 @@ module pdm_refresh (
   assign zq_start_rank = zq_waiting[1] && (!zq_waiting[0] || zq_next_q);
   assign zq_take = !zq_active_q && (|zq_waiting);
 
+  // A calibration taken but not yet started when an initialization begins gives
+  // its rank back the first turn, so the ranks still alternate by ZQSTART.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zq_next_q <= 1'b0;
+    end else if (fsw_init_busy) begin
+      if (zq_active_q && !zq_latch_q) begin
+        zq_next_q <= zq_rank_q;
+      end
     end else if (zq_take) begin
       zq_next_q <= !zq_start_rank;
     end
@@ -572,6 +590,8 @@ module pdm_refresh (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      zq_pending_q <= {PDM_NUM_RANKS{1'b0}};
+    end else if (fsw_init_busy) begin
       zq_pending_q <= {PDM_NUM_RANKS{1'b0}};
     end else begin
       zq_pending_q <= (zq_pending_q & ~({{(PDM_NUM_RANKS - 1) {1'b0}}, zq_take} << zq_start_rank)) |
@@ -583,6 +603,9 @@ module pdm_refresh (
     if (!rst_n) begin
       zq_active_q <= 1'b0;
       zq_rank_q   <= 1'b0;
+      zq_latch_q  <= 1'b0;
+    end else if (fsw_init_busy) begin
+      zq_active_q <= 1'b0;
       zq_latch_q  <= 1'b0;
     end else if (zq_take) begin
       zq_active_q <= 1'b1;

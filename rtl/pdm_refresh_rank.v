@@ -8,6 +8,7 @@ module pdm_refresh_rank #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire        rank_running,
+    input  wire        fsw_init_busy,
     input  wire        fsw_traffic_en,
     input  wire        fsw_tim_load,
     input  wire        fsw_pullin_req,
@@ -147,8 +148,11 @@ module pdm_refresh_rank #(
     end
   end
 
+  // The DRAM reset of an initialization voids the refresh owed so far.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      debt_q <= DEBT_ZERO;
+    end else if (fsw_init_busy) begin
       debt_q <= DEBT_ZERO;
     end else begin
       debt_q <= debt_d;
@@ -167,7 +171,7 @@ module pdm_refresh_rank #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_done_q <= {PDM_NUM_BANKS{1'b0}};
-    end else if (acc_own_refab || (&round_done_now)) begin
+    end else if (fsw_init_busy || acc_own_refab || (&round_done_now)) begin
       round_done_q <= {PDM_NUM_BANKS{1'b0}};
     end else begin
       round_done_q <= round_done_now;

@@ -9,6 +9,7 @@ module pdm_timing_bank #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             bank_clear,
+    input  wire             bank_reset,
     input  wire             bank_act,
     input  wire             bank_pre,
     input  wire             bank_close,
@@ -51,8 +52,11 @@ module pdm_timing_bank #(
   // Open row
   // ===========================================================================
 
+  // The DRAM reset of an initialization closes the bank.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bank_open_q <= 1'b0;
+    end else if (bank_reset) begin
       bank_open_q <= 1'b0;
     end else if (bank_act) begin
       bank_open_q <= 1'b1;

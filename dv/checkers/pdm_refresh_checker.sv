@@ -6,6 +6,7 @@ module pdm_refresh_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        fsw_traffic_en,
+    input logic        fsw_init_busy,
     input logic        fsw_pullin_req,
     input logic        fsw_ref_hold,
     input logic        fsw_seq_valid,
@@ -321,6 +322,28 @@ module pdm_refresh_checker (
   a_debt_postpone_rank1 :
   assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(cfg_postpone));
 
+  // An initialization stops refresh and clears the debt. ref_debt lags the
+  // engine by one cycle and the clear by one more.
+  logic init_busy_q1;
+  logic init_busy_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q1 <= 1'b0;
+      init_busy_q2 <= 1'b0;
+    end else begin
+      init_busy_q1 <= fsw_init_busy;
+      init_busy_q2 <= init_busy_q1;
+    end
+  end
+
+  a_init_no_command :
+  assert property (@(posedge clk) disable iff (!armed) fsw_init_busy |-> !dfi_ref_accept);
+
+  a_init_debt_zero :
+  assert property (@(posedge clk) disable iff (!armed)
+      fsw_init_busy && init_busy_q1 && init_busy_q2 |-> (ref_debt == '0));
+
   a_debt_floor :
   assert property (@(posedge clk) disable iff (!armed) (debt[0] >= DEBT_FLOOR) &&
       (debt[1] >= DEBT_FLOOR));
@@ -334,6 +357,9 @@ module pdm_refresh_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      round_q[0] <= '0;
+      round_q[1] <= '0;
+    end else if (fsw_init_busy) begin
       round_q[0] <= '0;
       round_q[1] <= '0;
     end else if (acc_refab) begin
@@ -434,6 +460,9 @@ module pdm_refresh_checker (
       mrr_open_q <= 1'b0;
       zq_open_q  <= 1'b0;
       zq_rank_q  <= 1'b0;
+    end else if (fsw_init_busy) begin
+      mrr_open_q <= 1'b0;
+      zq_open_q  <= 1'b0;
     end else begin
       if (ref_acc_mrr) begin
         mrr_open_q <= 1'b1;
@@ -573,6 +602,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .fsw_traffic_en (fsw_traffic_en),
+    .fsw_init_busy  (fsw_init_busy),
     .fsw_pullin_req (fsw_pullin_req),
     .fsw_ref_hold   (fsw_ref_hold),
     .fsw_seq_valid  (fsw_seq_valid),

@@ -6,6 +6,7 @@ module pdm_timing_checker (
     input logic         clk,
     input logic         rst_n,
     input logic         fsw_tim_load,
+    input logic         fsw_init_busy,
     input logic [  7:0] cfg_trcd,
     input logic [  7:0] cfg_trppb,
     input logic [  7:0] cfg_trpab,
@@ -404,6 +405,9 @@ module pdm_timing_checker (
           end
         endcase
       end
+      if (fsw_init_busy) begin
+        for (int b = 0; b < 16; b++) model_open[b] <= 1'b0;
+      end
     end
   end
 
@@ -502,12 +506,32 @@ module pdm_timing_checker (
     end
   end
 
-  // Conditions of a load, against the registers it replaces
-  logic [1:0] zq_open;
-  logic       refresh_running;
+  // Conditions of a load, against the registers it replaces. The DRAM reset
+  // of an initialization ends every calibration and refresh of the old DRAM,
+  // so its first cycle forgets them. The sequence's own calibrations come
+  // later and are tracked again.
+  logic   [1:0] zq_open;
+  logic         refresh_running;
+  logic         init_busy_q;
+  logic         init_begin;
+  longint       init_begin_cyc;
+
+  assign init_begin = fsw_init_busy && !init_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_busy_q    <= 1'b0;
+      init_begin_cyc <= NEVER;
+    end else begin
+      init_busy_q <= fsw_init_busy;
+      if (init_begin) init_begin_cyc <= cyc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zq_open <= '0;
+    end else if (init_begin) begin
       zq_open <= '0;
     end else if (dfi_acc_valid && dfi_acc_cmd == ZQSTART) begin
       zq_open[dfi_acc_rank] <= 1'b1;
@@ -519,10 +543,14 @@ module pdm_timing_checker (
   always_comb begin
     refresh_running = 1'b0;
     for (int b = 0; b < 16; b++) begin
-      if ((cyc - last_refpb[b]) < t_rfcpb) refresh_running = 1'b1;
+      if ((last_refpb[b] >= init_begin_cyc) && ((cyc - last_refpb[b]) < t_rfcpb)) begin
+        refresh_running = 1'b1;
+      end
     end
     for (int r = 0; r < 2; r++) begin
-      if ((cyc - last_refab[r]) < t_rfcab) refresh_running = 1'b1;
+      if ((last_refab[r] >= init_begin_cyc) && ((cyc - last_refab[r]) < t_rfcab)) begin
+        refresh_running = 1'b1;
+      end
     end
   end
 
@@ -593,6 +621,20 @@ module pdm_timing_checker (
   a_load_after_refresh :
   assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !refresh_running);
 
+  // Only the sequence's own MRW, ZQSTART and ZQLATCH are accepted during an
+  // initialization, and every bank is closed from its first cycle on.
+  a_init_cmd_kind :
+  assert property (@(posedge clk) disable iff (!armed)
+      fsw_init_busy && dfi_acc_valid |-> (dfi_acc_cmd == MRW) || (dfi_acc_cmd == ZQSTART) ||
+      (dfi_acc_cmd == ZQLATCH));
+
+  a_init_banks_closed :
+  assert property (@(posedge clk) disable iff (!armed) fsw_init_busy |=> (tim_bank_open == '0));
+
+  a_init_done_closed :
+  assert property (@(posedge clk) disable iff (!armed)
+      !fsw_init_busy && init_busy_q |-> (tim_bank_open == '0));
+
   // Ready vectors exactly as defined: every command accepted up to two cycles
   // back is accounted for, and nothing later. The lagging history needs two
   // cycles after reset and a register copy before the first command.
@@ -650,6 +692,7 @@ bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .fsw_tim_load   (fsw_tim_load),
+    .fsw_init_busy  (fsw_init_busy),
     .cfg_trcd       (cfg_trcd),
     .cfg_trppb      (cfg_trppb),
     .cfg_trpab      (cfg_trpab),
