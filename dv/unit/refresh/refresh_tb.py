@@ -168,6 +168,11 @@ class RefreshModel:
 
     MR4 polls and ZQ calibrations are served one at a time. When both ranks
     are due, the rank not served last goes first, starting with rank 0.
+
+    While an initialization runs the DRAM is in reset. Counting stops until
+    traffic is enabled again, and the debt, the round and every MR4 poll and
+    ZQ calibration owed or in progress are dropped. A calibration taken but
+    not yet started gives its rank the next turn.
     """
 
     def __init__(self, cfg):
@@ -318,6 +323,9 @@ class RefreshModel:
                 self.debt[rank] -= BANKS
                 self.round[rank] = set()
         self.count = next_count
+        if inp["init_busy"]:
+            self.debt = [0, 0]
+            self.round = [set(), set()]
 
         # MR4 polling
         mr4_running = self.started and cfg.mr4_en == 1
@@ -344,6 +352,10 @@ class RefreshModel:
                     if not self.mr4_pending[rank]:
                         self.mr4_pending_since[rank] = cycle
                     self.mr4_pending[rank] = True
+        if inp["init_busy"]:
+            self.mr4_pending = [False, False]
+            self.mr4_pending_since = [None, None]
+            self.mrr_wait = False
 
         # Rate update from an MRR response
         new_rate = list(self.rate)
@@ -368,7 +380,15 @@ class RefreshModel:
         take = (not self.zq_active) and any(
             self.zq_pending[r] and self.used(r) for r in range(2))
         take_rank = self.turn(self.zq_pending, self.zq_next)
-        if take:
+        if inp["init_busy"]:
+            if self.zq_active and not self.zq_latch:
+                self.zq_next = self.zq_rank
+            self.zq_pending = [False, False]
+            self.zq_pending_since = [None, None]
+            self.zq_active = False
+            self.zq_latch = False
+            zq_due = [False, False]
+        elif take:
             self.zq_pending[take_rank] = False
             self.zq_pending_since[take_rank] = None
             self.zq_active = True
@@ -413,7 +433,9 @@ class RefreshModel:
             self.loaded["trefi"] = cfg.trefi
             self.loaded["mr4"] = max(cfg.mr4_interval, 1) - 1
             self.loaded["zq"] = max(cfg.zq_interval, 1) - 1
-        if inp["traffic_en"]:
+        if inp["init_busy"]:
+            self.started = False
+        elif inp["traffic_en"]:
             self.started = True
 
 
@@ -559,6 +581,7 @@ class RefreshEnv:
         self.errors = []
         self.history = deque(maxlen=8)
         self.traffic_en = 0
+        self.init_busy = 0
         self.pullin = 0
         self.hold = 0
         self.hold_age = 0
@@ -612,7 +635,7 @@ class RefreshEnv:
             Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         self.drive_config()
-        for name in ("fsw_traffic_en", "fsw_tim_load", "fsw_pullin_req", "fsw_ref_hold",
+        for name in ("fsw_traffic_en", "fsw_init_busy", "fsw_tim_load", "fsw_pullin_req", "fsw_ref_hold",
                      "fsw_freq_window", "fsw_seq_valid", "fsw_seq_cmd", "fsw_seq_rank",
                      "fsw_seq_mrf", "fsw_seq_mrv", "tim_refpb_ready", "tim_refab_ready",
                      "tim_prea_ready", "tim_mr_ready", "tim_mrr_ready", "tim_zql_ready",
@@ -666,6 +689,7 @@ class RefreshEnv:
         port = self.port
         inp = {
             "traffic_en": self.traffic_en,
+            "init_busy": self.init_busy,
             "load": load,
             "pullin": self.pullin,
             "hold": self.hold,
@@ -702,6 +726,7 @@ class RefreshEnv:
             inp["mrr_valid"] = 1
             inp["mrr_value"] = value
         dut.fsw_traffic_en.value = inp["traffic_en"]
+        dut.fsw_init_busy.value = inp["init_busy"]
         dut.fsw_tim_load.value = load
         dut.fsw_pullin_req.value = inp["pullin"]
         dut.fsw_ref_hold.value = inp["hold"]
@@ -1342,6 +1367,50 @@ async def test_load_and_quiesce(dut):
         env.traffic_en = 1
         await env.run(1500)
     env.check_service(600)
+    env.finish()
+
+
+@cocotb.test()
+async def test_second_init(dut):
+    """A second initialization: refresh, MR4 polls and ZQ calibration stop at
+    its start with the debt back at zero, and start again only when traffic
+    is enabled after it."""
+    cfg = Config(mr4_en=1, zq_en=1, mr4_interval=300, zq_interval=450, p_refpb_ready=0.15,
+                 p_zql_ready=0.02)
+    env = await start(dut, cfg, 12)
+    owed = 0
+    for _ in range(4):
+        await env.run(env.rng.randint(600, 1500))
+        owed = max(owed, max(shown_debts(dut)))
+
+        # The sequencer raises the busy flag and drops traffic together
+        env.traffic_en = 0
+        env.init_busy = 1
+        await env.run(env.rng.randint(4, 12))
+        env.load_request = True
+        busy = env.rng.randint(1500, 4000)
+        for cycle in range(busy):
+            await env.one_cycle()
+            if cycle >= 2 and shown_debts(dut) != [0, 0]:
+                env.error(f"debt {shown_debts(dut)} during initialization")
+            if value_of(dut.ref_cmd_valid):
+                env.error("command presented during initialization")
+
+        # INIT_DONE, then traffic a few cycles later
+        env.init_busy = 0
+        for _ in range(env.rng.randint(1, 40)):
+            await env.one_cycle()
+            if shown_debts(dut) != [0, 0]:
+                env.error(f"debt {shown_debts(dut)} before traffic is enabled")
+        env.traffic_en = 1
+        start_cycle = env.cycle
+        while shown_debts(dut) == [0, 0] and env.cycle - start_cycle < 4 * cfg.trefi:
+            await env.one_cycle()
+        if env.cycle - start_cycle < cfg.trefi:
+            env.error(f"debt counted {env.cycle - start_cycle} cycles after traffic enable")
+        env.check_service(600)
+    assert owed > 0, "no refresh owed at any initialization start"
+    assert env.stats["zqstart"][0] > 0 and env.stats["mrr"][0] > 0, env.stats
     env.finish()
 
 
