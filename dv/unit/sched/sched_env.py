@@ -120,6 +120,7 @@ class SchedEnv:
         self.ref_urgent = 0
         self.driven = {}
         self.tim_load = 0
+        self.init_busy = 0
         self.ecc_next = 0
 
         # Competing source
@@ -185,6 +186,7 @@ class SchedEnv:
         self._set("cfg_high_qos", self.high_qos)
         self._set("fsw_traffic_en", 0)
         self._set("fsw_tim_load", 0)
+        self._set("fsw_init_busy", 0)
         self._set("cfg_tim", tim_bus)
         self._set("cfg_tzqcal", self.tzqcal)
         self._set("ref_derate", 0)
@@ -328,6 +330,62 @@ class SchedEnv:
             setattr(self, name, value)
         self.switches += 1
 
+    async def reinit(self, tim, tzqcal, busy=300, limit=5000):
+        """The channel's side of a second initialization. Maintenance is held
+        off until quiet and traffic stops with rows still open. The DRAM reset
+        closes every bank while the busy flag is high, the boot set is loaded
+        inside it, and traffic resumes after it ends. Returns the number of
+        banks open at the start."""
+        names = ("p_mrr", "p_mrw", "p_prea", "p_refresh", "p_zq", "p_refab", "p_stop")
+        saved = {name: getattr(self, name) for name in names}
+        for name in names:
+            setattr(self, name, 0.0)
+        self.stop_left = 0
+        self.traffic_en = 1
+        start = self.cyc
+        while any(self.zq_latch) or self.ref_state is not None or \
+                any(want is not None for want in self.refab_want) or \
+                self.st1 is not None or self.st2 is not None or self.st_drive is not None:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: maintenance still busy after {limit} cycles")
+            await self.step()
+        await self.run(max(self.tim["trfcpb"], self.tim["trfcab"]))
+
+        # Start: traffic stops and the busy flag rises together
+        self.traffic_en = 0
+        self.init_busy = 1
+        self.stop_held.append(len(self.entries))
+        start = self.cyc
+        while self.ret or self.merge_ret:
+            if self.cyc - start > limit:
+                raise TestFailure(f"watchdog: data in flight after {limit} cycles")
+            await self.step()
+        open_at_start = sum(bank is not None for bank in self.model.open)
+        self.model.open = [None] * 16
+        await self.run(4)
+        self._set("cfg_tim", self.tim_bus(tim))
+        self._set("cfg_tzqcal", tzqcal)
+        self.tim_load = 1
+        await self.step()
+        self.tim = dict(tim)
+        self.tzqcal = tzqcal
+        self.model.restart(tim, tzqcal)
+        self.bound = max(self.bound,
+                         starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
+        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
+        self._set("cfg_tzqcal", 1)
+        for _ in range(busy):
+            await self.step()
+            if field(self.tobs, 26, 16):
+                self.error(f"bank open {field(self.tobs, 26, 16):04x} during initialization")
+        self.init_busy = 0
+        await self.step()
+        self.traffic_en = 1
+        for name, value in saved.items():
+            setattr(self, name, value)
+        self.switches += 1
+        return open_at_start
+
     def error(self, text):
         msg = f"cycle {self.cyc}: {text}"
         self.errors.append(msg)
@@ -357,6 +415,7 @@ class SchedEnv:
                   (1 << 24) | (steal[0] << 20) | (steal[1] << 19) | (steal[2] << 16))
         self._set("fsw_traffic_en", self.traffic_en)
         self._set("fsw_tim_load", self.tim_load)
+        self._set("fsw_init_busy", self.init_busy)
         self.tim_load = 0
         self._set("ref_derate", self.derate)
         self._set("ref_block", self.ref_block)

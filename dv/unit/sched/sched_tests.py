@@ -356,6 +356,29 @@ async def switch_stop(dut):
 
 
 @cocotb.test()
+async def reinit_open_rows(dut):
+    """Second initializations under traffic. The open-page policy leaves rows
+    open when traffic stops, the DRAM reset of each start closes them, and the
+    model requires an ACT before every later column command to those banks."""
+    env = SchedEnv(dut, seed=67)
+    await env.start()
+    env.source = random_source(0.7, (3, 2, 1))
+    opened = []
+    for busy in (300, 40, 1000, 8):
+        await env.run(1200)
+        opened.append(await env.reinit(dict(TIM_3200), TZQCAL_3200, busy=busy))
+    await env.run(1200)
+    await env.drain(20000)
+    report(env, "reinit_open_rows")
+    dut._log.info(f"reinit_open_rows: banks open at each start {opened}")
+    env.check()
+    assert env.switches == 4
+    assert min(opened) > 0, "a start found every bank closed"
+    lost = [line.seq for line in env.queued if line.wait is None]
+    assert not lost, f"lines never issued: {lost[:8]}"
+
+
+@cocotb.test()
 async def register_copy(dut):
     """Traffic after a reload follows the new copy, not the register inputs."""
     env = SchedEnv(dut, seed=31)
