@@ -847,15 +847,7 @@ CASES = [
 ]
 
 # Known design faults: case and reason, run as strict expected failures
-KNOWN = {
-    "release_init_queued_second_start":
-        "second INIT_START: the refresh debt keeps counting through the "
-        "initialization sequence, so with INIT_CKE at twice the minimum it "
-        "passes POSTPONE (a_debt_postpone_rank0) and at the minimum it "
-        "reaches 53 and raises REF_NEAR; the start can also load the timing "
-        "registers with a refresh or ZQ calibration open (a_load_after_refresh, "
-        "a_load_no_zq_open)",
-}
+KNOWN = {}
 
 if not cocotb.is_simulation:
     import pytest
