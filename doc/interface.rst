@@ -492,13 +492,13 @@ initialization.
 CTRL.TWO_RANKS, ROW_BITS and BANK_XOR define the address map and the ranks
 in use, so they must not change after INIT_START has been written.
 
-A later write of CTRL.INIT_START runs the sequence again. The DRAM reset of
-that sequence closes every bank, so the channels treat every bank as closed
-from the cycle after the write. Refresh, MR4 polling and ZQ calibration stop
-in the same cycle. Refreshes owed, MR4 reads due and calibrations due or in
-progress are dropped, and the refresh debt of every rank returns to zero.
-They start again with traffic at INIT_DONE, as after the first sequence. The
-refresh rate last read from MR4 is kept.
+A later write of CTRL.INIT_START runs the sequence again. Its DRAM reset
+closes every bank, so the channels treat every bank as closed from the start
+of the sequence. Refresh, MR4 polling and ZQ calibration stop at the start as
+well. Refreshes owed, MR4 reads due and calibrations due or in progress are
+dropped, and the refresh debt of every rank returns to zero. They start again
+with traffic at INIT_DONE, as after the first sequence. The refresh rate last
+read from MR4 is kept.
 
 Frequency switch
 ================
