@@ -40,53 +40,59 @@ The benches are listed in the following table. All of them run under
 
 .. table:: Test benches
 
-   ========================  ============================================================
-   Bench                     Scope
-   ========================  ============================================================
-   ``dv/tb/test_top.py``     top level: every host and register feature, review cases,
-                             throughput, reset under traffic, random initial state
-   ``dv/tb/test_hunt.py``    top level: random traffic beside the main list, at one
-                             rank and 14 row bits, with BANK_XOR, one ID on shared
-                             lines, derating and scrubs at SP0, ECC errors and poison
-                             under random reads, a switch with narrow bursts,
-                             scheduler register corners, long bursts with W first and
-                             a derating rise under row misses, with the AXI response
-                             rules checked on B and R
-   ``dv/unit/port``          one host port against a channel model, every burst form,
-                             DECERR, out-of-order return, R and W rate
-   ``dv/unit/sched``         scheduler and timing engine against an independent spacing
-                             model, hazard order, starvation bound, column rate, scrub
-                             admission, credits, frees, races and the aged-scrub hold
-   ``dv/unit/refresh``       refresh engine: debt, rounds, urgency, pull-in and its
-                             escalation under traffic at every set point and the hot
-                             rate, a pull-in held at its limit, the count across a
-                             clock change against elapsed
-                             time, MR4, ZQ, the quarter rate at every set point against
-                             a bank-state stand-in
-   ``dv/unit/regs``          every register's reset value, masks, strobes, PSLVERR,
-                             interrupts, logs and their saturation, set-point views, the
-                             refused INIT_START, and the C header against the register
-                             tables
-   ``dv/unit/arb``           arbiter QoS order, aging bound and write beat window, scrub
-                             grants and their aging
-   ``dv/unit/scrub``         scrub walk against its own walk model: ROW_BITS, carve-out
-                             skip, START and END, passes, interval and pause
-   ``dv/unit/ecc``           ECC line cache against a cycle model: hit, miss, fill, wait,
-                             victims, pins, room, sector-write queue, copies, flush, and
-                             the ECC mode sequence with its bound checker
-   ``dv/unit/dfi``           DFI ECC datapath against an independent model of the code:
-                             encode, decode, poison, merged check bytes, fill and copy
-                             beats, scrub merges, writes and reports
-   ``dv/unit/catrain``       CA training engine against the reference sweep: eyes, ties,
-                             margin stops, retries and the first-attempt pulse, settle
-                             times, reset (section 4)
-   ``dv/unit/fsw``           sequencer with stand-in channels and engines: switch steps,
-                             time-outs, aborts, sessions, the per-channel VREF write, the
-                             failure log and session ends on either channel's margin
-   ``dv/tb/model_tests``     the device, PHY and transaction models on their own, the CA
-                             eye family, the reference sweep, CA bus training in the
-                             device model and the raw CA path of the PHY model
-   ========================  ============================================================
+   ================================  ============================================================
+   Bench                             Scope
+   ================================  ============================================================
+   ``dv/tb/test_top.py``             top level: every host and register feature, review cases,
+                                     throughput, reset under traffic, random initial state
+   ``dv/tb/test_hunt.py``            top level: random traffic beside the main list, at one
+                                     rank and 14 row bits, with BANK_XOR, one ID on shared
+                                     lines, derating and scrubs at SP0, ECC errors and poison
+                                     under random reads, a switch with narrow bursts,
+                                     scheduler register corners, long bursts with W first and
+                                     a derating rise under row misses, with the AXI response
+                                     rules checked on B and R
+   ``dv/tb/test_hunt_release.py``    top level: customer sequences beside the main list, WRAP
+                                     and FIXED bursts of every size with sparse strobes, 4 KB
+                                     edges, masked interrupts, timing writes to the running set
+                                     point, a switch during an ECC mode change, derating swings
+                                     and idle bursts, reset in an ECC mode change, and a second
+                                     initialization with requests queued and with rows open
+   ``dv/unit/port``                  one host port against a channel model, every burst form,
+                                     DECERR, out-of-order return, R and W rate
+   ``dv/unit/sched``                 scheduler and timing engine against an independent spacing
+                                     model, hazard order, starvation bound, column rate, scrub
+                                     admission, credits, frees, races and the aged-scrub hold
+   ``dv/unit/refresh``               refresh engine: debt, rounds, urgency, pull-in and its
+                                     escalation under traffic at every set point and the hot
+                                     rate, a pull-in held at its limit, the count across a
+                                     clock change against elapsed
+                                     time, MR4, ZQ, the quarter rate at every set point against
+                                     a bank-state stand-in
+   ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,
+                                     interrupts, logs and their saturation, set-point views, the
+                                     refused INIT_START, and the C header against the register
+                                     tables
+   ``dv/unit/arb``                   arbiter QoS order, aging bound and write beat window, scrub
+                                     grants and their aging
+   ``dv/unit/scrub``                 scrub walk against its own walk model: ROW_BITS, carve-out
+                                     skip, START and END, passes, interval and pause
+   ``dv/unit/ecc``                   ECC line cache against a cycle model: hit, miss, fill, wait,
+                                     victims, pins, room, sector-write queue, copies, flush, and
+                                     the ECC mode sequence with its bound checker
+   ``dv/unit/dfi``                   DFI ECC datapath against an independent model of the code:
+                                     encode, decode, poison, merged check bytes, fill and copy
+                                     beats, scrub merges, writes and reports
+   ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
+                                     margin stops, retries and the first-attempt pulse, settle
+                                     times, reset (section 4)
+   ``dv/unit/fsw``                   sequencer with stand-in channels and engines: switch steps,
+                                     time-outs, aborts, sessions, the per-channel VREF write, the
+                                     failure log and session ends on either channel's margin
+   ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
+                                     eye family, the reference sweep, CA bus training in the
+                                     device model and the raw CA path of the PHY model
+   ================================  ============================================================
 
 The rank turn of MR4 reads and ZQ calibrations is checked by the refresh
 bench's model and by the bound refresh checker on every bench

@@ -401,10 +401,10 @@ proven yet.
 | port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 11 s | `make formal` |
 | port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 47 s | `make formal` |
 
-The starvation bound itself is not among them. Its steps 1 and 2, the head's
-hold on its bank and bus direction and the head's hand-over are proven, while
-the head's progress within each step and the end-to-end bound were left
-undecided by every engine tried (see the known issues).
+The starvation bound itself is not among them. Its steps 1 and 2 and the
+head's bank, direction, candidate, stage 2 win and hand-over are proven,
+while the head's progress within each step and the end-to-end bound were
+left undecided by every engine tried in two attempts (see the known issues).
 
 ## Known issues
 
@@ -414,7 +414,7 @@ undecided by every engine tried (see the known issues).
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Remaining proofs | The scheduler's starvation bound (scheduler description, section Urgency and starvation bound) is proven only in part. `make formal` proves its steps 1 and 2 (urgency within SCHED_STARVE in age order, blockers older than the entries they block), the head's hold on its bank and bus direction of step 3 and the hand-over of step 4, at 4 entries with small timing figures. The head's progress within each step (step 3) and the end-to-end bound were left undecided by k-induction and abc pdr, so they are not in `make formal`, and steps 5 and 6 rest on the refresh engine's behaviour as an assumption. A bounded run then failed the head-progress assertion at step 33, because the step figure of the argument leaves out refresh commands to other banks that take the head's PHY slot, and the assumption table does not bound how often `ecc_col_hold` may withdraw a column command, so the stated bound needs these terms before it can be proven. This is a fault of the written bound, not of the scheduler, which gives refresh the slot by design; the simulation check `a_starve_bound`, with the unit bench's figure of 960 cycles per entry, has not failed. The bound is checked in simulation by `a_starve_bound`. The data of port read beats is proven only to 12 cycles, which ends before a data pair reaches R, while the order, beat counts and RLAST of same-ID bursts are proven unbounded. The rule that no write reaches an ECC line while its victim copy is in the engine has no proof. |
+| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is not met. The bound of the scheduler description (section Urgency and starvation bound) now counts refresh commands in the head's command slot, older urgent entries and ECC victim copies, but it has a finite value only where four refresh delays fit in the shortest per-bank interval, which holds at 3200 MT/s and not at the slower set points with derating, because every refresh command is charged a full delay against the head. `make formal` proves steps 1 and 2 (urgency within SCHED_STARVE in age order, blockers older), the head's bank and bus direction, its candidate whenever its permit is up, its stage 2 win and the hand-over, at 4 entries with small figures. The head's progress within each step was tried twice (k-induction with yices and bitwuzla, abc pdr) and left undecided both times. Its best figure is a bounded run of 39 steps from reset outside `make formal` (`dv/formal/pdm_formal_sched_head_progress.sby`), which covers only a head whose wait starts within about 8 cycles of reset. The end-to-end bound has no proof, steps 5 to 8 are argued only, and the ECC copy count of step 7 rests on the ECC unit's design. In simulation `a_starve_bound` checks the unit bench's smaller figure of 960 cycles per entry and has not failed. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal` (the first beats of a burst on R), while the order, beat counts and RLAST of same-ID bursts are proven unbounded. The rule that no write reaches an ECC line in the copy engine is proven unbounded at the ECC unit and at the scheduler, but two links between the proofs are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | `make pnr` has laid out all eleven units, pdm_sched at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. pdm_port passed on its second attempt (the first, at 40 % utilization, was stopped with about 4,200 violations left after the router's first pass). The pdm_dfi run was stopped once in detail route to keep the machine's memory for other runs, and finished later from its saved global route. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
