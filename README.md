@@ -141,9 +141,9 @@ injected at random, and the reference model checking every AXI response.
 The target is that no transaction is lost, duplicated or silently corrupted
 across the 200 switches. A run passes only when all traffic has drained
 within its cycle limit and neither the reference model nor the device model
-has reported an error. Its last run, at commit b4cc92f with the RTL of this
-landing, passed and gave the figures below, in 866 s of wall time. The runs
-at cfa7437 and 240c2cb gave the same figures.
+has reported an error. Its last run, at commit 5bf918c with the RTL of this
+landing, passed and gave the figures below, in 875 s of wall time. The runs
+at cfa7437, 240c2cb and b4cc92f gave the same figures.
 
 | Figure | Measured |
 |---|---|
@@ -225,22 +225,22 @@ bench, `forward_younger_queued_write` of the ECC bench and
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-The synthesis figures below were measured by `make synth` at commit 82d2665,
+The synthesis figures below were measured by `make synth` at commit 741284a,
 whose RTL is that of this landing, at the slow corner (WC) with a 2.5 ns
 clock and 0.5 ns input and output delays, before placement and with no wire
 load.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +194.2 ps |
+| Worst setup slack | +211.7 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 597,700 |
+| Cells, RAM macros included | 597,842 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
 The worst paths start at the flop of bit 12 of REF_CFG and end in the pick
-stage's command register of channel 0, 53 cells deep. Paths from
+stage's command register of channel 0, 45 cells deep. Paths from
 CTRL.TWO_RANKS, which failed by 7.3 ps at 240c2cb through an inverter with
 about 50 loads, now start at the refresh engine's registered copy of the
 field.
@@ -252,21 +252,21 @@ those of one instance, and the slack is the smaller of the instances.
 
 | Unit | Instances | Cells per instance | Worst slack of paths ending there |
 |---|---|---|---|
-| pdm_port | 4 | 35,458 to 35,671 | +594.0 ps |
-| pdm_arb | 2 | 4,186 to 4,219 | +879.2 ps |
-| pdm_sched, own logic | 2 | 13,811 to 13,825 | +1136.7 ps |
-| pdm_sched_adm | 2 | 8,009 to 8,019 | +565.1 ps |
+| pdm_port | 4 | 35,476 to 35,689 | +594.0 ps |
+| pdm_arb | 2 | 4,187 to 4,220 | +879.2 ps |
+| pdm_sched, own logic | 2 | 13,815 to 13,829 | +1136.7 ps |
+| pdm_sched_adm | 2 | 8,009 to 8,019 | +586.1 ps |
 | pdm_age_matrix | 2 | 6,746 to 6,776 | +1248.6 ps |
-| pdm_sched_pick | 2 | 36,434 to 37,558 | +194.2 ps |
-| pdm_timing | 2 | 29,508 to 30,589 | +985.5 ps |
-| pdm_refresh | 2 | 4,132 to 4,174 | +755.2 ps |
-| pdm_dfi | 2 | 92,374 to 92,379 | +1035.4 ps |
-| pdm_ecc | 2 | 9,744 to 9,787 | +450.5 ps |
-| pdm_catrain | 2 | 3,815 to 3,820 | +1707.8 ps |
-| pdm_regs | 1 | 29,310 | +1206.4 ps |
-| pdm_fsw | 1 | 3,486 | +712.0 ps |
-| pdm_chan, own logic | 2 | 22 | +1395.3 ps |
-| pdm_top level, the scrubbers among it | 1 | 1,941 | +715.2 ps |
+| pdm_sched_pick | 2 | 36,434 to 37,558 | +211.7 ps |
+| pdm_timing | 2 | 29,723 to 30,801 | +1004.5 ps |
+| pdm_refresh | 2 | 4,189 to 4,230 | +749.9 ps |
+| pdm_dfi | 2 | 92,391 to 92,396 | +1056.4 ps |
+| pdm_ecc | 2 | 9,749 to 9,792 | +450.5 ps |
+| pdm_catrain | 2 | 3,817 to 3,822 | +1707.8 ps |
+| pdm_regs | 1 | 29,314 | +1206.4 ps |
+| pdm_fsw | 1 | 3,494 | +712.0 ps |
+| pdm_chan, own logic | 2 | 23 | +1419.1 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,946 | +715.2 ps |
 
 The scheduler (pdm_sched with its admission, age matrix and pick stages) has
 about 65,000 cells per channel and pdm_dfi about 92,000, so both are laid out
@@ -328,7 +328,7 @@ and the total negative slack in picoseconds.
 | pdm_scrub | 512b7b9 | whole | 329 | 1,114 | 0 | 0 | +1285.4 / 0.0 | +85.0 / 0.0 | +1419.3 / 0.0 | +39.9 / 0.0 | pass |
 | pdm_fsw | 240c2cb | whole | 1,195 | 4,271 | 0 | 0 | +969.6 / 0.0 | +76.4 / 0.0 | +1505.3 / 0.0 | +34.7 / 0.0 | pass |
 | pdm_ecc | 240c2cb | whole | 4,677 | 11,977 | 0 | 0 | +245.8 / 0.0 | +83.5 / 0.0 | +1056.0 / 0.0 | +39.4 / 0.0 | pass |
-| pdm_refresh | ec30fc3 | whole | 1,363 | 4,758 | 0 | 0 | +586.2 / 0.0 | +66.5 / 0.0 | +1211.0 / 0.0 | +30.5 / 0.0 | pass |
+| pdm_refresh | 741284a | whole | 1,410 | 4,969 | 0 | 0 | +635.5 / 0.0 | +52.6 / 0.0 | +1207.7 / 0.0 | +22.5 / 0.0 | pass |
 | pdm_timing | ec30fc3 | whole | 10,766 | 27,818 | 0 | 0 | +1237.5 / 0.0 | +82.4 / 0.0 | +1618.8 / 0.0 | +34.6 / 0.0 | pass |
 | pdm_regs | ec30fc3 | whole | 10,099 | 27,120 | 0 | 0 | +1127.9 / 0.0 | +80.8 / 0.0 | +1445.9 / 0.0 | +37.6 / 0.0 | pass |
 | pdm_catrain | 82d2665 | whole | 1,496 | 4,363 | 0 | 0 | +1394.5 / 0.0 | +80.0 / 0.0 | +1712.6 / 0.0 | +37.4 / 0.0 | pass |
