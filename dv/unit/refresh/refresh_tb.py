@@ -1415,6 +1415,58 @@ async def test_second_init(dut):
 
 
 @cocotb.test()
+async def test_init_cuts_zq(dut):
+    """An initialization that starts while a taken calibration waits for its
+    ZQSTART: the cut-off rank has the first ZQSTART after the restart and the
+    ranks then alternate."""
+    cfg = Config(zq_en=1, zq_interval=200, p_zql_ready=0.1, p_mr_ready=0.5)
+    env = await start(dut, cfg, 21)
+    await env.run(700)
+    assert min(env.stats["zqstart"]) > 0, env.stats
+
+    # Hold every ZQSTART back until a calibration is taken and left waiting
+    cfg.p_mr_ready = 0.0
+    await env.run(DECIDE_DELAY + 1)
+    waited = 0
+    while not (env.model.zq_active and not env.model.zq_latch):
+        assert waited < 2 * cfg.zq_interval, "no calibration taken with ZQSTART held"
+        await env.run(1)
+        waited += 1
+    await env.run(10)
+    assert env.model.zq_active and not env.model.zq_latch, "calibration moved on"
+    cut_rank = env.model.zq_rank
+
+    # Busy rises on the cut-off calibration
+    assert value_of(dut.zq_active_q) == 1 and value_of(dut.zq_latch_q) == 0, \
+        "design not in the taken-but-not-started state at the initialization start"
+    env.traffic_en = 0
+    env.init_busy = 1
+    for cycle in range(600):
+        env.load_request = cycle == 8
+        await env.one_cycle()
+        if env.history[-1]["accepted"] is not None:
+            env.error(f"accept {env.history[-1]['accepted']} during initialization")
+        if value_of(dut.ref_cmd_valid):
+            env.error("command presented during initialization")
+
+    # Restart with ZQSTART free again
+    env.init_busy = 0
+    cfg.p_mr_ready = 0.5
+    await env.run(20)
+    restart = env.cycle
+    env.traffic_en = 1
+    await env.run(1500)
+    env.check_service(400)
+
+    ranks = [rank for cycle, rank in env.zq_starts if cycle >= restart]
+    assert len(ranks) >= 8, ranks
+    assert ranks[0] == cut_rank, f"first ZQSTART to rank {ranks[0]}, cut-off rank {cut_rank}"
+    for before, after in zip(ranks, ranks[1:]):
+        assert before != after, f"ZQSTART ranks do not alternate: {ranks}"
+    env.finish()
+
+
+@cocotb.test()
 async def test_single_rank(dut):
     """One rank in use: nothing goes to rank 1 and its rate is ignored."""
     script = {0: [RATE_1X, RATE_HALF], 1: [RATE_HOT]}
