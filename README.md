@@ -318,8 +318,8 @@ The units below were laid out by `make pnr` at the commit given for each
 and tabled by `make pnr-summary` at that commit. The ECC and DFI units hold two RAM
 macros each and the port four. The flow settings of those commits differ in the scheduler's size,
 the RTL folder and, from ec30fc3, a core utilization of 30 % instead of 40 %
-for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of each
-unit laid out before ec30fc3 is unchanged since. Slacks are the worst slack
+for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of every
+unit is unchanged from its layout commit to this landing. Slacks are the worst slack
 and the total negative slack in picoseconds.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
