@@ -357,16 +357,15 @@ the frequency request and its set point, and the interrupt. The cocotb case
 `dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
 models, so the netlist is simulated without delays or timing checks.
 
-The figures below were measured by `make netsim` at commit 35f1bfb on the
-netlist of `make synth` at 82d2665, the RTL of this landing.
+The figures below were measured by `make netsim` at commit 741284a on the
+netlist of `make synth` at the same commit, the RTL of this landing.
 
 | Step | Result | Wall time |
 |---|---|---|
-| Build of the reset check | done | 50 s |
-| Reset from X, 16 cycles after release | pass, no unknown sample | 53 s |
-| Build for cocotb | done | 64 s |
-| `smoke_all_ports`, 35,750 ns (14,300 cycles) | pass | 545 s |
-| Whole of `make netsim` | pass | 12 min 41 s, 6.8 GB peak memory |
+| Build and run of the reset check | pass, no unknown sample in the 16 cycles after release | 71 s |
+| Build for cocotb | done | 44 s |
+| `smoke_all_ports`, 35,750 ns (14,300 cycles) | pass | 638 s |
+| Whole of `make netsim` | pass | 12 min 33 s, 6.8 GB peak memory |
 
 ## Formal proofs
 
