@@ -125,6 +125,27 @@ WRAP_BASE = 0x0900_0000
 WRAP_SPAN = 0x400
 
 
+async def start_again(env, dut, tries, gap):
+    """Write INIT_START until it is accepted, as software would."""
+    refusals = 0
+    while True:
+        start = env.cycle()
+        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & tb.STATUS_INIT_BUSY:
+            return start, refusals
+        irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
+        assert irq_status & IRQ_INIT_REFUSED, (
+            f"STATUS {status:#x}, IRQ_STATUS {irq_status:#x}: INIT_START "
+            "neither accepted nor refused")
+        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
+        refusals += 1
+        assert refusals < tries, (
+            f"INIT_START with every port idle refused {refusals} times, "
+            f"last STATUS {status:#x}")
+        await ClockCycles(dut.clk, env.rng.randint(1, gap))
+
+
 async def wrap_fixed_port(env, port, rng):
     feeder = Feeder(env, port, limit=6)
     bursts = []
@@ -314,23 +335,7 @@ async def release_init_queued_second_start(dut):
 
     # A refresh, ZQ or MR4 command in flight leaves a channel busy, which
     # refuses the start, so it is tried again as software would
-    refusals = 0
-    while True:
-        start = env.cycle()
-        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
-        status = await env.read_reg(tb.REG_STATUS)
-        if status & tb.STATUS_INIT_BUSY:
-            break
-        irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
-        assert irq_status & IRQ_INIT_REFUSED, (
-            f"STATUS {status:#x}, IRQ_STATUS {irq_status:#x}: INIT_START "
-            "neither accepted nor refused")
-        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
-        refusals += 1
-        assert refusals < 20, (
-            f"INIT_START with every port idle refused {refusals} times, "
-            f"last STATUS {status:#x}")
-        await ClockCycles(dut.clk, env.rng.randint(1, 40))
+    start, refusals = await start_again(env, dut, tries=20, gap=40)
     env.log.info("second INIT_START accepted at cycle %d after %d refusals",
                  start, refusals)
     queued = []
@@ -456,23 +461,7 @@ async def release_second_init_open_rows(dut):
                          read=True)
     await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE)
     sampler = OpenBanks(env)
-    refusals = 0
-    while True:
-        start = env.cycle()
-        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
-        status = await env.read_reg(tb.REG_STATUS)
-        if status & tb.STATUS_INIT_BUSY:
-            break
-        irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
-        assert irq_status & IRQ_INIT_REFUSED, (
-            f"STATUS {status:#x}, IRQ_STATUS {irq_status:#x}: INIT_START "
-            "neither accepted nor refused")
-        await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
-        refusals += 1
-        assert refusals < 40, (
-            f"INIT_START with every port idle refused {refusals} times, "
-            f"last STATUS {status:#x}")
-        await ClockCycles(dut.clk, env.rng.randint(1, 8))
+    start, refusals = await start_again(env, dut, tries=40, gap=8)
     await sampler.task
     before = [len(device.violations) for device in env.devices]
     assert sampler.banks, (
