@@ -24,7 +24,7 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 lint:
 	mkdir -p $(BUILD)
-	verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) \
+	verilator --lint-only -Wall --top-module $(TOP) \
 	  -f $(RTL_F) -f $(MACRO_F)
 	slang --top $(TOP) -Wextra -f $(RTL_F) -f $(MACRO_F)
 	verilator --lint-only --assert -Wno-fatal --top-module $(TOP) \

@@ -68,15 +68,15 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took 34 min 59 s of wall time at commit
-b4cc92f, run from a clean clone with an empty HOME on this 8-core machine
-while a layout and `make stress` shared it: 8 min 7 s of unit and model
-tests and 15 min 20 s of top-level cases, all built with coverage, 7 min 51 s
-for `make mutants`, and the remaining 3 min 41 s for the installs, `make
+The continuous integration script took 30 min 26 s of wall time at commit
+37d5f81, run from a clean clone with an empty HOME on this 8-core machine
+while `make netsim` and a layout shared it: 4 min 37 s of unit and model
+tests and 16 min 26 s of top-level cases, all built with coverage, 5 min 48 s
+for `make mutants`, and the remaining 3 min 35 s for the installs, `make
 lint`, `make coverage`, `make elab` and `make formal`. Every step passed.
-Verilator and slang reported no warning in `make lint`, and `make elab`
-reported no problem. The aim is half an hour. The run of the CI service at
-the previous landing, c3c5a93, took 20 min 16 s.
+Verilator and slang reported no warning in `make lint`. The aim is half an
+hour. The run of the CI service at the previous landing,
+20739fc, took 24 min 51 s.
 
 ## Layout
 
@@ -92,7 +92,7 @@ the previous landing, c3c5a93, took 20 min 16 s.
 ## Measured results
 
 The figures below were measured by `make test` in the continuous
-integration run at commit b4cc92f, which prints them at its end. Where a
+integration run at commit 37d5f81, which prints them at its end. Where a
 figure comes from an earlier run, its commit is given beside it.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
 writes to one read with page locality across the four ports. The ECC-off
@@ -184,18 +184,18 @@ and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
 and are run by hand. The run of `make mutants` in the continuous integration
-script at commit b4cc92f gave the figures below.
+script at commit 37d5f81 gave the figures below.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Mutants killed by their named test | 30, at most two waived | 30 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 471 s with 8 jobs, on a machine shared with a layout run |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 348 s with 8 jobs |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the continuous integration script at commit b4cc92f, the RTL of this
-landing. It found 364 data sets and left out 67 points under 8 listed
+run of the continuous integration script at commit 37d5f81, the RTL of this
+landing. It found 376 data sets and left out 67 points under 8 listed
 exclusions (`dv/coverage/exclusions.txt`, each with its reason). Line and
 branch points are those Verilator places, merged over instances and benches.
 The targets are 90 % of each over the whole design, and every cover point of
@@ -209,19 +209,18 @@ the checkers must be hit.
 | ecc | 55 / 55 | 100.0 % | 106 / 106 | 100.0 % |
 | fsw | 121 / 121 | 100.0 % | 264 / 264 | 100.0 % |
 | port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
-| refresh | 82 / 82 | 100.0 % | 109 / 109 | 100.0 % |
+| refresh | 95 / 95 | 100.0 % | 105 / 105 | 100.0 % |
 | regs | 68 / 68 | 100.0 % | 106 / 106 | 100.0 % |
 | sched | 90 / 90 | 100.0 % | 130 / 130 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
-| timing | 21 / 21 | 100.0 % | 38 / 38 | 100.0 % |
+| timing | 22 / 22 | 100.0 % | 38 / 38 | 100.0 % |
 | top | 16 / 16 | 100.0 % | 24 / 24 | 100.0 % |
-| whole design (target 90 %) | 644 / 644 | 100.0 % | 1190 / 1190 | 100.0 % |
+| whole design (target 90 %) | 658 / 658 | 100.0 % | 1186 / 1186 | 100.0 % |
 
 All 35 cover points of the checkers were hit, among them the corner cases of
-the verification plan. The three points left unhit at the previous landing
-are now reached by directed unit cases (`cover_zero_patterns` of the training
-bench, `forward_younger_queued_write` of the ECC bench and
-`test_request_after_ack_low` of the sequencer bench). The scrub position fix
+the verification plan. The branch of the refresh engine that gives a cut-off
+calibration its ZQ turn back at a second initialization is reached by the
+directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
@@ -371,34 +370,40 @@ netlist of `make synth` at the same commit, the RTL of this landing.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
 them fails, is left undecided or passes its time-out of 280 s. Every proof is
-unbounded except the port read order with data marks, which is a bounded run
-of 12 cycles from reset. Each proof has a cover run beside it, which fails
+unbounded except the two port read proofs with data marks, which are bounded
+runs of 12 and 13 cycles from reset. Each proof has a cover run beside it, which fails
 unless the harness reaches every one of its cover statements. Every proven
 property also has a concurrent SVA twin in a bound checker that runs in
 `make test`. The results of `make formal` in the continuous integration run
-at commit b4cc92f, with four proofs in parallel on a shared machine, are
+at commit 37d5f81, with four proofs in parallel on a shared machine, are
 listed in the following table. The verification plan gives the sizes, the
 reasons they are enough, the assumptions and the properties that are not
 proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 44 s | `make formal` |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 35 s | `make formal` |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 8 s | `make formal` |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 45 s | `make formal` |
-| scheduler head as described, keeps its bank and bus direction, gives way when done | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 9 s | `make formal` |
-| head harness reaches a head PRE on a row miss and a head wait of half its step | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 20 s | `make formal` |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 53 s | `make formal` |
-| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 6 s | `make formal` |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 33 s | `make formal` |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 24 s | `make formal` |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 6 s | `make formal` |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 35 s | `make formal` |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 7 s | `make formal` |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 26 s | `make formal` |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 41 s | `make formal` |
+| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 5 s | `make formal` |
 | ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 10 s | `make formal` |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 4 s | `make formal` |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 59 s | `make formal` |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 102 s | `make formal` |
-| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 11 s | `make formal` |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 47 s | `make formal` |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
+| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 1 s | `make formal` |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | unbounded (k 1) | smtbmc yices | pass | 26 s | `make formal` |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | cover, 8 cycles | smtbmc yices | pass | 36 s | `make formal` |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 8 s | `make formal` |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 3 s | `make formal` |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 48 s | `make formal` |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 93 s | `make formal` |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 12 s | `make formal` |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 64 s | `make formal` |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 53 s | `make formal` |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 48 s | `make formal` |
 
 The starvation bound itself is not among them. Its steps 1 and 2 and the
 head's bank, direction, candidate, stage 2 win and hand-over are proven,
