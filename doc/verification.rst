@@ -1006,8 +1006,8 @@ The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.
 
 The coverage figures below were measured by ``make coverage`` over the
-``make test`` run of the continuous integration script at commit b4cc92f.
-It read 364 data sets and left out 67 points under the 8 exclusions of
+``make test`` run of the continuous integration script at commit 37d5f81.
+It read 376 data sets and left out 67 points under the 8 exclusions of
 ``dv/coverage/exclusions.txt``, and all 35 cover points were hit. The
 targets are 90 % of line points and 90 % of branch points over the whole
 design.
@@ -1023,13 +1023,13 @@ design.
    ecc         55/55          100.0 %   106/106        100.0 %   make coverage
    fsw         121/121        100.0 %   264/264        100.0 %   make coverage
    port        67/67          100.0 %   124/124        100.0 %   make coverage
-   refresh     82/82          100.0 %   109/109        100.0 %   make coverage
+   refresh     95/95          100.0 %   105/105        100.0 %   make coverage
    regs        68/68          100.0 %   106/106        100.0 %   make coverage
    sched       90/90          100.0 %   130/130        100.0 %   make coverage
    scrub       20/20          100.0 %   15/15          100.0 %   make coverage
-   timing      21/21          100.0 %   38/38          100.0 %   make coverage
+   timing      22/22          100.0 %   38/38          100.0 %   make coverage
    top         16/16          100.0 %   24/24          100.0 %   make coverage
-   design      644/644        100.0 %   1190/1190      100.0 %   make coverage
+   design      658/658        100.0 %   1186/1186      100.0 %   make coverage
    ==========  =============  ========  =============  ========  ===============
 
 Four points were left unhit at the earlier commit cfa7437. Three of them are
@@ -1156,14 +1156,13 @@ The counts of the last run are given in the following table.
    mutants killed by the named test   30, at most two waived      30           make mutants
    survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
                                       survivor
-   wall time                          well under 10 min, 8 jobs   471 s        make mutants
+   wall time                          well under 10 min, 8 jobs   348 s        make mutants
                                       in CI
    =================================  ==========================  ===========  =============
 
 These figures were measured by ``make mutants`` in the continuous integration
-script at commit b4cc92f, with eight jobs on a machine shared with a layout
-run. Each scheduler bench run took 298 s to 355 s there, most of it in the
-model build, and the other runs 23 s to 102 s.
+script at commit 37d5f81, with eight jobs on a machine shared with a
+netlist simulation.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
 reports the missing FSP-OP of rank 1 and then fails on the missing write
@@ -1447,45 +1446,38 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit b6d85f0 are listed in the following
-table. The times are wall-clock times with two proofs in
-parallel (``FORMAL_JOBS=2``) on a shared machine. The four rows of the
-starvation and head harnesses are from a later run at commit a48e809, and
-the port rows from a run at commit 4b38cd0, one proof at a time
-(``--jobs 1``).
+The results of ``make formal`` in the continuous integration run at commit
+37d5f81 are listed in the following table. The times are wall-clock times
+with four proofs in parallel on a shared machine.
 
 .. table:: Formal results
 
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
    Property                                                                            Unit               Size                                                                            Depth               Engine           Result  Time   Make target
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    38 s   make formal
-   scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    31 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    12 s   make formal
-   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    55 s   make formal
-   scheduler head as described, keeps bank and direction, wins its pick, gives way     ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    15 s   make formal
-   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    43 s   make formal
-   ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    48 s   make formal
+   scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    33 s   make formal
+   scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    24 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    6 s    make formal
+   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    35 s   make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way     ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    7 s    make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    26 s   make formal
+   ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    41 s   make formal
    ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
    ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
-   no ECC line write reaches a line in the copy engine                                 ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             unbounded (k 4)     smtbmc yices     pass    2 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one            ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             cover, 16 cycles    smtbmc yices     pass    2 s    make formal
-   scheduler withdraws cache WRs and fill RDs of copied lines                          ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      unbounded (k 1)     smtbmc yices     pass    38 s   make formal
-   withdrawal harness reaches a withdrawn cache WR and fill RD                         ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      cover, 8 cycles     smtbmc yices     pass    61 s   make formal
-   read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    11 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    5 s    make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    51 s   make formal
-   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    81 s   make formal
-   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    13 s   make formal
-   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    79 s   make formal
-   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    75 s   make formal
-   port data harness reaches a marked beat of a later line on R                        ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    62 s   make formal
+   no ECC line write reaches a line in the copy engine                                 ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             unbounded (k 4)     smtbmc yices     pass    1 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one            ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             cover, 16 cycles    smtbmc yices     pass    1 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                          ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      unbounded (k 1)     smtbmc yices     pass    26 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                         ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      cover, 8 cycles     smtbmc yices     pass    36 s   make formal
+   read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    8 s    make formal
+   read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    3 s    make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    48 s   make formal
+   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    93 s   make formal
+   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    12 s   make formal
+   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    64 s   make formal
+   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    53 s   make formal
+   port data harness reaches a marked beat of a later line on R                        ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    48 s   make formal
    ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-
-The four rows of the victim and withdrawal proofs come from a later run of
-``make formal`` at commit 5bd3d78, also with ``FORMAL_JOBS=2``, in which every
-other proof of the table passed as well.
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry

@@ -34,9 +34,10 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
-the performance figures. `make pnr` has laid out all eleven units. The block is not yet called release 1.0, because
-the starvation bound is proven only in part and pdm_dfi has no finished
-layout.
+the performance figures. `make pnr` has laid out all eleven units, and `make synth`, `make netsim` and
+`make stress` pass on the RTL of this landing. This landing is release 1.0
+of the block. One proof that the requirements ask for is not met: the
+scheduler's starvation bound is proven only in part (see the known issues).
 
 | Feature | State |
 |---|---|
