@@ -69,15 +69,15 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took 30 min 26 s of wall time at commit
-37d5f81, run from a clean clone with an empty HOME on this 8-core machine
-while `make netsim` and a layout shared it: 4 min 37 s of unit and model
-tests and 16 min 26 s of top-level cases, all built with coverage, 5 min 48 s
-for `make mutants`, and the remaining 3 min 35 s for the installs, `make
-lint`, `make coverage`, `make elab` and `make formal`. Every step passed.
-Verilator and slang reported no warning in `make lint`. The aim is half an
-hour. The run of the CI service at the previous landing,
-20739fc, took 24 min 51 s.
+The continuous integration script took 29 min 18 s of wall time at commit
+da32967, run from a clean clone with an empty HOME on this 8-core machine:
+6 min 25 s of unit and model tests and 13 min 19 s of top-level cases, all
+built with coverage, 4 min 34 s for `make mutants`, and the remaining 5 min
+for the installs, `make lint`, `make coverage`, `make elab` and `make
+formal`. Every step passed, and Verilator and slang reported no warning in
+`make lint`. The run at 37d5f81, whose figures are given below, took 30 min
+26 s. The aim is half an hour. The run of the CI service at the previous
+landing, 20739fc, took 24 min 51 s.
 
 ## Layout
 
