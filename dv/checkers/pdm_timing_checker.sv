@@ -622,7 +622,8 @@ module pdm_timing_checker (
   assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !refresh_running);
 
   // Only the sequence's own MRW, ZQSTART and ZQLATCH are accepted during an
-  // initialization, and every bank is closed from its first cycle on.
+  // initialization, and every bank is closed from its first cycle on, so
+  // also at INIT_DONE.
   a_init_cmd_kind :
   assert property (@(posedge clk) disable iff (!armed)
       fsw_init_busy && dfi_acc_valid |-> (dfi_acc_cmd == MRW) || (dfi_acc_cmd == ZQSTART) ||
@@ -630,10 +631,6 @@ module pdm_timing_checker (
 
   a_init_banks_closed :
   assert property (@(posedge clk) disable iff (!armed) fsw_init_busy |=> (tim_bank_open == '0));
-
-  a_init_done_closed :
-  assert property (@(posedge clk) disable iff (!armed)
-      !fsw_init_busy && init_busy_q |-> (tim_bank_open == '0));
 
   // Ready vectors exactly as defined: every command accepted up to two cycles
   // back is accounted for, and nothing later. The lagging history needs two
