@@ -270,20 +270,16 @@ class SchedEnv:
                 raise TestFailure(f"watchdog: {CMD_NAME[cmd]} rank {rank} not taken")
             await self.step()
 
-    async def switch(self, tim, tzqcal, gap, limit=5000):
-        """The channel's side of a set-point switch. Maintenance is held off
-        with traffic running until no refresh, ZQ calibration or refresh-busy
-        time is left, traffic stops, write data and reads in flight complete,
-        both ranks are closed by PREA and written by MRW from the sequencer's
-        slot, and gap cycles later the new set is loaded and traffic resumes."""
+    async def _quiet(self, limit):
+        """Hold maintenance off with traffic running until no refresh, ZQ
+        calibration or refresh-busy time is left. Returns the command
+        probabilities it cleared."""
         names = ("p_mrr", "p_mrw", "p_prea", "p_refresh", "p_zq", "p_refab", "p_stop")
         saved = {name: getattr(self, name) for name in names}
         for name in names:
             setattr(self, name, 0.0)
         self.stop_left = 0
         self.traffic_en = 1
-
-        # Hold-off until quiet
         start = self.cyc
         while any(self.zq_latch) or self.ref_state is not None or \
                 any(want is not None for want in self.refab_want) or \
@@ -292,15 +288,42 @@ class SchedEnv:
                 raise TestFailure(f"watchdog: maintenance still busy after {limit} cycles")
             await self.step()
         await self.run(max(self.tim["trfcpb"], self.tim["trfcab"]))
+        return saved
 
-        # Blackout: stop, drain, close and write both ranks
-        self.traffic_en = 0
-        self.stop_held.append(len(self.entries))
+    async def _drain(self, limit):
         start = self.cyc
         while self.ret or self.merge_ret:
             if self.cyc - start > limit:
                 raise TestFailure(f"watchdog: data in flight after {limit} cycles")
             await self.step()
+
+    async def _load(self, tim, tzqcal):
+        """Load a timing set for one cycle and follow it in the models."""
+        self._set("cfg_tim", self.tim_bus(tim))
+        self._set("cfg_tzqcal", tzqcal)
+        self.tim_load = 1
+        await self.step()
+        self.tim = dict(tim)
+        self.tzqcal = tzqcal
+        self.model.restart(tim, tzqcal)
+        self.bound = max(self.bound,
+                         starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
+        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
+        self._set("cfg_tzqcal", 1)
+
+    async def switch(self, tim, tzqcal, gap, limit=5000):
+        """The channel's side of a set-point switch. Maintenance is held off
+        with traffic running until no refresh, ZQ calibration or refresh-busy
+        time is left, traffic stops, write data and reads in flight complete,
+        both ranks are closed by PREA and written by MRW from the sequencer's
+        slot, and gap cycles later the new set is loaded and traffic resumes."""
+        # Hold-off until quiet
+        saved = await self._quiet(limit)
+
+        # Blackout: stop, drain, close and write both ranks
+        self.traffic_en = 0
+        self.stop_held.append(len(self.entries))
+        await self._drain(limit)
         for rank in range(2):
             await self._wait_ready(18 + rank, f"PREA rank {rank}")
             await self._seq(PREA, rank)
@@ -314,17 +337,7 @@ class SchedEnv:
         await self.run(gap)
 
         # Load and resume in the next cycle
-        self._set("cfg_tim", self.tim_bus(tim))
-        self._set("cfg_tzqcal", tzqcal)
-        self.tim_load = 1
-        await self.step()
-        self.tim = dict(tim)
-        self.tzqcal = tzqcal
-        self.model.restart(tim, tzqcal)
-        self.bound = max(self.bound,
-                         starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
-        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
-        self._set("cfg_tzqcal", 1)
+        await self._load(tim, tzqcal)
         self.traffic_en = 1
         for name, value in saved.items():
             setattr(self, name, value)
@@ -336,44 +349,17 @@ class SchedEnv:
         closes every bank while the busy flag is high, the boot set is loaded
         inside it, and traffic resumes after it ends. Returns the number of
         banks open at the start."""
-        names = ("p_mrr", "p_mrw", "p_prea", "p_refresh", "p_zq", "p_refab", "p_stop")
-        saved = {name: getattr(self, name) for name in names}
-        for name in names:
-            setattr(self, name, 0.0)
-        self.stop_left = 0
-        self.traffic_en = 1
-        start = self.cyc
-        while any(self.zq_latch) or self.ref_state is not None or \
-                any(want is not None for want in self.refab_want) or \
-                self.st1 is not None or self.st2 is not None or self.st_drive is not None:
-            if self.cyc - start > limit:
-                raise TestFailure(f"watchdog: maintenance still busy after {limit} cycles")
-            await self.step()
-        await self.run(max(self.tim["trfcpb"], self.tim["trfcab"]))
+        saved = await self._quiet(limit)
 
         # Start: traffic stops and the busy flag rises together
         self.traffic_en = 0
         self.init_busy = 1
         self.stop_held.append(len(self.entries))
-        start = self.cyc
-        while self.ret or self.merge_ret:
-            if self.cyc - start > limit:
-                raise TestFailure(f"watchdog: data in flight after {limit} cycles")
-            await self.step()
+        await self._drain(limit)
         open_at_start = sum(bank is not None for bank in self.model.open)
         self.model.open = [None] * 16
         await self.run(4)
-        self._set("cfg_tim", self.tim_bus(tim))
-        self._set("cfg_tzqcal", tzqcal)
-        self.tim_load = 1
-        await self.step()
-        self.tim = dict(tim)
-        self.tzqcal = tzqcal
-        self.model.restart(tim, tzqcal)
-        self.bound = max(self.bound,
-                         starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
-        self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
-        self._set("cfg_tzqcal", 1)
+        await self._load(tim, tzqcal)
         for _ in range(busy):
             await self.step()
             if field(self.tobs, 26, 16):
