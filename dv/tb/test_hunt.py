@@ -782,25 +782,30 @@ if not cocotb.is_simulation:
     SEEDS = [int(s) for s in os.environ.get("PDM_HUNT_SEEDS", "").split(",")
              if s.strip()]
 
-    def hunt_params():
+    def seeded_params(cases, known):
+        """One parameter set per case and seed, known faults as strict xfail."""
         out = []
-        for name in CASES:
+        for name in cases:
             marks = []
-            if name in KNOWN:
-                marks.append(pytest.mark.xfail(strict=True, reason=KNOWN[name]))
+            if name in known:
+                marks.append(pytest.mark.xfail(strict=True, reason=known[name]))
             for seed in SEEDS or [None]:
                 case_name = name if seed is None else f"{name}-seed{seed}"
                 out.append(pytest.param(name, seed, id=case_name, marks=marks))
         return out
 
-    @pytest.mark.parametrize("name, seed", hunt_params())
-    def test_hunt(runner, name, seed):  # noqa: F811
+    def run_seeded(runner, module, prefix, name, seed, extra=()):
         plusargs = [] if seed is None else [f"+hunt_seed={seed}"]
         plusargs += random_init(7 if seed is None else seed)
-        plusargs += os.environ.get("PDM_HUNT_PLUSARGS", "").split()
-        folder = BUILD / "runs" / ("hunt-" + name + ("" if seed is None
-                                                      else f"-seed{seed}"))
+        plusargs += list(extra)
+        folder = BUILD / "runs" / (prefix + name + ("" if seed is None
+                                                    else f"-seed{seed}"))
         run_case(runner, name, folder / "results.xml", log=folder / "sim.log",
-                 test_module="test_hunt",
+                 test_module=module,
                  hdl_toplevel="pdm_top", test_dir=folder, plusargs=plusargs,
                  seed=1234 if seed is None else seed, timescale=("1ns", "1ps"))
+
+    @pytest.mark.parametrize("name, seed", seeded_params(CASES, KNOWN))
+    def test_hunt(runner, name, seed):  # noqa: F811
+        run_seeded(runner, "test_hunt", "hunt-", name, seed,
+                   os.environ.get("PDM_HUNT_PLUSARGS", "").split())

@@ -2,7 +2,6 @@
 # test_hunt_release.py : customer sequences beside the top-level lists
 # =============================================================================
 
-import os
 import random
 import sys
 from collections import Counter, deque
@@ -972,31 +971,9 @@ KNOWN = {}
 if not cocotb.is_simulation:
     import pytest
 
-    from benchutil import run_case
-    from test_top import BUILD, random_init, runner  # noqa: F401
+    from test_hunt import run_seeded, seeded_params
+    from test_top import runner  # noqa: F401
 
-    # PDM_HUNT_SEEDS (comma separated) reruns every case at those seeds
-    SEEDS = [int(s) for s in os.environ.get("PDM_HUNT_SEEDS", "").split(",")
-             if s.strip()]
-
-    def release_params():
-        out = []
-        for name in CASES:
-            marks = []
-            if name in KNOWN:
-                marks.append(pytest.mark.xfail(strict=True, reason=KNOWN[name]))
-            for seed in SEEDS or [None]:
-                case_name = name if seed is None else f"{name}-seed{seed}"
-                out.append(pytest.param(name, seed, id=case_name, marks=marks))
-        return out
-
-    @pytest.mark.parametrize("name, seed", release_params())
+    @pytest.mark.parametrize("name, seed", seeded_params(CASES, KNOWN))
     def test_hunt_release(runner, name, seed):  # noqa: F811
-        plusargs = [] if seed is None else [f"+hunt_seed={seed}"]
-        plusargs += random_init(7 if seed is None else seed)
-        folder = BUILD / "runs" / ("release-" + name + ("" if seed is None
-                                                         else f"-seed{seed}"))
-        run_case(runner, name, folder / "results.xml", log=folder / "sim.log",
-                 test_module="test_hunt_release",
-                 hdl_toplevel="pdm_top", test_dir=folder, plusargs=plusargs,
-                 seed=1234 if seed is None else seed, timescale=("1ns", "1ps"))
+        run_seeded(runner, "test_hunt_release", "release-", name, seed)
