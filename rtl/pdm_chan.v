@@ -46,6 +46,7 @@ module pdm_chan (
     input wire        cfg_mr4_en,
     input wire        cfg_zq_en,
     input wire [15:0] cfg_trefi,
+    input wire        cfg_ref_all_bank,
     input wire [15:0] cfg_tgt_trefi,
     input wire [23:0] cfg_mr4_interval,
     input wire [23:0] cfg_zq_interval,
@@ -272,6 +273,8 @@ module pdm_chan (
   wire         sched_cmd_ecc;
   wire [  3:0] sched_cmd_eline;
   wire [ 15:0] sched_bank_busy;
+  wire         sched_head_valid;
+  wire         sched_head_rank;
   wire         sched_idle;
   wire [  5:0] sched_count;
 
@@ -406,6 +409,8 @@ module pdm_chan (
       .ref_block           (ref_block),
       .ref_urgent          (ref_urgent),
       .sched_bank_busy     (sched_bank_busy),
+      .sched_head_valid    (sched_head_valid),
+      .sched_head_rank     (sched_head_rank),
       .sched_cmd_valid     (sched_cmd_valid),
       .sched_cmd           (sched_cmd),
       .sched_cmd_rank      (sched_cmd_rank),
@@ -597,6 +602,7 @@ module pdm_chan (
       .cfg_mr4_en      (cfg_mr4_en),
       .cfg_zq_en       (cfg_zq_en),
       .cfg_trefi       (cfg_trefi),
+      .cfg_ref_all_bank(cfg_ref_all_bank),
       .cfg_tgt_trefi   (cfg_tgt_trefi),
       .cfg_mr4_interval(cfg_mr4_interval),
       .cfg_zq_interval (cfg_zq_interval),
@@ -612,6 +618,8 @@ module pdm_chan (
       .tim_zql_ready   (tim_zql_ready),
       .tim_bank_open   (tim_bank_open),
       .sched_bank_busy (sched_bank_busy),
+      .sched_head_valid(sched_head_valid),
+      .sched_head_rank (sched_head_rank),
       .dfi_acc_valid   (dfi_acc_valid),
       .dfi_acc_cmd     (dfi_acc_cmd),
       .dfi_acc_rank    (dfi_acc_rank),

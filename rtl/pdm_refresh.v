@@ -1,5 +1,5 @@
 // =============================================================================
-// pdm_refresh.v : per-bank refresh, MR4 polling and ZQ calibration
+// pdm_refresh.v : refresh rate, rank refresh and command pick
 // =============================================================================
 
 module pdm_refresh (
@@ -24,6 +24,7 @@ module pdm_refresh (
     input  wire        cfg_mr4_en,
     input  wire        cfg_zq_en,
     input  wire [15:0] cfg_trefi,
+    input  wire        cfg_ref_all_bank,
     input  wire [15:0] cfg_tgt_trefi,
     input  wire [23:0] cfg_mr4_interval,
     input  wire [23:0] cfg_zq_interval,
@@ -39,6 +40,8 @@ module pdm_refresh (
     input  wire [ 1:0] tim_zql_ready,
     input  wire [15:0] tim_bank_open,
     input  wire [15:0] sched_bank_busy,
+    input  wire        sched_head_valid,
+    input  wire        sched_head_rank,
     input  wire        dfi_acc_valid,
     input  wire [ 3:0] dfi_acc_cmd,
     input  wire        dfi_acc_rank,
@@ -86,7 +89,6 @@ module pdm_refresh (
   localparam [DEBT_W-1:0] REFAB_MARGIN = 4;
 
   localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
-  localparam [PDM_INTERVAL_W-1:0] INTERVAL_ONE = {{(PDM_INTERVAL_W - 1) {1'b0}}, 1'b1};
 
   // ===========================================================================
   // Helpers
@@ -108,35 +110,20 @@ module pdm_refresh (
     end
   endfunction
 
-  function [PDM_INTERVAL_W-1:0] interval_m1;
-    input [PDM_INTERVAL_W-1:0] interval;
-    begin
-      interval_m1 = (interval == {PDM_INTERVAL_W{1'b0}}) ? interval : interval - INTERVAL_ONE;
-    end
-  endfunction
-
   // ===========================================================================
   // Set-point copies and start
   // ===========================================================================
-  reg  [   PDM_TREFI_W-1:0] ref_trefi_q;
-  reg  [PDM_INTERVAL_W-1:0] ref_mr4_m1_q;
-  reg  [PDM_INTERVAL_W-1:0] ref_zq_m1_q;
-  reg                       ref_started_q;
-  wire [PDM_INTERVAL_W-1:0] ref_mr4_load_m1;
-  wire [PDM_INTERVAL_W-1:0] ref_zq_load_m1;
-
-  assign ref_mr4_load_m1 = interval_m1(cfg_mr4_interval);
-  assign ref_zq_load_m1  = interval_m1(cfg_zq_interval);
+  reg [PDM_TREFI_W-1:0] ref_trefi_q;
+  reg                   ref_all_bank_q;
+  reg                   ref_started_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_trefi_q  <= {PDM_TREFI_W{1'b0}};
-      ref_mr4_m1_q <= {PDM_INTERVAL_W{1'b0}};
-      ref_zq_m1_q  <= {PDM_INTERVAL_W{1'b0}};
+      ref_trefi_q    <= {PDM_TREFI_W{1'b0}};
+      ref_all_bank_q <= 1'b0;
     end else if (fsw_tim_load) begin
-      ref_trefi_q  <= cfg_trefi;
-      ref_mr4_m1_q <= ref_mr4_load_m1;
-      ref_zq_m1_q  <= ref_zq_load_m1;
+      ref_trefi_q    <= cfg_trefi;
+      ref_all_bank_q <= cfg_ref_all_bank;
     end
   end
 
@@ -220,7 +207,7 @@ module pdm_refresh (
   // ===========================================================================
   // Refresh rate and interval
   // ===========================================================================
-  reg  [PDM_RATE_W-1:0] ref_rate_q        [0:PDM_NUM_RANKS-1];
+  reg  [PDM_RATE_W-1:0] ref_rate_q         [0:PDM_NUM_RANKS-1];
   reg  [PDM_RATE_W-1:0] ref_worse_rate_q;
   reg                   ref_derate_q;
   reg                   ref_rate_change_q;
@@ -232,21 +219,19 @@ module pdm_refresh (
   wire [    TICK_W-1:0] ref_tgt_m1;
   wire [    TICK_W-1:0] ref_window_m1;
   wire [PDM_RATE_W-1:0] mrr_rate;
-  reg                   mrr_wait_q;
-  reg                   mrr_rank_q;
-  wire                  mrr_response;
+  wire                  maint_mrr_response;
+  wire                  maint_mrr_rank;
 
   // Codes above RATE_HOT are stored as RATE_HOT.
   assign mrr_rate = (dfi_mrr_value > {5'b00000, PDM_RATE_HOT}) ? PDM_RATE_HOT :
       dfi_mrr_value[PDM_RATE_W-1:0];
-  assign mrr_response = dfi_mrr_valid && mrr_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_rate_q[0] <= PDM_RATE_1X;
       ref_rate_q[1] <= PDM_RATE_1X;
-    end else if (mrr_response) begin
-      ref_rate_q[mrr_rank_q] <= mrr_rate;
+    end else if (maint_mrr_response) begin
+      ref_rate_q[maint_mrr_rank] <= mrr_rate;
     end
   end
 
@@ -254,7 +239,7 @@ module pdm_refresh (
     if (!rst_n) begin
       ref_rate_change_q <= 1'b0;
     end else begin
-      ref_rate_change_q <= mrr_response && (ref_rate_q[mrr_rank_q] != mrr_rate);
+      ref_rate_change_q <= maint_mrr_response && (ref_rate_q[maint_mrr_rank] != mrr_rate);
     end
   end
 
@@ -334,6 +319,7 @@ module pdm_refresh (
   wire [           PDM_NUM_RANKS-1:0] rank_refab_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_urgent_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_settled;
+  wire [           PDM_NUM_RANKS-1:0] rank_yield;
   wire [PDM_NUM_RANKS*PDM_BANK_W-1:0] rank_bank_s0;
 
   wire [    PDM_NUM_RANKS*DEBT_W-1:0] ref_debt_stored;
@@ -351,6 +337,9 @@ module pdm_refresh (
           .clk               (clk),
           .rst_n             (rst_n),
           .rank_running      (ref_started_q && cfg_ref_en && ref_rank_used[rank]),
+          .rank_all_bank     (ref_all_bank_q),
+          .sched_head_valid  (sched_head_valid),
+          .sched_head_rank   (sched_head_rank),
           .fsw_init_busy     (fsw_init_busy),
           .fsw_traffic_en    (fsw_traffic_en),
           .fsw_tim_load      (fsw_tim_load),
@@ -380,6 +369,7 @@ module pdm_refresh (
           .rank_refab_s0     (rank_refab_s0[rank]),
           .rank_urgent_s0    (rank_urgent_s0[rank]),
           .rank_act_hold     (ref_urgent[rank]),
+          .rank_yield        (rank_yield[rank]),
           .rank_bank_s0      (rank_bank_s0[rank*PDM_BANK_W+:PDM_BANK_W]),
           .rank_settled      (rank_settled[rank]),
           .rank_debt         (ref_debt_stored[rank*DEBT_W+:DEBT_W]),
@@ -454,176 +444,46 @@ module pdm_refresh (
   assign ref_debt = ref_debt_q;
 
   // ===========================================================================
-  // MR4 polling
+  // MR4 polling and ZQ calibration
   // ===========================================================================
-  reg  [PDM_INTERVAL_W-1:0] mr4_count_q;
-  reg  [ PDM_NUM_RANKS-1:0] mr4_pending_q;
-  wire                      mr4_running;
-  wire                      mr4_due;
-  wire [ PDM_NUM_RANKS-1:0] mr4_waiting;
-  wire                      mrr_rank_s0;
-  wire                      mrr_cand_s0;
-  wire                      ref_acc_mrr;
+  wire maint_mrr_cand_s0;
+  wire maint_mrr_rank_s0;
+  wire maint_mrr_wait;
+  wire maint_zq_cand_s0;
+  wire maint_zq_latch;
+  wire maint_zq_rank;
 
-  assign mr4_running = ref_started_q && cfg_mr4_en;
-  assign mr4_due = mr4_running && !fsw_tim_load && (mr4_count_q == {PDM_INTERVAL_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mr4_count_q <= {PDM_INTERVAL_W{1'b0}};
-    end else if (fsw_tim_load) begin
-      mr4_count_q <= ref_mr4_load_m1;
-    end else if (mr4_running) begin
-      mr4_count_q <= mr4_due ? ref_mr4_m1_q : mr4_count_q - INTERVAL_ONE;
-    end
-  end
-
-  assign ref_acc_mrr = dfi_ref_accept && (ref_cmd == PDM_CMD_MRR);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mr4_pending_q <= {PDM_NUM_RANKS{1'b0}};
-    end else if (fsw_init_busy) begin
-      mr4_pending_q <= {PDM_NUM_RANKS{1'b0}};
-    end else begin
-      mr4_pending_q <= (mr4_pending_q & ~({{(PDM_NUM_RANKS - 1) {1'b0}}, ref_acc_mrr} <<
-                                          ref_cmd_rank)) | ({PDM_NUM_RANKS{mr4_due}} &
-                                                            ref_rank_used);
-    end
-  end
-
-  // One MRR in flight at a time, so each response belongs to the last MRR. A
-  // response still owed at an initialization start is dropped, because the
-  // DRAM reset may swallow it.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mrr_wait_q <= 1'b0;
-      mrr_rank_q <= 1'b0;
-    end else if (fsw_init_busy) begin
-      mrr_wait_q <= 1'b0;
-    end else if (ref_acc_mrr) begin
-      mrr_wait_q <= 1'b1;
-      mrr_rank_q <= ref_cmd_rank;
-    end else if (dfi_mrr_valid) begin
-      mrr_wait_q <= 1'b0;
-    end
-  end
-
-  // Rank turn
-  // A rank due again before the other rank was polled would win every pick at
-  // short intervals, so the rank not polled last goes first when both are due.
-  reg mr4_next_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mr4_next_q <= 1'b0;
-    end else if (ref_acc_mrr) begin
-      mr4_next_q <= !ref_cmd_rank;
-    end
-  end
-
-  assign mr4_waiting = mr4_pending_q & ref_rank_used;
-  assign mrr_rank_s0 = mr4_waiting[1] && (!mr4_waiting[0] || mr4_next_q);
-  assign mrr_cand_s0 = fsw_traffic_en && !fsw_ref_hold && cfg_mr4_en && (|mr4_waiting) &&
-      !mrr_wait_q && tim_mrr_ready[mrr_rank_s0] &&
-      !mask_rank_s0[mrr_rank_s0] && !mask_bus_s0;
-
-  // ===========================================================================
-  // ZQ calibration
-  // ===========================================================================
-  reg  [PDM_NUM_RANKS-1:0] zq_pending_q;
-  wire [PDM_NUM_RANKS-1:0] zq_due;
-  reg                      zq_active_q;
-  reg                      zq_rank_q;
-  reg                      zq_latch_q;
-  wire                     zq_cand_s0;
-  wire                     ref_acc_zqstart;
-  wire                     ref_acc_zqlatch;
-
-  genvar zq_rank;
-  generate
-    for (zq_rank = 0; zq_rank < PDM_NUM_RANKS; zq_rank = zq_rank + 1) begin : g_zq
-      reg  [PDM_INTERVAL_W-1:0] count_q;
-      wire                      running;
-
-      assign running = ref_started_q && cfg_zq_en && ref_rank_used[zq_rank];
-      assign zq_due[zq_rank] = running && !fsw_tim_load && (count_q == {PDM_INTERVAL_W{1'b0}});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {PDM_INTERVAL_W{1'b0}};
-        end else if (fsw_tim_load) begin
-          count_q <= ref_zq_load_m1;
-        end else if (running) begin
-          count_q <= zq_due[zq_rank] ? ref_zq_m1_q : count_q - INTERVAL_ONE;
-        end
-      end
-    end
-  endgenerate
-
-  assign ref_acc_zqstart = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQSTART);
-  assign ref_acc_zqlatch = dfi_ref_accept && (ref_cmd == PDM_CMD_ZQLATCH);
-
-  wire [PDM_NUM_RANKS-1:0] zq_waiting;
-  wire                     zq_start_rank;
-  wire                     zq_take;
-  reg                      zq_next_q;
-
-  // Rank turn, as for MR4
-  assign zq_waiting = zq_pending_q & ref_rank_used;
-  assign zq_start_rank = zq_waiting[1] && (!zq_waiting[0] || zq_next_q);
-  assign zq_take = !zq_active_q && (|zq_waiting);
-
-  // A calibration taken but not yet started when an initialization begins gives
-  // its rank back the first turn, so the ranks still alternate by ZQSTART.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zq_next_q <= 1'b0;
-    end else if (fsw_init_busy) begin
-      if (zq_active_q && !zq_latch_q) begin
-        zq_next_q <= zq_rank_q;
-      end
-    end else if (zq_take) begin
-      zq_next_q <= !zq_start_rank;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zq_pending_q <= {PDM_NUM_RANKS{1'b0}};
-    end else if (fsw_init_busy) begin
-      zq_pending_q <= {PDM_NUM_RANKS{1'b0}};
-    end else begin
-      zq_pending_q <= (zq_pending_q & ~({{(PDM_NUM_RANKS - 1) {1'b0}}, zq_take} << zq_start_rank)) |
-          zq_due;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zq_active_q <= 1'b0;
-      zq_rank_q   <= 1'b0;
-      zq_latch_q  <= 1'b0;
-    end else if (fsw_init_busy) begin
-      zq_active_q <= 1'b0;
-      zq_latch_q  <= 1'b0;
-    end else if (zq_take) begin
-      zq_active_q <= 1'b1;
-      zq_rank_q   <= zq_start_rank;
-      zq_latch_q  <= 1'b0;
-    end else if (ref_acc_zqstart) begin
-      zq_latch_q <= 1'b1;
-    end else if (ref_acc_zqlatch) begin
-      zq_active_q <= 1'b0;
-      zq_latch_q  <= 1'b0;
-    end
-  end
-
-  // A calibration already started is latched during the hold-off, because the
-  // hold ends only when no calibration is in progress.
-  assign zq_cand_s0 = fsw_traffic_en && cfg_zq_en && zq_active_q &&
-      (zq_latch_q ? tim_zql_ready[zq_rank_q] : (tim_mr_ready[zq_rank_q] && !fsw_ref_hold)) &&
-      !mask_rank_s0[zq_rank_q];
+  pdm_refresh_maint u_maint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fsw_traffic_en    (fsw_traffic_en),
+      .fsw_init_busy     (fsw_init_busy),
+      .fsw_tim_load      (fsw_tim_load),
+      .fsw_ref_hold      (fsw_ref_hold),
+      .cfg_mr4_en        (cfg_mr4_en),
+      .cfg_zq_en         (cfg_zq_en),
+      .cfg_mr4_interval  (cfg_mr4_interval),
+      .cfg_zq_interval   (cfg_zq_interval),
+      .maint_started     (ref_started_q),
+      .maint_rank_used   (ref_rank_used),
+      .tim_mr_ready      (tim_mr_ready),
+      .tim_mrr_ready     (tim_mrr_ready),
+      .tim_zql_ready     (tim_zql_ready),
+      .mask_rank_s0      (mask_rank_s0),
+      .mask_bus_s0       (mask_bus_s0),
+      .dfi_ref_accept    (dfi_ref_accept),
+      .ref_cmd           (ref_cmd),
+      .ref_cmd_rank      (ref_cmd_rank),
+      .dfi_mrr_valid     (dfi_mrr_valid),
+      .maint_mrr_cand_s0 (maint_mrr_cand_s0),
+      .maint_mrr_rank_s0 (maint_mrr_rank_s0),
+      .maint_mrr_response(maint_mrr_response),
+      .maint_mrr_rank    (maint_mrr_rank),
+      .maint_mrr_wait    (maint_mrr_wait),
+      .maint_zq_cand_s0  (maint_zq_cand_s0),
+      .maint_zq_latch    (maint_zq_latch),
+      .maint_zq_rank     (maint_zq_rank)
+  );
 
   // ===========================================================================
   // Sequencer port command
@@ -712,13 +572,13 @@ module pdm_refresh (
       pick_cmd_s0    = pick_second_cmd_s0;
       pick_rank_s0   = pick_second_s0;
       pick_bank_s0   = pick_second_bank_s0;
-    end else if (zq_cand_s0) begin
-      pick_cmd_s0  = zq_latch_q ? PDM_CMD_ZQLATCH : PDM_CMD_ZQSTART;
-      pick_rank_s0 = zq_rank_q;
+    end else if (maint_zq_cand_s0) begin
+      pick_cmd_s0  = maint_zq_latch ? PDM_CMD_ZQLATCH : PDM_CMD_ZQSTART;
+      pick_rank_s0 = maint_zq_rank;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
-    end else if (mrr_cand_s0) begin
+    end else if (maint_mrr_cand_s0) begin
       pick_cmd_s0  = PDM_CMD_MRR;
-      pick_rank_s0 = mrr_rank_s0;
+      pick_rank_s0 = maint_mrr_rank_s0;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
       pick_mrf_s0  = PDM_MRF_REF_RATE;
     end else if (rank_cand_s0[pick_first_s0]) begin
@@ -764,9 +624,10 @@ module pdm_refresh (
   wire pick_go_s1;
 
   assign pick_whole_rank_s1 = (pick_cmd_s1 == PDM_CMD_REFAB) || (pick_cmd_s1 == PDM_CMD_PREA);
-  assign mask_s1 = dfi_acc_valid && (((dfi_acc_rank == pick_rank_s1) && (acc_rank_wide_now ||
+  assign mask_s1 = (dfi_acc_valid && (((dfi_acc_rank == pick_rank_s1) && (acc_rank_wide_now ||
       pick_whole_rank_s1 || ((pick_cmd_s1 == PDM_CMD_REFPB) && (dfi_acc_bank == pick_bank_s1)))) ||
-      ((pick_cmd_s1 == PDM_CMD_MRR) && acc_bus_now));
+      ((pick_cmd_s1 == PDM_CMD_MRR) && acc_bus_now))) ||
+      ((pick_cmd_s1 == PDM_CMD_REFPB) && rank_yield[pick_rank_s1]);
 
   // Own commands stop at once when traffic stops or the hold-off starts, except
   // the ZQLATCH of a calibration in progress. The port command goes on.
@@ -818,8 +679,13 @@ module pdm_refresh (
 
   assign ref_refab_live = (ref_cmd_s2 != PDM_CMD_REFAB) || rank_refab_s0[ref_rank_s2];
 
+  // A REFPB of a rank that yields to the scheduler's head is cut as well
+  wire ref_refpb_live;
+
+  assign ref_refpb_live = (ref_cmd_s2 != PDM_CMD_REFPB) || !rank_yield[ref_rank_s2];
+
   // Presented command
-  assign ref_cmd_valid  = ref_valid_s2 && ref_refab_live &&
+  assign ref_cmd_valid  = ref_valid_s2 && ref_refab_live && ref_refpb_live &&
       (ref_port_s2 ? fsw_seq_valid : ref_own_go);
   assign ref_seq_accept = dfi_ref_accept && ref_port_s2;
 
@@ -836,6 +702,6 @@ module pdm_refresh (
   wire ref_own_busy;
 
   assign ref_own_busy = (pick_valid_s1 && !pick_port_s1) || (ref_valid_s2 && !ref_port_s2);
-  assign ref_quiet    = fsw_ref_hold && !ref_own_busy && !zq_latch_q && !mrr_wait_q;
+  assign ref_quiet    = fsw_ref_hold && !ref_own_busy && !maint_zq_latch && !maint_mrr_wait;
 
 endmodule

@@ -8,6 +8,9 @@ module pdm_refresh_rank #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire        rank_running,
+    input  wire        rank_all_bank,
+    input  wire        sched_head_valid,
+    input  wire        sched_head_rank,
     input  wire        fsw_init_busy,
     input  wire        fsw_traffic_en,
     input  wire        fsw_tim_load,
@@ -37,6 +40,7 @@ module pdm_refresh_rank #(
     output wire        rank_refab_s0,
     output wire        rank_urgent_s0,
     output wire        rank_act_hold,
+    output wire        rank_yield,
     output wire [ 2:0] rank_bank_s0,
     output wire        rank_settled,
     output wire [ 7:0] rank_debt,
@@ -72,6 +76,7 @@ module pdm_refresh_rank #(
   localparam [DEBT_W-1:0] DEBT_SETTLED = DEBT_ZERO - PULLIN_BANKS[DEBT_W-1:0];
   localparam [DEBT_W-1:0] DEBT_LEAD = DEBT_SETTLED - CLOSE_LEAD[DEBT_W-1:0];
   localparam [DEBT_W-1:0] DEBT_REFAB = PDM_NUM_BANKS[DEBT_W-1:0];
+  localparam [DEBT_W-1:0] DEBT_ALL_BANK = DEBT_ZERO + DEBT_REFAB;
   localparam [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
   localparam [PATIENCE_W-1:0] PATIENCE_ONE = {{(PATIENCE_W - 1) {1'b0}}, 1'b1};
   localparam [PATIENCE_W-1:0] PATIENCE_FULL = PATIENCE[PATIENCE_W-1:0];
@@ -232,17 +237,24 @@ module pdm_refresh_rank #(
   // pull-in holds every bank from CLOSE_LEAD ticks below the pull-in limit and
   // issues its REFAB at the limit, so the rank stays pulled in from then on
   // and every rank of both channels is pulled in at once.
+  //
+  // In all-bank mode the rank is refreshed only in REFAB bursts. A burst
+  // starts at URGENT and holds every bank until a REFAB leaves the debt below
+  // eight, so the rank is then free for about URGENT per-bank intervals.
   reg  refab_mode_q;
   wire refab_keep;
   wire refab_allowed;
   wire refab_want;
+  wire refab_burst;
 
   assign refab_keep = (debt_q >= DEBT_ZERO) ||
       (fsw_pullin_req && escalated && (debt_q >= DEBT_LEAD));
   assign refab_allowed = (debt_q >= DEBT_ZERO) ||
       (fsw_pullin_req && escalated && (debt_q >= DEBT_SETTLED));
   assign refab_want = rank_running && !fsw_ref_hold && refab_keep &&
-      ((debt_q >= ref_refab_level) || fsw_pullin_req);
+      ((debt_q >= ref_refab_level) || fsw_pullin_req ||
+       (rank_all_bank && (debt_q >= ref_urgent_level)));
+  assign refab_burst = rank_all_bank && (debt_d >= DEBT_ALL_BANK);
 
   // A REFPB still in the pick pipeline when the state is entered can take the
   // debt below the entry level, so the state also ends there and the REFAB
@@ -250,10 +262,28 @@ module pdm_refresh_rank #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refab_mode_q <= 1'b0;
-    end else if (!rank_running || fsw_ref_hold || acc_own_refab || !refab_keep) begin
+    end else if (!rank_running || fsw_ref_hold || (acc_own_refab && !refab_burst) ||
+                 !refab_keep) begin
       refab_mode_q <= 1'b0;
     end else if (refab_want) begin
       refab_mode_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Yield to a waiting head
+  // ===========================================================================
+  // While the scheduler's head waits on this rank, refresh that the debt does
+  // not force holds no bank and issues no REFPB, because a REFPB would restart
+  // the rank's ACT spacing under the head. The debt then rises to URGENT, and
+  // forced refresh goes on as before.
+  reg rank_yield_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_yield_q <= 1'b0;
+    end else begin
+      rank_yield_q <= sched_head_valid && (sched_head_rank == RANK) && !rank_urgent_s0;
     end
   end
 
@@ -281,10 +311,10 @@ module pdm_refresh_rank #(
   wire [   PDM_BANK_W-1:0] first_free;
   wire [   PDM_BANK_W-1:0] choice;
 
-  assign need = rank_running && ((debt_q > DEBT_ZERO) ||
-                                 (fsw_pullin_req && (debt_q > DEBT_SETTLED)));
+  assign need = rank_running && !rank_all_bank &&
+      ((debt_q > DEBT_ZERO) || (fsw_pullin_req && (debt_q > DEBT_SETTLED)));
   assign behind = rank_running && (debt_q > ref_urgent_level);
-  assign planning = !refab_mode_q && !fsw_ref_hold;
+  assign planning = !refab_mode_q && !fsw_ref_hold && !rank_yield_q;
   assign target_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, target_valid_q} << target_q;
   assign ahead_bit = {{(PDM_NUM_BANKS - 1) {1'b0}}, ahead_valid_q} << ahead_q;
 
@@ -309,7 +339,8 @@ module pdm_refresh_rank #(
   // scheduler can close it while the first waits out tPBR2PBR. Below that
   // level a second held bank would keep its traffic off for a whole interval.
   // Either bank may be refreshed first, and the ahead bank moves up at the
-  // target's REFPB. The hold-off releases both banks to traffic.
+  // target's REFPB. The hold-off and a yield release both banks to traffic,
+  // and the banks are chosen again afterwards from the bank use of then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_valid_q <= 1'b0;
@@ -317,7 +348,7 @@ module pdm_refresh_rank #(
       ahead_valid_q  <= 1'b0;
       ahead_next_q   <= 1'b0;
       ahead_q        <= {PDM_BANK_W{1'b0}};
-    end else if (!rank_running || fsw_ref_hold || acc_own_refab) begin
+    end else if (!rank_running || fsw_ref_hold || acc_own_refab || rank_yield_q) begin
       target_valid_q <= 1'b0;
       ahead_valid_q  <= 1'b0;
     end else if (target_valid_q && target_refreshed) begin
@@ -357,7 +388,8 @@ module pdm_refresh_rank #(
   assign refab_cand = refab_mode_q && refab_allowed && tim_refab_ready &&
       (&tim_refpb_ready) && !mask_any_s0;
 
-  assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && (refpb_cand || refab_cand);
+  assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && !rank_yield_q &&
+      (refpb_cand || refab_cand);
   assign rank_refab_s0 = refab_mode_q;
   assign rank_urgent_s0 = refab_mode_q || fsw_pullin_req || (debt_q >= ref_urgent_level) ||
       (debt_q >= ref_postpone_level);
@@ -368,6 +400,8 @@ module pdm_refresh_rank #(
   assign rank_bank_s0 = bank_cand[target_q] ? target_q : ahead_q;
   assign rank_settled = !rank_running || (debt_q <= DEBT_SETTLED);
   assign rank_debt = debt_q;
-  assign rank_block = refab_mode_q ? {PDM_NUM_BANKS{1'b1}} : (target_bit | ahead_bit);
+  assign rank_yield = rank_yield_q;
+  assign rank_block = refab_mode_q ? {PDM_NUM_BANKS{1'b1}} :
+      rank_yield_q ? {PDM_NUM_BANKS{1'b0}} : (target_bit | ahead_bit);
 
 endmodule

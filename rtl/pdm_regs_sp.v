@@ -49,6 +49,7 @@ module pdm_regs_sp (
     output wire [   7:0] cfg_wl,
     output wire [  15:0] cfg_tzqcal,
     output wire [  15:0] cfg_trefi,
+    output wire          cfg_ref_all_bank,
     output wire [  23:0] cfg_mr4_interval,
     output wire [  23:0] cfg_zq_interval,
     output wire [  15:0] cfg_period,
@@ -99,7 +100,8 @@ module pdm_regs_sp (
     case (word)
       0, 1, 2, 3, 4: sp_mask = 32'hFFFF_FFFF;
       5:             sp_mask = 32'h00FF_FFFF;
-      6, 7:          sp_mask = 32'h0000_FFFF;
+      6:             sp_mask = 32'h0000_FFFF;
+      7:             sp_mask = 32'h0001_FFFF;
       8, 9:          sp_mask = 32'h00FF_FFFF;
       10, 11:        sp_mask = 32'h0000_FFFF;
       12, 13:        sp_mask = 32'h7FFF_FFFF;
@@ -109,9 +111,14 @@ module pdm_regs_sp (
     endcase
   endfunction
 
-  // Timing fields reset to all ones, mode-register values and delays to zero.
+  // Timing fields reset to all ones, mode-register values, delays and the
+  // refresh mode to zero.
   function automatic [31:0] sp_reset(input integer word);
-    sp_reset = (word < 12) ? sp_mask(word) : 32'h0000_0000;
+    if (word == SLOT_TREFI) begin
+      sp_reset = 32'h0000_FFFF;
+    end else begin
+      sp_reset = (word < 12) ? sp_mask(word) : 32'h0000_0000;
+    end
   endfunction
 
   // ===========================================================================
@@ -377,6 +384,7 @@ module pdm_regs_sp (
   assign cfg_derate           = regs_run_tim5[23:16];
   assign cfg_tzqcal           = regs_run_q[32*SLOT_TZQCAL+:PDM_TZQCAL_W];
   assign cfg_trefi            = regs_run_q[32*SLOT_TREFI+:PDM_TREFI_W];
+  assign cfg_ref_all_bank     = regs_run_q[32*SLOT_TREFI+PDM_TREFI_ALL_BANK];
   assign cfg_mr4_interval     = regs_run_q[32*SLOT_MR4_INTERVAL+:PDM_INTERVAL_W];
   assign cfg_zq_interval      = regs_run_q[32*SLOT_ZQ_INTERVAL+:PDM_INTERVAL_W];
   assign cfg_period           = regs_run_q[32*SLOT_PERIOD+:PDM_NS_W];

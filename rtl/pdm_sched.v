@@ -69,6 +69,8 @@ module pdm_sched #(
     input  wire [       15:0] ref_block,
     input  wire [        1:0] ref_urgent,
     output reg  [       15:0] sched_bank_busy,
+    output wire               sched_head_valid,
+    output wire               sched_head_rank,
     output wire               sched_cmd_valid,
     output wire [        3:0] sched_cmd,
     output wire               sched_cmd_rank,
@@ -665,6 +667,7 @@ module pdm_sched #(
       .dfi_acc_cmd     (dfi_acc_cmd),
       .dfi_acc_rank    (dfi_acc_rank),
       .dfi_acc_bank    (dfi_acc_bank),
+      .pick_cmd_taken  (dfi_sched_accept),
       .pick_cmd_valid  (sched_cmd_valid_q),
       .pick_cmd        (sched_cmd),
       .pick_cmd_rank   (sched_cmd_rank),
@@ -678,7 +681,9 @@ module pdm_sched #(
       .pick_cmd_merge  (sched_cmd_merge),
       .pick_cmd_refresh(sched_cmd_refresh),
       .pick_dir_write  (sched_dir_write),
-      .pick_head       (sched_head)
+      .pick_head       (sched_head),
+      .pick_head_valid (sched_head_valid),
+      .pick_head_rank  (sched_head_rank)
   );
 
   // ===========================================================================

@@ -40,6 +40,7 @@ module pdm_sched_pick #(
     input  wire [                3:0] dfi_acc_cmd,
     input  wire                       dfi_acc_rank,
     input  wire [                2:0] dfi_acc_bank,
+    input  wire                       pick_cmd_taken,
     output reg                        pick_cmd_valid,
     output reg  [                3:0] pick_cmd,
     output reg                        pick_cmd_rank,
@@ -53,7 +54,9 @@ module pdm_sched_pick #(
     output reg  [                2:0] pick_cmd_merge,
     output reg                        pick_cmd_refresh,
     output reg                        pick_dir_write,
-    output reg  [        ENTRIES-1:0] pick_head
+    output reg  [        ENTRIES-1:0] pick_head,
+    output wire                       pick_head_valid,
+    output wire                       pick_head_rank
 );
 
   // The shared include declares every project constant, most unused here.
@@ -298,6 +301,9 @@ module pdm_sched_pick #(
     end
   end
 
+  assign pick_head_valid = pick_head_any_q;
+  assign pick_head_rank  = pick_head_id_q[BANK_ID_W-1];
+
   // ===========================================================================
   // Bus direction
   // ===========================================================================
@@ -442,6 +448,28 @@ module pdm_sched_pick #(
   endgenerate
 
   // ===========================================================================
+  // Stage 2 held head command
+  // ===========================================================================
+
+  // A head command that lost its slot to another source stays presented, so
+  // the slot costs it one cycle and not a pass of the loop. It goes on only
+  // while its own stage 2 candidate survives the accept masks, because its
+  // registered permit cannot yet show the command that took the slot.
+  wire [ENTRIES-1:0] pick_hold_s2;
+  wire [ENTRIES-1:0] pick_take_s2;
+  wire               pick_held_s2;
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_hold
+      assign pick_hold_s2[g] = pick_cmd_valid && !pick_cmd_refresh && !pick_cmd_taken &&
+          (pick_cmd_entry == g) && pick_head[g] && (pick_col_s2[g] || pick_row_s2[g]);
+    end
+  endgenerate
+
+  assign pick_held_s2 = |pick_hold_s2;
+  assign pick_take_s2 = pick_held_s2 ? pick_hold_s2 : pick_win_s2;
+
+  // ===========================================================================
   // Stage 2 command fields
   // ===========================================================================
 
@@ -456,6 +484,7 @@ module pdm_sched_pick #(
   reg                  pick_is_wr_s2;
   reg  [BANK_ID_W-1:0] pick_ref_id_s2;
   wire                 pick_ref_any_s2;
+  wire                 pick_ref_win_s2;
   reg  [PDM_CMD_W-1:0] pick_cmd_s2;
 
   always @(*) begin
@@ -469,15 +498,15 @@ module pdm_sched_pick #(
     pick_is_act_s2 = 1'b0;
     pick_is_wr_s2  = 1'b0;
     for (f = 0; f < ENTRIES; f = f + 1) begin
-      pick_addr_s2   = pick_addr_s2 | ({ADDR_W{pick_win_s2[f]}} & pick_addr[ADDR_W*f+:ADDR_W]);
-      pick_kind_s2   = pick_kind_s2 | ({3{pick_win_s2[f]}} & pick_kind[3*f+:3]);
-      pick_port_s2   = pick_port_s2 | ({2{pick_win_s2[f]}} & pick_port[2*f+:2]);
-      pick_slot_s2   = pick_slot_s2 | ({4{pick_win_s2[f]}} & pick_slot[4*f+:4]);
-      pick_merge_s2  = pick_merge_s2 | ({3{pick_win_s2[f]}} & pick_merge[3*f+:3]);
-      pick_entry_s2  = pick_entry_s2 | ({INDEX_W{pick_win_s2[f]}} & f[INDEX_W-1:0]);
-      pick_is_col_s2 = pick_is_col_s2 | (pick_win_s2[f] & pick_col_s2[f]);
-      pick_is_act_s2 = pick_is_act_s2 | (pick_win_s2[f] & pick_act_q[f]);
-      pick_is_wr_s2  = pick_is_wr_s2 | (pick_win_s2[f] & pick_wr_phase_q[f]);
+      pick_addr_s2   = pick_addr_s2 | ({ADDR_W{pick_take_s2[f]}} & pick_addr[ADDR_W*f+:ADDR_W]);
+      pick_kind_s2   = pick_kind_s2 | ({3{pick_take_s2[f]}} & pick_kind[3*f+:3]);
+      pick_port_s2   = pick_port_s2 | ({2{pick_take_s2[f]}} & pick_port[2*f+:2]);
+      pick_slot_s2   = pick_slot_s2 | ({4{pick_take_s2[f]}} & pick_slot[4*f+:4]);
+      pick_merge_s2  = pick_merge_s2 | ({3{pick_take_s2[f]}} & pick_merge[3*f+:3]);
+      pick_entry_s2  = pick_entry_s2 | ({INDEX_W{pick_take_s2[f]}} & f[INDEX_W-1:0]);
+      pick_is_col_s2 = pick_is_col_s2 | (pick_take_s2[f] & pick_col_s2[f]);
+      pick_is_act_s2 = pick_is_act_s2 | (pick_take_s2[f] & pick_act_q[f]);
+      pick_is_wr_s2  = pick_is_wr_s2 | (pick_take_s2[f] & pick_wr_phase_q[f]);
     end
   end
 
@@ -491,9 +520,10 @@ module pdm_sched_pick #(
   end
 
   assign pick_ref_any_s2 = |pick_ref_s2;
+  assign pick_ref_win_s2 = pick_ref_any_s2 && !pick_held_s2;
 
   always @(*) begin
-    if (pick_ref_any_s2) begin
+    if (pick_ref_win_s2) begin
       pick_cmd_s2 = PDM_CMD_PRE;
     end else if (pick_is_col_s2) begin
       pick_cmd_s2 = pick_is_wr_s2 ? PDM_CMD_WR : PDM_CMD_RD;
@@ -525,8 +555,8 @@ module pdm_sched_pick #(
     end else begin
       pick_cmd_valid <= fsw_traffic_en && (pick_ref_any_s2 || (|pick_select_s2));
       pick_cmd <= pick_cmd_s2;
-      pick_cmd_rank <= pick_ref_any_s2 ? pick_ref_id_s2[BANK_ID_W-1] : pick_addr_s2[ADDR_W-1];
-      pick_cmd_bank    <= pick_ref_any_s2 ? pick_ref_id_s2[BANK_ID_W-2:0] :
+      pick_cmd_rank <= pick_ref_win_s2 ? pick_ref_id_s2[BANK_ID_W-1] : pick_addr_s2[ADDR_W-1];
+      pick_cmd_bank    <= pick_ref_win_s2 ? pick_ref_id_s2[BANK_ID_W-2:0] :
           pick_addr_s2[ID_LSB+:PDM_BANK_W];
       pick_cmd_row <= pick_addr_s2[ROW_LSB+:ROW_W];
       pick_cmd_col <= pick_addr_s2[0+:COL_W];
@@ -535,7 +565,7 @@ module pdm_sched_pick #(
       pick_cmd_port <= pick_port_s2;
       pick_cmd_slot <= pick_slot_s2;
       pick_cmd_merge <= pick_merge_s2;
-      pick_cmd_refresh <= pick_ref_any_s2;
+      pick_cmd_refresh <= pick_ref_win_s2;
     end
   end
 

@@ -508,6 +508,7 @@ module pdm_top #(
   wire [  7:0] cfg_wl;
   wire [ 15:0] cfg_tzqcal;
   wire [ 15:0] cfg_trefi;
+  wire         cfg_ref_all_bank;
   wire [ 23:0] cfg_mr4_interval;
   wire [ 23:0] cfg_zq_interval;
   wire [ 15:0] cfg_period;
@@ -865,6 +866,7 @@ module pdm_top #(
       .cfg_mr4_en            (cfg_mr4_en),
       .cfg_zq_en             (cfg_zq_en),
       .cfg_trefi             (cfg_trefi),
+      .cfg_ref_all_bank      (cfg_ref_all_bank),
       .cfg_mr4_interval      (cfg_mr4_interval),
       .cfg_zq_interval       (cfg_zq_interval),
       .cfg_postpone          (cfg_postpone),
@@ -1102,6 +1104,7 @@ module pdm_top #(
       .cfg_mr4_en            (cfg_mr4_en),
       .cfg_zq_en             (cfg_zq_en),
       .cfg_trefi             (cfg_trefi),
+      .cfg_ref_all_bank      (cfg_ref_all_bank),
       .cfg_mr4_interval      (cfg_mr4_interval),
       .cfg_zq_interval       (cfg_zq_interval),
       .cfg_postpone          (cfg_postpone),
@@ -1291,6 +1294,7 @@ module pdm_top #(
       .cfg_wl              (cfg_wl),
       .cfg_tzqcal          (cfg_tzqcal),
       .cfg_trefi           (cfg_trefi),
+      .cfg_ref_all_bank    (cfg_ref_all_bank),
       .cfg_mr4_interval    (cfg_mr4_interval),
       .cfg_zq_interval     (cfg_zq_interval),
       .cfg_period          (cfg_period),

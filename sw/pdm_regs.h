@@ -900,7 +900,7 @@
 #define PDM_SP_TZQCAL_WC                0x00000000u
 
 #define PDM_SP_TREFI_RESET              0x0000FFFFu
-#define PDM_SP_TREFI_RW                 0x0000FFFFu
+#define PDM_SP_TREFI_RW                 0x0001FFFFu
 #define PDM_SP_TREFI_RO                 0x00000000u
 #define PDM_SP_TREFI_W1C                0x00000000u
 #define PDM_SP_TREFI_W1S                0x00000000u
@@ -991,6 +991,8 @@
 /* TZQCAL, TREFI, MR4_INTERVAL, ZQ_INTERVAL, PERIOD, TFC */
 #define PDM_TZQCAL_MASK             0x0000FFFFu
 #define PDM_TREFI_MASK              0x0000FFFFu
+#define PDM_TREFI_ALL_BANK          16u
+#define PDM_TREFI_ALL_BANK_MASK     0x00010000u
 #define PDM_INTERVAL_MASK           0x00FFFFFFu
 #define PDM_NS_MASK                 0x0000FFFFu
 

@@ -20,6 +20,7 @@ module pdm_refresh_checker (
     input logic        cfg_zq_en,
     input logic [ 6:0] cfg_postpone,
     input logic [ 6:0] cfg_urgent,
+    input logic        ref_all_bank,
     input logic [ 6:0] cfg_cat_margin,
     input logic [15:0] tim_refpb_ready,
     input logic [ 1:0] tim_refab_ready,
@@ -421,7 +422,8 @@ module pdm_refresh_checker (
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
-          (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD));
+          (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD)) ||
+          (ref_all_bank && (debt[r] >= int'(cfg_urgent)));
     end
   end
 
@@ -585,12 +587,12 @@ module pdm_refresh_checker (
   // Rank 1 is served while rank 0 is owed again, as at an interval of zero
   c_mr4_turn_contested :
   cover property (@(posedge clk) disable iff (!armed)
-      ref_acc_mrr && ref_cmd_rank && two_ranks_run && pdm_refresh.mr4_waiting[0]);
+      ref_acc_mrr && ref_cmd_rank && two_ranks_run && pdm_refresh.u_maint.mr4_waiting[0]);
 
   c_zq_turn_contested :
   cover property (@(posedge clk) disable iff (!armed)
-      pdm_refresh.zq_take && two_ranks_run && (pdm_refresh.zq_waiting == 2'b11) &&
-      pdm_refresh.zq_start_rank);
+      pdm_refresh.u_maint.zq_take && two_ranks_run && (pdm_refresh.u_maint.zq_waiting == 2'b11) &&
+      pdm_refresh.u_maint.zq_start_rank);
 
   c_mr4_derate_in_switch :
   cover property (@(posedge clk) disable iff (!armed)
@@ -616,6 +618,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_zq_en      (cfg_zq_en),
     .cfg_postpone   (cfg_postpone),
     .cfg_urgent     (cfg_urgent),
+    .ref_all_bank   (ref_all_bank_q),
     .tim_refpb_ready(tim_refpb_ready),
     .tim_refab_ready(tim_refab_ready),
     .tim_prea_ready (tim_prea_ready),

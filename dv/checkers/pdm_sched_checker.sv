@@ -516,6 +516,12 @@ module pdm_sched_checker #(
   logic [31:0] starve_limit;
   logic        starve_over;
 
+  // Full bound B of the running set point in counted cycles, written by the
+  // testbench. While it is zero the per-entry service form applies.
+  logic [31:0] starve_full  /*verilator public_flat_rw*/;
+
+  initial starve_full = '0;
+
   always_comb begin
     for (int e = 0; e < QUEUE; e++) begin
       starve_adm[e] = (arb_req_valid && sched_adm_entry == 5'(e)) ||
@@ -551,7 +557,7 @@ module pdm_sched_checker #(
   end
 
   always_comb begin
-    starve_limit = 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
+    starve_limit = (starve_full != '0) ? starve_full : 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
     starve_over  = 1'b0;
     for (int e = 0; e < QUEUE; e++) begin
       if (starve_known[e] && starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;

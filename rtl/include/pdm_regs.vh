@@ -353,6 +353,9 @@ localparam integer PDM_VREFCA_RANK1    = 8;
 localparam integer PDM_CA_DELAY_CH1    = 16;
 localparam integer PDM_CA_DELAY_RANK1  = 8;
 
+// TREFI refresh mode
+localparam integer PDM_TREFI_ALL_BANK  = 16;
+
 // -----------------------------------------------------------------------------
 // Training results: base + index * stride, index 2c + r for channel c rank r
 // -----------------------------------------------------------------------------

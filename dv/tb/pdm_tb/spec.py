@@ -129,6 +129,11 @@ SET_POINTS = [
     _set_point(3,  400, 20.0),
 ]
 
+# TREFI.ALL_BANK of each set point. Forced per-bank refresh leaves the head of
+# the scheduler room at the quarter rate only at SP0 (the per-bank condition
+# of the scheduler description), so the slower set points refresh by REFAB.
+ALL_BANK_SP = [0, 1, 1, 1]
+
 
 # -----------------------------------------------------------------------------
 # Device minimums of every spacing rule
@@ -174,6 +179,7 @@ def timing_registers(sp: int, margin_cycles: int = 0) -> dict:
         "DERATE":       derate,
         "TZQCAL":       fields.pop("tZQCAL"),
         "TREFI":        int(floor(refi)),
+        "ALL_BANK":     ALL_BANK_SP[sp],
         "MR4_INTERVAL": int(MR4_INTERVAL_NS // Fraction(str(period))),
         "ZQ_INTERVAL":  int(ZQ_INTERVAL_NS // Fraction(str(period))),
         "PERIOD":       int(Fraction(str(period)) * 256),
@@ -252,7 +258,7 @@ _WORDS = [
             ("tMRR", 24, 8)]),
     (0x14, [("tZQLAT", 0, 8), ("WL", 8, 8), ("DERATE", 16, 8)]),
     (0x18, [("TZQCAL", 0, 16)]),
-    (0x1C, [("TREFI", 0, 16)]),
+    (0x1C, [("TREFI", 0, 16), ("ALL_BANK", 16, 1)]),
     (0x20, [("MR4_INTERVAL", 0, 24)]),
     (0x24, [("ZQ_INTERVAL", 0, 24)]),
     (0x28, [("PERIOD", 0, 16)]),

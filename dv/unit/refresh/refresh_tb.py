@@ -96,6 +96,8 @@ class Config:
         self.mr4_en = 0
         self.zq_en = 0
         self.trefi = 64
+        # TREFI.ALL_BANK of the set point
+        self.all_bank = 0
         self.mr4_interval = 900
         self.zq_interval = 1300
         self.postpone = 24
@@ -129,6 +131,10 @@ class Config:
         self.port_cmds = PORT_CMDS
         self.p_direct = 0.0
         self.port_bound = PORT_BOUND
+        # Scheduler head stand-in: chance per cycle that a head wait starts,
+        # and its length range in cycles
+        self.p_head = 0.0
+        self.head_cycles = (5, 60)
         for key, item in kwargs.items():
             if not hasattr(self, key):
                 raise ValueError(f"unknown setting {key}")
@@ -178,7 +184,9 @@ class RefreshModel:
     def __init__(self, cfg):
         self.cfg = cfg
         self.started = False
-        self.loaded = {"trefi": 0, "mr4": 0, "zq": 0}
+        self.loaded = {"trefi": 0, "mr4": 0, "zq": 0, "all_bank": 0}
+        # Ranks that yield to a waiting scheduler head, registered
+        self.yielding = [False, False]
         self.rate = [RATE_1X, RATE_1X]
         self.worse = RATE_1X
         self.interval_m1 = 0
@@ -237,8 +245,13 @@ class RefreshModel:
     def window_base(self):
         return self.window_trefi if self.window_q else self.loaded["trefi"]
 
+    def forced(self, rank, pullin):
+        debt = self.debt[rank]
+        return (self.refab_mode[rank] or bool(pullin) or debt >= self.cfg.urgent
+                or debt >= self.cfg.postpone)
+
     def need(self, rank, pullin):
-        if not self.running(rank):
+        if not self.running(rank) or self.loaded["all_bank"]:
             return False
         limit = PULLIN_LIMIT if pullin else 0
         return self.debt[rank] > limit
@@ -269,6 +282,10 @@ class RefreshModel:
         window_m1 = interval_cycles(window_trefi, self.worse) - 1
         restart = bool(inp["window"]) and not load and window_m1 < self.interval_m1
 
+        # Yield to the scheduler's head, on the state of this cycle
+        yielding = [bool(inp["head_valid"]) and inp["head_rank"] == rank
+                    and not self.forced(rank, inp["pullin"]) for rank in range(2)]
+
         # Ticks of this cycle
         ticks = [False, False]
         next_count = list(self.count)
@@ -292,9 +309,15 @@ class RefreshModel:
             refab_accepted = (accepted is not None and accepted[0] == REFAB
                               and accepted[1] == rank)
             keep = self.refab_keep(rank, inp["pullin"])
-            if (not self.running(rank) or inp["hold"] or refab_accepted or not keep):
+            # An all-bank burst goes on while a REFAB leaves the debt at eight
+            # or more
+            burst = (refab_accepted and self.loaded["all_bank"]
+                     and self.debt[rank] + int(ticks[rank]) - BANKS >= BANKS)
+            if (not self.running(rank) or inp["hold"] or (refab_accepted and not burst)
+                    or not keep):
                 self.refab_mode[rank] = False
-            elif self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"]:
+            elif (self.debt[rank] >= cfg.postpone - REFAB_MARGIN or inp["pullin"]
+                  or (self.loaded["all_bank"] and self.debt[rank] >= cfg.urgent)):
                 self.refab_mode[rank] = True
 
         # Pull-in escalation, counted one cycle after the tick on the debt
@@ -429,8 +452,10 @@ class RefreshModel:
         self.pullin_done = bool(inp["pullin"]) and settled
 
         # Set-point copies and start
+        self.yielding = yielding
         if load:
             self.loaded["trefi"] = cfg.trefi
+            self.loaded["all_bank"] = cfg.all_bank
             self.loaded["mr4"] = max(cfg.mr4_interval, 1) - 1
             self.loaded["zq"] = max(cfg.zq_interval, 1) - 1
         if inp["init_busy"]:
@@ -609,6 +634,9 @@ class RefreshEnv:
         # Training margin flag expected in the next cycle, None before the
         # first check after reset
         self.margin_expect = None
+        # Head stand-in: cycles left of the current wait and its rank
+        self.head_left = 0
+        self.head_rank = 0
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -622,6 +650,7 @@ class RefreshEnv:
         dut.cfg_mr4_en.value = cfg.mr4_en
         dut.cfg_zq_en.value = cfg.zq_en
         dut.cfg_trefi.value = cfg.trefi
+        dut.cfg_ref_all_bank.value = cfg.all_bank
         dut.cfg_tgt_trefi.value = cfg.tgt_trefi
         dut.cfg_mr4_interval.value = cfg.mr4_interval
         dut.cfg_zq_interval.value = cfg.zq_interval
@@ -639,7 +668,8 @@ class RefreshEnv:
                      "fsw_freq_window", "fsw_seq_valid", "fsw_seq_cmd", "fsw_seq_rank",
                      "fsw_seq_mrf", "fsw_seq_mrv", "tim_refpb_ready", "tim_refab_ready",
                      "tim_prea_ready", "tim_mr_ready", "tim_mrr_ready", "tim_zql_ready",
-                     "tim_bank_open", "sched_bank_busy", "dfi_acc_valid", "dfi_acc_cmd",
+                     "tim_bank_open", "sched_bank_busy", "sched_head_valid",
+                     "sched_head_rank", "dfi_acc_valid", "dfi_acc_cmd",
                      "dfi_acc_rank", "dfi_acc_bank", "dfi_ref_accept", "dfi_mrr_valid",
                      "dfi_mrr_value"):
             getattr(dut, name).value = 0
@@ -687,6 +717,11 @@ class RefreshEnv:
         self.hold_age = self.hold_age + 1 if self.hold else 0
         self.next_port()
         port = self.port
+        if self.head_left > 0:
+            self.head_left -= 1
+        elif cfg.p_head > 0.0 and rng.random() < cfg.p_head:
+            self.head_left = rng.randint(*cfg.head_cycles)
+            self.head_rank = rng.randrange(1 + cfg.two_ranks)
         inp = {
             "traffic_en": self.traffic_en,
             "init_busy": self.init_busy,
@@ -705,6 +740,8 @@ class RefreshEnv:
             "mrr_valid": 0,
             "mrr_value": 0,
             "port": None if port is None else (port["cmd"], port["rank"]),
+            "head_valid": int(self.head_left > 0),
+            "head_rank": self.head_rank,
         }
         # The ready bits of cycle c account for accepts up to c-2 and hold for
         # an accept in c+2.
@@ -744,6 +781,8 @@ class RefreshEnv:
         dut.tim_mrr_ready.value = inp["mrr_ready"]
         dut.tim_zql_ready.value = inp["zql_ready"]
         dut.sched_bank_busy.value = inp["busy"]
+        dut.sched_head_valid.value = inp["head_valid"]
+        dut.sched_head_rank.value = inp["head_rank"]
         dut.tim_bank_open.value = inp["open"]
         dut.dfi_mrr_valid.value = inp["mrr_valid"]
         dut.dfi_mrr_value.value = inp["mrr_value"]
@@ -969,6 +1008,9 @@ class RefreshEnv:
                 self.error(f"rank {rank} blocks too many banks {now:#x}")
             if self.hold_age >= 2 and now:
                 self.error(f"rank {rank} blocks {now:#x} during the hold-off")
+            if model.yielding[rank] and now:
+                self.error(f"rank {rank} blocks {now:#x} while it yields to the head")
+            self.stats["yield"] = self.stats.get("yield", 0) + int(model.yielding[rank])
             added = now & ~before
             if bin(added).count("1") > 1:
                 self.error(f"rank {rank} blocks several banks at once {added:#x}")
@@ -1000,6 +1042,10 @@ class RefreshEnv:
         if ref_cmd == REFPB:
             if not cfg.ref_en:
                 self.error("REFPB with refresh disabled")
+            if model.yielding[ref_rank]:
+                self.error(f"REFPB to rank {ref_rank} while it yields to the head")
+            if model.loaded["all_bank"]:
+                self.error(f"REFPB to rank {ref_rank} in all-bank mode")
             if not (block >> (8 * ref_rank + out["bank"])) & 1:
                 self.error("REFPB to a bank that is not blocked")
             if decided is not None:
@@ -1437,7 +1483,7 @@ async def test_init_cuts_zq(dut):
     cut_rank = env.model.zq_rank
 
     # Busy rises on the cut-off calibration
-    assert value_of(dut.zq_active_q) == 1 and value_of(dut.zq_latch_q) == 0, \
+    assert value_of(dut.u_maint.zq_active_q) == 1 and value_of(dut.u_maint.zq_latch_q) == 0, \
         "design not in the taken-but-not-started state at the initialization start"
     env.traffic_en = 0
     env.init_busy = 1
@@ -1479,14 +1525,14 @@ async def test_single_rank(dut):
     env.finish()
 
 
-async def quarter_rate(dut, sp, cycles, seed, clock=True, refab_rank_only=False):
+async def quarter_rate(dut, sp, cycles, seed, clock=True, refab_rank_only=False, **settings):
     """Registers of one set point at the quarter and derate rates against the
     bank-state stand-in: the debt stays within POSTPONE under traffic."""
     timing = SP_TIMING[sp]
     script = {r: [RATE_QUARTER, RATE_QUARTER, RATE_QUARTER, RATE_DERATE] for r in (0, 1)}
     cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=48, mr4_en=1,
                  mr4_interval=400, rate_script=script, p_sched=0.9, device=timing,
-                 refab_rank_only=refab_rank_only)
+                 refab_rank_only=refab_rank_only, **settings)
     env = await start(dut, cfg, seed, clock)
     fast = [RATE_QUARTER, RATE_DERATE]
 
@@ -1544,6 +1590,27 @@ async def test_quarter_rate_sp1(dut):
 async def test_quarter_rate_sp2(dut):
     """SP2 at the quarter rate, over about 900 intervals."""
     await quarter_rate(dut, 2, 12000, 11)
+
+
+@cocotb.test()
+async def test_all_bank_sp3(dut):
+    """SP3 at the quarter rate in all-bank mode: one REFAB per rank per eight
+    per-bank intervals and no REFPB, with the debt within POSTPONE."""
+    env = await quarter_rate(dut, 3, 6000, 31, all_bank=1)
+    assert env.stats["refpb"] == [0, 0], env.stats
+    assert min(env.stats["refab"]) > 50, env.stats
+
+
+@cocotb.test()
+async def test_head_yield(dut):
+    """Random head waits on both ranks at SP0 and SP2 at the quarter rate.
+    A rank that yields holds no bank and takes no REFPB, and forced refresh
+    keeps the debt within POSTPONE."""
+    env = await quarter_rate(dut, 0, 45000, 33, p_head=0.05, head_cycles=(20, 400))
+    assert env.stats["yield"] > 5000, env.stats
+    env = await quarter_rate(dut, 2, 12000, 34, clock=False, p_head=0.05,
+                             head_cycles=(20, 400))
+    assert env.stats["yield"] > 1000, env.stats
 
 
 @cocotb.test()

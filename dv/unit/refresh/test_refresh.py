@@ -35,6 +35,8 @@ TESTS = [
     "test_quarter_rate_sp0",
     "test_quarter_rate_sp1",
     "test_quarter_rate_sp2",
+    "test_all_bank_sp3",
+    "test_head_yield",
     "test_refab_rank_ready",
     "test_every_rate",
     "test_hold_and_quiet",
@@ -63,6 +65,7 @@ def runner():
     sim = get_runner("verilator")
     sim.build(
         sources=[
+            ROOT / "rtl" / "pdm_refresh_maint.v",
             ROOT / "rtl" / "pdm_refresh_rank.v",
             ROOT / "rtl" / "pdm_refresh.v",
             ROOT / "dv" / "checkers" / "pdm_check_arm.sv",

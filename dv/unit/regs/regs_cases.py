@@ -123,7 +123,7 @@ SET_POINT = [
     (0x10, "TIM4",         BYTES4),
     (0x14, "TIM5",         [(7, 0, True), (15, 8, True), (23, 16, True)]),
     (0x18, "TZQCAL",       [(15, 0, True)]),
-    (0x1C, "TREFI",        [(15, 0, True)]),
+    (0x1C, "TREFI",        [(15, 0, True), (16, 16, False)]),
     (0x20, "MR4_INTERVAL", [(23, 0, True)]),
     (0x24, "ZQ_INTERVAL",  [(23, 0, True)]),
     (0x28, "PERIOD",       [(15, 0, True)]),
@@ -154,6 +154,7 @@ RUN_VIEW = {
     "cfg_tzqlat": (0x14, 7, 0), "cfg_wl": (0x14, 15, 8),
     "cfg_derate": (0x14, 23, 16),
     "cfg_tzqcal": (0x18, 15, 0), "cfg_trefi": (0x1C, 15, 0),
+    "cfg_ref_all_bank": (0x1C, 16, 16),
     "cfg_mr4_interval": (0x20, 23, 0), "cfg_zq_interval": (0x24, 23, 0),
     "cfg_period": (0x28, 15, 0), "cfg_tfc": (0x2C, 15, 0),
 }
@@ -953,7 +954,7 @@ async def regs_ca_delay_trefi_views(dut):
         await env.write(sp_addr(run_sp, 0x3C), 1 << bit)
         await settle()
         check(f"CA_DELAY bit {bit}")
-    for bit in range(16):
+    for bit in range(17):
         await RisingEdge(clk)
         await env.write(sp_addr(tgt_sp, 0x1C), 1 << bit)
         await settle()

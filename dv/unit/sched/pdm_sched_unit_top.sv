@@ -123,6 +123,8 @@ module pdm_sched_unit_top (
   logic [ 15:0] tim_bank_open;
   logic [255:0] tim_bank_row;
   logic [ 15:0] sched_bank_busy;
+  logic         sched_head_valid;
+  logic         sched_head_rank;
   logic         sched_cmd_valid;
   logic [  3:0] sched_cmd;
   logic         sched_cmd_rank;
@@ -225,6 +227,8 @@ module pdm_sched_unit_top (
       .ref_block           (ref_block),
       .ref_urgent          (ref_urgent),
       .sched_bank_busy     (sched_bank_busy),
+      .sched_head_valid    (sched_head_valid),
+      .sched_head_rank     (sched_head_rank),
       .sched_cmd_valid     (sched_cmd_valid),
       .sched_cmd           (sched_cmd),
       .sched_cmd_rank      (sched_cmd_rank),

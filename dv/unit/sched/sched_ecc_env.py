@@ -104,6 +104,13 @@ class EccEnv(SchedEnv):
     # Stimulus
     # -------------------------------------------------------------------------
 
+
+    def _latencies(self):
+        # Directed cases hold a fill done for up to 300 cycles after its RD and
+        # a copy done for up to 40 cycles, and copies queue behind one another.
+        fill = max(self.fill_latency[1], 300)
+        copy = 16 * (COPY_CYCLES + 1 + max(self.copy_delay, 40))
+        return fill, copy
     def queue_ecc(self, kind, rank, bank, row, col, qos=0, eline=0, fill=None, wait_on=None,
                   wb=None):
         """A host line with the cache outcome given in full."""

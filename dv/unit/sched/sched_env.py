@@ -3,7 +3,9 @@
 # =============================================================================
 
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -13,6 +15,18 @@ from sched_model import (
     TIM_ORDER, TZQCAL_3200, WL_3200, WR, WRITE, ZQLATCH, ZQSTART, SpacingModel,
     starvation_bound,
 )
+
+TB = Path(__file__).resolve().parents[2] / "tb"
+if str(TB) not in sys.path:
+    sys.path.insert(0, str(TB))
+
+from pdm_tb.bound import starvation_bound as full_bound  # noqa: E402
+
+# Refresh figures of the full bound: the per-bank interval, MR4 and ZQ
+# intervals of the 3200 MT/s set point and the reset POSTPONE and URGENT
+FULL_REFRESH = {"TREFI": 195, "MR4_INTERVAL": 3200, "ZQ_INTERVAL": 16000}
+FULL_POSTPONE = 56
+FULL_URGENT = 48
 
 ECC_FILL = 3
 ECC_WB = 4
@@ -147,6 +161,19 @@ class SchedEnv:
         self.ref_race = False
         self.races = 0
 
+        # Steals in the slot of a presented head command: the commands to try,
+        # as (command, same rank, bank offset), the stolen cycles of each hold
+        # and of each head, and what was stolen
+        self.head_steals = None
+        self.head_steal_run = 4
+        self.head_steal_limit = 8
+        self.head_entry = None
+        self.head_taken = 0
+        self.head_last = None
+        self.head_run = 0
+        self.head_stolen = {}
+        self.head_runs = []
+
         # Sequencer commands, taken in order whenever legal
         self.seq_queue = []
         self.tobs = 0
@@ -167,6 +194,28 @@ class SchedEnv:
     # -------------------------------------------------------------------------
     # Bring-up
     # -------------------------------------------------------------------------
+
+    def _latencies(self):
+        """Longest fill and copy latencies, F and Q of the full bound."""
+        return 0, 0
+
+    def _set_full_bound(self):
+        """Loads the bound checker with the full bound of the loaded registers at
+        the quarter rate with derating and two ranks, the largest of every set
+        loaded. A set whose per-bank refresh has no finite figure takes that of
+        all-bank refresh, as the programming rule requires."""
+        fill, copy = self._latencies()
+        regs = dict(self.tim, **FULL_REFRESH)
+        for all_bank in (False, True):
+            result = full_bound(regs, self.starve, FULL_POSTPONE, FULL_URGENT, two_ranks=True,
+                                rate="quarter", derated=True, merge=self.merge_latency,
+                                fill=fill, copy=copy, all_bank=all_bank)
+            if result.finite:
+                break
+        if not result.finite:
+            raise TestFailure(f"full starvation bound not finite: {result.reason}")
+        self.full_bound = max(getattr(self, "full_bound", 0), result.bound)
+        self.dut.u_sched.u_pdm_sched_checker.starve_full.value = self.full_bound
 
     def _set(self, name, value):
         if self.driven.get(name) != value:
@@ -202,6 +251,7 @@ class SchedEnv:
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self._set("rst_n", 1)
+        self._set_full_bound()
         await FallingEdge(dut.clk)
         self._set("fsw_tim_load", 1)
         await FallingEdge(dut.clk)
@@ -240,6 +290,7 @@ class SchedEnv:
         self.model.t = dict(tim)
         self.model.tzqcal = tzqcal
         self.bound = starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency)
+        self._set_full_bound()
         await self.run(3)
         self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
         self._set("cfg_tzqcal", 1)
@@ -308,6 +359,7 @@ class SchedEnv:
         self.model.restart(tim, tzqcal)
         self.bound = max(self.bound,
                          starvation_bound(self.tim, self.starve, ENTRIES, self.merge_latency))
+        self._set_full_bound()
         self._set("cfg_tim", self.tim_bus({name: 1 for name in TIM_ORDER}))
         self._set("cfg_tzqcal", 1)
 
@@ -396,6 +448,9 @@ class SchedEnv:
         if line is not None:
             ret |= (1 << 3) | line | (self.merge_fixed.pop(self.cyc, 0) << 10)
         self._set("tb_ret", ret)
+        if self.head_steals is not None and self.st_drive is None:
+            self.st_drive = self._head_steal()
+            self.st2 = self.st_drive
         steal = self.st_drive
         self._set("tb_steal", 0 if steal is None else
                   (1 << 24) | (steal[0] << 20) | (steal[1] << 19) | (steal[2] << 16))
@@ -691,6 +746,50 @@ class SchedEnv:
         if int(pick.pick_cmd_s2.value) != ACT:
             return None
         return field(int(pick.pick_addr_s2.value), 21, 4)
+
+    def _head_steal(self):
+        """A legal command of another source for the slot of the head's
+        presented command, in the first head_steal_run cycles of each hold and
+        for at most head_steal_limit slots of one head."""
+        pick = self.dut.u_sched.u_pick
+        held = None
+        if int(pick.pick_cmd_valid.value) and not int(pick.pick_cmd_refresh.value) and \
+                self.traffic_en:
+            entry = int(pick.pick_cmd_entry.value)
+            if (int(pick.pick_head.value) >> entry) & 1:
+                held = (entry, int(pick.pick_cmd.value), int(pick.pick_cmd_rank.value),
+                        int(pick.pick_cmd_bank.value))
+        if held is not None and held == self.head_last:
+            self.head_run += 1
+        else:
+            if self.head_last is not None:
+                self.head_runs.append(self.head_run)
+            self.head_run = 0
+        self.head_last = held
+        if held is None:
+            return None
+        if held[0] != self.head_entry:
+            self.head_entry = held[0]
+            self.head_taken = 0
+        if self.head_run >= self.head_steal_run or self.head_taken >= self.head_steal_limit:
+            return None
+        _, cmd, rank, bank = held
+        # Random order, REFPB first in half the slots, since it is legal least
+        # often
+        order = self.rng.sample(self.head_steals, len(self.head_steals))
+        if self.rng.random() < 0.5:
+            order.sort(key=lambda kind: kind[0] != REFPB)
+        for steal_cmd, same_rank, offset in order:
+            steal_rank = rank if same_rank else 1 - rank
+            steal_bank = (bank + offset) % 8 if steal_cmd == REFPB else 0
+            if self.model.check(self.cyc, steal_cmd, steal_rank, steal_bank):
+                continue
+            self.head_taken += 1
+            key = (CMD_NAME[steal_cmd], "same rank" if same_rank else "other rank",
+                   self.head_run)
+            self.head_stolen[key] = self.head_stolen.get(key, 0) + 1
+            return (steal_cmd, steal_rank, steal_bank)
+        return None
 
     def _competitor(self, cyc, acc, tobs, race_bank=None):
         rng = self.rng

@@ -6,7 +6,8 @@ import cocotb
 
 from sched_env import SchedEnv, TestFailure
 from sched_model import (
-    MRR, READ, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE, ZQLATCH, ZQSTART, urgent_delay_bound,
+    MRR, MRW, READ, REFPB, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE, ZQLATCH, ZQSTART,
+    urgent_delay_bound,
 )
 
 
@@ -479,3 +480,43 @@ async def urgent_refresh_bound(dut):
     for bound, delays, _ in results:
         assert len(delays) >= 50, f"only {len(delays)} urgent waits"
         assert max(delays) <= bound, f"REFPB {max(delays)} cycles after URGENT > bound {bound}"
+
+
+@cocotb.test()
+async def dr19_held_head_steals(dut):
+    """Row misses on both ranks at 3200 MT/s with derating on and a short
+    threshold, so a head is nearly always waiting. In each of the first three
+    cycles of every hold of the head's presented command, a REFPB to another
+    bank or to the head's own bank, an MRW or an MRR takes the slot, on the
+    head's rank or the other one. The spacing model and the timing checker
+    check every accepted command."""
+    env = SchedEnv(dut, seed=191, starve=24)
+    await env.start()
+    env.head_steal_run = 3
+    env.derate = 1
+    env.head_steals = [(REFPB, True, 3), (REFPB, True, 0), (MRW, True, 0), (MRR, True, 0),
+                       (REFPB, False, 0), (MRW, False, 0), (MRR, False, 0)]
+    env.source = random_source(0.6, (3, 2, 1), rows=24)
+    await env.run(40000)
+    env.head_steals = None
+    await env.drain(20000)
+    report(env, "dr19_held_head_steals")
+    stolen = env.head_stolen
+    dut._log.info(f"dr19_held_head_steals: steals by kind and hold cycle {sorted(stolen.items())}, "
+                  f"holds {len(env.head_runs)}, longest {max(env.head_runs, default=0)}")
+    env.check()
+    # Every kind in the first two cycles of a hold, and on the head's own rank
+    # both in the first cycle and after the hold has lasted. A steal on the
+    # other rank leaves the hold in place, and that rank's own spacing then
+    # rules out most steals in the next cycle, so the third cycle of a hold is
+    # checked for steals of any kind.
+    for cmd in ("REFPB", "MRW", "MRR"):
+        for run in range(env.head_steal_run - 1):
+            count = sum(stolen.get((cmd, rank, run), 0) for rank in ("same rank", "other rank"))
+            assert count >= 2, f"{cmd} in hold cycle {run}: {count} steals"
+        count = stolen.get((cmd, "same rank", 0), 0)
+        assert count >= 5, f"{cmd} on the head's rank in the first hold cycle: {count} steals"
+        count = sum(stolen.get((cmd, "same rank", run), 0) for run in range(1, env.head_steal_run))
+        assert count >= 3, f"{cmd} on the head's rank later in a hold: {count} steals"
+    last = sum(count for key, count in stolen.items() if key[2] == env.head_steal_run - 1)
+    assert last >= 10, f"{last} steals in hold cycle {env.head_steal_run - 1}"
