@@ -188,93 +188,106 @@ module pdm_sched_adm #(
   endgenerate
 
   // ===========================================================================
+  // Free slot encoders
+  // ===========================================================================
+  localparam [ENTRIES-1:0] ALL_TAKEN = {ENTRIES{1'b1}};
+  localparam [ENTRIES-1:0] NOT_HOST = ~(ALL_TAKEN >> (ENTRIES - HOST));
+  localparam [ENTRIES-1:0] NOT_CHAN = ALL_TAKEN >> (ENTRIES - CHAN_FIRST);
+  localparam [INDEX_W-1:0] CHAN_INDEX = CHAN_FIRST[INDEX_W-1:0];
+
+  // Slot of an admission marked taken
+  function automatic [ENTRIES-1:0] f_take;
+    input [ENTRIES-1:0] taken;
+    input take;
+    input [INDEX_W-1:0] index;
+    begin
+      f_take = taken | ({{(ENTRIES - 1) {1'b0}}, take} << index);
+    end
+  endfunction
+
+  // Lowest or highest clear bit, or the default when every bit is set
+  function automatic [INDEX_W-1:0] f_free;
+    input [ENTRIES-1:0] taken;
+    input [INDEX_W-1:0] none;
+    input highest;
+    integer i;
+    reg found;
+    begin
+      f_free = none;
+      found  = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (!taken[i] && (highest || !found)) begin
+          f_free = i[INDEX_W-1:0];
+          found  = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Entry allocation
   // ===========================================================================
 
-  reg     [ENTRIES-1:0] adm_taken;
-  reg     [INDEX_W-1:0] adm_entry_d;
-  reg     [INDEX_W-1:0] adm_fill_entry_d;
-  reg     [INDEX_W-1:0] adm_wb_entry_d;
-  reg     [INDEX_W-1:0] adm_scrub_entry_d;
-  reg     [ENTRIES-1:0] adm_scrub_taken;
-  integer               n;
+  reg [ENTRIES-1:0] adm_taken;
+  reg [INDEX_W-1:0] adm_entry_d;
+  reg [INDEX_W-1:0] adm_fill_entry_d;
+  reg [INDEX_W-1:0] adm_wb_entry_d;
+  reg [INDEX_W-1:0] adm_scrub_entry_d;
+  reg [ENTRIES-1:0] adm_scrub_taken;
 
   // Frees of this cycle are left out of the next indices, which keeps the
   // free path off the priority encoders. The fill takes the lowest and the
   // write-back the highest free channel entry, and a scrub the lowest one
   // above the fill's.
   always @(*) begin
-    adm_taken = adm_valid;
-    if (adm_req_valid) begin
-      adm_taken[adm_line_entry] = 1'b1;
-    end
-    if (adm_fill_valid) begin
-      adm_taken[adm_fill_entry] = 1'b1;
-    end
-    if (adm_wb_valid) begin
-      adm_taken[adm_wb_entry] = 1'b1;
-    end
-    adm_entry_d = {INDEX_W{1'b0}};
-    for (n = HOST - 1; n >= 0; n = n - 1) begin
-      if (!adm_taken[n]) begin
-        adm_entry_d = n[INDEX_W-1:0];
-      end
-    end
-    adm_fill_entry_d = CHAN_FIRST[INDEX_W-1:0];
-    for (n = ENTRIES - 1; n >= CHAN_FIRST; n = n - 1) begin
-      if (!adm_taken[n]) begin
-        adm_fill_entry_d = n[INDEX_W-1:0];
-      end
-    end
-    adm_wb_entry_d = CHAN_FIRST[INDEX_W-1:0];
-    for (n = CHAN_FIRST; n < ENTRIES; n = n + 1) begin
-      if (!adm_taken[n]) begin
-        adm_wb_entry_d = n[INDEX_W-1:0];
-      end
-    end
+    adm_taken = f_take(adm_valid, adm_req_valid, adm_line_entry);
+    adm_taken = f_take(adm_taken, adm_fill_valid, adm_fill_entry);
+    adm_taken = f_take(adm_taken, adm_wb_valid, adm_wb_entry);
+    adm_entry_d = f_free(adm_taken | NOT_HOST, {INDEX_W{1'b0}}, 1'b0);
+    adm_fill_entry_d = f_free(adm_taken | NOT_CHAN, CHAN_INDEX, 1'b0);
+    adm_wb_entry_d = f_free(adm_taken | NOT_CHAN, CHAN_INDEX, 1'b1);
     adm_scrub_taken = adm_taken;
     adm_scrub_taken[adm_fill_entry_d] = 1'b1;
-    adm_scrub_entry_d = CHAN_FIRST[INDEX_W-1:0];
-    for (n = ENTRIES - 1; n >= CHAN_FIRST; n = n - 1) begin
-      if (!adm_scrub_taken[n]) begin
-        adm_scrub_entry_d = n[INDEX_W-1:0];
-      end
-    end
+    adm_scrub_entry_d = f_free(adm_scrub_taken | NOT_CHAN, CHAN_INDEX, 1'b0);
   end
 
   // ===========================================================================
   // Merge line allocation
   // ===========================================================================
 
-  reg     [ LINES-1:0] adm_line_busy_q;
-  reg     [ LINES-1:0] adm_line_taken;
-  reg     [LINE_W-1:0] adm_line_d;
-  reg     [LINE_W-1:0] adm_wb_line_d;
-  wire    [ LINES-1:0] adm_line_busy_d;
-  integer              k;
+  localparam integer LINE_PAD = ENTRIES - LINES;
+  localparam integer INDEX_PAD = INDEX_W - LINE_W;
 
-  // The RMW takes the lowest and the write-back the highest free line
-  always @(*) begin
-    adm_line_taken = adm_line_busy_q;
-    if (adm_req_valid && adm_req_merge) begin
-      adm_line_taken[adm_line] = 1'b1;
-    end
-    if (adm_wb_valid) begin
-      adm_line_taken[adm_wb_line] = 1'b1;
-    end
-    adm_line_d = {LINE_W{1'b0}};
-    for (k = LINES - 1; k >= 0; k = k - 1) begin
-      if (!adm_line_taken[k]) begin
-        adm_line_d = k[LINE_W-1:0];
-      end
-    end
-    adm_wb_line_d = {LINE_W{1'b0}};
-    for (k = 0; k < LINES; k = k + 1) begin
-      if (!adm_line_taken[k]) begin
-        adm_wb_line_d = k[LINE_W-1:0];
-      end
-    end
-  end
+  reg  [  LINES-1:0] adm_line_busy_q;
+  wire [  LINES-1:0] adm_line_taken;
+  wire [ENTRIES-1:0] adm_line_slots;
+  wire [INDEX_W-1:0] adm_rmw_index;
+  wire [INDEX_W-1:0] adm_wb_index;
+  // Only the low bits of an index name a line
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INDEX_W-1:0] adm_line_index;
+  wire [INDEX_W-1:0] adm_wb_line_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ LINE_W-1:0] adm_line_d;
+  wire [ LINE_W-1:0] adm_wb_line_d;
+  wire [  LINES-1:0] adm_line_busy_d;
+
+  // The RMW takes the lowest and the write-back the highest free line. Lines
+  // use the entry encoders, with every slot above the last line taken.
+  assign adm_rmw_index = {{INDEX_PAD{1'b0}}, adm_line};
+  assign adm_wb_index = {{INDEX_PAD{1'b0}}, adm_wb_line};
+  assign adm_line_slots = f_take(
+      f_take(
+          {{LINE_PAD{1'b1}}, adm_line_busy_q}, adm_req_valid && adm_req_merge, adm_rmw_index
+      ),
+      adm_wb_valid,
+      adm_wb_index
+  );
+  assign adm_line_taken = adm_line_slots[LINES-1:0];
+  assign adm_line_index = f_free(adm_line_slots, {INDEX_W{1'b0}}, 1'b0);
+  assign adm_wb_line_index = f_free(adm_line_slots, {INDEX_W{1'b0}}, 1'b1);
+  assign adm_line_d = adm_line_index[LINE_W-1:0];
+  assign adm_wb_line_d = adm_wb_line_index[LINE_W-1:0];
 
   assign adm_line_busy_d = adm_line_taken & ~adm_line_free;
 
@@ -336,11 +349,16 @@ module pdm_sched_adm #(
     end
   endfunction
 
+  // The same for merge lines, widened to the entry limit with its sign
   function automatic f_line_fits;
     input [MLIMIT_W-1:0] count;
     input [MLIMIT_W-1:0] limit;
+    reg [LIMIT_W-1:0] count_wide;
+    reg [LIMIT_W-1:0] limit_wide;
     begin
-      f_line_fits = !limit[MLIMIT_W-1] && (count <= limit);
+      count_wide  = {{(LIMIT_W - MLIMIT_W) {1'b0}}, count};
+      limit_wide  = {{(LIMIT_W - MLIMIT_W) {limit[MLIMIT_W-1]}}, limit};
+      f_line_fits = f_fits(count_wide, limit_wide);
     end
   endfunction
 
