@@ -21,6 +21,9 @@ module pdm_refresh_checker (
     input logic [ 6:0] cfg_postpone,
     input logic [ 6:0] cfg_urgent,
     input logic        ref_all_bank,
+    input logic        sched_head_valid,
+    input logic        sched_head_rank,
+    input logic [ 1:0] rank_yield,
     input logic [ 6:0] cfg_cat_margin,
     input logic [15:0] tim_refpb_ready,
     input logic [ 1:0] tim_refab_ready,
@@ -430,6 +433,36 @@ module pdm_refresh_checker (
   a_all_banks :
   assert property (@(posedge clk) disable iff (!armed) (all_now & ~all_q & ~near) == 2'b00);
 
+  // Yield to the scheduler's head: only the head's rank yields, a yielding
+  // rank holds no bank outside the all-bank states and takes no REFPB, and
+  // all-bank mode issues no REFPB at all
+  logic head_valid_q;
+  logic head_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_rank_q  <= 1'b0;
+    end else begin
+      head_valid_q <= sched_head_valid;
+      head_rank_q  <= sched_head_rank;
+    end
+  end
+
+  a_yield_head_rank :
+  assert property (@(posedge clk) disable iff (!armed)
+      (!rank_yield[0] || (head_valid_q && !head_rank_q)) &&
+      (!rank_yield[1] || (head_valid_q && head_rank_q)));
+
+  a_yield_no_block :
+  assert property (@(posedge clk) disable iff (!armed)
+      (!rank_yield[0] || (ref_block[7:0] == 8'h00) || all_now[0]) &&
+      (!rank_yield[1] || (ref_block[15:8] == 8'h00) || all_now[1]));
+
+  a_yield_no_refpb :
+  assert property (@(posedge clk) disable iff (!armed)
+      ref_cmd_valid && (ref_cmd == PDM_CMD_REFPB) |-> !rank_yield[ref_cmd_rank] && !ref_all_bank);
+
   // A REFAB is issued from a debt of zero or more, or from the pull-in limit
   // during a pull-in, so it never lands below twice the limit.
   a_refab_debt :
@@ -619,6 +652,9 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_postpone   (cfg_postpone),
     .cfg_urgent     (cfg_urgent),
     .ref_all_bank   (ref_all_bank_q),
+    .sched_head_valid(sched_head_valid),
+    .sched_head_rank(sched_head_rank),
+    .rank_yield     (rank_yield),
     .tim_refpb_ready(tim_refpb_ready),
     .tim_refab_ready(tim_refab_ready),
     .tim_prea_ready (tim_prea_ready),
