@@ -62,13 +62,15 @@ The benches are listed in the following table. All of them run under
                                      DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``                 scheduler and timing engine against an independent spacing
                                      model, hazard order, starvation bound, column rate, scrub
-                                     admission, credits, frees, races and the aged-scrub hold
+                                     admission, credits, frees, races, the aged-scrub hold and
+                                     steals in the slot of a held head command
    ``dv/unit/refresh``               refresh engine: debt, rounds, urgency, pull-in and its
                                      escalation under traffic at every set point and the hot
                                      rate, a pull-in held at its limit, the count across a
                                      clock change against elapsed
                                      time, MR4, ZQ, the quarter rate at every set point against
-                                     a bank-state stand-in
+                                     a bank-state stand-in, all-bank bursts at SP3, and the yield
+                                     to a scheduler head on random head waits
    ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,
                                      interrupts, logs and their saturation, set-point views, the
                                      refused INIT_START, and the C header against the register
