@@ -190,34 +190,39 @@ module pdm_sched_adm #(
   // ===========================================================================
   // Free slot encoders
   // ===========================================================================
-  localparam [ENTRIES-1:0] ALL_TAKEN = {ENTRIES{1'b1}};
-  localparam [ENTRIES-1:0] NOT_HOST = ~(ALL_TAKEN >> (ENTRIES - HOST));
-  localparam [ENTRIES-1:0] NOT_CHAN = ALL_TAKEN >> (ENTRIES - CHAN_FIRST);
-  localparam [INDEX_W-1:0] CHAN_INDEX = CHAN_FIRST[INDEX_W-1:0];
+  // Entries and merge lines share the encoders on a slot vector wide enough
+  // for either, with the slots above the used ones taken.
+  localparam integer SLOTS = ENTRIES + LINES;
+  localparam integer SLOT_W = INDEX_W + LINE_W;
+  localparam [ENTRIES-1:0] ALL_ENTRIES = {ENTRIES{1'b1}};
+  localparam [ENTRIES-1:0] NOT_HOST = ~(ALL_ENTRIES >> (ENTRIES - HOST));
+  localparam [ENTRIES-1:0] NOT_CHAN = ALL_ENTRIES >> (ENTRIES - CHAN_FIRST);
+  localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b0}};
+  localparam [SLOT_W-1:0] SLOT_CHAN = CHAN_FIRST[SLOT_W-1:0];
 
   // Slot of an admission marked taken
-  function automatic [ENTRIES-1:0] f_take;
-    input [ENTRIES-1:0] taken;
+  function automatic [SLOTS-1:0] f_take;
+    input [SLOTS-1:0] taken;
     input take;
-    input [INDEX_W-1:0] index;
+    input [SLOT_W-1:0] index;
     begin
-      f_take = taken | ({{(ENTRIES - 1) {1'b0}}, take} << index);
+      f_take = taken | ({{(SLOTS - 1) {1'b0}}, take} << index);
     end
   endfunction
 
   // Lowest or highest clear bit, or the default when every bit is set
-  function automatic [INDEX_W-1:0] f_free;
-    input [ENTRIES-1:0] taken;
-    input [INDEX_W-1:0] none;
+  function automatic [SLOT_W-1:0] f_free;
+    input [SLOTS-1:0] taken;
+    input [SLOT_W-1:0] none;
     input highest;
     integer i;
     reg found;
     begin
       f_free = none;
       found  = 1'b0;
-      for (i = 0; i < ENTRIES; i = i + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
         if (!taken[i] && (highest || !found)) begin
-          f_free = i[INDEX_W-1:0];
+          f_free = i[SLOT_W-1:0];
           found  = 1'b1;
         end
       end
@@ -228,66 +233,76 @@ module pdm_sched_adm #(
   // Entry allocation
   // ===========================================================================
 
-  reg [ENTRIES-1:0] adm_taken;
-  reg [INDEX_W-1:0] adm_entry_d;
-  reg [INDEX_W-1:0] adm_fill_entry_d;
-  reg [INDEX_W-1:0] adm_wb_entry_d;
-  reg [INDEX_W-1:0] adm_scrub_entry_d;
-  reg [ENTRIES-1:0] adm_scrub_taken;
+  reg  [  SLOTS-1:0] adm_taken;
+  reg  [  SLOTS-1:0] adm_scrub_taken;
+  // Only the low bits of a slot name an entry or a line
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [ SLOT_W-1:0] adm_entry_slot;
+  reg  [ SLOT_W-1:0] adm_fill_slot;
+  reg  [ SLOT_W-1:0] adm_wb_slot;
+  reg  [ SLOT_W-1:0] adm_scrub_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [INDEX_W-1:0] adm_entry_d;
+  wire [INDEX_W-1:0] adm_fill_entry_d;
+  wire [INDEX_W-1:0] adm_wb_entry_d;
+  wire [INDEX_W-1:0] adm_scrub_entry_d;
 
   // Frees of this cycle are left out of the next indices, which keeps the
   // free path off the priority encoders. The fill takes the lowest and the
   // write-back the highest free channel entry, and a scrub the lowest one
   // above the fill's.
   always @(*) begin
-    adm_taken = f_take(adm_valid, adm_req_valid, adm_line_entry);
-    adm_taken = f_take(adm_taken, adm_fill_valid, adm_fill_entry);
-    adm_taken = f_take(adm_taken, adm_wb_valid, adm_wb_entry);
-    adm_entry_d = f_free(adm_taken | NOT_HOST, {INDEX_W{1'b0}}, 1'b0);
-    adm_fill_entry_d = f_free(adm_taken | NOT_CHAN, CHAN_INDEX, 1'b0);
-    adm_wb_entry_d = f_free(adm_taken | NOT_CHAN, CHAN_INDEX, 1'b1);
-    adm_scrub_taken = adm_taken;
-    adm_scrub_taken[adm_fill_entry_d] = 1'b1;
-    adm_scrub_entry_d = f_free(adm_scrub_taken | NOT_CHAN, CHAN_INDEX, 1'b0);
+    adm_taken = f_take({{LINES{1'b1}}, adm_valid}, adm_req_valid, {{LINE_W{1'b0}}, adm_line_entry});
+    adm_taken = f_take(adm_taken, adm_fill_valid, {{LINE_W{1'b0}}, adm_fill_entry});
+    adm_taken = f_take(adm_taken, adm_wb_valid, {{LINE_W{1'b0}}, adm_wb_entry});
+    adm_entry_slot = f_free(adm_taken | {{LINES{1'b1}}, NOT_HOST}, SLOT_NONE, 1'b0);
+    adm_fill_slot = f_free(adm_taken | {{LINES{1'b1}}, NOT_CHAN}, SLOT_CHAN, 1'b0);
+    adm_wb_slot = f_free(adm_taken | {{LINES{1'b1}}, NOT_CHAN}, SLOT_CHAN, 1'b1);
+    adm_scrub_taken = f_take(adm_taken, 1'b1, adm_fill_slot);
+    adm_scrub_slot = f_free(adm_scrub_taken | {{LINES{1'b1}}, NOT_CHAN}, SLOT_CHAN, 1'b0);
   end
+
+  assign adm_entry_d       = adm_entry_slot[INDEX_W-1:0];
+  assign adm_fill_entry_d  = adm_fill_slot[INDEX_W-1:0];
+  assign adm_wb_entry_d    = adm_wb_slot[INDEX_W-1:0];
+  assign adm_scrub_entry_d = adm_scrub_slot[INDEX_W-1:0];
 
   // ===========================================================================
   // Merge line allocation
   // ===========================================================================
 
-  localparam integer LINE_PAD = ENTRIES - LINES;
-  localparam integer INDEX_PAD = INDEX_W - LINE_W;
-
-  reg  [  LINES-1:0] adm_line_busy_q;
-  wire [  LINES-1:0] adm_line_taken;
-  wire [ENTRIES-1:0] adm_line_slots;
-  wire [INDEX_W-1:0] adm_rmw_index;
-  wire [INDEX_W-1:0] adm_wb_index;
-  // Only the low bits of an index name a line
+  reg  [ LINES-1:0] adm_line_busy_q;
+  wire [ LINES-1:0] adm_line_taken;
+  wire [ SLOTS-1:0] adm_line_slots;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [INDEX_W-1:0] adm_line_index;
-  wire [INDEX_W-1:0] adm_wb_line_index;
+  wire [SLOT_W-1:0] adm_line_slot;
+  wire [SLOT_W-1:0] adm_wb_line_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ LINE_W-1:0] adm_line_d;
-  wire [ LINE_W-1:0] adm_wb_line_d;
-  wire [  LINES-1:0] adm_line_busy_d;
+  wire [LINE_W-1:0] adm_line_d;
+  wire [LINE_W-1:0] adm_wb_line_d;
+  wire [ LINES-1:0] adm_line_busy_d;
 
-  // The RMW takes the lowest and the write-back the highest free line. Lines
-  // use the entry encoders, with every slot above the last line taken.
-  assign adm_rmw_index = {{INDEX_PAD{1'b0}}, adm_line};
-  assign adm_wb_index = {{INDEX_PAD{1'b0}}, adm_wb_line};
+  // The RMW takes the lowest and the write-back the highest free line
   assign adm_line_slots = f_take(
       f_take(
-          {{LINE_PAD{1'b1}}, adm_line_busy_q}, adm_req_valid && adm_req_merge, adm_rmw_index
+          {
+            {ENTRIES{1'b1}}, adm_line_busy_q
+          },
+          adm_req_valid && adm_req_merge,
+          {
+            {INDEX_W{1'b0}}, adm_line
+          }
       ),
       adm_wb_valid,
-      adm_wb_index
+      {
+        {INDEX_W{1'b0}}, adm_wb_line
+      }
   );
   assign adm_line_taken = adm_line_slots[LINES-1:0];
-  assign adm_line_index = f_free(adm_line_slots, {INDEX_W{1'b0}}, 1'b0);
-  assign adm_wb_line_index = f_free(adm_line_slots, {INDEX_W{1'b0}}, 1'b1);
-  assign adm_line_d = adm_line_index[LINE_W-1:0];
-  assign adm_wb_line_d = adm_wb_line_index[LINE_W-1:0];
+  assign adm_line_slot = f_free(adm_line_slots, SLOT_NONE, 1'b0);
+  assign adm_wb_line_slot = f_free(adm_line_slots, SLOT_NONE, 1'b1);
+  assign adm_line_d = adm_line_slot[LINE_W-1:0];
+  assign adm_wb_line_d = adm_wb_line_slot[LINE_W-1:0];
 
   assign adm_line_busy_d = adm_line_taken & ~adm_line_free;
 
@@ -340,25 +355,15 @@ module pdm_sched_adm #(
   localparam [LIMIT_W-1:0] ADM_ENTRY_SCRUB = ENTRY_SCRUB[LIMIT_W-1:0];
   localparam [MLIMIT_W-1:0] ADM_LINE_SCRUB = LINE_SCRUB[MLIMIT_W-1:0];
 
-  // Count within a limit that may be negative
-  function automatic f_fits;
+  // Channel entries and merge lines each within a limit that may be negative
+  function automatic f_pool_fits;
     input [LIMIT_W-1:0] count;
     input [LIMIT_W-1:0] limit;
+    input [MLIMIT_W-1:0] line_count;
+    input [MLIMIT_W-1:0] line_limit;
     begin
-      f_fits = !limit[LIMIT_W-1] && (count <= limit);
-    end
-  endfunction
-
-  // The same for merge lines, widened to the entry limit with its sign
-  function automatic f_line_fits;
-    input [MLIMIT_W-1:0] count;
-    input [MLIMIT_W-1:0] limit;
-    reg [LIMIT_W-1:0] count_wide;
-    reg [LIMIT_W-1:0] limit_wide;
-    begin
-      count_wide  = {{(LIMIT_W - MLIMIT_W) {1'b0}}, count};
-      limit_wide  = {{(LIMIT_W - MLIMIT_W) {limit[MLIMIT_W-1]}}, limit};
-      f_line_fits = f_fits(count_wide, limit_wide);
+      f_pool_fits = !limit[LIMIT_W-1] && (count <= limit) && !line_limit[MLIMIT_W-1] &&
+          (line_count <= line_limit);
     end
   endfunction
 
@@ -402,7 +407,7 @@ module pdm_sched_adm #(
   assign adm_host_used_d = adm_host_used_q + {{INDEX_W{1'b0}}, adm_req_host} -
       {{(INDEX_W - 1) {1'b0}}, adm_host_free_count};
 
-  assign adm_held_d = adm_taken & ~adm_free;
+  assign adm_held_d = adm_taken[ENTRIES-1:0] & ~adm_free;
 
   always @(*) begin
     adm_chan_used_d = {(INDEX_W + 1) {1'b0}};
@@ -450,25 +455,17 @@ module pdm_sched_adm #(
   assign adm_chan_used_wide = {1'b0, adm_chan_used_d};
   assign adm_line_count_wide = {1'b0, adm_line_count};
 
-  assign adm_pool_rd_ok = f_fits(
-      adm_chan_used_wide, adm_chan_two_limit
-  ) && f_line_fits(
-      adm_line_count_wide, adm_merge_one_limit
+  assign adm_pool_rd_ok = f_pool_fits(
+      adm_chan_used_wide, adm_chan_two_limit, adm_line_count_wide, adm_merge_one_limit
   );
-  assign adm_pool_wr_ok = f_fits(
-      adm_chan_used_wide, adm_chan_one_limit
-  ) && f_line_fits(
-      adm_line_count_wide, adm_merge_one_limit
+  assign adm_pool_wr_ok = f_pool_fits(
+      adm_chan_used_wide, adm_chan_one_limit, adm_line_count_wide, adm_merge_one_limit
   );
-  assign adm_pool_rmw_ok = f_fits(
-      adm_chan_used_wide, adm_chan_two_limit
-  ) && f_line_fits(
-      adm_line_count_wide, adm_merge_two_limit
+  assign adm_pool_rmw_ok = f_pool_fits(
+      adm_chan_used_wide, adm_chan_two_limit, adm_line_count_wide, adm_merge_two_limit
   );
-  assign adm_pool_scrub_ok = f_fits(
-      adm_chan_used_wide, adm_chan_scrub_limit
-  ) && f_line_fits(
-      adm_line_count_wide, adm_merge_scrub_limit
+  assign adm_pool_scrub_ok = f_pool_fits(
+      adm_chan_used_wide, adm_chan_scrub_limit, adm_line_count_wide, adm_merge_scrub_limit
   );
   assign adm_ecc_rd_ok = !adm_ecc_on || adm_pool_rd_ok;
   assign adm_ecc_wr_ok = !adm_ecc_on || adm_pool_wr_ok;
