@@ -659,8 +659,8 @@ is up and no command accepted in that cycle or the one before masks its
 bank, its rank or the bus, and a head candidate that survives stage 2 wins it except
 against a refresh PRE or a row command of an older urgent entry. No entry
 is head two cycles after its final command, which is the head-time part of
-step 4. These proofs were made before the held head command and the refresh
-yield were added, and the harnesses do not yet state either.
+step 4. These proofs pass with the held head command in place (``make
+formal``), but the harnesses state neither the hold nor the refresh yield.
 
 The harness states the time of each step of step 3 as a count of counted
 cycles that are not excused, taken from the cycle the entry becomes head or
