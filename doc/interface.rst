@@ -137,6 +137,13 @@ frequency handshake is shared by both channels.
    phyN_ca_delay1        out    6      CA delay tap of rank 1
    phyN_reset_n          out    1      DRAM reset, active low
    phyN_cke              out    2      CKE per rank
+   phyN_lane_wl_delay    out    24     write-leveling DQS delay per rank and lane
+   phyN_lane_wr_delay    out    24     write DQ delay per rank and lane
+   phyN_lane_rd_delay    out    24     read DQ delay per rank and lane
+   phyN_lane_rd_vref     out    28     read VREF code per rank and lane
+   phyN_wl_pulse         out    1      one DQS pulse on both lanes in leveling
+   phyN_wl_valid         in     1      sampled levels returned
+   phyN_wl_level         in     2      CK level sampled on each lane
    ====================  =====  =====  =========================================
 
 .. table:: Shared frequency handshake
@@ -179,6 +186,7 @@ in the following table with the fields each one uses.
    11     ZQLATCH     rank                              latch ZQ result
    12     CBTENTER    rank                              enter CA bus training
    13     CBTEXIT     rank                              exit CA bus training
+   14     MPC         rank, mrf (operation), mrv        multi-purpose command
    =====  ==========  ================================  =======================
 
 Fields not used by a command have no meaning. ``phyN_cmd_col`` selects one of
@@ -208,6 +216,11 @@ set-point registers and passed through unchanged.
    6      FSP_WR      FSP slot (0 or 1) that later writes of fields 0 to 5 go to
    7      FSP_OP      FSP slot (0 or 1) that the device operates from
    8      REF_RATE    read only, by MRR (section 4.6)
+   9      WR_LEV      1 enters write leveling, 0 leaves it
+   10     RD_PAT_A    read calibration pattern, one bit per DRAM beat
+   11     RD_PAT_B    read calibration invert mask, one bit per DQ of a lane
+   12     OSC_LO      read only, by MRR: DQS oscillator count bits 7 to 0
+   13     OSC_HI      read only, by MRR: DQS oscillator count bits 15 to 8
    =====  ==========  =======================================================
 
 Fields 0 to 5 are held per FSP slot in the device. A slot holds a set point
@@ -1327,8 +1340,8 @@ Set point ``s`` has three training result registers at ``0x200 + 0x10 * s``,
 listed in the following table, beside its CA_DELAY. Rank ``r`` of channel
 ``c`` is index ``2c + r``. They are written by training and may be written by
 software, which is how trained values are restored without training. Every
-field resets to zero. Offsets 0x20C, 0x21C, 0x22C, 0x23C and every offset from
-0x240 up are unmapped.
+field resets to zero. Offsets 0x20C, 0x21C, 0x22C and 0x23C are unmapped, and
+so is every offset from 0x240 up that section 15.7 does not list.
 
 .. table:: Training result registers
 
@@ -1736,6 +1749,257 @@ admitted after a host write waits for that write, then reads and keeps the
 host's data. A channel with a scrub in flight is not idle, so its
 STATUS.CH0_IDLE or CH1_IDLE bit is low from the admission of the scrub to its
 completion.
+
+DQ training and drift tracking
+==============================
+
+Each channel has two byte lanes. Lane 0 carries DQ 7 to 0 and lane 1 DQ 15
+to 8. In every 128-bit data beat, DRAM beat ``k`` (0 to 7) occupies bits
+``16k+15`` to ``16k``, and lane 0 is the low byte of it. For each rank and
+lane the PHY holds four settings, driven by the controller and static between
+updates: a write-leveling DQS delay, a write DQ delay, a read DQ delay and a
+read VREF code. Rank ``r`` lane ``l`` is field ``2r+l`` of each lane port
+(``phyN_lane_wr_delay[6(2r+l) +: 6]``, ``phyN_lane_rd_vref[7(2r+l) +: 7]``).
+The device holds VREF(DQ) per rank in each FSP slot, one code for both lanes.
+
+DQ training of set point T runs at T's clock with the device operating on T.
+For each rank it runs write leveling, the read eye, the write eye and an
+oscillator baseline. The results are kept per set point, channel, rank and
+lane, with one valid and one stale flag per set point. Tracking then follows
+the write path while traffic runs. Training and tracking are enabled by
+DQT_CTRL. While DQT_EN is 0, no switch or initialization trains DQ, and the
+lane ports carry the result registers of the running set point as software
+wrote them.
+
+Lane ports
+----------
+
+The lane ports take the running set point's results at every timing load
+(section 7), and the write DQ delay adds the rank's drift correction. During
+DQ training the fields of the rank under training carry the point under test.
+A write DQ delay changes at any other time only in an update window
+(section 15.5).
+
+MPC commands
+------------
+
+The multi-purpose command (MPC, code 14) names its operation on
+``phyN_cmd_mrf``. The operations are listed in the following table.
+
+.. table:: MPC operations
+
+   =====  ==========  ==========================================================
+   Code   Name        Effect
+   =====  ==========  ==========================================================
+   0      RDDQ_CAL    one line of the read calibration pattern returns on the
+                      read data path with the latency of a RD
+   1      WR_FIFO     the four beats driven at ``WL`` after the command are
+                      written into the device's write FIFO (one line)
+   2      RD_FIFO     the line last written by WR_FIFO returns like a RD
+   3      OSC_START   the rank's DQS interval oscillator starts counting
+   4      OSC_STOP    the oscillator stops, and its count can be read by MRR
+                      of OSC_LO and OSC_HI
+   =====  ==========  ==========================================================
+
+RDDQ_CAL, WR_FIFO and RD_FIFO are issued only while every bank of the rank is
+closed and the rank is not in write leveling. They use the data bus and its
+spacing exactly as a RD (RDDQ_CAL, RD_FIFO) or a WR (WR_FIFO) does. OSC_START
+and OSC_STOP may be issued with banks open and are spaced as an MRW of the
+rank. An MRR of OSC_LO or OSC_HI follows the MRR rules and comes after an
+OSC_STOP of its rank.
+
+The read calibration pattern is set by MRW of RD_PAT_A and RD_PAT_B. In the
+returned line, 16-bit word ``i`` (0 to 31, word ``i mod 8`` of beat ``i / 8``)
+holds on each lane the byte ``{8{RD_PAT_A[i mod 8]}} ^ RD_PAT_B``.
+
+The line of a WR_FIFO is the project's FIFO pattern of the 8-bit seed carried
+on ``phyN_cmd_mrv``. Word 0 is ``{seed, ~seed}`` and word ``i+1`` is word
+``i`` shifted right by one and XORed with 16'hB400 when bit 0 of word ``i``
+was set (``PDM_FIFO_LFSR_TAPS``). The device stores what it samples and
+returns it on RD_FIFO.
+
+Write leveling
+--------------
+
+MRW of WR_LEV with value 1 enters write leveling on a rank whose banks are
+closed, and value 0 leaves it. While a rank is in leveling, the device accepts
+no command to it except the MRW that leaves leveling, so refresh, MRR and ZQ
+calibration of that rank wait. Each cycle of ``phyN_wl_pulse`` sends one DQS
+pulse on both lanes of the rank in leveling, at each lane's DQS delay, and the
+PHY later returns the CK level sampled on each lane with ``phyN_wl_valid``,
+one return per pulse and in order.
+
+A tap reads high on a lane when every one of LEV_SAMPLES samples taken at it
+is 1. The leveling result of a lane is the first tap of the first run of
+LEV_RUN consecutive taps that read high, sweeping from tap 0 upward with step
+one. A lane with no such run fails the step.
+
+Leveling runs in sessions, as CA training does (section 8). Refresh is pulled
+in first, and a tap is started only while ``ref_margin_ok`` is high. When the
+margin runs out the engine leaves leveling after the current tap, lets
+refresh catch up until ``ref_margin_ok`` is high again, enters leveling again
+and resumes at the saved tap.
+
+Read and write eyes
+-------------------
+
+A point passes on a lane when every byte of the lane matches in every line
+of the point. A read-eye point issues PATTERNS RDDQ_CAL commands. A write-eye
+point issues PATTERNS pairs of a WR_FIFO with a new seed and a RD_FIFO. The
+data of these reads returns on the normal read path, tagged by its tracking
+record, and reaches the trainer only. It never passes the ECC decoder and is
+never counted as an ECC error.
+
+The read eye is swept in two dimensions per lane, as CA training sweeps CA
+delay and VREF(CA) (section 8), with the PHY read VREF code of each lane in
+place of VREF(CA). The coarse pass steps the read VREF code from RD_VREF_MIN
+to RD_VREF_MAX by RD_VREF_STEP and the delay from 0 to 63 by TAP_STEP, and
+records each lane's longest passing run of taps at each code. For each lane,
+the centre tap of its widest coarse window is taken, the codes whose window
+holds that tap form runs, and the lane's code is the middle of the longest
+run (the lower middle of an even run). A fine pass at each lane's code steps
+the delay by one, and the lane's delay is the middle of its longest run of
+passing taps. The fine window must be at least MIN_WIDTH taps wide.
+
+The write eye is swept the same way, with the rank's VREF(DQ) written by MRW
+of VREF_DQ (WR_VREF_MIN to WR_VREF_MAX by WR_VREF_STEP) and the write DQ delay
+of both lanes stepped together. Because VREF(DQ) is one code per rank, the
+code is the middle of the longest run of codes at which both lanes pass at
+the centre taps of their own widest coarse windows. The fine pass at that
+code gives each lane's delay. The sequencer points FSP_WR at the operating
+slot before training, so these MRWs take effect at once, and the chosen code
+is written last.
+
+A step fails when a lane has no fine window of MIN_WIDTH taps, or for
+leveling no run. The rank's whole training then runs once more, and a second
+failure fails the rank with the step and the lane logged.
+
+Between points the trainer leaves the command slot to any refresh or ZQ
+command that is waiting. MRR is held for the whole of DQ training, because
+its data would return through a read path set to a sweep point. The refresh
+engine therefore runs at the quarter rate with derating from the start of DQ
+training of a set point until its first MR4 read after training.
+
+Oscillator and drift tracking
+-----------------------------
+
+A measurement of rank ``r`` is OSC_START, a wait of the set point's RUN
+cycles, OSC_STOP, then MRR of OSC_LO and OSC_HI. The count falls as the
+device's DQS-to-DQ delay grows. The baseline count of each rank is measured
+at the end of its training and stored with the set point's results.
+
+While traffic runs, each rank in use is measured every INTERVAL cycles of
+the running set point. The correction is
+
+``corr = clamp((count - baseline) * TPC >>> 4, -128, 127)``
+
+with TPC the set point's signed taps-per-count register in steps of 1/16 tap
+(the shift is arithmetic and rounds toward minus infinity). The write DQ
+delay of both lanes of the rank becomes the trained delay plus ``corr``,
+clamped to 0 to 63. The correction is recomputed from the baseline at every
+measurement, so no error accumulates. When ``|corr|`` reaches LIMIT, the
+drift interrupt is raised and the set point's results are marked stale, so
+the next switch into it retrains.
+
+A changed write DQ delay reaches the lane port in an update window. No WR or
+WR_FIFO is accepted to the rank from the request of the window until the
+last write burst to the rank has left the PHY, the delay outputs then
+change, and WRs resume in the next cycle.
+
+At the end of every switch, WRs to each rank are held (ACT, RD and every
+other command run) until one measurement at the new set point has set its
+correction. A correction at or past LIMIT then marks the set point stale and
+it is retrained before traffic resumes. A measurement in progress when the
+sequencer quiesces the channel is dropped and its count is never used.
+
+Sequencing
+----------
+
+A switch to a set point whose DQ results are not valid, or are stale, runs
+CA training first where needed (section 8), then the switch of section 7 to
+the end of step 5, and then DQ training of T on both channels before
+traffic resumes, so it is a training switch and is not counted in the
+blackout target. If DQ training of T fails twice on any rank, T is marked
+unusable and the sequencer returns to the old set point by the abort path
+that follows an FSP-OP write, with the training-failure and abort
+interrupts.
+
+At initialization with DQT_EN set, the boot set point is DQ-trained before
+traffic is enabled. A second failure ends initialization with INIT_FAIL in
+STATUS and the training-failure interrupt, and traffic stays off until
+software writes INIT_START again.
+
+A write of DQT_CTRL.RETRAIN retrains the running set point with traffic
+stopped. Its results and VREF(DQ) codes are saved first. If the retraining
+fails twice, the saved values are restored and VREF(DQ) is written back, the
+set point stays usable and is marked stale, and the training-failure
+interrupt is raised.
+
+Registers
+---------
+
+The DQ training and tracking registers are listed in the following table,
+with the access types of section 11. STATUS gains [10] DQT_BUSY and
+[11] INIT_FAIL, and IRQ_STATUS and IRQ_ENABLE gain [14] DRIFT and
+[15] DQT_FAIL. Every field of DQT_CFG0 to DQT_CFG3 must hold still for the
+whole of a training.
+
+.. table:: DQ training and tracking registers
+
+   ======  ==============  ====  ==========  ====================================
+   Offset  Name            Type  Reset       Fields
+   ======  ==============  ====  ==========  ====================================
+   0x240   DQT_CTRL        RW    0           [0] RETRAIN (W1S), [1] DQT_EN,
+                                             [2] DRIFT_EN
+   0x244   DQT_CFG0        RW    0x1010_0442 [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
+                                             [15:8] LEV_SETTLE,
+                                             [23:16] DELAY_SETTLE,
+                                             [31:24] VREF_SETTLE, cycles
+   0x248   DQT_CFG1        RW    0x0C44_7F00 [6:0] RD_VREF_MIN,
+                                             [14:8] RD_VREF_MAX,
+                                             [19:16] RD_VREF_STEP,
+                                             [23:20] TAP_STEP,
+                                             [29:24] MIN_WIDTH
+   0x24C   DQT_CFG2        RW    0x0014_7F00 [6:0] WR_VREF_MIN,
+                                             [14:8] WR_VREF_MAX,
+                                             [19:16] WR_VREF_STEP,
+                                             [23:20] PATTERNS
+   0x250   DQT_CFG3        RW    0x0000_005A [7:0] RD_PAT_A, [15:8] RD_PAT_B
+   0x254   DQT_STATUS      RW    0           [3:0] VALID per set point,
+                                             [7:4] STALE per set point
+   0x258   DQT_FAIL_LOG    RO    0           [0] VALID, [2:1] set point,
+                                             [3] channel, [4] rank,
+                                             [6:5] step (1 leveling, 2 read
+                                             eye, 3 write eye), [7] lane,
+                                             [8] retry
+   0x260   DRIFT_INTERVAL  RW    0x0000_8000 [23:0] measurement interval,
+           (+0x10 per SP)                    cycles of the set point
+   0x264   DRIFT_RUN       RW    0x0000_0100 [15:0] RUN, oscillator run
+           (+0x10 per SP)                    cycles, [23:16] TPC, signed
+                                             taps per count in 1/16 tap
+   0x268   DRIFT_LIMIT     RW    0x0000_0008 [6:0] LIMIT, taps
+           (+0x10 per SP)
+   0x2A0   DRIFT_STATUS    RO    0           [15:0] last count,
+           (+4 per 2c+r)                     [23:16] correction, signed
+   0x400   DQ_WL           RW    0           [5:0] lane 0, [13:8] lane 1
+           (+0x10 per                        leveling DQS delay
+           4sp+2c+r)
+   0x404   DQ_WR           RW    0           [5:0] lane 0, [13:8] lane 1
+                                             write DQ delay
+   0x408   DQ_RD           RW    0           [5:0] lane 0, [13:8] lane 1
+                                             read DQ delay, [22:16] lane 0,
+                                             [30:24] lane 1 read VREF
+   0x40C   DQ_VREF         RW    0           [6:0] VREF(DQ) code,
+                                             [31:16] oscillator baseline
+   ======  ==============  ====  ==========  ====================================
+
+A successful training writes the result registers of its set point, sets its
+VALID bit and clears its STALE bit. Software may write results and set VALID
+itself. While VALID of a set point is set, its trained VREF(DQ) code replaces
+the MR_RANKn VREF_DQ field in every slot write of that set point. The drift
+interrupt and STALE come from the tracker at LIMIT. A DQ failure sets
+DQT_FAIL_LOG and raises DQT_FAIL, the first attempt of a rank as well as its
+repeat.
 
 Unit interfaces
 ===============
@@ -2500,3 +2764,119 @@ timing load at each clock change keeps refresh counting from the running
 clock, and the CA delay of the rank under training is driven by
 ``cat_delay`` while ``cat_delay_valid`` is high.
 
+DQ trainer and tracker
+----------------------
+
+Each channel has one ``pdm_dqtrain`` and one ``pdm_dqdrift``. The trainer
+instances ``pdm_train_sweep`` once per lane for the run, window and centre
+logic, and ``pdm_catrain`` instances the same unit, so both engines measure
+windows the same way. The signals of the trainer are listed in the following
+table. Directions are those of ``pdm_dqtrain``.
+
+.. table:: DQ trainer signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_dqt_start            in     1      start training of one rank (pulse)
+   fsw_dqt_rank             in     1      rank to train
+   fsw_dqt_run              in     1      the trainer owns the command slot; low
+                                          stops it at once
+   ref_margin_ok            in     1      a leveling tap fits the refresh margin
+   ref_pullin_done          in     1      refresh pulled in
+   ref_pending              in     1      refresh or ZQ has a command waiting
+   tim_mr_ready             in     2      MRW legal to the rank
+   tim_mpc_rd_ready         in     1      RDDQ_CAL or RD_FIFO legal
+   tim_mpc_wr_ready         in     1      WR_FIFO legal
+   dfi_acc_valid            in     1      a command was accepted
+   dfi_train_rd_valid       in     1      beat of a trainer read
+   dfi_train_rd_data        in     128    its data
+   phy_wl_valid             in     1      leveling sample returned
+   phy_wl_level             in     2      its levels
+   drift_count_valid        in     1      measurement done (baseline)
+   drift_count              in     16     its count
+   dqt_cmd_valid            out    1      command on the sequencer path
+   dqt_cmd                  out    4      MRW or MPC
+   dqt_cmd_rank             out    1
+   dqt_cmd_mrf              out    4      field or MPC operation
+   dqt_cmd_mrv              out    8      MRW value or FIFO seed
+   dqt_pullin_req           out    1      pull refresh in before leveling
+   dqt_lane_valid           out    1      lane fields below drive the rank's
+                                          lane ports
+   dqt_lane_wl_delay        out    12     per lane, under test
+   dqt_lane_wr_delay        out    12
+   dqt_lane_rd_delay        out    12
+   dqt_lane_rd_vref         out    14
+   phy_wl_pulse             out    1      one DQS pulse
+   dqt_osc_req              out    1      ask the tracker for one measurement
+   dqt_rank_done            out    1      rank finished (level)
+   dqt_rank_fail            out    1      rank failed both attempts (level)
+   dqt_attempt_fail         out    1      one attempt failed (pulse)
+   dqt_fail_step            out    2      1 leveling, 2 read eye, 3 write eye
+   dqt_fail_lane            out    1
+   dqt_res_wl               out    12     results, per lane
+   dqt_res_wr               out    12
+   dqt_res_rd               out    12
+   dqt_res_rd_vref          out    14
+   dqt_res_vref_dq          out    7      per rank
+   dqt_res_base             out    16     oscillator baseline
+   =======================  =====  =====  =========================================
+
+The trainer's commands take the direct sequencer path of ``pdm_dfi`` while
+``fsw_dqt_run`` is high. The trainer issues a command only when its permit is
+up and no command was accepted on the channel in the three cycles before, and
+between points it waits while ``ref_pending`` is high. It keeps every bank
+closed.
+
+The signals of the tracker are listed in the following table. Directions are
+those of ``pdm_dqdrift``.
+
+.. table:: Drift tracker signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_traffic_en           in     1      traffic runs; a fall drops a
+                                          measurement in progress
+   fsw_tim_load             in     1      a set point was loaded
+   cfg_drift_en             in     1      DQT_CTRL.DRIFT_EN
+   cfg_two_ranks            in     1
+   cfg_interval             in     24     running set point's DRIFT_INTERVAL
+   cfg_run                  in     16     its RUN
+   cfg_tpc                  in     8      its TPC, signed
+   cfg_limit                in     7      its LIMIT
+   cfg_trained_wr           in     24     trained write delays of the running
+                                          set point, per rank and lane
+   cfg_baseline             in     32     its baselines, per rank
+   dqt_osc_req              in     1      one measurement for the trainer
+   fsw_dqt_rank             in     1      its rank
+   dfi_drift_accept         in     1      tracker command accepted
+   dfi_mrr_valid            in     1      MRR response
+   dfi_mrr_src              in     1      0 refresh, 1 tracker
+   dfi_mrr_value            in     8
+   dfi_upd_done             in     1      update window done, delay changed
+   drift_cmd_valid          out    1      MPC or MRR, lowest priority source
+   drift_cmd                out    4
+   drift_cmd_rank           out    1
+   drift_cmd_mrf            out    4
+   drift_upd_req            out    1      update window request (held until
+                                          done)
+   drift_upd_rank           out    1
+   drift_upd_delay          out    12     new write delay per lane
+   drift_measured           out    2      a measurement at the running set
+                                          point has set the rank's correction
+   drift_count_valid        out    1      a measurement finished
+   drift_count              out    16
+   drift_corr               out    16     correction per rank, signed
+   drift_limit              out    1      a correction reached LIMIT (pulse)
+   =======================  =====  =====  =========================================
+
+``pdm_dfi`` accepts tracker commands in cycles that no other source takes,
+tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank
+from an update request until the window is done and while its
+``drift_measured`` bit is low after a switch, and routes RDDQ_CAL and RD_FIFO
+beats to the trainer. ``pdm_timing`` spaces MPC commands by the rules of
+section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
+``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
+while it is high and runs at the quarter rate with derating until its first
+MR4 read after it, and drives ``ref_pending``.

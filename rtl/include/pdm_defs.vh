@@ -91,6 +91,14 @@ localparam [3:0]   PDM_CMD_ZQSTART    = 4'd10;
 localparam [3:0]   PDM_CMD_ZQLATCH    = 4'd11;
 localparam [3:0]   PDM_CMD_CBTENTER   = 4'd12;
 localparam [3:0]   PDM_CMD_CBTEXIT    = 4'd13;
+localparam [3:0]   PDM_CMD_MPC        = 4'd14;
+
+// MPC operations, carried on the field name of an MPC command
+localparam [3:0]   PDM_MPC_RDDQ_CAL   = 4'd0;
+localparam [3:0]   PDM_MPC_WR_FIFO    = 4'd1;
+localparam [3:0]   PDM_MPC_RD_FIFO    = 4'd2;
+localparam [3:0]   PDM_MPC_OSC_START  = 4'd3;
+localparam [3:0]   PDM_MPC_OSC_STOP   = 4'd4;
 
 // -----------------------------------------------------------------------------
 // Mode-register field names
@@ -106,6 +114,11 @@ localparam [3:0]   PDM_MRF_VREF_CA    = 4'd5;
 localparam [3:0]   PDM_MRF_FSP_WR     = 4'd6;
 localparam [3:0]   PDM_MRF_FSP_OP     = 4'd7;
 localparam [3:0]   PDM_MRF_REF_RATE   = 4'd8;
+localparam [3:0]   PDM_MRF_WR_LEV     = 4'd9;
+localparam [3:0]   PDM_MRF_RD_PAT_A   = 4'd10;
+localparam [3:0]   PDM_MRF_RD_PAT_B   = 4'd11;
+localparam [3:0]   PDM_MRF_OSC_LO     = 4'd12;
+localparam [3:0]   PDM_MRF_OSC_HI     = 4'd13;
 
 // Refresh-rate values returned by MRR of PDM_MRF_REF_RATE
 localparam integer PDM_RATE_W         = 3;
@@ -125,6 +138,23 @@ localparam integer PDM_SP_W           = 2;
 localparam integer PDM_CA_W           = 6;
 localparam integer PDM_TAP_W          = 6;
 localparam integer PDM_VREF_W         = 7;
+
+// -----------------------------------------------------------------------------
+// DQ training and drift tracking
+// -----------------------------------------------------------------------------
+localparam integer PDM_LANES          = 2;
+localparam integer PDM_LANE_W         = 1;
+localparam integer PDM_RANK_LANES     = 4;
+localparam integer PDM_LANE_DELAY_W   = 24;
+localparam integer PDM_LANE_VREF_W    = 28;
+localparam integer PDM_OSC_W          = 16;
+localparam integer PDM_TPC_W          = 8;
+localparam integer PDM_TPC_FRAC       = 4;
+localparam integer PDM_CORR_W         = 8;
+localparam integer PDM_MRR_SRC_W      = 1;
+localparam [0:0]   PDM_MRR_SRC_REF    = 1'b0;
+localparam [0:0]   PDM_MRR_SRC_DRIFT  = 1'b1;
+localparam [15:0]  PDM_FIFO_LFSR_TAPS = 16'hB400;
 
 // -----------------------------------------------------------------------------
 // Timing register widths (controller cycles unless noted)
