@@ -815,7 +815,7 @@ name.
    ecc       ``pdm_ecc*``
    scrub     ``pdm_scrub*``
    fsw       ``pdm_fsw*``
-   catrain   ``pdm_catrain*``
+   catrain   ``pdm_catrain*``, ``pdm_train_sweep``
    regs      ``pdm_regs*``
    top       ``pdm_top``, ``pdm_chan`` and the wrappers of ``rtl/wrap``
    ========  ==================================================================
@@ -1099,6 +1099,10 @@ lines above it, and only the drawn line changes. The text is matched with
 any run of white space standing for any other. A drawn line whose text later
 moved to another file keeps its text and names the new file, which is how
 the five sequencer lines drawn in ``pdm_fsw.v`` now name ``pdm_fsw_seq.v``.
+The window and code-choice logic of CA training moved from ``pdm_catrain.v``
+into ``pdm_train_sweep.v`` with its signals renamed, so
+``catrain_vrun_step_two`` names the new file and carries the same fault on
+the renamed line.
 A drawn line deleted by a later fix is replaced once, from the same file and
 kind, by the draw script's ``--replace`` option, which applies the same
 ``shuf`` procedure with the seed of the unit and kind followed by

@@ -61,19 +61,13 @@ module pdm_catrain (
   // Sizes and constants
   // ===========================================================================
   localparam integer INDEX_W = 5;
-  localparam integer CODES = 32;
   localparam integer LEN_W = PDM_TAP_W + 1;
-  localparam integer VLEN_W = INDEX_W + 1;
   localparam integer SETTLE_W = 9;
   localparam integer COUNT_W = 4;
   localparam integer STEP_W = 4;
-  localparam integer ENTRY_W = 1 + 2 * PDM_TAP_W;
 
   localparam [INDEX_W-1:0] INDEX_LAST = {INDEX_W{1'b1}};
   localparam [PDM_TAP_W-1:0] TAP_ZERO = {PDM_TAP_W{1'b0}};
-  localparam [PDM_TAP_W-1:0] WIDTH_MAX = {PDM_TAP_W{1'b1}};
-  localparam [LEN_W-1:0] LEN_ZERO = {LEN_W{1'b0}};
-  localparam [VLEN_W-1:0] VLEN_ZERO = {VLEN_W{1'b0}};
   localparam [SETTLE_W-1:0] SETTLE_ZERO = {SETTLE_W{1'b0}};
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -113,30 +107,9 @@ module pdm_catrain (
   reg cat_sample_valid_q;
   reg [PDM_CA_W-1:0] cat_sample_q;
 
-  // Tap runs, window of the code or of the fine pass, widest coarse window
+  // Coarse code index and the last code of the pass
   reg [INDEX_W-1:0] cat_index_q;
   reg [INDEX_W-1:0] cat_last_q;
-  reg [PDM_TAP_W-1:0] cat_run_first_q;
-  reg [LEN_W-1:0] cat_run_len_q;
-  reg [PDM_TAP_W-1:0] cat_win_s_q;
-  reg [PDM_TAP_W-1:0] cat_win_e_q;
-  reg [LEN_W-1:0] cat_win_len_q;
-  reg [PDM_TAP_W-1:0] cat_best_s_q;
-  reg [PDM_TAP_W-1:0] cat_best_e_q;
-  reg [LEN_W-1:0] cat_best_len_q;
-
-  // VREF choice
-  reg [PDM_TAP_W-1:0] cat_centre_q;
-  reg cat_scan_issue_q;
-  reg cat_scan_data_q;
-  reg [INDEX_W-1:0] cat_scan_addr_q;
-  reg [INDEX_W-1:0] cat_scan_index_q;
-  reg [PDM_VREF_W-1:0] cat_scan_code_q;
-  reg [PDM_VREF_W-1:0] cat_vrun_first_q;
-  reg [VLEN_W-1:0] cat_vrun_len_q;
-  reg [PDM_VREF_W-1:0] cat_vbest_lo_q;
-  reg [PDM_VREF_W-1:0] cat_vbest_hi_q;
-  reg [VLEN_W-1:0] cat_vbest_len_q;
 
   // ===========================================================================
   // Sweep steps
@@ -179,58 +152,67 @@ module pdm_catrain (
   end
 
   // ===========================================================================
-  // Runs and windows
+  // Windows and code choice
   // ===========================================================================
-  wire [LEN_W-1:0] cat_run_len_next = cat_run_len_q + 1'b1;
-  wire [PDM_TAP_W-1:0] cat_run_first_next = (cat_run_len_q == LEN_ZERO) ?
-      cat_delay : cat_run_first_q;
-  wire cat_run_wider = (cat_run_len_next > cat_win_len_q);
-  wire cat_win_wider = (cat_win_len_q > cat_best_len_q);
+  wire cat_found;
+  wire cat_entry_pass;
+  wire cat_scan_done;
+  wire cat_choice_found;
+  wire [PDM_VREF_W-1:0] cat_choice;
+  wire [PDM_TAP_W-1:0] cat_result_tap;
+  wire [PDM_TAP_W-1:0] cat_result_width;
+  wire cat_width_ok;
 
-  // Window table, one entry per coarse code
-  wire cat_tab_wr_en = (cat_state_q == ST_STEP) && !cat_fine_q && cat_tap_end;
-  wire [ENTRY_W-1:0] cat_tab_wr_data = {(cat_win_len_q != LEN_ZERO), cat_win_s_q, cat_win_e_q};
-  wire cat_tab_rd_en = (cat_state_q == ST_SCAN) && cat_scan_issue_q;
-  wire [ENTRY_W-1:0] cat_tab_rd_data;
+  // A start takes the cycle from every step of the sweep.
+  wire cat_step = !fsw_cat_start;
+  wire cat_sweep_restart = cat_step && (cat_state_q == ST_BEGIN);
+  wire cat_sweep_clear = cat_step && (cat_state_q == ST_CHOOSE);
+  wire cat_sweep_point = cat_step && (cat_state_q == ST_EVAL);
+  wire cat_sweep_store = cat_step && (cat_state_q == ST_STEP) && !cat_fine_q && cat_tap_end;
+  wire cat_sweep_scan_start = cat_step && (cat_state_q == ST_CENTRE) && cat_found;
+  wire cat_sweep_scan = cat_step && (cat_state_q == ST_SCAN);
 
-  pdm_ram_1r1w #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (CODES),
-      .ADDR_W(INDEX_W)
-  ) u_window_table (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (cat_tab_wr_en),
-      .wr_addr(cat_index_q),
-      .wr_data(cat_tab_wr_data),
-      .rd_en  (cat_tab_rd_en),
-      .rd_addr(cat_scan_addr_q),
-      .rd_data(cat_tab_rd_data)
-  );
-
-  // Codes passing at the centre tap
-  wire cat_entry_valid = cat_tab_rd_data[ENTRY_W-1];
-  wire [PDM_TAP_W-1:0] cat_entry_s = cat_tab_rd_data[PDM_TAP_W+:PDM_TAP_W];
-  wire [PDM_TAP_W-1:0] cat_entry_e = cat_tab_rd_data[0+:PDM_TAP_W];
-  wire cat_entry_pass = cat_entry_valid && (cat_entry_s <= cat_centre_q) &&
-      (cat_centre_q <= cat_entry_e);
-  wire [VLEN_W-1:0] cat_vrun_len_next = cat_vrun_len_q + 1'b1;
-  wire [PDM_VREF_W-1:0] cat_vrun_first_next = (cat_vrun_len_q == VLEN_ZERO) ?
-      cat_scan_code_q : cat_vrun_first_q;
-  wire cat_vrun_longer = (cat_vrun_len_next > cat_vbest_len_q);
-  wire [PDM_VREF_W-1:0] cat_scan_code_next = cat_scan_code_q + {3'd0, cfg_vref_step};
-
-  // Midpoints
-  wire [LEN_W-1:0] cat_centre_sum = {1'b0, cat_best_s_q} + {1'b0, cat_best_e_q};
-  wire [PDM_VREF_W:0] cat_choice_sum = {1'b0, cat_vbest_lo_q} + {1'b0, cat_vbest_hi_q};
-  wire [LEN_W-1:0] cat_result_sum = {1'b0, cat_win_s_q} + {1'b0, cat_win_e_q};
-
-  // The sums lose their low bit to the halving shift.
+  // Run tracking outputs serve the leveling of the DQ trainer only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire cat_unused_sums = cat_centre_sum[0] ^ cat_choice_sum[0] ^ cat_result_sum[0];
+  wire [PDM_TAP_W-1:0] cat_run_first;
+  wire [LEN_W-1:0] cat_run_len;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire cat_width_ok = (cat_win_len_q != LEN_ZERO) && (cat_win_len_q >= {1'b0, cfg_min_width});
+  pdm_train_sweep u_sweep (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .swp_restart     (cat_sweep_restart),
+      .swp_window_clear(cat_sweep_clear),
+      .swp_point       (cat_sweep_point),
+      .swp_pass        (cat_pass_q),
+      .swp_tap         (cat_delay),
+      .swp_store       (cat_sweep_store),
+      .swp_index       (cat_index_q),
+      .swp_scan_start  (cat_sweep_scan_start),
+      .swp_scan        (cat_sweep_scan),
+      .swp_last        (cat_last_q),
+      .swp_peer_pass   (1'b1),
+      .swp_grid        (1'b0),
+      .cfg_code_base   (cfg_vref_min),
+      .cfg_code_step   (cfg_vref_step),
+      .cfg_min_width   (cfg_min_width),
+      .swp_found       (cat_found),
+      .swp_entry_pass  (cat_entry_pass),
+      .swp_scan_done   (cat_scan_done),
+      .swp_choice_found(cat_choice_found),
+      .swp_choice      (cat_choice),
+      .swp_res_tap     (cat_result_tap),
+      .swp_res_width   (cat_result_width),
+      .swp_width_ok    (cat_width_ok),
+      .swp_run_first   (cat_run_first),
+      .swp_run_len     (cat_run_len)
+  );
+
+  // The widest window always passes at its own centre, so a scan that ran
+  // has found a code, and the code pass is taken inside the sweep unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cat_unused_scan = cat_entry_pass ^ cat_choice_found;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Sequencer
@@ -253,25 +235,6 @@ module pdm_catrain (
       cat_check_lfsr_q <= LFSR_SEED;
       cat_index_q      <= {INDEX_W{1'b0}};
       cat_last_q       <= {INDEX_W{1'b0}};
-      cat_run_first_q  <= TAP_ZERO;
-      cat_run_len_q    <= LEN_ZERO;
-      cat_win_s_q      <= TAP_ZERO;
-      cat_win_e_q      <= TAP_ZERO;
-      cat_win_len_q    <= LEN_ZERO;
-      cat_best_s_q     <= TAP_ZERO;
-      cat_best_e_q     <= TAP_ZERO;
-      cat_best_len_q   <= LEN_ZERO;
-      cat_centre_q     <= TAP_ZERO;
-      cat_scan_issue_q <= 1'b0;
-      cat_scan_data_q  <= 1'b0;
-      cat_scan_addr_q  <= {INDEX_W{1'b0}};
-      cat_scan_index_q <= {INDEX_W{1'b0}};
-      cat_scan_code_q  <= {PDM_VREF_W{1'b0}};
-      cat_vrun_first_q <= {PDM_VREF_W{1'b0}};
-      cat_vrun_len_q   <= VLEN_ZERO;
-      cat_vbest_lo_q   <= {PDM_VREF_W{1'b0}};
-      cat_vbest_hi_q   <= {PDM_VREF_W{1'b0}};
-      cat_vbest_len_q  <= VLEN_ZERO;
       cat_rank_done    <= 1'b0;
       cat_rank_fail    <= 1'b0;
       cat_attempt_fail <= 1'b0;
@@ -283,10 +246,9 @@ module pdm_catrain (
       phy_ca_pattern   <= {PDM_CA_W{1'b0}};
       phy_ca_vref      <= {PDM_VREF_W{1'b0}};
     end else begin
-      // Pulses and the table read stage
+      // Pulses
       phy_ca_valid     <= 1'b0;
       cat_attempt_fail <= 1'b0;
-      cat_scan_data_q  <= cat_tab_rd_en;
 
       // Settle counters
       // The first pattern reaches the port one cycle after a counter reads
@@ -341,15 +303,12 @@ module pdm_catrain (
         case (cat_state_q)
           // Start of an attempt at the first coarse code
           ST_BEGIN: begin
-            cat_stall_q    <= {PDM_CAT_STALL_W{1'b0}};
-            phy_ca_vref    <= cfg_vref_min;
-            cat_delay      <= TAP_ZERO;
-            cat_index_q    <= {INDEX_W{1'b0}};
-            cat_fine_q     <= 1'b0;
-            cat_run_len_q  <= LEN_ZERO;
-            cat_win_len_q  <= LEN_ZERO;
-            cat_best_len_q <= LEN_ZERO;
-            cat_settle_q   <= cat_both_wait;
+            cat_stall_q  <= {PDM_CAT_STALL_W{1'b0}};
+            phy_ca_vref  <= cfg_vref_min;
+            cat_delay    <= TAP_ZERO;
+            cat_index_q  <= {INDEX_W{1'b0}};
+            cat_fine_q   <= 1'b0;
+            cat_settle_q <= cat_both_wait;
             if (cfg_vref_min > cfg_vref_max) begin
               cat_state_q <= ST_RETRY;
             end else begin
@@ -407,17 +366,6 @@ module pdm_catrain (
 
           // Run and window update
           ST_EVAL: begin
-            if (cat_pass_q) begin
-              cat_run_first_q <= cat_run_first_next;
-              cat_run_len_q   <= cat_run_len_next;
-              if (cat_run_wider) begin
-                cat_win_s_q   <= cat_run_first_next;
-                cat_win_e_q   <= cat_delay;
-                cat_win_len_q <= cat_run_len_next;
-              end
-            end else begin
-              cat_run_len_q <= LEN_ZERO;
-            end
             cat_state_q <= ST_STEP;
           end
 
@@ -430,14 +378,7 @@ module pdm_catrain (
             end else if (cat_fine_q) begin
               cat_state_q <= ST_FINAL;
             end else begin
-              if (cat_win_wider) begin
-                cat_best_s_q   <= cat_win_s_q;
-                cat_best_e_q   <= cat_win_e_q;
-                cat_best_len_q <= cat_win_len_q;
-              end
-              cat_run_len_q <= LEN_ZERO;
-              cat_win_len_q <= LEN_ZERO;
-              cat_delay     <= TAP_ZERO;
+              cat_delay <= TAP_ZERO;
               if (cat_code_end) begin
                 cat_last_q  <= cat_index_q;
                 cat_state_q <= ST_CENTRE;
@@ -451,70 +392,36 @@ module pdm_catrain (
           end
 
           // Centre tap of the widest coarse window
-          // The scan rebuilds the code of every entry from CAT_CFG0, which
-          // must therefore hold still for the whole training.
           ST_CENTRE: begin
-            if (cat_best_len_q == LEN_ZERO) begin
+            if (!cat_found) begin
               cat_state_q <= ST_RETRY;
             end else begin
-              cat_centre_q     <= cat_centre_sum[LEN_W-1:1];
-              cat_scan_issue_q <= 1'b1;
-              cat_scan_addr_q  <= {INDEX_W{1'b0}};
-              cat_scan_index_q <= {INDEX_W{1'b0}};
-              cat_scan_code_q  <= cfg_vref_min;
-              cat_vrun_len_q   <= VLEN_ZERO;
-              cat_vbest_len_q  <= VLEN_ZERO;
-              cat_state_q      <= ST_SCAN;
+              cat_state_q <= ST_SCAN;
             end
           end
 
           // Table scan, one entry per cycle
           ST_SCAN: begin
-            if (cat_scan_issue_q) begin
-              if (cat_scan_addr_q == cat_last_q) begin
-                cat_scan_issue_q <= 1'b0;
-              end else begin
-                cat_scan_addr_q <= cat_scan_addr_q + 1'b1;
-              end
-            end
-            if (cat_scan_data_q) begin
-              cat_scan_index_q <= cat_scan_index_q + 1'b1;
-              cat_scan_code_q  <= cat_scan_code_next;
-              if (cat_entry_pass) begin
-                cat_vrun_first_q <= cat_vrun_first_next;
-                cat_vrun_len_q   <= cat_vrun_len_next;
-                if (cat_vrun_longer) begin
-                  cat_vbest_lo_q  <= cat_vrun_first_next;
-                  cat_vbest_hi_q  <= cat_scan_code_q;
-                  cat_vbest_len_q <= cat_vrun_len_next;
-                end
-              end else begin
-                cat_vrun_len_q <= VLEN_ZERO;
-              end
-              if (cat_scan_index_q == cat_last_q) begin
-                cat_state_q <= ST_CHOOSE;
-              end
+            if (cat_scan_done) begin
+              cat_state_q <= ST_CHOOSE;
             end
           end
 
           // Fine pass at the chosen code
           ST_CHOOSE: begin
-            phy_ca_vref   <= cat_choice_sum[PDM_VREF_W:1];
-            cat_delay     <= TAP_ZERO;
-            cat_fine_q    <= 1'b1;
-            cat_run_len_q <= LEN_ZERO;
-            cat_win_len_q <= LEN_ZERO;
-            cat_settle_q  <= cat_both_wait;
-            cat_state_q   <= ST_SETTLE;
+            phy_ca_vref  <= cat_choice;
+            cat_delay    <= TAP_ZERO;
+            cat_fine_q   <= 1'b1;
+            cat_settle_q <= cat_both_wait;
+            cat_state_q  <= ST_SETTLE;
           end
 
           // Width check and result
-          // A width of 64 does not fit the result field, so it reads 63.
           ST_FINAL: begin
             if (cat_width_ok) begin
-              cat_res_tap   <= cat_result_sum[LEN_W-1:1];
+              cat_res_tap   <= cat_result_tap;
               cat_res_vref  <= phy_ca_vref;
-              cat_res_width <= cat_win_len_q[LEN_W-1] ? WIDTH_MAX : cat_win_len_q[PDM_TAP_W-1:0];
+              cat_res_width <= cat_result_width;
               cat_rank_done <= 1'b1;
               cat_state_q   <= ST_DONE;
             end else begin

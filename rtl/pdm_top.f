@@ -44,4 +44,5 @@ rtl/pdm_scrub.v
 rtl/pdm_timing.v
 rtl/pdm_timing_bank.v
 rtl/pdm_timing_cnt.v
+rtl/pdm_train_sweep.v
 rtl/pdm_top.v

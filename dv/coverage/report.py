@@ -34,7 +34,7 @@ UNITS = [
     ("ecc",     ("pdm_ecc",)),
     ("scrub",   ("pdm_scrub",)),
     ("fsw",     ("pdm_fsw",)),
-    ("catrain", ("pdm_catrain",)),
+    ("catrain", ("pdm_catrain", "pdm_train_sweep")),
     ("regs",    ("pdm_regs",)),
     ("top",     ("pdm_top", "pdm_chan", "rtl/wrap/")),
 ]

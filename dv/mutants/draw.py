@@ -38,7 +38,7 @@ UNITS = [
     ("ecc",     r"pdm_ecc.*\.v"),
     ("scrub",   r"pdm_scrub\.v"),
     ("fsw",     r"pdm_fsw.*\.v"),
-    ("catrain", r"pdm_catrain\.v"),
+    ("catrain", r"(pdm_catrain|pdm_train_sweep)\.v"),
     ("regs",    r"pdm_regs.*\.v"),
 ]
 
