@@ -91,7 +91,10 @@ The benches are listed in the following table. All of them run under
                                      failure log and session ends on either channel's margin
    ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
                                      eye family, the reference sweep, CA bus training in the
-                                     device model and the raw CA path of the PHY model
+                                     device model and the raw CA path of the PHY model, the DQ
+                                     eye, edge and drift models with their expected results,
+                                     and the DQ commands, leveling and lane eyes of the device
+                                     and PHY models
    ================================  ============================================================
 
 The rank turn of MR4 reads and ZQ calibrations is checked by the refresh
@@ -685,6 +688,261 @@ The training cases record, for every training, the sessions per rank, the
 cycles and the time from START to the end of BUSY, and
 ``training_accuracy_top`` records ``training_top_accuracy_percent`` against
 the target of 95 %.
+
+DQ training and drift tracking
+==============================
+
+The DQ trainer and the drift tracker are verified against the eye, edge and
+drift models of ``dv/tb/pdm_tb/dqeye.py``, which also hold an implementation
+of the training rules written from the DQ training section of the interface
+specification alone. The unit benches of ``pdm_dqtrain`` and ``pdm_dqdrift``
+and the top-level cases use the same models, so both sides measure one
+thing. Expected results and centres are taken from these models and never
+from the RTL. A trained value is compared with the rule's exact result and
+scored against the model's centre or edge.
+
+Eye family
+----------
+
+Each lane of each rank has a read eye and a write eye at every set point. An
+eye is a diamond over delay tap ``d`` (0 to 63) and VREF code ``v`` (0 to
+127). The code is the PHY read VREF of the lane for the read eye and the
+rank's VREF(DQ) for the write eye. A point passes when
+``Hv * |d - dc| + Hd * |v - vc| <= Hd * Hv``. The centre of the eye is
+``(dc, vc)``, and the trained delay is scored against ``dc``. The parameters
+are integers drawn uniformly from the ranges in the following table.
+
+.. table:: Lane eye parameters
+
+   =========  ==============================================  =====================
+   Parameter  Meaning                                         Range
+   =========  ==============================================  =====================
+   Hd         half width of the row at ``vc``, in taps        8 to 20
+   Hv         half height of the column at ``dc``, in codes   16 to 40
+   dc         centre tap                                      Hd + 2 to 61 - Hd
+   vc         centre code                                     Hv + 4 to 123 - Hv
+   =========  ==============================================  =====================
+
+These ranges keep every eye two taps and four codes inside the default sweeps
+of DQT_CFG1 and DQT_CFG2. The two write eyes of a rank have centre codes at
+most 6 apart, because the rank has one VREF(DQ) code for both lanes. Every
+row of a diamond is symmetric about ``dc``, so a fine pass at any code where
+the row is at least MIN_WIDTH wide finds ``dc`` exactly. A write pair whose
+shared code leaves one lane's row narrower than MIN_WIDTH fails the rule, and
+a case keeps only pairs that the rule trains. A closed lane eye passes
+nowhere. An eye closed to training answers RD and WR as its diamond does and
+fails every RDDQ_CAL, WR_FIFO and RD_FIFO, so a retraining fails while the
+trained values still serve traffic.
+
+Leveling edge
+-------------
+
+Each lane of each rank has a leveling edge ``E`` (4 to 59) at every set point.
+The CK level sampled at DQS delay ``d`` is 0 for ``d < E - 1`` and 1 for
+``d >= E``. At ``d = E - 1`` it is a fair random bit, drawn again for every
+sample. With the reset LEV_SAMPLES of 2, tap ``E - 1`` therefore reads high
+once in four visits, so the result is ``E - 1`` or ``E`` and is always within
+one tap of the edge. Edges up to 59 leave room for a LEV_RUN of up to 5.
+Because the samples at ``E - 1`` are random, the exact expected result is
+computed from the levels the PHY model returned. Pulses at one tap are grouped
+in visits of LEV_SAMPLES, and the last attempt starts after the last fall of
+the tap under test.
+
+Expected results
+----------------
+
+The rule of each step is listed in the following table. Codes are
+``MIN + k * STEP`` for ``k`` from 0 while the code is at most MAX, at most 32
+of them, and coarse taps are ``0, TAP_STEP, ...`` up to 63, as in CA
+training. Every tie goes to the lower tap or code.
+
+.. table:: Expected results of DQ training
+
+   =========  ================================================================
+   Step       Rule
+   =========  ================================================================
+   leveling   first tap of the first run of LEV_RUN taps that read high, a tap
+              reading high when each of its LEV_SAMPLES levels is 1
+   read eye   per lane: the longest run of passing coarse taps at each code,
+              the centre ``(s + e) >> 1`` of the widest run over all codes,
+              the longest run of codes whose run holds that tap, the middle
+              code of it, and at that code the middle ``(s + e) >> 1`` of the
+              longest run of passing taps, failing below MIN_WIDTH
+   write eye  per rank: each lane's centre tap as for the read eye, the
+              longest run of codes at which both lanes hold their own centre,
+              the middle code of it, and each lane's fine pass at that code
+   =========  ================================================================
+
+The middle code of a run is the swept code in its middle, the lower of the
+two middle codes of an even run. Note that CA training takes
+``(v0 + v1) >> 1`` instead, which for an even run with VREF_STEP above one is
+half a step higher and is not a swept code. A unit shared by both engines
+must therefore not take the CA form for DQ codes.
+
+Drift model
+-----------
+
+Each rank has a DQS-to-DQ delay ``D`` in taps, 32 when the eyes are drawn,
+which follows a ramp programmed by the case in taps per million controller
+cycles, upwards or downwards. The write eye centre of every lane of the rank
+moves with it to ``dc + round(D - 32)`` at every set point. An oscillator run
+of ``R`` cycles, counted from OSC_START to OSC_STOP, counts
+``floor(R * (256 - D) / 16)``, clamped to 16 bits, so the count falls by
+``R / 16`` for each tap of delay. The TPC that makes the correction follow the
+centre is ``-256 / R`` in sixteenths of a tap, which is -1 at the reset RUN
+of 256. TPC resets to zero, so every DQ case programs it.
+
+The correction is floored to whole taps and the count is a whole number,
+while the centre is rounded to the nearest tap. With TPC -1 at RUN 256 the
+write delay is therefore within one tap of the centre as long as the centre
+moves less than 7/16 of a tap from a measurement to the write delay that it
+sets. The fastest ramp is 4 taps per million cycles. It moves the centre by
+0.13 tap in the default interval of 32768 cycles, about a third of that
+budget, and by 26 taps over 200 intervals, more than the widest half width
+of the family, so without tracking every eye of the family is left.
+
+Targets
+-------
+
+The targets and the cases that measure them are listed in the following
+table. The model tests check the same figures on the rule and on a tracker
+that follows the specification's formula (``test_dqeye.py``, ``make test``).
+
+.. table:: DQ training and tracking targets
+
+   ==============================================  ==================================
+   Target                                          Case
+   ==============================================  ==================================
+   leveling, read eye and write eye each within    ``dqtrain_accuracy_top``, which
+   one tap of the model's edge or centre on at     records
+   least 95 % of random eye shapes per lane        ``dqtrain_top_accuracy_percent``
+                                                   per step and lane
+   at the default interval and the fastest ramp,   ``dqtrain_drift_tracking``
+   over at least 200 measurements per rank, the
+   write delay within one tap of the moving
+   centre at every WR and no WR outside the eye
+   the same ramp with DRIFT_EN clear moves the     ``dqtrain_drift_untracked``
+   centre past the half width, and the device
+   model reports writes outside the eye
+   ==============================================  ==================================
+
+DQ support in the device and PHY models
+---------------------------------------
+
+The DQ model is off by default. Every lane setting then passes, the lane
+ports are not read and ``phyN_wl_valid`` is not driven, so a top without
+these ports still runs. ``TopEnv(dq=True)`` turns it on for both channels.
+
+The PHY model packs MPC by name into the device's MPC operands (RD FIFO
+0x41, RD DQ calibration 0x43, WR FIFO 0x47, oscillator start 0x4B and stop
+0x4D), with CAS-2 after the three data operations. WR_LEV is MR2 OP[7],
+RD_PAT_A is MR32, RD_PAT_B is MR15, and OSC_LO and OSC_HI are MR18 and MR19.
+RDDQ_CAL returns the calibration pattern of RD_PAT_A and RD_PAT_B with the
+read latency. The four beats of a WR_FIFO are checked against the FIFO
+pattern of the seed on ``phyN_cmd_mrv`` and stored, and RD_FIFO returns the
+line last stored. The lane ports are read when they change. A RD, RDDQ_CAL or
+RD_FIFO issued at a point outside a lane's read eye returns that lane's
+bytes with bits flipped in every byte. A WR or WR_FIFO issued outside a
+lane's write eye, at the rank's VREF(DQ) in the operating slot and the
+drifted centre, stores the lane's bytes flipped, and a WR is also reported.
+Each cycle of ``phyN_wl_pulse`` while one rank is in leveling returns the
+levels of both lanes at their DQS delays six cycles later, one cycle of
+``phyN_wl_valid`` per pulse, in order. The oscillator count is taken at
+OSC_STOP from the run since OSC_START and the rank's delay at the stop.
+While the DQ model is on, the slot rule does not compare VREF_DQ, because DQ
+training sweeps it and the write eye checks it.
+
+The device model adds the rules in the following table.
+
+.. table:: DQ rules of the device and PHY models
+
+   =============  ==============================================================
+   Rule           Error
+   =============  ==============================================================
+   WR_LEV         a command other than the MRW that leaves leveling to a rank in
+                  write leveling, or leveling entered with a bank of the rank
+                  open
+   MPC            RDDQ_CAL, WR_FIFO or RD_FIFO with a bank of the rank open,
+                  spaced otherwise as a RD or a WR by the rules of the command
+                  spacing table
+   OSC            MRR of OSC_LO or OSC_HI without an OSC_STOP since the last
+                  OSC_START, or OSC_STOP without OSC_START. OSC_START and
+                  OSC_STOP are spaced by tMRW and tMRD as an MRW.
+   DQ write eye   a WR outside the write eye of a lane
+   PHY            WR_FIFO data that is not the pattern of its seed, or a
+                  leveling pulse while no rank or both ranks are in leveling
+   =============  ==============================================================
+
+Top-level DQ cases
+------------------
+
+The DQ cases run with the DQ model on, boot at SP3 with two ranks, train the
+boot set point at initialization with DQT_EN set, and run random traffic on
+all four ports checked by the transaction model, unless noted. DRIFT_EN is
+set, TPC is programmed for RUN 256 and LIMIT is 100 unless noted. After
+every training the result registers are compared with the rule and the
+returned levels, the baseline with the device's last count of the rank, and
+the lane ports with the result registers. After every switch the first WR to
+each rank must follow a whole oscillator measurement at the new set point.
+The cases are listed in the following table.
+
+.. table:: Top-level DQ training cases
+
+   ==========================================  ================================================
+   Case                                        Covers
+   ==========================================  ================================================
+   dqtrain_init_and_untrained_switch           training at initialization, then a switch to
+                                               untrained SP0 that trains at SP0 before traffic
+                                               resumes
+   dqtrain_fails_at_top_only                   closed eyes at SP0 only: the switch returns to
+                                               SP3 by the abort path with DQT_FAIL and
+                                               FSW_ABORT, USABLE cleared, the failure log, the
+                                               irq pin, traffic at SP3 afterwards, a second
+                                               request refused and a switch to SP1 that trains
+   dqtrain_reset_mid_training                  reset during the read-eye sweep at
+                                               initialization, the state after reset and a
+                                               whole training after a second INIT_START
+   dqtrain_mr4_change_during_training          the devices turn hot during the training of
+                                               SP0: no MR4 read from the first training command
+                                               to the last, refresh at least at the quarter
+                                               rate less POSTPONE and 16 in that span, and the
+                                               hot rate read afterwards
+   dqtrain_leveling_hot_margin                 a retraining of SP3 at the hot rate with long
+                                               leveling taps and a MARGIN of 40, so leveling
+                                               leaves for refresh and resumes, with the same
+                                               rules
+   dqtrain_switch_in_update_and_measurement    switches requested at an OSC_START and right
+                                               after the OSC_HI read that moves a correction,
+                                               under a ramp of 250 taps per million cycles and
+                                               an interval of 2048 cycles
+   dqtrain_drift_switch_back                   SP0 trained, 1.5 million cycles at SP3 under
+                                               the fastest ramp, then a switch back to SP0
+                                               under writes with no write outside the eye
+   dqtrain_retrain_fails_twice                 RETRAIN of SP3 with eyes closed to training:
+                                               results and VREF(DQ) restored, SP3 usable,
+                                               valid and stale, DQT_FAIL on the irq pin, the
+                                               lane ports, then every line of a fresh region
+                                               read back
+   dqtrain_ecc_on                              ECC on from before INIT_START through the boot
+                                               training, a training switch and a retraining,
+                                               with reads outside the eye during the sweeps and
+                                               no ECC count or ECC interrupt
+   dqtrain_accuracy_top                        one random set of eyes at every set point,
+                                               trained at initialization and by switches, the
+                                               accuracy target
+   dqtrain_drift_tracking                      the tracking target, LIMIT 8 with DRIFT and
+                                               STALE raised, DRIFT_STATUS against the device's
+                                               last count and the formula
+   dqtrain_drift_untracked                     the same ramp with DRIFT_EN clear and writes
+                                               only, until the centre of every rank has moved
+                                               past its half width
+   ==========================================  ================================================
+
+The switch during an update window cannot be aimed from the ports, because
+the window request is inside the channel. The case requests the switch within
+six cycles of the OSC_HI read, which is where a window follows a changed
+correction. Derating during DQ training is not observed, because no ACT is
+issued while the banks are held closed.
 
 Scrubber, registers and interrupts
 ==================================
