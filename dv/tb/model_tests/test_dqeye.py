@@ -208,6 +208,33 @@ def test_leveling_result_on_speckled_levels():
     assert not dqeye.reads_high([1, 1, 0], 3) and not dqeye.reads_high([1], 2)
 
 
+def test_leveling_from_pulses_takes_last_attempt():
+    rng = random.Random(27)
+    for _ in range(200):
+        edges = (dqeye.random_edge(rng), dqeye.random_edge(rng))
+        samples = rng.randint(1, 4)
+        pulses = []
+        for attempt in range(rng.randint(1, 2)):
+            levels = {}
+            stop = rng.randint(40, 64)
+            for tap in range(stop):
+                for _ in range(samples):
+                    bits = [edge.sample(tap, rng) for edge in edges]
+                    levels.setdefault(tap, []).append(bits)
+                    pulses.append(((tap, tap), bits[0] | bits[1] << 1))
+        for lane in range(2):
+            high = [t in levels and all(b[lane] for b in levels[t]) for t in range(64)]
+            assert dqeye.level_from_pulses(pulses, lane, samples, 4) == \
+                dqeye.expected_level(high, 4)
+
+    # A tap visited again after a session stop counts from its last visit
+    pulses = [((t, t), 0) for t in range(10)] + [((10, 10), 3), ((10, 10), 0)]
+    pulses += [((10, 10), 3), ((10, 10), 3)]
+    pulses += [((t, t), 3) for t in range(11, 14) for _ in range(2)]
+    assert dqeye.level_from_pulses(pulses, 0, 2, 4) == 10
+    assert dqeye.level_from_pulses(pulses, 1, 2, 4) == 10
+
+
 def test_leveling_edge_one_reads_early_by_half_the_samples():
     rng = random.Random(26)
     early = 0

@@ -196,6 +196,29 @@ def expected_level(high, run):
     return None
 
 
+def level_from_pulses(pulses, lane, samples, run):
+    """Leveling result of one lane from the levels returned for a sequence of
+    pulses, given as (delays per lane, levels as a bit per lane). Pulses at
+    one tap form visits of `samples`, and the last attempt starts after the
+    last fall of the tap."""
+    visits = []
+    for delays, level in pulses:
+        tap = delays[lane]
+        bit = (level >> lane) & 1
+        if visits and visits[-1][0] == tap and len(visits[-1][1]) < samples:
+            visits[-1][1].append(bit)
+        else:
+            visits.append((tap, [bit]))
+    start = 0
+    for index in range(1, len(visits)):
+        if visits[index][0] < visits[index - 1][0]:
+            start = index
+    high = [False] * TAPS
+    for tap, levels in visits[start:]:
+        high[tap] = reads_high(levels, samples)
+    return expected_level(high, run)
+
+
 def _middle(values, run):
     return values[(run[0] + run[1]) >> 1]
 
