@@ -787,7 +787,7 @@ which follows a ramp programmed by the case in taps per million controller
 cycles, upwards or downwards. The write eye centre of every lane of the rank
 moves with it to ``dc + round(D - 32)`` at every set point. An oscillator run
 of ``R`` cycles, counted from OSC_START to OSC_STOP, counts
-``floor(R * (256 - D) / 16)``, clamped to 16 bits, so the count falls by
+``floor(R * (64 - D) / 16)``, clamped to 16 bits, so the count falls by
 ``R / 16`` for each tap of delay. The TPC that makes the correction follow the
 centre is ``-256 / R`` in sixteenths of a tap, which is -1 at the reset RUN
 of 256. TPC resets to zero, so every DQ case programs it.
@@ -800,6 +800,14 @@ sets. The fastest ramp is 4 taps per million cycles. It moves the centre by
 0.13 tap in the default interval of 32768 cycles, about a third of that
 budget, and by 26 taps over 200 intervals, more than the widest half width
 of the family, so without tracking every eye of the family is left.
+
+The count also grows with the run. An OSC_STOP that follows its OSC_START
+later than RUN cycles adds ``(64 - D) / 16`` counts per cycle, an eighth of a
+tap at the nominal delay, to the measurement. At the fastest ramp the budget
+therefore holds while every OSC_STOP is at most two cycles late, and a stop
+four cycles late at every measurement breaks it, as the model tests show
+(``test_dqeye.py``, ``make test``). The tracking case reports the latest stop
+it saw.
 
 Targets
 -------

@@ -422,11 +422,11 @@ def test_count_falls_as_delay_grows():
         counts = [dqeye.osc_count(Fraction(d, 4), run) for d in range(40, 240)]
         assert all(a >= b for a, b in zip(counts, counts[1:]))
         assert counts[0] > counts[-1]
-    assert dqeye.osc_count(32, 256) == 16 * 224
-    assert dqeye.osc_count(33, 256) == 16 * 223
-    assert dqeye.osc_count(32, 128) == 8 * 224
+    assert dqeye.osc_count(32, 256) == 16 * 32
+    assert dqeye.osc_count(33, 256) == 16 * 31
+    assert dqeye.osc_count(32, 128) == 8 * 32
     assert dqeye.osc_count(0, 0xFFFF) == 0xFFFF
-    assert dqeye.osc_count(300, 256) == 0
+    assert dqeye.osc_count(70, 256) == 0
 
 
 def test_correction_formula():
@@ -455,6 +455,21 @@ def test_tpc_makes_correction_follow_delay():
     assert dqeye.tpc_for_run(1) == -128 and dqeye.tpc_for_run(4096) == 0
 
 
+def test_late_stop_costs_a_fraction_of_a_tap():
+    run = dqeye.RUN_DEFAULT
+    tpc = dqeye.tpc_for_run(run)
+    for delay in (8, 32, 56):
+        base = dqeye.osc_count(delay, run)
+        for late in range(9):
+            count = dqeye.osc_count(delay, run + late)
+            assert count - base == late * (dqeye.OSC_ZERO - delay) // dqeye.OSC_SCALE
+            assert dqeye.correction(count, base, tpc) == (-(count - base)) >> 4
+    base = dqeye.osc_count(32, run)
+    assert dqeye.correction(dqeye.osc_count(32, run + 1), base, tpc) == -1
+    assert dqeye.correction(dqeye.osc_count(32, run + 8), base, tpc) == -1
+    assert dqeye.correction(dqeye.osc_count(32, run + 9), base, tpc) == -2
+
+
 def test_ramp_follows_rate_and_changes():
     ramp = dqeye.DriftRamp(delay=32)
     assert ramp.delay(10_000_000) == 32 and ramp.shift(10_000_000) == 0
@@ -470,8 +485,9 @@ def test_ramp_follows_rate_and_changes():
     assert ramp.eye(shape, 3_000_000).centre == (32, 60)
 
 
-def track(rate, interval, latency, cycles, tracking=True, shape=None):
-    """Spec tracker against the ramp. Returns the worst offset and misses."""
+def track(rate, interval, latency, cycles, tracking=True, shape=None, late=None):
+    """Spec tracker against the ramp. Returns the worst offset and misses.
+    late() gives the cycles by which each OSC_STOP follows RUN."""
     shape = shape or LaneEye(24, 60, 8, 20)
     ramp = dqeye.DriftRamp(delay=32)
     run = dqeye.RUN_DEFAULT
@@ -485,7 +501,8 @@ def track(rate, interval, latency, cycles, tracking=True, shape=None):
     pending = None
     for cycle in range(0, cycles, 128):
         if tracking and cycle and cycle % interval == 0:
-            corr = dqeye.correction(ramp.count(cycle, run), baseline, tpc)
+            stop = late() if late else 0
+            corr = dqeye.correction(ramp.count(cycle, run + stop), baseline, tpc)
             pending = (cycle + latency, dqeye.tracked_delay(shape.centre_delay, corr))
             measured += 1
         if pending and cycle >= pending[0]:
@@ -506,6 +523,19 @@ def test_fastest_ramp_tracked_within_one_tap():
         assert measured >= 200
         assert worst <= 1 and misses == 0
         assert abs(moved) > dqeye.HALF_WIDTH_RANGE[1]
+
+
+def test_fastest_ramp_tracked_with_stops_two_cycles_late():
+    interval = dqeye.INTERVAL_DEFAULT
+    rng = random.Random(35)
+    for rate, centre in ((dqeye.RAMP_FASTEST, 24), (-dqeye.RAMP_FASTEST, 40)):
+        shape = LaneEye(centre, 60, 8, 20)
+        worst, misses, _, _ = track(rate, interval, 2048, 205 * interval, shape=shape,
+                                    late=lambda: rng.randint(0, 2))
+        assert worst <= 1 and misses == 0
+    worst, _, _, _ = track(dqeye.RAMP_FASTEST, interval, 2048, 205 * interval,
+                           shape=LaneEye(24, 60, 8, 20), late=lambda: 4)
+    assert worst >= 2
 
 
 def test_fastest_ramp_untracked_leaves_eye():

@@ -361,13 +361,16 @@ INTERVAL_DEFAULT = 0x8000
 RUN_DEFAULT      = 0x100
 LIMIT_DEFAULT    = 8
 DELAY_NOMINAL    = 32
-OSC_ZERO         = 256
+OSC_ZERO         = 64
 OSC_SCALE        = 16
 COUNT_MAX        = 0xFFFF
 CORR_RANGE       = (-128, 127)
 TPC_RANGE        = (-128, 127)
 
 
+# The count grows by (OSC_ZERO - delay) / OSC_SCALE for every cycle of the
+# run, so an OSC_STOP that comes late by one cycle moves the correction by
+# (OSC_ZERO - delay) / run taps, an eighth of a tap at the nominal delay.
 def osc_count(delay, run):
     """Oscillator count of a run of `run` cycles at DQS-to-DQ delay `delay`."""
     count = (run * (OSC_ZERO - Fraction(delay))) // OSC_SCALE
