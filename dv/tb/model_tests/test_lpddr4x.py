@@ -1241,9 +1241,10 @@ def test_bad_ca_is_reported():
 
 def test_unknown_command_code():
     bench, start = booted(0)
-    bench.phy.command(start, bench.time(start), 14)
+    bench.phy.command(start, bench.time(start), 15)
     bench.phy.command(start + 1, bench.time(start + 1), 0)
-    assert len(bench.phy.own_errors) == 2
+    bench.phy.command(start + 2, bench.time(start + 2), 14, mrf=5)
+    assert len(bench.phy.own_errors) == 3
 
 
 # -----------------------------------------------------------------------------
@@ -1480,3 +1481,333 @@ def test_set_point_change_reloads_latencies():
     point = spec.SET_POINTS[0]
     assert (phy.wl, device.wl) == (point["WL"], point["WL"])
     assert phy.rd_latency == point["rd_latency"] and device.rl == point["RL"]
+
+
+# -----------------------------------------------------------------------------
+# DQ training support: MPC, leveling, lane eyes, oscillator
+# -----------------------------------------------------------------------------
+from pdm_tb import dqeye                                          # noqa: E402
+from pdm_tb.dqeye import LaneEye, LevelEdge                       # noqa: E402
+from pdm_tb.phy import MPC_CODES, MPC_NAMES, WL_LATENCY           # noqa: E402
+
+DQ_FIELD = {name: code for code, name in enumerate(FIELD_NAMES)}
+
+
+def dq_booted(sp=0, dq=True):
+    bench, start = booted(sp)
+    bench.device.enable_dq(dq)
+    return bench, start
+
+
+def mpc(bench, cycle, name, rank=0, seed=0):
+    bench.cmd(cycle, "MPC", rank, mrf=MPC_CODES[name], mrv=seed)
+
+
+def dq_mrw(bench, cycle, field, value, rank=0):
+    bench.cmd(cycle, "MRW", rank, mrf=DQ_FIELD[field], mrv=value)
+
+
+def drive(bench, cycle, beats):
+    for index, beat in enumerate(beats):
+        bench.phy.write_beat(cycle + index, 1, beat)
+
+
+def collect(bench, first, last):
+    beats = []
+    for cycle in range(first, last):
+        beat = bench.phy.read_beat(cycle) if bench.phy.reads else None
+        if beat is not None:
+            beats.append(beat)
+    return beats
+
+
+def lanes_word(values, width):
+    word = 0
+    for field, value in enumerate(values):
+        word |= value << (width * field)
+    return word
+
+
+def set_lanes(bench, wl=(0,) * 4, wr=(0,) * 4, rd=(0,) * 4, vref=(0,) * 4):
+    bench.phy.set_lanes(lanes_word(wl, 6), lanes_word(wr, 6), lanes_word(rd, 6),
+                        lanes_word(vref, 7))
+
+
+def test_mpc_frames_round_trip():
+    operands = {"RDDQ_CAL": 0x43, "WR_FIFO": 0x47, "RD_FIFO": 0x41,
+                "OSC_START": 0x4B, "OSC_STOP": 0x4D}
+    assert MPC_NAMES == ("RDDQ_CAL", "WR_FIFO", "RD_FIFO", "OSC_START", "OSC_STOP")
+    for name, operand in operands.items():
+        for rank in (0, 1):
+            frames = pack_command(name, rank)
+            decoded = decode_frames(frames)
+            assert (decoded.name, decoded.rank, decoded.op) == (name, rank, operand)
+            assert len(frames) == (2 if name.startswith("OSC") else 4)
+
+
+def test_new_fields_round_trip():
+    shadow = ModeShadow()
+    for field, ma, value in (("WR_LEV", 2, 1), ("RD_PAT_A", 32, 0xA5),
+                             ("RD_PAT_B", 15, 0x3C)):
+        decoded = decode_frames(pack_command("MRW", 0, mrf=DQ_FIELD[field], mrv=value,
+                                             shadow=shadow))
+        assert decoded.ma == ma and decode_field(DQ_FIELD[field], decoded.op) == value
+    decoded = decode_frames(pack_command("MRW", 0, mrf=DQ_FIELD["LATENCY"], mrv=0x12,
+                                         shadow=shadow))
+    assert decoded.op == 0x92
+
+
+def test_read_calibration_pattern_returns_like_rd():
+    bench, start = dq_booted()
+    s = start + 10
+    dq_mrw(bench, s, "RD_PAT_A", 0x3C)
+    dq_mrw(bench, s + bench.reg["tMRW"], "RD_PAT_B", 0x81)
+    cycle = s + bench.reg["tMRW"] + bench.reg["tMRD"]
+    mpc(bench, cycle, "RDDQ_CAL")
+    beats = collect(bench, cycle, cycle + bench.phy.rd_latency + 4)
+    assert beats == dqeye.rddq_cal_line(0x3C, 0x81)
+    assert bench.device.errors == [] and bench.phy.own_errors == []
+
+
+def test_write_fifo_round_trip_and_pattern_check():
+    bench, start = dq_booted()
+    s = start + 10
+    mpc(bench, s, "WR_FIFO", seed=0x5B)
+    drive(bench, s + bench.phy.wl, dqeye.fifo_line(0x5B))
+    mpc(bench, s + 40, "RD_FIFO")
+    assert collect(bench, s + 40, s + 100) == dqeye.fifo_line(0x5B)
+    assert bench.device.errors == [] and bench.phy.own_errors == []
+
+    mpc(bench, s + 100, "WR_FIFO", seed=0x11)
+    drive(bench, s + 100 + bench.phy.wl, dqeye.fifo_line(0x12))
+    assert any("WR_FIFO data" in error for error in bench.phy.own_errors)
+
+
+def test_mpc_needs_closed_banks_and_data_spacing():
+    bench, start = dq_booted()
+    s = start + 10
+    bench.cmd(s, "ACT", bank=3)
+    mpc(bench, s + 30, "RDDQ_CAL")
+    assert "MPC" in bench.rules()
+
+    bench, start = dq_booted()
+    s = start + 10
+    mpc(bench, s, "RDDQ_CAL")
+    mpc(bench, s + bench.reg["tCCD"] - 1, "RD_FIFO")
+    assert "tCCD" in bench.rules()
+
+    bench, start = dq_booted()
+    s = start + 10
+    mpc(bench, s, "RDDQ_CAL")
+    mpc(bench, s + bench.reg["tRTW"] - 1, "WR_FIFO")
+    assert "tRTW" in bench.rules()
+
+    bench, start = dq_booted()
+    s = start + 10
+    mpc(bench, s, "WR_FIFO")
+    mpc(bench, s + bench.reg["tWTR"] - 1, "RDDQ_CAL")
+    assert "tWTR" in bench.rules()
+
+    bench, start = dq_booted()
+    s = start + 10
+    mpc(bench, s, "RDDQ_CAL")
+    mpc(bench, s + bench.reg["tRTW"], "WR_FIFO")
+    mpc(bench, s + bench.reg["tRTW"] + bench.reg["tWTR"], "RD_FIFO")
+    assert bench.device.errors == []
+
+
+def test_leveling_rules():
+    bench, start = dq_booted()
+    s = start + 10
+    bench.cmd(s, "ACT", bank=1)
+    dq_mrw(bench, s + 30, "WR_LEV", 1)
+    assert "WR_LEV" in bench.rules()
+
+    bench, start = dq_booted()
+    s = start + 10
+    dq_mrw(bench, s, "WR_LEV", 1)
+    step = bench.reg["tMRD"]
+    for offset, name in enumerate(("REFAB", "MRR", "ZQSTART")):
+        bench.cmd(s + step * (offset + 1), name, mrf=FIELD["REF_RATE"])
+    mpc(bench, s + 4 * step, "RDDQ_CAL")
+    assert bench.device.rule_counts["WR_LEV"] == 4
+    bench.cmd(s + 5 * step, "REFAB", rank=1)
+    dq_mrw(bench, s + 6 * step, "WR_LEV", 0)
+    assert bench.device.rule_counts["WR_LEV"] == 4
+    bench.cmd(s + 8 * step, "REFAB")
+    assert bench.device.rule_counts["WR_LEV"] == 4
+    assert not bench.device.ranks[0].leveling
+
+
+def test_leveling_pulses_sample_each_lane_delay():
+    bench, start = dq_booted()
+    device = bench.device
+    device.set_dq_eyes(0, 1, level=(LevelEdge(20), LevelEdge(40)))
+    s = start + 10
+    dq_mrw(bench, s, "WR_LEV", 1, rank=1)
+    returned = []
+    for index, (tap0, tap1) in enumerate(((10, 50), (25, 30), (19, 39), (20, 40))):
+        set_lanes(bench, wl=(0, 0, tap0, tap1))
+        bench.phy.wl_pulse(s + 20 + index)
+    for cycle in range(s + 20, s + 40):
+        level = bench.phy.wl_sample(cycle) if bench.phy.wl_returns else None
+        if level is not None:
+            returned.append((cycle, level))
+    assert [cycle for cycle, _ in returned] == [s + 20 + WL_LATENCY + i for i in range(4)]
+    assert [level for _, level in returned][:2] == [0b10, 0b01]
+    assert returned[3][1] == 0b11
+    assert bench.phy.own_errors == []
+
+    bench, start = dq_booted()
+    bench.phy.wl_pulse(start + 10)
+    assert bench.phy.own_errors
+
+
+def test_lane_eyes_corrupt_reads_per_lane():
+    for dq in (False, True):
+        bench, start = dq_booted(dq=dq)
+        device = bench.device
+        device.set_dq_eyes(0, 0, read=(LaneEye(20, 60, 10, 20), LaneEye(40, 60, 10, 20)))
+        s = start + 10
+        line = bytes(range(64))
+        device.memory[(0, 2, 5, 3)] = line
+        want = [int.from_bytes(line[16 * b:16 * b + 16], "little") for b in range(4)]
+        bench.cmd(s, "ACT", bank=2, row=5)
+        set_lanes(bench, rd=(20, 40, 0, 0), vref=(60, 60, 0, 0))
+        bench.cmd(s + 20, "RD", bank=2, col=3)
+        set_lanes(bench, rd=(20, 52, 0, 0), vref=(60, 60, 0, 0))
+        bench.cmd(s + 40, "RD", bank=2, col=3)
+        set_lanes(bench, rd=(20, 40, 0, 0), vref=(60, 81, 0, 0))
+        bench.cmd(s + 60, "RD", bank=2, col=3)
+        beats = collect(bench, s + 20, s + 120)
+        assert beats[:4] == want
+        expect = [1] if dq else []
+        assert dqeye.failing_lanes(want, beats[4:8]) == expect
+        assert dqeye.failing_lanes(want, beats[8:12]) == expect
+        assert device.errors == []
+
+
+def test_write_eye_reports_wr_and_corrupts_fifo():
+    bench, start = dq_booted()
+    device = bench.device
+    vref = device.vref_dq(0)
+    device.set_dq_eyes(0, 0, write=(LaneEye(30, vref, 8, 20), LaneEye(30, vref, 8, 20)))
+    s = start + 10
+    line = [0x1111 * (b + 1) for b in range(4)]
+    bench.cmd(s, "ACT", bank=0, row=1)
+    set_lanes(bench, wr=(30, 38, 0, 0))
+    bench.cmd(s + 20, "WR", bank=0, col=1)
+    drive(bench, s + 20 + bench.phy.wl, line)
+    assert device.errors == []
+    set_lanes(bench, wr=(21, 30, 0, 0))
+    bench.cmd(s + 40, "WR", bank=0, col=2)
+    drive(bench, s + 40 + bench.phy.wl, line)
+    assert device.rule_counts["DQ write eye"] == 1
+    stored = device.memory[(0, 0, 1, 2)]
+    stored = [int.from_bytes(stored[16 * b:16 * b + 16], "little") for b in range(4)]
+    assert dqeye.failing_lanes(line, stored) == [0]
+
+    bench.cmd(s + 80, "PRE", bank=0)
+    mpc(bench, s + 120, "WR_FIFO", seed=9)
+    drive(bench, s + 120 + bench.phy.wl, dqeye.fifo_line(9))
+    assert device.rule_counts["DQ write eye"] == 1
+    mpc(bench, s + 160, "RD_FIFO")
+    back = collect(bench, s + 160, s + 220)
+    assert dqeye.failing_lanes(dqeye.fifo_line(9), back) == [0]
+
+
+def test_write_eye_follows_vref_dq_and_drift():
+    bench, start = dq_booted()
+    device = bench.device
+    shape = LaneEye(30, 50, 8, 20)
+    device.set_dq_eyes(0, 0, write=(shape, shape))
+    set_lanes(bench, wr=(30, 30, 0, 0))
+    s = start + 10
+    assert device.write_fails("WR_FIFO", 0, [30, 30], 0.0) != []
+    dq_mrw(bench, s, "VREF_DQ", 50)
+    assert device.vref_dq(0) == 50 and device.write_fails("WR_FIFO", 0, [30, 30], 0.0) == []
+    assert device.errors == []
+
+    device.set_drift(0, dqeye.RAMP_FASTEST, cycle=0)
+    device.cycle = 2_000_000
+    assert device.write_eyes(0)[0].centre_delay == 38
+    assert device.write_fails("WR_FIFO", 0, [30, 30], 0.0) == []
+    device.cycle = 2_250_000
+    assert device.write_fails("WR_FIFO", 0, [30, 30], 0.0) == [0, 1]
+    assert device.write_fails("WR_FIFO", 0, [39, 39], 0.0) == []
+
+
+def test_vref_dq_sweep_keeps_slot_rule_quiet():
+    bench, start = dq_booted()
+    s = start + 10
+    dq_mrw(bench, s, "VREF_DQ", 7)
+    bench.cmd(s + 20, "ACT", bank=0)
+    assert bench.device.errors == []
+    bench, start = dq_booted(dq=False)
+    s = start + 10
+    dq_mrw(bench, s, "VREF_DQ", 7)
+    bench.cmd(s + 20, "ACT", bank=0)
+    assert "FSP" in bench.rules()
+
+
+def test_oscillator_count_and_rules():
+    bench, start = dq_booted()
+    device = bench.device
+    s = start + 10
+    mrw = bench.reg["tMRW"]
+    mpc(bench, s, "OSC_START")
+    bench.cmd(s + mrw, "MRR", mrf=DQ_FIELD["OSC_LO"])
+    assert "OSC" in bench.rules()
+
+    bench, start = dq_booted()
+    device = bench.device
+    device.set_drift(0, -dqeye.RAMP_FASTEST, cycle=0)
+    s = start + 10
+    mpc(bench, s, "OSC_START")
+    mpc(bench, s + 256, "OSC_STOP")
+    count = dqeye.osc_count(device.drift[0].delay(s + 256), 256)
+    bench.cmd(s + 256 + bench.reg["tMRD"], "MRR", mrf=DQ_FIELD["OSC_LO"])
+    bench.cmd(s + 256 + bench.reg["tMRD"] + bench.reg["tCCD"], "MRR", mrf=DQ_FIELD["OSC_HI"])
+    values = []
+    for cycle in range(s + 256, s + 400):
+        value = bench.phy.mrr_response(cycle) if bench.phy.mrrs else None
+        if value is not None:
+            values.append(value)
+    assert values == [count & 0xFF, count >> 8]
+    assert device.errors == []
+
+    bench, start = dq_booted()
+    s = start + 10
+    dq_mrw(bench, s, "RD_PAT_A", 1)
+    mpc(bench, s + bench.reg["tMRW"] - 1, "OSC_START")
+    mpc(bench, s + 2 * bench.reg["tMRW"] - 1, "OSC_STOP")
+    bench.cmd(s + 2 * bench.reg["tMRW"] + bench.reg["tMRD"] - 2, "ACT", bank=0)
+    assert bench.device.rule_counts["tMRW"] == 1
+    assert bench.device.rule_counts["tMRD"] == 1
+    mpc(bench, s + 400, "OSC_STOP")
+    assert bench.device.rule_counts["OSC"] == 1
+
+
+def test_reset_clears_dq_state():
+    bench, start = dq_booted()
+    s = start + 10
+    dq_mrw(bench, s, "WR_LEV", 1)
+    bench.phy.wl_pulse(s + 5)
+    bench.pins(s + 10, 0, 0)
+    assert not bench.device.ranks[0].leveling and not bench.phy.wl_returns
+
+
+def test_eye_closed_to_training_serves_traffic():
+    bench, start = dq_booted()
+    device = bench.device
+    code = device.vref_dq(0)
+    shape = LaneEye(30, code, 8, 20)
+    device.set_dq_eyes(0, 0, read=(shape, shape), write=(shape, shape),
+                       closed_to_training=True)
+    assert device.write_fails("WR", 0, [30, 30], 0.0) == []
+    assert device.write_fails("WR_FIFO", 0, [30, 30], 0.0) == [0, 1]
+    assert device.read_fails("RD", 0, [30, 30], [code, code]) == []
+    assert device.read_fails("RDDQ_CAL", 0, [30, 30], [code, code]) == [0, 1]
+    assert device.read_fails("RD_FIFO", 0, [30, 30], [code, code]) == [0, 1]
+    assert device.read_fails("RDDQ_CAL", 1, [30, 30], [code, code]) == []
+    assert device.errors == []

@@ -68,6 +68,15 @@ REG_SP_BASE     = 0x100
 REG_SP_STRIDE   = 0x040
 REG_CAT_BASE    = 0x200
 REG_CAT_STRIDE  = 0x010
+REG_DQT_CTRL    = 0x240
+REG_DQT_CFG     = (0x244, 0x248, 0x24C, 0x250)
+REG_DQT_STATUS  = 0x254
+REG_DQT_FAIL_LOG = 0x258
+REG_DRIFT_BASE  = 0x260
+REG_DRIFT_STRIDE = 0x010
+REG_DRIFT_STATUS = 0x2A0
+REG_DQ_BASE     = 0x400
+REG_DQ_STRIDE   = 0x010
 
 # Offsets inside a set-point block and a training result block
 SP_VREF_CA      = 0x38
@@ -75,6 +84,13 @@ SP_CA_DELAY     = 0x3C
 CAT_VREF        = 0x00
 CAT_WIDTH       = 0x04
 CAT_FLAGS       = 0x08
+DRIFT_INTERVAL  = 0x00
+DRIFT_RUN       = 0x04
+DRIFT_LIMIT     = 0x08
+DQ_WL           = 0x00
+DQ_WR           = 0x04
+DQ_RD           = 0x08
+DQ_VREF         = 0x0C
 
 ID_VALUE        = 0x5044_4D43
 
@@ -95,6 +111,8 @@ STATUS_ECC_ON   = 1 << 6
 STATUS_ECC_BUSY = 1 << 7
 STATUS_CUR_SP_LSB = 2
 STATUS_FSW_BUSY = 1 << 8
+STATUS_DQT_BUSY = 1 << 10
+STATUS_INIT_FAIL = 1 << 11
 
 IRQ_INIT_DONE   = 1 << 0
 IRQ_DECERR      = 1 << 1
@@ -107,6 +125,13 @@ IRQ_FSW_FATAL   = 1 << 7
 IRQ_FSW_REFUSED = 1 << 8
 IRQ_CAT_DONE    = 1 << 9
 IRQ_CAT_FAIL    = 1 << 10
+IRQ_DRIFT       = 1 << 14
+IRQ_DQT_FAIL    = 1 << 15
+
+# DQT_CTRL fields
+DQT_RETRAIN     = 1 << 0
+DQT_EN          = 1 << 1
+DQT_DRIFT_EN    = 1 << 2
 
 # CAT_CTRL, CAT_CFG1 and CAT_STATUS fields
 CAT_CTRL_START      = 1 << 0
@@ -644,7 +669,7 @@ def attach_switch_models(dut, clock, sp, phys, devices, ranks, log=None):
 # -----------------------------------------------------------------------------
 class TopEnv:
     def __init__(self, dut, sp=3, row_bits=16, two_ranks=True, bank_xor=False,
-                 phy=True, bfm="driver", seed=1):
+                 phy=True, bfm="driver", seed=1, dq=False):
         from pdm_tb import spec
 
         self.dut = dut
@@ -682,6 +707,8 @@ class TopEnv:
         self.cat_patterns = 4
         self.ca_delay_words = {}
         self.eye_table = {}
+        self.dq = dq
+        self.dq_table = {}
 
     # -------------------------------------------------------------------------
     # Set-point data
@@ -778,6 +805,8 @@ class TopEnv:
                 getattr(dut, f"phy{channel}_rd_valid").value = 0
                 getattr(dut, f"phy{channel}_mrr_valid").value = 0
                 getattr(dut, f"phy{channel}_ca_sample_valid").value = 0
+                if self.dq:
+                    getattr(dut, f"phy{channel}_wl_valid").value = 0
 
         # The boot set point is clocked from reset and never changes here
         dut.phy_freq_ack.value = 0
@@ -791,11 +820,15 @@ class TopEnv:
         for channel in range(2):
             device = lpddr4x.Lpddr4xChannel(f"ch{channel}", ranks=ranks,
                                             row_bits=self.row_bits)
-            model = phy.PhyModel(self.dut, channel, device, sp=self.sp)
+            device.enable_dq(self.dq)
+            model = phy.PhyModel(self.dut, channel, device, sp=self.sp,
+                                 drive_dq=self.dq)
             self.devices.append(device)
             self.phys.append(model)
         for (sp, channel, rank), shape in self.eye_table.items():
             self.devices[channel].set_eye(sp, rank, shape)
+        for (sp, channel, rank), lanes in self.dq_table.items():
+            self.devices[channel].set_dq_eyes(sp, rank, **lanes)
         for model in self.phys:
             model.start()
         self.freq, self.meter = attach_switch_models(
@@ -1050,6 +1083,73 @@ class TopEnv:
 
     async def read_usable(self):
         return (await self.read_reg(REG_FSW_CTRL) >> FSW_CTRL_USABLE_LSB) & 0xF
+
+    # -------------------------------------------------------------------------
+    # DQ training and drift tracking
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def drift_register(sp, offset):
+        return REG_DRIFT_BASE + REG_DRIFT_STRIDE * sp + offset
+
+    @staticmethod
+    def dq_register(sp, channel, rank, offset):
+        return REG_DQ_BASE + REG_DQ_STRIDE * (4 * sp + 2 * channel + rank) + offset
+
+    def set_dq_eyes(self, sp, channel, rank, read=None, write=None, level=None):
+        """Lane pairs of one rank: read and write eyes and leveling edges.
+        Pairs set before start are given to the devices when they are made."""
+        lanes = {"read": read, "write": write, "level": level}
+        self.dq_table[sp, channel, rank] = lanes
+        if self.devices:
+            self.devices[channel].set_dq_eyes(sp, rank, **lanes)
+
+    def set_drift(self, channel, rank, rate):
+        """Ramp of a rank's DQS-to-DQ delay from now, in taps per million
+        cycles."""
+        self.devices[channel].set_drift(rank, rate, self.phys[channel].cycle)
+
+    def write_eyes(self, channel, rank):
+        return self.devices[channel].write_eyes(rank, self.phys[channel].cycle)
+
+    async def set_dqt(self, enable=True, drift=False, retrain=False):
+        value = (DQT_EN if enable else 0) | (DQT_DRIFT_EN if drift else 0)
+        value |= DQT_RETRAIN if retrain else 0
+        await self.write_reg(REG_DQT_CTRL, value)
+
+    async def read_dq_results(self, sp):
+        """Result registers of a set point per index 2 * channel + rank."""
+        results = []
+        for channel in range(2):
+            for rank in range(2):
+                wl = await self.read_reg(self.dq_register(sp, channel, rank, DQ_WL))
+                wr = await self.read_reg(self.dq_register(sp, channel, rank, DQ_WR))
+                rd = await self.read_reg(self.dq_register(sp, channel, rank, DQ_RD))
+                vref = await self.read_reg(self.dq_register(sp, channel, rank, DQ_VREF))
+                results.append({
+                    "wl":       [wl & 0x3F, (wl >> 8) & 0x3F],
+                    "wr":       [wr & 0x3F, (wr >> 8) & 0x3F],
+                    "rd":       [rd & 0x3F, (rd >> 8) & 0x3F],
+                    "rd_vref":  [(rd >> 16) & 0x7F, (rd >> 24) & 0x7F],
+                    "vref_dq":  vref & 0x7F,
+                    "baseline": vref >> 16,
+                })
+        return results
+
+    async def read_dqt_status(self):
+        status = await self.read_reg(REG_DQT_STATUS)
+        return {"valid": status & 0xF, "stale": (status >> 4) & 0xF}
+
+    async def read_drift_status(self, channel, rank):
+        word = await self.read_reg(REG_DRIFT_STATUS + 4 * (2 * channel + rank))
+        corr = (word >> 16) & 0xFF
+        return {"count": word & 0xFFFF, "corr": corr - 256 if corr & 0x80 else corr}
+
+    async def read_dqt_fail_log(self):
+        word = await self.read_reg(REG_DQT_FAIL_LOG)
+        return {"valid": bool(word & 1), "sp": (word >> 1) & 3,
+                "channel": (word >> 3) & 1, "rank": (word >> 4) & 1,
+                "step": (word >> 5) & 3, "lane": (word >> 7) & 1,
+                "retry": (word >> 8) & 1}
 
     # -------------------------------------------------------------------------
     # Traffic helpers

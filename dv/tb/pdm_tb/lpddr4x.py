@@ -6,7 +6,7 @@ from collections import Counter, deque
 from fractions import Fraction
 from math import floor
 
-from . import spec
+from . import dqeye, spec
 from .eye import mix
 
 EPS = 1e-6
@@ -25,9 +25,16 @@ FIELD_MAP = {
     "FSP_WR":   (13, 6, 0x01),
     "FSP_OP":   (13, 7, 0x01),
     "REF_RATE": (4,  0, 0x07),
+    "WR_LEV":   (2,  7, 0x01),
+    "RD_PAT_A": (32, 0, 0xFF),
+    "RD_PAT_B": (15, 0, 0xFF),
+    "OSC_LO":   (18, 0, 0xFF),
+    "OSC_HI":   (19, 0, 0xFF),
 }
 FIELD_NAMES = ("LATENCY", "NWR", "ODT_DQ", "ODT_CA", "VREF_DQ", "VREF_CA",
-               "FSP_WR", "FSP_OP", "REF_RATE")
+               "FSP_WR", "FSP_OP", "REF_RATE", "WR_LEV", "RD_PAT_A",
+               "RD_PAT_B", "OSC_LO", "OSC_HI")
+READ_ONLY   = ("REF_RATE", "OSC_LO", "OSC_HI")
 
 MR_RESET = {1: 0x00, 2: 0x00, 3: 0x31, 11: 0x00, 12: 0x4D, 13: 0x00,
             14: 0x4D, 22: 0x00}
@@ -36,10 +43,25 @@ MR13_CBT    = 0x01
 MR13_FSP_WR = 0x40
 MR13_FSP_OP = 0x80
 
-MPC_ZQSTART = 0x4F
-MPC_ZQLATCH = 0x51
+MR2_WR_LEV  = 0x80
+MA_OSC      = (18, 19)
 
-TRAFFIC = ("ACT", "RD", "WR", "PRE", "PREA", "REFPB", "REFAB")
+MPC_RD_FIFO   = 0x41
+MPC_RDDQ_CAL  = 0x43
+MPC_WR_FIFO   = 0x47
+MPC_OSC_START = 0x4B
+MPC_OSC_STOP  = 0x4D
+MPC_ZQSTART   = 0x4F
+MPC_ZQLATCH   = 0x51
+
+MPC_SINGLE = {MPC_ZQSTART: "ZQSTART", MPC_ZQLATCH: "ZQLATCH",
+              MPC_OSC_START: "OSC_START", MPC_OSC_STOP: "OSC_STOP"}
+MPC_DATA   = {MPC_RD_FIFO: "RD_FIFO", MPC_RDDQ_CAL: "RDDQ_CAL",
+              MPC_WR_FIFO: "WR_FIFO"}
+MPC_READS  = ("RDDQ_CAL", "RD_FIFO")
+
+TRAFFIC = ("ACT", "RD", "WR", "PRE", "PREA", "REFPB", "REFAB", "RDDQ_CAL",
+           "RD_FIFO", "WR_FIFO")
 DERATED_RULES = ("tRCD", "tRAS", "tRPpb", "tRPab", "tRRD", "tRC")
 
 
@@ -134,7 +156,7 @@ def decode_frames(frames):
             return command
         if kind == "MPC":
             op = low | (_bit(high, 5) << 6)
-            name = {MPC_ZQSTART: "ZQSTART", MPC_ZQLATCH: "ZQLATCH"}.get(op)
+            name = MPC_SINGLE.get(op)
             if name is None:
                 raise DecodeError(f"MPC operand {op:#04x} not supported")
             command = Decoded(name, rank)
@@ -157,6 +179,16 @@ def decode_frames(frames):
         row |= ((high2 >> 2) & 0xF) << 6
         row |= low2 & 0x3F
         command.row = row
+        return command
+
+    # Data MPC with CAS-2
+    if kinds == ["MPC", "CAS-2"]:
+        op = low1 | (_bit(high1, 5) << 6)
+        name = MPC_DATA.get(op)
+        if name is None:
+            raise DecodeError(f"MPC operand {op:#04x} not supported with CAS-2")
+        command = Decoded(name, rank)
+        command.op = op
         return command
 
     # Column commands with CAS-2
@@ -242,6 +274,10 @@ class _Rank:
         self.refs = 0
         self.debt_flag = False
         self.burst = deque()
+        self.leveling = False
+        self.osc_start = None
+        self.osc_count = None
+        self.fifo = bytes(64)
 
     @property
     def fsp_wr(self):
@@ -297,6 +333,11 @@ class Lpddr4xChannel:
         self.ca_delay = [0] * ranks
         self.trained_vref = {}
         self.response_cycles = None
+        self.dq = False
+        self.dq_eyes = {}
+        self.drift = [dqeye.DriftRamp() for _ in range(ranks)]
+        self.osc_log = None
+        self.cycle = 0
         self.set_clock(3, spec.SET_POINTS[3]["period_ns"])
 
     # -------------------------------------------------------------------------
@@ -372,6 +413,82 @@ class Lpddr4xChannel:
         return shape.inside(tap, code, self.ca_sequence[sp, rank_index])
 
     # -------------------------------------------------------------------------
+    # DQ eyes, leveling edges and drift
+    # -------------------------------------------------------------------------
+    def enable_dq(self, on=True):
+        self.dq = bool(on)
+        for rank in self.ranks:
+            rank.fsp_ok = None
+
+    def set_dq_eyes(self, sp, rank, read=None, write=None, level=None,
+                    closed_to_training=False):
+        """Lane pairs of one rank at one set point: read and write eyes and
+        leveling edges. A pair left None is open. An eye closed to training
+        fails every RDDQ_CAL, WR_FIFO and RD_FIFO and serves RD and WR as
+        before, so that a retraining fails while traffic still runs."""
+        self.dq_eyes[sp, rank] = {"read": read, "write": write, "level": level,
+                                  "closed": closed_to_training}
+
+    def set_drift(self, rank, rate, cycle=None):
+        self.drift[rank].set_rate(rate, self.cycle if cycle is None else cycle)
+
+    def _lanes(self, kind, rank_index):
+        if not self.dq:
+            return None
+        entry = self.dq_eyes.get((self.sp, rank_index))
+        return None if entry is None else entry[kind]
+
+    def _closed(self, name, rank_index):
+        entry = self.dq_eyes.get((self.sp, rank_index)) if self.dq else None
+        return entry is not None and entry["closed"] and name in MPC_DATA.values()
+
+    def vref_dq(self, rank_index, slot=None):
+        rank = self.ranks[rank_index]
+        return rank.slots[rank.fsp_op if slot is None else slot][14] & 0x7F
+
+    def write_eyes(self, rank_index, cycle=None):
+        shapes = self._lanes("write", rank_index)
+        if shapes is None:
+            return None
+        cycle = self.cycle if cycle is None else cycle
+        return [self.drift[rank_index].eye(shape, cycle) for shape in shapes]
+
+    def read_fails(self, name, rank_index, delays, vrefs):
+        if self._closed(name, rank_index):
+            return [0, 1]
+        shapes = self._lanes("read", rank_index)
+        if shapes is None:
+            return []
+        return [lane for lane, shape in enumerate(shapes)
+                if not shape.passes(delays[lane], vrefs[lane])]
+
+    def write_fails(self, name, rank_index, delays, time):
+        if self._closed(name, rank_index):
+            return [0, 1]
+        shapes = self.write_eyes(rank_index)
+        if shapes is None:
+            return []
+        vref = self.vref_dq(rank_index)
+        lanes = [lane for lane, shape in enumerate(shapes)
+                 if not shape.passes(delays[lane], vref)]
+        if lanes:
+            self.counts[f"{name} outside the write eye"] += 1
+            if name == "WR":
+                centres = [shape.centre_delay for shape in shapes]
+                self._error(time, "DQ write eye",
+                            f"WR to rank {rank_index} at SP{self.sp} on lanes "
+                            f"{lanes} with delays {list(delays)} and VREF(DQ) "
+                            f"{vref:#x}, eye centres {centres}")
+        return lanes
+
+    def level_sample(self, rank_index, lane, delay, rng):
+        edges = self._lanes("level", rank_index)
+        return 1 if edges is None else edges[lane].sample(delay, rng)
+
+    def leveling_ranks(self):
+        return [rank.index for rank in self.ranks if rank.leveling]
+
+    # -------------------------------------------------------------------------
     # Error reporting
     # -------------------------------------------------------------------------
     # Only the first messages of a rule are kept so that a broken slot or
@@ -385,6 +502,14 @@ class Lpddr4xChannel:
             self.errors.append(message)
         if self.strict:
             raise Lpddr4xError(message)
+
+    def drop_errors(self, rule):
+        """Remove the kept messages of one rule, for a case that expects it."""
+        kept = [entry for entry in self.violations if entry[1] != rule]
+        self.errors = [message for message in self.errors
+                       if f" ns {rule}: " not in message]
+        self.violations = kept
+        return self.rule_counts[rule]
 
     def _need(self, rule, since, now, minimum, what):
         if since is not None and now - since < minimum - EPS:
@@ -499,6 +624,9 @@ class Lpddr4xChannel:
         expected = self.mr_table(sp)
         problems = []
         for field in spec.MR_FIELDS:
+            # VREF(DQ) is swept by DQ training, and the write eye checks it
+            if field == "VREF_DQ" and self.dq:
+                continue
             ma, lsb, mask = FIELD_MAP[field]
             want = expected[field][rank_index]
             if field == "VREF_CA" and trained:
@@ -676,6 +804,10 @@ class Lpddr4xChannel:
                         f"{training[0]} is in CA bus training")
         if name == "CBTEXIT" and rank.cbt:
             self._check_cbt_exit(rank, time)
+        leaving = command.name == "MRW" and command.ma == 2 and not command.op & MR2_WR_LEV
+        if rank.leveling and not leaving:
+            self._error(time, "WR_LEV",
+                        f"{name} to rank {rank.index} in write leveling")
         if not self.clock_stable:
             self._error(time, "clock change",
                         f"{name} to rank {rank.index} while the PHY is "
@@ -687,7 +819,7 @@ class Lpddr4xChannel:
         self._need("tMRR", rank.mrr, time, limits["tMRR"], f"{name} after MRR")
         self._need("tZQLAT", rank.zqlatch, time, limits["tZQLAT"],
                    f"{name} after ZQLATCH")
-        if command.name != "MRW":
+        if command.name not in ("MRW", "OSC_START", "OSC_STOP"):
             self._need("tMRD", rank.mrw, time, limits["tMRD"],
                        f"{name} after MRW")
             self._need("tFC", rank.fsp_change, time, limits["tFC"],
@@ -873,21 +1005,73 @@ class Lpddr4xChannel:
         bank.rd = time
         command.data = self.read_line(command.key)
 
-    def _do_WR(self, rank, command, time):
-        bank = self._column(rank, command, time)
+    def _bus_write_rules(self, rank, name, time):
         limits = self.minimum
         self._need("tCCD", rank.write, time, limits["tCCD"],
-                   f"WR after WR on rank {rank.index}")
+                   f"{name} after WR on rank {rank.index}")
         for other in self._other_ranks(rank):
             self._need("tRTRS", other.write, time, limits["tRTRS"],
-                       f"WR after WR on rank {other.index}")
+                       f"{name} after WR on rank {other.index}")
         self._need("tRTW", self.last_read, time, limits["tRTW"],
-                   "WR after RD or MRR")
+                   f"{name} after RD or MRR")
         rank.write = time
+
+    def _do_WR(self, rank, command, time):
+        bank = self._column(rank, command, time)
+        self._bus_write_rules(rank, "WR", time)
         bank.wr = time
 
     def _do_MWR(self, rank, command, time):
         self._error(time, "CA decode", "masked write is not used")
+
+    # -------------------------------------------------------------------------
+    # Multi-purpose commands
+    # -------------------------------------------------------------------------
+    def _mpc_data(self, rank, command, time):
+        if any(bank.open for bank in rank.banks):
+            self._error(time, "MPC",
+                        f"{command.name} to rank {rank.index} with a bank open")
+        if command.name in MPC_READS:
+            self._bus_read_rules(rank, command.name, time)
+        else:
+            self._bus_write_rules(rank, command.name, time)
+
+    def _do_RDDQ_CAL(self, rank, command, time):
+        self._mpc_data(rank, command, time)
+        beats = dqeye.rddq_cal_line(rank.mr.get(32, 0), rank.mr.get(15, 0))
+        command.data = b"".join(beat.to_bytes(16, "little") for beat in beats)
+
+    def _do_RD_FIFO(self, rank, command, time):
+        self._mpc_data(rank, command, time)
+        command.data = rank.fifo
+
+    def _do_WR_FIFO(self, rank, command, time):
+        self._mpc_data(rank, command, time)
+
+    def write_fifo(self, rank_index, data):
+        self.ranks[rank_index].fifo = bytes(data)
+
+    def _osc_spacing(self, rank, name, time):
+        self._need("tMRW", rank.mrw, time, self.minimum["tMRW"],
+                   f"{name} to rank {rank.index} after MRW or OSC")
+        rank.mrw = time
+
+    def _do_OSC_START(self, rank, command, time):
+        self._osc_spacing(rank, "OSC_START", time)
+        rank.osc_start = self.cycle
+        rank.osc_count = None
+
+    def _do_OSC_STOP(self, rank, command, time):
+        self._osc_spacing(rank, "OSC_STOP", time)
+        if rank.osc_start is None:
+            self._error(time, "OSC", f"OSC_STOP to rank {rank.index} without OSC_START")
+            return
+        run = self.cycle - rank.osc_start
+        rank.osc_count = self.drift[rank.index].count(self.cycle, run)
+        rank.osc_start = None
+        self.counts["oscillator run"] += 1
+        if self.osc_log is not None:
+            self.osc_log.append((self.cycle, rank.index, run, rank.osc_count))
 
     # -------------------------------------------------------------------------
     # Refresh
@@ -966,15 +1150,28 @@ class Lpddr4xChannel:
             rank.slots[slot][ma] = op
             rank.written[slot].add(ma)
             rank.fsp_ok = None
-        elif ma == 4:
-            self._error(time, "MRW", "MR4 is read only")
+        elif ma == 4 or ma in MA_OSC:
+            self._error(time, "MRW", f"MR{ma} is read only")
         else:
             rank.mr[ma] = op
+        if ma == 2:
+            self._leveling(rank, bool(op & MR2_WR_LEV), time)
+
+    def _leveling(self, rank, enter, time):
+        if enter and not rank.leveling and any(bank.open for bank in rank.banks):
+            self._error(time, "WR_LEV",
+                        f"write leveling entered on rank {rank.index} with a bank open")
+        if enter != rank.leveling:
+            self.counts["WR_LEV entry" if enter else "WR_LEV exit"] += 1
+        rank.leveling = enter
 
     def mode_register(self, rank_index, ma):
         rank = self.ranks[rank_index]
         if ma == 4:
             return rank.temperature
+        if ma in MA_OSC:
+            count = rank.osc_count or 0
+            return count & 0xFF if ma == 18 else count >> 8
         if ma in FSP_REGISTERS:
             return rank.slots[rank.fsp_wr][ma]
         return rank.mr.get(ma, 0)
@@ -982,6 +1179,9 @@ class Lpddr4xChannel:
     def _do_MRR(self, rank, command, time):
         self._bus_read_rules(rank, "MRR", time)
         rank.mrr = time
+        if command.ma in MA_OSC and rank.osc_count is None:
+            self._error(time, "OSC",
+                        f"MRR of MR{command.ma} on rank {rank.index} before an OSC_STOP")
         command.value = self.mode_register(rank.index, command.ma)
 
         # The new rate counts for the debt from this read because it is the

@@ -5,9 +5,11 @@
 import random
 from collections import Counter, deque
 
-from . import spec
-from .lpddr4x import (FIELD_MAP, FIELD_NAMES, FSP_REGISTERS, MR13_CBT,
-                      MR13_FSP_WR, MPC_ZQLATCH, MPC_ZQSTART)
+from . import dqeye, spec
+from .lpddr4x import (FIELD_MAP, FIELD_NAMES, FSP_REGISTERS, MPC_OSC_START,
+                      MPC_OSC_STOP, MPC_RD_FIFO, MPC_RDDQ_CAL, MPC_WR_FIFO,
+                      MR13_CBT, MR13_FSP_WR, MPC_ZQLATCH, MPC_ZQSTART,
+                      READ_ONLY)
 
 COMMAND_NAMES = {
     1:  "ACT",
@@ -23,8 +25,21 @@ COMMAND_NAMES = {
     11: "ZQLATCH",
     12: "CBTENTER",
     13: "CBTEXIT",
+    14: "MPC",
 }
 COMMAND_CODES = {name: code for code, name in COMMAND_NAMES.items()}
+
+# MPC operations by the code on cmd_mrf, and their device operands
+MPC_NAMES = ("RDDQ_CAL", "WR_FIFO", "RD_FIFO", "OSC_START", "OSC_STOP")
+MPC_CODES = {name: code for code, name in enumerate(MPC_NAMES)}
+MPC_OPERANDS = {"RDDQ_CAL": MPC_RDDQ_CAL, "WR_FIFO": MPC_WR_FIFO,
+                "RD_FIFO": MPC_RD_FIFO, "OSC_START": MPC_OSC_START,
+                "OSC_STOP": MPC_OSC_STOP}
+READ_PATH = ("RD", "RDDQ_CAL", "RD_FIFO")
+WRITE_PATH = ("WR", "WR_FIFO")
+
+# Cycles from a leveling pulse to its sampled levels on wl_valid
+WL_LATENCY = 6
 
 # PHY-owned bits of MR1: BL on the fly and a 2 nCK write preamble
 MR1_PHY_BITS = 0x06
@@ -118,6 +133,12 @@ def pack_command(cmd_name, rank, bank=0, row=0, col=0, mrf=0, mrv=0,
         ma = FIELD_MAP[FIELD_NAMES[mrf]][0]
         return [(cs, 0x0E), (0, ma), (cs, 0x12), (0, 0x00)]
 
+    if cmd_name in ("RDDQ_CAL", "WR_FIFO", "RD_FIFO"):
+        op = MPC_OPERANDS[cmd_name]
+        return _mpc_frames(cs, op) + [(cs, 0x12), (0, 0x00)]
+    if cmd_name in ("OSC_START", "OSC_STOP"):
+        return _mpc_frames(cs, MPC_OPERANDS[cmd_name])
+
     if cmd_name == "ZQSTART":
         return _mpc_frames(cs, MPC_ZQSTART)
     if cmd_name == "ZQLATCH":
@@ -165,6 +186,13 @@ class PhyCore:
         self.ca_last_due = 0
         self.fixed_latency = rd_latency
         self.listeners = []
+        self.dq_random = random.Random(seed ^ 0xD9)
+        self.lane_wl = [0] * 4
+        self.lane_wr = [0] * 4
+        self.lane_rd = [0] * 4
+        self.lane_vref = [0] * 4
+        self.wl_returns = deque()
+        self.level_log = None
         self.set_set_point(sp)
 
     @property
@@ -223,6 +251,7 @@ class PhyCore:
             self.reads.clear()
             self.mrrs.clear()
             self.ca_returns.clear()
+            self.wl_returns.clear()
         self.device.set_pins(reset_n, cke, time)
 
     # -------------------------------------------------------------------------
@@ -240,24 +269,37 @@ class PhyCore:
         if name in ("MRW", "MRR") and mrf >= len(FIELD_NAMES):
             self._error(cycle, f"{name} of field code {mrf}")
             return
-        if name == "MRW" and FIELD_NAMES[mrf] == "REF_RATE":
-            self._error(cycle, "MRW of REF_RATE, which is read only")
+        if name == "MRW" and FIELD_NAMES[mrf] in READ_ONLY:
+            self._error(cycle, f"MRW of {FIELD_NAMES[mrf]}, which is read only")
             return
+        if name == "MPC":
+            if mrf >= len(MPC_NAMES):
+                self._error(cycle, f"MPC of operation code {mrf}")
+                return
+            name = MPC_NAMES[mrf]
         self.commands[name] += 1
         for listener in self.listeners:
             listener(self.channel, time, name, rank, mrf, mrv)
 
         frames = pack_command(name, rank, bank, row, col, mrf, mrv,
                               self.shadows[rank])
+        self.device.cycle = cycle
         result = self.device.issue(frames, time)
         if result is None:
             return
-        if name == "WR":
-            self.writes.append([cycle + self.wl, result.key, []])
-        elif name == "RD":
+        if name in WRITE_PATH:
+            lanes = self.device.write_fails(name, rank, self.lane_wr[2 * rank:2 * rank + 2],
+                                            time)
+            self.writes.append([cycle + self.wl, result.key, [], name, rank, lanes, mrv])
+        elif name in READ_PATH:
             line = result.data
             beats = [int.from_bytes(line[16 * beat:16 * beat + 16], "little")
                      for beat in range(4)]
+            lanes = self.device.read_fails(name, rank, self.lane_rd[2 * rank:2 * rank + 2],
+                                           self.lane_vref[2 * rank:2 * rank + 2])
+            if lanes:
+                self.device.counts[f"{name} outside the read eye"] += 1
+                beats = dqeye.corrupt_line(beats, lanes, self.dq_random)
             self.reads.append([cycle + self.rd_latency, beats])
         elif name == "MRR":
             self.mrrs.append((cycle + self.rd_latency,
@@ -282,9 +324,18 @@ class PhyCore:
 
         if inside and cycle >= head[0] + 3:
             self.writes.popleft()
-            line = b"".join((beat if beat is not None else 0).to_bytes(16, "little")
-                            for beat in head[2][:4])
-            self.device.write_line(head[1], line)
+            beats = [beat if beat is not None else 0 for beat in head[2][:4]]
+            _, key, _, name, rank, lanes, seed = head
+            if name == "WR_FIFO" and beats != dqeye.fifo_line(seed):
+                self._error(cycle, f"WR_FIFO data to rank {rank} is not the "
+                            f"FIFO pattern of seed {seed:#04x}")
+            if lanes:
+                beats = dqeye.corrupt_line(beats, lanes, self.dq_random)
+            line = b"".join(beat.to_bytes(16, "little") for beat in beats)
+            if name == "WR_FIFO":
+                self.device.write_fifo(rank, line)
+            else:
+                self.device.write_line(key, line)
             if self.writes and self.writes[0][0] <= cycle:
                 self._error(cycle, "write data windows overlap")
 
@@ -308,6 +359,37 @@ class PhyCore:
         if cycle < self.mrrs[0][0]:
             return None
         return self.mrrs.popleft()[1]
+
+    # -------------------------------------------------------------------------
+    # Lane settings and write leveling
+    # -------------------------------------------------------------------------
+    def set_lanes(self, wl, wr, rd, vref):
+        for field in range(4):
+            self.lane_wl[field] = (wl >> 6 * field) & 0x3F
+            self.lane_wr[field] = (wr >> 6 * field) & 0x3F
+            self.lane_rd[field] = (rd >> 6 * field) & 0x3F
+            self.lane_vref[field] = (vref >> 7 * field) & 0x7F
+
+    def wl_pulse(self, cycle):
+        ranks = self.device.leveling_ranks()
+        if len(ranks) != 1:
+            self._error(cycle, f"wl_pulse with ranks {ranks} in write leveling")
+            return
+        rank = ranks[0]
+        level = 0
+        for lane in range(2):
+            delay = self.lane_wl[2 * rank + lane]
+            level |= self.device.level_sample(rank, lane, delay, self.dq_random) << lane
+        self.device.counts["WR_LEV pulse"] += 1
+        if self.level_log is not None:
+            delays = tuple(self.lane_wl[2 * rank:2 * rank + 2])
+            self.level_log.append((cycle, rank, delays, level))
+        self.wl_returns.append((cycle + WL_LATENCY, level))
+
+    def wl_sample(self, cycle):
+        if cycle < self.wl_returns[0][0]:
+            return None
+        return self.wl_returns.popleft()[1]
 
     # -------------------------------------------------------------------------
     # Raw CA path
@@ -338,12 +420,14 @@ class PhyCore:
 class PhyModel:
     def __init__(self, dut, channel, device, sp=3, rd_latency=None,
                  rd_gap_prob=0.0, seed=1, drive_freq=False, drive_ca=True,
-                 advance_every=256):
+                 advance_every=256, drive_dq=False):
         self.dut = dut
         self.core = PhyCore(channel, device, sp, rd_latency, rd_gap_prob, seed)
         self.device = device
         self.drive_freq = drive_freq
         self.drive_ca = drive_ca
+        self.drive_dq = drive_dq
+        self.lanes_changed = drive_dq
         self.advance_every = advance_every
         self.cycle = 0
         self.pins_changed = True
@@ -358,6 +442,9 @@ class PhyModel:
         if drive_ca:
             names += ["ca_valid", "ca_rank", "ca_pattern", "ca_vref",
                       "ca_sample_valid", "ca_sample", "ca_delay0", "ca_delay1"]
+        if drive_dq:
+            names += ["lane_wl_delay", "lane_wr_delay", "lane_rd_delay",
+                      "lane_rd_vref", "wl_pulse", "wl_valid", "wl_level"]
         for name in names:
             setattr(self, "port_" + name, getattr(dut, prefix + name))
 
@@ -416,6 +503,12 @@ class PhyModel:
         if self.drive_ca:
             self.port_ca_sample_valid.value = 0
             self.port_ca_sample.value = 0
+        if self.drive_dq:
+            self.port_wl_valid.value = 0
+            self.port_wl_level.value = 0
+            for port in (self.port_lane_wl_delay, self.port_lane_wr_delay,
+                         self.port_lane_rd_delay, self.port_lane_rd_vref):
+                cocotb.start_soon(self._watch_lanes(port))
         if self.drive_freq:
             self.dut.phy_freq_ack.value = 0
             self.dut.phy_freq_ready.value = 1
@@ -435,6 +528,18 @@ class PhyModel:
         while True:
             await port.value_change
             self.pins_changed = True
+
+    async def _watch_lanes(self, port):
+        while True:
+            await port.value_change
+            self.lanes_changed = True
+
+    def _read_lanes(self):
+        self.lanes_changed = False
+        self.core.set_lanes(int(self.port_lane_wl_delay.value),
+                            int(self.port_lane_wr_delay.value),
+                            int(self.port_lane_rd_delay.value),
+                            int(self.port_lane_rd_vref.value))
 
     # Sample on the falling edge, when the outputs registered by the rising
     # edge have settled on every simulator, and drive inputs there so they
@@ -461,6 +566,13 @@ class PhyModel:
             ca_valid = self.port_ca_valid
             ca_sample_valid = self.port_ca_sample_valid
             ca_sample = self.port_ca_sample
+        drive_dq = self.drive_dq
+        wl_high = False
+        if drive_dq:
+            wl_pulse = self.port_wl_pulse
+            wl_valid = self.port_wl_valid
+            wl_level = self.port_wl_level
+            device = self.device
 
         while True:
             await falling
@@ -475,6 +587,9 @@ class PhyModel:
                 self.pins_changed = False
                 core.pins(int(self.port_reset_n.value),
                           int(self.port_cke.value), time)
+
+            if drive_dq and self.lanes_changed:
+                self._read_lanes()
 
             command = int(cmd_valid.value)
             pattern = drive_ca and int(ca_valid.value)
@@ -522,6 +637,20 @@ class PhyModel:
                     ca_sample_valid.value = 0
                     ca_high = False
 
+            if drive_dq:
+                if (device.ranks[0].leveling or device.ranks[-1].leveling) \
+                        and int(wl_pulse.value):
+                    core.wl_pulse(cycle)
+                level = core.wl_sample(cycle) if core.wl_returns else None
+                if level is not None:
+                    wl_level.value = level
+                    if not wl_high:
+                        wl_valid.value = 1
+                        wl_high = True
+                elif wl_high:
+                    wl_valid.value = 0
+                    wl_high = False
+
             if cycle % self.advance_every == 0:
                 self.device.advance(time)
 
@@ -539,9 +668,9 @@ class PhyModel:
             row = int(self.port_cmd_row.value)
         elif name in ("RD", "WR"):
             col = int(self.port_cmd_col.value)
-        elif name in ("MRW", "MRR"):
+        elif name in ("MRW", "MRR", "MPC"):
             mrf = int(self.port_cmd_mrf.value)
-            if name == "MRW":
+            if name != "MRR":
                 mrv = int(self.port_cmd_mrv.value)
         self.core.command(cycle, time, code, rank, bank, row, col, mrf, mrv)
 
