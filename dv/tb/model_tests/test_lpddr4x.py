@@ -1811,3 +1811,135 @@ def test_eye_closed_to_training_serves_traffic():
     assert device.read_fails("RD_FIFO", 0, [30, 30], [code, code]) == [0, 1]
     assert device.read_fails("RDDQ_CAL", 1, [30, 30], [code, code]) == []
     assert device.errors == []
+
+
+# -----------------------------------------------------------------------------
+# DQ training through the models
+# -----------------------------------------------------------------------------
+class DqFlow:
+    """Drives one rank's DQ training steps through the PHY and device models
+    and takes every pass decision from the data that comes back."""
+
+    GAP = 80
+
+    # The flow issues no refresh, so the debt check is left out
+    def __init__(self, sp=0, rank=0):
+        self.bench, self.cycle = booted(sp, check_refresh=False)
+        self.bench.device.enable_dq()
+        self.rank = rank
+        self.wl = [0, 0, 0, 0]
+        self.wr = [0, 0, 0, 0]
+        self.rd = [0, 0, 0, 0]
+        self.vref = [0, 0, 0, 0]
+        self.seed = 0
+
+    def step(self):
+        self.cycle += self.GAP
+        return self.cycle
+
+    def lanes(self, field, values):
+        getattr(self, field)[2 * self.rank:2 * self.rank + 2] = values
+        set_lanes(self.bench, self.wl, self.wr, self.rd, self.vref)
+
+    def read_line(self, name):
+        start = self.step()
+        mpc(self.bench, start, name, self.rank)
+        return collect(self.bench, start, start + self.GAP)
+
+    def level(self, samples, run):
+        bench = self.bench
+        dq_mrw(bench, self.step(), "WR_LEV", 1, self.rank)
+        high = [[False] * 64, [False] * 64]
+        for tap in range(64):
+            self.lanes("wl", [tap, tap])
+            start = self.step()
+            for index in range(samples):
+                bench.phy.wl_pulse(start + index)
+            levels = []
+            for cycle in range(start, start + samples + WL_LATENCY + 1):
+                level = bench.phy.wl_sample(cycle) if bench.phy.wl_returns else None
+                if level is not None:
+                    levels.append(level)
+            for lane in range(2):
+                high[lane][tap] = dqeye.reads_high([v >> lane & 1 for v in levels], samples)
+        dq_mrw(bench, self.step(), "WR_LEV", 0, self.rank)
+        return [dqeye.expected_level(flags, run) for flags in high]
+
+    def read_point(self, delay, vref):
+        self.lanes("rd", [delay, delay])
+        self.lanes("vref", [vref, vref])
+        want = dqeye.rddq_cal_line(0x5A, 0x00)
+        return dqeye.failing_lanes(want, self.read_line("RDDQ_CAL"))
+
+    def write_point(self, delay, vref):
+        bench = self.bench
+        if bench.device.vref_dq(self.rank) != vref:
+            dq_mrw(bench, self.step(), "VREF_DQ", vref, self.rank)
+        self.lanes("wr", [delay, delay])
+        self.seed = (self.seed + 1) & 0xFF
+        start = self.step()
+        mpc(bench, start, "WR_FIFO", self.rank, seed=self.seed)
+        drive(bench, start + bench.phy.wl, dqeye.fifo_line(self.seed))
+        return dqeye.failing_lanes(dqeye.fifo_line(self.seed), self.read_line("RD_FIFO"))
+
+
+class PointCache:
+    """Each point is run once and answers for both lanes."""
+
+    def __init__(self, run):
+        self.run = run
+        self.failing = {}
+
+    def point(self, delay, vref, lane):
+        if (delay, vref) not in self.failing:
+            self.failing[delay, vref] = self.run(delay, vref)
+        return lane not in self.failing[delay, vref]
+
+
+def lane_oracle(run, lane):
+    cache = PointCache(run)
+    if lane is None:
+        return cache
+    return lambda delay, vref: cache.point(delay, vref, lane)
+
+
+def test_dq_training_through_models_matches_rule():
+    rng = random.Random(61)
+    read_cfg = dqeye.read_sweep()
+    write_cfg = dqeye.write_sweep()
+    for trial in range(3):
+        rank = trial % 2
+        flow = DqFlow(sp=trial, rank=rank)
+        device = flow.bench.device
+        dq_mrw(flow.bench, flow.step(), "RD_PAT_A", 0x5A, rank)
+        dq_mrw(flow.bench, flow.step(), "RD_PAT_B", 0x00, rank)
+        read = (dqeye.random_read_eye(rng), dqeye.random_read_eye(rng))
+        write = dqeye.random_write_eyes(rng)
+        edges = (dqeye.random_edge(rng), dqeye.random_edge(rng))
+        device.set_dq_eyes(trial, rank, read, write, edges)
+
+        levels = flow.level(2, 4)
+        assert all(level in (edge.edge - 1, edge.edge) for level, edge in zip(levels, edges))
+
+        results = []
+        for lane in range(2):
+            got = dqeye.expected_read(read_cfg, lane_oracle(flow.read_point, lane))
+            want = dqeye.expected_read(read_cfg, read[lane].passes)
+            assert (got.delay, got.vref, got.failed) == (want.delay, want.vref, want.failed)
+            results.append(got)
+
+        # RD_FIFO returns through the read path, so the read lanes go to
+        # their results first
+        flow.lanes("rd", [result.delay for result in results])
+        flow.lanes("vref", [result.vref for result in results])
+        oracle = lane_oracle(flow.write_point, None)
+        got = dqeye.expected_write(write_cfg, [lambda d, v, lane=lane: oracle.point(d, v, lane)
+                                               for lane in range(2)])
+        want = dqeye.expected_write(write_cfg, [lane.passes for lane in write])
+        assert (got.vref, got.delays, got.failed) == (want.vref, want.delays, want.failed)
+        assert device.errors == [] and flow.bench.phy.own_errors == []
+
+        start = flow.step()
+        mpc(flow.bench, start, "OSC_START", rank)
+        mpc(flow.bench, start + 256, "OSC_STOP", rank)
+        assert device.ranks[rank].osc_count == dqeye.osc_count(32, 256)
