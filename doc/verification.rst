@@ -93,8 +93,8 @@ The benches are listed in the following table. All of them run under
                                      eye family, the reference sweep, CA bus training in the
                                      device model and the raw CA path of the PHY model, the DQ
                                      eye, edge and drift models with their expected results,
-                                     and the DQ commands, leveling and lane eyes of the device
-                                     and PHY models
+                                     the DQ commands, leveling and lane eyes of the device and
+                                     PHY models, and the training steps driven through them
    ================================  ============================================================
 
 The rank turn of MR4 reads and ZQ calibrations is checked by the refresh
@@ -850,7 +850,9 @@ read latency. The four beats of a WR_FIFO are checked against the FIFO
 pattern of the seed on ``phyN_cmd_mrv`` and stored, and RD_FIFO returns the
 line last stored. The lane ports are read when they change. A RD, RDDQ_CAL or
 RD_FIFO issued at a point outside a lane's read eye returns that lane's
-bytes with bits flipped in every byte. A WR or WR_FIFO issued outside a
+bytes with bits flipped in every byte. RD_FIFO returns through the read path,
+so a write-eye point passes only while the read fields of the rank hold a
+point inside the read eye, such as the trained one. A WR or WR_FIFO issued outside a
 lane's write eye, at the rank's VREF(DQ) in the operating slot and the
 drifted centre, stores the lane's bytes flipped, and a WR is also reported.
 Each cycle of ``phyN_wl_pulse`` while one rank is in leveling returns the
