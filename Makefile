@@ -22,6 +22,12 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on the shipped RTL, Verilator on the checkers
 # -----------------------------------------------------------------------------
+# The DQ trainer is not yet instanced in the channel, so it is linted as a
+# top of its own with its checker.
+DQT_F        := rtl/pdm_dqtrain.f
+DQT_CHECKERS := dv/checkers/pdm_check_arm.sv dv/checkers/pdm_dqtrain_checker.sv \
+                dv/checkers/pdm_ram_checker.sv
+
 lint:
 	mkdir -p $(BUILD)
 	verilator --lint-only -Wall --top-module $(TOP) \
@@ -29,6 +35,11 @@ lint:
 	slang --top $(TOP) -Wextra -f $(RTL_F) -f $(MACRO_F)
 	verilator --lint-only --assert -Wno-fatal --top-module $(TOP) \
 	  -f $(RTL_F) -f $(MACRO_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-checkers.log \
+	  | ( ! grep -E '^%(Error|Warning)' )
+	verilator --lint-only -Wall --top-module pdm_dqtrain -f $(DQT_F)
+	slang --top pdm_dqtrain -Wextra -f $(DQT_F)
+	verilator --lint-only --assert -Wno-fatal --top-module pdm_dqtrain \
+	  -f $(DQT_F) $(DQT_CHECKERS) 2>&1 | tee $(BUILD)/lint-dqtrain-checkers.log \
 	  | ( ! grep -E '^%(Error|Warning)' )
 
 # -----------------------------------------------------------------------------

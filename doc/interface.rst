@@ -2795,6 +2795,22 @@ table. Directions are those of ``pdm_dqtrain``.
    phy_wl_level             in     2      its levels
    drift_count_valid        in     1      measurement done (baseline)
    drift_count              in     16     its count
+   cfg_lev_samples          in     4      DQT_CFG0 fields
+   cfg_lev_run              in     4
+   cfg_lev_settle           in     8
+   cfg_delay_settle         in     8
+   cfg_vref_settle          in     8
+   cfg_rd_vref_min          in     7      DQT_CFG1 fields
+   cfg_rd_vref_max          in     7
+   cfg_rd_vref_step         in     4
+   cfg_tap_step             in     4
+   cfg_min_width            in     6
+   cfg_wr_vref_min          in     7      DQT_CFG2 fields
+   cfg_wr_vref_max          in     7
+   cfg_wr_vref_step         in     4
+   cfg_patterns             in     4
+   cfg_rd_pat_a             in     8      DQT_CFG3 fields
+   cfg_rd_pat_b             in     8
    dqt_cmd_valid            out    1      command on the sequencer path
    dqt_cmd                  out    4      MRW or MPC
    dqt_cmd_rank             out    1
@@ -2811,7 +2827,8 @@ table. Directions are those of ``pdm_dqtrain``.
    dqt_osc_req              out    1      ask the tracker for one measurement
    dqt_rank_done            out    1      rank finished (level)
    dqt_rank_fail            out    1      rank failed both attempts (level)
-   dqt_attempt_fail         out    1      one attempt failed (pulse)
+   dqt_attempt_fail         out    1      one attempt failed (pulse), with
+                                          its step and lane below
    dqt_fail_step            out    2      1 leveling, 2 read eye, 3 write eye
    dqt_fail_lane            out    1
    dqt_res_wl               out    12     results, per lane
@@ -2827,6 +2844,34 @@ The trainer's commands take the direct sequencer path of ``pdm_dfi`` while
 up and no command was accepted on the channel in the three cycles before, and
 between points it waits while ``ref_pending`` is high. It keeps every bank
 closed.
+
+Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
+which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes
+out in the first cycle in which the run is low. A command cut off in this way
+is issued again once the run is back. A point or leveling tap in progress when
+the run falls is dropped and run again in full after the data and samples in
+flight have returned. When the run rises the trainer waits VREF_SETTLE plus
+DELAY_SETTLE cycles, or LEV_SETTLE cycles during leveling, before its next
+point, because the lane ports have just been taken over. A change of tap is
+followed by DELAY_SETTLE cycles, a change of read VREF code or an MRW of
+VREF_DQ by VREF_SETTLE plus DELAY_SETTLE cycles, and a leveling entry or a
+change of leveling tap by LEV_SETTLE cycles.
+
+During leveling both lanes are set to the same tap, and the sweep ends when
+both lanes have their result or after tap 63. Each lane keeps the first run
+of LEV_RUN high taps that it finds. During the eye sweeps the delay of both
+lanes steps together, and in the coarse read pass both lanes share the read
+VREF code. A lane whose coarse pass has no passing point fails its step there,
+the lowest such lane being logged, and a write eye in which no code passes
+at the centre taps of both lanes fails on lane 0. A LEV_SAMPLES, LEV_RUN or
+TAP_STEP of zero is taken as one. A PATTERNS of zero issues no read, so every
+eye point passes.
+
+``dqt_attempt_fail`` is pulsed for the first failed attempt as the repeat
+starts, and for the second in the cycle in which ``dqt_rank_done`` rises with
+``dqt_rank_fail``. Each pulse carries the failing step and lane on
+``dqt_fail_step`` and ``dqt_fail_lane``, which then hold until the next
+start. The results and the fail flag are held while ``dqt_rank_done`` is high.
 
 The signals of the tracker are listed in the following table. Directions are
 those of ``pdm_dqdrift``.

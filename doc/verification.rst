@@ -86,6 +86,9 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)
+   ``dv/unit/dqtrain``               DQ training engine against the expected results of the DQ
+                                     eye models: leveling, read and write eyes, command rules,
+                                     sessions, retries, run drops, reset (section 6)
    ``dv/unit/fsw``                   sequencer with stand-in channels and engines: switch steps,
                                      time-outs, aborts, sessions, the per-channel VREF write, the
                                      failure log and session ends on either channel's margin
@@ -954,6 +957,82 @@ six cycles of the OSC_HI read, which is where a window follows a changed
 correction. Derating during DQ training is not observed, because no ACT is
 issued while the banks are held closed.
 
+Trainer unit bench
+------------------
+
+The DQ trainer is verified in ``dv/unit/dqtrain``. The bench drives
+``pdm_dqtrain`` as the sequencer does and plays the timing unit, the refresh
+engine, the read path, the PHY and the device. The lane eyes, leveling edges,
+data patterns and expected results are those of the models above, with the
+eyes and edges of the family drawn per lane. A RDDQ_CAL line is the
+calibration pattern of the last RD_PAT_A and RD_PAT_B writes, a WR_FIFO stores
+the FIFO pattern of its seed and RD_FIFO returns what was stored, through the
+read eye. The bytes of a lane are corrupted in every word when the lane's
+settings in force at the command lie outside its eye. A leveling pulse
+returns, per lane, the level of the edge model at the lane's DQS delay, which
+is random one tap below the edge.
+
+The expected result of each attempt is computed from the eyes and from the
+leveling samples that the bench returned, and the results, failing step and
+lane of every attempt are compared with it. The rules below are checked on
+every cycle.
+
+#. A command goes only to the rank under training, only while run is high,
+   four or more cycles after the last accepted command of the channel, and
+   only when the spacing of the bench's timing model allows it. The timing
+   model's permits account for commands up to two cycles back.
+#. While the rank is in leveling, nothing but the exit MRW is sent, and no
+   pulse is sent outside leveling. Leveling is entered with the margin up,
+   no tap starts after a cycle with the margin out, and the rank leaves
+   leveling within one tap of the margin running out. Taps are swept
+   upwards from 0 and a session resumes at its saved tap.
+#. An MRW other than the leveling exit is not sent after a cycle with a
+   refresh waiting, and a point does not start while a refresh has waited
+   since the last point ended.
+#. RD_PAT_A and RD_PAT_B carry the DQT_CFG3 values and VREF(DQ) codes lie
+   between WR_VREF_MIN and WR_VREF_MAX. WR_FIFO and RD_FIFO alternate, and
+   the last VREF(DQ) written is the chosen code.
+#. Lane settings change only between points, the first command of a point
+   waits the settle time of every setting it uses, and a leveling tap waits
+   LEV_SETTLE after the entry and after its own change.
+#. The results hold while ``dqt_rank_done`` is high, which falls only at a
+   start, and in reset no command, pulse, request or done is seen.
+
+The cases of the bench are listed in the following table.
+
+.. table:: DQ training cases
+
+   ==========================  ===========================================================
+   Case                        Covers
+   ==========================  ===========================================================
+   test_accuracy               the accuracy figures below
+   test_random_settings        12 trainings at random DQT_CFG0 to DQT_CFG3 values,
+                               spacings, latencies and waiting refreshes
+   test_closed_lanes           a lane without a leveling run, a read eye or a write eye,
+                               on either lane, failed twice with step and lane
+   test_retry_passes           a first attempt failed on each step and a repeat that
+                               passes with the repeat's results
+   test_leveling_sessions      leveling sessions cut by the margin and resumed
+   test_run_drops              run dropped at random inside and between points
+   test_reset_mid_training     reset at random cycles of a training from random initial
+                               state, then a full training
+   test_restart_mid_training   a start at random cycles of a training, without a reset,
+                               on either rank, then a full training
+   ==========================  ===========================================================
+
+The accuracy case trains 200 random eyes per lane from a fixed seed, both
+ranks in turn, with the DQT_CFG0 to DQT_CFG2 reset values except a code step
+of eight and settle times of one or two cycles. A lane is a hit for a step
+when its result lies within one tap of the model's leveling edge or eye centre
+delay, against the target of 95 % for each step and lane of the table above.
+The case records the figures as ``dqtrain_leveling_accuracy_percent``,
+``dqtrain_read_accuracy_percent`` and ``dqtrain_write_accuracy_percent`` with
+the lane and fails below the target. Measured by the accuracy case of the
+bench, which ``make test`` runs, every step and lane reached 98.5 %. The
+misses are three trainings whose eyes the expected results also fail, one on
+the fine write width of a lane whose centre code lies away from the common
+code and two on the fine read width.
+
 Scrubber, registers and interrupts
 ==================================
 
@@ -1182,6 +1261,17 @@ abort points take every step and cause it can report.
                                                  taken
    ``c_rob_full``                    port        every reorder-buffer slot of both
                                                  channels taken
+   ``c_leveling_exit``               dqtrain     the first leveling exit of an attempt
+   ``c_session_cut``                 dqtrain     a leveling entry after an exit in the same
+                                                 attempt
+   ``c_read_eye``                    dqtrain     a RDDQ_CAL
+   ``c_write_eye``                   dqtrain     a RD_FIFO
+   ``c_baseline``                    dqtrain     an oscillator baseline request
+   ``c_point_cut``                   dqtrain     run falling inside a point
+   ``c_rank_pass``                   dqtrain     a rank trained
+   ``c_retry``                       dqtrain     a failed first attempt
+   ``c_fail_leveling`` to            dqtrain     a rank failed on leveling, the read eye
+   ``c_fail_write`` (3 points)                   or the write eye
    ================================  ==========  ==========================================
 
 Directed coverage cases

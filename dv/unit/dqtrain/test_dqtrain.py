@@ -1,0 +1,97 @@
+# =============================================================================
+# test_dqtrain.py : pytest runner of the DQ training engine testbench
+# =============================================================================
+
+import fcntl
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "dqtrain"
+RTL_ROOT = Path(os.environ.get("PDM_DQTRAIN_ROOT", ROOT))
+FILE_LIST = RTL_ROOT / "rtl" / "pdm_dqtrain.f"
+CHECKERS = [
+    ROOT / "dv" / "checkers" / "pdm_check_arm.sv",
+    ROOT / "dv" / "checkers" / "pdm_dqtrain_checker.sv",
+    ROOT / "dv" / "checkers" / "pdm_ram_checker.sv",
+]
+
+# The simulator's Python path is taken from this process.
+for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+
+TESTS = [
+    "test_accuracy",
+    "test_random_settings",
+    "test_closed_lanes",
+    "test_retry_passes",
+    "test_leveling_sessions",
+    "test_run_drops",
+    "test_reset_mid_training",
+    "test_restart_mid_training",
+]
+
+
+def read_file_list(path):
+    """Sources and include folders of a Verilator-style file list."""
+    assert path.is_file(), f"missing file list {path}"
+    sources = []
+    includes = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            includes.append(RTL_ROOT / line[len("+incdir+"):])
+        else:
+            sources.append(RTL_ROOT / line)
+    missing = [str(source) for source in sources if not source.exists()]
+    assert not missing, f"missing sources: {missing}"
+    return sources, includes
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources, includes = read_file_list(FILE_LIST)
+    missing = [str(path) for path in CHECKERS if not path.is_file()]
+    assert not missing, f"missing checkers: {missing}"
+    sim = get_runner("verilator")
+
+    # Workers running side by side share one build folder, so the build is
+    # serialized with a lock to keep them from compiling over each other.
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sim.build(
+            sources=sources + CHECKERS + [HERE / "pdm_dqtrain_unit_top.sv"],
+            includes=includes or [RTL_ROOT / "rtl" / "include"],
+            hdl_toplevel="pdm_dqtrain_unit_top",
+            build_dir=BUILD,
+            build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
+                        "--x-initial", "unique"] + COVERAGE_ARGS,
+            always=True,
+        )
+    return sim
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_dqtrain(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="dqtrain_tb",
+        hdl_toplevel="pdm_dqtrain_unit_top",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+        log=BUILD / testcase / "sim.log",
+    )
