@@ -2770,8 +2770,59 @@ DQ trainer and tracker
 Each channel has one ``pdm_dqtrain`` and one ``pdm_dqdrift``. The trainer
 instances ``pdm_train_sweep`` once per lane for the run, window and centre
 logic, and ``pdm_catrain`` instances the same unit, so both engines measure
-windows the same way. The signals of the trainer are listed in the following
-table. Directions are those of ``pdm_dqtrain``.
+windows the same way. The signals of the sweep unit are listed in the
+following table.
+
+.. table:: Sweep unit signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   swp_restart              in     1      start of an attempt: runs, windows and
+                                          the widest window cleared
+   swp_window_clear         in     1      start of the fine pass: run and window
+                                          cleared
+   swp_point                in     1      a point has ended, with its result
+   swp_pass                 in     1      the point passed
+   swp_tap                  in     6      tap of the point
+   swp_store                in     1      end of a coarse code: its window is
+                                          written to entry swp_index and taken as
+                                          the widest if it is wider
+   swp_index                in     5      coarse code index
+   swp_scan_start           in     1      centre taken from the widest window and
+                                          the table scan started
+   swp_scan                 in     1      level: the scan may proceed
+   swp_last                 in     5      index of the last coarse code
+   swp_peer_pass            in     1      the code also passes for the other
+                                          lane, 1 where no other lane counts
+   swp_grid                 in     1      1: the chosen code is the lower middle
+                                          swept code of the run (DQ), 0: it is
+                                          ``(v0 + v1) >> 1`` (CA)
+   cfg_code_base            in     7      first coarse code
+   cfg_code_step            in     4      code step
+   cfg_min_width            in     6      MIN_WIDTH
+   swp_found                out    1      a coarse window exists
+   swp_entry_pass           out    1      the scanned entry holds the centre tap
+   swp_scan_done            out    1      the last entry is scanned in this
+                                          cycle, so swp_choice holds from the next
+   swp_choice_found         out    1      some code passed in the scan
+   swp_choice               out    7      chosen code
+   swp_res_tap              out    6      middle of the fine window
+   swp_res_width            out    6      fine width, 63 for all 64 taps
+   swp_width_ok             out    1      fine width at least MIN_WIDTH and not
+                                          zero
+   swp_run_first            out    6      first tap of the current run
+   swp_run_len              out    7      length of the current run
+   =======================  =====  =====  =========================================
+
+The table is read one entry a cycle, and an entry is scanned in the cycle
+after its read. The outputs are decoded from registers of the unit without
+a further register stage. The scan rebuilds each code from ``cfg_code_base``
+and ``cfg_code_step``, so these must hold still from the first point of the
+coarse pass to the end of the scan.
+
+The signals of the trainer are listed in the following table. Directions are
+those of ``pdm_dqtrain``.
 
 .. table:: DQ trainer signals
 

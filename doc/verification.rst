@@ -988,7 +988,10 @@ every cycle.
    upwards from 0 and a session resumes at its saved tap.
 #. An MRW other than the leveling exit is not sent after a cycle with a
    refresh waiting, and a point does not start while a refresh has waited
-   since the last point ended.
+   since the last point ended. The bench takes a waiting refresh only when
+   the trainer has sent nothing for 15 cycles or more (16 by default), a gap
+   that a point seldom leaves, and outside leveling no refresh may wait
+   longer than the time of one point.
 #. RD_PAT_A and RD_PAT_B carry the DQT_CFG3 values and VREF(DQ) codes lie
    between WR_VREF_MIN and WR_VREF_MAX. WR_FIFO and RD_FIFO alternate, and
    the last VREF(DQ) written is the chosen code.

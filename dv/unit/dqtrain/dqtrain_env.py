@@ -106,7 +106,9 @@ class DqtConfig:
 
 @dataclass
 class Timing:
-    """Minimum cycles from a command of one class to the next of another."""
+    """Minimum cycles from a command of one class to the next of another.
+    A waiting refresh goes only ref_gap cycles after the trainer's last
+    command, so it never fits between the commands of a point."""
 
     gaps: dict = field(default_factory=lambda: {
         (MR, MR): 6, (MR, RD): 6, (MR, WR): 6, (RD, MR): 6, (RD, RD): 4, (RD, WR): 8,
@@ -115,12 +117,14 @@ class Timing:
     beat_gap: float = 0.0
     wl_latency: int = 4
     osc_latency: int = 40
+    ref_gap: int = 16
 
     @classmethod
     def random(cls, rng):
         gaps = {(a, b): rng.randint(4, 14) for a in (MR, RD, WR) for b in (MR, RD, WR)}
         return cls(gaps=gaps, read_latency=rng.randint(2, 24), beat_gap=rng.choice((0, 0, 0.3)),
-                   wl_latency=rng.randint(1, 8), osc_latency=rng.randint(4, 80))
+                   wl_latency=rng.randint(1, 8), osc_latency=rng.randint(4, 80),
+                   ref_gap=rng.randint(15, 30))
 
 
 @dataclass
@@ -218,6 +222,8 @@ class DqtEnv:
                         "run": None}
         self.history = deque(maxlen=8)
         self.last_accept = -100
+        self.last_trainer = -100
+        self.pending_since = 0
         self.acc_next = 0
         self.beats = deque()
         self.last_beat = -1
@@ -367,12 +373,20 @@ class DqtEnv:
             acc = 1
             self.last_accept = n
         elif (self.pending and not self.in_lev[self.rank] and n - self.last_accept >= 4
-              and not obs["cmd_valid"]):
+              and n - self.last_trainer >= self.timing.ref_gap and not obs["cmd_valid"]):
             acc = 1
             self.last_accept = n
             self.pending = 0
             self.history.append((n, MR))
         self.acc_next = acc
+
+        # A refresh waits at most one point, since the trainer leaves it the
+        # slot between points.
+        if not self.pending or self.in_lev[self.rank]:
+            self.pending_since = n
+        elif n - self.pending_since > self.pending_bound():
+            self.error(f"refresh waiting since cycle {self.pending_since}")
+            self.pending_since = n
 
         # Returns due in cycle n
         beat = None
@@ -473,6 +487,7 @@ class DqtEnv:
             self.error(f"{name} to rank {rank}, training rank {self.rank}")
         if n - self.last_accept < 4:
             self.error(f"{name} {n - self.last_accept} cycles after the last accepted command")
+        self.last_trainer = n
         if not obs["lane_valid"]:
             self.error(f"{name} with dqt_lane_valid low")
         if cmd == CMD_MRW:
@@ -722,6 +737,13 @@ class DqtEnv:
         self.training = None
         self.last = training
         return training.observed
+
+    def pending_bound(self):
+        cfg = self.cfg
+        timing = self.timing
+        line = 2 * max(timing.gaps.values()) + timing.read_latency + READ_WINDOW
+        return (timing.ref_gap + 2 * max(cfg.patterns, 1) * line + cfg.vref_settle
+                + cfg.delay_settle + 64)
 
     def budget(self, policy):
         cfg = self.cfg
