@@ -77,6 +77,7 @@ mutants:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl -- $(TOP) $(RTL_F) $(MACRO_LIBS)
+	yosys -q -l $(BUILD)/elab-dqtrain.log -c syn/elab.tcl -- pdm_dqtrain $(DQT_F) $(MACRO_LIBS)
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs of the harnesses in dv/formal
