@@ -2850,6 +2850,11 @@ those of ``pdm_dqdrift``.
    cfg_baseline             in     32     its baselines, per rank
    dqt_osc_req              in     1      one measurement for the trainer
    fsw_dqt_rank             in     1      its rank
+   tim_mr_ready             in     2      OSC_START and OSC_STOP legal
+   tim_mrr_ready            in     2      MRR legal
+   dfi_acc_valid            in     1      a command was accepted
+   dfi_acc_cmd              in     4      its name
+   dfi_acc_rank             in     1      its rank
    dfi_drift_accept         in     1      tracker command accepted
    dfi_mrr_valid            in     1      MRR response
    dfi_mrr_src              in     1      0 refresh, 1 tracker
@@ -2866,10 +2871,22 @@ those of ``pdm_dqdrift``.
    drift_measured           out    2      a measurement at the running set
                                           point has set the rank's correction
    drift_count_valid        out    1      a measurement finished
+   drift_count_rank         out    1      its rank
    drift_count              out    16
    drift_corr               out    16     correction per rank, signed
    drift_limit              out    1      a correction reached LIMIT (pulse)
    =======================  =====  =====  =========================================
+
+The tracker times its commands from the permits as refresh does. A command
+presented in cycle ``c`` had its permit in cycle ``c-2``, and no command of
+the same rank other than RD, WR and PRE, nor for an MRR any RD, WR, MRR or
+MPC, was accepted in cycles ``c-3`` to ``c-1``. OSC_STOP is presented RUN
+cycles after the accept of OSC_START, and no sooner than four cycles after
+it. The ranks are measured one after the other, and each result opens its
+update window, held until ``dfi_upd_done``, before the next measurement
+starts. A trainer request is measured at the rank given with it, returns its
+count on ``drift_count`` and changes no correction, window or measured flag.
+``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
 
 ``pdm_dfi`` accepts tracker commands in cycles that no other source takes,
 tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank

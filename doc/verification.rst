@@ -83,6 +83,11 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/dfi``                   DFI ECC datapath against an independent model of the code:
                                      encode, decode, poison, merged check bytes, fill and copy
                                      beats, scrub merges, writes and reports
+   ``dv/unit/dqdrift``               drift tracker against its own measurement model: interval
+                                     and command order, the correction formula on random
+                                     counts, baselines and TPC, clamps, LIMIT, measured flags,
+                                     dropped measurements, trainer requests, permits under
+                                     contention, reset under a measurement
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)

@@ -7,6 +7,7 @@ rtl/pdm_arb.v
 rtl/pdm_catrain.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
+rtl/pdm_dqdrift.v
 rtl/pdm_dfi_check.v
 rtl/pdm_dfi_merge.v
 rtl/pdm_dfi_rdret.v

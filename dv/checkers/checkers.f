@@ -8,6 +8,7 @@ dv/checkers/pdm_arbif_checker.sv
 dv/checkers/pdm_axi_checker.sv
 dv/checkers/pdm_catrain_checker.sv
 dv/checkers/pdm_dfi_checker.sv
+dv/checkers/pdm_dqdrift_checker.sv
 dv/checkers/pdm_ecc_checker.sv
 dv/checkers/pdm_ecc_hold_checker.sv
 dv/checkers/pdm_ecc_mode_checker.sv

@@ -1,0 +1,133 @@
+// =============================================================================
+// pdm_dqdrift_checker.sv : drift tracker command and window assertions
+// =============================================================================
+
+module pdm_dqdrift_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fsw_traffic_en,
+    input logic        fsw_tim_load,
+    input logic        cfg_two_ranks,
+    input logic [ 1:0] tim_mr_ready,
+    input logic [ 1:0] tim_mrr_ready,
+    input logic        dfi_drift_accept,
+    input logic        dfi_upd_done,
+    input logic        drift_cmd_valid,
+    input logic [ 3:0] drift_cmd,
+    input logic        drift_cmd_rank,
+    input logic [ 3:0] drift_cmd_mrf,
+    input logic        drift_upd_req,
+    input logic        drift_upd_rank,
+    input logic [11:0] drift_upd_delay,
+    input logic [ 1:0] drift_measured,
+    input logic        meas_train
+);
+
+  // Armed from the first reset
+  logic armed;
+
+  pdm_check_arm u_check_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+  a_accept_presented :
+  assert property (@(posedge clk) disable iff (!armed) dfi_drift_accept |-> drift_cmd_valid);
+
+  a_cmd_kind :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_cmd_valid |-> ((drift_cmd == PDM_CMD_MPC) &&
+      ((drift_cmd_mrf == PDM_MPC_OSC_START) || (drift_cmd_mrf == PDM_MPC_OSC_STOP))) ||
+      ((drift_cmd == PDM_CMD_MRR) &&
+      ((drift_cmd_mrf == PDM_MRF_OSC_LO) || (drift_cmd_mrf == PDM_MRF_OSC_HI))));
+
+  a_cmd_rank_used :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_cmd_valid && !meas_train |-> cfg_two_ranks || !drift_cmd_rank);
+
+  // A command presented in cycle c rests on the permits of cycle c-2
+  logic [1:0] mr_ready_q1;
+  logic [1:0] mr_ready_q2;
+  logic [1:0] mrr_ready_q1;
+  logic [1:0] mrr_ready_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mr_ready_q1  <= '0;
+      mr_ready_q2  <= '0;
+      mrr_ready_q1 <= '0;
+      mrr_ready_q2 <= '0;
+    end else begin
+      mr_ready_q1  <= tim_mr_ready;
+      mr_ready_q2  <= mr_ready_q1;
+      mrr_ready_q1 <= tim_mrr_ready;
+      mrr_ready_q2 <= mrr_ready_q1;
+    end
+  end
+
+  a_cmd_permit :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_cmd_valid |-> ((drift_cmd == PDM_CMD_MRR) ? mrr_ready_q2[drift_cmd_rank] :
+      mr_ready_q2[drift_cmd_rank]));
+
+  a_cmd_off_with_traffic :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_cmd_valid && !meas_train |-> fsw_traffic_en);
+
+  // ===========================================================================
+  // Update window
+  // ===========================================================================
+  a_upd_held :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_upd_req && !dfi_upd_done && !fsw_tim_load |=> drift_upd_req &&
+      $stable(
+      drift_upd_rank
+  ) && $stable(
+      drift_upd_delay
+  ));
+
+  a_upd_ends_at_done :
+  assert property (@(posedge clk) disable iff (!armed) dfi_upd_done |=> !drift_upd_req);
+
+  a_upd_measured :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_upd_req |-> drift_measured[drift_upd_rank]);
+
+  a_measured_clear_at_load :
+  assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |=> drift_measured == 2'b00);
+
+  // Environment: done answers a window
+  a_done_in_window :
+  assert property (@(posedge clk) disable iff (!armed) dfi_upd_done |-> drift_upd_req);
+
+endmodule
+
+bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fsw_traffic_en  (fsw_traffic_en),
+    .fsw_tim_load    (fsw_tim_load),
+    .cfg_two_ranks   (cfg_two_ranks),
+    .tim_mr_ready    (tim_mr_ready),
+    .tim_mrr_ready   (tim_mrr_ready),
+    .dfi_drift_accept(dfi_drift_accept),
+    .dfi_upd_done    (dfi_upd_done),
+    .drift_cmd_valid (drift_cmd_valid),
+    .drift_cmd       (drift_cmd),
+    .drift_cmd_rank  (drift_cmd_rank),
+    .drift_cmd_mrf   (drift_cmd_mrf),
+    .drift_upd_req   (drift_upd_req),
+    .drift_upd_rank  (drift_upd_rank),
+    .drift_upd_delay (drift_upd_delay),
+    .drift_measured  (drift_measured),
+    .meas_train      (meas_train_q)
+);
