@@ -2226,6 +2226,10 @@ port in cycle ``v+4`` or later therefore follows the new derating, and one
 whose earlier command is sent before then follows the old. No command is
 accepted in the cycle after ``fsw_tim_load``.
 
+MPC commands are timed by their operation on ``dfi_acc_mrf``, which
+``pdm_dfi`` gives with the other ``dfi_acc_*`` fields. The MPC permits serve
+the rank named by ``fsw_dqt_rank`` in the cycle before.
+
 At ``fsw_tim_load`` the timing engine clears every spacing counter. A command
 accepted after the load is timed only against commands after it, and the
 ready vectors of the next cycle show bank state alone. A load therefore comes
@@ -2252,6 +2256,10 @@ covers every other rule.
    tim_prea_ready       2      PREA legal to the rank
    tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
    tim_mrr_ready        2      MRR legal to the rank
+   tim_mpc_rd_ready     1      RDDQ_CAL and RD_FIFO legal to rank
+                               ``fsw_dqt_rank`` (rank closed)
+   tim_mpc_wr_ready     1      WR_FIFO legal to rank ``fsw_dqt_rank``
+                               (rank closed)
    tim_bank_open        16     bank open, accounting for accepts up to ``c-1``
    tim_bank_row         256    open row of bank ``b`` in bits ``[16*b +: 16]``
    ===================  =====  ======================================================

@@ -36,6 +36,8 @@ module pdm_timing (
     input  wire         dfi_acc_rank,
     input  wire [  2:0] dfi_acc_bank,
     input  wire [ 15:0] dfi_acc_row,
+    input  wire [  3:0] dfi_acc_mrf,
+    input  wire         fsw_dqt_rank,
     output reg  [ 15:0] tim_act_ready,
     output reg  [ 15:0] tim_pre_ready,
     output reg  [ 15:0] tim_rd_ready,
@@ -46,6 +48,8 @@ module pdm_timing (
     output reg  [  1:0] tim_mr_ready,
     output reg  [  1:0] tim_mrr_ready,
     output reg  [  1:0] tim_zql_ready,
+    output reg          tim_mpc_rd_ready,
+    output reg          tim_mpc_wr_ready,
     output reg          tim_ref_busy,
     output wire [ 15:0] tim_bank_open,
     output wire [255:0] tim_bank_row
@@ -287,6 +291,11 @@ module pdm_timing (
   wire                       tim_acc_mrr;
   wire                       tim_acc_zqstart;
   wire                       tim_acc_zqlatch;
+  wire                       tim_acc_mpc;
+  wire                       tim_acc_mpc_rd;
+  wire                       tim_acc_mpc_wr;
+  wire                       tim_acc_mpc_osc;
+  wire                       tim_acc_mrw_like;
   wire [PDM_RANK_BANK_W-1:0] tim_acc_id;
 
   assign tim_acc_act     = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_ACT);
@@ -301,6 +310,20 @@ module pdm_timing (
   assign tim_acc_zqstart = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_ZQSTART);
   assign tim_acc_zqlatch = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_ZQLATCH);
   assign tim_acc_id      = {dfi_acc_rank, dfi_acc_bank};
+
+  // MPC operations
+  // MPC reads and writes are timed on the data bus as RD and WR, and the
+  // oscillator operations as MRW of the rank.
+  wire tim_mrf_rd;
+  wire tim_mrf_osc;
+
+  assign tim_mrf_rd = (dfi_acc_mrf == PDM_MPC_RDDQ_CAL) || (dfi_acc_mrf == PDM_MPC_RD_FIFO);
+  assign tim_mrf_osc = (dfi_acc_mrf == PDM_MPC_OSC_START) || (dfi_acc_mrf == PDM_MPC_OSC_STOP);
+  assign tim_acc_mpc = dfi_acc_valid && (dfi_acc_cmd == PDM_CMD_MPC);
+  assign tim_acc_mpc_rd = tim_acc_mpc && tim_mrf_rd;
+  assign tim_acc_mpc_wr = tim_acc_mpc && (dfi_acc_mrf == PDM_MPC_WR_FIFO);
+  assign tim_acc_mpc_osc = tim_acc_mpc && tim_mrf_osc;
+  assign tim_acc_mrw_like = tim_acc_mrw || tim_acc_mpc_osc;
 
   // ===========================================================================
   // Per-bank state and counters
@@ -380,8 +403,10 @@ module pdm_timing (
   wire [PDM_NUM_RANKS-1:0] tim_faw_zero;
   wire                     tim_rtw_zero;
   wire                     tim_acc_rdbus;
+  wire                     tim_acc_wrbus;
 
-  assign tim_acc_rdbus = tim_acc_rd || tim_acc_mrr;
+  assign tim_acc_rdbus = tim_acc_rd || tim_acc_mrr || tim_acc_mpc_rd;
+  assign tim_acc_wrbus = tim_acc_wr || tim_acc_mpc_wr;
 
   genvar r;
   genvar k;
@@ -423,7 +448,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_mrw && rank_hit),
+          .cnt_load (tim_acc_mrw_like && rank_hit),
           .cnt_value(tim_ld_mrw_q),
           .cnt_zero (tim_mrw_zero[r])
       );
@@ -434,7 +459,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_mrw && rank_hit),
+          .cnt_load (tim_acc_mrw_like && rank_hit),
           .cnt_value(tim_ld_mrd_q),
           .cnt_zero (tim_mrd_zero[r])
       );
@@ -489,7 +514,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_wr && rank_hit),
+          .cnt_load (tim_acc_wrbus && rank_hit),
           .cnt_value(tim_ld_ccd_q),
           .cnt_zero (tim_ccd_wr_zero[r])
       );
@@ -511,7 +536,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_wr && rank_other),
+          .cnt_load (tim_acc_wrbus && rank_other),
           .cnt_value(tim_ld_rtrs_q),
           .cnt_zero (tim_rtrs_wr_zero[r])
       );
@@ -522,7 +547,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_wr && rank_hit),
+          .cnt_load (tim_acc_wrbus && rank_hit),
           .cnt_value(tim_ld_wtr_q),
           .cnt_zero (tim_wtr_zero[r])
       );
@@ -533,7 +558,7 @@ module pdm_timing (
           .clk      (clk),
           .rst_n    (rst_n),
           .cnt_clear(fsw_tim_load),
-          .cnt_load (tim_acc_wr && rank_other),
+          .cnt_load (tim_acc_wrbus && rank_other),
           .cnt_value(tim_ld_wtrr_q),
           .cnt_zero (tim_wtrr_zero[r])
       );
@@ -589,6 +614,8 @@ module pdm_timing (
   wire [ PDM_NUM_RANKS-1:0] tim_rank_wrbus_ok;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_closed;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_prea_ok;
+  wire [ PDM_NUM_RANKS-1:0] tim_rank_mpc_rd_ok;
+  wire [ PDM_NUM_RANKS-1:0] tim_rank_mpc_wr_ok;
 
   wire [PDM_RANK_BANKS-1:0] tim_act_ready_d;
   wire [PDM_RANK_BANKS-1:0] tim_pre_ready_d;
@@ -607,6 +634,10 @@ module pdm_timing (
       assign tim_rank_wrbus_ok[r] = tim_ccd_wr_zero[r] && tim_rtrs_wr_zero[r] && tim_rtw_zero;
       assign tim_rank_closed[r] = ~|tim_bank_open[PDM_NUM_BANKS*r+:PDM_NUM_BANKS];
       assign tim_rank_prea_ok[r] = &tim_bank_prea_ok[PDM_NUM_BANKS*r+:PDM_NUM_BANKS];
+      assign tim_rank_mpc_rd_ok[r] = tim_rank_closed[r] && tim_rank_rdbus_ok[r] &&
+          tim_rank_any_ok[r];
+      assign tim_rank_mpc_wr_ok[r] = tim_rank_closed[r] && tim_rank_wrbus_ok[r] &&
+          tim_rank_any_ok[r];
     end
   endgenerate
 
@@ -640,6 +671,8 @@ module pdm_timing (
       tim_mr_ready    <= {PDM_NUM_RANKS{1'b0}};
       tim_mrr_ready   <= {PDM_NUM_RANKS{1'b0}};
       tim_zql_ready   <= {PDM_NUM_RANKS{1'b0}};
+      tim_mpc_rd_ready <= 1'b0;
+      tim_mpc_wr_ready <= 1'b0;
     end else if (fsw_tim_load) begin
       tim_act_ready   <= ~tim_bank_open;
       tim_pre_ready   <= tim_bank_open;
@@ -651,6 +684,8 @@ module pdm_timing (
       tim_mr_ready    <= {PDM_NUM_RANKS{1'b1}};
       tim_mrr_ready   <= {PDM_NUM_RANKS{1'b1}};
       tim_zql_ready   <= {PDM_NUM_RANKS{1'b1}};
+      tim_mpc_rd_ready <= tim_rank_closed[fsw_dqt_rank];
+      tim_mpc_wr_ready <= tim_rank_closed[fsw_dqt_rank];
     end else begin
       tim_act_ready   <= tim_act_ready_d;
       tim_pre_ready   <= tim_pre_ready_d;
@@ -662,6 +697,8 @@ module pdm_timing (
       tim_mr_ready    <= tim_rank_mr_ok;
       tim_mrr_ready   <= tim_rank_any_ok & tim_rank_rdbus_ok;
       tim_zql_ready   <= tim_rank_mr_ok & tim_zqcal_zero;
+      tim_mpc_rd_ready <= tim_rank_mpc_rd_ok[fsw_dqt_rank];
+      tim_mpc_wr_ready <= tim_rank_mpc_wr_ok[fsw_dqt_rank];
     end
   end
 

@@ -36,6 +36,8 @@ module pdm_timing_checker (
     input logic         dfi_acc_rank,
     input logic [  2:0] dfi_acc_bank,
     input logic [ 15:0] dfi_acc_row,
+    input logic [  3:0] dfi_acc_mrf,
+    input logic         fsw_dqt_rank,
     input logic [ 15:0] tim_act_ready,
     input logic [ 15:0] tim_pre_ready,
     input logic [ 15:0] tim_rd_ready,
@@ -46,6 +48,8 @@ module pdm_timing_checker (
     input logic [  1:0] tim_mr_ready,
     input logic [  1:0] tim_mrr_ready,
     input logic [  1:0] tim_zql_ready,
+    input logic         tim_mpc_rd_ready,
+    input logic         tim_mpc_wr_ready,
     input logic         tim_ref_busy,
     input logic [ 15:0] tim_bank_open,
     input logic [255:0] tim_bank_row
@@ -71,6 +75,26 @@ module pdm_timing_checker (
   localparam logic [3:0] MRR = 4'd9;
   localparam logic [3:0] ZQSTART = 4'd10;
   localparam logic [3:0] ZQLATCH = 4'd11;
+  localparam logic [3:0] MPC = 4'd14;
+
+  // MPC operations on the field name
+  localparam logic [3:0] MPC_RDDQ_CAL = 4'd0;
+  localparam logic [3:0] MPC_WR_FIFO = 4'd1;
+  localparam logic [3:0] MPC_RD_FIFO = 4'd2;
+  localparam logic [3:0] MPC_OSC_START = 4'd3;
+  localparam logic [3:0] MPC_OSC_STOP = 4'd4;
+
+  function automatic bit mpc_rd(logic [3:0] cmd, logic [3:0] mrf);
+    return (cmd == MPC) && ((mrf == MPC_RDDQ_CAL) || (mrf == MPC_RD_FIFO));
+  endfunction
+
+  function automatic bit mpc_wr(logic [3:0] cmd, logic [3:0] mrf);
+    return (cmd == MPC) && (mrf == MPC_WR_FIFO);
+  endfunction
+
+  function automatic bit mpc_osc(logic [3:0] cmd, logic [3:0] mrf);
+    return (cmd == MPC) && ((mrf == MPC_OSC_START) || (mrf == MPC_OSC_STOP));
+  endfunction
 
   localparam longint NEVER = -64'sd1000000;
 
@@ -198,8 +222,8 @@ module pdm_timing_checker (
 
   // Violations of one command issued at cycle now, against the current (d = 0)
   // or the lagging (d = 1) history
-  function automatic logic [R_COUNT-1:0] rules(logic [3:0] cmd, int r, int bank, longint now,
-                                               bit d);
+  function automatic logic [R_COUNT-1:0] rules(logic [3:0] cmd, int r, int bank, longint now, bit d,
+                                               logic [3:0] mrf = 4'd0);
     logic [R_COUNT-1:0] v;
     int id;
     int o;
@@ -239,7 +263,7 @@ module pdm_timing_checker (
     v[R_RFCAB] = (now - h_refab[r]) < t_rfcab;
     v[R_MRR] = (now - h_mrr[r]) < t_mrr;
     v[R_ZQLAT] = (now - h_zql[r]) < t_zqlat;
-    v[R_MRD] = (cmd != MRW) && ((now - h_mrw[r]) < t_mrd);
+    v[R_MRD] = (cmd != MRW) && !mpc_osc(cmd, mrf) && ((now - h_mrw[r]) < t_mrd);
     case (cmd)
       ACT, REFPB: begin
         v[R_RPPB]  = (now - h_pre[id]) < der(f_pre[id], t_rppb);
@@ -291,6 +315,27 @@ module pdm_timing_checker (
           if ((now - h_wr[b]) < t_wrpre) v[R_WRPRE] = 1'b1;
         end
       end
+      // RDDQ_CAL and RD_FIFO as RD, WR_FIFO as WR, with the rank closed, and
+      // OSC_START and OSC_STOP as MRW
+      MPC: begin
+        if (mpc_rd(cmd, mrf)) begin
+          v[R_CCD]  = (now - h_rdbus[r]) < t_ccd;
+          v[R_RTRS] = (now - h_rdbus[o]) < t_rtrs;
+          v[R_WTR]  = (now - h_wrbus[r]) < t_wtr;
+          v[R_WTRR] = (now - h_wrbus[o]) < t_wtrr;
+        end
+        if (mpc_wr(cmd, mrf)) begin
+          v[R_CCD]  = (now - h_wrbus[r]) < t_ccd;
+          v[R_RTRS] = (now - h_wrbus[o]) < t_rtrs;
+          v[R_RTW]  = ((now - h_rdbus[0]) < t_rtw) || ((now - h_rdbus[1]) < t_rtw);
+        end
+        if (mpc_rd(cmd, mrf) || mpc_wr(cmd, mrf)) begin
+          for (int b = 8 * r; b < 8 * r + 8; b++) begin
+            if (open_b[b]) v[R_STATE] = 1'b1;
+          end
+        end
+        if (mpc_osc(cmd, mrf)) v[R_MRW] = (now - h_mrw[r]) < t_mrw;
+      end
       MRW: v[R_MRW] = (now - h_mrw[r]) < t_mrw;
       ZQLATCH: v[R_ZQCAL] = (now - h_zqs[r]) < t_zqcal;
       default: begin
@@ -302,7 +347,7 @@ module pdm_timing_checker (
   always_comb begin
     viol = '0;
     if (dfi_acc_valid) begin
-      viol = rules(dfi_acc_cmd, int'(dfi_acc_rank), int'(dfi_acc_bank), cyc, 1'b0);
+      viol = rules(dfi_acc_cmd, int'(dfi_acc_rank), int'(dfi_acc_bank), cyc, 1'b0, dfi_acc_mrf);
     end
   end
 
@@ -382,6 +427,11 @@ module pdm_timing_checker (
           MRR: begin
             last_mrr[r]   <= cyc;
             last_rdbus[r] <= cyc;
+          end
+          MPC: begin
+            if (mpc_rd(dfi_acc_cmd, dfi_acc_mrf)) last_rdbus[r] <= cyc;
+            if (mpc_wr(dfi_acc_cmd, dfi_acc_mrf)) last_wrbus[r] <= cyc;
+            if (mpc_osc(dfi_acc_cmd, dfi_acc_mrf)) last_mrw[r] <= cyc;
           end
           WR: begin
             last_wr[id]   <= cyc;
@@ -464,6 +514,14 @@ module pdm_timing_checker (
 
   logic [15:0] exp_act, exp_pre, exp_rd, exp_wr, exp_refpb;
   logic [1:0] exp_refab, exp_prea, exp_mr, exp_mrr, exp_zql;
+  logic exp_mpc_rd, exp_mpc_wr;
+  logic dqt_rank_q;
+
+  // The MPC permits follow the rank under training of the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dqt_rank_q <= 1'b0;
+    else dqt_rank_q <= fsw_dqt_rank;
+  end
 
   always_comb begin
     for (int b = 0; b < 16; b++) begin
@@ -481,6 +539,8 @@ module pdm_timing_checker (
       exp_mrr[r] = rules(MRR, r, 0, cyc + 2, 1'b1) == '0;
       exp_zql[r] = exp_mr[r] && (rules(ZQLATCH, r, 0, cyc + 2, 1'b1) == '0);
     end
+    exp_mpc_rd = rules(MPC, int'(dqt_rank_q), 0, cyc + 2, 1'b1, MPC_RDDQ_CAL) == '0;
+    exp_mpc_wr = rules(MPC, int'(dqt_rank_q), 0, cyc + 2, 1'b1, MPC_WR_FIFO) == '0;
   end
 
   // Refresh busy: a REFPB or REFAB accepted in the last cycle, or one whose
@@ -662,6 +722,10 @@ module pdm_timing_checker (
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_mrr_ready == exp_mrr);
   a_zql_ready_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_zql_ready == exp_zql);
+  a_mpc_rd_ready_exact :
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_mpc_rd_ready == exp_mpc_rd);
+  a_mpc_wr_ready_exact :
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_mpc_wr_ready == exp_mpc_wr);
   a_ref_busy_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_ref_busy == exp_ref_busy);
 
@@ -686,50 +750,54 @@ module pdm_timing_checker (
 endmodule
 
 bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .fsw_tim_load   (fsw_tim_load),
-    .fsw_init_busy  (fsw_init_busy),
-    .cfg_trcd       (cfg_trcd),
-    .cfg_trppb      (cfg_trppb),
-    .cfg_trpab      (cfg_trpab),
-    .cfg_tras       (cfg_tras),
-    .cfg_trc        (cfg_trc),
-    .cfg_trrd       (cfg_trrd),
-    .cfg_tfaw       (cfg_tfaw),
-    .cfg_trtp       (cfg_trtp),
-    .cfg_twrpre     (cfg_twrpre),
-    .cfg_tccd       (cfg_tccd),
-    .cfg_trtrs      (cfg_trtrs),
-    .cfg_trtw       (cfg_trtw),
-    .cfg_twtr       (cfg_twtr),
-    .cfg_twtrr      (cfg_twtrr),
-    .cfg_tmrw       (cfg_tmrw),
-    .cfg_tmrd       (cfg_tmrd),
-    .cfg_trfcpb     (cfg_trfcpb),
-    .cfg_trfcab     (cfg_trfcab),
-    .cfg_tpbr2pbr   (cfg_tpbr2pbr),
-    .cfg_tmrr       (cfg_tmrr),
-    .cfg_tzqlat     (cfg_tzqlat),
-    .cfg_derate     (cfg_derate),
-    .cfg_tzqcal     (cfg_tzqcal),
-    .ref_derate     (ref_derate),
-    .dfi_acc_valid  (dfi_acc_valid),
-    .dfi_acc_cmd    (dfi_acc_cmd),
-    .dfi_acc_rank   (dfi_acc_rank),
-    .dfi_acc_bank   (dfi_acc_bank),
-    .dfi_acc_row    (dfi_acc_row),
-    .tim_act_ready  (tim_act_ready),
-    .tim_pre_ready  (tim_pre_ready),
-    .tim_rd_ready   (tim_rd_ready),
-    .tim_wr_ready   (tim_wr_ready),
-    .tim_refpb_ready(tim_refpb_ready),
-    .tim_refab_ready(tim_refab_ready),
-    .tim_prea_ready (tim_prea_ready),
-    .tim_mr_ready   (tim_mr_ready),
-    .tim_mrr_ready  (tim_mrr_ready),
-    .tim_zql_ready  (tim_zql_ready),
-    .tim_ref_busy   (tim_ref_busy),
-    .tim_bank_open  (tim_bank_open),
-    .tim_bank_row   (tim_bank_row)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fsw_tim_load    (fsw_tim_load),
+    .fsw_init_busy   (fsw_init_busy),
+    .cfg_trcd        (cfg_trcd),
+    .cfg_trppb       (cfg_trppb),
+    .cfg_trpab       (cfg_trpab),
+    .cfg_tras        (cfg_tras),
+    .cfg_trc         (cfg_trc),
+    .cfg_trrd        (cfg_trrd),
+    .cfg_tfaw        (cfg_tfaw),
+    .cfg_trtp        (cfg_trtp),
+    .cfg_twrpre      (cfg_twrpre),
+    .cfg_tccd        (cfg_tccd),
+    .cfg_trtrs       (cfg_trtrs),
+    .cfg_trtw        (cfg_trtw),
+    .cfg_twtr        (cfg_twtr),
+    .cfg_twtrr       (cfg_twtrr),
+    .cfg_tmrw        (cfg_tmrw),
+    .cfg_tmrd        (cfg_tmrd),
+    .cfg_trfcpb      (cfg_trfcpb),
+    .cfg_trfcab      (cfg_trfcab),
+    .cfg_tpbr2pbr    (cfg_tpbr2pbr),
+    .cfg_tmrr        (cfg_tmrr),
+    .cfg_tzqlat      (cfg_tzqlat),
+    .cfg_derate      (cfg_derate),
+    .cfg_tzqcal      (cfg_tzqcal),
+    .ref_derate      (ref_derate),
+    .dfi_acc_valid   (dfi_acc_valid),
+    .dfi_acc_cmd     (dfi_acc_cmd),
+    .dfi_acc_rank    (dfi_acc_rank),
+    .dfi_acc_bank    (dfi_acc_bank),
+    .dfi_acc_row     (dfi_acc_row),
+    .dfi_acc_mrf     (dfi_acc_mrf),
+    .fsw_dqt_rank    (fsw_dqt_rank),
+    .tim_act_ready   (tim_act_ready),
+    .tim_pre_ready   (tim_pre_ready),
+    .tim_rd_ready    (tim_rd_ready),
+    .tim_wr_ready    (tim_wr_ready),
+    .tim_refpb_ready (tim_refpb_ready),
+    .tim_refab_ready (tim_refab_ready),
+    .tim_prea_ready  (tim_prea_ready),
+    .tim_mr_ready    (tim_mr_ready),
+    .tim_mrr_ready   (tim_mrr_ready),
+    .tim_zql_ready   (tim_zql_ready),
+    .tim_mpc_rd_ready(tim_mpc_rd_ready),
+    .tim_mpc_wr_ready(tim_mpc_wr_ready),
+    .tim_ref_busy    (tim_ref_busy),
+    .tim_bank_open   (tim_bank_open),
+    .tim_bank_row    (tim_bank_row)
 );
