@@ -2900,7 +2900,41 @@ count on ``drift_count`` and changes no correction, window or measured flag.
 tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank
 from an update request until the window is done and while its
 ``drift_measured`` bit is low after a switch, and routes RDDQ_CAL and RD_FIFO
-beats to the trainer. ``pdm_timing`` spaces MPC commands by the rules of
+beats to the trainer. Its signals for DQ training and tracking, beside the
+tracker's and the trainer's above, are listed in the following table.
+
+.. table:: DFI signals of DQ training and tracking
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   cfg_drift_en             in     1      DQT_CTRL.DRIFT_EN
+   cfg_lane_wl              in     24     running set point's DQ_WL fields, per
+                                          rank and lane
+   cfg_lane_wr              in     24     its DQ_WR fields
+   cfg_lane_rd              in     24     its DQ_RD delay fields
+   cfg_lane_rd_vref         in     28     its DQ_RD VREF fields
+   dfi_acc_mrf              out    4      field name or MPC operation of the
+                                          accepted command
+   dfi_wr_hold              out    2      WRs to the rank are held (window or
+                                          first measurement)
+   phy_lane_wl_delay        out    24     lane ports, registered
+   phy_lane_wr_delay        out    24
+   phy_lane_rd_delay        out    24
+   phy_lane_rd_vref         out    28
+   =======================  =====  =====  =========================================
+
+A WR of the scheduler to a held rank is not accepted, and the cycle is left to
+refresh and the tracker, so a scheduler that keeps offering the WR delays no
+measurement. ``dfi_wr_hold`` lets the scheduler offer other commands instead.
+A WR_FIFO comes on the sequencer path, which is always accepted, so the
+sequencer issues none to a rank in an update window. ``dfi_upd_done`` pulses
+in the cycle in which the new delay is on the port. That is the cycle after
+the request when the rank has no write burst in flight, and otherwise two
+cycles after the last beat of the rank's last WR was on ``phyN_wr_data``.
+RDDQ_CAL and RD_FIFO push a tracking record of kind TRAIN (6), whose beats
+leave on ``dfi_train_rd_valid`` one cycle after the PHY beat, as plain reads
+do. ``pdm_timing`` spaces MPC commands by the rules of
 section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first

@@ -82,7 +82,10 @@ The benches are listed in the following table. All of them run under
                                      the ECC mode sequence with its bound checker
    ``dv/unit/dfi``                   DFI ECC datapath against an independent model of the code:
                                      encode, decode, poison, merged check bytes, fill and copy
-                                     beats, scrub merges, writes and reports
+                                     beats, scrub merges, writes and reports, and the DQ
+                                     paths: WR_FIFO lines against the bench's FIFO pattern,
+                                     trainer reads, MRR sources, the tracker source, lane
+                                     delays, update windows and the first-measurement hold
    ``dv/unit/dqdrift``               drift tracker against its own measurement model: interval
                                      and command order, the correction formula on random
                                      counts, baselines and TPC, clamps, LIMIT, measured flags,
@@ -1318,6 +1321,9 @@ following table.
                                               needs a constraint.
    ``pdm_dfi_rdret``   16 records (full       The whole FIFO.
                        depth)
+   ``pdm_dfi_lane``    2 ranks, WL up to 255  The whole unit. The read and leveling
+                       (full size)            ports are tied off, because the property
+                                              reads only the write delay.
    ``pdm_port_rd``     2 IDs, 32 ROB slots    The reorder buffer depth and the burst
                        and 8 bursts (full     table are fixed sizes, not parameters, so
                        size)                  they are proven at full size. One ID bit
@@ -1415,6 +1421,10 @@ not named there are free in every cycle.
    ``pdm_dfi_rdret``   Reset in the first cycle only. Read data comes only for an
                        accepted RD, and at most 16 reads are in flight, which the
                        bound checker asserts in simulation.
+   ``pdm_dfi_lane``    Reset in the first cycle only. No load while the watched
+                       WR has data in flight, which the bound DFI checker asserts
+                       in simulation (``a_load_when_quiet``). WR accepts, update
+                       requests and training are free.
    ``pdm_port_rd``     Reset in the first cycle only. Registers stay constant.
                        Every AR is a legal AXI4 read of a 128-bit port (no beat
                        wider than the bus, no reserved burst type, wrap bursts of
@@ -1569,6 +1579,20 @@ asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
 its last beat is read.
+
+The lane harness (``lane_window``) follows one WR to a rank, chosen freely,
+from its accept until its last beat, WL + 4 cycles later with WL at least 2,
+and asserts that the rank's write delay holds over that time unless the
+trainer drives the rank (``a_delay_still_in_flight``). WR accepts are free in
+every cycle, so the proof does not rest on the holds of ``pdm_dfi``. It also
+asserts that each done pulse answers a request and shows the requested
+delay, and that a request holds WRs to its rank. The strengthening
+assertions tie the rank's burst count to the age of the watched WR and each
+port to its loaded delay. The cover run reaches a done two cycles after a
+watched burst, a window that waits for a burst, and a done while the other
+rank is trained. ``abc pdr`` left the property undecided at five minutes
+before the strengthening was added, and k-induction at depth 4 with it
+proves it.
 
 The victim harness (``ecc_victim``) proves that no write reaches an ECC line
 while its victim copy is in the engine. Three events write the storage of a

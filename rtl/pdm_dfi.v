@@ -17,6 +17,17 @@ module pdm_dfi #(
     input  wire         fsw_cat_rank,
     input  wire         cat_delay_valid,
     input  wire [  5:0] cat_delay,
+    input  wire         cfg_drift_en,
+    input  wire [ 23:0] cfg_lane_wl,
+    input  wire [ 23:0] cfg_lane_wr,
+    input  wire [ 23:0] cfg_lane_rd,
+    input  wire [ 27:0] cfg_lane_rd_vref,
+    input  wire         fsw_dqt_rank,
+    input  wire         dqt_lane_valid,
+    input  wire [ 11:0] dqt_lane_wl_delay,
+    input  wire [ 11:0] dqt_lane_wr_delay,
+    input  wire [ 11:0] dqt_lane_rd_delay,
+    input  wire [ 13:0] dqt_lane_rd_vref,
     input  wire         seq_cmd_valid,
     input  wire [  3:0] seq_cmd,
     input  wire         seq_cmd_rank,
@@ -44,11 +55,23 @@ module pdm_dfi #(
     input  wire         sched_cmd_ecc,
     input  wire [  3:0] sched_cmd_eline,
     output wire         dfi_sched_accept,
+    input  wire         drift_cmd_valid,
+    input  wire [  3:0] drift_cmd,
+    input  wire         drift_cmd_rank,
+    input  wire [  3:0] drift_cmd_mrf,
+    output wire         dfi_drift_accept,
+    input  wire         drift_upd_req,
+    input  wire         drift_upd_rank,
+    input  wire [ 11:0] drift_upd_delay,
+    input  wire [  1:0] drift_measured,
+    output wire         dfi_upd_done,
+    output wire [  1:0] dfi_wr_hold,
     output wire         dfi_acc_valid,
     output wire [  3:0] dfi_acc_cmd,
     output wire         dfi_acc_rank,
     output wire [  2:0] dfi_acc_bank,
     output wire [ 15:0] dfi_acc_row,
+    output wire [  3:0] dfi_acc_mrf,
     input  wire         sched_adm_valid,
     input  wire [  4:0] sched_adm_entry,
     input  wire         sched_adm_ecc,
@@ -111,6 +134,9 @@ module pdm_dfi #(
     output wire         dfi_scrub_done_uncorr,
     output wire         dfi_mrr_valid,
     output wire [  7:0] dfi_mrr_value,
+    output wire         dfi_mrr_src,
+    output wire         dfi_train_rd_valid,
+    output wire [127:0] dfi_train_rd_data,
     output wire         dfi_idle,
     output wire         dfi_data_busy,
     output wire         phy_cmd_valid,
@@ -128,7 +154,11 @@ module pdm_dfi #(
     input  wire         phy_mrr_valid,
     input  wire [  7:0] phy_mrr_value,
     output wire [  5:0] phy_ca_delay0,
-    output wire [  5:0] phy_ca_delay1
+    output wire [  5:0] phy_ca_delay1,
+    output wire [ 23:0] phy_lane_wl_delay,
+    output wire [ 23:0] phy_lane_wr_delay,
+    output wire [ 23:0] phy_lane_rd_delay,
+    output wire [ 27:0] phy_lane_rd_vref
 );
 
   // The shared include declares every project constant, most unused here.
@@ -184,18 +214,30 @@ module pdm_dfi #(
   // ===========================================================================
   // Source select
   // ===========================================================================
-  wire dfi_take_seq;
-  wire dfi_take_ref;
-  wire dfi_take_sched;
-  wire dfi_ref_first;
+  wire       dfi_take_seq;
+  wire       dfi_take_ref;
+  wire       dfi_take_sched;
+  wire       dfi_take_drift;
+  wire       dfi_ref_first;
+  wire       dfi_sched_held;
+  wire       dfi_sched_offer;
+  wire [1:0] lane_wr_hold;
+
+  // A WR held for its rank leaves the cycle to the other sources, so the
+  // tracker measurement that ends the hold can be issued.
+  assign dfi_sched_held   = (sched_cmd == PDM_CMD_WR) && lane_wr_hold[sched_cmd_rank];
+  assign dfi_sched_offer  = sched_cmd_valid && !dfi_sched_held;
 
   assign dfi_take_seq     = seq_cmd_valid;
   assign dfi_ref_first    = ref_cmd_valid && ref_cmd_urgent;
-  assign dfi_take_sched   = !seq_cmd_valid && !dfi_ref_first && sched_cmd_valid;
-  assign dfi_take_ref     = !seq_cmd_valid && ref_cmd_valid && (ref_cmd_urgent || !sched_cmd_valid);
+  assign dfi_take_sched   = !seq_cmd_valid && !dfi_ref_first && dfi_sched_offer;
+  assign dfi_take_ref     = !seq_cmd_valid && ref_cmd_valid && (ref_cmd_urgent || !dfi_sched_offer);
+  assign dfi_take_drift   = !seq_cmd_valid && !dfi_take_ref && !dfi_take_sched && drift_cmd_valid;
 
   assign dfi_ref_accept   = dfi_take_ref;
   assign dfi_sched_accept = dfi_take_sched;
+  assign dfi_drift_accept = dfi_take_drift;
+  assign dfi_wr_hold      = lane_wr_hold;
 
   reg [ PDM_CMD_W-1:0] acc_cmd;
   reg                  acc_rank;
@@ -230,10 +272,15 @@ module pdm_dfi #(
       acc_bank = sched_cmd_bank;
       acc_row  = sched_cmd_row;
       acc_col  = sched_cmd_col;
+    end else if (dfi_take_drift) begin
+      acc_cmd  = drift_cmd;
+      acc_rank = drift_cmd_rank;
+      acc_mrf  = drift_cmd_mrf;
     end
   end
 
-  assign dfi_acc_valid = dfi_take_seq || dfi_take_ref || dfi_take_sched;
+  assign dfi_acc_valid = dfi_take_seq || dfi_take_ref || dfi_take_sched || dfi_take_drift;
+  assign dfi_acc_mrf   = acc_mrf;
   assign dfi_acc_cmd   = acc_cmd;
   assign dfi_acc_rank  = acc_rank;
   assign dfi_acc_bank  = acc_bank;
@@ -298,6 +345,20 @@ module pdm_dfi #(
   assign dfi_cmd_ecc      = sched_cmd_ecc && !dfi_cmd_fill && !dfi_cmd_wb;
   assign dfi_wr_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_WR);
   assign dfi_rd_acc_valid = dfi_take_sched && (sched_cmd == PDM_CMD_RD);
+
+  // MPC reads and writes
+  wire dfi_acc_mpc;
+  wire dfi_mpc_rd_acc;
+  wire dfi_mpc_wr_acc;
+  wire dfi_rec_valid;
+  wire dfi_burst_valid;
+
+  assign dfi_acc_mpc = dfi_acc_valid && (acc_cmd == PDM_CMD_MPC);
+  assign dfi_mpc_rd_acc  = dfi_acc_mpc &&
+      ((acc_mrf == PDM_MPC_RDDQ_CAL) || (acc_mrf == PDM_MPC_RD_FIFO));
+  assign dfi_mpc_wr_acc = dfi_acc_mpc && (acc_mrf == PDM_MPC_WR_FIFO);
+  assign dfi_rec_valid = dfi_rd_acc_valid || dfi_mpc_rd_acc;
+  assign dfi_burst_valid = dfi_wr_acc_valid || dfi_mpc_wr_acc;
 
   // ===========================================================================
   // Check bytes
@@ -450,11 +511,13 @@ module pdm_dfi #(
       .arb_beat_index   (arb_beat_index),
       .arb_beat_data    (arb_beat_data),
       .arb_beat_strb    (arb_beat_strb),
-      .dfi_wr_acc_valid (dfi_wr_acc_valid),
+      .dfi_wr_acc_valid (dfi_burst_valid),
       .dfi_wr_acc_entry (cmd_index),
       .dfi_wr_acc_rmw   (sched_cmd_kind == PDM_KIND_RMW),
       .dfi_wr_acc_wb    (dfi_cmd_wb || dfi_cmd_scrub),
       .dfi_wr_acc_merge (cmd_merge),
+      .dfi_wr_acc_fifo  (dfi_mpc_wr_acc),
+      .dfi_wr_acc_seed  (acc_mrv),
       .merge_rd_valid   (merge_rd_valid),
       .merge_rd_line    (merge_rd_line),
       .merge_rd_beat    (merge_rd_beat),
@@ -480,72 +543,76 @@ module pdm_dfi #(
       .INDEX_W(INDEX_W),
       .MERGE_W(MERGE_W)
   ) u_rdret (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .dfi_rd_acc_valid (dfi_rd_acc_valid),
-      .dfi_rd_acc_kind  (sched_cmd_kind),
-      .dfi_rd_acc_port  (sched_cmd_port),
-      .dfi_rd_acc_slot  (sched_cmd_slot),
-      .dfi_rd_acc_merge (cmd_merge),
-      .dfi_rd_acc_entry (cmd_index),
-      .dfi_rd_acc_eline (sched_cmd_eline),
-      .dfi_rd_acc_ecc   (dfi_cmd_ecc),
-      .dfi_rd_acc_rank  (sched_cmd_rank),
-      .dfi_rd_acc_bank  (sched_cmd_bank),
-      .dfi_rd_acc_row   (sched_cmd_row),
-      .dfi_rd_acc_col   (sched_cmd_col),
-      .ecc_rd_bytes     (ecc_rd_bytes),
-      .dfi_mrr_acc_valid(dfi_mrr_acc_valid),
-      .phy_rd_valid     (phy_rd_valid),
-      .phy_rd_data      (phy_rd_data),
-      .phy_mrr_valid    (phy_mrr_valid),
-      .phy_mrr_value    (phy_mrr_value),
-      .chan_ret_valid   (chan_ret_valid),
-      .chan_ret_port    (chan_ret_port),
-      .chan_ret_slot    (chan_ret_slot),
-      .chan_ret_beat    (chan_ret_beat),
-      .chan_ret_data    (chan_ret_data),
-      .chan_ret_err     (chan_ret_err),
-      .dfi_fill_valid   (dfi_fill_valid),
-      .dfi_fill_line    (dfi_fill_line),
-      .dfi_fill_beat    (dfi_fill_beat),
-      .dfi_fill_entry   (fill_index),
-      .dfi_fill_data    (dfi_fill_data),
-      .merge_ret_valid  (merge_ret_valid),
-      .merge_ret_line   (merge_ret_line),
-      .merge_ret_beat   (merge_ret_beat),
-      .merge_ret_sectors(merge_ret_sectors),
-      .merge_ret_data   (merge_ret_data),
-      .merge_sv_line    (merge_sv_line),
-      .merge_sv_bits    (merge_sv_bits),
-      .chk_rmw_valid_s1 (chk_rmw_valid_s1),
-      .chk_rmw_scrub_s1 (chk_rmw_scrub_s1),
-      .chk_rmw_entry_s1 (chk_rmw_entry_s1),
-      .chk_rmw_beat_s1  (chk_rmw_beat_s1),
-      .chk_rmw_data_s2  (chk_rmw_data_s2),
-      .chk_rmw_ue_s2    (chk_rmw_ue_s2),
-      .dfi_merge_valid  (dfi_merge_valid),
-      .dfi_merge_line   (merge_done_line),
-      .dfi_merge_fixed  (dfi_merge_fixed),
-      .dfi_merge_uncorr (dfi_merge_uncorr),
-      .dfi_merge_scrub  (dfi_merge_scrub),
-      .dfi_ce_valid     (dfi_ce_valid),
-      .dfi_ce_count     (dfi_ce_count),
-      .dfi_ce_addr      (dfi_ce_addr),
-      .dfi_ce_synd      (dfi_ce_synd),
-      .dfi_ce_word      (dfi_ce_word),
-      .dfi_ce_rmw       (dfi_ce_rmw),
-      .dfi_ce_scrub     (dfi_ce_scrub),
-      .dfi_ue_valid     (dfi_ue_valid),
-      .dfi_ue_count     (dfi_ue_count),
-      .dfi_ue_addr      (dfi_ue_addr),
-      .dfi_ue_synd      (dfi_ue_synd),
-      .dfi_ue_word      (dfi_ue_word),
-      .dfi_ue_rmw       (dfi_ue_rmw),
-      .dfi_ue_scrub     (dfi_ue_scrub),
-      .dfi_mrr_valid    (dfi_mrr_valid),
-      .dfi_mrr_value    (dfi_mrr_value),
-      .dfi_rdret_busy   (dfi_rdret_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dfi_rd_acc_valid  (dfi_rec_valid),
+      .dfi_rd_acc_kind   (dfi_mpc_rd_acc ? PDM_KIND_TRAIN : sched_cmd_kind),
+      .dfi_rd_acc_port   (sched_cmd_port),
+      .dfi_rd_acc_slot   (sched_cmd_slot),
+      .dfi_rd_acc_merge  (cmd_merge),
+      .dfi_rd_acc_entry  (cmd_index),
+      .dfi_rd_acc_eline  (sched_cmd_eline),
+      .dfi_rd_acc_ecc    (!dfi_mpc_rd_acc && dfi_cmd_ecc),
+      .dfi_rd_acc_rank   (acc_rank),
+      .dfi_rd_acc_bank   (sched_cmd_bank),
+      .dfi_rd_acc_row    (sched_cmd_row),
+      .dfi_rd_acc_col    (sched_cmd_col),
+      .ecc_rd_bytes      (ecc_rd_bytes),
+      .dfi_mrr_acc_valid (dfi_mrr_acc_valid),
+      .dfi_mrr_acc_src   (dfi_take_drift ? PDM_MRR_SRC_DRIFT : PDM_MRR_SRC_REF),
+      .phy_rd_valid      (phy_rd_valid),
+      .phy_rd_data       (phy_rd_data),
+      .phy_mrr_valid     (phy_mrr_valid),
+      .phy_mrr_value     (phy_mrr_value),
+      .chan_ret_valid    (chan_ret_valid),
+      .chan_ret_port     (chan_ret_port),
+      .chan_ret_slot     (chan_ret_slot),
+      .chan_ret_beat     (chan_ret_beat),
+      .chan_ret_data     (chan_ret_data),
+      .chan_ret_err      (chan_ret_err),
+      .dfi_fill_valid    (dfi_fill_valid),
+      .dfi_fill_line     (dfi_fill_line),
+      .dfi_fill_beat     (dfi_fill_beat),
+      .dfi_fill_entry    (fill_index),
+      .dfi_fill_data     (dfi_fill_data),
+      .merge_ret_valid   (merge_ret_valid),
+      .merge_ret_line    (merge_ret_line),
+      .merge_ret_beat    (merge_ret_beat),
+      .merge_ret_sectors (merge_ret_sectors),
+      .merge_ret_data    (merge_ret_data),
+      .merge_sv_line     (merge_sv_line),
+      .merge_sv_bits     (merge_sv_bits),
+      .chk_rmw_valid_s1  (chk_rmw_valid_s1),
+      .chk_rmw_scrub_s1  (chk_rmw_scrub_s1),
+      .chk_rmw_entry_s1  (chk_rmw_entry_s1),
+      .chk_rmw_beat_s1   (chk_rmw_beat_s1),
+      .chk_rmw_data_s2   (chk_rmw_data_s2),
+      .chk_rmw_ue_s2     (chk_rmw_ue_s2),
+      .dfi_merge_valid   (dfi_merge_valid),
+      .dfi_merge_line    (merge_done_line),
+      .dfi_merge_fixed   (dfi_merge_fixed),
+      .dfi_merge_uncorr  (dfi_merge_uncorr),
+      .dfi_merge_scrub   (dfi_merge_scrub),
+      .dfi_ce_valid      (dfi_ce_valid),
+      .dfi_ce_count      (dfi_ce_count),
+      .dfi_ce_addr       (dfi_ce_addr),
+      .dfi_ce_synd       (dfi_ce_synd),
+      .dfi_ce_word       (dfi_ce_word),
+      .dfi_ce_rmw        (dfi_ce_rmw),
+      .dfi_ce_scrub      (dfi_ce_scrub),
+      .dfi_ue_valid      (dfi_ue_valid),
+      .dfi_ue_count      (dfi_ue_count),
+      .dfi_ue_addr       (dfi_ue_addr),
+      .dfi_ue_synd       (dfi_ue_synd),
+      .dfi_ue_word       (dfi_ue_word),
+      .dfi_ue_rmw        (dfi_ue_rmw),
+      .dfi_ue_scrub      (dfi_ue_scrub),
+      .dfi_mrr_valid     (dfi_mrr_valid),
+      .dfi_mrr_value     (dfi_mrr_value),
+      .dfi_mrr_src       (dfi_mrr_src),
+      .dfi_train_rd_valid(dfi_train_rd_valid),
+      .dfi_train_rd_data (dfi_train_rd_data),
+      .dfi_rdret_busy    (dfi_rdret_busy)
   );
 
   // ===========================================================================
@@ -645,6 +712,39 @@ module pdm_dfi #(
 
   assign phy_ca_delay0 = ca_delay0_q;
   assign phy_ca_delay1 = ca_delay1_q;
+
+  // ===========================================================================
+  // Lane delays and update window
+  // ===========================================================================
+  pdm_dfi_lane u_lane (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsw_tim_load     (fsw_tim_load),
+      .cfg_wl           (cfg_wl),
+      .cfg_drift_en     (cfg_drift_en),
+      .cfg_lane_wl      (cfg_lane_wl),
+      .cfg_lane_wr      (cfg_lane_wr),
+      .cfg_lane_rd      (cfg_lane_rd),
+      .cfg_lane_rd_vref (cfg_lane_rd_vref),
+      .fsw_dqt_rank     (fsw_dqt_rank),
+      .dqt_lane_valid   (dqt_lane_valid),
+      .dqt_lane_wl_delay(dqt_lane_wl_delay),
+      .dqt_lane_wr_delay(dqt_lane_wr_delay),
+      .dqt_lane_rd_delay(dqt_lane_rd_delay),
+      .dqt_lane_rd_vref (dqt_lane_rd_vref),
+      .drift_upd_req    (drift_upd_req),
+      .drift_upd_rank   (drift_upd_rank),
+      .drift_upd_delay  (drift_upd_delay),
+      .drift_measured   (drift_measured),
+      .lane_wr_acc_valid(dfi_burst_valid),
+      .lane_wr_acc_rank (acc_rank),
+      .lane_wr_hold     (lane_wr_hold),
+      .dfi_upd_done     (dfi_upd_done),
+      .phy_lane_wl_delay(phy_lane_wl_delay),
+      .phy_lane_wr_delay(phy_lane_wr_delay),
+      .phy_lane_rd_delay(phy_lane_rd_delay),
+      .phy_lane_rd_vref (phy_lane_rd_vref)
+  );
 
   // ===========================================================================
   // Idle and data in flight

@@ -22,6 +22,7 @@ module pdm_dfi_rdret #(
     input  wire [        4:0] dfi_rd_acc_col,
     input  wire [       63:0] ecc_rd_bytes,
     input  wire               dfi_mrr_acc_valid,
+    input  wire               dfi_mrr_acc_src,
     input  wire               phy_rd_valid,
     input  wire [      127:0] phy_rd_data,
     input  wire               phy_mrr_valid,
@@ -71,6 +72,9 @@ module pdm_dfi_rdret #(
     output wire               dfi_ue_scrub,
     output wire               dfi_mrr_valid,
     output wire [        7:0] dfi_mrr_value,
+    output wire               dfi_mrr_src,
+    output wire               dfi_train_rd_valid,
+    output wire [      127:0] dfi_train_rd_data,
     output wire               dfi_rdret_busy
 );
 
@@ -169,6 +173,7 @@ module pdm_dfi_rdret #(
   wire                        head_wb;
   wire                        head_rmw;
   wire                        head_scrub;
+  wire                        head_train;
 
   assign {head_kind, head_port, head_slot, head_merge, head_entry, head_eline, head_ecc, head_addr,
           head_check} = track_head;
@@ -178,6 +183,7 @@ module pdm_dfi_rdret #(
   assign head_wb = (head_kind == PDM_KIND_ECC_WB);
   assign head_rmw = (head_kind == PDM_KIND_RMW) || (head_kind == PDM_KIND_SCRUB);
   assign head_scrub = (head_kind == PDM_KIND_SCRUB);
+  assign head_train = (head_kind == PDM_KIND_TRAIN);
 
   // ===========================================================================
   // Beat count and routes
@@ -192,6 +198,7 @@ module pdm_dfi_rdret #(
   wire                    rd_dec_port;
   wire                    rd_dec_merge;
   wire                    rd_wb;
+  wire                    rd_train;
   wire [BEAT_CHECK_W-1:0] rd_check;
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,6 +217,7 @@ module pdm_dfi_rdret #(
   assign rd_dec_port    = phy_rd_valid && head_read && head_ecc;
   assign rd_dec_merge   = phy_rd_valid && head_rmw && head_ecc;
   assign rd_wb          = phy_rd_valid && head_wb;
+  assign rd_train       = phy_rd_valid && head_train;
   assign rd_check       = head_check[rd_beat_q*BEAT_CHECK_W+:BEAT_CHECK_W];
 
   // ===========================================================================
@@ -218,6 +226,7 @@ module pdm_dfi_rdret #(
   reg                      ret_port_valid_q;
   reg                      ret_merge_valid_q;
   reg                      ret_fill_valid_q;
+  reg                      ret_train_valid_q;
   reg [    PDM_PORT_W-1:0] ret_port_q;
   reg [    PDM_SLOT_W-1:0] ret_slot_q;
   reg [    PDM_BEAT_W-1:0] ret_beat_q;
@@ -231,6 +240,7 @@ module pdm_dfi_rdret #(
       ret_port_valid_q  <= 1'b0;
       ret_merge_valid_q <= 1'b0;
       ret_fill_valid_q  <= 1'b0;
+      ret_train_valid_q <= 1'b0;
       ret_port_q        <= {PDM_PORT_W{1'b0}};
       ret_slot_q        <= {PDM_SLOT_W{1'b0}};
       ret_beat_q        <= {PDM_BEAT_W{1'b0}};
@@ -242,6 +252,7 @@ module pdm_dfi_rdret #(
       ret_port_valid_q  <= rd_plain_port;
       ret_merge_valid_q <= rd_plain_merge;
       ret_fill_valid_q  <= rd_fill;
+      ret_train_valid_q <= rd_train;
       if (phy_rd_valid) begin
         ret_port_q  <= head_port;
         ret_slot_q  <= head_slot;
@@ -255,10 +266,14 @@ module pdm_dfi_rdret #(
   end
 
   assign dfi_fill_valid = ret_fill_valid_q;
-  assign dfi_fill_line  = ret_eline_q;
-  assign dfi_fill_beat  = ret_beat_q;
+  assign dfi_fill_line = ret_eline_q;
+  assign dfi_fill_beat = ret_beat_q;
   assign dfi_fill_entry = ret_entry_q;
-  assign dfi_fill_data  = ret_data_q;
+  assign dfi_fill_data = ret_data_q;
+
+  // Trainer reads leave here, ahead of the decoder, the reports and the ports
+  assign dfi_train_rd_valid = ret_train_valid_q;
+  assign dfi_train_rd_data = ret_data_q;
 
   // ===========================================================================
   // Decode stage 1
@@ -271,7 +286,7 @@ module pdm_dfi_rdret #(
   pdm_ecc_dec u_dec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dec_valid  (phy_rd_valid),
+      .dec_valid  (phy_rd_valid && !head_train),
       .dec_enable (head_ecc),
       .dec_data   (phy_rd_data),
       .dec_check  (rd_check),
@@ -498,14 +513,45 @@ module pdm_dfi_rdret #(
   reg [MRR_COUNT_W-1:0] mrr_pending_q;
   reg                   mrr_valid_q;
   reg [  PDM_MRV_W-1:0] mrr_value_q;
+  reg                   mrr_src_s1;
+  reg                   mrr_src_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrr_push_s1 <= 1'b0;
+      mrr_src_s1  <= PDM_MRR_SRC_REF;
     end else begin
       mrr_push_s1 <= dfi_mrr_acc_valid;
+      mrr_src_s1  <= dfi_mrr_acc_src;
     end
   end
+
+  // Source of each MRR still owed a response, in MRR order, as deep as the
+  // count of MRRs owed
+  localparam integer MRR_SRC_DEPTH = 1 << MRR_COUNT_W;
+
+  wire                 mrr_src_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 mrr_src_empty;
+  wire                 mrr_src_full;
+  wire [MRR_COUNT_W:0] mrr_src_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pdm_fifo #(
+      .WIDTH (PDM_MRR_SRC_W),
+      .DEPTH (MRR_SRC_DEPTH),
+      .ADDR_W(MRR_COUNT_W)
+  ) u_mrr_src_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mrr_push_s1),
+      .push_data(mrr_src_s1),
+      .pop      (phy_mrr_valid),
+      .pop_data (mrr_src_head),
+      .empty    (mrr_src_empty),
+      .full     (mrr_src_full),
+      .count    (mrr_src_count)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,20 +567,23 @@ module pdm_dfi_rdret #(
     if (!rst_n) begin
       mrr_valid_q <= 1'b0;
       mrr_value_q <= {PDM_MRV_W{1'b0}};
+      mrr_src_q   <= PDM_MRR_SRC_REF;
     end else begin
       mrr_valid_q <= phy_mrr_valid;
       if (phy_mrr_valid) begin
         mrr_value_q <= phy_mrr_value;
+        mrr_src_q   <= mrr_src_head;
       end
     end
   end
 
   assign dfi_mrr_valid = mrr_valid_q;
   assign dfi_mrr_value = mrr_value_q;
+  assign dfi_mrr_src = mrr_src_q;
 
   assign dfi_rdret_busy = track_push_s1 || !track_empty || mrr_push_s1 ||
       (mrr_pending_q != {MRR_COUNT_W{1'b0}}) || ret_port_valid_q || ret_merge_valid_q ||
       ret_fill_valid_q || dec_port_s1 || dec_merge_s1 || dec_wb_s1 || dec_port_s2 ||
-      dec_merge_s2 || dec_wb_s2 || merge_done_q || mrr_valid_q;
+      dec_merge_s2 || dec_wb_s2 || merge_done_q || mrr_valid_q || ret_train_valid_q;
 
 endmodule

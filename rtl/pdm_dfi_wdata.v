@@ -22,6 +22,8 @@ module pdm_dfi_wdata #(
     input  wire               dfi_wr_acc_rmw,
     input  wire               dfi_wr_acc_wb,
     input  wire [MERGE_W-1:0] dfi_wr_acc_merge,
+    input  wire               dfi_wr_acc_fifo,
+    input  wire [        7:0] dfi_wr_acc_seed,
     output wire               merge_rd_valid,
     output wire [MERGE_W-1:0] merge_rd_line,
     output wire [        1:0] merge_rd_beat,
@@ -47,16 +49,56 @@ module pdm_dfi_wdata #(
   localparam integer BYTE_W = 8;
 
   // Every pending WR holds its own scheduler entry until its last beat is read,
-  // so the queue can never hold more WRs than there are entries.
+  // so the queue can never hold more WRs than there are entries. WR_FIFO holds
+  // none, but it comes only with traffic stopped and tCCD apart, so far fewer
+  // than ENTRIES of them can wait.
   localparam integer PEND_DEPTH = ENTRIES;
   localparam integer PEND_AW = INDEX_W;
-  localparam integer PEND_W = TIME_W + INDEX_W + 2 + MERGE_W;
+  localparam integer SEED_W = PDM_MRV_W;
+  localparam integer WORD_W = 16;
+  localparam integer BEAT_WORDS = PDM_DATA_W / WORD_W;
+  localparam integer PEND_W = TIME_W + INDEX_W + 2 + MERGE_W + 1 + SEED_W;
 
   localparam [TIME_W-1:0] WL_MIN = 8'd2;
   localparam integer BEAT_LAST_INT = PDM_BEATS - 1;
   localparam [PDM_BEAT_W-1:0] BEAT_LAST = BEAT_LAST_INT[PDM_BEAT_W-1:0];
   localparam [PDM_BEAT_W-1:0] BEAT_ONE = {{(PDM_BEAT_W - 1) {1'b0}}, 1'b1};
   localparam [TIME_W-1:0] TIME_ONE = {{(TIME_W - 1) {1'b0}}, 1'b1};
+
+  // ===========================================================================
+  // FIFO pattern
+  // ===========================================================================
+  function automatic [WORD_W-1:0] f_fifo_step;
+    input [WORD_W-1:0] word;
+    begin
+      f_fifo_step = (word >> 1) ^ (word[0] ? PDM_FIFO_LFSR_TAPS : {WORD_W{1'b0}});
+    end
+  endfunction
+
+  // First word of the next beat
+  function automatic [WORD_W-1:0] f_fifo_next_beat;
+    input [WORD_W-1:0] word;
+    integer step;
+    begin
+      f_fifo_next_beat = word;
+      for (step = 0; step < BEAT_WORDS; step = step + 1) begin
+        f_fifo_next_beat = f_fifo_step(f_fifo_next_beat);
+      end
+    end
+  endfunction
+
+  function automatic [PDM_DATA_W-1:0] f_fifo_beat;
+    input [WORD_W-1:0] word;
+    reg [WORD_W-1:0] next;
+    integer index;
+    begin
+      next = word;
+      for (index = 0; index < BEAT_WORDS; index = index + 1) begin
+        f_fifo_beat[index*WORD_W+:WORD_W] = next;
+        next = f_fifo_step(next);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Data and strobe RAM writes
@@ -116,6 +158,8 @@ module pdm_dfi_wdata #(
   reg               wr_rmw_s1;
   reg               wr_wb_s1;
   reg [MERGE_W-1:0] wr_merge_s1;
+  reg               wr_fifo_s1;
+  reg [ SEED_W-1:0] wr_seed_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,12 +168,16 @@ module pdm_dfi_wdata #(
       wr_rmw_s1   <= 1'b0;
       wr_wb_s1    <= 1'b0;
       wr_merge_s1 <= {MERGE_W{1'b0}};
+      wr_fifo_s1  <= 1'b0;
+      wr_seed_s1  <= {SEED_W{1'b0}};
     end else begin
       wr_valid_s1 <= dfi_wr_acc_valid;
       wr_entry_s1 <= dfi_wr_acc_entry;
       wr_rmw_s1   <= dfi_wr_acc_rmw;
       wr_wb_s1    <= dfi_wr_acc_wb;
       wr_merge_s1 <= dfi_wr_acc_merge;
+      wr_fifo_s1  <= dfi_wr_acc_fifo;
+      wr_seed_s1  <= dfi_wr_acc_seed;
     end
   end
 
@@ -152,7 +200,9 @@ module pdm_dfi_wdata #(
 
   assign pend_due_s1 = time_q + wl_m2_q;
   assign pend_push = wr_valid_s1 && !wl_two_q;
-  assign pend_push_data = {pend_due_s1, wr_entry_s1, wr_rmw_s1, wr_wb_s1, wr_merge_s1};
+  assign pend_push_data = {
+    pend_due_s1, wr_entry_s1, wr_rmw_s1, wr_wb_s1, wr_merge_s1, wr_fifo_s1, wr_seed_s1
+  };
 
   pdm_fifo #(
       .WIDTH (PEND_W),
@@ -175,8 +225,10 @@ module pdm_dfi_wdata #(
   wire               head_rmw;
   wire               head_wb;
   wire [MERGE_W-1:0] head_merge;
+  wire               head_fifo;
+  wire [ SEED_W-1:0] head_seed;
 
-  assign {head_due, head_entry, head_rmw, head_wb, head_merge} = pend_head;
+  assign {head_due, head_entry, head_rmw, head_wb, head_merge, head_fifo, head_seed} = pend_head;
   assign pend_pop = !pend_empty && (head_due == time_q);
 
   // ===========================================================================
@@ -187,18 +239,26 @@ module pdm_dfi_wdata #(
   wire                  burst_start_rmw;
   wire                  burst_start_wb;
   wire [   MERGE_W-1:0] burst_start_merge;
+  wire                  burst_start_fifo;
+  wire [    WORD_W-1:0] burst_start_word;
   reg                   burst_active_q;
   reg  [PDM_BEAT_W-1:0] burst_beat_q;
   reg  [   INDEX_W-1:0] burst_entry_q;
   reg                   burst_rmw_q;
   reg                   burst_wb_q;
   reg  [   MERGE_W-1:0] burst_merge_q;
+  reg                   burst_fifo_q;
+  reg  [    WORD_W-1:0] burst_word_q;
+  wire [    SEED_W-1:0] burst_start_seed;
 
   assign burst_start = (wr_valid_s1 && wl_two_q) || pend_pop;
   assign burst_start_entry = wl_two_q ? wr_entry_s1 : head_entry;
   assign burst_start_rmw = wl_two_q ? wr_rmw_s1 : head_rmw;
   assign burst_start_wb = wl_two_q ? wr_wb_s1 : head_wb;
   assign burst_start_merge = wl_two_q ? wr_merge_s1 : head_merge;
+  assign burst_start_fifo = wl_two_q ? wr_fifo_s1 : head_fifo;
+  assign burst_start_seed = wl_two_q ? wr_seed_s1 : head_seed;
+  assign burst_start_word = {burst_start_seed, ~burst_start_seed};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,6 +268,8 @@ module pdm_dfi_wdata #(
       burst_rmw_q    <= 1'b0;
       burst_wb_q     <= 1'b0;
       burst_merge_q  <= {MERGE_W{1'b0}};
+      burst_fifo_q   <= 1'b0;
+      burst_word_q   <= {WORD_W{1'b0}};
     end else if (burst_start) begin
       burst_active_q <= 1'b1;
       burst_beat_q   <= BEAT_ONE;
@@ -215,9 +277,12 @@ module pdm_dfi_wdata #(
       burst_rmw_q    <= burst_start_rmw;
       burst_wb_q     <= burst_start_wb;
       burst_merge_q  <= burst_start_merge;
+      burst_fifo_q   <= burst_start_fifo;
+      burst_word_q   <= f_fifo_next_beat(burst_start_word);
     end else if (burst_active_q) begin
       burst_active_q <= (burst_beat_q != BEAT_LAST);
       burst_beat_q   <= burst_beat_q + BEAT_ONE;
+      burst_word_q   <= f_fifo_next_beat(burst_word_q);
     end
   end
 
@@ -227,6 +292,8 @@ module pdm_dfi_wdata #(
   wire                  read_rmw;
   wire                  read_wb;
   wire [   MERGE_W-1:0] read_merge;
+  wire                  read_fifo;
+  wire [    WORD_W-1:0] read_word;
   wire [    SLOT_W-1:0] read_slot;
   wire                  read_ram;
 
@@ -236,10 +303,13 @@ module pdm_dfi_wdata #(
   assign read_rmw   = burst_start ? burst_start_rmw : burst_rmw_q;
   assign read_wb    = burst_start ? burst_start_wb : burst_wb_q;
   assign read_merge = burst_start ? burst_start_merge : burst_merge_q;
+  assign read_fifo  = burst_start ? burst_start_fifo : burst_fifo_q;
+  assign read_word  = burst_start ? burst_start_word : burst_word_q;
   assign read_slot  = {read_entry, read_beat};
 
-  // A write-back entry has no host beats, so its WR leaves the RAM alone.
-  assign read_ram   = read_valid && !read_wb;
+  // A write-back entry has no host beats, and a WR_FIFO line is made from
+  // its seed, so neither reads the RAM.
+  assign read_ram   = read_valid && !read_wb && !read_fifo;
 
   // ===========================================================================
   // Data and strobe RAMs
@@ -280,7 +350,7 @@ module pdm_dfi_wdata #(
   // ===========================================================================
   // Merge line read
   // ===========================================================================
-  assign merge_rd_valid = read_valid && (read_rmw || read_wb);
+  assign merge_rd_valid = read_valid && !read_fifo && (read_rmw || read_wb);
   assign merge_rd_line  = read_merge;
   assign merge_rd_beat  = read_beat;
 
@@ -292,6 +362,8 @@ module pdm_dfi_wdata #(
   reg               beat_wb_s2;
   reg               beat_last_s2;
   reg [INDEX_W-1:0] beat_entry_s2;
+  reg               beat_fifo_s2;
+  reg [ WORD_W-1:0] beat_word_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,12 +372,16 @@ module pdm_dfi_wdata #(
       beat_wb_s2    <= 1'b0;
       beat_last_s2  <= 1'b0;
       beat_entry_s2 <= {INDEX_W{1'b0}};
+      beat_fifo_s2  <= 1'b0;
+      beat_word_s2  <= {WORD_W{1'b0}};
     end else begin
       beat_valid_s2 <= read_valid;
       beat_rmw_s2   <= read_rmw;
       beat_wb_s2    <= read_wb;
       beat_last_s2  <= read_valid && (read_beat == BEAT_LAST);
       beat_entry_s2 <= read_entry;
+      beat_fifo_s2  <= read_valid && read_fifo;
+      beat_word_s2  <= read_word;
     end
   end
 
@@ -337,7 +413,7 @@ module pdm_dfi_wdata #(
     end else begin
       phy_wr_valid_q <= beat_valid_s2;
       if (beat_valid_s2) begin
-        phy_wr_data_q <= beat_merged;
+        phy_wr_data_q <= beat_fifo_s2 ? f_fifo_beat(beat_word_s2) : beat_merged;
       end
     end
   end
@@ -345,8 +421,9 @@ module pdm_dfi_wdata #(
   assign phy_wr_valid = phy_wr_valid_q;
   assign phy_wr_data = phy_wr_data_q;
 
-  // The entry is released once its last beat has left the RAM.
-  assign dfi_wr_done_valid = beat_last_s2;
+  // The entry is released once its last beat has left the RAM. A WR_FIFO holds
+  // no entry.
+  assign dfi_wr_done_valid = beat_last_s2 && !beat_fifo_s2;
   assign dfi_wr_done_entry = beat_entry_s2;
 
   assign dfi_wdata_busy    = wr_valid_s1 || !pend_empty || burst_active_q || beat_valid_s2 ||

@@ -9,6 +9,7 @@ rtl/pdm_chan.v
 rtl/pdm_dfi.v
 rtl/pdm_dqdrift.v
 rtl/pdm_dfi_check.v
+rtl/pdm_dfi_lane.v
 rtl/pdm_dfi_merge.v
 rtl/pdm_dfi_rdret.v
 rtl/pdm_dfi_wdata.v

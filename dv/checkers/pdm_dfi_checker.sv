@@ -69,7 +69,25 @@ module pdm_dfi_checker (
     input logic          dfi_merge_fixed,
     input logic          sched_scrub_done,
     input logic          sched_scrub_fixed,
-    input logic          dfi_scrub_done_valid
+    input logic          dfi_scrub_done_valid,
+    input logic          drift_cmd_valid,
+    input logic          dfi_drift_accept,
+    input logic          sched_held,
+    input logic [   1:0] lane_wr_hold,
+    input logic [   3:0] dfi_acc_mrf,
+    input logic          phy_cmd_rank,
+    input logic [   3:0] phy_cmd_mrf,
+    input logic          drift_upd_req,
+    input logic          drift_upd_rank,
+    input logic          dfi_upd_done,
+    input logic          dqt_lane_valid,
+    input logic          fsw_dqt_rank,
+    input logic [  23:0] phy_lane_wr_delay,
+    input logic          rd_train,
+    input logic          rd_routed,
+    input logic          dec_valid,
+    input logic          dfi_train_rd_valid,
+    input logic [ 127:0] dfi_train_rd_data
 );
 
   // Armed from the first reset
@@ -90,11 +108,13 @@ module pdm_dfi_checker (
   // Source select
   // ===========================================================================
   a_one_source :
-  assert property (@(posedge clk) disable iff (!armed) !(dfi_ref_accept && dfi_sched_accept));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
+      {dfi_ref_accept, dfi_sched_accept, dfi_drift_accept}
+  ));
 
   a_seq_always_taken :
   assert property (@(posedge clk) disable iff (!armed)
-      seq_cmd_valid |-> dfi_acc_valid && !dfi_ref_accept && !dfi_sched_accept &&
+      seq_cmd_valid |-> dfi_acc_valid && !dfi_ref_accept && !dfi_sched_accept && !dfi_drift_accept &&
       (dfi_acc_cmd == seq_cmd) && (dfi_acc_rank == seq_cmd_rank));
 
   a_urgent_before_sched :
@@ -103,8 +123,27 @@ module pdm_dfi_checker (
 
   a_sched_before_ref :
   assert property (@(posedge clk) disable iff (!armed)
-      !seq_cmd_valid && sched_cmd_valid && !(ref_cmd_valid && ref_cmd_urgent) |->
+      !seq_cmd_valid && sched_cmd_valid && !sched_held && !(ref_cmd_valid && ref_cmd_urgent) |->
       dfi_sched_accept);
+
+  // A held WR gives the cycle away and is never accepted
+  a_held_wr_gives_way :
+  assert property (@(posedge clk) disable iff (!armed)
+      !seq_cmd_valid && ref_cmd_valid && sched_held |-> dfi_ref_accept);
+
+  a_held_wr_refused :
+  assert property (@(posedge clk) disable iff (!armed) sched_held |-> !dfi_sched_accept);
+
+  // The tracker takes only the cycles that every other source leaves
+  a_drift_lowest :
+  assert property (@(posedge clk) disable iff (!armed)
+      dfi_drift_accept |-> drift_cmd_valid && !seq_cmd_valid && !dfi_ref_accept &&
+      !dfi_sched_accept);
+
+  a_drift_taken_when_free :
+  assert property (@(posedge clk) disable iff (!armed)
+      drift_cmd_valid && !seq_cmd_valid && !dfi_ref_accept && !dfi_sched_accept |->
+      dfi_drift_accept);
 
   a_idle_ref_taken :
   assert property (@(posedge clk) disable iff (!armed)
@@ -116,7 +155,7 @@ module pdm_dfi_checker (
 
   a_acc_valid_exact :
   assert property (@(posedge clk) disable iff (!armed)
-      dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
+      dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept || dfi_drift_accept));
 
   a_phy_cmd_registered :
   assert property (@(posedge clk) disable iff (!armed) phy_cmd_valid == $past(
@@ -145,9 +184,10 @@ module pdm_dfi_checker (
     end
   end
 
-  assign phy_wr_cmd  = phy_cmd_valid && (phy_cmd == PDM_CMD_WR);
+  assign phy_wr_cmd  = phy_cmd_valid && ((phy_cmd == PDM_CMD_WR) ||
+                                        ((phy_cmd == PDM_CMD_MPC) && (phy_cmd_mrf == PDM_MPC_WR_FIFO)));
   assign window_next = window_q >> 1;
-  assign window_new  = phy_wr_cmd ? ({{(MAP_W - 4) {1'b0}}, 4'hF} << (int'(wl_q) - 1)) : '0;
+  assign window_new = phy_wr_cmd ? ({{(MAP_W - 4) {1'b0}}, 4'hF} << (int'(wl_q) - 1)) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +388,95 @@ module pdm_dfi_checker (
       dfi_scrub_done_valid |-> scrub_busy_q && !scrub_rd);
 
   // ===========================================================================
+  // Update window and write holds
+  // ===========================================================================
+  logic acc_burst;
+
+  assign acc_burst = dfi_acc_valid && ((dfi_acc_cmd == PDM_CMD_WR) ||
+                                       ((dfi_acc_cmd == PDM_CMD_MPC) &&
+                                        (dfi_acc_mrf == PDM_MPC_WR_FIFO)));
+
+  // No WR or WR_FIFO to a rank from its update request to the cycle after its
+  // done pulse, which covers the cycle in which the delay changes.
+  a_no_wr_in_window :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_burst |-> !(drift_upd_req && (drift_upd_rank == dfi_acc_rank)));
+
+  a_no_wr_held :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_burst && (dfi_acc_cmd == PDM_CMD_WR) |-> !lane_wr_hold[dfi_acc_rank]);
+
+  a_done_in_window :
+  assert property (@(posedge clk) disable iff (!armed) dfi_upd_done |-> drift_upd_req);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!armed) dfi_upd_done |=> !dfi_upd_done);
+
+  // Beats of each rank on the PHY, as the window map above
+  logic [1:0][MAP_W-1:0] rank_window_q;
+  logic [1:0]            rank_beat_q1;
+  logic [1:0]            rank_train_q1;
+  logic [1:0]            rank_train_q2;
+  logic                  load_q1;
+  logic [1:0][     11:0] wr_delay_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_window_q <= '0;
+      rank_beat_q1  <= '0;
+      rank_train_q1 <= '0;
+      rank_train_q2 <= '0;
+      load_q1       <= 1'b0;
+      wr_delay_q1   <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        rank_window_q[r] <= (rank_window_q[r] >> 1) | ((phy_cmd_rank == r[0]) ? window_new : '0);
+        rank_beat_q1[r]  <= rank_window_q[r][0];
+        rank_train_q1[r] <= dqt_lane_valid && (fsw_dqt_rank == r[0]);
+      end
+      rank_train_q2 <= rank_train_q1;
+      load_q1       <= fsw_tim_load;
+      wr_delay_q1   <= phy_lane_wr_delay;
+    end
+  end
+
+  generate
+    for (genvar r = 0; r < 2; r++) begin : g_wr_delay
+      logic delay_moved;
+      logic loaded_or_trained;
+
+      assign delay_moved = phy_lane_wr_delay[12*r+:12] != wr_delay_q1[r];
+      assign loaded_or_trained = load_q1 || rank_train_q1[r] || rank_train_q2[r];
+
+      // The write delay moves only at a load, under training or at the done
+      // pulse of the rank's update window
+      a_wr_delay_moves :
+      assert property (@(posedge clk) disable iff (!armed)
+          delay_moved |-> loaded_or_trained || (dfi_upd_done && (drift_upd_rank == r[0])));
+
+      // and in a window only with none of the rank's beats on the PHY or due
+      a_wr_delay_quiet :
+      assert property (@(posedge clk) disable iff (!armed)
+          delay_moved && !loaded_or_trained |-> (rank_window_q[r] == '0) && !rank_beat_q1[r]);
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Trainer reads
+  // ===========================================================================
+  // A trainer beat takes no other route, is not decoded and leaves on its own
+  // output a cycle later with the PHY data.
+  a_train_beat_alone :
+  assert property (@(posedge clk) disable iff (!armed) rd_train |-> !rd_routed && !dec_valid);
+
+  a_train_beat_out :
+  assert property (@(posedge clk) disable iff (!armed) (dfi_train_rd_valid == $past(
+      rd_train
+  )) && (!dfi_train_rd_valid || (dfi_train_rd_data == $past(
+      phy_rd_data
+  ))));
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
   // The error report is read from the bound datapath.
@@ -361,71 +490,90 @@ module pdm_dfi_checker (
 endmodule
 
 bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .fsw_tim_load         (fsw_tim_load),
-    .cfg_wl               (cfg_wl),
-    .seq_cmd_valid        (seq_cmd_valid),
-    .seq_cmd              (seq_cmd),
-    .seq_cmd_rank         (seq_cmd_rank),
-    .ref_cmd_valid        (ref_cmd_valid),
-    .ref_cmd_urgent       (ref_cmd_urgent),
-    .sched_cmd_valid      (sched_cmd_valid),
-    .dfi_ref_accept       (dfi_ref_accept),
-    .dfi_sched_accept     (dfi_sched_accept),
-    .dfi_acc_valid        (dfi_acc_valid),
-    .dfi_acc_cmd          (dfi_acc_cmd),
-    .dfi_acc_rank         (dfi_acc_rank),
-    .phy_cmd_valid        (phy_cmd_valid),
-    .phy_cmd              (phy_cmd),
-    .phy_wr_valid         (phy_wr_valid),
-    .phy_rd_valid         (phy_rd_valid),
-    .phy_mrr_valid        (phy_mrr_valid),
-    .track_empty          (u_rdret.track_empty),
-    .mrr_pending          (u_rdret.mrr_pending_q),
-    .ram_wr_en            (u_wdata.arb_beat_valid),
-    .ram_wr_addr          (u_wdata.ram_wr_slot),
-    .ram_rd_en            (u_wdata.read_ram),
-    .ram_rd_addr          (u_wdata.read_slot),
-    .burst_start          (u_wdata.burst_start),
-    .burst_active         (u_wdata.burst_active_q),
-    .wdata_busy           (u_wdata.dfi_wdata_busy),
-    .sched_adm_ecc        (sched_adm_ecc),
-    .sched_cmd            (sched_cmd),
-    .sched_cmd_kind       (sched_cmd_kind),
-    .dfi_idle             (dfi_idle),
-    .arb_beat_valid       (arb_beat_valid),
-    .arb_beat_index       (arb_beat_index),
-    .chk_adm_valid        (u_check.chk_adm_valid),
-    .chk_adm_entry        (u_check.chk_adm_entry),
-    .chk_adm_beat         (u_check.chk_adm_beat),
-    .chk_wr_valid         (chk_wr_valid),
-    .sched_cmd_entry      (sched_cmd_entry),
-    .rd_fill              (u_rdret.rd_fill),
-    .phy_rd_data          (phy_rd_data),
-    .dfi_fill_valid       (dfi_fill_valid),
-    .dfi_fill_data        (dfi_fill_data),
-    .ret_port_valid       (u_rdret.ret_port_valid_q),
-    .ret_merge_valid      (u_rdret.ret_merge_valid_q),
-    .dec_port_valid       (u_rdret.dec_port_s2),
-    .dec_merge_valid      (u_rdret.merge_dec_valid),
-    .merge_ret_valid      (u_merge.merge_ret_valid),
-    .merge_ret_line       (u_merge.merge_ret_line),
-    .ecc_copy_valid       (ecc_copy_valid),
-    .ecc_copy_merge       (ecc_copy_merge),
-    .ecc_copy_beat        (ecc_copy_beat),
-    .ecc_copy_data        (ecc_copy_data),
+    .clk(clk),
+    .rst_n(rst_n),
+    .fsw_tim_load(fsw_tim_load),
+    .cfg_wl(cfg_wl),
+    .seq_cmd_valid(seq_cmd_valid),
+    .seq_cmd(seq_cmd),
+    .seq_cmd_rank(seq_cmd_rank),
+    .ref_cmd_valid(ref_cmd_valid),
+    .ref_cmd_urgent(ref_cmd_urgent),
+    .sched_cmd_valid(sched_cmd_valid),
+    .dfi_ref_accept(dfi_ref_accept),
+    .dfi_sched_accept(dfi_sched_accept),
+    .dfi_acc_valid(dfi_acc_valid),
+    .dfi_acc_cmd(dfi_acc_cmd),
+    .dfi_acc_rank(dfi_acc_rank),
+    .phy_cmd_valid(phy_cmd_valid),
+    .phy_cmd(phy_cmd),
+    .phy_wr_valid(phy_wr_valid),
+    .phy_rd_valid(phy_rd_valid),
+    .phy_mrr_valid(phy_mrr_valid),
+    .track_empty(u_rdret.track_empty),
+    .mrr_pending(u_rdret.mrr_pending_q),
+    .ram_wr_en(u_wdata.arb_beat_valid),
+    .ram_wr_addr(u_wdata.ram_wr_slot),
+    .ram_rd_en(u_wdata.read_ram),
+    .ram_rd_addr(u_wdata.read_slot),
+    .burst_start(u_wdata.burst_start),
+    .burst_active(u_wdata.burst_active_q),
+    .wdata_busy(u_wdata.dfi_wdata_busy),
+    .sched_adm_ecc(sched_adm_ecc),
+    .sched_cmd(sched_cmd),
+    .sched_cmd_kind(sched_cmd_kind),
+    .dfi_idle(dfi_idle),
+    .arb_beat_valid(arb_beat_valid),
+    .arb_beat_index(arb_beat_index),
+    .chk_adm_valid(u_check.chk_adm_valid),
+    .chk_adm_entry(u_check.chk_adm_entry),
+    .chk_adm_beat(u_check.chk_adm_beat),
+    .chk_wr_valid(chk_wr_valid),
+    .sched_cmd_entry(sched_cmd_entry),
+    .rd_fill(u_rdret.rd_fill),
+    .phy_rd_data(phy_rd_data),
+    .dfi_fill_valid(dfi_fill_valid),
+    .dfi_fill_data(dfi_fill_data),
+    .ret_port_valid(u_rdret.ret_port_valid_q),
+    .ret_merge_valid(u_rdret.ret_merge_valid_q),
+    .dec_port_valid(u_rdret.dec_port_s2),
+    .dec_merge_valid(u_rdret.merge_dec_valid),
+    .merge_ret_valid(u_merge.merge_ret_valid),
+    .merge_ret_line(u_merge.merge_ret_line),
+    .ecc_copy_valid(ecc_copy_valid),
+    .ecc_copy_merge(ecc_copy_merge),
+    .ecc_copy_beat(ecc_copy_beat),
+    .ecc_copy_data(ecc_copy_data),
     .ecc_copy_sector_valid(ecc_copy_sector_valid),
-    .merge_data           (u_merge.merge_data_q),
-    .merge_sv             (u_merge.merge_sv_q),
-    .rmw_valid_s2         (u_check.rmw_valid_s2),
-    .rmw_entry_s2         (u_check.rmw_entry_s2),
-    .rmw_beat_s2          (u_check.rmw_beat_s2),
-    .dfi_rd_acc_valid     (dfi_rd_acc_valid),
-    .dfi_wr_acc_valid     (dfi_wr_acc_valid),
-    .scrub_merge_valid    (dfi_merge_valid && dfi_merge_scrub),
-    .dfi_merge_fixed      (dfi_merge_fixed),
-    .sched_scrub_done     (sched_scrub_done),
-    .sched_scrub_fixed    (sched_scrub_fixed),
-    .dfi_scrub_done_valid (dfi_scrub_done_valid)
+    .merge_data(u_merge.merge_data_q),
+    .merge_sv(u_merge.merge_sv_q),
+    .rmw_valid_s2(u_check.rmw_valid_s2),
+    .rmw_entry_s2(u_check.rmw_entry_s2),
+    .rmw_beat_s2(u_check.rmw_beat_s2),
+    .dfi_rd_acc_valid(dfi_rd_acc_valid),
+    .dfi_wr_acc_valid(dfi_wr_acc_valid),
+    .scrub_merge_valid(dfi_merge_valid && dfi_merge_scrub),
+    .dfi_merge_fixed(dfi_merge_fixed),
+    .sched_scrub_done(sched_scrub_done),
+    .sched_scrub_fixed(sched_scrub_fixed),
+    .dfi_scrub_done_valid(dfi_scrub_done_valid),
+    .drift_cmd_valid(drift_cmd_valid),
+    .dfi_drift_accept(dfi_drift_accept),
+    .sched_held(dfi_sched_held),
+    .lane_wr_hold(lane_wr_hold),
+    .dfi_acc_mrf(dfi_acc_mrf),
+    .phy_cmd_rank(phy_cmd_rank),
+    .phy_cmd_mrf(phy_cmd_mrf),
+    .drift_upd_req(drift_upd_req),
+    .drift_upd_rank(drift_upd_rank),
+    .dfi_upd_done(dfi_upd_done),
+    .dqt_lane_valid(dqt_lane_valid),
+    .fsw_dqt_rank(fsw_dqt_rank),
+    .phy_lane_wr_delay(phy_lane_wr_delay),
+    .rd_train(u_rdret.rd_train),
+    .rd_routed            (u_rdret.rd_plain_port || u_rdret.rd_plain_merge || u_rdret.rd_fill ||
+                           u_rdret.rd_dec_port || u_rdret.rd_dec_merge || u_rdret.rd_wb),
+    .dec_valid(u_rdret.u_dec.dec_valid),
+    .dfi_train_rd_valid(dfi_train_rd_valid),
+    .dfi_train_rd_data(dfi_train_rd_data)
 );

@@ -12,6 +12,7 @@ module pdm_phyif_checker (
     input logic        dfi_ref_accept,
     input logic        sched_cmd_valid,
     input logic        dfi_sched_accept,
+    input logic        dfi_drift_accept,
     input logic        dfi_acc_valid,
     input logic [ 3:0] dfi_acc_cmd,
     input logic        dfi_acc_rank,
@@ -20,6 +21,7 @@ module pdm_phyif_checker (
     input logic [ 3:0] phy_cmd,
     input logic        phy_cmd_rank,
     input logic [ 2:0] phy_cmd_bank,
+    input logic [ 3:0] phy_cmd_mrf,
     input logic        phy_wr_valid,
     input logic        phy_rd_valid,
     input logic        phy_mrr_valid,
@@ -72,9 +74,15 @@ module pdm_phyif_checker (
   logic [DUE_W-1:0] wr_due_q;
   logic [DUE_W-1:0] wr_window;
 
-  assign phy_wr    = phy_cmd_valid && phy_cmd == PDM_CMD_WR;
-  assign phy_rd    = phy_cmd_valid && phy_cmd == PDM_CMD_RD;
-  assign phy_mrr   = phy_cmd_valid && phy_cmd == PDM_CMD_MRR;
+  // WR_FIFO drives its line as a WR, and RDDQ_CAL and RD_FIFO return one as
+  // a RD.
+  assign phy_wr    = phy_cmd_valid && ((phy_cmd == PDM_CMD_WR) ||
+                                       ((phy_cmd == PDM_CMD_MPC) && (phy_cmd_mrf == PDM_MPC_WR_FIFO)));
+  assign phy_rd    = phy_cmd_valid && ((phy_cmd == PDM_CMD_RD) ||
+                                       ((phy_cmd == PDM_CMD_MPC) &&
+                                        ((phy_cmd_mrf == PDM_MPC_RDDQ_CAL) ||
+                                         (phy_cmd_mrf == PDM_MPC_RD_FIFO))));
+  assign phy_mrr = phy_cmd_valid && phy_cmd == PDM_CMD_MRR;
 
   // Bit k stands for k + 1 cycles after this one
   assign wr_window = {{(DUE_W - 4) {1'b0}}, 4'b1111} << (wl_q - 8'd1);
@@ -140,12 +148,12 @@ module pdm_phyif_checker (
 
   a_phy_cmd_legal :
   assert property (@(posedge clk) disable iff (!armed)
-    phy_cmd_valid |-> phy_cmd >= PDM_CMD_ACT && phy_cmd <= PDM_CMD_CBTEXIT);
+    phy_cmd_valid |-> phy_cmd >= PDM_CMD_ACT && phy_cmd <= PDM_CMD_MPC);
 
   // One accept per cycle, the sequencer always taken
   a_one_source_accepted :
   assert property (@(posedge clk) disable iff (!armed) $onehot0(
-      {seq_cmd_valid, dfi_ref_accept, dfi_sched_accept}
+      {seq_cmd_valid, dfi_ref_accept, dfi_sched_accept, dfi_drift_accept}
   ));
 
   a_ref_accept_valid :
@@ -156,7 +164,7 @@ module pdm_phyif_checker (
 
   a_acc_valid :
   assert property (@(posedge clk) disable iff (!armed)
-    dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept));
+    dfi_acc_valid == (seq_cmd_valid || dfi_ref_accept || dfi_sched_accept || dfi_drift_accept));
 
   a_phy_cmd_registered :
   assert property (@(posedge clk) disable iff (!armed) phy_cmd_valid == acc_valid_q);
@@ -246,6 +254,7 @@ bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
     .dfi_ref_accept  (dfi_ref_accept),
     .sched_cmd_valid (sched_cmd_valid),
     .dfi_sched_accept(dfi_sched_accept),
+    .dfi_drift_accept(dfi_drift_accept),
     .dfi_acc_valid   (dfi_acc_valid),
     .dfi_acc_cmd     (dfi_acc_cmd),
     .dfi_acc_rank    (dfi_acc_rank),
@@ -254,6 +263,7 @@ bind pdm_dfi pdm_phyif_checker u_pdm_phyif_checker (
     .phy_cmd         (phy_cmd),
     .phy_cmd_rank    (phy_cmd_rank),
     .phy_cmd_bank    (phy_cmd_bank),
+    .phy_cmd_mrf     (phy_cmd_mrf),
     .phy_wr_valid    (phy_wr_valid),
     .phy_rd_valid    (phy_rd_valid),
     .phy_mrr_valid   (phy_mrr_valid),

@@ -25,6 +25,7 @@ STARVE_SIZE = ("4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, "
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
+LANE_SIZE = "2 ranks, WL up to 255 (full size)"
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -63,6 +64,10 @@ PROOFS = [
      "pdm_dfi_rdret", TRACK_SIZE),
     ("rdret_reach", "read tracking harness reaches a full and a wrapped FIFO",
      "pdm_dfi_rdret", TRACK_SIZE),
+    ("lane_window", "write delay of a rank holds while its write data is in flight",
+     "pdm_dfi_lane", LANE_SIZE),
+    ("lane_reach", "lane harness reaches a done after a burst, a waiting window, training",
+     "pdm_dfi_lane", LANE_SIZE),
     ("port_order", "port read bursts of one ID leave R in AR order, whole, with own data",
      "pdm_port_rd", PORT_SIZE),
     ("port_reach", "port read harness reaches a data pair, channel reorder and overtaking",

@@ -72,6 +72,7 @@ localparam [2:0]   PDM_KIND_RMW       = 3'd2;
 localparam [2:0]   PDM_KIND_ECC_FILL  = 3'd3;
 localparam [2:0]   PDM_KIND_ECC_WB    = 3'd4;
 localparam [2:0]   PDM_KIND_SCRUB     = 3'd5;
+localparam [2:0]   PDM_KIND_TRAIN     = 3'd6;
 
 // -----------------------------------------------------------------------------
 // PHY command names

@@ -13,7 +13,10 @@ import dfi_model as ecc
 
 CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB = 1, 2, 3, 4, 5, 6
 CMD_MRW, CMD_MRR, CMD_ZQSTART = 8, 9, 10
-CMD_CBTENTER, CMD_CBTEXIT = 12, 13
+CMD_CBTENTER, CMD_CBTEXIT, CMD_MPC = 12, 13, 14
+MPC_RDDQ_CAL, MPC_WR_FIFO, MPC_RD_FIFO, MPC_OSC_START, MPC_OSC_STOP = 0, 1, 2, 3, 4
+MRF_OSC_LO, MRF_OSC_HI = 12, 13
+FIFO_TAPS = 0xB400
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB, KIND_SCRUB = 0, 1, 2, 3, 4, 5
 HOST_ENTRIES = 24
 CHAN_FIRST = 24
@@ -37,7 +40,11 @@ INPUTS = [
     "arb_beat_valid", "arb_beat_index",
     "arb_beat_data", "arb_beat_strb", "ecc_rd_bytes", "ecc_copy_valid", "ecc_copy_merge",
     "ecc_copy_beat", "ecc_copy_data", "ecc_copy_sector_valid", "phy_rd_valid", "phy_rd_data",
-    "phy_mrr_valid", "phy_mrr_value",
+    "phy_mrr_valid", "phy_mrr_value", "cfg_drift_en", "cfg_lane_wl", "cfg_lane_wr",
+    "cfg_lane_rd", "cfg_lane_rd_vref", "fsw_dqt_rank", "dqt_lane_valid", "dqt_lane_wl_delay",
+    "dqt_lane_wr_delay", "dqt_lane_rd_delay", "dqt_lane_rd_vref", "drift_cmd_valid", "drift_cmd",
+    "drift_cmd_rank", "drift_cmd_mrf", "drift_upd_req", "drift_upd_rank", "drift_upd_delay",
+    "drift_measured",
 ]
 
 OUTPUTS = [
@@ -54,6 +61,9 @@ OUTPUTS = [
     "phy_wr_data", "dfi_ref_accept", "dfi_sched_accept", "phy_cmd_valid", "phy_cmd",
     "phy_cmd_rank", "phy_cmd_bank", "phy_cmd_row", "phy_cmd_col", "phy_cmd_mrf", "phy_cmd_mrv",
     "dfi_mrr_valid", "dfi_mrr_value", "dfi_data_busy", "phy_ca_delay0", "phy_ca_delay1",
+    "dfi_drift_accept", "dfi_mrr_src", "dfi_upd_done", "dfi_wr_hold", "dfi_train_rd_valid",
+    "dfi_train_rd_data", "phy_lane_wl_delay", "phy_lane_wr_delay", "phy_lane_rd_delay",
+    "phy_lane_rd_vref", "dfi_acc_mrf", "dfi_wr_done_valid",
 ]
 
 # Valid signal and the fields recorded with it
@@ -72,7 +82,8 @@ STREAMS = {
     "poison": ("dfi_poison_valid", ["dfi_poison_count"]),
     "scrub_done": ("dfi_scrub_done_valid", ["dfi_scrub_done_fixed", "dfi_scrub_done_uncorr"]),
     "unpin": ("dfi_ecc_unpin_valid", ["dfi_ecc_unpin_line"]),
-    "mrr": ("dfi_mrr_valid", ["dfi_mrr_value"]),
+    "mrr": ("dfi_mrr_valid", ["dfi_mrr_value", "dfi_mrr_src"]),
+    "train": ("dfi_train_rd_valid", ["dfi_train_rd_data"]),
 }
 
 
@@ -434,7 +445,7 @@ class Scenario:
             answer += 1
         self.mrr_used.add(answer)
         self._set(answer, phy_mrr_valid=1, phy_mrr_value=value)
-        self.expect["mrr"].append((answer + 1, value))
+        self.expect["mrr"].append((answer + 1, value, 0))
         self.flights.append((cycle, answer + 1))
 
     def traffic(self, errors, count, choices):
@@ -982,3 +993,516 @@ async def dfi_column_fields(dut):
     assert len(offered) >= 48, f"only {len(offered)} column commands"
     assert len(columns) > 16, f"only {len(columns)} distinct columns"
     assert not errors, "\n".join(errors[:10])
+
+
+# -----------------------------------------------------------------------------
+# DQ training commands and tracker source
+# -----------------------------------------------------------------------------
+def fifo_line(seed):
+    """The FIFO pattern line of a seed, word i at bits 16i + 15 to 16i."""
+    word = (seed << 8) | (~seed & 0xFF)
+    line = 0
+    for index in range(32):
+        line |= word << (16 * index)
+        word = (word >> 1) ^ (FIFO_TAPS if word & 1 else 0)
+    return line
+
+
+class TrainScenario(Scenario):
+    def __init__(self, rng, ecc_on=True):
+        super().__init__(rng, ecc_on)
+        self.mrr_last = 0
+        self.fifo_writes = 0
+        self.train_reads = 0
+        self.mrr_src_count = [0, 0]
+
+    def wr_fifo(self):
+        """A WR_FIFO of the trainer on the sequencer path, with a random seed."""
+        seed = self.rng.getrandbits(8)
+        rank = self.rng.getrandbits(1)
+        cycle = self._wr_slot(self.wr_next)
+        self._set(cycle, seq_cmd_valid=1, seq_cmd=CMD_MPC, seq_cmd_rank=rank,
+                  seq_cmd_mrf=MPC_WR_FIFO, seq_cmd_mrv=seed)
+        self.wr_bursts.append((cycle, fifo_line(seed)))
+        self.flights.append((cycle, cycle + 1 + WRITE_LATENCY + 3))
+        self.fifo_writes += 1
+
+    def train_read(self):
+        """A RDDQ_CAL or RD_FIFO whose line goes to the trainer alone, even
+        when its bytes look like ECC errors."""
+        op = self.rng.choice((MPC_RDDQ_CAL, MPC_RD_FIFO))
+        cycle = self._rd_slot(self.rd_next)
+        self._set(cycle, seq_cmd_valid=1, seq_cmd=CMD_MPC, seq_cmd_rank=self.rng.getrandbits(1),
+                  seq_cmd_mrf=op, seq_cmd_mrv=self.rng.getrandbits(8))
+        self._set(cycle + 1, ecc_rd_bytes=self.rng.getrandbits(64))
+        data = self.rng.getrandbits(512)
+        first = self._phy_read(cycle, data)
+        for beat in range(4):
+            self.expect["train"].append((first + beat + PLAIN_DELAY, beat_of(data, beat)))
+        self.flights.append((cycle, first + 3 + PLAIN_DELAY))
+        self.train_reads += 1
+
+    def mrr_source(self, src):
+        """An MRR of refresh (urgent) or of the tracker, answered in MRR order."""
+        cycle = self._cmd_slot(self.rd_next)
+        rank = self.rng.getrandbits(1)
+        value = self.rng.getrandbits(8)
+        if src:
+            self._set(cycle, drift_cmd_valid=1, drift_cmd=CMD_MRR, drift_cmd_rank=rank,
+                      drift_cmd_mrf=self.rng.choice((MRF_OSC_LO, MRF_OSC_HI)))
+        else:
+            self._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=1, ref_cmd=CMD_MRR,
+                      ref_cmd_rank=rank, ref_cmd_mrf=8)
+        answer = max(cycle + 1 + self.rng.randrange(1, 30), self.mrr_last + 1)
+        self.mrr_last = answer
+        self._set(answer, phy_mrr_valid=1, phy_mrr_value=value)
+        self.expect["mrr"].append((answer + 1, value, src))
+        self.flights.append((cycle, answer + 1))
+        self.mrr_src_count[src] += 1
+
+
+@cocotb.test()
+async def dfi_mpc_fifo_writes(dut):
+    # WR_FIFO lines among host writes: each leaves at WL after its command
+    # with the FIFO pattern of its seed, computed here, and frees no entry.
+    rng = random.Random(31)
+    scenario = TrainScenario(rng)
+    for _ in range(60):
+        if rng.random() < 0.5:
+            scenario.wr_fifo()
+        else:
+            scenario.write()
+    samples = await run(dut, scenario, ("wr", "ecc_wr"))
+    writes = len(scenario.wr_bursts) - scenario.fifo_writes
+    done = sum(sample["dfi_wr_done_valid"] for sample in samples)
+    assert scenario.fifo_writes > 20, scenario.fifo_writes
+    assert done == writes, f"{done} write dones for {writes} host WRs"
+
+
+@cocotb.test()
+async def dfi_mpc_train_reads(dut):
+    # RDDQ_CAL and RD_FIFO among ECC reads with errors: their beats reach only
+    # the trainer output, and no report, return, fill or merge comes of them.
+    rng = random.Random(32)
+    errors = ErrorSource(rng, ["none", "one", "two"])
+    scenario = TrainScenario(rng)
+    for _ in range(80):
+        choice = rng.random()
+        if choice < 0.45:
+            scenario.train_read()
+        elif choice < 0.75:
+            scenario.read(errors)
+        elif choice < 0.9:
+            scenario.rmw(errors)
+        else:
+            scenario.wr_fifo()
+    await run(dut, scenario, ("train", "ret", "ce", "ue", "merge", "wr"))
+    assert scenario.train_reads > 25, scenario.train_reads
+
+
+@cocotb.test()
+async def dfi_mrr_sources(dut):
+    # Refresh and tracker MRRs interleaved: every response carries the source
+    # of its MRR, in MRR order.
+    rng = random.Random(33)
+    errors = ErrorSource(rng, ["none"])
+    scenario = TrainScenario(rng)
+    for _ in range(150):
+        if rng.random() < 0.8:
+            scenario.mrr_source(rng.getrandbits(1))
+        else:
+            scenario.read(errors)
+    await run(dut, scenario, ("mrr", "ret"))
+    assert min(scenario.mrr_src_count) > 40, scenario.mrr_src_count
+
+
+OSC_OPS = (MPC_OSC_START, MPC_OSC_STOP)
+DRIFT_CMDS = ((CMD_MPC, MPC_OSC_START), (CMD_MPC, MPC_OSC_STOP), (CMD_MRR, MRF_OSC_LO),
+              (CMD_MRR, MRF_OSC_HI))
+
+
+def tracker_plan(scenario, first, last):
+    """Random commands from every source and the tracker, MPC oscillator
+    commands among the sequencer's, and the accepted source of each cycle:
+    sequencer, urgent refresh, scheduler, other refresh, then the tracker.
+    MRRs are left out, because their responses are not planned here."""
+    rng = scenario.rng
+    chosen = {}
+    for cycle in range(first, last):
+        offer = {}
+        if rng.random() < 0.12:
+            cmd = rng.choice(SEQ_CMDS + (CMD_MPC,))
+            mrf = rng.choice(OSC_OPS) if cmd == CMD_MPC else rng.randrange(8)
+            offer["seq"] = dict(cmd=cmd, rank=rng.getrandbits(1), bank=0, row=0, mrf=mrf,
+                                mrv=rng.getrandbits(8))
+            scenario._set(cycle, seq_cmd_valid=1, seq_cmd=cmd, seq_cmd_rank=offer["seq"]["rank"],
+                          seq_cmd_mrf=mrf, seq_cmd_mrv=offer["seq"]["mrv"])
+        if rng.random() < 0.3:
+            urgent = rng.getrandbits(1)
+            offer["ref"] = dict(cmd=rng.choice((CMD_REFPB, CMD_MRW, CMD_PREA, CMD_ZQSTART)),
+                                rank=rng.getrandbits(1), bank=rng.getrandbits(3), row=0,
+                                mrf=rng.randrange(8), mrv=rng.getrandbits(8), urgent=urgent)
+            scenario._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=urgent,
+                          ref_cmd=offer["ref"]["cmd"], ref_cmd_rank=offer["ref"]["rank"],
+                          ref_cmd_bank=offer["ref"]["bank"], ref_cmd_mrf=offer["ref"]["mrf"],
+                          ref_cmd_mrv=offer["ref"]["mrv"])
+        if rng.random() < 0.35:
+            offer["sched"] = dict(cmd=rng.choice((CMD_ACT, CMD_PRE)), rank=rng.getrandbits(1),
+                                  bank=rng.getrandbits(3), row=rng.getrandbits(16), mrf=0, mrv=0)
+            scenario._set(cycle, sched_cmd_valid=1, sched_cmd=offer["sched"]["cmd"],
+                          sched_cmd_rank=offer["sched"]["rank"],
+                          sched_cmd_bank=offer["sched"]["bank"],
+                          sched_cmd_row=offer["sched"]["row"],
+                          sched_cmd_col=rng.getrandbits(5), sched_cmd_entry=rng.randrange(24))
+        if rng.random() < 0.5:
+            cmd, mrf = rng.choice(DRIFT_CMDS[:2])
+            offer["drift"] = dict(cmd=cmd, rank=rng.getrandbits(1), bank=0, row=0, mrf=mrf,
+                                  mrv=0)
+            scenario._set(cycle, drift_cmd_valid=1, drift_cmd=cmd,
+                          drift_cmd_rank=offer["drift"]["rank"], drift_cmd_mrf=mrf)
+        ref = offer.get("ref")
+        if "seq" in offer:
+            pick = "seq"
+        elif ref is not None and ref["urgent"]:
+            pick = "ref"
+        elif "sched" in offer:
+            pick = "sched"
+        elif ref is not None:
+            pick = "ref"
+        elif "drift" in offer:
+            pick = "drift"
+        else:
+            pick = None
+        chosen[cycle] = (pick, offer.get(pick))
+    return chosen
+
+
+@cocotb.test()
+async def dfi_tracker_source(dut):
+    # The tracker is accepted only in cycles that every other source leaves,
+    # and its MPC and the sequencer's reach the PHY by name with their
+    # operation on the field name.
+    rng = random.Random(34)
+    scenario = TrainScenario(rng)
+    chosen = tracker_plan(scenario, 10, 2510)
+    samples = await run(dut, scenario, ())
+    errors, counts = check_sources(samples, chosen)
+    for cycle, (pick, command) in sorted(chosen.items()):
+        now, after = samples[cycle], samples[cycle + 1]
+        if now["dfi_drift_accept"] != int(pick == "drift"):
+            errors.append(f"cycle {cycle}: dfi_drift_accept {now['dfi_drift_accept']}, "
+                          f"source {pick}")
+        if pick is not None and command["cmd"] == CMD_MPC:
+            counts["mpc"] += 1
+            if after["phy_cmd_mrf"] != command["mrf"] or now["dfi_acc_mrf"] != command["mrf"]:
+                errors.append(f"cycle {cycle}: MPC operation {after['phy_cmd_mrf']}, "
+                              f"{pick} gave {command['mrf']}")
+    dut._log.info(f"accepted per source: {dict(counts)}")
+    assert all(counts[name] > 100 for name in ("seq", "ref", "sched", "drift", "mpc")), \
+        dict(counts)
+    assert not errors, "\n".join(errors[:10])
+
+
+# -----------------------------------------------------------------------------
+# Lane delay registers
+# -----------------------------------------------------------------------------
+LANE_PORTS = (("wl", "cfg_lane_wl", "dqt_lane_wl_delay", "phy_lane_wl_delay", 12),
+              ("wr", "cfg_lane_wr", "dqt_lane_wr_delay", "phy_lane_wr_delay", 12),
+              ("rd", "cfg_lane_rd", "dqt_lane_rd_delay", "phy_lane_rd_delay", 12),
+              ("vref", "cfg_lane_rd_vref", "dqt_lane_rd_vref", "phy_lane_rd_vref", 14))
+
+
+@cocotb.test()
+async def dfi_lane_delays(dut):
+    # Every lane port is zero from reset, takes its cfg field at each load
+    # from the next cycle on, and shows the trainer's fields for the rank
+    # under training while dqt_lane_valid is high, returning to the last
+    # load when it falls.
+    rng = random.Random(35)
+    scenario = TrainScenario(rng)
+    loads = {2}
+    training = False
+    rank = 0
+    for cycle in range(0, 3000):
+        values = {cfg: rng.getrandbits(2 * width) for _, cfg, _, _, width in LANE_PORTS}
+        scenario._set(cycle, **values)
+        if cycle > 2 and rng.random() < 0.03:
+            scenario._set(cycle, fsw_tim_load=1)
+            loads.add(cycle)
+        if cycle > 4 and rng.random() < 0.04:
+            training = not training
+            rank = rng.getrandbits(1)
+        fields = {dqt: rng.getrandbits(width) for _, _, dqt, _, width in LANE_PORTS}
+        if training:
+            scenario._set(cycle, dqt_lane_valid=1, fsw_dqt_rank=rank, **fields)
+        elif rng.random() < 0.5:
+            scenario._set(cycle, fsw_dqt_rank=rng.getrandbits(1), **fields)
+    samples = await run(dut, scenario, ())
+    loaded = {name: 0 for name, *_ in LANE_PORTS}
+    shown = dict(loaded)
+    errors = []
+    counts = defaultdict(int)
+    for cycle, sample in enumerate(samples):
+        for name, _, _, port, _ in LANE_PORTS:
+            if sample[port] != shown[name]:
+                errors.append(f"cycle {cycle}: {port} {sample[port]:#x}, expected {shown[name]:#x}")
+        planned = scenario.inputs.get(cycle, {})
+        for name, cfg, dqt, _, width in LANE_PORTS:
+            if cycle in loads:
+                loaded[name] = planned[cfg]
+            value = loaded[name]
+            if planned.get("dqt_lane_valid", 0):
+                r = planned["fsw_dqt_rank"]
+                mask = ((1 << width) - 1) << (width * r)
+                value = (value & ~mask) | (planned[dqt] << (width * r))
+            shown[name] = value
+        if planned.get("dqt_lane_valid", 0):
+            counts[f"rank{planned['fsw_dqt_rank']}"] += 1
+            counts["load while training"] += cycle in loads
+    dut._log.info(f"training cycles per rank and loads while training: {dict(counts)}")
+    assert len(loads) > 40
+    assert min(counts["rank0"], counts["rank1"]) > 300, dict(counts)
+    assert counts["load while training"] > 5, dict(counts)
+    assert not errors, "\n".join(errors[:10])
+
+
+# -----------------------------------------------------------------------------
+# Update window and write holds, against a reacting scheduler and tracker
+# -----------------------------------------------------------------------------
+class WindowBench:
+    """A scheduler that keeps offering each WR until it is accepted, and may
+    offer ACT or PRE instead while the WR's rank is held, beside a tracker
+    that opens update windows and answers their done pulse."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.cycle = 0
+        self.wl = WRITE_LATENCY
+        self.errors = []
+        self.wr_data = []
+        self.accepted_wr = []
+        self.last_wr = [None, None]
+        self.window = None
+        self.windows = []
+        self.delay = [0, 0]
+        self.pending_delay = None
+        self.drift_en = 0
+        self.armed = 0
+        self.measured = [0, 0]
+        self.lane_cfg = 0
+        self.counts = defaultdict(int)
+        self.beats = []
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+
+    async def start(self):
+        dut = self.dut
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        dut.cfg_wl.value = self.wl
+        dut.rst_n.value = 1
+        dut.clk.value = 0
+        await Timer(2, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(2, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        await self.load()
+
+    def hold(self, rank):
+        window = self.window is not None and self.window["rank"] == rank and \
+            self.window["req"] is not None
+        return window or (self.armed and self.drift_en and not self.measured[rank])
+
+    async def step(self, drive):
+        """One cycle with the inputs of drive, then the checks of its outputs."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        for name in INPUTS:
+            getattr(dut, name).value = drive.get(name, 0)
+        dut.cfg_wl.value = self.wl
+        dut.cfg_drift_en.value = self.drift_en
+        dut.drift_measured.value = self.measured[0] | (self.measured[1] << 1)
+        dut.cfg_lane_wr.value = self.lane_cfg
+        window = self.window
+        if window is not None and window["req"] is not None:
+            dut.drift_upd_req.value = 1
+            dut.drift_upd_rank.value = window["rank"]
+            dut.drift_upd_delay.value = window["delay"]
+        await FallingEdge(dut.clk)
+        out = {name: int(getattr(dut, name).value) for name in (
+            "dfi_sched_accept", "dfi_upd_done", "dfi_wr_hold", "phy_lane_wr_delay",
+            "phy_wr_valid", "phy_wr_data", "dfi_wr_done_valid", "dfi_ref_accept")}
+        self._check(drive, out)
+        return out
+
+    def _check(self, drive, out):
+        cycle = self.cycle
+        hold = self.hold(0) | (self.hold(1) << 1)
+        if out["dfi_wr_hold"] != hold:
+            self.error(f"dfi_wr_hold {out['dfi_wr_hold']}, expected {hold}")
+        if out["phy_wr_valid"]:
+            self.beats.append(out["phy_wr_data"])
+        sched = drive.get("sched_cmd_valid", 0)
+        if sched and drive["sched_cmd"] == CMD_WR:
+            rank = drive["sched_cmd_rank"]
+            if out["dfi_sched_accept"] and self.hold(rank):
+                self.error(f"WR to held rank {rank} accepted")
+            if not out["dfi_sched_accept"] and not self.hold(rank):
+                self.error(f"WR to rank {rank} refused without a hold")
+            if out["dfi_sched_accept"]:
+                self.last_wr[rank] = cycle
+                self.accepted_wr.append(drive["entry_data"])
+                self.counts["wr"] += 1
+                last = self.windows[-1] if self.windows else None
+                if last is not None and last["done"] == cycle - 1 and last["rank"] == rank:
+                    self.counts["resumed at once"] += 1
+        elif sched:
+            if not out["dfi_sched_accept"]:
+                self.error(f"command {drive['sched_cmd']} refused")
+            elif any(self.hold(r) for r in (0, 1)):
+                self.counts["other during hold"] += 1
+        # Window done and the delay change
+        expected = list(self.delay)
+        window = self.window
+        if window is not None and window["req"] is not None:
+            last = self.last_wr[window["rank"]]
+            tail = -1 if last is None else last + 1 + self.wl + 3
+            due = max(window["req"], tail + 1) + 1
+            if out["dfi_upd_done"]:
+                if cycle != due:
+                    self.error(f"done at {cycle}, expected {due} (request {window['req']}, "
+                               f"last beat {tail})")
+                expected[window["rank"]] = window["delay"]
+                self.delay = list(expected)
+                window["done"] = cycle
+                window["req"] = None
+                self.windows.append(window)
+            elif cycle >= due:
+                self.error(f"no done by {due}")
+        elif out["dfi_upd_done"]:
+            self.error("done without a window")
+        shown = expected[0] | (expected[1] << 12)
+        if out["phy_lane_wr_delay"] != shown:
+            self.error(f"write delay {out['phy_lane_wr_delay']:#x}, expected {shown:#x}")
+
+    async def idle(self, count):
+        for _ in range(count):
+            await self.step({})
+
+    async def load(self):
+        self.lane_cfg = self.rng.getrandbits(24)
+        await self.idle(self.wl + 12)
+        await self.step({"fsw_tim_load": 1})
+        self.armed = self.drift_en
+        self.measured = [0, 0]
+        self.delay = [self.lane_cfg & 0xFFF, self.lane_cfg >> 12]
+        await self.idle(2)
+
+    async def admit(self, lines):
+        data = []
+        for entry in range(lines):
+            line = self.rng.getrandbits(512)
+            data.append(line)
+            for beat in range(4):
+                drive = dict(arb_beat_valid=1, arb_beat_index=beat,
+                             arb_beat_data=beat_of(line, beat), arb_beat_strb=0xFFFF)
+                if beat == 0:
+                    drive.update(sched_adm_valid=1, sched_adm_entry=entry)
+                await self.step(self._tracker(drive))
+        return data
+
+    def _tracker(self, drive):
+        """Open a window now and then, and drop it the cycle after its done."""
+        window = self.window
+        if window is not None and window["req"] is None:
+            self.window = None
+        elif window is None and self.rng.random() < self.window_chance:
+            self.window = dict(rank=self.rng.getrandbits(1), delay=self.rng.getrandbits(12),
+                               req=self.cycle + 1)
+            self.counts["windows"] += 1
+        return drive
+
+    async def writes(self, data, measure_at=None):
+        """Each line's WR offered until accepted, four cycles apart at least."""
+        for entry, line in enumerate(data):
+            rank = self.rng.getrandbits(1)
+            while True:
+                if measure_at is not None and self.cycle >= measure_at[0]:
+                    self.measured[measure_at[1]] = 1
+                if self.hold(rank) and self.rng.random() < 0.5:
+                    drive = dict(sched_cmd_valid=1, sched_cmd=self.rng.choice((CMD_ACT, CMD_PRE)),
+                                 sched_cmd_rank=rank, sched_cmd_bank=self.rng.getrandbits(3))
+                    await self.step(self._tracker(drive))
+                    continue
+                drive = dict(sched_cmd_valid=1, sched_cmd=CMD_WR, sched_cmd_kind=KIND_WRITE,
+                             sched_cmd_entry=entry, sched_cmd_rank=rank,
+                             sched_cmd_bank=self.rng.getrandbits(3),
+                             sched_cmd_col=self.rng.getrandbits(5), entry_data=line)
+                out = await self.step(self._tracker(drive))
+                if out["dfi_sched_accept"]:
+                    break
+            for _ in range(self.rng.randrange(3, 9)):
+                await self.step(self._tracker({}))
+        while self.window is not None:
+            await self.step(self._tracker({}))
+        await self.idle(self.wl + 10)
+
+    def finish(self):
+        beats = self.beats
+        bursts = [sum(b << (128 * i) for i, b in enumerate(beats[k:k + 4]))
+                  for k in range(0, len(beats), 4)]
+        if bursts != self.accepted_wr:
+            wrong = [k for k, (a, b) in enumerate(zip(bursts, self.accepted_wr)) if a != b][:3]
+            self.error(f"{len(bursts)} bursts, {len(self.accepted_wr)} WRs, first wrong {wrong}")
+        self.dut._log.info(f"counts: {dict(self.counts)}")
+        assert not self.errors, "\n".join(self.errors)
+
+
+@cocotb.test()
+async def dfi_update_window(dut):
+    # Windows open at random beside WRs to both ranks at WL 2 to 12. No WR to
+    # the rank is taken from the request to the done pulse, done comes in the
+    # cycle after the rank's last beat has left the PHY (or the cycle after
+    # the request), the write delay changes with it and nowhere else, and WRs
+    # are taken again from the next cycle.
+    bench = WindowBench(dut, random.Random(36))
+    bench.window_chance = 0.06
+    await bench.start()
+    for phase in range(24):
+        if phase % 4 == 0:
+            bench.wl = bench.rng.randrange(2, 13)
+            await bench.load()
+        data = await bench.admit(bench.rng.randrange(4, 16))
+        await bench.writes(data)
+    bench.finish()
+    assert bench.counts["windows"] > 60, dict(bench.counts)
+    assert bench.counts["resumed at once"] > 10, dict(bench.counts)
+    assert len(bench.windows) == bench.counts["windows"]
+
+
+@cocotb.test()
+async def dfi_measured_hold(dut):
+    # After a load with tracking on, WRs to each rank wait for its measured
+    # bit, while other commands go on. Without tracking nothing waits.
+    bench = WindowBench(dut, random.Random(37))
+    bench.window_chance = 0.0
+    await bench.start()
+    held = 0
+    for phase in range(16):
+        bench.drift_en = phase % 4 != 3
+        bench.wl = bench.rng.randrange(2, 9)
+        await bench.load()
+        data = await bench.admit(8)
+        rank = bench.rng.getrandbits(1)
+        bench.measured[rank] = 1
+        await bench.writes(data, measure_at=(bench.cycle + bench.rng.randrange(20, 80), 1 - rank))
+        held += bench.drift_en
+    bench.finish()
+    assert bench.counts["other during hold"] > 30, dict(bench.counts)
+    assert held >= 10

@@ -23,8 +23,8 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "dfi"
 
-RTL = ["pdm_dfi.v", "pdm_dfi_check.v", "pdm_dfi_merge.v", "pdm_dfi_rdret.v", "pdm_dfi_wdata.v",
-       "pdm_ecc_dec.v", "pdm_ecc_enc.v"]
+RTL = ["pdm_dfi.v", "pdm_dfi_check.v", "pdm_dfi_lane.v", "pdm_dfi_merge.v", "pdm_dfi_rdret.v",
+       "pdm_dfi_wdata.v", "pdm_ecc_dec.v", "pdm_ecc_enc.v"]
 
 CASES = [
     "dfi_encode_writes",
@@ -44,6 +44,13 @@ CASES = [
     "dfi_ca_delay",
     "dfi_ca_delay_training",
     "dfi_data_busy",
+    "dfi_mpc_fifo_writes",
+    "dfi_mpc_train_reads",
+    "dfi_mrr_sources",
+    "dfi_tracker_source",
+    "dfi_lane_delays",
+    "dfi_update_window",
+    "dfi_measured_hold",
 ]
 
 
