@@ -301,6 +301,7 @@ module pdm_chan (
   wire         dfi_acc_rank;
   wire [  2:0] dfi_acc_bank;
   wire [ 15:0] dfi_acc_row;
+  wire [  3:0] dfi_acc_mrf;
 
   // completions
   wire         dfi_wr_done_valid;
@@ -328,11 +329,42 @@ module pdm_chan (
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
+  // DQ training and drift tracking, idle until the trainer and tracker are
+  // placed in the channel
+  wire         tim_mpc_rd_ready;
+  wire         tim_mpc_wr_ready;
+  wire         dfi_drift_accept;
+  wire         dfi_upd_done;
+  wire [  1:0] dfi_wr_hold;
+  wire         dfi_mrr_src;
+  wire         dfi_train_rd_valid;
+  wire [127:0] dfi_train_rd_data;
+  wire [ 23:0] phy_lane_wl_delay;
+  wire [ 23:0] phy_lane_wr_delay;
+  wire [ 23:0] phy_lane_rd_delay;
+  wire [ 27:0] phy_lane_rd_vref;
+
   assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
-  // The queue depth has no reader in this release.
+  // The queue depth has no reader in this release, and the DQ signals have
+  // none until the trainer and tracker are placed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_chan = &{1'b0, sched_count};
+  wire unused_dq = &{
+    1'b0,
+    tim_mpc_rd_ready,
+    tim_mpc_wr_ready,
+    dfi_drift_accept,
+    dfi_upd_done,
+    dfi_wr_hold,
+    dfi_mrr_src,
+    dfi_train_rd_valid,
+    dfi_train_rd_data,
+    phy_lane_wl_delay,
+    phy_lane_wr_delay,
+    phy_lane_rd_delay,
+    phy_lane_rd_vref
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -523,52 +555,56 @@ module pdm_chan (
   // ===========================================================================
 
   pdm_timing u_timing (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fsw_tim_load   (chan_tim_load_q),
-      .fsw_init_busy  (fsw_init_busy),
-      .cfg_trcd       (cfg_trcd),
-      .cfg_trppb      (cfg_trppb),
-      .cfg_trpab      (cfg_trpab),
-      .cfg_tras       (cfg_tras),
-      .cfg_trc        (cfg_trc),
-      .cfg_trrd       (cfg_trrd),
-      .cfg_tfaw       (cfg_tfaw),
-      .cfg_trtp       (cfg_trtp),
-      .cfg_twrpre     (cfg_twrpre),
-      .cfg_tccd       (cfg_tccd),
-      .cfg_trtrs      (cfg_trtrs),
-      .cfg_trtw       (cfg_trtw),
-      .cfg_twtr       (cfg_twtr),
-      .cfg_twtrr      (cfg_twtrr),
-      .cfg_tmrw       (cfg_tmrw),
-      .cfg_tmrd       (cfg_tmrd),
-      .cfg_trfcpb     (cfg_trfcpb),
-      .cfg_trfcab     (cfg_trfcab),
-      .cfg_tpbr2pbr   (cfg_tpbr2pbr),
-      .cfg_tmrr       (cfg_tmrr),
-      .cfg_tzqlat     (cfg_tzqlat),
-      .cfg_derate     (cfg_derate),
-      .cfg_tzqcal     (cfg_tzqcal),
-      .ref_derate     (ref_derate),
-      .dfi_acc_valid  (dfi_acc_valid),
-      .dfi_acc_cmd    (dfi_acc_cmd),
-      .dfi_acc_rank   (dfi_acc_rank),
-      .dfi_acc_bank   (dfi_acc_bank),
-      .dfi_acc_row    (dfi_acc_row),
-      .tim_act_ready  (tim_act_ready),
-      .tim_pre_ready  (tim_pre_ready),
-      .tim_rd_ready   (tim_rd_ready),
-      .tim_wr_ready   (tim_wr_ready),
-      .tim_refpb_ready(tim_refpb_ready),
-      .tim_refab_ready(tim_refab_ready),
-      .tim_prea_ready (tim_prea_ready),
-      .tim_mr_ready   (tim_mr_ready),
-      .tim_mrr_ready  (tim_mrr_ready),
-      .tim_zql_ready  (tim_zql_ready),
-      .tim_ref_busy   (tim_ref_busy),
-      .tim_bank_open  (tim_bank_open),
-      .tim_bank_row   (tim_bank_row)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_tim_load    (chan_tim_load_q),
+      .fsw_init_busy   (fsw_init_busy),
+      .cfg_trcd        (cfg_trcd),
+      .cfg_trppb       (cfg_trppb),
+      .cfg_trpab       (cfg_trpab),
+      .cfg_tras        (cfg_tras),
+      .cfg_trc         (cfg_trc),
+      .cfg_trrd        (cfg_trrd),
+      .cfg_tfaw        (cfg_tfaw),
+      .cfg_trtp        (cfg_trtp),
+      .cfg_twrpre      (cfg_twrpre),
+      .cfg_tccd        (cfg_tccd),
+      .cfg_trtrs       (cfg_trtrs),
+      .cfg_trtw        (cfg_trtw),
+      .cfg_twtr        (cfg_twtr),
+      .cfg_twtrr       (cfg_twtrr),
+      .cfg_tmrw        (cfg_tmrw),
+      .cfg_tmrd        (cfg_tmrd),
+      .cfg_trfcpb      (cfg_trfcpb),
+      .cfg_trfcab      (cfg_trfcab),
+      .cfg_tpbr2pbr    (cfg_tpbr2pbr),
+      .cfg_tmrr        (cfg_tmrr),
+      .cfg_tzqlat      (cfg_tzqlat),
+      .cfg_derate      (cfg_derate),
+      .cfg_tzqcal      (cfg_tzqcal),
+      .ref_derate      (ref_derate),
+      .dfi_acc_valid   (dfi_acc_valid),
+      .dfi_acc_cmd     (dfi_acc_cmd),
+      .dfi_acc_rank    (dfi_acc_rank),
+      .dfi_acc_bank    (dfi_acc_bank),
+      .dfi_acc_row     (dfi_acc_row),
+      .dfi_acc_mrf     (dfi_acc_mrf),
+      .fsw_dqt_rank    (1'b0),
+      .tim_act_ready   (tim_act_ready),
+      .tim_pre_ready   (tim_pre_ready),
+      .tim_rd_ready    (tim_rd_ready),
+      .tim_wr_ready    (tim_wr_ready),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (tim_prea_ready),
+      .tim_mr_ready    (tim_mr_ready),
+      .tim_mrr_ready   (tim_mrr_ready),
+      .tim_zql_ready   (tim_zql_ready),
+      .tim_mpc_rd_ready(tim_mpc_rd_ready),
+      .tim_mpc_wr_ready(tim_mpc_wr_ready),
+      .tim_ref_busy    (tim_ref_busy),
+      .tim_bank_open   (tim_bank_open),
+      .tim_bank_row    (tim_bank_row)
   );
 
   // ===========================================================================
@@ -647,6 +683,17 @@ module pdm_chan (
       .fsw_cat_rank         (fsw_cat_rank),
       .cat_delay_valid      (cat_delay_valid),
       .cat_delay            (cat_delay),
+      .cfg_drift_en         (1'b0),
+      .cfg_lane_wl          (24'd0),
+      .cfg_lane_wr          (24'd0),
+      .cfg_lane_rd          (24'd0),
+      .cfg_lane_rd_vref     (28'd0),
+      .fsw_dqt_rank         (1'b0),
+      .dqt_lane_valid       (1'b0),
+      .dqt_lane_wl_delay    (12'd0),
+      .dqt_lane_wr_delay    (12'd0),
+      .dqt_lane_rd_delay    (12'd0),
+      .dqt_lane_rd_vref     (14'd0),
       .seq_cmd_valid        (seq_cmd_valid),
       .seq_cmd              (seq_cmd),
       .seq_cmd_rank         (seq_cmd_rank),
@@ -674,11 +721,23 @@ module pdm_chan (
       .sched_cmd_ecc        (sched_cmd_ecc),
       .sched_cmd_eline      (sched_cmd_eline),
       .dfi_sched_accept     (dfi_sched_accept),
+      .drift_cmd_valid      (1'b0),
+      .drift_cmd            (4'd0),
+      .drift_cmd_rank       (1'b0),
+      .drift_cmd_mrf        (4'd0),
+      .dfi_drift_accept     (dfi_drift_accept),
+      .drift_upd_req        (1'b0),
+      .drift_upd_rank       (1'b0),
+      .drift_upd_delay      (12'd0),
+      .drift_measured       (2'b00),
+      .dfi_upd_done         (dfi_upd_done),
+      .dfi_wr_hold          (dfi_wr_hold),
       .dfi_acc_valid        (dfi_acc_valid),
       .dfi_acc_cmd          (dfi_acc_cmd),
       .dfi_acc_rank         (dfi_acc_rank),
       .dfi_acc_bank         (dfi_acc_bank),
       .dfi_acc_row          (dfi_acc_row),
+      .dfi_acc_mrf          (dfi_acc_mrf),
       .sched_adm_valid      (sched_adm_valid),
       .sched_adm_entry      (sched_adm_entry),
       .sched_adm_ecc        (sched_adm_ecc),
@@ -741,6 +800,9 @@ module pdm_chan (
       .dfi_scrub_done_uncorr(chan_scrub_done_uncorr),
       .dfi_mrr_valid        (dfi_mrr_valid),
       .dfi_mrr_value        (dfi_mrr_value),
+      .dfi_mrr_src          (dfi_mrr_src),
+      .dfi_train_rd_valid   (dfi_train_rd_valid),
+      .dfi_train_rd_data    (dfi_train_rd_data),
       .dfi_idle             (dfi_idle),
       .dfi_data_busy        (dfi_data_busy),
       .phy_cmd_valid        (phy_cmd_valid),
@@ -758,7 +820,11 @@ module pdm_chan (
       .phy_mrr_valid        (phy_mrr_valid),
       .phy_mrr_value        (phy_mrr_value),
       .phy_ca_delay0        (phy_ca_delay0),
-      .phy_ca_delay1        (phy_ca_delay1)
+      .phy_ca_delay1        (phy_ca_delay1),
+      .phy_lane_wl_delay    (phy_lane_wl_delay),
+      .phy_lane_wr_delay    (phy_lane_wr_delay),
+      .phy_lane_rd_delay    (phy_lane_rd_delay),
+      .phy_lane_rd_vref     (phy_lane_rd_vref)
   );
 
   // ===========================================================================
