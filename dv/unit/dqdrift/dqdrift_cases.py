@@ -67,6 +67,7 @@ class DriftEnv:
         self.other_chance = 0.35 if contention else 0.0
         self.ref_mrr_chance = 0.01
         self.window_max = 12
+        self.resp_latency = (3, 20)
         self.cfg = dict(drift_en=1, two_ranks=two_ranks, interval=900, run=40, tpc=16,
                         limit=8, trained=0, base=[0x4000, 0x4000])
         self.traffic = 0
@@ -340,7 +341,7 @@ class DriftEnv:
             self._error(f"command {cmd}/{mrf} out of order after {names}")
 
     def _respond(self, cycle, value):
-        answer = cycle + self.rng.randrange(3, 20)
+        answer = cycle + self.rng.randrange(*self.resp_latency)
         if self.responses:
             answer = max(answer, self.responses[-1][0] + 1)
         self.responses.append((answer, SRC_DRIFT, value))
@@ -562,11 +563,18 @@ async def dqdrift_clamp_and_limit(dut):
 @cocotb.test()
 async def dqdrift_quiesce_drop(dut):
     # Traffic stops at a random point of a measurement. Its responses still
-    # come back, and neither they nor its count may reach a later result.
+    # come back, and neither they nor its count may reach a later result. In
+    # every other round the responses are slow and RUN is short, so that the
+    # late responses of a dropped measurement reach the next one.
     env = DriftEnv(dut, 14)
     await env.start()
     await env.switch(run=60, interval=300)
-    for _ in range(60):
+    for index in range(60):
+        if index % 2:
+            env.resp_latency = (30, 90)
+            await env.switch(run=env.rng.randrange(1, 8), interval=300)
+        else:
+            env.resp_latency = (3, 20)
         env.traffic = 1
         # Wait for a periodic measurement, then stop in one of its phases
         for _ in range(2000):
@@ -588,7 +596,7 @@ async def dqdrift_quiesce_drop(dut):
         await env.cycles(env.rng.randrange(1, 40))
         env.traffic = 1
         await env.cycles(env.rng.randrange(200, 900))
-        if env.rng.random() < 0.3:
+        if index % 2 == 0 and env.rng.random() < 0.3:
             await env.switch(run=env.rng.randrange(1, 90), interval=env.rng.randrange(250, 600))
     counts = env.finish(("dropped", "periodic"))
     assert counts["dropped"] > 30, counts
