@@ -634,6 +634,8 @@ check and ends with a drain under a cycle watchdog.
    random_mixed              as random_plain, with stolen MRR, MRW, PREA, REFAB, ZQSTART
                              and ZQLATCH slots, per-bank refresh through ``ref_block``,
                              derating toggles and traffic stops
+   random_mpc_osc            as random_mixed, with stolen MPC OSC_START and OSC_STOP
+                             slots and the rank of the MPC permits changing
    random_urgent             as random_mixed with SCHED_STARVE = 96
    refresh_race              ``ref_block`` raised on the bank of an ACT already picked,
                              in the cycle it is presented

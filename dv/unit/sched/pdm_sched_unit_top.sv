@@ -20,6 +20,7 @@ module pdm_sched_unit_top (
     input  logic [ 38:0] tb_req,
     input  logic [  2:0] tb_beat,
     input  logic [ 24:0] tb_steal,
+    input  logic         tb_dqt_rank,
     input  logic [ 10:0] tb_ret,
     input  logic [ 94:0] tb_ecc,
     input  logic         arb_scrub_aged,
@@ -162,6 +163,11 @@ module pdm_sched_unit_top (
   assign dfi_acc_bank     = steal_valid ? steal_bank : sched_cmd_bank;
   assign dfi_acc_row      = steal_valid ? steal_row : sched_cmd_row;
 
+  // A stolen MPC carries its operation in the bank field
+  logic [3:0] dfi_acc_mrf;
+
+  assign dfi_acc_mrf = (steal_valid && (steal_cmd == 4'd14)) ? {1'b0, steal_bank} : 4'd0;
+
   pdm_sched u_sched (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -288,8 +294,8 @@ module pdm_sched_unit_top (
       .dfi_acc_rank    (dfi_acc_rank),
       .dfi_acc_bank    (dfi_acc_bank),
       .dfi_acc_row     (dfi_acc_row),
-      .dfi_acc_mrf     (4'd0),
-      .fsw_dqt_rank    (1'b0),
+      .dfi_acc_mrf     (dfi_acc_mrf),
+      .fsw_dqt_rank    (tb_dqt_rank),
       .tim_act_ready   (tim_act_ready),
       .tim_pre_ready   (tim_pre_ready),
       .tim_rd_ready    (tim_rd_ready),

@@ -17,7 +17,8 @@ from sched_model import (
 ECC_FILL = 3
 ECC_WB = 4
 SCRUB = 5
-RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13)
+MPC = 14
+RANK_WIDE = (REFAB, PREA, MRW, MRR, ZQSTART, ZQLATCH, 12, 13, MPC)
 ENTRIES = 32
 HOST_ENTRIES = 24
 MERGE_LINES = 8
@@ -130,6 +131,8 @@ class SchedEnv:
         self.p_refresh = 0.0
         self.p_zq = 0.0
         self.p_refab = 0.0
+        self.p_osc = 0.0
+        self.dqt_rank = 0
         self.zq_latch = [False, False]
         self.refab_want = [None, None]
         self.p_derate = 0.0
@@ -195,6 +198,7 @@ class SchedEnv:
         self._set("tb_req", 0)
         self._set("tb_beat", 0)
         self._set("tb_steal", 0)
+        self._set("tb_dqt_rank", 0)
         self._set("tb_ret", 0)
         self._set("tb_ecc", 0)
         self._set("arb_scrub_aged", 0)
@@ -399,6 +403,7 @@ class SchedEnv:
         steal = self.st_drive
         self._set("tb_steal", 0 if steal is None else
                   (1 << 24) | (steal[0] << 20) | (steal[1] << 19) | (steal[2] << 16))
+        self._set("tb_dqt_rank", self.dqt_rank)
         self._set("fsw_traffic_en", self.traffic_en)
         self._set("fsw_tim_load", self.tim_load)
         self._set("fsw_init_busy", self.init_busy)
@@ -769,6 +774,11 @@ class SchedEnv:
                     cand = (MRW, r, 0)
                 elif pick < self.p_mrr + self.p_mrw + self.p_prea and prea_ready >> r & 1:
                     cand = (PREA, r, 0)
+                elif pick < self.p_mrr + self.p_mrw + self.p_prea + self.p_osc and \
+                        mr_ready >> r & 1:
+                    cand = (MPC, r, rng.choice((3, 4)))
+            if self.p_osc and rng.random() < 0.01:
+                self.dqt_rank ^= 1
             if cand is not None and not self._conflict(cand, acc) and \
                     not self._conflict(cand, self.acc_prev):
                 self.st1 = cand

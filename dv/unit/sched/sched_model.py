@@ -5,9 +5,13 @@
 from collections import deque
 
 ACT, RD, WR, PRE, PREA, REFPB, REFAB, MRW, MRR, ZQSTART, ZQLATCH = range(1, 12)
+MPC = 14
+# MPC oscillator operations, which the testbench carries in the bank field
+MPC_OSC = (3, 4)
 CMD_NAME = {
     ACT: "ACT", RD: "RD", WR: "WR", PRE: "PRE", PREA: "PREA", REFPB: "REFPB",
     REFAB: "REFAB", MRW: "MRW", MRR: "MRR", ZQSTART: "ZQSTART", ZQLATCH: "ZQLATCH",
+    MPC: "MPC",
 }
 BANK_CMDS = (ACT, RD, WR, PRE, REFPB)
 
@@ -65,7 +69,8 @@ class SpacingModel:
         bid = rank * 8 + bank
         other = 1 - rank
         need = self._need
-        if cmd != MRW:
+        osc = cmd == MPC and bank in MPC_OSC
+        if cmd != MRW and not osc:
             need(errors, cyc, ("mrw", rank), "tmrd")
         need(errors, cyc, ("refab", rank), "trfcab")
         need(errors, cyc, ("mrr", rank), "tmrr")
@@ -111,7 +116,7 @@ class SpacingModel:
                 need(errors, cyc, ("wr", b), "twrpre")
             if cmd == PRE and self.open[bid] is None:
                 errors.append(f"PRE to closed bank {bid}")
-        if cmd == MRW:
+        if cmd == MRW or osc:
             need(errors, cyc, ("mrw", rank), "tmrw")
         if cmd == ZQLATCH:
             when, _ = self._get(("zqstart", rank))
@@ -149,7 +154,7 @@ class SpacingModel:
                 self.open[b] = None
         elif cmd == REFAB:
             self.last[("refab", rank)] = stamp
-        elif cmd == MRW:
+        elif cmd == MRW or (cmd == MPC and bank in MPC_OSC):
             self.last[("mrw", rank)] = stamp
         elif cmd == ZQSTART:
             self.last[("zqstart", rank)] = stamp

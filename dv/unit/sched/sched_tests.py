@@ -70,6 +70,23 @@ async def random_mixed(dut):
 
 
 @cocotb.test()
+async def random_mpc_osc(dut):
+    """Mixed kinds with MPC OSC_START and OSC_STOP among the steals, spaced as
+    MRW, and the rank of the MPC permits changing."""
+    env = SchedEnv(dut, seed=19)
+    await env.start()
+    await competing(env)
+    env.p_osc = 0.01
+    env.source = random_source(0.6, (3, 2, 1))
+    await env.run(8000)
+    await env.drain(20000)
+    report(env, "random_mpc_osc")
+    env.check()
+    assert env.completed > 1000, "too few lines completed"
+    assert env.cmd_counts.get(14, 0) > 40, f"only {env.cmd_counts.get(14, 0)} MPC steals"
+
+
+@cocotb.test()
 async def random_plain(dut):
     """Mixed kinds with no other command source."""
     env = SchedEnv(dut, seed=12)

@@ -34,7 +34,7 @@ SOURCES = [
     "dv/checkers/pdm_timing_checker.sv",
     "dv/unit/sched/pdm_sched_unit_top.sv",
 ]
-TESTS = ["random_plain", "random_mixed", "random_urgent", "refresh_race", "hazard_pool", "page_hit_rate", "dr1_window", "dr2_pipeline",
+TESTS = ["random_plain", "random_mixed", "random_mpc_osc", "random_urgent", "refresh_race", "hazard_pool", "page_hit_rate", "dr1_window", "dr2_pipeline",
          "starvation", "mixed_throughput",
          "register_copy", "switch_stop", "reinit_open_rows",
          "mixed_throughput_seeds", "urgent_refresh_bound"]
