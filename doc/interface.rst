@@ -2265,6 +2265,10 @@ port in cycle ``v+4`` or later therefore follows the new derating, and one
 whose earlier command is sent before then follows the old. No command is
 accepted in the cycle after ``fsw_tim_load``.
 
+MPC commands are timed by their operation on ``dfi_acc_mrf``, which
+``pdm_dfi`` gives with the other ``dfi_acc_*`` fields. The MPC permits serve
+the rank named by ``fsw_dqt_rank`` in the cycle before.
+
 At ``fsw_tim_load`` the timing engine clears every spacing counter. A command
 accepted after the load is timed only against commands after it, and the
 ready vectors of the next cycle show bank state alone. A load therefore comes
@@ -2291,6 +2295,10 @@ covers every other rule.
    tim_prea_ready       2      PREA legal to the rank
    tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
    tim_mrr_ready        2      MRR legal to the rank
+   tim_mpc_rd_ready     1      RDDQ_CAL and RD_FIFO legal to rank
+                               ``fsw_dqt_rank`` (rank closed)
+   tim_mpc_wr_ready     1      WR_FIFO legal to rank ``fsw_dqt_rank``
+                               (rank closed)
    tim_bank_open        16     bank open, accounting for accepts up to ``c-1``
    tim_bank_row         256    open row of bank ``b`` in bits ``[16*b +: 16]``
    ===================  =====  ======================================================
@@ -2987,6 +2995,11 @@ those of ``pdm_dqdrift``.
    cfg_baseline             in     32     its baselines, per rank
    dqt_osc_req              in     1      one measurement for the trainer
    fsw_dqt_rank             in     1      its rank
+   tim_mr_ready             in     2      OSC_START and OSC_STOP legal
+   tim_mrr_ready            in     2      MRR legal
+   dfi_acc_valid            in     1      a command was accepted
+   dfi_acc_cmd              in     4      its name
+   dfi_acc_rank             in     1      its rank
    dfi_drift_accept         in     1      tracker command accepted
    dfi_mrr_valid            in     1      MRR response
    dfi_mrr_src              in     1      0 refresh, 1 tracker
@@ -3003,16 +3016,62 @@ those of ``pdm_dqdrift``.
    drift_measured           out    2      a measurement at the running set
                                           point has set the rank's correction
    drift_count_valid        out    1      a measurement finished
+   drift_count_rank         out    1      its rank
    drift_count              out    16
    drift_corr               out    16     correction per rank, signed
    drift_limit              out    1      a correction reached LIMIT (pulse)
    =======================  =====  =====  =========================================
 
+The tracker times its commands from the permits as refresh does. A command
+presented in cycle ``c`` had its permit in cycle ``c-2``, and no command of
+the same rank other than RD, WR and PRE, nor for an MRR any RD, WR, MRR or
+MPC, was accepted in cycles ``c-3`` to ``c-1``. OSC_STOP is presented RUN
+cycles after the accept of OSC_START, and no sooner than four cycles after
+it. The ranks are measured one after the other, and each result opens its
+update window, held until ``dfi_upd_done``, before the next measurement
+starts. A trainer request is measured at the rank given with it, returns its
+count on ``drift_count`` and changes no correction, window or measured flag.
+``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
+
 ``pdm_dfi`` accepts tracker commands in cycles that no other source takes,
 tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank
 from an update request until the window is done and while its
 ``drift_measured`` bit is low after a switch, and routes RDDQ_CAL and RD_FIFO
-beats to the trainer. ``pdm_timing`` spaces MPC commands by the rules of
+beats to the trainer. Its signals for DQ training and tracking, beside the
+tracker's and the trainer's above, are listed in the following table.
+
+.. table:: DFI signals of DQ training and tracking
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   cfg_drift_en             in     1      DQT_CTRL.DRIFT_EN
+   cfg_lane_wl              in     24     running set point's DQ_WL fields, per
+                                          rank and lane
+   cfg_lane_wr              in     24     its DQ_WR fields
+   cfg_lane_rd              in     24     its DQ_RD delay fields
+   cfg_lane_rd_vref         in     28     its DQ_RD VREF fields
+   dfi_acc_mrf              out    4      field name or MPC operation of the
+                                          accepted command
+   dfi_wr_hold              out    2      WRs to the rank are held (window or
+                                          first measurement)
+   phy_lane_wl_delay        out    24     lane ports, registered
+   phy_lane_wr_delay        out    24
+   phy_lane_rd_delay        out    24
+   phy_lane_rd_vref         out    28
+   =======================  =====  =====  =========================================
+
+A WR of the scheduler to a held rank is not accepted, and the cycle is left to
+refresh and the tracker, so a scheduler that keeps offering the WR delays no
+measurement. ``dfi_wr_hold`` lets the scheduler offer other commands instead.
+A WR_FIFO comes on the sequencer path, which is always accepted, so the
+sequencer issues none to a rank in an update window. ``dfi_upd_done`` pulses
+in the cycle in which the new delay is on the port. That is the cycle after
+the request when the rank has no write burst in flight, and otherwise two
+cycles after the last beat of the rank's last WR was on ``phyN_wr_data``.
+RDDQ_CAL and RD_FIFO push a tracking record of kind TRAIN (6), whose beats
+leave on ``dfi_train_rd_valid`` one cycle after the PHY beat, as plain reads
+do. ``pdm_timing`` spaces MPC commands by the rules of
 section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first
