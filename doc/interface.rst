@@ -2018,28 +2018,29 @@ The units and their instances are listed in the following table.
 
 .. table:: Units
 
-   ==============  =========  ==================================================
-   Module          Instances  Role
-   ==============  =========  ==================================================
-   pdm_top         1          top level
-   pdm_port        4          AXI4 slave, line split, reorder buffer, B order
-   pdm_arb         2          QoS arbitration of eight line sources and the
-                              scrub of one channel
-   pdm_scrub       2          ECC scrub walk of one channel
-   pdm_chan        2          channel: scheduler, timing, refresh, command issue
-   pdm_sched       2          32-entry reordering scheduler
-   pdm_timing      2          bank state and timing ready vectors
-   pdm_refresh     2          per-bank refresh, MR4 polling, ZQ calibration
-   pdm_dfi         2          command issue, write data, read return
-   pdm_fsw         1          initialization and set-point sequencer
-   pdm_regs        1          APB registers, status, interrupt
-   pdm_regs_sp     1          set-point blocks and training results
-   pdm_regs_log    1          error, scrub, training and refresh logs
-   pdm_regs_irq    1          interrupt status and enable
-   pdm_ram_1r1w    several    RAM wrapper
-   pdm_fifo        several    FIFO wrapper
-   pdm_rst_sync    1          reset synchronizer
-   ==============  =========  ==================================================
+   ===============  =========  ==================================================
+   Module           Instances  Role
+   ===============  =========  ==================================================
+   pdm_top          1          top level
+   pdm_port         4          AXI4 slave, line split, reorder buffer, B order
+   pdm_arb          2          QoS arbitration of eight line sources and the
+                               scrub of one channel
+   pdm_scrub        2          ECC scrub walk of one channel
+   pdm_chan         2          channel: scheduler, timing, refresh, command issue
+   pdm_sched        2          32-entry reordering scheduler
+   pdm_timing       2          bank state and timing ready vectors
+   pdm_refresh      2          per-bank refresh, MR4 polling, ZQ calibration
+   pdm_dfi          2          command issue, write data, read return
+   pdm_fsw          1          initialization and set-point sequencer
+   pdm_regs         1          APB decode, status and read data
+   pdm_regs_global  1          global registers and start strobes
+   pdm_regs_sp      1          set-point blocks and training results
+   pdm_regs_log     1          error, scrub, training and refresh logs
+   pdm_regs_irq     1          interrupt status and enable
+   pdm_ram_1r1w     several    RAM wrapper
+   pdm_fifo         several    FIFO wrapper
+   pdm_rst_sync     1          reset synchronizer
+   ===============  =========  ==================================================
 
 Port to arbiter
 ---------------

@@ -839,7 +839,7 @@ in the following table.
    ==================  ======================  ===============================================
    File                Points                  Reason
    ==================  ======================  ===============================================
-   ``pdm_regs``        ``global_mask``,        constant functions, called only for the MASK
+   ``pdm_regs_global`` ``global_mask``,        constant functions, called only for the MASK
                        ``global_reset``        and RESET localparams of each register
    ``pdm_regs_sp``     ``sp_mask``,            as above, for the set-point words
                        ``sp_reset``

@@ -195,7 +195,8 @@ def runner():
     simulator = get_runner("verilator")
     simulator.build(
         sources=[str(ROOT / "rtl" / name) for name in
-                 ("pdm_regs.v", "pdm_regs_irq.v", "pdm_regs_log.v", "pdm_regs_sp.v")]
+                 ("pdm_regs.v", "pdm_regs_global.v", "pdm_regs_irq.v", "pdm_regs_log.v",
+                  "pdm_regs_sp.v")]
         + [str(ROOT / "dv" / "checkers" / name) for name in ("pdm_check_arm.sv", "pdm_apb_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_regs",
