@@ -152,6 +152,14 @@ module pdm_fsw_seq (
   wire [PDM_FSW_TO_W-1:0] fsw_to_withdraw = cfg_fsw_timeout1[PDM_FSW_TO_WITHDRAW+:PDM_FSW_TO_W];
 
   // ===========================================================================
+  // Shared step entries
+  // ===========================================================================
+  wire fsw_period_begin = ((fsw_state_q == FSW_SW_SETTLE) && fsw_slot_start) ||
+      ((fsw_state_q == FSW_CT_BEGIN) && fsw_wait_done);
+  wire fsw_paydown_begin = ((fsw_state_q == FSW_SW_SLOT) && fsw_slot_written) ||
+      (fsw_state_q == FSW_CT_SESSION);
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -284,22 +292,14 @@ module pdm_fsw_seq (
         // ---------------------------------------------------------------------
         FSW_SW_SETTLE: begin
           if (fsw_slot_start) begin
-            fsw_period_start_q <= 1'b1;
-            fsw_period_cur_q   <= cfg_period;
-            fsw_period_req_q   <= cfg_tgt_period;
-            fsw_old_period_q   <= cfg_period;
-            fsw_tfc_q          <= {1'b0, cfg_tgt_tfc} - 1'b1;
-            fsw_state_q        <= FSW_SW_SLOT;
+            fsw_tfc_q   <= {1'b0, cfg_tgt_tfc} - 1'b1;
+            fsw_state_q <= FSW_SW_SLOT;
           end
         end
 
         FSW_SW_SLOT: begin
           if (fsw_slot_written) begin
-            fsw_pullin_q       <= 1'b1;
-            fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_out_load_q     <= 1'b1;
-            fsw_out_value_q    <= fsw_to_paydown;
-            fsw_state_q        <= FSW_SW_PULLIN;
+            fsw_state_q <= FSW_SW_PULLIN;
           end
         end
 
@@ -509,24 +509,16 @@ module pdm_fsw_seq (
         // ---------------------------------------------------------------------
         FSW_CT_BEGIN: begin
           if (fsw_wait_done) begin
-            fsw_period_start_q <= 1'b1;
-            fsw_period_cur_q   <= cfg_period;
-            fsw_period_req_q   <= cfg_tgt_period;
-            fsw_old_period_q   <= cfg_period;
-            fsw_state_q        <= FSW_CT_SESSION;
+            fsw_state_q <= FSW_CT_SESSION;
           end
         end
 
         // Paydown, quiet and drain are those of a switch.
         FSW_CT_SESSION: begin
-          fsw_tgt_sp         <= fsw_new_sp_q;
-          fsw_back_q         <= 1'b0;
-          fsw_return_q       <= 1'b0;
-          fsw_pullin_q       <= 1'b1;
-          fsw_answer_guard_q <= GUARD_CYCLES;
-          fsw_out_load_q     <= 1'b1;
-          fsw_out_value_q    <= fsw_to_paydown;
-          fsw_state_q        <= FSW_SW_PULLIN;
+          fsw_tgt_sp   <= fsw_new_sp_q;
+          fsw_back_q   <= 1'b0;
+          fsw_return_q <= 1'b0;
+          fsw_state_q  <= FSW_SW_PULLIN;
         end
 
         FSW_CT_SLOT: begin
@@ -656,30 +648,40 @@ module pdm_fsw_seq (
         end
       endcase
 
-      // Time-outs, after the steps so that they take precedence
-      // A session withdraws and returns to the old clock, since its FSP-OP
-      // never changed.
-      if (fsw_abort_after && fsw_ct_busy) begin
-        fsw_req_q       <= 1'b0;
-        fsw_aborting_q  <= 1'b1;
-        fsw_back_q      <= 1'b1;
-        fsw_tgt_sp      <= fsw_old_sp_q;
-        fsw_wait_q      <= SETTLE_CYCLES;
-        fsw_out_load_q  <= 1'b1;
-        fsw_out_value_q <= fsw_to_withdraw;
-        fsw_state_q     <= FSW_CT_BACK;
+      // Period and tFC record of a switch or session
+      if (fsw_period_begin) begin
+        fsw_period_start_q <= 1'b1;
+        fsw_period_cur_q   <= cfg_period;
+        fsw_period_req_q   <= cfg_tgt_period;
+        fsw_old_period_q   <= cfg_period;
       end
 
-      // Abort after FSP-OP: withdraw, then return through the recovery clock
-      if (fsw_abort_after && !fsw_ct_busy) begin
+      // Paydown of a switch or session
+      if (fsw_paydown_begin) begin
+        fsw_pullin_q       <= 1'b1;
+        fsw_answer_guard_q <= GUARD_CYCLES;
+        fsw_out_load_q     <= 1'b1;
+        fsw_out_value_q    <= fsw_to_paydown;
+      end
+
+      // Time-outs, after the steps so that they take precedence. A session
+      // withdraws and returns to the old clock, since its FSP-OP never
+      // changed. A switch withdraws and returns through the recovery clock.
+      if (fsw_abort_after) begin
         fsw_req_q       <= 1'b0;
         fsw_aborting_q  <= 1'b1;
-        fsw_rec_sp_q    <= cfg_fsw_recovery;
-        fsw_tgt_sp      <= cfg_fsw_recovery;
         fsw_wait_q      <= SETTLE_CYCLES;
         fsw_out_load_q  <= 1'b1;
         fsw_out_value_q <= fsw_to_withdraw;
-        fsw_state_q     <= FSW_RC_WITHDRAW;
+        if (fsw_ct_busy) begin
+          fsw_back_q  <= 1'b1;
+          fsw_tgt_sp  <= fsw_old_sp_q;
+          fsw_state_q <= FSW_CT_BACK;
+        end else begin
+          fsw_rec_sp_q <= cfg_fsw_recovery;
+          fsw_tgt_sp   <= cfg_fsw_recovery;
+          fsw_state_q  <= FSW_RC_WITHDRAW;
+        end
       end
 
       if (fsw_abort_before) begin

@@ -35,10 +35,10 @@ MUTANTS = [
      ".fsw_period_window  (fsw_freq_window),",
      "cycle after the ready counted at the current period before it is updated"),
     ("half_tfc", "rtl/pdm_fsw_seq.v",
-     "fsw_old_period_q   <= cfg_period;\n"
-     "            fsw_tfc_q          <= {1'b0, cfg_tgt_tfc} - 1'b1;",
-     "fsw_old_period_q   <= cfg_period;\n"
-     "            fsw_tfc_q          <= {2'b0, cfg_tgt_tfc[15:1]};",
+     "fsw_tfc_q   <= {1'b0, cfg_tgt_tfc} - 1'b1;\n"
+     "            fsw_state_q <= FSW_SW_SLOT;",
+     "fsw_tfc_q   <= {2'b0, cfg_tgt_tfc[15:1]};\n"
+     "            fsw_state_q <= FSW_SW_SLOT;",
      "tFC timer loaded with half the target's TFC"),
     ("untagged_ready", "rtl/pdm_fsw_seq.v",
      "wire fsw_tagged = phy_freq_ready && (phy_freq_ready_sp == fsw_req_sp_q) && fsw_ack_seen_q;",
