@@ -1057,14 +1057,16 @@ a unit's state is the value that unit shows after reset.
                                            [3:2] CUR_SP, [4] CH0_IDLE,
                                            [5] CH1_IDLE, [6] ECC_ON,
                                            [7] ECC_BUSY, [8] FSW_BUSY,
-                                           [9] SCRUB_ON
+                                           [9] SCRUB_ON, [10] DQT_BUSY,
+                                           [11] INIT_FAIL
    0x010   IRQ_STATUS       W1C   0        [0] INIT_DONE, [1] DECERR,
                                            [2] MR4, [3] ECC_CE, [4] ECC_UE,
                                            [5] FSW_DONE, [6] FSW_ABORT,
                                            [7] FSW_FATAL, [8] FSW_REFUSED,
                                            [9] CAT_DONE, [10] CAT_FAIL,
                                            [11] ECC_LIMIT, [12] REF_NEAR,
-                                           [13] INIT_REFUSED
+                                           [13] INIT_REFUSED, [14] DRIFT,
+                                           [15] DQT_FAIL
    0x014   IRQ_ENABLE       RW    0        same bits as IRQ_STATUS
    0x018   DECERR_ADDR      RO    0        [31:6] line address of the last
                                            DECERR line (bits 5:0 read zero)
@@ -1237,6 +1239,8 @@ The events of the interrupt bits are listed in the following table.
    REF_NEAR      the cycle in which a rank's debt goes from below LEVEL to
                  LEVEL or above
    INIT_REFUSED  a refused CTRL.INIT_START
+   DRIFT         a drift correction reaching LIMIT (section 15)
+   DQT_FAIL      every failed attempt of a DQ training (section 15)
    ============  ==========================================================
 
 A write of ECC_CE_LIMIT or REF_ALARM below the present count or debt raises
@@ -1407,6 +1411,17 @@ also updates the channel's ECC_FIRST registers when they hold no report.
    switch runs, or after initialization while    INIT_REFUSED raised
    a port or a channel is busy
    failed training attempt of a rank             CAT_FAIL_LOG updated
+   failed DQ training attempt of a rank          DQT_FAIL_LOG updated, IRQ_STATUS
+                                                 DQT_FAIL raised
+   second DQ training failure of a switch        USABLE of the target cleared,
+   target                                        return to the old set point,
+                                                 IRQ_STATUS FSW_ABORT raised
+   second DQ training failure at                 STATUS.INIT_FAIL set, traffic
+   initialization                                stays off
+   second DQ training failure of a               VREF(DQ) written back, STALE of
+   retraining                                    the set point set
+   drift correction reaching LIMIT               STALE of the running set point
+                                                 set, IRQ_STATUS DRIFT raised
    switch abort                                  FSW_ABORT_LOG updated, IRQ_STATUS
                                                  FSW_ABORT raised
    switch fatal failure                          FSW_FATAL_LOG set, IRQ_STATUS
@@ -1935,6 +1950,7 @@ fails twice, the saved values are restored and VREF(DQ) is written back, the
 set point stays usable and is marked stale, and the training-failure
 interrupt is raised.
 
+
 Registers
 ---------
 
@@ -1946,52 +1962,52 @@ whole of a training.
 
 .. table:: DQ training and tracking registers
 
-   ======  ==============  ====  ==========  ====================================
-   Offset  Name            Type  Reset       Fields
-   ======  ==============  ====  ==========  ====================================
-   0x240   DQT_CTRL        RW    0           [0] RETRAIN (W1S), [1] DQT_EN,
-                                             [2] DRIFT_EN
-   0x244   DQT_CFG0        RW    0x1010_0442 [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
-                                             [15:8] LEV_SETTLE,
-                                             [23:16] DELAY_SETTLE,
-                                             [31:24] VREF_SETTLE, cycles
-   0x248   DQT_CFG1        RW    0x0C44_7F00 [6:0] RD_VREF_MIN,
-                                             [14:8] RD_VREF_MAX,
-                                             [19:16] RD_VREF_STEP,
-                                             [23:20] TAP_STEP,
-                                             [29:24] MIN_WIDTH
-   0x24C   DQT_CFG2        RW    0x0014_7F00 [6:0] WR_VREF_MIN,
-                                             [14:8] WR_VREF_MAX,
-                                             [19:16] WR_VREF_STEP,
-                                             [23:20] PATTERNS
-   0x250   DQT_CFG3        RW    0x0000_005A [7:0] RD_PAT_A, [15:8] RD_PAT_B
-   0x254   DQT_STATUS      RW    0           [3:0] VALID per set point,
-                                             [7:4] STALE per set point
-   0x258   DQT_FAIL_LOG    RO    0           [0] VALID, [2:1] set point,
-                                             [3] channel, [4] rank,
-                                             [6:5] step (1 leveling, 2 read
-                                             eye, 3 write eye), [7] lane,
-                                             [8] retry
-   0x260   DRIFT_INTERVAL  RW    0x0000_8000 [23:0] measurement interval,
-           (+0x10 per SP)                    cycles of the set point
-   0x264   DRIFT_RUN       RW    0x0000_0100 [15:0] RUN, oscillator run
-           (+0x10 per SP)                    cycles, [23:16] TPC, signed
-                                             taps per count in 1/16 tap
-   0x268   DRIFT_LIMIT     RW    0x0000_0008 [6:0] LIMIT, taps
+   ======  ==============  ====  ===========  ====================================
+   Offset  Name            Type  Reset        Fields
+   ======  ==============  ====  ===========  ====================================
+   0x240   DQT_CTRL        RW    0            [0] RETRAIN (W1S), [1] DQT_EN,
+                                              [2] DRIFT_EN
+   0x244   DQT_CFG0        RW    0x1010_0442  [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
+                                              [15:8] LEV_SETTLE,
+                                              [23:16] DELAY_SETTLE,
+                                              [31:24] VREF_SETTLE, cycles
+   0x248   DQT_CFG1        RW    0x0C44_7F00  [6:0] RD_VREF_MIN,
+                                              [14:8] RD_VREF_MAX,
+                                              [19:16] RD_VREF_STEP,
+                                              [23:20] TAP_STEP,
+                                              [29:24] MIN_WIDTH
+   0x24C   DQT_CFG2        RW    0x0014_7F00  [6:0] WR_VREF_MIN,
+                                              [14:8] WR_VREF_MAX,
+                                              [19:16] WR_VREF_STEP,
+                                              [23:20] PATTERNS
+   0x250   DQT_CFG3        RW    0x0000_005A  [7:0] RD_PAT_A, [15:8] RD_PAT_B
+   0x254   DQT_STATUS      RW    0            [3:0] VALID per set point,
+                                              [7:4] STALE per set point
+   0x258   DQT_FAIL_LOG    RO    0            [0] VALID, [2:1] set point,
+                                              [3] channel, [4] rank,
+                                              [6:5] step (1 leveling, 2 read
+                                              eye, 3 write eye), [7] lane,
+                                              [8] retry
+   0x260   DRIFT_INTERVAL  RW    0x0000_8000  [23:0] measurement interval,
+           (+0x10 per SP)                     cycles of the set point
+   0x264   DRIFT_RUN       RW    0x0000_0100  [15:0] RUN, oscillator run
+           (+0x10 per SP)                     cycles, [23:16] TPC, signed
+                                              taps per count in 1/16 tap
+   0x268   DRIFT_LIMIT     RW    0x0000_0008  [6:0] LIMIT, taps
            (+0x10 per SP)
-   0x2A0   DRIFT_STATUS    RO    0           [15:0] last count,
-           (+4 per 2c+r)                     [23:16] correction, signed
-   0x400   DQ_WL           RW    0           [5:0] lane 0, [13:8] lane 1
-           (+0x10 per                        leveling DQS delay
+   0x2A0   DRIFT_STATUS    RO    0            [15:0] last count,
+           (+4 per 2c+r)                      [23:16] correction, signed
+   0x400   DQ_WL           RW    0            [5:0] lane 0, [13:8] lane 1
+           (+0x10 per                         leveling DQS delay
            4sp+2c+r)
-   0x404   DQ_WR           RW    0           [5:0] lane 0, [13:8] lane 1
-                                             write DQ delay
-   0x408   DQ_RD           RW    0           [5:0] lane 0, [13:8] lane 1
-                                             read DQ delay, [22:16] lane 0,
-                                             [30:24] lane 1 read VREF
-   0x40C   DQ_VREF         RW    0           [6:0] VREF(DQ) code,
-                                             [31:16] oscillator baseline
-   ======  ==============  ====  ==========  ====================================
+   0x404   DQ_WR           RW    0            [5:0] lane 0, [13:8] lane 1
+                                              write DQ delay
+   0x408   DQ_RD           RW    0            [5:0] lane 0, [13:8] lane 1
+                                              read DQ delay, [22:16] lane 0,
+                                              [30:24] lane 1 read VREF
+   0x40C   DQ_VREF         RW    0            [6:0] VREF(DQ) code,
+                                              [31:16] oscillator baseline
+   ======  ==============  ====  ===========  ====================================
 
 A successful training writes the result registers of its set point, sets its
 VALID bit and clears its STALE bit. Software may write results and set VALID

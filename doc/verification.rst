@@ -71,8 +71,9 @@ The benches are listed in the following table. All of them run under
                                      a bank-state stand-in
    ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,
                                      interrupts, logs and their saturation, set-point views, the
-                                     refused INIT_START, and the C header against the register
-                                     tables
+                                     refused INIT_START, the DQ result commit, views, STALE
+                                     events, failure log and drift status, and the C header
+                                     against the register tables
    ``dv/unit/arb``                   arbiter QoS order, aging bound and write beat window, scrub
                                      grants and their aging
    ``dv/unit/scrub``                 scrub walk against its own walk model: ROW_BITS, carve-out

@@ -153,7 +153,65 @@ module pdm_regs (
     output wire         cfg_scrub_en,
     output wire [ 23:0] cfg_scrub_interval,
     output wire [ 24:0] cfg_scrub_start,
-    output wire [ 24:0] cfg_scrub_end
+    output wire [ 24:0] cfg_scrub_end,
+    input  wire         fsw_dqt_busy,
+    input  wire         fsw_init_fail,
+    input  wire         fsw_irq_dqt_fail,
+    input  wire [  3:0] fsw_dqt_unusable,
+    input  wire         fsw_dqt_hold,
+    input  wire         fsw_dqt_commit,
+    input  wire         fsw_dqt_stale,
+    input  wire [  1:0] fsw_dqt_sp,
+    input  wire [ 23:0] chan_dqt_res_wl,
+    input  wire [ 23:0] chan_dqt_res_wr,
+    input  wire [ 23:0] chan_dqt_res_rd,
+    input  wire [ 27:0] chan_dqt_res_rd_vref,
+    input  wire [ 13:0] chan_dqt_res_vref_dq,
+    input  wire [ 31:0] chan_dqt_res_base,
+    input  wire         fsw_dqt_fail_valid,
+    input  wire [  1:0] fsw_dqt_fail_sp,
+    input  wire         fsw_dqt_fail_chan,
+    input  wire         fsw_dqt_fail_rank,
+    input  wire [  1:0] fsw_dqt_fail_step,
+    input  wire         fsw_dqt_fail_lane,
+    input  wire         fsw_dqt_fail_retry,
+    input  wire [  1:0] chan_drift_count_valid,
+    input  wire [  1:0] chan_drift_count_rank,
+    input  wire [ 31:0] chan_drift_count,
+    input  wire [ 31:0] chan_drift_corr,
+    input  wire [  1:0] chan_drift_limit,
+    output wire         regs_dqt_retrain,
+    output wire         cfg_dqt_en,
+    output wire         cfg_drift_en,
+    output wire [  3:0] cfg_lev_samples,
+    output wire [  3:0] cfg_lev_run,
+    output wire [  7:0] cfg_lev_settle,
+    output wire [  7:0] cfg_delay_settle,
+    output wire [  7:0] cfg_vref_settle,
+    output wire [  6:0] cfg_rd_vref_min,
+    output wire [  6:0] cfg_rd_vref_max,
+    output wire [  3:0] cfg_rd_vref_step,
+    output wire [  3:0] cfg_tap_step,
+    output wire [  5:0] cfg_min_width,
+    output wire [  6:0] cfg_wr_vref_min,
+    output wire [  6:0] cfg_wr_vref_max,
+    output wire [  3:0] cfg_wr_vref_step,
+    output wire [  3:0] cfg_patterns,
+    output wire [  7:0] cfg_rd_pat_a,
+    output wire [  7:0] cfg_rd_pat_b,
+    output wire [  3:0] cfg_dqt_valid,
+    output wire [  3:0] cfg_dqt_stale,
+    output wire [ 23:0] cfg_drift_interval,
+    output wire [ 15:0] cfg_drift_run,
+    output wire [  7:0] cfg_drift_tpc,
+    output wire [  6:0] cfg_drift_limit,
+    output wire [ 47:0] cfg_run_wl,
+    output wire [ 47:0] cfg_run_wr,
+    output wire [ 47:0] cfg_run_rd,
+    output wire [ 55:0] cfg_run_rd_vref,
+    output wire [ 63:0] cfg_run_base,
+    output wire [ 27:0] cfg_tgt_vref_dq,
+    output wire         cfg_tgt_dq_valid
 );
 
   // The shared includes declare every project constant, most unused here.
@@ -230,7 +288,9 @@ module pdm_regs (
     regs_global_map[word_of(PDM_REG_REF_DEBT_MAX)]    = 1'b1;
   end
 
-  wire regs_mapped = (regs_global_hit && regs_global_map[regs_word]) || regs_sp_hit || regs_cat_hit;
+  wire regs_dq_hit;
+  wire regs_mapped = (regs_global_hit && regs_global_map[regs_word]) || regs_sp_hit ||
+      regs_cat_hit || regs_dq_hit;
 
   // Selects of the access phase
   reg [SP_WORDS-1:0] regs_sp_sel_q;
@@ -305,8 +365,9 @@ module pdm_regs (
       .regs_byte_mask      (regs_byte_mask),
       .regs_wdata          (regs_wdata),
       .apb_pwdata          (apb_pwdata),
-      .regs_usable_clear   (regs_usable_clear),
+      .regs_usable_clear   (regs_usable_clear | fsw_dqt_unusable),
       .fsw_busy            (fsw_busy),
+      .dqt_busy            (fsw_dqt_busy || regs_dqt_retrain),
       .fsw_init_busy       (fsw_init_busy),
       .fsw_init_done       (fsw_init_done),
       .port_idle           (port_idle),
@@ -430,6 +491,80 @@ module pdm_regs (
   );
 
   // ===========================================================================
+  // DQ training and drift registers
+  // ===========================================================================
+  wire [31:0] regs_dq_word;
+
+  pdm_regs_dq u_dq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .apb_setup             (apb_setup),
+      .apb_paddr             (apb_word_addr),
+      .regs_write            (regs_write),
+      .regs_byte_mask        (regs_byte_mask),
+      .apb_pwdata            (apb_pwdata),
+      .fsw_run_sp            (fsw_run_sp),
+      .fsw_tgt_sp            (fsw_tgt_sp),
+      .cfg_two_ranks         (cfg_two_ranks),
+      .fsw_dqt_hold          (fsw_dqt_hold),
+      .fsw_dqt_commit        (fsw_dqt_commit),
+      .fsw_dqt_stale         (fsw_dqt_stale),
+      .fsw_dqt_sp            (fsw_dqt_sp),
+      .chan_dqt_res_wl       (chan_dqt_res_wl),
+      .chan_dqt_res_wr       (chan_dqt_res_wr),
+      .chan_dqt_res_rd       (chan_dqt_res_rd),
+      .chan_dqt_res_rd_vref  (chan_dqt_res_rd_vref),
+      .chan_dqt_res_vref_dq  (chan_dqt_res_vref_dq),
+      .chan_dqt_res_base     (chan_dqt_res_base),
+      .fsw_dqt_fail_valid    (fsw_dqt_fail_valid),
+      .fsw_dqt_fail_sp       (fsw_dqt_fail_sp),
+      .fsw_dqt_fail_chan     (fsw_dqt_fail_chan),
+      .fsw_dqt_fail_rank     (fsw_dqt_fail_rank),
+      .fsw_dqt_fail_step     (fsw_dqt_fail_step),
+      .fsw_dqt_fail_lane     (fsw_dqt_fail_lane),
+      .fsw_dqt_fail_retry    (fsw_dqt_fail_retry),
+      .chan_drift_count_valid(chan_drift_count_valid),
+      .chan_drift_count_rank (chan_drift_count_rank),
+      .chan_drift_count      (chan_drift_count),
+      .chan_drift_corr       (chan_drift_corr),
+      .chan_drift_limit      (chan_drift_limit),
+      .regs_dq_hit           (regs_dq_hit),
+      .regs_dq_word          (regs_dq_word),
+      .regs_dqt_retrain      (regs_dqt_retrain),
+      .cfg_dqt_en            (cfg_dqt_en),
+      .cfg_drift_en          (cfg_drift_en),
+      .cfg_lev_samples       (cfg_lev_samples),
+      .cfg_lev_run           (cfg_lev_run),
+      .cfg_lev_settle        (cfg_lev_settle),
+      .cfg_delay_settle      (cfg_delay_settle),
+      .cfg_vref_settle       (cfg_vref_settle),
+      .cfg_rd_vref_min       (cfg_rd_vref_min),
+      .cfg_rd_vref_max       (cfg_rd_vref_max),
+      .cfg_rd_vref_step      (cfg_rd_vref_step),
+      .cfg_tap_step          (cfg_tap_step),
+      .cfg_min_width         (cfg_min_width),
+      .cfg_wr_vref_min       (cfg_wr_vref_min),
+      .cfg_wr_vref_max       (cfg_wr_vref_max),
+      .cfg_wr_vref_step      (cfg_wr_vref_step),
+      .cfg_patterns          (cfg_patterns),
+      .cfg_rd_pat_a          (cfg_rd_pat_a),
+      .cfg_rd_pat_b          (cfg_rd_pat_b),
+      .cfg_dqt_valid         (cfg_dqt_valid),
+      .cfg_dqt_stale         (cfg_dqt_stale),
+      .cfg_drift_interval    (cfg_drift_interval),
+      .cfg_drift_run         (cfg_drift_run),
+      .cfg_drift_tpc         (cfg_drift_tpc),
+      .cfg_drift_limit       (cfg_drift_limit),
+      .cfg_run_wl            (cfg_run_wl),
+      .cfg_run_wr            (cfg_run_wr),
+      .cfg_run_rd            (cfg_run_rd),
+      .cfg_run_rd_vref       (cfg_run_rd_vref),
+      .cfg_run_base          (cfg_run_base),
+      .cfg_tgt_vref_dq       (cfg_tgt_vref_dq),
+      .cfg_tgt_dq_valid      (cfg_tgt_dq_valid)
+  );
+
+  // ===========================================================================
   // Logs
   // ===========================================================================
   wire [31:0] log_decerr_addr;
@@ -539,6 +674,8 @@ module pdm_regs (
       .log_ecc_limit    (log_ecc_limit),
       .log_ref_near     (log_ref_near),
       .regs_init_refused(regs_init_refused),
+      .chan_drift_limit (chan_drift_limit),
+      .fsw_irq_dqt_fail (fsw_irq_dqt_fail),
       .regs_irq_status  (regs_irq_status),
       .irq              (irq)
   );
@@ -565,6 +702,8 @@ module pdm_regs (
     regs_status_word[PDM_STATUS_ECC_BUSY] = ecc_busy;
     regs_status_word[PDM_STATUS_FSW_BUSY] = regs_fsw_busy;
     regs_status_word[PDM_STATUS_SCRUB_ON] = |scrub_on;
+    regs_status_word[PDM_STATUS_DQT_BUSY] = fsw_dqt_busy || regs_dqt_retrain;
+    regs_status_word[PDM_STATUS_INIT_FAIL] = fsw_init_fail;
 
     regs_fsw_status_word = fsw_status & PDM_REG_FSW_STATUS_RO;
     regs_fsw_status_word[PDM_FSW_ST_BUSY] = fsw_status[PDM_FSW_ST_BUSY] || regs_fsw_req ||
@@ -635,6 +774,9 @@ module pdm_regs (
     end
     if (regs_cat_hit) begin
       regs_rd_word = regs_cat_words[32*regs_word[3:0]+:32];
+    end
+    if (regs_dq_hit) begin
+      regs_rd_word = regs_dq_word;
     end
   end
 

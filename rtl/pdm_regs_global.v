@@ -13,6 +13,7 @@ module pdm_regs_global (
     input  wire [  31:0] apb_pwdata,
     input  wire [   3:0] regs_usable_clear,
     input  wire          fsw_busy,
+    input  wire          dqt_busy,
     input  wire          fsw_init_busy,
     input  wire          fsw_init_done,
     input  wire [   3:0] port_idle,
@@ -24,7 +25,7 @@ module pdm_regs_global (
     output wire          regs_fsw_req,
     output wire          regs_fsw_busy,
     output wire          regs_init_refused,
-    output wire [  13:0] cfg_irq_enable,
+    output wire [  15:0] cfg_irq_enable,
     output wire [  15:0] cfg_ecc_limit,
     output wire [   6:0] cfg_ref_level,
     output wire          cfg_two_ranks,
@@ -342,7 +343,7 @@ module pdm_regs_global (
   wire regs_init_write = regs_write && regs_rw_sel_q[GLOBAL_CTRL] &&
       regs_wdata[PDM_CTRL_INIT_START];
   wire regs_init_idle = (&port_idle) && (&chan_idle);
-  wire regs_init_open = !fsw_init_busy && !regs_init_start && !regs_fsw_busy &&
+  wire regs_init_open = !fsw_init_busy && !regs_init_start && !regs_fsw_busy && !dqt_busy &&
       (!fsw_init_done || regs_init_idle);
   assign regs_init_refused = regs_init_write && !regs_init_open;
 

@@ -5,8 +5,8 @@
 module pdm_regs_irq (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [13:0] regs_irq_clear,
-    input  wire [13:0] regs_irq_enable,
+    input  wire [15:0] regs_irq_clear,
+    input  wire [15:0] regs_irq_enable,
     input  wire        fsw_init_done,
     input  wire [ 3:0] port_decerr_valid,
     input  wire [ 1:0] rate_change,
@@ -21,7 +21,9 @@ module pdm_regs_irq (
     input  wire        log_ecc_limit,
     input  wire        log_ref_near,
     input  wire        regs_init_refused,
-    output reg  [13:0] regs_irq_status,
+    input  wire [ 1:0] chan_drift_limit,
+    input  wire        fsw_irq_dqt_fail,
+    output reg  [15:0] regs_irq_status,
     output wire        irq
 );
 
@@ -48,6 +50,8 @@ module pdm_regs_irq (
   assign irq_event[PDM_IRQ_ECC_LIMIT]    = log_ecc_limit;
   assign irq_event[PDM_IRQ_REF_NEAR]     = log_ref_near;
   assign irq_event[PDM_IRQ_INIT_REFUSED] = regs_init_refused;
+  assign irq_event[PDM_IRQ_DRIFT]        = |chan_drift_limit;
+  assign irq_event[PDM_IRQ_DQT_FAIL]     = fsw_irq_dqt_fail;
 
   // A new event wins over a clear in the same cycle, so it is never lost.
   always @(posedge clk or negedge rst_n) begin

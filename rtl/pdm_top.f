@@ -34,6 +34,7 @@ rtl/pdm_port_wr.v
 rtl/pdm_refresh_rank.v
 rtl/pdm_refresh.v
 rtl/pdm_regs.v
+rtl/pdm_regs_dq.v
 rtl/pdm_regs_global.v
 rtl/pdm_regs_irq.v
 rtl/pdm_regs_log.v

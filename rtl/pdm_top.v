@@ -599,6 +599,75 @@ module pdm_top #(
   wire [ 13:0] chan_cat_res_vref;
   wire [ 11:0] chan_cat_res_width;
 
+  // DQ training and drift tracking, channel c in slice c
+  wire         regs_dqt_retrain;
+  wire         cfg_dqt_en;
+  wire         cfg_drift_en;
+  wire [  3:0] cfg_lev_samples;
+  wire [  3:0] cfg_lev_run;
+  wire [  7:0] cfg_lev_settle;
+  wire [  7:0] cfg_delay_settle;
+  wire [  7:0] cfg_vref_settle;
+  wire [  6:0] cfg_rd_vref_min;
+  wire [  6:0] cfg_rd_vref_max;
+  wire [  3:0] cfg_rd_vref_step;
+  wire [  3:0] cfg_tap_step;
+  wire [  5:0] cfg_min_width;
+  wire [  6:0] cfg_wr_vref_min;
+  wire [  6:0] cfg_wr_vref_max;
+  wire [  3:0] cfg_wr_vref_step;
+  wire [  3:0] cfg_patterns;
+  wire [  7:0] cfg_rd_pat_a;
+  wire [  7:0] cfg_rd_pat_b;
+  wire [  3:0] cfg_dqt_valid;
+  wire [  3:0] cfg_dqt_stale;
+  wire [ 23:0] cfg_drift_interval;
+  wire [ 15:0] cfg_drift_run;
+  wire [  7:0] cfg_drift_tpc;
+  wire [  6:0] cfg_drift_limit;
+  wire [ 47:0] cfg_run_wl;
+  wire [ 47:0] cfg_run_wr;
+  wire [ 47:0] cfg_run_rd;
+  wire [ 55:0] cfg_run_rd_vref;
+  wire [ 63:0] cfg_run_base;
+  wire [ 27:0] cfg_tgt_vref_dq;
+  wire         cfg_tgt_dq_valid;
+  wire         fsw_dqt_start;
+  wire         fsw_dqt_rank;
+  wire         fsw_dqt_run;
+  wire         fsw_dqt_busy;
+  wire         fsw_dqt_hold;
+  wire         fsw_dqt_commit;
+  wire         fsw_dqt_stale;
+  wire [  3:0] fsw_dqt_unusable;
+  wire [  1:0] fsw_dqt_sp;
+  wire         fsw_init_fail;
+  wire         fsw_irq_dqt_fail;
+  wire         fsw_dqt_fail_valid;
+  wire [  1:0] fsw_dqt_fail_sp;
+  wire         fsw_dqt_fail_chan;
+  wire         fsw_dqt_fail_rank;
+  wire [  1:0] fsw_dqt_fail_step;
+  wire         fsw_dqt_fail_lane;
+  wire         fsw_dqt_fail_retry;
+  wire [  1:0] chan_dqt_rank_done;
+  wire [  1:0] chan_dqt_rank_fail;
+  wire [  1:0] chan_dqt_attempt_fail;
+  wire [  3:0] chan_dqt_fail_step;
+  wire [  1:0] chan_dqt_fail_lane;
+  wire [ 23:0] chan_dqt_res_wl;
+  wire [ 23:0] chan_dqt_res_wr;
+  wire [ 23:0] chan_dqt_res_rd;
+  wire [ 27:0] chan_dqt_res_rd_vref;
+  wire [ 13:0] chan_dqt_res_vref_dq;
+  wire [ 31:0] chan_dqt_res_base;
+  wire [  3:0] chan_drift_measured;
+  wire [  1:0] chan_drift_limit;
+  wire [  1:0] chan_drift_count_valid;
+  wire [  1:0] chan_drift_count_rank;
+  wire [ 31:0] chan_drift_count;
+  wire [ 31:0] chan_drift_corr;
+
   // scrubber, channel c in slice c
   wire         cfg_scrub_en;
   wire [ 23:0] cfg_scrub_interval;
@@ -1232,157 +1301,215 @@ module pdm_top #(
   // ===========================================================================
 
   pdm_regs u_regs (
-      .clk                 (clk),
-      .rst_n               (sync_rst_n),
-      .apb_psel            (apb_psel),
-      .apb_penable         (apb_penable),
-      .apb_pwrite          (apb_pwrite),
-      .apb_paddr           (apb_paddr),
-      .apb_pwdata          (apb_pwdata),
-      .apb_pstrb           (apb_pstrb),
-      .apb_pprot           (apb_pprot),
-      .apb_prdata          (apb_prdata),
-      .apb_pready          (apb_pready),
-      .apb_pslverr         (apb_pslverr),
-      .irq                 (irq),
-      .regs_init_start     (regs_init_start),
-      .cfg_two_ranks       (cfg_two_ranks),
-      .cfg_row_bits        (cfg_row_bits),
-      .cfg_bank_xor        (cfg_bank_xor),
-      .cfg_boot_sp         (cfg_boot_sp),
-      .cfg_ref_en          (cfg_ref_en),
-      .cfg_mr4_en          (cfg_mr4_en),
-      .cfg_zq_en           (cfg_zq_en),
-      .cfg_wr_high         (cfg_wr_high),
-      .cfg_wr_low          (cfg_wr_low),
-      .cfg_starve          (cfg_starve),
-      .cfg_high_qos        (cfg_high_qos),
-      .cfg_arb_age         (cfg_arb_age),
-      .cfg_port_qos        (cfg_port_qos),
-      .cfg_postpone        (cfg_postpone),
-      .cfg_urgent          (cfg_urgent),
-      .cfg_init_reset      (cfg_init_reset),
-      .cfg_init_cke        (cfg_init_cke),
-      .cfg_init_cmd        (cfg_init_cmd),
-      .fsw_run_sp          (fsw_run_sp),
-      .fsw_tgt_sp          (fsw_tgt_sp),
-      .cfg_trcd            (cfg_trcd),
-      .cfg_trppb           (cfg_trppb),
-      .cfg_trpab           (cfg_trpab),
-      .cfg_tras            (cfg_tras),
-      .cfg_trc             (cfg_trc),
-      .cfg_trrd            (cfg_trrd),
-      .cfg_tfaw            (cfg_tfaw),
-      .cfg_trtp            (cfg_trtp),
-      .cfg_twrpre          (cfg_twrpre),
-      .cfg_tccd            (cfg_tccd),
-      .cfg_trtrs           (cfg_trtrs),
-      .cfg_trtw            (cfg_trtw),
-      .cfg_twtr            (cfg_twtr),
-      .cfg_twtrr           (cfg_twtrr),
-      .cfg_tmrw            (cfg_tmrw),
-      .cfg_tmrd            (cfg_tmrd),
-      .cfg_trfcpb          (cfg_trfcpb),
-      .cfg_trfcab          (cfg_trfcab),
-      .cfg_tpbr2pbr        (cfg_tpbr2pbr),
-      .cfg_tmrr            (cfg_tmrr),
-      .cfg_tzqlat          (cfg_tzqlat),
-      .cfg_derate          (cfg_derate),
-      .cfg_wl              (cfg_wl),
-      .cfg_tzqcal          (cfg_tzqcal),
-      .cfg_trefi           (cfg_trefi),
-      .cfg_mr4_interval    (cfg_mr4_interval),
-      .cfg_zq_interval     (cfg_zq_interval),
-      .cfg_period          (cfg_period),
-      .cfg_tfc             (cfg_tfc),
-      .cfg_tgt_mr_rank0    (cfg_tgt_mr_rank0),
-      .cfg_tgt_mr_rank1    (cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca     (cfg_tgt_vref_ca),
-      .cfg_tgt_vref_default(cfg_tgt_vref_default),
-      .cfg_tgt_period      (cfg_tgt_period),
-      .cfg_tgt_tfc         (cfg_tgt_tfc),
-      .cfg_tgt_trefi       (cfg_tgt_trefi),
-      .cfg_ca_delay        (cfg_ca_delay),
-      .regs_fsw_req        (regs_fsw_req),
-      .cfg_fsw_target      (cfg_fsw_target),
-      .cfg_fsw_usable      (cfg_fsw_usable),
-      .cfg_fsw_recovery    (cfg_fsw_recovery),
-      .cfg_fsw_timeout0    (cfg_fsw_timeout0),
-      .cfg_fsw_timeout1    (cfg_fsw_timeout1),
-      .fsw_status          (fsw_status),
-      .fsw_busy            (fsw_busy),
-      .fsw_irq_done        (fsw_irq_done),
-      .fsw_irq_abort       (fsw_irq_abort),
-      .fsw_irq_fatal       (fsw_irq_fatal),
-      .fsw_irq_refused     (fsw_irq_refused),
-      .regs_cat_start      (regs_cat_start),
-      .cfg_cat_target      (cfg_cat_target),
-      .cfg_cat_needs       (cfg_cat_needs),
-      .cfg_cat_trained     (cfg_cat_trained),
-      .cfg_cat_vref_min    (cfg_cat_vref_min),
-      .cfg_cat_vref_max    (cfg_cat_vref_max),
-      .cfg_cat_vref_step   (cfg_cat_vref_step),
-      .cfg_cat_tap_step    (cfg_cat_tap_step),
-      .cfg_cat_min_width   (cfg_cat_min_width),
-      .cfg_cat_vref_settle (cfg_cat_vref_settle),
-      .cfg_cat_delay_settle(cfg_cat_delay_settle),
-      .cfg_cat_patterns    (cfg_cat_patterns),
-      .cfg_cat_margin      (cfg_cat_margin),
-      .fsw_cat_status      (fsw_cat_status),
-      .fsw_cat_commit      (fsw_cat_commit),
-      .fsw_cat_sp          (fsw_cat_sp),
-      .fsw_cat_rank        (fsw_cat_rank),
-      .fsw_irq_cat_done    (fsw_irq_cat_done),
-      .fsw_irq_cat_fail    (fsw_irq_cat_fail),
-      .chan_cat_rank_fail  (chan_cat_rank_fail),
-      .chan_cat_res_tap    (chan_cat_res_tap),
-      .chan_cat_res_vref   (chan_cat_res_vref),
-      .chan_cat_res_width  (chan_cat_res_width),
-      .fsw_init_done       (fsw_init_done),
-      .fsw_init_busy       (fsw_init_busy),
-      .chan_idle           (chan_idle),
-      .ch0_rank_rate       (chan0_rank_rate),
-      .ch1_rank_rate       (chan1_rank_rate),
-      .rate_change         (chan_rate_change),
-      .port_decerr_valid   (port_decerr_valid),
-      .port_decerr_addr    (port_decerr_addr),
-      .port_decerr_write   (port_decerr_write),
-      .cfg_ecc_en          (cfg_ecc_en),
-      .ecc_on              (ecc_on),
-      .ecc_busy            (ecc_busy),
-      .ecc_ce_valid        (ecc_ce_valid),
-      .ecc_ce_count        (ecc_ce_count),
-      .ecc_ce_addr         (ecc_ce_addr),
-      .ecc_ce_synd         (ecc_ce_synd),
-      .ecc_ce_word         (ecc_ce_word),
-      .ecc_ce_rmw          (ecc_ce_rmw),
-      .ecc_ue_valid        (ecc_ue_valid),
-      .ecc_ue_count        (ecc_ue_count),
-      .ecc_ue_addr         (ecc_ue_addr),
-      .ecc_ue_synd         (ecc_ue_synd),
-      .ecc_ue_word         (ecc_ue_word),
-      .ecc_ue_rmw          (ecc_ue_rmw),
-      .port_idle           (port_idle),
-      .ecc_ce_scrub        (ecc_ce_scrub),
-      .ecc_ue_scrub        (ecc_ue_scrub),
-      .ecc_poison_valid    (ecc_poison_valid),
-      .ecc_poison_count    (ecc_poison_count),
-      .scrub_done_valid    (scrub_done_valid),
-      .scrub_done_fixed    (scrub_done_fixed),
-      .scrub_done_uncorr   (scrub_done_uncorr),
-      .scrub_pass_done     (scrub_pass_done),
-      .scrub_pos           (scrub_pos),
-      .scrub_on            (scrub_on),
-      .ref_debt            (ref_debt),
-      .fsw_cat_fail_valid  (fsw_cat_fail_valid),
-      .fsw_cat_fail_sp     (fsw_cat_fail_sp),
-      .fsw_cat_fail_chan   (fsw_cat_fail_chan),
-      .fsw_cat_fail_rank   (fsw_cat_fail_rank),
-      .fsw_cat_fail_retry  (fsw_cat_fail_retry),
-      .cfg_scrub_en        (cfg_scrub_en),
-      .cfg_scrub_interval  (cfg_scrub_interval),
-      .cfg_scrub_start     (cfg_scrub_start),
-      .cfg_scrub_end       (cfg_scrub_end)
+      .clk                   (clk),
+      .rst_n                 (sync_rst_n),
+      .apb_psel              (apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_paddr             (apb_paddr),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_pprot             (apb_pprot),
+      .apb_prdata            (apb_prdata),
+      .apb_pready            (apb_pready),
+      .apb_pslverr           (apb_pslverr),
+      .irq                   (irq),
+      .regs_init_start       (regs_init_start),
+      .cfg_two_ranks         (cfg_two_ranks),
+      .cfg_row_bits          (cfg_row_bits),
+      .cfg_bank_xor          (cfg_bank_xor),
+      .cfg_boot_sp           (cfg_boot_sp),
+      .cfg_ref_en            (cfg_ref_en),
+      .cfg_mr4_en            (cfg_mr4_en),
+      .cfg_zq_en             (cfg_zq_en),
+      .cfg_wr_high           (cfg_wr_high),
+      .cfg_wr_low            (cfg_wr_low),
+      .cfg_starve            (cfg_starve),
+      .cfg_high_qos          (cfg_high_qos),
+      .cfg_arb_age           (cfg_arb_age),
+      .cfg_port_qos          (cfg_port_qos),
+      .cfg_postpone          (cfg_postpone),
+      .cfg_urgent            (cfg_urgent),
+      .cfg_init_reset        (cfg_init_reset),
+      .cfg_init_cke          (cfg_init_cke),
+      .cfg_init_cmd          (cfg_init_cmd),
+      .fsw_run_sp            (fsw_run_sp),
+      .fsw_tgt_sp            (fsw_tgt_sp),
+      .cfg_trcd              (cfg_trcd),
+      .cfg_trppb             (cfg_trppb),
+      .cfg_trpab             (cfg_trpab),
+      .cfg_tras              (cfg_tras),
+      .cfg_trc               (cfg_trc),
+      .cfg_trrd              (cfg_trrd),
+      .cfg_tfaw              (cfg_tfaw),
+      .cfg_trtp              (cfg_trtp),
+      .cfg_twrpre            (cfg_twrpre),
+      .cfg_tccd              (cfg_tccd),
+      .cfg_trtrs             (cfg_trtrs),
+      .cfg_trtw              (cfg_trtw),
+      .cfg_twtr              (cfg_twtr),
+      .cfg_twtrr             (cfg_twtrr),
+      .cfg_tmrw              (cfg_tmrw),
+      .cfg_tmrd              (cfg_tmrd),
+      .cfg_trfcpb            (cfg_trfcpb),
+      .cfg_trfcab            (cfg_trfcab),
+      .cfg_tpbr2pbr          (cfg_tpbr2pbr),
+      .cfg_tmrr              (cfg_tmrr),
+      .cfg_tzqlat            (cfg_tzqlat),
+      .cfg_derate            (cfg_derate),
+      .cfg_wl                (cfg_wl),
+      .cfg_tzqcal            (cfg_tzqcal),
+      .cfg_trefi             (cfg_trefi),
+      .cfg_mr4_interval      (cfg_mr4_interval),
+      .cfg_zq_interval       (cfg_zq_interval),
+      .cfg_period            (cfg_period),
+      .cfg_tfc               (cfg_tfc),
+      .cfg_tgt_mr_rank0      (cfg_tgt_mr_rank0),
+      .cfg_tgt_mr_rank1      (cfg_tgt_mr_rank1),
+      .cfg_tgt_vref_ca       (cfg_tgt_vref_ca),
+      .cfg_tgt_vref_default  (cfg_tgt_vref_default),
+      .cfg_tgt_period        (cfg_tgt_period),
+      .cfg_tgt_tfc           (cfg_tgt_tfc),
+      .cfg_tgt_trefi         (cfg_tgt_trefi),
+      .cfg_ca_delay          (cfg_ca_delay),
+      .regs_fsw_req          (regs_fsw_req),
+      .cfg_fsw_target        (cfg_fsw_target),
+      .cfg_fsw_usable        (cfg_fsw_usable),
+      .cfg_fsw_recovery      (cfg_fsw_recovery),
+      .cfg_fsw_timeout0      (cfg_fsw_timeout0),
+      .cfg_fsw_timeout1      (cfg_fsw_timeout1),
+      .fsw_status            (fsw_status),
+      .fsw_busy              (fsw_busy),
+      .fsw_irq_done          (fsw_irq_done),
+      .fsw_irq_abort         (fsw_irq_abort),
+      .fsw_irq_fatal         (fsw_irq_fatal),
+      .fsw_irq_refused       (fsw_irq_refused),
+      .regs_cat_start        (regs_cat_start),
+      .cfg_cat_target        (cfg_cat_target),
+      .cfg_cat_needs         (cfg_cat_needs),
+      .cfg_cat_trained       (cfg_cat_trained),
+      .cfg_cat_vref_min      (cfg_cat_vref_min),
+      .cfg_cat_vref_max      (cfg_cat_vref_max),
+      .cfg_cat_vref_step     (cfg_cat_vref_step),
+      .cfg_cat_tap_step      (cfg_cat_tap_step),
+      .cfg_cat_min_width     (cfg_cat_min_width),
+      .cfg_cat_vref_settle   (cfg_cat_vref_settle),
+      .cfg_cat_delay_settle  (cfg_cat_delay_settle),
+      .cfg_cat_patterns      (cfg_cat_patterns),
+      .cfg_cat_margin        (cfg_cat_margin),
+      .fsw_cat_status        (fsw_cat_status),
+      .fsw_cat_commit        (fsw_cat_commit),
+      .fsw_cat_sp            (fsw_cat_sp),
+      .fsw_cat_rank          (fsw_cat_rank),
+      .fsw_irq_cat_done      (fsw_irq_cat_done),
+      .fsw_irq_cat_fail      (fsw_irq_cat_fail),
+      .chan_cat_rank_fail    (chan_cat_rank_fail),
+      .chan_cat_res_tap      (chan_cat_res_tap),
+      .chan_cat_res_vref     (chan_cat_res_vref),
+      .chan_cat_res_width    (chan_cat_res_width),
+      .fsw_init_done         (fsw_init_done),
+      .fsw_init_busy         (fsw_init_busy),
+      .chan_idle             (chan_idle),
+      .ch0_rank_rate         (chan0_rank_rate),
+      .ch1_rank_rate         (chan1_rank_rate),
+      .rate_change           (chan_rate_change),
+      .port_decerr_valid     (port_decerr_valid),
+      .port_decerr_addr      (port_decerr_addr),
+      .port_decerr_write     (port_decerr_write),
+      .cfg_ecc_en            (cfg_ecc_en),
+      .ecc_on                (ecc_on),
+      .ecc_busy              (ecc_busy),
+      .ecc_ce_valid          (ecc_ce_valid),
+      .ecc_ce_count          (ecc_ce_count),
+      .ecc_ce_addr           (ecc_ce_addr),
+      .ecc_ce_synd           (ecc_ce_synd),
+      .ecc_ce_word           (ecc_ce_word),
+      .ecc_ce_rmw            (ecc_ce_rmw),
+      .ecc_ue_valid          (ecc_ue_valid),
+      .ecc_ue_count          (ecc_ue_count),
+      .ecc_ue_addr           (ecc_ue_addr),
+      .ecc_ue_synd           (ecc_ue_synd),
+      .ecc_ue_word           (ecc_ue_word),
+      .ecc_ue_rmw            (ecc_ue_rmw),
+      .port_idle             (port_idle),
+      .ecc_ce_scrub          (ecc_ce_scrub),
+      .ecc_ue_scrub          (ecc_ue_scrub),
+      .ecc_poison_valid      (ecc_poison_valid),
+      .ecc_poison_count      (ecc_poison_count),
+      .scrub_done_valid      (scrub_done_valid),
+      .scrub_done_fixed      (scrub_done_fixed),
+      .scrub_done_uncorr     (scrub_done_uncorr),
+      .scrub_pass_done       (scrub_pass_done),
+      .scrub_pos             (scrub_pos),
+      .scrub_on              (scrub_on),
+      .ref_debt              (ref_debt),
+      .fsw_cat_fail_valid    (fsw_cat_fail_valid),
+      .fsw_cat_fail_sp       (fsw_cat_fail_sp),
+      .fsw_cat_fail_chan     (fsw_cat_fail_chan),
+      .fsw_cat_fail_rank     (fsw_cat_fail_rank),
+      .fsw_cat_fail_retry    (fsw_cat_fail_retry),
+      .cfg_scrub_en          (cfg_scrub_en),
+      .cfg_scrub_interval    (cfg_scrub_interval),
+      .cfg_scrub_start       (cfg_scrub_start),
+      .cfg_scrub_end         (cfg_scrub_end),
+      .fsw_dqt_busy          (fsw_dqt_busy),
+      .fsw_init_fail         (fsw_init_fail),
+      .fsw_irq_dqt_fail      (fsw_irq_dqt_fail),
+      .fsw_dqt_unusable      (fsw_dqt_unusable),
+      .fsw_dqt_hold          (fsw_dqt_hold),
+      .fsw_dqt_commit        (fsw_dqt_commit),
+      .fsw_dqt_stale         (fsw_dqt_stale),
+      .fsw_dqt_sp            (fsw_dqt_sp),
+      .chan_dqt_res_wl       (chan_dqt_res_wl),
+      .chan_dqt_res_wr       (chan_dqt_res_wr),
+      .chan_dqt_res_rd       (chan_dqt_res_rd),
+      .chan_dqt_res_rd_vref  (chan_dqt_res_rd_vref),
+      .chan_dqt_res_vref_dq  (chan_dqt_res_vref_dq),
+      .chan_dqt_res_base     (chan_dqt_res_base),
+      .fsw_dqt_fail_valid    (fsw_dqt_fail_valid),
+      .fsw_dqt_fail_sp       (fsw_dqt_fail_sp),
+      .fsw_dqt_fail_chan     (fsw_dqt_fail_chan),
+      .fsw_dqt_fail_rank     (fsw_dqt_fail_rank),
+      .fsw_dqt_fail_step     (fsw_dqt_fail_step),
+      .fsw_dqt_fail_lane     (fsw_dqt_fail_lane),
+      .fsw_dqt_fail_retry    (fsw_dqt_fail_retry),
+      .chan_drift_count_valid(chan_drift_count_valid),
+      .chan_drift_count_rank (chan_drift_count_rank),
+      .chan_drift_count      (chan_drift_count),
+      .chan_drift_corr       (chan_drift_corr),
+      .chan_drift_limit      (chan_drift_limit),
+      .regs_dqt_retrain      (regs_dqt_retrain),
+      .cfg_dqt_en            (cfg_dqt_en),
+      .cfg_drift_en          (cfg_drift_en),
+      .cfg_lev_samples       (cfg_lev_samples),
+      .cfg_lev_run           (cfg_lev_run),
+      .cfg_lev_settle        (cfg_lev_settle),
+      .cfg_delay_settle      (cfg_delay_settle),
+      .cfg_vref_settle       (cfg_vref_settle),
+      .cfg_rd_vref_min       (cfg_rd_vref_min),
+      .cfg_rd_vref_max       (cfg_rd_vref_max),
+      .cfg_rd_vref_step      (cfg_rd_vref_step),
+      .cfg_tap_step          (cfg_tap_step),
+      .cfg_min_width         (cfg_min_width),
+      .cfg_wr_vref_min       (cfg_wr_vref_min),
+      .cfg_wr_vref_max       (cfg_wr_vref_max),
+      .cfg_wr_vref_step      (cfg_wr_vref_step),
+      .cfg_patterns          (cfg_patterns),
+      .cfg_rd_pat_a          (cfg_rd_pat_a),
+      .cfg_rd_pat_b          (cfg_rd_pat_b),
+      .cfg_dqt_valid         (cfg_dqt_valid),
+      .cfg_dqt_stale         (cfg_dqt_stale),
+      .cfg_drift_interval    (cfg_drift_interval),
+      .cfg_drift_run         (cfg_drift_run),
+      .cfg_drift_tpc         (cfg_drift_tpc),
+      .cfg_drift_limit       (cfg_drift_limit),
+      .cfg_run_wl            (cfg_run_wl),
+      .cfg_run_wr            (cfg_run_wr),
+      .cfg_run_rd            (cfg_run_rd),
+      .cfg_run_rd_vref       (cfg_run_rd_vref),
+      .cfg_run_base          (cfg_run_base),
+      .cfg_tgt_vref_dq       (cfg_tgt_vref_dq),
+      .cfg_tgt_dq_valid      (cfg_tgt_dq_valid)
   );
 
   // ===========================================================================
@@ -1511,10 +1638,101 @@ module pdm_top #(
   // DRAM reset, CKE and raw CA path
   // ===========================================================================
 
-  assign phy0_reset_n = fsw_reset_n;
-  assign phy1_reset_n = fsw_reset_n;
-  assign phy0_cke     = fsw_cke;
-  assign phy1_cke     = fsw_cke;
+  assign phy0_reset_n           = fsw_reset_n;
+  assign phy1_reset_n           = fsw_reset_n;
+  assign phy0_cke               = fsw_cke;
+  assign phy1_cke               = fsw_cke;
+
+  // The sequencer does not train DQ yet, so its fields to the registers stay
+  // clear.
+  assign fsw_dqt_busy           = 1'b0;
+  assign fsw_dqt_hold           = 1'b0;
+  assign fsw_dqt_commit         = 1'b0;
+  assign fsw_dqt_stale          = 1'b0;
+  assign fsw_dqt_unusable       = 4'd0;
+  assign fsw_dqt_sp             = 2'd0;
+  assign fsw_init_fail          = 1'b0;
+  assign fsw_irq_dqt_fail       = 1'b0;
+  assign fsw_dqt_fail_valid     = 1'b0;
+  assign fsw_dqt_fail_sp        = 2'd0;
+  assign fsw_dqt_fail_chan      = 1'b0;
+  assign fsw_dqt_fail_rank      = 1'b0;
+  assign fsw_dqt_fail_step      = 2'd0;
+  assign fsw_dqt_fail_lane      = 1'b0;
+  assign fsw_dqt_fail_retry     = 1'b0;
+  assign fsw_dqt_start          = 1'b0;
+  assign fsw_dqt_rank           = 1'b0;
+  assign fsw_dqt_run            = 1'b0;
+
+  // ===========================================================================
+  // DQ training answers of the channels
+  // ===========================================================================
+  // The channels hold no DQ trainer or drift tracker yet, so no rank ever
+  // answers and DQT_EN, DRIFT_EN and RETRAIN must stay clear.
+  assign chan_dqt_rank_done     = 2'b00;
+  assign chan_dqt_rank_fail     = 2'b00;
+  assign chan_dqt_attempt_fail  = 2'b00;
+  assign chan_dqt_fail_step     = 4'd0;
+  assign chan_dqt_fail_lane     = 2'b00;
+  assign chan_dqt_res_wl        = 24'd0;
+  assign chan_dqt_res_wr        = 24'd0;
+  assign chan_dqt_res_rd        = 24'd0;
+  assign chan_dqt_res_rd_vref   = 28'd0;
+  assign chan_dqt_res_vref_dq   = 14'd0;
+  assign chan_dqt_res_base      = 32'd0;
+  assign chan_drift_measured    = 4'd0;
+  assign chan_drift_limit       = 2'b00;
+  assign chan_drift_count_valid = 2'b00;
+  assign chan_drift_count_rank  = 2'b00;
+  assign chan_drift_count       = 32'd0;
+  assign chan_drift_corr        = 32'd0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_dq = &{
+    1'b0,
+    cfg_lev_samples,
+    cfg_lev_run,
+    cfg_lev_settle,
+    cfg_delay_settle,
+    cfg_vref_settle,
+    cfg_rd_vref_min,
+    cfg_rd_vref_max,
+    cfg_rd_vref_step,
+    cfg_tap_step,
+    cfg_min_width,
+    cfg_wr_vref_min,
+    cfg_wr_vref_max,
+    cfg_wr_vref_step,
+    cfg_patterns,
+    cfg_rd_pat_a,
+    cfg_rd_pat_b,
+    cfg_drift_interval,
+    cfg_drift_run,
+    cfg_drift_tpc,
+    cfg_drift_limit,
+    cfg_run_wl,
+    cfg_run_wr,
+    cfg_run_rd,
+    cfg_run_rd_vref,
+    cfg_run_base,
+    fsw_dqt_start,
+    fsw_dqt_rank,
+    fsw_dqt_run,
+    regs_dqt_retrain,
+    cfg_dqt_en,
+    cfg_drift_en,
+    cfg_dqt_valid,
+    cfg_dqt_stale,
+    cfg_tgt_vref_dq,
+    cfg_tgt_dq_valid,
+    chan_dqt_rank_done,
+    chan_dqt_rank_fail,
+    chan_dqt_attempt_fail,
+    chan_dqt_fail_step,
+    chan_dqt_fail_lane,
+    chan_drift_measured
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The sequencer takes tFC from the target view only, so the running set
   // point's TFC has no load.

@@ -89,7 +89,7 @@
 
 #define PDM_REG_STATUS_RESET            0x00000030u
 #define PDM_REG_STATUS_RW               0x00000000u
-#define PDM_REG_STATUS_RO               0x000003FFu
+#define PDM_REG_STATUS_RO               0x00000FFFu
 #define PDM_REG_STATUS_W1C              0x00000000u
 #define PDM_REG_STATUS_W1S              0x00000000u
 #define PDM_REG_STATUS_WC               0x00000000u
@@ -97,12 +97,12 @@
 #define PDM_REG_IRQ_STATUS_RESET        0x00000000u
 #define PDM_REG_IRQ_STATUS_RW           0x00000000u
 #define PDM_REG_IRQ_STATUS_RO           0x00000000u
-#define PDM_REG_IRQ_STATUS_W1C          0x00003FFFu
+#define PDM_REG_IRQ_STATUS_W1C          0x0000FFFFu
 #define PDM_REG_IRQ_STATUS_W1S          0x00000000u
 #define PDM_REG_IRQ_STATUS_WC           0x00000000u
 
 #define PDM_REG_IRQ_ENABLE_RESET        0x00000000u
-#define PDM_REG_IRQ_ENABLE_RW           0x00003FFFu
+#define PDM_REG_IRQ_ENABLE_RW           0x0000FFFFu
 #define PDM_REG_IRQ_ENABLE_RO           0x00000000u
 #define PDM_REG_IRQ_ENABLE_W1C          0x00000000u
 #define PDM_REG_IRQ_ENABLE_W1S          0x00000000u
@@ -516,9 +516,13 @@
 #define PDM_STATUS_FSW_BUSY_MASK    0x00000100u
 #define PDM_STATUS_SCRUB_ON         9u
 #define PDM_STATUS_SCRUB_ON_MASK    0x00000200u
+#define PDM_STATUS_DQT_BUSY         10u
+#define PDM_STATUS_DQT_BUSY_MASK    0x00000400u
+#define PDM_STATUS_INIT_FAIL        11u
+#define PDM_STATUS_INIT_FAIL_MASK   0x00000800u
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define PDM_IRQ_W                   14u
+#define PDM_IRQ_W                   16u
 #define PDM_IRQ_INIT_DONE           0u
 #define PDM_IRQ_INIT_DONE_MASK      0x00000001u
 #define PDM_IRQ_DECERR              1u
@@ -547,6 +551,10 @@
 #define PDM_IRQ_REF_NEAR_MASK       0x00001000u
 #define PDM_IRQ_INIT_REFUSED        13u
 #define PDM_IRQ_INIT_REFUSED_MASK   0x00002000u
+#define PDM_IRQ_DRIFT               14u
+#define PDM_IRQ_DRIFT_MASK          0x00004000u
+#define PDM_IRQ_DQT_FAIL            15u
+#define PDM_IRQ_DQT_FAIL_MASK       0x00008000u
 
 /* DECERR_INFO */
 #define PDM_DECERR_PORT             0u
@@ -1061,5 +1069,267 @@
 /* CAT_FLAGS, bit of index i above each base */
 #define PDM_CAT_TRAINED             0u
 #define PDM_CAT_FAILED              4u
+
+/* -----------------------------------------------------------------------------
+ * DQ training and drift tracking
+ * ----------------------------------------------------------------------------- */
+#define PDM_REG_DQT_CTRL            0x240u
+#define PDM_REG_DQT_CFG0            0x244u
+#define PDM_REG_DQT_CFG1            0x248u
+#define PDM_REG_DQT_CFG2            0x24Cu
+#define PDM_REG_DQT_CFG3            0x250u
+#define PDM_REG_DQT_STATUS          0x254u
+#define PDM_REG_DQT_FAIL_LOG        0x258u
+#define PDM_REG_DRIFT_STATUS0       0x2A0u
+#define PDM_REG_DRIFT_STATUS1       0x2A4u
+#define PDM_REG_DRIFT_STATUS2       0x2A8u
+#define PDM_REG_DRIFT_STATUS3       0x2ACu
+#define PDM_REG_DRIFT_STATUS(c, r)  (PDM_REG_DRIFT_STATUS0 + 4u * (2u * (unsigned)(c) + (unsigned)(r)))
+
+#define PDM_REG_DQT_CTRL_RESET          0x00000000u
+#define PDM_REG_DQT_CTRL_RW             0x00000006u
+#define PDM_REG_DQT_CTRL_RO             0x00000000u
+#define PDM_REG_DQT_CTRL_W1C            0x00000000u
+#define PDM_REG_DQT_CTRL_W1S            0x00000001u
+#define PDM_REG_DQT_CTRL_WC             0x00000000u
+
+#define PDM_REG_DQT_CFG0_RESET          0x10100442u
+#define PDM_REG_DQT_CFG0_RW             0xFFFFFFFFu
+#define PDM_REG_DQT_CFG0_RO             0x00000000u
+#define PDM_REG_DQT_CFG0_W1C            0x00000000u
+#define PDM_REG_DQT_CFG0_W1S            0x00000000u
+#define PDM_REG_DQT_CFG0_WC             0x00000000u
+
+#define PDM_REG_DQT_CFG1_RESET          0x0C447F00u
+#define PDM_REG_DQT_CFG1_RW             0x3FFF7F7Fu
+#define PDM_REG_DQT_CFG1_RO             0x00000000u
+#define PDM_REG_DQT_CFG1_W1C            0x00000000u
+#define PDM_REG_DQT_CFG1_W1S            0x00000000u
+#define PDM_REG_DQT_CFG1_WC             0x00000000u
+
+#define PDM_REG_DQT_CFG2_RESET          0x00147F00u
+#define PDM_REG_DQT_CFG2_RW             0x00FF7F7Fu
+#define PDM_REG_DQT_CFG2_RO             0x00000000u
+#define PDM_REG_DQT_CFG2_W1C            0x00000000u
+#define PDM_REG_DQT_CFG2_W1S            0x00000000u
+#define PDM_REG_DQT_CFG2_WC             0x00000000u
+
+#define PDM_REG_DQT_CFG3_RESET          0x0000005Au
+#define PDM_REG_DQT_CFG3_RW             0x0000FFFFu
+#define PDM_REG_DQT_CFG3_RO             0x00000000u
+#define PDM_REG_DQT_CFG3_W1C            0x00000000u
+#define PDM_REG_DQT_CFG3_W1S            0x00000000u
+#define PDM_REG_DQT_CFG3_WC             0x00000000u
+
+#define PDM_REG_DQT_STATUS_RESET        0x00000000u
+#define PDM_REG_DQT_STATUS_RW           0x000000FFu
+#define PDM_REG_DQT_STATUS_RO           0x00000000u
+#define PDM_REG_DQT_STATUS_W1C          0x00000000u
+#define PDM_REG_DQT_STATUS_W1S          0x00000000u
+#define PDM_REG_DQT_STATUS_WC           0x00000000u
+
+#define PDM_REG_DQT_FAIL_LOG_RESET      0x00000000u
+#define PDM_REG_DQT_FAIL_LOG_RW         0x00000000u
+#define PDM_REG_DQT_FAIL_LOG_RO         0x000001FFu
+#define PDM_REG_DQT_FAIL_LOG_W1C        0x00000000u
+#define PDM_REG_DQT_FAIL_LOG_W1S        0x00000000u
+#define PDM_REG_DQT_FAIL_LOG_WC         0x00000000u
+
+#define PDM_REG_DRIFT_STATUS0_RESET     0x00000000u
+#define PDM_REG_DRIFT_STATUS0_RW        0x00000000u
+#define PDM_REG_DRIFT_STATUS0_RO        0x00FFFFFFu
+#define PDM_REG_DRIFT_STATUS0_W1C       0x00000000u
+#define PDM_REG_DRIFT_STATUS0_W1S       0x00000000u
+#define PDM_REG_DRIFT_STATUS0_WC        0x00000000u
+
+#define PDM_REG_DRIFT_STATUS1_RESET     0x00000000u
+#define PDM_REG_DRIFT_STATUS1_RW        0x00000000u
+#define PDM_REG_DRIFT_STATUS1_RO        0x00FFFFFFu
+#define PDM_REG_DRIFT_STATUS1_W1C       0x00000000u
+#define PDM_REG_DRIFT_STATUS1_W1S       0x00000000u
+#define PDM_REG_DRIFT_STATUS1_WC        0x00000000u
+
+#define PDM_REG_DRIFT_STATUS2_RESET     0x00000000u
+#define PDM_REG_DRIFT_STATUS2_RW        0x00000000u
+#define PDM_REG_DRIFT_STATUS2_RO        0x00FFFFFFu
+#define PDM_REG_DRIFT_STATUS2_W1C       0x00000000u
+#define PDM_REG_DRIFT_STATUS2_W1S       0x00000000u
+#define PDM_REG_DRIFT_STATUS2_WC        0x00000000u
+
+#define PDM_REG_DRIFT_STATUS3_RESET     0x00000000u
+#define PDM_REG_DRIFT_STATUS3_RW        0x00000000u
+#define PDM_REG_DRIFT_STATUS3_RO        0x00FFFFFFu
+#define PDM_REG_DRIFT_STATUS3_W1C       0x00000000u
+#define PDM_REG_DRIFT_STATUS3_W1S       0x00000000u
+#define PDM_REG_DRIFT_STATUS3_WC        0x00000000u
+
+/* DQT_CTRL */
+#define PDM_DQT_CTRL_RETRAIN        0u
+#define PDM_DQT_CTRL_RETRAIN_MASK   0x00000001u
+#define PDM_DQT_CTRL_DQT_EN         1u
+#define PDM_DQT_CTRL_DQT_EN_MASK    0x00000002u
+#define PDM_DQT_CTRL_DRIFT_EN       2u
+#define PDM_DQT_CTRL_DRIFT_EN_MASK  0x00000004u
+
+/* DQT_CFG0 */
+#define PDM_DQT_LEV_SAMPLES         0u
+#define PDM_DQT_LEV_SAMPLES_MASK    0x0000000Fu
+#define PDM_DQT_LEV_RUN             4u
+#define PDM_DQT_LEV_RUN_MASK        0x000000F0u
+#define PDM_DQT_LEV_SETTLE          8u
+#define PDM_DQT_LEV_SETTLE_MASK     0x0000FF00u
+#define PDM_DQT_DELAY_SETTLE        16u
+#define PDM_DQT_DELAY_SETTLE_MASK   0x00FF0000u
+#define PDM_DQT_VREF_SETTLE         24u
+#define PDM_DQT_VREF_SETTLE_MASK    0xFF000000u
+
+/* DQT_CFG1 */
+#define PDM_DQT_RD_VREF_MIN         0u
+#define PDM_DQT_RD_VREF_MIN_MASK    0x0000007Fu
+#define PDM_DQT_RD_VREF_MAX         8u
+#define PDM_DQT_RD_VREF_MAX_MASK    0x00007F00u
+#define PDM_DQT_RD_VREF_STEP        16u
+#define PDM_DQT_RD_VREF_STEP_MASK   0x000F0000u
+#define PDM_DQT_TAP_STEP            20u
+#define PDM_DQT_TAP_STEP_MASK       0x00F00000u
+#define PDM_DQT_MIN_WIDTH           24u
+#define PDM_DQT_MIN_WIDTH_MASK      0x3F000000u
+
+/* DQT_CFG2 */
+#define PDM_DQT_WR_VREF_MIN         0u
+#define PDM_DQT_WR_VREF_MIN_MASK    0x0000007Fu
+#define PDM_DQT_WR_VREF_MAX         8u
+#define PDM_DQT_WR_VREF_MAX_MASK    0x00007F00u
+#define PDM_DQT_WR_VREF_STEP        16u
+#define PDM_DQT_WR_VREF_STEP_MASK   0x000F0000u
+#define PDM_DQT_PATTERNS            20u
+#define PDM_DQT_PATTERNS_MASK       0x00F00000u
+
+/* DQT_CFG3 */
+#define PDM_DQT_RD_PAT_A            0u
+#define PDM_DQT_RD_PAT_A_MASK       0x000000FFu
+#define PDM_DQT_RD_PAT_B            8u
+#define PDM_DQT_RD_PAT_B_MASK       0x0000FF00u
+
+/* DQT_STATUS, bit of set point s above each base */
+#define PDM_DQT_ST_VALID            0u
+#define PDM_DQT_ST_VALID_MASK       0x0000000Fu
+#define PDM_DQT_ST_STALE            4u
+#define PDM_DQT_ST_STALE_MASK       0x000000F0u
+
+/* DQT_FAIL_LOG and its steps */
+#define PDM_DQT_FAIL_VALID          0u
+#define PDM_DQT_FAIL_VALID_MASK     0x00000001u
+#define PDM_DQT_FAIL_SP             1u
+#define PDM_DQT_FAIL_SP_MASK        0x00000006u
+#define PDM_DQT_FAIL_CHAN           3u
+#define PDM_DQT_FAIL_CHAN_MASK      0x00000008u
+#define PDM_DQT_FAIL_RANK           4u
+#define PDM_DQT_FAIL_RANK_MASK      0x00000010u
+#define PDM_DQT_FAIL_STEP           5u
+#define PDM_DQT_FAIL_STEP_MASK      0x00000060u
+#define PDM_DQT_FAIL_LANE           7u
+#define PDM_DQT_FAIL_LANE_MASK      0x00000080u
+#define PDM_DQT_FAIL_RETRY          8u
+#define PDM_DQT_FAIL_RETRY_MASK     0x00000100u
+#define PDM_DQT_STEP_LEVEL          1u
+#define PDM_DQT_STEP_READ           2u
+#define PDM_DQT_STEP_WRITE          3u
+
+/* DRIFT_STATUSn, n = 2c + r */
+#define PDM_DRIFT_COUNT             0u
+#define PDM_DRIFT_COUNT_MASK        0x0000FFFFu
+#define PDM_DRIFT_CORR              16u
+#define PDM_DRIFT_CORR_MASK         0x00FF0000u
+
+/* Drift blocks: base + set point * stride */
+#define PDM_REG_DRIFT_BASE          0x260u
+#define PDM_REG_DRIFT_STRIDE        0x010u
+#define PDM_DRIFT_BASE              0x260u
+#define PDM_DRIFT_STRIDE            0x010u
+#define PDM_REG_DRIFT(s, off)       (PDM_REG_DRIFT_BASE + PDM_REG_DRIFT_STRIDE * (unsigned)(s) + (off))
+
+#define PDM_DRIFT_INTERVAL          0x0u
+#define PDM_DRIFT_RUN               0x4u
+#define PDM_DRIFT_LIMIT             0x8u
+
+#define PDM_DRIFT_INTERVAL_RESET        0x00008000u
+#define PDM_DRIFT_INTERVAL_RW           0x00FFFFFFu
+#define PDM_DRIFT_INTERVAL_RO           0x00000000u
+#define PDM_DRIFT_INTERVAL_W1C          0x00000000u
+#define PDM_DRIFT_INTERVAL_W1S          0x00000000u
+#define PDM_DRIFT_INTERVAL_WC           0x00000000u
+
+#define PDM_DRIFT_RUN_RESET             0x00000100u
+#define PDM_DRIFT_RUN_RW                0x00FFFFFFu
+#define PDM_DRIFT_RUN_RO                0x00000000u
+#define PDM_DRIFT_RUN_W1C               0x00000000u
+#define PDM_DRIFT_RUN_W1S               0x00000000u
+#define PDM_DRIFT_RUN_WC                0x00000000u
+
+#define PDM_DRIFT_LIMIT_RESET           0x00000008u
+#define PDM_DRIFT_LIMIT_RW              0x0000007Fu
+#define PDM_DRIFT_LIMIT_RO              0x00000000u
+#define PDM_DRIFT_LIMIT_W1C             0x00000000u
+#define PDM_DRIFT_LIMIT_W1S             0x00000000u
+#define PDM_DRIFT_LIMIT_WC              0x00000000u
+
+/* DRIFT_RUN */
+#define PDM_DRIFT_RUN_CYCLES        0u
+#define PDM_DRIFT_RUN_CYCLES_MASK   0x0000FFFFu
+#define PDM_DRIFT_TPC               16u
+#define PDM_DRIFT_TPC_MASK          0x00FF0000u
+
+/* DQ result blocks: base + (4 * set point + 2c + r) * stride */
+#define PDM_REG_DQ_BASE             0x400u
+#define PDM_REG_DQ_STRIDE           0x010u
+#define PDM_DQ_RES_BASE             0x400u
+#define PDM_DQ_RES_STRIDE           0x010u
+#define PDM_REG_DQ(s, c, r, off)    (PDM_REG_DQ_BASE + PDM_REG_DQ_STRIDE * (4u * (unsigned)(s) + 2u * (unsigned)(c) + (unsigned)(r)) + (off))
+
+#define PDM_DQ_WL                   0x0u
+#define PDM_DQ_WR                   0x4u
+#define PDM_DQ_RD                   0x8u
+#define PDM_DQ_VREF                 0xCu
+
+#define PDM_DQ_WL_RESET                 0x00000000u
+#define PDM_DQ_WL_RW                    0x00003F3Fu
+#define PDM_DQ_WL_RO                    0x00000000u
+#define PDM_DQ_WL_W1C                   0x00000000u
+#define PDM_DQ_WL_W1S                   0x00000000u
+#define PDM_DQ_WL_WC                    0x00000000u
+
+#define PDM_DQ_WR_RESET                 0x00000000u
+#define PDM_DQ_WR_RW                    0x00003F3Fu
+#define PDM_DQ_WR_RO                    0x00000000u
+#define PDM_DQ_WR_W1C                   0x00000000u
+#define PDM_DQ_WR_W1S                   0x00000000u
+#define PDM_DQ_WR_WC                    0x00000000u
+
+#define PDM_DQ_RD_RESET                 0x00000000u
+#define PDM_DQ_RD_RW                    0x7F7F3F3Fu
+#define PDM_DQ_RD_RO                    0x00000000u
+#define PDM_DQ_RD_W1C                   0x00000000u
+#define PDM_DQ_RD_W1S                   0x00000000u
+#define PDM_DQ_RD_WC                    0x00000000u
+
+#define PDM_DQ_VREF_RESET               0x00000000u
+#define PDM_DQ_VREF_RW                  0xFFFF007Fu
+#define PDM_DQ_VREF_RO                  0x00000000u
+#define PDM_DQ_VREF_W1C                 0x00000000u
+#define PDM_DQ_VREF_W1S                 0x00000000u
+#define PDM_DQ_VREF_WC                  0x00000000u
+
+/* DQ_WL, DQ_WR, DQ_RD and DQ_VREF */
+#define PDM_DQ_LANE1                8u
+#define PDM_DQ_DELAY_MASK           0x0000003Fu
+#define PDM_DQ_RD_VREF0             16u
+#define PDM_DQ_RD_VREF0_MASK        0x007F0000u
+#define PDM_DQ_RD_VREF1             24u
+#define PDM_DQ_RD_VREF1_MASK        0x7F000000u
+#define PDM_DQ_VREF_DQ              0u
+#define PDM_DQ_VREF_DQ_MASK         0x0000007Fu
+#define PDM_DQ_BASELINE             16u
+#define PDM_DQ_BASELINE_MASK        0xFFFF0000u
 
 #endif /* PDM_REGS_H */

@@ -18,7 +18,7 @@ module pdm_apb_checker (
     input logic        regs_init_start,
     input logic        regs_fsw_req,
     input logic        regs_cat_start,
-    input logic [13:0] regs_irq_status,
+    input logic [15:0] regs_irq_status,
     input logic        fsw_init_done,
     input logic        fsw_init_busy,
     input logic        fsw_busy,
@@ -35,7 +35,11 @@ module pdm_apb_checker (
     input logic        fsw_irq_refused,
     input logic        fsw_irq_cat_done,
     input logic        fsw_irq_cat_fail,
-    input logic [31:0] ref_debt
+    input logic [31:0] ref_debt,
+    input logic        regs_dqt_retrain,
+    input logic        fsw_dqt_busy,
+    input logic        fsw_irq_dqt_fail,
+    input logic [ 1:0] chan_drift_limit
 );
 
   // Armed from the first reset
@@ -56,6 +60,8 @@ module pdm_apb_checker (
   localparam logic [11:0] ECC_HOLE = 12'h07C;
   localparam logic [11:0] SP_END = PDM_REG_SP_BASE + 4 * PDM_REG_SP_STRIDE;
   localparam logic [11:0] CAT_END = PDM_REG_CAT_BASE + 4 * PDM_REG_CAT_STRIDE;
+  localparam logic [11:0] DRIFT_END = PDM_REG_DRIFT_BASE + 4 * PDM_REG_DRIFT_STRIDE;
+  localparam logic [11:0] DQ_END = PDM_REG_DQ_BASE + 16 * PDM_REG_DQ_STRIDE;
 
   logic [11:0] word_addr;
   logic        mapped;
@@ -69,6 +75,14 @@ module pdm_apb_checker (
       mapped = 1'b1;
     end else if (word_addr >= PDM_REG_CAT_BASE && word_addr < CAT_END) begin
       mapped = word_addr[3:2] != 2'b11;
+    end else if (word_addr >= PDM_REG_DQT_CTRL && word_addr <= PDM_REG_DQT_FAIL_LOG) begin
+      mapped = 1'b1;
+    end else if (word_addr >= PDM_REG_DRIFT_BASE && word_addr < DRIFT_END) begin
+      mapped = word_addr[3:2] != 2'b11;
+    end else if (word_addr >= PDM_REG_DRIFT_STATUS0 && word_addr <= PDM_REG_DRIFT_STATUS3) begin
+      mapped = 1'b1;
+    end else if (word_addr >= PDM_REG_DQ_BASE && word_addr < DQ_END) begin
+      mapped = 1'b1;
     end else begin
       mapped = 1'b0;
     end
@@ -147,19 +161,25 @@ module pdm_apb_checker (
   logic fsw_write;
   logic init_write_q;
   logic fsw_write_q;
+  logic retrain_write;
+  logic retrain_write_q;
 
   assign init_write = access && apb_pwrite && word_addr == PDM_REG_CTRL && apb_pstrb[0] &&
       apb_pwdata[PDM_CTRL_INIT_START];
   assign fsw_write = access && apb_pwrite && word_addr == PDM_REG_FSW_CTRL && apb_pstrb[0] &&
       apb_pwdata[PDM_FSW_CTRL_REQ];
+  assign retrain_write = access && apb_pwrite && word_addr == PDM_REG_DQT_CTRL && apb_pstrb[0] &&
+      apb_pwdata[PDM_DQT_CTRL_RETRAIN];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_write_q <= 1'b0;
-      fsw_write_q  <= 1'b0;
+      init_write_q    <= 1'b0;
+      fsw_write_q     <= 1'b0;
+      retrain_write_q <= 1'b0;
     end else begin
-      init_write_q <= init_write;
-      fsw_write_q  <= fsw_write;
+      init_write_q    <= init_write;
+      fsw_write_q     <= fsw_write;
+      retrain_write_q <= retrain_write;
     end
   end
 
@@ -168,7 +188,8 @@ module pdm_apb_checker (
   logic init_open;
 
   assign init_open = !fsw_init_busy && !regs_init_start && !fsw_busy && !regs_fsw_req &&
-      !regs_cat_start && (!fsw_init_done || (&port_idle && &chan_idle));
+      !regs_cat_start && !fsw_dqt_busy && !regs_dqt_retrain &&
+      (!fsw_init_done || (&port_idle && &chan_idle));
 
   logic init_refused;
   logic init_open_q;
@@ -189,9 +210,13 @@ module pdm_apb_checker (
   a_fsw_req_pulse :
   assert property (@(posedge clk) disable iff (!armed) regs_fsw_req == fsw_write_q);
 
+  a_retrain_pulse :
+  assert property (@(posedge clk) disable iff (!armed) regs_dqt_retrain == retrain_write_q);
+
   a_strobes_read_zero :
   assert property (@(posedge clk) disable iff (!armed)
-    access && !apb_pwrite && (word_addr == PDM_REG_CTRL || word_addr == PDM_REG_FSW_CTRL)
+    access && !apb_pwrite && (word_addr == PDM_REG_CTRL || word_addr == PDM_REG_FSW_CTRL ||
+      word_addr == PDM_REG_DQT_CTRL)
       |-> !apb_prdata[0]);
 
   // ===========================================================================
@@ -289,6 +314,8 @@ module pdm_apb_checker (
     irq_event[PDM_IRQ_ECC_LIMIT] = |limit_hit;
     irq_event[PDM_IRQ_REF_NEAR] = |near_hit;
     irq_event[PDM_IRQ_INIT_REFUSED] = init_refused;
+    irq_event[PDM_IRQ_DRIFT] = |chan_drift_limit;
+    irq_event[PDM_IRQ_DQT_FAIL] = fsw_irq_dqt_fail;
     irq_clear = (write_now && word_addr == PDM_REG_IRQ_STATUS) ? write_data[IRQ_W-1:0] : '0;
   end
 
@@ -359,5 +386,9 @@ bind pdm_regs pdm_apb_checker u_pdm_apb_checker (
     .fsw_irq_refused  (fsw_irq_refused),
     .fsw_irq_cat_done (fsw_irq_cat_done),
     .fsw_irq_cat_fail (fsw_irq_cat_fail),
-    .ref_debt         (ref_debt)
+    .ref_debt         (ref_debt),
+    .regs_dqt_retrain (regs_dqt_retrain),
+    .fsw_dqt_busy     (fsw_dqt_busy),
+    .fsw_irq_dqt_fail (fsw_irq_dqt_fail),
+    .chan_drift_limit (chan_drift_limit)
 );

@@ -69,7 +69,7 @@ localparam [11:0]  PDM_REG_REF_ALARM   = 12'h0E8;
 localparam [31:0]  PDM_REG_CTRL_RESET  = 32'h0000_0706;
 localparam [31:0]  PDM_REG_CTRL_RW     = 32'h0000_07DE;
 localparam [31:0]  PDM_REG_IRQ_ENABLE_RESET = 32'h0000_0000;
-localparam [31:0]  PDM_REG_IRQ_ENABLE_RW = 32'h0000_3FFF;
+localparam [31:0]  PDM_REG_IRQ_ENABLE_RW = 32'h0000_FFFF;
 localparam [31:0]  PDM_REG_SCHED_WM_RESET = 32'h0000_0410;
 localparam [31:0]  PDM_REG_SCHED_WM_RW = 32'h0000_3F3F;
 localparam [31:0]  PDM_REG_SCHED_STARVE_RESET = 32'h0000_0400;
@@ -140,9 +140,11 @@ localparam integer PDM_STATUS_ECC_ON   = 6;
 localparam integer PDM_STATUS_ECC_BUSY = 7;
 localparam integer PDM_STATUS_FSW_BUSY = 8;
 localparam integer PDM_STATUS_SCRUB_ON = 9;
+localparam integer PDM_STATUS_DQT_BUSY = 10;
+localparam integer PDM_STATUS_INIT_FAIL = 11;
 
 // Interrupt bits
-localparam integer PDM_IRQ_W           = 14;
+localparam integer PDM_IRQ_W           = 16;
 localparam integer PDM_IRQ_INIT_DONE   = 0;
 localparam integer PDM_IRQ_DECERR      = 1;
 localparam integer PDM_IRQ_MR4         = 2;
@@ -157,6 +159,8 @@ localparam integer PDM_IRQ_CAT_FAIL    = 10;
 localparam integer PDM_IRQ_ECC_LIMIT   = 11;
 localparam integer PDM_IRQ_REF_NEAR    = 12;
 localparam integer PDM_IRQ_INIT_REFUSED = 13;
+localparam integer PDM_IRQ_DRIFT       = 14;
+localparam integer PDM_IRQ_DQT_FAIL    = 15;
 
 // DECERR_INFO fields
 localparam integer PDM_DECERR_PORT     = 0;
@@ -366,3 +370,118 @@ localparam [3:0]   PDM_CAT_FLAGS       = 4'h8;
 // CAT_FLAGS fields
 localparam integer PDM_CAT_TRAINED     = 0;
 localparam integer PDM_CAT_FAILED      = 4;
+
+// -----------------------------------------------------------------------------
+// DQ training and drift tracking
+// -----------------------------------------------------------------------------
+localparam [11:0]  PDM_REG_DQT_CTRL    = 12'h240;
+localparam [11:0]  PDM_REG_DQT_CFG0    = 12'h244;
+localparam [11:0]  PDM_REG_DQT_CFG1    = 12'h248;
+localparam [11:0]  PDM_REG_DQT_CFG2    = 12'h24C;
+localparam [11:0]  PDM_REG_DQT_CFG3    = 12'h250;
+localparam [11:0]  PDM_REG_DQT_STATUS  = 12'h254;
+localparam [11:0]  PDM_REG_DQT_FAIL_LOG = 12'h258;
+localparam [11:0]  PDM_REG_DRIFT_STATUS0 = 12'h2A0;
+localparam [11:0]  PDM_REG_DRIFT_STATUS1 = 12'h2A4;
+localparam [11:0]  PDM_REG_DRIFT_STATUS2 = 12'h2A8;
+localparam [11:0]  PDM_REG_DRIFT_STATUS3 = 12'h2AC;
+
+localparam [31:0]  PDM_REG_DQT_CTRL_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_DQT_CTRL_RW = 32'h0000_0006;
+localparam [31:0]  PDM_REG_DQT_CFG0_RESET = 32'h1010_0442;
+localparam [31:0]  PDM_REG_DQT_CFG0_RW = 32'hFFFF_FFFF;
+localparam [31:0]  PDM_REG_DQT_CFG1_RESET = 32'h0C44_7F00;
+localparam [31:0]  PDM_REG_DQT_CFG1_RW = 32'h3FFF_7F7F;
+localparam [31:0]  PDM_REG_DQT_CFG2_RESET = 32'h0014_7F00;
+localparam [31:0]  PDM_REG_DQT_CFG2_RW = 32'h00FF_7F7F;
+localparam [31:0]  PDM_REG_DQT_CFG3_RESET = 32'h0000_005A;
+localparam [31:0]  PDM_REG_DQT_CFG3_RW = 32'h0000_FFFF;
+localparam [31:0]  PDM_REG_DQT_STATUS_RESET = 32'h0000_0000;
+localparam [31:0]  PDM_REG_DQT_STATUS_RW = 32'h0000_00FF;
+
+// DQT_CTRL fields
+localparam integer PDM_DQT_CTRL_RETRAIN = 0;
+localparam integer PDM_DQT_CTRL_DQT_EN = 1;
+localparam integer PDM_DQT_CTRL_DRIFT_EN = 2;
+
+// DQT_CFG0 to DQT_CFG3 fields
+localparam integer PDM_DQT_LEV_SAMPLES = 0;
+localparam integer PDM_DQT_LEV_RUN     = 4;
+localparam integer PDM_DQT_LEV_SETTLE  = 8;
+localparam integer PDM_DQT_DELAY_SETTLE = 16;
+localparam integer PDM_DQT_VREF_SETTLE = 24;
+localparam integer PDM_DQT_RD_VREF_MIN = 0;
+localparam integer PDM_DQT_RD_VREF_MAX = 8;
+localparam integer PDM_DQT_RD_VREF_STEP = 16;
+localparam integer PDM_DQT_TAP_STEP    = 20;
+localparam integer PDM_DQT_MIN_WIDTH   = 24;
+localparam integer PDM_DQT_WR_VREF_MIN = 0;
+localparam integer PDM_DQT_WR_VREF_MAX = 8;
+localparam integer PDM_DQT_WR_VREF_STEP = 16;
+localparam integer PDM_DQT_PATTERNS    = 20;
+localparam integer PDM_DQT_RD_PAT_A    = 0;
+localparam integer PDM_DQT_RD_PAT_B    = 8;
+
+// DQT_STATUS fields, one bit per set point above each base
+localparam integer PDM_DQT_ST_VALID    = 0;
+localparam integer PDM_DQT_ST_STALE    = 4;
+
+// DQT_FAIL_LOG fields and steps
+localparam integer PDM_DQT_FAIL_VALID  = 0;
+localparam integer PDM_DQT_FAIL_SP     = 1;
+localparam integer PDM_DQT_FAIL_CHAN   = 3;
+localparam integer PDM_DQT_FAIL_RANK   = 4;
+localparam integer PDM_DQT_FAIL_STEP   = 5;
+localparam integer PDM_DQT_FAIL_LANE   = 7;
+localparam integer PDM_DQT_FAIL_RETRY  = 8;
+localparam integer PDM_DQT_STEP_LEVEL  = 1;
+localparam integer PDM_DQT_STEP_READ   = 2;
+localparam integer PDM_DQT_STEP_WRITE  = 3;
+
+// DRIFT_STATUSn fields, n = 2c + r
+localparam integer PDM_DRIFT_COUNT     = 0;
+localparam integer PDM_DRIFT_CORR      = 16;
+
+// Drift blocks: base + set point * stride
+localparam [11:0]  PDM_REG_DRIFT_BASE  = 12'h260;
+localparam [11:0]  PDM_REG_DRIFT_STRIDE = 12'h010;
+
+localparam [3:0]   PDM_DRIFT_INTERVAL  = 4'h0;
+localparam [3:0]   PDM_DRIFT_RUN       = 4'h4;
+localparam [3:0]   PDM_DRIFT_LIMIT     = 4'h8;
+
+localparam [31:0]  PDM_DRIFT_INTERVAL_RESET = 32'h0000_8000;
+localparam [31:0]  PDM_DRIFT_INTERVAL_RW = 32'h00FF_FFFF;
+localparam [31:0]  PDM_DRIFT_RUN_RESET = 32'h0000_0100;
+localparam [31:0]  PDM_DRIFT_RUN_RW    = 32'h00FF_FFFF;
+localparam [31:0]  PDM_DRIFT_LIMIT_RESET = 32'h0000_0008;
+localparam [31:0]  PDM_DRIFT_LIMIT_RW  = 32'h0000_007F;
+
+// DRIFT_RUN fields
+localparam integer PDM_DRIFT_RUN_CYCLES = 0;
+localparam integer PDM_DRIFT_TPC       = 16;
+
+// DQ result blocks: base + (4 * set point + 2c + r) * stride
+localparam [11:0]  PDM_REG_DQ_BASE     = 12'h400;
+localparam [11:0]  PDM_REG_DQ_STRIDE   = 12'h010;
+
+localparam [3:0]   PDM_DQ_WL           = 4'h0;
+localparam [3:0]   PDM_DQ_WR           = 4'h4;
+localparam [3:0]   PDM_DQ_RD           = 4'h8;
+localparam [3:0]   PDM_DQ_VREF         = 4'hC;
+
+localparam [31:0]  PDM_DQ_WL_RESET     = 32'h0000_0000;
+localparam [31:0]  PDM_DQ_WL_RW        = 32'h0000_3F3F;
+localparam [31:0]  PDM_DQ_WR_RESET     = 32'h0000_0000;
+localparam [31:0]  PDM_DQ_WR_RW        = 32'h0000_3F3F;
+localparam [31:0]  PDM_DQ_RD_RESET     = 32'h0000_0000;
+localparam [31:0]  PDM_DQ_RD_RW        = 32'h7F7F_3F3F;
+localparam [31:0]  PDM_DQ_VREF_RESET   = 32'h0000_0000;
+localparam [31:0]  PDM_DQ_VREF_RW      = 32'hFFFF_007F;
+
+// DQ_WL, DQ_WR, DQ_RD and DQ_VREF fields
+localparam integer PDM_DQ_LANE1        = 8;
+localparam integer PDM_DQ_RD_VREF0     = 16;
+localparam integer PDM_DQ_RD_VREF1     = 24;
+localparam integer PDM_DQ_VREF_DQ      = 0;
+localparam integer PDM_DQ_BASELINE     = 16;

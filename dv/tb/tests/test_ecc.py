@@ -373,7 +373,7 @@ async def ecc_registers_reset(dut):
     # The interrupt enable holds every interrupt bit, the two ECC bits among them
     await env.write_reg(tb.REG_IRQ_ENABLE, 0xFFFF_FFFF)
     value = await env.read_reg(tb.REG_IRQ_ENABLE)
-    assert value == 0x3FFF, f"IRQ_ENABLE reads {value:#x}"
+    assert value == 0xFFFF, f"IRQ_ENABLE reads {value:#x}"
     await env.finish()
 
 

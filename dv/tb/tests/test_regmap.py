@@ -22,6 +22,11 @@ WORDS = range(0x000, 0x1000, 4)
 
 SP_BLOCKS = 4
 CAT_BLOCKS = 4
+DRIFT_BLOCKS = 4
+DQ_BLOCKS = 16
+
+# Fixed words of the DQ training registers above the global block
+DQ_WORDS = range(0x240, 0x2B0, 4)
 
 
 # -----------------------------------------------------------------------------
@@ -172,14 +177,16 @@ def register_map(values=None):
         masks = _masks(values, name, problems)
         if masks is None:
             continue
-        if offset % 4 or offset >= 0x100:
+        if offset % 4 or (offset >= 0x100 and offset not in DQ_WORDS):
             problems.append(f"{name} = {offset:#x} is not a global word")
             continue
         place(Register(match.group(1), offset, values[f"{name}_RESET"], masks))
 
     # Set-point and training result blocks
     blocks = [("PDM_SP", "PDM_SP_", SP_BLOCKS, 0x100, 0x40),
-              ("PDM_CAT_RES", "PDM_CAT_", CAT_BLOCKS, 0x200, 0x10)]
+              ("PDM_CAT_RES", "PDM_CAT_", CAT_BLOCKS, 0x200, 0x10),
+              ("PDM_DRIFT", "PDM_DRIFT_", DRIFT_BLOCKS, 0x260, 0x10),
+              ("PDM_DQ_RES", "PDM_DQ_", DQ_BLOCKS, 0x400, 0x10)]
     for prefix, family, count, want_base, want_stride in blocks:
         base = values.get(f"{prefix}_BASE")
         stride = values.get(f"{prefix}_STRIDE")
@@ -242,9 +249,9 @@ ECC_INFO = bits((0, 7), (8, 10), 12, 13)
 SPEC_GLOBAL = [
     ("ID",              0x000, 0x5044_4D43, 0,             ALL,   0,          0, 0),
     ("CTRL",            0x004, 0x0000_0706, 0x7DE,         0,     0,          1, 0),
-    ("STATUS",          0x008, 0x0000_0030, 0,             bits((0, 9)), 0,   0, 0),
-    ("IRQ_STATUS",      0x010, 0,           0,             0,     bits((0, 13)), 0, 0),
-    ("IRQ_ENABLE",      0x014, 0,           bits((0, 13)), 0,     0,          0, 0),
+    ("STATUS",          0x008, 0x0000_0030, 0,             bits((0, 11)), 0,  0, 0),
+    ("IRQ_STATUS",      0x010, 0,           0,             0,     bits((0, 15)), 0, 0),
+    ("IRQ_ENABLE",      0x014, 0,           bits((0, 15)), 0,     0,          0, 0),
     ("DECERR_ADDR",     0x018, 0,           0,             None,  0,          0, 0),
     ("DECERR_INFO",     0x01C, 0,           0,             bits((0, 1), 4, (16, 31)), 0, 0, 0),
     ("SCHED_WM",        0x020, 0x0000_0410, 0x3F3F,        0,     0,          0, 0),
@@ -300,6 +307,17 @@ SPEC_GLOBAL = [
     ("REF_DEBT",        0x0E0, 0,           0,             ALL,   0,          0, 0),
     ("REF_DEBT_MAX",    0x0E4, 0,           0,             0,     0,          0, ALL),
     ("REF_ALARM",       0x0E8, 0x0000_0034, 0x7F,          0,     0,          0, 0),
+    ("DQT_CTRL",        0x240, 0,           0x6,           0,     0,          1, 0),
+    ("DQT_CFG0",        0x244, 0x1010_0442, ALL,           0,     0,          0, 0),
+    ("DQT_CFG1",        0x248, 0x0C44_7F00, 0x3FFF_7F7F,   0,     0,          0, 0),
+    ("DQT_CFG2",        0x24C, 0x0014_7F00, 0x00FF_7F7F,   0,     0,          0, 0),
+    ("DQT_CFG3",        0x250, 0x0000_005A, 0xFFFF,        0,     0,          0, 0),
+    ("DQT_STATUS",      0x254, 0,           0xFF,          0,     0,          0, 0),
+    ("DQT_FAIL_LOG",    0x258, 0,           0,             bits((0, 8)), 0,   0, 0),
+    ("DRIFT_STATUS0",   0x2A0, 0,           0,             bits((0, 23)), 0,  0, 0),
+    ("DRIFT_STATUS1",   0x2A4, 0,           0,             bits((0, 23)), 0,  0, 0),
+    ("DRIFT_STATUS2",   0x2A8, 0,           0,             bits((0, 23)), 0,  0, 0),
+    ("DRIFT_STATUS3",   0x2AC, 0,           0,             bits((0, 23)), 0,  0, 0),
 ]
 
 # Set-point block: offset, RW mask. Every timing field resets to its largest
@@ -313,6 +331,11 @@ SPEC_SET_POINT = [
 SP_ZERO_RESET = (0x30, 0x34, 0x38, 0x3C)
 
 SPEC_TRAINING = [(0x0, 0x7F7F_7F7F), (0x4, 0x3F3F_3F3F), (0x8, 0xFF)]
+
+# Drift block of a set point: offset, reset, RW mask; DQ result block of
+# 4sp + 2c + r: offset, RW mask, every field resetting to zero
+SPEC_DRIFT = [(0x0, 0x8000, 0xFF_FFFF), (0x4, 0x100, 0xFF_FFFF), (0x8, 0x8, 0x7F)]
+SPEC_DQ = [(0x0, 0x3F3F), (0x4, 0x3F3F), (0x8, 0x7F7F_3F3F), (0xC, 0xFFFF_007F)]
 
 
 def spec_map():
@@ -330,6 +353,16 @@ def spec_map():
         for offset, mask in SPEC_TRAINING:
             table[0x200 + 0x10 * index + offset] = (
                 f"CAT{index}+{offset:#03x}", 0,
+                {"RW": mask, "RO": 0, "W1C": 0, "W1S": 0, "WC": 0})
+    for index in range(DRIFT_BLOCKS):
+        for offset, reset, mask in SPEC_DRIFT:
+            table[0x260 + 0x10 * index + offset] = (
+                f"DRIFT{index}+{offset:#03x}", reset,
+                {"RW": mask, "RO": 0, "W1C": 0, "W1S": 0, "WC": 0})
+    for index in range(DQ_BLOCKS):
+        for offset, mask in SPEC_DQ:
+            table[0x400 + 0x10 * index + offset] = (
+                f"DQ{index}+{offset:#03x}", 0,
                 {"RW": mask, "RO": 0, "W1C": 0, "W1S": 0, "WC": 0})
     return table
 
@@ -390,9 +423,10 @@ async def regmap_header_matches_spec(dut):
     for offset in (0x00C, 0x07C, 0x0EC, 0x0F0, 0x0F4, 0x0F8, 0x0FC):
         problems.check(offset not in registers, f"{offset:#05x} must stay unmapped")
     values = parse_header()
-    problems.check(values.get("PDM_IRQ_W") == 14,
-                   f"PDM_IRQ_W {values.get('PDM_IRQ_W')}, specified 14")
-    for name, bit in (("ECC_LIMIT", 11), ("REF_NEAR", 12), ("INIT_REFUSED", 13)):
+    problems.check(values.get("PDM_IRQ_W") == 16,
+                   f"PDM_IRQ_W {values.get('PDM_IRQ_W')}, specified 16")
+    for name, bit in (("ECC_LIMIT", 11), ("REF_NEAR", 12), ("INIT_REFUSED", 13), ("DRIFT", 14),
+                      ("DQT_FAIL", 15)):
         problems.check(values.get(f"PDM_IRQ_{name}") == bit,
                        f"PDM_IRQ_{name} {values.get(f'PDM_IRQ_{name}')}, "
                        f"specified {bit}")

@@ -12,7 +12,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 # -----------------------------------------------------------------------------
 # Register map, typed in from the specification's register tables
 # -----------------------------------------------------------------------------
-IRQ_FIELDS = [(bit, bit) for bit in range(14)]
+IRQ_FIELDS = [(bit, bit) for bit in range(16)]
 
 # Global registers: offset, name, type, reset, fields as (msb, lsb). Bit 0 of
 # CTRL, FSW_CTRL and CAT_CTRL is a W1S strobe that reads zero, so it is not a
@@ -79,7 +79,39 @@ GLOBAL = [
     (0x0E0, "REF_DEBT",     "RO",  0x0000_0000, []),
     (0x0E4, "REF_DEBT_MAX", "WC",  0x0000_0000, []),
     (0x0E8, "REF_ALARM",    "RW",  0x0000_0034, [(6, 0)]),
+    (0x240, "DQT_CTRL",     "RW",  0x0000_0000, [(1, 1), (2, 2)]),
+    (0x244, "DQT_CFG0",     "RW",  0x1010_0442, [(3, 0), (7, 4), (15, 8), (23, 16),
+                                                  (31, 24)]),
+    (0x248, "DQT_CFG1",     "RW",  0x0C44_7F00, [(6, 0), (14, 8), (19, 16), (23, 20),
+                                                  (29, 24)]),
+    (0x24C, "DQT_CFG2",     "RW",  0x0014_7F00, [(6, 0), (14, 8), (19, 16), (23, 20)]),
+    (0x250, "DQT_CFG3",     "RW",  0x0000_005A, [(7, 0), (15, 8)]),
+    (0x254, "DQT_STATUS",   "RW",  0x0000_0000, [(3, 0), (7, 4)]),
+    (0x258, "DQT_FAIL_LOG", "RO",  0x0000_0000, []),
+    (0x2A0, "DRIFT_STATUS0", "RO", 0x0000_0000, []),
+    (0x2A4, "DRIFT_STATUS1", "RO", 0x0000_0000, []),
+    (0x2A8, "DRIFT_STATUS2", "RO", 0x0000_0000, []),
+    (0x2AC, "DRIFT_STATUS3", "RO", 0x0000_0000, []),
 ]
+
+# Drift block of set point s at DRIFT_BASE + DRIFT_STRIDE * s, and DQ result
+# block of set point s, channel c, rank r at DQ_BASE + DQ_STRIDE * (4s + 2c + r)
+DRIFT_BLOCK = [
+    (0x0, "DRIFT_INTERVAL", 0x0000_8000, [(23, 0)]),
+    (0x4, "DRIFT_RUN",      0x0000_0100, [(15, 0), (23, 16)]),
+    (0x8, "DRIFT_LIMIT",    0x0000_0008, [(6, 0)]),
+]
+DRIFT_BASE = 0x260
+DRIFT_STRIDE = 0x10
+DQ_BLOCK = [
+    (0x0, "DQ_WL",   [(5, 0), (13, 8)]),
+    (0x4, "DQ_WR",   [(5, 0), (13, 8)]),
+    (0x8, "DQ_RD",   [(5, 0), (13, 8), (22, 16), (30, 24)]),
+    (0xC, "DQ_VREF", [(6, 0), (31, 16)]),
+]
+DQ_BASE = 0x400
+DQ_STRIDE = 0x10
+DQ_ENTRIES = 16
 
 # Bits of FSW_STATUS that the register shows
 FSW_STATUS_FIELDS = [(4, 0), (9, 8), (14, 12), (17, 16), (21, 20), (22, 22), (25, 24),
@@ -194,6 +226,20 @@ GLOBAL_VIEW = {
     "cfg_scrub_end": (0x0AC, 24, 0),
 }
 
+# Outputs of the DQ training registers
+GLOBAL_VIEW.update({
+    "cfg_dqt_en": (0x240, 1, 1), "cfg_drift_en": (0x240, 2, 2),
+    "cfg_lev_samples": (0x244, 3, 0), "cfg_lev_run": (0x244, 7, 4),
+    "cfg_lev_settle": (0x244, 15, 8), "cfg_delay_settle": (0x244, 23, 16),
+    "cfg_vref_settle": (0x244, 31, 24), "cfg_rd_vref_min": (0x248, 6, 0),
+    "cfg_rd_vref_max": (0x248, 14, 8), "cfg_rd_vref_step": (0x248, 19, 16),
+    "cfg_tap_step": (0x248, 23, 20), "cfg_min_width": (0x248, 29, 24),
+    "cfg_wr_vref_min": (0x24C, 6, 0), "cfg_wr_vref_max": (0x24C, 14, 8),
+    "cfg_wr_vref_step": (0x24C, 19, 16), "cfg_patterns": (0x24C, 23, 20),
+    "cfg_rd_pat_a": (0x250, 7, 0), "cfg_rd_pat_b": (0x250, 15, 8),
+    "cfg_dqt_valid": (0x254, 3, 0), "cfg_dqt_stale": (0x254, 7, 4),
+})
+
 FSW_IRQ_INPUTS = {"fsw_irq_done": 5, "fsw_irq_abort": 6, "fsw_irq_fatal": 7,
                   "fsw_irq_refused": 8}
 
@@ -213,9 +259,18 @@ IRQ_CAT_FAIL = 1 << 10
 IRQ_ECC_LIMIT = 1 << 11
 IRQ_REF_NEAR = 1 << 12
 IRQ_INIT_REFUSED = 1 << 13
-IRQ_ALL = 0x3FFF
+IRQ_DRIFT = 1 << 14
+IRQ_DQT_FAIL = 1 << 15
+IRQ_ALL = 0xFFFF
 
 CAT_IRQ_INPUTS = {"fsw_irq_cat_done": 9, "fsw_irq_cat_fail": 10}
+DQ_INPUTS = ["fsw_dqt_busy", "fsw_init_fail", "fsw_irq_dqt_fail", "fsw_dqt_unusable",
+             "fsw_dqt_hold", "fsw_dqt_commit", "fsw_dqt_stale", "fsw_dqt_sp", "chan_dqt_res_wl",
+             "chan_dqt_res_wr", "chan_dqt_res_rd", "chan_dqt_res_rd_vref", "chan_dqt_res_vref_dq",
+             "chan_dqt_res_base", "fsw_dqt_fail_valid", "fsw_dqt_fail_sp", "fsw_dqt_fail_chan",
+             "fsw_dqt_fail_rank", "fsw_dqt_fail_step", "fsw_dqt_fail_lane", "fsw_dqt_fail_retry",
+             "chan_drift_count_valid", "chan_drift_count_rank", "chan_drift_count",
+             "chan_drift_corr", "chan_drift_limit"]
 CAT_INPUTS = ["fsw_cat_status", "fsw_cat_commit", "fsw_cat_sp", "fsw_cat_rank",
               "chan_cat_rank_fail", "chan_cat_res_tap", "chan_cat_res_vref", "chan_cat_res_width",
               *CAT_IRQ_INPUTS]
@@ -280,11 +335,26 @@ def ca_delay_view(word):
                for (_, out_lsb), (reg_msb, reg_lsb) in CA_DELAY_PACK)
 
 
+def drift_addr(sp, offset):
+    return DRIFT_BASE + DRIFT_STRIDE * sp + offset
+
+
+def dq_addr(sp, chan, rank, offset):
+    return DQ_BASE + DQ_STRIDE * (4 * sp + 2 * chan + rank) + offset
+
+
+DRIFT_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, _, f in DRIFT_BLOCK}
+DQ_MASK = {off: sum(field_mask(m, l) for m, l in f) for off, _, f in DQ_BLOCK}
+
+
 def mapped_addresses():
     found = {off for off, _, _, _, _ in GLOBAL}
     for sp in range(NUM_SP):
         found |= {sp_addr(sp, off) for off, _, _ in SET_POINT}
         found |= {cat_addr(sp, off) for off, _, _ in CAT_BLOCK}
+        found |= {drift_addr(sp, off) for off, _, _, _ in DRIFT_BLOCK}
+    for entry in range(DQ_ENTRIES):
+        found |= {DQ_BASE + DQ_STRIDE * entry + off for off, _, _ in DQ_BLOCK}
     return found
 
 
@@ -302,8 +372,19 @@ class RegModel:
                 self.value[sp_addr(sp, off)] = SP_RESET[off]
             for off, _, _ in CAT_BLOCK:
                 self.value[cat_addr(sp, off)] = 0
+            for off, _, reset, _ in DRIFT_BLOCK:
+                self.value[drift_addr(sp, off)] = reset
+        for entry in range(DQ_ENTRIES):
+            for off, _, _ in DQ_BLOCK:
+                self.value[DQ_BASE + DQ_STRIDE * entry + off] = 0
 
     def mask(self, addr):
+        if addr in GLOBAL_MASK:
+            return GLOBAL_MASK[addr]
+        if addr >= DQ_BASE:
+            return DQ_MASK[(addr - DQ_BASE) % DQ_STRIDE]
+        if addr >= DRIFT_BASE:
+            return DRIFT_MASK[(addr - DRIFT_BASE) % DRIFT_STRIDE]
         if addr >= CAT_BASE:
             return CAT_MASK[(addr - CAT_BASE) % CAT_STRIDE]
         if addr >= SP_BASE:
@@ -350,7 +431,7 @@ class RegsEnv:
                      "chan_idle", "ch0_rank_rate", "ch1_rank_rate", "rate_change",
                      "port_decerr_valid", "port_decerr_addr", "port_decerr_write",
                      "ecc_on", "ecc_busy", *ECC_INPUTS, "fsw_status", "fsw_busy",
-                     *FSW_IRQ_INPUTS, *CAT_INPUTS, *LOG_INPUTS):
+                     *FSW_IRQ_INPUTS, *CAT_INPUTS, *LOG_INPUTS, *DQ_INPUTS):
             getattr(dut, name).value = 0
         # Levels of a controller after reset: both channels and every port
         # idle, every rank at RATE_1X
@@ -419,6 +500,11 @@ async def regs_reset_values(dut):
             await env.expect(sp_addr(sp, off), SP_RESET[off], f"reset SP{sp} {name}")
         for off, name, _ in CAT_BLOCK:
             await env.expect(cat_addr(sp, off), 0, f"reset SP{sp} {name}")
+        for off, name, reset, _ in DRIFT_BLOCK:
+            await env.expect(drift_addr(sp, off), reset, f"reset SP{sp} {name}")
+    for entry in range(DQ_ENTRIES):
+        for off, name, _ in DQ_BLOCK:
+            await env.expect(DQ_BASE + DQ_STRIDE * entry + off, 0, f"reset {name} {entry}")
     assert int(dut.cfg_tgt_vref_ca.value) == 0, "cfg_tgt_vref_ca after reset"
     assert int(dut.cfg_cat_trained.value) == 0, "cfg_cat_trained after reset"
 
@@ -485,11 +571,12 @@ async def regs_unmapped_pslverr(dut):
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
     for required in [0x00C, 0x07C, 0x0EC, 0x0F0, 0x0F4, 0x0F8, 0x0FC, 0x20C, 0x21C, 0x22C,
-                     0x23C, 0x240, 0x2FC, 0xFFC]:
+                     0x23C, 0x25C, 0x26C, 0x29C, 0x2B0, 0x2FC, 0x3FC, 0x500, 0xFFC]:
         assert required in holes
-    for required in [0x04C, 0x078, 0x090, 0x09C, 0x0A0, 0x0E8, 0x200, 0x238]:
+    for required in [0x04C, 0x078, 0x090, 0x09C, 0x0A0, 0x0E8, 0x200, 0x238, 0x240, 0x258,
+                     0x260, 0x298, 0x2A0, 0x2AC, 0x400, 0x4FC]:
         assert required not in holes
-    assert len(holes) == 1024 - 57 - 4 * 16 - 4 * 3
+    assert len(holes) == 1024 - 57 - 4 * 16 - 4 * 3 - 11 - 4 * 3 - 16 * 4
     for sp in range(NUM_SP):
         assert sp_addr(sp, 0x3C) not in holes
 
@@ -656,7 +743,10 @@ async def regs_status_and_mr4(dut):
         run_sp, idle = rng.getrandbits(2), rng.getrandbits(2)
         rate0, rate1 = rng.getrandbits(6), rng.getrandbits(6)
         fsw_busy, scrub_on = rng.getrandbits(1), rng.getrandbits(2)
+        dqt_busy, init_fail = rng.getrandbits(1), rng.getrandbits(1)
         await FallingEdge(dut.clk)
+        dut.fsw_dqt_busy.value = dqt_busy
+        dut.fsw_init_fail.value = init_fail
         dut.scrub_on.value = scrub_on
         dut.fsw_busy.value = fsw_busy
         dut.fsw_init_done.value = done
@@ -668,7 +758,8 @@ async def regs_status_and_mr4(dut):
         dut.ecc_on.value = ecc_on
         dut.ecc_busy.value = ecc_busy
         status = (done | (busy << 1) | (run_sp << 2) | ((idle & 1) << 4) | ((idle >> 1) << 5)
-                  | (ecc_on << 6) | (ecc_busy << 7) | (fsw_busy << 8) | (int(scrub_on != 0) << 9))
+                  | (ecc_on << 6) | (ecc_busy << 7) | (fsw_busy << 8) | (int(scrub_on != 0) << 9)
+                  | (dqt_busy << 10) | (init_fail << 11))
         await env.expect(0x008, status, "STATUS")
         mr4 = ((rate0 & 7) | ((rate0 >> 3) << 4) | ((rate1 & 7) << 8) |
                ((rate1 >> 3) << 12))
@@ -1898,3 +1989,234 @@ async def regs_init_refused(dut):
     await expect_irq_line(env, 1, "INIT_REFUSED enabled")
     await env.write(0x010, IRQ_INIT_REFUSED)
     await expect_irq_line(env, 0, "INIT_REFUSED cleared")
+
+
+# -----------------------------------------------------------------------------
+# DQ training and drift registers
+# -----------------------------------------------------------------------------
+DQT_CTRL = 0x240
+DQT_STATUS = 0x254
+DQT_FAIL_LOG = 0x258
+DRIFT_STATUS = 0x2A0
+FSW_CTRL = 0x080
+
+
+def lanes(word, width, count=2):
+    return [(word >> (width * lane)) & ((1 << width) - 1) for lane in range(count)]
+
+
+def dq_words(wl, wr, rd, rd_vref, vref_dq, base):
+    """DQ_WL, DQ_WR, DQ_RD and DQ_VREF of one rank from the trainer's fields:
+    per lane, lane 0 low, 6-bit delays and 7-bit read VREF codes."""
+    wl0, wl1 = lanes(wl, 6)
+    wr0, wr1 = lanes(wr, 6)
+    rd0, rd1 = lanes(rd, 6)
+    rv0, rv1 = lanes(rd_vref, 7)
+    return (wl0 | (wl1 << 8), wr0 | (wr1 << 8), rd0 | (rd1 << 8) | (rv0 << 16) | (rv1 << 24),
+            vref_dq | (base << 16))
+
+
+def random_results(rng):
+    """Trainer results of both channels, channel c in its own slice."""
+    per_chan = [dict(wl=rng.getrandbits(12), wr=rng.getrandbits(12), rd=rng.getrandbits(12),
+                     rd_vref=rng.getrandbits(14), vref_dq=rng.getrandbits(7),
+                     base=rng.getrandbits(16)) for _ in range(2)]
+    packed = dict(
+        chan_dqt_res_wl=per_chan[0]["wl"] | (per_chan[1]["wl"] << 12),
+        chan_dqt_res_wr=per_chan[0]["wr"] | (per_chan[1]["wr"] << 12),
+        chan_dqt_res_rd=per_chan[0]["rd"] | (per_chan[1]["rd"] << 12),
+        chan_dqt_res_rd_vref=per_chan[0]["rd_vref"] | (per_chan[1]["rd_vref"] << 14),
+        chan_dqt_res_vref_dq=per_chan[0]["vref_dq"] | (per_chan[1]["vref_dq"] << 7),
+        chan_dqt_res_base=per_chan[0]["base"] | (per_chan[1]["base"] << 16))
+    return per_chan, packed
+
+
+def drive_now(dut, values):
+    for name, value in values.items():
+        getattr(dut, name).value = value
+
+
+@cocotb.test()
+async def regs_dq_views(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(21)
+
+    for sp in range(NUM_SP):
+        for off, _, _, _ in DRIFT_BLOCK:
+            await env.write(drift_addr(sp, off), rng.getrandbits(32))
+    for entry in range(DQ_ENTRIES):
+        for off, _, _ in DQ_BLOCK:
+            await env.write(DQ_BASE + DQ_STRIDE * entry + off, rng.getrandbits(32))
+    await env.write(DQT_STATUS, 0x5A)
+    await env.check_all_stored("DQ blocks")
+    for name, (off, msb, lsb) in GLOBAL_VIEW.items():
+        got = int(getattr(dut, name).value)
+        assert got == field(env.model.value[off], msb, lsb), f"{name} is {got:#x}"
+
+    for run_sp in range(NUM_SP):
+        for tgt_sp in range(NUM_SP):
+            await FallingEdge(dut.clk)
+            dut.fsw_run_sp.value = run_sp
+            dut.fsw_tgt_sp.value = tgt_sp
+            await ClockCycles(dut.clk, 3)
+            await ReadOnly()
+            value = env.model.value
+            want = dict(
+                cfg_drift_interval=field(value[drift_addr(run_sp, 0x0)], 23, 0),
+                cfg_drift_run=field(value[drift_addr(run_sp, 0x4)], 15, 0),
+                cfg_drift_tpc=field(value[drift_addr(run_sp, 0x4)], 23, 16),
+                cfg_drift_limit=field(value[drift_addr(run_sp, 0x8)], 6, 0),
+                cfg_tgt_dq_valid=(0x5A >> tgt_sp) & 1,
+                cfg_run_wl=0, cfg_run_wr=0, cfg_run_rd=0, cfg_run_rd_vref=0, cfg_run_base=0,
+                cfg_tgt_vref_dq=0)
+            for index in range(4):
+                chan, rank = index // 2, index % 2
+                wl = value[dq_addr(run_sp, chan, rank, 0x0)]
+                wr = value[dq_addr(run_sp, chan, rank, 0x4)]
+                rd = value[dq_addr(run_sp, chan, rank, 0x8)]
+                vref = value[dq_addr(run_sp, chan, rank, 0xC)]
+                tgt = value[dq_addr(tgt_sp, chan, rank, 0xC)]
+                want["cfg_run_wl"] |= (field(wl, 5, 0) | (field(wl, 13, 8) << 6)) << (12 * index)
+                want["cfg_run_wr"] |= (field(wr, 5, 0) | (field(wr, 13, 8) << 6)) << (12 * index)
+                want["cfg_run_rd"] |= (field(rd, 5, 0) | (field(rd, 13, 8) << 6)) << (12 * index)
+                want["cfg_run_rd_vref"] |= ((field(rd, 22, 16) | (field(rd, 30, 24) << 7))
+                                            << (14 * index))
+                want["cfg_run_base"] |= field(vref, 31, 16) << (16 * index)
+                want["cfg_tgt_vref_dq"] |= field(tgt, 6, 0) << (7 * index)
+            for name, expected in want.items():
+                got = int(getattr(dut, name).value)
+                assert got == expected, (f"{name} {got:#x} with run {run_sp} target {tgt_sp}, "
+                                         f"expected {expected:#x}")
+
+
+@cocotb.test()
+async def regs_dq_commit(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(22)
+
+    for two_ranks in (1, 0):
+        await env.write(0x004, 0x0706 & ~0x2 | (two_ranks << 1))
+        for sp in (2, 0, 3, 1):
+            await env.write(DQT_STATUS, 0xF0)
+            before = dict(env.model.value)
+
+            # Rank 0 is copied when it passes, and rank 1 comes with the commit
+            rank0, packed0 = random_results(rng)
+            await hold_inputs(dut, dict(packed0, fsw_dqt_hold=1))
+            rank1, packed1 = random_results(rng)
+            if not two_ranks:
+                rank0 = rank1
+            await FallingEdge(dut.clk)
+            drive_now(dut, dict(packed1, fsw_dqt_commit=1, fsw_dqt_sp=sp))
+            await FallingEdge(dut.clk)
+            drive_now(dut, dict(fsw_dqt_commit=0))
+            await ClockCycles(dut.clk, 2)
+            drive_now(dut, {name: 0 for name in packed1})
+
+            for chan in range(2):
+                for rank, results in ((0, rank0), (1, rank1)):
+                    if rank and not two_ranks:
+                        continue
+                    for (off, _, _), word in zip(DQ_BLOCK, dq_words(**results[chan])):
+                        env.model.value[dq_addr(sp, chan, rank, off)] = word
+            env.model.value[DQT_STATUS] = (0xF0 & ~(0x10 << sp)) | (1 << sp)
+            await env.check_all_stored(f"commit to SP{sp} with {1 + two_ranks} ranks")
+            changed = {a for a in env.model.value if env.model.value[a] != before[a]}
+            assert all(a in (DQT_STATUS,) or a >= DQ_BASE for a in changed)
+            env.model.value[DQT_STATUS] = before[DQT_STATUS]
+            await env.write(DQT_STATUS, 0)
+
+
+@cocotb.test()
+async def regs_dq_events(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    rng = random.Random(23)
+
+    # Stale set by a failed retraining and by the tracker at LIMIT
+    await env.write(DQT_STATUS, 0x0F)
+    await hold_inputs(dut, dict(fsw_dqt_stale=1, fsw_dqt_sp=2))
+    await env.expect(DQT_STATUS, 0x4F, "STALE of SP2")
+    await FallingEdge(dut.clk)
+    dut.fsw_run_sp.value = 1
+    await hold_inputs(dut, dict(chan_drift_limit=0x2))
+    await env.expect(DQT_STATUS, 0x6F, "STALE of the running SP1")
+    await env.expect(0x010, IRQ_DRIFT, "DRIFT interrupt")
+    await hold_inputs(dut, dict(fsw_irq_dqt_fail=1))
+    await env.expect(0x010, IRQ_DRIFT | IRQ_DQT_FAIL, "DQT_FAIL interrupt")
+    await env.write(0x014, IRQ_DQT_FAIL)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 1
+    await env.write(0x010, IRQ_ALL)
+    await env.expect(0x010, 0, "both cleared")
+    env.model.value[DQT_STATUS] = 0x6F
+
+    # Failure log of each field
+    for _ in range(12):
+        sp, chan, rank = rng.getrandbits(2), rng.getrandbits(1), rng.getrandbits(1)
+        step, lane, retry = rng.randint(1, 3), rng.getrandbits(1), rng.getrandbits(1)
+        await hold_inputs(dut, dict(fsw_dqt_fail_valid=1, fsw_dqt_fail_sp=sp,
+                                    fsw_dqt_fail_chan=chan, fsw_dqt_fail_rank=rank,
+                                    fsw_dqt_fail_step=step, fsw_dqt_fail_lane=lane,
+                                    fsw_dqt_fail_retry=retry))
+        want = 1 | (sp << 1) | (chan << 3) | (rank << 4) | (step << 5) | (lane << 7) | (retry << 8)
+        await env.expect(DQT_FAIL_LOG, want, "DQT_FAIL_LOG")
+    await hold_inputs(dut, dict(fsw_dqt_fail_sp=3, fsw_dqt_fail_chan=1), cycles=3)
+    await env.expect(DQT_FAIL_LOG, want, "DQT_FAIL_LOG without valid")
+
+    # Drift status: the count of the measured rank and the live correction
+    counts = [0] * 4
+    for _ in range(16):
+        chan, rank, count = rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(16)
+        corr = rng.getrandbits(32)
+        counts[2 * chan + rank] = count
+        await FallingEdge(dut.clk)
+        dut.chan_drift_corr.value = corr
+        await hold_inputs(dut, {"chan_drift_count_valid": 1 << chan,
+                                "chan_drift_count_rank": rank << chan,
+                                "chan_drift_count": count << (16 * chan)})
+        dut.chan_drift_corr.value = corr
+        for index in range(4):
+            want = counts[index] | (((corr >> (8 * index)) & 0xFF) << 16)
+            await env.expect(DRIFT_STATUS + 4 * index, want, f"DRIFT_STATUS{index}")
+    dut.chan_drift_corr.value = 0
+
+    # A failed switch target loses its USABLE bit
+    await hold_inputs(dut, dict(fsw_dqt_unusable=0x4))
+    env.model.value[FSW_CTRL] &= ~(0x4 << 8)
+    await env.check_all_stored("USABLE of SP2 cleared")
+
+
+@cocotb.test()
+async def regs_dq_retrain(dut):
+    env = RegsEnv(dut)
+    await env.start()
+    pulses = Pulses()
+    cocotb.start_soon(env._watch_pulse(dut.regs_dqt_retrain, (dut.cfg_dqt_en,), pulses))
+
+    await env.write(DQT_CTRL, 0x7)
+    await env.expect(DQT_CTRL, 0x6, "RETRAIN reads zero")
+    await env.write(DQT_CTRL, 0x1, strb=0x2)
+    await env.write(DQT_CTRL, 0x0)
+    await ClockCycles(dut.clk, 3)
+    assert pulses == [(1,)], f"RETRAIN pulses {pulses}"
+    assert not pulses.long
+
+    # A second initialization waits for the end of DQ training
+    await FallingEdge(dut.clk)
+    dut.fsw_init_done.value = 1
+    dut.fsw_dqt_busy.value = 1
+    await env.write(0x004, 0x0707)
+    await ClockCycles(dut.clk, 3)
+    assert len(env.init_pulses) == 0, "INIT_START accepted during DQ training"
+    await env.expect(0x010, IRQ_INIT_DONE | IRQ_INIT_REFUSED, "INIT_START refused")
+    await env.expect(0x008, 0x0431, "STATUS with DQT_BUSY")
+    dut.fsw_dqt_busy.value = 0
+    dut.fsw_init_fail.value = 1
+    await env.expect(0x008, 0x0831, "STATUS with INIT_FAIL")
+    await env.write(0x004, 0x0707)
+    await ClockCycles(dut.clk, 3)
+    assert len(env.init_pulses) == 1, "INIT_START refused after DQ training"
+

@@ -50,6 +50,10 @@ CASES = [
     "regs_fsw_logs",
     "regs_ref_debt",
     "regs_init_refused",
+    "regs_dq_views",
+    "regs_dq_commit",
+    "regs_dq_events",
+    "regs_dq_retrain",
 ]
 
 # -----------------------------------------------------------------------------
@@ -180,8 +184,32 @@ def test_header_matches_specification():
     problems += check_rows(header, sp_rows, "PDM_SP_",
                            lambda row, bits: bits if row["Name"] in timing else 0)
     problems += check_rows(header, cat_rows, "PDM_", lambda row, bits: 0)
+
+    # DQ training registers: fixed words, the drift block of each set point,
+    # the drift status of each rank and the result block of each rank
+    dq_rows = doc_table(text, "DQ training and tracking registers")
+    assert len(dq_rows) == 15
+    fixed, drift, results = [], [], []
+    for row in dq_rows:
+        row = dict(row, Offset=row["Offset"].split()[0], Name=row["Name"].split()[0])
+        offset = int(row["Offset"], 16)
+        if row["Name"] == "DRIFT_STATUS":
+            fixed += [dict(row, Name=f"DRIFT_STATUS{index}", Offset=hex(offset + 4 * index))
+                      for index in range(4)]
+        elif row["Name"].startswith("DRIFT_"):
+            drift.append(dict(row, Offset=hex(offset - 0x260)))
+        elif row["Name"].startswith("DQ_"):
+            results.append(dict(row, Offset=hex(offset - 0x400)))
+        else:
+            fixed.append(row)
+    resets = lambda row, bits: int(row["Reset"], 16)  # noqa: E731
+    problems += check_rows(header, fixed, "PDM_REG_", resets)
+    problems += check_rows(header, drift, "PDM_", resets)
+    problems += check_rows(header, results, "PDM_", resets)
     for name, value in (("PDM_SP_BASE", 0x100), ("PDM_SP_STRIDE", 0x40),
-                        ("PDM_CAT_RES_BASE", 0x200), ("PDM_CAT_RES_STRIDE", 0x10)):
+                        ("PDM_CAT_RES_BASE", 0x200), ("PDM_CAT_RES_STRIDE", 0x10),
+                        ("PDM_REG_DRIFT_BASE", 0x260), ("PDM_REG_DRIFT_STRIDE", 0x10),
+                        ("PDM_REG_DQ_BASE", 0x400), ("PDM_REG_DQ_STRIDE", 0x10)):
         if header.get(name) != value:
             problems.append(f"{name} is {header.get(name)}, the specification gives {value:#x}")
     assert not problems, "\n".join(problems)
@@ -195,7 +223,7 @@ def runner():
     simulator = get_runner("verilator")
     simulator.build(
         sources=[str(ROOT / "rtl" / name) for name in
-                 ("pdm_regs.v", "pdm_regs_global.v", "pdm_regs_irq.v", "pdm_regs_log.v",
+                 ("pdm_regs.v", "pdm_regs_dq.v", "pdm_regs_global.v", "pdm_regs_irq.v", "pdm_regs_log.v",
                   "pdm_regs_sp.v")]
         + [str(ROOT / "dv" / "checkers" / name) for name in ("pdm_check_arm.sv", "pdm_apb_checker.sv")],
         includes=[str(ROOT / "rtl" / "include")],

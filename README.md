@@ -49,7 +49,7 @@ scheduler's starvation bound is proven only in part (see the known issues).
 | Per-rank mode-register values held for each set point (latency, nWR, ODT of DQ and CA, VREF of DQ and CA) and written into the inactive FSP slot | implemented |
 | Per-bank refresh with an all-bank fallback, MR4 polling and derating, periodic ZQ | implemented |
 | Register-triggered initialization into the boot set point | implemented |
-| APB register map with reset values and access types in `sw/pdm_regs.h`, error logs (ECC counts, first and last error, poison, scrub, DECERR, training failures, switch aborts, fatal cause, refresh debt and its high-water mark), 14 interrupt sources with W1C status and enables, refused second initialization | implemented |
+| APB register map with reset values and access types in `sw/pdm_regs.h`, error logs (ECC counts, first and last error, poison, scrub, DECERR, training failures, switch aborts, fatal cause, refresh debt and its high-water mark), 16 interrupt sources with W1C status and enables, refused second initialization | implemented |
 | Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
 | Background scrubber per channel: programmed range and interval, lowest priority through the channel pool, corrected write-back only, pause during switches and training | implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
