@@ -1265,8 +1265,9 @@ not change the other fields. An accepted request also clears ABORT_STEP and
 ABORT_CAUSE. ABORT_STEP names the step whose time-out caused
 the abort (1 MRW, 2 PAYDOWN, 3 REF_WAIT, 4 DRAIN, 5 ACK, 6 READY), and
 ABORT_CAUSE is 1 for a plain time-out and 2 when a ready with another tag had
-been seen in that step. FATAL_STEP names the return step that failed (1 ACK,
-2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
+been seen in that step. An abort after a failed DQ training of the target
+(section 15) has ABORT_STEP 7 (DQT) and ABORT_CAUSE 3. FATAL_STEP names the
+return step that failed (1 ACK, 2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
 slot 0. FSW_ABORT_LOG and FSW_FATAL_LOG take their fields from FSW_STATUS and
 CUR_SP in the cycle in which FSW_ABORT or FSW_FATAL is raised.
 
@@ -1950,6 +1951,14 @@ fails twice, the saved values are restored and VREF(DQ) is written back, the
 set point stays usable and is marked stale, and the training-failure
 interrupt is raised.
 
+Traffic stops for a retraining as for a switch (steps 2 and 3 of section 7),
+and the clock is not changed. A RETRAIN write before INIT_DONE, or while a
+switch, a CA training or a DQ training runs, is refused as a switch request
+is, with FSW_STATUS.REFUSED and the FSW_REFUSED interrupt. The result
+registers are written only when every rank in use has passed on both
+channels, so a failed training leaves them as they were. Switch outcomes
+(FSW_DONE and the FSW_STATUS fields) are not changed by the training of the
+boot set point or by a retraining.
 
 Registers
 ---------
@@ -2897,3 +2906,45 @@ section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first
 MR4 read after it, and drives ``ref_pending``.
+
+Sequencer to DQ registers
+-------------------------
+
+The sequencer records each DQ training and drives the register block with
+the signals listed in the following table. Channel answers carry the
+channel in their slices, channel 0 low, as for CA training.
+
+.. table:: Sequencer and DQ register signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_dqt_busy             out    1      FSP_WR write, training or VREF(DQ)
+                                          write-back in progress
+   fsw_dqt_hold             out    1      pulse: rank 0 passed on both channels,
+                                          copy its results
+   fsw_dqt_commit           out    1      pulse: every rank passed, write the
+                                          results of fsw_dqt_sp, set VALID and
+                                          clear STALE
+   fsw_dqt_stale            out    1      pulse: a retraining failed, set STALE
+   fsw_dqt_sp               out    2      set point under training (the running
+                                          set point)
+   fsw_dqt_unusable         out    4      pulse per set point: clear USABLE
+   fsw_init_fail            out    1      STATUS.INIT_FAIL
+   fsw_irq_dqt_fail         out    1      pulse: an attempt failed
+   fsw_dqt_fail_valid       out    1      pulse with the DQT_FAIL_LOG fields
+   chan_dqt_rank_done       in     2      per channel, as dqt_rank_done
+   chan_dqt_rank_fail       in     2      per channel, as dqt_rank_fail
+   chan_dqt_attempt_fail    in     2      per channel, as dqt_attempt_fail
+   chan_drift_measured      in     4      channel c rank r at bit 2c + r
+   chan_drift_limit         in     2      per channel, as drift_limit
+   regs_dqt_retrain         in     1      pulse, DQT_CTRL.RETRAIN written 1
+   cfg_tgt_vref_dq          in     28     DQ_VREF code of fsw_tgt_sp, index
+                                          2c + r in ``[7i +: 7]``
+   cfg_tgt_dq_valid         in     1      VALID of fsw_tgt_sp
+   =======================  =====  =====  =========================================
+
+The trainer of each channel holds its results from ``dqt_rank_done`` until
+the next ``fsw_dqt_start``, so the register block takes rank 1 from the
+trainers and rank 0 from its copy. When both channels fail an attempt in
+the same cycle, DQT_FAIL_LOG names channel 0.

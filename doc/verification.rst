@@ -89,7 +89,10 @@ The benches are listed in the following table. All of them run under
                                      times, reset (section 4)
    ``dv/unit/fsw``                   sequencer with stand-in channels and engines: switch steps,
                                      time-outs, aborts, sessions, the per-channel VREF write, the
-                                     failure log and session ends on either channel's margin
+                                     failure log and session ends on either channel's margin,
+                                     and DQ training against stand-in trainers: after a switch,
+                                     at initialization, by RETRAIN and after a drift limit, its
+                                     failures and the trained VREF(DQ) in slot writes
    ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
                                      eye family, the reference sweep, CA bus training in the
                                      device model and the raw CA path of the PHY model
@@ -846,8 +849,8 @@ in the following table.
                        ``sp_reset``
    ``pdm_ecc_mode``    default arm of the      six states in three bits, and the register
                        state case              is only loaded with a named state
-   ``pdm_fsw``         default arm of the      29 states in five bits, as above
-                       state case
+   ``pdm_fsw``         default arm of the      32 states in five bits, every code
+                       state case              is named
    ``pdm_refresh``     saturation of the       the debt passes POSTPONE (at most 64) only
                        shown debt at 127       when a step time-out or a fatal state
                                                outlasts the refresh budget, which the

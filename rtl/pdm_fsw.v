@@ -89,7 +89,39 @@ module pdm_fsw (
     output wire [ 1:0] phy_freq_sp,
     input  wire        phy_freq_ack,
     input  wire        phy_freq_ready,
-    input  wire [ 1:0] phy_freq_ready_sp
+    input  wire [ 1:0] phy_freq_ready_sp,
+    input  wire        cfg_dqt_en,
+    input  wire        cfg_drift_en,
+    input  wire [ 3:0] cfg_dqt_valid,
+    input  wire [ 3:0] cfg_dqt_stale,
+    input  wire [27:0] cfg_tgt_vref_dq,
+    input  wire        cfg_tgt_dq_valid,
+    input  wire        regs_dqt_retrain,
+    input  wire [ 1:0] chan_dqt_rank_done,
+    input  wire [ 1:0] chan_dqt_rank_fail,
+    input  wire [ 1:0] chan_dqt_attempt_fail,
+    input  wire [ 3:0] chan_dqt_fail_step,
+    input  wire [ 1:0] chan_dqt_fail_lane,
+    input  wire [ 3:0] chan_drift_measured,
+    input  wire [ 1:0] chan_drift_limit,
+    output wire        fsw_dqt_start,
+    output wire        fsw_dqt_rank,
+    output wire        fsw_dqt_run,
+    output wire        fsw_dqt_busy,
+    output wire        fsw_dqt_hold,
+    output wire        fsw_dqt_commit,
+    output wire        fsw_dqt_stale,
+    output wire [ 3:0] fsw_dqt_unusable,
+    output wire [ 1:0] fsw_dqt_sp,
+    output wire        fsw_init_fail,
+    output wire        fsw_irq_dqt_fail,
+    output wire        fsw_dqt_fail_valid,
+    output wire [ 1:0] fsw_dqt_fail_sp,
+    output wire        fsw_dqt_fail_chan,
+    output wire        fsw_dqt_fail_rank,
+    output wire [ 1:0] fsw_dqt_fail_step,
+    output wire        fsw_dqt_fail_lane,
+    output wire        fsw_dqt_fail_retry
 );
 
   // The shared include declares every project constant, most unused here.
@@ -190,6 +222,7 @@ module pdm_fsw (
       .fsw_ack_low     (fsw_ack_low_q),
       .fsw_wrong_tag   (fsw_wrong_tag_q),
       .fsw_new_slot    (fsw_new_slot_q),
+      .fsw_op_slot     (fsw_op_slot),
       .fsw_field_mrf0  (fsw_field_mrf0),
       .fsw_field_mrv0  (fsw_field_mrv0),
       .fsw_field_mrf1  (fsw_field_mrf1),
@@ -210,6 +243,25 @@ module pdm_fsw (
   );
 
   // ===========================================================================
+  // DQ training record
+  // ===========================================================================
+  wire fsw_dq_switch;
+  wire fsw_dq_retrain_go;
+  wire fsw_dq_retraining;
+  wire fsw_dq_at_init;
+  wire fsw_dq_pass;
+  wire fsw_dq_fail;
+  wire fsw_dq_abort;
+  wire fsw_init_hold;
+  wire fsw_init_done_raw;
+  wire fsw_init_busy_raw;
+
+  // Initialization ends with the DQ training of the boot set point, when it
+  // is enabled.
+  assign fsw_init_done = fsw_init_done_raw && !fsw_init_hold;
+  assign fsw_init_busy = fsw_init_busy_raw || fsw_dq_at_init;
+
+  // ===========================================================================
   // Events
   // ===========================================================================
   wire fsw_idle = (fsw_state_q == FSW_IDLE);
@@ -226,6 +278,10 @@ module pdm_fsw (
   wire fsw_cat_open = regs_cat_start && !regs_fsw_req && fsw_idle && fsw_init_done &&
       !regs_init_start;
   wire fsw_cat_refuse = regs_cat_start && !fsw_cat_open;
+  wire fsw_retrain_open = fsw_idle && fsw_init_done && !regs_init_start && !regs_fsw_req &&
+      !regs_cat_start;
+  wire fsw_retrain_refuse = regs_dqt_retrain && !fsw_retrain_open;
+  wire fsw_solo_end = (fsw_state_q == FSW_SW_ON) && (fsw_dq_retraining || fsw_dq_at_init);
   wire fsw_train_go = fsw_cat_open || fsw_req_train;
   wire [PDM_SP_W-1:0] fsw_accept_sp = fsw_cat_open ? cfg_cat_target : cfg_fsw_target;
 
@@ -261,7 +317,10 @@ module pdm_fsw (
   // because its TRAINED flag and results are committed.
   wire fsw_vref_start = fsw_ct_exit && !fsw_aborting_q && fsw_ct_rank_done &&
       (fsw_ct_rank_pass != 2'b00);
-  wire fsw_vref_done = (fsw_state_q == FSW_CT_VREF) && fsw_slot_done;
+  wire fsw_vref_done = ((fsw_state_q == FSW_CT_VREF) || (fsw_state_q == FSW_DQ_VREF)) &&
+      fsw_slot_done;
+  wire fsw_ct_vref_done = (fsw_state_q == FSW_CT_VREF) && fsw_slot_done;
+  wire fsw_dq_vref_start = (fsw_state_q == FSW_DQ_TRAIN) && fsw_dq_fail && fsw_dq_retraining;
   wire fsw_slot_begin = fsw_slot_start || fsw_settle_abort || fsw_ct_slot_begin || fsw_vref_start;
   wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
       !fsw_aborting_q;
@@ -344,6 +403,12 @@ module pdm_fsw (
       .fsw_ct_first         (fsw_ct_first),
       .fsw_ct_session_end   (fsw_ct_session_end),
       .fsw_cat_rank         (fsw_cat_rank),
+      .fsw_dq_switch        (fsw_dq_switch),
+      .fsw_dq_retrain_go    (fsw_dq_retrain_go),
+      .fsw_dq_retraining    (fsw_dq_retraining),
+      .fsw_dq_pass          (fsw_dq_pass),
+      .fsw_dq_fail          (fsw_dq_fail),
+      .fsw_dq_at_init       (fsw_dq_at_init),
       .fsw_state_q          (fsw_state_q),
       .fsw_run_sp           (fsw_run_sp),
       .fsw_tgt_sp           (fsw_tgt_sp),
@@ -377,7 +442,8 @@ module pdm_fsw (
       .fsw_wait_done        (fsw_wait_done),
       .fsw_answer_ok        (fsw_answer_ok),
       .fsw_guard_clear      (fsw_guard_clear),
-      .fsw_ack_now          (fsw_ack_now)
+      .fsw_ack_now          (fsw_ack_now),
+      .fsw_dq_abort         (fsw_dq_abort)
   );
 
   // ===========================================================================
@@ -440,8 +506,8 @@ module pdm_fsw (
       .fsw_init_cmd_mrf  (fsw_init_cmd_mrf),
       .fsw_init_cmd_mrv  (fsw_init_cmd_mrv),
       .fsw_init_end      (fsw_init_end),
-      .fsw_init_done     (fsw_init_done),
-      .fsw_init_busy     (fsw_init_busy),
+      .fsw_init_done     (fsw_init_done_raw),
+      .fsw_init_busy     (fsw_init_busy_raw),
       .fsw_reset_n       (fsw_reset_n),
       .fsw_cke           (fsw_cke)
   );
@@ -456,6 +522,9 @@ module pdm_fsw (
       .fsw_slot_vref_rank (fsw_cat_rank),
       .fsw_slot_vref_chan (fsw_ct_rank_pass),
       .chan_cat_res_vref  (chan_cat_res_vref),
+      .fsw_slot_dq_start  (fsw_dq_vref_start),
+      .cfg_tgt_vref_dq    (cfg_tgt_vref_dq),
+      .cfg_tgt_dq_valid   (cfg_tgt_dq_valid),
       .cfg_two_ranks      (cfg_two_ranks),
       .cfg_tgt_mr_rank0   (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1   (cfg_tgt_mr_rank1),
@@ -543,36 +612,87 @@ module pdm_fsw (
   );
 
   pdm_fsw_status u_status (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fsw_ev_init_start (fsw_init_go),
-      .fsw_ev_init_end   (fsw_init_end),
-      .fsw_ev_init_sp    (fsw_run_sp),
-      .fsw_ev_accept     (fsw_req_accept || fsw_cat_open),
-      .fsw_ev_same       (fsw_req_same),
-      .fsw_ev_refuse     (fsw_req_refuse || fsw_cat_refuse),
-      .fsw_ev_target     (fsw_accept_sp),
-      .fsw_ev_release    (fsw_ct_decide && !fsw_ct_switch),
-      .fsw_ev_refuse_end (fsw_ct_decide && fsw_ct_switch && !fsw_ct_go_on),
-      .fsw_ev_slot_begin (fsw_slot_begin),
-      .fsw_ev_slot_done  (fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first) || fsw_vref_done),
-      .fsw_ev_slot       (fsw_new_slot_q),
-      .fsw_ev_slot_sp    (fsw_new_sp_q),
-      .fsw_ev_op_new     (fsw_op_new),
-      .fsw_ev_op_old     (fsw_op_old),
-      .fsw_ev_abort      (fsw_abort_before || fsw_abort_after),
-      .fsw_ev_abort_step (fsw_abort_step),
-      .fsw_ev_abort_cause(fsw_abort_cause),
-      .fsw_ev_end        (fsw_state_q == FSW_SW_ON),
-      .fsw_ev_fatal      (fsw_fatal_now),
-      .fsw_ev_fatal_step (fsw_fatal_step),
-      .fsw_status        (fsw_status),
-      .fsw_busy          (fsw_busy),
-      .fsw_op_slot       (fsw_op_slot),
-      .fsw_irq_done      (fsw_irq_done),
-      .fsw_irq_abort     (fsw_irq_abort),
-      .fsw_irq_fatal     (fsw_irq_fatal),
-      .fsw_irq_refused   (fsw_irq_refused)
+      .clk(clk),
+      .rst_n(rst_n),
+      .fsw_ev_init_start(fsw_init_go),
+      .fsw_ev_init_end(fsw_init_end),
+      .fsw_ev_init_sp(fsw_run_sp),
+      .fsw_ev_accept(fsw_req_accept || fsw_cat_open),
+      .fsw_ev_same(fsw_req_same),
+      .fsw_ev_refuse(fsw_req_refuse || fsw_cat_refuse || fsw_retrain_refuse),
+      .fsw_ev_target(fsw_accept_sp),
+      .fsw_ev_release(fsw_ct_decide && !fsw_ct_switch),
+      .fsw_ev_refuse_end(fsw_ct_decide && fsw_ct_switch && !fsw_ct_go_on),
+      .fsw_ev_slot_begin(fsw_slot_begin),
+      .fsw_ev_slot_done(fsw_slot_written || (fsw_ct_slot_done && fsw_ct_first) || fsw_ct_vref_done),
+      .fsw_ev_slot(fsw_new_slot_q),
+      .fsw_ev_slot_sp(fsw_new_sp_q),
+      .fsw_ev_op_new(fsw_op_new),
+      .fsw_ev_op_old(fsw_op_old),
+      .fsw_ev_abort(fsw_abort_before || fsw_abort_after || fsw_dq_abort),
+      .fsw_ev_abort_step(fsw_dq_abort ? PDM_FSW_STEP_DQT : fsw_abort_step),
+      .fsw_ev_abort_cause(fsw_dq_abort ? PDM_FSW_CAUSE_DQT_FAIL : fsw_abort_cause),
+      .fsw_ev_end((fsw_state_q == FSW_SW_ON) && !fsw_solo_end),
+      .fsw_ev_fatal(fsw_fatal_now),
+      .fsw_ev_fatal_step(fsw_fatal_step),
+      .fsw_status(fsw_status),
+      .fsw_busy(fsw_busy),
+      .fsw_op_slot(fsw_op_slot),
+      .fsw_irq_done(fsw_irq_done),
+      .fsw_irq_abort(fsw_irq_abort),
+      .fsw_irq_fatal(fsw_irq_fatal),
+      .fsw_irq_refused(fsw_irq_refused)
+  );
+
+  pdm_fsw_dq u_dq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_dqt_en           (cfg_dqt_en),
+      .cfg_drift_en         (cfg_drift_en),
+      .cfg_two_ranks        (cfg_two_ranks),
+      .cfg_dqt_valid        (cfg_dqt_valid),
+      .cfg_dqt_stale        (cfg_dqt_stale),
+      .fsw_state            (fsw_state_q),
+      .fsw_run_sp           (fsw_run_sp),
+      .fsw_init_go          (fsw_init_go),
+      .fsw_switch_go        (fsw_req_accept),
+      .fsw_switch_sp        (cfg_fsw_target),
+      .fsw_switch_end       ((fsw_state_q == FSW_SW_ON) && !fsw_solo_end),
+      .fsw_retrain_open     (fsw_retrain_open),
+      .fsw_aborting         (fsw_aborting_q),
+      .regs_dqt_retrain     (regs_dqt_retrain),
+      .chan_dqt_rank_done   (chan_dqt_rank_done),
+      .chan_dqt_rank_fail   (chan_dqt_rank_fail),
+      .chan_dqt_attempt_fail(chan_dqt_attempt_fail),
+      .chan_dqt_fail_step   (chan_dqt_fail_step),
+      .chan_dqt_fail_lane   (chan_dqt_fail_lane),
+      .chan_drift_measured  (chan_drift_measured),
+      .chan_drift_limit     (chan_drift_limit),
+      .dq_switch_todo       (fsw_dq_switch),
+      .dq_retrain_go        (fsw_dq_retrain_go),
+      .dq_retraining        (fsw_dq_retraining),
+      .dq_at_init           (fsw_dq_at_init),
+      .dq_pass              (fsw_dq_pass),
+      .dq_fail              (fsw_dq_fail),
+      .fsw_dqt_start        (fsw_dqt_start),
+      .fsw_dqt_rank         (fsw_dqt_rank),
+      .fsw_dqt_run          (fsw_dqt_run),
+      .fsw_dqt_busy         (fsw_dqt_busy),
+      .fsw_dqt_hold         (fsw_dqt_hold),
+      .fsw_dqt_commit       (fsw_dqt_commit),
+      .fsw_dqt_stale        (fsw_dqt_stale),
+      .fsw_dqt_unusable     (fsw_dqt_unusable),
+      .fsw_dqt_sp           (fsw_dqt_sp),
+      .fsw_init_hold        (fsw_init_hold),
+      .fsw_init_fail        (fsw_init_fail),
+      .fsw_irq_dqt_fail     (fsw_irq_dqt_fail),
+      .fsw_dqt_fail_valid   (fsw_dqt_fail_valid),
+      .fsw_dqt_fail_sp      (fsw_dqt_fail_sp),
+      .fsw_dqt_fail_chan    (fsw_dqt_fail_chan),
+      .fsw_dqt_fail_rank    (fsw_dqt_fail_rank),
+      .fsw_dqt_fail_step    (fsw_dqt_fail_step),
+      .fsw_dqt_fail_lane    (fsw_dqt_fail_lane),
+      .fsw_dqt_fail_retry   (fsw_dqt_fail_retry)
   );
 
 endmodule

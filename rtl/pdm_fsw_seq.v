@@ -52,6 +52,12 @@ module pdm_fsw_seq (
     input  wire        fsw_ct_first,
     input  wire        fsw_ct_session_end,
     input  wire        fsw_cat_rank,
+    input  wire        fsw_dq_switch,
+    input  wire        fsw_dq_retrain_go,
+    input  wire        fsw_dq_retraining,
+    input  wire        fsw_dq_pass,
+    input  wire        fsw_dq_fail,
+    input  wire        fsw_dq_at_init,
     output reg  [ 4:0] fsw_state_q,
     output reg  [ 1:0] fsw_run_sp,
     output reg  [ 1:0] fsw_tgt_sp,
@@ -85,7 +91,8 @@ module pdm_fsw_seq (
     output wire        fsw_wait_done,
     output wire        fsw_answer_ok,
     output wire [ 1:0] fsw_guard_clear,
-    output wire        fsw_ack_now
+    output wire        fsw_ack_now,
+    output wire        fsw_dq_abort
 );
 
   // The shared include declares every project constant, most unused here.
@@ -154,10 +161,18 @@ module pdm_fsw_seq (
   // ===========================================================================
   // Shared step entries
   // ===========================================================================
+  wire fsw_retrain_begin = fsw_dq_retrain_go;
   wire fsw_period_begin = ((fsw_state_q == FSW_SW_SETTLE) && fsw_slot_start) ||
       ((fsw_state_q == FSW_CT_BEGIN) && fsw_wait_done);
   wire fsw_paydown_begin = ((fsw_state_q == FSW_SW_SLOT) && fsw_slot_written) ||
-      (fsw_state_q == FSW_CT_SESSION);
+      (fsw_state_q == FSW_CT_SESSION) || fsw_retrain_begin;
+
+  // A retraining of the running set point stops traffic as a switch does and
+  // keeps its clock. A failed DQ training of a switch target takes the abort
+  // path that follows an FSP-OP write.
+  assign fsw_dq_abort = (fsw_state_q == FSW_DQ_TRAIN) && fsw_dq_fail && !fsw_dq_retraining &&
+      !fsw_dq_at_init;
+  wire fsw_abort_taken = fsw_abort_after || fsw_dq_abort;
 
   // ===========================================================================
   // Sequencer
@@ -277,13 +292,26 @@ module pdm_fsw_seq (
               fsw_out_value_q <= fsw_to_mrw;
               fsw_state_q     <= FSW_SW_SETTLE;
             end
+          end else if (fsw_retrain_begin) begin
+            fsw_old_sp_q      <= fsw_run_sp;
+            fsw_new_sp_q      <= fsw_run_sp;
+            fsw_aborting_q    <= 1'b0;
+            fsw_return_q      <= 1'b0;
+            fsw_fspop_begun_q <= 1'b0;
+            fsw_state_q       <= FSW_SW_PULLIN;
           end
         end
 
+        // Traffic waits for the DQ training of the boot set point.
         FSW_INIT: begin
           if (fsw_init_end) begin
-            fsw_traffic_en <= 1'b1;
-            fsw_state_q    <= FSW_IDLE;
+            if (fsw_dq_at_init) begin
+              fsw_todo_q  <= fsw_ranks;
+              fsw_state_q <= FSW_DQ_WRITE;
+            end else begin
+              fsw_traffic_en <= 1'b1;
+              fsw_state_q    <= FSW_IDLE;
+            end
           end
         end
 
@@ -342,6 +370,10 @@ module pdm_fsw_seq (
               fsw_period_req_q      <= cfg_tgt_period;
               fsw_todo_q            <= fsw_cat_rank_bit;
               fsw_state_q           <= fsw_ct_first ? FSW_CT_SLOT : FSW_CT_ENTER;
+            end
+            if (fsw_dq_retraining) begin
+              fsw_out_stop_q <= 1'b1;
+              fsw_state_q    <= FSW_DQ_WRITE;
             end
           end
         end
@@ -405,7 +437,10 @@ module pdm_fsw_seq (
         // runs while a request is up. The outcome follows one cycle after the
         // load, because each channel takes its copy of the load a cycle late.
         FSW_SW_RESUME: begin
-          if (fsw_tim_load) begin
+          if (fsw_tim_load && fsw_dq_switch && !fsw_aborting_q) begin
+            fsw_todo_q  <= fsw_ranks;
+            fsw_state_q <= FSW_DQ_WRITE;
+          end else if (fsw_tim_load) begin
             fsw_state_q <= FSW_SW_ON;
           end else if (fsw_wait_done && fsw_tfc_done) begin
             fsw_req_q    <= 1'b0;
@@ -638,6 +673,41 @@ module pdm_fsw_seq (
           end
         end
 
+        // ---------------------------------------------------------------------
+        // DQ training
+        // ---------------------------------------------------------------------
+        // FSP_WR points at the operating slot, so the trainer's MRWs take
+        // effect at once. Refresh runs again from the first rank on.
+        FSW_DQ_WRITE: begin
+          if (fsw_issue && ((fsw_todo_q & ~fsw_issue_bit) == {RANKS{1'b0}})) begin
+            fsw_ref_hold <= 1'b0;
+            fsw_state_q  <= FSW_DQ_TRAIN;
+          end
+        end
+
+        // The results reach the lane ports with a timing load of the running
+        // set point.
+        FSW_DQ_TRAIN: begin
+          if (fsw_dq_pass) begin
+            fsw_ref_hold <= 1'b1;
+            fsw_wait_q   <= SETTLE_CYCLES;
+            fsw_state_q  <= FSW_SW_RESUME;
+          end else if (fsw_dq_fail && fsw_dq_at_init) begin
+            fsw_state_q <= FSW_IDLE;
+          end else if (fsw_dq_fail && fsw_dq_retraining) begin
+            fsw_ref_hold <= 1'b1;
+            fsw_state_q  <= FSW_DQ_VREF;
+          end
+        end
+
+        // VREF(DQ) written back after a failed retraining
+        FSW_DQ_VREF: begin
+          if (fsw_vref_done) begin
+            fsw_wait_q  <= SETTLE_CYCLES;
+            fsw_state_q <= FSW_SW_RESUME;
+          end
+        end
+
         // Traffic stays off and the hold stays on until reset.
         FSW_FATAL: begin
           fsw_state_q <= FSW_FATAL;
@@ -667,7 +737,7 @@ module pdm_fsw_seq (
       // Time-outs, after the steps so that they take precedence. A session
       // withdraws and returns to the old clock, since its FSP-OP never
       // changed. A switch withdraws and returns through the recovery clock.
-      if (fsw_abort_after) begin
+      if (fsw_abort_taken) begin
         fsw_req_q       <= 1'b0;
         fsw_aborting_q  <= 1'b1;
         fsw_wait_q      <= SETTLE_CYCLES;
@@ -678,6 +748,7 @@ module pdm_fsw_seq (
           fsw_tgt_sp  <= fsw_old_sp_q;
           fsw_state_q <= FSW_CT_BACK;
         end else begin
+          fsw_ref_hold <= 1'b1;
           fsw_rec_sp_q <= cfg_fsw_recovery;
           fsw_tgt_sp   <= cfg_fsw_recovery;
           fsw_state_q  <= FSW_RC_WITHDRAW;

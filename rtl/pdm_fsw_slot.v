@@ -12,6 +12,9 @@ module pdm_fsw_slot (
     input  wire        fsw_slot_vref_rank,
     input  wire [ 1:0] fsw_slot_vref_chan,
     input  wire [13:0] chan_cat_res_vref,
+    input  wire        fsw_slot_dq_start,
+    input  wire [27:0] cfg_tgt_vref_dq,
+    input  wire        cfg_tgt_dq_valid,
     input  wire        cfg_two_ranks,
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
@@ -34,6 +37,7 @@ module pdm_fsw_slot (
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_LAST = 3'd6;
+  localparam [FIELD_W-1:0] FIELD_VREF_DQ = 3'd5;
   localparam integer CHANNELS = 2;
   localparam integer VREF_CH1 = 16;
 
@@ -41,12 +45,14 @@ module pdm_fsw_slot (
   reg [FIELD_W-1:0] slot_field_q;
   reg slot_rank_q;
   reg slot_vref_q;
+  reg slot_dq_q;
   reg [CHANNELS-1:0] slot_taken_q;
 
   // ===========================================================================
   // Field of the next write
   // ===========================================================================
-  // Only VREF_CA differs between the channels.
+  // VREF_CA differs between the channels, and so does VREF_DQ once the set
+  // point has DQ results.
   reg [FIELD_W-1:0] slot_next_field;
   reg slot_next_rank;
   reg [PDM_MRF_W-1:0] slot_mrf;
@@ -54,6 +60,13 @@ module pdm_fsw_slot (
   reg [PDM_MRV_W-1:0] slot_mrv_ch1;
 
   wire [31:0] slot_mr = slot_next_rank ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
+  wire [PDM_VREF_W-1:0] slot_dq_ch0 = cfg_tgt_dq_valid ?
+      cfg_tgt_vref_dq[PDM_VREF_W*{1'b0, slot_next_rank}+:PDM_VREF_W] :
+      slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_dq_ch1 = cfg_tgt_dq_valid ?
+      cfg_tgt_vref_dq[PDM_VREF_W*{1'b1, slot_next_rank}+:PDM_VREF_W] :
+      slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W];
+  wire [30:0] slot_mr_ch0 = {slot_dq_ch0, slot_mr[PDM_MR_VREF_DQ-1:0]};
   wire [PDM_VREF_W-1:0] slot_vref_ch0 = slot_next_rank ?
       cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
   wire [PDM_VREF_W-1:0] slot_vref_ch1 = slot_next_rank ?
@@ -62,8 +75,14 @@ module pdm_fsw_slot (
 
   always @(*) begin
     {slot_mrf, slot_mrv_ch0} =
-        pdm_slot_field(slot_next_field, fsw_slot_index, slot_mr[30:0], slot_vref_ch0);
-    slot_mrv_ch1 = (slot_next_field == FIELD_LAST) ? {1'b0, slot_vref_ch1} : slot_mrv_ch0;
+        pdm_slot_field(slot_next_field, fsw_slot_index, slot_mr_ch0, slot_vref_ch0);
+    slot_mrv_ch1 = slot_mrv_ch0;
+    if (slot_next_field == FIELD_LAST) begin
+      slot_mrv_ch1 = {1'b0, slot_vref_ch1};
+    end
+    if (slot_next_field == FIELD_VREF_DQ) begin
+      slot_mrv_ch1 = {1'b0, slot_dq_ch1};
+    end
 
     // Trained code of each channel after a training session
     if (fsw_slot_vref_start) begin
@@ -82,8 +101,10 @@ module pdm_fsw_slot (
   wire [CHANNELS-1:0] slot_taken = slot_taken_q | chan_seq_accept;
   wire slot_all_taken = slot_busy_q && (slot_taken_q == {CHANNELS{1'b1}});
   wire slot_last_field = (slot_field_q == FIELD_LAST);
-  wire slot_last = slot_vref_q || (slot_last_field && !(cfg_two_ranks && !slot_rank_q));
-  wire slot_present = fsw_slot_start || fsw_slot_vref_start || (slot_all_taken && !slot_last);
+  wire slot_rank_last = !(cfg_two_ranks && !slot_rank_q);
+  wire slot_last = slot_vref_q || ((slot_dq_q || slot_last_field) && slot_rank_last);
+  wire slot_present = fsw_slot_start || fsw_slot_vref_start || fsw_slot_dq_start ||
+      (slot_all_taken && !slot_last);
 
   always @(*) begin
     if (fsw_slot_start) begin
@@ -92,6 +113,12 @@ module pdm_fsw_slot (
     end else if (fsw_slot_vref_start) begin
       slot_next_field = FIELD_LAST;
       slot_next_rank  = fsw_slot_vref_rank;
+    end else if (fsw_slot_dq_start) begin
+      slot_next_field = FIELD_VREF_DQ;
+      slot_next_rank  = 1'b0;
+    end else if (slot_dq_q) begin
+      slot_next_field = FIELD_VREF_DQ;
+      slot_next_rank  = 1'b1;
     end else if (slot_last_field) begin
       slot_next_field = 3'd0;
       slot_next_rank  = 1'b1;
@@ -107,6 +134,7 @@ module pdm_fsw_slot (
       slot_field_q  <= {FIELD_W{1'b0}};
       slot_rank_q   <= 1'b0;
       slot_vref_q   <= 1'b0;
+      slot_dq_q     <= 1'b0;
       slot_taken_q  <= {CHANNELS{1'b0}};
       fsw_seq_valid <= {CHANNELS{1'b0}};
       fsw_seq_cmd   <= PDM_CMD_NOP;
@@ -123,16 +151,17 @@ module pdm_fsw_slot (
         slot_busy_q   <= 1'b0;
         fsw_seq_valid <= {CHANNELS{1'b0}};
       end else if (slot_present) begin
-        slot_busy_q   <= 1'b1;
-        slot_vref_q   <= fsw_slot_vref_start || (slot_vref_q && !fsw_slot_start);
-        slot_field_q  <= slot_next_field;
-        slot_rank_q   <= slot_next_rank;
-        slot_taken_q  <= {CHANNELS{1'b0}};
+        slot_busy_q <= 1'b1;
+        slot_vref_q   <= fsw_slot_vref_start || (slot_vref_q && !fsw_slot_start && !fsw_slot_dq_start);
+        slot_dq_q <= fsw_slot_dq_start || (slot_dq_q && !fsw_slot_start && !fsw_slot_vref_start);
+        slot_field_q <= slot_next_field;
+        slot_rank_q <= slot_next_rank;
+        slot_taken_q <= {CHANNELS{1'b0}};
         fsw_seq_valid <= {CHANNELS{1'b1}};
-        fsw_seq_cmd   <= PDM_CMD_MRW;
-        fsw_seq_rank  <= slot_next_rank;
-        fsw_seq_mrf   <= slot_mrf;
-        fsw_seq_mrv   <= {slot_mrv_ch1, slot_mrv_ch0};
+        fsw_seq_cmd <= PDM_CMD_MRW;
+        fsw_seq_rank <= slot_next_rank;
+        fsw_seq_mrf <= slot_mrf;
+        fsw_seq_mrv <= {slot_mrv_ch1, slot_mrv_ch0};
 
         // Trained code only on the channels whose rank passed
         if (fsw_slot_vref_start) begin

@@ -29,6 +29,7 @@ module pdm_fsw_step (
     input  wire       fsw_ack_low,
     input  wire       fsw_wrong_tag,
     input  wire       fsw_new_slot,
+    input  wire       fsw_op_slot,
     input  wire [3:0] fsw_field_mrf0,
     input  wire [7:0] fsw_field_mrv0,
     input  wire [3:0] fsw_field_mrf1,
@@ -110,7 +111,7 @@ module pdm_fsw_step (
           step_issue_ok = fsw_todo & fsw_prea_both & fsw_guard_clear;
         end
       end
-      FSW_SW_FSPOP, FSW_CT_ENTER, FSW_CT_EXIT: begin
+      FSW_SW_FSPOP, FSW_CT_ENTER, FSW_CT_EXIT, FSW_DQ_WRITE: begin
         step_issue_ok = fsw_todo & fsw_mr_both & fsw_guard_clear;
       end
       FSW_CT_SLOT: begin
@@ -141,6 +142,10 @@ module pdm_fsw_step (
       FSW_CT_ENTER: fsw_issue_cmd = PDM_CMD_CBTENTER;
       FSW_CT_EXIT: fsw_issue_cmd = PDM_CMD_CBTEXIT;
       FSW_RC_WRITE: fsw_issue_mrv = {7'd0, !fsw_new_slot};
+      FSW_DQ_WRITE: begin
+        fsw_issue_mrf = PDM_MRF_FSP_WR;
+        fsw_issue_mrv = {7'd0, fsw_op_slot};
+      end
       FSW_CT_SLOT: begin
         fsw_issue_mrf = fsw_issue_rank ? fsw_field_mrf1 : fsw_field_mrf0;
         fsw_issue_mrv = fsw_issue_rank ? fsw_field_mrv1 : fsw_field_mrv0;

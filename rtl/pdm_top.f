@@ -17,6 +17,7 @@ rtl/pdm_ecc_dec.v
 rtl/pdm_ecc_enc.v
 rtl/pdm_ecc_mode.v
 rtl/pdm_ecc_tags.v
+rtl/pdm_fsw_dq.v
 rtl/pdm_fsw_init.v
 rtl/pdm_fsw_seq.v
 rtl/pdm_fsw_slot.v

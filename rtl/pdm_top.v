@@ -1631,7 +1631,39 @@ module pdm_top #(
       .fsw_cat_fail_sp      (fsw_cat_fail_sp),
       .fsw_cat_fail_chan    (fsw_cat_fail_chan),
       .fsw_cat_fail_rank    (fsw_cat_fail_rank),
-      .fsw_cat_fail_retry   (fsw_cat_fail_retry)
+      .fsw_cat_fail_retry   (fsw_cat_fail_retry),
+      .cfg_dqt_en           (cfg_dqt_en),
+      .cfg_drift_en         (cfg_drift_en),
+      .cfg_dqt_valid        (cfg_dqt_valid),
+      .cfg_dqt_stale        (cfg_dqt_stale),
+      .cfg_tgt_vref_dq      (cfg_tgt_vref_dq),
+      .cfg_tgt_dq_valid     (cfg_tgt_dq_valid),
+      .regs_dqt_retrain     (regs_dqt_retrain),
+      .chan_dqt_rank_done   (chan_dqt_rank_done),
+      .chan_dqt_rank_fail   (chan_dqt_rank_fail),
+      .chan_dqt_attempt_fail(chan_dqt_attempt_fail),
+      .chan_dqt_fail_step   (chan_dqt_fail_step),
+      .chan_dqt_fail_lane   (chan_dqt_fail_lane),
+      .chan_drift_measured  (chan_drift_measured),
+      .chan_drift_limit     (chan_drift_limit),
+      .fsw_dqt_start        (fsw_dqt_start),
+      .fsw_dqt_rank         (fsw_dqt_rank),
+      .fsw_dqt_run          (fsw_dqt_run),
+      .fsw_dqt_busy         (fsw_dqt_busy),
+      .fsw_dqt_hold         (fsw_dqt_hold),
+      .fsw_dqt_commit       (fsw_dqt_commit),
+      .fsw_dqt_stale        (fsw_dqt_stale),
+      .fsw_dqt_unusable     (fsw_dqt_unusable),
+      .fsw_dqt_sp           (fsw_dqt_sp),
+      .fsw_init_fail        (fsw_init_fail),
+      .fsw_irq_dqt_fail     (fsw_irq_dqt_fail),
+      .fsw_dqt_fail_valid   (fsw_dqt_fail_valid),
+      .fsw_dqt_fail_sp      (fsw_dqt_fail_sp),
+      .fsw_dqt_fail_chan    (fsw_dqt_fail_chan),
+      .fsw_dqt_fail_rank    (fsw_dqt_fail_rank),
+      .fsw_dqt_fail_step    (fsw_dqt_fail_step),
+      .fsw_dqt_fail_lane    (fsw_dqt_fail_lane),
+      .fsw_dqt_fail_retry   (fsw_dqt_fail_retry)
   );
 
   // ===========================================================================
@@ -1642,27 +1674,6 @@ module pdm_top #(
   assign phy1_reset_n           = fsw_reset_n;
   assign phy0_cke               = fsw_cke;
   assign phy1_cke               = fsw_cke;
-
-  // The sequencer does not train DQ yet, so its fields to the registers stay
-  // clear.
-  assign fsw_dqt_busy           = 1'b0;
-  assign fsw_dqt_hold           = 1'b0;
-  assign fsw_dqt_commit         = 1'b0;
-  assign fsw_dqt_stale          = 1'b0;
-  assign fsw_dqt_unusable       = 4'd0;
-  assign fsw_dqt_sp             = 2'd0;
-  assign fsw_init_fail          = 1'b0;
-  assign fsw_irq_dqt_fail       = 1'b0;
-  assign fsw_dqt_fail_valid     = 1'b0;
-  assign fsw_dqt_fail_sp        = 2'd0;
-  assign fsw_dqt_fail_chan      = 1'b0;
-  assign fsw_dqt_fail_rank      = 1'b0;
-  assign fsw_dqt_fail_step      = 2'd0;
-  assign fsw_dqt_fail_lane      = 1'b0;
-  assign fsw_dqt_fail_retry     = 1'b0;
-  assign fsw_dqt_start          = 1'b0;
-  assign fsw_dqt_rank           = 1'b0;
-  assign fsw_dqt_run            = 1'b0;
 
   // ===========================================================================
   // DQ training answers of the channels
@@ -1717,20 +1728,7 @@ module pdm_top #(
     cfg_run_base,
     fsw_dqt_start,
     fsw_dqt_rank,
-    fsw_dqt_run,
-    regs_dqt_retrain,
-    cfg_dqt_en,
-    cfg_drift_en,
-    cfg_dqt_valid,
-    cfg_dqt_stale,
-    cfg_tgt_vref_dq,
-    cfg_tgt_dq_valid,
-    chan_dqt_rank_done,
-    chan_dqt_rank_fail,
-    chan_dqt_attempt_fail,
-    chan_dqt_fail_step,
-    chan_dqt_fail_lane,
-    chan_drift_measured
+    fsw_dqt_run
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

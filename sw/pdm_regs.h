@@ -692,11 +692,13 @@
 #define PDM_FSW_STEP_DRAIN          4u
 #define PDM_FSW_STEP_ACK            5u
 #define PDM_FSW_STEP_READY          6u
+#define PDM_FSW_STEP_DQT            7u
 
 /* FSW_STATUS.ABORT_CAUSE values */
 #define PDM_FSW_CAUSE_NONE          0u
 #define PDM_FSW_CAUSE_TIMEOUT       1u
 #define PDM_FSW_CAUSE_WRONG_TAG     2u
+#define PDM_FSW_CAUSE_DQT_FAIL      3u
 
 /* FSW_STATUS.FATAL_STEP values */
 #define PDM_FSW_FATAL_NONE          0u

@@ -41,7 +41,9 @@ module pdm_fsw_checker (
     input logic        fsw_cat_fail_retry,
     input logic [ 1:0] chan_cat_rank_done,
     input logic [ 1:0] chan_cat_attempt_fail,
-    input logic [ 1:0] chan_ref_margin_ok
+    input logic [ 1:0] chan_ref_margin_ok,
+    input logic        fsw_dqt_run,
+    input logic        fsw_dqt_busy
 );
 
   // Armed from the first reset
@@ -101,7 +103,8 @@ module pdm_fsw_checker (
 
   a_abort_step_and_cause :
   assert property (@(posedge clk) disable iff (!armed)
-      ((st_step != 3'd0) == (st_cause != 2'd0)) && (st_step <= PDM_FSW_STEP_READY) &&
+      ((st_step != 3'd0) == (st_cause != 2'd0)) &&
+      ((st_step == PDM_FSW_STEP_DQT) == (st_cause == PDM_FSW_CAUSE_DQT_FAIL)) &&
       (st_aborted -> (st_step != 3'd0)) && (st_done -> (st_step == 3'd0)));
 
   a_busy_after_init :
@@ -151,9 +154,10 @@ module pdm_fsw_checker (
   assert property (@(posedge clk) disable iff (!armed)
       fsw_freq_window |-> fsw_busy && !fsw_traffic_en && fsw_ref_hold);
 
+  // Refresh runs while the DQ trainer owns the command slot.
   a_stop_holds_refresh :
   assert property (@(posedge clk) disable iff (!armed)
-      (fsw_busy || st_fatal) && !fsw_traffic_en |-> fsw_ref_hold);
+      (fsw_busy || st_fatal) && !fsw_traffic_en && !fsw_dqt_run |-> fsw_ref_hold);
 
   // ===========================================================================
   // Commands around FSP-OP
@@ -208,11 +212,13 @@ module pdm_fsw_checker (
   // ===========================================================================
   // Channel port
   // ===========================================================================
-  // With traffic stopped the port carries only the trained VREF(CA) code.
+  // With traffic stopped the port carries only the trained VREF(CA) code,
+  // or the VREF(DQ) code written back after a failed DQ retraining.
   a_port_with_traffic :
   assert property (@(posedge clk) disable iff (!armed)
-      (fsw_seq_valid != 2'b00) |-> fsw_busy &&
-      (fsw_traffic_en || (cat_busy && (fsw_seq_mrf == PDM_MRF_VREF_CA))));
+      (fsw_seq_valid != 2'b00) |-> (fsw_busy &&
+      (fsw_traffic_en || (cat_busy && (fsw_seq_mrf == PDM_MRF_VREF_CA)))) ||
+      (fsw_dqt_busy && !fsw_traffic_en && (fsw_seq_mrf == PDM_MRF_VREF_DQ)));
 
   for (genvar c = 0; c < 2; c++) begin : g_port
     a_port_drop :
@@ -493,5 +499,7 @@ bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
     .fsw_cat_fail_retry   (fsw_cat_fail_retry),
     .chan_cat_rank_done   (chan_cat_rank_done),
     .chan_cat_attempt_fail(chan_cat_attempt_fail),
-    .chan_ref_margin_ok   (chan_ref_margin_ok)
+    .chan_ref_margin_ok   (chan_ref_margin_ok),
+    .fsw_dqt_run          (fsw_dqt_run),
+    .fsw_dqt_busy         (fsw_dqt_busy)
 );

@@ -38,3 +38,8 @@ localparam [4:0]   FSW_CT_EXIT     = 5'd25;
 localparam [4:0]   FSW_CT_VREF     = 5'd26;
 localparam [4:0]   FSW_CT_NEXT     = 5'd27;
 localparam [4:0]   FSW_CT_END      = 5'd28;
+
+// DQ training
+localparam [4:0]   FSW_DQ_WRITE    = 5'd29;
+localparam [4:0]   FSW_DQ_TRAIN    = 5'd30;
+localparam [4:0]   FSW_DQ_VREF     = 5'd31;

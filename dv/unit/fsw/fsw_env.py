@@ -37,6 +37,12 @@ TIMEOUT_FIELD = {"MRW": (0, 0), "PAYDOWN": (0, 8), "REF_WAIT": (0, 16), "DRAIN":
 
 PERIODS_PS = (2500, 5000, 10000, 20000)
 
+# DQ training and drift inputs, all clear unless a case drives them
+DQ_INPUTS = ("cfg_dqt_en", "cfg_drift_en", "cfg_dqt_valid", "cfg_dqt_stale", "cfg_tgt_vref_dq",
+             "cfg_tgt_dq_valid", "regs_dqt_retrain", "chan_dqt_rank_done", "chan_dqt_rank_fail",
+             "chan_dqt_attempt_fail", "chan_dqt_fail_step", "chan_dqt_fail_lane",
+             "chan_drift_measured", "chan_drift_limit")
+
 # Sessions in a row without a point that fail a training attempt
 STALL_SESSIONS = 4
 TICK_PS = 256000
@@ -730,7 +736,7 @@ class Env:
                      "chan_mr_ready", "chan_rank_closed", "regs_cat_start", "cfg_cat_target",
                      "cfg_cat_needs", "cfg_cat_trained", "chan_cat_session_end",
                      "chan_cat_rank_done", "chan_cat_rank_fail", "chan_cat_res_vref",
-                     "chan_cat_attempt_fail"):
+                     "chan_cat_attempt_fail", *DQ_INPUTS):
             getattr(dut, name).value = 0
         dut.chan_ref_margin_ok.value = 3
         dut.phy_freq_ack.value = 0

@@ -22,6 +22,7 @@ for folder in (HERE, HERE.parents[1]):
 from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
 
 SOURCES = [
+    "rtl/pdm_fsw_dq.v",
     "rtl/pdm_fsw_init.v",
     "rtl/pdm_fsw_slot.v",
     "rtl/pdm_fsw_time.v",
@@ -65,6 +66,16 @@ TRAIN_TESTS = [
     "test_train_refused",
     "test_train_abort",
     "test_train_fatal",
+]
+
+
+DQ_TESTS = [
+    "test_dq_switch",
+    "test_dq_switch_fail",
+    "test_dq_init",
+    "test_dq_retrain",
+    "test_dq_drift_retrain",
+    "test_dq_slot_vref",
 ]
 
 
@@ -119,3 +130,17 @@ def test_fsw_train(runner, testcase):
 
 def test_fsw_recovery_window(runner):
     test_fsw(runner, "test_abort_recovery_window")
+
+
+@pytest.mark.parametrize("testcase", DQ_TESTS)
+def test_fsw_dq(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        test_module="fsw_dq_tb",
+        hdl_toplevel="pdm_fsw",
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
