@@ -508,6 +508,7 @@ module pdm_top #(
   wire [  7:0] cfg_wl;
   wire [ 15:0] cfg_tzqcal;
   wire [ 15:0] cfg_trefi;
+  wire         cfg_ref_all_bank;
   wire [ 23:0] cfg_mr4_interval;
   wire [ 23:0] cfg_zq_interval;
   wire [ 15:0] cfg_period;
@@ -934,6 +935,7 @@ module pdm_top #(
       .cfg_mr4_en            (cfg_mr4_en),
       .cfg_zq_en             (cfg_zq_en),
       .cfg_trefi             (cfg_trefi),
+      .cfg_ref_all_bank      (cfg_ref_all_bank),
       .cfg_mr4_interval      (cfg_mr4_interval),
       .cfg_zq_interval       (cfg_zq_interval),
       .cfg_postpone          (cfg_postpone),
@@ -1171,6 +1173,7 @@ module pdm_top #(
       .cfg_mr4_en            (cfg_mr4_en),
       .cfg_zq_en             (cfg_zq_en),
       .cfg_trefi             (cfg_trefi),
+      .cfg_ref_all_bank      (cfg_ref_all_bank),
       .cfg_mr4_interval      (cfg_mr4_interval),
       .cfg_zq_interval       (cfg_zq_interval),
       .cfg_postpone          (cfg_postpone),
@@ -1360,6 +1363,7 @@ module pdm_top #(
       .cfg_wl                (cfg_wl),
       .cfg_tzqcal            (cfg_tzqcal),
       .cfg_trefi             (cfg_trefi),
+      .cfg_ref_all_bank      (cfg_ref_all_bank),
       .cfg_mr4_interval      (cfg_mr4_interval),
       .cfg_zq_interval       (cfg_zq_interval),
       .cfg_period            (cfg_period),
