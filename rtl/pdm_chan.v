@@ -61,6 +61,7 @@ module pdm_chan (
 
     // sequencer
     input  wire       fsw_traffic_en,
+    input  wire       fsw_dqt_busy,
     input  wire       fsw_init_busy,
     input  wire       fsw_tim_load,
     input  wire       fsw_pullin_req,
@@ -334,6 +335,7 @@ module pdm_chan (
 
   // DQ training and drift tracking, idle until the trainer and tracker are
   // placed in the channel
+  wire         ref_pending;
   wire         tim_mpc_rd_ready;
   wire         tim_mpc_wr_ready;
   wire         dfi_drift_accept;
@@ -355,6 +357,7 @@ module pdm_chan (
   wire unused_chan = &{1'b0, sched_count};
   wire unused_dq = &{
     1'b0,
+    ref_pending,
     tim_mpc_rd_ready,
     tim_mpc_wr_ready,
     dfi_drift_accept,
@@ -620,6 +623,7 @@ module pdm_chan (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_dqt_busy    (fsw_dqt_busy),
       .fsw_init_busy   (fsw_init_busy),
       .fsw_tim_load    (chan_tim_load_q),
       .fsw_pullin_req  (fsw_pullin_req),
@@ -675,7 +679,8 @@ module pdm_chan (
       .ref_derate      (ref_derate),
       .ref_rank_rate   (chan_rank_rate),
       .ref_rate_change (chan_rate_change),
-      .ref_debt        (chan_ref_debt)
+      .ref_debt        (chan_ref_debt),
+      .ref_pending     (ref_pending)
   );
 
   // ===========================================================================

@@ -6,6 +6,7 @@ module pdm_refresh (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        fsw_traffic_en,
+    input  wire        fsw_dqt_busy,
     input  wire        fsw_init_busy,
     input  wire        fsw_tim_load,
     input  wire        fsw_pullin_req,
@@ -61,7 +62,8 @@ module pdm_refresh (
     output wire        ref_derate,
     output wire [ 5:0] ref_rank_rate,
     output wire        ref_rate_change,
-    output wire [15:0] ref_debt
+    output wire [15:0] ref_debt,
+    output wire        ref_pending
 );
 
   // The shared include declares every project constant, most unused here.
@@ -127,15 +129,29 @@ module pdm_refresh (
     end
   end
 
-  // Counting starts when traffic is enabled at the end of initialization, and
-  // stops for the whole of a later initialization, whose DRAM reset takes no
-  // refresh, MR4 read or calibration.
+  // Refresh runs with traffic and beside DQ training, which stops traffic.
+  wire ref_run_en = fsw_traffic_en || fsw_dqt_busy;
+
+  // Counting starts when traffic is enabled at the end of initialization, or
+  // with the DQ training of the boot set point, and stops for the whole of a
+  // later initialization, whose DRAM reset takes no refresh, MR4 read or
+  // calibration.
+  reg  ref_dq_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_dq_seen_q <= 1'b0;
+    end else begin
+      ref_dq_seen_q <= fsw_init_busy && (ref_dq_seen_q || fsw_dqt_busy);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_started_q <= 1'b0;
-    end else if (fsw_init_busy) begin
+    end else if (fsw_init_busy && !fsw_dqt_busy && !ref_dq_seen_q) begin
       ref_started_q <= 1'b0;
-    end else if (fsw_traffic_en) begin
+    end else if (ref_run_en) begin
       ref_started_q <= 1'b1;
     end
   end
@@ -290,8 +306,23 @@ module pdm_refresh (
   assign ref_restart_m1 = (ref_window_m1 == {TICK_W{1'b0}}) ? ref_window_m1 :
       ref_window_m1 - TICK_ONE;
 
-  assign ref_worse_rate_d = (ref_two_ranks_q && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] :
-      ref_rate_q[0];
+  // DQ training holds MR4 polling, so the rate of the device is not known
+  // from its start until the first MR4 read after it, and the hot rate is
+  // taken in between.
+  reg ref_dq_hot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_dq_hot_q <= 1'b0;
+    end else if (fsw_dqt_busy) begin
+      ref_dq_hot_q <= 1'b1;
+    end else if (maint_mrr_response) begin
+      ref_dq_hot_q <= 1'b0;
+    end
+  end
+
+  assign ref_worse_rate_d = ref_dq_hot_q ? PDM_RATE_HOT :
+      (ref_two_ranks_q && (ref_rate_q[1] > ref_rate_q[0])) ? ref_rate_q[1] : ref_rate_q[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,7 +372,7 @@ module pdm_refresh (
           .sched_head_valid  (sched_head_valid),
           .sched_head_rank   (sched_head_rank),
           .fsw_init_busy     (fsw_init_busy),
-          .fsw_traffic_en    (fsw_traffic_en),
+          .fsw_traffic_en    (ref_run_en),
           .fsw_tim_load      (fsw_tim_load),
           .fsw_pullin_req    (fsw_pullin_req),
           .fsw_ref_hold      (fsw_ref_hold),
@@ -456,7 +487,7 @@ module pdm_refresh (
   pdm_refresh_maint u_maint (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fsw_traffic_en    (fsw_traffic_en),
+      .fsw_traffic_en    (ref_run_en),
       .fsw_init_busy     (fsw_init_busy),
       .fsw_tim_load      (fsw_tim_load),
       .fsw_ref_hold      (fsw_ref_hold),
@@ -576,7 +607,7 @@ module pdm_refresh (
       pick_cmd_s0  = maint_zq_latch ? PDM_CMD_ZQLATCH : PDM_CMD_ZQSTART;
       pick_rank_s0 = maint_zq_rank;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
-    end else if (maint_mrr_cand_s0) begin
+    end else if (maint_mrr_cand_s0 && !fsw_dqt_busy) begin
       pick_cmd_s0  = PDM_CMD_MRR;
       pick_rank_s0 = maint_mrr_rank_s0;
       pick_bank_s0 = {PDM_BANK_W{1'b0}};
@@ -631,7 +662,7 @@ module pdm_refresh (
 
   // Own commands stop at once when traffic stops or the hold-off starts, except
   // the ZQLATCH of a calibration in progress. The port command goes on.
-  assign pick_go_s1 = pick_port_s1 || (fsw_traffic_en &&
+  assign pick_go_s1 = pick_port_s1 || (ref_run_en &&
                                        (!fsw_ref_hold || (pick_cmd_s1 == PDM_CMD_ZQLATCH)));
 
   // ===========================================================================
@@ -671,7 +702,7 @@ module pdm_refresh (
   // sequencer owns the command bus from that cycle on.
   wire ref_own_go;
 
-  assign ref_own_go = fsw_traffic_en && (!fsw_ref_hold || (ref_cmd_s2 == PDM_CMD_ZQLATCH));
+  assign ref_own_go = ref_run_en && (!fsw_ref_hold || (ref_cmd_s2 == PDM_CMD_ZQLATCH));
 
   // A REFAB decided in a pull-in is cut when its rank leaves the fallback,
   // because the pull-in may end while it is in the pipeline.
@@ -703,5 +734,8 @@ module pdm_refresh (
 
   assign ref_own_busy = (pick_valid_s1 && !pick_port_s1) || (ref_valid_s2 && !ref_port_s2);
   assign ref_quiet    = fsw_ref_hold && !ref_own_busy && !maint_zq_latch && !maint_mrr_wait;
+
+  // A refresh or ZQ command of its own waits or is on its way.
+  assign ref_pending  = (|rank_cand_s0) || maint_zq_cand_s0 || ref_own_busy;
 
 endmodule

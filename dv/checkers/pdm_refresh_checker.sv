@@ -6,6 +6,7 @@ module pdm_refresh_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        fsw_traffic_en,
+    input logic        fsw_dqt_busy,
     input logic        fsw_init_busy,
     input logic        fsw_pullin_req,
     input logic        fsw_ref_hold,
@@ -219,8 +220,14 @@ module pdm_refresh_checker (
   assign port_cmd  = (ref_cmd == PDM_CMD_MRW) || (ref_cmd == PDM_CMD_PREA);
   assign own_valid = ref_cmd_valid && !port_cmd;
 
+  // Refresh runs beside DQ training, which stops traffic, but never issues MRR.
   a_quiet_when_stopped :
-  assert property (@(posedge clk) disable iff (!armed) !fsw_traffic_en |-> !own_valid);
+  assert property (@(posedge clk) disable iff (!armed)
+      !fsw_traffic_en && !fsw_dqt_busy |-> !own_valid);
+
+  a_no_mrr_in_dq_training :
+  assert property (@(posedge clk) disable iff (!armed)
+      fsw_dqt_busy |-> !(ref_cmd_valid && (ref_cmd == PDM_CMD_MRR)));
 
   // Only the latch of a calibration already started goes out during the hold-off
   a_hold :
@@ -604,6 +611,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .fsw_traffic_en (fsw_traffic_en),
+    .fsw_dqt_busy   (fsw_dqt_busy),
     .fsw_init_busy  (fsw_init_busy),
     .fsw_pullin_req (fsw_pullin_req),
     .fsw_ref_hold   (fsw_ref_hold),

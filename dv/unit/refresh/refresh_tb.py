@@ -664,7 +664,8 @@ class RefreshEnv:
             Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         self.drive_config()
-        for name in ("fsw_traffic_en", "fsw_init_busy", "fsw_tim_load", "fsw_pullin_req", "fsw_ref_hold",
+        for name in ("fsw_traffic_en", "fsw_dqt_busy", "fsw_init_busy", "fsw_tim_load",
+                     "fsw_pullin_req", "fsw_ref_hold",
                      "fsw_freq_window", "fsw_seq_valid", "fsw_seq_cmd", "fsw_seq_rank",
                      "fsw_seq_mrf", "fsw_seq_mrv", "tim_refpb_ready", "tim_refab_ready",
                      "tim_prea_ready", "tim_mr_ready", "tim_mrr_ready", "tim_zql_ready",
