@@ -106,6 +106,54 @@ module pdm_chan (
     output wire [6:0] chan_cat_res_vref,
     output wire [5:0] chan_cat_res_width,
 
+    // DQ training and drift tracking
+    input  wire        fsw_dqt_start,
+    input  wire        fsw_dqt_rank,
+    input  wire        fsw_dqt_run,
+    input  wire [ 3:0] cfg_lev_samples,
+    input  wire [ 3:0] cfg_lev_run,
+    input  wire [ 7:0] cfg_lev_settle,
+    input  wire [ 7:0] cfg_delay_settle,
+    input  wire [ 7:0] cfg_vref_settle,
+    input  wire [ 6:0] cfg_rd_vref_min,
+    input  wire [ 6:0] cfg_rd_vref_max,
+    input  wire [ 3:0] cfg_rd_vref_step,
+    input  wire [ 3:0] cfg_tap_step,
+    input  wire [ 5:0] cfg_min_width,
+    input  wire [ 6:0] cfg_wr_vref_min,
+    input  wire [ 6:0] cfg_wr_vref_max,
+    input  wire [ 3:0] cfg_wr_vref_step,
+    input  wire [ 3:0] cfg_patterns,
+    input  wire [ 7:0] cfg_rd_pat_a,
+    input  wire [ 7:0] cfg_rd_pat_b,
+    input  wire        cfg_drift_en,
+    input  wire [23:0] cfg_drift_interval,
+    input  wire [15:0] cfg_drift_run,
+    input  wire [ 7:0] cfg_drift_tpc,
+    input  wire [ 6:0] cfg_drift_limit,
+    input  wire [23:0] cfg_lane_wl,
+    input  wire [23:0] cfg_lane_wr,
+    input  wire [23:0] cfg_lane_rd,
+    input  wire [27:0] cfg_lane_rd_vref,
+    input  wire [31:0] cfg_lane_base,
+    output wire        chan_dqt_rank_done,
+    output wire        chan_dqt_rank_fail,
+    output wire        chan_dqt_attempt_fail,
+    output wire [ 1:0] chan_dqt_fail_step,
+    output wire        chan_dqt_fail_lane,
+    output wire [11:0] chan_dqt_res_wl,
+    output wire [11:0] chan_dqt_res_wr,
+    output wire [11:0] chan_dqt_res_rd,
+    output wire [13:0] chan_dqt_res_rd_vref,
+    output wire [ 6:0] chan_dqt_res_vref_dq,
+    output wire [15:0] chan_dqt_res_base,
+    output wire [ 1:0] chan_drift_measured,
+    output wire        chan_drift_limit,
+    output wire        chan_drift_count_valid,
+    output wire        chan_drift_count_rank,
+    output wire [15:0] chan_drift_count,
+    output wire [15:0] chan_drift_corr,
+
     // line requests from the arbiter
     input  wire         arb_req_valid,
     input  wire [  2:0] arb_req_kind,
@@ -157,6 +205,13 @@ module pdm_chan (
     output wire [  6:0] phy_ca_vref,
     input  wire         phy_ca_sample_valid,
     input  wire [  5:0] phy_ca_sample,
+    output wire [ 23:0] phy_lane_wl_delay,
+    output wire [ 23:0] phy_lane_wr_delay,
+    output wire [ 23:0] phy_lane_rd_delay,
+    output wire [ 27:0] phy_lane_rd_vref,
+    output wire         phy_wl_pulse,
+    input  wire         phy_wl_valid,
+    input  wire [  1:0] phy_wl_level,
 
     // status
     output wire       chan_idle,
@@ -333,8 +388,7 @@ module pdm_chan (
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
-  // DQ training and drift tracking, idle until the trainer and tracker are
-  // placed in the channel
+  // DQ training and drift tracking
   wire         ref_pending;
   wire         tim_mpc_rd_ready;
   wire         tim_mpc_wr_ready;
@@ -344,33 +398,38 @@ module pdm_chan (
   wire         dfi_mrr_src;
   wire         dfi_train_rd_valid;
   wire [127:0] dfi_train_rd_data;
-  wire [ 23:0] phy_lane_wl_delay;
-  wire [ 23:0] phy_lane_wr_delay;
-  wire [ 23:0] phy_lane_rd_delay;
-  wire [ 27:0] phy_lane_rd_vref;
+  wire         drift_cmd_valid;
+  wire [  3:0] drift_cmd;
+  wire         drift_cmd_rank;
+  wire [  3:0] drift_cmd_mrf;
+  wire         drift_upd_req;
+  wire         drift_upd_rank;
+  wire [ 11:0] drift_upd_delay;
+  wire [  1:0] drift_measured;
+  wire         drift_count_valid;
+  wire         drift_count_rank;
+  wire [ 15:0] drift_count;
+  wire [ 15:0] drift_corr;
+  wire         drift_limit;
+  wire         dqt_cmd_valid;
+  wire [  3:0] dqt_cmd;
+  wire         dqt_cmd_rank;
+  wire [  3:0] dqt_cmd_mrf;
+  wire [  7:0] dqt_cmd_mrv;
+  wire         dqt_pullin_req;
+  wire         dqt_lane_valid;
+  wire [ 11:0] dqt_lane_wl_delay;
+  wire [ 11:0] dqt_lane_wr_delay;
+  wire [ 11:0] dqt_lane_rd_delay;
+  wire [ 13:0] dqt_lane_rd_vref;
+  wire         dqt_osc_req;
 
   assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
-  // The queue depth has no reader in this release, and the DQ signals have
-  // none until the trainer and tracker are placed.
+  // The queue depth has no reader in this release, and the scheduler takes no
+  // WR hold, so a held WR waits in the DFI.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_chan = &{1'b0, sched_count};
-  wire unused_dq = &{
-    1'b0,
-    ref_pending,
-    tim_mpc_rd_ready,
-    tim_mpc_wr_ready,
-    dfi_drift_accept,
-    dfi_upd_done,
-    dfi_wr_hold,
-    dfi_mrr_src,
-    dfi_train_rd_valid,
-    dfi_train_rd_data,
-    phy_lane_wl_delay,
-    phy_lane_wr_delay,
-    phy_lane_rd_delay,
-    phy_lane_rd_vref
-  };
+  wire unused_chan = &{1'b0, sched_count, dfi_wr_hold};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -597,7 +656,7 @@ module pdm_chan (
       .dfi_acc_bank    (dfi_acc_bank),
       .dfi_acc_row     (dfi_acc_row),
       .dfi_acc_mrf     (dfi_acc_mrf),
-      .fsw_dqt_rank    (1'b0),
+      .fsw_dqt_rank    (fsw_dqt_rank),
       .tim_act_ready   (tim_act_ready),
       .tim_pre_ready   (tim_pre_ready),
       .tim_rd_ready    (tim_rd_ready),
@@ -626,7 +685,7 @@ module pdm_chan (
       .fsw_dqt_busy    (fsw_dqt_busy),
       .fsw_init_busy   (fsw_init_busy),
       .fsw_tim_load    (chan_tim_load_q),
-      .fsw_pullin_req  (fsw_pullin_req),
+      .fsw_pullin_req  (fsw_pullin_req || dqt_pullin_req),
       .ref_pullin_done (chan_pullin_done),
       .fsw_ref_hold    (fsw_ref_hold),
       .fsw_freq_window (fsw_freq_window),
@@ -665,7 +724,7 @@ module pdm_chan (
       .dfi_acc_rank    (dfi_acc_rank),
       .dfi_acc_bank    (dfi_acc_bank),
       .dfi_ref_accept  (dfi_ref_accept),
-      .dfi_mrr_valid   (dfi_mrr_valid),
+      .dfi_mrr_valid   (dfi_mrr_valid && (dfi_mrr_src == PDM_MRR_SRC_REF)),
       .dfi_mrr_value   (dfi_mrr_value),
       .ref_cmd_valid   (ref_cmd_valid),
       .ref_cmd_urgent  (ref_cmd_urgent),
@@ -684,6 +743,123 @@ module pdm_chan (
   );
 
   // ===========================================================================
+  // DQ trainer and drift tracker
+  // ===========================================================================
+  // The trainer owns the sequencer path while it runs, and the sequencer
+  // issues nothing of its own then.
+  wire       chan_seq_cmd_valid = fsw_dqt_run ? dqt_cmd_valid : seq_cmd_valid;
+  wire [3:0] chan_seq_cmd = fsw_dqt_run ? dqt_cmd : seq_cmd;
+  wire       chan_seq_cmd_rank = fsw_dqt_run ? dqt_cmd_rank : seq_cmd_rank;
+  wire [3:0] chan_seq_cmd_mrf = fsw_dqt_run ? dqt_cmd_mrf : seq_cmd_mrf;
+  wire [7:0] chan_seq_cmd_mrv = fsw_dqt_run ? dqt_cmd_mrv : seq_cmd_mrv;
+
+  // The channels hold no DQ trainer yet, so no rank answers a start and the
+  // trainer's lane fields, commands and requests stay idle.
+  assign dqt_cmd_valid         = 1'b0;
+  assign dqt_cmd               = PDM_CMD_NOP;
+  assign dqt_cmd_rank          = 1'b0;
+  assign dqt_cmd_mrf           = {PDM_MRF_W{1'b0}};
+  assign dqt_cmd_mrv           = {PDM_MRV_W{1'b0}};
+  assign dqt_pullin_req        = 1'b0;
+  assign dqt_lane_valid        = 1'b0;
+  assign dqt_lane_wl_delay     = 12'd0;
+  assign dqt_lane_wr_delay     = 12'd0;
+  assign dqt_lane_rd_delay     = 12'd0;
+  assign dqt_lane_rd_vref      = 14'd0;
+  assign dqt_osc_req           = 1'b0;
+  assign phy_wl_pulse          = 1'b0;
+  assign chan_dqt_rank_done    = 1'b0;
+  assign chan_dqt_rank_fail    = 1'b0;
+  assign chan_dqt_attempt_fail = 1'b0;
+  assign chan_dqt_fail_step    = 2'd0;
+  assign chan_dqt_fail_lane    = 1'b0;
+  assign chan_dqt_res_wl       = 12'd0;
+  assign chan_dqt_res_wr       = 12'd0;
+  assign chan_dqt_res_rd       = 12'd0;
+  assign chan_dqt_res_rd_vref  = 14'd0;
+  assign chan_dqt_res_vref_dq  = 7'd0;
+  assign chan_dqt_res_base     = 16'd0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_dqt = &{
+    1'b0,
+    fsw_dqt_start,
+    cfg_lev_samples,
+    cfg_lev_run,
+    cfg_lev_settle,
+    cfg_delay_settle,
+    cfg_vref_settle,
+    cfg_rd_vref_min,
+    cfg_rd_vref_max,
+    cfg_rd_vref_step,
+    cfg_tap_step,
+    cfg_min_width,
+    cfg_wr_vref_min,
+    cfg_wr_vref_max,
+    cfg_wr_vref_step,
+    cfg_patterns,
+    cfg_rd_pat_a,
+    cfg_rd_pat_b,
+    ref_pending,
+    tim_mpc_rd_ready,
+    tim_mpc_wr_ready,
+    dfi_train_rd_valid,
+    dfi_train_rd_data,
+    phy_wl_valid,
+    phy_wl_level,
+    drift_count_valid,
+    drift_count
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pdm_dqdrift u_dqdrift (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsw_traffic_en   (fsw_traffic_en),
+      .fsw_tim_load     (chan_tim_load_q),
+      .cfg_drift_en     (cfg_drift_en),
+      .cfg_two_ranks    (cfg_two_ranks),
+      .cfg_interval     (cfg_drift_interval),
+      .cfg_run          (cfg_drift_run),
+      .cfg_tpc          (cfg_drift_tpc),
+      .cfg_limit        (cfg_drift_limit),
+      .cfg_trained_wr   (cfg_lane_wr),
+      .cfg_baseline     (cfg_lane_base),
+      .dqt_osc_req      (dqt_osc_req),
+      .fsw_dqt_rank     (fsw_dqt_rank),
+      .tim_mr_ready     (tim_mr_ready),
+      .tim_mrr_ready    (tim_mrr_ready),
+      .dfi_acc_valid    (dfi_acc_valid),
+      .dfi_acc_cmd      (dfi_acc_cmd),
+      .dfi_acc_rank     (dfi_acc_rank),
+      .dfi_drift_accept (dfi_drift_accept),
+      .dfi_mrr_valid    (dfi_mrr_valid),
+      .dfi_mrr_src      (dfi_mrr_src),
+      .dfi_mrr_value    (dfi_mrr_value),
+      .dfi_upd_done     (dfi_upd_done),
+      .drift_cmd_valid  (drift_cmd_valid),
+      .drift_cmd        (drift_cmd),
+      .drift_cmd_rank   (drift_cmd_rank),
+      .drift_cmd_mrf    (drift_cmd_mrf),
+      .drift_upd_req    (drift_upd_req),
+      .drift_upd_rank   (drift_upd_rank),
+      .drift_upd_delay  (drift_upd_delay),
+      .drift_measured   (drift_measured),
+      .drift_count_valid(drift_count_valid),
+      .drift_count_rank (drift_count_rank),
+      .drift_count      (drift_count),
+      .drift_corr       (drift_corr),
+      .drift_limit      (drift_limit)
+  );
+
+  assign chan_drift_measured    = drift_measured;
+  assign chan_drift_limit       = drift_limit;
+  assign chan_drift_count_valid = drift_count_valid;
+  assign chan_drift_count_rank  = drift_count_rank;
+  assign chan_drift_count       = drift_count;
+  assign chan_drift_corr        = drift_corr;
+
+  // ===========================================================================
   // Command issue and data path
   // ===========================================================================
 
@@ -696,22 +872,22 @@ module pdm_chan (
       .fsw_cat_rank         (fsw_cat_rank),
       .cat_delay_valid      (cat_delay_valid),
       .cat_delay            (cat_delay),
-      .cfg_drift_en         (1'b0),
-      .cfg_lane_wl          (24'd0),
-      .cfg_lane_wr          (24'd0),
-      .cfg_lane_rd          (24'd0),
-      .cfg_lane_rd_vref     (28'd0),
-      .fsw_dqt_rank         (1'b0),
-      .dqt_lane_valid       (1'b0),
-      .dqt_lane_wl_delay    (12'd0),
-      .dqt_lane_wr_delay    (12'd0),
-      .dqt_lane_rd_delay    (12'd0),
-      .dqt_lane_rd_vref     (14'd0),
-      .seq_cmd_valid        (seq_cmd_valid),
-      .seq_cmd              (seq_cmd),
-      .seq_cmd_rank         (seq_cmd_rank),
-      .seq_cmd_mrf          (seq_cmd_mrf),
-      .seq_cmd_mrv          (seq_cmd_mrv),
+      .cfg_drift_en         (cfg_drift_en),
+      .cfg_lane_wl          (cfg_lane_wl),
+      .cfg_lane_wr          (cfg_lane_wr),
+      .cfg_lane_rd          (cfg_lane_rd),
+      .cfg_lane_rd_vref     (cfg_lane_rd_vref),
+      .fsw_dqt_rank         (fsw_dqt_rank),
+      .dqt_lane_valid       (dqt_lane_valid),
+      .dqt_lane_wl_delay    (dqt_lane_wl_delay),
+      .dqt_lane_wr_delay    (dqt_lane_wr_delay),
+      .dqt_lane_rd_delay    (dqt_lane_rd_delay),
+      .dqt_lane_rd_vref     (dqt_lane_rd_vref),
+      .seq_cmd_valid        (chan_seq_cmd_valid),
+      .seq_cmd              (chan_seq_cmd),
+      .seq_cmd_rank         (chan_seq_cmd_rank),
+      .seq_cmd_mrf          (chan_seq_cmd_mrf),
+      .seq_cmd_mrv          (chan_seq_cmd_mrv),
       .ref_cmd_valid        (ref_cmd_valid),
       .ref_cmd_urgent       (ref_cmd_urgent),
       .ref_cmd              (ref_cmd),
@@ -734,15 +910,15 @@ module pdm_chan (
       .sched_cmd_ecc        (sched_cmd_ecc),
       .sched_cmd_eline      (sched_cmd_eline),
       .dfi_sched_accept     (dfi_sched_accept),
-      .drift_cmd_valid      (1'b0),
-      .drift_cmd            (4'd0),
-      .drift_cmd_rank       (1'b0),
-      .drift_cmd_mrf        (4'd0),
+      .drift_cmd_valid      (drift_cmd_valid),
+      .drift_cmd            (drift_cmd),
+      .drift_cmd_rank       (drift_cmd_rank),
+      .drift_cmd_mrf        (drift_cmd_mrf),
       .dfi_drift_accept     (dfi_drift_accept),
-      .drift_upd_req        (1'b0),
-      .drift_upd_rank       (1'b0),
-      .drift_upd_delay      (12'd0),
-      .drift_measured       (2'b00),
+      .drift_upd_req        (drift_upd_req),
+      .drift_upd_rank       (drift_upd_rank),
+      .drift_upd_delay      (drift_upd_delay),
+      .drift_measured       (drift_measured),
       .dfi_upd_done         (dfi_upd_done),
       .dfi_wr_hold          (dfi_wr_hold),
       .dfi_acc_valid        (dfi_acc_valid),

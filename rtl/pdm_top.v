@@ -212,6 +212,13 @@ module pdm_top #(
     input  wire [  5:0] phy0_ca_sample,
     output wire [  5:0] phy0_ca_delay0,
     output wire [  5:0] phy0_ca_delay1,
+    output wire [ 23:0] phy0_lane_wl_delay,
+    output wire [ 23:0] phy0_lane_wr_delay,
+    output wire [ 23:0] phy0_lane_rd_delay,
+    output wire [ 27:0] phy0_lane_rd_vref,
+    output wire         phy0_wl_pulse,
+    input  wire         phy0_wl_valid,
+    input  wire [  1:0] phy0_wl_level,
     output wire         phy0_reset_n,
     output wire [  1:0] phy0_cke,
 
@@ -240,6 +247,13 @@ module pdm_top #(
     input  wire [  5:0] phy1_ca_sample,
     output wire [  5:0] phy1_ca_delay0,
     output wire [  5:0] phy1_ca_delay1,
+    output wire [ 23:0] phy1_lane_wl_delay,
+    output wire [ 23:0] phy1_lane_wr_delay,
+    output wire [ 23:0] phy1_lane_rd_delay,
+    output wire [ 27:0] phy1_lane_rd_vref,
+    output wire         phy1_wl_pulse,
+    input  wire         phy1_wl_valid,
+    input  wire [  1:0] phy1_wl_level,
     output wire         phy1_reset_n,
     output wire [  1:0] phy1_cke,
 
@@ -990,6 +1004,59 @@ module pdm_top #(
       .phy_ca_vref           (phy0_ca_vref),
       .phy_ca_sample_valid   (phy0_ca_sample_valid),
       .phy_ca_sample         (phy0_ca_sample),
+      .fsw_dqt_start         (fsw_dqt_start),
+      .fsw_dqt_rank          (fsw_dqt_rank),
+      .fsw_dqt_run           (fsw_dqt_run),
+      .cfg_lev_samples       (cfg_lev_samples),
+      .cfg_lev_run           (cfg_lev_run),
+      .cfg_lev_settle        (cfg_lev_settle),
+      .cfg_delay_settle      (cfg_delay_settle),
+      .cfg_vref_settle       (cfg_vref_settle),
+      .cfg_rd_vref_min       (cfg_rd_vref_min),
+      .cfg_rd_vref_max       (cfg_rd_vref_max),
+      .cfg_rd_vref_step      (cfg_rd_vref_step),
+      .cfg_tap_step          (cfg_tap_step),
+      .cfg_min_width         (cfg_min_width),
+      .cfg_wr_vref_min       (cfg_wr_vref_min),
+      .cfg_wr_vref_max       (cfg_wr_vref_max),
+      .cfg_wr_vref_step      (cfg_wr_vref_step),
+      .cfg_patterns          (cfg_patterns),
+      .cfg_rd_pat_a          (cfg_rd_pat_a),
+      .cfg_rd_pat_b          (cfg_rd_pat_b),
+      .cfg_drift_en          (cfg_drift_en),
+      .cfg_drift_interval    (cfg_drift_interval),
+      .cfg_drift_run         (cfg_drift_run),
+      .cfg_drift_tpc         (cfg_drift_tpc),
+      .cfg_drift_limit       (cfg_drift_limit),
+      .cfg_lane_wl           (cfg_run_wl[0*24+:24]),
+      .cfg_lane_wr           (cfg_run_wr[0*24+:24]),
+      .cfg_lane_rd           (cfg_run_rd[0*24+:24]),
+      .cfg_lane_rd_vref      (cfg_run_rd_vref[0*28+:28]),
+      .cfg_lane_base         (cfg_run_base[0*32+:32]),
+      .chan_dqt_rank_done    (chan_dqt_rank_done[0]),
+      .chan_dqt_rank_fail    (chan_dqt_rank_fail[0]),
+      .chan_dqt_attempt_fail (chan_dqt_attempt_fail[0]),
+      .chan_dqt_fail_step    (chan_dqt_fail_step[0*2+:2]),
+      .chan_dqt_fail_lane    (chan_dqt_fail_lane[0]),
+      .chan_dqt_res_wl       (chan_dqt_res_wl[0*12+:12]),
+      .chan_dqt_res_wr       (chan_dqt_res_wr[0*12+:12]),
+      .chan_dqt_res_rd       (chan_dqt_res_rd[0*12+:12]),
+      .chan_dqt_res_rd_vref  (chan_dqt_res_rd_vref[0*14+:14]),
+      .chan_dqt_res_vref_dq  (chan_dqt_res_vref_dq[0*7+:7]),
+      .chan_dqt_res_base     (chan_dqt_res_base[0*16+:16]),
+      .chan_drift_measured   (chan_drift_measured[0*2+:2]),
+      .chan_drift_limit      (chan_drift_limit[0]),
+      .chan_drift_count_valid(chan_drift_count_valid[0]),
+      .chan_drift_count_rank (chan_drift_count_rank[0]),
+      .chan_drift_count      (chan_drift_count[0*16+:16]),
+      .chan_drift_corr       (chan_drift_corr[0*16+:16]),
+      .phy_lane_wl_delay     (phy0_lane_wl_delay),
+      .phy_lane_wr_delay     (phy0_lane_wr_delay),
+      .phy_lane_rd_delay     (phy0_lane_rd_delay),
+      .phy_lane_rd_vref      (phy0_lane_rd_vref),
+      .phy_wl_pulse          (phy0_wl_pulse),
+      .phy_wl_valid          (phy0_wl_valid),
+      .phy_wl_level          (phy0_wl_level),
       .arb_req_valid         (arb0_req_valid),
       .arb_req_kind          (arb0_req_kind),
       .arb_req_port          (arb0_req_port),
@@ -1229,6 +1296,59 @@ module pdm_top #(
       .phy_ca_vref           (phy1_ca_vref),
       .phy_ca_sample_valid   (phy1_ca_sample_valid),
       .phy_ca_sample         (phy1_ca_sample),
+      .fsw_dqt_start         (fsw_dqt_start),
+      .fsw_dqt_rank          (fsw_dqt_rank),
+      .fsw_dqt_run           (fsw_dqt_run),
+      .cfg_lev_samples       (cfg_lev_samples),
+      .cfg_lev_run           (cfg_lev_run),
+      .cfg_lev_settle        (cfg_lev_settle),
+      .cfg_delay_settle      (cfg_delay_settle),
+      .cfg_vref_settle       (cfg_vref_settle),
+      .cfg_rd_vref_min       (cfg_rd_vref_min),
+      .cfg_rd_vref_max       (cfg_rd_vref_max),
+      .cfg_rd_vref_step      (cfg_rd_vref_step),
+      .cfg_tap_step          (cfg_tap_step),
+      .cfg_min_width         (cfg_min_width),
+      .cfg_wr_vref_min       (cfg_wr_vref_min),
+      .cfg_wr_vref_max       (cfg_wr_vref_max),
+      .cfg_wr_vref_step      (cfg_wr_vref_step),
+      .cfg_patterns          (cfg_patterns),
+      .cfg_rd_pat_a          (cfg_rd_pat_a),
+      .cfg_rd_pat_b          (cfg_rd_pat_b),
+      .cfg_drift_en          (cfg_drift_en),
+      .cfg_drift_interval    (cfg_drift_interval),
+      .cfg_drift_run         (cfg_drift_run),
+      .cfg_drift_tpc         (cfg_drift_tpc),
+      .cfg_drift_limit       (cfg_drift_limit),
+      .cfg_lane_wl           (cfg_run_wl[1*24+:24]),
+      .cfg_lane_wr           (cfg_run_wr[1*24+:24]),
+      .cfg_lane_rd           (cfg_run_rd[1*24+:24]),
+      .cfg_lane_rd_vref      (cfg_run_rd_vref[1*28+:28]),
+      .cfg_lane_base         (cfg_run_base[1*32+:32]),
+      .chan_dqt_rank_done    (chan_dqt_rank_done[1]),
+      .chan_dqt_rank_fail    (chan_dqt_rank_fail[1]),
+      .chan_dqt_attempt_fail (chan_dqt_attempt_fail[1]),
+      .chan_dqt_fail_step    (chan_dqt_fail_step[1*2+:2]),
+      .chan_dqt_fail_lane    (chan_dqt_fail_lane[1]),
+      .chan_dqt_res_wl       (chan_dqt_res_wl[1*12+:12]),
+      .chan_dqt_res_wr       (chan_dqt_res_wr[1*12+:12]),
+      .chan_dqt_res_rd       (chan_dqt_res_rd[1*12+:12]),
+      .chan_dqt_res_rd_vref  (chan_dqt_res_rd_vref[1*14+:14]),
+      .chan_dqt_res_vref_dq  (chan_dqt_res_vref_dq[1*7+:7]),
+      .chan_dqt_res_base     (chan_dqt_res_base[1*16+:16]),
+      .chan_drift_measured   (chan_drift_measured[1*2+:2]),
+      .chan_drift_limit      (chan_drift_limit[1]),
+      .chan_drift_count_valid(chan_drift_count_valid[1]),
+      .chan_drift_count_rank (chan_drift_count_rank[1]),
+      .chan_drift_count      (chan_drift_count[1*16+:16]),
+      .chan_drift_corr       (chan_drift_corr[1*16+:16]),
+      .phy_lane_wl_delay     (phy1_lane_wl_delay),
+      .phy_lane_wr_delay     (phy1_lane_wr_delay),
+      .phy_lane_rd_delay     (phy1_lane_rd_delay),
+      .phy_lane_rd_vref      (phy1_lane_rd_vref),
+      .phy_wl_pulse          (phy1_wl_pulse),
+      .phy_wl_valid          (phy1_wl_valid),
+      .phy_wl_level          (phy1_wl_level),
       .arb_req_valid         (arb1_req_valid),
       .arb_req_kind          (arb1_req_kind),
       .arb_req_port          (arb1_req_port),
@@ -1676,67 +1796,10 @@ module pdm_top #(
   // DRAM reset, CKE and raw CA path
   // ===========================================================================
 
-  assign phy0_reset_n           = fsw_reset_n;
-  assign phy1_reset_n           = fsw_reset_n;
-  assign phy0_cke               = fsw_cke;
-  assign phy1_cke               = fsw_cke;
-
-  // ===========================================================================
-  // DQ training answers of the channels
-  // ===========================================================================
-  // The channels hold no DQ trainer or drift tracker yet, so no rank ever
-  // answers and DQT_EN, DRIFT_EN and RETRAIN must stay clear.
-  assign chan_dqt_rank_done     = 2'b00;
-  assign chan_dqt_rank_fail     = 2'b00;
-  assign chan_dqt_attempt_fail  = 2'b00;
-  assign chan_dqt_fail_step     = 4'd0;
-  assign chan_dqt_fail_lane     = 2'b00;
-  assign chan_dqt_res_wl        = 24'd0;
-  assign chan_dqt_res_wr        = 24'd0;
-  assign chan_dqt_res_rd        = 24'd0;
-  assign chan_dqt_res_rd_vref   = 28'd0;
-  assign chan_dqt_res_vref_dq   = 14'd0;
-  assign chan_dqt_res_base      = 32'd0;
-  assign chan_drift_measured    = 4'd0;
-  assign chan_drift_limit       = 2'b00;
-  assign chan_drift_count_valid = 2'b00;
-  assign chan_drift_count_rank  = 2'b00;
-  assign chan_drift_count       = 32'd0;
-  assign chan_drift_corr        = 32'd0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dq = &{
-    1'b0,
-    cfg_lev_samples,
-    cfg_lev_run,
-    cfg_lev_settle,
-    cfg_delay_settle,
-    cfg_vref_settle,
-    cfg_rd_vref_min,
-    cfg_rd_vref_max,
-    cfg_rd_vref_step,
-    cfg_tap_step,
-    cfg_min_width,
-    cfg_wr_vref_min,
-    cfg_wr_vref_max,
-    cfg_wr_vref_step,
-    cfg_patterns,
-    cfg_rd_pat_a,
-    cfg_rd_pat_b,
-    cfg_drift_interval,
-    cfg_drift_run,
-    cfg_drift_tpc,
-    cfg_drift_limit,
-    cfg_run_wl,
-    cfg_run_wr,
-    cfg_run_rd,
-    cfg_run_rd_vref,
-    cfg_run_base,
-    fsw_dqt_start,
-    fsw_dqt_rank,
-    fsw_dqt_run
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign phy0_reset_n = fsw_reset_n;
+  assign phy1_reset_n = fsw_reset_n;
+  assign phy0_cke     = fsw_cke;
+  assign phy1_cke     = fsw_cke;
 
   // The sequencer takes tFC from the target view only, so the running set
   // point's TFC has no load.

@@ -197,6 +197,13 @@ module pdm_netsim_tb;
   reg  [5:0]     phy0_ca_sample;
   wire [5:0]     phy0_ca_delay0;
   wire [5:0]     phy0_ca_delay1;
+  wire [23:0]    phy0_lane_wl_delay;
+  wire [23:0]    phy0_lane_wr_delay;
+  wire [23:0]    phy0_lane_rd_delay;
+  wire [27:0]    phy0_lane_rd_vref;
+  wire           phy0_wl_pulse;
+  reg            phy0_wl_valid;
+  reg  [1:0]     phy0_wl_level;
   wire           phy0_reset_n;
   wire [1:0]     phy0_cke;
   wire           phy1_cmd_valid;
@@ -221,6 +228,13 @@ module pdm_netsim_tb;
   reg  [5:0]     phy1_ca_sample;
   wire [5:0]     phy1_ca_delay0;
   wire [5:0]     phy1_ca_delay1;
+  wire [23:0]    phy1_lane_wl_delay;
+  wire [23:0]    phy1_lane_wr_delay;
+  wire [23:0]    phy1_lane_rd_delay;
+  wire [27:0]    phy1_lane_rd_vref;
+  wire           phy1_wl_pulse;
+  reg            phy1_wl_valid;
+  reg  [1:0]     phy1_wl_level;
   wire           phy1_reset_n;
   wire [1:0]     phy1_cke;
   wire           phy_freq_req;
@@ -413,6 +427,13 @@ module pdm_netsim_tb;
       .phy0_ca_sample      (phy0_ca_sample),
       .phy0_ca_delay0      (phy0_ca_delay0),
       .phy0_ca_delay1      (phy0_ca_delay1),
+      .phy0_lane_wl_delay  (phy0_lane_wl_delay),
+      .phy0_lane_wr_delay  (phy0_lane_wr_delay),
+      .phy0_lane_rd_delay  (phy0_lane_rd_delay),
+      .phy0_lane_rd_vref   (phy0_lane_rd_vref),
+      .phy0_wl_pulse       (phy0_wl_pulse),
+      .phy0_wl_valid       (phy0_wl_valid),
+      .phy0_wl_level       (phy0_wl_level),
       .phy0_reset_n        (phy0_reset_n),
       .phy0_cke            (phy0_cke),
       .phy1_cmd_valid      (phy1_cmd_valid),
@@ -437,6 +458,13 @@ module pdm_netsim_tb;
       .phy1_ca_sample      (phy1_ca_sample),
       .phy1_ca_delay0      (phy1_ca_delay0),
       .phy1_ca_delay1      (phy1_ca_delay1),
+      .phy1_lane_wl_delay  (phy1_lane_wl_delay),
+      .phy1_lane_wr_delay  (phy1_lane_wr_delay),
+      .phy1_lane_rd_delay  (phy1_lane_rd_delay),
+      .phy1_lane_rd_vref   (phy1_lane_rd_vref),
+      .phy1_wl_pulse       (phy1_wl_pulse),
+      .phy1_wl_valid       (phy1_wl_valid),
+      .phy1_wl_level       (phy1_wl_level),
       .phy1_reset_n        (phy1_reset_n),
       .phy1_cke            (phy1_cke),
       .phy_freq_req        (phy_freq_req),
@@ -577,12 +605,16 @@ module pdm_netsim_tb;
     phy0_mrr_value       = 0;
     phy0_ca_sample_valid = 0;
     phy0_ca_sample       = 0;
+    phy0_wl_valid        = 0;
+    phy0_wl_level        = 0;
     phy1_rd_valid        = 0;
     phy1_rd_data         = 0;
     phy1_mrr_valid       = 0;
     phy1_mrr_value       = 0;
     phy1_ca_sample_valid = 0;
     phy1_ca_sample       = 0;
+    phy1_wl_valid        = 0;
+    phy1_wl_level        = 0;
     phy_freq_ack         = 0;
     phy_freq_ready       = 1'b1;
     phy_freq_ready_sp    = 0;

@@ -773,6 +773,9 @@ class TopEnv:
         dut.apb_penable.value = 0
         dut.apb_pprot.value = 0
         dut.apb_pstrb.value = 0xF
+        for channel in range(2):
+            getattr(dut, f"phy{channel}_wl_valid").value = 0
+            getattr(dut, f"phy{channel}_wl_level").value = 0
         if not self.use_phy:
             for channel in range(2):
                 getattr(dut, f"phy{channel}_rd_valid").value = 0
