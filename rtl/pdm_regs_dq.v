@@ -132,17 +132,29 @@ module pdm_regs_dq (
   // ===========================================================================
   // Control and configuration
   // ===========================================================================
-  localparam [31:0] CTRL_RW = PDM_REG_DQT_CTRL_RW;
-  localparam [31:0] CFG0_RW = PDM_REG_DQT_CFG0_RW;
-  localparam [31:0] CFG1_RW = PDM_REG_DQT_CFG1_RW;
-  localparam [31:0] CFG2_RW = PDM_REG_DQT_CFG2_RW;
-  localparam [31:0] CFG3_RW = PDM_REG_DQT_CFG3_RW;
+  // DQT_CTRL and DQT_CFG0 to DQT_CFG3, word w at 0x240 + 4w
+  localparam integer CTRL_WORDS = 5;
+  localparam [32*CTRL_WORDS-1:0] CTRL_MASKS = {
+    PDM_REG_DQT_CFG3_RW,
+    PDM_REG_DQT_CFG2_RW,
+    PDM_REG_DQT_CFG1_RW,
+    PDM_REG_DQT_CFG0_RW,
+    PDM_REG_DQT_CTRL_RW
+  };
+  localparam [32*CTRL_WORDS-1:0] CTRL_RESETS = {
+    PDM_REG_DQT_CFG3_RESET,
+    PDM_REG_DQT_CFG2_RESET,
+    PDM_REG_DQT_CFG1_RESET,
+    PDM_REG_DQT_CFG0_RESET,
+    PDM_REG_DQT_CTRL_RESET
+  };
 
-  reg [31:0] dq_ctrl_q;
-  reg [31:0] dq_cfg0_q;
-  reg [31:0] dq_cfg1_q;
-  reg [31:0] dq_cfg2_q;
-  reg [31:0] dq_cfg3_q;
+  wire [32*CTRL_WORDS-1:0] dq_ctrl_flat;
+  wire [31:0] dq_ctrl_q = dq_ctrl_flat[0+:32];
+  wire [31:0] dq_cfg0_q = dq_ctrl_flat[32+:32];
+  wire [31:0] dq_cfg1_q = dq_ctrl_flat[64+:32];
+  wire [31:0] dq_cfg2_q = dq_ctrl_flat[96+:32];
+  wire [31:0] dq_cfg3_q = dq_ctrl_flat[128+:32];
   reg [STATUS_W-1:0] dq_status_q;
   reg [8:0] dq_fail_log_q;
 
@@ -166,33 +178,31 @@ module pdm_regs_dq (
   wire [PDM_NUM_SP-1:0] dq_stale_next = (dq_status_sw[PDM_DQT_ST_STALE+:PDM_NUM_SP] &
       ~dq_commit_bit) | dq_stale_bit | dq_drift_bit;
 
+  genvar ctrl_word;
+  generate
+    for (ctrl_word = 0; ctrl_word < CTRL_WORDS; ctrl_word = ctrl_word + 1) begin : g_ctrl
+      localparam [31:0] MASK = CTRL_MASKS[32*ctrl_word+:32];
+      reg [31:0] word_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          word_q <= CTRL_RESETS[32*ctrl_word+:32];
+        end else if (regs_write && dq_sel_ctrl_q[ctrl_word]) begin
+          word_q <= dq_merge(word_q, apb_pwdata, regs_byte_mask & MASK);
+        end
+      end
+
+      assign dq_ctrl_flat[32*ctrl_word+:32] = word_q;
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_ctrl_q        <= PDM_REG_DQT_CTRL_RESET;
-      dq_cfg0_q        <= PDM_REG_DQT_CFG0_RESET;
-      dq_cfg1_q        <= PDM_REG_DQT_CFG1_RESET;
-      dq_cfg2_q        <= PDM_REG_DQT_CFG2_RESET;
-      dq_cfg3_q        <= PDM_REG_DQT_CFG3_RESET;
       dq_status_q      <= {STATUS_W{1'b0}};
       dq_fail_log_q    <= 9'd0;
       regs_dqt_retrain <= 1'b0;
     end else begin
       regs_dqt_retrain <= regs_write && dq_sel_ctrl_q[0] && dq_wdata[PDM_DQT_CTRL_RETRAIN];
-      if (regs_write && dq_sel_ctrl_q[0]) begin
-        dq_ctrl_q <= dq_merge(dq_ctrl_q, apb_pwdata, regs_byte_mask & CTRL_RW);
-      end
-      if (regs_write && dq_sel_ctrl_q[1]) begin
-        dq_cfg0_q <= dq_merge(dq_cfg0_q, apb_pwdata, regs_byte_mask & CFG0_RW);
-      end
-      if (regs_write && dq_sel_ctrl_q[2]) begin
-        dq_cfg1_q <= dq_merge(dq_cfg1_q, apb_pwdata, regs_byte_mask & CFG1_RW);
-      end
-      if (regs_write && dq_sel_ctrl_q[3]) begin
-        dq_cfg2_q <= dq_merge(dq_cfg2_q, apb_pwdata, regs_byte_mask & CFG2_RW);
-      end
-      if (regs_write && dq_sel_ctrl_q[4]) begin
-        dq_cfg3_q <= dq_merge(dq_cfg3_q, apb_pwdata, regs_byte_mask & CFG3_RW);
-      end
       dq_status_q <= {dq_stale_next, dq_valid_next};
       if (fsw_dqt_fail_valid) begin
         dq_fail_log_q <= {
@@ -475,7 +485,7 @@ module pdm_regs_dq (
     regs_dq_word = 32'd0;
     if (dq_ctrl_hit) begin
       case (apb_paddr[4:2])
-        3'd0:    regs_dq_word = dq_ctrl_q & CTRL_RW;
+        3'd0:    regs_dq_word = dq_ctrl_q;
         3'd1:    regs_dq_word = dq_cfg0_q;
         3'd2:    regs_dq_word = dq_cfg1_q;
         3'd3:    regs_dq_word = dq_cfg2_q;
