@@ -1012,11 +1012,15 @@ async def regs_ca_delay_trefi_views(dut):
 
     def check(what):
         want_ca = ca_delay_view(env.model.sp_value(run_sp, 0x3C))
-        want_trefi = env.model.sp_value(tgt_sp, 0x1C)
-        want_run_trefi = env.model.sp_value(run_sp, 0x1C)
+        want_trefi = field(env.model.sp_value(tgt_sp, 0x1C), 15, 0)
+        want_run_trefi = field(env.model.sp_value(run_sp, 0x1C), 15, 0)
+        want_all_bank = field(env.model.sp_value(run_sp, 0x1C), 16, 16)
         got_ca = int(dut.cfg_ca_delay.value)
         got_trefi = int(dut.cfg_tgt_trefi.value)
         got_run_trefi = int(dut.cfg_trefi.value)
+        got_all_bank = int(dut.cfg_ref_all_bank.value)
+        assert got_all_bank == want_all_bank, \
+            f"{what}: cfg_ref_all_bank {got_all_bank}, expected {want_all_bank}"
         assert got_ca == want_ca, f"{what}: cfg_ca_delay {got_ca:#x}, expected {want_ca:#x}"
         assert got_trefi == want_trefi, \
             f"{what}: cfg_tgt_trefi {got_trefi:#x}, expected {want_trefi:#x}"
