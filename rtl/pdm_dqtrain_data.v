@@ -85,13 +85,14 @@ module pdm_dqtrain_data (
   // Mismatch per lane, lane 0 in the low byte of every word
   reg [1:0] chk_beat_miss;
   integer lane;
+  integer miss_word;
 
   always @(*) begin
     chk_beat_miss = 2'b00;
     for (lane = 0; lane < PDM_LANES; lane = lane + 1) begin
-      for (word = 0; word < WORDS; word = word + 1) begin
-        if (chk_data_s1[WORD_W*word+BYTE_W*lane+:BYTE_W] !=
-            chk_expect[WORD_W*word+BYTE_W*lane+:BYTE_W]) begin
+      for (miss_word = 0; miss_word < WORDS; miss_word = miss_word + 1) begin
+        if (chk_data_s1[WORD_W*miss_word+BYTE_W*lane+:BYTE_W] !=
+            chk_expect[WORD_W*miss_word+BYTE_W*lane+:BYTE_W]) begin
           chk_beat_miss[lane] = 1'b1;
         end
       end
