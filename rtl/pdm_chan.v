@@ -753,64 +753,66 @@ module pdm_chan (
   wire [3:0] chan_seq_cmd_mrf = fsw_dqt_run ? dqt_cmd_mrf : seq_cmd_mrf;
   wire [7:0] chan_seq_cmd_mrv = fsw_dqt_run ? dqt_cmd_mrv : seq_cmd_mrv;
 
-  // The channels hold no DQ trainer yet, so no rank answers a start and the
-  // trainer's lane fields, commands and requests stay idle.
-  assign dqt_cmd_valid         = 1'b0;
-  assign dqt_cmd               = PDM_CMD_NOP;
-  assign dqt_cmd_rank          = 1'b0;
-  assign dqt_cmd_mrf           = {PDM_MRF_W{1'b0}};
-  assign dqt_cmd_mrv           = {PDM_MRV_W{1'b0}};
-  assign dqt_pullin_req        = 1'b0;
-  assign dqt_lane_valid        = 1'b0;
-  assign dqt_lane_wl_delay     = 12'd0;
-  assign dqt_lane_wr_delay     = 12'd0;
-  assign dqt_lane_rd_delay     = 12'd0;
-  assign dqt_lane_rd_vref      = 14'd0;
-  assign dqt_osc_req           = 1'b0;
-  assign phy_wl_pulse          = 1'b0;
-  assign chan_dqt_rank_done    = 1'b0;
-  assign chan_dqt_rank_fail    = 1'b0;
-  assign chan_dqt_attempt_fail = 1'b0;
-  assign chan_dqt_fail_step    = 2'd0;
-  assign chan_dqt_fail_lane    = 1'b0;
-  assign chan_dqt_res_wl       = 12'd0;
-  assign chan_dqt_res_wr       = 12'd0;
-  assign chan_dqt_res_rd       = 12'd0;
-  assign chan_dqt_res_rd_vref  = 14'd0;
-  assign chan_dqt_res_vref_dq  = 7'd0;
-  assign chan_dqt_res_base     = 16'd0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dqt = &{
-    1'b0,
-    fsw_dqt_start,
-    cfg_lev_samples,
-    cfg_lev_run,
-    cfg_lev_settle,
-    cfg_delay_settle,
-    cfg_vref_settle,
-    cfg_rd_vref_min,
-    cfg_rd_vref_max,
-    cfg_rd_vref_step,
-    cfg_tap_step,
-    cfg_min_width,
-    cfg_wr_vref_min,
-    cfg_wr_vref_max,
-    cfg_wr_vref_step,
-    cfg_patterns,
-    cfg_rd_pat_a,
-    cfg_rd_pat_b,
-    ref_pending,
-    tim_mpc_rd_ready,
-    tim_mpc_wr_ready,
-    dfi_train_rd_valid,
-    dfi_train_rd_data,
-    phy_wl_valid,
-    phy_wl_level,
-    drift_count_valid,
-    drift_count
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  pdm_dqtrain u_dqtrain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fsw_dqt_start     (fsw_dqt_start),
+      .fsw_dqt_rank      (fsw_dqt_rank),
+      .fsw_dqt_run       (fsw_dqt_run),
+      .ref_margin_ok     (ref_margin_ok),
+      .ref_pullin_done   (chan_pullin_done),
+      .ref_pending       (ref_pending),
+      .tim_mr_ready      (tim_mr_ready),
+      .tim_mpc_rd_ready  (tim_mpc_rd_ready),
+      .tim_mpc_wr_ready  (tim_mpc_wr_ready),
+      .dfi_acc_valid     (dfi_acc_valid),
+      .dfi_train_rd_valid(dfi_train_rd_valid),
+      .dfi_train_rd_data (dfi_train_rd_data),
+      .phy_wl_valid      (phy_wl_valid),
+      .phy_wl_level      (phy_wl_level),
+      .drift_count_valid (drift_count_valid),
+      .drift_count       (drift_count),
+      .cfg_lev_samples   (cfg_lev_samples),
+      .cfg_lev_run       (cfg_lev_run),
+      .cfg_lev_settle    (cfg_lev_settle),
+      .cfg_delay_settle  (cfg_delay_settle),
+      .cfg_vref_settle   (cfg_vref_settle),
+      .cfg_rd_vref_min   (cfg_rd_vref_min),
+      .cfg_rd_vref_max   (cfg_rd_vref_max),
+      .cfg_rd_vref_step  (cfg_rd_vref_step),
+      .cfg_tap_step      (cfg_tap_step),
+      .cfg_min_width     (cfg_min_width),
+      .cfg_wr_vref_min   (cfg_wr_vref_min),
+      .cfg_wr_vref_max   (cfg_wr_vref_max),
+      .cfg_wr_vref_step  (cfg_wr_vref_step),
+      .cfg_patterns      (cfg_patterns),
+      .cfg_rd_pat_a      (cfg_rd_pat_a),
+      .cfg_rd_pat_b      (cfg_rd_pat_b),
+      .dqt_cmd_valid     (dqt_cmd_valid),
+      .dqt_cmd           (dqt_cmd),
+      .dqt_cmd_rank      (dqt_cmd_rank),
+      .dqt_cmd_mrf       (dqt_cmd_mrf),
+      .dqt_cmd_mrv       (dqt_cmd_mrv),
+      .dqt_pullin_req    (dqt_pullin_req),
+      .dqt_lane_valid    (dqt_lane_valid),
+      .dqt_lane_wl_delay (dqt_lane_wl_delay),
+      .dqt_lane_wr_delay (dqt_lane_wr_delay),
+      .dqt_lane_rd_delay (dqt_lane_rd_delay),
+      .dqt_lane_rd_vref  (dqt_lane_rd_vref),
+      .phy_wl_pulse      (phy_wl_pulse),
+      .dqt_osc_req       (dqt_osc_req),
+      .dqt_rank_done     (chan_dqt_rank_done),
+      .dqt_rank_fail     (chan_dqt_rank_fail),
+      .dqt_attempt_fail  (chan_dqt_attempt_fail),
+      .dqt_fail_step     (chan_dqt_fail_step),
+      .dqt_fail_lane     (chan_dqt_fail_lane),
+      .dqt_res_wl        (chan_dqt_res_wl),
+      .dqt_res_wr        (chan_dqt_res_wr),
+      .dqt_res_rd        (chan_dqt_res_rd),
+      .dqt_res_rd_vref   (chan_dqt_res_rd_vref),
+      .dqt_res_vref_dq   (chan_dqt_res_vref_dq),
+      .dqt_res_base      (chan_dqt_res_base)
+  );
 
   pdm_dqdrift u_dqdrift (
       .clk              (clk),

@@ -8,6 +8,8 @@ rtl/pdm_catrain.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
 rtl/pdm_dqdrift.v
+rtl/pdm_dqtrain_data.v
+rtl/pdm_dqtrain.v
 rtl/pdm_dfi_check.v
 rtl/pdm_dfi_lane.v
 rtl/pdm_dfi_merge.v
