@@ -1075,14 +1075,16 @@ a unit's state is the value that unit shows after reset.
                                            [3:2] CUR_SP, [4] CH0_IDLE,
                                            [5] CH1_IDLE, [6] ECC_ON,
                                            [7] ECC_BUSY, [8] FSW_BUSY,
-                                           [9] SCRUB_ON
+                                           [9] SCRUB_ON, [10] DQT_BUSY,
+                                           [11] INIT_FAIL
    0x010   IRQ_STATUS       W1C   0        [0] INIT_DONE, [1] DECERR,
                                            [2] MR4, [3] ECC_CE, [4] ECC_UE,
                                            [5] FSW_DONE, [6] FSW_ABORT,
                                            [7] FSW_FATAL, [8] FSW_REFUSED,
                                            [9] CAT_DONE, [10] CAT_FAIL,
                                            [11] ECC_LIMIT, [12] REF_NEAR,
-                                           [13] INIT_REFUSED
+                                           [13] INIT_REFUSED, [14] DRIFT,
+                                           [15] DQT_FAIL
    0x014   IRQ_ENABLE       RW    0        same bits as IRQ_STATUS
    0x018   DECERR_ADDR      RO    0        [31:6] line address of the last
                                            DECERR line (bits 5:0 read zero)
@@ -1255,6 +1257,8 @@ The events of the interrupt bits are listed in the following table.
    REF_NEAR      the cycle in which a rank's debt goes from below LEVEL to
                  LEVEL or above
    INIT_REFUSED  a refused CTRL.INIT_START
+   DRIFT         a drift correction reaching LIMIT (section 15)
+   DQT_FAIL      every failed attempt of a DQ training (section 15)
    ============  ==========================================================
 
 A write of ECC_CE_LIMIT or REF_ALARM below the present count or debt raises
@@ -1279,8 +1283,9 @@ not change the other fields. An accepted request also clears ABORT_STEP and
 ABORT_CAUSE. ABORT_STEP names the step whose time-out caused
 the abort (1 MRW, 2 PAYDOWN, 3 REF_WAIT, 4 DRAIN, 5 ACK, 6 READY), and
 ABORT_CAUSE is 1 for a plain time-out and 2 when a ready with another tag had
-been seen in that step. FATAL_STEP names the return step that failed (1 ACK,
-2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
+been seen in that step. An abort after a failed DQ training of the target
+(section 15) has ABORT_STEP 7 (DQT) and ABORT_CAUSE 3. FATAL_STEP names the
+return step that failed (1 ACK, 2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
 slot 0. FSW_ABORT_LOG and FSW_FATAL_LOG take their fields from FSW_STATUS and
 CUR_SP in the cycle in which FSW_ABORT or FSW_FATAL is raised.
 
@@ -1430,6 +1435,17 @@ also updates the channel's ECC_FIRST registers when they hold no report.
    switch runs, or after initialization while    INIT_REFUSED raised
    a port or a channel is busy
    failed training attempt of a rank             CAT_FAIL_LOG updated
+   failed DQ training attempt of a rank          DQT_FAIL_LOG updated, IRQ_STATUS
+                                                 DQT_FAIL raised
+   second DQ training failure of a switch        USABLE of the target cleared,
+   target                                        return to the old set point,
+                                                 IRQ_STATUS FSW_ABORT raised
+   second DQ training failure at                 STATUS.INIT_FAIL set, traffic
+   initialization                                stays off
+   second DQ training failure of a               VREF(DQ) written back, STALE of
+   retraining                                    the set point set
+   drift correction reaching LIMIT               STALE of the running set point
+                                                 set, IRQ_STATUS DRIFT raised
    switch abort                                  FSW_ABORT_LOG updated, IRQ_STATUS
                                                  FSW_ABORT raised
    switch fatal failure                          FSW_FATAL_LOG set, IRQ_STATUS
@@ -1958,6 +1974,15 @@ fails twice, the saved values are restored and VREF(DQ) is written back, the
 set point stays usable and is marked stale, and the training-failure
 interrupt is raised.
 
+Traffic stops for a retraining as for a switch (steps 2 and 3 of section 7),
+and the clock is not changed. A RETRAIN write before INIT_DONE, or while a
+switch, a CA training or a DQ training runs, is refused as a switch request
+is, with FSW_STATUS.REFUSED and the FSW_REFUSED interrupt. The result
+registers are written only when every rank in use has passed on both
+channels, so a failed training leaves them as they were. Switch outcomes
+(FSW_DONE and the FSW_STATUS fields) are not changed by the training of the
+boot set point or by a retraining.
+
 Registers
 ---------
 
@@ -1969,52 +1994,52 @@ whole of a training.
 
 .. table:: DQ training and tracking registers
 
-   ======  ==============  ====  ==========  ====================================
-   Offset  Name            Type  Reset       Fields
-   ======  ==============  ====  ==========  ====================================
-   0x240   DQT_CTRL        RW    0           [0] RETRAIN (W1S), [1] DQT_EN,
-                                             [2] DRIFT_EN
-   0x244   DQT_CFG0        RW    0x1010_0442 [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
-                                             [15:8] LEV_SETTLE,
-                                             [23:16] DELAY_SETTLE,
-                                             [31:24] VREF_SETTLE, cycles
-   0x248   DQT_CFG1        RW    0x0C44_7F00 [6:0] RD_VREF_MIN,
-                                             [14:8] RD_VREF_MAX,
-                                             [19:16] RD_VREF_STEP,
-                                             [23:20] TAP_STEP,
-                                             [29:24] MIN_WIDTH
-   0x24C   DQT_CFG2        RW    0x0014_7F00 [6:0] WR_VREF_MIN,
-                                             [14:8] WR_VREF_MAX,
-                                             [19:16] WR_VREF_STEP,
-                                             [23:20] PATTERNS
-   0x250   DQT_CFG3        RW    0x0000_005A [7:0] RD_PAT_A, [15:8] RD_PAT_B
-   0x254   DQT_STATUS      RW    0           [3:0] VALID per set point,
-                                             [7:4] STALE per set point
-   0x258   DQT_FAIL_LOG    RO    0           [0] VALID, [2:1] set point,
-                                             [3] channel, [4] rank,
-                                             [6:5] step (1 leveling, 2 read
-                                             eye, 3 write eye), [7] lane,
-                                             [8] retry
-   0x260   DRIFT_INTERVAL  RW    0x0000_8000 [23:0] measurement interval,
-           (+0x10 per SP)                    cycles of the set point
-   0x264   DRIFT_RUN       RW    0x0000_0100 [15:0] RUN, oscillator run
-           (+0x10 per SP)                    cycles, [23:16] TPC, signed
-                                             taps per count in 1/16 tap
-   0x268   DRIFT_LIMIT     RW    0x0000_0008 [6:0] LIMIT, taps
+   ======  ==============  ====  ===========  ====================================
+   Offset  Name            Type  Reset        Fields
+   ======  ==============  ====  ===========  ====================================
+   0x240   DQT_CTRL        RW    0            [0] RETRAIN (W1S), [1] DQT_EN,
+                                              [2] DRIFT_EN
+   0x244   DQT_CFG0        RW    0x1010_0442  [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
+                                              [15:8] LEV_SETTLE,
+                                              [23:16] DELAY_SETTLE,
+                                              [31:24] VREF_SETTLE, cycles
+   0x248   DQT_CFG1        RW    0x0C44_7F00  [6:0] RD_VREF_MIN,
+                                              [14:8] RD_VREF_MAX,
+                                              [19:16] RD_VREF_STEP,
+                                              [23:20] TAP_STEP,
+                                              [29:24] MIN_WIDTH
+   0x24C   DQT_CFG2        RW    0x0014_7F00  [6:0] WR_VREF_MIN,
+                                              [14:8] WR_VREF_MAX,
+                                              [19:16] WR_VREF_STEP,
+                                              [23:20] PATTERNS
+   0x250   DQT_CFG3        RW    0x0000_005A  [7:0] RD_PAT_A, [15:8] RD_PAT_B
+   0x254   DQT_STATUS      RW    0            [3:0] VALID per set point,
+                                              [7:4] STALE per set point
+   0x258   DQT_FAIL_LOG    RO    0            [0] VALID, [2:1] set point,
+                                              [3] channel, [4] rank,
+                                              [6:5] step (1 leveling, 2 read
+                                              eye, 3 write eye), [7] lane,
+                                              [8] retry
+   0x260   DRIFT_INTERVAL  RW    0x0000_8000  [23:0] measurement interval,
+           (+0x10 per SP)                     cycles of the set point
+   0x264   DRIFT_RUN       RW    0x0000_0100  [15:0] RUN, oscillator run
+           (+0x10 per SP)                     cycles, [23:16] TPC, signed
+                                              taps per count in 1/16 tap
+   0x268   DRIFT_LIMIT     RW    0x0000_0008  [6:0] LIMIT, taps
            (+0x10 per SP)
-   0x2A0   DRIFT_STATUS    RO    0           [15:0] last count,
-           (+4 per 2c+r)                     [23:16] correction, signed
-   0x400   DQ_WL           RW    0           [5:0] lane 0, [13:8] lane 1
-           (+0x10 per                        leveling DQS delay
+   0x2A0   DRIFT_STATUS    RO    0            [15:0] last count,
+           (+4 per 2c+r)                      [23:16] correction, signed
+   0x400   DQ_WL           RW    0            [5:0] lane 0, [13:8] lane 1
+           (+0x10 per                         leveling DQS delay
            4sp+2c+r)
-   0x404   DQ_WR           RW    0           [5:0] lane 0, [13:8] lane 1
-                                             write DQ delay
-   0x408   DQ_RD           RW    0           [5:0] lane 0, [13:8] lane 1
-                                             read DQ delay, [22:16] lane 0,
-                                             [30:24] lane 1 read VREF
-   0x40C   DQ_VREF         RW    0           [6:0] VREF(DQ) code,
-                                             [31:16] oscillator baseline
-   ======  ==============  ====  ==========  ====================================
+   0x404   DQ_WR           RW    0            [5:0] lane 0, [13:8] lane 1
+                                              write DQ delay
+   0x408   DQ_RD           RW    0            [5:0] lane 0, [13:8] lane 1
+                                              read DQ delay, [22:16] lane 0,
+                                              [30:24] lane 1 read VREF
+   0x40C   DQ_VREF         RW    0            [6:0] VREF(DQ) code,
+                                              [31:16] oscillator baseline
+   ======  ==============  ====  ===========  ====================================
 
 A successful training writes the result registers of its set point, sets its
 VALID bit and clears its STALE bit. Software may write results and set VALID
@@ -2041,6 +2066,29 @@ The units and their instances are listed in the following table.
 
 .. table:: Units
 
+   Module           Instances  Role
+   ===============  =========  ==================================================
+   pdm_top          1          top level
+   pdm_port         4          AXI4 slave, line split, reorder buffer, B order
+   pdm_arb          2          QoS arbitration of eight line sources and the
+                               scrub of one channel
+   pdm_scrub        2          ECC scrub walk of one channel
+   pdm_chan         2          channel: scheduler, timing, refresh, command issue
+   pdm_sched        2          32-entry reordering scheduler
+   pdm_timing       2          bank state and timing ready vectors
+   pdm_refresh      2          per-bank refresh, MR4 polling, ZQ calibration
+   pdm_dfi          2          command issue, write data, read return
+   pdm_fsw          1          initialization and set-point sequencer
+   pdm_regs         1          APB decode, status and read data
+   pdm_regs_global  1          global registers and start strobes
+   pdm_regs_sp      1          set-point blocks and training results
+   pdm_regs_log     1          error, scrub, training and refresh logs
+   pdm_regs_irq     1          interrupt status and enable
+   pdm_ram_1r1w     several    RAM wrapper
+   pdm_fifo         several    FIFO wrapper
+   pdm_rst_sync     1          reset synchronizer
+   ===============  =========  ==================================================
+=======
    =================  =========  ==================================================
    Module             Instances  Role
    =================  =========  ==================================================
@@ -2058,7 +2106,9 @@ The units and their instances are listed in the following table.
    pdm_refresh_maint  2          MR4 polling and ZQ calibration
    pdm_dfi            2          command issue, write data, read return
    pdm_fsw            1          initialization and set-point sequencer
-   pdm_regs           1          APB registers, status, interrupt
+   pdm_regs           1          APB decode, status and read data
+   pdm_regs_global    1          global registers and start strobes
+   pdm_regs_dq        1          DQ training, drift and lane result registers
    pdm_regs_sp        1          set-point blocks and training results
    pdm_regs_log       1          error, scrub, training and refresh logs
    pdm_regs_irq       1          interrupt status and enable
@@ -3076,3 +3126,45 @@ section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first
 MR4 read after it, and drives ``ref_pending``.
+
+Sequencer to DQ registers
+-------------------------
+
+The sequencer records each DQ training and drives the register block with
+the signals listed in the following table. Channel answers carry the
+channel in their slices, channel 0 low, as for CA training.
+
+.. table:: Sequencer and DQ register signals
+
+   =======================  =====  =====  =========================================
+   Signal                   Dir    Width  Meaning
+   =======================  =====  =====  =========================================
+   fsw_dqt_busy             out    1      FSP_WR write, training or VREF(DQ)
+                                          write-back in progress
+   fsw_dqt_hold             out    1      pulse: rank 0 passed on both channels,
+                                          copy its results
+   fsw_dqt_commit           out    1      pulse: every rank passed, write the
+                                          results of fsw_dqt_sp, set VALID and
+                                          clear STALE
+   fsw_dqt_stale            out    1      pulse: a retraining failed, set STALE
+   fsw_dqt_sp               out    2      set point under training (the running
+                                          set point)
+   fsw_dqt_unusable         out    4      pulse per set point: clear USABLE
+   fsw_init_fail            out    1      STATUS.INIT_FAIL
+   fsw_irq_dqt_fail         out    1      pulse: an attempt failed
+   fsw_dqt_fail_valid       out    1      pulse with the DQT_FAIL_LOG fields
+   chan_dqt_rank_done       in     2      per channel, as dqt_rank_done
+   chan_dqt_rank_fail       in     2      per channel, as dqt_rank_fail
+   chan_dqt_attempt_fail    in     2      per channel, as dqt_attempt_fail
+   chan_drift_measured      in     4      channel c rank r at bit 2c + r
+   chan_drift_limit         in     2      per channel, as drift_limit
+   regs_dqt_retrain         in     1      pulse, DQT_CTRL.RETRAIN written 1
+   cfg_tgt_vref_dq          in     28     DQ_VREF code of fsw_tgt_sp, index
+                                          2c + r in ``[7i +: 7]``
+   cfg_tgt_dq_valid         in     1      VALID of fsw_tgt_sp
+   =======================  =====  =====  =========================================
+
+The trainer of each channel holds its results from ``dqt_rank_done`` until
+the next ``fsw_dqt_start``, so the register block takes rank 1 from the
+trainers and rank 0 from its copy. When both channels fail an attempt in
+the same cycle, DQT_FAIL_LOG names channel 0.

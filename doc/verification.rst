@@ -73,8 +73,9 @@ The benches are listed in the following table. All of them run under
                                      to a scheduler head on random head waits
    ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,
                                      interrupts, logs and their saturation, set-point views, the
-                                     refused INIT_START, and the C header against the register
-                                     tables
+                                     refused INIT_START, the DQ result commit, views, STALE
+                                     events, failure log and drift status, and the C header
+                                     against the register tables
    ``dv/unit/arb``                   arbiter QoS order, aging bound and write beat window, scrub
                                      grants and their aging
    ``dv/unit/scrub``                 scrub walk against its own walk model: ROW_BITS, carve-out
@@ -101,7 +102,10 @@ The benches are listed in the following table. All of them run under
                                      sessions, retries, run drops, reset (section 6)
    ``dv/unit/fsw``                   sequencer with stand-in channels and engines: switch steps,
                                      time-outs, aborts, sessions, the per-channel VREF write, the
-                                     failure log and session ends on either channel's margin
+                                     failure log and session ends on either channel's margin,
+                                     and DQ training against stand-in trainers: after a switch,
+                                     at initialization, by RETRAIN and after a drift limit, its
+                                     failures and the trained VREF(DQ) in slot writes
    ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
                                      eye family, the reference sweep, CA bus training in the
                                      device model and the raw CA path of the PHY model, the DQ
@@ -1199,14 +1203,14 @@ in the following table.
    ==================  ======================  ===============================================
    File                Points                  Reason
    ==================  ======================  ===============================================
-   ``pdm_regs``        ``global_mask``,        constant functions, called only for the MASK
+   ``pdm_regs_global`` ``global_mask``,        constant functions, called only for the MASK
                        ``global_reset``        and RESET localparams of each register
    ``pdm_regs_sp``     ``sp_mask``,            as above, for the set-point words
                        ``sp_reset``
    ``pdm_ecc_mode``    default arm of the      six states in three bits, and the register
                        state case              is only loaded with a named state
-   ``pdm_fsw``         default arm of the      29 states in five bits, as above
-                       state case
+   ``pdm_fsw``         default arm of the      32 states in five bits, every code
+                       state case              is named
    ``pdm_refresh``     saturation of the       the debt passes POSTPONE (at most 64) only
                        shown debt at 127       when a step time-out or a fatal state
                                                outlasts the refresh budget, which the

@@ -8,6 +8,8 @@ rtl/pdm_catrain.v
 rtl/pdm_chan.v
 rtl/pdm_dfi.v
 rtl/pdm_dqdrift.v
+rtl/pdm_dqtrain_data.v
+rtl/pdm_dqtrain.v
 rtl/pdm_dfi_check.v
 rtl/pdm_dfi_lane.v
 rtl/pdm_dfi_merge.v
@@ -19,6 +21,7 @@ rtl/pdm_ecc_dec.v
 rtl/pdm_ecc_enc.v
 rtl/pdm_ecc_mode.v
 rtl/pdm_ecc_tags.v
+rtl/pdm_fsw_dq.v
 rtl/pdm_fsw_init.v
 rtl/pdm_fsw_seq.v
 rtl/pdm_fsw_slot.v
@@ -37,6 +40,8 @@ rtl/pdm_refresh_maint.v
 rtl/pdm_refresh_rank.v
 rtl/pdm_refresh.v
 rtl/pdm_regs.v
+rtl/pdm_regs_dq.v
+rtl/pdm_regs_global.v
 rtl/pdm_regs_irq.v
 rtl/pdm_regs_log.v
 rtl/pdm_regs_sp.v
