@@ -665,6 +665,137 @@ module pdm_timing_checker (
   a_ref_busy_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_ref_busy == exp_ref_busy);
 
+  // ===========================================================================
+  // Permit response and hold
+  // ===========================================================================
+  // The form that the starvation bound assumes of the ready vectors. A permit
+  // of bank b is up once the longest rule holding it back has run out from
+  // the last command that clears it, is never up before the shortest has,
+  // and falls only two cycles after such a command. A load or an
+  // initialization starts every count again.
+  function automatic longint lmax(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint lmin(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Count cycles of a rule, as the engine loads it
+  function automatic longint span(longint value);
+    return (value > 4) ? value - 4 : 0;
+  endfunction
+
+  localparam longint SINCE_FAR = 64'sd1000000;
+
+  longint wide_max, wide_min;
+  longint act_hi, act_lo, pre_hi, pre_lo, col_hi, col_lo;
+
+  always_comb begin
+    wide_max = lmax(lmax(t_rfcab, t_mrd), lmax(t_mrr, t_zqlat));
+    wide_min = lmin(lmin(t_rfcab, t_mrd), lmin(t_mrr, t_zqlat));
+    act_hi = span(lmax(lmax(lmax(t_rppb, t_rpab), lmax(t_rc, t_rrd)) + t_derate,
+                       lmax(lmax(t_faw, t_rfcpb), wide_max)));
+    act_lo = span(lmin(lmin(lmin(t_rppb, t_rpab), lmin(t_rc, t_rrd)), lmin(t_rfcpb, wide_min)));
+    pre_hi = span(lmax(lmax(t_ras + t_derate, t_rtp), lmax(t_wrpre, wide_max)));
+    pre_lo = span(lmin(lmin(t_ras, t_rtp), lmin(t_wrpre, wide_min)));
+    col_hi = span(lmax(lmax(lmax(t_rcd + t_derate, t_ccd), lmax(t_rtrs, t_rtw)),
+                       lmax(lmax(t_wtr, t_wtrr), wide_max)));
+    col_lo = span(lmin(lmin(lmin(t_rcd, t_ccd), lmin(t_rtrs, t_rtw)),
+                       lmin(lmin(t_wtr, t_wtrr), wide_min)));
+  end
+
+  logic acc_wide;
+  logic acc_col;
+
+  assign acc_wide = dfi_acc_valid && ((dfi_acc_cmd == REFAB) || (dfi_acc_cmd == MRW) ||
+                                      (dfi_acc_cmd == MRR) || (dfi_acc_cmd == ZQLATCH) ||
+                                      (dfi_acc_cmd == PREA));
+  assign acc_col = dfi_acc_valid && ((dfi_acc_cmd == RD) || (dfi_acc_cmd == WR) ||
+                                     (dfi_acc_cmd == MRR));
+
+  logic [15:0] permit_open_q;
+  logic        permit_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      permit_open_q    <= '0;
+      permit_restart_q <= 1'b0;
+    end else begin
+      permit_open_q    <= tim_bank_open;
+      permit_restart_q <= fsw_tim_load || fsw_init_busy;
+    end
+  end
+
+  for (genvar b = 0; b < 16; b++) begin : g_permit
+    localparam logic [3:0] ID = 4'(b);
+    logic here, rank_here, act_clear, pre_clear, col_clear;
+    logic act_clear_q, pre_clear_q, col_clear_q;
+    longint act_since, pre_since, col_since;
+
+    assign here = dfi_acc_valid && ({dfi_acc_rank, dfi_acc_bank} == ID);
+    assign rank_here = dfi_acc_valid && (dfi_acc_rank == ID[3]);
+    assign act_clear = (acc_wide && rank_here) || (here && (dfi_acc_cmd == PRE)) ||
+        (rank_here && ((dfi_acc_cmd == ACT) || (dfi_acc_cmd == REFPB)));
+    assign pre_clear = (acc_wide && rank_here) || (here && ((dfi_acc_cmd == ACT) ||
+        (dfi_acc_cmd == PRE) || (dfi_acc_cmd == RD) || (dfi_acc_cmd == WR)));
+    assign col_clear = (acc_wide && rank_here) || acc_col ||
+        (here && ((dfi_acc_cmd == ACT) || (dfi_acc_cmd == PRE)));
+
+    // A load clears every count, so the permits owe nothing from its next
+    // cycle on, and an initialization closes the banks without a command.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        act_clear_q <= 1'b0;
+        pre_clear_q <= 1'b0;
+        col_clear_q <= 1'b0;
+        act_since   <= SINCE_FAR;
+        pre_since   <= SINCE_FAR;
+        col_since   <= SINCE_FAR;
+      end else begin
+        act_clear_q <= act_clear || fsw_init_busy;
+        pre_clear_q <= pre_clear || fsw_init_busy;
+        col_clear_q <= col_clear || fsw_init_busy;
+        act_since   <= act_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : act_since + 1;
+        pre_since   <= pre_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : pre_since + 1;
+        col_since   <= col_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : col_since + 1;
+      end
+    end
+
+    a_act_permit_rise :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        !permit_open_q[b] && (act_since >= act_hi) |-> tim_act_ready[b]);
+    a_pre_permit_rise :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        permit_open_q[b] && (pre_since >= pre_hi) |-> tim_pre_ready[b]);
+    a_col_permit_rise :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        permit_open_q[b] && (col_since >= col_hi) |-> tim_rd_ready[b] && tim_wr_ready[b]);
+
+    a_act_permit_floor :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        tim_act_ready[b] |-> !permit_open_q[b] && (act_since >= act_lo));
+    a_pre_permit_floor :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        tim_pre_ready[b] |-> permit_open_q[b] && (pre_since >= pre_lo));
+    a_col_permit_floor :
+    assert property (@(posedge clk) disable iff (!armed || !settled)
+        tim_rd_ready[b] || tim_wr_ready[b] |-> permit_open_q[b] && (col_since >= col_lo));
+
+    a_act_permit_hold :
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
+        $fell(tim_act_ready[b]) |-> act_since == 0);
+    a_pre_permit_hold :
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
+        $fell(tim_pre_ready[b]) |-> pre_since == 0);
+    a_rd_permit_hold :
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
+        $fell(tim_rd_ready[b]) |-> col_since == 0);
+    a_wr_permit_hold :
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
+        $fell(tim_wr_ready[b]) |-> col_since == 0);
+  end
+
   // The engine's own bank state follows the model
   logic [15:0] model_open_vec;
   logic        model_row_bad;
