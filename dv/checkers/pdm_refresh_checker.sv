@@ -44,7 +44,8 @@ module pdm_refresh_checker (
     input logic        ref_quiet,
     input logic [15:0] ref_block,
     input logic [15:0] ref_debt,
-    input logic        ref_margin_ok
+    input logic        ref_margin_ok,
+    input logic [ 1:0] ref_tick
 );
 
   // Armed from the first reset
@@ -596,6 +597,43 @@ module pdm_refresh_checker (
   cover property (@(posedge clk) disable iff (!armed)
       pdm_refresh.ref_rate_change && cv_in_switch ##1 pdm_refresh.ref_derate);
 
+  // ===========================================================================
+  // Forced refresh count
+  // ===========================================================================
+  // Forced refresh commands of a rank in any window are at most its ticks in
+  // the window plus POSTPONE - URGENT + 1. Every forced REFPB or REFAB spends
+  // one credit and every tick returns one. Commands picked under a pull-in
+  // are not counted, because the switch and training paydown lie outside the
+  // starvation bound.
+  logic [2:0] pullin_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pullin_hist_q <= '0;
+    else pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+  end
+
+  int catch_up;
+
+  assign catch_up = int'(cfg_postpone) - int'(cfg_urgent) + 1;
+
+  for (genvar r = 0; r < 2; r++) begin : g_forced
+    logic spend;
+    int   spent;
+
+    assign spend = dfi_ref_accept && ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
+        ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) && !fsw_pullin_req &&
+        (pullin_hist_q == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) spent <= 0;
+      else if (spend && !ref_tick[r]) spent <= spent + 1;
+      else if (!spend && ref_tick[r] && (spent > 0)) spent <= spent - 1;
+    end
+
+    a_forced_refresh_count :
+    assert property (@(posedge clk) disable iff (!armed) spend |-> spent < catch_up);
+  end
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -640,5 +678,6 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .ref_block      (ref_block),
     .ref_debt       (ref_debt),
     .cfg_cat_margin (cfg_cat_margin),
-    .ref_margin_ok  (ref_margin_ok)
+    .ref_margin_ok  (ref_margin_ok),
+    .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick})
 );

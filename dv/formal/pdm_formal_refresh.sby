@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I rtl/include --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh.v pdm_formal_refresh.sv
+prep -top pdm_formal_refresh
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh.sv dv/formal/pdm_formal_refresh.sv

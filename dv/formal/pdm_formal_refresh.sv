@@ -1,0 +1,250 @@
+// =============================================================================
+// pdm_formal_refresh.sv : forced refresh count proof
+// =============================================================================
+
+module pdm_formal_refresh #(
+    parameter integer TREFI_MAX = 7,
+    parameter integer POSTPONE_MAX = 15,
+    parameter integer COVERS = 0
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        fsw_traffic_en,
+    input wire        fsw_ref_hold,
+    input wire [15:0] cfg_trefi,
+    input wire [ 6:0] cfg_postpone,
+    input wire [ 6:0] cfg_urgent,
+    input wire [15:0] tim_refpb_ready,
+    input wire [ 1:0] tim_refab_ready,
+    input wire [ 1:0] tim_prea_ready,
+    input wire [ 1:0] tim_mr_ready,
+    input wire [ 1:0] tim_mrr_ready,
+    input wire [ 1:0] tim_zql_ready,
+    input wire [15:0] tim_bank_open,
+    input wire [15:0] sched_bank_busy,
+    input wire        sched_valid,
+    input wire [ 3:0] sched_cmd,
+    input wire        sched_rank,
+    input wire [ 2:0] sched_bank,
+    input wire        sched_accept
+);
+
+  `include "pdm_defs.vh"
+
+  localparam integer DEBT_W = PDM_DEBT_W + 1;
+  localparam [DEBT_W-1:0] DEBT_ZERO = 16;
+
+  // ===========================================================================
+  // Reset, one set-point load, then traffic
+  // ===========================================================================
+  // MR4 polling, ZQ calibration, pull-in, the sequencer port and frequency
+  // windows are off. They belong to switches and training, which the bound
+  // leaves out. The refresh hold-off and traffic stops are free.
+  reg first_q = 1'b1;
+  reg started_q;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  wire load = !first_q && !started_q;
+
+  always @(*) begin
+    assume (rst_n == !first_q);
+    if (load) begin
+      assume ((cfg_trefi >= 16'd2) && (cfg_trefi <= TREFI_MAX));
+      assume (!fsw_traffic_en);
+    end
+  end
+
+  // REF_CFG is static, and URGENT at least eight below POSTPONE
+  reg [6:0] postpone_q;
+  reg [6:0] urgent_q;
+
+  always @(posedge clk) begin
+    postpone_q <= cfg_postpone;
+    urgent_q   <= cfg_urgent;
+  end
+
+  always @(*) begin
+    assume (cfg_postpone <= POSTPONE_MAX);
+    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
+    if (!first_q) begin
+      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q));
+    end
+  end
+
+  // ===========================================================================
+  // Command slot
+  // ===========================================================================
+  // The scheduler's commands are ACT, RD, WR and PRE. The arbiter of the PHY
+  // port takes an urgent refresh command ahead of the scheduler and any other
+  // one only into a free slot.
+  wire        ref_cmd_valid;
+  wire        ref_cmd_urgent;
+  wire [ 3:0] ref_cmd;
+  wire        ref_cmd_rank;
+  wire [ 2:0] ref_cmd_bank;
+  wire        ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
+  wire        acc_valid = ref_accept || (sched_valid && sched_accept);
+  wire [ 3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
+  wire        acc_rank = ref_accept ? ref_cmd_rank : sched_rank;
+  wire [ 2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
+
+  always @(*) begin
+    assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
+            (sched_cmd == PDM_CMD_PRE));
+    if (ref_accept) begin
+      assume (!sched_accept);
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  wire        ref_pullin_done;
+  wire        ref_seq_accept;
+  wire        ref_quiet;
+  wire        ref_margin_ok;
+  wire [ 3:0] ref_cmd_mrf;
+  wire [ 7:0] ref_cmd_mrv;
+  wire [15:0] ref_block;
+  wire [ 1:0] ref_urgent;
+  wire        ref_derate;
+  wire [ 5:0] ref_rank_rate;
+  wire        ref_rate_change;
+  wire [15:0] ref_debt;
+
+  pdm_refresh u_refresh (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_init_busy   (1'b0),
+      .fsw_tim_load    (load),
+      .fsw_pullin_req  (1'b0),
+      .ref_pullin_done (ref_pullin_done),
+      .fsw_ref_hold    (fsw_ref_hold),
+      .fsw_freq_window (1'b0),
+      .fsw_seq_valid   (1'b0),
+      .fsw_seq_cmd     (PDM_CMD_NOP),
+      .fsw_seq_rank    (1'b0),
+      .fsw_seq_mrf     (4'd0),
+      .fsw_seq_mrv     (8'd0),
+      .ref_seq_accept  (ref_seq_accept),
+      .ref_quiet       (ref_quiet),
+      .cfg_two_ranks   (1'b1),
+      .cfg_ref_en      (1'b1),
+      .cfg_mr4_en      (1'b0),
+      .cfg_zq_en       (1'b0),
+      .cfg_trefi       (cfg_trefi),
+      .cfg_tgt_trefi   (cfg_trefi),
+      .cfg_mr4_interval(24'd0),
+      .cfg_zq_interval (24'd0),
+      .cfg_postpone    (cfg_postpone),
+      .cfg_urgent      (cfg_urgent),
+      .cfg_cat_margin  (7'd0),
+      .ref_margin_ok   (ref_margin_ok),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (tim_prea_ready),
+      .tim_mr_ready    (tim_mr_ready),
+      .tim_mrr_ready   (tim_mrr_ready),
+      .tim_zql_ready   (tim_zql_ready),
+      .tim_bank_open   (tim_bank_open),
+      .sched_bank_busy (sched_bank_busy),
+      .dfi_acc_valid   (acc_valid),
+      .dfi_acc_cmd     (acc_cmd),
+      .dfi_acc_rank    (acc_rank),
+      .dfi_acc_bank    (acc_bank),
+      .dfi_ref_accept  (ref_accept),
+      .dfi_mrr_valid   (1'b0),
+      .dfi_mrr_value   (8'd0),
+      .ref_cmd_valid   (ref_cmd_valid),
+      .ref_cmd_urgent  (ref_cmd_urgent),
+      .ref_cmd         (ref_cmd),
+      .ref_cmd_rank    (ref_cmd_rank),
+      .ref_cmd_bank    (ref_cmd_bank),
+      .ref_cmd_mrf     (ref_cmd_mrf),
+      .ref_cmd_mrv     (ref_cmd_mrv),
+      .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
+      .ref_derate      (ref_derate),
+      .ref_rank_rate   (ref_rank_rate),
+      .ref_rate_change (ref_rate_change),
+      .ref_debt        (ref_debt)
+  );
+
+  // ===========================================================================
+  // Forced refresh count
+  // ===========================================================================
+  // Forced refresh commands of a rank in any window are at most its ticks in
+  // the window plus POSTPONE - URGENT + 1, the catch-up of a debt left at
+  // POSTPONE. As a bucket: every forced REFPB or REFAB spends one credit,
+  // every tick returns one, and the spent credit never exceeds the catch-up.
+  // The figure holds while the debt has stayed within POSTPONE, which the
+  // urgent refresh delay bound of the interface keeps and the refresh
+  // checker asserts.
+  wire [7:0] catch_up = {1'b0, cfg_postpone} - {1'b0, cfg_urgent} + 8'd1;
+  wire [DEBT_W-1:0] urgent_level = {1'b0, cfg_urgent} + DEBT_ZERO;
+  wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
+
+  wire       forced = ref_accept && ref_cmd_urgent &&
+      ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+  wire [1:0] tick = {u_refresh.g_rank[1].u_rank.tick, u_refresh.g_rank[0].u_rank.tick};
+  wire [DEBT_W-1:0] debt[0:1];
+
+  assign debt[0] = u_refresh.g_rank[0].u_rank.debt_q;
+  assign debt[1] = u_refresh.g_rank[1].u_rank.debt_q;
+
+  genvar r;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_rank
+      wire      spend = forced && (ref_cmd_rank == r);
+      reg [7:0] spent_q;
+      reg       over_q;
+      wire      over = over_q || (debt[r] > postpone_level);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          spent_q <= 8'd0;
+          over_q  <= 1'b0;
+        end else begin
+          over_q <= over;
+          if (spend && !tick[r]) begin
+            spent_q <= spent_q + 8'd1;
+          end else if (!spend && tick[r] && (spent_q != 8'd0)) begin
+            spent_q <= spent_q - 8'd1;
+          end
+        end
+      end
+
+      wire [7:0] excess = (debt[r] >= urgent_level) ? debt[r] - urgent_level + 8'd1 : 8'd0;
+
+      always @(*) begin
+        if (!first_q && !over) begin
+          a_refresh_forced_count : assert (!spend || (spent_q < catch_up));
+          a_refresh_forced_credit : assert (spent_q + excess <= catch_up);
+        end
+      end
+
+      // Two forced commands between ticks, and a forced REFAB
+      if (COVERS) begin : g_covers
+        always @(*) begin
+          if (!first_q && !over) begin
+            c_refresh_burst : cover (spend && (spent_q == 8'd1));
+            c_refresh_refab : cover (spend && (ref_cmd == PDM_CMD_REFAB));
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
