@@ -6,7 +6,11 @@ module pdm_sched_checker #(
     // Service term of the starvation bound in the unit bench's form, at the
     // slowest timing a bench loads (every register twice the 3200 set point
     // plus one, derating 3) and a merge latency of 14
-    parameter int STARVE_SERVICE = 960
+    parameter int STARVE_SERVICE = 960,
+    // Longest head step, 2 (T_x + L) with T_x the longest spacing that one
+    // command of the scheduler places on another's permit at that timing
+    // (tFAW 33) and L 4
+    parameter int HEAD_STEP = 74
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -789,6 +793,88 @@ module pdm_sched_checker #(
 
   a_head_win :
   assert property (@(posedge clk) disable iff (!armed) !head_win_lost);
+
+  // Head step
+  // From a cycle in which the head's needed permit is up, its command is
+  // accepted within HEAD_STEP counted cycles. Every cycle that the bound
+  // charges elsewhere ends the count: a refresh hold of the head's bank or
+  // rank, a command of another source or a refresh PRE in the slot, a change
+  // of any refresh hold in the last three cycles (a pick it withdraws), a
+  // column hold, a command of an older urgent entry and an uncounted cycle.
+  logic [ 2:0] step_traffic_q;
+  logic [ 2:0] step_hold_moved_q;
+  logic [15:0] step_block_q;
+  logic [ 1:0] step_urgent_q;
+  logic        step_slot_taken;
+  logic        step_quiet;
+  logic [31:0] step_on_q;
+  int          step_count         [QUEUE];
+  logic        step_over;
+
+  assign step_slot_taken = dfi_acc_valid && !(sched_cmd_valid && dfi_sched_accept &&
+                                              !sched_cmd_refresh);
+  assign step_quiet = (step_traffic_q == 3'b111) && fsw_traffic_en && !step_slot_taken &&
+      (step_hold_moved_q == '0) && (ref_block == step_block_q) && (ref_urgent == step_urgent_q) &&
+      !ecc_col_hold && (ecc_copy_lines == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_traffic_q    <= '0;
+      step_hold_moved_q <= '0;
+      step_block_q      <= '0;
+      step_urgent_q     <= '0;
+    end else begin
+      step_traffic_q    <= {step_traffic_q[1:0], fsw_traffic_en};
+      step_hold_moved_q <= {step_hold_moved_q[1:0],
+                            (ref_block != step_block_q) || (ref_urgent != step_urgent_q)};
+      step_block_q      <= ref_block;
+      step_urgent_q     <= ref_urgent;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_on_q <= '0;
+      for (int e = 0; e < QUEUE; e++) step_count[e] <= 0;
+    end else begin
+      for (int e = 0; e < QUEUE; e++) begin
+        logic [3:0] id;
+        logic       open;
+        logic       hit;
+        logic       need_up;
+        logic       named;
+        logic       older_named;
+        id = addr[25*e+21+:4];
+        open = tim_bank_open[id];
+        hit = open && (tim_bank_row[16*id+:16] == addr[25*e+5+:16]);
+        need_up = hit ? ((phase[2*e+:2] == PH_WR) ? tim_wr_ready[id] : tim_rd_ready[id]) :
+            open ? tim_pre_ready[id] : tim_act_ready[id];
+        named = sched_cmd_valid && dfi_sched_accept && !sched_cmd_refresh &&
+            (sched_cmd_entry == 5'(e));
+        older_named = sched_cmd_valid && dfi_sched_accept && !sched_cmd_refresh &&
+            (sched_cmd_entry != 5'(e)) && older[QUEUE*sched_cmd_entry+e] &&
+            (wait_count[16*sched_cmd_entry+:16] == '0);
+        if (!head[e] || named || older_named || ref_block[id] || ref_urgent[id[3]] ||
+            !step_quiet) begin
+          step_on_q[e]  <= 1'b0;
+          step_count[e] <= 0;
+        end else if (step_on_q[e] || (head_q[e] && head_qq[e] && need_up)) begin
+          step_on_q[e]  <= 1'b1;
+          step_count[e] <= step_count[e] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    step_over = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (step_count[e] > HEAD_STEP) step_over = 1'b1;
+    end
+  end
+
+  a_head_step :
+  assert property (@(posedge clk) disable iff (!armed) !step_over);
 
   a_refresh_pre :
   assert property (@(posedge clk) disable iff (!armed)

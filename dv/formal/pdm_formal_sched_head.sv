@@ -12,10 +12,10 @@ module pdm_formal_sched_head #(
     parameter integer LAG = 3,
     parameter integer CHECK_PROGRESS = 1,
     parameter integer COVERS = 0,
-    // Longest service step and refresh excuse of the scheduler description
-    // at these figures
-    parameter integer STEP = 4 * (T_X + LOOP),
-    parameter integer EXCUSE = T_X + LOOP
+    parameter integer LIMITS = 1,
+    // Longest service step proven, half the figure of the scheduler
+    // description at these figures
+    parameter integer STEP = 2 * (T_X + LOOP)
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -65,7 +65,10 @@ module pdm_formal_sched_head #(
     input wire               merge_valid,
     input wire [        2:0] merge_line,
     input wire               merge_fixed,
-    input wire               flush
+    input wire               flush,
+    input wire [       15:0] act_free,
+    input wire [       15:0] pre_free,
+    input wire [       15:0] col_free
 );
 
   `include "pdm_defs.vh"
@@ -90,7 +93,8 @@ module pdm_formal_sched_head #(
       .T_X         (T_X),
       .Q           (Q),
       .LOOP        (LOOP),
-      .CHECK_BOUND (0)
+      .CHECK_BOUND (0),
+      .LIMITS      (LIMITS)
   ) u_starve (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -140,7 +144,10 @@ module pdm_formal_sched_head #(
       .merge_valid     (merge_valid),
       .merge_line      (merge_line),
       .merge_fixed     (merge_fixed),
-      .flush           (flush)
+      .flush           (flush),
+      .act_free        (act_free),
+      .pre_free        (pre_free),
+      .col_free        (col_free)
   );
 
   wire                       first = u_starve.u_env.first_q;
@@ -162,38 +169,19 @@ module pdm_formal_sched_head #(
   wire                       col_held = u_starve.u_env.u_sched.sched_cmd_col_held;
 
   // ===========================================================================
-  // Excused cycles
+  // Cycles charged elsewhere
   // ===========================================================================
   // A refresh command in the slot, from the scheduler or the refresh engine,
-  // excuses EXCUSE cycles, the ACT spacing it restarts and the loop. A column
-  // hold that withdraws the head's command excuses its own cycles and LOOP
-  // after them. The description counts both once per head time.
-  localparam integer EXC_W = $clog2(EXCUSE + LOOP + 1) + 1;
-
+  // a command withdrawn because refresh claimed its bank or rank after the
+  // pick, and a column hold that withdraws the head's command are counted
+  // once per head time by the description, so they end a step rather than
+  // lengthen it.
   wire ref_slot = other_valid || (u_starve.u_env.sched_taken && cmd_refresh);
   wire             head_withdrawn = cmd_valid_q && fsw_traffic_en && !cmd_refresh && col_held &&
       head[cmd_entry];
-  reg [EXC_W-1:0] excuse_q;
-  wire [EXC_W-1:0] excuse_left = (excuse_q != {EXC_W{1'b0}}) ? excuse_q - 1'b1 : {EXC_W{1'b0}};
-  wire excused = ref_slot || head_withdrawn || (excuse_q != {EXC_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      excuse_q <= {EXC_W{1'b0}};
-    end else if (ref_slot && (excuse_left < EXCUSE)) begin
-      excuse_q <= EXCUSE[EXC_W-1:0];
-    end else if (head_withdrawn && (excuse_left < LOOP)) begin
-      excuse_q <= LOOP[EXC_W-1:0];
-    end else begin
-      excuse_q <= excuse_left;
-    end
-  end
-
-  always @(*) begin
-    if (!first && rst_n) begin
-      a_sched_head_excuse : assert (excuse_q <= ((EXCUSE > LOOP) ? EXCUSE : LOOP));
-    end
-  end
+  wire ref_withdrawn = cmd_valid_q && fsw_traffic_en && (u_starve.u_env.u_sched.sched_cmd_act_blocked ||
+                                                          u_starve.u_env.u_sched.sched_cmd_ref_held);
+  wire [ENTRIES-1:0] urgent = u_starve.u_env.u_sched.sched_urgent;
 
   // ===========================================================================
   // Head of the description
@@ -301,7 +289,7 @@ module pdm_formal_sched_head #(
       wire [ADDR_W-1:0] addr = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+:ADDR_W];
       wire              col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
       wire              held = u_starve.ref_block[head_id] || u_starve.ref_urgent[head_id[3]];
-      reg  [ CNT_W-1:0] prog_q;
+      reg  [ CNT_W-1:0] step_q;
       reg               final_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -349,30 +337,48 @@ module pdm_formal_sched_head #(
         end
       end
 
-      // Counted cycles that are not excused since the entry became head or
-      // since its last command. A hold of its bank or rank by refresh starts
-      // the count again.
+      // Step 3: from a cycle in which the settled head's needed permit is up,
+      // its command is accepted within STEP counted cycles. The count ends at
+      // that accept and at every cycle charged elsewhere: a hold of its bank
+      // or rank, a refresh command in the slot, a withdrawal by refresh or by
+      // a column hold, a command of an older urgent entry, and an uncounted
+      // cycle.
+      wire [ENTRIES-1:0] older_named;
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_older_named
+        assign older_named[f] = (f != e) && named[f] && urgent[f] && older[ENTRIES*f+e];
+      end
+
+      wire open = u_starve.bank_open_q[head_id];
+      wire hit = open && (u_starve.bank_row_q[head_id] == addr[5]);
+      wire need_up = hit ? u_starve.col_ready[head_id] :
+          open ? u_starve.pre_ready[head_id] : u_starve.act_ready[head_id];
+      wire step_end = !head[e] || named[e] || held || ref_slot || ref_withdrawn || head_withdrawn ||
+          (older_named != {ENTRIES{1'b0}}) || !counted;
+      reg step_on_q;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          prog_q <= {CNT_W{1'b0}};
-        end else if (!head[e] || named[e] || held) begin
-          prog_q <= {CNT_W{1'b0}};
-        end else if (counted && !excused && (prog_q != {CNT_W{1'b1}})) begin
-          prog_q <= prog_q + 1'b1;
+          step_on_q <= 1'b0;
+          step_q    <= {CNT_W{1'b0}};
+        end else if (step_end) begin
+          step_on_q <= 1'b0;
+          step_q    <= {CNT_W{1'b0}};
+        end else if (step_on_q || (settled && need_up)) begin
+          step_on_q <= 1'b1;
+          step_q    <= (step_q != {CNT_W{1'b1}}) ? step_q + 1'b1 : step_q;
         end
       end
 
       always @(*) begin
         if (!first && rst_n && CHECK_PROGRESS) begin
-          a_sched_head_progress : assert (prog_q <= STEP);
+          a_sched_head_step : assert (step_q <= STEP);
         end
       end
 
       // Stage 1: a settled head forms the candidate of the command it needs
       // once that command's permit is up and no accept of this cycle or the
       // last masks its bank, its rank or, for a column command, the bus
-      wire open = u_starve.bank_open_q[head_id];
-      wire hit = open && (u_starve.bank_row_q[head_id] == addr[5]);
       wire col_need = hit;
       wire act_need = !open;
       wire pre_need = open && !hit;
@@ -460,9 +466,9 @@ module pdm_formal_sched_head #(
       assign pre_due_vec[e] = pre_due;
       assign win_rival_vec[e] = win_due && (rival != {ENTRIES{1'b0}});
 
-      assign prog_long_vec[e] = head[e] && (prog_q >= STEP / 3);
+      assign prog_long_vec[e] = head[e] && (step_q >= STEP / 3);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
-      assign ref_step_vec[e] = head[e] && (prog_q != {CNT_W{1'b0}}) && cmd_valid_q &&
+      assign ref_step_vec[e] = head[e] && (step_q != {CNT_W{1'b0}}) && cmd_valid_q &&
           !cmd_refresh && (cmd_entry == INDEX) && other_valid;
       assign withdrawn_vec[e] = head[e] && head_withdrawn && (cmd_entry == INDEX);
     end

@@ -19,7 +19,8 @@ module pdm_formal_sched_starve #(
         (M > F ? M : F) + Q + T_REF + U,
     parameter integer BOUND = STARVE + ENTRIES * HEAD,
     parameter integer CHECK_BOUND = 1,
-    parameter integer REACH_WAIT = 24
+    parameter integer REACH_WAIT = 24,
+    parameter integer LIMITS = 1
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -69,7 +70,10 @@ module pdm_formal_sched_starve #(
     input wire               merge_valid,
     input wire [        2:0] merge_line,
     input wire               merge_fixed,
-    input wire               flush
+    input wire               flush,
+    input wire [       15:0] act_free,
+    input wire [       15:0] pre_free,
+    input wire [       15:0] col_free
 );
 
   `include "pdm_defs.vh"
@@ -113,54 +117,42 @@ module pdm_formal_sched_starve #(
   // ===========================================================================
   // Timing permits
   // ===========================================================================
-  // Every spacing rule is T_X cycles, and a permit is low for exactly T_X
-  // cycles after the last accepted command that its rules time it from. A
-  // permit that could rise early for one bank and late for another might
-  // let a stream of commands to other banks keep the head waiting, so the
-  // permits follow the rules of the timing engine rather than a free upper
-  // bound.
-  // ACT waits on a PRE of its bank and on every ACT and refresh of its rank,
-  // PRE on an ACT, RD or WR of its bank, and RD and WR on an ACT of their
-  // bank and on every column command of the channel.
-  localparam [1:0] SPACE = T_X[1:0];
+  // The permits are free under the contract that the timing engine is proven
+  // to keep, with a count of 1 for every rule. A permit is then low for at
+  // most T_X cycles after a command that clears it, and up from then on
+  // until the next one. A permit that could rise early for one bank and late
+  // for another might let a stream of commands to other banks keep the head
+  // waiting, so the contract bounds the rise from both sides.
+  localparam [3:0] SPAN = T_X - 1;
 
-  wire        acc_col = acc_valid && ((acc_cmd == PDM_CMD_RD) || (acc_cmd == PDM_CMD_WR));
-  wire [15:0] act_ready;
-  wire [15:0] pre_ready;
-  wire [15:0] col_ready;
+  wire [15:0] act_ready = act_free;
+  wire [15:0] pre_ready = pre_free;
+  wire [15:0] col_ready = col_free;
 
-  genvar b;
-  generate
-    for (b = 0; b < 16; b = b + 1) begin : g_permit
-      wire here = acc_valid && (acc_id == b);
-      wire rank_here = acc_valid && (acc_id[3] == b[3]);
-      wire act_from = (here && (acc_cmd == PDM_CMD_PRE)) ||
-          (rank_here && ((acc_cmd == PDM_CMD_ACT) || (acc_cmd == PDM_CMD_REFPB) ||
-                         (acc_cmd == PDM_CMD_REFAB)));
-      wire pre_from = here && ((acc_cmd == PDM_CMD_ACT) || (acc_cmd == PDM_CMD_RD) ||
-                               (acc_cmd == PDM_CMD_WR));
-      wire col_from = (here && (acc_cmd == PDM_CMD_ACT)) || acc_col;
-      reg [1:0] act_q;
-      reg [1:0] pre_q;
-      reg [1:0] col_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          act_q <= SPACE;
-          pre_q <= SPACE;
-          col_q <= SPACE;
-        end else begin
-          act_q <= act_from ? 2'd0 : (act_q < SPACE) ? act_q + 2'd1 : act_q;
-          pre_q <= pre_from ? 2'd0 : (pre_q < SPACE) ? pre_q + 2'd1 : pre_q;
-          col_q <= col_from ? 2'd0 : (col_q < SPACE) ? col_q + 2'd1 : col_q;
-        end
-      end
-
-      assign act_ready[b] = (act_q >= SPACE);
-      assign pre_ready[b] = (pre_q >= SPACE);
-      assign col_ready[b] = (col_q >= SPACE);
-    end
-  endgenerate
+  pdm_formal_permit #(
+      .ASSUME (1),
+      .SINCE_W(4),
+      .BANKS  (16'h0303)
+  ) u_permit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .armed    (!u_env.first_q),
+      .acc_valid(acc_valid),
+      .acc_cmd  (acc_cmd),
+      .acc_rank (u_env.acc_rank),
+      .acc_bank (u_env.acc_bank),
+      .bank_open(bank_open_q),
+      .act_ready(act_free),
+      .pre_ready(pre_free),
+      .rd_ready (col_free),
+      .wr_ready (col_free),
+      .act_lo   (SPAN),
+      .act_hi   (SPAN),
+      .pre_lo   (SPAN),
+      .pre_hi   (SPAN),
+      .col_lo   (SPAN),
+      .col_hi   (SPAN)
+  );
 
   // ===========================================================================
   // Unit and its protocol environment
@@ -285,8 +277,11 @@ module pdm_formal_sched_starve #(
   // ===========================================================================
   // Refresh holds
   // ===========================================================================
+  // LIMITS 0 drops the limits on holds, completions and column holds, for a
+  // proof in which every cycle they govern is charged elsewhere.
   // A bank hold lasts at most T_REF cycles and an urgent rank at most U. A
   // hold may start again only ROUND cycles after the last one ended.
+  genvar b;
   generate
     for (b = 0; b < 18; b = b + 1) begin : g_hold
       wire held = (b < 16) ? ref_block[b] : ref_urgent[b-16];
@@ -308,7 +303,7 @@ module pdm_formal_sched_starve #(
       end
 
       always @(*) begin
-        if (!first) begin
+        if (!first && LIMITS) begin
           assume (!held || (run_q < LIMIT));
           assume (!held || held_q || (gap_q >= ROUND));
         end
@@ -334,7 +329,9 @@ module pdm_formal_sched_starve #(
   end
 
   always @(*) begin
-    assume (!col_hold || (hold_run_q < Q));
+    if (LIMITS) begin
+      assume (!col_hold || (hold_run_q < Q));
+    end
   end
 
   genvar e;
@@ -358,7 +355,7 @@ module pdm_formal_sched_starve #(
       end
 
       always @(*) begin
-        if (!first) begin
+        if (!first && LIMITS) begin
           if (merge_wait[e] && (merge_age_q >= M - 1)) begin
             assume (u_env.merge_here[e]);
           end

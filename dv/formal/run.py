@@ -25,6 +25,9 @@ STARVE_SIZE = ("4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, "
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
+TIMING_SIZE = ("spacing registers up to 7, DERATE up to 3, commands to every bank, "
+               "permits of bank 0 of each rank")
+REFRESH_SIZE = "TREFI 2 to 7, POSTPONE up to 15, two ranks, no MR4, ZQ or pull-in"
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -39,9 +42,20 @@ PROOFS = [
     ("sched_head",
      "scheduler head as described, keeps bank and direction, wins its pick, gives way",
      "pdm_sched", STARVE_SIZE),
+    ("sched_head_step",
+     "scheduler head's command accepted within 12 counted cycles of its permit",
+     "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
      "head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule",
      "pdm_sched", STARVE_SIZE),
+    ("timing", "timing permits rise within their longest rule, never before the shortest, "
+     "fall only at a command", "pdm_timing", TIMING_SIZE),
+    ("timing_reach", "timing harness reaches a rise at the longest and a derated rule, and falls",
+     "pdm_timing", TIMING_SIZE),
+    ("refresh", "forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1",
+     "pdm_refresh", REFRESH_SIZE),
+    ("refresh_reach", "refresh harness reaches a forced burst between ticks and a forced REFAB",
+     "pdm_refresh", REFRESH_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",
