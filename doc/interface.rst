@@ -352,7 +352,8 @@ CBTEXIT are issued only to a rank whose CKE is high.
 Refresh
 -------
 
-Each rank is refreshed per bank. The per-bank interval is the TREFI register
+Each rank is refreshed per bank, or by all-bank refresh at a set point with
+TREFI.ALL_BANK set. The per-bank interval is the TREFI register
 scaled by the channel's refresh rate. Within a round every bank of the rank is
 refreshed exactly once before any bank is refreshed again, and REFAB ends a
 round. The refresh debt of a rank is the number of per-bank intervals elapsed
@@ -429,6 +430,23 @@ the debt stays far below this level. Closing the next bank ahead at every
 debt instead costs 16 points of efficiency at 3200 MT/s (the make test case
 ``throughput_sp0``, run on a copy with that refresh engine, falls from 93.3 %
 to 77.2 %), so it is not used.
+
+While the scheduler's head waits on a rank (``sched_head_valid`` with
+``sched_head_rank``), refresh of the rank that the debt does not force
+yields to it. From the next cycle the rank holds no bank in ``ref_block`` and
+no REFPB to it is presented, and its banks are chosen again when the yield
+ends. Refresh is forced while the debt is at or above URGENT, during a
+pull-in, in the all-bank fallback and in an all-bank burst, and forced
+refresh does not yield. The debt of a rank under a long head time therefore
+rises to URGENT and is then paid by one REFPB per per-bank interval, each
+with the ACT hold described above.
+
+In all-bank mode (TREFI.ALL_BANK of the running set point, copied at the
+timing load) no REFPB is issued. Once a rank's debt reaches URGENT every bank
+is held and REFABs follow one another, each as soon as every bank is closed
+and past its spacing, until a REFAB leaves the debt below eight. The fallback
+near POSTPONE and the pull-in work as in per-bank mode. URGENT must then be
+programmed at eight or more.
 
 While the sequencer requests a pull-in, a rank is pulled in once its debt is
 -8 or less. REFPB is then issued down to a debt of -8 and REFAB from a debt
@@ -1304,7 +1322,8 @@ its largest value, and MR_RANK0, MR_RANK1 and VREF_CA reset to zero.
                                [31:24] tMRR
    0x14    TIM5          RW    [7:0] tZQLAT, [15:8] WL, [23:16] DERATE
    0x18    TZQCAL        RW    [15:0] tZQCAL
-   0x1C    TREFI         RW    [15:0] per-bank refresh interval at RATE_1X
+   0x1C    TREFI         RW    [15:0] per-bank refresh interval at RATE_1X,
+                               [16] ALL_BANK, all-bank refresh
    0x20    MR4_INTERVAL  RW    [23:0] cycles between MR4 reads
    0x24    ZQ_INTERVAL   RW    [23:0] cycles between ZQ calibrations of a rank
    0x28    PERIOD        RW    [15:0] clk period
@@ -1318,7 +1337,11 @@ its largest value, and MR_RANK0, MR_RANK1 and VREF_CA reset to zero.
                                rank 0, [29:24] channel 1 rank 1
    ======  ============  ====  ==================================================
 
-WL must be at least 2. CA_DELAY resets to zero.
+WL must be at least 2. CA_DELAY and ALL_BANK reset to zero. ALL_BANK must be
+set at every set point at which per-bank refresh does not meet the per-bank
+condition of the scheduler description (section Urgency and starvation bound)
+at the quarter rate with derating, because the scheduler's starvation bound
+then has no finite value. In the test configuration that is SP1 to SP3.
 
 Training results
 ----------------
@@ -1754,28 +1777,31 @@ The units and their instances are listed in the following table.
 
 .. table:: Units
 
-   ==============  =========  ==================================================
-   Module          Instances  Role
-   ==============  =========  ==================================================
-   pdm_top         1          top level
-   pdm_port        4          AXI4 slave, line split, reorder buffer, B order
-   pdm_arb         2          QoS arbitration of eight line sources and the
-                              scrub of one channel
-   pdm_scrub       2          ECC scrub walk of one channel
-   pdm_chan        2          channel: scheduler, timing, refresh, command issue
-   pdm_sched       2          32-entry reordering scheduler
-   pdm_timing      2          bank state and timing ready vectors
-   pdm_refresh     2          per-bank refresh, MR4 polling, ZQ calibration
-   pdm_dfi         2          command issue, write data, read return
-   pdm_fsw         1          initialization and set-point sequencer
-   pdm_regs        1          APB registers, status, interrupt
-   pdm_regs_sp     1          set-point blocks and training results
-   pdm_regs_log    1          error, scrub, training and refresh logs
-   pdm_regs_irq    1          interrupt status and enable
-   pdm_ram_1r1w    several    RAM wrapper
-   pdm_fifo        several    FIFO wrapper
-   pdm_rst_sync    1          reset synchronizer
-   ==============  =========  ==================================================
+   =================  =========  ==================================================
+   Module             Instances  Role
+   =================  =========  ==================================================
+   pdm_top            1          top level
+   pdm_port           4          AXI4 slave, line split, reorder buffer, B order
+   pdm_arb            2          QoS arbitration of eight line sources and the
+                                 scrub of one channel
+   pdm_scrub          2          ECC scrub walk of one channel
+   pdm_chan           2          channel: scheduler, timing, refresh, command issue
+   pdm_sched          2          32-entry reordering scheduler
+   pdm_timing         2          bank state and timing ready vectors
+   pdm_refresh        2          refresh rate, per-bank and all-bank refresh,
+                                 command pick
+   pdm_refresh_rank   4          refresh tick, debt and bank plan of one rank
+   pdm_refresh_maint  2          MR4 polling and ZQ calibration
+   pdm_dfi            2          command issue, write data, read return
+   pdm_fsw            1          initialization and set-point sequencer
+   pdm_regs           1          APB registers, status, interrupt
+   pdm_regs_sp        1          set-point blocks and training results
+   pdm_regs_log       1          error, scrub, training and refresh logs
+   pdm_regs_irq       1          interrupt status and enable
+   pdm_ram_1r1w       several    RAM wrapper
+   pdm_fifo           several    FIFO wrapper
+   pdm_rst_sync       1          reset synchronizer
+   =================  =========  ==================================================
 
 Port to arbiter
 ---------------
@@ -1910,7 +1936,8 @@ Command sources present registered commands to ``pdm_dfi``. The sequencer
 (``seq_cmd_*``) has the highest priority and is always accepted. Then comes
 refresh with ``ref_cmd_urgent`` set, then the scheduler (``sched_cmd_*``),
 then refresh and maintenance without it. A source that is not accepted keeps
-its command and may change it. ``dfi_acc_*`` gives the accepted command of the
+its command and may change it, except that the scheduler keeps its head's
+command until it is accepted or masked by an accepted command. ``dfi_acc_*`` gives the accepted command of the
 cycle, combinationally, to every unit.
 
 .. table:: Command source signals (prefix seq, ref or sched)
@@ -1932,7 +1959,19 @@ cycle, combinationally, to every unit.
 The scheduler adds ``sched_cmd_entry[4:0]``, ``sched_cmd_kind[2:0]``,
 ``sched_cmd_port[1:0]``, ``sched_cmd_slot[3:0]`` and ``sched_cmd_merge[2:0]``,
 which ``pdm_dfi`` uses to read write data and to record each RD's
-destination. Refresh adds ``ref_cmd_urgent``.
+destination. Refresh adds ``ref_cmd_urgent``. The scheduler also tells the
+refresh engine about its head on the signals listed in the following table.
+
+.. table:: Scheduler head signals
+
+   ==================  =====  ===============================================
+   Signal              Width  Meaning
+   ==================  =====  ===============================================
+   sched_head_valid    1      an urgent entry can issue, registered, one
+                              cycle after the pick stage sees it
+   sched_head_rank     1      rank of the oldest such entry, registered with
+                              ``sched_head_valid``
+   ==================  =====  ===============================================
 
 ``pdm_timing`` keeps bank state and down-counters for every rule of section
 5. Its outputs are registered. A ready bit seen in cycle ``c`` accounts for
@@ -1996,7 +2035,9 @@ covers every other rule.
 ACT from the scheduler and is precharged by it when open and when no accepted
 column command to it is still due. It drives ``ref_derate`` to the timing
 engine. It takes ``sched_bank_busy[15:0]`` (a queued entry targets the bank)
-to prefer idle banks. ``ref_urgent[1:0]`` is high for a rank that is refreshed,
+to prefer idle banks, and ``sched_head_valid`` and ``sched_head_rank`` to
+yield to the scheduler's head as the Refresh section describes.
+``ref_urgent[1:0]`` is high for a rank that is refreshed,
 not held off by the sequencer, and whose debt is above zero and at or above
 URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
 rank's held banks, as the Refresh section describes.

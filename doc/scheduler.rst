@@ -25,7 +25,8 @@ The modules are listed in the following table.
    ==================  ====================================================
    pdm_sched           entry storage, entry phases, counts, bank use
    pdm_sched_adm       credits, allocation, hazard compare, blocker vectors
-   pdm_sched_pick      masks, candidates, direction, classes, oldest pick
+   pdm_sched_pick      masks, candidates, direction, classes, oldest pick,
+                       held head command
    pdm_age_matrix      32 by 32 relative age of the entries
    pdm_timing          register copy, rank and channel counters, ready flops
    pdm_timing_bank     open row and spacing counters of one bank
@@ -258,12 +259,14 @@ and no older entry is, which is a 32-input AND-reduce per entry.
    =====  ==================================================================
    Order  Group
    =====  ==================================================================
-   1      PRE of a bank in ``ref_block``, lowest bank first
-   2      urgent entries, any command
-   3      high-QoS entries (QoS at least HIGH_QOS), column commands
-   4      high-QoS entries, ACT and PRE
-   5      other entries, column commands
-   6      other entries, ACT and PRE
+   1      the head's command presented and not accepted in this cycle,
+          while its own candidate survives the masks
+   2      PRE of a bank in ``ref_block``, lowest bank first
+   3      urgent entries, any command
+   4      high-QoS entries (QoS at least HIGH_QOS), column commands
+   5      high-QoS entries, ACT and PRE
+   6      other entries, column commands
+   7      other entries, ACT and PRE
    =====  ==================================================================
 
 The pick is registered with its entry, kind, port, slot and merge line. An
@@ -315,14 +318,47 @@ with ``fsw_traffic_en`` high. At zero it is urgent. The oldest urgent entry
 that can issue (past stage B, unblocked, copied if a write-back, and not
 waiting for beats, a merge or a fill) is the head. The head's bank is masked
 for every other entry, the head may close a row that other entries hit, and
-the bus direction follows the head.
+the bus direction follows the head. ``sched_head_valid`` and
+``sched_head_rank`` tell the refresh engine, one cycle late, that a head
+waits and on which rank.
 
-An entry issues its final command within ``B`` cycles of admission, not
-counting cycles with ``fsw_traffic_en`` low nor the two cycles after each rise
-of ``fsw_traffic_en``. A command is issued only when the enable was high in
-both cycles of the pick loop and is high in the cycle it is presented, so an
-enable that toggles every cycle lets no command issue at all. The terms of
-the bound are listed in the following table.
+Once the head's command is presented it stays presented until it is accepted
+or its permit falls. A head command that was presented and not accepted wins
+stage 2 of the next cycle ahead of every group of the pick order, refresh PREs
+included, as long as its own stage 2 candidate is still formed. That
+candidate carries the masks of the commands accepted in the two cycles
+before and in the current one, so a command that another source issued in the
+slot withdraws the held command exactly as it masks any candidate. The
+registered permit of the held command cannot yet show such a command, and
+the mask is what keeps, for example, a held ACT from following a REFPB of its
+rank inside tRRD. A slot taken by a command that places no rule on the head
+costs the head one cycle, and a conflicting command costs its full spacing.
+
+While a head waits on a rank, refresh of that rank that the debt does not
+force holds no bank and issues no REFPB (interface specification, Refresh
+section), because a REFPB would restart the rank's ACT spacing under the head.
+Forced refresh goes on, which is refresh at or above URGENT, a pull-in, the
+all-bank fallback and the REFAB bursts of all-bank mode. During a long head
+time the rank's debt therefore rises to URGENT and is then paid at one REFPB
+per per-bank interval, with a catch-up after any quiesce that leaves it above
+URGENT. At 400 MT/s with the quarter refresh rate a per-bank interval is six
+cycles, and forced per-bank refresh of two ranks leaves the head no room
+there, so each set point has a refresh mode (TREFI.ALL_BANK). In all-bank
+mode a rank is refreshed in REFAB bursts that start at URGENT and leave the
+debt below eight, which frees the rank for about URGENT - 8 intervals between
+bursts. Bursts were chosen over one REFAB per all-bank interval because the
+closing of eight banks and tRFCab leave only a few cycles of each 48-cycle
+all-bank interval at 400 MT/s, too few for a row miss.
+
+An entry issues its final command within ``B + n X`` counted cycles of its
+admission, where ``n`` is the number of quiesces (a frequency switch from
+its pull-in request, or a training session) that begin while it waits.
+Cycles with ``fsw_traffic_en`` low and the two cycles after each rise are not
+counted. A command is issued only when the enable was high in both cycles of
+the pick loop and is high in the cycle it is presented, so an enable that
+toggles every cycle lets no command issue at all. The terms common to both
+refresh modes are listed in the following table. The registers are those of
+the running set point.
 
 .. table:: Terms of the starvation bound
 
@@ -333,6 +369,12 @@ the bound are listed in the following table.
    ``N``        32, the queue depth
    ``L``        4, the cycles from a command's accept to the next dependent one
    ``D``        DERATE, or 0 when derating is never active
+   ``I``        the per-bank interval at the fastest rate the set point runs,
+                TREFI at RATE_1X and TREFI / 4 (rounded down) at the quarter
+                rate
+   ``R``        the ranks in use, 1 or 2
+   ``G``        2 with two ranks and 0 with one, the other rank's forced PRE
+                and REFPB in one interval
    ``M``        cycles from an RMW's or scrub's RD accept to its
                 ``dfi_merge_valid``
    ``F``        cycles from a fill's RD accept to its ``ecc_fill_done_valid``
@@ -341,38 +383,114 @@ the bound are listed in the following table.
    ``T_pre``    max(tRAS + D, tRTP, tWRPRE)
    ``T_act``    max(tRPpb + D, tRPab + D, tRC + D, tRRD + D, tFAW, tRFCpb)
    ``T_col``    max(tRCD + D, tCCD, tRTRS, tRTW, tWTR, tWTRR)
-   ``T_ref``    tRPpb + D + tPBR2PBR + tRFCpb + tRFCab
-   ``R``        the urgent refresh delay bound of the interface specification
-                (Refresh section), with its ``N`` term
-   ``K``        POSTPONE - URGENT + 1, plus one for each per-bank refresh
-                interval that ends within ``K R``
-   ``U``        K R
-   ``E``        tRRD + D + L, the delay one refresh command in the slot adds
-                to a step
-   ``I``        0.25 TREFI, the shortest per-bank refresh interval
-   ``J``        POSTPONE + 17, the refresh a rank can issue ahead of its
-                elapsed intervals in any window
-   ``Z(T)``     4 (T / I + J), the refresh commands of the channel within
-                ``T`` cycles
+   ``U_act``    tRRD + D, the rule an ACT already in the loop places on the
+                head's ACT
+   ``U_col``    max(tCCD, tRTRS, tRTW, tWTR, tWTRR), the same for a column
+                command
+   ``S_pre``    T_pre + 4 L
+   ``S_act``    T_act + L + 3 (U_act + L)
+   ``S_col``    T_col + L + 3 (U_col + L)
+   ``E_m``      max(tMRR, tMRD, tZQLAT, tCCD, tRTRS) + L, one MRR, MRW,
+                ZQSTART or ZQLATCH against the head
+   ``V``        1 / MR4_INTERVAL + 2 / ZQ_INTERVAL, the MRR and ZQ commands
+                of a rank per cycle
    ``P``        16 + N, the ECC victim copies that start within one head time
-   ``H_0``      4 (2 T_pre + 2 T_act + 2 T_col + 6 L) + max(M, F) + Q + T_ref
-                + U
-   ``H``        (H_0 + 4 E J + 2 (N - 1) E + P (4 + L)) / (1 - 4 E / I),
-                rounded up
+   ``O``        2 (N - 1) (U_act + L), the row commands of older urgent
+                entries
+   ``J``        POSTPONE + 17, the refresh a rank can issue ahead of its
+                elapsed intervals
+   ``T_close``  max(tRAS + D, tRTP + 2, tWRPRE + 2, 5), from a tick to the
+                first PRE of a bank that refresh has just claimed
+   ``H``        X_0 / (1 - rho), rounded up, the longest head time
    ``B``        S + N H
    ===========  ===============================================================
 
-``H`` is the solution of ``H = H_0 + E Z(H) + 2 (N - 1) E + P (4 + L)``,
-because the refresh commands that fall within one head time depend on the
-head time itself. It is finite only when ``4 E`` is shorter than ``I``.
-At the 3200 MT/s figures of the unit bench (tRRD 4, DERATE 1) ``E`` is 9,
-and the device's per-bank interval of 488 ns gives ``I`` 48 at 400 MHz,
-above the 36 needed. At the slower set points the interval spans fewer
-controller cycles while the loop ``L`` stays at four, so the condition fails
-there (at 1600 MT/s, with tRRD 2 and DERATE 1, ``E`` is 7 and ``I`` is 24),
-and the bound gives no figure for them. The argument charges every refresh
-command of the channel a full ``E`` against the head, which no tighter
-figure replaces yet.
+The terms of per-bank mode are listed in the following table.
+
+.. table:: Terms of the bound with per-bank refresh
+
+   ===========  ===============================================================
+   Term         Value
+   ===========  ===============================================================
+   ``R_f``      T_close + 2 + max(tRPpb + D, L) + max(0, tRFCpb - I,
+                tPBR2PBR - I), from the tick that raises the debt to URGENT
+                to the forced REFPB
+   ``W``        R_f + max(tRRD + D, L), from that tick to the first cycle in
+                which the head's ACT can be accepted
+   ``R_c``      max(tPBR2PBR, T_close + max(tRPpb + D, L)) + L, the spacing of
+                the REFPBs of a catch-up
+   ``Y``        tRPpb + D + tRFCpb + W + G + S_act + S_col, a refresh of the
+                head's own bank
+   ``X_0``      2 S_pre + 2 (S_act + W + G) + 2 S_col + max(M, F) + Q
+                + P (4 + L) + O + 3 R E_m + 2 Y + G J
+   ``rho``      G / I + Y / (8 I) + R (E_m + I) V
+   ``K``        (POSTPONE - URGENT + 2 + (R_f - R_c) / I) / (1 - R_c / I),
+                rounded up, the REFPBs of a catch-up of one rank
+   ``U``        R_f + (K - 1) R_c, the rank's ACT hold in a catch-up
+   ``Z``        (POSTPONE + 16) (U_act + L + G) + ceil((POSTPONE + 16) / 8) Y
+                + T_close + 8 + max(tRPpb + D, L) + tRFCab + L, a pull-in
+   ``X``        U + tRFCpb + S_act + S_col + G K + ceil(K / 8) Y + 8 R E_m + Z
+   ===========  ===============================================================
+
+Per-bank refresh keeps the bound finite when ``I - W - G`` is at least one
+cycle, ``R_c`` is below ``I`` and ``rho`` is below one, all at the quarter
+rate with derating. This is the per-bank condition of the interface
+specification's programming rule for TREFI.ALL_BANK. The terms of all-bank
+mode are listed in the following table, where ``n(d)`` is the number of
+REFABs of a burst that starts at a debt of ``d``.
+
+.. table:: Terms of the bound with all-bank refresh
+
+   ===========  ===============================================================
+   Term         Value
+   ===========  ===============================================================
+   ``A_0``      T_close + 10 + max(tRPpb + D, L), from the tick that starts a
+                burst to its first REFAB
+   ``R_ab``     tRFCab + L, the spacing of the REFABs of a burst
+   ``n(d)``     floor((d - 7 + (A_0 - R_ab) / I) / (8 - R_ab / I)) + 1
+   ``n_b``      n(URGENT)
+   ``W_ab``     A_0 + (n_b - 1) R_ab + tRFCab + L, the time a burst holds the
+                rank
+   ``P_ab``     W_ab + max(URGENT - 8, 1) I, the shortest time from one burst
+                of a rank to its next
+   ``C``        S_pre + S_act + S_col, a row miss that a burst restarts
+   ``G_ab``     8 + n_b with two ranks and 0 with one, the other rank's burst
+   ``X_0``      2 S_pre + 2 S_act + 2 S_col + max(M, F) + Q + P (4 + L) + O
+                + 3 R E_m + W_ab + G_ab + C
+   ``rho``      (W_ab + G_ab + C) / P_ab + 2 R E_m V
+   ``K``        n(POSTPONE), the REFABs of the burst after a quiesce
+   ``Z``        2 (A_0 + R_ab) + C, a pull-in
+   ``X``        A_0 + K R_ab + tRFCab + L + C + G_ab' + 8 R E_m + Z, with
+                G_ab' = 8 + K with two ranks and 0 with one
+   ===========  ===============================================================
+
+All-bank refresh keeps the bound finite when ``R_ab`` is below ``8 I`` and
+``rho`` is below one. The function ``starvation_bound`` of
+``dv/tb/pdm_tb/bound.py`` computes every term from the register values, and
+the testbenches take their figures from it. The figures of the test
+configuration are listed in the following table, computed by that function
+with SCHED_STARVE at its reset value of 1024, POSTPONE 56, URGENT 48, ECC off
+(``F`` and ``Q`` zero), ``M`` of 14 cycles and derating counted. SP0 uses
+per-bank refresh and SP1 to SP3 all-bank refresh. With per-bank refresh SP1
+to SP3 have no finite figure at the quarter rate, because ``I - W - G`` is
+-5, -12 and -17 cycles with two ranks.
+
+.. table:: Starvation bound of the test configuration (cycles)
+
+   =====  =====  ========  ========  ========  ========  ========  ========
+   Set    MT/s   Mode      ``B``     ``B``     ``B``     ``B``     ``X``
+   point                   RATE_1X   RATE_1X   quarter   quarter   quarter
+                           1 rank    2 ranks   1 rank    2 ranks   2 ranks
+   =====  =====  ========  ========  ========  ========  ========  ========
+   SP0    3200   per-bank  84,192    107,648   211,520   310,176   8,343
+   SP1    1600   all-bank  62,048    65,248    104,000   112,480   1,240
+   SP2    800    all-bank  53,408    57,664    98,944    115,008   866
+   SP3    400    all-bank  55,520    63,936    157,344   266,400   689
+   =====  =====  ========  ========  ========  ========  ========  ========
+
+At SP0 the quarter rate leaves 4 cycles of each 48-cycle interval with two
+ranks, and the catch-up after a quiesce is 60 REFPBs per rank (``K``), of which
+9 pay the debt above URGENT and the rest the ticks that fall due meanwhile.
 
 The bound follows from these steps.
 
@@ -383,50 +501,42 @@ The bound follows from these steps.
    therefore has no blocker, and at most ``N - 1`` entries precede ``E`` in
    the urgent order.
 #. From its third cycle as head, no other entry has a command accepted to the
-   head's bank, and every accepted column command has the head's direction. The
-   head's candidate wins stage 2 whenever it is formed, except against a
+   head's bank, and every accepted column command has the head's direction.
+   The head's candidate wins stage 2 whenever it is formed, except against a
    refresh PRE and against a row command of an older urgent entry that waits
-   for its merge report or its beats. An entry needs at most a PRE, an ACT and
-   a column command, and an RMW a second column command after its merge wait
-   ``M``. While an RMW waits for its merge report it is not the head, so a
-   younger urgent entry of its bank can close its row, and the RMW then needs a
-   second PRE and ACT before its WR. That gives at most six steps, two of each
-   command. Each step waits at most its spacing ``T_x`` and ``L`` cycles of
-   loop. When its candidate is formed it can still be masked by the at most
-   three commands already in the loop, each of which moves the step by at
-   most ``T_x``, so a step ends within ``4 (T_x + L)`` cycles that are not
-   excused by step 6 or step 7. The six steps give the first term of
-   ``H_0``. An older urgent entry that waits for its merge report or its
-   beats works only on other banks, needs at most a PRE and an ACT to open
-   its row, and each of them can delay the head by at most ``E``, which
-   gives ``2 (N - 1) E`` once per head time.
+   for its merge report or its beats, and once presented it is held. An entry
+   needs at most a PRE, an ACT and a column command, and an RMW a second
+   column command after its merge wait ``M``. While an RMW waits for its merge
+   report it is not the head, so a younger urgent entry of its bank can close
+   its row, and the RMW then needs a second PRE and ACT before its WR. That
+   gives at most six steps, two of each command. A step waits for its spacing
+   ``T_x`` and ``L`` cycles of loop, and each of the at most three commands
+   already in the loop adds the rule it places on the head's command and
+   another ``L``, which gives ``S_x``. No command of another entry reaches the
+   head's bank, so a PRE step adds only the loop.
 #. A fill frees the lines that wait on it at its ``ecc_fill_done_valid``,
    ``F`` cycles after its RD, so its time as head ends within ``F`` of its
    last command. A write-back can issue only after its copy, within ``Q`` of
    its admission.
-#. Refresh can hold the head's bank once per round, because the refresh
-   engine visits each bank once per round. While the rank's debt is above
-   URGENT two banks are held, and the head's bank can be the second one,
-   refreshed tPBR2PBR after the first. Both waits and a fallback REFAB give
-   ``T_ref``. While the rank's debt is at or above URGENT, no ACT is issued
-   to the rank. Each wait for the rank's next refresh command ends within
-   ``R``, and each command lowers the debt by one, so the debt is below
-   URGENT after at most ``K`` commands and the hold ends within ``U``. ``K``
-   is finite only when ``R`` is shorter than the per-bank refresh interval,
-   which holds for every set point of the specification.
-#. A refresh command of the channel in the command slot (a refresh PRE of
-   the scheduler, or a PRE, REFPB or REFAB of the refresh engine to either
-   rank) delays the head's step by at most ``E``. It takes the slot, and a
-   REFPB of another bank of the head's rank restarts the rank's ACT spacing
-   (tRRD). A REFAB of the head's rank comes only while the rank is urgent,
-   which step 5 counts. Each
-   rank has at most one PRE and one REFPB per bank per round, and a REFAB
-   counts eight refreshes and is preceded by at most eight PREs. A rank's
-   refresh within ``T`` cycles is at most its elapsed intervals ``T / I`` at
-   the fastest rate plus its postponed debt of at most POSTPONE and its
-   pull-in of at most 16, so the channel has at most ``Z(T)`` refresh
-   commands within ``T``. These cycles are counted once per head time,
-   not once per step.
+#. With per-bank refresh, refresh that the debt does not force yields from
+   the cycle after ``sched_head_valid`` rises, so at most one REFPB to the
+   head's rank is accepted that was not forced. Each forced REFPB follows the
+   tick that raised the debt to URGENT within ``R_f``, and the rank's ACT
+   hold lifts with it, so the head's ACT can be accepted from ``W`` after the
+   tick until the next tick. ``I - W - G`` of at least one cycle leaves a slot
+   in every interval, which bounds an ACT step by ``S_act + W + G``. The
+   head's bank is busy, so refresh takes it last in a round, and at most one
+   forced REFPB in eight, plus the one not forced and the last of a partial
+   round, refreshes it and costs ``Y``.
+#. With all-bank refresh, a burst holds every bank of the rank for at most
+   ``W_ab``, at most once in ``P_ab``, and it can close the head's row, which
+   restarts a row miss ``C``. The other rank's burst takes ``G_ab`` slots.
+#. Refresh of the other rank takes at most ``G`` slots per interval and ``G
+   J`` ahead of its ticks, each costing the held head one cycle. An MRR or a
+   ZQ command costs the head ``E_m``, and in per-bank mode it can delay one
+   forced REFPB of the head's rank out of its interval, which costs one more
+   interval. A rank has ``V`` of them per cycle, plus one MRR and one pair of
+   ZQ commands already due.
 #. A column hold withdraws the head's command for as long as it lasts, and
    the pick then needs ``L`` cycles to present it again. A copy lasts four
    beats, and copies chain through the active and the waiting slot of the
@@ -439,54 +549,100 @@ The bound follows from these steps.
    Each of the 16 lines is therefore copied at most once in the head time,
    plus once for each such write, which gives ``P`` copies and at most
    ``P (4 + L)`` withdrawn cycles. A head WR or fill RD is withdrawn only
-   by the one copy of the victim its line replaced.
-#. Each entry ahead of ``E`` is head for at most ``H`` cycles, and so is
-   ``E``, which gives ``B = S + N H``.
+   by the one copy of the victim its line replaced. An older urgent entry
+   that waits for its merge report or its beats needs at most a PRE and an
+   ACT on another bank, which gives ``O``.
+#. A quiesce adds ``X`` once: its pull-in ``Z``, the sequencer's MRWs beside
+   traffic (at most eight per rank), and the catch-up after it. A session or
+   a switch ends with the debt at most POSTPONE, so per-bank refresh is
+   forced for ``K`` REFPBs per rank, at least POSTPONE - URGENT + 1 of them,
+   while the rank's ACT hold lasts at most ``U``. A catch-up of eight or more
+   REFPBs also refreshes the head's bank, ``ceil(K / 8)`` times. In all-bank
+   mode the catch-up is one burst of ``K`` REFABs.
+#. The refresh costs of steps 5 to 7 grow with the head time, by ``rho`` per
+   cycle, and every other term is fixed, so ``H = X_0 + rho H``. Each entry
+   ahead of ``E`` is head for at most ``H`` cycles, and so is ``E``, which
+   gives ``B = S + N H``.
 
-The bound rests on the assumptions about the scheduler's inputs listed in the
-following table, and on no others. A formal proof of the bound must assume
-exactly these of its free inputs.
+The bound rests on the assumptions listed in the following table, and on no
+others. Each is a bounded-response property of the unit that drives the
+signal, and a formal proof of the bound must assume exactly these of the
+scheduler's free inputs.
 
 .. table:: Assumptions of the starvation bound
 
    ======================================  ===========================================
-   Input                                   Assumption
+   Input, driven by                        Assumption
    ======================================  ===========================================
-   ``fsw_traffic_en``                      cycles with it low, and the two
+   ``fsw_traffic_en``, ``pdm_fsw``         cycles with it low, and the two
                                            cycles after each rise, are not
                                            counted
-   ``dfi_sched_accept``                    high for every presented command, except
-                                           in a cycle whose slot a refresh command
-                                           of the channel takes
-   ``tim_*_ready``                         set within the spacing ``T_x`` of the last
-                                           command that cleared it, and held until
-                                           the next such command
-   ``ref_block``                           holds a bank once per refresh round, for
-                                           at most ``T_ref`` per hold
-   refresh hold of an urgent rank          lifts within ``U``
-   refresh commands of the channel         at most ``Z(T)`` within any ``T``
-                                           cycles, each a PRE of a held bank, a
-                                           REFPB of a held closed bank or a REFAB
-                                           of an urgent closed rank
-   ``dfi_merge_valid``                     within ``M`` of the RD
-   ``ecc_fill_done_valid``                 within ``F`` of the fill's RD
-   ``ecc_copy_done_valid``                 within ``Q`` of the write-back's
+   ``dfi_sched_accept``, ``pdm_dfi``       high in every cycle in which
+                                           ``sched_cmd_valid`` is high, except a
+                                           cycle in which a sequencer command
+                                           or a refresh command marked
+                                           ``ref_cmd_urgent`` is accepted
+   ``tim_*_ready``, ``pdm_timing``         a permit cleared by an accepted
+                                           command is set again within that
+                                           command's spacing ``T_x``, and stays
+                                           set until the next command that
+                                           clears it
+   ``ref_block``, ``pdm_refresh``          from the second cycle of
+                                           ``sched_head_valid`` with
+                                           ``sched_head_rank`` = r, no bank of
+                                           rank r is held unless its refresh is
+                                           forced, and a held bank is released
+                                           at its REFPB, or at the REFAB of an
+                                           all-bank burst
+   REFPB and REFAB of the rank,            from the second cycle of
+   ``pdm_refresh``                         ``sched_head_valid`` with
+                                           ``sched_head_rank`` = r, every REFPB of
+                                           rank r is forced. In per-bank mode a
+                                           forced REFPB follows the tick that
+                                           raised the debt to URGENT within
+                                           ``R_f``, at most one per interval
+                                           once a catch-up of at most ``K``
+                                           REFPBs after a quiesce has ended. In
+                                           all-bank mode no REFPB is issued, a
+                                           burst starts at URGENT, holds the
+                                           rank for at most ``W_ab`` and leaves
+                                           the debt below eight
+   ``ref_urgent``, ``pdm_refresh``         a rank's ACT hold lifts at the REFPB
+                                           or REFAB that takes its debt below
+                                           URGENT, within ``R_f`` of the tick
+                                           that raised it, within ``U`` after a
+                                           quiesce in per-bank mode and within
+                                           ``W_ab`` in all-bank mode
+   refresh commands of the other rank,     at most ``G`` in any interval and
+   ``pdm_refresh``                         ``G J`` more in any window, each a PRE
+                                           of a held bank, a REFPB or a REFAB
+   MRR, ZQSTART, ZQLATCH,                  at most one MRR per rank in
+   ``pdm_refresh``                         MR4_INTERVAL cycles and one ZQSTART and
+                                           ZQLATCH per rank in ZQ_INTERVAL cycles
+   sequencer commands beside traffic,      at most eight MRWs per rank in one
+   ``pdm_fsw``                             quiesce
+   ``dfi_merge_valid``, ``pdm_dfi``        within ``M`` of the RD
+   ``ecc_fill_done_valid``, ``pdm_ecc``    within ``F`` of the fill's RD
+   ``ecc_copy_done_valid``, ``pdm_ecc``    within ``Q`` of the write-back's
                                            admission
-   ``ecc_col_hold``, ``ecc_copy_lines``    withdraw a presented column command for
-                                           at most ``Q`` cycles at a time, and
+   ``ecc_col_hold``, ``ecc_copy_lines``,   withdraw a presented column command for
+   ``pdm_ecc``                             at most ``Q`` cycles at a time, and
                                            the head's command for at most ``4 P``
                                            cycles within one head time
    ======================================  ===========================================
 
-Step 5 and step 6 assume the refresh engine behaviour of the specification's
-Refresh section, ``M`` and ``F`` depend on the read latency of the PHY, and
-``Q`` on the copy queue of the ECC unit. The copy count ``P`` of step 7 is
-argued from the ECC unit's design and is not proven. The unit bench checks
-its waits against an earlier form of the bound, with one PRE and one ACT per
-entry and without ``F``, ``Q``, ``U``, tPBR2PBR and the terms of steps 6
-and 7 and of older urgent entries, which is the smaller figure (Verification section). The entry bookkeeping it relies
-on, that every admitted entry is held once and freed once after its final
-command, is proven by ``make formal``.
+Step 5 to step 7 and step 9 assume the refresh engine behaviour of the
+interface specification's Refresh section, ``M`` and ``F`` depend on the read
+latency of the PHY, and ``Q`` on the copy queue of the ECC unit. The copy
+count ``P`` of step 8 is argued from the ECC unit's design and is not proven.
+The unit bench checks its waits in Python against an earlier and smaller form
+of the bound, with one PRE and one ACT per entry and without ``F``, ``Q``, the
+refresh and maintenance terms and the terms of older urgent entries
+(Verification section). It also loads the bound checker with ``B`` of its own
+registers at the quarter rate with derating, two ranks, per-bank refresh and
+the per-bank interval, MR4 and ZQ intervals of SP0. The entry bookkeeping it
+relies on, that every admitted entry is held once and freed once after its
+final command, is proven by ``make formal``.
 
 Steps 1 and 2 are proven unbounded by ``make formal`` on a scheduler of four
 entries (two host, two channel). Every held entry's countdown is at most
@@ -503,24 +659,24 @@ is up and no command accepted in that cycle or the one before masks its
 bank, its rank or the bus, and a head candidate that survives stage 2 wins it except
 against a refresh PRE or a row command of an older urgent entry. No entry
 is head two cycles after its final command, which is the head-time part of
-step 4.
+step 4. These proofs were made before the held head command and the refresh
+yield were added, and the harnesses do not yet state either.
 
 The harness states the time of each step of step 3 as a count of counted
 cycles that are not excused, taken from the cycle the entry becomes head or
 issues a command, and restarted while refresh holds its bank or rank. A
-refresh command in the slot excuses ``E`` cycles (``T_x + L`` at the
-harness figures), and a column hold that withdraws the head's command
-excuses its own cycles and ``L`` after. The count must stay within
-``4 (T_x + L)``, 24 at the harness figures. No engine closed this step
-property unbounded, so it is left out of ``make formal``, and only a
-bounded run from reset, which passes 39 steps, was made (Verification
-section). Steps 5 to 8, and so the bound itself, are argued only. The harness also asserts ``B`` at its
-own figures (every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, ``T_ref`` and ``U``
-4 and SCHED_STARVE at most 3), but that assertion still uses ``H_0`` with
-the withdrawals of step 3 in place of steps 6 and 7, the harness does not
-bound how often column holds recur, and no engine closed it within the
-time-out, so it is left out of ``make formal``. The harness counts only
-cycles with the enable high in that cycle and the two before it.
+refresh command in the slot excuses ``T_x + L`` cycles at the harness
+figures, and a column hold that withdraws the head's command excuses its own
+cycles and ``L`` after. The count must stay within ``4 (T_x + L)``, 24 at the
+harness figures. No engine closed this step property unbounded, so it is left
+out of ``make formal``, and only a bounded run from reset, which passes 39
+steps, was made (Verification section). Steps 5 to 10, and so the bound
+itself, are argued only. The harness also asserts a bound at its own figures
+(every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, refresh holds 4 and SCHED_STARVE
+at most 3), but that assertion uses the earlier form of the bound, the
+harness does not bound how often column holds recur, and no engine closed it
+within the time-out, so it is left out of ``make formal``. The harness counts
+only cycles with the enable high in that cycle and the two before it.
 
 The harness sets every timing permit exactly when its spacing from the last
 command that cleared it ends, as the timing engine does, which is narrower
@@ -652,6 +808,11 @@ check and ends with a drain under a cycle watchdog.
    urgent_refresh_bound      rank 0's refresh made urgent on one held bank again and
                              again, under row misses on every bank of the rank, hits on
                              the held bank and rank 1 reads, with both register sets
+   dr19_held_head_steals     row misses on both ranks with derating on and
+                             SCHED_STARVE = 24, a REFPB to another bank or to the
+                             head's bank, an MRW or an MRR of either rank taking the
+                             slot in each of the first three cycles of every hold of
+                             the head's command
    ========================  ============================================================
 
 The ECC tests drive the ECC unit side from the testbench, which acts as a

@@ -1789,8 +1789,12 @@ The following properties have no proof yet.
   ``Q``, ``U`` or tPBR2PBR) at the slowest timing a bench loads, every
   register at twice its 3200 MT/s value plus one with DERATE 3, and a merge
   latency of 14, which gives 960 cycles per entry (checker parameter
-  ``STARVE_SERVICE``). Entries admitted before a change of SCHED_STARVE are
-  left out of the check. The harness ``pdm_formal_sched_starve`` asserts the
+  ``STARVE_SERVICE``). A testbench can load the full bound ``B`` of the
+  running set point into the checker's ``starve_full``, which then replaces
+  that form. The scheduler unit bench loads ``B`` of its registers from
+  ``dv/tb/pdm_tb/bound.py``, and its Python check keeps the smaller form.
+  Entries admitted before a change of SCHED_STARVE are left out of the
+  check. The harness ``pdm_formal_sched_starve`` asserts the
   bound (``a_sched_starve``) at small figures, where it is 691 counted
   cycles. In runs outside ``make formal`` at the earlier figure of 499,
   ``abc pdr`` left it undecided after four to five minutes, ``abc bmc3``
