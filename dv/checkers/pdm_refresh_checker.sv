@@ -46,7 +46,10 @@ module pdm_refresh_checker (
     input logic [15:0] ref_block,
     input logic [15:0] ref_debt,
     input logic        ref_margin_ok,
-    input logic [ 1:0] ref_tick
+    input logic [ 1:0] ref_tick,
+    input logic        sched_head_valid,
+    input logic        sched_head_rank,
+    input logic [ 1:0] ref_rank_urgent
 );
 
   // Armed from the first reset
@@ -636,6 +639,37 @@ module pdm_refresh_checker (
     assert property (@(posedge clk) disable iff (!armed) spend |-> spent < catch_up);
   end
 
+  // ===========================================================================
+  // Yield to a waiting head
+  // ===========================================================================
+  // From the second cycle of a wait of the head on a rank, the rank holds no
+  // bank unless its debt forced refresh in the cycle before, and one wait
+  // sees at most one REFPB or REFAB of the rank that is not forced, the one
+  // picked before the yield registers.
+  for (genvar r = 0; r < 2; r++) begin : g_yield
+    logic       waits;
+    logic       unforced;
+    logic [1:0] unforced_count;
+
+    assign waits = sched_head_valid && (sched_head_rank == 1'(r));
+    assign unforced = dfi_ref_accept && !ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
+        ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) unforced_count <= '0;
+      else if (!waits) unforced_count <= '0;
+      else if (unforced && (unforced_count != 2'd3)) unforced_count <= unforced_count + 2'd1;
+    end
+
+    a_yield_block :
+    assert property (@(posedge clk) disable iff (!armed)
+        waits && $past(waits) && !$past(ref_rank_urgent[r]) |-> ref_block[8*r+:8] == '0);
+
+    a_yield_once :
+    assert property (@(posedge clk) disable iff (!armed)
+        waits && unforced |-> unforced_count == '0);
+  end
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -682,5 +716,8 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .ref_debt       (ref_debt),
     .cfg_cat_margin (cfg_cat_margin),
     .ref_margin_ok  (ref_margin_ok),
-    .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick})
+    .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick}),
+    .sched_head_valid(sched_head_valid),
+    .sched_head_rank(sched_head_rank),
+    .ref_rank_urgent({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
 );

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl/include --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh.v pdm_formal_refresh.sv
+read_slang -I rtl/include --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh.sv
 prep -top pdm_formal_refresh
 flatten
 techmap t:$shiftx

@@ -14,6 +14,7 @@ module pdm_formal_refresh #(
     input wire [15:0] cfg_trefi,
     input wire [ 6:0] cfg_postpone,
     input wire [ 6:0] cfg_urgent,
+    input wire        cfg_ref_all_bank,
     input wire [15:0] tim_refpb_ready,
     input wire [ 1:0] tim_refab_ready,
     input wire [ 1:0] tim_prea_ready,
@@ -22,6 +23,8 @@ module pdm_formal_refresh #(
     input wire [ 1:0] tim_zql_ready,
     input wire [15:0] tim_bank_open,
     input wire [15:0] sched_bank_busy,
+    input wire        sched_head_valid,
+    input wire        sched_head_rank,
     input wire        sched_valid,
     input wire [ 3:0] sched_cmd,
     input wire        sched_rank,
@@ -65,20 +68,24 @@ module pdm_formal_refresh #(
     end
   end
 
-  // REF_CFG is static, and URGENT at least eight below POSTPONE
+  // REF_CFG and the refresh mode are static, and URGENT at least eight
+  // below POSTPONE
   reg [6:0] postpone_q;
   reg [6:0] urgent_q;
+  reg       all_bank_q;
 
   always @(posedge clk) begin
     postpone_q <= cfg_postpone;
     urgent_q   <= cfg_urgent;
+    all_bank_q <= cfg_ref_all_bank;
   end
 
   always @(*) begin
     assume (cfg_postpone <= POSTPONE_MAX);
     assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
     if (!first_q) begin
-      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q));
+      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
+              (cfg_ref_all_bank == all_bank_q));
     end
   end
 
@@ -145,6 +152,7 @@ module pdm_formal_refresh #(
       .cfg_mr4_en      (1'b0),
       .cfg_zq_en       (1'b0),
       .cfg_trefi       (cfg_trefi),
+      .cfg_ref_all_bank(cfg_ref_all_bank),
       .cfg_tgt_trefi   (cfg_trefi),
       .cfg_mr4_interval(24'd0),
       .cfg_zq_interval (24'd0),
@@ -160,6 +168,8 @@ module pdm_formal_refresh #(
       .tim_zql_ready   (tim_zql_ready),
       .tim_bank_open   (tim_bank_open),
       .sched_bank_busy (sched_bank_busy),
+      .sched_head_valid(sched_head_valid),
+      .sched_head_rank (sched_head_rank),
       .dfi_acc_valid   (acc_valid),
       .dfi_acc_cmd     (acc_cmd),
       .dfi_acc_rank    (acc_rank),
@@ -235,12 +245,52 @@ module pdm_formal_refresh #(
         end
       end
 
-      // Two forced commands between ticks, and a forced REFAB
+      // Yield: while the scheduler's head waits on the rank, the rank holds
+      // no bank from the second cycle of the wait unless the debt forced
+      // refresh in the cycle before, and at most one REFPB or REFAB of the
+      // rank that is not forced is accepted in one wait, the one picked before
+      // the yield could register.
+      wire      waits = sched_head_valid && (sched_head_rank == r);
+      wire      calm = !u_refresh.g_rank[r].u_rank.rank_urgent_s0;
+      wire      unforced = ref_accept && !ref_cmd_urgent && (ref_cmd_rank == r) &&
+          ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+      reg       waits_q;
+      reg       calm_q;
+      reg [1:0] unforced_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          waits_q    <= 1'b0;
+          calm_q     <= 1'b0;
+          unforced_q <= 2'd0;
+        end else begin
+          waits_q    <= waits;
+          calm_q     <= calm;
+          unforced_q <= !waits ? 2'd0 : (unforced && (unforced_q != 2'd3)) ? unforced_q + 2'd1 :
+              unforced_q;
+        end
+      end
+
+      always @(*) begin
+        if (!first_q && waits_q && waits && calm_q) begin
+          a_refresh_yield_block : assert (ref_block[8*r+:8] == 8'd0);
+        end
+        if (!first_q && waits && unforced) begin
+          a_refresh_yield_once : assert (unforced_q == 2'd0);
+        end
+      end
+
+      // Two forced commands between ticks, a forced REFAB, a yield with
+      // refresh owed, the one unforced command of a wait, and a forced
+      // command while the head waits
       if (COVERS) begin : g_covers
         always @(*) begin
           if (!first_q && !over) begin
             c_refresh_burst : cover (spend && (spent_q == 8'd1));
             c_refresh_refab : cover (spend && (ref_cmd == PDM_CMD_REFAB));
+            c_refresh_yield : cover (waits_q && waits && calm_q && u_refresh.g_rank[r].u_rank.need);
+            c_refresh_unforced_in_wait : cover (waits && waits_q && unforced);
+            c_refresh_forced_under_head : cover (waits && spend);
           end
         end
       end

@@ -6,7 +6,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -I rtl/include -G COVERS=1 --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh.v pdm_formal_refresh.sv
+read_slang -I rtl/include -G COVERS=1 --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh.sv
 prep -top pdm_formal_refresh
 flatten
 techmap t:$shiftx
