@@ -643,13 +643,14 @@ module pdm_refresh_checker (
   // Yield to a waiting head
   // ===========================================================================
   // From the second cycle of a wait of the head on a rank, the rank holds no
-  // bank unless its debt forced refresh in the cycle before, and one wait
-  // sees at most one REFPB or REFAB of the rank that is not forced, the one
-  // picked before the yield registers.
+  // bank unless its debt forced refresh in the cycle before. One wait sees at
+  // most one REFPB or REFAB of the rank that is not forced, picked before the
+  // yield registers, and none from its fourth cycle on.
   for (genvar r = 0; r < 2; r++) begin : g_yield
     logic       waits;
     logic       unforced;
     logic [1:0] unforced_count;
+    logic [1:0] wait_run;
 
     assign waits = sched_head_valid && (sched_head_rank == 1'(r));
     assign unforced = dfi_ref_accept && !ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
@@ -661,6 +662,12 @@ module pdm_refresh_checker (
       else if (unforced && (unforced_count != 2'd3)) unforced_count <= unforced_count + 2'd1;
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_run <= '0;
+      else if (!waits) wait_run <= '0;
+      else if (wait_run != 2'd3) wait_run <= wait_run + 2'd1;
+    end
+
     a_yield_block :
     assert property (@(posedge clk) disable iff (!armed)
         waits && $past(waits) && !$past(ref_rank_urgent[r]) |-> ref_block[8*r+:8] == '0);
@@ -668,6 +675,10 @@ module pdm_refresh_checker (
     a_yield_once :
     assert property (@(posedge clk) disable iff (!armed)
         waits && unforced |-> unforced_count == '0);
+
+    a_yield_late :
+    assert property (@(posedge clk) disable iff (!armed)
+        waits && unforced |-> wait_run != 2'd3);
   end
 
 endmodule

@@ -247,9 +247,9 @@ module pdm_formal_refresh #(
 
       // Yield: while the scheduler's head waits on the rank, the rank holds
       // no bank from the second cycle of the wait unless the debt forced
-      // refresh in the cycle before, and at most one REFPB or REFAB of the
-      // rank that is not forced is accepted in one wait, the one picked before
-      // the yield could register.
+      // refresh in the cycle before. At most one REFPB or REFAB of the rank
+      // that is not forced is accepted in one wait, picked before the yield
+      // could register, and none from the fourth cycle of the wait on.
       wire      waits = sched_head_valid && (sched_head_rank == r);
       wire      calm = !u_refresh.g_rank[r].u_rank.rank_urgent_s0;
       wire      unforced = ref_accept && !ref_cmd_urgent && (ref_cmd_rank == r) &&
@@ -257,13 +257,16 @@ module pdm_formal_refresh #(
       reg       waits_q;
       reg       calm_q;
       reg [1:0] unforced_q;
+      reg [1:0] wait_run_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           waits_q    <= 1'b0;
           calm_q     <= 1'b0;
           unforced_q <= 2'd0;
+          wait_run_q <= 2'd0;
         end else begin
+          wait_run_q <= !waits ? 2'd0 : (wait_run_q != 2'd3) ? wait_run_q + 2'd1 : wait_run_q;
           waits_q    <= waits;
           calm_q     <= calm;
           unforced_q <= !waits ? 2'd0 : (unforced && (unforced_q != 2'd3)) ? unforced_q + 2'd1 :
@@ -277,6 +280,7 @@ module pdm_formal_refresh #(
         end
         if (!first_q && waits && unforced) begin
           a_refresh_yield_once : assert (unforced_q == 2'd0);
+          a_refresh_yield_late : assert (wait_run_q != 2'd3);
         end
       end
 

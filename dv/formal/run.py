@@ -27,7 +27,8 @@ TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
 TIMING_SIZE = ("spacing registers up to 7, DERATE up to 3, commands to every bank, "
                "permits of bank 0 of each rank")
-REFRESH_SIZE = "TREFI 2 to 7, POSTPONE up to 15, two ranks, no MR4, ZQ or pull-in"
+REFRESH_SIZE = ("TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, "
+                "no MR4, ZQ or pull-in")
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -52,10 +53,10 @@ PROOFS = [
      "fall only at a command", "pdm_timing", TIMING_SIZE),
     ("timing_reach", "timing harness reaches a rise at the longest and a derated rule, and falls",
      "pdm_timing", TIMING_SIZE),
-    ("refresh", "forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1",
-     "pdm_refresh", REFRESH_SIZE),
-    ("refresh_reach", "refresh harness reaches a forced burst between ticks and a forced REFAB",
-     "pdm_refresh", REFRESH_SIZE),
+    ("refresh", "forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, "
+     "refresh yields to a waiting head", "pdm_refresh", REFRESH_SIZE),
+    ("refresh_reach", "refresh harness reaches forced bursts, a yield and the unforced REFPB "
+     "of a wait", "pdm_refresh", REFRESH_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",
