@@ -47,8 +47,8 @@ module pdm_refresh_checker (
     input logic [15:0] ref_debt,
     input logic        ref_margin_ok,
     input logic [ 1:0] ref_tick,
-    input logic        sched_head_valid,
-    input logic        sched_head_rank,
+    input logic        yield_head_valid,
+    input logic        yield_head_rank,
     input logic [ 1:0] ref_rank_urgent
 );
 
@@ -652,7 +652,7 @@ module pdm_refresh_checker (
     logic [1:0] unforced_count;
     logic [1:0] wait_run;
 
-    assign waits = sched_head_valid && (sched_head_rank == 1'(r));
+    assign waits = yield_head_valid && (yield_head_rank == 1'(r));
     assign unforced = dfi_ref_accept && !ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
         ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
 
@@ -728,7 +728,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_cat_margin (cfg_cat_margin),
     .ref_margin_ok  (ref_margin_ok),
     .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick}),
-    .sched_head_valid(sched_head_valid),
-    .sched_head_rank(sched_head_rank),
+    .yield_head_valid(sched_head_valid),
+    .yield_head_rank(sched_head_rank),
     .ref_rank_urgent({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
 );
