@@ -162,7 +162,7 @@ def main():
     for name, prop, unit, size in chosen:
         mode, depth, engine = sby_options(HERE / f"pdm_formal_{name}.sby")
         if mode == "prove":
-            reach = f"unbounded (k {depth})"
+            reach = f"unbounded (k {depth})" if depth is not None else "unbounded (pdr)"
         elif mode == "cover":
             reach = f"cover, {depth} cycles"
         else:
