@@ -633,8 +633,8 @@ scheduler's free inputs.
 
 Step 5 to step 7 and step 9 assume the refresh engine behaviour of the
 interface specification's Refresh section, ``M`` and ``F`` depend on the read
-latency of the PHY, and ``Q`` on the copy queue of the ECC unit. The copy
-count ``P`` of step 8 is argued from the ECC unit's design and is not proven.
+latency of the PHY, and ``Q`` on the copy queue of the ECC unit. Which of
+these assumptions are proven is given in section "Proofs of the bound" below.
 The unit bench checks its waits in Python against an earlier and smaller form
 of the bound, with one PRE and one ACT per entry and without ``F``, ``Q``, the
 refresh and maintenance terms and the terms of older urgent entries
@@ -643,47 +643,6 @@ registers at the quarter rate with derating, two ranks, per-bank refresh and
 the per-bank interval, MR4 and ZQ intervals of SP0. The entry bookkeeping it
 relies on, that every admitted entry is held once and freed once after its
 final command, is proven by ``make formal``.
-
-Steps 1 and 2 are proven unbounded by ``make formal`` on a scheduler of four
-entries (two host, two channel). Every held entry's countdown is at most
-SCHED_STARVE, an entry is urgent once it has waited SCHED_STARVE counted
-cycles, an older held entry's countdown never exceeds a younger one's, and
-every blocker is a held entry older than the entry it blocks. The first
-part of step 3 is proven the same way: the pick stage's head is the oldest
-urgent entry that can issue, one cycle late, and from its third cycle as head
-no other entry has a command accepted to its bank and every accepted column
-command has its direction. While an entry is head, stage 1 forms no
-candidate of another entry for its bank. From its third cycle the head
-forms the candidate of the command it needs whenever that command's permit
-is up and no command accepted in that cycle or the one before masks its
-bank, its rank or the bus, and a head candidate that survives stage 2 wins it except
-against a refresh PRE or a row command of an older urgent entry. No entry
-is head two cycles after its final command, which is the head-time part of
-step 4. These proofs were made before the held head command and the refresh
-yield were added, and the harnesses do not yet state either.
-
-The harness states the time of each step of step 3 as a count of counted
-cycles that are not excused, taken from the cycle the entry becomes head or
-issues a command, and restarted while refresh holds its bank or rank. A
-refresh command in the slot excuses ``T_x + L`` cycles at the harness
-figures, and a column hold that withdraws the head's command excuses its own
-cycles and ``L`` after. The count must stay within ``4 (T_x + L)``, 24 at the
-harness figures. No engine closed this step property unbounded, so it is left
-out of ``make formal``, and only a bounded run from reset, which passes 39
-steps, was made (Verification section). Steps 5 to 10, and so the bound
-itself, are argued only. The harness also asserts a bound at its own figures
-(every ``T_x`` 2, ``M``, ``F`` and ``Q`` 2, refresh holds 4 and SCHED_STARVE
-at most 3), but that assertion uses the earlier form of the bound, the
-harness does not bound how often column holds recur, and no engine closed it
-within the time-out, so it is left out of ``make formal``. The harness counts
-only cycles with the enable high in that cycle and the two before it.
-
-The harness sets every timing permit exactly when its spacing from the last
-command that cleared it ends, as the timing engine does, which is narrower
-than the assumption in the table above. With permits that may rise early
-for one bank and late for another, a stream of commands to other banks
-could keep the head's permit low, so the looser form is not known to be
-enough.
 
 An aged scrub is granted within ``G`` cycles of its ``arb_scrub_aged``,
 not counting cycles with ``fsw_traffic_en`` or ``ecc_room`` low and with no
@@ -707,6 +666,136 @@ admission and frees at its fill done, merge report or write done, each of
 which can slip by one cycle for every other channel entry returning in the
 same cycle. The four cycles cover the line still arriving, the registered
 credit and the cycle after a credit shown.
+
+Proofs of the bound
+-------------------
+
+The bound is proven as a chain of bounded-response links, each small enough
+for k-induction or PDR at small sizes, rather than as one end-to-end
+property. The links, their proofs in ``make formal`` and what is left
+unproven are listed in the following table.
+
+.. table:: Links of the starvation bound
+
+   =====  ==============================================  ===================  ================  ======================
+   Step   Link                                            Proof                Unit              Kind
+   =====  ==============================================  ===================  ================  ======================
+   1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``     ``pdm_sched``     unbounded (k 5)
+          blockers older
+   3      head as defined, its bank and bus direction     ``sched_head``       ``pdm_sched``     unbounded (k 5)
+          kept, its candidate once its permit is up, its
+          stage 2 win, and it gives way two cycles after
+          its final command
+   3      head's command accepted within 12 counted       ``sched_head_step``  ``pdm_sched``     unbounded (k 11)
+          cycles of a cycle in which its permit is up
+   3      a permit rises within the longest rule from     ``timing``           ``pdm_timing``    unbounded (k 10)
+          the last command that clears it, is never up
+          before the shortest, and falls only after such
+          a command
+   4      merge, fill and copy latencies ``M``, ``F``     none                 ``pdm_dfi``,      not proven
+          and ``Q``                                                            ``pdm_ecc``
+   5      no bank of the head's rank held from the        ``refresh``          ``pdm_refresh``   unbounded (abc pdr)
+          second cycle of its wait unless forced, at
+          most one REFPB not forced in one wait, none
+          from its fourth cycle
+   5, 6   forced REFPB within ``R_f`` of its tick, the    none                 ``pdm_refresh``   not proven
+          ACT hold within ``U``, bursts within ``W_ab``
+          and ``P_ab``
+   7, 9   forced refresh of a rank within its ticks plus  ``refresh``          ``pdm_refresh``   unbounded (abc pdr),
+          POSTPONE - URGENT + 1                                                                  while the debt is
+                                                                                                 within POSTPONE
+   7      MRR and ZQ commands per interval (``V``)        none                 ``pdm_refresh``   not proven
+   8      at most ``P`` victim copies within one head     none                 ``pdm_ecc_tags``  not proven
+          time
+   10     the bound ``B``                                 none                 ``pdm_sched``     not proven, simulation
+                                                                                                 only
+   =====  ==============================================  ===================  ================  ======================
+
+The scheduler proofs run on four entries (two host, two channel) with one
+rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
+3, and merge, fill and copy latencies of 2. Their timing permits are free
+inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
+with every rule given one spacing, so that a permit is low for at most 2
+cycles after a command that clears it. At one spacing the contract's floor
+and rise coincide, and the permits are exactly those of the timing engine
+with every spacing register at 5 and no derating. ``timing`` itself runs on
+the whole engine with every spacing register at most 7 and DERATE at most 3,
+commands of every kind to every bank, and the permits of bank 0 of each
+rank, which stand for the other banks because every bank is the same logic.
+Its rise is measured from the last command that clears the permit and
+reaches the longest rule that holds the permit back, with DERATE added to
+the derated rules. That is ``T_x`` of the terms table for a command of the
+scheduler, and for an MRR, MRW, ZQLATCH or REFAB it is the rule that ``E_m``
+or the refresh terms already charge.
+
+The head step is counted in counted cycles from the first cycle in which the
+head, in its third cycle as head, has the permit of the command it needs
+(RD or WR on a hit, ACT on a closed bank, PRE on a miss). The count ends when
+that command is accepted and in every cycle that the bound charges to
+another step: a refresh hold of the head's bank or rank, a refresh command
+in the slot, a pick withdrawn because refresh claimed its bank or rank after
+it was made (steps 5 to 7), a column hold that withdraws the head's command
+and a command of an older urgent entry (step 8), and an uncounted cycle. The
+count never exceeds 12 at the harness figures, well below ``S_x`` with every
+spacing register at 5 (21 cycles for a PRE and 36 for an ACT or a column
+command). The step proof says nothing of how often these cycles
+recur, which is what steps 5 to 8 bound, and it keeps the limits of the
+starvation harness on refresh holds, completions and column holds (4, 2 and 2
+cycles), although every cycle they govern ends its count. It also keeps the
+harness's rule that refresh commands come only for a held bank or an urgent
+rank, which the refresh checker asserts in simulation only. A run without those
+limits, on the scheduler before the held head command, was stopped undecided
+after six minutes.
+
+The refresh proof runs on the whole refresh engine with two ranks, TREFI of 2
+to 7 cycles, POSTPONE at most 15, URGENT at least eight below it, either
+refresh mode, free head signals, a free refresh hold-off and free traffic
+stops, and with MR4 polling, ZQ calibration, pull-in, the sequencer port and
+frequency windows off. Only the scheduler's ACT, RD, WR and PRE share the
+slot, and an urgent refresh command is taken ahead of them. Three properties
+are proven for each rank.
+
+* The forced REFPB and REFAB commands within any window are at most the
+  rank's ticks within the window plus POSTPONE - URGENT + 1. This is proven
+  as a bucket in which each forced command spends one credit and each tick
+  returns one, while the rank's debt has not exceeded POSTPONE. That the
+  debt stays within POSTPONE is asserted in simulation only
+  (``a_debt_postpone_rank0``, ``a_debt_postpone_rank1``).
+* From the second cycle of a wait of the head on the rank, the rank holds no
+  bank unless its debt forced refresh in the cycle before.
+* In one wait of the head on the rank, at most one REFPB or REFAB of the rank
+  is accepted that is not forced, and none from the fourth cycle of
+  ``sched_head_valid`` on. It is picked in the cycle before the wait or in
+  its first cycle, before the yield is registered, and a cover trace has it
+  accepted in the second cycle of ``sched_head_valid``. The row of the
+  assumptions table that asks every REFPB from the second cycle on to be
+  forced therefore holds only from the fourth. Step 5 counts this one
+  REFPB.
+
+The REFAB fallback of per-bank mode starts four below POSTPONE and a tick
+comes at least every 7 cycles at these sizes, so the forced commands that the
+engine really issues between ticks stay several short of POSTPONE - URGENT +
+1. A forced level one below URGENT therefore breaks no assertion at these
+sizes, and a PDR run on that planted fault was stopped undecided
+(Verification section).
+
+The links without a proof are argued only. ``R_f``, ``W``, ``R_c`` and the
+all-bank figures ``W_ab`` and ``P_ab`` need the scheduler to close a held
+bank within a bounded time and the refresh engine to present its command
+within a bounded time after the bank closes, and neither is proven. The copy
+count ``P`` of step 8 can be stated as a bounded property of the ECC line
+cache (``pdm_ecc_tags``), since a copy needs a dirty victim and only a sector
+write makes a line dirty: the copies started within any window are at most
+the dirty lines at its start plus the sector writes within it. It has no
+proof yet, and the rest of the argument (no line turns dirty while an ECC RD
+is head) depends on the scheduler's column traffic. The PHY accept of the
+assumptions table is read from ``pdm_dfi`` and not proven. The end-to-end
+bound ``B`` is checked in simulation only (``a_starve_bound``, with the full
+figure of the running set point where the bench loads it). The starvation
+harness also asserts a bound at its own figures (``a_sched_starve``), but
+that assertion uses the earlier form of the bound and no engine closed it
+within the time-out, so it is left out of ``make formal``. The harnesses
+count only cycles with the enable high in that cycle and the two before it.
 
 Timing engine
 =============

@@ -1206,9 +1206,26 @@ listed in the following table.
    and ``_pre_cand``
    ``a_sched_head_win``                  ``a_head_win``
    ``a_sched_head_mask``                 ``a_head_mask``
-   ``a_sched_head_excuse``               none
-   ``a_sched_head_progress`` (not        none
-   proven)
+   ``a_sched_head_step``                 ``a_head_step``
+   ``a_permit_act_rise``, ``_pre_``,     ``a_act_permit_rise``,
+   ``_rd_`` and ``_wr_rise``             ``a_pre_permit_rise``,
+                                         ``a_col_permit_rise``
+   ``a_permit_act_floor``, ``_pre_``,    ``a_act_permit_floor``,
+   ``_rd_`` and ``_wr_floor``            ``a_pre_permit_floor``,
+                                         ``a_col_permit_floor``
+   ``a_permit_act_hold``, ``_pre_``,     ``a_act_permit_hold``,
+   ``_rd_`` and ``_wr_hold``             ``a_pre_permit_hold``,
+                                         ``a_rd_permit_hold``,
+                                         ``a_wr_permit_hold``
+   ``a_timing_copy``, ``_load``,         none
+   ``_value``, ``_bank_cnt``,
+   ``_rank_cnt``, ``_rtw_cnt`` and
+   ``_since``
+   ``a_refresh_forced_count``            ``a_forced_refresh_count``
+   ``a_refresh_forced_credit``           none
+   ``a_refresh_yield_block``,            ``a_yield_block``,
+   ``a_refresh_yield_once``,             ``a_yield_once``,
+   ``a_refresh_yield_late``              ``a_yield_late``
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
@@ -1247,8 +1264,14 @@ every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, an urgent
 head and a wait of 24 counted cycles in the starvation harness, a head's PRE
-on a row miss and a head that waits 13 counted cycles (half its step) in the
-head harness, shared ECC
+on a row miss and a head step of 4 counted cycles (a third of its bound) in
+the head harness, a permit of each kind rising exactly when its longest
+rule, a count of at least 6 cycles, runs out, a fall of each kind, and an
+ACT permit held past every plain rule by derating in the timing harness,
+two forced refresh commands of a rank between ticks, a forced REFAB, a
+forced command and a yield with refresh owed while the head waits, and the
+one unforced REFPB of a wait in its second cycle in the refresh harness,
+shared ECC
 lines, fill waits, an eviction beside a shared line and a flush, three victim
 copies in flight, a sector write and a fill beat to other lines during a copy,
 a WR and a fill RD of a copied line held for three cycles and taken once the
@@ -1295,6 +1318,21 @@ following table.
    ``pdm_sched``       as the starvation      The head harness instantiates the
    (head)              harness                starvation harness, so its environment,
                                               figures and size are the same.
+   ``pdm_timing``      spacing registers up   The whole engine. Every rule is a counter
+                       to 7, DERATE up to 3,  loaded with its value less four, so values
+                       permits of bank 0 of   of 5 to 7 and derated values up to 10
+                       each rank              give counts of 1 to 6 cycles, and values
+                                              of 4 or less a count of zero. Commands of
+                                              every kind reach every bank. Every bank
+                                              is the same logic, so the permits of one
+                                              bank per rank stand for the others, and
+                                              the banks left unread drop out.
+   ``pdm_refresh``     two ranks, TREFI 2 to  The whole engine. Short intervals and a
+                       7, POSTPONE up to 15   small POSTPONE keep the debt within a few
+                                              ticks of every level (URGENT, the REFAB
+                                              fallback four below POSTPONE and
+                                              POSTPONE), and URGENT at least eight
+                                              below POSTPONE is the programming rule.
    ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
                                               row bit and two column bits give tag hits
                                               and conflicts.
@@ -1355,13 +1393,11 @@ not named there are free in every cycle.
    (starvation)        instantiates, and those of the starvation bound
                        (scheduler description, table "Assumptions of the
                        starvation bound") at the figures of the sizes table.
-                       Open rows follow the accepted ACTs and PREs. Every timing
-                       permit is low for exactly 2 cycles after an accepted
-                       command it is timed from (ACT after a PRE of its bank
-                       and any ACT or refresh of its rank, PRE after an ACT, RD
-                       or WR of its bank, RD and WR after an ACT of their bank
-                       and any column command), which is narrower than the
-                       bound's own assumption. The PHY accepts every command
+                       Open rows follow the accepted ACTs and PREs. The timing
+                       permits are free under the permit contract that the
+                       timing proof asserts, with a count of 1 for every rule,
+                       so a permit is low for at most 2 cycles after a
+                       command that clears it. The PHY accepts every command
                        except in a cycle taken by a refresh command, and
                        refresh commands come only for a held bank or an urgent
                        rank. Only the four banks that entries address are
@@ -1373,7 +1409,23 @@ not named there are free in every cycle.
    (head)              instantiates. The harness does not assume the
                        rows of that table on the number of refresh commands
                        and on the column hold cycles within one head time,
-                       because its step count excuses those cycles instead.
+                       because its step count ends at those cycles instead.
+   ``pdm_timing``      Reset in the first cycle only. The registers are loaded
+                       in the next cycle, with every spacing register at most
+                       7 and DERATE at most 3, and no command is accepted in
+                       that cycle or the one after. No later load and no
+                       initialization. Commands, their banks and
+                       ``ref_derate`` are free in every later cycle.
+   ``pdm_refresh``     Reset in the first cycle only. One set-point load in
+                       the next cycle, with TREFI of 2 to 7. POSTPONE at most
+                       15 and URGENT at least 8 below it, both constant. Two
+                       ranks, refresh on, MR4 polling, ZQ calibration,
+                       pull-in, the sequencer port, frequency windows and
+                       initialization off. The other commands of the channel
+                       are ACT, RD, WR and PRE, and an urgent refresh command
+                       is accepted ahead of them, any other only into a free
+                       slot. Ready vectors, open banks, busy banks, traffic
+                       and the refresh hold-off are free.
    ``pdm_ecc_tags``    Reset in the first cycle only. ECC mode and row bits stay
                        constant. Every user holds one of 32 scheduler entries,
                        only a user unpins and a waiter only after its fill. A line
@@ -1434,8 +1486,8 @@ not named there are free in every cycle.
    ==================  ==========================================================
 
 Every proof except the port order and port data runs (``port_order`` and
-``port_data_bmc``) is unbounded, by
-k-induction. The induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
+``port_data_bmc``) is unbounded, by k-induction, or for the refresh proof by
+``abc pdr``. The induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
 admission pipeline registers, at most two cycles deep. The longer-lived state
 (entry fields and phases, pool counts, merge line flags, the write count, the
 age order, FIFO pointers and stored records) is tied to the shadow by
@@ -1446,38 +1498,45 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` in the continuous integration run at commit
-37d5f81 are listed in the following table. The times are wall-clock times
-with four proofs in parallel on a shared machine.
+The results of ``make formal`` at commit 935a3a2 are listed in the
+following table. The times are wall-clock times with two proofs in parallel
+(``FORMAL_JOBS`` 2) on a shared machine, where the whole target took about
+17 minutes. The unbounded depth of the refresh proof is shown as ``pdr``,
+because PDR has no induction depth.
 
 .. table:: Formal results
 
-   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-   Property                                                                            Unit               Size                                                                            Depth               Engine           Result  Time   Make target
-   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                  unbounded (k 5)     smtbmc bitwuzla  pass    33 s   make formal
-   scheduler harness reaches reuse and every release                                   ``pdm_sched``      10 entries (2 host, 8 channel)                                                  cover, 12 cycles    smtbmc yices     pass    24 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    6 s    make formal
-   starvation harness reaches an urgent head and a long wait                           ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 30 cycles    smtbmc yices     pass    35 s   make formal
-   scheduler head as described, keeps bank and direction, wins its pick, gives way     ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  unbounded (k 5)     smtbmc yices     pass    7 s    make formal
-   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule  ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3  cover, 20 cycles    smtbmc yices     pass    26 s   make formal
-   ECC cache line pins, fill and victim owned once                                     ``pdm_ecc_tags``   16 lines (full size)                                                            unbounded (k 3)     smtbmc yices     pass    41 s   make formal
-   ECC tag harness reaches sharing, eviction and flush                                 ``pdm_ecc_tags``   16 lines (full size)                                                            cover, 12 cycles    smtbmc yices     pass    5 s    make formal
-   ECC victim copies done once, in order, with their line held                         ``pdm_ecc_data``   2 copy slots (full size)                                                        unbounded (k 4)     smtbmc yices     pass    1 s    make formal
-   ECC copy harness reaches three copies in flight                                     ``pdm_ecc_data``   2 copy slots (full size)                                                        cover, 24 cycles    smtbmc yices     pass    1 s    make formal
-   no ECC line write reaches a line in the copy engine                                 ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             unbounded (k 4)     smtbmc yices     pass    1 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one            ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                             cover, 16 cycles    smtbmc yices     pass    1 s    make formal
-   scheduler withdraws cache WRs and fill RDs of copied lines                          ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      unbounded (k 1)     smtbmc yices     pass    26 s   make formal
-   withdrawal harness reaches a withdrawn cache WR and fill RD                         ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                      cover, 8 cycles     smtbmc yices     pass    36 s   make formal
-   read tracking FIFO neither loses nor duplicates a record                            ``pdm_dfi_rdret``  16 records (full depth)                                                         unbounded (k 3)     smtbmc yices     pass    8 s    make formal
-   read tracking harness reaches a full and a wrapped FIFO                             ``pdm_dfi_rdret``  16 records (full depth)                                                         cover, 24 cycles    smtbmc yices     pass    3 s    make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 12 cycles  abc bmc3         pass    48 s   make formal
-   port read harness reaches a data pair, channel reorder and overtaking               ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    93 s   make formal
-   port reads of one ID start and leave R in AR order, each whole                      ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       unbounded (k 3)     smtbmc yices     pass    12 s   make formal
-   port start harness reaches a ready read held behind its ID                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    64 s   make formal
-   port R beats carry the marks and beat of the burst they were issued for             ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       bounded, 13 cycles  abc bmc3         pass    53 s   make formal
-   port data harness reaches a marked beat of a later line on R                        ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                       cover, 20 cycles    smtbmc yices     pass    48 s   make formal
-   ==================================================================================  =================  ==============================================================================  ==================  ===============  ======  =====  ===========
+   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
+   Property                                                                                                Unit               Size                                                                                               Depth               Engine           Result  Time   Make target
+   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
+   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    99 s   make formal
+   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     cover, 12 cycles    smtbmc yices     pass    71 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    19 s   make formal
+   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 30 cycles    smtbmc yices     pass    71 s   make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    22 s   make formal
+   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 11)    smtbmc yices     pass    135 s  make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 20 cycles    smtbmc yices     pass    54 s   make formal
+   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  unbounded (k 10)    smtbmc yices     pass    52 s   make formal
+   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  cover, 14 cycles    smtbmc yices     pass    64 s   make formal
+   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             unbounded (pdr)     abc pdr          pass    33 s   make formal
+   refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             cover, 24 cycles    smtbmc yices     pass    13 s   make formal
+   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    105 s  make formal
+   ECC tag harness reaches sharing, eviction and flush                                                     ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    9 s    make formal
+   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                           unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         unbounded (k 1)     smtbmc yices     pass    80 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         cover, 8 cycles     smtbmc yices     pass    118 s  make formal
+   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                            unbounded (k 3)     smtbmc yices     pass    27 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                            cover, 24 cycles    smtbmc yices     pass    14 s   make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 12 cycles  abc bmc3         pass    137 s  make formal
+   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    216 s  make formal
+   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          unbounded (k 3)     smtbmc yices     pass    39 s   make formal
+   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    163 s  make formal
+   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 13 cycles  abc bmc3         pass    151 s  make formal
+   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    143 s  make formal
+   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -1527,35 +1586,88 @@ or, for a column command, the data bus (``a_sched_head_col_cand``,
 ``a_sched_head_act_cand``, ``a_sched_head_pre_cand``). A head candidate
 that survives the late masks of stage 2 wins it, unless a refresh PRE or a
 row command of an older urgent entry is in stage 2 (``a_sched_head_win``).
-A counter of excused cycles (``a_sched_head_excuse``) is proven within its
-range. The cover run reaches a refresh command in the slot of a waiting
+The cover run reaches a refresh command in the slot of a waiting
 head, a head command withdrawn by a column hold, the premise of each of
-these rules, a head with another active entry of its bank, and a head that
-has waited 8 cycles that are not excused, a third of its step.
+these rules, a head with another active entry of its bank, and a head step
+of 4 counted cycles, a third of its bound.
 
-The progress assertion of step 3 (``a_sched_head_progress``) counts the
-counted cycles that are not excused since the entry became head or since its
-last accepted command, restarts the count while refresh holds the head's
-bank or its rank is urgent, and bounds it by ``4 (T_x + L)``, 24 cycles at
-the harness's figures. A refresh command in the slot excuses ``T_x + L``
-cycles and a column hold that withdraws the head's command excuses its own
-cycles and ``L`` after, as steps 6 and 7 of the scheduler description
-count them. It is left out of ``make formal`` (``CHECK_PROGRESS`` 0),
-because no engine proves it unbounded. The count pauses in uncounted and
-excused cycles, which the environment can string out without limit, so
-k-induction at depth 10, with yices and with bitwuzla, fails from a state
-in which the count starts near its bound. ``abc pdr``, with every other
-assertion of the harness taken as an assumption, reached frame 12 and was
-stopped undecided at 11 minutes. The only check of it is a bounded run
-from reset by ``abc bmc3`` (``pdm_formal_sched_head_progress.sby``, run by
-``sby`` from the repository root outside ``make formal``), which keeps only the progress assertion because the others are
-proven by ``sched_head``. It passes 39 steps (0 to 38) in about 11 minutes
-and takes several minutes for each further step. A count above 24 needs at
-least 25 counted cycles without excuse after an entry first becomes head,
-which is about step 31, so the run covers a first head whose wait starts
-within the first eight or so cycles after reset. It does not cover a head
-that follows other heads or a wait that starts later, and it is no proof of
-the assertion.
+The step proof (``sched_head_step``) shows the time of each step of step 3.
+It counts the counted cycles from the first cycle in which the head, in its
+third cycle as head, has the permit of the command it needs, and asserts
+that the command is accepted within 12 (``a_sched_head_step``, ``STEP`` of
+``2 (T_X + LOOP)`` with the harness parameters ``T_X`` 2 and ``LOOP`` 4).
+The count ends at that accept and in every cycle that the bound charges to
+another step: a refresh hold of the head's bank or rank, a
+refresh command in the slot, a pick withdrawn because refresh claimed its
+bank or rank after it was made, a column hold that withdraws the head's
+command, a command of an older urgent entry and an uncounted cycle. The
+proof keeps every other assertion of the head and starvation harnesses as
+strengthening and passes by k-induction at depth 11, with the held head
+command of the scheduler. Its assumptions on timing are exactly the permit
+contract at one spacing for every rule. It keeps the starvation harness's
+limits on refresh holds, on merge, fill and copy completions and on column
+holds, although every cycle they govern ends its count. A run on a copy of
+the harness without those limits, on the scheduler before the held head
+command, was stopped undecided after six minutes in the last induction
+step. An induction at depth 11 without the refresh withdrawal among the
+ends failed on a state in which two older urgent entries took stage 2 in
+turn while their rank's hold rose and fell under them. In the environment
+of the starvation harness a hold rises once per round, so such picks are
+bounded by the refresh count. A first bounded run with a step bound of 6
+failed in step 15 on a head whose ACT was masked by an ACT of another bank
+already in the loop, and one with a bound of 7 failed in step 16, which is
+how the bound of 12 was chosen. A bounded run of the bound of 12, on the
+scheduler before the held head command, passed 25 steps (0 to 24).
+
+The permits of the scheduler harnesses are free inputs under the permit
+contract (``pdm_formal_permit``), which ``timing`` proves on the timing
+engine. For each bank and each of ACT, PRE and the column commands, a count
+starts from zero two cycles after every accepted command that clears the
+permit. An ACT permit is cleared by a PRE of its bank and by every ACT,
+REFPB, PREA, REFAB, MRW, MRR and ZQLATCH of its rank, a PRE permit by an
+ACT, RD, WR or PRE of its bank and by the rank-wide commands, and a column
+permit by an ACT or PRE of its bank, by every RD, WR and MRR of the channel
+and by the rank-wide commands. The contract asserts that the permit is up
+once the count reaches the load value of the longest rule that holds it back
+(with DERATE added to the derated rules) and the bank state allows it
+(``a_permit_act_rise`` and its twins for PRE, RD and WR), that it is never up
+before the count reaches the load value of the shortest rule or in the wrong
+bank state (``a_permit_act_floor`` and twins), and that it falls only when
+the count is zero, two cycles after a clearing command (``a_permit_act_hold``
+and twins). The timing harness loads the registers in the cycle after
+reset, accepts no command in that cycle or the next, has no later load or initialization, and
+checks the contract on bank 0 of each rank against commands of every kind to
+every bank. Its strengthening assertions tie the engine's register copy and
+load values to the loaded registers and bound every counter by its own rule
+(``a_timing_copy``, ``a_timing_load``, ``a_timing_value``,
+``a_timing_bank_cnt``, ``a_timing_rank_cnt``, ``a_timing_rtw_cnt``,
+``a_timing_since``), and the proof passes by k-induction at depth 10. Without
+the value and start lemmas the induction failed on states in which the
+harness's register copy lay above the loaded range or the counters ran
+before the first command. In the bound checker the twins take
+the longest and shortest rule from the checker's own register copy, and a
+load or an initialization starts every count again.
+
+The refresh harness (``refresh``) follows the forced refresh commands of
+each rank, the REFPB and REFAB that the engine presents as urgent and the
+arbiter takes ahead of the scheduler. A credit counter spends one at each
+such accept and returns one at each tick, and the proof asserts that a
+forced command never finds POSTPONE - URGENT + 1 credits spent
+(``a_refresh_forced_count``). The strengthening assertion
+(``a_refresh_forced_credit``) adds to the spent credits the rank's debt above
+URGENT, plus one. Both hold only while the rank's debt has stayed within
+POSTPONE, which the harness does not assume but checks as the condition of
+both assertions. ``abc pdr`` proves both. Under a pull-in every refresh is
+urgent whatever the debt, so the checker twin leaves out the commands picked
+in a pull-in, which the harness leaves off. The same harness proves the
+yield to a waiting head: from the second cycle of a wait of the head on a
+rank, the rank holds no bank unless its debt forced refresh in the cycle
+before (``a_refresh_yield_block``), in one wait at most one REFPB or
+REFAB of the rank that is not forced is accepted
+(``a_refresh_yield_once``), and none from the fourth cycle of the wait on
+(``a_refresh_yield_late``). The cover run reaches that one command in the
+second cycle of a wait. The head signals are free, and both refresh
+modes are covered because TREFI.ALL_BANK is free at the set-point load.
 
 The ECC tag harness counts the users of each line from admissions and
 unpins and asserts the pin counts, the pending fill and its owning entry, unique tags, and a victim
@@ -1679,7 +1791,8 @@ A and B was not reached up to step 17 in a trial run of three and a half
 minutes. The
 start cover run reaches B starting after A with its first line back while A
 was still open in step 12, and the first beat of B leaving R in step 14. The whole
-``make formal`` took 3 min 43 s.
+``make formal`` took 3 min 43 s in the continuous integration run at commit
+37d5f81, before the timing, refresh and head step proofs were added.
 
 Planted faults
 --------------
@@ -1711,63 +1824,89 @@ adds ``a_sched_head_mask``, and with a bounded run by ``abc bmc3`` that
 keeps only the assertion named in the last column. For the PRE fault a
 bounded run that keeps only ``a_sched_head_progress`` fails too. For the
 stage 2 fault the same run was stopped undecided at step 31 after eight
-minutes, so the progress assertion alone is not shown to catch it.
+minutes, so the progress assertion alone is not shown to catch it. That
+progress assertion has since been replaced by ``a_sched_head_step``. The
+faults of the timing, refresh and head step proofs were run on copies of
+this tree, the timing fault before the merge of the held head command
+(a4084a9), which left ``pdm_timing`` as it was, and the others after it,
+with a bounded run by smtbmc yices that keeps only the named assertion (for
+the timing fault, the property without its strengthening assertions). For the stage 2 fault this run passed
+20 steps, so the step assertion alone is not shown to catch it either. The
+two faults of the forced count were left undecided by ``abc pdr`` after three
+and six minutes. With a forced level one below URGENT, by the argument of
+the scheduler description, no assertion breaks at the harness sizes. With a
+REFPB that leaves the debt as it was, read from the design and not from a
+trace, the REFAB fallback still pays the debt, and the debt reaches
+POSTPONE, where the count stops being checked, before the spent credits can
+reach POSTPONE - URGENT + 1. The count proof is therefore loose against
+faults that only slow the paydown.
 They are listed in the following table.
 
 .. table:: Deliberate test bugs of the formal harnesses
 
-   =================  ==========================================  ======================  ===========================
-   Proof              Deliberate test bug                         ``make formal``         Bounded run from reset
-   =================  ==========================================  ======================  ===========================
-   ``sched_noloss``   entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
-                      (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
-   ``sched_noloss``   stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
-                      and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
-   ``sched_starve``   countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
-                      (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
-   ``sched_starve``   host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
-                      (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
-   ``sched_starve``   line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
-                      matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
-   ``ecc_tags``       victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
-                      (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
-   ``ecc_copy``       waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
-                      ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
-   ``ecc_copy``       a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
-                      up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
-   ``rdret_track``    tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
-                      (``pdm_dfi_rdret``)                         a_track_count           a_track_count
-   ``port_order``     R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
-                      same ID (``pdm_port_rd``)                   a_a_last                run, step 9
-   ``port_start``     the same fault                              FAIL (unknown) at       fails in step 6 at
-                                                                  a_start_b_after_a       a_start_b_after_a
-   ``port_start``     the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
-                      (``pdm_port_rob``)                          a_out_room              a_out_room
-   ``port_data_bmc``  the ROB read takes the neighbouring slot    FAIL (fail) at          the proof is the bounded
-                      of its line (``pdm_port_rob``)              a_r_own_data            run, step 12
-   ``port_data_bmc``  the ROB read swaps beats 0 and 1 of a       FAIL (fail) at          the proof is the bounded
-                      line (``pdm_port_rob``)                     a_r_own_data            run, step 12
-   ``sched_head``     stage 1 drops the head's bank mask          FAIL (unknown) at       passes 24 steps, not
-                      (``pdm_sched_pick``)                        a_sched_head_bank       caught
-   ``sched_head``     stage 1 drops the head's bank mask and the  FAIL (unknown) at       fails in step 12 at
-                      head's PRE waits for hits like any other    a_sched_head_bank       a_sched_head_bank
-                      (``pdm_sched_pick``)
-   ``sched_head``     the bus direction ignores the urgent        FAIL (unknown) at       fails in step 12 at
-                      entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
-   ``sched_head``     the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
-                      only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
-   ``sched_head``     the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
-                      no entry can take over                      a_sched_head_def        a_sched_head_def
-                      (``pdm_sched_pick``)
-   ``sched_head``     stage 2 puts urgent candidates in the       FAIL (unknown) at       fails in step 7 at
-                      classes of their QoS (``pdm_sched_pick``)   a_sched_head_win        a_sched_head_win
-   ``sched_head``     the head's PRE waits for hits like any      FAIL (unknown) at       fails in step 10 at
-                      other (``pdm_sched_pick``)                  a_sched_head_pre_cand   a_sched_head_pre_cand, and
-                                                                                          in step 31 at
-                                                                                          a_sched_head_progress
-   ``sched_head``     stage 1 drops the head's bank mask          FAIL (unknown) at       fails in step 6 at
-                      (``pdm_sched_pick``)                        a_sched_head_mask       a_sched_head_mask
-   =================  ==========================================  ======================  ===========================
+   ===================  ==========================================  ======================  ===========================
+   Proof                Deliberate test bug                         ``make formal``         Bounded run from reset
+   ===================  ==========================================  ======================  ===========================
+   ``sched_noloss``     entry allocation ignores held entries       FAIL (unknown) at       fails in step 5 at
+                        (``pdm_sched_adm``)                         a_sched_adm_free        a_sched_chan_used
+   ``sched_noloss``     stage 2 of the pick drops its late bank     FAIL (unknown) at       fails in step 8 at
+                        and rank kills (``pdm_sched_pick``)         a_sched_cmd_held        a_sched_cmd_held
+   ``sched_starve``     countdowns of write entries stop            FAIL (unknown) at       fails in step 5 at
+                        (``pdm_sched``)                             a_sched_starve_urgent   a_sched_starve_urgent
+   ``sched_starve``     host entries load half of SCHED_STARVE      FAIL (fail) at          fails in step 4 at
+                        (``pdm_sched``)                             a_sched_starve_older    a_sched_starve_older
+   ``sched_starve``     line older than its own fill in the age     FAIL (unknown) at       fails in step 5 at
+                        matrix (``pdm_sched``)                      a_sched_starve_blocker  a_sched_starve_blocker
+   ``ecc_tags``         victim choice ignores pin counts            FAIL (unknown) at       fails in step 5 at
+                        (``pdm_ecc_tags``)                          a_tags_victim_free      a_tags_victim_free
+   ``ecc_copy``         waiting copy's line left out of             FAIL (fail) at          fails in step 3 at
+                        ``ecc_copy_lines`` (``pdm_ecc_data``)       a_copy_line_held        a_copy_line_held
+   ``ecc_copy``         a copy arriving as the waiting one moves    FAIL (unknown) at       fails in step 6 at
+                        up is dropped (``pdm_ecc_data``)            a_copy_wait_entry       a_copy_wait_entry
+   ``rdret_track``      tracking FIFO pops at beat 2                FAIL (unknown) at       fails in step 6 at
+                        (``pdm_dfi_rdret``)                         a_track_count           a_track_count
+   ``port_order``       R start ignores older open bursts of the    FAIL (fail) at          the proof is the bounded
+                        same ID (``pdm_port_rd``)                   a_a_last                run, step 9
+   ``port_start``       the same fault                              FAIL (unknown) at       fails in step 6 at
+                                                                    a_start_b_after_a       a_start_b_after_a
+   ``port_start``       the R output credit admits a fifth beat     FAIL (unknown) at       fails in step 9 at
+                        (``pdm_port_rob``)                          a_out_room              a_out_room
+   ``port_data_bmc``    the ROB read takes the neighbouring slot    FAIL (fail) at          the proof is the bounded
+                        of its line (``pdm_port_rob``)              a_r_own_data            run, step 12
+   ``port_data_bmc``    the ROB read swaps beats 0 and 1 of a       FAIL (fail) at          the proof is the bounded
+                        line (``pdm_port_rob``)                     a_r_own_data            run, step 12
+   ``sched_head``       stage 1 drops the head's bank mask          FAIL (unknown) at       passes 24 steps, not
+                        (``pdm_sched_pick``)                        a_sched_head_bank       caught
+   ``sched_head``       stage 1 drops the head's bank mask and the  FAIL (unknown) at       fails in step 12 at
+                        head's PRE waits for hits like any other    a_sched_head_bank       a_sched_head_bank
+                        (``pdm_sched_pick``)
+   ``sched_head``       the bus direction ignores the urgent        FAIL (unknown) at       fails in step 12 at
+                        entries (``pdm_sched_pick``)                a_sched_head_dir        a_sched_head_dir
+   ``sched_head``       the head is chosen among entries that can   FAIL (unknown) at       fails in step 6 at
+                        only open rows (``pdm_sched_pick``)         a_sched_head_def        a_sched_head_def
+   ``sched_head``       the head is kept while it stays urgent and  FAIL (unknown) at       fails in step 14 at
+                        no entry can take over                      a_sched_head_def        a_sched_head_def
+                        (``pdm_sched_pick``)
+   ``sched_head``       stage 2 puts urgent candidates in the       FAIL (unknown) at       fails in step 7 at
+                        classes of their QoS (``pdm_sched_pick``)   a_sched_head_win        a_sched_head_win
+   ``sched_head``       the head's PRE waits for hits like any      FAIL (unknown) at       fails in step 10 at
+                        other (``pdm_sched_pick``)                  a_sched_head_pre_cand   a_sched_head_pre_cand, and
+                                                                                            in step 31 at the earlier
+                                                                                            progress assertion
+   ``sched_head``       stage 1 drops the head's bank mask          FAIL (unknown) at       fails in step 6 at
+                        (``pdm_sched_pick``)                        a_sched_head_mask       a_sched_head_mask
+   ``timing``           every count loaded with its rule less 3,    FAIL (fail) at          fails in step 6 at
+                        not 4 (``pdm_timing``)                      a_timing_load           a_permit_pre_rise
+   ``refresh``          the rank yields only while it owes no       FAIL (fail) at          no bounded run, ``abc
+                        refresh (``pdm_refresh_rank``)              a_refresh_yield_block   pdr`` gives a trace of
+                                                                                            8 steps
+   ``refresh``          an accepted REFPB leaves the debt as it     undecided, stopped      not run
+                        was (``pdm_refresh_rank``)                  after 6 minutes
+   ``refresh``          refresh is forced from one below URGENT     undecided, stopped      not run
+                        (``pdm_refresh_rank``)                      after 3 minutes
+   ``sched_head_step``  urgent candidates of low QoS take their     FAIL (fail) at          passes 20 steps, not
+                        QoS class in stage 2 (``pdm_sched_pick``)   a_sched_head_win        caught
+   ===================  ==========================================  ======================  ===========================
 
 Not proven
 ----------
@@ -1775,14 +1914,21 @@ Not proven
 The following properties have no proof yet.
 
 * The starvation bound of the scheduler description (section "Urgency and
-  starvation bound"). Steps 1 and 2 and the first part of step 3 (the head
-  as defined, its bank kept from other entries, the bus direction
-  following it, its candidate formed once its permit is up and its win in
-  stage 2) and the head-time part of step 4 (the head gives way after its
-  final command) are proven unbounded. The time of each step of step 3
-  (``a_sched_head_progress``), the rest of step 4 and steps 5 to 8 are
-  argued only, and steps 5 and 6 rest on the behaviour of the refresh
-  engine, which is an assumption of the environment. The bound is checked in simulation by
+  starvation bound") as a whole. Its links and their proofs are listed in
+  the scheduler description (section "Proofs of the bound"). Proven
+  unbounded at small sizes are steps 1 and 2, the head's bank, direction,
+  candidate, stage 2 win and hand-over, the head step of 12 counted cycles,
+  the timing permit contract, the forced refresh count of a rank (while its
+  debt stays within POSTPONE) and the refresh yield to a waiting head. Not
+  proven are the debt limit of POSTPONE itself, the refresh delays ``R_f``,
+  ``R_c`` and ``U``, the all-bank burst figures ``W_ab`` and ``P_ab``, the MRR
+  and ZQ rate ``V``, the merge, fill and copy latencies, the copy count
+  ``P``, the PHY accept and the composition of step 10. The head step proof
+  keeps the starvation harness's limits on refresh holds, completions and
+  column holds, which no link proves, and its assumptions that refresh
+  commands come only for a held bank or an urgent rank and that the PHY
+  accepts every other command, which are checked in simulation only
+  (``a_refpb_blocked``, ``a_refab_blocked``) or read from ``pdm_dfi``. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and
   exercised in the scheduler unit bench. The checker takes the service term
   in the unit bench's form (one PRE and one ACT per entry, and no ``F``,
@@ -1801,25 +1947,11 @@ The following properties have no proof yet.
   slowed to minutes per frame past 65 to 100 cycles, and waits of 29 counted
   cycles were reachable even with three entries, every figure at 1 and
   SCHED_STARVE 0, so neither an unbounded nor a bounded proof fits the
-  time-out. The progress assertion of step 3 needs an inductive ranking
-  of the head's progress, which has not been written. An earlier bounded
-  run found that the step figure left out refresh commands of other banks
-  and of the other rank, which take the PHY slot and restart the rank's ACT
-  spacing, and that ``ecc_col_hold`` high for two cycles and low for one,
-  allowed by the assumption table, withdraws the head's command again and
-  again. Steps 6 and 7 of the scheduler description now count both once per
-  head time, and the assertion excuses those cycles. The bounded run of the
-  present assertion is described with the head harness. The row commands
-  of older urgent entries that win stage 2 over the head (step 3) and the
-  copy count ``P`` (step 7) are argued from the design only. The harness
-  lets refresh commands come in every cycle of a hold, which is looser than
-  the refresh engine, and it does not bound how often column holds recur,
-  so it cannot check ``B`` itself. The harness models the timing permits as
-  the timing engine sets them, because the assumption table bounds a
-  permit's wait only from the last command that cleared it, and with free
-  permits the ACTs and column commands of younger entries to other banks
-  could clear the head's permit again and again (found by reading the pick
-  loop, not by a run). With every spacing
+  time-out. The checker twin of the head step (``a_head_step``) takes
+  ``2 (T_x + L)`` with the longest spacing one scheduler command places on
+  another's permit at the slowest bench timing (tFAW of 33 cycles), 74
+  cycles, and ends its count at every change of a refresh hold and at every
+  column hold, which is coarser than the harness. With every spacing
   at 2 cycles, the head's bank mask of stage 1 is not needed for
   ``a_sched_head_bank`` in the states a bounded run of 24 cycles reaches
   (see the deliberate test bugs), likely because another entry's candidate
