@@ -47,9 +47,9 @@ module pdm_refresh_checker (
     input logic [15:0] ref_debt,
     input logic        ref_margin_ok,
     input logic [ 1:0] ref_tick,
-    input logic        yield_head_valid,
-    input logic        yield_head_rank,
-    input logic [ 1:0] ref_rank_urgent
+    input logic        head_valid,
+    input logic        head_rank,
+    input logic [ 1:0] rank_urgent
 );
 
   // Armed from the first reset
@@ -651,8 +651,10 @@ module pdm_refresh_checker (
     logic       unforced;
     logic [1:0] unforced_count;
     logic [1:0] wait_run;
+    logic       waits_q;
+    logic       urgent_q;
 
-    assign waits = yield_head_valid && (yield_head_rank == 1'(r));
+    assign waits = head_valid && (head_rank == 1'(r));
     assign unforced = dfi_ref_accept && !ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
         ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
 
@@ -668,17 +670,26 @@ module pdm_refresh_checker (
       else if (wait_run != 2'd3) wait_run <= wait_run + 2'd1;
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waits_q  <= 1'b0;
+        urgent_q <= 1'b0;
+      end else begin
+        waits_q  <= waits;
+        urgent_q <= rank_urgent[r];
+      end
+    end
+
     a_yield_block :
     assert property (@(posedge clk) disable iff (!armed)
-        waits && $past(waits) && !$past(ref_rank_urgent[r]) |-> ref_block[8*r+:8] == '0);
+        waits && waits_q && !urgent_q |-> ref_block[8*r+:8] == '0);
 
     a_yield_once :
     assert property (@(posedge clk) disable iff (!armed)
         waits && unforced |-> unforced_count == '0);
 
     a_yield_late :
-    assert property (@(posedge clk) disable iff (!armed)
-        waits && unforced |-> wait_run != 2'd3);
+    assert property (@(posedge clk) disable iff (!armed) waits && unforced |-> wait_run != 2'd3);
   end
 
 endmodule
@@ -728,7 +739,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .cfg_cat_margin (cfg_cat_margin),
     .ref_margin_ok  (ref_margin_ok),
     .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick}),
-    .yield_head_valid(sched_head_valid),
-    .yield_head_rank(sched_head_rank),
-    .ref_rank_urgent({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
+    .head_valid     (sched_head_valid),
+    .head_rank      (sched_head_rank),
+    .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
 );

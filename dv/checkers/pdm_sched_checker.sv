@@ -814,7 +814,7 @@ module pdm_sched_checker #(
   logic        step_slot_taken;
   logic        step_quiet;
   logic [31:0] step_on_q;
-  int          step_count         [QUEUE];
+  int          step_count        [QUEUE];
   logic        step_over;
 
   assign step_slot_taken = dfi_acc_valid && !(sched_cmd_valid && dfi_sched_accept &&
@@ -830,11 +830,12 @@ module pdm_sched_checker #(
       step_block_q      <= '0;
       step_urgent_q     <= '0;
     end else begin
-      step_traffic_q    <= {step_traffic_q[1:0], fsw_traffic_en};
-      step_hold_moved_q <= {step_hold_moved_q[1:0],
-                            (ref_block != step_block_q) || (ref_urgent != step_urgent_q)};
-      step_block_q      <= ref_block;
-      step_urgent_q     <= ref_urgent;
+      step_traffic_q <= {step_traffic_q[1:0], fsw_traffic_en};
+      step_hold_moved_q <= {
+        step_hold_moved_q[1:0], (ref_block != step_block_q) || (ref_urgent != step_urgent_q)
+      };
+      step_block_q <= ref_block;
+      step_urgent_q <= ref_urgent;
     end
   end
 

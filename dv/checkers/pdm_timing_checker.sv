@@ -694,15 +694,27 @@ module pdm_timing_checker (
   always_comb begin
     wide_max = lmax(lmax(t_rfcab, t_mrd), lmax(t_mrr, t_zqlat));
     wide_min = lmin(lmin(t_rfcab, t_mrd), lmin(t_mrr, t_zqlat));
-    act_hi = span(lmax(lmax(lmax(t_rppb, t_rpab), lmax(t_rc, t_rrd)) + t_derate,
-                       lmax(lmax(t_faw, t_rfcpb), wide_max)));
+    act_hi = span(
+      lmax(
+        lmax(
+          lmax(t_rppb, t_rpab), lmax(t_rc, t_rrd)
+        ) + t_derate,
+        lmax(
+          lmax(t_faw, t_rfcpb), wide_max))
+    );
     act_lo = span(lmin(lmin(lmin(t_rppb, t_rpab), lmin(t_rc, t_rrd)), lmin(t_rfcpb, wide_min)));
     pre_hi = span(lmax(lmax(t_ras + t_derate, t_rtp), lmax(t_wrpre, wide_max)));
     pre_lo = span(lmin(lmin(t_ras, t_rtp), lmin(t_wrpre, wide_min)));
-    col_hi = span(lmax(lmax(lmax(t_rcd + t_derate, t_ccd), lmax(t_rtrs, t_rtw)),
-                       lmax(lmax(t_wtr, t_wtrr), wide_max)));
-    col_lo = span(lmin(lmin(lmin(t_rcd, t_ccd), lmin(t_rtrs, t_rtw)),
-                       lmin(lmin(t_wtr, t_wtrr), wide_min)));
+    col_hi = span(
+      lmax(
+        lmax(
+          lmax(t_rcd + t_derate, t_ccd), lmax(t_rtrs, t_rtw)
+        ),
+        lmax(
+          lmax(t_wtr, t_wtrr), wide_max))
+    );
+    col_lo = span(
+        lmin(lmin(lmin(t_rcd, t_ccd), lmin(t_rtrs, t_rtw)), lmin(lmin(t_wtr, t_wtrr), wide_min)));
   end
 
   logic acc_wide;
@@ -783,17 +795,21 @@ module pdm_timing_checker (
         tim_rd_ready[b] || tim_wr_ready[b] |-> permit_open_q[b] && (col_since >= col_lo));
 
     a_act_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
-        $fell(tim_act_ready[b]) |-> act_since == 0);
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+        tim_act_ready[b]
+    ) |-> act_since == 0);
     a_pre_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
-        $fell(tim_pre_ready[b]) |-> pre_since == 0);
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+        tim_pre_ready[b]
+    ) |-> pre_since == 0);
     a_rd_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
-        $fell(tim_rd_ready[b]) |-> col_since == 0);
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+        tim_rd_ready[b]
+    ) |-> col_since == 0);
     a_wr_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q)
-        $fell(tim_wr_ready[b]) |-> col_since == 0);
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+        tim_wr_ready[b]
+    ) |-> col_since == 0);
   end
 
   // The engine's own bank state follows the model

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module pdm_formal_permit #(
-    parameter integer        ASSUME = 0,
-    parameter integer        SINCE_W = 4,
-    parameter         [15:0] BANKS = 16'hffff,
-    parameter         [ 2:0] KINDS = 3'b111,
-    parameter integer        COVERS = 0,
+    parameter integer        ASSUME     = 0,
+    parameter integer        SINCE_W    = 4,
+    parameter         [15:0] BANKS      = 16'hffff,
+    parameter         [ 2:0] KINDS      = 3'b111,
+    parameter integer        COVERS     = 0,
     parameter integer        REACH_SPAN = 0
 ) (
     input wire               clk,
@@ -108,8 +108,8 @@ module pdm_formal_permit #(
                 (col_since_q != SINCE_MAX) ? col_since_q + 1'b1 : col_since_q;
             act_ready_q <= act_ready[b];
             pre_ready_q <= pre_ready[b];
-            rd_ready_q  <= rd_ready[b];
-            wr_ready_q  <= wr_ready[b];
+            rd_ready_q <= rd_ready[b];
+            wr_ready_q <= wr_ready[b];
           end
         end
 

@@ -95,16 +95,16 @@ module pdm_formal_refresh #(
   // The scheduler's commands are ACT, RD, WR and PRE. The arbiter of the PHY
   // port takes an urgent refresh command ahead of the scheduler and any other
   // one only into a free slot.
-  wire        ref_cmd_valid;
-  wire        ref_cmd_urgent;
-  wire [ 3:0] ref_cmd;
-  wire        ref_cmd_rank;
-  wire [ 2:0] ref_cmd_bank;
-  wire        ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
-  wire        acc_valid = ref_accept || (sched_valid && sched_accept);
-  wire [ 3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
-  wire        acc_rank = ref_accept ? ref_cmd_rank : sched_rank;
-  wire [ 2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
+  wire       ref_cmd_valid;
+  wire       ref_cmd_urgent;
+  wire [3:0] ref_cmd;
+  wire       ref_cmd_rank;
+  wire [2:0] ref_cmd_bank;
+  wire       ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
+  wire       acc_valid = ref_accept || (sched_valid && sched_accept);
+  wire [3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
+  wire       acc_rank = ref_accept ? ref_cmd_rank : sched_rank;
+  wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
 
   always @(*) begin
     assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
@@ -217,10 +217,10 @@ module pdm_formal_refresh #(
   genvar r;
   generate
     for (r = 0; r < 2; r = r + 1) begin : g_rank
-      wire      spend = forced && (ref_cmd_rank == r);
-      reg [7:0] spent_q;
-      reg       over_q;
-      wire      over = over_q || (debt[r] > postpone_level);
+      wire       spend = forced && (ref_cmd_rank == r);
+      reg  [7:0] spent_q;
+      reg        over_q;
+      wire       over = over_q || (debt[r] > postpone_level);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -250,12 +250,12 @@ module pdm_formal_refresh #(
       // refresh in the cycle before. At most one REFPB or REFAB of the rank
       // that is not forced is accepted in one wait, picked before the yield
       // could register, and none from the fourth cycle of the wait on.
-      wire      waits = sched_head_valid && (sched_head_rank == r);
-      wire      calm = !u_refresh.g_rank[r].u_rank.rank_urgent_s0;
+      wire waits = sched_head_valid && (sched_head_rank == r);
+      wire calm = !u_refresh.g_rank[r].u_rank.rank_urgent_s0;
       wire      unforced = ref_accept && !ref_cmd_urgent && (ref_cmd_rank == r) &&
           ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
-      reg       waits_q;
-      reg       calm_q;
+      reg waits_q;
+      reg calm_q;
       reg [1:0] unforced_q;
       reg [1:0] wait_run_q;
 
@@ -267,8 +267,8 @@ module pdm_formal_refresh #(
           wait_run_q <= 2'd0;
         end else begin
           wait_run_q <= !waits ? 2'd0 : (wait_run_q != 2'd3) ? wait_run_q + 2'd1 : wait_run_q;
-          waits_q    <= waits;
-          calm_q     <= calm;
+          waits_q <= waits;
+          calm_q <= calm;
           unforced_q <= !waits ? 2'd0 : (unforced && (unforced_q != 2'd3)) ? unforced_q + 2'd1 :
               unforced_q;
         end

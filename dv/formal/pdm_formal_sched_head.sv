@@ -147,23 +147,23 @@ module pdm_formal_sched_head #(
       .col_free        (col_free)
   );
 
-  wire                       first = u_starve.u_env.first_q;
-  wire [        ENTRIES-1:0] head = u_starve.u_env.u_sched.sched_head;
-  wire [        ENTRIES-1:0] valid = u_starve.u_env.u_sched.sched_valid_q;
-  wire [        ENTRIES-1:0] settling = u_starve.u_env.u_sched.sched_settling;
-  wire [        ENTRIES-1:0] copied = u_starve.u_env.u_sched.sched_copied_q;
-  wire [        ENTRIES-1:0] data_ok = u_starve.u_env.u_sched.sched_data_ok_q;
+  wire first = u_starve.u_env.first_q;
+  wire [ENTRIES-1:0] head = u_starve.u_env.u_sched.sched_head;
+  wire [ENTRIES-1:0] valid = u_starve.u_env.u_sched.sched_valid_q;
+  wire [ENTRIES-1:0] settling = u_starve.u_env.u_sched.sched_settling;
+  wire [ENTRIES-1:0] copied = u_starve.u_env.u_sched.sched_copied_q;
+  wire [ENTRIES-1:0] data_ok = u_starve.u_env.u_sched.sched_data_ok_q;
   wire [ENTRIES*ENTRIES-1:0] blocker = u_starve.u_env.u_sched.sched_blocker;
   wire [ENTRIES*ENTRIES-1:0] older = u_starve.u_env.u_sched.sched_older;
-  wire [        ENTRIES-1:0] named = u_starve.u_env.named_vec;
-  wire                       issue = u_starve.u_env.issue;
-  wire [        INDEX_W-1:0] cmd_entry = u_starve.u_env.cmd_entry;
-  wire [                3:0] cmd = u_starve.u_env.cmd;
-  wire [                3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
-  wire                       counted = u_starve.counted;
-  wire                       cmd_valid_q = u_starve.u_env.u_sched.sched_cmd_valid_q;
-  wire                       cmd_refresh = u_starve.u_env.sched_refresh;
-  wire                       col_held = u_starve.u_env.u_sched.sched_cmd_col_held;
+  wire [ENTRIES-1:0] named = u_starve.u_env.named_vec;
+  wire issue = u_starve.u_env.issue;
+  wire [INDEX_W-1:0] cmd_entry = u_starve.u_env.cmd_entry;
+  wire [3:0] cmd = u_starve.u_env.cmd;
+  wire [3:0] cmd_id = {u_starve.u_env.cmd_rank, u_starve.u_env.cmd_bank};
+  wire counted = u_starve.counted;
+  wire cmd_valid_q = u_starve.u_env.u_sched.sched_cmd_valid_q;
+  wire cmd_refresh = u_starve.u_env.sched_refresh;
+  wire col_held = u_starve.u_env.u_sched.sched_cmd_col_held;
 
   // ===========================================================================
   // Cycles charged elsewhere
@@ -189,7 +189,7 @@ module pdm_formal_sched_head #(
   wire [ENTRIES-1:0] can_issue;
   wire [ENTRIES-1:0] urgent_ok;
   wire [ENTRIES-1:0] head_d;
-  reg  [ENTRIES-1:0] head_q;
+  reg [ENTRIES-1:0] head_q;
 
   genvar e;
   genvar f;

@@ -124,7 +124,7 @@ module pdm_formal_timing #(
 
   // Own copy of the loaded values
   reg [7:0] t_q[0:21];
-  integer   k;
+  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,18 +201,18 @@ module pdm_formal_timing #(
   // ===========================================================================
   // Unit
   // ===========================================================================
-  wire [ 15:0] tim_act_ready;
-  wire [ 15:0] tim_pre_ready;
-  wire [ 15:0] tim_rd_ready;
-  wire [ 15:0] tim_wr_ready;
-  wire [ 15:0] tim_refpb_ready;
-  wire [  1:0] tim_refab_ready;
-  wire [  1:0] tim_prea_ready;
-  wire [  1:0] tim_mr_ready;
-  wire [  1:0] tim_mrr_ready;
-  wire [  1:0] tim_zql_ready;
-  wire         tim_ref_busy;
-  wire [ 15:0] tim_bank_open;
+  wire [15:0] tim_act_ready;
+  wire [15:0] tim_pre_ready;
+  wire [15:0] tim_rd_ready;
+  wire [15:0] tim_wr_ready;
+  wire [15:0] tim_refpb_ready;
+  wire [1:0] tim_refab_ready;
+  wire [1:0] tim_prea_ready;
+  wire [1:0] tim_mr_ready;
+  wire [1:0] tim_mrr_ready;
+  wire [1:0] tim_zql_ready;
+  wire tim_ref_busy;
+  wire [15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
   pdm_timing u_timing (
@@ -342,23 +342,61 @@ module pdm_formal_timing #(
         end
         if (!first_q && start_q[1]) begin
           a_timing_load :
-          assert ((u_timing.tim_ld_rcd_q == cap(rcd)) && (u_timing.tim_ld_rcd_der_q == cap(rcd + d)) &&
-                  (u_timing.tim_ld_rppb_q == cap(rppb)) &&
-                  (u_timing.tim_ld_rppb_der_q == cap(rppb + d)) &&
-                  (u_timing.tim_ld_rpab_q == cap(rpab)) &&
-                  (u_timing.tim_ld_rpab_der_q == cap(rpab + d)) &&
-                  (u_timing.tim_ld_ras_q == cap(ras)) && (u_timing.tim_ld_ras_der_q == cap(ras + d)) &&
-                  (u_timing.tim_ld_rc_q == cap(rc)) && (u_timing.tim_ld_rc_der_q == cap(rc + d)) &&
-                  (u_timing.tim_ld_rrd_q == cap(rrd)) && (u_timing.tim_ld_rrd_der_q == cap(rrd + d)) &&
-                  (u_timing.tim_ld_faw_q == cap(faw)) && (u_timing.tim_ld_rtp_q == cap(rtp)) &&
-                  (u_timing.tim_ld_wrpre_q == cap(wrpre)) && (u_timing.tim_ld_ccd_q == cap(ccd)) &&
-                  (u_timing.tim_ld_rtrs_q == cap(rtrs)) && (u_timing.tim_ld_rtw_q == cap(rtw)) &&
-                  (u_timing.tim_ld_wtr_q == cap(wtr)) && (u_timing.tim_ld_wtrr_q == cap(wtrr)) &&
-                  (u_timing.tim_ld_mrw_q == cap(t_q[14])) && (u_timing.tim_ld_mrd_q == cap(mrd)) &&
-                  (u_timing.tim_ld_rfcpb_q == cap(rfcpb)) &&
-                  (u_timing.tim_ld_rfcab_q == cap(rfcab)) &&
-                  (u_timing.tim_ld_pbr_q == cap(t_q[18])) && (u_timing.tim_ld_mrr_q == cap(mrr)) &&
-                  (u_timing.tim_ld_zqlat_q == cap(zqlat)));
+          assert ((u_timing.tim_ld_rcd_q == cap(
+              rcd
+          )) && (u_timing.tim_ld_rcd_der_q == cap(
+              rcd + d
+          )) && (u_timing.tim_ld_rppb_q == cap(
+              rppb
+          )) && (u_timing.tim_ld_rppb_der_q == cap(
+              rppb + d
+          )) && (u_timing.tim_ld_rpab_q == cap(
+              rpab
+          )) && (u_timing.tim_ld_rpab_der_q == cap(
+              rpab + d
+          )) && (u_timing.tim_ld_ras_q == cap(
+              ras
+          )) && (u_timing.tim_ld_ras_der_q == cap(
+              ras + d
+          )) && (u_timing.tim_ld_rc_q == cap(
+              rc
+          )) && (u_timing.tim_ld_rc_der_q == cap(
+              rc + d
+          )) && (u_timing.tim_ld_rrd_q == cap(
+              rrd
+          )) && (u_timing.tim_ld_rrd_der_q == cap(
+              rrd + d
+          )) && (u_timing.tim_ld_faw_q == cap(
+              faw
+          )) && (u_timing.tim_ld_rtp_q == cap(
+              rtp
+          )) && (u_timing.tim_ld_wrpre_q == cap(
+              wrpre
+          )) && (u_timing.tim_ld_ccd_q == cap(
+              ccd
+          )) && (u_timing.tim_ld_rtrs_q == cap(
+              rtrs
+          )) && (u_timing.tim_ld_rtw_q == cap(
+              rtw
+          )) && (u_timing.tim_ld_wtr_q == cap(
+              wtr
+          )) && (u_timing.tim_ld_wtrr_q == cap(
+              wtrr
+          )) && (u_timing.tim_ld_mrw_q == cap(
+              t_q[14]
+          )) && (u_timing.tim_ld_mrd_q == cap(
+              mrd
+          )) && (u_timing.tim_ld_rfcpb_q == cap(
+              rfcpb
+          )) && (u_timing.tim_ld_rfcab_q == cap(
+              rfcab
+          )) && (u_timing.tim_ld_pbr_q == cap(
+              t_q[18]
+          )) && (u_timing.tim_ld_mrr_q == cap(
+              mrr
+          )) && (u_timing.tim_ld_zqlat_q == cap(
+              zqlat
+          )));
         end
       end
 
@@ -366,14 +404,23 @@ module pdm_formal_timing #(
         always @(*) begin
           if (!first_q && (start_q != 2'd0) && BANKS[b]) begin
             a_timing_bank_cnt :
-            assert ((u_timing.g_bank[b].u_bank.u_rcd.cnt_q <= cap(rcd + d)) &&
-                    (u_timing.g_bank[b].u_bank.u_rppb.cnt_q <= cap(rppb + d)) &&
-                    (u_timing.g_bank[b].u_bank.u_ras.cnt_q <= cap(ras + d)) &&
-                    (u_timing.g_bank[b].u_bank.u_rc.cnt_q <= cap(rc + d)) &&
-                    (u_timing.g_bank[b].u_bank.u_rtp.cnt_q <= cap(rtp)) &&
-                    (u_timing.g_bank[b].u_bank.u_wrpre.cnt_q <= cap(wrpre)) &&
-                    (u_timing.g_bank[b].u_bank.u_rfcpb.cnt_q <= cap(rfcpb)) &&
-                    (u_timing.g_bank[b].u_bank.u_rrd.cnt_q <= cap(rrd + d)));
+            assert ((u_timing.g_bank[b].u_bank.u_rcd.cnt_q <= cap(
+                rcd + d
+            )) && (u_timing.g_bank[b].u_bank.u_rppb.cnt_q <= cap(
+                rppb + d
+            )) && (u_timing.g_bank[b].u_bank.u_ras.cnt_q <= cap(
+                ras + d
+            )) && (u_timing.g_bank[b].u_bank.u_rc.cnt_q <= cap(
+                rc + d
+            )) && (u_timing.g_bank[b].u_bank.u_rtp.cnt_q <= cap(
+                rtp
+            )) && (u_timing.g_bank[b].u_bank.u_wrpre.cnt_q <= cap(
+                wrpre
+            )) && (u_timing.g_bank[b].u_bank.u_rfcpb.cnt_q <= cap(
+                rfcpb
+            )) && (u_timing.g_bank[b].u_bank.u_rrd.cnt_q <= cap(
+                rrd + d
+            )));
           end
         end
       end
@@ -382,21 +429,37 @@ module pdm_formal_timing #(
         always @(*) begin
           if (!first_q && (start_q != 2'd0)) begin
             a_timing_rank_cnt :
-            assert ((u_timing.g_rank[r].u_rpab.cnt_q <= cap(rpab + d)) &&
-                    (u_timing.g_rank[r].u_rfcab.cnt_q <= cap(rfcab)) &&
-                    (u_timing.g_rank[r].u_mrd.cnt_q <= cap(mrd)) &&
-                    (u_timing.g_rank[r].u_mrr.cnt_q <= cap(mrr)) &&
-                    (u_timing.g_rank[r].u_zqlat.cnt_q <= cap(zqlat)) &&
-                    (u_timing.g_rank[r].u_ccd_rd.cnt_q <= cap(ccd)) &&
-                    (u_timing.g_rank[r].u_ccd_wr.cnt_q <= cap(ccd)) &&
-                    (u_timing.g_rank[r].u_rtrs_rd.cnt_q <= cap(rtrs)) &&
-                    (u_timing.g_rank[r].u_rtrs_wr.cnt_q <= cap(rtrs)) &&
-                    (u_timing.g_rank[r].u_wtr.cnt_q <= cap(wtr)) &&
-                    (u_timing.g_rank[r].u_wtrr.cnt_q <= cap(wtrr)) &&
-                    (u_timing.g_rank[r].g_faw[0].u_faw.cnt_q <= cap(faw)) &&
-                    (u_timing.g_rank[r].g_faw[1].u_faw.cnt_q <= cap(faw)) &&
-                    (u_timing.g_rank[r].g_faw[2].u_faw.cnt_q <= cap(faw)) &&
-                    (u_timing.g_rank[r].g_faw[3].u_faw.cnt_q <= cap(faw)));
+            assert ((u_timing.g_rank[r].u_rpab.cnt_q <= cap(
+                rpab + d
+            )) && (u_timing.g_rank[r].u_rfcab.cnt_q <= cap(
+                rfcab
+            )) && (u_timing.g_rank[r].u_mrd.cnt_q <= cap(
+                mrd
+            )) && (u_timing.g_rank[r].u_mrr.cnt_q <= cap(
+                mrr
+            )) && (u_timing.g_rank[r].u_zqlat.cnt_q <= cap(
+                zqlat
+            )) && (u_timing.g_rank[r].u_ccd_rd.cnt_q <= cap(
+                ccd
+            )) && (u_timing.g_rank[r].u_ccd_wr.cnt_q <= cap(
+                ccd
+            )) && (u_timing.g_rank[r].u_rtrs_rd.cnt_q <= cap(
+                rtrs
+            )) && (u_timing.g_rank[r].u_rtrs_wr.cnt_q <= cap(
+                rtrs
+            )) && (u_timing.g_rank[r].u_wtr.cnt_q <= cap(
+                wtr
+            )) && (u_timing.g_rank[r].u_wtrr.cnt_q <= cap(
+                wtrr
+            )) && (u_timing.g_rank[r].g_faw[0].u_faw.cnt_q <= cap(
+                faw
+            )) && (u_timing.g_rank[r].g_faw[1].u_faw.cnt_q <= cap(
+                faw
+            )) && (u_timing.g_rank[r].g_faw[2].u_faw.cnt_q <= cap(
+                faw
+            )) && (u_timing.g_rank[r].g_faw[3].u_faw.cnt_q <= cap(
+                faw
+            )));
           end
         end
       end
@@ -438,7 +501,9 @@ module pdm_formal_timing #(
         if (armed) begin
           c_timing_derated :
           cover (tim_act_ready[0] && !u_permit.g_bank[0].g_used.act_ready_q &&
-                 (u_permit.g_bank[0].g_used.act_since_q > span(act_plain)));
+                 (u_permit.g_bank[0].g_used.act_since_q > span(
+              act_plain
+          )));
         end
       end
     end
