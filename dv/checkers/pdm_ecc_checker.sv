@@ -47,7 +47,10 @@ module pdm_ecc_checker (
     input logic [  4:0] ecc_copy_done_entry,
     input logic [ 15:0] ecc_copy_lines,
     input logic [  5:0] bank0_wr_addr,
-    input logic [  5:0] bank1_wr_addr
+    input logic [  5:0] bank1_wr_addr,
+    input logic         tags_evict,
+    input logic         tags_flush_wb,
+    input logic         tags_clear_all
 );
 
   // Armed from the first reset
@@ -203,6 +206,29 @@ module pdm_ecc_checker (
       (pending[ecc_adm_line] && (fill_entry[5*ecc_adm_line+:5] == ecc_adm_wait_entry)));
 
   // ===========================================================================
+  // Copy count (twin of the formal harness)
+  // ===========================================================================
+  // A line owes a copy from a sector write until its write-back, eviction or
+  // invalidation, and every write-back is owed, so the copies started in any
+  // window are at most the lines owing at its start plus the sector writes
+  // within it.
+  logic [15:0] owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed <= '0;
+    else begin
+      for (int l = 0; l < 16; l++) begin
+        owed[l] <= !(tags_clear_all || (tags_evict && (victim == 4'(l)))) &&
+            ((dfi_ecc_wr_valid && (dfi_ecc_wr_line == 4'(l))) ||
+             (owed[l] && !(tags_flush_wb && (victim == 4'(l)))));
+      end
+    end
+  end
+
+  a_copy_owed :
+  assert property (@(posedge clk) disable iff (!armed) ecc_adm_wb |-> owed[victim]);
+
+  // ===========================================================================
   // Victim copies (twins of the formal harness)
   // ===========================================================================
   // Copies are done once each, in the order of their write-backs, and the
@@ -347,5 +373,8 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .ecc_copy_done_entry (ecc_copy_done_entry),
     .ecc_copy_lines      (ecc_copy_lines),
     .bank0_wr_addr       (u_data.bank_wr_addr[0]),
-    .bank1_wr_addr       (u_data.bank_wr_addr[1])
+    .bank1_wr_addr       (u_data.bank_wr_addr[1]),
+    .tags_evict          (u_tags.adm_evict),
+    .tags_flush_wb       (u_tags.adm_flush_wb),
+    .tags_clear_all      (u_tags.clear_all)
 );

@@ -11,6 +11,7 @@ prep -top pdm_formal_ecc_tags
 flatten
 techmap t:$shiftx
 setundef -anyseq
+chformal -assert -remove t:$check n:*a_tags_copy_owed* n:*a_tags_owed_dirty* %u %i
 
 [files]
 rtl rtl

@@ -329,6 +329,45 @@ module pdm_formal_ecc_tags (
   end
 
   // ===========================================================================
+  // Copy count
+  // ===========================================================================
+  // A line owes a copy from a sector write until its write-back, eviction or
+  // invalidation. Every write-back must be owed, so the copies started in any
+  // window are at most the lines owing at its start plus the sector writes
+  // within it.
+  reg  [LINES-1:0] owed_q;
+  wire             clear_all = inval || u_tags.flush_clear;
+
+  generate
+    for (l = 0; l < LINES; l = l + 1) begin : g_owed
+      localparam [3:0] LINE = l;
+      wire written = wr_valid && (wr_line == LINE);
+      wire gone = clear_all || (adm_evict && (victim == LINE));
+      wire copied = adm_flush && (victim == LINE);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_q[l] <= 1'b0;
+        end else begin
+          owed_q[l] <= !gone && (written || (owed_q[l] && !copied));
+        end
+      end
+
+      always @(*) begin
+        if (!first_q && rst_n) begin
+          a_tags_owed_dirty : assert (owed_q[l] == (u_tags.dirty_q[8*l+:8] != 8'd0));
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (!first_q && rst_n && adm_wb) begin
+      a_tags_copy_owed : assert (owed_q[victim]);
+    end
+  end
+
+  // ===========================================================================
   // Reach
   // ===========================================================================
   // Covers of shared pins, fill waits, eviction beside a shared line and flush
@@ -351,6 +390,7 @@ module pdm_formal_ecc_tags (
       c_tags_released : cover (|released);
       c_tags_evict_shared : cover (adm_evict && (|shared));
       c_tags_flush : cover (adm_flush);
+      c_tags_copy_owed : cover (adm_wb && (owed_q != {LINES{1'b0}}));
     end
   end
 
