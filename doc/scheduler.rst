@@ -705,6 +705,8 @@ unproven are listed in the following table.
           POSTPONE - URGENT + 1                                                                  while the debt is
                                                                                                  within POSTPONE
    7      MRR and ZQ commands per interval (``V``)        none                 ``pdm_refresh``   not proven
+   8      every victim copy owed by a sector write since  ``ecc_tags_copy``    ``pdm_ecc_tags``  unbounded (k 3)
+          the line's last copy, eviction or invalidation
    8      at most ``P`` victim copies within one head     none                 ``pdm_ecc_tags``  not proven
           time
    10     the bound ``B``                                 none                 ``pdm_sched``     not proven, simulation
@@ -783,12 +785,13 @@ The links without a proof are argued only. ``R_f``, ``W``, ``R_c`` and the
 all-bank figures ``W_ab`` and ``P_ab`` need the scheduler to close a held
 bank within a bounded time and the refresh engine to present its command
 within a bounded time after the bank closes, and neither is proven. The copy
-count ``P`` of step 8 can be stated as a bounded property of the ECC line
-cache (``pdm_ecc_tags``), since a copy needs a dirty victim and only a sector
-write makes a line dirty: the copies started within any window are at most
-the dirty lines at its start plus the sector writes within it. It has no
-proof yet, and the rest of the argument (no line turns dirty while an ECC RD
-is head) depends on the scheduler's column traffic. The PHY accept of the
+count of step 8 is proven in part on the ECC line cache (``ecc_tags_copy``):
+every victim copy is owed by a sector write to its line since the line's
+last copy, eviction or invalidation, so the copies started within any window
+are at most the lines owing a copy at its start (at most 16) plus the sector
+writes within it. The rest of ``P``, that no line turns dirty while an ECC RD
+is head except by the sector writes of WRs accepted before, depends on the
+scheduler's column traffic and is argued only. The PHY accept of the
 assumptions table is read from ``pdm_dfi`` and not proven. The end-to-end
 bound ``B`` is checked in simulation only (``a_starve_bound``, with the full
 figure of the running set point where the bench loads it). The starvation

@@ -1230,6 +1230,8 @@ listed in the following table.
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
    ``a_tags_wait_entry``                 ``a_wait_names_fill``
+   ``a_tags_copy_owed``                  ``a_copy_owed``
+   ``a_tags_owed_dirty``                 none
    ``a_copy_done_entry``                 ``a_copy_done_order``
    ``a_copy_in_flight``                  ``a_copy_in_flight``
    ``a_copy_line_held``                  ``a_copy_line_held``
@@ -1272,7 +1274,8 @@ two forced refresh commands of a rank between ticks, a forced REFAB, a
 forced command and a yield with refresh owed while the head waits, and the
 one unforced REFPB of a wait in its second cycle in the refresh harness,
 shared ECC
-lines, fill waits, an eviction beside a shared line and a flush, three victim
+lines, fill waits, an eviction beside a shared line, a flush, a write-back
+while a line owes a copy, three victim
 copies in flight, a sector write and a fill beat to other lines during a copy,
 a WR and a fill RD of a copied line held for three cycles and taken once the
 copy ends, a WR held for the line of the waiting copy, a cache WR and a fill
@@ -1501,7 +1504,8 @@ Results
 The results of ``make formal`` at commit 935a3a2 are listed in the
 following table. The times are wall-clock times with two proofs in parallel
 (``FORMAL_JOBS`` 2) on a shared machine, where the whole target took about
-17 minutes. The unbounded depth of the refresh proof is shown as ``pdr``,
+17 minutes. The three rows of ``pdm_ecc_tags`` come from a run of those
+proofs alone at commit cc0f58a, which added the copy count. The unbounded depth of the refresh proof is shown as ``pdr``,
 because PDR has no induction depth.
 
 .. table:: Formal results
@@ -1520,8 +1524,9 @@ because PDR has no induction depth.
    timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  cover, 14 cycles    smtbmc yices     pass    64 s   make formal
    forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             unbounded (pdr)     abc pdr          pass    33 s   make formal
    refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             cover, 24 cycles    smtbmc yices     pass    13 s   make formal
-   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    105 s  make formal
-   ECC tag harness reaches sharing, eviction and flush                                                     ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    9 s    make formal
+   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    138 s  make formal
+   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    22 s   make formal
+   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    11 s   make formal
    ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                           unbounded (k 4)     smtbmc yices     pass    3 s    make formal
    ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
    no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
@@ -1671,7 +1676,15 @@ modes are covered because TREFI.ALL_BANK is free at the set-point load.
 
 The ECC tag harness counts the users of each line from admissions and
 unpins and asserts the pin counts, the pending fill and its owning entry, unique tags, and a victim
-with no users, no pending fill and no queued sector write. The copy harness
+with no users, no pending fill and no queued sector write. For the copy
+count of the starvation bound it also keeps one flag per line that a sector
+write sets and the line's write-back, eviction or invalidation clears, and
+asserts that every write-back finds its victim's flag set
+(``a_tags_copy_owed``), with the flag equal to the line's dirty sectors as
+strengthening (``a_tags_owed_dirty``). These two run alone in
+``ecc_tags_copy``, because with them the induction of the other tag
+assertions did not end within seven minutes, and ``ecc_tags`` leaves them
+out. The copy harness
 asserts that every victim copy gives four beats with its merge line and
 sectors and one done naming its entry, in the order of the write-backs, and
 that its line is in ``ecc_copy_lines`` from the cycle after its start until
