@@ -12,6 +12,7 @@ module pdm_formal_sched_head #(
     parameter integer LAG = 3,
     parameter integer CHECK_PROGRESS = 1,
     parameter integer COVERS = 0,
+    parameter integer LIMITS = 1,
     // Longest head step at these figures
     parameter integer STEP = 2 * (T_X + LOOP)
 ) (
@@ -91,7 +92,8 @@ module pdm_formal_sched_head #(
       .T_X         (T_X),
       .Q           (Q),
       .LOOP        (LOOP),
-      .CHECK_BOUND (0)
+      .CHECK_BOUND (0),
+      .LIMITS      (LIMITS)
   ) u_starve (
       .clk             (clk),
       .rst_n           (rst_n),

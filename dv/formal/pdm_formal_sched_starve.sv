@@ -19,7 +19,8 @@ module pdm_formal_sched_starve #(
         (M > F ? M : F) + Q + T_REF + U,
     parameter integer BOUND = STARVE + ENTRIES * HEAD,
     parameter integer CHECK_BOUND = 1,
-    parameter integer REACH_WAIT = 24
+    parameter integer REACH_WAIT = 24,
+    parameter integer LIMITS = 1
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -276,6 +277,8 @@ module pdm_formal_sched_starve #(
   // ===========================================================================
   // Refresh holds
   // ===========================================================================
+  // LIMITS 0 drops the limits on holds, completions and column holds, for the
+  // head step proof, which charges every cycle they govern elsewhere.
   // A bank hold lasts at most T_REF cycles and an urgent rank at most U. A
   // hold may start again only ROUND cycles after the last one ended.
   genvar b;
@@ -300,7 +303,7 @@ module pdm_formal_sched_starve #(
       end
 
       always @(*) begin
-        if (!first) begin
+        if (!first && LIMITS) begin
           assume (!held || (run_q < LIMIT));
           assume (!held || held_q || (gap_q >= ROUND));
         end
@@ -326,7 +329,9 @@ module pdm_formal_sched_starve #(
   end
 
   always @(*) begin
-    assume (!col_hold || (hold_run_q < Q));
+    if (LIMITS) begin
+      assume (!col_hold || (hold_run_q < Q));
+    end
   end
 
   genvar e;
@@ -350,7 +355,7 @@ module pdm_formal_sched_starve #(
       end
 
       always @(*) begin
-        if (!first) begin
+        if (!first && LIMITS) begin
           if (merge_wait[e] && (merge_age_q >= M - 1)) begin
             assume (u_env.merge_here[e]);
           end
