@@ -740,14 +740,15 @@ it was made (steps 5 to 7), a column hold that withdraws the head's command
 and a command of an older urgent entry (step 8), and an uncounted cycle. The
 count never exceeds 12 at the harness figures, well below ``S_x`` with every
 spacing register at 5 (21 cycles for a PRE and 36 for an ACT or a column
-command). The step proof says nothing of how often these cycles
-recur, which is what steps 5 to 8 bound, and it keeps the limits of the
-starvation harness on refresh holds, completions and column holds (4, 2 and 2
-cycles), although every cycle they govern ends its count. It also keeps the
-harness's rule that refresh commands come only for a held bank or an urgent
-rank, which the refresh checker asserts in simulation only. A run without those
-limits, on the scheduler before the held head command, was stopped undecided
-after six minutes.
+command). The step proof says nothing of how often these cycles recur,
+which is what steps 5 to 8 bound. It drops the starvation harness's limits
+on refresh holds, completions and column holds, because every cycle they
+govern ends its count. Its assumptions on its free inputs are therefore the
+permit contract of ``timing``, the harness's rule that refresh commands come
+only for a held bank or an urgent rank, which the refresh checker asserts in
+simulation only, and the PHY accept, which is read from ``pdm_dfi``. On the
+scheduler before the held head command the same run without the limits was
+stopped undecided after six minutes, and only the run with them passed.
 
 The refresh proof runs on the whole refresh engine with two ranks, TREFI of 2
 to 7 cycles, POSTPONE at most 15, URGENT at least eight below it, either

@@ -1415,6 +1415,8 @@ not named there are free in every cycle.
                        rows of that table on the number of refresh commands
                        and on the column hold cycles within one head time,
                        because its step count ends at those cycles instead.
+                       The step proof also drops the limits on refresh
+                       holds, completions and column holds (``LIMITS`` 0).
    ``pdm_timing``      Reset in the first cycle only. The registers are loaded
                        in the next cycle, with every spacing register at most
                        7 and DERATE at most 3, and no command is accepted in
@@ -1503,11 +1505,10 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit 935a3a2 are listed in the
+The results of ``make formal`` at commit dd030f0 are listed in the
 following table. The times are wall-clock times with two proofs in parallel
 (``FORMAL_JOBS`` 2) on a shared machine, where the whole target took about
-17 minutes. The three rows of ``pdm_ecc_tags`` come from a run of those
-proofs alone at commit cc0f58a, which added the copy count. The unbounded depth of the refresh proof is shown as ``pdr``,
+16 minutes. The unbounded depth of the refresh proof is shown as ``pdr``,
 because PDR has no induction depth.
 
 .. table:: Formal results
@@ -1515,34 +1516,34 @@ because PDR has no induction depth.
    ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
    Property                                                                                                Unit               Size                                                                                               Depth               Engine           Result  Time   Make target
    ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    99 s   make formal
-   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     cover, 12 cycles    smtbmc yices     pass    71 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    19 s   make formal
-   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 30 cycles    smtbmc yices     pass    71 s   make formal
-   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    22 s   make formal
-   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 11)    smtbmc yices     pass    135 s  make formal
-   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 20 cycles    smtbmc yices     pass    54 s   make formal
-   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  unbounded (k 10)    smtbmc yices     pass    52 s   make formal
-   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  cover, 14 cycles    smtbmc yices     pass    64 s   make formal
-   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             unbounded (pdr)     abc pdr          pass    33 s   make formal
+   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    140 s  make formal
+   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     cover, 12 cycles    smtbmc yices     pass    95 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    25 s   make formal
+   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 30 cycles    smtbmc yices     pass    110 s  make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    31 s   make formal
+   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 11)    smtbmc yices     pass    178 s  make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 20 cycles    smtbmc yices     pass    69 s   make formal
+   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  unbounded (k 10)    smtbmc yices     pass    61 s   make formal
+   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  cover, 14 cycles    smtbmc yices     pass    67 s   make formal
+   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             unbounded (pdr)     abc pdr          pass    36 s   make formal
    refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             cover, 24 cycles    smtbmc yices     pass    13 s   make formal
-   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    138 s  make formal
-   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    22 s   make formal
-   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    11 s   make formal
-   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                           unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    108 s  make formal
+   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    14 s   make formal
+   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    7 s    make formal
+   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
    ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
-   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         unbounded (k 1)     smtbmc yices     pass    80 s   make formal
-   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         cover, 8 cycles     smtbmc yices     pass    118 s  make formal
-   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                            unbounded (k 3)     smtbmc yices     pass    27 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                            cover, 24 cycles    smtbmc yices     pass    14 s   make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 12 cycles  abc bmc3         pass    137 s  make formal
-   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    216 s  make formal
-   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          unbounded (k 3)     smtbmc yices     pass    39 s   make formal
-   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    163 s  make formal
-   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 13 cycles  abc bmc3         pass    151 s  make formal
-   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    143 s  make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                unbounded (k 4)     smtbmc yices     pass    5 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                cover, 16 cycles    smtbmc yices     pass    5 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         unbounded (k 1)     smtbmc yices     pass    88 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         cover, 8 cycles     smtbmc yices     pass    137 s  make formal
+   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                            unbounded (k 3)     smtbmc yices     pass    35 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                            cover, 24 cycles    smtbmc yices     pass    19 s   make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 12 cycles  abc bmc3         pass    172 s  make formal
+   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    263 s  make formal
+   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          unbounded (k 3)     smtbmc yices     pass    48 s   make formal
+   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    186 s  make formal
+   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 13 cycles  abc bmc3         pass    182 s  make formal
+   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    176 s  make formal
    ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
@@ -1611,12 +1612,12 @@ command, a command of an older urgent entry and an uncounted cycle. The
 proof keeps every other assertion of the head and starvation harnesses as
 strengthening and passes by k-induction at depth 11, with the held head
 command of the scheduler. Its assumptions on timing are exactly the permit
-contract at one spacing for every rule. It keeps the starvation harness's
+contract at one spacing for every rule. It drops the starvation harness's
 limits on refresh holds, on merge, fill and copy completions and on column
-holds, although every cycle they govern ends its count. A run on a copy of
-the harness without those limits, on the scheduler before the held head
-command, was stopped undecided after six minutes in the last induction
-step. An induction at depth 11 without the refresh withdrawal among the
+holds (``LIMITS`` 0), because every cycle they govern ends its count. On the
+scheduler before the held head command, the same run without those limits
+was stopped undecided after six minutes in the last induction step, and only
+the run with them passed. An induction at depth 11 without the refresh withdrawal among the
 ends failed on a state in which two older urgent entries took stage 2 in
 turn while their rank's hold rose and fell under them. In the environment
 of the starvation harness a hold rises once per round, so such picks are
@@ -1939,11 +1940,10 @@ The following properties have no proof yet.
   ``R_c`` and ``U``, the all-bank burst figures ``W_ab`` and ``P_ab``, the MRR
   and ZQ rate ``V``, the merge, fill and copy latencies, the copy count
   ``P``, the PHY accept and the composition of step 10. The head step proof
-  keeps the starvation harness's limits on refresh holds, completions and
-  column holds, which no link proves, and its assumptions that refresh
-  commands come only for a held bank or an urgent rank and that the PHY
-  accepts every other command, which are checked in simulation only
-  (``a_refpb_blocked``, ``a_refab_blocked``) or read from ``pdm_dfi``. The bound is checked in simulation by
+  assumes that refresh commands come only for a held bank or an urgent rank
+  and that the PHY accepts every other command, which are checked in
+  simulation only (``a_refpb_blocked``, ``a_refab_blocked``) or read from
+  ``pdm_dfi``. The bound is checked in simulation by
   ``a_starve_bound`` in every bench that binds the scheduler checker and
   exercised in the scheduler unit bench. The checker takes the service term
   in the unit bench's form (one PRE and one ACT per entry, and no ``F``,
