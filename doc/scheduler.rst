@@ -715,7 +715,9 @@ unproven are listed in the following table.
 
 The scheduler proofs run on four entries (two host, two channel) with one
 rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
-3, and merge, fill and copy latencies of 2. Their timing permits are free
+3, and merge, fill and copy latencies of 2. They run on the scheduler with
+the held head command, which no harness asserts by itself. The step proof
+relies on it only through the design. Their timing permits are free
 inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
 with every rule given one spacing, so that a permit is low for at most 2
 cycles after a command that clears it. At one spacing the contract's floor
