@@ -717,8 +717,8 @@ The scheduler proofs run on four entries (two host, two channel) with one
 rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
 3, and merge, fill and copy latencies of 2. They run on the scheduler with
 the held head command, which no harness asserts by itself. The step proof
-relies on it only through the design. Their timing permits are free
-inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
+relies on it only through the design. The timing permits of these proofs
+are free inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
 with every rule given one spacing, so that a permit is low for at most 2
 cycles after a command that clears it. At one spacing the contract's floor
 and rise coincide, and the permits are exactly those of the timing engine
@@ -780,8 +780,8 @@ are proven for each rank.
 The REFAB fallback of per-bank mode starts four below POSTPONE and a tick
 comes at least every 7 cycles at these sizes, so the forced commands that the
 engine really issues between ticks stay several short of POSTPONE - URGENT +
-1. A forced level one below URGENT therefore breaks no assertion at these
-sizes, and a PDR run on that planted fault was stopped undecided
+1. By this argument a forced level one below URGENT breaks no assertion at
+these sizes, and a PDR run on that planted fault was stopped undecided
 (Verification section).
 
 The links without a proof are argued only. ``R_f``, ``W``, ``R_c`` and the
