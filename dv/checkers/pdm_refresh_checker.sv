@@ -49,7 +49,11 @@ module pdm_refresh_checker (
     input logic        ref_quiet,
     input logic [15:0] ref_block,
     input logic [15:0] ref_debt,
-    input logic        ref_margin_ok
+    input logic        ref_margin_ok,
+    input logic [ 1:0] ref_tick,
+    input logic        head_valid,
+    input logic        head_rank,
+    input logic [ 1:0] rank_urgent
 );
 
   // Armed from the first reset
@@ -638,6 +642,96 @@ module pdm_refresh_checker (
   cover property (@(posedge clk) disable iff (!armed)
       pdm_refresh.ref_rate_change && cv_in_switch ##1 pdm_refresh.ref_derate);
 
+  // ===========================================================================
+  // Forced refresh count
+  // ===========================================================================
+  // Forced refresh commands of a rank in any window are at most its ticks in
+  // the window plus POSTPONE - URGENT + 1. Every forced REFPB or REFAB spends
+  // one credit and every tick returns one. Commands picked under a pull-in
+  // are not counted, because the switch and training paydown lie outside the
+  // starvation bound.
+  logic [2:0] pullin_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pullin_hist_q <= '0;
+    else pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+  end
+
+  int catch_up;
+
+  assign catch_up = int'(cfg_postpone) - int'(cfg_urgent) + 1;
+
+  for (genvar r = 0; r < 2; r++) begin : g_forced
+    logic spend;
+    int   spent;
+
+    assign spend = dfi_ref_accept && ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
+        ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) && !fsw_pullin_req &&
+        (pullin_hist_q == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) spent <= 0;
+      else if (spend && !ref_tick[r]) spent <= spent + 1;
+      else if (!spend && ref_tick[r] && (spent > 0)) spent <= spent - 1;
+    end
+
+    a_forced_refresh_count :
+    assert property (@(posedge clk) disable iff (!armed) spend |-> spent < catch_up);
+  end
+
+  // ===========================================================================
+  // Yield to a waiting head
+  // ===========================================================================
+  // From the second cycle of a wait of the head on a rank, the rank holds no
+  // bank unless its debt forced refresh in the cycle before. One wait sees at
+  // most one REFPB or REFAB of the rank that is not forced, picked before the
+  // yield registers, and none from its fourth cycle on.
+  for (genvar r = 0; r < 2; r++) begin : g_yield
+    logic       waits;
+    logic       unforced;
+    logic [1:0] unforced_count;
+    logic [1:0] wait_run;
+    logic       waits_q;
+    logic       urgent_q;
+
+    assign waits = head_valid && (head_rank == 1'(r));
+    assign unforced = dfi_ref_accept && !ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
+        ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) unforced_count <= '0;
+      else if (!waits) unforced_count <= '0;
+      else if (unforced && (unforced_count != 2'd3)) unforced_count <= unforced_count + 2'd1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_run <= '0;
+      else if (!waits) wait_run <= '0;
+      else if (wait_run != 2'd3) wait_run <= wait_run + 2'd1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waits_q  <= 1'b0;
+        urgent_q <= 1'b0;
+      end else begin
+        waits_q  <= waits;
+        urgent_q <= rank_urgent[r];
+      end
+    end
+
+    a_yield_block :
+    assert property (@(posedge clk) disable iff (!armed)
+        waits && waits_q && !urgent_q |-> ref_block[8*r+:8] == '0);
+
+    a_yield_once :
+    assert property (@(posedge clk) disable iff (!armed)
+        waits && unforced |-> unforced_count == '0);
+
+    a_yield_late :
+    assert property (@(posedge clk) disable iff (!armed) waits && unforced |-> wait_run != 2'd3);
+  end
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -687,5 +781,9 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .ref_block      (ref_block),
     .ref_debt       (ref_debt),
     .cfg_cat_margin (cfg_cat_margin),
-    .ref_margin_ok  (ref_margin_ok)
+    .ref_margin_ok  (ref_margin_ok),
+    .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick}),
+    .head_valid     (sched_head_valid),
+    .head_rank      (sched_head_rank),
+    .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
 );

@@ -26,6 +26,10 @@ TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
 LANE_SIZE = "2 ranks, WL up to 255 (full size)"
+TIMING_SIZE = ("spacing registers up to 7, DERATE up to 3, commands to every bank, "
+               "permits of bank 0 of each rank")
+REFRESH_SIZE = ("TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, "
+                "no MR4, ZQ or pull-in")
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -40,12 +44,25 @@ PROOFS = [
     ("sched_head",
      "scheduler head as described, keeps bank and direction, wins its pick, gives way",
      "pdm_sched", STARVE_SIZE),
+    ("sched_head_step",
+     "scheduler head's command accepted within 12 counted cycles of its permit",
+     "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
      "head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule",
      "pdm_sched", STARVE_SIZE),
+    ("timing", "timing permits rise within their longest rule, never before the shortest, "
+     "fall only at a command", "pdm_timing", TIMING_SIZE),
+    ("timing_reach", "timing harness reaches a rise at the longest and a derated rule, and falls",
+     "pdm_timing", TIMING_SIZE),
+    ("refresh", "forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, "
+     "refresh yields to a waiting head", "pdm_refresh", REFRESH_SIZE),
+    ("refresh_reach", "refresh harness reaches forced bursts, a yield and the unforced REFPB "
+     "of a wait", "pdm_refresh", REFRESH_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
-    ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction and flush",
+    ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction, flush and a copy owed",
+     "pdm_ecc_tags", TAGS_SIZE),
+    ("ecc_tags_copy", "every ECC victim copy owed by a sector write since the line's last one",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_copy", "ECC victim copies done once, in order, with their line held",
      "pdm_ecc_data", "2 copy slots (full size)"),
@@ -152,7 +169,7 @@ def main():
     for name, prop, unit, size in chosen:
         mode, depth, engine = sby_options(HERE / f"pdm_formal_{name}.sby")
         if mode == "prove":
-            reach = f"unbounded (k {depth})"
+            reach = f"unbounded (k {depth})" if depth is not None else "unbounded (pdr)"
         elif mode == "cover":
             reach = f"cover, {depth} cycles"
         else:
