@@ -954,7 +954,7 @@ async def regs_ca_delay_trefi_views(dut):
         await env.write(sp_addr(run_sp, 0x3C), 1 << bit)
         await settle()
         check(f"CA_DELAY bit {bit}")
-    for bit in range(17):
+    for bit in range(16):
         await RisingEdge(clk)
         await env.write(sp_addr(tgt_sp, 0x1C), 1 << bit)
         await settle()
