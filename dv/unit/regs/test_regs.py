@@ -173,12 +173,15 @@ def test_header_matches_specification():
 
     # Set-point timing fields reset to all ones, the rest to zero, and every
     # training result to zero
+    ALL_BANK = 1 << 16
     timing = {"TIM0", "TIM1", "TIM2", "TIM3", "TIM4", "TIM5", "TZQCAL", "TREFI",
               "MR4_INTERVAL", "ZQ_INTERVAL", "PERIOD", "TFC"}
     problems = check_rows(header, global_rows, "PDM_REG_",
                           lambda row, bits: int(row["Reset"], 16))
+    # TREFI.ALL_BANK is not a timing field and resets to zero
     problems += check_rows(header, sp_rows, "PDM_SP_",
-                           lambda row, bits: bits if row["Name"] in timing else 0)
+                           lambda row, bits: (bits & ~ALL_BANK if row["Name"] == "TREFI" else bits)
+                           if row["Name"] in timing else 0)
     problems += check_rows(header, cat_rows, "PDM_", lambda row, bits: 0)
     for name, value in (("PDM_SP_BASE", 0x100), ("PDM_SP_STRIDE", 0x40),
                         ("PDM_CAT_RES_BASE", 0x200), ("PDM_CAT_RES_STRIDE", 0x10)):
