@@ -4,14 +4,20 @@
 # =============================================================================
 """Lists the candidate lines of every unit, shares the mutants among the units
 by their number of candidate lines and draws the lines with shuf from a fixed
-seed. The draw was made once on the commit below and its lines are kept in
+seed. Each draw was made once on its commit below and its lines are kept in
 table.tsv. Running this script again prints the same draw.
+
+The second draw (--draw second, kept in draw2.txt) covers the training,
+drift and lane units added after the first. Its pool leaves out every line
+that a row of the first draw already holds, because pdm_train_sweep.v is
+also a file of the first draw's catrain unit.
 
 A drawn line that a later fix deletes is replaced once, never redrawn as a
 whole. Its replacement is drawn with --replace FILE:KIND from the candidates
 of the same file and kind at the current commit, less the lines already in
 the table, by the same shuf procedure with the seed of the unit and kind
-followed by -replace."""
+followed by -replace. A line of the second draw is replaced with --draw
+second, so that the unit and seed are those of that draw."""
 
 import argparse
 import re
@@ -24,6 +30,10 @@ ROOT = Path(__file__).resolve().parents[2]
 DRAW_COMMIT = "8bb06c5"
 SEED = "porphyry-release-mutants"
 TOTAL = 30
+
+SECOND_COMMIT = "6e7167e"
+SECOND_SEED = "porphyry-release-mutants-dq"
+SECOND_TOTAL = 6
 
 # -----------------------------------------------------------------------------
 # Units and their files
@@ -41,6 +51,19 @@ UNITS = [
     ("catrain", r"(pdm_catrain|pdm_train_sweep)\.v"),
     ("regs",    r"pdm_regs.*\.v"),
 ]
+
+SECOND_UNITS = [
+    ("sweep",   r"pdm_train_sweep\.v"),
+    ("dqtrain", r"pdm_dqtrain(_data)?\.v"),
+    ("dqdrift", r"pdm_dqdrift\.v"),
+    ("dfilane", r"pdm_dfi_lane\.v"),
+]
+
+# Draw name, units, commit, seed, total and the file of its lines
+DRAWS = {
+    "first":  (UNITS, DRAW_COMMIT, SEED, TOTAL, "draw.txt"),
+    "second": (SECOND_UNITS, SECOND_COMMIT, SECOND_SEED, SECOND_TOTAL, "draw2.txt"),
+}
 
 # -----------------------------------------------------------------------------
 # Line rules
@@ -184,11 +207,11 @@ def classify(code):
 # -----------------------------------------------------------------------------
 # Sources at the draw commit
 # -----------------------------------------------------------------------------
-def unit_files(commit):
+def unit_files(commit, units=UNITS):
     listing = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", commit, "rtl/"],
                              check=True, capture_output=True, text=True).stdout.split()
     files = {}
-    for unit, pattern in UNITS:
+    for unit, pattern in units:
         files[unit] = sorted(path for path in listing
                              if re.fullmatch(pattern, Path(path).name))
     return files
@@ -227,12 +250,12 @@ def shares(sizes, total):
     return share, quota
 
 
-def split(share):
+def split(share, units=UNITS):
     """Control and data counts per unit, half of the total each. An odd share
     gives its extra mutant to control and data in turn, in unit order."""
     counts = {}
     extra_control = True
-    for unit, _ in UNITS:
+    for unit, _ in units:
         control = share[unit] // 2
         data = share[unit] // 2
         if share[unit] % 2:
@@ -260,63 +283,102 @@ def shuf(lines, count, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--commit", default=DRAW_COMMIT)
+    parser.add_argument("--draw", choices=sorted(DRAWS), default="first")
+    parser.add_argument("--commit", default="", help="commit of the draw, its own by default")
     parser.add_argument("--list", action="store_true", help="print every candidate line")
     parser.add_argument("--replace", default="",
                         help="FILE:KIND of a deleted line, drawn again at --commit")
     args = parser.parse_args()
+    units, draw_commit, seed, total, _ = DRAWS[args.draw]
+    commit = args.commit or draw_commit
     if args.replace:
-        return replace(args.commit, *args.replace.rsplit(":", 1))
+        return replace(commit, *args.replace.rsplit(":", 1), units, seed)
 
-    files = unit_files(args.commit)
+    files = unit_files(commit, units)
+    held = first_draw_texts() if args.draw == "second" else {}
     pools = {}
-    for unit, _ in UNITS:
+    for unit, _ in units:
         pools[unit] = {"control": [], "data": []}
         for path in files[unit]:
-            for number, code, kind in candidates(read(args.commit, path)):
-                pools[unit][kind].append(f"{path}:{number}\t{code}")
+            for number, code, kind in candidates(read(commit, path)):
+                if not holds(held.get(path, ()), code):
+                    pools[unit][kind].append(f"{path}:{number}\t{code}")
     sizes = {unit: len(pool["control"]) + len(pool["data"]) for unit, pool in pools.items()}
-    share, quota = shares(sizes, TOTAL)
-    counts = split(share)
+    share, quota = shares(sizes, total)
+    counts = split(share, units)
 
     if args.list:
-        for unit, _ in UNITS:
+        for unit, _ in units:
             for kind in ("control", "data"):
                 for line in pools[unit][kind]:
                     print(f"{unit}\t{kind}\t{line}")
         return 0
 
-    print(f"# draw of {args.commit}, seed {SEED}")
+    print(f"# draw of {commit}, seed {seed}")
     print(f"# {'unit':8} {'files':>5} {'control':>8} {'data':>6} {'lines':>6} "
           f"{'quota':>6} {'share':>6} {'ctl':>4} {'dat':>4}")
-    for unit, _ in UNITS:
+    for unit, _ in units:
         pool = pools[unit]
         print(f"# {unit:8} {len(files[unit]):5d} {len(pool['control']):8d} "
               f"{len(pool['data']):6d} {sizes[unit]:6d} {quota[unit]:6.2f} "
               f"{share[unit]:6d} {counts[unit][0]:4d} {counts[unit][1]:4d}")
-    for unit, _ in UNITS:
+    for unit, _ in units:
         for kind, count in zip(("control", "data"), counts[unit]):
-            for line in shuf(pool_lines(pools, unit, kind), count, f"{SEED}-{unit}-{kind}"):
+            for line in shuf(pool_lines(pools, unit, kind), count, f"{seed}-{unit}-{kind}"):
                 print(f"{unit}\t{kind}\t{line}")
     return 0
+
+
+# -----------------------------------------------------------------------------
+# Lines already held by the table
+# -----------------------------------------------------------------------------
+def normal(text):
+    return " ".join(text.replace("\\n", " ").split())
+
+
+def table_texts(places=None):
+    """Old texts of the table's rows by file, of every row or of the rows
+    drawn at the given places."""
+    texts = {}
+    for line in (Path(__file__).resolve().parent / "table.tsv").read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) <= 5 or fields[0] == "name":
+            continue
+        if places is None or fields[3] in places:
+            texts.setdefault(fields[4], set()).add(normal(fields[5]))
+    return texts
+
+
+def first_draw_texts():
+    """Old texts of the rows of the first draw, from draw.txt. The file and
+    line of a row's drawn place are those of the first draw's commit, so the
+    text is matched in the file that the row names now."""
+    places = set()
+    for line in (Path(__file__).resolve().parent / "draw.txt").read_text().splitlines():
+        fields = line.split("\t")
+        if not line.startswith("#") and len(fields) > 2:
+            places.add(fields[2])
+    return table_texts(places)
+
+
+def holds(texts, code):
+    """Whether a candidate line is part of, or contains, a text of the table."""
+    code = normal(code)
+    return any(code in text or text in code for text in texts)
 
 
 def pool_lines(pools, unit, kind):
     return pools[unit][kind]
 
 
-def replace(commit, path, kind):
+def replace(commit, path, kind, units, seed):
     """One replacement line of the given file and kind."""
-    unit = next(name for name, pattern in UNITS if re.fullmatch(pattern, Path(path).name))
-    taken = set()
-    for line in (Path(__file__).resolve().parent / "table.tsv").read_text().splitlines():
-        fields = line.split("\t")
-        if not line.startswith("#") and len(fields) > 5 and fields[4] == path:
-            taken.add(" ".join(fields[5].replace("\\n", " ").split()))
+    unit = next(name for name, pattern in units if re.fullmatch(pattern, Path(path).name))
+    taken = table_texts().get(path, ())
     lines = [f"{path}:{number}\t{code}" for number, code, found in candidates(read(commit, path))
-             if found == kind and not any(" ".join(code.split()) in text for text in taken)]
-    print(f"# replacement in {path} at {commit}, seed {SEED}-{unit}-{kind}-replace")
-    for line in shuf(lines, 1, f"{SEED}-{unit}-{kind}-replace"):
+             if found == kind and not any(normal(code) in text for text in taken)]
+    print(f"# replacement in {path} at {commit}, seed {seed}-{unit}-{kind}-replace")
+    for line in shuf(lines, 1, f"{seed}-{unit}-{kind}-replace"):
         print(f"{unit}\t{kind}\t{line}")
     return 0
 

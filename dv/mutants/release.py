@@ -21,10 +21,11 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(HERE))
 
+import draw  # noqa: E402
 import mutants  # noqa: E402
 
 TABLE = HERE / "table.tsv"
-DRAW = HERE / "draw.txt"
+DRAWS = [HERE / name for _, _, _, _, name in draw.DRAWS.values()]
 PROOFS = HERE / "proofs"
 COLUMNS = ["name", "unit", "kind", "drawn", "file", "old", "new", "tests", "waiver", "result"]
 MAX_WAIVED = 2
@@ -81,18 +82,21 @@ def write_table(rows, notes, path=TABLE):
 def check_table(rows):
     """Problems of the table against the draw and the waiver limit."""
     drawn = {}
-    for line in DRAW.read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        unit, kind, place, _ = line.split("\t", 3)
-        drawn[place] = (unit, kind)
     problems = []
+    for path in DRAWS:
+        for line in path.read_text().splitlines():
+            if line.startswith("#") or not line.strip():
+                continue
+            unit, kind, place, _ = line.split("\t", 3)
+            if place in drawn:
+                problems.append(f"{place} is drawn twice")
+            drawn[place] = (unit, kind)
     places = [row["drawn"] for row in rows]
     if sorted(places) != sorted(drawn):
-        problems.append("the drawn lines of the table differ from draw.txt")
+        problems.append("the drawn lines of the table differ from the draws")
     for row in rows:
         if drawn.get(row["drawn"]) != (row["unit"], row["kind"]):
-            problems.append(f"{row['name']}: unit or kind differs from draw.txt")
+            problems.append(f"{row['name']}: unit or kind differs from its draw")
         if row["old"] == row["new"]:
             problems.append(f"{row['name']}: new text equals old text")
         if row["tests"] in ("", "-"):
