@@ -1432,7 +1432,7 @@ bench runs hit them.
 Mutant table
 ============
 
-The release mutant table holds 30 deliberate test bugs. Each is a one-line
+The release mutant table holds 36 deliberate test bugs. Each is a one-line
 fault in the RTL, kept as the old text of its line, the new text, the unit
 test that must catch it and the last result. ``make mutants`` applies every
 mutant to its own copy of the tree under the build folder, never to the
@@ -1481,7 +1481,65 @@ the renamed line.
 A drawn line deleted by a later fix is replaced once, from the same file and
 kind, by the draw script's ``--replace`` option, which applies the same
 ``shuf`` procedure with the seed of the unit and kind followed by
-``-replace``. No drawn line has been deleted.
+``-replace``. One drawn line has been deleted. The line of the write-back
+valid in ``pdm_sched_adm.v`` went when scheduler admission came to share its
+free-slot encoders, and ``sched_fill_stage_b_dropped`` was drawn in its place
+at b2442fc.
+
+Second draw
+-----------
+
+The DQ training units came after the first draw, so six more lines were drawn
+from them at commit 6e7167e, with the same candidate rules, shares and
+``shuf`` procedure and a seed of their own (``draw.py --draw second``, kept
+in ``draw2.txt``). Three of the six are control and three data. The sweep
+unit ``pdm_train_sweep.v`` is also a file of the first draw's catrain unit,
+so every line that a row of the first draw already holds is left out of the
+second pool (the run-length line of ``catrain_vrun_step_two``). A deleted
+line of this draw is replaced with ``--draw second --replace``, which takes
+the unit and seed of the second draw. The shares are given in the following
+table.
+
+.. table:: Mutant shares of the second draw
+
+   ========  ===================================  ===============  =======  ====
+   Unit      Files                                Candidate lines  Control  Data
+   ========  ===================================  ===============  =======  ====
+   sweep     pdm_train_sweep.v                    80               1        0
+   dqtrain   pdm_dqtrain.v, pdm_dqtrain_data.v    359              1        2
+   dqdrift   pdm_dqdrift.v                        179              1        0
+   dfilane   pdm_dfi_lane.v                       44               0        1
+   total                                          662              3        3
+   ========  ===================================  ===============  =======  ====
+
+The faults written on the six lines are listed in the following table.
+
+.. table:: Mutants of the second draw
+
+   ==========================  =============================================  ==========================
+   Mutant                      Fault                                          Named test
+   ==========================  =============================================  ==========================
+   sweep_valid_bit_below       the valid flag of a window entry read one bit  catrain
+                               low, from the top bit of the start tap         ``test_exact_random_eyes``,
+                                                                              ``test_random_tables``
+   dqtrain_final_label_choose  the width-check arm labelled ST_CHOOSE, as     dqtrain
+                               the arm above it                               ``test_retry_passes``
+   dqtrain_point_miss_kept     the lane miss flags of a point not cleared     dqtrain
+                               when the point starts                          ``test_retry_passes``
+   dqtrain_lev_sent_zero       the first leveling pulse of a tap not counted  dqtrain
+                                                                              ``test_retry_passes``
+   dqdrift_lo_skips_hi         the MRR of OSC_LO followed by the wait for     dqdrift
+                               the responses, with no MRR of OSC_HI           ``dqdrift_interval_order``
+   dfilane_vref_rank_crossed   the read VREF code of each rank taken from     dfi ``dfi_lane_delays``
+                               the other rank's field
+   ==========================  =============================================  ==========================
+
+The three DQ trainer rows name ``test_retry_passes``, which checks three
+whole trainings and their repeats against the expected sweep. They first
+named ``test_accuracy``, ``test_random_settings`` and
+``test_leveling_sessions``, but ``test_accuracy`` trains 200 eyes and had not
+finished on the unmodified copy after 9 min, so that run was stopped before
+any result.
 
 Kill rules
 ----------
@@ -1525,23 +1583,58 @@ on the mutant, and the table now names that test.
                                counter, and no case swept such a table     pass at the centre tap
    ==========================  ==========================================  ==============================
 
-The counts of the last run are given in the following table.
+The six mutants of the second draw were killed by the first tests named for
+them, so no new test was needed. Each run on its own copy ended as listed in
+the following table, and the named tests passed on an unmodified copy of
+every bench.
+
+.. table:: Kills of the second draw
+
+   ==========================  ==================================================
+   Mutant                      How the named test failed
+   ==========================  ==================================================
+   sweep_valid_bit_below       bound assertion ``a_pattern_code_range`` of the
+                               CA training checker, in both named tests
+   dqtrain_final_label_choose  cycle watchdog of the DQ training bench, the
+                               training not ended within its budget
+   dqtrain_point_miss_kept     the repeat of a training that must pass failed
+                               its read eye, against the expected sweep
+   dqtrain_lev_sent_zero       three leveling pulses at one tap with
+                               LEV_SAMPLES 2
+   dqdrift_lo_skips_hi         the tracker waited for an OSC_HI response that
+                               it never asked for, so later measurement dues
+                               were not started within 400 cycles
+   dfilane_vref_rank_crossed   ``phyN_lane_rd_vref`` differing from the
+                               expected fields from the first load on
+   ==========================  ==================================================
+
+The counts are given in the following table. The first 30 mutants were last
+run in full by ``make mutants`` in the continuous integration script at
+commit 37d5f81, with eight jobs on a machine shared with a netlist
+simulation. The six of the second draw were run alone at commit 2ae5945 by
+``make mutants`` with ``MUTANT_FLAGS=--only`` naming them and two jobs, on a
+machine shared with other runs. The whole table of 36 has not yet been run
+in one ``make mutants``.
 
 .. table:: Mutant results
 
    =================================  ==========================  ===========  =============
    Figure                             Target                      Measured     Make target
    =================================  ==========================  ===========  =============
-   mutants killed by the named test   30, at most two waived      30           make mutants
+   mutants killed by the named test   36, at most two waived      30 of the    make mutants
+                                                                  first 30,
+                                                                  6 of the
+                                                                  second 6
    survived, proved, waived           no unproved, unwaived       0, 0, 0      make mutants
                                       survivor
-   wall time                          well under 10 min, 8 jobs   348 s        make mutants
-                                      in CI
+   wall time                          well under 10 min, 8 jobs   348 s for    make mutants
+                                      in CI                       the first
+                                                                  30 with 8
+                                                                  jobs, 358 s
+                                                                  for the
+                                                                  second 6
+                                                                  with 2 jobs
    =================================  ==========================  ===========  =============
-
-These figures were measured by ``make mutants`` in the continuous integration
-script at commit 37d5f81, with eight jobs on a machine shared with a
-netlist simulation.
 
 In ``fsw_drain_rank0_only`` the switch check of ``test_switch_every_pair``
 reports the missing FSP-OP of rank 1 and then fails on the missing write
