@@ -160,6 +160,8 @@ CASES = [
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
+    ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
+    ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
 ]
 

@@ -9,7 +9,8 @@ from pathlib import Path
 import pytest
 from cocotb_tools.runner import get_runner
 
-for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents[2]):
+for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents[2],
+               Path(__file__).resolve().parents[2] / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
@@ -46,6 +47,10 @@ SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
 # Known failures: the run must fail, and with this message
 SCRUB_KNOWN = {}
 COVER_TESTS = ["cover_short_zq_calibration", "cover_full_pool_line_hazard"]
+STARVE_TESTS = ["starve_sp1_row_misses", "starve_sp2_row_misses", "starve_sp3_row_misses",
+                "starve_sp3_training_catch_up", "dr19_held_head"]
+# Known failures: the run must fail, and with this message
+STARVE_KNOWN = {}
 
 
 @pytest.fixture(scope="module")
@@ -138,6 +143,23 @@ def test_sched_cover(runner, testcase):
         BUILD / testcase / "results.xml",
         hdl_toplevel="pdm_sched_unit_top",
         test_module="sched_cover_tests",
+        build_dir=BUILD,
+        test_dir=BUILD / testcase,
+        test_args=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+    )
+
+
+@pytest.mark.parametrize("testcase", STARVE_TESTS)
+def test_sched_starve(runner, testcase):
+    run_case(
+        runner,
+        testcase,
+        BUILD / testcase / "results.xml",
+        expect=STARVE_KNOWN.get(testcase),
+        log=BUILD / testcase / "sim.log",
+        hdl_toplevel="pdm_sched_unit_top",
+        test_module="sched_starve_tests",
         build_dir=BUILD,
         test_dir=BUILD / testcase,
         test_args=["+verilator+rand+reset+2"],
