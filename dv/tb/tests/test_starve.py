@@ -33,11 +33,16 @@ def line_address(row, rank, bank, column, channel):
     return (row << 16) | (rank << 15) | (bank << 12) | (column << 7) | (channel << 6)
 
 
-def figure(sp):
+# B of the scheduler description's table of the test configuration at the
+# quarter rate with two ranks, computed there with M of 14 cycles
+TABLED = {0: 310176, 3: 266400}
+TABLED_MERGE = 14
+
+
+def figure(sp, merge):
     """The bound at a set point of the test configuration at the hot rate."""
-    tim, _, _, trefi = starve.bench_timing(sp)
-    return starve.starvation_figure(tim, STARVE, trefi, POSTPONE, URGENT,
-                                    merge=starve.merge_latency(sp))
+    terms = starve.set_point_terms(sp, STARVE, POSTPONE, URGENT, merge=merge)
+    return None if terms is None else terms["B"]
 
 
 # -----------------------------------------------------------------------------
@@ -130,7 +135,9 @@ class LineWaits:
 # Case body
 # -----------------------------------------------------------------------------
 async def starve_case(dut, sp, seed):
-    bound = figure(sp)
+    bound = TABLED[sp]
+    computed = figure(sp, TABLED_MERGE)
+    own = figure(sp, starve.merge_latency(sp))
     env = TopEnv(dut, sp=sp, seed=seed)
     await env.start(watchdog=RUN_CYCLES[sp] + 2 * SETTLE_LIMIT)
     await env.program()
@@ -152,11 +159,13 @@ async def starve_case(dut, sp, seed):
     await streams.read_back(READ_BACK)
 
     worst, address, cycle = meter.worst()
-    env.log.info("SP%d: %d lines, worst wait %d cycles (line 0x%x at cycle %s), bound %s",
-                 sp, len(meter.waits), worst, address or 0, cycle, bound)
+    env.log.info("SP%d: %d lines, worst wait %d cycles (line 0x%x at cycle %s), tabled "
+                 "bound %d, computed %s, with the top's own M of %d cycles %s", sp,
+                 len(meter.waits), worst, address or 0, cycle, bound, computed,
+                 starve.merge_latency(sp), own)
     figures.report(f"starve_top_sp{sp}_lines={len(meter.waits)} worst_wait={worst} "
                    f"bound={bound}")
-    assert bound is not None, f"SP{sp}: the starvation bound has no finite value"
+    assert computed == bound, f"SP{sp}: computed bound {computed} against the table's {bound}"
     assert not meter.unmatched, f"SP{sp}: WR of no written line, first {meter.unmatched[0]}"
     assert len(meter.waits) == len(streams.requests), (
         f"SP{sp}: {len(streams.requests)} lines written, {len(meter.waits)} WRs seen")

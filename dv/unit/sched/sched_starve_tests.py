@@ -4,7 +4,7 @@
 
 import cocotb
 
-from pdm_tb.starve import bench_timing
+from pdm_tb.starve import bench_timing, set_point_terms
 from sched_env import SchedEnv, TestFailure
 from sched_model import ACT, MRR, MRW, PREA, READ, REFPB, RMW, WRITE
 from sched_starve import StarveEnv
@@ -43,7 +43,8 @@ def summary(env, name):
         f"bound {env.figure}, {env.model.checked} commands checked, "
         f"REFPB and REFAB {[state.issued for state in refresh.ranks]}, forced "
         f"{[state.forced for state in refresh.ranks]}, head bank refreshes {refresh.head_hits}, "
-        f"peak debt {refresh.peak}, median wait {waits[len(waits) // 2] if waits else 0}")
+        f"peak debt {refresh.peak}, maintenance {env.maintenance.issued}, "
+        f"median wait {waits[len(waits) // 2] if waits else 0}")
 
 
 def require_figure(env):
@@ -55,13 +56,11 @@ def require_figure(env):
 async def worst_case(dut, sp, seed, cycles):
     """Row misses on every bank of both ranks at the quarter rate with
     derating, the debt starting at URGENT, the head's bank refreshed second
-    in every round, and MRR, MRW and ZQ calibrations taking slots."""
+    in every round, and MR4 reads and ZQ calibrations as often as their
+    intervals allow."""
     env = StarveEnv(dut, sp, RESET_POSTPONE, RESET_URGENT,
                     debt=(RESET_URGENT, RESET_URGENT), seed=seed, starve=64)
     await env.start()
-    env.p_mrr = 0.004
-    env.p_mrw = 0.002
-    env.p_zq = 0.001
     env.source = miss_source()
     await env.run(cycles)
     await env.drain(20000)
@@ -107,17 +106,25 @@ async def training_session(env, end_debt, limit=20000):
         await env.step()
     refresh.pull_in = False
     refresh.quiet = True
+    env.maintenance.hold = True
     saved = await env._quiet(limit)
+    start = env.cyc
+    while any(env.maintenance.latch):
+        if env.cyc - start > limit:
+            raise TestFailure("watchdog: ZQ calibration still open")
+        await env.step()
     env.traffic_en = 0
     env.stop_held.append(len(env.entries))
     await env._drain(limit)
     for rank in range(2):
         await env._wait_ready(18 + rank, f"PREA rank {rank}")
         await env._seq(PREA, rank)
-    while min(state.debt for state in refresh.ranks) < end_debt:
+    while max(state.debt for state in refresh.ranks) < end_debt:
         await env.step()
     await env._load(env.tim, env.tzqcal)
+    env.quiesced()
     refresh.quiet = False
+    env.maintenance.hold = False
     env.traffic_en = 1
     for name, value in saved.items():
         setattr(env, name, value)
@@ -125,39 +132,51 @@ async def training_session(env, end_debt, limit=20000):
     return [state.debt for state in refresh.ranks]
 
 
-@cocotb.test()
-async def starve_sp3_training_catch_up(dut):
-    """A session at SP3 hot ends with each rank's debt near POSTPONE and the
-    queued lines urgent, so every refresh is forced and the head's bank is
-    refreshed in every round of the catch-up."""
-    postpone, urgent = 64, 0
-    env = StarveEnv(dut, 3, postpone, urgent, seed=84, starve=16)
+async def catch_up_case(dut, sp, seed, urgent):
+    """Two sessions under row misses end with each rank's debt near POSTPONE
+    and the queued lines urgent, so every refresh of the catch-up is forced
+    and reaches the head's bank."""
+    postpone = RESET_POSTPONE
+    env = StarveEnv(dut, sp, postpone, urgent, seed=seed, starve=16)
     await env.start()
     env.source = miss_source()
-    ends = []
     for end_debt in (postpone - 5, postpone - 3):
         await env.run(2000)
+        debts = await training_session(env, end_debt)
         hits = env.refresh.head_hits
         forced = [state.forced for state in env.refresh.ranks]
-        ends.append(await training_session(env, end_debt))
         queued = len(env.entries)
         urgent_left = sum(1 for line in env.entries.values()
                           if env.enabled - line.adm_enabled >= env.starve)
         await env.run(3000)
         caught = [state.forced - before for state, before in zip(env.refresh.ranks, forced)]
-        dut._log.info(f"session to debt {end_debt}: debts {ends[-1]}, {queued} lines queued, "
-                      f"{urgent_left} urgent, forced since {caught}, head bank refreshes "
-                      f"{env.refresh.head_hits - hits}")
+        dut._log.info(f"session to debt {end_debt}: debts {debts}, {queued} lines queued, "
+                      f"{urgent_left} urgent, forced refreshes of a bank since {caught}, "
+                      f"head bank refreshes {env.refresh.head_hits - hits}")
         if urgent_left == 0:
             raise TestFailure("no urgent line queued at the end of the session")
         if min(caught) < end_debt - urgent:
-            raise TestFailure(f"catch-up forced only {caught} refreshes")
+            raise TestFailure(f"catch-up forced only {caught} refreshes of a bank")
+        if env.refresh.head_hits - hits < 1:
+            raise TestFailure("no refresh of the head's bank in the catch-up")
     await env.drain(20000)
-    summary(env, "starve_sp3_training_catch_up")
+    summary(env, f"starve_sp{sp}_training_catch_up")
     require_figure(env)
     env.check()
     assert env.refresh.head_hits >= 8, f"only {env.refresh.head_hits} refreshes of the head's bank"
-    assert env.max_wait <= env.figure
+    assert env.max_wait <= env.figure + env.quiesces * env.quiesce_term
+
+
+@cocotb.test()
+async def starve_sp3_training_catch_up(dut):
+    await catch_up_case(dut, 3, seed=84, urgent=RESET_URGENT)
+
+
+@cocotb.test()
+async def starve_sp0_training_catch_up(dut):
+    """Per-bank refresh with URGENT at zero, so the catch-up is POSTPONE + 1
+    forced PRE and REFPB pairs per rank and more, spaced by tPBR2PBR."""
+    await catch_up_case(dut, 0, seed=85, urgent=0)
 
 
 # -----------------------------------------------------------------------------
@@ -169,6 +188,10 @@ class HoldEnv(SchedEnv):
 
     acc_now = None
     taken = 0
+    figure = None
+
+    def _set_full_bound(self):
+        self.dut.u_sched.u_pdm_sched_checker.starve_full.value = self.figure or 0
 
     def _process(self, obs, tobs, done, merge_line):
         # An ACT presented in a cycle whose slot a steal takes
@@ -282,6 +305,11 @@ async def dr19_held_head(dut):
     spacing model and the bound timing checker."""
     tim, tzqcal, wl, _ = bench_timing(0)
     env = HoldEnv(dut, seed=91, tim=tim, tzqcal=tzqcal, wl=wl, starve=2)
+    env.sp, env.postpone, env.urgent = 0, RESET_POSTPONE, RESET_URGENT
+    terms = set_point_terms(0, env.starve, RESET_POSTPONE, RESET_URGENT, all_bank=False,
+                            merge=env.merge_latency)
+    env.figure = None if terms is None else terms["B"]
+    env.bound = env.figure if env.figure is not None else env.bound
     await env.start()
     env.derate = 1
 
@@ -327,7 +355,8 @@ async def dr19_held_head(dut):
                   f"{min(gaps, default=None)} (tRRD with derating {tim['trrd'] + tim['derate']}), "
                   f"{env.taken} presented ACTs lost their slot, trials with one per chain "
                   f"{list(held.values())}, {env.model.checked} commands checked, "
-                  f"counts {env.cmd_counts}")
+                  f"counts {env.cmd_counts}, longest wait {env.max_wait}, bound {env.figure}")
+    require_figure(env)
     env.check()
     assert trials == len(CHAINS) * 7 * 3
     assert gaps, "no REFPB came before a held ACT"

@@ -48,7 +48,7 @@ SCRUB_TESTS = ["scrub_clean_frees", "scrub_fixed_writes", "scrub_host_race",
 SCRUB_KNOWN = {}
 COVER_TESTS = ["cover_short_zq_calibration", "cover_full_pool_line_hazard"]
 STARVE_TESTS = ["starve_sp1_row_misses", "starve_sp2_row_misses", "starve_sp3_row_misses",
-                "starve_sp3_training_catch_up", "dr19_held_head"]
+                "starve_sp3_training_catch_up", "starve_sp0_training_catch_up", "dr19_held_head"]
 # Known failures: the run must fail, and with this message
 STARVE_KNOWN = {}
 
@@ -165,3 +165,79 @@ def test_sched_starve(runner, testcase):
         test_args=["+verilator+rand+reset+2"],
         extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
     )
+
+
+# Starvation bound of the test configuration from the scheduler description,
+# SCHED_STARVE 1024, POSTPONE 56, URGENT 48: B at RATE_1X with one and two
+# ranks, B at the quarter rate with one and two ranks, and X
+TABLED_BOUND = {
+    0: (84192, 107648, 211520, 310176, 8343),
+    1: (62048, 65248, 104000, 112480, 1240),
+    2: (53408, 57664, 98944, 115008, 866),
+    3: (55520, 63936, 157344, 266400, 689),
+}
+
+
+def test_starvation_figure_tabled():
+    """The bench's figure of the starvation bound gives every figure of the
+    table of the test configuration."""
+    from pdm_tb import starve
+
+    for sp, tabled in TABLED_BOUND.items():
+        figures = []
+        for quarter, two_ranks in ((False, False), (False, True), (True, False), (True, True)):
+            terms = starve.set_point_terms(sp, 1024, 56, 48, quarter=quarter,
+                                           two_ranks=two_ranks)
+            assert terms is not None, f"SP{sp}: no finite figure"
+            figures.append(terms["B"])
+        figures.append(terms["X"])
+        assert tuple(figures) == tabled, f"SP{sp}: {figures} against the table's {tabled}"
+
+
+def test_starvation_figure_agrees():
+    """The bench's figure of the starvation bound equals that of the bound
+    helper at every set point, refresh mode and register choice of the
+    starvation cases."""
+    from pdm_tb import bound, spec, starve
+
+    compared = 0
+    for sp in range(4):
+        regs = spec.timing_registers(sp)
+        for all_bank in (False, True):
+            for threshold, postpone, urgent in ((64, 56, 48), (16, 64, 8), (2, 56, 48),
+                                                (1024, 56, 48), (0, 64, 8)):
+                mine = starve.set_point_terms(sp, threshold, postpone, urgent,
+                                              all_bank=all_bank)
+                helper = bound.starvation_bound(regs, threshold, postpone, urgent,
+                                                two_ranks=True, rate="quarter", derated=True,
+                                                merge=14, all_bank=all_bank)
+                case = (sp, all_bank, threshold, postpone, urgent)
+                assert (mine is not None) == helper.finite, (case, helper.reason)
+                if mine is not None:
+                    assert (mine["B"], mine["X"]) == (helper.bound, helper.quiesce), \
+                        (case, mine["B"], mine["X"], helper.bound, helper.quiesce)
+                    compared += 1
+    assert compared >= 16, f"only {compared} finite figures compared"
+
+
+def test_starvation_figure_agrees_bench_sets():
+    """The same at the bench's own register sets, which the bound checker of
+    the other cases takes with the refresh intervals of SP0."""
+    from pdm_tb import bound, starve
+    from sched_env import FULL_POSTPONE, FULL_REFRESH, FULL_URGENT
+    from sched_tests import slow_set
+
+    compared = 0
+    for tim in (TIM_3200, slow_set()):
+        for all_bank in (False, True):
+            mine = starve.starvation_terms_or_none(
+                tim, 0x400, FULL_REFRESH["TREFI"], FULL_POSTPONE, FULL_URGENT,
+                FULL_REFRESH["MR4_INTERVAL"], FULL_REFRESH["ZQ_INTERVAL"], all_bank=all_bank)
+            helper = bound.starvation_bound(dict(tim, **FULL_REFRESH), 0x400, FULL_POSTPONE,
+                                            FULL_URGENT, two_ranks=True, rate="quarter",
+                                            derated=True, merge=14, all_bank=all_bank)
+            assert (mine is not None) == helper.finite, (all_bank, helper.reason)
+            if mine is not None:
+                assert (mine["B"], mine["X"]) == (helper.bound, helper.quiesce)
+                compared += 1
+    assert compared == 3, f"{compared} finite figures compared"
