@@ -182,25 +182,28 @@ scheduler description. The findings are listed in the following table.
    =====  ========  =================================================  ==============================================  ==============================================
    Id     Severity  Failing case                                       Fix                                             Test or run
    =====  ========  =================================================  ==============================================  ==============================================
-   DR-19  high      The head's ACT to rank 0 bank 2 is held            A held command is withdrawn by the same         The scheduler unit case ``dr19_held_head``
-                    presented. Urgent refresh takes the slot with a    two-cycle accept masks as a candidate, so a     (make test): an urgent line's ACT with the
-                    REFPB to bank 5 (or bank 2). The held ACT's        slot taken by another source costs the head     slot taken in each cycle of a chain of one to
-                    registered permit does not show the REFPB yet,     one cycle and never a spacing rule.             three stolen commands (REFPB to bank 5 or bank
-                    so the ACT is accepted in the next cycle, inside                                                   2, MRW and MRR of either rank) placed at every
-                    tRRD (or tRFCpb).                                                                                  offset from three cycles before to three after
-                                                                                                                       the ACT's first presentation, checked by the
+   DR-19  high      The head's ACT to rank 0 bank 2 is held            A held head command goes ahead only while its   The scheduler unit case ``dr19_held_head``
+                    presented. Urgent refresh takes the slot with a    own stage 2 candidate is still formed, and      (make test): an urgent line's ACT with the
+                    REFPB to bank 5 (or bank 2). The held ACT's        that candidate carries the masks of the         slot taken in each cycle of a chain of one to
+                    registered permit does not show the REFPB yet,     commands accepted in the two cycles before and  three stolen commands (REFPB to bank 5 or bank
+                    so the ACT is accepted in the next cycle, inside   in the current one, so a command issued in the  2, MRW and MRR of either rank) at every offset
+                    tRRD (or tRFCpb).                                  slot withdraws it as it masks any candidate.    from three cycles before to three after the
+                                                                                                                       ACT's first presentation, checked by the
                                                                                                                        spacing model and the bound timing checker
-                                                                                                                       (``a_trrd``, ``a_trfcpb``, ``a_tmrd``,
-                                                                                                                       ``a_tmrr``), and ``starve_row_misses_sp0_hot``
-                                                                                                                       (make test), row misses on every bank of both
-                                                                                                                       hot ranks at SP0 with the device model
-                                                                                                                       checking every spacing rule.
-   DR-20  medium    A training session ends with each rank's debt      The bound adds a catch-up term for each         The scheduler unit case
-                    near POSTPONE and the queued entries urgent.       quiesce within a line's wait, and the slow      ``starve_sp3_training_catch_up`` (make test):
-                    Every refresh is then forced, POSTPONE - URGENT +  set points refresh by REFAB.                    two sessions at SP3 hot that end at a debt of
-                    1 pairs per rank spaced by tPBR2PBR, and eight or                                                  59 and 61 (POSTPONE 64, URGENT 0) with every
-                    more hit the head's bank. The bound has no term                                                    queued line urgent, every refresh of the
-                    for them.                                                                                          catch-up forced and the head's bank refreshed
-                                                                                                                       in each, and every line's wait checked against
-                                                                                                                       the bound with its quiesce terms.
+                                                                                                                       (``a_trrd``, ``a_trfcpb`` and the other
+                                                                                                                       spacing assertions), and
+                                                                                                                       ``starve_row_misses_sp0_hot`` (make test), row
+                                                                                                                       misses on every bank of both hot ranks at SP0
+                                                                                                                       with the device model checking every spacing
+                                                                                                                       rule.
+   DR-20  medium    A training session ends with each rank's debt      The bound adds ``X`` for every quiesce that     The scheduler unit cases
+                    near POSTPONE and the queued entries urgent.       begins while a line waits: the pull-in, the     ``starve_sp3_training_catch_up`` and
+                    Every refresh is then forced, POSTPONE - URGENT +  sequencer's MRWs and a catch-up of ``K``        ``starve_sp0_training_catch_up`` (make test):
+                    1 pairs per rank spaced by tPBR2PBR, and eight or  forced REFPBs per rank, with the head's bank    two sessions under row misses that end at a
+                    more hit the head's bank. The bound had no term    refreshed ``ceil(K / 8)`` times, or one burst   debt of 51 and 53 with the queued lines
+                    for them.                                          of ``K`` REFABs in all-bank mode.               urgent, at SP3 in all-bank mode and at SP0 in
+                                                                                                                       per-bank mode with URGENT 0, every refresh of
+                                                                                                                       the catch-up forced and reaching the head's
+                                                                                                                       bank, and every line's wait checked against
+                                                                                                                       ``B`` with its quiesce terms.
    =====  ========  =================================================  ==============================================  ==============================================

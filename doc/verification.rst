@@ -184,6 +184,11 @@ bits.
                                                rising above URGENT to the REFPB within its
                                                bound, the device debt within POSTPONE, and a
                                                sample of the lines read back
+   starve_row_misses_sp3_hot,                  row-miss writes on every bank of both ranks from
+   starve_row_misses_sp0_hot                   all four ports at SP3 and SP0 with both ranks
+                                               hot: every line's wait from its AW to its WR
+                                               within the starvation bound (section
+                                               "Starvation bound")
    smoke_all_ports-randinit7,                  random initial state, Verilator seeds
    random_mixed-randinit7,                     7, 1 and 2
    random_mixed-randinit1,
@@ -1859,3 +1864,152 @@ Synthesis with slow-corner timing (``make synth``), the unit layouts
 (``make stress``) and the Murphi models (``make model``) run outside CI,
 because of their tools and run time. Their figures are given with the
 block's measured results, each with the commit it ran on.
+
+Starvation bound
+================
+
+Figure of the bound
+-------------------
+
+Every line must issue its final command within ``B + n X`` counted cycles of
+its admission, where ``n`` is the number of quiesces that begin while it
+waits (scheduler description, section "Urgency and starvation bound"). The
+testbench computes ``B`` and ``X`` of both refresh modes from the terms tables
+of that section with its own function (``dv/tb/pdm_tb/starve.py``), at the
+registers of the running set point, the quarter refresh rate, two ranks and
+derating counted throughout. No figure is taken from the design. The pytest
+cases ``test_starvation_figure_tabled`` and ``test_starvation_figure_agrees``
+of ``dv/unit/sched/test_sched.py`` require that the function gives all 20
+figures of the table of the test configuration in that section, and the same
+``B`` and ``X`` as the bound helper (``dv/tb/pdm_tb/bound.py``) at every set
+point, in both modes, at five choices of SCHED_STARVE, POSTPONE and URGENT,
+and at the bench's own register sets. A case whose set point has no finite
+figure fails.
+
+Scheduler unit cases
+--------------------
+
+The unit cases run with two ranks at the quarter rate and ``ref_derate``
+high, in the refresh mode of the set point (per-bank at SP0, all-bank at SP1
+to SP3). The testbench stands in for the refresh engine of both ranks as the
+interface specification describes it (section "Refresh"). The debt of each
+rank ticks once per TREFI / 4 cycles and ``ref_urgent`` is raised at URGENT.
+Per-bank refresh takes every bank once per round, holds one bank in
+``ref_block`` from a debt of one and a second above URGENT, and holds every
+bank for a REFAB within four of POSTPONE. All-bank refresh holds every bank
+from URGENT and issues REFABs until the debt is below eight. Refresh that the
+debt does not force holds no bank of the rank of an urgent line and is
+offered only in a cycle without a scheduler command. Each round is ordered so
+that the bank of the oldest urgent line is refreshed second. MR4 reads and ZQ
+calibrations of both ranks come as often as their set point's intervals
+allow, also only in cycles without a scheduler command. A command that the
+debt does not force is dropped when the scheduler presents a command in the
+cycle after it was offered, but it can still take the slot of a command
+presented in the cycle it is driven, which is harsher than the assumptions of
+the bound.
+
+A line's wait is counted from its admission to its final command over the
+cycles with ``fsw_traffic_en`` high, and the two cycles after each rise of the
+enable are counted as well, which makes the check stricter. Each case also
+loads the bound checker's ``starve_full`` with its own ``B`` plus ``X`` for
+every quiesce ended, so ``a_starve_bound`` checks the same figure in every
+cycle. The cases are listed in the following table.
+
+.. table:: Starvation cases of the scheduler bench
+
+   ============================  ===========================================================
+   Case                          Stimulus
+   ============================  ===========================================================
+   starve_sp1_row_misses,        row misses on every bank of both ranks (READ, WRITE and RMW
+   starve_sp2_row_misses,        in 2 to 2 to 1), the debt of both ranks starting at URGENT
+   starve_sp3_row_misses         (48, POSTPONE 56), SCHED_STARVE = 64, 12,000 cycles and a
+                                 drain
+   starve_sp3_training_catch_up  the same traffic at SP3 with SCHED_STARVE = 16 and two
+                                 training sessions: refresh pulled in to -8, held off until
+                                 quiet, traffic stopped and both ranks closed by PREA, and
+                                 the session ended once the debt reached 51 and then 53
+                                 with the queued lines urgent, so that the catch-up is
+                                 forced and reaches the head's bank
+   starve_sp0_training_catch_up  the same at SP0 with per-bank refresh and URGENT 0, so
+                                 that the catch-up after each session is more than
+                                 POSTPONE - URGENT + 1 forced PRE and REFPB pairs per rank
+   dr19_held_head                an urgent line's ACT to rank 0 bank 2 at the SP0 figures,
+                                 with the slot taken in each cycle of a chain of one to
+                                 three stolen commands (REFPB to bank 5 or bank 2, MRW and
+                                 MRR of either rank) placed from three cycles before to
+                                 three after the ACT's first presentation, the REFPB with
+                                 and without ``ref_urgent`` of rank 0, 168 trials
+   ============================  ===========================================================
+
+The catch-up cases require an urgent line queued at the end of each session
+(23 or 24 of the 24 queued in the runs), forced refreshes of at least the debt
+above URGENT in the 3,000 cycles after it, a refresh of the head's bank in each
+catch-up and eight in all. The spacing model and the bound timing checker check every
+accepted command of ``dr19_held_head``, so an ACT accepted inside tRRD of a
+stolen REFPB, or inside tMRD or tMRR, fails it. The case also requires, for
+every chain without a REFPB of bank 2, a trial in which a presented ACT lost
+its slot to the chain. An ACT to a bank that enters ``ref_block`` is
+withdrawn, so the chain of a REFPB to bank 2 never meets it presented. Its
+MRWs are not those of a quiesce and its MRRs take presented slots, both
+outside the assumptions of the bound, so its wait check is stricter than the
+bound requires.
+
+Top-level cases
+---------------
+
+``starve_row_misses_sp3_hot`` and ``starve_row_misses_sp0_hot`` boot at SP3
+and SP0 in the refresh mode of the test configuration, set both ranks of both
+channels hot (MR4 at RATE_HOT, the quarter rate with derating) and wait until
+every rank reads it. Port ``p`` then writes single lines to banks ``p`` and
+``p + 4`` of both ranks on both channels, each to a row its bank has not
+held, for 20,000 cycles at SP3 and 40,000 at SP0. REF_CFG and SCHED_STARVE
+keep their reset values. Each port keeps at most 10 writes in flight, so a
+channel never holds more lines than its 24 host entries.
+
+The testbench sees only the ports. It takes a line's admission as the cycle
+of its AW handshake and its final command as the WR on the PHY command port
+whose rank, bank and column match the line and whose row is that of the last
+ACT to the bank. A line is admitted no earlier than its AW, so the measured
+wait also holds the port and arbiter latency and the wait for its W beats,
+which makes the check stricter. The only slack allowed is the one cycle of the
+command path from the accept to the PHY port, so a line fails when its wait
+exceeds the tabled ``B`` plus one. The case also requires the testbench's own
+figure to equal the tabled one. Every written line must be matched by exactly
+one WR, and a sample of 256 lines is read back and checked by the transaction
+model. The device model checks every spacing rule, which covers DR-19 at the
+top level.
+
+The table is computed with ``M`` of 14 cycles. At the top level ``M`` is the
+command path, the PHY read latency, the four beats and the two cycles of the
+merge report, 15 cycles at SP0 and 10 at SP3. At SP0 that gives ``B`` of
+310,304 cycles, 128 above the table. The cases write full lines only, so
+no RMW waits on a merge and the tabled figure is the one checked.
+
+Results
+-------
+
+The results are listed in the following table, measured by single runs of
+these ``make test`` cases (``dv/unit/sched/test_sched.py`` and
+``dv/tb/test_top.py``, one case at a time).
+
+.. table:: Starvation results
+
+   ============================  =========  ========  ========  ============  ============
+   Case                          Set point  ``B``     ``X``     Longest wait  Make target
+   ============================  =========  ========  ========  ============  ============
+   starve_sp1_row_misses         SP1        111,520   1,240     656           make test
+   starve_sp2_row_misses         SP2        114,048   866       469           make test
+   starve_sp3_row_misses         SP3        265,440   689       553           make test
+   starve_sp3_training_catch_up  SP3        265,392   689       585           make test
+   starve_sp0_training_catch_up  SP0        309,168   29,799    12,674        make test
+   dr19_held_head                SP0        309,154   8,343     96            make test
+   starve_row_misses_sp3_hot     SP3        266,400   689       TOP3          make test
+   starve_row_misses_sp0_hot     SP0        310,176   8,343     TOP0          make test
+   ============================  =========  ========  ========  ============  ============
+
+Before the held head command, the refresh yield and all-bank refresh were
+added, an earlier form of the stand-in with per-bank refresh at SP3 left
+``starve_sp3_row_misses`` 39 completed lines after 12,000 cycles and a drain,
+with a longest wait of 30,781 cycles, because forced per-bank refresh of two
+ranks took nearly every slot. The terms of that form of the bound gave no
+finite figure at any set point of the test configuration.

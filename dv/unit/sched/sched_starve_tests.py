@@ -4,6 +4,7 @@
 
 import cocotb
 
+from pdm_tb import figures
 from pdm_tb.starve import bench_timing, set_point_terms
 from sched_env import SchedEnv, TestFailure
 from sched_model import ACT, MRR, MRW, PREA, READ, REFPB, RMW, WRITE
@@ -45,6 +46,8 @@ def summary(env, name):
         f"{[state.forced for state in refresh.ranks]}, head bank refreshes {refresh.head_hits}, "
         f"peak debt {refresh.peak}, maintenance {env.maintenance.issued}, "
         f"median wait {waits[len(waits) // 2] if waits else 0}")
+    figures.report(f"{name}_lines={env.completed} worst_wait={env.max_wait} bound={env.figure} "
+                   f"quiesce_term={env.quiesce_term} quiesces={env.quiesces}")
 
 
 def require_figure(env):
@@ -64,7 +67,7 @@ async def worst_case(dut, sp, seed, cycles):
     env.source = miss_source()
     await env.run(cycles)
     await env.drain(20000)
-    summary(env, f"starve_sp{sp}")
+    summary(env, f"starve_sp{sp}_row_misses")
     require_figure(env)
     env.check()
     assert env.completed > 200, "too few lines completed"
@@ -356,6 +359,8 @@ async def dr19_held_head(dut):
                   f"{env.taken} presented ACTs lost their slot, trials with one per chain "
                   f"{list(held.values())}, {env.model.checked} commands checked, "
                   f"counts {env.cmd_counts}, longest wait {env.max_wait}, bound {env.figure}")
+    figures.report(f"dr19_held_head_trials={trials} shortest_refpb_to_act={min(gaps, default=0)} "
+                   f"worst_wait={env.max_wait} bound={env.figure}")
     require_figure(env)
     env.check()
     assert trials == len(CHAINS) * 7 * 3
