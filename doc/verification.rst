@@ -1912,7 +1912,7 @@ A line's wait is counted from its admission to its final command over the
 cycles with ``fsw_traffic_en`` high, and the two cycles after each rise of the
 enable are counted as well, which makes the check stricter. Each case also
 loads the bound checker's ``starve_full`` with its own ``B`` plus ``X`` for
-every quiesce ended, so ``a_starve_bound`` checks the same figure in every
+every quiesce begun, so ``a_starve_bound`` checks the same figure in every
 cycle. The cases are listed in the following table.
 
 .. table:: Starvation cases of the scheduler bench

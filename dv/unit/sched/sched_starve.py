@@ -241,13 +241,13 @@ class StarveEnv(SchedEnv):
 
     def _set_full_bound(self):
         # The bound checker takes the bench's own figure, with the quiesce term
-        # of every session so far, or its smaller per-entry form where the
+        # of every quiesce so far, or its smaller per-entry form where the
         # figure has no finite value
         figure = 0 if self.figure is None else self.figure + self.quiesces * self.quiesce_term
         self.dut.u_sched.u_pdm_sched_checker.starve_full.value = figure
 
     def quiesced(self):
-        """A quiesce has ended: lines admitted before it may wait one more
+        """A quiesce begins: lines admitted before it may wait one more
         quiesce term."""
         self.quiesces += 1
         self._set_full_bound()

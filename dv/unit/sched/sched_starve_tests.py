@@ -97,10 +97,11 @@ async def starve_sp3_row_misses(dut):
 async def training_session(env, end_debt, limit=20000):
     """The channel's side of a session. Refresh is pulled in to a debt of -8
     with traffic running, held off until quiet, traffic stops and both
-    ranks are closed by PREA, and the session lasts until the debt of both
-    ranks has grown to end_debt. Traffic and refresh then resume with the
-    queued lines urgent."""
+    ranks are closed by PREA, and the session lasts until the debt of a rank
+    has grown to end_debt. Traffic and refresh then resume with the queued
+    lines urgent. The quiesce begins with the pull-in."""
     refresh = env.refresh
+    env.quiesced()
     refresh.pull_in = True
     start = env.cyc
     while any(state.debt > -8 for state in refresh.ranks):
@@ -125,7 +126,6 @@ async def training_session(env, end_debt, limit=20000):
     while max(state.debt for state in refresh.ranks) < end_debt:
         await env.step()
     await env._load(env.tim, env.tzqcal)
-    env.quiesced()
     refresh.quiet = False
     env.maintenance.hold = False
     env.traffic_en = 1
