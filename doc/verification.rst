@@ -1899,8 +1899,9 @@ rank ticks once per TREFI / 4 cycles and ``ref_urgent`` is raised at URGENT.
 Per-bank refresh takes every bank once per round, holds one bank in
 ``ref_block`` from a debt of one and a second above URGENT, and holds every
 bank for a REFAB within four of POSTPONE. All-bank refresh holds every bank
-from URGENT and issues REFABs until the debt is below eight. Refresh that the
-debt does not force holds no bank of the rank of an urgent line and is
+from URGENT and issues REFABs until the debt is below eight. A pull-in of
+either mode holds every bank and issues REFABs down to a debt of -8. Refresh
+that the debt does not force holds no bank of the rank of an urgent line and is
 offered only in a cycle without a scheduler command. Each round is ordered so
 that the bank of the oldest urgent line is refreshed second. MR4 reads and ZQ
 calibrations of both ranks come as often as their set point's intervals

@@ -24,6 +24,7 @@ DEPTH = 10
 ROW_BASE = 0x0200
 READ_BACK = 256
 RUN_CYCLES = {0: 40_000, 3: 20_000}
+WR_LIMIT = 20_000
 
 ACT_CODE = 1
 WR_CODE = 3
@@ -153,8 +154,13 @@ async def starve_case(dut, sp, seed):
     meter = LineWaits(env, streams.requests)
     streams.start()
     await ClockCycles(dut.clk, RUN_CYCLES[sp])
+    # B responses can come before the WR, so the meter runs until every
+    # written line has had its WR or the limit passes
     await streams.stop()
-    await ClockCycles(dut.clk, 64)
+    start = env.cycle()
+    while len(meter.waits) + len(meter.unmatched) < len(streams.requests) and \
+            env.cycle() - start < WR_LIMIT:
+        await ClockCycles(dut.clk, 16)
     meter.stop()
     await streams.read_back(READ_BACK)
 
