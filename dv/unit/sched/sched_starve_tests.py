@@ -54,6 +54,10 @@ def require_figure(env):
     if env.figure is None:
         raise TestFailure(f"the starvation bound has no finite value at SP{env.sp} "
                           f"(POSTPONE {env.postpone}, URGENT {env.urgent})")
+    loaded = int(env.dut.u_sched.u_pdm_sched_checker.starve_full.value)
+    expect = env.figure + getattr(env, "quiesces", 0) * getattr(env, "quiesce_term", 0)
+    if loaded != expect:
+        raise TestFailure(f"bound checker holds {loaded}, expected {expect}")
 
 
 async def worst_case(dut, sp, seed, cycles):
