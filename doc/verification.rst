@@ -2006,8 +2006,8 @@ these ``make test`` cases (``dv/unit/sched/test_sched.py`` and
    starve_sp3_training_catch_up  SP3        265,392   689       585           make test
    starve_sp0_training_catch_up  SP0        309,168   29,799    12,674        make test
    dr19_held_head                SP0        309,154   8,343     96            make test
-   starve_row_misses_sp3_hot     SP3        266,400   689       TOP3          make test
-   starve_row_misses_sp0_hot     SP0        310,176   8,343     TOP0          make test
+   starve_row_misses_sp3_hot     SP3        266,400   689       518           make test
+   starve_row_misses_sp0_hot     SP0        310,176   8,343     301           make test
    ============================  =========  ========  ========  ============  ============
 
 Before the held head command, the refresh yield and all-bank refresh were
@@ -2015,4 +2015,6 @@ added, an earlier form of the stand-in with per-bank refresh at SP3 left
 ``starve_sp3_row_misses`` 39 completed lines after 12,000 cycles and a drain,
 with a longest wait of 30,781 cycles, because forced per-bank refresh of two
 ranks took nearly every slot. The terms of that form of the bound gave no
-finite figure at any set point of the test configuration.
+finite figure at any set point of the test configuration. On that design
+``starve_row_misses_sp3_hot`` saw the WRs of 2,170 lines in its run, with a
+longest wait of 1,323 cycles, against 6,363 lines and 518 cycles now.
