@@ -150,6 +150,7 @@ async def starve_case(dut, sp, seed):
         assert env.cycle() - start < SETTLE_LIMIT, "hot rate not read by MR4"
         await ClockCycles(dut.clk, 64)
 
+    before = [dict(phy.commands) for phy in env.phys]
     streams = BothRankMisses(env, seed)
     meter = LineWaits(env, streams.requests)
     streams.start()
@@ -164,14 +165,22 @@ async def starve_case(dut, sp, seed):
     meter.stop()
     await streams.read_back(READ_BACK)
 
+    refreshes = {name: sum(phy.commands.get(name, 0) - seen.get(name, 0)
+                           for phy, seen in zip(env.phys, before))
+                 for name in ("REFPB", "REFAB")}
     worst, address, cycle = meter.worst()
     env.log.info("SP%d: %d lines, worst wait %d cycles (line 0x%x at cycle %s), tabled "
                  "bound %d, computed %s, with the top's own M of %d cycles %s", sp,
                  len(meter.waits), worst, address or 0, cycle, bound, computed,
                  starve.merge_latency(sp), own)
     figures.report(f"starve_top_sp{sp}_lines={len(meter.waits)} worst_wait={worst} "
-                   f"bound={bound}")
+                   f"bound={bound} refpb={refreshes['REFPB']} refab={refreshes['REFAB']}")
     assert computed == bound, f"SP{sp}: computed bound {computed} against the table's {bound}"
+    if spec.ALL_BANK_SP[sp]:
+        assert refreshes["REFPB"] == 0 and refreshes["REFAB"] > 0, (
+            f"SP{sp}: all-bank refresh gave {refreshes}")
+    else:
+        assert refreshes["REFPB"] > 0, f"SP{sp}: per-bank refresh gave {refreshes}"
     assert not meter.unmatched, f"SP{sp}: WR of no written line, first {meter.unmatched[0]}"
     assert len(meter.waits) == len(streams.requests), (
         f"SP{sp}: {len(streams.requests)} lines written, {len(meter.waits)} WRs seen")
