@@ -1970,7 +1970,8 @@ keep their reset values. Each port keeps at most 10 writes in flight, so a
 channel never holds more lines than its 24 host entries. The case requires the
 refresh mode of the set point on the PHY command ports, REFABs and no REFPB at
 SP3 and REFPBs at SP0. In the runs of the results below both channels issued
-1,759 REFABs at SP3 and 3,416 REFPBs at SP0 while the streams ran.
+1,759 REFABs at SP3 and 3,416 REFPBs at SP0 from the start of the streams
+to the end of the meter.
 
 The testbench sees only the ports. It takes a line's admission as the cycle
 of its AW handshake and its final command as the WR on the PHY command port
