@@ -169,3 +169,41 @@ in the following table.
                                                                                                                        outside tFC against 64. The case cannot place
                                                                                                                        the REFPB in the last possible cycle.
    =====  ========  =================================================  ==============================================  ==============================================
+
+Starvation bound review
+=======================
+
+A review of the finite starvation bound of the scheduler description found two
+more faults, each shown with a failing case. The fix of each is stated in the
+scheduler description. The findings are listed in the following table.
+
+.. table:: Findings of the starvation bound review
+
+   =====  ========  =================================================  ==============================================  ==============================================
+   Id     Severity  Failing case                                       Fix                                             Test or run
+   =====  ========  =================================================  ==============================================  ==============================================
+   DR-19  high      The head's ACT to rank 0 bank 2 is held            A held head command goes ahead only while its   The scheduler unit case ``dr19_held_head``
+                    presented. Urgent refresh takes the slot with a    own stage 2 candidate is still formed, and      (make test): an urgent line's ACT with the
+                    REFPB to bank 5 (or bank 2). The held ACT's        that candidate carries the masks of the         slot taken in each cycle of a chain of one to
+                    registered permit does not show the REFPB yet,     commands accepted in the two cycles before and  three stolen commands (REFPB to bank 5 or bank
+                    so the ACT is accepted in the next cycle, inside   in the current one, so a command issued in the  2, MRW and MRR of either rank) at every offset
+                    tRRD (or tRFCpb).                                  slot withdraws it as it masks any candidate.    from three cycles before to three after the
+                                                                                                                       ACT's first presentation, checked by the
+                                                                                                                       spacing model and the bound timing checker
+                                                                                                                       (``a_trrd``, ``a_trfcpb`` and the other
+                                                                                                                       spacing assertions), and
+                                                                                                                       ``starve_row_misses_sp0_hot`` (make test), row
+                                                                                                                       misses on every bank of both hot ranks at SP0
+                                                                                                                       with the device model checking every spacing
+                                                                                                                       rule.
+   DR-20  medium    A training session ends with each rank's debt      The bound adds ``X`` for every quiesce that     The scheduler unit cases
+                    near POSTPONE and the queued entries urgent.       begins while a line waits: the pull-in, the     ``starve_sp3_training_catch_up`` and
+                    Every refresh is then forced, POSTPONE - URGENT +  sequencer's MRWs and a catch-up of ``K``        ``starve_sp0_training_catch_up`` (make test):
+                    1 pairs per rank spaced by tPBR2PBR, and eight or  forced REFPBs per rank, with the head's bank    two sessions under row misses that end at a
+                    more hit the head's bank. The bound had no term    refreshed ``ceil(K / 8)`` times, or one burst   debt of 51 and 53 with the queued lines
+                    for them.                                          of ``K`` REFABs in all-bank mode.               urgent, at SP3 in all-bank mode and at SP0 in
+                                                                                                                       per-bank mode with URGENT 0, every refresh of
+                                                                                                                       the catch-up forced and reaching the head's
+                                                                                                                       bank, and every line's wait checked against
+                                                                                                                       ``B`` with its quiesce terms.
+   =====  ========  =================================================  ==============================================  ==============================================
