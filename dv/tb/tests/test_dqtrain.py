@@ -29,6 +29,8 @@ CFG = [dqeye.DQT_CFG0_RESET, dqeye.DQT_CFG1_RESET, dqeye.DQT_CFG2_RESET,
 RUN = dqeye.RUN_DEFAULT
 TPC = dqeye.tpc_for_run(RUN)
 LIMIT_WIDE = 100
+ABORT_STEP_DQT = 7
+ABORT_CAUSE_DQT = 3
 CODE_HOT = 7
 RATE_HOT = 6
 
@@ -436,7 +438,8 @@ async def dqtrain_fails_at_top_only(dut):
     await bench.irq_bits(0xFFFF)
     status = tb.fsw_status_fields(await env.switch(0, 8_000_000, rise=16))
     where = "switch SP3 to SP0 with SP0 closed"
-    if status["done"] or not status["aborted"]:
+    if status["done"] or not status["aborted"] or \
+            (status["abort_step"], status["abort_cause"]) != (ABORT_STEP_DQT, ABORT_CAUSE_DQT):
         bench.problem(f"{where}: FSW_STATUS {status}")
     if not int(dut.irq.value):
         bench.problem(f"{where}: irq low with DQT_FAIL enabled")
