@@ -921,7 +921,8 @@ The cases are listed in the following table.
                                                resumes
    dqtrain_fails_at_top_only                   closed eyes at SP0 only: the switch returns to
                                                SP3 by the abort path with DQT_FAIL and
-                                               FSW_ABORT, USABLE cleared, the failure log, the
+                                               FSW_ABORT, ABORT_STEP 7 and ABORT_CAUSE 3,
+                                               USABLE cleared, the failure log, the
                                                irq pin, traffic at SP3 afterwards, a second
                                                request refused and a switch to SP1 that trains
    dqtrain_reset_mid_training                  reset during the read-eye sweep at
