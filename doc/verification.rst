@@ -964,6 +964,11 @@ The cases are listed in the following table.
                                                past its half width
    ==========================================  ================================================
 
+The DQ cases are listed in ``dv/tb/test_top.py`` as known failures. On the
+integrated top every one of them stops at the bound checker
+``a_init_cmd_kind`` during the DQ training of the boot set point, which
+accepts only MRW, ZQSTART and ZQLATCH while initialization is busy.
+
 The switch during an update window cannot be aimed from the ports, because
 the window request is inside the channel. The case requests the switch within
 six cycles of the OSC_HI read, which is where a window follows a changed

@@ -40,6 +40,10 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
+# The DQ cases stop at a bound checker while the boot set point is DQ-trained
+DQT_INIT_CHECK = ("DQ training at initialization trips the bound checker "
+                  "a_init_cmd_kind")
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -161,6 +165,18 @@ CASES = [
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_drift_tracking",                   [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_drift_untracked",                  [], DQT_INIT_CHECK),
 ]
 
 # -----------------------------------------------------------------------------
