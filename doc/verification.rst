@@ -928,7 +928,8 @@ The cases are listed in the following table.
                                                resumes
    dqtrain_fails_at_top_only                   closed eyes at SP0 only: the switch returns to
                                                SP3 by the abort path with DQT_FAIL and
-                                               FSW_ABORT, USABLE cleared, the failure log, the
+                                               FSW_ABORT, ABORT_STEP 7 and ABORT_CAUSE 3,
+                                               USABLE cleared, the failure log, the
                                                irq pin, traffic at SP3 afterwards, a second
                                                request refused and a switch to SP1 that trains
    dqtrain_reset_mid_training                  reset during the read-eye sweep at
@@ -969,6 +970,11 @@ The cases are listed in the following table.
                                                only, until the centre of every rank has moved
                                                past its half width
    ==========================================  ================================================
+
+The DQ cases are listed in ``dv/tb/test_top.py`` as known failures. On the
+integrated top every one of them stops at the bound checker
+``a_init_cmd_kind`` during the DQ training of the boot set point, which
+accepts only MRW, ZQSTART and ZQLATCH while initialization is busy.
 
 The switch during an update window cannot be aimed from the ports, because
 the window request is inside the channel. The case requests the switch within
