@@ -1995,50 +1995,50 @@ whole of a training.
 .. table:: DQ training and tracking registers
 
    ======  ==============  ====  ===========  ====================================
-   Offset  Name            Type  Reset        Fields
+   Offset  Name            Type  Reset         Fields
    ======  ==============  ====  ===========  ====================================
-   0x240   DQT_CTRL        RW    0            [0] RETRAIN (W1S), [1] DQT_EN,
-                                              [2] DRIFT_EN
-   0x244   DQT_CFG0        RW    0x1010_0442  [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
-                                              [15:8] LEV_SETTLE,
-                                              [23:16] DELAY_SETTLE,
-                                              [31:24] VREF_SETTLE, cycles
-   0x248   DQT_CFG1        RW    0x0C44_7F00  [6:0] RD_VREF_MIN,
-                                              [14:8] RD_VREF_MAX,
-                                              [19:16] RD_VREF_STEP,
-                                              [23:20] TAP_STEP,
-                                              [29:24] MIN_WIDTH
-   0x24C   DQT_CFG2        RW    0x0014_7F00  [6:0] WR_VREF_MIN,
-                                              [14:8] WR_VREF_MAX,
-                                              [19:16] WR_VREF_STEP,
-                                              [23:20] PATTERNS
-   0x250   DQT_CFG3        RW    0x0000_005A  [7:0] RD_PAT_A, [15:8] RD_PAT_B
-   0x254   DQT_STATUS      RW    0            [3:0] VALID per set point,
-                                              [7:4] STALE per set point
-   0x258   DQT_FAIL_LOG    RO    0            [0] VALID, [2:1] set point,
-                                              [3] channel, [4] rank,
-                                              [6:5] step (1 leveling, 2 read
-                                              eye, 3 write eye), [7] lane,
-                                              [8] retry
-   0x260   DRIFT_INTERVAL  RW    0x0000_8000  [23:0] measurement interval,
-           (+0x10 per SP)                     cycles of the set point
-   0x264   DRIFT_RUN       RW    0x0000_0100  [15:0] RUN, oscillator run
-           (+0x10 per SP)                     cycles, [23:16] TPC, signed
-                                              taps per count in 1/16 tap
-   0x268   DRIFT_LIMIT     RW    0x0000_0008  [6:0] LIMIT, taps
+   0x240   DQT_CTRL        RW    0             [0] RETRAIN (W1S), [1] DQT_EN,
+                                               [2] DRIFT_EN
+   0x244   DQT_CFG0        RW    0x1010_0442   [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
+                                               [15:8] LEV_SETTLE,
+                                               [23:16] DELAY_SETTLE,
+                                               [31:24] VREF_SETTLE, cycles
+   0x248   DQT_CFG1        RW    0x0C44_7F00   [6:0] RD_VREF_MIN,
+                                               [14:8] RD_VREF_MAX,
+                                               [19:16] RD_VREF_STEP,
+                                               [23:20] TAP_STEP,
+                                               [29:24] MIN_WIDTH
+   0x24C   DQT_CFG2        RW    0x0014_7F00   [6:0] WR_VREF_MIN,
+                                               [14:8] WR_VREF_MAX,
+                                               [19:16] WR_VREF_STEP,
+                                               [23:20] PATTERNS
+   0x250   DQT_CFG3        RW    0x0000_005A   [7:0] RD_PAT_A, [15:8] RD_PAT_B
+   0x254   DQT_STATUS      RW    0             [3:0] VALID per set point,
+                                               [7:4] STALE per set point
+   0x258   DQT_FAIL_LOG    RO    0             [0] VALID, [2:1] set point,
+                                               [3] channel, [4] rank,
+                                               [6:5] step (1 leveling, 2 read
+                                               eye, 3 write eye), [7] lane,
+                                               [8] retry
+   0x260   DRIFT_INTERVAL  RW    0x0000_8000   [23:0] measurement interval,
+           (+0x10 per SP)                      cycles of the set point
+   0x264   DRIFT_RUN       RW    0x0000_0100   [15:0] RUN, oscillator run
+           (+0x10 per SP)                      cycles, [23:16] TPC, signed
+                                               taps per count in 1/16 tap
+   0x268   DRIFT_LIMIT     RW    0x0000_0008   [6:0] LIMIT, taps
            (+0x10 per SP)
-   0x2A0   DRIFT_STATUS    RO    0            [15:0] last count,
-           (+4 per 2c+r)                      [23:16] correction, signed
-   0x400   DQ_WL           RW    0            [5:0] lane 0, [13:8] lane 1
-           (+0x10 per                         leveling DQS delay
+   0x2A0   DRIFT_STATUS    RO    0             [15:0] last count,
+           (+4 per 2c+r)                       [23:16] correction, signed
+   0x400   DQ_WL           RW    0             [5:0] lane 0, [13:8] lane 1
+           (+0x10 per                          leveling DQS delay
            4sp+2c+r)
-   0x404   DQ_WR           RW    0            [5:0] lane 0, [13:8] lane 1
-                                              write DQ delay
-   0x408   DQ_RD           RW    0            [5:0] lane 0, [13:8] lane 1
-                                              read DQ delay, [22:16] lane 0,
-                                              [30:24] lane 1 read VREF
-   0x40C   DQ_VREF         RW    0            [6:0] VREF(DQ) code,
-                                              [31:16] oscillator baseline
+   0x404   DQ_WR           RW    0             [5:0] lane 0, [13:8] lane 1
+                                               write DQ delay
+   0x408   DQ_RD           RW    0             [5:0] lane 0, [13:8] lane 1
+                                               read DQ delay, [22:16] lane 0,
+                                               [30:24] lane 1 read VREF
+   0x40C   DQ_VREF         RW    0             [6:0] VREF(DQ) code,
+                                               [31:16] oscillator baseline
    ======  ==============  ====  ===========  ====================================
 
 A successful training writes the result registers of its set point, sets its
@@ -2066,29 +2066,6 @@ The units and their instances are listed in the following table.
 
 .. table:: Units
 
-   Module           Instances  Role
-   ===============  =========  ==================================================
-   pdm_top          1          top level
-   pdm_port         4          AXI4 slave, line split, reorder buffer, B order
-   pdm_arb          2          QoS arbitration of eight line sources and the
-                               scrub of one channel
-   pdm_scrub        2          ECC scrub walk of one channel
-   pdm_chan         2          channel: scheduler, timing, refresh, command issue
-   pdm_sched        2          32-entry reordering scheduler
-   pdm_timing       2          bank state and timing ready vectors
-   pdm_refresh      2          per-bank refresh, MR4 polling, ZQ calibration
-   pdm_dfi          2          command issue, write data, read return
-   pdm_fsw          1          initialization and set-point sequencer
-   pdm_regs         1          APB decode, status and read data
-   pdm_regs_global  1          global registers and start strobes
-   pdm_regs_sp      1          set-point blocks and training results
-   pdm_regs_log     1          error, scrub, training and refresh logs
-   pdm_regs_irq     1          interrupt status and enable
-   pdm_ram_1r1w     several    RAM wrapper
-   pdm_fifo         several    FIFO wrapper
-   pdm_rst_sync     1          reset synchronizer
-   ===============  =========  ==================================================
-=======
    =================  =========  ==================================================
    Module             Instances  Role
    =================  =========  ==================================================
@@ -2105,6 +2082,13 @@ The units and their instances are listed in the following table.
    pdm_refresh_rank   4          refresh tick, debt and bank plan of one rank
    pdm_refresh_maint  2          MR4 polling and ZQ calibration
    pdm_dfi            2          command issue, write data, read return
+   pdm_dfi_lane       2          lane delay ports, update window, write holds
+   pdm_catrain        2          CA training sweep of one channel
+   pdm_train_sweep    6          window, centre and code choice of a sweep, one
+                                 per CA trainer and one per DQ lane
+   pdm_dqtrain        2          DQ leveling and eye training of one channel
+   pdm_dqtrain_data   2          line check of the DQ trainer's reads
+   pdm_dqdrift        2          DQS oscillator drift tracker of one channel
    pdm_fsw            1          initialization and set-point sequencer
    pdm_regs           1          APB decode, status and read data
    pdm_regs_global    1          global registers and start strobes

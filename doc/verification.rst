@@ -1211,27 +1211,27 @@ in the following table.
 
 .. table:: Coverage exclusions
 
-   ==================  ======================  ===============================================
-   File                Points                  Reason
-   ==================  ======================  ===============================================
-   ``pdm_regs_global`` ``global_mask``,        constant functions, called only for the MASK
-                       ``global_reset``        and RESET localparams of each register
-   ``pdm_regs_sp``     ``sp_mask``,            as above, for the set-point words
-                       ``sp_reset``
-   ``pdm_ecc_mode``    default arm of the      six states in three bits, and the register
-                       state case              is only loaded with a named state
-   ``pdm_fsw``         default arm of the      32 states in five bits, every code
-                       state case              is named
-   ``pdm_refresh``     saturation of the       the debt passes POSTPONE (at most 64) only
-                       shown debt at 127       when a step time-out or a fatal state
-                                               outlasts the refresh budget, which the
-                                               programming rule forbids, and the bound
-                                               checker fails such a run at POSTPONE
-   ``pdm_scrub``       position fix of a walk  the position is only ever loaded with usable
-                       left outside the        lines, and ROW_BITS and TWO_RANKS may change
-                       usable lines            only before INIT_START with EN low, so the
-                                               EN rise reloads the position after any change
-   ==================  ======================  ===============================================
+   ===================  ======================  ===============================================
+   File                 Points                  Reason
+   ===================  ======================  ===============================================
+   ``pdm_regs_global``  ``global_mask``,        constant functions, called only for the MASK
+                        ``global_reset``        and RESET localparams of each register
+   ``pdm_regs_sp``      ``sp_mask``,            as above, for the set-point words
+                        ``sp_reset``
+   ``pdm_ecc_mode``     default arm of the      six states in three bits, and the register
+                        state case              is only loaded with a named state
+   ``pdm_fsw``          default arm of the      32 states in five bits, every code
+                        state case              is named
+   ``pdm_refresh``      saturation of the       the debt passes POSTPONE (at most 64) only
+                        shown debt at 127       when a step time-out or a fatal state
+                                                outlasts the refresh budget, which the
+                                                programming rule forbids, and the bound
+                                                checker fails such a run at POSTPONE
+   ``pdm_scrub``        position fix of a walk  the position is only ever loaded with usable
+                        left outside the        lines, and ROW_BITS and TWO_RANKS may change
+                        usable lines            only before INIT_START with EN low, so the
+                                                EN rise reloads the position after any change
+   ===================  ======================  ===============================================
 
 Cover points
 ------------
