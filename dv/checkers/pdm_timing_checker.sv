@@ -786,22 +786,37 @@ module pdm_timing_checker (
 
   assign acc_wide = dfi_acc_valid && ((dfi_acc_cmd == REFAB) || (dfi_acc_cmd == MRW) ||
                                       (dfi_acc_cmd == MRR) || (dfi_acc_cmd == ZQLATCH) ||
-                                      (dfi_acc_cmd == PREA));
+                                      (dfi_acc_cmd == PREA) || mpc_osc(
+      dfi_acc_cmd, dfi_acc_mrf
+  ));
   assign acc_col = dfi_acc_valid && ((dfi_acc_cmd == RD) || (dfi_acc_cmd == WR) ||
-                                     (dfi_acc_cmd == MRR));
+                                     (dfi_acc_cmd == MRR) || mpc_rd(
+      dfi_acc_cmd, dfi_acc_mrf
+  ) || mpc_wr(
+      dfi_acc_cmd, dfi_acc_mrf
+  ));
 
   logic [15:0] permit_open_q;
   logic        permit_restart_q;
+  logic [ 2:0] permit_init_q;
+  logic        permit_init;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       permit_open_q    <= '0;
       permit_restart_q <= 1'b0;
+      permit_init_q    <= '0;
     end else begin
       permit_open_q    <= tim_bank_open;
       permit_restart_q <= fsw_tim_load || fsw_init_busy;
+      permit_init_q    <= {permit_init_q[1:0], fsw_init_busy};
     end
   end
+
+  // An initialization closes the banks without a command and leaves the
+  // spacing counters running, so the permits are not judged while it lasts
+  // and in the three cycles the closing takes to reach the ready flops.
+  assign permit_init = fsw_init_busy || (|permit_init_q);
 
   for (genvar b = 0; b < 16; b++) begin : g_permit
     localparam logic [3:0] ID = 4'(b);
@@ -819,7 +834,7 @@ module pdm_timing_checker (
         (here && ((dfi_acc_cmd == ACT) || (dfi_acc_cmd == PRE)));
 
     // A load clears every count, so the permits owe nothing from its next
-    // cycle on, and an initialization closes the banks without a command.
+    // cycle on.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         act_clear_q <= 1'b0;
@@ -829,9 +844,9 @@ module pdm_timing_checker (
         pre_since   <= SINCE_FAR;
         col_since   <= SINCE_FAR;
       end else begin
-        act_clear_q <= act_clear || fsw_init_busy;
-        pre_clear_q <= pre_clear || fsw_init_busy;
-        col_clear_q <= col_clear || fsw_init_busy;
+        act_clear_q <= act_clear;
+        pre_clear_q <= pre_clear;
+        col_clear_q <= col_clear;
         act_since   <= act_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : act_since + 1;
         pre_since   <= pre_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : pre_since + 1;
         col_since   <= col_clear_q ? 0 : fsw_tim_load ? SINCE_FAR : col_since + 1;
@@ -839,39 +854,39 @@ module pdm_timing_checker (
     end
 
     a_act_permit_rise :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         !permit_open_q[b] && (act_since >= act_hi) |-> tim_act_ready[b]);
     a_pre_permit_rise :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         permit_open_q[b] && (pre_since >= pre_hi) |-> tim_pre_ready[b]);
     a_col_permit_rise :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         permit_open_q[b] && (col_since >= col_hi) |-> tim_rd_ready[b] && tim_wr_ready[b]);
 
     a_act_permit_floor :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         tim_act_ready[b] |-> !permit_open_q[b] && (act_since >= act_lo));
     a_pre_permit_floor :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         tim_pre_ready[b] |-> permit_open_q[b] && (pre_since >= pre_lo));
     a_col_permit_floor :
-    assert property (@(posedge clk) disable iff (!armed || !settled)
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_init)
         tim_rd_ready[b] || tim_wr_ready[b] |-> permit_open_q[b] && (col_since >= col_lo));
 
     a_act_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q || permit_init) $fell(
         tim_act_ready[b]
     ) |-> act_since == 0);
     a_pre_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q || permit_init) $fell(
         tim_pre_ready[b]
     ) |-> pre_since == 0);
     a_rd_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q || permit_init) $fell(
         tim_rd_ready[b]
     ) |-> col_since == 0);
     a_wr_permit_hold :
-    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q) $fell(
+    assert property (@(posedge clk) disable iff (!armed || !settled || permit_restart_q || permit_init) $fell(
         tim_wr_ready[b]
     ) |-> col_since == 0);
   end
