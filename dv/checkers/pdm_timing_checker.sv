@@ -781,14 +781,19 @@ module pdm_timing_checker (
         lmin(lmin(lmin(t_rcd, t_ccd), lmin(t_rtrs, t_rtw)), lmin(lmin(t_wtr, t_wtrr), wide_min)));
   end
 
+  logic acc_mpc_bus;
+  logic acc_mpc_osc;
   logic acc_wide;
   logic acc_col;
 
+  // MPC operations, timed as RD, WR or MRW of the rank
+  assign acc_mpc_bus = mpc_rd(dfi_acc_cmd, dfi_acc_mrf) || mpc_wr(dfi_acc_cmd, dfi_acc_mrf);
+  assign acc_mpc_osc = mpc_osc(dfi_acc_cmd, dfi_acc_mrf);
   assign acc_wide = dfi_acc_valid && ((dfi_acc_cmd == REFAB) || (dfi_acc_cmd == MRW) ||
                                       (dfi_acc_cmd == MRR) || (dfi_acc_cmd == ZQLATCH) ||
-                                      (dfi_acc_cmd == PREA));
+                                      (dfi_acc_cmd == PREA) || acc_mpc_osc);
   assign acc_col = dfi_acc_valid && ((dfi_acc_cmd == RD) || (dfi_acc_cmd == WR) ||
-                                     (dfi_acc_cmd == MRR));
+                                     (dfi_acc_cmd == MRR) || acc_mpc_bus);
 
   logic [15:0] permit_open_q;
   logic        permit_restart_q;

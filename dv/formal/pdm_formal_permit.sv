@@ -17,6 +17,7 @@ module pdm_formal_permit #(
     input wire [        3:0] acc_cmd,
     input wire               acc_rank,
     input wire [        2:0] acc_bank,
+    input wire [        3:0] acc_mrf,
     input wire [       15:0] bank_open,
     input wire [       15:0] act_ready,
     input wire [       15:0] pre_ready,
@@ -48,10 +49,16 @@ module pdm_formal_permit #(
   wire acc_wr = acc_valid && (acc_cmd == PDM_CMD_WR);
   wire acc_refpb = acc_valid && (acc_cmd == PDM_CMD_REFPB);
   wire acc_mrr = acc_valid && (acc_cmd == PDM_CMD_MRR);
+  wire acc_mpc = acc_valid && (acc_cmd == PDM_CMD_MPC);
   wire acc_wide = acc_valid && ((acc_cmd == PDM_CMD_REFAB) || (acc_cmd == PDM_CMD_MRW) ||
                                 (acc_cmd == PDM_CMD_MRR) || (acc_cmd == PDM_CMD_ZQLATCH) ||
                                 (acc_cmd == PDM_CMD_PREA));
-  wire acc_col = acc_rd || acc_wr || acc_mrr;
+
+  // MPC operations, timed as RD, WR or MRW of the rank
+  wire acc_mpc_rd = acc_mpc && ((acc_mrf == PDM_MPC_RDDQ_CAL) || (acc_mrf == PDM_MPC_RD_FIFO));
+  wire acc_mpc_wr = acc_mpc && (acc_mrf == PDM_MPC_WR_FIFO);
+  wire acc_mpc_osc = acc_mpc && ((acc_mrf == PDM_MPC_OSC_START) || (acc_mrf == PDM_MPC_OSC_STOP));
+  wire acc_col = acc_rd || acc_wr || acc_mrr || acc_mpc_rd || acc_mpc_wr;
 
   reg [15:0] open_q;
 
@@ -69,7 +76,7 @@ module pdm_formal_permit #(
       if (BANKS[b]) begin : g_used
         wire here = (acc_id == b);
         wire rank_here = (acc_rank == b[3]);
-        wire wide = acc_wide && rank_here;
+        wire wide = (acc_wide || acc_mpc_osc) && rank_here;
         wire act_clear = wide || ((acc_act || acc_refpb) && rank_here) || (acc_pre && here);
         wire pre_clear = wide || ((acc_act || acc_pre || acc_rd || acc_wr) && here);
         wire col_clear = wide || ((acc_act || acc_pre) && here) || acc_col;

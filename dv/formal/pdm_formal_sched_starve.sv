@@ -122,7 +122,8 @@ module pdm_formal_sched_starve #(
   // most T_X cycles after a command that clears it, and up from then on
   // until the next one. A permit that could rise early for one bank and late
   // for another might let a stream of commands to other banks keep the head
-  // waiting, so the contract bounds the rise from both sides.
+  // waiting, so the contract bounds the rise from both sides. Only refresh
+  // commands share the slot here, so the MPC operation is tied off.
   localparam [3:0] SPAN = T_X - 1;
 
   wire [15:0] act_ready = act_free;
@@ -141,6 +142,7 @@ module pdm_formal_sched_starve #(
       .acc_cmd  (acc_cmd),
       .acc_rank (u_env.acc_rank),
       .acc_bank (u_env.acc_bank),
+      .acc_mrf  (PDM_MPC_RDDQ_CAL),
       .bank_open(bank_open_q),
       .act_ready(act_free),
       .pre_ready(pre_free),
