@@ -724,13 +724,16 @@ cycles after a command that clears it. At one spacing the contract's floor
 and rise coincide, and the permits are exactly those of the timing engine
 with every spacing register at 5 and no derating. ``timing`` itself runs on
 the whole engine with every spacing register at most 7 and DERATE at most 3,
-commands of every kind to every bank, and the permits of bank 0 of each
-rank, which stand for the other banks because every bank is the same logic.
+commands of every kind (MPC commands of every operation among them) to
+every bank, and the permits of bank 0 of each rank, which stand for the
+other banks because every bank is the same logic.
 Its rise is measured from the last command that clears the permit and
 reaches the longest rule that holds the permit back, with DERATE added to
 the derated rules. That is ``T_x`` of the terms table for a command of the
 scheduler, and for an MRR, MRW, ZQLATCH or REFAB it is the rule that ``E_m``
-or the refresh terms already charge.
+or the refresh terms already charge. An MPC is timed as the RD, WR or MRW of
+its operation, and the terms above do not count the OSC_START and OSC_STOP
+commands of drift tracking.
 
 The head step is counted in counted cycles from the first cycle in which the
 head, in its third cycle as head, has the permit of the command it needs

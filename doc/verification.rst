@@ -1596,10 +1596,13 @@ listed in the following table.
    ``_rd_`` and ``_wr_hold``             ``a_pre_permit_hold``,
                                          ``a_rd_permit_hold``,
                                          ``a_wr_permit_hold``
+   ``a_timing_mpc_rd_rise``, ``_floor``  ``a_mpc_rd_ready_exact`` and
+   and ``_hold``, and their ``_wr_``     ``a_mpc_wr_ready_exact`` (exact
+   twins                                 model)
    ``a_timing_copy``, ``_load``,         none
    ``_value``, ``_bank_cnt``,
-   ``_rank_cnt``, ``_rtw_cnt`` and
-   ``_since``
+   ``_rank_cnt``, ``_rtw_cnt``,
+   ``_since`` and ``_mpc_since``
    ``a_refresh_forced_count``            ``a_forced_refresh_count``
    ``a_refresh_forced_credit``           none
    ``a_refresh_yield_block``,            ``a_yield_block``,
@@ -1648,7 +1651,9 @@ head and a wait of 24 counted cycles in the starvation harness, a head's PRE
 on a row miss and a head step of 4 counted cycles (a third of its bound) in
 the head harness, a permit of each kind rising exactly when its longest
 rule, a count of at least 6 cycles, runs out, a fall of each kind, and an
-ACT permit held past every plain rule by derating in the timing harness,
+ACT permit held past every plain rule by derating, an MPC RD permit rising
+exactly when its longest rule runs out and a fall of the MPC WR permit in the
+timing harness,
 two forced refresh commands of a rank between ticks, a forced REFAB, a
 forced command and a yield with refresh owed while the head waits, and the
 one unforced REFPB of a wait in its second cycle in the refresh harness,
@@ -1703,9 +1708,10 @@ following table.
    ``pdm_timing``      spacing registers up   The whole engine. Every rule is a counter
                        to 7, DERATE up to 3,  loaded with its value less four, so values
                        permits of bank 0 of   of 5 to 7 and derated values up to 10
-                       each rank              give counts of 1 to 6 cycles, and values
-                                              of 4 or less a count of zero. Commands of
-                                              every kind reach every bank. Every bank
+                       each rank, MPC         give counts of 1 to 6 cycles, and values
+                       permits                of 4 or less a count of zero. Commands of
+                                              every kind and MPC commands of every
+                                              operation reach every bank. Every bank
                                               is the same logic, so the permits of one
                                               bank per rank stand for the others, and
                                               the banks left unread drop out.
@@ -1889,46 +1895,51 @@ its harness is reached.
 Results
 -------
 
-The results of ``make formal`` at commit dd030f0 are listed in the
+The results of ``make formal`` at commit 4ee0ad9 are listed in the
 following table. The times are wall-clock times with two proofs in parallel
 (``FORMAL_JOBS`` 2) on a shared machine, where the whole target took about
-16 minutes. The unbounded depth of the refresh proof is shown as ``pdr``,
-because PDR has no induction depth.
+18 minutes. The two timing rows are those of the timing harness with the MPC
+permit contract, which was run again by itself
+(``dv/formal/run.py --jobs 2 timing timing_reach``), and their times are
+those that SymbiYosys reported. The unbounded depth of the refresh proof is
+shown as ``pdr``, because PDR has no induction depth.
 
 .. table:: Formal results
 
-   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
-   Property                                                                                                Unit               Size                                                                                               Depth               Engine           Result  Time   Make target
-   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    140 s  make formal
-   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                     cover, 12 cycles    smtbmc yices     pass    95 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    25 s   make formal
-   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 30 cycles    smtbmc yices     pass    110 s  make formal
-   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 5)     smtbmc yices     pass    31 s   make formal
-   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     unbounded (k 11)    smtbmc yices     pass    178 s  make formal
-   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                     cover, 20 cycles    smtbmc yices     pass    69 s   make formal
-   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  unbounded (k 10)    smtbmc yices     pass    61 s   make formal
-   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank  cover, 14 cycles    smtbmc yices     pass    67 s   make formal
-   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             unbounded (pdr)     abc pdr          pass    36 s   make formal
-   refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in             cover, 24 cycles    smtbmc yices     pass    13 s   make formal
-   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    108 s  make formal
-   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                               cover, 12 cycles    smtbmc yices     pass    14 s   make formal
-   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                               unbounded (k 3)     smtbmc yices     pass    7 s    make formal
-   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
-   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                unbounded (k 4)     smtbmc yices     pass    5 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                cover, 16 cycles    smtbmc yices     pass    5 s    make formal
-   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         unbounded (k 1)     smtbmc yices     pass    88 s   make formal
-   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                         cover, 8 cycles     smtbmc yices     pass    137 s  make formal
-   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                            unbounded (k 3)     smtbmc yices     pass    35 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                            cover, 24 cycles    smtbmc yices     pass    19 s   make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 12 cycles  abc bmc3         pass    172 s  make formal
-   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    263 s  make formal
-   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          unbounded (k 3)     smtbmc yices     pass    48 s   make formal
-   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    186 s  make formal
-   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          bounded, 13 cycles  abc bmc3         pass    182 s  make formal
-   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                          cover, 20 cycles    smtbmc yices     pass    176 s  make formal
-   ======================================================================================================  =================  =================================================================================================  ==================  ===============  ======  =====  ===========
+   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
+   Property                                                                                                Unit               Size                                                                                                               Depth               Engine           Result  Time   Make target
+   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
+   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    122 s  make formal
+   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                                     cover, 12 cycles    smtbmc yices     pass    84 s   make formal
+   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 5)     smtbmc yices     pass    20 s   make formal
+   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     cover, 30 cycles    smtbmc yices     pass    72 s   make formal
+   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 5)     smtbmc yices     pass    24 s   make formal
+   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 11)    smtbmc yices     pass    81 s   make formal
+   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     cover, 20 cycles    smtbmc yices     pass    41 s   make formal
+   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits  unbounded (k 10)    smtbmc yices     pass    61 s   make formal
+   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits  cover, 14 cycles    smtbmc yices     pass    67 s   make formal
+   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             unbounded (pdr)     abc pdr          pass    155 s  make formal
+   refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             cover, 24 cycles    smtbmc yices     pass    14 s   make formal
+   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    83 s   make formal
+   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                                               cover, 12 cycles    smtbmc yices     pass    10 s   make formal
+   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    5 s    make formal
+   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
+   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         unbounded (k 1)     smtbmc yices     pass    65 s   make formal
+   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         cover, 8 cycles     smtbmc yices     pass    95 s   make formal
+   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                                            unbounded (k 3)     smtbmc yices     pass    24 s   make formal
+   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                                            cover, 24 cycles    smtbmc yices     pass    13 s   make formal
+   write delay of a rank holds while its write data is in flight                                           ``pdm_dfi_lane``   2 ranks, WL up to 255 (full size)                                                                                  unbounded (k 4)     smtbmc yices     pass    2 s    make formal
+   lane harness reaches a done after a burst, a waiting window, training                                   ``pdm_dfi_lane``   2 ranks, WL up to 255 (full size)                                                                                  cover, 24 cycles    smtbmc yices     pass    2 s    make formal
+   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          bounded, 12 cycles  abc bmc3         pass    136 s  make formal
+   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    223 s  make formal
+   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          unbounded (k 3)     smtbmc yices     pass    35 s   make formal
+   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    147 s  make formal
+   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          bounded, 13 cycles  abc bmc3         pass    149 s  make formal
+   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    138 s  make formal
+   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
@@ -2015,30 +2026,55 @@ The permits of the scheduler harnesses are free inputs under the permit
 contract (``pdm_formal_permit``), which ``timing`` proves on the timing
 engine. For each bank and each of ACT, PRE and the column commands, a count
 starts from zero two cycles after every accepted command that clears the
-permit. An ACT permit is cleared by a PRE of its bank and by every ACT,
-REFPB, PREA, REFAB, MRW, MRR and ZQLATCH of its rank, a PRE permit by an
-ACT, RD, WR or PRE of its bank and by the rank-wide commands, and a column
-permit by an ACT or PRE of its bank, by every RD, WR and MRR of the channel
-and by the rank-wide commands. The contract asserts that the permit is up
-once the count reaches the load value of the longest rule that holds it back
-(with DERATE added to the derated rules) and the bank state allows it
+permit. An ACT permit is cleared by a PRE of its bank and by every ACT, REFPB,
+PREA, REFAB, MRW, MRR, ZQLATCH, OSC_START and OSC_STOP of its rank, a PRE
+permit by an ACT, RD, WR or PRE of its bank and by the rank-wide commands, and
+a column permit by an ACT or PRE of its bank, by every RD, WR, MRR, RDDQ_CAL,
+RD_FIFO and WR_FIFO of the channel and by the rank-wide commands. An MPC is
+classed by its operation on ``dfi_acc_mrf`` as the interface specification
+times it. RDDQ_CAL and RD_FIFO count as a RD and WR_FIFO as a WR, all three
+without a bank, OSC_START and OSC_STOP count as an MRW of the rank, and an MPC
+of any other operation clears nothing. The contract asserts that the permit is
+up once the count reaches the load value of the longest rule that holds it
+back (with DERATE added to the derated rules) and the bank state allows it
 (``a_permit_act_rise`` and its twins for PRE, RD and WR), that it is never up
 before the count reaches the load value of the shortest rule or in the wrong
-bank state (``a_permit_act_floor`` and twins), and that it falls only when
-the count is zero, two cycles after a clearing command (``a_permit_act_hold``
-and twins). The timing harness loads the registers in the cycle after
-reset, accepts no command in that cycle or the next, has no later load or initialization, and
-checks the contract on bank 0 of each rank against commands of every kind to
-every bank. Its strengthening assertions tie the engine's register copy and
-load values to the loaded registers and bound every counter by its own rule
-(``a_timing_copy``, ``a_timing_load``, ``a_timing_value``,
-``a_timing_bank_cnt``, ``a_timing_rank_cnt``, ``a_timing_rtw_cnt``,
-``a_timing_since``), and the proof passes by k-induction at depth 10. Without
-the value and start lemmas the induction failed on states in which the
-harness's register copy lay above the loaded range or the counters ran
-before the first command. In the bound checker the twins take
-the longest and shortest rule from the checker's own register copy, and a
-load or an initialization starts every count again.
+bank state (``a_permit_act_floor`` and twins), and that it falls only when the
+count is zero, two cycles after a clearing command (``a_permit_act_hold`` and
+twins). The timing harness loads the registers in the cycle after reset,
+accepts no command in that cycle or the next, has no later load or
+initialization, and checks the contract on bank 0 of each rank against
+commands of every kind to every bank. The MPC operation and the rank of the
+MPC permits (``fsw_dqt_rank``) are free inputs, so MPC commands of every
+operation come at any time, also while banks of their rank are open, which the
+interface specification allows only for OSC_START and OSC_STOP. No command is
+restricted for the MPC rules. The harness also proves the MPC permits
+(``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``) of the rank under training. A
+count per rank starts from zero two cycles after every RD, WR, MRR, RDDQ_CAL,
+RD_FIFO and WR_FIFO of the channel and every REFAB, MRW, MRR, ZQLATCH,
+OSC_START and OSC_STOP of the rank. While every bank of the rank is closed,
+both MPC permits are up once the count reaches the load value of the longest
+of tCCD, tRTRS, tRTW, tWTR, tWTRR and the rank-wide rules, and neither is up
+before the shortest of them or with a bank of the rank open
+(``a_timing_mpc_rd_rise``, ``_floor`` and ``_hold`` and their WR twins). A
+permit falls only two cycles after such a command, when a bank of the rank
+opens, or when ``fsw_dqt_rank`` names the other rank. Their twins in the bound
+checker are the exact model's assertions (``a_mpc_rd_ready_exact`` and
+``a_mpc_wr_ready_exact``), which fix both permits in every cycle. The
+scheduler harnesses accept no MPC, so the operation is tied off there. Before
+the MPC operation was part of the contract, the base case failed at step 6 on
+an OSC_STOP accepted in step 4. The engine holds every ACT of the rank for
+tMRD after an OSC_STOP, as after an MRW, so the ACT permit of bank 0 fell
+without a clearing command. The harness's strengthening assertions tie the
+engine's register copy and load values to the loaded registers and bound every
+counter by its own rule (``a_timing_copy``, ``a_timing_load``,
+``a_timing_value``, ``a_timing_bank_cnt``, ``a_timing_rank_cnt``,
+``a_timing_rtw_cnt``, ``a_timing_since``), and the proof passes by k-induction
+at depth 10. Without the value and start lemmas the induction failed on states
+in which the harness's register copy lay above the loaded range or the
+counters ran before the first command. In the bound checker the twins take the
+longest and shortest rule from the checker's own register copy, and a load or
+an initialization starts every count again.
 
 The refresh harness (``refresh``) follows the forced refresh commands of
 each rank, the REFPB and REFAB that the engine presents as urgent and the

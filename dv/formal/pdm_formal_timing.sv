@@ -44,6 +44,8 @@ module pdm_formal_timing #(
     input wire       dqt_rank
 );
 
+  `include "pdm_defs.vh"
+
   localparam integer SINCE_W = 4;
   localparam [7:0] LOOP = 8'd4;
 
@@ -200,6 +202,12 @@ module pdm_formal_timing #(
   );
   wire [7:0] col_min = min2(min2(min2(rcd, ccd), min2(rtrs, rtw)), min2(min2(wtr, wtrr), wide_min));
 
+  // MPC permits, held by the data bus rules and the rank-wide rules
+  wire [7:0] mpc_max = max2(max2(max2(ccd, rtrs), max2(rtw, wtr)), max2(wtrr, wide_max));
+  wire [7:0] mpc_min = min2(min2(min2(ccd, rtrs), min2(rtw, wtr)), min2(wtrr, wide_min));
+  wire [SINCE_W-1:0] mpc_hi = span(mpc_max);
+  wire [SINCE_W-1:0] mpc_lo = span(mpc_min);
+
   // ===========================================================================
   // Unit
   // ===========================================================================
@@ -306,6 +314,67 @@ module pdm_formal_timing #(
       .col_lo   (span(col_min)),
       .col_hi   (span(col_max))
   );
+
+  // ===========================================================================
+  // MPC permit contract
+  // ===========================================================================
+  // The MPC permits serve the rank named in the cycle before, so a permit may
+  // also fall when that rank changes or a bank of it opens. A PREA clears
+  // neither, because tRPab does not hold an MPC.
+  localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
+
+  wire mpc_wide = acc_valid && ((acc_cmd == PDM_CMD_REFAB) || (acc_cmd == PDM_CMD_MRW) ||
+                                (acc_cmd == PDM_CMD_MRR) || (acc_cmd == PDM_CMD_ZQLATCH));
+  wire [1:0] mpc_clear;
+
+  assign mpc_clear[0] = u_permit.acc_col || ((mpc_wide || u_permit.acc_mpc_osc) && !acc_rank);
+  assign mpc_clear[1] = u_permit.acc_col || ((mpc_wide || u_permit.acc_mpc_osc) && acc_rank);
+
+  reg [1:0] mpc_clear_q;
+  reg [SINCE_W-1:0] mpc_since_q[0:1];
+  reg dqt_rank_q;
+  reg dqt_rank_qq;
+  reg mpc_rd_ready_q;
+  reg mpc_wr_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpc_clear_q    <= 2'd0;
+      mpc_since_q[0] <= SINCE_MAX;
+      mpc_since_q[1] <= SINCE_MAX;
+      dqt_rank_q     <= 1'b0;
+      dqt_rank_qq    <= 1'b0;
+      mpc_rd_ready_q <= 1'b0;
+      mpc_wr_ready_q <= 1'b0;
+    end else begin
+      mpc_clear_q <= mpc_clear;
+      mpc_since_q[0] <= mpc_clear_q[0] ? {SINCE_W{1'b0}} :
+          (mpc_since_q[0] != SINCE_MAX) ? mpc_since_q[0] + 1'b1 : mpc_since_q[0];
+      mpc_since_q[1] <= mpc_clear_q[1] ? {SINCE_W{1'b0}} :
+          (mpc_since_q[1] != SINCE_MAX) ? mpc_since_q[1] + 1'b1 : mpc_since_q[1];
+      dqt_rank_q <= dqt_rank;
+      dqt_rank_qq <= dqt_rank_q;
+      mpc_rd_ready_q <= tim_mpc_rd_ready;
+      mpc_wr_ready_q <= tim_mpc_wr_ready;
+    end
+  end
+
+  wire [SINCE_W-1:0] mpc_since = mpc_since_q[dqt_rank_q];
+  wire mpc_closed = dqt_rank_q ? (u_permit.open_q[15:8] == 8'd0) : (u_permit.open_q[7:0] == 8'd0);
+  wire mpc_due = mpc_closed && (mpc_since >= mpc_hi);
+  wire mpc_early = !mpc_closed || (mpc_since < mpc_lo);
+  wire mpc_free = (mpc_since == {SINCE_W{1'b0}}) || !mpc_closed || (dqt_rank_q != dqt_rank_qq);
+
+  always @(*) begin
+    if (armed) begin
+      a_timing_mpc_rd_rise : assert (!mpc_due || tim_mpc_rd_ready);
+      a_timing_mpc_wr_rise : assert (!mpc_due || tim_mpc_wr_ready);
+      a_timing_mpc_rd_floor : assert (!mpc_early || !tim_mpc_rd_ready);
+      a_timing_mpc_wr_floor : assert (!mpc_early || !tim_mpc_wr_ready);
+      a_timing_mpc_rd_hold : assert (!(mpc_rd_ready_q && !tim_mpc_rd_ready) || mpc_free);
+      a_timing_mpc_wr_hold : assert (!(mpc_wr_ready_q && !tim_mpc_wr_ready) || mpc_free);
+    end
+  end
 
   // ===========================================================================
   // Counter lemmas
@@ -479,6 +548,14 @@ module pdm_formal_timing #(
         end
       end
 
+      always @(*) begin
+        if (!first_q && (start_q != 2'd3)) begin
+          a_timing_mpc_since :
+          assert ((mpc_since_q[0] == SINCE_MAX) && (mpc_since_q[1] == SINCE_MAX) &&
+                  (mpc_clear_q == 2'd0));
+        end
+      end
+
       // Nothing is owed before the first command
       for (b = 0; b < 16; b = b + 1) begin : g_since
         if (BANKS[b]) begin : g_used
@@ -499,6 +576,9 @@ module pdm_formal_timing #(
     end
   endgenerate
 
+  // No MPC rule is derated, so the longest MPC count is that of CFG_MAX
+  localparam [SINCE_W-1:0] MPC_SPAN_MAX = CFG_MAX - LOOP;
+
   // A derated ACT permit rises later than any plain rule allows
   wire [7:0] act_plain = max2(
       max2(max2(rppb, rpab), max2(rc, rrd)), max2(max2(faw, rfcpb), wide_max)
@@ -513,6 +593,10 @@ module pdm_formal_timing #(
                  (u_permit.g_bank[0].g_used.act_since_q > span(
               act_plain
           )));
+          c_timing_mpc_late :
+          cover (tim_mpc_rd_ready && !mpc_rd_ready_q && (dqt_rank_q == dqt_rank_qq) &&
+                 (mpc_since == mpc_hi) && (mpc_hi > mpc_lo) && (mpc_hi == MPC_SPAN_MAX));
+          c_timing_mpc_fall : cover (mpc_wr_ready_q && !tim_mpc_wr_ready && mpc_closed);
         end
       end
     end

@@ -27,7 +27,7 @@ TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
 LANE_SIZE = "2 ranks, WL up to 255 (full size)"
 TIMING_SIZE = ("spacing registers up to 7, DERATE up to 3, commands to every bank, "
-               "permits of bank 0 of each rank")
+               "permits of bank 0 of each rank and MPC permits")
 REFRESH_SIZE = ("TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, "
                 "no MR4, ZQ or pull-in")
 
