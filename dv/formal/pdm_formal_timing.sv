@@ -39,8 +39,12 @@ module pdm_formal_timing #(
     input wire       acc_valid,
     input wire [3:0] acc_cmd,
     input wire       acc_rank,
-    input wire [2:0] acc_bank
+    input wire [2:0] acc_bank,
+    input wire [3:0] acc_mrf,
+    input wire       dqt_rank
 );
+
+  `include "pdm_defs.vh"
 
   localparam integer SINCE_W = 4;
   localparam [7:0] LOOP = 8'd4;
@@ -198,6 +202,12 @@ module pdm_formal_timing #(
   );
   wire [7:0] col_min = min2(min2(min2(rcd, ccd), min2(rtrs, rtw)), min2(min2(wtr, wtrr), wide_min));
 
+  // MPC permits, held by the data bus rules and the rank-wide rules
+  wire [7:0] mpc_max = max2(max2(max2(ccd, rtrs), max2(rtw, wtr)), max2(wtrr, wide_max));
+  wire [7:0] mpc_min = min2(min2(min2(ccd, rtrs), min2(rtw, wtr)), min2(wtrr, wide_min));
+  wire [SINCE_W-1:0] mpc_hi = span(mpc_max);
+  wire [SINCE_W-1:0] mpc_lo = span(mpc_min);
+
   // ===========================================================================
   // Unit
   // ===========================================================================
@@ -211,57 +221,63 @@ module pdm_formal_timing #(
   wire [1:0] tim_mr_ready;
   wire [1:0] tim_mrr_ready;
   wire [1:0] tim_zql_ready;
+  wire tim_mpc_rd_ready;
+  wire tim_mpc_wr_ready;
   wire tim_ref_busy;
   wire [15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
   pdm_timing u_timing (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fsw_tim_load   (load),
-      .fsw_init_busy  (1'b0),
-      .cfg_trcd       (cfg_trcd),
-      .cfg_trppb      (cfg_trppb),
-      .cfg_trpab      (cfg_trpab),
-      .cfg_tras       (cfg_tras),
-      .cfg_trc        (cfg_trc),
-      .cfg_trrd       (cfg_trrd),
-      .cfg_tfaw       (cfg_tfaw),
-      .cfg_trtp       (cfg_trtp),
-      .cfg_twrpre     (cfg_twrpre),
-      .cfg_tccd       (cfg_tccd),
-      .cfg_trtrs      (cfg_trtrs),
-      .cfg_trtw       (cfg_trtw),
-      .cfg_twtr       (cfg_twtr),
-      .cfg_twtrr      (cfg_twtrr),
-      .cfg_tmrw       (cfg_tmrw),
-      .cfg_tmrd       (cfg_tmrd),
-      .cfg_trfcpb     (cfg_trfcpb),
-      .cfg_trfcab     (cfg_trfcab),
-      .cfg_tpbr2pbr   (cfg_tpbr2pbr),
-      .cfg_tmrr       (cfg_tmrr),
-      .cfg_tzqlat     (cfg_tzqlat),
-      .cfg_derate     (cfg_derate),
-      .cfg_tzqcal     (16'd0),
-      .ref_derate     (ref_derate),
-      .dfi_acc_valid  (acc_valid),
-      .dfi_acc_cmd    (acc_cmd),
-      .dfi_acc_rank   (acc_rank),
-      .dfi_acc_bank   (acc_bank),
-      .dfi_acc_row    (16'd0),
-      .tim_act_ready  (tim_act_ready),
-      .tim_pre_ready  (tim_pre_ready),
-      .tim_rd_ready   (tim_rd_ready),
-      .tim_wr_ready   (tim_wr_ready),
-      .tim_refpb_ready(tim_refpb_ready),
-      .tim_refab_ready(tim_refab_ready),
-      .tim_prea_ready (tim_prea_ready),
-      .tim_mr_ready   (tim_mr_ready),
-      .tim_mrr_ready  (tim_mrr_ready),
-      .tim_zql_ready  (tim_zql_ready),
-      .tim_ref_busy   (tim_ref_busy),
-      .tim_bank_open  (tim_bank_open),
-      .tim_bank_row   (tim_bank_row)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_tim_load    (load),
+      .fsw_init_busy   (1'b0),
+      .cfg_trcd        (cfg_trcd),
+      .cfg_trppb       (cfg_trppb),
+      .cfg_trpab       (cfg_trpab),
+      .cfg_tras        (cfg_tras),
+      .cfg_trc         (cfg_trc),
+      .cfg_trrd        (cfg_trrd),
+      .cfg_tfaw        (cfg_tfaw),
+      .cfg_trtp        (cfg_trtp),
+      .cfg_twrpre      (cfg_twrpre),
+      .cfg_tccd        (cfg_tccd),
+      .cfg_trtrs       (cfg_trtrs),
+      .cfg_trtw        (cfg_trtw),
+      .cfg_twtr        (cfg_twtr),
+      .cfg_twtrr       (cfg_twtrr),
+      .cfg_tmrw        (cfg_tmrw),
+      .cfg_tmrd        (cfg_tmrd),
+      .cfg_trfcpb      (cfg_trfcpb),
+      .cfg_trfcab      (cfg_trfcab),
+      .cfg_tpbr2pbr    (cfg_tpbr2pbr),
+      .cfg_tmrr        (cfg_tmrr),
+      .cfg_tzqlat      (cfg_tzqlat),
+      .cfg_derate      (cfg_derate),
+      .cfg_tzqcal      (16'd0),
+      .ref_derate      (ref_derate),
+      .dfi_acc_valid   (acc_valid),
+      .dfi_acc_cmd     (acc_cmd),
+      .dfi_acc_rank    (acc_rank),
+      .dfi_acc_bank    (acc_bank),
+      .dfi_acc_row     (16'd0),
+      .dfi_acc_mrf     (acc_mrf),
+      .fsw_dqt_rank    (dqt_rank),
+      .tim_act_ready   (tim_act_ready),
+      .tim_pre_ready   (tim_pre_ready),
+      .tim_rd_ready    (tim_rd_ready),
+      .tim_wr_ready    (tim_wr_ready),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (tim_prea_ready),
+      .tim_mr_ready    (tim_mr_ready),
+      .tim_mrr_ready   (tim_mrr_ready),
+      .tim_zql_ready   (tim_zql_ready),
+      .tim_mpc_rd_ready(tim_mpc_rd_ready),
+      .tim_mpc_wr_ready(tim_mpc_wr_ready),
+      .tim_ref_busy    (tim_ref_busy),
+      .tim_bank_open   (tim_bank_open),
+      .tim_bank_row    (tim_bank_row)
   );
 
   // ===========================================================================
@@ -285,6 +301,7 @@ module pdm_formal_timing #(
       .acc_cmd  (acc_cmd),
       .acc_rank (acc_rank),
       .acc_bank (acc_bank),
+      .acc_mrf  (acc_mrf),
       .bank_open(tim_bank_open),
       .act_ready(tim_act_ready),
       .pre_ready(tim_pre_ready),
@@ -297,6 +314,67 @@ module pdm_formal_timing #(
       .col_lo   (span(col_min)),
       .col_hi   (span(col_max))
   );
+
+  // ===========================================================================
+  // MPC permit contract
+  // ===========================================================================
+  // The MPC permits serve the rank named in the cycle before, so a permit may
+  // also fall when that rank changes or a bank of it opens. A PREA clears
+  // neither, because tRPab does not hold an MPC.
+  localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
+
+  wire mpc_wide = acc_valid && ((acc_cmd == PDM_CMD_REFAB) || (acc_cmd == PDM_CMD_MRW) ||
+                                (acc_cmd == PDM_CMD_MRR) || (acc_cmd == PDM_CMD_ZQLATCH));
+  wire [1:0] mpc_clear;
+
+  assign mpc_clear[0] = u_permit.acc_col || ((mpc_wide || u_permit.acc_mpc_osc) && !acc_rank);
+  assign mpc_clear[1] = u_permit.acc_col || ((mpc_wide || u_permit.acc_mpc_osc) && acc_rank);
+
+  reg [1:0] mpc_clear_q;
+  reg [SINCE_W-1:0] mpc_since_q[0:1];
+  reg dqt_rank_q;
+  reg dqt_rank_qq;
+  reg mpc_rd_ready_q;
+  reg mpc_wr_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpc_clear_q    <= 2'd0;
+      mpc_since_q[0] <= SINCE_MAX;
+      mpc_since_q[1] <= SINCE_MAX;
+      dqt_rank_q     <= 1'b0;
+      dqt_rank_qq    <= 1'b0;
+      mpc_rd_ready_q <= 1'b0;
+      mpc_wr_ready_q <= 1'b0;
+    end else begin
+      mpc_clear_q <= mpc_clear;
+      mpc_since_q[0] <= mpc_clear_q[0] ? {SINCE_W{1'b0}} :
+          (mpc_since_q[0] != SINCE_MAX) ? mpc_since_q[0] + 1'b1 : mpc_since_q[0];
+      mpc_since_q[1] <= mpc_clear_q[1] ? {SINCE_W{1'b0}} :
+          (mpc_since_q[1] != SINCE_MAX) ? mpc_since_q[1] + 1'b1 : mpc_since_q[1];
+      dqt_rank_q <= dqt_rank;
+      dqt_rank_qq <= dqt_rank_q;
+      mpc_rd_ready_q <= tim_mpc_rd_ready;
+      mpc_wr_ready_q <= tim_mpc_wr_ready;
+    end
+  end
+
+  wire [SINCE_W-1:0] mpc_since = mpc_since_q[dqt_rank_q];
+  wire mpc_closed = dqt_rank_q ? (u_permit.open_q[15:8] == 8'd0) : (u_permit.open_q[7:0] == 8'd0);
+  wire mpc_due = mpc_closed && (mpc_since >= mpc_hi);
+  wire mpc_early = !mpc_closed || (mpc_since < mpc_lo);
+  wire mpc_free = (mpc_since == {SINCE_W{1'b0}}) || !mpc_closed || (dqt_rank_q != dqt_rank_qq);
+
+  always @(*) begin
+    if (armed) begin
+      a_timing_mpc_rd_rise : assert (!mpc_due || tim_mpc_rd_ready);
+      a_timing_mpc_wr_rise : assert (!mpc_due || tim_mpc_wr_ready);
+      a_timing_mpc_rd_floor : assert (!mpc_early || !tim_mpc_rd_ready);
+      a_timing_mpc_wr_floor : assert (!mpc_early || !tim_mpc_wr_ready);
+      a_timing_mpc_rd_hold : assert (!(mpc_rd_ready_q && !tim_mpc_rd_ready) || mpc_free);
+      a_timing_mpc_wr_hold : assert (!(mpc_wr_ready_q && !tim_mpc_wr_ready) || mpc_free);
+    end
+  end
 
   // ===========================================================================
   // Counter lemmas
@@ -470,6 +548,14 @@ module pdm_formal_timing #(
         end
       end
 
+      always @(*) begin
+        if (!first_q && (start_q != 2'd3)) begin
+          a_timing_mpc_since :
+          assert ((mpc_since_q[0] == SINCE_MAX) && (mpc_since_q[1] == SINCE_MAX) &&
+                  (mpc_clear_q == 2'd0));
+        end
+      end
+
       // Nothing is owed before the first command
       for (b = 0; b < 16; b = b + 1) begin : g_since
         if (BANKS[b]) begin : g_used
@@ -490,6 +576,9 @@ module pdm_formal_timing #(
     end
   endgenerate
 
+  // No MPC rule is derated, so the longest MPC count is that of CFG_MAX
+  localparam [SINCE_W-1:0] MPC_SPAN_MAX = CFG_MAX - LOOP;
+
   // A derated ACT permit rises later than any plain rule allows
   wire [7:0] act_plain = max2(
       max2(max2(rppb, rpab), max2(rc, rrd)), max2(max2(faw, rfcpb), wide_max)
@@ -504,6 +593,10 @@ module pdm_formal_timing #(
                  (u_permit.g_bank[0].g_used.act_since_q > span(
               act_plain
           )));
+          c_timing_mpc_late :
+          cover (tim_mpc_rd_ready && !mpc_rd_ready_q && (dqt_rank_q == dqt_rank_qq) &&
+                 (mpc_since == mpc_hi) && (mpc_hi > mpc_lo) && (mpc_hi == MPC_SPAN_MAX));
+          c_timing_mpc_fall : cover (mpc_wr_ready_q && !tim_mpc_wr_ready && mpc_closed);
         end
       end
     end
