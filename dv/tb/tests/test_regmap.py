@@ -321,14 +321,15 @@ SPEC_GLOBAL = [
 ]
 
 # Set-point block: offset, RW mask. Every timing field resets to its largest
-# value, MR_RANKn, VREF_CA and CA_DELAY to zero.
+# value, MR_RANKn, VREF_CA, CA_DELAY and TREFI.ALL_BANK to zero.
 SPEC_SET_POINT = [
     (0x00, ALL), (0x04, ALL), (0x08, ALL), (0x0C, ALL), (0x10, ALL),
-    (0x14, 0xFF_FFFF), (0x18, 0xFFFF), (0x1C, 0xFFFF), (0x20, 0xFF_FFFF),
+    (0x14, 0xFF_FFFF), (0x18, 0xFFFF), (0x1C, 0x1_FFFF), (0x20, 0xFF_FFFF),
     (0x24, 0xFF_FFFF), (0x28, 0xFFFF), (0x2C, 0xFFFF), (0x30, 0x7FFF_FFFF),
     (0x34, 0x7FFF_FFFF), (0x38, 0x7F7F), (0x3C, 0x3F3F_3F3F),
 ]
 SP_ZERO_RESET = (0x30, 0x34, 0x38, 0x3C)
+SP_ZERO_BITS = {0x1C: 1 << 16}
 
 SPEC_TRAINING = [(0x0, 0x7F7F_7F7F), (0x4, 0x3F3F_3F3F), (0x8, 0xFF)]
 
@@ -345,7 +346,7 @@ def spec_map():
         table[offset] = (name, reset, dict(zip(KINDS, masks)))
     for index in range(SP_BLOCKS):
         for offset, mask in SPEC_SET_POINT:
-            reset = 0 if offset in SP_ZERO_RESET else mask
+            reset = 0 if offset in SP_ZERO_RESET else mask & ~SP_ZERO_BITS.get(offset, 0)
             table[0x100 + 0x40 * index + offset] = (
                 f"SP{index}+{offset:#04x}", reset,
                 {"RW": mask, "RO": 0, "W1C": 0, "W1S": 0, "WC": 0})
