@@ -873,7 +873,7 @@ class SchedEnv:
                     cand = (MRW, r, 0)
                 elif pick < self.p_mrr + self.p_mrw + self.p_prea and prea_ready >> r & 1:
                     cand = (PREA, r, 0)
-                elif pick < self.p_mrr + self.p_mrw + self.p_prea + self.p_osc and \
+                elif self.p_osc and pick < self.p_mrr + self.p_mrw + self.p_prea + self.p_osc and \
                         mr_ready >> r & 1:
                     cand = (MPC, r, rng.choice((3, 4)))
             if self.p_osc and rng.random() < 0.01:
