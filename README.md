@@ -34,10 +34,16 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
-the performance figures. `make pnr` has laid out all eleven units, and `make synth`, `make netsim` and
-`make stress` pass on the RTL of this landing. This landing is release 1.0
-of the block. One proof that the requirements ask for is not met: the
-scheduler's starvation bound is proven only in part (see the known issues).
+the performance figures. The block is at release 1.0 with two later changes.
+The scheduler's starvation bound now has a finite figure at every set point:
+the head's command is held until it is accepted, refresh that the debt does
+not force yields to a waiting head, and each set point chooses per-bank or
+all-bank refresh (TREFI.ALL_BANK). Its proof is a chain of links of which
+some are proven and some argued only (see the known issues). DQ training and
+drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
+tested by their unit benches, but not yet at the top level, where every case
+with DQT_EN set still fails during initialization. No new release is named
+until that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -54,6 +60,9 @@ scheduler's starvation bound is proven only in part (see the known issues).
 | Background scrubber per channel: programmed range and interval, lowest priority through the channel pool, corrected write-back only, pause during switches and training | implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
+| Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level (known issues) |
+| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements at an interval, correction from the baseline, update windows of the write delay, write hold after a switch, drift limit and interrupt | in RTL and unit benches; not measured at the top level |
 
 ## Build and test
 
@@ -142,9 +151,11 @@ injected at random, and the reference model checking every AXI response.
 The target is that no transaction is lost, duplicated or silently corrupted
 across the 200 switches. A run passes only when all traffic has drained
 within its cycle limit and neither the reference model nor the device model
-has reported an error. Its last run, at commit 5bf918c with the RTL of this
-landing, passed and gave the figures below, in 875 s of wall time. The runs
-at cfa7437, 240c2cb and b4cc92f gave the same figures.
+has reported an error. Its last run, at commit 5bf918c with the RTL of
+release 1.0, passed and gave the figures below, in 875 s of wall time. The
+runs at cfa7437, 240c2cb and b4cc92f gave the same figures. `make stress` was
+not run on the RTL of this landing, and it does not yet inject DQ training
+failures or drift.
 
 | Figure | Measured |
 |---|---|
@@ -225,10 +236,17 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-The synthesis figures below were measured by `make synth` at commit 741284a,
-whose RTL is that of this landing, at the slow corner (WC) with a 2.5 ns
-clock and 0.5 ns input and output delays, before placement and with no wire
-load.
+`make synth` was run at commit 37484cb, a commit of the DQ training work
+before the trainer was placed in the channels and before the last changes of
+this landing, so its netlist holds the drift tracker, the lane logic, the
+held head command and the refresh yield but not `pdm_dqtrain`. At the slow
+corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before
+placement and with no wire load, it gave a worst setup slack of +154.2 ps, no
+failing endpoint and 627,553 cells, the worst paths again ending in the pick
+stage of the scheduler (+154.2 ps in channel 1, +167.3 ps in channel 0). The
+run took 82 minutes on a shared machine. `make synth` was not run again on
+the RTL of this landing. The figures and the unit table below are those of
+the run at commit 741284a, the RTL of release 1.0, at the same settings.
 
 | Figure | Measured |
 |---|---|
@@ -318,9 +336,15 @@ The units below were laid out by `make pnr` at the commit given for each
 and tabled by `make pnr-summary` at that commit. The ECC and DFI units hold two RAM
 macros each and the port four. The flow settings of those commits differ in the scheduler's size,
 the RTL folder and, from ec30fc3, a core utilization of 30 % instead of 40 %
-for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of every
-unit is unchanged from its layout commit to this landing. Slacks are the worst slack
-and the total negative slack in picoseconds.
+for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of
+pdm_arb, pdm_scrub, pdm_ecc and pdm_port is unchanged from its layout commit
+to this landing. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain,
+pdm_regs and pdm_fsw changed in this landing (the held head command, the
+refresh yield and all-bank mode, the MPC rules, the lane logic, the shared
+sweep unit and the DQ registers and sequencing) and were not laid out again.
+pdm_dqdrift was laid out at commit 6e7167e, whose tracker RTL is that of this
+landing. Slacks are the worst slack and the total negative slack in
+picoseconds.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -335,6 +359,7 @@ and the total negative slack in picoseconds.
 | pdm_port | 82d2665 | whole | 19,932 | 38,504 | 0 | 0 | +547.5 / 0.0 | +81.7 / 0.0 | +1363.3 / 0.0 | +34.2 / 0.0 | pass |
 | pdm_sched | 82d2665 | 16 entries (8 host, 8 channel) | 11,433 | 30,863 | 0 | 0 | +351.2 / 0.0 | +86.1 / 0.0 | +1050.9 / 0.0 | +39.4 / 0.0 | pass |
 | pdm_dfi | 82d2665 | 8 entries, 2 merge lines | 17,303 | 35,617 | 0 | 0 | +851.3 / 0.0 | +69.3 / 0.0 | +1330.3 / 0.0 | +29.9 / 0.0 | pass |
+| pdm_dqdrift | 6e7167e | whole | 809 | 2,750 | 0 | 0 | +1086.8 / 0.0 | +77.8 / 0.0 | +1396.5 / 0.0 | +36.6 / 0.0 | pass |
 
 Note that the fast-corner
 library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
@@ -358,7 +383,7 @@ the frequency request and its set point, and the interrupt. The cocotb case
 models, so the netlist is simulated without delays or timing checks.
 
 The figures below were measured by `make netsim` at commit 741284a on the
-netlist of `make synth` at the same commit, the RTL of this landing.
+netlist of `make synth` at the same commit, the RTL of release 1.0, and were not measured again on the RTL of this landing.
 
 | Step | Result | Wall time |
 |---|---|---|
@@ -419,8 +444,8 @@ left undecided by every engine tried in two attempts (see the known issues).
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is not met. The bound of the scheduler description (section Urgency and starvation bound) now counts refresh commands in the head's command slot, older urgent entries and ECC victim copies, but it has a finite value only where four refresh delays fit in the shortest per-bank interval, which holds at 3200 MT/s and not at the slower set points with derating, because every refresh command is charged a full delay against the head. `make formal` proves steps 1 and 2 (urgency within SCHED_STARVE in age order, blockers older), the head's bank and bus direction, its candidate whenever its permit is up, its stage 2 win and the hand-over, at 4 entries with small figures. The head's progress within each step was tried twice (k-induction with yices and bitwuzla, abc pdr) and left undecided both times. Its best figure is a bounded run of 39 steps from reset outside `make formal` (`dv/formal/pdm_formal_sched_head_progress.sby`), which covers only a head whose wait starts within about 8 cycles of reset. The end-to-end bound has no proof, steps 5 to 8 are argued only, and the ECC copy count of step 7 rests on the ECC unit's design. In simulation `a_starve_bound` checks the unit bench's smaller figure of 960 cycles per entry and has not failed. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal` (the first beats of a burst on R), while the order, beat counts and RLAST of same-ID bursts are proven unbounded. The rule that no write reaches an ECC line in the copy engine is proven unbounded at the ECC unit and at the scheduler, but two links between the proofs are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | `make pnr` has laid out all eleven units, pdm_sched at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. pdm_port passed on its second attempt (the first, at 40 % utilization, was stopped with about 4,200 violations left after the router's first pass). The pdm_dfi run was stopped once in detail route to keep the machine's memory for other runs, and finished later from its saved global route. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. |
+| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1 (only while the debt stays within POSTPONE, which is asserted in simulation, not proven), the refresh yield to a waiting head, and that every ECC victim copy is owed by a sector write. Not proven: the debt limit itself, the refresh terms R_f, R_c, U, W_ab, P_ab and V, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure. The bound does not yet count the oscillator commands and write holds of drift tracking. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
+| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again, and `pdm_dqtrain` was not laid out (its run was started but had not finished at the landing). pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
@@ -428,7 +453,8 @@ left undecided by every engine tried in two attempts (see the known issues).
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| MRR responses carry no source | Refresh is the only unit that issues MRR. |
+| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` run in `make test` as strict known failures. With DQT_EN set before INIT_START, the bound timing checker's rule `a_init_cmd_kind`, which allows only MRW, ZQSTART and ZQLATCH while initialization is busy, fires when DQ training of the boot set point starts, so no case gets past initialization, and the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. A probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. After a drift limit, writes may go out before the retraining stops traffic. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
+| Drift tracking | The tracker is the lowest-priority command source, so under saturated traffic its commands can wait long, and an OSC_STOP accepted later than RUN cycles after OSC_START lengthens the oscillator run, which biases the count against a baseline measured with traffic stopped (the verification plan's tracking budget holds only while the stop is at most 2 cycles late). `pdm_dfi` holds WR and WR_FIFO of a rank in an update window and after a switch, but `dfi_wr_hold` does not reach the scheduler, which keeps presenting the held WRs. The ranks are measured one after the other, so rank 1's first measurement after a switch waits for rank 0's. TPC resets to zero, so tracking corrects nothing until software programs it. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
