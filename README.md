@@ -101,9 +101,11 @@ landing, 20739fc, took 24 min 51 s.
 
 ## Measured results
 
-The figures below were measured by `make test` in the continuous
-integration run at commit 37d5f81, which prints them at its end. Where a
-figure comes from an earlier run, its commit is given beside it.
+The throughput and blackout figures below were measured by the cases of
+`make test` named beside them, run at commit b0d87ac, whose RTL is that of
+this landing, with SP1 to SP3 in all-bank refresh mode. The other figures of
+this section come from the continuous integration run at commit 37d5f81, the
+RTL of release 1.0, or from the earlier run whose commit is given beside them.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
 writes to one read with page locality across the four ports. The ECC-off
 cases count data beats on both channels. In the first the port streams use
@@ -118,22 +120,30 @@ rows on all four ports.
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
-| Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
+| Page-hit read efficiency at 3200 MT/s (37d5f81) | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
 pairs of set points twice under traffic on all four ports. The blackout is
 counted on the PHY command ports from the last ACT, RD or WR before the FSP-OP
 writes to the first one after them, and the edges of it that fall outside the
-tFC interval after the last FSP-OP write must number at most 64 (the worst of
-the two walks is given). The test set points run at 3200, 1600, 800 and
-400 MT/s (SP0 to SP3) with tFC at 250 ns.
+tFC interval after the last FSP-OP write must number at most 64 (the figure
+the case records for each pair is given). The test set points run at 3200,
+1600, 800 and 400 MT/s (SP0 to SP3) with tFC at 250 ns. Drift tracking is
+off in this case, so the blackout with tracking on is not measured.
 
 | Blackout edges outside tFC, from \ to | SP0 | SP1 | SP2 | SP3 |
 |---|---|---|---|---|
-| SP0 | | 39 | 40 | 36 |
-| SP1 | 32 | | 31 | 31 |
-| SP2 | 33 | 27 | | 28 |
-| SP3 | 35 | 29 | 22 | |
+| SP0 | | 40 | 39 | 36 |
+| SP1 | 31 | | 29 | 32 |
+| SP2 | 31 | 20 | | 20 |
+| SP3 | 28 | 27 | 26 | |
+
+The starvation cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot`
+of `make test` run row misses on all four ports with both ranks at the hot
+MR4 rate and check every line's wait, from its AW handshake to its WR on the
+PHY, against the tabled bound of the scheduler description. On the
+verification branch of this landing the worst waits were 518 cycles against
+266,400 at SP3 and 301 cycles against 310,176 at SP0.
 
 In `switch_refresh_late_before_blackout` the blackout reached at most 38
 edges outside tFC with at least 245 ns from the last REFPB to FSP-OP, and in
@@ -187,22 +197,24 @@ four settings finish with no error found, and its three rule variants fail
 with their expected errors (section Results of the channel ordering models,
 with the state counts).
 
-`make mutants` runs the release's 30 deliberate test bugs, one-line RTL faults
-on lines drawn once with `shuf` from a fixed seed (section Mutant table of the
+`make mutants` runs the release's 36 deliberate test bugs, one-line RTL faults
+on lines drawn with `shuf` from a fixed seed, 30 across the units of release
+1.0 and 6 across the DQ training units in a second draw of their own (section Mutant table of the
 verification plan). Each is applied to its own copy of the tree and run
 against its unit test, and every named test also runs once on an unmodified
 copy. A drawn line deleted by a later fix is replaced once from the same file
 and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. The run of `make mutants` in the continuous integration
-script at commit 37d5f81 gave the figures below.
+and are run by hand. The first 30 were last run together by `make mutants`
+in the continuous integration script at commit 37d5f81, and the six of the
+second draw by `make mutants` with `--only` at commit 2ae5945, with two jobs.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Mutants killed by their named test | 30, at most two waived | 30 |
+| Mutants killed by their named test | 30 of the first draw and 6 of the second, at most two waived | 30 and 6 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 348 s with 8 jobs |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 348 s with 8 jobs for the first 30, 358 s with 2 jobs for the six |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
@@ -396,45 +408,55 @@ netlist of `make synth` at the same commit, the RTL of release 1.0, and were not
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
 them fails, is left undecided or passes its time-out of 280 s. Every proof is
-unbounded except the two port read proofs with data marks, which are bounded
-runs of 12 and 13 cycles from reset. Each proof has a cover run beside it, which fails
-unless the harness reaches every one of its cover statements. Every proven
-property also has a concurrent SVA twin in a bound checker that runs in
-`make test`. The results of `make formal` in the continuous integration run
-at commit 37d5f81, with four proofs in parallel on a shared machine, are
-listed in the following table. The verification plan gives the sizes, the
+unbounded except the port read proofs with data marks, which are bounded
+runs from reset. Each proof has a cover run beside it, which fails unless the
+harness reaches every one of its cover statements. Every proven property also
+has a concurrent SVA twin in a bound checker that runs in `make test`. The
+results of `make formal` at commit 4ee0ad9, with two proofs in parallel on a
+shared machine (the whole target took about 18 minutes), are listed in the
+following table, the two timing rows from a run of those two proofs alone
+after the MPC permits were added. The verification plan gives the sizes, the
 reasons they are enough, the assumptions and the properties that are not
 proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 33 s | `make formal` |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 24 s | `make formal` |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 6 s | `make formal` |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 35 s | `make formal` |
-| scheduler head as described, keeps bank and direction, wins its pick, gives way | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 7 s | `make formal` |
-| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 26 s | `make formal` |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 41 s | `make formal` |
-| ECC tag harness reaches sharing, eviction and flush | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 5 s | `make formal` |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
-| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | `make formal` |
-| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | `make formal` |
-| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 1 s | `make formal` |
-| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | unbounded (k 1) | smtbmc yices | pass | 26 s | `make formal` |
-| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | cover, 8 cycles | smtbmc yices | pass | 36 s | `make formal` |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 8 s | `make formal` |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 3 s | `make formal` |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 48 s | `make formal` |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 93 s | `make formal` |
-| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 12 s | `make formal` |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 64 s | `make formal` |
-| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 53 s | `make formal` |
-| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 48 s | `make formal` |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 122 s | make formal |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 84 s | make formal |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 20 s | make formal |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 72 s | make formal |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 24 s | make formal |
+| scheduler head's command accepted within 12 counted cycles of its permit | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 11) | smtbmc yices | pass | 81 s | make formal |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 41 s | make formal |
+| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 61 s | make formal |
+| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 67 s | make formal |
+| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr | pass | 155 s | make formal |
+| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 83 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 10 s | make formal |
+| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 5 s | make formal |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 2 s | make formal |
+| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
+| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 4 s | make formal |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | unbounded (k 1) | smtbmc yices | pass | 65 s | make formal |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 32 entries (24 host, 8 channel, full size) | cover, 8 cycles | smtbmc yices | pass | 95 s | make formal |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 24 s | make formal |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 13 s | make formal |
+| write delay of a rank holds while its write data is in flight | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | unbounded (k 4) | smtbmc yices | pass | 2 s | make formal |
+| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 136 s | make formal |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 223 s | make formal |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 35 s | make formal |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 147 s | make formal |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 149 s | make formal |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 138 s | make formal |
 
-The starvation bound itself is not among them. Its steps 1 and 2 and the
-head's bank, direction, candidate, stage 2 win and hand-over are proven,
-while the head's progress within each step and the end-to-end bound were
-left undecided by every engine tried in two attempts (see the known issues).
+The end-to-end starvation bound is not among them. Its links that are proven
+are urgency and age order, the head lemmas and hand-over, the head step, the
+timing permit contract, the forced refresh count with the yield, and the ECC
+copy count of `pdm_ecc_tags`. The links that remain argued are listed in the
+known issues.
 
 ## Known issues
 
