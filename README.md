@@ -354,8 +354,8 @@ to this landing. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain,
 pdm_regs and pdm_fsw changed in this landing (the held head command, the
 refresh yield and all-bank mode, the MPC rules, the lane logic, the shared
 sweep unit and the DQ registers and sequencing) and were not laid out again.
-pdm_dqdrift was laid out at commit 6e7167e, whose tracker RTL is that of this
-landing. Slacks are the worst slack and the total negative slack in
+pdm_dqdrift and pdm_dqtrain (with its shared sweep units) were laid out at
+commit 6e7167e, whose RTL of those units is that of this landing. Slacks are the worst slack and the total negative slack in
 picoseconds.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
@@ -372,6 +372,7 @@ picoseconds.
 | pdm_sched | 82d2665 | 16 entries (8 host, 8 channel) | 11,433 | 30,863 | 0 | 0 | +351.2 / 0.0 | +86.1 / 0.0 | +1050.9 / 0.0 | +39.4 / 0.0 | pass |
 | pdm_dfi | 82d2665 | 8 entries, 2 merge lines | 17,303 | 35,617 | 0 | 0 | +851.3 / 0.0 | +69.3 / 0.0 | +1330.3 / 0.0 | +29.9 / 0.0 | pass |
 | pdm_dqdrift | 6e7167e | whole | 809 | 2,750 | 0 | 0 | +1086.8 / 0.0 | +77.8 / 0.0 | +1396.5 / 0.0 | +36.6 / 0.0 | pass |
+| pdm_dqtrain | 6e7167e | whole | 3,291 | 10,174 | 0 | 0 | +1185.6 / 0.0 | +77.3 / 0.0 | +1347.6 / 0.0 | +35.5 / 0.0 | pass |
 
 Note that the fast-corner
 library of the flow's ASAP7 release lacks some timing arcs of the XOR, XNOR
@@ -467,7 +468,7 @@ known issues.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1 (only while the debt stays within POSTPONE, which is asserted in simulation, not proven), the refresh yield to a waiting head, and that every ECC victim copy is owed by a sector write. Not proven: the debt limit itself, the refresh terms R_f, R_c, U, W_ab, P_ab and V, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure. The bound does not yet count the oscillator commands and write holds of drift tracking. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again, and `pdm_dqtrain` was not laid out (its run was started but had not finished at the landing). pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
+| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift` and `pdm_dqtrain`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
