@@ -147,7 +147,7 @@ stress:
 # Pnr: flow layout of each unit and its timing at both corners (outside CI)
 # -----------------------------------------------------------------------------
 PNR_UNITS ?= pdm_port pdm_arb pdm_sched pdm_timing pdm_refresh pdm_dfi \
-             pdm_ecc pdm_scrub pdm_fsw pdm_catrain pdm_regs
+             pdm_ecc pdm_scrub pdm_fsw pdm_catrain pdm_regs pdm_dqtrain pdm_dqdrift
 UNIT      ?= $(PNR_UNITS)
 PNR_WORK  ?= $(abspath $(BUILD))/pnr
 PNR_RTL   ?= $(CURDIR)
