@@ -78,15 +78,17 @@ the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
 out each unit with the same flow, and `make netsim` simulates the synthesized
 netlist. None of these is part of CI, because of their tools and run time.
 
-The continuous integration script took 29 min 18 s of wall time at commit
-da32967, run from a clean clone with an empty HOME on this 8-core machine:
-6 min 25 s of unit and model tests and 13 min 19 s of top-level cases, all
-built with coverage, 4 min 34 s for `make mutants`, and the remaining 5 min
-for the installs, `make lint`, `make coverage`, `make elab` and `make
-formal`. Every step passed, and Verilator and slang reported no warning in
-`make lint`. The run at 37d5f81, whose figures are given below, took 30 min
-26 s. The aim is half an hour. The run of the CI service at the previous
-landing, 20739fc, took 24 min 51 s.
+For this landing `bash .ci/run` was started from a clean clone of commit
+fd6ac21 with an empty HOME, on this 8-core machine while other runs shared
+it. `make lint` passed with no warning, and the unit and model tests of `make
+test` passed (1,048 cases in 23 min 50 s, against 6 min 25 s at da32967,
+because the DQ training benches and the starvation cases are long). The
+top-level cases, `make coverage`, `make mutants`, `make elab` and `make
+formal` of that run had not finished when this landing was made, so the
+whole run's time is not known and is expected to pass the half-hour aim.
+Coverage read from the unit runs alone gave 99.8 % of lines and 99.7 % of
+branches, with two cover points left for the top-level cases. At da32967, the
+last landing, the script took 29 min 18 s.
 
 ## Layout
 
