@@ -85,7 +85,7 @@ test` passed (1,048 cases in 23 min 50 s, against 6 min 25 s at da32967,
 because the DQ training benches and the starvation cases are long). The
 top-level cases, `make coverage`, `make mutants`, `make elab` and `make
 formal` of that run had not finished when this landing was made, so the
-whole run's time is not known and is expected to pass the half-hour aim.
+whole run's time is not known, and it is expected to exceed the half-hour aim.
 Coverage read from the unit runs alone gave 99.8 % of lines and 99.7 % of
 branches, with two cover points left for the top-level cases. At da32967, the
 last landing, the script took 29 min 18 s.
