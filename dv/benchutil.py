@@ -119,3 +119,22 @@ def run_case(runner, name, results, expect=None, log=None, **options):
             pass
     check_results(results, name, simulator_error, expect, log)
     return results
+
+
+def read_file_list(path, root):
+    """Sources and include folders of a Verilator-style file list, each
+    line relative to the checkout at root."""
+    assert path.is_file(), f"missing file list {path}"
+    sources = []
+    includes = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            includes.append(root / line[len("+incdir+"):])
+        else:
+            sources.append(root / line)
+    missing = [str(source) for source in sources if not source.exists()]
+    assert not missing, f"missing sources: {missing}"
+    return sources, includes

@@ -26,7 +26,7 @@ for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, read_file_list, run_case  # noqa: E402
 
 TESTS = [
     "test_accuracy",
@@ -40,27 +40,9 @@ TESTS = [
 ]
 
 
-def read_file_list(path):
-    """Sources and include folders of a Verilator-style file list."""
-    assert path.is_file(), f"missing file list {path}"
-    sources = []
-    includes = []
-    for line in path.read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if not line or line.startswith("#"):
-            continue
-        if line.startswith("+incdir+"):
-            includes.append(RTL_ROOT / line[len("+incdir+"):])
-        else:
-            sources.append(RTL_ROOT / line)
-    missing = [str(source) for source in sources if not source.exists()]
-    assert not missing, f"missing sources: {missing}"
-    return sources, includes
-
-
 @pytest.fixture(scope="module")
 def runner():
-    sources, includes = read_file_list(FILE_LIST)
+    sources, includes = read_file_list(FILE_LIST, RTL_ROOT)
     missing = [str(path) for path in CHECKERS if not path.is_file()]
     assert not missing, f"missing checkers: {missing}"
     sim = get_runner("verilator")
