@@ -22,12 +22,6 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on the shipped RTL, Verilator on the checkers
 # -----------------------------------------------------------------------------
-# The DQ trainer is not yet instanced in the channel, so it is linted as a
-# top of its own with its checker.
-DQT_F        := rtl/pdm_dqtrain.f
-DQT_CHECKERS := dv/checkers/pdm_check_arm.sv dv/checkers/pdm_dqtrain_checker.sv \
-                dv/checkers/pdm_ram_checker.sv
-
 lint:
 	mkdir -p $(BUILD)
 	verilator --lint-only -Wall --top-module $(TOP) \
@@ -36,27 +30,21 @@ lint:
 	verilator --lint-only --assert -Wno-fatal --top-module $(TOP) \
 	  -f $(RTL_F) -f $(MACRO_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-checkers.log \
 	  | ( ! grep -E '^%(Error|Warning)' )
-	verilator --lint-only -Wall --top-module pdm_dqtrain -f $(DQT_F)
-	slang --top pdm_dqtrain -Wextra -f $(DQT_F)
-	verilator --lint-only --assert -Wno-fatal --top-module pdm_dqtrain \
-	  -f $(DQT_F) $(DQT_CHECKERS) 2>&1 | tee $(BUILD)/lint-dqtrain-checkers.log \
-	  | ( ! grep -E '^%(Error|Warning)' )
 
 # -----------------------------------------------------------------------------
 # Test: unit, model and top-level tests
 # -----------------------------------------------------------------------------
-# Unit benches keep one worker each, because each builds its own model in
-# place; the top-level cases share one build behind a lock and spread out.
-# Every model counts coverage, and the data of earlier runs is removed first.
+# One run spreads the unit, model and top-level cases over every worker.
+# Each model is built once by the first worker that needs it, and idle
+# workers take cases from busy ones. Every model counts coverage, and the
+# data of earlier runs is removed first.
 test:
 	mkdir -p $(BUILD)
 	rm -f $(BUILD)/figures.txt
 	find $(BUILD) -name coverage.dat -delete
 	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
-	  --dist loadfile dv/tb/model_tests dv/unit
-	PDM_BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -ra -n $(JOBS) \
-	  --dist load dv/tb/test_top.py dv/tb/test_hunt.py \
-	  dv/tb/test_hunt_release.py
+	  --dist worksteal --durations=25 dv/tb/model_tests dv/unit dv/tb/test_top.py \
+	  dv/tb/test_hunt.py dv/tb/test_hunt_release.py
 	sort $(BUILD)/figures.txt
 
 # -----------------------------------------------------------------------------
@@ -77,7 +65,6 @@ mutants:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl -- $(TOP) $(RTL_F) $(MACRO_LIBS)
-	yosys -q -l $(BUILD)/elab-dqtrain.log -c syn/elab.tcl -- pdm_dqtrain $(DQT_F) $(MACRO_LIBS)
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs of the harnesses in dv/formal

@@ -2,6 +2,8 @@
 # benchutil.py : cocotb run and results check of every bench
 # =============================================================================
 
+import fcntl
+import os
 import re
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -84,6 +86,29 @@ def check_results(results, name, simulator_error=None, expect=None, log=None):
 
     if problems:
         raise BenchError("\n".join(problems) + (f"\n{log_tail(log)}" if log else ""))
+
+
+# -----------------------------------------------------------------------------
+# Model build
+# -----------------------------------------------------------------------------
+def build_once(simulator, build_dir, **options):
+    """Build a model once per test run, whichever worker asks first.
+
+    Workers share the build folder, so the build runs under a lock, and a
+    stamp with the run's identity lets the other workers use it as it is.
+    """
+    folder = Path(build_dir)
+    folder.mkdir(parents=True, exist_ok=True)
+    run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID") or f"pid {os.getpid()}"
+    stamp = folder / ".built"
+    with open(folder / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (stamp.is_file() and stamp.read_text() == run_id):
+            if stamp.exists():
+                stamp.unlink()
+            simulator.build(build_dir=folder, always=True, **options)
+            stamp.write_text(run_id)
+    return simulator
 
 
 # -----------------------------------------------------------------------------

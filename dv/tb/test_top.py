@@ -2,7 +2,6 @@
 # test_top.py : pytest entry of the top-level cocotb tests
 # =============================================================================
 
-import fcntl
 import os
 import sys
 from pathlib import Path
@@ -18,7 +17,7 @@ for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 BUILD_ARGS = [
     "--assert",
@@ -222,21 +221,15 @@ def runner():
         read_file_list(extra, includes, sources)
     simulator = get_runner("verilator")
 
-    # Sessions running side by side share one build folder, so the build
-    # is serialized with a lock to keep them from compiling over each other.
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / ".build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        simulator.build(
-            sources=sources,
-            includes=includes,
-            hdl_toplevel="pdm_top",
-            build_args=BUILD_ARGS,
-            build_dir=BUILD,
-            timescale=("1ns", "1ps"),
-            always=False,
-        )
-        fcntl.flock(lock, fcntl.LOCK_UN)
+    build_once(
+        simulator,
+        sources=sources,
+        includes=includes,
+        hdl_toplevel="pdm_top",
+        build_args=BUILD_ARGS,
+        build_dir=BUILD,
+        timescale=("1ns", "1ps"),
+    )
     return simulator
 
 

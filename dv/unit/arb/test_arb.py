@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ARB_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "arb"))
@@ -44,14 +44,14 @@ SCRUB_BUILD = BUILD.with_name(BUILD.name + "_scrub")
 
 def build(folder, checkers):
     simulator = get_runner("verilator")
-    simulator.build(
+    build_once(
+        simulator,
         sources=[str(ROOT / "rtl" / "pdm_arb.v")] + [str(CHECKERS / name) for name in checkers],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel="pdm_arb",
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=folder,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     return simulator
 

@@ -2,7 +2,6 @@
 # test_catrain.py : pytest runner of the CA training engine testbench
 # =============================================================================
 
-import fcntl
 import os
 import sys
 from pathlib import Path
@@ -26,7 +25,7 @@ for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, read_file_list, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, read_file_list, run_case  # noqa: E402
 
 TESTS = [
     "test_exact_random_eyes",
@@ -59,20 +58,15 @@ def runner():
     assert not missing, f"missing checkers: {missing}"
     sim = get_runner("verilator")
 
-    # Workers running side by side share one build folder, so the build is
-    # serialized with a lock to keep them from compiling over each other.
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / ".build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        sim.build(
-            sources=sources + CHECKERS + [HERE / "pdm_catrain_unit_top.sv"],
-            includes=includes or [RTL_ROOT / "rtl" / "include"],
-            hdl_toplevel="pdm_catrain_unit_top",
-            build_dir=BUILD,
-            build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
-                        "--x-initial", "unique"] + COVERAGE_ARGS,
-            always=True,
-        )
+    build_once(
+        sim,
+        sources=sources + CHECKERS + [HERE / "pdm_catrain_unit_top.sv"],
+        includes=includes or [RTL_ROOT / "rtl" / "include"],
+        hdl_toplevel="pdm_catrain_unit_top",
+        build_dir=BUILD,
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "--x-assign", "unique",
+                    "--x-initial", "unique"] + COVERAGE_ARGS,
+    )
     return sim
 
 

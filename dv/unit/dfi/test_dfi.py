@@ -16,7 +16,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 # The machine is shared, so the model build keeps to two jobs.
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -57,7 +57,8 @@ CASES = [
 @pytest.fixture(scope="session")
 def runner():
     simulator = get_runner("verilator")
-    simulator.build(
+    build_once(
+        simulator,
         sources=[str(ROOT / "rtl" / name) for name in RTL] +
         [str(ROOT / "rtl" / "wrap" / "pdm_fifo.v"),
          str(ROOT / "rtl" / "wrap" / "pdm_ram_1r1w.v"),
@@ -74,7 +75,6 @@ def runner():
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     return simulator
 

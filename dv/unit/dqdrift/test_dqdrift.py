@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "dqdrift"
 
@@ -37,7 +37,8 @@ SEEDS = [1, 2]
 @pytest.fixture(scope="session")
 def runner():
     simulator = get_runner("verilator")
-    simulator.build(
+    build_once(
+        simulator,
         sources=[str(ROOT / "rtl" / "pdm_dqdrift.v"),
                  str(ROOT / "dv" / "checkers" / "pdm_check_arm.sv"),
                  str(ROOT / "dv" / "checkers" / "pdm_dqdrift_checker.sv")],
@@ -46,7 +47,6 @@ def runner():
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     return simulator
 

@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case as run_checked  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case as run_checked  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ECC_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "ecc"))
@@ -39,14 +39,14 @@ def build(top, sources, folder):
     missing = [str(path) for path in paths if not path.exists()]
     assert not missing, f"missing sources: {missing}"
     simulator = get_runner("verilator")
-    simulator.build(
+    build_once(
+        simulator,
         sources=[str(path) for path in paths],
         includes=[str(ROOT / "rtl" / "include")],
         hdl_toplevel=top,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=folder,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     return simulator
 

@@ -2,7 +2,6 @@
 # test_fsw.py : pytest runner of the set-point sequencer testbench
 # =============================================================================
 
-import fcntl
 import os
 import sys
 from pathlib import Path
@@ -19,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 SOURCES = [
     "rtl/pdm_fsw_dq.v",
@@ -83,20 +82,15 @@ DQ_TESTS = [
 def runner():
     sim = get_runner("verilator")
 
-    # Workers running side by side share one build folder, so the build is
-    # serialized with a lock to keep them from compiling over each other.
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / ".build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        sim.build(
-            sources=[ROOT / path for path in SOURCES],
-            includes=[ROOT / "rtl" / "include"],
-            hdl_toplevel="pdm_fsw",
-            build_dir=BUILD,
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
-            timescale=("1ps", "1ps"),
-            always=False,
-        )
+    build_once(
+        sim,
+        sources=[ROOT / path for path in SOURCES],
+        includes=[ROOT / "rtl" / "include"],
+        hdl_toplevel="pdm_fsw",
+        build_dir=BUILD,
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
+        timescale=("1ps", "1ps"),
+    )
     return sim
 
 

@@ -15,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
@@ -50,7 +50,8 @@ def runner():
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"missing sources: {missing}"
     sim = get_runner("verilator")
-    sim.build(
+    build_once(
+        sim,
         sources=sources,
         includes=[ROOT / "rtl/include"],
         hdl_toplevel="pdm_port",
@@ -58,7 +59,6 @@ def runner():
         build_args=["--assert", "-Wno-fatal",
                     "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
-        always=True,
     )
     return sim
 

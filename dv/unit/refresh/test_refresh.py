@@ -18,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 TESTS = [
     "test_debt_and_rounds",
@@ -63,7 +63,8 @@ COVER_KNOWN = {}
 @pytest.fixture(scope="module")
 def runner():
     sim = get_runner("verilator")
-    sim.build(
+    build_once(
+        sim,
         sources=[
             ROOT / "rtl" / "pdm_refresh_maint.v",
             ROOT / "rtl" / "pdm_refresh_rank.v",
@@ -75,7 +76,6 @@ def runner():
         hdl_toplevel="pdm_refresh",
         build_dir=BUILD,
         build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
-        always=False,
     )
     return sim
 

@@ -19,7 +19,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 
 CASES = [
     "regs_reset_values",
@@ -224,7 +224,8 @@ def test_header_matches_specification():
 @pytest.fixture(scope="session")
 def runner():
     simulator = get_runner("verilator")
-    simulator.build(
+    build_once(
+        simulator,
         sources=[str(ROOT / "rtl" / name) for name in
                  ("pdm_regs.v", "pdm_regs_dq.v", "pdm_regs_global.v", "pdm_regs_irq.v", "pdm_regs_log.v",
                   "pdm_regs_sp.v")]
@@ -234,7 +235,6 @@ def runner():
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     return simulator
 

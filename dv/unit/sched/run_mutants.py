@@ -200,8 +200,7 @@ def run_one(mutant, work, tests):
     if tests:
         cmd += ["-k", tests]
     return mutants.run_mutant(mutant, work, ("rtl", "dv/checkers", "dv/unit/sched"), cmd,
-                              dict(PDM_SCHED_ROOT=str(work), PDM_SCHED_BUILD=str(work / "build"),
-                                   PDM_SCHED_REBUILD="1"))
+                              dict(PDM_SCHED_ROOT=str(work), PDM_SCHED_BUILD=str(work / "build")))
 
 
 if __name__ == "__main__":

@@ -14,7 +14,7 @@ for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
 from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -59,14 +59,14 @@ def runner():
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"missing sources: {missing}"
     sim = get_runner("verilator")
-    sim.build(
+    build_once(
+        sim,
         sources=sources,
         includes=[ROOT / "rtl/include"],
         hdl_toplevel="pdm_sched_unit_top",
         build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSED",
                     "--x-initial", "unique", "--x-assign", "unique"] + COVERAGE_ARGS,
         build_dir=BUILD,
-        always=os.environ.get("PDM_SCHED_REBUILD", "1") == "1",
     )
     return sim
 
