@@ -432,9 +432,10 @@ class SwitchBench:
                         f"still open at FSP-OP")
 
     def last_refresh_gap(self, first_fspop, since_time):
-        """ns from the last REFPB issued after since_time to the FSP-OP."""
+        """ns from the last REFPB or REFAB issued after since_time to the
+        FSP-OP."""
         times = [c.time for c in self.commands
-                 if c.name == "REFPB" and since_time <= c.time < first_fspop]
+                 if c.name in ("REFPB", "REFAB") and since_time <= c.time < first_fspop]
         return first_fspop - max(times) if times else None
 
     # -------------------------------------------------------------------------
@@ -649,9 +650,9 @@ def rank_debt(env, rank, time_ns):
 
 
 def check_fspop_debts(bench, result, old, code):
-    """Paydown leaves every rank eight ahead of its ticks at its last REFPB,
-    so at FSP-OP the device may owe only the ticks since then, plus one for
-    the phase between the two tick counts."""
+    """Paydown leaves every rank eight ahead of its ticks at its last REFPB
+    or REFAB (all-bank mode), so at FSP-OP the device may owe only the ticks
+    since then, plus one for the phase between the two tick counts."""
     first = result["first_fspop"]
     registers = spec.timing_registers(old)
     tick_ns = (registers["TREFI"] * spec.SET_POINTS[old]["period_ns"]
@@ -659,7 +660,7 @@ def check_fspop_debts(bench, result, old, code):
     for time, channel, rank, debt in bench.fspop_debts:
         if time < first - 1e-6:
             continue
-        last = max(c.time for c in bench.commands if c.name == "REFPB"
+        last = max(c.time for c in bench.commands if c.name in ("REFPB", "REFAB")
                    and c.channel == channel and c.rank == rank and c.time < first)
         bound = -8 + math.ceil((time - last) / tick_ns) + 1
         assert debt <= bound, (
@@ -1169,12 +1170,15 @@ async def switch_refresh_late_before_blackout(dut):
     bench.traffic.start()
 
     # Each request follows a REFPB by a different part of the per-bank
-    # interval, so the paydown catches a tick at a different point.
+    # interval, so the paydown catches a tick at a different point. An
+    # all-bank set point refreshes only from URGENT, so there the request
+    # is placed by time alone.
     gaps = []
     for index, target in enumerate(PAIR_WALK[1:]):
         await bench.run_for(3000)
         count = len(bench.commands)
-        while not [c for c in bench.commands[count:] if c.name == "REFPB"]:
+        while not spec.ALL_BANK_SP[bench.sp] and \
+                not [c for c in bench.commands[count:] if c.name == "REFPB"]:
             await ClockCycles(dut.clk, 1)
         interval = float(spec.DEVICE["tREFIpb"][0])
         if index % 6:
@@ -1183,7 +1187,7 @@ async def switch_refresh_late_before_blackout(dut):
         gap = bench.last_refresh_gap(result["first_fspop"],
                                      result["mark"]["time"])
         gaps.append(gap)
-        env.log.info("SP%d: last paydown REFPB %s ns before FSP-OP",
+        env.log.info("SP%d: last paydown refresh %s ns before FSP-OP",
                      target, gap)
     late = [gap for gap in gaps if gap is not None]
     assert len(late) >= len(gaps) // 2, (
@@ -1246,29 +1250,29 @@ async def switch_refresh_debt_high(dut):
         result = await bench.switch(target, during=handover)
         check_fspop_debts(bench, result, old, CODE_COOL)
 
-        # Every paydown from such a debt must refresh per bank
+        # Every paydown from such a debt must refresh, per bank or, at an
+        # all-bank set point, by REFAB
         gap = bench.last_refresh_gap(result["first_fspop"],
                                      result["mark"]["time"])
-        assert gap is not None, f"{where}: no REFPB in the paydown"
+        assert gap is not None, f"{where}: no refresh in the paydown"
         paid = [c for c in result["commands"] if c.name in ("REFPB", "REFAB")
                 and c.time < result["first_fspop"]]
         counts = Counter((c.name, c.channel, c.rank) for c in paid)
-        refpbs = [c.time for c in paid if c.name == "REFPB"]
-        to_blackout = result["blackout"]["t_start"] - max(refpbs)
+        to_blackout = result["blackout"]["t_start"] - max(c.time for c in paid)
         pair = f"sp{old}_sp{target}" + ("_held" if hold else "")
         figures.report(f"switch_refresh_debt_high_{pair}_debt_at_request={debt}")
         for name in ("REFPB", "REFAB"):
             least = min(counts[name, channel, 0] for channel in range(2))
             figures.report(f"switch_refresh_debt_high_{pair}_rank0_"
                            f"{name.lower()}={least}")
-        figures.report(f"switch_refresh_debt_high_{pair}_last_refpb_to_"
+        figures.report(f"switch_refresh_debt_high_{pair}_last_refresh_to_"
                        f"blackout_ns={to_blackout:.1f}")
-        figures.report(f"switch_refresh_debt_high_{pair}_last_refpb_to_"
+        figures.report(f"switch_refresh_debt_high_{pair}_last_refresh_to_"
                        f"fspop_ns={gap:.1f}")
         figures.report(f"switch_refresh_debt_high_{pair}_edges_outside_tfc="
                        f"{result['blackout']['edges_outside_tfc']}")
         env.log.info("%s: debt %d at the request, refreshes before FSP-OP %s, "
-                     "last REFPB %.1f ns before the blackout and %.1f ns "
+                     "last refresh %.1f ns before the blackout and %.1f ns "
                      "before FSP-OP", where, debt, sorted(counts.items()),
                      to_blackout, gap)
         await bench.run_for(2000)
