@@ -2022,9 +2022,15 @@ whole of a training.
                                                [8] retry
    0x260   DRIFT_INTERVAL  RW    0x0000_8000   [23:0] measurement interval,
            (+0x10 per SP)                      cycles of the set point
-   0x264   DRIFT_RUN       RW    0x0000_0100   [15:0] RUN, oscillator run
+   0x264   DRIFT_RUN       RW    0x00FF_0100   [15:0] RUN, oscillator run
            (+0x10 per SP)                      cycles, [23:16] TPC, signed
-                                               taps per count in 1/16 tap
+                                               taps per count in 1/16 tap.
+                                               TPC resets to -1 because the
+                                               nominal oscillator counts
+                                               (64 - d) / 16 per cycle at a
+                                               DQS-to-DQ delay of d taps, so
+                                               a run of the reset RUN (256)
+                                               loses 16 counts per tap
    0x268   DRIFT_LIMIT     RW    0x0000_0008   [6:0] LIMIT, taps
            (+0x10 per SP)
    0x2A0   DRIFT_STATUS    RO    0             [15:0] last count,

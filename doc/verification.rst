@@ -812,7 +812,7 @@ of ``R`` cycles, counted from OSC_START to OSC_STOP, counts
 ``floor(R * (64 - D) / 16)``, clamped to 16 bits, so the count falls by
 ``R / 16`` for each tap of delay. The TPC that makes the correction follow the
 centre is ``-256 / R`` in sixteenths of a tap, which is -1 at the reset RUN
-of 256. TPC resets to zero, so every DQ case programs it.
+of 256 and is the reset value of TPC.
 
 The correction is floored to whole taps and the count is a whole number,
 while the centre is rounded to the nearest tap. With TPC -1 at RUN 256 the

@@ -1264,7 +1264,7 @@
 #define PDM_DRIFT_INTERVAL_W1S          0x00000000u
 #define PDM_DRIFT_INTERVAL_WC           0x00000000u
 
-#define PDM_DRIFT_RUN_RESET             0x00000100u
+#define PDM_DRIFT_RUN_RESET             0x00FF0100u
 #define PDM_DRIFT_RUN_RW                0x00FFFFFFu
 #define PDM_DRIFT_RUN_RO                0x00000000u
 #define PDM_DRIFT_RUN_W1C               0x00000000u

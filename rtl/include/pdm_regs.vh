@@ -457,7 +457,7 @@ localparam [3:0]   PDM_DRIFT_LIMIT     = 4'h8;
 
 localparam [31:0]  PDM_DRIFT_INTERVAL_RESET = 32'h0000_8000;
 localparam [31:0]  PDM_DRIFT_INTERVAL_RW = 32'h00FF_FFFF;
-localparam [31:0]  PDM_DRIFT_RUN_RESET = 32'h0000_0100;
+localparam [31:0]  PDM_DRIFT_RUN_RESET = 32'h00FF_0100;
 localparam [31:0]  PDM_DRIFT_RUN_RW    = 32'h00FF_FFFF;
 localparam [31:0]  PDM_DRIFT_LIMIT_RESET = 32'h0000_0008;
 localparam [31:0]  PDM_DRIFT_LIMIT_RW  = 32'h0000_007F;

@@ -98,7 +98,7 @@ GLOBAL = [
 # block of set point s, channel c, rank r at DQ_BASE + DQ_STRIDE * (4s + 2c + r)
 DRIFT_BLOCK = [
     (0x0, "DRIFT_INTERVAL", 0x0000_8000, [(23, 0)]),
-    (0x4, "DRIFT_RUN",      0x0000_0100, [(15, 0), (23, 16)]),
+    (0x4, "DRIFT_RUN",      0x00FF_0100, [(15, 0), (23, 16)]),
     (0x8, "DRIFT_LIMIT",    0x0000_0008, [(6, 0)]),
 ]
 DRIFT_BASE = 0x260
