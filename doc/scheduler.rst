@@ -211,7 +211,7 @@ Stage 1 forms three candidate bits per entry from registered state.
 * A column candidate needs the bank open on the entry's row, the entry in its
   RD phase or in its WR phase with its beats in, the matching ``tim_rd_ready``
   or ``tim_wr_ready`` bit, and the entry's direction equal to the bus
-  direction.
+  direction. A WR also needs its rank's ``dfi_wr_hold`` bit low.
 * An ACT candidate needs the bank closed, ``tim_act_ready``, the bank outside
   ``ref_block``, the rank's ``ref_urgent`` bit low and the entry's row
   direction equal to the bus direction.
@@ -221,6 +221,11 @@ Stage 1 forms three candidate bits per entry from registered state.
   direction.
 
 An RMW or a scrub waiting for its merge counts as a write for ACT and PRE.
+``dfi_wr_hold`` comes from the update window and write holds of
+``pdm_dfi`` (interface specification, DQ training and drift tracking). It
+stops only the WR of a held rank, so the rank's ACT, PRE and RD candidates
+are formed as before, and an entry in its WR phase on a held rank does not
+count as able to move when the bus direction is chosen.
 While a rank's ``ref_urgent`` bit is high, its banks in ``ref_block`` form no
 column candidate. Stage 1 also forms one PRE candidate per bank in
 ``ref_block`` that is open and ready.
@@ -274,7 +279,9 @@ entry changes state only in a cycle in which ``dfi_sched_accept`` is high.
 ``sched_cmd_valid`` is low while ``fsw_traffic_en`` is low. An ACT to a bank
 that has entered ``ref_block`` or to a rank whose ``ref_urgent`` bit has risen
 since it was picked is withdrawn, and so is a RD or WR to a bank in
-``ref_block`` of such a rank.
+``ref_block`` of such a rank. A WR candidate is also dropped in stage 2, and a
+presented WR withdrawn, in any cycle in which its rank's ``dfi_wr_hold`` bit
+is high, because a window request can raise it inside the loop.
 
 On streaming page hits the loop reaches a column command every four cycles
 with tCCD = 4. A column command accepted in cycle ``n`` clears the bus mask
@@ -874,7 +881,8 @@ that every issued command names an entry that has held the same admission
 since its candidate registered (``a_issue_same_admission``), and that no ACT
 is issued to a rank whose ``ref_urgent`` bit is high and no RD or WR to a
 bank of that rank in ``ref_block`` (``a_no_act_urgent_rank``,
-``a_no_hit_held_urgent``).
+``a_no_hit_held_urgent``), and no WR of a rank whose ``dfi_wr_hold`` bit is
+high is presented (``a_no_wr_held_rank``).
 
 The unit tests are listed in the following table. Every test runs every
 check and ends with a drain under a cycle watchdog.
@@ -913,6 +921,10 @@ check and ends with a drain under a cycle watchdog.
                              head's bank, an MRW or an MRR of either rank taking the
                              slot in each of the first three cycles of every hold of
                              the head's command
+   wr_hold_ranks             READ, WRITE and RMW in 3 to 3 to 1 on eight rows per bank,
+                             with ``dfi_wr_hold`` of each rank raised for 2 to 13 or 100
+                             to 699 cycles at a time, no WR of a held rank accepted and
+                             at least 50 each of its RD, ACT and PRE accepted
    ========================  ============================================================
 
 The ECC tests drive the ECC unit side from the testbench, which acts as a

@@ -62,8 +62,9 @@ The benches are listed in the following table. All of them run under
                                      DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``                 scheduler and timing engine against an independent spacing
                                      model, hazard order, starvation bound, column rate, scrub
-                                     admission, credits, frees, races, the aged-scrub hold and
-                                     steals in the slot of a held head command
+                                     admission, credits, frees, races, the aged-scrub hold,
+                                     steals in the slot of a held head command and the write
+                                     hold of each rank
    ``dv/unit/refresh``               refresh engine: debt, rounds, urgency, pull-in and its
                                      escalation under traffic at every set point and the hot
                                      rate, a pull-in held at its limit, the count across a

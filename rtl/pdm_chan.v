@@ -426,10 +426,9 @@ module pdm_chan (
 
   assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
-  // The queue depth has no reader in this release, and the scheduler takes no
-  // WR hold, so a held WR waits in the DFI.
+  // The queue depth has no reader in this release
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_chan = &{1'b0, sched_count, dfi_wr_hold};
+  wire unused_chan = &{1'b0, sched_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -523,6 +522,7 @@ module pdm_chan (
       .dfi_acc_cmd         (dfi_acc_cmd),
       .dfi_acc_rank        (dfi_acc_rank),
       .dfi_acc_bank        (dfi_acc_bank),
+      .dfi_wr_hold         (dfi_wr_hold),
       .dfi_wr_done_valid   (dfi_wr_done_valid),
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),

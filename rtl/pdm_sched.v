@@ -89,6 +89,7 @@ module pdm_sched #(
     input  wire [        3:0] dfi_acc_cmd,
     input  wire               dfi_acc_rank,
     input  wire [        2:0] dfi_acc_bank,
+    input  wire [        1:0] dfi_wr_hold,
     input  wire               dfi_wr_done_valid,
     input  wire [INDEX_W-1:0] dfi_wr_done_entry,
     input  wire               dfi_merge_valid,
@@ -667,6 +668,7 @@ module pdm_sched #(
       .dfi_acc_cmd     (dfi_acc_cmd),
       .dfi_acc_rank    (dfi_acc_rank),
       .dfi_acc_bank    (dfi_acc_bank),
+      .dfi_wr_hold     (dfi_wr_hold),
       .pick_cmd_taken  (dfi_sched_accept),
       .pick_cmd_valid  (sched_cmd_valid_q),
       .pick_cmd        (sched_cmd),
@@ -693,6 +695,7 @@ module pdm_sched #(
   wire sched_cmd_act_blocked;
   wire sched_cmd_col_held;
   wire sched_cmd_ref_held;
+  wire sched_cmd_wr_held;
 
   // Entry fields do not change while the entry holds a presented command
   assign sched_cmd_ecc = sched_ecc_q[sched_cmd_entry] && !sched_cmd_refresh;
@@ -715,7 +718,10 @@ module pdm_sched #(
       ((sched_cmd == PDM_CMD_RD) && (sched_cmd_kind == PDM_KIND_ECC_FILL) &&
        ecc_copy_lines[sched_cmd_eline]) ||
       ((sched_cmd == PDM_CMD_WR) && sched_cmd_ecc && ecc_copy_lines[sched_cmd_eline]);
+  // The write hold of the issue unit can rise inside the loop, at a window
+  // request, so a WR picked before it is withdrawn here.
+  assign sched_cmd_wr_held = (sched_cmd == PDM_CMD_WR) && dfi_wr_hold[sched_cmd_rank];
   assign sched_cmd_valid = sched_cmd_valid_q && fsw_traffic_en && !sched_cmd_act_blocked &&
-      !sched_cmd_col_held && !sched_cmd_ref_held;
+      !sched_cmd_col_held && !sched_cmd_ref_held && !sched_cmd_wr_held;
 
 endmodule

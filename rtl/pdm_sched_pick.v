@@ -40,6 +40,7 @@ module pdm_sched_pick #(
     input  wire [                3:0] dfi_acc_cmd,
     input  wire                       dfi_acc_rank,
     input  wire [                2:0] dfi_acc_bank,
+    input  wire [                1:0] dfi_wr_hold,
     input  wire                       pick_cmd_taken,
     output reg                        pick_cmd_valid,
     output reg  [                3:0] pick_cmd,
@@ -216,6 +217,7 @@ module pdm_sched_pick #(
       wire                 cand_col_ready;
       wire                 cand_dir_ok;
       wire                 cand_row_dir_ok;
+      wire                 cand_wr_held;
 
       assign cand_id = pick_addr[ADDR_W*g+ID_LSB+:BANK_ID_W];
       assign cand_rank = cand_id[BANK_ID_W-1];
@@ -224,10 +226,11 @@ module pdm_sched_pick #(
       assign cand_col_ready = pick_wr_phase[g] ? tim_wr_ready[cand_id] : tim_rd_ready[cand_id];
       assign cand_dir_ok = (pick_wr_phase[g] == pick_dir_write);
       assign cand_row_dir_ok = (pick_row_write[g] == pick_dir_write);
+      assign cand_wr_held = pick_wr_phase[g] && dfi_wr_hold[cand_rank];
 
       assign pick_col_s1[g] = pick_active[g] && pick_hit_s1[g] && cand_col_ready && cand_dir_ok &&
           cand_free && !pick_kill_bus_s1 && !cand_held && !pick_rank_held[cand_rank] &&
-          !(ref_block[cand_id] && ref_urgent[cand_rank]);
+          !(ref_block[cand_id] && ref_urgent[cand_rank]) && !cand_wr_held;
 
       // Rows are opened and closed for the current direction only, because a row
       // opened for the other direction would hold its bank against this one. A
@@ -243,7 +246,9 @@ module pdm_sched_pick #(
 
       // Work that can move now, ignoring spacing. A write whose beats are still
       // arriving counts, so the bus does not turn for the few cycles it waits.
+      // A write of a held rank does not, so the hold never turns the bus.
       assign pick_progress_s1[g] = (pick_active[g] || (pick_row_ok[g] && pick_wr_phase[g])) &&
+          !cand_wr_held &&
           (pick_hit_s1[g] || !pick_open_s1[g] ||
            !(pick_row_write[g] ? pick_used_wr_s1[cand_id] : pick_used_rd_s1[cand_id]));
 
@@ -409,7 +414,8 @@ module pdm_sched_pick #(
       assign late_free = pick_live_s2[g] && !pick_kill_bank_now[late_id] &&
           !pick_kill_rank_now[late_id[BANK_ID_W-1]];
 
-      assign pick_col_s2[g] = pick_col_q[g] && late_free && !pick_kill_bus_now;
+      assign pick_col_s2[g] = pick_col_q[g] && late_free && !pick_kill_bus_now &&
+          !(pick_wr_phase_q[g] && dfi_wr_hold[late_id[BANK_ID_W-1]]);
       assign pick_row_s2[g] = late_free && (pick_pre_q[g] ||
           (pick_act_q[g] && !pick_kill_act_now[late_id[BANK_ID_W-1]]));
     end

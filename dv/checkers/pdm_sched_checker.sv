@@ -81,6 +81,7 @@ module pdm_sched_checker #(
     input logic [   3:0] dfi_acc_cmd,
     input logic          dfi_acc_rank,
     input logic [   2:0] dfi_acc_bank,
+    input logic [   1:0] dfi_wr_hold,
     input logic [  31:0] pick_col_s1,
     input logic [  31:0] pick_act_s1,
     input logic [  31:0] pick_pre_s1,
@@ -744,8 +745,8 @@ module pdm_sched_checker #(
       if (head[e] && head_q[e] && head_qq[e] && head_due[e] && !ref_block[id] &&
           !ref_urgent[id[3]] && !acc_bank_now[id] && !acc_bank_q[id] && !acc_rank_now[id[3]] &&
           !acc_rank_q[id[3]]) begin
-        if (hit && ((phase[2*e+:2] == PH_WR) ? tim_wr_ready[id] : tim_rd_ready[id]) &&
-            !acc_bus_now && !acc_bus_q && !pick_col_s1[e]) begin
+        if (hit && ((phase[2*e+:2] == PH_WR) ? tim_wr_ready[id] && !dfi_wr_hold[id[3]] :
+            tim_rd_ready[id]) && !acc_bus_now && !acc_bus_q && !pick_col_s1[e]) begin
           head_cand_missing = 1'b1;
         end
         if (!open && tim_act_ready[id] && !acc_act_now[id[3]] && !acc_act_q[id[3]] &&
@@ -806,8 +807,10 @@ module pdm_sched_checker #(
   // charges elsewhere ends the count: a refresh hold of the head's bank or
   // rank, a command of another source or a refresh PRE in the slot, a change
   // of any refresh hold in the last three cycles (a pick it withdraws), a
-  // column hold, a command of an older urgent entry and an uncounted cycle.
+  // column hold, a write hold in the last three cycles, a command of an older
+  // urgent entry and an uncounted cycle.
   logic [ 2:0] step_traffic_q;
+  logic [ 2:0] step_wr_hold_q;
   logic [ 2:0] step_hold_moved_q;
   logic [15:0] step_block_q;
   logic [ 1:0] step_urgent_q;
@@ -821,16 +824,18 @@ module pdm_sched_checker #(
                                               !sched_cmd_refresh);
   assign step_quiet = (step_traffic_q == 3'b111) && fsw_traffic_en && !step_slot_taken &&
       (step_hold_moved_q == '0) && (ref_block == step_block_q) && (ref_urgent == step_urgent_q) &&
-      !ecc_col_hold && (ecc_copy_lines == '0);
+      !ecc_col_hold && (ecc_copy_lines == '0) && (dfi_wr_hold == '0) && (step_wr_hold_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_traffic_q    <= '0;
+      step_wr_hold_q    <= '0;
       step_hold_moved_q <= '0;
       step_block_q      <= '0;
       step_urgent_q     <= '0;
     end else begin
       step_traffic_q <= {step_traffic_q[1:0], fsw_traffic_en};
+      step_wr_hold_q <= {step_wr_hold_q[1:0], |dfi_wr_hold};
       step_hold_moved_q <= {
         step_hold_moved_q[1:0], (ref_block != step_block_q) || (ref_urgent != step_urgent_q)
       };
@@ -909,6 +914,11 @@ module pdm_sched_checker #(
   a_pre_open :
   assert property (@(posedge clk) disable iff (!armed)
       sched_cmd_valid && dfi_sched_accept && sched_cmd == PRE |-> tim_bank_open[cid]);
+
+  // Write hold of the issue unit
+  a_no_wr_held_rank :
+  assert property (@(posedge clk) disable iff (!armed)
+      sched_cmd_valid && sched_cmd == WR |-> !dfi_wr_hold[sched_cmd_rank]);
 
   a_act_row :
   assert property (@(posedge clk) disable iff (!armed)
@@ -1097,6 +1107,7 @@ bind pdm_sched pdm_sched_checker u_pdm_sched_checker (
     .dfi_acc_cmd         (dfi_acc_cmd),
     .dfi_acc_rank        (dfi_acc_rank),
     .dfi_acc_bank        (dfi_acc_bank),
+    .dfi_wr_hold         (dfi_wr_hold),
     .pick_col_s1         (u_pick.pick_col_s1),
     .pick_act_s1         (u_pick.pick_act_s1),
     .pick_pre_s1         (u_pick.pick_pre_s1),

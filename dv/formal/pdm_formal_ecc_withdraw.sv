@@ -201,6 +201,7 @@ module pdm_formal_ecc_withdraw (
       .dfi_acc_cmd         (dfi_acc_cmd),
       .dfi_acc_rank        (dfi_acc_rank),
       .dfi_acc_bank        (dfi_acc_bank),
+      .dfi_wr_hold         (2'b00),
       .dfi_wr_done_valid   (dfi_wr_done_valid),
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),

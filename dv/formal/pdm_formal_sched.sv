@@ -204,6 +204,7 @@ module pdm_formal_sched #(
       .dfi_acc_cmd         (acc_cmd),
       .dfi_acc_rank        (acc_rank),
       .dfi_acc_bank        (acc_bank),
+      .dfi_wr_hold         (2'b00),
       .dfi_wr_done_valid   (wr_done_valid),
       .dfi_wr_done_entry   (wr_done_entry),
       .dfi_merge_valid     (merge_valid),

@@ -24,6 +24,7 @@ module pdm_sched_unit_top (
     input  logic [ 10:0] tb_ret,
     input  logic [ 94:0] tb_ecc,
     input  logic         arb_scrub_aged,
+    input  logic [  1:0] tb_wr_hold,
     output logic [ 82:0] tb_obs,
     output logic [ 57:0] tb_tim_obs,
     output logic [ 22:0] tb_ecc_obs
@@ -253,6 +254,7 @@ module pdm_sched_unit_top (
       .dfi_acc_cmd         (dfi_acc_cmd),
       .dfi_acc_rank        (dfi_acc_rank),
       .dfi_acc_bank        (dfi_acc_bank),
+      .dfi_wr_hold         (tb_wr_hold),
       .dfi_wr_done_valid   (dfi_wr_done_valid),
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),

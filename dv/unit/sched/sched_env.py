@@ -147,6 +147,9 @@ class SchedEnv:
         self.p_refab = 0.0
         self.p_osc = 0.0
         self.dqt_rank = 0
+        self.wr_hold = 0
+        self.wr_hold_plan = None
+        self.held_cmds = {}
         self.zq_latch = [False, False]
         self.refab_want = [None, None]
         self.p_derate = 0.0
@@ -251,6 +254,7 @@ class SchedEnv:
         self._set("tb_ret", 0)
         self._set("tb_ecc", 0)
         self._set("arb_scrub_aged", 0)
+        self._set("tb_wr_hold", 0)
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -459,6 +463,9 @@ class SchedEnv:
         self._set("tb_steal", 0 if steal is None else
                   (1 << 24) | (steal[0] << 20) | (steal[1] << 19) | (steal[2] << 16))
         self._set("tb_dqt_rank", self.dqt_rank)
+        if self.wr_hold_plan is not None:
+            self.wr_hold = self.wr_hold_plan(self)
+        self._set("tb_wr_hold", self.wr_hold)
         self._set("fsw_traffic_en", self.traffic_en)
         self._set("fsw_tim_load", self.tim_load)
         self._set("fsw_init_busy", self.init_busy)
@@ -597,6 +604,10 @@ class SchedEnv:
             for text in self.model.check(cyc, acc_cmd, acc_rank, acc_bank):
                 self.error(f"{CMD_NAME.get(acc_cmd, acc_cmd)} r{acc_rank} b{acc_bank}: {text}")
             if accept:
+                if self.wr_hold >> cmd_rank & 1:
+                    if cmd == WR:
+                        self.error(f"WR entry {cmd_entry} accepted to held rank {cmd_rank}")
+                    self.held_cmds[cmd] = self.held_cmds.get(cmd, 0) + 1
                 self._sched_accept(cyc, cmd, cmd_rank, cmd_bank, cmd_row, cmd_entry, cmd_merge)
             elif self.st2 is None or self.st2[:3] != acc:
                 self.error("accepted command from no source")

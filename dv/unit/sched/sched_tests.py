@@ -6,7 +6,8 @@ import cocotb
 
 from sched_env import SchedEnv, TestFailure
 from sched_model import (
-    MRR, MRW, READ, REFPB, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE, ZQLATCH, ZQSTART,
+    ACT, MRR, MRW, PRE, RD, READ, REFPB, RMW, TIM_3200, TZQCAL_3200, WL_3200, WRITE, ZQLATCH,
+    ZQSTART,
     urgent_delay_bound,
 )
 
@@ -537,3 +538,37 @@ async def dr19_held_head_steals(dut):
         assert count >= 3, f"{cmd} on the head's rank later in a hold: {count} steals"
     last = sum(count for key, count in stolen.items() if key[2] == env.head_steal_run - 1)
     assert last >= 10, f"{last} steals in hold cycle {env.head_steal_run - 1}"
+
+
+@cocotb.test()
+async def wr_hold_ranks(dut):
+    """The issue unit holds the WRs of each rank at random, for a few cycles
+    as an update window does and for hundreds of cycles as after a switch.
+    No WR of a held rank may be accepted, and its ACTs, PREs and RDs go on."""
+    env = SchedEnv(dut, seed=73)
+    await env.start()
+    plan = {0: [0, 0], 1: [0, 0]}
+
+    def holds(env):
+        value = 0
+        for rank, (until, on) in plan.items():
+            if env.cyc >= until:
+                on = 1 - on
+                length = env.rng.choice((env.rng.randrange(2, 14), env.rng.randrange(100, 700)))
+                until = env.cyc + (length if on else env.rng.randrange(30, 400))
+                plan[rank] = [until, on]
+            value |= on << rank
+        return value
+
+    env.wr_hold_plan = holds
+    env.source = random_source(0.6, (3, 3, 1), rows=8)
+    await env.run(12000)
+    env.wr_hold_plan = None
+    env.wr_hold = 0
+    await env.drain(20000)
+    report(env, "wr_hold_ranks")
+    dut._log.info(f"wr_hold_ranks: commands to a held rank {env.held_cmds}")
+    env.check()
+    assert env.completed > 1000, "too few lines completed"
+    for cmd, name in ((RD, "RD"), (ACT, "ACT"), (PRE, "PRE")):
+        assert env.held_cmds.get(cmd, 0) > 50, f"too few {name} to a held rank: {env.held_cmds}"
