@@ -1927,8 +1927,20 @@ cycles, OSC_STOP, then MRR of OSC_LO and OSC_HI. The count falls as the
 device's DQS-to-DQ delay grows. The baseline count of each rank is measured
 at the end of its training and stored with the set point's results.
 
+The run that the device measures must be the programmed one, because the
+baseline was measured with traffic stopped. OSC_STOP is therefore accepted
+exactly RUN cycles after the accept of OSC_START (four cycles when RUN is
+below four), and the tracker's commands go ahead of the scheduler's. An
+OSC_STOP that is accepted later, because a sequencer or urgent refresh
+command took the slot or held back its permit, ends the measurement. Its
+count is never read and the rank is measured again at once.
+
 While traffic runs, each rank in use is measured every INTERVAL cycles of
-the running set point. The correction is
+the running set point. The runs of both ranks overlap. Rank 1 is started
+after rank 0, a few cycles later when no other command is in the way, and
+each run is stopped RUN cycles after its own start. The counts are then read
+in rank order, and rank 1 is read once the update window of rank 0 has
+closed. The correction is
 
 ``corr = clamp((count - baseline) * TPC >>> 4, -128, 127)``
 
@@ -2238,8 +2250,9 @@ A scrub entry keeps ``chan_idle`` low from its admission to its free.
 
 Command sources present registered commands to ``pdm_dfi``. The sequencer
 (``seq_cmd_*``) has the highest priority and is always accepted. Then comes
-refresh with ``ref_cmd_urgent`` set, then the scheduler (``sched_cmd_*``),
-then refresh and maintenance without it. A source that is not accepted keeps
+refresh with ``ref_cmd_urgent`` set, then the drift tracker
+(``drift_cmd_*``), then the scheduler (``sched_cmd_*``), then refresh and
+maintenance without it. A source that is not accepted keeps
 its command and may change it, except that the scheduler keeps its head's
 command until it is accepted or masked by an accepted command. ``dfi_acc_*`` gives the accepted command of the
 cycle, combinationally, to every unit.
@@ -3045,7 +3058,8 @@ those of ``pdm_dqdrift``.
    dfi_mrr_src              in     1      0 refresh, 1 tracker
    dfi_mrr_value            in     8
    dfi_upd_done             in     1      update window done, delay changed
-   drift_cmd_valid          out    1      MPC or MRR, lowest priority source
+   drift_cmd_valid          out    1      MPC or MRR, taken ahead of the
+                                          scheduler
    drift_cmd                out    4
    drift_cmd_rank           out    1
    drift_cmd_mrf            out    4
@@ -3064,20 +3078,28 @@ those of ``pdm_dqdrift``.
 
 The tracker times its commands from the permits as refresh does. A command
 presented in cycle ``c`` had its permit in cycle ``c-2``, and no command of
-the same rank other than RD, WR and PRE, nor for an MRR any RD, WR, MRR or
-MPC, was accepted in cycles ``c-3`` to ``c-1``. OSC_STOP is presented RUN
-cycles after the accept of OSC_START, and no sooner than four cycles after
-it. The ranks are measured one after the other, and each result opens its
-update window, held until ``dfi_upd_done``, before the next measurement
-starts. A trainer request is measured at the rank given with it, returns its
-count on ``drift_count`` and changes no correction, window or measured flag.
+the same rank that holds back an MRW or MRR (REFAB, MRW, MRR, ZQLATCH, CBT
+entry or exit, or MPC), nor for an MRR any RD, WR, MRR or MPC, was accepted
+in cycles ``c-3`` to ``c-1``. Row and column traffic therefore never delays
+a tracker command. OSC_STOP is presented RUN cycles after the accept of
+OSC_START, and no sooner than four cycles after it. It goes ahead of an
+OSC_START or MRR that is waiting, and a stop that is still on time goes
+ahead of a late one. A rank whose stop is accepted late is not read. The
+ranks due are started in rank order, and after the last stop the counts of
+the runs stopped on time are read in rank order. Each result opens its
+update window, held until ``dfi_upd_done``, and the next rank is read after
+the done. A trainer request is measured at the rank given with it, returns
+its count on ``drift_count`` and changes no correction, window or measured
+flag. A trainer request whose stop was late is measured again.
 ``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
 
-``pdm_dfi`` accepts tracker commands in cycles that no other source takes,
-tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank
-from an update request until the window is done and while its
-``drift_measured`` bit is low after a switch, and routes RDDQ_CAL and RD_FIFO
-beats to the trainer. Its signals for DQ training and tracking, beside the
+``pdm_dfi`` accepts tracker commands after the sequencer's and urgent
+refresh and ahead of the scheduler's and other refresh, tags the MRR
+tracking record with its source, holds WR and WR_FIFO to a rank from an
+update request until the window is done and while its ``drift_measured``
+bit is low after a switch, holds every WR of the channel after a drift
+limit as section 15.5 describes, and routes RDDQ_CAL and RD_FIFO beats to
+the trainer. Its signals for DQ training and tracking, beside the
 tracker's and the trainer's above, are listed in the following table.
 
 .. table:: DFI signals of DQ training and tracking

@@ -88,13 +88,16 @@ The benches are listed in the following table. All of them run under
                                      encode, decode, poison, merged check bytes, fill and copy
                                      beats, scrub merges, writes and reports, and the DQ
                                      paths: WR_FIFO lines against the bench's FIFO pattern,
-                                     trainer reads, MRR sources, the tracker source, lane
-                                     delays, update windows and the first-measurement hold
+                                     trainer reads, MRR sources, the tracker source ahead of
+                                     the scheduler, lane delays, update windows and the
+                                     first-measurement hold
    ``dv/unit/dqdrift``               drift tracker against its own measurement model: interval
                                      and command order, the correction formula on random
                                      counts, baselines and TPC, clamps, LIMIT, measured flags,
                                      dropped measurements, trainer requests, permits under
-                                     contention, reset under a measurement
+                                     contention, reset under a measurement, late stops that
+                                     are never read, overlapping runs of both ranks under
+                                     row traffic
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)

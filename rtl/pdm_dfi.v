@@ -219,20 +219,26 @@ module pdm_dfi #(
   wire       dfi_take_sched;
   wire       dfi_take_drift;
   wire       dfi_ref_first;
+  wire       dfi_ref_spare;
   wire       dfi_sched_held;
   wire       dfi_sched_offer;
   wire [1:0] lane_wr_hold;
 
-  // A WR held for its rank leaves the cycle to the other sources, so the
-  // tracker measurement that ends the hold can be issued.
+  // The scheduler withdraws a WR of a held rank itself. The issue unit still
+  // refuses one, because a WR written during a window would be sent with the
+  // old delay.
   assign dfi_sched_held   = (sched_cmd == PDM_CMD_WR) && lane_wr_hold[sched_cmd_rank];
   assign dfi_sched_offer  = sched_cmd_valid && !dfi_sched_held;
 
+  // The tracker goes ahead of the scheduler and of refresh that is not
+  // urgent, so its OSC_STOP meets the run and traffic cannot keep its other
+  // commands out. It presents four commands per rank in an interval.
   assign dfi_take_seq     = seq_cmd_valid;
   assign dfi_ref_first    = ref_cmd_valid && ref_cmd_urgent;
-  assign dfi_take_sched   = !seq_cmd_valid && !dfi_ref_first && dfi_sched_offer;
-  assign dfi_take_ref     = !seq_cmd_valid && ref_cmd_valid && (ref_cmd_urgent || !dfi_sched_offer);
-  assign dfi_take_drift   = !seq_cmd_valid && !dfi_take_ref && !dfi_take_sched && drift_cmd_valid;
+  assign dfi_ref_spare    = !dfi_sched_offer && !drift_cmd_valid;
+  assign dfi_take_drift   = !seq_cmd_valid && !dfi_ref_first && drift_cmd_valid;
+  assign dfi_take_sched   = !seq_cmd_valid && !dfi_ref_first && !drift_cmd_valid && dfi_sched_offer;
+  assign dfi_take_ref     = !seq_cmd_valid && ref_cmd_valid && (ref_cmd_urgent || dfi_ref_spare);
 
   assign dfi_ref_accept   = dfi_take_ref;
   assign dfi_sched_accept = dfi_take_sched;

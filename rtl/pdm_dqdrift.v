@@ -60,7 +60,7 @@ module pdm_dqdrift (
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_START = 3'd1;
   localparam [2:0] ST_RUN = 3'd2;
-  localparam [2:0] ST_STOP = 3'd3;
+  localparam [2:0] ST_NEXT = 3'd3;
   localparam [2:0] ST_LO = 3'd4;
   localparam [2:0] ST_HI = 3'd5;
   localparam [2:0] ST_WAIT = 3'd6;
@@ -69,9 +69,12 @@ module pdm_dqdrift (
   localparam [PDM_INTERVAL_W-1:0] INTERVAL_ONE = {{(PDM_INTERVAL_W - 1) {1'b0}}, 1'b1};
   localparam [RUN_W-1:0] RUN_ONE = {{(RUN_W - 1) {1'b0}}, 1'b1};
 
-  // OSC_STOP enters the issue stages early, so that with no conflict it is
-  // accepted RUN cycles after OSC_START, and never sooner than four.
-  localparam [RUN_W-1:0] RUN_LEAD = 4;
+  // A run is never shorter than four cycles. OSC_STOP enters the issue stages
+  // when three cycles of the run are left, so that with no conflict it is
+  // accepted in the cycle the count reads one, and a count of zero at its
+  // accept marks a late stop.
+  localparam [RUN_W-1:0] RUN_MIN = 4;
+  localparam [RUN_W-1:0] RUN_LEAD = 3;
   localparam [1:0] RESP_ONE = 2'd1;
   localparam signed [SHIFT_W-1:0] CORR_MAX = 127;
   localparam signed [SHIFT_W-1:0] CORR_MIN = -128;
@@ -83,20 +86,31 @@ module pdm_dqdrift (
   reg  [              2:0] state_q;
   reg                      meas_rank_q;
   reg                      meas_train_q;
-  reg  [        RUN_W-1:0] run_count_q;
+  reg                      start_rank_q;
+  reg  [PDM_NUM_RANKS-1:0] batch_q;
+  reg  [PDM_NUM_RANKS-1:0] started_q;
+  reg  [PDM_NUM_RANKS-1:0] stopped_q;
+  reg  [PDM_NUM_RANKS-1:0] late_q;
+  reg  [PDM_NUM_RANKS-1:0] read_left_q;
   reg  [PDM_NUM_RANKS-1:0] due_q;
   reg                      train_pend_q;
   reg                      train_rank_q;
   reg                      train_req_q;
   wire                     train_req_rise;
+  wire                     train_retry;
   wire                     running;
   wire                     meas_drop;
   wire                     meas_start_train;
   wire                     meas_start_due;
-  wire                     due_rank;
+  wire [PDM_NUM_RANKS-1:0] due_batch;
   wire [PDM_NUM_RANKS-1:0] ranks_used;
+  wire [PDM_NUM_RANKS-1:0] kept;
+  wire                     runs_over;
   wire                     interval_due;
   wire                     cmd_accept;
+  wire                     start_accept;
+  wire                     stop_accept;
+  wire                     stop_late;
   wire                     calc_done;
   wire                     resp_take;
   wire                     resp_hi_next;
@@ -112,9 +126,14 @@ module pdm_dqdrift (
 
   assign train_req_rise = dqt_osc_req && !train_req_q;
   assign meas_start_train = (state_q == ST_IDLE) && !upd_req_q && train_pend_q;
-  assign due_rank = !(due_q[0] && ranks_used[0]);
+  assign due_batch = due_q & ranks_used;
   assign meas_start_due = (state_q == ST_IDLE) && !upd_req_q && !train_pend_q && running &&
-      |(due_q & ranks_used);
+      |due_batch;
+
+  // Ranks whose run was stopped on time are read in rank order
+  assign runs_over = (state_q == ST_RUN) && (stopped_q == batch_q);
+  assign kept = batch_q & ~late_q;
+  assign train_retry = runs_over && meas_train_q && (kept == {PDM_NUM_RANKS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +147,8 @@ module pdm_dqdrift (
         train_rank_q <= fsw_dqt_rank;
       end else if (meas_start_train) begin
         train_pend_q <= 1'b0;
+      end else if (train_retry && !fsw_tim_load) begin
+        train_pend_q <= 1'b1;
       end
     end
   end
@@ -151,16 +172,45 @@ module pdm_dqdrift (
     end
   end
 
-  // Ranks due, every rank at a load and at each interval
+  // Ranks due, every rank at a load and at each interval. A rank whose stop
+  // came late is due again at once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_q <= {PDM_NUM_RANKS{1'b0}};
     end else if (fsw_tim_load || interval_due) begin
       due_q <= ranks_used;
     end else if (meas_start_due) begin
-      due_q[due_rank] <= 1'b0;
+      due_q <= due_q & ~due_batch;
+    end else if (runs_over && !meas_train_q && !meas_drop) begin
+      due_q <= due_q | late_q;
     end
   end
+
+  // Oscillator runs, one count per rank
+  reg  [        RUN_W-1:0] run_left_q  [0:PDM_NUM_RANKS-1];
+  wire [        RUN_W-1:0] run_load;
+  wire [PDM_NUM_RANKS-1:0] stop_want;
+  reg                      cmd_rank_s2;
+
+  assign run_load = (cfg_run < RUN_MIN) ? RUN_MIN : cfg_run;
+
+  genvar rank;
+  generate
+    for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_run
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_left_q[rank] <= {RUN_W{1'b0}};
+        end else if (start_accept && (start_rank_q == rank)) begin
+          run_left_q[rank] <= run_load;
+        end else if (run_left_q[rank] != {RUN_W{1'b0}}) begin
+          run_left_q[rank] <= run_left_q[rank] - RUN_ONE;
+        end
+      end
+
+      assign stop_want[rank] = started_q[rank] && !stopped_q[rank] &&
+          (run_left_q[rank] <= RUN_LEAD);
+    end
+  endgenerate
 
   // Sequence
   always @(posedge clk or negedge rst_n) begin
@@ -168,38 +218,68 @@ module pdm_dqdrift (
       state_q      <= ST_IDLE;
       meas_rank_q  <= 1'b0;
       meas_train_q <= 1'b0;
-      run_count_q  <= {RUN_W{1'b0}};
+      start_rank_q <= 1'b0;
+      batch_q      <= {PDM_NUM_RANKS{1'b0}};
+      started_q    <= {PDM_NUM_RANKS{1'b0}};
+      stopped_q    <= {PDM_NUM_RANKS{1'b0}};
+      late_q       <= {PDM_NUM_RANKS{1'b0}};
+      read_left_q  <= {PDM_NUM_RANKS{1'b0}};
     end else if (meas_drop || fsw_tim_load) begin
       state_q      <= ST_IDLE;
       meas_train_q <= 1'b0;
+      batch_q      <= {PDM_NUM_RANKS{1'b0}};
+      started_q    <= {PDM_NUM_RANKS{1'b0}};
+      stopped_q    <= {PDM_NUM_RANKS{1'b0}};
+      late_q       <= {PDM_NUM_RANKS{1'b0}};
+      read_left_q  <= {PDM_NUM_RANKS{1'b0}};
     end else begin
+      if (start_accept) begin
+        started_q[start_rank_q] <= 1'b1;
+      end
+      if (stop_accept) begin
+        stopped_q[cmd_rank_s2] <= 1'b1;
+        late_q[cmd_rank_s2]    <= stop_late;
+      end
+
       case (state_q)
         ST_IDLE: begin
+          started_q <= {PDM_NUM_RANKS{1'b0}};
+          stopped_q <= {PDM_NUM_RANKS{1'b0}};
+          late_q    <= {PDM_NUM_RANKS{1'b0}};
           if (meas_start_train) begin
             state_q      <= ST_START;
-            meas_rank_q  <= train_rank_q;
+            batch_q      <= {train_rank_q, !train_rank_q};
+            start_rank_q <= train_rank_q;
             meas_train_q <= 1'b1;
           end else if (meas_start_due) begin
             state_q      <= ST_START;
-            meas_rank_q  <= due_rank;
+            batch_q      <= due_batch;
+            start_rank_q <= !due_batch[0];
             meas_train_q <= 1'b0;
           end
         end
         ST_START: begin
-          if (cmd_accept) begin
-            state_q     <= ST_RUN;
-            run_count_q <= cfg_run;
+          if (start_accept && batch_q[!start_rank_q] && !started_q[!start_rank_q]) begin
+            start_rank_q <= !start_rank_q;
+          end else if (start_accept) begin
+            state_q <= ST_RUN;
           end
         end
         ST_RUN: begin
-          if (run_count_q <= RUN_LEAD) begin
-            state_q <= ST_STOP;
+          if (runs_over && (kept == {PDM_NUM_RANKS{1'b0}})) begin
+            state_q      <= ST_IDLE;
+            meas_train_q <= 1'b0;
+          end else if (runs_over) begin
+            state_q     <= ST_LO;
+            meas_rank_q <= !kept[0];
+            read_left_q <= kept & {kept[0], 1'b0};
           end
-          run_count_q <= run_count_q - RUN_ONE;
         end
-        ST_STOP: begin
-          if (cmd_accept) begin
-            state_q <= ST_LO;
+        ST_NEXT: begin
+          if (!upd_req_q) begin
+            state_q     <= ST_LO;
+            meas_rank_q <= read_left_q[1];
+            read_left_q <= {PDM_NUM_RANKS{1'b0}};
           end
         end
         ST_LO: begin
@@ -218,7 +298,9 @@ module pdm_dqdrift (
           end
         end
         default: begin
-          if (calc_done) begin
+          if (calc_done && (read_left_q != {PDM_NUM_RANKS{1'b0}})) begin
+            state_q <= ST_NEXT;
+          end else if (calc_done) begin
             state_q      <= ST_IDLE;
             meas_train_q <= 1'b0;
           end
@@ -245,7 +327,6 @@ module pdm_dqdrift (
   assign resp_take = resp_drift && (resp_skip_q == 2'd0) &&
       ((state_q == ST_HI) || (state_q == ST_WAIT));
   assign resp_hi_next = resp_got_lo_q;
-  assign mrr_accept = cmd_accept && ((state_q == ST_LO) || (state_q == ST_HI));
   assign resp_owed_d = resp_owed_q + (mrr_accept ? RESP_ONE : 2'd0) -
       (resp_drift ? RESP_ONE : 2'd0);
 
@@ -263,7 +344,7 @@ module pdm_dqdrift (
       end else if (resp_drift && (resp_skip_q != 2'd0)) begin
         resp_skip_q <= resp_skip_q - RESP_ONE;
       end
-      if (state_q == ST_START) begin
+      if (state_q == ST_LO) begin
         resp_got_lo_q <= 1'b0;
       end else if (resp_take) begin
         resp_got_lo_q <= 1'b1;
@@ -282,10 +363,15 @@ module pdm_dqdrift (
   // Stage 0 takes the permit, which holds for an accept two cycles later, and
   // drops a candidate that an accept of this or the last cycle conflicts with.
   // Stage 1 drops it for an accept of its own cycle. The command is presented
-  // from stage 2 and re-timed every cycle until it is accepted.
+  // from stage 2 and re-timed every cycle until it is accepted. A stop that
+  // is due goes ahead of a start or a read, and a stop still on time goes
+  // ahead of a late one.
   reg                  want_cmd;
   reg  [PDM_CMD_W-1:0] want_name;
   reg  [PDM_MRF_W-1:0] want_mrf;
+  reg                  want_rank;
+  wire                 want_stop;
+  wire                 stop_rank;
   wire                 want_mrr;
   wire                 acc_wide_now;
   wire                 acc_bus_now;
@@ -297,37 +383,51 @@ module pdm_dqdrift (
   wire                 permit_s0;
   wire                 cand_s0;
   reg                  cand_s1;
+  reg                  cmd_rank_s1;
   reg                  cmd_valid_s2;
   reg  [PDM_CMD_W-1:0] cmd_name_s2;
   reg  [PDM_MRF_W-1:0] cmd_mrf_s2;
-  reg                  cmd_rank_s2;
   wire                 cmd_live;
+
+  assign want_stop = |stop_want;
+  assign stop_rank = stop_want[1] && (!stop_want[0] ||
+                                      ((run_left_q[0] == {RUN_W{1'b0}}) &&
+                                       (run_left_q[1] != {RUN_W{1'b0}})));
 
   always @(*) begin
     want_cmd  = 1'b1;
     want_name = PDM_CMD_MPC;
     want_mrf  = PDM_MPC_OSC_START;
-    case (state_q)
-      ST_START: want_mrf = PDM_MPC_OSC_START;
-      ST_STOP:  want_mrf = PDM_MPC_OSC_STOP;
-      ST_LO: begin
-        want_name = PDM_CMD_MRR;
-        want_mrf  = PDM_MRF_OSC_LO;
-      end
-      ST_HI: begin
-        want_name = PDM_CMD_MRR;
-        want_mrf  = PDM_MRF_OSC_HI;
-      end
-      default:  want_cmd = 1'b0;
-    endcase
+    want_rank = meas_rank_q;
+    if (want_stop) begin
+      want_mrf  = PDM_MPC_OSC_STOP;
+      want_rank = stop_rank;
+    end else begin
+      case (state_q)
+        ST_START: want_rank = start_rank_q;
+        ST_LO: begin
+          want_name = PDM_CMD_MRR;
+          want_mrf  = PDM_MRF_OSC_LO;
+        end
+        ST_HI: begin
+          want_name = PDM_CMD_MRR;
+          want_mrf  = PDM_MRF_OSC_HI;
+        end
+        default:  want_cmd = 1'b0;
+      endcase
+    end
   end
 
   assign want_mrr = (want_name == PDM_CMD_MRR);
 
+  // Only the commands that hold back an MRW or MRR of their rank re-time a
+  // tracker command, so row traffic never delays an OSC_STOP.
   assign acc_bus_now = (dfi_acc_cmd == PDM_CMD_RD) || (dfi_acc_cmd == PDM_CMD_WR) ||
       (dfi_acc_cmd == PDM_CMD_MRR) || (dfi_acc_cmd == PDM_CMD_MPC);
-  assign acc_wide_now = (dfi_acc_cmd != PDM_CMD_RD) && (dfi_acc_cmd != PDM_CMD_WR) &&
-      (dfi_acc_cmd != PDM_CMD_PRE);
+  assign acc_wide_now = (dfi_acc_cmd == PDM_CMD_REFAB) || (dfi_acc_cmd == PDM_CMD_MRW) ||
+      (dfi_acc_cmd == PDM_CMD_MRR) || (dfi_acc_cmd == PDM_CMD_ZQLATCH) ||
+      (dfi_acc_cmd == PDM_CMD_CBTENTER) || (dfi_acc_cmd == PDM_CMD_CBTEXIT) ||
+      (dfi_acc_cmd == PDM_CMD_MPC);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,35 +441,44 @@ module pdm_dqdrift (
     end
   end
 
-  assign mask_s0 = (acc_wide_q1 && (acc_rank_q1 == meas_rank_q)) ||
-      (dfi_acc_valid && acc_wide_now && (dfi_acc_rank == meas_rank_q)) ||
+  assign mask_s0 = (acc_wide_q1 && (acc_rank_q1 == want_rank)) ||
+      (dfi_acc_valid && acc_wide_now && (dfi_acc_rank == want_rank)) ||
       (want_mrr && (acc_bus_q1 || (dfi_acc_valid && acc_bus_now)));
-  assign permit_s0 = want_mrr ? tim_mrr_ready[meas_rank_q] : tim_mr_ready[meas_rank_q];
+  assign permit_s0 = want_mrr ? tim_mrr_ready[want_rank] : tim_mr_ready[want_rank];
   assign cand_s0 = want_cmd && permit_s0 && !mask_s0;
-  assign mask_s1 = dfi_acc_valid && ((acc_wide_now && (dfi_acc_rank == meas_rank_q)) ||
+  assign mask_s1 = dfi_acc_valid && ((acc_wide_now && (dfi_acc_rank == cmd_rank_s1)) ||
                                      (want_mrr && acc_bus_now));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_s1      <= 1'b0;
+      cmd_rank_s1  <= 1'b0;
       cmd_valid_s2 <= 1'b0;
       cmd_name_s2  <= PDM_CMD_NOP;
       cmd_mrf_s2   <= {PDM_MRF_W{1'b0}};
       cmd_rank_s2  <= 1'b0;
     end else begin
       cand_s1      <= cand_s0 && !meas_drop;
-      cmd_valid_s2 <= cand_s1 && !mask_s1 && !meas_drop;
+      cmd_rank_s1  <= want_rank;
+      cmd_valid_s2 <= cand_s1 && !mask_s1 && !meas_drop && (cmd_rank_s1 == want_rank);
       cmd_name_s2  <= want_name;
       cmd_mrf_s2   <= want_mrf;
-      cmd_rank_s2  <= meas_rank_q;
+      cmd_rank_s2  <= want_rank;
     end
   end
 
   // The command bus belongs to the sequencer from the cycle traffic stops, so
   // a periodic measurement's command is cut at once.
   assign cmd_live = cmd_valid_s2 && want_cmd && (cmd_name_s2 == want_name) &&
-      (cmd_mrf_s2 == want_mrf) && (meas_train_q || fsw_traffic_en);
+      (cmd_mrf_s2 == want_mrf) && (cmd_rank_s2 == want_rank) &&
+      (meas_train_q || fsw_traffic_en);
   assign cmd_accept = dfi_drift_accept;
+  assign start_accept = cmd_accept && (cmd_mrf_s2 == PDM_MPC_OSC_START) &&
+      (cmd_name_s2 == PDM_CMD_MPC);
+  assign stop_accept = cmd_accept && (cmd_mrf_s2 == PDM_MPC_OSC_STOP) &&
+      (cmd_name_s2 == PDM_CMD_MPC);
+  assign stop_late = (run_left_q[cmd_rank_s2] == {RUN_W{1'b0}});
+  assign mrr_accept = cmd_accept && (cmd_name_s2 == PDM_CMD_MRR);
 
   assign drift_cmd_valid = cmd_live;
   assign drift_cmd = cmd_name_s2;

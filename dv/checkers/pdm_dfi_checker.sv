@@ -123,31 +123,30 @@ module pdm_dfi_checker (
 
   a_sched_before_ref :
   assert property (@(posedge clk) disable iff (!armed)
-      !seq_cmd_valid && sched_cmd_valid && !sched_held && !(ref_cmd_valid && ref_cmd_urgent) |->
-      dfi_sched_accept);
+      !seq_cmd_valid && sched_cmd_valid && !sched_held && !(ref_cmd_valid && ref_cmd_urgent) &&
+      !drift_cmd_valid |-> dfi_sched_accept);
 
   // A held WR gives the cycle away and is never accepted
   a_held_wr_gives_way :
   assert property (@(posedge clk) disable iff (!armed)
-      !seq_cmd_valid && ref_cmd_valid && sched_held |-> dfi_ref_accept);
+      !seq_cmd_valid && ref_cmd_valid && sched_held && !drift_cmd_valid |-> dfi_ref_accept);
 
   a_held_wr_refused :
   assert property (@(posedge clk) disable iff (!armed) sched_held |-> !dfi_sched_accept);
 
-  // The tracker takes only the cycles that every other source leaves
-  a_drift_lowest :
+  // The tracker goes after the sequencer and urgent refresh only
+  a_drift_order :
   assert property (@(posedge clk) disable iff (!armed)
-      dfi_drift_accept |-> drift_cmd_valid && !seq_cmd_valid && !dfi_ref_accept &&
-      !dfi_sched_accept);
+      dfi_drift_accept |-> drift_cmd_valid && !seq_cmd_valid && !(ref_cmd_valid && ref_cmd_urgent));
 
-  a_drift_taken_when_free :
+  a_drift_before_sched :
   assert property (@(posedge clk) disable iff (!armed)
-      drift_cmd_valid && !seq_cmd_valid && !dfi_ref_accept && !dfi_sched_accept |->
+      drift_cmd_valid && !seq_cmd_valid && !(ref_cmd_valid && ref_cmd_urgent) |->
       dfi_drift_accept);
 
   a_idle_ref_taken :
   assert property (@(posedge clk) disable iff (!armed)
-      !seq_cmd_valid && !sched_cmd_valid && ref_cmd_valid |-> dfi_ref_accept);
+      !seq_cmd_valid && !sched_cmd_valid && !drift_cmd_valid && ref_cmd_valid |-> dfi_ref_accept);
 
   a_accept_has_valid :
   assert property (@(posedge clk) disable iff (!armed)

@@ -8,6 +8,7 @@ module pdm_dqdrift_checker (
     input logic        fsw_traffic_en,
     input logic        fsw_tim_load,
     input logic        cfg_two_ranks,
+    input logic [15:0] cfg_run,
     input logic [ 1:0] tim_mr_ready,
     input logic [ 1:0] tim_mrr_ready,
     input logic        dfi_drift_accept,
@@ -83,6 +84,49 @@ module pdm_dqdrift_checker (
   assert property (@(posedge clk) disable iff (!armed)
       drift_cmd_valid && !meas_train |-> fsw_traffic_en);
 
+  // Oscillator runs
+  // A stop never comes before the run is over, and only a run stopped exactly
+  // on time is read.
+  logic [16:0] run_since   [2];
+  logic [ 1:0] run_on_time;
+  logic [16:0] run_exact;
+  logic        acc_start;
+  logic        acc_stop;
+  logic        acc_mrr;
+
+  assign run_exact = (cfg_run < 16'd4) ? 17'd4 : {1'b0, cfg_run};
+  assign acc_start = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&
+      (drift_cmd_mrf == PDM_MPC_OSC_START);
+  assign acc_stop = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&
+      (drift_cmd_mrf == PDM_MPC_OSC_STOP);
+  assign acc_mrr = dfi_drift_accept && (drift_cmd == PDM_CMD_MRR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_since   <= '{default: '1};
+      run_on_time <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (acc_start && (drift_cmd_rank == r[0])) begin
+          run_since[r]   <= 17'd1;
+          run_on_time[r] <= 1'b0;
+        end else begin
+          if (run_since[r] != '1) run_since[r] <= run_since[r] + 17'd1;
+          if (acc_stop && (drift_cmd_rank == r[0])) begin
+            run_on_time[r] <= (run_since[r] == run_exact);
+          end
+        end
+      end
+    end
+  end
+
+  a_stop_not_early :
+  assert property (@(posedge clk) disable iff (!armed || fsw_tim_load)
+      acc_stop |-> run_since[drift_cmd_rank] >= run_exact);
+
+  a_read_on_time :
+  assert property (@(posedge clk) disable iff (!armed) acc_mrr |-> run_on_time[drift_cmd_rank]);
+
   // ===========================================================================
   // Update window
   // ===========================================================================
@@ -117,6 +161,7 @@ bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
     .fsw_traffic_en  (fsw_traffic_en),
     .fsw_tim_load    (fsw_tim_load),
     .cfg_two_ranks   (cfg_two_ranks),
+    .cfg_run         (cfg_run),
     .tim_mr_ready    (tim_mr_ready),
     .tim_mrr_ready   (tim_mrr_ready),
     .dfi_drift_accept(dfi_drift_accept),

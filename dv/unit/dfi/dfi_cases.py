@@ -1124,7 +1124,7 @@ DRIFT_CMDS = ((CMD_MPC, MPC_OSC_START), (CMD_MPC, MPC_OSC_STOP), (CMD_MRR, MRF_O
 def tracker_plan(scenario, first, last):
     """Random commands from every source and the tracker, MPC oscillator
     commands among the sequencer's, and the accepted source of each cycle:
-    sequencer, urgent refresh, scheduler, other refresh, then the tracker.
+    sequencer, urgent refresh, the tracker, scheduler, then other refresh.
     MRRs are left out, because their responses are not planned here."""
     rng = scenario.rng
     chosen = {}
@@ -1165,12 +1165,12 @@ def tracker_plan(scenario, first, last):
             pick = "seq"
         elif ref is not None and ref["urgent"]:
             pick = "ref"
+        elif "drift" in offer:
+            pick = "drift"
         elif "sched" in offer:
             pick = "sched"
         elif ref is not None:
             pick = "ref"
-        elif "drift" in offer:
-            pick = "drift"
         else:
             pick = None
         chosen[cycle] = (pick, offer.get(pick))
@@ -1179,9 +1179,10 @@ def tracker_plan(scenario, first, last):
 
 @cocotb.test()
 async def dfi_tracker_source(dut):
-    # The tracker is accepted only in cycles that every other source leaves,
-    # and its MPC and the sequencer's reach the PHY by name with their
-    # operation on the field name.
+    # The tracker is accepted after the sequencer and urgent refresh and
+    # ahead of the scheduler and other refresh, and its MPC and the
+    # sequencer's reach the PHY by name with their operation on the field
+    # name.
     rng = random.Random(34)
     scenario = TrainScenario(rng)
     chosen = tracker_plan(scenario, 10, 2510)

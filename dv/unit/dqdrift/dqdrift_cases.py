@@ -8,17 +8,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB = 1, 2, 3, 4, 5, 6
-CMD_MRW, CMD_MRR, CMD_ZQSTART, CMD_MPC = 8, 9, 10, 14
+CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_REFAB = 1, 2, 3, 4, 5, 6, 7
+CMD_MRW, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH, CMD_MPC = 8, 9, 10, 11, 14
 MPC_OSC_START, MPC_OSC_STOP = 3, 4
 MRF_OSC_LO, MRF_OSC_HI = 12, 13
 SRC_REF, SRC_DRIFT = 0, 1
 
 # Commands of other sources drawn in the contention cases
-OTHER_CMDS = (CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_MRW, CMD_MRR,
-              CMD_ZQSTART)
+OTHER_CMDS = (CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_REFAB, CMD_MRW,
+              CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH)
 BUS_CMDS = (CMD_RD, CMD_WR, CMD_MRR, CMD_MPC)
-NARROW_CMDS = (CMD_RD, CMD_WR, CMD_PRE)
+# Commands that place no rule on an MRW or MRR of their rank
+NARROW_CMDS = (CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_ZQSTART)
+ROW_CMDS = NARROW_CMDS
 
 # Accept of OSC_START to the accept of the same rank's periodic start after a due
 DUE_TO_START = 4
@@ -51,6 +53,7 @@ class Measurement:
         self.count = count
         self.steps = [("start", start)]
         self.dropped = False
+        self.late = False
         self.hi_response = None
 
 
@@ -63,6 +66,8 @@ class DriftEnv:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.contention = contention
+        self.other_cmds = OTHER_CMDS
+        self.other_below = False
         self.permit_chance = 0.6 if contention else 1.0
         self.other_chance = 0.35 if contention else 0.0
         self.ref_mrr_chance = 0.01
@@ -77,7 +82,7 @@ class DriftEnv:
         self.errors = []
         self.history = []
         self.responses = []
-        self.meas = None
+        self.runs = {}
         self.meas_list = []
         self.results = []
         self.train_wanted = []
@@ -139,7 +144,7 @@ class DriftEnv:
         # After reset the interval count is spent, so the first running cycle
         # makes every rank due.
         self.responses = []
-        self.meas = None
+        self.runs = {}
         self.window_done = None
         self.upd_model = 0
         self.upd_value = None
@@ -214,10 +219,11 @@ class DriftEnv:
         cmd = int(dut.drift_cmd.value)
         cmd_rank = int(dut.drift_cmd_rank.value)
         cmd_mrf = int(dut.drift_cmd_mrf.value)
-        other = rng.random() < self.other_chance
+        # A source below the tracker takes only the cycles it leaves
+        other = rng.random() < self.other_chance and not (self.other_below and presented)
         accept = None
         if other:
-            acc = (rng.choice(OTHER_CMDS), rng.getrandbits(1))
+            acc = (rng.choice(self.other_cmds), rng.getrandbits(1))
             dut.dfi_drift_accept.value = 0
         elif presented:
             acc = (cmd, cmd_rank)
@@ -268,7 +274,7 @@ class DriftEnv:
 
         # Commands presented only with traffic, except the trainer's own
         if rec["presented"] and not self.traffic:
-            if not self.train_wanted and (self.meas is None or not self.meas.train):
+            if not self.train_wanted and not any(run.train for run in self.runs.values()):
                 self._error("tracker command presented with traffic stopped")
 
         if rec["accept"] is not None:
@@ -276,11 +282,13 @@ class DriftEnv:
 
         # Drop: traffic low in any cycle up to three after the last response
         # ends a periodic measurement without a result.
-        meas = self.meas
-        if meas is not None and not meas.train and not self.traffic:
-            if meas.hi_response is None or cycle <= meas.hi_response + 3:
-                meas.dropped = True
-                self.meas = None
+        if not self.traffic:
+            for rank, meas in list(self.runs.items()):
+                if meas.train:
+                    continue
+                if meas.hi_response is None or cycle <= meas.hi_response + 3:
+                    meas.dropped = True
+                    del self.runs[rank]
 
         # Results
         self._results(rec)
@@ -297,14 +305,20 @@ class DriftEnv:
         self.pending_due[rank] = 1
         self.due_log[rank].append((cycle, self.traffic))
 
+    @property
+    def meas(self):
+        """The oldest measurement in progress, or None."""
+        if not self.runs:
+            return None
+        return min(self.runs.values(), key=lambda run: run.start)
+
     def _accepted(self, rec):
         cycle = rec["cycle"]
         cmd, mrf, rank = rec["accept"]
         self._check_spacing(rec)
-        meas = self.meas
         if cmd == CMD_MPC and mrf == MPC_OSC_START:
-            if meas is not None:
-                self._error(f"OSC_START while measurement of rank {meas.rank} runs")
+            if rank in self.runs:
+                self._error(f"OSC_START while a measurement of rank {rank} runs")
             train = bool(self.train_wanted) and not self.traffic
             if train:
                 want = self.train_wanted.pop(0)
@@ -316,14 +330,14 @@ class DriftEnv:
                 if not self.pending_due[rank]:
                     self._error(f"OSC_START to rank {rank} with no measurement due")
                 self.pending_due[rank] = 0
-            self.meas = Measurement(rank, train, cycle, self.draw_count(rank))
-            self.meas_list.append(self.meas)
+            meas = Measurement(rank, train, cycle, self.draw_count(rank))
+            self.runs[rank] = meas
+            self.meas_list.append(meas)
             return
+        meas = self.runs.get(rank)
         if meas is None:
-            self._error(f"command {cmd}/{mrf} accepted outside a measurement")
+            self._error(f"command {cmd}/{mrf} to rank {rank} outside a measurement")
             return
-        if rank != meas.rank:
-            self._error(f"command to rank {rank} in a measurement of rank {meas.rank}")
         names = [name for name, _ in meas.steps]
         if cmd == CMD_MPC and mrf == MPC_OSC_STOP and names == ["start"]:
             meas.steps.append(("stop", cycle))
@@ -331,7 +345,19 @@ class DriftEnv:
             least = max(self.cfg["run"], MIN_RUN)
             if gap < least or (not self.contention and gap != least):
                 self._error(f"OSC_STOP {gap} cycles after OSC_START, RUN {self.cfg['run']}")
-        elif cmd == CMD_MRR and mrf == MRF_OSC_LO and names == ["start", "stop"]:
+            if gap != least:
+                # A late run is never read, and its rank is measured again
+                meas.late = True
+                del self.runs[rank]
+                if meas.train:
+                    self.train_wanted.insert(0, rank)
+                else:
+                    self.pending_due[rank] = 1
+            return
+        if cmd == CMD_MRR and any(names == ["start"] for names in
+                                  ([n for n, _ in run.steps] for run in self.runs.values())):
+            self._error(f"MRR of rank {rank} while an oscillator still runs")
+        if cmd == CMD_MRR and mrf == MRF_OSC_LO and names == ["start", "stop"]:
             meas.steps.append(("lo", cycle))
             self._respond(cycle, meas.count & 0xFF)
         elif cmd == CMD_MRR and mrf == MRF_OSC_HI and names == ["start", "stop", "lo"]:
@@ -371,13 +397,13 @@ class DriftEnv:
     def _results(self, rec):
         cfg = self.cfg
         cycle = rec["cycle"]
-        meas = self.meas
+        meas = self.runs.get(rec["drift_count_rank"])
         rise = rec["drift_upd_req"] and not self.upd_model
         if rec["drift_count_valid"]:
             if meas is None or meas.hi_response is None or meas.hi_response > cycle:
                 self._error("count valid with no measurement complete")
             else:
-                self.meas = None
+                del self.runs[meas.rank]
                 self.results.append((cycle, meas))
                 if rec["drift_count"] != meas.count or rec["drift_count_rank"] != meas.rank:
                     self._error(f"count {rec['drift_count']:#x} rank {rec['drift_count_rank']}, "
@@ -441,7 +467,7 @@ class DriftEnv:
 
     async def until_idle(self, limit=4000):
         for _ in range(limit):
-            if self.meas is None and not self.upd_model and not self.responses and \
+            if not self.runs and not self.upd_model and not self.responses and \
                     not self.train_wanted:
                 return
             await self.step()
@@ -482,6 +508,7 @@ class DriftEnv:
             periodic=len(periodic),
             trainer=len([m for _, m in self.results if m.train]),
             dropped=len([m for m in self.meas_list if m.dropped]),
+            late=len([m for m in self.meas_list if m.late]),
             limit=sum(r["drift_limit"] for r in self.history),
             clamp_high=len([m for m in periodic if m.corr == 127]),
             clamp_low=len([m for m in periodic if m.corr == -128]),
@@ -696,3 +723,56 @@ async def dqdrift_reset_mid_measurement(dut):
         await env.cycles(5)
     assert resets > 15, f"only {resets} resets under a measurement or window"
     env.finish(("periodic",))
+
+
+@cocotb.test()
+async def dqdrift_late_stop(dut):
+    # Commands that hold back an MRW or MRR of the rank take cycles ahead of
+    # the tracker, and permits drop, so some stops come late. A late run is
+    # never read, gives no count and no window, and its rank is started again.
+    env = DriftEnv(dut, 19, contention=True)
+    env.other_cmds = (CMD_REFAB, CMD_MRW, CMD_MRR, CMD_ZQLATCH)
+    env.other_chance = 0.08
+    env.permit_chance = 0.9
+    await env.start()
+    for _ in range(12):
+        await env.switch(run=env.rng.randrange(4, 60), interval=env.rng.randrange(600, 1200))
+        env.traffic = 1
+        await env.cycles(3000)
+    checked, missed = env.served_dues(1200)
+    assert checked > 10 and not missed, f"{checked} dues checked, missed {missed[:5]}"
+    counts = env.finish(("periodic", "rank1", "late"))
+    assert counts["late"] > 10 and counts["periodic"] > 40, counts
+
+
+@cocotb.test()
+async def dqdrift_overlap_rows(dut):
+    # Row and column commands of a source below the tracker fill most free
+    # cycles. They re-time no tracker command, so every OSC_STOP comes exactly
+    # RUN cycles after its OSC_START. When both ranks fall due together their
+    # runs overlap, rank 1 starting within a few cycles of rank 0.
+    env = DriftEnv(dut, 20)
+    env.other_cmds = ROW_CMDS
+    env.other_below = True
+    env.other_chance = 0.8
+    await env.start()
+    for run in (40, 256, 9, 120):
+        await env.switch(run=run, interval=1500)
+        env.traffic = 1
+        await env.cycles(6200)
+    starts = {0: [], 1: []}
+    for meas in env.meas_list:
+        if not meas.train:
+            starts[meas.rank].append(meas)
+    overlapped = 0
+    for first in starts[0]:
+        second = next((m for m in starts[1] if first.start < m.start <= first.start + 8), None)
+        if second is None:
+            env._error(f"rank 0 started at {first.start} without rank 1 close behind")
+            continue
+        stop = dict(first.steps).get("stop")
+        if stop is not None and second.start < stop:
+            overlapped += 1
+    counts = env.finish(("periodic", "rank1"))
+    assert counts["late"] == 0, counts
+    assert overlapped > 10 and counts["periodic"] > 30, (overlapped, counts)

@@ -28,6 +28,8 @@ CASES = [
     "dqdrift_contention",
     "dqdrift_one_rank",
     "dqdrift_reset_mid_measurement",
+    "dqdrift_late_stop",
+    "dqdrift_overlap_rows",
 ]
 
 # Random initial state, each case on two seeds
