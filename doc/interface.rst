@@ -1952,10 +1952,19 @@ measurement, so no error accumulates. When ``|corr|`` reaches LIMIT, the
 drift interrupt is raised and the set point's results are marked stale, so
 the next switch into it retrains.
 
+From the cycle of a correction at LIMIT on either channel, no WR is accepted
+on either channel (ACT, RD and every other command run) until the next
+timing load or until software clears the set point's STALE bit. The load is
+the end of the retraining that the limit starts after a switch, of a
+retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
+Software should answer the drift interrupt with one of these, because the
+writes stay queued until then.
+
 A changed write DQ delay reaches the lane port in an update window. No WR or
 WR_FIFO is accepted to the rank from the request of the window until the
 last write burst to the rank has left the PHY, the delay outputs then
-change, and WRs resume in the next cycle.
+change, and WRs resume in the next cycle. The scheduler picks no WR of a
+held rank, so the rank's ACT, PRE and RD commands go on during the hold.
 
 At the end of every switch, WRs to each rank are held (ACT, RD and every
 other command run) until one measurement at the new set point has set its
@@ -3113,19 +3122,25 @@ tracker's and the trainer's above, are listed in the following table.
    cfg_lane_wr              in     24     its DQ_WR fields
    cfg_lane_rd              in     24     its DQ_RD delay fields
    cfg_lane_rd_vref         in     28     its DQ_RD VREF fields
+   cfg_dq_stale             in     1      STALE bit of the running set point
+   drift_limit              in     1      the channel's own limit pulse
+   chan_peer_limit          in     1      ``drift_limit`` of the other channel
    dfi_acc_mrf              out    4      field name or MPC operation of the
                                           accepted command
-   dfi_wr_hold              out    2      WRs to the rank are held (window or
-                                          first measurement)
+   dfi_wr_hold              out    2      to ``pdm_sched``: WRs to the rank are
+                                          held (window, first measurement or
+                                          drift limit)
    phy_lane_wl_delay        out    24     lane ports, registered
    phy_lane_wr_delay        out    24
    phy_lane_rd_delay        out    24
    phy_lane_rd_vref         out    28
    =======================  =====  =====  =========================================
 
-A WR of the scheduler to a held rank is not accepted, and the cycle is left to
-refresh and the tracker, so a scheduler that keeps offering the WR delays no
-measurement. ``dfi_wr_hold`` lets the scheduler offer other commands instead.
+``dfi_wr_hold`` is decoded from registers of the tracker and the lane logic
+in the cycle it applies. The scheduler forms no WR candidate of a held rank
+and withdraws a presented WR whose rank became held inside its pick loop,
+so it offers its other commands instead. ``pdm_dfi`` also refuses a WR to a
+held rank, and the cycle is then left to refresh and the tracker.
 A WR_FIFO comes on the sequencer path, which is always accepted, so the
 sequencer issues none to a rank in an update window. ``dfi_upd_done`` pulses
 in the cycle in which the new delay is on the port. That is the cycle after

@@ -586,9 +586,21 @@ scheduler's free inputs.
                                            counted
    ``dfi_sched_accept``, ``pdm_dfi``       high in every cycle in which
                                            ``sched_cmd_valid`` is high, except a
-                                           cycle in which a sequencer command
-                                           or a refresh command marked
-                                           ``ref_cmd_urgent`` is accepted
+                                           cycle in which a sequencer command,
+                                           a refresh command marked
+                                           ``ref_cmd_urgent`` or a tracker
+                                           command is accepted. The tracker
+                                           presents OSC_START, OSC_STOP and two
+                                           MRRs per rank in use in every
+                                           INTERVAL, and one more OSC_START and
+                                           OSC_STOP for each stop that was late
+   ``dfi_wr_hold``, ``pdm_dfi``            a rank's WRs are held for at most
+                                           WL + 6 cycles from each update
+                                           window request, one per rank in every
+                                           INTERVAL, after a switch until the
+                                           rank's first measurement, and after
+                                           a drift limit until a timing load or
+                                           a software write of STALE
    ``tim_*_ready``, ``pdm_timing``         a permit cleared by an accepted
                                            command is set again within that
                                            command's spacing ``T_x``, and stays

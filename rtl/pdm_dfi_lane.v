@@ -22,6 +22,9 @@ module pdm_dfi_lane (
     input  wire        drift_upd_rank,
     input  wire [11:0] drift_upd_delay,
     input  wire [ 1:0] drift_measured,
+    input  wire        drift_limit,
+    input  wire        chan_peer_limit,
+    input  wire        cfg_dq_stale,
     input  wire        lane_wr_acc_valid,
     input  wire        lane_wr_acc_rank,
     output wire [ 1:0] lane_wr_hold,
@@ -125,10 +128,36 @@ module pdm_dfi_lane (
     end
   end
 
+  // A drift limit on either channel holds every WR of the channel from its
+  // pulse, until the next timing load or until software clears the STALE bit
+  // that the limit set.
+  reg  stale_hold_q;
+  reg  stale_seen_q;
+  wire stale_set;
+
+  assign stale_set = drift_limit || chan_peer_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_hold_q <= 1'b0;
+      stale_seen_q <= 1'b0;
+    end else if (fsw_tim_load) begin
+      stale_hold_q <= 1'b0;
+      stale_seen_q <= 1'b0;
+    end else if (stale_set) begin
+      stale_hold_q <= 1'b1;
+    end else if (stale_hold_q && stale_seen_q && !cfg_dq_stale) begin
+      stale_hold_q <= 1'b0;
+      stale_seen_q <= 1'b0;
+    end else if (stale_hold_q && cfg_dq_stale) begin
+      stale_seen_q <= 1'b1;
+    end
+  end
+
   generate
     for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_hold
       assign lane_wr_hold[rank] = (drift_upd_req && (drift_upd_rank == rank)) ||
-          (meas_armed_q && cfg_drift_en && !drift_measured[rank]);
+          (meas_armed_q && cfg_drift_en && !drift_measured[rank]) || stale_set || stale_hold_q;
     end
   endgenerate
 

@@ -44,7 +44,7 @@ INPUTS = [
     "cfg_lane_rd", "cfg_lane_rd_vref", "fsw_dqt_rank", "dqt_lane_valid", "dqt_lane_wl_delay",
     "dqt_lane_wr_delay", "dqt_lane_rd_delay", "dqt_lane_rd_vref", "drift_cmd_valid", "drift_cmd",
     "drift_cmd_rank", "drift_cmd_mrf", "drift_upd_req", "drift_upd_rank", "drift_upd_delay",
-    "drift_measured",
+    "drift_measured", "drift_limit", "chan_peer_limit", "cfg_dq_stale",
 ]
 
 OUTPUTS = [
@@ -1294,6 +1294,10 @@ class WindowBench:
         self.lane_cfg = 0
         self.counts = defaultdict(int)
         self.beats = []
+        self.stale = 0
+        self.stale_hold = False
+        self.stale_seen = False
+        self.stale_plan = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -1314,18 +1318,42 @@ class WindowBench:
         dut.rst_n.value = 1
         await self.load()
 
-    def hold(self, rank):
+    def hold(self, rank, drive=None):
         window = self.window is not None and self.window["rank"] == rank and \
             self.window["req"] is not None
-        return window or (self.armed and self.drift_en and not self.measured[rank])
+        limit = drive is not None and (drive.get("drift_limit", 0) or
+                                       drive.get("chan_peer_limit", 0))
+        return window or (self.armed and self.drift_en and not self.measured[rank]) or \
+            bool(limit) or self.stale_hold
+
+    def _stale_next(self, drive):
+        # A limit of either channel holds every WR until a load, or until
+        # STALE reads 0 after it has read 1 during the hold.
+        limit = drive.get("drift_limit", 0) or drive.get("chan_peer_limit", 0)
+        if drive.get("fsw_tim_load", 0):
+            if self.stale_hold:
+                self.counts["limit hold ended by load"] += 1
+            self.stale_hold = False
+            self.stale_seen = False
+        elif limit:
+            self.stale_hold = True
+        elif self.stale_hold and self.stale_seen and not self.stale:
+            self.counts["limit hold ended by clear"] += 1
+            self.stale_hold = False
+            self.stale_seen = False
+        elif self.stale_hold and self.stale:
+            self.stale_seen = True
 
     async def step(self, drive):
         """One cycle with the inputs of drive, then the checks of its outputs."""
         dut = self.dut
         await RisingEdge(dut.clk)
         self.cycle += 1
+        if self.stale_plan is not None:
+            self.stale_plan(self, drive)
         for name in INPUTS:
             getattr(dut, name).value = drive.get(name, 0)
+        dut.cfg_dq_stale.value = self.stale
         dut.cfg_wl.value = self.wl
         dut.cfg_drift_en.value = self.drift_en
         dut.drift_measured.value = self.measured[0] | (self.measured[1] << 1)
@@ -1340,11 +1368,12 @@ class WindowBench:
             "dfi_sched_accept", "dfi_upd_done", "dfi_wr_hold", "phy_lane_wr_delay",
             "phy_wr_valid", "phy_wr_data", "dfi_wr_done_valid", "dfi_ref_accept")}
         self._check(drive, out)
+        self._stale_next(drive)
         return out
 
     def _check(self, drive, out):
         cycle = self.cycle
-        hold = self.hold(0) | (self.hold(1) << 1)
+        hold = int(self.hold(0, drive)) | (int(self.hold(1, drive)) << 1)
         if out["dfi_wr_hold"] != hold:
             self.error(f"dfi_wr_hold {out['dfi_wr_hold']}, expected {hold}")
         if out["phy_wr_valid"]:
@@ -1352,10 +1381,12 @@ class WindowBench:
         sched = drive.get("sched_cmd_valid", 0)
         if sched and drive["sched_cmd"] == CMD_WR:
             rank = drive["sched_cmd_rank"]
-            if out["dfi_sched_accept"] and self.hold(rank):
+            if out["dfi_sched_accept"] and self.hold(rank, drive):
                 self.error(f"WR to held rank {rank} accepted")
-            if not out["dfi_sched_accept"] and not self.hold(rank):
+            if not out["dfi_sched_accept"] and not self.hold(rank, drive):
                 self.error(f"WR to rank {rank} refused without a hold")
+            if not out["dfi_sched_accept"] and self.stale_hold:
+                self.counts["wr held by limit"] += 1
             if out["dfi_sched_accept"]:
                 self.last_wr[rank] = cycle
                 self.accepted_wr.append(drive["entry_data"])
@@ -1366,7 +1397,7 @@ class WindowBench:
         elif sched:
             if not out["dfi_sched_accept"]:
                 self.error(f"command {drive['sched_cmd']} refused")
-            elif any(self.hold(r) for r in (0, 1)):
+            elif any(self.hold(r, drive) for r in (0, 1)):
                 self.counts["other during hold"] += 1
         # Window done and the delay change
         expected = list(self.delay)
@@ -1507,3 +1538,46 @@ async def dfi_measured_hold(dut):
     bench.finish()
     assert bench.counts["other during hold"] > 30, dict(bench.counts)
     assert held >= 10
+
+
+@cocotb.test()
+async def dfi_limit_hold(dut):
+    # A drift limit of this channel or of the other one holds every WR of the
+    # channel from its pulse. STALE rises two cycles later, and the hold ends
+    # at the next load or when software clears STALE. ACT and PRE go on.
+    bench = WindowBench(dut, random.Random(38))
+    bench.window_chance = 0.0
+    plan = {"rise": None, "clear": None}
+
+    def stale_plan(bench, drive):
+        cycle = bench.cycle
+        if plan["rise"] == cycle:
+            bench.stale = 1
+            plan["rise"] = None
+        if plan["clear"] == cycle:
+            bench.stale = 0
+            plan["clear"] = None
+        if not bench.stale_hold and plan["rise"] is None and bench.rng.random() < 0.02:
+            drive[bench.rng.choice(("drift_limit", "chan_peer_limit"))] = 1
+            plan["rise"] = cycle + 2
+            plan["clear"] = cycle + bench.rng.randrange(4, 60)
+
+    bench.stale_plan = stale_plan
+    await bench.start()
+    for phase in range(20):
+        bench.wl = bench.rng.randrange(2, 9)
+        bench.stale = 0
+        plan["rise"] = plan["clear"] = None
+        await bench.load()
+        data = await bench.admit(8)
+        await bench.writes(data)
+        if phase % 2:
+            # A limit that only the next load ends
+            await bench.step({"drift_limit": 1})
+            plan["rise"] = bench.cycle + 2
+            await bench.idle(bench.rng.randrange(3, 20))
+    bench.finish()
+    counts = bench.counts
+    assert counts["wr held by limit"] > 50, dict(counts)
+    assert counts["limit hold ended by clear"] > 5 and counts["limit hold ended by load"] > 3, \
+        dict(counts)

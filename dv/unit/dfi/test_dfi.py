@@ -51,6 +51,7 @@ CASES = [
     "dfi_lane_delays",
     "dfi_update_window",
     "dfi_measured_hold",
+    "dfi_limit_hold",
 ]
 
 
