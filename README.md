@@ -470,7 +470,7 @@ known issues.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1 (only while the debt stays within POSTPONE, which is asserted in simulation, not proven), the refresh yield to a waiting head, and that every ECC victim copy is owed by a sector write. Not proven: the debt limit itself, the refresh terms R_f, R_c, U, W_ab, P_ab and V, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure. The bound does not yet count the oscillator commands and write holds of drift tracking. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift` and `pdm_dqtrain`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
+| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift` and `pdm_dqtrain`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_dqdrift, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
@@ -478,8 +478,8 @@ known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` run in `make test` as strict known failures. With DQT_EN set before INIT_START, the bound timing checker's rule `a_init_cmd_kind`, which allows only MRW, ZQSTART and ZQLATCH while initialization is busy, fires when DQ training of the boot set point starts, so no case gets past initialization, and the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. A probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. After a drift limit, writes may go out before the retraining stops traffic. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
-| Drift tracking | The tracker is the lowest-priority command source, so under saturated traffic its commands can wait long, and an OSC_STOP accepted later than RUN cycles after OSC_START lengthens the oscillator run, which biases the count against a baseline measured with traffic stopped (the verification plan's tracking budget holds only while the stop is at most 2 cycles late). `pdm_dfi` holds WR and WR_FIFO of a rank in an update window and after a switch, but `dfi_wr_hold` does not reach the scheduler, which keeps presenting the held WRs. The ranks are measured one after the other, so rank 1's first measurement after a switch waits for rank 0's. TPC resets to zero, so tracking corrects nothing until software programs it. |
+| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` run in `make test` as strict known failures. With DQT_EN set before INIT_START, the bound timing checker's rule `a_init_cmd_kind`, which allows only MRW, ZQSTART and ZQLATCH while initialization is busy, fires when DQ training of the boot set point starts, so no case gets past initialization, and the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. A probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
+| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases, which would show the rules together, do not get past initialization (row above). |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
