@@ -1928,12 +1928,13 @@ device's DQS-to-DQ delay grows. The baseline count of each rank is measured
 at the end of its training and stored with the set point's results.
 
 The run that the device measures must be the programmed one, because the
-baseline was measured with traffic stopped. OSC_STOP is therefore accepted
-exactly RUN cycles after the accept of OSC_START (four cycles when RUN is
-below four), and the tracker's commands go ahead of the scheduler's. An
-OSC_STOP that is accepted later, because a sequencer or urgent refresh
-command took the slot or held back its permit, ends the measurement. Its
-count is never read and the rank is measured again at once.
+baseline was measured with traffic stopped. The tracker's commands go ahead
+of the scheduler's, and OSC_STOP is presented so that it is accepted exactly
+RUN cycles after the accept of OSC_START (four cycles when RUN is below
+four). An OSC_STOP that is accepted later ends the measurement. This happens
+when a sequencer or urgent refresh command takes its slot, or when a refresh
+MRR, ZQLATCH or REFAB of the rank holds back its permit. The late count is
+never read and the rank is measured again at once.
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
@@ -1952,14 +1953,6 @@ measurement, so no error accumulates. When ``|corr|`` reaches LIMIT, the
 drift interrupt is raised and the set point's results are marked stale, so
 the next switch into it retrains.
 
-From the cycle of a correction at LIMIT on either channel, no WR is accepted
-on either channel (ACT, RD and every other command run) until the next
-timing load or until software clears the set point's STALE bit. The load is
-the end of the retraining that the limit starts after a switch, of a
-retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
-Software should answer the drift interrupt with one of these, because the
-writes stay queued until then.
-
 A changed write DQ delay reaches the lane port in an update window. No WR or
 WR_FIFO is accepted to the rank from the request of the window until the
 last write burst to the rank has left the PHY, the delay outputs then
@@ -1971,6 +1964,15 @@ other command run) until one measurement at the new set point has set its
 correction. A correction at or past LIMIT then marks the set point stale and
 it is retrained before traffic resumes. A measurement in progress when the
 sequencer quiesces the channel is dropped and its count is never used.
+
+From the cycle in which a correction at LIMIT pulses ``drift_limit`` on
+either channel, no WR is accepted on either channel (ACT, RD and every other
+command run) until the next
+timing load or until software clears the set point's STALE bit. The load is
+the end of the retraining that the limit starts after a switch, of a
+retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
+Software should answer the drift interrupt with one of these, because the
+writes stay queued until then.
 
 Sequencing
 ----------
