@@ -187,28 +187,31 @@ module pdm_dqdrift (
   end
 
   // Oscillator runs, one count per rank
-  reg  [        RUN_W-1:0] run_left_q  [0:PDM_NUM_RANKS-1];
-  wire [        RUN_W-1:0] run_load;
-  wire [PDM_NUM_RANKS-1:0] stop_want;
-  reg                      cmd_rank_s2;
+  reg  [PDM_NUM_RANKS*RUN_W-1:0] run_left_q;
+  wire [              RUN_W-1:0] run_load;
+  wire [      PDM_NUM_RANKS-1:0] stop_want;
+  reg                            cmd_rank_s2;
 
   assign run_load = (cfg_run < RUN_MIN) ? RUN_MIN : cfg_run;
 
   genvar rank;
   generate
     for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_run
+      wire [RUN_W-1:0] left;
+
+      assign left = run_left_q[rank*RUN_W+:RUN_W];
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          run_left_q[rank] <= {RUN_W{1'b0}};
+          run_left_q[rank*RUN_W+:RUN_W] <= {RUN_W{1'b0}};
         end else if (start_accept && (start_rank_q == rank)) begin
-          run_left_q[rank] <= run_load;
-        end else if (run_left_q[rank] != {RUN_W{1'b0}}) begin
-          run_left_q[rank] <= run_left_q[rank] - RUN_ONE;
+          run_left_q[rank*RUN_W+:RUN_W] <= run_load;
+        end else if (left != {RUN_W{1'b0}}) begin
+          run_left_q[rank*RUN_W+:RUN_W] <= left - RUN_ONE;
         end
       end
 
-      assign stop_want[rank] = started_q[rank] && !stopped_q[rank] &&
-          (run_left_q[rank] <= RUN_LEAD);
+      assign stop_want[rank] = started_q[rank] && !stopped_q[rank] && (left <= RUN_LEAD);
     end
   endgenerate
 
@@ -391,8 +394,8 @@ module pdm_dqdrift (
 
   assign want_stop = |stop_want;
   assign stop_rank = stop_want[1] && (!stop_want[0] ||
-                                      ((run_left_q[0] == {RUN_W{1'b0}}) &&
-                                       (run_left_q[1] != {RUN_W{1'b0}})));
+                                      ((run_left_q[0+:RUN_W] == {RUN_W{1'b0}}) &&
+                                       (run_left_q[RUN_W+:RUN_W] != {RUN_W{1'b0}})));
 
   always @(*) begin
     want_cmd  = 1'b1;
@@ -477,7 +480,7 @@ module pdm_dqdrift (
       (cmd_name_s2 == PDM_CMD_MPC);
   assign stop_accept = cmd_accept && (cmd_mrf_s2 == PDM_MPC_OSC_STOP) &&
       (cmd_name_s2 == PDM_CMD_MPC);
-  assign stop_late = (run_left_q[cmd_rank_s2] == {RUN_W{1'b0}});
+  assign stop_late = (run_left_q[cmd_rank_s2*RUN_W+:RUN_W] == {RUN_W{1'b0}});
   assign mrr_accept = cmd_accept && (cmd_name_s2 == PDM_CMD_MRR);
 
   assign drift_cmd_valid = cmd_live;
