@@ -235,7 +235,8 @@ module pdm_dfi #(
 
   // The tracker goes ahead of the scheduler and of refresh that is not
   // urgent, so its OSC_STOP meets the run and traffic cannot keep its other
-  // commands out. It presents four commands per rank in an interval.
+  // commands out. It presents four commands per rank in an interval, and two
+  // more for each stop that came late.
   assign dfi_take_seq     = seq_cmd_valid;
   assign dfi_ref_first    = ref_cmd_valid && ref_cmd_urgent;
   assign dfi_ref_spare    = !dfi_sched_offer && !drift_cmd_valid;
