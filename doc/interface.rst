@@ -2376,7 +2376,9 @@ yield to the scheduler's head as the Refresh section describes.
 ``ref_urgent[1:0]`` is high for a rank that is refreshed,
 not held off by the sequencer, and whose debt is above zero and at or above
 URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
-rank's held banks, as the Refresh section describes.
+rank's held banks, as the Refresh section describes. ``pdm_dfi`` drives
+``dfi_wr_hold[1:0]``, which stops the scheduler's WRs to a rank during the
+write holds of section 15.5.
 
 The refresh debt is passed to the register block on the signals listed in the
 following table.
