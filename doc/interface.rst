@@ -1927,8 +1927,21 @@ cycles, OSC_STOP, then MRR of OSC_LO and OSC_HI. The count falls as the
 device's DQS-to-DQ delay grows. The baseline count of each rank is measured
 at the end of its training and stored with the set point's results.
 
+The run that the device measures must be the programmed one, because the
+baseline was measured with traffic stopped. The tracker's commands go ahead
+of the scheduler's, and OSC_STOP is presented so that it is accepted exactly
+RUN cycles after the accept of OSC_START (four cycles when RUN is below
+four). An OSC_STOP that is accepted later ends the measurement. This happens
+when a sequencer or urgent refresh command takes its slot, or when a refresh
+MRR, ZQLATCH or REFAB of the rank holds back its permit. The late count is
+never read and the rank is measured again at once.
+
 While traffic runs, each rank in use is measured every INTERVAL cycles of
-the running set point. The correction is
+the running set point. The runs of both ranks overlap. Rank 1 is started
+after rank 0, a few cycles later when no other command is in the way, and
+each run is stopped RUN cycles after its own start. The counts are then read
+in rank order, and rank 1 is read once the update window of rank 0 has
+closed. The correction is
 
 ``corr = clamp((count - baseline) * TPC >>> 4, -128, 127)``
 
@@ -1943,13 +1956,23 @@ the next switch into it retrains.
 A changed write DQ delay reaches the lane port in an update window. No WR or
 WR_FIFO is accepted to the rank from the request of the window until the
 last write burst to the rank has left the PHY, the delay outputs then
-change, and WRs resume in the next cycle.
+change, and WRs resume in the next cycle. The scheduler picks no WR of a
+held rank, so the rank's ACT, PRE and RD commands go on during the hold.
 
 At the end of every switch, WRs to each rank are held (ACT, RD and every
 other command run) until one measurement at the new set point has set its
 correction. A correction at or past LIMIT then marks the set point stale and
 it is retrained before traffic resumes. A measurement in progress when the
 sequencer quiesces the channel is dropped and its count is never used.
+
+From the cycle in which a correction at LIMIT pulses ``drift_limit`` on
+either channel, no WR is accepted on either channel (ACT, RD and every other
+command run) until the next
+timing load or until software clears the set point's STALE bit. The load is
+the end of the retraining that the limit starts after a switch, of a
+retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
+Software should answer the drift interrupt with one of these, because the
+writes stay queued until then.
 
 Sequencing
 ----------
@@ -2022,9 +2045,15 @@ whole of a training.
                                                [8] retry
    0x260   DRIFT_INTERVAL  RW    0x0000_8000   [23:0] measurement interval,
            (+0x10 per SP)                      cycles of the set point
-   0x264   DRIFT_RUN       RW    0x0000_0100   [15:0] RUN, oscillator run
+   0x264   DRIFT_RUN       RW    0x00FF_0100   [15:0] RUN, oscillator run
            (+0x10 per SP)                      cycles, [23:16] TPC, signed
-                                               taps per count in 1/16 tap
+                                               taps per count in 1/16 tap.
+                                               TPC resets to -1 because the
+                                               nominal oscillator counts
+                                               (64 - d) / 16 per cycle at a
+                                               DQS-to-DQ delay of d taps, so
+                                               a run of the reset RUN (256)
+                                               loses 16 counts per tap
    0x268   DRIFT_LIMIT     RW    0x0000_0008   [6:0] LIMIT, taps
            (+0x10 per SP)
    0x2A0   DRIFT_STATUS    RO    0             [15:0] last count,
@@ -2232,8 +2261,9 @@ A scrub entry keeps ``chan_idle`` low from its admission to its free.
 
 Command sources present registered commands to ``pdm_dfi``. The sequencer
 (``seq_cmd_*``) has the highest priority and is always accepted. Then comes
-refresh with ``ref_cmd_urgent`` set, then the scheduler (``sched_cmd_*``),
-then refresh and maintenance without it. A source that is not accepted keeps
+refresh with ``ref_cmd_urgent`` set, then the drift tracker
+(``drift_cmd_*``), then the scheduler (``sched_cmd_*``), then refresh and
+maintenance without it. A source that is not accepted keeps
 its command and may change it, except that the scheduler keeps its head's
 command until it is accepted or masked by an accepted command. ``dfi_acc_*`` gives the accepted command of the
 cycle, combinationally, to every unit.
@@ -2346,7 +2376,9 @@ yield to the scheduler's head as the Refresh section describes.
 ``ref_urgent[1:0]`` is high for a rank that is refreshed,
 not held off by the sequencer, and whose debt is above zero and at or above
 URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
-rank's held banks, as the Refresh section describes.
+rank's held banks, as the Refresh section describes. ``pdm_dfi`` drives
+``dfi_wr_hold[1:0]``, which stops the scheduler's WRs to a rank during the
+write holds of section 15.5.
 
 The refresh debt is passed to the register block on the signals listed in the
 following table.
@@ -3039,7 +3071,8 @@ those of ``pdm_dqdrift``.
    dfi_mrr_src              in     1      0 refresh, 1 tracker
    dfi_mrr_value            in     8
    dfi_upd_done             in     1      update window done, delay changed
-   drift_cmd_valid          out    1      MPC or MRR, lowest priority source
+   drift_cmd_valid          out    1      MPC or MRR, taken ahead of the
+                                          scheduler
    drift_cmd                out    4
    drift_cmd_rank           out    1
    drift_cmd_mrf            out    4
@@ -3058,20 +3091,28 @@ those of ``pdm_dqdrift``.
 
 The tracker times its commands from the permits as refresh does. A command
 presented in cycle ``c`` had its permit in cycle ``c-2``, and no command of
-the same rank other than RD, WR and PRE, nor for an MRR any RD, WR, MRR or
-MPC, was accepted in cycles ``c-3`` to ``c-1``. OSC_STOP is presented RUN
-cycles after the accept of OSC_START, and no sooner than four cycles after
-it. The ranks are measured one after the other, and each result opens its
-update window, held until ``dfi_upd_done``, before the next measurement
-starts. A trainer request is measured at the rank given with it, returns its
-count on ``drift_count`` and changes no correction, window or measured flag.
+the same rank that holds back an MRW or MRR (REFAB, MRW, MRR, ZQLATCH, CBT
+entry or exit, or MPC), nor for an MRR any RD, WR, MRR or MPC, was accepted
+in cycles ``c-3`` to ``c-1``. Row and column traffic therefore never delays
+a tracker command. OSC_STOP is presented RUN cycles after the accept of
+OSC_START, and no sooner than four cycles after it. It goes ahead of an
+OSC_START or MRR that is waiting, and a stop that is still on time goes
+ahead of a late one. A rank whose stop is accepted late is not read. The
+ranks due are started in rank order, and after the last stop the counts of
+the runs stopped on time are read in rank order. Each result opens its
+update window, held until ``dfi_upd_done``, and the next rank is read after
+the done. A trainer request is measured at the rank given with it, returns
+its count on ``drift_count`` and changes no correction, window or measured
+flag. A trainer request whose stop was late is measured again.
 ``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
 
-``pdm_dfi`` accepts tracker commands in cycles that no other source takes,
-tags the MRR tracking record with its source, holds WR and WR_FIFO to a rank
-from an update request until the window is done and while its
-``drift_measured`` bit is low after a switch, and routes RDDQ_CAL and RD_FIFO
-beats to the trainer. Its signals for DQ training and tracking, beside the
+``pdm_dfi`` accepts tracker commands after the sequencer's and urgent
+refresh and ahead of the scheduler's and other refresh, tags the MRR
+tracking record with its source, holds WR and WR_FIFO to a rank from an
+update request until the window is done and while its ``drift_measured``
+bit is low after a switch, holds every WR of the channel after a drift
+limit as section 15.5 describes, and routes RDDQ_CAL and RD_FIFO beats to
+the trainer. Its signals for DQ training and tracking, beside the
 tracker's and the trainer's above, are listed in the following table.
 
 .. table:: DFI signals of DQ training and tracking
@@ -3085,19 +3126,25 @@ tracker's and the trainer's above, are listed in the following table.
    cfg_lane_wr              in     24     its DQ_WR fields
    cfg_lane_rd              in     24     its DQ_RD delay fields
    cfg_lane_rd_vref         in     28     its DQ_RD VREF fields
+   cfg_dq_stale             in     1      STALE bit of the running set point
+   drift_limit              in     1      the channel's own limit pulse
+   chan_peer_limit          in     1      ``drift_limit`` of the other channel
    dfi_acc_mrf              out    4      field name or MPC operation of the
                                           accepted command
-   dfi_wr_hold              out    2      WRs to the rank are held (window or
-                                          first measurement)
+   dfi_wr_hold              out    2      to ``pdm_sched``: WRs to the rank are
+                                          held (window, first measurement or
+                                          drift limit)
    phy_lane_wl_delay        out    24     lane ports, registered
    phy_lane_wr_delay        out    24
    phy_lane_rd_delay        out    24
    phy_lane_rd_vref         out    28
    =======================  =====  =====  =========================================
 
-A WR of the scheduler to a held rank is not accepted, and the cycle is left to
-refresh and the tracker, so a scheduler that keeps offering the WR delays no
-measurement. ``dfi_wr_hold`` lets the scheduler offer other commands instead.
+``dfi_wr_hold`` is decoded from registers of the tracker and the lane logic
+in the cycle it applies. The scheduler forms no WR candidate of a held rank
+and withdraws a presented WR whose rank became held inside its pick loop,
+so it offers its other commands instead. ``pdm_dfi`` also refuses a WR to a
+held rank, and the cycle is then left to refresh and the tracker.
 A WR_FIFO comes on the sequencer path, which is always accepted, so the
 sequencer issues none to a rank in an update window. ``dfi_upd_done`` pulses
 in the cycle in which the new delay is on the port. That is the cycle after

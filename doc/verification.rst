@@ -62,8 +62,9 @@ The benches are listed in the following table. All of them run under
                                      DECERR, out-of-order return, R and W rate
    ``dv/unit/sched``                 scheduler and timing engine against an independent spacing
                                      model, hazard order, starvation bound, column rate, scrub
-                                     admission, credits, frees, races, the aged-scrub hold and
-                                     steals in the slot of a held head command
+                                     admission, credits, frees, races, the aged-scrub hold,
+                                     steals in the slot of a held head command and the write
+                                     hold of each rank
    ``dv/unit/refresh``               refresh engine: debt, rounds, urgency, pull-in and its
                                      escalation under traffic at every set point and the hot
                                      rate, a pull-in held at its limit, the count across a
@@ -87,13 +88,16 @@ The benches are listed in the following table. All of them run under
                                      encode, decode, poison, merged check bytes, fill and copy
                                      beats, scrub merges, writes and reports, and the DQ
                                      paths: WR_FIFO lines against the bench's FIFO pattern,
-                                     trainer reads, MRR sources, the tracker source, lane
-                                     delays, update windows and the first-measurement hold
+                                     trainer reads, MRR sources, the tracker source ahead of
+                                     the scheduler, lane delays, update windows and the
+                                     first-measurement hold
    ``dv/unit/dqdrift``               drift tracker against its own measurement model: interval
                                      and command order, the correction formula on random
                                      counts, baselines and TPC, clamps, LIMIT, measured flags,
                                      dropped measurements, trainer requests, permits under
-                                     contention, reset under a measurement
+                                     contention, reset under a measurement, late stops that
+                                     are never read, overlapping runs of both ranks under
+                                     row traffic
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)
@@ -812,7 +816,7 @@ of ``R`` cycles, counted from OSC_START to OSC_STOP, counts
 ``floor(R * (64 - D) / 16)``, clamped to 16 bits, so the count falls by
 ``R / 16`` for each tap of delay. The TPC that makes the correction follow the
 centre is ``-256 / R`` in sixteenths of a tap, which is -1 at the reset RUN
-of 256. TPC resets to zero, so every DQ case programs it.
+of 256 and is the reset value of TPC.
 
 The correction is floored to whole taps and the count is a whole number,
 while the centre is rounded to the nearest tap. With TPC -1 at RUN 256 the
