@@ -15,6 +15,12 @@ ECC_LINES = 16      # lines of the ECC line cache
 BANKS = 8
 PULLIN_LIMIT = 16   # deepest pull-in below zero
 SEQ_MRW = 8         # sequencer MRWs per rank beside traffic in one quiesce
+DRIFT_COMMANDS = 4  # OSC_START, OSC_STOP and the MRRs of OSC_LO and OSC_HI
+UPDATE_TAIL = 6     # WR accept to the first WR after the update window, beyond WL
+
+# DRIFT_INTERVAL and DRIFT_RUN at reset, the test configuration's tracking
+DRIFT_INTERVAL_RESET = 0x8000
+DRIFT_RUN_RESET = 0x100
 
 RATE_SHIFT = {"1x": 0, "quarter": 2}
 
@@ -63,14 +69,18 @@ def per_bank_condition(t, interval, two_ranks):
 
 
 def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quarter",
-                     derated=True, merge=14, fill=0, copy=0, all_bank=None):
+                     derated=True, merge=14, fill=0, copy=0, all_bank=None, drift_interval=0,
+                     drift_run=0):
     """Bound of the scheduler description (section Urgency and starvation
     bound) from the registers of the running set point.
 
     regs holds the timing fields, TREFI, MR4_INTERVAL and ZQ_INTERVAL, in
-    either spelling; all_bank overrides its ALL_BANK field. merge, fill and
-    copy are M, F and Q of the bench in cycles."""
+    either spelling, and WL where drift tracking runs; all_bank overrides its
+    ALL_BANK field. merge, fill and copy are M, F and Q of the bench in
+    cycles. drift_interval and drift_run are DRIFT_INTERVAL and RUN, and a
+    drift_interval of 0 means DRIFT_EN clear."""
     t = _registers(regs)
+    wl = {name.lower(): value for name, value in regs.items()}.get("wl", 0)
     if all_bank is None:
         all_bank = bool(regs.get("ALL_BANK", regs.get("all_bank", 0)))
     d = t["DERATE"] if derated else 0
@@ -94,17 +104,28 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
     older = 2 * (QUEUE - 1) * (u_act + LOOP)
     ahead = postpone + PULLIN_LIMIT + 1
     polls = Fraction(1, max(t["MR4_INTERVAL"], 1)) + Fraction(2, max(t["ZQ_INTERVAL"], 1))
+
+    # Drift tracking: its commands count with the polls, and a WR head waits
+    # out one update window of its rank per interval
+    tracking = drift_interval > 0
+    update = (wl + UPDATE_TAIL + LOOP) if tracking else 0
+    update_rate = Fraction(update, drift_interval) if tracking else 0
+    due = DRIFT_COMMANDS * ranks * maint + update if tracking else 0
+    first_measure = (ranks * (drift_run + DRIFT_COMMANDS * maint + merge + update)
+                     if tracking else 0)
+    if tracking:
+        polls += Fraction(DRIFT_COMMANDS, drift_interval)
     close = max(t["tRAS"] + d, t["tRTP"] + 2, t["tWRPRE"] + 2, 5)
     ready = max(t["tRPpb"] + d, LOOP)
     terms = {
         "L": LOOP, "N": QUEUE, "D": d, "I": interval, "S": starve, "M": merge, "F": fill,
         "Q": copy, "T_pre": t_pre, "T_act": t_act, "T_col": t_col, "S_pre": s_pre,
         "S_act": s_act, "S_col": s_col, "E_m": maint, "P": copies, "O": older,
-        "J": ahead, "T_close": close,
+        "J": ahead, "T_close": close, "V": polls, "W_u": update, "X_d": first_measure,
     }
     result = Bound(all_bank=all_bank, finite=False, terms=terms)
     base = (2 * s_pre + 2 * s_col + max(merge, fill) + copy + copies * (4 + LOOP) + older +
-            3 * ranks * maint)
+            3 * ranks * maint + due)
 
     if not all_bank:
         room, window, wait, catch = per_bank_condition(t, interval, two_ranks)
@@ -116,7 +137,7 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
             return result
         act = s_act + window + others
         rate_cost = (Fraction(others, interval) + Fraction(hit, BANKS * interval) +
-                     ranks * (maint + interval) * polls)
+                     ranks * (maint + interval) * polls + update_rate)
         fixed = base + 2 * act + 2 * hit + others * ahead
         # Catch-up after a quiesce: pairs until the debt is below URGENT, with
         # the ticks that fall due while they run
@@ -128,7 +149,8 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
         pull_cost = (pull * (u_act + LOOP + others) + _up(Fraction(pull, BANKS)) * hit +
                      close + BANKS + ready + t["tRFCab"] + LOOP)
         quiesce = (hold + t["tRFCpb"] + s_act + s_col + others * pairs +
-                   _up(Fraction(pairs, BANKS)) * hit + SEQ_MRW * ranks * maint + pull_cost)
+                   _up(Fraction(pairs, BANKS)) * hit + SEQ_MRW * ranks * maint + pull_cost +
+                   first_measure)
         terms.update({"K": pairs, "U": hold, "Z": pull_cost})
     else:
         # REFAB bursts from URGENT until the debt is below eight
@@ -148,12 +170,14 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
         period = episode + max(urgent - BANKS, 1) * interval
         chain = s_pre + s_act + s_col
         slots = (BANKS + refabs) if two_ranks else 0
-        rate_cost = Fraction(episode + slots + chain, period) + ranks * 2 * maint * polls
+        rate_cost = (Fraction(episode + slots + chain, period) + ranks * 2 * maint * polls +
+                     update_rate)
         fixed = base + 2 * s_act + episode + slots + chain
         after = burst(postpone)
         pull_cost = 2 * (start + spacing) + chain
         quiesce = (start + after * spacing + t["tRFCab"] + LOOP + chain +
-                   ((BANKS + after) if two_ranks else 0) + SEQ_MRW * ranks * maint + pull_cost)
+                   ((BANKS + after) if two_ranks else 0) + SEQ_MRW * ranks * maint + pull_cost +
+                   first_measure)
         terms.update({"n_b": refabs, "W_ab": episode, "P_ab": period, "K": after,
                       "Z": pull_cost})
         if rate_cost >= 1:
@@ -173,11 +197,13 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
 
 
 def set_point_bound(sp, starve, postpone, urgent, two_ranks=True, rate="quarter",
-                    derated=True, merge=14, fill=0, copy=0, all_bank=None):
-    """The bound at a set point of the test configuration."""
+                    derated=True, merge=14, fill=0, copy=0, all_bank=None, tracking=False):
+    """The bound at a set point of the test configuration, with drift
+    tracking at its reset intervals where tracking is true."""
     from .spec import timing_registers, ALL_BANK_SP
     regs = timing_registers(sp)
     if all_bank is None:
         all_bank = ALL_BANK_SP[sp]
     return starvation_bound(regs, starve, postpone, urgent, two_ranks, rate, derated, merge,
-                            fill, copy, all_bank)
+                            fill, copy, all_bank,
+                            DRIFT_INTERVAL_RESET if tracking else 0, DRIFT_RUN_RESET)

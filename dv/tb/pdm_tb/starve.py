@@ -12,6 +12,11 @@ QUEUE = 32
 PULL_IN = 16
 VICTIM_LINES = 16
 
+# Drift tracking of the test configuration, DRIFT_INTERVAL and DRIFT_RUN at
+# their reset values
+DRIFT_INTERVAL = 32768
+DRIFT_RUN = 256
+
 
 # -----------------------------------------------------------------------------
 # Set points of the test configuration in the bench's register names
@@ -40,8 +45,9 @@ def _up(value):
 
 
 def _common(tim, starve, interval, mr4_interval, zq_interval, merge, fill, copy, derated,
-            two_ranks):
-    """Terms shared by both refresh modes."""
+            two_ranks, drift):
+    """Terms shared by both refresh modes. drift is None with DRIFT_EN clear,
+    or DRIFT_INTERVAL, RUN and WL."""
     d = tim["derate"] if derated else 0
     t = {"S": starve, "N": QUEUE, "L": LOOP, "D": d, "I": interval}
     t["R"] = 2 if two_ranks else 1
@@ -60,12 +66,21 @@ def _common(tim, starve, interval, mr4_interval, zq_interval, merge, fill, copy,
     t["S_col"] = t["T_col"] + loop + 3 * (t["U_col"] + loop)
     t["E_m"] = max(tim["tmrr"], tim["tmrd"], tim["tzqlat"], tim["tccd"], tim["trtrs"]) + loop
     t["V"] = Fraction(1, max(mr4_interval, 1)) + Fraction(2, max(zq_interval, 1))
+    t["W_u"], t["X_d"], t["drift_rate"], t["drift_due"] = 0, 0, 0, 0
+    if drift is not None:
+        every, run, wl = drift
+        # OSC_START, OSC_STOP, two MRRs, then an update window of WL + 6
+        t["V"] += Fraction(4, every)
+        t["W_u"] = wl + 6 + loop
+        t["drift_rate"] = Fraction(t["W_u"], every)
+        t["drift_due"] = 4 * t["R"] * t["E_m"] + t["W_u"]
+        t["X_d"] = t["R"] * (run + 4 * t["E_m"] + merge + t["W_u"])
     t["P"] = VICTIM_LINES + QUEUE
     t["O"] = 2 * (QUEUE - 1) * (t["U_act"] + loop)
     t["T_close"] = max(tim["tras"] + d, tim["trtp"] + 2, tim["twrpre"] + 2, 5)
     t["precharge"] = max(tim["trppb"] + d, loop)
     t["fixed"] = (2 * t["S_pre"] + 2 * t["S_col"] + max(merge, fill) + copy +
-                  t["P"] * (4 + loop) + t["O"] + 3 * t["R"] * t["E_m"])
+                  t["P"] * (4 + loop) + t["O"] + 3 * t["R"] * t["E_m"] + t["drift_due"])
     return t
 
 
@@ -82,14 +97,15 @@ def _per_bank(t, tim, postpone, urgent):
     if t["R_c"] >= i:
         raise Unbounded(f"catch-up spacing {t['R_c']} not below the interval {i}")
     t["X_0"] = (t["fixed"] + 2 * (t["S_act"] + t["W"] + g) + 2 * t["Y"] + g * t["J"])
-    t["rho"] = Fraction(g, i) + Fraction(t["Y"], 8 * i) + t["R"] * (t["E_m"] + i) * t["V"]
+    t["rho"] = (Fraction(g, i) + Fraction(t["Y"], 8 * i) + t["R"] * (t["E_m"] + i) * t["V"] +
+                t["drift_rate"])
     t["K"] = _up((postpone - urgent + 2 + Fraction(t["R_f"] - t["R_c"], i)) /
                  (1 - Fraction(t["R_c"], i)))
     t["U"] = t["R_f"] + (t["K"] - 1) * t["R_c"]
     t["Z"] = ((postpone + PULL_IN) * (t["U_act"] + loop + g) + _up(Fraction(postpone + PULL_IN, 8))
               * t["Y"] + t["T_close"] + 8 + t["precharge"] + tim["trfcab"] + loop)
     t["X"] = (t["U"] + tim["trfcpb"] + t["S_act"] + t["S_col"] + g * t["K"] +
-              _up(Fraction(t["K"], 8)) * t["Y"] + 8 * t["R"] * t["E_m"] + t["Z"])
+              _up(Fraction(t["K"], 8)) * t["Y"] + 8 * t["R"] * t["E_m"] + t["Z"] + t["X_d"])
 
 
 def _burst(t, debt):
@@ -113,22 +129,22 @@ def _all_bank(t, tim, postpone, urgent):
     t["G_ab"] = 8 + t["n_b"] if two else 0
     t["X_0"] = t["fixed"] + 2 * t["S_act"] + t["W_ab"] + t["G_ab"] + t["C"]
     t["rho"] = (Fraction(t["W_ab"] + t["G_ab"] + t["C"], t["P_ab"]) +
-                2 * t["R"] * t["E_m"] * t["V"])
+                2 * t["R"] * t["E_m"] * t["V"] + t["drift_rate"])
     t["K"] = _burst(t, postpone)
     t["Z"] = 2 * (t["A_0"] + t["R_ab"]) + t["C"]
     after = 8 + t["K"] if two else 0
     t["X"] = (t["A_0"] + t["K"] * t["R_ab"] + tim["trfcab"] + loop + t["C"] + after +
-              8 * t["R"] * t["E_m"] + t["Z"])
+              8 * t["R"] * t["E_m"] + t["Z"] + t["X_d"])
 
 
 def starvation_terms(tim, starve, trefi, postpone, urgent, mr4_interval, zq_interval,
                      merge=14, fill=0, copy=0, all_bank=False, two_ranks=True, quarter=True,
-                     derated=True):
+                     derated=True, drift=None):
     """Every term of the starvation bound at the registers of the running set
     point. Raises Unbounded where the bound has no finite value."""
     interval = trefi // 4 if quarter else trefi
     t = _common(tim, starve, interval, mr4_interval, zq_interval, merge, fill, copy, derated,
-                two_ranks)
+                two_ranks, drift)
     if all_bank:
         _all_bank(t, tim, postpone, urgent)
     else:
@@ -149,16 +165,18 @@ def starvation_terms_or_none(tim, starve, trefi, postpone, urgent, mr4_interval,
         return None
 
 
-def set_point_terms(sp, starve, postpone, urgent, all_bank=None, **options):
+def set_point_terms(sp, starve, postpone, urgent, all_bank=None, tracking=False, **options):
     """Terms at a set point of the test configuration, in its refresh mode
-    unless all_bank is given."""
+    unless all_bank is given, and with drift tracking at its reset intervals
+    where tracking is true."""
     fields = spec.timing_registers(sp)
-    tim, _, _, trefi = bench_timing(sp)
+    tim, _, wl, trefi = bench_timing(sp)
     if all_bank is None:
         all_bank = bool(fields["ALL_BANK"])
+    drift = (DRIFT_INTERVAL, DRIFT_RUN, wl) if tracking else None
     return starvation_terms_or_none(tim, starve, trefi, postpone, urgent,
                                     fields["MR4_INTERVAL"], fields["ZQ_INTERVAL"],
-                                    all_bank=all_bank, **options)
+                                    all_bank=all_bank, drift=drift, **options)
 
 
 def merge_latency(sp, ecc=False):

@@ -35,14 +35,15 @@ def line_address(row, rank, bank, column, channel):
 
 
 # B of the scheduler description's table of the test configuration at the
-# quarter rate with two ranks, computed there with M of 14 cycles
-TABLED = {0: 310176, 3: 266400}
+# quarter rate with two ranks, computed there with M of 14 cycles and drift
+# tracking at its reset intervals
+TABLED = {0: 355616, 3: 291776}
 TABLED_MERGE = 14
 
 
 def figure(sp, merge):
     """The bound at a set point of the test configuration at the hot rate."""
-    terms = starve.set_point_terms(sp, STARVE, POSTPONE, URGENT, merge=merge)
+    terms = starve.set_point_terms(sp, STARVE, POSTPONE, URGENT, merge=merge, tracking=True)
     return None if terms is None else terms["B"]
 
 

@@ -168,13 +168,14 @@ def test_sched_starve(runner, testcase):
 
 
 # Starvation bound of the test configuration from the scheduler description,
-# SCHED_STARVE 1024, POSTPONE 56, URGENT 48: B at RATE_1X with one and two
+# SCHED_STARVE 1024, POSTPONE 56, URGENT 48, drift tracking at its reset
+# intervals: B at RATE_1X with one and two
 # ranks, B at the quarter rate with one and two ranks, and X
 TABLED_BOUND = {
-    0: (84192, 107648, 211520, 310176, 8343),
-    1: (62048, 65248, 104000, 112480, 1240),
-    2: (53408, 57664, 98944, 115008, 866),
-    3: (55520, 63936, 157344, 266400, 689),
+    0: (90656, 124672, 226016, 355616, 9039),
+    1: (64192, 69184, 107584, 119328, 1884),
+    2: (55456, 61472, 102848, 123072, 1502),
+    3: (57856, 68576, 164768, 291776, 1325),
 }
 
 
@@ -187,7 +188,7 @@ def test_starvation_figure_tabled():
         figures = []
         for quarter, two_ranks in ((False, False), (False, True), (True, False), (True, True)):
             terms = starve.set_point_terms(sp, 1024, 56, 48, quarter=quarter,
-                                           two_ranks=two_ranks)
+                                           two_ranks=two_ranks, tracking=True)
             assert terms is not None, f"SP{sp}: no finite figure"
             figures.append(terms["B"])
         figures.append(terms["X"])
