@@ -53,7 +53,9 @@ module pdm_refresh_checker (
     input logic [ 1:0] ref_tick,
     input logic        head_valid,
     input logic        head_rank,
-    input logic [ 1:0] rank_urgent
+    input logic [ 1:0] rank_urgent,
+    input logic [15:0] tim_bank_open,
+    input logic [ 1:0] ref_urgent
 );
 
   // Armed from the first reset
@@ -732,6 +734,67 @@ module pdm_refresh_checker (
     assert property (@(posedge clk) disable iff (!armed) waits && unforced |-> wait_run != 2'd3);
   end
 
+
+  // ===========================================================================
+  // ACT hold step
+  // ===========================================================================
+  // Under the ACT hold, the cycles in which the engine alone owes the rank its
+  // refresh command are at most HOLD_ENGINE between the hold's rise, the
+  // rank's last REFPB or REFAB, or the last accept that masks its refresh,
+  // and the next such command. A cycle is owed when traffic has run without a
+  // hold-off for three cycles, every held bank is closed with its REFPB
+  // permit up (the REFAB permit too when every bank is held), and no masking
+  // command of the rank was accepted in the cycle or the one before. A masking
+  // accept drops a pick already made, so the count starts again there.
+  localparam int HOLD_ENGINE = 3;
+
+  logic [2:0] run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= '0;
+    else run_q <= {run_q[1:0], (fsw_traffic_en || fsw_dqt_busy) && !fsw_ref_hold};
+  end
+
+  wire running = (fsw_traffic_en || fsw_dqt_busy) && !fsw_ref_hold && (&run_q[1:0]);
+
+  for (genvar r = 0; r < 2; r++) begin : g_hold_step
+    logic [7:0] touched;
+    logic       masked_wide;
+    logic       masked_any;
+    logic       owed;
+    logic       refreshed;
+    logic       restarted;
+    logic [5:0] engine_count;
+    wire  [7:0] held = ref_block[8*r+:8];
+    wire  [7:0] ready = tim_refpb_ready[8*r+:8] & ~tim_bank_open[8*r+:8];
+
+    always_comb begin
+      touched = '0;
+      if (dfi_acc_valid && (dfi_acc_rank == r)) touched[dfi_acc_bank] = 1'b1;
+      if (hist_valid_q[1] && (hist_rank_q[1] == r)) touched[hist_bank_q[1]] = 1'b1;
+    end
+
+    assign masked_wide = (dfi_acc_valid && (dfi_acc_rank == r) && acc_wide) ||
+        (hist_valid_q[1] && (hist_rank_q[1] == r) && hist_wide_q[1]);
+    assign masked_any = (dfi_acc_valid && (dfi_acc_rank == r)) ||
+        (hist_valid_q[1] && (hist_rank_q[1] == r));
+    assign owed = ref_urgent[r] && running && (held != '0) &&
+        ((held & ~(ready & ~touched)) == '0) &&
+        ((held == 8'hFF) ? (tim_refab_ready[r] && !masked_any) : !masked_wide);
+    assign restarted = dfi_acc_valid && (dfi_acc_rank == r) && (acc_wide || (held == 8'hFF));
+    assign refreshed = dfi_acc_valid && (dfi_acc_rank == r) &&
+        ((dfi_acc_cmd == PDM_CMD_REFPB) || (dfi_acc_cmd == PDM_CMD_REFAB));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) engine_count <= '0;
+      else if (!ref_urgent[r] || refreshed || restarted) engine_count <= '0;
+      else if (owed && (engine_count != '1)) engine_count <= engine_count + 1;
+    end
+
+    a_hold_engine_step :
+    assert property (@(posedge clk) disable iff (!armed) engine_count <= HOLD_ENGINE);
+  end
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -785,5 +848,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .ref_tick       ({g_rank[1].u_rank.tick, g_rank[0].u_rank.tick}),
     .head_valid     (sched_head_valid),
     .head_rank      (sched_head_rank),
-    .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0})
+    .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0}),
+    .tim_bank_open  (tim_bank_open),
+    .ref_urgent     (ref_urgent)
 );
