@@ -55,7 +55,9 @@ module pdm_refresh_checker (
     input logic        head_rank,
     input logic [ 1:0] rank_urgent,
     input logic [15:0] tim_bank_open,
-    input logic [ 1:0] ref_urgent
+    input logic [ 1:0] ref_urgent,
+    input logic        maint_mr4_due,
+    input logic [ 1:0] maint_zq_due
 );
 
   // Armed from the first reset
@@ -795,6 +797,47 @@ module pdm_refresh_checker (
     assert property (@(posedge clk) disable iff (!armed) engine_count <= HOLD_ENGINE);
   end
 
+  // ===========================================================================
+  // MRR and ZQ commands per interval
+  // ===========================================================================
+  // A rank's MRR needs an MR4 due since its last MRR, its ZQSTART a ZQ due
+  // not yet spent, and its ZQLATCH a ZQSTART since its last ZQLATCH. Two ZQ
+  // dues can wait at once, one taken and one pending.
+  for (genvar r = 0; r < 2; r++) begin : g_maint_count
+    wire       own = dfi_ref_accept && (ref_cmd_rank == r);
+    wire       mrr = own && (ref_cmd == PDM_CMD_MRR);
+    wire       zq_start = own && (ref_cmd == PDM_CMD_ZQSTART);
+    wire       zq_latch = own && (ref_cmd == PDM_CMD_ZQLATCH);
+    logic       mrr_owed;
+    logic [1:0] start_owed;
+    logic       latch_owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mrr_owed   <= 1'b0;
+        start_owed <= '0;
+        latch_owed <= 1'b0;
+      end else begin
+        if (maint_mr4_due) mrr_owed <= 1'b1;
+        else if (mrr) mrr_owed <= 1'b0;
+        if (maint_zq_due[r] && !zq_start && (start_owed != 2'd3)) start_owed <= start_owed + 2'd1;
+        else if (!maint_zq_due[r] && zq_start && (start_owed != 2'd0))
+          start_owed <= start_owed - 2'd1;
+        if (zq_start) latch_owed <= 1'b1;
+        else if (zq_latch) latch_owed <= 1'b0;
+      end
+    end
+
+    a_maint_mrr_due :
+    assert property (@(posedge clk) disable iff (!armed) mrr |-> mrr_owed);
+
+    a_maint_zqstart_due :
+    assert property (@(posedge clk) disable iff (!armed) zq_start |-> start_owed != 2'd0);
+
+    a_maint_zqlatch_start :
+    assert property (@(posedge clk) disable iff (!armed) zq_latch |-> latch_owed);
+  end
+
 endmodule
 
 bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
@@ -850,5 +893,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .head_rank      (sched_head_rank),
     .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0}),
     .tim_bank_open  (tim_bank_open),
-    .ref_urgent     (ref_urgent)
+    .ref_urgent     (ref_urgent),
+    .maint_mr4_due  (u_maint.mr4_due),
+    .maint_zq_due   (u_maint.zq_due)
 );

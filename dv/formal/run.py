@@ -30,6 +30,23 @@ TIMING_SIZE = ("spacing registers up to 7, DERATE up to 3, commands to every ban
                "permits of bank 0 of each rank and MPC permits")
 REFRESH_SIZE = ("TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, "
                 "no MR4, ZQ or pull-in")
+HOLD_SIZE = ("TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either "
+             "refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce")
+HOLD_PB_SIZE = ("TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank "
+                "mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce")
+HOLD_AB_SIZE = ("TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank "
+                "mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce")
+MAINT_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
+              "off, no pull-in")
+
+# Seconds of each proof at the last measurement, used only to start the long
+# ones first so that the pool ends close to the sum of times over the jobs
+WEIGHT = {
+    "port_reach": 234, "refresh": 200, "port_start_reach": 173, "port_data_reach": 161,
+    "port_data_bmc": 150, "port_order": 133, "ecc_withdraw_reach": 113, "ecc_tags": 95,
+    "sched_noloss": 86, "ecc_withdraw": 79, "sched_head_step": 69, "sched_reach": 65,
+    "sched_starve_reach": 60, "timing_reach": 55,
+}
 
 PROOFS = [
     ("sched_noloss", "scheduler entries neither lost nor duplicated",
@@ -58,6 +75,20 @@ PROOFS = [
      "refresh yields to a waiting head", "pdm_refresh", REFRESH_SIZE),
     ("refresh_reach", "refresh harness reaches forced bursts, a yield and the unforced REFPB "
      "of a wait", "pdm_refresh", REFRESH_SIZE),
+    ("refresh_debt", "refresh debt of a rank within POSTPONE while traffic runs",
+     "pdm_refresh", HOLD_SIZE),
+    ("refresh_hold", "per-bank: engine share of an ACT hold step within 3 owed cycles",
+     "pdm_refresh", HOLD_PB_SIZE),
+    ("refresh_hold_step", "per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT "
+     "hold or the last one", "pdm_refresh", HOLD_PB_SIZE),
+    ("refresh_hold_ab", "all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold "
+     "or the last one, engine share within 3", "pdm_refresh", HOLD_AB_SIZE),
+    ("refresh_hold_reach", "hold harness reaches the longest step, a forced REFPB and REFAB, "
+     "a held bank closed at its limit", "pdm_refresh", HOLD_SIZE),
+    ("refresh_maint", "MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, "
+     "per rank", "pdm_refresh", MAINT_SIZE),
+    ("refresh_maint_reach", "maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each "
+     "rank", "pdm_refresh", MAINT_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction, flush and a copy owed",
@@ -161,9 +192,12 @@ def main():
     if not chosen:
         raise SystemExit("no proof selected")
 
+    start = time.monotonic()
+    order = sorted(chosen, key=lambda p: -WEIGHT.get(p[0], 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {p[0]: pool.submit(run_one, p[0], build, args.timeout) for p in chosen}
+        futures = {p[0]: pool.submit(run_one, p[0], build, args.timeout) for p in order}
         results = {name: f.result() for name, f in futures.items()}
+    wall = time.monotonic() - start
 
     rows = []
     for name, prop, unit, size in chosen:
@@ -186,6 +220,7 @@ def main():
         print("| " + " | ".join(c.ljust(w) for c, w in zip(row, widths)) + " |")
     print()
     failed = [r for r in rows if r[5] != "pass"]
+    print(f"make formal: {wall:.0f} s wall time at {args.jobs} jobs")
     if failed:
         print(f"make formal: {len(failed)} of {len(rows)} proofs did not pass")
         return 1

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I rtl/include -G STEP=2 -G MODE=1 -G TREFI_MIN=12 -G TREFI_MAX=12 -G POSTPONE_MAX=11 --top pdm_formal_refresh_hold rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_hold.sv
+prep -top pdm_formal_refresh_hold
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_hold.sv dv/formal/pdm_formal_refresh_hold.sv

@@ -1,0 +1,431 @@
+// =============================================================================
+// pdm_formal_refresh_hold.sv : refresh debt limit and ACT hold proof
+// =============================================================================
+
+module pdm_formal_refresh_hold #(
+    parameter integer TREFI_MIN = 12,
+    parameter integer TREFI_MAX = 15,
+    parameter integer POSTPONE_MAX = 15,
+    parameter integer T_CLOSE = 2,
+    parameter integer T_PERMIT = 2,
+    parameter integer QUIESCE = 0,
+    parameter integer STEP = 0,
+    parameter integer MODE = 0,
+    parameter integer COVERS = 0
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        fsw_traffic_en,
+    input wire [15:0] cfg_trefi,
+    input wire [ 6:0] cfg_postpone,
+    input wire [ 6:0] cfg_urgent,
+    input wire        cfg_ref_all_bank,
+    input wire [15:0] tim_refpb_ready,
+    input wire [ 1:0] tim_refab_ready,
+    input wire [15:0] sched_bank_busy,
+    input wire        sched_head_valid,
+    input wire        sched_valid,
+    input wire [ 3:0] sched_cmd,
+    input wire [ 2:0] sched_bank,
+    input wire        sched_accept
+);
+
+  `include "pdm_defs.vh"
+
+  localparam integer DEBT_W = PDM_DEBT_W + 1;
+  localparam [DEBT_W-1:0] DEBT_ZERO = 16;
+  localparam integer STEP_W = 6;
+
+  // Two held banks can be open, closed one after the other, then the permit
+  // and the two pick stages to the presented command
+  localparam integer STEP_LIMIT = 2 * T_CLOSE + T_PERMIT + 5;
+
+  // ===========================================================================
+  // Reset, one set-point load, then traffic
+  // ===========================================================================
+  reg first_q = 1'b1;
+  reg started_q;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  wire load = !first_q && !started_q;
+
+  always @(*) begin
+    assume (rst_n == !first_q);
+    if (load) begin
+      assume ((cfg_trefi >= TREFI_MIN) && (cfg_trefi <= TREFI_MAX));
+      assume (!fsw_traffic_en);
+    end
+  end
+
+  reg [6:0] postpone_q;
+  reg [6:0] urgent_q;
+  reg       all_bank_q;
+
+  always @(posedge clk) begin
+    postpone_q <= cfg_postpone;
+    urgent_q   <= cfg_urgent;
+    all_bank_q <= cfg_ref_all_bank;
+  end
+
+  always @(*) begin
+    assume (cfg_postpone <= POSTPONE_MAX);
+    if (MODE != 0) begin
+      assume (cfg_ref_all_bank == (MODE == 2));
+    end
+    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
+    if (!first_q) begin
+      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
+              (cfg_ref_all_bank == all_bank_q));
+    end
+  end
+
+  // ===========================================================================
+  // Command slot
+  // ===========================================================================
+  // One rank. The scheduler opens rows in banks 0 and 1 only, so at most two
+  // held banks wait for their PRE.
+  wire       ref_cmd_valid;
+  wire       ref_cmd_urgent;
+  wire [3:0] ref_cmd;
+  wire       ref_cmd_rank;
+  wire [2:0] ref_cmd_bank;
+  wire       ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
+  wire       sched_taken = sched_valid && sched_accept && !ref_accept;
+  wire       acc_valid = ref_accept || sched_taken;
+  wire [3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
+  wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
+
+  wire [15:0] ref_block;
+  wire [ 1:0] ref_urgent;
+  wire [ 7:0] held = ref_block[7:0];
+  wire        hold = ref_urgent[0];
+  reg  [ 7:0] open_q;
+
+  wire        rank_refresh = ref_accept && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 8'd0;
+    end else if (sched_taken && (sched_cmd == PDM_CMD_ACT)) begin
+      open_q[sched_bank] <= 1'b1;
+    end else if (sched_taken && (sched_cmd == PDM_CMD_PRE)) begin
+      open_q[sched_bank] <= 1'b0;
+    end
+  end
+
+  // Scheduler contract: ACT only to a closed bank of banks 0 and 1 that is
+  // not held while the rank has no ACT hold, RD, WR and PRE only to an open
+  // bank, and no hit on a held bank under the hold. Nothing is taken while
+  // traffic is stopped.
+  always @(*) begin
+    assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
+            (sched_cmd == PDM_CMD_PRE));
+    if (sched_valid && (sched_cmd == PDM_CMD_ACT)) begin
+      assume ((sched_bank < 3'd2) && !open_q[sched_bank] && !held[sched_bank] && !hold);
+    end
+    if (sched_valid && (sched_cmd != PDM_CMD_ACT)) begin
+      assume (open_q[sched_bank]);
+    end
+    if (sched_valid && ((sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR))) begin
+      assume (!(held[sched_bank] && hold));
+    end
+    if (!fsw_traffic_en) begin
+      assume (!sched_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Counted cycles
+  // ===========================================================================
+  reg [1:0] traffic_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      traffic_q <= 2'b00;
+    end else begin
+      traffic_q <= {traffic_q[0], fsw_traffic_en};
+    end
+  end
+
+  wire counted = fsw_traffic_en && (&traffic_q);
+
+  // Without a quiesce, traffic runs from the cycle after the load on. With
+  // one, the sequencer hands the channel back before the debt passes
+  // POSTPONE.
+  wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
+  wire [DEBT_W-1:0] debt = u_refresh.g_rank[0].u_rank.debt_q;
+
+  always @(*) begin
+    if (!first_q && !load) begin
+      if (QUIESCE == 0) begin
+        assume (fsw_traffic_en);
+      end else if (debt >= postpone_level) begin
+        assume (fsw_traffic_en);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Held bank closed within T_CLOSE
+  // ===========================================================================
+  // Under the ACT hold, a held open bank gets its PRE within T_CLOSE counted
+  // cycles of the last such PRE or of the bank being held. This is the
+  // scheduler's half of the link.
+  wire       held_open = hold && |(held & open_q);
+  wire       closing = sched_taken && (sched_cmd == PDM_CMD_PRE) && held[sched_bank];
+  reg  [3:0] close_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_q <= 4'd0;
+    end else if (!held_open || closing) begin
+      close_q <= 4'd0;
+    end else if (counted && !ref_accept) begin
+      close_q <= close_q + 4'd1;
+    end
+  end
+
+  always @(*) begin
+    if (held_open && (close_q >= T_CLOSE) && counted && !ref_accept) begin
+      assume (closing);
+    end
+  end
+
+  // ===========================================================================
+  // Refresh permits
+  // ===========================================================================
+  // A permit is never up on an open bank, and is up on a closed bank once
+  // T_PERMIT cycles have passed since the last command to the bank and the
+  // last refresh command of the rank.
+  reg [2:0] quiet_q[0:7];
+
+  genvar b;
+  generate
+    for (b = 0; b < 8; b = b + 1) begin : g_bank
+      wire touched = (acc_valid && (acc_bank == b)) || rank_refresh;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          quiet_q[b] <= 3'd0;
+        end else if (touched) begin
+          quiet_q[b] <= 3'd0;
+        end else if (quiet_q[b] != 3'd7) begin
+          quiet_q[b] <= quiet_q[b] + 3'd1;
+        end
+      end
+
+      always @(*) begin
+        if (open_q[b]) begin
+          assume (!tim_refpb_ready[b]);
+        end else if (quiet_q[b] >= T_PERMIT) begin
+          assume (tim_refpb_ready[b]);
+        end
+      end
+    end
+  endgenerate
+
+  wire rank_quiet = (quiet_q[0] >= T_PERMIT) && (quiet_q[1] >= T_PERMIT);
+
+  always @(*) begin
+    assume (tim_refpb_ready[15:8] == 8'd0);
+    assume (tim_refab_ready[1] == 1'b0);
+    if (|open_q) begin
+      assume (!tim_refab_ready[0]);
+    end else if (rank_quiet) begin
+      assume (tim_refab_ready[0]);
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  wire        ref_pullin_done;
+  wire        ref_seq_accept;
+  wire        ref_quiet;
+  wire        ref_margin_ok;
+  wire [ 3:0] ref_cmd_mrf;
+  wire [ 7:0] ref_cmd_mrv;
+  wire        ref_derate;
+  wire [ 5:0] ref_rank_rate;
+  wire        ref_rate_change;
+  wire [15:0] ref_debt;
+  wire        ref_pending;
+
+  pdm_refresh u_refresh (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_dqt_busy    (1'b0),
+      .fsw_init_busy   (1'b0),
+      .fsw_tim_load    (load),
+      .fsw_pullin_req  (1'b0),
+      .ref_pullin_done (ref_pullin_done),
+      .fsw_ref_hold    (1'b0),
+      .fsw_freq_window (1'b0),
+      .fsw_seq_valid   (1'b0),
+      .fsw_seq_cmd     (PDM_CMD_NOP),
+      .fsw_seq_rank    (1'b0),
+      .fsw_seq_mrf     (4'd0),
+      .fsw_seq_mrv     (8'd0),
+      .ref_seq_accept  (ref_seq_accept),
+      .ref_quiet       (ref_quiet),
+      .cfg_two_ranks   (1'b0),
+      .cfg_ref_en      (1'b1),
+      .cfg_mr4_en      (1'b0),
+      .cfg_zq_en       (1'b0),
+      .cfg_trefi       (cfg_trefi),
+      .cfg_ref_all_bank(cfg_ref_all_bank),
+      .cfg_tgt_trefi   (cfg_trefi),
+      .cfg_mr4_interval(24'd0),
+      .cfg_zq_interval (24'd0),
+      .cfg_postpone    (cfg_postpone),
+      .cfg_urgent      (cfg_urgent),
+      .cfg_cat_margin  (7'd0),
+      .ref_margin_ok   (ref_margin_ok),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (2'b00),
+      .tim_mr_ready    (2'b00),
+      .tim_mrr_ready   (2'b00),
+      .tim_zql_ready   (2'b00),
+      .tim_bank_open   ({8'd0, open_q}),
+      .sched_bank_busy (sched_bank_busy),
+      .sched_head_valid(sched_head_valid),
+      .sched_head_rank (1'b0),
+      .dfi_acc_valid   (acc_valid),
+      .dfi_acc_cmd     (acc_cmd),
+      .dfi_acc_rank    (1'b0),
+      .dfi_acc_bank    (acc_bank),
+      .dfi_ref_accept  (ref_accept),
+      .dfi_mrr_valid   (1'b0),
+      .dfi_mrr_value   (8'd0),
+      .ref_cmd_valid   (ref_cmd_valid),
+      .ref_cmd_urgent  (ref_cmd_urgent),
+      .ref_cmd         (ref_cmd),
+      .ref_cmd_rank    (ref_cmd_rank),
+      .ref_cmd_bank    (ref_cmd_bank),
+      .ref_cmd_mrf     (ref_cmd_mrf),
+      .ref_cmd_mrv     (ref_cmd_mrv),
+      .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
+      .ref_derate      (ref_derate),
+      .ref_rank_rate   (ref_rank_rate),
+      .ref_rate_change (ref_rate_change),
+      .ref_debt        (ref_debt),
+      .ref_pending     (ref_pending)
+  );
+
+  // ===========================================================================
+  // Debt limit and hold step
+  // ===========================================================================
+  // The hold step counts the counted cycles of an ACT hold since it rose or
+  // since the rank's last REFPB or REFAB. It restarts at every such command,
+  // so the hold of a catch-up is at most STEP_LIMIT per command.
+  reg [STEP_W-1:0] step_q;
+  reg [       1:0] refreshes_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q      <= {STEP_W{1'b0}};
+      refreshes_q <= 2'd0;
+    end else begin
+      if (!hold || rank_refresh) begin
+        step_q <= {STEP_W{1'b0}};
+      end else if (counted && (step_q != {STEP_W{1'b1}})) begin
+        step_q <= step_q + 1'b1;
+      end
+      if (!hold) begin
+        refreshes_q <= 2'd0;
+      end else if (rank_refresh && (refreshes_q != 2'd3)) begin
+        refreshes_q <= refreshes_q + 2'd1;
+      end
+    end
+  end
+
+  // Engine share of a step, as the refresh checker counts it: cycles with
+  // every held bank closed, its permit up and no masking command of the rank
+  // in the cycle or the one before, from the last masking accept on
+  localparam integer HOLD_ENGINE = 3;
+
+  reg       acc_valid_q;
+  reg [2:0] acc_bank_q;
+  reg       acc_wide_q;
+  reg [2:0] engine_q;
+
+  wire       acc_wide = (acc_cmd != PDM_CMD_RD) && (acc_cmd != PDM_CMD_WR) &&
+      (acc_cmd != PDM_CMD_PRE);
+  wire [7:0] touched = ({7'd0, acc_valid} << acc_bank) | ({7'd0, acc_valid_q} << acc_bank_q);
+  wire [7:0] ready = tim_refpb_ready[7:0] & ~open_q;
+  wire       masked_wide = (acc_valid && acc_wide) || (acc_valid_q && acc_wide_q);
+  wire       masked_any = acc_valid || acc_valid_q;
+  wire       owed = hold && counted && (held != 8'd0) && ((held & ~(ready & ~touched)) == 8'd0) &&
+      ((held == 8'hFF) ? (tim_refab_ready[0] && !masked_any) : !masked_wide);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+      acc_bank_q  <= 3'd0;
+      acc_wide_q  <= 1'b0;
+      engine_q    <= 3'd0;
+    end else begin
+      acc_valid_q <= acc_valid;
+      acc_bank_q  <= acc_bank;
+      acc_wide_q  <= acc_wide;
+      if (!hold || rank_refresh || (acc_valid && (acc_wide || (held == 8'hFF)))) begin
+        engine_q <= 3'd0;
+      end else if (owed && (engine_q != 3'd7)) begin
+        engine_q <= engine_q + 3'd1;
+      end
+    end
+  end
+
+  // The step runs take the debt limit that the debt run proves. STEP 1 asserts
+  // the step and the engine share, 2 the engine share alone and 3 the step
+  // alone.
+  always @(*) begin
+    if (!first_q) begin
+      if (STEP == 0) begin
+        a_refresh_debt_limit : assert (debt <= postpone_level);
+      end else begin
+        assume (debt <= postpone_level);
+        if (STEP != 2) begin
+          a_refresh_hold_step : assert (step_q <= STEP_LIMIT);
+        end
+        if (STEP != 3) begin
+          a_refresh_hold_engine : assert (engine_q <= HOLD_ENGINE);
+        end
+      end
+    end
+  end
+
+  // A longest step, a forced REFAB and REFPB, a held bank closed at its
+  // limit, and with quiesces a catch-up of two forced commands in one hold.
+  // One rank reaches an engine share of two. The limit of three leaves room
+  // for the pick that the other rank takes in the checker's two-rank count.
+  if (COVERS) begin : g_covers
+    always @(*) begin
+      if (!first_q) begin
+        c_refresh_hold_longest : cover (hold && rank_refresh && (step_q == STEP_LIMIT));
+        c_refresh_hold_refab : cover (hold && rank_refresh && (ref_cmd == PDM_CMD_REFAB));
+        c_refresh_hold_refpb : cover (hold && rank_refresh && (ref_cmd == PDM_CMD_REFPB));
+        c_refresh_hold_close : cover (held_open && (close_q == T_CLOSE));
+        c_refresh_hold_engine : cover (hold && rank_refresh && (engine_q == HOLD_ENGINE - 1));
+        if (QUIESCE != 0) begin
+          c_refresh_hold_catch_up : cover (hold && rank_refresh && (refreshes_q != 2'd0));
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I rtl/include --top pdm_formal_refresh_maint rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_maint.sv
+prep -top pdm_formal_refresh_maint
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_maint.sv dv/formal/pdm_formal_refresh_maint.sv

@@ -1,0 +1,278 @@
+// =============================================================================
+// pdm_formal_refresh_maint.sv : MRR and ZQ command count proof
+// =============================================================================
+
+module pdm_formal_refresh_maint #(
+    parameter integer TREFI_MAX = 7,
+    parameter integer POSTPONE_MAX = 15,
+    parameter integer INTERVAL_MAX = 7,
+    parameter integer COVERS = 0
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        fsw_traffic_en,
+    input wire        fsw_ref_hold,
+    input wire [15:0] cfg_trefi,
+    input wire [ 6:0] cfg_postpone,
+    input wire [ 6:0] cfg_urgent,
+    input wire        cfg_ref_all_bank,
+    input wire        cfg_ref_en,
+    input wire [23:0] cfg_mr4_interval,
+    input wire [23:0] cfg_zq_interval,
+    input wire        dfi_mrr_valid,
+    input wire [15:0] tim_refpb_ready,
+    input wire [ 1:0] tim_refab_ready,
+    input wire [ 1:0] tim_prea_ready,
+    input wire [ 1:0] tim_mr_ready,
+    input wire [ 1:0] tim_mrr_ready,
+    input wire [ 1:0] tim_zql_ready,
+    input wire [15:0] tim_bank_open,
+    input wire [15:0] sched_bank_busy,
+    input wire        sched_head_valid,
+    input wire        sched_head_rank,
+    input wire        sched_valid,
+    input wire [ 3:0] sched_cmd,
+    input wire        sched_rank,
+    input wire [ 2:0] sched_bank,
+    input wire        sched_accept
+);
+
+  `include "pdm_defs.vh"
+
+  localparam integer DEBT_W = PDM_DEBT_W + 1;
+  localparam [DEBT_W-1:0] DEBT_ZERO = 16;
+
+  // ===========================================================================
+  // Reset, one set-point load, then traffic
+  // ===========================================================================
+  // MR4 polling and ZQ calibration run at intervals of at most INTERVAL_MAX
+  // cycles, and refresh runs or not. Pull-in, the sequencer port and
+  // frequency windows are off. The refresh hold-off, traffic stops and MRR
+  // responses are free.
+  reg first_q = 1'b1;
+  reg started_q;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  wire load = !first_q && !started_q;
+
+  always @(*) begin
+    assume (rst_n == !first_q);
+    if (load) begin
+      assume ((cfg_trefi >= 16'd2) && (cfg_trefi <= TREFI_MAX));
+      assume (!fsw_traffic_en);
+    end
+  end
+
+  // REF_CFG and the refresh mode are static, and URGENT at least eight
+  // below POSTPONE
+  reg [ 6:0] postpone_q;
+  reg [ 6:0] urgent_q;
+  reg        all_bank_q;
+  reg        ref_en_q;
+  reg [23:0] mr4_interval_q;
+  reg [23:0] zq_interval_q;
+
+  always @(posedge clk) begin
+    postpone_q     <= cfg_postpone;
+    urgent_q       <= cfg_urgent;
+    all_bank_q     <= cfg_ref_all_bank;
+    ref_en_q       <= cfg_ref_en;
+    mr4_interval_q <= cfg_mr4_interval;
+    zq_interval_q  <= cfg_zq_interval;
+  end
+
+  always @(*) begin
+    assume (cfg_postpone <= POSTPONE_MAX);
+    assume ((cfg_mr4_interval <= INTERVAL_MAX) && (cfg_zq_interval <= INTERVAL_MAX));
+    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
+    if (!first_q) begin
+      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
+              (cfg_ref_all_bank == all_bank_q) && (cfg_ref_en == ref_en_q) &&
+              (cfg_mr4_interval == mr4_interval_q) && (cfg_zq_interval == zq_interval_q));
+    end
+  end
+
+  // ===========================================================================
+  // Command slot
+  // ===========================================================================
+  // The scheduler's commands are ACT, RD, WR and PRE. The arbiter of the PHY
+  // port takes an urgent refresh command ahead of the scheduler and any other
+  // one only into a free slot.
+  wire       ref_cmd_valid;
+  wire       ref_cmd_urgent;
+  wire [3:0] ref_cmd;
+  wire       ref_cmd_rank;
+  wire [2:0] ref_cmd_bank;
+  wire       ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
+  wire       acc_valid = ref_accept || (sched_valid && sched_accept);
+  wire [3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
+  wire       acc_rank = ref_accept ? ref_cmd_rank : sched_rank;
+  wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
+
+  always @(*) begin
+    assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
+            (sched_cmd == PDM_CMD_PRE));
+    if (ref_accept) begin
+      assume (!sched_accept);
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  wire        ref_pullin_done;
+  wire        ref_seq_accept;
+  wire        ref_quiet;
+  wire        ref_margin_ok;
+  wire [ 3:0] ref_cmd_mrf;
+  wire [ 7:0] ref_cmd_mrv;
+  wire [15:0] ref_block;
+  wire [ 1:0] ref_urgent;
+  wire        ref_derate;
+  wire [ 5:0] ref_rank_rate;
+  wire        ref_rate_change;
+  wire [15:0] ref_debt;
+
+  pdm_refresh u_refresh (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsw_traffic_en  (fsw_traffic_en),
+      .fsw_init_busy   (1'b0),
+      .fsw_tim_load    (load),
+      .fsw_pullin_req  (1'b0),
+      .ref_pullin_done (ref_pullin_done),
+      .fsw_ref_hold    (fsw_ref_hold),
+      .fsw_freq_window (1'b0),
+      .fsw_seq_valid   (1'b0),
+      .fsw_seq_cmd     (PDM_CMD_NOP),
+      .fsw_seq_rank    (1'b0),
+      .fsw_seq_mrf     (4'd0),
+      .fsw_seq_mrv     (8'd0),
+      .ref_seq_accept  (ref_seq_accept),
+      .ref_quiet       (ref_quiet),
+      .cfg_two_ranks   (1'b1),
+      .cfg_ref_en      (cfg_ref_en),
+      .cfg_mr4_en      (1'b1),
+      .cfg_zq_en       (1'b1),
+      .cfg_trefi       (cfg_trefi),
+      .cfg_ref_all_bank(cfg_ref_all_bank),
+      .cfg_tgt_trefi   (cfg_trefi),
+      .cfg_mr4_interval(cfg_mr4_interval),
+      .cfg_zq_interval (cfg_zq_interval),
+      .cfg_postpone    (cfg_postpone),
+      .cfg_urgent      (cfg_urgent),
+      .cfg_cat_margin  (7'd0),
+      .ref_margin_ok   (ref_margin_ok),
+      .tim_refpb_ready (tim_refpb_ready),
+      .tim_refab_ready (tim_refab_ready),
+      .tim_prea_ready  (tim_prea_ready),
+      .tim_mr_ready    (tim_mr_ready),
+      .tim_mrr_ready   (tim_mrr_ready),
+      .tim_zql_ready   (tim_zql_ready),
+      .tim_bank_open   (tim_bank_open),
+      .sched_bank_busy (sched_bank_busy),
+      .sched_head_valid(sched_head_valid),
+      .sched_head_rank (sched_head_rank),
+      .dfi_acc_valid   (acc_valid),
+      .dfi_acc_cmd     (acc_cmd),
+      .dfi_acc_rank    (acc_rank),
+      .dfi_acc_bank    (acc_bank),
+      .dfi_ref_accept  (ref_accept),
+      .dfi_mrr_valid   (dfi_mrr_valid),
+      .dfi_mrr_value   (8'd0),
+      .ref_cmd_valid   (ref_cmd_valid),
+      .ref_cmd_urgent  (ref_cmd_urgent),
+      .ref_cmd         (ref_cmd),
+      .ref_cmd_rank    (ref_cmd_rank),
+      .ref_cmd_bank    (ref_cmd_bank),
+      .ref_cmd_mrf     (ref_cmd_mrf),
+      .ref_cmd_mrv     (ref_cmd_mrv),
+      .ref_block       (ref_block),
+      .ref_urgent      (ref_urgent),
+      .ref_derate      (ref_derate),
+      .ref_rank_rate   (ref_rank_rate),
+      .ref_rate_change (ref_rate_change),
+      .ref_debt        (ref_debt)
+  );
+
+  // ===========================================================================
+  // MRR and ZQ commands per interval
+  // ===========================================================================
+  // A rank's MRR needs an MR4 due since its last MRR, its ZQSTART a ZQ due
+  // since its last ZQSTART, and its ZQLATCH a ZQSTART since its last ZQLATCH.
+  // So a rank has at most one MRR in MR4_INTERVAL cycles and one ZQ pair in
+  // ZQ_INTERVAL cycles, plus the one already due.
+  wire       mr4_due = u_refresh.u_maint.mr4_due;
+  wire [1:0] zq_due = u_refresh.u_maint.zq_due;
+
+  genvar r;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_rank
+      wire own = ref_accept && (ref_cmd_rank == r);
+      wire mrr = own && (ref_cmd == PDM_CMD_MRR);
+      wire zq_start = own && (ref_cmd == PDM_CMD_ZQSTART);
+      wire zq_latch = own && (ref_cmd == PDM_CMD_ZQLATCH);
+      reg       mrr_owed_q;
+      reg [1:0] start_owed_q;
+      reg       latch_owed_q;
+
+      // A ZQ due can come while the last one waits for its ZQSTART, so ZQ
+      // dues are counted. Two are the most that can wait, one taken and one
+      // pending.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mrr_owed_q   <= 1'b0;
+          start_owed_q <= 2'd0;
+          latch_owed_q <= 1'b0;
+        end else begin
+          if (mr4_due) begin
+            mrr_owed_q <= 1'b1;
+          end else if (mrr) begin
+            mrr_owed_q <= 1'b0;
+          end
+          if (zq_due[r] && !zq_start && (start_owed_q != 2'd3)) begin
+            start_owed_q <= start_owed_q + 2'd1;
+          end else if (!zq_due[r] && zq_start && (start_owed_q != 2'd0)) begin
+            start_owed_q <= start_owed_q - 2'd1;
+          end
+          if (zq_start) begin
+            latch_owed_q <= 1'b1;
+          end else if (zq_latch) begin
+            latch_owed_q <= 1'b0;
+          end
+        end
+      end
+
+      always @(*) begin
+        if (!first_q) begin
+          a_maint_mrr_due : assert (!mrr || mrr_owed_q);
+          a_maint_zqstart_due : assert (!zq_start || (start_owed_q != 2'd0));
+          a_maint_zqlatch_start : assert (!zq_latch || latch_owed_q);
+        end
+      end
+
+      // An MRR, a ZQSTART and a ZQLATCH of each rank
+      if (COVERS) begin : g_covers
+        always @(*) begin
+          if (!first_q) begin
+            c_maint_mrr : cover (mrr);
+            c_maint_zqstart : cover (zq_start);
+            c_maint_zqlatch : cover (zq_latch);
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
