@@ -2,7 +2,11 @@
 // pdm_formal_ecc_withdraw.sv : scheduler withdrawal of copied ECC lines
 // =============================================================================
 
-module pdm_formal_ecc_withdraw (
+module pdm_formal_ecc_withdraw #(
+    parameter integer ENTRIES      = 32,
+    parameter integer CHAN_ENTRIES = 8,
+    parameter integer INDEX_W      = 5
+) (
     input wire         clk,
     input wire         rst_n,
     input wire [  5:0] cfg_wr_high,
@@ -31,7 +35,7 @@ module pdm_formal_ecc_withdraw (
     input wire [ 15:0] ecc_adm_fill_row,
     input wire [  4:0] ecc_adm_fill_col,
     input wire         ecc_adm_wait,
-    input wire [  4:0] ecc_adm_wait_entry,
+    input wire [INDEX_W-1:0] ecc_adm_wait_entry,
     input wire         ecc_adm_wb,
     input wire         ecc_adm_wb_full,
     input wire         ecc_adm_wb_rank,
@@ -40,9 +44,9 @@ module pdm_formal_ecc_withdraw (
     input wire [  4:0] ecc_adm_wb_col,
     input wire         ecc_room,
     input wire         ecc_fill_done_valid,
-    input wire [  4:0] ecc_fill_done_entry,
+    input wire [INDEX_W-1:0] ecc_fill_done_entry,
     input wire         ecc_copy_done_valid,
-    input wire [  4:0] ecc_copy_done_entry,
+    input wire [INDEX_W-1:0] ecc_copy_done_entry,
     input wire         ecc_col_hold,
     input wire [ 15:0] ecc_copy_lines,
     input wire [ 15:0] tim_act_ready,
@@ -59,7 +63,7 @@ module pdm_formal_ecc_withdraw (
     input wire         dfi_acc_rank,
     input wire [  2:0] dfi_acc_bank,
     input wire         dfi_wr_done_valid,
-    input wire [  4:0] dfi_wr_done_entry,
+    input wire [INDEX_W-1:0] dfi_wr_done_entry,
     input wire         dfi_merge_valid,
     input wire [  2:0] dfi_merge_line,
     input wire         dfi_merge_fixed
@@ -83,7 +87,7 @@ module pdm_formal_ecc_withdraw (
   // ===========================================================================
   // Unit
   // ===========================================================================
-  // Full size, with every input free. The withdrawal is a function of the
+  // Every input free. The withdrawal is a function of the
   // presented command and the ECC inputs of the same cycle, so no state of
   // the scheduler needs to be constrained.
   wire        sched_ready_rd;
@@ -91,10 +95,10 @@ module pdm_formal_ecc_withdraw (
   wire        sched_ready_rmw;
   wire        sched_ready_scrub;
   wire        sched_adm_valid;
-  wire [ 4:0] sched_adm_entry;
+  wire [INDEX_W-1:0] sched_adm_entry;
   wire        sched_adm_ecc;
-  wire [ 4:0] sched_adm_fill_entry;
-  wire [ 4:0] sched_adm_wb_entry;
+  wire [INDEX_W-1:0] sched_adm_fill_entry;
+  wire [INDEX_W-1:0] sched_adm_wb_entry;
   wire [ 2:0] sched_adm_wb_merge;
   wire        sched_ready_ecc;
   wire [15:0] sched_bank_busy;
@@ -104,7 +108,7 @@ module pdm_formal_ecc_withdraw (
   wire [ 2:0] sched_cmd_bank;
   wire [15:0] sched_cmd_row;
   wire [ 4:0] sched_cmd_col;
-  wire [ 4:0] sched_cmd_entry;
+  wire [INDEX_W-1:0] sched_cmd_entry;
   wire [ 2:0] sched_cmd_kind;
   wire [ 1:0] sched_cmd_port;
   wire [ 3:0] sched_cmd_slot;
@@ -114,12 +118,12 @@ module pdm_formal_ecc_withdraw (
   wire        sched_scrub_done;
   wire        sched_scrub_fixed;
   wire        sched_idle;
-  wire [ 5:0] sched_count;
+  wire [  INDEX_W:0] sched_count;
 
   pdm_sched #(
-      .ENTRIES     (32),
-      .CHAN_ENTRIES(8),
-      .INDEX_W     (5)
+      .ENTRIES     (ENTRIES),
+      .CHAN_ENTRIES(CHAN_ENTRIES),
+      .INDEX_W     (INDEX_W)
   ) u_sched (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -I rtl/include --top pdm_formal_ecc_withdraw rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_ecc_withdraw.sv
+read_slang -I rtl/include -G ENTRIES=10 -G INDEX_W=4 --top pdm_formal_ecc_withdraw rtl/pdm_age_matrix.v rtl/pdm_sched_adm.v rtl/pdm_sched_pick.v rtl/pdm_sched.v pdm_formal_ecc_withdraw.sv
 prep -top pdm_formal_ecc_withdraw
 flatten
 techmap t:$shiftx

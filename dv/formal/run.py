@@ -43,9 +43,9 @@ MAINT_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, re
 # ones first so that the pool ends close to the sum of times over the jobs
 WEIGHT = {
     "port_reach": 234, "refresh": 200, "port_start_reach": 173, "port_data_reach": 161,
-    "port_data_bmc": 150, "port_order": 133, "ecc_withdraw_reach": 113, "ecc_tags": 95,
-    "sched_noloss": 86, "ecc_withdraw": 79, "sched_head_step": 69, "sched_reach": 65,
-    "sched_starve_reach": 60, "timing_reach": 55,
+    "port_data_bmc": 150, "port_order": 133, "ecc_tags": 95, "sched_noloss": 86,
+    "refresh_debt": 70, "sched_head_step": 69, "sched_reach": 65, "sched_starve_reach": 60,
+    "timing_reach": 55, "refresh_hold_step": 38,
 }
 
 PROOFS = [
@@ -105,9 +105,9 @@ PROOFS = [
      "ECC victim harness reaches a write beside a copy and writes held for one",
      "pdm_ecc_data", "16 lines, 2 copy slots, 2 queued writes (full size)"),
     ("ecc_withdraw", "scheduler withdraws cache WRs and fill RDs of copied lines",
-     "pdm_sched", "32 entries (24 host, 8 channel, full size)"),
+     "pdm_sched", SCHED_SIZE),
     ("ecc_withdraw_reach", "withdrawal harness reaches a withdrawn cache WR and fill RD",
-     "pdm_sched", "32 entries (24 host, 8 channel, full size)"),
+     "pdm_sched", SCHED_SIZE),
     ("rdret_track", "read tracking FIFO neither loses nor duplicates a record",
      "pdm_dfi_rdret", TRACK_SIZE),
     ("rdret_reach", "read tracking harness reaches a full and a wrapped FIFO",
