@@ -392,8 +392,15 @@ the running set point.
    ``S_col``    T_col + L + 3 (U_col + L)
    ``E_m``      max(tMRR, tMRD, tZQLAT, tCCD, tRTRS) + L, one MRR, MRW,
                 ZQSTART or ZQLATCH against the head
-   ``V``        1 / MR4_INTERVAL + 2 / ZQ_INTERVAL, the MRR and ZQ commands
-                of a rank per cycle
+   ``V``        1 / MR4_INTERVAL + 2 / ZQ_INTERVAL + 4 / DRIFT_INTERVAL, the
+                MRR, ZQ and drift tracking commands of a rank per cycle (the
+                last term is 0 with DQT_CTRL.DRIFT_EN clear)
+   ``W_u``      WL + 6 + L, the WR hold of one update window of drift
+                tracking and the loop that presents the head's WR again, or 0
+                with DRIFT_EN clear
+   ``X_d``      R (RUN + 4 E_m + M + W_u), the WR hold after a switch until
+                one measurement of each rank has set its correction, or 0
+                with DRIFT_EN clear
    ``P``        16 + N, the ECC victim copies that start within one head time
    ``O``        2 (N - 1) (U_act + L), the row commands of older urgent
                 entries
@@ -422,14 +429,15 @@ The terms of per-bank mode are listed in the following table.
    ``Y``        tRPpb + D + tRFCpb + W + G + S_act + S_col, a refresh of the
                 head's own bank
    ``X_0``      2 S_pre + 2 (S_act + W + G) + 2 S_col + max(M, F) + Q
-                + P (4 + L) + O + 3 R E_m + 2 Y + G J
-   ``rho``      G / I + Y / (8 I) + R (E_m + I) V
+                + P (4 + L) + O + 3 R E_m + 4 R E_m + W_u + 2 Y + G J
+   ``rho``      G / I + Y / (8 I) + R (E_m + I) V + W_u / DRIFT_INTERVAL
    ``K``        (POSTPONE - URGENT + 2 + (R_f - R_c) / I) / (1 - R_c / I),
                 rounded up, the REFPBs of a catch-up of one rank
    ``U``        R_f + (K - 1) R_c, the rank's ACT hold in a catch-up
    ``Z``        (POSTPONE + 16) (U_act + L + G) + ceil((POSTPONE + 16) / 8) Y
                 + T_close + 8 + max(tRPpb + D, L) + tRFCab + L, a pull-in
    ``X``        U + tRFCpb + S_act + S_col + G K + ceil(K / 8) Y + 8 R E_m + Z
+                + X_d
    ===========  ===============================================================
 
 Per-bank refresh keeps the bound finite when ``I - W - G`` is at least one
@@ -456,22 +464,24 @@ REFABs of a burst that starts at a debt of ``d``.
    ``C``        S_pre + S_act + S_col, a row miss that a burst restarts
    ``G_ab``     8 + n_b with two ranks and 0 with one, the other rank's burst
    ``X_0``      2 S_pre + 2 S_act + 2 S_col + max(M, F) + Q + P (4 + L) + O
-                + 3 R E_m + W_ab + G_ab + C
-   ``rho``      (W_ab + G_ab + C) / P_ab + 2 R E_m V
+                + 3 R E_m + 4 R E_m + W_u + W_ab + G_ab + C
+   ``rho``      (W_ab + G_ab + C) / P_ab + 2 R E_m V + W_u / DRIFT_INTERVAL
    ``K``        n(POSTPONE), the REFABs of the burst after a quiesce
    ``Z``        2 (A_0 + R_ab) + C, a pull-in
-   ``X``        A_0 + K R_ab + tRFCab + L + C + G_ab' + 8 R E_m + Z, with
-                G_ab' = 8 + K with two ranks and 0 with one
+   ``X``        A_0 + K R_ab + tRFCab + L + C + G_ab' + 8 R E_m + Z + X_d,
+                with G_ab' = 8 + K with two ranks and 0 with one
    ===========  ===============================================================
 
 All-bank refresh keeps the bound finite when ``R_ab`` is below ``8 I`` and
 ``rho`` is below one. The function ``starvation_bound`` of
 ``dv/tb/pdm_tb/bound.py`` computes every term from the register values, and
-the testbenches take their figures from it. The figures of the test
-configuration are listed in the following table, computed by that function
-with SCHED_STARVE at its reset value of 1024, POSTPONE 56, URGENT 48, ECC off
-(``F`` and ``Q`` zero), ``M`` of 14 cycles and derating counted. SP0 uses
-per-bank refresh and SP1 to SP3 all-bank refresh. With per-bank refresh SP1
+the testbenches take their figures from it, and ``dv/tb/pdm_tb/starve.py``
+computes them a second time from this description. The figures of the test
+configuration are listed in the following table, computed by both with
+SCHED_STARVE at its reset value of 1024, POSTPONE 56, URGENT 48, ECC off
+(``F`` and ``Q`` zero), ``M`` of 14 cycles, derating counted and drift
+tracking on at the reset values of DRIFT_INTERVAL (32768) and RUN (256).
+SP0 uses per-bank refresh and SP1 to SP3 all-bank refresh. With per-bank refresh SP1
 to SP3 have no finite figure at the quarter rate, because ``I - W - G`` is
 -5, -12 and -17 cycles with two ranks.
 
@@ -482,15 +492,19 @@ to SP3 have no finite figure at the quarter rate, because ``I - W - G`` is
    point                   RATE_1X   RATE_1X   quarter   quarter   quarter
                            1 rank    2 ranks   1 rank    2 ranks   2 ranks
    =====  =====  ========  ========  ========  ========  ========  ========
-   SP0    3200   per-bank  84,192    107,648   211,520   310,176   8,343
-   SP1    1600   all-bank  62,048    65,248    104,000   112,480   1,240
-   SP2    800    all-bank  53,408    57,664    98,944    115,008   866
-   SP3    400    all-bank  55,520    63,936    157,344   266,400   689
+   SP0    3200   per-bank  90,656    124,672   226,016   355,616   9,039
+   SP1    1600   all-bank  64,192    69,184    107,584   119,328   1,884
+   SP2    800    all-bank  55,456    61,472    102,848   123,072   1,502
+   SP3    400    all-bank  57,856    68,576    164,768   291,776   1,325
    =====  =====  ========  ========  ========  ========  ========  ========
 
 At SP0 the quarter rate leaves 4 cycles of each 48-cycle interval with two
 ranks, and the catch-up after a quiesce is 60 REFPBs per rank (``K``), of which
 9 pay the debt above URGENT and the rest the ticks that fall due meanwhile.
+With DRIFT_EN clear the figures are those of the same functions with
+tracking off (SP0 quarter rate with two ranks 310,176, SP3 266,400). The
+figures are checked against both functions by ``make test`` (the model tests
+of the bound and the scheduler unit bench's table case).
 
 The bound follows from these steps.
 
@@ -536,7 +550,10 @@ The bound follows from these steps.
    ZQ command costs the head ``E_m``, and in per-bank mode it can delay one
    forced REFPB of the head's rank out of its interval, which costs one more
    interval. A rank has ``V`` of them per cycle, plus one MRR and one pair of
-   ZQ commands already due.
+   ZQ commands already due. Drift tracking adds to ``V`` the OSC_START,
+   OSC_STOP and two MRRs of each rank's measurement, and one measurement of
+   each rank already due. Each measurement opens an update window on its rank,
+   which holds a head WR for at most ``W_u`` once per DRIFT_INTERVAL.
 #. A column hold withdraws the head's command for as long as it lasts, and
    the pick then needs ``L`` cycles to present it again. A copy lasts four
    beats, and copies chain through the active and the waiting slot of the
@@ -553,8 +570,10 @@ The bound follows from these steps.
    that waits for its merge report or its beats needs at most a PRE and an
    ACT on another bank, which gives ``O``.
 #. A quiesce adds ``X`` once: its pull-in ``Z``, the sequencer's MRWs beside
-   traffic (at most eight per rank), and the catch-up after it. A session or
-   a switch ends with the debt at most POSTPONE, so per-bank refresh is
+   traffic (at most eight per rank), the catch-up after it, and with drift
+   tracking the WR hold ``X_d`` until each rank has been measured at the new
+   set point. A session or a switch ends with the debt at most POSTPONE, so
+   per-bank refresh is
    forced for ``K`` REFPBs per rank, at least POSTPONE - URGENT + 1 of them,
    while the rank's ACT hold lasts at most ``U``. A catch-up of eight or more
    REFPBs also refreshes the head's bank, ``ceil(K / 8)`` times. In all-bank
@@ -629,12 +648,33 @@ scheduler's free inputs.
    ``pdm_ecc``                             at most ``Q`` cycles at a time, and
                                            the head's command for at most ``4 P``
                                            cycles within one head time
+   ``drift_cmd_valid``, ``pdm_dqdrift``    one measurement per rank in
+                                           DRIFT_INTERVAL cycles (OSC_START,
+                                           OSC_STOP, MRR of OSC_LO and OSC_HI),
+                                           each command accepted within ``E_m``
+                                           of its permit while a head WR waits
+                                           on the rank, OSC_STOP RUN cycles
+                                           after OSC_START
+   ``dfi_wr_hold``, ``pdm_dfi``            WRs to a rank held for at most
+                                           ``W_u`` - L from an update request,
+                                           and after a switch until the rank's
+                                           first measurement has set its
+                                           correction
    ======================================  ===========================================
 
 Step 5 to step 7 and step 9 assume the refresh engine behaviour of the
 interface specification's Refresh section, ``M`` and ``F`` depend on the read
-latency of the PHY, and ``Q`` on the copy queue of the ECC unit. Which of
-these assumptions are proven is given in section "Proofs of the bound" below.
+latency of the PHY, and ``Q`` on the copy queue of the ECC unit. The drift
+rows take the worst case that the interface specification (section DQ
+training and drift tracking) allows once OSC_STOP is taken ahead of host
+commands. The specification still has every tracker command taken only in
+cycles that no other source takes, and a scheduler that offers another
+command in every cycle can then put off OSC_STOP without limit, so ``X_d``
+is finite only with OSC_STOP ahead of host commands or with the head's held
+WR leaving its slot to the tracker. ``W_u`` follows the update window of the
+same section: the last beat of a WR accepted before the request is on the
+PHY WL + 4 cycles after its accept, the delay changes two cycles later, and
+WRs resume in the next cycle. Which of these assumptions are proven is given in section "Proofs of the bound" below.
 The unit bench checks its waits in Python against an earlier and smaller form
 of the bound, with one PRE and one ACT per entry and without ``F``, ``Q``, the
 refresh and maintenance terms and the terms of older urgent entries
@@ -677,41 +717,57 @@ unproven are listed in the following table.
 
 .. table:: Links of the starvation bound
 
-   =====  ==============================================  ===================  ================  ======================
-   Step   Link                                            Proof                Unit              Kind
-   =====  ==============================================  ===================  ================  ======================
-   1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``     ``pdm_sched``     unbounded (k 5)
+   =====  ==============================================  =====================  ================  ======================
+   Step   Link                                            Proof                  Unit              Kind
+   =====  ==============================================  =====================  ================  ======================
+   1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``       ``pdm_sched``     unbounded (k 5)
           blockers older
-   3      head as defined, its bank and bus direction     ``sched_head``       ``pdm_sched``     unbounded (k 5)
+   3      head as defined, its bank and bus direction     ``sched_head``         ``pdm_sched``     unbounded (k 5)
           kept, its candidate once its permit is up, its
           stage 2 win, and it gives way two cycles after
           its final command
-   3      head's command accepted within 12 counted       ``sched_head_step``  ``pdm_sched``     unbounded (k 11)
+   3      head's command accepted within 12 counted       ``sched_head_step``    ``pdm_sched``     unbounded (k 11)
           cycles of a cycle in which its permit is up
-   3      a permit rises within the longest rule from     ``timing``           ``pdm_timing``    unbounded (k 10)
+   3      a permit rises within the longest rule from     ``timing``             ``pdm_timing``    unbounded (k 10)
           the last command that clears it, is never up
           before the shortest, and falls only after such
           a command
-   4      merge, fill and copy latencies ``M``, ``F``     none                 ``pdm_dfi``,      not proven
-          and ``Q``                                                            ``pdm_ecc``
-   5      no bank of the head's rank held from the        ``refresh``          ``pdm_refresh``   unbounded (abc pdr)
+   4      merge, fill and copy latencies ``M``, ``F``     none                   ``pdm_dfi``,      not proven
+          and ``Q``                                                              ``pdm_ecc``
+   5      no bank of the head's rank held from the        ``refresh``            ``pdm_refresh``   unbounded (abc pdr)
           second cycle of its wait unless forced, at
           most one REFPB not forced in one wait, none
           from its fourth cycle
-   5, 6   forced REFPB within ``R_f`` of its tick, the    none                 ``pdm_refresh``   not proven
-          ACT hold within ``U``, bursts within ``W_ab``
-          and ``P_ab``
-   7, 9   forced refresh of a rank within its ticks plus  ``refresh``          ``pdm_refresh``   unbounded (abc pdr),
-          POSTPONE - URGENT + 1                                                                  while the debt is
-                                                                                                 within POSTPONE
-   7      MRR and ZQ commands per interval (``V``)        none                 ``pdm_refresh``   not proven
-   8      every victim copy owed by a sector write since  ``ecc_tags_copy``    ``pdm_ecc_tags``  unbounded (k 3)
+   5, 6   debt of a rank within POSTPONE while traffic    ``refresh_debt``       ``pdm_refresh``   unbounded (abc pdr)
+          runs, without a quiesce
+   5      under the ACT hold in per-bank mode, the        ``refresh_hold``       ``pdm_refresh``   unbounded (abc pdr)
+          engine's own share of a step within 3 cycles
+   5      per-bank ACT hold step, the forced REFPB        ``refresh_hold_step``  ``pdm_refresh``   bounded, 100 cycles
+          within 2 T_close + T_permit + 5 cycles of                                                (abc bmc3)
+          the hold or of the last forced command
+   6      the step and engine share for the REFABs of an  ``refresh_hold_ab``    ``pdm_refresh``   unbounded (abc pdr)
+          all-bank burst
+   5, 6   a held bank closed within T_close of its hold   none                   ``pdm_sched``     not proven, assumed
+          under the ACT hold                                                                       by ``refresh_hold``
+   5, 6   ``R_f``, ``R_c`` and ``U`` at the set point     none                   ``pdm_refresh``   argued from
+          timing, the catch-up after a quiesce, ``W_ab``                                           ``refresh_hold``
+          with more than one REFAB, and ``P_ab``
+   7, 9   forced refresh of a rank within its ticks plus  ``refresh``            ``pdm_refresh``   unbounded (abc pdr),
+          POSTPONE - URGENT + 1                                                                    while the debt is
+                                                                                                   within POSTPONE
+   7      an MRR of a rank only after an MR4 due since    ``refresh_maint``      ``pdm_refresh``   unbounded (abc pdr)
+          its last MRR, a ZQSTART only on a ZQ due not
+          yet spent, a ZQLATCH only after a ZQSTART
+          (``V``)
+   7, 9   drift tracking commands and WR holds (``V``,    none                   ``pdm_dqdrift``,  not proven
+          ``W_u``, ``X_d``)                                                      ``pdm_dfi``
+   8      every victim copy owed by a sector write since  ``ecc_tags_copy``      ``pdm_ecc_tags``  unbounded (k 3)
           the line's last copy, eviction or invalidation
-   8      at most ``P`` victim copies within one head     none                 ``pdm_ecc_tags``  not proven
+   8      at most ``P`` victim copies within one head     none                   ``pdm_ecc_tags``  not proven
           time
-   10     the bound ``B``                                 none                 ``pdm_sched``     not proven, simulation
-                                                                                                 only
-   =====  ==============================================  ===================  ================  ======================
+   10     the bound ``B``                                 none                   ``pdm_sched``     not proven, simulation
+                                                                                                   only
+   =====  ==============================================  =====================  ================  ======================
 
 The scheduler proofs run on four entries (two host, two channel) with one
 rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
@@ -766,9 +822,11 @@ are proven for each rank.
 * The forced REFPB and REFAB commands within any window are at most the
   rank's ticks within the window plus POSTPONE - URGENT + 1. This is proven
   as a bucket in which each forced command spends one credit and each tick
-  returns one, while the rank's debt has not exceeded POSTPONE. That the
-  debt stays within POSTPONE is asserted in simulation only
-  (``a_debt_postpone_rank0``, ``a_debt_postpone_rank1``).
+  returns one, while the rank's debt has not exceeded POSTPONE. The free
+  permits of this harness can keep refresh back for good, so the debt limit
+  is proven in the hold harness below, with permits that rise, and is
+  asserted in simulation (``a_debt_postpone_rank0``,
+  ``a_debt_postpone_rank1``).
 * From the second cycle of a wait of the head on the rank, the rank holds no
   bank unless its debt forced refresh in the cycle before.
 * In one wait of the head on the rank, at most one REFPB or REFAB of the rank
@@ -787,11 +845,91 @@ engine really issues between ticks stay several short of POSTPONE - URGENT +
 these sizes, and a PDR run on that planted fault was stopped undecided
 (Verification section).
 
-The links without a proof are argued only. ``R_f``, ``W``, ``R_c`` and the
-all-bank figures ``W_ab`` and ``P_ab`` need the scheduler to close a held
-bank within a bounded time and the refresh engine to present its command
-within a bounded time after the bank closes, and neither is proven. The copy
-count of step 8 is proven in part on the ECC line cache (``ecc_tags_copy``):
+The hold harness runs the whole refresh engine with one rank, URGENT at
+least eight below POSTPONE, a free head signal, traffic on from the
+set-point load, and no hold-off, MR4 polling, ZQ calibration, pull-in,
+sequencer port or frequency window. The debt proof (``refresh_debt``) and
+the cover run take TREFI of 12 to 15 cycles, POSTPONE at most 15 and either
+refresh mode.
+The scheduler opens rows in banks 0 and 1 only, so at most two held banks
+wait for their PRE. The harness states the scheduler's half of the link and
+the permits as assumptions, which are listed in the following table with the
+harness figures T_close and T_permit.
+
+.. table:: Assumptions of the hold proofs
+
+   =======================  ====================================================
+   Input                    Assumption
+   =======================  ====================================================
+   scheduler ACT            only to a closed bank of banks 0 and 1 that is not
+                            held, and never while the rank has its ACT hold
+   scheduler RD, WR, PRE    only to an open bank, and no RD or WR to a held
+                            bank under the ACT hold
+   scheduler PRE of a       under the ACT hold, a held open bank gets its PRE
+   held bank                within T_close (2) counted cycles of being held or
+                            of the last such PRE, not counting cycles that
+                            refresh takes
+   ``tim_refpb_ready``      never up on an open bank, and up on a closed bank
+                            once T_permit (2) cycles have passed since the last
+                            command to the bank and the rank's last refresh
+                            command
+   ``tim_refab_ready``      never up with a bank open, and up when every bank
+                            is closed and T_permit has passed as above
+   =======================  ====================================================
+
+The first two rows are the withdrawal of ``pdm_sched`` (an ACT blocked by
+``ref_block`` or ``ref_urgent``, a hit on a held bank of an urgent rank),
+and the permit rows follow the contract that ``timing`` proves. The row on
+the PRE of a held bank is the scheduler's half of ``R_f`` and is not proven,
+so ``refresh_hold`` and ``refresh_hold_ab`` hold only under it. Under these
+assumptions ``refresh_debt`` proves that the debt never exceeds POSTPONE. The
+step runs take that limit as an assumption and check two properties.
+
+* Step. The counted cycles of an ACT hold since it rose or since the rank's
+  last REFPB or REFAB never exceed 2 T_close + T_permit + 5 (11 cycles). The
+  figure is two held banks closed one after the other, the permit, and the
+  cycle of the choice and two pick stages to the presented command. The
+  cover run reaches it, so the figure is exact at its sizes.
+* Engine share. The cycles of a step in which every held bank is closed,
+  its permit is up and no command of the rank that masks refresh was
+  accepted in the cycle or the one before never exceed 3, counted from the
+  hold, the last forced command or the last masking accept. This is the
+  property that the refresh checker asserts as ``a_hold_engine_step`` for
+  both ranks in simulation, where the permits and bank closes are those of
+  the unit bench.
+
+``refresh_hold`` and ``refresh_hold_step`` run per-bank mode and
+``refresh_hold_ab`` all-bank mode, each at TREFI 12 and POSTPONE at most 11,
+where every all-bank burst is one REFAB. The per-bank step is a bounded run
+of 100 cycles from reset. PDR left it undecided after 15 minutes at TREFI 12
+to 15, 8 minutes at TREFI 12 and 7 minutes at TREFI 10 with POSTPONE at most
+9, and k-induction to depth 24 failed its induction step with and without
+lemmas on the open banks and the tick count. The engine share of the same
+harness is proven unbounded in seconds.
+
+With a quiesce allowed whenever the debt is below POSTPONE, a PDR run of the
+debt harness found the debt one above POSTPONE. The channel is handed back at
+POSTPONE, the first forced command is the fallback REFAB, which waits for two
+PREs and its permit, and a tick falls due meanwhile. The specification's end
+of a quiesce at a debt of at most POSTPONE therefore does not keep the debt
+within POSTPONE, and the catch-up term ``K`` already counts the ticks that
+fall due meanwhile. ``R_f``, ``R_c`` and ``U`` at the timing of a set point,
+the catch-up after a quiesce, bursts of more than one REFAB and ``P_ab`` are
+argued from the step bound and the debt arithmetic, not proven.
+
+The maintenance proof (``refresh_maint``) runs on the whole engine with two
+ranks, MR4_INTERVAL and ZQ_INTERVAL of at most 7 cycles, refresh on or off,
+free MRR responses, permits and traffic stops, and the slot of the refresh
+proof. It proves for each rank that an MRR is accepted only after an MR4 due
+since the rank's last MRR, that a ZQSTART is accepted only on a ZQ due not yet
+spent (at most two wait, one taken and one pending), and that a ZQLATCH
+follows a ZQSTART since the last ZQLATCH. A rank therefore has at most one
+MRR per MR4_INTERVAL and one ZQ pair per ZQ_INTERVAL, plus those already due,
+which is ``V`` without the drift tracking commands. The refresh checker
+asserts the same three properties in simulation. The commands and WR holds
+of drift tracking are not proven.
+
+The links without a proof are argued only. The copy count of step 8 is proven in part on the ECC line cache (``ecc_tags_copy``):
 every victim copy is owed by a sector write to its line since the line's
 last copy, eviction or invalidation, so the copies started within any window
 are at most the lines owing a copy at its start (at most 16) plus the sector
