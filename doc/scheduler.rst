@@ -878,10 +878,11 @@ harness figures T_close and T_permit.
    =======================  ====================================================
 
 The first two rows are the withdrawal of ``pdm_sched`` (an ACT blocked by
-``ref_block`` or ``ref_urgent``, a hit on a held bank of an urgent rank),
-and the permit rows follow the contract that ``timing`` proves. The row on
-the PRE of a held bank is the scheduler's half of ``R_f`` and is not proven,
-so ``refresh_hold`` and ``refresh_hold_ab`` hold only under it. Under these
+``ref_block`` or ``ref_urgent``, a hit on a held bank of an urgent rank) and
+its row rules, read from its RTL and not proven. The permit rows are the
+contract that ``timing`` proves, taken with every rule at one spacing. The
+row on the PRE of a held bank is the scheduler's half of ``R_f`` and is not
+proven, so every hold proof holds only under it. Under these
 assumptions ``refresh_debt`` proves that the debt never exceeds POSTPONE. The
 step runs take that limit as an assumption and check two properties.
 

@@ -748,7 +748,7 @@ module pdm_refresh_checker (
   // permit up (the REFAB permit too when every bank is held), and no masking
   // command of the rank was accepted in the cycle or the one before. A masking
   // accept drops a pick already made, so the count starts again there.
-  localparam int HOLD_ENGINE = 3;
+  localparam logic [5:0] HOLD_ENGINE = 6'd3;
 
   logic [2:0] run_q;
 
@@ -790,7 +790,7 @@ module pdm_refresh_checker (
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) engine_count <= '0;
       else if (!ref_urgent[r] || refreshed || restarted) engine_count <= '0;
-      else if (owed && (engine_count != '1)) engine_count <= engine_count + 1;
+      else if (owed && (engine_count != '1)) engine_count <= engine_count + 6'd1;
     end
 
     a_hold_engine_step :
