@@ -392,15 +392,18 @@ the running set point.
    ``S_col``    T_col + L + 3 (U_col + L)
    ``E_m``      max(tMRR, tMRD, tZQLAT, tCCD, tRTRS) + L, one MRR, MRW,
                 ZQSTART or ZQLATCH against the head
-   ``V``        1 / MR4_INTERVAL + 2 / ZQ_INTERVAL + 4 / DRIFT_INTERVAL, the
-                MRR, ZQ and drift tracking commands of a rank per cycle (the
-                last term is 0 with DQT_CTRL.DRIFT_EN clear)
+   ``V``        1 / MR4_INTERVAL + 2 / ZQ_INTERVAL + (2 n_r + 2) /
+                DRIFT_INTERVAL, the MRR, ZQ and drift tracking commands of a
+                rank per cycle (the last term is 0 with DQT_CTRL.DRIFT_EN
+                clear)
+   ``n_r``      the runs of one drift measurement, one more than its late
+                stops
    ``W_u``      WL + 6 + L, the WR hold of one update window of drift
                 tracking and the loop that presents the head's WR again, or 0
                 with DRIFT_EN clear
-   ``X_d``      R (RUN + 4 E_m + M + W_u), the WR hold after a switch until
-                one measurement of each rank has set its correction, or 0
-                with DRIFT_EN clear
+   ``X_d``      R (n_r RUN + (2 n_r + 2) E_m + M + W_u), the WR hold after a
+                switch until one measurement of each rank has set its
+                correction, or 0 with DRIFT_EN clear
    ``P``        16 + N, the ECC victim copies that start within one head time
    ``O``        2 (N - 1) (U_act + L), the row commands of older urgent
                 entries
@@ -429,7 +432,8 @@ The terms of per-bank mode are listed in the following table.
    ``Y``        tRPpb + D + tRFCpb + W + G + S_act + S_col, a refresh of the
                 head's own bank
    ``X_0``      2 S_pre + 2 (S_act + W + G) + 2 S_col + max(M, F) + Q
-                + P (4 + L) + O + 3 R E_m + 4 R E_m + W_u + 2 Y + G J
+                + P (4 + L) + O + 3 R E_m + (2 n_r + 2) R E_m + W_u + 2 Y
+                + G J
    ``rho``      G / I + Y / (8 I) + R (E_m + I) V + W_u / DRIFT_INTERVAL
    ``K``        (POSTPONE - URGENT + 2 + (R_f - R_c) / I) / (1 - R_c / I),
                 rounded up, the REFPBs of a catch-up of one rank
@@ -464,7 +468,7 @@ REFABs of a burst that starts at a debt of ``d``.
    ``C``        S_pre + S_act + S_col, a row miss that a burst restarts
    ``G_ab``     8 + n_b with two ranks and 0 with one, the other rank's burst
    ``X_0``      2 S_pre + 2 S_act + 2 S_col + max(M, F) + Q + P (4 + L) + O
-                + 3 R E_m + 4 R E_m + W_u + W_ab + G_ab + C
+                + 3 R E_m + (2 n_r + 2) R E_m + W_u + W_ab + G_ab + C
    ``rho``      (W_ab + G_ab + C) / P_ab + 2 R E_m V + W_u / DRIFT_INTERVAL
    ``K``        n(POSTPONE), the REFABs of the burst after a quiesce
    ``Z``        2 (A_0 + R_ab) + C, a pull-in
@@ -480,7 +484,8 @@ computes them a second time from this description. The figures of the test
 configuration are listed in the following table, computed by both with
 SCHED_STARVE at its reset value of 1024, POSTPONE 56, URGENT 48, ECC off
 (``F`` and ``Q`` zero), ``M`` of 14 cycles, derating counted and drift
-tracking on at the reset values of DRIFT_INTERVAL (32768) and RUN (256).
+tracking on at the reset values of DRIFT_INTERVAL (32768) and RUN (256),
+with no late stop (``n_r`` of 1).
 SP0 uses per-bank refresh and SP1 to SP3 all-bank refresh. With per-bank refresh SP1
 to SP3 have no finite figure at the quarter rate, because ``I - W - G`` is
 -5, -12 and -17 cycles with two ranks.
@@ -505,6 +510,22 @@ With DRIFT_EN clear the figures are those of the same functions with
 tracking off (SP0 quarter rate with two ranks 310,176, SP3 266,400). The
 figures are checked against both functions by ``make test`` (the model tests
 of the bound and the scheduler unit bench's table case).
+
+A run whose OSC_STOP is accepted late is dropped and the rank is measured
+again at once (interface specification, section Oscillator and drift
+tracking). The specification limits late stops only by the sequencer and
+urgent refresh commands and the refresh MRR, ZQLATCH and REFAB that cause
+them, so ``n_r`` is not bounded by the design. At the quarter rate with two
+ranks the bound stays finite up to an ``n_r`` of 27 at SP0, 183 at SP2 and
+71 at SP3, and at SP1 for every ``n_r`` up to 200. Both calculators give
+these limits (model tests of ``make test``). A measurement whose every run
+is late has one run per RUN cycles, 128 in an interval at the reset values,
+which leaves SP0 and SP3 without a finite figure.
+
+A correction that reaches LIMIT stops every WR of both channels until the
+next timing load or a STALE clear by software. The bound does not count
+this hold, and it holds across a drift limit only when software answers the
+interrupt with a retraining or a switch, which then counts as a quiesce.
 
 The bound follows from these steps.
 
@@ -550,9 +571,10 @@ The bound follows from these steps.
    ZQ command costs the head ``E_m``, and in per-bank mode it can delay one
    forced REFPB of the head's rank out of its interval, which costs one more
    interval. A rank has ``V`` of them per cycle, plus one MRR and one pair of
-   ZQ commands already due. Drift tracking adds to ``V`` the OSC_START,
-   OSC_STOP and two MRRs of each rank's measurement, and one measurement of
-   each rank already due. Each measurement opens an update window on its rank,
+   ZQ commands already due. Drift tracking adds to ``V`` the OSC_START and
+   OSC_STOP of each run and the two MRRs of each rank's measurement, and one
+   measurement of each rank already due. Tracker commands are taken ahead of
+   the scheduler's, so each costs the head ``E_m`` as a refresh MRR does. Each measurement opens an update window on its rank,
    which holds a head WR for at most ``W_u`` once per DRIFT_INTERVAL.
 #. A column hold withdraws the head's command for as long as it lasts, and
    the pick then needs ``L`` cycles to present it again. A copy lasts four
@@ -649,12 +671,11 @@ scheduler's free inputs.
                                            the head's command for at most ``4 P``
                                            cycles within one head time
    ``drift_cmd_valid``, ``pdm_dqdrift``    one measurement per rank in
-                                           DRIFT_INTERVAL cycles (OSC_START,
-                                           OSC_STOP, MRR of OSC_LO and OSC_HI),
-                                           each command accepted within ``E_m``
-                                           of its permit while a head WR waits
-                                           on the rank, OSC_STOP RUN cycles
-                                           after OSC_START
+                                           DRIFT_INTERVAL cycles of at most
+                                           ``n_r`` runs (OSC_START and OSC_STOP
+                                           each), then MRR of OSC_LO and OSC_HI,
+                                           every command taken ahead of the
+                                           scheduler
    ``dfi_wr_hold``, ``pdm_dfi``            WRs to a rank held for at most
                                            ``W_u`` - L from an update request,
                                            and after a switch until the rank's
@@ -665,14 +686,12 @@ scheduler's free inputs.
 Step 5 to step 7 and step 9 assume the refresh engine behaviour of the
 interface specification's Refresh section, ``M`` and ``F`` depend on the read
 latency of the PHY, and ``Q`` on the copy queue of the ECC unit. The drift
-rows take the worst case that the interface specification (section DQ
-training and drift tracking) allows once OSC_STOP is taken ahead of host
-commands. The specification still has every tracker command taken only in
-cycles that no other source takes, and a scheduler that offers another
-command in every cycle can then put off OSC_STOP without limit, so ``X_d``
-is finite only with OSC_STOP ahead of host commands or with the head's held
-WR leaving its slot to the tracker. ``W_u`` follows the update window of the
-same section: the last beat of a WR accepted before the request is on the
+rows follow the revised tracker of the interface specification (section DQ
+training and drift tracking), which takes its commands ahead of the
+scheduler's, and whose scheduler picks no WR of a held rank. Until that
+revision is in the RTL, tracker commands are taken only in cycles that no
+other source takes, a scheduler that offers another command in every cycle
+can put off OSC_STOP without limit, and ``X_d`` has no finite value. ``W_u`` follows the update window of the same section: the last beat of a WR accepted before the request is on the
 PHY WL + 4 cycles after its accept, the delay changes two cycles later, and
 WRs resume in the next cycle. Which of these assumptions are proven is given in section "Proofs of the bound" below.
 The unit bench checks its waits in Python against an earlier and smaller form

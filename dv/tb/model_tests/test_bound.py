@@ -86,6 +86,38 @@ def test_drift_adds_and_stays_finite():
                 assert on["rho"] < 1
 
 
+def test_late_stops_agree():
+    """Both calculators charge every run of a measurement with late stops
+    (OSC_START and OSC_STOP again, and RUN more cycles after a switch)."""
+    for sp in range(4):
+        for runs in (2, 3):
+            mine = starve.set_point_terms(sp, 1024, 56, 48, tracking=True, runs=runs)
+            helper = bound.set_point_bound(sp, 1024, 56, 48, tracking=True, drift_runs=runs)
+            assert (mine is not None) == helper.finite, (sp, runs)
+            if mine is not None:
+                assert (mine["B"], mine["X"]) == (helper.bound, helper.quiesce), (sp, runs)
+                once = starve.set_point_terms(sp, 1024, 56, 48, tracking=True)
+                assert mine["X_d"] - once["X_d"] == 2 * (runs - 1) * (256 + 2 * once["E_m"])
+
+
+def test_late_stop_limit_agrees():
+    """Both calculators find the same largest number of runs per measurement
+    that leaves the bound finite at each set point."""
+    for sp in range(4):
+        limits = []
+        for finite in (
+                lambda runs: starve.set_point_terms(sp, 1024, 56, 48, tracking=True,
+                                                    runs=runs) is not None,
+                lambda runs: bound.set_point_bound(sp, 1024, 56, 48, tracking=True,
+                                                   drift_runs=runs).finite):
+            runs = 1
+            while runs < 200 and finite(runs + 1):
+                runs += 1
+            assert finite(1), sp
+            limits.append(runs)
+        assert limits[0] == limits[1], (sp, limits)
+
+
 def test_tracking_off_keeps_terms():
     """With DRIFT_EN clear no drift term is charged."""
     mine, helper = _both(0, 1024, 56, 48, False, False)

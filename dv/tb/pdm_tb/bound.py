@@ -15,8 +15,9 @@ ECC_LINES = 16      # lines of the ECC line cache
 BANKS = 8
 PULLIN_LIMIT = 16   # deepest pull-in below zero
 SEQ_MRW = 8         # sequencer MRWs per rank beside traffic in one quiesce
-DRIFT_COMMANDS = 4  # OSC_START, OSC_STOP and the MRRs of OSC_LO and OSC_HI
-UPDATE_TAIL = 6     # WR accept to the first WR after the update window, beyond WL
+RUN_COMMANDS = 2    # OSC_START and OSC_STOP of one run
+READ_COMMANDS = 2   # MRRs of OSC_LO and OSC_HI
+UPDATE_TAIL = 6     # update request to the first WR it lets through, beyond WL
 
 # DRIFT_INTERVAL and DRIFT_RUN at reset, the test configuration's tracking
 DRIFT_INTERVAL_RESET = 0x8000
@@ -70,7 +71,7 @@ def per_bank_condition(t, interval, two_ranks):
 
 def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quarter",
                      derated=True, merge=14, fill=0, copy=0, all_bank=None, drift_interval=0,
-                     drift_run=0):
+                     drift_run=0, drift_runs=1):
     """Bound of the scheduler description (section Urgency and starvation
     bound) from the registers of the running set point.
 
@@ -78,7 +79,8 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
     either spelling, and WL where drift tracking runs; all_bank overrides its
     ALL_BANK field. merge, fill and copy are M, F and Q of the bench in
     cycles. drift_interval and drift_run are DRIFT_INTERVAL and RUN, and a
-    drift_interval of 0 means DRIFT_EN clear."""
+    drift_interval of 0 means DRIFT_EN clear. drift_runs is the number of runs
+    of one measurement, one more than its late stops."""
     t = _registers(regs)
     wl = {name.lower(): value for name, value in regs.items()}.get("wl", 0)
     if all_bank is None:
@@ -110,11 +112,12 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
     tracking = drift_interval > 0
     update = (wl + UPDATE_TAIL + LOOP) if tracking else 0
     update_rate = Fraction(update, drift_interval) if tracking else 0
-    due = DRIFT_COMMANDS * ranks * maint + update if tracking else 0
-    first_measure = (ranks * (drift_run + DRIFT_COMMANDS * maint + merge + update)
+    commands = RUN_COMMANDS * drift_runs + READ_COMMANDS
+    due = commands * ranks * maint + update if tracking else 0
+    first_measure = (ranks * (drift_runs * drift_run + commands * maint + merge + update)
                      if tracking else 0)
     if tracking:
-        polls += Fraction(DRIFT_COMMANDS, drift_interval)
+        polls += Fraction(commands, drift_interval)
     close = max(t["tRAS"] + d, t["tRTP"] + 2, t["tWRPRE"] + 2, 5)
     ready = max(t["tRPpb"] + d, LOOP)
     terms = {
@@ -197,7 +200,8 @@ def starvation_bound(regs, starve, postpone, urgent, two_ranks=True, rate="quart
 
 
 def set_point_bound(sp, starve, postpone, urgent, two_ranks=True, rate="quarter",
-                    derated=True, merge=14, fill=0, copy=0, all_bank=None, tracking=False):
+                    derated=True, merge=14, fill=0, copy=0, all_bank=None, tracking=False,
+                    drift_runs=1):
     """The bound at a set point of the test configuration, with drift
     tracking at its reset intervals where tracking is true."""
     from .spec import timing_registers, ALL_BANK_SP
@@ -206,4 +210,4 @@ def set_point_bound(sp, starve, postpone, urgent, two_ranks=True, rate="quarter"
         all_bank = ALL_BANK_SP[sp]
     return starvation_bound(regs, starve, postpone, urgent, two_ranks, rate, derated, merge,
                             fill, copy, all_bank,
-                            DRIFT_INTERVAL_RESET if tracking else 0, DRIFT_RUN_RESET)
+                            DRIFT_INTERVAL_RESET if tracking else 0, DRIFT_RUN_RESET, drift_runs)

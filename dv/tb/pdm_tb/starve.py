@@ -47,7 +47,7 @@ def _up(value):
 def _common(tim, starve, interval, mr4_interval, zq_interval, merge, fill, copy, derated,
             two_ranks, drift):
     """Terms shared by both refresh modes. drift is None with DRIFT_EN clear,
-    or DRIFT_INTERVAL, RUN and WL."""
+    or DRIFT_INTERVAL, RUN, WL and the runs of one measurement."""
     d = tim["derate"] if derated else 0
     t = {"S": starve, "N": QUEUE, "L": LOOP, "D": d, "I": interval}
     t["R"] = 2 if two_ranks else 1
@@ -68,13 +68,15 @@ def _common(tim, starve, interval, mr4_interval, zq_interval, merge, fill, copy,
     t["V"] = Fraction(1, max(mr4_interval, 1)) + Fraction(2, max(zq_interval, 1))
     t["W_u"], t["X_d"], t["drift_rate"], t["drift_due"] = 0, 0, 0, 0
     if drift is not None:
-        every, run, wl = drift
-        # OSC_START, OSC_STOP, two MRRs, then an update window of WL + 6
-        t["V"] += Fraction(4, every)
+        every, run, wl, runs = drift
+        # OSC_START and OSC_STOP of each run, two MRRs, then an update window
+        # of WL + 6
+        sent = 2 * runs + 2
+        t["V"] += Fraction(sent, every)
         t["W_u"] = wl + 6 + loop
         t["drift_rate"] = Fraction(t["W_u"], every)
-        t["drift_due"] = 4 * t["R"] * t["E_m"] + t["W_u"]
-        t["X_d"] = t["R"] * (run + 4 * t["E_m"] + merge + t["W_u"])
+        t["drift_due"] = sent * t["R"] * t["E_m"] + t["W_u"]
+        t["X_d"] = t["R"] * (runs * run + sent * t["E_m"] + merge + t["W_u"])
     t["P"] = VICTIM_LINES + QUEUE
     t["O"] = 2 * (QUEUE - 1) * (t["U_act"] + loop)
     t["T_close"] = max(tim["tras"] + d, tim["trtp"] + 2, tim["twrpre"] + 2, 5)
@@ -165,7 +167,8 @@ def starvation_terms_or_none(tim, starve, trefi, postpone, urgent, mr4_interval,
         return None
 
 
-def set_point_terms(sp, starve, postpone, urgent, all_bank=None, tracking=False, **options):
+def set_point_terms(sp, starve, postpone, urgent, all_bank=None, tracking=False, runs=1,
+                    **options):
     """Terms at a set point of the test configuration, in its refresh mode
     unless all_bank is given, and with drift tracking at its reset intervals
     where tracking is true."""
@@ -173,7 +176,7 @@ def set_point_terms(sp, starve, postpone, urgent, all_bank=None, tracking=False,
     tim, _, wl, trefi = bench_timing(sp)
     if all_bank is None:
         all_bank = bool(fields["ALL_BANK"])
-    drift = (DRIFT_INTERVAL, DRIFT_RUN, wl) if tracking else None
+    drift = (DRIFT_INTERVAL, DRIFT_RUN, wl, runs) if tracking else None
     return starvation_terms_or_none(tim, starve, trefi, postpone, urgent,
                                     fields["MR4_INTERVAL"], fields["ZQ_INTERVAL"],
                                     all_bank=all_bank, drift=drift, **options)
