@@ -36,8 +36,16 @@ HOLD_PB_SIZE = ("TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, p
                 "mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce")
 HOLD_AB_SIZE = ("TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank "
                 "mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce")
+QUIESCE_SIZE = ("TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, "
+                "T_close 2, T_permit 2, quiesces while the debt is below POSTPONE")
 MAINT_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
               "off, no pull-in")
+
+# Proofs that fail today and are kept as known issues. Their failure does not
+# fail the target, and a pass does, so that the list is kept up to date.
+KNOWN = {
+    "refresh_debt_quiesce": "debt one above POSTPONE after a quiesce that ends at POSTPONE",
+}
 
 # Seconds of each proof at the last measurement, used only to start the long
 # ones first so that the pool ends close to the sum of times over the jobs
@@ -45,7 +53,7 @@ WEIGHT = {
     "port_reach": 234, "refresh": 200, "port_start_reach": 173, "port_data_reach": 161,
     "port_data_bmc": 150, "port_order": 133, "ecc_tags": 95, "sched_noloss": 86,
     "refresh_debt": 70, "sched_head_step": 69, "sched_reach": 65, "sched_starve_reach": 60,
-    "timing_reach": 55, "refresh_hold_step": 38,
+    "timing_reach": 55, "refresh_debt_quiesce": 68, "refresh_hold_step": 38,
 }
 
 PROOFS = [
@@ -77,6 +85,8 @@ PROOFS = [
      "of a wait", "pdm_refresh", REFRESH_SIZE),
     ("refresh_debt", "refresh debt of a rank within POSTPONE while traffic runs",
      "pdm_refresh", HOLD_SIZE),
+    ("refresh_debt_quiesce", "refresh debt of a rank within POSTPONE across quiesces that end "
+     "at POSTPONE", "pdm_refresh", QUIESCE_SIZE),
     ("refresh_hold", "per-bank: engine share of an ACT hold step within 3 owed cycles",
      "pdm_refresh", HOLD_PB_SIZE),
     ("refresh_hold_step", "per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT "
@@ -211,6 +221,9 @@ def main():
         status, seconds = results[name]
         # Only a finished proof counts, any other status fails the target
         result = "pass" if status == "PASS" else f"FAIL ({status.lower()})"
+        if name in KNOWN:
+            result = ("known issue, fails" if status == "FAIL" else
+                      f"FAIL (known issue {status.lower()})")
         rows.append((prop, unit, size, reach, engine, result, f"{seconds:.0f} s"))
 
     head = ("Property", "Unit", "Size", "Depth", "Engine", "Result", "Time")
@@ -219,12 +232,16 @@ def main():
     for row in [head, tuple("-" * w for w in widths)] + rows:
         print("| " + " | ".join(c.ljust(w) for c, w in zip(row, widths)) + " |")
     print()
-    failed = [r for r in rows if r[5] != "pass"]
+    failed = [r for r in rows if r[5] not in ("pass", "known issue, fails")]
+    for name in KNOWN:
+        if any(p[0] == name for p in chosen):
+            print(f"make formal: known issue {name}: {KNOWN[name]}")
     print(f"make formal: {wall:.0f} s wall time at {args.jobs} jobs")
     if failed:
         print(f"make formal: {len(failed)} of {len(rows)} proofs did not pass")
         return 1
-    print(f"make formal: all {len(rows)} proofs passed")
+    known = sum(1 for r in rows if r[5] == "known issue, fails")
+    print(f"make formal: all {len(rows) - known} proofs passed, {known} known issues failed")
     return 0
 
 
