@@ -736,57 +736,60 @@ unproven are listed in the following table.
 
 .. table:: Links of the starvation bound
 
-   =====  ==============================================  =====================  ================  ======================
-   Step   Link                                            Proof                  Unit              Kind
-   =====  ==============================================  =====================  ================  ======================
-   1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``       ``pdm_sched``     unbounded (k 5)
+   =====  ==============================================  ========================  ================  ======================
+   Step   Link                                            Proof                     Unit              Kind
+   =====  ==============================================  ========================  ================  ======================
+   1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``          ``pdm_sched``     unbounded (k 5)
           blockers older
-   3      head as defined, its bank and bus direction     ``sched_head``         ``pdm_sched``     unbounded (k 5)
+   3      head as defined, its bank and bus direction     ``sched_head``            ``pdm_sched``     unbounded (k 5)
           kept, its candidate once its permit is up, its
           stage 2 win, and it gives way two cycles after
           its final command
-   3      head's command accepted within 12 counted       ``sched_head_step``    ``pdm_sched``     unbounded (k 11)
+   3      head's command accepted within 12 counted       ``sched_head_step``       ``pdm_sched``     unbounded (k 11)
           cycles of a cycle in which its permit is up
-   3      a permit rises within the longest rule from     ``timing``             ``pdm_timing``    unbounded (k 10)
+   3      a permit rises within the longest rule from     ``timing``                ``pdm_timing``    unbounded (k 10)
           the last command that clears it, is never up
           before the shortest, and falls only after such
           a command
-   4      merge, fill and copy latencies ``M``, ``F``     none                   ``pdm_dfi``,      not proven
-          and ``Q``                                                              ``pdm_ecc``
-   5      no bank of the head's rank held from the        ``refresh``            ``pdm_refresh``   unbounded (abc pdr)
+   4      merge, fill and copy latencies ``M``, ``F``     none                      ``pdm_dfi``,      not proven
+          and ``Q``                                                                 ``pdm_ecc``
+   5      no bank of the head's rank held from the        ``refresh``               ``pdm_refresh``   unbounded (abc pdr)
           second cycle of its wait unless forced, at
           most one REFPB not forced in one wait, none
           from its fourth cycle
-   5, 6   debt of a rank within POSTPONE while traffic    ``refresh_debt``       ``pdm_refresh``   unbounded (abc pdr)
+   5, 6   debt of a rank within POSTPONE while traffic    ``refresh_debt``          ``pdm_refresh``   unbounded (abc pdr)
           runs, without a quiesce
-   5      under the ACT hold in per-bank mode, the        ``refresh_hold``       ``pdm_refresh``   unbounded (abc pdr)
+   5, 6   the same across quiesces that end at POSTPONE   ``refresh_debt_quiesce``  ``pdm_refresh``   bounded, fails in
+                                                                                                      frame 111 (known
+                                                                                                      issue)
+   5      under the ACT hold in per-bank mode, the        ``refresh_hold``          ``pdm_refresh``   unbounded (abc pdr)
           engine's own share of a step within 3 cycles
-   5      per-bank ACT hold step, the forced REFPB        ``refresh_hold_step``  ``pdm_refresh``   bounded, 100 cycles
-          within 2 T_close + T_permit + 5 cycles of                                                (abc bmc3)
+   5      per-bank ACT hold step, the forced REFPB        ``refresh_hold_step``     ``pdm_refresh``   bounded, 100 cycles
+          within 2 T_close + T_permit + 5 cycles of                                                   (abc bmc3)
           the hold or of the last forced command
-   6      the step and engine share for the REFABs of an  ``refresh_hold_ab``    ``pdm_refresh``   unbounded (abc pdr)
+   6      the step and engine share for the REFABs of an  ``refresh_hold_ab``       ``pdm_refresh``   unbounded (abc pdr)
           all-bank burst
-   5, 6   a held bank closed within T_close of its hold   none                   ``pdm_sched``     not proven, assumed
-          under the ACT hold                                                                       by ``refresh_hold``
-   5, 6   ``R_f``, ``R_c`` and ``U`` at the set point     none                   ``pdm_refresh``   argued from
-          timing, the catch-up after a quiesce, ``W_ab``                                           ``refresh_hold``
+   5, 6   a held bank closed within T_close of its hold   none                      ``pdm_sched``     not proven, assumed
+          under the ACT hold                                                                          by ``refresh_hold``
+   5, 6   ``R_f``, ``R_c`` and ``U`` at the set point     none                      ``pdm_refresh``   argued from
+          timing, the catch-up after a quiesce, ``W_ab``                                              ``refresh_hold``
           with more than one REFAB, and ``P_ab``
-   7, 9   forced refresh of a rank within its ticks plus  ``refresh``            ``pdm_refresh``   unbounded (abc pdr),
-          POSTPONE - URGENT + 1                                                                    while the debt is
-                                                                                                   within POSTPONE
-   7      an MRR of a rank only after an MR4 due since    ``refresh_maint``      ``pdm_refresh``   unbounded (abc pdr)
+   7, 9   forced refresh of a rank within its ticks plus  ``refresh``               ``pdm_refresh``   unbounded (abc pdr),
+          POSTPONE - URGENT + 1                                                                       while the debt is
+                                                                                                      within POSTPONE
+   7      an MRR of a rank only after an MR4 due since    ``refresh_maint``         ``pdm_refresh``   unbounded (abc pdr)
           its last MRR, a ZQSTART only on a ZQ due not
           yet spent, a ZQLATCH only after a ZQSTART
           (``V``)
-   7, 9   drift tracking commands and WR holds (``V``,    none                   ``pdm_dqdrift``,  not proven
-          ``W_u``, ``X_d``)                                                      ``pdm_dfi``
-   8      every victim copy owed by a sector write since  ``ecc_tags_copy``      ``pdm_ecc_tags``  unbounded (k 3)
+   7, 9   drift tracking commands and WR holds (``V``,    none                      ``pdm_dqdrift``,  not proven
+          ``W_u``, ``X_d``)                                                         ``pdm_dfi``
+   8      every victim copy owed by a sector write since  ``ecc_tags_copy``         ``pdm_ecc_tags``  unbounded (k 3)
           the line's last copy, eviction or invalidation
-   8      at most ``P`` victim copies within one head     none                   ``pdm_ecc_tags``  not proven
+   8      at most ``P`` victim copies within one head     none                      ``pdm_ecc_tags``  not proven
           time
-   10     the bound ``B``                                 none                   ``pdm_sched``     not proven, simulation
-                                                                                                   only
-   =====  ==============================================  =====================  ================  ======================
+   10     the bound ``B``                                 none                      ``pdm_sched``     not proven, simulation
+                                                                                                      only
+   =====  ==============================================  ========================  ================  ======================
 
 The scheduler proofs run on four entries (two host, two channel) with one
 rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
@@ -927,10 +930,13 @@ to 15, 8 minutes at TREFI 12 and 7 minutes at TREFI 10 with POSTPONE at most
 lemmas on the open banks and the tick count. The engine share of the same
 harness is proven unbounded in seconds.
 
-With a quiesce allowed whenever the debt is below POSTPONE, a PDR run of the
-debt harness found the debt one above POSTPONE. The channel is handed back at
-POSTPONE, the first forced command is the fallback REFAB, which waits for two
-PREs and its permit, and a tick falls due meanwhile. The specification's end
+With a quiesce allowed whenever the debt is below POSTPONE, the debt harness
+finds the debt one above POSTPONE. The channel is handed back at POSTPONE, the
+first forced command is the fallback REFAB, which waits for two PREs and its
+permit, and a tick falls due meanwhile. PDR found this at TREFI 12 to 15, and
+``make formal`` keeps it as a known issue (``refresh_debt_quiesce``, a
+bounded run at TREFI 12 and POSTPONE 8 that fails in frame 111), which does
+not fail the target. The specification's end
 of a quiesce at a debt of at most POSTPONE therefore does not keep the debt
 within POSTPONE, and the catch-up term ``K`` already counts the ticks that
 fall due meanwhile. ``R_f``, ``R_c`` and ``U`` at the timing of a set point,
