@@ -420,56 +420,59 @@ beside it, which fails unless the harness reaches every one of its cover
 statements. Every proven property also has a concurrent SVA twin in a bound
 checker that runs in `make test`, except the ACT hold step itself, whose
 figure belongs to the harness's timing, and for which the refresh checker
-asserts the engine's share instead. The results of `make formal` at commit
-7b90d0d, with two proofs in parallel on a shared machine at a load of about
-24 on 8 cores, are listed in the following table. The whole target took
-1043 s (17 min 23 s) of wall time, and the proof times add up to 2047 s.
-`run.py` starts the longest proofs first. Continuous integration allows
-8 minutes at `FORMAL_JOBS` 4 on an idle 8-core machine, which this run could
-not measure. The proof times of this run divided by four give about 8.5
-minutes, above that limit, so the fit is not shown. The verification plan gives the sizes,
+asserts the engine's share instead. One run, the refresh debt across
+quiesces, fails today and is kept as a known issue that does not fail the
+target. The results of `make formal` at commit be40342, with two proofs in
+parallel on a shared machine at a load of about 18 on 8 cores, are listed in
+the following table. The whole target took 923 s (15 min 23 s) of wall time,
+and the proof times add up to 1809 s. `run.py` starts the longest proofs
+first. Continuous integration allows 8 minutes at `FORMAL_JOBS` 4 on an idle
+8-core machine, which this run could not measure. The proof times of this
+run divided by four give 452 s (7.5 minutes), and the longest proof takes
+224 s, so the target is expected to fit, but the fit is not measured. The verification plan gives the sizes,
 the reasons they are enough, the assumptions and the properties that are not
 proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 127 s | make formal |
-| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 79 s | make formal |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 20 s | make formal |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 74 s | make formal |
-| scheduler head as described, keeps bank and direction, wins its pick, gives way | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 25 s | make formal |
-| scheduler head's command accepted within 12 counted cycles of its permit | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 11) | smtbmc yices | pass | 98 s | make formal |
-| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 54 s | make formal |
-| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 49 s | make formal |
-| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 60 s | make formal |
-| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr | pass | 195 s | make formal |
-| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 15 s | make formal |
-| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 61 s | make formal |
-| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 10 s | make formal |
+| scheduler entries neither lost nor duplicated | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 5) | smtbmc bitwuzla | pass | 94 s | make formal |
+| scheduler harness reaches reuse and every release | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 12 cycles | smtbmc yices | pass | 73 s | make formal |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 15 s | make formal |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 30 cycles | smtbmc yices | pass | 76 s | make formal |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 5) | smtbmc yices | pass | 16 s | make formal |
+| scheduler head's command accepted within 12 counted cycles of its permit | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | unbounded (k 11) | smtbmc yices | pass | 79 s | make formal |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3 | cover, 20 cycles | smtbmc yices | pass | 43 s | make formal |
+| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 28 s | make formal |
+| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 65 s | make formal |
+| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr | pass | 43 s | make formal |
+| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
+| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 32 s | make formal |
+| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 76 s | make formal |
+| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 9 s | make formal |
 | per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 39 s | make formal |
-| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 19 s | make formal |
+| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 55 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
-| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr | pass | 7 s | make formal |
-| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 10 s | make formal |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 101 s | make formal |
-| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 13 s | make formal |
-| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 7 s | make formal |
+| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr | pass | 6 s | make formal |
+| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 12 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 82 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 16 s | make formal |
+| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 6 s | make formal |
 | ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 3 s | make formal |
-| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
 | ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
-| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 1) | smtbmc yices | pass | 23 s | make formal |
-| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 8 cycles | smtbmc yices | pass | 34 s | make formal |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 23 s | make formal |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 13 s | make formal |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel) | unbounded (k 1) | smtbmc yices | pass | 22 s | make formal |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel) | cover, 8 cycles | smtbmc yices | pass | 33 s | make formal |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 25 s | make formal |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 12 s | make formal |
 | write delay of a rank holds while its write data is in flight | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
-| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 138 s | make formal |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 223 s | make formal |
-| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 40 s | make formal |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 167 s | make formal |
-| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 149 s | make formal |
-| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 143 s | make formal |
+| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 120 s | make formal |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 224 s | make formal |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 34 s | make formal |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 164 s | make formal |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 129 s | make formal |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 141 s | make formal |
 
 The end-to-end starvation bound is not among them. Its links that are proven
 are urgency and age order, the head lemmas and hand-over, the head step, the
