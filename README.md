@@ -414,24 +414,25 @@ netlist of `make synth` at the same commit, the RTL of release 1.0, and were not
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
 them fails, is left undecided or passes its time-out of 280 s. Every proof is
-unbounded except the port read proofs with data marks and the per-bank ACT
-hold step, which are bounded runs from reset. Each proof has a cover run
-beside it, which fails unless the harness reaches every one of its cover
-statements. Every proven property also has a concurrent SVA twin in a bound
-checker that runs in `make test`, except the ACT hold step itself, whose
-figure belongs to the harness's timing, and for which the refresh checker
-asserts the engine's share instead. One run, the refresh debt across
-quiesces, fails today and is kept as a known issue that does not fail the
-target. The results of `make formal` at commit be40342, with two proofs in
-parallel on a shared machine at a load of about 18 on 8 cores, are listed in
-the following table. The whole target took 923 s (15 min 23 s) of wall time,
-and the proof times add up to 1809 s. `run.py` starts the longest proofs
-first. Continuous integration allows 8 minutes at `FORMAL_JOBS` 4 on an idle
-8-core machine, which this run could not measure. The proof times of this
-run divided by four give 452 s (7.5 minutes), and the longest proof takes
-224 s, so the target is expected to fit, but the fit is not measured. The verification plan gives the sizes,
-the reasons they are enough, the assumptions and the properties that are not
-proven yet.
+unbounded except the port read order and data proofs, the per-bank ACT hold
+step and the debt run across quiesces, which are bounded runs from reset.
+Each proof has a cover run beside it, which fails unless the harness reaches
+every one of its cover statements. Every proven property also has a
+concurrent SVA twin in a bound checker that runs in `make test`, except the
+ACT hold step itself, whose figure belongs to the harness's timing, and for
+which the refresh checker asserts the engine's share instead. One run, the
+refresh debt across quiesces, fails today and is kept as a known issue that
+does not fail the target. The results of `make formal` at commit be40342,
+with two proofs in parallel on a shared machine at a load of about 18 on 8
+cores, are listed in the following table. The whole target took 923 s
+(15 min 23 s) of wall time, and the proof times add up to 1809 s. `run.py`
+starts the longest proofs first. Continuous integration allows 8 minutes at
+`FORMAL_JOBS` 4 on an idle 8-core machine, which this run could not measure.
+The proof times of this run divided by four give 452 s (7.5 minutes), and
+the longest proof takes 224 s, so the target is expected to fit, but the fit
+is not measured. The verification plan gives the sizes, the reasons they are
+enough, the assumptions and the properties that are not proven yet, and its
+results table is that of the earlier run at commit 4ee0ad9.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
