@@ -290,7 +290,8 @@ class PhyCore:
         if name in WRITE_PATH:
             lanes = self.device.write_fails(name, rank, self.lane_wr[2 * rank:2 * rank + 2],
                                             time)
-            self.writes.append([cycle + self.wl, result.key, [], name, rank, lanes, mrv])
+            self.writes.append([cycle + self.wl, result.key, [], name, rank, lanes, mrv,
+                                tuple(self.lane_wr[2 * rank:2 * rank + 2])])
         elif name in READ_PATH:
             line = result.data
             beats = [int.from_bytes(line[16 * beat:16 * beat + 16], "little")
@@ -311,6 +312,13 @@ class PhyCore:
     def write_beat(self, cycle, valid, data):
         head = self.writes[0] if self.writes else None
         inside = head is not None and head[0] <= cycle
+        for entry in self.writes:
+            delays = tuple(self.lane_wr[2 * entry[4]:2 * entry[4] + 2])
+            if delays != entry[7]:
+                self._error(cycle, f"write DQ delay of rank {entry[4]} changed from "
+                            f"{list(entry[7])} to {list(delays)} between a {entry[3]} "
+                            "and its last beat")
+                entry[7] = delays
         if valid:
             if inside:
                 head[2].append(data)
@@ -325,7 +333,7 @@ class PhyCore:
         if inside and cycle >= head[0] + 3:
             self.writes.popleft()
             beats = [beat if beat is not None else 0 for beat in head[2][:4]]
-            _, key, _, name, rank, lanes, seed = head
+            _, key, _, name, rank, lanes, seed, _ = head
             if name == "WR_FIFO" and beats != dqeye.fifo_line(seed):
                 self._error(cycle, f"WR_FIFO data to rank {rank} is not the "
                             f"FIFO pattern of seed {seed:#04x}")
@@ -572,7 +580,6 @@ class PhyModel:
             wl_pulse = self.port_wl_pulse
             wl_valid = self.port_wl_valid
             wl_level = self.port_wl_level
-            device = self.device
 
         while True:
             await falling
@@ -638,8 +645,7 @@ class PhyModel:
                     ca_high = False
 
             if drive_dq:
-                if (device.ranks[0].leveling or device.ranks[-1].leveling) \
-                        and int(wl_pulse.value):
+                if _level(wl_pulse):
                     core.wl_pulse(cycle)
                 level = core.wl_sample(cycle) if core.wl_returns else None
                 if level is not None:
