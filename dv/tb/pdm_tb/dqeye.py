@@ -68,6 +68,9 @@ class ClosedLaneEye:
     def passes(self, delay, vref):
         return False
 
+    def shifted(self, taps):
+        return self
+
 
 @dataclass(frozen=True)
 class LevelEdge:
@@ -110,6 +113,22 @@ def random_write_eyes(rng):
 
 def random_edge(rng):
     return LevelEdge(rng.randint(*EDGE_RANGE))
+
+
+def trainable_lanes(rng, read_cfg, write_cfg, fits=None):
+    """Read eyes, write eyes and leveling edges of one rank's two lanes
+    that the rule trains. fits, when given, must accept the write pair."""
+    while True:
+        read = (random_read_eye(rng), random_read_eye(rng))
+        if not any(expected_read(read_cfg, lane.passes).failed for lane in read):
+            break
+    while True:
+        write = random_write_eyes(rng)
+        if fits is not None and not fits(write):
+            continue
+        if not expected_write(write_cfg, [lane.passes for lane in write]).failed:
+            break
+    return read, write, (random_edge(rng), random_edge(rng))
 
 
 def delay_hit(target, delay, tolerance=1):

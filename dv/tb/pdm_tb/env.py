@@ -176,8 +176,10 @@ ABORT_STEP_REF_WAIT = 3
 ABORT_STEP_DRAIN    = 4
 ABORT_STEP_ACK      = 5
 ABORT_STEP_READY    = 6
+ABORT_STEP_DQT      = 7
 ABORT_CAUSE_TIMEOUT = 1
 ABORT_CAUSE_TAG     = 2
+ABORT_CAUSE_DQT     = 3
 FATAL_STEP_ACK      = 1
 FATAL_STEP_READY    = 2
 FATAL_STEP_WITHDRAW = 3
@@ -1137,6 +1139,19 @@ class TopEnv:
                     "baseline": vref >> 16,
                 })
         return results
+
+    async def write_dq_results(self, sp, channel, rank, wl, wr, rd, rd_vref, vref_dq,
+                               baseline):
+        """Result registers of one index, lanes given as pairs, as software
+        restores a trained set point."""
+        words = {
+            DQ_WL:   wl[0] | wl[1] << 8,
+            DQ_WR:   wr[0] | wr[1] << 8,
+            DQ_RD:   rd[0] | rd[1] << 8 | rd_vref[0] << 16 | rd_vref[1] << 24,
+            DQ_VREF: vref_dq | baseline << 16,
+        }
+        for offset, word in words.items():
+            await self.write_reg(self.dq_register(sp, channel, rank, offset), word)
 
     async def read_dqt_status(self):
         status = await self.read_reg(REG_DQT_STATUS)

@@ -33,6 +33,7 @@ ABORT_STEP_DQT = 7
 ABORT_CAUSE_DQT = 3
 CODE_HOT = 7
 RATE_HOT = 6
+SP_MR_RANK = (0x30, 0x34)
 
 # Leveling made long enough for the margin to run out at SP3 and the hot rate
 LONG_LEVEL_CFG0 = 0x1010_FF4F
@@ -68,6 +69,10 @@ class DqBench:
         self.hits = Counter()
         self.totals = Counter()
         self.track = None
+        self.baselines = {}
+        self.run = RUN
+        self.tpc = TPC
+        self.interval = None
         self.traffic = Traffic(self.env, seed, limit)
 
     # -------------------------------------------------------------------------
@@ -92,20 +97,17 @@ class DqBench:
     def draw_lanes(self, sp, fits=None):
         """Lanes of the family that the rule trains, for every index."""
         for channel, rank in INDICES:
-            while True:
-                read = (dqeye.random_read_eye(self.rng), dqeye.random_read_eye(self.rng))
-                if not any(dqeye.expected_read(self.read_sweep, lane.passes).failed
-                           for lane in read):
-                    break
-            while True:
-                write = dqeye.random_write_eyes(self.rng)
-                if fits is not None and not fits(write):
-                    continue
-                if not dqeye.expected_write(self.write_sweep,
-                                            [lane.passes for lane in write]).failed:
-                    break
-            level = (dqeye.random_edge(self.rng), dqeye.random_edge(self.rng))
+            read, write, level = dqeye.trainable_lanes(self.rng, self.read_sweep,
+                                                       self.write_sweep, fits)
             self.set_lanes(sp, channel, rank, read, write, level)
+
+    def share_write_eyes(self, sp):
+        """Channel 1 takes the write eyes of channel 0, so that one MR_RANK
+        VREF_DQ code per rank fits both channels."""
+        for rank in range(RANKS):
+            lanes = self.lanes[sp, 1, rank]
+            self.set_lanes(sp, 1, rank, lanes["read"], self.lanes[sp, 0, rank]["write"],
+                           lanes["level"])
 
     def close_lanes(self, sp):
         for channel, rank in INDICES:
@@ -135,14 +137,19 @@ class DqBench:
                                 | self.margin << tb.CAT_CFG1_MARGIN_LSB)
         for sp in range(4):
             await env.write_reg(env.drift_register(sp, tb.DRIFT_RUN),
-                                RUN | (TPC & 0xFF) << 16)
+                                self.run | (self.tpc & 0xFF) << 16)
+            if self.interval is not None:
+                await env.write_reg(env.drift_register(sp, tb.DRIFT_INTERVAL),
+                                    self.interval)
             await env.write_reg(env.drift_register(sp, tb.DRIFT_LIMIT), self.limit[sp])
-        await env.set_dqt(enable=dqt, drift=self.drift_en)
+        await env.set_dqt(enable=dqt, drift=self.drift_en and dqt)
 
-    async def bring_up(self, ecc=False, preload=True):
+    async def bring_up(self, ecc=False, preload=True, restore=False):
         env = self.env
         await self.start()
-        await self.program()
+        await self.program(dqt=not restore)
+        if restore:
+            await self.restore(BOOT)
         if ecc:
             await env.set_ecc(True)
         await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_DQT_FAIL)
@@ -151,9 +158,42 @@ class DqBench:
         status = await env.read_reg(tb.REG_STATUS)
         if status & (tb.STATUS_DQT_BUSY | tb.STATUS_INIT_FAIL):
             self.problem(f"STATUS {status:#x} at INIT_DONE")
-        await self.check_training(BOOT, mark, "initialization")
+        if restore:
+            await self.check_lane_ports(BOOT, "after initialization from restored results")
+            await env.set_dqt(enable=True, drift=self.drift_en)
+        else:
+            await self.check_training(BOOT, mark, "initialization")
         if preload:
             await self.traffic.preload()
+
+    async def restore(self, sp):
+        """Write the rule's results of sp with the model's baseline count
+        at the nominal delay, as software restores a trained set point."""
+        env = self.env
+        self.share_write_eyes(sp)
+        codes = {}
+        for channel, rank in INDICES:
+            lanes = self.lanes[sp, channel, rank]
+            level = [edge.edge for edge in lanes["level"]]
+            read = [dqeye.expected_read(self.read_sweep, lane.passes) for lane in lanes["read"]]
+            write = dqeye.expected_write(self.write_sweep,
+                                         [lane.passes for lane in lanes["write"]])
+            baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, self.run)
+            self.baselines[sp, channel, rank] = baseline
+            codes[rank] = write.vref
+            await env.write_dq_results(sp, channel, rank, level, write.delays,
+                                       [lane.delay for lane in read],
+                                       [lane.vref for lane in read], write.vref, baseline)
+
+        # MR_RANKn carries the same codes, so the boot slot holds them whether
+        # or not initialization takes the trained code
+        for rank, code in codes.items():
+            address = env.sp_register(sp, SP_MR_RANK[rank])
+            word = await env.read_reg(address)
+            await env.write_reg(address, word & ~(0x7F << 24) | code << 24)
+        status = await env.read_dqt_status()
+        await env.write_reg(tb.REG_DQT_STATUS, status["valid"] | 1 << sp
+                            | status["stale"] << 4 & ~(1 << (4 + sp)))
 
     def _command(self, channel, time, name, rank, mrf, mrv):
         env = self.env
@@ -258,11 +298,13 @@ class DqBench:
                              f"{(result['wr'], result['vref_dq'])}, rule "
                              f"{(write.delays, write.vref)}")
             run = self.baseline(mark, channel, rank)
-            if run is None or run[2] < RUN:
-                self.problem(f"{label} oscillator baseline run {run}, RUN {RUN}")
-            elif result["baseline"] != run[3]:
-                self.problem(f"{label} baseline {result['baseline']}, the "
-                             f"device counted {run[3]}")
+            if run is None or run[2] < self.run:
+                self.problem(f"{label} oscillator baseline run {run}, RUN {self.run}")
+            else:
+                self.baselines[sp, channel, rank] = run[3]
+                if result["baseline"] != run[3]:
+                    self.problem(f"{label} baseline {result['baseline']}, the "
+                                 f"device counted {run[3]}")
             if env.devices[channel].vref_dq(rank) != write.vref and self.sp == sp:
                 self.problem(f"{label} device VREF(DQ) "
                              f"{env.devices[channel].vref_dq(rank):#x}, rule {write.vref:#x}")
@@ -789,26 +831,51 @@ async def dqtrain_accuracy_top(dut):
 # -----------------------------------------------------------------------------
 # Drift tracking at the fastest ramp
 # -----------------------------------------------------------------------------
-def up_or_down(pair):
+DriftForm = namedtuple("DriftForm", "interval run ramp measurements limit restore")
+
+DRIFT_FULL = DriftForm(interval=dqeye.INTERVAL_DEFAULT, run=RUN, ramp=dqeye.RAMP_FASTEST,
+                       measurements=TRACK_MEASUREMENTS, limit=dqeye.LIMIT_DEFAULT,
+                       restore=False)
+
+# The short form moves the centre as far per measurement as the full form
+# does, at a sixty-fourth of the interval and half the run. It starts from
+# restored results, and a LIMIT of 2 is passed after about 16 measurements.
+SHORT_INTERVAL = 512
+DRIFT_SHORT = DriftForm(interval=SHORT_INTERVAL, run=128,
+                        ramp=dqeye.RAMP_FASTEST * dqeye.INTERVAL_DEFAULT // SHORT_INTERVAL,
+                        measurements=24, limit=2, restore=True)
+
+
+def reach(form, measurements):
+    return (form.ramp * measurements * form.interval) // 1_000_000 + 2
+
+
+def up_or_down(pair, taps):
     """Ramp direction that keeps the moved centres of both lanes on taps."""
-    reach = (dqeye.RAMP_FASTEST * 210 * dqeye.INTERVAL_DEFAULT) // 1_000_000 + 2
-    if all(e.centre_delay + reach <= 62 for e in pair):
+    if all(e.centre_delay + taps <= 62 for e in pair):
         return 1
-    if all(e.centre_delay - reach >= 1 for e in pair):
+    if all(e.centre_delay - taps >= 1 for e in pair):
         return -1
     return 0
 
 
-async def _drift(dut, case, seed, tracking):
+async def _drift(dut, case, seed, tracking, form):
     bench = DqBench(dut, case, seed=seed, limit=2)
     bench.drift_en = tracking
-    bench.limit = [dqeye.LIMIT_DEFAULT] * 4
+    bench.limit = [form.limit] * 4
+    bench.run = form.run
+    bench.tpc = dqeye.tpc_for_run(form.run)
+    if form.interval != dqeye.INTERVAL_DEFAULT:
+        bench.interval = form.interval
+    taps = max(reach(form, form.measurements + 10), 13)
     if tracking:
-        fits = up_or_down
+        def fits(pair):
+            return up_or_down(pair, taps)
     else:
-        fits = lambda pair: all(e.half_width <= 10 for e in pair) and up_or_down(pair)
+        def fits(pair):
+            return all(e.half_width <= 10 for e in pair) and up_or_down(pair, taps)
     bench.draw_lanes(BOOT, fits=fits)
-    await bench.bring_up()
+    await bench.bring_up(restore=form.restore)
     env = bench.env
 
     offsets = Counter()
@@ -823,11 +890,9 @@ async def _drift(dut, case, seed, tracking):
             worst[0] = max(worst[0], offset)
 
     bench.track = track
-    directions = {}
     for channel, rank in INDICES:
-        direction = up_or_down(bench.lanes[BOOT, channel, rank]["write"])
-        directions[channel, rank] = direction
-        env.set_drift(channel, rank, direction * dqeye.RAMP_FASTEST)
+        direction = up_or_down(bench.lanes[BOOT, channel, rank]["write"], taps)
+        env.set_drift(channel, rank, direction * form.ramp)
     marks = [len(log) for log in bench.osc]
     if tracking:
         bench.traffic.start()
@@ -838,19 +903,21 @@ async def _drift(dut, case, seed, tracking):
                  for port in range(2)]
 
     start = env.cycle()
+    give_up = 6 * max(form.interval * (form.measurements + 10), 11_000_000 // form.ramp) // 5
+    poll = min(65_536, 4 * form.interval)
     while True:
-        await ClockCycles(dut.clk, 65_536)
+        await ClockCycles(dut.clk, poll)
         measured = [sum(1 for entry in bench.osc[channel][marks[channel]:]
                         if entry[1] == rank) for channel, rank in INDICES]
         moved = [abs(env.devices[channel].drift[rank].shift(env.phys[channel].cycle))
                  for channel, rank in INDICES]
         widths = [max(e.half_width for e in bench.lanes[BOOT, c, r]["write"])
                   for c, r in INDICES]
-        if tracking and min(measured) >= TRACK_MEASUREMENTS:
+        if tracking and min(measured) >= form.measurements:
             break
         if not tracking and all(m > w for m, w in zip(moved, widths)):
             break
-        if env.cycle() - start > 8_000_000:
+        if env.cycle() - start > give_up:
             bench.problem(f"measurements {measured}, centre moved {moved} after "
                           f"{env.cycle() - start} cycles")
             break
@@ -863,25 +930,25 @@ async def _drift(dut, case, seed, tracking):
         await env.drain()
     errors = sum(device.drop_errors("DQ write eye") for device in env.devices)
     if tracking:
-        if worst[0] > 1 or errors:
-            bench.problem(f"write delay up to {worst[0]} taps from the centre, "
-                          f"{errors} writes outside the eye")
+        if worst[0] > 1 or errors or not sum(offsets.values()):
+            bench.problem(f"write delay up to {worst[0]} taps from the centre over "
+                          f"{sum(offsets.values())} lane writes, {errors} writes "
+                          "outside the eye")
         raised = await bench.irq_bits(tb.IRQ_DRIFT)
         stale = (await env.read_dqt_status())["stale"]
         if not raised or not stale >> BOOT & 1:
             bench.problem(f"LIMIT passed without DRIFT ({raised:#x}) or STALE ({stale:#x})")
-        got = await env.read_dq_results(BOOT)
-        for index, (channel, rank) in enumerate(INDICES):
+        for channel, rank in INDICES:
             # A measurement may end while the register is read, so either of
             # the last two counts is taken
             status = await env.read_drift_status(channel, rank)
             last = [entry[3] for entry in bench.osc[channel] if entry[1] == rank][-2:]
-            base = got[index]["baseline"]
-            if not any((status["count"], status["corr"]) == (count, dqeye.correction(
-                    count, base, TPC)) for count in last):
+            base = bench.baselines.get((BOOT, channel, rank))
+            if base is None or not any((status["count"], status["corr"]) == (
+                    count, dqeye.correction(count, base, bench.tpc)) for count in last):
                 bench.problem(f"channel {channel} rank {rank} DRIFT_STATUS {status}, "
-                              f"last counts {last} from baseline {base}")
-        late = max(entry[2] - RUN for channel in range(2)
+                              f"last counts {last} from the model's baseline {base}")
+        late = max(entry[2] - form.run for channel in range(2)
                    for entry in bench.osc[channel][marks[channel]:])
         bench.figures.append(f"{case}_worst_offset_taps={worst[0]} cycles={cycles} "
                              f"measurements={min(measured)} latest_stop={late}")
@@ -897,9 +964,19 @@ async def _drift(dut, case, seed, tracking):
 
 @cocotb.test()
 async def dqtrain_drift_tracking(dut):
-    await _drift(dut, "dqtrain_drift_tracking", 51, tracking=True)
+    await _drift(dut, "dqtrain_drift_tracking", 51, True, DRIFT_FULL)
 
 
 @cocotb.test()
 async def dqtrain_drift_untracked(dut):
-    await _drift(dut, "dqtrain_drift_untracked", 52, tracking=False)
+    await _drift(dut, "dqtrain_drift_untracked", 52, False, DRIFT_FULL)
+
+
+@cocotb.test()
+async def dqtrain_drift_tracking_short(dut):
+    await _drift(dut, "dqtrain_drift_tracking_short", 53, True, DRIFT_SHORT)
+
+
+@cocotb.test()
+async def dqtrain_drift_untracked_short(dut):
+    await _drift(dut, "dqtrain_drift_untracked_short", 54, False, DRIFT_SHORT)
