@@ -741,28 +741,35 @@ class ColumnCounter:
         return dict(self.counts)
 
 
-@cocotb.test()
-async def ecc_throughput_sp0(dut):
+async def ecc_throughput(dut, tracking):
     # The traffic of the ECC-off throughput case, reused without copying
-    from test_throughput import WARMUP, WINDOW, feed, own_banks
+    from test_throughput import (TRACK_WINDOW, WARMUP, WINDOW, bring_up,
+                                 check_tracking, feed, own_banks)
 
-    env = await ecc_env(dut, sp=0, watchdog=WARMUP + WINDOW + 100_000)
+    window = TRACK_WINDOW if tracking else WINDOW
+    label = "ecc=on sp=0" + (" tracking=on" if tracking else "")
+    env = TopEnv(dut, sp=0, dq=tracking)
+    track = await bring_up(env, WARMUP + window + 100_000, tracking)
+    await env.set_ecc(True)
     counter = ColumnCounter(env)
     stop = {"done": False}
     feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *own_banks(port)))
                for port in range(4)]
     await ClockCycles(dut.clk, WARMUP)
-    window = cocotb.start_soon(env.count_beats(WINDOW))
-    counts = await counter.window(WINDOW)
-    beats, _ = await window
+    if track is not None:
+        track.open_window()
+    beat_task = cocotb.start_soon(env.count_beats(window))
+    counts = await counter.window(window)
+    beats, _ = await beat_task
+    tracked = check_tracking(track, label)
     stop["done"] = True
     for task in feeders:
         await task
-    efficiency = counts["host"] / (2.0 * WINDOW)
+    efficiency = counts["host"] / (2.0 * window)
     dut._log.info("host beats %d, ECC beats %d, all beats %s over %d cycles",
-                  counts["host"], counts["ecc"], beats, WINDOW)
-    figures.report(f"THROUGHPUT ecc=on sp=0 cycles={WINDOW} "
-                   f"efficiency={100 * efficiency:.1f}%")
+                  counts["host"], counts["ecc"], beats, window)
+    figures.report(f"THROUGHPUT {label} cycles={window} "
+                   f"efficiency={100 * efficiency:.1f}%{tracked}")
     await env.quiesce()
     await env.check_ecc()
     counter.task.cancel()
@@ -772,3 +779,13 @@ async def ecc_throughput_sp0(dut):
     assert efficiency >= ECC_TARGET, (
         f"efficiency {100 * efficiency:.1f}% below the "
         f"{100 * ECC_TARGET:.0f}% target")
+
+
+@cocotb.test()
+async def ecc_throughput_sp0(dut):
+    await ecc_throughput(dut, tracking=False)
+
+
+@cocotb.test()
+async def ecc_throughput_sp0_tracking(dut):
+    await ecc_throughput(dut, tracking=True)

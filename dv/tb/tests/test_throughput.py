@@ -5,7 +5,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from pdm_tb import figures
+from pdm_tb import dqeye, figures
+from pdm_tb import env as tb
 from pdm_tb.env import TopEnv
 
 TARGET = 0.80
@@ -14,6 +15,12 @@ WARMUP = 2_000
 WRITES_IN_FLIGHT = 16
 READS_IN_FLIGHT = 8
 SAMPLE_EVERY = 64
+
+# With tracking on the window is one default interval, so that every rank is
+# measured in it. The ramp moves the correction by about a tap per interval,
+# so nearly every measurement opens an update window.
+TRACK_WINDOW = dqeye.INTERVAL_DEFAULT
+TRACK_RAMP = 31
 
 
 class Stream:
@@ -106,12 +113,96 @@ async def count_collisions(dut, streams, stop):
 
 
 # -----------------------------------------------------------------------------
+# Drift tracking beside the traffic
+# -----------------------------------------------------------------------------
+class Tracking:
+    """Tracking at the default interval, started from results written by
+    software with the model's baseline, and the measurements and write delay
+    changes of a window."""
+
+    def __init__(self, env, sp=0):
+        self.env = env
+        self.sp = sp
+        self.run = dqeye.RUN_DEFAULT
+        self.tpc = dqeye.tpc_for_run(self.run)
+        self.logs = [[], []]
+        self.changes = [0, 0]
+        self.delays = [None, None]
+        self.marks = None
+
+    async def restore(self):
+        env = self.env
+        for channel, device in enumerate(env.devices):
+            device.osc_log = self.logs[channel]
+        for phy in env.phys:
+            phy.core.listeners.append(self._command)
+        baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, self.run)
+        for channel in range(2):
+            for rank in range(2):
+                await env.write_dq_results(self.sp, channel, rank, (32, 32), (32, 32),
+                                           (32, 32), (64, 64), 64, baseline)
+        await env.write_reg(env.drift_register(self.sp, tb.DRIFT_RUN),
+                            self.run | (self.tpc & 0xFF) << 16)
+        await env.write_reg(tb.REG_DQT_STATUS, 1 << self.sp)
+
+    async def enable(self):
+        await self.env.set_dqt(enable=True, drift=True)
+        for channel in range(2):
+            for rank in range(2):
+                self.env.set_drift(channel, rank, TRACK_RAMP)
+
+    def _command(self, channel, time, name, rank, mrf, mrv):
+        delays = tuple(self.env.phys[channel].core.lane_wr)
+        if self.delays[channel] is not None and delays != self.delays[channel]:
+            self.changes[channel] += 1
+        self.delays[channel] = delays
+
+    def open_window(self):
+        self.marks = ([len(log) for log in self.logs], list(self.changes))
+
+    def close_window(self):
+        counts, changes = self.marks
+        measured = [sum(1 for entry in self.logs[channel][counts[channel]:]
+                        if entry[1] == rank) for channel in range(2) for rank in range(2)]
+        moved = [now - then for now, then in zip(self.changes, changes)]
+        return measured, moved
+
+
+async def bring_up(env, watchdog, tracking):
+    """Initialization, and with tracking the DQ results written before it
+    and tracking enabled at INIT_DONE. Returns the tracking record or None."""
+    if not tracking:
+        await env.bring_up(watchdog=watchdog)
+        return None
+    track = Tracking(env)
+    await env.start(watchdog)
+    await env.program()
+    await track.restore()
+    await env.initialize()
+    await track.enable()
+    return track
+
+
+def check_tracking(track, label):
+    if track is None:
+        return ""
+    measured, moved = track.close_window()
+    assert min(measured) >= 1, (
+        f"{label}: measurements per rank in the window {measured}, every rank "
+        "must be measured")
+    return f" measurements={sum(measured)} delay_changes={sum(moved)}"
+
+
+# -----------------------------------------------------------------------------
 # Measurement
 # -----------------------------------------------------------------------------
 async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
-                  bank_xor=False):
-    env = TopEnv(dut, sp=0, bank_xor=bank_xor)
-    await env.bring_up(watchdog=WARMUP + window + 80_000)
+                  bank_xor=False, tracking=False):
+    env = TopEnv(dut, sp=0, bank_xor=bank_xor, dq=tracking)
+    if tracking:
+        window = TRACK_WINDOW
+        label += " tracking=on"
+    track = await bring_up(env, WARMUP + window + 80_000, tracking)
     stop = {"done": False}
     pairs = [streams(port) for port in range(4)]
     feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *pairs[port]))
@@ -122,8 +213,11 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if all(hasattr(stream, "head") for pair in pairs for stream in pair):
         sampled = cocotb.start_soon(
             count_collisions(dut, [stream for pair in pairs for stream in pair], stop))
+    if track is not None:
+        track.open_window()
     beats, phy_beats = await env.count_beats(window)
     cycles = window
+    tracked = check_tracking(track, label)
     stop["done"] = True
     for task in feeders:
         await task
@@ -135,7 +229,8 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if collisions is not None:
         dut._log.info("stream heads shared a bank on different rows in %d of %d samples",
                       collisions["collisions"], collisions["samples"])
-    figures.report(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%")
+    figures.report(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%"
+                   f"{tracked}")
     await env.finish()
     for monitor, counter in zip(beats, phy_beats):
         assert abs(monitor - counter) <= 8, (
@@ -143,11 +238,20 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     return efficiency, collisions
 
 
-@cocotb.test()
-async def throughput_sp0(dut):
-    efficiency, _ = await measure(dut)
+async def own_banks_case(dut, tracking):
+    efficiency, _ = await measure(dut, tracking=tracking)
     assert efficiency >= TARGET, (
         f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
+
+
+@cocotb.test()
+async def throughput_sp0(dut):
+    await own_banks_case(dut, tracking=False)
+
+
+@cocotb.test()
+async def throughput_sp0_tracking(dut):
+    await own_banks_case(dut, tracking=True)
 
 
 @cocotb.test()
