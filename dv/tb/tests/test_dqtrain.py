@@ -837,12 +837,13 @@ DRIFT_FULL = DriftForm(interval=dqeye.INTERVAL_DEFAULT, run=RUN, ramp=dqeye.RAMP
                        measurements=TRACK_MEASUREMENTS, limit=dqeye.LIMIT_DEFAULT,
                        restore=False)
 
-# The short form moves the centre as far per measurement as the full form
-# does, at a sixty-fourth of the interval and half the run. It starts from
-# restored results, and a LIMIT of 2 is passed after about 16 measurements.
+# The short form measures every 512 cycles with half the run and moves the
+# centre twice as far per measurement as the full form, 0.26 tap. It starts
+# from restored results, and a LIMIT of 2 is passed after about 8
+# measurements.
 SHORT_INTERVAL = 512
 DRIFT_SHORT = DriftForm(interval=SHORT_INTERVAL, run=128,
-                        ramp=dqeye.RAMP_FASTEST * dqeye.INTERVAL_DEFAULT // SHORT_INTERVAL,
+                        ramp=2 * dqeye.RAMP_FASTEST * dqeye.INTERVAL_DEFAULT // SHORT_INTERVAL,
                         measurements=24, limit=2, restore=True)
 
 

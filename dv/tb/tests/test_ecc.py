@@ -743,10 +743,10 @@ class ColumnCounter:
 
 async def ecc_throughput(dut, tracking):
     # The traffic of the ECC-off throughput case, reused without copying
-    from test_throughput import (TRACK_WINDOW, WARMUP, WINDOW, bring_up,
-                                 check_tracking, feed, own_banks)
+    from test_throughput import (WARMUP, WINDOW, bring_up, close_window, feed,
+                                 open_window, own_banks)
 
-    window = TRACK_WINDOW if tracking else WINDOW
+    window = WINDOW
     label = "ecc=on sp=0" + (" tracking=on" if tracking else "")
     env = TopEnv(dut, sp=0, dq=tracking)
     track = await bring_up(env, WARMUP + window + 100_000, tracking)
@@ -756,12 +756,11 @@ async def ecc_throughput(dut, tracking):
     feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *own_banks(port)))
                for port in range(4)]
     await ClockCycles(dut.clk, WARMUP)
-    if track is not None:
-        track.open_window()
+    await open_window(track)
     beat_task = cocotb.start_soon(env.count_beats(window))
     counts = await counter.window(window)
     beats, _ = await beat_task
-    tracked = check_tracking(track, label)
+    tracked = close_window(track, label)
     stop["done"] = True
     for task in feeders:
         await task

@@ -16,11 +16,12 @@ WRITES_IN_FLIGHT = 16
 READS_IN_FLIGHT = 8
 SAMPLE_EVERY = 64
 
-# With tracking on the window is one default interval, so that every rank is
-# measured in it. The ramp moves the correction by about a tap per interval,
-# so nearly every measurement opens an update window.
-TRACK_WINDOW = dqeye.INTERVAL_DEFAULT
-TRACK_RAMP = 31
+# The restored baseline lies one tap away from the device's count, so the
+# first measurement of every rank moves its write delay by a tap and opens an
+# update window. Tracking is enabled as the window opens, which places the
+# first measurement of every rank in it.
+BASELINE_OFFSET = 16
+TRAINED_DELAY = 32
 
 
 class Stream:
@@ -116,61 +117,63 @@ async def count_collisions(dut, streams, stop):
 # Drift tracking beside the traffic
 # -----------------------------------------------------------------------------
 class Tracking:
-    """Tracking at the default interval, started from results written by
-    software with the model's baseline, and the measurements and write delay
-    changes of a window."""
+    """Tracking at the default interval from results written by software,
+    with the measurements and write delays of a window."""
 
     def __init__(self, env, sp=0):
         self.env = env
         self.sp = sp
         self.run = dqeye.RUN_DEFAULT
         self.tpc = dqeye.tpc_for_run(self.run)
+        self.baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, self.run) - BASELINE_OFFSET
         self.logs = [[], []]
-        self.changes = [0, 0]
-        self.delays = [None, None]
         self.marks = None
 
     async def restore(self):
         env = self.env
         for channel, device in enumerate(env.devices):
             device.osc_log = self.logs[channel]
-        for phy in env.phys:
-            phy.core.listeners.append(self._command)
-        baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, self.run)
+        delays = (TRAINED_DELAY, TRAINED_DELAY)
         for channel in range(2):
             for rank in range(2):
-                await env.write_dq_results(self.sp, channel, rank, (32, 32), (32, 32),
-                                           (32, 32), (64, 64), 64, baseline)
+                await env.write_dq_results(self.sp, channel, rank, delays, delays, delays,
+                                           (64, 64), 64, self.baseline)
         await env.write_reg(env.drift_register(self.sp, tb.DRIFT_RUN),
                             self.run | (self.tpc & 0xFF) << 16)
         await env.write_reg(tb.REG_DQT_STATUS, 1 << self.sp)
 
-    async def enable(self):
+    async def open_window(self):
+        self.marks = [len(log) for log in self.logs]
         await self.env.set_dqt(enable=True, drift=True)
+
+    def close_window(self, label):
+        """Measurements per rank in the window, and each rank's write delay
+        against the model's correction of its last count."""
+        measured = []
+        problems = []
         for channel in range(2):
+            core = self.env.phys[channel].core
             for rank in range(2):
-                self.env.set_drift(channel, rank, TRACK_RAMP)
-
-    def _command(self, channel, time, name, rank, mrf, mrv):
-        delays = tuple(self.env.phys[channel].core.lane_wr)
-        if self.delays[channel] is not None and delays != self.delays[channel]:
-            self.changes[channel] += 1
-        self.delays[channel] = delays
-
-    def open_window(self):
-        self.marks = ([len(log) for log in self.logs], list(self.changes))
-
-    def close_window(self):
-        counts, changes = self.marks
-        measured = [sum(1 for entry in self.logs[channel][counts[channel]:]
-                        if entry[1] == rank) for channel in range(2) for rank in range(2)]
-        moved = [now - then for now, then in zip(self.changes, changes)]
-        return measured, moved
+                counts = [entry[3] for entry in self.logs[channel][self.marks[channel]:]
+                          if entry[1] == rank]
+                measured.append(len(counts))
+                if not counts:
+                    continue
+                corr = dqeye.correction(counts[-1], self.baseline, self.tpc)
+                want = [dqeye.tracked_delay(TRAINED_DELAY, corr)] * 2
+                have = core.lane_wr[2 * rank:2 * rank + 2]
+                if have != want:
+                    problems.append(f"channel {channel} rank {rank} write delays {have}, "
+                                    f"{want} from count {counts[-1]}")
+        assert min(measured) >= 1 and not problems, (
+            f"{label}: measurements per rank in the window {measured}, every rank "
+            f"must be measured; {problems}")
+        return f" measurements={sum(measured)}"
 
 
 async def bring_up(env, watchdog, tracking):
-    """Initialization, and with tracking the DQ results written before it
-    and tracking enabled at INIT_DONE. Returns the tracking record or None."""
+    """Initialization, with the DQ results written before it when tracking
+    runs. Returns the tracking record or None."""
     if not tracking:
         await env.bring_up(watchdog=watchdog)
         return None
@@ -179,18 +182,16 @@ async def bring_up(env, watchdog, tracking):
     await env.program()
     await track.restore()
     await env.initialize()
-    await track.enable()
     return track
 
 
-def check_tracking(track, label):
-    if track is None:
-        return ""
-    measured, moved = track.close_window()
-    assert min(measured) >= 1, (
-        f"{label}: measurements per rank in the window {measured}, every rank "
-        "must be measured")
-    return f" measurements={sum(measured)} delay_changes={sum(moved)}"
+async def open_window(track):
+    if track is not None:
+        await track.open_window()
+
+
+def close_window(track, label):
+    return "" if track is None else track.close_window(label)
 
 
 # -----------------------------------------------------------------------------
@@ -200,7 +201,6 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
                   bank_xor=False, tracking=False):
     env = TopEnv(dut, sp=0, bank_xor=bank_xor, dq=tracking)
     if tracking:
-        window = TRACK_WINDOW
         label += " tracking=on"
     track = await bring_up(env, WARMUP + window + 80_000, tracking)
     stop = {"done": False}
@@ -213,11 +213,10 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if all(hasattr(stream, "head") for pair in pairs for stream in pair):
         sampled = cocotb.start_soon(
             count_collisions(dut, [stream for pair in pairs for stream in pair], stop))
-    if track is not None:
-        track.open_window()
+    await open_window(track)
     beats, phy_beats = await env.count_beats(window)
     cycles = window
-    tracked = check_tracking(track, label)
+    tracked = close_window(track, label)
     stop["done"] = True
     for task in feeders:
         await task
