@@ -44,6 +44,11 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 DQT_INIT_CHECK = ("DQ training at initialization trips the bound checker "
                   "a_init_cmd_kind")
 
+# Under traffic the tracker's OSC_STOP comes far past RUN, so the count and
+# the correction run away from the drift
+DRIFT_LATE_STOP = ("OSC_STOP under traffic comes up to 62 cycles past RUN, the "
+                   "correction moves 13 taps and WRs leave the write eye")
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -77,6 +82,7 @@ CASES = [
     ("test_review",     "review_dr6_page_hit_reads",               [], None),
     ("test_throughput", "throughput_sp0",                          [], None),
     ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
+    ("test_throughput", "throughput_sp0_tracking",                 [], None),
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
@@ -100,6 +106,7 @@ CASES = [
     ("test_ecc",        "ecc_mode_change_queued",                  [], None),
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
+    ("test_ecc",        "ecc_throughput_sp0_tracking",             [], None),
     ("test_switch",     "switch_every_pair",                       [], None),
     ("test_switch",     "switch_refresh_owed_writes_pending",      [], None),
     ("test_switch",     "switch_mr4_derate_mid_switch",            [], None),
@@ -177,8 +184,8 @@ CASES = [
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_INIT_CHECK),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_INIT_CHECK),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_tracking",                   [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_untracked",                  [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], DRIFT_LATE_STOP),
+    ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
 ]
 
 # -----------------------------------------------------------------------------

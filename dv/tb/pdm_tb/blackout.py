@@ -37,6 +37,7 @@ class BlackoutMeter:
         self.ranks = ranks
         self.tfc_ns = tfc_ns or spec.tfc_ns
         self.records = []
+        self.ignore_vref_dq = False
         self.reset()
 
     def reset(self):
@@ -75,8 +76,15 @@ class BlackoutMeter:
         return fields
 
     def slot_holds(self, slot):
+        # DQ training sweeps VREF(DQ) in the operating slot, so with the DQ
+        # model on the slot is named by its other fields
+        def fields(values):
+            if not self.ignore_vref_dq:
+                return values
+            return {name: value for name, value in values.items() if name != "VREF_DQ"}
+
         for sp in range(len(spec.SET_POINTS)):
-            if all(self.slots[key][slot] == self.set_point_fields(sp, *key)
+            if all(fields(self.slots[key][slot]) == fields(self.set_point_fields(sp, *key))
                    for key in self.slots):
                 return sp
         return None

@@ -8,9 +8,10 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
-from pdm_tb import catref, eye, figures, spec
+from pdm_tb import catref, dqeye, eye, figures, spec
 from pdm_tb import env as tb
 from pdm_tb.catref import SweepConfig
+from pdm_tb.dqeye import ClosedLaneEye
 from pdm_tb.env import TopEnv, run_random
 from pdm_tb.lpddr4x import FIELD_NAMES
 from pdm_tb.phy import FreqBehaviour
@@ -81,6 +82,26 @@ HANDSHAKE_STEPS = {
     "wrong_tag":  (tb.ABORT_STEP_READY, tb.ABORT_CAUSE_TAG),
 }
 
+# DQ eyes of SP0 to SP2 and their weights. Closed eyes fail the read eye
+# twice. SP3 boots from results that software writes.
+DQ_KINDS = [
+    ("trainable", 5),
+    ("closed",    1),
+]
+DQ_READ  = dqeye.read_sweep()
+DQ_WRITE = dqeye.write_sweep()
+DQ_RUN   = dqeye.RUN_DEFAULT
+DQ_TPC   = dqeye.tpc_for_run(DQ_RUN)
+DQ_LIMIT = 100
+SP_MR_RANK = (0x30, 0x34)
+
+# Ramps well past the fastest of the drift model, so that the correction
+# moves between switches. The device's delay is steered back once it has
+# drifted DRIFT_BOUND taps, and the eyes have room for that on either side.
+DRIFT_RAMP  = 64
+DRIFT_BOUND = 5
+DQ_IRQS = tb.IRQ_DQT_FAIL | tb.IRQ_DRIFT
+
 # MR4 device codes and weights: 4x, 2x, 1x, half, quarter, derate, hot
 MR4_CODES = [(1, 2), (2, 2), (3, 6), (4, 2), (5, 2), (6, 1), (7, 1)]
 
@@ -109,11 +130,13 @@ def period_ns(sp):
     return float(spec.SET_POINTS[sp]["period_ns"])
 
 
-def slot_write(target, slot, rank, vref=None):
+def slot_write(target, slot, rank, vref=None, vref_dq=None):
     values = dict((name, value[rank])
                   for name, value in spec.mr_values(target).items())
     if vref is not None:
         values["VREF_CA"] = vref
+    if vref_dq is not None:
+        values["VREF_DQ"] = vref_dq
     return ([(FSP_WR, slot)]
             + [(FIELD[name], values[name]) for name in spec.MR_FIELDS])
 
@@ -130,7 +153,7 @@ def sweep_words():
 # Stress bench
 # -----------------------------------------------------------------------------
 class Stress:
-    def __init__(self, dut, name, seed, switches, ecc, training):
+    def __init__(self, dut, name, seed, switches, ecc, training, dq=False):
         self.dut = dut
         self.name = name
         self.switches = switches
@@ -138,7 +161,7 @@ class Stress:
         self.training = training
         self.rng = random.Random(seed)
         self.seed = seed
-        self.env = TopEnv(dut, sp=BOOT_SP, seed=seed)
+        self.env = TopEnv(dut, sp=BOOT_SP, seed=seed, dq=dq)
         self.log = self.env.log
         self.sp = BOOT_SP
         self.slots = [(BOOT_SP, True), (None, False)]
@@ -169,6 +192,19 @@ class Stress:
         for sp in POINTS:
             if sp != BOOT_SP:
                 self.new_eyes(sp, weighted(self.rng, EYE_KINDS) if training else "open")
+
+        # DQ state as software keeps it, and the device's oscillator runs
+        self.dq = dq
+        self.dq_kinds = {}
+        self.dq_lanes = {}
+        self.dq_valid = set()
+        self.dq_codes = {}
+        self.ramps = {}
+        self.osc = [[], []]
+        if dq:
+            for sp in POINTS:
+                kind = "trainable" if sp == BOOT_SP else weighted(self.rng, DQ_KINDS)
+                self.new_dq_eyes(sp, kind)
 
     # -------------------------------------------------------------------------
     # Eyes and their reference results
@@ -237,7 +273,100 @@ class Stress:
 
     def slot_write(self, target, slot, channel, rank):
         return slot_write(target, slot, rank,
-                          self.vrefs.get((target, channel, rank)))
+                          self.vrefs.get((target, channel, rank)),
+                          self.dq_code(target, channel, rank))
+
+    # -------------------------------------------------------------------------
+    # DQ eyes, their rule results and drift
+    # -------------------------------------------------------------------------
+    def new_dq_eyes(self, sp, kind):
+        """Lanes that the rule trains, or closed lanes on every rank. The
+        boot set point's channels share their write eyes, so that one
+        MR_RANK code per rank fits both."""
+        self.dq_kinds[sp] = kind
+        for channel, rank in INDICES:
+            read, write, level = dqeye.trainable_lanes(self.rng, DQ_READ, DQ_WRITE)
+            if kind == "closed":
+                read = write = (ClosedLaneEye(), ClosedLaneEye())
+            elif sp == BOOT_SP and channel == 1:
+                write = self.dq_lanes[sp, 0, rank]["write"]
+            self.dq_lanes[sp, channel, rank] = {"read": read, "write": write,
+                                                "level": level}
+            self.env.set_dq_eyes(sp, channel, rank, read, write, level)
+
+    def dq_code(self, sp, channel, rank):
+        return self.dq_codes.get((sp, channel, rank)) if sp in self.dq_valid else None
+
+    def dq_trains(self, sp):
+        return self.dq and sp not in self.dq_valid
+
+    def dq_expected(self, sp):
+        """Rule results of sp per index at the present drift, or None for
+        an index that fails."""
+        env = self.env
+        expected = {}
+        for channel, rank in INDICES:
+            lanes = self.dq_lanes[sp, channel, rank]
+            if self.dq_kinds[sp] == "closed":
+                expected[channel, rank] = None
+                continue
+            shift = env.devices[channel].drift[rank].shift(env.phys[channel].cycle)
+            read = [dqeye.expected_read(DQ_READ, lane.passes) for lane in lanes["read"]]
+            write = dqeye.expected_write(DQ_WRITE, [lane.shifted(shift).passes
+                                                    for lane in lanes["write"]])
+            failed = write.failed or any(lane.failed for lane in read)
+            expected[channel, rank] = None if failed else (read, write)
+        return expected
+
+    async def write_dq_status(self):
+        mask = 0
+        for sp in self.dq_valid:
+            mask |= 1 << sp
+        await self.env.write_reg(tb.REG_DQT_STATUS, mask)
+
+    async def dq_program(self):
+        """Tracking registers, and the boot set point's results as software
+        restores them with the model's baseline at the nominal delay."""
+        env = self.env
+        env.meter.ignore_vref_dq = True
+        for channel, device in enumerate(env.devices):
+            device.osc_log = self.osc[channel]
+        for sp in POINTS:
+            await env.write_reg(env.drift_register(sp, tb.DRIFT_RUN),
+                                DQ_RUN | (DQ_TPC & 0xFF) << 16)
+            await env.write_reg(env.drift_register(sp, tb.DRIFT_LIMIT), DQ_LIMIT)
+        expected = self.dq_expected(BOOT_SP)
+        baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, DQ_RUN)
+        for (channel, rank), (read, write) in expected.items():
+            edges = [edge.edge for edge in self.dq_lanes[BOOT_SP, channel, rank]["level"]]
+            await env.write_dq_results(BOOT_SP, channel, rank, edges, write.delays,
+                                       [lane.delay for lane in read],
+                                       [lane.vref for lane in read], write.vref, baseline)
+            self.dq_codes[BOOT_SP, channel, rank] = write.vref
+        for rank in range(2):
+            address = env.sp_register(BOOT_SP, SP_MR_RANK[rank])
+            word = await env.read_reg(address)
+            code = self.dq_codes[BOOT_SP, 0, rank]
+            await env.write_reg(address, word & ~(0x7F << 24) | code << 24)
+        self.dq_valid = {BOOT_SP}
+        await self.write_dq_status()
+
+    def dq_weather(self):
+        env = self.env
+        channel, rank = self.rng.choice(INDICES)
+        rate = self.rng.randint(-DRIFT_RAMP, DRIFT_RAMP)
+        shift = env.devices[channel].drift[rank].shift(env.phys[channel].cycle)
+        if abs(shift) >= DRIFT_BOUND:
+            rate = -abs(rate) if shift > 0 else abs(rate)
+        self.ramps[channel, rank] = rate
+        env.set_drift(channel, rank, rate)
+        self.counts["drift_ramps"] += 1
+
+    def freeze_drift(self, frozen):
+        """Hold every rank's delay still over a DQ training, so that the
+        rule's results at the present delay stay those to expect."""
+        for (channel, rank), rate in self.ramps.items():
+            self.env.set_drift(channel, rank, 0 if frozen else rate)
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -258,7 +387,11 @@ class Stress:
                 word |= tap << (8 * index)
             base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
             await env.write_reg(base + CA_DELAY_OFFSET, word)
+        if self.dq:
+            await self.dq_program()
         await env.initialize()
+        if self.dq:
+            await env.set_dqt(enable=True, drift=True)
         await env.set_switch_timeouts(**TIMEOUTS)
         await env.write_reg(tb.REG_IRQ_ENABLE, SWITCH_IRQS)
         if self.ecc:
@@ -486,6 +619,8 @@ class Stress:
         rank = self.rng.choice((None, 0, 1))
         self.env.set_temperature(code, channel=channel, rank=rank)
         self.counts["mr4_changes"] += 1
+        if self.dq:
+            self.dq_weather()
 
     # -------------------------------------------------------------------------
     # One switch
@@ -497,16 +632,18 @@ class Stress:
         if target is None:
             target = rng.choice(await self.targets())
         training = self.trains(target)
+        dq_training = self.dq_trains(target)
 
-        # Faults are injected only into switches that do not train first
-        if training:
+        # Faults are injected only into switches that do not train
+        if training or dq_training:
             fault = "none"
             behaviour = None
         elif fault is None:
             fault = weighted(rng, FAULTS)
         slot = 1 - self.op_slot
         where = (f"switch {index} SP{old} to SP{target} {fault}"
-                 + (f" training {self.kinds[target]} eyes" if training else ""))
+                 + (f" training {self.kinds[target]} eyes" if training else "")
+                 + (f" DQ training {self.dq_kinds[target]} eyes" if dq_training else ""))
 
         if fault in ZERO_FIELDS:
             field, _ = ZERO_FIELDS[fault]
@@ -524,6 +661,11 @@ class Stress:
         env.freq.queue.clear()
         if behaviour is not None:
             env.freq.plan(behaviour)
+        dq_expected = None
+        if dq_training:
+            self.freeze_drift(True)
+            dq_expected = self.dq_expected(target)
+        osc_marks = [len(log) for log in self.osc]
 
         self.trim_commands()
         self.slot_started.clear()
@@ -582,6 +724,7 @@ class Stress:
         blackouts = env.blackouts[first_blackout:]
         info = {"old": old, "target": target, "slot": slot, "fault": fault,
                 "behaviour": behaviour, "t_written": t_written,
+                "dq_training": dq_training, "osc_marks": osc_marks,
                 "commands": commands,
                 "records": records, "blackouts": blackouts, "where": where,
                 "word": word,
@@ -612,14 +755,21 @@ class Stress:
                         f"{where}: FSW_STATUS {word:#010x}, expected DONE or "
                         "ABORTED")
 
+        dq_failed = False
         if outcome == "incomplete":
             self.resync(fields)
         elif failed:
             pass
+        elif dq_training:
+            dq_failed = await self.check_dq_outcome(fields, info, dq_expected)
         elif fields["done"]:
             await self.check_done(fields, info)
         elif fields["aborted"]:
             self.check_aborted(fields, info)
+        if self.dq:
+            await self.check_dq_irqs(dq_failed, where)
+        if dq_training:
+            self.freeze_drift(False)
         if failed:
             irq = tb.IRQ_FSW_REFUSED
         else:
@@ -701,7 +851,8 @@ class Stress:
             before = [(c[4], c[5]) for c in stream[:enters[0]]
                       if c[2] == "MRW" and c[3] == rank]
             selects = [i for i, pair in enumerate(before) if pair[0] == FSP_WR]
-            want = slot_write(target, slot, rank)
+            want = slot_write(target, slot, rank,
+                              vref_dq=self.dq_code(target, channel, rank))
             got = [before[selects[-1]]] + sorted(before[selects[-1] + 1:]) \
                 if selects else before
             self.expect(got == [want[0]] + sorted(want[1:]),
@@ -793,10 +944,12 @@ class Stress:
     def check_meter_slot(self, meter, target, slot, where):
         if self.trained_codes(target):
             self.counts["blackout_trained_slot"] += 1
+        fields = [name for name in spec.MR_FIELDS if not (self.dq and name == "VREF_DQ")]
         for channel, rank in self.ranks():
             contents = self.env.meter.slots[channel, rank][slot]
-            want = dict(self.slot_write(target, slot, channel, rank)[1:])
-            got = {FIELD[name]: contents.get(name) for name in spec.MR_FIELDS}
+            want = dict(pair for pair in self.slot_write(target, slot, channel, rank)[1:]
+                        if pair[0] in [FIELD[name] for name in fields])
+            got = {FIELD[name]: contents.get(name) for name in fields}
             self.expect(got == want, f"{where}: meter slot {slot} of channel "
                         f"{channel} rank {rank} holds {got}, expected {want}")
         self.expect(meter["tfc_ns"] == float(spec.tfc_ns(target)),
@@ -850,6 +1003,8 @@ class Stress:
             await self.clear_results(sp)
             self.counts["cleared_to_retrain"] += 1
         await env.set_needs(self.needs)
+        if self.dq and self.dq_kinds[sp] == "closed":
+            self.new_dq_eyes(sp, "trainable")
         self.usable |= 1 << sp
         await env.set_usable(self.usable)
         self.log.info("SP%d %s, USABLE %#x", sp,
@@ -861,6 +1016,11 @@ class Stress:
         await self.clear_results(sp)
         await self.env.set_needs(self.needs)
         self.counts["eyes_changed"] += 1
+        if self.dq and self.rng.random() < 0.5:
+            self.new_dq_eyes(sp, weighted(self.rng, DQ_KINDS))
+            self.dq_valid.discard(sp)
+            await self.write_dq_status()
+            self.counts["dq_eyes_changed"] += 1
         self.log.info("SP%d given %s eyes and its results cleared", sp,
                       self.kinds[sp])
 
@@ -925,11 +1085,14 @@ class Stress:
         if fault in ZERO_FIELDS:
             self.counts[f"{fault}_done"] += 1
 
-        # Slot write and FSP-OP at the old clock
+        # Slot write and FSP-OP at the old clock. The MRWs of a DQ training
+        # follow at the target's clock.
         for channel, rank in self.ranks():
             seen = self.mrws(commands, channel, rank)
-            pairs = [(c[4], c[5]) for c in seen]
             want = self.slot_write(target, slot, channel, rank) + [(FSP_OP, slot)]
+            if info["dq_training"]:
+                seen = seen[:len(want)]
+            pairs = [(c[4], c[5]) for c in seen]
             label = f"{where}: channel {channel} rank {rank}"
             self.expect(pairs == want, f"{label} MRWs {pairs}, expected {want}")
             clocks = {c[6] for c in seen}
@@ -946,6 +1109,11 @@ class Stress:
         if fspops and record is not None and record["t_ready"] is not None:
             end = max(max(fspops) + float(spec.tfc_ns(target)), record["t_ready"])
             self.quiet(commands, min(fspops), end, where, allow_fspop=True)
+
+        # A training switch is outside the blackout target
+        if info["dq_training"]:
+            self.counts["dq_training_switches"] += 1
+            return
 
         # Blackout
         blackouts = info["blackouts"]
@@ -978,6 +1146,115 @@ class Stress:
         self.log.info("%s: DONE, %s of %s blackout edges outside tFC%s", where,
                       edges, meter["edges_total"],
                       "" if within else " (handshake past tFC)")
+
+    # -------------------------------------------------------------------------
+    # DQ training outcome
+    # -------------------------------------------------------------------------
+    async def check_dq_outcome(self, fields, info, expected):
+        """A switch that DQ-trains its target: DONE with the rule's results,
+        or a second failure that returns by the abort path. Returns True for
+        a failure."""
+        env = self.env
+        old, target, slot = info["old"], info["target"], info["slot"]
+        where = info["where"]
+        commands = info["commands"]
+        self.counts["dq_trainings"] += 1
+        failing = any(result is None for result in expected.values())
+        if failing:
+            self.expect(fields["aborted"] and not fields["done"],
+                        f"{where}: FSW_STATUS {info['word']:#010x} after a DQ training "
+                        "that fails, expected ABORTED")
+        else:
+            self.expect(fields["done"] and not fields["aborted"],
+                        f"{where}: FSW_STATUS {info['word']:#010x} after a DQ training "
+                        "that passes, expected DONE")
+        if fields["done"]:
+            await self.check_done(fields, info)
+            await self.check_dq_results(target, info, expected)
+            return False
+        if not fields["aborted"]:
+            return False
+
+        # Second failure: USABLE, log, abort step and the return
+        self.counts["dq_training_failures"] += 1
+        self.counts["aborted"] += 1
+        self.expect((fields["abort_step"], fields["abort_cause"]) == (
+            tb.ABORT_STEP_DQT, tb.ABORT_CAUSE_DQT),
+            f"{where}: ABORT_STEP {fields['abort_step']} ABORT_CAUSE "
+            f"{fields['abort_cause']} after a failed DQ training")
+        usable = await env.read_usable()
+        want = self.usable & ~(1 << target)
+        self.expect(usable == want, f"{where}: USABLE {usable:#x} after a failed "
+                    f"DQ training, expected {want:#x}")
+        self.usable = want
+        env.fsw_usable = want
+        log = await env.read_dqt_fail_log()
+        self.expect(log["valid"] and (log["sp"], log["step"], log["retry"]) == (
+            target, dqeye.STEP_READ, 1), f"{where}: DQT_FAIL_LOG {log}, expected "
+            f"SP{target} read eye repeat")
+        status = await env.read_dqt_status()
+        self.expect(not status["valid"] >> target & 1 and not status["stale"],
+                    f"{where}: DQT_STATUS {status} after a failed DQ training")
+        requested = [r["sp"] for r in info["records"]]
+        want = [target, RECOVERY] + ([old] if old != RECOVERY else [])
+        self.expect(requested == want,
+                    f"{where}: frequency requests {requested}, expected {want}")
+        for channel, rank in self.ranks():
+            seen = self.mrws(commands, channel, rank)
+            want_slot = self.slot_write(target, slot, channel, rank)
+            pairs = [(c[4], c[5]) for c in seen]
+            label = f"{where}: channel {channel} rank {rank}"
+            self.expect(pairs[:len(want_slot)] == want_slot,
+                        f"{label} slot MRWs {pairs[:len(want_slot)]}, expected {want_slot}")
+            fspop = [(c[5], c[6]) for c in seen if c[4] == FSP_OP]
+            self.expect(fspop == [(slot, old), (1 - slot, RECOVERY)],
+                        f"{label} FSP-OP writes (slot, clock) {fspop}, expected "
+                        f"{[(slot, old), (1 - slot, RECOVERY)]}")
+        self.slots[slot] = (target, True)
+        self.log.info("%s: DQ training failed twice, back at SP%d, USABLE %#x",
+                      where, old, usable)
+        return True
+
+    async def check_dq_results(self, target, info, expected):
+        env = self.env
+        where = info["where"]
+        results = await env.read_dq_results(target)
+        for index, (channel, rank) in enumerate(INDICES):
+            read, write = expected[channel, rank]
+            got = results[index]
+            label = f"{where}: DQ results of channel {channel} rank {rank}"
+            edges = [edge.edge for edge in self.dq_lanes[target, channel, rank]["level"]]
+            self.expect(all(edge - 1 <= value <= edge for value, edge in
+                            zip(got["wl"], edges)),
+                        f"{label} leveling {got['wl']}, edges {edges}")
+            want = ([lane.delay for lane in read], [lane.vref for lane in read])
+            self.expect((got["rd"], got["rd_vref"]) == want,
+                        f"{label} read {(got['rd'], got['rd_vref'])}, rule {want}")
+            self.expect((got["wr"], got["vref_dq"]) == (write.delays, write.vref),
+                        f"{label} write {(got['wr'], got['vref_dq'])}, rule "
+                        f"{(write.delays, write.vref)}")
+            counts = {entry[3] for entry in self.osc[channel][info["osc_marks"][channel]:]
+                      if entry[1] == rank}
+            self.expect(got["baseline"] in counts,
+                        f"{label} baseline {got['baseline']}, device counts {counts}")
+            self.expect(env.devices[channel].vref_dq(rank) == write.vref,
+                        f"{label} device VREF(DQ) {env.devices[channel].vref_dq(rank)}, "
+                        f"rule {write.vref}")
+            self.dq_codes[target, channel, rank] = write.vref
+        self.dq_valid.add(target)
+        status = await env.read_dqt_status()
+        mask = sum(1 << sp for sp in self.dq_valid)
+        self.expect(status == {"valid": mask, "stale": 0},
+                    f"{where}: DQT_STATUS {status}, expected VALID {mask:#x}")
+
+    async def check_dq_irqs(self, failed, where):
+        env = self.env
+        raised = await env.read_reg(tb.REG_IRQ_STATUS) & DQ_IRQS
+        want = tb.IRQ_DQT_FAIL if failed else 0
+        self.expect(raised == want, f"{where}: DQ bits of IRQ_STATUS {raised:#x}, "
+                    f"expected {want:#x}")
+        if raised:
+            await env.write_reg(tb.REG_IRQ_STATUS, raised)
 
     def check_aborted(self, fields, info):
         old, target, slot = info["old"], info["target"], info["slot"]
@@ -1220,6 +1497,8 @@ class Stress:
                 if count:
                     lines.append(f"{prefix}_aborts_step{step}_{side}_fspop={count}")
         for name in ("trainings", "training_sessions", "training_failures",
+                     "dq_trainings", "dq_training_failures", "dq_training_switches",
+                     "dq_eyes_changed", "drift_ramps",
                      "refused_after_failure", "restored", "cleared_to_retrain",
                      "eyes_changed",
                      "blackout_trained_slot",
@@ -1251,8 +1530,8 @@ class Stress:
             "problems: " + "; ".join(self.problems[:8]))
 
 
-async def stress(dut, name, seed, switches, ecc, training):
-    bench = Stress(dut, name, seed, switches, ecc, training)
+async def stress(dut, name, seed, switches, ecc, training, dq=False):
+    bench = Stress(dut, name, seed, switches, ecc, training, dq)
 
     # A bound checker that fires stops the simulator, and the figures of the
     # switches made so far are still recorded when the test is torn down.
@@ -1288,14 +1567,26 @@ async def stress_train_short(dut):
 @cocotb.test()
 async def stress_switch_long(dut):
     await stress(dut, "stress_switch_long", seed=503, switches=200, ecc=True,
-                 training=True)
+                 training=True, dq=True)
 
 
 # -----------------------------------------------------------------------------
 # Long run, started by make stress outside the simulator
 # -----------------------------------------------------------------------------
 if not cocotb.is_simulation:
-    from test_top import run_top, runner  # noqa: F401
+    import pytest
+    from test_top import DQT_INIT_CHECK, params, run_top, runner  # noqa: F401
+
+    # The drift target at its full length, 200 measurements at the default
+    # interval, which takes hours of run time
+    DRIFT_LONG = [
+        ("test_dqtrain", "dqtrain_drift_tracking",  [], DQT_INIT_CHECK),
+        ("test_dqtrain", "dqtrain_drift_untracked", [], DQT_INIT_CHECK),
+    ]
 
     def test_stress_long(runner):  # noqa: F811
         run_top(runner, ("test_stress", "stress_switch_long", [], None))
+
+    @pytest.mark.parametrize("case", params(DRIFT_LONG))
+    def test_drift_long(runner, case):  # noqa: F811
+        run_top(runner, case)
