@@ -38,6 +38,7 @@ module pdm_fsw (
     output wire        fsw_traffic_en,
     output wire        fsw_init_done,
     output wire        fsw_init_busy,
+    output wire        fsw_init_seq_busy,
     output wire        fsw_pullin_req,
     output wire        fsw_ref_hold,
     output wire        fsw_freq_window,
@@ -257,9 +258,11 @@ module pdm_fsw (
   wire fsw_init_busy_raw;
 
   // Initialization ends with the DQ training of the boot set point, when it
-  // is enabled.
-  assign fsw_init_done = fsw_init_done_raw && !fsw_init_hold;
-  assign fsw_init_busy = fsw_init_busy_raw || fsw_dq_at_init;
+  // is enabled. The channels see only the DRAM reset sequence as busy,
+  // because refresh must run beside that training.
+  assign fsw_init_done     = fsw_init_done_raw && !fsw_init_hold;
+  assign fsw_init_busy     = fsw_init_busy_raw || fsw_dq_at_init;
+  assign fsw_init_seq_busy = fsw_init_busy_raw;
 
   // ===========================================================================
   // Events

@@ -559,6 +559,7 @@ module pdm_top #(
   wire         fsw_traffic_en;
   wire         fsw_init_done;
   wire         fsw_init_busy;
+  wire         fsw_init_seq_busy;
   wire         fsw_pullin_req;
   wire         fsw_reset_n;
   wire [  1:0] fsw_cke;
@@ -956,7 +957,7 @@ module pdm_top #(
       .cfg_urgent            (cfg_urgent),
       .fsw_traffic_en        (fsw_traffic_en),
       .fsw_dqt_busy          (fsw_dqt_busy),
-      .fsw_init_busy         (fsw_init_busy),
+      .fsw_init_busy         (fsw_init_seq_busy),
       .fsw_tim_load          (fsw_tim_load),
       .fsw_pullin_req        (fsw_pullin_req),
       .seq_cmd_valid         (seq_cmd_valid),
@@ -1248,7 +1249,7 @@ module pdm_top #(
       .cfg_urgent            (cfg_urgent),
       .fsw_traffic_en        (fsw_traffic_en),
       .fsw_dqt_busy          (fsw_dqt_busy),
-      .fsw_init_busy         (fsw_init_busy),
+      .fsw_init_busy         (fsw_init_seq_busy),
       .fsw_tim_load          (fsw_tim_load),
       .fsw_pullin_req        (fsw_pullin_req),
       .seq_cmd_valid         (seq_cmd_valid),
@@ -1740,6 +1741,7 @@ module pdm_top #(
       .fsw_traffic_en       (fsw_traffic_en),
       .fsw_init_done        (fsw_init_done),
       .fsw_init_busy        (fsw_init_busy),
+      .fsw_init_seq_busy    (fsw_init_seq_busy),
       .fsw_pullin_req       (fsw_pullin_req),
       .seq_cmd_valid        (seq_cmd_valid),
       .seq_cmd              (seq_cmd),
