@@ -79,8 +79,14 @@ module pdm_fsw_dq (
   reg [1:0] fail_q;
   reg dq_busy_q;
   reg train_q;
+  reg end_q;
+  reg quiet_q;
 
   wire in_train = (fsw_state == FSW_DQ_TRAIN);
+
+  // Refresh quiet wait that ends a training
+  wire in_quiet = (fsw_state == FSW_SW_QUIET) && (end_q || quiet_q);
+  wire in_dq = (fsw_state == FSW_DQ_WRITE) || in_train || (fsw_state == FSW_DQ_VREF);
   wire dq_enter = (fsw_state == FSW_DQ_WRITE) && !dq_busy_q;
   wire both_done = in_train && train_q && (guard_q == {GUARD_W{1'b0}}) && (&done_q) &&
       !fsw_dqt_start;
@@ -109,6 +115,8 @@ module pdm_fsw_dq (
       fail_q           <= 2'b00;
       dq_busy_q        <= 1'b0;
       train_q          <= 1'b0;
+      end_q            <= 1'b0;
+      quiet_q          <= 1'b0;
       fsw_dqt_start    <= 1'b0;
       fsw_dqt_hold     <= 1'b0;
       fsw_dqt_commit   <= 1'b0;
@@ -124,6 +132,8 @@ module pdm_fsw_dq (
       fail_q           <= chan_dqt_rank_fail;
       dq_busy_q        <= (fsw_state == FSW_DQ_WRITE) || in_train;
       train_q          <= in_train;
+      end_q            <= in_dq;
+      quiet_q          <= in_quiet;
       if (guard_q != {GUARD_W{1'b0}}) begin
         guard_q <= guard_q - 1'b1;
       end
@@ -199,7 +209,7 @@ module pdm_fsw_dq (
   assign dq_at_init     = init_q;
   assign fsw_dqt_rank   = rank_q;
   assign fsw_dqt_run    = in_train;
-  assign fsw_dqt_busy   = (fsw_state == FSW_DQ_WRITE) || in_train || (fsw_state == FSW_DQ_VREF);
+  assign fsw_dqt_busy   = in_dq || in_quiet;
   assign fsw_dqt_sp     = fsw_run_sp;
   assign fsw_init_hold  = init_q || init_fail_q;
   assign fsw_init_fail  = init_fail_q;

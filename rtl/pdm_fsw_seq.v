@@ -115,6 +115,12 @@ module pdm_fsw_seq (
   localparam integer TFC_W = PDM_NS_W + 1;
   localparam integer RANKS = PDM_NUM_RANKS;
 
+  // Step after the refresh quiet wait
+  localparam integer QUIET_W = 2;
+  localparam [QUIET_W-1:0] QUIET_DRAIN = 2'd0;
+  localparam [QUIET_W-1:0] QUIET_RESUME = 2'd1;
+  localparam [QUIET_W-1:0] QUIET_RETURN = 2'd2;
+
   // ===========================================================================
   // Waits and guards
   // ===========================================================================
@@ -141,6 +147,7 @@ module pdm_fsw_seq (
   reg fsw_return_q;
   reg fsw_skip_q;
   reg fsw_back_q;
+  reg [QUIET_W-1:0] fsw_quiet_next_q;
   reg [PDM_NS_W-1:0] fsw_old_period_q;
 
   wire fsw_tagged = phy_freq_ready && (phy_freq_ready_sp == fsw_req_sp_q) && fsw_ack_seen_q;
@@ -187,6 +194,7 @@ module pdm_fsw_seq (
       fsw_traffic_en        <= 1'b0;
       fsw_pullin_q          <= 1'b0;
       fsw_back_q            <= 1'b0;
+      fsw_quiet_next_q      <= QUIET_DRAIN;
       fsw_cat_run           <= 1'b0;
       fsw_ref_hold          <= 1'b0;
       fsw_freq_window       <= 1'b0;
@@ -339,21 +347,38 @@ module pdm_fsw_seq (
             fsw_pullin_q       <= 1'b0;
             fsw_ref_hold       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
+            fsw_quiet_next_q   <= QUIET_DRAIN;
             fsw_out_load_q     <= 1'b1;
             fsw_out_value_q    <= fsw_to_ref_wait;
             fsw_state_q        <= FSW_SW_QUIET;
           end
         end
 
+        // Also the wait at the end of a DQ training, before its timing load
+        // or the clock change of its abort.
         FSW_SW_QUIET: begin
           if (!fsw_out_expired && fsw_all_quiet) begin
-            fsw_traffic_en     <= 1'b0;
-            fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_drained_q      <= 1'b0;
-            fsw_todo_q         <= fsw_ranks;
-            fsw_out_load_q     <= 1'b1;
-            fsw_out_value_q    <= fsw_to_drain;
-            fsw_state_q        <= FSW_SW_DRAIN;
+            case (fsw_quiet_next_q)
+              QUIET_RESUME: begin
+                fsw_wait_q  <= SETTLE_CYCLES;
+                fsw_state_q <= FSW_SW_RESUME;
+              end
+              QUIET_RETURN: begin
+                fsw_wait_q      <= SETTLE_CYCLES;
+                fsw_out_load_q  <= 1'b1;
+                fsw_out_value_q <= fsw_to_withdraw;
+                fsw_state_q     <= FSW_RC_WITHDRAW;
+              end
+              default: begin
+                fsw_traffic_en     <= 1'b0;
+                fsw_answer_guard_q <= GUARD_CYCLES;
+                fsw_drained_q      <= 1'b0;
+                fsw_todo_q         <= fsw_ranks;
+                fsw_out_load_q     <= 1'b1;
+                fsw_out_value_q    <= fsw_to_drain;
+                fsw_state_q        <= FSW_SW_DRAIN;
+              end
+            endcase
           end
         end
 
@@ -436,10 +461,13 @@ module pdm_fsw_seq (
         // The request is withdrawn with the timing load, so traffic never
         // runs while a request is up. The outcome follows one cycle after the
         // load, because each channel takes its copy of the load a cycle late.
+        // The guard keeps the first MRW of a DQ training out of the cycles in
+        // which the channels take the load.
         FSW_SW_RESUME: begin
           if (fsw_tim_load && fsw_dq_switch && !fsw_aborting_q) begin
-            fsw_todo_q  <= fsw_ranks;
-            fsw_state_q <= FSW_DQ_WRITE;
+            fsw_todo_q       <= fsw_ranks;
+            fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
+            fsw_state_q      <= FSW_DQ_WRITE;
           end else if (fsw_tim_load) begin
             fsw_state_q <= FSW_SW_ON;
           end else if (fsw_wait_done && fsw_tfc_done) begin
@@ -686,12 +714,14 @@ module pdm_fsw_seq (
         end
 
         // The results reach the lane ports with a timing load of the running
-        // set point.
+        // set point, once refresh is quiet.
         FSW_DQ_TRAIN: begin
           if (fsw_dq_pass) begin
-            fsw_ref_hold <= 1'b1;
-            fsw_wait_q   <= SETTLE_CYCLES;
-            fsw_state_q  <= FSW_SW_RESUME;
+            fsw_ref_hold       <= 1'b1;
+            fsw_answer_guard_q <= GUARD_CYCLES;
+            fsw_quiet_next_q   <= QUIET_RESUME;
+            fsw_out_stop_q     <= 1'b1;
+            fsw_state_q        <= FSW_SW_QUIET;
           end else if (fsw_dq_fail && fsw_dq_at_init) begin
             fsw_state_q <= FSW_IDLE;
           end else if (fsw_dq_fail && fsw_dq_retraining) begin
@@ -703,8 +733,10 @@ module pdm_fsw_seq (
         // VREF(DQ) written back after a failed retraining
         FSW_DQ_VREF: begin
           if (fsw_vref_done) begin
-            fsw_wait_q  <= SETTLE_CYCLES;
-            fsw_state_q <= FSW_SW_RESUME;
+            fsw_answer_guard_q <= GUARD_CYCLES;
+            fsw_quiet_next_q   <= QUIET_RESUME;
+            fsw_out_stop_q     <= 1'b1;
+            fsw_state_q        <= FSW_SW_QUIET;
           end
         end
 
@@ -752,6 +784,16 @@ module pdm_fsw_seq (
           fsw_rec_sp_q <= cfg_fsw_recovery;
           fsw_tgt_sp   <= cfg_fsw_recovery;
           fsw_state_q  <= FSW_RC_WITHDRAW;
+        end
+
+        // Refresh runs beside DQ training, so its abort waits for quiet as
+        // step 2 does before the clock changes.
+        if (fsw_dq_abort) begin
+          fsw_answer_guard_q <= GUARD_CYCLES;
+          fsw_quiet_next_q   <= QUIET_RETURN;
+          fsw_out_load_q     <= 1'b0;
+          fsw_out_stop_q     <= 1'b1;
+          fsw_state_q        <= FSW_SW_QUIET;
         end
       end
 
