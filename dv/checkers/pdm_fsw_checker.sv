@@ -43,7 +43,9 @@ module pdm_fsw_checker (
     input logic [ 1:0] chan_cat_attempt_fail,
     input logic [ 1:0] chan_ref_margin_ok,
     input logic        fsw_dqt_run,
-    input logic        fsw_dqt_busy
+    input logic        fsw_dqt_busy,
+    input logic        fsw_init_seq_busy,
+    input logic [ 1:0] chan_ref_quiet
 );
 
   // Armed from the first reset
@@ -202,6 +204,26 @@ module pdm_fsw_checker (
   ) && $past(
       $stable(fsw_run_sp), 2
   ));
+
+  // Refresh quiet before loads and requests
+  // Outside the DRAM reset steps, every timing load and every frequency
+  // request comes after both channels were quiet under an unbroken hold-off,
+  // also at the end of a DQ training, which runs beside refresh.
+  logic quiet_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_seen_q <= 1'b0;
+    end else if (!fsw_ref_hold) begin
+      quiet_seen_q <= 1'b0;
+    end else if (chan_ref_quiet == 2'b11) begin
+      quiet_seen_q <= 1'b1;
+    end
+  end
+
+  a_load_after_quiet :
+  assert property (@(posedge clk) disable iff (!armed)
+      (fsw_tim_load && !fsw_init_seq_busy) || $rose(phy_freq_req) |-> quiet_seen_q);
 
   // Each channel takes the load a cycle late, so traffic and refresh resume
   // after its copy.
@@ -501,5 +523,7 @@ bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
     .chan_cat_attempt_fail(chan_cat_attempt_fail),
     .chan_ref_margin_ok   (chan_ref_margin_ok),
     .fsw_dqt_run          (fsw_dqt_run),
-    .fsw_dqt_busy         (fsw_dqt_busy)
+    .fsw_dqt_busy         (fsw_dqt_busy),
+    .fsw_init_seq_busy    (fsw_init_seq_busy),
+    .chan_ref_quiet       (chan_ref_quiet)
 );
