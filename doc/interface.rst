@@ -517,6 +517,13 @@ the registers. Until it completes every AXI request waits (``awready`` and
 #. STATUS.INIT_DONE is set, IRQ_STATUS.INIT_DONE is raised, and traffic,
    refresh, MR4 polling and periodic ZQ calibration start.
 
+With DQT_CTRL.DQT_EN set, the boot set point is DQ-trained between steps 4
+and 5 (section 15.6). Steps 1 to 4 issue only their own MRW, ZQSTART and
+ZQLATCH commands. The training issues the commands of any DQ training, and
+refresh and ZQ calibration run beside it, counted from the end of step 4,
+because the DRAM owes refresh from then on. STATUS.INIT_BUSY stays high and
+traffic stays off until the training has ended.
+
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.
@@ -1963,6 +1970,14 @@ unusable and the sequencer returns to the old set point by the abort path
 that follows an FSP-OP write, with the training-failure and abort
 interrupts.
 
+Refresh and ZQ calibration run during DQ training. When a training ends,
+new refreshes, MR4 reads and ZQ calibrations are held off and the sequencer
+waits until none is in progress, as in step 2 of a switch, before the timing
+load that ends the training or, after a failed training of a switch target,
+before the abort path starts. This wait has no time-out, because with new
+commands held off it ends within the longest of tRFCab, tZQCAL with tZQLAT
+and an MRR response.
+
 At initialization with DQT_EN set, the boot set point is DQ-trained before
 traffic is enabled. A second failure ends initialization with INIT_FAIL in
 STATUS and the training-failure interrupt, and traffic stays off until
@@ -2661,6 +2676,8 @@ top level. The sequencer and every channel output are registered.
    Signal                   Dir    Width  Meaning
    =======================  =====  =====  =========================================
    fsw_traffic_en           out    1      queue commands and refresh may issue
+   fsw_init_seq_busy        out    1      initialization steps 1 to 4 run (the
+                                          channel's ``fsw_init_busy``)
    fsw_tim_load             out    1      load the running set point's timing
                                           copy, refresh counters and CA delays
    fsw_pullin_req           out    1      pull refresh in (step 2)
@@ -2709,7 +2726,9 @@ steady across both cycles. The running set point's register views follow
 ``fsw_run_sp``, which is unchanged from three cycles before the load until
 the next tagged ready, and ``fsw_freq_window`` is low. The sequencer raises
 ``fsw_traffic_en`` and lowers ``fsw_ref_hold`` no earlier than two cycles
-after its load, so no command reaches a channel before the channel's copy.
+after its load, and issues the first MRW of a DQ training that follows a
+switch no earlier than four cycles after it, so no command reaches a channel
+before the channel's copy.
 ``fsw_cat_run`` rises with the sequencer's load at the start of a session and
 is not delayed, because the training engine reads no loaded value. Its first
 pattern leaves at least two cycles after the rise, after the channel's copy.
@@ -3123,8 +3142,9 @@ channel in their slices, channel 0 low, as for CA training.
    =======================  =====  =====  =========================================
    Signal                   Dir    Width  Meaning
    =======================  =====  =====  =========================================
-   fsw_dqt_busy             out    1      FSP_WR write, training or VREF(DQ)
-                                          write-back in progress
+   fsw_dqt_busy             out    1      FSP_WR write, training, VREF(DQ)
+                                          write-back or the refresh quiet wait
+                                          that ends them in progress
    fsw_dqt_hold             out    1      pulse: rank 0 passed on both channels,
                                           copy its results
    fsw_dqt_commit           out    1      pulse: every rank passed, write the
