@@ -136,6 +136,8 @@ module pdm_chan (
     input  wire [23:0] cfg_lane_rd,
     input  wire [27:0] cfg_lane_rd_vref,
     input  wire [31:0] cfg_lane_base,
+    input  wire        cfg_dq_stale,
+    input  wire        chan_peer_limit,
     output wire        chan_dqt_rank_done,
     output wire        chan_dqt_rank_fail,
     output wire        chan_dqt_attempt_fail,
@@ -426,10 +428,9 @@ module pdm_chan (
 
   assign chan_idle = sched_idle & dfi_idle & ecc_idle;
 
-  // The queue depth has no reader in this release, and the scheduler takes no
-  // WR hold, so a held WR waits in the DFI.
+  // The queue depth has no reader in this release
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_chan = &{1'b0, sched_count, dfi_wr_hold};
+  wire unused_chan = &{1'b0, sched_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -523,6 +524,7 @@ module pdm_chan (
       .dfi_acc_cmd         (dfi_acc_cmd),
       .dfi_acc_rank        (dfi_acc_rank),
       .dfi_acc_bank        (dfi_acc_bank),
+      .dfi_wr_hold         (dfi_wr_hold),
       .dfi_wr_done_valid   (dfi_wr_done_valid),
       .dfi_wr_done_entry   (dfi_wr_done_entry),
       .dfi_merge_valid     (dfi_merge_valid),
@@ -921,6 +923,9 @@ module pdm_chan (
       .drift_upd_rank       (drift_upd_rank),
       .drift_upd_delay      (drift_upd_delay),
       .drift_measured       (drift_measured),
+      .drift_limit          (drift_limit),
+      .chan_peer_limit      (chan_peer_limit),
+      .cfg_dq_stale         (cfg_dq_stale),
       .dfi_upd_done         (dfi_upd_done),
       .dfi_wr_hold          (dfi_wr_hold),
       .dfi_acc_valid        (dfi_acc_valid),

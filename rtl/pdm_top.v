@@ -559,6 +559,7 @@ module pdm_top #(
   wire         fsw_traffic_en;
   wire         fsw_init_done;
   wire         fsw_init_busy;
+  wire         fsw_init_seq_busy;
   wire         fsw_pullin_req;
   wire         fsw_reset_n;
   wire [  1:0] fsw_cke;
@@ -956,7 +957,7 @@ module pdm_top #(
       .cfg_urgent            (cfg_urgent),
       .fsw_traffic_en        (fsw_traffic_en),
       .fsw_dqt_busy          (fsw_dqt_busy),
-      .fsw_init_busy         (fsw_init_busy),
+      .fsw_init_busy         (fsw_init_seq_busy),
       .fsw_tim_load          (fsw_tim_load),
       .fsw_pullin_req        (fsw_pullin_req),
       .seq_cmd_valid         (seq_cmd_valid),
@@ -1033,6 +1034,8 @@ module pdm_top #(
       .cfg_lane_rd           (cfg_run_rd[0*24+:24]),
       .cfg_lane_rd_vref      (cfg_run_rd_vref[0*28+:28]),
       .cfg_lane_base         (cfg_run_base[0*32+:32]),
+      .cfg_dq_stale          (cfg_dqt_stale[fsw_run_sp]),
+      .chan_peer_limit       (chan_drift_limit[1]),
       .chan_dqt_rank_done    (chan_dqt_rank_done[0]),
       .chan_dqt_rank_fail    (chan_dqt_rank_fail[0]),
       .chan_dqt_attempt_fail (chan_dqt_attempt_fail[0]),
@@ -1248,7 +1251,7 @@ module pdm_top #(
       .cfg_urgent            (cfg_urgent),
       .fsw_traffic_en        (fsw_traffic_en),
       .fsw_dqt_busy          (fsw_dqt_busy),
-      .fsw_init_busy         (fsw_init_busy),
+      .fsw_init_busy         (fsw_init_seq_busy),
       .fsw_tim_load          (fsw_tim_load),
       .fsw_pullin_req        (fsw_pullin_req),
       .seq_cmd_valid         (seq_cmd_valid),
@@ -1325,6 +1328,8 @@ module pdm_top #(
       .cfg_lane_rd           (cfg_run_rd[1*24+:24]),
       .cfg_lane_rd_vref      (cfg_run_rd_vref[1*28+:28]),
       .cfg_lane_base         (cfg_run_base[1*32+:32]),
+      .cfg_dq_stale          (cfg_dqt_stale[fsw_run_sp]),
+      .chan_peer_limit       (chan_drift_limit[0]),
       .chan_dqt_rank_done    (chan_dqt_rank_done[1]),
       .chan_dqt_rank_fail    (chan_dqt_rank_fail[1]),
       .chan_dqt_attempt_fail (chan_dqt_attempt_fail[1]),
@@ -1740,6 +1745,7 @@ module pdm_top #(
       .fsw_traffic_en       (fsw_traffic_en),
       .fsw_init_done        (fsw_init_done),
       .fsw_init_busy        (fsw_init_busy),
+      .fsw_init_seq_busy    (fsw_init_seq_busy),
       .fsw_pullin_req       (fsw_pullin_req),
       .seq_cmd_valid        (seq_cmd_valid),
       .seq_cmd              (seq_cmd),
