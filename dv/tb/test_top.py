@@ -42,12 +42,7 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 
 # The DQ cases stop at a bound checker while the boot set point is DQ-trained
 DQT_INIT_CHECK = ("DQ training at initialization trips the bound checker "
-                  "a_init_cmd_kind")
-
-# Under traffic the tracker's OSC_STOP comes far past RUN, so the count and
-# the correction run away from the drift
-DRIFT_LATE_STOP = ("OSC_STOP under traffic comes up to 62 cycles past RUN, the "
-                   "correction moves 13 taps and WRs leave the write eye")
+                  "a_trfcab before INIT_DONE")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -184,7 +179,7 @@ CASES = [
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_INIT_CHECK),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_INIT_CHECK),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], DRIFT_LATE_STOP),
+    ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
 ]
 

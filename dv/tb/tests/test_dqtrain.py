@@ -249,14 +249,16 @@ class DqBench:
         return [c for c in self.commands[mark[0]:] if c.channel == channel]
 
     def baseline(self, mark, channel, rank):
-        """The first oscillator run of the rank after its last RD_FIFO."""
+        """The first whole oscillator run of the rank after its last RD_FIFO.
+        A run stopped late is never read, and the rank is measured again."""
         fifo = [c.cycle for c in self.stream(mark, channel)
                 if c.name == "RD_FIFO" and c.rank == rank]
         if not fifo:
             return None
         runs = [entry for entry in self.osc[channel][mark[2][channel]:]
                 if entry[1] == rank and entry[0] > fifo[-1]]
-        return runs[0] if runs else None
+        whole = [entry for entry in runs if entry[2] == self.run]
+        return whole[0] if whole else (runs[0] if runs else None)
 
     # -------------------------------------------------------------------------
     # Results of a training
@@ -298,7 +300,7 @@ class DqBench:
                              f"{(result['wr'], result['vref_dq'])}, rule "
                              f"{(write.delays, write.vref)}")
             run = self.baseline(mark, channel, rank)
-            if run is None or run[2] < self.run:
+            if run is None or run[2] != self.run:
                 self.problem(f"{label} oscillator baseline run {run}, RUN {self.run}")
             else:
                 self.baselines[sp, channel, rank] = run[3]
@@ -905,11 +907,15 @@ async def _drift(dut, case, seed, tracking, form):
 
     start = env.cycle()
     give_up = 6 * max(form.interval * (form.measurements + 10), 11_000_000 // form.ramp) // 5
-    poll = min(65_536, 4 * form.interval)
+    poll = min(4096, 4 * form.interval)
+    limit = {}
     while True:
         await ClockCycles(dut.clk, poll)
+        if tracking and not limit:
+            limit.update(await answer_limit(bench))
         measured = [sum(1 for entry in bench.osc[channel][marks[channel]:]
-                        if entry[1] == rank) for channel, rank in INDICES]
+                        if entry[1] == rank and entry[2] == form.run)
+                    for channel, rank in INDICES]
         moved = [abs(env.devices[channel].drift[rank].shift(env.phys[channel].cycle))
                  for channel, rank in INDICES]
         widths = [max(e.half_width for e in bench.lanes[BOOT, c, r]["write"])
@@ -935,24 +941,25 @@ async def _drift(dut, case, seed, tracking, form):
             bench.problem(f"write delay up to {worst[0]} taps from the centre over "
                           f"{sum(offsets.values())} lane writes, {errors} writes "
                           "outside the eye")
-        raised = await bench.irq_bits(tb.IRQ_DRIFT)
-        stale = (await env.read_dqt_status())["stale"]
-        if not raised or not stale >> BOOT & 1:
-            bench.problem(f"LIMIT passed without DRIFT ({raised:#x}) or STALE ({stale:#x})")
+        if not limit or not limit["stale"] >> BOOT & 1:
+            bench.problem(f"LIMIT {form.limit} passed without DRIFT and STALE: {limit}")
         for channel, rank in INDICES:
             # A measurement may end while the register is read, so either of
-            # the last two counts is taken
+            # the last two counts is taken. A late stop is never read.
             status = await env.read_drift_status(channel, rank)
-            last = [entry[3] for entry in bench.osc[channel] if entry[1] == rank][-2:]
+            last = [entry[3] for entry in bench.osc[channel]
+                    if entry[1] == rank and entry[2] == form.run][-2:]
             base = bench.baselines.get((BOOT, channel, rank))
             if base is None or not any((status["count"], status["corr"]) == (
                     count, dqeye.correction(count, base, bench.tpc)) for count in last):
                 bench.problem(f"channel {channel} rank {rank} DRIFT_STATUS {status}, "
                               f"last counts {last} from the model's baseline {base}")
-        late = max(entry[2] - form.run for channel in range(2)
-                   for entry in bench.osc[channel][marks[channel]:])
+        runs = [entry[2] - form.run for channel in range(2)
+                for entry in bench.osc[channel][marks[channel]:]]
+        late = sum(1 for delay in runs if delay > 0)
         bench.figures.append(f"{case}_worst_offset_taps={worst[0]} cycles={cycles} "
-                             f"measurements={min(measured)} latest_stop={late}")
+                             f"measurements={min(measured)} late_stops={late} "
+                             f"latest_stop={max(runs)} limit_cycle={limit.get('cycle')}")
         await bench.finish()
     else:
         if not errors:
@@ -961,6 +968,21 @@ async def _drift(dut, case, seed, tracking, form):
             bench.problem(f"measurements {measured} with DRIFT_EN clear")
         bench.figures.append(f"{case}_writes_outside_eye={errors} cycles={cycles}")
         await bench.finish()
+
+
+async def answer_limit(bench):
+    """Once DRIFT is raised, check STALE, raise LIMIT to its largest value
+    and clear STALE. Every WR waits from the limit until STALE is cleared, so
+    software must answer the interrupt."""
+    env = bench.env
+    if not await env.read_reg(tb.REG_IRQ_STATUS) & tb.IRQ_DRIFT:
+        return {}
+    status = await env.read_dqt_status()
+    found = {"cycle": env.cycle(), "stale": status["stale"]}
+    await env.write_reg(env.drift_register(BOOT, tb.DRIFT_LIMIT), 0x7F)
+    await env.write_reg(tb.REG_DQT_STATUS, status["valid"])
+    await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_DRIFT)
+    return found
 
 
 @cocotb.test()

@@ -154,8 +154,9 @@ class Tracking:
         for channel in range(2):
             core = self.env.phys[channel].core
             for rank in range(2):
+                # A stop accepted late ends the run, which is then never read
                 counts = [entry[3] for entry in self.logs[channel][self.marks[channel]:]
-                          if entry[1] == rank]
+                          if entry[1] == rank and entry[2] == self.run]
                 measured.append(len(counts))
                 if not counts:
                     continue
