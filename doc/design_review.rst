@@ -207,3 +207,46 @@ scheduler description. The findings are listed in the following table.
                                                                                                                        bank, and every line's wait checked against
                                                                                                                        ``B`` with its quiesce terms.
    =====  ========  =================================================  ==============================================  ==============================================
+
+DQ training and drift tracking review
+=====================================
+
+Concrete cases of DQ training and drift tracking were worked through the DQ
+training and drift tracking section of the interface specification, each
+against the rule that closes it. The findings are listed in the following
+table with the test of each one. A row says that its test passes only where
+the case passed on the commit named.
+
+.. table:: Findings of the DQ training and drift tracking review
+
+   =====  ========  =================================================  ==============================================  ==============================================
+   Id     Severity  Failing case                                       Fix                                             Test or run
+   =====  ========  =================================================  ==============================================  ==============================================
+   DR-21  high      A measurement moves the correction of rank 0       A changed delay reaches the lane port in an     The PHY model flags any change of a rank's
+                    while a WR to it waits out its write latency. The  update window. No WR or WR_FIFO is accepted to  write delay between a WR or WR_FIFO and its
+                    write DQ delay changes between the WR and its      the rank from the window's request until its    last beat. ``throughput_sp0_tracking`` and
+                    last beat, so the later beats leave at the new     last write burst has left the PHY, the delay    ``ecc_throughput_sp0_tracking`` (make test)
+                    delay, which can lie outside the eye.              then changes and WRs resume in the next cycle.  change the delay of every rank under full
+                                                                                                                       write traffic, and
+                                                                                                                       ``dqtrain_drift_tracking_short`` (make test)
+                                                                                                                       changes it at measurements under random
+                                                                                                                       traffic with the device model checking every
+                                                                                                                       WR against the drifted eye. All three pass at
+                                                                                                                       commit 98e61a2.
+   DR-22  high      SP0 is left for 1.5 million cycles at SP3 under    At the end of every switch, WRs to each rank    ``dqtrain_drift_switch_back`` (make test)
+                    the fastest ramp. Its stored correction is then 6  are held until one measurement at the new set   switches back to SP0 under writes with the
+                    taps old, and the first WRs after the switch back  point has set its correction.                   device model checking every WR against the
+                    go out at that delay, outside the row of a narrow                                                  drifted eye, and every DQ switch case checks
+                    lane.                                                                                              that the first WR to each rank follows a whole
+                                                                                                                       measurement at the new set point. It is a
+                                                                                                                       strict known failure at commit 98e61a2,
+                                                                                                                       stopped by ``a_trfcab`` during the DQ training
+                                                                                                                       of the boot set point at initialization.
+   DR-23  medium    The devices turn hot during the DQ training of     MRR is held for the whole of DQ training, and   ``dqtrain_mr4_change_during_training`` (make
+                    SP0. An MR4 read between two read-eye points       refresh runs at the quarter rate with derating  test) checks that no MR4 read falls between
+                    returns through a read path set to a sweep point,  from the start of the training until its first  the first and the last training command and
+                    so the rate can be misread and refresh run too     MR4 read after it.                              that refresh keeps the quarter rate less
+                    slowly for the hot devices.                                                                        POSTPONE and 16 over the training. It is a
+                                                                                                                       strict known failure at commit 98e61a2,
+                                                                                                                       stopped as the case of DR-22 is.
+   =====  ========  =================================================  ==============================================  ==============================================
