@@ -167,6 +167,8 @@ bits.
    throughput_sp0                              the throughput target at SP0 (3200 MT/s)
    throughput_sp0_bank_collisions              the throughput target with the port streams
                                                sharing banks under BANK_XOR
+   throughput_sp0_tracking,                    the ECC-off and ECC-on throughput targets at SP0
+   ecc_throughput_sp0_tracking                 with drift tracking on at its default interval
    rdret_latency_at_limit                      read tracking FIFO full at the PHY read latency
                                                limit
    rdret_latency_past_limit                    one cycle past the limit, expected to fail on
@@ -218,6 +220,19 @@ bits.
    random_mixed-randinit1,
    random_mixed-randinit2
    ==========================================  ==================================================
+
+The two tracking throughput cases run the traffic and count the beats of
+``throughput_sp0`` and ``ecc_throughput_sp0`` over the same 20,000 cycles,
+with the DQ model on and every lane eye open. Software writes the DQ results
+of SP0 before INIT_START, with a baseline 16 counts (one tap at the reset
+RUN and TPC -1) below the device's count, so no DQ training runs and the
+first measurement moves the write delay of every rank by one tap. DQT_EN
+and DRIFT_EN are written as the window opens. In the runs the first
+measurement of every rank followed within a few hundred cycles, so the
+window holds one measurement and one update window per rank, which weighs
+the tracking of a 32,768-cycle interval on 20,000 cycles. Every rank must be
+measured in the window, and at its end each rank's write delay must be the
+trained delay plus the correction of its last count.
 
 The two ``ecc_mode_change_w_before_aw`` cases count the completion of an ECC
 mode change from the first of two consecutive cycles of ECC_BUSY in which
@@ -441,18 +456,48 @@ the device, the MRWs and requests, the training results against the reference
 sweep, and at most 64 blackout edges outside tFC when the handshake ends
 within tFC. An abort is accepted only in the step of its injected fault, at
 every refresh rate, and trainings start from every set point at every MR4
-rate. The stress cases are listed in the following table.
+rate.
+
+The long case also runs DQ training and drift tracking with the DQ model on.
+SP3 boots from DQ results that software writes, with the model's baseline,
+and DQT_EN and DRIFT_EN are set at INIT_DONE. SP0 to SP2 each get lane eyes
+that the rule trains or closed lanes on every rank (weights 5 and 1), so the
+first switch to each of them DQ-trains it, and closed lanes fail the read eye
+twice. A changed set of CA eyes may also give a set point new DQ eyes and
+clear its VALID bit, and a set point restored after a failure gets
+trainable eyes. Every rank drifts at a random ramp of up to 64 taps per
+million cycles, steered back once it has moved 5 taps, and the ramps are held
+still over a DQ training so that the rule's results at the present delay are
+the ones to expect. LIMIT is 100, so no drift limit is reached. After a DQ
+training that passes, the switch must end DONE with every result register as
+the rule gives it, leveling at the edge or one tap below it, the baseline
+among the device's counts and the device's VREF(DQ) at the chosen code. A
+training that fails must end ABORTED with ABORT_STEP 7 and ABORT_CAUSE 3,
+USABLE cleared, DQT_FAIL_LOG naming the target, the read eye and the repeat,
+the target and the recovery set point requested before the old one, and
+FSP-OP written back at the recovery clock. After every switch DQT_FAIL must
+be raised exactly when a DQ training failed, DRIFT never, and DQT_STATUS must
+show the set points that software and the trainings made valid. The device
+model checks every WR against the drifted write eye. Training switches are
+left out of the blackout figures.
+
+The long case is a strict known failure of ``make stress``. Run at commit
+98e61a2 with 12 switches instead of 200, it stopped at ``a_trfcab`` of
+channel 0 during the DQ training of SP1 that its first switch runs, as the
+boot training of the DQ cases does, so its DQ outcome, failure and status
+checks have not yet run on the RTL. The stress cases are listed in the
+following table.
 
 .. table:: Stress cases
 
-   =======================  ====  ===  ========  ========  ==============================
-   Case                     Seed  ECC  Training  Switches  Status
-   =======================  ====  ===  ========  ========  ==============================
-   stress_switch_short      501   off  no        60        make test
-   stress_switch_short_ecc  502   on   no        60        make test
-   stress_train_short       502   on   yes       60        make test
-   stress_switch_long       503   on   yes       200       make stress
-   =======================  ====  ===  ========  ========  ==============================
+   =======================  ====  ===  ========  ===  ========  ==============================
+   Case                     Seed  ECC  Training  DQ   Switches  Status
+   =======================  ====  ===  ========  ===  ========  ==============================
+   stress_switch_short      501   off  no        no   60        make test
+   stress_switch_short_ecc  502   on   no        no   60        make test
+   stress_train_short       502   on   yes       no   60        make test
+   stress_switch_long       503   on   yes       yes  200       make stress
+   =======================  ====  ===  ========  ===  ========  ==============================
 
 CA training
 ===========
@@ -851,14 +896,34 @@ that follows the specification's formula (``test_dqeye.py``, ``make test``).
    one tap of the model's edge or centre on at     records
    least 95 % of random eye shapes per lane        ``dqtrain_top_accuracy_percent``
                                                    per step and lane
-   at the default interval and the fastest ramp,   ``dqtrain_drift_tracking``
-   over at least 200 measurements per rank, the
-   write delay within one tap of the moving
-   centre at every WR and no WR outside the eye
-   the same ramp with DRIFT_EN clear moves the     ``dqtrain_drift_untracked``
-   centre past the half width, and the device
-   model reports writes outside the eye
+   at the default interval and the fastest ramp,   ``dqtrain_drift_tracking`` (make
+   over at least 200 measurements per rank, the    stress), with the short form
+   write delay within one tap of the moving        ``dqtrain_drift_tracking_short``
+   centre at every WR and no WR outside the eye    (make test)
+   the same ramp with DRIFT_EN clear moves the     ``dqtrain_drift_untracked`` (make
+   centre past the half width, and the device      stress), with the short form
+   model reports writes outside the eye            ``dqtrain_drift_untracked_short``
+                                                   (make test)
+   80 % with ECC off and 68 % with ECC on at SP0   ``throughput_sp0_tracking`` and
+   with tracking on at its default interval        ``ecc_throughput_sp0_tracking``
+                                                   (make test)
    ==============================================  ==================================
+
+Two hundred measurements at the default interval take 6.6 million cycles,
+which is hours of run time at the top, so the two drift cases run at full
+length in ``make stress`` only. Their short forms in ``make test`` make the
+same checks on a centre that moves twice as far per measurement (0.26 tap
+against 0.13). They measure every 512 cycles with a RUN of 128 (TPC -2)
+under a ramp of 512 taps per million cycles, count 24 measurements per rank
+and pass a LIMIT of 2. With the shorter run a stop one cycle late moves the
+correction by a quarter of a tap, twice as much as at the reset RUN. The
+untracked short form runs until the centre of every rank has passed its
+half width, about 20,000 cycles. The short forms start from DQ
+results that software writes before INIT_START (the rule's results for the
+drawn eyes and the model's count at the nominal delay as baseline), with
+DQT_EN and DRIFT_EN set at INIT_DONE, and both channels of a rank share
+their write eyes so that one MR_RANK VREF_DQ code fits them. The full forms
+train the boot set point at initialization.
 
 DQ support in the device and PHY models
 ---------------------------------------
@@ -905,8 +970,10 @@ The device model adds the rules in the following table.
                   OSC_START, or OSC_STOP without OSC_START. OSC_START and
                   OSC_STOP are spaced by tMRW and tMRD as an MRW.
    DQ write eye   a WR outside the write eye of a lane
-   PHY            WR_FIFO data that is not the pattern of its seed, or a
-                  leveling pulse while no rank or both ranks are in leveling
+   PHY            WR_FIFO data that is not the pattern of its seed, a
+                  leveling pulse while no rank or both ranks are in leveling,
+                  or a change of a rank's write DQ delay between a WR or
+                  WR_FIFO to it and the last beat of that burst
    =============  ==============================================================
 
 Top-level DQ cases
@@ -969,16 +1036,27 @@ The cases are listed in the following table.
                                                accuracy target
    dqtrain_drift_tracking                      the tracking target, LIMIT 8 with DRIFT and
                                                STALE raised, DRIFT_STATUS against the device's
-                                               last count and the formula
+                                               last count, the model's baseline and the
+                                               formula (make stress)
    dqtrain_drift_untracked                     the same ramp with DRIFT_EN clear and writes
                                                only, until the centre of every rank has moved
-                                               past its half width
+                                               past its half width (make stress)
+   dqtrain_drift_tracking_short,               the two drift cases in their short form
+   dqtrain_drift_untracked_short
    ==========================================  ================================================
 
-The DQ cases are listed in ``dv/tb/test_top.py`` as known failures. On the
-integrated top every one of them stops at the bound checker
-``a_init_cmd_kind`` during the DQ training of the boot set point, which
-accepts only MRW, ZQSTART and ZQLATCH while initialization is busy.
+The ten DQ cases that train the boot set point at initialization are listed
+in ``dv/tb/test_top.py`` as strict known failures, and so are the two full
+drift cases in ``dv/tb/tests/test_stress.py``. At commit 98e61a2 each of the
+ten stops before INIT_DONE, about 30 us after INIT_START, at the bound timing
+checker ``a_trfcab`` of channel 0, which fires when a command to a rank
+follows its REFAB within tRFCab. Refresh runs beside the boot DQ training
+from the end of initialization step 4 at that commit. Before the DQ fixes
+were merged, at commit c3bfaf6, the same cases stopped at ``a_init_cmd_kind``
+instead. The two short drift cases pass at 98e61a2. At c3bfaf6 the tracked
+short form failed, because OSC_STOP came up to 62 cycles past RUN under
+traffic, the counts rose by up to 120, the correction moved the write delay
+by 13 to 15 taps and WRs left the write eye.
 
 The switch during an update window cannot be aimed from the ports, because
 the window request is inside the channel. The case requests the switch within
@@ -1390,7 +1468,22 @@ integration script at commit b6c2076.
    device refresh debt, hot long window        64           40           make test
    CA training delay within one tap of the     95 %         100.0 %      make test
    eye centre (section 4.4)
+   data-bus efficiency, ECC off, SP0,          80 %         93.3 %       make test
+   tracking on
+   host-beat efficiency, ECC on, SP0,          68 %         78.5 %       make test
+   tracking on
+   write delay from the moving centre, short   1 tap        1 tap        make test
+   drift form
    ==========================================  ===========  ===========  =============
+
+The last three rows come from ``throughput_sp0_tracking``,
+``ecc_throughput_sp0_tracking`` and ``dqtrain_drift_tracking_short`` at
+commit 98e61a2, run one by one outside the continuous integration script.
+The tracked short form made 24 measurements per rank with no WR outside the
+write eye, and 12 of its oscillator stops were accepted late (the latest 56
+cycles past RUN) and measured again. The untracked short form left the eye
+with 860 WRs in 22,528 cycles. The full drift forms of ``make stress`` were
+not run.
 
 The case ``rdret_latency_past_limit`` must fail on the read
 tracking FIFO overflow assertion, and passes only when it does.

@@ -41,9 +41,10 @@ not force yields to a waiting head, and each set point chooses per-bank or
 all-bank refresh (TREFI.ALL_BANK). Its proof is a chain of links of which
 some are proven and some argued only (see the known issues). DQ training and
 drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
-tested by their unit benches, but not yet at the top level, where every case
-with DQT_EN set still fails during initialization. No new release is named
-until that feature is complete.
+tested by their unit benches. At the top level drift tracking is measured
+from DQ results that software restores, but every case that trains the boot
+set point at initialization still fails before INIT_DONE. No new release is
+named until that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -62,7 +63,7 @@ until that feature is complete.
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
 | DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level (known issues) |
-| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements at an interval, correction from the baseline, update windows of the write delay, write hold after a switch, drift limit and interrupt | in RTL and unit benches; not measured at the top level |
+| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements at an interval, correction from the baseline, update windows of the write delay, write hold after a switch, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
 
 ## Build and test
 
@@ -115,13 +116,20 @@ banks of their own, and in the second BANK_XOR spreads them over every bank of
 both ranks so that they collide in banks. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
-rows on all four ports.
+rows on all four ports. The two cases with drift tracking on run the traffic
+of the first and of the ECC-on case over the same window at the default
+interval, with DQT_EN and DRIFT_EN written as the window opens. The window
+holds one measurement and one write delay change of every rank, so it
+carries the tracking of a 32,768-cycle interval in 20,000 cycles. They were
+run at commit 98e61a2, which holds the DQ and drift fixes of this landing.
 
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on (98e61a2) | `throughput_sp0_tracking` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on (98e61a2) | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Page-hit read efficiency at 3200 MT/s (37d5f81) | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -165,9 +173,14 @@ across the 200 switches. A run passes only when all traffic has drained
 within its cycle limit and neither the reference model nor the device model
 has reported an error. Its last run, at commit 5bf918c with the RTL of
 release 1.0, passed and gave the figures below, in 875 s of wall time. The
-runs at cfa7437, 240c2cb and b4cc92f gave the same figures. `make stress` was
-not run on the RTL of this landing, and it does not yet inject DQ training
-failures or drift.
+runs at cfa7437, 240c2cb and b4cc92f gave the same figures. The long run
+now also DQ-trains SP0 to SP2 on the first switch to each of them, fails
+some of those trainings with closed lanes, and drifts every rank under
+tracking (section Switch stress of the verification plan). `make stress` was
+not run in full on the RTL of this landing, and the figures below predate
+these additions. A shortened run of 12 switches at commit 98e61a2 stopped at
+the bound checker `a_trfcab` in the DQ training of its first switch, so the
+long run is listed as a strict known failure.
 
 | Figure | Measured |
 |---|---|
@@ -193,6 +206,23 @@ default sweep settings.
 | Trained delay within one tap of the eye centre, top level | 95 % | 100.0 % of 12 |
 | Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
+
+Drift tracking was measured by the short forms of the drift cases in `make
+test` at commit 98e61a2. They start from DQ results that software restores,
+measure every 512 cycles with a RUN of 128 and move the write eye centre by
+0.26 tap per measurement, twice the step of the full form (section Targets of
+DQ training and drift tracking in the verification plan). The full forms, 200
+measurements at the default interval and the fastest ramp, run in `make
+stress` and were not run. The leveling, read-eye and write-eye accuracy at
+the top is not measured, because `dqtrain_accuracy_top` fails during
+initialization.
+
+| Figure | Case | Target | Measured |
+|---|---|---|---|
+| Write delay from the moving centre at every WR, 24 measurements per rank | `dqtrain_drift_tracking_short` | within one tap, no WR outside the eye | at most 1 tap, no WR outside the eye |
+| Oscillator stops accepted late and measured again, of the same run | `dqtrain_drift_tracking_short` | none | 12, the latest 56 cycles past RUN |
+| WRs outside the eye with DRIFT_EN clear until every centre has passed its half width | `dqtrain_drift_untracked_short` | at least one | 860 in 22,528 cycles |
+| Write delay within one tap over 200 measurements at the default interval | `dqtrain_drift_tracking` (`make stress`) | within one tap | not run |
 
 `make model` checks the Murphi models of the channel ordering protocol. Its
 four settings finish with no error found, and its three rule variants fail
@@ -478,8 +508,8 @@ known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` run in `make test` as strict known failures. With DQT_EN set before INIT_START, the bound timing checker's rule `a_init_cmd_kind`, which allows only MRW, ZQSTART and ZQLATCH while initialization is busy, fires when DQ training of the boot set point starts, so no case gets past initialization, and the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. A probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
-| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases, which would show the rules together, do not get past initialization (row above). |
+| DQ training at the top level | The ten top-level DQ cases of `dv/tb/tests/test_dqtrain.py` that train the boot set point at initialization run in `make test` as strict known failures. At commit 98e61a2, with refresh running beside the boot DQ training, each stops before INIT_DONE at the bound timing checker `a_trfcab` of channel 0 (a command to a rank inside tRFCab of its REFAB), so the leveling, read-eye and write-eye accuracy at the top is not measured. The DQ training that the first switch of the long `make stress` run starts stops at the same checker, so that run and the full-length drift cases of `make stress` are strict known failures. Before the DQ fixes were merged (commit c3bfaf6) the same cases stopped at `a_init_cmd_kind`, and a probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
+| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases that train do not get past initialization (row above). The short drift cases and the tracking throughput cases start from restored results and pass at commit 98e61a2. Before the drift fixes were merged (commit c3bfaf6), OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
