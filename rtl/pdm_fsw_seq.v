@@ -310,12 +310,15 @@ module pdm_fsw_seq (
           end
         end
 
-        // Traffic waits for the DQ training of the boot set point.
+        // Traffic waits for the DQ training of the boot set point. Refresh
+        // starts with the end of the reset steps, so it is held off until the
+        // FSP_WR writes have gone, whose ready inputs lag its accepts.
         FSW_INIT: begin
           if (fsw_init_end) begin
             if (fsw_dq_at_init) begin
-              fsw_todo_q  <= fsw_ranks;
-              fsw_state_q <= FSW_DQ_WRITE;
+              fsw_todo_q   <= fsw_ranks;
+              fsw_ref_hold <= 1'b1;
+              fsw_state_q  <= FSW_DQ_WRITE;
             end else begin
               fsw_traffic_en <= 1'b1;
               fsw_state_q    <= FSW_IDLE;
