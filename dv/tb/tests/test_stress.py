@@ -1176,7 +1176,7 @@ class Stress:
         if not fields["aborted"]:
             return False
 
-        # Second failure: USABLE, log, abort step and the return
+        # Second failure and the return
         self.counts["dq_training_failures"] += 1
         self.counts["aborted"] += 1
         self.expect((fields["abort_step"], fields["abort_cause"]) == (

@@ -18,8 +18,8 @@ SAMPLE_EVERY = 64
 
 # The restored baseline lies one tap away from the device's count, so the
 # first measurement of every rank moves its write delay by a tap and opens an
-# update window. Tracking is enabled as the window opens, which places the
-# first measurement of every rank in it.
+# update window. Tracking is enabled as the window opens, and the first
+# measurement of every rank must fall inside it.
 BASELINE_OFFSET = 16
 TRAINED_DELAY = 32
 
