@@ -118,9 +118,9 @@ the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
 rows on all four ports. The two cases with drift tracking on run the traffic
 of the first and of the ECC-on case over the same window at the default
-interval, with DQT_EN and DRIFT_EN written as the window opens. The window
-holds one measurement and one write delay change of every rank, so it
-carries the tracking of a 32,768-cycle interval in 20,000 cycles. They were
+interval, with DQT_EN and DRIFT_EN written as the window opens. In the runs
+the window held one measurement and one write delay change of every rank,
+so it carried the tracking of a 32,768-cycle interval in 20,000 cycles. They were
 run at commit 98e61a2, which holds the DQ and drift fixes of this landing.
 
 | Figure | Case of `make test` | Target | Measured |
@@ -220,7 +220,7 @@ initialization.
 | Figure | Case | Target | Measured |
 |---|---|---|---|
 | Write delay from the moving centre at every WR, 24 measurements per rank | `dqtrain_drift_tracking_short` | within one tap, no WR outside the eye | at most 1 tap, no WR outside the eye |
-| Oscillator stops accepted late and measured again, of the same run | `dqtrain_drift_tracking_short` | none | 12, the latest 56 cycles past RUN |
+| Oscillator stops accepted late and measured again | `dqtrain_drift_tracking_short` | none | 12, the latest 56 cycles past RUN |
 | WRs outside the eye with DRIFT_EN clear until every centre has passed its half width | `dqtrain_drift_untracked_short` | at least one | 860 in 22,528 cycles |
 | Write delay within one tap over 200 measurements at the default interval | `dqtrain_drift_tracking` (`make stress`) | within one tap | not run |
 
