@@ -877,8 +877,10 @@ later than RUN cycles adds ``(64 - D) / 16`` counts per cycle, an eighth of a
 tap at the nominal delay, to the measurement. At the fastest ramp the budget
 therefore holds while every OSC_STOP is at most two cycles late, and a stop
 four cycles late at every measurement breaks it, as the model tests show
-(``test_dqeye.py``, ``make test``). The tracking case reports the latest stop
-it saw.
+(``test_dqeye.py``, ``make test``). The tracker ends a measurement whose
+stop is accepted late and never reads its count, so the drift cases take
+only runs of exactly RUN cycles as measurements and for DRIFT_STATUS, and
+they report the number of late stops and the latest one.
 
 Targets
 -------
@@ -915,8 +917,9 @@ length in ``make stress`` only. Their short forms in ``make test`` make the
 same checks on a centre that moves twice as far per measurement (0.26 tap
 against 0.13). They measure every 512 cycles with a RUN of 128 (TPC -2)
 under a ramp of 512 taps per million cycles, count 24 measurements per rank
-and pass a LIMIT of 2. With the shorter run a stop one cycle late moves the
-correction by a quarter of a tap, twice as much as at the reset RUN. The
+and pass a LIMIT of 2. The tracked cases answer the drift interrupt as
+software must, because every WR is held from the limit until STALE is
+cleared. They check STALE, raise LIMIT to 127 and clear STALE. The
 untracked short form runs until the centre of every rank has passed its
 half width, about 20,000 cycles. The short forms start from DQ
 results that software writes before INIT_START (the rule's results for the
