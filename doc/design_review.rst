@@ -232,7 +232,7 @@ the case passed on the commit named.
                                                                                                                        changes it at measurements under random
                                                                                                                        traffic with the device model checking every
                                                                                                                        WR against the drifted eye. All three pass at
-                                                                                                                       commit 98e61a2.
+                                                                                                                       commits 98e61a2 and 47b8f91.
    DR-22  high      SP0 is left for 1.5 million cycles at SP3 under    At the end of every switch, WRs to each rank    ``dqtrain_drift_switch_back`` (make test)
                     the fastest ramp. Its stored correction is then 6  are held until one measurement at the new set   switches back to SP0 under writes with the
                     taps old, and the first WRs after the switch back  point has set its correction.                   device model checking every WR against the

@@ -1054,9 +1054,10 @@ drift cases in ``dv/tb/tests/test_stress.py``. At commit 98e61a2 each of the
 ten stops before INIT_DONE, about 30 us after INIT_START, at the bound timing
 checker ``a_trfcab`` of channel 0, which fires when a command to a rank
 follows its REFAB within tRFCab. Refresh runs beside the boot DQ training
-from the end of initialization step 4 at that commit. Before the DQ fixes
+from the end of initialization step 4 at that commit. At 47b8f91
+``dqtrain_init_and_untrained_switch`` stops at the same checker and time. Before the DQ fixes
 were merged, at commit c3bfaf6, the same cases stopped at ``a_init_cmd_kind``
-instead. The two short drift cases pass at 98e61a2. At c3bfaf6 the tracked
+instead. The two short drift cases pass at 98e61a2 and 47b8f91. At c3bfaf6 the tracked
 short form failed, because OSC_STOP came up to 62 cycles past RUN under
 traffic, the counts rose by up to 120, the correction moved the write delay
 by 13 to 15 taps and WRs left the write eye.
@@ -1481,7 +1482,8 @@ integration script at commit b6c2076.
 
 The last three rows come from ``throughput_sp0_tracking``,
 ``ecc_throughput_sp0_tracking`` and ``dqtrain_drift_tracking_short`` at
-commit 98e61a2, run one by one outside the continuous integration script.
+commit 47b8f91, run one by one outside the continuous integration script,
+and the same figures came at 98e61a2.
 The tracked short form made 24 measurements per rank with no WR outside the
 write eye, and 12 of its oscillator stops were accepted late (the latest 56
 cycles past RUN) and measured again. The untracked short form left the eye

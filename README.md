@@ -121,15 +121,16 @@ of the first and of the ECC-on case over the same window at the default
 interval, with DQT_EN and DRIFT_EN written as the window opens. In the runs
 the window held one measurement and one write delay change of every rank,
 so it carried the tracking of a 32,768-cycle interval in 20,000 cycles. They were
-run at commit 98e61a2, which holds the DQ and drift fixes of this landing.
+run at commit 47b8f91, which holds the DQ and drift fixes merged so far, and
+gave the same figures at 98e61a2.
 
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on (98e61a2) | `throughput_sp0_tracking` | 80 % | 93.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on (98e61a2) | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on (47b8f91) | `throughput_sp0_tracking` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on (47b8f91) | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Page-hit read efficiency at 3200 MT/s (37d5f81) | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -208,7 +209,7 @@ default sweep settings.
 | Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
 
 Drift tracking was measured by the short forms of the drift cases in `make
-test` at commit 98e61a2. They start from DQ results that software restores,
+test` at commit 47b8f91, with the same figures at 98e61a2. They start from DQ results that software restores,
 measure every 512 cycles with a RUN of 128 and move the write eye centre by
 0.26 tap per measurement, twice the step of the full form (section Targets of
 DQ training and drift tracking in the verification plan). The full forms, 200
@@ -508,8 +509,8 @@ known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The ten top-level DQ cases of `dv/tb/tests/test_dqtrain.py` that train the boot set point at initialization run in `make test` as strict known failures. At commit 98e61a2, with refresh running beside the boot DQ training, each stops before INIT_DONE at the bound timing checker `a_trfcab` of channel 0 (a command to a rank inside tRFCab of its REFAB), so the leveling, read-eye and write-eye accuracy at the top is not measured. The DQ training that the first switch of the long `make stress` run starts stops at the same checker, so that run and the full-length drift cases of `make stress` are strict known failures. Before the DQ fixes were merged (commit c3bfaf6) the same cases stopped at `a_init_cmd_kind`, and a probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
-| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases that train do not get past initialization (row above). The short drift cases and the tracking throughput cases start from restored results and pass at commit 98e61a2. Before the drift fixes were merged (commit c3bfaf6), OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
+| DQ training at the top level | The ten top-level DQ cases of `dv/tb/tests/test_dqtrain.py` that train the boot set point at initialization run in `make test` as strict known failures. At commit 98e61a2, with refresh running beside the boot DQ training, each stops before INIT_DONE at the bound timing checker `a_trfcab` of channel 0 (a command to a rank inside tRFCab of its REFAB), and `dqtrain_init_and_untrained_switch` stops there again at 47b8f91, so the leveling, read-eye and write-eye accuracy at the top is not measured. The DQ training that the first switch of the long `make stress` run starts stops at the same checker, so that run and the full-length drift cases of `make stress` are strict known failures. Before the DQ fixes were merged (commit c3bfaf6) the same cases stopped at `a_init_cmd_kind`, and a probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
+| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases that train do not get past initialization (row above). The short drift cases and the tracking throughput cases start from restored results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes were merged (commit c3bfaf6), OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
