@@ -1716,6 +1716,34 @@ def test_write_eye_reports_wr_and_corrupts_fifo():
     assert dqeye.failing_lanes(dqeye.fifo_line(9), back) == [0]
 
 
+def test_write_delay_held_from_wr_to_last_beat():
+    bench, start = dq_booted()
+    s = start + 10
+    line = [0x2222 * (b + 1) for b in range(4)]
+    bench.cmd(s, "ACT", bank=0, row=1)
+    set_lanes(bench, wr=(30, 30, 0, 0))
+    bench.cmd(s + 20, "WR", bank=0, col=1)
+    drive(bench, s + 20 + bench.phy.wl, line)
+    set_lanes(bench, wr=(31, 31, 0, 0))
+    bench.phy.write_beat(s + 24 + bench.phy.wl, 0, None)
+    assert bench.phy.own_errors == []
+
+    # A change after the WR and before its last beat
+    bench.cmd(s + 40, "WR", bank=0, col=2)
+    first = s + 40 + bench.phy.wl
+    drive(bench, first, line[:2])
+    set_lanes(bench, wr=(32, 31, 0, 0))
+    drive(bench, first + 2, line[2:])
+    assert len(bench.phy.own_errors) == 1
+    assert "write DQ delay of rank 0 changed" in bench.phy.own_errors[0]
+
+    # The rank of the burst, not the other rank, is judged
+    bench.cmd(s + 60, "WR", bank=0, col=3)
+    set_lanes(bench, wr=(32, 31, 5, 5))
+    drive(bench, s + 60 + bench.phy.wl, line)
+    assert len(bench.phy.own_errors) == 1
+
+
 def test_write_eye_follows_vref_dq_and_drift():
     bench, start = dq_booted()
     device = bench.device
