@@ -5,7 +5,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from pdm_tb import figures
+from pdm_tb import dqeye, figures
+from pdm_tb import env as tb
 from pdm_tb.env import TopEnv
 
 TARGET = 0.80
@@ -14,6 +15,13 @@ WARMUP = 2_000
 WRITES_IN_FLIGHT = 16
 READS_IN_FLIGHT = 8
 SAMPLE_EVERY = 64
+
+# The restored baseline lies one tap away from the device's count, so the
+# first measurement of every rank moves its write delay by a tap and opens an
+# update window. Tracking is enabled as the window opens, and the first
+# measurement of every rank must fall inside it.
+BASELINE_OFFSET = 16
+TRAINED_DELAY = 32
 
 
 class Stream:
@@ -106,12 +114,96 @@ async def count_collisions(dut, streams, stop):
 
 
 # -----------------------------------------------------------------------------
+# Drift tracking beside the traffic
+# -----------------------------------------------------------------------------
+class Tracking:
+    """Tracking at the default interval from results written by software,
+    with the measurements and write delays of a window."""
+
+    def __init__(self, env, sp=0):
+        self.env = env
+        self.sp = sp
+        self.run = dqeye.RUN_DEFAULT
+        self.tpc = dqeye.tpc_for_run(self.run)
+        self.baseline = dqeye.osc_count(dqeye.DELAY_NOMINAL, self.run) - BASELINE_OFFSET
+        self.logs = [[], []]
+        self.marks = None
+
+    async def restore(self):
+        env = self.env
+        for channel, device in enumerate(env.devices):
+            device.osc_log = self.logs[channel]
+        delays = (TRAINED_DELAY, TRAINED_DELAY)
+        for channel in range(2):
+            for rank in range(2):
+                await env.write_dq_results(self.sp, channel, rank, delays, delays, delays,
+                                           (64, 64), 64, self.baseline)
+        await env.write_reg(env.drift_register(self.sp, tb.DRIFT_RUN),
+                            self.run | (self.tpc & 0xFF) << 16)
+        await env.write_reg(tb.REG_DQT_STATUS, 1 << self.sp)
+
+    async def open_window(self):
+        self.marks = [len(log) for log in self.logs]
+        await self.env.set_dqt(enable=True, drift=True)
+
+    def close_window(self, label):
+        """Measurements per rank in the window, and each rank's write delay
+        against the model's correction of its last count."""
+        measured = []
+        problems = []
+        for channel in range(2):
+            core = self.env.phys[channel].core
+            for rank in range(2):
+                # A stop accepted late ends the run, which is then never read
+                counts = [entry[3] for entry in self.logs[channel][self.marks[channel]:]
+                          if entry[1] == rank and entry[2] == self.run]
+                measured.append(len(counts))
+                if not counts:
+                    continue
+                corr = dqeye.correction(counts[-1], self.baseline, self.tpc)
+                want = [dqeye.tracked_delay(TRAINED_DELAY, corr)] * 2
+                have = core.lane_wr[2 * rank:2 * rank + 2]
+                if have != want:
+                    problems.append(f"channel {channel} rank {rank} write delays {have}, "
+                                    f"{want} from count {counts[-1]}")
+        assert min(measured) >= 1 and not problems, (
+            f"{label}: measurements per rank in the window {measured}, every rank "
+            f"must be measured; {problems}")
+        return f" measurements={sum(measured)}"
+
+
+async def bring_up(env, watchdog, tracking):
+    """Initialization, with the DQ results written before it when tracking
+    runs. Returns the tracking record or None."""
+    if not tracking:
+        await env.bring_up(watchdog=watchdog)
+        return None
+    track = Tracking(env)
+    await env.start(watchdog)
+    await env.program()
+    await track.restore()
+    await env.initialize()
+    return track
+
+
+async def open_window(track):
+    if track is not None:
+        await track.open_window()
+
+
+def close_window(track, label):
+    return "" if track is None else track.close_window(label)
+
+
+# -----------------------------------------------------------------------------
 # Measurement
 # -----------------------------------------------------------------------------
 async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
-                  bank_xor=False):
-    env = TopEnv(dut, sp=0, bank_xor=bank_xor)
-    await env.bring_up(watchdog=WARMUP + window + 80_000)
+                  bank_xor=False, tracking=False):
+    env = TopEnv(dut, sp=0, bank_xor=bank_xor, dq=tracking)
+    if tracking:
+        label += " tracking=on"
+    track = await bring_up(env, WARMUP + window + 80_000, tracking)
     stop = {"done": False}
     pairs = [streams(port) for port in range(4)]
     feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *pairs[port]))
@@ -122,8 +214,10 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if all(hasattr(stream, "head") for pair in pairs for stream in pair):
         sampled = cocotb.start_soon(
             count_collisions(dut, [stream for pair in pairs for stream in pair], stop))
+    await open_window(track)
     beats, phy_beats = await env.count_beats(window)
     cycles = window
+    tracked = close_window(track, label)
     stop["done"] = True
     for task in feeders:
         await task
@@ -135,7 +229,8 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     if collisions is not None:
         dut._log.info("stream heads shared a bank on different rows in %d of %d samples",
                       collisions["collisions"], collisions["samples"])
-    figures.report(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%")
+    figures.report(f"THROUGHPUT {label} cycles={cycles} efficiency={100 * efficiency:.1f}%"
+                   f"{tracked}")
     await env.finish()
     for monitor, counter in zip(beats, phy_beats):
         assert abs(monitor - counter) <= 8, (
@@ -143,11 +238,20 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     return efficiency, collisions
 
 
-@cocotb.test()
-async def throughput_sp0(dut):
-    efficiency, _ = await measure(dut)
+async def own_banks_case(dut, tracking):
+    efficiency, _ = await measure(dut, tracking=tracking)
     assert efficiency >= TARGET, (
         f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
+
+
+@cocotb.test()
+async def throughput_sp0(dut):
+    await own_banks_case(dut, tracking=False)
+
+
+@cocotb.test()
+async def throughput_sp0_tracking(dut):
+    await own_banks_case(dut, tracking=True)
 
 
 @cocotb.test()
