@@ -8,6 +8,8 @@ import re
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+from cocotb_tools.runner import Verilator
+
 LOG_TAIL = 40
 
 # Every model is built with line, branch and cover-point counters. Each run
@@ -91,6 +93,32 @@ def check_results(results, name, simulator_error=None, expect=None, log=None):
 # -----------------------------------------------------------------------------
 # Model build
 # -----------------------------------------------------------------------------
+class BenchVerilator(Verilator):
+    """Verilator runner of the benches.
+
+    The stock runner marks every variable public and writable, which keeps
+    Verilator from optimizing across them and makes a model several times
+    slower. Unless a bench asks for every variable, its model shows only its
+    ports and the signals that a Verilator control file among its sources
+    marks public. A model already built in this test run is reused as it is.
+    """
+
+    def __init__(self, public=False):
+        super().__init__()
+        self.public = public
+        self.reuse = False
+
+    def _build_command(self):
+        if self.reuse:
+            return []
+        commands = super()._build_command()
+        if not self.public:
+            for command in commands:
+                while "--public-flat-rw" in command:
+                    command.remove("--public-flat-rw")
+        return commands
+
+
 def build_once(simulator, build_dir, **options):
     """Build a model once per test run, whichever worker asks first.
 
@@ -103,11 +131,11 @@ def build_once(simulator, build_dir, **options):
     stamp = folder / ".built"
     with open(folder / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if not (stamp.is_file() and stamp.read_text() == run_id):
-            if stamp.exists():
-                stamp.unlink()
-            simulator.build(build_dir=folder, always=True, **options)
-            stamp.write_text(run_id)
+        simulator.reuse = stamp.is_file() and stamp.read_text() == run_id
+        if not simulator.reuse and stamp.exists():
+            stamp.unlink()
+        simulator.build(build_dir=folder, always=True, **options)
+        stamp.write_text(run_id)
     return simulator
 
 

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -17,7 +16,7 @@ for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 BUILD_ARGS = [
     "--assert",
@@ -219,7 +218,10 @@ def runner():
         if not extra.exists():
             pytest.fail(f"{extra} is missing, the top cannot be built")
         read_file_list(extra, includes, sources)
-    simulator = get_runner("verilator")
+    # Internal signals that the cases read, ahead of the design, whose last
+    # source names the top's language
+    sources.insert(0, str(HERE / "pdm_top_visible.vlt"))
+    simulator = BenchVerilator()
 
     build_once(
         simulator,

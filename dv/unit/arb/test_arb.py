@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -15,7 +14,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ARB_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "arb"))
@@ -43,7 +42,7 @@ SCRUB_BUILD = BUILD.with_name(BUILD.name + "_scrub")
 
 
 def build(folder, checkers):
-    simulator = get_runner("verilator")
+    simulator = BenchVerilator(public=True)
     build_once(
         simulator,
         sources=[str(ROOT / "rtl" / "pdm_arb.v")] + [str(CHECKERS / name) for name in checkers],

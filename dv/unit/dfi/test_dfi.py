@@ -8,7 +8,6 @@ from pathlib import Path
 
 import pytest
 import cocotb_tools.runner
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -16,7 +15,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 # The machine is shared, so the model build keeps to two jobs.
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -56,7 +55,7 @@ CASES = [
 
 @pytest.fixture(scope="session")
 def runner():
-    simulator = get_runner("verilator")
+    simulator = BenchVerilator(public=True)
     build_once(
         simulator,
         sources=[str(ROOT / "rtl" / name) for name in RTL] +

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -25,7 +24,7 @@ for folder in (HERE, HERE.parents[1], ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, read_file_list, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, read_file_list, run_case  # noqa: E402
 
 TESTS = [
     "test_accuracy",
@@ -44,7 +43,7 @@ def runner():
     sources, includes = read_file_list(FILE_LIST, RTL_ROOT)
     missing = [str(path) for path in CHECKERS if not path.is_file()]
     assert not missing, f"missing checkers: {missing}"
-    sim = get_runner("verilator")
+    sim = BenchVerilator(public=True)
 
     build_once(
         sim,

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = Path(os.environ.get("PDM_ECC_ROOT", HERE.parents[2]))
@@ -15,7 +14,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case as run_checked  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case as run_checked  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_ECC_BUILD_DIR",
                             Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "ecc"))
@@ -38,7 +37,7 @@ def build(top, sources, folder):
     paths = [ROOT / name for name in sources]
     missing = [str(path) for path in paths if not path.exists()]
     assert not missing, f"missing sources: {missing}"
-    simulator = get_runner("verilator")
+    simulator = BenchVerilator(public=True)
     build_once(
         simulator,
         sources=[str(path) for path in paths],

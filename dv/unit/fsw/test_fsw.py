@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -18,7 +17,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 SOURCES = [
     "rtl/pdm_fsw_dq.v",
@@ -80,7 +79,7 @@ DQ_TESTS = [
 
 @pytest.fixture(scope="module")
 def runner():
-    sim = get_runner("verilator")
+    sim = BenchVerilator(public=True)
 
     build_once(
         sim,

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -15,7 +14,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_PORT_BUILD")
              or Path(os.environ.get("PDM_BUILD_DIR") or ROOT / "build") / "port")
@@ -49,7 +48,7 @@ def runner():
     sources = [ROOT / name for name in RTL + CHECKERS]
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"missing sources: {missing}"
-    sim = get_runner("verilator")
+    sim = BenchVerilator(public=True)
     build_once(
         sim,
         sources=sources,

@@ -8,7 +8,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -19,7 +18,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 CASES = [
     "regs_reset_values",
@@ -223,7 +222,7 @@ def test_header_matches_specification():
 # -----------------------------------------------------------------------------
 @pytest.fixture(scope="session")
 def runner():
-    simulator = get_runner("verilator")
+    simulator = BenchVerilator(public=True)
     build_once(
         simulator,
         sources=[str(ROOT / "rtl" / name) for name in

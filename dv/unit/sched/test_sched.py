@@ -7,14 +7,13 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 for folder in (Path(__file__).resolve().parent, Path(__file__).resolve().parents[2],
                Path(__file__).resolve().parents[2] / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 from sched_model import ACT, PRE, RD, TIM_3200, TZQCAL_3200, WR, SpacingModel  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -58,7 +57,7 @@ def runner():
     sources = [ROOT / name for name in SOURCES]
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"missing sources: {missing}"
-    sim = get_runner("verilator")
+    sim = BenchVerilator(public=True)
     build_once(
         sim,
         sources=sources,

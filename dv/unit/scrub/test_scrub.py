@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -15,7 +14,7 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, build_once, run_case  # noqa: E402
+from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
 
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "scrub"
 
@@ -31,7 +30,7 @@ CASES = [
 
 @pytest.fixture(scope="session")
 def runner():
-    simulator = get_runner("verilator")
+    simulator = BenchVerilator(public=True)
     build_once(
         simulator,
         sources=[str(ROOT / "rtl" / "pdm_scrub.v"),
