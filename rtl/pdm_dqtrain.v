@@ -157,6 +157,9 @@ module pdm_dqtrain (
   reg dqt_cmd_valid_q;
   reg dqt_pulse_q;
   reg [1:0] dqt_acc_hist_q;
+  reg [1:0] dqt_mr_ready_q;
+  reg dqt_mpc_rd_ready_q;
+  reg dqt_mpc_wr_ready_q;
   reg [FLIGHT_W-1:0] dqt_lines_q;
   reg [FLIGHT_W-1:0] dqt_pulses_q;
 
@@ -169,9 +172,13 @@ module pdm_dqtrain (
   wire dqt_acc_now = dfi_acc_valid || dqt_cmd_valid;
   wire dqt_slot_free = fsw_dqt_run && !dqt_cmd_valid_q && !dqt_acc_now && !(|dqt_acc_hist_q);
   wire dqt_cmd_to = (dqt_state_q == ST_QUIT) ? dqt_lev_rank_q : fsw_dqt_rank;
-  wire dqt_mr_free = dqt_slot_free && tim_mr_ready[dqt_cmd_to];
-  wire dqt_rd_free = dqt_slot_free && tim_mpc_rd_ready;
-  wire dqt_wr_free = dqt_slot_free && tim_mpc_wr_ready;
+
+  // A ready input allows a command two cycles after it, and a command here
+  // leaves one cycle after its decision, so the ready of the cycle before is
+  // taken. The slot rule covers every accept that this copy does not see.
+  wire dqt_mr_free = dqt_slot_free && dqt_mr_ready_q[dqt_cmd_to];
+  wire dqt_rd_free = dqt_slot_free && dqt_mpc_rd_ready_q;
+  wire dqt_wr_free = dqt_slot_free && dqt_mpc_wr_ready_q;
   wire dqt_cmd_fire = dqt_cmd_valid;
   wire dqt_read_fire = dqt_cmd_fire && (dqt_cmd == PDM_CMD_MPC) && (dqt_cmd_mrf != PDM_MPC_WR_FIFO);
 
@@ -828,13 +835,19 @@ module pdm_dqtrain (
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dqt_run_q      <= 1'b0;
-      dqt_acc_hist_q <= 2'b00;
-      dqt_lane_valid <= 1'b0;
+      dqt_run_q          <= 1'b0;
+      dqt_acc_hist_q     <= 2'b00;
+      dqt_mr_ready_q     <= 2'b00;
+      dqt_mpc_rd_ready_q <= 1'b0;
+      dqt_mpc_wr_ready_q <= 1'b0;
+      dqt_lane_valid     <= 1'b0;
     end else begin
-      dqt_run_q      <= fsw_dqt_run;
-      dqt_acc_hist_q <= {dqt_acc_hist_q[0], dqt_acc_now};
-      dqt_lane_valid <= fsw_dqt_run && (dqt_state_q != ST_IDLE);
+      dqt_run_q          <= fsw_dqt_run;
+      dqt_acc_hist_q     <= {dqt_acc_hist_q[0], dqt_acc_now};
+      dqt_mr_ready_q     <= tim_mr_ready;
+      dqt_mpc_rd_ready_q <= tim_mpc_rd_ready;
+      dqt_mpc_wr_ready_q <= tim_mpc_wr_ready;
+      dqt_lane_valid     <= fsw_dqt_run && (dqt_state_q != ST_IDLE);
     end
   end
 
