@@ -521,8 +521,10 @@ With DQT_CTRL.DQT_EN set, the boot set point is DQ-trained between steps 4
 and 5 (section 15.6). Steps 1 to 4 issue only their own MRW, ZQSTART and
 ZQLATCH commands. The training issues the commands of any DQ training, and
 refresh and ZQ calibration run beside it, counted from the end of step 4,
-because the DRAM owes refresh from then on. STATUS.INIT_BUSY stays high and
-traffic stays off until the training has ended.
+because the DRAM owes refresh from then on. Refresh is held off until the
+FSP_WR writes that start the training have been issued, as after a switch.
+STATUS.INIT_BUSY stays high and traffic stays off until the training has
+ended.
 
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
