@@ -40,9 +40,13 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
-# The DQ cases stop at a bound checker while the boot set point is DQ-trained
-DQT_INIT_CHECK = ("DQ training at initialization trips the bound checker "
-                  "a_init_cmd_kind")
+# The DQ training of the boot set point can send a periodic ZQLATCH to a rank
+# in write leveling, which the device model reports. The cases marked
+# DQT_UNRUN share that training and have not been run to their end on this RTL.
+DQT_LEVEL_ZQ = ("a periodic ZQLATCH reaches a rank in write leveling during the "
+                "DQ training of the boot set point")
+DQT_UNRUN = ("not run to its end on this RTL, and its boot DQ training can send "
+             "a periodic ZQLATCH to a rank in write leveling")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -167,18 +171,18 @@ CASES = [
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
-    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_tracking",                   [], DQT_INIT_CHECK),
-    ("test_dqtrain",    "dqtrain_drift_untracked",                  [], DQT_INIT_CHECK),
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_ZQ),
+    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_drift_tracking",                   [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_drift_untracked",                  [], DQT_UNRUN),
 ]
 
 # -----------------------------------------------------------------------------
