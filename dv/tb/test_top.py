@@ -40,13 +40,13 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
-# The DQ training of the boot set point can send a periodic ZQLATCH to a rank
-# in write leveling, which the device model reports. The cases marked
-# DQT_UNRUN share that training and have not been run to their end on this RTL.
-DQT_LEVEL_ZQ = ("a periodic ZQLATCH reaches a rank in write leveling during the "
-                "DQ training of the boot set point")
-DQT_UNRUN = ("not run to its end on this RTL, and its boot DQ training can send "
-             "a periodic ZQLATCH to a rank in write leveling")
+# Refresh and ZQ calibration commands reach a rank in write leveling during
+# DQ training, which the device model reports. The cases marked DQT_UNRUN
+# share that training and have not been run to their end on this RTL.
+DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
+                 "leveling during DQ training")
+DQT_UNRUN = ("not run to its end on this RTL, and refresh and ZQ calibration "
+             "commands can reach a rank in write leveling during DQ training")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -171,9 +171,9 @@ CASES = [
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
-    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_ZQ),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
