@@ -531,7 +531,7 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The ten top-level DQ cases of `dv/tb/tests/test_dqtrain.py` that train the boot set point at initialization run in `make test` as strict known failures. At commit 98e61a2, with refresh running beside the boot DQ training, each stops before INIT_DONE at the bound timing checker `a_trfcab` of channel 0 (a command to a rank inside tRFCab of its REFAB), and `dqtrain_init_and_untrained_switch` stops there again at 47b8f91, so the leveling, read-eye and write-eye accuracy at the top is not measured. The DQ training that the first switch of the long `make stress` run starts stops at the same checker, so that run and the full-length drift cases of `make stress` are strict known failures. Before the DQ fixes were merged (commit c3bfaf6) the same cases stopped at `a_init_cmd_kind`, and a probe that set DQT_EN only after INIT_DONE and switched SP3 to SP0 failed `a_quiet_after_load` about 284 ns after the last FSP-OP write. DQ training of the boot set point at initialization writes the MR_RANKn VREF_DQ field, not the trained code. The clock change of an abort after a failed DQ training does not first wait for refresh to go quiet. |
+| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` still run in `make test` as strict known failures. They no longer stop at `a_init_cmd_kind`, because the channels treat only the DRAM reset steps as initialization and refresh runs beside the DQ training of the boot set point. The trainer issues its commands on the timing ready of the cycle before its decision, which removed a stop at `a_trfcab` about 29.9 us into every case. Two cases were run alone with `pytest dv/tb/test_top.py --runxfail`, not through `make test`. `dqtrain_init_and_untrained_switch` trains the boot set point at initialization and switches to SP0 with its DQ training, and the device model then reports a ZQSTART sent to a rank in write leveling at 1.15 ms (boot training) and a ZQLATCH and REFPB commands sent to a rank in write leveling at 2.39 ms (SP0 training). `dqtrain_reset_mid_training` is reset in the read-eye sweep, initializes again and stops at 1.29 ms on a ZQLATCH sent to a rank in write leveling. Refresh and ZQ calibration of a rank are therefore not yet kept away from it while it is in leveling. The other ten cases were not run to their end on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. Every DQ training now ends with the refresh quiet wait of switch step 2, before its timing load and before the clock change of an abort after a failed training of a switch target, and the first MRW of a DQ training after a switch waits four cycles after the load. The abort path after a failed DQ training was not reached at the top. The VREF(DQ) written at initialization was left as it was, because the trainer already writes the chosen code last. The cases compare the device's VREF(DQ) with the trained code after initialization, but that result was not read from the runs above. After a drift limit, writes may go out before the retraining stops traffic. |
 | Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases that train do not get past initialization (row above). The short drift cases and the tracking throughput cases start from restored results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes were merged (commit c3bfaf6), OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
