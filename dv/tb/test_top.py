@@ -46,6 +46,19 @@ DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
 DQT_UNRUN = ("not run to its end on this RTL, and refresh and ZQ calibration "
              "commands can reach a rank in write leveling during DQ training")
 
+# Cases that must first pass the DQ training at which the two DQT_LEVEL_REF
+# cases stop. They run in make stress, outside CI, until that training works.
+DQ_AFTER_TRAINING = [
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
+]
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -172,15 +185,7 @@ CASES = [
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
 ]

@@ -1576,13 +1576,13 @@ async def stress_switch_long(dut):
 # -----------------------------------------------------------------------------
 if not cocotb.is_simulation:
     import pytest
-    from test_top import DQT_INIT_CHECK, params, run_top, runner  # noqa: F401
+    from test_top import DQ_AFTER_TRAINING, DQT_UNRUN, params, run_top, runner  # noqa: F401
 
     # The drift target at its full length, 200 measurements at the default
     # interval, which takes hours of run time
     DRIFT_LONG = [
-        ("test_dqtrain", "dqtrain_drift_tracking",  [], DQT_INIT_CHECK),
-        ("test_dqtrain", "dqtrain_drift_untracked", [], DQT_INIT_CHECK),
+        ("test_dqtrain", "dqtrain_drift_tracking",  [], DQT_UNRUN),
+        ("test_dqtrain", "dqtrain_drift_untracked", [], DQT_UNRUN),
     ]
 
     DQT_SWITCH_CHECK = ("DQ training after the first switch trips the bound checker "
@@ -1595,4 +1595,8 @@ if not cocotb.is_simulation:
 
     @pytest.mark.parametrize("case", params(DRIFT_LONG))
     def test_drift_long(runner, case):  # noqa: F811
+        run_top(runner, case)
+
+    @pytest.mark.parametrize("case", params(DQ_AFTER_TRAINING))
+    def test_dq_after_training(runner, case):  # noqa: F811
         run_top(runner, case)
