@@ -42,11 +42,15 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 
 # Refresh and ZQ calibration commands reach a rank in write leveling during
 # DQ training, which the device model reports. The cases marked DQT_UNRUN
-# share that training and have not been run to their end on this RTL.
+# share that training and have not been run on this RTL.
 DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
                  "leveling during DQ training")
-DQT_UNRUN = ("not run to its end on this RTL, and refresh and ZQ calibration "
-             "commands can reach a rank in write leveling during DQ training")
+DQT_RETRAIN = ("write delays on the lane ports differ from the result registers "
+               "after initialization, and a failed retraining raises no DQT_FAIL")
+DQT_ABORT = ("a host read returns wrong data, and the switch to SP1 after the "
+             "DQ abort sends no DQ training command")
+DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
+             "reach a rank in write leveling during DQ training")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -172,13 +176,13 @@ CASES = [
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_RETRAIN),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_tracking",                   [], DQT_UNRUN),
