@@ -478,7 +478,7 @@ known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` still run in `make test` as strict known failures. They no longer stop at `a_init_cmd_kind`, because the channels treat only the DRAM reset steps as initialization and refresh runs beside the DQ training of the boot set point. The trainer issues its commands on the timing ready of the cycle before its decision, which removed a stop at `a_trfcab` about 29.9 us into every case. Four cases were run alone with `pytest dv/tb/test_top.py --runxfail -n 2`, not through `make test`, and all four fail. `dqtrain_init_and_untrained_switch` trains the boot set point and switches to SP0 with its DQ training, and the device model reports a ZQSTART sent to a rank in write leveling at 1.15 ms (boot training) and a ZQLATCH and REFPB commands sent to a rank in write leveling at 2.39 ms (SP0 training). `dqtrain_reset_mid_training` is reset in the read-eye sweep, initializes again and stops at 1.29 ms on a ZQLATCH sent to a rank in write leveling. Refresh and ZQ calibration of a rank are therefore not yet kept away from it while it is in leveling. In `dqtrain_retrain_fails_twice` the write delays on the lane ports differ from the result registers after initialization, and the retraining with closed eyes raises no DQT_FAIL, leaves STALE clear and logs nothing. In `dqtrain_fails_at_top_only` a host read returns wrong data, and the later switch to SP1 sends no DQ training command. The other eight cases were not run on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. Every DQ training now ends with the refresh quiet wait of switch step 2, before its timing load and before the clock change of an abort after a failed training of a switch target, and the first MRW of a DQ training after a switch waits four cycles after the load. The abort path after a failed DQ training was not reached at the top. The VREF(DQ) written at initialization was left as it was, because the trainer already writes the chosen code last. After a drift limit, writes may go out before the retraining stops traffic. |
+| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` still run in `make test` as strict known failures. They no longer stop at `a_init_cmd_kind`, because the channels treat only the DRAM reset steps as initialization and refresh runs beside the DQ training of the boot set point. The trainer issues its commands on the timing ready of the cycle before its decision, which removed a stop at `a_trfcab` about 29.9 us into every case. Four cases were run alone with `pytest dv/tb/test_top.py --runxfail -n 2`, not through `make test`, and all four fail. `dqtrain_init_and_untrained_switch` trains the boot set point and switches to SP0 with its DQ training, and the device model reports a ZQSTART sent to a rank in write leveling at 1.15 ms (boot training) and a ZQLATCH and REFPB commands sent to a rank in write leveling at 2.39 ms (SP0 training). `dqtrain_reset_mid_training` is reset in the read-eye sweep, initializes again and stops at 1.29 ms on a ZQLATCH sent to a rank in write leveling. Refresh and ZQ calibration of a rank are therefore not yet kept away from it while it is in leveling. In `dqtrain_retrain_fails_twice` the write delays on the lane ports differ from the result registers after initialization, and the retraining with closed eyes raises no DQT_FAIL, leaves STALE clear and logs nothing. In `dqtrain_fails_at_top_only` the abort after the failed SP0 training meets the case's checks of status, interrupts, return to SP3, USABLE and failure log, but a host read returns wrong data and the later switch to SP1 sends no DQ training command. The other eight cases were not run on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. Every DQ training now ends with the refresh quiet wait of switch step 2, before its timing load and before the clock change of an abort after a failed training of a switch target, and the first MRW of a DQ training after a switch waits four cycles after the load. The VREF(DQ) written at initialization was left as it was, because the trainer already writes the chosen code last. After a drift limit, writes may go out before the retraining stops traffic. |
 | Drift tracking | The tracker is the lowest-priority command source, so under saturated traffic its commands can wait long, and an OSC_STOP accepted later than RUN cycles after OSC_START lengthens the oscillator run, which biases the count against a baseline measured with traffic stopped (the verification plan's tracking budget holds only while the stop is at most 2 cycles late). `pdm_dfi` holds WR and WR_FIFO of a rank in an update window and after a switch, but `dfi_wr_hold` does not reach the scheduler, which keeps presenting the held WRs. The ranks are measured one after the other, so rank 1's first measurement after a switch waits for rank 0's. TPC resets to zero, so tracking corrects nothing until software programs it. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
