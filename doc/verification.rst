@@ -1048,19 +1048,26 @@ The cases are listed in the following table.
    dqtrain_drift_untracked_short
    ==========================================  ================================================
 
-The ten DQ cases that train the boot set point at initialization are listed
-in ``dv/tb/test_top.py`` as strict known failures, and so are the two full
-drift cases in ``dv/tb/tests/test_stress.py``. At commit 98e61a2 each of the
-ten stops before INIT_DONE, about 30 us after INIT_START, at the bound timing
-checker ``a_trfcab`` of channel 0, which fires when a command to a rank
-follows its REFAB within tRFCab. Refresh runs beside the boot DQ training
-from the end of initialization step 4 at that commit. At 47b8f91
-``dqtrain_init_and_untrained_switch`` stops at the same checker and time. Before the DQ fixes
-were merged, at commit c3bfaf6, the same cases stopped at ``a_init_cmd_kind``
-instead. The two short drift cases pass at 98e61a2 and 47b8f91. At c3bfaf6 the tracked
-short form failed, because OSC_STOP came up to 62 cycles past RUN under
-traffic, the counts rose by up to 120, the correction moved the write delay
-by 13 to 15 taps and WRs left the write eye.
+Every DQ case that trains is a strict known failure. Two of them,
+``dqtrain_init_and_untrained_switch`` and ``dqtrain_reset_mid_training``,
+run in ``make test`` and stop in write leveling, where the device model
+reports a ZQSTART, ZQLATCH or REFPB sent to a rank in leveling (at 1.15 ms
+and 1.29 ms of simulated time in runs of those cases alone). The other eight
+train past leveling and simulate for milliseconds before they stop, so they
+run in ``make stress`` (``DQ_AFTER_TRAINING`` of ``dv/tb/test_top.py``) until
+DQ training at the top works, together with the two full drift cases. Of
+those eight, ``dqtrain_retrain_fails_twice`` finds the lane-port write delays
+different from the result registers after initialization and no DQT_FAIL
+after the failed retraining, and ``dqtrain_fails_at_top_only`` passes its
+abort checks but then reads wrong data from the host side and sees no DQ
+training in the later switch to SP1. The other six were not run on this RTL.
+Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
+c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
+98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and
+47b8f91. At c3bfaf6 the tracked short form failed, because OSC_STOP came up
+to 62 cycles past RUN under traffic, the counts rose by up to 120, the
+correction moved the write delay by 13 to 15 taps and WRs left the write
+eye.
 
 The switch during an update window cannot be aimed from the ports, because
 the window request is inside the channel. The case requests the switch within

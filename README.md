@@ -42,9 +42,10 @@ all-bank refresh (TREFI.ALL_BANK). Its proof is a chain of links of which
 some are proven and some argued only (see the known issues). DQ training and
 drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
 tested by their unit benches. At the top level drift tracking is measured
-from DQ results that software restores, but every case that trains the boot
-set point at initialization still fails before INIT_DONE. No new release is
-named until that feature is complete.
+from DQ results that software restores, and the throughput targets hold with
+it on. Every top-level case that trains DQ still fails, the first of them in
+write leveling, where refresh and ZQ calibration commands reach the rank. No
+new release is named until that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -62,8 +63,8 @@ named until that feature is complete.
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
-| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level (known issues) |
-| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements at an interval, correction from the baseline, update windows of the write delay, write hold after a switch, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level in write leveling (known issues) |
+| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
 
 ## Build and test
 
@@ -531,8 +532,8 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The twelve top-level DQ cases of `dv/tb/tests/test_dqtrain.py` still run in `make test` as strict known failures. They no longer stop at `a_init_cmd_kind`, because the channels treat only the DRAM reset steps as initialization and refresh runs beside the DQ training of the boot set point. The trainer issues its commands on the timing ready of the cycle before its decision, which removed a stop at `a_trfcab` about 29.9 us into every case. Four cases were run alone with `pytest dv/tb/test_top.py --runxfail -n 2`, not through `make test`, and all four fail. `dqtrain_init_and_untrained_switch` trains the boot set point and switches to SP0 with its DQ training, and the device model reports a ZQSTART sent to a rank in write leveling at 1.15 ms (boot training) and a ZQLATCH and REFPB commands sent to a rank in write leveling at 2.39 ms (SP0 training). `dqtrain_reset_mid_training` is reset in the read-eye sweep, initializes again and stops at 1.29 ms on a ZQLATCH sent to a rank in write leveling. Refresh and ZQ calibration of a rank are therefore not yet kept away from it while it is in leveling. In `dqtrain_retrain_fails_twice` the write delays on the lane ports differ from the result registers after initialization, and the retraining with closed eyes raises no DQT_FAIL, leaves STALE clear and logs nothing. In `dqtrain_fails_at_top_only` the abort after the failed SP0 training meets the case's checks of status, interrupts, return to SP3, USABLE and failure log, but a host read returns wrong data and the later switch to SP1 sends no DQ training command. The other eight cases were not run on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the drift-tracking target and the DQ parts of `make stress` are not measured. Every DQ training now ends with the refresh quiet wait of switch step 2, before its timing load and before the clock change of an abort after a failed training of a switch target, and the first MRW of a DQ training after a switch waits four cycles after the load. The VREF(DQ) written at initialization was left as it was, because the trainer already writes the chosen code last. After a drift limit, writes may go out before the retraining stops traffic. |
-| Drift tracking | An OSC_STOP that a sequencer or urgent refresh command, or a refresh MRR, ZQLATCH or REFAB of its rank just before it, makes late ends the measurement, and the rank is measured again at once. The unit bench counts these retries but nothing bounds how often they recur under refresh. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE. In steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound of the scheduler description does not yet count the tracker commands that now go ahead of the scheduler, the update-window holds or the hold after a limit. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and the top-level DQ cases that train do not get past initialization (row above). The short drift cases and the tracking throughput cases start from restored results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes were merged (commit c3bfaf6), OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
+| DQ training at the top level | Every top-level case that trains DQ is a strict known failure. `dqtrain_init_and_untrained_switch` and `dqtrain_reset_mid_training` run in `make test` and stop in write leveling, where the device model reports a ZQSTART, ZQLATCH or REFPB sent to a rank in leveling (1.15 ms and 1.29 ms simulated, runs of the cases alone), so refresh and ZQ calibration of a rank are not yet kept away from it while it levels (the design review row DR-21). The eight cases that train past leveling run in `make stress`, outside CI, until DQ training at the top works, because each simulates milliseconds before it stops. Of these, `dqtrain_retrain_fails_twice` finds the lane-port write delays different from the result registers after initialization and no DQT_FAIL, STALE or log entry after the retraining with closed eyes, and `dqtrain_fails_at_top_only` meets its abort checks (status, interrupts, return to SP3, USABLE, failure log) but then reads wrong data at a host port and sees no DQ training in the later switch to SP1. The other six were not run on this RTL. The leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
+| Drift tracking | Tracker commands are taken after the sequencer and urgent refresh, ahead of the scheduler. An OSC_STOP made late by a sequencer or urgent refresh command, or by a refresh MRR, ZQLATCH or REFAB of its rank just before it, ends the measurement, whose count is never read, and the rank is measured again at once. Nothing bounds how often such retries recur under refresh, so with every run late the starvation bound of SP0 and SP3 has no finite figure (Remaining proofs). After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and no formal harness drives the write hold (the scheduler, withdrawal and lane harnesses tie it to zero). The short drift cases and the tracking throughput cases of `make test` start from restored DQ results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes (commit c3bfaf6) OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
