@@ -222,31 +222,37 @@ the case passed on the commit named.
    =====  ========  =================================================  ==============================================  ==============================================
    Id     Severity  Failing case                                       Fix                                             Test or run
    =====  ========  =================================================  ==============================================  ==============================================
-   DR-21  high      A measurement moves the correction of rank 0       A changed delay reaches the lane port in an     The PHY model flags any change of a rank's
-                    while a WR to it waits out its write latency. The  update window. No WR or WR_FIFO is accepted to  write delay between a WR or WR_FIFO and its
-                    write DQ delay changes between the WR and its      the rank from the window's request until its    last beat. ``throughput_sp0_tracking`` and
-                    last beat, so the later beats leave at the new     last write burst has left the PHY, the delay    ``ecc_throughput_sp0_tracking`` (make test)
-                    delay, which can lie outside the eye.              then changes and WRs resume in the next cycle.  change the delay of every rank under full
-                                                                                                                       write traffic, and
-                                                                                                                       ``dqtrain_drift_tracking_short`` (make test)
-                                                                                                                       changes it at measurements under random
-                                                                                                                       traffic with the device model checking every
-                                                                                                                       WR against the drifted eye. All three pass at
-                                                                                                                       commits 98e61a2 and 47b8f91.
-   DR-22  high      SP0 is left for 1.5 million cycles at SP3 under    At the end of every switch, WRs to each rank    ``dqtrain_drift_switch_back`` (make test)
-                    the fastest ramp. Its stored correction is then 6  are held until one measurement at the new set   switches back to SP0 under writes with the
-                    taps old, and the first WRs after the switch back  point has set its correction.                   device model checking every WR against the
-                    go out at that delay, outside the row of a narrow                                                  drifted eye, and every DQ switch case checks
-                    lane.                                                                                              that the first WR to each rank follows a whole
-                                                                                                                       measurement at the new set point. It is a
-                                                                                                                       strict known failure at commit 98e61a2,
-                                                                                                                       stopped by ``a_trfcab`` during the DQ training
-                                                                                                                       of the boot set point at initialization.
-   DR-23  medium    The devices turn hot during the DQ training of     MRR is held for the whole of DQ training, and   ``dqtrain_mr4_change_during_training`` (make
-                    SP0. An MR4 read between two read-eye points       refresh runs at the quarter rate with derating  test) checks that no MR4 read falls between
-                    returns through a read path set to a sweep point,  from the start of the training until its first  the first and the last training command and
-                    so the rate can be misread and refresh run too     MR4 read after it.                              that refresh keeps the quarter rate less
-                    slowly for the hot devices.                                                                        POSTPONE and 16 over the training. It is a
-                                                                                                                       strict known failure at commit 98e61a2,
-                                                                                                                       stopped as the case of DR-22 is.
+   DR-21  high      Between leveling taps the trainer leaves the slot  Write leveling runs in sessions under the       The device model rejects every command but the
+                    to a REFPB, MRR or ZQ command, which the device    refresh margin, as CA training does, with       exit MRW to a rank in leveling.
+                    does not accept while it levels. Holding them      refresh pulled in first and every command but   ``test_leveling_sessions`` of the trainer unit
+                    instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench passes. At the top
+                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         ``dqtrain_init_and_untrained_switch`` and
+                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_reset_mid_training`` (make test)
+                    returns through a read path set to a sweep point,  with derating from the start of the training    fail on this row: ZQSTART, ZQLATCH and REFPB
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              reach a rank in leveling.
+                    slowly.                                                                                            ``dqtrain_leveling_hot_margin`` and
+                                                                                                                       ``dqtrain_mr4_change_during_training`` (make
+                                                                                                                       stress) were not run on this RTL.
+   DR-22  high      Set point T is trained and the chip stays at S     The correction is recomputed from the trained   ``dqtrain_drift_switch_back`` (make stress)
+                    for 200 intervals under the fastest ramp. T is     baseline at every measurement by the taps-per-  trains SP0, stays at SP3 under the fastest
+                    never marked stale, and a switch back to T         count multiply, and after every switch WRs      ramp and switches back under write traffic,
+                    restores its old write delay, so writes land       wait for one measurement at the new set point.  with the device model checking every WR
+                    outside the eye with multi-bit errors before the   A correction at the drift limit marks the set   against the drifted eye. It is a strict known
+                    next measurement corrects one tap.                 point stale, and it is retrained before         failure that was not run on this RTL, because
+                                                                       traffic.                                        it first needs the DQ training of DR-21. The
+                                                                                                                       recomputation from the baseline is checked by
+                                                                                                                       the drift unit bench and by
+                                                                                                                       ``dqtrain_drift_tracking_short`` (make test),
+                                                                                                                       which passes at commits 98e61a2 and 47b8f91.
+   DR-23  medium    Software retrains the running set point S after a  The results and VREF(DQ) are saved before the   ``dqtrain_retrain_fails_twice`` (make stress)
+                    drift limit, and both attempts fail in the write   retraining and restored on a second failure. S  retrains with closed eyes and reads back every
+                    eye. VREF(DQ) of rank 0 is left at the last sweep  stays usable and is marked stale, and the       line written afterwards, with status and
+                    code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It is a strict known
+                    to, and traffic resumes on the settings of the                                                     failure: in a run of the case alone the lane-
+                    sweep.                                                                                             port write delays differed from the result
+                                                                                                                       registers after initialization, and the failed
+                                                                                                                       retraining raised no DQT_FAIL and left STALE
+                                                                                                                       clear. The sequencer unit bench checks the
+                                                                                                                       restore against its stand-ins
+                                                                                                                       (``test_dq_retrain``).
    =====  ========  =================================================  ==============================================  ==============================================
