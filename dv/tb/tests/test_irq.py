@@ -681,9 +681,11 @@ async def irq_ref_near(dut):
     env.log.info("REF_DEBT peaks %s, REF_DEBT_MAX %s over %d samples",
                  watch.peak, peaks, watch.samples)
 
-    # A level of two under traffic on one rank, then a level of three at
-    # the hot rate, masked
-    for enabled, level, code in ((True, 2, None), (False, 3, 7)):
+    # A level of twelve under traffic on one rank, then a level of thirteen
+    # at the hot rate, masked. The boot set point refreshes all banks, so a
+    # rank's debt climbs from below eight, where each burst of REFABs leaves
+    # it, to URGENT, and only a level above eight is crossed from below.
+    for enabled, level, code in ((True, 12, None), (False, 13, 7)):
         where = f"LEVEL {level}" + (f" at device code {code}" if code else "")
         await env.write_reg(reg("REF_ALARM"), 0)
         await env.write_reg(reg("REF_DEBT_MAX"), 0)
