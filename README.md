@@ -71,26 +71,24 @@ new release is named until that feature is complete.
 The test command is `make test`. The full per-landing check is `bash .ci/run`,
 which installs the Python packages into `build/venv` and runs `make lint`,
 `make test`, `make coverage`, `make mutants`, `make elab` and `make formal`.
-Every model of `make test` is built with coverage counters, and `make
-coverage` reads the data that it left. `make stress` runs 200 random frequency
-switches under traffic with ECC on, outside CI because of its run time. `make
-model` runs the Murphi models of the
-channel ordering protocol, and `make synth` synthesizes the whole design with
-the OpenROAD flow for ASAP7 and times it at the slow corner. `make pnr` lays
-out each unit with the same flow, and `make netsim` simulates the synthesized
-netlist. None of these is part of CI, because of their tools and run time.
+`make test` is one pytest run that spreads the model, unit and top-level
+cases over every core, and idle workers take cases from busy ones. Each model
+is built once per run by the first worker that needs it, and the top-level
+model keeps only its ports and the few signals that the cases read visible
+to the testbench (`dv/tb/pdm_top_visible.vlt`), which lets Verilator optimize
+across the design. On this machine `throughput_sp0` took 54 s of CPU time
+with that model against 148 s with every signal visible, both runs side by
+side. Every model of `make test` is built with coverage counters, and `make
+coverage` reads the data that it left. `make stress` runs 200 random
+frequency switches under traffic with ECC on, the full-length drift cases and
+the DQ cases that train past write leveling, outside CI because of their run
+time. `make model` runs the Murphi models of the channel ordering protocol,
+and `make synth` synthesizes the whole design with the OpenROAD flow for
+ASAP7 and times it at the slow corner. `make pnr` lays out each unit with the
+same flow, and `make netsim` simulates the synthesized netlist. None of these
+is part of CI, because of their tools and run time.
 
-For this landing `bash .ci/run` was started from a clean clone of commit
-fd6ac21 with an empty HOME, on this 8-core machine while other runs shared
-it. `make lint` passed with no warning, and the unit and model tests of `make
-test` passed (1,048 cases in 23 min 50 s, against 6 min 25 s at da32967,
-because the DQ training benches and the starvation cases are long). The
-top-level cases, `make coverage`, `make mutants`, `make elab` and `make
-formal` of that run had not finished when this landing was made, so the
-whole run's time is not known, and it is expected to exceed the half-hour aim.
-Coverage read from the unit runs alone gave 99.8 % of lines and 99.7 % of
-branches, with two cover points left for the top-level cases. At da32967, the
-last landing, the script took 29 min 18 s.
+CI_RESULTS_PLACEHOLDER
 
 ## Layout
 
@@ -285,16 +283,18 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit 37484cb, a commit of the DQ training work
-before the trainer was placed in the channels and before the last changes of
-this landing, so its netlist holds the drift tracker, the lane logic, the
-held head command and the refresh yield but not `pdm_dqtrain`. At the slow
-corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays, before
-placement and with no wire load, it gave a worst setup slack of +154.2 ps, no
-failing endpoint and 627,553 cells, the worst paths again ending in the pick
-stage of the scheduler (+154.2 ps in channel 1, +167.3 ps in channel 0). The
-run took 82 minutes on a shared machine. `make synth` was not run again on
-the RTL of this landing. The figures and the unit table below are those of
+`make synth` was run at commit e6368ba, whose RTL is that of this landing
+except for the drift tracking fixes (the write hold in the scheduler's pick,
+the tracker ahead of the scheduler) and the DQ sequencing fixes in `pdm_fsw`
+and `pdm_dqtrain`. Its netlist holds both DQ training engines, the drift
+trackers, the held head command and the refresh yield. At the slow corner
+(WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement
+and with no wire load, it gave a worst setup slack of +134.7 ps, no failing
+endpoint and 645,290 cells with the same 24 RAM macros, the worst paths
+ending in the pick stage of the scheduler (+134.7 ps in channel 1, +178.4 ps
+in channel 0). The run took 2 hours 20 minutes on a shared machine.
+`make synth` was not run on the RTL of this landing itself, whose pick stage
+gained the write-hold gating. The figures and the unit table below are those of
 the run at commit 741284a, the RTL of release 1.0, at the same settings.
 
 | Figure | Measured |
