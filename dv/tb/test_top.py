@@ -65,6 +65,16 @@ DQ_AFTER_TRAINING = [
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
 ]
 
+# The SP3 case clears TREFI.ALL_BANK and runs per-bank refresh at the hot
+# rate with two ranks, which the programming rule of ALL_BANK forbids
+URGENT_SP3_RULE = ("per-bank refresh at SP3 at the hot rate with two ranks breaks "
+                   "the ALL_BANK programming rule, and a_starve_bound fires")
+
+# The paydown of a hot training session with a long acknowledge-to-ready
+# wait overruns the device's burst limit
+TRAIN_BURST = ("the paydown after a hot training session gives a rank 136 per-bank "
+               "refreshes in 2 x tREFI, above the device's limit of 128")
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -150,7 +160,7 @@ CASES = [
     ("test_train",      "training_hot_every_pair_from_sp3",        [], None),
     ("test_train",      "training_hot_every_pair_from_sp0",        [], None),
     ("test_train",      "training_hot_from_sp3_under_traffic",     [], None),
-    ("test_train",      "training_hot_long_ack_to_ready",          [], None),
+    ("test_train",      "training_hot_long_ack_to_ready",          [], TRAIN_BURST),
     ("test_train",      "training_fails_at_top_set_point",         [], None),
     ("test_train",      "training_reset_mid_session",              [], None),
     ("test_train",      "training_stopped_by_refresh_margin",      [], None),
@@ -186,7 +196,7 @@ CASES = [
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
-    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
+    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_RULE),
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
