@@ -70,10 +70,9 @@ DQ_AFTER_TRAINING = [
 URGENT_SP3_RULE = ("per-bank refresh at SP3 at the hot rate with two ranks breaks "
                    "the ALL_BANK programming rule, and a_starve_bound fires")
 
-# The paydown of a hot training session with a long acknowledge-to-ready
-# wait overruns the device's burst limit
-TRAIN_BURST = ("the paydown after a hot training session gives a rank 136 per-bank "
-               "refreshes in 2 x tREFI, above the device's limit of 128")
+# Seen at this case's first training session, not yet traced to its cause
+TRAIN_BURST = ("the device model counts 136 per-bank refreshes of a rank in "
+               "2 x tREFI, above its limit of 128, about 54 us into the case")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
