@@ -521,7 +521,7 @@ remain argued are listed in the known issues.
 |---|---|
 | Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every switch load. The load of a second initialization may come while a calibration or refresh of the old DRAM is open, which its DRAM reset has already ended, so the checker forgets those at the start of the sequence. |
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
-| Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a REFPB in the paydown of at least half its switches but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
+| Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Paydown in all-bank mode | `release_irq_masked_then_unmasked` (`make test`, `dv/tb/test_hunt_release.py`) is a strict known failure: its switch from SP3 to SP2 at the cold refresh rate (MR4 code 1) aborts in PAYDOWN (ABORT_STEP 2, ABORT_CAUSE 1). Reading the refresh engine, a rank in all-bank mode reaches a debt of -8 only by a REFAB issued at a debt of zero or, once escalated, after 48 ticks of the pull-in, and at that rate 48 ticks outlast the longest PAYDOWN time-out (FSW_TIMEOUT0 PAYDOWN of 255, about 65.5 us). The pull-in bound of the interface specification (section 5.3) does not fit in that time-out at the cold rate either. No fix was made. |
 | Refresh faults seen at the top | Two more top-level cases of `make test` are strict known failures, both seen in the CI rehearsal of this landing and, for the first, also on the RTL before this landing (commit e6368ba). `training_hot_long_ack_to_ready`: about 54 us into the case the device model counts 136 per-bank refreshes of a rank in 2 x tREFI on both channels, above its limit of 128. The cause was not traced. `urgent_refpb_row_misses_sp3` clears TREFI.ALL_BANK of SP3 and runs per-bank refresh at the hot rate with two ranks, which the programming rule of ALL_BANK forbids, so `a_starve_bound` fires. The case predates that rule and was not reworked. |
