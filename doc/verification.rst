@@ -1048,19 +1048,19 @@ The cases are listed in the following table.
    dqtrain_drift_untracked_short
    ==========================================  ================================================
 
-Every DQ case that trains is a strict known failure. Two of them,
-``dqtrain_init_and_untrained_switch`` and ``dqtrain_reset_mid_training``,
-run in ``make test`` and stop in write leveling, where the device model
+Every DQ case that trains is a strict known failure, and all ten run in
+``make stress`` (``DQ_TRAINING_CASES`` of ``dv/tb/test_top.py``), outside CI,
+until DQ training at the top works, because each simulates milliseconds of
+DQ training before it fails. The two full drift cases run there too. In runs
+of the cases alone, ``dqtrain_init_and_untrained_switch`` and
+``dqtrain_reset_mid_training`` fail in write leveling, where the device model
 reports a ZQSTART, ZQLATCH or REFPB sent to a rank in leveling (at 1.15 ms
-and 1.29 ms of simulated time in runs of those cases alone). The other eight
-train past leveling and simulate for milliseconds before they stop, so they
-run in ``make stress`` (``DQ_AFTER_TRAINING`` of ``dv/tb/test_top.py``) until
-DQ training at the top works, together with the two full drift cases. Of
-those eight, ``dqtrain_retrain_fails_twice`` finds the lane-port write delays
-different from the result registers after initialization and no DQT_FAIL
-after the failed retraining, and ``dqtrain_fails_at_top_only`` passes its
-abort checks but then reads wrong data from the host side and sees no DQ
-training in the later switch to SP1. The other six were not run on this RTL.
+and 1.29 ms of simulated time), ``dqtrain_retrain_fails_twice`` finds the
+lane-port write delays different from the result registers after
+initialization and no DQT_FAIL after the failed retraining, and
+``dqtrain_fails_at_top_only`` passes its abort checks but then reads wrong
+data from the host side and sees no DQ training in the later switch to SP1.
+The other six were not run on this RTL.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

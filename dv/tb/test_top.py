@@ -51,10 +51,12 @@ DQT_ABORT = ("a host read returns wrong data, and the switch to SP1 after the "
 DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
              "reach a rank in write leveling during DQ training")
 
-# DQ cases that train past leveling, where the two DQT_LEVEL_REF cases stop.
-# They run in make stress, outside CI, until DQ training at the top works,
-# because each simulates milliseconds before it stops.
-DQ_AFTER_TRAINING = [
+# DQ cases that train at the top. They run in make stress, outside CI, until
+# DQ training at the top works, because each simulates milliseconds of DQ
+# training before it fails.
+DQ_TRAINING_CASES = [
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
@@ -199,8 +201,6 @@ CASES = [
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
-    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
 ]

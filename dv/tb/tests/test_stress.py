@@ -1576,7 +1576,7 @@ async def stress_switch_long(dut):
 # -----------------------------------------------------------------------------
 if not cocotb.is_simulation:
     import pytest
-    from test_top import DQ_AFTER_TRAINING, DQT_UNRUN, params, run_top, runner  # noqa: F401
+    from test_top import DQ_TRAINING_CASES, DQT_UNRUN, params, run_top, runner  # noqa: F401
 
     # The drift target at its full length, 200 measurements at the default
     # interval, which takes hours of run time
@@ -1597,6 +1597,6 @@ if not cocotb.is_simulation:
     def test_drift_long(runner, case):  # noqa: F811
         run_top(runner, case)
 
-    @pytest.mark.parametrize("case", params(DQ_AFTER_TRAINING))
-    def test_dq_after_training(runner, case):  # noqa: F811
+    @pytest.mark.parametrize("case", params(DQ_TRAINING_CASES))
+    def test_dq_training(runner, case):  # noqa: F811
         run_top(runner, case)
