@@ -227,7 +227,7 @@ the case passed on the commit named.
                     does not accept while it levels. Holding them      refresh pulled in first and every command but   ``test_leveling_sessions`` of the trainer unit
                     instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench passes. At the top
                     outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         ``dqtrain_init_and_untrained_switch`` and
-                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_reset_mid_training`` (make test)
+                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_reset_mid_training`` (make stress)
                     returns through a read path set to a sweep point,  with derating from the start of the training    fail on this row: ZQSTART, ZQLATCH and REFPB
                     so the rate is misread and refresh can run too     until its first MR4 read after it.              reach a rank in leveling.
                     slowly.                                                                                            ``dqtrain_leveling_hot_margin`` and
