@@ -104,10 +104,11 @@ CI_RESULTS_PLACEHOLDER
 ## Measured results
 
 The throughput and blackout figures below were measured by the cases of
-`make test` named beside them, run at commit b0d87ac, whose RTL is that of
-this landing, with SP1 to SP3 in all-bank refresh mode. The other figures of
-this section come from the continuous integration run at commit 37d5f81, the
-RTL of release 1.0, or from the earlier run whose commit is given beside them.
+`make test` named beside them, in the CI rehearsal of this landing at commit
+6798863, whose RTL is that of this landing, with SP1 to SP3 in all-bank
+refresh mode. The other figures of this section come from the continuous
+integration run at commit 37d5f81, the RTL of release 1.0, or from the
+earlier run whose commit is given beside them.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
 writes to one read with page locality across the four ports. The ECC-off
 cases count data beats on both channels. In the first the port streams use
@@ -119,18 +120,17 @@ rows on all four ports. The two cases with drift tracking on run the traffic
 of the first and of the ECC-on case over the same window at the default
 interval, with DQT_EN and DRIFT_EN written as the window opens. In the runs
 the window held one measurement and one write delay change of every rank,
-so it carried the tracking of a 32,768-cycle interval in 20,000 cycles. They were
-run at commit 47b8f91, which holds the DQ and drift fixes merged so far, and
-gave the same figures at 98e61a2.
+so it carried the tracking of a 32,768-cycle interval in 20,000 cycles. They
+gave the same figures at the earlier commits 47b8f91 and 98e61a2.
 
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on (47b8f91) | `throughput_sp0_tracking` | 80 % | 93.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on (47b8f91) | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
-| Page-hit read efficiency at 3200 MT/s (37d5f81) | `review_dr6_page_hit_reads` | none | 99.4 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on | `throughput_sp0_tracking` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
+| Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
 pairs of set points twice under traffic on all four ports. The blackout is
@@ -151,21 +151,21 @@ off in this case, so the blackout with tracking on is not measured.
 The starvation cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot`
 of `make test` run row misses on all four ports with both ranks at the hot
 MR4 rate and check every line's wait, from its AW handshake to its WR on the
-PHY, against the tabled bound of the scheduler description. On the
-verification branch of this landing the worst waits were 518 cycles against
-266,400 at SP3 and 301 cycles against 310,176 at SP0. With the commands and
-WR holds of drift tracking counted, the tabled bound is now 291,776 at SP3
-and 355,616 at SP0 (model tests of `make test`), and the two cases have not
-been rerun against it.
+PHY, against the tabled bound of the scheduler description, which now counts
+the commands and WR holds of drift tracking. In the CI rehearsal the worst
+waits were 518 cycles against 291,776 at SP3 and 301 cycles against 355,616
+at SP0.
 
-In `switch_refresh_late_before_blackout` the blackout reached at most 38
-edges outside tFC with at least 245 ns from the last REFPB to FSP-OP, and in
-`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 40
-against its limit of 64 per-bank intervals. In
-`training_hot_long_ack_to_ready`, with every acknowledge-to-ready gap of
-the training sessions at 500 ns at the quarter refresh rate, the debt peaked
-at 19. Every refresh unit case, the
-400 MT/s quarter-rate seeds included, keeps the debt within POSTPONE.
+In the CI rehearsal `switch_refresh_late_before_blackout` reached at most 38
+blackout edges outside tFC with at least 337.5 ns from the last refresh
+(REFPB, or REFAB at an all-bank set point) to FSP-OP, and in
+`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 45
+against its limit of 64 per-bank intervals. `training_hot_long_ack_to_ready`,
+with every acknowledge-to-ready gap of the training sessions at 500 ns at the
+quarter refresh rate, kept the debt at 40 or below but broke the device's
+burst limit and is a strict known failure (known issues). Every refresh unit
+case, the 400 MT/s quarter-rate seeds included, keeps the debt within
+POSTPONE.
 
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
