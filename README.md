@@ -88,7 +88,32 @@ ASAP7 and times it at the slow corner. `make pnr` lays out each unit with the
 same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
-CI_RESULTS_PLACEHOLDER
+For this landing `bash .ci/run` was started from a clean clone of commit
+6798863 with an empty HOME, on this 8-core machine while other runs shared it,
+and `make elab`, `make formal` and `make mutants` of the same commit ran in a
+second clone beside it. `make lint` passed with no warning. `make test` ran
+1,209 cases in 62 min 33 s, of which 1,202 passed. The two DQ training cases
+then in `make test` failed as the strict known failures they were, stopped by
+hand after 16 and 4 minutes once their failure in write leveling was known
+from runs of the cases alone, and five top-level cases failed. Of those,
+`irq_ref_near` programmed REF_NEAR levels that the debt of an all-bank set
+point never crosses from below, and `regmap_header_matches_spec` typed the
+old DRIFT_RUN reset value, and both cases are fixed and passed again. The
+other three, `release_irq_masked_then_unmasked`, `training_hot_long_ack_to_ready`
+and `urgent_refpb_row_misses_sp3`, are now strict known failures (known
+issues). The top-level model was compiled with two jobs, because a unit bench
+had set that for its own build, which took about 25 minutes of the run, and
+it now takes every core. The DQ training cases now run in `make stress`.
+`make coverage` over that run's data, after one exclusion that the new
+sequencer arm had made ambiguous was anchored, gave 99.8 % of lines and
+99.4 % of branches, with all 46 cover points hit. `make elab` passed in 46 s,
+`make formal` passed all 37 proofs in 767 s at three jobs with the known
+issue failing as expected, and `make mutants` killed all 36 mutants in
+1,893 s at four jobs. The commits after 6798863 change cases, known-failure
+marks, the coverage exclusion, the top-level build's job count and documents,
+not RTL. The script was not run again as a whole on the landing commit, so
+its time there is not measured. From the parts above it is expected to take
+about an hour on an idle 8-core machine, over the half-hour aim.
 
 ## Layout
 
@@ -241,15 +266,15 @@ copy. A drawn line deleted by a later fix is replaced once from the same file
 and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. The first 30 were last run together by `make mutants`
-in the continuous integration script at commit 37d5f81, and the six of the
-second draw by `make mutants` with `--only` at commit 2ae5945, with two jobs.
+and are run by hand. All 36 were run together by `make mutants` at commit
+6798863, with four jobs on a machine shared with the rest of the CI
+rehearsal.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Mutants killed by their named test | 30 of the first draw and 6 of the second, at most two waived | 30 and 6 |
+| Mutants killed by their named test | 30 of the first draw and 6 of the second, at most two waived | 36 of 36 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 348 s with 8 jobs for the first 30, 358 s with 2 jobs for the six |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,893 s with 4 jobs on a shared machine |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
@@ -464,7 +489,10 @@ The proof times of this run divided by four give 452 s (7.5 minutes), and
 the longest proof takes 224 s, so the target is expected to fit, but the fit
 is not measured. The verification plan gives the sizes, the reasons they are
 enough, the assumptions and the properties that are not proven yet, and its
-results table is that of the earlier run at commit 4ee0ad9.
+results table is that of the earlier run at commit 4ee0ad9. In the CI
+rehearsal at commit 6798863, with three proofs in parallel beside the other
+runs, all 37 proofs passed and the known issue failed as expected, in 767 s
+of wall time.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
