@@ -278,30 +278,32 @@ rehearsal.
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the continuous integration script at commit 37d5f81, the RTL of this
-landing. It found 376 data sets and left out 67 points under 8 listed
-exclusions (`dv/coverage/exclusions.txt`, each with its reason). Line and
-branch points are those Verilator places, merged over instances and benches.
-The targets are 90 % of each over the whole design, and every cover point of
-the checkers must be hit.
+run of the CI rehearsal at commit 6798863, the RTL of this landing, with the
+exclusion fix that followed it. It found 455 data sets and left out 70 points
+under 8 listed exclusions (`dv/coverage/exclusions.txt`, each with its
+reason). Line and branch points are those Verilator places, merged over
+instances and benches. The targets are 90 % of each over the whole design,
+and every cover point of the checkers must be hit.
 
 | Unit | Line points hit | Lines | Branch points hit | Branches |
 |---|---|---|---|---|
 | arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
-| catrain | 23 / 23 | 100.0 % | 66 / 66 | 100.0 % |
-| dfi | 54 / 54 | 100.0 % | 156 / 156 | 100.0 % |
+| catrain | 30 / 30 | 100.0 % | 72 / 72 | 100.0 % |
+| dfi | 74 / 74 | 100.0 % | 196 / 196 | 100.0 % |
+| dqdrift | 50 / 50 | 100.0 % | 69 / 70 | 98.6 % |
+| dqtrain | 57 / 58 | 98.3 % | 140 / 144 | 97.2 % |
 | ecc | 55 / 55 | 100.0 % | 106 / 106 | 100.0 % |
-| fsw | 121 / 121 | 100.0 % | 264 / 264 | 100.0 % |
+| fsw | 137 / 137 | 100.0 % | 318 / 318 | 100.0 % |
 | port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
-| refresh | 95 / 95 | 100.0 % | 105 / 105 | 100.0 % |
-| regs | 68 / 68 | 100.0 % | 106 / 106 | 100.0 % |
-| sched | 90 / 90 | 100.0 % | 130 / 130 | 100.0 % |
+| refresh | 101 / 102 | 99.0 % | 117 / 117 | 100.0 % |
+| regs | 105 / 105 | 100.0 % | 180 / 180 | 100.0 % |
+| sched | 85 / 85 | 100.0 % | 112 / 112 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
 | timing | 22 / 22 | 100.0 % | 38 / 38 | 100.0 % |
-| top | 16 / 16 | 100.0 % | 24 / 24 | 100.0 % |
-| whole design (target 90 %) | 658 / 658 | 100.0 % | 1186 / 1186 | 100.0 % |
+| top | 16 / 16 | 100.0 % | 29 / 34 | 85.3 % |
+| design | 846 / 848 | 99.8 % | 1568 / 1578 | 99.4 % |
 
-All 35 cover points of the checkers were hit, among them the corner cases of
+All 46 cover points of the checkers were hit, among them the corner cases of
 the verification plan. The branch of the refresh engine that gives a cut-off
 calibration its ZQ turn back at a second initialization is reached by the
 directed refresh unit case `test_init_cuts_zq`. The scrub position fix
