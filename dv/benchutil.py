@@ -8,6 +8,7 @@ import re
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import Verilator
 
 LOG_TAIL = 40
@@ -119,11 +120,12 @@ class BenchVerilator(Verilator):
         return commands
 
 
-def build_once(simulator, build_dir, **options):
+def build_once(simulator, build_dir, jobs=None, **options):
     """Build a model once per test run, whichever worker asks first.
 
     Workers share the build folder, so the build runs under a lock, and a
     stamp with the run's identity lets the other workers use it as it is.
+    jobs, when given, sets the compile jobs of this build alone.
     """
     folder = Path(build_dir)
     folder.mkdir(parents=True, exist_ok=True)
@@ -134,7 +136,12 @@ def build_once(simulator, build_dir, **options):
         simulator.reuse = stamp.is_file() and stamp.read_text() == run_id
         if not simulator.reuse and stamp.exists():
             stamp.unlink()
-        simulator.build(build_dir=folder, always=True, **options)
+        default_jobs = cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs or default_jobs
+        try:
+            simulator.build(build_dir=folder, always=True, **options)
+        finally:
+            cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = default_jobs
         stamp.write_text(run_id)
     return simulator
 

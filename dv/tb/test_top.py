@@ -6,7 +6,6 @@ import os
 import sys
 from pathlib import Path
 
-import cocotb_tools.runner
 import pytest
 
 HERE = Path(__file__).resolve().parent
@@ -249,22 +248,17 @@ def runner():
     sources.insert(0, str(HERE / "pdm_top_visible.vlt"))
     simulator = BenchVerilator()
 
-    # Every top-level case waits for this build, so it takes every core,
-    # whatever job count a unit bench set for its own build.
-    jobs = cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or jobs
-    try:
-        build_once(
-            simulator,
-            sources=sources,
-            includes=includes,
-            hdl_toplevel="pdm_top",
-            build_args=BUILD_ARGS,
-            build_dir=BUILD,
-            timescale=("1ns", "1ps"),
-        )
-    finally:
-        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
+    # Every top-level case waits for this build, so it takes every core
+    build_once(
+        simulator,
+        jobs=os.cpu_count(),
+        sources=sources,
+        includes=includes,
+        hdl_toplevel="pdm_top",
+        build_args=BUILD_ARGS,
+        build_dir=BUILD,
+        timescale=("1ns", "1ps"),
+    )
     return simulator
 
 

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import pytest
-import cocotb_tools.runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -16,9 +15,6 @@ for folder in (HERE, HERE.parents[1]):
         sys.path.insert(0, str(folder))
 
 from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
-
-# The machine is shared, so the model build keeps to two jobs.
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 BUILD = Path(os.environ.get("PDM_BUILD_DIR", ROOT / "build")) / "dfi"
 
@@ -57,8 +53,10 @@ CASES = [
 @pytest.fixture(scope="session")
 def runner():
     simulator = BenchVerilator(public=True)
+    # The machine is shared, so this build keeps to two jobs
     build_once(
         simulator,
+        jobs=2,
         sources=[str(ROOT / "rtl" / name) for name in RTL] +
         [str(ROOT / "rtl" / "wrap" / "pdm_fifo.v"),
          str(ROOT / "rtl" / "wrap" / "pdm_ram_1r1w.v"),
