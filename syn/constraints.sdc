@@ -17,9 +17,12 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 # Port delays
 # -----------------------------------------------------------------------------
 set io_delay [expr {$clk_period * $io_pct}]
+set io_min   0
 
-set_input_delay  $io_delay -clock $clk_name [all_inputs -no_clocks]
-set_output_delay $io_delay -clock $clk_name [all_outputs]
+set_input_delay  -max $io_delay -clock $clk_name [all_inputs -no_clocks]
+set_input_delay  -min $io_min   -clock $clk_name [all_inputs -no_clocks]
+set_output_delay -max $io_delay -clock $clk_name [all_outputs]
+set_output_delay -min $io_min   -clock $clk_name [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset

@@ -15,14 +15,15 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 # Port delays
 # -----------------------------------------------------------------------------
 set io_delay [expr {$clk_period * $io_pct}]
+set io_min   0
 
-set_input_delay  $io_delay -clock $clk_name [all_inputs -no_clocks]
-set_output_delay $io_delay -clock $clk_name [all_outputs]
+# A neighbouring unit's flop can launch at zero delay and capture with no
+# hold margin, so hold is checked against a zero minimum at every port.
+set_input_delay  -max $io_delay -clock $clk_name [all_inputs -no_clocks]
+set_input_delay  -min $io_min   -clock $clk_name [all_inputs -no_clocks]
+set_output_delay -max $io_delay -clock $clk_name [all_outputs]
+set_output_delay -min $io_min   -clock $clk_name [all_outputs]
 
-# -----------------------------------------------------------------------------
-# Reset
-# -----------------------------------------------------------------------------
-# rst_n of a unit is the output of the reset synchronizer in pdm_top, whose
-# assertion is asynchronous by design and whose release is retimed by its two
-# stages, so the port carries no timed edge.
-set_false_path -from [get_ports rst_n]
+# rst_n of a unit is the output of the reset synchronizer in pdm_top, released
+# on a clk edge, so its release is timed as recovery and removal at every
+# asynchronous clear pin like any other input.

@@ -51,18 +51,37 @@ puts $out "PDM_UNROUTED_NETS $unrouted"
 # -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
+# Register paths are in the clock's group and the release of the asynchronous
+# clears in the asynchronous group. Every endpoint of a group is read, so a
+# group with no endpoint shows as zero checks.
 puts $out "PDM_SECTION timing"
-puts $out [format "%-6s %-6s %12s %12s %10s" corner check worst_ps tns_ps failing]
+puts $out [format "%-6s %-9s %10s %12s %12s %10s" corner check endpoints worst_ps tns_ps failing]
+set check_groups {
+  setup    max clk
+  hold     min clk
+  recovery max asynchronous
+  removal  min asynchronous
+}
 foreach name [get_scenes] {
-  set scene [sta::find_scene $name]
-  foreach check {max min} {
-    set worst [sta::worst_slack_scene $scene $check]
-    set tns [sta::total_negative_slack_scene_cmd $scene $check]
-    set failing [llength [find_timing_paths -scenes $name -path_delay $check \
-      -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
-    puts $out [format "%-6s %-6s %12.1f %12.1f %10d" $name \
-      [expr {$check eq "max" ? "setup" : "hold"}] [expr {$worst * 1e12}] \
-      [expr {$tns * 1e12}] $failing]
+  foreach {check delay group} $check_groups {
+    set endpoints 0
+    set failing 0
+    set worst 1e30
+    set tns 0.0
+    foreach path_end [find_timing_paths -scenes $name -path_delay $delay \
+      -path_group $group -group_path_count 1000000 -endpoint_path_count 1] {
+      set slack [get_property $path_end slack]
+      incr endpoints
+      if {$slack < $worst} {
+        set worst $slack
+      }
+      if {$slack < 0} {
+        incr failing
+        set tns [expr {$tns + $slack}]
+      }
+    }
+    puts $out [format "%-6s %-9s %10d %12.1f %12.1f %10d" $name $check $endpoints \
+      [expr {$worst * 1e12}] [expr {$tns * 1e12}] $failing]
   }
 }
 

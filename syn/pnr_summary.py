@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ["WC", "BC"]
-CHECKS = ["setup", "hold"]
+CHECKS = ["setup", "hold", "recovery", "removal"]
 SECTIONS = ["routing", "timing", "end"]
 
 
@@ -91,16 +91,17 @@ def corner_timing(path):
         raise ReportError(f"{path}: routing section incomplete")
 
     lines = sections["timing"]
-    if not lines or lines[0].split() != ["corner", "check", "worst_ps", "tns_ps", "failing"]:
+    header = ["corner", "check", "endpoints", "worst_ps", "tns_ps", "failing"]
+    if not lines or lines[0].split() != header:
         raise ReportError(f"{path}: timing table header missing")
     timing = {}
     for line in lines[1:]:
         fields = line.split()
-        if len(fields) != 5 or fields[0] not in CORNERS or fields[1] not in CHECKS:
+        if len(fields) != 6 or fields[0] not in CORNERS or fields[1] not in CHECKS:
             raise ReportError(f"{path}: unparsed timing line: {line}")
         try:
-            timing[(fields[0], fields[1])] = (float(fields[2]), float(fields[3]),
-                                              int(fields[4]))
+            timing[(fields[0], fields[1])] = (int(fields[2]), float(fields[3]),
+                                              float(fields[4]), int(fields[5]))
         except ValueError:
             raise ReportError(f"{path}: unparsed timing line: {line}") from None
     missing = [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in timing]
@@ -109,8 +110,8 @@ def corner_timing(path):
     return routing, timing
 
 
-# A corner with no constrained path reports an infinite slack, which fails
-# the unit because every port carries a delay.
+# A check with no endpoint reports an infinite slack, which fails the unit,
+# because every port carries a delay and every unit has asynchronous clears.
 def unconstrained(value):
     return abs(value) > 1e20
 
@@ -135,8 +136,9 @@ def unit_row(work):
     cols = []
     for corner in CORNERS:
         for check in CHECKS:
-            worst, tns, failing = timing[(corner, check)]
-            passed = passed and worst >= 0 and failing == 0 and not unconstrained(worst)
+            endpoints, worst, tns, failing = timing[(corner, check)]
+            passed = (passed and endpoints > 0 and worst >= 0 and failing == 0
+                      and not unconstrained(worst))
             cols.append(f"{slack_text(worst)} / {tns:.1f}")
     return passed, (f"| {work.name} | {float(die_area):,.0f} | {100 * float(utilization):.0f} % | "
                     f"{cells:,} | {macros} | {routing['UNROUTED_NETS']} | {drc} | "
@@ -148,16 +150,17 @@ def main():
         print("usage: pnr_summary.py UNIT_WORK_DIR...", file=sys.stderr)
         return 2
     print("| Unit | Die area (um2) | Utilization | Cells | Macros | Unrouted nets | DRC | "
-          "WC setup WS / TNS (ps) | WC hold WS / TNS (ps) | BC setup WS / TNS (ps) | "
-          "BC hold WS / TNS (ps) | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|")
+          + " | ".join(f"{corner} {check} WS / TNS (ps)" for corner in CORNERS
+                       for check in CHECKS)
+          + " | Result |")
+    print("|---" * (8 + len(CORNERS) * len(CHECKS)) + "|")
     status = 0
     for arg in sys.argv[1:]:
         work = Path(arg)
         try:
             passed, row = unit_row(work)
         except ReportError as error:
-            print(f"| {work.name} | error: {error} |||||||||||")
+            print(f"| {work.name} | error: {error} " + "|" * (7 + len(CORNERS) * len(CHECKS)))
             status = 1
             continue
         print(row)
