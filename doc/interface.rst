@@ -281,7 +281,9 @@ and tRC.
 
 The device's low-temperature code is returned as RATE_4X. Value 7 is treated
 as RATE_HOT. The worse rank of a channel sets that channel's interval and
-derating.
+derating. After an MR4 response on ``phyN_mrr_valid`` in cycle ``v``, the
+channel's new derating, rising or falling, is in force for every command on
+the PHY command port from cycle ``v+4`` on.
 
 Raw CA path and CA delay
 ------------------------
@@ -352,7 +354,9 @@ in the following table against the registers of the running set point.
 
 MRR occupies the data bus like a RD, so tCCD and tRTRS also apply between RD
 and MRR in either order. With derating active the DERATE register is added
-to tRCD, tRAS, tRPpb, tRPab, tRRD and tRC.
+to tRCD, tRAS, tRPpb, tRPab, tRRD and tRC. A rule takes DERATE when
+derating is in force at its earlier command (MR4 refresh rate), as the
+timing counters are loaded at that command.
 
 Bank state
 ----------
@@ -377,8 +381,10 @@ With CTRL.REF_EN clear no refresh is issued and no debt is counted, which
 is meant for bring-up only, since the device then keeps no data. A rank is
 refreshed at RATE_1X until its first MR4 read, and a rate change
 takes effect for the debt from the MRR that reads it. Refresh may also run
-ahead of the ticks (pull-in). The debt never falls below -16, well inside the
-device's own limit of 64 per-bank refreshes ahead.
+ahead of the ticks (pull-in). The counted debt never falls below -16. The
+device itself can run further ahead of its elapsed intervals, because the
+counted debt runs ahead of the device's own at every clock change (Refresh
+across a clock change).
 
 Refresh holds the banks it will refresh next in ``ref_block``. While a rank's
 debt is at or below REF_CFG.URGENT, one bank of the rank is held. While the
@@ -494,8 +500,10 @@ stays within the limit.
 
 An MR4 read of every rank in use falls due once in MR4_INTERVAL cycles, and a
 ZQ calibration of each rank in use once in ZQ_INTERVAL cycles. An interval of
-zero is taken as one cycle. A channel has one MRR awaiting its response and
-one calibration in progress at a time. When both ranks are due they are
+zero is taken as one cycle. A channel has one MR4 read awaiting its response
+and one calibration in progress at a time. The drift tracker's reads of
+OSC_LO and OSC_HI may be outstanding beside the MR4 read, and every MRR is
+answered in MRR order. When both ranks are due they are
 served in turn, rank 0 first after reset and otherwise the rank not served
 last, so a due rank is never passed over by the other rank more than once.
 
@@ -550,7 +558,9 @@ Software programs the target set point's registers, then writes FSW_CTRL with
 TARGET and REQ. The sequencer runs the steps below on both channels together.
 FSW_STATUS.BUSY (and STATUS.FSW_BUSY) reads high from the cycle after the
 request is written until its outcome, also for a request that is then
-refused, and STATUS.CUR_SP names the set point being clocked throughout.
+refused. STATUS.CUR_SP names the set point whose timing the channels last
+loaded, so between an acknowledge and a tagged ready it can differ from the
+set point being clocked.
 
 #. Slot write. With traffic running, for each rank in use: MRW FSP_WR selects
    the FSP slot that is not operating, then MRW of LATENCY, NWR, ODT_DQ,
@@ -562,7 +572,8 @@ refused, and STATUS.CUR_SP names the set point being clocked throughout.
    channels is at least eight per-bank refreshes ahead of its ticks (section
    5.3). New refreshes, MR4 reads and ZQ calibrations are then held off, and
    traffic keeps running until no refresh, ZQ calibration or MRR of either
-   channel is still in progress.
+   channel is still in progress. With CTRL.REF_EN clear the step issues no
+   refresh and the pull-in ends at once.
 #. Drain. The blackout starts: both channels stop taking commands from their
    queues, write data and read returns in flight complete, and every rank with
    an open bank is closed by PREA. Queued requests stay queued. The step ends
@@ -602,8 +613,8 @@ in the following table.
                                                    issues, ordering unchanged
    second FSW_CTRL.REQ                             refused as above, the
                                                    running switch continues
-   CTRL.INIT_START                                 ignored, and also after a
-                                                   fatal failure
+   CTRL.INIT_START                                 refused (INIT_REFUSED), and
+                                                   also after a fatal failure
    ECC_CTRL.EN change                              applied after the switch,
                                                    when the channels are idle
    write of the target's or running set point's    taken by the step that next
@@ -737,9 +748,15 @@ change, and in addition by the time that each edge between the acknowledge
 and the ready falls short of the longest period in play. This second part
 grows with the number of edges of the faster clock in that interval, by up to
 seven eighths of a period of the slower clock per edge between 3200 and
-400 MT/s. The refresh checker bounds the counted debt by POSTPONE, so the
-refresh margin of a training session must cover the return to the old clock
-with this excess.
+400 MT/s. Nothing gives the excess back, so it accumulates over clock changes.
+SP0 to SP3 and back with every ready 240 ns after its request leaves the
+device 65 to 67 per-bank refreshes ahead of its elapsed intervals after 16 or
+17 clock changes, and at the quarter rate with 500 ns handshakes each change
+from the slowest to the fastest set point adds about 30. No refresh is missed,
+because the counted debt stays at or above the device's own. Refreshes beyond
+the device's pull-in limit of eight tREFI earn it no further credit. The
+refresh checker bounds the counted debt by POSTPONE, so the refresh margin of
+a training session must cover the return to the old clock with this excess.
 
 Blackout
 --------
@@ -749,7 +766,19 @@ cycle after the last ACT, RD or WR issued on either channel before the FSP-OP
 writes to the cycle of the first ACT, RD or WR after them, with requests queued
 on both channels throughout. Its ``clk`` edges that fall outside the tFC
 interval after the last FSP-OP write must number at most 64 for every ordered
-pair of set points when the PHY ends its handshake within tFC.
+pair of set points. The figure holds when the PHY runs the new clock from its
+acknowledge and ends its handshake within tFC, with PHY read latencies of up
+to 9 cycles, the latencies of the test set points (``switch_every_pair`` of
+``make test``).
+
+Between the acknowledge and the ready the tFC timer subtracts the shorter of
+the two periods (tFC timer and time base). Every edge of a longer period in
+that interval therefore leaves the timer behind real time by the difference of
+the two periods. An edge of a slower old clock kept after the acknowledge adds
+(P_old - P_new) / P_new edges of the new clock outside tFC, seven for each
+edge of the 20 ns clock in a switch from SP3 to SP0. Step 3 completes every
+read return before FSP-OP, so each cycle of read latency above 9 can add one
+edge as well.
 
 Set-point change rules
 ----------------------
@@ -861,6 +890,26 @@ A session stopped by the margin keeps its place (code, tap and the coarse
 pass results), and the next session of that rank resumes there after refresh
 has caught up.
 
+The acknowledge-to-ready time of the PHY limits training at the quarter rate,
+because refresh counts the longest period on every edge of that interval
+(Refresh across a clock change). Let ``C`` be the per-bank intervals so
+counted in one handshake. Between SP0 and SP3 of the test configuration a
+quarter-rate interval is 6 cycles of 20 ns, so every 15 ns in which the 2.5 ns
+clock runs counts one interval. A session counts ``C`` at the request to T and
+again at the return. MARGIN must cover the return, that is ``C`` plus the
+intervals of one point and of tFC, and a point starts only while the debt
+is at most POSTPONE less MARGIN. After the paydown to -8 the debt is ``C - 8``
+at the start of the sweep, plus the few intervals of the drain, the slot
+writes and tFC. The
+debt at the end of a session must also stay at or below 48 (Refresh, pull-in).
+Together these need ``2 C`` plus the intervals of one point to be at most 50,
+so with points of up to two intervals the handshake may count at most 24
+intervals, about 360 ns of acknowledge-to-ready time at the 2.5 ns clock, with
+MARGIN set to ``C + 5`` or more. These figures are computed from the rules
+above and were not measured. A longer handshake leaves the debt above
+POSTPONE less MARGIN at the start of the sweep, so no point starts and both
+attempts of the rank fail.
+
 A MARGIN that the paydown cannot meet would otherwise stop the training for
 good, so a channel's attempt also fails after four consecutive sessions in
 which its engine completes no point. A point cut off because the other
@@ -888,7 +937,9 @@ than those of the other channel is thereby kept within POSTPONE as a channel
 still sweeping is.
 
 A time-out of any handshake in a session ends the training as a switch abort
-ends a switch (section 7.5), and T stays untrained. A time-out of a session's
+ends a switch (section 7.5), and T stays untrained. A time-out keeps the
+TRAINED flags and results of ranks already committed, so T stays untrained in
+the sense of CAT_CTRL.NEEDS while any rank in use lacks its flag. A time-out of a session's
 paydown, refresh wait or drain ends the training as an abort before FSP-OP
 ends a switch, with T untrained. The slot is recorded as invalid from the
 start of the VREF_CA writes of step 7 and as holding T again once every
@@ -996,6 +1047,16 @@ beat, each beat a single-line access to the same address. AxLOCK is ignored and
 exclusive accesses are answered OKAY, which tells the master that exclusives
 are not supported. AxCACHE and AxPROT are ignored. AxQOS is carried with every
 line.
+
+AxQOS raised to the port's minimum (PORT_QOS) is the line's priority level at
+the arbiter of its channel, and the arbiter grants the highest level first,
+round-robin among the sources at that level. A source that waits is lifted
+one level for every ARB_AGE cycles it has waited, up to level 15, so it is
+granted within 15 ARB_AGE periods plus one round of the eight sources at that
+level, while its kind is admitted. The aging lifts only the grant, so a line
+whose raised AxQOS is at least HIGH_QOS is high-QoS in the scheduler. Its commands are picked ahead of those
+of other lines and after those of urgent lines and refresh, and a waiting
+high-QoS line turns the bus direction towards itself (Registers).
 
 Writes
 ------
@@ -1218,7 +1279,7 @@ a unit's state is the value that unit shows after reset.
                                            [9:8] CAUSE, [31:16] aborts,
                                            saturating
    0x0DC   FSW_FATAL_LOG    RO    0        [1:0] STEP (as FATAL_STEP),
-                                           [5:4] SP clocked when the fatal
+                                           [5:4] CUR_SP when the fatal
                                            state was entered,
                                            [10:8] ABORT_STEP of the abort
                                            that led to it, [16] VALID
@@ -1239,9 +1300,10 @@ Both channels are idle after reset, and every rank reads RATE_1X in
 MR4_STATUS until its first MR4 read. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Every IRQ_STATUS bit is set by its
 event and cleared by writing one to it. An event in the cycle of the clear
-leaves its bit set. CUR_SP is the set point being clocked. A channel is idle
-when it holds no request, no scrub and no command or data in flight. Offsets
-0x07C and 0x0EC to 0x0FC are unmapped.
+leaves its bit set. CUR_SP names the set point whose timing the channels
+last loaded. A channel is idle when it holds no request, no scrub and no
+command or data in flight. Offsets 0x00C, 0x07C and 0x0EC to 0x0FC are
+unmapped.
 
 The events of the interrupt bits are listed in the following table.
 
@@ -1273,8 +1335,9 @@ The events of the interrupt bits are listed in the following table.
 A write of ECC_CE_LIMIT or REF_ALARM below the present count or debt raises
 nothing, and neither does a value of 0.
 
-CTRL.INIT_START is accepted when INIT_BUSY and FSW_BUSY are low and, once
-INIT_DONE is set, every host port and both channels are idle. Before the
+CTRL.INIT_START is accepted when INIT_BUSY and FSW_BUSY are low, no fatal
+switch failure is recorded and, once INIT_DONE is set, every host port and
+both channels are idle. Before the
 first initialization AXI requests may already wait in the ports, so the idle
 condition does not apply then. A refused start starts nothing and raises
 INIT_REFUSED. The other CTRL fields of that write are stored either way. An
@@ -1296,7 +1359,8 @@ been seen in that step. An abort after a failed DQ training of the target
 (section 15) has ABORT_STEP 7 (DQT) and ABORT_CAUSE 3. FATAL_STEP names the
 return step that failed (1 ACK, 2 READY, 3 WITHDRAW). The slot fields are zero until initialization writes
 slot 0. FSW_ABORT_LOG and FSW_FATAL_LOG take their fields from FSW_STATUS and
-CUR_SP in the cycle in which FSW_ABORT or FSW_FATAL is raised.
+CUR_SP (the set point whose timing was last loaded) in the cycle in which
+FSW_ABORT or FSW_FATAL is raised.
 
 The scheduler turns to writes when the queued write count reaches WR_HIGH and
 back to reads when it falls to WR_LOW, or earlier when the current direction
@@ -1441,8 +1505,9 @@ also updates the channel's ECC_FIRST registers when they hold no report.
    refresh debt of a rank reaching               IRQ_STATUS REF_NEAR raised
    REF_ALARM.LEVEL
    CTRL.INIT_START while initialization or a     nothing starts, IRQ_STATUS
-   switch runs, or after initialization while    INIT_REFUSED raised
-   a port or a channel is busy
+   switch runs, after a fatal failure, or after  INIT_REFUSED raised
+   initialization while a port or a channel is
+   busy
    failed training attempt of a rank             CAT_FAIL_LOG updated
    failed DQ training attempt of a rank          DQT_FAIL_LOG updated, IRQ_STATUS
                                                  DQT_FAIL raised
@@ -1823,7 +1888,9 @@ Lane ports
 ----------
 
 The lane ports take the running set point's results at every timing load
-(section 7), and the write DQ delay adds the rank's drift correction. During
+(section 7), and the write DQ delay adds the rank's drift correction. With
+DQT_CTRL.DQT_EN clear they carry, from each timing load, the result registers
+of the running set point as software wrote them. During
 DQ training the fields of the rank under training carry the point under test.
 A write DQ delay changes at any other time only in an update window
 (section 15.5).

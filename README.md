@@ -135,10 +135,16 @@ refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
-writes to one read with page locality across the four ports. The ECC-off
-cases count data beats on both channels. In the first the port streams use
-banks of their own, and in the second BANK_XOR spreads them over every bank of
-both ranks so that they collide in banks. The ECC-on case runs the traffic of
+writes to one read with page locality across the four ports. SP0 holds the
+minimums of an 8 Gb x16 LPDDR4X-3200 device in 2.5 ns cycles: tRCD 8, tRPpb 8,
+tRPab 9, tRAS 17, tRC 24, tRRD 4, tFAW 16, tCCD 4, tRTRS 5, tRTP 5, tWRPRE 16,
+tRTW 9, tWTR 12, tWTRR 1 and WL 4, with per-bank refresh (TREFI 195, tRFCpb
+56). The ECC-off cases count data beats on both channels. In the first every
+port writes a sequential stream through one bank of rank 0 and reads another
+through a second bank of its own (banks P and P + 4 for port P), with 16
+writes and 8 reads outstanding, so reads and writes never share a bank. In the
+second BANK_XOR spreads the streams over every bank of both ranks so that they
+collide in banks. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
 rows on all four ports. The two cases with drift tracking on run the traffic
