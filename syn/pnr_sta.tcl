@@ -70,6 +70,7 @@ foreach name [get_scenes] {
     set tns 0.0
     foreach path_end [find_timing_paths -scenes $name -path_delay $delay \
       -path_group $group -group_path_count 1000000 -endpoint_path_count 1] {
+      # Path slack reads in the platform time unit, picoseconds
       set slack [get_property $path_end slack]
       incr endpoints
       if {$slack < $worst} {
@@ -81,7 +82,7 @@ foreach name [get_scenes] {
       }
     }
     puts $out [format "%-6s %-9s %10d %12.1f %12.1f %10d" $name $check $endpoints \
-      [expr {$worst * 1e12}] [expr {$tns * 1e12}] $failing]
+      $worst $tns $failing]
   }
 }
 
