@@ -404,15 +404,17 @@ can use them.
 `make pnr` lays out each unit alone with the stock OpenROAD flow for ASAP7,
 from one set of flow settings (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`). The
 clock is 2.5 ns and every port but the clock carries a 0.5 ns input or output
-delay. Only `rst_n` is a false path, because it comes from the reset
-synchronizer of `pdm_top`. A unit of fewer than 40,000 cells is laid out
+delay for setup and a zero delay for hold. `rst_n` comes from the reset
+synchronizer of `pdm_top` and is released on a `clk` edge, so its release is
+timed as recovery and removal at every asynchronous clear on the reset tree
+that the flow builds. A unit of fewer than 40,000 cells is laid out
 whole, and a larger one at a reduced size set by its parameters. After the
 final stage the routed design is timed on the extracted parasitics at the
 slow (WC) and fast (BC) corners, and `make pnr-summary` reads the flow's
 reports into the table below. It fails on a missing report, section or line
 it cannot parse. A unit passes with every signal net routed, no violation
-left by the detail router and no negative setup or hold slack at either
-corner.
+left by the detail router, and no negative setup, hold, recovery or removal
+slack at either corner, with at least one recovery and one removal check.
 
 The units below were laid out by `make pnr` at the commit given for each
 and tabled by `make pnr-summary` at that commit. The ECC and DFI units hold two RAM
