@@ -325,7 +325,11 @@ with ``fsw_traffic_en`` high. At zero it is urgent. The oldest urgent entry
 that can issue (past stage B, unblocked, copied if a write-back, and not
 waiting for beats, a merge or a fill) is the head. The head's bank is masked
 for every other entry, the head may close a row that other entries hit, and
-the bus direction follows the head. ``sched_head_valid`` and
+the bus direction follows the head. While the head hits its open row and its
+WR is not held, the column candidates of the other rank are masked for every
+other entry as well. Each column command of the other rank restarts the
+head's tRTRS, and with tCCD below tRTRS a stream of them would otherwise
+pass the head for as long as it lasted. ``sched_head_valid`` and
 ``sched_head_rank`` tell the refresh engine, one cycle late, that a head
 waits and on which rank.
 
@@ -544,6 +548,10 @@ The bound follows from these steps.
    the urgent order.
 #. From its third cycle as head, no other entry has a command accepted to the
    head's bank, and every accepted column command has the head's direction.
+   From the third cycle in which the head hits its row with its WR not held,
+   every column command of another entry goes to the head's rank. It places
+   on the head only the tCCD that it also places on the next command of its
+   own rank, so the head's candidate is formed no later than theirs.
    The head's candidate wins stage 2 whenever it is formed, except against a
    refresh PRE and against a row command of an older urgent entry that waits
    for its merge report or its beats, and once presented it is held. An entry
@@ -761,9 +769,10 @@ unproven are listed in the following table.
    1, 2   urgency within SCHED_STARVE in age order,       ``sched_starve``          ``pdm_sched``     unbounded (k 5)
           blockers older
    3      head as defined, its bank and bus direction     ``sched_head``            ``pdm_sched``     unbounded (k 5)
-          kept, its candidate once its permit is up, its
-          stage 2 win, and it gives way two cycles after
-          its final command
+          kept, the other rank's column commands kept
+          off while it hits its row, its candidate once
+          its permit is up, its stage 2 win, and it gives
+          way two cycles after its final command
    3      head's command accepted within 12 counted       ``sched_head_step``       ``pdm_sched``     unbounded (k 11)
           cycles of a cycle in which its permit is up
    3      a permit rises within the longest rule from     ``timing``                ``pdm_timing``    unbounded (k 10)
@@ -814,7 +823,11 @@ The scheduler proofs run on four entries (two host, two channel) with one
 rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
 3, and merge, fill and copy latencies of 2. They run on the scheduler with
 the held head command, which no harness asserts by itself. The step proof
-relies on it only through the design. The timing permits of these proofs
+relies on it only through the design. Because every rule has one spacing in
+these proofs, tCCD is never below tRTRS there, and the step proof alone would
+not show a head passed over by column commands of the other rank. That case
+rests on the rank mask that ``sched_head`` proves and is run in simulation by
+the unit case ``head_rank_pass``. The timing permits of these proofs
 are free inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
 with every rule given one spacing, so that a permit is low for at most 2
 cycles after a command that clears it. At one spacing the contract's floor
@@ -1101,6 +1114,10 @@ check and ends with a drain under a cycle watchdog.
                              with ``dfi_wr_hold`` of each rank raised for 2 to 13 or 100
                              to 699 cycles at a time, no WR of a held rank accepted and
                              at least 50 each of its RD, ACT and PRE accepted
+   head_rank_pass            a row-hit RD of rank 0 behind a stream of row-hit RDs to
+                             rank 1 with tCCD 4 and tRTRS 5, SCHED_STARVE = 64, at least
+                             16 of them ahead of it and its RD within S_col + 2 cycles
+                             of its first cycle as head
    ========================  ============================================================
 
 The ECC tests drive the ECC unit side from the testbench, which acts as a

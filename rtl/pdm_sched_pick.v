@@ -153,6 +153,7 @@ module pdm_sched_pick #(
 
   reg                     pick_head_any_q;
   reg     [BANK_ID_W-1:0] pick_head_id_q;
+  reg                     pick_head_col_q;
   wire    [  ENTRIES-1:0] pick_hit_s1;
   wire    [  ENTRIES-1:0] pick_open_s1;
   reg     [    BANKS-1:0] pick_used_rd_s1;
@@ -202,6 +203,7 @@ module pdm_sched_pick #(
   wire [ENTRIES-1:0] pick_act_s1;
   wire [ENTRIES-1:0] pick_pre_s1;
   wire [ENTRIES-1:0] pick_high_s1;
+  wire [ENTRIES-1:0] pick_wr_held_s1;
   wire [BANKS-1:0] pick_ref_pre_s1;
 
   // A rank with every bank held waits for a REFAB, and hits on its open rows
@@ -218,6 +220,7 @@ module pdm_sched_pick #(
       wire                 cand_dir_ok;
       wire                 cand_row_dir_ok;
       wire                 cand_wr_held;
+      wire                 cand_rank_held;
 
       assign cand_id = pick_addr[ADDR_W*g+ID_LSB+:BANK_ID_W];
       assign cand_rank = cand_id[BANK_ID_W-1];
@@ -227,10 +230,18 @@ module pdm_sched_pick #(
       assign cand_dir_ok = (pick_wr_phase[g] == pick_dir_write);
       assign cand_row_dir_ok = (pick_row_write[g] == pick_dir_write);
       assign cand_wr_held = pick_wr_phase[g] && dfi_wr_hold[cand_rank];
+      assign pick_wr_held_s1[g] = cand_wr_held;
+
+      // A head that waits for its column command keeps the other rank off the
+      // bus, unless a write hold stops the head's WR. Each column command there
+      // restarts the head's tRTRS, and with tCCD below tRTRS the next one is
+      // formed before the head's candidate.
+      assign cand_rank_held = pick_head_col_q && (pick_head_id_q[BANK_ID_W-1] != cand_rank);
 
       assign pick_col_s1[g] = pick_active[g] && pick_hit_s1[g] && cand_col_ready && cand_dir_ok &&
-          cand_free && !pick_kill_bus_s1 && !cand_held && !pick_rank_held[cand_rank] &&
-          !(ref_block[cand_id] && ref_urgent[cand_rank]) && !cand_wr_held;
+          cand_free && !pick_kill_bus_s1 && !cand_held && !cand_rank_held &&
+          !pick_rank_held[cand_rank] && !(ref_block[cand_id] && ref_urgent[cand_rank]) &&
+          !cand_wr_held;
 
       // Rows are opened and closed for the current direction only, because a row
       // opened for the other direction would hold its bank against this one. A
@@ -269,6 +280,7 @@ module pdm_sched_pick #(
   wire [  ENTRIES-1:0] pick_head_s1;
   reg  [BANK_ID_W-1:0] pick_head_id_s1;
   reg                  pick_head_write_s1;
+  wire                 pick_head_col_s1;
 
   assign pick_urgent_ok = pick_active & pick_urgent;
 
@@ -294,15 +306,19 @@ module pdm_sched_pick #(
     end
   end
 
+  assign pick_head_col_s1 = |(pick_head_s1 & pick_hit_s1 & ~pick_wr_held_s1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_head       <= {ENTRIES{1'b0}};
       pick_head_any_q <= 1'b0;
       pick_head_id_q  <= {BANK_ID_W{1'b0}};
+      pick_head_col_q <= 1'b0;
     end else begin
       pick_head       <= pick_head_s1;
       pick_head_any_q <= |pick_urgent_ok;
       pick_head_id_q  <= pick_head_id_s1;
+      pick_head_col_q <= pick_head_col_s1;
     end
   end
 

@@ -670,6 +670,50 @@ module pdm_sched_checker #(
   a_head_dir :
   assert property (@(posedge clk) disable iff (!armed) !head_dir_bad);
 
+  // Other rank kept off the bus while the head waits for its column command
+  // A column candidate of the other rank is masked in the cycle after the
+  // head hits its row, and reaches the slot two cycles later.
+  logic [31:0] head_col_now;
+  logic [31:0] head_col_q;
+  logic [31:0] head_col_qq;
+  logic [31:0] head_col_qqq;
+  logic        head_rank_bad;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE; e++) begin
+      logic [3:0] id;
+      id = addr[25*e+21+:4];
+      head_col_now[e] = tim_bank_open[id] && (tim_bank_row[16*id+:16] == addr[25*e+5+:16]) &&
+          !((phase[2*e+:2] == PH_WR) && dfi_wr_hold[id[3]]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_col_q   <= '0;
+      head_col_qq  <= '0;
+      head_col_qqq <= '0;
+    end else begin
+      head_col_q   <= head_col_now;
+      head_col_qq  <= head_col_q;
+      head_col_qqq <= head_col_qq;
+    end
+  end
+
+  always_comb begin
+    head_rank_bad = 1'b0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (head[e] && head_q[e] && head_qq[e] && head_col_qqq[e] && sched_cmd_valid &&
+          dfi_sched_accept && !sched_cmd_refresh && (sched_cmd_entry != e[4:0]) &&
+          ((sched_cmd == RD) || (sched_cmd == WR)) && (sched_cmd_rank != addr[25*e+24])) begin
+        head_rank_bad = 1'b1;
+      end
+    end
+  end
+
+  a_head_rank :
+  assert property (@(posedge clk) disable iff (!armed) !head_rank_bad);
+
   // Head is the oldest urgent entry that can issue, one cycle late
   logic [31:0] head_due;
 

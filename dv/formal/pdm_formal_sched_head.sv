@@ -278,6 +278,7 @@ module pdm_formal_sched_head #(
   wire [ENTRIES-1:0] pre_due_vec;
   wire [ENTRIES-1:0] win_rival_vec;
   wire [ENTRIES-1:0] withdrawn_vec;
+  wire [ENTRIES-1:0] rank_kept_vec;
 
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_head
@@ -317,6 +318,27 @@ module pdm_formal_sched_head #(
           if (col) begin
             a_sched_head_dir : assert ((cmd == PDM_CMD_WR) == head_write);
           end
+        end
+      end
+
+      // Head rank: once the settled head has hit its row for three cycles, no
+      // other entry's column command to the other rank is accepted
+      reg [2:0] hit_run_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hit_run_q <= 3'd0;
+        end else begin
+          hit_run_q <= {
+            hit_run_q[1:0],
+            u_starve.bank_open_q[head_id] && (u_starve.bank_row_q[head_id] == addr[5])
+          };
+        end
+      end
+
+      always @(*) begin
+        if (!first && rst_n && settled && hit_run_q[2] && col && (cmd_entry != INDEX)) begin
+          a_sched_head_rank : assert (cmd_id[3] == head_id[3]);
         end
       end
 
@@ -459,7 +481,22 @@ module pdm_formal_sched_head #(
         end
       end
 
+      // Another entry hits an open row of the other rank while the head's
+      // column command is accepted
+      wire [ENTRIES-1:0] other_rank_hit;
+
+      for (f = 0; f < ENTRIES; f = f + 1) begin : g_other_rank
+        wire [3:0] other_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*f+ID_LSB+:4];
+        wire [ADDR_W-1:0] other_addr = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*f+:ADDR_W];
+
+        assign other_rank_hit[f] = (f != e) && (other_id[3] != head_id[3]) &&
+            u_starve.u_env.u_sched.sched_active[f] && u_starve.bank_open_q[other_id] &&
+            (u_starve.bank_row_q[other_id] == other_addr[5]);
+      end
+
       assign same_bank_vec[e] = head[e] && (same_bank_active != {ENTRIES{1'b0}});
+      assign rank_kept_vec[e] = settled && hit_run_q[2] && named[e] && col &&
+          (other_rank_hit != {ENTRIES{1'b0}});
       assign col_due_vec[e] = col_due;
       assign act_due_vec[e] = act_due;
       assign pre_due_vec[e] = pre_due;
@@ -489,6 +526,7 @@ module pdm_formal_sched_head #(
           c_sched_head_pre_due : cover (|pre_due_vec);
           c_sched_head_win_rival : cover (|win_rival_vec);
           c_sched_head_same_bank : cover (|same_bank_vec);
+          c_sched_head_rank_kept : cover (|rank_kept_vec);
         end
       end
     end

@@ -541,6 +541,57 @@ async def dr19_held_head_steals(dut):
 
 
 @cocotb.test()
+async def head_rank_pass(dut):
+    """A row-hit RD of rank 0 waits behind a stream of row-hit RDs to rank 1
+    with tCCD 4 below tRTRS 5, so each rank 1 RD restarts its tRTRS before
+    its candidate can be formed. Once it is head, its RD must follow within
+    the column step of the bound, S_col and the two cycles a new head takes
+    to settle."""
+    tim = dict(TIM_3200, trtrs=5)
+    env = SchedEnv(dut, seed=83, tim=tim, starve=64)
+    await env.start()
+    env.queue(READ, 0, 0, 5, 0)
+    env.queue(READ, 1, 0, 9, 0)
+    await env.run(60)
+
+    col = [1]
+
+    def source(env):
+        if len(env.pending) < 4:
+            env.queue(READ, 1, 0, 9, col[0] % 32)
+            col[0] += 1
+
+    env.source = source
+    await env.run(100)
+    victim = env.queue(READ, 0, 0, 5, 1)
+    head_bits = dut.u_sched.u_pick.pick_head
+    head_at = None
+    for _ in range(3000):
+        await env.step()
+        if head_at is None and victim.entry is not None and victim.cmds == [] and \
+                int(head_bits.value) >> victim.entry & 1:
+            head_at = env.cyc - 1
+    await env.drain(20000)
+    report(env, "head_rank_pass")
+    env.check()
+
+    # Column step of the scheduler description at this timing, no derating
+    loop = 4
+    t_col = max(tim["trcd"], tim["tccd"], tim["trtrs"], tim["trtw"], tim["twtr"], tim["twtrr"])
+    u_col = max(tim["tccd"], tim["trtrs"], tim["trtw"], tim["twtr"], tim["twtrr"])
+    s_col = t_col + loop + 3 * (u_col + loop)
+    assert victim.cmds, "rank 0 RD never accepted"
+    accepted = victim.cmds[0][0]
+    passed = sum(1 for cyc in env.col_cycles if victim.adm < cyc < accepted)
+    dut._log.info(f"head_rank_pass: rank 0 RD admitted {victim.adm}, head {head_at}, "
+                  f"accepted {accepted}, {passed} rank 1 RDs ahead of it, S_col {s_col}")
+    assert passed >= 16, f"only {passed} rank 1 RDs passed the rank 0 RD"
+    assert head_at is not None, "rank 0 RD never head"
+    assert accepted - head_at <= s_col + 2, \
+        f"rank 0 RD accepted {accepted - head_at} cycles after it became head, S_col {s_col}"
+
+
+@cocotb.test()
 async def wr_hold_ranks(dut):
     """The issue unit holds the WRs of each rank at random, for a few cycles
     as an update window does and for hundreds of cycles as after a switch.
