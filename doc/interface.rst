@@ -991,7 +991,10 @@ Supported bursts
 ----------------
 
 Each port accepts INCR and WRAP bursts of every legal length, size and
-alignment, narrow transfers and sparse strobes. A FIXED burst is served beat by
+alignment, narrow transfers and sparse strobes. A WRAP burst accesses each line
+of its window once. A WRAP burst that starts inside a line and wraps back into
+it therefore writes that line once with the strobes of its first and last beats
+together, or reads it once for both. A FIXED burst is served beat by
 beat, each beat a single-line access to the same address. AxLOCK is ignored and
 exclusive accesses are answered OKAY, which tells the master that exclusives
 are not supported. AxCACHE and AxPROT are ignored. AxQOS is carried with every

@@ -115,6 +115,15 @@ module pdm_port_rd #(
   assign port_ar_qos    = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+13+:PDM_QOS_W];
   assign port_ar_region = ({4'd0, port_ar_len} + 12'd1) << port_ar_size;
 
+  // A wrap over several lines is split from the start of the line it starts
+  // in, so each line of its window is read once. When it starts inside that
+  // line, R comes back to the line for its last beats.
+  wire port_ar_multi;
+  wire port_ar_reenter;
+
+  assign port_ar_multi = (port_ar_burst == PDM_BURST_WRAP) && (port_ar_region > 12'd64);
+  assign port_ar_reenter = port_ar_multi && ((port_ar_addr[5:0] & (6'h3f << port_ar_size)) != 6'd0);
+
   // ===========================================================================
   // Burst table state
   // ===========================================================================
@@ -122,6 +131,7 @@ module pdm_port_rd #(
   reg  [      BURSTS-1:0] port_bt_started_q;
   reg  [      BURSTS-1:0] port_bt_done_q;
   reg  [      BURSTS-1:0] port_bt_split_q;
+  reg  [      BURSTS-1:0] port_bt_reenter_q;
   reg  [       TAG_W-1:0] port_bt_head_q;
   reg  [       TAG_W-1:0] port_bt_tail_q;
   reg  [AXI_ID_WIDTH-1:0] port_bt_id_q          [0:BURSTS-1];
@@ -253,7 +263,7 @@ module pdm_port_rd #(
       port_split_tag_q    <= {TAG_W{1'b0}};
     end else if (port_split_load) begin
       port_split_active_q <= 1'b1;
-      port_split_addr_q   <= port_ar_addr;
+      port_split_addr_q   <= port_ar_multi ? {port_ar_addr[31:6], 6'd0} : port_ar_addr;
       port_split_left_q   <= {1'b0, port_ar_len} + 9'd1;
       port_split_size_q   <= port_ar_size;
       port_split_burst_q  <= port_ar_burst;
@@ -363,6 +373,11 @@ module pdm_port_rd #(
   reg  [             2:0] port_r_size_q;
   reg  [             1:0] port_r_burst_q;
   reg  [AXI_ID_WIDTH-1:0] port_r_id_q;
+  reg                     port_r_reenter_q;
+  reg                     port_r_first_q;
+  reg                     port_r_tail_q;
+  reg  [             5:0] port_r_start_q;
+  reg  [      LINK_W-1:0] port_r_hold_q;
 
   // Current line and beat
   wire [      LINK_W-1:0] port_r_line;
@@ -375,11 +390,17 @@ module pdm_port_rd #(
   wire                    port_r_line_end;
   wire                    port_r_credit;
   wire                    port_r_issue;
+  wire                    port_r_keep;
+  wire                    port_r_advance;
   wire                    port_r_consume;
   wire                    port_r_finish;
 
-  assign port_r_line      = port_bt_lhead_q[port_r_tag_q];
-  assign port_r_have_line = (port_bt_lcount_q[port_r_tag_q] != {COUNT_W{1'b0}});
+  // The first line of a burst that wraps back into it leaves the line list
+  // after its first beats but keeps its slot for the beats at the end of the
+  // burst, which are read from the same slot.
+  assign port_r_keep      = port_r_reenter_q && port_r_first_q;
+  assign port_r_line      = port_r_tail_q ? port_r_hold_q : port_bt_lhead_q[port_r_tag_q];
+  assign port_r_have_line = port_r_tail_q || (port_bt_lcount_q[port_r_tag_q] != {COUNT_W{1'b0}});
   assign port_r_beat      = port_r_addr_q[5:4];
 
   pdm_port_beat u_r_beat (
@@ -394,7 +415,8 @@ module pdm_port_rd #(
   assign port_r_line_end = port_r_last || (port_r_burst_q == PDM_BURST_FIXED)
                         || (port_r_next_low[11:6] != port_r_addr_q[11:6]);
   assign port_r_issue = port_r_active_q && port_r_have_line && port_r_credit && port_r_beat_ready;
-  assign port_r_consume = port_r_issue && port_r_line_end;
+  assign port_r_advance = port_r_issue && port_r_line_end && !port_r_tail_q;
+  assign port_r_consume = port_r_issue && port_r_line_end && !port_r_keep;
   assign port_r_finish = port_r_issue && port_r_last;
 
   // Next burst: the oldest candidate whose first line is complete, else the
@@ -445,27 +467,46 @@ module pdm_port_rd #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_r_active_q <= 1'b0;
-      port_r_tag_q    <= {TAG_W{1'b0}};
-      port_r_addr_q   <= 12'd0;
-      port_r_left_q   <= 8'd0;
-      port_r_len_q    <= 8'd0;
-      port_r_size_q   <= 3'd0;
-      port_r_burst_q  <= 2'd0;
-      port_r_id_q     <= {AXI_ID_WIDTH{1'b0}};
+      port_r_active_q  <= 1'b0;
+      port_r_tag_q     <= {TAG_W{1'b0}};
+      port_r_addr_q    <= 12'd0;
+      port_r_left_q    <= 8'd0;
+      port_r_len_q     <= 8'd0;
+      port_r_size_q    <= 3'd0;
+      port_r_burst_q   <= 2'd0;
+      port_r_id_q      <= {AXI_ID_WIDTH{1'b0}};
+      port_r_reenter_q <= 1'b0;
+      port_r_first_q   <= 1'b0;
+      port_r_tail_q    <= 1'b0;
+      port_r_start_q   <= 6'd0;
+      port_r_hold_q    <= {LINK_W{1'b0}};
     end else if (port_r_load) begin
-      port_r_active_q <= 1'b1;
-      port_r_tag_q    <= port_r_pick;
-      port_r_addr_q   <= port_bt_addr_q[port_r_pick];
-      port_r_left_q   <= port_bt_len_q[port_r_pick];
-      port_r_len_q    <= port_bt_len_q[port_r_pick];
-      port_r_size_q   <= port_bt_size_q[port_r_pick];
-      port_r_burst_q  <= port_bt_burst_q[port_r_pick];
-      port_r_id_q     <= port_bt_id_q[port_r_pick];
+      port_r_active_q  <= 1'b1;
+      port_r_tag_q     <= port_r_pick;
+      port_r_addr_q    <= port_bt_addr_q[port_r_pick];
+      port_r_left_q    <= port_bt_len_q[port_r_pick];
+      port_r_len_q     <= port_bt_len_q[port_r_pick];
+      port_r_size_q    <= port_bt_size_q[port_r_pick];
+      port_r_burst_q   <= port_bt_burst_q[port_r_pick];
+      port_r_id_q      <= port_bt_id_q[port_r_pick];
+      port_r_reenter_q <= port_bt_reenter_q[port_r_pick];
+      port_r_first_q   <= 1'b1;
+      port_r_tail_q    <= 1'b0;
+      port_r_start_q   <= port_bt_addr_q[port_r_pick][11:6];
     end else if (port_r_issue) begin
       port_r_active_q <= !port_r_last;
       port_r_addr_q   <= port_r_next_low;
       port_r_left_q   <= port_r_left_q - 8'd1;
+      if (port_r_line_end) begin
+        port_r_first_q <= 1'b0;
+      end
+      if (port_r_line_end && port_r_keep) begin
+        port_r_hold_q <= port_r_line;
+      end
+      if (port_r_line_end && !port_r_last && port_r_reenter_q
+          && (port_r_next_low[11:6] == port_r_start_q)) begin
+        port_r_tail_q <= 1'b1;
+      end
     end
   end
 
@@ -495,6 +536,7 @@ module pdm_port_rd #(
       port_bt_started_q <= {BURSTS{1'b0}};
       port_bt_done_q    <= {BURSTS{1'b0}};
       port_bt_split_q   <= {BURSTS{1'b0}};
+      port_bt_reenter_q <= {BURSTS{1'b0}};
       port_bt_head_q    <= {TAG_W{1'b0}};
       port_bt_tail_q    <= {TAG_W{1'b0}};
       for (entry = 0; entry < BURSTS; entry = entry + 1) begin
@@ -517,15 +559,15 @@ module pdm_port_rd #(
           port_bt_ltail_q[entry] <= port_split_link;
           if ((port_bt_lcount_q[entry] == {COUNT_W{1'b0}})
               || ((port_bt_lcount_q[entry] == {{(COUNT_W - 1) {1'b0}}, 1'b1})
-                  && port_r_consume && (port_r_tag_q == entry[TAG_W-1:0]))) begin
+                  && port_r_advance && (port_r_tag_q == entry[TAG_W-1:0]))) begin
             port_bt_lhead_q[entry] <= port_split_link;
-          end else if (port_r_consume && (port_r_tag_q == entry[TAG_W-1:0])) begin
+          end else if (port_r_advance && (port_r_tag_q == entry[TAG_W-1:0])) begin
             port_bt_lhead_q[entry] <= port_r_line_next;
           end
-          if (!(port_r_consume && (port_r_tag_q == entry[TAG_W-1:0]))) begin
+          if (!(port_r_advance && (port_r_tag_q == entry[TAG_W-1:0]))) begin
             port_bt_lcount_q[entry] <= port_bt_lcount_q[entry] + 1'b1;
           end
-        end else if (port_r_consume && (port_r_tag_q == entry[TAG_W-1:0])) begin
+        end else if (port_r_advance && (port_r_tag_q == entry[TAG_W-1:0])) begin
           port_bt_lhead_q[entry]  <= port_r_line_next;
           port_bt_lcount_q[entry] <= port_bt_lcount_q[entry] - 1'b1;
         end
@@ -548,6 +590,7 @@ module pdm_port_rd #(
         port_bt_started_q[port_bt_tail_q] <= 1'b0;
         port_bt_done_q[port_bt_tail_q]    <= 1'b0;
         port_bt_split_q[port_bt_tail_q]   <= 1'b0;
+        port_bt_reenter_q[port_bt_tail_q] <= port_ar_reenter;
         port_bt_id_q[port_bt_tail_q]      <= port_ar_id;
         port_bt_addr_q[port_bt_tail_q]    <= port_ar_addr[11:0];
         port_bt_len_q[port_bt_tail_q]     <= port_ar_len;

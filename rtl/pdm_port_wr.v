@@ -62,7 +62,7 @@ module pdm_port_wr #(
   localparam integer TAG_W = 3;
   localparam integer PEND_W = 4;
 
-  localparam integer AW_W = TAG_W + PDM_QOS_W + 2 + 3 + 8 + PDM_ADDR_W;
+  localparam integer AW_W = 1 + TAG_W + PDM_QOS_W + 2 + 3 + 8 + PDM_ADDR_W;
   localparam integer W_W = PDM_DATA_W + PDM_STRB_W;
   localparam integer LINE_DATA_W = PDM_LINE_BYTES * 8;
   localparam integer LINE_W      = TAG_W + PDM_QOS_W + 1 + PDM_BANK_W + PDM_ROW_W + PDM_COL_W
@@ -96,6 +96,14 @@ module pdm_port_wr #(
   assign s_axi_wready  = !port_w_full;
   assign port_w_push   = s_axi_wvalid && s_axi_wready;
 
+  // A wrap over several lines that starts inside a line ends in that line
+  wire [11:0] port_aw_region;
+  wire        port_aw_reenter;
+
+  assign port_aw_region = ({4'd0, s_axi_awlen} + 12'd1) << s_axi_awsize;
+  assign port_aw_reenter = (s_axi_awburst == PDM_BURST_WRAP) && (port_aw_region > 12'd64)
+                        && ((s_axi_awaddr[5:0] & (6'h3f << s_axi_awsize)) != 6'd0);
+
   pdm_fifo #(
       .WIDTH (AW_W),
       .DEPTH (AW_DEPTH),
@@ -105,7 +113,13 @@ module pdm_port_wr #(
       .rst_n(rst_n),
       .push(port_aw_push),
       .push_data({
-        port_bt_tail_q, s_axi_awqos, s_axi_awburst, s_axi_awsize, s_axi_awlen, s_axi_awaddr
+        port_aw_reenter,
+        port_bt_tail_q,
+        s_axi_awqos,
+        s_axi_awburst,
+        s_axi_awsize,
+        s_axi_awlen,
+        s_axi_awaddr
       }),
       .pop(port_aw_pop),
       .pop_data(port_aw_head),
@@ -148,6 +162,11 @@ module pdm_port_wr #(
   reg  [             TAG_W-1:0] port_asm_tag_q;
   reg  [       LINE_DATA_W-1:0] port_asm_data_q;
   reg  [   PDM_LINE_MASK_W-1:0] port_asm_mask_q;
+  reg                           port_asm_reenter_q;
+  reg                           port_asm_first_q;
+  reg  [                   5:0] port_asm_start_q;
+  reg  [       LINE_DATA_W-1:0] port_asm_stash_data_q;
+  reg  [   PDM_LINE_MASK_W-1:0] port_asm_stash_mask_q;
 
   // Burst context: the open burst, or the AW at the head of the buffer
   wire [        PDM_ADDR_W-1:0] port_asm_addr;
@@ -157,16 +176,20 @@ module pdm_port_wr #(
   wire [                   1:0] port_asm_burst;
   wire [         PDM_QOS_W-1:0] port_asm_qos;
   wire [             TAG_W-1:0] port_asm_tag;
+  wire                          port_asm_reenter;
+  wire                          port_asm_first;
   wire                          port_asm_ctx;
 
-  assign port_asm_ctx   = port_asm_active_q || !port_aw_empty;
-  assign port_asm_addr  = port_asm_active_q ? port_asm_addr_q : port_aw_head[31:0];
-  assign port_asm_len   = port_asm_active_q ? port_asm_len_q : port_aw_head[39:32];
-  assign port_asm_left  = port_asm_active_q ? port_asm_left_q : port_aw_head[39:32];
-  assign port_asm_size  = port_asm_active_q ? port_asm_size_q : port_aw_head[42:40];
-  assign port_asm_burst = port_asm_active_q ? port_asm_burst_q : port_aw_head[44:43];
-  assign port_asm_qos   = port_asm_active_q ? port_asm_qos_q : port_aw_head[48:45];
-  assign port_asm_tag   = port_asm_active_q ? port_asm_tag_q : port_aw_head[51:49];
+  assign port_asm_ctx     = port_asm_active_q || !port_aw_empty;
+  assign port_asm_addr    = port_asm_active_q ? port_asm_addr_q : port_aw_head[31:0];
+  assign port_asm_len     = port_asm_active_q ? port_asm_len_q : port_aw_head[39:32];
+  assign port_asm_left    = port_asm_active_q ? port_asm_left_q : port_aw_head[39:32];
+  assign port_asm_size    = port_asm_active_q ? port_asm_size_q : port_aw_head[42:40];
+  assign port_asm_burst   = port_asm_active_q ? port_asm_burst_q : port_aw_head[44:43];
+  assign port_asm_qos     = port_asm_active_q ? port_asm_qos_q : port_aw_head[48:45];
+  assign port_asm_tag     = port_asm_active_q ? port_asm_tag_q : port_aw_head[51:49];
+  assign port_asm_reenter = port_asm_active_q ? port_asm_reenter_q : port_aw_head[52];
+  assign port_asm_first   = !port_asm_active_q || port_asm_first_q;
 
   // Next beat and line end
   wire [11:0] port_asm_next_low;
@@ -185,9 +208,20 @@ module pdm_port_wr #(
   assign port_asm_line_end = port_asm_last || (port_asm_burst == PDM_BURST_FIXED)
                            || (port_asm_next_low[11:6] != port_asm_addr[11:6]);
 
+  // The first line of a burst that wraps back into it is parked at its line
+  // end and resumed before the last beats, so the line is sent once with
+  // the bytes of both parts.
+  wire port_asm_park;
+  wire port_asm_resume;
+
+  assign port_asm_park = port_asm_line_end && port_asm_reenter && port_asm_first;
+  assign port_asm_resume = port_asm_line_end && port_asm_reenter && !port_asm_last
+                        && (port_asm_next_low[11:6] == port_asm_start_q);
+
   // Merge the beat into its 16-byte slot of the line
   wire [PDM_LINE_MASK_W-1:0] port_asm_beat_mask;
   wire [PDM_LINE_MASK_W-1:0] port_asm_mask;
+  wire [PDM_LINE_MASK_W-1:0] port_asm_mask_next;
   reg  [    LINE_DATA_W-1:0] port_asm_data;
   wire [     PDM_DATA_W-1:0] port_w_data;
   wire [     PDM_STRB_W-1:0] port_w_strb;
@@ -205,6 +239,10 @@ module pdm_port_wr #(
                                      : port_asm_data_q[byte_index*8+:8];
     end
   end
+
+  // Mask after the beat
+  assign port_asm_mask_next = port_asm_resume ? port_asm_stash_mask_q
+                            : port_asm_line_end ? {PDM_LINE_MASK_W{1'b0}} : port_asm_mask;
 
   // Line coordinates
   wire                  port_asm_chan;
@@ -237,8 +275,9 @@ module pdm_port_wr #(
   reg                   port_wdec_valid_q;
   reg  [PDM_ADDR_W-1:0] port_wdec_addr_q;
 
-  assign port_asm_error = port_asm_line_end && port_asm_decerr;
-  assign port_asm_send = port_asm_line_end && !port_asm_decerr && (|port_asm_mask);
+  assign port_asm_error = port_asm_line_end && !port_asm_park && port_asm_decerr;
+  assign port_asm_send  = port_asm_line_end && !port_asm_park && !port_asm_decerr
+                       && (|port_asm_mask);
   assign port_asm_room  = port_asm_error ? (!port_wdec_valid_q || wr_decerr_taken)
                         : port_asm_send ? !port_line_full[port_asm_chan] : 1'b1;
   assign port_asm_go = port_asm_ctx && !port_w_empty && port_asm_room;
@@ -265,13 +304,35 @@ module pdm_port_wr #(
       port_asm_burst_q  <= port_asm_burst;
       port_asm_qos_q    <= port_asm_qos;
       port_asm_tag_q    <= port_asm_tag;
-      port_asm_mask_q   <= port_asm_line_end ? {PDM_LINE_MASK_W{1'b0}} : port_asm_mask;
+      port_asm_mask_q   <= port_asm_mask_next;
+    end
+  end
+
+  // Parked first line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_asm_reenter_q    <= 1'b0;
+      port_asm_first_q      <= 1'b0;
+      port_asm_start_q      <= 6'd0;
+      port_asm_stash_mask_q <= {PDM_LINE_MASK_W{1'b0}};
+    end else if (port_asm_go) begin
+      port_asm_reenter_q <= port_asm_reenter;
+      port_asm_first_q   <= port_asm_first && !port_asm_line_end;
+      if (!port_asm_active_q) begin
+        port_asm_start_q <= port_asm_addr[11:6];
+      end
+      if (port_asm_park) begin
+        port_asm_stash_mask_q <= port_asm_mask;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (port_asm_go) begin
-      port_asm_data_q <= port_asm_data;
+      port_asm_data_q <= port_asm_resume ? port_asm_stash_data_q : port_asm_data;
+    end
+    if (port_asm_go && port_asm_park) begin
+      port_asm_stash_data_q <= port_asm_data;
     end
   end
 

@@ -124,8 +124,13 @@ module pdm_port_checker #(
   a_read_after_line :
   assert property (@(posedge clk) disable iff (!armed) issue && !r_decerr |-> &arrived[r_line*4+:4]);
 
-  // Every held slot is on exactly one burst's line list
+  // Every held slot is on exactly one burst's line list, except the first
+  // line of a wrap that the R engine keeps off the list for its last beats
   int unsigned listed;
+  logic r_kept;
+  assign r_kept = pdm_port.u_rd.port_r_active_q && pdm_port.u_rd.port_r_reenter_q
+               && !pdm_port.u_rd.port_r_first_q;
+
   always_comb begin
     listed = 0;
     for (int entry = 0; entry < BURSTS; entry++) begin
@@ -134,11 +139,15 @@ module pdm_port_checker #(
   end
 
   a_slots_accounted :
-  assert property (@(posedge clk) disable iff (!armed) listed + $countones(
+  assert property (@(posedge clk) disable iff (!armed) listed + int'(r_kept) + $countones(
       free
   ) + $countones(
       spent
   ) == SLOTS);
+
+  a_kept_slot_held :
+  assert property (@(posedge clk) disable iff (!armed)
+      r_kept |-> !free[pdm_port.u_rd.port_r_hold_q] && !spent[pdm_port.u_rd.port_r_hold_q]);
 
   // R start order: no older unfinished burst of the same ID, and either the
   // oldest burst of the port or every line already split
@@ -328,6 +337,54 @@ module pdm_port_checker #(
 
   a_pending_no_underflow :
   assert property (@(posedge clk) disable iff (!armed) !pend_underflow);
+
+  // ===========================================================================
+  // Line entries
+  // ===========================================================================
+  // An INCR or WRAP burst enters each of its lines once, so no later line of
+  // a burst is the first line it sent to a channel.
+  logic        rd_entered;
+  logic [25:0] rd_first_line;
+  logic        wr_enter;
+  logic        wr_entered;
+  logic        wr_entered_burst;
+  logic [25:0] wr_first_line;
+
+  assign wr_enter = pdm_port.u_wr.port_asm_go && pdm_port.u_wr.port_asm_line_end
+                 && (pdm_port.u_wr.port_asm_send || pdm_port.u_wr.port_asm_error);
+  assign wr_entered_burst = pdm_port.u_wr.port_asm_active_q && wr_entered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_entered    <= 1'b0;
+      rd_first_line <= '0;
+      wr_entered    <= 1'b0;
+      wr_first_line <= '0;
+    end else begin
+      if (pdm_port.u_rd.port_split_load) begin
+        rd_entered <= 1'b0;
+      end else if (emit && !rd_entered) begin
+        rd_entered    <= 1'b1;
+        rd_first_line <= pdm_port.u_rd.port_split_addr_q[31:6];
+      end
+      if (pdm_port.u_wr.port_asm_go) begin
+        wr_entered <= wr_entered_burst || wr_enter;
+        if (wr_enter && !wr_entered_burst) begin
+          wr_first_line <= pdm_port.u_wr.port_asm_addr[31:6];
+        end
+      end
+    end
+  end
+
+  a_rd_line_once :
+  assert property (@(posedge clk) disable iff (!armed)
+      emit && rd_entered && (pdm_port.u_rd.port_split_burst_q != 2'd0)
+      |-> pdm_port.u_rd.port_split_addr_q[31:6] != rd_first_line);
+
+  a_wr_line_once :
+  assert property (@(posedge clk) disable iff (!armed)
+      wr_enter && wr_entered_burst && (pdm_port.u_wr.port_asm_burst != 2'd0)
+      |-> pdm_port.u_wr.port_asm_addr[31:6] != wr_first_line);
 
   // ===========================================================================
   // Port

@@ -128,13 +128,17 @@ def beat_lanes(addr, size, first):
 
 
 def line_runs(addrs, burst):
-    """Line accesses of a burst as lists of beat numbers."""
+    """Line accesses of a burst as lists of beat numbers. A wrap that ends in
+    the line it started in accesses that line once, for both runs."""
     runs = []
     for index, addr in enumerate(addrs):
         if runs and burst != BURST_FIXED and (addrs[runs[-1][-1]] >> 6) == (addr >> 6):
             runs[-1].append(index)
         else:
             runs.append([index])
+    if (burst == BURST_WRAP and len(runs) > 1
+            and (addrs[runs[0][0]] >> 6) == (addrs[runs[-1][0]] >> 6)):
+        runs[0].extend(runs.pop())
     return runs
 
 
