@@ -59,7 +59,8 @@ The benches are listed in the following table. All of them run under
                                      and idle bursts, reset in an ECC mode change, and a second
                                      initialization with requests queued and with rows open
    ``dv/unit/port``                  one host port against a channel model, every burst form,
-                                     DECERR, out-of-order return, R and W rate
+                                     the line accesses of WRAP bursts from every start, DECERR,
+                                     out-of-order return, R and W rate
    ``dv/unit/sched``                 scheduler and timing engine against an independent spacing
                                      model, hazard order, starvation bound, column rate, scrub
                                      admission, credits, frees, races, the aged-scrub hold,

@@ -11,7 +11,15 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiMaster, AxiResp
 
 from port_env import BurstGen, PortEnv, pause_gen
-from port_model import BURST_FIXED, BURST_INCR, BURST_WRAP, AddressMap, ModelError
+from port_model import (
+    BURST_FIXED,
+    BURST_INCR,
+    BURST_WRAP,
+    AddressMap,
+    ModelError,
+    beat_addresses,
+    beat_lanes,
+)
 
 SEED = int(os.environ.get("PORT_SEED", "1"))
 
@@ -425,3 +433,133 @@ async def w_ahead_of_held_aw(dut):
     await send_read(env, 3, edge + 0x40, 3, 4, BURST_INCR)
     await env.wait_done()
     report(env, "w_ahead_of_held_aw", ["w_before_aw", "b_resp3", "b_resp0", "r_resp3"])
+
+
+# -----------------------------------------------------------------------------
+# WRAP bursts that end in the line they start in
+# -----------------------------------------------------------------------------
+WRAP_BASE = 0x0030_0000
+
+
+def wrap_plan():
+    """Every WRAP length at every size of the bus, from every start in its
+    window. A window below a line is placed at each step inside the line."""
+    plan = []
+    for size in range(5):
+        for length in (1, 3, 7, 15):
+            window = (length + 1) << size
+            for start in range(0, window, 1 << size):
+                place = 0x100 * len(plan)
+                if window < 64:
+                    place += window * (len(plan) % (64 // window))
+                plan.append((WRAP_BASE + place + start, length, size))
+    return plan
+
+
+def burst_line_keys(amap, addr, length, size, burst):
+    return Counter(amap.decode(line << 6) for line in
+                   {beat >> 6 for beat in beat_addresses(addr, length, size, burst)})
+
+
+def channel_line_keys(env, kind):
+    keys = Counter()
+    for chan in env.channels:
+        for key, count in getattr(chan, f"{kind}_lines").items():
+            keys[(key[0], key[1])] += count
+    return keys
+
+
+async def send_write_strobes(env, awid, addr, length, size, burst, sparse, w_first):
+    """A write whose every beat carries at least one byte of its lanes."""
+    beats = []
+    for index, beat_addr in enumerate(beat_addresses(addr, length, size, burst)):
+        lanes = list(beat_lanes(beat_addr, size, index == 0))
+        if sparse:
+            lanes = env.rng.sample(lanes, env.rng.randint(1, len(lanes)))
+        w = env.w_src._transaction_obj()
+        w.wdata = env.rng.getrandbits(128)
+        w.wstrb = sum(1 << lane for lane in lanes)
+        w.wlast = int(index == length)
+        beats.append(w)
+    aw = env.aw_src._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, addr, length, size, burst
+    if w_first:
+        for w in beats:
+            await env.w_src.send(w)
+        while env.w_src.count() >= len(beats):
+            await env.tick()
+        await env.aw_src.send(aw)
+    else:
+        await env.aw_src.send(aw)
+        for w in beats:
+            await env.w_src.send(w)
+
+
+async def wrap_burst_once(env, kind, burst, send):
+    """Runs one burst alone and checks that it entered each of its lines once."""
+    before = channel_line_keys(env, kind)
+    await send
+    await env.wait_done()
+    seen = channel_line_keys(env, kind) - before
+    want = burst_line_keys(env.amap, *burst, BURST_WRAP)
+    if seen != want:
+        addr, length, size = burst
+        raise ModelError(f"{kind} WRAP {addr:#x} len {length} size {size}: lines "
+                         f"{dict(seen)}, expected each of {sorted(want)} once")
+
+
+@cocotb.test()
+async def wrap_lines(dut):
+    """A WRAP burst enters each line of its window once, with the bytes of
+    the first and the wrapped-around beats in one access, at every start."""
+    env = PortEnv(dut, SEED + 12, 1, 2, 1)
+    await env.start()
+    env.raw_drivers()
+    plan = wrap_plan()
+    rejoined = 0
+    for index, burst in enumerate(plan):
+        addr, length, size = burst
+        if len(burst_line_keys(env.amap, *burst, BURST_WRAP)) > 1 and addr % 64:
+            rejoined += 1
+        await wrap_burst_once(env, "write", burst, send_write_strobes(
+            env, index % 4, *burst, BURST_WRAP, sparse=bool(index & 1), w_first=bool(index & 2)))
+        await wrap_burst_once(env, "read", burst, send_read(env, index % 4, *burst, BURST_WRAP))
+    dut._log.info(f"wrap_lines: {len(plan)} bursts each way, {rejoined} ending in their "
+                  "first line")
+    if rejoined != 32:
+        raise ModelError(f"{rejoined} bursts end in their first line, the plan has 32")
+
+    # Overlapping bursts, mostly WRAP, against the model
+    await run_raw(dut, SEED + 12, 200, (1, 2, 1),
+                  dict(ids=8, bursts=(0.2, 0.7, 0.1), max_len=32, window=0x2000), env=env)
+    report(env, "wrap_lines", [f"{kind}_burst2_size{size}" for kind in ("aw", "ar")
+                               for size in range(5)] + ["w_before_aw", "line_partial"])
+
+
+@cocotb.test()
+async def wrap_throughput(dut):
+    """One W beat and one R beat per cycle on back-to-back WRAP bursts that
+    end in their first line."""
+    env = PortEnv(dut, SEED + 13, 1, 2, 0,
+                  channel_args=dict(rd_ready=1.0, wr_ready=1.0, ret_rate=1.0, latency=(2, 4),
+                                    foreign=0.0, in_order=True))
+    await env.start()
+    env.raw_drivers(0, 0, 0, 0, 0)
+    bursts = [(WRAP_BASE + 0x100 * index + 16 * (1 + index % 3), 15, 4) for index in range(32)]
+    for index, burst in enumerate(bursts):
+        await send_write_strobes(env, index % 4, *burst, BURST_WRAP, sparse=False, w_first=False)
+    await env.wait_done()
+    beats, cycles = span(env.w_rate)
+    dut._log.info(f"W WRAP bursts: {beats} beats in {cycles} cycles")
+    if beats != 512 or cycles > 512 + 4:
+        raise ModelError(f"W throughput, WRAP bursts: {beats} beats in {cycles} cycles")
+
+    env.r_rate.clear()
+    for index, burst in enumerate(bursts):
+        await send_read(env, index % 4, *burst, BURST_WRAP)
+    await env.wait_done()
+    beats, cycles = span(env.r_rate)
+    dut._log.info(f"R WRAP bursts: {beats} beats in {cycles} cycles")
+    if beats != 512 or cycles > 512 + 16:
+        raise ModelError(f"R throughput, WRAP bursts: {beats} beats in {cycles} cycles")
+    report(env, "wrap_throughput")

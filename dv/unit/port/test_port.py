@@ -39,7 +39,8 @@ CHECKERS = [
     "dv/checkers/pdm_ram_checker.sv",
 ]
 TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "carve_ecc_on", "carve_ecc_on_rows16",
-         "carve_ecc_off", "slverr_lines", "master_incr", "throughput", "w_ahead_of_held_aw"]
+         "carve_ecc_off", "slverr_lines", "master_incr", "throughput", "w_ahead_of_held_aw",
+         "wrap_lines", "wrap_throughput"]
 COVER_TESTS = ["cover_decerr_one_rank_rows15"]
 
 
