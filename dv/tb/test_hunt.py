@@ -768,44 +768,44 @@ CASES = [
     "hunt_derate_rise_row_misses",
 ]
 
-# Known design faults: case and reason, run as strict expected failures
+# Known design faults: case and its KnownFailure
 KNOWN = {}
 
 if not cocotb.is_simulation:
     import pytest
 
     from benchutil import run_case
-    from test_top import BUILD, random_init, runner  # noqa: F401
+    from test_top import BUILD, pinned, random_init, report_known, runner  # noqa: F401
 
     # PDM_HUNT_SEEDS (comma separated) reruns every case at those seeds, and
     # PDM_HUNT_PLUSARGS adds plusargs, such as +hunt_trace=LOW:HIGH in ns
     SEEDS = [int(s) for s in os.environ.get("PDM_HUNT_SEEDS", "").split(",")
              if s.strip()]
 
-    def seeded_params(cases, known):
-        """One parameter set per case and seed, known faults as strict xfail."""
+    def seeded_params(cases):
+        """One parameter set per case and seed."""
         out = []
         for name in cases:
-            marks = []
-            if name in known:
-                marks.append(pytest.mark.xfail(strict=True, reason=known[name]))
             for seed in SEEDS or [None]:
                 case_name = name if seed is None else f"{name}-seed{seed}"
-                out.append(pytest.param(name, seed, id=case_name, marks=marks))
+                out.append(pytest.param(name, seed, id=case_name))
         return out
 
-    def run_seeded(runner, module, prefix, name, seed, extra=()):
+    def run_seeded(runner, module, prefix, name, seed, extra=(), known=None):
+        """Run one case, and a known failure only as far as its pin matches."""
         plusargs = [] if seed is None else [f"+hunt_seed={seed}"]
         plusargs += random_init(7 if seed is None else seed)
         plusargs += list(extra)
         folder = BUILD / "runs" / (prefix + name + ("" if seed is None
                                                     else f"-seed{seed}"))
-        run_case(runner, name, folder / "results.xml", log=folder / "sim.log",
-                 test_module=module,
+        run_case(runner, name, folder / "results.xml", expect=pinned(known),
+                 log=folder / "sim.log", test_module=module,
                  hdl_toplevel="pdm_top", test_dir=folder, plusargs=plusargs,
                  seed=1234 if seed is None else seed, timescale=("1ns", "1ps"))
+        report_known(known)
 
-    @pytest.mark.parametrize("name, seed", seeded_params(CASES, KNOWN))
+    @pytest.mark.parametrize("name, seed", seeded_params(CASES))
     def test_hunt(runner, name, seed):  # noqa: F811
         run_seeded(runner, "test_hunt", "hunt-", name, seed,
-                   os.environ.get("PDM_HUNT_PLUSARGS", "").split())
+                   os.environ.get("PDM_HUNT_PLUSARGS", "").split(),
+                   known=KNOWN.get(name))

@@ -965,21 +965,24 @@ CASES = [
     "release_reset_in_ecc_change_at_sp0",
 ]
 
-# Known design faults: case and reason, run as strict expected failures
-KNOWN = {
-    "release_irq_masked_then_unmasked": (
-        "the switch SP3 to SP2 at the cold refresh rate aborts in PAYDOWN: in "
-        "all-bank mode a rank reaches -8 only by a REFAB from a debt of zero or "
-        "by escalation after 48 ticks, which outlasts the longest PAYDOWN "
-        "time-out at that rate"),
-}
-
 if not cocotb.is_simulation:
     import pytest
 
     from test_hunt import run_seeded, seeded_params
-    from test_top import runner  # noqa: F401
+    from test_top import KnownFailure, runner  # noqa: F401
 
-    @pytest.mark.parametrize("name, seed", seeded_params(CASES, KNOWN))
+    # Known design faults: case and its KnownFailure
+    KNOWN = {
+        "release_irq_masked_then_unmasked": KnownFailure(
+            r"switch to SP2: FSW_STATUS 0x[0-9a-f]{8} \{.*'aborted': True, .*"
+            r"'abort_step': 2, 'abort_cause': 1,",
+            "the switch SP3 to SP2 at the cold refresh rate aborts in PAYDOWN: in "
+            "all-bank mode a rank reaches -8 only by a REFAB from a debt of zero "
+            "or by escalation after 48 ticks, which outlasts the longest PAYDOWN "
+            "time-out at that rate"),
+    }
+
+    @pytest.mark.parametrize("name, seed", seeded_params(CASES))
     def test_hunt_release(runner, name, seed):  # noqa: F811
-        run_seeded(runner, "test_hunt_release", "release-", name, seed)
+        run_seeded(runner, "test_hunt_release", "release-", name, seed,
+                   known=KNOWN.get(name))

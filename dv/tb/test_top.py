@@ -5,6 +5,7 @@
 import os
 import sys
 from pathlib import Path
+from typing import NamedTuple
 
 import pytest
 
@@ -38,17 +39,42 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+class KnownFailure(NamedTuple):
+    """A case known to fail. It passes in CI only while its failure matches
+    pattern, and reason is its entry in the known-issues list."""
+
+    pattern: str
+    reason: str
+
+
+# A data check of the reference model that found bytes no legal state holds
+MODEL_DATA = (r"read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, "
+              r"line 0x[0-9a-f]+ bytes \d+\.\.\d+")
+
 # Refresh and ZQ calibration commands reach a rank in write leveling during
-# DQ training, which the device model reports. The cases marked DQT_UNRUN
-# share that training and have not been run on this RTL.
-DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
-                 "leveling during DQ training")
-DQT_RETRAIN = ("write delays on the lane ports differ from the result registers "
-               "after initialization, and a failed retraining raises no DQT_FAIL")
-DQT_ABORT = ("a host read returns wrong data, and the switch to SP1 after the "
-             "DQ abort sends no DQ training command")
-DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
-             "reach a rank in write leveling during DQ training")
+# DQ training, which the device model reports. The cases that share that
+# training and have not been run on this RTL are pinned to the same message.
+WR_LEVEL_COMMAND = r"WR_LEV: (REFPB|REFAB|ZQSTART|ZQLATCH) to rank \d in write leveling"
+
+DQT_LEVEL_REF = KnownFailure(
+    WR_LEVEL_COMMAND,
+    "refresh and ZQ calibration commands reach a rank in write leveling "
+    "during DQ training")
+DQT_RETRAIN = KnownFailure(
+    r"IRQ_STATUS\.DQT_FAIL not raised",
+    "write delays on the lane ports differ from the result registers after "
+    "initialization, and a failed retraining raises no DQT_FAIL")
+DQT_ABORT = KnownFailure(
+    MODEL_DATA,
+    "a host read returns wrong data, and the switch to SP1 after the DQ abort "
+    "sends no DQ training command")
+DQT_UNRUN = KnownFailure(
+    WR_LEVEL_COMMAND,
+    "not run on this RTL, and refresh and ZQ calibration commands can reach a "
+    "rank in write leveling during DQ training")
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
@@ -66,14 +92,20 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
 ]
 
-# The SP3 case clears TREFI.ALL_BANK and runs per-bank refresh at the hot
-# rate with two ranks, which the programming rule of ALL_BANK forbids
-URGENT_SP3_RULE = ("per-bank refresh at SP3 at the hot rate with two ranks breaks "
-                   "the ALL_BANK programming rule, and a_starve_bound fires")
-
 # Seen at this case's first training session, not yet traced to its cause
-TRAIN_BURST = ("the device model counts 136 per-bank refreshes of a rank in "
-               "2 x tREFI, above its limit of 128, about 54 us into the case")
+TRAIN_BURST = KnownFailure(
+    r"refresh burst: rank \d took \d+ per-bank refreshes in 2 x tREFI, limit 128",
+    "the device model counts 136 per-bank refreshes of a rank in 2 x tREFI, "
+    "above its limit of 128, about 54 us into the case")
+
+# The SP3 case refreshes by REFAB bursts, as the programming rule of
+# TREFI.ALL_BANK requires there
+URGENT_SP3_LATE = KnownFailure(
+    r"SP3: \d+ of \d+ urgent waits past the bound, first on channel \d from cycle "
+    r"\d+ \(fallback",
+    "with all-bank refresh of two ranks at SP3 at the hot rate under row misses, "
+    "a rank's debt reaches the fallback level and its REFAB comes later than "
+    "the urgent refresh bound")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -196,7 +228,7 @@ CASES = [
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
-    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_RULE),
+    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_LATE),
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
@@ -206,6 +238,7 @@ CASES = [
 
 # -----------------------------------------------------------------------------
 # Cases that must fail: module, cocotb test, plusargs, pattern of the failure
+# or a known failure
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
@@ -271,17 +304,23 @@ def case_id(case):
 
 
 def params(cases):
-    out = []
-    for case in cases:
-        marks = []
-        if case[3]:
-            marks.append(pytest.mark.xfail(strict=True, reason=case[3]))
-        out.append(pytest.param(case, id=case_id(case), marks=marks))
-    return out
+    return [pytest.param(case, id=case_id(case)) for case in cases]
 
 
-def run_top(runner, case, expect=None):
-    module, name, plusargs, _ = case
+def pinned(known):
+    """Pattern that the failure of a case must match, or None."""
+    return known.pattern if isinstance(known, KnownFailure) else known
+
+
+def report_known(known):
+    """List a known failure that failed as pinned among the expected ones."""
+    if isinstance(known, KnownFailure):
+        pytest.xfail(f"{known.reason} (failed as pinned by {known.pattern!r})")
+
+
+def run_top(runner, case):
+    module, name, plusargs, known = case
+    expect = pinned(known)
     folder = BUILD / "runs" / case_id(case)
     run_case(
         runner,
@@ -296,6 +335,7 @@ def run_top(runner, case, expect=None):
         seed=1234,
         timescale=("1ns", "1ps"),
     )
+    report_known(known)
 
 
 @pytest.mark.parametrize("case", params(CASES))
@@ -303,7 +343,6 @@ def test_top(runner, case):
     run_top(runner, case)
 
 
-@pytest.mark.parametrize("case", EXPECTED_FAILURES, ids=case_id)
+@pytest.mark.parametrize("case", params(EXPECTED_FAILURES))
 def test_top_expected_failure(runner, case):
-    module, name, plusargs, pattern = case
-    run_top(runner, (module, name, plusargs, None), expect=pattern)
+    run_top(runner, case)

@@ -1576,7 +1576,14 @@ async def stress_switch_long(dut):
 # -----------------------------------------------------------------------------
 if not cocotb.is_simulation:
     import pytest
-    from test_top import DQ_TRAINING_CASES, DQT_UNRUN, params, run_top, runner  # noqa: F401
+    from test_top import (  # noqa: F401
+        DQ_TRAINING_CASES,
+        DQT_UNRUN,
+        KnownFailure,
+        params,
+        run_top,
+        runner,
+    )
 
     # The drift target at its full length, 200 measurements at the default
     # interval, which takes hours of run time
@@ -1585,8 +1592,9 @@ if not cocotb.is_simulation:
         ("test_dqtrain", "dqtrain_drift_untracked", [], DQT_UNRUN),
     ]
 
-    DQT_SWITCH_CHECK = ("DQ training after the first switch trips the bound checker "
-                        "a_trfcab")
+    DQT_SWITCH_CHECK = KnownFailure(
+        r"a_trfcab",
+        "DQ training after the first switch trips the bound checker a_trfcab")
 
     @pytest.mark.parametrize("case", params([
         ("test_stress", "stress_switch_long", [], DQT_SWITCH_CHECK)]))

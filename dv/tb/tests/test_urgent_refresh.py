@@ -1,5 +1,5 @@
 # =============================================================================
-# test_urgent_refresh.py : urgent REFPB delay under row misses
+# test_urgent_refresh.py : urgent refresh delay under row misses
 # =============================================================================
 
 import random
@@ -27,7 +27,8 @@ RATE_HOT = 6
 RANK = 0
 
 # TREFI per set point, chosen so that the quarter-rate interval is a whole
-# number of cycles (48 at SP0, 6 at SP3) and below the device's 122 ns
+# number of cycles (48 at SP0, 6 at SP3) and below the device's 122 ns. Each
+# set point keeps its refresh mode, so SP3 refreshes by REFAB bursts.
 TREFI = {0: 192, 3: 24}
 
 # Rows of the stream, one new row per line so that every access misses
@@ -219,7 +220,7 @@ async def urgent_case(dut, sp, seed):
     await env.start(watchdog=RUN_CYCLES[sp] + 2 * SETTLE_LIMIT)
     await env.program()
     sp_base = tb.REG_SP_BASE + tb.REG_SP_STRIDE * sp
-    await env.write_reg(sp_base + 0x1C, TREFI[sp])
+    await env.write_reg(sp_base + 0x1C, TREFI[sp] | spec.ALL_BANK_SP[sp] << 16)
     await env.write_reg(tb.REG_REF_CFG, (URGENT[sp] << 8) | POSTPONE)
     timing = spec.timing_registers(sp)
     timing["TREFI"] = TREFI[sp]
@@ -293,6 +294,7 @@ async def urgent_refpb_row_misses_sp0(dut):
     await urgent_case(dut, 0, seed=71)
 
 
+# SP3 refreshes by REFAB bursts, as its refresh mode requires
 @cocotb.test()
 async def urgent_refpb_row_misses_sp3(dut):
     await urgent_case(dut, 3, seed=73)
