@@ -172,6 +172,18 @@ def line_pieces(address, length, size, burst):
     return pieces
 
 
+def line_accesses(address, length, size, burst):
+    """Lines of a burst as line_pieces, except that a WRAP burst that enters
+    a line twice moves it by one access, so its two pieces are merged."""
+    pieces = line_pieces(address, length, size, burst)
+    if burst == BURST_FIXED:
+        return pieces
+    merged = {}
+    for line, members in pieces:
+        merged.setdefault(line, []).extend(members)
+    return list(merged.items())
+
+
 # -----------------------------------------------------------------------------
 # Line history
 # -----------------------------------------------------------------------------
@@ -480,9 +492,10 @@ class WriteBurst:
 class ReadBurst:
     __slots__ = ("arid", "address", "start", "pieces", "beats", "length",
                  "received", "piece_index", "piece_data", "size", "burst",
-                 "expect")
+                 "expect", "recurs", "held")
 
-    def __init__(self, arid, address, start, pieces, length, size, burst):
+    def __init__(self, arid, address, start, pieces, length, size, burst,
+                 whole_lines=False):
         self.arid = arid
         self.address = address
         self.start = start
@@ -495,6 +508,15 @@ class ReadBurst:
         self.piece_data = {}
         self.expect = []
 
+        # Pieces of a line that a WRAP burst enters again later. The line is
+        # read by one access, so its bytes are held and checked together.
+        self.recurs = set()
+        if whole_lines and burst != BURST_FIXED:
+            for index, (line, _) in enumerate(pieces):
+                if any(later == line for later, _ in pieces[index + 1:]):
+                    self.recurs.add(index)
+        self.held = {}
+
 
 # -----------------------------------------------------------------------------
 # Model
@@ -503,6 +525,12 @@ class RefModel:
     def __init__(self, row_bits=16, two_ranks=True, log=None):
         self.log = log
         self.errors = []
+
+        # A WRAP burst that enters a line twice is checked as one access of
+        # the line only where a case sets this. The RTL still moves such a
+        # line by two accesses, which random WRAP traffic in other cases would
+        # report ahead of the faults they are pinned to.
+        self.whole_wrap_lines = False
         self.stats = {"reads": 0, "writes": 0, "lines_checked": 0,
                       "bytes_only_checks": 0, "decerr_lines": 0,
                       "resolved": 0}
@@ -574,13 +602,15 @@ class RefModel:
             raise ValueError("beat count does not match AWLEN")
         record = WriteBurst(awid, address, cycle, lock)
         lanes = beat_lanes(address, length, size, burst)
-        pieces = line_pieces(address, length, size, burst)
-        for line, members in pieces:
+        for line, members in line_pieces(address, length, size, burst):
             if self._outside(line):
                 record.decerr = True
                 self.stats["decerr_lines"] += 1
                 self.decerr_log.append((line * LINE_BYTES, port, True,
                                         members[0][1][0]))
+        accesses = line_accesses if self.whole_wrap_lines else line_pieces
+        for line, members in accesses(address, length, size, burst):
+            if self._outside(line):
                 continue
             mask = 0
             data = [0] * LINE_BYTES
@@ -630,7 +660,7 @@ class RefModel:
         check_burst_legal(address, length, size, burst)
         pieces = line_pieces(address, length, size, burst)
         record = ReadBurst(arid, address, cycle, pieces, length + 1, size,
-                           burst)
+                           burst, self.whole_wrap_lines)
         for line, members in pieces:
             if self._outside(line):
                 self.stats["decerr_lines"] += 1
@@ -674,7 +704,10 @@ class RefModel:
             lane = byte_address % BUS_BYTES
             burst.piece_data[byte_address % LINE_BYTES] = (data >> (8 * lane)) & 0xFF
         if beat == members[-1][0]:
-            if not above and checked:
+            if burst.piece_index in burst.recurs:
+                burst.held.setdefault(line, {}).update(burst.piece_data)
+            elif not above and checked:
+                burst.piece_data.update(burst.held.pop(line, {}))
                 self._check_piece(port, burst, line, cycle)
             burst.piece_data = {}
             burst.piece_index += 1

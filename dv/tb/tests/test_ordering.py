@@ -4,10 +4,16 @@
 
 import random
 
-import cocotb
-from cocotb.triggers import ClockCycles, Combine
+from collections import Counter
 
-from pdm_tb.env import BURST_FIXED, BURST_INCR, TopEnv, run_random
+import cocotb
+from cocotb.triggers import ClockCycles, Combine, RisingEdge
+
+from pdm_tb import refmodel
+from pdm_tb.env import BURST_FIXED, BURST_INCR, BURST_WRAP, FULL_STROBE, TopEnv, run_random
+
+RD = 2
+WR = 3
 
 
 @cocotb.test()
@@ -92,3 +98,113 @@ async def ordering_rmw_against_full_writes(dut):
         for line in lines:
             await env.ports[port].read(line, 3)
     await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# WRAP bursts that enter their first line twice
+# -----------------------------------------------------------------------------
+# Each 256-byte window starts a 16-beat WRAP burst 16 to 48 bytes into its
+# first line, so the burst leaves that line and comes back to it at its end.
+# The windows lie on rank 0 with distinct banks and columns, so the command
+# monitor tells their lines apart without the row.
+WRAP_BASE = 0x0A00_0000
+WRAP_WINDOWS = 24
+WRAP_OFFSETS = (16, 32, 48)
+RACE_DEPTH = 4
+RACE_LEAD = 8
+
+
+def wrap_windows():
+    for index in range(WRAP_WINDOWS):
+        bank = index % 8
+        column = 2 * (index // 8)
+        window = WRAP_BASE | (bank << 12) | (column << 7)
+        yield window, WRAP_OFFSETS[index % len(WRAP_OFFSETS)]
+
+
+def window_lines(window):
+    return [window + 0x40 * index for index in range(4)]
+
+
+async def racer(env, port, line, stop, write):
+    """Full-line INCR reads or writes of one line, RACE_DEPTH in flight."""
+    driver = env.ports[port]
+    rng = env.rng
+    step = 0
+    while not stop["done"]:
+        writes, reads = driver.outstanding()
+        if write and writes < RACE_DEPTH:
+            beats = [(rng.getrandbits(128), FULL_STROBE) for _ in range(4)]
+            driver.write_nowait(line, beats, awid=step % 4)
+            step += 1
+        elif not write and reads < RACE_DEPTH:
+            driver.read_nowait(line, 3, arid=step % 4)
+            step += 1
+        else:
+            await RisingEdge(env.dut.clk)
+
+
+def column_commands(env, code):
+    """Column commands of one kind per (channel, rank, bank, column)."""
+    counts = Counter()
+    for _, channel, name, rank, bank, column in env.commands:
+        if name == code:
+            counts[channel, rank, bank, column] += 1
+    return counts
+
+
+async def wrap_race(dut, wrap_write):
+    """Port 0 sends a WRAP burst into every window while port 1 reads or
+    writes the window's first line, and every line of the burst must take
+    exactly one column command of the burst's kind."""
+    env = TopEnv(dut)
+    env.model.whole_wrap_lines = True
+    await env.bring_up(watchdog=300_000)
+    rng = env.rng
+    windows = list(wrap_windows())
+    for window, _ in windows:
+        beats = [(rng.getrandbits(128), FULL_STROBE) for _ in range(16)]
+        env.ports[2].write_nowait(window, beats, awid=2)
+    await env.drain()
+
+    env.watch_commands()
+    for window, offset in windows:
+        stop = {"done": False}
+        task = cocotb.start_soon(racer(env, 1, window, stop, write=not wrap_write))
+        await ClockCycles(dut.clk, RACE_LEAD)
+        if wrap_write:
+            beats = [(rng.getrandbits(128), FULL_STROBE) for _ in range(16)]
+            await env.ports[0].write(window + offset, beats, burst=BURST_WRAP)
+        else:
+            await env.ports[0].read(window + offset, 15, burst=BURST_WRAP)
+        await ClockCycles(dut.clk, RACE_LEAD)
+        stop["done"] = True
+        await task
+        await env.drain()
+    await ClockCycles(dut.clk, 16)
+    env.command_task.cancel()
+
+    code, kind = (WR, "write") if wrap_write else (RD, "read")
+    counts = column_commands(env, code)
+    wrong = []
+    for window, offset in windows:
+        for line in window_lines(window):
+            channel, rank, bank, _, column = refmodel.decode(line)
+            taken = counts[channel, rank, bank, column]
+            if taken != 1:
+                wrong.append(f"line {line:#x} of a WRAP {kind} burst from "
+                             f"{window + offset:#x} took {taken} "
+                             f"{'WR' if wrap_write else 'RD'} commands")
+    assert not wrong, f"{len(wrong)} lines not moved by one access: " + \
+        "; ".join(wrong[:6])
+    await env.finish()
+
+
+@cocotb.test()
+async def ordering_wrap_write_line_once(dut):
+    await wrap_race(dut, wrap_write=True)
+
+
+@cocotb.test()
+async def ordering_wrap_read_line_once(dut):
+    await wrap_race(dut, wrap_write=False)
