@@ -111,6 +111,12 @@ WRAP_READ_TWICE = KnownFailure(
     "a WRAP read burst that enters its first line twice reads that line by "
     "two accesses, so a racing write shows part old and part new data")
 
+# Random reads at SP0 with a short starvation threshold
+HEAD_PASSED = KnownFailure(
+    r"a_head_step",
+    "random traffic of 70 % reads on both ranks at SP0 with SCHED_STARVE 64 "
+    "keeps a head waiting past its step, and a_head_step fires")
+
 # The SP3 case refreshes by REFAB bursts, as the programming rule of
 # TREFI.ALL_BANK requires there
 URGENT_SP3_LATE = KnownFailure(
@@ -257,6 +263,7 @@ EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
     ("test_ordering",   "ordering_wrap_write_line_once", [], WRAP_WRITE_TWICE),
     ("test_ordering",   "ordering_wrap_read_line_once",  [], WRAP_READ_TWICE),
+    ("test_starve",     "starve_head_random_reads_sp0", ERROR_LIMIT, HEAD_PASSED),
 ]
 
 

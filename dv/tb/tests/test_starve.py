@@ -2,12 +2,14 @@
 # test_starve.py : line waits against the starvation bound
 # =============================================================================
 
+import random
+
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, Combine, FallingEdge
 
 from pdm_tb import env as tb
 from pdm_tb import figures, spec, starve
-from pdm_tb.env import TopEnv
+from pdm_tb.env import BURST_INCR, TopEnv, random_beats, random_burst
 from test_urgent_refresh import CODE_HOT, RATE_HOT, SETTLE_LIMIT, MissStreams
 
 # -----------------------------------------------------------------------------
@@ -199,3 +201,64 @@ async def starve_row_misses_sp3_hot(dut):
 @cocotb.test()
 async def starve_row_misses_sp0_hot(dut):
     await starve_case(dut, 0, seed=103)
+
+
+# -----------------------------------------------------------------------------
+# Random reads against the head step
+# -----------------------------------------------------------------------------
+# Reads and writes in flight are limited apart, so every port holds its 16
+# reads while writes fill in. Most bursts are whole lines of up to 32 beats. Every port covers the same row of every bank of
+# both ranks, so nearly every access is a row hit on one rank or the other.
+# The bound checkers watch the scheduler, and the model checks every line
+# read after its write.
+HEAD_STARVE = 64
+HEAD_READS = 16
+HEAD_WRITES = 8
+HEAD_READ_SHARE = 0.7
+HEAD_REGION = 0x1_0000
+HEAD_BASE = 0x0B00_0000
+HEAD_REQUESTS = 1500
+HEAD_BEATS = 32
+HEAD_WHOLE_LINES = 0.7
+
+
+async def split_random(env, port, rng, count, base, span):
+    driver = env.ports[port]
+    for _ in range(count):
+        read = rng.random() < HEAD_READ_SHARE
+        while True:
+            writes, reads = driver.outstanding()
+            if (reads < HEAD_READS) if read else (writes < HEAD_WRITES):
+                break
+            await FallingEdge(env.dut.clk)
+        if rng.random() < HEAD_WHOLE_LINES:
+            address = base + 0x40 * rng.randrange(span // 0x40)
+            room = (0x1000 - (address & 0xFFF)) // 16
+            length, size, burst = rng.randrange(min(HEAD_BEATS, room)), 4, BURST_INCR
+        else:
+            address, length, size, burst = random_burst(
+                rng, base, span, max_beats=HEAD_BEATS, bursts=(BURST_INCR,))
+        ident = rng.randrange(4)
+        if read:
+            driver.read_nowait(address, length, arid=ident, burst=burst, size=size)
+        else:
+            beats = random_beats(rng, address, length, size, burst)
+            driver.write_nowait(address, beats, awid=ident, burst=burst, size=size)
+
+
+@cocotb.test()
+async def starve_head_random_reads_sp0(dut):
+    env = TopEnv(dut, sp=0, seed=107)
+    await env.bring_up(watchdog=400_000)
+    await env.write_reg(tb.REG_SCHED_STARVE, HEAD_STARVE)
+    timing = spec.timing_registers(0)
+    assert (timing["tCCD"], timing["tRTRS"]) == (4, 5), (
+        f"SP0 tCCD {timing['tCCD']} and tRTRS {timing['tRTRS']}, 4 and 5 expected")
+
+    regions = [(HEAD_BASE, HEAD_REGION)] * 4
+    tasks = [cocotb.start_soon(split_random(env, port, random.Random(107 * 10 + port),
+                                            HEAD_REQUESTS, base, span))
+             for port, (base, span) in enumerate(regions)]
+    await Combine(*tasks)
+    await env.drain(200_000)
+    await env.finish()
