@@ -117,6 +117,13 @@ HEAD_PASSED = KnownFailure(
     "random traffic of 70 % reads on both ranks at SP0 with SCHED_STARVE 64 "
     "keeps a head waiting past its step, and a_head_step fires")
 
+# ECC-on throughput traffic whose ECC lines miss
+ECC_MISS_THROUGHPUT = KnownFailure(
+    r"efficiency \d+\.\d% below the 68% target",
+    "full-line writes and reads, two to one, at random columns of open rows "
+    "touch twice the ECC lines a cache holds, and their fills and write-backs "
+    "take 44 % of the data beats, so host beats stay below the 68 % target")
+
 # The SP3 case refreshes by REFAB bursts, as the programming rule of
 # TREFI.ALL_BANK requires there
 URGENT_SP3_LATE = KnownFailure(
@@ -184,6 +191,8 @@ CASES = [
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
     ("test_ecc",        "ecc_throughput_sp0_tracking",             [], None),
+    ("test_ecc",        "ecc_misses_random",                       [], None),
+    ("test_ecc",        "ecc_misses_after_turn_on",                [], None),
     ("test_switch",     "switch_every_pair",                       [], None),
     ("test_switch",     "switch_refresh_owed_writes_pending",      [], None),
     ("test_switch",     "switch_mr4_derate_mid_switch",            [], None),
@@ -264,6 +273,7 @@ EXPECTED_FAILURES = [
     ("test_ordering",   "ordering_wrap_write_line_once", [], WRAP_WRITE_TWICE),
     ("test_ordering",   "ordering_wrap_read_line_once",  [], WRAP_READ_TWICE),
     ("test_starve",     "starve_head_random_reads_sp0", ERROR_LIMIT, HEAD_PASSED),
+    ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
 ]
 
 

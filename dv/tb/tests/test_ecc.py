@@ -741,19 +741,20 @@ class ColumnCounter:
         return dict(self.counts)
 
 
-async def ecc_throughput(dut, tracking):
+async def ecc_throughput(dut, tracking, streams=None, label="ecc=on sp=0"):
     # The traffic of the ECC-off throughput case, reused without copying
     from test_throughput import (WARMUP, WINDOW, bring_up, close_window, feed,
                                  open_window, own_banks)
 
+    streams = streams or own_banks
     window = WINDOW
-    label = "ecc=on sp=0" + (" tracking=on" if tracking else "")
+    label += " tracking=on" if tracking else ""
     env = TopEnv(dut, sp=0, dq=tracking)
     track = await bring_up(env, WARMUP + window + 100_000, tracking)
     await env.set_ecc(True)
     counter = ColumnCounter(env)
     stop = {"done": False}
-    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *own_banks(port)))
+    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *streams(port)))
                for port in range(4)]
     await ClockCycles(dut.clk, WARMUP)
     await open_window(track)
@@ -788,3 +789,91 @@ async def ecc_throughput_sp0(dut):
 @cocotb.test()
 async def ecc_throughput_sp0_tracking(dut):
     await ecc_throughput(dut, tracking=True)
+
+
+@cocotb.test()
+async def ecc_throughput_sp0_misses(dut):
+    from test_throughput import scattered_banks
+
+    await ecc_throughput(dut, tracking=False, streams=scattered_banks,
+                         label="ecc=on sp=0 ecc_line_misses")
+
+
+# -----------------------------------------------------------------------------
+# Several ECC line misses at once
+# -----------------------------------------------------------------------------
+# Four 256 KB regions, one per port, each over four rows of every bank of
+# both ranks, so almost every partial line and read needs its own fill
+MISS_REGIONS = [(0x0C00_0000 + 0x0010_0000 * port, 0x0004_0000) for port in range(4)]
+
+# Line bursts of one to four lines, whole or with sparse strobes
+MISS_LINES = 4
+MISS_DEPTH = 16
+
+
+async def line_bursts(env, port, rng, count, base, span):
+    driver = env.ports[port]
+    pending = []
+    for index in range(count):
+        while len(pending) >= MISS_DEPTH:
+            await pending.pop(0).done.wait()
+        address = base + 0x40 * rng.randrange(span // 0x40)
+        room = (0x1000 - (address & 0xFFF)) // 0x40
+        length = 4 * min(rng.randint(1, MISS_LINES), room) - 1
+        if rng.random() < 0.5:
+            pending.append(driver.read_nowait(address, length, arid=index % 4))
+        else:
+            beats = tb.random_beats(rng, address, length, 4, refmodel.BURST_INCR,
+                                    sparse=0.5, empty=0.0)
+            pending.append(driver.write_nowait(address, beats, awid=index % 4))
+    for request in pending:
+        await request.done.wait()
+
+
+@cocotb.test()
+async def ecc_misses_random(dut):
+    env = await ecc_env(dut, seed=91, sp=0, watchdog=600_000)
+    await Combine(*[cocotb.start_soon(line_bursts(env, port, random.Random(91 + port), 300,
+                                                  *MISS_REGIONS[port]))
+                    for port in range(4)])
+    await env.quiesce()
+    await env.check_ecc()
+    await env.finish()
+
+
+# One ECC line per data line of column 8k in eight rows of banks 0 to 3 on
+# rank 0, 128 ECC lines per channel in one carve-out row of each of banks 4
+# to 7, so the fills of the reads are row hits and follow one another. Full
+# writes of column 8k + 4 share those ECC lines and put their check bytes
+# into the lines being filled.
+TURN_ON_ROW = 0x0600
+TURN_ON_ROUNDS = 2
+
+
+def turn_on_lines(offset):
+    return [line_at(channel, 0, bank, TURN_ON_ROW + row, 8 * group + offset)
+            for row in range(8) for group in range(4) for bank in range(4)
+            for channel in range(2)]
+
+
+@cocotb.test()
+async def ecc_misses_after_turn_on(dut):
+    env = await ecc_env(dut, seed=92, sp=0, watchdog=600_000)
+    rng = env.rng
+    reads = turn_on_lines(0)
+    writes = turn_on_lines(4)
+    for index, address in enumerate(reads + writes):
+        env.ports[index % 4].write_nowait(address, full_line(rng), awid=0)
+    await env.quiesce()
+
+    for _ in range(TURN_ON_ROUNDS):
+        await env.evict_ecc_lines()
+        for index, address in enumerate(reads):
+            env.ports[index % 2].read_nowait(address, 3, arid=index % 4)
+        for index, address in enumerate(writes):
+            env.ports[2 + index % 2].write_nowait(address, full_line(rng), awid=index % 4)
+        await env.drain()
+    await env.quiesce()
+    await env.check_ecc()
+    await flush_and_verify(env, reads + writes)
+    await env.finish()

@@ -2,6 +2,8 @@
 # test_throughput.py : data-bus efficiency at 3200 MT/s
 # =============================================================================
 
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -35,6 +37,9 @@ class Stream:
 
     def next(self):
         column, channel = divmod(self.line, 2)
+        return self.advance(column, channel)
+
+    def advance(self, column, channel):
         address = (channel << 6) | (column << 7) | (self.bank << 12)
         address |= (self.rank << 15) | (self.row << 16)
         self.line += 1
@@ -62,12 +67,33 @@ class LinearStream:
         return (self.address >> 15) & 1, bank, row
 
 
+class ScatteredStream(Stream):
+    """Lines of one row at random columns and channels, 64 per row, so the
+    stream keeps its row open but touches its row's four ECC lines per
+    channel in turn."""
+
+    def __init__(self, rng, bank, rank=0, row=0):
+        super().__init__(bank, rank, row)
+        self.rng = rng
+
+    def next(self):
+        return self.advance(self.rng.randrange(32), self.rng.randrange(2))
+
+
 # -----------------------------------------------------------------------------
 # Traffic
 # -----------------------------------------------------------------------------
 def own_banks(port):
     return (Stream(bank=port, row=0x100 * port),
             Stream(bank=port + 4, row=0x100 * port))
+
+
+# Eight streams of four live ECC lines per channel each, twice what a
+# channel's ECC line cache holds
+def scattered_banks(port):
+    rng = random.Random(0x5C47 + port)
+    return (ScatteredStream(rng, bank=port, row=0x100 * port),
+            ScatteredStream(rng, bank=port + 4, row=0x100 * port))
 
 
 # The row bases differ in their low three bits, so BANK_XOR starts the eight
