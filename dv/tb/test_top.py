@@ -167,6 +167,7 @@ CASES = [
     ("test_throughput", "throughput_sp0",                          [], None),
     ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
     ("test_throughput", "throughput_sp0_tracking",                 [], None),
+    ("test_throughput", "throughput_sp0_mixed_stream",             [], None),
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),

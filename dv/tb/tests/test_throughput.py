@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from pdm_tb import dqeye, figures
+from pdm_tb import dqeye, figures, spec
 from pdm_tb import env as tb
 from pdm_tb.env import TopEnv
 
@@ -16,7 +16,14 @@ WINDOW = 20_000
 WARMUP = 2_000
 WRITES_IN_FLIGHT = 16
 READS_IN_FLIGHT = 8
+MIXED_READS_IN_FLIGHT = 16
+MIXED_WARMUP = 3_000
 SAMPLE_EVERY = 64
+
+# Minimums of an 8 Gb x16 LPDDR4X-3200 device in 2.5 ns cycles, which SP0
+# must program for the mixed-stream figure to be the requirement's
+SP0_MINIMUMS = {"tRCD": 8, "tRPpb": 8, "tRAS": 17, "tCCD": 4, "tRTRS": 5,
+                "tRTW": 9, "tWTR": 12, "WL": 4}
 
 # The restored baseline lies one tap away from the device's count, so the
 # first measurement of every rank moves its write delay by a tap and opens an
@@ -46,6 +53,24 @@ class Stream:
         if self.line == 64:
             self.line = 0
             self.row = (self.row + 1) & 0xFFFF
+        return address
+
+
+class PairStream:
+    """Sequential 64-byte lines through the rows of two banks, a whole row of
+    one bank and then the same row of the other."""
+
+    def __init__(self, banks, rank=0, row=0):
+        self.streams = [Stream(bank, rank, row) for bank in banks]
+        self.turn = 0
+        self.line = 0
+
+    def next(self):
+        address = self.streams[self.turn].next()
+        self.line += 1
+        if self.line == 64:
+            self.line = 0
+            self.turn ^= 1
         return address
 
 
@@ -122,6 +147,28 @@ async def feed(env, port, stop, rng, writes, reads):
             step += 1
         else:
             await RisingEdge(env.dut.clk)
+
+
+async def feed_mixed(env, port, stop, rng, stream):
+    """One stream, each line a write with probability 2/3, reads and writes
+    in flight limited apart."""
+    driver = env.ports[port]
+    write = rng.random() < 2 / 3
+    while not stop["done"]:
+        open_writes, open_reads = driver.outstanding()
+        if write and open_writes < WRITES_IN_FLIGHT:
+            beats = [(rng.getrandbits(128), 0xFFFF) for _ in range(4)]
+            driver.write_nowait(stream.next(), beats, awid=port)
+        elif not write and open_reads < MIXED_READS_IN_FLIGHT:
+            driver.read_nowait(stream.next(), 3, arid=port)
+        else:
+            await RisingEdge(env.dut.clk)
+            continue
+        write = rng.random() < 2 / 3
+
+
+def mixed_stream(port):
+    return (PairStream((port, port + 4), row=0x100 * port),)
 
 
 async def count_collisions(dut, streams, stop):
@@ -225,16 +272,16 @@ def close_window(track, label):
 # Measurement
 # -----------------------------------------------------------------------------
 async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
-                  bank_xor=False, tracking=False):
+                  bank_xor=False, tracking=False, feeder=feed, warmup=WARMUP):
     env = TopEnv(dut, sp=0, bank_xor=bank_xor, dq=tracking)
     if tracking:
         label += " tracking=on"
-    track = await bring_up(env, WARMUP + window + 80_000, tracking)
+    track = await bring_up(env, warmup + window + 80_000, tracking)
     stop = {"done": False}
     pairs = [streams(port) for port in range(4)]
-    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *pairs[port]))
+    feeders = [cocotb.start_soon(feeder(env, port, stop, env.rng, *pairs[port]))
                for port in range(4)]
-    await ClockCycles(dut.clk, WARMUP)
+    await ClockCycles(dut.clk, warmup)
 
     sampled = None
     if all(hasattr(stream, "head") for pair in pairs for stream in pair):
@@ -264,10 +311,14 @@ async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
     return efficiency, collisions
 
 
-async def own_banks_case(dut, tracking):
-    efficiency, _ = await measure(dut, tracking=tracking)
+def check_target(efficiency):
     assert efficiency >= TARGET, (
         f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
+
+
+async def own_banks_case(dut, tracking):
+    efficiency, _ = await measure(dut, tracking=tracking)
+    check_target(efficiency)
 
 
 @cocotb.test()
@@ -286,5 +337,15 @@ async def throughput_sp0_bank_collisions(dut):
         dut, streams=shared_banks, label="ecc=off sp=0 bank_xor=on shared banks",
         bank_xor=True)
     assert collisions["collisions"] > 0, "the streams never met in a bank"
-    assert efficiency >= TARGET, (
-        f"efficiency {100 * efficiency:.1f}% below the {100 * TARGET:.0f}% target")
+    check_target(efficiency)
+
+
+@cocotb.test()
+async def throughput_sp0_mixed_stream(dut):
+    timing = spec.timing_registers(0)
+    held = {name: timing[name] for name in SP0_MINIMUMS}
+    assert held == SP0_MINIMUMS, f"SP0 programs {held}, the requirement's set point is {SP0_MINIMUMS}"
+    efficiency, _ = await measure(
+        dut, streams=mixed_stream, label="ecc=off sp=0 mixed stream",
+        feeder=feed_mixed, warmup=MIXED_WARMUP)
+    check_target(efficiency)
