@@ -207,10 +207,10 @@ async def starve_row_misses_sp0_hot(dut):
 # Random reads against the head step
 # -----------------------------------------------------------------------------
 # Reads and writes in flight are limited apart, so every port holds its 16
-# reads while writes fill in. Most bursts are whole lines of up to 32 beats. Every port covers the same row of every bank of
-# both ranks, so nearly every access is a row hit on one rank or the other.
-# The bound checkers watch the scheduler, and the model checks every line
-# read after its write.
+# reads while writes fill in. Most bursts are whole lines of up to 32 beats.
+# Every port covers the same row of every bank of both ranks, so nearly every
+# access is a row hit on one rank or the other. The bound checkers watch the
+# scheduler, and the model checks every line read after its write.
 HEAD_STARVE = 64
 HEAD_READS = 16
 HEAD_WRITES = 8

@@ -344,7 +344,8 @@ async def throughput_sp0_bank_collisions(dut):
 async def throughput_sp0_mixed_stream(dut):
     timing = spec.timing_registers(0)
     held = {name: timing[name] for name in SP0_MINIMUMS}
-    assert held == SP0_MINIMUMS, f"SP0 programs {held}, the requirement's set point is {SP0_MINIMUMS}"
+    assert held == SP0_MINIMUMS, (
+        f"SP0 programs {held}, the requirement's set point is {SP0_MINIMUMS}")
     efficiency, _ = await measure(
         dut, streams=mixed_stream, label="ecc=off sp=0 mixed stream",
         feeder=feed_mixed, warmup=MIXED_WARMUP)
