@@ -5,6 +5,7 @@
 import os
 import sys
 from pathlib import Path
+from typing import NamedTuple
 
 import pytest
 
@@ -38,17 +39,42 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+class KnownFailure(NamedTuple):
+    """A case known to fail. It passes in CI only while its failure matches
+    pattern, and reason is its entry in the known-issues list."""
+
+    pattern: str
+    reason: str
+
+
+# A data check of the reference model that found bytes no legal state holds
+MODEL_DATA = (r"read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, "
+              r"line 0x[0-9a-f]+ bytes \d+\.\.\d+")
+
 # Refresh and ZQ calibration commands reach a rank in write leveling during
-# DQ training, which the device model reports. The cases marked DQT_UNRUN
-# share that training and have not been run on this RTL.
-DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
-                 "leveling during DQ training")
-DQT_RETRAIN = ("write delays on the lane ports differ from the result registers "
-               "after initialization, and a failed retraining raises no DQT_FAIL")
-DQT_ABORT = ("a host read returns wrong data, and the switch to SP1 after the "
-             "DQ abort sends no DQ training command")
-DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
-             "reach a rank in write leveling during DQ training")
+# DQ training, which the device model reports. The cases that share that
+# training and have not been run on this RTL are pinned to the same message.
+WR_LEVEL_COMMAND = r"WR_LEV: (REFPB|REFAB|ZQSTART|ZQLATCH) to rank \d in write leveling"
+
+DQT_LEVEL_REF = KnownFailure(
+    WR_LEVEL_COMMAND,
+    "refresh and ZQ calibration commands reach a rank in write leveling "
+    "during DQ training")
+DQT_RETRAIN = KnownFailure(
+    r"IRQ_STATUS\.DQT_FAIL not raised",
+    "write delays on the lane ports differ from the result registers after "
+    "initialization, and a failed retraining raises no DQT_FAIL")
+DQT_ABORT = KnownFailure(
+    MODEL_DATA,
+    "a host read returns wrong data, and the switch to SP1 after the DQ abort "
+    "sends no DQ training command")
+DQT_UNRUN = KnownFailure(
+    WR_LEVEL_COMMAND,
+    "not run on this RTL, and refresh and ZQ calibration commands can reach a "
+    "rank in write leveling during DQ training")
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
@@ -66,14 +92,46 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
 ]
 
-# The SP3 case clears TREFI.ALL_BANK and runs per-bank refresh at the hot
-# rate with two ranks, which the programming rule of ALL_BANK forbids
-URGENT_SP3_RULE = ("per-bank refresh at SP3 at the hot rate with two ranks breaks "
-                   "the ALL_BANK programming rule, and a_starve_bound fires")
-
 # Seen at this case's first training session, not yet traced to its cause
-TRAIN_BURST = ("the device model counts 136 per-bank refreshes of a rank in "
-               "2 x tREFI, above its limit of 128, about 54 us into the case")
+TRAIN_BURST = KnownFailure(
+    r"refresh burst: rank \d took \d+ per-bank refreshes in 2 x tREFI, limit 128",
+    "the device model counts 136 per-bank refreshes of a rank in 2 x tREFI, "
+    "above its limit of 128, about 54 us into the case")
+
+# A WRAP burst that enters its first line twice moves that line by two
+# accesses, and a read racing it sees the line half old and half new
+WRAP_WRITE_TWICE = KnownFailure(
+    r"(port 1: read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, line 0x[0-9a-f]+ "
+    r"bytes 0\.\.63|of a WRAP write burst from 0x[0-9a-f]+ took 2 WR commands)",
+    "a WRAP write burst that enters its first line twice writes that line by "
+    "two accesses, so a racing read returns part old and part new data")
+WRAP_READ_TWICE = KnownFailure(
+    r"(port 0: read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, line 0x[0-9a-f]+ "
+    r"bytes 0\.\.63|of a WRAP read burst from 0x[0-9a-f]+ took 2 RD commands)",
+    "a WRAP read burst that enters its first line twice reads that line by "
+    "two accesses, so a racing write shows part old and part new data")
+
+# Random reads at SP0 with a short starvation threshold
+HEAD_PASSED = KnownFailure(
+    r"a_head_step",
+    "random traffic of 70 % reads on both ranks at SP0 with SCHED_STARVE 64 "
+    "keeps a head waiting past its step, and a_head_step fires")
+
+# ECC-on throughput traffic whose ECC lines miss
+ECC_MISS_THROUGHPUT = KnownFailure(
+    r"efficiency \d+\.\d% below the 68% target",
+    "full-line writes and reads, two to one, at random columns of open rows "
+    "touch twice the ECC lines a cache holds, and their fills and write-backs "
+    "take 44 % of the data beats, so host beats stay below the 68 % target")
+
+# The SP3 case refreshes by REFAB bursts, as the programming rule of
+# TREFI.ALL_BANK requires there
+URGENT_SP3_LATE = KnownFailure(
+    r"SP3: \d+ of \d+ urgent waits past the bound, first on channel \d from cycle "
+    r"\d+ \(fallback",
+    "with all-bank refresh of two ranks at SP3 at the hot rate under row misses, "
+    "a rank's debt reaches the fallback level and its REFAB comes later than "
+    "the urgent refresh bound")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -109,6 +167,7 @@ CASES = [
     ("test_throughput", "throughput_sp0",                          [], None),
     ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
     ("test_throughput", "throughput_sp0_tracking",                 [], None),
+    ("test_throughput", "throughput_sp0_mixed_stream",             [], None),
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
@@ -133,6 +192,8 @@ CASES = [
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
     ("test_ecc",        "ecc_throughput_sp0_tracking",             [], None),
+    ("test_ecc",        "ecc_misses_random",                       [], None),
+    ("test_ecc",        "ecc_misses_after_turn_on",                [], None),
     ("test_switch",     "switch_every_pair",                       [], None),
     ("test_switch",     "switch_refresh_owed_writes_pending",      [], None),
     ("test_switch",     "switch_mr4_derate_mid_switch",            [], None),
@@ -196,7 +257,7 @@ CASES = [
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
-    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_RULE),
+    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_LATE),
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
@@ -206,9 +267,14 @@ CASES = [
 
 # -----------------------------------------------------------------------------
 # Cases that must fail: module, cocotb test, plusargs, pattern of the failure
+# or a known failure
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
+    ("test_ordering",   "ordering_wrap_write_line_once", [], WRAP_WRITE_TWICE),
+    ("test_ordering",   "ordering_wrap_read_line_once",  [], WRAP_READ_TWICE),
+    ("test_starve",     "starve_head_random_reads_sp0", ERROR_LIMIT, HEAD_PASSED),
+    ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
 ]
 
 
@@ -271,17 +337,23 @@ def case_id(case):
 
 
 def params(cases):
-    out = []
-    for case in cases:
-        marks = []
-        if case[3]:
-            marks.append(pytest.mark.xfail(strict=True, reason=case[3]))
-        out.append(pytest.param(case, id=case_id(case), marks=marks))
-    return out
+    return [pytest.param(case, id=case_id(case)) for case in cases]
 
 
-def run_top(runner, case, expect=None):
-    module, name, plusargs, _ = case
+def pinned(known):
+    """Pattern that the failure of a case must match, or None."""
+    return known.pattern if isinstance(known, KnownFailure) else known
+
+
+def report_known(known):
+    """List a known failure that failed as pinned among the expected ones."""
+    if isinstance(known, KnownFailure):
+        pytest.xfail(f"{known.reason} (failed as pinned by {known.pattern!r})")
+
+
+def run_top(runner, case):
+    module, name, plusargs, known = case
+    expect = pinned(known)
     folder = BUILD / "runs" / case_id(case)
     run_case(
         runner,
@@ -296,6 +368,7 @@ def run_top(runner, case, expect=None):
         seed=1234,
         timescale=("1ns", "1ps"),
     )
+    report_known(known)
 
 
 @pytest.mark.parametrize("case", params(CASES))
@@ -303,7 +376,6 @@ def test_top(runner, case):
     run_top(runner, case)
 
 
-@pytest.mark.parametrize("case", EXPECTED_FAILURES, ids=case_id)
+@pytest.mark.parametrize("case", params(EXPECTED_FAILURES))
 def test_top_expected_failure(runner, case):
-    module, name, plusargs, pattern = case
-    run_top(runner, (module, name, plusargs, None), expect=pattern)
+    run_top(runner, case)
