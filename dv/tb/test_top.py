@@ -98,25 +98,6 @@ TRAIN_BURST = KnownFailure(
     "the device model counts 136 per-bank refreshes of a rank in 2 x tREFI, "
     "above its limit of 128, about 54 us into the case")
 
-# A WRAP burst that enters its first line twice moves that line by two
-# accesses, and a read racing it sees the line half old and half new
-WRAP_WRITE_TWICE = KnownFailure(
-    r"(port 1: read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, line 0x[0-9a-f]+ "
-    r"bytes 0\.\.63|of a WRAP write burst from 0x[0-9a-f]+ took 2 WR commands)",
-    "a WRAP write burst that enters its first line twice writes that line by "
-    "two accesses, so a racing read returns part old and part new data")
-WRAP_READ_TWICE = KnownFailure(
-    r"(port 0: read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, line 0x[0-9a-f]+ "
-    r"bytes 0\.\.63|of a WRAP read burst from 0x[0-9a-f]+ took 2 RD commands)",
-    "a WRAP read burst that enters its first line twice reads that line by "
-    "two accesses, so a racing write shows part old and part new data")
-
-# Random reads at SP0 with a short starvation threshold
-HEAD_PASSED = KnownFailure(
-    r"a_head_step",
-    "random traffic of 70 % reads on both ranks at SP0 with SCHED_STARVE 64 "
-    "keeps a head waiting past its step, and a_head_step fires")
-
 # ECC-on throughput traffic whose ECC lines miss
 ECC_MISS_THROUGHPUT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
@@ -263,6 +244,9 @@ CASES = [
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
     ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
+    ("test_ordering",   "ordering_wrap_write_line_once",            [], None),
+    ("test_ordering",   "ordering_wrap_read_line_once",             [], None),
+    ("test_starve",     "starve_head_random_reads_sp0",    ERROR_LIMIT, None),
 ]
 
 # -----------------------------------------------------------------------------
@@ -271,9 +255,6 @@ CASES = [
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
-    ("test_ordering",   "ordering_wrap_write_line_once", [], WRAP_WRITE_TWICE),
-    ("test_ordering",   "ordering_wrap_read_line_once",  [], WRAP_READ_TWICE),
-    ("test_starve",     "starve_head_random_reads_sp0", ERROR_LIMIT, HEAD_PASSED),
     ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
 ]
 
