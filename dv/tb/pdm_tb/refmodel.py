@@ -526,11 +526,8 @@ class RefModel:
         self.log = log
         self.errors = []
 
-        # A WRAP burst that enters a line twice is checked as one access of
-        # the line only where a case sets this. The RTL still moves such a
-        # line by two accesses, which random WRAP traffic in other cases would
-        # report ahead of the faults they are pinned to.
-        self.whole_wrap_lines = False
+        # A WRAP burst that enters a line twice moves it by one access
+        self.whole_wrap_lines = True
         self.stats = {"reads": 0, "writes": 0, "lines_checked": 0,
                       "bytes_only_checks": 0, "decerr_lines": 0,
                       "resolved": 0}
@@ -602,13 +599,13 @@ class RefModel:
             raise ValueError("beat count does not match AWLEN")
         record = WriteBurst(awid, address, cycle, lock)
         lanes = beat_lanes(address, length, size, burst)
-        for line, members in line_pieces(address, length, size, burst):
+        accesses = line_accesses if self.whole_wrap_lines else line_pieces
+        for line, members in accesses(address, length, size, burst):
             if self._outside(line):
                 record.decerr = True
                 self.stats["decerr_lines"] += 1
                 self.decerr_log.append((line * LINE_BYTES, port, True,
                                         members[0][1][0]))
-        accesses = line_accesses if self.whole_wrap_lines else line_pieces
         for line, members in accesses(address, length, size, burst):
             if self._outside(line):
                 continue
@@ -661,11 +658,14 @@ class RefModel:
         pieces = line_pieces(address, length, size, burst)
         record = ReadBurst(arid, address, cycle, pieces, length + 1, size,
                            burst, self.whole_wrap_lines)
-        for line, members in pieces:
+        accesses = line_accesses if self.whole_wrap_lines else line_pieces
+        for line, members in accesses(address, length, size, burst):
             if self._outside(line):
                 self.stats["decerr_lines"] += 1
                 self.decerr_log.append((line * LINE_BYTES, port, False,
                                         members[0][1][0]))
+        for line, members in pieces:
+            if self._outside(line):
                 record.expect.append(({RESP_DECERR}, False))
             else:
                 record.expect.append(self._ecc_read(line, cycle))

@@ -158,7 +158,6 @@ async def wrap_race(dut, wrap_write):
     writes the window's first line, and every line of the burst must take
     exactly one column command of the burst's kind."""
     env = TopEnv(dut)
-    env.model.whole_wrap_lines = True
     await env.bring_up(watchdog=300_000)
     rng = env.rng
     windows = list(wrap_windows())
