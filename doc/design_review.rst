@@ -56,13 +56,14 @@ the following table with the test or run that covers each one.
                     timers allows a column command only every five or                                                  the slow-corner timing of the pick path (make
                     six cycles.                                                                                        synth)
    DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     ``ecc_review_dr7_fills_and_writes`` and
-                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.        ``ecc_throughput_sp0`` (make test), the ECC
-                                                                                                                       cache unit case ``dr7_fill_collision``, and
-                                                                                                                       the bound ECC assertions
-                                                                                                                       ``a_fill_beat_written`` and
+                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded four-entry queue that   ``ecc_throughput_sp0`` (make test), the ECC
+                                                                       holds WRs while nearly full.                    cache unit cases ``dr7_fill_collision`` and
+                                                                                                                       ``fill_burst_writes``, the proof ``ecc_queue``
+                                                                                                                       (make formal), and the bound ECC assertions
+                                                                                                                       ``a_fill_beat_written``,
                                                                                                                        ``a_queue_no_overflow`` (no fill beat or
                                                                                                                        sector write dropped, the queue never
-                                                                                                                       overflows)
+                                                                                                                       overflows) and ``a_wr_hold_bound``
    DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    ``ecc_review_dr8_crossed_banks`` (make test)
                     banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  with a short starvation threshold, the
                     urgent and hold the banks their fills need.        and blocked entries hold nothing.               scheduler unit case ``ecc_dr8_crossed_fills``,

@@ -2585,6 +2585,8 @@ the cache ports listed in the following table.
    dfi_ecc_unpin_line      in     4      its cache line
    ecc_rd_bytes            out    64     the sector, one cycle after
                                          ``dfi_ecc_rd_valid``
+   ecc_wr_hold             out    1      registered, no WR may be accepted while
+                                         high
    dfi_ecc_wr_valid        in     1      cycle after the accept of a WR that uses
                                          ECC: write the sector, mark it valid and
                                          dirty, unpin the line
@@ -2605,12 +2607,20 @@ the cache ports listed in the following table.
 
 ``ecc_rd_bytes`` includes every sector write that has been presented on
 ``dfi_ecc_wr_*`` before the cycle of ``dfi_ecc_rd_valid``, whether or not it
-has reached the cache RAM. A sector write that meets a fill beat on the same
-cache bank waits in a two-entry queue, which is forwarded to RD reads. A line
-with a queued sector write is never chosen as a victim, so copies never need
-the queue. A copy beat writes the merge line in full and records the two sector
-valid bits. The RD of a partial write-back then writes only the sectors that
-were not valid.
+has reached the cache RAM. A fill beat writes both cache banks when both of
+its sectors are invalid, and a bank takes one write a cycle. A sector write
+that meets a fill beat or an older queued write on its bank therefore waits
+in a four-entry queue, which is forwarded to RD reads from its youngest
+matching entry. The head of the queue is written in every cycle in which no
+fill beat writes its bank. ``ecc_wr_hold`` is high in the cycle after the
+queue is left with three or more entries, and ``pdm_dfi`` adds it to
+``dfi_wr_hold`` for both ranks. The sector write of a WR accepted in the
+cycle before the hold rose still finds the last entry free, so no sector
+write is lost. The hold is low after two cycles in which no fill beat writes
+a bank. A line with a queued sector write is never chosen as a victim, so
+copies never need the queue. A copy beat writes the merge line in full and
+records the two sector valid bits. The RD of a partial write-back then writes
+only the sectors that were not valid.
 
 The DFI unit computes check bytes and decodes read data. For a WRITE or RMW
 line admitted with ``ecc_adm_use`` it encodes each admitted beat with its
@@ -3153,8 +3163,8 @@ tracker's and the trainer's above, are listed in the following table.
    dfi_acc_mrf              out    4      field name or MPC operation of the
                                           accepted command
    dfi_wr_hold              out    2      to ``pdm_sched``: WRs to the rank are
-                                          held (window, first measurement or
-                                          drift limit)
+                                          held (window, first measurement, drift
+                                          limit or ``ecc_wr_hold``)
    phy_lane_wl_delay        out    24     lane ports, registered
    phy_lane_wr_delay        out    24
    phy_lane_rd_delay        out    24
@@ -3162,7 +3172,8 @@ tracker's and the trainer's above, are listed in the following table.
    =======================  =====  =====  =========================================
 
 ``dfi_wr_hold`` is decoded from registers of the tracker and the lane logic
-in the cycle it applies. The scheduler forms no WR candidate of a held rank
+in the cycle it applies, and it also includes the registered ``ecc_wr_hold``
+of the channel's ECC unit. The scheduler forms no WR candidate of a held rank
 and withdraws a presented WR whose rank became held inside its pick loop,
 so it offers its other commands instead. ``pdm_dfi`` also refuses a WR to a
 held rank, and the cycle is then left to refresh and the tracker.

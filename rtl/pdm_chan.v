@@ -290,6 +290,7 @@ module pdm_chan (
   wire         ecc_copy_done_valid;
   wire [  4:0] ecc_copy_done_entry;
   wire         ecc_col_hold;
+  wire         ecc_wr_hold;
   wire [ 15:0] ecc_copy_lines;
   wire         ecc_idle;
 
@@ -579,6 +580,7 @@ module pdm_chan (
       .ecc_copy_done_valid  (ecc_copy_done_valid),
       .ecc_copy_done_entry  (ecc_copy_done_entry),
       .ecc_col_hold         (ecc_col_hold),
+      .ecc_wr_hold          (ecc_wr_hold),
       .ecc_copy_lines       (ecc_copy_lines),
       .ecc_idle             (ecc_idle),
       .dfi_ecc_rd_valid     (dfi_ecc_rd_valid),
@@ -961,6 +963,7 @@ module pdm_chan (
       .dfi_ecc_unpin_valid  (dfi_ecc_unpin_valid),
       .dfi_ecc_unpin_line   (dfi_ecc_unpin_line),
       .ecc_rd_bytes         (ecc_rd_bytes),
+      .ecc_wr_hold          (ecc_wr_hold),
       .dfi_ecc_wr_valid     (dfi_ecc_wr_valid),
       .dfi_ecc_wr_line      (dfi_ecc_wr_line),
       .dfi_ecc_wr_sector    (dfi_ecc_wr_sector),

@@ -102,6 +102,7 @@ module pdm_dfi #(
     output wire         dfi_ecc_unpin_valid,
     output wire [  3:0] dfi_ecc_unpin_line,
     input  wire [ 63:0] ecc_rd_bytes,
+    input  wire         ecc_wr_hold,
     output wire         dfi_ecc_wr_valid,
     output wire [  3:0] dfi_ecc_wr_line,
     output wire [  2:0] dfi_ecc_wr_sector,
@@ -229,8 +230,8 @@ module pdm_dfi #(
 
   // The scheduler withdraws a WR of a held rank itself. The issue unit still
   // refuses one, because a WR written during a window would be sent with the
-  // old delay.
-  assign dfi_sched_held   = (sched_cmd == PDM_CMD_WR) && lane_wr_hold[sched_cmd_rank];
+  // old delay. A nearly full ECC sector-write queue holds both ranks.
+  assign dfi_sched_held   = (sched_cmd == PDM_CMD_WR) && dfi_wr_hold[sched_cmd_rank];
   assign dfi_sched_offer  = sched_cmd_valid && !dfi_sched_held;
 
   // The tracker goes ahead of the scheduler and of refresh that is not
@@ -247,7 +248,7 @@ module pdm_dfi #(
   assign dfi_ref_accept   = dfi_take_ref;
   assign dfi_sched_accept = dfi_take_sched;
   assign dfi_drift_accept = dfi_take_drift;
-  assign dfi_wr_hold      = lane_wr_hold;
+  assign dfi_wr_hold      = lane_wr_hold | {2{ecc_wr_hold}};
 
   reg [ PDM_CMD_W-1:0] acc_cmd;
   reg                  acc_rank;

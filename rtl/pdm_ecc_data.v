@@ -31,6 +31,7 @@ module pdm_ecc_data (
     output reg          ecc_copy_done_valid,
     output reg  [  4:0] ecc_copy_done_entry,
     output wire         ecc_col_hold,
+    output wire         ecc_wr_hold,
     output reg  [ 15:0] ecc_copy_lines,
     output wire [ 15:0] data_queue_lines,
     output wire         data_copy_pending,
@@ -52,6 +53,7 @@ module pdm_ecc_data (
   localparam integer MERGE_W = PDM_MERGE_W;
   localparam integer BANK_AW = LINE_W + 2;
   localparam integer BANK_DEPTH = LINES * 4;
+  localparam integer QUEUE = PDM_ECC_QUEUE;
 
   // ===========================================================================
   // Copy engine
@@ -148,31 +150,40 @@ module pdm_ecc_data (
   // Sector-write queue
   // ===========================================================================
 
-  reg     [           1:0] queue_valid_q;
-  reg     [  LINE_W*2-1:0] queue_line_q;
-  reg     [SECTOR_W*2-1:0] queue_sector_q;
-  reg     [ BYTES_W*2-1:0] queue_bytes_q;
-  wire    [           1:0] fill_write;
-  wire    [           1:0] queue_bank_busy;
-  wire                     head_bank;
-  wire                     write_bank;
-  wire                     write_direct;
-  wire                     write_enqueue;
-  wire                     head_drain;
-  reg     [           1:0] queue_valid_d;
-  reg     [  LINE_W*2-1:0] queue_line_d;
-  reg     [SECTOR_W*2-1:0] queue_sector_d;
-  reg     [ BYTES_W*2-1:0] queue_bytes_d;
-  reg     [     LINES-1:0] queue_lines_d;
-  integer                  q;
+  reg     [         QUEUE-1:0] queue_valid_q;
+  reg     [  LINE_W*QUEUE-1:0] queue_line_q;
+  reg     [SECTOR_W*QUEUE-1:0] queue_sector_q;
+  reg     [ BYTES_W*QUEUE-1:0] queue_bytes_q;
+  reg                          wr_hold_q;
+  wire    [               1:0] fill_write;
+  reg     [               1:0] queue_bank_busy;
+  wire                         head_bank;
+  wire                         write_bank;
+  wire                         write_direct;
+  wire                         write_enqueue;
+  wire                         head_drain;
+  reg     [         QUEUE-1:0] queue_valid_d;
+  reg     [  LINE_W*QUEUE-1:0] queue_line_d;
+  reg     [SECTOR_W*QUEUE-1:0] queue_sector_d;
+  reg     [ BYTES_W*QUEUE-1:0] queue_bytes_d;
+  reg     [         QUEUE-1:0] queue_push;
+  reg     [         LINES-1:0] queue_lines_d;
+  integer                      j;
+  integer                      k;
+  integer                      q;
 
   assign fill_write = tags_fill_write & {2{dfi_fill_valid}};
-  assign head_bank = queue_sector_q[0];
+  assign head_bank  = queue_sector_q[0];
   assign write_bank = dfi_ecc_wr_sector[0];
-  assign queue_bank_busy[0] = (queue_valid_q[0] && !queue_sector_q[0]) ||
-      (queue_valid_q[1] && !queue_sector_q[SECTOR_W]);
-  assign queue_bank_busy[1] = (queue_valid_q[0] && queue_sector_q[0]) ||
-      (queue_valid_q[1] && queue_sector_q[SECTOR_W]);
+
+  always @(*) begin
+    queue_bank_busy = 2'b00;
+    for (k = 0; k < QUEUE; k = k + 1) begin
+      if (queue_valid_q[k]) begin
+        queue_bank_busy[queue_sector_q[SECTOR_W*k]] = 1'b1;
+      end
+    end
+  end
 
   // A sector write that meets a fill beat on its bank, or an older queued
   // write to that bank, waits so the bank sees its writes in order.
@@ -188,48 +199,55 @@ module pdm_ecc_data (
 
     // Pop the head
     if (head_drain) begin
-      queue_valid_d  = {1'b0, queue_valid_q[1]};
-      queue_line_d   = {queue_line_q[LINE_W+:LINE_W], queue_line_q[LINE_W+:LINE_W]};
-      queue_sector_d = {queue_sector_q[SECTOR_W+:SECTOR_W], queue_sector_q[SECTOR_W+:SECTOR_W]};
-      queue_bytes_d  = {queue_bytes_q[BYTES_W+:BYTES_W], queue_bytes_q[BYTES_W+:BYTES_W]};
+      queue_valid_d  = queue_valid_q >> 1;
+      queue_line_d   = queue_line_q >> LINE_W;
+      queue_sector_d = queue_sector_q >> SECTOR_W;
+      queue_bytes_d  = queue_bytes_q >> BYTES_W;
     end
 
     // Push at the first free slot
-    if (write_enqueue && !queue_valid_d[0]) begin
-      queue_valid_d[0]            = 1'b1;
-      queue_line_d[0+:LINE_W]     = dfi_ecc_wr_line;
-      queue_sector_d[0+:SECTOR_W] = dfi_ecc_wr_sector;
-      queue_bytes_d[0+:BYTES_W]   = dfi_ecc_wr_bytes;
-    end else if (write_enqueue && !queue_valid_d[1]) begin
-      queue_valid_d[1]                   = 1'b1;
-      queue_line_d[LINE_W+:LINE_W]       = dfi_ecc_wr_line;
-      queue_sector_d[SECTOR_W+:SECTOR_W] = dfi_ecc_wr_sector;
-      queue_bytes_d[BYTES_W+:BYTES_W]    = dfi_ecc_wr_bytes;
+    queue_push[0] = write_enqueue && !queue_valid_d[0];
+    for (j = 1; j < QUEUE; j = j + 1) begin
+      queue_push[j] = write_enqueue && !queue_valid_d[j] && queue_valid_d[j-1];
+    end
+    for (j = 0; j < QUEUE; j = j + 1) begin
+      if (queue_push[j]) begin
+        queue_valid_d[j]                     = 1'b1;
+        queue_line_d[LINE_W*j+:LINE_W]       = dfi_ecc_wr_line;
+        queue_sector_d[SECTOR_W*j+:SECTOR_W] = dfi_ecc_wr_sector;
+        queue_bytes_d[BYTES_W*j+:BYTES_W]    = dfi_ecc_wr_bytes;
+      end
     end
 
     // Lines with a queued write after this cycle
     queue_lines_d = {LINES{1'b0}};
-    for (q = 0; q < 2; q = q + 1) begin
-      if (queue_valid_d[q]) begin
-        queue_lines_d[queue_line_d[LINE_W*q+:LINE_W]] = 1'b1;
+    for (j = 0; j < QUEUE; j = j + 1) begin
+      if (queue_valid_d[j]) begin
+        queue_lines_d[queue_line_d[LINE_W*j+:LINE_W]] = 1'b1;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_valid_q  <= 2'b00;
-      queue_line_q   <= {(LINE_W * 2) {1'b0}};
-      queue_sector_q <= {(SECTOR_W * 2) {1'b0}};
-      queue_bytes_q  <= {(BYTES_W * 2) {1'b0}};
+      queue_valid_q  <= {QUEUE{1'b0}};
+      queue_line_q   <= {(LINE_W * QUEUE) {1'b0}};
+      queue_sector_q <= {(SECTOR_W * QUEUE) {1'b0}};
+      queue_bytes_q  <= {(BYTES_W * QUEUE) {1'b0}};
+      wr_hold_q      <= 1'b0;
     end else begin
       queue_valid_q  <= queue_valid_d;
       queue_line_q   <= queue_line_d;
       queue_sector_q <= queue_sector_d;
       queue_bytes_q  <= queue_bytes_d;
+      wr_hold_q      <= queue_valid_d[QUEUE-2];
     end
   end
 
+  // A WR accepted in a cycle writes its sector in the next one. The hold is
+  // raised while at most one slot is free, so the sector write of a WR
+  // accepted in the cycle before the hold took effect still finds room.
+  assign ecc_wr_hold = wr_hold_q;
   assign data_queue_lines = queue_lines_d;
 
   // ===========================================================================
@@ -309,15 +327,27 @@ module pdm_ecc_data (
   // Capture read with queue forwarding
   // ===========================================================================
 
-  reg                rd_bank_s1;
-  reg                rd_forward_s1;
-  reg  [BYTES_W-1:0] rd_forward_data_s1;
-  wire [        1:0] queue_match;
+  reg               rd_bank_s1;
+  reg               rd_forward_s1;
+  reg [BYTES_W-1:0] rd_forward_data_s1;
+  reg [  QUEUE-1:0] queue_match;
+  reg               forward_hit;
+  reg [BYTES_W-1:0] forward_data;
 
-  assign queue_match[0] = queue_valid_q[0] && (queue_line_q[0+:LINE_W] == dfi_ecc_rd_line) &&
-      (queue_sector_q[0+:SECTOR_W] == dfi_ecc_rd_sector);
-  assign queue_match[1] = queue_valid_q[1] && (queue_line_q[LINE_W+:LINE_W] == dfi_ecc_rd_line) &&
-      (queue_sector_q[SECTOR_W+:SECTOR_W] == dfi_ecc_rd_sector);
+  // The youngest matching entry wins
+  always @(*) begin
+    forward_hit  = 1'b0;
+    forward_data = {BYTES_W{1'b0}};
+    for (q = 0; q < QUEUE; q = q + 1) begin
+      queue_match[q] = queue_valid_q[q] &&
+          (queue_line_q[LINE_W*q+:LINE_W] == dfi_ecc_rd_line) &&
+          (queue_sector_q[SECTOR_W*q+:SECTOR_W] == dfi_ecc_rd_sector);
+      if (queue_match[q]) begin
+        forward_hit  = 1'b1;
+        forward_data = queue_bytes_q[BYTES_W*q+:BYTES_W];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,11 +356,9 @@ module pdm_ecc_data (
       rd_forward_data_s1 <= {BYTES_W{1'b0}};
     end else if (dfi_ecc_rd_valid) begin
       rd_bank_s1    <= dfi_ecc_rd_sector[0];
-      rd_forward_s1 <= |queue_match;
-      if (queue_match[1]) begin
-        rd_forward_data_s1 <= queue_bytes_q[BYTES_W+:BYTES_W];
-      end else if (queue_match[0]) begin
-        rd_forward_data_s1 <= queue_bytes_q[0+:BYTES_W];
+      rd_forward_s1 <= forward_hit;
+      if (forward_hit) begin
+        rd_forward_data_s1 <= forward_data;
       end
     end
   end

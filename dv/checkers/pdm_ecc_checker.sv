@@ -32,8 +32,9 @@ module pdm_ecc_checker (
     input logic [  3:0] act_line,
     input logic         wait_valid,
     input logic [  3:0] wait_line,
-    input logic [  1:0] queue_valid,
-    input logic [  7:0] queue_line,
+    input logic [  3:0] queue_valid,
+    input logic [ 15:0] queue_line,
+    input logic         ecc_wr_hold,
     input logic         write_enqueue,
     input logic         head_drain,
     input logic [351:0] tag,
@@ -135,10 +136,19 @@ module pdm_ecc_checker (
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!armed)
-      !(write_enqueue && (queue_valid == 2'b11) && !head_drain));
+      !(write_enqueue && (&queue_valid) && !head_drain));
 
   a_queue_packed :
-  assert property (@(posedge clk) disable iff (!armed) queue_valid[1] |-> queue_valid[0]);
+  assert property (@(posedge clk) disable iff (!armed) ((queue_valid + 4'd1) & queue_valid) == 4'd0);
+
+  // The scheduler and the DFI unit send no sector write for a cycle of the
+  // hold, and the hold ends after two cycles without a fill write.
+  a_wr_hold_obeyed :
+  assert property (@(posedge clk) disable iff (!armed) dfi_ecc_wr_valid |-> !$past(ecc_wr_hold));
+
+  a_wr_hold_bound :
+  assert property (@(posedge clk) disable iff (!armed)
+      ((fill_write == 2'b00) ##1 (fill_write == 2'b00)) |=> !ecc_wr_hold);
 
   // ===========================================================================
   // Copies
@@ -360,6 +370,7 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .wait_line           (u_data.wait_line_q),
     .queue_valid         (u_data.queue_valid_q),
     .queue_line          (u_data.queue_line_q),
+    .ecc_wr_hold         (ecc_wr_hold),
     .write_enqueue       (u_data.write_enqueue),
     .head_drain          (u_data.head_drain),
     .tag                 (u_tags.tag_q),

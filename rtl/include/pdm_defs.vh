@@ -185,6 +185,7 @@ localparam integer PDM_LINE_CHECK_W   = 64;
 localparam integer PDM_ECC_TAG_W      = 22;
 localparam integer PDM_LINE_ADDR_W    = 25;
 localparam integer PDM_PIN_W          = 6;
+localparam integer PDM_ECC_QUEUE      = 4;
 localparam [2:0]   PDM_ECC_BANK_FLIP  = 3'b100;
 localparam [2:0]   PDM_ECC_ROW_TOP    = 3'b111;
 localparam [7:0]   PDM_ECC_POISON     = 8'h03;
