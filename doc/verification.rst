@@ -82,8 +82,8 @@ The benches are listed in the following table. All of them run under
    ``dv/unit/scrub``                 scrub walk against its own walk model: ROW_BITS, carve-out
                                      skip, START and END, passes, interval and pause
    ``dv/unit/ecc``                   ECC line cache against a cycle model: hit, miss, fill, wait,
-                                     victims, pins, room, sector-write queue, copies, flush, and
-                                     the ECC mode sequence with its bound checker
+                                     victims, pins, room, sector-write queue and WR hold, copies,
+                                     flush, and the ECC mode sequence with its bound checker
    ``dv/unit/dfi``                   DFI ECC datapath against an independent model of the code:
                                      encode, decode, poison, merged check bytes, fill and copy
                                      beats, scrub merges, writes and reports, and the DQ
@@ -1941,10 +1941,14 @@ following table.
                        size)                  sector-write queue run from free inputs,
                                               and copy data is not checked.
    ``pdm_ecc_data``    16 lines, 2 copy       The whole bank write port, sector-write
-   (victim)            slots and 2 queued     queue and copy engine. Write and copy data
+   (victim)            slots and 4 queued     queue and copy engine. Write and copy data
                        writes (full size)     are free and not checked, because the
                                               property reads only write enables and
                                               addresses.
+   ``pdm_ecc_data``    4 queued writes, 16    The whole sector-write queue, both banks
+   (queue)             lines (full size)      and the read path. The copy engine is
+                                              left idle, because a line with a queued
+                                              write is never a victim.
    ``pdm_sched``       32 entries, 24 host    The whole scheduler with every input free.
    (withdrawal)        and 8 channel (full    The withdrawal is a function of the
                        size)                  presented command and the ECC inputs of
@@ -2138,8 +2142,10 @@ shown as ``pdr``, because PDR has no induction depth.
    every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
    ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 2 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              unbounded (k 4)     smtbmc yices     pass    7 s    make formal
+   ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two                ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              cover, 16 cycles    smtbmc yices     pass    4 s    make formal
    scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         unbounded (k 1)     smtbmc yices     pass    65 s   make formal
    withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         cover, 8 cycles     smtbmc yices     pass    95 s   make formal
    read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                                            unbounded (k 3)     smtbmc yices     pass    24 s   make formal
@@ -2358,6 +2364,33 @@ register stage the withdrawal in the scheduler relies on, and that no write
 in flight, no queued write and no issued fill names one of them. The harness
 also proves the sector-write queue assumption of the tag harness
 (``a_victim_queue_pinned``).
+
+The queue harness (``ecc_queue``) drives ``pdm_ecc_data`` with free fill
+beats, reads and WR requests, and accepts a WR only while ``ecc_wr_hold`` is
+low, as ``pdm_dfi`` does. It proves that no sector write meets a full queue
+(``a_queue_no_overflow``), that the hold is low after two cycles without a
+fill write (``a_queue_hold_bound``), and that a read of one sector, chosen
+freely, returns the last value that a sector write or a fill beat gave it
+(``a_queue_forward``). A sector write counts as newer than a fill beat of the
+same cycle. The harness assumes, as the tags ensure, that no fill beat writes
+a sector whose sector write is still queued. The strengthening ties the hold
+to the queue level and the youngest queued entry of the watched sector, or
+else its bank word, to the last value. The deliberate test bugs listed in the
+following table were applied by hand to copies of the tree.
+
+.. table:: Deliberate test bugs of the queue proof
+
+   ==========================================  ==============================================
+   Test bug                                    Result
+   ==========================================  ==============================================
+   hold raised one entry later (at four)       induction fails ``a_queue_hold_level``, and
+                                               with that strengthening removed a bounded run
+                                               fails ``a_queue_no_overflow`` in step 6
+   forwarding from the queue turned off        induction fails ``a_queue_forward``, and a
+                                               bounded run fails it in step 4
+   forwarding from the oldest matching entry   induction fails ``a_queue_forward``, and a
+                                               bounded run fails it in step 5
+   ==========================================  ==============================================
 
 The withdrawal harness (``ecc_withdraw``) proves at full size that the
 scheduler never presents a cache WR or a fill RD of a line in

@@ -32,6 +32,7 @@ module pdm_formal_ecc_victim (
 );
 
   localparam integer LINES = 16;
+  localparam integer QUEUE = 4;
   localparam integer PIN_W = 6;
   localparam [PIN_W-1:0] USERS_MAX = 6'd32;
 
@@ -54,7 +55,8 @@ module pdm_formal_ecc_victim (
   // A WR or fill RD of a copied line is withdrawn, as in pdm_sched, and an
   // accepted WR reaches the unit one cycle later, as in pdm_dfi.
   wire [LINES-1:0] copy_lines;
-  wire             wr_accept = wr_want && !copy_lines[wr_want_line];
+  wire             wr_hold;
+  wire             wr_accept = wr_want && !copy_lines[wr_want_line] && !wr_hold;
   wire             fill_issue = fill_want && !copy_lines[fill_want_line];
   reg              wr_valid_q;
   reg  [      3:0] wr_line_q;
@@ -113,6 +115,7 @@ module pdm_formal_ecc_victim (
       .ecc_copy_done_valid  (),
       .ecc_copy_done_entry  (),
       .ecc_col_hold         (),
+      .ecc_wr_hold          (wr_hold),
       .ecc_copy_lines       (copy_lines),
       .data_queue_lines     (queue_lines),
       .data_copy_pending    (),
@@ -128,9 +131,7 @@ module pdm_formal_ecc_victim (
   wire    [      3:0] act_line = u_data.act_line_q;
   wire    [      3:0] wait_line = u_data.wait_line_q;
   wire    [      1:0] act_beat = u_data.act_beat_q;
-  wire                queue_head_line_valid = u_data.queue_valid_q[0];
   wire    [      3:0] queue_head_line = u_data.queue_line_q[3:0];
-  wire    [      3:0] queue_tail_line = u_data.queue_line_q[7:4];
 
   reg     [LINES-1:0] engine;
   integer             e;
@@ -277,14 +278,19 @@ module pdm_formal_ecc_victim (
         a_victim_wr_free : assert (!engine[wr_line_q]);
         a_victim_wr_pinned : assert (users_q[wr_line_q] != {PIN_W{1'b0}});
       end
-      if (u_data.queue_valid_q[0]) begin
-        a_victim_head_free : assert (!engine[queue_head_line]);
-      end
-      if (u_data.queue_valid_q[1]) begin
-        a_victim_tail_free : assert (!engine[queue_tail_line]);
-      end
     end
   end
+
+  genvar q;
+  generate
+    for (q = 0; q < QUEUE; q = q + 1) begin : g_queued
+      always @(*) begin
+        if (!first_q && rst_n && u_data.queue_valid_q[q]) begin
+          a_victim_queued_free : assert (!engine[u_data.queue_line_q[4*q+:4]]);
+        end
+      end
+    end
+  endgenerate
 
   // ===========================================================================
   // Properties
