@@ -199,6 +199,45 @@ async def forward_younger_queued_write(dut):
     check_memory(env)
 
 
+@cocotb.test()
+async def fill_burst_writes(dut):
+    """Fills back to back write both cache banks in every cycle while WRs to
+    both banks issue, so the sector-write queue fills and the WR hold must
+    keep every sector write. The scripted rounds accept a command in every
+    cycle, which fills the last queue slot behind the hold."""
+    env = EccEnv(dut, seed=41, fill_latency=(6, 6), spacing=1, fill_gap=0.0)
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(60)
+    writes = tags[:4]
+    reads = tags[4:]
+
+    # Rounds of six read misses, then writes to both banks during their fills
+    for round_index in range(8):
+        fresh = reads[6 * round_index:6 * round_index + 6]
+        env.script = [request(env, KIND_READ, tag, round_index % SECTORS) for tag in fresh]
+        await env.run(10)
+        target = writes[round_index % len(writes)]
+        env.script = [request(env, KIND_WRITE, target, sector) for sector in range(SECTORS)]
+        await settle(env)
+    scripted = dict(env.model.coverage)
+
+    # Random reads and writes over more lines than the cache holds
+    env.spacing = 2
+    env.traffic = {"rate": 0.8, "tags": tags[:40], "mix": [50, 50]}
+    await env.run(6000)
+    env.traffic = None
+    await flush(env)
+    check_memory(env)
+    coverage = env.model.coverage
+    dut._log.info(f"coverage {coverage} reads {env.checked_reads} skipped {env.skipped_reads}")
+    for name in ("fill_collision", "queue_full", "wr_hold"):
+        assert scripted.get(name, 0) > 0, f"{name} never seen in the scripted rounds: {scripted}"
+    for name in ("fill_collision", "wr_hold"):
+        assert coverage.get(name, 0) > scripted[name], f"{name} never seen in random traffic: {coverage}"
+    assert env.checked_reads >= 500, env.checked_reads
+
+
 # -----------------------------------------------------------------------------
 # Copy of dirty victims
 # -----------------------------------------------------------------------------

@@ -27,9 +27,9 @@ OUTPUTS = ["ecc_adm_use", "ecc_adm_line", "ecc_adm_fill", "ecc_adm_fill_rank", "
            "ecc_adm_fill_row", "ecc_adm_fill_col", "ecc_adm_wait", "ecc_adm_wait_entry", "ecc_adm_wb",
            "ecc_adm_wb_full", "ecc_adm_wb_rank", "ecc_adm_wb_bank", "ecc_adm_wb_row",
            "ecc_adm_wb_col", "ecc_room", "ecc_fill_done_valid", "ecc_fill_done_entry",
-           "ecc_copy_done_valid", "ecc_copy_done_entry", "ecc_col_hold", "ecc_copy_lines", "ecc_idle",
-           "ecc_flush_done", "ecc_copy_valid", "ecc_copy_merge", "ecc_copy_beat", "ecc_copy_data",
-           "ecc_copy_sector_valid", "ecc_rd_bytes"]
+           "ecc_copy_done_valid", "ecc_copy_done_entry", "ecc_col_hold", "ecc_wr_hold", "ecc_copy_lines",
+           "ecc_idle", "ecc_flush_done", "ecc_copy_valid", "ecc_copy_merge", "ecc_copy_beat",
+           "ecc_copy_data", "ecc_copy_sector_valid", "ecc_rd_bytes"]
 
 
 def job_is_clean_scrub(job, rng, share):
@@ -199,6 +199,7 @@ class EccEnv:
 
     def eligible(self):
         hold = self.model.hold()
+        wr_hold = self.model.wr_hold()
         copy_lines = self.model.copy_lines()
         if not self.issue_enabled or self.cycle - self.last_accept < self.spacing:
             return []
@@ -220,8 +221,12 @@ class EccEnv:
                 if not hold:
                     found.append(("rd", job))
             elif job.kind == KIND_WRITE or (job.rd_cycle is not None and self.cycle >= job.rd_cycle + 2):
-                if not copy_lines >> job.line & 1:
-                    found.append(("wr", job))
+                # A scrub that ends unwritten sends no sector write
+                if copy_lines >> job.line & 1:
+                    continue
+                if wr_hold and not job_is_clean_scrub(job, self.rng, self.scrub_clean):
+                    continue
+                found.append(("wr", job))
         return found
 
     def plan(self):

@@ -4,6 +4,7 @@
 
 LINES = 16
 SECTORS = 8
+QUEUE = 4
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB = 0, 1, 2, 5
 ROWS_14, ROWS_15, ROWS_16 = 0, 1, 2
 MASK64 = (1 << 64) - 1
@@ -59,6 +60,7 @@ class EccModel:
         self.room = False
         self.ready_ecc = False
         self.queue = []
+        self.wr_hold_q = False
         self.active = None
         self.waiting = None
         self.copy_out = None
@@ -75,6 +77,9 @@ class EccModel:
     # -------------------------------------------------------------------------
     def hold(self):
         return self.active is not None
+
+    def wr_hold(self):
+        return self.wr_hold_q
 
     def copy_lines(self):
         return sum(1 << copy["line"] for copy in (self.active, self.waiting) if copy is not None)
@@ -104,6 +109,7 @@ class EccModel:
             "ecc_copy_valid": int(self.copy_out is not None),
             "ecc_copy_done_valid": int(self.copy_done_out is not None),
             "ecc_col_hold": int(self.active is not None),
+            "ecc_wr_hold": int(self.wr_hold_q),
             "ecc_copy_lines": self.copy_lines(),
             "ecc_flush_done": int(self.flush_done),
             "ecc_idle": int(self.idle()),
@@ -245,7 +251,7 @@ class EccModel:
             rd_next = SKIP if (same_write or same_fill) else data_start[key[0]][key[1]]
             if any(entry[:2] == key for entry in queue_start):
                 self.count("forwarded_read")
-            if len(queue_start) == 2 and queue_start[1][:2] == key:
+            if any(entry[:2] == key for entry in queue_start[1:]):
                 self.count("forwarded_read_younger")
 
         # Sector-write queue
@@ -263,9 +269,14 @@ class EccModel:
         if not direct:
             queue.append((inp["dfi_ecc_wr_line"], inp["dfi_ecc_wr_sector"]))
             self.count("queued_write")
-        if len(queue) > 2:
+        if len(queue) > QUEUE:
             raise ModelError("sector-write queue overflow")
+        if len(queue) == QUEUE:
+            self.count("queue_full")
+        if self.wr_hold_q:
+            self.count("wr_hold")
         self.queue = queue
+        self.wr_hold_q = len(queue) >= QUEUE - 1
 
         # Copy engine
         copy_next = None
