@@ -204,7 +204,9 @@ async def fill_burst_writes(dut):
     """Fills back to back write both cache banks in every cycle while WRs to
     both banks issue, so the sector-write queue fills and the WR hold must
     keep every sector write. The scripted rounds accept a command in every
-    cycle, which fills the last queue slot behind the hold."""
+    cycle, which fills the last queue slot behind the hold, and write sector
+    0 twice before reading it, so the read must take the younger of two
+    queued writes of one sector."""
     env = EccEnv(dut, seed=41, fill_latency=(6, 6), spacing=1, fill_gap=0.0)
     await env.start()
     await env.run(4)
@@ -218,7 +220,11 @@ async def fill_burst_writes(dut):
         env.script = [request(env, KIND_READ, tag, round_index % SECTORS) for tag in fresh]
         await env.run(10)
         target = writes[round_index % len(writes)]
-        env.script = [request(env, KIND_WRITE, target, sector) for sector in range(SECTORS)]
+        env.script = [request(env, KIND_WRITE, target, 0), request(env, KIND_WRITE, target, 0)]
+        await env.run(6)
+        # Admitted once sector 0 is valid, so the read needs no fill
+        env.script = [request(env, KIND_READ, target, 0)]
+        env.script += [request(env, KIND_WRITE, target, sector) for sector in range(1, SECTORS)]
         await settle(env)
     scripted = dict(env.model.coverage)
 
@@ -231,7 +237,7 @@ async def fill_burst_writes(dut):
     check_memory(env)
     coverage = env.model.coverage
     dut._log.info(f"coverage {coverage} reads {env.checked_reads} skipped {env.skipped_reads}")
-    for name in ("fill_collision", "queue_full", "wr_hold"):
+    for name in ("fill_collision", "queue_full", "wr_hold", "forwarded_read_repeat"):
         assert scripted.get(name, 0) > 0, f"{name} never seen in the scripted rounds: {scripted}"
     for name in ("fill_collision", "wr_hold"):
         assert coverage.get(name, 0) > scripted[name], f"{name} never seen in random traffic: {coverage}"

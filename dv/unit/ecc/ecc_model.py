@@ -253,6 +253,8 @@ class EccModel:
                 self.count("forwarded_read")
             if any(entry[:2] == key for entry in queue_start[1:]):
                 self.count("forwarded_read_younger")
+            if sum(entry[:2] == key for entry in queue_start) >= 2:
+                self.count("forwarded_read_repeat")
 
         # Sector-write queue
         if inp["dfi_ecc_wr_valid"]:
