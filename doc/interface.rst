@@ -2616,11 +2616,12 @@ fill beat writes its bank. ``ecc_wr_hold`` is high in the cycle after the
 queue is left with three or more entries, and ``pdm_dfi`` adds it to
 ``dfi_wr_hold`` for both ranks. The sector write of a WR accepted in the
 cycle before the hold rose still finds the last entry free, so no sector
-write is lost. The hold is low after two cycles in which no fill beat writes
-a bank. A line with a queued sector write is never chosen as a victim, so
-copies never need the queue. A copy beat writes the merge line in full and
-records the two sector valid bits. The RD of a partial write-back then writes
-only the sectors that were not valid.
+write is lost. The hold is low in every cycle that follows two consecutive
+cycles without a fill beat writing a bank, so a held WR waits at most two
+cycles beyond the end of a run of fill beats. A line with a queued sector
+write is never chosen as a victim, so copies never need the queue. A copy
+beat writes the merge line in full and records the two sector valid bits. The
+RD of a partial write-back then writes only the sectors that were not valid.
 
 The DFI unit computes check bytes and decodes read data. For a WRITE or RMW
 line admitted with ``ecc_adm_use`` it encodes each admitted beat with its

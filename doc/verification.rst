@@ -2142,9 +2142,9 @@ shown as ``pdr``, because PDR has no induction depth.
    every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    5 s    make formal
    ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
    ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    3 s    make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    4 s    make formal
    ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
-   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              unbounded (k 4)     smtbmc yices     pass    7 s    make formal
+   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              unbounded (k 4)     smtbmc yices     pass    6 s    make formal
    ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two                ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              cover, 16 cycles    smtbmc yices     pass    4 s    make formal
    scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         unbounded (k 1)     smtbmc yices     pass    65 s   make formal
    withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         cover, 8 cycles     smtbmc yices     pass    95 s   make formal
