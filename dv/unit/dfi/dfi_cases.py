@@ -38,7 +38,7 @@ INPUTS = [
     "sched_cmd_slot", "sched_cmd_merge", "sched_cmd_ecc", "sched_cmd_eline", "sched_adm_valid",
     "sched_adm_entry", "sched_adm_ecc", "sched_scrub_done", "sched_scrub_fixed",
     "arb_beat_valid", "arb_beat_index",
-    "arb_beat_data", "arb_beat_strb", "ecc_rd_bytes", "ecc_copy_valid", "ecc_copy_merge",
+    "arb_beat_data", "arb_beat_strb", "ecc_rd_bytes", "ecc_wr_hold", "ecc_copy_valid", "ecc_copy_merge",
     "ecc_copy_beat", "ecc_copy_data", "ecc_copy_sector_valid", "phy_rd_valid", "phy_rd_data",
     "phy_mrr_valid", "phy_mrr_value", "cfg_drift_en", "cfg_lane_wl", "cfg_lane_wr",
     "cfg_lane_rd", "cfg_lane_rd_vref", "fsw_dqt_rank", "dqt_lane_valid", "dqt_lane_wl_delay",
