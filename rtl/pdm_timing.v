@@ -46,6 +46,7 @@ module pdm_timing (
     output reg  [  1:0] tim_refab_ready,
     output reg  [  1:0] tim_prea_ready,
     output reg  [  1:0] tim_mr_ready,
+    output reg  [  1:0] tim_osc_ready,
     output reg  [  1:0] tim_mrr_ready,
     output reg  [  1:0] tim_zql_ready,
     output reg          tim_mpc_rd_ready,
@@ -610,6 +611,7 @@ module pdm_timing (
 
   wire [ PDM_NUM_RANKS-1:0] tim_rank_any_ok;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_mr_ok;
+  wire [ PDM_NUM_RANKS-1:0] tim_rank_osc_ok;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_rdbus_ok;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_wrbus_ok;
   wire [ PDM_NUM_RANKS-1:0] tim_rank_closed;
@@ -629,6 +631,9 @@ module pdm_timing (
           tim_zqlat_zero[r];
       assign tim_rank_mr_ok[r]    = tim_rfcab_zero[r] && tim_mrw_zero[r] && tim_mrd_zero[r] &&
           tim_mrr_zero[r] && tim_zqlat_zero[r];
+      // OSC_START and OSC_STOP follow an MRW or each other by tMRW alone
+      assign tim_rank_osc_ok[r]   = tim_rfcab_zero[r] && tim_mrw_zero[r] && tim_mrr_zero[r] &&
+          tim_zqlat_zero[r];
       assign tim_rank_rdbus_ok[r] = tim_ccd_rd_zero[r] && tim_rtrs_rd_zero[r] &&
           tim_wtr_zero[r] && tim_wtrr_zero[r];
       assign tim_rank_wrbus_ok[r] = tim_ccd_wr_zero[r] && tim_rtrs_wr_zero[r] && tim_rtw_zero;
@@ -669,6 +674,7 @@ module pdm_timing (
       tim_refab_ready <= {PDM_NUM_RANKS{1'b0}};
       tim_prea_ready  <= {PDM_NUM_RANKS{1'b0}};
       tim_mr_ready    <= {PDM_NUM_RANKS{1'b0}};
+      tim_osc_ready   <= {PDM_NUM_RANKS{1'b0}};
       tim_mrr_ready   <= {PDM_NUM_RANKS{1'b0}};
       tim_zql_ready   <= {PDM_NUM_RANKS{1'b0}};
       tim_mpc_rd_ready <= 1'b0;
@@ -682,6 +688,7 @@ module pdm_timing (
       tim_refab_ready <= tim_rank_closed;
       tim_prea_ready  <= {PDM_NUM_RANKS{1'b1}};
       tim_mr_ready    <= {PDM_NUM_RANKS{1'b1}};
+      tim_osc_ready   <= {PDM_NUM_RANKS{1'b1}};
       tim_mrr_ready   <= {PDM_NUM_RANKS{1'b1}};
       tim_zql_ready   <= {PDM_NUM_RANKS{1'b1}};
       tim_mpc_rd_ready <= tim_rank_closed[fsw_dqt_rank];
@@ -695,6 +702,7 @@ module pdm_timing (
       tim_refab_ready <= tim_rank_closed & tim_rpab_zero & tim_rank_any_ok;
       tim_prea_ready  <= tim_rank_prea_ok & tim_rank_any_ok;
       tim_mr_ready    <= tim_rank_mr_ok;
+      tim_osc_ready   <= tim_rank_osc_ok;
       tim_mrr_ready   <= tim_rank_any_ok & tim_rank_rdbus_ok;
       tim_zql_ready   <= tim_rank_mr_ok & tim_zqcal_zero;
       tim_mpc_rd_ready <= tim_rank_mpc_rd_ok[fsw_dqt_rank];

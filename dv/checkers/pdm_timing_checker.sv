@@ -46,6 +46,7 @@ module pdm_timing_checker (
     input logic [  1:0] tim_refab_ready,
     input logic [  1:0] tim_prea_ready,
     input logic [  1:0] tim_mr_ready,
+    input logic [  1:0] tim_osc_ready,
     input logic [  1:0] tim_mrr_ready,
     input logic [  1:0] tim_zql_ready,
     input logic         tim_mpc_rd_ready,
@@ -513,7 +514,7 @@ module pdm_timing_checker (
   // ===========================================================================
 
   logic [15:0] exp_act, exp_pre, exp_rd, exp_wr, exp_refpb;
-  logic [1:0] exp_refab, exp_prea, exp_mr, exp_mrr, exp_zql;
+  logic [1:0] exp_refab, exp_prea, exp_mr, exp_osc, exp_mrr, exp_zql;
   logic exp_mpc_rd, exp_mpc_wr;
   logic dqt_rank_q;
 
@@ -536,6 +537,7 @@ module pdm_timing_checker (
       exp_prea[r] = rules(PREA, r, 0, cyc + 2, 1'b1) == '0;
       exp_mr[r] = (rules(MRW, r, 0, cyc + 2, 1'b1) == '0) &&
           (rules(ZQSTART, r, 0, cyc + 2, 1'b1) == '0);
+      exp_osc[r] = rules(MPC, r, 0, cyc + 2, 1'b1, MPC_OSC_START) == '0;
       exp_mrr[r] = rules(MRR, r, 0, cyc + 2, 1'b1) == '0;
       exp_zql[r] = exp_mr[r] && (rules(ZQLATCH, r, 0, cyc + 2, 1'b1) == '0);
     end
@@ -718,6 +720,8 @@ module pdm_timing_checker (
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_prea_ready == exp_prea);
   a_mr_ready_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_mr_ready == exp_mr);
+  a_osc_ready_exact :
+  assert property (@(posedge clk) disable iff (!armed || !settled) tim_osc_ready == exp_osc);
   a_mrr_ready_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_mrr_ready == exp_mrr);
   a_zql_ready_exact :
@@ -954,6 +958,7 @@ bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
     .tim_refab_ready (tim_refab_ready),
     .tim_prea_ready  (tim_prea_ready),
     .tim_mr_ready    (tim_mr_ready),
+    .tim_osc_ready   (tim_osc_ready),
     .tim_mrr_ready   (tim_mrr_ready),
     .tim_zql_ready   (tim_zql_ready),
     .tim_mpc_rd_ready(tim_mpc_rd_ready),
