@@ -1937,13 +1937,19 @@ device's DQS-to-DQ delay grows. The baseline count of each rank is measured
 at the end of its training and stored with the set point's results.
 
 The run that the device measures must be the programmed one, because the
-baseline was measured with traffic stopped. The tracker's commands go ahead
+baseline was measured with traffic stopped. A run lasts RUN cycles, or four
+cycles or the set point's tMRW when either is longer, because OSC_START and
+OSC_STOP are spaced as MRWs by tMRW (tMRD does not apply between them). The
+length is fixed when OSC_START is accepted, and the baseline and the
+tracking of a set point use the same rule. The tracker's commands go ahead
 of the scheduler's, and OSC_STOP is presented so that it is accepted exactly
-RUN cycles after the accept of OSC_START (four cycles when RUN is below
-four). An OSC_STOP that is accepted later ends the measurement. This happens
-when a sequencer or urgent refresh command takes its slot, or when a refresh
-MRR, ZQLATCH or REFAB of the rank holds back its permit. The late count is
-never read and the rank is measured again at once.
+one run after the accept of OSC_START. An OSC_STOP that is accepted later
+ends the measurement. This happens when a sequencer or urgent refresh
+command takes its slot, or when a refresh MRR, ZQLATCH or REFAB of the rank
+holds back its permit. The late count is never read and the rank is measured
+again at once. After four late runs of a rank in a row, the rank keeps its
+correction and counts as measured, and it is next measured when its next
+interval falls due. DRIFT_STATUS then keeps the last count that was read.
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
@@ -1971,8 +1977,11 @@ held rank, so the rank's ACT, PRE and RD commands go on during the hold.
 At the end of every switch, WRs to each rank are held (ACT, RD and every
 other command run) until one measurement at the new set point has set its
 correction. A correction at or past LIMIT then marks the set point stale and
-it is retrained before traffic resumes. A measurement in progress when the
-sequencer quiesces the channel is dropped and its count is never used.
+it is retrained before traffic resumes. A rank whose first four runs at the
+new set point are all stopped late is released with a correction of zero,
+so the hold never lasts longer than four runs of each rank and their reads.
+A measurement in progress when the sequencer quiesces the channel is dropped
+and its count is never used.
 
 From the cycle in which a correction at LIMIT pulses ``drift_limit`` on
 either channel, no WR is accepted on either channel (ACT, RD and every other
@@ -1982,6 +1991,12 @@ the end of the retraining that the limit starts after a switch, of a
 retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
 Software should answer the drift interrupt with one of these, because the
 writes stay queued until then.
+
+The DRIFT registers may be written while tracking runs. A measurement keeps
+the run that it started with, and a new RUN applies from the next
+OSC_START. TPC, LIMIT, the baseline and the trained delays are read when a
+correction is computed, and a new DRIFT_INTERVAL applies when the interval
+count next starts, at a timing load or when the current interval ends.
 
 Sequencing
 ----------
@@ -2375,6 +2390,9 @@ covers every other rule.
                                       two cycles later by tRFCpb or tRFCab
    tim_prea_ready       2      PREA legal to the rank
    tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
+   tim_osc_ready        2      OSC_START and OSC_STOP legal to the rank
+                               (tMRW after an MRW or MPC oscillator
+                               command, without tMRD)
    tim_mrr_ready        2      MRR legal to the rank
    tim_mpc_rd_ready     1      RDDQ_CAL and RD_FIFO legal to rank
                                ``fsw_dqt_rank`` (rank closed)
@@ -3075,6 +3093,7 @@ those of ``pdm_dqdrift``.
    cfg_two_ranks            in     1
    cfg_interval             in     24     running set point's DRIFT_INTERVAL
    cfg_run                  in     16     its RUN
+   cfg_tmrw                 in     8      its tMRW, the shortest run
    cfg_tpc                  in     8      its TPC, signed
    cfg_limit                in     7      its LIMIT
    cfg_trained_wr           in     24     trained write delays of the running
@@ -3082,7 +3101,7 @@ those of ``pdm_dqdrift``.
    cfg_baseline             in     32     its baselines, per rank
    dqt_osc_req              in     1      one measurement for the trainer
    fsw_dqt_rank             in     1      its rank
-   tim_mr_ready             in     2      OSC_START and OSC_STOP legal
+   tim_osc_ready            in     2      OSC_START and OSC_STOP legal
    tim_mrr_ready            in     2      MRR legal
    dfi_acc_valid            in     1      a command was accepted
    dfi_acc_cmd              in     4      its name
@@ -3115,12 +3134,14 @@ presented in cycle ``c`` had its permit in cycle ``c-2``, and no command of
 the same rank that holds back an MRW or MRR (REFAB, MRW, MRR, ZQLATCH, CBT
 entry or exit, or MPC), nor for an MRR any RD, WR, MRR or MPC, was accepted
 in cycles ``c-3`` to ``c-1``. Row and column traffic therefore never delays
-a tracker command. OSC_STOP is presented RUN cycles after the accept of
-OSC_START, and no sooner than four cycles after it. It goes ahead of an
-OSC_START or MRR that is waiting, and a stop that is still on time goes
-ahead of a late one. A rank whose stop is accepted late is not read. The
-ranks due are started in rank order, and after the last stop the counts of
-the runs stopped on time are read in rank order. Each result opens its
+a tracker command. OSC_STOP is presented one run after the accept of
+OSC_START, the run being the largest of RUN, four and tMRW at that accept.
+It goes ahead of an OSC_START or MRR that is waiting, and a stop that is
+still on time goes ahead of a late one. A rank whose stop is accepted late
+is not read, and after its fourth late run in a row ``drift_measured`` of
+the rank is set with its correction unchanged. The ranks due are started in
+rank order, and after the last stop the counts of the runs stopped on time
+are read in rank order. Each result opens its
 update window, held until ``dfi_upd_done``, and the next rank is read after
 the done. A trainer request is measured at the rank given with it, returns
 its count on ``drift_count`` and changes no correction, window or measured

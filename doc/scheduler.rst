@@ -404,7 +404,7 @@ the running set point.
                 rank per cycle (the last term is 0 with DQT_CTRL.DRIFT_EN
                 clear)
    ``n_r``      the runs of one drift measurement, one more than its late
-                stops
+                stops and at most four
    ``W_u``      WL + 6 + L, the WR hold of one update window of drift
                 tracking and the loop that presents the head's WR again, or 0
                 with DRIFT_EN clear
@@ -519,15 +519,14 @@ figures are checked against both functions by ``make test`` (the model tests
 of the bound and the scheduler unit bench's table case).
 
 A run whose OSC_STOP is accepted late is dropped and the rank is measured
-again at once (interface specification, section Oscillator and drift
-tracking). The specification limits late stops only by the sequencer and
-urgent refresh commands and the refresh MRR, ZQLATCH and REFAB that cause
-them, so ``n_r`` is not bounded by the design. At the quarter rate with two
-ranks the bound stays finite up to an ``n_r`` of 27 at SP0, 183 at SP2 and
-71 at SP3, and at SP1 for every ``n_r`` up to 200. Both calculators give
-these limits (model tests of ``make test``). A measurement whose every run
-is late has one run per RUN cycles, 128 in an interval at the reset values,
-which leaves SP0 and SP3 without a finite figure.
+again at once, and after four late runs in a row the rank keeps its
+correction until its next interval (interface specification, section
+Oscillator and drift tracking). ``n_r`` is therefore at most 4 for each
+time a rank falls due. At the quarter rate with two ranks the bound stays
+finite up to an ``n_r`` of 27 at SP0, 183 at SP2 and 71 at SP3, and at SP1
+for every ``n_r`` up to 200. Both calculators give these limits (model
+tests of ``make test``), so the bound is finite at every set point for
+every ``n_r`` that the tracker allows.
 
 A correction that reaches LIMIT stops every WR of both channels until the
 next timing load or a STALE clear by software. The bound does not count
@@ -1040,8 +1039,9 @@ The counters are listed in the following table.
 The ready vectors also carry bank state as of ``c-2``: ACT and REFPB need a
 closed bank, PRE, RD and WR an open one, and REFAB every bank of the rank
 closed. ``tim_mr_ready`` is set when MRW and ZQSTART are both legal, and
-``tim_zql_ready`` adds tZQCAL. ``tim_bank_open`` and ``tim_bank_row`` cover
-the commands accepted up to ``c-1``.
+``tim_zql_ready`` adds tZQCAL. ``tim_osc_ready`` takes the rules of an
+MRW without tMRD, for OSC_START and OSC_STOP. ``tim_bank_open`` and
+``tim_bank_row`` cover the commands accepted up to ``c-1``.
 
 Verification
 ============

@@ -384,6 +384,7 @@ module pdm_chan (
   wire [  1:0] tim_refab_ready;
   wire [  1:0] tim_prea_ready;
   wire [  1:0] tim_mr_ready;
+  wire [  1:0] tim_osc_ready;
   wire [  1:0] tim_mrr_ready;
   wire [  1:0] tim_zql_ready;
   wire         tim_ref_busy;
@@ -667,6 +668,7 @@ module pdm_chan (
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (tim_prea_ready),
       .tim_mr_ready    (tim_mr_ready),
+      .tim_osc_ready   (tim_osc_ready),
       .tim_mrr_ready   (tim_mrr_ready),
       .tim_zql_ready   (tim_zql_ready),
       .tim_mpc_rd_ready(tim_mpc_rd_ready),
@@ -825,13 +827,14 @@ module pdm_chan (
       .cfg_two_ranks    (cfg_two_ranks),
       .cfg_interval     (cfg_drift_interval),
       .cfg_run          (cfg_drift_run),
+      .cfg_tmrw         (cfg_tmrw),
       .cfg_tpc          (cfg_drift_tpc),
       .cfg_limit        (cfg_drift_limit),
       .cfg_trained_wr   (cfg_lane_wr),
       .cfg_baseline     (cfg_lane_base),
       .dqt_osc_req      (dqt_osc_req),
       .fsw_dqt_rank     (fsw_dqt_rank),
-      .tim_mr_ready     (tim_mr_ready),
+      .tim_osc_ready    (tim_osc_ready),
       .tim_mrr_ready    (tim_mrr_ready),
       .dfi_acc_valid    (dfi_acc_valid),
       .dfi_acc_cmd      (dfi_acc_cmd),

@@ -11,13 +11,14 @@ module pdm_dqdrift (
     input  wire        cfg_two_ranks,
     input  wire [23:0] cfg_interval,
     input  wire [15:0] cfg_run,
+    input  wire [ 7:0] cfg_tmrw,
     input  wire [ 7:0] cfg_tpc,
     input  wire [ 6:0] cfg_limit,
     input  wire [23:0] cfg_trained_wr,
     input  wire [31:0] cfg_baseline,
     input  wire        dqt_osc_req,
     input  wire        fsw_dqt_rank,
-    input  wire [ 1:0] tim_mr_ready,
+    input  wire [ 1:0] tim_osc_ready,
     input  wire [ 1:0] tim_mrr_ready,
     input  wire        dfi_acc_valid,
     input  wire [ 3:0] dfi_acc_cmd,
@@ -69,12 +70,13 @@ module pdm_dqdrift (
   localparam [PDM_INTERVAL_W-1:0] INTERVAL_ONE = {{(PDM_INTERVAL_W - 1) {1'b0}}, 1'b1};
   localparam [RUN_W-1:0] RUN_ONE = {{(RUN_W - 1) {1'b0}}, 1'b1};
 
-  // A run is never shorter than four cycles. OSC_STOP enters the issue stages
-  // when three cycles of the run are left, so that with no conflict it is
-  // accepted in the cycle the count reads one, and a count of zero at its
+  // A run is never shorter than four cycles or tMRW. OSC_STOP enters the issue
+  // stages when three cycles of the run are left, so that with no conflict it
+  // is accepted in the cycle the count reads one, and a count of zero at its
   // accept marks a late stop.
   localparam [RUN_W-1:0] RUN_MIN = 4;
   localparam [RUN_W-1:0] RUN_LEAD = 3;
+  localparam [1:0] LATE_RETRIES = 2'd3;
   localparam [1:0] RESP_ONE = 2'd1;
   localparam signed [SHIFT_W-1:0] CORR_MAX = 127;
   localparam signed [SHIFT_W-1:0] CORR_MIN = -128;
@@ -114,6 +116,9 @@ module pdm_dqdrift (
   wire                     calc_done;
   wire                     resp_take;
   wire                     resp_hi_next;
+  wire                     runs_periodic;
+  wire [PDM_NUM_RANKS-1:0] late_retry;
+  wire [PDM_NUM_RANKS-1:0] late_give_up;
   reg                      upd_req_q;
 
   assign ranks_used = {cfg_two_ranks, 1'b1};
@@ -134,6 +139,7 @@ module pdm_dqdrift (
   assign runs_over = (state_q == ST_RUN) && (stopped_q == batch_q);
   assign kept = batch_q & ~late_q;
   assign train_retry = runs_over && meas_train_q && (kept == {PDM_NUM_RANKS{1'b0}});
+  assign runs_periodic = runs_over && !meas_train_q && !meas_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,8 +178,35 @@ module pdm_dqdrift (
     end
   end
 
-  // Ranks due, every rank at a load and at each interval. A rank whose stop
-  // came late is due again at once.
+  // Late runs in a row. A rank whose stop came late is due again at once,
+  // three times at most. After the fourth it keeps its correction and counts
+  // as measured until its next interval, so that a rank that cannot be
+  // stopped on time holds its WRs for no more than four runs.
+  reg [2*PDM_NUM_RANKS-1:0] late_runs_q;
+
+  genvar rank;
+  generate
+    for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_late
+      wire [1:0] runs;
+
+      assign runs = late_runs_q[2*rank+:2];
+      assign late_retry[rank] = runs_periodic && late_q[rank] && (runs != LATE_RETRIES);
+      assign late_give_up[rank] = runs_periodic && late_q[rank] && (runs == LATE_RETRIES);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_runs_q[2*rank+:2] <= 2'd0;
+        end else if (fsw_tim_load || late_give_up[rank] ||
+                     (runs_periodic && batch_q[rank] && !late_q[rank])) begin
+          late_runs_q[2*rank+:2] <= 2'd0;
+        end else if (late_retry[rank]) begin
+          late_runs_q[2*rank+:2] <= runs + 2'd1;
+        end
+      end
+    end
+  endgenerate
+
+  // Ranks due, every rank at a load and at each interval
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_q <= {PDM_NUM_RANKS{1'b0}};
@@ -181,20 +214,23 @@ module pdm_dqdrift (
       due_q <= ranks_used;
     end else if (meas_start_due) begin
       due_q <= due_q & ~due_batch;
-    end else if (runs_over && !meas_train_q && !meas_drop) begin
-      due_q <= due_q | late_q;
+    end else if (runs_periodic) begin
+      due_q <= due_q | late_retry;
     end
   end
 
   // Oscillator runs, one count per rank
   reg  [PDM_NUM_RANKS*RUN_W-1:0] run_left_q;
   wire [              RUN_W-1:0] run_load;
+  wire [              RUN_W-1:0] run_tmrw;
+  wire [              RUN_W-1:0] run_floor;
   wire [      PDM_NUM_RANKS-1:0] stop_want;
   reg                            cmd_rank_s2;
 
-  assign run_load = (cfg_run < RUN_MIN) ? RUN_MIN : cfg_run;
+  assign run_tmrw  = {{(RUN_W - 8) {1'b0}}, cfg_tmrw};
+  assign run_floor = (run_tmrw > RUN_MIN) ? run_tmrw : RUN_MIN;
+  assign run_load  = (cfg_run < run_floor) ? run_floor : cfg_run;
 
-  genvar rank;
   generate
     for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_run
       wire [RUN_W-1:0] left;
@@ -447,7 +483,7 @@ module pdm_dqdrift (
   assign mask_s0 = (acc_wide_q1 && (acc_rank_q1 == want_rank)) ||
       (dfi_acc_valid && acc_wide_now && (dfi_acc_rank == want_rank)) ||
       (want_mrr && (acc_bus_q1 || (dfi_acc_valid && acc_bus_now)));
-  assign permit_s0 = want_mrr ? tim_mrr_ready[want_rank] : tim_mr_ready[want_rank];
+  assign permit_s0 = want_mrr ? tim_mrr_ready[want_rank] : tim_osc_ready[want_rank];
   assign cand_s0 = want_cmd && permit_s0 && !mask_s0;
   assign mask_s1 = dfi_acc_valid && ((acc_wide_now && (dfi_acc_rank == cmd_rank_s1)) ||
                                      (want_mrr && acc_bus_now));
@@ -618,6 +654,8 @@ module pdm_dqdrift (
       end else if (result_track) begin
         measured_q[meas_rank_q] <= 1'b1;
         corr_q[meas_rank_q*PDM_CORR_W+:PDM_CORR_W] <= corr_s3;
+      end else begin
+        measured_q <= measured_q | late_give_up;
       end
       if (dfi_upd_done || fsw_tim_load) begin
         upd_req_q <= 1'b0;

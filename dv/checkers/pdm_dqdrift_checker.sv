@@ -9,7 +9,8 @@ module pdm_dqdrift_checker (
     input logic        fsw_tim_load,
     input logic        cfg_two_ranks,
     input logic [15:0] cfg_run,
-    input logic [ 1:0] tim_mr_ready,
+    input logic [ 7:0] cfg_tmrw,
+    input logic [ 1:0] tim_osc_ready,
     input logic [ 1:0] tim_mrr_ready,
     input logic        dfi_drift_accept,
     input logic        dfi_upd_done,
@@ -56,20 +57,20 @@ module pdm_dqdrift_checker (
       drift_cmd_valid && !meas_train |-> cfg_two_ranks || !drift_cmd_rank);
 
   // A command presented in cycle c rests on the permits of cycle c-2
-  logic [1:0] mr_ready_q1;
-  logic [1:0] mr_ready_q2;
+  logic [1:0] osc_ready_q1;
+  logic [1:0] osc_ready_q2;
   logic [1:0] mrr_ready_q1;
   logic [1:0] mrr_ready_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mr_ready_q1  <= '0;
-      mr_ready_q2  <= '0;
+      osc_ready_q1 <= '0;
+      osc_ready_q2 <= '0;
       mrr_ready_q1 <= '0;
       mrr_ready_q2 <= '0;
     end else begin
-      mr_ready_q1  <= tim_mr_ready;
-      mr_ready_q2  <= mr_ready_q1;
+      osc_ready_q1 <= tim_osc_ready;
+      osc_ready_q2 <= osc_ready_q1;
       mrr_ready_q1 <= tim_mrr_ready;
       mrr_ready_q2 <= mrr_ready_q1;
     end
@@ -78,23 +79,29 @@ module pdm_dqdrift_checker (
   a_cmd_permit :
   assert property (@(posedge clk) disable iff (!armed)
       drift_cmd_valid |-> ((drift_cmd == PDM_CMD_MRR) ? mrr_ready_q2[drift_cmd_rank] :
-      mr_ready_q2[drift_cmd_rank]));
+      osc_ready_q2[drift_cmd_rank]));
 
   a_cmd_off_with_traffic :
   assert property (@(posedge clk) disable iff (!armed)
       drift_cmd_valid && !meas_train |-> fsw_traffic_en);
 
   // Oscillator runs
-  // A stop never comes before the run is over, and only a run stopped exactly
-  // on time is read.
+  // Each run is the largest of RUN, four and tMRW at its OSC_START. A stop
+  // never comes before the run is over, and only a run stopped exactly on
+  // time is read.
   logic [16:0] run_since   [2];
+  logic [16:0] run_exact   [2];
   logic [ 1:0] run_on_time;
-  logic [16:0] run_exact;
+  logic [16:0] run_start;
   logic        acc_start;
   logic        acc_stop;
   logic        acc_mrr;
 
-  assign run_exact = (cfg_run < 16'd4) ? 17'd4 : {1'b0, cfg_run};
+  always_comb begin
+    run_start = 17'd4;
+    if (cfg_tmrw > 8'd4) run_start = {9'd0, cfg_tmrw};
+    if ({1'b0, cfg_run} > run_start) run_start = {1'b0, cfg_run};
+  end
   assign acc_start = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&
       (drift_cmd_mrf == PDM_MPC_OSC_START);
   assign acc_stop = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&
@@ -104,16 +111,18 @@ module pdm_dqdrift_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_since   <= '{default: '1};
+      run_exact   <= '{default: '1};
       run_on_time <= '0;
     end else begin
       for (int r = 0; r < 2; r++) begin
         if (acc_start && (drift_cmd_rank == r[0])) begin
           run_since[r]   <= 17'd1;
+          run_exact[r]   <= run_start;
           run_on_time[r] <= 1'b0;
         end else begin
           if (run_since[r] != '1) run_since[r] <= run_since[r] + 17'd1;
           if (acc_stop && (drift_cmd_rank == r[0])) begin
-            run_on_time[r] <= (run_since[r] == run_exact);
+            run_on_time[r] <= (run_since[r] == run_exact[r]);
           end
         end
       end
@@ -122,10 +131,34 @@ module pdm_dqdrift_checker (
 
   a_stop_not_early :
   assert property (@(posedge clk) disable iff (!armed || fsw_tim_load)
-      acc_stop |-> run_since[drift_cmd_rank] >= run_exact);
+      acc_stop |-> run_since[drift_cmd_rank] >= run_exact[drift_cmd_rank]);
 
   a_read_on_time :
   assert property (@(posedge clk) disable iff (!armed) acc_mrr |-> run_on_time[drift_cmd_rank]);
+
+  // After four periodic runs in a row stopped late, the rank is started again
+  // only as measured, so its WRs are no longer held.
+  logic [2:0] late_row[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_row <= '{default: '0};
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (fsw_tim_load) begin
+          late_row[r] <= '0;
+        end else if (acc_stop && !meas_train && (drift_cmd_rank == r[0])) begin
+          if (run_since[r] == run_exact[r]) late_row[r] <= '0;
+          else if (late_row[r] != 3'd4) late_row[r] <= late_row[r] + 3'd1;
+        end
+      end
+    end
+  end
+
+  a_late_runs_bounded :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_start && !meas_train && (late_row[drift_cmd_rank] == 3'd4) |->
+      drift_measured[drift_cmd_rank]);
 
   // ===========================================================================
   // Update window
@@ -162,7 +195,8 @@ bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
     .fsw_tim_load    (fsw_tim_load),
     .cfg_two_ranks   (cfg_two_ranks),
     .cfg_run         (cfg_run),
-    .tim_mr_ready    (tim_mr_ready),
+    .cfg_tmrw        (cfg_tmrw),
+    .tim_osc_ready   (tim_osc_ready),
     .tim_mrr_ready   (tim_mrr_ready),
     .dfi_drift_accept(dfi_drift_accept),
     .dfi_upd_done    (dfi_upd_done),

@@ -26,6 +26,9 @@ ROW_CMDS = NARROW_CMDS
 DUE_TO_START = 4
 MIN_RUN = 4
 
+# Late runs in a row after which a rank keeps its correction until its next due
+LATE_RUNS_MAX = 4
+
 
 def correction(count, base, tpc):
     """The interface formula, computed here from Python integers."""
@@ -52,6 +55,7 @@ class Measurement:
         self.start = start
         self.count = count
         self.steps = [("start", start)]
+        self.least = None
         self.dropped = False
         self.late = False
         self.hi_response = None
@@ -73,8 +77,15 @@ class DriftEnv:
         self.ref_mrr_chance = 0.01
         self.window_max = 12
         self.resp_latency = (3, 20)
-        self.cfg = dict(drift_en=1, two_ranks=two_ranks, interval=900, run=40, tpc=16,
-                        limit=8, trained=0, base=[0x4000, 0x4000])
+        self.cfg = dict(drift_en=1, two_ranks=two_ranks, interval=900, run=40, tmrw=4,
+                        tpc=16, limit=8, trained=0, base=[0x4000, 0x4000])
+        # Spacing model of the timing engine's permits, or None for random ones
+        self.spacing = None
+        self.spacing_log = []
+        self.stop_block = 0
+        self.late_row = [0, 0]
+        self.give_up = [False, False]
+        self.gave_up = []
         self.traffic = 0
         self.load_now = 0
         self.osc_req = 0
@@ -125,7 +136,7 @@ class DriftEnv:
                      "dfi_acc_valid", "dfi_acc_cmd", "dfi_acc_rank", "dfi_drift_accept",
                      "dfi_mrr_valid", "dfi_mrr_src", "dfi_mrr_value", "dfi_upd_done"):
             getattr(dut, name).value = 0
-        dut.tim_mr_ready.value = 3
+        dut.tim_osc_ready.value = 3
         dut.tim_mrr_ready.value = 3
         self._drive_cfg()
 
@@ -135,6 +146,7 @@ class DriftEnv:
         dut.cfg_two_ranks.value = cfg["two_ranks"]
         dut.cfg_interval.value = cfg["interval"]
         dut.cfg_run.value = cfg["run"]
+        dut.cfg_tmrw.value = cfg["tmrw"]
         dut.cfg_tpc.value = cfg["tpc"] & 0xFF
         dut.cfg_limit.value = cfg["limit"]
         dut.cfg_trained_wr.value = cfg["trained"]
@@ -151,6 +163,8 @@ class DriftEnv:
         self.measured = [0, 0]
         self.corr = [0, 0]
         self.pending_due = [0, 0]
+        self.late_row = [0, 0]
+        self.give_up = [False, False]
         self.run_count = self.cfg["interval"] - 1
 
     def ranks_used(self):
@@ -175,6 +189,40 @@ class DriftEnv:
         base = self.cfg["base"][rank]
         return max(0, min(0xFFFF, base + self.rng.randrange(-400, 401)))
 
+    def run_length(self):
+        """The run that an OSC_START accepted now must have."""
+        return max(self.cfg["run"], MIN_RUN, self.cfg["tmrw"])
+
+    def spaced_permits(self, cycle):
+        """Permits of the timing engine for an accept two cycles from now,
+        from the tracker's own accepts up to two cycles back: OSC_START and
+        OSC_STOP need tMRW after an MPC and tMRR after an MRR, and an MRR
+        needs tMRD after an MPC and tMRR after an MRR."""
+        rule = self.spacing
+        osc = mrr = 0
+        for rank in (0, 1):
+            since = {CMD_MPC: None, CMD_MRR: None}
+            for when, cmd, who in reversed(self.spacing_log):
+                if when > cycle - 2 or who != rank or since.get(cmd, 0) is not None:
+                    continue
+                since[cmd] = cycle + 2 - when
+            mpc, read = since[CMD_MPC], since[CMD_MRR]
+            after_mrr = read is None or read >= rule["tmrr"]
+            if (mpc is None or mpc >= rule["tmrw"]) and after_mrr:
+                osc |= 1 << rank
+            if (mpc is None or mpc >= rule["tmrd"]) and after_mrr:
+                mrr |= 1 << rank
+        return osc, mrr
+
+    def blocked_stops(self, cycle):
+        """Ranks whose permit is held low until their stop can only be late."""
+        blocked = 0
+        if self.stop_block:
+            for rank, meas in self.runs.items():
+                if len(meas.steps) == 1 and cycle <= meas.start + meas.least + self.stop_block:
+                    blocked |= 1 << rank
+        return blocked
+
     # One cycle -------------------------------------------------------------
     async def step(self):
         dut = self.dut
@@ -189,9 +237,13 @@ class DriftEnv:
         dut.fsw_tim_load.value = self.load_now
         dut.dqt_osc_req.value = self.osc_req
         dut.fsw_dqt_rank.value = self.dqt_rank
-        mr = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
-        mrr = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
-        dut.tim_mr_ready.value = mr
+        if self.spacing is not None:
+            osc, mrr = self.spaced_permits(cycle)
+        else:
+            osc = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
+            mrr = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
+        osc &= ~self.blocked_stops(cycle) & 3
+        dut.tim_osc_ready.value = osc
         dut.tim_mrr_ready.value = mrr
 
         response = None
@@ -240,7 +292,7 @@ class DriftEnv:
             "drift_upd_req", "drift_upd_rank", "drift_upd_delay", "drift_measured",
             "drift_count_valid", "drift_count_rank", "drift_count", "drift_corr",
             "drift_limit")}
-        record = dict(cycle=cycle, mr=mr, mrr=mrr, acc=acc, accept=accept,
+        record = dict(cycle=cycle, osc=osc, mrr=mrr, acc=acc, accept=accept,
                       presented=presented, traffic=self.traffic, load=self.load_now,
                       done=done, **outputs)
         self.history.append(record)
@@ -278,6 +330,8 @@ class DriftEnv:
                 self._error("tracker command presented with traffic stopped")
 
         if rec["accept"] is not None:
+            self.spacing_log = self.spacing_log[-8:] + [(cycle, rec["accept"][0],
+                                                         rec["accept"][2])]
             self._accepted(rec)
 
         # Drop: traffic low in any cycle up to three after the last response
@@ -300,6 +354,8 @@ class DriftEnv:
         if rec["load"]:
             self.measured = [0, 0]
             self.corr = [0, 0]
+            self.late_row = [0, 0]
+            self.give_up = [False, False]
 
     def _due(self, rank, cycle):
         self.pending_due[rank] = 1
@@ -316,6 +372,11 @@ class DriftEnv:
         cycle = rec["cycle"]
         cmd, mrf, rank = rec["accept"]
         self._check_spacing(rec)
+        if (cmd == CMD_MRR and any(self.give_up)) or (cmd == CMD_MPC and
+                                                      mrf == MPC_OSC_START and
+                                                      self.give_up[rank]):
+            self._error(f"command {cmd}/{mrf} to rank {rank} before the measured flag of a "
+                        f"rank that gave up, {self.give_up}")
         if cmd == CMD_MPC and mrf == MPC_OSC_START:
             if rank in self.runs:
                 self._error(f"OSC_START while a measurement of rank {rank} runs")
@@ -331,6 +392,7 @@ class DriftEnv:
                     self._error(f"OSC_START to rank {rank} with no measurement due")
                 self.pending_due[rank] = 0
             meas = Measurement(rank, train, cycle, self.draw_count(rank))
+            meas.least = self.run_length()
             self.runs[rank] = meas
             self.meas_list.append(meas)
             return
@@ -342,15 +404,25 @@ class DriftEnv:
         if cmd == CMD_MPC and mrf == MPC_OSC_STOP and names == ["start"]:
             meas.steps.append(("stop", cycle))
             gap = cycle - meas.start
-            least = max(self.cfg["run"], MIN_RUN)
-            if gap < least or (not self.contention and gap != least):
-                self._error(f"OSC_STOP {gap} cycles after OSC_START, RUN {self.cfg['run']}")
+            least = meas.least
+            if gap < least or (not self.contention and not self.stop_block and gap != least):
+                self._error(f"OSC_STOP {gap} cycles after OSC_START, run {least}")
+            if meas.train:
+                pass
+            elif gap != least:
+                self.late_row[rank] += 1
+            else:
+                self.late_row[rank] = 0
             if gap != least:
-                # A late run is never read, and its rank is measured again
+                # A late run is never read. Its rank is measured again, and
+                # after four late runs in a row it keeps its correction.
                 meas.late = True
                 del self.runs[rank]
                 if meas.train:
                     self.train_wanted.insert(0, rank)
+                elif self.late_row[rank] >= LATE_RUNS_MAX:
+                    self.late_row[rank] = 0
+                    self.give_up[rank] = True
                 else:
                     self.pending_due[rank] = 1
             return
@@ -381,7 +453,7 @@ class DriftEnv:
         early = back.get(cycle - 2)
         if early is None:
             return
-        permit = early["mrr"] if cmd == CMD_MRR else early["mr"]
+        permit = early["mrr"] if cmd == CMD_MRR else early["osc"]
         if not (permit >> rank) & 1:
             self._error(f"command {cmd} to rank {rank} without its permit two cycles before")
         for past in range(cycle - 3, cycle):
@@ -437,8 +509,17 @@ class DriftEnv:
             self._error(f"update request {rec['drift_upd_req']}, expected {self.upd_model}")
         elif self.upd_model and (rec["drift_upd_rank"], rec["drift_upd_delay"]) != self.upd_value:
             self._error("update request changed while held")
+        # A rank that gave up counts as measured once the runs of its batch are
+        # over, which the model takes from the tracker and checks at the next
+        # command.
+        for rank in (0, 1):
+            if self.give_up[rank] and (rec["drift_measured"] >> rank) & 1:
+                self.give_up[rank] = False
+                self.measured[rank] = 1
+                self.gave_up.append((cycle, rank))
         measured = self.measured[0] | (self.measured[1] << 1)
-        if rec["drift_measured"] != measured:
+        loose = self.give_up[0] | (self.give_up[1] << 1)
+        if (rec["drift_measured"] & ~loose) != (measured & ~loose):
             self._error(f"measured {rec['drift_measured']:#x}, expected {measured:#x}")
         corr = (self.corr[0] & 0xFF) | ((self.corr[1] & 0xFF) << 8)
         if rec["drift_corr"] != corr:
@@ -776,3 +857,109 @@ async def dqdrift_overlap_rows(dut):
     counts = env.finish(("periodic", "rank1"))
     assert counts["late"] == 0, counts
     assert overlapped > 10 and counts["periodic"] > 30, (overlapped, counts)
+
+
+# Spacing of each form: tMRW, tMRD and RUN
+SPACING_FORMS = [(4, 6, run) for run in range(1, 6)] + [(6, 9, 8), (8, 12, 10), (8, 12, 5)]
+
+
+def first_measured(env, since, ranks=3):
+    """First cycle from since in which every rank in use reads as measured."""
+    return next((rec["cycle"] for rec in env.history
+                 if rec["cycle"] >= since and rec["drift_measured"] == ranks), None)
+
+
+@cocotb.test()
+async def dqdrift_run_spacing(dut):
+    # The permits follow tMRW, tMRD and tMRR of the tracker's own commands, as
+    # the timing engine gives them. Every OSC_STOP is accepted exactly at the
+    # largest of RUN, four and tMRW after its OSC_START, every count is read,
+    # and both ranks are measured soon after each load.
+    env = DriftEnv(dut, 21)
+    await env.start()
+    for tmrw, tmrd, run in SPACING_FORMS:
+        env.spacing = dict(tmrw=tmrw, tmrd=tmrd, tmrr=4)
+        env.cfg["tmrw"] = tmrw
+        await env.switch(run=run, interval=400)
+        marks = (len(env.meas_list), len(env.results))
+        begin = env.cycle + 1
+        env.traffic = 1
+        await env.cycles(1300)
+        exact = max(run, MIN_RUN, tmrw)
+        runs = [dict(m.steps)["stop"] - m.start for m in env.meas_list[marks[0]:]
+                if "stop" in dict(m.steps)]
+        read = [m.rank for _, m in env.results[marks[1]:] if not m.train]
+        released = first_measured(env, begin)
+        form = f"tMRW {tmrw} tMRD {tmrd} RUN {run}"
+        if set(runs) != {exact}:
+            env._error(f"{form}: runs {sorted(set(runs))}, expected {exact}")
+        if read.count(0) < 3 or read.count(1) < 3:
+            env._error(f"{form}: counts read of ranks {read}")
+        if released is None or released - begin > 150 + 2 * exact:
+            env._error(f"{form}: both ranks measured at {released}, traffic from {begin}")
+    counts = env.finish(("periodic", "rank1"))
+    assert counts["late"] == 0 and counts["periodic"] > 50, counts
+
+
+@cocotb.test()
+async def dqdrift_late_bound(dut):
+    # The stop's permit is held low until the stop can only be late. Each
+    # rank is started four times in a row and then keeps its correction and
+    # reads as measured until its next due, so its WRs are released.
+    env = DriftEnv(dut, 22)
+    await env.start()
+    for index in range(8):
+        env.stop_block = 1 + index % 4
+        await env.switch(run=env.rng.randrange(1, 50), interval=env.rng.randrange(700, 1200))
+        marks = (len(env.meas_list), len(env.gave_up))
+        begin = env.cycle + 1
+        env.traffic = 1
+        await env.cycles(3000)
+        least = env.run_length()
+        # A batch of both ranks may run one after the other
+        bound = LATE_RUNS_MAX * (2 * (least + env.stop_block) + 16) + 20
+        released = first_measured(env, begin)
+        if released is None or released - begin > bound:
+            env._error(f"both ranks measured at {released}, traffic from {begin}, "
+                       f"bound {bound}")
+        for rank in (0, 1):
+            late = len([m for m in env.meas_list[marks[0]:] if m.rank == rank and m.late])
+            gave = len([g for g in env.gave_up[marks[1]:] if g[1] == rank])
+            if gave < 2 or not 0 <= late - LATE_RUNS_MAX * gave < LATE_RUNS_MAX:
+                env._error(f"rank {rank}: {late} late runs, {gave} times given up")
+    env.stop_block = 0
+    await env.switch()
+    counts = env.finish(("late",))
+    assert counts["periodic"] == 0 and counts["late"] > 100, counts
+
+
+@cocotb.test()
+async def dqdrift_run_write_mid_measurement(dut):
+    # DRIFT_RUN is written between the OSC_START of rank 0 and that of rank 1.
+    # Each run keeps the RUN it started with, is stopped on time and is read.
+    env = DriftEnv(dut, 23)
+    await env.start()
+    changed = 0
+    for _ in range(12):
+        old, new = env.rng.sample((256, 40, 7, 2, 90, 300), 2)
+        await env.switch(run=old, interval=1500)
+        env.traffic = 1
+        for _ in range(100):
+            if 0 in env.runs and 1 not in env.runs:
+                break
+            await env.step()
+        first = env.runs.get(0)
+        env.cfg["run"] = new
+        await env.cycles(1400)
+        second = next((m for m in env.meas_list if m.rank == 1 and first is not None
+                       and m.start > first.start), None)
+        if first is None or second is None:
+            env._error("no pair of runs around the write")
+            continue
+        runs = [dict(m.steps).get("stop", 0) - m.start for m in (first, second)]
+        if runs != [max(old, MIN_RUN), max(new, MIN_RUN)]:
+            env._error(f"runs {runs} around a RUN write from {old} to {new}")
+        read = [m for _, m in env.results if m in (first, second)]
+        changed += len(read) == 2
+    assert changed >= 10, f"only {changed} pairs read"
+    env.finish(("periodic", "rank1"))

@@ -29,6 +29,9 @@ CASES = [
     "dqdrift_reset_mid_measurement",
     "dqdrift_late_stop",
     "dqdrift_overlap_rows",
+    "dqdrift_run_spacing",
+    "dqdrift_late_bound",
+    "dqdrift_run_write_mid_measurement",
 ]
 
 # Random initial state, each case on two seeds
