@@ -137,7 +137,8 @@ module pdm_dqdrift_checker (
   assert property (@(posedge clk) disable iff (!armed) acc_mrr |-> run_on_time[drift_cmd_rank]);
 
   // After four periodic runs in a row stopped late, the rank is started again
-  // only as measured, so its WRs are no longer held.
+  // only as measured, so its WRs are no longer held. A traffic stop may drop
+  // the last of them uncounted, so it starts the count again.
   logic [2:0] late_row[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,7 +146,7 @@ module pdm_dqdrift_checker (
       late_row <= '{default: '0};
     end else begin
       for (int r = 0; r < 2; r++) begin
-        if (fsw_tim_load) begin
+        if (fsw_tim_load || (!fsw_traffic_en && !meas_train)) begin
           late_row[r] <= '0;
         end else if (acc_stop && !meas_train && (drift_cmd_rank == r[0])) begin
           if (run_since[r] == run_exact[r]) late_row[r] <= '0;
