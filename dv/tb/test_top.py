@@ -202,6 +202,7 @@ CASES = [
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
     ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
+    ("test_dqtrain",    "dqtrain_drift_short_run_switch",           [], None),
 ]
 
 # -----------------------------------------------------------------------------

@@ -985,6 +985,48 @@ async def answer_limit(bench):
     return found
 
 
+# -----------------------------------------------------------------------------
+# Short oscillator runs across switches
+# -----------------------------------------------------------------------------
+# SP0 spaces MRWs by tMRW 4 and MRW to other commands by tMRD 6, so a run of
+# five cycles is stopped inside tMRD of its own OSC_START.
+SHORT_RUN = 5
+SHORT_RUN_PATH = (0, BOOT, 0)
+SHORT_RUN_WRITES = 20
+
+
+@cocotb.test()
+async def dqtrain_drift_short_run_switch(dut):
+    bench = DqBench(dut, "dqtrain_drift_short_run_switch", seed=57, limit=4)
+    bench.run = SHORT_RUN
+    bench.tpc = dqeye.tpc_for_run(SHORT_RUN)
+    bench.draw_lanes(BOOT)
+    bench.draw_lanes(0)
+    await bench.bring_up(restore=True)
+    await bench.restore(0)
+    env = bench.env
+    bench.traffic.start()
+    for target in SHORT_RUN_PATH:
+        mark = await bench.switch(target)
+        await ClockCycles(dut.clk, 6000)
+        exact = max(SHORT_RUN, 4, spec.timing_registers(target)["tMRW"])
+        for channel in range(2):
+            writes = [c for c in bench.stream(mark, channel) if c.name == "WR"]
+            runs = {entry[2] for entry in bench.osc[channel][mark[2][channel]:]}
+            if len(writes) < SHORT_RUN_WRITES or runs != {exact}:
+                bench.problem(f"SP{target} channel {channel}: {len(writes)} writes, "
+                              f"runs {sorted(runs)}, expected {exact}")
+    for channel, rank in INDICES:
+        status = await env.read_drift_status(channel, rank)
+        last = [entry[3] for entry in bench.osc[channel] if entry[1] == rank][-2:]
+        base = bench.baselines.get((0, channel, rank))
+        if not last or not any((status["count"], status["corr"]) == (
+                count, dqeye.correction(count, base, bench.tpc)) for count in last):
+            bench.problem(f"channel {channel} rank {rank} DRIFT_STATUS {status}, last "
+                          f"counts {last}, baseline {base}")
+    await bench.finish()
+
+
 @cocotb.test()
 async def dqtrain_drift_tracking(dut):
     await _drift(dut, "dqtrain_drift_tracking", 51, True, DRIFT_FULL)
