@@ -247,6 +247,7 @@ CASES = [
     ("test_ordering",   "ordering_wrap_write_line_once",            [], None),
     ("test_ordering",   "ordering_wrap_read_line_once",             [], None),
     ("test_starve",     "starve_head_random_reads_sp0",    ERROR_LIMIT, None),
+    ("test_dqtrain",    "dqtrain_drift_short_run_switch",           [], None),
 ]
 
 # -----------------------------------------------------------------------------
