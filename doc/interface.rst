@@ -499,6 +499,20 @@ one calibration in progress at a time. When both ranks are due they are
 served in turn, rank 0 first after reset and otherwise the rank not served
 last, so a due rank is never passed over by the other rank more than once.
 
+While a rank is in write leveling (section 15.3), refresh sends it no REFPB,
+REFAB, MRR, ZQSTART or ZQLATCH. The DQ trainer marks the rank on
+``dqt_lev_hold`` from the cycle in which the entry MRW is on the command port
+to the cycle of the exit MRW, and a command of the rank already formed in the
+refresh pick is dropped from that cycle on. The hold counts only while
+``fsw_dqt_busy`` is high, because an initialization that cuts a training ends
+leveling by the DRAM reset. The trainer decides the entry in a cycle in which
+``ref_pending`` is low and the rank's MRW is ready, so no refresh or ZQ
+command of the channel is then in the pick, no calibration is open, and
+tRFCab, tMRR and tZQLAT of the rank have passed. A REFPB of the rank may
+still be within tRFCpb at the entry. The ticks of a rank in leveling are
+counted as usual, the refresh margin ends each leveling session, and the
+rank's refresh catches up before the next one.
+
 Initialization
 ==============
 
@@ -2971,7 +2985,8 @@ those of ``pdm_dqtrain``.
                                           stops it at once
    ref_margin_ok            in     1      a leveling tap fits the refresh margin
    ref_pullin_done          in     1      refresh pulled in
-   ref_pending              in     1      refresh or ZQ has a command waiting
+   ref_pending              in     1      refresh or ZQ has a command waiting,
+                                          or a calibration is open
    tim_mr_ready             in     2      MRW legal to the rank
    tim_mpc_rd_ready         in     1      RDDQ_CAL or RD_FIFO legal
    tim_mpc_wr_ready         in     1      WR_FIFO legal
@@ -3004,6 +3019,8 @@ those of ``pdm_dqtrain``.
    dqt_cmd_mrf              out    4      field or MPC operation
    dqt_cmd_mrv              out    8      MRW value or FIFO seed
    dqt_pullin_req           out    1      pull refresh in before leveling
+   dqt_lev_hold             out    2      per rank, in write leveling, from the
+                                          entry MRW on the port to the exit MRW
    dqt_lane_valid           out    1      lane fields below drive the rank's
                                           lane ports
    dqt_lane_wl_delay        out    12     per lane, under test
@@ -3035,9 +3052,11 @@ closed.
 Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
 which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes
 out in the first cycle in which the run is low. A command cut off in this way
-is issued again once the run is back. A point or leveling tap in progress when
-the run falls is dropped and run again in full after the data and samples in
-flight have returned. When the run rises the trainer waits VREF_SETTLE plus
+is issued again once the run is back. ``dqt_lev_hold`` is decoded from
+registers without a further register stage. A point or leveling tap in
+progress when the run falls is dropped and run again in full after the data
+and samples in flight have returned.
+When the run rises the trainer waits VREF_SETTLE plus
 DELAY_SETTLE cycles, or LEV_SETTLE cycles during leveling, before its next
 point, because the lane ports have just been taken over. A change of tap is
 followed by DELAY_SETTLE cycles, a change of read VREF code or an MRW of
@@ -3177,7 +3196,8 @@ do. ``pdm_timing`` spaces MPC commands by the rules of
 section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first
-MR4 read after it, and drives ``ref_pending``.
+MR4 read after it, and drives ``ref_pending``. It takes ``dqt_lev_hold``
+from the trainer and sends no command to a rank in leveling (section 5.3).
 
 Sequencer to DQ registers
 -------------------------

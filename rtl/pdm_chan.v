@@ -419,6 +419,7 @@ module pdm_chan (
   wire [  3:0] dqt_cmd_mrf;
   wire [  7:0] dqt_cmd_mrv;
   wire         dqt_pullin_req;
+  wire [  1:0] dqt_lev_hold;
   wire         dqt_lane_valid;
   wire [ 11:0] dqt_lane_wl_delay;
   wire [ 11:0] dqt_lane_wr_delay;
@@ -686,6 +687,7 @@ module pdm_chan (
       .fsw_traffic_en  (fsw_traffic_en),
       .fsw_dqt_busy    (fsw_dqt_busy),
       .fsw_init_busy   (fsw_init_busy),
+      .dqt_lev_hold    (dqt_lev_hold),
       .fsw_tim_load    (chan_tim_load_q),
       .fsw_pullin_req  (fsw_pullin_req || dqt_pullin_req),
       .ref_pullin_done (chan_pullin_done),
@@ -796,6 +798,7 @@ module pdm_chan (
       .dqt_cmd_mrf       (dqt_cmd_mrf),
       .dqt_cmd_mrv       (dqt_cmd_mrv),
       .dqt_pullin_req    (dqt_pullin_req),
+      .dqt_lev_hold      (dqt_lev_hold),
       .dqt_lane_valid    (dqt_lane_valid),
       .dqt_lane_wl_delay (dqt_lane_wl_delay),
       .dqt_lane_wr_delay (dqt_lane_wr_delay),

@@ -43,6 +43,7 @@ module pdm_dqtrain (
     output reg  [  3:0] dqt_cmd_mrf,
     output reg  [  7:0] dqt_cmd_mrv,
     output reg          dqt_pullin_req,
+    output wire [  1:0] dqt_lev_hold,
     output reg          dqt_lane_valid,
     output reg  [ 11:0] dqt_lane_wl_delay,
     output reg  [ 11:0] dqt_lane_wr_delay,
@@ -184,6 +185,18 @@ module pdm_dqtrain (
 
   assign dqt_cmd_valid = dqt_cmd_valid_q && fsw_dqt_run;
   assign phy_wl_pulse  = dqt_pulse_q && fsw_dqt_run;
+
+  // Ranks in leveling
+  // The hold rises in the cycle that the entry MRW is on the command port and
+  // falls after the exit MRW has gone, so refresh drops any command of the
+  // rank that it has already formed.
+  wire dqt_lev_entry = dqt_cmd_valid_q && (dqt_cmd == PDM_CMD_MRW) &&
+      (dqt_cmd_mrf == PDM_MRF_WR_LEV) && dqt_cmd_mrv[0];
+
+  assign dqt_lev_hold = {
+    (dqt_in_lev_q && dqt_lev_rank_q) || (dqt_lev_entry && dqt_cmd_rank),
+    (dqt_in_lev_q && !dqt_lev_rank_q) || (dqt_lev_entry && !dqt_cmd_rank)
+  };
 
   // ===========================================================================
   // Settings

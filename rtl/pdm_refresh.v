@@ -8,6 +8,7 @@ module pdm_refresh (
     input  wire        fsw_traffic_en,
     input  wire        fsw_dqt_busy,
     input  wire        fsw_init_busy,
+    input  wire [ 1:0] dqt_lev_hold,
     input  wire        fsw_tim_load,
     input  wire        fsw_pullin_req,
     output wire        ref_pullin_done,
@@ -173,6 +174,15 @@ module pdm_refresh (
 
   assign ref_rank_used = {ref_two_ranks_q, 1'b1};
 
+  // Ranks in write leveling
+  // The device takes nothing but the leveling exit, so every command of a
+  // leveling rank is withheld at each stage of the pick. The hold counts only
+  // during DQ training, because an initialization that cuts a training resets
+  // the DRAM out of leveling while the trainer still shows it.
+  wire [PDM_NUM_RANKS-1:0] ref_lev;
+
+  assign ref_lev = dqt_lev_hold & {PDM_NUM_RANKS{fsw_dqt_busy}};
+
   // ===========================================================================
   // Accept history
   // ===========================================================================
@@ -219,6 +229,13 @@ module pdm_refresh (
   assign mask_any_s0[0] = (acc_valid_q1 && !acc_rank_q1) || (dfi_acc_valid && !dfi_acc_rank);
   assign mask_any_s0[1] = (acc_valid_q1 && acc_rank_q1) || (dfi_acc_valid && dfi_acc_rank);
   assign mask_bus_s0 = acc_bus_q1 || (dfi_acc_valid && acc_bus_now);
+
+  // Own commands also skip a rank in leveling
+  wire [PDM_NUM_RANKS-1:0] mask_own_wide_s0;
+  wire [PDM_NUM_RANKS-1:0] mask_own_any_s0;
+
+  assign mask_own_wide_s0 = mask_rank_s0 | ref_lev;
+  assign mask_own_any_s0  = mask_any_s0 | ref_lev;
 
   // ===========================================================================
   // Refresh rate and interval
@@ -390,8 +407,8 @@ module pdm_refresh (
           .acc_valid_q1      (acc_valid_q1),
           .acc_rank_q1       (acc_rank_q1),
           .acc_bank_q1       (acc_bank_q1),
-          .mask_wide_s0      (mask_rank_s0[rank]),
-          .mask_any_s0       (mask_any_s0[rank]),
+          .mask_wide_s0      (mask_own_wide_s0[rank]),
+          .mask_any_s0       (mask_own_any_s0[rank]),
           .tim_refpb_ready   (tim_refpb_ready[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS]),
           .tim_refab_ready   (tim_refab_ready[rank]),
           .tim_bank_open     (tim_bank_open[rank*PDM_NUM_BANKS+:PDM_NUM_BANKS]),
@@ -500,7 +517,7 @@ module pdm_refresh (
       .tim_mr_ready      (tim_mr_ready),
       .tim_mrr_ready     (tim_mrr_ready),
       .tim_zql_ready     (tim_zql_ready),
-      .mask_rank_s0      (mask_rank_s0),
+      .mask_rank_s0      (mask_own_wide_s0),
       .mask_bus_s0       (mask_bus_s0),
       .dfi_ref_accept    (dfi_ref_accept),
       .ref_cmd           (ref_cmd),
@@ -658,7 +675,8 @@ module pdm_refresh (
   assign mask_s1 = (dfi_acc_valid && (((dfi_acc_rank == pick_rank_s1) && (acc_rank_wide_now ||
       pick_whole_rank_s1 || ((pick_cmd_s1 == PDM_CMD_REFPB) && (dfi_acc_bank == pick_bank_s1)))) ||
       ((pick_cmd_s1 == PDM_CMD_MRR) && acc_bus_now))) ||
-      ((pick_cmd_s1 == PDM_CMD_REFPB) && rank_yield[pick_rank_s1]);
+      ((pick_cmd_s1 == PDM_CMD_REFPB) && rank_yield[pick_rank_s1]) ||
+      (!pick_port_s1 && ref_lev[pick_rank_s1]);
 
   // Own commands stop at once when traffic stops or the hold-off starts, except
   // the ZQLATCH of a calibration in progress. The port command goes on.
@@ -715,8 +733,13 @@ module pdm_refresh (
 
   assign ref_refpb_live = (ref_cmd_s2 != PDM_CMD_REFPB) || !rank_yield[ref_rank_s2];
 
+  // An own command of a rank that has entered leveling is cut as well
+  wire ref_lev_live;
+
+  assign ref_lev_live = ref_port_s2 || !ref_lev[ref_rank_s2];
+
   // Presented command
-  assign ref_cmd_valid  = ref_valid_s2 && ref_refab_live && ref_refpb_live &&
+  assign ref_cmd_valid  = ref_valid_s2 && ref_refab_live && ref_refpb_live && ref_lev_live &&
       (ref_port_s2 ? fsw_seq_valid : ref_own_go);
   assign ref_seq_accept = dfi_ref_accept && ref_port_s2;
 
@@ -735,7 +758,9 @@ module pdm_refresh (
   assign ref_own_busy = (pick_valid_s1 && !pick_port_s1) || (ref_valid_s2 && !ref_port_s2);
   assign ref_quiet    = fsw_ref_hold && !ref_own_busy && !maint_zq_latch && !maint_mrr_wait;
 
-  // A refresh or ZQ command of its own waits or is on its way.
-  assign ref_pending  = (|rank_cand_s0) || maint_zq_cand_s0 || ref_own_busy;
+  // A refresh or ZQ command of its own waits or is on its way, or a
+  // calibration is open. The trainer enters leveling only with nothing
+  // pending, so no calibration of the rank spans a leveling session.
+  assign ref_pending  = (|rank_cand_s0) || maint_zq_cand_s0 || maint_zq_latch || ref_own_busy;
 
 endmodule

@@ -8,6 +8,7 @@ module pdm_refresh_checker (
     input logic        fsw_traffic_en,
     input logic        fsw_dqt_busy,
     input logic        fsw_init_busy,
+    input logic [ 1:0] dqt_lev_hold,
     input logic        fsw_pullin_req,
     input logic        fsw_ref_hold,
     input logic        fsw_seq_valid,
@@ -543,6 +544,35 @@ module pdm_refresh_checker (
       ref_quiet |-> fsw_ref_hold && !own_valid && !mrr_open_q && !zq_open_q);
 
   // ===========================================================================
+  // Write leveling
+  // ===========================================================================
+  // A rank in leveling takes MRW only, from any source, and no command of the
+  // refresh engine. It enters with no calibration open.
+  logic [1:0] lev_rank;
+  logic [1:0] lev_rank_q;
+
+  assign lev_rank = dqt_lev_hold & {2{fsw_dqt_busy}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_rank_q <= 2'b00;
+    end else begin
+      lev_rank_q <= lev_rank;
+    end
+  end
+
+  a_lev_only_mrw :
+  assert property (@(posedge clk) disable iff (!armed)
+      dfi_acc_valid && lev_rank[dfi_acc_rank] |-> (dfi_acc_cmd == PDM_CMD_MRW));
+
+  a_lev_no_refresh :
+  assert property (@(posedge clk) disable iff (!armed) own_valid |-> !lev_rank[ref_cmd_rank]);
+
+  a_lev_no_open_zq :
+  assert property (@(posedge clk) disable iff (!armed)
+      lev_rank[zq_rank_q] && !lev_rank_q[zq_rank_q] |-> !zq_open_q);
+
+  // ===========================================================================
   // MR4 and ZQ rank turn
   // ===========================================================================
   // The MR4 reads of both ranks fall due in the same cycle, and so do their
@@ -846,6 +876,7 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .fsw_traffic_en (fsw_traffic_en),
     .fsw_dqt_busy   (fsw_dqt_busy),
     .fsw_init_busy  (fsw_init_busy),
+    .dqt_lev_hold   (dqt_lev_hold),
     .fsw_pullin_req (fsw_pullin_req),
     .fsw_ref_hold   (fsw_ref_hold),
     .fsw_seq_valid  (fsw_seq_valid),

@@ -268,6 +268,7 @@ module pdm_formal_refresh_hold #(
       .fsw_traffic_en  (fsw_traffic_en),
       .fsw_dqt_busy    (1'b0),
       .fsw_init_busy   (1'b0),
+      .dqt_lev_hold    (2'b00),
       .fsw_tim_load    (load),
       .fsw_pullin_req  (1'b0),
       .ref_pullin_done (ref_pullin_done),

@@ -38,9 +38,8 @@ RANDOM_INIT = random_init(7)
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
 
-# Refresh and ZQ calibration commands reach a rank in write leveling during
-# DQ training, which the device model reports. The cases marked DQT_UNRUN
-# share that training and have not been run on this RTL.
+# Known failures of the DQ cases that train at the top. The cases marked
+# DQT_UNRUN have not been run on this RTL.
 DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
                  "leveling during DQ training")
 DQT_RETRAIN = ("write delays on the lane ports differ from the result registers "
@@ -54,7 +53,7 @@ DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
 # DQ training at the top works, because each simulates milliseconds of DQ
 # training before it fails.
 DQ_TRAINING_CASES = [
-    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),

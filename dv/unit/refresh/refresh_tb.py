@@ -664,7 +664,8 @@ class RefreshEnv:
             Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         self.drive_config()
-        for name in ("fsw_traffic_en", "fsw_dqt_busy", "fsw_init_busy", "fsw_tim_load",
+        for name in ("fsw_traffic_en", "fsw_dqt_busy", "dqt_lev_hold", "fsw_init_busy",
+                     "fsw_tim_load",
                      "fsw_pullin_req", "fsw_ref_hold",
                      "fsw_freq_window", "fsw_seq_valid", "fsw_seq_cmd", "fsw_seq_rank",
                      "fsw_seq_mrf", "fsw_seq_mrv", "tim_refpb_ready", "tim_refab_ready",
@@ -2114,3 +2115,217 @@ async def test_clock_change_time(dut):
     env.stats["changes"] = trace.changes
     assert trace.changes >= 8, trace.changes
     env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Write leveling
+# -----------------------------------------------------------------------------
+class LevelingBench:
+    """DQ training stand-in: traffic stopped, refresh beside it, and a trainer
+    that levels each rank in sessions under the refresh margin. The trainer
+    follows the rules of pdm_dqtrain. It enters leveling one cycle after a
+    decision taken with the command slot free, the rank's MRW ready of the
+    cycle before, the margin high and nothing pending, and raises the rank's
+    hold with the entry MRW. The DFI stand-in takes the trainer's MRW first
+    and otherwise every refresh command presented. The device's leveling
+    state is kept from the MRWs accepted, apart from the hold."""
+
+    TAP_CYCLES = 11
+
+    def __init__(self, dut, cfg, seed):
+        self.dut = dut
+        self.cfg = cfg
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.accepts = deque([None, None, None], maxlen=3)
+        self.mr_ready_q = 0
+        self.hold = 0
+        self.leveling = [False, False]
+        self.zq_open = [False, False]
+        self.pullin = 0
+        self.present = None
+        self.debt = [0, 0]
+        self.max_debt = [-99, -99]
+        self.stats = {"refpb": [0, 0], "refab": [0, 0], "zqstart": [0, 0], "zqlatch": [0, 0],
+                      "sessions": [0, 0], "cuts": [0, 0], "other_refs": 0,
+                      "rise_short": 0, "pending_waits": 0, "zq_open_waits": 0}
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error("cycle %d: %s", self.cycle, text)
+        self.errors.append(text)
+
+    async def start(self):
+        dut, cfg = self.dut, self.cfg
+        env = RefreshEnv(dut, cfg, 0)
+        await env.reset()
+        dut.fsw_tim_load.value = 1
+        await FallingEdge(dut.clk)
+        dut.fsw_tim_load.value = 0
+        dut.fsw_dqt_busy.value = 1
+
+    def slot_free(self):
+        return all(entry is None for entry in self.accepts)
+
+    async def one_cycle(self):
+        dut, cfg, rng = self.dut, self.cfg, self.rng
+        mr_ready = sum(1 << r for r in range(2) if rng.random() < cfg.p_mr_ready)
+        # Every bank is closed in training, so a rank is either wholly ready or
+        # waits out some spacing.
+        refpb_ready = 0
+        for rank in range(2):
+            bits = ALL_BANKS if rng.random() < cfg.p_refpb_ready else self.random_bits(8, 0.5)
+            refpb_ready |= bits << (8 * rank)
+        dut.tim_refpb_ready.value = refpb_ready
+        dut.tim_refab_ready.value = self.random_bits(2, cfg.p_refab_ready)
+        dut.tim_prea_ready.value = self.random_bits(2, cfg.p_prea_ready)
+        dut.tim_mr_ready.value = mr_ready
+        dut.tim_mrr_ready.value = self.random_bits(2, cfg.p_mrr_ready)
+        dut.tim_zql_ready.value = self.random_bits(2, cfg.p_zql_ready)
+        dut.fsw_pullin_req.value = self.pullin
+        dut.dqt_lev_hold.value = self.hold
+        await Timer(1, unit="ns")
+
+        out = {name: value_of(getattr(dut, name)) for name in (
+            "ref_cmd_valid", "ref_cmd", "ref_cmd_rank", "ref_cmd_bank", "ref_debt",
+            "ref_pending", "ref_margin_ok", "ref_pullin_done")}
+        for rank in range(2):
+            shown = (out["ref_debt"] >> (8 * rank)) & 0xFF
+            self.debt[rank] = shown - 256 if shown & 0x80 else shown
+            self.max_debt[rank] = max(self.max_debt[rank], self.debt[rank])
+            if self.debt[rank] > cfg.postpone:
+                self.error(f"rank {rank} debt {self.debt[rank]} above POSTPONE")
+
+        # DFI stand-in
+        accepted = None
+        if self.present is not None:
+            accepted = (MRW, self.present[1], 0, False)
+        elif out["ref_cmd_valid"]:
+            accepted = (out["ref_cmd"], out["ref_cmd_rank"], out["ref_cmd_bank"], True)
+        dut.dfi_acc_valid.value = int(accepted is not None)
+        dut.dfi_acc_cmd.value = NOP if accepted is None else accepted[0]
+        dut.dfi_acc_rank.value = 0 if accepted is None else accepted[1]
+        dut.dfi_acc_bank.value = 0 if accepted is None else accepted[2]
+        dut.dfi_ref_accept.value = int(accepted is not None and accepted[3])
+        await Timer(1, unit="ns")
+
+        if accepted is not None and accepted[3]:
+            cmd, rank = accepted[0], accepted[1]
+            if self.leveling[rank]:
+                self.error(f"command {cmd} of the refresh engine to rank {rank} in leveling")
+            if cmd in (REFPB, REFAB):
+                self.stats["refpb" if cmd == REFPB else "refab"][rank] += 1
+                if self.leveling[1 - rank]:
+                    self.stats["other_refs"] += 1
+            elif cmd == ZQSTART:
+                self.zq_open[rank] = True
+                self.stats["zqstart"][rank] += 1
+            elif cmd == ZQLATCH:
+                self.zq_open[rank] = False
+                self.stats["zqlatch"][rank] += 1
+        if self.present is not None:
+            kind, rank = self.present
+            if kind == "enter":
+                if self.zq_open[rank]:
+                    self.error(f"rank {rank} enters leveling with a calibration open")
+                self.leveling[rank] = True
+            else:
+                self.leveling[rank] = False
+        self.accepts.appendleft(accepted)
+        self.present = None
+        self.out = out
+        self.mr_ready_now = mr_ready
+        self.cycle += 1
+        await FallingEdge(dut.clk)
+        self.mr_ready_q = self.mr_ready_now
+
+    def random_bits(self, width, prob):
+        return sum(1 << i for i in range(width) if self.rng.random() < prob)
+
+    async def wait_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.one_cycle()
+        self.error(f"{what} not within {limit} cycles")
+        raise AssertionError(self.errors[-1])
+
+    async def send_mrw(self, kind, rank, need_quiet):
+        """Decide the MRW in a cycle that allows it and send it in the next."""
+        while True:
+            ready = self.slot_free() and (self.mr_ready_q >> rank) & 1
+            if need_quiet:
+                quiet = self.out["ref_margin_ok"] and not self.out["ref_pending"]
+                if ready and not quiet:
+                    self.stats["pending_waits"] += 1
+                    if self.zq_open[rank]:
+                        self.stats["zq_open_waits"] += 1
+                ready = ready and quiet
+            if ready:
+                break
+            await self.one_cycle()
+        self.present = (kind, rank)
+        if kind == "enter":
+            self.hold |= 1 << rank
+        await self.one_cycle()
+        if kind == "exit":
+            self.hold &= ~(1 << rank)
+
+    async def level(self, rank, taps):
+        interval = interval_cycles(self.cfg.trefi, RATE_HOT)
+        self.pullin = 1
+        await self.one_cycle()
+        await self.wait_until(lambda: self.out["ref_pullin_done"], 3000, "pull-in")
+        self.pullin = 0
+        done = 0
+        while done < taps:
+            await self.send_mrw("enter", rank, need_quiet=True)
+            self.stats["sessions"][rank] += 1
+            entered, debt = self.cycle, self.debt[rank]
+            while done < taps:
+                if not self.out["ref_margin_ok"]:
+                    self.stats["cuts"][rank] += 1
+                    break
+                for _ in range(self.TAP_CYCLES):
+                    await self.one_cycle()
+                done += 1
+            await self.send_mrw("exit", rank, need_quiet=False)
+
+            # The rank's ticks run on while it levels.
+            ticks = (self.cycle - entered) // interval
+            if self.debt[rank] - debt < ticks - 1:
+                self.stats["rise_short"] += 1
+                self.error(f"rank {rank} debt rose from {debt} to {self.debt[rank]} over "
+                           f"{self.cycle - entered} cycles of leveling, {ticks} ticks")
+            if done < taps:
+                await self.wait_until(lambda: self.out["ref_margin_ok"], 40 * interval,
+                                      "margin after a session")
+
+
+@cocotb.test()
+async def test_leveling_hold(dut):
+    """Write leveling of each rank in sessions beside refresh and ZQ
+    calibration: no refresh, MRR or ZQ command reaches a rank in leveling, no
+    calibration is open at the entry, the rank's debt keeps counting and the
+    margin ends each session, and refresh catches up between sessions."""
+    cfg = Config(trefi=64, postpone=24, urgent=14, cat_margin=16, mr4_en=1, zq_en=1,
+                 mr4_interval=250, zq_interval=180, p_zql_ready=0.05, p_mr_ready=0.6,
+                 p_refpb_ready=0.7, p_refab_ready=0.7)
+    bench = LevelingBench(dut, cfg, 23)
+    await bench.start()
+    for _ in range(200):
+        await bench.one_cycle()
+    for turn in range(4):
+        await bench.level(turn % 2, taps=60)
+        for _ in range(bench.rng.randint(0, 40)):
+            await bench.one_cycle()
+
+    # Catch-up once leveling is over
+    await bench.wait_until(lambda: max(bench.debt) <= 0, 600, "refresh catch-up")
+    dut._log.info("stats %s, highest debt %s", bench.stats, bench.max_debt)
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert min(bench.stats["cuts"]) >= 4, bench.stats
+    assert min(bench.stats["zqstart"]) >= 5, bench.stats
+    assert bench.stats["zq_open_waits"] > 0, bench.stats
+    assert bench.stats["other_refs"] > 50, bench.stats

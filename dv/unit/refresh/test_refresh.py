@@ -48,6 +48,7 @@ TESTS = [
     "test_pullin_escalation",
     "test_pullin_held_at_limit",
     "test_clock_change_time",
+    "test_leveling_hold",
 ]
 COVER_TESTS = [
     "cover_slow_rates",
