@@ -485,6 +485,19 @@ the rank (tRAS, tWRPRE and tRPpb) plus eight cycles. The bound assumes that
 the scheduler closes held banks and that no MRR or ZQ calibration of the rank
 is in progress.
 
+In all-bank mode a REFAB from a debt of zero leaves a rank pulled in for one
+per-bank interval only, so every pull-in escalates at the request. A rank at
+a debt ``D`` of -8 or more then takes one REFAB per REFAB period until its
+debt is below -8, and it stays pulled in from then on under the same
+assumptions. A REFAB period of ``P`` cycles adds at most ``m = P / I + 1``
+ticks (rounded down) at a per-bank interval of ``I`` cycles, so every rank is
+pulled in within ``(D + 8) / (8 - m)`` REFAB periods, rounded up. ALL_BANK
+must be set only where ``m`` is below eight at every refresh rate, and
+FSW_TIMEOUT0.PAYDOWN must cover this time at the fastest refresh rate for
+the largest debt at a request. At RATE_4X ``m`` is one at every set point
+of the test configuration, so a pull-in from the reset POSTPONE of 56 ends
+within ten REFAB periods.
+
 Only an escalated pull-in runs more than eight refreshes ahead. The paydown
 after a training session must stay within the device's burst limit of 128
 per-bank refreshes in any window of two tREFI, of which the ticks take 64 at

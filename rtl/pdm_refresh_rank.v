@@ -205,7 +205,9 @@ module pdm_refresh_rank #(
   wire                  escalated;
   wire                  patience_tick;
 
-  assign escalated = (patience_q == PATIENCE_FULL);
+  // In all-bank mode REFAB is the only refresh, and a REFAB from zero leaves
+  // the rank pulled in for one tick only, so the pull-in escalates at once.
+  assign escalated = rank_all_bank || (patience_q == PATIENCE_FULL);
   assign patience_tick = patience_tick_q && !escalated && (debt_q > DEBT_SETTLED) &&
       (debt_q <= DEBT_ZERO);
 

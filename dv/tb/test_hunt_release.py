@@ -966,13 +966,7 @@ CASES = [
 ]
 
 # Known design faults: case and reason, run as strict expected failures
-KNOWN = {
-    "release_irq_masked_then_unmasked": (
-        "the switch SP3 to SP2 at the cold refresh rate aborts in PAYDOWN: in "
-        "all-bank mode a rank reaches -8 only by a REFAB from a debt of zero or "
-        "by escalation after 48 ticks, which outlasts the longest PAYDOWN "
-        "time-out at that rate"),
-}
+KNOWN = {}
 
 if not cocotb.is_simulation:
     import pytest

@@ -168,7 +168,8 @@ class RefreshModel:
     at least zero during a pull-in, holds every bank from the next cycle until
     its REFAB is accepted or the debt falls below zero. A pull-in that has
     seen PATIENCE ticks that leave the debt above the pull-in limit and at
-    most zero escalates: the rank then holds every bank from CLOSE_LEAD below
+    most zero escalates, and in all-bank mode every pull-in escalates at once.
+    An escalated rank holds every bank from CLOSE_LEAD below
     the pull-in limit, and its REFAB may go from the limit.
     The refresh hold-off ends that state.
 
@@ -231,7 +232,7 @@ class RefreshModel:
         return all((not self.running(r)) or self.debt[r] <= PULLIN_LIMIT for r in range(2))
 
     def escalated(self, rank):
-        return self.patience[rank] == PATIENCE
+        return self.patience[rank] == PATIENCE or bool(self.loaded["all_bank"])
 
     def refab_keep(self, rank, pullin):
         debt = self.debt[rank]
@@ -1976,6 +1977,64 @@ async def test_pullin_escalation(dut):
         env.pullin = 0
     assert escalations >= 3, escalations
     env.finish()
+
+
+# Clock period of each set point in ns, and the largest PAYDOWN time-out
+SP_PERIOD_NS = [2.5, 5.0, 10.0, 20.0]
+PAYDOWN_NS = 256 * 255
+
+
+def all_bank_pullin_periods(timing, interval, debt):
+    """REFAB periods within which an all-bank pull-in from debt settles a
+    rank, each refreshing eight and adding at most ticks_per ticks, and the
+    length of a period."""
+    period = timing["tRFCab"] + timing["tRAS"] + timing["tWRPRE"] + timing["tRPpb"] + 8
+    ticks_per = period // interval + 1
+    assert ticks_per < BANKS, (period, interval)
+    return -(-(debt - PULLIN_LIMIT) // (BANKS - ticks_per)), period
+
+
+@cocotb.test()
+async def test_pullin_all_bank_4x(dut):
+    """Pull-ins at RATE_4X in all-bank mode under heavy stand-in traffic at
+    SP1 to SP3 settle every rank within the all-bank bound, which fits the
+    largest PAYDOWN time-out, and the ranks stay pulled in while the request
+    is held."""
+    for sp in (1, 2, 3):
+        timing = SP_TIMING[sp]
+        cfg = Config(trefi=timing["TREFI"], all_bank=1, postpone=56, urgent=24, mr4_en=1,
+                     mr4_interval=400, rate_script={r: [RATE_4X] for r in (0, 1)},
+                     p_sched=0.95, p_close=0.6, device=timing)
+        env = await start(dut, cfg, 50 + sp, clock=sp == 1)
+        interval = interval_cycles(cfg.trefi, RATE_4X)
+        while env.model.rate != [RATE_4X, RATE_4X]:
+            await env.run(1)
+        for turn in range(6):
+            await env.run(env.rng.randint(2, 30) * interval)
+            if turn % 2:
+                env.hold = 1
+                while max(env.model.debt) < cfg.urgent:
+                    await env.run(1)
+                env.hold = 0
+            debt = max(env.model.debt)
+            periods, period = all_bank_pullin_periods(timing, interval, debt)
+            bound = periods * period + 4
+            assert bound * SP_PERIOD_NS[sp] < PAYDOWN_NS, (sp, debt, bound)
+            env.pullin = 1
+            waited = 0
+            while not env.model.pullin_done:
+                assert waited < bound, (
+                    f"SP{sp}: all-bank pull-in from debt {debt} not settled after {bound} "
+                    f"cycles, debt {env.model.debt}")
+                await env.run(1)
+                waited += 1
+            env.stats.setdefault("pullin_wait", []).append((sp, debt, waited, bound))
+            for _ in range(2 * interval):
+                await env.run(1)
+                assert env.model.settled(), f"SP{sp}: a rank left the pull-in, {env.model.debt}"
+            env.pullin = 0
+        assert env.stats["refpb"] == [0, 0], env.stats
+        env.finish()
 
 
 def shown_debts(dut):

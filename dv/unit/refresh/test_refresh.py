@@ -49,6 +49,7 @@ TESTS = [
     "test_pullin_held_at_limit",
     "test_clock_change_time",
     "test_leveling_hold",
+    "test_pullin_all_bank_4x",
 ]
 COVER_TESTS = [
     "cover_slow_rates",
