@@ -503,7 +503,10 @@ after a training session must stay within the device's burst limit of 128
 per-bank refreshes in any window of two tREFI, of which the ticks take 64 at
 the quarter rate. CAT_CFG1.MARGIN must therefore keep the debt at the end of
 a session at or below 48 at that rate, so that an escalated paydown to -16
-stays within the limit.
+stays within the limit. This rule covers one paydown in a window. The clock
+change into a session counts ticks that the device does not owe (section
+7.7), and when they fill most of the margin the session is short, so the
+paydowns before and after it can fall in one window and exceed the limit.
 
 An MR4 read of every rank in use falls due once in MR4_INTERVAL cycles, and a
 ZQ calibration of each rank in use once in ZQ_INTERVAL cycles. An interval of
