@@ -225,12 +225,13 @@ the case passed on the commit named.
    DR-21  high      Between leveling taps the trainer leaves the slot  Write leveling runs in sessions under the       The device model rejects every command but the
                     to a REFPB, MRR or ZQ command, which the device    refresh margin, as CA training does, with       exit MRW to a rank in leveling.
                     does not accept while it levels. Holding them      refresh pulled in first and every command but   ``test_leveling_sessions`` of the trainer unit
-                    instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench passes. At the top
-                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         ``dqtrain_init_and_untrained_switch`` and
-                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_reset_mid_training`` (make stress)
-                    returns through a read path set to a sweep point,  with derating from the start of the training    fail on this row: ZQSTART, ZQLATCH and REFPB
-                    so the rate is misread and refresh can run too     until its first MR4 read after it.              reach a rank in leveling.
-                    slowly.                                                                                            ``dqtrain_leveling_hot_margin`` and
+                    instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench and ``test_leveling_hold`` of the
+                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass, and the refresh
+                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  checker asserts ``a_lev_only_mrw``. At the top
+                    returns through a read path set to a sweep point,  with derating from the start of the training    ``dqtrain_init_and_untrained_switch`` (make
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              stress) passes. ``dqtrain_reset_mid_training``
+                    slowly.                                                                                            gave no outcome in 44 minutes.
+                                                                                                                       ``dqtrain_leveling_hot_margin`` and
                                                                                                                        ``dqtrain_mr4_change_during_training`` (make
                                                                                                                        stress) were not run on this RTL.
    DR-22  high      Set point T is trained and the chip stays at S     The correction is recomputed from the trained   ``dqtrain_drift_switch_back`` (make stress)

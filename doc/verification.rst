@@ -70,8 +70,10 @@ The benches are listed in the following table. All of them run under
                                      rate, a pull-in held at its limit, the count across a
                                      clock change against elapsed
                                      time, MR4, ZQ, the quarter rate at every set point against
-                                     a bank-state stand-in, all-bank bursts at SP3, and the yield
-                                     to a scheduler head on random head waits
+                                     a bank-state stand-in, all-bank bursts at SP3, all-bank
+                                     pull-ins at RATE_4X against their bound, the yield
+                                     to a scheduler head on random head waits, and write
+                                     leveling sessions of a trainer stand-in
    ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,
                                      interrupts, logs and their saturation, set-point views, the
                                      refused INIT_START, the DQ result commit, views, STALE

@@ -43,10 +43,11 @@ some are proven and some argued only (see the known issues). DQ training and
 drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
 tested by their unit benches. At the top level drift tracking is measured
 from DQ results that software restores, and the throughput targets hold with
-it on. Every top-level case that trains DQ still fails, the first of them in
-write leveling, where refresh and ZQ calibration commands reach the rank, and
-these cases run in `make stress`, outside CI. No
-new release is named until that feature is complete.
+it on. The top-level cases that train DQ run in `make stress`, outside CI.
+Refresh, MR4 reads and ZQ calibration are now kept off a rank in write
+leveling, and `dqtrain_init_and_untrained_switch` passes, while the other
+cases fail or were not run (known issues). No new release is named until
+that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -64,7 +65,7 @@ new release is named until that feature is complete.
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
-| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level in write leveling (known issues) |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level one case passes, the others fail or were not run (known issues) |
 | Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
 
 ## Build and test
@@ -563,7 +564,7 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | Every top-level case that trains DQ is a strict known failure. All ten run in `make stress`, outside CI, until DQ training at the top works, because each simulates milliseconds of DQ training before it fails (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`). In runs of the cases alone, `dqtrain_init_and_untrained_switch` and `dqtrain_reset_mid_training` fail in write leveling, where the device model reports a ZQSTART, ZQLATCH or REFPB sent to a rank in leveling (1.15 ms and 1.29 ms simulated), so refresh and ZQ calibration of a rank are not yet kept away from it while it levels (the design review row DR-21). `dqtrain_retrain_fails_twice` finds the lane-port write delays different from the result registers after initialization and no DQT_FAIL, STALE or log entry after the retraining with closed eyes, and `dqtrain_fails_at_top_only` meets its abort checks (status, interrupts, return to SP3, USABLE, failure log) but then reads wrong data at a host port and sees no DQ training in the later switch to SP1. The other six were not run on this RTL. The leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
+| DQ training at the top level | The ten top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), and all but one are strict known failures. The refresh engine takes the trainer's per-rank leveling hold (`dqt_lev_hold`), and `dqtrain_init_and_untrained_switch`, which failed in write leveling at 1.15 ms simulated, passes in a run of the case alone (2.77 ms simulated, 453 s). A REFPB of the rank may still be within tRFCpb at the leveling entry, which the device model allows. `dqtrain_reset_mid_training` ran for 44 minutes without an outcome on a shared machine and was stopped, so its result is not known. `dqtrain_retrain_fails_twice` finds the lane-port write delays different from the result registers after initialization and no DQT_FAIL, STALE or log entry after the retraining with closed eyes, and `dqtrain_fails_at_top_only` meets its abort checks (status, interrupts, return to SP3, USABLE, failure log) but then reads wrong data at a host port and sees no DQ training in the later switch to SP1. The other six were not run on this RTL. The leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
 | Drift tracking | Tracker commands are taken after the sequencer and urgent refresh, ahead of the scheduler. An OSC_STOP made late by a sequencer or urgent refresh command, or by a refresh MRR, ZQLATCH or REFAB of its rank just before it, ends the measurement, whose count is never read, and the rank is measured again at once. Nothing bounds how often such retries recur under refresh, so with every run late the starvation bound of SP0 and SP3 has no finite figure (Remaining proofs). After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and no formal harness drives the write hold (the scheduler, withdrawal and lane harnesses tie it to zero). The short drift cases and the tracking throughput cases of `make test` start from restored DQ results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes (commit c3bfaf6) OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
