@@ -40,24 +40,25 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 
 # Known failures of the DQ cases that train at the top. The cases marked
 # DQT_UNRUN have not been run on this RTL.
-DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
-                 "leveling during DQ training")
+DQT_INIT_LIMIT = ("the initialization with DQ training of the bring-up does not "
+                  "set INIT_DONE within 4,000,000 cycles")
+DQT_NO_OUTCOME = ("stopped by hand without an outcome after 30 and 44 minutes "
+                  "of wall time")
 DQT_RETRAIN = ("write delays on the lane ports differ from the result registers "
                "after initialization, and a failed retraining raises no DQT_FAIL")
 DQT_ABORT = ("a host read returns wrong data, and the switch to SP1 after the "
              "DQ abort sends no DQ training command")
-DQT_UNRUN = ("not run on this RTL, and refresh and ZQ calibration commands can "
-             "reach a rank in write leveling during DQ training")
+DQT_UNRUN = "not run on this RTL"
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
 # training before it fails.
 DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_NO_OUTCOME),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_INIT_LIMIT),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_RETRAIN),
