@@ -972,15 +972,7 @@ if not cocotb.is_simulation:
     from test_top import KnownFailure, runner  # noqa: F401
 
     # Known design faults: case and its KnownFailure
-    KNOWN = {
-        "release_irq_masked_then_unmasked": KnownFailure(
-            r"switch to SP2: FSW_STATUS 0x[0-9a-f]{8} \{.*'aborted': True, .*"
-            r"'abort_step': 2, 'abort_cause': 1,",
-            "the switch SP3 to SP2 at the cold refresh rate aborts in PAYDOWN: in "
-            "all-bank mode a rank reaches -8 only by a REFAB from a debt of zero "
-            "or by escalation after 48 ticks, which outlasts the longest PAYDOWN "
-            "time-out at that rate"),
-    }
+    KNOWN = {}
 
     @pytest.mark.parametrize("name, seed", seeded_params(CASES))
     def test_hunt_release(runner, name, seed):  # noqa: F811

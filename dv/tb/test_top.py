@@ -80,11 +80,11 @@ DQT_UNRUN = KnownFailure(
 # DQ training at the top works, because each simulates milliseconds of DQ
 # training before it fails.
 DQ_TRAINING_CASES = [
-    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
+    ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_NO_OUTCOME),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_INIT_LIMIT),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_RETRAIN),
@@ -92,11 +92,14 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
 ]
 
-# Seen at this case's first training session, not yet traced to its cause
+# The paydowns before and after the first training session, 660 ns at SP0,
+# fall in one window of two tREFI, and the clock change into the session
+# counts about 29 ticks that the device does not owe
 TRAIN_BURST = KnownFailure(
     r"refresh burst: rank \d took \d+ per-bank refreshes in 2 x tREFI, limit 128",
     "the device model counts 136 per-bank refreshes of a rank in 2 x tREFI, "
-    "above its limit of 128, about 54 us into the case")
+    "above its limit of 128, about 54 us into the case, because the MARGIN "
+    "rule does not cover two paydowns in one window after a short session")
 
 # ECC-on throughput traffic whose ECC lines miss
 ECC_MISS_THROUGHPUT = KnownFailure(
