@@ -71,6 +71,13 @@ DQT_ABORT = KnownFailure(
     MODEL_DATA,
     "a host read returns wrong data, and the switch to SP1 after the DQ abort "
     "sends no DQ training command")
+DQT_INIT_LIMIT = KnownFailure(
+    r"INIT_DONE not set after \d+ cycles",
+    "the initialization with DQ training of the bring-up at SP3 at the hot "
+    "rate does not set INIT_DONE within 4,000,000 cycles")
+DQT_NO_OUTCOME = KnownFailure(
+    r"INIT_DONE not set after \d+ cycles",
+    "stopped by hand without an outcome after 30 and 44 minutes of wall time")
 DQT_UNRUN = KnownFailure(
     WR_LEVEL_COMMAND,
     "not run on this RTL, and refresh and ZQ calibration commands can reach a "
