@@ -71,7 +71,7 @@ module pdm_fsw (
     output reg  [ 3:0] seq_cmd,
     output reg         seq_cmd_rank,
     output reg  [ 3:0] seq_cmd_mrf,
-    output reg  [ 7:0] seq_cmd_mrv,
+    output reg  [15:0] seq_cmd_mrv,
     output wire [ 1:0] fsw_seq_valid,
     output wire [ 3:0] fsw_seq_cmd,
     output wire        fsw_seq_rank,
@@ -134,8 +134,30 @@ module pdm_fsw (
 
   localparam integer TFC_W = PDM_NS_W + 1;
   localparam integer RANKS = PDM_NUM_RANKS;
+  localparam integer VIEWS = PDM_NUM_CHANNELS * RANKS;
 
   wire [RANKS-1:0] fsw_ranks = {cfg_two_ranks, 1'b1};
+
+  // ===========================================================================
+  // VREF(DQ) of the target's slot writes
+  // ===========================================================================
+  // While the target has valid DQ results its trained code replaces the
+  // MR_RANKn field, channel c rank r at index 2c + r. Initialization and the
+  // switch both take these codes.
+  wire [VIEWS*PDM_VREF_W-1:0] fsw_vref_dq;
+
+  genvar vref_view;
+  generate
+    for (vref_view = 0; vref_view < VIEWS; vref_view = vref_view + 1) begin : g_vref_dq
+      localparam integer RANK = vref_view % RANKS;
+
+      wire [PDM_VREF_W-1:0] fsw_mr_vref_dq = (RANK != 0) ?
+          cfg_tgt_mr_rank1[PDM_MR_VREF_DQ+:PDM_VREF_W] : cfg_tgt_mr_rank0[PDM_MR_VREF_DQ+:PDM_VREF_W];
+
+      assign fsw_vref_dq[PDM_VREF_W*vref_view+:PDM_VREF_W] = cfg_tgt_dq_valid ?
+          cfg_tgt_vref_dq[PDM_VREF_W*vref_view+:PDM_VREF_W] : fsw_mr_vref_dq;
+    end
+  endgenerate
 
   // ===========================================================================
   // Sequencer state
@@ -293,7 +315,7 @@ module pdm_fsw (
   wire [PDM_CMD_W-1:0] fsw_init_cmd;
   wire fsw_init_cmd_rank;
   wire [PDM_MRF_W-1:0] fsw_init_cmd_mrf;
-  wire [PDM_MRV_W-1:0] fsw_init_cmd_mrv;
+  wire [2*PDM_MRV_W-1:0] fsw_init_cmd_mrv;
   wire fsw_init_end;
 
   // The slot writer is started and stopped in the cycle of the decision.
@@ -460,7 +482,7 @@ module pdm_fsw (
       seq_cmd       <= PDM_CMD_NOP;
       seq_cmd_rank  <= 1'b0;
       seq_cmd_mrf   <= {PDM_MRF_W{1'b0}};
-      seq_cmd_mrv   <= {PDM_MRV_W{1'b0}};
+      seq_cmd_mrv   <= {(2 * PDM_MRV_W) {1'b0}};
     end else begin
       seq_cmd_valid <= 1'b0;
       if (fsw_init_cmd_valid) begin
@@ -475,7 +497,7 @@ module pdm_fsw (
         seq_cmd       <= fsw_issue_cmd;
         seq_cmd_rank  <= fsw_issue_rank;
         seq_cmd_mrf   <= fsw_issue_mrf;
-        seq_cmd_mrv   <= fsw_issue_mrv;
+        seq_cmd_mrv   <= {2{fsw_issue_mrv}};
       end
     end
   end
@@ -502,6 +524,7 @@ module pdm_fsw (
       .cfg_tgt_mr_rank0  (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1  (cfg_tgt_mr_rank1),
       .cfg_tgt_vref_ca   (cfg_tgt_vref_ca[15:0]),
+      .fsw_vref_dq       (fsw_vref_dq),
       .fsw_init_load     (fsw_init_load),
       .fsw_init_cmd_valid(fsw_init_cmd_valid),
       .fsw_init_cmd      (fsw_init_cmd),
@@ -526,8 +549,7 @@ module pdm_fsw (
       .fsw_slot_vref_chan (fsw_ct_rank_pass),
       .chan_cat_res_vref  (chan_cat_res_vref),
       .fsw_slot_dq_start  (fsw_dq_vref_start),
-      .cfg_tgt_vref_dq    (cfg_tgt_vref_dq),
-      .cfg_tgt_dq_valid   (cfg_tgt_dq_valid),
+      .fsw_vref_dq        (fsw_vref_dq),
       .cfg_two_ranks      (cfg_two_ranks),
       .cfg_tgt_mr_rank0   (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1   (cfg_tgt_mr_rank1),

@@ -17,12 +17,13 @@ module pdm_fsw_init (
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
     input  wire [15:0] cfg_tgt_vref_ca,
+    input  wire [27:0] fsw_vref_dq,
     output wire        fsw_init_load,
     output wire        fsw_init_cmd_valid,
     output reg  [ 3:0] fsw_init_cmd,
     output wire        fsw_init_cmd_rank,
     output wire [ 3:0] fsw_init_cmd_mrf,
-    output wire [ 7:0] fsw_init_cmd_mrv,
+    output wire [15:0] fsw_init_cmd_mrv,
     output wire        fsw_init_end,
     output reg         fsw_init_done,
     output reg         fsw_init_busy,
@@ -73,11 +74,15 @@ module pdm_fsw_init (
   // ===========================================================================
   // Mode-register writes of one rank
   // ===========================================================================
+  // Every field but VREF_DQ is the same on both channels.
   reg [PDM_MRF_W-1:0] init_mrw_field;
   reg [PDM_MRV_W-1:0] init_mrw_value;
+  reg [PDM_MRV_W-1:0] init_mrw_value_ch1;
   wire [31:0] init_mr_rank = init_rank_q ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
   wire [PDM_VREF_W-1:0] init_vref_ca = init_rank_q ?
       cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_dq_ch0 = fsw_vref_dq[PDM_VREF_W*{1'b0, init_rank_q}+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_dq_ch1 = fsw_vref_dq[PDM_VREF_W*{1'b1, init_rank_q}+:PDM_VREF_W];
 
   always @(*) begin
     case (init_step_q)
@@ -107,13 +112,14 @@ module pdm_fsw_init (
       end
       3'd6: begin
         init_mrw_field = PDM_MRF_VREF_DQ;
-        init_mrw_value = {1'b0, init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W]};
+        init_mrw_value = {1'b0, init_vref_dq_ch0};
       end
       default: begin
         init_mrw_field = PDM_MRF_VREF_CA;
         init_mrw_value = {1'b0, init_vref_ca};
       end
     endcase
+    init_mrw_value_ch1 = (init_step_q == 3'd6) ? {1'b0, init_vref_dq_ch1} : init_mrw_value;
   end
 
   // ===========================================================================
@@ -124,11 +130,13 @@ module pdm_fsw_init (
   wire init_cmd_state = (init_state_q == ST_MRW) || (init_state_q == ST_ZQSTART) ||
       (init_state_q == ST_ZQLATCH);
 
+  wire [2*PDM_MRV_W-1:0] init_mrw_pair = {init_mrw_value_ch1, init_mrw_value};
+
   assign fsw_init_load      = (init_state_q == ST_SETTLE) && init_wait_done;
   assign fsw_init_cmd_valid = init_cmd_state && init_wait_done;
   assign fsw_init_cmd_rank  = init_rank_q;
   assign fsw_init_cmd_mrf   = (init_state_q == ST_MRW) ? init_mrw_field : {PDM_MRF_W{1'b0}};
-  assign fsw_init_cmd_mrv   = (init_state_q == ST_MRW) ? init_mrw_value : {PDM_MRV_W{1'b0}};
+  assign fsw_init_cmd_mrv   = (init_state_q == ST_MRW) ? init_mrw_pair : {(2 * PDM_MRV_W) {1'b0}};
   assign fsw_init_end       = (init_state_q == ST_FINAL) && init_wait_done;
 
   always @(*) begin
@@ -259,9 +267,15 @@ module pdm_fsw_init (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved.
+  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved, and
+  // VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire init_unused = |{init_mr_rank[31], cfg_tgt_vref_ca[15], cfg_tgt_vref_ca[7]};
+  wire init_unused = |{
+    init_mr_rank[31],
+    init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W],
+    cfg_tgt_vref_ca[15],
+    cfg_tgt_vref_ca[7]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -13,8 +13,7 @@ module pdm_fsw_slot (
     input  wire [ 1:0] fsw_slot_vref_chan,
     input  wire [13:0] chan_cat_res_vref,
     input  wire        fsw_slot_dq_start,
-    input  wire [27:0] cfg_tgt_vref_dq,
-    input  wire        cfg_tgt_dq_valid,
+    input  wire [27:0] fsw_vref_dq,
     input  wire        cfg_two_ranks,
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
@@ -60,12 +59,8 @@ module pdm_fsw_slot (
   reg [PDM_MRV_W-1:0] slot_mrv_ch1;
 
   wire [31:0] slot_mr = slot_next_rank ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
-  wire [PDM_VREF_W-1:0] slot_dq_ch0 = cfg_tgt_dq_valid ?
-      cfg_tgt_vref_dq[PDM_VREF_W*{1'b0, slot_next_rank}+:PDM_VREF_W] :
-      slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W];
-  wire [PDM_VREF_W-1:0] slot_dq_ch1 = cfg_tgt_dq_valid ?
-      cfg_tgt_vref_dq[PDM_VREF_W*{1'b1, slot_next_rank}+:PDM_VREF_W] :
-      slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_dq_ch0 = fsw_vref_dq[PDM_VREF_W*{1'b0, slot_next_rank}+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_dq_ch1 = fsw_vref_dq[PDM_VREF_W*{1'b1, slot_next_rank}+:PDM_VREF_W];
   wire [30:0] slot_mr_ch0 = {slot_dq_ch0, slot_mr[PDM_MR_VREF_DQ-1:0]};
   wire [PDM_VREF_W-1:0] slot_vref_ch0 = slot_next_rank ?
       cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
@@ -175,10 +170,12 @@ module pdm_fsw_slot (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of each VREF_CA half are reserved.
+  // Bit 31 of MR_RANKn and bits 7 and 15 of each VREF_CA half are reserved,
+  // and VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire slot_unused = |{
     slot_mr[31],
+    slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W],
     cfg_tgt_vref_ca[31],
     cfg_tgt_vref_ca[23],
     cfg_tgt_vref_ca[15],

@@ -567,7 +567,7 @@ module pdm_top #(
   wire [  3:0] seq_cmd;
   wire         seq_cmd_rank;
   wire [  3:0] seq_cmd_mrf;
-  wire [  7:0] seq_cmd_mrv;
+  wire [ 15:0] seq_cmd_mrv;
 
   // sequencer port commands and channel answers, channel c rank r at bit 2c+r
   wire         fsw_ref_hold;
@@ -964,7 +964,7 @@ module pdm_top #(
       .seq_cmd               (seq_cmd),
       .seq_cmd_rank          (seq_cmd_rank),
       .seq_cmd_mrf           (seq_cmd_mrf),
-      .seq_cmd_mrv           (seq_cmd_mrv),
+      .seq_cmd_mrv           (seq_cmd_mrv[0*8+:8]),
       .fsw_ref_hold          (fsw_ref_hold),
       .fsw_freq_window       (fsw_freq_window),
       .cfg_tgt_trefi         (cfg_tgt_trefi),
@@ -1258,7 +1258,7 @@ module pdm_top #(
       .seq_cmd               (seq_cmd),
       .seq_cmd_rank          (seq_cmd_rank),
       .seq_cmd_mrf           (seq_cmd_mrf),
-      .seq_cmd_mrv           (seq_cmd_mrv),
+      .seq_cmd_mrv           (seq_cmd_mrv[1*8+:8]),
       .fsw_ref_hold          (fsw_ref_hold),
       .fsw_freq_window       (fsw_freq_window),
       .cfg_tgt_trefi         (cfg_tgt_trefi),

@@ -440,6 +440,7 @@ async def test_dq_slot_vref(dut):
     await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
     await env.run(4)
     env.dq_valid_view[2] = 1
+    env.sp[2].keep_register_vref_dq()
     for chan in (0, 1):
         for rank in (0, 1):
             env.sp[2].fields[(chan, rank)]["VREF_DQ"] = env.vref_dq[2][2 * chan + rank]
@@ -459,3 +460,33 @@ async def test_dq_slot_vref(dut):
             env.error(f"channel {chan} VREF_DQ slot writes {got} without results, "
                       f"expected {want}")
     env.finish()
+
+
+@cocotb.test()
+async def test_dq_init_vref(dut):
+    """With VALID set for the boot set point, initialization writes its trained
+    VREF(DQ) code of each channel and rank, not the MR_RANKn field."""
+    for two_ranks in (1, 0):
+        env = DqEnv(dut, seed=78 + two_ranks, two_ranks=two_ranks)
+        boot = env.cfg["boot_sp"]
+        env.valid = 1 << boot
+        env.dq_valid_view[boot] = 1
+        env.sp[boot].keep_register_vref_dq()
+        for chan in (0, 1):
+            for rank in (0, 1):
+                env.sp[boot].fields[(chan, rank)]["VREF_DQ"] = env.vref_dq[boot][2 * chan + rank]
+        await env.reset()
+        await env.run(2)
+        env.init_start()
+        await env.step()
+        start = env.cycle
+        await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
+        await env.run(4)
+        writes = [e for e in env.find("direct", start)
+                  if e["cmd"] == MRW and MRF_NAME[e["mrf"]] == "VREF_DQ"]
+        for chan, name in enumerate(("mrv", "mrv1")):
+            got = [(e["rank"], e[name]) for e in writes]
+            want = [(rank, env.vref_dq[boot][2 * chan + rank]) for rank in ranks_of(env)]
+            if got != want:
+                env.error(f"channel {chan} initialization VREF_DQ writes {got}, expected {want}")
+        env.finish()

@@ -80,6 +80,7 @@ class SetPoint:
         self.tmrd = 5 + index
         self.tzqlat = 6 + index
         self.tzqcal = 20 + index
+        self.register_vref_dq = None
         self.fields = {}
         for rank in (0, 1):
             base = {
@@ -95,8 +96,15 @@ class SetPoint:
 
     def mr_word(self, rank):
         fields = self.fields[(0, rank)]
+        vref_dq = fields["VREF_DQ"] if self.register_vref_dq is None else \
+            self.register_vref_dq[rank]
         return (fields["LATENCY"] | (fields["NWR"] << 8) | (fields["ODT_DQ"] << 16) |
-                (fields["ODT_CA"] << 20) | (fields["VREF_DQ"] << 24) | (1 << 31))
+                (fields["ODT_CA"] << 20) | (vref_dq << 24) | (1 << 31))
+
+    def keep_register_vref_dq(self):
+        """Hold the MR_RANKn VREF_DQ fields at their present values, so that the
+        fields a slot must hold can take trained codes apart from them."""
+        self.register_vref_dq = {rank: self.fields[(0, rank)]["VREF_DQ"] for rank in (0, 1)}
 
     def default_word(self):
         """VREF_CA register, taken as the channel 0 codes."""
@@ -883,18 +891,23 @@ class Env:
         self.run_history.append(out["run_sp"])
         self.tgt_history.append(out["tgt_sp"])
 
-        # Direct command of this cycle, taken by both channels
+        # Direct command of this cycle, taken by both channels, each with its
+        # own MRW value: mrv for channel 0 and mrv1 for channel 1
         direct = None
         if out["cmd_valid"]:
             direct = {"cmd": out["cmd"], "rank": out["cmd_rank"], "mrf": out["cmd_mrf"],
-                      "mrv": out["cmd_mrv"]}
+                      "mrv": out["cmd_mrv"] & 0xFF, "mrv1": out["cmd_mrv"] >> 8}
             self.log_event(cycle, "direct", clocked=self.phy.clocked, **direct)
             if self.load_last_cycle:
                 self.error("direct command in the cycle after fsw_tim_load")
+            per_channel = out["init_busy"] and direct["cmd"] == MRW and \
+                MRF_NAME.get(direct["mrf"]) == "VREF_DQ"
+            if direct["mrv"] != direct["mrv1"] and not per_channel:
+                self.error(f"direct command {direct} with a value per channel")
             self.check_direct(cycle, direct)
-            for chan in range(2):
+            for chan, name in enumerate(("mrv", "mrv1")):
                 self.dram_command(chan, cycle, direct["cmd"], direct["rank"], direct["mrf"],
-                                  direct["mrv"], "direct")
+                                  direct[name], "direct")
 
         # Channel answers of this cycle come from the state before it
         answers = [self.chan[c].outputs(cycle, out) for c in range(2)]

@@ -74,6 +74,7 @@ DQ_TESTS = [
     "test_dq_retrain",
     "test_dq_drift_retrain",
     "test_dq_slot_vref",
+    "test_dq_init_vref",
 ]
 
 
