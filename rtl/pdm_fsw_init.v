@@ -175,16 +175,19 @@ module pdm_fsw_init (
           if (fsw_init_go) begin
             fsw_init_done <= 1'b0;
             fsw_init_busy <= 1'b1;
-            fsw_reset_n   <= 1'b0;
-            fsw_cke       <= 2'b00;
             init_wait_q   <= SETTLE_CYCLES;
             init_state_q  <= ST_SETTLE;
           end
         end
 
-        // Timing copy of the boot set point
+        // Timing copy of the boot set point, then the DRAM reset
+        // A later start finds refresh and maintenance commands still in the
+        // channels' issue pipelines, so RESET_n and CKE fall only here, three
+        // cycles after INIT_BUSY, once the last of them has left the PHY port.
         ST_SETTLE: begin
           if (init_wait_done) begin
+            fsw_reset_n   <= 1'b0;
+            fsw_cke       <= 2'b00;
             init_tmrw_q   <= cfg_tmrw;
             init_tmrd_q   <= cfg_tmrd;
             init_tzqlat_q <= cfg_tzqlat;

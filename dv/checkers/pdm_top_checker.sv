@@ -1,5 +1,5 @@
 // =============================================================================
-// pdm_top_checker.sv : cover points across sequencer and channels
+// pdm_top_checker.sv : DRAM reset rule and cross-unit cover points
 // =============================================================================
 
 module pdm_top_checker (
@@ -12,7 +12,17 @@ module pdm_top_checker (
     input logic [31:0] chan0_valid,
     input logic [31:0] chan0_write,
     input logic [31:0] chan1_valid,
-    input logic [31:0] chan1_write
+    input logic [31:0] chan1_write,
+    input logic        phy0_cmd_valid,
+    input logic [ 3:0] phy0_cmd,
+    input logic        phy0_cmd_rank,
+    input logic        phy0_reset_n,
+    input logic [ 1:0] phy0_cke,
+    input logic        phy1_cmd_valid,
+    input logic [ 3:0] phy1_cmd,
+    input logic        phy1_cmd_rank,
+    input logic        phy1_reset_n,
+    input logic [ 1:0] phy1_cke
 );
 
   logic armed;
@@ -22,6 +32,30 @@ module pdm_top_checker (
       .rst_n(rst_n),
       .armed(armed)
   );
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // DRAM reset and CKE
+  // ===========================================================================
+  // CBTENTER and CBTEXIT are the only commands allowed to a rank with CKE
+  // low, and none is allowed while RESET_n is low.
+  logic phy0_cbt;
+  logic phy1_cbt;
+
+  assign phy0_cbt = (phy0_cmd == PDM_CMD_CBTENTER) || (phy0_cmd == PDM_CMD_CBTEXIT);
+  assign phy1_cbt = (phy1_cmd == PDM_CMD_CBTENTER) || (phy1_cmd == PDM_CMD_CBTEXIT);
+
+  a_phy0_cmd_powered :
+  assert property (@(posedge clk) disable iff (!armed)
+      phy0_cmd_valid |-> phy0_reset_n && (phy0_cbt || phy0_cke[phy0_cmd_rank]));
+
+  a_phy1_cmd_powered :
+  assert property (@(posedge clk) disable iff (!armed)
+      phy1_cmd_valid |-> phy1_reset_n && (phy1_cbt || phy1_cke[phy1_cmd_rank]));
 
   // ===========================================================================
   // Cover points
@@ -67,5 +101,15 @@ bind pdm_top pdm_top_checker u_pdm_top_checker (
     .chan0_valid   (u_chan0.u_sched.sched_valid_q),
     .chan0_write   (u_chan0.u_sched.sched_write_q),
     .chan1_valid   (u_chan1.u_sched.sched_valid_q),
-    .chan1_write   (u_chan1.u_sched.sched_write_q)
+    .chan1_write   (u_chan1.u_sched.sched_write_q),
+    .phy0_cmd_valid(phy0_cmd_valid),
+    .phy0_cmd      (phy0_cmd),
+    .phy0_cmd_rank (phy0_cmd_rank),
+    .phy0_reset_n  (phy0_reset_n),
+    .phy0_cke      (phy0_cke),
+    .phy1_cmd_valid(phy1_cmd_valid),
+    .phy1_cmd      (phy1_cmd),
+    .phy1_cmd_rank (phy1_cmd_rank),
+    .phy1_reset_n  (phy1_reset_n),
+    .phy1_cke      (phy1_cke)
 );

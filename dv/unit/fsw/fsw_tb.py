@@ -89,6 +89,58 @@ def write_figures(env, name, figures):
 # -----------------------------------------------------------------------------
 # Initialization
 # -----------------------------------------------------------------------------
+def check_init(env, start, boot_sp, two_ranks):
+    """The sequence of section Initialization from a start in cycle start."""
+    sp = env.sp[boot_sp]
+    cfg = env.cfg
+    reset = first(env.find("reset_n", start, value=1), "reset release")["cycle"]
+    cke = first(env.find("cke", start, value=3 if two_ranks else 1), "CKE")
+    done = first(env.find("init_done", start, value=1), "INIT_DONE")["cycle"]
+    fall = [e["cycle"] for e in env.find("reset_n", start, value=0)]
+    low_from = fall[0] if fall else start + 1
+    if reset - low_from < cfg["init_reset"]:
+        env.error(f"reset low for {reset - low_from} cycles, INIT_RESET {cfg['init_reset']}")
+    if cke["cycle"] - reset < cfg["init_cke"]:
+        env.error(f"CKE {cke} after reset release {reset}")
+    directs = env.find("direct", start)
+    ranks = ranks_of(env)
+    for chan, name in enumerate(("mrv", "mrv1")):
+        want = []
+        for rank in ranks:
+            fields = sp.fields[(chan, rank)]
+            want += [(MRW, rank, "FSP_WR", 0), (MRW, rank, "FSP_OP", 0)]
+            want += [(MRW, rank, field, fields[field]) for field in MR_FIELDS]
+        got = [(e["cmd"], e["rank"], MRF_NAME[e["mrf"]], e[name]) for e in directs
+               if e["cmd"] == MRW]
+        if got != want:
+            env.error(f"channel {chan} initialization writes {got}, expected {want}")
+    mrws = [e for e in directs if e["cmd"] == MRW]
+    if mrws[0]["cycle"] - cke["cycle"] < cfg["init_cmd"]:
+        env.error("first MRW sooner than INIT_CMD after CKE")
+    for earlier, later in zip(mrws, mrws[1:]):
+        if earlier["rank"] == later["rank"] and later["cycle"] - earlier["cycle"] < sp.tmrw:
+            env.error(f"MRWs in {earlier['cycle']} and {later['cycle']} closer than tMRW")
+    zq = [(e["cmd"], e["rank"], e["cycle"]) for e in directs if e["cmd"] != MRW]
+    want_zq = [(cmd, rank) for rank in ranks for cmd in (ZQSTART, ZQLATCH)]
+    if [(cmd, rank) for cmd, rank, _ in zq] != want_zq:
+        env.error(f"ZQ commands {zq}, expected {want_zq}")
+    if zq[0][2] - mrws[-1]["cycle"] < sp.tmrd:
+        env.error("ZQSTART sooner than tMRD after the last MRW")
+    for index in range(0, len(zq), 2):
+        if zq[index + 1][2] - zq[index][2] < sp.tzqcal:
+            env.error("ZQLATCH sooner than tZQCAL after ZQSTART")
+    if done - zq[-1][2] < sp.tzqlat:
+        env.error("INIT_DONE sooner than tZQLAT after the last ZQLATCH")
+    loads = env.find("load", start)
+    if len(loads) != 1 or loads[0]["run_sp"] != boot_sp:
+        env.error(f"timing loads {loads}, expected one of SP{boot_sp}")
+    traffic = env.find("traffic_en", start, value=1)
+    if not traffic or traffic[0]["cycle"] != done:
+        env.error(f"traffic enabled {traffic}, INIT_DONE in {done}")
+    check_status(env, {"BUSY": 0, "SLOT0_SP": boot_sp, "SLOT0_VALID": 1, "SLOT1_SP": 0,
+                       "SLOT1_VALID": 0, "OP_SLOT": 0, "DONE": 0, "FATAL": 0})
+
+
 @cocotb.test()
 async def test_init_sequence(dut):
     """The boot sequence of section Initialization and the slot record."""
@@ -103,51 +155,40 @@ async def test_init_sequence(dut):
         start = env.cycle
         await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
         await env.run(4)
-        sp = env.sp[boot_sp]
-        cfg = env.cfg
-        reset = first(env.find("reset_n", start, value=1), "reset release")["cycle"]
-        cke = first(env.find("cke", start), "CKE")
-        done = first(env.find("init_done", start, value=1), "INIT_DONE")["cycle"]
-        if reset - (start + 1) < cfg["init_reset"]:
-            env.error(f"reset released {reset - start - 1} cycles after INIT_START")
-        if cke["value"] != (3 if two_ranks else 1) or cke["cycle"] - reset < cfg["init_cke"]:
-            env.error(f"CKE {cke} after reset release {reset}")
-        directs = env.find("direct", start)
-        ranks = ranks_of(env)
-        want = []
-        for rank in ranks:
-            fields = sp.fields[(0, rank)]
-            want += [(MRW, rank, "FSP_WR", 0), (MRW, rank, "FSP_OP", 0)]
-            want += [(MRW, rank, name, fields[name]) for name in MR_FIELDS]
-        got = [(e["cmd"], e["rank"], MRF_NAME[e["mrf"]], e["mrv"]) for e in directs
-               if e["cmd"] == MRW]
-        if got != want:
-            env.error(f"initialization writes {got}, expected {want}")
-        mrws = [e for e in directs if e["cmd"] == MRW]
-        if mrws[0]["cycle"] - cke["cycle"] < cfg["init_cmd"]:
-            env.error("first MRW sooner than INIT_CMD after CKE")
-        for earlier, later in zip(mrws, mrws[1:]):
-            if earlier["rank"] == later["rank"] and later["cycle"] - earlier["cycle"] < sp.tmrw:
-                env.error(f"MRWs in {earlier['cycle']} and {later['cycle']} closer than tMRW")
-        zq = [(e["cmd"], e["rank"], e["cycle"]) for e in directs if e["cmd"] != MRW]
-        want_zq = [(cmd, rank) for rank in ranks for cmd in (ZQSTART, ZQLATCH)]
-        if [(cmd, rank) for cmd, rank, _ in zq] != want_zq:
-            env.error(f"ZQ commands {zq}, expected {want_zq}")
-        if zq[0][2] - mrws[-1]["cycle"] < sp.tmrd:
-            env.error("ZQSTART sooner than tMRD after the last MRW")
-        for index in range(0, len(zq), 2):
-            if zq[index + 1][2] - zq[index][2] < sp.tzqcal:
-                env.error("ZQLATCH sooner than tZQCAL after ZQSTART")
-        if done - zq[-1][2] < sp.tzqlat:
-            env.error("INIT_DONE sooner than tZQLAT after the last ZQLATCH")
-        loads = env.find("load", start)
-        if len(loads) != 1 or loads[0]["run_sp"] != boot_sp:
-            env.error(f"timing loads {loads}, expected one of SP{boot_sp}")
-        traffic = env.find("traffic_en", start, value=1)
-        if not traffic or traffic[0]["cycle"] != done:
-            env.error(f"traffic enabled {traffic}, INIT_DONE in {done}")
-        check_status(env, {"BUSY": 0, "SLOT0_SP": boot_sp, "SLOT0_VALID": 1, "SLOT1_SP": 0,
-                           "SLOT1_VALID": 0, "OP_SLOT": 0, "DONE": 0, "FATAL": 0})
+        check_init(env, start, boot_sp, two_ranks)
+        env.finish()
+
+
+# A channel accepts no command of its own later than the cycle after traffic
+# stops, and the accepted command reaches the PHY port one cycle later.
+RESET_AFTER_BUSY = 3
+
+
+@cocotb.test()
+async def test_init_second_start(dut):
+    """A later INIT_START stops traffic and raises INIT_BUSY before RESET_n and
+    CKE fall, so no command left in a channel meets the DRAM reset."""
+    for two_ranks, boot_sp in ((1, 3), (0, 2)):
+        env = await boot(dut, two_ranks=two_ranks, boot_sp=boot_sp, seed=5 + boot_sp)
+        await env.run(20)
+        env.init_start()
+        await env.step()
+        start = env.cycle
+        await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "second initialization")
+        await env.run(4)
+        busy = first(env.find("init_busy", start, value=1), "INIT_BUSY")["cycle"]
+        stop = first(env.find("traffic_en", start, value=0), "traffic stop")["cycle"]
+        fall = first(env.find("reset_n", start, value=0), "RESET_n fall")["cycle"]
+        cke = first(env.find("cke", start, value=0), "CKE fall")["cycle"]
+        if stop > busy:
+            env.error(f"traffic stopped in {stop}, INIT_BUSY rose in {busy}")
+        if fall - busy < RESET_AFTER_BUSY or cke - busy < RESET_AFTER_BUSY:
+            env.error(f"RESET_n fell in {fall} and CKE in {cke}, INIT_BUSY rose in {busy}, "
+                      f"expected {RESET_AFTER_BUSY} cycles or more between")
+        early = [e for e in env.find("direct", start) if e["cycle"] < fall]
+        if early:
+            env.error(f"direct commands {early} before the DRAM reset")
+        check_init(env, start, boot_sp, two_ranks)
         env.finish()
 
 

@@ -35,6 +35,7 @@ SOURCES = [
 
 TESTS = [
     "test_init_sequence",
+    "test_init_second_start",
     "test_switch_every_pair",
     "test_switch_one_rank",
     "test_switch_long_handshake",
