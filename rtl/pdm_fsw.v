@@ -350,8 +350,7 @@ module pdm_fsw (
   wire fsw_ct_resume = (fsw_state_q == FSW_CT_NEXT) && fsw_guard_clear[fsw_cat_rank] &&
       !fsw_aborting_q;
   wire fsw_ct_commit = fsw_ct_resume && fsw_ct_rank_done;
-  wire fsw_ct_rank_end = (fsw_state_q == FSW_CT_RUN) && fsw_answer_ok && fsw_ct_session_end &&
-      fsw_ct_rank_done;
+  wire fsw_ct_session_taken = (fsw_state_q == FSW_CT_RUN) && fsw_answer_ok && fsw_ct_session_end;
   wire fsw_ct_more = !fsw_ct_rank_fail && cfg_two_ranks && !fsw_cat_rank;
   wire fsw_ct_next_rank = fsw_ct_commit && fsw_ct_more;
   wire fsw_ct_finish = fsw_ct_commit && !fsw_ct_more;
@@ -597,7 +596,9 @@ module pdm_fsw (
       .ct_slot_done         (fsw_ct_slot_done),
       .ct_next_rank         (fsw_ct_next_rank),
       .ct_commit            (fsw_ct_commit),
-      .ct_rank_end          (fsw_ct_rank_end),
+      .ct_session_taken     (fsw_ct_session_taken),
+      .ct_resume            (fsw_ct_resume),
+      .ct_aborting          (fsw_aborting_q),
       .ct_end               (fsw_ct_end),
       .ct_end_trained       (fsw_ct_finish && !fsw_ct_rank_fail),
       .fsw_slot_index       (fsw_new_slot_q),

@@ -14,7 +14,9 @@ module pdm_fsw_train (
     input  wire        ct_slot_done,
     input  wire        ct_next_rank,
     input  wire        ct_commit,
-    input  wire        ct_rank_end,
+    input  wire        ct_session_taken,
+    input  wire        ct_resume,
+    input  wire        ct_aborting,
     input  wire        ct_end,
     input  wire        ct_end_trained,
     input  wire        fsw_slot_index,
@@ -171,7 +173,23 @@ module pdm_fsw_train (
   // A first attempt ends while its rank is still sweeping on the same channel,
   // so it never meets the end of a failed rank, which needs both channels done.
   wire log_first = busy_q && (attempt_fail_q != 2'b00);
-  wire log_retry = ct_rank_end && ct_rank_fail;
+
+  // A session taken for the margin of one channel can leave the last point of
+  // the other in flight, and that point can still end the rank. The end of the
+  // rank is therefore awaited from the session end until the traffic resumes.
+  reg  retry_wait_q;
+  wire rank_end = (ct_session_taken || (retry_wait_q && !ct_aborting)) && ct_rank_done;
+  wire log_retry = rank_end && ct_rank_fail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_wait_q <= 1'b0;
+    end else if (ct_begin || ct_resume || ct_end || rank_end) begin
+      retry_wait_q <= 1'b0;
+    end else if (ct_session_taken) begin
+      retry_wait_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -39,7 +39,9 @@ module pdm_fsw_checker (
     input logic [ 1:0] fsw_cat_fail_chan,
     input logic        fsw_cat_fail_rank,
     input logic        fsw_cat_fail_retry,
+    input logic        fsw_cat_start,
     input logic [ 1:0] chan_cat_rank_done,
+    input logic [ 1:0] chan_cat_rank_fail,
     input logic [ 1:0] chan_cat_attempt_fail,
     input logic [ 1:0] chan_ref_margin_ok,
     input logic        fsw_dqt_run,
@@ -347,6 +349,29 @@ module pdm_fsw_checker (
       {fsw_cat_fail_sp, fsw_cat_fail_chan, fsw_cat_fail_rank, fsw_cat_fail_retry}
   ));
 
+  // A rank committed as failed has had its RETRY entry, at the latest in the
+  // cycle of the commit.
+  logic retry_logged_q;
+  logic retry_entry;
+  logic commit_failed;
+
+  assign retry_entry   = fsw_cat_fail_valid && fsw_cat_fail_retry;
+  assign commit_failed = fsw_cat_commit && ((chan_cat_rank_fail & chan_cat_rank_done) != 2'b00);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_logged_q <= 1'b0;
+    end else if (fsw_cat_start) begin
+      retry_logged_q <= 1'b0;
+    end else if (retry_entry) begin
+      retry_logged_q <= 1'b1;
+    end
+  end
+
+  a_failed_rank_logged :
+  assert property (@(posedge clk) disable iff (!armed)
+      commit_failed |-> retry_logged_q || retry_entry);
+
   // ===========================================================================
   // Margin of a finished channel
   // ===========================================================================
@@ -519,7 +544,9 @@ bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
     .fsw_cat_fail_chan    (fsw_cat_fail_chan),
     .fsw_cat_fail_rank    (fsw_cat_fail_rank),
     .fsw_cat_fail_retry   (fsw_cat_fail_retry),
+    .fsw_cat_start        (fsw_cat_start),
     .chan_cat_rank_done   (chan_cat_rank_done),
+    .chan_cat_rank_fail   (chan_cat_rank_fail),
     .chan_cat_attempt_fail(chan_cat_attempt_fail),
     .chan_ref_margin_ok   (chan_ref_margin_ok),
     .fsw_dqt_run          (fsw_dqt_run),

@@ -627,6 +627,7 @@ class Env:
         self.tgt_history = deque([0] * 8, maxlen=8)
         self.chan = [Channel(self, 0), Channel(self, 1)]
         self.engine = [Engine(self, 0), Engine(self, 1)]
+        self.engine_out = [{"done": 0}, {"done": 0}]
         self.train_sp = 0
         self.needs = 0
         self.trained_flags = [0, 0, 0, 0]
@@ -932,8 +933,11 @@ class Env:
         dut.chan_cat_attempt_fail.value = engines[0]["attempt_fail"] | (
             engines[1]["attempt_fail"] << 1)
         dut.chan_ref_margin_ok.value = engines[0]["margin"] | (engines[1]["margin"] << 1)
+        self.engine_out_prev = self.engine_out
         self.engine_out = engines
         for chan, engine in enumerate(engines):
+            if engine["done"] and not self.engine_out_prev[chan]["done"]:
+                self.log_event(cycle, "engine_done", chan=chan, fail=engine["fail"])
             if engine["attempt_fail"]:
                 self.log_event(cycle, "attempt_fail", chan=chan, rank=self.engine[chan].rank)
             lost = engine["done"] and not engine["margin"]

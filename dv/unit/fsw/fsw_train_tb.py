@@ -593,6 +593,37 @@ async def test_train_margin_done_channel(dut):
         env.finish()
 
 
+# A rank end that the sequencer can take with its session end reaches it a
+# cycle after the engine reports it, and the run falls in the next cycle.
+RANK_END_LAG = 1
+
+
+@cocotb.test()
+async def test_train_fail_after_margin_end(dut):
+    """A rank whose failed second attempt ends just after the sequencer has
+    taken a session end for the other channel's margin is still logged with
+    RETRY 1 before its CBTEXIT. The margin of the finished channel is moved
+    over a range, so that some of its session ends meet the last point."""
+    races = 0
+    for index, margin in enumerate(range(4, 20)):
+        env = await boot(dut, seed=340 + index, boot_sp=0, two_ranks=0)
+        env.engine[0].plan = {0: (2, 20, False), 1: (1, 1, False)}
+        env.engine[1].plan = {0: (14, 20, True, 5), 1: (1, 1, False)}
+        env.engine[0].margin_after_done = margin
+        start, before = await train(env, 3)
+        check_fail_log(env, start, 3, {0: 1})
+        commits = [(e["sp"], e["rank"]) for e in env.find("cat_commit", start)]
+        if commits != [(3, 0)]:
+            env.error(f"margin {margin}: commits {commits}, expected [(3, 0)]")
+        done = first(env.find("engine_done", start, chan=1), "channel 1 rank done")["cycle"]
+        falls = [e["cycle"] for e in env.find("cat_run", start, value=0) if e["cycle"] > done]
+        if not falls or falls[0] - done <= RANK_END_LAG:
+            races += 1
+        env.finish()
+    if races == 0:
+        raise BenchError("no session end met the last point of the failing channel")
+
+
 @cocotb.test()
 async def test_train_stalled_sessions(dut):
     """Sessions that begin with the margin out on both channels fail the

@@ -61,6 +61,7 @@ TRAIN_TESTS = [
     "test_train_margin_one_channel",
     "test_train_first_attempt_log",
     "test_train_margin_done_channel",
+    "test_train_fail_after_margin_end",
     "test_train_stalled_sessions",
     "test_train_refused",
     "test_train_abort",
