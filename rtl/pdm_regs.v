@@ -373,6 +373,7 @@ module pdm_regs (
       .fsw_init_done       (fsw_init_done),
       .port_idle           (port_idle),
       .chan_idle           (chan_idle),
+      .fsw_run_sp          (fsw_run_sp),
       .regs_rw_map         (regs_rw_map),
       .regs_rw_view        (regs_rw_view),
       .regs_init_start     (regs_init_start),

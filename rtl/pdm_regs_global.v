@@ -18,6 +18,7 @@ module pdm_regs_global (
     input  wire          fsw_init_done,
     input  wire [   3:0] port_idle,
     input  wire [   1:0] chan_idle,
+    input  wire [   1:0] fsw_run_sp,
     output reg  [  63:0] regs_rw_map,
     output reg  [2047:0] regs_rw_view,
     output reg           regs_init_start,
@@ -338,21 +339,34 @@ module pdm_regs_global (
   // the whole controller idle, while the first may find AXI requests already
   // waiting in the ports.
   reg regs_fsw_req_q;
+  reg regs_init_seen_q;
 
   assign regs_fsw_busy = fsw_busy || regs_fsw_req_q || regs_cat_start;
   wire regs_init_write = regs_write && regs_rw_sel_q[GLOBAL_CTRL] &&
       regs_wdata[PDM_CTRL_INIT_START];
   wire regs_init_idle = (&port_idle) && (&chan_idle);
+
+  // The sequence runs the boot set point's registers and never changes the
+  // clock, so a start after the first needs the BOOT_SP of its own write to
+  // name the set point being clocked. The PHY clocks the boot set point from
+  // reset, so the first start is free.
+  wire [PDM_SP_W-1:0] regs_boot_we = regs_byte_mask[PDM_CTRL_BOOT_SP+:PDM_SP_W];
+  wire [PDM_SP_W-1:0] regs_init_boot_sp = (cfg_boot_sp & ~regs_boot_we) |
+      (apb_pwdata[PDM_CTRL_BOOT_SP+:PDM_SP_W] & regs_boot_we);
+  wire regs_init_clocked = !regs_init_seen_q || (regs_init_boot_sp == fsw_run_sp);
+
   wire regs_init_open = !fsw_init_busy && !regs_init_start && !regs_fsw_busy && !dqt_busy &&
-      (!fsw_init_done || regs_init_idle);
+      regs_init_clocked && (!fsw_init_done || regs_init_idle);
   assign regs_init_refused = regs_init_write && !regs_init_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_init_start <= 1'b0;
-      regs_fsw_req_q  <= 1'b0;
-      regs_cat_start  <= 1'b0;
+      regs_init_start  <= 1'b0;
+      regs_init_seen_q <= 1'b0;
+      regs_fsw_req_q   <= 1'b0;
+      regs_cat_start   <= 1'b0;
     end else begin
+      regs_init_seen_q <= regs_init_seen_q || regs_init_start;
       regs_init_start <= regs_init_write && regs_init_open;
       regs_fsw_req_q <= regs_write && regs_rw_sel_q[GLOBAL_FSW_CTRL] &&
           regs_wdata[PDM_FSW_CTRL_REQ];

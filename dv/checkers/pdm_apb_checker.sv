@@ -24,6 +24,7 @@ module pdm_apb_checker (
     input logic        fsw_busy,
     input logic [ 3:0] port_idle,
     input logic [ 1:0] chan_idle,
+    input logic [ 1:0] fsw_run_sp,
     input logic [ 3:0] port_decerr_valid,
     input logic [ 1:0] rate_change,
     input logic [ 1:0] ecc_ce_valid,
@@ -184,11 +185,23 @@ module pdm_apb_checker (
   end
 
   // A second initialization is accepted only with every port and both
-  // channels idle, and never while a sequence or a switch is under way.
+  // channels idle, and never while a sequence or a switch is under way. After
+  // the first accepted start the written BOOT_SP must name the clocked set
+  // point.
   logic init_open;
+  logic init_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+    end else if (regs_init_start) begin
+      init_seen_q <= 1'b1;
+    end
+  end
 
   assign init_open = !fsw_init_busy && !regs_init_start && !fsw_busy && !regs_fsw_req &&
       !regs_cat_start && !fsw_dqt_busy && !regs_dqt_retrain &&
+      (!init_seen_q || (apb_pwdata[PDM_CTRL_BOOT_SP+:2] == fsw_run_sp)) &&
       (!fsw_init_done || (&port_idle && &chan_idle));
 
   logic init_refused;
@@ -375,6 +388,7 @@ bind pdm_regs pdm_apb_checker u_pdm_apb_checker (
     .fsw_busy         (fsw_busy),
     .port_idle        (port_idle),
     .chan_idle        (chan_idle),
+    .fsw_run_sp       (fsw_run_sp),
     .port_decerr_valid(port_decerr_valid),
     .rate_change      (rate_change),
     .ecc_ce_valid     (ecc_ce_valid),

@@ -618,7 +618,10 @@ async def regs_init_start(dut):
     await ClockCycles(dut.clk, 3)
     assert len(env.init_pulses) == 1, "start pulse without strobe or bit 0"
 
-    # A start together with new fields shows the new fields on the outputs
+    # A start together with new fields shows the new fields on the outputs.
+    # Its BOOT_SP names the set point being clocked, as a later start needs.
+    await FallingEdge(dut.clk)
+    dut.fsw_run_sp.value = 3
     await env.write(0x004, 0x0000_00C3)
     await ClockCycles(dut.clk, 3)
     assert len(env.init_pulses) == 2
@@ -1994,6 +1997,74 @@ async def regs_init_refused(dut):
     await expect_irq_line(env, 1, "INIT_REFUSED enabled")
     await env.write(0x010, IRQ_INIT_REFUSED)
     await expect_irq_line(env, 0, "INIT_REFUSED cleared")
+
+
+def ctrl_word(boot_sp, start=False):
+    """CTRL with two ranks, ROW_BITS 1, REF_EN, MR4_EN, ZQ_EN and BOOT_SP."""
+    return 0x0000_0706 | (boot_sp << 6) | int(start)
+
+
+@cocotb.test()
+async def regs_init_clocked_sp(dut):
+    env = RegsEnv(dut)
+    await env.start()
+
+    async def set_inputs(**values):
+        await FallingEdge(dut.clk)
+        for name, value in values.items():
+            getattr(dut, name).value = value
+
+    async def start_init(boot_sp, accepted, what):
+        pulses = len(env.init_pulses)
+        await env.write(0x010, IRQ_INIT_REFUSED)
+        await env.write(0x004, ctrl_word(boot_sp, start=True))
+        await ClockCycles(dut.clk, 3)
+        assert len(env.init_pulses) == pulses + int(accepted), (
+            f"{what}: {len(env.init_pulses) - pulses} start pulses")
+        refused = await env.read(0x010) & IRQ_INIT_REFUSED
+        assert refused == (0 if accepted else IRQ_INIT_REFUSED), (
+            f"{what}: INIT_REFUSED {int(bool(refused))}")
+        await env.expect(0x004, ctrl_word(boot_sp), f"{what}: CTRL")
+        assert int(dut.cfg_boot_sp.value) == boot_sp, f"{what}: BOOT_SP output"
+
+    # The PHY clocks the boot set point from reset, so the first start takes
+    # any BOOT_SP whatever CUR_SP shows
+    await set_inputs(fsw_run_sp=0)
+    await start_init(2, True, "first start at BOOT_SP 2")
+
+    # Initialized at SP2, then every later start needs BOOT_SP = CUR_SP
+    await set_inputs(fsw_run_sp=2, fsw_init_done=1)
+    await start_init(2, True, "second start at the clocked set point")
+    await set_inputs(fsw_run_sp=1)
+    for boot_sp in (0, 2, 3):
+        await start_init(boot_sp, False, f"start at BOOT_SP {boot_sp} with SP1 clocked")
+    await start_init(1, True, "start whose own write sets BOOT_SP to the clocked SP1")
+
+    # A BOOT_SP write without INIT_START is stored and starts nothing, and the
+    # next start with the clock unchanged is refused
+    pulses = len(env.init_pulses)
+    await env.write(0x010, IRQ_ALL)
+    await env.write(0x004, ctrl_word(3))
+    await ClockCycles(dut.clk, 3)
+    assert len(env.init_pulses) == pulses, "BOOT_SP write without INIT_START started"
+    assert not await env.read(0x010) & IRQ_INIT_REFUSED, (
+        "BOOT_SP write without INIT_START refused")
+    await env.expect(0x004, ctrl_word(3), "CTRL after the BOOT_SP write")
+    await start_init(3, False, "start after a BOOT_SP write away from the clocked SP1")
+
+    # After a failed initialization INIT_DONE is low, and the clock is still
+    # the one that sequence was started at
+    await set_inputs(fsw_init_done=0)
+    await start_init(0, False, "start at BOOT_SP 0 after a failed initialization at SP1")
+    await start_init(1, True, "start at BOOT_SP 1 after a failed initialization at SP1")
+
+    # A reset makes the next start a first one again
+    await set_inputs(rst_n=0)
+    await ClockCycles(dut.clk, 2)
+    await set_inputs(rst_n=1)
+    env.model = RegModel()
+    await ClockCycles(dut.clk, 2)
+    await start_init(3, True, "first start after reset at BOOT_SP 3 with SP1 clocked")
 
 
 # -----------------------------------------------------------------------------

@@ -49,6 +49,7 @@ CASES = [
     "regs_fsw_logs",
     "regs_ref_debt",
     "regs_init_refused",
+    "regs_init_clocked_sp",
     "regs_dq_views",
     "regs_dq_commit",
     "regs_dq_events",
