@@ -506,13 +506,18 @@ Initialization starts when software writes CTRL.INIT_START after programming
 the registers. Until it completes every AXI request waits (``awready`` and
 ``arready`` low). The sequence below runs on both channels together.
 
-#. ``phyN_reset_n`` is held low for INIT_RESET cycles after INIT_START.
+#. ``phyN_reset_n`` and ``phyN_cke`` are driven low four cycles after
+   STATUS.INIT_BUSY rises, and ``phyN_reset_n`` is held low for INIT_RESET
+   cycles.
 #. ``phyN_reset_n`` is driven high, and INIT_CKE cycles later ``phyN_cke`` is
    driven high for each rank in use.
 #. INIT_CMD cycles after CKE, for each rank in use: MRW FSP_WR = 0,
    MRW FSP_OP = 0, then MRW of LATENCY, NWR, ODT_DQ, ODT_CA, VREF_DQ and
    VREF_CA with the boot set point's values. Consecutive MRWs to a rank are
-   spaced by tMRW.
+   spaced by tMRW. While DQT_STATUS.VALID of the boot set point is set, the
+   VREF_DQ write of each channel and rank carries its trained code from
+   DQ_VREF instead of the MR_RANKn field, as every slot write does
+   (section 15.7).
 #. For each rank in use: ZQSTART, ZQLATCH after tZQCAL, then tZQLAT.
 #. STATUS.INIT_DONE is set, IRQ_STATUS.INIT_DONE is raised, and traffic,
    refresh, MR4 polling and periodic ZQ calibration start.
@@ -532,13 +537,24 @@ initialization.
 CTRL.TWO_RANKS, ROW_BITS and BANK_XOR define the address map and the ranks
 in use, so they must not change after INIT_START has been written.
 
-A later write of CTRL.INIT_START runs the sequence again. Its DRAM reset
-closes every bank, so the channels treat every bank as closed from the start
-of the sequence. Refresh, MR4 polling and ZQ calibration stop at the start as
-well. Refreshes owed, MR4 reads due and calibrations due or in progress are
-dropped, and the refresh debt of every rank returns to zero. They start again
-with traffic at INIT_DONE, as after the first sequence. The refresh rate last
-read from MR4 is kept.
+A later write of CTRL.INIT_START runs the sequence again at the set point
+being clocked, because the sequence never changes the clock. Such a start is
+therefore accepted only when the BOOT_SP value that its write leaves in CTRL
+names the set point being clocked (STATUS.CUR_SP), and is refused otherwise
+(section 11.1). To initialize into another set point, software first
+switches to it. Before the first start the PHY clocks the boot set point
+(section 7.3), so the first start takes any BOOT_SP.
+
+The DRAM reset of a later start closes every bank, so the channels treat
+every bank as closed from the start of the sequence. Traffic, refresh, MR4
+polling and ZQ calibration stop at the start as well. No command is on the
+PHY command ports from the cycle in which ``phyN_reset_n`` and ``phyN_cke``
+fall until step 3, because a command that a channel took before the stop
+leaves its PHY port within the four cycles before that fall. Refreshes owed,
+MR4 reads due and calibrations due or in progress are dropped, and the
+refresh debt of every rank returns to zero. They start again with traffic at
+INIT_DONE, as after the first sequence. The refresh rate last read from MR4
+is kept.
 
 Frequency switch
 ================
@@ -956,7 +972,12 @@ first attempts fail in the same cycle, and two entries can follow back to
 back when they fail one cycle apart. A failed second attempt is logged with
 RETRY 1 in the cycle after the sequencer takes the end of the rank's last
 session, before its CBTEXIT, and names every channel on which the rank
-failed. It is also given when the return to the old clock then times out.
+failed. A session can end for a margin while the last point of the rank is
+still completing on a channel, and the engine then reports the end of the
+rank a few cycles after the session end. The entry is then given in the
+cycle after the sequencer takes that report, still before the CBTEXIT,
+unless the training has been aborted by then. It is also given when the
+return to the old clock then times out.
 Between pulses the outputs hold their values. A rank that fails therefore
 gives at least two entries, and a rank whose repeat passes gives one entry
 with RETRY 0 and keeps its TRAINED flag.
@@ -1276,9 +1297,12 @@ nothing, and neither does a value of 0.
 CTRL.INIT_START is accepted when INIT_BUSY and FSW_BUSY are low and, once
 INIT_DONE is set, every host port and both channels are idle. Before the
 first initialization AXI requests may already wait in the ports, so the idle
-condition does not apply then. A refused start starts nothing and raises
-INIT_REFUSED. The other CTRL fields of that write are stored either way. An
-accepted start shows STATUS.INIT_BUSY from the cycle after its write.
+condition does not apply then. After the first accepted start since reset, a
+start is also accepted only when the BOOT_SP value that its write leaves in
+CTRL equals CUR_SP. A refused start starts nothing and raises
+INIT_REFUSED. The other CTRL fields of that write are stored either way, and
+a write of BOOT_SP alone changes nothing until the next start. An accepted
+start shows STATUS.INIT_BUSY from the cycle after its write.
 
 STATUS.SCRUB_ON is set while the scrubber of either channel walks, that is
 while SCRUB_CTRL.EN, ECC_ON and INIT_DONE are set and neither FSW_BUSY nor
@@ -2750,7 +2774,15 @@ is used by initialization and, while traffic is stopped, for the PREA and
 FSP-OP writes of the blackout and of an abort. It is always accepted, so the
 sequencer issues a command on it only when ``chan_prea_ready`` or
 ``chan_mr_ready`` of the rank is high on both channels, and ignores those
-inputs for three cycles after its own command to the rank.
+inputs for three cycles after its own command to the rank. Its
+``seq_cmd_mrv`` is 16 bits wide, channel N in ``[8N +: 8]``, and both halves
+are equal except in the VREF_DQ write of initialization.
+
+At a later initialization ``fsw_traffic_en`` falls and ``fsw_init_seq_busy``
+rises in the same cycle, and ``fsw_reset_n`` and ``fsw_cke`` fall three
+cycles after that. A channel must therefore accept no command of its own
+later than the cycle after the rise of ``fsw_init_seq_busy``, so that the
+last one leaves its PHY command register before the DRAM reset.
 
 Each channel registers ``fsw_tim_load`` and gives its copy to its timing
 engine, refresh engine and ``pdm_dfi``, so every unit of a channel takes the
