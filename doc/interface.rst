@@ -506,8 +506,9 @@ Initialization starts when software writes CTRL.INIT_START after programming
 the registers. Until it completes every AXI request waits (``awready`` and
 ``arready`` low). The sequence below runs on both channels together.
 
-#. ``phyN_reset_n`` and ``phyN_cke`` are driven low four cycles after
-   STATUS.INIT_BUSY rises, and ``phyN_reset_n`` is held low for INIT_RESET
+#. ``phyN_reset_n`` and ``phyN_cke`` are driven low once both channels are
+   drained (``chan_drained``, section 16.8), and no earlier than four cycles
+   after STATUS.INIT_BUSY rises. ``phyN_reset_n`` is held low for INIT_RESET
    cycles.
 #. ``phyN_reset_n`` is driven high, and INIT_CKE cycles later ``phyN_cke`` is
    driven high for each rank in use.
@@ -550,7 +551,9 @@ every bank as closed from the start of the sequence. Traffic, refresh, MR4
 polling and ZQ calibration stop at the start as well. No command is on the
 PHY command ports from the cycle in which ``phyN_reset_n`` and ``phyN_cke``
 fall until step 3, because a command that a channel took before the stop
-leaves its PHY port within the four cycles before that fall. Refreshes owed,
+leaves its PHY port within the four cycles before that fall. The fall also
+waits for the response of an MRR issued before the stop, which the DRAM
+reset would otherwise swallow. Refreshes owed,
 MR4 reads due and calibrations due or in progress are dropped, and the
 refresh debt of every rank returns to zero. They start again with traffic at
 INIT_DONE, as after the first sequence. The refresh rate last read from MR4
@@ -2780,9 +2783,10 @@ are equal except in the VREF_DQ write of initialization.
 
 At a later initialization ``fsw_traffic_en`` falls and ``fsw_init_seq_busy``
 rises in the same cycle, and ``fsw_reset_n`` and ``fsw_cke`` fall three
-cycles after that. A channel must therefore accept no command of its own
-later than the cycle after the rise of ``fsw_init_seq_busy``, so that the
-last one leaves its PHY command register before the DRAM reset.
+cycles after that at the earliest, once ``chan_drained`` of both channels is
+high. A channel must therefore accept no command of its own later than the
+cycle after the rise of ``fsw_init_seq_busy``, so that the last one leaves
+its PHY command register before the DRAM reset.
 
 Each channel registers ``fsw_tim_load`` and gives its copy to its timing
 engine, refresh engine and ``pdm_dfi``, so every unit of a channel takes the

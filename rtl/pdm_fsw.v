@@ -512,6 +512,7 @@ module pdm_fsw (
       .clk               (clk),
       .rst_n             (rst_n),
       .fsw_init_go       (fsw_init_go),
+      .chan_drained      (chan_drained),
       .cfg_two_ranks     (cfg_two_ranks),
       .cfg_init_reset    (cfg_init_reset),
       .cfg_init_cke      (cfg_init_cke),

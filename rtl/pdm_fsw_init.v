@@ -6,6 +6,7 @@ module pdm_fsw_init (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        fsw_init_go,
+    input  wire [ 1:0] chan_drained,
     input  wire        cfg_two_ranks,
     input  wire [23:0] cfg_init_reset,
     input  wire [23:0] cfg_init_cke,
@@ -69,6 +70,10 @@ module pdm_fsw_init (
   // A wait of T loaded in cycle n lets the next step act in cycle n + T, and
   // never sooner than the next cycle.
   wire init_wait_done = (init_wait_q <= 24'd1);
+
+  // An MRR issued before a later start still owes its response, which the
+  // DRAM reset would swallow, so the reset waits for both channels to drain.
+  wire init_settled = init_wait_done && (&chan_drained);
   wire init_last_rank = !(cfg_two_ranks && !init_rank_q);
 
   // ===========================================================================
@@ -132,7 +137,7 @@ module pdm_fsw_init (
 
   wire [2*PDM_MRV_W-1:0] init_mrw_pair = {init_mrw_value_ch1, init_mrw_value};
 
-  assign fsw_init_load      = (init_state_q == ST_SETTLE) && init_wait_done;
+  assign fsw_init_load      = (init_state_q == ST_SETTLE) && init_settled;
   assign fsw_init_cmd_valid = init_cmd_state && init_wait_done;
   assign fsw_init_cmd_rank  = init_rank_q;
   assign fsw_init_cmd_mrf   = (init_state_q == ST_MRW) ? init_mrw_field : {PDM_MRF_W{1'b0}};
@@ -183,9 +188,10 @@ module pdm_fsw_init (
         // Timing copy of the boot set point, then the DRAM reset
         // A later start finds refresh and maintenance commands still in the
         // channels' issue pipelines, so RESET_n and CKE fall only here, three
-        // cycles after INIT_BUSY, once the last of them has left the PHY port.
+        // cycles after INIT_BUSY at the earliest, once the last of them has
+        // left the PHY port and every MRR has had its response.
         ST_SETTLE: begin
-          if (init_wait_done) begin
+          if (init_settled) begin
             fsw_reset_n   <= 1'b0;
             fsw_cke       <= 2'b00;
             init_tmrw_q   <= cfg_tmrw;
