@@ -727,6 +727,14 @@ the following table.
                                            USABLE cleared and no VREF(CA) write, a second
                                            request is refused at once, and the other set
                                            points still switch under traffic
+   training_fail_log_at_margin_end         SP3 trained from an SP0 boot under traffic,
+                                           channel 1 closed, codes 16 to 48 and taps in
+                                           steps of 8, 72 trainings at MARGIN 4 to 27 and
+                                           VREF_SETTLE 8 to 10, which move the session
+                                           ends against the last point of the closed rank:
+                                           every training adds a RETRY 0 and a RETRY 1
+                                           entry naming channel 1 to CAT_FAIL_LOG, with
+                                           CAT_FAIL, FAILED and USABLE cleared
    training_reset_mid_session              reset while a rank is in CBT at SP0, the
                                            re-initialization checked by the device model,
                                            then a whole training and a switch

@@ -124,12 +124,13 @@ WRAP_BASE = 0x0900_0000
 WRAP_SPAN = 0x400
 
 
-async def start_again(env, dut, tries, gap):
-    """Write INIT_START until it is accepted, as software would."""
+async def start_again(env, dut, tries, gap, ctrl=None):
+    """Write INIT_START until it is accepted, as software would. ctrl is the
+    CTRL word written, the boot set point's start by default."""
     refusals = 0
     while True:
         start = env.cycle()
-        await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+        await env.write_reg(tb.REG_CTRL, ctrl or env.ctrl_value(start=True))
         status = await env.read_reg(tb.REG_STATUS)
         if status & tb.STATUS_INIT_BUSY:
             return start, refusals
@@ -494,6 +495,237 @@ async def release_second_init_open_rows(dut):
     assert not found, (
         f"second initialization started at cycle {start}, INIT_DONE seen at "
         f"{done}: {len(found)} device errors {dict(kinds)}, first {found[:4]}")
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# A second INIT_START at every phase of the per-bank refresh interval
+# -----------------------------------------------------------------------------
+CMD_REFPB = 6
+CMD_CBTENTER = 12
+CMD_CBTEXIT = 13
+# MR4 code of the quarter rate without derating: 48 cycles per REFPB at SP0
+CODE_QUARTER = 5
+RATE_QUARTER = 4
+
+
+class PoweredCommands:
+    """Commands on either PHY command port while RESET_n is low or while the
+    CKE of their rank is low, from a start until cycles after RESET_n has
+    fallen. CBTENTER and CBTEXIT need only RESET_n. The bound checker covers
+    the rest of the run."""
+
+    def __init__(self, env):
+        self.env = env
+        self.found = []
+        self.falls = 0
+
+    async def watch(self, after_fall=32, limit=200):
+        dut = self.env.dut
+        ports = [(getattr(dut, f"phy{channel}_cmd_valid"),
+                  getattr(dut, f"phy{channel}_cmd"),
+                  getattr(dut, f"phy{channel}_cmd_rank"),
+                  getattr(dut, f"phy{channel}_reset_n"),
+                  getattr(dut, f"phy{channel}_cke")) for channel in range(2)]
+        edge = RisingEdge(dut.clk)
+        left = None
+        for _ in range(limit):
+            await edge
+            for channel, (valid, cmd, rank, reset_n, cke) in enumerate(ports):
+                if left is None and not int(reset_n.value):
+                    left = after_fall
+                    self.falls += 1
+                if not int(valid.value):
+                    continue
+                name = int(cmd.value)
+                powered = (int(cke.value) >> int(rank.value)) & 1
+                if not int(reset_n.value) or (
+                        not powered and name not in (CMD_CBTENTER, CMD_CBTEXIT)):
+                    self.found.append((self.env.cycle(), channel, name,
+                                       int(rank.value), int(reset_n.value),
+                                       int(cke.value)))
+            if left is not None:
+                left -= 1
+                if left == 0:
+                    return
+
+
+async def next_refpb(env, limit=2_000):
+    """Cycle of the next REFPB on channel 0."""
+    dut = env.dut
+    edge = RisingEdge(dut.clk)
+    for _ in range(limit):
+        await edge
+        if int(dut.phy0_cmd_valid.value) and int(dut.phy0_cmd.value) == CMD_REFPB:
+            return env.cycle()
+    raise AssertionError(f"no REFPB on channel 0 in {limit} cycles")
+
+
+@cocotb.test()
+async def release_second_init_refresh_phases(dut):
+    seed = hunt_seed(91)
+    env = TopEnv(dut, sp=0, seed=seed)
+    await env.bring_up(watchdog=2_000_000)
+    env.set_temperature(CODE_QUARTER)
+    await wait_rates(env, CODE_QUARTER, 100_000)
+    monitor = PoweredCommands(env)
+    rules = ResponseRules(env)
+
+    # INIT_START is written at every even offset from a REFPB across its
+    # 48-cycle interval, with both channels idle and nothing queued. A start
+    # refused because a refresh or MR4 command is still in flight is written
+    # again at the next REFPB, one cycle later each time, because at some
+    # offsets a refresh of the other rank or channel is always on the port.
+    starts = []
+    refusals = 0
+    for offset in range(0, 48, 2):
+        tries = 0
+        while True:
+            await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE | IRQ_INIT_REFUSED)
+            refpb = await next_refpb(env)
+            delay = offset + tries % 4
+            tries += 1
+            if delay:
+                await ClockCycles(dut.clk, delay)
+            write = env.cycle()
+            watch = cocotb.start_soon(monitor.watch())
+            await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+            status = await env.read_reg(tb.REG_STATUS)
+            if status & tb.STATUS_INIT_BUSY:
+                await watch
+                break
+            watch.cancel()
+            refusals += 1
+            assert refusals < 200, f"INIT_START refused {refusals} times"
+        starts.append(write - refpb)
+        await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY,
+                          tb.STATUS_INIT_DONE, 400_000,
+                          f"initialization started {offset} cycles after a REFPB")
+        await wait_rates(env, CODE_QUARTER, 100_000)
+    env.log.info("%d starts at offsets %s after a REFPB, %d refused", len(starts),
+                 starts, refusals)
+    assert monitor.falls == len(starts), (
+        f"RESET_n seen falling {monitor.falls} times for {len(starts)} starts")
+    assert not monitor.found, (
+        f"{len(monitor.found)} commands (cycle, channel, command, rank, RESET_n, "
+        f"CKE) with RESET_n or the rank's CKE low: {monitor.found[:6]}")
+
+    # Traffic still runs after the last initialization
+    base, span = INIT_REGION
+    await env.preload(base, span, 1)
+    await random_ports(env, seed, [INIT_REGION] * 4, 40)
+    await env.quiesce()
+    await read_back(env, [INIT_REGION])
+    rules.check()
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# A second INIT_START after a switch
+# -----------------------------------------------------------------------------
+class ResetFalls:
+    """Cycles in which RESET_n of either channel falls."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        pins = (dut.phy0_reset_n, dut.phy1_reset_n)
+        edge = RisingEdge(dut.clk)
+        previous = [1, 1]
+        while True:
+            await edge
+            now = [int(pin.value) for pin in pins]
+            if any(old and not new for old, new in zip(previous, now)):
+                self.cycles.append(self.env.cycle())
+            previous = now
+
+
+def ctrl_at(env, boot_sp, start):
+    value = env.ctrl_value(start=start) & ~(3 << tb.CTRL_BOOT_LSB)
+    return value | (boot_sp << tb.CTRL_BOOT_LSB)
+
+
+@cocotb.test()
+async def release_second_init_after_switch(dut):
+    seed = hunt_seed(92)
+    env = TopEnv(dut, sp=0, seed=seed)
+    await env.bring_up(watchdog=3_000_000)
+    await env.write_reg(tb.REG_IRQ_STATUS, 0xFFFF)
+    falls = ResetFalls(env)
+    rules = ResponseRules(env)
+    base, span = INIT_REGION
+    problems = []
+
+    # From SP0 to each slower set point. A start whose BOOT_SP names another
+    # set point than the one clocked is refused and leaves the DRAM and the
+    # channels alone. A start at the clocked set point initializes into it.
+    for target in (1, 2, 3):
+        status = await env.switch(target)
+        check_switch(status, target, f"switch to SP{target}")
+        await env.preload(base, span, 1)
+        await random_ports(env, seed + target, [INIT_REGION] * 4, 20)
+        await env.quiesce()
+        mark = len(falls.cycles)
+        for boot_sp in (0, (target + 1) % 4):
+            await env.write_reg(tb.REG_IRQ_STATUS, IRQ_INIT_REFUSED)
+            await env.write_reg(tb.REG_CTRL, ctrl_at(env, boot_sp, True))
+            status = await env.read_reg(tb.REG_STATUS)
+            irq_status = await env.read_reg(tb.REG_IRQ_STATUS)
+            cur_sp = (status >> tb.STATUS_CUR_SP_LSB) & 3
+            label = f"INIT_START at BOOT_SP {boot_sp} with SP{target} clocked"
+            if status & tb.STATUS_INIT_BUSY or not status & tb.STATUS_INIT_DONE:
+                problems.append(f"{label}: accepted, STATUS {status:#x}")
+            if not irq_status & IRQ_INIT_REFUSED:
+                problems.append(f"{label}: IRQ_STATUS {irq_status:#x} without INIT_REFUSED")
+            if cur_sp != target:
+                problems.append(f"{label}: CUR_SP {cur_sp}")
+            await ClockCycles(dut.clk, 200)
+            if len(falls.cycles) != mark:
+                problems.append(f"{label}: RESET_n fell in cycles {falls.cycles[mark:]}")
+                break
+        if problems:
+            break
+        await random_ports(env, seed + 10 + target, [INIT_REGION] * 4, 20)
+        await env.quiesce()
+
+        # The same write with BOOT_SP of the clocked set point is accepted
+        await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_INIT_DONE | IRQ_INIT_REFUSED)
+        start, refusals = await start_again(env, dut, tries=20, gap=40,
+                                            ctrl=ctrl_at(env, target, True))
+        await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY,
+                          tb.STATUS_INIT_DONE, 400_000,
+                          f"initialization into SP{target}")
+        status = await env.read_reg(tb.REG_STATUS)
+        cur_sp = (status >> tb.STATUS_CUR_SP_LSB) & 3
+        if cur_sp != target or env.freq.current_sp != target:
+            problems.append(f"initialization into SP{target}: CUR_SP {cur_sp}, PHY "
+                            f"SP{env.freq.current_sp}")
+        await env.write_reg(tb.REG_CTRL, ctrl_at(env, 0, False))
+        await env.preload(base, span, 1)
+        await random_ports(env, seed + 20 + target, [INIT_REGION] * 4, 40)
+        await env.quiesce()
+        await read_back(env, [INIT_REGION])
+        env.log.info("initialized into SP%d at cycle %d after %d refusals", target,
+                     start, refusals)
+    falls.task.cancel()
+    assert not problems, "; ".join(problems)
+
+    # Back at the boot set point a start at BOOT_SP 0 is accepted again
+    status = await env.switch(0)
+    check_switch(status, 0, "switch back to SP0")
+    await env.quiesce()
+    await start_again(env, dut, tries=20, gap=40)
+    await wait_status(env, tb.STATUS_INIT_DONE | tb.STATUS_INIT_BUSY,
+                      tb.STATUS_INIT_DONE, 400_000, "initialization into SP0")
+    await env.preload(base, span, 1)
+    await random_ports(env, seed + 30, [INIT_REGION] * 4, 40)
+    await env.quiesce()
+    await read_back(env, [INIT_REGION])
     rules.check()
     await env.finish()
 
@@ -958,6 +1190,8 @@ CASES = [
     "release_4k_edges_shared_id_sp0_xor",
     "release_init_queued_second_start",
     "release_second_init_open_rows",
+    "release_second_init_refresh_phases",
+    "release_second_init_after_switch",
     "release_irq_masked_then_unmasked",
     "release_running_sp_timing_writes",
     "release_switch_during_ecc_change_scrub",

@@ -162,6 +162,7 @@ CASES = [
     ("test_train",      "training_hot_from_sp3_under_traffic",     [], None),
     ("test_train",      "training_hot_long_ack_to_ready",          [], TRAIN_BURST),
     ("test_train",      "training_fails_at_top_set_point",         [], None),
+    ("test_train",      "training_fail_log_at_margin_end",         [], None),
     ("test_train",      "training_reset_mid_session",              [], None),
     ("test_train",      "training_stopped_by_refresh_margin",      [], None),
     ("test_train",      "training_first_switch_untrained_top",     [], None),

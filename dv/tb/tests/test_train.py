@@ -4,6 +4,7 @@
 
 import random
 from collections import Counter, namedtuple
+from dataclasses import replace
 from fractions import Fraction
 from math import ceil
 
@@ -133,15 +134,16 @@ class Traffic:
 # -----------------------------------------------------------------------------
 class TrainBench:
     def __init__(self, dut, case, seed=1, cfg=RESET_SWEEP,
-                 margin=MARGIN_RESET, limit=6):
+                 margin=MARGIN_RESET, limit=6, boot=BOOT):
         self.dut = dut
         self.case = case
-        self.env = TopEnv(dut, sp=BOOT, seed=seed)
+        self.boot = boot
+        self.env = TopEnv(dut, sp=boot, seed=seed)
         self.log = self.env.log
         self.rng = random.Random(seed)
         self.cfg = cfg
         self.margin = margin
-        self.sp = BOOT
+        self.sp = boot
         self.eyes = {}
         self.expected = {}
         self.restored = {}
@@ -163,7 +165,7 @@ class TrainBench:
         """Eyes of the family that the reference sweep trains."""
         for channel, rank in INDICES:
             while True:
-                if sp == BOOT:
+                if sp == self.boot:
                     shape = boot_eye(self.rng, sp, rank)
                 else:
                     shape = eye.random_eye(self.rng, noise=True)
@@ -188,7 +190,7 @@ class TrainBench:
     def boot_delay_word(self):
         word = 0
         for index, (channel, rank) in enumerate(INDICES):
-            shape = self.eyes.get((BOOT, channel, rank))
+            shape = self.eyes.get((self.boot, channel, rank))
             if shape is not None:
                 word |= shape.tc << (8 * index)
         return word
@@ -201,10 +203,10 @@ class TrainBench:
         await env.start(watchdog)
         for model in env.phys:
             model.core.listeners.append(self._command)
-        self.env.ca_delay_words[BOOT] = self.boot_delay_word()
+        self.env.ca_delay_words[self.boot] = self.boot_delay_word()
         await self.program(ref_cfg)
         await env.initialize()
-        self.sp = BOOT
+        self.sp = self.boot
         if preload:
             await self.traffic.preload()
 
@@ -762,6 +764,98 @@ async def training_fails_at_top_set_point(dut):
         await ClockCycles(dut.clk, 600)
         if bench.traffic.completed() == done:
             bench.problem(f"traffic stood still after the switch to SP{target}")
+    await bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# A failing rank whose last session ends for the margin
+# -----------------------------------------------------------------------------
+# Five codes and eight taps, so that both attempts of a closed rank, 80
+# points, fit in one or two sessions at SP3.
+FAIL_SWEEP = SweepConfig(vref_min=16, vref_max=48, vref_step=8, tap_step=8,
+                         min_width=4, patterns=4, vref_settle=8,
+                         delay_settle=4)
+REG_CAT_FAIL_LOG = 0x0D4
+# Each MARGIN step moves the session end by one tick (24 cycles at SP3), and
+# each VREF_SETTLE step moves the last point of the closed rank by about ten
+# cycles, so that in some trainings a session ends for the margin while that
+# point is still completing.
+FAIL_MARGINS = range(4, 28)
+FAIL_VREF_SETTLES = (8, 9, 10)
+
+
+def cat_fail_log(word):
+    return {"sp": word & 3, "chan": (word >> 2) & 3, "rank": (word >> 4) & 1,
+            "retry": (word >> 5) & 1, "count": word >> 16}
+
+
+@cocotb.test()
+async def training_fail_log_at_margin_end(dut):
+    bench = TrainBench(dut, "training_fail_log_at_margin_end", seed=51,
+                       cfg=FAIL_SWEEP, boot=0)
+    bench.random_eyes(0)
+    for rank in range(RANKS):
+        while True:
+            shape = eye.random_eye(bench.rng, noise=True)
+            if not catref.train(bench.cfg, shape.passes).failed:
+                break
+        bench.set_eye(3, 0, rank, shape)
+    bench.set_eye(3, 1, 0, eye.ClosedEye())
+    bench.set_eye(3, 1, 1, eye.ClosedEye())
+    await bench.bring_up()
+    env = bench.env
+    bench.traffic.start()
+    reference = bench.reference(3)
+
+    # Channel 1 rank 0 fails twice at SP3 in every training, so each one
+    # adds a RETRY 0 and a RETRY 1 entry naming channel 1, and rank 1 is not
+    # trained.
+    count = cat_fail_log(await env.read_reg(REG_CAT_FAIL_LOG))["count"]
+    sessions = []
+    for settle in FAIL_VREF_SETTLES:
+        for margin in FAIL_MARGINS:
+            where = (f"training SP3 from SP0 with MARGIN {margin} and "
+                     f"VREF_SETTLE {settle}")
+            cfg0, cfg1 = cfg_words(replace(bench.cfg, vref_settle=settle), margin)
+            await env.set_cat_config(cfg0, cfg1)
+            await bench.irq_bits(tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL)
+            mark = len(bench.commands)
+            await env.start_training(3)
+            status = await env.wait_training()
+            if not status["seen_busy"]:
+                bench.problem(f"{where}: CAT_STATUS.BUSY not seen after START")
+            sessions.append(sum(1 for c in bench.commands[mark:]
+                                if c.channel == 0 and c.name == "CBTENTER"))
+            log = cat_fail_log(await env.read_reg(REG_CAT_FAIL_LOG))
+            want = {"sp": 3, "chan": 0b10, "rank": 0, "retry": 1,
+                    "count": count + 2}
+            if log != want:
+                bench.problem(f"{where}: CAT_FAIL_LOG {log}, expected {want}")
+            count = log["count"]
+            raised = await bench.irq_bits(tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL)
+            if raised != tb.IRQ_CAT_FAIL:
+                bench.problem(f"{where}: training bits of IRQ_STATUS {raised:#x}")
+            results = await env.read_training(3)
+            if not results[2]["failed"] or results[2]["trained"]:
+                bench.problem(f"{where}: channel 1 rank 0 {results[2]}")
+            outcome = reference[0]
+            want_result = (outcome.tap, outcome.vref, outcome.width, True)
+            have = (results[0]["tap"], results[0]["vref"], results[0]["width"],
+                    results[0]["trained"])
+            if have != want_result:
+                bench.problem(f"{where}: channel 0 rank 0 {have}, reference "
+                              f"{want_result}")
+            if await bench.current_sp() != 0 or env.freq.current_sp != 0:
+                bench.problem(f"{where}: not back at SP0")
+            env.fsw_usable = await env.read_usable()
+            if env.fsw_usable >> 3 & 1:
+                bench.problem(f"{where}: USABLE {env.fsw_usable:#x} after the "
+                              "failure")
+            if len(bench.problems) > 4:
+                break
+        if len(bench.problems) > 4:
+            break
+    bench.figures.append(f"training_fail_log_at_margin_end_sessions={sessions}")
     await bench.finish()
 
 
