@@ -6,6 +6,7 @@ module pdm_fsw_init (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        fsw_init_go,
+    input  wire [ 1:0] chan_drained,
     input  wire        cfg_two_ranks,
     input  wire [23:0] cfg_init_reset,
     input  wire [23:0] cfg_init_cke,
@@ -17,12 +18,13 @@ module pdm_fsw_init (
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
     input  wire [15:0] cfg_tgt_vref_ca,
+    input  wire [27:0] fsw_vref_dq,
     output wire        fsw_init_load,
     output wire        fsw_init_cmd_valid,
     output reg  [ 3:0] fsw_init_cmd,
     output wire        fsw_init_cmd_rank,
     output wire [ 3:0] fsw_init_cmd_mrf,
-    output wire [ 7:0] fsw_init_cmd_mrv,
+    output wire [15:0] fsw_init_cmd_mrv,
     output wire        fsw_init_end,
     output reg         fsw_init_done,
     output reg         fsw_init_busy,
@@ -68,16 +70,24 @@ module pdm_fsw_init (
   // A wait of T loaded in cycle n lets the next step act in cycle n + T, and
   // never sooner than the next cycle.
   wire init_wait_done = (init_wait_q <= 24'd1);
+
+  // An MRR issued before a later start still owes its response, which the
+  // DRAM reset would swallow, so the reset waits for both channels to drain.
+  wire init_settled = init_wait_done && (&chan_drained);
   wire init_last_rank = !(cfg_two_ranks && !init_rank_q);
 
   // ===========================================================================
   // Mode-register writes of one rank
   // ===========================================================================
+  // Every field but VREF_DQ is the same on both channels.
   reg [PDM_MRF_W-1:0] init_mrw_field;
   reg [PDM_MRV_W-1:0] init_mrw_value;
+  reg [PDM_MRV_W-1:0] init_mrw_value_ch1;
   wire [31:0] init_mr_rank = init_rank_q ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
   wire [PDM_VREF_W-1:0] init_vref_ca = init_rank_q ?
       cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_dq_ch0 = fsw_vref_dq[PDM_VREF_W*{1'b0, init_rank_q}+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_dq_ch1 = fsw_vref_dq[PDM_VREF_W*{1'b1, init_rank_q}+:PDM_VREF_W];
 
   always @(*) begin
     case (init_step_q)
@@ -107,13 +117,14 @@ module pdm_fsw_init (
       end
       3'd6: begin
         init_mrw_field = PDM_MRF_VREF_DQ;
-        init_mrw_value = {1'b0, init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W]};
+        init_mrw_value = {1'b0, init_vref_dq_ch0};
       end
       default: begin
         init_mrw_field = PDM_MRF_VREF_CA;
         init_mrw_value = {1'b0, init_vref_ca};
       end
     endcase
+    init_mrw_value_ch1 = (init_step_q == 3'd6) ? {1'b0, init_vref_dq_ch1} : init_mrw_value;
   end
 
   // ===========================================================================
@@ -124,11 +135,13 @@ module pdm_fsw_init (
   wire init_cmd_state = (init_state_q == ST_MRW) || (init_state_q == ST_ZQSTART) ||
       (init_state_q == ST_ZQLATCH);
 
-  assign fsw_init_load      = (init_state_q == ST_SETTLE) && init_wait_done;
+  wire [2*PDM_MRV_W-1:0] init_mrw_pair = {init_mrw_value_ch1, init_mrw_value};
+
+  assign fsw_init_load      = (init_state_q == ST_SETTLE) && init_settled;
   assign fsw_init_cmd_valid = init_cmd_state && init_wait_done;
   assign fsw_init_cmd_rank  = init_rank_q;
   assign fsw_init_cmd_mrf   = (init_state_q == ST_MRW) ? init_mrw_field : {PDM_MRF_W{1'b0}};
-  assign fsw_init_cmd_mrv   = (init_state_q == ST_MRW) ? init_mrw_value : {PDM_MRV_W{1'b0}};
+  assign fsw_init_cmd_mrv   = (init_state_q == ST_MRW) ? init_mrw_pair : {(2 * PDM_MRV_W) {1'b0}};
   assign fsw_init_end       = (init_state_q == ST_FINAL) && init_wait_done;
 
   always @(*) begin
@@ -167,16 +180,20 @@ module pdm_fsw_init (
           if (fsw_init_go) begin
             fsw_init_done <= 1'b0;
             fsw_init_busy <= 1'b1;
-            fsw_reset_n   <= 1'b0;
-            fsw_cke       <= 2'b00;
             init_wait_q   <= SETTLE_CYCLES;
             init_state_q  <= ST_SETTLE;
           end
         end
 
-        // Timing copy of the boot set point
+        // Timing copy of the boot set point, then the DRAM reset
+        // A later start finds refresh and maintenance commands still in the
+        // channels' issue pipelines, so RESET_n and CKE fall only here, three
+        // cycles after INIT_BUSY at the earliest, once the last of them has
+        // left the PHY port and every MRR has had its response.
         ST_SETTLE: begin
-          if (init_wait_done) begin
+          if (init_settled) begin
+            fsw_reset_n   <= 1'b0;
+            fsw_cke       <= 2'b00;
             init_tmrw_q   <= cfg_tmrw;
             init_tmrd_q   <= cfg_tmrd;
             init_tzqlat_q <= cfg_tzqlat;
@@ -259,9 +276,15 @@ module pdm_fsw_init (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved.
+  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved, and
+  // VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire init_unused = |{init_mr_rank[31], cfg_tgt_vref_ca[15], cfg_tgt_vref_ca[7]};
+  wire init_unused = |{
+    init_mr_rank[31],
+    init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W],
+    cfg_tgt_vref_ca[15],
+    cfg_tgt_vref_ca[7]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

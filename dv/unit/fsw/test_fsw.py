@@ -35,6 +35,7 @@ SOURCES = [
 
 TESTS = [
     "test_init_sequence",
+    "test_init_second_start",
     "test_switch_every_pair",
     "test_switch_one_rank",
     "test_switch_long_handshake",
@@ -60,6 +61,7 @@ TRAIN_TESTS = [
     "test_train_margin_one_channel",
     "test_train_first_attempt_log",
     "test_train_margin_done_channel",
+    "test_train_fail_after_margin_end",
     "test_train_stalled_sessions",
     "test_train_refused",
     "test_train_abort",
@@ -74,6 +76,7 @@ DQ_TESTS = [
     "test_dq_retrain",
     "test_dq_drift_retrain",
     "test_dq_slot_vref",
+    "test_dq_init_vref",
 ]
 
 
