@@ -546,11 +546,12 @@ the registers. Until it completes every AXI request waits (``awready`` and
 
 #. ``phyN_reset_n`` and ``phyN_cke`` are driven low once both channels are
    drained (``chan_drained``, section 16.8), and no earlier than four cycles
-   after STATUS.INIT_BUSY rises. ``phyN_reset_n`` is held low for INIT_RESET
-   cycles.
-#. ``phyN_reset_n`` is driven high, and INIT_CKE cycles later ``phyN_cke`` is
-   driven high for each rank in use.
-#. INIT_CMD cycles after CKE, for each rank in use: MRW FSP_WR = 0,
+   after STATUS.INIT_BUSY rises. ``phyN_reset_n`` is held low for at least
+   INIT_RESET cycles (exactly INIT_RESET, and one cycle when it is zero).
+#. ``phyN_reset_n`` is driven high, and at least INIT_CKE cycles later
+   (exactly INIT_CKE) ``phyN_cke`` is driven high for each rank in use.
+#. At least INIT_CMD cycles after CKE (the first MRW is on the PHY command
+   port one cycle after INIT_CMD has passed), for each rank in use: MRW FSP_WR = 0,
    MRW FSP_OP = 0, then MRW of LATENCY, NWR, ODT_DQ, ODT_CA, VREF_DQ and
    VREF_CA with the boot set point's values. Consecutive MRWs to a rank are
    spaced by tMRW. While DQT_STATUS.VALID of the boot set point is set, the
