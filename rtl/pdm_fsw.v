@@ -523,7 +523,7 @@ module pdm_fsw (
       .cfg_tzqcal        (cfg_tzqcal),
       .cfg_tgt_mr_rank0  (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1  (cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca   (cfg_tgt_vref_ca[15:0]),
+      .cfg_tgt_vref_ca   (cfg_tgt_vref_ca),
       .fsw_vref_dq       (fsw_vref_dq),
       .fsw_init_load     (fsw_init_load),
       .fsw_init_cmd_valid(fsw_init_cmd_valid),

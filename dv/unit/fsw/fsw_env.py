@@ -613,10 +613,8 @@ class Env:
         self.cfg = dict(DEFAULTS, **settings)
         self.dut = dut
         self.rng = random.Random(self.cfg["seed"])
-        # Initialization writes one VREF_CA to both channels, so the boot set
-        # point keeps equal channel halves.
-        split = [self.cfg["split_vref"][i] and i != self.cfg["boot_sp"] for i in range(4)]
-        self.sp = [SetPoint(i, PERIODS_PS[i], self.cfg["tfc_ns"][i], split[i]) for i in range(4)]
+        self.sp = [SetPoint(i, PERIODS_PS[i], self.cfg["tfc_ns"][i], self.cfg["split_vref"][i])
+                   for i in range(4)]
         self.errors = []
         self.events = []
         self.edges = []
@@ -902,7 +900,7 @@ class Env:
             if self.load_last_cycle:
                 self.error("direct command in the cycle after fsw_tim_load")
             per_channel = out["init_busy"] and direct["cmd"] == MRW and \
-                MRF_NAME.get(direct["mrf"]) == "VREF_DQ"
+                MRF_NAME.get(direct["mrf"]) in ("VREF_DQ", "VREF_CA")
             if direct["mrv"] != direct["mrv1"] and not per_channel:
                 self.error(f"direct command {direct} with a value per channel")
             self.check_direct(cycle, direct)
