@@ -553,8 +553,8 @@ the registers. Until it completes every AXI request waits (``awready`` and
 #. At least INIT_CMD cycles after CKE (the first MRW is on the PHY command
    port one cycle after INIT_CMD has passed), for each rank in use: MRW FSP_WR = 0,
    MRW FSP_OP = 0, then MRW of LATENCY, NWR, ODT_DQ, ODT_CA, VREF_DQ and
-   VREF_CA with the boot set point's values. Consecutive MRWs to a rank are
-   spaced by tMRW. While DQT_STATUS.VALID of the boot set point is set, the
+   VREF_CA with the boot set point's values, each channel with its own
+   VREF_CA code. Consecutive MRWs to a rank are spaced by tMRW. While DQT_STATUS.VALID of the boot set point is set, the
    VREF_DQ write of each channel and rank carries its trained code from
    DQ_VREF instead of the MR_RANKn field, as every slot write does
    (section 15.7).
