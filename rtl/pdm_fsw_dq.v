@@ -144,10 +144,15 @@ module pdm_fsw_dq (
         init_fail_q <= 1'b0;
         retrain_q   <= 1'b0;
       end
+
+      // The abort flag of the last switch is still up in the cycle that
+      // accepts the next one, so the accept takes precedence.
       if (fsw_switch_go) begin
         switch_todo_q <= cfg_dqt_en && (!cfg_dqt_valid[fsw_switch_sp] ||
                                         cfg_dqt_stale[fsw_switch_sp]);
         drift_watch_q <= 1'b0;
+      end else if (fsw_aborting) begin
+        switch_todo_q <= 1'b0;
       end
       if (dq_retrain_go) begin
         retrain_q       <= 1'b1;
@@ -185,9 +190,6 @@ module pdm_fsw_dq (
       if (fsw_state == FSW_SW_ON) begin
         init_q    <= 1'b0;
         retrain_q <= 1'b0;
-      end
-      if (fsw_aborting) begin
-        switch_todo_q <= 1'b0;
       end
 
       // After a switch the first measurement of each rank decides whether the
