@@ -485,12 +485,28 @@ the rank (tRAS, tWRPRE and tRPpb) plus eight cycles. The bound assumes that
 the scheduler closes held banks and that no MRR or ZQ calibration of the rank
 is in progress.
 
+In all-bank mode a REFAB from a debt of zero leaves a rank pulled in for one
+per-bank interval only, so every pull-in escalates at the request. A rank at
+a debt ``D`` of -8 or more then takes one REFAB per REFAB period until its
+debt is below -8, and it stays pulled in from then on under the same
+assumptions. A REFAB period of ``P`` cycles adds at most ``m = P / I + 1``
+ticks (rounded down) at a per-bank interval of ``I`` cycles, so every rank is
+pulled in within ``(D + 8) / (8 - m)`` REFAB periods, rounded up. ALL_BANK
+must be set only where ``m`` is below eight at every refresh rate, and
+FSW_TIMEOUT0.PAYDOWN must cover this time at the fastest refresh rate for
+the largest debt at a request. At RATE_4X ``m`` is one at every set point
+of the test configuration, so a pull-in from the reset POSTPONE of 56 ends
+within ten REFAB periods.
+
 Only an escalated pull-in runs more than eight refreshes ahead. The paydown
 after a training session must stay within the device's burst limit of 128
 per-bank refreshes in any window of two tREFI, of which the ticks take 64 at
 the quarter rate. CAT_CFG1.MARGIN must therefore keep the debt at the end of
 a session at or below 48 at that rate, so that an escalated paydown to -16
-stays within the limit.
+stays within the limit. This rule covers one paydown in a window. The clock
+change into a session counts ticks that the device does not owe (section
+7.7), and when they fill most of the margin the session is short, so the
+paydowns before and after it can fall in one window and exceed the limit.
 
 An MR4 read of every rank in use falls due once in MR4_INTERVAL cycles, and a
 ZQ calibration of each rank in use once in ZQ_INTERVAL cycles. An interval of
@@ -498,6 +514,20 @@ zero is taken as one cycle. A channel has one MRR awaiting its response and
 one calibration in progress at a time. When both ranks are due they are
 served in turn, rank 0 first after reset and otherwise the rank not served
 last, so a due rank is never passed over by the other rank more than once.
+
+While a rank is in write leveling (section 15.3), refresh sends it no REFPB,
+REFAB, MRR, ZQSTART or ZQLATCH. The DQ trainer marks the rank on
+``dqt_lev_hold`` from the cycle in which the entry MRW is on the command port
+to the cycle of the exit MRW, and a command of the rank already formed in the
+refresh pick is dropped from that cycle on. The hold counts only while
+``fsw_dqt_busy`` is high, because an initialization that cuts a training ends
+leveling by the DRAM reset. The trainer decides the entry in a cycle in which
+``ref_pending`` is low and the rank's MRW is ready, so no refresh or ZQ
+command of the channel is then in the pick, no calibration is open, and
+tRFCab, tMRR and tZQLAT of the rank have passed. A REFPB of the rank may
+still be within tRFCpb at the entry. The ticks of a rank in leveling are
+counted as usual, the refresh margin ends each leveling session, and the
+rank's refresh catches up before the next one.
 
 Initialization
 ==============
@@ -2971,7 +3001,8 @@ those of ``pdm_dqtrain``.
                                           stops it at once
    ref_margin_ok            in     1      a leveling tap fits the refresh margin
    ref_pullin_done          in     1      refresh pulled in
-   ref_pending              in     1      refresh or ZQ has a command waiting
+   ref_pending              in     1      refresh or ZQ has a command waiting,
+                                          or a calibration is open
    tim_mr_ready             in     2      MRW legal to the rank
    tim_mpc_rd_ready         in     1      RDDQ_CAL or RD_FIFO legal
    tim_mpc_wr_ready         in     1      WR_FIFO legal
@@ -3004,6 +3035,8 @@ those of ``pdm_dqtrain``.
    dqt_cmd_mrf              out    4      field or MPC operation
    dqt_cmd_mrv              out    8      MRW value or FIFO seed
    dqt_pullin_req           out    1      pull refresh in before leveling
+   dqt_lev_hold             out    2      per rank, in write leveling, from the
+                                          entry MRW on the port to the exit MRW
    dqt_lane_valid           out    1      lane fields below drive the rank's
                                           lane ports
    dqt_lane_wl_delay        out    12     per lane, under test
@@ -3035,9 +3068,11 @@ closed.
 Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
 which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes
 out in the first cycle in which the run is low. A command cut off in this way
-is issued again once the run is back. A point or leveling tap in progress when
-the run falls is dropped and run again in full after the data and samples in
-flight have returned. When the run rises the trainer waits VREF_SETTLE plus
+is issued again once the run is back. ``dqt_lev_hold`` is decoded from
+registers without a further register stage. A point or leveling tap in
+progress when the run falls is dropped and run again in full after the data
+and samples in flight have returned.
+When the run rises the trainer waits VREF_SETTLE plus
 DELAY_SETTLE cycles, or LEV_SETTLE cycles during leveling, before its next
 point, because the lane ports have just been taken over. A change of tap is
 followed by DELAY_SETTLE cycles, a change of read VREF code or an MRW of
@@ -3177,7 +3212,8 @@ do. ``pdm_timing`` spaces MPC commands by the rules of
 section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 ``pdm_refresh`` takes ``fsw_dqt_busy`` from the sequencer, holds MR4 polling
 while it is high and runs at the quarter rate with derating until its first
-MR4 read after it, and drives ``ref_pending``.
+MR4 read after it, and drives ``ref_pending``. It takes ``dqt_lev_hold``
+from the trainer and sends no command to a rank in leveling (section 5.3).
 
 Sequencer to DQ registers
 -------------------------
