@@ -225,11 +225,11 @@ the case passed on the commit named.
    DR-21  high      Between leveling taps the trainer leaves the slot  Write leveling runs in sessions under the       The device model rejects every command but the
                     to a REFPB, MRR or ZQ command, which the device    refresh margin, as CA training does, with       exit MRW to a rank in leveling.
                     does not accept while it levels. Holding them      refresh pulled in first and every command but   ``test_leveling_sessions`` of the trainer unit
-                    instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench passes. At the top
-                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         ``dqtrain_init_and_untrained_switch`` and
-                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_reset_mid_training`` (make stress)
-                    returns through a read path set to a sweep point,  with derating from the start of the training    fail on this row: ZQSTART, ZQLATCH and REFPB
-                    so the rate is misread and refresh can run too     until its first MR4 read after it.              reach a rank in leveling.
+                    instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench and ``test_leveling_hold`` of the
+                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass. At the top
+                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_init_and_untrained_switch`` (make
+                    returns through a read path set to a sweep point,  with derating from the start of the training    stress) is not a known failure.
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              ``dqtrain_reset_mid_training``,
                     slowly.                                                                                            ``dqtrain_leveling_hot_margin`` and
                                                                                                                        ``dqtrain_mr4_change_during_training`` (make
                                                                                                                        stress) were not run on this RTL.
@@ -247,12 +247,12 @@ the case passed on the commit named.
    DR-23  medium    Software retrains the running set point S after a  The results and VREF(DQ) are saved before the   ``dqtrain_retrain_fails_twice`` (make stress)
                     drift limit, and both attempts fail in the write   retraining and restored on a second failure. S  retrains with closed eyes and reads back every
                     eye. VREF(DQ) of rank 0 is left at the last sweep  stays usable and is marked stale, and the       line written afterwards, with status and
-                    code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It is a strict known
-                    to, and traffic resumes on the settings of the                                                     failure: in a run of the case alone the lane-
-                    sweep.                                                                                             port write delays differed from the result
-                                                                                                                       registers after initialization, and the failed
-                                                                                                                       retraining raised no DQT_FAIL and left STALE
-                                                                                                                       clear. The sequencer unit bench checks the
+                    code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It waits for the first
+                    to, and traffic resumes on the settings of the                                                     training command of the retraining before it
+                    sweep.                                                                                             times DQT_BUSY, which is low while the
+                                                                                                                       retraining stops traffic. It is a strict known
+                                                                                                                       failure that was not run to its end on this
+                                                                                                                       RTL. The sequencer unit bench checks the
                                                                                                                        restore against its stand-ins
                                                                                                                        (``test_dq_retrain``).
    =====  ========  =================================================  ==============================================  ==============================================

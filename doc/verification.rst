@@ -1048,19 +1048,20 @@ The cases are listed in the following table.
    dqtrain_drift_untracked_short
    ==========================================  ================================================
 
-Every DQ case that trains is a strict known failure, and all ten run in
-``make stress`` (``DQ_TRAINING_CASES`` of ``dv/tb/test_top.py``), outside CI,
-until DQ training at the top works, because each simulates milliseconds of
-DQ training before it fails. The two full drift cases run there too. In runs
-of the cases alone, ``dqtrain_init_and_untrained_switch`` and
-``dqtrain_reset_mid_training`` fail in write leveling, where the device model
-reports a ZQSTART, ZQLATCH or REFPB sent to a rank in leveling (at 1.15 ms
-and 1.29 ms of simulated time), ``dqtrain_retrain_fails_twice`` finds the
-lane-port write delays different from the result registers after
-initialization and no DQT_FAIL after the failed retraining, and
-``dqtrain_fails_at_top_only`` passes its abort checks but then reads wrong
-data from the host side and sees no DQ training in the later switch to SP1.
-The other six were not run on this RTL.
+The ten DQ cases that train run in ``make stress``
+(``DQ_TRAINING_CASES`` of ``dv/tb/test_top.py``), outside CI, because each
+simulates milliseconds of DQ training. The two full drift cases run there
+too. Refresh, MRR and ZQ calibration are kept off a rank in write leveling,
+and ``dqtrain_init_and_untrained_switch`` is not a known failure. The switch
+to SP1 in ``dqtrain_fails_at_top_only`` follows the abort of the SP0
+training, and a switch that follows an abort trains its own target, which the sequencer
+case ``test_dq_switch_after_abort`` of the DQ training unit folder checks.
+STATUS.DQT_BUSY follows ``fsw_dqt_busy`` and the cycle after a RETRAIN
+write, so it is low while a retraining stops traffic. The three RETRAIN
+cases therefore wait until both channels have sent a DQ training command
+before they time DQT_BUSY. ``dqtrain_fails_at_top_only`` and
+``dqtrain_retrain_fails_twice`` were not run to their end on this RTL, and
+the other seven were not run, so these nine stay strict known failures.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and
