@@ -244,15 +244,14 @@ the case passed on the commit named.
                                                                                                                        the drift unit bench and by
                                                                                                                        ``dqtrain_drift_tracking_short`` (make test),
                                                                                                                        which passes at commits 98e61a2 and 47b8f91.
-   DR-23  medium    Software retrains the running set point S after a  The results and VREF(DQ) are saved before the   ``dqtrain_retrain_fails_twice`` (make stress)
+   DR-23  medium    Software retrains the running set point S after a  The results and VREF(DQ) are saved before the   ``dqtrain_retrain_fails_twice`` (make test)
                     drift limit, and both attempts fail in the write   retraining and restored on a second failure. S  retrains with closed eyes and reads back every
                     eye. VREF(DQ) of rank 0 is left at the last sweep  stays usable and is marked stale, and the       line written afterwards, with status and
                     code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It waits for the first
                     to, and traffic resumes on the settings of the                                                     training command of the retraining before it
                     sweep.                                                                                             times DQT_BUSY, which is low while the
-                                                                                                                       retraining stops traffic. It is a strict known
-                                                                                                                       failure that was not run to its end on this
-                                                                                                                       RTL. The sequencer unit bench checks the
-                                                                                                                       restore against its stand-ins
-                                                                                                                       (``test_dq_retrain``).
+                                                                                                                       retraining stops traffic. Run alone it passed
+                                                                                                                       in 3.49 ms of simulated time. The sequencer
+                                                                                                                       unit bench checks the restore against its
+                                                                                                                       stand-ins (``test_dq_retrain``).
    =====  ========  =================================================  ==============================================  ==============================================

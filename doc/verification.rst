@@ -1048,20 +1048,23 @@ The cases are listed in the following table.
    dqtrain_drift_untracked_short
    ==========================================  ================================================
 
-The ten DQ cases that train run in ``make stress``
-(``DQ_TRAINING_CASES`` of ``dv/tb/test_top.py``), outside CI, because each
-simulates milliseconds of DQ training. The two full drift cases run there
-too. Refresh, MRR and ZQ calibration are kept off a rank in write leveling,
-and ``dqtrain_init_and_untrained_switch`` is not a known failure. The switch
-to SP1 in ``dqtrain_fails_at_top_only`` follows the abort of the SP0
-training, and a switch that follows an abort trains its own target, which the sequencer
+The DQ cases that train run in ``make stress`` (``DQ_TRAINING_CASES`` of
+``dv/tb/test_top.py``), outside CI, because each simulates milliseconds of
+DQ training, except ``dqtrain_retrain_fails_twice``, which runs in ``make
+test``. The two full drift cases run in ``make stress`` too. Refresh, MRR
+and ZQ calibration are kept off a rank in write leveling. The switch to SP1
+in ``dqtrain_fails_at_top_only`` follows the abort of the SP0 training, and
+a switch that follows an abort trains its own target, which the sequencer
 case ``test_dq_switch_after_abort`` of the DQ training unit folder checks.
 STATUS.DQT_BUSY follows ``fsw_dqt_busy`` and the cycle after a RETRAIN
 write, so it is low while a retraining stops traffic. The three RETRAIN
 cases therefore wait until both channels have sent a DQ training command
-before they time DQT_BUSY. ``dqtrain_fails_at_top_only`` and
-``dqtrain_retrain_fails_twice`` were not run to their end on this RTL, and
-the other seven were not run, so these nine stay strict known failures.
+before they time DQT_BUSY. Run alone on one model build,
+``dqtrain_fails_at_top_only`` passed in 3.70 ms of simulated time and
+``dqtrain_retrain_fails_twice`` in 3.49 ms. ``dqtrain_ecc_on`` is a strict
+known failure, because the refresh checker's ``a_hold_engine_step`` fires on
+rank 0 of channel 0 at 2.07 ms. The cases still marked as not run were not
+run on this RTL.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

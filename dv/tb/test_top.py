@@ -42,9 +42,9 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 # DQT_UNRUN have not been run on this RTL.
 DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
                  "leveling during DQ training")
-DQT_UNFINISHED = ("not run to its end on this RTL, after the fixes of the switch "
-                  "that follows a DQ abort and of the RETRAIN wait")
 DQT_UNRUN = "not run on this RTL"
+DQT_ECC_HOLD = ("a_hold_engine_step of the refresh checker fires on rank 0 of "
+                "channel 0 at 2.07 ms")
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
@@ -52,13 +52,12 @@ DQT_UNRUN = "not run on this RTL"
 DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
-    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_UNFINISHED),
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], None),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_UNFINISHED),
-    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
 ]
 
@@ -193,6 +192,7 @@ CASES = [
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),
     ("test_dqtrain",    "dqtrain_drift_tracking_short",             [], None),
     ("test_dqtrain",    "dqtrain_drift_untracked_short",            [], None),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], None),
 ]
 
 # -----------------------------------------------------------------------------
