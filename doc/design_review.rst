@@ -229,10 +229,11 @@ the case passed on the commit named.
                     outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass. At the top
                     rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_init_and_untrained_switch`` (make
                     returns through a read path set to a sweep point,  with derating from the start of the training    stress) is not a known failure.
-                    so the rate is misread and refresh can run too     until its first MR4 read after it.              ``dqtrain_reset_mid_training``,
-                    slowly.                                                                                            ``dqtrain_leveling_hot_margin`` and
-                                                                                                                       ``dqtrain_mr4_change_during_training`` (make
-                                                                                                                       stress) were not run on this RTL.
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              ``dqtrain_leveling_hot_margin`` (make stress)
+                    slowly.                                                                                            was stopped unfinished, and
+                                                                                                                       ``dqtrain_reset_mid_training`` and
+                                                                                                                       ``dqtrain_mr4_change_during_training`` were
+                                                                                                                       not run on this RTL.
    DR-22  high      Set point T is trained and the chip stays at S     The correction is recomputed from the trained   ``dqtrain_drift_switch_back`` (make stress)
                     for 200 intervals under the fastest ramp. T is     baseline at every measurement by the taps-per-  trains SP0, stays at SP3 under the fastest
                     never marked stale, and a switch back to T         count multiply, and after every switch WRs      ramp and switches back under write traffic,

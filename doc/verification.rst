@@ -1063,8 +1063,10 @@ before they time DQT_BUSY. Run alone on one model build,
 ``dqtrain_fails_at_top_only`` passed in 3.70 ms of simulated time and
 ``dqtrain_retrain_fails_twice`` in 3.49 ms. ``dqtrain_ecc_on`` is a strict
 known failure, because the refresh checker's ``a_hold_engine_step`` fires on
-rank 0 of channel 0 at 2.07 ms. The cases still marked as not run were not
-run on this RTL.
+rank 0 of channel 0 at 2.07 ms. ``dqtrain_accuracy_top`` and
+``dqtrain_leveling_hot_margin`` were stopped unfinished after 27 and 20
+minutes of run time, and the cases still marked as not run were not run on
+this RTL.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

@@ -43,6 +43,7 @@ ERROR_LIMIT = ["+verilator+error+limit+4"]
 DQT_LEVEL_REF = ("refresh and ZQ calibration commands reach a rank in write "
                  "leveling during DQ training")
 DQT_UNRUN = "not run on this RTL"
+DQT_UNFINISHED = "not run to its end on this RTL"
 DQT_ECC_HOLD = ("a_hold_engine_step of the refresh checker fires on rank 0 of "
                 "channel 0 at 2.07 ms")
 
@@ -54,11 +55,11 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_LEVEL_REF),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], None),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_UNFINISHED),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
-    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNFINISHED),
 ]
 
 # The SP3 case clears TREFI.ALL_BANK and runs per-bank refresh at the hot
