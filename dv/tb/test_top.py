@@ -50,53 +50,29 @@ class KnownFailure(NamedTuple):
     reason: str
 
 
-# A data check of the reference model that found bytes no legal state holds
-MODEL_DATA = (r"read id 0x[0-9a-f]+ addr 0x[0-9a-f]+ AR cycle \d+, "
-              r"line 0x[0-9a-f]+ bytes \d+\.\.\d+")
-
-# Refresh and ZQ calibration commands reach a rank in write leveling during
-# DQ training, which the device model reports. The cases that share that
-# training and have not been run on this RTL are pinned to the same message.
-WR_LEVEL_COMMAND = r"WR_LEV: (REFPB|REFAB|ZQSTART|ZQLATCH) to rank \d in write leveling"
-
-DQT_LEVEL_REF = KnownFailure(
-    WR_LEVEL_COMMAND,
-    "refresh and ZQ calibration commands reach a rank in write leveling "
-    "during DQ training")
-DQT_RETRAIN = KnownFailure(
-    r"IRQ_STATUS\.DQT_FAIL not raised",
-    "write delays on the lane ports differ from the result registers after "
-    "initialization, and a failed retraining raises no DQT_FAIL")
-DQT_ABORT = KnownFailure(
-    MODEL_DATA,
-    "a host read returns wrong data, and the switch to SP1 after the DQ abort "
-    "sends no DQ training command")
+# DQ cases whose failure has been seen on this RTL
 DQT_INIT_LIMIT = KnownFailure(
     r"INIT_DONE not set after \d+ cycles",
     "the initialization with DQ training of the bring-up at SP3 at the hot "
     "rate does not set INIT_DONE within 4,000,000 cycles")
-DQT_NO_OUTCOME = KnownFailure(
-    r"INIT_DONE not set after \d+ cycles",
-    "stopped by hand without an outcome after 30 and 44 minutes of wall time")
-DQT_UNRUN = KnownFailure(
-    WR_LEVEL_COMMAND,
-    "not run on this RTL, and refresh and ZQ calibration commands can reach a "
-    "rank in write leveling during DQ training")
+DQT_ECC_HOLD = KnownFailure(
+    r"a_hold_engine_step",
+    "a_hold_engine_step of the refresh checker fires on rank 0 of channel 0 "
+    "at 2.07 ms, during the boot DQ training")
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
 # training before it fails.
 DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
-    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], DQT_NO_OUTCOME),
-    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], DQT_ABORT),
-    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_reset_mid_training",               [], None),
+    ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], None),
+    ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], None),
     ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_INIT_LIMIT),
-    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], DQT_RETRAIN),
-    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_UNRUN),
-    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], DQT_UNRUN),
+    ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], None),
+    ("test_dqtrain",    "dqtrain_drift_switch_back",                [], None),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
+    ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
 ]
 
 # The paydowns before and after the first training session, 660 ns at SP0,
@@ -259,6 +235,7 @@ CASES = [
     ("test_ordering",   "ordering_wrap_read_line_once",             [], None),
     ("test_starve",     "starve_head_random_reads_sp0",    ERROR_LIMIT, None),
     ("test_dqtrain",    "dqtrain_drift_short_run_switch",           [], None),
+    ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], None),
 ]
 
 # -----------------------------------------------------------------------------
