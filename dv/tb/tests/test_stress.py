@@ -1578,7 +1578,6 @@ if not cocotb.is_simulation:
     import pytest
     from test_top import (  # noqa: F401
         DQ_TRAINING_CASES,
-        DQT_UNRUN,
         KnownFailure,
         params,
         run_top,
@@ -1588,8 +1587,8 @@ if not cocotb.is_simulation:
     # The drift target at its full length, 200 measurements at the default
     # interval, which takes hours of run time
     DRIFT_LONG = [
-        ("test_dqtrain", "dqtrain_drift_tracking",  [], DQT_UNRUN),
-        ("test_dqtrain", "dqtrain_drift_untracked", [], DQT_UNRUN),
+        ("test_dqtrain", "dqtrain_drift_tracking",  [], None),
+        ("test_dqtrain", "dqtrain_drift_untracked", [], None),
     ]
 
     DQT_SWITCH_CHECK = KnownFailure(
