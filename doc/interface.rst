@@ -2172,7 +2172,10 @@ Registers
 The DQ training and tracking registers are listed in the following table,
 with the access types of section 11. STATUS gains [10] DQT_BUSY and
 [11] INIT_FAIL, and IRQ_STATUS and IRQ_ENABLE gain [14] DRIFT and
-[15] DQT_FAIL. Every field of DQT_CFG0 to DQT_CFG3 must hold still for the
+[15] DQT_FAIL. DQT_BUSY is high while any DQ training runs, and for a
+retraining from the cycle after the RETRAIN write until the retraining has
+ended, including the stop of traffic ahead of it. A CTRL.INIT_START while
+DQT_BUSY is high is refused. Every field of DQT_CFG0 to DQT_CFG3 must hold still for the
 whole of a training.
 
 .. table:: DQ training and tracking registers

@@ -109,6 +109,7 @@ module pdm_fsw (
     output wire        fsw_dqt_rank,
     output wire        fsw_dqt_run,
     output wire        fsw_dqt_busy,
+    output wire        fsw_dq_retraining,
     output wire        fsw_dqt_hold,
     output wire        fsw_dqt_commit,
     output wire        fsw_dqt_stale,
@@ -270,7 +271,6 @@ module pdm_fsw (
   // ===========================================================================
   wire fsw_dq_switch;
   wire fsw_dq_retrain_go;
-  wire fsw_dq_retraining;
   wire fsw_dq_at_init;
   wire fsw_dq_pass;
   wire fsw_dq_fail;

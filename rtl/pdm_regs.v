@@ -156,6 +156,7 @@ module pdm_regs (
     output wire [ 24:0] cfg_scrub_start,
     output wire [ 24:0] cfg_scrub_end,
     input  wire         fsw_dqt_busy,
+    input  wire         fsw_dq_retraining,
     input  wire         fsw_init_fail,
     input  wire         fsw_irq_dqt_fail,
     input  wire [  3:0] fsw_dqt_unusable,
@@ -355,6 +356,10 @@ module pdm_regs (
   wire [15:0] regs_ecc_limit;
   wire [PDM_DEBT_W-1:0] regs_ref_level;
   wire regs_fsw_busy;
+
+  // A retraining first stops traffic as a switch does, outside the training
+  // itself, so DQT_BUSY covers it from the RETRAIN write to its end.
+  wire regs_dqt_busy = fsw_dqt_busy || fsw_dq_retraining || regs_dqt_retrain;
   wire regs_init_refused;
 
   pdm_regs_global u_global (
@@ -368,7 +373,7 @@ module pdm_regs (
       .apb_pwdata          (apb_pwdata),
       .regs_usable_clear   (regs_usable_clear | fsw_dqt_unusable),
       .fsw_busy            (fsw_busy),
-      .dqt_busy            (fsw_dqt_busy || regs_dqt_retrain),
+      .dqt_busy            (regs_dqt_busy),
       .fsw_init_busy       (fsw_init_busy),
       .fsw_init_done       (fsw_init_done),
       .port_idle           (port_idle),
@@ -705,7 +710,7 @@ module pdm_regs (
     regs_status_word[PDM_STATUS_ECC_BUSY] = ecc_busy;
     regs_status_word[PDM_STATUS_FSW_BUSY] = regs_fsw_busy;
     regs_status_word[PDM_STATUS_SCRUB_ON] = |scrub_on;
-    regs_status_word[PDM_STATUS_DQT_BUSY] = fsw_dqt_busy || regs_dqt_retrain;
+    regs_status_word[PDM_STATUS_DQT_BUSY] = regs_dqt_busy;
     regs_status_word[PDM_STATUS_INIT_FAIL] = fsw_init_fail;
 
     regs_fsw_status_word = fsw_status & PDM_REG_FSW_STATUS_RO;

@@ -652,6 +652,7 @@ module pdm_top #(
   wire         fsw_dqt_rank;
   wire         fsw_dqt_run;
   wire         fsw_dqt_busy;
+  wire         fsw_dq_retraining;
   wire         fsw_dqt_hold;
   wire         fsw_dqt_commit;
   wire         fsw_dqt_stale;
@@ -1584,6 +1585,7 @@ module pdm_top #(
       .cfg_scrub_start       (cfg_scrub_start),
       .cfg_scrub_end         (cfg_scrub_end),
       .fsw_dqt_busy          (fsw_dqt_busy),
+      .fsw_dq_retraining     (fsw_dq_retraining),
       .fsw_init_fail         (fsw_init_fail),
       .fsw_irq_dqt_fail      (fsw_irq_dqt_fail),
       .fsw_dqt_unusable      (fsw_dqt_unusable),
@@ -1782,6 +1784,7 @@ module pdm_top #(
       .fsw_dqt_rank         (fsw_dqt_rank),
       .fsw_dqt_run          (fsw_dqt_run),
       .fsw_dqt_busy         (fsw_dqt_busy),
+      .fsw_dq_retraining    (fsw_dq_retraining),
       .fsw_dqt_hold         (fsw_dqt_hold),
       .fsw_dqt_commit       (fsw_dqt_commit),
       .fsw_dqt_stale        (fsw_dqt_stale),

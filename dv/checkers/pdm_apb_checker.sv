@@ -39,6 +39,7 @@ module pdm_apb_checker (
     input logic [31:0] ref_debt,
     input logic        regs_dqt_retrain,
     input logic        fsw_dqt_busy,
+    input logic        fsw_dq_retraining,
     input logic        fsw_irq_dqt_fail,
     input logic [ 1:0] chan_drift_limit
 );
@@ -200,7 +201,7 @@ module pdm_apb_checker (
   end
 
   assign init_open = !fsw_init_busy && !regs_init_start && !fsw_busy && !regs_fsw_req &&
-      !regs_cat_start && !fsw_dqt_busy && !regs_dqt_retrain &&
+      !regs_cat_start && !fsw_dqt_busy && !fsw_dq_retraining && !regs_dqt_retrain &&
       (!init_seen_q || (apb_pwdata[PDM_CTRL_BOOT_SP+:2] == fsw_run_sp)) &&
       (!fsw_init_done || (&port_idle && &chan_idle));
 
@@ -403,6 +404,7 @@ bind pdm_regs pdm_apb_checker u_pdm_apb_checker (
     .ref_debt         (ref_debt),
     .regs_dqt_retrain (regs_dqt_retrain),
     .fsw_dqt_busy     (fsw_dqt_busy),
+    .fsw_dq_retraining(fsw_dq_retraining),
     .fsw_irq_dqt_fail (fsw_irq_dqt_fail),
     .chan_drift_limit (chan_drift_limit)
 );

@@ -231,19 +231,9 @@ class DqBench:
         status = await self.env.read_reg(tb.REG_STATUS)
         return (status >> tb.STATUS_CUR_SP_LSB) & 3
 
-    async def wait_dqt(self, limit=4_000_000, rise=64, mark=None):
-        """Until STATUS.DQT_BUSY has been high and is low again. Given the
-        mark of a RETRAIN write, the wait first runs until the retraining
-        sends its first DQ training command on both channels, because
-        DQT_BUSY stays low while the retraining stops traffic."""
+    async def wait_dqt(self, limit=4_000_000, rise=64):
+        """Until STATUS.DQT_BUSY has been high and is low again."""
         env = self.env
-        start = env.cycle()
-        while mark is not None and not all(
-                any(c.name in MPC_DATA or (c.name == "MRW" and c.mrf == FIELD["WR_LEV"])
-                    for c in self.stream(mark, channel)) for channel in range(2)):
-            if env.cycle() - start > limit:
-                raise AssertionError(f"no DQ training command {limit} cycles after RETRAIN")
-            await ClockCycles(self.dut.clk, 16)
         start = env.cycle()
         seen = False
         while True:
@@ -634,7 +624,7 @@ async def dqtrain_leveling_hot_margin(dut):
                         | MARGIN_LEVEL << tb.CAT_CFG1_MARGIN_LSB)
     mark = bench.mark()
     await env.set_dqt(enable=True, drift=bench.drift_en, retrain=True)
-    if not await bench.wait_dqt(8_000_000, mark=mark):
+    if not await bench.wait_dqt(8_000_000):
         bench.problem("DQT_BUSY not seen after RETRAIN")
     await bench.check_training(BOOT, mark, "retraining at SP3 hot")
 
@@ -748,9 +738,8 @@ async def dqtrain_retrain_fails_twice(dut):
         env.devices[channel].set_dq_eyes(BOOT, rank, lanes["read"], lanes["write"],
                                          lanes["level"], closed_to_training=True)
     await bench.irq_bits(0xFFFF)
-    mark = bench.mark()
     await env.set_dqt(enable=True, drift=bench.drift_en, retrain=True)
-    if not await bench.wait_dqt(8_000_000, mark=mark):
+    if not await bench.wait_dqt(8_000_000):
         bench.problem("DQT_BUSY not seen after RETRAIN")
     if not int(dut.irq.value):
         bench.problem("irq low after the failed retraining with DQT_FAIL enabled")
@@ -803,7 +792,7 @@ async def dqtrain_ecc_on(dut):
     await bench.switch(0, trains=True)
     mark = bench.mark()
     await env.set_dqt(enable=True, drift=bench.drift_en, retrain=True)
-    if not await bench.wait_dqt(8_000_000, mark=mark):
+    if not await bench.wait_dqt(8_000_000):
         bench.problem("DQT_BUSY not seen after RETRAIN")
     await bench.check_training(0, mark, "retraining at SP0 with ECC on")
     await ClockCycles(dut.clk, 5000)

@@ -265,7 +265,7 @@ IRQ_DQT_FAIL = 1 << 15
 IRQ_ALL = 0xFFFF
 
 CAT_IRQ_INPUTS = {"fsw_irq_cat_done": 9, "fsw_irq_cat_fail": 10}
-DQ_INPUTS = ["fsw_dqt_busy", "fsw_init_fail", "fsw_irq_dqt_fail", "fsw_dqt_unusable",
+DQ_INPUTS = ["fsw_dqt_busy", "fsw_dq_retraining", "fsw_init_fail", "fsw_irq_dqt_fail", "fsw_dqt_unusable",
              "fsw_dqt_hold", "fsw_dqt_commit", "fsw_dqt_stale", "fsw_dqt_sp", "chan_dqt_res_wl",
              "chan_dqt_res_wr", "chan_dqt_res_rd", "chan_dqt_res_rd_vref", "chan_dqt_res_vref_dq",
              "chan_dqt_res_base", "fsw_dqt_fail_valid", "fsw_dqt_fail_sp", "fsw_dqt_fail_chan",
@@ -2290,6 +2290,18 @@ async def regs_dq_retrain(dut):
     await env.expect(0x010, IRQ_INIT_DONE | IRQ_INIT_REFUSED, "INIT_START refused")
     await env.expect(0x008, 0x0431, "STATUS with DQT_BUSY")
     dut.fsw_dqt_busy.value = 0
+
+    # A retraining stopping traffic ahead of its training counts as DQ training
+    await FallingEdge(dut.clk)
+    dut.fsw_dq_retraining.value = 1
+    await env.write(0x010, IRQ_INIT_REFUSED)
+    await env.write(0x004, 0x0707)
+    await ClockCycles(dut.clk, 3)
+    assert len(env.init_pulses) == 0, "INIT_START accepted while a retraining stops traffic"
+    await env.expect(0x010, IRQ_INIT_DONE | IRQ_INIT_REFUSED, "INIT_START refused")
+    await env.expect(0x008, 0x0431, "STATUS with DQT_BUSY during a retraining")
+    await FallingEdge(dut.clk)
+    dut.fsw_dq_retraining.value = 0
     dut.fsw_init_fail.value = 1
     await env.expect(0x008, 0x0831, "STATUS with INIT_FAIL")
     await env.write(0x004, 0x0707)
