@@ -35,18 +35,20 @@ Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
 the performance figures. The block is at release 1.0 with two later changes.
-The scheduler's starvation bound now has a finite figure at every set point:
-the head's command is held until it is accepted, refresh that the debt does
-not force yields to a waiting head, and each set point chooses per-bank or
+The scheduler's starvation bound has a finite figure at every set point: the
+head's command is held until it is accepted, the other rank's column commands
+are kept off while the head waits for its own, refresh that the debt does not
+force yields to a waiting head, and each set point chooses per-bank or
 all-bank refresh (TREFI.ALL_BANK). Its proof is a chain of links of which
 some are proven and some argued only (see the known issues). DQ training and
 drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
-tested by their unit benches. At the top level drift tracking is measured
-from DQ results that software restores, and the throughput targets hold with
-it on. Every top-level case that trains DQ still fails, the first of them in
-write leveling, where refresh and ZQ calibration commands reach the rank, and
-these cases run in `make stress`, outside CI. No
-new release is named until that feature is complete.
+tested by their unit benches. Refresh, MRR and ZQ calibration are kept off a
+rank in write leveling. At the top level drift tracking is measured from DQ
+results that software restores, and the throughput targets hold with it on.
+Of the top-level cases that train DQ, which run in `make stress` outside CI,
+some pass and others still fail or were not run to their end (known issues),
+so the accuracy targets of DQ training are not measured. No new release is
+named until that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -64,7 +66,7 @@ new release is named until that feature is complete.
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
-| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; fails at the top level in write leveling (known issues) |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level some cases pass and others fail, accuracy not measured (known issues) |
 | Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
 
 ## Build and test
