@@ -137,10 +137,16 @@ refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
-writes to one read with page locality across the four ports. The ECC-off
-cases count data beats on both channels. In the first the port streams use
-banks of their own, and in the second BANK_XOR spreads them over every bank of
-both ranks so that they collide in banks. The ECC-on case runs the traffic of
+writes to one read with page locality across the four ports. SP0 holds the
+minimums of an 8 Gb x16 LPDDR4X-3200 device in 2.5 ns cycles: tRCD 8, tRPpb 8,
+tRPab 9, tRAS 17, tRC 24, tRRD 4, tFAW 16, tCCD 4, tRTRS 5, tRTP 5, tWRPRE 16,
+tRTW 9, tWTR 12, tWTRR 1 and WL 4, with per-bank refresh (TREFI 195, tRFCpb
+56). The ECC-off cases count data beats on both channels. In the first every
+port writes a sequential stream through one bank of rank 0 and reads another
+through a second bank of its own (banks P and P + 4 for port P), with 16
+writes and 8 reads outstanding, so reads and writes never share a bank. In the
+second BANK_XOR spreads the streams over every bank of both ranks so that they
+collide in banks. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
 rows on all four ports. The two cases with drift tracking on run the traffic
@@ -400,15 +406,18 @@ can use them.
 `make pnr` lays out each unit alone with the stock OpenROAD flow for ASAP7,
 from one set of flow settings (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`). The
 clock is 2.5 ns and every port but the clock carries a 0.5 ns input or output
-delay. Only `rst_n` is a false path, because it comes from the reset
-synchronizer of `pdm_top`. A unit of fewer than 40,000 cells is laid out
+delay for setup. For hold an input carries 32 ps, the fastest clock-to-Q of
+the platform's flops, and an output zero. `rst_n` comes from the reset
+synchronizer of `pdm_top` and is released on a `clk` edge, so its release is
+timed as recovery and removal at every asynchronous clear on the reset tree
+that the flow builds. A unit of fewer than 40,000 cells is laid out
 whole, and a larger one at a reduced size set by its parameters. After the
 final stage the routed design is timed on the extracted parasitics at the
 slow (WC) and fast (BC) corners, and `make pnr-summary` reads the flow's
 reports into the table below. It fails on a missing report, section or line
 it cannot parse. A unit passes with every signal net routed, no violation
-left by the detail router and no negative setup or hold slack at either
-corner.
+left by the detail router, and no negative setup, hold, recovery or removal
+slack at either corner, with at least one recovery and one removal check.
 
 The units below were laid out by `make pnr` at the commit given for each
 and tabled by `make pnr-summary` at that commit. The ECC and DFI units hold two RAM
@@ -565,7 +574,7 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds of DQ training (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. Refresh, MRR and ZQ calibration are kept off a rank in write leveling (the design review row DR-21). A switch that follows the abort of a failed DQ training trains its own target, which the switch to SP1 of `dqtrain_fails_at_top_only` needs (`test_dq_switch_after_abort` of the DQ training unit folder). STATUS.DQT_BUSY follows `fsw_dqt_busy` and the cycle after a RETRAIN write, so it is low while a retraining stops traffic (switch steps 2 and 3), and software that polls it right after the write can take the retraining as ended before it has begun. The RETRAIN cases therefore wait for the first training command before they time DQT_BUSY. Run alone on one model build, `dqtrain_fails_at_top_only` and `dqtrain_retrain_fails_twice` passed (3.70 ms and 3.49 ms simulated). `dqtrain_ecc_on` is a strict known failure, because the refresh checker's `a_hold_engine_step` fires on rank 0 of channel 0 at 2.07 ms. `dqtrain_accuracy_top` and `dqtrain_leveling_hot_margin` were stopped unfinished after 27 and 20 minutes of run time on a loaded machine, and the cases marked as not run were not run on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
+| DQ training at the top level | The ten top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), and all but one are strict known failures. The refresh engine takes the trainer's per-rank leveling hold (`dqt_lev_hold`), and `dqtrain_init_and_untrained_switch`, which failed in write leveling at 1.15 ms simulated, passes in runs of the case alone with the leveling hold (2.77 ms simulated, 453 s on a loaded machine) and with the all-bank pull-in fix as well (110 s). A REFPB of the rank may still be within tRFCpb at the leveling entry, which the device model allows. `dqtrain_reset_mid_training` was stopped without an outcome after 44 minutes of wall time with the leveling hold and after 30 minutes with the all-bank fix as well. `dqtrain_leveling_hot_margin` fails in its bring-up, because INIT_DONE is not set within 4,000,000 cycles (80 ms simulated, 2,549 s). Neither run kept a log, so whether these two pass write leveling is not known. `dqtrain_retrain_fails_twice` finds the lane-port write delays different from the result registers after initialization and no DQT_FAIL, STALE or log entry after the retraining with closed eyes, and `dqtrain_fails_at_top_only` meets its abort checks (status, interrupts, return to SP3, USABLE, failure log) but then reads wrong data at a host port and sees no DQ training in the later switch to SP1. The other five were not run on this RTL. The leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
 | Drift tracking | Tracker commands are taken after the sequencer and urgent refresh, ahead of the scheduler. An OSC_STOP made late by a sequencer or urgent refresh command, or by a refresh MRR, ZQLATCH or REFAB of its rank just before it, ends the measurement, whose count is never read, and the rank is measured again at once. Nothing bounds how often such retries recur under refresh, so with every run late the starvation bound of SP0 and SP3 has no finite figure (Remaining proofs). After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and no formal harness drives the write hold (the scheduler, withdrawal and lane harnesses tie it to zero). The short drift cases and the tracking throughput cases of `make test` start from restored DQ results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes (commit c3bfaf6) OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
