@@ -56,13 +56,14 @@ the following table with the test or run that covers each one.
                     timers allows a column command only every five or                                                  the slow-corner timing of the pick path (make
                     six cycles.                                                                                        synth)
    DR-7   medium    A fill returns eight sectors in four cycles, but   ECC cache data in two banks split on sector     ``ecc_review_dr7_fills_and_writes`` and
-                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded two-entry queue.        ``ecc_throughput_sp0`` (make test), the ECC
-                                                                                                                       cache unit case ``dr7_fill_collision``, and
-                                                                                                                       the bound ECC assertions
-                                                                                                                       ``a_fill_beat_written`` and
+                    one 1R1W macro writes one sector a cycle.          bit 0, with a forwarded four-entry queue that   ``ecc_throughput_sp0`` (make test), the ECC
+                                                                       holds WRs while nearly full.                    cache unit cases ``dr7_fill_collision`` and
+                                                                                                                       ``fill_burst_writes``, the proof ``ecc_queue``
+                                                                                                                       (make formal), and the bound ECC assertions
+                                                                                                                       ``a_fill_beat_written``,
                                                                                                                        ``a_queue_no_overflow`` (no fill beat or
                                                                                                                        sector write dropped, the queue never
-                                                                                                                       overflows)
+                                                                                                                       overflows) and ``a_wr_hold_bound``
    DR-8   high      Two reads miss and their fills, in each other's    Fills and write-backs are allocated with the    ``ecc_review_dr8_crossed_banks`` (make test)
                     banks, enter later and younger. The reads turn     line and older than it, the fill is a blocker,  with a short starvation threshold, the
                     urgent and hold the banks their fills need.        and blocked entries hold nothing.               scheduler unit case ``ecc_dr8_crossed_fills``,
@@ -226,14 +227,15 @@ the case passed on the commit named.
                     to a REFPB, MRR or ZQ command, which the device    refresh margin, as CA training does, with       exit MRW to a rank in leveling.
                     does not accept while it levels. Holding them      refresh pulled in first and every command but   ``test_leveling_sessions`` of the trainer unit
                     instead for a whole leveling pass of 64 taps       the exit MRW kept from the rank while it        bench and ``test_leveling_hold`` of the
-                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass. At the top
-                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  ``dqtrain_init_and_untrained_switch`` (make
-                    returns through a read path set to a sweep point,  with derating from the start of the training    stress) is not a known failure.
-                    so the rate is misread and refresh can run too     until its first MR4 read after it.              ``dqtrain_leveling_hot_margin`` (make stress)
-                    slowly.                                                                                            was stopped unfinished, and
-                                                                                                                       ``dqtrain_reset_mid_training`` and
-                                                                                                                       ``dqtrain_mr4_change_during_training`` were
-                                                                                                                       not run on this RTL.
+                    outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass, and the refresh
+                    rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  checker asserts ``a_lev_only_mrw``. At the top
+                    returns through a read path set to a sweep point,  with derating from the start of the training    ``dqtrain_init_and_untrained_switch`` (make
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              stress) passes. ``dqtrain_reset_mid_training``
+                    slowly.                                                                                            gave no outcome in 44 minutes, and
+                                                                                                                       ``dqtrain_leveling_hot_margin`` does not set
+                                                                                                                       INIT_DONE in its bring-up.
+                                                                                                                       ``dqtrain_mr4_change_during_training`` (make
+                                                                                                                       stress) was not run on this RTL.
    DR-22  high      Set point T is trained and the chip stays at S     The correction is recomputed from the trained   ``dqtrain_drift_switch_back`` (make stress)
                     for 200 intervals under the fastest ramp. T is     baseline at every measurement by the taps-per-  trains SP0, stays at SP3 under the fastest
                     never marked stale, and a switch back to T         count multiply, and after every switch WRs      ramp and switches back under write traffic,
@@ -248,11 +250,8 @@ the case passed on the commit named.
    DR-23  medium    Software retrains the running set point S after a  The results and VREF(DQ) are saved before the   ``dqtrain_retrain_fails_twice`` (make test)
                     drift limit, and both attempts fail in the write   retraining and restored on a second failure. S  retrains with closed eyes and reads back every
                     eye. VREF(DQ) of rank 0 is left at the last sweep  stays usable and is marked stale, and the       line written afterwards, with status and
-                    code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It waits for the first
-                    to, and traffic resumes on the settings of the                                                     training command of the retraining before it
-                    sweep.                                                                                             times DQT_BUSY, which is low while the
-                                                                                                                       retraining stops traffic. Run alone it passed
-                                                                                                                       in 3.49 ms of simulated time. The sequencer
-                                                                                                                       unit bench checks the restore against its
+                    code, S is marked unusable with nowhere to return  training-failure interrupt is raised.           interrupt checked. It passed in a run of the
+                    to, and traffic resumes on the settings of the                                                     case alone (3.49 ms simulated). The sequencer
+                    sweep.                                                                                             unit bench checks the restore against its
                                                                                                                        stand-ins (``test_dq_retrain``).
    =====  ========  =================================================  ==============================================  ==============================================
