@@ -565,7 +565,7 @@ remain argued are listed in the known issues.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh faults seen at the top | Two more top-level cases of `make test` fail. `training_hot_long_ack_to_ready` is an expected failure (`EXPECTED_FAILURES` of `dv/tb/test_top.py`, matched on the device model's refresh burst message): at 53.8 us the device model counts 136 per-bank refreshes of a rank in 2 x tREFI on both channels, above its limit of 128. A run of the case alone with the device model's window written out (a debug change that was not kept) showed 10 REFABs at SP3 from 46.2 us (the paydown before the first session), the session at SP0 from 50.5 us to 51.2 us, and 7 REFABs from 52.2 us. By the count rule the clock change into the session (acknowledge to ready 500 ns, 200 SP0 edges each counted at the 20 ns period of SP3) counts about 33 ticks at the quarter rate in 500 ns, of which about 4 are owed, so about 29 of the 136 are refreshes the device does not owe (computed from the periods, not measured). The design follows the count rule of the interface specification (section 7.7) and the device model follows its burst limit (section 5.3), but the MARGIN rule there assumes one paydown per window, which a session shortened by that excess breaks. No fix was made, because it needs a decision on that rule. `urgent_refpb_row_misses_sp3` is a strict known failure and clears TREFI.ALL_BANK of SP3 and runs per-bank refresh at the hot rate with two ranks, which the programming rule of ALL_BANK forbids, so `a_starve_bound` fires. The case predates that rule and was not reworked. |
-| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The drift terms follow the revised tracker, whose commands go ahead of the scheduler's. With the tracker of this RTL, taken only in free cycles, `X_d` has no finite value. The tabled figures take no late stop of OSC_STOP. Late stops are limited only by the commands that cause them, and with every run of a measurement late SP0 and SP3 have no finite figure (both calculators, model tests of `make test`). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
+| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of a run of fill beats, and a run of fill beats is limited by the eight channel-pool entries, but that argument is not written into the bound. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift` and `pdm_dqtrain`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_dqdrift, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
@@ -574,8 +574,8 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The ten top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), and all but one are strict known failures. The refresh engine takes the trainer's per-rank leveling hold (`dqt_lev_hold`), and `dqtrain_init_and_untrained_switch`, which failed in write leveling at 1.15 ms simulated, passes in runs of the case alone with the leveling hold (2.77 ms simulated, 453 s on a loaded machine) and with the all-bank pull-in fix as well (110 s). A REFPB of the rank may still be within tRFCpb at the leveling entry, which the device model allows. `dqtrain_reset_mid_training` was stopped without an outcome after 44 minutes of wall time with the leveling hold and after 30 minutes with the all-bank fix as well. `dqtrain_leveling_hot_margin` fails in its bring-up, because INIT_DONE is not set within 4,000,000 cycles (80 ms simulated, 2,549 s). Neither run kept a log, so whether these two pass write leveling is not known. `dqtrain_retrain_fails_twice` finds the lane-port write delays different from the result registers after initialization and no DQT_FAIL, STALE or log entry after the retraining with closed eyes, and `dqtrain_fails_at_top_only` meets its abort checks (status, interrupts, return to SP3, USABLE, failure log) but then reads wrong data at a host port and sees no DQ training in the later switch to SP1. The other five were not run on this RTL. The leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. Earlier stops are fixed: the channels take only the DRAM reset steps as initialization, so refresh runs beside the boot DQ training (`a_init_cmd_kind`), the trainer issues on the timing ready of the cycle before its decision (`a_trfcab` about 30 us in), every DQ training ends with the refresh quiet wait of switch step 2 before its timing load and before the clock change of an abort, and the first MRW of a DQ training after a switch waits four cycles after the load (`a_quiet_after_load`). Whether the device holds the trained VREF(DQ) after initialization was not read from any finished run. |
-| Drift tracking | Tracker commands are taken after the sequencer and urgent refresh, ahead of the scheduler. An OSC_STOP made late by a sequencer or urgent refresh command, or by a refresh MRR, ZQLATCH or REFAB of its rank just before it, ends the measurement, whose count is never read, and the rank is measured again at once. Nothing bounds how often such retries recur under refresh, so with every run late the starvation bound of SP0 and SP3 has no finite figure (Remaining proofs). After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. The unit benches check each rule against their own stand-ins for the scheduler, the tracker and the register block, and no formal harness drives the write hold (the scheduler, withdrawal and lane harnesses tie it to zero). The short drift cases and the tracking throughput cases of `make test` start from restored DQ results and pass at commits 98e61a2 and 47b8f91. Before the drift fixes (commit c3bfaf6) OSC_STOP came up to 62 cycles past RUN under traffic in `dqtrain_drift_tracking_short`, the correction moved the write delay by 13 to 15 taps and WRs left the write eye. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. In runs of the cases alone on the RTL of this landing, apart from the last sequencer and register changes, `dqtrain_init_and_untrained_switch` and `dqtrain_fails_at_top_only` passed. `dqtrain_ecc_on` fails because the refresh checker's `a_hold_engine_step` fires on rank 0 of channel 0 at 2.07 ms, during the boot DQ training, and `dqtrain_leveling_hot_margin` fails because its bring-up at SP3 at the hot rate does not set INIT_DONE within 4,000,000 cycles. Both are known failures pinned to those messages, and neither cause was traced. `dqtrain_accuracy_top`, `dqtrain_reset_mid_training`, `dqtrain_mr4_change_during_training`, `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back` were not run to their end on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are not measured. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| Drift tracking | A run is the largest of RUN, four cycles and the set point's tMRW, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank. Such a give-up raises no status bit or interrupt. The tMRW floor of the run is read from the register of the running set point, while the timing engine uses its copy from the last load, so the two differ if software rewrites that register while the set point runs. The trainer's baseline measurement still starts a rank again after a late stop with no limit. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
