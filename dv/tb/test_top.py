@@ -115,15 +115,6 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
     "take 44 % of the data beats, so host beats stay below the 68 % target")
 
-# The SP3 case refreshes by REFAB bursts, as the programming rule of
-# TREFI.ALL_BANK requires there
-URGENT_SP3_LATE = KnownFailure(
-    r"SP3: \d+ of \d+ urgent waits past the bound, first on channel \d from cycle "
-    r"\d+ \(fallback",
-    "with all-bank refresh of two ranks at SP3 at the hot rate under row misses, "
-    "a rank's debt reaches the fallback level and its REFAB comes later than "
-    "the urgent refresh bound")
-
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -249,7 +240,7 @@ CASES = [
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_on",          [], None),
     ("test_ecc_mode",   "ecc_mode_change_w_before_aw_off",         [], None),
     ("test_urgent_refresh", "urgent_refpb_row_misses_sp0",         [], None),
-    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], URGENT_SP3_LATE),
+    ("test_urgent_refresh", "urgent_refpb_row_misses_sp3",         [], None),
     ("test_starve",     "starve_row_misses_sp3_hot",               [], None),
     ("test_starve",     "starve_row_misses_sp0_hot",               [], None),
     ("test_train_margin", "training_margin_beyond_paydown",        [], None),

@@ -124,10 +124,21 @@ class UrgentMeter:
 
     The device model accrues its debt against its own interval (488 ns at
     1x). The specification's debt counts the programmed TREFI instead, so it
-    is the device model's accrued intervals scaled by the ratio of the two.
-    Its ticks may lie up to one interval apart from the controller's, so a
-    wait is started only at a debt one above each level of the
-    specification. That can start a wait late, never early."""
+    is the device model's accrued intervals scaled by the ratio of the two,
+    less the refreshes that the meter counts on the PHY command port. Its
+    ticks may lie up to one interval apart from the controller's, so a wait
+    is started only at a debt one above each level of the specification.
+
+    The device model starts its debt at the ZQLATCH of initialization, and
+    rank 0 is calibrated first, while the controller counts from traffic
+    enable. This debt of rank 0 therefore runs a few intervals ahead of the
+    specification's, and a wait can start early. That lengthens the delay
+    measured, which makes the check stricter.
+
+    The device model drops credit beyond its pull-in limit of 64, and the
+    programmed interval, shorter than the device's, takes the device that far
+    ahead before the end of the SP3 run. Its refresh count would then run
+    ahead of the controller's debt, so the meter keeps its own."""
 
     def __init__(self, env, rank, ratio, urgent):
         self.env = env
@@ -137,21 +148,24 @@ class UrgentMeter:
         self.armed = False
         self.waits = [None, None]
         self.records = []
+        self.refreshes = [[0, 0], [0, 0]]
         self.peak = 0
         self.stray = []
         for phy in env.phys:
             phy.core.listeners.append(self.command)
         self.task = cocotb.start_soon(self.sample())
 
-    def debts(self, device, rank_index, time):
+    def debts(self, channel, rank_index, time):
         """Device debt and specification debt of a rank, without accruing."""
+        device = self.env.devices[channel]
         rank = device.ranks[rank_index]
         if rank.debt_time is None:
             return 0, 0
         accrued = rank.debt_acc + (time - rank.debt_time) / \
             device._interval(rank)
         native = floor(accrued + EPS) - rank.refs
-        counted = floor(accrued * self.ratio + EPS) - rank.refs
+        counted = floor(accrued * self.ratio + EPS) - \
+            self.refreshes[channel][rank_index]
         return native, counted
 
     def begin(self, channel, cycle, debt, cause):
@@ -160,10 +174,12 @@ class UrgentMeter:
                                "zqlatch": 0, "fallback": cause == "fallback"}
 
     def command(self, channel, time, name, rank, mrf, mrv):
+        refresh = name in ("REFPB", "REFAB")
+        if refresh:
+            self.refreshes[channel][rank] += 8 if name == "REFAB" else 1
         if not self.armed:
             return
         wait = self.waits[channel]
-        refresh = name in ("REFPB", "REFAB")
         if rank != self.rank:
             if wait is not None and refresh:
                 wait["others"] += 1
@@ -178,10 +194,7 @@ class UrgentMeter:
                                      delay=cycle - wait["start"], name=name))
             self.waits[channel] = None
 
-        # The refresh is counted by the device model after this call
-        device = self.env.devices[channel]
-        _, counted = self.debts(device, rank, time)
-        counted -= 8 if name == "REFAB" else 1
+        _, counted = self.debts(channel, rank, time)
         if counted >= self.urgent + 1:
             self.begin(channel, cycle + 1, counted, "after refresh")
 
@@ -196,7 +209,7 @@ class UrgentMeter:
             cycle = env.cycle()
             for channel, device in enumerate(env.devices):
                 for rank in range(device.rank_count):
-                    native, counted = self.debts(device, rank, time)
+                    native, counted = self.debts(channel, rank, time)
                     self.peak = max(self.peak, native)
                     if rank != self.rank:
                         continue
@@ -225,13 +238,14 @@ async def urgent_case(dut, sp, seed):
     timing = spec.timing_registers(sp)
     timing["TREFI"] = TREFI[sp]
     env.set_temperature(CODE_HOT)
-    await env.initialize()
 
     # The specification's per-bank interval against the device model's, the
-    # same ratio at every rate
+    # same ratio at every rate. The meter counts every refresh from the start.
     period = Fraction(str(spec.SET_POINTS[sp]["period_ns"]))
     native = Fraction(spec.DEVICE["tREFIpb"][0])
     ratio = float(native / (TREFI[sp] * period))
+    meter = UrgentMeter(env, RANK, ratio, URGENT[sp])
+    await env.initialize()
 
     # Every rank must run at the hot rate before the meter starts
     start = env.cycle()
@@ -240,7 +254,14 @@ async def urgent_case(dut, sp, seed):
         assert env.cycle() - start < SETTLE_LIMIT, "hot rate not read by MR4"
         await ClockCycles(dut.clk, 64)
 
-    meter = UrgentMeter(env, RANK, ratio, URGENT[sp])
+    # Both counts agree while the device has dropped no credit
+    for channel, device in enumerate(env.devices):
+        for rank in range(device.rank_count):
+            own = device.ranks[rank].refs
+            assert meter.refreshes[channel][rank] == own, (
+                f"channel {channel} rank {rank}: {meter.refreshes[channel][rank]} "
+                f"refreshes counted on the PHY command port, {own} by the device")
+
     streams = MissStreams(env, seed)
     streams.start()
     meter.armed = True
