@@ -146,7 +146,13 @@ port writes a sequential stream through one bank of rank 0 and reads another
 through a second bank of its own (banks P and P + 4 for port P), with 16
 writes and 8 reads outstanding, so reads and writes never share a bank. In the
 second BANK_XOR spreads the streams over every bank of both ranks so that they
-collide in banks. The ECC-on case runs the traffic of
+collide in banks. In the mixed-stream case every port runs one sequential
+stream of single-line bursts through a row of bank P and then the same row of
+bank P + 4, each a write with probability 2/3, with 16 writes and 16 reads
+outstanding, so reads and writes share rows, and the window starts 3,000
+cycles after the traffic. The case with missing ECC lines runs the ECC-on
+traffic at random columns of the open rows, so its streams keep twice as many
+ECC lines in use as the ECC line cache holds. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
 rows on all four ports. The two cases with drift tracking on run the traffic
@@ -160,7 +166,9 @@ gave the same figures at the earlier commits 47b8f91 and 98e61a2.
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, one mixed stream per port | `throughput_sp0_mixed_stream` | 80 % | 93.4 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, ECC lines missing | `ecc_throughput_sp0_misses` | 68 % | 41.6 %, known failure |
 | Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on | `throughput_sp0_tracking` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
