@@ -360,7 +360,10 @@ The switch cases are listed in the following table.
    switch_abort_ref_wait                       MRR responses held back by the testbench, REF_WAIT
                                                time-out 0: abort in step 3
    switch_abort_drain                          read-only traffic at a read latency of 50 cycles,
-                                               DRAIN time-out 0: abort in step 4
+                                               an MR4 read answered 1.5 us after the paydown
+                                               ends, so reads run through the refresh wait, a RD
+                                               in flight past the time-out, DRAIN time-out 0:
+                                               abort in step 4
    switch_abort_no_ack_from_sp0                SP0 to SP2 without an acknowledge: abort in step
                                                5, withdrawal inside the window of the ACK field,
                                                return through SP3 (DR-16)

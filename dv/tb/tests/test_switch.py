@@ -829,6 +829,17 @@ async def abort_bench(dut, boot, seed, **options):
     return bench
 
 
+def hold_mrr_responses(env):
+    """Withhold every MRR response while the returned flag is set."""
+    held = {"on": True}
+    for phy in env.phys:
+        core = phy.core
+        answer = core.mrr_response
+        core.mrr_response = (lambda cycle, answer=answer:
+                             None if held["on"] else answer(cycle))
+    return held
+
+
 async def abort_then_switch(bench, target):
     """Traffic completes with its data, then the same switch succeeds."""
     await bench.env.set_switch_timeouts(ack=SHORT, ready=SHORT, withdraw=SHORT)
@@ -885,12 +896,7 @@ async def switch_abort_ref_wait(dut):
     await bench.run_for(2000)
 
     # MRR responses held back keep refresh busy after the hold-off
-    held = {"on": True}
-    for phy in env.phys:
-        core = phy.core
-        answer = core.mrr_response
-        core.mrr_response = (lambda cycle, answer=answer:
-                             None if held["on"] else answer(cycle))
+    held = hold_mrr_responses(env)
     await bench.wait_pending_mrr()
     await env.set_switch_timeouts(ref_wait=0, ack=SHORT, ready=SHORT,
                                   withdraw=SHORT)
@@ -903,18 +909,55 @@ async def switch_abort_ref_wait(dut):
 async def switch_abort_drain(dut):
     bench = await abort_bench(dut, boot=3, seed=54)
     env = bench.env
+    period = spec.SET_POINTS[3]["period_ns"]
 
-    # Read-only traffic at 50 cycles of read latency (1 us at SP3) keeps
-    # returns in flight for the whole drain time-out.
+    # Read-only traffic at 50 cycles of read latency (1 us at SP3)
+    latency = 50
     for phy in env.phys:
-        phy.rd_latency = 50
+        phy.rd_latency = latency
     bench.traffic.write_share = 0.0
     bench.traffic.limit = 10
     bench.traffic.start()
     await bench.run_for(3000)
+
+    reads = []
+    for phy in env.phys:
+        phy.core.listeners.append(
+            lambda channel, time, name, *fields: name == "RD" and reads.append(time))
+
+    # The all-bank pull-in holds every bank of both ranks through its REFAB
+    # burst, which outlasts the read latency, so every return would finish in
+    # the paydown. An MR4 read left unanswered until 1.5 us after the paydown
+    # keeps the refresh wait open, with no bank held, and reads run into the
+    # drain.
+    held = hold_mrr_responses(env)
+    await bench.wait_pending_mrr()
     await env.set_switch_timeouts(drain=0, ack=SHORT, ready=SHORT,
                                   withdraw=SHORT)
+    release = {}
+
+    # Wait for -7, not -8, because the device model's debt of a rank has
+    # been seen at -7 once the paydown had ended
+    async def answer_after_paydown():
+        while peak_debt(env, bench.now_ns()) > -7:
+            await ClockCycles(dut.clk, 2)
+        await bench.run_for(1500)
+        release["time"] = bench.now_ns()
+        held["on"] = False
+
+    answering = cocotb.start_soon(answer_after_paydown())
     await bench.abort(0, tb.ABORT_STEP_DRAIN)
+    assert answering.done(), "the switch ended with the MRR responses held"
+
+    # Last RD before the answer returns later than a DRAIN time-out plus
+    # eight cycles after it
+    answered = release["time"]
+    last = max((time for time in reads if time <= answered), default=None)
+    window = latency * period - TICK_NS - 8 * period
+    assert last is not None and answered - last < window, (
+        f"last RD {last} ns before the MRR answer at {answered:.1f} ns, "
+        f"more than {window:.1f} ns before it")
+
     await bench.traffic.stop()
     latency = max(point["rd_latency"] for point in spec.SET_POINTS)
     for phy in env.phys:
