@@ -210,13 +210,15 @@ module pdm_port_wr #(
 
   // The first line of a burst that wraps back into it is parked at its line
   // end and resumed before the last beats, so the line is sent once with
-  // the bytes of both parts.
+  // the bytes of both parts. A resume is taken only after the first beat,
+  // because the start line register still holds the previous burst's start
+  // line during that beat.
   wire port_asm_park;
   wire port_asm_resume;
 
   assign port_asm_park = port_asm_line_end && port_asm_reenter && port_asm_first;
-  assign port_asm_resume = port_asm_line_end && port_asm_reenter && !port_asm_last
-                        && (port_asm_next_low[11:6] == port_asm_start_q);
+  assign port_asm_resume = port_asm_line_end && port_asm_reenter && !port_asm_first
+                        && !port_asm_last && (port_asm_next_low[11:6] == port_asm_start_q);
 
   // Merge the beat into its 16-byte slot of the line
   wire [PDM_LINE_MASK_W-1:0] port_asm_beat_mask;

@@ -563,3 +563,41 @@ async def wrap_throughput(dut):
     if beats != 512 or cycles > 512 + 16:
         raise ModelError(f"R throughput, WRAP bursts: {beats} beats in {cycles} cycles")
     report(env, "wrap_throughput")
+
+
+async def send_write_lanes(env, awid, addr, length, size, burst, strobes):
+    """A write with the given strobe on each beat and random data."""
+    aw = env.aw_src._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, addr, length, size, burst
+    await env.aw_src.send(aw)
+    for index, strobe in enumerate(strobes):
+        w = env.w_src._transaction_obj()
+        w.wdata = env.rng.getrandbits(128)
+        w.wstrb = strobe
+        w.wlast = int(index == length)
+        await env.w_src.send(w)
+
+
+@cocotb.test()
+async def wrap_park_after_other_start(dut):
+    """A WRAP burst whose first line end leads into the start line of the
+    burst before it writes only its own bytes there."""
+    env = PortEnv(dut, SEED + 14, 1, 2, 0)
+    await env.start()
+    env.raw_drivers(0, 0, 0, 0, 0)
+    base = WRAP_BASE + 0x4_0000
+
+    # Parks bytes 8 to 15 of line base
+    await send_write_lanes(env, 0, base + 0x08, 15, 3, BURST_WRAP, [0xFF00] + [0xFFFF] * 15)
+
+    # Starts in line base + 0x100
+    await send_write_lanes(env, 0, base + 0x110, 0, 4, BURST_INCR, [0xFFFF])
+
+    # Leaves line base + 0x140 for line base + 0x100 after its first beat,
+    # and leaves bytes 8 to 15 of line base + 0x100 without strobes
+    await send_write_lanes(env, 0, base + 0x170, 7, 4, BURST_WRAP,
+                           [0xFFFF, 0x00FF] + [0xFFFF] * 6)
+    await env.wait_done()
+    await send_read(env, 0, base + 0x100, 3, 4, BURST_INCR)
+    await env.wait_done()
+    report(env, "wrap_park_after_other_start")

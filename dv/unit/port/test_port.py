@@ -40,7 +40,7 @@ CHECKERS = [
 ]
 TESTS = ["raw_mixed", "raw_decerr", "raw_ordering", "carve_ecc_on", "carve_ecc_on_rows16",
          "carve_ecc_off", "slverr_lines", "master_incr", "throughput", "w_ahead_of_held_aw",
-         "wrap_lines", "wrap_throughput"]
+         "wrap_lines", "wrap_throughput", "wrap_park_after_other_start"]
 COVER_TESTS = ["cover_decerr_one_rank_rows15"]
 
 
