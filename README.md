@@ -427,19 +427,35 @@ it cannot parse. A unit passes with every signal net routed, no violation
 left by the detail router, and no negative setup, hold, recovery or removal
 slack at either corner, with at least one recovery and one removal check.
 
-The units below were laid out by `make pnr` at the commit given for each
-and tabled by `make pnr-summary` at that commit. The ECC and DFI units hold two RAM
-macros each and the port four. The flow settings of those commits differ in the scheduler's size,
-the RTL folder and, from ec30fc3, a core utilization of 30 % instead of 40 %
-for pdm_port, pdm_sched, pdm_timing, pdm_dfi and pdm_regs. The RTL of
-pdm_arb, pdm_scrub, pdm_ecc and pdm_port is unchanged from its layout commit
-to this landing. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_catrain,
-pdm_regs and pdm_fsw changed in this landing (the held head command, the
-refresh yield and all-bank mode, the MPC rules, the lane logic, the shared
-sweep unit and the DQ registers and sequencing) and were not laid out again.
-pdm_dqdrift and pdm_dqtrain (with its shared sweep units) were laid out at
-commit 6e7167e, whose RTL of those units is that of this landing. Slacks are the worst slack and the total negative slack in
-picoseconds.
+The constraints of `syn/pnr.sdc` now time the release of `rst_n` and give
+every input a hold minimum, so the earlier layouts below do not meet the
+present sign-off. The runs made under the present constraints are listed in
+the following table, tabled by `make pnr-summary`. pdm_scrub and pdm_dqdrift
+were laid out with a zero hold minimum on their inputs, which is stricter than
+the present 32 ps. pdm_fsw (zero minimum) and pdm_port (32 ps) stopped in the
+clock tree step, where hold repair reached the resizer's buffer limit
+(RSZ-0060), because every input path is charged the whole clock insertion
+delay of the unit while the neighbouring flop that launches it sees the same
+delay. The layouts of pdm_sched and pdm_ecc had not finished when this
+landing was made, and the other changed units (pdm_refresh, pdm_timing,
+pdm_regs, pdm_dfi, pdm_dqtrain) were not laid out again. Slacks are the worst
+slack and the total negative slack in picoseconds.
+
+| Unit | Commit | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| pdm_scrub | e031018 | 329 | 1,270 | 0 | 0 | +1241.7 / 0.0 | +9.0 / 0.0 | +1912.2 / 0.0 | +7.6 / 0.0 | +1373.1 / 0.0 | +0.7 / 0.0 | +1961.1 / 0.0 | +1.8 / 0.0 | pass |
+| pdm_dqdrift | 9a8b16b | 899 | 3,372 | 0 | 0 | +1042.9 / 0.0 | +20.1 / 0.0 | +1567.0 / 0.0 | +29.2 / 0.0 | +1411.6 / 0.0 | +1.9 / 0.0 | +1780.5 / 0.0 | +12.3 / 0.0 | pass |
+| pdm_fsw | 9a8b16b | | | | | | | | | | | | | stopped in the clock tree step (RSZ-0060) |
+| pdm_port | 6bc3413 | | | | | | | | | | | | | stopped in the clock tree step (RSZ-0060) |
+
+The earlier layouts were made under constraints with a 0.5 ns hold minimum
+on every port and `rst_n` as a false path. They were made by `make pnr` at the
+commit given for each and tabled by `make pnr-summary` at that commit. The ECC
+and DFI units hold two RAM macros each and the port four. The flow settings of
+those commits differ in the scheduler's size, the RTL folder and, from
+ec30fc3, a core utilization of 30 % instead of 40 % for pdm_port, pdm_sched,
+pdm_timing, pdm_dfi and pdm_regs. The RTL of pdm_arb, pdm_scrub and pdm_catrain
+is unchanged from its layout commit to this landing.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -574,7 +590,7 @@ remain argued are listed in the known issues.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh faults seen at the top | Two more top-level cases of `make test` fail. `training_hot_long_ack_to_ready` is an expected failure (`EXPECTED_FAILURES` of `dv/tb/test_top.py`, matched on the device model's refresh burst message): at 53.8 us the device model counts 136 per-bank refreshes of a rank in 2 x tREFI on both channels, above its limit of 128. A run of the case alone with the device model's window written out (a debug change that was not kept) showed 10 REFABs at SP3 from 46.2 us (the paydown before the first session), the session at SP0 from 50.5 us to 51.2 us, and 7 REFABs from 52.2 us. By the count rule the clock change into the session (acknowledge to ready 500 ns, 200 SP0 edges each counted at the 20 ns period of SP3) counts about 33 ticks at the quarter rate in 500 ns, of which about 4 are owed, so about 29 of the 136 are refreshes the device does not owe (computed from the periods, not measured). The design follows the count rule of the interface specification (section 7.7) and the device model follows its burst limit (section 5.3), but the MARGIN rule there assumes one paydown per window, which a session shortened by that excess breaks. No fix was made, because it needs a decision on that rule. `urgent_refpb_row_misses_sp3` is a strict known failure and clears TREFI.ALL_BANK of SP3 and runs per-bank refresh at the hot rate with two ranks, which the programming rule of ALL_BANK forbids, so `a_starve_bound` fires. The case predates that rule and was not reworked. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | `make pnr` laid out the eleven units of release 1.0 and, in this landing, `pdm_dqdrift` and `pdm_dqtrain`. pdm_sched, pdm_refresh, pdm_timing, pdm_dfi, pdm_dqdrift, pdm_catrain, pdm_regs and pdm_fsw changed after their layout commits and were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone with 0.5 ns on its ports, so paths between units are timed only before placement. `make synth` and `make netsim` were not run on the RTL of this landing, and `make stress` was not run in this landing. |
+| Unit layout | Under the present constraints only pdm_scrub and pdm_dqdrift have passed `make pnr`. pdm_fsw and pdm_port stop in the clock tree step at the resizer's buffer limit, because the hold minimum of an input is taken against an ideal clock at the port while the unit's flops see the whole clock insertion delay. An input minimum that includes the neighbouring flop's clock latency, or hold timed between units at the top, is needed before the units can pass. The layouts of pdm_sched and pdm_ecc had not finished at this landing, and pdm_refresh, pdm_timing, pdm_regs, pdm_dfi and pdm_dqtrain, which changed in this landing, were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone, so paths between units are timed for setup only before placement. `make netsim` and `make stress` were not run on the RTL of this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 44 % of the data beats, and host beats reach 41.6 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.3 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target, so the traffic behind the lower figure is not known. |
