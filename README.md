@@ -454,8 +454,8 @@ commit given for each and tabled by `make pnr-summary` at that commit. The ECC
 and DFI units hold two RAM macros each and the port four. The flow settings of
 those commits differ in the scheduler's size, the RTL folder and, from
 ec30fc3, a core utilization of 30 % instead of 40 % for pdm_port, pdm_sched,
-pdm_timing, pdm_dfi and pdm_regs. The RTL of pdm_arb, pdm_scrub and pdm_catrain
-is unchanged from its layout commit to this landing.
+pdm_timing, pdm_dfi and pdm_regs. The RTL of pdm_arb and pdm_scrub is unchanged
+from its layout commit to this landing.
 
 | Unit | Commit | Size | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
