@@ -240,9 +240,9 @@ the case passed on the commit named.
                     for 200 intervals under the fastest ramp. T is     baseline at every measurement by the taps-per-  trains SP0, stays at SP3 under the fastest
                     never marked stale, and a switch back to T         count multiply, and after every switch WRs      ramp and switches back under write traffic,
                     restores its old write delay, so writes land       wait for one measurement at the new set point.  with the device model checking every WR
-                    outside the eye with multi-bit errors before the   A correction at the drift limit marks the set   against the drifted eye. It is a strict known
-                    next measurement corrects one tap.                 point stale, and it is retrained before         failure that was not run on this RTL, because
-                                                                       traffic.                                        it first needs the DQ training of DR-21. The
+                    outside the eye with multi-bit errors before the   A correction at the drift limit marks the set   against the drifted eye. It was not run on
+                    next measurement corrects one tap.                 point stale, and it is retrained before         this RTL. The
+                                                                       traffic.
                                                                                                                        recomputation from the baseline is checked by
                                                                                                                        the drift unit bench and by
                                                                                                                        ``dqtrain_drift_tracking_short`` (make test),

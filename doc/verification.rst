@@ -487,8 +487,8 @@ show the set points that software and the trainings made valid. The device
 model checks every WR against the drifted write eye. Training switches are
 left out of the blackout figures.
 
-The long case is a strict known failure of ``make stress``. Run at commit
-98e61a2 with 12 switches instead of 200, it stopped at ``a_trfcab`` of
+The long case is a known failure of ``make stress``, pinned to ``a_trfcab``.
+Run at commit 98e61a2 with 12 switches instead of 200, it stopped at ``a_trfcab`` of
 channel 0 during the DQ training of SP1 that its first switch runs, as the
 boot training of the DQ cases does, so its DQ outcome, failure and status
 checks have not yet run on the RTL. The stress cases are listed in the
@@ -985,7 +985,7 @@ The device model adds the rules in the following table.
                   spacing table
    OSC            MRR of OSC_LO or OSC_HI without an OSC_STOP since the last
                   OSC_START, or OSC_STOP without OSC_START. OSC_START and
-                  OSC_STOP are spaced by tMRW and tMRD as an MRW.
+                  OSC_STOP are spaced by tMRW as MRWs are.
    DQ write eye   a WR outside the write eye of a lane
    PHY            WR_FIFO data that is not the pattern of its seed, a
                   leveling pulse while no rank or both ranks are in leveling,
