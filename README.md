@@ -224,7 +224,7 @@ tracking (section Switch stress of the verification plan). `make stress` was
 not run in full on the RTL of this landing, and the figures below predate
 these additions. A shortened run of 12 switches at commit 98e61a2 stopped at
 the bound checker `a_trfcab` in the DQ training of its first switch, so the
-long run is listed as a strict known failure.
+long run is a known failure of `make stress`, pinned to `a_trfcab`.
 
 | Figure | Measured |
 |---|---|
