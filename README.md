@@ -91,31 +91,27 @@ same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
 For this landing `bash .ci/run` was started from a clean clone of commit
-6798863 with an empty HOME, on this 8-core machine while other runs shared it,
-and `make elab`, `make formal` and `make mutants` of the same commit ran in a
-second clone beside it. `make lint` passed with no warning. `make test` ran
-1,209 cases in 62 min 33 s, of which 1,202 passed. The two DQ training cases
-then in `make test` failed as the strict known failures they were, stopped by
-hand after 16 and 4 minutes once their failure in write leveling was known
-from runs of the cases alone, and five top-level cases failed. Of those,
-`irq_ref_near` programmed REF_NEAR levels that the debt of an all-bank set
-point never crosses from below, and `regmap_header_matches_spec` typed the
-old DRIFT_RUN reset value, and both cases are fixed and passed again. The
-other three, `release_irq_masked_then_unmasked`, `training_hot_long_ack_to_ready`
-and `urgent_refpb_row_misses_sp3`, were then marked as strict known failures.
-The top-level model was compiled with two jobs, because a unit bench had set
-that for its own build, which took about 25 minutes of the run, and it now
-takes every core. The DQ training cases now run in `make stress`.
-`make coverage` over that run's data, after one exclusion that the new
-sequencer arm had made ambiguous was anchored, gave 99.8 % of lines and
-99.4 % of branches, with all 46 cover points hit. `make elab` passed in 46 s,
-`make formal` passed all 37 proofs in 767 s at three jobs with the known
-issue failing as expected, and `make mutants` killed all 36 mutants in
-1,893 s at four jobs. The commits after 6798863 change cases, known-failure
-marks, the coverage exclusion, the top-level build's job count and documents,
-not RTL. The script was not run again as a whole on the landing commit, so
-its time there is not measured. From the parts above it is expected to take
-about an hour on an idle 8-core machine, over the half-hour aim.
+8c0fb06 with an empty HOME and the system Python, on this 8-core machine
+while other runs shared it. `make lint` passed with no warning. `make test`
+ran 1,236 cases in 42 min 14 s, of which 1,230 passed and three failed as the
+known failures they are pinned to (`training_hot_long_ack_to_ready`,
+`ecc_throughput_sp0_misses`, and `urgent_refpb_row_misses_sp3`, whose
+reworked meter came later). Three more failed. `ecc_random_bank_xor_rows15`
+and `release_switch_during_ecc_change_scrub` read bytes of an older WRAP
+burst, which the port's WRAP write path had carried into the next line, and
+`switch_abort_drain` saw no abort, because the all-bank pull-in now holds
+every bank through its REFAB burst, so no read was left in flight for the
+drain. The port fault is mended with its unit case
+(`wrap_park_after_other_start`), the drain case now keeps reads in flight
+into the drain, and these cases passed again in runs of their own on the
+landing RTL (`ecc_random_bank_xor_rows15`, `release_switch_during_ecc_change_scrub`, `switch_abort_drain`, `urgent_refpb_row_misses_sp3` and `dqtrain_retrain_fails_twice` together, all five passed at commit 804eb71). The script stops at the first failing step, so
+`make coverage`, `make elab`, `make formal` and `make mutants` were run by
+hand in the same clone. `make coverage` over that run's data gave 99.9 % of
+lines (865 of 866) and 99.7 % of branches (1,605 of 1,610), with all 46
+cover points hit. `make elab` passed. `make formal` passed all 39 proofs in
+556 s at three jobs with its known issue failing as expected. `make mutants` killed all 36 mutants in 2,490 s at three jobs, with every unmodified bench passing.
+The script was not run again as a whole on the landing commit, so its time
+there is not measured.
 
 ## Layout
 
