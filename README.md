@@ -290,8 +290,9 @@ rehearsal.
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the CI rehearsal at commit 6798863, the RTL of this landing, with the
-exclusion fix that followed it. It found 455 data sets and left out 70 points
+run of the CI rehearsal at commit 8c0fb06, whose RTL differs from this
+landing's in one line of the port's WRAP write path. It found 517 data sets
+and left out 70 points
 under 8 listed exclusions (`dv/coverage/exclusions.txt`, each with its
 reason). Line and branch points are those Verilator places, merged over
 instances and benches. The targets are 90 % of each over the whole design,
@@ -302,18 +303,18 @@ and every cover point of the checkers must be hit.
 | arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
 | catrain | 30 / 30 | 100.0 % | 72 / 72 | 100.0 % |
 | dfi | 74 / 74 | 100.0 % | 196 / 196 | 100.0 % |
-| dqdrift | 50 / 50 | 100.0 % | 69 / 70 | 98.6 % |
+| dqdrift | 55 / 55 | 100.0 % | 71 / 72 | 98.6 % |
 | dqtrain | 57 / 58 | 98.3 % | 140 / 144 | 97.2 % |
-| ecc | 55 / 55 | 100.0 % | 106 / 106 | 100.0 % |
-| fsw | 137 / 137 | 100.0 % | 318 / 318 | 100.0 % |
-| port | 67 / 67 | 100.0 % | 124 / 124 | 100.0 % |
-| refresh | 101 / 102 | 99.0 % | 117 / 117 | 100.0 % |
+| ecc | 59 / 59 | 100.0 % | 110 / 110 | 100.0 % |
+| fsw | 144 / 144 | 100.0 % | 320 / 320 | 100.0 % |
+| port | 69 / 69 | 100.0 % | 148 / 148 | 100.0 % |
+| refresh | 102 / 102 | 100.0 % | 117 / 117 | 100.0 % |
 | regs | 105 / 105 | 100.0 % | 180 / 180 | 100.0 % |
 | sched | 85 / 85 | 100.0 % | 112 / 112 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
 | timing | 22 / 22 | 100.0 % | 38 / 38 | 100.0 % |
-| top | 16 / 16 | 100.0 % | 29 / 34 | 85.3 % |
-| design | 846 / 848 | 99.8 % | 1568 / 1578 | 99.4 % |
+| top | 16 / 16 | 100.0 % | 34 / 34 | 100.0 % |
+| design | 865 / 866 | 99.9 % | 1605 / 1610 | 99.7 % |
 
 All 46 cover points of the checkers were hit, among them the corner cases of
 the verification plan. The branch of the refresh engine that gives a cut-off
