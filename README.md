@@ -279,14 +279,14 @@ and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
 and are run by hand. All 36 were run together by `make mutants` at commit
-6798863, with four jobs on a machine shared with the rest of the CI
+8c0fb06, with three jobs on a machine shared with the rest of the CI
 rehearsal.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Mutants killed by their named test | 30 of the first draw and 6 of the second, at most two waived | 36 of 36 |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,893 s with 4 jobs on a shared machine |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 2,490 s with 3 jobs on a shared machine |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
