@@ -323,19 +323,19 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit e6368ba, whose RTL is that of this landing
-except for the drift tracking fixes (the write hold in the scheduler's pick,
-the tracker ahead of the scheduler) and the DQ sequencing fixes in `pdm_fsw`
-and `pdm_dqtrain`. Its netlist holds both DQ training engines, the drift
-trackers, the held head command and the refresh yield. At the slow corner
-(WC) with a 2.5 ns clock and 0.5 ns input and output delays, before placement
-and with no wire load, it gave a worst setup slack of +134.7 ps, no failing
-endpoint and 645,290 cells with the same 24 RAM macros, the worst paths
-ending in the pick stage of the scheduler (+134.7 ps in channel 1, +178.4 ps
-in channel 0). The run took 2 hours 20 minutes on a shared machine.
-`make synth` was not run on the RTL of this landing itself, whose pick stage
-gained the write-hold gating. The figures and the unit table below are those of
-the run at commit 741284a, the RTL of release 1.0, at the same settings.
+`make synth` was run at commit 4bf1d06, whose RTL holds the scheduler's head
+rank mask, the port's one-access WRAP split and the ECC unit's four-entry
+sector-write queue with its WR hold, but not the refresh, sequencer, drift
+tracking and DQ training changes of this landing nor the later fix of the
+port's WRAP write path. At the slow corner (WC) with a 2.5 ns clock and
+0.5 ns input and output delays, before placement and with no wire load, it
+gave a worst setup slack of +182.5 ps, no failing endpoint and 661,211 cells
+with the same 24 RAM macros, the worst paths ending in the pick stage of the
+scheduler (+182.5 ps in channel 0, +183.1 ps in channel 1). The worst paths
+ending in the ports had +563.1 ps and those in the ECC units +372.0 ps. A run
+on the landing RTL had not finished when this landing was made, and `make
+netsim` was not run. The figures and the unit table below are those of the
+run at commit 741284a, the RTL of release 1.0, at the same settings.
 
 | Figure | Measured |
 |---|---|
