@@ -208,10 +208,13 @@ bits.
    urgent_refpb_row_misses_sp0,                row-miss writes on every bank of rank 0 at SP0
    urgent_refpb_row_misses_sp3                 and SP3 at the hot, derated rate, so that the
                                                ACT stream holds refresh back until the debt
-                                               reaches URGENT (8 at SP0, 48 at SP3): at least
-                                               one urgent wait, the delay from the device debt
-                                               rising above URGENT to the REFPB within its
-                                               bound, the device debt within POSTPONE, and a
+                                               reaches URGENT (8 at SP0, 48 at SP3, all-bank
+                                               refresh there): at least one urgent wait, the
+                                               delay from the debt, counted from the REFPB and
+                                               REFAB commands on the PHY ports, reaching URGENT
+                                               to the refresh within its bound, that count
+                                               equal to the device model's before the streams
+                                               start, the device debt within POSTPONE, and a
                                                sample of the lines read back
    starve_row_misses_sp3_hot,                  row-miss writes on every bank of both ranks from
    starve_row_misses_sp0_hot                   all four ports at SP3 and SP0 with both ranks
