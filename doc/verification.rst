@@ -1072,7 +1072,7 @@ test``. The two full drift cases run in ``make stress`` too. Refresh, MRR
 and ZQ calibration are kept off a rank in write leveling. The switch to SP1
 in ``dqtrain_fails_at_top_only`` follows the abort of the SP0 training, and
 a switch that follows an abort trains its own target, which the sequencer
-case ``test_dq_switch_after_abort`` of the DQ training unit folder checks.
+case ``test_dq_switch_after_abort`` of the sequencer unit bench checks.
 STATUS.DQT_BUSY follows ``fsw_dqt_busy`` and the cycle after a RETRAIN
 write, so it is low while a retraining stops traffic. The three RETRAIN
 cases therefore wait until both channels have sent a DQ training command

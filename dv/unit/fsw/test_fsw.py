@@ -71,6 +71,7 @@ TRAIN_TESTS = [
 
 DQ_TESTS = [
     "test_dq_switch",
+    "test_dq_switch_after_abort",
     "test_dq_switch_fail",
     "test_dq_init",
     "test_dq_retrain",
