@@ -265,11 +265,10 @@ async def test_dq_switch(dut):
     env.finish()
 
 
-@cocotb.test()
-async def test_dq_switch_fail(dut):
-    """A second failure on any rank marks the target unusable and returns to
-    the old set point by the abort path, with every attempt logged."""
-    env = await dq_boot(dut, seed=72, fails=((1, 1, 1), (1, 1, 2)), recovery=0)
+async def failed_switch(dut, seed, fails):
+    """Boot, then a switch to SP2 whose DQ training fails twice, until traffic
+    runs again at the old set point."""
+    env = await dq_boot(dut, seed=seed, fails=fails, recovery=0)
     await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
     await env.run(4)
     env.dqt_en = 1
@@ -282,6 +281,14 @@ async def test_dq_switch_fail(dut):
     else:
         raise BenchError("no return to the old set point")
     await env.run(8)
+    return env, old, start
+
+
+@cocotb.test()
+async def test_dq_switch_fail(dut):
+    """A second failure on any rank marks the target unusable and returns to
+    the old set point by the abort path, with every attempt logged."""
+    env, old, start = await failed_switch(dut, 72, ((1, 1, 1), (1, 1, 2)))
     fails = env.find("dqt_fail", start)
     want = [dict(sp=2, chan=1, rank=1, step=STEP_WRITE, lane=1, retry=0),
             dict(sp=2, chan=1, rank=1, step=STEP_WRITE, lane=1, retry=1)]
@@ -496,21 +503,8 @@ async def test_dq_init_vref(dut):
 async def test_dq_switch_after_abort(dut):
     """A switch that follows the abort of a failed DQ training trains its own
     untrained target."""
-    env = await dq_boot(dut, seed=91, fails=((0, 0, 1), (0, 0, 2)), recovery=0)
-    await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
-    await env.run(4)
-    env.dqt_en = 1
-    old = env.out["run_sp"]
-
     # Both attempts of rank 0 fail on channel 0 at SP2
-    start = await dq_switch(env, 2, quick(), quick(), quick())
-    for _ in range(DQ_LIMIT):
-        await env.step()
-        if env.out["traffic_en"] and env.out["run_sp"] == old:
-            break
-    else:
-        raise BenchError("no return to the old set point")
-    await env.run(8)
+    env, old, start = await failed_switch(dut, 91, ((0, 0, 1), (0, 0, 2)))
     if not env.find("irq_abort", start) or env.find("dqt_commit", start):
         env.error("failed training of SP2 did not abort, or committed")
 
