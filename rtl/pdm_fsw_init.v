@@ -79,7 +79,7 @@ module pdm_fsw_init (
   // ===========================================================================
   // Mode-register writes of one rank
   // ===========================================================================
-  // Every field but VREF_DQ is the same on both channels.
+  // Every field but VREF_DQ and VREF_CA is the same on both channels.
   reg [PDM_MRF_W-1:0] init_mrw_field;
   reg [PDM_MRV_W-1:0] init_mrw_value;
   reg [PDM_MRV_W-1:0] init_mrw_value_ch1;
@@ -285,7 +285,7 @@ module pdm_fsw_init (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved, and
+  // Bit 31 of MR_RANKn and bits 7, 15, 23 and 31 of VREF_CA are reserved, and
   // VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire init_unused = |{
