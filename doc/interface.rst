@@ -2046,9 +2046,11 @@ code gives each lane's delay. The sequencer points FSP_WR at the operating
 slot before training, so these MRWs take effect at once, and the chosen code
 is written last.
 
-A step fails when a lane has no fine window of MIN_WIDTH taps, or for
-leveling no run. The rank's whole training then runs once more, and a second
-failure fails the rank with the step and the lane logged.
+A step fails when a lane has no fine window of MIN_WIDTH taps, for leveling
+when a lane has no run, and for the baseline when its fourth run in a row is
+stopped late (section 15.5), which is logged on lane 0. The rank's whole
+training then runs once more, and a second failure fails the rank with the
+step and the lane logged.
 
 Between points the trainer leaves the command slot to any refresh or ZQ
 command that is waiting. MRR is held for the whole of DQ training, because
@@ -2078,6 +2080,8 @@ holds back its permit. The late count is never read and the rank is measured
 again at once. After four late runs of a rank in a row, the rank keeps its
 correction and counts as measured, and it is next measured when its next
 interval falls due. DRIFT_STATUS then keeps the last count that was read.
+A baseline is retried the same way and counts its late runs from its own
+request, and the fourth fails the step (section 15.4).
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
@@ -2203,9 +2207,9 @@ whole of a training.
                                                [7:4] STALE per set point
    0x258   DQT_FAIL_LOG    RO    0             [0] VALID, [2:1] set point,
                                                [3] channel, [4] rank,
-                                               [6:5] step (1 leveling, 2 read
-                                               eye, 3 write eye), [7] lane,
-                                               [8] retry
+                                               [6:5] step (0 baseline,
+                                               1 leveling, 2 read eye, 3 write
+                                               eye), [7] lane, [8] retry
    0x260   DRIFT_INTERVAL  RW    0x0000_8000   [23:0] measurement interval,
            (+0x10 per SP)                      cycles of the set point
    0x264   DRIFT_RUN       RW    0x00FF_0100   [15:0] RUN, oscillator run
@@ -3152,6 +3156,8 @@ those of ``pdm_dqtrain``.
    phy_wl_level             in     2      its levels
    drift_count_valid        in     1      measurement done (baseline)
    drift_count              in     16     its count
+   drift_base_fail          in     1      baseline given up after four late
+                                          runs (pulse)
    cfg_lev_samples          in     4      DQT_CFG0 fields
    cfg_lev_run              in     4
    cfg_lev_settle           in     8
@@ -3283,6 +3289,8 @@ those of ``pdm_dqdrift``.
    drift_count              out    16
    drift_corr               out    16     correction per rank, signed
    drift_limit              out    1      a correction reached LIMIT (pulse)
+   drift_base_fail          out    1      a trainer request gave up after its
+                                          fourth late run (pulse)
    =======================  =====  =====  =========================================
 
 The tracker times its commands from the permits as refresh does. A command
@@ -3301,7 +3309,8 @@ are read in rank order. Each result opens its
 update window, held until ``dfi_upd_done``, and the next rank is read after
 the done. A trainer request is measured at the rank given with it, returns
 its count on ``drift_count`` and changes no correction, window or measured
-flag. A trainer request whose stop was late is measured again.
+flag. A trainer request whose stop was late is measured again, and after
+its fourth late run in a row ``drift_base_fail`` pulses instead of a count.
 ``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
 
 ``pdm_dfi`` accepts tracker commands after the sequencer's and urgent

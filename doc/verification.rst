@@ -99,14 +99,16 @@ The benches are listed in the following table. All of them run under
                                      counts, baselines and TPC, clamps, LIMIT, measured flags,
                                      dropped measurements, trainer requests, permits under
                                      contention, reset under a measurement, late stops that
-                                     are never read, overlapping runs of both ranks under
-                                     row traffic
+                                     are never read, the late-run bound of periodic runs and
+                                     of baselines, overlapping runs of both ranks under row
+                                     traffic
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)
    ``dv/unit/dqtrain``               DQ training engine against the expected results of the DQ
                                      eye models: leveling, read and write eyes, command rules,
-                                     sessions, retries, run drops, reset (section 6)
+                                     sessions, retries, baselines given up, run drops, reset
+                                     (section 6)
    ``dv/unit/fsw``                   sequencer with stand-in channels and engines: switch steps,
                                      time-outs, aborts, sessions, the per-channel VREF write, the
                                      failure log and session ends on either channel's margin,
@@ -1162,6 +1164,8 @@ The cases of the bench are listed in the following table.
                                state, then a full training
    test_restart_mid_training   a start at random cycles of a training, without a reset,
                                on either rank, then a full training
+   test_baseline_given_up      a baseline given up by the tracker in the first attempt
+                               or in both, failed with the baseline step on lane 0
    ==========================  ===========================================================
 
 The accuracy case trains 200 random eyes per lane from a fixed seed, both

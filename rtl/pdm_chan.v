@@ -415,6 +415,7 @@ module pdm_chan (
   wire [ 15:0] drift_count;
   wire [ 15:0] drift_corr;
   wire         drift_limit;
+  wire         drift_base_fail;
   wire         dqt_cmd_valid;
   wire [  3:0] dqt_cmd;
   wire         dqt_cmd_rank;
@@ -780,6 +781,7 @@ module pdm_chan (
       .phy_wl_level      (phy_wl_level),
       .drift_count_valid (drift_count_valid),
       .drift_count       (drift_count),
+      .drift_base_fail   (drift_base_fail),
       .cfg_lev_samples   (cfg_lev_samples),
       .cfg_lev_run       (cfg_lev_run),
       .cfg_lev_settle    (cfg_lev_settle),
@@ -861,7 +863,8 @@ module pdm_chan (
       .drift_count_rank (drift_count_rank),
       .drift_count      (drift_count),
       .drift_corr       (drift_corr),
-      .drift_limit      (drift_limit)
+      .drift_limit      (drift_limit),
+      .drift_base_fail  (drift_base_fail)
   );
 
   assign chan_drift_measured    = drift_measured;

@@ -40,7 +40,8 @@ module pdm_dqdrift (
     output wire        drift_count_rank,
     output wire [15:0] drift_count,
     output wire [15:0] drift_corr,
-    output wire        drift_limit
+    output wire        drift_limit,
+    output wire        drift_base_fail
 );
 
   // The shared include declares every project constant, most unused here.
@@ -99,7 +100,9 @@ module pdm_dqdrift (
   reg                      train_rank_q;
   reg                      train_req_q;
   wire                     train_req_rise;
+  wire                     train_late;
   wire                     train_retry;
+  wire                     train_give_up;
   wire                     running;
   wire                     meas_drop;
   wire                     meas_start_train;
@@ -117,6 +120,7 @@ module pdm_dqdrift (
   wire                     resp_take;
   wire                     resp_hi_next;
   wire                     runs_periodic;
+  wire                     runs_counted;
   wire [PDM_NUM_RANKS-1:0] late_retry;
   wire [PDM_NUM_RANKS-1:0] late_give_up;
   reg                      upd_req_q;
@@ -138,8 +142,11 @@ module pdm_dqdrift (
   // Ranks whose run was stopped on time are read in rank order
   assign runs_over = (state_q == ST_RUN) && (stopped_q == batch_q);
   assign kept = batch_q & ~late_q;
-  assign train_retry = runs_over && meas_train_q && (kept == {PDM_NUM_RANKS{1'b0}});
+  assign train_late = runs_over && meas_train_q && (kept == {PDM_NUM_RANKS{1'b0}});
+  assign train_retry = train_late && (late_give_up == {PDM_NUM_RANKS{1'b0}});
+  assign train_give_up = train_late && (late_give_up != {PDM_NUM_RANKS{1'b0}});
   assign runs_periodic = runs_over && !meas_train_q && !meas_drop;
+  assign runs_counted = runs_over && !meas_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,10 +185,11 @@ module pdm_dqdrift (
     end
   end
 
-  // Late runs in a row. A rank whose stop came late is due again at once,
-  // three times at most. After the fourth it keeps its correction and counts
-  // as measured until its next interval, so that a rank that cannot be
-  // stopped on time holds its WRs for no more than four runs.
+  // Late runs in a row. A rank whose stop came late is run again at once,
+  // three times at most. After the fourth a periodic rank keeps its correction
+  // and counts as measured until its next interval, so that a rank that cannot
+  // be stopped on time holds its WRs for no more than four runs. A baseline
+  // request counts from zero, and its fourth late run fails the training step.
   reg [2*PDM_NUM_RANKS-1:0] late_runs_q;
 
   genvar rank;
@@ -190,14 +198,15 @@ module pdm_dqdrift (
       wire [1:0] runs;
 
       assign runs = late_runs_q[2*rank+:2];
-      assign late_retry[rank] = runs_periodic && late_q[rank] && (runs != LATE_RETRIES);
-      assign late_give_up[rank] = runs_periodic && late_q[rank] && (runs == LATE_RETRIES);
+      assign late_retry[rank] = runs_counted && late_q[rank] && (runs != LATE_RETRIES);
+      assign late_give_up[rank] = runs_counted && late_q[rank] && (runs == LATE_RETRIES);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           late_runs_q[2*rank+:2] <= 2'd0;
         end else if (fsw_tim_load || late_give_up[rank] ||
-                     (runs_periodic && batch_q[rank] && !late_q[rank])) begin
+                     (runs_counted && batch_q[rank] && !late_q[rank]) ||
+                     (train_req_rise && !train_pend_q && (fsw_dqt_rank == rank))) begin
           late_runs_q[2*rank+:2] <= 2'd0;
         end else if (late_retry[rank]) begin
           late_runs_q[2*rank+:2] <= runs + 2'd1;
@@ -628,6 +637,7 @@ module pdm_dqdrift (
   reg                                 limit_q;
   reg                                 count_valid_q;
   reg                                 count_rank_q;
+  reg                                 base_fail_q;
   wire                                result_track;
 
   assign result_track = calc_s4 && !meas_train_q;
@@ -642,8 +652,10 @@ module pdm_dqdrift (
       limit_q       <= 1'b0;
       count_valid_q <= 1'b0;
       count_rank_q  <= 1'b0;
+      base_fail_q   <= 1'b0;
     end else begin
       count_valid_q <= calc_s4;
+      base_fail_q   <= train_give_up && !fsw_tim_load;
       limit_q       <= result_track && limit_s4;
       if (calc_s4) begin
         count_rank_q <= meas_rank_q;
@@ -654,7 +666,7 @@ module pdm_dqdrift (
       end else if (result_track) begin
         measured_q[meas_rank_q] <= 1'b1;
         corr_q[meas_rank_q*PDM_CORR_W+:PDM_CORR_W] <= corr_s3;
-      end else begin
+      end else if (!meas_train_q) begin
         measured_q <= measured_q | late_give_up;
       end
       if (dfi_upd_done || fsw_tim_load) begin
@@ -676,5 +688,6 @@ module pdm_dqdrift (
   assign drift_count_valid = count_valid_q;
   assign drift_count_rank  = count_rank_q;
   assign drift_count       = count_q;
+  assign drift_base_fail   = base_fail_q;
 
 endmodule

@@ -21,6 +21,7 @@ module pdm_dqtrain (
     input  wire [  1:0] phy_wl_level,
     input  wire         drift_count_valid,
     input  wire [ 15:0] drift_count,
+    input  wire         drift_base_fail,
     input  wire [  3:0] cfg_lev_samples,
     input  wire [  3:0] cfg_lev_run,
     input  wire [  7:0] cfg_lev_settle,
@@ -103,6 +104,7 @@ module pdm_dqtrain (
   localparam [STATE_W-1:0] ST_DONE = 5'd26;
 
   // Steps, as logged
+  localparam [1:0] STEP_BASE = 2'd0;
   localparam [1:0] STEP_LEVEL = 2'd1;
   localparam [1:0] STEP_READ = 2'd2;
   localparam [1:0] STEP_WRITE = 2'd3;
@@ -806,6 +808,7 @@ module pdm_dqtrain (
           end
 
           // Oscillator baseline, asked again if the run fell meanwhile
+          // Four late runs in a row fail the step.
           ST_OSC: begin
             if (fsw_dqt_run && !dqt_run_rise) begin
               dqt_osc_req <= 1'b1;
@@ -818,6 +821,10 @@ module pdm_dqtrain (
               dqt_res_base  <= drift_count;
               dqt_rank_done <= 1'b1;
               dqt_state_q   <= ST_DONE;
+            end else if (drift_base_fail) begin
+              dqt_fail_step <= STEP_BASE;
+              dqt_fail_lane <= 1'b0;
+              dqt_state_q   <= ST_RETRY;
             end else if (dqt_run_rise) begin
               dqt_state_q <= ST_OSC;
             end

@@ -10,6 +10,7 @@ module pdm_dqdrift_checker (
     input logic        cfg_two_ranks,
     input logic [15:0] cfg_run,
     input logic [ 7:0] cfg_tmrw,
+    input logic        dqt_osc_req,
     input logic [ 1:0] tim_osc_ready,
     input logic [ 1:0] tim_mrr_ready,
     input logic        dfi_drift_accept,
@@ -161,6 +162,24 @@ module pdm_dqdrift_checker (
       acc_start && !meas_train && (late_row[drift_cmd_rank] == 3'd4) |->
       drift_measured[drift_cmd_rank]);
 
+  // A baseline request runs its rank at most four times
+  logic [2:0] base_late_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_late_row <= '0;
+    end else if (fsw_tim_load || dqt_osc_req) begin
+      base_late_row <= '0;
+    end else if (acc_stop && meas_train) begin
+      if (run_since[drift_cmd_rank] == run_exact[drift_cmd_rank]) base_late_row <= '0;
+      else if (base_late_row != 3'd4) base_late_row <= base_late_row + 3'd1;
+    end
+  end
+
+  a_base_late_bounded :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_start && meas_train |-> base_late_row != 3'd4);
+
   // ===========================================================================
   // Update window
   // ===========================================================================
@@ -197,6 +216,7 @@ bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
     .cfg_two_ranks   (cfg_two_ranks),
     .cfg_run         (cfg_run),
     .cfg_tmrw        (cfg_tmrw),
+    .dqt_osc_req     (dqt_osc_req),
     .tim_osc_ready   (tim_osc_ready),
     .tim_mrr_ready   (tim_mrr_ready),
     .dfi_drift_accept(dfi_drift_accept),

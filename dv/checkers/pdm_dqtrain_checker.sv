@@ -15,6 +15,7 @@ module pdm_dqtrain_checker (
     input logic        dfi_acc_valid,
     input logic        dfi_train_rd_valid,
     input logic        phy_wl_valid,
+    input logic        drift_base_fail,
     input logic [ 3:0] cfg_patterns,
     input logic [97:0] cfg_all,
     input logic        dqt_cmd_valid,
@@ -236,10 +237,23 @@ module pdm_dqtrain_checker (
       {dqt_rank_fail, dqt_fail_step, dqt_fail_lane, dqt_results}
   ));
 
+  // Step 0 is logged only for a baseline the tracker gave up
+  logic base_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_fail_q <= 1'b0;
+    end else if (fsw_dqt_start || dqt_attempt_fail) begin
+      base_fail_q <= 1'b0;
+    end else if (drift_base_fail) begin
+      base_fail_q <= 1'b1;
+    end
+  end
+
   a_attempt_pulse :
   assert property (@(posedge clk) disable iff (!armed) dqt_attempt_fail |-> !$past(
       dqt_attempt_fail
-  ) && dqt_fail_step != 2'd0);
+  ) && (dqt_fail_step != 2'd0 || base_fail_q));
 
   a_done_quiet :
   assert property (@(posedge clk) disable iff (!armed) dqt_rank_done && $past(
@@ -350,6 +364,7 @@ bind pdm_dqtrain pdm_dqtrain_checker u_pdm_dqtrain_checker (
     .dfi_acc_valid(dfi_acc_valid),
     .dfi_train_rd_valid(dfi_train_rd_valid),
     .phy_wl_valid(phy_wl_valid),
+    .drift_base_fail(drift_base_fail),
     .cfg_patterns(cfg_patterns),
     .cfg_all({
       cfg_lev_samples,

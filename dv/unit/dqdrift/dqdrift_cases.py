@@ -26,8 +26,11 @@ ROW_CMDS = NARROW_CMDS
 DUE_TO_START = 4
 MIN_RUN = 4
 
-# Late runs in a row after which a rank keeps its correction until its next due
+# Late runs in a row after which a rank keeps its correction until its next due,
+# or its baseline fails
 LATE_RUNS_MAX = 4
+# Cycles from the late OSC_STOP that gives a baseline up to the latest pulse
+BASE_FAIL_WITHIN = 4
 
 
 def correction(count, base, tpc):
@@ -86,6 +89,8 @@ class DriftEnv:
         self.late_row = [0, 0]
         self.give_up = [False, False]
         self.gave_up = []
+        self.base_fail_wait = None
+        self.base_failed = []
         self.traffic = 0
         self.load_now = 0
         self.osc_req = 0
@@ -165,6 +170,7 @@ class DriftEnv:
         self.pending_due = [0, 0]
         self.late_row = [0, 0]
         self.give_up = [False, False]
+        self.base_fail_wait = None
         self.run_count = self.cfg["interval"] - 1
 
     def ranks_used(self):
@@ -237,6 +243,9 @@ class DriftEnv:
         dut.fsw_tim_load.value = self.load_now
         dut.dqt_osc_req.value = self.osc_req
         dut.fsw_dqt_rank.value = self.dqt_rank
+        if self.osc_req:
+            # Every baseline request counts its own late runs
+            self.late_row[self.dqt_rank] = 0
         if self.spacing is not None:
             osc, mrr = self.spaced_permits(cycle)
         else:
@@ -291,7 +300,7 @@ class DriftEnv:
         outputs = {name: int(getattr(dut, name).value) for name in (
             "drift_upd_req", "drift_upd_rank", "drift_upd_delay", "drift_measured",
             "drift_count_valid", "drift_count_rank", "drift_count", "drift_corr",
-            "drift_limit")}
+            "drift_limit", "drift_base_fail")}
         record = dict(cycle=cycle, osc=osc, mrr=mrr, acc=acc, accept=accept,
                       presented=presented, traffic=self.traffic, load=self.load_now,
                       done=done, **outputs)
@@ -407,22 +416,24 @@ class DriftEnv:
             least = meas.least
             if gap < least or (not self.contention and not self.stop_block and gap != least):
                 self._error(f"OSC_STOP {gap} cycles after OSC_START, run {least}")
-            if meas.train:
-                pass
-            elif gap != least:
+            if gap != least:
                 self.late_row[rank] += 1
             else:
                 self.late_row[rank] = 0
             if gap != least:
                 # A late run is never read. Its rank is measured again, and
-                # after four late runs in a row it keeps its correction.
+                # after four late runs in a row it keeps its correction, or
+                # its baseline is given up.
                 meas.late = True
                 del self.runs[rank]
-                if meas.train:
-                    self.train_wanted.insert(0, rank)
-                elif self.late_row[rank] >= LATE_RUNS_MAX:
+                if self.late_row[rank] >= LATE_RUNS_MAX:
                     self.late_row[rank] = 0
-                    self.give_up[rank] = True
+                    if meas.train:
+                        self.base_fail_wait = (cycle, rank)
+                    else:
+                        self.give_up[rank] = True
+                elif meas.train:
+                    self.train_wanted.insert(0, rank)
                 else:
                     self.pending_due[rank] = 1
             return
@@ -505,6 +516,17 @@ class DriftEnv:
                         self._error("trainer measurement opened a window or pulsed the limit")
         elif rise or rec["drift_limit"]:
             self._error("window or limit pulse without a result")
+        if rec["drift_base_fail"]:
+            if self.base_fail_wait is None:
+                self._error("baseline given up without four late runs in a row")
+            else:
+                self.base_failed.append((cycle, self.base_fail_wait[1]))
+                self.base_fail_wait = None
+        elif self.base_fail_wait is not None and cycle > self.base_fail_wait[0] + \
+                BASE_FAIL_WITHIN:
+            self._error(f"baseline of rank {self.base_fail_wait[1]} not given up after "
+                        f"{LATE_RUNS_MAX} late runs")
+            self.base_fail_wait = None
         if rec["drift_upd_req"] != self.upd_model:
             self._error(f"update request {rec['drift_upd_req']}, expected {self.upd_model}")
         elif self.upd_model and (rec["drift_upd_rank"], rec["drift_upd_delay"]) != self.upd_value:
@@ -549,10 +571,11 @@ class DriftEnv:
     async def until_idle(self, limit=4000):
         for _ in range(limit):
             if not self.runs and not self.upd_model and not self.responses and \
-                    not self.train_wanted:
+                    not self.train_wanted and self.base_fail_wait is None:
                 return
             await self.step()
-        raise AssertionError(f"tracker still busy after {limit} cycles")
+        raise AssertionError(f"tracker still busy after {limit} cycles, first errors: "
+                             f"{self.errors[:3]}")
 
     def served_dues(self, bound):
         """Every due of a rank in use, with traffic on for bound cycles after it,
@@ -588,6 +611,7 @@ class DriftEnv:
             measurements=len(self.meas_list),
             periodic=len(periodic),
             trainer=len([m for _, m in self.results if m.train]),
+            base_failed=len(self.base_failed),
             dropped=len([m for m in self.meas_list if m.dropped]),
             late=len([m for m in self.meas_list if m.late]),
             limit=sum(r["drift_limit"] for r in self.history),
@@ -963,3 +987,40 @@ async def dqdrift_run_write_mid_measurement(dut):
         changed += len(read) == 2
     assert changed >= 10, f"only {changed} pairs read"
     env.finish(("periodic", "rank1"))
+
+
+@cocotb.test()
+async def dqdrift_baseline_late(dut):
+    # The trainer asks for baselines with traffic stopped. In most rounds the
+    # stop's permit is held low until the stop can only be late, so the rank
+    # is run four times and the baseline is then given up, with no count. In
+    # the others every stop is on time and one count is read.
+    env = DriftEnv(dut, 24)
+    await env.start()
+    blocked = 0
+    for index in range(24):
+        await env.switch(run=env.rng.randrange(1, 60))
+        env.stop_block = 0 if index % 4 == 3 else 1 + index % 3
+        marks = (len(env.meas_list), len(env.results), len(env.base_failed))
+        env.dqt_rank = env.rng.getrandbits(1)
+        env.osc_req = 1
+        env.train_wanted.append(env.dqt_rank)
+        await env.step()
+        await env.until_idle()
+        runs = [m for m in env.meas_list[marks[0]:] if m.train]
+        counts = [m for _, m in env.results[marks[1]:] if m.train]
+        failed = env.base_failed[marks[2]:]
+        late = [m for m in runs if m.late]
+        if env.stop_block:
+            blocked += 1
+            if len(runs) != LATE_RUNS_MAX or len(late) != LATE_RUNS_MAX or counts or \
+                    [rank for _, rank in failed] != [env.dqt_rank]:
+                env._error(f"round {index}: {len(runs)} runs, {len(late)} late, "
+                           f"{len(counts)} counts, given up {failed}")
+        elif len(runs) != 1 or late or len(counts) != 1 or failed:
+            env._error(f"round {index}: {len(runs)} runs, {len(late)} late, "
+                       f"{len(counts)} counts, given up {failed}")
+    env.stop_block = 0
+    counts = env.finish(("trainer", "base_failed"))
+    assert counts["base_failed"] == blocked, counts
+

@@ -32,6 +32,7 @@ CASES = [
     "dqdrift_run_spacing",
     "dqdrift_late_bound",
     "dqdrift_run_write_mid_measurement",
+    "dqdrift_baseline_late",
 ]
 
 # Random initial state, each case on two seeds

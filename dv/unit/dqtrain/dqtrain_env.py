@@ -199,6 +199,8 @@ class DqtEnv:
         self.timing = Timing()
         self.policy = QUIET
         self.lanes = None
+        # Baseline requests still to be answered by the tracker giving up
+        self.base_fails = 0
         self.clear_state()
 
     def error(self, text):
@@ -230,6 +232,7 @@ class DqtEnv:
         self.lines_due = deque()
         self.levels = deque()
         self.count_due = None
+        self.base_fail_due = None
         self.in_lev = [False, False]
         self.pat_a = [self.rng.randrange(256), self.rng.randrange(256)]
         self.pat_b = [self.rng.randrange(256), self.rng.randrange(256)]
@@ -296,7 +299,7 @@ class DqtEnv:
             if obs[name]:
                 self.error(f"{name} high {when}")
 
-    def drive_inputs(self, beat=None, level=None, count=None):
+    def drive_inputs(self, beat=None, level=None, count=None, base_fail=0):
         self.drive("fsw_dqt_start", self.start)
         self.drive("fsw_dqt_rank", self.rank)
         self.drive("fsw_dqt_run", self.run)
@@ -313,6 +316,7 @@ class DqtEnv:
         self.drive("phy_wl_level", level if level is not None else 0)
         self.drive("drift_count_valid", int(count is not None))
         self.drive("drift_count", count if count is not None else 0)
+        self.drive("drift_base_fail", base_fail)
 
     # -------------------------------------------------------------------------
     # Timing permits
@@ -401,6 +405,10 @@ class DqtEnv:
             self.count_due = None
             if training is not None:
                 training.observed.baseline = count
+        base_fail = 0
+        if self.base_fail_due is not None and self.base_fail_due <= n:
+            base_fail = 1
+            self.base_fail_due = None
         while self.lines_due and self.lines_due[0] <= n:
             self.lines_due.popleft()
             if not self.lines_due and self.point_reads == 0:
@@ -409,7 +417,11 @@ class DqtEnv:
         if obs["osc_req"]:
             if training is None:
                 self.error("dqt_osc_req with no training")
-            self.count_due = (n + self.timing.osc_latency, self.rng.randrange(1 << 16))
+            if self.base_fails:
+                self.base_fails -= 1
+                self.base_fail_due = n + self.timing.osc_latency
+            else:
+                self.count_due = (n + self.timing.osc_latency, self.rng.randrange(1 << 16))
 
         self.run_prev = self.run
         self.margin_prev = self.margin
@@ -417,7 +429,7 @@ class DqtEnv:
         if not self.pending:
             self.pending_low_seen = True
         self.prev = obs
-        self.drive_inputs(beat, level, count)
+        self.drive_inputs(beat, level, count, base_fail)
 
     async def idle(self, cycles):
         for _ in range(cycles):

@@ -20,6 +20,9 @@ ACCURACY_TARGET = 95.0
 STEP_NAMES = {dqeye.STEP_LEVELING: "leveling", dqeye.STEP_READ: "read eye",
               dqeye.STEP_WRITE: "write eye"}
 
+# Logged step of a baseline that the tracker gave up
+STEP_BASELINE = 0
+
 
 # -----------------------------------------------------------------------------
 # Expected outcome
@@ -322,4 +325,46 @@ async def test_restart_mid_training(dut):
         await env.train(rng.randrange(2), random_lanes(rng), policy=Policy(pending=0.01),
                         cut=cut)
         await run(env, rng.randrange(2), random_lanes(rng), f"restart {index}")
+    finish(env)
+
+
+@cocotb.test()
+async def test_baseline_given_up(dut):
+    """The tracker gives the baseline up after its late runs. The attempt
+    fails with the baseline step on lane 0 and the whole training runs once
+    more. A second give-up fails the rank, and a baseline that the repeat
+    measures passes it with the repeat's results."""
+    rng = random.Random(13)
+    env = DqtEnv(dut, 13)
+    await env.begin(DqtConfig(rd_vref_step=8, wr_vref_step=8, **FAST))
+    checked = {1: 0, 2: 0}
+    for index in range(6):
+        lanes = random_lanes(rng)
+        fails = 1 + index % 2
+        env.base_fails = fails
+        label = f"baseline given up {fails} times, training {index}"
+        observed = await env.train(index % 2, lanes)
+        expected = [expected_attempt(env.cfg, lanes, samples) for samples in observed.samples]
+        if any(step for step, _, _ in expected):
+            # An eye that fails its sweep never reaches the baseline
+            env.base_fails = 0
+            continue
+        attempts = [entry[:2] for entry in observed.attempt_fails]
+        if attempts != [(STEP_BASELINE, 0)] * fails:
+            env.error(f"{label}: attempts {attempts}")
+        if fails == 2:
+            if not observed.failed or (observed.fail_step, observed.fail_lane) != \
+                    (STEP_BASELINE, 0):
+                env.error(f"{label}: fail {observed.failed} step {observed.fail_step} lane "
+                          f"{observed.fail_lane}")
+        elif observed.failed or observed.baseline is None:
+            env.error(f"{label}: fail {observed.failed}, baseline {observed.baseline}")
+        else:
+            repeat = dataclasses.replace(observed, attempt_fails=[],
+                                         samples=observed.samples[-1:])
+            compare(env, label, lanes, repeat)
+        if env.base_fails:
+            env.error(f"{label}: {env.base_fails} baseline requests not made")
+        checked[fails] += 1
+    assert checked[1] >= 2 and checked[2] >= 2, f"too few trainings reached the baseline: {checked}"
     finish(env)

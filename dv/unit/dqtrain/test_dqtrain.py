@@ -35,6 +35,7 @@ TESTS = [
     "test_run_drops",
     "test_reset_mid_training",
     "test_restart_mid_training",
+    "test_baseline_given_up",
 ]
 
 
