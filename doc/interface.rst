@@ -2068,11 +2068,13 @@ at the end of its training and stored with the set point's results.
 
 The run that the device measures must be the programmed one, because the
 baseline was measured with traffic stopped. A run lasts RUN cycles, or four
-cycles or the set point's tMRW when either is longer, because OSC_START and
-OSC_STOP are spaced as MRWs by tMRW (tMRD does not apply between them). The
-length is fixed when OSC_START is accepted, and the baseline and the
-tracking of a set point use the same rule. The tracker's commands go ahead
-of the scheduler's, and OSC_STOP is presented so that it is accepted exactly
+cycles or tMRW when either is longer, because OSC_START and OSC_STOP are
+spaced as MRWs by tMRW (tMRD does not apply between them). tMRW is taken at
+each timing load, as the timing engine takes it, so a write of TIM3 while
+the set point runs changes neither until the next load. The length is fixed
+when OSC_START is accepted, and the baseline and the tracking of a set point
+use the same rule. The tracker's commands go ahead of the scheduler's, and
+OSC_STOP is presented so that it is accepted exactly
 one run after the accept of OSC_START. An OSC_STOP that is accepted later
 ends the measurement. This happens when a sequencer or urgent refresh
 command takes its slot, or when a refresh MRR, ZQLATCH or REFAB of the rank
@@ -3255,7 +3257,8 @@ those of ``pdm_dqdrift``.
    cfg_two_ranks            in     1
    cfg_interval             in     24     running set point's DRIFT_INTERVAL
    cfg_run                  in     16     its RUN
-   cfg_tmrw                 in     8      its tMRW, the shortest run
+   cfg_tmrw                 in     8      its tMRW, the shortest run, taken at
+                                          each load
    cfg_tpc                  in     8      its TPC, signed
    cfg_limit                in     7      its LIMIT
    cfg_trained_wr           in     24     trained write delays of the running
@@ -3299,7 +3302,8 @@ the same rank that holds back an MRW or MRR (REFAB, MRW, MRR, ZQLATCH, CBT
 entry or exit, or MPC), nor for an MRR any RD, WR, MRR or MPC, was accepted
 in cycles ``c-3`` to ``c-1``. Row and column traffic therefore never delays
 a tracker command. OSC_STOP is presented one run after the accept of
-OSC_START, the run being the largest of RUN, four and tMRW at that accept.
+OSC_START, the run being the largest of RUN at that accept, four and the
+tMRW of the last load.
 It goes ahead of an OSC_START or MRR that is waiting, and a stop that is
 still on time goes ahead of a late one. A rank whose stop is accepted late
 is not read, and after its fourth late run in a row ``drift_measured`` of

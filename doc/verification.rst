@@ -101,7 +101,7 @@ The benches are listed in the following table. All of them run under
                                      contention, reset under a measurement, late stops that
                                      are never read, the late-run bound of periodic runs and
                                      of baselines, overlapping runs of both ranks under row
-                                     traffic
+                                     traffic, the tMRW of the last load under a TIM3 write
    ``dv/unit/catrain``               CA training engine against the reference sweep: eyes, ties,
                                      margin stops, retries and the first-attempt pulse, settle
                                      times, reset (section 4)

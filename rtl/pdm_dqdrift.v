@@ -232,13 +232,23 @@ module pdm_dqdrift (
   reg  [PDM_NUM_RANKS*RUN_W-1:0] run_left_q;
   wire [              RUN_W-1:0] run_load;
   wire [              RUN_W-1:0] run_tmrw;
-  wire [              RUN_W-1:0] run_floor;
+  reg  [              RUN_W-1:0] run_floor_q;
   wire [      PDM_NUM_RANKS-1:0] stop_want;
   reg                            cmd_rank_s2;
 
-  assign run_tmrw  = {{(RUN_W - 8) {1'b0}}, cfg_tmrw};
-  assign run_floor = (run_tmrw > RUN_MIN) ? run_tmrw : RUN_MIN;
-  assign run_load  = (cfg_run < run_floor) ? run_floor : cfg_run;
+  // The floor takes tMRW at each timing load and resets to the largest
+  // value, as the timing engine's copy does, so that a register write while
+  // the set point runs cannot make the two differ.
+  assign run_tmrw = {{(RUN_W - 8) {1'b0}}, cfg_tmrw};
+  assign run_load = (cfg_run < run_floor_q) ? run_floor_q : cfg_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_floor_q <= {{(RUN_W - 8) {1'b0}}, 8'hFF};
+    end else if (fsw_tim_load) begin
+      run_floor_q <= (run_tmrw > RUN_MIN) ? run_tmrw : RUN_MIN;
+    end
+  end
 
   generate
     for (rank = 0; rank < PDM_NUM_RANKS; rank = rank + 1) begin : g_run

@@ -87,9 +87,10 @@ module pdm_dqdrift_checker (
       drift_cmd_valid && !meas_train |-> fsw_traffic_en);
 
   // Oscillator runs
-  // Each run is the largest of RUN, four and tMRW at its OSC_START. A stop
-  // never comes before the run is over, and only a run stopped exactly on
-  // time is read.
+  // Each run is the largest of RUN, four and the tMRW of the last timing load
+  // at its OSC_START. A stop never comes before the run is over, and only a
+  // run stopped exactly on time is read.
+  logic [ 7:0] tmrw_loaded;
   logic [16:0] run_since   [2];
   logic [16:0] run_exact   [2];
   logic [ 1:0] run_on_time;
@@ -98,9 +99,14 @@ module pdm_dqdrift_checker (
   logic        acc_stop;
   logic        acc_mrr;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tmrw_loaded <= 8'hFF;
+    else if (fsw_tim_load) tmrw_loaded <= cfg_tmrw;
+  end
+
   always_comb begin
     run_start = 17'd4;
-    if (cfg_tmrw > 8'd4) run_start = {9'd0, cfg_tmrw};
+    if (tmrw_loaded > 8'd4) run_start = {9'd0, tmrw_loaded};
     if ({1'b0, cfg_run} > run_start) run_start = {1'b0, cfg_run};
   end
   assign acc_start = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&

@@ -171,6 +171,8 @@ class DriftEnv:
         self.late_row = [0, 0]
         self.give_up = [False, False]
         self.base_fail_wait = None
+        # tMRW of the last timing load, all ones from reset
+        self.tmrw_loaded = 0xFF
         self.run_count = self.cfg["interval"] - 1
 
     def ranks_used(self):
@@ -197,7 +199,7 @@ class DriftEnv:
 
     def run_length(self):
         """The run that an OSC_START accepted now must have."""
-        return max(self.cfg["run"], MIN_RUN, self.cfg["tmrw"])
+        return max(self.cfg["run"], MIN_RUN, self.tmrw_loaded)
 
     def spaced_permits(self, cycle):
         """Permits of the timing engine for an accept two cycles from now,
@@ -324,6 +326,7 @@ class DriftEnv:
         # Due events: each load and every INTERVAL running cycles after it
         if rec["load"]:
             self.run_count = 0
+            self.tmrw_loaded = cfg["tmrw"]
             for rank in self.ranks_used():
                 self._due(rank, cycle)
         elif running:
@@ -1024,3 +1027,30 @@ async def dqdrift_baseline_late(dut):
     counts = env.finish(("trainer", "base_failed"))
     assert counts["base_failed"] == blocked, counts
 
+
+@cocotb.test()
+async def dqdrift_tmrw_write_mid_set_point(dut):
+    # The set point's tMRW is rewritten while it runs, to values above and
+    # below RUN. Every run keeps the floor of the last timing load, which is
+    # the copy the timing engine spaces the commands by.
+    env = DriftEnv(dut, 25)
+    await env.start()
+    rewritten = 0
+    for _ in range(10):
+        loaded = env.rng.randrange(4, 24)
+        env.cfg["tmrw"] = loaded
+        await env.switch(run=env.rng.randrange(1, 12), interval=400)
+        marks = len(env.meas_list)
+        env.traffic = 1
+        await env.cycles(200)
+        env.cfg["tmrw"] = env.rng.choice([value for value in range(2, 40) if value != loaded])
+        rewritten += 1
+        await env.cycles(1500)
+        exact = max(env.cfg["run"], MIN_RUN, loaded)
+        runs = {dict(m.steps)["stop"] - m.start for m in env.meas_list[marks:]
+                if "stop" in dict(m.steps)}
+        if runs != {exact}:
+            env._error(f"tMRW {loaded} rewritten to {env.cfg['tmrw']}: runs {sorted(runs)}, "
+                       f"expected {exact}")
+    counts = env.finish(("periodic", "rank1"))
+    assert rewritten == 10 and counts["late"] == 0 and counts["periodic"] > 40, counts

@@ -33,6 +33,7 @@ CASES = [
     "dqdrift_late_bound",
     "dqdrift_run_write_mid_measurement",
     "dqdrift_baseline_late",
+    "dqdrift_tmrw_write_mid_set_point",
 ]
 
 # Random initial state, each case on two seeds
