@@ -161,6 +161,34 @@ module pdm_fsw (
   endgenerate
 
   // ===========================================================================
+  // VREF(CA) of the target's slot writes
+  // ===========================================================================
+  // Channel c rank r at index 2c + r, as for VREF(DQ)
+  localparam integer VREF_CA_CHANNEL = 16;
+
+  wire [VIEWS*PDM_VREF_W-1:0] fsw_vref_ca;
+
+  generate
+    for (vref_view = 0; vref_view < VIEWS; vref_view = vref_view + 1) begin : g_vref_ca
+      localparam integer CHANNEL = vref_view / RANKS;
+      localparam integer FIELD = VREF_CA_CHANNEL * CHANNEL +
+          (((vref_view % RANKS) != 0) ? PDM_VREFCA_RANK1 : PDM_VREFCA_RANK0);
+
+      assign fsw_vref_ca[PDM_VREF_W*vref_view+:PDM_VREF_W] = cfg_tgt_vref_ca[FIELD+:PDM_VREF_W];
+    end
+  endgenerate
+
+  // Bits 7 and 15 of each channel's half are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fsw_vref_ca_unused = |{
+    cfg_tgt_vref_ca[31],
+    cfg_tgt_vref_ca[23],
+    cfg_tgt_vref_ca[15],
+    cfg_tgt_vref_ca[7]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
   // Sequencer state
   // ===========================================================================
   wire [FSW_STATE_W-1:0] fsw_state_q;
@@ -523,7 +551,7 @@ module pdm_fsw (
       .cfg_tzqcal        (cfg_tzqcal),
       .cfg_tgt_mr_rank0  (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1  (cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca   (cfg_tgt_vref_ca),
+      .fsw_vref_ca       (fsw_vref_ca),
       .fsw_vref_dq       (fsw_vref_dq),
       .fsw_init_load     (fsw_init_load),
       .fsw_init_cmd_valid(fsw_init_cmd_valid),
@@ -553,7 +581,7 @@ module pdm_fsw (
       .cfg_two_ranks      (cfg_two_ranks),
       .cfg_tgt_mr_rank0   (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1   (cfg_tgt_mr_rank1),
-      .cfg_tgt_vref_ca    (cfg_tgt_vref_ca),
+      .fsw_vref_ca        (fsw_vref_ca),
       .chan_seq_accept    (chan_seq_accept),
       .fsw_seq_valid      (fsw_seq_valid),
       .fsw_seq_cmd        (fsw_seq_cmd),

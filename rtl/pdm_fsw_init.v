@@ -17,7 +17,7 @@ module pdm_fsw_init (
     input  wire [15:0] cfg_tzqcal,
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
-    input  wire [31:0] cfg_tgt_vref_ca,
+    input  wire [27:0] fsw_vref_ca,
     input  wire [27:0] fsw_vref_dq,
     output wire        fsw_init_load,
     output wire        fsw_init_cmd_valid,
@@ -84,13 +84,9 @@ module pdm_fsw_init (
   reg [PDM_MRV_W-1:0] init_mrw_value;
   reg [PDM_MRV_W-1:0] init_mrw_value_ch1;
   wire [31:0] init_mr_rank = init_rank_q ? cfg_tgt_mr_rank1 : cfg_tgt_mr_rank0;
-  localparam integer VREF_CH1 = 16;
 
-  wire [PDM_VREF_W-1:0] init_vref_ca_ch0 = init_rank_q ?
-      cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
-  wire [PDM_VREF_W-1:0] init_vref_ca_ch1 = init_rank_q ?
-      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK1+:PDM_VREF_W] :
-      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK0+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_ca_ch0 = fsw_vref_ca[PDM_VREF_W*{1'b0, init_rank_q}+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] init_vref_ca_ch1 = fsw_vref_ca[PDM_VREF_W*{1'b1, init_rank_q}+:PDM_VREF_W];
   wire [PDM_VREF_W-1:0] init_vref_dq_ch0 = fsw_vref_dq[PDM_VREF_W*{1'b0, init_rank_q}+:PDM_VREF_W];
   wire [PDM_VREF_W-1:0] init_vref_dq_ch1 = fsw_vref_dq[PDM_VREF_W*{1'b1, init_rank_q}+:PDM_VREF_W];
 
@@ -285,17 +281,9 @@ module pdm_fsw_init (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7, 15, 23 and 31 of VREF_CA are reserved, and
-  // VREF_DQ comes with the trained codes.
+  // Bit 31 of MR_RANKn is reserved, and VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire init_unused = |{
-    init_mr_rank[31],
-    init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W],
-    cfg_tgt_vref_ca[31],
-    cfg_tgt_vref_ca[23],
-    cfg_tgt_vref_ca[15],
-    cfg_tgt_vref_ca[7]
-  };
+  wire init_unused = |{init_mr_rank[31], init_mr_rank[PDM_MR_VREF_DQ+:PDM_VREF_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

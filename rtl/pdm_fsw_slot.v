@@ -17,7 +17,7 @@ module pdm_fsw_slot (
     input  wire        cfg_two_ranks,
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
-    input  wire [31:0] cfg_tgt_vref_ca,
+    input  wire [27:0] fsw_vref_ca,
     input  wire [ 1:0] chan_seq_accept,
     output reg  [ 1:0] fsw_seq_valid,
     output reg  [ 3:0] fsw_seq_cmd,
@@ -38,7 +38,6 @@ module pdm_fsw_slot (
   localparam [FIELD_W-1:0] FIELD_LAST = 3'd6;
   localparam [FIELD_W-1:0] FIELD_VREF_DQ = 3'd5;
   localparam integer CHANNELS = 2;
-  localparam integer VREF_CH1 = 16;
 
   reg slot_busy_q;
   reg [FIELD_W-1:0] slot_field_q;
@@ -62,11 +61,8 @@ module pdm_fsw_slot (
   wire [PDM_VREF_W-1:0] slot_dq_ch0 = fsw_vref_dq[PDM_VREF_W*{1'b0, slot_next_rank}+:PDM_VREF_W];
   wire [PDM_VREF_W-1:0] slot_dq_ch1 = fsw_vref_dq[PDM_VREF_W*{1'b1, slot_next_rank}+:PDM_VREF_W];
   wire [30:0] slot_mr_ch0 = {slot_dq_ch0, slot_mr[PDM_MR_VREF_DQ-1:0]};
-  wire [PDM_VREF_W-1:0] slot_vref_ch0 = slot_next_rank ?
-      cfg_tgt_vref_ca[PDM_VREFCA_RANK1+:PDM_VREF_W] : cfg_tgt_vref_ca[PDM_VREFCA_RANK0+:PDM_VREF_W];
-  wire [PDM_VREF_W-1:0] slot_vref_ch1 = slot_next_rank ?
-      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK1+:PDM_VREF_W] :
-      cfg_tgt_vref_ca[VREF_CH1+PDM_VREFCA_RANK0+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_vref_ch0 = fsw_vref_ca[PDM_VREF_W*{1'b0, slot_next_rank}+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] slot_vref_ch1 = fsw_vref_ca[PDM_VREF_W*{1'b1, slot_next_rank}+:PDM_VREF_W];
 
   always @(*) begin
     {slot_mrf, slot_mrv_ch0} =
@@ -170,17 +166,9 @@ module pdm_fsw_slot (
     end
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of each VREF_CA half are reserved,
-  // and VREF_DQ comes with the trained codes.
+  // Bit 31 of MR_RANKn is reserved, and VREF_DQ comes with the trained codes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire slot_unused = |{
-    slot_mr[31],
-    slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W],
-    cfg_tgt_vref_ca[31],
-    cfg_tgt_vref_ca[23],
-    cfg_tgt_vref_ca[15],
-    cfg_tgt_vref_ca[7]
-  };
+  wire slot_unused = |{slot_mr[31], slot_mr[PDM_MR_VREF_DQ+:PDM_VREF_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
