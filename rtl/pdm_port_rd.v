@@ -107,13 +107,12 @@ module pdm_port_rd #(
   wire [   PDM_QOS_W-1:0] port_ar_qos;
   wire [            11:0] port_ar_region;
 
-  assign port_ar_id     = port_ar_head[AXI_ID_WIDTH-1:0];
-  assign port_ar_addr   = port_ar_head[AXI_ID_WIDTH+:PDM_ADDR_W];
-  assign port_ar_len    = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+:8];
-  assign port_ar_size   = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+8+:3];
-  assign port_ar_burst  = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+11+:2];
-  assign port_ar_qos    = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+13+:PDM_QOS_W];
-  assign port_ar_region = ({4'd0, port_ar_len} + 12'd1) << port_ar_size;
+  assign port_ar_id    = port_ar_head[AXI_ID_WIDTH-1:0];
+  assign port_ar_addr  = port_ar_head[AXI_ID_WIDTH+:PDM_ADDR_W];
+  assign port_ar_len   = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+:8];
+  assign port_ar_size  = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+8+:3];
+  assign port_ar_burst = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+11+:2];
+  assign port_ar_qos   = port_ar_head[AXI_ID_WIDTH+PDM_ADDR_W+13+:PDM_QOS_W];
 
   // A wrap over several lines is split from the start of the line it starts
   // in, so each line of its window is read once. When it starts inside that
@@ -121,8 +120,15 @@ module pdm_port_rd #(
   wire port_ar_multi;
   wire port_ar_reenter;
 
-  assign port_ar_multi = (port_ar_burst == PDM_BURST_WRAP) && (port_ar_region > 12'd64);
-  assign port_ar_reenter = port_ar_multi && ((port_ar_addr[5:0] & (6'h3f << port_ar_size)) != 6'd0);
+  pdm_port_wrap u_ar_wrap (
+      .wrap_burst  (port_ar_burst),
+      .wrap_len    (port_ar_len),
+      .wrap_size   (port_ar_size),
+      .wrap_addr   (port_ar_addr[5:0]),
+      .wrap_region (port_ar_region),
+      .wrap_multi  (port_ar_multi),
+      .wrap_reenter(port_ar_reenter)
+  );
 
   // ===========================================================================
   // Burst table state

@@ -97,12 +97,22 @@ module pdm_port_wr #(
   assign port_w_push   = s_axi_wvalid && s_axi_wready;
 
   // A wrap over several lines that starts inside a line ends in that line
-  wire [11:0] port_aw_region;
   wire        port_aw_reenter;
+  // The window size is used only by the read path
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] port_aw_region;
+  wire        port_aw_multi;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign port_aw_region = ({4'd0, s_axi_awlen} + 12'd1) << s_axi_awsize;
-  assign port_aw_reenter = (s_axi_awburst == PDM_BURST_WRAP) && (port_aw_region > 12'd64)
-                        && ((s_axi_awaddr[5:0] & (6'h3f << s_axi_awsize)) != 6'd0);
+  pdm_port_wrap u_aw_wrap (
+      .wrap_burst  (s_axi_awburst),
+      .wrap_len    (s_axi_awlen),
+      .wrap_size   (s_axi_awsize),
+      .wrap_addr   (s_axi_awaddr[5:0]),
+      .wrap_region (port_aw_region),
+      .wrap_multi  (port_aw_multi),
+      .wrap_reenter(port_aw_reenter)
+  );
 
   pdm_fifo #(
       .WIDTH (AW_W),

@@ -36,6 +36,7 @@ rtl/pdm_port_decode.v
 rtl/pdm_port_rd.v
 rtl/pdm_port_rob.v
 rtl/pdm_port_wr.v
+rtl/pdm_port_wrap.v
 rtl/pdm_refresh_maint.v
 rtl/pdm_refresh_rank.v
 rtl/pdm_refresh.v

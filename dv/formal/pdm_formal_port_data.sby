@@ -8,7 +8,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D PDM_FORMAL_DATA -I rtl/include --top pdm_formal_port rtl/wrap/pdm_fifo.v pdm_formal_ram_tag.sv rtl/pdm_port_decode.v rtl/pdm_port_beat.v rtl/pdm_port_rob.v rtl/pdm_port_rd.v pdm_formal_port.sv
+read_slang -D PDM_FORMAL_DATA -I rtl/include --top pdm_formal_port rtl/wrap/pdm_fifo.v pdm_formal_ram_tag.sv rtl/pdm_port_decode.v rtl/pdm_port_beat.v rtl/pdm_port_rob.v rtl/pdm_port_wrap.v rtl/pdm_port_rd.v pdm_formal_port.sv
 prep -top pdm_formal_port
 flatten
 techmap t:$shiftx

@@ -26,6 +26,7 @@ RTL = [
     "rtl/pdm_port_rob.v",
     "rtl/pdm_port_beat.v",
     "rtl/pdm_port_decode.v",
+    "rtl/pdm_port_wrap.v",
     "rtl/wrap/pdm_fifo.v",
     "rtl/wrap/pdm_ram_1r1w.v",
     "rtl/sim/fakeregfile_64x64.v",
