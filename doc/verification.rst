@@ -2492,10 +2492,11 @@ beat address sequence is not checked by this harness. The strengthening
 assertions tie the line lists (head, tail, links and places, with no two
 held slots in one place of a burst), the slot states, the line requests,
 the channel model, the ROB words, the read pipeline and the output queue to
-the owners. They also check the lines each burst has split and consumed
-against the number of lines that its address, length, size and burst type
-cover, and the held slots against the sum of the list counts, so that no
-slot outlives its burst. This proof is not part of ``make formal`` yet, as
+the owners. They also check the lines each burst has split and taken off
+its line list against the number of lines it covers, each line of a WRAP
+window once, and the held slots against the sum of the list counts and the
+slot that a WRAP burst keeps off its list for the beats that come back to
+its first line, so that no slot outlives its burst. This proof is not part of ``make formal`` yet, as
 described under "Not proven". Its bounded run (``port_data_bmc``) removes
 the strengthening assertions and checks only the property from reset. It
 ends at step 12, the first step in which the ROB faults below fail, so it

@@ -718,7 +718,10 @@ module pdm_formal_port (
   wire r_active = u_rd.port_r_active_q;
   wire [2:0] r_tag = u_rd.port_r_tag_q;
   wire r_issue = u_rd.port_r_issue;
-  wire r_consume = u_rd.port_r_consume;
+  wire r_advance = u_rd.port_r_advance;
+  wire r_reenter = u_rd.port_r_reenter_q;
+  wire r_first = u_rd.port_r_first_q;
+  wire [4:0] r_hold = u_rd.port_r_hold_q;
   wire [4:0] r_line = u_rd.port_r_line;
   wire [1:0] r_beat = u_rd.port_r_beat;
   wire [11:0] r_addr = u_rd.port_r_addr_q;
@@ -830,7 +833,8 @@ module pdm_formal_port (
         owner_q[split_link]  <= split_tag;
         place_q[split_link]  <= emitted_q[split_tag];
       end
-      if (r_consume) begin
+      // Lines taken off the list
+      if (r_advance) begin
         consumed_q[r_tag] <= consumed_q[r_tag] + 1'b1;
       end
       if (r_issue) begin
@@ -839,7 +843,8 @@ module pdm_formal_port (
       if (out_push) begin
         out_tag_q[out_wr_ptr] <= pipe_tag_q;
       end
-      if (r_issue && !slot_decerr[r_line] && (consumed_q[r_tag] != {SEQ_W{1'b0}})) begin
+      if (r_issue && !slot_decerr[r_line] && !u_rd.port_r_tail_q
+          && (consumed_q[r_tag] != {SEQ_W{1'b0}})) begin
         second_line_q <= 1'b1;
       end
     end
@@ -879,9 +884,22 @@ module pdm_formal_port (
                                : span_lines(
       split_addr[5:0], split_left, split_size
   );
+  // A burst that wraps back into its first line reads the last beats from
+  // the slot it kept, so the line it comes back to is not taken again.
   wire [SEQ_W-1:0] r_lines = burst_lines(
       r_addr[5:0], {1'b0, r_left} + 9'd1, r_size, r_burst, r_len
-  );
+  ) - {8'd0, r_reenter};
+
+  // The kept slot holds place 0 of the running burst until the burst ends
+  wire r_held = r_active && r_reenter && !r_first;
+
+  always @(*) begin
+    if (live && r_held) begin
+      a_held :
+      assert (slot_live[r_hold] && (owner_q[r_hold] == r_tag)
+              && (place_q[r_hold] == {SEQ_W{1'b0}}));
+    end
+  end
 
   always @(*) begin
     if (live) begin
@@ -918,7 +936,7 @@ module pdm_formal_port (
 
   always @(*) begin
     if (live) begin
-      a_slots_listed : assert (live_total == list_total);
+      a_slots_listed : assert (live_total == list_total + {8'd0, r_held});
     end
   end
 
@@ -930,8 +948,10 @@ module pdm_formal_port (
       wire [4:0] tail = u_rd.port_bt_ltail_q[burst];
       wire [SEQ_W-1:0] emitted = emitted_q[burst];
       wire [SEQ_W-1:0] consumed = consumed_q[burst];
+      // A wrap over several lines takes each line of its window once, as a
+      // run from the start of its first line does.
       wire [SEQ_W-1:0] lines = burst_lines(
-          u_rd.port_bt_addr_q[burst][5:0],
+          (u_rd.port_bt_burst_q[burst] == BURST_WRAP) ? 6'd0 : u_rd.port_bt_addr_q[burst][5:0],
           {1'b0, u_rd.port_bt_len_q[burst]} + 9'd1,
           u_rd.port_bt_size_q[burst],
           u_rd.port_bt_burst_q[burst],
@@ -988,6 +1008,7 @@ module pdm_formal_port (
       wire [MARK_W-1:0] mark = bt_mark_q[owner];
       wire [ SEQ_W-1:0] emitted = emitted_q[owner];
       wire [ SEQ_W-1:0] consumed = consumed_q[owner];
+      wire              held = r_held && (r_hold == slot);
       genvar beat;
       genvar other;
 
@@ -1000,11 +1021,11 @@ module pdm_formal_port (
         end
         if (live && slot_live[slot]) begin
           a_owner : assert (bt_valid[owner] && !bt_done[owner]);
-          a_place : assert ((place >= consumed) && (place < emitted));
+          a_place : assert (((place >= consumed) || held) && (place < emitted));
           a_first : assert ((place != consumed) || (u_rd.port_bt_lhead_q[owner] == slot));
           a_last : assert ((place + 1'b1 != emitted) || (u_rd.port_bt_ltail_q[owner] == slot));
           a_link :
-          assert ((place + 1'b1 >= emitted)
+          assert ((place + 1'b1 >= emitted) || held
                   || (slot_live[next] && (owner_q[next] == owner)
                       && (place_q[next] == place + 1'b1)));
           a_decerr : assert (!slot_decerr[slot] || (!sent && (arrived == 4'd0)));
