@@ -2046,9 +2046,11 @@ code gives each lane's delay. The sequencer points FSP_WR at the operating
 slot before training, so these MRWs take effect at once, and the chosen code
 is written last.
 
-A step fails when a lane has no fine window of MIN_WIDTH taps, or for
-leveling no run. The rank's whole training then runs once more, and a second
-failure fails the rank with the step and the lane logged.
+A step fails when a lane has no fine window of MIN_WIDTH taps, for leveling
+when a lane has no run, and for the baseline when its fourth run in a row is
+stopped late (section 15.5), which is logged on lane 0. The rank's whole
+training then runs once more, and a second failure fails the rank with the
+step and the lane logged.
 
 Between points the trainer leaves the command slot to any refresh or ZQ
 command that is waiting. MRR is held for the whole of DQ training, because
@@ -2066,11 +2068,13 @@ at the end of its training and stored with the set point's results.
 
 The run that the device measures must be the programmed one, because the
 baseline was measured with traffic stopped. A run lasts RUN cycles, or four
-cycles or the set point's tMRW when either is longer, because OSC_START and
-OSC_STOP are spaced as MRWs by tMRW (tMRD does not apply between them). The
-length is fixed when OSC_START is accepted, and the baseline and the
-tracking of a set point use the same rule. The tracker's commands go ahead
-of the scheduler's, and OSC_STOP is presented so that it is accepted exactly
+cycles or tMRW when either is longer, because OSC_START and OSC_STOP are
+spaced as MRWs by tMRW (tMRD does not apply between them). tMRW is taken at
+each timing load, as the timing engine takes it, so a write of TIM3 while
+the set point runs changes neither until the next load. The length is fixed
+when OSC_START is accepted, and the baseline and the tracking of a set point
+use the same rule. The tracker's commands go ahead of the scheduler's, and
+OSC_STOP is presented so that it is accepted exactly
 one run after the accept of OSC_START. An OSC_STOP that is accepted later
 ends the measurement. This happens when a sequencer or urgent refresh
 command takes its slot, or when a refresh MRR, ZQLATCH or REFAB of the rank
@@ -2078,6 +2082,8 @@ holds back its permit. The late count is never read and the rank is measured
 again at once. After four late runs of a rank in a row, the rank keeps its
 correction and counts as measured, and it is next measured when its next
 interval falls due. DRIFT_STATUS then keeps the last count that was read.
+A baseline is retried the same way and counts its late runs from its own
+request, and the fourth fails the step (section 15.4).
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
@@ -2203,9 +2209,9 @@ whole of a training.
                                                [7:4] STALE per set point
    0x258   DQT_FAIL_LOG    RO    0             [0] VALID, [2:1] set point,
                                                [3] channel, [4] rank,
-                                               [6:5] step (1 leveling, 2 read
-                                               eye, 3 write eye), [7] lane,
-                                               [8] retry
+                                               [6:5] step (0 baseline,
+                                               1 leveling, 2 read eye, 3 write
+                                               eye), [7] lane, [8] retry
    0x260   DRIFT_INTERVAL  RW    0x0000_8000   [23:0] measurement interval,
            (+0x10 per SP)                      cycles of the set point
    0x264   DRIFT_RUN       RW    0x00FF_0100   [15:0] RUN, oscillator run
@@ -3152,6 +3158,8 @@ those of ``pdm_dqtrain``.
    phy_wl_level             in     2      its levels
    drift_count_valid        in     1      measurement done (baseline)
    drift_count              in     16     its count
+   drift_base_fail          in     1      baseline given up after four late
+                                          runs (pulse)
    cfg_lev_samples          in     4      DQT_CFG0 fields
    cfg_lev_run              in     4
    cfg_lev_settle           in     8
@@ -3249,7 +3257,8 @@ those of ``pdm_dqdrift``.
    cfg_two_ranks            in     1
    cfg_interval             in     24     running set point's DRIFT_INTERVAL
    cfg_run                  in     16     its RUN
-   cfg_tmrw                 in     8      its tMRW, the shortest run
+   cfg_tmrw                 in     8      its tMRW, the shortest run, taken at
+                                          each load
    cfg_tpc                  in     8      its TPC, signed
    cfg_limit                in     7      its LIMIT
    cfg_trained_wr           in     24     trained write delays of the running
@@ -3283,6 +3292,8 @@ those of ``pdm_dqdrift``.
    drift_count              out    16
    drift_corr               out    16     correction per rank, signed
    drift_limit              out    1      a correction reached LIMIT (pulse)
+   drift_base_fail          out    1      a trainer request gave up after its
+                                          fourth late run (pulse)
    =======================  =====  =====  =========================================
 
 The tracker times its commands from the permits as refresh does. A command
@@ -3291,7 +3302,8 @@ the same rank that holds back an MRW or MRR (REFAB, MRW, MRR, ZQLATCH, CBT
 entry or exit, or MPC), nor for an MRR any RD, WR, MRR or MPC, was accepted
 in cycles ``c-3`` to ``c-1``. Row and column traffic therefore never delays
 a tracker command. OSC_STOP is presented one run after the accept of
-OSC_START, the run being the largest of RUN, four and tMRW at that accept.
+OSC_START, the run being the largest of RUN at that accept, four and the
+tMRW of the last load.
 It goes ahead of an OSC_START or MRR that is waiting, and a stop that is
 still on time goes ahead of a late one. A rank whose stop is accepted late
 is not read, and after its fourth late run in a row ``drift_measured`` of
@@ -3301,7 +3313,8 @@ are read in rank order. Each result opens its
 update window, held until ``dfi_upd_done``, and the next rank is read after
 the done. A trainer request is measured at the rank given with it, returns
 its count on ``drift_count`` and changes no correction, window or measured
-flag. A trainer request whose stop was late is measured again.
+flag. A trainer request whose stop was late is measured again, and after
+its fourth late run in a row ``drift_base_fail`` pulses instead of a count.
 ``drift_count_rank`` lets the register block keep DRIFT_STATUS per rank.
 
 ``pdm_dfi`` accepts tracker commands after the sequencer's and urgent

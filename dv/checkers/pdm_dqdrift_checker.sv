@@ -10,6 +10,7 @@ module pdm_dqdrift_checker (
     input logic        cfg_two_ranks,
     input logic [15:0] cfg_run,
     input logic [ 7:0] cfg_tmrw,
+    input logic        dqt_osc_req,
     input logic [ 1:0] tim_osc_ready,
     input logic [ 1:0] tim_mrr_ready,
     input logic        dfi_drift_accept,
@@ -86,9 +87,10 @@ module pdm_dqdrift_checker (
       drift_cmd_valid && !meas_train |-> fsw_traffic_en);
 
   // Oscillator runs
-  // Each run is the largest of RUN, four and tMRW at its OSC_START. A stop
-  // never comes before the run is over, and only a run stopped exactly on
-  // time is read.
+  // Each run is the largest of RUN, four and the tMRW of the last timing load
+  // at its OSC_START. A stop never comes before the run is over, and only a
+  // run stopped exactly on time is read.
+  logic [ 7:0] tmrw_loaded;
   logic [16:0] run_since   [2];
   logic [16:0] run_exact   [2];
   logic [ 1:0] run_on_time;
@@ -97,9 +99,14 @@ module pdm_dqdrift_checker (
   logic        acc_stop;
   logic        acc_mrr;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tmrw_loaded <= 8'hFF;
+    else if (fsw_tim_load) tmrw_loaded <= cfg_tmrw;
+  end
+
   always_comb begin
     run_start = 17'd4;
-    if (cfg_tmrw > 8'd4) run_start = {9'd0, cfg_tmrw};
+    if (tmrw_loaded > 8'd4) run_start = {9'd0, tmrw_loaded};
     if ({1'b0, cfg_run} > run_start) run_start = {1'b0, cfg_run};
   end
   assign acc_start = dfi_drift_accept && (drift_cmd == PDM_CMD_MPC) &&
@@ -161,6 +168,24 @@ module pdm_dqdrift_checker (
       acc_start && !meas_train && (late_row[drift_cmd_rank] == 3'd4) |->
       drift_measured[drift_cmd_rank]);
 
+  // A baseline request runs its rank at most four times
+  logic [2:0] base_late_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_late_row <= '0;
+    end else if (fsw_tim_load || dqt_osc_req) begin
+      base_late_row <= '0;
+    end else if (acc_stop && meas_train) begin
+      if (run_since[drift_cmd_rank] == run_exact[drift_cmd_rank]) base_late_row <= '0;
+      else if (base_late_row != 3'd4) base_late_row <= base_late_row + 3'd1;
+    end
+  end
+
+  a_base_late_bounded :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_start && meas_train |-> base_late_row != 3'd4);
+
   // ===========================================================================
   // Update window
   // ===========================================================================
@@ -197,6 +222,7 @@ bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
     .cfg_two_ranks   (cfg_two_ranks),
     .cfg_run         (cfg_run),
     .cfg_tmrw        (cfg_tmrw),
+    .dqt_osc_req     (dqt_osc_req),
     .tim_osc_ready   (tim_osc_ready),
     .tim_mrr_ready   (tim_mrr_ready),
     .dfi_drift_accept(dfi_drift_accept),

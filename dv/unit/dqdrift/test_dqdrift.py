@@ -32,6 +32,8 @@ CASES = [
     "dqdrift_run_spacing",
     "dqdrift_late_bound",
     "dqdrift_run_write_mid_measurement",
+    "dqdrift_baseline_late",
+    "dqdrift_tmrw_write_mid_set_point",
 ]
 
 # Random initial state, each case on two seeds
