@@ -489,7 +489,7 @@ within 53 per-bank intervals plus ``(D + 8) / 4 + 2`` (rounded down) REFAB
 periods, where a REFAB period is tRFCab plus the time to close every bank of
 the rank (tRAS, tWRPRE and tRPpb) plus eight cycles. The bound assumes that
 the scheduler closes held banks and that no MRR or ZQ calibration of the rank
-is in progress.
+is in progress. The burst limit (below) can lengthen it.
 
 In all-bank mode a REFAB from a debt of zero leaves a rank pulled in for one
 per-bank interval only, so every pull-in escalates at the request. A rank at
@@ -504,15 +504,39 @@ the largest debt at a request. At RATE_4X ``m`` is one at every set point
 of the test configuration, so a pull-in from the reset POSTPONE of 56 ends
 within ten REFAB periods.
 
-Only an escalated pull-in runs more than eight refreshes ahead. The paydown
-after a training session must stay within the device's burst limit of 128
-per-bank refreshes in any window of two tREFI, of which the ticks take 64 at
-the quarter rate. CAT_CFG1.MARGIN must therefore keep the debt at the end of
-a session at or below 48 at that rate, so that an escalated paydown to -16
-stays within the limit. This rule covers one paydown in a window. The clock
-change into a session counts ticks that the device does not owe (section
-7.7), and when they fill most of the margin the session is short, so the
-paydowns before and after it can fall in one window and exceed the limit.
+Refresh keeps every rank within the device's burst limit of 128 per-bank
+refreshes, a REFAB counting eight, in any window of two tREFI. Time for the
+limit is counted in steps of TREFI + 1 cycles of the set point whose clock
+runs, so 16 steps are never shorter than two tREFI. TREFI must therefore not
+be programmed below the device's per-bank interval (tREFI / 8) rounded down
+to whole cycles. From the acknowledge to the ready either clock may run, so
+no step ends, and from the ready to the timing load the requested set
+point's TREFI is used, as for the tick. Each rank holds a burst credit of at
+most 16. Every step adds 7 and every REFPB or REFAB takes its weight. A
+refresh is offered only while the credit, less the weight of the rank's
+refreshes already in the pick pipeline, covers its own weight, so a window,
+which holds at most 16 step ends, sees at most 16 + 16 x 7 = 128. Otherwise
+the command waits for the next step, at any debt. At RATE_1X and slower,
+outside clock changes, the ticks of 17 steps and the range of the debt (-16
+to POSTPONE) keep every window at 106 refreshes or fewer, so the credit is
+not consulted once the channel has run in that way for 17 steps, and it may
+then fall below zero.
+
+Only an escalated pull-in runs more than eight refreshes ahead. At the
+quarter rate the ticks of a step number (TREFI + 1) / (TREFI / 4), 4.1 at
+SP0 to SP2 and 4.2 at SP3 of the test configuration, so a paydown gains about
+2.9 refreshes per step beyond its ticks once its credit is spent, and a
+paydown from 48 to -8 takes about one window. The paydowns before and after
+a short session share their credit, because the clock change into a session
+counts ticks that the device does not owe (Refresh across a clock change).
+While the limit holds a pull-in back, every step still adds 7, so a pull-in
+from a debt ``D`` ends within the bound above plus ``(D + 16) / 2.3`` steps
+(rounded up) at TREFI of 24 or more, where the ticks of a step are at most
+4.7. These figures are computed from the rules and were not measured. A
+refresh is held back only after the rank has been refreshed faster
+than 7 per step, so a refresh held back at a debt near POSTPONE needs ticks
+counted at clock changes that the device does not owe, and the margin of
+four intervals of the all-bank fallback is then not assured.
 
 An MR4 read of every rank in use falls due once in MR4_INTERVAL cycles, and a
 ZQ calibration of each rank in use once in ZQ_INTERVAL cycles. An interval of
@@ -951,9 +975,10 @@ intervals of one point and of tFC, and a point starts only while the debt
 is at most POSTPONE less MARGIN. After the paydown to -8 the debt is ``C - 8``
 at the start of the sweep, plus the few intervals of the drain, the slot
 writes and tFC. The
-debt at the end of a session must also stay at or below 48 (Refresh, pull-in).
-Together these need ``2 C`` plus the intervals of one point to be at most 50,
-so with points of up to two intervals the handshake may count at most 24
+debt at the end of a session should also stay at or below 48, which keeps the
+paydown after it to about one window of the burst limit (Refresh, pull-in).
+Together these need ``2 C`` plus the intervals of one point to be at
+most 50, so with points of up to two intervals the handshake may count at most 24
 intervals, about 360 ns of acknowledge-to-ready time at the 2.5 ns clock, with
 MARGIN set to ``C + 5`` or more. These figures are computed from the rules
 above and were not measured. A longer handshake leaves the debt above

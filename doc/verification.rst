@@ -72,7 +72,8 @@ The benches are listed in the following table. All of them run under
                                      clock change against elapsed
                                      time, MR4, ZQ, the quarter rate at every set point against
                                      a bank-state stand-in, all-bank bursts at SP3, all-bank
-                                     pull-ins at RATE_4X against their bound, the yield
+                                     pull-ins at RATE_4X against their bound, the burst
+                                     limit over the paydowns around a short session, the yield
                                      to a scheduler head on random head waits, and write
                                      leveling sessions of a trainer stand-in
    ``dv/unit/regs``                  every register's reset value, masks, strobes, PSLVERR,

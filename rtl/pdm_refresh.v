@@ -353,6 +353,58 @@ module pdm_refresh (
     end
   end
 
+  // ===========================================================================
+  // Burst window steps
+  // ===========================================================================
+  // A step is one per-bank interval at RATE_1X of the clock that runs, taken
+  // as TREFI + 1 cycles so that 16 steps are never shorter than two tREFI of
+  // the device. From the acknowledge to the ready either clock may run, so no
+  // step ends, and the count starts again from the requested set point's
+  // TREFI.
+  reg  [PDM_TREFI_W-1:0] ref_step_count_q;
+  reg                    ref_step_q;
+  wire                   ref_step_hold;
+  wire [PDM_TREFI_W-1:0] ref_step_base;
+
+  assign ref_step_hold = fsw_freq_window || ref_window_q;
+  assign ref_step_base = (ref_window_q || ref_clock_new_q) ? cfg_tgt_trefi : ref_trefi_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_step_count_q <= {PDM_TREFI_W{1'b0}};
+      ref_step_q       <= 1'b0;
+    end else begin
+      ref_step_q <= !ref_step_hold && (ref_step_count_q == {PDM_TREFI_W{1'b0}});
+      if (ref_step_hold || (ref_step_count_q == {PDM_TREFI_W{1'b0}})) begin
+        ref_step_count_q <= ref_step_base;
+      end else begin
+        ref_step_count_q <= ref_step_count_q - {{(PDM_TREFI_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // At RATE_1X and slower, outside clock changes, the ticks of 17 steps and
+  // the debt's range of -16 to POSTPONE keep any window at 106 refreshes or
+  // fewer, so the ranks' credits are not consulted once the channel has run
+  // so for 17 steps.
+  localparam [4:0] CALM_STEPS = 5'd17;
+
+  reg  [                          4:0] ref_calm_q;
+  wire                                 ref_burst_free;
+  wire [PDM_NUM_RANKS*PDM_BURST_W-1:0] ref_burst_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_calm_q <= CALM_STEPS;
+    end else if (ref_step_hold || (ref_worse_rate_q > PDM_RATE_1X)) begin
+      ref_calm_q <= 5'd0;
+    end else if (ref_step_q && (ref_calm_q != CALM_STEPS)) begin
+      ref_calm_q <= ref_calm_q + 5'd1;
+    end
+  end
+
+  assign ref_burst_free  = (ref_calm_q == CALM_STEPS);
+
   assign ref_rank_rate   = {ref_rate_q[1], ref_rate_q[0]};
   assign ref_derate      = ref_derate_q;
   assign ref_rate_change = ref_rate_change_q;
@@ -400,6 +452,9 @@ module pdm_refresh (
           .ref_urgent_level  (ref_urgent_level),
           .ref_postpone_level(ref_postpone_level),
           .ref_refab_level   (ref_refab_level),
+          .ref_burst_step    (ref_step_q),
+          .ref_burst_free    (ref_burst_free),
+          .ref_burst_pending (ref_burst_pending[rank*PDM_BURST_W+:PDM_BURST_W]),
           .dfi_acc_valid     (dfi_acc_valid),
           .dfi_acc_cmd       (dfi_acc_cmd),
           .dfi_acc_rank      (dfi_acc_rank),
@@ -715,6 +770,34 @@ module pdm_refresh (
       ref_mrv_s2    <= pick_mrv_s1;
     end
   end
+
+  // Refreshes in the pick
+  // A refresh in stage 1 or 2 is not yet taken from its rank's burst credit,
+  // so its weight is reserved until the accept reaches the credit.
+  function [PDM_BURST_W-1:0] burst_weight;
+    input valid;
+    input [PDM_CMD_W-1:0] cmd;
+    begin
+      burst_weight = !valid ? {PDM_BURST_W{1'b0}} :
+          (cmd == PDM_CMD_REFAB) ? PDM_NUM_BANKS[PDM_BURST_W-1:0] :
+          (cmd == PDM_CMD_REFPB) ? {{(PDM_BURST_W - 1) {1'b0}}, 1'b1} : {PDM_BURST_W{1'b0}};
+    end
+  endfunction
+
+  genvar pending_rank;
+  generate
+    for (
+        pending_rank = 0; pending_rank < PDM_NUM_RANKS; pending_rank = pending_rank + 1
+    ) begin : g_pending
+      localparam [0:0] PENDING_RANK = pending_rank;
+
+      assign ref_burst_pending[pending_rank*PDM_BURST_W+:PDM_BURST_W] = burst_weight(
+          pick_valid_s1 && !pick_port_s1 && (pick_rank_s1 == PENDING_RANK), pick_cmd_s1
+      ) + burst_weight(
+          ref_valid_s2 && !ref_port_s2 && (ref_rank_s2 == PENDING_RANK), ref_cmd_s2
+      );
+    end
+  endgenerate
 
   // The valid of an own command is cut at once when traffic stops, because the
   // sequencer owns the command bus from that cycle on.

@@ -23,6 +23,9 @@ module pdm_refresh_rank #(
     input  wire [ 7:0] ref_urgent_level,
     input  wire [ 7:0] ref_postpone_level,
     input  wire [ 7:0] ref_refab_level,
+    input  wire        ref_burst_step,
+    input  wire        ref_burst_free,
+    input  wire [ 7:0] ref_burst_pending,
     input  wire        dfi_acc_valid,
     input  wire [ 3:0] dfi_acc_cmd,
     input  wire        dfi_acc_rank,
@@ -163,6 +166,60 @@ module pdm_refresh_rank #(
       debt_q <= debt_d;
     end
   end
+
+  // ===========================================================================
+  // Burst credit
+  // ===========================================================================
+  // Every window step adds PDM_BURST_GAIN to the rank's credit, up to
+  // PDM_BURST_CREDIT, and every refresh takes its weight. A window of 16 steps
+  // holds at most 16 step ends, so with the credit kept at zero or more it
+  // sees at most PDM_BURST_CREDIT + 16 PDM_BURST_GAIN = 128 per-bank
+  // refreshes. While the channel runs in a way that cannot reach the limit
+  // the credit may go below zero, and it is not consulted.
+  localparam integer CREDIT_W = PDM_BURST_W + 2;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = PDM_BURST_CREDIT[CREDIT_W-1:0];
+  localparam [CREDIT_W-1:0] CREDIT_STEP = PDM_BURST_GAIN[CREDIT_W-1:0];
+  localparam [CREDIT_W-1:0] CREDIT_FLOOR = {2'b11, {(CREDIT_W - 2) {1'b0}}};
+  localparam [CREDIT_W-1:0] CREDIT_REFPB = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+  localparam [CREDIT_W-1:0] CREDIT_REFAB = PDM_NUM_BANKS[CREDIT_W-1:0];
+
+  reg  [CREDIT_W-1:0] credit_q;
+  reg  [CREDIT_W-1:0] credit_d;
+  wire [CREDIT_W-1:0] credit_spent;
+  wire [CREDIT_W-1:0] credit_left;
+  wire                burst_room_refpb;
+  wire                burst_room_refab;
+
+  // The credit is kept in two's complement. It goes below zero only where it
+  // is not consulted, and by less than the debt's range, so the floor of -256
+  // is out of reach and only guards the sign.
+  assign credit_spent = acc_own_refab ? CREDIT_REFAB : acc_own_refpb ? CREDIT_REFPB :
+      {CREDIT_W{1'b0}};
+
+  always @(*) begin
+    credit_d = ($signed(credit_q) < $signed(CREDIT_FLOOR + CREDIT_REFAB)) ? CREDIT_FLOOR :
+        credit_q - credit_spent;
+    if (ref_burst_step) begin
+      credit_d = ($signed(credit_d) >= $signed(CREDIT_MAX - CREDIT_STEP)) ? CREDIT_MAX :
+          credit_d + CREDIT_STEP;
+    end
+  end
+
+  // A DRAM reset clears the device's own count as well.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CREDIT_MAX;
+    end else if (fsw_init_busy) begin
+      credit_q <= CREDIT_MAX;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // Refreshes still in the pick are taken off first
+  assign credit_left = credit_q - {2'b00, ref_burst_pending};
+  assign burst_room_refpb = ref_burst_free || ($signed(credit_left) >= $signed(CREDIT_REFPB));
+  assign burst_room_refab = ref_burst_free || ($signed(credit_left) >= $signed(CREDIT_REFAB));
 
   // ===========================================================================
   // Round
@@ -382,13 +439,13 @@ module pdm_refresh_rank #(
                                                       (BANK_ONE << dfi_acc_bank));
   assign bank_cand = (target_bit | (ahead_next_q ? {PDM_NUM_BANKS{1'b0}} : ahead_bit)) &
       tim_refpb_ready & ~bank_masked;
-  assign refpb_cand = !refab_mode_q && need && (|bank_cand) && !mask_wide_s0;
+  assign refpb_cand = !refab_mode_q && need && (|bank_cand) && !mask_wide_s0 && burst_room_refpb;
 
   // The timing engine's REFAB ready covers the rank's closed banks and rank
   // timers only, so every bank's REFPB ready is required as well for tRPpb
   // and tRFCpb of each bank.
   assign refab_cand = refab_mode_q && refab_allowed && tim_refab_ready &&
-      (&tim_refpb_ready) && !mask_any_s0;
+      (&tim_refpb_ready) && !mask_any_s0 && burst_room_refab;
 
   assign rank_cand_s0 = fsw_traffic_en && !fsw_ref_hold && !rank_yield_q &&
       (refpb_cand || refab_cand);

@@ -11,6 +11,10 @@ module pdm_refresh_checker (
     input logic [ 1:0] dqt_lev_hold,
     input logic        fsw_pullin_req,
     input logic        fsw_ref_hold,
+    input logic        fsw_freq_window,
+    input logic        fsw_tim_load,
+    input logic [15:0] ref_trefi,
+    input logic [15:0] cfg_tgt_trefi,
     input logic        fsw_seq_valid,
     input logic [ 3:0] fsw_seq_cmd,
     input logic        fsw_seq_rank,
@@ -714,6 +718,73 @@ module pdm_refresh_checker (
   end
 
   // ===========================================================================
+  // Refresh burst
+  // ===========================================================================
+  // At most PDM_BURST_LIMIT per-bank refreshes of a rank, a REFAB counting
+  // eight, in any window of PDM_BURST_STEPS steps. A step is TREFI + 1 cycles
+  // of the set point whose clock runs, the requested one from its ready to
+  // the timing load, and window time stands still from the acknowledge to the
+  // ready. Time is kept in units of 2^-32 of a step, rounded down per cycle,
+  // so the window seen here is never shorter than the specified one.
+  localparam longint BURST_UNIT = 64'd1 << 32;
+  localparam longint BURST_SPAN = BURST_UNIT * PDM_BURST_STEPS;
+
+  logic   burst_window_q;
+  logic   burst_clock_new_q;
+  logic   burst_clock_new;
+  longint burst_time_q;
+  longint burst_cycles;
+
+  assign burst_clock_new = burst_clock_new_q || (burst_window_q && !fsw_freq_window);
+  assign burst_cycles = {48'd0, burst_clock_new ? cfg_tgt_trefi : ref_trefi} + 64'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_window_q    <= 1'b0;
+      burst_clock_new_q <= 1'b0;
+      burst_time_q      <= '0;
+    end else begin
+      burst_window_q <= fsw_freq_window;
+      if (fsw_tim_load) burst_clock_new_q <= 1'b0;
+      else if (burst_window_q && !fsw_freq_window) burst_clock_new_q <= 1'b1;
+      if (!fsw_freq_window) burst_time_q <= burst_time_q + BURST_UNIT / burst_cycles;
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_burst
+    longint stamp  [$];
+    int     weight [$];
+    int     total;
+    logic   refresh;
+
+    assign refresh = dfi_acc_valid && (dfi_acc_rank == 1'(r)) &&
+        ((dfi_acc_cmd == PDM_CMD_REFPB) || (dfi_acc_cmd == PDM_CMD_REFAB));
+
+    // A DRAM reset clears the device's count.
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n || fsw_init_busy) begin
+        stamp.delete();
+        weight.delete();
+        total = 0;
+      end else begin
+        if (refresh) begin
+          stamp.push_back(burst_time_q);
+          weight.push_back((dfi_acc_cmd == PDM_CMD_REFAB) ? PDM_NUM_BANKS : 1);
+          total = total + weight[$];
+        end
+        while ((stamp.size() != 0) && (stamp[0] <= burst_time_q - BURST_SPAN)) begin
+          total = total - weight[0];
+          void'(stamp.pop_front());
+          void'(weight.pop_front());
+        end
+      end
+    end
+
+    a_refresh_burst :
+    assert property (@(posedge clk) disable iff (!armed) total <= PDM_BURST_LIMIT);
+  end
+
+  // ===========================================================================
   // Yield to a waiting head
   // ===========================================================================
   // From the second cycle of a wait of the head on a rank, the rank holds no
@@ -879,6 +950,10 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .dqt_lev_hold   (dqt_lev_hold),
     .fsw_pullin_req (fsw_pullin_req),
     .fsw_ref_hold   (fsw_ref_hold),
+    .fsw_freq_window(fsw_freq_window),
+    .fsw_tim_load   (fsw_tim_load),
+    .ref_trefi      (ref_trefi_q),
+    .cfg_tgt_trefi  (cfg_tgt_trefi),
     .fsw_seq_valid  (fsw_seq_valid),
     .fsw_seq_cmd    (fsw_seq_cmd),
     .fsw_seq_rank   (fsw_seq_rank),

@@ -172,6 +172,15 @@ localparam integer PDM_WM_W           = 6;
 localparam integer PDM_AGE_W          = 16;
 
 // -----------------------------------------------------------------------------
+// Refresh burst limit of a rank in a window of two tREFI
+// -----------------------------------------------------------------------------
+localparam integer PDM_BURST_W        = 8;
+localparam integer PDM_BURST_STEPS    = 16;
+localparam integer PDM_BURST_LIMIT    = 128;
+localparam integer PDM_BURST_GAIN     = 7;
+localparam integer PDM_BURST_CREDIT   = 16;
+
+// -----------------------------------------------------------------------------
 // Inline ECC
 // -----------------------------------------------------------------------------
 localparam integer PDM_ECC_LINES      = 16;

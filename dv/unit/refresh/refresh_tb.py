@@ -4,6 +4,7 @@
 
 import random
 from collections import deque
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
@@ -2173,6 +2174,130 @@ async def test_clock_change_time(dut):
     env.stats["ahead"] = trace.worst
     env.stats["changes"] = trace.changes
     assert trace.changes >= 8, trace.changes
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Refresh burst limit
+# -----------------------------------------------------------------------------
+BURST_LIMIT = 128
+BURST_STEPS = 16
+
+
+class BurstCount:
+    """Per-bank refreshes of each rank, a REFAB counting eight, in a sliding
+    window of BURST_STEPS steps. A step is TREFI + 1 cycles of the set point
+    whose clock runs, the requested one from the end of the window to the
+    timing load, and window time stands still from acknowledge to ready."""
+
+    def __init__(self, env):
+        self.env = env
+        self.time = Fraction(0)
+        self.clock_new = False
+        self.window_q = False
+        self.entries = [deque(), deque()]
+        self.totals = [0, 0]
+        self.peak = [0, 0]
+
+    async def cycle(self):
+        env = self.env
+        trefi = env.cfg.tgt_trefi if self.clock_new or self.window_q else env.model.loaded["trefi"]
+        await env.run(1)
+        entry = env.history[-1]
+        window, load, accepted = entry["inp"]["window"], entry["inp"]["load"], entry["accepted"]
+        if accepted is not None and accepted[3] and accepted[0] in (REFPB, REFAB):
+            rank = accepted[1]
+            weight = BANKS if accepted[0] == REFAB else 1
+            self.entries[rank].append((self.time, weight))
+            self.totals[rank] += weight
+        for rank in range(2):
+            queue = self.entries[rank]
+            while queue and queue[0][0] <= self.time - BURST_STEPS:
+                self.totals[rank] -= queue.popleft()[1]
+            self.peak[rank] = max(self.peak[rank], self.totals[rank])
+            assert self.totals[rank] <= BURST_LIMIT, (
+                f"rank {rank} took {self.totals[rank]} per-bank refreshes in "
+                f"{BURST_STEPS} steps, limit {BURST_LIMIT}, debt {env.model.debt}")
+        if not window:
+            self.time += Fraction(1, trefi + 1)
+        if load:
+            self.clock_new = False
+        elif self.window_q and not window:
+            self.clock_new = True
+        self.window_q = bool(window)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    async def pullin(self, limit):
+        env = self.env
+        env.pullin = 1
+        waited = 0
+        while not env.model.pullin_done:
+            assert waited < limit, f"pull-in not settled after {limit} cycles, debt {env.model.debt}"
+            await self.cycle()
+            waited += 1
+        return waited
+
+
+@cocotb.test()
+async def test_burst_short_session(dut):
+    """SP3 at RATE_HOT in all-bank mode under heavy traffic, where every
+    pull-in pays down by REFAB. A paydown from URGENT, a short session whose
+    clock change into a set point with TREFI 195 counts about 33 ticks, and
+    the paydown of the next session fall in one window of 16 steps. The
+    refreshes of every such window stay within the burst limit, and both
+    paydowns still settle within four windows."""
+    timing = SP_TIMING[3]
+    cfg = Config(trefi=timing["TREFI"], tgt_trefi=timing["TREFI"], postpone=56, urgent=48,
+                 mr4_en=1, mr4_interval=400, rate_script={r: [RATE_HOT] for r in (0, 1)},
+                 p_sched=1.0, p_close=0.9, all_bank=1, device=timing)
+    env = await start(dut, cfg, 61)
+    count = BurstCount(env)
+    interval = interval_cycles(cfg.trefi, RATE_HOT)
+    while env.model.rate != [RATE_HOT, RATE_HOT]:
+        await count.cycle()
+    window = BURST_STEPS * (cfg.trefi + 1)
+    waits = []
+    for turn in range(3):
+        await count.run(env.rng.randint(20, 60) * interval)
+
+        # The debt of a session's end, then its paydown
+        env.hold = 1
+        while max(env.model.debt) < cfg.urgent:
+            await count.cycle()
+        env.hold = 0
+        waits.append(await count.pullin(4 * window))
+
+        # A short session: 200 cycles of the fast clock counted at the slow
+        # clock's interval, 264 cycles at the fast clock, then 25 cycles of
+        # the slow clock for the return
+        env.hold = 1
+        env.pullin = 0
+        while not env.quiet:
+            await count.cycle()
+        env.traffic_en = 0
+        await count.run(10)
+        for target, length, after in ((195, 200, 264), (timing["TREFI"], 25, 4)):
+            cfg.tgt_trefi = target
+            env.drive_config()
+            await count.run(3)
+            env.window = 1
+            await count.run(length)
+            env.window = 0
+            await count.run(after)
+        env.load_request = True
+        await count.run(1)
+        env.traffic_en = 1
+        await count.run(1)
+        env.hold = 0
+
+        # The next session's paydown
+        waits.append(await count.pullin(4 * window))
+        env.pullin = 0
+    env.stats["burst_peak"] = count.peak
+    env.stats["paydown_cycles"] = waits
     env.finish()
 
 

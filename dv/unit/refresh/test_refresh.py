@@ -50,6 +50,7 @@ TESTS = [
     "test_clock_change_time",
     "test_leveling_hold",
     "test_pullin_all_bank_4x",
+    "test_burst_short_session",
 ]
 COVER_TESTS = [
     "cover_slow_rates",
