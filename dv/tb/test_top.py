@@ -75,15 +75,6 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
 ]
 
-# The paydowns before and after the first training session, 660 ns at SP0,
-# fall in one window of two tREFI, and the clock change into the session
-# counts about 29 ticks that the device does not owe
-TRAIN_BURST = KnownFailure(
-    r"refresh burst: rank \d took \d+ per-bank refreshes in 2 x tREFI, limit 128",
-    "the device model counts 136 per-bank refreshes of a rank in 2 x tREFI, "
-    "above its limit of 128, about 54 us into the case, because the MARGIN "
-    "rule does not cover two paydowns in one window after a short session")
-
 # ECC-on throughput traffic whose ECC lines miss
 ECC_MISS_THROUGHPUT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
@@ -179,7 +170,7 @@ CASES = [
     ("test_train",      "training_hot_every_pair_from_sp3",        [], None),
     ("test_train",      "training_hot_every_pair_from_sp0",        [], None),
     ("test_train",      "training_hot_from_sp3_under_traffic",     [], None),
-    ("test_train",      "training_hot_long_ack_to_ready",          [], TRAIN_BURST),
+    ("test_train",      "training_hot_long_ack_to_ready",          [], None),
     ("test_train",      "training_fails_at_top_set_point",         [], None),
     ("test_train",      "training_fail_log_at_margin_end",         [], None),
     ("test_train",      "training_reset_mid_session",              [], None),

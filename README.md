@@ -200,7 +200,7 @@ blackout edges outside tFC with at least 337.5 ns from the last refresh
 against its limit of 64 per-bank intervals. `training_hot_long_ack_to_ready`,
 with every acknowledge-to-ready gap of the training sessions at 500 ns at the
 quarter refresh rate, kept the debt at 40 or below but broke the device's
-burst limit and is an expected failure of `make test` (known issues). Every refresh unit
+burst limit, which refresh now keeps (known issues). Every refresh unit
 case, the 400 MT/s quarter-rate seeds included, keeps the debt within
 POSTPONE.
 
@@ -585,7 +585,7 @@ remain argued are listed in the known issues.
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
-| Refresh burst after a short training session | `training_hot_long_ack_to_ready` of `make test` is a known failure pinned to the device model's refresh burst message: at 53.8 us the device model counts 136 per-bank refreshes of a rank in 2 x tREFI on both channels, above its limit of 128. The paydowns before and after the first training session, a session of 660 ns at SP0, fall in one window of two tREFI, and the clock change into the session counts about 29 ticks that the device does not owe (computed from the periods). The design follows the count rule of the interface specification (Refresh across a clock change) and the device model its burst limit (Refresh), and the MARGIN rule assumes one paydown per window, which such a short session breaks. No fix was made, because it needs a decision on that rule. |
+| Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | Under the present constraints only pdm_scrub and pdm_dqdrift have passed `make pnr`. pdm_fsw and pdm_port stop in the clock tree step at the resizer's buffer limit, because the hold minimum of an input is taken against an ideal clock at the port while the unit's flops see the whole clock insertion delay. An input minimum that includes the neighbouring flop's clock latency, or hold timed between units at the top, is needed before the units can pass. The layouts of pdm_sched and pdm_ecc had not finished at this landing, and pdm_refresh, pdm_timing, pdm_regs, pdm_dfi and pdm_dqtrain, which changed in this landing, were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone, so paths between units are timed for setup only before placement. `make netsim` and `make stress` were not run on the RTL of this landing. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
