@@ -2,10 +2,13 @@
 # test_dqtrain.py : DQ training and drift tracking at the top
 # =============================================================================
 
+import os
 import random
+import time
 from collections import Counter, namedtuple
 
 import cocotb
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from pdm_tb import dqeye, figures, spec
@@ -44,6 +47,23 @@ TRACK_MEASUREMENTS = 200
 STEPS = ("leveling", "read", "write")
 
 Command = namedtuple("Command", "cycle channel name rank mrf mrv clock")
+
+# Progress lines of the long cases, every PDM_PROGRESS cycles (0 for none)
+PROGRESS_CYCLES = int(os.environ.get("PDM_PROGRESS", "200000"))
+PROGRESS_KINDS = ("RDDQ_CAL", "WR_FIFO", "RD_FIFO", "WR_LEV", "VREF_DQ", "REF",
+                  "MRR", "OSC", "ACT", "RD", "WR")
+
+
+def progress_kind(command):
+    if command.name == "MRW" and command.mrf == FIELD["WR_LEV"]:
+        return "WR_LEV"
+    if command.name == "MRW" and command.mrf == FIELD["VREF_DQ"]:
+        return "VREF_DQ"
+    if command.name in ("REFPB", "REFAB"):
+        return "REF"
+    if command.name in ("OSC_START", "OSC_STOP"):
+        return "OSC"
+    return command.name
 
 
 # -----------------------------------------------------------------------------
@@ -126,6 +146,53 @@ class DqBench:
             model.core.level_log = []
         for channel, device in enumerate(env.devices):
             device.osc_log = self.osc[channel]
+        if PROGRESS_CYCLES:
+            cocotb.start_soon(self._progress(PROGRESS_CYCLES))
+
+    async def _progress(self, cycles):
+        """Commands per channel since the last line, the simulated time and
+        the run rate, so that a long case shows whether it moves."""
+        env = self.env
+        seen = 0
+        runs_seen = [0, 0]
+        wall = time.monotonic()
+        while True:
+            await env.clock.wait_cycles(cycles)
+            now = time.monotonic()
+            counts = [Counter(), Counter()]
+            for command in self.commands[seen:]:
+                counts[command.channel][progress_kind(command)] += 1
+            last = (max(seen - 8, 0), None, None)
+            seen = len(self.commands)
+            text = []
+            for channel in range(2):
+                core = env.phys[channel].core
+                kinds = " ".join(f"{kind} {counts[channel][kind]}" for kind in PROGRESS_KINDS
+                                 if counts[channel][kind])
+
+                # Oscillator runs per rank as the device saw them, and the
+                # commands inside the last late one
+                runs = self.osc[channel][runs_seen[channel]:]
+                runs_seen[channel] = len(self.osc[channel])
+                lengths = []
+                for rank in range(RANKS):
+                    mine = [entry[2] for entry in runs if entry[1] == rank]
+                    if mine:
+                        whole = sum(1 for run in mine if run == self.run)
+                        _, late, window = self.late_runs(last, channel, rank)
+                        lengths.append(f"r{rank} {len(mine)} runs {whole} whole "
+                                       f"{min(mine)}-{max(mine)}"
+                                       + (f" last late {late[-1]} {' '.join(window[:24])}"
+                                          if late else ""))
+                text.append(f"ch{channel} [{kinds or 'no commands'}] "
+                            f"osc [{', '.join(lengths) or 'none'}] rd {core.lane_rd} "
+                            f"vref {core.lane_vref} wr {core.lane_wr} wl {core.lane_wl}")
+            sp = env.freq.current_sp if env.freq else self.sp
+            rate = cycles / max(now - wall, 1e-6)
+            self.log.info("progress: cycle %d, %.1f us, SP%d, %.0f cycles/s; %s",
+                          env.cycle(), get_sim_time("ns") / 1000, sp, rate,
+                          "; ".join(text))
+            wall = now
 
     async def program(self, dqt=True):
         env = self.env
@@ -259,6 +326,29 @@ class DqBench:
                 if entry[1] == rank and entry[0] > fifo[-1]]
         whole = [entry for entry in runs if entry[2] == self.run]
         return whole[0] if whole else (runs[0] if runs else None)
+
+    def late_runs(self, mark, channel, rank):
+        """Oscillator runs of the rank since mark as (start, stop) cycles, and
+        the commands of the channel inside the last late run, at their
+        cycle from its start."""
+        stream = self.stream(mark, channel)
+        runs = []
+        start = None
+        for c in stream:
+            if c.rank != rank:
+                continue
+            if c.name == "OSC_START":
+                start = c.cycle
+            elif c.name == "OSC_STOP" and start is not None:
+                runs.append((start, c.cycle))
+                start = None
+        late = [run for run in runs if run[1] - run[0] != self.run]
+        window = []
+        if late:
+            begin, end = late[-1]
+            window = [f"{c.name}/r{c.rank}@{c.cycle - begin}" for c in stream
+                      if begin < c.cycle <= end]
+        return runs, late, window
 
     # -------------------------------------------------------------------------
     # Results of a training
