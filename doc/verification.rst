@@ -1054,6 +1054,11 @@ The cases are listed in the following table.
    dqtrain_accuracy_top                        one random set of eyes at every set point,
                                                trained at initialization and by switches, the
                                                accuracy target
+   dqtrain_short_sweep_retrains                coarse sweeps of 9 codes by 8 taps on both
+                                               eyes, training at initialization and six
+                                               RETRAINs of SP3 under traffic, each ended within
+                                               a budget of 200 cycles per sweep point for both
+                                               ranks and one retry
    dqtrain_drift_tracking                      the tracking target, LIMIT 8 with DRIFT and
                                                STALE raised, DRIFT_STATUS against the device's
                                                last count, the model's baseline and the
@@ -1080,10 +1085,23 @@ before they time DQT_BUSY. Run alone on one model build,
 ``dqtrain_fails_at_top_only`` passed in 3.70 ms of simulated time and
 ``dqtrain_retrain_fails_twice`` in 3.49 ms. ``dqtrain_ecc_on`` is a strict
 known failure, because the refresh checker's ``a_hold_engine_step`` fires on
-rank 0 of channel 0 at 2.07 ms. ``dqtrain_accuracy_top`` and
-``dqtrain_leveling_hot_margin`` were stopped unfinished after 27 and 20
-minutes of run time, and the cases still marked as not run were not run on
-this RTL.
+rank 0 of channel 0 at 2.07 ms. ``dqtrain_leveling_hot_margin`` was
+stopped unfinished after 20 minutes of run time. At commit 2242a60
+``dqtrain_accuracy_top``, ``dqtrain_reset_mid_training``,
+``dqtrain_mr4_change_during_training``,
+``dqtrain_switch_in_update_and_measurement`` and ``dqtrain_drift_switch_back``
+do not end, because the oscillator baseline of one rank at the end of the
+boot training is stopped late at every run and never read. Each logged run
+sees no refresh for 233 cycles and then REFABs of both ranks at tRFCab until
+cycle 318, so the OSC_STOP due at cycle 256 is accepted at cycle 331.
+``dqtrain_short_sweep_retrains`` shows the same in its first retraining,
+about 52,000 cycles into the case, and is a known failure pinned to its
+budget message. At the reset sweeps a rank has 1,152 eye points of 25 to 45
+cycles each, and refresh at the quarter rate takes 14 of every 49 cycles of
+the rank at SP3, so a training of both ranks takes about 120,000 cycles
+(2.4 ms at SP3). ``dqtrain_accuracy_top`` should therefore end after about
+500,000 cycles (4.6 ms), ``dqtrain_drift_switch_back`` after about 1.8
+million cycles (33 ms), and the other three after 3 to 4 ms.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

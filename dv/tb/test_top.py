@@ -59,6 +59,12 @@ DQT_ECC_HOLD = KnownFailure(
     r"a_hold_engine_step",
     "a_hold_engine_step of the refresh checker fires on rank 0 of channel 0 "
     "at 2.07 ms, during the boot DQ training")
+DQT_BASELINE_LATE = KnownFailure(
+    r"retraining 1: training not ended within its budget of \d+ cycles: "
+    r"retraining 1: channel \d rank 0: \d+ oscillator runs, \d+ not of RUN",
+    "the oscillator baseline of rank 0 at the end of the first retraining is "
+    "stopped 75 cycles late at every run, behind REFABs of both ranks at "
+    "tRFCab that start 233 cycles into the run, and is never read")
 
 # DQ cases that train at the top. They run in make stress, outside CI, until
 # DQ training at the top works, because each simulates milliseconds of DQ
@@ -73,6 +79,7 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], None),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
+    ("test_dqtrain",    "dqtrain_short_sweep_retrains",             [], DQT_BASELINE_LATE),
 ]
 
 # The paydowns before and after the first training session, 660 ns at SP0,

@@ -635,6 +635,84 @@ async def dqtrain_reset_mid_training(dut):
     await bench.finish()
 
 
+# Coarse sweeps of 9 codes by 8 taps on both eyes, about a quarter of the
+# points of the reset sweeps, and their budget of cycles for both ranks at SP3
+SHORT_CFG1 = 0 | 127 << 8 | 15 << 16 | 8 << 20 | 12 << 24
+SHORT_CFG2 = 0 | 127 << 8 | 15 << 16 | 1 << 20
+SHORT_POINT_CYCLES = 200
+
+
+def training_budget(bench):
+    """Cycles of the boot training of both ranks with one retry each, at
+    SHORT_POINT_CYCLES per point, two lines and both settles inside it, plus
+    leveling and four oscillator runs per rank."""
+    points = sum(len(sweep.codes()) * len(sweep.coarse_taps()) + 64
+                 for sweep in (bench.read_sweep, bench.write_sweep))
+    level = bench.level_cfg
+    leveling = 64 * (level.settle + level.samples + 16)
+    per_rank = points * SHORT_POINT_CYCLES + leveling + 4 * (bench.run + 64)
+    return 2 * RANKS * per_rank
+
+
+RETRAINS_SHORT = 6
+
+
+async def wait_trained(bench, mark, budget, where):
+    """Poll STATUS until INIT_DONE is set and DQT_BUSY is low, or fail at
+    the budget with each rank's oscillator runs since mark."""
+    env = bench.env
+    start = env.cycle()
+    while True:
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & tb.STATUS_INIT_DONE and not status & tb.STATUS_DQT_BUSY:
+            return env.cycle() - start
+        if env.cycle() - start > budget:
+            for channel, rank in INDICES:
+                runs, late, window = bench.late_runs(mark, channel, rank)
+                bench.problem(f"{where}: channel {channel} rank {rank}: {len(runs)} "
+                              f"oscillator runs, {len(late)} not of RUN {bench.run} "
+                              f"cycles, the last late one {late[-1] if late else None} "
+                              f"with {' '.join(window[:24])}")
+            raise AssertionError(f"{where}: training not ended within its budget of "
+                                 f"{budget} cycles: " + "; ".join(bench.problems))
+        await ClockCycles(bench.dut.clk, 64)
+
+
+@cocotb.test()
+async def dqtrain_short_sweep_retrains(dut):
+    bench = DqBench(dut, "dqtrain_short_sweep_retrains", seed=51)
+    bench.cfg[1] = SHORT_CFG1
+    bench.cfg[2] = SHORT_CFG2
+    bench.draw_lanes(BOOT)
+    env = bench.env
+    await bench.start()
+    await bench.program()
+    budget = training_budget(bench)
+    mark = bench.mark()
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    took = await wait_trained(bench, mark, budget, "initialization")
+    bench.log.info("initialization with training done after %d cycles, budget %d",
+                   took, budget)
+    await bench.check_training(BOOT, mark, "initialization with short sweeps")
+    await bench.check_lane_ports(BOOT, "after initialization")
+    await bench.traffic.preload()
+    bench.traffic.start()
+
+    # Retrainings under traffic start at other phases of refresh
+    for index in range(RETRAINS_SHORT):
+        await ClockCycles(dut.clk, bench.rng.randint(500, 5000))
+        where = f"retraining {index + 1}"
+        mark = bench.mark()
+        await env.set_dqt(enable=True, drift=bench.drift_en, retrain=True)
+        await ClockCycles(dut.clk, 4)
+        took = await wait_trained(bench, mark, budget, where)
+        bench.log.info("%s done after %d cycles", where, took)
+        await bench.check_training(BOOT, mark, where)
+        await bench.check_lane_ports(BOOT, f"after {where}")
+    await ClockCycles(dut.clk, 5000)
+    await bench.finish()
+
+
 # -----------------------------------------------------------------------------
 # Refresh around DQ training
 # -----------------------------------------------------------------------------
