@@ -1054,6 +1054,8 @@ The cases are listed in the following table.
    dqtrain_accuracy_top                        one random set of eyes at every set point,
                                                trained at initialization and by switches, the
                                                accuracy target
+   dqtrain_accuracy_top_run128                 the eyes and checks of dqtrain_accuracy_top
+                                               with RUN 128 and TPC -2
    dqtrain_short_sweep_retrains                coarse sweeps of 9 codes by 8 taps on both
                                                eyes, training at initialization and six
                                                RETRAINs of SP3 under traffic, each ended within
@@ -1102,6 +1104,8 @@ the rank at SP3, so a training of both ranks takes about 120,000 cycles
 (2.4 ms at SP3). ``dqtrain_accuracy_top`` should therefore end after about
 500,000 cycles (4.6 ms), ``dqtrain_drift_switch_back`` after about 1.8
 million cycles (33 ms), and the other three after 3 to 4 ms.
+``dqtrain_accuracy_top_run128`` passed at the same commit in 4.70 ms with
+every step and lane within one tap on 16 of 16 lanes.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

@@ -80,6 +80,7 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
     ("test_dqtrain",    "dqtrain_short_sweep_retrains",             [], DQT_BASELINE_LATE),
+    ("test_dqtrain",    "dqtrain_accuracy_top_run128",              [], None),
 ]
 
 # The paydowns before and after the first training session, 660 ns at SP0,

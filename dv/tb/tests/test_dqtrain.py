@@ -491,15 +491,14 @@ class DqBench:
         self.check_writes_held(mark, where)
         return mark
 
-    def figure_accuracy(self):
+    def figure_accuracy(self, name="dqtrain_top_accuracy_percent"):
         for step in STEPS:
             for lane in range(2):
                 total = self.totals[step, lane]
                 if not total:
                     continue
                 percent = 100.0 * self.hits[step, lane] / total
-                self.figures.append(f"dqtrain_top_accuracy_percent_{step}_lane{lane}="
-                                    f"{percent:.1f} lanes={total}")
+                self.figures.append(f"{name}_{step}_lane{lane}={percent:.1f} lanes={total}")
                 if percent < ACCURACY_TARGET:
                     self.problem(f"{step} lane {lane}: {percent:.1f} % within one "
                                  f"tap, target {ACCURACY_TARGET} %")
@@ -986,7 +985,21 @@ async def dqtrain_ecc_on(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def dqtrain_accuracy_top(dut):
-    bench = DqBench(dut, "dqtrain_accuracy_top", seed=50)
+    await accuracy(dut, "dqtrain_accuracy_top", RUN, "dqtrain_top_accuracy_percent")
+
+
+# The same eyes with RUN 128 (TPC -2), whose oscillator runs end before the
+# refresh burst that stops every baseline run of RUN 256 late at SP3
+@cocotb.test()
+async def dqtrain_accuracy_top_run128(dut):
+    await accuracy(dut, "dqtrain_accuracy_top_run128", 128,
+                   "dqtrain_top_run128_accuracy_percent")
+
+
+async def accuracy(dut, case, run, name):
+    bench = DqBench(dut, case, seed=50)
+    bench.run = run
+    bench.tpc = dqeye.tpc_for_run(run)
     for sp in range(4):
         bench.draw_lanes(sp)
     await bench.bring_up()
@@ -994,7 +1007,7 @@ async def dqtrain_accuracy_top(dut):
     for target in (0, 1, 2):
         await bench.switch(target, trains=True)
         await ClockCycles(dut.clk, 2000)
-    bench.figure_accuracy()
+    bench.figure_accuracy(name)
     await bench.finish()
 
 
