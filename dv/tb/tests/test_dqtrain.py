@@ -737,7 +737,10 @@ async def dqtrain_mr4_change_during_training(dut):
     await bench.check_training(0, mark, "switch to SP0, hot in training")
     bench.check_no_mr4_in_training(mark, "switch to SP0, hot in training")
 
-    # Quarter rate from the start of the training to the first MR4 read after
+    # Quarter rate from the start of the training to the first MR4 read after.
+    # That read may come after the end of the switch, at the MR4 interval, so
+    # the span is taken once the hot rate has had time to be read.
+    await ClockCycles(dut.clk, 20_000)
     period = spec.SET_POINTS[0]["period_ns"]
     interval = float(spec.DEVICE["tREFIpb"][0]) / 4
     postpone = 64
@@ -762,7 +765,6 @@ async def dqtrain_mr4_change_during_training(dut):
             if refs < ticks - postpone - 16:
                 bench.problem(f"channel {channel} rank {rank}: {refs} refreshes "
                               f"in DQ training, {ticks:.0f} quarter-rate ticks")
-    await ClockCycles(dut.clk, 20_000)
     for device in env.devices:
         if any(rank.rate != RATE_HOT for rank in device.ranks):
             bench.problem(f"{device.name}: hot rate not read after the training")
