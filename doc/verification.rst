@@ -1105,7 +1105,11 @@ the rank at SP3, so a training of both ranks takes about 120,000 cycles
 500,000 cycles (4.6 ms), ``dqtrain_drift_switch_back`` after about 1.8
 million cycles (33 ms), and the other three after 3 to 4 ms.
 ``dqtrain_accuracy_top_run128`` passed at the same commit in 4.70 ms with
-every step and lane within one tap on 16 of 16 lanes.
+every step and lane within one tap on 16 of 16 lanes. With RUN 128 set in
+the bench, ``dqtrain_reset_mid_training``,
+``dqtrain_switch_in_update_and_measurement``,
+``dqtrain_mr4_change_during_training`` and ``dqtrain_drift_switch_back``
+passed in 2.68, 3.65, 2.79 and 32.75 ms.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and

@@ -878,11 +878,14 @@ async def dqtrain_drift_switch_back(dut):
         env.set_drift(channel, rank, dqeye.RAMP_FASTEST)
     await ClockCycles(dut.clk, 1_500_000)
     mark = await bench.switch(0)
+
+    # WRs are held at the end of the switch until a measurement at SP0 has
+    # set the correction, so they are counted once traffic has run at SP0
+    await ClockCycles(dut.clk, 20_000)
     for channel in range(2):
         writes = [c for c in bench.stream(mark, channel) if c.name == "WR" and c.clock == 0]
         if len(writes) < 20:
             bench.problem(f"channel {channel}: {len(writes)} writes after the switch back")
-    await ClockCycles(dut.clk, 20_000)
     for channel, rank in INDICES:
         env.set_drift(channel, rank, 0)
     await bench.finish()
