@@ -2,10 +2,13 @@
 # test_dqtrain.py : DQ training and drift tracking at the top
 # =============================================================================
 
+import os
 import random
+import time
 from collections import Counter, namedtuple
 
 import cocotb
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from pdm_tb import dqeye, figures, spec
@@ -44,6 +47,23 @@ TRACK_MEASUREMENTS = 200
 STEPS = ("leveling", "read", "write")
 
 Command = namedtuple("Command", "cycle channel name rank mrf mrv clock")
+
+# Progress lines of the long cases, every PDM_PROGRESS cycles (0 for none)
+PROGRESS_CYCLES = int(os.environ.get("PDM_PROGRESS", "200000"))
+PROGRESS_KINDS = ("RDDQ_CAL", "WR_FIFO", "RD_FIFO", "WR_LEV", "VREF_DQ", "REF",
+                  "MRR", "OSC", "ACT", "RD", "WR")
+
+
+def progress_kind(command):
+    if command.name == "MRW" and command.mrf == FIELD["WR_LEV"]:
+        return "WR_LEV"
+    if command.name == "MRW" and command.mrf == FIELD["VREF_DQ"]:
+        return "VREF_DQ"
+    if command.name in ("REFPB", "REFAB"):
+        return "REF"
+    if command.name in ("OSC_START", "OSC_STOP"):
+        return "OSC"
+    return command.name
 
 
 # -----------------------------------------------------------------------------
@@ -126,6 +146,53 @@ class DqBench:
             model.core.level_log = []
         for channel, device in enumerate(env.devices):
             device.osc_log = self.osc[channel]
+        if PROGRESS_CYCLES:
+            cocotb.start_soon(self._progress(PROGRESS_CYCLES))
+
+    async def _progress(self, cycles):
+        """Commands per channel since the last line, the simulated time and
+        the run rate, so that a long case shows whether it moves."""
+        env = self.env
+        seen = 0
+        runs_seen = [0, 0]
+        wall = time.monotonic()
+        while True:
+            await env.clock.wait_cycles(cycles)
+            now = time.monotonic()
+            counts = [Counter(), Counter()]
+            for command in self.commands[seen:]:
+                counts[command.channel][progress_kind(command)] += 1
+            last = (max(seen - 8, 0), None, None)
+            seen = len(self.commands)
+            text = []
+            for channel in range(2):
+                core = env.phys[channel].core
+                kinds = " ".join(f"{kind} {counts[channel][kind]}" for kind in PROGRESS_KINDS
+                                 if counts[channel][kind])
+
+                # Oscillator runs per rank as the device saw them, and the
+                # commands inside the last late one
+                runs = self.osc[channel][runs_seen[channel]:]
+                runs_seen[channel] = len(self.osc[channel])
+                lengths = []
+                for rank in range(RANKS):
+                    mine = [entry[2] for entry in runs if entry[1] == rank]
+                    if mine:
+                        whole = sum(1 for run in mine if run == self.run)
+                        _, late, window = self.late_runs(last, channel, rank)
+                        lengths.append(f"r{rank} {len(mine)} runs {whole} whole "
+                                       f"{min(mine)}-{max(mine)}"
+                                       + (f" last late {late[-1]} {' '.join(window[:24])}"
+                                          if late else ""))
+                text.append(f"ch{channel} [{kinds or 'no commands'}] "
+                            f"osc [{', '.join(lengths) or 'none'}] rd {core.lane_rd} "
+                            f"vref {core.lane_vref} wr {core.lane_wr} wl {core.lane_wl}")
+            sp = env.freq.current_sp if env.freq else self.sp
+            rate = cycles / max(now - wall, 1e-6)
+            self.log.info("progress: cycle %d, %.1f us, SP%d, %.0f cycles/s; %s",
+                          env.cycle(), get_sim_time("ns") / 1000, sp, rate,
+                          "; ".join(text))
+            wall = now
 
     async def program(self, dqt=True):
         env = self.env
@@ -259,6 +326,29 @@ class DqBench:
                 if entry[1] == rank and entry[0] > fifo[-1]]
         whole = [entry for entry in runs if entry[2] == self.run]
         return whole[0] if whole else (runs[0] if runs else None)
+
+    def late_runs(self, mark, channel, rank):
+        """Oscillator runs of the rank since mark as (start, stop) cycles, and
+        the commands of the channel inside the last late run, at their
+        cycle from its start."""
+        stream = self.stream(mark, channel)
+        runs = []
+        start = None
+        for c in stream:
+            if c.rank != rank:
+                continue
+            if c.name == "OSC_START":
+                start = c.cycle
+            elif c.name == "OSC_STOP" and start is not None:
+                runs.append((start, c.cycle))
+                start = None
+        late = [run for run in runs if run[1] - run[0] != self.run]
+        window = []
+        if late:
+            begin, end = late[-1]
+            window = [f"{c.name}/r{c.rank}@{c.cycle - begin}" for c in stream
+                      if begin < c.cycle <= end]
+        return runs, late, window
 
     # -------------------------------------------------------------------------
     # Results of a training
@@ -401,15 +491,14 @@ class DqBench:
         self.check_writes_held(mark, where)
         return mark
 
-    def figure_accuracy(self):
+    def figure_accuracy(self, name="dqtrain_top_accuracy_percent"):
         for step in STEPS:
             for lane in range(2):
                 total = self.totals[step, lane]
                 if not total:
                     continue
                 percent = 100.0 * self.hits[step, lane] / total
-                self.figures.append(f"dqtrain_top_accuracy_percent_{step}_lane{lane}="
-                                    f"{percent:.1f} lanes={total}")
+                self.figures.append(f"{name}_{step}_lane{lane}={percent:.1f} lanes={total}")
                 if percent < ACCURACY_TARGET:
                     self.problem(f"{step} lane {lane}: {percent:.1f} % within one "
                                  f"tap, target {ACCURACY_TARGET} %")
@@ -545,6 +634,84 @@ async def dqtrain_reset_mid_training(dut):
     await bench.finish()
 
 
+# Coarse sweeps of 9 codes by 8 taps on both eyes, about a quarter of the
+# points of the reset sweeps, and their budget of cycles for both ranks at SP3
+SHORT_CFG1 = 0 | 127 << 8 | 15 << 16 | 8 << 20 | 12 << 24
+SHORT_CFG2 = 0 | 127 << 8 | 15 << 16 | 1 << 20
+SHORT_POINT_CYCLES = 200
+
+
+def training_budget(bench):
+    """Cycles of the boot training of both ranks with one retry each, at
+    SHORT_POINT_CYCLES per point, two lines and both settles inside it, plus
+    leveling and four oscillator runs per rank."""
+    points = sum(len(sweep.codes()) * len(sweep.coarse_taps()) + 64
+                 for sweep in (bench.read_sweep, bench.write_sweep))
+    level = bench.level_cfg
+    leveling = 64 * (level.settle + level.samples + 16)
+    per_rank = points * SHORT_POINT_CYCLES + leveling + 4 * (bench.run + 64)
+    return 2 * RANKS * per_rank
+
+
+RETRAINS_SHORT = 6
+
+
+async def wait_trained(bench, mark, budget, where):
+    """Poll STATUS until INIT_DONE is set and DQT_BUSY is low, or fail at
+    the budget with each rank's oscillator runs since mark."""
+    env = bench.env
+    start = env.cycle()
+    while True:
+        status = await env.read_reg(tb.REG_STATUS)
+        if status & tb.STATUS_INIT_DONE and not status & tb.STATUS_DQT_BUSY:
+            return env.cycle() - start
+        if env.cycle() - start > budget:
+            for channel, rank in INDICES:
+                runs, late, window = bench.late_runs(mark, channel, rank)
+                bench.problem(f"{where}: channel {channel} rank {rank}: {len(runs)} "
+                              f"oscillator runs, {len(late)} not of RUN {bench.run} "
+                              f"cycles, the last late one {late[-1] if late else None} "
+                              f"with {' '.join(window[:24])}")
+            raise AssertionError(f"{where}: training not ended within its budget of "
+                                 f"{budget} cycles: " + "; ".join(bench.problems))
+        await ClockCycles(bench.dut.clk, 64)
+
+
+@cocotb.test()
+async def dqtrain_short_sweep_retrains(dut):
+    bench = DqBench(dut, "dqtrain_short_sweep_retrains", seed=51)
+    bench.cfg[1] = SHORT_CFG1
+    bench.cfg[2] = SHORT_CFG2
+    bench.draw_lanes(BOOT)
+    env = bench.env
+    await bench.start()
+    await bench.program()
+    budget = training_budget(bench)
+    mark = bench.mark()
+    await env.write_reg(tb.REG_CTRL, env.ctrl_value(start=True))
+    took = await wait_trained(bench, mark, budget, "initialization")
+    bench.log.info("initialization with training done after %d cycles, budget %d",
+                   took, budget)
+    await bench.check_training(BOOT, mark, "initialization with short sweeps")
+    await bench.check_lane_ports(BOOT, "after initialization")
+    await bench.traffic.preload()
+    bench.traffic.start()
+
+    # Retrainings under traffic start at other phases of refresh
+    for index in range(RETRAINS_SHORT):
+        await ClockCycles(dut.clk, bench.rng.randint(500, 5000))
+        where = f"retraining {index + 1}"
+        mark = bench.mark()
+        await env.set_dqt(enable=True, drift=bench.drift_en, retrain=True)
+        await ClockCycles(dut.clk, 4)
+        took = await wait_trained(bench, mark, budget, where)
+        bench.log.info("%s done after %d cycles", where, took)
+        await bench.check_training(BOOT, mark, where)
+        await bench.check_lane_ports(BOOT, f"after {where}")
+    await ClockCycles(dut.clk, 5000)
+    await bench.finish()
+
+
 # -----------------------------------------------------------------------------
 # Refresh around DQ training
 # -----------------------------------------------------------------------------
@@ -570,7 +737,10 @@ async def dqtrain_mr4_change_during_training(dut):
     await bench.check_training(0, mark, "switch to SP0, hot in training")
     bench.check_no_mr4_in_training(mark, "switch to SP0, hot in training")
 
-    # Quarter rate from the start of the training to the first MR4 read after
+    # Quarter rate from the start of the training to the first MR4 read after.
+    # That read may come after the end of the switch, at the MR4 interval, so
+    # the span is taken once the hot rate has had time to be read.
+    await ClockCycles(dut.clk, 20_000)
     period = spec.SET_POINTS[0]["period_ns"]
     interval = float(spec.DEVICE["tREFIpb"][0]) / 4
     postpone = 64
@@ -595,7 +765,6 @@ async def dqtrain_mr4_change_during_training(dut):
             if refs < ticks - postpone - 16:
                 bench.problem(f"channel {channel} rank {rank}: {refs} refreshes "
                               f"in DQ training, {ticks:.0f} quarter-rate ticks")
-    await ClockCycles(dut.clk, 20_000)
     for device in env.devices:
         if any(rank.rate != RATE_HOT for rank in device.ranks):
             bench.problem(f"{device.name}: hot rate not read after the training")
@@ -709,11 +878,14 @@ async def dqtrain_drift_switch_back(dut):
         env.set_drift(channel, rank, dqeye.RAMP_FASTEST)
     await ClockCycles(dut.clk, 1_500_000)
     mark = await bench.switch(0)
+
+    # WRs are held at the end of the switch until a measurement at SP0 has
+    # set the correction, so they are counted once traffic has run at SP0
+    await ClockCycles(dut.clk, 20_000)
     for channel in range(2):
         writes = [c for c in bench.stream(mark, channel) if c.name == "WR" and c.clock == 0]
         if len(writes) < 20:
             bench.problem(f"channel {channel}: {len(writes)} writes after the switch back")
-    await ClockCycles(dut.clk, 20_000)
     for channel, rank in INDICES:
         env.set_drift(channel, rank, 0)
     await bench.finish()
@@ -818,7 +990,21 @@ async def dqtrain_ecc_on(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def dqtrain_accuracy_top(dut):
-    bench = DqBench(dut, "dqtrain_accuracy_top", seed=50)
+    await accuracy(dut, "dqtrain_accuracy_top", RUN, "dqtrain_top_accuracy_percent")
+
+
+# The same eyes with RUN 128 (TPC -2), whose oscillator runs end before the
+# refresh burst that stops every baseline run of RUN 256 late at SP3
+@cocotb.test()
+async def dqtrain_accuracy_top_run128(dut):
+    await accuracy(dut, "dqtrain_accuracy_top_run128", 128,
+                   "dqtrain_top_run128_accuracy_percent")
+
+
+async def accuracy(dut, case, run, name):
+    bench = DqBench(dut, case, seed=50)
+    bench.run = run
+    bench.tpc = dqeye.tpc_for_run(run)
     for sp in range(4):
         bench.draw_lanes(sp)
     await bench.bring_up()
@@ -826,7 +1012,7 @@ async def dqtrain_accuracy_top(dut):
     for target in (0, 1, 2):
         await bench.switch(target, trains=True)
         await ClockCycles(dut.clk, 2000)
-    bench.figure_accuracy()
+    bench.figure_accuracy(name)
     await bench.finish()
 
 
