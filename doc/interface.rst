@@ -2079,6 +2079,16 @@ again at once. After four late runs of a rank in a row, the rank keeps its
 correction and counts as measured, and it is next measured when its next
 interval falls due. DRIFT_STATUS then keeps the last count that was read.
 
+The trainer asks for the baseline after refresh has been pulled in, as it
+does before leveling, and asks again after a new pull-in when its run falls.
+Every rank in use is then at a debt of -8 or below, and two intervals cover
+the cycles from the pull-in to the accept of OSC_START. No urgent refresh
+therefore falls due before the stop when RUN is shorter than URGENT + 6
+per-bank intervals at the quarter rate of DQ training. At SP3 of the test
+configuration this is 324 cycles (54 intervals of 6 cycles) against the
+reset RUN of 256. A longer RUN can end inside an all-bank burst on every
+repeat, and the training then never ends.
+
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
 after rank 0, a few cycles later when no other command is in the way, and
@@ -3174,6 +3184,7 @@ those of ``pdm_dqtrain``.
    dqt_cmd_mrf              out    4      field or MPC operation
    dqt_cmd_mrv              out    8      MRW value or FIFO seed
    dqt_pullin_req           out    1      pull refresh in before leveling
+                                          and the baseline
    dqt_lev_hold             out    2      per rank, in write leveling, from the
                                           entry MRW on the port to the exit MRW
    dqt_lane_valid           out    1      lane fields below drive the rank's

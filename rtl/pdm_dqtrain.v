@@ -485,12 +485,12 @@ module pdm_dqtrain (
             end
           end
 
-          // Refresh pulled in ahead of leveling
+          // Refresh pulled in ahead of leveling and of the baseline
           ST_PULLIN: begin
             dqt_pullin_req <= 1'b1;
             if (dqt_pullin_req && ref_pullin_done) begin
               dqt_pullin_req <= 1'b0;
-              dqt_state_q    <= ST_LEV_ENTER;
+              dqt_state_q    <= dqt_write ? ST_OSC : ST_LEV_ENTER;
             end
           end
 
@@ -795,7 +795,7 @@ module pdm_dqtrain (
               dqt_res_wr        <= {dqt_result_tap[1], dqt_result_tap[0]};
               dqt_res_vref_dq   <= dqt_code_q;
               dqt_lane_wr_delay <= {dqt_result_tap[1], dqt_result_tap[0]};
-              dqt_state_q       <= ST_OSC;
+              dqt_state_q       <= ST_PULLIN;
             end else begin
               dqt_res_rd        <= {dqt_result_tap[1], dqt_result_tap[0]};
               dqt_res_rd_vref   <= dqt_lane_rd_vref;
@@ -805,7 +805,11 @@ module pdm_dqtrain (
             end
           end
 
-          // Oscillator baseline, asked again if the run fell meanwhile
+          // Oscillator baseline, asked again after a new pull-in if the run
+          // fell meanwhile
+          // The run starts from a pulled-in debt. From the debt left by the
+          // eyes it can end inside the next all-bank burst, which makes the
+          // stop late, and the tracker then repeats the run at once.
           ST_OSC: begin
             if (fsw_dqt_run && !dqt_run_rise) begin
               dqt_osc_req <= 1'b1;
@@ -819,7 +823,7 @@ module pdm_dqtrain (
               dqt_rank_done <= 1'b1;
               dqt_state_q   <= ST_DONE;
             end else if (dqt_run_rise) begin
-              dqt_state_q <= ST_OSC;
+              dqt_state_q <= ST_PULLIN;
             end
           end
 

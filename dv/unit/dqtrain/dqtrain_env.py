@@ -181,6 +181,7 @@ class Observed:
     drops: int = 0
     cycles: int = 0
     baseline: int = None
+    baseline_requests: int = 0
     points: dict = field(default_factory=lambda: {"read": 0, "write": 0})
 
 
@@ -409,6 +410,15 @@ class DqtEnv:
         if obs["osc_req"]:
             if training is None:
                 self.error("dqt_osc_req with no training")
+            else:
+                # Each baseline run starts from its own pull-in, released
+                # before the run, so no pull-in refresh lands on its stop.
+                if not training.baseline_pulled_in:
+                    self.error("oscillator baseline asked before refresh was pulled in")
+                if obs["pullin"]:
+                    self.error("oscillator baseline asked with the pull-in still requested")
+                training.baseline_pulled_in = False
+                training.observed.baseline_requests += 1
             self.count_due = (n + self.timing.osc_latency, self.rng.randrange(1 << 16))
 
         self.run_prev = self.run
@@ -435,6 +445,7 @@ class DqtEnv:
             self.pullin_done = int(n >= self.pullin_timer)
             if self.pullin_done and training is not None:
                 training.pulled_in = True
+                training.baseline_pulled_in = True
         else:
             self.pullin_timer = None
             self.pullin_done = 0
@@ -532,6 +543,7 @@ class DqtEnv:
                 if not training.pulled_in:
                     self.error("leveling entered before refresh was pulled in")
                 self.in_lev[rank] = True
+                training.baseline_pulled_in = False
                 self.lev_entry = n
                 training.observed.entries += 1
             else:
@@ -776,6 +788,7 @@ class Training:
         self.drops_since_burst = False
         self.start_cycle = None
         self.pulled_in = False
+        self.baseline_pulled_in = False
 
     def decide(self, n):
         """Start and run of cycle n."""
@@ -852,6 +865,7 @@ class Training:
                     env.error("first dqt_attempt_fail with dqt_rank_done high")
                 observed.attempts += 1
                 self.pulled_in = False
+                self.baseline_pulled_in = False
                 observed.samples.append([{}, {}])
                 observed.bursts.append([])
                 if self.switch is not None:

@@ -261,6 +261,28 @@ async def test_leveling_sessions(dut):
 
 
 @cocotb.test()
+async def test_baseline_pullin(dut):
+    """Refresh is pulled in ahead of every oscillator baseline request and
+    released before it, also when the run falls while the count is awaited
+    and the request is repeated, and the baseline is the returned count."""
+    rng = random.Random(13)
+    env = DqtEnv(dut, 13)
+    await env.begin(DqtConfig(rd_vref_step=15, wr_vref_step=15, **FAST),
+                    timing=Timing(osc_latency=300))
+    requests = 0
+    trainings = 8
+    for index in range(trainings):
+        policy = Policy(pending=0.01, pullin_range=(20, 150), run_drop=0.002,
+                        drop_range=(1, 40))
+        observed, _ = await run(env, index % 2, random_lanes(rng), f"baseline {index}",
+                                policy=policy)
+        requests += observed.baseline_requests
+    dut._log.info("%d baseline requests in %d trainings", requests, trainings)
+    assert requests > trainings, f"only {requests} baseline requests"
+    finish(env)
+
+
+@cocotb.test()
 async def test_run_drops(dut):
     """fsw_dqt_run falls at random, inside points and between them: nothing
     goes out while it is low, points in progress are run again and the
