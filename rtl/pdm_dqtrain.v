@@ -84,7 +84,6 @@ module pdm_dqtrain (
   localparam [STATE_W-1:0] ST_LEV_EVAL = 5'd7;
   localparam [STATE_W-1:0] ST_LEV_STEP = 5'd8;
   localparam [STATE_W-1:0] ST_LEV_EXIT = 5'd9;
-  localparam [STATE_W-1:0] ST_LEV_WAIT = 5'd10;
   localparam [STATE_W-1:0] ST_LEV_END = 5'd11;
   localparam [STATE_W-1:0] ST_PATTERN = 5'd12;
   localparam [STATE_W-1:0] ST_EYE_BEGIN = 5'd13;
@@ -507,19 +506,13 @@ module pdm_dqtrain (
             end
           end
 
-          // A tap starts only inside the refresh margin.
           ST_LEV_SETTLE: begin
             if (dqt_lev_ready) begin
-              if (!ref_margin_ok) begin
-                dqt_lev_cut_q <= 1'b1;
-                dqt_state_q   <= ST_LEV_EXIT;
-              end else begin
-                dqt_pulse_q <= 1'b1;
-                dqt_sent_q  <= COUNT_ONE;
-                dqt_recv_q  <= COUNT_ZERO;
-                dqt_high_q  <= 2'b11;
-                dqt_state_q <= ST_LEV_POINT;
-              end
+              dqt_pulse_q <= 1'b1;
+              dqt_sent_q  <= COUNT_ONE;
+              dqt_recv_q  <= COUNT_ZERO;
+              dqt_high_q  <= 2'b11;
+              dqt_state_q <= ST_LEV_POINT;
             end
           end
 
@@ -547,6 +540,9 @@ module pdm_dqtrain (
           end
 
           // Next tap, or leave leveling once both lanes are found
+          // A tap starts with its settle time, so the margin is checked before
+          // the settle. Checked after it, a LEV_SETTLE longer than the margin
+          // would end every session before its first pulse.
           ST_LEV_STEP: begin
             dqt_lev_done_q <= dqt_lev_done_next;
             if (dqt_lev_hit[0]) begin
@@ -561,27 +557,24 @@ module pdm_dqtrain (
               dqt_tap_q         <= dqt_tap_q + 1'b1;
               dqt_lane_wl_delay <= {2{dqt_tap_q + 1'b1}};
               dqt_settle_q      <= dqt_lev_wait;
-              dqt_state_q       <= ST_LEV_SETTLE;
+              dqt_lev_cut_q     <= !ref_margin_ok;
+              dqt_state_q       <= ref_margin_ok ? ST_LEV_SETTLE : ST_LEV_EXIT;
             end
           end
 
           // Leveling exit, which the device takes at any time
+          // Every session starts from a new pull-in. Entered at the margin, a
+          // session whose tap is longer than the margin would run the debt
+          // past POSTPONE.
           ST_LEV_EXIT: begin
             if (dqt_cmd_fire) begin
               dqt_lev_cut_q <= 1'b0;
-              dqt_state_q   <= dqt_lev_cut_q ? ST_LEV_WAIT : ST_LEV_END;
+              dqt_state_q   <= dqt_lev_cut_q ? ST_PULLIN : ST_LEV_END;
             end else if (dqt_mr_free) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;
               dqt_cmd_mrf     <= PDM_MRF_WR_LEV;
               dqt_cmd_mrv     <= 8'd0;
-            end
-          end
-
-          // Refresh catches up between sessions
-          ST_LEV_WAIT: begin
-            if (ref_margin_ok) begin
-              dqt_state_q <= ST_LEV_ENTER;
             end
           end
 

@@ -219,6 +219,7 @@ class DqtEnv:
         self.pullin_timer = None
         self.run_prev = 0
         self.margin_prev = 1
+        self.tap_margin = 1
         self.changes = {"wl": None, "wr": None, "rd": None, "rd_vref": None, "vref_dq": None,
                         "run": None}
         self.history = deque(maxlen=8)
@@ -444,7 +445,7 @@ class DqtEnv:
                 self.pullin_timer = n + self.rng.randint(*policy.pullin_range)
             self.pullin_done = int(n >= self.pullin_timer)
             if self.pullin_done and training is not None:
-                training.pulled_in = True
+                training.session_pulled_in = True
                 training.baseline_pulled_in = True
         else:
             self.pullin_timer = None
@@ -540,9 +541,11 @@ class DqtEnv:
                     self.error("leveling entered twice")
                 if not self.margin:
                     self.error("leveling entered with the refresh margin out")
-                if not training.pulled_in:
-                    self.error("leveling entered before refresh was pulled in")
+                if not training.session_pulled_in:
+                    self.error("leveling entered without a pull-in since the last session")
+                training.session_pulled_in = False
                 self.in_lev[rank] = True
+                self.tap_margin = self.margin_prev
                 training.baseline_pulled_in = False
                 self.lev_entry = n
                 training.observed.entries += 1
@@ -657,7 +660,7 @@ class DqtEnv:
             # First pulse of a tap
             if self.burst_len:
                 self.burst_end()
-            if not self.margin_prev:
+            if not self.tap_margin:
                 self.error("leveling tap started with the refresh margin out")
             settle = self.cfg.lev_settle
             for change, what in ((self.lev_entry, "leveling entry"),
@@ -711,6 +714,9 @@ class DqtEnv:
         for name in ("wl", "wr", "rd", "rd_vref"):
             if obs[name] != prev[name] or (obs["lane_valid"] and not prev["lane_valid"]):
                 self.changes[name] = n
+        # A tap starts at its delay change, with the settle time
+        if obs["wl"] != prev["wl"]:
+            self.tap_margin = self.margin_prev
         if not (obs["lane_valid"] and prev["lane_valid"]) or n <= self.stale_until:
             return
         for name in ("wr", "rd", "rd_vref"):
@@ -787,7 +793,7 @@ class Training:
         self.seeds = []
         self.drops_since_burst = False
         self.start_cycle = None
-        self.pulled_in = False
+        self.session_pulled_in = False
         self.baseline_pulled_in = False
 
     def decide(self, n):
@@ -864,7 +870,7 @@ class Training:
                 if obs["done"]:
                     env.error("first dqt_attempt_fail with dqt_rank_done high")
                 observed.attempts += 1
-                self.pulled_in = False
+                self.session_pulled_in = False
                 self.baseline_pulled_in = False
                 observed.samples.append([{}, {}])
                 observed.bursts.append([])

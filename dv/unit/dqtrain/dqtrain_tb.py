@@ -261,6 +261,28 @@ async def test_leveling_sessions(dut):
 
 
 @cocotb.test()
+async def test_leveling_long_settle(dut):
+    """The refresh margin runs out inside the LEV_SETTLE wait of every
+    session, as at the slowest set point at the hot rate: every session is
+    entered from its own pull-in, runs one tap and resumes at the next, and
+    the result is unchanged."""
+    rng = random.Random(14)
+    env = DqtEnv(dut, 14)
+    settle = 40
+    await env.begin(DqtConfig(lev_samples=3, lev_settle=settle, rd_vref_step=15,
+                              wr_vref_step=15, vref_settle=2, delay_settle=1))
+    for index in range(4):
+        lanes = random_lanes(rng)
+        lanes.edges = [dqeye.LevelEdge(rng.randint(20, 40)) for _ in range(2)]
+        policy = Policy(cut_range=(1, settle - 8), recover_range=(2, 30), pending=0.01)
+        observed, _ = await run(env, index % 2, lanes, f"long settle {index}", policy=policy)
+        taps = len(observed.bursts[-1])
+        if observed.entries < taps:
+            env.error(f"long settle {index}: {observed.entries} sessions for {taps} taps")
+    finish(env)
+
+
+@cocotb.test()
 async def test_baseline_pullin(dut):
     """Refresh is pulled in ahead of every oscillator baseline request and
     released before it, also when the run falls while the count is awaited

@@ -32,6 +32,7 @@ TESTS = [
     "test_closed_lanes",
     "test_retry_passes",
     "test_leveling_sessions",
+    "test_leveling_long_settle",
     "test_baseline_pullin",
     "test_run_drops",
     "test_reset_mid_training",
