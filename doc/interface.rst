@@ -2011,18 +2011,18 @@ LEV_RUN consecutive taps that read high, sweeping from tap 0 upward with step
 one. A lane with no such run fails the step.
 
 Leveling runs in sessions, as CA training does (section 8). Each session
-starts after refresh has been pulled in, and a tap, which begins with its
-LEV_SETTLE wait, is started only while ``ref_margin_ok`` is high. When the
-margin runs out the engine leaves leveling after the current tap, pulls
-refresh in again, enters leveling again and resumes at the saved tap. Every
-session therefore runs at least one tap. A tap starts at a debt of at most
-POSTPONE less MARGIN, or as the first tap of a session from the pulled-in
-debt of -8 or below, and it must end within POSTPONE. At SP3 of the test
-configuration a tap of LEV_SETTLE 255 and LEV_SAMPLES 15 lasts about 47
-quarter-rate intervals of 6 cycles, so with MARGIN 40 only the first tap of
-a session starts, from the all-bank pull-in to -16, and the session ends at a
-debt of about 31. These figures are computed from the settings and were not
-measured.
+starts after refresh has been pulled in, and the pull-in is held until the
+entry MRW. A tap, which begins with its LEV_SETTLE wait, is started only
+while ``ref_margin_ok`` is high. When the margin runs out the engine leaves
+leveling after the current tap, pulls refresh in again, enters leveling
+again and resumes at the saved tap. Every session therefore runs at least
+one tap. A tap starts at a debt of at most POSTPONE less MARGIN, or as the
+first tap of a session from the pulled-in debt of -8 or below, and it must
+end within POSTPONE. At SP3 of the test configuration a tap of LEV_SETTLE 255
+and LEV_SAMPLES 15 lasts about 47 quarter-rate intervals of 6 cycles. With
+MARGIN 40 only the first tap of a session starts, from a debt of -16 to -8
+under the all-bank pull-in, and the session ends at a debt of at most about
+39. These figures are computed from the settings and were not measured.
 
 Read and write eyes
 -------------------

@@ -488,16 +488,19 @@ module pdm_dqtrain (
           ST_PULLIN: begin
             dqt_pullin_req <= 1'b1;
             if (dqt_pullin_req && ref_pullin_done) begin
-              dqt_pullin_req <= 1'b0;
+              dqt_pullin_req <= !dqt_write;
               dqt_state_q    <= dqt_write ? ST_OSC : ST_LEV_ENTER;
             end
           end
 
           // Leveling entry, at the first tap or the saved one
+          // The pull-in is held up to the entry, because a ZQ calibration can
+          // keep the entry waiting for several intervals.
           ST_LEV_ENTER: begin
             if (dqt_cmd_fire) begin
-              dqt_settle_q <= dqt_lev_wait;
-              dqt_state_q  <= ST_LEV_SETTLE;
+              dqt_pullin_req <= 1'b0;
+              dqt_settle_q   <= dqt_lev_wait;
+              dqt_state_q    <= ST_LEV_SETTLE;
             end else if (dqt_mr_free && ref_margin_ok && !ref_pending) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;

@@ -522,7 +522,7 @@ class DqtEnv:
             self.error(f"{name} while a refresh was waiting")
 
         if cmd == CMD_MRW:
-            self.mode_register(n, rank, mrf, mrv, name)
+            self.mode_register(n, rank, mrf, mrv, name, obs)
         elif cls == WR:
             self.point_command(n, True)
             self.write_fifo(rank, mrv)
@@ -530,7 +530,7 @@ class DqtEnv:
             self.point_command(n, mrf == MPC_RD_FIFO)
             self.read_line(n, rank, mrf)
 
-    def mode_register(self, n, rank, mrf, mrv, name):
+    def mode_register(self, n, rank, mrf, mrv, name, obs):
         cfg = self.cfg
         training = self.training
         if mrf == MRF_WR_LEV:
@@ -543,6 +543,10 @@ class DqtEnv:
                     self.error("leveling entered with the refresh margin out")
                 if not training.session_pulled_in:
                     self.error("leveling entered without a pull-in since the last session")
+                # The pull-in is held up to the entry, so a wait before the
+                # entry cannot raise the debt that the first tap starts from.
+                if not obs["pullin"]:
+                    self.error("leveling entered with the pull-in released")
                 training.session_pulled_in = False
                 self.in_lev[rank] = True
                 self.tap_margin = self.margin_prev
