@@ -777,7 +777,9 @@ module pdm_refresh_checker (
   // hold-off for three cycles, every held bank is closed with its REFPB
   // permit up (the REFAB permit too when every bank is held), and no masking
   // command of the rank was accepted in the cycle or the one before. A masking
-  // accept drops a pick already made, so the count starts again there.
+  // accept drops a pick already made, so the count starts again there. A rank
+  // in write leveling owes nothing, because it takes no refresh until its
+  // exit MRW, which restarts the count.
   localparam logic [5:0] HOLD_ENGINE = 6'd3;
 
   logic [2:0] run_q;
@@ -810,7 +812,7 @@ module pdm_refresh_checker (
         (hist_valid_q[1] && (hist_rank_q[1] == r) && hist_wide_q[1]);
     assign masked_any = (dfi_acc_valid && (dfi_acc_rank == r)) ||
         (hist_valid_q[1] && (hist_rank_q[1] == r));
-    assign owed = ref_urgent[r] && running && (held != '0) &&
+    assign owed = ref_urgent[r] && running && !lev_rank[r] && (held != '0) &&
         ((held & ~(ready & ~touched)) == '0) &&
         ((held == 8'hFF) ? (tim_refab_ready[r] && !masked_any) : !masked_wide);
     assign restarted = dfi_acc_valid && (dfi_acc_rank == r) && (acc_wide || (held == 8'hFF));
