@@ -558,8 +558,8 @@ leveling by the DRAM reset. The trainer decides the entry in a cycle in which
 command of the channel is then in the pick, no calibration is open, and
 tRFCab, tMRR and tZQLAT of the rank have passed. A REFPB of the rank may
 still be within tRFCpb at the entry. The ticks of a rank in leveling are
-counted as usual, the refresh margin ends each leveling session, and the
-rank's refresh catches up before the next one.
+counted as usual, the refresh margin ends each leveling session, and refresh
+is pulled in again before the next one.
 
 Initialization
 ==============
@@ -2035,11 +2035,19 @@ is 1. The leveling result of a lane is the first tap of the first run of
 LEV_RUN consecutive taps that read high, sweeping from tap 0 upward with step
 one. A lane with no such run fails the step.
 
-Leveling runs in sessions, as CA training does (section 8). Refresh is pulled
-in first, and a tap is started only while ``ref_margin_ok`` is high. When the
-margin runs out the engine leaves leveling after the current tap, lets
-refresh catch up until ``ref_margin_ok`` is high again, enters leveling again
-and resumes at the saved tap.
+Leveling runs in sessions, as CA training does (section 8). Each session
+starts after refresh has been pulled in, and the pull-in is held until the
+entry MRW. A tap, which begins with its LEV_SETTLE wait, is started only
+while ``ref_margin_ok`` is high. When the margin runs out the engine leaves
+leveling after the current tap, pulls refresh in again, enters leveling
+again and resumes at the saved tap. Every session therefore runs at least
+one tap. A tap starts at a debt of at most POSTPONE less MARGIN, or as the
+first tap of a session from the pulled-in debt of -8 or below, and it must
+end within POSTPONE. At SP3 of the test configuration a tap of LEV_SETTLE 255
+and LEV_SAMPLES 15 lasts about 47 quarter-rate intervals of 6 cycles. With
+MARGIN 40 only the first tap of a session starts, from a debt of -16 to -8
+under the all-bank pull-in, and the session ends at a debt of at most about
+39. These figures are computed from the settings and were not measured.
 
 Read and write eyes
 -------------------
@@ -2109,6 +2117,16 @@ correction and counts as measured, and it is next measured when its next
 interval falls due. DRIFT_STATUS then keeps the last count that was read.
 A baseline is retried the same way and counts its late runs from its own
 request, and the fourth fails the step (section 15.4).
+
+The trainer asks for the baseline after refresh has been pulled in, as it
+does before leveling, and asks again after a new pull-in when its run falls.
+Every rank in use is then at a debt of -8 or below, and two intervals cover
+the cycles from the pull-in to the accept of OSC_START. No urgent refresh
+therefore falls due before the stop when RUN is shorter than URGENT + 6
+per-bank intervals at the quarter rate of DQ training. At SP3 of the test
+configuration this is 324 cycles (54 intervals of 6 cycles) against the
+reset RUN of 256. A longer RUN can end inside an all-bank burst on every
+repeat, and the training then never ends.
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
@@ -3207,6 +3225,7 @@ those of ``pdm_dqtrain``.
    dqt_cmd_mrf              out    4      field or MPC operation
    dqt_cmd_mrv              out    8      MRW value or FIFO seed
    dqt_pullin_req           out    1      pull refresh in before leveling
+                                          and the baseline
    dqt_lev_hold             out    2      per rank, in write leveling, from the
                                           entry MRW on the port to the exit MRW
    dqt_lane_valid           out    1      lane fields below drive the rank's

@@ -85,7 +85,6 @@ module pdm_dqtrain (
   localparam [STATE_W-1:0] ST_LEV_EVAL = 5'd7;
   localparam [STATE_W-1:0] ST_LEV_STEP = 5'd8;
   localparam [STATE_W-1:0] ST_LEV_EXIT = 5'd9;
-  localparam [STATE_W-1:0] ST_LEV_WAIT = 5'd10;
   localparam [STATE_W-1:0] ST_LEV_END = 5'd11;
   localparam [STATE_W-1:0] ST_PATTERN = 5'd12;
   localparam [STATE_W-1:0] ST_EYE_BEGIN = 5'd13;
@@ -487,20 +486,23 @@ module pdm_dqtrain (
             end
           end
 
-          // Refresh pulled in ahead of leveling
+          // Refresh pulled in ahead of leveling and of the baseline
           ST_PULLIN: begin
             dqt_pullin_req <= 1'b1;
             if (dqt_pullin_req && ref_pullin_done) begin
-              dqt_pullin_req <= 1'b0;
-              dqt_state_q    <= ST_LEV_ENTER;
+              dqt_pullin_req <= !dqt_write;
+              dqt_state_q    <= dqt_write ? ST_OSC : ST_LEV_ENTER;
             end
           end
 
           // Leveling entry, at the first tap or the saved one
+          // The pull-in is held up to the entry, because a ZQ calibration can
+          // keep the entry waiting for several intervals.
           ST_LEV_ENTER: begin
             if (dqt_cmd_fire) begin
-              dqt_settle_q <= dqt_lev_wait;
-              dqt_state_q  <= ST_LEV_SETTLE;
+              dqt_pullin_req <= 1'b0;
+              dqt_settle_q   <= dqt_lev_wait;
+              dqt_state_q    <= ST_LEV_SETTLE;
             end else if (dqt_mr_free && ref_margin_ok && !ref_pending) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;
@@ -509,19 +511,13 @@ module pdm_dqtrain (
             end
           end
 
-          // A tap starts only inside the refresh margin.
           ST_LEV_SETTLE: begin
             if (dqt_lev_ready) begin
-              if (!ref_margin_ok) begin
-                dqt_lev_cut_q <= 1'b1;
-                dqt_state_q   <= ST_LEV_EXIT;
-              end else begin
-                dqt_pulse_q <= 1'b1;
-                dqt_sent_q  <= COUNT_ONE;
-                dqt_recv_q  <= COUNT_ZERO;
-                dqt_high_q  <= 2'b11;
-                dqt_state_q <= ST_LEV_POINT;
-              end
+              dqt_pulse_q <= 1'b1;
+              dqt_sent_q  <= COUNT_ONE;
+              dqt_recv_q  <= COUNT_ZERO;
+              dqt_high_q  <= 2'b11;
+              dqt_state_q <= ST_LEV_POINT;
             end
           end
 
@@ -549,6 +545,9 @@ module pdm_dqtrain (
           end
 
           // Next tap, or leave leveling once both lanes are found
+          // A tap starts with its settle time, so the margin is checked before
+          // the settle. Checked after it, a LEV_SETTLE longer than the margin
+          // would end every session before its first pulse.
           ST_LEV_STEP: begin
             dqt_lev_done_q <= dqt_lev_done_next;
             if (dqt_lev_hit[0]) begin
@@ -563,27 +562,24 @@ module pdm_dqtrain (
               dqt_tap_q         <= dqt_tap_q + 1'b1;
               dqt_lane_wl_delay <= {2{dqt_tap_q + 1'b1}};
               dqt_settle_q      <= dqt_lev_wait;
-              dqt_state_q       <= ST_LEV_SETTLE;
+              dqt_lev_cut_q     <= !ref_margin_ok;
+              dqt_state_q       <= ref_margin_ok ? ST_LEV_SETTLE : ST_LEV_EXIT;
             end
           end
 
           // Leveling exit, which the device takes at any time
+          // Every session starts from a new pull-in. Entered at the margin, a
+          // session whose tap is longer than the margin would run the debt
+          // past POSTPONE.
           ST_LEV_EXIT: begin
             if (dqt_cmd_fire) begin
               dqt_lev_cut_q <= 1'b0;
-              dqt_state_q   <= dqt_lev_cut_q ? ST_LEV_WAIT : ST_LEV_END;
+              dqt_state_q   <= dqt_lev_cut_q ? ST_PULLIN : ST_LEV_END;
             end else if (dqt_mr_free) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;
               dqt_cmd_mrf     <= PDM_MRF_WR_LEV;
               dqt_cmd_mrv     <= 8'd0;
-            end
-          end
-
-          // Refresh catches up between sessions
-          ST_LEV_WAIT: begin
-            if (ref_margin_ok) begin
-              dqt_state_q <= ST_LEV_ENTER;
             end
           end
 
@@ -797,7 +793,7 @@ module pdm_dqtrain (
               dqt_res_wr        <= {dqt_result_tap[1], dqt_result_tap[0]};
               dqt_res_vref_dq   <= dqt_code_q;
               dqt_lane_wr_delay <= {dqt_result_tap[1], dqt_result_tap[0]};
-              dqt_state_q       <= ST_OSC;
+              dqt_state_q       <= ST_PULLIN;
             end else begin
               dqt_res_rd        <= {dqt_result_tap[1], dqt_result_tap[0]};
               dqt_res_rd_vref   <= dqt_lane_rd_vref;
@@ -807,8 +803,12 @@ module pdm_dqtrain (
             end
           end
 
-          // Oscillator baseline, asked again if the run fell meanwhile
-          // Four late runs in a row fail the step.
+          // Oscillator baseline, asked again after a new pull-in if the run
+          // fell meanwhile
+          // The run starts from a pulled-in debt. From the debt left by the
+          // eyes it can end inside the next all-bank burst, which makes the
+          // stop late, and the tracker then repeats the run at once. Four
+          // late runs in a row fail the step.
           ST_OSC: begin
             if (fsw_dqt_run && !dqt_run_rise) begin
               dqt_osc_req <= 1'b1;
@@ -826,7 +826,7 @@ module pdm_dqtrain (
               dqt_fail_lane <= 1'b0;
               dqt_state_q   <= ST_RETRY;
             end else if (dqt_run_rise) begin
-              dqt_state_q <= ST_OSC;
+              dqt_state_q <= ST_PULLIN;
             end
           end
 

@@ -181,6 +181,7 @@ class Observed:
     drops: int = 0
     cycles: int = 0
     baseline: int = None
+    baseline_requests: int = 0
     points: dict = field(default_factory=lambda: {"read": 0, "write": 0})
 
 
@@ -220,6 +221,7 @@ class DqtEnv:
         self.pullin_timer = None
         self.run_prev = 0
         self.margin_prev = 1
+        self.tap_margin = 1
         self.changes = {"wl": None, "wr": None, "rd": None, "rd_vref": None, "vref_dq": None,
                         "run": None}
         self.history = deque(maxlen=8)
@@ -417,6 +419,15 @@ class DqtEnv:
         if obs["osc_req"]:
             if training is None:
                 self.error("dqt_osc_req with no training")
+            else:
+                # Each baseline run starts from its own pull-in, released
+                # before the run, so no pull-in refresh lands on its stop.
+                if not training.baseline_pulled_in:
+                    self.error("oscillator baseline asked before refresh was pulled in")
+                if obs["pullin"]:
+                    self.error("oscillator baseline asked with the pull-in still requested")
+                training.baseline_pulled_in = False
+                training.observed.baseline_requests += 1
             if self.base_fails:
                 self.base_fails -= 1
                 self.base_fail_due = n + self.timing.osc_latency
@@ -446,7 +457,8 @@ class DqtEnv:
                 self.pullin_timer = n + self.rng.randint(*policy.pullin_range)
             self.pullin_done = int(n >= self.pullin_timer)
             if self.pullin_done and training is not None:
-                training.pulled_in = True
+                training.session_pulled_in = True
+                training.baseline_pulled_in = True
         else:
             self.pullin_timer = None
             self.pullin_done = 0
@@ -522,7 +534,7 @@ class DqtEnv:
             self.error(f"{name} while a refresh was waiting")
 
         if cmd == CMD_MRW:
-            self.mode_register(n, rank, mrf, mrv, name)
+            self.mode_register(n, rank, mrf, mrv, name, obs)
         elif cls == WR:
             self.point_command(n, True)
             self.write_fifo(rank, mrv)
@@ -530,7 +542,7 @@ class DqtEnv:
             self.point_command(n, mrf == MPC_RD_FIFO)
             self.read_line(n, rank, mrf)
 
-    def mode_register(self, n, rank, mrf, mrv, name):
+    def mode_register(self, n, rank, mrf, mrv, name, obs):
         cfg = self.cfg
         training = self.training
         if mrf == MRF_WR_LEV:
@@ -541,9 +553,16 @@ class DqtEnv:
                     self.error("leveling entered twice")
                 if not self.margin:
                     self.error("leveling entered with the refresh margin out")
-                if not training.pulled_in:
-                    self.error("leveling entered before refresh was pulled in")
+                if not training.session_pulled_in:
+                    self.error("leveling entered without a pull-in since the last session")
+                # The pull-in is held up to the entry, so a wait before the
+                # entry cannot raise the debt that the first tap starts from.
+                if not obs["pullin"]:
+                    self.error("leveling entered with the pull-in released")
+                training.session_pulled_in = False
                 self.in_lev[rank] = True
+                self.tap_margin = self.margin_prev
+                training.baseline_pulled_in = False
                 self.lev_entry = n
                 training.observed.entries += 1
             else:
@@ -657,7 +676,7 @@ class DqtEnv:
             # First pulse of a tap
             if self.burst_len:
                 self.burst_end()
-            if not self.margin_prev:
+            if not self.tap_margin:
                 self.error("leveling tap started with the refresh margin out")
             settle = self.cfg.lev_settle
             for change, what in ((self.lev_entry, "leveling entry"),
@@ -711,6 +730,9 @@ class DqtEnv:
         for name in ("wl", "wr", "rd", "rd_vref"):
             if obs[name] != prev[name] or (obs["lane_valid"] and not prev["lane_valid"]):
                 self.changes[name] = n
+        # A tap starts at its delay change, with the settle time
+        if obs["wl"] != prev["wl"]:
+            self.tap_margin = self.margin_prev
         if not (obs["lane_valid"] and prev["lane_valid"]) or n <= self.stale_until:
             return
         for name in ("wr", "rd", "rd_vref"):
@@ -787,7 +809,8 @@ class Training:
         self.seeds = []
         self.drops_since_burst = False
         self.start_cycle = None
-        self.pulled_in = False
+        self.session_pulled_in = False
+        self.baseline_pulled_in = False
 
     def decide(self, n):
         """Start and run of cycle n."""
@@ -863,7 +886,8 @@ class Training:
                 if obs["done"]:
                     env.error("first dqt_attempt_fail with dqt_rank_done high")
                 observed.attempts += 1
-                self.pulled_in = False
+                self.session_pulled_in = False
+                self.baseline_pulled_in = False
                 observed.samples.append([{}, {}])
                 observed.bursts.append([])
                 if self.switch is not None:
