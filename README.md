@@ -419,7 +419,12 @@ can use them.
 from one set of flow settings (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`). The
 clock is 2.5 ns and every port but the clock carries a 0.5 ns input or output
 delay for setup. For hold an input carries 32 ps, the fastest clock-to-Q of
-the platform's flops, and an output zero. `rst_n` comes from the reset
+the platform's flops, and an output zero. Every port delay is counted from
+the clock arrival at one flop of the unit (the first flop clock pin by name),
+because the flops of a neighbouring unit take their clock from the same tree,
+so neither an input nor an output is credited or charged the unit's clock
+insertion delay. The skew between that flop and a neighbour's is left to the
+clock tree of `pdm_top`, which is not laid out. `rst_n` comes from the reset
 synchronizer of `pdm_top` and is released on a `clk` edge, so its release is
 timed as recovery and removal at every asynchronous clear on the reset tree
 that the flow builds. A unit of fewer than 40,000 cells is laid out
