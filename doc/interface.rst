@@ -393,7 +393,7 @@ the first waits for tPBR2PBR, and either may be refreshed first. A second bank
 taken from the next round is refreshed only after the round ends. Below
 URGENT refresh yields to traffic, so a bank held early would keep its traffic
 off for a whole per-bank interval. URGENT must be programmed at least eight
-below POSTPONE. A write of REF_CFG takes effect in refresh one cycle after it.
+below POSTPONE.
 
 While a rank's debt is at or above URGENT and above zero, the scheduler issues
 no ACT to the rank and no RD or WR to a bank of the rank held in
