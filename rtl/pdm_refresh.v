@@ -412,9 +412,9 @@ module pdm_refresh (
   // ===========================================================================
   // Ranks
   // ===========================================================================
-  reg  [                  DEBT_W-1:0] ref_urgent_level;
-  reg  [                  DEBT_W-1:0] ref_postpone_level;
-  reg  [                  DEBT_W-1:0] ref_refab_level;
+  wire [                  DEBT_W-1:0] ref_urgent_level;
+  wire [                  DEBT_W-1:0] ref_postpone_level;
+  wire [                  DEBT_W-1:0] ref_refab_level;
   wire [           PDM_NUM_RANKS-1:0] rank_cand_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_refab_s0;
   wire [           PDM_NUM_RANKS-1:0] rank_urgent_s0;
@@ -424,22 +424,9 @@ module pdm_refresh (
 
   wire [    PDM_NUM_RANKS*DEBT_W-1:0] ref_debt_stored;
 
-  // Debt levels of REF_CFG
-  // The levels are registered, so a write of REF_CFG takes effect one cycle
-  // later. The register's decode otherwise lies on the path from the debt
-  // compare through the scheduler and the command mux into the pick. They
-  // reset to the top of the debt range, where no level is reached.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_urgent_level   <= {DEBT_W{1'b1}};
-      ref_postpone_level <= {DEBT_W{1'b1}};
-      ref_refab_level    <= {DEBT_W{1'b1}};
-    end else begin
-      ref_urgent_level   <= {1'b0, cfg_urgent} + DEBT_ZERO;
-      ref_postpone_level <= {1'b0, cfg_postpone} + DEBT_ZERO;
-      ref_refab_level    <= {1'b0, cfg_postpone} + DEBT_ZERO - REFAB_MARGIN;
-    end
-  end
+  assign ref_urgent_level   = {1'b0, cfg_urgent} + DEBT_ZERO;
+  assign ref_postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
+  assign ref_refab_level    = ref_postpone_level - REFAB_MARGIN;
 
   genvar rank;
   generate

@@ -340,25 +340,11 @@ module pdm_refresh_checker (
   assign debt[0] = int'($signed(ref_debt[7:0]));
   assign debt[1] = int'($signed(ref_debt[15:8]));
 
-  // REF_CFG takes effect in the engine one cycle after a write
-  logic [6:0] urgent_cfg_q;
-  logic [6:0] postpone_cfg_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      urgent_cfg_q   <= '1;
-      postpone_cfg_q <= '1;
-    end else begin
-      urgent_cfg_q   <= cfg_urgent;
-      postpone_cfg_q <= cfg_postpone;
-    end
-  end
-
   a_debt_postpone_rank0 :
-  assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(postpone_cfg_q));
+  assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(cfg_postpone));
 
   a_debt_postpone_rank1 :
-  assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(postpone_cfg_q));
+  assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(cfg_postpone));
 
   // An initialization stops refresh and clears the debt. ref_debt lags the
   // engine by one cycle and the clear by one more.
@@ -418,8 +404,8 @@ module pdm_refresh_checker (
 
   assign two_now[0] = $countones(ref_block[7:0]) == 2;
   assign two_now[1] = $countones(ref_block[15:8]) == 2;
-  assign above[0]   = debt[0] > int'(urgent_cfg_q);
-  assign above[1]   = debt[1] > int'(urgent_cfg_q);
+  assign above[0]   = debt[0] > int'(cfg_urgent);
+  assign above[1]   = debt[1] > int'(cfg_urgent);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,9 +444,9 @@ module pdm_refresh_checker (
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      near[r] = (debt[r] >= int'(postpone_cfg_q) - REFAB_MARGIN) ||
+      near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
           (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD)) ||
-          (ref_all_bank && (debt[r] >= int'(urgent_cfg_q)));
+          (ref_all_bank && (debt[r] >= int'(cfg_urgent)));
     end
   end
 
@@ -711,7 +697,7 @@ module pdm_refresh_checker (
 
   int catch_up;
 
-  assign catch_up = int'(postpone_cfg_q) - int'(urgent_cfg_q) + 1;
+  assign catch_up = int'(cfg_postpone) - int'(cfg_urgent) + 1;
 
   for (genvar r = 0; r < 2; r++) begin : g_forced
     logic spend;
