@@ -3415,6 +3415,12 @@ section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 while it is high and runs at the quarter rate with derating until its first
 MR4 read after it, and drives ``ref_pending``. It takes ``dqt_lev_hold``
 from the trainer and sends no command to a rank in leveling (section 5.3).
+``ref_pending`` is high only while a refresh or ZQ command of the engine is in
+its pick or can enter it in that cycle, or while a calibration is open, so no
+such command is presented in the cycle after it is low. None of them waits on
+a command of the trainer. While the trainer leaves the command bus free
+outside leveling, ``ref_pending`` therefore falls within two calibration times
+(ZQSTART to ZQLATCH of each rank) and the spacing of a refresh command.
 
 Sequencer to DQ registers
 -------------------------

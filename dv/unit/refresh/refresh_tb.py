@@ -15,7 +15,7 @@ from cocotb.triggers import FallingEdge, Timer
 # -----------------------------------------------------------------------------
 NOP, ACT, RD, WR, PRE, PREA = 0, 1, 2, 3, 4, 5
 REFPB, REFAB, MRW, MRR, ZQSTART, ZQLATCH = 6, 7, 8, 9, 10, 11
-CBTENTER, CBTEXIT = 12, 13
+CBTENTER, CBTEXIT, MPC = 12, 13, 14
 MRF_REF_RATE = 8
 RATE_4X, RATE_2X, RATE_1X, RATE_HALF, RATE_QUARTER, RATE_DERATE, RATE_HOT = range(7)
 BUS_CMDS = (RD, WR, MRR)
@@ -2327,23 +2327,31 @@ class LevelingBench:
         self.hold = 0
         self.leveling = [False, False]
         self.zq_open = [False, False]
+        # Calibration time in cycles, or None for a random ZQLATCH permit
+        self.zqcal = None
+        self.zq_started = [0, 0]
         self.pullin = 0
         self.present = None
         self.debt = [0, 0]
         self.max_debt = [-99, -99]
         self.stats = {"refpb": [0, 0], "refab": [0, 0], "zqstart": [0, 0], "zqlatch": [0, 0],
                       "sessions": [0, 0], "cuts": [0, 0], "other_refs": 0,
-                      "rise_short": 0, "pending_waits": 0, "zq_open_waits": 0}
+                      "rise_short": 0, "pending_waits": 0, "zq_open_waits": 0,
+                      "points": 0, "point_waits": 0, "pending_longest": 0}
+        # Longest run of ref_pending allowed, None where it is not checked
+        self.pending_bound = None
+        self.pending_run = 0
+        self.pending_prev = 0
 
     def error(self, text):
         if len(self.errors) < 20:
             self.dut._log.error("cycle %d: %s", self.cycle, text)
         self.errors.append(text)
 
-    async def start(self):
+    async def start(self, clock=True):
         dut, cfg = self.dut, self.cfg
         env = RefreshEnv(dut, cfg, 0)
-        await env.reset()
+        await env.reset(clock)
         dut.fsw_tim_load.value = 1
         await FallingEdge(dut.clk)
         dut.fsw_tim_load.value = 0
@@ -2366,7 +2374,11 @@ class LevelingBench:
         dut.tim_prea_ready.value = self.random_bits(2, cfg.p_prea_ready)
         dut.tim_mr_ready.value = mr_ready
         dut.tim_mrr_ready.value = self.random_bits(2, cfg.p_mrr_ready)
-        dut.tim_zql_ready.value = self.random_bits(2, cfg.p_zql_ready)
+        if self.zqcal is None:
+            dut.tim_zql_ready.value = self.random_bits(2, cfg.p_zql_ready)
+        else:
+            dut.tim_zql_ready.value = sum(1 << r for r in range(2)
+                                          if self.cycle - self.zq_started[r] >= self.zqcal)
         dut.fsw_pullin_req.value = self.pullin
         dut.dqt_lev_hold.value = self.hold
         await Timer(1, unit="ns")
@@ -2381,10 +2393,24 @@ class LevelingBench:
             if self.debt[rank] > cfg.postpone:
                 self.error(f"rank {rank} debt {self.debt[rank]} above POSTPONE")
 
+        # A cycle with nothing pending is followed by one with no refresh
+        # command presented, so the trainer's command never meets one.
+        if not self.pending_prev and out["ref_cmd_valid"]:
+            self.error(f"command {out['ref_cmd']} presented a cycle after ref_pending was low")
+        if out["ref_pending"]:
+            self.pending_run += 1
+            self.stats["pending_longest"] = max(self.stats["pending_longest"], self.pending_run)
+            if self.pending_bound is not None and self.pending_run == self.pending_bound + 1:
+                self.error(f"ref_pending high for more than {self.pending_bound} cycles")
+        else:
+            self.pending_run = 0
+        self.pending_prev = out["ref_pending"]
+
         # DFI stand-in
         accepted = None
         if self.present is not None:
-            accepted = (MRW, self.present[1], 0, False)
+            cmd = MPC if self.present[0] == "point" else MRW
+            accepted = (cmd, self.present[1], 0, False)
         elif out["ref_cmd_valid"]:
             accepted = (out["ref_cmd"], out["ref_cmd_rank"], out["ref_cmd_bank"], True)
         dut.dfi_acc_valid.value = int(accepted is not None)
@@ -2404,6 +2430,7 @@ class LevelingBench:
                     self.stats["other_refs"] += 1
             elif cmd == ZQSTART:
                 self.zq_open[rank] = True
+                self.zq_started[rank] = self.cycle
                 self.stats["zqstart"][rank] += 1
             elif cmd == ZQLATCH:
                 self.zq_open[rank] = False
@@ -2414,7 +2441,7 @@ class LevelingBench:
                 if self.zq_open[rank]:
                     self.error(f"rank {rank} enters leveling with a calibration open")
                 self.leveling[rank] = True
-            else:
+            elif kind == "exit":
                 self.leveling[rank] = False
         self.accepts.appendleft(accepted)
         self.present = None
@@ -2486,6 +2513,27 @@ class LevelingBench:
                 await self.wait_until(lambda: self.out["ref_margin_ok"], 40 * interval,
                                       "margin after a session")
 
+    async def points(self, rank, count, p_ready, budget, bound):
+        """Eye points: each MPC is decided with the slot free, its permit up
+        and nothing pending, and goes in the next cycle ahead of refresh."""
+        self.pending_bound = bound
+        start = self.cycle
+        for _ in range(count):
+            while True:
+                if self.cycle - start > budget:
+                    self.error(f"{self.stats['points']} points in {budget} cycles")
+                    raise AssertionError(self.errors[-1])
+                ready = self.slot_free() and self.rng.random() < p_ready
+                if ready and not self.out["ref_pending"]:
+                    break
+                if ready:
+                    self.stats["point_waits"] += 1
+                await self.one_cycle()
+            self.present = ("point", rank)
+            await self.one_cycle()
+            self.stats["points"] += 1
+        self.pending_bound = None
+
 
 @cocotb.test()
 async def test_leveling_hold(dut):
@@ -2513,3 +2561,32 @@ async def test_leveling_hold(dut):
     assert min(bench.stats["zqstart"]) >= 5, bench.stats
     assert bench.stats["zq_open_waits"] > 0, bench.stats
     assert bench.stats["other_refs"] > 50, bench.stats
+
+
+@cocotb.test()
+async def test_pending_in_points(dut):
+    """Eye points of both ranks that wait on ref_pending beside refresh, ZQ
+    calibration and MR4 polling at the hot rate, in per-bank and all-bank
+    mode. Every run of ref_pending ends within its bound while the trainer
+    waits, no refresh command is presented a cycle after ref_pending was low,
+    and every point is sent. The ZQ calibrations of the two ranks can follow
+    each other, so the bound is two calibration times and 60 cycles."""
+    zqcal = 40
+    for all_bank in (0, 1):
+        cfg = Config(trefi=64, postpone=24, urgent=14, cat_margin=16, mr4_en=1, zq_en=1,
+                     mr4_interval=150, zq_interval=180, all_bank=all_bank,
+                     p_mr_ready=0.6, p_mrr_ready=1.0, p_refpb_ready=0.7, p_refab_ready=0.7)
+        bench = LevelingBench(dut, cfg, 31 + all_bank)
+        bench.zqcal = zqcal
+        await bench.start(clock=not all_bank)
+        for _ in range(200):
+            await bench.one_cycle()
+        for turn in range(4):
+            await bench.points(turn % 2, count=150, p_ready=0.3, budget=20000,
+                               bound=2 * zqcal + 60)
+        dut._log.info("all_bank %d stats %s, highest debt %s", all_bank, bench.stats,
+                      bench.max_debt)
+        assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+        assert bench.stats["points"] == 600, bench.stats
+        assert bench.stats["point_waits"] > 50, bench.stats
+        assert min(bench.stats["zqstart"]) >= 2, bench.stats

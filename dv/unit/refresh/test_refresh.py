@@ -49,6 +49,7 @@ TESTS = [
     "test_pullin_held_at_limit",
     "test_clock_change_time",
     "test_leveling_hold",
+    "test_pending_in_points",
     "test_pullin_all_bank_4x",
     "test_burst_short_session",
 ]
