@@ -51,14 +51,6 @@ class KnownFailure(NamedTuple):
 
 
 # DQ cases whose failure has been seen on this RTL
-DQT_HOT_HOLD = KnownFailure(
-    r"u_chan0\.u_refresh\.u_pdm_refresh_checker\.g_hold_step\[0\]\.a_hold_engine_step",
-    "a_hold_engine_step of the refresh checker fires on rank 0 of channel 0 "
-    "at 4.85 ms, during the retraining of SP3 at the hot rate")
-DQT_ECC_HOLD = KnownFailure(
-    r"a_hold_engine_step",
-    "a_hold_engine_step of the refresh checker fires on rank 0 of channel 0 "
-    "at 2.07 ms, during the boot DQ training")
 DQT_BASELINE_LATE = KnownFailure(
     r"retraining 1: training not ended within its budget of \d+ cycles: "
     r"retraining 1: channel \d rank 0: \d+ oscillator runs, \d+ not of RUN",
@@ -74,10 +66,10 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], None),
     ("test_dqtrain",    "dqtrain_fails_at_top_only",                [], None),
     ("test_dqtrain",    "dqtrain_mr4_change_during_training",       [], None),
-    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], DQT_HOT_HOLD),
+    ("test_dqtrain",    "dqtrain_leveling_hot_margin",              [], None),
     ("test_dqtrain",    "dqtrain_switch_in_update_and_measurement", [], None),
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], None),
-    ("test_dqtrain",    "dqtrain_ecc_on",                           [], DQT_ECC_HOLD),
+    ("test_dqtrain",    "dqtrain_ecc_on",                           [], None),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
     ("test_dqtrain",    "dqtrain_short_sweep_retrains",             [], DQT_BASELINE_LATE),
     ("test_dqtrain",    "dqtrain_accuracy_top_run128",              [], None),

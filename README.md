@@ -609,7 +609,7 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. In runs of the cases alone on the RTL of this landing, apart from the last sequencer and register changes, `dqtrain_init_and_untrained_switch` and `dqtrain_fails_at_top_only` passed. `dqtrain_ecc_on` fails because the refresh checker's `a_hold_engine_step` fires on rank 0 of channel 0 at 2.07 ms, during the boot DQ training, and `dqtrain_leveling_hot_margin` fails because its bring-up at SP3 at the hot rate does not set INIT_DONE within 4,000,000 cycles. Both are known failures pinned to those messages, and neither cause was traced. `dqtrain_retrain_fails_twice` passed at commit 804eb71, with STATUS.DQT_BUSY now high for the whole of a retraining. On the RTL of commit 2242a60, `dqtrain_accuracy_top`, `dqtrain_reset_mid_training`, `dqtrain_mr4_change_during_training`, `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back` never end, because the oscillator baseline of one rank at the end of the boot training is never read. In every logged run of that baseline no refresh is issued for the first 233 cycles after OSC_START, and then REFABs of both ranks follow each other at tRFCab until cycle 318 of the run, so the OSC_STOP due at cycle 256 is accepted at cycle 331. The late count is dropped and the next run repeats the same pattern. It starts between cycles 50,000 and 67,000 of the case, on rank 0 of channel 0 in `dqtrain_accuracy_top`, on rank 0 of channel 1 in `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back`, and on rank 0 of both channels of the training after the second INIT_START in `dqtrain_reset_mid_training`. In `dqtrain_mr4_change_during_training` channel 0 had read one baseline and repeated the runs of its other rank by cycle 200,000. Each was stopped after 100,000 to 400,000 cycles with no whole run of that rank, so INIT_DONE was never set. `dqtrain_short_sweep_retrains`, which trains SP3 with coarse sweeps of 9 codes by 8 taps, passes its initialization and shows the same repetition in its first retraining, and is a known failure pinned to its budget message in `make stress`. With RUN set to 128 (TPC -2) every baseline run was whole. In runs made so on that RTL, `dqtrain_short_sweep_retrains` passed in 4.86 ms of simulated time, `dqtrain_reset_mid_training` in 2.68 ms, `dqtrain_switch_in_update_and_measurement` in 3.65 ms, `dqtrain_mr4_change_during_training` in 2.79 ms and `dqtrain_drift_switch_back` in 32.75 ms, the last two once their checks waited for the first MR4 read after the training and for the writes after the switch back, and `dqtrain_accuracy_top_run128` passes in 4.70 ms. With RUN 224 the baseline of the first retraining of `dqtrain_short_sweep_retrains` was stopped late in the same way, behind REFABs from cycle 216 of the run, and `a_hold_engine_step` of the refresh checker then fired on rank 0 of channel 0 at 1.28 ms. The leveling, read-eye and write-eye accuracy at the reset RUN, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. In runs of the cases alone on the RTL of this landing, apart from the last sequencer and register changes, `dqtrain_init_and_untrained_switch` and `dqtrain_fails_at_top_only` passed. On the RTL of commit 1fa4fbe, in which every command of a DQ training point waits while refresh has a command waiting, `dqtrain_ecc_on` passed in 2.79 ms and `dqtrain_leveling_hot_margin` in 5.83 ms of simulated time (make stress cases, run alone). `dqtrain_retrain_fails_twice` passed at commit 804eb71, with STATUS.DQT_BUSY now high for the whole of a retraining. On the RTL of commit 2242a60, `dqtrain_accuracy_top`, `dqtrain_reset_mid_training`, `dqtrain_mr4_change_during_training`, `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back` never end, because the oscillator baseline of one rank at the end of the boot training is never read. In every logged run of that baseline no refresh is issued for the first 233 cycles after OSC_START, and then REFABs of both ranks follow each other at tRFCab until cycle 318 of the run, so the OSC_STOP due at cycle 256 is accepted at cycle 331. The late count is dropped and the next run repeats the same pattern. It starts between cycles 50,000 and 67,000 of the case, on rank 0 of channel 0 in `dqtrain_accuracy_top`, on rank 0 of channel 1 in `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back`, and on rank 0 of both channels of the training after the second INIT_START in `dqtrain_reset_mid_training`. In `dqtrain_mr4_change_during_training` channel 0 had read one baseline and repeated the runs of its other rank by cycle 200,000. Each was stopped after 100,000 to 400,000 cycles with no whole run of that rank, so INIT_DONE was never set. `dqtrain_short_sweep_retrains`, which trains SP3 with coarse sweeps of 9 codes by 8 taps, passes its initialization and shows the same repetition in its first retraining, and is a known failure pinned to its budget message in `make stress`. With RUN set to 128 (TPC -2) every baseline run was whole. In runs made so on that RTL, `dqtrain_short_sweep_retrains` passed in 4.86 ms of simulated time, `dqtrain_reset_mid_training` in 2.68 ms, `dqtrain_switch_in_update_and_measurement` in 3.65 ms, `dqtrain_mr4_change_during_training` in 2.79 ms and `dqtrain_drift_switch_back` in 32.75 ms, the last two once their checks waited for the first MR4 read after the training and for the writes after the switch back, and `dqtrain_accuracy_top_run128` passes in 4.70 ms. With RUN 224 the baseline of the first retraining of `dqtrain_short_sweep_retrains` was stopped late in the same way, behind REFABs from cycle 216 of the run, and `a_hold_engine_step` of the refresh checker then fired on rank 0 of channel 0 at 1.28 ms. The leveling, read-eye and write-eye accuracy at the reset RUN, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
