@@ -2085,11 +2085,12 @@ stopped late (section 15.5), which is logged on lane 0. The rank's whole
 training then runs once more, and a second failure fails the rank with the
 step and the lane logged.
 
-Between points the trainer leaves the command slot to any refresh or ZQ
-command that is waiting. MRR is held for the whole of DQ training, because
-its data would return through a read path set to a sweep point. The refresh
-engine therefore runs at the quarter rate with derating from the start of DQ
-training of a set point until its first MR4 read after training.
+The trainer leaves the command slot to any refresh or ZQ command that is
+waiting, between points and between the commands of a point. Only the MRW
+that leaves leveling goes first. MRR is held for the whole of DQ training,
+because its data would return through a read path set to a sweep point. The
+refresh engine therefore runs at the quarter rate with derating from the start
+of DQ training of a set point until its first MR4 read after training.
 
 Oscillator and drift tracking
 -----------------------------
@@ -3252,9 +3253,9 @@ those of ``pdm_dqtrain``.
 
 The trainer's commands take the direct sequencer path of ``pdm_dfi`` while
 ``fsw_dqt_run`` is high. The trainer issues a command only when its permit is
-up and no command was accepted on the channel in the three cycles before, and
-between points it waits while ``ref_pending`` is high. It keeps every bank
-closed.
+up and no command was accepted on the channel in the three cycles before.
+Apart from the MRW that leaves leveling, it issues nothing while
+``ref_pending`` is high. It keeps every bank closed.
 
 Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
 which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes
@@ -3414,6 +3415,12 @@ section 15.2 and drives ``tim_mpc_rd_ready`` and ``tim_mpc_wr_ready``.
 while it is high and runs at the quarter rate with derating until its first
 MR4 read after it, and drives ``ref_pending``. It takes ``dqt_lev_hold``
 from the trainer and sends no command to a rank in leveling (section 5.3).
+``ref_pending`` is high only while a refresh or ZQ command of the engine is in
+its pick or can enter it in that cycle, or while a calibration is open, so no
+such command is presented in the cycle after it is low. None of them waits on
+a command of the trainer. While the trainer leaves the command bus free
+outside leveling, ``ref_pending`` therefore falls within two calibration times
+(ZQSTART to ZQLATCH of each rank) and the spacing of a refresh command.
 
 Sequencer to DQ registers
 -------------------------

@@ -3,7 +3,7 @@
 # =============================================================================
 
 import random
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 from cocotb.clock import Clock
@@ -108,7 +108,8 @@ class DqtConfig:
 class Timing:
     """Minimum cycles from a command of one class to the next of another.
     A waiting refresh goes only ref_gap cycles after the trainer's last
-    command, so it never fits between the commands of a point."""
+    command, so the trainer must hold every command but a leveling exit,
+    those inside a point too, until the refresh has gone."""
 
     gaps: dict = field(default_factory=lambda: {
         (MR, MR): 6, (MR, RD): 6, (MR, WR): 6, (RD, MR): 6, (RD, RD): 4, (RD, WR): 8,
@@ -195,6 +196,7 @@ class DqtEnv:
         self.falling = FallingEdge(dut.clk)
         self.now = 0
         self.errors = []
+        self.stats = Counter()
         self.driven = {}
         self.cfg = DqtConfig()
         self.timing = Timing()
@@ -324,11 +326,18 @@ class DqtEnv:
     # Timing permits
     # -------------------------------------------------------------------------
     def ready(self, cls):
-        """Permit seen in cycle now, which accounts for commands up to now - 2."""
+        """Permit seen in cycle now, as the timing engine gives it: a command
+        accepted two cycles later meets every rule against the commands up
+        to now - 2."""
         for when, before in self.history:
-            if when <= self.now - 2 and self.now - when < self.timing.gaps[(before, cls)]:
+            if when <= self.now - 2 and self.now + 2 - when < self.timing.gaps[(before, cls)]:
                 return 0
         return 1
+
+    def slack(self, cls, n):
+        """Cycles by which a command at n clears its tightest rule."""
+        return min((n - when - self.timing.gaps[(before, cls)] for when, before in self.history),
+                   default=None)
 
     def legal(self, cls, n):
         for when, before in self.history:
@@ -384,6 +393,8 @@ class DqtEnv:
             self.last_accept = n
             self.pending = 0
             self.history.append((n, MR))
+            if self.point_reads or self.point_phase_wr:
+                self.stats["refresh_in_point"] += 1
         self.acc_next = acc
 
         # A refresh waits at most one point, since the trainer leaves it the
@@ -525,12 +536,14 @@ class DqtEnv:
             return
         if not self.legal(cls, n):
             self.error(f"{name} without its permit")
+        if self.slack(cls, n) == 0:
+            self.stats["tight"] += 1
         self.history.append((n, cls))
 
         # Leveling accepts nothing but its own exit.
         if self.in_lev[rank] and not exit_lev:
             self.error(f"{name} while the rank is in write leveling")
-        if cmd == CMD_MRW and not exit_lev and self.pending_prev:
+        if not exit_lev and self.pending_prev:
             self.error(f"{name} while a refresh was waiting")
 
         if cmd == CMD_MRW:
