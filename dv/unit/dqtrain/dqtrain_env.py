@@ -3,7 +3,7 @@
 # =============================================================================
 
 import random
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 from cocotb.clock import Clock
@@ -194,6 +194,7 @@ class DqtEnv:
         self.falling = FallingEdge(dut.clk)
         self.now = 0
         self.errors = []
+        self.stats = Counter()
         self.driven = {}
         self.cfg = DqtConfig()
         self.timing = Timing()
@@ -318,11 +319,18 @@ class DqtEnv:
     # Timing permits
     # -------------------------------------------------------------------------
     def ready(self, cls):
-        """Permit seen in cycle now, which accounts for commands up to now - 2."""
+        """Permit seen in cycle now, as the timing engine gives it: a command
+        accepted two cycles later meets every rule against the commands up
+        to now - 2."""
         for when, before in self.history:
-            if when <= self.now - 2 and self.now - when < self.timing.gaps[(before, cls)]:
+            if when <= self.now - 2 and self.now + 2 - when < self.timing.gaps[(before, cls)]:
                 return 0
         return 1
+
+    def slack(self, cls, n):
+        """Cycles by which a command at n clears its tightest rule."""
+        return min((n - when - self.timing.gaps[(before, cls)] for when, before in self.history),
+                   default=None)
 
     def legal(self, cls, n):
         for when, before in self.history:
@@ -501,6 +509,8 @@ class DqtEnv:
             return
         if not self.legal(cls, n):
             self.error(f"{name} without its permit")
+        if self.slack(cls, n) == 0:
+            self.stats["tight"] += 1
         self.history.append((n, cls))
 
         # Leveling accepts nothing but its own exit.

@@ -7,7 +7,7 @@ import random
 
 import cocotb
 
-from dqtrain_env import DqtConfig, DqtEnv, Policy, Timing, random_lanes
+from dqtrain_env import MR, RD, WR, DqtConfig, DqtEnv, Policy, Timing, random_lanes
 from pdm_tb import dqeye, figures
 
 # Settle times of one or two cycles keep the long runs short. The stand-ins
@@ -169,6 +169,24 @@ async def test_random_settings(dut):
     dut._log.info("%d of %d trainings passed", passed, trainings)
     assert passed >= trainings // 2, "too few passing trainings to reach the write eye"
     finish(env)
+
+
+@cocotb.test()
+async def test_permit_lead(dut):
+    """Permits that rise as soon as the spacing allows, with no waiting
+    refresh: a permit seen in cycle c holds for an accept in c + 2, so every
+    command must clear its rules, many of them with no cycle to spare."""
+    rng = random.Random(13)
+    env = DqtEnv(dut, 13)
+    await env.begin(DqtConfig(rd_vref_step=15, wr_vref_step=15, tap_step=8, patterns=2,
+                              **FAST))
+    for index in range(6):
+        gaps = {(a, b): rng.randint(5, 12) for a in (MR, RD, WR) for b in (MR, RD, WR)}
+        env.timing = Timing(gaps=gaps, read_latency=rng.randint(2, 12))
+        await run(env, index % 2, random_lanes(rng), f"lead {index}")
+    dut._log.info("%d commands at the first cycle their rules allow", env.stats["tight"])
+    finish(env)
+    assert env.stats["tight"] >= 200, f"only {env.stats['tight']} commands without slack"
 
 
 @cocotb.test()

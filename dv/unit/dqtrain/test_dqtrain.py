@@ -29,6 +29,7 @@ from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, read_file_list,
 TESTS = [
     "test_accuracy",
     "test_random_settings",
+    "test_permit_lead",
     "test_closed_lanes",
     "test_retry_passes",
     "test_leveling_sessions",
