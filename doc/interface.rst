@@ -2050,11 +2050,12 @@ A step fails when a lane has no fine window of MIN_WIDTH taps, or for
 leveling no run. The rank's whole training then runs once more, and a second
 failure fails the rank with the step and the lane logged.
 
-Between points the trainer leaves the command slot to any refresh or ZQ
-command that is waiting. MRR is held for the whole of DQ training, because
-its data would return through a read path set to a sweep point. The refresh
-engine therefore runs at the quarter rate with derating from the start of DQ
-training of a set point until its first MR4 read after training.
+The trainer leaves the command slot to any refresh or ZQ command that is
+waiting, between points and between the commands of a point. Only the MRW
+that leaves leveling goes first. MRR is held for the whole of DQ training,
+because its data would return through a read path set to a sweep point. The
+refresh engine therefore runs at the quarter rate with derating from the start
+of DQ training of a set point until its first MR4 read after training.
 
 Oscillator and drift tracking
 -----------------------------
@@ -3200,9 +3201,9 @@ those of ``pdm_dqtrain``.
 
 The trainer's commands take the direct sequencer path of ``pdm_dfi`` while
 ``fsw_dqt_run`` is high. The trainer issues a command only when its permit is
-up and no command was accepted on the channel in the three cycles before, and
-between points it waits while ``ref_pending`` is high. It keeps every bank
-closed.
+up and no command was accepted on the channel in the three cycles before.
+Apart from the MRW that leaves leveling, it issues nothing while
+``ref_pending`` is high. It keeps every bank closed.
 
 Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
 which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes

@@ -178,8 +178,12 @@ module pdm_dqtrain (
   // leaves one cycle after its decision, so the ready of the cycle before is
   // taken. The slot rule covers every accept that this copy does not see.
   wire dqt_mr_free = dqt_slot_free && dqt_mr_ready_q[dqt_cmd_to];
-  wire dqt_rd_free = dqt_slot_free && dqt_mpc_rd_ready_q;
-  wire dqt_wr_free = dqt_slot_free && dqt_mpc_wr_ready_q;
+
+  // The commands of a point also wait while refresh has one on its way.
+  // This path goes ahead of refresh, so an MPC would take the slot of an
+  // urgent REFAB and also drop a REFAB of its own rank picked behind it.
+  wire dqt_rd_free = dqt_slot_free && dqt_mpc_rd_ready_q && !ref_pending;
+  wire dqt_wr_free = dqt_slot_free && dqt_mpc_wr_ready_q && !ref_pending;
   wire dqt_cmd_fire = dqt_cmd_valid;
   wire dqt_read_fire = dqt_cmd_fire && (dqt_cmd == PDM_CMD_MPC) && (dqt_cmd_mrf != PDM_MPC_WR_FIFO);
 

@@ -108,7 +108,8 @@ class DqtConfig:
 class Timing:
     """Minimum cycles from a command of one class to the next of another.
     A waiting refresh goes only ref_gap cycles after the trainer's last
-    command, so it never fits between the commands of a point."""
+    command, so the trainer must hold every command but a leveling exit,
+    those inside a point too, until the refresh has gone."""
 
     gaps: dict = field(default_factory=lambda: {
         (MR, MR): 6, (MR, RD): 6, (MR, WR): 6, (RD, MR): 6, (RD, RD): 4, (RD, WR): 8,
@@ -386,6 +387,8 @@ class DqtEnv:
             self.last_accept = n
             self.pending = 0
             self.history.append((n, MR))
+            if self.point_reads or self.point_phase_wr:
+                self.stats["refresh_in_point"] += 1
         self.acc_next = acc
 
         # A refresh waits at most one point, since the trainer leaves it the
@@ -516,7 +519,7 @@ class DqtEnv:
         # Leveling accepts nothing but its own exit.
         if self.in_lev[rank] and not exit_lev:
             self.error(f"{name} while the rank is in write leveling")
-        if cmd == CMD_MRW and not exit_lev and self.pending_prev:
+        if not exit_lev and self.pending_prev:
             self.error(f"{name} while a refresh was waiting")
 
         if cmd == CMD_MRW:

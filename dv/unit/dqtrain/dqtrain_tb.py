@@ -190,6 +190,25 @@ async def test_permit_lead(dut):
 
 
 @cocotb.test()
+async def test_refresh_in_point(dut):
+    """Refreshes that start to wait inside long points: the trainer holds
+    the rest of the point until the refresh has gone, and the results are
+    unchanged."""
+    rng = random.Random(14)
+    env = DqtEnv(dut, 14)
+    await env.begin(DqtConfig(rd_vref_step=15, wr_vref_step=15, tap_step=8, patterns=4,
+                              **FAST))
+    for index in range(6):
+        env.timing = Timing.random(rng)
+        policy = Policy(pending=rng.choice((0.02, 0.05)))
+        await run(env, index % 2, random_lanes(rng), f"in point {index}", policy=policy)
+    dut._log.info("%d refreshes inside a point", env.stats["refresh_in_point"])
+    finish(env)
+    assert env.stats["refresh_in_point"] >= 50, \
+        f"only {env.stats['refresh_in_point']} refreshes inside a point"
+
+
+@cocotb.test()
 async def test_closed_lanes(dut):
     """A lane without a leveling run, a read eye or a write eye fails its step
     with that lane, the whole training runs once more and the rank fails."""

@@ -30,6 +30,7 @@ TESTS = [
     "test_accuracy",
     "test_random_settings",
     "test_permit_lead",
+    "test_refresh_in_point",
     "test_closed_lanes",
     "test_retry_passes",
     "test_leveling_sessions",
