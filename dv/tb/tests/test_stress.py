@@ -1592,8 +1592,11 @@ if not cocotb.is_simulation:
     ]
 
     DQT_SWITCH_CHECK = KnownFailure(
-        r"a_trfcab",
-        "DQ training after the first switch trips the bound checker a_trfcab")
+        r"MRWs before CBTENTER",
+        "the first CA training session of a set point with valid DQ results "
+        "writes the MR_RANKn VREF_DQ fields into its slot instead of the trained "
+        "codes, and that switch, from SP3 to SP1, leaves 380 blackout edges "
+        "outside tFC against the limit of 64")
 
     @pytest.mark.parametrize("case", params([
         ("test_stress", "stress_switch_long", [], DQT_SWITCH_CHECK)]))
