@@ -1595,8 +1595,8 @@ if not cocotb.is_simulation:
         r"MRWs before CBTENTER",
         "the first CA training session of a set point with valid DQ results "
         "writes the MR_RANKn VREF_DQ fields into its slot instead of the trained "
-        "codes, and that switch, from SP3 to SP1, leaves 380 blackout edges "
-        "outside tFC against the limit of 64")
+        "codes, and 14 of the 200 switches leave more than 64 blackout edges "
+        "outside tFC, up to 675")
 
     @pytest.mark.parametrize("case", params([
         ("test_stress", "stress_switch_long", [], DQT_SWITCH_CHECK)]))

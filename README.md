@@ -224,8 +224,13 @@ shortened run at 2242a60 passed the DQ trainings of SP1 and SP0 and stopped at
 `a_hold_engine_step` in the DQ training of SP2. On the RTL of 38092a0 it ran
 all 12 switches, with DQ trainings of SP1 and SP0 that passed and 315
 transactions checked, but failed at its end on the CA training switch from SP3
-to SP1 (known issues).
-The long run is a known failure of `make stress`, pinned to that failure.
+to SP1 (known issues). The long run alone, on the same RTL, made all 200
+switches (108 done, 86 aborted) with five DQ trainings that passed, among them
+one of SP2, no bound checker firing and 3,304 transactions checked by the
+reference model. It failed at its end with 25 problems, 11 slot writes of CA
+training sessions and 14 switches with more than 64 blackout edges outside tFC
+(675 at worst, from SP3 to SP2), so it is a known failure of `make stress`,
+pinned to the first of them.
 
 | Figure | Measured |
 |---|---|
@@ -602,7 +607,7 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| Switch stress with trained set points | The first CA training session of a set point whose DQ results are valid writes the MR_RANKn VREF_DQ fields into its slot instead of the trained codes, because the session's slot write in `pdm_fsw_train` takes one value per rank for both channels. In the shortened `make stress` run at 38092a0 this showed on the CA training switch from SP3 to SP1, which also left 380 blackout edges outside tFC against the limit of 64, a cause not traced. `stress_switch_long` is pinned to the first of these messages, and the long run was not run to its end. |
+| Switch stress with trained set points | The first CA training session of a set point whose DQ results are valid writes the MR_RANKn VREF_DQ fields into its slot instead of the trained codes, because the session's slot write in `pdm_fsw_train` takes one value per rank for both channels. `stress_switch_long` at 38092a0 showed it on three training switches. The same run had 14 switches with more than 64 blackout edges outside tFC, up to 675, every one of them leaving an all-bank set point (SP1 to SP3), and that cause was not traced. `stress_switch_long` is pinned to the first slot write message. |
 | DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. In runs of the cases alone on the RTL of this landing, apart from the last sequencer and register changes, `dqtrain_init_and_untrained_switch` and `dqtrain_fails_at_top_only` passed. `dqtrain_ecc_on` fails because the refresh checker's `a_hold_engine_step` fires on rank 0 of channel 0 at 2.07 ms, during the boot DQ training, and `dqtrain_leveling_hot_margin` fails because its bring-up at SP3 at the hot rate does not set INIT_DONE within 4,000,000 cycles. Both are known failures pinned to those messages, and neither cause was traced. `dqtrain_retrain_fails_twice` passed at commit 804eb71, with STATUS.DQT_BUSY now high for the whole of a retraining. `dqtrain_accuracy_top` and `dqtrain_reset_mid_training` were stopped after about 45 minutes of wall time each without reaching their end, and `dqtrain_mr4_change_during_training`, `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back` were not run on this RTL, so the leveling, read-eye and write-eye accuracy at the top, the full-length drift-tracking target and the DQ parts of `make stress` are not measured. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the set point's tMRW, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank. Such a give-up raises no status bit or interrupt. The tMRW floor of the run is read from the register of the running set point, while the timing engine uses its copy from the last load, so the two differ if software rewrites that register while the set point runs. The trainer's baseline measurement still starts a rank again after a late stop with no limit. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
