@@ -1592,8 +1592,11 @@ if not cocotb.is_simulation:
     ]
 
     DQT_SWITCH_CHECK = KnownFailure(
-        r"a_trfcab",
-        "DQ training after the first switch trips the bound checker a_trfcab")
+        r"MRWs before CBTENTER",
+        "the first CA training session of a set point with valid DQ results "
+        "writes the MR_RANKn VREF_DQ fields into its slot instead of the trained "
+        "codes, and 14 of the 200 switches leave more than 64 blackout edges "
+        "outside tFC, up to 675")
 
     @pytest.mark.parametrize("case", params([
         ("test_stress", "stress_switch_long", [], DQT_SWITCH_CHECK)]))
