@@ -50,17 +50,8 @@ class KnownFailure(NamedTuple):
     reason: str
 
 
-# DQ cases whose failure has been seen on this RTL
-DQT_BASELINE_LATE = KnownFailure(
-    r"retraining 1: training not ended within its budget of \d+ cycles: "
-    r"retraining 1: channel \d rank 0: \d+ oscillator runs, \d+ not of RUN",
-    "the oscillator baseline of rank 0 at the end of the first retraining is "
-    "stopped 75 cycles late at every run, behind REFABs of both ranks at "
-    "tRFCab that start 233 cycles into the run, and is never read")
-
-# DQ cases that train at the top. They run in make stress, outside CI, until
-# DQ training at the top works, because each simulates milliseconds of DQ
-# training before it fails.
+# DQ cases that train at the top. They run in make stress, outside CI,
+# because each simulates milliseconds of DQ training.
 DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_init_and_untrained_switch",        [], None),
     ("test_dqtrain",    "dqtrain_reset_mid_training",               [], None),
@@ -71,7 +62,7 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_drift_switch_back",                [], None),
     ("test_dqtrain",    "dqtrain_ecc_on",                           [], None),
     ("test_dqtrain",    "dqtrain_accuracy_top",                     [], None),
-    ("test_dqtrain",    "dqtrain_short_sweep_retrains",             [], DQT_BASELINE_LATE),
+    ("test_dqtrain",    "dqtrain_short_sweep_retrains",             [], None),
     ("test_dqtrain",    "dqtrain_accuracy_top_run128",              [], None),
 ]
 
