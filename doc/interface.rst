@@ -2960,8 +2960,10 @@ FSP-OP writes of the blackout and of an abort. It is always accepted, so the
 sequencer issues a command on it only when ``chan_prea_ready`` or
 ``chan_mr_ready`` of the rank is high on both channels, and ignores those
 inputs for three cycles after its own command to the rank. Its
-``seq_cmd_mrv`` is 16 bits wide, channel N in ``[8N +: 8]``, and both halves
-are equal except in the VREF_DQ write of initialization.
+``seq_cmd_mrv`` is 16 bits wide, channel N in ``[8N +: 8]``. Both halves
+are equal except in the VREF_DQ and VREF_CA writes of initialization and the
+VREF_DQ writes of the slot write of a CA training session, which carry each
+channel's own code.
 
 At a later initialization ``fsw_traffic_en`` falls and ``fsw_init_seq_busy``
 rises in the same cycle, and ``fsw_reset_n`` and ``fsw_cke`` fall three

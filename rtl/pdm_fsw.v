@@ -143,8 +143,9 @@ module pdm_fsw (
   // VREF(DQ) of the target's slot writes
   // ===========================================================================
   // While the target has valid DQ results its trained code replaces the
-  // MR_RANKn field, channel c rank r at index 2c + r. Initialization and the
-  // switch both take these codes.
+  // MR_RANKn field, channel c rank r at index 2c + r. Initialization, the
+  // slot writes of a switch and of a CA training, and the write-back after a
+  // failed retraining all take these codes.
   wire [VIEWS*PDM_VREF_W-1:0] fsw_vref_dq;
 
   genvar vref_view;
@@ -229,9 +230,9 @@ module pdm_fsw (
   wire [1:0] fsw_ct_rank_pass;
   wire [RANKS-1:0] fsw_field_todo;
   wire [PDM_MRF_W-1:0] fsw_field_mrf0;
-  wire [PDM_MRV_W-1:0] fsw_field_mrv0;
+  wire [2*PDM_MRV_W-1:0] fsw_field_mrv0;
   wire [PDM_MRF_W-1:0] fsw_field_mrf1;
-  wire [PDM_MRV_W-1:0] fsw_field_mrv1;
+  wire [2*PDM_MRV_W-1:0] fsw_field_mrv1;
 
   wire fsw_issue;
   wire fsw_issue_rank;
@@ -239,7 +240,7 @@ module pdm_fsw (
   wire fsw_issue_last;
   wire [PDM_CMD_W-1:0] fsw_issue_cmd;
   wire [PDM_MRF_W-1:0] fsw_issue_mrf;
-  wire [PDM_MRV_W-1:0] fsw_issue_mrv;
+  wire [2*PDM_MRV_W-1:0] fsw_issue_mrv;
   wire fsw_abort_before;
   wire fsw_abort_after;
   wire fsw_fatal_now;
@@ -524,7 +525,7 @@ module pdm_fsw (
         seq_cmd       <= fsw_issue_cmd;
         seq_cmd_rank  <= fsw_issue_rank;
         seq_cmd_mrf   <= fsw_issue_mrf;
-        seq_cmd_mrv   <= {2{fsw_issue_mrv}};
+        seq_cmd_mrv   <= fsw_issue_mrv;
       end
     end
   end
@@ -635,6 +636,7 @@ module pdm_fsw (
       .cfg_tgt_mr_rank0     (cfg_tgt_mr_rank0),
       .cfg_tgt_mr_rank1     (cfg_tgt_mr_rank1),
       .cfg_tgt_vref_default (cfg_tgt_vref_default),
+      .fsw_vref_dq          (fsw_vref_dq),
       .chan_cat_session_end (chan_cat_session_end),
       .chan_cat_rank_done   (chan_cat_rank_done),
       .chan_cat_rank_fail   (chan_cat_rank_fail),

@@ -3,50 +3,50 @@
 // =============================================================================
 
 module pdm_fsw_step (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [1:0] chan_pullin_done,
-    input  wire [1:0] chan_ref_quiet,
-    input  wire [1:0] chan_drained,
-    input  wire [3:0] chan_prea_ready,
-    input  wire [3:0] chan_mr_ready,
-    input  wire [3:0] chan_rank_closed,
-    input  wire [1:0] fsw_ranks,
-    input  wire       fsw_answer_ok,
-    input  wire       fsw_drained,
-    output wire       fsw_all_closed,
-    output wire       fsw_all_pulled,
-    output wire       fsw_all_quiet,
-    output wire       fsw_drain_ok,
-    input  wire [4:0] fsw_state,
-    input  wire       fsw_out_expired,
-    input  wire       fsw_tfc_done,
-    input  wire [1:0] fsw_todo,
-    input  wire [1:0] fsw_field_todo,
-    input  wire [1:0] fsw_guard_clear,
-    input  wire       fsw_fspop_begun,
-    input  wire       fsw_aborting,
-    input  wire       fsw_ack_low,
-    input  wire       fsw_wrong_tag,
-    input  wire       fsw_new_slot,
-    input  wire       fsw_op_slot,
-    input  wire [3:0] fsw_field_mrf0,
-    input  wire [7:0] fsw_field_mrv0,
-    input  wire [3:0] fsw_field_mrf1,
-    input  wire [7:0] fsw_field_mrv1,
-    output wire       fsw_issue,
-    output wire       fsw_issue_rank,
-    output wire [1:0] fsw_issue_bit,
-    output wire       fsw_issue_last,
-    output reg  [3:0] fsw_issue_cmd,
-    output reg  [3:0] fsw_issue_mrf,
-    output reg  [7:0] fsw_issue_mrv,
-    output reg        fsw_abort_before,
-    output reg        fsw_abort_after,
-    output reg        fsw_fatal_now,
-    output reg  [2:0] fsw_abort_step,
-    output wire [1:0] fsw_abort_cause,
-    output reg  [1:0] fsw_fatal_step
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 1:0] chan_pullin_done,
+    input  wire [ 1:0] chan_ref_quiet,
+    input  wire [ 1:0] chan_drained,
+    input  wire [ 3:0] chan_prea_ready,
+    input  wire [ 3:0] chan_mr_ready,
+    input  wire [ 3:0] chan_rank_closed,
+    input  wire [ 1:0] fsw_ranks,
+    input  wire        fsw_answer_ok,
+    input  wire        fsw_drained,
+    output wire        fsw_all_closed,
+    output wire        fsw_all_pulled,
+    output wire        fsw_all_quiet,
+    output wire        fsw_drain_ok,
+    input  wire [ 4:0] fsw_state,
+    input  wire        fsw_out_expired,
+    input  wire        fsw_tfc_done,
+    input  wire [ 1:0] fsw_todo,
+    input  wire [ 1:0] fsw_field_todo,
+    input  wire [ 1:0] fsw_guard_clear,
+    input  wire        fsw_fspop_begun,
+    input  wire        fsw_aborting,
+    input  wire        fsw_ack_low,
+    input  wire        fsw_wrong_tag,
+    input  wire        fsw_new_slot,
+    input  wire        fsw_op_slot,
+    input  wire [ 3:0] fsw_field_mrf0,
+    input  wire [15:0] fsw_field_mrv0,
+    input  wire [ 3:0] fsw_field_mrf1,
+    input  wire [15:0] fsw_field_mrv1,
+    output wire        fsw_issue,
+    output wire        fsw_issue_rank,
+    output wire [ 1:0] fsw_issue_bit,
+    output wire        fsw_issue_last,
+    output reg  [ 3:0] fsw_issue_cmd,
+    output reg  [ 3:0] fsw_issue_mrf,
+    output reg  [15:0] fsw_issue_mrv,
+    output reg         fsw_abort_before,
+    output reg         fsw_abort_after,
+    output reg         fsw_fatal_now,
+    output reg  [ 2:0] fsw_abort_step,
+    output wire [ 1:0] fsw_abort_cause,
+    output reg  [ 1:0] fsw_fatal_step
 );
 
   // The shared include declares every project constant, most unused here.
@@ -136,15 +136,15 @@ module pdm_fsw_step (
   always @(*) begin
     fsw_issue_cmd = PDM_CMD_MRW;
     fsw_issue_mrf = PDM_MRF_FSP_OP;
-    fsw_issue_mrv = {7'd0, fsw_new_slot};
+    fsw_issue_mrv = {2{7'd0, fsw_new_slot}};
     case (fsw_state)
       FSW_SW_DRAIN: fsw_issue_cmd = PDM_CMD_PREA;
       FSW_CT_ENTER: fsw_issue_cmd = PDM_CMD_CBTENTER;
       FSW_CT_EXIT: fsw_issue_cmd = PDM_CMD_CBTEXIT;
-      FSW_RC_WRITE: fsw_issue_mrv = {7'd0, !fsw_new_slot};
+      FSW_RC_WRITE: fsw_issue_mrv = {2{7'd0, !fsw_new_slot}};
       FSW_DQ_WRITE: begin
         fsw_issue_mrf = PDM_MRF_FSP_WR;
-        fsw_issue_mrv = {7'd0, fsw_op_slot};
+        fsw_issue_mrv = {2{7'd0, fsw_op_slot}};
       end
       FSW_CT_SLOT: begin
         fsw_issue_mrf = fsw_issue_rank ? fsw_field_mrf1 : fsw_field_mrf0;

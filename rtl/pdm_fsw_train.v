@@ -24,6 +24,7 @@ module pdm_fsw_train (
     input  wire [31:0] cfg_tgt_mr_rank0,
     input  wire [31:0] cfg_tgt_mr_rank1,
     input  wire [15:0] cfg_tgt_vref_default,
+    input  wire [27:0] fsw_vref_dq,
     input  wire [ 1:0] chan_cat_session_end,
     input  wire [ 1:0] chan_cat_rank_done,
     input  wire [ 1:0] chan_cat_rank_fail,
@@ -38,9 +39,9 @@ module pdm_fsw_train (
     output wire [ 1:0] ct_rank_pass,
     output wire [ 1:0] ct_field_todo,
     output reg  [ 3:0] ct_field_mrf0,
-    output reg  [ 7:0] ct_field_mrv0,
+    output wire [15:0] ct_field_mrv0,
     output reg  [ 3:0] ct_field_mrf1,
-    output reg  [ 7:0] ct_field_mrv1,
+    output wire [15:0] ct_field_mrv1,
     output reg         fsw_cat_start,
     output wire        fsw_cat_rank,
     output reg         fsw_cat_commit,
@@ -64,6 +65,7 @@ module pdm_fsw_train (
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_DONE = 3'd7;
+  localparam [FIELD_W-1:0] FIELD_VREF_DQ = 3'd5;
   localparam integer COUNT_W = 4;
 
   // ===========================================================================
@@ -250,27 +252,38 @@ module pdm_fsw_train (
 
   assign ct_field_todo = {field1_q != FIELD_DONE, field0_q != FIELD_DONE};
 
+  // VREF_DQ of each channel comes from the sequencer's select, channel c
+  // rank r at index 2c + r. VREF_CA keeps T's default on both channels.
+  wire [PDM_VREF_W-1:0] field0_dq_ch0 = fsw_vref_dq[0*PDM_VREF_W+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] field1_dq_ch0 = fsw_vref_dq[1*PDM_VREF_W+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] field0_dq_ch1 = fsw_vref_dq[2*PDM_VREF_W+:PDM_VREF_W];
+  wire [PDM_VREF_W-1:0] field1_dq_ch1 = fsw_vref_dq[3*PDM_VREF_W+:PDM_VREF_W];
+  wire [30:0] field0_mr = {field0_dq_ch0, cfg_tgt_mr_rank0[PDM_MR_VREF_DQ-1:0]};
+  wire [30:0] field1_mr = {field1_dq_ch0, cfg_tgt_mr_rank1[PDM_MR_VREF_DQ-1:0]};
+
+  reg [PDM_MRV_W-1:0] field0_mrv_ch0;
+  reg [PDM_MRV_W-1:0] field0_mrv_ch1;
+  reg [PDM_MRV_W-1:0] field1_mrv_ch0;
+  reg [PDM_MRV_W-1:0] field1_mrv_ch1;
 
   always @(*) begin
-    {ct_field_mrf0, ct_field_mrv0} = pdm_slot_field(
-      field0_q,
-      fsw_slot_index,
-      cfg_tgt_mr_rank0[30:0],
-      cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]
-    );
-    {ct_field_mrf1, ct_field_mrv1} = pdm_slot_field(
-      field1_q,
-      fsw_slot_index,
-      cfg_tgt_mr_rank1[30:0],
-      cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]
-    );
+    {ct_field_mrf0, field0_mrv_ch0} = pdm_slot_field(
+        field0_q, fsw_slot_index, field0_mr, cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]);
+    {ct_field_mrf1, field1_mrv_ch0} = pdm_slot_field(
+        field1_q, fsw_slot_index, field1_mr, cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]);
+    field0_mrv_ch1 = (field0_q == FIELD_VREF_DQ) ? {1'b0, field0_dq_ch1} : field0_mrv_ch0;
+    field1_mrv_ch1 = (field1_q == FIELD_VREF_DQ) ? {1'b0, field1_dq_ch1} : field1_mrv_ch0;
   end
 
-  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved.
+  assign ct_field_mrv0 = {field0_mrv_ch1, field0_mrv_ch0};
+  assign ct_field_mrv1 = {field1_mrv_ch1, field1_mrv_ch0};
+
+  // Bit 31 of MR_RANKn and bits 7 and 15 of VREF_CA are reserved, and
+  // VREF_DQ comes with the select.
   /* verilator lint_off UNUSEDSIGNAL */
   wire train_unused = |{
-    cfg_tgt_mr_rank0[31],
-    cfg_tgt_mr_rank1[31],
+    cfg_tgt_mr_rank0[31:PDM_MR_VREF_DQ],
+    cfg_tgt_mr_rank1[31:PDM_MR_VREF_DQ],
     cfg_tgt_vref_default[15],
     cfg_tgt_vref_default[7]
   };
