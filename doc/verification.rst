@@ -115,7 +115,9 @@ The benches are listed in the following table. All of them run under
                                      failure log and session ends on either channel's margin,
                                      and DQ training against stand-in trainers: after a switch,
                                      at initialization, by RETRAIN and after a drift limit, its
-                                     failures and the trained VREF(DQ) in slot writes
+                                     failures and the trained VREF(DQ) of each channel in the
+                                     slot writes of switches, CA training sessions and
+                                     initialization
    ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
                                      eye family, the reference sweep, CA bus training in the
                                      device model and the raw CA path of the PHY model, the DQ

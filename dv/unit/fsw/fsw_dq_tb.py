@@ -5,8 +5,9 @@
 import cocotb
 
 from fsw_checks import check_status, first, ranks_of
-from fsw_env import MRF, MRF_NAME, MRW, PREA, BenchError, Env, value_of
+from fsw_env import CBTENTER, MRF, MRF_NAME, MRW, PREA, BenchError, Env, value_of
 from fsw_tb import INIT_LIMIT, SWITCH_LIMIT, outcome, quick
+from fsw_train_tb import check_trained, train
 
 DQ_LIMIT = 20000
 TRAIN_CYCLES = 40
@@ -496,6 +497,42 @@ async def test_dq_init_vref(dut):
             want = [(rank, env.vref_dq[boot][2 * chan + rank]) for rank in ranks_of(env)]
             if got != want:
                 env.error(f"channel {chan} initialization VREF_DQ writes {got}, expected {want}")
+        env.finish()
+
+
+@cocotb.test()
+async def test_dq_train_slot_vref(dut):
+    """With VALID set for the target, the slot write of a CA training writes
+    the trained VREF(DQ) code of each channel and rank, not the MR_RANKn
+    field, whether CAT_CTRL.START or a switch asked for the training."""
+    for index, (two_ranks, target, by_switch) in enumerate(((1, 1, False), (0, 2, True))):
+        env = await dq_boot(dut, seed=93 + index, two_ranks=two_ranks)
+        await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
+        await env.run(4)
+        env.valid = 1 << target
+        env.dq_valid_view[target] = 1
+        env.sp[target].keep_register_vref_dq()
+        for chan in (0, 1):
+            for rank in (0, 1):
+                env.sp[target].fields[(chan, rank)]["VREF_DQ"] = \
+                    env.vref_dq[target][2 * chan + rank]
+        if by_switch:
+            env.needs = 1 << target
+        start, before = await train(env, target, by_switch)
+        check_trained(env, start, before, target, by_switch=by_switch)
+
+        # Session slot writes, before the first CBTENTER
+        enter = first([e for e in env.find("direct", start) if e["cmd"] == CBTENTER],
+                      "CBTENTER")["cycle"]
+        writes = [e for e in env.find("direct", start) if e["cycle"] < enter and
+                  e["cmd"] == MRW and MRF_NAME[e["mrf"]] == "VREF_DQ"]
+        for chan, name in enumerate(("mrv", "mrv1")):
+            got = [(e["rank"], e[name]) for e in writes]
+            want = [(rank, env.vref_dq[target][2 * chan + rank]) for rank in ranks_of(env)]
+            if got != want:
+                env.error(f"channel {chan} session VREF_DQ writes {got}, expected {want}")
+        if by_switch and env.out["run_sp"] != target:
+            env.error(f"SP{env.out['run_sp']} runs after the switch to SP{target}")
         env.finish()
 
 

@@ -899,8 +899,9 @@ class Env:
             self.log_event(cycle, "direct", clocked=self.phy.clocked, **direct)
             if self.load_last_cycle:
                 self.error("direct command in the cycle after fsw_tim_load")
-            per_channel = out["init_busy"] and direct["cmd"] == MRW and \
-                MRF_NAME.get(direct["mrf"]) in ("VREF_DQ", "VREF_CA")
+            field = MRF_NAME.get(direct["mrf"]) if direct["cmd"] == MRW else None
+            per_channel = (out["init_busy"] and field in ("VREF_DQ", "VREF_CA")) or \
+                (out["cat_status"] & 1 and field == "VREF_DQ")
             if direct["mrv"] != direct["mrv1"] and not per_channel:
                 self.error(f"direct command {direct} with a value per channel")
             self.check_direct(cycle, direct)

@@ -60,10 +60,17 @@ def failing_channels(fails, rank):
     return {chans} if isinstance(chans, int) else set(chans)
 
 
-def slot_writes_expected(env, target, slot):
+def slot_fields(env, target, chan, rank):
+    """Fields of the first session's slot write to one channel and rank: the
+    set point's own, with the default VREF_CA, which is channel 0's code."""
+    default = env.sp[target].fields[(0, rank)]["VREF_CA"]
+    return dict(env.sp[target].fields[(chan, rank)], VREF_CA=default)
+
+
+def slot_writes_expected(env, target, slot, chan):
     want = {}
     for rank in ranks_of(env):
-        fields = env.sp[target].fields[(0, rank)]
+        fields = slot_fields(env, target, chan, rank)
         want[rank] = [("FSP_WR", slot)] + [(name, fields[name]) for name in MR_FIELDS]
     return want
 
@@ -116,12 +123,14 @@ def check_sessions(env, start, before, target, fails=None):
 
         # Slot write of the first session, rank by rank in order
         if index == 0:
-            want = slot_writes_expected(env, target, slot)
-            for slot_rank in ranks_of(env):
-                got = [(MRF_NAME[e["mrf"]], e["mrv"]) for e in mrws if e["rank"] == slot_rank]
-                if got != want[slot_rank]:
-                    env.error(f"{what}: slot writes to rank {slot_rank} {got}, expected "
-                              f"{want[slot_rank]}")
+            for chan, value in enumerate(("mrv", "mrv1")):
+                want = slot_writes_expected(env, target, slot, chan)
+                for slot_rank in ranks_of(env):
+                    got = [(MRF_NAME[e["mrf"]], e[value]) for e in mrws
+                           if e["rank"] == slot_rank]
+                    if got != want[slot_rank]:
+                        env.error(f"{what}: channel {chan} slot writes to rank {slot_rank} "
+                                  f"{got}, expected {want[slot_rank]}")
             if mrws and max(e["cycle"] for e in mrws) > enter["cycle"]:
                 env.error(f"{what}: slot write after CBTENTER")
             if any(e["clocked"] != old for e in mrws):
@@ -293,7 +302,7 @@ def check_slot_contents(env, before, target, fails):
     failed_rank = min(fails) if fails else None
     for chan in (0, 1):
         for rank in ranks_of(env):
-            fields = dict(env.sp[target].fields[(0, rank)])
+            fields = slot_fields(env, target, chan, rank)
             passed = (failed_rank is None or rank < failed_rank or
                       (rank == failed_rank and chan not in failing_channels(fails, rank)))
             if passed:

@@ -78,6 +78,7 @@ DQ_TESTS = [
     "test_dq_drift_retrain",
     "test_dq_slot_vref",
     "test_dq_init_vref",
+    "test_dq_train_slot_vref",
 ]
 
 
