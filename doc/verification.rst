@@ -762,6 +762,11 @@ the following table.
                                            sweep, trained delay within one tap of ``tc``
    training_switch_busy_in_first_read      FSW_STATUS.BUSY in the first read after a
                                            request, for plain switches and one that trains
+   training_restored_vref_dq               SP0 trained from SP3 after software restores its
+                                           DQ results with VALID and a VREF(DQ) code per
+                                           channel and rank apart from MR_RANKn, so the
+                                           session slot write must carry each channel's
+                                           restored code
    training_margin_beyond_paydown          MARGIN of 100, beyond any paydown: the training
                                            ends within a cycle limit after nine sessions
                                            without a pattern, rank 0 failed on both

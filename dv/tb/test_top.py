@@ -186,6 +186,7 @@ CASES = [
     ("test_train",      "training_first_switch_untrained_top",     [], None),
     ("test_train",      "training_accuracy_top",                   [], None),
     ("test_train",      "training_switch_busy_in_first_read",      [], None),
+    ("test_train",      "training_restored_vref_dq",               [], None),
     ("test_regmap",     "regmap_header_matches_spec",              [], None),
     ("test_regmap",     "regmap_reset_values",                     [], None),
     ("test_regmap",     "regmap_rw_ro_and_strobes",                [], None),

@@ -1011,6 +1011,11 @@ class TopEnv:
         """VREF(CA) the device must hold for a trained set point."""
         self.devices[channel].expect_vref(sp, rank, code)
 
+    def expect_vref_dq(self, sp, channel, rank, code):
+        """VREF(DQ) the device must hold for a set point with VALID DQ
+        results."""
+        self.devices[channel].expect_vref_dq(sp, rank, code)
+
     def set_ca_patterns(self, patterns):
         self.cat_patterns = patterns
         for device in self.devices:

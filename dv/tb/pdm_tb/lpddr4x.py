@@ -332,6 +332,7 @@ class Lpddr4xChannel:
         self.ca_patterns = 4
         self.ca_delay = [0] * ranks
         self.trained_vref = {}
+        self.restored_vref_dq = {}
         self.response_cycles = None
         self.dq = False
         self.dq_eyes = {}
@@ -399,6 +400,16 @@ class Lpddr4xChannel:
             self.trained_vref.pop((sp, rank), None)
         else:
             self.trained_vref[sp, rank] = code & 0x7F
+        for target in self.ranks:
+            target.fsp_ok = None
+
+    def expect_vref_dq(self, sp, rank, code):
+        """VREF(DQ) a slot must hold for sp while its DQ results are VALID,
+        None for the MR_RANKn field."""
+        if code is None:
+            self.restored_vref_dq.pop((sp, rank), None)
+        else:
+            self.restored_vref_dq[sp, rank] = code & 0x7F
         for target in self.ranks:
             target.fsp_ok = None
 
@@ -631,6 +642,8 @@ class Lpddr4xChannel:
             want = expected[field][rank_index]
             if field == "VREF_CA" and trained:
                 want = self.trained_vref.get((sp, rank_index), want)
+            if field == "VREF_DQ":
+                want = self.restored_vref_dq.get((sp, rank_index), want)
             if ma not in rank.written[slot]:
                 problems.append(f"{field} not written")
                 continue

@@ -147,6 +147,7 @@ class TrainBench:
         self.eyes = {}
         self.expected = {}
         self.restored = {}
+        self.restored_vref_dq = {}
         self.commands = []
         self.problems = []
         self.figures = []
@@ -405,10 +406,26 @@ class TrainBench:
             after = writes[selects[-1]:]
             seen = {field_name(c.mrf): c.mrv for c in after[1:]}
             want = {field: values[field][rank] for field in spec.MR_FIELDS}
+            code = self.restored_vref_dq.get((target, channel, rank))
+            if code is not None:
+                want["VREF_DQ"] = code
             got = {field: seen.get(field) for field in spec.MR_FIELDS}
             if got != want:
                 self.problem(f"{where}: channel {channel} rank {rank} slot "
                              f"write before CBTENTER {got}, expected {want}")
+
+    async def restore_vref_dq(self, sp, codes):
+        """DQ results of sp as software restores them, with VALID set, the
+        VREF(DQ) code of each index from codes and every lane field zero."""
+        env = self.env
+        for index, (channel, rank) in enumerate(INDICES):
+            await env.write_dq_results(sp, channel, rank, [0, 0], [0, 0], [0, 0],
+                                       [0, 0], codes[index], 0)
+            self.restored_vref_dq[sp, channel, rank] = codes[index]
+            env.expect_vref_dq(sp, channel, rank, codes[index])
+        status = await env.read_dqt_status()
+        await env.write_reg(tb.REG_DQT_STATUS,
+                            status["valid"] | 1 << sp | status["stale"] << 4)
 
     async def switch(self, target, limit=4_000_000):
         env = self.env
@@ -1018,6 +1035,24 @@ async def training_first_switch_untrained_top(dut):
     if any(c.name == "CBTENTER" for c in bench.commands[mark:]):
         bench.problem("a switch to trained SP0 entered CBT")
     await ClockCycles(dut.clk, 2000)
+    await bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Session slot write of a set point with restored DQ results
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def training_restored_vref_dq(dut):
+    bench = TrainBench(dut, "training_restored_vref_dq", seed=71)
+    bench.random_eyes(0)
+    await bench.bring_up()
+
+    # Codes apart from MR_RANKn and from each other on every index
+    register = spec.mr_values(0)["VREF_DQ"]
+    codes = [(register[rank] + 5 + 3 * index) & 0x7F
+             for index, (_, rank) in enumerate(INDICES)]
+    await bench.restore_vref_dq(0, codes)
+    await bench.train(0)
     await bench.finish()
 
 
