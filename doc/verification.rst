@@ -115,7 +115,9 @@ The benches are listed in the following table. All of them run under
                                      failure log and session ends on either channel's margin,
                                      and DQ training against stand-in trainers: after a switch,
                                      at initialization, by RETRAIN and after a drift limit, its
-                                     failures and the trained VREF(DQ) in slot writes
+                                     failures and the trained VREF(DQ) of each channel in the
+                                     slot writes of switches, CA training sessions and
+                                     initialization
    ``dv/tb/model_tests``             the device, PHY and transaction models on their own, the CA
                                      eye family, the reference sweep, CA bus training in the
                                      device model and the raw CA path of the PHY model, the DQ
@@ -760,6 +762,11 @@ the following table.
                                            sweep, trained delay within one tap of ``tc``
    training_switch_busy_in_first_read      FSW_STATUS.BUSY in the first read after a
                                            request, for plain switches and one that trains
+   training_restored_vref_dq               SP0 trained from SP3 after software restores its
+                                           DQ results with VALID and a VREF(DQ) code per
+                                           channel and rank apart from MR_RANKn, so the
+                                           session slot write must carry each channel's
+                                           restored code
    training_margin_beyond_paydown          MARGIN of 100, beyond any paydown: the training
                                            ends within a cycle limit after nine sessions
                                            without a pattern, rank 0 failed on both
