@@ -1592,10 +1592,9 @@ if not cocotb.is_simulation:
     ]
 
     DQT_SWITCH_CHECK = KnownFailure(
-        r"MRWs before CBTENTER",
-        "the first CA training session of a set point with valid DQ results "
-        "writes the MR_RANKn VREF_DQ fields into its slot instead of the trained "
-        "codes, and 14 of the 200 switches leave more than 64 blackout edges "
+        r"blackout edges outside tFC, limit",
+        "14 of the 200 switches, each leaving SP1, SP2 or SP3 while WRs are "
+        "held for a drift measurement, leave more than 64 blackout edges "
         "outside tFC, up to 675")
 
     @pytest.mark.parametrize("case", params([
