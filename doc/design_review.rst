@@ -230,12 +230,12 @@ the case passed on the commit named.
                     outlasts the postponement window at the quarter    levels. MRR is held for the whole of DQ         refresh unit bench pass, and the refresh
                     rate. An MR4 read between two read-eye points      training, and refresh runs at the quarter rate  checker asserts ``a_lev_only_mrw``. At the top
                     returns through a read path set to a sweep point,  with derating from the start of the training    ``dqtrain_init_and_untrained_switch`` (make
-                    so the rate is misread and refresh can run too     until its first MR4 read after it.              stress) passes. ``dqtrain_reset_mid_training``
-                    slowly.                                                                                            gave no outcome in 44 minutes, and
-                                                                                                                       ``dqtrain_leveling_hot_margin`` does not set
-                                                                                                                       INIT_DONE in its bring-up.
-                                                                                                                       ``dqtrain_mr4_change_during_training`` (make
-                                                                                                                       stress) was not run on this RTL.
+                    so the rate is misread and refresh can run too     until its first MR4 read after it.              stress) passes, and at commit 66065c8
+                    slowly.                                                                                            ``dqtrain_reset_mid_training``,
+                                                                                                                       ``dqtrain_leveling_hot_margin`` and
+                                                                                                                       ``dqtrain_mr4_change_during_training``
+                                                                                                                       (make stress) pass as well, run together
+                                                                                                                       with the other DQ cases.
    DR-22  high      Set point T is trained and the chip stays at S     The correction is recomputed from the trained   ``dqtrain_drift_switch_back`` (make stress)
                     for 200 intervals under the fastest ramp. T is     baseline at every measurement by the taps-per-  trains SP0, stays at SP3 under the fastest
                     never marked stale, and a switch back to T         count multiply, and after every switch WRs      ramp and switches back under write traffic,

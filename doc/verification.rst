@@ -1095,31 +1095,24 @@ write, so it is low while a retraining stops traffic. The three RETRAIN
 cases therefore wait until both channels have sent a DQ training command
 before they time DQT_BUSY. Run alone on one model build,
 ``dqtrain_fails_at_top_only`` passed in 3.70 ms of simulated time and
-``dqtrain_retrain_fails_twice`` in 3.49 ms. ``dqtrain_ecc_on`` is a strict
-known failure, because the refresh checker's ``a_hold_engine_step`` fires on
-rank 0 of channel 0 at 2.07 ms. ``dqtrain_leveling_hot_margin`` was
-stopped unfinished after 20 minutes of run time. At commit 2242a60
-``dqtrain_accuracy_top``, ``dqtrain_reset_mid_training``,
-``dqtrain_mr4_change_during_training``,
-``dqtrain_switch_in_update_and_measurement`` and ``dqtrain_drift_switch_back``
-do not end, because the oscillator baseline of one rank at the end of the
-boot training is stopped late at every run and never read. Each logged run
-sees no refresh for 233 cycles and then REFABs of both ranks at tRFCab until
-cycle 318, so the OSC_STOP due at cycle 256 is accepted at cycle 331.
-``dqtrain_short_sweep_retrains`` shows the same in its first retraining,
-about 52,000 cycles into the case, and is a known failure pinned to its
-budget message. At the reset sweeps a rank has 1,152 eye points of 25 to 45
-cycles each, and refresh at the quarter rate takes 14 of every 49 cycles of
-the rank at SP3, so a training of both ranks takes about 120,000 cycles
-(2.4 ms at SP3). ``dqtrain_accuracy_top`` should therefore end after about
-500,000 cycles (4.6 ms), ``dqtrain_drift_switch_back`` after about 1.8
-million cycles (33 ms), and the other three after 3 to 4 ms.
-``dqtrain_accuracy_top_run128`` passed at the same commit in 4.70 ms with
-every step and lane within one tap on 16 of 16 lanes. With RUN 128 set in
-the bench, ``dqtrain_reset_mid_training``,
-``dqtrain_switch_in_update_and_measurement``,
-``dqtrain_mr4_change_during_training`` and ``dqtrain_drift_switch_back``
-passed in 2.68, 3.65, 2.79 and 32.75 ms.
+``dqtrain_retrain_fails_twice`` in 3.49 ms. At commit 66065c8 the cases of
+``make stress`` that train DQ were run together, and
+``dqtrain_init_and_untrained_switch``, ``dqtrain_reset_mid_training``,
+``dqtrain_fails_at_top_only``, ``dqtrain_mr4_change_during_training``,
+``dqtrain_leveling_hot_margin``, ``dqtrain_switch_in_update_and_measurement``,
+``dqtrain_ecc_on``, ``dqtrain_short_sweep_retrains`` and
+``dqtrain_accuracy_top`` passed in 2.42 to 5.83 ms of simulated time, the
+last with every step and lane within one tap on 16 of 16 lanes.
+``dqtrain_drift_switch_back`` had not ended when that run was stopped. At
+commit 2242a60 the oscillator baseline of one rank at the end of the boot
+training was stopped late at every run behind an all-bank REFAB burst and
+never read, so five of these cases did not end. At the reset sweeps a rank
+has 1,152 eye points of 25 to 45 cycles each, and refresh at the quarter
+rate takes 14 of every 49 cycles of the rank at SP3, so a training of both
+ranks takes about 120,000 cycles (2.4 ms at SP3), and
+``dqtrain_drift_switch_back`` should end after about 1.8 million cycles
+(33 ms). ``dqtrain_accuracy_top_run128`` passed at commit 3f23695 in 4.70 ms
+with every step and lane within one tap on 16 of 16 lanes.
 Before the DQ fixes the cases stopped at ``a_init_cmd_kind`` (commit
 c3bfaf6) and then at ``a_trfcab`` about 30 us after INIT_START (commits
 98e61a2 and 47b8f91). The two short drift cases pass at 98e61a2 and
