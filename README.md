@@ -34,22 +34,25 @@ a 1:4 ratio, where commands and mode-register fields cross by name.
 Every feature of the first release, listed in the following table, is in the
 RTL, wired into `pdm_top` and tested at the top level by `make test`. CI also
 runs `make coverage`, `make mutants` and `make formal`, whose results follow
-the performance figures. The block is at release 1.0 with two later changes.
+the performance figures. The block is at release 1.0 with later changes.
 The scheduler's starvation bound has a finite figure at every set point: the
 head's command is held until it is accepted, the other rank's column commands
 are kept off while the head waits for its own, refresh that the debt does not
 force yields to a waiting head, and each set point chooses per-bank or
 all-bank refresh (TREFI.ALL_BANK). Its proof is a chain of links of which
-some are proven and some argued only (see the known issues). DQ training and
-drift tracking are in the RTL and wired into `pdm_top`, off from reset, and
-tested by their unit benches. Refresh, MRR and ZQ calibration are kept off a
-rank in write leveling. At the top level drift tracking is measured from DQ
-results that software restores, and the throughput targets hold with it on.
-Of the top-level cases that train DQ, which run in `make stress` outside CI,
-some pass and others still fail or were not run to their end (known issues),
-so the accuracy target of DQ training is measured only with an oscillator run
-of 128 cycles. No new release is
-named until that feature is complete.
+some are proven and some argued only (see the known issues). Refresh keeps
+every rank within the device's burst limit of 128 per-bank refreshes in two
+tREFI. DQ training and drift tracking are in the RTL and wired into
+`pdm_top`, off from reset, and tested by their unit benches. Refresh, MRR and
+ZQ calibration are kept off a rank in write leveling, refresh is pulled in
+before every leveling session and oscillator baseline, and the trainer's
+commands inside a point wait while refresh has a command waiting. At the top
+level drift tracking is measured from DQ results that software restores, and
+the throughput targets hold with it on. The top-level cases that train DQ run
+in `make stress` outside CI, and the accuracy target of DQ training is met at
+the top at the reset RUN (measured results). The full-length drift target was
+not run and the long switch stress run still fails (known issues), so no new
+release is named until that feature is complete.
 
 | Feature | State |
 |---|---|
@@ -91,28 +94,23 @@ ASAP7 and times it at the slow corner. `make pnr` lays out each unit with the
 same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
-For this landing `bash .ci/run` was started from a clean clone of commit
-8c0fb06 with an empty HOME and the system Python, on this 8-core machine
-while other runs shared it. `make lint` passed with no warning. `make test`
-ran 1,236 cases in 42 min 14 s, of which 1,230 passed and three failed as the
-known failures they are pinned to (`training_hot_long_ack_to_ready`,
-`ecc_throughput_sp0_misses`, and `urgent_refpb_row_misses_sp3`, whose
-reworked meter came later). Three more failed. `ecc_random_bank_xor_rows15`
-and `release_switch_during_ecc_change_scrub` read bytes of an older WRAP
-burst, which the port's WRAP write path had carried into the next line, and
-`switch_abort_drain` saw no abort, because the all-bank pull-in now holds
-every bank through its REFAB burst, so no read was left in flight for the
-drain. The port fault is mended with its unit case
-(`wrap_park_after_other_start`), the drain case now keeps reads in flight
-into the drain, and these cases passed again in runs of their own on the
-landing RTL (`ecc_random_bank_xor_rows15`, `release_switch_during_ecc_change_scrub`, `switch_abort_drain`, `urgent_refpb_row_misses_sp3` and `dqtrain_retrain_fails_twice` together, all five passed at commit 804eb71). The script stops at the first failing step, so
-`make coverage`, `make elab`, `make formal` and `make mutants` were run by
-hand in the same clone. `make coverage` over that run's data gave 99.9 % of
-lines (865 of 866) and 99.7 % of branches (1,605 of 1,610), with all 46
-cover points hit. `make elab` passed. `make formal` passed all 39 proofs in
-556 s at three jobs with its known issue failing as expected. `make mutants` killed all 36 mutants in 2,490 s at three jobs, with every unmodified bench passing.
-The script was not run again as a whole on the landing commit, so its time
-there is not measured.
+For this landing the steps of `bash .ci/run` were run by hand from a clean
+clone of commit fe4d3f8 with the project's Python environment, on this 8-core
+machine while layouts, a synthesis and other simulations shared it. `make
+lint` passed with no warning. `make test` ran 1,245 cases in 42 min 26 s, of
+which 1,244 passed and `ecc_throughput_sp0_misses` failed as the known
+failure it is pinned to. `make coverage` over that run's data gave 99.9 % of
+lines (876 of 877) and 99.8 % of branches (1,627 of 1,630), with all 46
+cover points hit. `make mutants`, run beside it at two jobs, killed all 36
+mutants in 2,714 s. `make formal`, run beside both at three jobs, passed 38
+proofs and failed its known issue as expected, but `refresh_debt` ran into
+its 280 s time-out at 124 s of process time. Run alone afterwards in the same
+clone it passed in 19 s (18 s of process time). The later commits of this
+landing (the trainer's wait for refresh inside points, the trained VREF_DQ of
+CA training slot writes and their cases) were checked by `make lint`, `make
+elab` and the unit benches of the units they change, and the top-level cases
+named with them, not by a whole `make test`. The script was not run as a
+whole on the landing commit, so its time there is not measured.
 
 ## Layout
 
@@ -129,7 +127,7 @@ there is not measured.
 
 The throughput and blackout figures below were measured by the cases of
 `make test` named beside them, in the CI rehearsal of this landing at commit
-6798863, whose RTL is that of this landing, with SP1 to SP3 in all-bank
+fe4d3f8, with SP1 to SP3 in all-bank
 refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
@@ -218,20 +216,18 @@ runs at cfa7437, 240c2cb and b4cc92f gave the same figures. The long run
 now also DQ-trains SP0 to SP2 on the first switch to each of them, fails
 some of those trainings with closed lanes, and drifts every rank under
 tracking (section Switch stress of the verification plan). `make stress` was
-not run in full on the RTL of this landing, and the figures below predate
-these additions. A shortened run of 12 switches at commit 98e61a2 stopped at
-the bound checker `a_trfcab` in the DQ training of its first switch. The same
-shortened run at 2242a60 passed the DQ trainings of SP1 and SP0 and stopped at
-`a_hold_engine_step` in the DQ training of SP2. On the RTL of 38092a0 it ran
-all 12 switches, with DQ trainings of SP1 and SP0 that passed and 315
-transactions checked, but failed at its end on the CA training switch from SP3
-to SP1 (known issues). The long run alone, on the same RTL, made all 200
-switches (108 done, 86 aborted) with five DQ trainings that passed, among them
-one of SP2, no bound checker firing and 3,304 transactions checked by the
-reference model. It failed at its end with 25 problems, 11 slot writes of CA
-training sessions and 14 switches with more than 64 blackout edges outside tFC
-(675 at worst, from SP3 to SP2), so it is a known failure of `make stress`,
-pinned to the first of them.
+not run as a whole on the RTL of this landing, and the figures below predate
+these additions. The long run alone, on the RTL of commit 38092a0, in which
+the trainer's commands inside a point wait while refresh has a command
+waiting, made all 200 switches (108 done, 86 aborted) with five DQ trainings
+that passed, among them one of SP2, no bound checker firing and 3,304
+transactions checked by the reference model, in 1,452 s of wall time with the
+model build. It failed at its end with 25 problems: 11 slot writes of CA
+training sessions that carried the MR_RANKn VREF_DQ codes, which this landing
+mends, and 14 switches with more than 64 blackout edges outside tFC (675 at
+worst, from SP3 to SP2). It is a known failure of `make stress`, pinned to
+the blackout message, and it was not run again after the slot write was
+mended.
 
 | Figure | Measured |
 |---|---|
@@ -242,21 +238,22 @@ pinned to the first of them.
 | AXI transactions checked / lines read back | 4,648 / 9,732 |
 
 With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
-the ECC-on throughput traffic at SP0 and measured 77.1 % host-beat efficiency
-with 176 scrubs in 20,000 cycles, against the ECC-on target of 68 %.
+the ECC-on throughput traffic at SP0 and measured 77.8 % host-beat efficiency
+with 169 scrubs in 20,000 cycles (rehearsal at fe4d3f8), against the ECC-on
+target of 68 %.
 
 CA training was measured by `make test` against the eye family of the
 verification plan. The training engine's unit bench trains 200 random eyes
 from fixed seeds, and at the top `training_accuracy_top` trains 12. The
 training time is that of `training_every_pair` under traffic, with the
-default sweep settings.
+default sweep settings, in the rehearsal at fe4d3f8.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Trained delay within one tap of the eye centre, unit bench | 95 % | 100.0 % of 200 |
 | Trained delay within one tap of the eye centre, top level | 95 % | 100.0 % of 12 |
-| Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 19 to 22 us |
-| Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 140 to 141 us |
+| Training of SP0 (3200 MT/s), both ranks | none | 2 sessions, 18 to 22 us |
+| Training of SP3 (400 MT/s), both ranks | none | 6 sessions, 143 to 144 us |
 
 Drift tracking was measured by the short forms of the drift cases in `make
 test` at commit 47b8f91, with the same figures at 98e61a2. They start from DQ results that software restores,
@@ -264,13 +261,14 @@ measure every 512 cycles with a RUN of 128 and move the write eye centre by
 0.26 tap per measurement, twice the step of the full form (section Targets of
 DQ training and drift tracking in the verification plan). The full forms, 200
 measurements at the default interval and the fastest ramp, run in `make
-stress` and were not run. `dqtrain_accuracy_top` does not end on the RTL of
-commit 2242a60 (known issues), so the leveling, read-eye and write-eye
-accuracy at the top was measured by `dqtrain_accuracy_top_run128` of `make
-stress`. It trains the same eyes at SP3 by initialization and at SP0 to SP2 by
-switches with a RUN of 128 (TPC -2) in place of the reset RUN of 256, and
-passed on that RTL in 4.70 ms of simulated time, every result equal to the
-rule's and every baseline equal to the device's count.
+stress` and were not run. The leveling, read-eye and write-eye accuracy at
+the top is measured by `dqtrain_accuracy_top` of `make stress`, which trains
+SP3 by initialization and SP0 to SP2 by switches at the reset RUN of 256, and
+by `dqtrain_accuracy_top_run128`, which trains the same eyes with a RUN of 128
+(TPC -2). The first passed at commit 66065c8 in 4.26 ms of simulated time, run
+with the other DQ cases of `make stress`, and the second at commit 3f23695 in
+4.70 ms, every result equal to the rule's and every baseline equal to the
+device's count.
 
 | Figure | Case | Target | Measured |
 |---|---|---|---|
@@ -279,7 +277,7 @@ rule's and every baseline equal to the device's count.
 | WRs outside the eye with DRIFT_EN clear until every centre has passed its half width | `dqtrain_drift_untracked_short` | at least one | 860 in 22,528 cycles |
 | Write delay within one tap over 200 measurements at the default interval | `dqtrain_drift_tracking` (`make stress`) | within one tap | not run |
 | Leveling, read eye and write eye within one tap of the model's edge or centre, 16 lanes per step and lane | `dqtrain_accuracy_top_run128` (`make stress`) | at least 95 % | 100.0 % for every step and lane |
-| The same at the reset RUN of 256 | `dqtrain_accuracy_top` (`make stress`) | at least 95 % | not measured, the case does not end |
+| The same at the reset RUN of 256 | `dqtrain_accuracy_top` (`make stress`) | at least 95 % | 100.0 % for every step and lane (commit 66065c8) |
 
 `make model` checks the Murphi models of the channel ordering protocol. Its
 four settings finish with no error found, and its three rule variants fail
@@ -340,19 +338,26 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit 4bf1d06, whose RTL holds the scheduler's head
-rank mask, the port's one-access WRAP split and the ECC unit's four-entry
-sector-write queue with its WR hold, but not the refresh, sequencer, drift
-tracking and DQ training changes of this landing nor the later fix of the
-port's WRAP write path. At the slow corner (WC) with a 2.5 ns clock and
-0.5 ns input and output delays, before placement and with no wire load, it
-gave a worst setup slack of +182.5 ps, no failing endpoint and 661,211 cells
-with the same 24 RAM macros, the worst paths ending in the pick stage of the
-scheduler (+182.5 ps in channel 0, +183.1 ps in channel 1). The worst paths
-ending in the ports had +563.1 ps and those in the ECC units +372.0 ps. A run
-on the landing RTL had not finished when this landing was made, and `make
-netsim` was not run. The figures and the unit table below are those of the
-run at commit 741284a, the RTL of release 1.0, at the same settings.
+`make synth` was run at commit 8d6c2fd, whose RTL holds every change of this
+landing to the port, scheduler, ECC, timing, refresh, drift tracking and
+register units, but not the later changes to the DQ trainer (the pull-ins
+before leveling sessions and the baseline, and the wait for refresh inside a
+point) and to the sequencer (the trained VREF_DQ of CA training slot writes).
+At the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
+delays, before placement and with no wire load, it gave a worst setup slack of
++98.9 ps, no failing endpoint and 662,460 cells with the same 24 RAM macros.
+The worst path starts at the flop of bit 8 of REF_CFG (URGENT) and ends in
+the pick stage's command register of channel 1, 48 cells deep, through the
+refresh engine's ACT hold, the scheduler's command valid and the command mux's
+accept. The worst paths ending in the ports had +575.4 ps, those in the ECC
+units +324.1 ps and those in the DQ trainers +436.3 ps. A run at commit
+2242a60, before the refresh burst credit and the sequencer and drift changes,
+gave -4.3 ps on two endpoints of the same path, so this path is within a few
+tens of picoseconds of the clock from run to run. Registering REF_CFG in the
+refresh engine would cut it, but it made the refresh proofs of `make formal`
+run for minutes instead of seconds, and it was not kept. The figures and the
+unit table below are those of the run at commit 741284a, the RTL of release
+1.0, at the same settings.
 
 | Figure | Measured |
 |---|---|
@@ -446,26 +451,29 @@ it cannot parse. A unit passes with every signal net routed, no violation
 left by the detail router, and no negative setup, hold, recovery or removal
 slack at either corner, with at least one recovery and one removal check.
 
-The constraints of `syn/pnr.sdc` now time the release of `rst_n` and give
-every input a hold minimum, so the earlier layouts below do not meet the
-present sign-off. The runs made under the present constraints are listed in
-the following table, tabled by `make pnr-summary`. pdm_scrub and pdm_dqdrift
-were laid out with a zero hold minimum on their inputs, which is stricter than
-the present 32 ps. pdm_fsw (zero minimum) and pdm_port (32 ps) stopped in the
-clock tree step, where hold repair reached the resizer's buffer limit
-(RSZ-0060), because every input path is charged the whole clock insertion
-delay of the unit while the neighbouring flop that launches it sees the same
-delay. The layouts of pdm_sched and pdm_ecc had not finished when this
-landing was made, and the other changed units (pdm_refresh, pdm_timing,
-pdm_regs, pdm_dfi, pdm_dqtrain) were not laid out again. Slacks are the worst
-slack and the total negative slack in picoseconds.
+The constraints of `syn/pnr.sdc` time the release of `rst_n` and give every
+port a hold minimum counted from the reference flop's clock, so the earlier
+layouts further below do not meet the present sign-off. The runs made under
+the present constraints are listed in the following table, made by `make pnr`
+at the commit given and tabled by `make pnr-summary`. With the port delays
+counted from the reference flop, the clock tree step found no hold violation
+in pdm_scrub and pdm_sched and 265 in pdm_port, all at the RAM macros' pins
+and repaired with 660 buffers, where the earlier minimum against an ideal
+clock had stopped pdm_port and pdm_fsw at the resizer's buffer limit. The RTL
+of pdm_scrub, pdm_arb and pdm_catrain is unchanged from 2242a60 to this
+landing but for new constants in the shared include file. The other units
+were not laid out under these constraints by the time this landing was made:
+the detail route of pdm_sched (16 entries) was stopped by the machine's memory
+limit at 9.5 GB in its first pass, and those of pdm_port and pdm_dfi were
+stopped unfinished to free the machine for the tests, while pdm_timing and
+pdm_regs were not started. Slacks are the worst slack and the total negative
+slack in picoseconds.
 
 | Unit | Commit | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| pdm_scrub | e031018 | 329 | 1,270 | 0 | 0 | +1241.7 / 0.0 | +9.0 / 0.0 | +1912.2 / 0.0 | +7.6 / 0.0 | +1373.1 / 0.0 | +0.7 / 0.0 | +1961.1 / 0.0 | +1.8 / 0.0 | pass |
-| pdm_dqdrift | 9a8b16b | 899 | 3,372 | 0 | 0 | +1042.9 / 0.0 | +20.1 / 0.0 | +1567.0 / 0.0 | +29.2 / 0.0 | +1411.6 / 0.0 | +1.9 / 0.0 | +1780.5 / 0.0 | +12.3 / 0.0 | pass |
-| pdm_fsw | 9a8b16b | | | | | | | | | | | | | stopped in the clock tree step (RSZ-0060) |
-| pdm_port | 6bc3413 | | | | | | | | | | | | | stopped in the clock tree step (RSZ-0060) |
+| pdm_scrub | 2242a60 | 329 | 1,114 | 0 | 0 | +1198.3 / 0.0 | +30.1 / 0.0 | +1845.7 / 0.0 | +31.2 / 0.0 | +1419.4 / 0.0 | +31.3 / 0.0 | +1929.8 / 0.0 | +29.8 / 0.0 | pass |
+| pdm_arb | 2242a60 | 1,409 | 5,422 | 0 | 0 | +71.0 / 0.0 | +43.6 / 0.0 | +1676.5 / 0.0 | +13.2 / 0.0 | +810.5 / 0.0 | +34.1 / 0.0 | +1820.3 / 0.0 | +22.4 / 0.0 | pass |
+| pdm_catrain | 2242a60 | 1,501 | 4,353 | 0 | 0 | +1185.5 / 0.0 | +20.0 / 0.0 | +1675.8 / 0.0 | +30.1 / 0.0 | +1600.9 / 0.0 | +25.4 / 0.0 | +1830.4 / 0.0 | +31.4 / 0.0 | pass |
 
 The earlier layouts were made under constraints with a 0.5 ns hold minimum
 on every port and `rst_n` as a false path. They were made by `make pnr` at the
@@ -609,7 +617,7 @@ remain argued are listed in the known issues.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | Under the present constraints only pdm_scrub and pdm_dqdrift have passed `make pnr`. pdm_fsw and pdm_port stop in the clock tree step at the resizer's buffer limit, because the hold minimum of an input is taken against an ideal clock at the port while the unit's flops see the whole clock insertion delay. An input minimum that includes the neighbouring flop's clock latency, or hold timed between units at the top, is needed before the units can pass. The layouts of pdm_sched and pdm_ecc had not finished at this landing, and pdm_refresh, pdm_timing, pdm_regs, pdm_dfi and pdm_dqtrain, which changed in this landing, were not laid out again. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. Only units are laid out, each alone, so paths between units are timed for setup only before placement. `make netsim` and `make stress` were not run on the RTL of this landing. |
+| Unit layout | Under the present constraints pdm_scrub, pdm_arb and pdm_catrain pass `make pnr` at commit 2242a60, and their RTL is unchanged to this landing. The units whose RTL changed (pdm_port, pdm_sched, pdm_refresh, pdm_dqdrift, pdm_fsw, pdm_dqtrain, and pdm_timing, pdm_regs, pdm_dfi and pdm_ecc of the previous landing) are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, the port's and the DFI unit's were stopped unfinished, and the others had not finished or started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 44 % of the data beats, and host beats reach 41.6 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.3 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target, so the traffic behind the lower figure is not known. |
@@ -619,8 +627,8 @@ remain argued are listed in the known issues.
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| Switch stress with trained set points | The first CA training session of a set point whose DQ results are valid writes the MR_RANKn VREF_DQ fields into its slot instead of the trained codes, because the session's slot write in `pdm_fsw_train` takes one value per rank for both channels. `stress_switch_long` at 38092a0 showed it on three training switches. The same run had 14 switches with more than 64 blackout edges outside tFC, up to 675, every one of them leaving an all-bank set point (SP1 to SP3), and that cause was not traced. `stress_switch_long` is pinned to the first slot write message. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test`. In runs of the cases alone on the RTL of this landing, apart from the last sequencer and register changes, `dqtrain_init_and_untrained_switch` and `dqtrain_fails_at_top_only` passed. On the RTL of commit 1fa4fbe, in which every command of a DQ training point waits while refresh has a command waiting, `dqtrain_ecc_on` passed in 2.79 ms and `dqtrain_leveling_hot_margin` in 5.83 ms of simulated time (make stress cases, run alone). `dqtrain_retrain_fails_twice` passed at commit 804eb71, with STATUS.DQT_BUSY now high for the whole of a retraining. On the RTL of commit 2242a60, `dqtrain_accuracy_top`, `dqtrain_reset_mid_training`, `dqtrain_mr4_change_during_training`, `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back` never end, because the oscillator baseline of one rank at the end of the boot training is never read. In every logged run of that baseline no refresh is issued for the first 233 cycles after OSC_START, and then REFABs of both ranks follow each other at tRFCab until cycle 318 of the run, so the OSC_STOP due at cycle 256 is accepted at cycle 331. The late count is dropped and the next run repeats the same pattern. It starts between cycles 50,000 and 67,000 of the case, on rank 0 of channel 0 in `dqtrain_accuracy_top`, on rank 0 of channel 1 in `dqtrain_switch_in_update_and_measurement` and `dqtrain_drift_switch_back`, and on rank 0 of both channels of the training after the second INIT_START in `dqtrain_reset_mid_training`. In `dqtrain_mr4_change_during_training` channel 0 had read one baseline and repeated the runs of its other rank by cycle 200,000. Each was stopped after 100,000 to 400,000 cycles with no whole run of that rank, so INIT_DONE was never set. `dqtrain_short_sweep_retrains`, which trains SP3 with coarse sweeps of 9 codes by 8 taps, passes its initialization and shows the same repetition in its first retraining, and is a known failure pinned to its budget message in `make stress`. With RUN set to 128 (TPC -2) every baseline run was whole. In runs made so on that RTL, `dqtrain_short_sweep_retrains` passed in 4.86 ms of simulated time, `dqtrain_reset_mid_training` in 2.68 ms, `dqtrain_switch_in_update_and_measurement` in 3.65 ms, `dqtrain_mr4_change_during_training` in 2.79 ms and `dqtrain_drift_switch_back` in 32.75 ms, the last two once their checks waited for the first MR4 read after the training and for the writes after the switch back, and `dqtrain_accuracy_top_run128` passes in 4.70 ms. With RUN 224 the baseline of the first retraining of `dqtrain_short_sweep_retrains` was stopped late in the same way, behind REFABs from cycle 216 of the run, and `a_hold_engine_step` of the refresh checker then fired on rank 0 of channel 0 at 1.28 ms. The leveling, read-eye and write-eye accuracy at the reset RUN, the full-length drift-tracking target and the DQ parts of `make stress` are therefore not measured. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), and is a known failure of `make stress` pinned to the blackout message. A run of the same case at that RTL with a debug dump traced two parts. After FSP-OP, WRs are held until one drift measurement at the new set point has set its correction, and with only writes queued the scheduler kept the bus in the read direction, so no row was opened for them until the measurement ended (94 to 312 edges). A change that turns the bus to held writes when no read can move was made and passed the scheduler bench, but it is not in this landing, because it was not timed by `make synth` or run through the scheduler proofs. Before FSP-OP, the next switch was requested while the WR hold of the previous switch was still up, because its measurement runs were stopped late by REFABs at the hot MR4 rate, so the drain, paydown and slot writes fell inside the blackout (119 to 436 edges). The WR hold after a switch and the blackout limit then conflict, and the specification gives no rule for it. The same run flagged 11 CA training slot writes with the MR_RANKn VREF_DQ codes, which this landing mends (`test_dq_train_slot_vref` of the sequencer bench, `training_restored_vref_dq` of `make test`). With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run could not have caught that fault by its slot rule. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit 66065c8, whose RTL is that of this landing apart from the trained VREF_DQ of CA training slot writes, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.42 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.83 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.58 ms) and `dqtrain_accuracy_top` (4.26 ms) passed, and `dqtrain_drift_switch_back`, about 33 ms, had not ended when this landing was made. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW still goes ahead of a waiting refresh, so the last fault could in principle occur there, and the refresh hold proofs tie the trainer's inputs to zero, so they do not cover it. A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
