@@ -107,9 +107,11 @@ proofs and failed its known issue as expected, but `refresh_debt` ran into
 its 280 s time-out at 124 s of process time. Run alone afterwards in the same
 clone it passed in 19 s (18 s of process time). The later commits of this
 landing (the trainer's wait for refresh inside points, the trained VREF_DQ of
-CA training slot writes and their cases) were checked by `make lint`, `make
-elab` and the unit benches of the units they change, and the top-level cases
-named with them, not by a whole `make test`. The script was not run as a
+CA training slot writes and their cases) were checked by `make lint` and
+`make elab`, and at commit e7a7f3c by the DQ trainer, refresh and sequencer
+unit benches (88 cases passed) and the top-level cases
+`training_restored_vref_dq`, `dqtrain_retrain_fails_twice` and
+`training_hot_long_ack_to_ready` (passed), not by a whole `make test`. The script was not run as a
 whole on the landing commit, so its time there is not measured.
 
 ## Layout
