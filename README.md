@@ -527,8 +527,11 @@ the frequency request and its set point, and the interrupt. The cocotb case
 `dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
 models, so the netlist is simulated without delays or timing checks.
 
-The figures below were measured by `make netsim` at commit 741284a on the
-netlist of `make synth` at the same commit, the RTL of release 1.0, and were not measured again on the RTL of this landing.
+On the netlist of `make synth` at commit 8d6c2fd the reset check of `make
+netsim` passed, with no unknown sample in the 16 cycles after release, and
+the smoke case had not ended when this landing was made. The figures below
+were measured by `make netsim` at commit 741284a on the netlist of `make
+synth` at the same commit, the RTL of release 1.0.
 
 | Step | Result | Wall time |
 |---|---|---|
