@@ -1102,8 +1102,8 @@ before they time DQT_BUSY. Run alone on one model build,
 ``dqtrain_leveling_hot_margin``, ``dqtrain_switch_in_update_and_measurement``,
 ``dqtrain_ecc_on``, ``dqtrain_short_sweep_retrains`` and
 ``dqtrain_accuracy_top`` passed in 2.42 to 5.83 ms of simulated time, the
-last with every step and lane within one tap on 16 of 16 lanes.
-``dqtrain_drift_switch_back`` had not ended when that run was stopped. At
+last with every step and lane within one tap on 16 of 16 lanes, and
+``dqtrain_drift_switch_back`` passed in 32.51 ms. At
 commit 2242a60 the oscillator baseline of one rank at the end of the boot
 training was stopped late at every run behind an all-bank REFAB burst and
 never read, so five of these cases did not end. At the reset sweeps a rank
