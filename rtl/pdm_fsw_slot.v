@@ -36,7 +36,6 @@ module pdm_fsw_slot (
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_LAST = 3'd6;
-  localparam [FIELD_W-1:0] FIELD_VREF_DQ = 3'd5;
   localparam integer CHANNELS = 2;
 
   reg slot_busy_q;
@@ -71,7 +70,7 @@ module pdm_fsw_slot (
     if (slot_next_field == FIELD_LAST) begin
       slot_mrv_ch1 = {1'b0, slot_vref_ch1};
     end
-    if (slot_next_field == FIELD_VREF_DQ) begin
+    if (slot_next_field == PDM_SLOT_FIELD_VREF_DQ) begin
       slot_mrv_ch1 = {1'b0, slot_dq_ch1};
     end
 
@@ -105,10 +104,10 @@ module pdm_fsw_slot (
       slot_next_field = FIELD_LAST;
       slot_next_rank  = fsw_slot_vref_rank;
     end else if (fsw_slot_dq_start) begin
-      slot_next_field = FIELD_VREF_DQ;
+      slot_next_field = PDM_SLOT_FIELD_VREF_DQ;
       slot_next_rank  = 1'b0;
     end else if (slot_dq_q) begin
-      slot_next_field = FIELD_VREF_DQ;
+      slot_next_field = PDM_SLOT_FIELD_VREF_DQ;
       slot_next_rank  = 1'b1;
     end else if (slot_last_field) begin
       slot_next_field = 3'd0;

@@ -65,7 +65,6 @@ module pdm_fsw_train (
 
   localparam integer FIELD_W = 3;
   localparam [FIELD_W-1:0] FIELD_DONE = 3'd7;
-  localparam [FIELD_W-1:0] FIELD_VREF_DQ = 3'd5;
   localparam integer COUNT_W = 4;
 
   // ===========================================================================
@@ -271,8 +270,8 @@ module pdm_fsw_train (
         field0_q, fsw_slot_index, field0_mr, cfg_tgt_vref_default[PDM_VREFCA_RANK0+:PDM_VREF_W]);
     {ct_field_mrf1, field1_mrv_ch0} = pdm_slot_field(
         field1_q, fsw_slot_index, field1_mr, cfg_tgt_vref_default[PDM_VREFCA_RANK1+:PDM_VREF_W]);
-    field0_mrv_ch1 = (field0_q == FIELD_VREF_DQ) ? {1'b0, field0_dq_ch1} : field0_mrv_ch0;
-    field1_mrv_ch1 = (field1_q == FIELD_VREF_DQ) ? {1'b0, field1_dq_ch1} : field1_mrv_ch0;
+    field0_mrv_ch1 = (field0_q == PDM_SLOT_FIELD_VREF_DQ) ? {1'b0, field0_dq_ch1} : field0_mrv_ch0;
+    field1_mrv_ch1 = (field1_q == PDM_SLOT_FIELD_VREF_DQ) ? {1'b0, field1_dq_ch1} : field1_mrv_ch0;
   end
 
   assign ct_field_mrv0 = {field0_mrv_ch1, field0_mrv_ch0};
