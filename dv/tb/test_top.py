@@ -259,9 +259,10 @@ def runner():
     simulator = BenchVerilator()
 
     # Every top-level case waits for this build, so it takes every core
+    # unless PDM_BUILD_JOBS sets fewer on a shared machine
     build_once(
         simulator,
-        jobs=os.cpu_count(),
+        jobs=int(os.environ.get("PDM_BUILD_JOBS", "0")) or os.cpu_count(),
         sources=sources,
         includes=includes,
         hdl_toplevel="pdm_top",
