@@ -384,7 +384,7 @@ takes effect for the debt from the MRR that reads it. Refresh may also run
 ahead of the ticks (pull-in). The counted debt never falls below -16. The
 device itself can run further ahead of its elapsed intervals, because the
 counted debt runs ahead of the device's own at every clock change (Refresh
-across a clock change).
+across a clock change) and while DQ training refreshes at the quarter rate.
 
 Refresh holds the banks it will refresh next in ``ref_block``. While a rank's
 debt is at or below REF_CFG.URGENT, one bank of the rank is held. While the
@@ -2127,7 +2127,7 @@ therefore falls due before the stop when RUN is shorter than URGENT + 6
 per-bank intervals at the quarter rate of DQ training. At SP3 of the test
 configuration this is 324 cycles (54 intervals of 6 cycles) against the
 reset RUN of 256. A longer RUN can end inside an all-bank burst on every
-repeat, and the training then never ends.
+repeat, so the step fails at its fourth late run.
 
 While traffic runs, each rank in use is measured every INTERVAL cycles of
 the running set point. The runs of both ranks overlap. Rank 1 is started
