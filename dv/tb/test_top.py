@@ -73,6 +73,13 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
     "take 44 % of the data beats, so host beats stay below the 68 % target")
 
+# ECC-on throughput of in-order masters
+ECC_IN_ORDER_THROUGHPUT = KnownFailure(
+    r"efficiency \d+\.\d% below the 68% target",
+    "in-order masters on the four ports, two writes to one read through a "
+    "row of one bank at a time, reach 59.4 % host beats with fills and "
+    "write-backs taking 20.6 % of the data beats, below the 68 % target")
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -108,6 +115,8 @@ CASES = [
     ("test_throughput", "throughput_sp0_bank_collisions",          [], None),
     ("test_throughput", "throughput_sp0_tracking",                 [], None),
     ("test_throughput", "throughput_sp0_mixed_stream",             [], None),
+    ("test_throughput", "throughput_sp0_in_order",                 [], None),
+    ("test_throughput", "throughput_sp0_in_order_rows1",           [], None),
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
@@ -219,6 +228,7 @@ CASES = [
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
     ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
+    ("test_ecc",        "ecc_throughput_sp0_in_order",  [], ECC_IN_ORDER_THROUGHPUT),
 ]
 
 

@@ -741,22 +741,25 @@ class ColumnCounter:
         return dict(self.counts)
 
 
-async def ecc_throughput(dut, tracking, streams=None, label="ecc=on sp=0"):
+async def ecc_throughput(dut, tracking, streams=None, label="ecc=on sp=0",
+                         feeder=None, warmup=None, row_bits=16, setup=None):
     # The traffic of the ECC-off throughput case, reused without copying
     from test_throughput import (WARMUP, WINDOW, bring_up, close_window, feed,
                                  open_window, own_banks)
 
     streams = streams or own_banks
+    feeder = feeder or feed
+    warmup = WARMUP if warmup is None else warmup
     window = WINDOW
     label += " tracking=on" if tracking else ""
-    env = TopEnv(dut, sp=0, dq=tracking)
-    track = await bring_up(env, WARMUP + window + 100_000, tracking)
+    env = TopEnv(dut, sp=0, row_bits=row_bits, dq=tracking)
+    track = await bring_up(env, warmup + window + 100_000, tracking, setup)
     await env.set_ecc(True)
     counter = ColumnCounter(env)
     stop = {"done": False}
-    feeders = [cocotb.start_soon(feed(env, port, stop, env.rng, *streams(port)))
+    feeders = [cocotb.start_soon(feeder(env, port, stop, env.rng, *streams(port)))
                for port in range(4)]
-    await ClockCycles(dut.clk, WARMUP)
+    await ClockCycles(dut.clk, warmup)
     await open_window(track)
     beat_task = cocotb.start_soon(env.count_beats(window))
     counts = await counter.window(window)
@@ -766,10 +769,15 @@ async def ecc_throughput(dut, tracking, streams=None, label="ecc=on sp=0"):
     for task in feeders:
         await task
     efficiency = counts["host"] / (2.0 * window)
+    every_beat = sum(beats) / (2.0 * window)
+    ecc_share = counts["ecc"] / max(1, counts["host"] + counts["ecc"])
     dut._log.info("host beats %d, ECC beats %d, all beats %s over %d cycles",
                   counts["host"], counts["ecc"], beats, window)
     figures.report(f"THROUGHPUT {label} cycles={window} "
                    f"efficiency={100 * efficiency:.1f}%{tracked}")
+    figures.report(f"THROUGHPUT {label} all beats cycles={window} "
+                   f"efficiency={100 * every_beat:.1f}% "
+                   f"fills and write-backs={100 * ecc_share:.1f}% of beats")
     await env.quiesce()
     await env.check_ecc()
     counter.task.cancel()
@@ -797,6 +805,18 @@ async def ecc_throughput_sp0_misses(dut):
 
     await ecc_throughput(dut, tracking=False, streams=scattered_banks,
                          label="ecc=on sp=0 ecc_line_misses")
+
+
+@cocotb.test()
+async def ecc_throughput_sp0_in_order(dut):
+    from test_throughput import (IN_ORDER_ROW_BITS, IN_ORDER_ROWS, MIXED_WARMUP,
+                                 feed_in_order, in_order_blocks,
+                                 program_in_order_sp0)
+
+    await ecc_throughput(dut, tracking=False, streams=in_order_blocks(IN_ORDER_ROWS),
+                         label="ecc=on sp=0 in order", feeder=feed_in_order,
+                         warmup=MIXED_WARMUP, row_bits=IN_ORDER_ROW_BITS,
+                         setup=program_in_order_sp0)
 
 
 # -----------------------------------------------------------------------------

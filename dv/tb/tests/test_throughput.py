@@ -32,6 +32,39 @@ SP0_MINIMUMS = {"tRCD": 8, "tRPpb": 8, "tRAS": 17, "tCCD": 4, "tRTRS": 5,
 BASELINE_OFFSET = 16
 TRAINED_DELAY = 32
 
+# In-order master traffic
+IN_ORDER_WRITES = 16
+IN_ORDER_READS = 16
+IN_ORDER_UNACCEPTED = 2
+IN_ORDER_IDS = 64
+IN_ORDER_ROWS = 8
+IN_ORDER_ROW_BITS = 14
+IN_ORDER_RD_LATENCY = 10
+WRITE_SHARE = 2 / 3
+
+# SP0 of the in-order cases, programmed over the set point's own values.
+# The set-up holds tRTP, tWRPRE and tRFCpb below the device's minimums, which
+# the device model rejects, so every rule is raised to at least its minimum.
+IN_ORDER_SP0 = {
+    "tRCD":   8,
+    "tRPpb":  8,
+    "tRPab":  9,
+    "tRAS":   17,
+    "tRC":    25,
+    "tRRD":   4,
+    "tFAW":   16,
+    "tRTP":   3,
+    "tWRPRE": 15,
+    "tCCD":   4,
+    "tRTRS":  5,
+    "tRTW":   9,
+    "tWTR":   12,
+    "tWTRR":  9,
+    "WL":     4,
+    "TREFI":  192,
+    "tRFCpb": 36,
+}
+
 
 class Stream:
     """Sequential 64-byte lines through one bank, row by row."""
@@ -90,6 +123,22 @@ class LinearStream:
         row = self.address >> 16
         bank = ((self.address >> 12) & 7) ^ (row & 7)
         return (self.address >> 15) & 1, bank, row
+
+
+class BlockStream:
+    """Consecutive lines of a port's 4 KB blocks, wrapping after the last.
+    Each block is one row of one bank of rank 0 on both channels, the two
+    banks of the port taking turns row by row."""
+
+    def __init__(self, port, rows=IN_ORDER_ROWS):
+        self.blocks = [(row << 16) | ((2 * port + half) << 12)
+                       for row in range(rows) for half in range(2)]
+        self.line = 0
+
+    def next(self):
+        block, line = divmod(self.line, 64)
+        self.line = (self.line + 1) % (64 * len(self.blocks))
+        return self.blocks[block] | (line << 6)
 
 
 class ScatteredStream(Stream):
@@ -171,6 +220,100 @@ def mixed_stream(port):
     return (PairStream((port, port + 4), row=0x100 * port),)
 
 
+class InOrderMaster:
+    """A master that issues its bursts in order from a queue of two entries
+    that the port has not yet accepted, AW and AR together. A request is
+    presented only behind requests of its own kind, so a write held at
+    awready holds back the read behind it."""
+
+    def __init__(self, env, port, stream, rng):
+        self.driver = env.ports[port]
+        self.clock = env.dut.clk
+        self.stream = stream
+        self.rng = rng
+        self.waiting = []
+        self.write = rng.random() < WRITE_SHARE
+        self.holds = {"queue": 0, "order": 0, "writes": 0, "reads": 0}
+
+    @staticmethod
+    def accepted(request):
+        if isinstance(request, tb.WriteRequest):
+            return request.aw_cycle is not None
+        return request.ar_cycle is not None
+
+    def hold(self):
+        """Why the next request waits, or None when it can be issued."""
+        self.waiting = [request for request in self.waiting
+                        if not self.accepted(request)]
+        if len(self.waiting) >= IN_ORDER_UNACCEPTED:
+            return "queue"
+        if any(isinstance(request, tb.WriteRequest) != self.write
+               for request in self.waiting):
+            return "order"
+        writes, reads = self.driver.outstanding()
+        if self.write and writes >= IN_ORDER_WRITES:
+            return "writes"
+        if not self.write and reads >= IN_ORDER_READS:
+            return "reads"
+        return None
+
+    def issue(self):
+        address = self.stream.next()
+        identifier = self.rng.randrange(IN_ORDER_IDS)
+        if self.write:
+            beats = [(self.rng.getrandbits(128), tb.FULL_STROBE) for _ in range(4)]
+            request = self.driver.write_nowait(address, beats, awid=identifier)
+        else:
+            request = self.driver.read_nowait(address, 3, arid=identifier)
+        self.waiting.append(request)
+        self.write = self.rng.random() < WRITE_SHARE
+
+    async def run(self, stop):
+        edge = RisingEdge(self.clock)
+        while not stop["done"]:
+            reason = self.hold()
+            if reason is None:
+                self.issue()
+            else:
+                self.holds[reason] += 1
+                await edge
+
+
+async def feed_in_order(env, port, stop, rng, stream):
+    master = InOrderMaster(env, port, stream, random.Random(rng.getrandbits(32)))
+    await master.run(stop)
+    env.log.info("port %d cycles held by %s", port, master.holds)
+
+
+def in_order_blocks(rows):
+    return lambda port: (BlockStream(port, rows),)
+
+
+def in_order_sp0_values():
+    """SP0 register values of the in-order cases, and the rules raised to
+    the device's minimums."""
+    values = spec.set_point_values(0)
+    raised = {}
+    for name, cycles in IN_ORDER_SP0.items():
+        if name.startswith("t") and cycles < values[name]:
+            raised[name] = (cycles, values[name])
+        else:
+            values[name] = cycles
+    return values, raised
+
+
+async def program_in_order_sp0(env):
+    """SP0 timing of the in-order cases and the PHY read latency."""
+    for model in env.phys:
+        model.rd_latency = IN_ORDER_RD_LATENCY
+    values, raised = in_order_sp0_values()
+    for name, (typed, minimum) in raised.items():
+        env.log.info("SP0 %s raised from %d to the device minimum %d", name, typed,
+                     minimum)
+    for address, value in spec.register_writes({0: values}):
+        await env.write_reg(address, value)
+
+
 async def count_collisions(dut, streams, stop):
     """Samples in which two stream heads sit in one bank on different rows."""
     found = {"samples": 0, "collisions": 0}
@@ -245,16 +388,20 @@ class Tracking:
         return f" measurements={sum(measured)}"
 
 
-async def bring_up(env, watchdog, tracking):
+async def bring_up(env, watchdog, tracking, setup=None):
     """Initialization, with the DQ results written before it when tracking
-    runs. Returns the tracking record or None."""
-    if not tracking:
+    runs and setup awaited after programming. Returns the tracking record or
+    None."""
+    if not tracking and setup is None:
         await env.bring_up(watchdog=watchdog)
         return None
-    track = Tracking(env)
+    track = Tracking(env) if tracking else None
     await env.start(watchdog)
     await env.program()
-    await track.restore()
+    if track is not None:
+        await track.restore()
+    if setup is not None:
+        await setup(env)
     await env.initialize()
     return track
 
@@ -272,11 +419,12 @@ def close_window(track, label):
 # Measurement
 # -----------------------------------------------------------------------------
 async def measure(dut, streams=own_banks, window=WINDOW, label="ecc=off sp=0",
-                  bank_xor=False, tracking=False, feeder=feed, warmup=WARMUP):
-    env = TopEnv(dut, sp=0, bank_xor=bank_xor, dq=tracking)
+                  bank_xor=False, tracking=False, feeder=feed, warmup=WARMUP,
+                  row_bits=16, setup=None):
+    env = TopEnv(dut, sp=0, row_bits=row_bits, bank_xor=bank_xor, dq=tracking)
     if tracking:
         label += " tracking=on"
-    track = await bring_up(env, warmup + window + 80_000, tracking)
+    track = await bring_up(env, warmup + window + 80_000, tracking, setup)
     stop = {"done": False}
     pairs = [streams(port) for port in range(4)]
     feeders = [cocotb.start_soon(feeder(env, port, stop, env.rng, *pairs[port]))
@@ -350,3 +498,20 @@ async def throughput_sp0_mixed_stream(dut):
         dut, streams=mixed_stream, label="ecc=off sp=0 mixed stream",
         feeder=feed_mixed, warmup=MIXED_WARMUP)
     check_target(efficiency)
+
+
+async def in_order_case(dut, rows=IN_ORDER_ROWS, label="ecc=off sp=0 in order"):
+    efficiency, _ = await measure(
+        dut, streams=in_order_blocks(rows), label=label, feeder=feed_in_order,
+        warmup=MIXED_WARMUP, row_bits=IN_ORDER_ROW_BITS, setup=program_in_order_sp0)
+    check_target(efficiency)
+
+
+@cocotb.test()
+async def throughput_sp0_in_order(dut):
+    await in_order_case(dut)
+
+
+@cocotb.test()
+async def throughput_sp0_in_order_rows1(dut):
+    await in_order_case(dut, rows=1, label="ecc=off sp=0 in order rows=1")
