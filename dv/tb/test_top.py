@@ -77,8 +77,8 @@ ECC_MISS_THROUGHPUT = KnownFailure(
 ECC_IN_ORDER_THROUGHPUT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "in-order masters on the four ports, two writes to one read through a "
-    "row of one bank at a time, reach 59.4 % host beats with fills and "
-    "write-backs taking 20.6 % of the data beats, below the 68 % target")
+    "row of one bank at a time, reach 52.9 % host beats with fills and "
+    "write-backs taking 20.8 % of the data beats, below the 68 % target")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None

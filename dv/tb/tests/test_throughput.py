@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from pdm_tb import dqeye, figures, spec
 from pdm_tb import env as tb
@@ -268,8 +268,10 @@ class InOrderMaster:
         self.waiting.append(request)
         self.write = self.rng.random() < WRITE_SHARE
 
+    # Acceptance is looked at on the falling edge, after the rising edge that
+    # accepted, so a request of the other kind is presented at the next edge.
     async def run(self, stop):
-        edge = RisingEdge(self.clock)
+        edge = FallingEdge(self.clock)
         while not stop["done"]:
             reason = self.hold()
             if reason is None:
