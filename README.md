@@ -649,7 +649,7 @@ remain argued are listed in the known issues.
 | Unit layout | Under the present constraints pdm_scrub, pdm_arb and pdm_catrain pass `make pnr` at commit 2242a60, and pdm_refresh and pdm_fsw with the RTL of this landing. The other units whose RTL changed (pdm_port, pdm_sched, pdm_dqdrift, pdm_dqtrain, and pdm_timing, pdm_regs, pdm_dfi and pdm_ecc of the previous landing) are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, the port's and the DFI unit's were stopped unfinished, and the others had not finished or started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 44 % of the data beats, and host beats reach 41.6 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.3 % (`ecc_throughput_sp0`). |
-| ECC-on throughput of in-order masters | `ecc_throughput_sp0_in_order` of `make test` is a known failure pinned to its target message: with in-order masters on the four ports, host beats reach 52.9 % against the 68 % target. Fills and write-backs take 20.8 % of the data beats, and all beats together reach 66.8 %. The same traffic with ECC off reaches 93.5 % (`throughput_sp0_in_order`). The figure moves with the cycle in which a master presents its requests. When it presented a request of the other kind one cycle later, host beats reached 59.4 %. |
+| ECC-on throughput of in-order masters | `ecc_throughput_sp0_in_order` of `make test` is a known failure pinned to its target message: with in-order masters on the four ports, host beats reach 52.9 % against the 68 % target. Fills and write-backs take 20.8 % of the data beats, and all beats together reach 66.8 %. The same traffic with ECC off reaches 93.5 % (`throughput_sp0_in_order`). |
 | Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target, so the traffic behind the lower figure is not known. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
