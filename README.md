@@ -650,7 +650,7 @@ remain argued are listed in the known issues.
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 44 % of the data beats, and host beats reach 41.6 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.3 % (`ecc_throughput_sp0`). |
 | ECC-on throughput of in-order masters | `ecc_throughput_sp0_in_order` of `make test` is a known failure pinned to its target message: with in-order masters on the four ports, host beats reach 52.9 % against the 68 % target. Fills and write-backs take 20.8 % of the data beats, and all beats together reach 66.8 %. The same traffic with ECC off reaches 93.5 % (`throughput_sp0_in_order`). |
-| Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target, so the traffic behind the lower figure is not known. |
+| Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target. `throughput_sp0_in_order`, whose masters issue in order with at most two requests not yet accepted, reaches 93.5 %, so the traffic behind the lower figure is not known. |
 | ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
