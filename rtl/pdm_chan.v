@@ -79,6 +79,7 @@ module pdm_chan (
     input  wire [7:0] fsw_seq_mrv,
     output wire       chan_seq_accept,
     output wire       chan_ref_quiet,
+    output wire       chan_tim_idle,
     output wire       chan_drained,
     output wire [1:0] chan_prea_ready,
     output wire [1:0] chan_mr_ready,
@@ -389,6 +390,7 @@ module pdm_chan (
   wire [  1:0] tim_mrr_ready;
   wire [  1:0] tim_zql_ready;
   wire         tim_ref_busy;
+  wire         tim_spacing_busy;
   wire [ 15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
@@ -678,6 +680,7 @@ module pdm_chan (
       .tim_mpc_rd_ready(tim_mpc_rd_ready),
       .tim_mpc_wr_ready(tim_mpc_wr_ready),
       .tim_ref_busy    (tim_ref_busy),
+      .tim_spacing_busy(tim_spacing_busy),
       .tim_bank_open   (tim_bank_open),
       .tim_bank_row    (tim_bank_row)
   );
@@ -1078,6 +1081,7 @@ module pdm_chan (
 
   reg  [DRAIN_CYCLES-2:0] chan_drain_hist_q;
   reg                     chan_ref_quiet_q;
+  reg                     chan_tim_idle_q;
   reg                     chan_drained_q;
   wire                    chan_drain_acc;
 
@@ -1088,15 +1092,18 @@ module pdm_chan (
     if (!rst_n) begin
       chan_drain_hist_q <= {(DRAIN_CYCLES - 1) {1'b0}};
       chan_ref_quiet_q  <= 1'b0;
+      chan_tim_idle_q   <= 1'b0;
       chan_drained_q    <= 1'b0;
     end else begin
       chan_drain_hist_q <= {chan_drain_hist_q[DRAIN_CYCLES-3:0], chan_drain_acc};
       chan_ref_quiet_q  <= ref_quiet && !tim_ref_busy;
+      chan_tim_idle_q   <= !tim_spacing_busy;
       chan_drained_q    <= !chan_drain_acc && !(|chan_drain_hist_q) && !dfi_data_busy;
     end
   end
 
   assign chan_ref_quiet     = chan_ref_quiet_q;
+  assign chan_tim_idle      = chan_tim_idle_q;
   assign chan_drained       = chan_drained_q;
   assign chan_prea_ready    = tim_prea_ready;
   assign chan_mr_ready      = tim_mr_ready;

@@ -80,6 +80,7 @@ module pdm_fsw (
     input  wire [ 1:0] chan_seq_accept,
     input  wire [ 1:0] chan_pullin_done,
     input  wire [ 1:0] chan_ref_quiet,
+    input  wire [ 1:0] chan_tim_idle,
     input  wire [ 1:0] chan_drained,
     input  wire [ 3:0] chan_prea_ready,
     input  wire [ 3:0] chan_mr_ready,
@@ -212,6 +213,7 @@ module pdm_fsw (
   wire fsw_all_closed;
   wire fsw_all_pulled;
   wire fsw_all_quiet;
+  wire fsw_all_idle;
   wire fsw_drain_ok;
   wire fsw_tfc_done;
   wire fsw_out_expired;
@@ -253,6 +255,7 @@ module pdm_fsw (
       .rst_n           (rst_n),
       .chan_pullin_done(chan_pullin_done),
       .chan_ref_quiet  (chan_ref_quiet),
+      .chan_tim_idle   (chan_tim_idle),
       .chan_drained    (chan_drained),
       .chan_prea_ready (chan_prea_ready),
       .chan_mr_ready   (chan_mr_ready),
@@ -263,6 +266,7 @@ module pdm_fsw (
       .fsw_all_closed  (fsw_all_closed),
       .fsw_all_pulled  (fsw_all_pulled),
       .fsw_all_quiet   (fsw_all_quiet),
+      .fsw_all_idle    (fsw_all_idle),
       .fsw_drain_ok    (fsw_drain_ok),
       .fsw_state       (fsw_state_q),
       .fsw_out_expired (fsw_out_expired),
@@ -443,6 +447,7 @@ module pdm_fsw (
       .fsw_init_end         (fsw_init_end),
       .fsw_all_pulled       (fsw_all_pulled),
       .fsw_all_quiet        (fsw_all_quiet),
+      .fsw_all_idle         (fsw_all_idle),
       .fsw_drain_ok         (fsw_drain_ok),
       .fsw_issue            (fsw_issue),
       .fsw_issue_rank       (fsw_issue_rank),

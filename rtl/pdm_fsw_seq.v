@@ -39,6 +39,7 @@ module pdm_fsw_seq (
     input  wire        fsw_init_end,
     input  wire        fsw_all_pulled,
     input  wire        fsw_all_quiet,
+    input  wire        fsw_all_idle,
     input  wire        fsw_drain_ok,
     input  wire        fsw_issue,
     input  wire        fsw_issue_rank,
@@ -358,9 +359,13 @@ module pdm_fsw_seq (
         end
 
         // Also the wait at the end of a DQ training, before its timing load
-        // or the clock change of its abort.
+        // or the clock change of its abort. There it also waits for every
+        // spacing rule to run out, because the load clears the counters of a
+        // rule still running. In step 2 traffic still runs, and tFC covers
+        // the rules at the load of a switch.
         FSW_SW_QUIET: begin
-          if (!fsw_out_expired && fsw_all_quiet) begin
+          if (!fsw_out_expired && fsw_all_quiet &&
+              (fsw_all_idle || (fsw_quiet_next_q == QUIET_DRAIN))) begin
             case (fsw_quiet_next_q)
               QUIET_RESUME: begin
                 fsw_wait_q  <= SETTLE_CYCLES;
@@ -536,9 +541,10 @@ module pdm_fsw_seq (
           end
         end
 
-        // Recovery clock runs
+        // Recovery clock runs. This load does not wait for tFC, so it waits
+        // for every spacing rule to run out.
         FSW_RC_LOAD: begin
-          if (fsw_wait_done) begin
+          if (fsw_wait_done && fsw_all_idle) begin
             fsw_tim_load     <= 1'b1;
             fsw_rank_guard_q <= {RANKS{GUARD_CYCLES}};
             fsw_todo_q       <= fsw_ranks;

@@ -7,6 +7,7 @@ module pdm_fsw_step (
     input  wire        rst_n,
     input  wire [ 1:0] chan_pullin_done,
     input  wire [ 1:0] chan_ref_quiet,
+    input  wire [ 1:0] chan_tim_idle,
     input  wire [ 1:0] chan_drained,
     input  wire [ 3:0] chan_prea_ready,
     input  wire [ 3:0] chan_mr_ready,
@@ -17,6 +18,7 @@ module pdm_fsw_step (
     output wire        fsw_all_closed,
     output wire        fsw_all_pulled,
     output wire        fsw_all_quiet,
+    output wire        fsw_all_idle,
     output wire        fsw_drain_ok,
     input  wire [ 4:0] fsw_state,
     input  wire        fsw_out_expired,
@@ -63,6 +65,7 @@ module pdm_fsw_step (
   // ===========================================================================
   reg [1:0] step_pullin_done_q;
   reg [1:0] step_quiet_q;
+  reg [1:0] step_idle_q;
   reg [1:0] step_drained_q;
   reg [3:0] step_prea_ready_q;
   reg [3:0] step_mr_ready_q;
@@ -72,6 +75,7 @@ module pdm_fsw_step (
     if (!rst_n) begin
       step_pullin_done_q <= 2'b00;
       step_quiet_q       <= 2'b00;
+      step_idle_q        <= 2'b00;
       step_drained_q     <= 2'b00;
       step_prea_ready_q  <= 4'd0;
       step_mr_ready_q    <= 4'd0;
@@ -79,6 +83,7 @@ module pdm_fsw_step (
     end else begin
       step_pullin_done_q <= chan_pullin_done;
       step_quiet_q       <= chan_ref_quiet;
+      step_idle_q        <= chan_tim_idle;
       step_drained_q     <= chan_drained;
       step_prea_ready_q  <= chan_prea_ready;
       step_mr_ready_q    <= chan_mr_ready;
@@ -94,6 +99,7 @@ module pdm_fsw_step (
   assign fsw_all_closed = &(~fsw_ranks | (step_closed_both & fsw_guard_clear));
   assign fsw_all_pulled = &step_pullin_done_q && fsw_answer_ok;
   assign fsw_all_quiet  = &step_quiet_q && fsw_answer_ok;
+  assign fsw_all_idle   = &step_idle_q && fsw_answer_ok;
   assign fsw_drain_ok   = fsw_drained || (&step_drained_q && fsw_answer_ok);
 
   // ===========================================================================

@@ -52,6 +52,7 @@ module pdm_timing (
     output reg          tim_mpc_rd_ready,
     output reg          tim_mpc_wr_ready,
     output reg          tim_ref_busy,
+    output reg          tim_spacing_busy,
     output wire [ 15:0] tim_bank_open,
     output wire [255:0] tim_bank_row
 );
@@ -72,9 +73,10 @@ module pdm_timing (
   // Register copy
   // ===========================================================================
   // A load also clears every spacing counter, so that a count in cycles of the
-  // old clock does not carry into the new one. The switch loads only with every
-  // bank closed, every refresh and ZQ calibration ended and tFC (at least
-  // 250 ns, longer than every rule still running) past since the last command.
+  // old clock does not carry into the new one. The sequencer therefore loads
+  // only once tim_spacing_busy has fallen, tFC (at least 250 ns, longer than
+  // every rule) after the last command of a switch or training session, or
+  // with the DRAM reset of an initialization.
 
   reg [PDM_TIM_W-1:0] tim_trcd_q;
   reg [PDM_TIM_W-1:0] tim_trppb_q;
@@ -336,6 +338,7 @@ module pdm_timing (
   wire [PDM_RANK_BANKS-1:0] tim_bank_col_ok;
   wire [PDM_RANK_BANKS-1:0] tim_bank_refpb_ok;
   wire [PDM_RANK_BANKS-1:0] tim_bank_refresh_busy;
+  wire [PDM_RANK_BANKS-1:0] tim_bank_busy_q;
 
   genvar b;
   generate
@@ -379,7 +382,8 @@ module pdm_timing (
           .bank_prea_ok     (tim_bank_prea_ok[b]),
           .bank_col_ok      (tim_bank_col_ok[b]),
           .bank_refpb_ok    (tim_bank_refpb_ok[b]),
-          .bank_refresh_busy(tim_bank_refresh_busy[b])
+          .bank_refresh_busy(tim_bank_refresh_busy[b]),
+          .bank_busy_q      (tim_bank_busy_q[b])
       );
     end
   endgenerate
@@ -403,6 +407,7 @@ module pdm_timing (
   wire [PDM_NUM_RANKS-1:0] tim_wtrr_zero;
   wire [PDM_NUM_RANKS-1:0] tim_faw_zero;
   wire                     tim_rtw_zero;
+  wire [PDM_NUM_RANKS-1:0] tim_rank_busy_q;
   wire                     tim_acc_rdbus;
   wire                     tim_acc_wrbus;
 
@@ -417,6 +422,7 @@ module pdm_timing (
       wire                     rank_other;
       reg  [              1:0] rank_faw_ptr_q;
       wire [TIM_FAW_SLOTS-1:0] rank_faw_slot_zero;
+      reg                      rank_busy_q;
 
       assign rank_hit   = (dfi_acc_rank == r);
       assign rank_other = !rank_hit;
@@ -587,6 +593,21 @@ module pdm_timing (
       end
 
       assign tim_faw_zero[r] = rank_faw_slot_zero[rank_faw_ptr_q];
+
+      // Running spacing of the rank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rank_busy_q <= 1'b0;
+        end else begin
+          rank_busy_q <= !(tim_rpab_zero[r] && tim_rfcab_zero[r] && tim_mrw_zero[r] &&
+                           tim_mrd_zero[r] && tim_mrr_zero[r] && tim_zqlat_zero[r] &&
+                           tim_zqcal_zero[r] && tim_ccd_rd_zero[r] && tim_ccd_wr_zero[r] &&
+                           tim_rtrs_rd_zero[r] && tim_rtrs_wr_zero[r] && tim_wtr_zero[r] &&
+                           tim_wtrr_zero[r] && (&rank_faw_slot_zero));
+        end
+      end
+
+      assign tim_rank_busy_q[r] = rank_busy_q;
     end
   endgenerate
 
@@ -720,6 +741,28 @@ module pdm_timing (
     end else begin
       tim_ref_busy <= !fsw_tim_load && ((|tim_bank_refresh_busy) || !(&tim_rfcab_zero) ||
                                         tim_acc_refpb || tim_acc_refab);
+    end
+  end
+
+  // ===========================================================================
+  // Spacing busy
+  // ===========================================================================
+  // A timing load must wait for this to fall, because it clears every counter
+  // OR'ed here. The accepts of the last two cycles stand in for the counts
+  // that the two flop stages do not show yet.
+  reg tim_rtw_busy_q;
+  reg tim_acc_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_rtw_busy_q   <= 1'b0;
+      tim_acc_valid_q  <= 1'b0;
+      tim_spacing_busy <= 1'b0;
+    end else begin
+      tim_rtw_busy_q <= !tim_rtw_zero;
+      tim_acc_valid_q <= dfi_acc_valid;
+      tim_spacing_busy <= (|tim_bank_busy_q) || (|tim_rank_busy_q) || tim_rtw_busy_q ||
+          tim_acc_valid_q || dfi_acc_valid;
     end
   end
 

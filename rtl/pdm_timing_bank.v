@@ -35,7 +35,8 @@ module pdm_timing_bank #(
     output wire             bank_prea_ok,
     output wire             bank_col_ok,
     output wire             bank_refpb_ok,
-    output wire             bank_refresh_busy
+    output wire             bank_refresh_busy,
+    output reg              bank_busy_q
 );
 
   wire rcd_zero;
@@ -186,5 +187,18 @@ module pdm_timing_bank #(
   assign bank_col_ok = bank_open_q && rcd_zero;
   assign bank_refpb_ok = !bank_open_q && rppb_zero && rfcpb_zero && rrd_zero && pbr_zero;
   assign bank_refresh_busy = !rfcpb_zero;
+
+  // ===========================================================================
+  // Running spacing
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_busy_q <= 1'b0;
+    end else begin
+      bank_busy_q <= !(rcd_zero && rppb_zero && ras_zero && rc_zero && rtp_zero && wrpre_zero &&
+                       rfcpb_zero && rrd_zero && pbr_zero);
+    end
+  end
 
 endmodule

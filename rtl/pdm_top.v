@@ -579,6 +579,7 @@ module pdm_top #(
   wire [ 15:0] fsw_seq_mrv;
   wire [  1:0] chan_seq_accept;
   wire [  1:0] chan_ref_quiet;
+  wire [  1:0] chan_tim_idle;
   wire [  1:0] chan_drained;
   wire [  3:0] chan_prea_ready;
   wire [  3:0] chan_mr_ready;
@@ -976,6 +977,7 @@ module pdm_top #(
       .fsw_seq_mrv           (fsw_seq_mrv[0*8+:8]),
       .chan_seq_accept       (chan_seq_accept[0]),
       .chan_ref_quiet        (chan_ref_quiet[0]),
+      .chan_tim_idle         (chan_tim_idle[0]),
       .chan_drained          (chan_drained[0]),
       .chan_prea_ready       (chan_prea_ready[0*2+:2]),
       .chan_mr_ready         (chan_mr_ready[0*2+:2]),
@@ -1270,6 +1272,7 @@ module pdm_top #(
       .fsw_seq_mrv           (fsw_seq_mrv[1*8+:8]),
       .chan_seq_accept       (chan_seq_accept[1]),
       .chan_ref_quiet        (chan_ref_quiet[1]),
+      .chan_tim_idle         (chan_tim_idle[1]),
       .chan_drained          (chan_drained[1]),
       .chan_prea_ready       (chan_prea_ready[1*2+:2]),
       .chan_mr_ready         (chan_mr_ready[1*2+:2]),
@@ -1737,6 +1740,7 @@ module pdm_top #(
       .chan_seq_accept      (chan_seq_accept),
       .chan_pullin_done     (chan_pullin_done),
       .chan_ref_quiet       (chan_ref_quiet),
+      .chan_tim_idle        (chan_tim_idle),
       .chan_drained         (chan_drained),
       .chan_prea_ready      (chan_prea_ready),
       .chan_mr_ready        (chan_mr_ready),
