@@ -52,6 +52,7 @@ module pdm_timing_checker (
     input logic         tim_mpc_rd_ready,
     input logic         tim_mpc_wr_ready,
     input logic         tim_ref_busy,
+    input logic         tim_spacing_busy,
     input logic [ 15:0] tim_bank_open,
     input logic [255:0] tim_bank_row
 );
@@ -616,6 +617,37 @@ module pdm_timing_checker (
     end
   end
 
+  // Rules still running: some command of some class accepted at now would
+  // break a rule of the current history. Bank state is not a spacing rule.
+  function automatic bit spacing_running(longint now);
+    logic [R_COUNT-1:0] v;
+    v = '0;
+    for (int b = 0; b < 16; b++) begin
+      v = v | rules(ACT, b / 8, b % 8, now, 1'b0) | rules(PRE, b / 8, b % 8, now, 1'b0) |
+          rules(RD, b / 8, b % 8, now, 1'b0) | rules(WR, b / 8, b % 8, now, 1'b0) |
+          rules(REFPB, b / 8, b % 8, now, 1'b0);
+    end
+    for (int r = 0; r < 2; r++) begin
+      v = v | rules(REFAB, r, 0, now, 1'b0) | rules(PREA, r, 0, now, 1'b0) |
+          rules(MRW, r, 0, now, 1'b0) | rules(MRR, r, 0, now, 1'b0) |
+          rules(ZQLATCH, r, 0, now, 1'b0) | rules(MPC, r, 0, now, 1'b0, MPC_RDDQ_CAL) |
+          rules(MPC, r, 0, now, 1'b0, MPC_WR_FIFO) | rules(MPC, r, 0, now, 1'b0, MPC_OSC_START);
+    end
+    v[R_STATE] = 1'b0;
+    return v != '0;
+  endfunction
+
+  // Evaluated only where an assertion below reads it
+  logic running_at_load;
+  logic running_after_idle;
+
+  always_comb begin
+    running_at_load = 1'b0;
+    running_after_idle = 1'b0;
+    if (fsw_tim_load && !fsw_init_busy) running_at_load = spacing_running(cyc);
+    if (!tim_spacing_busy) running_after_idle = spacing_running(cyc + 1);
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -683,6 +715,12 @@ module pdm_timing_checker (
   a_load_after_refresh :
   assert property (@(posedge clk) disable iff (!armed) fsw_tim_load |-> !refresh_running);
 
+  // Environment: outside the DRAM reset steps of an initialization, whose
+  // reset ends every rule of the old DRAM, a load comes only once every rule
+  // has run out, whatever set point and whichever step it ends.
+  a_load_no_rule_running :
+  assert property (@(posedge clk) disable iff (!armed) !running_at_load);
+
   // Only the sequence's own MRW, ZQSTART and ZQLATCH are accepted during an
   // initialization, and every bank is closed from its first cycle on, so
   // also at INIT_DONE.
@@ -732,6 +770,11 @@ module pdm_timing_checker (
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_mpc_wr_ready == exp_mpc_wr);
   a_ref_busy_exact :
   assert property (@(posedge clk) disable iff (!armed || !settled) tim_ref_busy == exp_ref_busy);
+
+  // A low tim_spacing_busy holds no rule of the history past the next cycle,
+  // so a load that waits for it clears only counts that have ended.
+  a_spacing_idle_sound :
+  assert property (@(posedge clk) disable iff (!armed || !settled) !running_after_idle);
 
   // ===========================================================================
   // Permit response and hold
@@ -964,6 +1007,7 @@ bind pdm_timing pdm_timing_checker u_pdm_timing_checker (
     .tim_mpc_rd_ready(tim_mpc_rd_ready),
     .tim_mpc_wr_ready(tim_mpc_wr_ready),
     .tim_ref_busy    (tim_ref_busy),
+    .tim_spacing_busy(tim_spacing_busy),
     .tim_bank_open   (tim_bank_open),
     .tim_bank_row    (tim_bank_row)
 );

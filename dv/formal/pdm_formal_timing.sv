@@ -224,6 +224,7 @@ module pdm_formal_timing #(
   wire tim_mpc_rd_ready;
   wire tim_mpc_wr_ready;
   wire tim_ref_busy;
+  wire tim_spacing_busy;
   wire [15:0] tim_bank_open;
   wire [255:0] tim_bank_row;
 
@@ -276,6 +277,7 @@ module pdm_formal_timing #(
       .tim_mpc_rd_ready(tim_mpc_rd_ready),
       .tim_mpc_wr_ready(tim_mpc_wr_ready),
       .tim_ref_busy    (tim_ref_busy),
+      .tim_spacing_busy(tim_spacing_busy),
       .tim_bank_open   (tim_bank_open),
       .tim_bank_row    (tim_bank_row)
   );

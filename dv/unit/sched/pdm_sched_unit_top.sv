@@ -122,6 +122,7 @@ module pdm_sched_unit_top (
   logic [  1:0] tim_mrr_ready;
   logic [  1:0] tim_zql_ready;
   logic         tim_ref_busy;
+  logic         tim_spacing_busy;
   logic [ 15:0] tim_bank_open;
   logic [255:0] tim_bank_row;
   logic [ 15:0] sched_bank_busy;
@@ -315,6 +316,7 @@ module pdm_sched_unit_top (
       .tim_mpc_rd_ready(),
       .tim_mpc_wr_ready(),
       .tim_ref_busy    (tim_ref_busy),
+      .tim_spacing_busy(tim_spacing_busy),
       .tim_bank_open   (tim_bank_open),
       .tim_bank_row    (tim_bank_row)
   );

@@ -357,7 +357,11 @@ class SchedEnv:
             await self.step()
 
     async def _load(self, tim, tzqcal):
-        """Load a timing set for one cycle and follow it in the models."""
+        """Load a timing set for one cycle and follow it in the models. Outside
+        an initialization the load waits until no rule runs, as the sequencer's
+        does, because it clears the counts of every rule."""
+        while not self.init_busy and self.model.running(self.cyc):
+            await self.step()
         self._set("cfg_tim", self.tim_bus(tim))
         self._set("cfg_tzqcal", tzqcal)
         self.tim_load = 1
@@ -376,7 +380,8 @@ class SchedEnv:
         with traffic running until no refresh, ZQ calibration or refresh-busy
         time is left, traffic stops, write data and reads in flight complete,
         both ranks are closed by PREA and written by MRW from the sequencer's
-        slot, and gap cycles later the new set is loaded and traffic resumes."""
+        slot, and at least gap cycles later, once no rule runs, the new set is
+        loaded and traffic resumes."""
         # Hold-off until quiet
         saved = await self._quiet(limit)
 

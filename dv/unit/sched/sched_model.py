@@ -125,6 +125,20 @@ class SpacingModel:
         self.checked += 1
         return errors
 
+    def running(self, cyc):
+        """Whether a rule of the history would still stop some command in
+        cycle cyc. Bank state is not a spacing rule and is left out."""
+        checked = self.checked
+        found = False
+        for rank in (0, 1):
+            for cmd in (ACT, REFPB, RD, WR, PRE, PREA, REFAB, MRW, MRR, ZQLATCH):
+                for bank in range(8):
+                    errors = self.check(cyc, cmd, rank, bank)
+                    if any("open bank" not in e and "closed bank" not in e for e in errors):
+                        found = True
+        self.checked = checked
+        return found
+
     def record(self, cyc, cmd, rank, bank, row, derate):
         bid = rank * 8 + bank
         stamp = (cyc, bool(derate))
