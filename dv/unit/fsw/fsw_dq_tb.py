@@ -408,6 +408,40 @@ async def test_dq_retrain(dut):
 
 
 @cocotb.test()
+async def test_dq_retrain_zq_latch(dut):
+    """A ZQ calibration that the refresh engine latches on channel 0 just before
+    its quiet answer at the end of a retraining still runs its tZQLAT, so the
+    timing load that ends the retraining waits until that rule has run out."""
+    env = DqEnv(dut, seed=79)
+    run = env.cfg["boot_sp"]
+    env.sp[run].tzqlat = 14
+    await env.reset()
+    await env.run(2)
+    env.init_start()
+    await env.step()
+    await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
+    await env.run(4)
+    for _ in range(4):
+        env.retrain = 1
+        await env.step()
+        start = env.cycle
+        await env.run_until(lambda e: e.out["dqt_busy"], DQ_LIMIT, "retraining start")
+        env.chan[0].zq_at_quiet = True
+        await env.run_until(lambda e: e.find("dqt_commit", start) and e.out["traffic_en"],
+                            DQ_LIMIT, "retraining")
+        await env.run(8)
+        check_training(env, start, run)
+        latch = first(env.find("zqlatch", start), "ZQLATCH before the quiet answer")
+        loads = env.find("load", latch["cycle"])
+        if not loads:
+            env.error(f"no timing load after the ZQLATCH in {latch['cycle']}")
+        elif loads[0]["cycle"] + 1 < latch["cycle"] + env.sp[run].tzqlat:
+            env.error(f"timing load reaches the channels in {loads[0]['cycle'] + 1}, "
+                      f"ZQLATCH in {latch['cycle']} with tZQLAT {env.sp[run].tzqlat}")
+    env.finish()
+
+
+@cocotb.test()
 async def test_dq_drift_retrain(dut):
     """After a switch with DRIFT_EN, a correction at LIMIT before every rank is
     measured retrains the set point; a later one does not."""

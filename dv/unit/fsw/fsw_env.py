@@ -150,7 +150,11 @@ class Channel:
 
     Ready bits of cycle n account for commands up to n - 2 and tell whether
     a command accepted in n + 2 is legal. Closed bits have the same lag. The
-    scheduler stand-in issues ACT, RD and WR while traffic is enabled.
+    spacing-idle bit of cycle n tells that every rule of the commands up to
+    n - 2 ends by n + 1. The scheduler stand-in issues ACT, RD and WR while
+    traffic is enabled. With zq_at_quiet set, the refresh stand-in latches a
+    ZQ calibration of rank 0 two cycles before its next quiet answer, as the
+    refresh engine may, with the running set point's tZQLAT.
     """
 
     def __init__(self, env, index):
@@ -167,6 +171,7 @@ class Channel:
         self.p_ready = cfg["p_ready"]
         self.pull_stuck = False
         self.quiet_stuck = False
+        self.zq_at_quiet = False
         self.drain_stuck = False
         self.close_stuck = [False, False]
         self.mr_stuck = [False, False]
@@ -203,9 +208,12 @@ class Channel:
         elif cmd == MRW:
             entry["prea_gap"] = rng.randint(2, 6)
             entry["mr_gap"] = rng.randint(2, 6)
+        elif cmd == ZQLATCH and source == "refresh":
+            entry["prea_gap"] = entry["mr_gap"] = self.env.sp[self.env.out["run_sp"]].tzqlat
         else:
             entry["prea_gap"] = 1
             entry["mr_gap"] = 1
+        entry["spacing"] = max(entry["prea_gap"], entry["mr_gap"], entry.get("trpab", 0))
         self.commands.append(entry)
         if len(self.commands) > 64:
             self.commands = self.commands[-64:]
@@ -238,6 +246,12 @@ class Channel:
             return cycle >= last_prea["cycle"] + last_prea["trpab"]
         return True
 
+    def running(self, upto, cycle):
+        """Commands since the last load, up to upto, whose rules run past cycle."""
+        return [entry for entry in self.commands
+                if self.load_cycle <= entry["cycle"] <= upto and
+                entry["cycle"] + entry["spacing"] > cycle]
+
     def drained_state(self, cycle):
         return (cycle - self.last_sched >= 4) and (cycle >= self.data_end)
 
@@ -262,8 +276,9 @@ class Channel:
         lagged = self.drained_true[-self.drained_lag] if len(
             self.drained_true) >= self.drained_lag else False
         drained = int(lagged and not self.drain_stuck)
+        idle = int(not self.running(cycle - 2, cycle + 1))
         return {"prea": ready_prea, "mr": ready_mr, "closed": closed, "pulled": pulled,
-                "quiet": quiet, "drained": drained}
+                "quiet": quiet, "drained": drained, "idle": idle}
 
     # One cycle of the channel ----------------------------------------------
     def step(self, cycle, out, direct):
@@ -280,9 +295,25 @@ class Channel:
         if out["hold"]:
             if self.quiet_at is None:
                 self.quiet_at = cycle + rng.randint(*self.quiet_delay)
+                if self.zq_at_quiet:
+                    self.quiet_at = max(self.quiet_at, cycle + 3)
         else:
             self.quiet_at = None
+        if self.zq_at_quiet and self.quiet_at is not None and cycle == self.quiet_at - 2:
+            self.zq_at_quiet = False
+            self.record(cycle, ZQLATCH, 0, "refresh")
+            env.log_event(cycle, "zqlatch", chan=self.index, rank=0)
+
+        # The channel takes the load in the next cycle, and a load clears the
+        # counters of every rule, so none may still run then. The DRAM reset
+        # of an initialization ends every rule of the old DRAM.
         if out["tim_load"]:
+            if not value_of(env.dut.fsw_init_seq_busy):
+                for entry in self.running(cycle, cycle + 1):
+                    env.error(f"channel {self.index}: timing load in cycle {cycle + 1} while "
+                              f"the rule of {entry['source']} command {entry['cmd']} to rank "
+                              f"{entry['rank']} in cycle {entry['cycle']} runs to "
+                              f"{entry['cycle'] + entry['spacing']}")
             self.load_cycle = cycle
 
         accept = 0
@@ -739,7 +770,8 @@ class Env:
         self.drive_static()
         self.drive_views()
         for name in ("regs_init_start", "regs_fsw_req", "cfg_fsw_target", "chan_seq_accept",
-                     "chan_pullin_done", "chan_ref_quiet", "chan_drained", "chan_prea_ready",
+                     "chan_pullin_done", "chan_ref_quiet", "chan_tim_idle",
+                     "chan_drained", "chan_prea_ready",
                      "chan_mr_ready", "chan_rank_closed", "regs_cat_start", "cfg_cat_target",
                      "cfg_cat_needs", "cfg_cat_trained", "chan_cat_session_end",
                      "chan_cat_rank_done", "chan_cat_rank_fail", "chan_cat_res_vref",
@@ -916,6 +948,7 @@ class Env:
         dut.chan_seq_accept.value = accepts[0] | (accepts[1] << 1)
         dut.chan_pullin_done.value = answers[0]["pulled"] | (answers[1]["pulled"] << 1)
         dut.chan_ref_quiet.value = answers[0]["quiet"] | (answers[1]["quiet"] << 1)
+        dut.chan_tim_idle.value = answers[0]["idle"] | (answers[1]["idle"] << 1)
         dut.chan_drained.value = answers[0]["drained"] | (answers[1]["drained"] << 1)
         dut.chan_prea_ready.value = answers[0]["prea"] | (answers[1]["prea"] << 2)
         dut.chan_mr_ready.value = answers[0]["mr"] | (answers[1]["mr"] << 2)

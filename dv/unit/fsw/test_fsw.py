@@ -75,6 +75,7 @@ DQ_TESTS = [
     "test_dq_switch_fail",
     "test_dq_init",
     "test_dq_retrain",
+    "test_dq_retrain_zq_latch",
     "test_dq_drift_retrain",
     "test_dq_slot_vref",
     "test_dq_init_vref",
