@@ -75,8 +75,8 @@ module pdm_timing (
   // A load also clears every spacing counter, so that a count in cycles of the
   // old clock does not carry into the new one. The sequencer therefore loads
   // only once tim_spacing_busy has fallen, tFC (at least 250 ns, longer than
-  // every rule) after the last command of a switch or training session, or
-  // with the DRAM reset of an initialization.
+  // every rule still running) after the last command of a switch or training
+  // session, or with the DRAM reset of an initialization.
 
   reg [PDM_TIM_W-1:0] tim_trcd_q;
   reg [PDM_TIM_W-1:0] tim_trppb_q;
