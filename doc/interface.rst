@@ -2190,11 +2190,13 @@ interrupts.
 
 Refresh and ZQ calibration run during DQ training. When a training ends,
 new refreshes, MR4 reads and ZQ calibrations are held off and the sequencer
-waits until none is in progress, as in step 2 of a switch, before the timing
-load that ends the training or, after a failed training of a switch target,
-before the abort path starts. This wait has no time-out, because with new
-commands held off it ends within the longest of tRFCab, tZQCAL with tZQLAT
-and an MRR response.
+waits until none is in progress, as in step 2 of a switch, and also until
+every spacing rule of both channels has run out, before the timing load that
+ends the training or, after a failed training of a switch target, before the
+abort path starts. A ZQLATCH just before the end of the wait therefore still
+has its tZQLAT before the load. This wait has no time-out, because with new
+commands held off it ends within the longest of tRFCab, tZQCAL with tZQLAT,
+an MRR response and the longest other rule.
 
 At initialization with DQT_EN set, the boot set point is DQ-trained before
 traffic is enabled. A second failure ends initialization with INIT_FAIL in
@@ -2550,8 +2552,13 @@ At ``fsw_tim_load`` the timing engine clears every spacing counter. A command
 accepted after the load is timed only against commands after it, and the
 ready vectors of the next cycle show bank state alone. A load therefore comes
 with no command accepted in its cycle or the next, every ZQ calibration
-latched and every refresh past tRFCpb or tRFCab, and the switch's tFC wait
-covers every other rule.
+latched and no rule still running. ``tim_spacing_busy`` is low in cycle ``c``
+only when every rule of the commands accepted up to ``c-1`` ends by ``c+1``.
+The sequencer waits for it to be low on both channels at the end of a DQ
+training and before the load of the recovery clock after an abort. The tFC
+wait covers every rule at the load of a switch or of a CA training session,
+and the load of an initialization comes with its DRAM reset, which ends every
+rule.
 
 .. table:: Timing ready vectors
 
@@ -2569,6 +2576,9 @@ covers every other rule.
    tim_ref_busy         1      a REFPB or REFAB accepted before this
                                       cycle still holds a command accepted
                                       two cycles later by tRFCpb or tRFCab
+   tim_spacing_busy     1      a spacing counter ran two cycles before, or
+                               a command was accepted in one of the last
+                               two cycles
    tim_prea_ready       2      PREA legal to the rank
    tim_mr_ready         2      MRW, ZQSTART and ZQLATCH legal to the rank
    tim_osc_ready        2      OSC_START and OSC_STOP legal to the rank
@@ -2937,6 +2947,8 @@ top level. The sequencer and every channel output are registered.
    chan_pullin_done         in     1      every rank in use pulled in
    chan_ref_quiet           in     1      no refresh, ZQ calibration or MRR in
                                           progress and none presented
+   chan_tim_idle            in     1      ``tim_spacing_busy`` low in the cycle
+                                          before
    chan_drained             in     1      no queue command accepted for four
                                           cycles, no write data or read return
                                           in flight

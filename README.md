@@ -621,7 +621,7 @@ remain argued are listed in the known issues.
 
 | Item | Reason |
 |---|---|
-| Timing reload and ZQ calibration | A timing reload clears every spacing counter, so a ZQ calibration open at a reload would not be timed. The switch hold-off ends every calibration first, and the bound timing checker asserts it at every switch load. The load of a second initialization may come while a calibration or refresh of the old DRAM is open, which its DRAM reset has already ended, so the checker forgets those at the start of the sequence. |
+| Timing reload and running rules | A timing reload clears every spacing counter, so a rule still running at a reload (tZQLAT after a ZQLATCH, for example) would not be timed. The wait at the end of a DQ training and the load of the recovery clock after an abort wait until `tim_spacing_busy` is low on both channels, and the loads of a switch and of a CA training session follow tFC, which is longer than every rule that can still run then. The bound timing checker asserts at every load outside the DRAM reset steps that no rule is still running (`a_load_no_rule_running`) and that a low `tim_spacing_busy` leaves no rule running past the next cycle (`a_spacing_idle_sound`). The load of a second initialization may come while a calibration or refresh of the old DRAM is open, which its DRAM reset has already ended, so the checker forgets those at the start of the sequence. The switch and session loads are not gated by `tim_spacing_busy` and rely on tFC alone. |
 | Refresh pull-in bound | The pull-in escalation (section 5.3 of the interface specification) settles every rank within its stated bound only when held banks close within three per-bank intervals and no MRR or ZQ calibration is open on the rank. The refresh checker allows every bank to be held in any pull-in, because the escalation is internal. After a rate increase the cut of the tick count can lag the device by less than one tick. Between acknowledge and ready the count runs ahead of the device by what each edge falls short of the longest period, by design. |
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
