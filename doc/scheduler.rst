@@ -216,9 +216,9 @@ Stage 1 forms three candidate bits per entry from registered state.
   ``ref_block``, the rank's ``ref_urgent`` bit low and the entry's row
   direction equal to the bus direction.
 * A PRE candidate needs the bank open on another row, ``tim_pre_ready``, no
-  queued entry of the bus direction hitting the open row (unless the entry is
-  the oldest urgent entry) and the entry's row direction equal to the bus
-  direction.
+  unblocked queued entry of the bus direction hitting the open row (unless the
+  entry is the oldest urgent entry) and the entry's row direction equal to the
+  bus direction.
 
 An RMW or a scrub waiting for its merge counts as a write for ACT and PRE.
 ``dfi_wr_hold`` comes from the update window and write holds of
@@ -307,12 +307,17 @@ direction whose remaining writes wait for beats, or wait on rows that only
 reads hit, would otherwise turn to reads and pay tWTR and tRTW for a batch
 of a few lines.
 
-The page policy is open page. A row is closed only when no queued entry of
-the bus direction hits it, when the oldest urgent entry needs another row of
-the bank, or when the bank is in ``ref_block``. A row left open by the other
-direction is closed by a miss of the current one even while entries of the
-other direction still hit it, and those entries open it again after the
-next turn. ACT and PRE are offered only for entries of the
+The page policy is open page. A row is closed only when no unblocked queued
+entry of the bus direction hits it, when the oldest urgent entry needs another
+row of the bank, or when the bank is in ``ref_block``. A blocked entry, such as
+a read waiting for its ECC fill, does not keep its row open. The ECC line of a
+data line lies in the other half of the banks, so two ports whose streams use
+each other's ECC banks would otherwise hold each other's fills. Each waiting
+read would keep open the row that the other read's fill must close, and both
+would wait until a refresh or the starvation bound closed one of the rows.
+A row left open by the other direction is closed by a miss of the current one
+even while entries of the other direction still hit it, and those entries
+open it again after the next turn. ACT and PRE are offered only for entries of the
 current direction, because a row opened for the other direction would hold its
 bank against the current one. They are offered for every bank at once, so the
 row misses of other banks overlap the data transfers of the open rows.

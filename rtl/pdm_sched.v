@@ -247,6 +247,7 @@ module pdm_sched #(
   wire [        ENTRIES-1:0] sched_blocked;
   wire [        ENTRIES-1:0] sched_active;
   wire [        ENTRIES-1:0] sched_row_ok;
+  wire [        ENTRIES-1:0] sched_row_use;
   wire [        ENTRIES-1:0] sched_wr_phase;
   wire [        ENTRIES-1:0] sched_row_write;
   wire [        ENTRIES-1:0] sched_urgent;
@@ -325,6 +326,7 @@ module pdm_sched #(
           ((ent_phase == PH_RD) || ((ent_phase == PH_WR) && sched_data_ok_q[g]));
       assign sched_row_ok[g] = sched_open[g] && !sched_settling[g] && !sched_blocked[g] &&
           sched_copied_q[g];
+      assign sched_row_use[g] = sched_open[g] && !sched_blocked[g];
       assign sched_wr_phase[g] = (ent_phase == PH_WR);
       assign sched_row_write[g] = (ent_phase == PH_WR) || (ent_phase == PH_MERGE);
       assign sched_urgent[g] = sched_valid_q[g] &&
@@ -643,7 +645,7 @@ module pdm_sched #(
       .fsw_traffic_en  (fsw_traffic_en),
       .pick_active     (sched_active),
       .pick_row_ok     (sched_row_ok),
-      .pick_queued     (sched_open),
+      .pick_row_use    (sched_row_use),
       .pick_wr_phase   (sched_wr_phase),
       .pick_row_write  (sched_row_write),
       .pick_urgent     (sched_urgent),

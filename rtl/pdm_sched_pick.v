@@ -15,7 +15,7 @@ module pdm_sched_pick #(
     input  wire                       fsw_traffic_en,
     input  wire [        ENTRIES-1:0] pick_active,
     input  wire [        ENTRIES-1:0] pick_row_ok,
-    input  wire [        ENTRIES-1:0] pick_queued,
+    input  wire [        ENTRIES-1:0] pick_row_use,
     input  wire [        ENTRIES-1:0] pick_wr_phase,
     input  wire [        ENTRIES-1:0] pick_row_write,
     input  wire [        ENTRIES-1:0] pick_urgent,
@@ -178,15 +178,18 @@ module pdm_sched_pick #(
     end
   endgenerate
 
-  // Open rows in use, split by the direction of the entries that hit them
+  // Open rows in use, split by the direction of the entries that hit them.
+  // A blocked entry does not hold its row. A read waiting for its ECC fill
+  // would otherwise keep the bank of another port's fill closed to it, and two
+  // such reads wait for each other until refresh or starvation.
   always @(*) begin
     pick_used_rd_s1 = {BANKS{1'b0}};
     pick_used_wr_s1 = {BANKS{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (pick_queued[e] && pick_hit_s1[e] && !pick_row_write[e]) begin
+      if (pick_row_use[e] && pick_hit_s1[e] && !pick_row_write[e]) begin
         pick_used_rd_s1[pick_addr[ADDR_W*e+ID_LSB+:BANK_ID_W]] = 1'b1;
       end
-      if (pick_queued[e] && pick_hit_s1[e] && pick_row_write[e]) begin
+      if (pick_row_use[e] && pick_hit_s1[e] && pick_row_write[e]) begin
         pick_used_wr_s1[pick_addr[ADDR_W*e+ID_LSB+:BANK_ID_W]] = 1'b1;
       end
     end
