@@ -164,8 +164,8 @@ gave the same figures at the earlier commits 47b8f91 and 98e61a2.
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, one mixed stream per port | `throughput_sp0_mixed_stream` | 80 % | 93.4 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, ECC lines missing | `ecc_throughput_sp0_misses` | 68 % | 41.6 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.1 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, ECC lines missing | `ecc_throughput_sp0_misses` | 68 % | 41.8 %, known failure |
 | Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on | `throughput_sp0_tracking` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
@@ -629,9 +629,9 @@ remain argued are listed in the known issues.
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | Under the present constraints pdm_scrub, pdm_arb and pdm_catrain pass `make pnr` at commit 2242a60, and pdm_refresh and pdm_fsw with the RTL of this landing. The other units whose RTL changed (pdm_port, pdm_sched, pdm_dqdrift, pdm_dqtrain, and pdm_timing, pdm_regs, pdm_dfi and pdm_ecc of the previous landing) are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, the port's and the DFI unit's were stopped unfinished, and the others had not finished or started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
-| ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 44 % of the data beats, and host beats reach 41.6 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.3 % (`ecc_throughput_sp0`). |
+| ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | A figure of 77.9 % has been reported for ECC-off streams that mix reads and writes in shared rows. `throughput_sp0_mixed_stream` of `make test`, written to that description, reaches 93.4 %, and probes of several variants of it run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding) all stayed above the target, so the traffic behind the lower figure is not known. |
-| ECC-on throughput margin | A testbench probe run while the ECC credits were tuned showed channel-pool entries spending most of their life waiting on banks held open on host rows. The target is met, but this is where the next gain lies. |
+| ECC-on throughput margin | A testbench probe of in-order page-local traffic, run outside the suite, found host reads in most of the idle bus cycles waiting for read credits while fills and write-backs filled the channel pool, and the fills waiting on banks held open on other ports' host rows. The target is met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
