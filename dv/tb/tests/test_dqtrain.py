@@ -70,13 +70,14 @@ def progress_kind(command):
 # DQ bench
 # -----------------------------------------------------------------------------
 class DqBench:
-    def __init__(self, dut, case, seed=1, limit=6):
+    def __init__(self, dut, case, seed=1, limit=6, boot=BOOT):
         self.dut = dut
         self.case = case
-        self.env = TopEnv(dut, sp=BOOT, seed=seed, dq=True)
+        self.boot = boot
+        self.env = TopEnv(dut, sp=boot, seed=seed, dq=True)
         self.log = self.env.log
         self.rng = random.Random(seed)
-        self.sp = BOOT
+        self.sp = boot
         self.cfg = list(CFG)
         self.margin = None
         self.limit = [LIMIT_WIDE] * 4
@@ -216,7 +217,7 @@ class DqBench:
         await self.start()
         await self.program(dqt=not restore)
         if restore:
-            await self.restore(BOOT)
+            await self.restore(self.boot)
         if ecc:
             await env.set_ecc(True)
         await env.write_reg(tb.REG_IRQ_ENABLE, tb.IRQ_DQT_FAIL)
@@ -226,10 +227,11 @@ class DqBench:
         if status & (tb.STATUS_DQT_BUSY | tb.STATUS_INIT_FAIL):
             self.problem(f"STATUS {status:#x} at INIT_DONE")
         if restore:
-            await self.check_lane_ports(BOOT, "after initialization from restored results")
+            await self.check_lane_ports(self.boot,
+                                        "after initialization from restored results")
             await env.set_dqt(enable=True, drift=self.drift_en)
         else:
-            await self.check_training(BOOT, mark, "initialization")
+            await self.check_training(self.boot, mark, "initialization")
         if preload:
             await self.traffic.preload()
 
