@@ -1080,12 +1080,33 @@ The cases are listed in the following table.
                                                past its half width (make stress)
    dqtrain_drift_tracking_short,               the two drift cases in their short form
    dqtrain_drift_untracked_short
+   dqseq_zqlat_at_retrain_end                  boot at SP0 from restored results, ZQ
+                                               calibration every 4 us, two RETRAINs under
+                                               traffic with the short sweeps: no command of a
+                                               rank within tZQLAT of its ZQLATCH, and at least
+                                               one ZQLATCH between the last baseline read and
+                                               the first traffic command
+   dqseq_debt_failed_all_bank_target           a closed read lane of channel 0 rank 1 at the
+                                               all-bank SP1, both trainings failed, a return
+                                               through SP3 whose two PHY answers take 2 us on
+                                               the 20 ns clock: REF_DEBT within POSTPONE at
+                                               every poll, the abort fields and log, then
+                                               traffic at SP0
+   dqseq_init_after_init_fail                  the same lane closed at the initialization of
+                                               SP0: INIT_FAIL and its log, REF_DEBT kept and
+                                               no REFPB, REFAB, MRR or ZQ command for 20 us,
+                                               then a second INIT_START with the lane open,
+                                               its training results and traffic
    ==========================================  ================================================
 
 The DQ cases that train run in ``make stress`` (``DQ_TRAINING_CASES`` of
 ``dv/tb/test_top.py``), outside CI, because each simulates milliseconds of
 DQ training, except ``dqtrain_retrain_fails_twice``, which runs in ``make
-test``. The two full drift cases run in ``make stress`` too. Refresh, MRR
+test``. The three ``dqseq`` cases also run in ``make test``, with the short
+sweeps of ``dqtrain_short_sweep_retrains``. All three fail on the RTL of this
+landing and are pinned in the case table, the first to the device model's
+``tZQLAT`` message and the other two to ``a_debt_postpone``. The two full
+drift cases run in ``make stress`` too. Refresh, MRR
 and ZQ calibration are kept off a rank in write leveling. The switch to SP1
 in ``dqtrain_fails_at_top_only`` follows the abort of the SP0 training, and
 a switch that follows an abort trains its own target, which the sequencer

@@ -73,6 +73,27 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
     "take 44 % of the data beats, so host beats stay below the 68 % target")
 
+# ZQ calibration at the end of a retraining at SP0
+ZQLAT_AT_TRAINING_END = KnownFailure(
+    r"tZQLAT: \w+ after ZQLATCH",
+    "a ZQ calibration that is latched in the wait before the timing load that "
+    "ends a DQ training is not given its tZQLAT, so the first ACT after the "
+    "retraining reaches the rank 11 cycles after the ZQLATCH, against tZQLAT 12 "
+    "at SP0")
+
+# Failed DQ training of an all-bank switch target
+DEBT_AFTER_FAILED_TARGET = KnownFailure(
+    r"a_debt_postpone_rank\d",
+    "after the second failed DQ training of an all-bank target the return "
+    "through the recovery set point starts from the debt the training left, "
+    "so a return of about 4.5 us takes the counted debt of a rank past POSTPONE")
+
+# Refresh after a failed DQ training at initialization
+DEBT_AFTER_INIT_FAIL = KnownFailure(
+    r"a_debt_postpone_rank\d",
+    "after INIT_FAIL the refresh debt goes on counting while no refresh is "
+    "issued, so it passes POSTPONE before the next INIT_START")
+
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
 # -----------------------------------------------------------------------------
@@ -210,6 +231,9 @@ CASES = [
     ("test_starve",     "starve_head_random_reads_sp0",    ERROR_LIMIT, None),
     ("test_dqtrain",    "dqtrain_drift_short_run_switch",           [], None),
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], None),
+    ("test_dqseq",      "dqseq_zqlat_at_retrain_end",             [], ZQLAT_AT_TRAINING_END),
+    ("test_dqseq",      "dqseq_debt_failed_all_bank_target",      [], DEBT_AFTER_FAILED_TARGET),
+    ("test_dqseq",      "dqseq_init_after_init_fail",             [], DEBT_AFTER_INIT_FAIL),
 ]
 
 # -----------------------------------------------------------------------------
