@@ -1097,15 +1097,16 @@ The cases are listed in the following table.
                                                no REFPB, REFAB, MRR or ZQ command for 20 us,
                                                then a second INIT_START with the lane open,
                                                its training results and traffic
+   dqseq_init_after_init_fail_sp1              the same at the all-bank SP1
    ==========================================  ================================================
 
 The DQ cases that train run in ``make stress`` (``DQ_TRAINING_CASES`` of
 ``dv/tb/test_top.py``), outside CI, because each simulates milliseconds of
 DQ training, except ``dqtrain_retrain_fails_twice``, which runs in ``make
-test``. The three ``dqseq`` cases also run in ``make test``, with the short
-sweeps of ``dqtrain_short_sweep_retrains``. All three fail on the RTL of this
+test``. The four ``dqseq`` cases also run in ``make test``, with the short
+sweeps of ``dqtrain_short_sweep_retrains``. All four fail on the RTL of this
 landing and are pinned in the case table, the first to the device model's
-``tZQLAT`` message and the other two to ``a_debt_postpone``. The two full
+``tZQLAT`` message and the other three to ``a_debt_postpone``. The two full
 drift cases run in ``make stress`` too. Refresh, MRR
 and ZQ calibration are kept off a rank in write leveling. The switch to SP1
 in ``dqtrain_fails_at_top_only`` follows the abort of the SP0 training, and

@@ -84,9 +84,9 @@ ZQLAT_AT_TRAINING_END = KnownFailure(
 # Failed DQ training of an all-bank switch target
 DEBT_AFTER_FAILED_TARGET = KnownFailure(
     r"a_debt_postpone_rank\d",
-    "after the second failed DQ training of an all-bank target the return "
-    "through the recovery set point starts from the debt the training left, "
-    "so a return of about 4.5 us takes the counted debt of a rank past POSTPONE")
+    "the return through the recovery set point after the second failed DQ "
+    "training of an all-bank target begins at a REF_DEBT of 18, and with PHY "
+    "answers of 2 us the counted debt passes POSTPONE during it")
 
 # Refresh after a failed DQ training at initialization
 DEBT_AFTER_INIT_FAIL = KnownFailure(
@@ -234,6 +234,7 @@ CASES = [
     ("test_dqseq",      "dqseq_zqlat_at_retrain_end",             [], ZQLAT_AT_TRAINING_END),
     ("test_dqseq",      "dqseq_debt_failed_all_bank_target",      [], DEBT_AFTER_FAILED_TARGET),
     ("test_dqseq",      "dqseq_init_after_init_fail",             [], DEBT_AFTER_INIT_FAIL),
+    ("test_dqseq",      "dqseq_init_after_init_fail_sp1",         [], DEBT_AFTER_INIT_FAIL),
 ]
 
 # -----------------------------------------------------------------------------

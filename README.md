@@ -639,7 +639,7 @@ remain argued are listed in the known issues.
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), and is a known failure of `make stress` pinned to the blackout message. A run of the same case at that RTL with a debug dump traced two parts. After FSP-OP, WRs are held until one drift measurement at the new set point has set its correction, and with only writes queued the scheduler kept the bus in the read direction, so no row was opened for them until the measurement ended (94 to 312 edges). A change that turns the bus to held writes when no read can move was made and passed the scheduler bench, but it is not in this landing, because it was not timed by `make synth` or run through the scheduler proofs. Before FSP-OP, the next switch was requested while the WR hold of the previous switch was still up, because its measurement runs were stopped late by REFABs at the hot MR4 rate, so the drain, paydown and slot writes fell inside the blackout (119 to 436 edges). The WR hold after a switch and the blackout limit then conflict, and the specification gives no rule for it. The same run flagged 11 CA training slot writes with the MR_RANKn VREF_DQ codes, which this landing mends (`test_dq_train_slot_vref` of the sequencer bench, `training_restored_vref_dq` of `make test`). With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run could not have caught that fault by its slot rule. |
 | DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit 66065c8, whose RTL is that of this landing apart from the trained VREF_DQ of CA training slot writes, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.42 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.83 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.58 ms), `dqtrain_accuracy_top` (4.26 ms) and `dqtrain_drift_switch_back` (32.51 ms) passed, all ten in 52 min 27 s of wall time at six workers. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW still goes ahead of a waiting refresh, so the last fault could in principle occur there, and the refresh hold proofs tie the trainer's inputs to zero, so they do not cover it. A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
-| Refresh and ZQ at the end of DQ training | Three cases of `make test` fail on the RTL of this landing and are pinned as known failures. In `dqseq_zqlat_at_retrain_end` (SP0, ZQ calibration every 4 us, two RETRAINs under traffic) the first ACT after each retraining reaches rank 0 of channel 0 11 cycles after a ZQLATCH, against tZQLAT 12. In `dqseq_debt_failed_all_bank_target` both DQ trainings of the all-bank SP1 fail on a closed read lane, and during the return through SP3, with PHY answers of 2 us, `a_debt_postpone_rank0` fires about 4.5 us after the recovery clock starts, from a REF_DEBT of 18 there. With the default PHY answers the same case passed on this RTL. In `dqseq_init_after_init_fail` the DQ training of initialization at SP0 fails, and `a_debt_postpone_rank0` fires 6.7 us after INIT_FAIL, before the next INIT_START. |
+| Refresh and ZQ at the end of DQ training | Four cases of `make test` fail on the RTL of this landing and are pinned as known failures. In `dqseq_zqlat_at_retrain_end` (SP0, ZQ calibration every 4 us, two RETRAINs under traffic) the first ACT after each retraining reaches rank 0 of channel 0 11 cycles after a ZQLATCH, against tZQLAT 12. In `dqseq_debt_failed_all_bank_target` both DQ trainings of the all-bank SP1 fail on a closed read lane, and during the return through SP3, with PHY answers of 2 us, `a_debt_postpone_rank0` fires about 4.5 us after the recovery clock starts, from a REF_DEBT of 18 there. With the default PHY answers the same case passed on this RTL. In `dqseq_init_after_init_fail` the DQ training of initialization at SP0 fails, and `a_debt_postpone_rank0` fires 6.7 us after INIT_FAIL, before the next INIT_START. At the all-bank SP1 (`dqseq_init_after_init_fail_sp1`) INIT_FAIL comes at a REF_DEBT of 45 and the assertion fires 1.4 us later. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
