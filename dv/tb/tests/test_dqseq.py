@@ -37,11 +37,11 @@ RETRAINS = 2
 # Lane whose read eye is closed: channel 0, rank 1, lane 1
 CLOSED = (0, 1, 1)
 
-# Each request of the return through the recovery set point is answered
-# after 2 us on the 20 ns clock, which the refresh tick counts at its own
-# period. A return of about 4.5 us then adds about 37 quarter-rate intervals
-# to the debt, so a failure at most debts of the all-bank sawtooth shows
-# whether the rank was pulled in first.
+# Both requests of the return through the recovery set point are answered
+# after 2 us on the 20 ns clock, which refresh counts at its own period. The
+# return of about 4.5 us then adds about 37 quarter-rate intervals, so the
+# debt stays within POSTPONE only if the ranks enter it well below URGENT,
+# wherever in the all-bank sawtooth the training fails.
 RETURN_HANDSHAKE_NS = 2000
 
 INIT_FAIL_WAIT_NS = 20_000
