@@ -71,14 +71,8 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "full-line writes and reads, two to one, at random columns of open rows "
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
-    "take 44 % of the data beats, so host beats stay below the 68 % target")
+    "take 45 % of the data beats, so host beats stay below the 68 % target")
 
-# ECC-on throughput of in-order masters
-ECC_IN_ORDER_THROUGHPUT = KnownFailure(
-    r"efficiency \d+\.\d% below the 68% target",
-    "in-order masters on the four ports, two writes to one read through a "
-    "row of one bank at a time, reach 52.9 % host beats with fills and "
-    "write-backs taking 20.8 % of the data beats, below the 68 % target")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -141,6 +135,7 @@ CASES = [
     ("test_ecc",        "ecc_read_beside_repairing_write",         [], None),
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
     ("test_ecc",        "ecc_throughput_sp0_tracking",             [], None),
+    ("test_ecc",        "ecc_throughput_sp0_in_order",             [], None),
     ("test_ecc",        "ecc_misses_random",                       [], None),
     ("test_ecc",        "ecc_misses_after_turn_on",                [], None),
     ("test_switch",     "switch_every_pair",                       [], None),
@@ -219,6 +214,10 @@ CASES = [
     ("test_starve",     "starve_head_random_reads_sp0",    ERROR_LIMIT, None),
     ("test_dqtrain",    "dqtrain_drift_short_run_switch",           [], None),
     ("test_dqtrain",    "dqtrain_retrain_fails_twice",              [], None),
+    ("test_dqseq",      "dqseq_zqlat_at_retrain_end",             [], None),
+    ("test_dqseq",      "dqseq_debt_failed_all_bank_target",      [], None),
+    ("test_dqseq",      "dqseq_init_after_init_fail",             [], None),
+    ("test_dqseq",      "dqseq_init_after_init_fail_sp1",         [], None),
 ]
 
 # -----------------------------------------------------------------------------
@@ -228,7 +227,6 @@ CASES = [
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
     ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
-    ("test_ecc",        "ecc_throughput_sp0_in_order",  [], ECC_IN_ORDER_THROUGHPUT),
 ]
 
 
