@@ -595,6 +595,14 @@ FSP_WR writes that start the training have been issued, as after a switch.
 STATUS.INIT_BUSY stays high and traffic stays off until the training has
 ended.
 
+When that training fails (INIT_FAIL, section 15.6), refresh, MR4 polling and
+ZQ calibration stop as well, because the DRAM holds no data after a failed
+initialization. No refresh debt is counted from then on, and REF_DEBT
+keeps the debt reached at the failure until the next INIT_START returns it to
+zero. The refresh engine stops in this way whenever refresh neither runs
+(traffic or DQ training) nor is held off by the sequencer, which happens only
+after INIT_FAIL.
+
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.

@@ -136,8 +136,13 @@ module pdm_refresh (
   // Counting starts when traffic is enabled at the end of initialization, or
   // with the DQ training of the boot set point, and stops for the whole of a
   // later initialization, whose DRAM reset takes no refresh, MR4 read or
-  // calibration.
+  // calibration. It also stops when refresh neither runs nor is held off,
+  // which happens only after a failed initialization, because the DRAM then
+  // holds no data and traffic stays off until the next start.
   reg  ref_dq_seen_q;
+  wire ref_stop;
+
+  assign ref_stop = !ref_run_en && !fsw_ref_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +155,7 @@ module pdm_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_started_q <= 1'b0;
-    end else if (fsw_init_busy && !fsw_dqt_busy && !ref_dq_seen_q) begin
+    end else if ((fsw_init_busy && !fsw_dqt_busy && !ref_dq_seen_q) || ref_stop) begin
       ref_started_q <= 1'b0;
     end else if (ref_run_en) begin
       ref_started_q <= 1'b1;

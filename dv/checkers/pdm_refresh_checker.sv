@@ -368,6 +368,30 @@ module pdm_refresh_checker (
   assert property (@(posedge clk) disable iff (!armed)
       fsw_init_busy && init_busy_q1 && init_busy_q2 |-> (ref_debt == '0));
 
+  // Refresh stops while it neither runs nor is held off, which happens after a
+  // failed initialization. The shown debt lags a tick by two cycles and the
+  // stop takes one more, so from then on the debt no longer rises.
+  logic        stopped;
+  logic [ 2:0] stopped_q;
+  logic [15:0] shown_q;
+
+  assign stopped = !fsw_traffic_en && !fsw_dqt_busy && !fsw_ref_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= '0;
+      shown_q   <= '0;
+    end else begin
+      stopped_q <= {stopped_q[1:0], stopped};
+      shown_q   <= ref_debt;
+    end
+  end
+
+  a_stopped_debt_still :
+  assert property (@(posedge clk) disable iff (!armed)
+      stopped_q[2] |-> (debt[0] <= int'($signed(shown_q[7:0]))) &&
+      (debt[1] <= int'($signed(shown_q[15:8]))));
+
   a_debt_floor :
   assert property (@(posedge clk) disable iff (!armed) (debt[0] >= DEBT_FLOOR) &&
       (debt[1] >= DEBT_FLOOR));

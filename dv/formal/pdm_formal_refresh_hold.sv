@@ -162,7 +162,10 @@ module pdm_formal_refresh_hold #(
 
   // Without a quiesce, traffic runs from the cycle after the load on. With
   // one, the sequencer hands the channel back before the debt passes
-  // POSTPONE.
+  // POSTPONE. A quiesce holds refresh off, as the blackout of a switch does,
+  // because refresh that neither runs nor is held off stops counting.
+  wire quiesce_hold = (QUIESCE != 0) && started_q && !fsw_traffic_en;
+
   wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
   wire [DEBT_W-1:0] debt = u_refresh.g_rank[0].u_rank.debt_q;
 
@@ -272,7 +275,7 @@ module pdm_formal_refresh_hold #(
       .fsw_tim_load    (load),
       .fsw_pullin_req  (1'b0),
       .ref_pullin_done (ref_pullin_done),
-      .fsw_ref_hold    (1'b0),
+      .fsw_ref_hold    (quiesce_hold),
       .fsw_freq_window (1'b0),
       .fsw_seq_valid   (1'b0),
       .fsw_seq_cmd     (PDM_CMD_NOP),

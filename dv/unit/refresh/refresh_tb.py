@@ -460,7 +460,7 @@ class RefreshModel:
             self.loaded["all_bank"] = cfg.all_bank
             self.loaded["mr4"] = max(cfg.mr4_interval, 1) - 1
             self.loaded["zq"] = max(cfg.zq_interval, 1) - 1
-        if inp["init_busy"]:
+        if inp["init_busy"] or not (inp["traffic_en"] or inp["hold"]):
             self.started = False
         elif inp["traffic_en"]:
             self.started = True
@@ -1461,6 +1461,50 @@ async def test_second_init(dut):
         env.check_service(600)
     assert owed > 0, "no refresh owed at any initialization start"
     assert env.stats["zqstart"][0] > 0 and env.stats["mrr"][0] > 0, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_stop_after_init_fail(dut):
+    """A failed initialization leaves traffic off without the hold-off for
+    longer than POSTPONE intervals. Refresh then stops, the debt reached
+    stays as it was and no command is presented, and the next
+    initialization clears it and starts counting again with traffic."""
+    cfg = Config(mr4_en=1, zq_en=1, mr4_interval=300, zq_interval=450, trefi=24,
+                 postpone=24, urgent=14, p_refpb_ready=0.2)
+    env = await start(dut, cfg, 61)
+    for turn in range(3):
+        await env.run(env.rng.randint(800, 2000))
+
+        # INIT_FAIL: traffic stays off, the hold-off is not raised
+        env.traffic_en = 0
+        await env.run(4)
+        stopped = shown_debts(dut)
+        for _ in range(4 * cfg.postpone * cfg.trefi):
+            await env.one_cycle()
+            if shown_debts(dut) != stopped:
+                env.error(f"debt {shown_debts(dut)} after the stop at {stopped}")
+                break
+            if value_of(dut.ref_cmd_valid):
+                env.error("command presented after the stop")
+                break
+
+        # INIT_START again, then INIT_DONE with traffic
+        env.init_busy = 1
+        await env.run(env.rng.randint(20, 200))
+        if shown_debts(dut) != [0, 0]:
+            env.error(f"debt {shown_debts(dut)} during the next initialization")
+        env.init_busy = 0
+        env.load_request = True
+        await env.run(5)
+        env.traffic_en = 1
+        begin = env.cycle
+        while shown_debts(dut) == [0, 0] and env.cycle - begin < 4 * cfg.trefi:
+            await env.one_cycle()
+        if shown_debts(dut) == [0, 0]:
+            env.error(f"no debt counted after the restart of turn {turn}")
+    await env.run(1000)
+    env.check_service(600)
     env.finish()
 
 

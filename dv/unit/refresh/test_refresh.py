@@ -28,6 +28,7 @@ TESTS = [
     "test_load_and_quiesce",
     "test_second_init",
     "test_init_cuts_zq",
+    "test_stop_after_init_fail",
     "test_single_rank",
     "test_quarter_rate_sp3",
     "test_quarter_rate_sp3_seeds",
