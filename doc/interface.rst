@@ -2197,12 +2197,19 @@ that follows an FSP-OP write, with the training-failure and abort
 interrupts.
 
 Refresh and ZQ calibration run during DQ training. When a training ends,
-new refreshes, MR4 reads and ZQ calibrations are held off and the sequencer
-waits until none is in progress, as in step 2 of a switch, before the timing
+refresh is paid down and quiesced as in step 2 of a switch before the timing
 load that ends the training or, after a failed training of a switch target,
-before the abort path starts. This wait has no time-out, because with new
-commands held off it ends within the longest of tRFCab, tZQCAL with tZQLAT
-and an MRR response.
+before the abort path starts. Every rank in use is first pulled in to a debt
+of -8 or below, then new refreshes, MR4 reads and ZQ calibrations are held
+off and the sequencer waits until none is in progress. After a failed
+retraining VREF(DQ) is written back before the paydown, with refresh running
+beside the writes. The paydown matters most in all-bank mode, where a rank
+under training is refreshed only from URGENT on and would otherwise enter the
+return through the recovery set point with only POSTPONE less URGENT
+intervals left. Neither wait has a time-out. With traffic stopped and the
+trainer done, the pull-in ends within the bound of section 5.3, and with new
+commands held off the quiet wait ends within the longest of tRFCab, tZQCAL
+with tZQLAT and an MRR response.
 
 At initialization with DQT_EN set, the boot set point is DQ-trained before
 traffic is enabled. A second failure ends initialization with INIT_FAIL in

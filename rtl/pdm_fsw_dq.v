@@ -84,8 +84,9 @@ module pdm_fsw_dq (
 
   wire in_train = (fsw_state == FSW_DQ_TRAIN);
 
-  // Refresh quiet wait that ends a training
-  wire in_quiet = (fsw_state == FSW_SW_QUIET) && (end_q || quiet_q);
+  // Paydown and refresh quiet wait that end a training
+  wire in_quiet = ((fsw_state == FSW_SW_PULLIN) || (fsw_state == FSW_SW_QUIET)) &&
+      (end_q || quiet_q);
   wire in_dq = (fsw_state == FSW_DQ_WRITE) || in_train || (fsw_state == FSW_DQ_VREF);
   wire dq_enter = (fsw_state == FSW_DQ_WRITE) && !dq_busy_q;
   wire both_done = in_train && train_q && (guard_q == {GUARD_W{1'b0}}) && (&done_q) &&

@@ -345,13 +345,14 @@ module pdm_fsw_seq (
         // ---------------------------------------------------------------------
         // Step 2: refresh paydown and hold-off
         // ---------------------------------------------------------------------
+        // Also the paydown at the end of a DQ training, which has no time-out
+        // and keeps the step after the quiet wait.
         FSW_SW_PULLIN: begin
           if (!fsw_out_expired && fsw_all_pulled) begin
             fsw_pullin_q       <= 1'b0;
             fsw_ref_hold       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
-            fsw_quiet_next_q   <= QUIET_DRAIN;
-            fsw_out_load_q     <= 1'b1;
+            fsw_out_load_q     <= (fsw_quiet_next_q == QUIET_DRAIN);
             fsw_out_value_q    <= fsw_to_ref_wait;
             fsw_state_q        <= FSW_SW_QUIET;
           end
@@ -717,29 +718,30 @@ module pdm_fsw_seq (
         end
 
         // The results reach the lane ports with a timing load of the running
-        // set point, once refresh is quiet.
+        // set point, once refresh has been paid down and is quiet.
         FSW_DQ_TRAIN: begin
           if (fsw_dq_pass) begin
-            fsw_ref_hold       <= 1'b1;
+            fsw_pullin_q       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
             fsw_quiet_next_q   <= QUIET_RESUME;
             fsw_out_stop_q     <= 1'b1;
-            fsw_state_q        <= FSW_SW_QUIET;
+            fsw_state_q        <= FSW_SW_PULLIN;
           end else if (fsw_dq_fail && fsw_dq_at_init) begin
             fsw_state_q <= FSW_IDLE;
           end else if (fsw_dq_fail && fsw_dq_retraining) begin
-            fsw_ref_hold <= 1'b1;
-            fsw_state_q  <= FSW_DQ_VREF;
+            fsw_state_q <= FSW_DQ_VREF;
           end
         end
 
-        // VREF(DQ) written back after a failed retraining
+        // VREF(DQ) written back after a failed retraining, with refresh
+        // running beside it as in the training
         FSW_DQ_VREF: begin
           if (fsw_vref_done) begin
+            fsw_pullin_q       <= 1'b1;
             fsw_answer_guard_q <= GUARD_CYCLES;
             fsw_quiet_next_q   <= QUIET_RESUME;
             fsw_out_stop_q     <= 1'b1;
-            fsw_state_q        <= FSW_SW_QUIET;
+            fsw_state_q        <= FSW_SW_PULLIN;
           end
         end
 
@@ -764,6 +766,7 @@ module pdm_fsw_seq (
       // Paydown of a switch or session
       if (fsw_paydown_begin) begin
         fsw_pullin_q       <= 1'b1;
+        fsw_quiet_next_q   <= QUIET_DRAIN;
         fsw_answer_guard_q <= GUARD_CYCLES;
         fsw_out_load_q     <= 1'b1;
         fsw_out_value_q    <= fsw_to_paydown;
@@ -789,14 +792,18 @@ module pdm_fsw_seq (
           fsw_state_q  <= FSW_RC_WITHDRAW;
         end
 
-        // Refresh runs beside DQ training, so its abort waits for quiet as
-        // step 2 does before the clock changes.
+        // Refresh runs beside DQ training, so its abort pays refresh down and
+        // waits for quiet as step 2 does before the clock changes. Without the
+        // paydown an all-bank rank enters the return at up to URGENT, which
+        // leaves too few intervals for two handshakes and two tFC.
         if (fsw_dq_abort) begin
+          fsw_ref_hold       <= 1'b0;
+          fsw_pullin_q       <= 1'b1;
           fsw_answer_guard_q <= GUARD_CYCLES;
           fsw_quiet_next_q   <= QUIET_RETURN;
           fsw_out_load_q     <= 1'b0;
           fsw_out_stop_q     <= 1'b1;
-          fsw_state_q        <= FSW_SW_QUIET;
+          fsw_state_q        <= FSW_SW_PULLIN;
         end
       end
 

@@ -44,7 +44,6 @@ module pdm_fsw_checker (
     input logic [ 1:0] chan_cat_rank_fail,
     input logic [ 1:0] chan_cat_attempt_fail,
     input logic [ 1:0] chan_ref_margin_ok,
-    input logic        fsw_dqt_run,
     input logic        fsw_dqt_busy,
     input logic        fsw_init_seq_busy,
     input logic [ 1:0] chan_ref_quiet
@@ -158,10 +157,11 @@ module pdm_fsw_checker (
   assert property (@(posedge clk) disable iff (!armed)
       fsw_freq_window |-> fsw_busy && !fsw_traffic_en && fsw_ref_hold);
 
-  // Refresh runs while the DQ trainer owns the command slot.
+  // Refresh runs while the DQ trainer owns the command slot, and beside the
+  // VREF(DQ) write-back and the paydown that end a training.
   a_stop_holds_refresh :
   assert property (@(posedge clk) disable iff (!armed)
-      (fsw_busy || st_fatal) && !fsw_traffic_en && !fsw_dqt_run |-> fsw_ref_hold);
+      (fsw_busy || st_fatal) && !fsw_traffic_en && !fsw_dqt_busy |-> fsw_ref_hold);
 
   // ===========================================================================
   // Commands around FSP-OP
@@ -549,7 +549,6 @@ bind pdm_fsw pdm_fsw_checker u_pdm_fsw_checker (
     .chan_cat_rank_fail   (chan_cat_rank_fail),
     .chan_cat_attempt_fail(chan_cat_attempt_fail),
     .chan_ref_margin_ok   (chan_ref_margin_ok),
-    .fsw_dqt_run          (fsw_dqt_run),
     .fsw_dqt_busy         (fsw_dqt_busy),
     .fsw_init_seq_busy    (fsw_init_seq_busy),
     .chan_ref_quiet       (chan_ref_quiet)

@@ -556,3 +556,60 @@ async def test_dq_switch_after_abort(dut):
     else:
         check_training(env, start, target)
     env.finish()
+
+
+def check_end_paydown(env, end, before, what):
+    """From the end of a DQ training refresh is pulled in while it still runs
+    beside the training, and only then held off, all before the cycle given."""
+    pulls = env.find("pullin", end, value=1)
+    if not pulls or pulls[0]["cycle"] >= before:
+        env.error(f"{what}: no pull-in from {end} to {before}")
+        return
+    pull = pulls[0]["cycle"]
+    holds = env.find("hold", end, value=1)
+    if not holds or not pull < holds[0]["cycle"] < before:
+        env.error(f"{what}: hold-off {holds[:1]} not between the pull-in in {pull} "
+                  f"and {before}")
+        return
+    hold = holds[0]["cycle"]
+    ends = env.find("pullin", pull + 1, value=0)
+    if not ends or ends[0]["cycle"] != hold:
+        env.error(f"{what}: pull-in ended in {ends[:1]}, hold-off in {hold}")
+    if [e for e in env.find("dqt_busy", end, value=0) if e["cycle"] <= hold]:
+        env.error(f"{what}: DQ training ended before the hold-off in {hold}")
+
+
+@cocotb.test()
+async def test_dq_end_paydown(dut):
+    """Refresh is paid down before the hold-off that ends a DQ training, after
+    a pass before the timing load, after a failed retraining once VREF(DQ) is
+    written back, and after a failed training of a switch target before the
+    abort path requests the recovery set point."""
+    env = await dq_boot(dut, seed=79)
+    await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
+    await env.run(4)
+    env.dqt_en = 1
+    start = await dq_switch(env, 2, quick())
+    commit = first(env.find("dqt_commit", start), "commit")["cycle"]
+    load = first([e for e in env.find("load", commit) if e["run_sp"] == 2], "load")["cycle"]
+    check_end_paydown(env, commit, load, "passed training")
+
+    env.trainer[1].fails = {(0, 1), (0, 2)}
+    env.retrain = 1
+    await env.step()
+    start = env.cycle
+    await env.run_until(lambda e: e.find("dqt_stale", start) and e.out["traffic_en"],
+                        DQ_LIMIT, "failed retraining")
+    stale = first(env.find("dqt_stale", start), "stale mark")["cycle"]
+    writes = [e["cycle"] for e in env.find("port", stale) if MRF_NAME[e["mrf"]] == "VREF_DQ"]
+    load = first(env.find("load", stale), "load")["cycle"]
+    check_end_paydown(env, max(writes, default=stale), load, "failed retraining")
+
+    env.trainer[1].fails = {(0, 1), (0, 2)}
+    start = await dq_switch(env, 1, quick(), quick(), quick())
+    await env.run_until(lambda e: e.out["traffic_en"], DQ_LIMIT, "return")
+    fail = env.find("dqt_fail", start, retry=1)
+    fail = fail[-1]["cycle"] if fail else start
+    request = first(env.find("req", fail, value=1), "recovery request")["cycle"]
+    check_end_paydown(env, fail, request, "failed switch training")
+    env.finish()

@@ -45,15 +45,16 @@ every rank within the device's burst limit of 128 per-bank refreshes in two
 tREFI. DQ training and drift tracking are in the RTL and wired into
 `pdm_top`, off from reset, and tested by their unit benches. Refresh, MRR and
 ZQ calibration are kept off a rank in write leveling, refresh is pulled in
-before every leveling session and oscillator baseline, and the trainer's
-commands inside a point wait while refresh has a command waiting. After a
-failed initialization (INIT_FAIL) refresh stops and no debt is counted until
-the next start. At the top level drift tracking is measured from DQ results
-that software restores, and the throughput targets hold with it on. The
-top-level cases that train DQ run in `make stress` outside CI, and the accuracy target of DQ training is met at
-the top at the reset RUN (measured results). The full-length drift target was
-not run and the long switch stress run still fails (known issues), so no new
-release is named until that feature is complete.
+before every leveling session and oscillator baseline and again at the end of
+every DQ training before it is held off, and the trainer's commands inside a
+point wait while refresh has a command waiting. After a failed initialization
+(INIT_FAIL) refresh stops and no debt is counted until the next start. At the
+top level drift tracking is measured from DQ results that software restores,
+and the throughput targets hold with it on. The top-level cases that train DQ
+run in `make stress` outside CI, and the accuracy target of DQ training is met
+at the top at the reset RUN (measured results). The full-length drift target
+was not run and the long switch stress run still fails (known issues), so no
+new release is named until that feature is complete.
 
 | Feature | State |
 |---|---|
