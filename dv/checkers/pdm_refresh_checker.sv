@@ -370,7 +370,8 @@ module pdm_refresh_checker (
 
   // Refresh stops while it neither runs nor is held off, which happens after a
   // failed initialization. The shown debt lags a tick by two cycles and the
-  // stop takes one more, so from then on the debt no longer rises.
+  // stop takes one more, so from then on the debt no longer rises, except for
+  // the return to zero at the start of the next initialization.
   logic        stopped;
   logic [ 2:0] stopped_q;
   logic [15:0] shown_q;
@@ -389,7 +390,7 @@ module pdm_refresh_checker (
 
   a_stopped_debt_still :
   assert property (@(posedge clk) disable iff (!armed)
-      stopped_q[2] |-> (debt[0] <= int'($signed(shown_q[7:0]))) &&
+      stopped_q[2] && !init_busy_q2 |-> (debt[0] <= int'($signed(shown_q[7:0]))) &&
       (debt[1] <= int'($signed(shown_q[15:8]))));
 
   a_debt_floor :

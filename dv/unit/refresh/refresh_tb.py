@@ -1471,10 +1471,18 @@ async def test_stop_after_init_fail(dut):
     stays as it was and no command is presented, and the next
     initialization clears it and starts counting again with traffic."""
     cfg = Config(mr4_en=1, zq_en=1, mr4_interval=300, zq_interval=450, trefi=24,
-                 postpone=24, urgent=14, p_refpb_ready=0.2)
+                 postpone=24, urgent=14, p_refpb_ready=0.9, p_refab_ready=0.5)
     env = await start(dut, cfg, 61)
     for turn in range(3):
         await env.run(env.rng.randint(800, 2000))
+
+        # One stop from a pulled-in debt, whose clear at the next start is a rise
+        if turn == 1:
+            env.pullin = 1
+            await env.run(40 * cfg.trefi)
+            env.pullin = 0
+            if max(shown_debts(dut)) > 0:
+                env.error(f"debt {shown_debts(dut)} after the pull-in")
 
         # INIT_FAIL: traffic stays off, the hold-off is not raised
         env.traffic_en = 0
