@@ -595,6 +595,14 @@ FSP_WR writes that start the training have been issued, as after a switch.
 STATUS.INIT_BUSY stays high and traffic stays off until the training has
 ended.
 
+When that training fails (INIT_FAIL, section 15.6), refresh, MR4 polling and
+ZQ calibration stop as well, because the DRAM holds no data after a failed
+initialization. No refresh debt is counted from then on, and REF_DEBT
+keeps the debt reached at the failure until the next INIT_START returns it to
+zero. The refresh engine stops in this way whenever refresh neither runs
+(traffic or DQ training) nor is held off by the sequencer, which happens only
+after INIT_FAIL.
+
 The boot set point's timing registers are copied into the channels when
 INIT_START is written, so later register writes take effect only at the next
 initialization.
@@ -2189,14 +2197,21 @@ that follows an FSP-OP write, with the training-failure and abort
 interrupts.
 
 Refresh and ZQ calibration run during DQ training. When a training ends,
-new refreshes, MR4 reads and ZQ calibrations are held off and the sequencer
-waits until none is in progress, as in step 2 of a switch, and also until
-every spacing rule of both channels has run out, before the timing load that
-ends the training or, after a failed training of a switch target, before the
-abort path starts. A ZQLATCH just before the end of the wait therefore still
-has its tZQLAT before the load. This wait has no time-out, because with new
-commands held off it ends within the longest of tRFCab, tZQCAL with tZQLAT,
-an MRR response and the longest other rule.
+refresh is paid down and quiesced as in step 2 of a switch before the timing
+load that ends the training or, after a failed training of a switch target,
+before the abort path starts. Every rank in use is first pulled in to a debt
+of -8 or below, then new refreshes, MR4 reads and ZQ calibrations are held
+off and the sequencer waits until none is in progress and every spacing rule
+of both channels has run out. A ZQLATCH just before the end of the wait
+therefore still has its tZQLAT before the load. After a failed retraining
+VREF(DQ) is written back before the paydown, with refresh running beside the
+writes. The paydown matters most in all-bank mode, where a rank under
+training is refreshed only from URGENT on and would otherwise enter the
+return through the recovery set point with only POSTPONE less URGENT
+intervals left. Neither wait has a time-out. With traffic stopped and the
+trainer done, the pull-in ends within the bound of section 5.3, and with new
+commands held off the quiet wait ends within the longest of tRFCab, tZQCAL
+with tZQLAT, an MRR response and the longest other rule.
 
 At initialization with DQT_EN set, the boot set point is DQ-trained before
 traffic is enabled. A second failure ends initialization with INIT_FAIL in
