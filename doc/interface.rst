@@ -665,6 +665,17 @@ No DRAM command is issued between the FSP-OP writes and the resume. The
 refresh tick, MR4 interval, ZQ interval and time-out counters run from the
 registers of the set point whose clock is running (section 7.4).
 
+With DQT_CTRL.DRIFT_EN set, the WRs of every rank are held after each timing
+load until the rank's first measurement at that set point (section 15.5).
+A request accepted while this hold is up on any rank in use of either
+channel waits before step 1 until the hold has ended. Its slot write,
+paydown and drain then run with the writes moving, so the blackout never
+contains a wait on held writes. The hold ends within four runs of each rank
+and their reads. The wait counts toward the MRW time-out, which must cover
+it, and a wait that runs out aborts the switch in step 1 before any command.
+The hold that follows a drift limit is not waited for, because the timing
+load of the switch ends it.
+
 Requests
 --------
 

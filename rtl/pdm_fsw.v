@@ -347,8 +347,13 @@ module pdm_fsw (
   wire [2*PDM_MRV_W-1:0] fsw_init_cmd_mrv;
   wire fsw_init_end;
 
-  // The slot writer is started and stopped in the cycle of the decision.
-  wire fsw_slot_start = (fsw_state_q == FSW_SW_SETTLE) && fsw_wait_done && !fsw_out_expired;
+  // The slot writer is started and stopped in the cycle of the decision. A
+  // switch waits here while the WR hold of the first drift measurement after
+  // the last timing load is up, because held WRs would otherwise stop traffic
+  // for the slot write, paydown and drain and lengthen the blackout.
+  wire fsw_meas_wait;
+  wire fsw_slot_start = (fsw_state_q == FSW_SW_SETTLE) && fsw_wait_done && !fsw_out_expired &&
+      !fsw_meas_wait;
 
   // A time-out in the settle cycles ends step 1 before its first MRW, and the
   // slot still reads invalid, as for any abort in the step.
@@ -712,6 +717,7 @@ module pdm_fsw (
       .fsw_state            (fsw_state_q),
       .fsw_run_sp           (fsw_run_sp),
       .fsw_init_go          (fsw_init_go),
+      .fsw_tim_load         (fsw_tim_load),
       .fsw_switch_go        (fsw_req_accept),
       .fsw_switch_sp        (cfg_fsw_target),
       .fsw_switch_end       ((fsw_state_q == FSW_SW_ON) && !fsw_solo_end),
@@ -726,6 +732,7 @@ module pdm_fsw (
       .chan_drift_measured  (chan_drift_measured),
       .chan_drift_limit     (chan_drift_limit),
       .dq_switch_todo       (fsw_dq_switch),
+      .dq_meas_wait         (fsw_meas_wait),
       .dq_retrain_go        (fsw_dq_retrain_go),
       .dq_retraining        (fsw_dq_retraining),
       .dq_at_init           (fsw_dq_at_init),

@@ -13,6 +13,7 @@ module pdm_fsw_dq (
     input  wire [4:0] fsw_state,
     input  wire [1:0] fsw_run_sp,
     input  wire       fsw_init_go,
+    input  wire       fsw_tim_load,
     input  wire       fsw_switch_go,
     input  wire [1:0] fsw_switch_sp,
     input  wire       fsw_switch_end,
@@ -27,6 +28,7 @@ module pdm_fsw_dq (
     input  wire [3:0] chan_drift_measured,
     input  wire [1:0] chan_drift_limit,
     output wire       dq_switch_todo,
+    output wire       dq_meas_wait,
     output wire       dq_retrain_go,
     output wire       dq_retraining,
     output wire       dq_at_init,
@@ -204,6 +206,25 @@ module pdm_fsw_dq (
       end
     end
   end
+
+  // ===========================================================================
+  // Measurement hold
+  // ===========================================================================
+  // The lanes hold the WRs of a rank after a timing load with tracking on
+  // until its first measurement. The lanes take the load a cycle later and
+  // clear the measured bits a cycle after that, so the wait is read only in
+  // steps that start at least three cycles after a load.
+  reg meas_armed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_armed_q <= 1'b0;
+    end else if (fsw_tim_load) begin
+      meas_armed_q <= cfg_drift_en;
+    end
+  end
+
+  assign dq_meas_wait   = meas_armed_q && cfg_drift_en && !measured;
 
   assign dq_retrain_go  = fsw_retrain_open && (regs_dqt_retrain || drift_retrain_q);
   assign dq_switch_todo = switch_todo_q;

@@ -5,7 +5,7 @@
 import cocotb
 
 from fsw_checks import check_status, first, ranks_of
-from fsw_env import CBTENTER, MRF, MRF_NAME, MRW, PREA, BenchError, Env, value_of
+from fsw_env import CBTENTER, MRF, MRF_NAME, MRW, PREA, STEP, BenchError, Env, value_of
 from fsw_tb import INIT_LIMIT, SWITCH_LIMIT, outcome, quick
 from fsw_train_tb import check_trained, train
 
@@ -427,9 +427,11 @@ async def test_dq_drift_retrain(dut):
                         DQ_LIMIT, "drift retraining")
     check_training(env, limit, 1)
 
-    # Every rank measured: a later limit only marks the set point stale
-    start = await dq_switch(env, 2, quick())
+    # Every rank measured: a later limit only marks the set point stale. The
+    # bits are set ahead of the request, because a switch waits for the
+    # measurement that follows the load of the retraining.
     env.measured = 0xF
+    start = await dq_switch(env, 2, quick())
     await env.run(4)
     env.limit = 0x1
     await env.step()
@@ -555,4 +557,54 @@ async def test_dq_switch_after_abort(dut):
         env.error(f"switch to the untrained SP{target} after the abort trained no DQ")
     else:
         check_training(env, start, target)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dq_switch_waits_for_measurement(dut):
+    """With DRIFT_EN, a switch requested before the first drift measurement
+    after the last timing load writes no slot field until every rank in use
+    of both channels is measured, and then runs to DONE. A measurement that
+    outlasts the MRW time-out aborts the switch in step 1."""
+    env = await dq_boot(dut, seed=78)
+    await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
+    await env.run(4)
+    env.drift_en = 1
+    env.measured = 0xF
+    await dq_switch(env, 1, quick())
+    # The lanes clear the measured bits at the load
+    env.measured = 0
+    await env.run(20)
+
+    env.phy.script.append(quick())
+    env.request(2)
+    await env.step()
+    start = env.cycle
+    await env.run(300)
+    env.measured = 0x3
+    await env.run(100)
+    if env.find("present", start) or env.find("port", start):
+        env.error("slot write before every rank was measured")
+    if not env.out["busy"] or env.find("irq_abort", start):
+        env.error("the waiting switch ended before the measurement")
+    env.finish()
+    env.measured = 0xF
+    await env.step()
+    measured = env.cycle
+    await run_to_outcome(env, "the switch to SP2")
+    presented = env.find("present", start)
+    if not presented or presented[0]["cycle"] <= measured:
+        env.error(f"first slot write {presented[:1]} not after the measurement at {measured}")
+    if not env.find("irq_done", start) or env.find("irq_abort", start):
+        env.error("the switch after the measurement did not complete")
+    check_status(env, {"DONE": 1, "ABORTED": 0, "LAST_TARGET": 2})
+
+    # No measurement: the MRW time-out ends the wait before any command
+    env.measured = 0
+    env.set_timeout("MRW", 2)
+    await env.run(20)
+    start = await dq_switch(env, 3, quick())
+    if env.find("present", start) or env.find("port", start) or env.find("phy_req", start):
+        env.error("a switch aborted in its wait sent a command or a request")
+    check_status(env, {"ABORTED": 1, "ABORT_STEP": STEP["MRW"]})
     env.finish()

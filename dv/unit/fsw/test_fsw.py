@@ -79,6 +79,7 @@ DQ_TESTS = [
     "test_dq_slot_vref",
     "test_dq_init_vref",
     "test_dq_train_slot_vref",
+    "test_dq_switch_waits_for_measurement",
 ]
 
 
