@@ -225,7 +225,11 @@ An RMW or a scrub waiting for its merge counts as a write for ACT and PRE.
 ``pdm_dfi`` (interface specification, DQ training and drift tracking). It
 stops only the WR of a held rank, so the rank's ACT, PRE and RD candidates
 are formed as before, and an entry in its WR phase on a held rank does not
-count as able to move when the bus direction is chosen.
+count as able to move when the bus direction is chosen. When no read can
+move, a held WR that does not hit its row still turns the bus to writes, so
+its row is opened during the hold and its WR can follow as soon as the hold
+ends. A read that can move turns the bus back, because held WRs do not count
+as write work.
 While a rank's ``ref_urgent`` bit is high, its banks in ``ref_block`` form no
 column candidate. Stage 1 also forms one PRE candidate per bank in
 ``ref_block`` that is open and ready.
@@ -531,6 +535,13 @@ finite up to an ``n_r`` of 27 at SP0, 183 at SP2 and 71 at SP3, and at SP1
 for every ``n_r`` up to 200. Both calculators give these limits (model
 tests of ``make test``), so the bound is finite at every set point for
 every ``n_r`` that the tracker allows.
+
+A switch requested during the WR hold after a timing load waits for the
+hold to end before its slot write (interface specification, Switch
+sequence). Traffic runs during that wait and the hold is the ``X_d`` of the
+quiesce before it, so the wait adds no term. A held WR turns the bus only
+when no read can move and never against the head, so the direction rule of
+the steps below is unchanged.
 
 A correction that reaches LIMIT stops every WR of both channels until the
 next timing load or a STALE clear by software. The bound does not count
@@ -1118,6 +1129,10 @@ check and ends with a drain under a cycle watchdog.
                              rank 1 with tCCD 4 and tRTRS 5, SCHED_STARVE = 64, at least
                              16 of them ahead of it and its RD within S_col + 2 cycles
                              of its first cycle as head
+   wr_hold_opens_rows        four WRITEs to closed banks of both ranks with
+                             ``dfi_wr_hold`` high on both, every row open and no WR
+                             accepted within 400 cycles, a RD queued then accepted,
+                             and every WR within 60 cycles of the hold's end
    ========================  ============================================================
 
 The ECC tests drive the ECC unit side from the testbench, which acts as a

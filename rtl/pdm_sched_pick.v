@@ -204,6 +204,7 @@ module pdm_sched_pick #(
   wire [ENTRIES-1:0] pick_pre_s1;
   wire [ENTRIES-1:0] pick_high_s1;
   wire [ENTRIES-1:0] pick_wr_held_s1;
+  wire [ENTRIES-1:0] pick_row_wait_s1;
   wire [BANKS-1:0] pick_ref_pre_s1;
 
   // A rank with every bank held waits for a REFAB, and hits on its open rows
@@ -257,11 +258,14 @@ module pdm_sched_pick #(
 
       // Work that can move now, ignoring spacing. A write whose beats are still
       // arriving counts, so the bus does not turn for the few cycles it waits.
-      // A write of a held rank does not, so the hold never turns the bus.
+      // A write of a held rank does not.
       assign pick_progress_s1[g] = (pick_active[g] || (pick_row_ok[g] && pick_wr_phase[g])) &&
           !cand_wr_held &&
           (pick_hit_s1[g] || !pick_open_s1[g] ||
            !(pick_row_write[g] ? pick_used_wr_s1[cand_id] : pick_used_rd_s1[cand_id]));
+
+      // Held write still without its row
+      assign pick_row_wait_s1[g] = pick_row_ok[g] && cand_wr_held && !pick_hit_s1[g];
 
       assign pick_high_s1[g] = (pick_qos[4*g+:4] >= cfg_high_qos);
     end
@@ -331,6 +335,7 @@ module pdm_sched_pick #(
 
   wire pick_any_rd;
   wire pick_any_wr;
+  wire pick_row_wait;
   wire pick_prio_rd;
   wire pick_prio_wr;
   wire pick_wr_full;
@@ -341,13 +346,18 @@ module pdm_sched_pick #(
 
   assign pick_any_rd = |(pick_progress_s1 & ~pick_wr_phase);
   assign pick_any_wr = |(pick_progress_s1 & pick_wr_phase);
+  assign pick_row_wait = |pick_row_wait_s1;
   assign pick_prio_rd = |(pick_progress_s1 & ~pick_wr_phase & (pick_high_s1 | pick_urgent));
   assign pick_prio_wr = |(pick_progress_s1 & pick_wr_phase & (pick_high_s1 | pick_urgent));
   assign pick_wr_full = (pick_wr_count >= cfg_wr_high);
   assign pick_wr_drained = (pick_wr_count <= cfg_wr_low);
 
+  // Held writes turn the bus only when no read can move, so that their rows
+  // are open when the hold ends. A read that can move turns it back at once,
+  // because held writes do not count as write work.
   assign pick_to_write = (pick_prio_wr && !pick_prio_rd) ||
-      (!pick_prio_rd && pick_wr_full && pick_any_wr) || (!pick_any_rd && pick_any_wr);
+      (!pick_prio_rd && pick_wr_full && pick_any_wr) ||
+      (!pick_any_rd && (pick_any_wr || pick_row_wait));
   assign pick_to_read = (pick_prio_rd && !pick_prio_wr) ||
       (!pick_prio_wr && pick_wr_drained && pick_any_rd) || (!pick_any_wr && pick_any_rd);
 

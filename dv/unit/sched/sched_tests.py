@@ -623,3 +623,36 @@ async def wr_hold_ranks(dut):
     assert env.completed > 1000, "too few lines completed"
     for cmd, name in ((RD, "RD"), (ACT, "ACT"), (PRE, "PRE")):
         assert env.held_cmds.get(cmd, 0) > 50, f"too few {name} to a held rank: {env.held_cmds}"
+
+
+@cocotb.test()
+async def wr_hold_opens_rows(dut):
+    """Only WRs are queued, each to a closed bank, while both ranks hold their
+    WRs as after a switch. The bus must turn to the held WRs, so every row is
+    opened during the hold. A RD queued then must still pass them, and the
+    WRs must follow soon after the hold ends."""
+    env = SchedEnv(dut, seed=97)
+    await env.start()
+    env.wr_hold = 3
+    writes = [env.queue(WRITE, rank, bank, 40 + bank, 2) for rank in (0, 1) for bank in (1, 6)]
+    await env.run(400)
+    for line in writes:
+        row = env.model.open[line.rank * 8 + line.bank]
+        assert row == line.row, \
+            f"WR r{line.rank} b{line.bank} row {line.row} not opened during the hold, open {row}"
+        assert not line.cmds, f"WR r{line.rank} b{line.bank} issued during the hold"
+    dut._log.info(f"wr_hold_opens_rows: {env.cmd_counts.get(ACT, 0)} ACTs during the hold")
+
+    read = env.queue(READ, 0, 3, 12, 0)
+    await env.run(300)
+    assert any(name == "RD" for _, name in read.cmds), \
+        f"RD behind held WRs not issued: {read.cmds}"
+
+    release = env.cyc
+    env.wr_hold = 0
+    await env.drain(4000)
+    report(env, "wr_hold_opens_rows")
+    env.check()
+    late = [line for line in writes
+            if next(cyc for cyc, name in line.cmds if name == "WR") - release > 60]
+    assert not late, f"{len(late)} WRs later than 60 cycles after the hold ended"

@@ -38,7 +38,7 @@ TESTS = ["random_plain", "random_mixed", "random_mpc_osc", "random_urgent", "ref
          "starvation", "mixed_throughput",
          "register_copy", "switch_stop", "reinit_open_rows",
          "mixed_throughput_seeds", "urgent_refresh_bound", "dr19_held_head_steals", "wr_hold_ranks",
-         "head_rank_pass"]
+         "head_rank_pass", "wr_hold_opens_rows"]
 ECC_TESTS = ["ecc_three_admission", "ecc_fill_wait", "ecc_dr13_fill_reuse", "ecc_write_back",
              "ecc_flush", "ecc_col_hold", "ecc_credits", "ecc_dr8_crossed_fills", "ecc_random",
              "ecc_switch_stop"]
