@@ -495,11 +495,11 @@ show the set points that software and the trainings made valid. The device
 model checks every WR against the drifted write eye. Training switches are
 left out of the blackout figures.
 
-The long case is a known failure of ``make stress``, pinned to ``a_trfcab``.
-Run at commit 98e61a2 with 12 switches instead of 200, it stopped at ``a_trfcab`` of
-channel 0 during the DQ training of SP1 that its first switch runs, as the
-boot training of the DQ cases does, so its DQ outcome, failure and status
-checks have not yet run on the RTL. The stress cases are listed in the
+The long case passed its 200 switches (111 done, 83 aborted) with no
+problem, five DQ trainings that passed and 3,691 transactions checked by the
+reference model (``make stress``). Its worst blackout was 53 edges outside
+tFC, from SP0 to SP1. No DQ training failed in that run, so the checks of a
+failing DQ training did not run there. The stress cases are listed in the
 following table.
 
 .. table:: Stress cases

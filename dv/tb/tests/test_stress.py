@@ -1578,7 +1578,6 @@ if not cocotb.is_simulation:
     import pytest
     from test_top import (  # noqa: F401
         DQ_TRAINING_CASES,
-        KnownFailure,
         params,
         run_top,
         runner,
@@ -1591,14 +1590,8 @@ if not cocotb.is_simulation:
         ("test_dqtrain", "dqtrain_drift_untracked", [], None),
     ]
 
-    DQT_SWITCH_CHECK = KnownFailure(
-        r"blackout edges outside tFC, limit",
-        "14 of the 200 switches, each leaving SP1, SP2 or SP3 while WRs are "
-        "held for a drift measurement, leave more than 64 blackout edges "
-        "outside tFC, up to 675")
-
     @pytest.mark.parametrize("case", params([
-        ("test_stress", "stress_switch_long", [], DQT_SWITCH_CHECK)]))
+        ("test_stress", "stress_switch_long", [], None)]))
     def test_stress_long(runner, case):  # noqa: F811
         run_top(runner, case)
 
