@@ -87,8 +87,9 @@ model keeps only its ports and the few signals that the cases read visible
 to the testbench (`dv/tb/pdm_top_visible.vlt`), which lets Verilator optimize
 across the design. On this machine `throughput_sp0` took 54 s of CPU time
 with that model against 148 s with every signal visible, both runs side by
-side. Every model of `make test` is built with coverage counters, and `make
-coverage` reads the data that it left. `make stress` runs 200 random
+side. The top-level model compiles with every core unless `PDM_BUILD_JOBS`
+sets fewer. Every model of `make test` is built with coverage counters, and
+`make coverage` reads the data that it left. `make stress` runs 200 random
 frequency switches under traffic with ECC on, the full-length drift cases and
 the DQ cases that train at the top, outside CI because of their run time. `make model` runs the Murphi models of the channel ordering protocol,
 and `make synth` synthesizes the whole design with the OpenROAD flow for
