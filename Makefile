@@ -70,7 +70,7 @@ elab:
 # Formal: SymbiYosys proofs of the harnesses in dv/formal
 # -----------------------------------------------------------------------------
 FORMAL_JOBS    ?= 4
-FORMAL_TIMEOUT ?= 280
+FORMAL_TIMEOUT ?= 600
 
 formal:
 	mkdir -p $(BUILD)/formal

@@ -1932,7 +1932,7 @@ listed in the following table.
 
 A proof counts only when its engine ends in PASS. A failed, undecided or
 timed-out proof fails ``make formal``, and every proof has a time-out of
-280 s. A proof whose assumptions left only trivial states would also pass, so
+600 s. A proof whose assumptions left only trivial states would also pass, so
 every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, an urgent
@@ -2553,8 +2553,8 @@ covers the data of the first beats to reach R. The data cover run reaches a
 marked beat of the second line of a burst on R in step 13, one step past the
 bound, so the bounded run covers no beat read through a line link and no
 second burst of an ID. A run of the same property to depth 14 with smtbmc
-bitwuzla passed in 345 s, which covers step 13, but it is past the 280 s
-time-out of ``make formal`` and is not in the table.
+bitwuzla passed in 345 s, which covers step 13, but it would be the longest
+proof of ``make formal`` by 100 s and is not in the table.
 
 The order cover run reaches A and B ending on R with channel data and
 different lengths in step 14, also with a beat of B back from a channel

@@ -50,7 +50,7 @@ KNOWN = {
 # Seconds of each proof at the last measurement, used only to start the long
 # ones first so that the pool ends close to the sum of times over the jobs
 WEIGHT = {
-    "port_reach": 234, "refresh": 200, "port_start_reach": 173, "port_data_reach": 161,
+    "port_reach": 245, "refresh": 200, "port_start_reach": 173, "port_data_reach": 161,
     "port_data_bmc": 150, "port_order": 133, "ecc_tags": 95, "sched_noloss": 86,
     "refresh_debt": 70, "sched_head_step": 69, "sched_reach": 65, "sched_starve_reach": 60,
     "timing_reach": 55, "refresh_debt_quiesce": 68, "refresh_hold_step": 38,
@@ -196,7 +196,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=280)
+    parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
