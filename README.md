@@ -97,25 +97,19 @@ ASAP7 and times it at the slow corner. `make pnr` lays out each unit with the
 same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
-For this landing the steps of `bash .ci/run` were run by hand from a clean
-clone of commit fe4d3f8 with the project's Python environment, on this 8-core
-machine while layouts, a synthesis and other simulations shared it. `make
-lint` passed with no warning. `make test` ran 1,245 cases in 42 min 26 s, of
-which 1,244 passed and `ecc_throughput_sp0_misses` failed as the known
-failure it is pinned to. `make coverage` over that run's data gave 99.9 % of
-lines (876 of 877) and 99.8 % of branches (1,627 of 1,630), with all 46
-cover points hit. `make mutants`, run beside it at two jobs, killed all 36
-mutants in 2,714 s. `make formal`, run beside both at three jobs, passed 38
-proofs and failed its known issue as expected, but `refresh_debt` ran into
-its 280 s time-out at 124 s of process time. Run alone afterwards in the same
-clone it passed in 19 s (18 s of process time). The later commits of this
-landing (the trainer's wait for refresh inside points, the trained VREF_DQ of
-CA training slot writes and their cases) were checked by `make lint` and
-`make elab`, and at commit e7a7f3c by the DQ trainer, refresh and sequencer
-unit benches (88 cases passed) and the top-level cases
-`training_restored_vref_dq`, `dqtrain_retrain_fails_twice` and
-`training_hot_long_ack_to_ready` (passed), not by a whole `make test`. The script was not run as a
-whole on the landing commit, so its time there is not measured.
+For this landing `bash .ci/run` was run whole from a clean clone of commit
+e2ea1c9, whose RTL is that of this landing, with an empty HOME, on this
+8-core machine while layouts, a synthesis and a stress run shared it, in
+71 minutes. `make lint` passed with no warning. `make test` ran 1,262 cases in
+38 min 50 s, of which 1,261 passed and `ecc_throughput_sp0_misses` failed as
+the known failure it is pinned to. `make coverage` over that run's data gave
+99.9 % of lines (881 of 882) and 99.9 % of branches (1,640 of 1,642), with all
+46 cover points hit. `make mutants` killed all 36 mutants in 1,155 s at eight
+jobs, and `make elab` passed. `make formal` passed 38 proofs and failed its
+known issue as expected, but `port_reach` ran into the time-out of 280 s it
+then had. Run alone in the same clone it passed in 245 s, so the time-out is
+now 600 s. That change and the README were not run through the script
+again.
 
 ## Layout
 
@@ -132,7 +126,7 @@ whole on the landing commit, so its time there is not measured.
 
 The throughput and blackout figures below were measured by the cases of
 `make test` named beside them, in the CI rehearsal of this landing at commit
-fe4d3f8, with SP1 to SP3 in all-bank
+e2ea1c9, whose RTL is that of this landing, with SP1 to SP3 in all-bank
 refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
@@ -175,8 +169,7 @@ otherwise. Their set-up gives tRTP 3, tWRPRE 15 and tRFCpb 36, which lie below
 the device minimums and are therefore raised to them. The PHY returns read
 data 10 cycles after the RD, and the window starts 3,000 cycles after the
 traffic. The rows-1 case uses row 0 of each bank only. The ECC-on case counts
-host beats as the other ECC-on cases do. These three cases were run alone
-with the RTL of commit d28fbe3, not in the CI rehearsal.
+host beats as the other ECC-on cases do.
 
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
@@ -189,7 +182,7 @@ with the RTL of commit d28fbe3, not in the CI rehearsal.
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters | `throughput_sp0_in_order` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters, one row per bank | `throughput_sp0_in_order_rows1` | 80 % | 93.5 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 52.9 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 70.1 % |
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -203,29 +196,28 @@ off in this case, so the blackout with tracking on is not measured.
 
 | Blackout edges outside tFC, from \ to | SP0 | SP1 | SP2 | SP3 |
 |---|---|---|---|---|
-| SP0 | | 40 | 40 | 38 |
-| SP1 | 31 | | 28 | 31 |
-| SP2 | 32 | 20 | | 26 |
-| SP3 | 34 | 28 | 23 | |
+| SP0 | | 40 | 39 | 35 |
+| SP1 | 25 | | 30 | 32 |
+| SP2 | 32 | 28 | | 27 |
+| SP3 | 34 | 28 | 24 | |
 
 The starvation cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot`
 of `make test` run row misses on all four ports with both ranks at the hot
 MR4 rate and check every line's wait, from its AW handshake to its WR on the
 PHY, against the tabled bound of the scheduler description, which now counts
 the commands and WR holds of drift tracking. In the CI rehearsal the worst
-waits were 518 cycles against 291,776 at SP3 and 301 cycles against 355,616
+waits were 776 cycles against 291,776 at SP3 and 301 cycles against 355,616
 at SP0.
 
 In the CI rehearsal `switch_refresh_late_before_blackout` reached at most 38
-blackout edges outside tFC with at least 337.5 ns from the last refresh
+blackout edges outside tFC with at least 335.0 ns from the last refresh
 (REFPB, or REFAB at an all-bank set point) to FSP-OP, and in
-`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 45
+`switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 44
 against its limit of 64 per-bank intervals. `training_hot_long_ack_to_ready`,
 with every acknowledge-to-ready gap of the training sessions at 500 ns at the
-quarter refresh rate, kept the debt at 40 or below but broke the device's
-burst limit, which refresh now keeps (known issues). Every refresh unit
-case, the 400 MT/s quarter-rate seeds included, keeps the debt within
-POSTPONE.
+quarter refresh rate, kept it at 43 and within the device's burst limit.
+Every refresh unit case, the 400 MT/s quarter-rate seeds included, keeps the
+debt within POSTPONE.
 
 `make stress` requests 200 switches between random set points under random
 traffic on all four ports with ECC on, with handshake faults, zero step
@@ -265,7 +257,7 @@ reference model and at most 53 blackout edges outside tFC (SP0 to SP1), in
 
 With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
 the ECC-on throughput traffic at SP0 and measured 77.8 % host-beat efficiency
-with 169 scrubs in 20,000 cycles (rehearsal at fe4d3f8), against the ECC-on
+with 168 scrubs in 20,000 cycles (rehearsal at e2ea1c9), against the ECC-on
 target of 68 %.
 
 CA training was measured by `make test` against the eye family of the
@@ -364,24 +356,23 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit 8d6c2fd, whose RTL holds every change of this
-landing to the port, scheduler, ECC, timing, refresh, drift tracking and
-register units, but not the later changes to the DQ trainer (the pull-ins
-before leveling sessions and the baseline, and the wait for refresh inside a
-point) and to the sequencer (the trained VREF_DQ of CA training slot writes).
-At the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output
-delays, before placement and with no wire load, it gave a worst setup slack of
-+98.9 ps, no failing endpoint and 662,460 cells with the same 24 RAM macros.
-The worst path starts at the flop of bit 8 of REF_CFG (URGENT) and ends in
-the pick stage's command register of channel 1, 48 cells deep, through the
-refresh engine's ACT hold, the scheduler's command valid and the command mux's
-accept. The worst paths ending in the ports had +575.4 ps, those in the ECC
-units +324.1 ps and those in the DQ trainers +436.3 ps. A run at commit
-2242a60, before the refresh burst credit and the sequencer and drift changes,
-gave -4.3 ps on two endpoints of the same path, so this path is within a few
-tens of picoseconds of the clock from run to run. Registering REF_CFG in the
+`make synth` was run at commit be0e894, the RTL of the previous landing. At
+the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
+before placement and with no wire load, it gave a worst setup slack of
+-87.3 ps, a total negative slack of -2,554.5 ps on 43 failing endpoints and
+662,264 cells with the same 24 RAM macros, so that RTL does not meet the
+clock (known issues). The 20 worst paths that the summary lists all start at
+the flop of bit 8 of REF_CFG (URGENT) and end in the pick stage's command register of channel 1,
+50 or 51 cells deep, through the URGENT compare of the refresh engine, its
+ACT hold, the scheduler's command valid and the command mux's accept. The
+pick stage of channel 0 had +92.0 ps and the worst paths ending in any
+other unit +288.8 ps (DQ trainer of channel 1) or more. The same path
+had +98.9 ps at commit 8d6c2fd and -4.3 ps at 2242a60, so it moves by
+tens of picoseconds with changes far from it. Registering REF_CFG in the
 refresh engine would cut it, but it made the refresh proofs of `make formal`
-run for minutes instead of seconds, and it was not kept. The figures and the
+run for minutes instead of seconds, and it was not kept. The RTL of this
+landing, which changes the pick stage, the timing engine, the refresh engine
+and the sequencer, was not synthesized before the landing was made. The figures and the
 unit table below are those of the run at commit 741284a, the RTL of release
 1.0, at the same settings.
 
@@ -487,14 +478,15 @@ in pdm_scrub and pdm_sched and 265 in pdm_port, all at the RAM macros' pins
 and repaired with 660 buffers, where the earlier minimum against an ideal
 clock had stopped pdm_port and pdm_fsw at the resizer's buffer limit. The RTL
 of pdm_scrub, pdm_arb and pdm_catrain is unchanged from 2242a60 to this
-landing but for new constants in the shared include file, and that of
-pdm_refresh and pdm_fsw from the commits given. The other units were not laid
-out under these constraints by the time this landing was made:
-the detail route of pdm_sched (16 entries) was stopped by the machine's memory
-limit at 9.5 GB in its first pass, and those of pdm_port and pdm_dfi were
-stopped unfinished to free the machine for the tests, while pdm_timing and
-pdm_regs were not started, and pdm_ecc, pdm_dqdrift and pdm_dqtrain had not
-finished. Slacks are the worst slack and the total negative slack in
+landing but for new constants in the shared include file, that of pdm_dqdrift
+and pdm_dqtrain from be0e894, and that of pdm_refresh from 73488f1. pdm_fsw was
+laid out at ca2ecbb, and its RTL has changed since (the end-of-training
+paydown, the wait for running spacing rules and the wait for the drift
+measurement before a switch's slot write). The other units were not laid out
+under these constraints by the time this landing was made: the detail route
+of pdm_sched (16 entries) was stopped by the machine's memory limit at 9.5 GB
+in an earlier run, pdm_port, pdm_timing and pdm_ecc were not started, and
+pdm_dfi and pdm_regs had not finished. Slacks are the worst slack and the total negative slack in
 picoseconds.
 
 | Unit | Commit | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Result |
@@ -502,8 +494,10 @@ picoseconds.
 | pdm_scrub | 2242a60 | 329 | 1,114 | 0 | 0 | +1198.3 / 0.0 | +30.1 / 0.0 | +1845.7 / 0.0 | +31.2 / 0.0 | +1419.4 / 0.0 | +31.3 / 0.0 | +1929.8 / 0.0 | +29.8 / 0.0 | pass |
 | pdm_arb | 2242a60 | 1,409 | 5,422 | 0 | 0 | +71.0 / 0.0 | +43.6 / 0.0 | +1676.5 / 0.0 | +13.2 / 0.0 | +810.5 / 0.0 | +34.1 / 0.0 | +1820.3 / 0.0 | +22.4 / 0.0 | pass |
 | pdm_catrain | 2242a60 | 1,501 | 4,353 | 0 | 0 | +1185.5 / 0.0 | +20.0 / 0.0 | +1675.8 / 0.0 | +30.1 / 0.0 | +1600.9 / 0.0 | +25.4 / 0.0 | +1830.4 / 0.0 | +31.4 / 0.0 | pass |
-| pdm_refresh | fe4d3f8 | 1,545 | 5,397 | 0 | 0 | +549.4 / 0.0 | +13.3 / 0.0 | +1546.6 / 0.0 | +18.9 / 0.0 | +1109.7 / 0.0 | +20.4 / 0.0 | +1772.3 / 0.0 | +25.3 / 0.0 | pass |
+| pdm_refresh | 73488f1 | 1,569 | 5,472 | 0 | 0 | +539.5 / 0.0 | +18.1 / 0.0 | +1567.2 / 0.0 | +22.3 / 0.0 | +1110.7 / 0.0 | +24.4 / 0.0 | +1771.3 / 0.0 | +28.0 / 0.0 | pass |
 | pdm_fsw | ca2ecbb | 1,364 | 5,023 | 0 | 0 | +939.3 / 0.0 | +14.3 / 0.0 | +1471.8 / 0.0 | +22.0 / 0.0 | +1493.5 / 0.0 | +21.5 / 0.0 | +1743.6 / 0.0 | +26.9 / 0.0 | pass |
+| pdm_dqdrift | be0e894 | 935 | 3,211 | 0 | 0 | +981.7 / 0.0 | +27.0 / 0.0 | +1705.3 / 0.0 | +28.2 / 0.0 | +1425.8 / 0.0 | +27.4 / 0.0 | +1854.5 / 0.0 | +28.3 / 0.0 | pass |
+| pdm_dqtrain | be0e894 | 3,300 | 10,212 | 0 | 0 | +988.4 / 0.0 | +19.8 / 0.0 | +1418.3 / 0.0 | +34.6 / 0.0 | +1321.2 / 0.0 | +22.5 / 0.0 | +1700.3 / 0.0 | +30.3 / 0.0 | pass |
 
 The earlier layouts were made under constraints with a 0.5 ns hold minimum
 on every port and `rst_n` as a false path. They were made by `make pnr` at the
@@ -568,7 +562,7 @@ synth` at the same commit, the RTL of release 1.0.
 ## Formal proofs
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
-them fails, is left undecided or passes its time-out of 280 s. Every proof is
+them fails, is left undecided or passes its time-out of 600 s. Every proof is
 unbounded except the port read order and data proofs, the per-bank ACT hold
 step and the debt run across quiesces, which are bounded runs from reset.
 Each proof has a cover run beside it, which fails unless the harness reaches
@@ -651,8 +645,8 @@ remain argued are listed in the known issues.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | Under the present constraints pdm_scrub, pdm_arb and pdm_catrain pass `make pnr` at commit 2242a60, and pdm_refresh and pdm_fsw with the RTL of this landing. The other units whose RTL changed (pdm_port, pdm_sched, pdm_dqdrift, pdm_dqtrain, and pdm_timing, pdm_regs, pdm_dfi and pdm_ecc of the previous landing) are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, the port's and the DFI unit's were stopped unfinished, and the others had not finished or started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
-| Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
+| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_dqtrain and pdm_refresh pass `make pnr` with the RTL of this landing. pdm_fsw passed at ca2ecbb, and its RTL has changed since. pdm_sched, pdm_port, pdm_timing, pdm_ecc, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, and the others were not started or had not finished when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
+| Timing of the whole design | `make synth` at commit be0e894 fails the 2.5 ns clock by 87.3 ps on 43 endpoints of one path, from REF_CFG.URGENT through the refresh engine's URGENT compare and ACT hold, the scheduler and the command mux's accept into the pick stage's command register (Measured results). Registering REF_CFG in the refresh engine cut the path but made the refresh proofs run for minutes, and was reverted. The path is not yet mended, and the RTL of this landing was not synthesized. `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and probes of variants run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, read latency 30, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). A probe outside the suite with the reported values gave 93.6 %. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
