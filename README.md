@@ -110,9 +110,8 @@ known issue as expected, but `port_reach` ran into the time-out of 280 s it
 then had. Run alone in the same clone it passed in 245 s, so the time-out is
 now 600 s. On the final commit `make lint` passed, and `make formal` at four
 jobs beside two layouts and a synthesis passed 38 proofs and failed its known
-issue as expected,
-but `refresh_debt` ran into the 600 s time-out at 300 s of process time. Run
-alone afterwards it passed in 52 s, as it did in 38 s in the rehearsal (known
+issue as expected, but `refresh_debt` ran into the 600 s time-out at 300 s
+of process time. Run alone afterwards it passed in 52 s, as it did in 38 s in the rehearsal (known
 issues). The script as a whole was not run again on the final commit.
 
 ## Layout
