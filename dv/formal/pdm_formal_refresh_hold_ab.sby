@@ -2,7 +2,9 @@
 mode prove
 
 [engines]
-abc pdr
+# sby runs pdr with its anytime schedule (-l), whose search order and run
+# time change from run to run; the second -l turns it off again.
+abc pdr -l
 
 [script]
 read_slang -I rtl/include -G STEP=1 -G MODE=2 -G TREFI_MIN=12 -G TREFI_MAX=12 -G POSTPONE_MAX=11 --top pdm_formal_refresh_hold rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_hold.sv
