@@ -135,6 +135,9 @@ module pdm_refresh_rank #(
   // ===========================================================================
   reg  [DEBT_W-1:0] debt_q;
   reg  [DEBT_W-1:0] debt_d;
+  wire [DEBT_W-1:0] debt_ticked;
+  wire [DEBT_W-1:0] debt_refpb;
+  wire [DEBT_W-1:0] debt_refab;
   wire              acc_own;
   wire              acc_own_refpb;
   wire              acc_own_refab;
@@ -142,6 +145,12 @@ module pdm_refresh_rank #(
   assign acc_own       = dfi_acc_valid && (dfi_acc_rank == RANK);
   assign acc_own_refpb = acc_own && (dfi_acc_cmd == PDM_CMD_REFPB);
   assign acc_own_refab = acc_own && (dfi_acc_cmd == PDM_CMD_REFAB);
+
+  // Debts left by a tick alone, with a REFPB and with a REFAB, for the ACT
+  // hold. One accept is never both.
+  assign debt_ticked   = tick ? debt_q + DEBT_ONE : debt_q;
+  assign debt_refpb    = debt_ticked - DEBT_ONE;
+  assign debt_refab    = debt_ticked - DEBT_REFAB;
 
   always @(*) begin
     debt_d = debt_q;
@@ -164,6 +173,45 @@ module pdm_refresh_rank #(
       debt_q <= DEBT_ZERO;
     end else begin
       debt_q <= debt_d;
+    end
+  end
+
+  // ===========================================================================
+  // ACT hold level
+  // ===========================================================================
+  // The URGENT compare of the ACT hold is made on the next debt and
+  // registered, so the hold leaves the rank from a flop. Each of the three
+  // debts an accept can leave is compared before the accept is known, because
+  // the DFI accept comes late in the cycle and should only select the result.
+  // The hold therefore sees a REF_CFG.URGENT write one cycle late.
+  reg  hold_level_q;
+  reg  hold_level_d;
+  wire hold_ticked;
+  wire hold_refpb;
+  wire hold_refab;
+
+  assign hold_ticked = (debt_ticked > DEBT_ZERO) && (debt_ticked >= ref_urgent_level);
+  assign hold_refpb  = (debt_refpb > DEBT_ZERO) && (debt_refpb >= ref_urgent_level);
+  assign hold_refab  = (debt_refab > DEBT_ZERO) && (debt_refab >= ref_urgent_level);
+
+  always @(*) begin
+    if (acc_own_refab) begin
+      hold_level_d = hold_refab;
+    end else if (acc_own_refpb) begin
+      hold_level_d = hold_refpb;
+    end else begin
+      hold_level_d = hold_ticked;
+    end
+  end
+
+  // Cleared with the debt, which an initialization sets to zero
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_level_q <= 1'b0;
+    end else if (fsw_init_busy) begin
+      hold_level_q <= 1'b0;
+    end else begin
+      hold_level_q <= hold_level_d;
     end
   end
 
@@ -454,8 +502,7 @@ module pdm_refresh_rank #(
       (debt_q >= ref_postpone_level);
   // From URGENT on the scheduler issues no ACT to the rank and no column
   // command to its held banks, so the REFPB cannot be put off for good.
-  assign rank_act_hold = rank_running && !fsw_ref_hold && (debt_q > DEBT_ZERO) &&
-      (debt_q >= ref_urgent_level);
+  assign rank_act_hold = rank_running && !fsw_ref_hold && hold_level_q;
   assign rank_bank_s0 = bank_cand[target_q] ? target_q : ahead_q;
   assign rank_settled = !rank_running || (debt_q <= DEBT_SETTLED);
   assign rank_debt = debt_q;
