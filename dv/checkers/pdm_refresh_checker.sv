@@ -61,6 +61,9 @@ module pdm_refresh_checker (
     input logic [ 1:0] rank_urgent,
     input logic [15:0] tim_bank_open,
     input logic [ 1:0] ref_urgent,
+    input logic [ 1:0] rank_running,
+    input logic [15:0] rank_debt,
+    input logic [ 1:0] rank_hold_level,
     input logic        maint_mr4_due,
     input logic [ 1:0] maint_zq_due
 );
@@ -340,6 +343,15 @@ module pdm_refresh_checker (
   assign debt[0] = int'($signed(ref_debt[7:0]));
   assign debt[1] = int'($signed(ref_debt[15:8]));
 
+  // URGENT of the cycle before, which the decisions shown in ref_block and
+  // ref_urgent of this cycle were taken on
+  logic [6:0] urgent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgent_q <= '0;
+    else urgent_q <= cfg_urgent;
+  end
+
   a_debt_postpone_rank0 :
   assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(cfg_postpone));
 
@@ -429,8 +441,8 @@ module pdm_refresh_checker (
 
   assign two_now[0] = $countones(ref_block[7:0]) == 2;
   assign two_now[1] = $countones(ref_block[15:8]) == 2;
-  assign above[0]   = debt[0] > int'(cfg_urgent);
-  assign above[1]   = debt[1] > int'(cfg_urgent);
+  assign above[0]   = debt[0] > int'(urgent_q);
+  assign above[1]   = debt[1] > int'(urgent_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,7 +483,7 @@ module pdm_refresh_checker (
     for (int r = 0; r < 2; r++) begin
       near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
           (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD)) ||
-          (ref_all_bank && (debt[r] >= int'(cfg_urgent)));
+          (ref_all_bank && (debt[r] >= int'(urgent_q)));
     end
   end
 
@@ -864,6 +876,32 @@ module pdm_refresh_checker (
 
 
   // ===========================================================================
+  // ACT hold level
+  // ===========================================================================
+  // The ACT hold compares the present debt with the URGENT value of the cycle
+  // before. rank_debt is the engine's own debt register, biased by 16.
+  localparam int DEBT_BIAS = 16;
+
+  for (genvar r = 0; r < 2; r++) begin : g_hold_level
+    int   debt_now;
+    logic level_past;
+    logic level_now;
+
+    assign debt_now   = int'(rank_debt[8*r+:8]) - DEBT_BIAS;
+    assign level_past = (debt_now > 0) && (debt_now >= int'(urgent_q));
+    assign level_now  = (debt_now > 0) && (debt_now >= int'(cfg_urgent));
+
+    a_act_hold_level :
+    assert property (@(posedge clk) disable iff (!armed)
+        ref_urgent[r] == (rank_running[r] && !fsw_ref_hold && level_past));
+
+    // The registered compare equals the compare of the present debt
+    a_act_hold_lemma :
+    assert property (@(posedge clk) disable iff (!armed)
+        (cfg_urgent == urgent_q) |-> (rank_hold_level[r] == level_now));
+  end
+
+  // ===========================================================================
   // ACT hold step
   // ===========================================================================
   // Under the ACT hold, the cycles in which the engine alone owes the rank its
@@ -1027,6 +1065,9 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .rank_urgent    ({g_rank[1].u_rank.rank_urgent_s0, g_rank[0].u_rank.rank_urgent_s0}),
     .tim_bank_open  (tim_bank_open),
     .ref_urgent     (ref_urgent),
+    .rank_running   ({g_rank[1].u_rank.rank_running, g_rank[0].u_rank.rank_running}),
+    .rank_debt      ({g_rank[1].u_rank.debt_q, g_rank[0].u_rank.debt_q}),
+    .rank_hold_level({g_rank[1].u_rank.hold_level_q, g_rank[0].u_rank.hold_level_q}),
     .maint_mr4_due  (u_maint.mr4_due),
     .maint_zq_due   (u_maint.zq_due)
 );

@@ -17,9 +17,9 @@ module pdm_formal_refresh_hold #(
     input wire        rst_n,
     input wire        fsw_traffic_en,
     input wire [15:0] cfg_trefi,
-    input wire [ 6:0] cfg_postpone,
-    input wire [ 6:0] cfg_urgent,
-    input wire        cfg_ref_all_bank,
+    input wire [ 6:0] cfg_postpone_in,
+    input wire [ 6:0] cfg_urgent_in,
+    input wire        cfg_ref_all_bank_in,
     input wire [15:0] tim_refpb_ready,
     input wire [ 1:0] tim_refab_ready,
     input wire [15:0] sched_bank_busy,
@@ -68,9 +68,16 @@ module pdm_formal_refresh_hold #(
     end
   end
 
-  reg [6:0] postpone_q;
-  reg [6:0] urgent_q;
-  reg       all_bank_q;
+  // REF_CFG and the refresh mode are taken in the first cycle and then held
+  // by registers. An equality assumption on free inputs would allow the same
+  // runs, but PDR then learns the registered URGENT compare of the ACT hold
+  // far more slowly.
+  reg  [6:0] postpone_q;
+  reg  [6:0] urgent_q;
+  reg        all_bank_q;
+  wire [6:0] cfg_postpone = first_q ? cfg_postpone_in : postpone_q;
+  wire [6:0] cfg_urgent = first_q ? cfg_urgent_in : urgent_q;
+  wire       cfg_ref_all_bank = first_q ? cfg_ref_all_bank_in : all_bank_q;
 
   always @(posedge clk) begin
     postpone_q <= cfg_postpone;
@@ -84,10 +91,6 @@ module pdm_formal_refresh_hold #(
       assume (cfg_ref_all_bank == (MODE == 2));
     end
     assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
-    if (!first_q) begin
-      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
-              (cfg_ref_all_bank == all_bank_q));
-    end
   end
 
   // ===========================================================================
@@ -168,6 +171,16 @@ module pdm_formal_refresh_hold #(
 
   wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
   wire [DEBT_W-1:0] debt = u_refresh.g_rank[0].u_rank.debt_q;
+
+  // Registered compare of the ACT hold, a lemma for PDR
+  wire [DEBT_W-1:0] urgent_level = {1'b0, cfg_urgent} + DEBT_ZERO;
+  wire hold_level = u_refresh.g_rank[0].u_rank.hold_level_q;
+
+  always @(*) begin
+    if (!first_q && (cfg_urgent == urgent_q)) begin
+      a_refresh_hold_level : assert (hold_level == ((debt > DEBT_ZERO) && (debt >= urgent_level)));
+    end
+  end
 
   always @(*) begin
     if (!first_q && !load) begin
