@@ -625,6 +625,7 @@ class RefreshEnv:
                       "margin": {"ok": 0, "low": 0, "rank0_only": 0, "rank1_only": 0},
                       "direct": {cmd: 0 for cmd in DIRECT_CMDS}}
         self.urgent_only = False
+        self.urgent_driven = cfg.urgent
         self.prev_block = 0
         self.zq_starts = []
         # Sequencer stand-in: the pending port command, and cycles until the
@@ -659,6 +660,7 @@ class RefreshEnv:
         dut.cfg_postpone.value = cfg.postpone
         dut.cfg_urgent.value = cfg.urgent
         dut.cfg_cat_margin.value = cfg.cat_margin
+        self.urgent_driven = cfg.urgent
 
     async def reset(self, clock=True):
         dut = self.dut
@@ -746,6 +748,7 @@ class RefreshEnv:
             "port": None if port is None else (port["cmd"], port["rank"]),
             "head_valid": int(self.head_left > 0),
             "head_rank": self.head_rank,
+            "urgent": self.urgent_driven,
         }
         # The ready bits of cycle c account for accepts up to c-2 and hold for
         # an accept in c+2.
@@ -964,15 +967,20 @@ class RefreshEnv:
             self.stats["max_debt"][rank] = max(self.stats["max_debt"][rank], model.debt[rank])
 
         # Ranks on which the scheduler holds its ACTs: running, not held off,
-        # and with a debt above zero and at or above URGENT
+        # and with a debt above zero and at or above the URGENT of the cycle
+        # before
+        urgent_before = inp["urgent"] if previous is None else previous["inp"]["urgent"]
         for rank in range(2):
             debt = model.debt[rank]
-            expect = int(model.running(rank) and not inp["hold"] and debt > 0 and
-                         debt >= cfg.urgent)
+            held = model.running(rank) and not inp["hold"] and debt > 0
+            expect = int(held and debt >= urgent_before)
             if (out["act_hold"] >> rank) & 1 != expect:
                 self.error(f"rank {rank} ref_urgent {(out['act_hold'] >> rank) & 1} at debt "
-                           f"{debt}, expected {expect}")
+                           f"{debt}, URGENT {urgent_before} before and {inp['urgent']} now, "
+                           f"expected {expect}")
             self.stats["act_hold"] = self.stats.get("act_hold", 0) + expect
+            if expect != int(held and debt >= inp["urgent"]):
+                self.stats["hold_lag"] = self.stats.get("hold_lag", 0) + 1
 
         # Rate outputs
         expect_rate = model.rate[0] | (model.rate[1] << 3)
@@ -1054,7 +1062,7 @@ class RefreshEnv:
                 self.error("REFPB to a bank that is not blocked")
             if decided is not None:
                 debt = decided["debt"][ref_rank]
-                expect = int(decided["inp"]["pullin"] or debt >= cfg.urgent
+                expect = int(decided["inp"]["pullin"] or debt >= decided["inp"]["urgent"]
                              or debt >= cfg.postpone)
                 if ref_urgent != expect:
                     self.error(f"REFPB urgent {ref_urgent} at debt {debt}, expected {expect}")
@@ -1204,9 +1212,9 @@ class RefreshEnv:
         # before.
         self.stats["second"] += 1
         previous = self.past(1)
-        if previous is not None and previous["debt"][rank] <= self.cfg.urgent:
+        if previous is not None and previous["debt"][rank] <= previous["inp"]["urgent"]:
             self.error(f"rank {rank} blocks a second bank at debt "
-                       f"{previous['debt'][rank]}, URGENT {self.cfg.urgent}")
+                       f"{previous['debt'][rank]}, URGENT {previous['inp']['urgent']}")
 
     def check_accept(self, accepted, ref_urgent):
         cmd, rank, bank, _ = accepted
@@ -1341,6 +1349,28 @@ async def test_urgent_escalation(dut):
     cfg.p_sched = 0.0
     await env.run(200)
     assert env.model.debt[0] in (0, 1) and env.model.debt[1] in (0, 1), env.model.debt
+    env.finish()
+
+
+@cocotb.test()
+async def test_urgent_write(dut):
+    """REF_CFG.URGENT rewritten every one to six cycles around the debt of a
+    rank whose scheduler never yields. The ACT hold must follow the URGENT of
+    the cycle before, so it lags every write that moves the level across the
+    debt by one cycle."""
+    cfg = Config(trefi=24, p_refpb_ready=1.0, p_sched=1.0, urgent=10, postpone=24)
+    env = await start(dut, cfg, 41)
+    env.urgent_only = True
+    await env.run(600)
+    rng = env.rng
+    for _ in range(800):
+        rank = rng.randrange(2)
+        level = env.model.debt[rank] + rng.randint(-1, 2)
+        cfg.urgent = min(max(level, 0), cfg.postpone - 8)
+        env.drive_config()
+        await env.run(rng.randint(1, 6))
+    assert env.stats["hold_lag"] > 50, env.stats
+    assert 500 < env.stats["act_hold"] < 4000, env.stats
     env.finish()
 
 

@@ -22,6 +22,7 @@ from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noq
 TESTS = [
     "test_debt_and_rounds",
     "test_urgent_escalation",
+    "test_urgent_write",
     "test_pullin",
     "test_mr4_rate",
     "test_zq_order",
