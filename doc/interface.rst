@@ -436,6 +436,10 @@ bound is 104 cycles with N zero. A read of REF_DEBT shows the debt of an
 earlier cycle, so a count started at the first read that shows the rank at
 URGENT is never longer than the delay defined here.
 
+The ACT hold is registered and compares the debt with the URGENT value of the
+cycle before. In the first cycle in which REF_CFG holds a new URGENT value the
+hold still follows the old one, one cycle behind the other uses of URGENT.
+
 A rank falls back to all-bank refresh when per-bank refresh cannot keep up.
 Once its debt is at least zero and within four of POSTPONE, every bank of the
 rank is held in ``ref_block`` from the next cycle and no further REFPB is
