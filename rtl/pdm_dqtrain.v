@@ -185,6 +185,13 @@ module pdm_dqtrain (
   // urgent REFAB and also drop a REFAB of its own rank picked behind it.
   wire dqt_rd_free = dqt_slot_free && dqt_mpc_rd_ready_q && !ref_pending;
   wire dqt_wr_free = dqt_slot_free && dqt_mpc_wr_ready_q && !ref_pending;
+
+  // A leveling exit also waits, but only while the margin is in. Refresh
+  // keeps every command of the leveling rank out of its pick, so the wait is
+  // for the other rank and can last a ZQ calibration. The margin covers a tap
+  // and not such a wait, so an exit with the margin out goes first.
+  wire dqt_exit_free = dqt_mr_free && (!ref_pending || !ref_margin_ok);
+
   wire dqt_cmd_fire = dqt_cmd_valid;
   wire dqt_read_fire = dqt_cmd_fire && (dqt_cmd == PDM_CMD_MPC) && (dqt_cmd_mrf != PDM_MPC_WR_FIFO);
 
@@ -482,7 +489,7 @@ module pdm_dqtrain (
           ST_QUIT: begin
             if (dqt_cmd_fire) begin
               dqt_state_q <= ST_PULLIN;
-            end else if (dqt_mr_free) begin
+            end else if (dqt_exit_free) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;
               dqt_cmd_mrf     <= PDM_MRF_WR_LEV;
@@ -579,7 +586,7 @@ module pdm_dqtrain (
             if (dqt_cmd_fire) begin
               dqt_lev_cut_q <= 1'b0;
               dqt_state_q   <= dqt_lev_cut_q ? ST_PULLIN : ST_LEV_END;
-            end else if (dqt_mr_free) begin
+            end else if (dqt_exit_free) begin
               dqt_cmd_valid_q <= 1'b1;
               dqt_cmd         <= PDM_CMD_MRW;
               dqt_cmd_mrf     <= PDM_MRF_WR_LEV;

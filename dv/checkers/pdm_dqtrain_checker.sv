@@ -9,6 +9,7 @@ module pdm_dqtrain_checker (
     input logic        fsw_dqt_rank,
     input logic        fsw_dqt_run,
     input logic        ref_pending,
+    input logic        ref_margin_ok,
     input logic [ 1:0] tim_mr_ready,
     input logic        tim_mpc_rd_ready,
     input logic        tim_mpc_wr_ready,
@@ -91,6 +92,8 @@ module pdm_dqtrain_checker (
   int         beats_q;
   int         pulses_q;
   logic [2:0] acc_q;
+  logic       pending_q;
+  logic       margin_q;
 
   // A new training or a fall of the run drops the point in progress.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,8 +106,12 @@ module pdm_dqtrain_checker (
       beats_q   <= 0;
       pulses_q  <= 0;
       acc_q     <= '0;
+      pending_q <= 1'b0;
+      margin_q  <= 1'b0;
     end else begin
-      acc_q <= {acc_q[1:0], acc};
+      acc_q     <= {acc_q[1:0], acc};
+      pending_q <= ref_pending;
+      margin_q  <= ref_margin_ok;
       if (lev_enter) lev_q <= 1'b1;
       else if (lev_exit) lev_q <= 1'b0;
       if (fsw_dqt_start || dqt_attempt_fail) begin
@@ -164,8 +171,10 @@ module pdm_dqtrain_checker (
   a_wr_permit :
   assert property (@(posedge clk) disable iff (!armed) wr_mpc |-> $past(tim_mpc_wr_ready));
 
-  a_mr_after_refresh :
-  assert property (@(posedge clk) disable iff (!armed) mrw && !lev_exit |-> !$past(ref_pending));
+  // Only a leveling exit decided with the margin out goes ahead of refresh.
+  a_cmd_after_refresh :
+  assert property (@(posedge clk) disable iff (!armed)
+      dqt_cmd_valid && pending_q |-> lev_exit && !margin_q);
 
   // ===========================================================================
   // Write leveling
@@ -358,6 +367,7 @@ bind pdm_dqtrain pdm_dqtrain_checker u_pdm_dqtrain_checker (
     .fsw_dqt_rank(fsw_dqt_rank),
     .fsw_dqt_run(fsw_dqt_run),
     .ref_pending(ref_pending),
+    .ref_margin_ok(ref_margin_ok),
     .tim_mr_ready(tim_mr_ready),
     .tim_mpc_rd_ready(tim_mpc_rd_ready),
     .tim_mpc_wr_ready(tim_mpc_wr_ready),
