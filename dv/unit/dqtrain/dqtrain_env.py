@@ -108,8 +108,8 @@ class DqtConfig:
 class Timing:
     """Minimum cycles from a command of one class to the next of another.
     A waiting refresh goes only ref_gap cycles after the trainer's last
-    command, so the trainer must hold every command but a leveling exit,
-    those inside a point too, until the refresh has gone."""
+    command, so the trainer must hold every command, those inside a point
+    and a leveling exit with the margin in too, until the refresh has gone."""
 
     gaps: dict = field(default_factory=lambda: {
         (MR, MR): 6, (MR, RD): 6, (MR, WR): 6, (RD, MR): 6, (RD, RD): 4, (RD, WR): 8,
@@ -135,7 +135,10 @@ class Policy:
     pending is the chance per cycle that a refresh starts to wait, cut_range
     the leveling cycles after which the refresh margin runs out, recover_range
     the cycles after the leveling exit until it is back. run_drop is the
-    chance per cycle that fsw_dqt_run falls for drop_range cycles."""
+    chance per cycle that fsw_dqt_run falls for drop_range cycles. With
+    tap_refresh a refresh starts to wait as the last sample of each leveling
+    tap returns and is held for tap_hold cycles, so it is still waiting when
+    the exit after the last tap is decided."""
 
     pending: float = 0.0
     cut_range: tuple = None
@@ -143,6 +146,8 @@ class Policy:
     run_drop: float = 0.0
     drop_range: tuple = (1, 30)
     pullin_range: tuple = (1, 20)
+    tap_refresh: bool = False
+    tap_hold: tuple = (6, 16)
 
 
 QUIET = Policy()
@@ -218,6 +223,14 @@ class DqtEnv:
         self.margin = 1
         self.pending = 0
         self.pending_prev = 0
+        # A refresh of the leveling rank itself, which waits for the exit
+        self.pending_own = False
+
+        # Refreshes raised at the end of a leveling tap
+        self.pending_hold = 0
+        self.tap_refresh_at = None
+        self.last_refresh = -100
+
         self.pending_low_seen = True
         self.pullin_done = 0
         self.pullin_timer = None
@@ -382,16 +395,23 @@ class DqtEnv:
         elif obs["done"] and not (self.prev or {}).get("done", 0):
             self.error("dqt_rank_done rose with no training")
 
-        # Refresh command in a cycle the trainer leaves free
+        # Refresh command in a cycle the trainer leaves free. Refresh keeps
+        # every command of a leveling rank out of its pick, so a refresh that
+        # waits during leveling is of the other rank and goes, except the
+        # leveling rank's own refresh raised by the end of the margin.
+        held = self.pending_own and self.in_lev[self.rank]
         acc = 0
         if sent:
             acc = 1
             self.last_accept = n
-        elif (self.pending and not self.in_lev[self.rank] and n - self.last_accept >= 4
-              and n - self.last_trainer >= self.timing.ref_gap and not obs["cmd_valid"]):
+        elif (self.pending and not held and n >= self.pending_hold
+              and n - self.last_accept >= 4 and n - self.last_trainer >= self.timing.ref_gap
+              and not obs["cmd_valid"]):
             acc = 1
             self.last_accept = n
+            self.last_refresh = n
             self.pending = 0
+            self.pending_own = False
             self.history.append((n, MR))
             if self.point_reads or self.point_phase_wr:
                 self.stats["refresh_in_point"] += 1
@@ -399,7 +419,7 @@ class DqtEnv:
 
         # A refresh waits at most one point, since the trainer leaves it the
         # slot between points.
-        if not self.pending or self.in_lev[self.rank]:
+        if not self.pending or held:
             self.pending_since = n
         elif n - self.pending_since > self.pending_bound():
             self.error(f"refresh waiting since cycle {self.pending_since}")
@@ -422,6 +442,12 @@ class DqtEnv:
         if self.base_fail_due is not None and self.base_fail_due <= n:
             base_fail = 1
             self.base_fail_due = None
+        # A refresh that starts to wait with the last sample of a tap
+        if (level is not None and not self.levels and self.policy.tap_refresh
+                and self.in_lev[self.rank] and not self.pending):
+            self.pending = 1
+            self.pending_hold = n + self.rng.randint(*self.policy.tap_hold)
+            self.tap_refresh_at = n
         while self.lines_due and self.lines_due[0] <= n:
             self.lines_due.popleft()
             if not self.lines_due and self.point_reads == 0:
@@ -484,6 +510,7 @@ class DqtEnv:
             if self.cut_at is not None and n >= self.cut_at and self.margin:
                 self.margin = 0
                 self.pending = 1
+                self.pending_own = True
                 self.margin_low_since = n
                 if training is not None:
                     training.observed.cuts += 1
@@ -543,7 +570,8 @@ class DqtEnv:
         # Leveling accepts nothing but its own exit.
         if self.in_lev[rank] and not exit_lev:
             self.error(f"{name} while the rank is in write leveling")
-        if not exit_lev and self.pending_prev:
+        # Only an exit decided with the margin out goes ahead of refresh.
+        if self.pending_prev and not (exit_lev and not self.margin_prev):
             self.error(f"{name} while a refresh was waiting")
 
         if cmd == CMD_MRW:
@@ -583,6 +611,12 @@ class DqtEnv:
                     self.error("leveling exit outside leveling")
                 if self.levels:
                     self.error("leveling left with samples in flight")
+                # A refresh that went six or more cycles after it started to
+                # wait was still waiting when the exit could first be decided.
+                if (self.tap_refresh_at is not None
+                        and self.last_refresh >= self.tap_refresh_at + 6):
+                    self.stats["exit_behind_refresh"] += 1
+                self.tap_refresh_at = None
                 self.in_lev[rank] = False
                 self.margin_low_since = None
         elif mrf == MRF_RD_PAT_A:

@@ -212,6 +212,24 @@ async def test_refresh_in_point(dut):
 
 
 @cocotb.test()
+async def test_refresh_at_leveling_exit(dut):
+    """A refresh of the other rank starts to wait at the end of every
+    leveling tap with the margin in: the exit after the last tap waits until
+    the refresh has gone, and the results are unchanged."""
+    rng = random.Random(21)
+    env = DqtEnv(dut, 21)
+    await env.begin(DqtConfig(rd_vref_step=15, wr_vref_step=15, tap_step=8, **FAST))
+    for index in range(16):
+        env.timing = Timing.random(rng)
+        await run(env, index % 2, random_lanes(rng), f"exit {index}",
+                  policy=Policy(tap_refresh=True))
+    dut._log.info("%d leveling exits behind a refresh", env.stats["exit_behind_refresh"])
+    finish(env)
+    assert env.stats["exit_behind_refresh"] >= 8, \
+        f"only {env.stats['exit_behind_refresh']} leveling exits behind a refresh"
+
+
+@cocotb.test()
 async def test_closed_lanes(dut):
     """A lane without a leveling run, a read eye or a write eye fails its step
     with that lane, the whole training runs once more and the rank fails."""

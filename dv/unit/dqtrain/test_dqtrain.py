@@ -31,6 +31,7 @@ TESTS = [
     "test_random_settings",
     "test_permit_lead",
     "test_refresh_in_point",
+    "test_refresh_at_leveling_exit",
     "test_closed_lanes",
     "test_retry_passes",
     "test_leveling_sessions",
