@@ -2105,11 +2105,10 @@ training then runs once more, and a second failure fails the rank with the
 step and the lane logged.
 
 The trainer leaves the command slot to any refresh or ZQ command that is
-waiting, between points and between the commands of a point. Only the MRW
-that leaves leveling goes first. MRR is held for the whole of DQ training,
-because its data would return through a read path set to a sweep point. The
-refresh engine therefore runs at the quarter rate with derating from the start
-of DQ training of a set point until its first MR4 read after training.
+waiting (section 16.11). MRR is held for the whole of DQ training, because
+its data would return through a read path set to a sweep point. The refresh
+engine therefore runs at the quarter rate with derating from the start of DQ
+training of a set point until its first MR4 read after training.
 
 Oscillator and drift tracking
 -----------------------------
@@ -3292,10 +3291,14 @@ those of ``pdm_dqtrain``.
    =======================  =====  =====  =========================================
 
 The trainer's commands take the direct sequencer path of ``pdm_dfi`` while
-``fsw_dqt_run`` is high. The trainer issues a command only when its permit is
-up and no command was accepted on the channel in the three cycles before.
-Apart from the MRW that leaves leveling, it issues nothing while
-``ref_pending`` is high. It keeps every bank closed.
+``fsw_dqt_run`` is high. The trainer keeps every bank closed and issues a
+command only when its permit is up and no command was accepted on the
+channel in the three cycles before. It issues no command while
+``ref_pending`` is high, except the MRW that leaves leveling in a cycle in
+which ``ref_margin_ok`` is low. Refresh keeps every command of a rank in
+leveling out of its pick, so the exit waits only for refresh and ZQ commands
+and an open calibration of the other rank. The margin covers a leveling tap
+and not such a wait, so an exit with the margin out goes first.
 
 Every output is registered except ``dqt_cmd_valid`` and ``phy_wl_pulse``,
 which are also gated by ``fsw_dqt_run`` in their own cycle, so nothing goes
