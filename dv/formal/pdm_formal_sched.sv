@@ -53,6 +53,7 @@ module pdm_formal_sched #(
     input wire [       15:0] ref_block,
     input wire [        1:0] ref_urgent,
     input wire               dfi_sched_accept,
+    input wire [        1:0] wr_hold,
     input wire               other_valid,
     input wire [        3:0] other_cmd,
     input wire               other_rank,
@@ -204,7 +205,7 @@ module pdm_formal_sched #(
       .dfi_acc_cmd         (acc_cmd),
       .dfi_acc_rank        (acc_rank),
       .dfi_acc_bank        (acc_bank),
-      .dfi_wr_hold         (2'b00),
+      .dfi_wr_hold         (wr_hold),
       .dfi_wr_done_valid   (wr_done_valid),
       .dfi_wr_done_entry   (wr_done_entry),
       .dfi_merge_valid     (merge_valid),
@@ -235,6 +236,18 @@ module pdm_formal_sched #(
   always @(*) begin
     if (!sched_taken && other_valid) begin
       assume ((other_cmd != PDM_CMD_ACT) && (other_cmd != PDM_CMD_RD) && (other_cmd != PDM_CMD_WR));
+    end
+  end
+
+  // ===========================================================================
+  // Write hold
+  // ===========================================================================
+  // The hold of each rank is left free in every cycle. An update request, a
+  // drift limit and the ECC write queue can each raise it in any cycle, and
+  // the hold after a drift limit has no bound, so no pattern is excluded.
+  always @(*) begin
+    if (!first_q && rst_n && issue_wr) begin
+      a_sched_wr_hold : assert (!wr_hold[cmd_rank]);
     end
   end
 
@@ -664,7 +677,8 @@ module pdm_formal_sched #(
   // Reach
   // ===========================================================================
   // The proof is only as strong as the states it reaches, so these covers
-  // show index reuse, both pools busy and every kind of release.
+  // show index reuse, both pools busy, every kind of release and a WR
+  // withdrawn by the write hold.
   wire [ENTRIES-1:0] reuse_vec = (adm_line_vec | adm_fill_vec | adm_wb_vec) & ever_q;
   wire [ENTRIES-1:0] rmw_wr_vec;
   wire [ENTRIES-1:0] wb_wr_vec;
@@ -699,6 +713,7 @@ module pdm_formal_sched #(
           c_sched_scrub_end : cover (|scrub_end_vec);
           c_sched_fill_free : cover (|fill_free_vec);
           c_sched_two_free : cover ((free_vec & (free_vec - 1'b1)) != {ENTRIES{1'b0}});
+          c_sched_wr_withdrawn : cover (u_sched.sched_cmd_valid_q && u_sched.sched_cmd_wr_held);
         end
       end
     end

@@ -55,6 +55,7 @@ module pdm_formal_sched_head #(
     input wire [       15:0] ref_block,
     input wire [        1:0] ref_urgent,
     input wire               dfi_sched_accept,
+    input wire [        1:0] wr_hold,
     input wire               other_valid,
     input wire [        3:0] other_cmd,
     input wire               other_rank,
@@ -134,6 +135,7 @@ module pdm_formal_sched_head #(
       .ref_block       (ref_block),
       .ref_urgent      (ref_urgent),
       .dfi_sched_accept(dfi_sched_accept),
+      .wr_hold         (wr_hold),
       .other_valid     (other_valid),
       .other_cmd       (other_cmd),
       .other_rank      (other_rank),
@@ -279,12 +281,14 @@ module pdm_formal_sched_head #(
   wire [ENTRIES-1:0] win_rival_vec;
   wire [ENTRIES-1:0] withdrawn_vec;
   wire [ENTRIES-1:0] rank_kept_vec;
+  wire [ENTRIES-1:0] held_turn_vec;
 
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_head
       localparam [INDEX_W-1:0] INDEX = e;
       wire [       3:0] head_id = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+ID_LSB+:4];
       wire              head_write = (u_starve.u_env.u_sched.sched_phase_q[2*e+:2] == PH_WR);
+      wire              wr_held = head_write && wr_hold[head_id[3]];
       wire              settled = head[e] && (run_q[e] >= LAG - 1);
       wire [ADDR_W-1:0] addr = u_starve.u_env.u_sched.sched_addr_q[ADDR_W*e+:ADDR_W];
       wire              col = issue && ((cmd == PDM_CMD_RD) || (cmd == PDM_CMD_WR));
@@ -321,8 +325,9 @@ module pdm_formal_sched_head #(
         end
       end
 
-      // Head rank: once the settled head has hit its row for three cycles, no
-      // other entry's column command to the other rank is accepted
+      // Head rank: from the third cycle in which the settled head hits its row
+      // with its WR not held, no other entry's column command to the other
+      // rank is accepted
       reg [2:0] hit_run_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -331,7 +336,7 @@ module pdm_formal_sched_head #(
         end else begin
           hit_run_q <= {
             hit_run_q[1:0],
-            u_starve.bank_open_q[head_id] && (u_starve.bank_row_q[head_id] == addr[5])
+            u_starve.bank_open_q[head_id] && (u_starve.bank_row_q[head_id] == addr[5]) && !wr_held
           };
         end
       end
@@ -361,9 +366,9 @@ module pdm_formal_sched_head #(
       // Step 3: from a cycle in which the settled head's needed permit is up,
       // its command is accepted within STEP counted cycles. The count ends at
       // that accept and at every cycle charged elsewhere: a hold of its bank
-      // or rank, a refresh command in the slot, a withdrawal by refresh or by
-      // a column hold, a command of an older urgent entry, and an uncounted
-      // cycle.
+      // or rank, a write hold of its rank while it needs its WR, a refresh
+      // command in the slot, a withdrawal by refresh or by a column hold, a
+      // command of an older urgent entry, and an uncounted cycle.
       wire [ENTRIES-1:0] older_named;
 
       for (f = 0; f < ENTRIES; f = f + 1) begin : g_older_named
@@ -374,8 +379,8 @@ module pdm_formal_sched_head #(
       wire hit = open && (u_starve.bank_row_q[head_id] == addr[5]);
       wire need_up = hit ? u_starve.col_ready[head_id] :
           open ? u_starve.pre_ready[head_id] : u_starve.act_ready[head_id];
-      wire step_end = !head[e] || named[e] || held || ref_slot || ref_withdrawn || head_withdrawn ||
-          (older_named != {ENTRIES{1'b0}}) || !counted;
+      wire step_end = !head[e] || named[e] || held || (hit && wr_held) || ref_slot ||
+          ref_withdrawn || head_withdrawn || (older_named != {ENTRIES{1'b0}}) || !counted;
       reg step_on_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -399,7 +404,8 @@ module pdm_formal_sched_head #(
 
       // Stage 1: a settled head forms the candidate of the command it needs
       // once that command's permit is up and no accept of this cycle or the
-      // last masks its bank, its rank or, for a column command, the bus
+      // last masks its bank, its rank or, for a column command, the bus. A
+      // held WR forms none.
       wire col_need = hit;
       wire act_need = !open;
       wire pre_need = open && !hit;
@@ -413,7 +419,7 @@ module pdm_formal_sched_head #(
       wire pre_cand = u_starve.u_env.u_sched.u_pick.pick_pre_s1[e];
 
       wire quiet = !first && rst_n && stays && bank_quiet && rank_quiet;
-      wire col_due = quiet && col_need && u_starve.col_ready[head_id] && bus_quiet;
+      wire col_due = quiet && col_need && !wr_held && u_starve.col_ready[head_id] && bus_quiet;
       wire act_due = quiet && act_need && u_starve.act_ready[head_id] && act_quiet;
       wire pre_due = quiet && pre_need && u_starve.pre_ready[head_id];
 
@@ -502,6 +508,36 @@ module pdm_formal_sched_head #(
       assign pre_due_vec[e] = pre_due;
       assign win_rival_vec[e] = win_due && (rival != {ENTRIES{1'b0}});
 
+      // Held WR that misses its row, turns the bus from reads with no other
+      // write able to move, has its ACT accepted during the hold and its WR
+      // after it
+      wire entry_rank = addr[ID_LSB+3];
+      wire dir_turn = !u_starve.u_env.u_sched.u_pick.pick_dir_write &&
+          u_starve.u_env.u_sched.u_pick.pick_dir_d;
+      wire turn = u_starve.u_env.u_sched.u_pick.pick_row_wait_s1[e] && dir_turn &&
+          !u_starve.u_env.u_sched.u_pick.pick_any_wr &&
+          (u_starve.u_env.u_sched.u_pick.pick_urgent_ok == {ENTRIES{1'b0}});
+      reg turned_q;
+      reg opened_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          turned_q <= 1'b0;
+          opened_q <= 1'b0;
+        end else if (u_starve.u_env.g_shadow[e].adm_here) begin
+          turned_q <= 1'b0;
+          opened_q <= 1'b0;
+        end else begin
+          if (turn) begin
+            turned_q <= 1'b1;
+          end
+          if (turned_q && named[e] && (cmd == PDM_CMD_ACT) && wr_hold[entry_rank]) begin
+            opened_q <= 1'b1;
+          end
+        end
+      end
+
+      assign held_turn_vec[e] = opened_q && named[e] && (cmd == PDM_CMD_WR);
       assign prog_long_vec[e] = head[e] && (step_q >= STEP / 3);
       assign miss_issue_vec[e] = head[e] && named[e] && (cmd == PDM_CMD_PRE);
       assign ref_step_vec[e] = head[e] && (step_q != {CNT_W{1'b0}}) && cmd_valid_q &&
@@ -527,6 +563,7 @@ module pdm_formal_sched_head #(
           c_sched_head_win_rival : cover (|win_rival_vec);
           c_sched_head_same_bank : cover (|same_bank_vec);
           c_sched_head_rank_kept : cover (|rank_kept_vec);
+          c_sched_held_wr_turn : cover (|held_turn_vec);
         end
       end
     end

@@ -61,6 +61,7 @@ module pdm_formal_sched_starve #(
     input wire [       15:0] ref_block,
     input wire [        1:0] ref_urgent,
     input wire               dfi_sched_accept,
+    input wire [        1:0] wr_hold,
     input wire               other_valid,
     input wire [        3:0] other_cmd,
     input wire               other_rank,
@@ -210,6 +211,7 @@ module pdm_formal_sched_starve #(
       .ref_block       (ref_block),
       .ref_urgent      (ref_urgent),
       .dfi_sched_accept(dfi_sched_accept),
+      .wr_hold         (wr_hold),
       .other_valid     (other_valid),
       .other_cmd       (other_cmd),
       .other_rank      (other_rank),
@@ -421,6 +423,8 @@ module pdm_formal_sched_starve #(
         end
       end
 
+      // BOUND has no term for a WR hold, and wr_hold is free, so this check
+      // needs wr_hold tied low
       always @(*) begin
         if (!first && rst_n && due && CHECK_BOUND) begin
           a_sched_starve : assert (wait_q[e] <= BOUND);
