@@ -19,9 +19,9 @@ ROOT = HERE.parents[1]
 # Proof, property, unit and size. Mode, depth and engine come from the .sby
 # file, so the table cannot drift from what ran. A cover run passes only when
 # every cover statement of its harness is reached.
-SCHED_SIZE = "10 entries (2 host, 8 channel)"
+SCHED_SIZE = "10 entries (2 host, 8 channel), free WR hold per rank"
 STARVE_SIZE = ("4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, "
-               "SCHED_STARVE up to 3")
+               "SCHED_STARVE up to 3, free WR hold per rank")
 TAGS_SIZE = "16 lines (full size)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
@@ -57,9 +57,9 @@ WEIGHT = {
 }
 
 PROOFS = [
-    ("sched_noloss", "scheduler entries neither lost nor duplicated",
+    ("sched_noloss", "scheduler entries neither lost nor duplicated, no WR to a held rank",
      "pdm_sched", SCHED_SIZE),
-    ("sched_reach", "scheduler harness reaches reuse and every release",
+    ("sched_reach", "scheduler harness reaches reuse, every release and a WR withdrawn by its hold",
      "pdm_sched", SCHED_SIZE),
     ("sched_starve",
      "scheduler entries urgent within SCHED_STARVE in age order, blockers older",
@@ -67,13 +67,16 @@ PROOFS = [
     ("sched_starve_reach", "starvation harness reaches an urgent head and a long wait",
      "pdm_sched", STARVE_SIZE),
     ("sched_head",
-     "scheduler head as described, keeps bank and direction, wins its pick, gives way",
+     "scheduler head as described, keeps bank and direction, wins its pick, gives way, "
+     "a held WR exempt from its candidate and the rank mask",
      "pdm_sched", STARVE_SIZE),
     ("sched_head_step",
-     "scheduler head's command accepted within 12 counted cycles of its permit",
+     "scheduler head's command accepted within 12 counted cycles of its permit, "
+     "count ended while its WR is held",
      "pdm_sched", STARVE_SIZE),
     ("sched_head_reach",
-     "head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule",
+     "head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, "
+     "a held WR turned to and accepted",
      "pdm_sched", STARVE_SIZE),
     ("timing", "timing permits rise within their longest rule, never before the shortest, "
      "fall only at a command", "pdm_timing", TIMING_SIZE),
