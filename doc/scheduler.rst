@@ -785,11 +785,13 @@ unproven are listed in the following table.
           blockers older
    3      head as defined, its bank and bus direction     ``sched_head``            ``pdm_sched``     unbounded (k 5)
           kept, the other rank's column commands kept
-          off while it hits its row, its candidate once
-          its permit is up, its stage 2 win, and it gives
-          way two cycles after its final command
+          off while it hits its row with its WR not
+          held, its candidate once its permit is up
+          (none for a held WR), its stage 2 win, and it
+          gives way two cycles after its final command
    3      head's command accepted within 12 counted       ``sched_head_step``       ``pdm_sched``     unbounded (k 11)
-          cycles of a cycle in which its permit is up
+          cycles of a cycle in which its permit is up,
+          with no count while the WR it needs is held
    3      a permit rises within the longest rule from     ``timing``                ``pdm_timing``    unbounded (k 10)
           the last command that clears it, is never up
           before the shortest, and falls only after such
@@ -824,8 +826,8 @@ unproven are listed in the following table.
           its last MRR, a ZQSTART only on a ZQ due not
           yet spent, a ZQLATCH only after a ZQSTART
           (``V``)
-   7, 9   drift tracking commands and WR holds (``V``,    none                      ``pdm_dqdrift``,  not proven
-          ``W_u``, ``X_d``)                                                         ``pdm_dfi``
+   7, 9   drift tracking commands and the length of WR    none                      ``pdm_dqdrift``,  not proven
+          holds (``V``, ``W_u``, ``X_d``)                                           ``pdm_dfi``
    8      every victim copy owed by a sector write since  ``ecc_tags_copy``         ``pdm_ecc_tags``  unbounded (k 3)
           the line's last copy, eviction or invalidation
    8      at most ``P`` victim copies within one head     none                      ``pdm_ecc_tags``  not proven
@@ -834,24 +836,33 @@ unproven are listed in the following table.
                                                                                                       only
    =====  ==============================================  ========================  ================  ======================
 
-The scheduler proofs run on four entries (two host, two channel) with one
-rank bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most
-3, and merge, fill and copy latencies of 2. They run on the scheduler with
-the held head command, which no harness asserts by itself. The step proof
-relies on it only through the design. Because every rule has one spacing in
-these proofs, tCCD is never below tRTRS there, and the step proof alone would
-not show a head passed over by column commands of the other rank. That case
-rests on the rank mask that ``sched_head`` proves and is run in simulation by
-the unit case ``head_rank_pass``. The timing permits of these proofs
-are free inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
+The scheduler proofs run on four entries (two host, two channel) with one rank
+bit, one bank bit, one row bit and one column bit, SCHED_STARVE at most 3, and
+merge, fill and copy latencies of 2. Each rank's ``dfi_wr_hold`` bit is a free
+input in every cycle of every scheduler proof, the no-loss and withdrawal
+proofs included. The proofs therefore hold for every WR hold that the
+interface specification allows, the unbounded hold after a drift limit among
+them, and they assume no bound on a hold. A held WR is exempt only where the
+pick exempts it. It forms no column candidate, and while the head's WR is held
+the other rank's column commands are not kept off. The cover run
+``sched_head_reach`` reaches a held WR that misses its row and turns the bus
+from reads when no read can move, has its ACT accepted during the hold, and
+has its WR accepted after the hold. The proofs run on the scheduler with the
+held head command, which no harness asserts by itself. The step proof relies
+on it only through the design. Because every rule has one spacing in these
+proofs, tCCD is never below tRTRS there, and the step proof alone would not
+show a head passed over by column commands of the other rank. That case rests
+on the rank mask that ``sched_head`` proves and is run in simulation by the
+unit case ``head_rank_pass``. The timing permits of these proofs are free
+inputs under the permit contract that ``timing`` proves on ``pdm_timing``,
 with every rule given one spacing, so that a permit is low for at most 2
-cycles after a command that clears it. At one spacing the contract's floor
-and rise coincide, and the permits are exactly those of the timing engine
-with every spacing register at 5 and no derating. ``timing`` itself runs on
-the whole engine with every spacing register at most 7 and DERATE at most 3,
-commands of every kind (MPC commands of every operation among them) to
-every bank, and the permits of bank 0 of each rank, which stand for the
-other banks because every bank is the same logic.
+cycles after a command that clears it. At one spacing the contract's floor and
+rise coincide, and the permits are exactly those of the timing engine with
+every spacing register at 5 and no derating. ``timing`` itself runs on the
+whole engine with every spacing register at most 7 and DERATE at most 3,
+commands of every kind (MPC commands of every operation among them) to every
+bank, and the permits of bank 0 of each rank, which stand for the other banks
+because every bank is the same logic.
 Its rise is measured from the last command that clears the permit and
 reaches the longest rule that holds the permit back, with DERATE added to
 the derated rules. That is ``T_x`` of the terms table for a command of the
@@ -866,8 +877,9 @@ head, in its third cycle as head, has the permit of the command it needs
 that command is accepted and in every cycle that the bound charges to
 another step: a refresh hold of the head's bank or rank, a refresh command
 in the slot, a pick withdrawn because refresh claimed its bank or rank after
-it was made (steps 5 to 7), a column hold that withdraws the head's command
-and a command of an older urgent entry (step 8), and an uncounted cycle. The
+it was made (steps 5 to 7), a WR hold of the head's rank while the head
+needs its WR (step 7), a column hold that withdraws the head's command and a
+command of an older urgent entry (step 8), and an uncounted cycle. The
 count never exceeds 12 at the harness figures, well below ``S_x`` with every
 spacing register at 5 (21 cycles for a PRE and 36 for an ACT or a column
 command). The step proof says nothing of how often these cycles recur,
