@@ -218,6 +218,10 @@ CASES = [
     ("test_dqseq",      "dqseq_debt_failed_all_bank_target",      [], None),
     ("test_dqseq",      "dqseq_init_after_init_fail",             [], None),
     ("test_dqseq",      "dqseq_init_after_init_fail_sp1",         [], None),
+    ("test_dqrules",    "dqrules_trained_vref_dq_in_slots",       [], None),
+    ("test_dqrules",    "dqrules_limit_holds_writes",             [], None),
+    ("test_dqrules",    "dqrules_limit_after_switch_retrains",    [], None),
+    ("test_dqrules",    "dqrules_retrain_refusals",               [], None),
 ]
 
 # -----------------------------------------------------------------------------
