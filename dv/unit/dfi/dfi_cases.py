@@ -140,6 +140,13 @@ class ErrorSource:
                 sum(c << (8 * w) for w, c in enumerate(checks)))
 
 
+def error_scenario(seed, mix, kind=None, **options):
+    """A scenario and an error source drawing on one seeded generator."""
+    rng = random.Random(seed)
+    errors = ErrorSource(rng, mix)
+    return rng, errors, (kind or Scenario)(rng, **options)
+
+
 def decode_line(data, checks):
     """Model decode of a line: corrected words, kinds and syndromes."""
     results = [ecc.decode(word, (checks >> (8 * w)) & 0xFF)
@@ -515,16 +522,12 @@ class Scenario:
 # -----------------------------------------------------------------------------
 # Run a scenario and compare every stream
 # -----------------------------------------------------------------------------
-async def run(dut, scenario, needs):
-    # Every case names the streams it must exercise, so none passes empty.
-    for stream in needs:
-        planned = scenario.wr_bursts if stream == "wr" else scenario.expect[stream]
-        assert planned, f"no {stream} events planned"
+async def reset_with_clock(dut, write_latency):
     # The asynchronous reset flops react only to an edge of rst_n, so it falls
     # once before the first clock edge.
     for name in INPUTS:
         getattr(dut, name).value = 0
-    dut.cfg_wl.value = WRITE_LATENCY
+    dut.cfg_wl.value = write_latency
     dut.rst_n.value = 1
     dut.clk.value = 0
     await Timer(2, unit="ns")
@@ -533,6 +536,14 @@ async def run(dut, scenario, needs):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
+
+
+async def run(dut, scenario, needs):
+    # Every case names the streams it must exercise, so none passes empty.
+    for stream in needs:
+        planned = scenario.wr_bursts if stream == "wr" else scenario.expect[stream]
+        assert planned, f"no {stream} events planned"
+    await reset_with_clock(dut, WRITE_LATENCY)
 
     cycles = scenario.end + 40
     samples = []
@@ -585,9 +596,7 @@ async def dfi_encode_writes(dut):
 
 @cocotb.test()
 async def dfi_decode_reads(dut):
-    rng = random.Random(12)
-    errors = ErrorSource(rng, ["none", "one", "one", "two", "poison"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(12, ["none", "one", "one", "two", "poison"])
     for _ in range(48):
         scenario.read(errors)
     assert errors.single_used == set(range(72)), "not every bit position was flipped"
@@ -597,9 +606,7 @@ async def dfi_decode_reads(dut):
 
 @cocotb.test()
 async def dfi_poison_reads(dut):
-    rng = random.Random(13)
-    errors = ErrorSource(rng, ["poison"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(13, ["poison"])
     for _ in range(8):
         scenario.read(errors)
     assert all(item[-1] == 1 for item in scenario.expect["ret"]), "poison must decode as UE"
@@ -608,9 +615,7 @@ async def dfi_poison_reads(dut):
 
 @cocotb.test()
 async def dfi_rmw_merge(dut):
-    rng = random.Random(14)
-    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(14, ["none", "none", "one", "two", "poison"])
     for _ in range(40):
         scenario.rmw(errors)
     await run(dut, scenario, ("ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr"))
@@ -620,9 +625,7 @@ async def dfi_rmw_merge(dut):
 async def dfi_rmw_covered_errors(dut):
     # Every word uncorrectable, so words fully covered by the strobes must be
     # rewritten clean and every other word poisoned.
-    rng = random.Random(15)
-    errors = ErrorSource(rng, ["two", "poison"])
-    scenario = Scenario(rng)
+    rng, errors, scenario = error_scenario(15, ["two", "poison"])
     for _ in range(24):
         strb = 0
         for word in range(8):
@@ -657,9 +660,7 @@ async def dfi_scrub_lines(dut):
 @cocotb.test()
 async def dfi_scrub_clean(dut):
     # No error anywhere, so no scrub writes and every one gives back its pin
-    rng = random.Random(32)
-    errors = ErrorSource(rng, ["none"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(32, ["none"])
     for _ in range(16):
         assert scenario.scrub(errors) == (0, 0)
     assert not scenario.wr_bursts
@@ -669,9 +670,7 @@ async def dfi_scrub_clean(dut):
 @cocotb.test()
 async def dfi_scrub_uncorrectable_only(dut):
     # Only uncorrectable words, which a scrub reports and leaves unwritten
-    rng = random.Random(33)
-    errors = ErrorSource(rng, ["none", "two", "poison"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(33, ["none", "two", "poison"])
     for _ in range(16):
         fixed, uncorr = scenario.scrub(errors)
         assert not fixed
@@ -682,9 +681,7 @@ async def dfi_scrub_uncorrectable_only(dut):
 @cocotb.test()
 async def dfi_scrub_mixed_traffic(dut):
     # Scrubs between reads, writes, RMWs, fills and write-backs
-    rng = random.Random(34)
-    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(34, ["none", "none", "one", "two", "poison"])
     scenario.traffic(errors, 80, ["read", "write", "rmw", "fill", "wb", "scrub", "scrub"])
     await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "merge", "ce", "ue", "wr", "poison",
                               "scrub_done", "unpin"))
@@ -708,9 +705,7 @@ async def dfi_writeback_lines(dut):
 
 @cocotb.test()
 async def dfi_mixed_ecc_traffic(dut):
-    rng = random.Random(18)
-    errors = ErrorSource(rng, ["none", "none", "one", "two"])
-    scenario = Scenario(rng)
+    _, errors, scenario = error_scenario(18, ["none", "none", "one", "two"])
     scenario.traffic(errors, 160,
                      ["read", "read", "write", "rmw", "rmw", "fill", "wbpart", "wbfull"])
     await run(dut, scenario, ("ret", "ecc_rd", "ecc_wr", "fill", "merge", "ce", "ue", "wr"))
@@ -719,9 +714,7 @@ async def dfi_mixed_ecc_traffic(dut):
 @cocotb.test()
 async def dfi_ecc_off_plain(dut):
     # ECC off: raw data one cycle after the PHY, no check bytes, no reports.
-    rng = random.Random(19)
-    errors = ErrorSource(rng, ["none", "one", "two"])
-    scenario = Scenario(rng, ecc_on=False)
+    _, errors, scenario = error_scenario(19, ["none", "one", "two"], ecc_on=False)
     scenario.traffic(errors, 60, ["read", "write", "rmw"])
     assert not scenario.expect["ecc_rd"] and not scenario.expect["ecc_wr"]
     await run(dut, scenario, ("ret", "merge", "wr"))
@@ -734,6 +727,68 @@ BANK_CMDS = (CMD_ACT, CMD_PRE, CMD_REFPB)
 # Commands of the direct sequencer path, training entry and exit included
 SEQ_CMDS = (CMD_MRW, CMD_PREA, CMD_CBTENTER, CMD_CBTEXIT)
 BUSY_SLACK = 2
+
+
+def offer_refresh(scenario, offer, cycle, share):
+    rng = scenario.rng
+    if rng.random() < share:
+        urgent = rng.getrandbits(1)
+        offer["ref"] = dict(cmd=rng.choice((CMD_REFPB, CMD_MRW, CMD_PREA, CMD_ZQSTART)),
+                            rank=rng.getrandbits(1), bank=rng.getrandbits(3), row=0,
+                            mrf=rng.randrange(8), mrv=rng.getrandbits(8), urgent=urgent)
+        scenario._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=urgent,
+                      ref_cmd=offer["ref"]["cmd"], ref_cmd_rank=offer["ref"]["rank"],
+                      ref_cmd_bank=offer["ref"]["bank"], ref_cmd_mrf=offer["ref"]["mrf"],
+                      ref_cmd_mrv=offer["ref"]["mrv"])
+
+
+def offer_scheduler(scenario, offer, cycle, share):
+    rng = scenario.rng
+    if rng.random() < share:
+        offer["sched"] = dict(cmd=rng.choice((CMD_ACT, CMD_PRE)), rank=rng.getrandbits(1),
+                              bank=rng.getrandbits(3), row=rng.getrandbits(16), mrf=0, mrv=0)
+        scenario._set(cycle, sched_cmd_valid=1, sched_cmd=offer["sched"]["cmd"],
+                      sched_cmd_rank=offer["sched"]["rank"],
+                      sched_cmd_bank=offer["sched"]["bank"],
+                      sched_cmd_row=offer["sched"]["row"],
+                      sched_cmd_col=rng.getrandbits(5), sched_cmd_entry=rng.randrange(24))
+
+
+def accepted_source(offer):
+    """Source accepted from one cycle's offers: sequencer, urgent refresh,
+    tracker, scheduler, then other refresh."""
+    ref = offer.get("ref")
+    if "seq" in offer:
+        return "seq"
+    if ref is not None and ref["urgent"]:
+        return "ref"
+    if "drift" in offer:
+        return "drift"
+    if "sched" in offer:
+        return "sched"
+    if ref is not None:
+        return "ref"
+    return None
+
+
+def plan_load_and_training(scenario, cycle, loads, training, rank):
+    """Random timing loads, and training of one rank switched on and off."""
+    rng = scenario.rng
+    if cycle > 2 and rng.random() < 0.03:
+        scenario._set(cycle, fsw_tim_load=1)
+        loads.add(cycle)
+    if cycle > 4 and rng.random() < 0.04:
+        training = not training
+        rank = rng.getrandbits(1)
+    return training, rank
+
+
+def check_training_counts(dut, loads, counts, errors):
+    dut._log.info(f"training cycles per rank and loads while training: {dict(counts)}")
+    assert len(loads) > 40
+    assert min(counts["rank0"], counts["rank1"]) > 300, dict(counts)
+    assert counts["load while training"] > 5, dict(counts)
+    assert not errors, "\n".join(errors[:10])
 
 
 def source_plan(scenario, first, last):
@@ -750,34 +805,9 @@ def source_plan(scenario, first, last):
             scenario._set(cycle, seq_cmd_valid=1, seq_cmd=offer["seq"]["cmd"],
                           seq_cmd_rank=offer["seq"]["rank"], seq_cmd_mrf=offer["seq"]["mrf"],
                           seq_cmd_mrv=offer["seq"]["mrv"])
-        if rng.random() < 0.4:
-            urgent = rng.getrandbits(1)
-            offer["ref"] = dict(cmd=rng.choice((CMD_REFPB, CMD_MRW, CMD_PREA, CMD_ZQSTART)),
-                                rank=rng.getrandbits(1), bank=rng.getrandbits(3), row=0,
-                                mrf=rng.randrange(8), mrv=rng.getrandbits(8), urgent=urgent)
-            scenario._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=urgent,
-                          ref_cmd=offer["ref"]["cmd"], ref_cmd_rank=offer["ref"]["rank"],
-                          ref_cmd_bank=offer["ref"]["bank"], ref_cmd_mrf=offer["ref"]["mrf"],
-                          ref_cmd_mrv=offer["ref"]["mrv"])
-        if rng.random() < 0.5:
-            offer["sched"] = dict(cmd=rng.choice((CMD_ACT, CMD_PRE)), rank=rng.getrandbits(1),
-                                  bank=rng.getrandbits(3), row=rng.getrandbits(16), mrf=0, mrv=0)
-            scenario._set(cycle, sched_cmd_valid=1, sched_cmd=offer["sched"]["cmd"],
-                          sched_cmd_rank=offer["sched"]["rank"],
-                          sched_cmd_bank=offer["sched"]["bank"],
-                          sched_cmd_row=offer["sched"]["row"],
-                          sched_cmd_col=rng.getrandbits(5), sched_cmd_entry=rng.randrange(24))
-        ref = offer.get("ref")
-        if "seq" in offer:
-            pick = "seq"
-        elif ref is not None and ref["urgent"]:
-            pick = "ref"
-        elif "sched" in offer:
-            pick = "sched"
-        elif ref is not None:
-            pick = "ref"
-        else:
-            pick = None
+        offer_refresh(scenario, offer, cycle, 0.4)
+        offer_scheduler(scenario, offer, cycle, 0.5)
+        pick = accepted_source(offer)
         chosen[cycle] = (pick, offer.get(pick))
     return chosen
 
@@ -870,12 +900,7 @@ async def dfi_ca_delay_training(dut):
     rank = 0
     for cycle in range(0, 3000):
         scenario._set(cycle, cfg_ca_delay=rng.getrandbits(12))
-        if cycle > 2 and rng.random() < 0.03:
-            scenario._set(cycle, fsw_tim_load=1)
-            loads.add(cycle)
-        if cycle > 4 and rng.random() < 0.04:
-            training = not training
-            rank = rng.getrandbits(1)
+        training, rank = plan_load_and_training(scenario, cycle, loads, training, rank)
         if training:
             scenario._set(cycle, cat_delay_valid=1, fsw_cat_rank=rank,
                           cat_delay=rng.getrandbits(6) if rng.random() < 0.3 else cycle % 64)
@@ -900,11 +925,7 @@ async def dfi_ca_delay_training(dut):
             counts[f"rank{planned['fsw_cat_rank']}"] += 1
             counts["load while training"] += cycle in loads
         taps = tuple(taps)
-    dut._log.info(f"training cycles per rank and loads while training: {dict(counts)}")
-    assert len(loads) > 40
-    assert min(counts["rank0"], counts["rank1"]) > 300, dict(counts)
-    assert counts["load while training"] > 5, dict(counts)
-    assert not errors, "\n".join(errors[:10])
+    check_training_counts(dut, loads, counts, errors)
 
 
 @cocotb.test()
@@ -944,9 +965,7 @@ async def dfi_rmw_merge_idle_bus(dut):
     # Each merge falls while the admission bus is idle, and the idle bus
     # carries random entry, beat, data and strobes. Only the valids qualify
     # these fields, so the check bytes of every merged line must still match.
-    rng = random.Random(16)
-    errors = ErrorSource(rng, ["none", "none", "one", "two", "poison"])
-    scenario = Scenario(rng)
+    rng, errors, scenario = error_scenario(16, ["none", "none", "one", "two", "poison"])
     for _ in range(32):
         scenario.rmw(errors)
         quiet = max(scenario.rd_next, scenario.wr_next, scenario.adm_next,
@@ -1083,9 +1102,7 @@ async def dfi_mpc_fifo_writes(dut):
 async def dfi_mpc_train_reads(dut):
     # RDDQ_CAL and RD_FIFO among ECC reads with errors: their beats reach only
     # the trainer output, and no report, return, fill or merge comes of them.
-    rng = random.Random(32)
-    errors = ErrorSource(rng, ["none", "one", "two"])
-    scenario = TrainScenario(rng)
+    rng, errors, scenario = error_scenario(32, ["none", "one", "two"], TrainScenario)
     for _ in range(80):
         choice = rng.random()
         if choice < 0.45:
@@ -1104,9 +1121,7 @@ async def dfi_mpc_train_reads(dut):
 async def dfi_mrr_sources(dut):
     # Refresh and tracker MRRs interleaved: every response carries the source
     # of its MRR, in MRR order.
-    rng = random.Random(33)
-    errors = ErrorSource(rng, ["none"])
-    scenario = TrainScenario(rng)
+    rng, errors, scenario = error_scenario(33, ["none"], TrainScenario)
     for _ in range(150):
         if rng.random() < 0.8:
             scenario.mrr_source(rng.getrandbits(1))
@@ -1137,42 +1152,15 @@ def tracker_plan(scenario, first, last):
                                 mrv=rng.getrandbits(8))
             scenario._set(cycle, seq_cmd_valid=1, seq_cmd=cmd, seq_cmd_rank=offer["seq"]["rank"],
                           seq_cmd_mrf=mrf, seq_cmd_mrv=offer["seq"]["mrv"])
-        if rng.random() < 0.3:
-            urgent = rng.getrandbits(1)
-            offer["ref"] = dict(cmd=rng.choice((CMD_REFPB, CMD_MRW, CMD_PREA, CMD_ZQSTART)),
-                                rank=rng.getrandbits(1), bank=rng.getrandbits(3), row=0,
-                                mrf=rng.randrange(8), mrv=rng.getrandbits(8), urgent=urgent)
-            scenario._set(cycle, ref_cmd_valid=1, ref_cmd_urgent=urgent,
-                          ref_cmd=offer["ref"]["cmd"], ref_cmd_rank=offer["ref"]["rank"],
-                          ref_cmd_bank=offer["ref"]["bank"], ref_cmd_mrf=offer["ref"]["mrf"],
-                          ref_cmd_mrv=offer["ref"]["mrv"])
-        if rng.random() < 0.35:
-            offer["sched"] = dict(cmd=rng.choice((CMD_ACT, CMD_PRE)), rank=rng.getrandbits(1),
-                                  bank=rng.getrandbits(3), row=rng.getrandbits(16), mrf=0, mrv=0)
-            scenario._set(cycle, sched_cmd_valid=1, sched_cmd=offer["sched"]["cmd"],
-                          sched_cmd_rank=offer["sched"]["rank"],
-                          sched_cmd_bank=offer["sched"]["bank"],
-                          sched_cmd_row=offer["sched"]["row"],
-                          sched_cmd_col=rng.getrandbits(5), sched_cmd_entry=rng.randrange(24))
+        offer_refresh(scenario, offer, cycle, 0.3)
+        offer_scheduler(scenario, offer, cycle, 0.35)
         if rng.random() < 0.5:
             cmd, mrf = rng.choice(DRIFT_CMDS[:2])
             offer["drift"] = dict(cmd=cmd, rank=rng.getrandbits(1), bank=0, row=0, mrf=mrf,
                                   mrv=0)
             scenario._set(cycle, drift_cmd_valid=1, drift_cmd=cmd,
                           drift_cmd_rank=offer["drift"]["rank"], drift_cmd_mrf=mrf)
-        ref = offer.get("ref")
-        if "seq" in offer:
-            pick = "seq"
-        elif ref is not None and ref["urgent"]:
-            pick = "ref"
-        elif "drift" in offer:
-            pick = "drift"
-        elif "sched" in offer:
-            pick = "sched"
-        elif ref is not None:
-            pick = "ref"
-        else:
-            pick = None
+        pick = accepted_source(offer)
         chosen[cycle] = (pick, offer.get(pick))
     return chosen
 
@@ -1227,12 +1215,7 @@ async def dfi_lane_delays(dut):
     for cycle in range(0, 3000):
         values = {cfg: rng.getrandbits(2 * width) for _, cfg, _, _, width in LANE_PORTS}
         scenario._set(cycle, **values)
-        if cycle > 2 and rng.random() < 0.03:
-            scenario._set(cycle, fsw_tim_load=1)
-            loads.add(cycle)
-        if cycle > 4 and rng.random() < 0.04:
-            training = not training
-            rank = rng.getrandbits(1)
+        training, rank = plan_load_and_training(scenario, cycle, loads, training, rank)
         fields = {dqt: rng.getrandbits(width) for _, _, dqt, _, width in LANE_PORTS}
         if training:
             scenario._set(cycle, dqt_lane_valid=1, fsw_dqt_rank=rank, **fields)
@@ -1260,11 +1243,7 @@ async def dfi_lane_delays(dut):
         if planned.get("dqt_lane_valid", 0):
             counts[f"rank{planned['fsw_dqt_rank']}"] += 1
             counts["load while training"] += cycle in loads
-    dut._log.info(f"training cycles per rank and loads while training: {dict(counts)}")
-    assert len(loads) > 40
-    assert min(counts["rank0"], counts["rank1"]) > 300, dict(counts)
-    assert counts["load while training"] > 5, dict(counts)
-    assert not errors, "\n".join(errors[:10])
+    check_training_counts(dut, loads, counts, errors)
 
 
 # -----------------------------------------------------------------------------
@@ -1304,18 +1283,7 @@ class WindowBench:
             self.errors.append(f"cycle {self.cycle}: {text}")
 
     async def start(self):
-        dut = self.dut
-        for name in INPUTS:
-            getattr(dut, name).value = 0
-        dut.cfg_wl.value = self.wl
-        dut.rst_n.value = 1
-        dut.clk.value = 0
-        await Timer(2, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(2, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
+        await reset_with_clock(self.dut, self.wl)
         await self.load()
 
     def hold(self, rank, drive=None):
