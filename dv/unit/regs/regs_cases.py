@@ -486,12 +486,60 @@ class RegsEnv:
 
 
 # -----------------------------------------------------------------------------
+# Steps shared by the cases
+# -----------------------------------------------------------------------------
+async def started_env(dut, watchdog=200_000):
+    env = RegsEnv(dut)
+    await env.start(watchdog)
+    return env
+
+
+async def settle(dut):
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+
+
+async def write_in_cycle_of(env, addr, data, drive, release):
+    """Start a write and call drive in the falling edge before its access
+    cycle ends, so that the inputs and the write meet in one cycle."""
+    dut = env.dut
+    env.apb.write_nowait(addr, data)
+    while True:
+        await settle(dut)
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+            break
+    await FallingEdge(dut.clk)
+    drive()
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    release()
+    await env.apb.wait()
+
+
+async def expect_irq_line(env, want, what):
+    await settle(env.dut)
+    got = int(env.dut.irq.value)
+    assert got == want, f"{what}: irq {got}, expected {want}"
+
+
+async def check_irq_enable(env, bit, name, mask=True):
+    """irq low with the enable of bit clear, high with it set and low again
+    after the W1C of bit."""
+    if mask:
+        await env.write(0x014, IRQ_ALL & ~bit)
+    await expect_irq_line(env, 0, f"{name} masked")
+    await env.write(0x014, bit)
+    await expect_irq_line(env, 1, f"{name} enabled")
+    await env.write(0x010, bit)
+    await expect_irq_line(env, 0, f"{name} cleared")
+
+
+# -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def regs_reset_values(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     for off, name, kind, reset, _ in GLOBAL:
         await env.expect(off, reset, f"reset {name}")
@@ -527,8 +575,7 @@ async def regs_reset_values(dut):
 
 @cocotb.test()
 async def regs_read_write_masks(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(11)
 
     addresses = sorted(env.model.value)
@@ -553,8 +600,7 @@ async def regs_read_write_masks(dut):
 
 @cocotb.test()
 async def regs_strobes(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(12)
 
     addresses = sorted(env.model.value)
@@ -566,8 +612,7 @@ async def regs_strobes(dut):
 
 @cocotb.test()
 async def regs_unmapped_pslverr(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     mapped = mapped_addresses()
     holes = [a for a in range(0x000, 0x1000, 4) if a not in mapped]
@@ -603,8 +648,7 @@ async def regs_unmapped_pslverr(dut):
 
 @cocotb.test()
 async def regs_init_start(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     await env.write(0x004, 0x0000_0707)
     await ClockCycles(dut.clk, 3)
@@ -632,13 +676,8 @@ async def regs_init_start(dut):
 
 @cocotb.test()
 async def regs_irq_w1c(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
-
-    async def settle():
-        await RisingEdge(clk)
-        await ReadOnly()
 
     async def pulse(signal, value, cycles=1):
         await FallingEdge(clk)
@@ -665,7 +704,7 @@ async def regs_irq_w1c(dut):
     # Enables and the level output
     for enable in range(8):
         await env.write(0x014, enable)
-        await settle()
+        await settle(dut)
         want = 1 if (enable & (IRQ_DECERR | IRQ_MR4)) else 0
         assert int(dut.irq.value) == want, f"irq {int(dut.irq.value)} with enable {enable:#x}"
 
@@ -678,31 +717,26 @@ async def regs_irq_w1c(dut):
     assert int(dut.irq.value) == 1
     await env.write(0x010, 0x7)
     await env.expect(0x010, 0, "clear of all")
-    await settle()
+    await settle(dut)
     assert int(dut.irq.value) == 0
 
     # An event in the cycle of its clear stays raised
     await pulse(dut.port_decerr_valid, 0x1)
-    env.apb.write_nowait(0x010, IRQ_DECERR)
-    while True:
-        await RisingEdge(clk)
-        await ReadOnly()
-        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
-            break
-    await FallingEdge(clk)
-    dut.port_decerr_valid.value = 0x1
-    await RisingEdge(clk)
-    await Timer(1, unit="ns")
-    dut.port_decerr_valid.value = 0
-    await env.apb.wait()
+
+    def drive():
+        dut.port_decerr_valid.value = 0x1
+
+    def release():
+        dut.port_decerr_valid.value = 0
+
+    await write_in_cycle_of(env, 0x010, IRQ_DECERR, drive, release)
     await env.expect(0x010, IRQ_DECERR, "event during its clear")
     assert int(dut.irq.value) == 1
 
 
 @cocotb.test()
 async def regs_decerr_log(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
 
     async def events(valid, addrs, write, cycles=1):
@@ -737,8 +771,7 @@ async def regs_decerr_log(dut):
 
 @cocotb.test()
 async def regs_status_and_mr4(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(13)
 
     for _ in range(40):
@@ -772,8 +805,7 @@ async def regs_status_and_mr4(dut):
 
 @cocotb.test()
 async def regs_set_point_views(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(14)
     clk = dut.clk
 
@@ -858,8 +890,7 @@ def check_fsw_outputs(env, what):
 
 @cocotb.test()
 async def regs_fsw_req(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
     check_fsw_outputs(env, "after reset")
 
@@ -914,8 +945,7 @@ async def regs_fsw_req(dut):
 
 @cocotb.test()
 async def regs_fsw_status(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(16)
 
     await env.expect(0x084, 0, "FSW_STATUS after reset")
@@ -935,13 +965,8 @@ async def regs_fsw_status(dut):
 
 @cocotb.test()
 async def regs_fsw_irq(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
-
-    async def settle():
-        await RisingEdge(clk)
-        await ReadOnly()
 
     async def pulse(names, cycles=1):
         await FallingEdge(clk)
@@ -958,16 +983,16 @@ async def regs_fsw_irq(dut):
         await env.expect(0x010, mask, f"IRQ_STATUS after {name}")
         assert int(dut.irq.value) == 0, f"irq after {name} with every enable clear"
         await env.write(0x014, IRQ_ALL & ~mask)
-        await settle()
+        await settle(dut)
         assert int(dut.irq.value) == 0, f"irq after {name} with only the other enables"
         await env.write(0x014, mask)
-        await settle()
+        await settle(dut)
         assert int(dut.irq.value) == 1, f"irq after {name} with its enable"
         await env.write(0x010, IRQ_ALL & ~mask)
         await env.expect(0x010, mask, f"IRQ_STATUS after clearing the other bits of {name}")
         await env.write(0x010, mask)
         await env.expect(0x010, 0, f"IRQ_STATUS after clearing {name}")
-        await settle()
+        await settle(dut)
         assert int(dut.irq.value) == 0, f"irq after clearing {name}"
         await env.write(0x014, 0)
 
@@ -985,27 +1010,22 @@ async def regs_fsw_irq(dut):
     # An outcome in the cycle of its clear stays raised
     await env.write(0x014, IRQ_FSW_REFUSED)
     await pulse(["fsw_irq_refused"])
-    env.apb.write_nowait(0x010, IRQ_FSW_REFUSED)
-    while True:
-        await RisingEdge(clk)
-        await ReadOnly()
-        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
-            break
-    await FallingEdge(clk)
-    dut.fsw_irq_refused.value = 1
-    await RisingEdge(clk)
-    await Timer(1, unit="ns")
-    dut.fsw_irq_refused.value = 0
-    await env.apb.wait()
+
+    def drive():
+        dut.fsw_irq_refused.value = 1
+
+    def release():
+        dut.fsw_irq_refused.value = 0
+
+    await write_in_cycle_of(env, 0x010, IRQ_FSW_REFUSED, drive, release)
     await env.expect(0x010, IRQ_FSW_REFUSED, "FSW_REFUSED during its clear")
-    await settle()
+    await settle(dut)
     assert int(dut.irq.value) == 1
 
 
 @cocotb.test()
 async def regs_ca_delay_trefi_views(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
     run_sp, tgt_sp = 1, 2
 
@@ -1198,8 +1218,7 @@ class EccDriver:
 
 @cocotb.test()
 async def regs_ecc_reports(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     ecc = EccDriver(env)
     rng = ecc.rng
     keys = [(kind, chan) for kind in ("ce", "ue") for chan in range(2)]
@@ -1252,8 +1271,7 @@ async def regs_ecc_reports(dut):
 
 @cocotb.test()
 async def regs_ecc_irq(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     ecc = EccDriver(env)
     clk = dut.clk
 
@@ -1298,8 +1316,7 @@ async def regs_ecc_irq(dut):
 
 @cocotb.test()
 async def regs_ecc_ctrl(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     assert int(dut.cfg_ecc_en.value) == 0, "cfg_ecc_en after reset"
     await env.write(0x048, 0xFFFF_FFFF)
@@ -1333,8 +1350,7 @@ async def regs_ecc_ctrl(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def regs_cat_start(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
 
     # START gives one pulse, reads zero, and the fields written with it
@@ -1377,8 +1393,7 @@ async def regs_cat_start(dut):
 
 @cocotb.test()
 async def regs_cat_status(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(21)
 
     await env.expect(0x09C, 0, "CAT_STATUS after reset")
@@ -1438,8 +1453,7 @@ async def drive_commit(dut, sp, rank, fail, tap, vref, width):
 
 @cocotb.test()
 async def regs_cat_commit(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(22)
     commit = CommitModel(env)
 
@@ -1486,33 +1500,27 @@ async def regs_cat_commit(dut):
 async def regs_cat_commit_wins(dut):
     """A commit and a software write of the same register in the same cycle:
     the fields the commit writes take its values."""
-    env = RegsEnv(dut)
-    await env.start()
-    clk = dut.clk
+    env = await started_env(dut)
     commit = CommitModel(env)
 
     cases = ((cat_addr(2, 0x0), [0, 0]), (cat_addr(2, 0x8), [0, 1]),
              (sp_addr(2, 0x3C), [0, 0]), (0x080, [1, 0]), (cat_addr(2, 0x4), [0, 0]))
     for addr, fail in cases:
         data = 0xFFFF_FFFF if addr != 0x080 else 0x0000_CF00
-        env.apb.write_nowait(addr, data)
-        while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            if int(dut.apb_psel.value) and int(dut.apb_penable.value):
-                break
-        await FallingEdge(clk)
-        dut.fsw_cat_commit.value = 1
-        dut.fsw_cat_sp.value = 2
-        dut.fsw_cat_rank.value = 1
-        dut.chan_cat_rank_fail.value = fail[0] | (fail[1] << 1)
-        dut.chan_cat_res_tap.value = 0x05 | (0x0A << 6)
-        dut.chan_cat_res_vref.value = 0x11 | (0x22 << 7)
-        dut.chan_cat_res_width.value = 0x03 | (0x04 << 6)
-        await RisingEdge(clk)
-        await Timer(1, unit="ns")
-        dut.fsw_cat_commit.value = 0
-        await env.apb.wait()
+
+        def drive():
+            dut.fsw_cat_commit.value = 1
+            dut.fsw_cat_sp.value = 2
+            dut.fsw_cat_rank.value = 1
+            dut.chan_cat_rank_fail.value = fail[0] | (fail[1] << 1)
+            dut.chan_cat_res_tap.value = 0x05 | (0x0A << 6)
+            dut.chan_cat_res_vref.value = 0x11 | (0x22 << 7)
+            dut.chan_cat_res_width.value = 0x03 | (0x04 << 6)
+
+        def release():
+            dut.fsw_cat_commit.value = 0
+
+        await write_in_cycle_of(env, addr, data, drive, release)
         env.model.write(addr, data)
         commit.apply(2, 1, fail, [0x05, 0x0A], [0x11, 0x22], [0x03, 0x04])
         await env.check_all_stored(f"commit with a software write of {addr:#05x}")
@@ -1520,8 +1528,7 @@ async def regs_cat_commit_wins(dut):
 
 @cocotb.test()
 async def regs_cat_irq(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     clk = dut.clk
 
     for name, bit in CAT_IRQ_INPUTS.items():
@@ -1555,35 +1562,9 @@ async def regs_cat_irq(dut):
 # -----------------------------------------------------------------------------
 # ECC first-error log, poison count, clears and the corrected-count limit
 # -----------------------------------------------------------------------------
-async def write_in_cycle_of(env, addr, data, drive, release):
-    """Start a write and call drive in the falling edge before its access
-    cycle ends, so that the inputs and the write meet in one cycle."""
-    dut = env.dut
-    env.apb.write_nowait(addr, data)
-    while True:
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.apb_psel.value) and int(dut.apb_penable.value):
-            break
-    await FallingEdge(dut.clk)
-    drive()
-    await RisingEdge(dut.clk)
-    await Timer(1, unit="ns")
-    release()
-    await env.apb.wait()
-
-
-async def expect_irq_line(env, want, what):
-    await RisingEdge(env.dut.clk)
-    await ReadOnly()
-    got = int(env.dut.irq.value)
-    assert got == want, f"{what}: irq {got}, expected {want}"
-
-
 @cocotb.test()
 async def regs_ecc_first_and_clear(dut):
-    env = RegsEnv(dut)
-    await env.start(watchdog=300_000)
+    env = await started_env(dut, watchdog=300_000)
     ecc = EccDriver(env)
     rng = ecc.rng
 
@@ -1652,8 +1633,7 @@ async def regs_ecc_first_and_clear(dut):
 
 @cocotb.test()
 async def regs_ecc_limit(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     ecc = EccDriver(env)
 
     def ce(count):
@@ -1695,11 +1675,7 @@ async def regs_ecc_limit(dut):
     await env.write(0x014, IRQ_ALL & ~IRQ_ECC_LIMIT & ~IRQ_ECC_CE)
     await ecc.drive({("ce", 0): ce(1)})
     await env.expect(0x010, IRQ_ECC_CE | IRQ_ECC_LIMIT, "channel 0 reaching LIMIT 1")
-    await expect_irq_line(env, 0, "ECC_LIMIT masked")
-    await env.write(0x014, IRQ_ECC_LIMIT)
-    await expect_irq_line(env, 1, "ECC_LIMIT enabled")
-    await env.write(0x010, IRQ_ECC_LIMIT)
-    await expect_irq_line(env, 0, "ECC_LIMIT cleared")
+    await check_irq_enable(env, IRQ_ECC_LIMIT, "ECC_LIMIT", mask=False)
     await env.expect(0x04C, 1, "ECC_CE_LIMIT")
 
 
@@ -1718,8 +1694,7 @@ async def hold_inputs(dut, values, cycles=1):
 
 @cocotb.test()
 async def regs_scrub_logs(dut):
-    env = RegsEnv(dut)
-    await env.start(watchdog=300_000)
+    env = await started_env(dut, watchdog=300_000)
     rng = random.Random(31)
     fixed, uncorr, passes = [0, 0], [0, 0], [0, 0]
 
@@ -1777,8 +1752,7 @@ async def regs_scrub_logs(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def regs_training_fail_log(dut):
-    env = RegsEnv(dut)
-    await env.start(watchdog=300_000)
+    env = await started_env(dut, watchdog=300_000)
     rng = random.Random(32)
     count = 0
 
@@ -1806,8 +1780,7 @@ async def regs_training_fail_log(dut):
 
 @cocotb.test()
 async def regs_fsw_logs(dut):
-    env = RegsEnv(dut)
-    await env.start(watchdog=300_000)
+    env = await started_env(dut, watchdog=300_000)
     rng = random.Random(33)
     aborts = 0
 
@@ -1861,8 +1834,7 @@ def debt_word(debts):
 
 @cocotb.test()
 async def regs_ref_debt(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(34)
     highest = [0, 0, 0, 0]
 
@@ -1919,12 +1891,7 @@ async def regs_ref_debt(dut):
         debts[rank] = 1
         await set_debts(debts)
         await env.expect(0x010, IRQ_REF_NEAR, f"rank {rank} crossing LEVEL 1")
-    await env.write(0x014, IRQ_ALL & ~IRQ_REF_NEAR)
-    await expect_irq_line(env, 0, "REF_NEAR masked")
-    await env.write(0x014, IRQ_REF_NEAR)
-    await expect_irq_line(env, 1, "REF_NEAR enabled")
-    await env.write(0x010, IRQ_REF_NEAR)
-    await expect_irq_line(env, 0, "REF_NEAR cleared")
+    await check_irq_enable(env, IRQ_REF_NEAR, "REF_NEAR")
 
     # LEVEL 0 never raises, and lowering LEVEL under the debt does not raise
     await env.write(0x0E8, 0)
@@ -1941,8 +1908,7 @@ async def regs_ref_debt(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def regs_init_refused(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     async def start_init(what, accepted):
         pulses = len(env.init_pulses)
@@ -1991,12 +1957,7 @@ async def regs_init_refused(dut):
 
     # The interrupt under its enable
     await env.write(0x004, 0x0000_0707)
-    await env.write(0x014, IRQ_ALL & ~IRQ_INIT_REFUSED)
-    await expect_irq_line(env, 0, "INIT_REFUSED masked")
-    await env.write(0x014, IRQ_INIT_REFUSED)
-    await expect_irq_line(env, 1, "INIT_REFUSED enabled")
-    await env.write(0x010, IRQ_INIT_REFUSED)
-    await expect_irq_line(env, 0, "INIT_REFUSED cleared")
+    await check_irq_enable(env, IRQ_INIT_REFUSED, "INIT_REFUSED")
 
 
 def ctrl_word(boot_sp, start=False):
@@ -2006,8 +1967,7 @@ def ctrl_word(boot_sp, start=False):
 
 @cocotb.test()
 async def regs_init_clocked_sp(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
 
     async def set_inputs(**values):
         await FallingEdge(dut.clk)
@@ -2114,8 +2074,7 @@ def drive_now(dut, values):
 
 @cocotb.test()
 async def regs_dq_views(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(21)
 
     for sp in range(NUM_SP):
@@ -2168,8 +2127,7 @@ async def regs_dq_views(dut):
 
 @cocotb.test()
 async def regs_dq_commit(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(22)
 
     for two_ranks in (1, 0):
@@ -2207,8 +2165,7 @@ async def regs_dq_commit(dut):
 
 @cocotb.test()
 async def regs_dq_events(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     rng = random.Random(23)
 
     # Stale set by a failed retraining and by the tracker at LIMIT
@@ -2267,8 +2224,7 @@ async def regs_dq_events(dut):
 
 @cocotb.test()
 async def regs_dq_retrain(dut):
-    env = RegsEnv(dut)
-    await env.start()
+    env = await started_env(dut)
     pulses = Pulses()
     cocotb.start_soon(env._watch_pulse(dut.regs_dqt_retrain, (dut.cfg_dqt_en,), pulses))
 
