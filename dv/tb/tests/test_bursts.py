@@ -31,13 +31,23 @@ async def write_then_check(env, port, address, length, size, burst, beats,
     await reader.read(first, (end - first) // 16 - 1, size=4)
 
 
+async def write_random_then_check(env, port, address, length, size, burst, sparse):
+    beats = random_beats(env.rng, address, length, size, burst, sparse=sparse, empty=0.0)
+    await write_then_check(env, port, address, length, size, burst, beats)
+
+
+async def run_lanes(dut, watchdog, lane):
+    """One lane of traffic per port, all four at once."""
+    env = TopEnv(dut)
+    await env.bring_up(watchdog=watchdog)
+    await Combine(*[cocotb.start_soon(lane(env, port)) for port in range(4)])
+    await env.finish()
+
+
 @cocotb.test()
 async def bursts_incr_every_size_and_length(dut):
-    env = TopEnv(dut)
-    await env.bring_up(watchdog=600_000)
-    rng = env.rng
-
-    async def lane(port):
+    async def lane(env, port):
+        rng = env.rng
         base = 0x0100_0000 + 0x0010_0000 * port
         for size in range(5):
             nbytes = 1 << size
@@ -50,22 +60,16 @@ async def bursts_incr_every_size_and_length(dut):
                     offset &= ~(nbytes - 1)
                 address = base + offset
                 base += 0x1000
-                beats = random_beats(rng, address, length - 1, size,
-                                     BURST_INCR, sparse=0.0, empty=0.0)
-                await write_then_check(env, port, address, length - 1, size,
-                                       BURST_INCR, beats)
+                await write_random_then_check(env, port, address, length - 1, size,
+                                              BURST_INCR, 0.0)
 
-    await Combine(*[cocotb.start_soon(lane(port)) for port in range(4)])
-    await env.finish()
+    await run_lanes(dut, 600_000, lane)
 
 
 @cocotb.test()
 async def bursts_wrap_and_fixed(dut):
-    env = TopEnv(dut)
-    await env.bring_up(watchdog=400_000)
-    rng = env.rng
-
-    async def lane(port):
+    async def lane(env, port):
+        rng = env.rng
         base = 0x0200_0000 + 0x0010_0000 * port
         for size in range(5):
             nbytes = 1 << size
@@ -75,29 +79,21 @@ async def bursts_wrap_and_fixed(dut):
                         continue
                     address = base + 0x40 + start * nbytes
                     base += 0x200
-                    beats = random_beats(rng, address, count - 1, size,
-                                         BURST_WRAP, sparse=0.2, empty=0.0)
-                    await write_then_check(env, port, address, count - 1, size,
-                                           BURST_WRAP, beats)
+                    await write_random_then_check(env, port, address, count - 1, size,
+                                                  BURST_WRAP, 0.2)
             for count in (1, 2, 5, 16):
                 address = base + rng.randrange(0x40 - nbytes + 1)
                 base += 0x200
-                beats = random_beats(rng, address, count - 1, size,
-                                     BURST_FIXED, sparse=0.2, empty=0.0)
-                await write_then_check(env, port, address, count - 1, size,
-                                       BURST_FIXED, beats)
+                await write_random_then_check(env, port, address, count - 1, size,
+                                              BURST_FIXED, 0.2)
 
-    await Combine(*[cocotb.start_soon(lane(port)) for port in range(4)])
-    await env.finish()
+    await run_lanes(dut, 400_000, lane)
 
 
 @cocotb.test()
 async def bursts_sparse_and_zero_strobes(dut):
-    env = TopEnv(dut)
-    await env.bring_up(watchdog=300_000)
-    rng = env.rng
-
-    async def lane(port):
+    async def lane(env, port):
+        rng = env.rng
         base = 0x0300_0000 + 0x0010_0000 * port
         for index in range(24):
             address = base + 0x400 * index
@@ -113,17 +109,13 @@ async def bursts_sparse_and_zero_strobes(dut):
             await env.ports[port].write(address, sparse)
             await env.ports[(port + 1) % 4].read(address, 15)
 
-    await Combine(*[cocotb.start_soon(lane(port)) for port in range(4)])
-    await env.finish()
+    await run_lanes(dut, 300_000, lane)
 
 
 @cocotb.test()
 async def bursts_w_before_aw(dut):
-    env = TopEnv(dut)
-    await env.bring_up(watchdog=200_000)
-    rng = env.rng
-
-    async def lane(port):
+    async def lane(env, port):
+        rng = env.rng
         base = 0x0400_0000 + 0x0010_0000 * port
         for lead in range(1, 25):
             address = base + 0x100 * lead + rng.randrange(16)
@@ -136,8 +128,7 @@ async def bursts_w_before_aw(dut):
         for lead in range(1, 25):
             await env.ports[(port + 3) % 4].read(base + 0x100 * lead, 15)
 
-    await Combine(*[cocotb.start_soon(lane(port)) for port in range(4)])
-    await env.finish()
+    await run_lanes(dut, 200_000, lane)
 
 
 @cocotb.test()
