@@ -121,7 +121,30 @@ class Traffic:
         await self.env.drain(limit)
 
 
-class Streams:
+class PortFeeds:
+    """One feed task per port, started together and stopped with a drain."""
+
+    def __init__(self, env, seed):
+        self.env = env
+        self.rng = random.Random(seed)
+        self.running = False
+        self.tasks = []
+
+    def start(self):
+        self.running = True
+        self.tasks = [cocotb.start_soon(self.feed(port)) for port in range(4)]
+
+    def halt(self):
+        self.running = False
+
+    async def stop(self, limit=400_000):
+        self.halt()
+        for task in self.tasks:
+            await task
+        await self.env.drain(limit)
+
+
+class Streams(PortFeeds):
     """Full-line writes streamed through every bank, and read back.
 
     Port p writes sequential lines of banks 4p to 4p + 3 (rank and bank)
@@ -129,12 +152,9 @@ class Streams:
     open on page hits."""
 
     def __init__(self, env, seed, writes=12, reads=6):
-        self.env = env
-        self.rng = random.Random(seed)
+        super().__init__(env, seed)
         self.writes = writes
         self.reads = reads
-        self.running = False
-        self.tasks = []
 
     def address(self, port, line):
         position, stream = divmod(line, 4)
@@ -159,18 +179,8 @@ class Streams:
             else:
                 await RisingEdge(self.env.dut.clk)
 
-    def start(self):
-        self.running = True
-        self.tasks = [cocotb.start_soon(self.feed(port)) for port in range(4)]
 
-    async def stop(self, limit=400_000):
-        self.running = False
-        for task in self.tasks:
-            await task
-        await self.env.drain(limit)
-
-
-class RowStreams:
+class RowStreams(PortFeeds):
     """Full-line writes from all four ports to one open row of one bank of
     rank 0, on both channels.
 
@@ -180,13 +190,10 @@ class RowStreams:
     pass the bank once it is held, so the debt of rank 0 grows."""
 
     def __init__(self, env, seed, bank=5, row=0x2345, depth=8):
-        self.env = env
-        self.rng = random.Random(seed)
+        super().__init__(env, seed)
         self.bank = bank
         self.row = row
         self.depth = depth
-        self.running = False
-        self.tasks = []
         self.lines = {}
 
     def address(self, port, line):
@@ -208,19 +215,6 @@ class RowStreams:
                 line += 1
             else:
                 await RisingEdge(self.env.dut.clk)
-
-    def start(self):
-        self.running = True
-        self.tasks = [cocotb.start_soon(self.feed(port)) for port in range(4)]
-
-    def halt(self):
-        self.running = False
-
-    async def stop(self, limit=400_000):
-        self.halt()
-        for task in self.tasks:
-            await task
-        await self.env.drain(limit)
 
 
 # -----------------------------------------------------------------------------
@@ -698,6 +692,39 @@ async def check_lines(bench, lines, port=2):
             f"line {address:#x} reads back {read.data}")
 
 
+async def running_bench(dut, seed, limit=None, **options):
+    """Bench booted at SP3 with random traffic running."""
+    bench = SwitchBench(dut, boot=3, seed=seed)
+    await bench.bring_up(**options)
+    if limit is not None:
+        bench.traffic.limit = limit
+    bench.traffic.start()
+    return bench
+
+
+async def resume_traffic(bench):
+    await bench.traffic.preload()
+    bench.traffic.start()
+    await bench.run_for(2000)
+
+
+async def settled_switch(bench, target, settle_ns=2000):
+    await bench.switch(target)
+    await bench.run_for(settle_ns)
+
+
+async def recover(bench, target):
+    await bench.program()
+    await bench.initialize()
+    await resume_traffic(bench)
+    await settled_switch(bench, target)
+
+
+async def end_traffic(bench):
+    await bench.traffic.stop()
+    await bench.finish()
+
+
 # -----------------------------------------------------------------------------
 # Every ordered pair
 # -----------------------------------------------------------------------------
@@ -793,30 +820,29 @@ async def derate_mid_switch(bench, path):
     await bench.run_for(8000)
 
 
-@cocotb.test()
-async def switch_mr4_derate_mid_switch(dut):
-    bench = SwitchBench(dut, boot=3, seed=41)
+async def derate_bench(dut, seed):
+    bench = SwitchBench(dut, boot=3, seed=seed)
     await bench.bring_up()
     await bench.env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
     bench.traffic.start()
+    return bench
+
+
+@cocotb.test()
+async def switch_mr4_derate_mid_switch(dut):
+    bench = await derate_bench(dut, seed=41)
     await derate_mid_switch(bench, (0, 1, 0))
-    await bench.traffic.stop()
-    await bench.finish()
+    await end_traffic(bench)
 
 
 @cocotb.test()
 async def switch_mr4_derate_mid_switch_sp0(dut):
-    bench = SwitchBench(dut, boot=3, seed=42)
-    await bench.bring_up()
-    await bench.env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_MR4)
-    bench.traffic.start()
-    await bench.switch(0)
-    await bench.run_for(3000)
+    bench = await derate_bench(dut, seed=42)
+    await settled_switch(bench, 0, 3000)
 
     # The rate read at SP1 is applied at SP0, where derating is tightest
     await derate_mid_switch(bench, (1, 0, 2))
-    await bench.traffic.stop()
-    await bench.finish()
+    await end_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
@@ -840,14 +866,23 @@ def hold_mrr_responses(env):
     return held
 
 
+async def aborting_bench(dut, seed, sp=None, settle_ns=3000):
+    """Abort bench with traffic running, after a first switch to sp when
+    given."""
+    bench = await abort_bench(dut, boot=3, seed=seed)
+    bench.traffic.start()
+    if sp is not None:
+        await bench.switch(sp)
+    await bench.run_for(settle_ns)
+    return bench
+
+
 async def abort_then_switch(bench, target):
     """Traffic completes with its data, then the same switch succeeds."""
     await bench.env.set_switch_timeouts(ack=SHORT, ready=SHORT, withdraw=SHORT)
     await bench.run_for(3000)
-    await bench.switch(target)
-    await bench.run_for(3000)
-    await bench.traffic.stop()
-    await bench.finish()
+    await settled_switch(bench, target, 3000)
+    await end_traffic(bench)
 
 
 @cocotb.test()
@@ -890,10 +925,8 @@ async def switch_abort_paydown(dut):
 
 @cocotb.test()
 async def switch_abort_ref_wait(dut):
-    bench = await abort_bench(dut, boot=3, seed=53)
+    bench = await aborting_bench(dut, seed=53, settle_ns=2000)
     env = bench.env
-    bench.traffic.start()
-    await bench.run_for(2000)
 
     # MRR responses held back keep refresh busy after the hold-off
     held = hold_mrr_responses(env)
@@ -982,10 +1015,7 @@ def check_timeout(record, start_key, field, slack_ns, upper=True):
 
 @cocotb.test()
 async def switch_abort_no_ack_from_sp0(dut):
-    bench = await abort_bench(dut, boot=3, seed=61)
-    bench.traffic.start()
-    await bench.switch(0)
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=61, sp=0)
     result = await bench.abort(2, tb.ABORT_STEP_ACK,
                                behaviours=[FreqBehaviour(ack=False)])
     check_timeout(result["records"][0], "t_req", SHORT,
@@ -995,10 +1025,7 @@ async def switch_abort_no_ack_from_sp0(dut):
 
 @cocotb.test()
 async def switch_abort_no_ready(dut):
-    bench = await abort_bench(dut, boot=3, seed=62)
-    bench.traffic.start()
-    await bench.switch(1)
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=62, sp=1)
     result = await bench.abort(0, tb.ABORT_STEP_READY,
                                behaviours=[FreqBehaviour(ready=False)])
     check_timeout(result["records"][0], "t_ack", SHORT, 0, upper=False)
@@ -1007,10 +1034,7 @@ async def switch_abort_no_ready(dut):
 
 @cocotb.test()
 async def switch_abort_late_ready(dut):
-    bench = await abort_bench(dut, boot=3, seed=63)
-    bench.traffic.start()
-    await bench.switch(2)
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=63, sp=2)
     result = await bench.abort(1, tb.ABORT_STEP_READY,
                                behaviours=[FreqBehaviour(late_ready_ns=400)])
     first = result["records"][0]
@@ -1021,10 +1045,7 @@ async def switch_abort_late_ready(dut):
 
 @cocotb.test()
 async def switch_abort_wrong_tag(dut):
-    bench = await abort_bench(dut, boot=3, seed=64)
-    bench.traffic.start()
-    await bench.switch(0)
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=64, sp=0)
     await bench.abort(1, tb.ABORT_STEP_READY, cause=tb.ABORT_CAUSE_TAG,
                       behaviours=[FreqBehaviour(tag=2)])
     await abort_then_switch(bench, 1)
@@ -1032,9 +1053,7 @@ async def switch_abort_wrong_tag(dut):
 
 @cocotb.test()
 async def switch_abort_no_ack_at_recovery(dut):
-    bench = await abort_bench(dut, boot=3, seed=65)
-    bench.traffic.start()
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=65)
 
     # The PHY still clocks SP3, so FSP-OP is written back without a request
     await bench.abort(1, tb.ABORT_STEP_ACK, behaviours=[FreqBehaviour(ack=False)],
@@ -1044,9 +1063,7 @@ async def switch_abort_no_ack_at_recovery(dut):
 
 @cocotb.test()
 async def switch_abort_no_ready_at_recovery(dut):
-    bench = await abort_bench(dut, boot=3, seed=66)
-    bench.traffic.start()
-    await bench.run_for(3000)
+    bench = await aborting_bench(dut, seed=66)
 
     # The clock has moved to SP0, so SP3 is requested back, and only SP3
     await bench.abort(0, tb.ABORT_STEP_READY,
@@ -1060,11 +1077,8 @@ async def switch_abort_no_ready_at_recovery(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def switch_fatal_return(dut):
-    bench = await abort_bench(dut, boot=3, seed=71)
+    bench = await aborting_bench(dut, seed=71, sp=0)
     env = bench.env
-    bench.traffic.start()
-    await bench.switch(0)
-    await bench.run_for(3000)
 
     where = "fatal return SP0 to SP1"
     slot = 1 - bench.op_slot
@@ -1099,36 +1113,17 @@ async def switch_fatal_return(dut):
 
     # Reset recovers
     await bench.pulse_reset()
-    await bench.program()
-    await bench.initialize()
-    await bench.traffic.preload()
-    bench.traffic.start()
-    await bench.run_for(2000)
-    await bench.switch(0)
-    await bench.run_for(2000)
-    await bench.traffic.stop()
-    await bench.finish()
+    await recover(bench, 0)
+    await end_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
 # Reset during a switch
 # -----------------------------------------------------------------------------
-async def recover(bench, target):
-    await bench.program()
-    await bench.initialize()
-    await bench.traffic.preload()
-    bench.traffic.start()
-    await bench.run_for(2000)
-    await bench.switch(target)
-    await bench.run_for(2000)
-
-
 @cocotb.test()
 async def switch_reset_mid_switch(dut):
-    bench = SwitchBench(dut, boot=3, seed=81)
+    bench = await running_bench(dut, seed=81)
     env = bench.env
-    await bench.bring_up()
-    bench.traffic.start()
     await bench.run_for(2000)
 
     # During the slot MRWs
@@ -1154,9 +1149,7 @@ async def switch_reset_mid_switch(dut):
     assert env.freq.current_sp == 0 and int(dut.phy_freq_ready.value) == 0
     await bench.pulse_reset()
     await recover(bench, 0)
-
-    await bench.traffic.stop()
-    await bench.finish()
+    await end_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
@@ -1164,11 +1157,8 @@ async def switch_reset_mid_switch(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def switch_hot_long_ack_to_ready(dut):
-    bench = SwitchBench(dut, boot=3, seed=91)
+    bench = await running_bench(dut, seed=91, limit=10)
     env = bench.env
-    await bench.bring_up()
-    bench.traffic.limit = 10
-    bench.traffic.start()
     await bench.switch(0)
     set_codes(env, CODE_HOT)
     await wait_rates(bench, CODE_HOT, 4 * spec.MR4_INTERVAL_NS)
@@ -1197,8 +1187,7 @@ async def switch_hot_long_ack_to_ready(dut):
         await bench.run_for(1000)
         peak = max(peak, peak_debt(env, bench.now_ns()))
     figures.report(f"switch_hot_long_ack_to_ready_peak_device_debt={peak}")
-    await bench.traffic.stop()
-    await bench.finish()
+    await end_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
@@ -1206,11 +1195,8 @@ async def switch_hot_long_ack_to_ready(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def switch_refresh_late_before_blackout(dut):
-    bench = SwitchBench(dut, boot=3, seed=101)
+    bench = await running_bench(dut, seed=101, limit=3)
     env = bench.env
-    await bench.bring_up()
-    bench.traffic.limit = 3
-    bench.traffic.start()
 
     # Each request follows a REFPB by a different part of the per-bank
     # interval, so the paydown catches a tick at a different point. An
@@ -1238,8 +1224,7 @@ async def switch_refresh_late_before_blackout(dut):
     figures.report(f"switch_refresh_late_min_refpb_to_fspop_ns={min(late):.1f}")
     worst = max(bench.worst.values())
     figures.report(f"switch_refresh_late_worst_edges_outside_tfc={worst}")
-    await bench.traffic.stop()
-    await bench.finish()
+    await end_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
@@ -1261,10 +1246,8 @@ DEBT_STEPS = [
 
 @cocotb.test()
 async def switch_refresh_debt_high(dut):
-    bench = SwitchBench(dut, boot=3, seed=121)
+    bench = await running_bench(dut, seed=121, ref_cfg=(URGENT << 8) | POSTPONE)
     env = bench.env
-    await bench.bring_up(ref_cfg=(URGENT << 8) | POSTPONE)
-    bench.traffic.start()
     await bench.run_for(2000)
     await bench.switch(0)
     await bench.traffic.stop()
@@ -1349,9 +1332,7 @@ async def switch_refusals(dut):
     assert env.freq.records == [] and bench.commands == [], "refused request acted"
 
     await bench.initialize()
-    await bench.traffic.preload()
-    bench.traffic.start()
-    await bench.run_for(2000)
+    await resume_traffic(bench)
 
     # The running set point
     mark = bench.mark()
@@ -1402,7 +1383,5 @@ async def switch_refusals(dut):
     assert status & tb.STATUS_INIT_DONE, f"STATUS {status:#x} after INIT_START"
 
     await bench.run_for(2000)
-    await bench.switch(3)
-    await bench.run_for(2000)
-    await bench.traffic.stop()
-    await bench.finish()
+    await settled_switch(bench, 3)
+    await end_traffic(bench)
