@@ -91,6 +91,16 @@ async def check_debt_max(bench, where):
     return word
 
 
+async def start_traffic(bench):
+    await bench.traffic.preload()
+    bench.traffic.start()
+
+
+async def run_then_finish(bench, cycles):
+    await ClockCycles(bench.dut.clk, cycles)
+    await bench.finish()
+
+
 async def restored_bring_up(bench, zq_interval=None):
     """Initialization from restored DQ results of the boot set point with
     DQT_EN clear, DQT_EN set after it, then preloaded traffic on every port."""
@@ -104,8 +114,7 @@ async def restored_bring_up(bench, zq_interval=None):
     await env.initialize(limit=400_000)
     await bench.check_lane_ports(boot, "after initialization from restored results")
     await env.set_dqt(enable=True, drift=bench.drift_en)
-    await bench.traffic.preload()
-    bench.traffic.start()
+    await start_traffic(bench)
 
 
 # -----------------------------------------------------------------------------
@@ -198,8 +207,7 @@ async def dqseq_zqlat_at_retrain_end(dut):
     for channel in range(2):
         for text in zqlat_violations(bench, channel)[:4]:
             bench.problem(text)
-    await ClockCycles(dut.clk, 2000)
-    await bench.finish()
+    await run_then_finish(bench, 2000)
 
 
 # -----------------------------------------------------------------------------
@@ -208,6 +216,10 @@ async def dqseq_zqlat_at_retrain_end(dut):
 def debt_bytes(word):
     return [((word >> (8 * index)) & 0xFF) - (256 if word >> (8 * index + 7) & 1 else 0)
             for index in range(4)]
+
+
+async def read_debts(env):
+    return debt_bytes(await env.read_reg(REG_REF_DEBT))
 
 
 async def switch_sampling_debt(bench, target, where, limit=8_000_000):
@@ -226,7 +238,7 @@ async def switch_sampling_debt(bench, target, where, limit=8_000_000):
             break
         if env.cycle() - start > limit:
             raise AssertionError(f"{where}: FSW_STATUS {status:#x} after {limit} cycles")
-        debts = debt_bytes(await env.read_reg(REG_REF_DEBT))
+        debts = await read_debts(env)
         if env.freq.current_sp != clock:
             clock = env.freq.current_sp
             bench.log.info("%s: SP%d clocked at cycle %d, REF_DEBT %s", where, clock,
@@ -241,6 +253,8 @@ async def switch_sampling_debt(bench, target, where, limit=8_000_000):
         await ClockCycles(bench.dut.clk, 16)
     bench.log.info("%s: highest REF_DEBT sampled per rank %s", where, peak)
     return status
+
+
 @cocotb.test()
 async def dqseq_debt_failed_all_bank_target(dut):
     bench = short_bench(dut, "dqseq_debt_failed_all_bank_target", seed=62, boot=0)
@@ -328,14 +342,14 @@ async def init_after_fail(dut, case, seed, boot):
     # reached there is kept. A command formed before the stop may still leave
     # within a few cycles, so the command check starts eight cycles on.
     await ClockCycles(dut.clk, 8)
-    debt = debt_bytes(await env.read_reg(REG_REF_DEBT))
+    debt = await read_debts(env)
     fail_mark = len(bench.commands)
     bench.log.info("%s: INIT_FAIL by cycle %d, REF_DEBT %s", where, env.cycle(), debt)
 
     # The lane opens while software waits
     period = spec.SET_POINTS[boot]["period_ns"]
     await ClockCycles(dut.clk, int(INIT_FAIL_WAIT_NS / period))
-    kept = debt_bytes(await env.read_reg(REG_REF_DEBT))
+    kept = await read_debts(env)
     if kept != debt:
         bench.problem(f"after INIT_FAIL: REF_DEBT {kept} after {INIT_FAIL_WAIT_NS} ns, "
                       f"{debt} at the failure")
@@ -354,10 +368,8 @@ async def init_after_fail(dut, case, seed, boot):
     bench.log.info("initialization after INIT_FAIL done after %d cycles", took)
     await bench.check_training(boot, mark, "initialization after INIT_FAIL")
     await bench.check_lane_ports(boot, "after the initialization after INIT_FAIL")
-    await bench.traffic.preload()
-    bench.traffic.start()
-    await ClockCycles(dut.clk, 10_000)
-    await bench.finish()
+    await start_traffic(bench)
+    await run_then_finish(bench, 10_000)
 
 
 @cocotb.test()
