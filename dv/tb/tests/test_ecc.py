@@ -79,6 +79,29 @@ async def flush_and_verify(env, addresses):
     await env.set_ecc(True)
 
 
+async def write_lines(env, addresses):
+    """Full lines of fresh data from port 0, all queued before the wait."""
+    for address in addresses:
+        env.ports[0].write_nowait(address, full_line(env.rng), awid=0)
+    await env.quiesce()
+
+
+async def check_and_finish(env, addresses=None):
+    """Model check of the ECC state, then of the flushed check bytes of
+    addresses when given."""
+    await env.quiesce()
+    await env.check_ecc()
+    if addresses is not None:
+        await flush_and_verify(env, addresses)
+    await env.finish()
+
+
+async def read_back_and_finish(env, addresses, arid):
+    for index, address in enumerate(addresses):
+        env.ports[index % 4].read_nowait(address, 3, arid=arid)
+    await check_and_finish(env, addresses)
+
+
 async def clear_irq(env):
     await env.write_reg(tb.REG_IRQ_STATUS, tb.IRQ_ECC_CE | tb.IRQ_ECC_UE)
     env.model.clear_ecc_irq()
@@ -168,10 +191,7 @@ async def ecc_reset_under_traffic(dut):
         tasks.append(cocotb.start_soon(run_random(
             env, port, rng, 150, base, span, limit=8)))
     await Combine(*tasks)
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, range(base, base + span, 0x40))
-    await env.finish()
+    await check_and_finish(env, range(base, base + span, 0x40))
 
 
 # -----------------------------------------------------------------------------
@@ -231,10 +251,7 @@ async def ecc_double_bit_error(dut):
     await env.quiesce()
     read = await read_line(env, other, port=2)
     assert read.resp == [RESP_OKAY] * 4, f"RRESP after full write {read.resp}"
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, [target, other])
-    await env.finish()
+    await check_and_finish(env, [target, other])
 
 
 # -----------------------------------------------------------------------------
@@ -412,10 +429,7 @@ async def ecc_review_dr3_full_write_and_fill(dut):
         await env.drain()
         read = await env.ports[1].read(writer, 3, arid=3)
         assert read.resp == [RESP_OKAY] * 4, f"delay {delay}: {read.resp}"
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, group)
-    await env.finish()
+    await check_and_finish(env, group)
 
 
 @cocotb.test()
@@ -426,9 +440,7 @@ async def ecc_review_dr4_merge_lines(dut):
     rng = env.rng
     lines = [line_at(c, 0, (3 * i) % 8, 0x0200 + i, i % 32)
              for i in range(40) for c in range(2)]
-    for address in lines:
-        env.ports[0].write_nowait(address, full_line(rng), awid=0)
-    await env.quiesce()
+    await write_lines(env, lines)
 
     for round_index in range(3):
         for index, address in enumerate(lines):
@@ -440,12 +452,7 @@ async def ecc_review_dr4_merge_lines(dut):
                                          [(rng.getrandbits(128), strobe)],
                                          awid=round_index)
         await env.drain()
-    for index, address in enumerate(lines):
-        env.ports[index % 4].read_nowait(address, 3, arid=1)
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, lines)
-    await env.finish()
+    await read_back_and_finish(env, lines, arid=1)
 
 
 @cocotb.test()
@@ -455,9 +462,7 @@ async def ecc_review_dr7_fills_and_writes(dut):
     groups = [same_ecc_line(line_at(c, 0, b, 0x0400 + b, 0))
               for c in range(2) for b in (1, 2, 3)]
     every = [a for group in groups for a in group]
-    for address in every:
-        env.ports[0].write_nowait(address, full_line(rng), awid=0)
-    await env.quiesce()
+    await write_lines(env, every)
 
     for round_index in range(4):
         await env.evict_ecc_lines()
@@ -474,12 +479,7 @@ async def ecc_review_dr7_fills_and_writes(dut):
                 env.ports[2 + sector % 2].write_nowait(group[sector], beats,
                                                        awid=sector)
         await env.drain()
-    for index, address in enumerate(every):
-        env.ports[index % 4].read_nowait(address, 3, arid=2)
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, every)
-    await env.finish()
+    await read_back_and_finish(env, every, arid=2)
 
 
 @cocotb.test()
@@ -498,9 +498,7 @@ async def ecc_review_dr8_crossed_banks(dut):
         assert env.ecc_key(first)[1][1] == 4 and env.ecc_key(second)[1][1] == 0
         pairs.append((first, second))
     every = [a for pair in pairs for a in pair]
-    for address in every:
-        env.ports[0].write_nowait(address, full_line(rng), awid=0)
-    await env.quiesce()
+    await write_lines(env, every)
 
     for round_index in range(3):
         await env.evict_ecc_lines()
@@ -511,21 +509,16 @@ async def ecc_review_dr8_crossed_banks(dut):
                 env.ports[(index + 1) % 4].write_nowait(
                     first + 0x10, [(rng.getrandbits(128), 0x00F0)], awid=1)
         await env.drain()
-    await env.quiesce()
-    await env.check_ecc()
-    await env.finish()
+    await check_and_finish(env)
 
 
 @cocotb.test()
 async def ecc_review_dr13_fill_reuse(dut):
     env = await ecc_env(dut, seed=34, watchdog=800_000)
-    rng = env.rng
     groups = [same_ecc_line(line_at(c, r, b, 0x0600 + 2 * b + r, 8 * (b % 4)))
               for c in range(2) for r in range(2) for b in range(8)]
     every = [a for group in groups for a in group[:3]]
-    for address in every:
-        env.ports[0].write_nowait(address, full_line(rng), awid=0)
-    await env.quiesce()
+    await write_lines(env, every)
     await env.evict_ecc_lines()
 
     # One read per ECC line, then reads of two other sectors of each line
@@ -540,9 +533,7 @@ async def ecc_review_dr13_fill_reuse(dut):
     for request in reads:
         assert request.resp == [RESP_OKAY] * 4, (
             f"read {request.address:#x}: {request.resp}")
-    await env.quiesce()
-    await env.check_ecc()
-    await env.finish()
+    await check_and_finish(env)
 
 
 @cocotb.test()
@@ -567,9 +558,7 @@ async def ecc_review_dr15_flush_then_zero(dut):
     await env.drain()
     for address in lines:
         assert env.model.known_line(address) == [0] * 64
-    await env.quiesce()
-    await env.check_ecc()
-    await env.finish()
+    await check_and_finish(env)
 
 
 # -----------------------------------------------------------------------------
@@ -856,9 +845,7 @@ async def ecc_misses_random(dut):
     await Combine(*[cocotb.start_soon(line_bursts(env, port, random.Random(91 + port), 300,
                                                   *MISS_REGIONS[port]))
                     for port in range(4)])
-    await env.quiesce()
-    await env.check_ecc()
-    await env.finish()
+    await check_and_finish(env)
 
 
 # One ECC line per data line of column 8k in eight rows of banks 0 to 3 on
@@ -893,7 +880,4 @@ async def ecc_misses_after_turn_on(dut):
         for index, address in enumerate(writes):
             env.ports[2 + index % 2].write_nowait(address, full_line(rng), awid=index % 4)
         await env.drain()
-    await env.quiesce()
-    await env.check_ecc()
-    await flush_and_verify(env, reads + writes)
-    await env.finish()
+    await check_and_finish(env, reads + writes)
