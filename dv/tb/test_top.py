@@ -218,6 +218,12 @@ CASES = [
     ("test_dqseq",      "dqseq_debt_failed_all_bank_target",      [], None),
     ("test_dqseq",      "dqseq_init_after_init_fail",             [], None),
     ("test_dqseq",      "dqseq_init_after_init_fail_sp1",         [], None),
+    ("test_refresh_cfg", "refresh_cfg_under_traffic_sp0",         [], None),
+    ("test_refresh_cfg", "refresh_cfg_under_traffic_sp3",         [], KnownFailure(
+        r"a_hold_engine_step",
+        "a REF_CFG write that lowers URGENT from 40 to 16 while the debt of "
+        "rank 0 is near 40, at the all-bank set point SP3 under row-miss "
+        "writes, fails the refresh checker's a_hold_engine_step")),
 ]
 
 # -----------------------------------------------------------------------------
