@@ -45,16 +45,16 @@ READ_BACK = 256
 # traffic start.
 #
 # At SP0 the rank's debt wanders between a few and about 13 under the
-# streams, so each lowered level is placed just below the debt that the last
-# read shows on both channels. SP3 refreshes by REFAB bursts, and its debt
-# climbs to URGENT whenever refresh yields.
+# streams, so each lowered level is placed just below the highest debt that
+# the last read shows. SP3 refreshes by REFAB bursts, and its debt climbs to
+# URGENT whenever refresh yields.
 STEPS = {
     0: [
         ("start",        None, lambda low, high: 24,               lambda low, high: 40, 3_500),
-        ("lower urgent", None, lambda low, high: max(low - 2, 1),  lambda low, high: 40, 3_500),
+        ("lower urgent",    8, lambda low, high: high - 3,         lambda low, high: 40, 3_500),
         ("raise urgent", None, lambda low, high: 24,               lambda low, high: 40, 3_500),
-        ("lower both",   None, lambda low, high: max(low - 1, 1),
-         lambda low, high: max(low - 1, 1) + 8, 3_500),
+        ("lower both",      8, lambda low, high: high - 2,         lambda low, high: high + 6,
+         3_500),
         ("raise both",   None, lambda low, high: 56,               lambda low, high: 64, 3_500),
     ],
     3: [
@@ -66,7 +66,7 @@ STEPS = {
         ("raise both",   None, lambda low, high: 56,               lambda low, high: 64, 3_000),
     ],
 }
-REACH_LIMIT = 20_000
+REACH_LIMIT = 12_000
 
 
 def rank_debts(word):
@@ -309,7 +309,8 @@ async def refresh_cfg_case(dut, sp, seed):
             shown = [record[2][2 * channel + RANK] for channel in range(2)]
             urgent = urgent_rule(min(shown), max(shown))
             postpone = postpone_rule(min(shown), max(shown))
-            assert 0 <= urgent <= postpone - 8 and postpone <= POSTPONE_LIMIT, (
+            lowest = 8 if spec.ALL_BANK_SP[sp] else 0
+            assert lowest <= urgent <= postpone - 8 and postpone <= POSTPONE_LIMIT, (
                 f"{step}: URGENT {urgent} and POSTPONE {postpone} from debts "
                 f"{shown} are outside the legal range")
             await env.write_reg(tb.REG_REF_CFG, ref_cfg(urgent, postpone))
@@ -338,22 +339,24 @@ async def refresh_cfg_case(dut, sp, seed):
         # Raised URGENT lets ACTs through at the old level and above
         previous = levels[index - 1][0] if index else None
         if previous is not None and urgent > previous:
+            seen = 0
             for channel in range(2):
                 windows, acts = held_and_free(meter, reader, step, previous,
                                               channel, below=urgent)
                 env.log.info("%s: channel %d, %d ACTs in %d windows at the "
                              "old URGENT %d", step, channel, acts, windows,
                              previous)
-                if not windows:
-                    problems.append(
-                        f"{step}: the debt of channel {channel} rank {RANK} "
-                        f"never showed at the old URGENT {previous} without "
-                        f"a refresh, so release of the ACT hold was not seen")
-                elif not acts:
+                seen += windows
+                if windows and not acts:
                     problems.append(
                         f"{step}: no ACT to channel {channel} rank {RANK} in "
                         f"{windows} windows with REF_DEBT at the old "
                         f"URGENT {previous}, below the new {urgent}")
+            if not seen:
+                problems.append(
+                    f"{step}: the debt of rank {RANK} never showed at the old "
+                    f"URGENT {previous} without a refresh on either channel, "
+                    f"so release of the ACT hold was not seen")
         peaks = [max(record[2][slot] for record in reader.reads
                      if record[3] == step) for slot in range(4)]
         env.log.info("%s: URGENT %d POSTPONE %d from cycle %d, REF_DEBT peaks "
