@@ -325,11 +325,14 @@ async def refresh_cfg_case(dut, sp, seed):
 
         # ACT hold at and above URGENT. The level is raised by the ticks of
         # two read lags, so the debt was at URGENT well before each window and
-        # the hold has had a few cycles to follow it.
+        # the hold has had a few cycles to follow it. Where refresh pays the
+        # debt quickly no window qualifies, and the count logged says so.
         held = int(ceil(Fraction(2 * READ_LAG, tick))) + 1
         for channel in range(2):
             windows, acts = held_and_free(meter, reader, step, urgent + held,
                                           channel)
+            env.log.info("%s: channel %d, %d ACTs in %d windows at URGENT "
+                         "%d + %d", step, channel, acts, windows, urgent, held)
             if acts:
                 problems.append(
                     f"{step}: {acts} ACTs to channel {channel} rank {RANK} in "
