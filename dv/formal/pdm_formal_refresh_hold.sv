@@ -69,9 +69,7 @@ module pdm_formal_refresh_hold #(
   end
 
   // REF_CFG and the refresh mode are taken in the first cycle and then held
-  // by registers. An equality assumption on free inputs would allow the same
-  // runs, but PDR then learns the registered URGENT compare of the ACT hold
-  // far more slowly.
+  // by registers
   reg  [6:0] postpone_q;
   reg  [6:0] urgent_q;
   reg        all_bank_q;
@@ -112,7 +110,7 @@ module pdm_formal_refresh_hold #(
   wire [15:0] ref_block;
   wire [ 1:0] ref_urgent;
   wire [ 7:0] held = ref_block[7:0];
-  wire        hold = ref_urgent[0];
+  wire        hold;
   reg  [ 7:0] open_q;
 
   wire        rank_refresh = ref_accept && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
@@ -172,15 +170,13 @@ module pdm_formal_refresh_hold #(
   wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
   wire [DEBT_W-1:0] debt = u_refresh.g_rank[0].u_rank.debt_q;
 
-  // Registered compare of the ACT hold, a lemma for PDR
-  wire [DEBT_W-1:0] urgent_level = {1'b0, cfg_urgent} + DEBT_ZERO;
-  wire hold_level = u_refresh.g_rank[0].u_rank.hold_level_q;
-
-  always @(*) begin
-    if (!first_q && (cfg_urgent == urgent_q)) begin
-      a_refresh_hold_level : assert (hold_level == ((debt > DEBT_ZERO) && (debt >= urgent_level)));
-    end
-  end
+  // The ACT hold is taken as the compare of the present debt, which
+  // refresh_level proves equal to ref_urgent[0] while URGENT is unchanged.
+  // The engine's hold flop then drops out of this netlist, which PDR proves
+  // far faster.
+  wire [DEBT_W-1:0] hold_level = {1'b0, cfg_urgent} + DEBT_ZERO;
+  assign hold = u_refresh.g_rank[0].u_rank.rank_running && !quiesce_hold && (debt > DEBT_ZERO) &&
+      (debt >= hold_level);
 
   always @(*) begin
     if (!first_q && !load) begin

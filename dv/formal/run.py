@@ -86,6 +86,10 @@ PROOFS = [
      "refresh yields to a waiting head", "pdm_refresh", REFRESH_SIZE),
     ("refresh_reach", "refresh harness reaches forced bursts, a yield and the unforced REFPB "
      "of a wait", "pdm_refresh", REFRESH_SIZE),
+    ("refresh_level", "ACT hold from its flop equals the URGENT compare of the present debt "
+     "while URGENT is unchanged", "pdm_refresh_rank", "one rank, every input free"),
+    ("refresh_level_reach", "hold level harness reaches a hold and a hold that lags a URGENT "
+     "change", "pdm_refresh_rank", "one rank, every input free"),
     ("refresh_debt", "refresh debt of a rank within POSTPONE while traffic runs",
      "pdm_refresh", HOLD_SIZE),
     ("refresh_debt_quiesce", "refresh debt of a rank within POSTPONE across quiesces that end "
