@@ -2630,7 +2630,7 @@ to prefer idle banks, and ``sched_head_valid`` and ``sched_head_rank`` to
 yield to the scheduler's head as the Refresh section describes.
 ``ref_urgent[1:0]`` is high for a rank that is refreshed,
 not held off by the sequencer, and whose debt is above zero and at or above
-URGENT. It stops the scheduler's ACTs to the rank and its RD and WR to the
+the URGENT value of the cycle before. It is a gate of flop outputs. It stops the scheduler's ACTs to the rank and its RD and WR to the
 rank's held banks, as the Refresh section describes. ``pdm_dfi`` drives
 ``dfi_wr_hold[1:0]``, which stops the scheduler's WRs to a rank during the
 write holds of section 15.5.
