@@ -325,9 +325,8 @@ rehearsal.
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the CI rehearsal at commit 8c0fb06, whose RTL differs from this
-landing's in one line of the port's WRAP write path. It found 517 data sets
-and left out 70 points
+run of the CI rehearsal at commit 08e273d, whose RTL is that of this landing.
+It found 518 data sets and left out 70 points
 under 8 listed exclusions (`dv/coverage/exclusions.txt`, each with its
 reason). Line and branch points are those Verilator places, merged over
 instances and benches. The targets are 90 % of each over the whole design,
@@ -338,21 +337,23 @@ and every cover point of the checkers must be hit.
 | arb | 27 / 27 | 100.0 % | 52 / 52 | 100.0 % |
 | catrain | 30 / 30 | 100.0 % | 72 / 72 | 100.0 % |
 | dfi | 74 / 74 | 100.0 % | 196 / 196 | 100.0 % |
-| dqdrift | 55 / 55 | 100.0 % | 71 / 72 | 98.6 % |
-| dqtrain | 57 / 58 | 98.3 % | 140 / 144 | 97.2 % |
+| dqdrift | 56 / 56 | 100.0 % | 76 / 76 | 100.0 % |
+| dqtrain | 57 / 58 | 98.3 % | 142 / 144 | 98.6 % |
 | ecc | 59 / 59 | 100.0 % | 110 / 110 | 100.0 % |
-| fsw | 144 / 144 | 100.0 % | 320 / 320 | 100.0 % |
+| fsw | 146 / 146 | 100.0 % | 318 / 318 | 100.0 % |
 | port | 69 / 69 | 100.0 % | 148 / 148 | 100.0 % |
-| refresh | 102 / 102 | 100.0 % | 117 / 117 | 100.0 % |
+| refresh | 120 / 120 | 100.0 % | 143 / 143 | 100.0 % |
 | regs | 105 / 105 | 100.0 % | 180 / 180 | 100.0 % |
 | sched | 85 / 85 | 100.0 % | 112 / 112 | 100.0 % |
 | scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
-| timing | 22 / 22 | 100.0 % | 38 / 38 | 100.0 % |
+| timing | 25 / 25 | 100.0 % | 44 / 44 | 100.0 % |
 | top | 16 / 16 | 100.0 % | 34 / 34 | 100.0 % |
-| design | 865 / 866 | 99.9 % | 1605 / 1610 | 99.7 % |
+| design | 889 / 890 | 99.9 % | 1642 / 1644 | 99.9 % |
 
 All 46 cover points of the checkers were hit, among them the corner cases of
-the verification plan. The branch of the refresh engine that gives a cut-off
+the verification plan. The points not hit are in the DQ trainer: the failure
+of a VREF range whose minimum lies above its maximum, an evaluation with no
+patterns programmed, and the failure of a write eye with no passing code. The branch of the refresh engine that gives a cut-off
 calibration its ZQ turn back at a second initialization is reached by the
 directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
