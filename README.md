@@ -359,71 +359,59 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit be0e894, the RTL of the previous landing. At
+`make synth` was run at commit 1735b45, whose RTL is that of this landing. At
 the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
-before placement and with no wire load, it gave a worst setup slack of
--87.3 ps, a total negative slack of -2,554.5 ps on 43 failing endpoints and
-662,264 cells with the same 24 RAM macros, so that RTL does not meet the
-clock (known issues). The 20 worst paths that the summary lists all start at
-the flop of bit 8 of REF_CFG (URGENT) and end in the pick stage's command register of channel 1,
-50 or 51 cells deep, through the URGENT compare of the refresh engine, its
-ACT hold, the scheduler's command valid and the command mux's accept. The
-pick stage of channel 0 had +92.0 ps and the worst paths ending in any
-other unit +288.8 ps (DQ trainer of channel 1) or more. The same path
-had +98.9 ps at commit 8d6c2fd and -4.3 ps at 2242a60, so it moves by
-tens of picoseconds with changes far from it. Registering REF_CFG in the
-refresh engine would cut it, but it made the refresh proofs of `make formal`
-run for minutes instead of seconds, and it was not kept. The RTL of this
-landing, which changes the pick stage, the timing engine, the refresh engine
-and the sequencer, was not synthesized before the landing was made. The figures and the
-unit table below are those of the run at commit 741284a, the RTL of release
-1.0, at the same settings.
+before placement and with no wire load, it gave the figures of the following
+table.
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +211.7 ps |
+| Worst setup slack | +128.1 ps |
 | Total negative slack | 0.0 ps |
 | Failing endpoints | 0 |
-| Cells, RAM macros included | 597,842 |
+| Cells, RAM macros included | 660,470 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
 
-The worst paths start at the flop of bit 12 of REF_CFG and end in the pick
-stage's command register of channel 0, 45 cells deep. Paths from
-CTRL.TWO_RANKS, which failed by 7.3 ps at 240c2cb through an inverter with
-about 50 loads, now start at the refresh engine's registered copy of the
-field.
+The 20 worst paths all start at the pick stage's entry register of channel 1
+(`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep. The
+path that failed by 87.3 ps at be0e894, from REF_CFG.URGENT through the
+refresh engine's URGENT compare, the scheduler and the command mux into the
+pick stage, is cut, because the ACT hold now leaves the refresh engine from a
+flop (interface specification, Refresh).
 
 The cells of each unit and the worst slack of paths ending there are listed
-in the following table, from the same run (cell counts from the synthesis
-statistics, slacks from the timing summary of `make synth`). The cells are
-those of one instance, and the slack is the smaller of the instances.
+in the following table, from the same run (cell counts and slacks from the
+summary of `make synth`). The cells are those of one instance, and the slack
+is the smaller of the instances.
 
 | Unit | Instances | Cells per instance | Worst slack of paths ending there |
 |---|---|---|---|
-| pdm_port | 4 | 35,476 to 35,689 | +594.0 ps |
-| pdm_arb | 2 | 4,187 to 4,220 | +879.2 ps |
-| pdm_sched, own logic | 2 | 13,815 to 13,829 | +1136.7 ps |
-| pdm_sched_adm | 2 | 8,009 to 8,019 | +586.1 ps |
-| pdm_age_matrix | 2 | 6,746 to 6,776 | +1248.6 ps |
-| pdm_sched_pick | 2 | 36,434 to 37,558 | +211.7 ps |
-| pdm_timing | 2 | 29,723 to 30,801 | +1004.5 ps |
-| pdm_refresh | 2 | 4,189 to 4,230 | +749.9 ps |
-| pdm_dfi | 2 | 92,391 to 92,396 | +1056.4 ps |
-| pdm_ecc | 2 | 9,749 to 9,792 | +450.5 ps |
-| pdm_catrain | 2 | 3,817 to 3,822 | +1707.8 ps |
-| pdm_regs | 1 | 29,314 | +1206.4 ps |
-| pdm_fsw | 1 | 3,494 | +712.0 ps |
-| pdm_chan, own logic | 2 | 23 | +1419.1 ps |
-| pdm_top level, the scrubbers among it | 1 | 1,946 | +715.2 ps |
+| pdm_port | 4 | 38,995 to 39,229 | +589.7 ps |
+| pdm_arb | 2 | 4,187 to 4,220 | +883.7 ps |
+| pdm_sched, own logic | 2 | 13,794 to 13,953 | +1187.0 ps |
+| pdm_sched_adm | 2 | 8,043 to 8,096 | +586.0 ps |
+| pdm_age_matrix | 2 | 6,715 to 6,901 | +1243.1 ps |
+| pdm_sched_pick | 2 | 35,629 to 36,134 | +128.1 ps |
+| pdm_timing | 2 | 29,951 to 30,888 | +899.1 ps |
+| pdm_refresh | 2 | 4,986 to 5,236 | +699.9 ps |
+| pdm_dfi | 2 | 93,563 to 93,618 | +1059.8 ps |
+| pdm_ecc | 2 | 10,845 to 11,006 | +417.6 ps |
+| pdm_catrain | 2 | 3,977 to 4,010 | +1687.1 ps |
+| pdm_dqtrain | 2 | 9,099 to 9,145 | +504.1 ps |
+| pdm_dqdrift | 2 | 2,286 to 2,306 | +1088.8 ps |
+| pdm_regs | 1 | 49,315 | +1194.7 ps |
+| pdm_fsw | 1 | 4,053 | +692.6 ps |
+| pdm_chan, own logic | 2 | 69 | +1371.7 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,954 | +719.6 ps |
 
 The scheduler (pdm_sched with its admission, age matrix and pick stages) has
-about 65,000 cells per channel and pdm_dfi about 92,000, so both are laid out
+about 64,000 cells per channel and pdm_dfi about 93,600, so both are laid out
 at a reduced size. Each channel registers its own copy of `fsw_tim_load`.
 Every RAM behind the wrapper of 4,096 bits or more
 is a macro.
 
-The largest flop arrays of the same netlist of `make synth` are listed in
+The largest flop arrays of the netlist of `make synth` at commit 741284a are listed in
 the following table with the reason each stays in flops or would fit a
 macro. They were counted on that netlist by `syn/flop_arrays.py`, a script
 that no make target runs. The platform's 1R1W macros are
@@ -652,7 +640,7 @@ remain argued are listed in the known issues.
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_dqtrain, pdm_refresh and pdm_fsw pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_timing, pdm_ecc, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them: the scheduler's detail route was stopped by the machine's memory limit, and the others were not started or had not finished when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
-| Timing of the whole design | `make synth` at commit be0e894 fails the 2.5 ns clock by 87.3 ps on 43 endpoints of one path, from REF_CFG.URGENT through the refresh engine's URGENT compare and ACT hold, the scheduler and the command mux's accept into the pick stage's command register (Measured results). Registering REF_CFG in the refresh engine cut the path but made the refresh proofs run for minutes, and was reverted. The path is not yet mended, and the RTL of this landing was not synthesized. `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
+| Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and probes of variants run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, read latency 30, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). A probe outside the suite with the reported values gave 93.6 %. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
