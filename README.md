@@ -406,7 +406,7 @@ is the smaller of the instances.
 | pdm_top level, the scrubbers among it | 1 | 1,954 | +719.6 ps |
 
 The scheduler (pdm_sched with its admission, age matrix and pick stages) has
-about 64,000 cells per channel and pdm_dfi about 93,600, so both are laid out
+about 64,600 cells per channel and pdm_dfi about 93,600, so both are laid out
 at a reduced size. Each channel registers its own copy of `fsw_tim_load`.
 Every RAM behind the wrapper of 4,096 bits or more
 is a macro.
