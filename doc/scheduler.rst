@@ -807,6 +807,9 @@ unproven are listed in the following table.
    5, 6   the same across quiesces that end at POSTPONE   ``refresh_debt_quiesce``  ``pdm_refresh``   bounded, fails in
                                                                                                       frame 111 (known
                                                                                                       issue)
+   5, 6   the registered ACT hold equals the URGENT       ``refresh_level``         ``pdm_refresh``   unbounded (k 2)
+          compare of the present debt while URGENT is
+          unchanged
    5      under the ACT hold in per-bank mode, the        ``refresh_hold``          ``pdm_refresh``   unbounded (abc pdr)
           engine's own share of a step within 3 cycles
    5      per-bank ACT hold step, the forced REFPB        ``refresh_hold_step``     ``pdm_refresh``   bounded, 100 cycles
@@ -929,7 +932,9 @@ these sizes, and a PDR run on that planted fault was stopped undecided
 The hold harness runs the whole refresh engine with one rank, URGENT at
 least eight below POSTPONE, a free head signal, traffic on from the
 set-point load, and no hold-off, MR4 polling, ZQ calibration, pull-in,
-sequencer port or frequency window. The debt proof (``refresh_debt``) and
+sequencer port or frequency window. It reads the ACT hold as the compare of
+the present debt with URGENT, which ``refresh_level`` proves equal to the
+engine's registered hold while URGENT is unchanged, as the harness keeps it. The debt proof (``refresh_debt``) and
 the cover run take TREFI of 12 to 15 cycles, POSTPONE at most 15 and either
 refresh mode.
 The scheduler opens rows in banks 0 and 1 only, so at most two held banks

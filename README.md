@@ -483,7 +483,7 @@ picoseconds.
 | pdm_scrub | 2242a60 | 329 | 1,114 | 0 | 0 | +1198.3 / 0.0 | +30.1 / 0.0 | +1845.7 / 0.0 | +31.2 / 0.0 | +1419.4 / 0.0 | +31.3 / 0.0 | +1929.8 / 0.0 | +29.8 / 0.0 | pass |
 | pdm_arb | 2242a60 | 1,409 | 5,422 | 0 | 0 | +71.0 / 0.0 | +43.6 / 0.0 | +1676.5 / 0.0 | +13.2 / 0.0 | +810.5 / 0.0 | +34.1 / 0.0 | +1820.3 / 0.0 | +22.4 / 0.0 | pass |
 | pdm_catrain | 2242a60 | 1,501 | 4,353 | 0 | 0 | +1185.5 / 0.0 | +20.0 / 0.0 | +1675.8 / 0.0 | +30.1 / 0.0 | +1600.9 / 0.0 | +25.4 / 0.0 | +1830.4 / 0.0 | +31.4 / 0.0 | pass |
-| pdm_refresh | 73488f1 | 1,569 | 5,472 | 0 | 0 | +539.5 / 0.0 | +18.1 / 0.0 | +1567.2 / 0.0 | +22.3 / 0.0 | +1110.7 / 0.0 | +24.4 / 0.0 | +1771.3 / 0.0 | +28.0 / 0.0 | pass |
+| pdm_refresh | 1735b45 | 1,614 | 5,717 | 0 | 0 | +330.3 / 0.0 | +21.0 / 0.0 | +1551.5 / 0.0 | +25.0 / 0.0 | +1164.0 / 0.0 | +25.1 / 0.0 | +1755.9 / 0.0 | +29.8 / 0.0 | pass |
 | pdm_fsw | 73488f1 | 1,353 | 4,960 | 0 | 0 | +954.1 / 0.0 | +15.4 / 0.0 | +1397.0 / 0.0 | +28.9 / 0.0 | +1511.7 / 0.0 | +22.0 / 0.0 | +1707.7 / 0.0 | +28.5 / 0.0 | pass |
 | pdm_dqdrift | be0e894 | 935 | 3,211 | 0 | 0 | +981.7 / 0.0 | +27.0 / 0.0 | +1705.3 / 0.0 | +28.2 / 0.0 | +1425.8 / 0.0 | +27.4 / 0.0 | +1854.5 / 0.0 | +28.3 / 0.0 | pass |
 | pdm_dqtrain | be0e894 | 3,300 | 10,212 | 0 | 0 | +988.4 / 0.0 | +19.8 / 0.0 | +1418.3 / 0.0 | +34.6 / 0.0 | +1321.2 / 0.0 | +22.5 / 0.0 | +1700.3 / 0.0 | +30.3 / 0.0 | pass |
@@ -560,66 +560,69 @@ concurrent SVA twin in a bound checker that runs in `make test`, except the
 ACT hold step itself, whose figure belongs to the harness's timing, and for
 which the refresh checker asserts the engine's share instead. One run, the
 refresh debt across quiesces, fails today and is kept as a known issue that
-does not fail the target. The results of `make formal` at commit be40342,
-with two proofs in parallel on a shared machine at a load of about 18 on 8
-cores, are listed in the following table. The whole target took 923 s
-(15 min 23 s) of wall time, and the proof times add up to 1809 s. `run.py`
-starts the longest proofs first. Continuous integration allows 8 minutes at
-`FORMAL_JOBS` 4 on an idle 8-core machine, which this run could not measure.
-The proof times of this run divided by four give 452 s (7.5 minutes), and
-the longest proof takes 224 s, so the target is expected to fit, but the fit
-is not measured. The verification plan gives the sizes, the reasons they are
-enough, the assumptions and the properties that are not proven yet, and its
-results table is that of the earlier run at commit 4ee0ad9. In the CI
-rehearsal at commit 6798863, with three proofs in parallel beside the other
-runs, all 37 proofs passed and the known issue failed as expected, in 767 s
-of wall time. The nine scheduler rows (`sched_*`, `ecc_withdraw` and
-`ecc_withdraw_reach`) were measured again after `dfi_wr_hold` was driven in
-their harnesses, by the script of `make formal` (`dv/formal/run.py`) with
-those nine proofs named, two in parallel at a load of about 22 on 8 cores, in
-296 s of wall time. The whole-target figures above are those of commit
-be40342.
+does not fail the target.
+
+The PDR proofs of the refresh engine run with the anytime schedule of ABC
+off (`abc pdr -l`, whose option turns off the schedule that sby adds),
+because with it their run time changed from run to run of the same design,
+from under 40 s to more than 600 s. Their run time still changes widely with small
+changes to the netlist. The refresh hold harness therefore takes the ACT hold
+as the compare of the present debt, and `refresh_level` proves that the
+engine's registered hold equals that compare while URGENT is unchanged, which
+the harness holds.
+
+The results of `make formal` in the CI rehearsal at commit 08e273d, whose
+RTL and harnesses are those of this landing, are listed in the following
+table. Four proofs ran in parallel on the 8-core machine beside layouts, a
+stress run and a second rehearsal. The whole target took 492 s of wall time,
+and the proof times add up to 1,891 s. `run.py` starts the longest proofs
+first. The verification plan gives the sizes, the reasons they are enough,
+the assumptions and the properties that are not proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 124 s | make formal |
-| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 78 s | make formal |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 20 s | make formal |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 87 s | make formal |
-| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 26 s | make formal |
-| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 135 s | make formal |
-| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 57 s | make formal |
-| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 28 s | make formal |
-| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 65 s | make formal |
-| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr | pass | 43 s | make formal |
-| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
-| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 32 s | make formal |
-| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 76 s | make formal |
-| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 9 s | make formal |
-| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 39 s | make formal |
-| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr | pass | 55 s | make formal |
+| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 71 s | make formal |
+| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 76 s | make formal |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 17 s | make formal |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 82 s | make formal |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 20 s | make formal |
+| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 91 s | make formal |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 58 s | make formal |
+| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 34 s | make formal |
+| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 60 s | make formal |
+| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr -l | pass | 72 s | make formal |
+| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 18 s | make formal |
+| ACT hold from its flop equals the URGENT compare of the present debt while URGENT is unchanged | `pdm_refresh_rank` | one rank, every input free | unbounded (k 2) | smtbmc yices | pass | 1 s | make formal |
+| hold level harness reaches a hold and a hold that lags a URGENT change | `pdm_refresh_rank` | one rank, every input free | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
+| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 44 s | make formal |
+| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 71 s | make formal |
+| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 24 s | make formal |
+| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 34 s | make formal |
+| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
-| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr | pass | 6 s | make formal |
-| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 12 s | make formal |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 82 s | make formal |
-| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 16 s | make formal |
+| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 12 s | make formal |
+| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 85 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 13 s | make formal |
 | every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 6 s | make formal |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
-| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 3 s | make formal |
-| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
-| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 2 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
-| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 21 s | make formal |
-| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 27 s | make formal |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 25 s | make formal |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 12 s | make formal |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 2 s | make formal |
+| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
+| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
+| ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 5 s | make formal |
+| ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 22 s | make formal |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 33 s | make formal |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 29 s | make formal |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
 | write delay of a rank holds while its write data is in flight | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
 | lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 120 s | make formal |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 224 s | make formal |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 126 s | make formal |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 265 s | make formal |
 | port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 34 s | make formal |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 164 s | make formal |
-| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 129 s | make formal |
-| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 141 s | make formal |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 140 s | make formal |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 140 s | make formal |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 132 s | make formal |
 
 The end-to-end starvation bound is not among them. Its links that are proven
 are urgency and age order, the head lemmas and hand-over, the head step, the
