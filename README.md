@@ -98,21 +98,17 @@ same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
 For this landing `bash .ci/run` was run whole from a clean clone of commit
-e2ea1c9, whose RTL is that of this landing, with an empty HOME, on this
-8-core machine while layouts, a synthesis and a stress run shared it, in
-71 minutes. `make lint` passed with no warning. `make test` ran 1,262 cases in
-38 min 50 s, of which 1,261 passed and `ecc_throughput_sp0_misses` failed as
-the known failure it is pinned to. `make coverage` over that run's data gave
-99.9 % of lines (881 of 882) and 99.9 % of branches (1,640 of 1,642), with all
-46 cover points hit. `make mutants` killed all 36 mutants in 1,155 s at eight
-jobs, and `make elab` passed. `make formal` passed 38 proofs and failed its
-known issue as expected, but `port_reach` ran into the time-out of 280 s it
-then had. Run alone in the same clone it passed in 245 s, so the time-out is
-now 600 s. On the final commit `make lint` passed, and `make formal` at four
-jobs beside two layouts and a synthesis passed 38 proofs and failed its known
-issue as expected, but `refresh_debt` ran into the 600 s time-out at 300 s
-of process time. Run alone afterwards it passed in 52 s, as it did in 38 s in the rehearsal (known
-issues). The script as a whole was not run again on the final commit.
+08e273d, whose RTL, checkers, tests and harnesses are those of this landing,
+with an empty HOME, on this 8-core machine while layouts, a synthesis and a
+stress run shared it, in 81 minutes. `make lint` passed with no warning.
+`make test` ran 1,270 cases in 51 min 24 s, of which 1,268 passed and
+`ecc_throughput_sp0_misses` and `refresh_cfg_under_traffic_sp3` failed as the
+known failures they are pinned to. `make coverage` over that run's data gave
+99.9 % of lines (889 of 890) and 99.9 % of branches (1,642 of 1,644), with
+all 46 cover points hit. `make mutants` killed all 36 mutants in 1,104 s at
+eight jobs, `make elab` passed, and `make formal` passed all 41 proofs and
+failed its known issue as expected, in 492 s at four jobs. After that commit
+only the README and the specification changed.
 
 ## Layout
 
