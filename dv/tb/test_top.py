@@ -225,9 +225,10 @@ CASES = [
     ("test_refresh_cfg", "refresh_cfg_under_traffic_sp0",         [], None),
     ("test_refresh_cfg", "refresh_cfg_under_traffic_sp3",         [], KnownFailure(
         r"a_hold_engine_step",
-        "a REF_CFG write that lowers URGENT from 40 to 16 while the debt of "
-        "rank 0 is near 40, at the all-bank set point SP3 under row-miss "
-        "writes, fails the refresh checker's a_hold_engine_step")),
+        "a REF_CFG write that lowers URGENT from 40 to 16 while both ranks "
+        "are above it, at the all-bank set point SP3 under row-miss writes, "
+        "leaves forced REFABs waiting on the burst credit, which the refresh "
+        "checker's a_hold_engine_step counts as owed by the engine")),
 ]
 
 # -----------------------------------------------------------------------------
