@@ -108,7 +108,8 @@ known failures they are pinned to. `make coverage` over that run's data gave
 all 46 cover points hit. `make mutants` killed all 36 mutants in 1,104 s at
 eight jobs, `make elab` passed, and `make formal` passed all 41 proofs and
 failed its known issue as expected, in 492 s at four jobs. After that commit
-only the README and the specification changed.
+only the README, the interface specification, the scheduler description and
+the reason text of one pinned known failure changed.
 
 ## Layout
 
