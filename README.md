@@ -282,10 +282,11 @@ stress` and were not run. The leveling, read-eye and write-eye accuracy at
 the top is measured by `dqtrain_accuracy_top` of `make stress`, which trains
 SP3 by initialization and SP0 to SP2 by switches at the reset RUN of 256, and
 by `dqtrain_accuracy_top_run128`, which trains the same eyes with a RUN of 128
-(TPC -2). The first passed at commit 66065c8 in 4.26 ms of simulated time, run
-with the other DQ cases of `make stress`, and the second at commit 3f23695 in
-4.70 ms, every result equal to the rule's and every baseline equal to the
-device's count.
+(TPC -2). Both passed at commit b2a05b7, in 4.27 ms and 4.24 ms of simulated
+time, run with the other DQ cases of `make stress`, every result equal to the
+rule's and every baseline equal to the device's count. That commit's RTL
+differs from this landing's in the registered ACT hold of the refresh engine
+and the leveling exit's wait for refresh.
 
 | Figure | Case | Target | Measured |
 |---|---|---|---|
@@ -293,8 +294,8 @@ device's count.
 | Oscillator stops accepted late and measured again | `dqtrain_drift_tracking_short` | none | 12, the latest 56 cycles past RUN |
 | WRs outside the eye with DRIFT_EN clear until every centre has passed its half width | `dqtrain_drift_untracked_short` | at least one | 860 in 22,528 cycles |
 | Write delay within one tap over 200 measurements at the default interval | `dqtrain_drift_tracking` (`make stress`) | within one tap | not run |
-| Leveling, read eye and write eye within one tap of the model's edge or centre, 16 lanes per step and lane | `dqtrain_accuracy_top_run128` (`make stress`) | at least 95 % | 100.0 % for every step and lane |
-| The same at the reset RUN of 256 | `dqtrain_accuracy_top` (`make stress`) | at least 95 % | 100.0 % for every step and lane (commit 66065c8) |
+| Leveling, read eye and write eye within one tap of the model's edge or centre, 16 lanes per step and lane | `dqtrain_accuracy_top_run128` (`make stress`) | at least 95 % | 100.0 % for every step and lane (commit b2a05b7) |
+| The same at the reset RUN of 256 | `dqtrain_accuracy_top` (`make stress`) | at least 95 % | 100.0 % for every step and lane (commit b2a05b7) |
 
 `make model` checks the Murphi models of the channel ordering protocol. Its
 four settings finish with no error found, and its three rule variants fail
