@@ -532,12 +532,12 @@ the frequency request and its set point, and the interrupt. The cocotb case
 `dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
 models, so the netlist is simulated without delays or timing checks.
 
-On the netlist of `make synth` at commit 8d6c2fd the reset check of `make
-netsim` passed, with no unknown sample in the 16 cycles after release, and
-`smoke_all_ports` passed on the netlist in 1,048 s, the whole target taking
-18 min 43 s on the loaded machine. The figures below
-were measured by `make netsim` at commit 741284a on the netlist of `make
-synth` at the same commit, the RTL of release 1.0.
+On the netlist of `make synth` at commit 1735b45, whose RTL is that of this
+landing, the reset check of `make netsim` passed, with no unknown sample in
+the 16 cycles after release, and `smoke_all_ports` passed on the netlist in
+994 s, the whole target taking 25 minutes on the loaded machine. The figures
+below were measured by `make netsim` at commit 741284a on the netlist of
+`make synth` at the same commit, the RTL of release 1.0.
 
 | Step | Result | Wall time |
 |---|---|---|
