@@ -372,11 +372,10 @@ table.
 | `fakeregfile_64x64` macros | 20 |
 
 The 20 worst paths all start at the pick stage's entry register of channel 1
-(`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep. The
-path that failed by 87.3 ps at be0e894, from REF_CFG.URGENT through the
-refresh engine's URGENT compare, the scheduler and the command mux into the
-pick stage, is cut, because the ACT hold now leaves the refresh engine from a
-flop (interface specification, Refresh).
+(`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep.
+The ACT hold leaves the refresh engine from a flop (interface specification,
+Refresh), so no path runs from REF_CFG through the engine's URGENT compare
+into the scheduler and the pick stage.
 
 The cells of each unit and the worst slack of paths ending there are listed
 in the following table, from the same run (cell counts and slacks from the
