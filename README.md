@@ -373,9 +373,9 @@ table.
 
 The 20 worst paths all start at the pick stage's entry register of channel 1
 (`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep.
-The ACT hold leaves the refresh engine from a flop (interface specification,
-Refresh), so no path runs from REF_CFG through the engine's URGENT compare
-into the scheduler and the pick stage.
+The URGENT compare of the ACT hold is registered in the refresh engine
+(interface specification, Refresh), so no path runs from REF_CFG through that
+compare into the scheduler and the pick stage.
 
 The cells of each unit and the worst slack of paths ending there are listed
 in the following table, from the same run (cell counts and slacks from the
