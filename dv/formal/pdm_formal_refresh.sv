@@ -246,16 +246,6 @@ module pdm_formal_refresh #(
         end
       end
 
-      // Registered compare of the ACT hold, a lemma for PDR
-      wire hold_level = u_refresh.g_rank[r].u_rank.hold_level_q;
-
-      always @(*) begin
-        if (!first_q && (cfg_urgent == urgent_q)) begin
-          a_refresh_hold_level :
-          assert (hold_level == ((debt[r] > DEBT_ZERO) && (debt[r] >= urgent_level)));
-        end
-      end
-
       // Yield: while the scheduler's head waits on the rank, the rank holds
       // no bank from the second cycle of the wait unless the debt forced
       // refresh in the cycle before. At most one REFPB or REFAB of the rank

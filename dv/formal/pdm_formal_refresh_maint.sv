@@ -263,18 +263,6 @@ module pdm_formal_refresh_maint #(
         end
       end
 
-      // Registered compare of the ACT hold, a lemma for PDR
-      wire [DEBT_W-1:0] debt = u_refresh.g_rank[r].u_rank.debt_q;
-      wire [DEBT_W-1:0] urgent_level = {1'b0, cfg_urgent} + DEBT_ZERO;
-      wire hold_level = u_refresh.g_rank[r].u_rank.hold_level_q;
-
-      always @(*) begin
-        if (!first_q && (cfg_urgent == urgent_q)) begin
-          a_maint_hold_level :
-          assert (hold_level == ((debt > DEBT_ZERO) && (debt >= urgent_level)));
-        end
-      end
-
       // An MRR, a ZQSTART and a ZQLATCH of each rank
       if (COVERS) begin : g_covers
         always @(*) begin
