@@ -7,7 +7,7 @@ from fractions import Fraction
 from math import ceil, floor
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from pdm_tb import env as tb
 from pdm_tb import figures, spec
@@ -100,12 +100,11 @@ class LevelMeter(UrgentMeter):
     debt that forces nothing, so the counted debt starts at INIT_DONE."""
 
     def __init__(self, env, rank, ratio, urgent, postpone):
-        self.postpone = postpone
         self.step = "start"
         self.acts = [[], []]
         self.refresh_cycles = [[], []]
         self.origin = [[0.0, 0.0], [0.0, 0.0]]
-        super().__init__(env, rank, ratio, urgent)
+        super().__init__(env, rank, ratio, urgent, postpone)
 
     async def start_at_init_done(self):
         """Take the device's accrued intervals at the rise of irq, with only
@@ -147,28 +146,6 @@ class LevelMeter(UrgentMeter):
             elif name in ("REFPB", "REFAB"):
                 self.refresh_cycles[channel].append(self.env.cycle())
         super().command(channel, time, name, rank, mrf, mrv)
-
-    async def sample(self):
-        env = self.env
-        edge = FallingEdge(env.dut.clk)
-        while True:
-            await edge
-            if not self.armed:
-                continue
-            time = env.clock.launch_ns()
-            cycle = env.cycle()
-            for channel, device in enumerate(env.devices):
-                for rank in range(device.rank_count):
-                    native, counted = self.debts(channel, rank, time)
-                    self.peak = max(self.peak, native)
-                    if rank != self.rank:
-                        continue
-                    wait = self.waits[channel]
-                    if wait is None and counted >= self.urgent + 1:
-                        self.begin(channel, cycle, counted, "urgent")
-                    elif wait is not None and not wait["fallback"] and \
-                            counted >= self.postpone - 4 + 1:
-                        self.begin(channel, cycle + 1, counted, "fallback")
 
     def refreshed(self, channel, first, last):
         """Whether the rank had a REFPB or REFAB in cycles first to last."""

@@ -140,10 +140,11 @@ class UrgentMeter:
     ahead before the end of the SP3 run. Its refresh count would then run
     ahead of the controller's debt, so the meter keeps its own."""
 
-    def __init__(self, env, rank, ratio, urgent):
+    def __init__(self, env, rank, ratio, urgent, postpone=POSTPONE):
         self.env = env
         self.rank = rank
         self.urgent = urgent
+        self.postpone = postpone
         self.ratio = ratio
         self.armed = False
         self.waits = [None, None]
@@ -217,7 +218,7 @@ class UrgentMeter:
                     if wait is None and counted >= self.urgent + 1:
                         self.begin(channel, cycle, counted, "urgent")
                     elif wait is not None and not wait["fallback"] and \
-                            counted >= POSTPONE - 4 + 1:
+                            counted >= self.postpone - 4 + 1:
                         self.begin(channel, cycle + 1, counted, "fallback")
 
     def stop(self):
