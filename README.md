@@ -108,8 +108,13 @@ known failures they are pinned to. `make coverage` over that run's data gave
 all 46 cover points hit. `make mutants` killed all 36 mutants in 1,104 s at
 eight jobs, `make elab` passed, and `make formal` passed all 41 proofs and
 failed its known issue as expected, in 492 s at four jobs. After that commit
-only the README, the interface specification, the scheduler description and
-the reason text of one pinned known failure changed.
+the README, the interface specification, the scheduler description and the
+reason text of one pinned known failure changed, the refresh and maintenance
+harnesses lost a copy of the ACT hold lemma that `refresh_level` proves
+(`refresh` then passed in 58 s and `refresh_maint` in 6 s), and the REF_CFG
+cases took the urgent meter's sample loop instead of a copy of it (the
+urgent, starvation and REF_CFG cases of `make test` then passed, the SP3 case
+failing as pinned). `make lint` passed on the final commit.
 
 ## Layout
 
