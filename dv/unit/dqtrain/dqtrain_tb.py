@@ -467,3 +467,102 @@ async def test_baseline_given_up(dut):
         checked[fails] += 1
     assert checked[1] >= 2 and checked[2] >= 2, f"too few trainings reached the baseline: {checked}"
     finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Empty sweeps
+# -----------------------------------------------------------------------------
+class OpenLaneEye:
+    def passes(self, delay, vref):
+        return True
+
+
+def failed_on_lane_zero(env, label, observed, step):
+    """Both attempts and the rank fail on the step, logged on lane 0."""
+    if [entry[:2] for entry in observed.attempt_fails] != [(step, 0)] * 2:
+        env.error(f"{label}: attempts {observed.attempt_fails}, expected step {step} on lane 0 "
+                  "twice")
+    if not observed.failed or (observed.fail_step, observed.fail_lane) != (step, 0):
+        env.error(f"{label}: fail {observed.failed} step {observed.fail_step} lane "
+                  f"{observed.fail_lane}, expected step {step} lane 0")
+
+
+@cocotb.test()
+async def test_empty_code_range(dut):
+    """A VREF range whose minimum lies above its maximum holds no code, so
+    its coarse pass has no passing point on either lane. The step fails on
+    lane 0 with no point or VREF_DQ write, twice, and the rank fails."""
+    rng = random.Random(31)
+    env = DqtEnv(dut, 31)
+    await env.begin(DqtConfig(**FAST))
+    for index in range(4):
+        low = rng.randint(0, 100)
+        high = rng.randint(low + 1, 127)
+        if index % 2:
+            step = dqeye.STEP_WRITE
+            cfg = DqtConfig(rd_vref_step=12, wr_vref_min=high, wr_vref_max=low, **FAST)
+            codes = cfg.write_sweep().codes()
+        else:
+            step = dqeye.STEP_READ
+            cfg = DqtConfig(rd_vref_min=high, rd_vref_max=low, **FAST)
+            codes = cfg.read_sweep().codes()
+        if codes:
+            env.error(f"range {high} to {low}: the model sweeps codes {codes}")
+        env.configure(cfg)
+        label = f"{STEP_NAMES[step]} from {high} to {low}"
+        observed, _ = await run(env, index % 2, random_lanes(rng), label)
+        failed_on_lane_zero(env, label, observed, step)
+        points = observed.points["write" if step == dqeye.STEP_WRITE else "read"]
+        if points:
+            env.error(f"{label}: {points} points of the empty sweep")
+        if step == dqeye.STEP_WRITE and env.last.vref_writes:
+            env.error(f"{label}: VREF_DQ writes {env.last.vref_writes}")
+    finish(env)
+
+
+@cocotb.test()
+async def test_no_patterns(dut):
+    """A PATTERNS of zero issues no read, so every eye point passes whatever
+    the eyes, and the results are those of eyes open at every point."""
+    rng = random.Random(32)
+    env = DqtEnv(dut, 32)
+    await env.begin(DqtConfig(**FAST))
+    for index in range(4):
+        cfg = DqtConfig(rd_vref_min=rng.randint(0, 40), rd_vref_step=rng.randint(6, 15),
+                        wr_vref_min=rng.randint(0, 40), wr_vref_step=rng.randint(6, 15),
+                        tap_step=rng.randint(2, 8), min_width=rng.randint(2, 40), patterns=0,
+                        **FAST)
+        env.configure(cfg)
+        lanes = random_lanes(rng)
+        label = f"no patterns {index} {cfg}"
+        observed = await env.train(index % 2, lanes)
+        opened = dataclasses.replace(lanes, read=[OpenLaneEye()] * 2, write=[OpenLaneEye()] * 2)
+        if compare(env, label, opened, observed) is None:
+            env.error(f"{label}: the training did not pass")
+        if observed.points != {"read": 0, "write": 0}:
+            env.error(f"{label}: reads issued {observed.points}")
+    finish(env)
+
+
+@cocotb.test()
+async def test_write_no_common_code(dut):
+    """Write eyes whose lanes pass at codes far apart: each lane has its
+    coarse window, but no code passes at the centre taps of both lanes, so
+    the write eye fails on lane 0, twice, and the rank fails."""
+    rng = random.Random(33)
+    env = DqtEnv(dut, 33)
+    cfg = DqtConfig(rd_vref_step=8, wr_vref_step=4, **FAST)
+    await env.begin(cfg)
+    for index in range(4):
+        lanes = random_lanes(rng)
+        low = dqeye.LaneEye(rng.randint(24, 40), rng.randint(30, 40), 12, rng.randint(16, 20))
+        high = dqeye.LaneEye(rng.randint(24, 40), rng.randint(90, 100), 12, rng.randint(16, 20))
+        lanes.write = [low, high] if index % 2 else [high, low]
+        write = dqeye.expected_write(cfg.write_sweep(), [eye.passes for eye in lanes.write])
+        windows = [dqeye.coarse_windows(cfg.write_sweep(), eye.passes) for eye in lanes.write]
+        if not write.failed or write.lanes or not all(any(lane) for lane in windows):
+            env.error(f"write eyes {lanes.write}: the model does not fail them on the code")
+        label = f"write eyes apart {index}"
+        observed, _ = await run(env, index % 2, lanes, label)
+        failed_on_lane_zero(env, label, observed, dqeye.STEP_WRITE)
+    finish(env)

@@ -41,6 +41,9 @@ TESTS = [
     "test_reset_mid_training",
     "test_restart_mid_training",
     "test_baseline_given_up",
+    "test_empty_code_range",
+    "test_no_patterns",
+    "test_write_no_common_code",
 ]
 
 
