@@ -12,6 +12,13 @@ drift and lane units added after the first. Its pool leaves out every line
 that a row of the first draw already holds, because pdm_train_sweep.v is
 also a file of the first draw's catrain unit.
 
+The third draw (--draw third, kept in draw3.txt) covers the lines of rtl/
+added or changed between the second draw's commit and its own, as git diff
+gives them. Those lines lie in more units than the draw has mutants, so its
+pool is shared by kind alone, half control and half data, and a file takes
+the unit of the first pattern that it matches, the second draw's units
+first. Its pool also leaves out every line that a row of the table holds.
+
 A drawn line that a later fix deletes is replaced once, never redrawn as a
 whole. Its replacement is drawn with --replace FILE:KIND from the candidates
 of the same file and kind at the current commit, less the lines already in
@@ -59,10 +66,18 @@ SECOND_UNITS = [
     ("dfilane", r"pdm_dfi_lane\.v"),
 ]
 
+THIRD_COMMIT = "0fac5db"
+THIRD_SEED = "porphyry-release-mutants-changed"
+THIRD_TOTAL = 6
+
+# Files of the third draw outside every unit above
+THIRD_UNITS = SECOND_UNITS + UNITS + [("top", r"pdm_(top|chan)\.v")]
+
 # Draw name, units, commit, seed, total and the file of its lines
 DRAWS = {
     "first":  (UNITS, DRAW_COMMIT, SEED, TOTAL, "draw.txt"),
     "second": (SECOND_UNITS, SECOND_COMMIT, SECOND_SEED, SECOND_TOTAL, "draw2.txt"),
+    "third":  (THIRD_UNITS, THIRD_COMMIT, THIRD_SEED, THIRD_TOTAL, "draw3.txt"),
 }
 
 # -----------------------------------------------------------------------------
@@ -293,6 +308,8 @@ def main():
     commit = args.commit or draw_commit
     if args.replace:
         return replace(commit, *args.replace.rsplit(":", 1), units, seed)
+    if args.draw == "third":
+        return draw_changed(commit, args.list)
 
     files = unit_files(commit, units)
     held = first_draw_texts() if args.draw == "second" else {}
@@ -326,6 +343,65 @@ def main():
         for kind, count in zip(("control", "data"), counts[unit]):
             for line in shuf(pool_lines(pools, unit, kind), count, f"{seed}-{unit}-{kind}"):
                 print(f"{unit}\t{kind}\t{line}")
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Third draw over changed lines
+# -----------------------------------------------------------------------------
+HUNK = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(base, commit, path):
+    """Line numbers at commit of the lines added or changed since base."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", base, commit, "--", path],
+                          check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for line in diff.splitlines():
+        match = HUNK.match(line)
+        if match:
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            numbers.update(range(first, first + count))
+    return numbers
+
+
+def first_unit(path, units):
+    return next((unit for unit, pattern in units if re.fullmatch(pattern, Path(path).name)),
+                None)
+
+
+def draw_changed(commit, listing):
+    listed = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", commit, "rtl/"],
+                            check=True, capture_output=True, text=True).stdout.split()
+    held = table_texts()
+    pools = {"control": [], "data": []}
+    sizes = {}
+    for path in sorted(name for name in listed if name.endswith(".v")):
+        unit = first_unit(path, THIRD_UNITS)
+        if unit is None:
+            sys.exit(f"{path} is in no unit of the third draw")
+        numbers = changed_lines(SECOND_COMMIT, commit, path)
+        for number, code, kind in candidates(read(commit, path)):
+            if number in numbers and not holds(held.get(path, ()), code):
+                pools[kind].append(f"{unit}\t{kind}\t{path}:{number}\t{code}")
+                sizes.setdefault(unit, [0, 0])[kind == "data"] += 1
+
+    if listing:
+        for kind in ("control", "data"):
+            print("\n".join(pools[kind]))
+        return 0
+
+    print(f"# draw of {commit}, lines changed since {SECOND_COMMIT}, seed {THIRD_SEED}")
+    print(f"# {'unit':8} {'control':>8} {'data':>6}")
+    for unit, _ in THIRD_UNITS:
+        if unit in sizes:
+            print(f"# {unit:8} {sizes[unit][0]:8d} {sizes[unit][1]:6d}")
+    print(f"# {'total':8} {len(pools['control']):8d} {len(pools['data']):6d}")
+    half = THIRD_TOTAL // 2
+    for kind in ("control", "data"):
+        for line in shuf(pools[kind], half, f"{THIRD_SEED}-{kind}"):
+            print(line)
     return 0
 
 
