@@ -114,7 +114,9 @@ harnesses lost a copy of the ACT hold lemma that `refresh_level` proves
 (`refresh` then passed in 58 s and `refresh_maint` in 6 s), and the REF_CFG
 cases took the urgent meter's sample loop instead of a copy of it (the
 urgent, starvation and REF_CFG cases of `make test` then passed, the SP3 case
-failing as pinned). `make lint` passed on the final commit.
+failing as pinned). The DQ trainer bench then gained three cases and the
+mutant table six rows of a third draw, whose runs are given with the mutant
+and coverage figures below. `make lint` passed on the final commit.
 
 ## Layout
 
@@ -307,24 +309,34 @@ four settings finish with no error found, and its three rule variants fail
 with their expected errors (section Results of the channel ordering models,
 with the state counts).
 
-`make mutants` runs the release's 36 deliberate test bugs, one-line RTL faults
+`make mutants` runs the release's 42 deliberate test bugs, one-line RTL faults
 on lines drawn with `shuf` from a fixed seed, 30 across the units of release
-1.0 and 6 across the DQ training units in a second draw of their own (section Mutant table of the
-verification plan). Each is applied to its own copy of the tree and run
-against its unit test, and every named test also runs once on an unmodified
-copy. A drawn line deleted by a later fix is replaced once from the same file
-and kind with `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
+1.0, 6 across the DQ training units in a second draw of their own (section
+Mutant table of the verification plan) and 6 in a third draw over the lines
+of `rtl/` added or changed since the second draw's commit
+(`dv/mutants/draw.py --draw third`, kept in `dv/mutants/draw3.txt`). Each is
+applied to its own copy of the tree and run against its unit test, and every
+named test also runs once on an unmodified copy. A drawn line deleted by a
+later fix is replaced once from the same file and kind with
+`dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. All 36 were run together by `make mutants` at commit
-8c0fb06, with three jobs on a machine shared with the rest of the CI
-rehearsal.
+and are run by hand. The 36 rows of the first two draws were run together by
+`make mutants` at commit 8c0fb06, with three jobs on a machine shared with
+the rest of the CI rehearsal. The six rows of the third draw were run alone
+by its runner (`dv/mutants/release.py --only` with their names and
+`--record`), with two jobs on a machine shared with other runs, and the whole
+table of 42 has not been run together. Five of the six were killed by their
+named unit test. The sixth, `fsw_vref_unused_bit`, moves a bit of the
+reduction that only marks the reserved VREF_CA bits as read for lint, so no
+test can see it, and eqy proved the mutated sequencer top equivalent
+(`dv/mutants/proofs/fsw_vref_unused_bit.eqy`).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Mutants killed by their named test | 30 of the first draw and 6 of the second, at most two waived | 36 of 36 |
-| Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 2,490 s with 3 jobs on a shared machine |
+| Mutants killed by their named test | 30 of the first draw, 6 of the second and 6 of the third, at most two waived | 36 of 36 of the first two draws, 5 of 6 of the third (the sixth proved) |
+| Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 of the first two draws, 0, 1, 0 of the third |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 2,490 s for the first two draws with 3 jobs, 689 s for the third draw alone with 2 jobs, both on a shared machine |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
@@ -354,9 +366,18 @@ and every cover point of the checkers must be hit.
 | design | 889 / 890 | 99.9 % | 1642 / 1644 | 99.9 % |
 
 All 46 cover points of the checkers were hit, among them the corner cases of
-the verification plan. The points not hit are in the DQ trainer: the failure
-of a VREF range whose minimum lies above its maximum, an evaluation with no
-patterns programmed, and the failure of a write eye with no passing code. The branch of the refresh engine that gives a cut-off
+the verification plan. The points that run did not hit are in the DQ trainer:
+the failure of a VREF range whose minimum lies above its maximum, an
+evaluation with no patterns programmed, and the failure of a write eye with
+no passing code. The dqtrain unit bench has since gained a case for each
+(`test_empty_code_range`, `test_no_patterns` and
+`test_write_no_common_code`). The dqtrain cases of `make test` were then run
+alone and their coverage data counted with the point reader of
+`make coverage`. The 14 earlier cases hit 57 of the trainer's 58 line points
+and 142 of its 144 branch points, missing exactly these three, and the 17
+cases together hit all of them. `make coverage` has not been
+run again over a whole `make test`, so the table keeps the figures of the
+earlier run. The branch of the refresh engine that gives a cut-off
 calibration its ZQ turn back at a second initialization is reached by the
 directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
