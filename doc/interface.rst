@@ -1989,9 +1989,9 @@ For each rank it runs write leveling, the read eye, the write eye and an
 oscillator baseline. The results are kept per set point, channel, rank and
 lane, with one valid and one stale flag per set point. Tracking then follows
 the write path while traffic runs. Training and tracking are enabled by
-DQT_CTRL. While DQT_EN is 0, no switch or initialization trains DQ, and the
-lane ports carry the result registers of the running set point as software
-wrote them.
+DQT_CTRL. While DQT_EN is 0, no switch, initialization or retraining trains
+DQ, and the lane ports carry the result registers of the running set point as
+software wrote them.
 
 Lane ports
 ----------
@@ -2174,14 +2174,14 @@ last write burst to the rank has left the PHY, the delay outputs then
 change, and WRs resume in the next cycle. The scheduler picks no WR of a
 held rank, so the rank's ACT, PRE and RD commands go on during the hold.
 
-At the end of every switch, WRs to each rank are held (ACT, RD and every
-other command run) until one measurement at the new set point has set its
+At the end of every switch, WRs to each rank are held (ACT, RD and every other
+command run) until one measurement at the new set point has set its
 correction. A correction at or past LIMIT then marks the set point stale and
-it is retrained before traffic resumes. A rank whose first four runs at the
-new set point are all stopped late is released with a correction of zero,
-so the hold never lasts longer than four runs of each rank and their reads.
-A measurement in progress when the sequencer quiesces the channel is dropped
-and its count is never used.
+it is retrained before its WRs resume (section 15.6). A rank whose first four
+runs at the new set point are all stopped late is released with a correction
+of zero, so the hold never lasts longer than four runs of each rank and their
+reads. A measurement in progress when the sequencer quiesces the channel is
+dropped and its count is never used.
 
 From the cycle in which a correction at LIMIT pulses ``drift_limit`` on
 either channel, no WR is accepted on either channel (ACT, RD and every other
@@ -2191,6 +2191,44 @@ the end of the retraining that the limit starts after a switch, of a
 retraining that software requests with DQT_CTRL.RETRAIN, or of a switch.
 Software should answer the drift interrupt with one of these, because the
 writes stay queued until then.
+
+A limit marks the running set point stale, the one named by STATUS.CUR_SP,
+whatever the sequencer is doing. Periodic measurements are dropped when
+traffic stops, so during a switch a limit can come only before its clock
+change, in the wait before step 1, the slot write or the paydown. The old set
+point is then marked stale, the switch goes on and its timing load ends the WR
+hold, and the old set point is retrained when a later switch enters it.
+Between the sessions of a CA training the old set point runs traffic, and the
+WR hold of a limit there ends at the load of the next session or of the switch
+that follows, if there is one. During a retraining a limit can come only in
+the paydown ahead of it. The set point is marked stale, and a retraining that
+passes clears STALE again with its results. A switch that aborts before FSP-OP
+makes no timing load, so a WR hold raised in it lasts until software clears
+STALE or a later load.
+
+A limit starts a retraining only while DQT_EN is set and only in the watch
+that follows every switch outcome of DONE or ABORTED. The watch lasts until
+every rank in use has been measured on both channels since the last timing
+load, and it ends when a switch request or a retraining is accepted. The
+retraining starts once the sequencer is idle, so after the outcome of the
+switch, or after a CA training that CAT_CTRL started in the watch. FSW_BUSY
+is low and DQT_BUSY high while it runs. A limit outside the watch starts no
+retraining, so neither does a limit during a later switch or during a
+retraining. A switch request that the sequencer takes in the cycle in which
+such a retraining would start goes first, and the retraining is dropped,
+because the switch leaves the stale set point.
+
+Clearing DRIFT_EN stops tracking from the cycle after the write. No new
+measurement starts, no late run is repeated, the interval count stops where
+it is, and the WR hold after a timing load is released at once, also for a
+switch that waits for it before step 1. A measurement that has begun runs to
+its end, including one whose OSC_START still waits for its slot, so its
+correction can still open an update window and reach LIMIT. The write DQ
+delays keep their last correction until the next timing load, which loads the
+trained delays. The WR hold after a timing load applies only when DRIFT_EN
+was set at that load, and the hold of a drift limit does not depend on
+DRIFT_EN. The oscillator baseline of a DQ training is measured whatever
+DRIFT_EN holds.
 
 The DRIFT registers may be written while tracking runs. A measurement keeps
 the run that it started with, and a new RUN applies from the next
@@ -2239,13 +2277,31 @@ set point stays usable and is marked stale, and the training-failure
 interrupt is raised.
 
 Traffic stops for a retraining as for a switch (steps 2 and 3 of section 7),
-and the clock is not changed. A RETRAIN write before INIT_DONE, or while a
-switch, a CA training or a DQ training runs, is refused as a switch request
-is, with FSW_STATUS.REFUSED and the FSW_REFUSED interrupt. The result
-registers are written only when every rank in use has passed on both
-channels, so a failed training leaves them as they were. Switch outcomes
-(FSW_DONE and the FSW_STATUS fields) are not changed by the training of the
-boot set point or by a retraining.
+and the clock is not changed. A RETRAIN write while DQT_EN is clear, before
+INIT_DONE, or while a switch, a CA training or a DQ training runs, is refused
+as a switch request is, with FSW_STATUS.REFUSED and the FSW_REFUSED
+interrupt. A refused RETRAIN starts no training and changes neither
+DQT_STATUS nor the result registers. A write that sets DQT_EN and RETRAIN
+together starts the retraining, and one that clears DQT_EN and sets RETRAIN
+is refused. The result registers are written only when every rank in use has
+passed on both channels, so a failed training leaves them as they were.
+Switch outcomes (FSW_DONE and the FSW_STATUS fields) are not changed by the
+training of the boot set point or by a retraining.
+
+A switch request (FSW_CTRL.REQ) while DQT_BUSY is high is refused as in
+section 7.2, also one for the running set point, and the retraining goes on
+unchanged. A request that reaches the sequencer after DQT_BUSY has fallen is
+taken as usual. Every APB write takes at least two cycles, so a switch request
+and a RETRAIN write never reach the sequencer in the same cycle.
+
+DQT_EN is read once for each training, when it is decided: at INIT_START for
+the boot set point, at the accept of a switch for its target, and at the
+RETRAIN write or the drift limit for a retraining. Clearing DQT_EN later does
+not stop that training. It runs to its end and records its outcome as with
+DQT_EN set, in the result registers, DQT_STATUS, DQT_FAIL_LOG and the
+interrupts, and the lane ports take its results at the timing load that ends
+it. Setting DQT_EN after a switch has been accepted does not make that
+switch train.
 
 Registers
 ---------
@@ -2255,8 +2311,9 @@ with the access types of section 11. STATUS gains [10] DQT_BUSY and
 [11] INIT_FAIL, and IRQ_STATUS and IRQ_ENABLE gain [14] DRIFT and
 [15] DQT_FAIL. DQT_BUSY is high while any DQ training runs, and for a
 retraining from the cycle after the RETRAIN write until the retraining has
-ended, including the stop of traffic ahead of it. A CTRL.INIT_START while
-DQT_BUSY is high is refused. Every field of DQT_CFG0 to DQT_CFG3 must hold still for the
+ended, including the stop of traffic ahead of it. A refused RETRAIN shows
+DQT_BUSY in the cycle after its write only. A CTRL.INIT_START while DQT_BUSY
+is high is refused. Every field of DQT_CFG0 to DQT_CFG3 must hold still for the
 whole of a training.
 
 .. table:: DQ training and tracking registers
@@ -2264,8 +2321,9 @@ whole of a training.
    ======  ==============  ====  ===========  ====================================
    Offset  Name            Type  Reset         Fields
    ======  ==============  ====  ===========  ====================================
-   0x240   DQT_CTRL        RW    0             [0] RETRAIN (W1S), [1] DQT_EN,
-                                               [2] DRIFT_EN
+   0x240   DQT_CTRL        RW    0             [0] RETRAIN (W1S, refused
+                                               while DQT_EN is clear),
+                                               [1] DQT_EN, [2] DRIFT_EN
    0x244   DQT_CFG0        RW    0x1010_0442   [3:0] LEV_SAMPLES, [7:4] LEV_RUN,
                                                [15:8] LEV_SETTLE,
                                                [23:16] DELAY_SETTLE,
