@@ -360,6 +360,7 @@ async def test_dq_retrain(dut):
     env = await dq_boot(dut, seed=75)
     await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
     await env.run(4)
+    env.dqt_en = 1
     run = env.out["run_sp"]
     status = env.out["status"]
     env.retrain = 1
@@ -421,6 +422,7 @@ async def test_dq_retrain_zq_latch(dut):
     await env.step()
     await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT, "initialization")
     await env.run(4)
+    env.dqt_en = 1
     for _ in range(4):
         env.retrain = 1
         await env.step()

@@ -5,6 +5,7 @@
 import os
 import sys
 from pathlib import Path
+from typing import NamedTuple
 
 import pytest
 
@@ -85,6 +86,34 @@ DQ_TESTS = [
 ]
 
 
+class KnownFailure(NamedTuple):
+    """A case known to fail. It passes only while its failure matches
+    pattern, and reason is its entry in the known-issues list."""
+
+    pattern: str
+    reason: str
+
+
+# Retraining refusals and drift limits inside sequences
+RETRAIN_WITHOUT_DQT_EN = (
+    "the sequencer takes a retraining without looking at DQT_EN, so it runs the training "
+    "and commits its results")
+DQ_RULE_TESTS = [
+    ("test_dq_retrain_dqt_en_clear", KnownFailure(
+        r"RETRAIN with DQT_EN clear not refused", RETRAIN_WITHOUT_DQT_EN)),
+    ("test_dq_drift_limit_dqt_en_clear", KnownFailure(
+        r"a drift limit with DQT_EN clear started a retraining", RETRAIN_WITHOUT_DQT_EN)),
+    ("test_dq_retrain_dqt_en_cleared", None),
+    ("test_dq_switch_refused_in_retrain", None),
+    ("test_dq_drift_limit_in_sequences", None),
+    ("test_dq_drift_limit_request_same_cycle", KnownFailure(
+        r"retraining of SP2 after a switch that took the cycle of the drift limit",
+        "a retraining owed to a drift limit stays pending behind a switch request of the "
+        "same cycle and then retrains the switch's target")),
+    ("test_dq_drift_en_clear_releases_wait", None),
+]
+
+
 @pytest.fixture(scope="module")
 def runner():
     sim = BenchVerilator(public=True)
@@ -145,3 +174,22 @@ def test_fsw_dq(runner, testcase):
         test_args=["+verilator+rand+reset+2"],
         build_dir=BUILD,
     )
+
+
+@pytest.mark.parametrize("testcase,known", DQ_RULE_TESTS, ids=[name for name, _ in DQ_RULE_TESTS])
+def test_fsw_dq_rules(runner, testcase, known):
+    folder = BUILD / testcase
+    run_case(
+        runner,
+        testcase,
+        folder / "results.xml",
+        expect=known.pattern if known else None,
+        log=folder / "sim.log" if known else None,
+        test_module="fsw_dq_rules_tb",
+        hdl_toplevel="pdm_fsw",
+        test_dir=folder,
+        test_args=["+verilator+rand+reset+2"],
+        build_dir=BUILD,
+    )
+    if known:
+        pytest.xfail(f"{known.reason} (failed as pinned by {known.pattern!r})")
