@@ -2207,16 +2207,18 @@ makes no timing load, so a WR hold raised in it lasts until software clears
 STALE or a later load.
 
 A limit starts a retraining only while DQT_EN is set and only in the watch
-that follows every switch outcome of DONE or ABORTED. The watch lasts until
-every rank in use has been measured on both channels since the last timing
-load, and it ends when a switch request or a retraining is accepted. The
-retraining starts once the sequencer is idle, so after the outcome of the
-switch, or after a CA training that CAT_CTRL started in the watch. FSW_BUSY
-is low and DQT_BUSY high while it runs. A limit outside the watch starts no
-retraining, so neither does a limit during a later switch or during a
-retraining. A switch request that the sequencer takes in the cycle in which
-such a retraining would start goes first, and the retraining is dropped,
-because the switch leaves the stale set point.
+that follows every outcome of DONE or ABORTED in FSW_STATUS, of a switch or of
+a CA training. The watch lasts until every rank in use has been measured on
+both channels since the last timing load, and it ends when a switch or a
+retraining is accepted. A request for the running set point, which completes
+at once, neither opens nor ends a watch. The retraining starts once the
+sequencer is idle, so after the outcome of the switch, or after a CA training
+that CAT_CTRL started in the watch. FSW_BUSY is low and DQT_BUSY high while it
+runs. A limit outside the watch starts no retraining, so neither does a limit
+during a later switch or during a retraining. A switch request that the
+sequencer takes in the cycle in which such a retraining would start goes
+first, and the retraining is dropped, because the switch leaves the stale set
+point.
 
 Clearing DRIFT_EN stops tracking from the cycle after the write. No new
 measurement starts, no late run is repeated, the interval count stops where
