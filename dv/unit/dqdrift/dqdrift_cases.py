@@ -86,6 +86,7 @@ class DriftEnv:
         self.spacing = None
         self.spacing_log = []
         self.stop_block = 0
+        self.permit_hold = False
         self.late_row = [0, 0]
         self.give_up = [False, False]
         self.gave_up = []
@@ -254,6 +255,8 @@ class DriftEnv:
             osc = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
             mrr = 3 if rng.random() < self.permit_chance else rng.getrandbits(2)
         osc &= ~self.blocked_stops(cycle) & 3
+        if self.permit_hold:
+            osc = mrr = 0
         dut.tim_osc_ready.value = osc
         dut.tim_mrr_ready.value = mrr
 
@@ -1054,3 +1057,60 @@ async def dqdrift_tmrw_write_mid_set_point(dut):
                        f"expected {exact}")
     counts = env.finish(("periodic", "rank1"))
     assert rewritten == 10 and counts["late"] == 0 and counts["periodic"] > 40, counts
+
+
+@cocotb.test()
+async def dqdrift_enable_clear_mid_measurement(dut):
+    # DRIFT_EN is cleared at a random point of the measurement that the load
+    # made due. In one trial of three the first OSC_START still waits for a
+    # permit, and in one of three both stops are held back until they are
+    # late. The measurement runs to a result for every rank whose stop was on
+    # time, with its window and limit checked by the model, a late rank is not
+    # run again, and no rank starts while DRIFT_EN stays clear.
+    env = DriftEnv(dut, 31)
+    await env.start()
+    cleared_early = 0
+    for trial in range(18):
+        kind = ("waiting", "late", "running")[trial % 3]
+        env.cfg["drift_en"] = 1
+        await env.switch(run=env.rng.randrange(4, 60), interval=env.rng.randrange(400, 900))
+        load = env.cycle
+        env.permit_hold = kind == "waiting"
+        env.stop_block = 6 if kind == "late" else 0
+        env.traffic = 1
+        if kind == "waiting":
+            await env.cycles(env.rng.randrange(2, 8))
+        elif kind == "late":
+            for _ in range(200):
+                await env.step()
+                if len([m for m in env.meas_list if m.start > load]) == len(env.ranks_used()):
+                    break
+        else:
+            await env.cycles(env.rng.randrange(2, 120))
+        env.cfg["drift_en"] = 0
+        cleared = env.cycle
+        await env.cycles(10)
+        env.permit_hold = False
+        await env.cycles(3 * env.cfg["interval"] + 200)
+        env.stop_block = 0
+
+        starts = [m for m in env.meas_list if not m.train and m.start > load]
+        done = [m for cycle, m in env.results if not m.train and cycle > load]
+        ranks = env.ranks_used()
+        on_time = [] if kind == "late" else ranks
+        if sorted(m.rank for m in starts) != ranks:
+            env._error(f"trial {trial} ({kind}): OSC_STARTs of ranks "
+                       f"{[m.rank for m in starts]} after the load, expected one of each of "
+                       f"{ranks}")
+        if sorted(m.rank for m in done) != on_time:
+            env._error(f"trial {trial} ({kind}): results of ranks {[m.rank for m in done]} "
+                       f"after the clear in {cleared}, expected {on_time}")
+        if kind == "late" and not all(m.late for m in starts):
+            env._error(f"trial {trial}: a held stop was not late")
+        if kind == "waiting" and starts and min(m.start for m in starts) <= cleared:
+            env._error(f"trial {trial}: OSC_START in {min(m.start for m in starts)} before "
+                       f"the permits were released")
+        cleared_early += int(any(cycle > cleared for cycle, m in env.results
+                                 if not m.train and cycle > load))
+    counts = env.finish(("periodic", "rank1", "late"))
+    assert cleared_early >= 6, f"only {cleared_early} trials cleared before a result, {counts}"

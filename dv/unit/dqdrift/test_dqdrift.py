@@ -34,6 +34,7 @@ CASES = [
     "dqdrift_run_write_mid_measurement",
     "dqdrift_baseline_late",
     "dqdrift_tmrw_write_mid_set_point",
+    "dqdrift_enable_clear_mid_measurement",
 ]
 
 # Random initial state, each case on two seeds
