@@ -155,6 +155,26 @@ async def test_dq_retrain_dqt_en_cleared(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_dq_init_dqt_en_cleared(dut):
+    """DQT_EN cleared while initialization trains the boot set point stops
+    neither the training nor its commit, and INIT_DONE follows the commit."""
+    env = await dq_boot(dut, dqt_en=1, seed=88)
+    start = env.cycle
+    await env.run_until(lambda e: e.out["dqt_run"], INIT_LIMIT + DQ_LIMIT, "initial training")
+    env.dqt_en = 0
+    await env.run_until(lambda e: e.out["init_done"], INIT_LIMIT + DQ_LIMIT, "initialization")
+    await env.run(8)
+    boot = env.cfg["boot_sp"]
+    commit = check_training(env, start, boot)
+    done = first(env.find("init_done", start, value=1), "INIT_DONE")["cycle"]
+    if commit is not None and done <= commit:
+        env.error(f"INIT_DONE in {done}, commit in {commit}")
+    if env.find("init_fail", start, value=1) or (env.valid >> boot) & 1 == 0:
+        env.error(f"initialization with DQT_EN cleared failed or left SP{boot} without VALID")
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Switch requests during a retraining
 # -----------------------------------------------------------------------------

@@ -104,6 +104,7 @@ DQ_RULE_TESTS = [
     ("test_dq_drift_limit_dqt_en_clear", KnownFailure(
         r"a drift limit with DQT_EN clear started a retraining", RETRAIN_WITHOUT_DQT_EN)),
     ("test_dq_retrain_dqt_en_cleared", None),
+    ("test_dq_init_dqt_en_cleared", None),
     ("test_dq_switch_refused_in_retrain", None),
     ("test_dq_drift_limit_in_sequences", None),
     ("test_dq_drift_limit_request_same_cycle", KnownFailure(
