@@ -40,6 +40,8 @@ QUIESCE_SIZE = ("TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either r
                 "T_close 2, T_permit 2, quiesces while the debt is below POSTPONE")
 MAINT_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
               "off, no pull-in")
+MAINT_LEV_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
+                  "off, traffic or DQ training with leveling, no pull-in")
 
 # Proofs that fail today and are kept as known issues. Their failure does not
 # fail the target, and a pass does, so that the list is kept up to date.
@@ -106,6 +108,11 @@ PROOFS = [
      "per rank", "pdm_refresh", MAINT_SIZE),
     ("refresh_maint_reach", "maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each "
      "rank", "pdm_refresh", MAINT_SIZE),
+    ("refresh_maint_lev", "no refresh, MRR or ZQ command to a leveling rank, which takes MRW only "
+     "and enters with no calibration open, no MRR in DQ training", "pdm_refresh", MAINT_LEV_SIZE),
+    ("refresh_maint_lev_reach", "maintenance leveling harness reaches an entry of each rank, a "
+     "calibration of the other rank in a session and an exit beside it", "pdm_refresh",
+     MAINT_LEV_SIZE),
     ("ecc_tags", "ECC cache line pins, fill and victim owned once",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_tags_reach", "ECC tag harness reaches sharing, eviction, flush and a copy owed",

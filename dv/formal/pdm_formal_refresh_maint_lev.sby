@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+# sby runs pdr with its anytime schedule (-l), whose search order and run
+# time change from run to run; the second -l turns it off again.
+abc pdr -l
+
+[script]
+read_slang -I rtl/include -G LEV=1 --top pdm_formal_refresh_maint rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_maint.sv
+prep -top pdm_formal_refresh_maint
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_maint.sv dv/formal/pdm_formal_refresh_maint.sv

@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include -G COVERS=1 -G LEV=1 --top pdm_formal_refresh_maint rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_maint.sv
+prep -top pdm_formal_refresh_maint
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_maint.sv dv/formal/pdm_formal_refresh_maint.sv
