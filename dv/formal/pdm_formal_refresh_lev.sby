@@ -1,0 +1,20 @@
+[options]
+# Bounded, because PDR was undecided after 5 minutes at a load above 20.
+# Without the leveling exemption the engine share passes its limit in frame
+# 16.
+mode bmc
+depth 32
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I rtl/include -G DEBT=0 --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
+prep -top pdm_formal_refresh_lev
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_lev.sv dv/formal/pdm_formal_refresh_lev.sv

@@ -1,0 +1,22 @@
+[options]
+# Bounded, because PDR was undecided after 4 minutes, after 6 and 4 minutes
+# with the per-bank and the all-bank mode alone at POSTPONE up to 11, and
+# after 6 minutes with one rank in all-bank mode, each beside other work at a
+# load above 20. At POSTPONE 8 the depth holds a session that ends at its
+# limit and the refresh after it.
+mode bmc
+depth 56
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I rtl/include --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
+prep -top pdm_formal_refresh_lev
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_lev.sv dv/formal/pdm_formal_refresh_lev.sv

@@ -1,0 +1,20 @@
+[options]
+# Known issue. A leveling session whose exit MRW comes at a debt within
+# POSTPONE is followed by a tick before the rank's first refresh, and the
+# debt passes POSTPONE in frame 33.
+mode bmc
+depth 40
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I rtl/include -G EARLY=0 -G TREFI_MIN=12 -G TREFI_MAX=12 --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
+prep -top pdm_formal_refresh_lev
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_lev.sv dv/formal/pdm_formal_refresh_lev.sv

@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include -G COVERS=1 -G DEBT=0 -G TREFI_MIN=8 --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
+prep -top pdm_formal_refresh_lev
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+pdm_formal_refresh_lev.sv dv/formal/pdm_formal_refresh_lev.sv
