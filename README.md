@@ -556,14 +556,16 @@ below were measured by `make netsim` at commit 741284a on the netlist of
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
 them fails, is left undecided or passes its time-out of 600 s. Every proof is
 unbounded except the port read order and data proofs, the per-bank ACT hold
-step and the debt run across quiesces, which are bounded runs from reset.
+step, the debt run across quiesces and the refresh runs beside write
+leveling, which are bounded runs from reset.
 Each proof has a cover run beside it, which fails unless the harness reaches
 every one of its cover statements. Every proven property also has a
 concurrent SVA twin in a bound checker that runs in `make test`, except the
 ACT hold step itself, whose figure belongs to the harness's timing, and for
-which the refresh checker asserts the engine's share instead. One run, the
-refresh debt across quiesces, fails today and is kept as a known issue that
-does not fail the target.
+which the refresh checker asserts the engine's share instead. Two runs, the
+refresh debt across quiesces and the refresh debt after a leveling exit at
+POSTPONE, fail today and are kept as known issues that do not fail the
+target.
 
 The PDR proofs of the refresh engine run with the anytime schedule of ABC
 off (`abc pdr -l`, whose option turns off the schedule that sby adds),
@@ -574,11 +576,35 @@ as the compare of the present debt, and `refresh_level` proves that the
 engine's registered hold equals that compare while URGENT is unchanged, which
 the harness holds.
 
+The leveling harnesses drive the DQ trainer's side of the refresh engine
+(`fsw_dqt_busy`, `dqt_lev_hold` and the trainer's MRW and MPC commands in the
+command slot) from free inputs. They are constrained only by what the
+interface specification (DQ training and drift tracking, sections Write
+leveling and Sequencing, and Refresh) promises of the trainer, and each
+assumption quotes the sentence it models. The maintenance harness with
+leveling proves the rules of a rank in leveling without a bound, with MR4
+polling and ZQ calibration running. The debt limit and the engine's share of
+an ACT hold beside leveling sessions are bounded runs, because PDR was left
+undecided after four to six minutes in every form that was tried. The engine
+share holds only with a rank in leveling exempt, as the refresh checker counts
+it, and the same run without the exemption fails in frame 16. The
+specification lets a session end at any debt within POSTPONE, but the rank's
+first refresh reaches the command port at least four cycles after its exit
+MRW, so a tick in between takes the debt past POSTPONE
+(`refresh_lev_debt_edge`, a known issue whose trace at a per-bank interval of
+three cycles exits one below POSTPONE). The debt run therefore takes every
+exit below POSTPONE at an interval of six cycles, the quarter rate of SP3 in
+the test configuration.
+
 The results of `make formal` in the CI rehearsal at commit 08e273d, whose
-RTL and harnesses are those of this landing, are listed in the following
-table. Four proofs ran in parallel on the 8-core machine beside layouts, a
-stress run and a second rehearsal. The whole target took 492 s of wall time,
-and the proof times add up to 1,891 s. `run.py` starts the longest proofs
+RTL is that of this landing, are listed in the following table. Four proofs
+ran in parallel on the 8-core machine beside layouts, a stress run and a
+second rehearsal. The whole target took 492 s of wall time, and the proof
+times add up to 1,891 s. The leveling runs were added after that commit.
+Their rows come from a run of the 18 refresh proofs of `make formal` at two
+jobs on the same machine under a load of more than 20, which took 229 s of
+wall time, and in which every other refresh proof gave the result of its row
+below. `run.py` starts the longest proofs
 first. The verification plan gives the sizes, the reasons they are enough,
 the assumptions and the properties that are not proven yet.
 
@@ -603,8 +629,14 @@ the assumptions and the properties that are not proven yet.
 | per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 34 s | make formal |
 | all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 66 s | make formal |
+| refresh debt of a rank within POSTPONE after a leveling exit within POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits within POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | known issue, fails | 14 s | make formal |
+| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 22 s | make formal |
+| leveling harness reaches an entry, an exit with the margin out and at its limit, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 24 s | make formal |
 | MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 12 s | make formal |
 | maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
+| no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 8 s | make formal |
+| maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 17 s | make formal |
 | ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 85 s | make formal |
 | ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 13 s | make formal |
 | every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 6 s | make formal |
@@ -657,7 +689,7 @@ remain argued are listed in the known issues.
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a hold lasts. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit b2a05b7, whose RTL differs from that of this landing in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, at three workers beside two layouts, a synthesis and the rehearsal, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.43 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.62 ms), `dqtrain_accuracy_top` (4.27 ms), `dqtrain_accuracy_top_run128` (4.24 ms) and `dqtrain_drift_switch_back` (32.51 ms) passed (`make stress`). In both accuracy cases all 16 lanes of every step were within the accuracy target. These cases were not run on the RTL of this landing. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank, and the refresh hold proofs tie the trainer's inputs to zero, so they do not cover it. The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit b2a05b7, whose RTL differs from that of this landing in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, at three workers beside two layouts, a synthesis and the rehearsal, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.43 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.62 ms), `dqtrain_accuracy_top` (4.27 ms), `dqtrain_accuracy_top_run128` (4.24 ms) and `dqtrain_drift_switch_back` (32.51 ms) passed (`make stress`). In both accuracy cases all 16 lanes of every step were within the accuracy target. These cases were not run on the RTL of this landing. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | DQ training rules the specification leaves open | The interface specification does not state what a DQT_CTRL.RETRAIN write does while DQT_EN is clear, whether a switch requested during a retraining is refused, or whether the retraining that a drift limit starts after a switch runs inside FSW_BUSY. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept either answer for the last. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
