@@ -587,7 +587,8 @@ polling and ZQ calibration running. The debt limit and the engine's share of
 an ACT hold beside leveling sessions are bounded runs, because PDR was left
 undecided after four to six minutes in every form that was tried. The engine
 share holds only with a rank in leveling exempt, as the refresh checker counts
-it, and the same run without the exemption fails in frame 16. The
+it, and a run of the same harness without the exemption (EXEMPT 0, outside
+`make formal`) fails in frame 16. The
 specification lets a session end at any debt within POSTPONE, but the rank's
 first refresh reaches the command port at least four cycles after its exit
 MRW, so a tick in between takes the debt past POSTPONE
