@@ -1,9 +1,9 @@
 [options]
 # Bounded, because PDR was undecided after 4 minutes, after 6 and 4 minutes
 # with the per-bank and the all-bank mode alone at POSTPONE up to 11, and
-# after 6 minutes with one rank in all-bank mode, each beside other work at a
-# load above 20. At POSTPONE 8 the depth holds a session that ends at its
-# limit and the refresh after it.
+# after 10 minutes with one rank in either mode alone, each beside other work
+# at a load above 20. At POSTPONE 8 the depth holds a session that ends at
+# its limit and the refresh after it.
 mode bmc
 depth 56
 

@@ -585,7 +585,7 @@ assumption quotes the sentence it models. The maintenance harness with
 leveling proves the rules of a rank in leveling without a bound, with MR4
 polling and ZQ calibration running. The debt limit and the engine's share of
 an ACT hold beside leveling sessions are bounded runs, because PDR was left
-undecided after four to six minutes in every form that was tried. The engine
+undecided after four to ten minutes in every form that was tried. The engine
 share holds only with a rank in leveling exempt, as the refresh checker counts
 it, and a run of the same harness without the exemption (EXEMPT 0, outside
 `make formal`) fails in frame 16. The
