@@ -1811,6 +1811,13 @@ take precedence. Check bytes are written into the cache when a WR issues and
 read from it into the read's tracking record when a RD issues, so the cache
 always matches the DRAM contents in command order.
 
+A sector write that meets a fill beat on its cache bank waits in the
+channel's sector-write queue, and no WR of the channel is accepted while the
+queue is nearly full (section 16.6). Counted from its first cycle, this WR
+hold lasts at most two cycles more than the number of its cycles in which a
+fill beat writes the bank of the queue's head, so it ends within two cycles of
+the end of a run of fill beats.
+
 Scrubber
 ========
 

@@ -34,6 +34,7 @@ module pdm_ecc_checker (
     input logic [  3:0] wait_line,
     input logic [  3:0] queue_valid,
     input logic [ 15:0] queue_line,
+    input logic [ 11:0] queue_sector,
     input logic         ecc_wr_hold,
     input logic         write_enqueue,
     input logic         head_drain,
@@ -62,6 +63,11 @@ module pdm_ecc_checker (
       .rst_n(rst_n),
       .armed(armed)
   );
+
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int PIN_W = 6;
   localparam int PIN_MAX = (1 << PIN_W) - 1;
@@ -149,6 +155,37 @@ module pdm_ecc_checker (
   a_wr_hold_bound :
   assert property (@(posedge clk) disable iff (!armed)
       ((fill_write == 2'b00) ##1 (fill_write == 2'b00)) |=> !ecc_wr_hold);
+
+  // Hold length
+  // The hold rises at QUEUE - 1 entries, the sector write of a WR accepted in
+  // the cycle before it took effect adds one more, and it falls at QUEUE - 2,
+  // so it lasts at most HOLD_DRAINS cycles more than the cycles in which a fill
+  // beat writes the bank of the queue head.
+  localparam int QUEUE = PDM_ECC_QUEUE;
+  localparam int HOLD_DRAINS = QUEUE - (QUEUE - 2);
+
+  logic        head_blocked;
+  logic [15:0] hold_cycles;
+  logic [15:0] hold_blocked;
+
+  assign head_blocked = queue_valid[0] && fill_write[queue_sector[0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_cycles  <= '0;
+      hold_blocked <= '0;
+    end else if (!ecc_wr_hold) begin
+      hold_cycles  <= '0;
+      hold_blocked <= '0;
+    end else begin
+      if (hold_cycles != '1) hold_cycles <= hold_cycles + 16'd1;
+      if (head_blocked && (hold_blocked != '1)) hold_blocked <= hold_blocked + 16'd1;
+    end
+  end
+
+  a_wr_hold_length :
+  assert property (@(posedge clk) disable iff (!armed)
+      ecc_wr_hold |-> (32'(hold_cycles) < 32'(hold_blocked) + HOLD_DRAINS));
 
   // ===========================================================================
   // Copies
@@ -370,6 +407,7 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .wait_line           (u_data.wait_line_q),
     .queue_valid         (u_data.queue_valid_q),
     .queue_line          (u_data.queue_line_q),
+    .queue_sector        (u_data.queue_sector_q),
     .ecc_wr_hold         (ecc_wr_hold),
     .write_enqueue       (u_data.write_enqueue),
     .head_drain          (u_data.head_drain),

@@ -23,6 +23,10 @@ module pdm_formal_ecc_queue (
 
   localparam integer QUEUE = 4;
 
+  // The hold rises at QUEUE - 1 entries, a WR accepted in the cycle before it
+  // took effect adds one more, and it falls at QUEUE - 2 entries.
+  localparam integer HOLD_DRAINS = QUEUE - (QUEUE - 2);
+
   // ===========================================================================
   // Reset in the first cycle only
   // ===========================================================================
@@ -187,9 +191,40 @@ module pdm_formal_ecc_queue (
   end
 
   // ===========================================================================
+  // Hold length
+  // ===========================================================================
+  // Cycles of the present hold before this one, and those of them in which the
+  // queue could drain because no fill beat wrote the bank of its head
+  wire [QUEUE-1:0] queue_valid = u_data.queue_valid_q;
+  wire head_blocked = fill_valid && fill_write[u_data.queue_sector_q[0]];
+  reg hold_last_q;
+  reg [1:0] hold_open_q;
+  reg [4:0] hold_cycles_q;
+  reg [4:0] hold_blocked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_last_q    <= 1'b0;
+      hold_open_q    <= 2'd0;
+      hold_cycles_q  <= 5'd0;
+      hold_blocked_q <= 5'd0;
+    end else begin
+      hold_last_q <= wr_hold;
+      if (!wr_hold) begin
+        hold_open_q    <= 2'd0;
+        hold_cycles_q  <= 5'd0;
+        hold_blocked_q <= 5'd0;
+      end else begin
+        if (!head_blocked && (hold_open_q != 2'd3)) hold_open_q <= hold_open_q + 2'd1;
+        if (hold_cycles_q != 5'd31) hold_cycles_q <= hold_cycles_q + 5'd1;
+        if (head_blocked && (hold_blocked_q != 5'd31)) hold_blocked_q <= hold_blocked_q + 5'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Inductive strengthening
   // ===========================================================================
-  wire [QUEUE-1:0] queue_valid = u_data.queue_valid_q;
 
   always @(*) begin
     if (!first_q && rst_n) begin
@@ -198,6 +233,9 @@ module pdm_formal_ecc_queue (
       a_queue_watch_known : assert (!watch_queued || known_q);
       a_queue_watch_youngest : assert (!watch_queued || (watch_youngest == shadow_q));
       a_queue_watch_ram : assert (!known_q || watch_queued || (ram_word == shadow_q));
+      a_queue_write_unheld : assert (!wr_valid_q || !hold_last_q);
+      a_queue_rise_room : assert (!wr_hold || hold_last_q || !queue_valid[QUEUE-1]);
+      a_queue_drained_room : assert (!wr_hold || (hold_open_q == 2'd0) || !queue_valid[QUEUE-1]);
     end
   end
 
@@ -205,7 +243,9 @@ module pdm_formal_ecc_queue (
   // Properties
   // ===========================================================================
   // No sector write is dropped, the hold ends after two cycles without a fill
-  // write, and a read of the watched word returns its last value.
+  // write and lasts at most HOLD_DRAINS cycles more than the fill beats on the
+  // bank of the queue head within it, and a read of the watched word returns
+  // its last value.
   reg [1:0] quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -222,6 +262,7 @@ module pdm_formal_ecc_queue (
       assert (!(u_data.write_enqueue && (&queue_valid) && !u_data.head_drain));
       a_queue_packed : assert (((queue_valid + 1'b1) & queue_valid) == {QUEUE{1'b0}});
       a_queue_hold_bound : assert (!(&quiet_q) || !wr_hold);
+      a_queue_hold_length : assert (!wr_hold || (hold_open_q < HOLD_DRAINS));
       a_queue_forward : assert (!rd_check_q || (rd_bytes == rd_expect_q));
     end
   end
@@ -236,6 +277,9 @@ module pdm_formal_ecc_queue (
       c_queue_forward_youngest :
       cover (rd_hits && known_q && watch_match[QUEUE-1] && watch_match[0]);
       c_queue_ram_read : cover (rd_check_q && !u_data.rd_forward_s1);
+      c_queue_hold_longest :
+      cover (hold_last_q && !wr_hold && (hold_blocked_q >= 5'd4) &&
+             (hold_cycles_q == hold_blocked_q + HOLD_DRAINS));
     end
   end
 

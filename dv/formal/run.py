@@ -122,9 +122,11 @@ PROOFS = [
      "ECC victim harness reaches a write beside a copy and writes held for one",
      "pdm_ecc_data", "16 lines, 2 copy slots, 4 queued writes (full size)"),
     ("ecc_queue", "ECC sector writes never dropped, WR hold ends two cycles after a fill "
-     "write, reads forwarded", "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
-    ("ecc_queue_reach", "ECC queue harness reaches a full queue, a held WR and a forward from "
-     "the youngest of two", "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
+     "write and lasts at most 2 cycles more than the fill beats on the head's bank, reads "
+     "forwarded", "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
+    ("ecc_queue_reach", "ECC queue harness reaches a full queue, a held WR, a hold of the "
+     "longest length after four fill beats and a forward from the youngest of two",
+     "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
     ("ecc_withdraw", "scheduler withdraws cache WRs and fill RDs of copied lines",
      "pdm_sched", SCHED_SIZE),
     ("ecc_withdraw_reach", "withdrawal harness reaches a withdrawn cache WR and fill RD",
