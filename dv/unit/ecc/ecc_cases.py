@@ -5,7 +5,8 @@
 import cocotb
 
 from ecc_env import EccEnv
-from ecc_model import KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, ROWS_14, ROWS_15, ROWS_16, SECTORS, ecc_address
+from ecc_model import (KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, QUEUE, ROWS_14, ROWS_15, ROWS_16, SECTORS,
+                       ecc_address)
 
 
 FORWARD_ATTEMPTS = 40
@@ -242,6 +243,38 @@ async def fill_burst_writes(dut):
     for name in ("fill_collision", "wr_hold"):
         assert coverage.get(name, 0) > scripted[name], f"{name} never seen in random traffic: {coverage}"
     assert env.checked_reads >= 500, env.checked_reads
+
+
+@cocotb.test()
+async def wr_hold_longest(dut):
+    """Rounds of six read misses keep both cache banks written for 24 cycles,
+    and writes accepted in every cycle at the start of the fills raise the WR
+    hold with the last queue slot taken. Such a hold must last exactly two
+    cycles more than the fill beats on the bank of the queue head, the
+    longest that the sector-write queue allows, and no hold may last longer."""
+    drains = QUEUE - (QUEUE - 2)
+    env = EccEnv(dut, seed=43, fill_latency=(4, 4), spacing=1, fill_gap=0.0)
+    await env.start()
+    await env.run(4)
+    tags = env.random_tags(60)
+    writes = tags[:4]
+    reads = tags[4:]
+    for round_index in range(8):
+        fresh = reads[6 * round_index:6 * round_index + 6]
+        env.script = [request(env, KIND_READ, tag, 0) for tag in fresh]
+        await env.run(8)
+        target = writes[round_index % len(writes)]
+        env.script = [request(env, KIND_WRITE, target, sector) for sector in (0, 2, 4, 6, 0)]
+        await settle(env)
+    await flush(env)
+    check_memory(env)
+    runs = env.model.hold_runs
+    dut._log.info(f"holds (cycles, blocked) {runs}")
+    assert runs, "no WR hold seen"
+    over = [run for run in runs if run[0] > run[1] + drains]
+    assert not over, f"holds longer than the fill beats on the head's bank plus {drains}: {over}"
+    longest = [run for run in runs if run[0] == run[1] + drains and run[1] >= 8]
+    assert longest, f"no hold of the longest length over eight or more fill beats: {runs}"
 
 
 # -----------------------------------------------------------------------------

@@ -61,6 +61,9 @@ class EccModel:
         self.ready_ecc = False
         self.queue = []
         self.wr_hold_q = False
+        self.hold_cycles = 0
+        self.hold_blocked = 0
+        self.hold_runs = []
         self.active = None
         self.waiting = None
         self.copy_out = None
@@ -277,6 +280,13 @@ class EccModel:
             self.count("queue_full")
         if self.wr_hold_q:
             self.count("wr_hold")
+            self.hold_cycles += 1
+            if queue_start and (queue_start[0][1] & 1) in fill_banks:
+                self.hold_blocked += 1
+        elif self.hold_cycles:
+            self.hold_runs.append((self.hold_cycles, self.hold_blocked))
+            self.hold_cycles = 0
+            self.hold_blocked = 0
         self.queue = queue
         self.wr_hold_q = len(queue) >= QUEUE - 1
 

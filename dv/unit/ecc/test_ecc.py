@@ -29,7 +29,7 @@ MODE_SOURCES = ["rtl/pdm_ecc_mode.v", "dv/checkers/pdm_check_arm.sv",
 CACHE_CASES = ["hit_miss_fill_wait", "dr3_full_write", "pins_and_room", "dr7_fill_collision",
                "copy_dirty_victim", "flush_and_invalidate", "ecc_off_quiet", "random_rows16",
                "random_rows14", "ecc_address_table", "scrub_lookup", "random_scrubs",
-               "forward_younger_queued_write", "fill_burst_writes"]
+               "forward_younger_queued_write", "fill_burst_writes", "wr_hold_longest"]
 MODE_CASES = ["mode_on", "mode_off_flush", "mode_idle_lag", "mode_reset", "mode_bound"]
 
 
