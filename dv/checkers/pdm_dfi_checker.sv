@@ -80,6 +80,11 @@ module pdm_dfi_checker (
     input logic          drift_upd_req,
     input logic          drift_upd_rank,
     input logic          dfi_upd_done,
+    input logic          cfg_drift_en,
+    input logic [   1:0] drift_measured,
+    input logic          drift_limit,
+    input logic          chan_peer_limit,
+    input logic          cfg_dq_stale,
     input logic          dqt_lane_valid,
     input logic          fsw_dqt_rank,
     input logic [  23:0] phy_lane_wr_delay,
@@ -411,6 +416,74 @@ module pdm_dfi_checker (
   a_done_once :
   assert property (@(posedge clk) disable iff (!armed) dfi_upd_done |=> !dfi_upd_done);
 
+  // Hold sources
+  // A WR accepted in the cycle before an update request has its last beat on
+  // the PHY WL + 4 cycles after its accept, WL + 3 after the request. The delay
+  // changes in the next cycle and the done pulse, the last cycle of the hold,
+  // follows, so a window holds its rank for at most WL + 6 cycles.
+  localparam int UPD_TAIL = 4;
+  localparam int UPD_HOLD_EXTRA = (UPD_TAIL - 1) + 3;
+
+  logic [1:0]      upd_hold;
+  logic [1:0]      meas_hold;
+  logic            stale_hold;
+  logic [1:0][8:0] upd_cycles;
+  logic            meas_armed_q;
+  logic            stale_q;
+  logic            stale_seen_q;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      upd_hold[r]  = drift_upd_req && (drift_upd_rank == r[0]);
+      meas_hold[r] = meas_armed_q && cfg_drift_en && !drift_measured[r];
+    end
+  end
+  assign stale_hold = drift_limit || chan_peer_limit || stale_q;
+
+  // A drift limit holds until a timing load, or until software clears the
+  // STALE bit that the limit set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_cycles   <= '0;
+      meas_armed_q <= 1'b0;
+      stale_q      <= 1'b0;
+      stale_seen_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (!upd_hold[r]) upd_cycles[r] <= '0;
+        else if (upd_cycles[r] != '1) upd_cycles[r] <= upd_cycles[r] + 9'd1;
+      end
+      if (fsw_tim_load) meas_armed_q <= cfg_drift_en;
+      if (fsw_tim_load) begin
+        stale_q      <= 1'b0;
+        stale_seen_q <= 1'b0;
+      end else if (drift_limit || chan_peer_limit) begin
+        stale_q <= 1'b1;
+      end else if (stale_q && stale_seen_q && !cfg_dq_stale) begin
+        stale_q      <= 1'b0;
+        stale_seen_q <= 1'b0;
+      end else if (stale_q && cfg_dq_stale) begin
+        stale_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar r = 0; r < 2; r++) begin : g_hold
+      a_upd_hold_length :
+      assert property (@(posedge clk) disable iff (!armed)
+          upd_hold[r] |-> (32'(upd_cycles[r]) < 32'(wl_q) + UPD_HOLD_EXTRA));
+
+      a_hold_named_source :
+      assert property (@(posedge clk) disable iff (!armed)
+          lane_wr_hold[r] |-> upd_hold[r] || meas_hold[r] || stale_hold);
+
+      a_hold_kept :
+      assert property (@(posedge clk) disable iff (!armed)
+          upd_hold[r] || meas_hold[r] || stale_hold |-> lane_wr_hold[r]);
+    end
+  endgenerate
+
   // Beats of each rank on the PHY, as the window map above
   logic [1:0][MAP_W-1:0] rank_window_q;
   logic [1:0]            rank_beat_q1;
@@ -566,6 +639,11 @@ bind pdm_dfi pdm_dfi_checker u_pdm_dfi_checker (
     .drift_upd_req(drift_upd_req),
     .drift_upd_rank(drift_upd_rank),
     .dfi_upd_done(dfi_upd_done),
+    .cfg_drift_en(cfg_drift_en),
+    .drift_measured(drift_measured),
+    .drift_limit(drift_limit),
+    .chan_peer_limit(chan_peer_limit),
+    .cfg_dq_stale(cfg_dq_stale),
     .dqt_lane_valid(dqt_lane_valid),
     .fsw_dqt_rank(fsw_dqt_rank),
     .phy_lane_wr_delay(phy_lane_wr_delay),

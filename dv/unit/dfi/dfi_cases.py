@@ -1487,6 +1487,44 @@ async def dfi_update_window(dut):
 
 
 @cocotb.test()
+async def dfi_update_window_longest(dut):
+    # A window requested in the cycle after a WR to its rank was accepted must
+    # wait for that burst to leave the PHY, so it holds the rank for WL + 6
+    # cycles, the longest that a window may hold. Both ranks at WL 2 to 40.
+    bench = WindowBench(dut, random.Random(39))
+    bench.window_chance = 0.0
+    await bench.start()
+    lengths = []
+    for wl in (2, 3, 8, 12, 40):
+        bench.wl = wl
+        await bench.load()
+        data = await bench.admit(4)
+        for entry, line in enumerate(data):
+            rank = entry % 2
+            while True:
+                drive = dict(sched_cmd_valid=1, sched_cmd=CMD_WR, sched_cmd_kind=KIND_WRITE,
+                             sched_cmd_entry=entry, sched_cmd_rank=rank,
+                             sched_cmd_bank=bench.rng.getrandbits(3),
+                             sched_cmd_col=bench.rng.getrandbits(5), entry_data=line)
+                out = await bench.step(drive)
+                if out["dfi_sched_accept"]:
+                    break
+            request = bench.cycle + 1
+            bench.window = dict(rank=rank, delay=bench.rng.getrandbits(12), req=request)
+            bench.counts["windows"] += 1
+            held = 0
+            while bench.window is not None:
+                out = await bench.step(bench._tracker({}))
+                held += (out["dfi_wr_hold"] >> rank) & 1
+            lengths.append((wl, rank, bench.windows[-1]["done"] - request + 1, held))
+            await bench.idle(3)
+    bench.finish()
+    dut._log.info(f"windows (WL, rank, cycles to done, held cycles) {lengths}")
+    wrong = [item for item in lengths if not item[2] == item[3] == item[0] + 6]
+    assert not wrong, f"windows not held for WL + 6 cycles: {wrong}"
+
+
+@cocotb.test()
 async def dfi_measured_hold(dut):
     # After a load with tracking on, WRs to each rank wait for its measured
     # bit, while other commands go on. Without tracking nothing waits.

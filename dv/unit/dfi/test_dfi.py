@@ -45,6 +45,7 @@ CASES = [
     "dfi_tracker_source",
     "dfi_lane_delays",
     "dfi_update_window",
+    "dfi_update_window_longest",
     "dfi_measured_hold",
     "dfi_limit_hold",
 ]
