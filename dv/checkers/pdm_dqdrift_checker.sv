@@ -7,6 +7,7 @@ module pdm_dqdrift_checker (
     input logic        rst_n,
     input logic        fsw_traffic_en,
     input logic        fsw_tim_load,
+    input logic        cfg_drift_en,
     input logic        cfg_two_ranks,
     input logic [15:0] cfg_run,
     input logic [ 7:0] cfg_tmrw,
@@ -186,6 +187,52 @@ module pdm_dqdrift_checker (
   assert property (@(posedge clk) disable iff (!armed)
       acc_start && meas_train |-> base_late_row != 3'd4);
 
+  // WR hold after a load
+  // A rank's WRs are held from a load with tracking on until one measurement
+  // has set its correction. While the hold is up the rank is run at most four
+  // times, and a run stopped on time is its last. A traffic stop drops the run
+  // in progress, so it starts the count again.
+  localparam int HOLD_RUNS = 4;
+
+  logic       meas_armed_q;
+  logic [1:0] meas_hold;
+  logic [2:0] hold_runs    [2];
+  logic [1:0] hold_read;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      meas_hold[r] = meas_armed_q && cfg_drift_en && !drift_measured[r];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_armed_q <= 1'b0;
+      hold_runs    <= '{default: '0};
+      hold_read    <= '0;
+    end else begin
+      if (fsw_tim_load) meas_armed_q <= cfg_drift_en;
+      for (int r = 0; r < 2; r++) begin
+        if (fsw_tim_load || (!fsw_traffic_en && !meas_train)) begin
+          hold_runs[r] <= '0;
+          hold_read[r] <= 1'b0;
+        end else if (!meas_train && meas_hold[r] && (drift_cmd_rank == r[0])) begin
+          if (acc_start && (hold_runs[r] != '1)) hold_runs[r] <= hold_runs[r] + 3'd1;
+          if (acc_stop && (run_since[r] == run_exact[r])) hold_read[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_hold_runs_bounded :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_start && !meas_train && meas_hold[drift_cmd_rank] |->
+      (32'(hold_runs[drift_cmd_rank]) < HOLD_RUNS));
+
+  a_hold_ends_on_time :
+  assert property (@(posedge clk) disable iff (!armed)
+      acc_start && !meas_train && meas_hold[drift_cmd_rank] |-> !hold_read[drift_cmd_rank]);
+
   // ===========================================================================
   // Update window
   // ===========================================================================
@@ -219,6 +266,7 @@ bind pdm_dqdrift pdm_dqdrift_checker u_pdm_dqdrift_checker (
     .rst_n           (rst_n),
     .fsw_traffic_en  (fsw_traffic_en),
     .fsw_tim_load    (fsw_tim_load),
+    .cfg_drift_en    (cfg_drift_en),
     .cfg_two_ranks   (cfg_two_ranks),
     .cfg_run         (cfg_run),
     .cfg_tmrw        (cfg_tmrw),
