@@ -580,7 +580,9 @@ table. Four proofs ran in parallel on the 8-core machine beside layouts, a
 stress run and a second rehearsal. The whole target took 492 s of wall time,
 and the proof times add up to 1,891 s. `run.py` starts the longest proofs
 first. The verification plan gives the sizes, the reasons they are enough,
-the assumptions and the properties that are not proven yet.
+the assumptions and the properties that are not proven yet. The two rows of
+`ecc_queue` and `ecc_queue_reach` were measured later, after the hold length
+was added, by the runner of `make formal` with only those two proofs named.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
@@ -612,8 +614,8 @@ the assumptions and the properties that are not proven yet.
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
 | no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
 | ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
-| ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 5 s | make formal |
-| ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
+| ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 7 s | make formal |
+| ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
 | scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 22 s | make formal |
 | withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 33 s | make formal |
 | read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 29 s | make formal |
@@ -644,7 +646,7 @@ remain argued are listed in the known issues.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
-| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It ends within two cycles of the end of a run of fill beats, and while an urgent write waits the bus direction keeps further fill RDs back, so the run ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
+| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It lasts at most two cycles more than the fill beats that write the bank of the queue's head during it (interface specification, Inline ECC), which `ecc_queue` proves and `a_wr_hold_length` checks in simulation. While an urgent write waits, the bus direction keeps further fill RDs back, so a run of fill beats ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
 | Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_ecc, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them: pdm_dfi was stopped in its detail route to free the machine's memory, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
@@ -656,7 +658,7 @@ remain argued are listed in the known issues.
 | REF_CFG writes at an all-bank set point | `refresh_cfg_under_traffic_sp3` of `make test` is a known failure pinned to its message: at SP3 with TREFI.ALL_BANK set, a write that lowers URGENT from 40 to 16 while the debts of both ranks are above the new level (36 and 28) makes the refresh checker's `a_hold_engine_step` fire for rank 1 about five cycles after the write. A trace in the refresh unit bench shows the cause. The rest of the REFAB burst becomes forced at once, the rank's burst credit no longer covers a REFAB, and the engine waits for the next step, which the interface specification (Refresh, burst limit) allows at any debt, while the checker counts those cycles as owed by the engine. A refresh hold-off that ends with the debt above URGENT at an all-bank set point gives the same wait. The checker is stricter than the specification there and is not yet corrected, and no check limits how long a forced refresh waits on the credit. The per-bank case `refresh_cfg_under_traffic_sp0` passes. The interface specification does not say what a POSTPONE write below the present debt does, so no case makes one. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
-| Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a hold lasts. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
+| Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a lane hold lasts. In simulation the DFI checker limits the hold of an update window to WL + 6 cycles (`a_upd_hold_length`) and allows a lane hold only while one of its named sources is up (`a_hold_named_source`), so a drift limit hold ends at the next timing load or STALE clear. The drift checker allows at most four runs of a rank while it is held after a switch and none after its first run stopped on time (`a_hold_runs_bounded`, `a_hold_ends_on_time`). That hold has no cycle bound, because the specification bounds neither how late a stop can be nor when an MRR is answered. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
 | DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit b2a05b7, whose RTL differs from that of this landing in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, at three workers beside two layouts, a synthesis and the rehearsal, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.43 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.62 ms), `dqtrain_accuracy_top` (4.27 ms), `dqtrain_accuracy_top_run128` (4.24 ms) and `dqtrain_drift_switch_back` (32.51 ms) passed (`make stress`). In both accuracy cases all 16 lanes of every step were within the accuracy target. These cases were not run on the RTL of this landing. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank, and the refresh hold proofs tie the trainer's inputs to zero, so they do not cover it. The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. This hold is not counted in the starvation bound. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | DQ training rules the specification leaves open | The interface specification does not state what a DQT_CTRL.RETRAIN write does while DQT_EN is clear, whether a switch requested during a retraining is refused, or whether the retraining that a drift limit starts after a switch runs inside FSW_BUSY. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept either answer for the last. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
