@@ -7,6 +7,7 @@ import os
 import re
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
+from typing import NamedTuple
 
 import cocotb_tools.runner
 from cocotb_tools.runner import Verilator
@@ -25,6 +26,14 @@ class BenchError(AssertionError):
 # -----------------------------------------------------------------------------
 # Results file
 # -----------------------------------------------------------------------------
+class KnownFailure(NamedTuple):
+    """A case known to fail. It passes in CI only while its failure matches
+    pattern, and reason is its entry in the known-issues list."""
+
+    pattern: str
+    reason: str
+
+
 def read_results(results):
     """Every test case of a cocotb results file as (name, problems)."""
     path = Path(results)

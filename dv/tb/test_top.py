@@ -5,7 +5,6 @@
 import os
 import sys
 from pathlib import Path
-from typing import NamedTuple
 
 import pytest
 
@@ -17,7 +16,13 @@ for folder in (HERE, HERE / "tests", HERE.parent):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
+from benchutil import (  # noqa: E402
+    COVERAGE_ARGS,
+    BenchVerilator,
+    KnownFailure,
+    build_once,
+    run_case,
+)
 
 BUILD_ARGS = [
     "--assert",
@@ -38,17 +43,6 @@ RANDOM_INIT = random_init(7)
 # Verilator stops at the first failed assertion. A higher limit lets every
 # checker that fires in that cycle report, whatever their evaluation order.
 ERROR_LIMIT = ["+verilator+error+limit+4"]
-
-# -----------------------------------------------------------------------------
-# Known failures
-# -----------------------------------------------------------------------------
-class KnownFailure(NamedTuple):
-    """A case known to fail. It passes in CI only while its failure matches
-    pattern, and reason is its entry in the known-issues list."""
-
-    pattern: str
-    reason: str
-
 
 # DQ cases that train at the top. They run in make stress, outside CI,
 # because each simulates milliseconds of DQ training.

@@ -5,7 +5,6 @@
 import os
 import sys
 from pathlib import Path
-from typing import NamedTuple
 
 import pytest
 
@@ -18,7 +17,13 @@ for folder in (HERE, HERE.parents[1]):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from benchutil import COVERAGE_ARGS, BenchVerilator, build_once, run_case  # noqa: E402
+from benchutil import (  # noqa: E402
+    COVERAGE_ARGS,
+    BenchVerilator,
+    KnownFailure,
+    build_once,
+    run_case,
+)
 
 SOURCES = [
     "rtl/pdm_fsw_dq.v",
@@ -84,14 +89,6 @@ DQ_TESTS = [
     "test_dq_end_paydown",
     "test_dq_switch_waits_for_measurement",
 ]
-
-
-class KnownFailure(NamedTuple):
-    """A case known to fail. It passes only while its failure matches
-    pattern, and reason is its entry in the known-issues list."""
-
-    pattern: str
-    reason: str
 
 
 # Retraining refusals and drift limits inside sequences
