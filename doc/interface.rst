@@ -2180,6 +2180,7 @@ WR_FIFO is accepted to the rank from the request of the window until the
 last write burst to the rank has left the PHY, the delay outputs then
 change, and WRs resume in the next cycle. The scheduler picks no WR of a
 held rank, so the rank's ACT, PRE and RD commands go on during the hold.
+A window holds its rank for at most WL + 6 cycles from its request.
 
 At the end of every switch, WRs to each rank are held (ACT, RD and every other
 command run) until one measurement at the new set point has set its
@@ -2187,7 +2188,9 @@ correction. A correction at or past LIMIT then marks the set point stale and
 it is retrained before its WRs resume (section 15.6). A rank whose first four
 runs at the new set point are all stopped late is released with a correction
 of zero, so the hold never lasts longer than four runs of each rank and their
-reads. A measurement in progress when the sequencer quiesces the channel is
+reads. The hold of a rank ends with the reads of its first run stopped on
+time, or at its fourth late run. It has no bound in cycles, because neither a
+late stop nor an MRR response has one. A measurement in progress when the sequencer quiesces the channel is
 dropped and its count is never used.
 
 From the cycle in which a correction at LIMIT pulses ``drift_limit`` on
