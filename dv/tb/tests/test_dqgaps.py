@@ -194,9 +194,11 @@ def check_no_training(bench, mark, where):
 
 def check_measurement_ends(bench, mark, where):
     """Every oscillator run started since mark has its stop, and every run
-    stopped on time its OSC_HI read."""
+    stopped on time its OSC_HI read. A run in progress at mark is left out."""
     for channel, rank in INDICES:
         stream = [c for c in bench.stream(mark, channel) if c.rank == rank]
+        first = next((i for i, c in enumerate(stream) if c.name == "OSC_START"), len(stream))
+        stream = stream[first:]
         starts = [c.cycle for c in stream if c.name == "OSC_START"]
         stops = [c.cycle for c in stream if c.name == "OSC_STOP"]
         reads = [c for c in stream if c.name == "MRR" and c.mrf == FIELD["OSC_HI"]]
@@ -244,31 +246,47 @@ async def refused_retrain(bench, value, where):
     await bench.check_lane_ports(bench.sp, f"after the {where}")
 
 
-@cocotb.test()
-async def dqgaps_retrain_with_dqt_off(dut):
-    bench = short_bench(dut, "dqgaps_retrain_with_dqt_off", seed=81, boot=0)
+async def dqt_off_bench(dut, case, seed):
+    """Restored SP0 with DQT_EN clear after a request for the running set
+    point, which clears REFUSED."""
+    bench = short_bench(dut, case, seed=seed, boot=0)
     bench.drift_en = False
     bench.draw_lanes(0)
-    env = bench.env
     await bring_up(bench, [0], drift=False)
-    await env.set_dqt(enable=False)
+    await bench.env.set_dqt(enable=False)
     await ClockCycles(dut.clk, 2000)
     await plain_switch(bench, 0, "request for the running SP0")
+    return bench
 
+
+@cocotb.test()
+async def dqgaps_retrain_with_dqt_off(dut):
+    bench = await dqt_off_bench(dut, "dqgaps_retrain_with_dqt_off", 81)
     await refused_retrain(bench, RETRAIN_ONLY, "RETRAIN with DQT_EN clear")
 
     # The refused RETRAIN is not kept for a later DQT_EN
     mark = bench.mark()
-    await env.set_dqt(enable=True, drift=False)
+    await bench.env.set_dqt(enable=True, drift=False)
     await ClockCycles(dut.clk, IDLE_WATCH)
     check_no_training(bench, mark, "DQT_EN set after a refused RETRAIN")
+    await check_debt_max(bench, "after the refused RETRAIN")
+    await bench.finish()
 
-    # A write that clears DQT_EN and sets RETRAIN
-    await plain_switch(bench, 0, "second request for the running SP0")
+
+@cocotb.test()
+async def dqgaps_retrain_clearing_dqt_en(dut):
+    bench = await dqt_off_bench(dut, "dqgaps_retrain_clearing_dqt_en", 80)
+    await bench.env.set_dqt(enable=True, drift=False)
+    await ClockCycles(dut.clk, 2000)
     await refused_retrain(bench, RETRAIN_ONLY, "RETRAIN in the write that clears DQT_EN")
-    await check_debt_max(bench, "after the refused RETRAIN writes")
+    await check_debt_max(bench, "after the refused RETRAIN")
+    await bench.finish()
 
-    # A write that sets DQT_EN and RETRAIN together retrains
+
+@cocotb.test()
+async def dqgaps_retrain_setting_dqt_en(dut):
+    bench = await dqt_off_bench(dut, "dqgaps_retrain_setting_dqt_en", 79)
+    env = bench.env
     where = "RETRAIN in the write that sets DQT_EN"
     before = await fsw_fields(env)
     await bench.irq_bits(0xFFFF)
@@ -536,6 +554,103 @@ async def dqgaps_limit_in_switch(dut):
     await bench.finish()
 
 
+# A drain time-out of less than one tick of 256 ns, so a switch at SP0 aborts
+# before FSP-OP after the limit of its paydown
+ABORT_TICKS = 0
+HOLD_CYCLES = 3000
+
+
+@cocotb.test()
+async def dqgaps_limit_in_aborted_switch(dut):
+    bench = await limit_bench(dut, "dqgaps_limit_in_aborted_switch", 89, [0, 1])
+    env = bench.env
+    await drift_to_shift(bench, "SP0")
+    timeouts = [await env.read_reg(tb.REG_FSW_TIMEOUT0),
+                await env.read_reg(tb.REG_FSW_TIMEOUT1)]
+    await env.set_switch_timeouts(drain=ABORT_TICKS)
+    watch = IrqWatch(bench)
+
+    where = "drift limit inside a switch that aborts before FSP-OP"
+    mark = bench.mark()
+    env.fsw_target = 1
+    begin = await lower_limit_with(bench, (tb.REG_FSW_CTRL, env.fsw_ctrl_value(request=True)))
+    fields = tb.fsw_status_fields(await env.wait_switch(2_000_000))
+    ended = phy_cycles(bench)
+    seen = limit_inside(bench, watch, begin, ended, where)
+    watch.stop()
+    if fields["done"] or not fields["aborted"] or \
+            any(cycle is not None for cycle in fsp_op_cycles(bench, mark)):
+        raise AssertionError(f"{where}: FSW_STATUS {fields}, an abort before FSP-OP was "
+                             "needed for the corner")
+    if await bench.current_sp() != 0 or env.freq.current_sp != 0:
+        bench.problem(f"{where}: not at SP0")
+    await check_limit_status(bench, 0, where, stale=True)
+    raised = await bench.irq_bits(tb.IRQ_DRIFT | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_DONE)
+    if raised != tb.IRQ_DRIFT | tb.IRQ_FSW_ABORT:
+        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}, DRIFT and FSW_ABORT expected")
+
+    # No load ends the hold, and every measurement since the last load is
+    # done, so no retraining starts either
+    await ClockCycles(dut.clk, HOLD_CYCLES)
+    cleared = phy_cycles(bench)
+    if seen is not None:
+        check_hold(bench, seen, cleared, f"{where}, until STALE is cleared")
+    check_no_training(bench, mark, where)
+    await check_limit_status(bench, 0, f"{HOLD_CYCLES} cycles after the {where}", stale=True)
+
+    # LIMIT is raised first, or the next measurement would stop writes again
+    await env.write_reg(tb.REG_FSW_TIMEOUT0, timeouts[0])
+    await env.write_reg(tb.REG_FSW_TIMEOUT1, timeouts[1])
+    await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_HIGH)
+    dqt = await env.read_dqt_status()
+    await env.write_reg(tb.REG_DQT_STATUS, dqt["valid"])
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
+    await check_debt_max(bench, where)
+    await bench.finish()
+
+
+@cocotb.test()
+async def dqgaps_limit_after_switch_dqt_off(dut):
+    bench = await limit_bench(dut, "dqgaps_limit_after_switch_dqt_off", 90, [0, 1],
+                              fits=wide_room_up)
+    env = bench.env
+    await env.write_reg(env.drift_register(1, tb.DRIFT_LIMIT), LIMIT_LOW)
+    await drift_to_shift(bench, "SP0")
+
+    # The limit at the first measurement at SP1 opens the watch of the switch
+    # outcome, but DQT_EN is clear
+    where = "drift limit after a switch to SP1 with DQT_EN clear"
+    await env.write_reg(tb.REG_DQT_CTRL, tb.DQT_DRIFT_EN)
+    watch = IrqWatch(bench)
+    mark = bench.mark()
+    await plain_switch(bench, 1, where)
+    fsp = fsp_op_cycles(bench, mark)
+    await ClockCycles(dut.clk, MEASURE_CYCLES)
+    if not watch.rises:
+        raise AssertionError(f"{where}: DRIFT not raised at SP1, the corner was not reached")
+    watch.stop()
+    await check_limit_status(bench, 1, where, stale=True)
+    await ClockCycles(dut.clk, HOLD_CYCLES)
+    cleared = phy_cycles(bench)
+    check_no_training(bench, mark, where)
+    await check_quiet_status(bench, 1, where)
+    if None not in fsp:
+        check_hold(bench, [cycle - ACCEPT_SLACK for cycle in fsp], cleared,
+                   f"{where}, from the FSP_OP write to the clear of STALE")
+    await check_limit_status(bench, 1, f"{HOLD_CYCLES} cycles after the {where}", stale=True)
+
+    # LIMIT is raised first, or the next measurement would stop writes again
+    await env.write_reg(env.drift_register(1, tb.DRIFT_LIMIT), LIMIT_HIGH)
+    dqt = await env.read_dqt_status()
+    await env.write_reg(tb.REG_DQT_STATUS, dqt["valid"])
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
+    check_no_training(bench, mark, f"after the {where}")
+    await check_debt_max(bench, where)
+    await bench.finish()
+
+
 @cocotb.test()
 async def dqgaps_limit_in_retrain(dut):
     bench = await limit_bench(dut, "dqgaps_limit_in_retrain", 85, [0])
@@ -590,7 +705,24 @@ async def dqgaps_limit_in_ca_training(dut):
     mark = bench.mark()
     await bench.irq_bits(tb.IRQ_CAT_DONE | tb.IRQ_CAT_FAIL)
     begin = await lower_limit_with(bench, (tb.REG_CAT_CTRL, env.cat_ctrl_value(1, True)))
-    status = await env.wait_training(4_000_000)
+
+    # LIMIT is raised again once DRIFT is seen, or the first measurement
+    # after a session load would stop writes again
+    raised_limit = False
+    seen_busy = False
+    start = env.cycle()
+    while True:
+        if watch.rises and not raised_limit:
+            await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_HIGH)
+            raised_limit = True
+        status = tb.cat_status_fields(await env.read_reg(tb.REG_CAT_STATUS))
+        seen_busy = seen_busy or status["busy"]
+        if not status["busy"] and (seen_busy or env.cycle() - start > 64):
+            break
+        if env.cycle() - start > 4_000_000:
+            raise AssertionError(f"{where}: CAT_STATUS {status} after 4000000 cycles")
+        await ClockCycles(dut.clk, 16)
+    status["seen_busy"] = seen_busy
     end = phy_cycles(bench)
     seen = limit_inside(bench, watch, begin, end, where)
     watch.stop()
@@ -619,11 +751,22 @@ async def dqgaps_limit_in_ca_training(dut):
         bench.problem(f"{where}: no CBTENTER on a channel, {enter}")
     elif seen is not None:
         check_hold(bench, seen, enter, f"{where}, up to its first session")
+    sessions = [(c.name, c.rank, c.cycle) for c in bench.stream(mark, 0)
+                if c.name in ("CBTENTER", "CBTEXIT")]
+    bench.log.info("%s: DRIFT at PHY cycles %s, channel 0 sessions %s, training ended by "
+                   "cycles %s", where, seen, sessions, end)
     after = phy_cycles(bench)
     await ClockCycles(dut.clk, MEASURE_CYCLES + RESUME_CYCLES)
     check_writes_resume(bench, after, f"after the {where}", least=20)
     await check_limit_status(bench, 0, f"after the {where}", stale=True)
     check_no_training(bench, mark, f"after the {where}")
+
+    # Software answers the interrupt
+    dqt = await env.read_dqt_status()
+    await env.write_reg(tb.REG_DQT_STATUS, dqt["valid"])
+    cleared = phy_cycles(bench)
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
     await bench.finish()
 
 
