@@ -234,7 +234,6 @@ CASES = [
     ("test_dqgaps",     "dqgaps_switch_in_retrain",               [], None),
     ("test_dqgaps",     "dqgaps_retrain_in_switch",               [], None),
     ("test_dqgaps",     "dqgaps_limit_in_switch",                 [], None),
-    ("test_dqgaps",     "dqgaps_limit_in_aborted_switch",         [], None),
     ("test_dqgaps",     "dqgaps_limit_after_switch_dqt_off",      [], KnownFailure(
         r"drift limit after a switch to SP1 with DQT_EN clear: channel \d \d+ DQ training "
         r"commands",

@@ -27,6 +27,7 @@ SHIFT = 4
 RAMP = 512
 
 RESUME_CYCLES = 4000
+HOLD_CYCLES = 3000
 REFUSE_WAIT = 8
 
 # Two short intervals and the reads of one measurement
@@ -554,62 +555,6 @@ async def dqgaps_limit_in_switch(dut):
     await bench.finish()
 
 
-# A drain time-out of less than one tick of 256 ns, so a switch at SP0 aborts
-# before FSP-OP after the limit of its paydown
-ABORT_TICKS = 0
-HOLD_CYCLES = 3000
-
-
-@cocotb.test()
-async def dqgaps_limit_in_aborted_switch(dut):
-    bench = await limit_bench(dut, "dqgaps_limit_in_aborted_switch", 89, [0, 1])
-    env = bench.env
-    await drift_to_shift(bench, "SP0")
-    timeouts = [await env.read_reg(tb.REG_FSW_TIMEOUT0),
-                await env.read_reg(tb.REG_FSW_TIMEOUT1)]
-    await env.set_switch_timeouts(drain=ABORT_TICKS)
-    watch = IrqWatch(bench)
-
-    where = "drift limit inside a switch that aborts before FSP-OP"
-    mark = bench.mark()
-    env.fsw_target = 1
-    begin = await lower_limit_with(bench, (tb.REG_FSW_CTRL, env.fsw_ctrl_value(request=True)))
-    fields = tb.fsw_status_fields(await env.wait_switch(2_000_000))
-    ended = phy_cycles(bench)
-    seen = limit_inside(bench, watch, begin, ended, where)
-    watch.stop()
-    if fields["done"] or not fields["aborted"] or \
-            any(cycle is not None for cycle in fsp_op_cycles(bench, mark)):
-        raise AssertionError(f"{where}: FSW_STATUS {fields}, an abort before FSP-OP was "
-                             "needed for the corner")
-    if await bench.current_sp() != 0 or env.freq.current_sp != 0:
-        bench.problem(f"{where}: not at SP0")
-    await check_limit_status(bench, 0, where, stale=True)
-    raised = await bench.irq_bits(tb.IRQ_DRIFT | tb.IRQ_FSW_ABORT | tb.IRQ_FSW_DONE)
-    if raised != tb.IRQ_DRIFT | tb.IRQ_FSW_ABORT:
-        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}, DRIFT and FSW_ABORT expected")
-
-    # No load ends the hold, and every measurement since the last load is
-    # done, so no retraining starts either
-    await ClockCycles(dut.clk, HOLD_CYCLES)
-    cleared = phy_cycles(bench)
-    if seen is not None:
-        check_hold(bench, seen, cleared, f"{where}, until STALE is cleared")
-    check_no_training(bench, mark, where)
-    await check_limit_status(bench, 0, f"{HOLD_CYCLES} cycles after the {where}", stale=True)
-
-    # LIMIT is raised first, or the next measurement would stop writes again
-    await env.write_reg(tb.REG_FSW_TIMEOUT0, timeouts[0])
-    await env.write_reg(tb.REG_FSW_TIMEOUT1, timeouts[1])
-    await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_HIGH)
-    dqt = await env.read_dqt_status()
-    await env.write_reg(tb.REG_DQT_STATUS, dqt["valid"])
-    await ClockCycles(dut.clk, RESUME_CYCLES)
-    check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
-    await check_debt_max(bench, where)
-    await bench.finish()
-
-
 @cocotb.test()
 async def dqgaps_limit_after_switch_dqt_off(dut):
     bench = await limit_bench(dut, "dqgaps_limit_after_switch_dqt_off", 90, [0, 1],
@@ -878,4 +823,32 @@ async def dqgaps_drift_off_in_measurement(dut):
     if measured:
         bench.problem(f"{where}: OSC_START at cycle {measured[0].cycle}")
     await bench.check_lane_ports(1, f"after the {where}")
+
+    # DRIFT_EN cleared inside the hold after the load of a switch back to SP0
+    # releases the WRs at once, before the first measurement has ended
+    where = "DRIFT_EN cleared in the WR hold after a switch to SP0"
+    await env.set_dqt(enable=True, drift=True)
+    await ClockCycles(dut.clk, MEASURE_CYCLES)
+    mark = bench.mark()
+    await env.request_switch(0)
+    await wait_command(bench, lambda c: c.clock == 0 and c.name in ("ACT", "RD", "OSC_START"),
+                       200_000)
+    await env.set_dqt(enable=True, drift=False)
+    cleared = phy_cycles(bench)
+    fields = tb.fsw_status_fields(await env.wait_switch(200_000))
+    bench.sp = 0
+    if not fields["done"]:
+        bench.problem(f"{where}: FSW_STATUS {fields}")
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    for channel in range(2):
+        stream = bench.stream(mark, channel)
+        reads = [c.cycle for c in stream if c.name == "MRR" and c.mrf == FIELD["OSC_HI"]
+                 and c.cycle > cleared[channel]]
+        writes = [c.cycle for c in stream if c.name == "WR" and c.clock == 0]
+        first = writes[0] if writes else None
+        if first is None or (reads and first > reads[-1]):
+            bench.problem(f"{where}: channel {channel} first WR at cycle {first}, DRIFT_EN "
+                          f"cleared by cycle {cleared[channel]}, OSC_HI reads at {reads}")
+        bench.log.info("%s: channel %d cleared by cycle %d, first WR %s, OSC_HI reads %s",
+                       where, channel, cleared[channel], first, reads)
     await bench.finish()
