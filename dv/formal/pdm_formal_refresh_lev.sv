@@ -8,7 +8,6 @@ module pdm_formal_refresh_lev #(
     parameter integer POSTPONE_MAX = 15,
     parameter integer T_PERMIT = 2,
     parameter integer DEBT = 1,
-    parameter integer EARLY = 1,
     parameter integer EXEMPT = 1,
     parameter integer COVERS = 0
 ) (
@@ -33,6 +32,14 @@ module pdm_formal_refresh_lev #(
   localparam integer DEBT_W = PDM_DEBT_W + 1;
   localparam [DEBT_W-1:0] DEBT_ZERO = 16;
   localparam integer HOLD_ENGINE = 3;
+
+  // Cycles from the exit MRW to the latest cycle in which the rank's first
+  // refresh can reach the command port, max(4, tMRD) + 1 in the
+  // specification. The permits below rise by T_PERMIT + 1 cycles after the
+  // exit, as a tMRD of T_PERMIT + 3 would raise them.
+  localparam integer PERMIT_PORT = T_PERMIT + 3;
+  localparam integer PORT_CYCLES = (PERMIT_PORT > 4) ? PERMIT_PORT : 4;
+  localparam integer EXIT_CYCLES = PORT_CYCLES + 1;
 
   // ===========================================================================
   // Reset, one set-point load, then DQ training
@@ -318,6 +325,8 @@ module pdm_formal_refresh_lev #(
   assign debt[0] = u_refresh.g_rank[0].u_rank.debt_q;
   assign debt[1] = u_refresh.g_rank[1].u_rank.debt_q;
 
+  wire [1:0] tick = {u_refresh.g_rank[1].u_rank.tick, u_refresh.g_rank[0].u_rank.tick};
+
   // The engine share counts as the refresh checker does. Refresh has run
   // for two cycles, and a rank in leveling owes nothing.
   reg [1:0] run_q;
@@ -372,17 +381,34 @@ module pdm_formal_refresh_lev #(
         end
       end
 
-      // "A tap starts at a debt of at most POSTPONE less MARGIN, or as the
-      // first tap of a session from the pulled-in debt of -8 or below, and it
-      // must end within POSTPONE." The rank is taken to stay within POSTPONE
-      // up to its exit MRW. With EARLY the exit comes below POSTPONE, because
-      // a tick in the cycle of an exit at POSTPONE takes the debt past it
-      // before any refresh of the rank can be picked.
-      wire [DEBT_W-1:0] session_level = postpone_level - ((EARLY != 0) ? 8'd1 : 8'd0);
+      // "From its start, a tap, its exit MRW and the cycles until the rank's
+      // first refresh can reach the command port must end within POSTPONE."
+      // The rank stays within POSTPONE while in leveling, and the debt at the
+      // exit plus the ticks of the EXIT_CYCLES cycles from it stays there too,
+      // whatever refresh the rank takes meanwhile.
+      reg [3:0] window_q;
+      reg [DEBT_W-1:0] count_q;
+      wire exit_own = lev_exit && (dqt_rank == r);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q <= 4'd0;
+          count_q  <= DEBT_ZERO;
+        end else if (exit_own) begin
+          window_q <= EXIT_CYCLES[3:0];
+          count_q  <= debt[r] + {{(DEBT_W - 1) {1'b0}}, tick[r]};
+        end else if (window_q != 4'd0) begin
+          window_q <= window_q - 4'd1;
+          count_q  <= count_q + {{(DEBT_W - 1) {1'b0}}, tick[r]};
+        end
+      end
 
       always @(*) begin
         if (!first_q && lev_q[r]) begin
-          assume (debt[r] <= session_level);
+          assume (debt[r] <= postpone_level);
+        end
+        if (!first_q && (window_q != 4'd0)) begin
+          assume (count_q <= postpone_level);
         end
       end
 
@@ -400,8 +426,9 @@ module pdm_formal_refresh_lev #(
       end
 
       // An entry and an exit of each rank, an exit with the margin out, the
-      // other rank refreshed during a session, a hold up during a session, a
-      // session ended at its limit, and a refresh at the engine share's limit
+      // other rank refreshed during a session, a hold up during a session, an
+      // exit whose count ends at POSTPONE, and a refresh at the engine share's
+      // limit
       if (COVERS) begin : g_covers
         always @(*) begin
           if (!first_q) begin
@@ -410,7 +437,7 @@ module pdm_formal_refresh_lev #(
             c_lev_exit_margin_out : cover (lev_exit && (dqt_rank == r) && !margin_ok_q);
             c_lev_other_refreshed : cover (lev_rank[r] && ref_accept && (ref_cmd_rank != r));
             c_lev_hold : cover (lev_rank[r] && ref_urgent[r] && (held != 8'd0));
-            c_lev_exit_limit : cover (lev_exit && (dqt_rank == r) && (debt[r] == session_level));
+            c_lev_exit_limit : cover ((window_q == 4'd1) && (count_q == postpone_level));
             c_lev_engine : cover (refreshed && (engine_q == HOLD_ENGINE - 1));
           end
         end

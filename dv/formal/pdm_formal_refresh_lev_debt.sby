@@ -2,8 +2,7 @@
 # Bounded, because PDR was undecided after 4 minutes, after 6 and 4 minutes
 # with the per-bank and the all-bank mode alone at POSTPONE up to 11, and
 # after 10 minutes with one rank in either mode alone, each beside other work
-# at a load above 20. At POSTPONE 8 the depth holds a session that ends at
-# its limit and the refresh after it.
+# at a load above 20.
 mode bmc
 depth 56
 

@@ -39,11 +39,14 @@ HOLD_AB_SIZE = ("TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, a
 QUIESCE_SIZE = ("TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, "
                 "T_close 2, T_permit 2, quiesces while the debt is below POSTPONE")
 LEV_SIZE = ("TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ "
-            "training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off")
+            "training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, "
+            "pull-in or hold-off")
 LEV_EDGE_SIZE = ("TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one "
-                 "DQ training, leveling exits within POSTPONE, no MR4, ZQ, pull-in or hold-off")
+                 "DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, "
+                 "ZQ, pull-in or hold-off")
 LEV_REACH_SIZE = ("TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, "
-                  "one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off")
+                  "one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no "
+                  "MR4, ZQ, pull-in or hold-off")
 MAINT_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
               "off, no pull-in")
 MAINT_LEV_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or "
@@ -53,7 +56,6 @@ MAINT_LEV_SIZE = ("MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks
 # fail the target, and a pass does, so that the list is kept up to date.
 KNOWN = {
     "refresh_debt_quiesce": "debt one above POSTPONE after a quiesce that ends at POSTPONE",
-    "refresh_lev_debt_edge": "debt above POSTPONE after a leveling exit within POSTPONE",
 }
 
 # Seconds of each proof at the last measurement, used only to start the long
@@ -63,7 +65,7 @@ WEIGHT = {
     "port_data_bmc": 150, "port_order": 133, "ecc_tags": 95, "sched_noloss": 86,
     "refresh_debt": 70, "sched_head_step": 69, "sched_reach": 65, "sched_starve_reach": 60,
     "timing_reach": 55, "refresh_debt_quiesce": 68, "refresh_hold_step": 38,
-    "refresh_lev_debt": 66, "refresh_lev": 22, "refresh_lev_debt_edge": 14,
+    "refresh_lev_debt": 66, "refresh_lev": 22, "refresh_lev_debt_edge": 42,
 }
 
 PROOFS = [
@@ -114,13 +116,13 @@ PROOFS = [
      "a held bank closed at its limit", "pdm_refresh", HOLD_SIZE),
     ("refresh_lev_debt", "refresh debt of a rank within POSTPONE in DQ training with leveling "
      "sessions", "pdm_refresh", LEV_SIZE),
-    ("refresh_lev_debt_edge", "refresh debt of a rank within POSTPONE after a leveling exit "
-     "within POSTPONE", "pdm_refresh", LEV_EDGE_SIZE),
+    ("refresh_lev_debt_edge", "refresh debt of a rank within POSTPONE in DQ training with "
+     "leveling sessions, per-bank interval of 3 cycles", "pdm_refresh", LEV_EDGE_SIZE),
     ("refresh_lev", "no refresh command to a leveling rank, which takes MRW only, engine share "
      "of an ACT hold within 3 outside leveling", "pdm_refresh", LEV_SIZE),
-    ("refresh_lev_reach", "leveling harness reaches an entry, an exit with the margin out and at "
-     "its limit, a hold and a refresh of the other rank in a session", "pdm_refresh",
-     LEV_REACH_SIZE),
+    ("refresh_lev_reach", "leveling harness reaches an entry, an exit with the margin out, an "
+     "exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session",
+     "pdm_refresh", LEV_REACH_SIZE),
     ("refresh_maint", "MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, "
      "per rank", "pdm_refresh", MAINT_SIZE),
     ("refresh_maint_reach", "maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each "
