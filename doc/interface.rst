@@ -2072,12 +2072,31 @@ while ``ref_margin_ok`` is high. When the margin runs out the engine leaves
 leveling after the current tap, pulls refresh in again, enters leveling
 again and resumes at the saved tap. Every session therefore runs at least
 one tap. A tap starts at a debt of at most POSTPONE less MARGIN, or as the
-first tap of a session from the pulled-in debt of -8 or below, and it must
-end within POSTPONE. At SP3 of the test configuration a tap of LEV_SETTLE 255
-and LEV_SAMPLES 15 lasts about 47 quarter-rate intervals of 6 cycles. With
-MARGIN 40 only the first tap of a session starts, from a debt of -16 to -8
-under the all-bank pull-in, and the session ends at a debt of at most about
-39. These figures are computed from the settings and were not measured.
+first tap of a session from the pulled-in debt of -8 or below.
+
+From its start, a tap, its exit MRW and the cycles until the rank's first
+refresh can reach the command port must end within POSTPONE. The count is
+taken in per-bank intervals of the quarter rate, which refresh uses
+throughout DQ training, and a later tap counts from the cycle before its
+start because ``ref_margin_ok`` is registered. Refresh keeps the rank out of
+its pick in the cycle of the exit MRW and the next, and a refresh picked after
+that reaches the port two cycles later. The rank's first refresh can
+therefore reach the port max(4, tMRD) cycles after the exit MRW, or one cycle
+later when a refresh of the other rank is picked first. MARGIN must cover a
+tap and these max(4, tMRD) + 1 cycles, unless no tap but the first of a
+session can start. Software sets MARGIN, LEV_SETTLE and LEV_SAMPLES to meet
+this rule, and the design does not check it.
+
+At SP3 of the test configuration a quarter-rate interval is 6 cycles and
+tMRD is 3 cycles. A tap of LEV_SETTLE 255 and LEV_SAMPLES 15, with the
+leveling latency of 6 cycles of the testbench's PHY, runs 282 cycles from the
+entry MRW or the tap's start to the exit MRW, and the rank's first refresh
+can reach the port 5 cycles later. The count is therefore at most 48
+intervals. With MARGIN 40 only the first tap of a session starts, from a
+debt of -16 to -8 under the all-bank pull-in, because the debt is at least
+30 when that tap ends. The debt at the rank's first refresh after the session
+is then at most 40. These figures are computed from the settings and were
+not measured.
 
 Read and write eyes
 -------------------
