@@ -583,10 +583,9 @@ Each proof has a cover run beside it, which fails unless the harness reaches
 every one of its cover statements. Every proven property also has a
 concurrent SVA twin in a bound checker that runs in `make test`, except the
 ACT hold step itself, whose figure belongs to the harness's timing, and for
-which the refresh checker asserts the engine's share instead. Two runs, the
-refresh debt across quiesces and the refresh debt after a leveling exit at
-POSTPONE, fail today and are kept as known issues that do not fail the
-target.
+which the refresh checker asserts the engine's share instead. One run, the
+refresh debt across quiesces, fails today and is kept as a known issue that
+does not fail the target.
 
 The PDR proofs of the refresh engine run with the anytime schedule of ABC
 off (`abc pdr -l`, whose option turns off the schedule that sby adds),
@@ -610,13 +609,19 @@ undecided after four to ten minutes in every form that was tried. The engine
 share holds only with a rank in leveling exempt, as the refresh checker counts
 it, and a run of the same harness without the exemption (EXEMPT 0, outside
 `make formal`) fails in frame 16. The
-specification lets a session end at any debt within POSTPONE, but the rank's
-first refresh reaches the command port at least four cycles after its exit
-MRW, so a tick in between takes the debt past POSTPONE
-(`refresh_lev_debt_edge`, a known issue whose trace at a per-bank interval of
-three cycles exits one below POSTPONE). The debt run therefore takes every
-exit below POSTPONE at an interval of six cycles, the quarter rate of SP3 in
-the test configuration.
+debt runs take the tap rule of the interface specification (DQ training and
+drift tracking, Write leveling) as written. A tap, its exit MRW and the cycles
+until the rank's first refresh can reach the command port, max(4, tMRD) + 1
+cycles after the exit, end within POSTPONE. The harness's permits stand for a tMRD of
+5, so the debt at each exit plus the ticks of the six cycles from it stays
+within POSTPONE. `refresh_lev_debt` runs at a per-bank interval of six
+cycles, the quarter rate of SP3 in the test configuration, and
+`refresh_lev_debt_edge` at three cycles, where two ticks can fall in that
+count. With the count cut to five cycles the edge run fails in frame 33,
+because a REFAB of the other rank is picked ahead of the rank's first one, and
+with four cycles it fails there as well, because the rank's permit is not up
+before the fifth cycle. Neither of these shortened runs is part of
+`make formal`.
 
 The results of `make formal` in the CI rehearsal at commit 08e273d, whose
 RTL is that of this landing, are listed in the following table. Four proofs
@@ -624,7 +629,7 @@ ran in parallel on the 8-core machine beside layouts, a stress run and a
 second rehearsal. The whole target took 492 s of wall time, and the proof
 times add up to 1,891 s. The leveling runs were added after that commit.
 Their rows come from a run of the 18 refresh proofs of `make formal` at two
-jobs on the same machine under a load of more than 20, which took 229 s of
+jobs on the same machine under a load of about 25, which took 237 s of
 wall time, and in which every other refresh proof gave the result of its row
 below. `run.py` starts the longest proofs
 first. The verification plan gives the sizes, the reasons they are enough,
@@ -653,10 +658,10 @@ was added, by the runner of `make formal` with only those two proofs named.
 | per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 34 s | make formal |
 | all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 66 s | make formal |
-| refresh debt of a rank within POSTPONE after a leveling exit within POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits within POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | known issue, fails | 14 s | make formal |
-| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 22 s | make formal |
-| leveling harness reaches an entry, an exit with the margin out and at its limit, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, leveling exits below POSTPONE, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 24 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 45 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 3 cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 42 s | make formal |
+| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 30 s | make formal |
+| leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 27 s | make formal |
 | MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 12 s | make formal |
 | maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
 | no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 8 s | make formal |
