@@ -1,7 +1,8 @@
 [options]
-# The debt run at a per-bank interval of three cycles, where two ticks fall
-# between an exit and the rank's first refresh. With the count after the exit
-# cut to 5 or 4 cycles the debt passes POSTPONE in frame 33.
+# The debt run at a per-bank interval of two cycles, the shortest of the
+# leveling harness, where three ticks fall between an exit and the rank's
+# first refresh. With the count after the exit cut to 5 or 4 cycles the debt
+# passes POSTPONE in frame 26 or 24.
 mode bmc
 depth 40
 
@@ -9,7 +10,7 @@ depth 40
 abc bmc3
 
 [script]
-read_slang -I rtl/include -G TREFI_MIN=12 -G TREFI_MAX=12 --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
+read_slang -I rtl/include -G TREFI_MIN=8 -G TREFI_MAX=8 --top pdm_formal_refresh_lev rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_lev.sv
 prep -top pdm_formal_refresh_lev
 flatten
 techmap t:$shiftx

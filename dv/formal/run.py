@@ -41,7 +41,7 @@ QUIESCE_SIZE = ("TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either r
 LEV_SIZE = ("TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ "
             "training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, "
             "pull-in or hold-off")
-LEV_EDGE_SIZE = ("TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one "
+LEV_EDGE_SIZE = ("TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one "
                  "DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, "
                  "ZQ, pull-in or hold-off")
 LEV_REACH_SIZE = ("TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, "
@@ -65,7 +65,7 @@ WEIGHT = {
     "port_data_bmc": 150, "port_order": 133, "ecc_tags": 95, "sched_noloss": 86,
     "refresh_debt": 70, "sched_head_step": 69, "sched_reach": 65, "sched_starve_reach": 60,
     "timing_reach": 55, "refresh_debt_quiesce": 68, "refresh_hold_step": 38,
-    "refresh_lev_debt": 66, "refresh_lev": 22, "refresh_lev_debt_edge": 42,
+    "refresh_lev_debt": 66, "refresh_lev": 22, "refresh_lev_debt_edge": 86,
 }
 
 PROOFS = [
@@ -117,7 +117,7 @@ PROOFS = [
     ("refresh_lev_debt", "refresh debt of a rank within POSTPONE in DQ training with leveling "
      "sessions", "pdm_refresh", LEV_SIZE),
     ("refresh_lev_debt_edge", "refresh debt of a rank within POSTPONE in DQ training with "
-     "leveling sessions, per-bank interval of 3 cycles", "pdm_refresh", LEV_EDGE_SIZE),
+     "leveling sessions, per-bank interval of 2 cycles", "pdm_refresh", LEV_EDGE_SIZE),
     ("refresh_lev", "no refresh command to a leveling rank, which takes MRW only, engine share "
      "of an ACT hold within 3 outside leveling", "pdm_refresh", LEV_SIZE),
     ("refresh_lev_reach", "leveling harness reaches an entry, an exit with the margin out, an "

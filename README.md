@@ -608,20 +608,19 @@ an ACT hold beside leveling sessions are bounded runs, because PDR was left
 undecided after four to ten minutes in every form that was tried. The engine
 share holds only with a rank in leveling exempt, as the refresh checker counts
 it, and a run of the same harness without the exemption (EXEMPT 0, outside
-`make formal`) fails in frame 16. The
-debt runs take the tap rule of the interface specification (DQ training and
-drift tracking, Write leveling) as written. A tap, its exit MRW and the cycles
-until the rank's first refresh can reach the command port, max(4, tMRD) + 1
-cycles after the exit, end within POSTPONE. The harness's permits stand for a tMRD of
-5, so the debt at each exit plus the ticks of the six cycles from it stays
-within POSTPONE. `refresh_lev_debt` runs at a per-bank interval of six
-cycles, the quarter rate of SP3 in the test configuration, and
-`refresh_lev_debt_edge` at three cycles, where two ticks can fall in that
-count. With the count cut to five cycles the edge run fails in frame 33,
-because a REFAB of the other rank is picked ahead of the rank's first one, and
-with four cycles it fails there as well, because the rank's permit is not up
-before the fifth cycle. Neither of these shortened runs is part of
-`make formal`.
+`make formal`) fails in frame 16. The debt runs take the tap rule of the
+interface specification (DQ training and drift tracking, Write leveling) as
+written. A tap, its exit MRW and the cycles until the rank's first refresh can
+reach the command port, max(4, tMRD) + 1 cycles after the exit, end within
+POSTPONE. The harness's permits stand for a tMRD of 5, so the debt at each
+exit plus the ticks of the six cycles from it stays within POSTPONE.
+`refresh_lev_debt` runs at a per-bank interval of six cycles, the quarter rate
+of SP3 in the test configuration, and `refresh_lev_debt_edge` at two cycles,
+the shortest of the harness, where three ticks can fall in that count. With
+the count cut to five cycles the edge run fails in frame 26, because a REFAB
+of the other rank is picked ahead of the rank's first one, and with four
+cycles it fails in frame 24, because the rank's permit is not up before the
+fifth cycle. Neither of these shortened runs is part of `make formal`.
 
 The results of `make formal` in the CI rehearsal at commit 08e273d, whose
 RTL is that of this landing, are listed in the following table. Four proofs
@@ -636,6 +635,8 @@ first. The verification plan gives the sizes, the reasons they are enough,
 the assumptions and the properties that are not proven yet. The two rows of
 `ecc_queue` and `ecc_queue_reach` were measured later, after the hold length
 was added, by the runner of `make formal` with only those two proofs named.
+The row of `refresh_lev_debt_edge` was measured in the same way after its
+interval was shortened to two cycles.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
@@ -659,7 +660,7 @@ was added, by the runner of `make formal` with only those two proofs named.
 | all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
 | refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 45 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 3 cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 42 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles | `pdm_refresh` | TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 86 s | make formal |
 | no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 30 s | make formal |
 | leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 27 s | make formal |
 | MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 12 s | make formal |
