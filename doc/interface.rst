@@ -2085,7 +2085,7 @@ therefore reach the port max(4, tMRD) cycles after the exit MRW, or one cycle
 later when a refresh of the other rank is picked first. MARGIN must cover a
 tap and these max(4, tMRD) + 1 cycles, unless no tap but the first of a
 session can start. Software sets MARGIN, LEV_SETTLE and LEV_SAMPLES to meet
-this rule, and the design does not check it.
+this rule, and the design does not enforce it.
 
 At SP3 of the test configuration a quarter-rate interval is 6 cycles and
 tMRD is 3 cycles. A tap of LEV_SETTLE 255 and LEV_SAMPLES 15, with the
