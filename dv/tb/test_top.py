@@ -73,6 +73,20 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
     "take 45 % of the data beats, so host beats stay below the 68 % target")
 
+# ECC-on row streams of in-order masters below the 68% target
+STREAM_LATENCY30 = KnownFailure(
+    r"efficiency \d+\.\d% below the 68% target",
+    "in-order row streams with ECC on reach 67.3 % host beats at a PHY read "
+    "latency of 30 cycles and 70.0 % at 10, because the idle DQ cycles grow "
+    "from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs "
+    "after the ECC lines (kept in row 0x3800 of another port's banks) closed "
+    "a stream's row, and in cycles without a ready command")
+STREAM_SPLIT = KnownFailure(
+    r"efficiency \d+\.\d% below the 68% target",
+    "in-order row streams with ECC on and separate AW and AR windows of two "
+    "reach 62.2 % host beats, because each port's reads fall 115 to 182 "
+    "requests behind its writes, so ECC fills for reads rise and ECC beats "
+    "take 27 % of the data beats against 20 % with one shared window")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -112,6 +126,10 @@ CASES = [
     ("test_throughput", "throughput_sp0_in_order",                 [], None),
     ("test_throughput", "throughput_sp0_in_order_rows1",           [], None),
     ("test_rdret",      "rdret_latency_at_limit",                  [], None),
+    ("test_reported_stream", "reported_stream_ecc_off",            [], None),
+    ("test_reported_stream", "reported_stream_ecc_on",             [], None),
+    ("test_reported_stream", "reported_stream_ecc_on_latency30",   [], STREAM_LATENCY30),
+    ("test_reported_stream", "reported_stream_ecc_on_split",       [], STREAM_SPLIT),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),
     ("test_random",     "random_mixed",                random_init(1), None),
