@@ -85,8 +85,9 @@ STREAM_SPLIT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "in-order row streams with ECC on and separate AW and AR windows of two "
     "reach 62.2 % host beats, because each port's reads fall 115 to 182 "
-    "requests behind its writes, so ECC fills for reads rise and ECC beats "
-    "take 27 % of the data beats against 20 % with one shared window")
+    "requests behind its writes (the window carries 2.6 write beats to one "
+    "read beat), so ECC fills for reads rise and ECC beats take 27 % of the "
+    "data beats against 20 % with one shared window")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
