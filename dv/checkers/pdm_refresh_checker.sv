@@ -64,6 +64,10 @@ module pdm_refresh_checker (
     input logic [ 1:0] rank_running,
     input logic [15:0] rank_debt,
     input logic [ 1:0] rank_hold_level,
+    input logic        burst_step,
+    input logic        burst_free,
+    input logic [15:0] burst_pending,
+    input logic [19:0] rank_credit,
     input logic        maint_mr4_due,
     input logic [ 1:0] maint_zq_due
 );
@@ -902,6 +906,43 @@ module pdm_refresh_checker (
   end
 
   // ===========================================================================
+  // Burst credit
+  // ===========================================================================
+  // The credit is modelled from the accepts and the engine's step pulse, and
+  // compared with the engine's register. The floor of -256 only guards the
+  // sign of the register.
+  localparam int CREDIT_FLOOR = -256;
+
+  for (genvar r = 0; r < 2; r++) begin : g_credit
+    int credit;
+    int credit_next;
+    int weight;
+    int engine_credit;
+
+    assign weight = !(dfi_acc_valid && (dfi_acc_rank == 1'(r))) ? 0 :
+        (dfi_acc_cmd == PDM_CMD_REFAB) ? PDM_NUM_BANKS : (dfi_acc_cmd == PDM_CMD_REFPB) ? 1 : 0;
+
+    always_comb begin
+      credit_next = (credit < CREDIT_FLOOR + PDM_NUM_BANKS) ? CREDIT_FLOOR : credit - weight;
+      if (burst_step) begin
+        credit_next = (credit_next >= PDM_BURST_CREDIT - PDM_BURST_GAIN) ? PDM_BURST_CREDIT :
+            credit_next + PDM_BURST_GAIN;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) credit <= PDM_BURST_CREDIT;
+      else if (fsw_init_busy) credit <= PDM_BURST_CREDIT;
+      else credit <= credit_next;
+    end
+
+    assign engine_credit = int'($signed(rank_credit[10*r+:10]));
+
+    a_burst_credit :
+    assert property (@(posedge clk) disable iff (!armed) engine_credit == credit);
+  end
+
+  // ===========================================================================
   // ACT hold step
   // ===========================================================================
   // Under the ACT hold, the cycles in which the engine alone owes the rank its
@@ -914,6 +955,12 @@ module pdm_refresh_checker (
   // accept drops a pick already made, so the count starts again there. A rank
   // in write leveling owes nothing, because it takes no refresh until its
   // exit MRW, which restarts the count.
+  //
+  // A cycle in which the burst credit, less the refreshes of the rank in the
+  // pick, does not cover the weight of the held refresh is not owed either.
+  // Refresh then waits for the next step at any debt, so a forced refresh
+  // waits as well. This happens under the hold after a REF_CFG write lowers
+  // URGENT well below the debt, or after a hold-off, at an all-bank set point.
   localparam logic [5:0] HOLD_ENGINE = 6'd3;
 
   logic [2:0] run_q;
@@ -930,6 +977,7 @@ module pdm_refresh_checker (
     logic       masked_wide;
     logic       masked_any;
     logic       owed;
+    logic       withheld;
     logic       refreshed;
     logic       restarted;
     logic [5:0] engine_count;
@@ -946,7 +994,9 @@ module pdm_refresh_checker (
         (hist_valid_q[1] && (hist_rank_q[1] == r) && hist_wide_q[1]);
     assign masked_any = (dfi_acc_valid && (dfi_acc_rank == r)) ||
         (hist_valid_q[1] && (hist_rank_q[1] == r));
-    assign owed = ref_urgent[r] && running && !lev_rank[r] && (held != '0) &&
+    assign withheld = !burst_free && ((g_credit[r].credit - int'(burst_pending[8*r+:8])) <
+                                      ((held == 8'hFF) ? PDM_NUM_BANKS : 1));
+    assign owed = ref_urgent[r] && running && !lev_rank[r] && !withheld && (held != '0) &&
         ((held & ~(ready & ~touched)) == '0) &&
         ((held == 8'hFF) ? (tim_refab_ready[r] && !masked_any) : !masked_wide);
     assign restarted = dfi_acc_valid && (dfi_acc_rank == r) && (acc_wide || (held == 8'hFF));
@@ -1068,6 +1118,10 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .rank_running   ({g_rank[1].u_rank.rank_running, g_rank[0].u_rank.rank_running}),
     .rank_debt      ({g_rank[1].u_rank.debt_q, g_rank[0].u_rank.debt_q}),
     .rank_hold_level({g_rank[1].u_rank.hold_level_q, g_rank[0].u_rank.hold_level_q}),
+    .burst_step     (ref_step_q),
+    .burst_free     (ref_burst_free),
+    .burst_pending  (ref_burst_pending),
+    .rank_credit    ({g_rank[1].u_rank.credit_q, g_rank[0].u_rank.credit_q}),
     .maint_mr4_due  (u_maint.mr4_due),
     .maint_zq_due   (u_maint.zq_due)
 );
