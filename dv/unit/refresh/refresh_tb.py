@@ -1688,6 +1688,80 @@ async def test_all_bank_sp3(dut):
 
 
 @cocotb.test()
+async def test_urgent_drop_all_bank(dut):
+    """SP3 at RATE_HOT in all-bank mode under heavy traffic. URGENT is
+    lowered from 40 to 16 whenever both ranks owe 24 or more, so both are
+    held at once in the middle of their REFAB bursts, and raised again once
+    both have paid down. The bursts spend the burst credit, so many held
+    REFABs wait for the next step, and the ACT hold step check allows that
+    wait."""
+    timing = SP_TIMING[3]
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=40, mr4_en=1, mr4_interval=400,
+                 rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=0.9, all_bank=1,
+                 device=timing)
+    env = await start(dut, cfg, 71)
+    steps = [dut.u_pdm_refresh_checker.g_hold_step[rank] for rank in range(2)]
+
+    # Held cycles in which the burst credit keeps the REFAB back
+    def note_credit(env):
+        for rank in range(2):
+            if (value_of(dut.ref_urgent) >> rank) & 1 and value_of(steps[rank].withheld):
+                env.stats["credit_held"] = env.stats.get("credit_held", 0) + 1
+
+    while env.model.rate != [RATE_HOT, RATE_HOT]:
+        await env.run(1)
+    drops = 0
+    for _ in range(40):
+        while min(env.model.debt) < 24:
+            await env.run(1, note_credit)
+        cfg.urgent = 16
+        env.drive_config()
+        drops += 1
+        while max(env.model.debt) >= cfg.urgent:
+            await env.run(1, note_credit)
+        await env.run(env.rng.randint(1, 30), note_credit)
+        cfg.urgent = 40
+        env.drive_config()
+    dut._log.info("REFABs %s, held cycles withheld by the credit %d", env.stats["refab"],
+                  env.stats.get("credit_held", 0))
+    assert drops == 40 and min(env.stats["refab"]) > 80, env.stats
+    assert env.stats.get("credit_held", 0) > 100, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_hold_off_all_bank(dut):
+    """SP3 at RATE_HOT in all-bank mode under heavy traffic, with URGENT 16
+    left unchanged. Refresh is held off until both ranks owe 20 or more, so
+    both are held at once when it ends. The REFABs that follow spend the
+    burst credit, and a held REFAB then waits for the next step."""
+    timing = SP_TIMING[3]
+    cfg = Config(trefi=timing["TREFI"], postpone=56, urgent=16, mr4_en=1, mr4_interval=400,
+                 rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=1.0, all_bank=1,
+                 device=timing)
+    env = await start(dut, cfg, 5)
+    steps = [dut.u_pdm_refresh_checker.g_hold_step[rank] for rank in range(2)]
+
+    def note_credit(env):
+        for rank in range(2):
+            if (value_of(dut.ref_urgent) >> rank) & 1 and value_of(steps[rank].withheld):
+                env.stats["credit_held"] = env.stats.get("credit_held", 0) + 1
+
+    for _ in range(30):
+        await env.run(env.rng.randint(100, 400), note_credit)
+        env.hold = 1
+        while min(env.model.debt) < cfg.urgent + 4:
+            await env.run(1)
+        env.hold = 0
+        await env.run(1000, note_credit)
+    dut._log.info("REFABs %s, held cycles withheld by the credit %d", env.stats["refab"],
+                  env.stats.get("credit_held", 0))
+    assert min(env.stats["refab"]) > 300, env.stats
+    assert env.stats.get("credit_held", 0) > 0, env.stats
+    env.finish()
+
+
+@cocotb.test()
 async def test_head_yield(dut):
     """Random head waits on both ranks at SP0 and SP2 at the quarter rate.
     A rank that yields holds no bank and takes no REFPB, and forced refresh

@@ -37,6 +37,8 @@ TESTS = [
     "test_quarter_rate_sp1",
     "test_quarter_rate_sp2",
     "test_all_bank_sp3",
+    "test_urgent_drop_all_bank",
+    "test_hold_off_all_bank",
     "test_head_yield",
     "test_refab_rank_ready",
     "test_every_rate",
