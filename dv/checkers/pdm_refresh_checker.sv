@@ -356,11 +356,46 @@ module pdm_refresh_checker (
     else urgent_q <= cfg_urgent;
   end
 
+  // A POSTPONE write below a rank's debt keeps the debt, and the rank is then
+  // refreshed ahead of traffic. Until the debt is back within the new level
+  // it stays within the POSTPONE in force before the write.
+  logic [6:0] postpone_prev_q;
+  logic [1:0] over_q;
+  int         limit_q         [0:1];
+  int         limit           [0:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) postpone_prev_q <= '0;
+    else postpone_prev_q <= cfg_postpone;
+  end
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      limit[r] = over_q[r] ? limit_q[r] : int'(cfg_postpone);
+      if (!over_q[r] && (cfg_postpone < postpone_prev_q) && (debt[r] > int'(cfg_postpone))) begin
+        limit[r] = int'(postpone_prev_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q     <= '0;
+      limit_q[0] <= 0;
+      limit_q[1] <= 0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        over_q[r]  <= (debt[r] > int'(cfg_postpone)) && (limit[r] > int'(cfg_postpone));
+        limit_q[r] <= limit[r];
+      end
+    end
+  end
+
   a_debt_postpone_rank0 :
-  assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[0] <= limit[0]);
 
   a_debt_postpone_rank1 :
-  assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[1] <= limit[1]);
 
   // An initialization stops refresh and clears the debt. ref_debt lags the
   // engine by one cycle and the clear by one more.
@@ -462,7 +497,8 @@ module pdm_refresh_checker (
   // Every bank is held only from a debt within four of POSTPONE, or in a
   // pull-in with the debt at zero or more, or at CLOSE_LEAD below the pull-in
   // limit or more once the pull-in has escalated. The escalation is internal,
-  // so the last case is allowed in every pull-in.
+  // so the last case is allowed in every pull-in. Like URGENT, POSTPONE is
+  // taken from the cycle before, in which the hold was decided.
   localparam int REFAB_MARGIN = 4;
 
   logic [1:0] all_now;
@@ -485,7 +521,7 @@ module pdm_refresh_checker (
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
+      near[r] = (debt[r] >= int'(postpone_prev_q) - REFAB_MARGIN) ||
           (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD)) ||
           (ref_all_bank && (debt[r] >= int'(urgent_q)));
     end
@@ -729,20 +765,41 @@ module pdm_refresh_checker (
   // one credit and every tick returns one. Commands picked under a pull-in
   // are not counted, because the switch and training paydown lie outside the
   // starvation bound.
+  //
+  // A command is judged forced in stage 0 of the pick, two cycles before its
+  // accept, on the URGENT of that cycle, so the bound takes that value. The
+  // live URGENT would tighten the bound for a command picked before a write
+  // that raises the level. POSTPONE stands for the debt limit, so the bound
+  // takes the highest limit in force since the credits were last all
+  // returned, which after a POSTPONE write below the debt is the value
+  // before the write.
   logic [2:0] pullin_hist_q;
+  logic [6:0] urgent_pick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pullin_hist_q <= '0;
-    else pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+    if (!rst_n) begin
+      pullin_hist_q <= '0;
+      urgent_pick_q <= '0;
+    end else begin
+      pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+      urgent_pick_q <= urgent_q;
+    end
   end
-
-  int catch_up;
-
-  assign catch_up = int'(cfg_postpone) - int'(cfg_urgent) + 1;
 
   for (genvar r = 0; r < 2; r++) begin : g_forced
     logic spend;
     int   spent;
+    int   ceiling;
+    int   ceiling_q;
+    int   catch_up;
+
+    assign ceiling = ((spent == 0) || (limit[r] > ceiling_q)) ? limit[r] : ceiling_q;
+    assign catch_up = ceiling - int'(urgent_pick_q) + 1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ceiling_q <= 0;
+      else ceiling_q <= ceiling;
+    end
 
     assign spend = dfi_ref_accept && ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
         ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) && !fsw_pullin_req &&
@@ -1011,6 +1068,79 @@ module pdm_refresh_checker (
 
     a_hold_engine_step :
     assert property (@(posedge clk) disable iff (!armed) engine_count <= HOLD_ENGINE);
+  end
+
+  // ===========================================================================
+  // Burst credit wait
+  // ===========================================================================
+  // The credit is taken only by accepted refreshes, and an accept of the rank
+  // ends a wait on the credit, so during the wait every step adds
+  // PDM_BURST_GAIN up to PDM_BURST_CREDIT. No refresh of the rank enters the
+  // pick while it waits, so the pick holds none of its refreshes from the
+  // third cycle of the wait on. A held refresh of weight W is then owed again
+  // once the credit covers W, and from a credit C at its start the wait spans
+  // at most (W - C) / PDM_BURST_GAIN steps, rounded up.
+  //
+  // While the credit is consulted, a refresh enters the pick only if the
+  // credit less the pick's weight covers it, so that difference stays at zero
+  // or more once it has been there. A wait that starts so spans at most two
+  // steps for a REFAB and one for a REFPB. The credit can start lower only
+  // after a time in which it was not consulted.
+  for (genvar r = 0; r < 2; r++) begin : g_credit_wait
+    logic       waiting;
+    logic       wait_q;
+    logic [1:0] cycles_q;
+    logic       sound_q;
+    int         pending;
+    int         left;
+    int         weight;
+    int         start_credit;
+    int         start_q;
+    int         steps_q;
+    int         steps;
+
+    assign pending = int'(burst_pending[8*r+:8]);
+    assign left = g_credit[r].credit - pending;
+    assign weight = (ref_block[8*r+:8] == 8'hFF) ? PDM_NUM_BANKS : 1;
+    assign waiting = ref_urgent[r] && g_hold_step[r].withheld && !g_hold_step[r].refreshed;
+    assign start_credit = (g_credit[r].credit < CREDIT_FLOOR + PDM_NUM_BANKS) ? CREDIT_FLOOR :
+        g_credit[r].credit;
+    assign steps = wait_q ? steps_q : 0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q   <= 1'b0;
+        cycles_q <= '0;
+        start_q  <= 0;
+        steps_q  <= 0;
+      end else if (!waiting) begin
+        wait_q   <= 1'b0;
+        cycles_q <= '0;
+        steps_q  <= 0;
+      end else begin
+        wait_q  <= 1'b1;
+        steps_q <= steps + int'(burst_step);
+        if (!wait_q) start_q <= start_credit;
+        if (cycles_q != 2'd3) cycles_q <= cycles_q + 2'd1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sound_q <= 1'b1;
+      else if (burst_free) sound_q <= 1'b0;
+      else if (left >= 0) sound_q <= 1'b1;
+    end
+
+    a_burst_credit_drain :
+    assert property (@(posedge clk) disable iff (!armed)
+        waiting && (cycles_q >= 2'd2) |-> (pending == 0));
+
+    a_burst_credit_wait :
+    assert property (@(posedge clk) disable iff (!armed)
+        wait_q && waiting && (pending == 0) |-> steps * PDM_BURST_GAIN < weight - start_q);
+
+    a_burst_credit_left :
+    assert property (@(posedge clk) disable iff (!armed) sound_q && !burst_free |-> left >= 0);
   end
 
   // ===========================================================================

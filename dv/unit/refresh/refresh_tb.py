@@ -626,6 +626,10 @@ class RefreshEnv:
                       "direct": {cmd: 0 for cmd in DIRECT_CMDS}}
         self.urgent_only = False
         self.urgent_driven = cfg.urgent
+        # POSTPONE last driven, and per rank the POSTPONE before a write that
+        # took it below the rank's debt, until the debt is back within it
+        self.postpone_driven = cfg.postpone
+        self.over_limit = [None, None]
         self.prev_block = 0
         self.zq_starts = []
         # Sequencer stand-in: the pending port command, and cycles until the
@@ -661,6 +665,11 @@ class RefreshEnv:
         dut.cfg_urgent.value = cfg.urgent
         dut.cfg_cat_margin.value = cfg.cat_margin
         self.urgent_driven = cfg.urgent
+        for rank in range(2):
+            if (self.over_limit[rank] is None and cfg.postpone < self.postpone_driven
+                    and self.model.debt[rank] >= cfg.postpone):
+                self.over_limit[rank] = self.postpone_driven
+        self.postpone_driven = cfg.postpone
 
     async def reset(self, clock=True):
         dut = self.dut
@@ -749,6 +758,7 @@ class RefreshEnv:
             "head_valid": int(self.head_left > 0),
             "head_rank": self.head_rank,
             "urgent": self.urgent_driven,
+            "postpone": self.postpone_driven,
         }
         # The ready bits of cycle c account for accepts up to c-2 and hold for
         # an accept in c+2.
@@ -960,7 +970,12 @@ class RefreshEnv:
             shown -= 256 if shown & 0x80 else 0
             if previous is not None and shown != previous["shown"][rank]:
                 self.error(f"rank {rank} ref_debt {shown}, model {previous['shown'][rank]}")
-            if model.debt[rank] > cfg.postpone:
+            # A POSTPONE write below the debt leaves the debt within the
+            # POSTPONE before the write until it is paid down to the new one.
+            if self.over_limit[rank] is not None and model.debt[rank] <= cfg.postpone:
+                self.over_limit[rank] = None
+            limit = cfg.postpone if self.over_limit[rank] is None else self.over_limit[rank]
+            if model.debt[rank] > limit:
                 self.error(f"rank {rank} debt {model.debt[rank]} above POSTPONE")
             if model.debt[rank] < DEBT_FLOOR:
                 self.error(f"rank {rank} debt {model.debt[rank]} below the REFAB floor")
@@ -1063,7 +1078,7 @@ class RefreshEnv:
             if decided is not None:
                 debt = decided["debt"][ref_rank]
                 expect = int(decided["inp"]["pullin"] or debt >= decided["inp"]["urgent"]
-                             or debt >= cfg.postpone)
+                             or debt >= decided["inp"]["postpone"])
                 if ref_urgent != expect:
                     self.error(f"REFPB urgent {ref_urgent} at debt {debt}, expected {expect}")
                 if decided["refab"][ref_rank]:
@@ -1687,6 +1702,23 @@ async def test_all_bank_sp3(dut):
     assert min(env.stats["refab"]) > 50, env.stats
 
 
+def credit_note(dut):
+    """A per-cycle note of the held cycles in which the burst credit keeps
+    the refresh back, and of the most steps that one such wait has spanned."""
+    steps = [dut.u_pdm_refresh_checker.g_hold_step[rank] for rank in range(2)]
+    waits = [dut.u_pdm_refresh_checker.g_credit_wait[rank] for rank in range(2)]
+
+    def note(env):
+        for rank in range(2):
+            if (value_of(dut.ref_urgent) >> rank) & 1 and value_of(steps[rank].withheld):
+                env.stats["credit_held"] = env.stats.get("credit_held", 0) + 1
+                if value_of(waits[rank].wait_q):
+                    env.stats["credit_steps"] = max(env.stats.get("credit_steps", 0),
+                                                    value_of(waits[rank].steps_q))
+
+    return note
+
+
 @cocotb.test()
 async def test_urgent_drop_all_bank(dut):
     """SP3 at RATE_HOT in all-bank mode under heavy traffic. URGENT is
@@ -1700,13 +1732,7 @@ async def test_urgent_drop_all_bank(dut):
                  rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=0.9, all_bank=1,
                  device=timing)
     env = await start(dut, cfg, 71)
-    steps = [dut.u_pdm_refresh_checker.g_hold_step[rank] for rank in range(2)]
-
-    # Held cycles in which the burst credit keeps the REFAB back
-    def note_credit(env):
-        for rank in range(2):
-            if (value_of(dut.ref_urgent) >> rank) & 1 and value_of(steps[rank].withheld):
-                env.stats["credit_held"] = env.stats.get("credit_held", 0) + 1
+    note_credit = credit_note(dut)
 
     while env.model.rate != [RATE_HOT, RATE_HOT]:
         await env.run(1)
@@ -1722,10 +1748,12 @@ async def test_urgent_drop_all_bank(dut):
         await env.run(env.rng.randint(1, 30), note_credit)
         cfg.urgent = 40
         env.drive_config()
-    dut._log.info("REFABs %s, held cycles withheld by the credit %d", env.stats["refab"],
-                  env.stats.get("credit_held", 0))
+    dut._log.info("REFABs %s, held cycles withheld by the credit %d, longest wait %d steps",
+                  env.stats["refab"], env.stats.get("credit_held", 0),
+                  env.stats.get("credit_steps", 0))
     assert drops == 40 and min(env.stats["refab"]) > 80, env.stats
     assert env.stats.get("credit_held", 0) > 100, env.stats
+    assert env.stats.get("credit_steps", 0) >= 1, env.stats
     env.finish()
 
 
@@ -1740,12 +1768,7 @@ async def test_hold_off_all_bank(dut):
                  rate_script={r: [RATE_HOT] for r in (0, 1)}, p_sched=1.0, all_bank=1,
                  device=timing)
     env = await start(dut, cfg, 5)
-    steps = [dut.u_pdm_refresh_checker.g_hold_step[rank] for rank in range(2)]
-
-    def note_credit(env):
-        for rank in range(2):
-            if (value_of(dut.ref_urgent) >> rank) & 1 and value_of(steps[rank].withheld):
-                env.stats["credit_held"] = env.stats.get("credit_held", 0) + 1
+    note_credit = credit_note(dut)
 
     for _ in range(30):
         await env.run(env.rng.randint(100, 400), note_credit)
@@ -1754,10 +1777,83 @@ async def test_hold_off_all_bank(dut):
             await env.run(1)
         env.hold = 0
         await env.run(1000, note_credit)
-    dut._log.info("REFABs %s, held cycles withheld by the credit %d", env.stats["refab"],
-                  env.stats.get("credit_held", 0))
+    dut._log.info("REFABs %s, held cycles withheld by the credit %d, longest wait %d steps",
+                  env.stats["refab"], env.stats.get("credit_held", 0),
+                  env.stats.get("credit_steps", 0))
     assert min(env.stats["refab"]) > 300, env.stats
     assert env.stats.get("credit_held", 0) > 0, env.stats
+    assert env.stats.get("credit_steps", 0) >= 1, env.stats
+    env.finish()
+
+
+@cocotb.test()
+async def test_postpone_below_debt(dut):
+    """REF_CFG.POSTPONE written below the debt of both ranks under traffic,
+    with URGENT eight below it, after a hold-off has raised the debts. The
+    debt is kept, the rank takes REFABs only and is under the ACT hold until
+    its debt is below the new POSTPONE less four, and meanwhile the debt stays
+    within the POSTPONE before the write. The model's debt check follows the
+    same rule."""
+    cfg = Config(trefi=24, postpone=40, urgent=30, p_refpb_ready=0.9, p_refab_ready=0.5,
+                 p_sched=0.6)
+    env = await start(dut, cfg, 23)
+    rng = env.rng
+    await env.run(400)
+    for _ in range(16):
+        cfg.postpone, cfg.urgent = 40, 30
+        env.drive_config()
+        await env.run(rng.randint(50, 200))
+        env.hold = 1
+        level = rng.randint(22, 34)
+        while min(env.model.debt) < level:
+            await env.run(1)
+        env.hold = 0
+        await env.run(rng.randint(3, 6))
+
+        debts = list(env.model.debt)
+        new = rng.randint(12, min(debts) - 1)
+        cfg.postpone, cfg.urgent = new, new - 8
+        env.drive_config()
+        fallback = [debt >= new - REFAB_MARGIN for debt in debts]
+        refabs = [0, 0]
+        refpbs = [0, 0]
+        since = 0
+        while since < 3000 and max(env.model.debt) >= new - REFAB_MARGIN:
+            await env.run(1)
+            since += 1
+            last = env.history[-1]
+            accepted = last["accepted"]
+            for rank in range(2):
+                if not fallback[rank]:
+                    continue
+                if last["debt"][rank] < new - REFAB_MARGIN:
+                    fallback[rank] = False
+                    continue
+                # A REFPB already in the pick at the write may still follow
+                if accepted is not None and accepted[1] == rank and accepted[3]:
+                    if accepted[0] == REFAB:
+                        refabs[rank] += 1
+                    elif accepted[0] == REFPB:
+                        refpbs[rank] += 1
+                        if since > 3:
+                            env.error(f"REFPB to rank {rank} at debt {last['debt'][rank]} "
+                                      f"after POSTPONE {new}")
+                # The hold of the next cycle, which follows the new URGENT
+                hold = (value_of(dut.ref_urgent) >> rank) & 1
+                if env.model.debt[rank] >= new - REFAB_MARGIN and not hold:
+                    env.error(f"rank {rank} at debt {env.model.debt[rank]} not under the "
+                              f"ACT hold after POSTPONE {new}")
+        assert since < 3000, (debts, new, env.model.debt)
+        # Each REFAB pays eight and each REFPB one, and ticks only add to the
+        # debt.
+        for rank in range(2):
+            owed = debts[rank] - (new - REFAB_MARGIN) + 1 - refpbs[rank]
+            assert refabs[rank] >= -(-owed // BANKS), (rank, debts, new, refabs, refpbs)
+        env.stats["postpone_writes"] = env.stats.get("postpone_writes", 0) + 1
+        env.stats["paydown_cycles"] = max(env.stats.get("paydown_cycles", 0), since)
+    dut._log.info("POSTPONE writes %d, longest paydown %d cycles, largest debt %s",
+                  env.stats["postpone_writes"], env.stats["paydown_cycles"],
+                  env.stats["max_debt"])
     env.finish()
 
 

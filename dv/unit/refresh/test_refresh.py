@@ -39,6 +39,7 @@ TESTS = [
     "test_all_bank_sp3",
     "test_urgent_drop_all_bank",
     "test_hold_off_all_bank",
+    "test_postpone_below_debt",
     "test_head_yield",
     "test_refab_rank_ready",
     "test_every_rate",
