@@ -377,6 +377,8 @@ round. The refresh debt of a rank is the number of per-bank intervals elapsed
 less the REFPB commands issued (a REFAB counts eight). The debt never exceeds
 the REF_CFG.POSTPONE register, which must not be programmed above the
 specification's postponement limit of eight tREFI, 64 per-bank intervals.
+A write that sets POSTPONE below a rank's present debt is the one exception,
+described with the all-bank fallback below.
 With CTRL.REF_EN clear no refresh is issued and no debt is counted, which
 is meant for bring-up only, since the device then keeps no data. A rank is
 refreshed at RATE_1X until its first MR4 read, and a rate change
@@ -454,6 +456,14 @@ debt instead costs 16 points of efficiency at 3200 MT/s (the make test case
 ``throughput_sp0``, run on a copy with that refresh engine, falls from 93.3 %
 to 77.2 %), so it is not used.
 
+A write of REF_CFG.POSTPONE below a rank's present debt loses no refresh,
+because the debt is kept as it is. The debt is then above the level of the
+all-bank fallback, so every bank of the rank is held from the next cycle,
+and REFABs follow one another ahead of traffic under the ACT hold until the
+debt is below the new POSTPONE less four. Until the debt is back at or below
+the new POSTPONE it stays within the POSTPONE in force before the write, and
+the new limit applies from then on.
+
 While the scheduler's head waits on a rank (``sched_head_valid`` with
 ``sched_head_rank``), refresh of the rank that the debt does not force
 yields to it. From the next cycle the rank holds no bank in ``ref_block`` and
@@ -520,7 +530,16 @@ most 16. Every step adds 7 and every REFPB or REFAB takes its weight. A
 refresh is offered only while the credit, less the weight of the rank's
 refreshes already in the pick pipeline, covers its own weight, so a window,
 which holds at most 16 step ends, sees at most 16 + 16 x 7 = 128. Otherwise
-the command waits for the next step, at any debt. At RATE_1X and slower,
+the command waits for the next step, at any debt. A forced refresh under the
+ACT hold can wait in this way too. At an all-bank set point this happens
+after a REF_CFG write lowers URGENT well below the debt, or after a hold-off,
+and the urgent refresh bound above does not include the wait. Only refreshes
+take from the credit, so a held command of weight ``W`` that starts to wait
+on a credit ``C`` is offered again after at most (W - C) / 7 steps, rounded
+up. While the credit is consulted, it never falls below the weight of the
+rank's refreshes in the pick once it has covered them, so such a wait starts
+from a credit of zero or more and spans at most two steps for a REFAB and one
+for a REFPB. At RATE_1X and slower,
 outside clock changes, the ticks of 17 steps and the range of the debt (-16
 to POSTPONE) keep every window at 106 refreshes or fewer, so the credit is
 not consulted once the channel has run in that way for 17 steps, and it may
