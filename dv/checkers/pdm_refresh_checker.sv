@@ -793,7 +793,7 @@ module pdm_refresh_checker (
     int   ceiling_q;
     int   catch_up;
 
-    assign ceiling = ((spent == 0) || (limit[r] > ceiling_q)) ? limit[r] : ceiling_q;
+    assign ceiling  = ((spent == 0) || (limit[r] > ceiling_q)) ? limit[r] : ceiling_q;
     assign catch_up = ceiling - int'(urgent_pick_q) + 1;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -1079,7 +1079,9 @@ module pdm_refresh_checker (
   // pick while it waits, so the pick holds none of its refreshes from the
   // third cycle of the wait on. A held refresh of weight W is then owed again
   // once the credit covers W, and from a credit C at its start the wait spans
-  // at most (W - C) / PDM_BURST_GAIN steps, rounded up.
+  // at most (W - C) / PDM_BURST_GAIN steps, rounded up. The wait is measured
+  // on the step time of the burst window check, not on the engine's step
+  // pulse, and four cycles cover the pulse and the credit register.
   //
   // While the credit is consulted, a refresh enters the pick only if the
   // credit less the pick's weight covers it, so that difference stays at zero
@@ -1087,17 +1089,20 @@ module pdm_refresh_checker (
   // steps for a REFAB and one for a REFPB. The credit can start lower only
   // after a time in which it was not consulted.
   for (genvar r = 0; r < 2; r++) begin : g_credit_wait
-    logic       waiting;
-    logic       wait_q;
-    logic [1:0] cycles_q;
-    logic       sound_q;
-    int         pending;
-    int         left;
-    int         weight;
-    int         start_credit;
-    int         start_q;
-    int         steps_q;
-    int         steps;
+    logic         waiting;
+    logic         wait_q;
+    logic   [1:0] cycles_q;
+    logic         sound_q;
+    int           pending;
+    int           left;
+    int           weight;
+    int           start_credit;
+    int           start_q;
+    int           steps_q;
+    int           steps;
+    int           need;
+    longint       start_time_q;
+    longint       span;
 
     assign pending = int'(burst_pending[8*r+:8]);
     assign left = g_credit[r].credit - pending;
@@ -1107,12 +1112,23 @@ module pdm_refresh_checker (
         g_credit[r].credit;
     assign steps = wait_q ? steps_q : 0;
 
+    // Steps the credit needs from the start of the wait
+    always_comb begin
+      need = 0;
+      for (int n = 0; n < 64; n++) begin
+        if (start_q + PDM_BURST_GAIN * n < weight) need = n + 1;
+      end
+    end
+
+    assign span = longint'(need) * BURST_UNIT + 4 * (BURST_UNIT / burst_cycles);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wait_q   <= 1'b0;
-        cycles_q <= '0;
-        start_q  <= 0;
-        steps_q  <= 0;
+        wait_q       <= 1'b0;
+        cycles_q     <= '0;
+        start_q      <= 0;
+        start_time_q <= '0;
+        steps_q      <= 0;
       end else if (!waiting) begin
         wait_q   <= 1'b0;
         cycles_q <= '0;
@@ -1120,7 +1136,10 @@ module pdm_refresh_checker (
       end else begin
         wait_q  <= 1'b1;
         steps_q <= steps + int'(burst_step);
-        if (!wait_q) start_q <= start_credit;
+        if (!wait_q) begin
+          start_q      <= start_credit;
+          start_time_q <= burst_time_q;
+        end
         if (cycles_q != 2'd3) cycles_q <= cycles_q + 2'd1;
       end
     end
@@ -1137,7 +1156,7 @@ module pdm_refresh_checker (
 
     a_burst_credit_wait :
     assert property (@(posedge clk) disable iff (!armed)
-        wait_q && waiting && (pending == 0) |-> steps * PDM_BURST_GAIN < weight - start_q);
+        wait_q && waiting |-> (burst_time_q - start_time_q) <= span);
 
     a_burst_credit_left :
     assert property (@(posedge clk) disable iff (!armed) sound_q && !burst_free |-> left >= 0);
