@@ -223,12 +223,7 @@ CASES = [
     ("test_dqrules",    "dqrules_limit_after_switch_retrains",    [], None),
     ("test_dqrules",    "dqrules_retrain_refusals",               [], None),
     ("test_refresh_cfg", "refresh_cfg_under_traffic_sp0",         [], None),
-    ("test_refresh_cfg", "refresh_cfg_under_traffic_sp3",         [], KnownFailure(
-        r"a_hold_engine_step",
-        "a REF_CFG write that lowers URGENT from 40 to 16 while both ranks "
-        "are above it, at the all-bank set point SP3 under row-miss writes, "
-        "leaves forced REFABs waiting on the burst credit, which the refresh "
-        "checker's a_hold_engine_step counts as owed by the engine")),
+    ("test_refresh_cfg", "refresh_cfg_under_traffic_sp3",         [], None),
 ]
 
 # -----------------------------------------------------------------------------

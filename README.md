@@ -114,7 +114,12 @@ harnesses lost a copy of the ACT hold lemma that `refresh_level` proves
 (`refresh` then passed in 58 s and `refresh_maint` in 6 s), and the REF_CFG
 cases took the urgent meter's sample loop instead of a copy of it (the
 urgent, starvation and REF_CFG cases of `make test` then passed, the SP3 case
-failing as pinned). `make lint` passed on the final commit.
+failing as pinned). The refresh checker has since stopped counting a forced
+refresh that waits on the burst credit as owed by the engine, so
+`refresh_cfg_under_traffic_sp3` is no longer pinned as a known failure. On
+the final checker it passed in a run of the 14 cases of `make test` named for
+urgent refresh, starvation or refresh, all of which passed. `make lint`
+passed on the final commit.
 
 ## Layout
 
@@ -652,8 +657,7 @@ remain argued are listed in the known issues.
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
-| Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. |
-| REF_CFG writes at an all-bank set point | `refresh_cfg_under_traffic_sp3` of `make test` is a known failure pinned to its message: at SP3 with TREFI.ALL_BANK set, a write that lowers URGENT from 40 to 16 while the debts of both ranks are above the new level (36 and 28) makes the refresh checker's `a_hold_engine_step` fire for rank 1 about five cycles after the write. A trace in the refresh unit bench shows the cause. The rest of the REFAB burst becomes forced at once, the rank's burst credit no longer covers a REFAB, and the engine waits for the next step, which the interface specification (Refresh, burst limit) allows at any debt, while the checker counts those cycles as owed by the engine. A refresh hold-off that ends with the debt above URGENT at an all-bank set point gives the same wait. The checker is stricter than the specification there and is not yet corrected, and no check limits how long a forced refresh waits on the credit. The per-bank case `refresh_cfg_under_traffic_sp0` passes. The interface specification does not say what a POSTPONE write below the present debt does, so no case makes one. |
+| Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. The bound leaves out a forced refresh that waits on the burst credit, which at an all-bank set point follows a REF_CFG write that lowers URGENT well below the debt or a hold-off. The refresh checker exempts that wait from `a_hold_engine_step` and limits it to the steps the credit needs (`a_burst_credit_wait`, at most two for a REFAB while the credit is consulted), but it reads the weight still in the pick from the engine, and only `a_burst_credit_drain` checks that weight. The paydown after a REF_CFG.POSTPONE write below a rank's debt, which the interface specification describes with the all-bank fallback, is made only by the refresh unit case `test_postpone_below_debt`, not by a top-level case. |
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a hold lasts. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
