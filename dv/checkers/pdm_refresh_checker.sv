@@ -64,6 +64,10 @@ module pdm_refresh_checker (
     input logic [ 1:0] rank_running,
     input logic [15:0] rank_debt,
     input logic [ 1:0] rank_hold_level,
+    input logic        burst_step,
+    input logic        burst_free,
+    input logic [15:0] burst_pending,
+    input logic [19:0] rank_credit,
     input logic        maint_mr4_due,
     input logic [ 1:0] maint_zq_due
 );
@@ -352,11 +356,46 @@ module pdm_refresh_checker (
     else urgent_q <= cfg_urgent;
   end
 
+  // A POSTPONE write below a rank's debt keeps the debt, and the rank is then
+  // refreshed ahead of traffic. Until the debt is back within the new level
+  // it stays within the POSTPONE in force before the write.
+  logic [6:0] postpone_prev_q;
+  logic [1:0] over_q;
+  int         limit_q         [0:1];
+  int         limit           [0:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) postpone_prev_q <= '0;
+    else postpone_prev_q <= cfg_postpone;
+  end
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      limit[r] = over_q[r] ? limit_q[r] : int'(cfg_postpone);
+      if (!over_q[r] && (cfg_postpone < postpone_prev_q) && (debt[r] > int'(cfg_postpone))) begin
+        limit[r] = int'(postpone_prev_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q     <= '0;
+      limit_q[0] <= 0;
+      limit_q[1] <= 0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        over_q[r]  <= (debt[r] > int'(cfg_postpone)) && (limit[r] > int'(cfg_postpone));
+        limit_q[r] <= limit[r];
+      end
+    end
+  end
+
   a_debt_postpone_rank0 :
-  assert property (@(posedge clk) disable iff (!armed) debt[0] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[0] <= limit[0]);
 
   a_debt_postpone_rank1 :
-  assert property (@(posedge clk) disable iff (!armed) debt[1] <= int'(cfg_postpone));
+  assert property (@(posedge clk) disable iff (!armed) debt[1] <= limit[1]);
 
   // An initialization stops refresh and clears the debt. ref_debt lags the
   // engine by one cycle and the clear by one more.
@@ -458,7 +497,8 @@ module pdm_refresh_checker (
   // Every bank is held only from a debt within four of POSTPONE, or in a
   // pull-in with the debt at zero or more, or at CLOSE_LEAD below the pull-in
   // limit or more once the pull-in has escalated. The escalation is internal,
-  // so the last case is allowed in every pull-in.
+  // so the last case is allowed in every pull-in. Like URGENT, POSTPONE is
+  // taken from the cycle before, in which the hold was decided.
   localparam int REFAB_MARGIN = 4;
 
   logic [1:0] all_now;
@@ -481,7 +521,7 @@ module pdm_refresh_checker (
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      near[r] = (debt[r] >= int'(cfg_postpone) - REFAB_MARGIN) ||
+      near[r] = (debt[r] >= int'(postpone_prev_q) - REFAB_MARGIN) ||
           (pullin_q && (debt[r] >= -PULLIN_BANKS - CLOSE_LEAD)) ||
           (ref_all_bank && (debt[r] >= int'(urgent_q)));
     end
@@ -725,20 +765,41 @@ module pdm_refresh_checker (
   // one credit and every tick returns one. Commands picked under a pull-in
   // are not counted, because the switch and training paydown lie outside the
   // starvation bound.
+  //
+  // A command is judged forced in stage 0 of the pick, two cycles before its
+  // accept, on the URGENT of that cycle, so the bound takes that value. The
+  // live URGENT would tighten the bound for a command picked before a write
+  // that raises the level. POSTPONE stands for the debt limit, so the bound
+  // takes the highest limit in force since the credits were last all
+  // returned, which after a POSTPONE write below the debt is the value
+  // before the write.
   logic [2:0] pullin_hist_q;
+  logic [6:0] urgent_pick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pullin_hist_q <= '0;
-    else pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+    if (!rst_n) begin
+      pullin_hist_q <= '0;
+      urgent_pick_q <= '0;
+    end else begin
+      pullin_hist_q <= {pullin_hist_q[1:0], fsw_pullin_req};
+      urgent_pick_q <= urgent_q;
+    end
   end
-
-  int catch_up;
-
-  assign catch_up = int'(cfg_postpone) - int'(cfg_urgent) + 1;
 
   for (genvar r = 0; r < 2; r++) begin : g_forced
     logic spend;
     int   spent;
+    int   ceiling;
+    int   ceiling_q;
+    int   catch_up;
+
+    assign ceiling  = ((spent == 0) || (limit[r] > ceiling_q)) ? limit[r] : ceiling_q;
+    assign catch_up = ceiling - int'(urgent_pick_q) + 1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ceiling_q <= 0;
+      else ceiling_q <= ceiling;
+    end
 
     assign spend = dfi_ref_accept && ref_cmd_urgent && (ref_cmd_rank == 1'(r)) &&
         ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB)) && !fsw_pullin_req &&
@@ -902,6 +963,43 @@ module pdm_refresh_checker (
   end
 
   // ===========================================================================
+  // Burst credit
+  // ===========================================================================
+  // The credit is modelled from the accepts and the engine's step pulse, and
+  // compared with the engine's register. The floor of -256 only guards the
+  // sign of the register.
+  localparam int CREDIT_FLOOR = -256;
+
+  for (genvar r = 0; r < 2; r++) begin : g_credit
+    int credit;
+    int credit_next;
+    int weight;
+    int engine_credit;
+
+    assign weight = !(dfi_acc_valid && (dfi_acc_rank == 1'(r))) ? 0 :
+        (dfi_acc_cmd == PDM_CMD_REFAB) ? PDM_NUM_BANKS : (dfi_acc_cmd == PDM_CMD_REFPB) ? 1 : 0;
+
+    always_comb begin
+      credit_next = (credit < CREDIT_FLOOR + PDM_NUM_BANKS) ? CREDIT_FLOOR : credit - weight;
+      if (burst_step) begin
+        credit_next = (credit_next >= PDM_BURST_CREDIT - PDM_BURST_GAIN) ? PDM_BURST_CREDIT :
+            credit_next + PDM_BURST_GAIN;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) credit <= PDM_BURST_CREDIT;
+      else if (fsw_init_busy) credit <= PDM_BURST_CREDIT;
+      else credit <= credit_next;
+    end
+
+    assign engine_credit = int'($signed(rank_credit[10*r+:10]));
+
+    a_burst_credit :
+    assert property (@(posedge clk) disable iff (!armed) engine_credit == credit);
+  end
+
+  // ===========================================================================
   // ACT hold step
   // ===========================================================================
   // Under the ACT hold, the cycles in which the engine alone owes the rank its
@@ -914,6 +1012,12 @@ module pdm_refresh_checker (
   // accept drops a pick already made, so the count starts again there. A rank
   // in write leveling owes nothing, because it takes no refresh until its
   // exit MRW, which restarts the count.
+  //
+  // A cycle in which the burst credit, less the refreshes of the rank in the
+  // pick, does not cover the weight of the held refresh is not owed either.
+  // Refresh then waits for the next step at any debt, so a forced refresh
+  // waits as well. This happens under the hold after a REF_CFG write lowers
+  // URGENT well below the debt, or after a hold-off, at an all-bank set point.
   localparam logic [5:0] HOLD_ENGINE = 6'd3;
 
   logic [2:0] run_q;
@@ -930,6 +1034,7 @@ module pdm_refresh_checker (
     logic       masked_wide;
     logic       masked_any;
     logic       owed;
+    logic       withheld;
     logic       refreshed;
     logic       restarted;
     logic [5:0] engine_count;
@@ -946,7 +1051,9 @@ module pdm_refresh_checker (
         (hist_valid_q[1] && (hist_rank_q[1] == r) && hist_wide_q[1]);
     assign masked_any = (dfi_acc_valid && (dfi_acc_rank == r)) ||
         (hist_valid_q[1] && (hist_rank_q[1] == r));
-    assign owed = ref_urgent[r] && running && !lev_rank[r] && (held != '0) &&
+    assign withheld = !burst_free && ((g_credit[r].credit - int'(burst_pending[8*r+:8])) <
+                                      ((held == 8'hFF) ? PDM_NUM_BANKS : 1));
+    assign owed = ref_urgent[r] && running && !lev_rank[r] && !withheld && (held != '0) &&
         ((held & ~(ready & ~touched)) == '0) &&
         ((held == 8'hFF) ? (tim_refab_ready[r] && !masked_any) : !masked_wide);
     assign restarted = dfi_acc_valid && (dfi_acc_rank == r) && (acc_wide || (held == 8'hFF));
@@ -961,6 +1068,98 @@ module pdm_refresh_checker (
 
     a_hold_engine_step :
     assert property (@(posedge clk) disable iff (!armed) engine_count <= HOLD_ENGINE);
+  end
+
+  // ===========================================================================
+  // Burst credit wait
+  // ===========================================================================
+  // The credit is taken only by accepted refreshes, and an accept of the rank
+  // ends a wait on the credit, so during the wait every step adds
+  // PDM_BURST_GAIN up to PDM_BURST_CREDIT. No refresh of the rank enters the
+  // pick while it waits, so the pick holds none of its refreshes from the
+  // third cycle of the wait on. A held refresh of weight W is then owed again
+  // once the credit covers W, and from a credit C at its start the wait spans
+  // at most (W - C) / PDM_BURST_GAIN steps, rounded up. The wait is measured
+  // on the step time of the burst window check, not on the engine's step
+  // pulse, and four cycles cover the pulse and the credit register.
+  //
+  // While the credit is consulted, a refresh enters the pick only if the
+  // credit less the pick's weight covers it, so that difference stays at zero
+  // or more once it has been there. A wait that starts so spans at most two
+  // steps for a REFAB and one for a REFPB. The credit can start lower only
+  // after a time in which it was not consulted.
+  for (genvar r = 0; r < 2; r++) begin : g_credit_wait
+    logic         waiting;
+    logic         wait_q;
+    logic   [1:0] cycles_q;
+    logic         sound_q;
+    int           pending;
+    int           left;
+    int           weight;
+    int           start_credit;
+    int           start_q;
+    int           steps_q;
+    int           steps;
+    int           need;
+    longint       start_time_q;
+    longint       span;
+
+    assign pending = int'(burst_pending[8*r+:8]);
+    assign left = g_credit[r].credit - pending;
+    assign weight = (ref_block[8*r+:8] == 8'hFF) ? PDM_NUM_BANKS : 1;
+    assign waiting = ref_urgent[r] && g_hold_step[r].withheld && !g_hold_step[r].refreshed;
+    assign start_credit = (g_credit[r].credit < CREDIT_FLOOR + PDM_NUM_BANKS) ? CREDIT_FLOOR :
+        g_credit[r].credit;
+    assign steps = wait_q ? steps_q : 0;
+
+    // Steps the credit needs from the start of the wait
+    always_comb begin
+      need = 0;
+      for (int n = 0; n < 64; n++) begin
+        if (start_q + PDM_BURST_GAIN * n < weight) need = n + 1;
+      end
+    end
+
+    assign span = longint'(need) * BURST_UNIT + 4 * (BURST_UNIT / burst_cycles);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q       <= 1'b0;
+        cycles_q     <= '0;
+        start_q      <= 0;
+        start_time_q <= '0;
+        steps_q      <= 0;
+      end else if (!waiting) begin
+        wait_q   <= 1'b0;
+        cycles_q <= '0;
+        steps_q  <= 0;
+      end else begin
+        wait_q  <= 1'b1;
+        steps_q <= steps + int'(burst_step);
+        if (!wait_q) begin
+          start_q      <= start_credit;
+          start_time_q <= burst_time_q;
+        end
+        if (cycles_q != 2'd3) cycles_q <= cycles_q + 2'd1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sound_q <= 1'b1;
+      else if (burst_free) sound_q <= 1'b0;
+      else if (left >= 0) sound_q <= 1'b1;
+    end
+
+    a_burst_credit_drain :
+    assert property (@(posedge clk) disable iff (!armed)
+        waiting && (cycles_q >= 2'd2) |-> (pending == 0));
+
+    a_burst_credit_wait :
+    assert property (@(posedge clk) disable iff (!armed)
+        wait_q && waiting |-> (burst_time_q - start_time_q) <= span);
+
+    a_burst_credit_left :
+    assert property (@(posedge clk) disable iff (!armed) sound_q && !burst_free |-> left >= 0);
   end
 
   // ===========================================================================
@@ -1068,6 +1267,10 @@ bind pdm_refresh pdm_refresh_checker u_pdm_refresh_checker (
     .rank_running   ({g_rank[1].u_rank.rank_running, g_rank[0].u_rank.rank_running}),
     .rank_debt      ({g_rank[1].u_rank.debt_q, g_rank[0].u_rank.debt_q}),
     .rank_hold_level({g_rank[1].u_rank.hold_level_q, g_rank[0].u_rank.hold_level_q}),
+    .burst_step     (ref_step_q),
+    .burst_free     (ref_burst_free),
+    .burst_pending  (ref_burst_pending),
+    .rank_credit    ({g_rank[1].u_rank.credit_q, g_rank[0].u_rank.credit_q}),
     .maint_mr4_due  (u_maint.mr4_due),
     .maint_zq_due   (u_maint.zq_due)
 );
