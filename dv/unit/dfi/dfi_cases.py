@@ -1395,9 +1395,12 @@ class WindowBench:
         for _ in range(count):
             await self.step({})
 
-    async def load(self):
+    async def load(self, drift_en=None):
+        """A timing load, with DRIFT_EN changed in the load cycle when given."""
         self.lane_cfg = self.rng.getrandbits(24)
         await self.idle(self.wl + 12)
+        if drift_en is not None:
+            self.drift_en = drift_en
         await self.step({"fsw_tim_load": 1})
         self.armed = self.drift_en
         self.measured = [0, 0]
@@ -1428,9 +1431,10 @@ class WindowBench:
             self.counts["windows"] += 1
         return drive
 
-    async def writes(self, data, measure_at=None):
-        """Each line's WR offered until accepted, four cycles apart at least."""
-        for entry, line in enumerate(data):
+    async def writes(self, data, measure_at=None, first=0):
+        """Each line's WR from entry first on offered until accepted, four
+        cycles apart at least."""
+        for entry, line in enumerate(data[first:], first):
             rank = self.rng.getrandbits(1)
             while True:
                 if measure_at is not None and self.cycle >= measure_at[0]:
@@ -1587,3 +1591,58 @@ async def dfi_limit_hold(dut):
     assert counts["wr held by limit"] > 50, dict(counts)
     assert counts["limit hold ended by clear"] > 5 and counts["limit hold ended by load"] > 3, \
         dict(counts)
+
+
+@cocotb.test()
+async def dfi_drift_en_release(dut):
+    # Clearing DRIFT_EN releases the WR hold of a load in the first cycle in
+    # which cfg_drift_en reads 0, with no rank measured. A load with DRIFT_EN
+    # clear holds nothing, also once DRIFT_EN is set after it. The value in
+    # the load cycle itself decides.
+    bench = WindowBench(dut, random.Random(40))
+    bench.window_chance = 0.0
+    await bench.start()
+    clears = 0
+    for phase in range(16):
+        kind = phase % 4
+        bench.wl = bench.rng.randrange(2, 9)
+        if kind in (0, 1):
+            # Hold raised at the load, then released by the clear
+            if kind == 1:
+                bench.drift_en = 0
+            await bench.load(drift_en=1)
+            data = await bench.admit(8)
+            rank = bench.rng.getrandbits(1)
+            if bench.rng.random() < 0.5:
+                bench.measured[1 - rank] = 1
+            drive = dict(sched_cmd_valid=1, sched_cmd=CMD_WR, sched_cmd_kind=KIND_WRITE,
+                         sched_cmd_entry=0, sched_cmd_rank=rank,
+                         sched_cmd_bank=bench.rng.getrandbits(3),
+                         sched_cmd_col=bench.rng.getrandbits(5), entry_data=data[0])
+            for _ in range(bench.rng.randrange(2, 40)):
+                out = await bench.step(dict(drive))
+                bench.counts["held before the clear"] += not out["dfi_sched_accept"]
+            bench.drift_en = 0
+            clears += 1
+            out = await bench.step(dict(drive))
+            bench.counts["taken in the cycle of the clear"] += out["dfi_sched_accept"]
+            if not out["dfi_sched_accept"]:
+                # The bench check has recorded the refusal, this WR is retried
+                await bench.writes(data)
+            else:
+                await bench.idle(4)
+                await bench.writes(data, first=1)
+        else:
+            # No hold when the load saw DRIFT_EN clear
+            bench.drift_en = 1 if kind == 3 else bench.rng.getrandbits(1)
+            await bench.load(drift_en=0)
+            data = await bench.admit(8)
+            bench.drift_en = 1
+            before = bench.counts["wr"]
+            await bench.writes(data)
+            bench.counts["taken with DRIFT_EN set after the load"] += bench.counts["wr"] - before
+    bench.finish()
+    counts = bench.counts
+    assert counts["taken in the cycle of the clear"] == clears, dict(counts)
+    assert counts["held before the clear"] >= 2 * clears, dict(counts)
+    assert counts["taken with DRIFT_EN set after the load"] == 8 * 8, dict(counts)

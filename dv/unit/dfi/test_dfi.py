@@ -48,6 +48,7 @@ CASES = [
     "dfi_update_window_longest",
     "dfi_measured_hold",
     "dfi_limit_hold",
+    "dfi_drift_en_release",
 ]
 
 
