@@ -2264,3 +2264,75 @@ async def regs_dq_retrain(dut):
     await ClockCycles(dut.clk, 3)
     assert len(env.init_pulses) == 1, "INIT_START refused after DQ training"
 
+
+
+# -----------------------------------------------------------------------------
+# STALE of a drift limit
+# -----------------------------------------------------------------------------
+# Sequencer activity around a limit, as inputs of the register block
+SEQUENCER_KINDS = ("idle", "switch", "training switch", "retraining", "CA training",
+                   "initialization")
+
+
+def sequencer_state(kind, run_sp, other):
+    return {
+        "idle": {},
+        "switch": dict(fsw_busy=1, fsw_tgt_sp=other),
+        "training switch": dict(fsw_busy=1, fsw_tgt_sp=other, fsw_dqt_busy=1, fsw_dqt_sp=other),
+        "retraining": dict(fsw_dqt_busy=1, fsw_dq_retraining=1, fsw_dqt_sp=run_sp,
+                           fsw_tgt_sp=run_sp),
+        "CA training": dict(fsw_busy=1, fsw_tgt_sp=other, fsw_cat_sp=other),
+        "initialization": dict(fsw_init_busy=1, fsw_tgt_sp=other, fsw_dqt_sp=other),
+    }[kind]
+
+
+@cocotb.test()
+async def regs_dq_limit_stale(dut):
+    # A limit of either channel, or of both, sets the STALE bit of the set
+    # point that STATUS.CUR_SP names, whatever the sequencer is doing, and
+    # raises IRQ_STATUS.DRIFT. The other bits of DQT_STATUS keep their values.
+    # STALE is cleared again by a software write or by a passing retraining
+    # of that set point, which also sets its VALID bit.
+    env = await started_env(dut, watchdog=400_000)
+    rng = random.Random(24)
+    clears = {"write": 0, "retraining": 0}
+    for run_sp in range(NUM_SP):
+        for kind in SEQUENCER_KINDS:
+            for limit in (0x1, 0x2, 0x3):
+                status = rng.getrandbits(8) & ~(0x10 << run_sp)
+                await env.write(DQT_STATUS, status)
+                other = (run_sp + rng.randrange(1, NUM_SP)) % NUM_SP
+                state = sequencer_state(kind, run_sp, other)
+                await FallingEdge(dut.clk)
+                drive_now(dut, dict(state, fsw_run_sp=run_sp))
+                current = field(await env.read(0x008), 3, 2)
+                assert current == run_sp, f"STATUS.CUR_SP {current} with SP{run_sp} running"
+                what = f"limit {limit:#x} with SP{current} running during {kind}"
+
+                await hold_inputs(dut, dict(chan_drift_limit=limit))
+                status |= 0x10 << current
+                await env.expect(DQT_STATUS, status, what)
+                await env.expect(0x010, IRQ_DRIFT, f"DRIFT interrupt of the {what}")
+                await env.write(0x010, IRQ_ALL)
+
+                # Cleared by software or by a passing retraining
+                if rng.getrandbits(1):
+                    status &= ~(0x10 << current)
+                    await env.write(DQT_STATUS, status)
+                    clears["write"] += 1
+                    how = "software write"
+                else:
+                    await FallingEdge(dut.clk)
+                    drive_now(dut, {name: 0 for name in state})
+                    drive_now(dut, sequencer_state("retraining", current, other))
+                    await hold_inputs(dut, dict(fsw_dqt_commit=1))
+                    status = (status & ~(0x10 << current)) | (1 << current)
+                    clears["retraining"] += 1
+                    how = "passing retraining"
+                await env.expect(DQT_STATUS, status, f"STALE after the {how} of the {what}")
+                await FallingEdge(dut.clk)
+                drive_now(dut, {name: 0 for name in (*state, "fsw_dqt_busy",
+                                                     "fsw_dq_retraining", "fsw_dqt_sp",
+                                                     "fsw_tgt_sp")})
+    assert clears["write"] > 10 and clears["retraining"] > 10, dict(clears)
+    await env.write(DQT_STATUS, 0)

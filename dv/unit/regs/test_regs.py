@@ -54,6 +54,7 @@ CASES = [
     "regs_dq_commit",
     "regs_dq_events",
     "regs_dq_retrain",
+    "regs_dq_limit_stale",
 ]
 
 # -----------------------------------------------------------------------------
