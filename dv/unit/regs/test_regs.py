@@ -134,7 +134,7 @@ def doc_bits(rows):
                 lsb = int(match.group(2)) if match.group(2) else msb
                 field = ((1 << (msb - lsb + 1)) - 1) << lsb
                 mask |= field
-                if "(W1S)" in part:
+                if re.search(r"\(W1S\b", part):
                     start |= field
         bits[row["Name"]], starts[row["Name"]] = mask, start
     return bits, starts
