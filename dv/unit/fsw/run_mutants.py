@@ -3,15 +3,23 @@
 # run_mutants.py : deliberate test bugs against the sequencer testbench
 # =============================================================================
 """The deliberate test bugs of this bench, run by the shared runner in
-dv/mutants.py on copies of the tree."""
+dv/mutants.py on copies of the tree. A bug is caught only by a case that is
+not pinned as a known failure, or by a pinned case that fails in another
+way than its pin. A pinned case that passes on a bug catches nothing."""
 
+import argparse
+import re
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE.parents[1]))
+for folder in (HERE, HERE.parents[1]):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 
 import mutants  # noqa: E402
+import test_fsw  # noqa: E402
 
 MUTANTS = [
     ("short_guard", "rtl/pdm_fsw_seq.v",
@@ -123,12 +131,108 @@ MUTANTS = [
 ]
 
 
+# -----------------------------------------------------------------------------
+# Verdict from the outcome of every case
+# -----------------------------------------------------------------------------
+PINNED = {f"test_fsw_dq_rules[{name}]" for name, known in test_fsw.DQ_RULE_TESTS if known}
+
+# Text of the bench check that a pinned case did not fail
+PIN_PASSED = re.compile(r"passed, but a failure matching .* was expected")
+
+
+def case_outcomes(junit):
+    """(case, outcome, message) of every case of a pytest JUnit file, with
+    outcome passed, failed, error, xfailed or skipped, or None without it."""
+    if not junit.is_file():
+        return None
+    try:
+        root = ElementTree.parse(junit).getroot()
+    except ElementTree.ParseError:
+        return None
+    cases = []
+    for case in root.iter("testcase"):
+        outcome, message = "passed", ""
+        for child in case:
+            if child.tag in ("failure", "error"):
+                outcome, message = ("failed" if child.tag == "failure" else "error",
+                                    child.get("message", "") or (child.text or ""))
+                break
+            if child.tag == "skipped":
+                outcome = "xfailed" if child.get("type") == "pytest.xfail" else "skipped"
+                message = child.get("message", "")
+        cases.append((case.get("name", ""), outcome, message))
+    return cases
+
+
+def judge(cases):
+    """killed, survived or build error, and the cases that decide it."""
+    if not cases:
+        return "build error", "no case outcomes"
+    names = {name for name, _, _ in cases}
+    missing = sorted(PINNED - names)
+    broken = [name for name, outcome, _ in cases if outcome in ("error", "skipped")]
+    if missing or broken:
+        return "build error", ", ".join(broken + [f"{name} not run" for name in missing])
+    unexpected = [name for name, outcome, _ in cases
+                  if outcome == "xfailed" and name not in PINNED]
+    if unexpected:
+        return "build error", ", ".join(f"{name} xfailed unpinned" for name in unexpected)
+
+    kills, pins_passed = [], []
+    for name, outcome, message in cases:
+        if outcome != "failed":
+            continue
+        if name in PINNED and PIN_PASSED.search(message):
+            pins_passed.append(name)
+        else:
+            first = message.strip().splitlines()[0] if message.strip() else ""
+            first = re.sub(r"^\S*BenchError: \S+: (failure: )?", "", first)[:60]
+            kills.append(f"{name} ({first})" if first else name)
+    note = f"; pinned cases passed: {', '.join(pins_passed)}" if pins_passed else ""
+    if kills:
+        return "killed", ", ".join(kills[:3]) + (f" and {len(kills) - 3} more"
+                                                 if len(kills) > 3 else "") + note
+    return "survived", note.lstrip("; ")
+
+
 def run_one(mutant, work, tests):
-    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           str(work / "dv" / "unit" / "fsw" / "test_fsw.py")]
-    return mutants.run_mutant(mutant, work, ("rtl", "dv/checkers", "dv/unit/fsw"), cmd,
-                              dict(PDM_BUILD_DIR=str(work / "build")))
+    junit = work / "cases.xml"
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-rfEx",
+           f"--junitxml={junit}", str(work / "dv" / "unit" / "fsw" / "test_fsw.py")]
+    name, by_status, failed = mutants.run_mutant(
+        mutant, work, ("rtl", "dv/checkers", "dv/unit/fsw"), cmd,
+        dict(PDM_BUILD_DIR=str(work / "build")))
+    if by_status in ("not applied", "build error"):
+        return name, by_status, failed
+    result, deciding = judge(case_outcomes(junit))
+
+    # The exit status alone is kept beside the verdict for comparison
+    (work / "verdict.txt").write_text(f"by cases: {result} {deciding}\n"
+                                      f"by exit status: {by_status} {failed}\n")
+    return name, result, deciding
+
+
+def saved_table(argv):
+    """The table of an earlier run, judged again from the case outcomes kept
+    with each bug. The shared table option would judge by exit status."""
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", action="store_true")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--out", default="build/fsw/mutants")
+    args, _ = parser.parse_known_args(argv)
+    chosen = [m for m in MUTANTS if not args.only or m[0] in args.only.split(",")]
+    print("| Deliberate test bug | Effect | Result | Failing tests |")
+    print("|---|---|---|---|")
+    results = []
+    for name, _, _, _, effect in chosen:
+        junit = Path(args.out).resolve() / name / "cases.xml"
+        result, deciding = judge(case_outcomes(junit)) if junit.is_file() else ("not run", "")
+        results.append(result)
+        print(f"| {name} | {effect} | {result} | {deciding} |")
+    return 0 if all(result == "killed" for result in results) else 1
 
 
 if __name__ == "__main__":
+    if "--table" in sys.argv[1:]:
+        sys.exit(saved_table(sys.argv[1:]))
     sys.exit(mutants.main(MUTANTS, run_one, "build/fsw/mutants", jobs=2))
