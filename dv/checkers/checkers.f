@@ -10,6 +10,7 @@ dv/checkers/pdm_catrain_checker.sv
 dv/checkers/pdm_dfi_checker.sv
 dv/checkers/pdm_dqdrift_checker.sv
 dv/checkers/pdm_dqtrain_checker.sv
+dv/checkers/pdm_drift_hold_checker.sv
 dv/checkers/pdm_ecc_checker.sv
 dv/checkers/pdm_ecc_hold_checker.sv
 dv/checkers/pdm_ecc_mode_checker.sv

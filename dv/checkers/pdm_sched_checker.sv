@@ -518,8 +518,17 @@ module pdm_sched_checker #(
   logic [31:0] starve_adm;
   logic [31:0] starve_due;
   logic [31:0] starve_wait  [QUEUE];
+  logic [31:0] starve_count [QUEUE];
   logic [31:0] starve_limit;
   logic        starve_over;
+
+  // Drift-limit WR hold of both channels, written by the channel's drift hold
+  // checker. The bound leaves its cycles out for every entry, because an
+  // urgent held WR keeps the bus direction and its bank, so reads wait too.
+  // The WR hold after a switch and the update window hold stay counted.
+  logic        starve_hold;
+
+  initial starve_hold = 1'b0;
 
   // Full bound B of the running set point in counted cycles, written by the
   // testbench. While it is zero the per-entry service form applies.
@@ -552,11 +561,19 @@ module pdm_sched_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int e = 0; e < QUEUE; e++) starve_wait[e] <= '0;
+      for (int e = 0; e < QUEUE; e++) begin
+        starve_wait[e]  <= '0;
+        starve_count[e] <= '0;
+      end
     end else begin
       for (int e = 0; e < QUEUE; e++) begin
-        if (starve_adm[e]) starve_wait[e] <= '0;
-        else if (starve_due[e] && fsw_traffic_en) starve_wait[e] <= starve_wait[e] + 1;
+        if (starve_adm[e]) begin
+          starve_wait[e]  <= '0;
+          starve_count[e] <= '0;
+        end else if (starve_due[e] && fsw_traffic_en) begin
+          starve_wait[e] <= starve_wait[e] + 1;
+          if (!starve_hold) starve_count[e] <= starve_count[e] + 1;
+        end
       end
     end
   end
@@ -565,7 +582,7 @@ module pdm_sched_checker #(
     starve_limit = (starve_full != '0) ? starve_full : 32'(cfg_starve) + QUEUE * STARVE_SERVICE;
     starve_over  = 1'b0;
     for (int e = 0; e < QUEUE; e++) begin
-      if (starve_known[e] && starve_due[e] && starve_wait[e] > starve_limit) starve_over = 1'b1;
+      if (starve_known[e] && starve_due[e] && starve_count[e] > starve_limit) starve_over = 1'b1;
     end
   end
 
