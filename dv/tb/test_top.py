@@ -235,6 +235,7 @@ CASES = [
         "DQT_EN is clear, where it must only mark the set point stale")),
     ("test_dqgaps",     "dqgaps_limit_in_retrain",                [], None),
     ("test_dqgaps",     "dqgaps_limit_in_ca_training",            [], None),
+    ("test_dqgaps",     "dqgaps_limit_hold_past_starvation_bound", [], None),
     ("test_dqgaps",     "dqgaps_dqt_off_in_retrain",              [], None),
     ("test_dqgaps",     "dqgaps_drift_off_in_measurement",        [], None),
     ("test_refresh_cfg", "refresh_cfg_under_traffic_sp0",         [], None),

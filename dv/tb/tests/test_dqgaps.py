@@ -33,6 +33,13 @@ REFUSE_WAIT = 8
 # Two short intervals and the reads of one measurement
 MEASURE_CYCLES = 2 * 512 + 1000
 
+# Service form of the scheduler checker's starvation limit, SCHED_STARVE plus
+# the queue depth times its STARVE_SERVICE, and the multiple of it that a
+# drift-limit WR hold lasts
+QUEUE = 32
+STARVE_SERVICE = 960
+BOUND_MULTIPLE = 2.25
+
 
 # -----------------------------------------------------------------------------
 # Bench helpers
@@ -712,6 +719,57 @@ async def dqgaps_limit_in_ca_training(dut):
     cleared = phy_cycles(bench)
     await ClockCycles(dut.clk, RESUME_CYCLES)
     check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
+    await bench.finish()
+
+
+@cocotb.test()
+async def dqgaps_limit_hold_past_starvation_bound(dut):
+    bench = await limit_bench(dut, "dqgaps_limit_hold_past_starvation_bound", 89, [0])
+    env = bench.env
+    await drift_to_shift(bench, "SP0")
+    starve = await env.read_reg(tb.REG_SCHED_STARVE) & 0xFFFF
+    hold = int(BOUND_MULTIPLE * (starve + QUEUE * STARVE_SERVICE))
+
+    # The next measurement reaches LIMIT and holds every WR
+    where = "drift-limit WR hold past the starvation bound"
+    watch = IrqWatch(bench)
+    mark = bench.mark()
+    await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_LOW)
+    start = env.cycle()
+    while not watch.rises:
+        if env.cycle() - start > 4 * bench.interval + MEASURE_CYCLES:
+            raise AssertionError(f"{where}: DRIFT not raised, the corner was not reached")
+        await ClockCycles(dut.clk, 16)
+    seen = watch.rises[0]
+    watch.stop()
+    await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_HIGH)
+    await check_limit_status(bench, 0, where, stale=True)
+
+    # Reads and writes stay queued on every port through the hold
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    written = [port.completed_writes for port in env.ports]
+    await ClockCycles(dut.clk, hold)
+    cleared = phy_cycles(bench)
+    check_hold(bench, seen, cleared, f"{where}, {hold} cycles")
+    if [port.completed_writes for port in env.ports] != written:
+        bench.problem(f"{where}: writes completed inside the hold, {written} before")
+    queued = [port.outstanding() for port in env.ports]
+    if not all(writes for writes, _ in queued):
+        bench.problem(f"{where}: outstanding writes and reads per port {queued}, a write "
+                      "queued on every port expected")
+    check_no_training(bench, mark, where)
+    await check_quiet_status(bench, 0, where)
+    bench.log.info("%s: DRIFT at PHY cycles %s, hold of %d cycles, outstanding %s", where,
+                   seen, hold, queued)
+
+    # Software answers the interrupt with a clear of STALE
+    dqt = await env.read_dqt_status()
+    await env.write_reg(tb.REG_DQT_STATUS, dqt["valid"])
+    await bench.irq_bits(tb.IRQ_DRIFT)
+    await ClockCycles(dut.clk, RESUME_CYCLES)
+    check_writes_resume(bench, cleared, f"after the {where} and the clear of STALE", least=20)
+    await check_limit_status(bench, 0, f"after the {where}", stale=False)
+    await check_debt_max(bench, where)
     await bench.finish()
 
 
