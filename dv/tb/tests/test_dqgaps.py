@@ -742,6 +742,8 @@ async def dqgaps_limit_hold_past_starvation_bound(dut):
         await ClockCycles(dut.clk, 16)
     seen = watch.rises[0]
     watch.stop()
+    bench.log.info("%s: DRIFT at PHY cycles %s, held for %d cycles from here", where, seen,
+                   RESUME_CYCLES + hold)
     await env.write_reg(env.drift_register(0, tb.DRIFT_LIMIT), LIMIT_HIGH)
     await check_limit_status(bench, 0, where, stale=True)
 
@@ -759,8 +761,7 @@ async def dqgaps_limit_hold_past_starvation_bound(dut):
                       "queued on every port expected")
     check_no_training(bench, mark, where)
     await check_quiet_status(bench, 0, where)
-    bench.log.info("%s: DRIFT at PHY cycles %s, hold of %d cycles, outstanding %s", where,
-                   seen, hold, queued)
+    bench.log.info("%s: outstanding writes and reads per port %s at the clear", where, queued)
 
     # Software answers the interrupt with a clear of STALE
     dqt = await env.read_dqt_status()
