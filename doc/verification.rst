@@ -1897,6 +1897,12 @@ listed in the following table.
    ``a_refresh_yield_block``,            ``a_yield_block``,
    ``a_refresh_yield_once``,             ``a_yield_once``,
    ``a_refresh_yield_late``              ``a_yield_late``
+   ``a_refresh_debt_limit`` (leveling)   ``a_debt_postpone_rank0``, ``_rank1``
+   ``a_refresh_hold_engine`` (leveling)  ``a_hold_engine_step``
+   ``a_lev_only_mrw``                    ``a_lev_only_mrw``
+   ``a_lev_no_refresh``                  ``a_lev_no_refresh``
+   ``a_lev_no_open_zq``                  ``a_lev_no_open_zq``
+   ``a_no_mrr_in_dq_training``           ``a_no_mrr_in_dq_training``
    ``a_tags_pin_count``                  ``a_pin_users``
    ``a_tags_unique``                     ``a_tag_unique``
    ``a_tags_victim_free``                ``a_victim_free``
@@ -1913,6 +1919,10 @@ listed in the following table.
    ``a_victim_bank1``                    ``a_copy_no_bank1_write``
    ``a_victim_lines_exact``              ``a_copy_lines_exact``
    ``a_victim_queue_pinned``             ``a_queue_line_pinned``
+   ``a_queue_hold_length``               ``a_wr_hold_length``
+   ``a_queue_write_unheld``,             none
+   ``a_queue_rise_room``,
+   ``a_queue_drained_room``
    ``a_victim_start_no_fill``,           none
    ``a_victim_start_no_sector_write``
    ``a_tags_evict_free`` (assumed by     ``a_copy_start_free``

@@ -182,6 +182,18 @@ data 10 cycles after the RD, and the window starts 3,000 cycles after the
 traffic. The rows-1 case uses row 0 of each bank only. The ECC-on case counts
 host beats as the other ECC-on cases do.
 
+The reported-stream cases (`dv/tb/tests/test_reported_stream.py`) run the
+same traffic from a second, independent in-order master (`dv/tb/pdm_tb/inorder.py`),
+written from the description of the traffic alone. It keeps at most two
+requests not yet accepted, AW and AR together, in the order of one request
+sequence. Peak is one data beat per cycle on each channel, and the cases
+count the beats on the PHY data ports, a beat of an ECC line being told from
+a host beat by the row its RD or WR addressed. The latency-30 case returns
+read data 30 cycles after the RD. The split case gives AW and AR a queue of
+two each, so that reads never wait behind a write, and its reads then fall
+more than a hundred requests behind the writes, so its window carries about
+2.6 write beats to one read beat rather than two.
+
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
@@ -194,6 +206,10 @@ host beats as the other ECC-on cases do.
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters | `throughput_sp0_in_order` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters, one row per bank | `throughput_sp0_in_order_rows1` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 70.1 % |
+| Data-bus efficiency at 3200 MT/s, ECC off, reported stream | `reported_stream_ecc_off` | 80 % | @RS_OFF@ |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | @RS_ON@ |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | @RS_L30@, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | @RS_SPLIT@, known failure |
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -714,7 +730,8 @@ remain argued are listed in the known issues.
 | Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_ecc, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them: pdm_dfi was stopped in its detail route to free the machine's memory, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
-| Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and probes of variants run outside the suite (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, read latency 30, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). A probe outside the suite with the reported values gave 93.6 %. |
+| Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches @RS_OFF@. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
+| ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` @RS_ON@, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, @RS_L30@, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, @RS_SPLIT@, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
