@@ -137,7 +137,7 @@ and coverage figures below. `make lint` passed on the final commit.
 
 The throughput and blackout figures below were measured by the cases of
 `make test` named beside them, in the CI rehearsal of this landing at commit
-e2ea1c9, whose RTL is that of this landing, with SP1 to SP3 in all-bank
+166cef0, whose RTL is that of this landing, with SP1 to SP3 in all-bank
 refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
@@ -206,10 +206,10 @@ more than a hundred requests behind the writes, so its window carries about
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters | `throughput_sp0_in_order` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters, one row per bank | `throughput_sp0_in_order_rows1` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 70.1 % |
-| Data-bus efficiency at 3200 MT/s, ECC off, reported stream | `reported_stream_ecc_off` | 80 % | @RS_OFF@ |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | @RS_ON@ |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | @RS_L30@, known failure |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | @RS_SPLIT@, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC off, reported stream | `reported_stream_ecc_off` | 80 % | 93.8 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | 70.0 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | 67.3 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | 62.2 %, known failure |
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -232,11 +232,11 @@ The starvation cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot`
 of `make test` run row misses on all four ports with both ranks at the hot
 MR4 rate and check every line's wait, from its AW handshake to its WR on the
 PHY, against the tabled bound of the scheduler description, which now counts
-the commands and WR holds of drift tracking. In the CI rehearsal the worst
-waits were 776 cycles against 291,776 at SP3 and 301 cycles against 355,616
+the commands and WR holds of drift tracking. In the CI rehearsal at commit
+e2ea1c9, whose RTL is that of this landing, the worst waits were 776 cycles against 291,776 at SP3 and 301 cycles against 355,616
 at SP0.
 
-In the CI rehearsal `switch_refresh_late_before_blackout` reached at most 38
+In the CI rehearsal at commit 166cef0 `switch_refresh_late_before_blackout` reached at most 38
 blackout edges outside tFC with at least 335.0 ns from the last refresh
 (REFPB, or REFAB at an all-bank set point) to FSP-OP, and in
 `switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 44
@@ -514,12 +514,14 @@ clock had stopped pdm_port and pdm_fsw at the resizer's buffer limit. The RTL
 of pdm_scrub, pdm_arb and pdm_catrain is unchanged from 2242a60 to this
 landing but for new constants in the shared include file, that of pdm_dqdrift
 from be0e894, that of pdm_fsw from 73488f1 and that of pdm_timing from
-b2a05b7, and pdm_refresh and pdm_dqtrain were laid out with the RTL of this landing. The
-other units were not laid out under these constraints by the time this
-landing was made: pdm_dfi (8 entries) was stopped in its detail route to free
-the machine's memory, pdm_ecc had not finished, and pdm_port, pdm_sched
-(16 entries) and pdm_regs were not started. Slacks are the worst slack and
-the total negative slack in picoseconds.
+b2a05b7, and pdm_refresh, pdm_dqtrain and pdm_ecc were laid out with the RTL
+of this landing (1735b45 and 0fac5db hold the same RTL). The other units were
+not laid out under these constraints by the time this landing was made. The
+detail route of pdm_dfi (8 entries) was killed for lack of memory at a peak
+of 10.4 GB, 30 % into its first pass, with two other layouts and the CI
+rehearsal on the machine. pdm_sched (16 entries) was still in its detail
+route, and pdm_port had just started, with pdm_regs queued behind it. Slacks
+are the worst slack and the total negative slack in picoseconds.
 
 | Unit | Commit | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -531,6 +533,7 @@ the total negative slack in picoseconds.
 | pdm_timing | b2a05b7 | 10,811 | 28,113 | 0 | 0 | +1050.0 / 0.0 | +36.8 / 0.0 | +1254.6 / 0.0 | +30.1 / 0.0 | +1532.7 / 0.0 | +23.4 / 0.0 | +1587.3 / 0.0 | +32.9 / 0.0 | pass |
 | pdm_dqdrift | be0e894 | 935 | 3,211 | 0 | 0 | +981.7 / 0.0 | +27.0 / 0.0 | +1705.3 / 0.0 | +28.2 / 0.0 | +1425.8 / 0.0 | +27.4 / 0.0 | +1854.5 / 0.0 | +28.3 / 0.0 | pass |
 | pdm_dqtrain | 1735b45 | 3,282 | 10,145 | 0 | 0 | +1031.1 / 0.0 | +13.3 / 0.0 | +1529.5 / 0.0 | +26.2 / 0.0 | +1359.5 / 0.0 | +16.0 / 0.0 | +1742.5 / 0.0 | +25.2 / 0.0 | pass |
+| pdm_ecc | 0fac5db | 5,046 | 13,259 | 0 | 0 | +72.3 / 0.0 | +20.5 / 0.0 | +1314.5 / 0.0 | +27.0 / 0.0 | +1027.3 / 0.0 | +15.0 / 0.0 | +1630.2 / 0.0 | +31.8 / 0.0 | pass |
 
 The earlier layouts were made under constraints with a 0.5 ns hold minimum
 on every port and `rst_n` as a false path. They were made by `make pnr` at the
@@ -727,11 +730,11 @@ remain argued are listed in the known issues.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It lasts at most two cycles more than the fill beats that write the bank of the queue's head during it (interface specification, Inline ECC), which `ecc_queue` proves and `a_wr_hold_length` checks in simulation. While an urgent write waits, the bus direction keeps further fill RDs back, so a run of fill beats ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_ecc, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them: pdm_dfi was stopped in its detail route to free the machine's memory, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
+| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing, pdm_dqtrain and pdm_ecc pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them. The detail route of pdm_dfi needs more than the 10.4 GB at which it was killed beside other runs, so it needs the machine to itself, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
-| Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches @RS_OFF@. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
-| ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` @RS_ON@, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, @RS_L30@, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, @RS_SPLIT@, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
+| Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches 93.8 %. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
+| ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` 70.0 %, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, 67.3 %, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, 62.2 %, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
