@@ -98,29 +98,18 @@ same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
 For this landing `bash .ci/run` was run whole from a clean clone of commit
-08e273d, whose RTL, checkers, tests and harnesses are those of this landing,
-with an empty HOME, on this 8-core machine while layouts, a synthesis and a
-stress run shared it, in 81 minutes. `make lint` passed with no warning.
-`make test` ran 1,270 cases in 51 min 24 s, of which 1,268 passed and
-`ecc_throughput_sp0_misses` and `refresh_cfg_under_traffic_sp3` failed as the
-known failures they are pinned to. `make coverage` over that run's data gave
-99.9 % of lines (889 of 890) and 99.9 % of branches (1,642 of 1,644), with
-all 46 cover points hit. `make mutants` killed all 36 mutants in 1,104 s at
-eight jobs, `make elab` passed, and `make formal` passed all 41 proofs and
-failed its known issue as expected, in 492 s at four jobs. After that commit
-the README, the interface specification, the scheduler description and the
-reason text of one pinned known failure changed, the refresh and maintenance
-harnesses lost a copy of the ACT hold lemma that `refresh_level` proves
-(`refresh` then passed in 58 s and `refresh_maint` in 6 s), and the REF_CFG
-cases took the urgent meter's sample loop instead of a copy of it (the
-urgent, starvation and REF_CFG cases of `make test` then passed, the SP3 case
-failing as pinned). The refresh checker has since stopped counting a forced
-refresh that waits on the burst credit as owed by the engine, so
-`refresh_cfg_under_traffic_sp3` is no longer pinned as a known failure. On
-the final checker it passed in a run of the 14 cases of `make test` named for
-urgent refresh, starvation or refresh, all of which passed. The DQ trainer bench then gained three cases and the
-mutant table six rows of a third draw, whose runs are given with the mutant
-and coverage figures below. `make lint` passed on the final commit.
+166cef0, whose RTL, checkers, tests and harnesses are those of this landing,
+with an empty HOME, on this 8-core machine while layouts and a stress run
+shared it, in 75 minutes. `make lint` passed with no warning. `make test` ran
+1,321 cases in 43 min 59 s, of which 1,312 passed and nine failed as the
+known failures they are pinned to (three of the sequencer unit bench and six
+top-level cases, all listed in the known issues). `make coverage` over that
+run's data gave 100.0 % of lines (890 of 890) and 100.0 % of branches (1,644
+of 1,644), with all 46 cover points hit. `make mutants` ran 42 mutants in
+1,122 s at eight jobs, of which 41 were killed and one was proved equivalent,
+`make elab` passed, and `make formal` passed all 47 proofs and failed its
+known issue as expected, in 562 s at four jobs. After that commit only the
+README and the verification plan changed.
 
 ## Layout
 
@@ -253,33 +242,22 @@ injected at random, and the reference model checking every AXI response.
 The target is that no transaction is lost, duplicated or silently corrupted
 across the 200 switches. A run passes only when all traffic has drained
 within its cycle limit and neither the reference model nor the device model
-has reported an error. Its last run, at commit 5bf918c with the RTL of
-release 1.0, passed and gave the figures below, in 875 s of wall time. The
-runs at cfa7437, 240c2cb and b4cc92f gave the same figures. The long run
-now also DQ-trains SP0 to SP2 on the first switch to each of them, fails
-some of those trainings with closed lanes, and drifts every rank under
-tracking (section Switch stress of the verification plan). `make stress` was
-not run as a whole on the RTL of this landing, and the figures below predate
-these additions. The long run alone, on the RTL of commit 38092a0, in which
-the trainer's commands inside a point wait while refresh has a command
-waiting, made all 200 switches (108 done, 86 aborted) with five DQ trainings
-that passed, among them one of SP2, no bound checker firing and 3,304
-transactions checked by the reference model, in 1,452 s of wall time with the
-model build. It failed at its end with 25 problems: 11 slot writes of CA
-training sessions that carried the MR_RANKn VREF_DQ codes, which this landing
-mends, and 14 switches with more than 64 blackout edges outside tFC (675 at
-worst, from SP3 to SP2). With the RTL of this landing (commit
-73488f1) it passed: 200 switches (107 done, 87 aborted), five DQ trainings
-that passed, no problem, 3,558 transactions checked by the reference model and
-at most 54 blackout edges outside tFC (SP0 to SP1).
+has reported an error. The long run also DQ-trains SP0 to SP2 on the first
+switch to each of them, fails some of those trainings with closed lanes, and
+drifts every rank under tracking (section Switch stress of the verification
+plan). In `make stress` at commit 0fac5db, whose RTL is that of this landing,
+run at three workers beside three layouts, the CI rehearsal and other runs,
+the long run passed in 6,372 s of wall time and gave the figures below, with
+no bound checker firing. Earlier runs on other RTL are in the commit history.
 
 | Figure | Measured |
 |---|---|
-| Switches requested / done / aborted | 200 / 122 / 73 |
-| Trainings / sessions / trainings failed | 13 / 28 / 5 |
-| MR4 changes / of them during a switch | 45 / 21 |
-| Worst blackout edges outside tFC, any pair (limit 64) | 52 |
-| AXI transactions checked / lines read back | 4,648 / 9,732 |
+| Switches requested / done / aborted | 200 / 107 / 87 |
+| CA trainings / sessions / trainings failed | 9 / 18 / 6 |
+| DQ trainings / DQ trainings failed | 5 / 0 |
+| MR4 changes / of them during a switch | 42 / 27 |
+| Worst blackout edges outside tFC, any pair (limit 64) | 54 (SP0 to SP1) |
+| AXI transactions checked / lines read back | 3,558 / 7,314 |
 
 With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
 the ECC-on throughput traffic at SP0 and measured 77.8 % host-beat efficiency
@@ -305,7 +283,8 @@ measure every 512 cycles with a RUN of 128 and move the write eye centre by
 0.26 tap per measurement, twice the step of the full form (section Targets of
 DQ training and drift tracking in the verification plan). The full forms, 200
 measurements at the default interval and the fastest ramp, run in `make
-stress` and were not run. The leveling, read-eye and write-eye accuracy at
+stress`, and at commit 0fac5db they had not finished when this landing was
+made. The leveling, read-eye and write-eye accuracy at
 the top is measured by `dqtrain_accuracy_top` of `make stress`, which trains
 SP3 by initialization and SP0 to SP2 by switches at the reset RUN of 256, and
 by `dqtrain_accuracy_top_run128`, which trains the same eyes with a RUN of 128
@@ -341,27 +320,26 @@ later fix is replaced once from the same file and kind with
 `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. The sequencer bench's runner counts a bug as killed only when a case that is not pinned as a known failure fails, or a pinned case fails otherwise than its pin, so a bug that makes a pinned case pass kills nothing. The 36 rows of the first two draws were run together by
-`make mutants` at commit 8c0fb06, with three jobs on a machine shared with
-the rest of the CI rehearsal. The six rows of the third draw were run alone
-by its runner (`dv/mutants/release.py --only` with their names and
-`--record`), with two jobs on a machine shared with other runs, and the whole
-table of 42 has not been run together. Five of the six were killed by their
-named unit test. The sixth, `fsw_vref_unused_bit`, moves a bit of the
+and are run by hand. The sequencer bench's runner counts a bug as killed only
+when a case that is not pinned as a known failure fails, or a pinned case
+fails otherwise than its pin, so a bug that makes a pinned case pass kills
+nothing. All 42 rows were run together by `make mutants` in the CI rehearsal
+at commit 166cef0, with eight jobs on a machine shared with layouts and a
+stress run. The third draw's `fsw_vref_unused_bit` moves a bit of the
 reduction that only marks the reserved VREF_CA bits as read for lint, so no
-test can see it, and eqy proved the mutated sequencer top equivalent
+test can see it, and eqy proves the mutated sequencer top equivalent
 (`dv/mutants/proofs/fsw_vref_unused_bit.eqy`).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Mutants killed by their named test | 30 of the first draw, 6 of the second and 6 of the third, at most two waived | 36 of 36 of the first two draws, 5 of 6 of the third (the sixth proved) |
-| Survived, proved, waived | no unproved, unwaived survivor | 0, 0, 0 of the first two draws, 0, 1, 0 of the third |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 2,490 s for the first two draws with 3 jobs, 689 s for the third draw alone with 2 jobs, both on a shared machine |
+| Mutants killed by their named test | 30 of the first draw, 6 of the second and 6 of the third, at most two waived | 41 of 42 (the 42nd proved equivalent) |
+| Survived, proved, waived | no unproved, unwaived survivor | 0, 1, 0 |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,122 s with 8 jobs on a shared machine |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the CI rehearsal at commit 08e273d, whose RTL is that of this landing.
-It found 518 data sets and left out 70 points
+run of the CI rehearsal at commit 166cef0, whose RTL is that of this landing.
+It found 558 data sets and left out 70 points
 under 8 listed exclusions (`dv/coverage/exclusions.txt`, each with its
 reason). Line and branch points are those Verilator places, merged over
 instances and benches. The targets are 90 % of each over the whole design,
@@ -373,7 +351,7 @@ and every cover point of the checkers must be hit.
 | catrain | 30 / 30 | 100.0 % | 72 / 72 | 100.0 % |
 | dfi | 74 / 74 | 100.0 % | 196 / 196 | 100.0 % |
 | dqdrift | 56 / 56 | 100.0 % | 76 / 76 | 100.0 % |
-| dqtrain | 57 / 58 | 98.3 % | 142 / 144 | 98.6 % |
+| dqtrain | 58 / 58 | 100.0 % | 144 / 144 | 100.0 % |
 | ecc | 59 / 59 | 100.0 % | 110 / 110 | 100.0 % |
 | fsw | 146 / 146 | 100.0 % | 318 / 318 | 100.0 % |
 | port | 69 / 69 | 100.0 % | 148 / 148 | 100.0 % |
@@ -383,21 +361,14 @@ and every cover point of the checkers must be hit.
 | scrub | 20 / 20 | 100.0 % | 15 / 15 | 100.0 % |
 | timing | 25 / 25 | 100.0 % | 44 / 44 | 100.0 % |
 | top | 16 / 16 | 100.0 % | 34 / 34 | 100.0 % |
-| design | 889 / 890 | 99.9 % | 1642 / 1644 | 99.9 % |
+| design | 890 / 890 | 100.0 % | 1644 / 1644 | 100.0 % |
 
 All 46 cover points of the checkers were hit, among them the corner cases of
-the verification plan. The points that run did not hit are in the DQ trainer:
-the failure of a VREF range whose minimum lies above its maximum, an
-evaluation with no patterns programmed, and the failure of a write eye with
-no passing code. The dqtrain unit bench has since gained a case for each
-(`test_empty_code_range`, `test_no_patterns` and
-`test_write_no_common_code`). The dqtrain cases of `make test` were then run
-alone and their coverage data counted with the point reader of
-`make coverage`. The 14 earlier cases hit 57 of the trainer's 58 line points
-and 142 of its 144 branch points, missing exactly these three, and the 17
-cases together hit all of them. `make coverage` has not been
-run again over a whole `make test`, so the table keeps the figures of the
-earlier run. The branch of the refresh engine that gives a cut-off
+the verification plan. The last three points that an earlier run missed, in
+the DQ trainer, are reached by the dqtrain unit cases `test_empty_code_range`
+(a VREF range whose minimum lies above its maximum), `test_no_patterns` and
+`test_write_no_common_code` (a write eye with no code common to both lanes).
+The branch of the refresh engine that gives a cut-off
 calibration its ZQ turn back at a second initialization is reached by the
 directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
@@ -645,72 +616,64 @@ of the other rank is picked ahead of the rank's first one, and with four
 cycles it fails in frame 24, because the rank's permit is not up before the
 fifth cycle. Neither of these shortened runs is part of `make formal`.
 
-The results of `make formal` in the CI rehearsal at commit 08e273d, whose
-RTL is that of this landing, are listed in the following table. Four proofs
-ran in parallel on the 8-core machine beside layouts, a stress run and a
-second rehearsal. The whole target took 492 s of wall time, and the proof
-times add up to 1,891 s. The leveling runs were added after that commit.
-Their rows come from a run of the 18 refresh proofs of `make formal` at two
-jobs on the same machine under a load of about 25, which took 237 s of
-wall time, and in which every other refresh proof gave the result of its row
-below. `run.py` starts the longest proofs
-first. The verification plan gives the sizes, the reasons they are enough,
-the assumptions and the properties that are not proven yet. The two rows of
-`ecc_queue` and `ecc_queue_reach` were measured later, after the hold length
-was added, by the runner of `make formal` with only those two proofs named.
-The row of `refresh_lev_debt_edge` was measured in the same way after its
-interval was shortened to two cycles.
+The results of `make formal` in the CI rehearsal at commit 166cef0, whose
+RTL and harnesses are those of this landing, are listed in the following
+table. Four proofs ran in parallel on the 8-core machine beside layouts and a
+stress run. The whole target took 562 s of wall time, and the proof times add
+up to 2,163 s. `run.py` starts the longest proofs first. The
+verification plan gives the sizes, the reasons they are enough, the
+assumptions and the properties that are not proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 71 s | make formal |
-| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 76 s | make formal |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 17 s | make formal |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 82 s | make formal |
-| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 20 s | make formal |
-| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 91 s | make formal |
-| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 58 s | make formal |
-| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 34 s | make formal |
-| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 60 s | make formal |
-| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr -l | pass | 72 s | make formal |
+| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 99 s | make formal |
+| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 79 s | make formal |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 19 s | make formal |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 83 s | make formal |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 21 s | make formal |
+| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 99 s | make formal |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 60 s | make formal |
+| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 35 s | make formal |
+| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 64 s | make formal |
+| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr -l | pass | 53 s | make formal |
 | refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 18 s | make formal |
 | ACT hold from its flop equals the URGENT compare of the present debt while URGENT is unchanged | `pdm_refresh_rank` | one rank, every input free | unbounded (k 2) | smtbmc yices | pass | 1 s | make formal |
 | hold level harness reaches a hold and a hold that lags a URGENT change | `pdm_refresh_rank` | one rank, every input free | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
-| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 44 s | make formal |
-| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 71 s | make formal |
+| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 51 s | make formal |
+| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 85 s | make formal |
 | per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 24 s | make formal |
-| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 34 s | make formal |
+| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 31 s | make formal |
 | all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
 | hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 45 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles | `pdm_refresh` | TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 86 s | make formal |
-| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 30 s | make formal |
-| leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 27 s | make formal |
-| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 12 s | make formal |
-| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
-| no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 8 s | make formal |
-| maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 17 s | make formal |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 85 s | make formal |
-| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 13 s | make formal |
-| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 6 s | make formal |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 2 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 58 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles | `pdm_refresh` | TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 99 s | make formal |
+| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 35 s | make formal |
+| leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 21 s | make formal |
+| MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 6 s | make formal |
+| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 10 s | make formal |
+| no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 7 s | make formal |
+| maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 97 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 10 s | make formal |
+| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 5 s | make formal |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
-| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
-| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
-| ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 7 s | make formal |
-| ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 5 s | make formal |
-| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 22 s | make formal |
-| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 33 s | make formal |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 29 s | make formal |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
+| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 4 s | make formal |
+| ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
+| ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 19 s | make formal |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 29 s | make formal |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 23 s | make formal |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 15 s | make formal |
 | write delay of a rank holds while its write data is in flight | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
-| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 126 s | make formal |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 265 s | make formal |
-| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 34 s | make formal |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 140 s | make formal |
-| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 140 s | make formal |
-| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 132 s | make formal |
+| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 152 s | make formal |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 276 s | make formal |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 35 s | make formal |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 138 s | make formal |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 116 s | make formal |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 123 s | make formal |
 
 The end-to-end starvation bound is not among them. Its links that are proven
 are urgency and age order, the head lemmas and hand-over, the head step, the
@@ -742,9 +705,9 @@ remain argued are listed in the known issues.
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a lane hold lasts. In simulation the DFI checker limits the hold of an update window to WL + 6 cycles (`a_upd_hold_length`) and allows a lane hold only while one of its named sources is up (`a_hold_named_source`), so a drift limit hold ends at the next timing load or STALE clear. The drift checker allows at most four runs of a rank while it is held after a switch and none after its first run stopped on time (`a_hold_runs_bounded`, `a_hold_ends_on_time`). That hold has no cycle bound, because the specification bounds neither how late a stop can be nor when an MRR is answered. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. Run together at commit b2a05b7, whose RTL differs from that of this landing in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, at three workers beside two layouts, a synthesis and the rehearsal, `dqtrain_init_and_untrained_switch` (2.50 ms of simulated time), `dqtrain_reset_mid_training` (2.43 ms), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms), `dqtrain_switch_in_update_and_measurement` (3.41 ms), `dqtrain_ecc_on` (2.79 ms), `dqtrain_short_sweep_retrains` (4.62 ms), `dqtrain_accuracy_top` (4.27 ms), `dqtrain_accuracy_top_run128` (4.24 ms) and `dqtrain_drift_switch_back` (32.51 ms) passed (`make stress`). In both accuracy cases all 16 lanes of every step were within the accuracy target. These cases were not run on the RTL of this landing. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. In `make stress` at commit 0fac5db, whose RTL is that of this landing, run at three workers beside three layouts and the CI rehearsal, `dqtrain_reset_mid_training` (2.43 ms of simulated time), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms) and `dqtrain_switch_in_update_and_measurement` (3.41 ms) passed. `dqtrain_drift_switch_back`, `dqtrain_drift_tracking`, `dqtrain_drift_untracked`, `dqtrain_init_and_untrained_switch`, `dqtrain_ecc_on`, `dqtrain_accuracy_top`, `dqtrain_short_sweep_retrains` and `dqtrain_accuracy_top_run128` were still running or not yet started when this landing was made, so they were not run on its RTL. All eleven DQ training cases passed at commit b2a05b7, whose RTL differs from this landing's in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, with all 16 lanes of every step within the accuracy target in both accuracy cases. The full-length drift cases have not finished in any run. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound leaves out the cycles of this hold for every entry, because an urgent held WR keeps the bus direction and its bank. The scheduler checker's `a_starve_bound` counts the same way, from a model of the hold that rises with the limit pulse of either channel and ends at the next timing load or when the running set point's STALE bit falls. The WR hold after a switch and the update window hold stay counted. The case `dqgaps_limit_hold_past_starvation_bound` of `make test` holds every WR on a drift limit for 2.25 times the checker's limit of SCHED_STARVE + 32 x 960 cycles, with writes queued on every port, and then clears STALE. It passes, and with a count that takes in the cycles of the hold, `a_starve_bound` fires on channel 1 about 31,300 cycles into it. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
-| Retraining and drift limit rules | The interface specification (DQ training and drift tracking, sections Oscillator and drift tracking and Sequencing) gives the rules for a DQT_CTRL.RETRAIN write while DQT_EN is clear, a switch request during a retraining, a drift limit while a switch, a CA training or a retraining runs, and DQT_EN or DRIFT_EN cleared while a training or a measurement runs. The RTL of this landing misses three of them, each pinned as a known failure of the sequencer unit bench (`test_fsw_dq_rules` in `dv/unit/fsw`). A RETRAIN written while DQT_EN is clear is not refused but retrains the running set point and commits its results (`test_dq_retrain_dqt_en_clear`), and a drift limit in the watch after a switch starts a retraining with DQT_EN clear (`test_dq_drift_limit_dqt_en_clear`), because the sequencer starts a retraining without reading DQT_EN. A switch request taken in the cycle in which a drift limit would start its retraining leaves that retraining pending, so it retrains the switch's target once the switch has ended (`test_dq_drift_limit_request_same_cycle`). The release of the WR hold after a timing load when DRIFT_EN is cleared is checked at the sequencer's wait before step 1 (`test_dq_drift_en_clear_releases_wait`) and in the lanes (`dfi_drift_en_release` in `dv/unit/dfi`), and the lane case also checks that a load with DRIFT_EN clear holds no WR. The STALE bit that a drift limit of either channel sets for the set point of STATUS.CUR_SP during each sequencer activity, and its clear by software and by a passing retraining, are checked by `regs_dq_limit_stale` in `dv/unit/regs`. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept a retraining after a drift limit either inside or after FSW_BUSY. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
+| Retraining and drift limit rules | The interface specification (DQ training and drift tracking, sections Oscillator and drift tracking and Sequencing) gives the rules for a DQT_CTRL.RETRAIN write while DQT_EN is clear, a switch request during a retraining, a drift limit while a switch, a CA training or a retraining runs, and DQT_EN or DRIFT_EN cleared while a training or a measurement runs. The RTL of this landing misses three of them, each pinned as a known failure of the sequencer unit bench (`test_fsw_dq_rules` in `dv/unit/fsw`) and of the top-level cases `dqgaps_retrain_with_dqt_off`, `dqgaps_retrain_clearing_dqt_en` and `dqgaps_limit_after_switch_dqt_off` of `make test`, which a verifier wrote from the specification without reading the RTL. The RTL of this landing was held unchanged for its sign-off runs, so these are not yet mended. A RETRAIN written while DQT_EN is clear is not refused but retrains the running set point and commits its results (`test_dq_retrain_dqt_en_clear`), and a drift limit in the watch after a switch starts a retraining with DQT_EN clear (`test_dq_drift_limit_dqt_en_clear`), because the sequencer starts a retraining without reading DQT_EN. A switch request taken in the cycle in which a drift limit would start its retraining leaves that retraining pending, so it retrains the switch's target once the switch has ended (`test_dq_drift_limit_request_same_cycle`). The release of the WR hold after a timing load when DRIFT_EN is cleared is checked at the sequencer's wait before step 1 (`test_dq_drift_en_clear_releases_wait`) and in the lanes (`dfi_drift_en_release` in `dv/unit/dfi`), and the lane case also checks that a load with DRIFT_EN clear holds no WR. The STALE bit that a drift limit of either channel sets for the set point of STATUS.CUR_SP during each sequencer activity, and its clear by software and by a passing retraining, are checked by `regs_dq_limit_stale` in `dv/unit/regs`. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept a retraining after a drift limit either inside or after FSW_BUSY. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
 | Register checks the tests cannot make | FSW_ABORT_LOG is not checked after a fatal return. RO fields that show the state of other units are checked at their after-reset levels at the top and with driven inputs in the register unit bench. |
