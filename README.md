@@ -72,8 +72,8 @@ is complete.
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
-| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level some cases pass and others fail, accuracy not measured (known issues) |
-| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not run (known issues) |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level every training case of `make stress` passed at commit b2a05b7 with the accuracy target met, and five of them passed on the RTL of this landing; three rules of a retraining with DQT_EN clear are not met (known issues) |
+| Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not finished in any run (known issues) |
 
 ## Build and test
 
