@@ -7,7 +7,7 @@ mode prove
 abc pdr -l
 
 [script]
-read_slang -I rtl/include --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh.sv
+read_slang -I rtl/include --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_setup.sv pdm_formal_refresh_slot.sv pdm_formal_refresh_unit.sv pdm_formal_refresh.sv
 prep -top pdm_formal_refresh
 flatten
 techmap t:$shiftx
@@ -15,4 +15,7 @@ setundef -anyseq
 
 [files]
 rtl rtl
+pdm_formal_refresh_setup.sv dv/formal/pdm_formal_refresh_setup.sv
+pdm_formal_refresh_slot.sv dv/formal/pdm_formal_refresh_slot.sv
+pdm_formal_refresh_unit.sv dv/formal/pdm_formal_refresh_unit.sv
 pdm_formal_refresh.sv dv/formal/pdm_formal_refresh.sv

@@ -12,9 +12,9 @@ module pdm_formal_refresh #(
     input wire        fsw_traffic_en,
     input wire        fsw_ref_hold,
     input wire [15:0] cfg_trefi,
-    input wire [ 6:0] cfg_postpone,
-    input wire [ 6:0] cfg_urgent,
-    input wire        cfg_ref_all_bank,
+    input wire [ 6:0] cfg_postpone_in,
+    input wire [ 6:0] cfg_urgent_in,
+    input wire        cfg_ref_all_bank_in,
     input wire [15:0] tim_refpb_ready,
     input wire [ 1:0] tim_refab_ready,
     input wire [ 1:0] tim_prea_ready,
@@ -42,125 +42,99 @@ module pdm_formal_refresh #(
   // ===========================================================================
   // MR4 polling, ZQ calibration, pull-in, the sequencer port and frequency
   // windows are off. They belong to switches and training, which the bound
-  // leaves out. The refresh hold-off and traffic stops are free.
-  reg first_q = 1'b1;
-  reg started_q;
+  // leaves out. The refresh hold-off and traffic stops are free. REF_CFG and
+  // the refresh mode are static.
+  wire       first_q;
+  wire       load;
+  wire [6:0] cfg_postpone;
+  wire [6:0] cfg_urgent;
+  wire       cfg_ref_all_bank;
 
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  wire load = !first_q && !started_q;
-
-  always @(*) begin
-    assume (rst_n == !first_q);
-    if (load) begin
-      assume ((cfg_trefi >= 16'd2) && (cfg_trefi <= TREFI_MAX));
-      assume (!fsw_traffic_en);
-    end
-  end
-
-  // REF_CFG and the refresh mode are static, and URGENT at least eight
-  // below POSTPONE
-  reg [6:0] postpone_q;
-  reg [6:0] urgent_q;
-  reg       all_bank_q;
-
-  always @(posedge clk) begin
-    postpone_q <= cfg_postpone;
-    urgent_q   <= cfg_urgent;
-    all_bank_q <= cfg_ref_all_bank;
-  end
-
-  always @(*) begin
-    assume (cfg_postpone <= POSTPONE_MAX);
-    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
-    if (!first_q) begin
-      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
-              (cfg_ref_all_bank == all_bank_q));
-    end
-  end
+  pdm_formal_refresh_setup #(
+      .TREFI_MIN   (2),
+      .TREFI_MAX   (TREFI_MAX),
+      .POSTPONE_MAX(POSTPONE_MAX),
+      .MODE        (0),
+      .HELD        (0)
+  ) u_setup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run_en             (fsw_traffic_en),
+      .cfg_trefi          (cfg_trefi),
+      .cfg_postpone_in    (cfg_postpone_in),
+      .cfg_urgent_in      (cfg_urgent_in),
+      .cfg_ref_all_bank_in(cfg_ref_all_bank_in),
+      .first_q            (first_q),
+      .started_q          (),
+      .load               (load),
+      .cfg_postpone       (cfg_postpone),
+      .cfg_urgent         (cfg_urgent),
+      .cfg_ref_all_bank   (cfg_ref_all_bank)
+  );
 
   // ===========================================================================
   // Command slot
   // ===========================================================================
-  // The scheduler's commands are ACT, RD, WR and PRE. The arbiter of the PHY
-  // port takes an urgent refresh command ahead of the scheduler and any other
-  // one only into a free slot.
   wire       ref_cmd_valid;
   wire       ref_cmd_urgent;
   wire [3:0] ref_cmd;
   wire       ref_cmd_rank;
   wire [2:0] ref_cmd_bank;
-  wire       ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
-  wire       acc_valid = ref_accept || (sched_valid && sched_accept);
-  wire [3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
-  wire       acc_rank = ref_accept ? ref_cmd_rank : sched_rank;
-  wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
+  wire       ref_accept;
+  wire       acc_valid;
+  wire [3:0] acc_cmd;
+  wire       acc_rank;
+  wire [2:0] acc_bank;
 
-  always @(*) begin
-    assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
-            (sched_cmd == PDM_CMD_PRE));
-    if (ref_accept) begin
-      assume (!sched_accept);
-    end
-  end
+  pdm_formal_refresh_slot u_slot (
+      .ref_cmd_valid (ref_cmd_valid),
+      .ref_cmd_urgent(ref_cmd_urgent),
+      .ref_cmd       (ref_cmd),
+      .ref_cmd_rank  (ref_cmd_rank),
+      .ref_cmd_bank  (ref_cmd_bank),
+      .sched_valid   (sched_valid),
+      .sched_cmd     (sched_cmd),
+      .sched_rank    (sched_rank),
+      .sched_bank    (sched_bank),
+      .sched_accept  (sched_accept),
+      .dqt_valid     (1'b0),
+      .dqt_mpc       (1'b0),
+      .dqt_rank      (1'b0),
+      .ref_accept    (ref_accept),
+      .acc_valid     (acc_valid),
+      .acc_cmd       (acc_cmd),
+      .acc_rank      (acc_rank),
+      .acc_bank      (acc_bank)
+  );
 
   // ===========================================================================
   // Unit
   // ===========================================================================
-  wire        ref_pullin_done;
-  wire        ref_seq_accept;
-  wire        ref_quiet;
-  wire        ref_margin_ok;
-  wire [ 3:0] ref_cmd_mrf;
-  wire [ 7:0] ref_cmd_mrv;
   wire [15:0] ref_block;
-  wire [ 1:0] ref_urgent;
-  wire        ref_derate;
-  wire [ 5:0] ref_rank_rate;
-  wire        ref_rate_change;
-  wire [15:0] ref_debt;
 
-  pdm_refresh u_refresh (
+  // The DQ training flag is left undriven, which makes it free in every
+  // cycle with no rank in leveling. Driven from a harness input instead, it
+  // moves in the input order of the netlist, and the PDR proof takes twice
+  // as long.
+  pdm_formal_refresh_unit u_unit (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
-      .fsw_init_busy   (1'b0),
+      .fsw_dqt_busy    (),
       .dqt_lev_hold    (2'b00),
       .fsw_tim_load    (load),
-      .fsw_pullin_req  (1'b0),
-      .ref_pullin_done (ref_pullin_done),
       .fsw_ref_hold    (fsw_ref_hold),
-      .fsw_freq_window (1'b0),
-      .fsw_seq_valid   (1'b0),
-      .fsw_seq_cmd     (PDM_CMD_NOP),
-      .fsw_seq_rank    (1'b0),
-      .fsw_seq_mrf     (4'd0),
-      .fsw_seq_mrv     (8'd0),
-      .ref_seq_accept  (ref_seq_accept),
-      .ref_quiet       (ref_quiet),
       .cfg_two_ranks   (1'b1),
       .cfg_ref_en      (1'b1),
       .cfg_mr4_en      (1'b0),
       .cfg_zq_en       (1'b0),
       .cfg_trefi       (cfg_trefi),
       .cfg_ref_all_bank(cfg_ref_all_bank),
-      .cfg_tgt_trefi   (cfg_trefi),
       .cfg_mr4_interval(24'd0),
       .cfg_zq_interval (24'd0),
       .cfg_postpone    (cfg_postpone),
       .cfg_urgent      (cfg_urgent),
       .cfg_cat_margin  (7'd0),
-      .ref_margin_ok   (ref_margin_ok),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (tim_prea_ready),
@@ -177,20 +151,15 @@ module pdm_formal_refresh #(
       .dfi_acc_bank    (acc_bank),
       .dfi_ref_accept  (ref_accept),
       .dfi_mrr_valid   (1'b0),
-      .dfi_mrr_value   (8'd0),
+      .ref_margin_ok   (),
       .ref_cmd_valid   (ref_cmd_valid),
       .ref_cmd_urgent  (ref_cmd_urgent),
       .ref_cmd         (ref_cmd),
       .ref_cmd_rank    (ref_cmd_rank),
       .ref_cmd_bank    (ref_cmd_bank),
-      .ref_cmd_mrf     (ref_cmd_mrf),
-      .ref_cmd_mrv     (ref_cmd_mrv),
       .ref_block       (ref_block),
-      .ref_urgent      (ref_urgent),
-      .ref_derate      (ref_derate),
-      .ref_rank_rate   (ref_rank_rate),
-      .ref_rate_change (ref_rate_change),
-      .ref_debt        (ref_debt)
+      .ref_urgent      (),
+      .ref_pending     ()
   );
 
   // ===========================================================================
@@ -209,11 +178,13 @@ module pdm_formal_refresh #(
 
   wire       forced = ref_accept && ref_cmd_urgent &&
       ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
-  wire [1:0] tick = {u_refresh.g_rank[1].u_rank.tick, u_refresh.g_rank[0].u_rank.tick};
+  wire [1:0] tick = {
+    u_unit.u_refresh.g_rank[1].u_rank.tick, u_unit.u_refresh.g_rank[0].u_rank.tick
+  };
   wire [DEBT_W-1:0] debt[0:1];
 
-  assign debt[0] = u_refresh.g_rank[0].u_rank.debt_q;
-  assign debt[1] = u_refresh.g_rank[1].u_rank.debt_q;
+  assign debt[0] = u_unit.u_refresh.g_rank[0].u_rank.debt_q;
+  assign debt[1] = u_unit.u_refresh.g_rank[1].u_rank.debt_q;
 
   genvar r;
   generate
@@ -252,7 +223,7 @@ module pdm_formal_refresh #(
       // that is not forced is accepted in one wait, picked before the yield
       // could register, and none from the fourth cycle of the wait on.
       wire waits = sched_head_valid && (sched_head_rank == r);
-      wire calm = !u_refresh.g_rank[r].u_rank.rank_urgent_s0;
+      wire calm = !u_unit.u_refresh.g_rank[r].u_rank.rank_urgent_s0;
       wire      unforced = ref_accept && !ref_cmd_urgent && (ref_cmd_rank == r) &&
           ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
       reg waits_q;
@@ -293,7 +264,8 @@ module pdm_formal_refresh #(
           if (!first_q && !over) begin
             c_refresh_burst : cover (spend && (spent_q == 8'd1));
             c_refresh_refab : cover (spend && (ref_cmd == PDM_CMD_REFAB));
-            c_refresh_yield : cover (waits_q && waits && calm_q && u_refresh.g_rank[r].u_rank.need);
+            c_refresh_yield :
+            cover (waits_q && waits && calm_q && u_unit.u_refresh.g_rank[r].u_rank.need);
             c_refresh_unforced_in_wait : cover (waits && waits_q && unforced);
             c_refresh_forced_under_head : cover (waits && spend);
           end

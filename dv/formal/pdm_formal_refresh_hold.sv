@@ -43,77 +43,60 @@ module pdm_formal_refresh_hold #(
   // ===========================================================================
   // Reset, one set-point load, then traffic
   // ===========================================================================
-  reg first_q = 1'b1;
-  reg started_q;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  wire load = !first_q && !started_q;
-
-  always @(*) begin
-    assume (rst_n == !first_q);
-    if (load) begin
-      assume ((cfg_trefi >= TREFI_MIN) && (cfg_trefi <= TREFI_MAX));
-      assume (!fsw_traffic_en);
-    end
-  end
-
   // REF_CFG and the refresh mode are taken in the first cycle and then held
   // by registers
-  reg  [6:0] postpone_q;
-  reg  [6:0] urgent_q;
-  reg        all_bank_q;
-  wire [6:0] cfg_postpone = first_q ? cfg_postpone_in : postpone_q;
-  wire [6:0] cfg_urgent = first_q ? cfg_urgent_in : urgent_q;
-  wire       cfg_ref_all_bank = first_q ? cfg_ref_all_bank_in : all_bank_q;
+  wire       first_q;
+  wire       started_q;
+  wire       load;
+  wire [6:0] cfg_postpone;
+  wire [6:0] cfg_urgent;
+  wire       cfg_ref_all_bank;
 
-  always @(posedge clk) begin
-    postpone_q <= cfg_postpone;
-    urgent_q   <= cfg_urgent;
-    all_bank_q <= cfg_ref_all_bank;
-  end
-
-  always @(*) begin
-    assume (cfg_postpone <= POSTPONE_MAX);
-    if (MODE != 0) begin
-      assume (cfg_ref_all_bank == (MODE == 2));
-    end
-    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
-  end
+  pdm_formal_refresh_setup #(
+      .TREFI_MIN   (TREFI_MIN),
+      .TREFI_MAX   (TREFI_MAX),
+      .POSTPONE_MAX(POSTPONE_MAX),
+      .MODE        (MODE),
+      .HELD        (1)
+  ) u_setup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run_en             (fsw_traffic_en),
+      .cfg_trefi          (cfg_trefi),
+      .cfg_postpone_in    (cfg_postpone_in),
+      .cfg_urgent_in      (cfg_urgent_in),
+      .cfg_ref_all_bank_in(cfg_ref_all_bank_in),
+      .first_q            (first_q),
+      .started_q          (started_q),
+      .load               (load),
+      .cfg_postpone       (cfg_postpone),
+      .cfg_urgent         (cfg_urgent),
+      .cfg_ref_all_bank   (cfg_ref_all_bank)
+  );
 
   // ===========================================================================
   // Command slot
   // ===========================================================================
   // One rank. The scheduler opens rows in banks 0 and 1 only, so at most two
   // held banks wait for their PRE.
-  wire       ref_cmd_valid;
-  wire       ref_cmd_urgent;
+  wire ref_cmd_valid;
+  wire ref_cmd_urgent;
   wire [3:0] ref_cmd;
-  wire       ref_cmd_rank;
+  wire ref_cmd_rank;
   wire [2:0] ref_cmd_bank;
-  wire       ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
-  wire       sched_taken = sched_valid && sched_accept && !ref_accept;
-  wire       acc_valid = ref_accept || sched_taken;
+  wire ref_accept = ref_cmd_valid && (ref_cmd_urgent || !sched_valid);
+  wire sched_taken = sched_valid && sched_accept && !ref_accept;
+  wire acc_valid = ref_accept || sched_taken;
   wire [3:0] acc_cmd = ref_accept ? ref_cmd : sched_cmd;
   wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : sched_bank;
 
   wire [15:0] ref_block;
-  wire [ 1:0] ref_urgent;
-  wire [ 7:0] held = ref_block[7:0];
-  wire        hold;
-  reg  [ 7:0] open_q;
+  wire [1:0] ref_urgent;
+  wire [7:0] held = ref_block[7:0];
+  wire hold;
+  reg [7:0] open_q;
 
-  wire        rank_refresh = ref_accept && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
+  wire rank_refresh = ref_accept && ((ref_cmd == PDM_CMD_REFPB) || (ref_cmd == PDM_CMD_REFAB));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,14 +151,14 @@ module pdm_formal_refresh_hold #(
   wire quiesce_hold = (QUIESCE != 0) && started_q && !fsw_traffic_en;
 
   wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
-  wire [DEBT_W-1:0] debt = u_refresh.g_rank[0].u_rank.debt_q;
+  wire [DEBT_W-1:0] debt = u_unit.u_refresh.g_rank[0].u_rank.debt_q;
 
   // The ACT hold is taken as the compare of the present debt, which
   // refresh_level proves equal to ref_urgent[0] while URGENT is unchanged.
   // The engine's hold flop then drops out of this netlist, which PDR proves
   // far faster.
   wire [DEBT_W-1:0] hold_level = {1'b0, cfg_urgent} + DEBT_ZERO;
-  assign hold = u_refresh.g_rank[0].u_rank.rank_running && !quiesce_hold && (debt > DEBT_ZERO) &&
+  assign hold = u_unit.u_refresh.g_rank[0].u_rank.rank_running && !quiesce_hold && (debt > DEBT_ZERO) &&
       (debt >= hold_level);
 
   always @(*) begin
@@ -220,34 +203,29 @@ module pdm_formal_refresh_hold #(
   // A permit is never up on an open bank, and is up on a closed bank once
   // T_PERMIT cycles have passed since the last command to the bank and the
   // last refresh command of the rank.
-  reg [2:0] quiet_q[0:7];
-
   genvar b;
   generate
     for (b = 0; b < 8; b = b + 1) begin : g_bank
-      wire touched = (acc_valid && (acc_bank == b)) || rank_refresh;
+      wire [2:0] quiet_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          quiet_q[b] <= 3'd0;
-        end else if (touched) begin
-          quiet_q[b] <= 3'd0;
-        end else if (quiet_q[b] != 3'd7) begin
-          quiet_q[b] <= quiet_q[b] + 3'd1;
-        end
-      end
+      pdm_formal_refresh_quiet u_quiet (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .touched((acc_valid && (acc_bank == b)) || rank_refresh),
+          .quiet_q(quiet_q)
+      );
 
       always @(*) begin
         if (open_q[b]) begin
           assume (!tim_refpb_ready[b]);
-        end else if (quiet_q[b] >= T_PERMIT) begin
+        end else if (quiet_q >= T_PERMIT) begin
           assume (tim_refpb_ready[b]);
         end
       end
     end
   endgenerate
 
-  wire rank_quiet = (quiet_q[0] >= T_PERMIT) && (quiet_q[1] >= T_PERMIT);
+  wire rank_quiet = (g_bank[0].quiet_q >= T_PERMIT) && (g_bank[1].quiet_q >= T_PERMIT);
 
   always @(*) begin
     assume (tim_refpb_ready[15:8] == 8'd0);
@@ -262,50 +240,25 @@ module pdm_formal_refresh_hold #(
   // ===========================================================================
   // Unit
   // ===========================================================================
-  wire        ref_pullin_done;
-  wire        ref_seq_accept;
-  wire        ref_quiet;
-  wire        ref_margin_ok;
-  wire [ 3:0] ref_cmd_mrf;
-  wire [ 7:0] ref_cmd_mrv;
-  wire        ref_derate;
-  wire [ 5:0] ref_rank_rate;
-  wire        ref_rate_change;
-  wire [15:0] ref_debt;
-  wire        ref_pending;
-
-  pdm_refresh u_refresh (
+  pdm_formal_refresh_unit u_unit (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
       .fsw_dqt_busy    (1'b0),
-      .fsw_init_busy   (1'b0),
       .dqt_lev_hold    (2'b00),
       .fsw_tim_load    (load),
-      .fsw_pullin_req  (1'b0),
-      .ref_pullin_done (ref_pullin_done),
       .fsw_ref_hold    (quiesce_hold),
-      .fsw_freq_window (1'b0),
-      .fsw_seq_valid   (1'b0),
-      .fsw_seq_cmd     (PDM_CMD_NOP),
-      .fsw_seq_rank    (1'b0),
-      .fsw_seq_mrf     (4'd0),
-      .fsw_seq_mrv     (8'd0),
-      .ref_seq_accept  (ref_seq_accept),
-      .ref_quiet       (ref_quiet),
       .cfg_two_ranks   (1'b0),
       .cfg_ref_en      (1'b1),
       .cfg_mr4_en      (1'b0),
       .cfg_zq_en       (1'b0),
       .cfg_trefi       (cfg_trefi),
       .cfg_ref_all_bank(cfg_ref_all_bank),
-      .cfg_tgt_trefi   (cfg_trefi),
       .cfg_mr4_interval(24'd0),
       .cfg_zq_interval (24'd0),
       .cfg_postpone    (cfg_postpone),
       .cfg_urgent      (cfg_urgent),
       .cfg_cat_margin  (7'd0),
-      .ref_margin_ok   (ref_margin_ok),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (2'b00),
@@ -322,21 +275,15 @@ module pdm_formal_refresh_hold #(
       .dfi_acc_bank    (acc_bank),
       .dfi_ref_accept  (ref_accept),
       .dfi_mrr_valid   (1'b0),
-      .dfi_mrr_value   (8'd0),
+      .ref_margin_ok   (),
       .ref_cmd_valid   (ref_cmd_valid),
       .ref_cmd_urgent  (ref_cmd_urgent),
       .ref_cmd         (ref_cmd),
       .ref_cmd_rank    (ref_cmd_rank),
       .ref_cmd_bank    (ref_cmd_bank),
-      .ref_cmd_mrf     (ref_cmd_mrf),
-      .ref_cmd_mrv     (ref_cmd_mrv),
       .ref_block       (ref_block),
       .ref_urgent      (ref_urgent),
-      .ref_derate      (ref_derate),
-      .ref_rank_rate   (ref_rank_rate),
-      .ref_rate_change (ref_rate_change),
-      .ref_debt        (ref_debt),
-      .ref_pending     (ref_pending)
+      .ref_pending     ()
   );
 
   // ===========================================================================
@@ -366,42 +313,45 @@ module pdm_formal_refresh_hold #(
     end
   end
 
-  // Engine share of a step, as the refresh checker counts it: cycles with
-  // every held bank closed, its permit up and no masking command of the rank
-  // in the cycle or the one before, from the last masking accept on
+  // Engine share of a step, as the refresh checker counts it
   localparam integer HOLD_ENGINE = 3;
 
-  reg       acc_valid_q;
-  reg [2:0] acc_bank_q;
-  reg       acc_wide_q;
-  reg [2:0] engine_q;
+  wire       acc_wide;
+  wire       acc_valid_q;
+  wire [2:0] acc_bank_q;
+  wire       acc_wide_q;
+  wire [2:0] engine_q;
 
-  wire       acc_wide = (acc_cmd != PDM_CMD_RD) && (acc_cmd != PDM_CMD_WR) &&
-      (acc_cmd != PDM_CMD_PRE);
-  wire [7:0] touched = ({7'd0, acc_valid} << acc_bank) | ({7'd0, acc_valid_q} << acc_bank_q);
-  wire [7:0] ready = tim_refpb_ready[7:0] & ~open_q;
-  wire       masked_wide = (acc_valid && acc_wide) || (acc_valid_q && acc_wide_q);
-  wire       masked_any = acc_valid || acc_valid_q;
-  wire       owed = hold && counted && (held != 8'd0) && ((held & ~(ready & ~touched)) == 8'd0) &&
-      ((held == 8'hFF) ? (tim_refab_ready[0] && !masked_any) : !masked_wide);
+  pdm_formal_refresh_last u_last (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .acc_valid  (acc_valid),
+      .acc_cmd    (acc_cmd),
+      .acc_rank   (1'b0),
+      .acc_bank   (acc_bank),
+      .acc_wide   (acc_wide),
+      .acc_valid_q(acc_valid_q),
+      .acc_rank_q (),
+      .acc_bank_q (acc_bank_q),
+      .acc_wide_q (acc_wide_q)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_valid_q <= 1'b0;
-      acc_bank_q  <= 3'd0;
-      acc_wide_q  <= 1'b0;
-      engine_q    <= 3'd0;
-    end else begin
-      acc_valid_q <= acc_valid;
-      acc_bank_q  <= acc_bank;
-      acc_wide_q  <= acc_wide;
-      if (!hold || rank_refresh || (acc_valid && (acc_wide || (held == 8'hFF)))) begin
-        engine_q <= 3'd0;
-      end else if (owed && (engine_q != 3'd7)) begin
-        engine_q <= engine_q + 3'd1;
-      end
-    end
-  end
+  pdm_formal_refresh_engine u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .engine_run  (hold && counted),
+      .engine_clear(!hold || rank_refresh),
+      .acc_now     (acc_valid),
+      .acc_last    (acc_valid_q),
+      .acc_bank    (acc_bank),
+      .acc_bank_q  (acc_bank_q),
+      .acc_wide    (acc_wide),
+      .acc_wide_q  (acc_wide_q),
+      .held        (held),
+      .ready       (tim_refpb_ready[7:0] & ~open_q),
+      .refab_ready (tim_refab_ready[0]),
+      .engine_q    (engine_q)
+  );
 
   // The step runs take the debt limit that the debt run proves. STEP 1 asserts
   // the step and the engine share, 2 the engine share alone and 3 the step

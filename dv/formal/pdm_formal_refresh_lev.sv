@@ -46,53 +46,41 @@ module pdm_formal_refresh_lev #(
   // ===========================================================================
   // Both ranks are in use and traffic stays off, because DQ training stops
   // it. MR4 polling, ZQ calibration, pull-in, the hold-off and frequency
-  // windows are off, and every bank stays closed.
-  reg first_q = 1'b1;
-  reg started_q;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  wire load = !first_q && !started_q;
-
-  always @(*) begin
-    assume (rst_n == !first_q);
-    if (load) begin
-      assume ((cfg_trefi >= TREFI_MIN) && (cfg_trefi <= TREFI_MAX));
-      assume (!fsw_dqt_busy);
-    end
-  end
-
-  // REF_CFG, the training margin and the refresh mode are taken in the first
-  // cycle and then held by registers
-  reg  [6:0] postpone_q;
-  reg  [6:0] urgent_q;
+  // windows are off, and every bank stays closed. REF_CFG, the training
+  // margin and the refresh mode are taken in the first cycle and then held
+  // by registers.
+  wire       first_q;
+  wire       load;
+  wire [6:0] cfg_postpone;
+  wire [6:0] cfg_urgent;
+  wire       cfg_ref_all_bank;
   reg  [6:0] margin_q;
-  reg        all_bank_q;
-  wire [6:0] cfg_postpone = first_q ? cfg_postpone_in : postpone_q;
-  wire [6:0] cfg_urgent = first_q ? cfg_urgent_in : urgent_q;
   wire [6:0] cfg_margin = first_q ? cfg_margin_in : margin_q;
-  wire       cfg_ref_all_bank = first_q ? cfg_ref_all_bank_in : all_bank_q;
+
+  pdm_formal_refresh_setup #(
+      .TREFI_MIN   (TREFI_MIN),
+      .TREFI_MAX   (TREFI_MAX),
+      .POSTPONE_MAX(POSTPONE_MAX),
+      .MODE        (0),
+      .HELD        (1)
+  ) u_setup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run_en             (fsw_dqt_busy),
+      .cfg_trefi          (cfg_trefi),
+      .cfg_postpone_in    (cfg_postpone_in),
+      .cfg_urgent_in      (cfg_urgent_in),
+      .cfg_ref_all_bank_in(cfg_ref_all_bank_in),
+      .first_q            (first_q),
+      .started_q          (),
+      .load               (load),
+      .cfg_postpone       (cfg_postpone),
+      .cfg_urgent         (cfg_urgent),
+      .cfg_ref_all_bank   (cfg_ref_all_bank)
+  );
 
   always @(posedge clk) begin
-    postpone_q <= cfg_postpone;
-    urgent_q   <= cfg_urgent;
-    margin_q   <= cfg_margin;
-    all_bank_q <= cfg_ref_all_bank;
-  end
-
-  always @(*) begin
-    assume (cfg_postpone <= POSTPONE_MAX);
-    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
+    margin_q <= cfg_margin;
   end
 
   // ===========================================================================
@@ -117,58 +105,45 @@ module pdm_formal_refresh_lev #(
   // ===========================================================================
   // Trainer
   // ===========================================================================
-  // A rank is in leveling from the cycle of its entry MRW to the cycle of its
-  // exit MRW, as dqt_lev_hold marks it.
-  reg  [1:0] lev_q;
-  reg  [2:0] acc_hist_q;
-  reg        pending_q;
+  wire [1:0] lev_q;
+  wire       pending_q;
+  wire       dqt_busy_q;
+  wire       lev_entry;
+  wire       lev_exit;
+  wire [1:0] lev_hold;
+  wire [1:0] lev_rank;
   reg        margin_ok_q;
-  reg        dqt_busy_q;
-  wire       dqt_mrw = dqt_taken && !dqt_mpc;
-  wire       lev_entry = dqt_mrw && dqt_enter;
-  wire       lev_exit = dqt_mrw && !dqt_enter && lev_q[dqt_rank];
-  wire [1:0] lev_hold = lev_q | ({1'b0, lev_entry} << dqt_rank);
-  wire [1:0] lev_rank = lev_hold & {2{fsw_dqt_busy}};
+
+  pdm_formal_refresh_trainer u_trainer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fsw_dqt_busy(fsw_dqt_busy),
+      .dqt_valid   (dqt_valid),
+      .dqt_mpc     (dqt_mpc),
+      .dqt_rank    (dqt_rank),
+      .dqt_enter   (dqt_enter),
+      .acc_valid   (acc_valid),
+      .ref_pending (ref_pending),
+      .lev_q       (lev_q),
+      .pending_q   (pending_q),
+      .dqt_busy_q  (dqt_busy_q),
+      .lev_entry   (lev_entry),
+      .lev_exit    (lev_exit),
+      .lev_hold    (lev_hold),
+      .lev_rank    (lev_rank)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lev_q       <= 2'b00;
-      acc_hist_q  <= 3'd0;
-      pending_q   <= 1'b0;
       margin_ok_q <= 1'b0;
-      dqt_busy_q  <= 1'b0;
     end else begin
-      if (lev_entry) begin
-        lev_q[dqt_rank] <= 1'b1;
-      end else if (lev_exit) begin
-        lev_q[dqt_rank] <= 1'b0;
-      end
-      acc_hist_q  <= {acc_hist_q[1:0], acc_valid};
-      pending_q   <= ref_pending;
       margin_ok_q <= ref_margin_ok;
-      dqt_busy_q  <= fsw_dqt_busy;
     end
   end
 
   always @(*) begin
-    // "The trainer's commands take the direct sequencer path of pdm_dfi while
-    // fsw_dqt_run is high."
-    if (!fsw_dqt_busy) begin
-      assume (!dqt_valid);
-    end
-
-    // "The trainer keeps every bank closed and issues a command only when its
-    // permit is up and no command was accepted on the channel in the three
-    // cycles before." A command leaves one cycle after its decision.
-    if (dqt_valid) begin
-      assume (acc_hist_q == 3'd0);
-    end
-
-    // "It issues no command while ref_pending is high, except the MRW that
-    // leaves leveling in a cycle in which ref_margin_ok is low."
-    if (dqt_valid && !lev_exit) begin
-      assume (!pending_q);
-    end
+    // The exit MRW may leave with refresh pending only while the margin is
+    // out
     if (lev_exit) begin
       assume (!pending_q || !margin_ok_q);
     end
@@ -177,12 +152,6 @@ module pdm_formal_refresh_lev #(
     // ref_margin_ok is high." The entry starts the first tap of a session.
     if (lev_entry) begin
       assume (margin_ok_q);
-    end
-
-    // "While a rank is in leveling, the device accepts no command to it except
-    // the MRW that leaves leveling." One rank is trained at a time.
-    if (dqt_valid && (lev_q != 2'b00)) begin
-      assume (dqt_mrw && !dqt_enter && lev_q[dqt_rank]);
     end
 
     // "When a training ends, refresh is paid down and quiesced as in step 2
@@ -201,23 +170,20 @@ module pdm_formal_refresh_lev #(
   // are up once T_PERMIT cycles have passed since its last command. Counted
   // per rank rather than per bank, a permit may rise later than the device
   // allows, never earlier.
-  reg [2:0] quiet_q[0:1];
-
   genvar q;
   generate
     for (q = 0; q < 2; q = q + 1) begin : g_permit
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          quiet_q[q] <= 3'd0;
-        end else if (acc_valid && (acc_rank == q)) begin
-          quiet_q[q] <= 3'd0;
-        end else if (quiet_q[q] != 3'd7) begin
-          quiet_q[q] <= quiet_q[q] + 3'd1;
-        end
-      end
+      wire [2:0] quiet_q;
+
+      pdm_formal_refresh_quiet u_quiet (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .touched(acc_valid && (acc_rank == q)),
+          .quiet_q(quiet_q)
+      );
 
       always @(*) begin
-        if (quiet_q[q] >= T_PERMIT) begin
+        if (quiet_q >= T_PERMIT) begin
           assume ((tim_refpb_ready[8*q+:8] == 8'hFF) && tim_refab_ready[q]);
         end
       end
@@ -227,50 +193,28 @@ module pdm_formal_refresh_lev #(
   // ===========================================================================
   // Unit
   // ===========================================================================
-  wire        ref_pullin_done;
-  wire        ref_seq_accept;
-  wire        ref_quiet;
-  wire [ 3:0] ref_cmd_mrf;
-  wire [ 7:0] ref_cmd_mrv;
   wire [15:0] ref_block;
   wire [ 1:0] ref_urgent;
-  wire        ref_derate;
-  wire [ 5:0] ref_rank_rate;
-  wire        ref_rate_change;
-  wire [15:0] ref_debt;
 
-  pdm_refresh u_refresh (
+  pdm_formal_refresh_unit u_unit (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (1'b0),
       .fsw_dqt_busy    (fsw_dqt_busy),
-      .fsw_init_busy   (1'b0),
       .dqt_lev_hold    (lev_hold),
       .fsw_tim_load    (load),
-      .fsw_pullin_req  (1'b0),
-      .ref_pullin_done (ref_pullin_done),
       .fsw_ref_hold    (1'b0),
-      .fsw_freq_window (1'b0),
-      .fsw_seq_valid   (1'b0),
-      .fsw_seq_cmd     (PDM_CMD_NOP),
-      .fsw_seq_rank    (1'b0),
-      .fsw_seq_mrf     (4'd0),
-      .fsw_seq_mrv     (8'd0),
-      .ref_seq_accept  (ref_seq_accept),
-      .ref_quiet       (ref_quiet),
       .cfg_two_ranks   (1'b1),
       .cfg_ref_en      (1'b1),
       .cfg_mr4_en      (1'b0),
       .cfg_zq_en       (1'b0),
       .cfg_trefi       (cfg_trefi),
       .cfg_ref_all_bank(cfg_ref_all_bank),
-      .cfg_tgt_trefi   (cfg_trefi),
       .cfg_mr4_interval(24'd0),
       .cfg_zq_interval (24'd0),
       .cfg_postpone    (cfg_postpone),
       .cfg_urgent      (cfg_urgent),
       .cfg_cat_margin  (cfg_margin),
-      .ref_margin_ok   (ref_margin_ok),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (2'b00),
@@ -287,20 +231,14 @@ module pdm_formal_refresh_lev #(
       .dfi_acc_bank    (acc_bank),
       .dfi_ref_accept  (ref_accept),
       .dfi_mrr_valid   (1'b0),
-      .dfi_mrr_value   (8'd0),
+      .ref_margin_ok   (ref_margin_ok),
       .ref_cmd_valid   (ref_cmd_valid),
       .ref_cmd_urgent  (ref_cmd_urgent),
       .ref_cmd         (ref_cmd),
       .ref_cmd_rank    (ref_cmd_rank),
       .ref_cmd_bank    (ref_cmd_bank),
-      .ref_cmd_mrf     (ref_cmd_mrf),
-      .ref_cmd_mrv     (ref_cmd_mrv),
       .ref_block       (ref_block),
       .ref_urgent      (ref_urgent),
-      .ref_derate      (ref_derate),
-      .ref_rank_rate   (ref_rank_rate),
-      .ref_rate_change (ref_rate_change),
-      .ref_debt        (ref_debt),
       .ref_pending     (ref_pending)
   );
 
@@ -322,64 +260,70 @@ module pdm_formal_refresh_lev #(
   wire [DEBT_W-1:0] postpone_level = {1'b0, cfg_postpone} + DEBT_ZERO;
   wire [DEBT_W-1:0] debt[0:1];
 
-  assign debt[0] = u_refresh.g_rank[0].u_rank.debt_q;
-  assign debt[1] = u_refresh.g_rank[1].u_rank.debt_q;
+  assign debt[0] = u_unit.u_refresh.g_rank[0].u_rank.debt_q;
+  assign debt[1] = u_unit.u_refresh.g_rank[1].u_rank.debt_q;
 
-  wire [1:0] tick = {u_refresh.g_rank[1].u_rank.tick, u_refresh.g_rank[0].u_rank.tick};
+  wire [1:0] tick = {
+    u_unit.u_refresh.g_rank[1].u_rank.tick, u_unit.u_refresh.g_rank[0].u_rank.tick
+  };
 
-  // The engine share counts as the refresh checker does. Refresh has run
-  // for two cycles, and a rank in leveling owes nothing.
+  // Refresh has run for two cycles, and a rank in leveling owes nothing
   reg [1:0] run_q;
-  reg acc_valid_q;
-  reg acc_rank_q;
-  reg [2:0] acc_bank_q;
-  reg acc_wide_q;
   wire running = fsw_dqt_busy && (&run_q);
-  wire acc_wide = (acc_cmd != PDM_CMD_RD) && (acc_cmd != PDM_CMD_WR) && (acc_cmd != PDM_CMD_PRE);
+  wire acc_wide;
+  wire acc_valid_q;
+  wire acc_rank_q;
+  wire [2:0] acc_bank_q;
+  wire acc_wide_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q       <= 2'b00;
-      acc_valid_q <= 1'b0;
-      acc_rank_q  <= 1'b0;
-      acc_bank_q  <= 3'd0;
-      acc_wide_q  <= 1'b0;
+      run_q <= 2'b00;
     end else begin
-      run_q       <= {run_q[0], fsw_dqt_busy};
-      acc_valid_q <= acc_valid;
-      acc_rank_q  <= acc_rank;
-      acc_bank_q  <= acc_bank;
-      acc_wide_q  <= acc_wide;
+      run_q <= {run_q[0], fsw_dqt_busy};
     end
   end
+
+  pdm_formal_refresh_last u_last (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .acc_valid  (acc_valid),
+      .acc_cmd    (acc_cmd),
+      .acc_rank   (acc_rank),
+      .acc_bank   (acc_bank),
+      .acc_wide   (acc_wide),
+      .acc_valid_q(acc_valid_q),
+      .acc_rank_q (acc_rank_q),
+      .acc_bank_q (acc_bank_q),
+      .acc_wide_q (acc_wide_q)
+  );
 
   genvar r;
   generate
     for (r = 0; r < 2; r = r + 1) begin : g_rank
       wire [7:0] held = ref_block[8*r+:8];
-      wire [7:0] ready = tim_refpb_ready[8*r+:8];
       wire acc_now = acc_valid && (acc_rank == r);
       wire acc_last = acc_valid_q && (acc_rank_q == r);
-      wire [7:0] touched = ({7'd0, acc_now} << acc_bank) | ({7'd0, acc_last} << acc_bank_q);
-      wire masked_wide = (acc_now && acc_wide) || (acc_last && acc_wide_q);
-      wire masked_any = acc_now || acc_last;
       wire exempt = (EXEMPT != 0) && lev_rank[r];
-      wire owed = ref_urgent[r] && running && !exempt && (held != 8'd0) &&
-          ((held & ~(ready & ~touched)) == 8'd0) &&
-          ((held == 8'hFF) ? (tim_refab_ready[r] && !masked_any) : !masked_wide);
-      wire restarted = acc_now && (acc_wide || (held == 8'hFF));
       wire refreshed = acc_now && ((acc_cmd == PDM_CMD_REFPB) || (acc_cmd == PDM_CMD_REFAB));
-      reg [2:0] engine_q;
+      wire [2:0] engine_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          engine_q <= 3'd0;
-        end else if (!ref_urgent[r] || refreshed || restarted) begin
-          engine_q <= 3'd0;
-        end else if (owed && (engine_q != 3'd7)) begin
-          engine_q <= engine_q + 3'd1;
-        end
-      end
+      pdm_formal_refresh_engine u_engine (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .engine_run  (ref_urgent[r] && running && !exempt),
+          .engine_clear(!ref_urgent[r] || refreshed),
+          .acc_now     (acc_now),
+          .acc_last    (acc_last),
+          .acc_bank    (acc_bank),
+          .acc_bank_q  (acc_bank_q),
+          .acc_wide    (acc_wide),
+          .acc_wide_q  (acc_wide_q),
+          .held        (held),
+          .ready       (tim_refpb_ready[8*r+:8]),
+          .refab_ready (tim_refab_ready[r]),
+          .engine_q    (engine_q)
+      );
 
       // "From its start, a tap, its exit MRW and the cycles until the rank's
       // first refresh can reach the command port must end within POSTPONE."

@@ -15,9 +15,9 @@ module pdm_formal_refresh_maint #(
     input wire        fsw_ref_hold,
     input wire        fsw_dqt_busy_in,
     input wire [15:0] cfg_trefi,
-    input wire [ 6:0] cfg_postpone,
-    input wire [ 6:0] cfg_urgent,
-    input wire        cfg_ref_all_bank,
+    input wire [ 6:0] cfg_postpone_in,
+    input wire [ 6:0] cfg_urgent_in,
+    input wire        cfg_ref_all_bank_in,
     input wire        cfg_ref_en,
     input wire [23:0] cfg_mr4_interval,
     input wire [23:0] cfg_zq_interval,
@@ -55,66 +55,55 @@ module pdm_formal_refresh_maint #(
   // cycles, and refresh runs or not. Pull-in, the sequencer port and
   // frequency windows are off. The refresh hold-off, traffic stops and MRR
   // responses are free, and with LEV so are DQ training and its leveling.
-  reg first_q = 1'b1;
-  reg started_q;
+  // REF_CFG, the intervals and the refresh mode are static.
+  wire        first_q;
+  wire        load;
+  wire [ 6:0] cfg_postpone;
+  wire [ 6:0] cfg_urgent;
+  wire        cfg_ref_all_bank;
+  reg         ref_en_q;
+  reg  [23:0] mr4_interval_q;
+  reg  [23:0] zq_interval_q;
+
+  pdm_formal_refresh_setup #(
+      .TREFI_MIN   (2),
+      .TREFI_MAX   (TREFI_MAX),
+      .POSTPONE_MAX(POSTPONE_MAX),
+      .MODE        (0),
+      .HELD        (0)
+  ) u_setup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run_en             (fsw_traffic_en),
+      .cfg_trefi          (cfg_trefi),
+      .cfg_postpone_in    (cfg_postpone_in),
+      .cfg_urgent_in      (cfg_urgent_in),
+      .cfg_ref_all_bank_in(cfg_ref_all_bank_in),
+      .first_q            (first_q),
+      .started_q          (),
+      .load               (load),
+      .cfg_postpone       (cfg_postpone),
+      .cfg_urgent         (cfg_urgent),
+      .cfg_ref_all_bank   (cfg_ref_all_bank)
+  );
 
   always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  wire load = !first_q && !started_q;
-
-  always @(*) begin
-    assume (rst_n == !first_q);
-    if (load) begin
-      assume ((cfg_trefi >= 16'd2) && (cfg_trefi <= TREFI_MAX));
-      assume (!fsw_traffic_en);
-    end
-  end
-
-  // REF_CFG and the refresh mode are static, and URGENT at least eight
-  // below POSTPONE
-  reg [ 6:0] postpone_q;
-  reg [ 6:0] urgent_q;
-  reg        all_bank_q;
-  reg        ref_en_q;
-  reg [23:0] mr4_interval_q;
-  reg [23:0] zq_interval_q;
-
-  always @(posedge clk) begin
-    postpone_q     <= cfg_postpone;
-    urgent_q       <= cfg_urgent;
-    all_bank_q     <= cfg_ref_all_bank;
     ref_en_q       <= cfg_ref_en;
     mr4_interval_q <= cfg_mr4_interval;
     zq_interval_q  <= cfg_zq_interval;
   end
 
   always @(*) begin
-    assume (cfg_postpone <= POSTPONE_MAX);
     assume ((cfg_mr4_interval <= INTERVAL_MAX) && (cfg_zq_interval <= INTERVAL_MAX));
-    assume ({1'b0, cfg_urgent} + 8'd8 <= {1'b0, cfg_postpone});
     if (!first_q) begin
-      assume ((cfg_postpone == postpone_q) && (cfg_urgent == urgent_q) &&
-              (cfg_ref_all_bank == all_bank_q) && (cfg_ref_en == ref_en_q) &&
-              (cfg_mr4_interval == mr4_interval_q) && (cfg_zq_interval == zq_interval_q));
+      assume ((cfg_ref_en == ref_en_q) && (cfg_mr4_interval == mr4_interval_q) &&
+              (cfg_zq_interval == zq_interval_q));
     end
   end
 
   // ===========================================================================
   // Command slot
   // ===========================================================================
-  // The scheduler's commands are ACT, RD, WR and PRE. The arbiter of the PHY
-  // port takes an urgent refresh command ahead of the scheduler and any other
-  // one only into a free slot.
   wire       ref_cmd_valid;
   wire       ref_cmd_urgent;
   wire [3:0] ref_cmd;
@@ -122,54 +111,68 @@ module pdm_formal_refresh_maint #(
   wire [2:0] ref_cmd_bank;
   wire       fsw_dqt_busy = (LEV != 0) && fsw_dqt_busy_in;
   wire       dqt_valid = (LEV != 0) && dqt_valid_in;
-  wire [3:0] dqt_cmd = dqt_mpc ? PDM_CMD_MPC : PDM_CMD_MRW;
-  wire       ref_accept = ref_cmd_valid && !dqt_valid && (ref_cmd_urgent || !sched_valid);
-  wire       acc_valid = ref_accept || dqt_valid || (sched_valid && sched_accept);
-  wire [3:0] acc_cmd = ref_accept ? ref_cmd : dqt_valid ? dqt_cmd : sched_cmd;
-  wire       acc_rank = ref_accept ? ref_cmd_rank : dqt_valid ? dqt_rank : sched_rank;
-  wire [2:0] acc_bank = ref_accept ? ref_cmd_bank : dqt_valid ? 3'd0 : sched_bank;
+  wire       ref_accept;
+  wire       acc_valid;
+  wire [3:0] acc_cmd;
+  wire       acc_rank;
+  wire [2:0] acc_bank;
 
-  always @(*) begin
-    assume ((sched_cmd == PDM_CMD_ACT) || (sched_cmd == PDM_CMD_RD) || (sched_cmd == PDM_CMD_WR) ||
-            (sched_cmd == PDM_CMD_PRE));
-    if (ref_accept || dqt_valid) begin
-      assume (!sched_accept);
-    end
-  end
+  pdm_formal_refresh_slot u_slot (
+      .ref_cmd_valid (ref_cmd_valid),
+      .ref_cmd_urgent(ref_cmd_urgent),
+      .ref_cmd       (ref_cmd),
+      .ref_cmd_rank  (ref_cmd_rank),
+      .ref_cmd_bank  (ref_cmd_bank),
+      .sched_valid   (sched_valid),
+      .sched_cmd     (sched_cmd),
+      .sched_rank    (sched_rank),
+      .sched_bank    (sched_bank),
+      .sched_accept  (sched_accept),
+      .dqt_valid     (dqt_valid),
+      .dqt_mpc       (dqt_mpc),
+      .dqt_rank      (dqt_rank),
+      .ref_accept    (ref_accept),
+      .acc_valid     (acc_valid),
+      .acc_cmd       (acc_cmd),
+      .acc_rank      (acc_rank),
+      .acc_bank      (acc_bank)
+  );
 
   // ===========================================================================
   // Trainer
   // ===========================================================================
-  // A rank is in leveling from the cycle of its entry MRW to the cycle of its
-  // exit MRW, as dqt_lev_hold marks it.
   wire       ref_pending;
-  reg  [1:0] lev_q;
-  reg  [2:0] acc_hist_q;
-  reg        pending_q;
-  reg        dqt_busy_q;
+  wire [1:0] lev_q;
+  wire       dqt_busy_q;
+  wire       lev_entry;
+  wire       lev_exit;
+  wire [1:0] lev_hold;
+  wire [1:0] lev_rank;
   reg        ref_hold_q;
-  wire       dqt_mrw = dqt_valid && !dqt_mpc;
-  wire       lev_entry = dqt_mrw && dqt_enter;
-  wire       lev_exit = dqt_mrw && !dqt_enter && lev_q[dqt_rank];
-  wire [1:0] lev_hold = lev_q | ({1'b0, lev_entry} << dqt_rank);
-  wire [1:0] lev_rank = lev_hold & {2{fsw_dqt_busy}};
+
+  pdm_formal_refresh_trainer u_trainer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fsw_dqt_busy(fsw_dqt_busy),
+      .dqt_valid   (dqt_valid),
+      .dqt_mpc     (dqt_mpc),
+      .dqt_rank    (dqt_rank),
+      .dqt_enter   (dqt_enter),
+      .acc_valid   (acc_valid),
+      .ref_pending (ref_pending),
+      .lev_q       (lev_q),
+      .pending_q   (),
+      .dqt_busy_q  (dqt_busy_q),
+      .lev_entry   (lev_entry),
+      .lev_exit    (lev_exit),
+      .lev_hold    (lev_hold),
+      .lev_rank    (lev_rank)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lev_q      <= 2'b00;
-      acc_hist_q <= 3'd0;
-      pending_q  <= 1'b0;
-      dqt_busy_q <= 1'b0;
       ref_hold_q <= 1'b0;
     end else begin
-      if (lev_entry) begin
-        lev_q[dqt_rank] <= 1'b1;
-      end else if (lev_exit) begin
-        lev_q[dqt_rank] <= 1'b0;
-      end
-      acc_hist_q <= {acc_hist_q[1:0], acc_valid};
-      pending_q  <= ref_pending;
-      dqt_busy_q <= fsw_dqt_busy;
       ref_hold_q <= fsw_ref_hold;
     end
   end
@@ -187,35 +190,9 @@ module pdm_formal_refresh_maint #(
       assume (fsw_ref_hold && ref_hold_q);
     end
 
-    // "The trainer's commands take the direct sequencer path of pdm_dfi while
-    // fsw_dqt_run is high."
-    if (!fsw_dqt_busy) begin
-      assume (!dqt_valid);
-    end
-
-    // "The trainer keeps every bank closed and issues a command only when its
-    // permit is up and no command was accepted on the channel in the three
-    // cycles before." A command leaves one cycle after its decision.
-    if (dqt_valid) begin
-      assume (acc_hist_q == 3'd0);
-    end
-
-    // "It issues no command while ref_pending is high, except the MRW that
-    // leaves leveling in a cycle in which ref_margin_ok is low." The margin
-    // is left free.
-    if (dqt_valid && !lev_exit) begin
-      assume (!pending_q);
-    end
-
-    // "While a rank is in leveling, the device accepts no command to it except
-    // the MRW that leaves leveling." One rank is trained at a time.
-    if (dqt_valid && (lev_q != 2'b00)) begin
-      assume (dqt_mrw && !dqt_enter && lev_q[dqt_rank]);
-    end
-
     // "The hold counts only while fsw_dqt_busy is high, because an
     // initialization that cuts a training ends leveling by the DRAM reset."
-    // No initialization runs here.
+    // No initialization runs here, and the margin is left free.
     if (!first_q && (lev_q != 2'b00)) begin
       assume (fsw_dqt_busy);
     end
@@ -224,51 +201,25 @@ module pdm_formal_refresh_maint #(
   // ===========================================================================
   // Unit
   // ===========================================================================
-  wire        ref_pullin_done;
-  wire        ref_seq_accept;
-  wire        ref_quiet;
-  wire        ref_margin_ok;
-  wire [ 3:0] ref_cmd_mrf;
-  wire [ 7:0] ref_cmd_mrv;
-  wire [15:0] ref_block;
-  wire [ 1:0] ref_urgent;
-  wire        ref_derate;
-  wire [ 5:0] ref_rank_rate;
-  wire        ref_rate_change;
-  wire [15:0] ref_debt;
-
-  pdm_refresh u_refresh (
+  pdm_formal_refresh_unit u_unit (
       .clk             (clk),
       .rst_n           (rst_n),
       .fsw_traffic_en  (fsw_traffic_en),
       .fsw_dqt_busy    (fsw_dqt_busy),
-      .fsw_init_busy   (1'b0),
       .dqt_lev_hold    (lev_hold),
       .fsw_tim_load    (load),
-      .fsw_pullin_req  (1'b0),
-      .ref_pullin_done (ref_pullin_done),
       .fsw_ref_hold    (fsw_ref_hold),
-      .fsw_freq_window (1'b0),
-      .fsw_seq_valid   (1'b0),
-      .fsw_seq_cmd     (PDM_CMD_NOP),
-      .fsw_seq_rank    (1'b0),
-      .fsw_seq_mrf     (4'd0),
-      .fsw_seq_mrv     (8'd0),
-      .ref_seq_accept  (ref_seq_accept),
-      .ref_quiet       (ref_quiet),
       .cfg_two_ranks   (1'b1),
       .cfg_ref_en      (cfg_ref_en),
       .cfg_mr4_en      (1'b1),
       .cfg_zq_en       (1'b1),
       .cfg_trefi       (cfg_trefi),
       .cfg_ref_all_bank(cfg_ref_all_bank),
-      .cfg_tgt_trefi   (cfg_trefi),
       .cfg_mr4_interval(cfg_mr4_interval),
       .cfg_zq_interval (cfg_zq_interval),
       .cfg_postpone    (cfg_postpone),
       .cfg_urgent      (cfg_urgent),
       .cfg_cat_margin  (7'd0),
-      .ref_margin_ok   (ref_margin_ok),
       .tim_refpb_ready (tim_refpb_ready),
       .tim_refab_ready (tim_refab_ready),
       .tim_prea_ready  (tim_prea_ready),
@@ -285,20 +236,14 @@ module pdm_formal_refresh_maint #(
       .dfi_acc_bank    (acc_bank),
       .dfi_ref_accept  (ref_accept),
       .dfi_mrr_valid   (dfi_mrr_valid),
-      .dfi_mrr_value   (8'd0),
+      .ref_margin_ok   (),
       .ref_cmd_valid   (ref_cmd_valid),
       .ref_cmd_urgent  (ref_cmd_urgent),
       .ref_cmd         (ref_cmd),
       .ref_cmd_rank    (ref_cmd_rank),
       .ref_cmd_bank    (ref_cmd_bank),
-      .ref_cmd_mrf     (ref_cmd_mrf),
-      .ref_cmd_mrv     (ref_cmd_mrv),
-      .ref_block       (ref_block),
-      .ref_urgent      (ref_urgent),
-      .ref_derate      (ref_derate),
-      .ref_rank_rate   (ref_rank_rate),
-      .ref_rate_change (ref_rate_change),
-      .ref_debt        (ref_debt),
+      .ref_block       (),
+      .ref_urgent      (),
       .ref_pending     (ref_pending)
   );
 
@@ -363,8 +308,8 @@ module pdm_formal_refresh_maint #(
   // since its last ZQSTART, and its ZQLATCH a ZQSTART since its last ZQLATCH.
   // So a rank has at most one MRR in MR4_INTERVAL cycles and one ZQ pair in
   // ZQ_INTERVAL cycles, plus the one already due.
-  wire       mr4_due = u_refresh.u_maint.mr4_due;
-  wire [1:0] zq_due = u_refresh.u_maint.zq_due;
+  wire       mr4_due = u_unit.u_refresh.u_maint.mr4_due;
+  wire [1:0] zq_due = u_unit.u_refresh.u_maint.zq_due;
 
   genvar r;
   generate

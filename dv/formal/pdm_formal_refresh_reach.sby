@@ -6,7 +6,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -I rtl/include -G COVERS=1 --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh.sv
+read_slang -I rtl/include -G COVERS=1 --top pdm_formal_refresh rtl/pdm_refresh_rank.v rtl/pdm_refresh_maint.v rtl/pdm_refresh.v pdm_formal_refresh_setup.sv pdm_formal_refresh_slot.sv pdm_formal_refresh_unit.sv pdm_formal_refresh.sv
 prep -top pdm_formal_refresh
 flatten
 techmap t:$shiftx
@@ -14,4 +14,7 @@ setundef -anyseq
 
 [files]
 rtl rtl
+pdm_formal_refresh_setup.sv dv/formal/pdm_formal_refresh_setup.sv
+pdm_formal_refresh_slot.sv dv/formal/pdm_formal_refresh_slot.sv
+pdm_formal_refresh_unit.sv dv/formal/pdm_formal_refresh_unit.sv
 pdm_formal_refresh.sv dv/formal/pdm_formal_refresh.sv
