@@ -2185,66 +2185,81 @@ not named there are free in every cycle.
                        that every read spans two lines.
    ==================  ==========================================================
 
-Every proof except the port order and port data runs (``port_order`` and
-``port_data_bmc``) is unbounded, by k-induction, or for the refresh proof by
-``abc pdr``. The induction step assumes ``k`` consecutive states that meet every assertion, which covers the pick and
-admission pipeline registers, at most two cycles deep. The longer-lived state
+Every proof is unbounded, by k-induction or by ``abc pdr``, except the port
+order and port data runs, the per-bank ACT hold step, the debt run across
+quiesces and the three runs beside write leveling, which are bounded runs from
+reset. The induction step assumes ``k`` consecutive states that meet every
+assertion, which covers the pick and admission pipeline registers, at most
+two cycles deep. The longer-lived state
 (entry fields and phases, pool counts, merge line flags, the write count, the
 age order, FIFO pointers and stored records) is tied to the shadow by
 strengthening assertions, which are part of the proof. The cover runs are
 bounded, and each depth is at or past the step in which the last cover of
 its harness is reached.
 
-Results
--------
+List of proofs
+--------------
 
-The results of ``make formal`` at commit 4ee0ad9 are listed in the
-following table. The times are wall-clock times with two proofs in parallel
-(``FORMAL_JOBS`` 2) on a shared machine, where the whole target took about
-18 minutes. The two timing rows are those of the timing harness with the MPC
-permit contract, which was run again by itself
-(``dv/formal/run.py --jobs 2 timing timing_reach``), and their times are
-those that SymbiYosys reported. The unbounded depth of the refresh proof is
-shown as ``pdr``, because PDR has no induction depth.
+The proofs that ``make formal`` runs are listed in the following table under
+the names that ``dv/formal/run.py`` takes. The depth and engine are those of
+each proof's SymbiYosys file, and an unbounded PDR proof is shown as ``pdr``,
+because PDR has no induction depth. The results and run times of each landing
+are given in the README.
 
-.. table:: Formal results
+.. table:: Formal proofs
 
-   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
-   Property                                                                                                Unit               Size                                                                                                               Depth               Engine           Result  Time   Make target
-   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
-   scheduler entries neither lost nor duplicated                                                           ``pdm_sched``      10 entries (2 host, 8 channel)                                                                                     unbounded (k 5)     smtbmc bitwuzla  pass    122 s  make formal
-   scheduler harness reaches reuse and every release                                                       ``pdm_sched``      10 entries (2 host, 8 channel)                                                                                     cover, 12 cycles    smtbmc yices     pass    84 s   make formal
-   scheduler entries urgent within SCHED_STARVE in age order, blockers older                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 5)     smtbmc yices     pass    20 s   make formal
-   starvation harness reaches an urgent head and a long wait                                               ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     cover, 30 cycles    smtbmc yices     pass    72 s   make formal
-   scheduler head as described, keeps bank and direction, wins its pick, gives way                         ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 5)     smtbmc yices     pass    24 s   make formal
-   scheduler head's command accepted within 12 counted cycles of its permit                                ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     unbounded (k 11)    smtbmc yices     pass    81 s   make formal
-   head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule                      ``pdm_sched``      4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3                                     cover, 20 cycles    smtbmc yices     pass    41 s   make formal
-   timing permits rise within their longest rule, never before the shortest, fall only at a command        ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits  unbounded (k 10)    smtbmc yices     pass    61 s   make formal
-   timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits  cover, 14 cycles    smtbmc yices     pass    67 s   make formal
-   forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             unbounded (pdr)     abc pdr          pass    155 s  make formal
-   refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             cover, 24 cycles    smtbmc yices     pass    14 s   make formal
-   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    83 s   make formal
-   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                                               cover, 12 cycles    smtbmc yices     pass    10 s   make formal
-   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    5 s    make formal
-   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
-   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    4 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
-   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              unbounded (k 4)     smtbmc yices     pass    6 s    make formal
-   ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two                ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              cover, 16 cycles    smtbmc yices     pass    4 s    make formal
-   scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         unbounded (k 1)     smtbmc yices     pass    65 s   make formal
-   withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         cover, 8 cycles     smtbmc yices     pass    95 s   make formal
-   read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                                            unbounded (k 3)     smtbmc yices     pass    24 s   make formal
-   read tracking harness reaches a full and a wrapped FIFO                                                 ``pdm_dfi_rdret``  16 records (full depth)                                                                                            cover, 24 cycles    smtbmc yices     pass    13 s   make formal
-   write delay of a rank holds while its write data is in flight                                           ``pdm_dfi_lane``   2 ranks, WL up to 255 (full size)                                                                                  unbounded (k 4)     smtbmc yices     pass    2 s    make formal
-   lane harness reaches a done after a burst, a waiting window, training                                   ``pdm_dfi_lane``   2 ranks, WL up to 255 (full size)                                                                                  cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   port read bursts of one ID leave R in AR order, whole, with own data                                    ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          bounded, 12 cycles  abc bmc3         pass    136 s  make formal
-   port read harness reaches a data pair, channel reorder and overtaking                                   ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    223 s  make formal
-   port reads of one ID start and leave R in AR order, each whole                                          ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          unbounded (k 3)     smtbmc yices     pass    35 s   make formal
-   port start harness reaches a ready read held behind its ID                                              ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    147 s  make formal
-   port R beats carry the marks and beat of the burst they were issued for                                 ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          bounded, 13 cycles  abc bmc3         pass    149 s  make formal
-   port data harness reaches a marked beat of a later line on R                                            ``pdm_port_rd``    2 IDs, 32 ROB slots, 8 bursts (full size)                                                                          cover, 20 cycles    smtbmc yices     pass    138 s  make formal
-   ======================================================================================================  =================  =================================================================================================================  ==================  ===============  ======  =====  ===========
+   ===========================  ===================================================================================================================================================================  ====================  =========================================================================================================================================================================================  ===================  ===============
+   Proof                        Property                                                                                                                                                             Unit                  Size                                                                                                                                                                                       Depth                Engine
+   ===========================  ===================================================================================================================================================================  ====================  =========================================================================================================================================================================================  ===================  ===============
+   ``sched_noloss``             scheduler entries neither lost nor duplicated, no WR to a held rank                                                                                                  ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      unbounded (k 5)      smtbmc bitwuzla
+   ``sched_reach``              scheduler harness reaches reuse, every release and a WR withdrawn by its hold                                                                                        ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      cover, 12 cycles     smtbmc yices
+   ``sched_starve``             scheduler entries urgent within SCHED_STARVE in age order, blockers older                                                                                            ``pdm_sched``         4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank                                                                                      unbounded (k 5)      smtbmc yices
+   ``sched_starve_reach``       starvation harness reaches an urgent head and a long wait                                                                                                            ``pdm_sched``         4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank                                                                                      cover, 30 cycles     smtbmc yices
+   ``sched_head``               scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask                               ``pdm_sched``         4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank                                                                                      unbounded (k 5)      smtbmc yices
+   ``sched_head_step``          scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held                                                           ``pdm_sched``         4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank                                                                                      unbounded (k 11)     smtbmc yices
+   ``sched_head_reach``         head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted                                                 ``pdm_sched``         4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank                                                                                      cover, 20 cycles     smtbmc yices
+   ``timing``                   timing permits rise within their longest rule, never before the shortest, fall only at a command                                                                     ``pdm_timing``        spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits                                                                          unbounded (k 10)     smtbmc yices
+   ``timing_reach``             timing harness reaches a rise at the longest and a derated rule, and falls                                                                                           ``pdm_timing``        spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits                                                                          cover, 14 cycles     smtbmc yices
+   ``refresh``                  forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head                                                               ``pdm_refresh``       TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                                                                                                     unbounded (pdr)      abc pdr -l
+   ``refresh_reach``            refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                                                                                      ``pdm_refresh``       TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                                                                                                     cover, 24 cycles     smtbmc yices
+   ``refresh_level``            ACT hold from its flop equals the URGENT compare of the present debt while URGENT is unchanged                                                                       ``pdm_refresh_rank``  one rank, every input free                                                                                                                                                                 unbounded (k 2)      smtbmc yices
+   ``refresh_level_reach``      hold level harness reaches a hold and a hold that lags a URGENT change                                                                                               ``pdm_refresh_rank``  one rank, every input free                                                                                                                                                                 cover, 24 cycles     smtbmc yices
+   ``refresh_debt``             refresh debt of a rank within POSTPONE while traffic runs                                                                                                            ``pdm_refresh``       TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce                                             unbounded (pdr)      abc pdr -l
+   ``refresh_debt_quiesce``     refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE                                                                                          ``pdm_refresh``       TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE                                               bounded, 120 cycles  abc bmc3
+   ``refresh_hold``             per-bank: engine share of an ACT hold step within 3 owed cycles                                                                                                      ``pdm_refresh``       TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce                                                         unbounded (pdr)      abc pdr -l
+   ``refresh_hold_step``        per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one                                                                               ``pdm_refresh``       TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce                                                         bounded, 100 cycles  abc bmc3
+   ``refresh_hold_ab``          all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3                                                        ``pdm_refresh``       TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce                                                         unbounded (pdr)      abc pdr -l
+   ``refresh_hold_reach``       hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit                                                                     ``pdm_refresh``       TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce                                             cover, 40 cycles     smtbmc yices
+   ``refresh_lev_debt``         refresh debt of a rank within POSTPONE in DQ training with leveling sessions                                                                                         ``pdm_refresh``       TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off       bounded, 56 cycles   abc bmc3
+   ``refresh_lev_debt_edge``    refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles                                                          ``pdm_refresh``       TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off        bounded, 40 cycles   abc bmc3
+   ``refresh_lev``              no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling                                                   ``pdm_refresh``       TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off       bounded, 32 cycles   abc bmc3
+   ``refresh_lev_reach``        leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session            ``pdm_refresh``       TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off  cover, 24 cycles     smtbmc yices
+   ``refresh_maint``            MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank                                                                                         ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in                                                                                               unbounded (pdr)      abc pdr -l
+   ``refresh_maint_reach``      maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank                                                                                                 ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in                                                                                               cover, 24 cycles     smtbmc yices
+   ``refresh_maint_lev``        no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training                                    ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         unbounded (pdr)      abc pdr -l
+   ``refresh_maint_lev_reach``  maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it                                       ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         cover, 24 cycles     smtbmc yices
+   ``ecc_tags``                 ECC cache line pins, fill and victim owned once                                                                                                                      ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       unbounded (k 3)      smtbmc yices
+   ``ecc_tags_reach``           ECC tag harness reaches sharing, eviction, flush and a copy owed                                                                                                     ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       cover, 12 cycles     smtbmc yices
+   ``ecc_tags_copy``            every ECC victim copy owed by a sector write since the line's last one                                                                                               ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       unbounded (k 3)      smtbmc yices
+   ``ecc_copy``                 ECC victim copies done once, in order, with their line held                                                                                                          ``pdm_ecc_data``      2 copy slots (full size)                                                                                                                                                                   unbounded (k 4)      smtbmc yices
+   ``ecc_copy_reach``           ECC copy harness reaches three copies in flight                                                                                                                      ``pdm_ecc_data``      2 copy slots (full size)                                                                                                                                                                   cover, 24 cycles     smtbmc yices
+   ``ecc_victim``               no ECC line write reaches a line in the copy engine                                                                                                                  ``pdm_ecc_data``      16 lines, 2 copy slots, 4 queued writes (full size)                                                                                                                                        unbounded (k 4)      smtbmc yices
+   ``ecc_victim_reach``         ECC victim harness reaches a write beside a copy and writes held for one                                                                                             ``pdm_ecc_data``      16 lines, 2 copy slots, 4 queued writes (full size)                                                                                                                                        cover, 16 cycles     smtbmc yices
+   ``ecc_queue``                ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded  ``pdm_ecc_data``      4 queued writes, 16 lines (full size)                                                                                                                                                      unbounded (k 4)      smtbmc yices
+   ``ecc_queue_reach``          ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two                         ``pdm_ecc_data``      4 queued writes, 16 lines (full size)                                                                                                                                                      cover, 16 cycles     smtbmc yices
+   ``ecc_withdraw``             scheduler withdraws cache WRs and fill RDs of copied lines                                                                                                           ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      unbounded (k 1)      smtbmc yices
+   ``ecc_withdraw_reach``       withdrawal harness reaches a withdrawn cache WR and fill RD                                                                                                          ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      cover, 8 cycles      smtbmc yices
+   ``rdret_track``              read tracking FIFO neither loses nor duplicates a record                                                                                                             ``pdm_dfi_rdret``     16 records (full depth)                                                                                                                                                                    unbounded (k 3)      smtbmc yices
+   ``rdret_reach``              read tracking harness reaches a full and a wrapped FIFO                                                                                                              ``pdm_dfi_rdret``     16 records (full depth)                                                                                                                                                                    cover, 24 cycles     smtbmc yices
+   ``lane_window``              write delay of a rank holds while its write data is in flight                                                                                                        ``pdm_dfi_lane``      2 ranks, WL up to 255 (full size)                                                                                                                                                          unbounded (k 4)      smtbmc yices
+   ``lane_reach``               lane harness reaches a done after a burst, a waiting window, training                                                                                                ``pdm_dfi_lane``      2 ranks, WL up to 255 (full size)                                                                                                                                                          cover, 24 cycles     smtbmc yices
+   ``port_order``               port read bursts of one ID leave R in AR order, whole, with own data                                                                                                 ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  bounded, 12 cycles   abc bmc3
+   ``port_reach``               port read harness reaches a data pair, channel reorder and overtaking                                                                                                ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  cover, 20 cycles     smtbmc yices
+   ``port_start``               port reads of one ID start and leave R in AR order, each whole                                                                                                       ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  unbounded (k 3)      smtbmc yices
+   ``port_start_reach``         port start harness reaches a ready read held behind its ID                                                                                                           ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  cover, 20 cycles     smtbmc yices
+   ``port_data_bmc``            port R beats carry the marks and beat of the burst they were issued for                                                                                              ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  bounded, 13 cycles   abc bmc3
+   ``port_data_reach``          port data harness reaches a marked beat of a later line on R                                                                                                         ``pdm_port_rd``       2 IDs, 32 ROB slots, 8 bursts (full size)                                                                                                                                                  cover, 20 cycles     smtbmc yices
+   ===========================  ===================================================================================================================================================================  ====================  =========================================================================================================================================================================================  ===================  ===============
 
 The harness asserts that no admission takes an entry that is still held, that
 no two entries take one admission, that every command names a held entry
