@@ -338,7 +338,7 @@ module pdm_fsw (
   wire fsw_cat_refuse = regs_cat_start && !fsw_cat_open;
   wire fsw_retrain_open = fsw_idle && fsw_init_done && !regs_init_start && !regs_fsw_req &&
       !regs_cat_start;
-  wire fsw_retrain_refuse = regs_dqt_retrain && !fsw_retrain_open;
+  wire fsw_retrain_refuse = regs_dqt_retrain && !(fsw_retrain_open && cfg_dqt_en);
   wire fsw_solo_end = (fsw_state_q == FSW_SW_ON) && (fsw_dq_retraining || fsw_dq_at_init);
   wire fsw_train_go = fsw_cat_open || fsw_req_train;
   wire [PDM_SP_W-1:0] fsw_accept_sp = fsw_cat_open ? cfg_cat_target : cfg_fsw_target;

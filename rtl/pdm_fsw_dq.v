@@ -86,6 +86,9 @@ module pdm_fsw_dq (
 
   wire in_train = (fsw_state == FSW_DQ_TRAIN);
 
+  // DQT_EN is read with the RETRAIN pulse, which comes with the stored write
+  wire dq_retrain_asked = regs_dqt_retrain && cfg_dqt_en;
+
   // Paydown and refresh quiet wait that end a training
   wire in_quiet = ((fsw_state == FSW_SW_PULLIN) || (fsw_state == FSW_SW_QUIET)) &&
       (end_q || quiet_q);
@@ -158,8 +161,7 @@ module pdm_fsw_dq (
         switch_todo_q <= 1'b0;
       end
       if (dq_retrain_go) begin
-        retrain_q       <= 1'b1;
-        drift_retrain_q <= 1'b0;
+        retrain_q <= 1'b1;
       end
 
       // Ranks in turn
@@ -202,7 +204,11 @@ module pdm_fsw_dq (
       end else if (dq_retrain_go || (drift_watch_q && measured)) begin
         drift_watch_q <= 1'b0;
       end
-      if (drift_watch_q && (|chan_drift_limit)) begin
+      // A switch accepted in the cycle the retraining would start leaves the
+      // stale set point, so the retraining is dropped and STALE kept.
+      if (fsw_switch_go || dq_retrain_go) begin
+        drift_retrain_q <= 1'b0;
+      end else if (drift_watch_q && cfg_dqt_en && (|chan_drift_limit)) begin
         drift_retrain_q <= 1'b1;
       end
     end
@@ -227,7 +233,7 @@ module pdm_fsw_dq (
 
   assign dq_meas_wait   = meas_armed_q && cfg_drift_en && !measured;
 
-  assign dq_retrain_go  = fsw_retrain_open && (regs_dqt_retrain || drift_retrain_q);
+  assign dq_retrain_go  = fsw_retrain_open && (dq_retrain_asked || drift_retrain_q);
   assign dq_switch_todo = switch_todo_q;
   assign dq_retraining  = retrain_q;
   assign dq_at_init     = init_q;

@@ -20,7 +20,6 @@ for folder in (HERE, HERE.parents[1]):
 from benchutil import (  # noqa: E402
     COVERAGE_ARGS,
     BenchVerilator,
-    KnownFailure,
     build_once,
     run_case,
 )
@@ -92,22 +91,14 @@ DQ_TESTS = [
 
 
 # Retraining refusals and drift limits inside sequences
-RETRAIN_WITHOUT_DQT_EN = (
-    "the sequencer takes a retraining without looking at DQT_EN, so it runs the training "
-    "and commits its results")
 DQ_RULE_TESTS = [
-    ("test_dq_retrain_dqt_en_clear", KnownFailure(
-        r"RETRAIN with DQT_EN clear not refused", RETRAIN_WITHOUT_DQT_EN)),
-    ("test_dq_drift_limit_dqt_en_clear", KnownFailure(
-        r"a drift limit with DQT_EN clear started a retraining", RETRAIN_WITHOUT_DQT_EN)),
+    ("test_dq_retrain_dqt_en_clear", None),
+    ("test_dq_drift_limit_dqt_en_clear", None),
     ("test_dq_retrain_dqt_en_cleared", None),
     ("test_dq_init_dqt_en_cleared", None),
     ("test_dq_switch_refused_in_retrain", None),
     ("test_dq_drift_limit_in_sequences", None),
-    ("test_dq_drift_limit_request_same_cycle", KnownFailure(
-        r"retraining of SP2 after a switch that took the cycle of the drift limit",
-        "a retraining owed to a drift limit stays pending behind a switch request of the "
-        "same cycle and then retrains the switch's target")),
+    ("test_dq_drift_limit_request_same_cycle", None),
     ("test_dq_drift_en_clear_releases_wait", None),
 ]
 

@@ -13,8 +13,14 @@ if str(HERE) not in sys.path:
 
 import run_mutants  # noqa: E402
 
-PIN = sorted(run_mutants.PINNED)[0]
-OTHER_PINS = sorted(run_mutants.PINNED)[1:]
+# Set pins, because the bench may have none pinned at a time
+PIN = "test_fsw_dq_rules[test_pinned_first]"
+OTHER_PINS = ["test_fsw_dq_rules[test_pinned_second]"]
+
+
+@pytest.fixture(autouse=True)
+def pins(monkeypatch):
+    monkeypatch.setattr(run_mutants, "PINNED", {PIN, *OTHER_PINS})
 
 
 def case(name, body=""):
@@ -39,8 +45,12 @@ def judged(tmp_path, *cases):
     return run_mutants.judge(run_mutants.case_outcomes(path))
 
 
-def test_pins_found():
-    assert len(run_mutants.PINNED) >= 2
+def test_pin_not_run(tmp_path):
+    path = tmp_path / "cases.xml"
+    path.write_text(f'<testsuites><testsuite name="pytest">{case(UNPINNED)}{case(PIN, XFAIL)}'
+                    "</testsuite></testsuites>")
+    result, deciding = run_mutants.judge(run_mutants.case_outcomes(path))
+    assert result == "build error" and OTHER_PINS[0] in deciding
 
 
 @pytest.mark.parametrize("cases, result", [
