@@ -67,13 +67,6 @@ ECC_MISS_THROUGHPUT = KnownFailure(
     "touch twice the ECC lines a cache holds, and their fills and write-backs "
     "take 45 % of the data beats, so host beats stay below the 68 % target")
 
-# RETRAIN written while DQT_EN is clear, or in the write that clears it
-RETRAIN_DQT_OFF = KnownFailure(
-    r"RETRAIN (with DQT_EN clear|in the write that clears DQT_EN): FSW_STATUS .*REFUSED "
-    r"expected",
-    "a RETRAIN write that leaves DQT_EN clear is not refused: it sets neither "
-    "FSW_STATUS.REFUSED nor FSW_REFUSED, and the set point is retrained")
-
 # ECC-on row streams of in-order masters below the 68% target
 STREAM_LATENCY30 = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
@@ -242,17 +235,13 @@ CASES = [
     ("test_dqrules",    "dqrules_limit_holds_writes",             [], None),
     ("test_dqrules",    "dqrules_limit_after_switch_retrains",    [], None),
     ("test_dqrules",    "dqrules_retrain_refusals",               [], None),
-    ("test_dqgaps",     "dqgaps_retrain_with_dqt_off",            [], RETRAIN_DQT_OFF),
-    ("test_dqgaps",     "dqgaps_retrain_clearing_dqt_en",         [], RETRAIN_DQT_OFF),
+    ("test_dqgaps",     "dqgaps_retrain_with_dqt_off",            [], None),
+    ("test_dqgaps",     "dqgaps_retrain_clearing_dqt_en",         [], None),
     ("test_dqgaps",     "dqgaps_retrain_setting_dqt_en",          [], None),
     ("test_dqgaps",     "dqgaps_switch_in_retrain",               [], None),
     ("test_dqgaps",     "dqgaps_retrain_in_switch",               [], None),
     ("test_dqgaps",     "dqgaps_limit_in_switch",                 [], None),
-    ("test_dqgaps",     "dqgaps_limit_after_switch_dqt_off",      [], KnownFailure(
-        r"drift limit after a switch to SP1 with DQT_EN clear: channel \d \d+ DQ training "
-        r"commands",
-        "a drift limit at the first measurement after a switch starts a retraining while "
-        "DQT_EN is clear, where it must only mark the set point stale")),
+    ("test_dqgaps",     "dqgaps_limit_after_switch_dqt_off",      [], None),
     ("test_dqgaps",     "dqgaps_limit_in_retrain",                [], None),
     ("test_dqgaps",     "dqgaps_limit_in_ca_training",            [], None),
     ("test_dqgaps",     "dqgaps_limit_hold_past_starvation_bound", [], None),

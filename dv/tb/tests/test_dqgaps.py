@@ -225,17 +225,22 @@ def check_measurement_ends(bench, mark, where):
 # -----------------------------------------------------------------------------
 async def refused_retrain(bench, value, where):
     """A RETRAIN write that must be refused: REFUSED, FSW_REFUSED, no DQT_BUSY
-    at any later read, no training, DQT_STATUS and the results unchanged."""
+    after the cycle of the write, no training, DQT_STATUS and the results
+    unchanged."""
     env = bench.env
     results = await env.read_dq_results(bench.sp)
     dqt = await env.read_dqt_status()
     await bench.irq_bits(0xFFFF)
     mark = bench.mark()
     await env.write_reg(tb.REG_DQT_CTRL, value)
+    # The first read is set up in the cycle after the write, the one cycle in
+    # which a refused RETRAIN shows DQT_BUSY.
+    if not await env.read_reg(tb.REG_STATUS) & tb.STATUS_DQT_BUSY:
+        bench.problem(f"{where}: DQT_BUSY low at the first read")
     busy = 0
     for _ in range(32):
-        busy |= await env.read_reg(tb.REG_STATUS) & tb.STATUS_DQT_BUSY
         await ClockCycles(bench.dut.clk, 16)
+        busy |= await env.read_reg(tb.REG_STATUS) & tb.STATUS_DQT_BUSY
     if busy:
         bench.problem(f"{where}: DQT_BUSY seen after the cycle of the write")
     await check_refused(bench, where)
