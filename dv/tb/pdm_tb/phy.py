@@ -41,6 +41,9 @@ WRITE_PATH = ("WR", "WR_FIFO")
 # Cycles from a leveling pulse to its sampled levels on wl_valid
 WL_LATENCY = 6
 
+# Cycles from a RD to its last read beat at the latest
+RD_LAST_BEAT_LIMIT = 63
+
 # PHY-owned bits of MR1: BL on the fly and a 2 nCK write preamble
 MR1_PHY_BITS = 0x06
 
@@ -185,6 +188,10 @@ class PhyCore:
         self.ca_jitter = 0
         self.ca_last_due = 0
         self.fixed_latency = rd_latency
+        self.drawn_latency = None
+        self.drawn_seen = None
+        self.rd_gaps = 0
+        self.rd_late = 0
         self.listeners = []
         self.dq_random = random.Random(seed ^ 0xD9)
         self.lane_wl = [0] * 4
@@ -233,6 +240,18 @@ class PhyCore:
         self.rd_latency = cycles
         self.device.response_cycles = cycles
         self._check_latency()
+
+    def set_drawn_latency(self, low, high, seed=None):
+        """Draw each RD's read latency from low to high, None for fixed."""
+        if seed is not None:
+            self.random.seed(seed)
+        if low is None:
+            self.drawn_latency = None
+            return
+        if low < self.device.rl or high < low or high + 3 > RD_LAST_BEAT_LIMIT:
+            raise ValueError(f"drawn read latency {low} to {high} outside "
+                             f"{self.device.rl} to {RD_LAST_BEAT_LIMIT - 3}")
+        self.drawn_latency = (low, high)
 
     def set_ca_latency(self, cycles, jitter=0):
         if cycles < 1 or jitter < 0:
@@ -301,7 +320,13 @@ class PhyCore:
             if lanes:
                 self.device.counts[f"{name} outside the read eye"] += 1
                 beats = dqeye.corrupt_line(beats, lanes, self.dq_random)
-            self.reads.append([cycle + self.rd_latency, beats])
+            latency = self.rd_latency
+            if self.drawn_latency is not None:
+                latency = self.random.randint(*self.drawn_latency)
+                seen = self.drawn_seen or (latency, latency)
+                self.drawn_seen = (min(seen[0], latency), max(seen[1], latency))
+            self.reads.append([cycle + latency, beats,
+                               cycle + RD_LAST_BEAT_LIMIT])
         elif name == "MRR":
             self.mrrs.append((cycle + self.rd_latency,
                               decode_field(mrf, result.value)))
@@ -350,12 +375,26 @@ class PhyCore:
     # -------------------------------------------------------------------------
     # Read and MRR return
     # -------------------------------------------------------------------------
+    # An idle cycle goes only between two beats of one RD, and only when
+    # every queued RD can still end by its last-beat limit after it.
+    def _gap_fits(self, cycle):
+        end = cycle
+        for due, beats, limit in self.reads:
+            end = max(end + 1, due) + len(beats) - 1
+            if end > limit:
+                return False
+        return True
+
     def read_beat(self, cycle):
         head = self.reads[0]
         if cycle < head[0]:
             return None
-        if self.rd_gap_prob and self.random.random() < self.rd_gap_prob:
+        if self.rd_gap_prob and len(head[1]) < 4 and \
+                self.random.random() < self.rd_gap_prob and self._gap_fits(cycle):
+            self.rd_gaps += 1
             return None
+        if cycle > head[2]:
+            self.rd_late += 1
         beats = head[1]
         beat = beats.pop(0)
         if not beats:
@@ -494,6 +533,9 @@ class PhyModel:
 
     def set_set_point(self, sp):
         self.core.set_set_point(sp)
+
+    def set_drawn_latency(self, low, high=None, seed=None):
+        self.core.set_drawn_latency(low, high, seed)
 
     def set_ca_latency(self, cycles, jitter=0):
         self.core.set_ca_latency(cycles, jitter)
