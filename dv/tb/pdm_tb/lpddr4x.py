@@ -322,6 +322,7 @@ class Lpddr4xChannel:
         self.powered_up = False
         self.last_read = None
         self.wl_override = None
+        self.minimum_cycles = {}
         self.sp = None
         self.recovery_sp = spec.RECOVERY_SP
         self.clock_stable = True
@@ -368,11 +369,18 @@ class Lpddr4xChannel:
         self.wl = cycles
         self._load_minimums()
 
+    def set_minimum_cycles(self, cycles):
+        """Hold the named rules at these clk cycle counts at every clock."""
+        self.minimum_cycles = dict(cycles)
+        self._load_minimums()
+
     def _load_minimums(self):
         minimum = spec.device_minimums(self.period_ns, self.wl, self.rl,
                                        self.wl_nck)
         self.minimum = {name: float(value) for name, value in minimum.items()}
         self.minimum["tFC"] = float(spec.device_ns("tFC", self.period_ns))
+        for name, cycles in self.minimum_cycles.items():
+            self.minimum[name] = float(cycles * Fraction(str(self.period_ns)))
         derate = float(spec.DEVICE["derate_ns"])
         self.derated = dict(self.minimum)
         for name in DERATED_RULES:
