@@ -436,6 +436,56 @@ def test_read_gaps_keep_order_and_latency():
     assert any(returned[i + 1][0] - returned[i][0] > 1 for i in range(15))
 
 
+def test_drawn_latency_keeps_order_and_limit():
+    bench, start = booted(0)
+    bench.phy.set_drawn_latency(10, 30, seed=5)
+    bench.phy.rd_gap_prob = 0.5
+    s = start + 10
+    bench.cmd(s, "ACT", bank=0)
+    issued = {}
+    returned = []
+    for cycle in range(s + 20, s + 20 + 64 * 4 + 100):
+        index = (cycle - s - 20) // 4
+        if (cycle - s - 20) % 4 == 0 and index < 64:
+            key = (0, 0, 0, index % 32)
+            bench.device.memory[key] = bytes([index + 1]) * 64
+            bench.cmd(cycle, "RD", bank=0, col=index % 32)
+            issued[index] = cycle
+        beat = bench.phy.read_beat(cycle) if bench.phy.reads else None
+        if beat is not None:
+            returned.append((cycle, beat & 0xFF))
+    expected = [index + 1 for index in range(64) for _ in range(4)]
+    assert [value for _, value in returned] == expected
+    firsts = [returned[4 * i][0] - issued[i] for i in range(64)]
+    lasts = [returned[4 * i + 3][0] - issued[i] for i in range(64)]
+    assert min(firsts) >= 10 and max(lasts) <= 63
+    assert bench.phy.drawn_seen[0] <= 12 and bench.phy.drawn_seen[1] >= 28
+    assert bench.phy.rd_gaps > 0 and bench.phy.rd_late == 0
+    assert any(returned[i + 1][0] - returned[i][0] > 1
+               for i in range(len(returned) - 1) if i % 4 != 3)
+    assert bench.device.errors == [] and bench.phy.own_errors == []
+
+
+def test_drawn_latency_outside_limit_refused():
+    bench, _ = booted(0)
+    with pytest.raises(ValueError):
+        bench.phy.set_drawn_latency(10, 61)
+    with pytest.raises(ValueError):
+        bench.phy.set_drawn_latency(bench.device.rl - 1, 30)
+
+
+def test_minimum_cycles_hold_a_rule():
+    for held, gap, broken in ((None, 3, True), (3, 3, False), (3, 2, True)):
+        bench, start = booted(0)
+        if held is not None:
+            bench.device.set_minimum_cycles({"tRTP": held})
+        s = start + 10
+        bench.cmd(s, "ACT", bank=0)
+        bench.cmd(s + 20, "RD", bank=0, col=1)
+        bench.cmd(s + 20 + gap, "PRE", bank=0)
+        assert ("tRTP" in bench.rules()) == broken, (held, gap, bench.rules())
+
+
 def test_read_latency_below_device_refused():
     device = Lpddr4xChannel("ch0")
     with pytest.raises(ValueError):
