@@ -25,16 +25,19 @@ IDS           = 64
 WARM_CYCLES   = 3_000
 WINDOW_CYCLES = 20_000
 RD_LATENCY    = 10
+DRAWN_LATENCY = (10, 30)
+RD_GAP_PROB   = 0.25
 TARGET        = {False: 80.0, True: 68.0}
 
 # SP0 timing of the stream as it was given. tRTP, tWRPRE and tRFCpb are
-# below the device model's minimums (5, 16 and 56 cycles), which the cases
-# program instead unless +stream_timing=given is set.
+# below the device model's minimums (5, 16 and 56 cycles). The reported
+# stream cases program those minimums instead, and with the given timing
+# the device model holds the three rules at the given values.
 GIVEN_TIMING = {
     "tRCD": 8, "tRPpb": 8, "tRPab": 9, "tRAS": 17, "tRC": 25, "tRRD": 4,
     "tFAW": 16, "tRTP": 3, "tWRPRE": 15, "tCCD": 4, "tRTRS": 5, "tRTW": 9,
     "tWTR": 12, "tWTRR": 9, "WL": 4, "TREFI": 192, "tRFCpb": 36,
-    "ALL_BANK": 0,
+    "tPBR2PBR": 36, "DERATE": 1, "ALL_BANK": 0,
 }
 RAISED = ("tRTP", "tWRPRE", "tRFCpb")
 
@@ -49,23 +52,52 @@ def sp0_values(given):
     return values
 
 
-def stream(rng, port, ids):
-    """Full-line INCR bursts over the 16 row blocks of a port, in order."""
-    blocks = []
-    for row in range(ROWS):
-        for bank in (2 * port, 2 * port + 1):
-            blocks.append((row << 16) | (bank << 12))
+def request(rng, address, ids):
+    ident = rng.randrange(ids)
+    if rng.random() < WRITE_SHARE:
+        beats = [(rng.getrandbits(128), FULL_STROBE) for _ in range(4)]
+        return WRITE, address, ident, beats
+    return READ, address, ident, None
+
+
+def blocks_of(port):
+    return [(row << 16) | (bank << 12)
+            for bank in (2 * port, 2 * port + 1) for row in range(ROWS)]
+
+
+def stream(rng, port, ids, order="rows"):
+    """Full-line INCR bursts over the 16 row blocks of a port, in order.
+
+    The rows order takes row 0 of both banks, then row 1 of both, and the
+    banks order takes rows 0 to 7 of the first bank, then of the second.
+    """
+    blocks = blocks_of(port)
+    if order == "rows":
+        blocks = [(row << 16) | (bank << 12) for row in range(ROWS)
+                  for bank in (2 * port, 2 * port + 1)]
     while True:
         for block in blocks:
             for line in range(LINES):
-                address = block | (line << 6)
-                ident = rng.randrange(ids)
-                if rng.random() < WRITE_SHARE:
-                    beats = [(rng.getrandbits(128), FULL_STROBE)
-                             for _ in range(4)]
-                    yield WRITE, address, ident, beats
-                else:
-                    yield READ, address, ident, None
+                yield request(rng, block | (line << 6), ids)
+
+
+async def preload(env):
+    """Write every line that the ports can reach, so that every read is
+    checked against written data."""
+    for index, port in enumerate(env.ports):
+        for block in blocks_of(index):
+            beats = [(env.rng.getrandbits(128), FULL_STROBE)
+                     for _ in range(4 * LINES)]
+            port.write_nowait(block, beats, awid=index)
+    await env.drain()
+
+
+def open_rows(rng, port, ids):
+    """Full-line INCR bursts at random lines of row 0 of a port's banks."""
+    banks = (2 * port, 2 * port + 1)
+    while True:
+        address = (rng.choice(banks) << 12) | (rng.randrange(LINES) << 6)
+        yield request(rng, address, ids)
 
 
 # -----------------------------------------------------------------------------
@@ -88,6 +120,7 @@ class BeatMonitor:
         self.cycles = 0
         self.beats = Counter()
         self.commands = Counter()
+        self.channel_commands = [Counter(), Counter()]
         self.idle = [0, 0]
         self.turns = [0, 0]
         self.host = Counter()
@@ -137,6 +170,7 @@ class BeatMonitor:
                         pending[channel][kind].append([label, 4])
                     if counting:
                         self.commands[name] += 1
+                        self.channel_commands[channel][name] += 1
                         if name in ("ACT", "RD", "WR", "REFPB", "REFAB"):
                             self.trace.append((self.cycles, channel, name, rank,
                                                bank if name != "REFAB" else None))
@@ -205,9 +239,10 @@ class BeatMonitor:
             since = []
         return dict(causes)
 
-    def total(self, label=None):
-        return sum(count for (_, _, name), count in self.beats.items()
-                   if label is None or name == label)
+    def total(self, label=None, kind=None):
+        return sum(count for (_, direction, name), count in self.beats.items()
+                   if (label is None or name == label)
+                   and (kind is None or direction == kind))
 
 
 # -----------------------------------------------------------------------------
@@ -220,33 +255,52 @@ def option(name, default):
     return type(default)(value)
 
 
-async def run_stream(dut, name, ecc, latency=RD_LATENCY, queues="shared"):
+async def run_stream(dut, name, ecc, latency=RD_LATENCY, queues="shared",
+                     timing="raised", traffic="stream", order="rows",
+                     drawn=False, preloaded=False):
     seed = option("seed", 1)
     latency = option("rdlat", latency)
     queues = option("queues", queues)
-    given = option("timing", "raised") == "given"
+    given = option("timing", timing) == "given"
     window = option("window", 2)
     ids = option("ids", IDS)
+    order = option("order", order)
+    drawn = option("drawn", int(drawn)) != 0
+    preloaded = option("preload", int(preloaded)) != 0
 
     env = TopEnv(dut, sp=0, row_bits=ROW_BITS, two_ranks=True, bank_xor=False,
                  seed=seed)
     await env.start(watchdog=200_000)
-    for model in env.phys:
-        model.rd_latency = latency
+    for channel, model in enumerate(env.phys):
+        if drawn:
+            latency = DRAWN_LATENCY[0]
+            model.rd_latency = latency
+            model.set_drawn_latency(*DRAWN_LATENCY, seed=seed * 16 + 8 + channel)
+            model.rd_gap_prob = RD_GAP_PROB
+        else:
+            model.rd_latency = latency
+    if given:
+        for device in env.devices:
+            device.set_minimum_cycles({rule: GIVEN_TIMING[rule] for rule in RAISED})
     await env.program()
     for address, value in spec.register_writes({0: sp0_values(given)}):
         await env.write_reg(address, value)
     await env.initialize()
     if ecc:
         await env.set_ecc(True)
+    if preloaded:
+        await preload(env)
 
     # Traffic
     monitor = BeatMonitor(env)
     masters = []
     for index, port in enumerate(env.ports):
         rng = random.Random(seed * 16 + index)
-        master = InOrderMaster(port, stream(rng, index, ids), window=window,
-                               queues=queues)
+        if traffic == "stream":
+            sequence = stream(rng, index, ids, order)
+        else:
+            sequence = open_rows(rng, index, ids)
+        master = InOrderMaster(port, sequence, window=window, queues=queues)
         master.start()
         masters.append(master)
 
@@ -268,6 +322,13 @@ async def run_stream(dut, name, ecc, latency=RD_LATENCY, queues="shared"):
     ecc_beats = monitor.total("ecc")
     counted = host if ecc else data
     efficiency = 100.0 * counted / peak
+    fills = monitor.total("ecc", READ)
+    write_backs = monitor.total("ecc", WRITE)
+    fill_share = 100.0 * fills / data if data else 0.0
+    write_back_share = 100.0 * write_backs / data if data else 0.0
+    acts = [counts["ACT"] for counts in monitor.channel_commands]
+    gap_cycles = [model.core.rd_gaps for model in env.phys]
+    latencies = [model.core.drawn_seen for model in env.phys]
     axi_beats = monitor.host[WRITE] + monitor.host[READ]
     env.log.info("commands in the window %s", dict(monitor.commands))
     env.log.info("beats by channel, direction and label %s", dict(monitor.beats))
@@ -280,11 +341,21 @@ async def run_stream(dut, name, ecc, latency=RD_LATENCY, queues="shared"):
     env.log.info("requests passed over by the other channel per port %s",
                  [len(master.ahead) for master in masters])
     label = "host beats" if ecc else "data beats"
-    report(f"{name} seed {seed} latency {latency} "
+    if drawn:
+        latency_text = (f"latency drawn {DRAWN_LATENCY[0]} to "
+                        f"{DRAWN_LATENCY[1]} (seen {latencies}), read beat "
+                        f"gaps {gap_cycles}")
+    else:
+        latency_text = f"latency {latency}"
+    setup = f"stream by {order}" if traffic == "stream" else "open rows"
+    report(f"{name} seed {seed} {setup} {latency_text} "
            f"{queues} window {window} ids {ids} "
-           f"{'given' if given else 'raised'} timing: {label} {counted} of "
+           f"{'given' if given else 'raised'} timing"
+           f"{', preloaded' if preloaded else ''}: {label} {counted} of "
            f"{peak} ({efficiency:.1f}%), all PHY beats {data}, ECC beats "
-           f"{ecc_beats}, AXI beats {axi_beats}, idle {monitor.idle}, "
+           f"{ecc_beats} (fills {fill_share:.1f}%, write-backs "
+           f"{write_back_share:.1f}% of PHY beats), ACTs per channel {acts}, "
+           f"AXI beats {axi_beats}, idle {monitor.idle}, "
            f"turns {monitor.turns}, gaps {gaps}")
 
     # Drain, then check the device and reference models
@@ -296,6 +367,12 @@ async def run_stream(dut, name, ecc, latency=RD_LATENCY, queues="shared"):
     assert monitor.cycles == WINDOW_CYCLES, f"window of {monitor.cycles} cycles"
     assert monitor.total("unmatched") == 0, "PHY beats without a command"
     assert monitor.total("unopened") == 0, "RD or WR to a bank without an ACT"
+    if drawn:
+        assert all(seen is not None and seen[0] < seen[1] for seen in latencies), \
+            f"read latencies {latencies} not drawn"
+        assert all(gap_cycles), f"no read beat gaps {gap_cycles}"
+        late = [model.core.rd_late for model in env.phys]
+        assert not any(late), f"read beats past the last-beat limit {late}"
     target = TARGET[ecc]
     assert efficiency >= target, (
         f"efficiency {efficiency:.1f}% below the {target:.0f}% target "
@@ -322,3 +399,44 @@ async def reported_stream_ecc_on_latency30(dut):
 async def reported_stream_ecc_on_split(dut):
     await run_stream(dut, "reported_stream_ecc_on_split", ecc=True,
                      queues="split")
+
+
+# -----------------------------------------------------------------------------
+# Given timing, rows 0 to 7 of each bank in turn
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def sequential_streams_ecc_on_latency30(dut):
+    await run_stream(dut, "sequential_streams_ecc_on_latency30", ecc=True,
+                     latency=30, timing="given", order="banks",
+                     preloaded=True)
+
+
+@cocotb.test()
+async def sequential_streams_ecc_on_drawn_latency(dut):
+    await run_stream(dut, "sequential_streams_ecc_on_drawn_latency", ecc=True,
+                     timing="given", order="banks", drawn=True,
+                     preloaded=True)
+
+
+@cocotb.test()
+async def sequential_streams_ecc_off_drawn_latency(dut):
+    await run_stream(dut, "sequential_streams_ecc_off_drawn_latency", ecc=False,
+                     timing="given", order="banks", drawn=True,
+                     preloaded=True)
+
+
+# -----------------------------------------------------------------------------
+# Given timing, random lines of row 0 of each port's two banks
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def open_rows_random_columns_ecc_on(dut):
+    await run_stream(dut, "open_rows_random_columns_ecc_on", ecc=True,
+                     timing="given", traffic="open_rows", drawn=True,
+                     preloaded=True)
+
+
+@cocotb.test()
+async def open_rows_random_columns_ecc_off(dut):
+    await run_stream(dut, "open_rows_random_columns_ecc_off", ecc=False,
+                     timing="given", traffic="open_rows", drawn=True,
+                     preloaded=True)

@@ -183,6 +183,19 @@ two each, so that reads never wait behind a write, and its reads then fall
 more than a hundred requests behind the writes, so its window carries about
 2.6 write beats to one read beat rather than two.
 
+The sequential-stream and open-row cases of the same file program the SP0
+values of the set-up as given, tRTP 3, tWRPRE 15 and tRFCpb 36 among them,
+and the device model holds those three rules at the programmed values. Their
+streams take rows 0 to 7 of bank 2P and then rows 0 to 7 of bank 2P + 1, and
+the open-row cases take a random line of row 0 of either bank for every
+burst. Every line that a port can reach is written before the traffic
+starts, so every read is checked against written data. The latency-30 case
+returns the four beats of a RD back to back 30 cycles after it. The other
+cases draw each RD's latency from 10 to 30 cycles and leave an idle cycle
+between two beats of a RD with probability 0.25 wherever every queued RD can
+still end within the 63-cycle limit of the interface specification (Read
+data).
+
 | Figure | Case of `make test` | Target | Measured |
 |---|---|---|---|
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
@@ -698,6 +711,7 @@ remain argued are listed in the known issues.
 | ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
 | Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches 93.8 %. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
 | ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` 70.0 %, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, 67.3 %, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, 62.2 %, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
+| ECC-on throughput at the given SP0 timing | None of the ECC-on cases with the given SP0 timing reaches the 68 % target, and each is pinned as a known failure of `make test`. On seeds 1 and 2 the sequential streams reached 63.7 % at a read latency of 30 (`sequential_streams_ecc_on_latency30`) and 64.6 % to 64.7 % with drawn latencies (`sequential_streams_ecc_on_drawn_latency`), against 90.3 % to 90.4 % with ECC off (`sequential_streams_ecc_off_drawn_latency`). Random lines of the open rows reached 37.4 % to 38.0 % (`open_rows_random_columns_ecc_on`) against 89.8 % to 90.7 % with ECC off (`open_rows_random_columns_ecc_off`). In the stream runs fills and write-backs took 20 % of the data beats and the ACTs per channel in the window rose from about 410 to about 1,000. In the open-row runs they took 46 % and the ACTs rose from 104 to about 1,400, since those lines need 32 ECC lines per channel against the 16 that the cache holds. Seed 2 was run outside the suite (`+stream_seed=2`). With the streams taking row 0 of both banks and then row 1 of both (`+stream_order=rows`, the order of the reported-stream cases), the two ECC-on stream cases reached 68.3 % at a read latency of 30 and 67.8 % to 68.9 % with drawn latencies on the same seeds, outside the suite. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
