@@ -17,7 +17,7 @@ module pdm_ecc (
     input  wire [ 15:0] arb_req_row,
     input  wire [  4:0] arb_req_col,
     output wire         ecc_adm_use,
-    output wire [  3:0] ecc_adm_line,
+    output wire [  5:0] ecc_adm_line,
     output wire         ecc_adm_fill,
     output wire         ecc_adm_fill_rank,
     output wire [  2:0] ecc_adm_fill_bank,
@@ -42,21 +42,21 @@ module pdm_ecc (
     output wire [  4:0] ecc_copy_done_entry,
     output wire         ecc_col_hold,
     output wire         ecc_wr_hold,
-    output wire [ 15:0] ecc_copy_lines,
+    output wire [ 63:0] ecc_copy_lines,
     output wire         ecc_idle,
     input  wire         dfi_ecc_rd_valid,
-    input  wire [  3:0] dfi_ecc_rd_line,
+    input  wire [  5:0] dfi_ecc_rd_line,
     input  wire [  2:0] dfi_ecc_rd_sector,
     input  wire         dfi_ecc_rd_unpin,
     input  wire         dfi_ecc_unpin_valid,
-    input  wire [  3:0] dfi_ecc_unpin_line,
+    input  wire [  5:0] dfi_ecc_unpin_line,
     output wire [ 63:0] ecc_rd_bytes,
     input  wire         dfi_ecc_wr_valid,
-    input  wire [  3:0] dfi_ecc_wr_line,
+    input  wire [  5:0] dfi_ecc_wr_line,
     input  wire [  2:0] dfi_ecc_wr_sector,
     input  wire [ 63:0] dfi_ecc_wr_bytes,
     input  wire         dfi_fill_valid,
-    input  wire [  3:0] dfi_fill_line,
+    input  wire [  5:0] dfi_fill_line,
     input  wire [  1:0] dfi_fill_beat,
     input  wire [  4:0] dfi_fill_entry,
     input  wire [127:0] dfi_fill_data,
@@ -67,19 +67,27 @@ module pdm_ecc (
     output wire [  1:0] ecc_copy_sector_valid
 );
 
-  wire [15:0] data_queue_lines;
-  wire        data_copy_pending;
-  wire        data_copy_wait;
-  wire        data_idle;
-  wire [ 1:0] tags_fill_write;
-  wire [ 7:0] tags_wb_sectors;
-  wire        tags_fill_idle;
+  // The shared include declares every project constant, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pdm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire [PDM_ECC_LINES-1:0] data_queue_lines;
+  wire                     data_copy_pending;
+  wire                     data_copy_wait;
+  wire                     data_idle;
+  wire [              1:0] tags_fill_write;
+  wire [              7:0] tags_wb_sectors;
+  wire                     tags_fill_idle;
 
   // ===========================================================================
   // Tags, pins and victim
   // ===========================================================================
 
-  pdm_ecc_tags u_tags (
+  pdm_ecc_tags #(
+      .LINES (PDM_ECC_LINES),
+      .LINE_W(PDM_ECC_LINE_W)
+  ) u_tags (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ecc_on              (ecc_on),
@@ -138,7 +146,10 @@ module pdm_ecc (
   // Banks, queue and copy
   // ===========================================================================
 
-  pdm_ecc_data u_data (
+  pdm_ecc_data #(
+      .LINES (PDM_ECC_LINES),
+      .LINE_W(PDM_ECC_LINE_W)
+  ) u_data (
       .clk                  (clk),
       .rst_n                (rst_n),
       .dfi_fill_valid       (dfi_fill_valid),

@@ -2,41 +2,44 @@
 // pdm_ecc_data.v : ECC cache banks, sector-write queue and copy
 // =============================================================================
 
-module pdm_ecc_data (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         dfi_fill_valid,
-    input  wire [  3:0] dfi_fill_line,
-    input  wire [  1:0] dfi_fill_beat,
-    input  wire [127:0] dfi_fill_data,
-    input  wire [  1:0] tags_fill_write,
-    input  wire         dfi_ecc_wr_valid,
-    input  wire [  3:0] dfi_ecc_wr_line,
-    input  wire [  2:0] dfi_ecc_wr_sector,
-    input  wire [ 63:0] dfi_ecc_wr_bytes,
-    input  wire         dfi_ecc_rd_valid,
-    input  wire [  3:0] dfi_ecc_rd_line,
-    input  wire [  2:0] dfi_ecc_rd_sector,
-    output wire [ 63:0] ecc_rd_bytes,
-    input  wire         copy_start,
-    input  wire [  3:0] copy_line,
-    input  wire [  7:0] copy_sectors,
-    input  wire [  2:0] copy_merge,
-    input  wire [  4:0] copy_entry,
-    output reg          ecc_copy_valid,
-    output reg  [  2:0] ecc_copy_merge,
-    output reg  [  1:0] ecc_copy_beat,
-    output wire [127:0] ecc_copy_data,
-    output reg  [  1:0] ecc_copy_sector_valid,
-    output reg          ecc_copy_done_valid,
-    output reg  [  4:0] ecc_copy_done_entry,
-    output wire         ecc_col_hold,
-    output wire         ecc_wr_hold,
-    output reg  [ 15:0] ecc_copy_lines,
-    output wire [ 15:0] data_queue_lines,
-    output wire         data_copy_pending,
-    output wire         data_copy_wait,
-    output wire         data_idle
+module pdm_ecc_data #(
+    parameter integer LINES  = 64,
+    parameter integer LINE_W = 6
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              dfi_fill_valid,
+    input  wire [LINE_W-1:0] dfi_fill_line,
+    input  wire [       1:0] dfi_fill_beat,
+    input  wire [     127:0] dfi_fill_data,
+    input  wire [       1:0] tags_fill_write,
+    input  wire              dfi_ecc_wr_valid,
+    input  wire [LINE_W-1:0] dfi_ecc_wr_line,
+    input  wire [       2:0] dfi_ecc_wr_sector,
+    input  wire [      63:0] dfi_ecc_wr_bytes,
+    input  wire              dfi_ecc_rd_valid,
+    input  wire [LINE_W-1:0] dfi_ecc_rd_line,
+    input  wire [       2:0] dfi_ecc_rd_sector,
+    output wire [      63:0] ecc_rd_bytes,
+    input  wire              copy_start,
+    input  wire [LINE_W-1:0] copy_line,
+    input  wire [       7:0] copy_sectors,
+    input  wire [       2:0] copy_merge,
+    input  wire [       4:0] copy_entry,
+    output reg               ecc_copy_valid,
+    output reg  [       2:0] ecc_copy_merge,
+    output reg  [       1:0] ecc_copy_beat,
+    output wire [     127:0] ecc_copy_data,
+    output reg  [       1:0] ecc_copy_sector_valid,
+    output reg               ecc_copy_done_valid,
+    output reg  [       4:0] ecc_copy_done_entry,
+    output wire              ecc_col_hold,
+    output wire              ecc_wr_hold,
+    output reg  [ LINES-1:0] ecc_copy_lines,
+    output wire [ LINES-1:0] data_queue_lines,
+    output wire              data_copy_pending,
+    output wire              data_copy_wait,
+    output wire              data_idle
 );
 
   // The shared include declares every project constant, most unused here.
@@ -44,8 +47,6 @@ module pdm_ecc_data (
   `include "pdm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LINES = PDM_ECC_LINES;
-  localparam integer LINE_W = PDM_ECC_LINE_W;
   localparam integer SECTORS = PDM_SECTORS;
   localparam integer SECTOR_W = PDM_SECTOR_W;
   localparam integer BYTES_W = PDM_LINE_CHECK_W;

@@ -2,59 +2,62 @@
 // pdm_ecc_tags.v : ECC cache tags, pins, fills and victim choice
 // =============================================================================
 
-module pdm_ecc_tags (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        ecc_on,
-    input  wire        ecc_flush_req,
-    input  wire        ecc_inval,
-    input  wire [ 1:0] cfg_row_bits,
-    input  wire        arb_req_valid,
-    input  wire [ 2:0] arb_req_kind,
-    input  wire        arb_req_rank,
-    input  wire [ 2:0] arb_req_bank,
-    input  wire [15:0] arb_req_row,
-    input  wire [ 4:0] arb_req_col,
-    output wire        ecc_adm_use,
-    output wire [ 3:0] ecc_adm_line,
-    output wire        ecc_adm_fill,
-    output wire        ecc_adm_fill_rank,
-    output wire [ 2:0] ecc_adm_fill_bank,
-    output wire [15:0] ecc_adm_fill_row,
-    output wire [ 4:0] ecc_adm_fill_col,
-    output wire        ecc_adm_wait,
-    output wire [ 4:0] ecc_adm_wait_entry,
-    output wire        ecc_adm_wb,
-    output wire        ecc_adm_wb_full,
-    output wire        ecc_adm_wb_rank,
-    output wire [ 2:0] ecc_adm_wb_bank,
-    output wire [15:0] ecc_adm_wb_row,
-    output wire [ 4:0] ecc_adm_wb_col,
-    input  wire [ 4:0] sched_adm_fill_entry,
-    input  wire        sched_ready_ecc,
-    output reg         ecc_room,
-    output reg         ecc_fill_done_valid,
-    output reg  [ 4:0] ecc_fill_done_entry,
-    output reg         ecc_flush_done,
-    input  wire        dfi_ecc_rd_valid,
-    input  wire [ 3:0] dfi_ecc_rd_line,
-    input  wire        dfi_ecc_rd_unpin,
-    input  wire        dfi_ecc_unpin_valid,
-    input  wire [ 3:0] dfi_ecc_unpin_line,
-    input  wire        dfi_ecc_wr_valid,
-    input  wire [ 3:0] dfi_ecc_wr_line,
-    input  wire [ 2:0] dfi_ecc_wr_sector,
-    input  wire        dfi_fill_valid,
-    input  wire [ 3:0] dfi_fill_line,
-    input  wire [ 1:0] dfi_fill_beat,
-    input  wire [ 4:0] dfi_fill_entry,
-    input  wire [15:0] data_queue_lines,
-    input  wire        data_copy_pending,
-    input  wire        data_copy_wait,
-    input  wire        data_idle,
-    output wire [ 1:0] tags_fill_write,
-    output wire [ 7:0] tags_wb_sectors,
-    output wire        tags_fill_idle
+module pdm_ecc_tags #(
+    parameter integer LINES  = 64,
+    parameter integer LINE_W = 6
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              ecc_on,
+    input  wire              ecc_flush_req,
+    input  wire              ecc_inval,
+    input  wire [       1:0] cfg_row_bits,
+    input  wire              arb_req_valid,
+    input  wire [       2:0] arb_req_kind,
+    input  wire              arb_req_rank,
+    input  wire [       2:0] arb_req_bank,
+    input  wire [      15:0] arb_req_row,
+    input  wire [       4:0] arb_req_col,
+    output wire              ecc_adm_use,
+    output wire [LINE_W-1:0] ecc_adm_line,
+    output wire              ecc_adm_fill,
+    output wire              ecc_adm_fill_rank,
+    output wire [       2:0] ecc_adm_fill_bank,
+    output wire [      15:0] ecc_adm_fill_row,
+    output wire [       4:0] ecc_adm_fill_col,
+    output wire              ecc_adm_wait,
+    output wire [       4:0] ecc_adm_wait_entry,
+    output wire              ecc_adm_wb,
+    output wire              ecc_adm_wb_full,
+    output wire              ecc_adm_wb_rank,
+    output wire [       2:0] ecc_adm_wb_bank,
+    output wire [      15:0] ecc_adm_wb_row,
+    output wire [       4:0] ecc_adm_wb_col,
+    input  wire [       4:0] sched_adm_fill_entry,
+    input  wire              sched_ready_ecc,
+    output reg               ecc_room,
+    output reg               ecc_fill_done_valid,
+    output reg  [       4:0] ecc_fill_done_entry,
+    output reg               ecc_flush_done,
+    input  wire              dfi_ecc_rd_valid,
+    input  wire [LINE_W-1:0] dfi_ecc_rd_line,
+    input  wire              dfi_ecc_rd_unpin,
+    input  wire              dfi_ecc_unpin_valid,
+    input  wire [LINE_W-1:0] dfi_ecc_unpin_line,
+    input  wire              dfi_ecc_wr_valid,
+    input  wire [LINE_W-1:0] dfi_ecc_wr_line,
+    input  wire [       2:0] dfi_ecc_wr_sector,
+    input  wire              dfi_fill_valid,
+    input  wire [LINE_W-1:0] dfi_fill_line,
+    input  wire [       1:0] dfi_fill_beat,
+    input  wire [       4:0] dfi_fill_entry,
+    input  wire [ LINES-1:0] data_queue_lines,
+    input  wire              data_copy_pending,
+    input  wire              data_copy_wait,
+    input  wire              data_idle,
+    output wire [       1:0] tags_fill_write,
+    output wire [       7:0] tags_wb_sectors,
+    output wire              tags_fill_idle
 );
 
   // The shared include declares every project constant, most unused here.
@@ -62,8 +65,6 @@ module pdm_ecc_tags (
   `include "pdm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LINES = PDM_ECC_LINES;
-  localparam integer LINE_W = PDM_ECC_LINE_W;
   localparam integer TAG_W = PDM_ECC_TAG_W;
   localparam integer SECTORS = PDM_SECTORS;
   localparam integer PIN_W = PDM_PIN_W;
@@ -107,6 +108,7 @@ module pdm_ecc_tags (
   reg     [LINES*ENTRY_W-1:0] fill_entry_q;
 
   reg     [       LINE_W-1:0] victim_q;
+  reg     [        LINES-1:0] victim_hot_q;
   reg                         victim_ok_q;
   reg                         victim_dirty_q;
   reg     [      SECTORS-1:0] victim_sectors_q;
@@ -167,11 +169,13 @@ module pdm_ecc_tags (
   wire              adm_host_wb;
   wire              adm_flush_wb;
   wire [LINE_W-1:0] adm_line;
+  wire [ LINES-1:0] adm_line_hot;
 
   assign adm_use = ecc_on && arb_req_valid && req_data_kind;
   assign adm_hit = adm_use && req_hit;
   assign adm_evict = adm_use && !req_hit;
   assign adm_line = adm_hit ? req_hit_line : victim_q;
+  assign adm_line_hot = req_hit ? req_hit_vec : victim_hot_q;
 
   assign adm_fill = adm_use && req_needs_fill_kind && !req_sector_valid && !(req_hit && req_pending);
   assign adm_wait = adm_hit && req_needs_fill_kind && !req_sector_valid && req_pending;
@@ -206,7 +210,7 @@ module pdm_ecc_tags (
   wire                     flush_clear;
   wire                     clear_all;
   wire [        LINES-1:0] fill_last;
-  wire [LINES*SECTORS-1:0] sector_valid_d;
+  wire [LINES*SECTORS-1:0] kept_valid_d;
   wire [      SECTORS-1:0] fill_line_sectors;
   wire [        LINES-1:0] line_dirty_d;
 
@@ -230,12 +234,12 @@ module pdm_ecc_tags (
       wire               sector_write_here;
       wire [SECTORS-1:0] fill_set;
       wire [SECTORS-1:0] write_set;
-      reg  [SECTORS-1:0] valid_next;
-      reg  [SECTORS-1:0] dirty_next;
+      reg  [SECTORS-1:0] valid_kept;
+      reg  [SECTORS-1:0] dirty_kept;
 
-      assign evict = adm_evict && (victim_q == g);
-      assign flush_clean = adm_flush_wb && (victim_q == g);
-      assign pin_up = adm_use && (adm_line == g);
+      assign evict = adm_evict && victim_hot_q[g];
+      assign flush_clean = adm_flush_wb && victim_hot_q[g];
+      assign pin_up = adm_use && adm_line_hot[g];
       assign pin_down_rd = dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (dfi_ecc_rd_line == g);
       assign pin_down_wr = dfi_ecc_wr_valid && (dfi_ecc_wr_line == g);
       assign pin_down_scrub = dfi_ecc_unpin_valid && (dfi_ecc_unpin_line == g);
@@ -246,19 +250,21 @@ module pdm_ecc_tags (
       assign write_set = sector_write_here ? (8'b1 << dfi_ecc_wr_sector) : {SECTORS{1'b0}};
       assign fill_last[g] = fill_beat_here && (dfi_fill_beat == 2'd3);
 
-      // Valid and dirty sectors
+      // Valid and dirty sectors unless the line is evicted. The victim choice
+      // reads this view because an evicted line is pinned from now on, which
+      // keeps the tag compare off its path.
       always @(*) begin
-        if (clear_all || evict) begin
-          valid_next = {SECTORS{1'b0}};
-          dirty_next = {SECTORS{1'b0}};
+        if (clear_all) begin
+          valid_kept = {SECTORS{1'b0}};
+          dirty_kept = {SECTORS{1'b0}};
         end else begin
-          valid_next = sector_valid_q[SECTORS*g+:SECTORS] | fill_set | write_set;
-          dirty_next = (flush_clean ? {SECTORS{1'b0}} : dirty_q[SECTORS*g+:SECTORS]) | write_set;
+          valid_kept = sector_valid_q[SECTORS*g+:SECTORS] | fill_set | write_set;
+          dirty_kept = (flush_clean ? {SECTORS{1'b0}} : dirty_q[SECTORS*g+:SECTORS]) | write_set;
         end
       end
 
-      assign sector_valid_d[SECTORS*g+:SECTORS] = valid_next;
-      assign line_dirty_d[g] = |dirty_next;
+      assign kept_valid_d[SECTORS*g+:SECTORS] = valid_kept;
+      assign line_dirty_d[g] = |dirty_kept;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -270,8 +276,8 @@ module pdm_ecc_tags (
           pending_q[g]                       <= 1'b0;
           fill_entry_q[ENTRY_W*g+:ENTRY_W]   <= {ENTRY_W{1'b0}};
         end else begin
-          sector_valid_q[SECTORS*g+:SECTORS] <= valid_next;
-          dirty_q[SECTORS*g+:SECTORS] <= dirty_next;
+          sector_valid_q[SECTORS*g+:SECTORS] <= evict ? {SECTORS{1'b0}} : valid_kept;
+          dirty_q[SECTORS*g+:SECTORS] <= evict ? {SECTORS{1'b0}} : dirty_kept;
           pin_q[PIN_W*g+:PIN_W]              <= pin_q[PIN_W*g+:PIN_W] +
               (pin_up ? PIN_ONE : {PIN_W{1'b0}}) - (pin_down_rd ? PIN_ONE : {PIN_W{1'b0}}) -
               (pin_down_wr ? PIN_ONE : {PIN_W{1'b0}}) -
@@ -286,7 +292,7 @@ module pdm_ecc_tags (
           end
 
           // Pending fill
-          if (adm_fill && (adm_line == g)) begin
+          if (adm_fill && adm_line_hot[g]) begin
             pending_q[g]                     <= 1'b1;
             fill_entry_q[ENTRY_W*g+:ENTRY_W] <= sched_adm_fill_entry;
           end else if (fill_last[g]) begin
@@ -303,26 +309,42 @@ module pdm_ecc_tags (
   // Victim choice for the next cycle
   // ===========================================================================
 
-  reg     [ LINES-1:0] pinned_d;
-  reg     [ LINES-1:0] candidate_d;
-  reg     [ LINES-1:0] prefer_d;
-  reg     [ LINES-1:0] upper_d;
-  reg     [ LINES-1:0] pin_busy;
-  reg     [LINE_W-1:0] pointer_q;
-  reg     [LINE_W-1:0] victim_d;
-  reg     [ LINES-1:0] recent_q;
-  wire    [ LINES-1:0] recent_d;
-  wire    [ LINES-1:0] new_pin_d;
-  wire    [ LINES-1:0] fresh_d;
-  wire                 sweep_d;
-  wire    [ LINES-1:0] clean_d;
-  wire    [ LINES-1:0] dirty_cand_d;
-  wire    [ LINES-1:0] fresh_clean_d;
-  wire    [ LINES-1:0] fresh_dirty_d;
-  wire                 two_free_d;
-  wire    [ TAG_W-1:0] victim_tag_d;
-  integer              k;
-  integer              m;
+  reg     [  LINES-1:0] pinned_d;
+  reg     [  LINES-1:0] candidate_d;
+  reg     [  LINES-1:0] prefer_d;
+  reg     [  LINES-1:0] upper_d;
+  reg     [  LINES-1:0] pin_busy;
+  reg     [ LINE_W-1:0] pointer_q;
+  reg     [ LINE_W-1:0] victim_d;
+  wire    [  LINES-1:0] prefer_upper_d;
+  wire    [  LINES-1:0] pool_d;
+  wire    [  LINES-1:0] victim_hot_d;
+  reg     [  TAG_W-1:0] victim_tag_d;
+  reg     [SECTORS-1:0] victim_sectors_d;
+  reg     [  LINES-1:0] recent_q;
+  wire    [  LINES-1:0] recent_d;
+  wire    [  LINES-1:0] new_pin_d;
+  wire    [  LINES-1:0] fresh_d;
+  wire                  sweep_d;
+  wire    [  LINES-1:0] clean_d;
+  wire    [  LINES-1:0] dirty_cand_d;
+  wire    [  LINES-1:0] fresh_clean_d;
+  wire    [  LINES-1:0] fresh_dirty_d;
+  wire                  two_free_d;
+  integer               k;
+  integer               m;
+
+  // Lines set below each line, as a prefix OR of depth log2(LINES)
+  function [LINES-1:0] below;
+    input [LINES-1:0] lines;
+    integer step;
+    begin
+      below = lines << 1;
+      for (step = 1; step < LINES; step = step * 2) begin
+        below = below | (below << step);
+      end
+    end
+  endfunction
 
   // A pin released in this cycle still counts, which keeps the unpin decode
   // off the victim path. The new pin is taken from the one-hot hit vector to
@@ -336,8 +358,7 @@ module pdm_ecc_tags (
     end
   end
 
-  assign new_pin_d = ({LINES{adm_use}} & req_hit_vec) |
-      ({LINES{adm_evict}} & ({{(LINES - 1) {1'b0}}, 1'b1} << victim_q));
+  assign new_pin_d = ({LINES{adm_use}} & req_hit_vec) | ({LINES{adm_evict}} & victim_hot_q);
 
   // Lines pinned since the last sweep are kept while an older line is left,
   // because an unpinned line of a running stream is pinned again soon.
@@ -368,28 +389,31 @@ module pdm_ecc_tags (
   end
 
   // Round robin, lowest candidate at or above the pointer, else the lowest
+  assign prefer_upper_d = prefer_d & upper_d;
+  assign pool_d = (|prefer_upper_d) ? prefer_upper_d : prefer_d;
+  assign victim_hot_d = pool_d & ~below(pool_d);
+
+  // The victim's fields are selected by the one-hot pick in parallel with its
+  // encode, which keeps the 64:1 tag mux off the end of the encode.
   always @(*) begin
-    victim_d = {LINE_W{1'b0}};
-    for (m = LINES - 1; m >= 0; m = m - 1) begin
-      if (prefer_d[m]) begin
-        victim_d = m[LINE_W-1:0];
-      end
-    end
-    if (|(prefer_d & upper_d)) begin
-      for (m = LINES - 1; m >= 0; m = m - 1) begin
-        if (prefer_d[m] && upper_d[m]) begin
-          victim_d = m[LINE_W-1:0];
-        end
+    victim_d         = {LINE_W{1'b0}};
+    victim_tag_d     = {TAG_W{1'b0}};
+    victim_sectors_d = {SECTORS{1'b0}};
+    for (m = 0; m < LINES; m = m + 1) begin
+      if (victim_hot_d[m]) begin
+        victim_d         = victim_d | m[LINE_W-1:0];
+        victim_tag_d     = victim_tag_d | tag_q[TAG_W*m+:TAG_W];
+        victim_sectors_d = victim_sectors_d | kept_valid_d[SECTORS*m+:SECTORS];
       end
     end
   end
 
-  assign two_free_d   = |(candidate_d & (candidate_d -{{(LINES - 1) {1'b0}}, 1'b1}));
-  assign victim_tag_d = tag_q[TAG_W*victim_d+:TAG_W];
+  assign two_free_d = |(candidate_d & below(candidate_d));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_q         <= {LINE_W{1'b0}};
+      victim_hot_q     <= {LINES{1'b0}};
       victim_ok_q      <= 1'b0;
       victim_dirty_q   <= 1'b0;
       victim_sectors_q <= {SECTORS{1'b0}};
@@ -403,9 +427,10 @@ module pdm_ecc_tags (
       ready_ecc_q      <= 1'b0;
     end else begin
       victim_q         <= victim_d;
+      victim_hot_q     <= victim_hot_d;
       victim_ok_q      <= |prefer_d;
-      victim_dirty_q   <= (|prefer_d) && line_dirty_d[victim_d];
-      victim_sectors_q <= sector_valid_d[SECTORS*victim_d+:SECTORS];
+      victim_dirty_q   <= |(victim_hot_d & line_dirty_d);
+      victim_sectors_q <= victim_sectors_d;
       victim_rank_q    <= victim_tag_d[TAG_RANK_BIT];
       victim_bank_q    <= victim_tag_d[TAG_BANK_LSB+:PDM_BANK_W] ^ PDM_ECC_BANK_FLIP;
       victim_row_q     <= ecc_row(victim_tag_d[TAG_ROW_LSB+3+:PDM_ROW_W-3], cfg_row_bits);

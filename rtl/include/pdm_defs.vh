@@ -183,8 +183,8 @@ localparam integer PDM_BURST_CREDIT   = 16;
 // -----------------------------------------------------------------------------
 // Inline ECC
 // -----------------------------------------------------------------------------
-localparam integer PDM_ECC_LINES      = 16;
-localparam integer PDM_ECC_LINE_W     = 4;
+localparam integer PDM_ECC_LINES      = 64;
+localparam integer PDM_ECC_LINE_W     = 6;
 localparam integer PDM_SECTORS        = 8;
 localparam integer PDM_SECTOR_W       = 3;
 localparam integer PDM_WORDS          = 8;

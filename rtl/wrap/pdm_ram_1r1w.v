@@ -20,8 +20,8 @@ module pdm_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Mapping
   // ---------------------------------------------------------------------------
-  // An array that fills one 64x64 macro exactly, such as an ECC cache bank,
-  // takes the macro, because 4,096 flops with their muxes cost far more area.
+  // An array of at least the 4,096 bits of one 64x64 macro takes macros,
+  // because that many flops with their muxes cost far more area.
   localparam integer MACRO_MIN_BITS = 4096;
   localparam integer TILE_W = 64;
   localparam integer TILE_DEPTH = (DEPTH > 64) ? 128 : 64;
