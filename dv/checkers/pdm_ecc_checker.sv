@@ -2,57 +2,61 @@
 // pdm_ecc_checker.sv : ECC line cache assertions
 // =============================================================================
 
-module pdm_ecc_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ecc_adm_use,
-    input logic [  3:0] ecc_adm_line,
-    input logic         ecc_adm_fill,
-    input logic         ecc_adm_wb,
-    input logic [  4:0] sched_adm_fill_entry,
-    input logic         dfi_ecc_rd_valid,
-    input logic [  3:0] dfi_ecc_rd_line,
-    input logic         dfi_ecc_rd_unpin,
-    input logic         dfi_ecc_unpin_valid,
-    input logic [  3:0] dfi_ecc_unpin_line,
-    input logic         dfi_ecc_wr_valid,
-    input logic [  3:0] dfi_ecc_wr_line,
-    input logic         dfi_fill_valid,
-    input logic [  3:0] dfi_fill_line,
-    input logic [  4:0] dfi_fill_entry,
-    input logic [  1:0] fill_write,
-    input logic [  1:0] bank_wr_en,
-    input logic [ 95:0] pin,
-    input logic [ 15:0] pending,
-    input logic [ 79:0] fill_entry,
-    input logic         hit,
-    input logic         victim_ok,
-    input logic         act_valid,
-    input logic [  1:0] act_beat,
-    input logic [  3:0] act_line,
-    input logic         wait_valid,
-    input logic [  3:0] wait_line,
-    input logic [  3:0] queue_valid,
-    input logic [ 15:0] queue_line,
-    input logic [ 11:0] queue_sector,
-    input logic         ecc_wr_hold,
-    input logic         write_enqueue,
-    input logic         head_drain,
-    input logic [351:0] tag,
-    input logic [ 15:0] line_valid,
-    input logic [  3:0] victim,
-    input logic [ 15:0] queue_lines,
-    input logic         ecc_adm_wait,
-    input logic [  4:0] ecc_adm_wait_entry,
-    input logic [  4:0] sched_adm_wb_entry,
-    input logic         ecc_copy_done_valid,
-    input logic [  4:0] ecc_copy_done_entry,
-    input logic [ 15:0] ecc_copy_lines,
-    input logic [  5:0] bank0_wr_addr,
-    input logic [  5:0] bank1_wr_addr,
-    input logic         tags_evict,
-    input logic         tags_flush_wb,
-    input logic         tags_clear_all
+module pdm_ecc_checker #(
+    parameter int LINES  = 64,
+    parameter int LINE_W = 6
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ecc_adm_use,
+    input logic [  LINE_W-1:0] ecc_adm_line,
+    input logic                ecc_adm_fill,
+    input logic                ecc_adm_wb,
+    input logic [         4:0] sched_adm_fill_entry,
+    input logic                dfi_ecc_rd_valid,
+    input logic [  LINE_W-1:0] dfi_ecc_rd_line,
+    input logic                dfi_ecc_rd_unpin,
+    input logic                dfi_ecc_unpin_valid,
+    input logic [  LINE_W-1:0] dfi_ecc_unpin_line,
+    input logic                dfi_ecc_wr_valid,
+    input logic [  LINE_W-1:0] dfi_ecc_wr_line,
+    input logic                dfi_fill_valid,
+    input logic [  LINE_W-1:0] dfi_fill_line,
+    input logic [         4:0] dfi_fill_entry,
+    input logic [         1:0] fill_write,
+    input logic [         1:0] bank_wr_en,
+    input logic [ 6*LINES-1:0] pin,
+    input logic [   LINES-1:0] pending,
+    input logic [ 5*LINES-1:0] fill_entry,
+    input logic                hit,
+    input logic                victim_ok,
+    input logic                act_valid,
+    input logic [         1:0] act_beat,
+    input logic [  LINE_W-1:0] act_line,
+    input logic                wait_valid,
+    input logic [  LINE_W-1:0] wait_line,
+    input logic [         3:0] queue_valid,
+    input logic [4*LINE_W-1:0] queue_line,
+    input logic [        11:0] queue_sector,
+    input logic                ecc_wr_hold,
+    input logic                write_enqueue,
+    input logic                head_drain,
+    input logic [22*LINES-1:0] tag,
+    input logic [   LINES-1:0] line_valid,
+    input logic [  LINE_W-1:0] victim,
+    input logic [   LINES-1:0] victim_hot,
+    input logic [   LINES-1:0] queue_lines,
+    input logic                ecc_adm_wait,
+    input logic [         4:0] ecc_adm_wait_entry,
+    input logic [         4:0] sched_adm_wb_entry,
+    input logic                ecc_copy_done_valid,
+    input logic [         4:0] ecc_copy_done_entry,
+    input logic [   LINES-1:0] ecc_copy_lines,
+    input logic [  LINE_W+1:0] bank0_wr_addr,
+    input logic [  LINE_W+1:0] bank1_wr_addr,
+    input logic                tags_evict,
+    input logic                tags_flush_wb,
+    input logic                tags_clear_all
 );
 
   // Armed from the first reset
@@ -76,12 +80,12 @@ module pdm_ecc_checker (
   // Pin counts
   // ===========================================================================
 
-  logic [15:0] pin_up;
-  int unsigned pin_downs[16];
+  logic [LINES-1:0] pin_up;
+  int unsigned pin_downs[LINES];
 
   // Unpins by a read, a sector write and a scrub that ends unwritten
   always_comb begin
-    for (int l = 0; l < 16; l++) begin
+    for (int l = 0; l < LINES; l++) begin
       pin_up[l] = ecc_adm_use && (int'(ecc_adm_line) == l);
       pin_downs[l] = ((dfi_ecc_rd_valid && dfi_ecc_rd_unpin && (int'(dfi_ecc_rd_line) == l)) ? 1 : 0) +
           ((dfi_ecc_wr_valid && (int'(dfi_ecc_wr_line) == l)) ? 1 : 0) +
@@ -89,7 +93,7 @@ module pdm_ecc_checker (
     end
   end
 
-  for (genvar g = 0; g < 16; g++) begin : g_line
+  for (genvar g = 0; g < LINES; g++) begin : g_line
     wire [PIN_W-1:0] count = pin[PIN_W*g+:PIN_W];
 
     a_pin_no_wrap :
@@ -191,7 +195,7 @@ module pdm_ecc_checker (
   // Copies
   // ===========================================================================
 
-  wire [3:0] queue_head_line = queue_line[3:0];
+  wire [LINE_W-1:0] queue_head_line = queue_line[LINE_W-1:0];
 
   a_copy_no_overflow :
   assert property (@(posedge clk) disable iff (!armed)
@@ -219,25 +223,25 @@ module pdm_ecc_checker (
   // Line ownership (twins of the formal harness)
   // ===========================================================================
   // Users are counted from the admissions and unpins alone
-  logic [PIN_W-1:0] users[16];
+  logic [PIN_W-1:0] users[LINES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int l = 0; l < 16; l++) begin
+      for (int l = 0; l < LINES; l++) begin
         users[l] <= '0;
       end
     end else begin
-      for (int l = 0; l < 16; l++) begin
+      for (int l = 0; l < LINES; l++) begin
         users[l] <= users[l] + PIN_W'(pin_up[l]) - PIN_W'(pin_downs[l]);
       end
     end
   end
 
-  for (genvar g = 0; g < 16; g++) begin : g_owner
+  for (genvar g = 0; g < LINES; g++) begin : g_owner
     a_pin_users :
     assert property (@(posedge clk) disable iff (!armed) pin[PIN_W*g+:PIN_W] == users[g]);
 
-    for (genvar h = g + 1; h < 16; h++) begin : g_other
+    for (genvar h = g + 1; h < LINES; h++) begin : g_other
       a_tag_unique :
       assert property (@(posedge clk) disable iff (!armed)
           !(line_valid[g] && line_valid[h] && (tag[22*g+:22] == tag[22*h+:22])));
@@ -247,6 +251,10 @@ module pdm_ecc_checker (
   a_victim_free :
   assert property (@(posedge clk) disable iff (!armed) victim_ok |->
       ((pin[PIN_W*victim+:PIN_W] == 0) && !pending[victim] && !queue_lines[victim]));
+
+  // The one-hot victim is the encoded one, or none without a victim
+  a_victim_hot :
+  assert property (@(posedge clk) disable iff (!armed) victim_hot == (LINES'(victim_ok) << victim));
 
   a_wait_names_fill :
   assert property (@(posedge clk) disable iff (!armed) ecc_adm_wait |->
@@ -259,15 +267,15 @@ module pdm_ecc_checker (
   // invalidation, and every write-back is owed, so the copies started in any
   // window are at most the lines owing at its start plus the sector writes
   // within it.
-  logic [15:0] owed;
+  logic [LINES-1:0] owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) owed <= '0;
     else begin
-      for (int l = 0; l < 16; l++) begin
-        owed[l] <= !(tags_clear_all || (tags_evict && (victim == 4'(l)))) &&
-            ((dfi_ecc_wr_valid && (dfi_ecc_wr_line == 4'(l))) ||
-             (owed[l] && !(tags_flush_wb && (victim == 4'(l)))));
+      for (int l = 0; l < LINES; l++) begin
+        owed[l] <= !(tags_clear_all || (tags_evict && victim_ok && (victim == LINE_W'(l)))) &&
+            ((dfi_ecc_wr_valid && (dfi_ecc_wr_line == LINE_W'(l))) ||
+             (owed[l] && !(tags_flush_wb && (victim == LINE_W'(l)))));
       end
     end
   end
@@ -313,15 +321,15 @@ module pdm_ecc_checker (
   // write follows a WR accepted while its line was out of the engine and
   // pinned by its own entry, a copy starts only on a free line, and a queued
   // line was pinned or queued a cycle earlier.
-  logic [15:0] engine_lines;
-  logic [15:0] copy_lines_last;
-  logic [15:0] held_last;
-  logic [15:0] queued_last;
-  logic [15:0] unpinned_last;
-  logic [15:0] line_held;
+  logic [LINES-1:0] engine_lines;
+  logic [LINES-1:0] copy_lines_last;
+  logic [LINES-1:0] held_last;
+  logic [LINES-1:0] queued_last;
+  logic [LINES-1:0] unpinned_last;
+  logic [LINES-1:0] line_held;
 
   always_comb begin
-    for (int l = 0; l < 16; l++) begin
+    for (int l = 0; l < LINES; l++) begin
       engine_lines[l] = (act_valid && (int'(act_line) == l)) ||
           (wait_valid && (int'(wait_line) == l));
       line_held[l] = int'(pin[PIN_W*l+:PIN_W]) > pin_downs[l];
@@ -338,7 +346,7 @@ module pdm_ecc_checker (
       copy_lines_last <= ecc_copy_lines;
       held_last       <= line_held;
       queued_last     <= queue_lines;
-      for (int l = 0; l < 16; l++) begin
+      for (int l = 0; l < LINES; l++) begin
         unpinned_last[l] <= (pin_downs[l] != 0);
       end
     end
@@ -359,7 +367,7 @@ module pdm_ecc_checker (
   assert property (@(posedge clk) disable iff (!armed) ecc_adm_wb |->
       ((adm_line_pin == 0) && !pending[ecc_adm_line] && !queue_lines[ecc_adm_line]));
 
-  for (genvar g = 0; g < 16; g++) begin : g_queued
+  for (genvar g = 0; g < LINES; g++) begin : g_queued
     a_queue_line_pinned :
     assert property (@(posedge clk) disable iff (!armed) queue_lines[g] |->
         (queued_last[g] || (pin[PIN_W*g+:PIN_W] != 0) || unpinned_last[g] || pending[g]));
@@ -367,15 +375,18 @@ module pdm_ecc_checker (
 
   a_copy_no_bank0_write :
   assert property (@(posedge clk) disable iff (!armed) bank_wr_en[0] |->
-      !engine_lines[bank0_wr_addr[5:2]]);
+      !engine_lines[bank0_wr_addr[LINE_W+1:2]]);
 
   a_copy_no_bank1_write :
   assert property (@(posedge clk) disable iff (!armed) bank_wr_en[1] |->
-      !engine_lines[bank1_wr_addr[5:2]]);
+      !engine_lines[bank1_wr_addr[LINE_W+1:2]]);
 
 endmodule
 
-bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
+bind pdm_ecc pdm_ecc_checker #(
+    .LINES (PDM_ECC_LINES),
+    .LINE_W(PDM_ECC_LINE_W)
+) u_pdm_ecc_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ecc_adm_use         (ecc_adm_use),
@@ -414,6 +425,7 @@ bind pdm_ecc pdm_ecc_checker u_pdm_ecc_checker (
     .tag                 (u_tags.tag_q),
     .line_valid          (u_tags.line_valid_q),
     .victim              (u_tags.victim_q),
+    .victim_hot          (u_tags.victim_hot_q),
     .queue_lines         (u_tags.data_queue_lines),
     .ecc_adm_wait        (ecc_adm_wait),
     .ecc_adm_wait_entry  (ecc_adm_wait_entry),

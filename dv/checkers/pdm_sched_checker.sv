@@ -37,8 +37,8 @@ module pdm_sched_checker #(
     input logic          ecc_copy_done_valid,
     input logic [   4:0] ecc_copy_done_entry,
     input logic          ecc_col_hold,
-    input logic [  15:0] ecc_copy_lines,
-    input logic [ 127:0] eline,
+    input logic [  63:0] ecc_copy_lines,
+    input logic [ 191:0] eline,
     input logic [  31:0] fill,
     input logic [  31:0] copied,
     input logic [  31:0] ecc,
@@ -432,7 +432,7 @@ module pdm_sched_checker #(
 
   a_copy_line_wr :
   assert property (@(posedge clk) disable iff (!armed)
-      entry_cmd && sched_cmd == WR && ecc[ce] |-> !ecc_copy_lines[eline[4*ce+:4]]);
+      entry_cmd && sched_cmd == WR && ecc[ce] |-> !ecc_copy_lines[eline[6*ce+:6]]);
 
   a_ecc_credit :
   assert property (@(posedge clk) disable iff (!armed)
