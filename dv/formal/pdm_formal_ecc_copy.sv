@@ -25,6 +25,10 @@ module pdm_formal_ecc_copy (
 
   localparam integer SEQ_W = 5;
 
+  // Proven at 16 lines, a quarter of the cache
+  localparam integer LINES = 16;
+  localparam integer LINE_W = 4;
+
   // ===========================================================================
   // Reset in the first cycle only
   // ===========================================================================
@@ -53,7 +57,10 @@ module pdm_formal_ecc_copy (
   wire [SEQ_W-1:0] done_entry;
   wire [     15:0] copy_lines;
 
-  pdm_ecc_data u_data (
+  pdm_ecc_data #(
+      .LINES (LINES),
+      .LINE_W(LINE_W)
+  ) u_data (
       .clk                  (clk),
       .rst_n                (rst_n),
       .dfi_fill_valid       (fill_valid),

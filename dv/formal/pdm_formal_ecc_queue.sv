@@ -23,6 +23,10 @@ module pdm_formal_ecc_queue (
 
   localparam integer QUEUE = 4;
 
+  // Proven at 16 lines, a quarter of the cache
+  localparam integer LINES = 16;
+  localparam integer LINE_W = 4;
+
   // The hold rises at QUEUE - 1 entries, a WR accepted in the cycle before it
   // took effect adds one more, and it falls at QUEUE - 2 entries.
   localparam integer HOLD_DRAINS = QUEUE - (QUEUE - 2);
@@ -73,7 +77,10 @@ module pdm_formal_ecc_queue (
   // ===========================================================================
   wire [63:0] rd_bytes;
 
-  pdm_ecc_data u_data (
+  pdm_ecc_data #(
+      .LINES (LINES),
+      .LINE_W(LINE_W)
+  ) u_data (
       .clk                  (clk),
       .rst_n                (rst_n),
       .dfi_fill_valid       (fill_valid),

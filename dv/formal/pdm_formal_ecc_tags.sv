@@ -36,7 +36,9 @@ module pdm_formal_ecc_tags (
 
   `include "pdm_defs.vh"
 
+  // Proven at 16 lines, a quarter of the cache
   localparam integer LINES = 16;
+  localparam integer LINE_W = 4;
   localparam integer PIN_W = 6;
 
   // ===========================================================================
@@ -64,7 +66,10 @@ module pdm_formal_ecc_tags (
   wire       room;
   wire [1:0] fill_beat;
 
-  pdm_ecc_tags u_tags (
+  pdm_ecc_tags #(
+      .LINES (LINES),
+      .LINE_W(LINE_W)
+  ) u_tags (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ecc_on              (ecc_on),
@@ -318,6 +323,15 @@ module pdm_formal_ecc_tags (
     end
   end
 
+  // The one-hot victim is the encoded one, or none without a victim
+  wire [LINES-1:0] victim_hot = {{(LINES - 1) {1'b0}}, u_tags.victim_ok_q} << victim;
+
+  always @(*) begin
+    if (!first_q && rst_n) begin
+      a_tags_victim_hot : assert (u_tags.victim_hot_q == victim_hot);
+    end
+  end
+
   // The admission's wait names the pending fill's entry
   always @(*) begin
     if (!first_q && rst_n && adm_wait) begin
@@ -342,7 +356,7 @@ module pdm_formal_ecc_tags (
     for (l = 0; l < LINES; l = l + 1) begin : g_owed
       localparam [3:0] LINE = l;
       wire written = wr_valid && (wr_line == LINE);
-      wire gone = clear_all || (adm_evict && (victim == LINE));
+      wire gone = clear_all || (adm_evict && u_tags.victim_ok_q && (victim == LINE));
       wire copied = adm_flush && (victim == LINE);
 
       always @(posedge clk or negedge rst_n) begin

@@ -1,5 +1,6 @@
-# The copy count alone, because its lemma slows the induction of the other
-# tag assertions past the time-out. Those are proven by pdm_formal_ecc_tags.sby.
+# The copy count alone with the one-hot victim lemma, because the count's lemma
+# slows the induction of the other tag assertions past the time-out. Those are
+# proven by pdm_formal_ecc_tags.sby.
 [options]
 mode prove
 depth 3
@@ -13,7 +14,7 @@ prep -top pdm_formal_ecc_tags
 flatten
 techmap t:$shiftx
 setundef -anyseq
-chformal -assert -remove t:$check n:*a_tags_copy_owed* n:*a_tags_owed_dirty* %u %d
+chformal -assert -remove t:$check n:*a_tags_copy_owed* n:*a_tags_owed_dirty* %u n:*a_tags_victim_hot* %u %d
 
 [files]
 rtl rtl

@@ -31,7 +31,9 @@ module pdm_formal_ecc_victim (
     input wire [  4:0] copy_entry
 );
 
+  // Proven at 16 lines, a quarter of the cache
   localparam integer LINES = 16;
+  localparam integer LINE_W = 4;
   localparam integer QUEUE = 4;
   localparam integer PIN_W = 6;
   localparam [PIN_W-1:0] USERS_MAX = 6'd32;
@@ -86,7 +88,10 @@ module pdm_formal_ecc_victim (
   wire [LINES-1:0] queue_lines;
   wire             copy_wait;
 
-  pdm_ecc_data u_data (
+  pdm_ecc_data #(
+      .LINES (LINES),
+      .LINE_W(LINE_W)
+  ) u_data (
       .clk                  (clk),
       .rst_n                (rst_n),
       .dfi_fill_valid       (fill_valid),

@@ -7,67 +7,67 @@ module pdm_formal_ecc_withdraw #(
     parameter integer CHAN_ENTRIES = 8,
     parameter integer INDEX_W      = 5
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire [  5:0] cfg_wr_high,
-    input wire [  5:0] cfg_wr_low,
-    input wire [ 15:0] cfg_starve,
-    input wire [  3:0] cfg_high_qos,
-    input wire         fsw_traffic_en,
-    input wire         arb_req_valid,
-    input wire [  2:0] arb_req_kind,
-    input wire [  1:0] arb_req_port,
-    input wire [  3:0] arb_req_slot,
-    input wire [  3:0] arb_req_qos,
-    input wire         arb_req_rank,
-    input wire [  2:0] arb_req_bank,
-    input wire [ 15:0] arb_req_row,
-    input wire [  4:0] arb_req_col,
-    input wire         arb_beat_valid,
-    input wire [  1:0] arb_beat_index,
-    input wire         arb_scrub_aged,
-    input wire         ecc_on,
-    input wire         ecc_adm_use,
-    input wire [  3:0] ecc_adm_line,
-    input wire         ecc_adm_fill,
-    input wire         ecc_adm_fill_rank,
-    input wire [  2:0] ecc_adm_fill_bank,
-    input wire [ 15:0] ecc_adm_fill_row,
-    input wire [  4:0] ecc_adm_fill_col,
-    input wire         ecc_adm_wait,
+    input wire               clk,
+    input wire               rst_n,
+    input wire [        5:0] cfg_wr_high,
+    input wire [        5:0] cfg_wr_low,
+    input wire [       15:0] cfg_starve,
+    input wire [        3:0] cfg_high_qos,
+    input wire               fsw_traffic_en,
+    input wire               arb_req_valid,
+    input wire [        2:0] arb_req_kind,
+    input wire [        1:0] arb_req_port,
+    input wire [        3:0] arb_req_slot,
+    input wire [        3:0] arb_req_qos,
+    input wire               arb_req_rank,
+    input wire [        2:0] arb_req_bank,
+    input wire [       15:0] arb_req_row,
+    input wire [        4:0] arb_req_col,
+    input wire               arb_beat_valid,
+    input wire [        1:0] arb_beat_index,
+    input wire               arb_scrub_aged,
+    input wire               ecc_on,
+    input wire               ecc_adm_use,
+    input wire [        5:0] ecc_adm_line,
+    input wire               ecc_adm_fill,
+    input wire               ecc_adm_fill_rank,
+    input wire [        2:0] ecc_adm_fill_bank,
+    input wire [       15:0] ecc_adm_fill_row,
+    input wire [        4:0] ecc_adm_fill_col,
+    input wire               ecc_adm_wait,
     input wire [INDEX_W-1:0] ecc_adm_wait_entry,
-    input wire         ecc_adm_wb,
-    input wire         ecc_adm_wb_full,
-    input wire         ecc_adm_wb_rank,
-    input wire [  2:0] ecc_adm_wb_bank,
-    input wire [ 15:0] ecc_adm_wb_row,
-    input wire [  4:0] ecc_adm_wb_col,
-    input wire         ecc_room,
-    input wire         ecc_fill_done_valid,
+    input wire               ecc_adm_wb,
+    input wire               ecc_adm_wb_full,
+    input wire               ecc_adm_wb_rank,
+    input wire [        2:0] ecc_adm_wb_bank,
+    input wire [       15:0] ecc_adm_wb_row,
+    input wire [        4:0] ecc_adm_wb_col,
+    input wire               ecc_room,
+    input wire               ecc_fill_done_valid,
     input wire [INDEX_W-1:0] ecc_fill_done_entry,
-    input wire         ecc_copy_done_valid,
+    input wire               ecc_copy_done_valid,
     input wire [INDEX_W-1:0] ecc_copy_done_entry,
-    input wire         ecc_col_hold,
-    input wire [ 15:0] ecc_copy_lines,
-    input wire [ 15:0] tim_act_ready,
-    input wire [ 15:0] tim_pre_ready,
-    input wire [ 15:0] tim_rd_ready,
-    input wire [ 15:0] tim_wr_ready,
-    input wire [ 15:0] tim_bank_open,
-    input wire [255:0] tim_bank_row,
-    input wire [ 15:0] ref_block,
-    input wire [  1:0] ref_urgent,
-    input wire         dfi_sched_accept,
-    input wire         dfi_acc_valid,
-    input wire [  3:0] dfi_acc_cmd,
-    input wire         dfi_acc_rank,
-    input wire [  2:0] dfi_acc_bank,
-    input wire [  1:0] dfi_wr_hold,
-    input wire         dfi_wr_done_valid,
+    input wire               ecc_col_hold,
+    input wire [       63:0] ecc_copy_lines,
+    input wire [       15:0] tim_act_ready,
+    input wire [       15:0] tim_pre_ready,
+    input wire [       15:0] tim_rd_ready,
+    input wire [       15:0] tim_wr_ready,
+    input wire [       15:0] tim_bank_open,
+    input wire [      255:0] tim_bank_row,
+    input wire [       15:0] ref_block,
+    input wire [        1:0] ref_urgent,
+    input wire               dfi_sched_accept,
+    input wire               dfi_acc_valid,
+    input wire [        3:0] dfi_acc_cmd,
+    input wire               dfi_acc_rank,
+    input wire [        2:0] dfi_acc_bank,
+    input wire [        1:0] dfi_wr_hold,
+    input wire               dfi_wr_done_valid,
     input wire [INDEX_W-1:0] dfi_wr_done_entry,
-    input wire         dfi_merge_valid,
-    input wire [  2:0] dfi_merge_line,
-    input wire         dfi_merge_fixed
+    input wire               dfi_merge_valid,
+    input wire [        2:0] dfi_merge_line,
+    input wire               dfi_merge_fixed
 );
 
   `include "pdm_defs.vh"
@@ -91,34 +91,34 @@ module pdm_formal_ecc_withdraw #(
   // Every input free. The withdrawal is a function of the
   // presented command and the ECC inputs of the same cycle, so no state of
   // the scheduler needs to be constrained.
-  wire        sched_ready_rd;
-  wire        sched_ready_wr;
-  wire        sched_ready_rmw;
-  wire        sched_ready_scrub;
-  wire        sched_adm_valid;
+  wire               sched_ready_rd;
+  wire               sched_ready_wr;
+  wire               sched_ready_rmw;
+  wire               sched_ready_scrub;
+  wire               sched_adm_valid;
   wire [INDEX_W-1:0] sched_adm_entry;
-  wire        sched_adm_ecc;
+  wire               sched_adm_ecc;
   wire [INDEX_W-1:0] sched_adm_fill_entry;
   wire [INDEX_W-1:0] sched_adm_wb_entry;
-  wire [ 2:0] sched_adm_wb_merge;
-  wire        sched_ready_ecc;
-  wire [15:0] sched_bank_busy;
-  wire        sched_cmd_valid;
-  wire [ 3:0] sched_cmd;
-  wire        sched_cmd_rank;
-  wire [ 2:0] sched_cmd_bank;
-  wire [15:0] sched_cmd_row;
-  wire [ 4:0] sched_cmd_col;
+  wire [        2:0] sched_adm_wb_merge;
+  wire               sched_ready_ecc;
+  wire [       15:0] sched_bank_busy;
+  wire               sched_cmd_valid;
+  wire [        3:0] sched_cmd;
+  wire               sched_cmd_rank;
+  wire [        2:0] sched_cmd_bank;
+  wire [       15:0] sched_cmd_row;
+  wire [        4:0] sched_cmd_col;
   wire [INDEX_W-1:0] sched_cmd_entry;
-  wire [ 2:0] sched_cmd_kind;
-  wire [ 1:0] sched_cmd_port;
-  wire [ 3:0] sched_cmd_slot;
-  wire [ 2:0] sched_cmd_merge;
-  wire        sched_cmd_ecc;
-  wire [ 3:0] sched_cmd_eline;
-  wire        sched_scrub_done;
-  wire        sched_scrub_fixed;
-  wire        sched_idle;
+  wire [        2:0] sched_cmd_kind;
+  wire [        1:0] sched_cmd_port;
+  wire [        3:0] sched_cmd_slot;
+  wire [        2:0] sched_cmd_merge;
+  wire               sched_cmd_ecc;
+  wire [        5:0] sched_cmd_eline;
+  wire               sched_scrub_done;
+  wire               sched_scrub_fixed;
+  wire               sched_idle;
   wire [  INDEX_W:0] sched_count;
 
   pdm_sched #(
@@ -248,7 +248,7 @@ module pdm_formal_ecc_withdraw #(
     if (!first_q && rst_n) begin
       c_withdraw_wr : cover (picked_wr && line_copied);
       c_withdraw_fill : cover (picked_fill && line_copied);
-      c_withdraw_wr_other : cover (cmd_wr && sched_cmd_ecc && (ecc_copy_lines != 16'd0));
+      c_withdraw_wr_other : cover (cmd_wr && sched_cmd_ecc && (ecc_copy_lines != 64'd0));
     end
   end
 

@@ -10,7 +10,7 @@ module pdm_formal_rdret (
     input wire [1:0] acc_port,
     input wire [3:0] acc_slot,
     input wire [2:0] acc_merge,
-    input wire [3:0] acc_eline,
+    input wire [5:0] acc_eline,
     input wire acc_ecc,
     input wire acc_rank,
     input wire [2:0] acc_bank,
@@ -188,7 +188,8 @@ module pdm_formal_rdret (
   // ===========================================================================
   // The stored records, pointers and beat count agree with the shadow, so the
   // induction step never starts from a state reset cannot reach.
-  localparam integer ENTRY_LSB = 64 + 25 + 1 + 4;
+  // Check bytes, address, ECC flag and cache line sit below the entry
+  localparam integer ENTRY_LSB = 64 + 25 + 1 + 6;
 
   wire [3:0] fifo_rd_ptr = u_rdret.u_track_fifo.fifo_rd_ptr_q;
   wire [3:0] fifo_wr_ptr = u_rdret.u_track_fifo.fifo_wr_ptr_q;

@@ -41,7 +41,7 @@ module pdm_formal_sched_starve #(
     input wire               req_col,
     input wire               arb_scrub_aged,
     input wire               adm_use,
-    input wire [        3:0] adm_line,
+    input wire [        5:0] adm_line,
     input wire               adm_fill,
     input wire               adm_fill_bank,
     input wire               adm_fill_row,
@@ -57,7 +57,7 @@ module pdm_formal_sched_starve #(
     input wire               copy_done_valid,
     input wire [INDEX_W-1:0] copy_done_entry,
     input wire               ecc_col_hold,
-    input wire [       15:0] ecc_copy_lines,
+    input wire [       63:0] ecc_copy_lines,
     input wire [       15:0] ref_block,
     input wire [        1:0] ref_urgent,
     input wire               dfi_sched_accept,
@@ -322,7 +322,7 @@ module pdm_formal_sched_starve #(
   // and a copy done within Q of its write-back's admission. A column hold
   // lasts at most Q cycles at a time.
   reg [CNT_W-1:0] hold_run_q;
-  wire col_hold = ecc_col_hold || (ecc_copy_lines != 16'd0);
+  wire col_hold = ecc_col_hold || (ecc_copy_lines != 64'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,7 +22,7 @@ ROOT = HERE.parents[1]
 SCHED_SIZE = "10 entries (2 host, 8 channel), free WR hold per rank"
 STARVE_SIZE = ("4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, "
                "SCHED_STARVE up to 3, free WR hold per rank")
-TAGS_SIZE = "16 lines (full size)"
+TAGS_SIZE = "16 lines (64 in the design)"
 TRACK_SIZE = "16 records (full depth)"
 PORT_SIZE = "2 IDs, 32 ROB slots, 8 bursts (full size)"
 LANE_SIZE = "2 ranks, WL up to 255 (full size)"
@@ -139,20 +139,20 @@ PROOFS = [
     ("ecc_tags_copy", "every ECC victim copy owed by a sector write since the line's last one",
      "pdm_ecc_tags", TAGS_SIZE),
     ("ecc_copy", "ECC victim copies done once, in order, with their line held",
-     "pdm_ecc_data", "2 copy slots (full size)"),
+     "pdm_ecc_data", "2 copy slots, 16 lines (64 in the design)"),
     ("ecc_copy_reach", "ECC copy harness reaches three copies in flight",
-     "pdm_ecc_data", "2 copy slots (full size)"),
+     "pdm_ecc_data", "2 copy slots, 16 lines (64 in the design)"),
     ("ecc_victim", "no ECC line write reaches a line in the copy engine",
-     "pdm_ecc_data", "16 lines, 2 copy slots, 4 queued writes (full size)"),
+     "pdm_ecc_data", "16 lines (64 in the design), 2 copy slots, 4 queued writes"),
     ("ecc_victim_reach",
      "ECC victim harness reaches a write beside a copy and writes held for one",
-     "pdm_ecc_data", "16 lines, 2 copy slots, 4 queued writes (full size)"),
+     "pdm_ecc_data", "16 lines (64 in the design), 2 copy slots, 4 queued writes"),
     ("ecc_queue", "ECC sector writes never dropped, WR hold ends two cycles after a fill "
      "write and lasts at most 2 cycles more than the fill beats on the head's bank, reads "
-     "forwarded", "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
+     "forwarded", "pdm_ecc_data", "4 queued writes, 16 lines (64 in the design)"),
     ("ecc_queue_reach", "ECC queue harness reaches a full queue, a held WR, a hold of the "
      "longest length after four fill beats and a forward from the youngest of two",
-     "pdm_ecc_data", "4 queued writes, 16 lines (full size)"),
+     "pdm_ecc_data", "4 queued writes, 16 lines (64 in the design)"),
     ("ecc_withdraw", "scheduler withdraws cache WRs and fill RDs of copied lines",
      "pdm_sched", SCHED_SIZE),
     ("ecc_withdraw_reach", "withdrawal harness reaches a withdrawn cache WR and fill RD",
