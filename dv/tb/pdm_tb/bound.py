@@ -11,7 +11,7 @@ from math import ceil
 # -----------------------------------------------------------------------------
 LOOP = 4            # L, accept of a command to the next dependent one
 QUEUE = 32          # N, scheduler entries
-ECC_LINES = 16      # lines of the ECC line cache
+ECC_LINES = 64      # lines of the ECC line cache
 BANKS = 8
 PULLIN_LIMIT = 16   # deepest pull-in below zero
 SEQ_MRW = 8         # sequencer MRWs per rank beside traffic in one quiesce

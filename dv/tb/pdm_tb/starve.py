@@ -10,7 +10,7 @@ from pdm_tb import spec
 LOOP = 4
 QUEUE = 32
 PULL_IN = 16
-VICTIM_LINES = 16
+VICTIM_LINES = 64
 
 # Drift tracking of the test configuration, DRIFT_INTERVAL and DRIFT_RUN at
 # their reset values

@@ -39,7 +39,7 @@ def line_address(row, rank, bank, column, channel):
 # B of the scheduler description's table of the test configuration at the
 # quarter rate with two ranks, computed there with M of 14 cycles and drift
 # tracking at its reset intervals
-TABLED = {0: 355616, 3: 291776}
+TABLED = {0: 414368, 3: 370752}
 TABLED_MERGE = 14
 
 
