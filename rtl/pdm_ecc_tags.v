@@ -124,8 +124,8 @@ module pdm_ecc_tags #(
   reg     [        LINES-1:0] req_hit_vec;
   reg     [        LINES-1:0] req_sector_vec;
   reg     [      SECTORS-1:0] req_line_sectors;
-  reg     [       LINE_W-1:0] req_hit_line;
-  reg     [      ENTRY_W-1:0] req_wait_entry;
+  wire    [       LINE_W-1:0] req_hit_line;
+  wire    [      ENTRY_W-1:0] req_wait_entry;
   wire                        req_hit;
   wire                        req_sector_valid;
   wire                        req_pending;
@@ -138,18 +138,12 @@ module pdm_ecc_tags #(
   assign req_needs_fill_kind = (arb_req_kind == PDM_KIND_READ) ||
       (arb_req_kind == PDM_KIND_RMW) || (arb_req_kind == PDM_KIND_SCRUB);
 
-  // Tag compare and hit encode
+  // Tag compare, encoded below with the other one-hot selects
   always @(*) begin
-    req_hit_line   = {LINE_W{1'b0}};
-    req_wait_entry = {ENTRY_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
       req_line_sectors = sector_valid_q[SECTORS*i+:SECTORS];
       req_hit_vec[i] = line_valid_q[i] && (tag_q[TAG_W*i+:TAG_W] == req_tag);
       req_sector_vec[i] = req_line_sectors[arb_req_col[2:0]];
-      if (req_hit_vec[i]) begin
-        req_hit_line   = req_hit_line | i[LINE_W-1:0];
-        req_wait_entry = req_wait_entry | fill_entry_q[ENTRY_W*i+:ENTRY_W];
-      end
     end
   end
 
@@ -315,12 +309,12 @@ module pdm_ecc_tags #(
   reg     [  LINES-1:0] upper_d;
   reg     [  LINES-1:0] pin_busy;
   reg     [ LINE_W-1:0] pointer_q;
-  reg     [ LINE_W-1:0] victim_d;
+  wire    [ LINE_W-1:0] victim_d;
   wire    [  LINES-1:0] prefer_upper_d;
   wire    [  LINES-1:0] pool_d;
   wire    [  LINES-1:0] victim_hot_d;
-  reg     [  TAG_W-1:0] victim_tag_d;
-  reg     [SECTORS-1:0] victim_sectors_d;
+  wire    [  TAG_W-1:0] victim_tag_d;
+  wire    [SECTORS-1:0] victim_sectors_d;
   reg     [  LINES-1:0] recent_q;
   wire    [  LINES-1:0] recent_d;
   wire    [  LINES-1:0] new_pin_d;
@@ -332,7 +326,6 @@ module pdm_ecc_tags #(
   wire    [  LINES-1:0] fresh_dirty_d;
   wire                  two_free_d;
   integer               k;
-  integer               m;
 
   // Lines set below each line, as a prefix OR of depth log2(LINES)
   function [LINES-1:0] below;
@@ -393,20 +386,47 @@ module pdm_ecc_tags #(
   assign pool_d = (|prefer_upper_d) ? prefer_upper_d : prefer_d;
   assign victim_hot_d = pool_d & ~below(pool_d);
 
-  // The victim's fields are selected by the one-hot pick in parallel with its
-  // encode, which keeps the 64:1 tag mux off the end of the encode.
-  always @(*) begin
-    victim_d         = {LINE_W{1'b0}};
-    victim_tag_d     = {TAG_W{1'b0}};
-    victim_sectors_d = {SECTORS{1'b0}};
-    for (m = 0; m < LINES; m = m + 1) begin
-      if (victim_hot_d[m]) begin
-        victim_d         = victim_d | m[LINE_W-1:0];
-        victim_tag_d     = victim_tag_d | tag_q[TAG_W*m+:TAG_W];
-        victim_sectors_d = victim_sectors_d | kept_valid_d[SECTORS*m+:SECTORS];
+  // ===========================================================================
+  // One-hot selects
+  // ===========================================================================
+  // Every bit is an AND-OR tree over the lines, so the encodes and the
+  // victim's tag and sector selects stay at log depth and run in parallel.
+  genvar sb;
+  genvar sl;
+  generate
+    for (sb = 0; sb < LINE_W; sb = sb + 1) begin : g_index_bit
+      wire [LINES-1:0] column;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin : g_column
+        assign column[sl] = ((sl >> sb) & 1) != 0;
       end
+      assign req_hit_line[sb] = |(req_hit_vec & column);
+      assign victim_d[sb] = |(victim_hot_d & column);
     end
-  end
+
+    for (sb = 0; sb < ENTRY_W; sb = sb + 1) begin : g_entry_bit
+      wire [LINES-1:0] column;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin : g_column
+        assign column[sl] = fill_entry_q[ENTRY_W*sl+sb];
+      end
+      assign req_wait_entry[sb] = |(req_hit_vec & column);
+    end
+
+    for (sb = 0; sb < TAG_W; sb = sb + 1) begin : g_tag_bit
+      wire [LINES-1:0] column;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin : g_column
+        assign column[sl] = tag_q[TAG_W*sl+sb];
+      end
+      assign victim_tag_d[sb] = |(victim_hot_d & column);
+    end
+
+    for (sb = 0; sb < SECTORS; sb = sb + 1) begin : g_sector_bit
+      wire [LINES-1:0] column;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin : g_column
+        assign column[sl] = kept_valid_d[SECTORS*sl+sb];
+      end
+      assign victim_sectors_d[sb] = |(victim_hot_d & column);
+    end
+  endgenerate
 
   assign two_free_d = |(candidate_d & below(candidate_d));
 
