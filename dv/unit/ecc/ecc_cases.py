@@ -5,11 +5,14 @@
 import cocotb
 
 from ecc_env import EccEnv
-from ecc_model import (KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, QUEUE, ROWS_14, ROWS_15, ROWS_16, SECTORS,
-                       ecc_address)
+from ecc_model import (KIND_READ, KIND_RMW, KIND_SCRUB, KIND_WRITE, LINES, QUEUE, ROWS_14, ROWS_15, ROWS_16,
+                       SECTORS, ecc_address)
 
 
 FORWARD_ATTEMPTS = 40
+
+# Random traffic spreads over seven lines for every four the cache holds
+RANDOM_TAGS = LINES * 7 // 4
 
 
 def request(env, kind, tag, sector):
@@ -107,19 +110,22 @@ async def dr3_full_write(dut):
 @cocotb.test()
 async def pins_and_room(dut):
     env = EccEnv(dut, seed=13)
+    # The scheduler's 24 host entries pin fewer lines than the cache holds, so
+    # the stand-in takes more host lines here to run the cache out of room.
+    env.host_entries = LINES + 4
     await env.start()
     await env.run(4)
-    tags = env.random_tags(20)
+    tags = env.random_tags(LINES + 4)
     env.issue_enabled = False
     env.script = [request(env, KIND_WRITE, tags[0], sector) for sector in range(4)]
     env.script += [request(env, KIND_WRITE, tag, 0) for tag in tags[1:]]
-    await env.run(60)
+    await env.run(LINES + 44)
     log = decisions(env)
     lines = [entry["ecc_adm_line"] for entry in log]
     assert len(set(lines[:4])) == 1, lines
     assert len(set(lines[4:])) == len(lines[4:]) and lines[0] not in lines[4:], lines
     assert env.model.room is False and dut.ecc_room.value == 0
-    assert len(set(lines)) in (15, 16), f"{len(set(lines))} cache lines pinned"
+    assert len(set(lines)) in (LINES - 1, LINES), f"{len(set(lines))} cache lines pinned"
     assert env.script, "admission went on without room"
     env.issue_enabled = True
     await settle(env)
@@ -160,7 +166,7 @@ async def dr7_fill_collision(dut):
     # Random traffic at full fill rate
     env.oldest_first = False
     env.fill_latency = (3, 5)
-    env.traffic = {"rate": 0.6, "tags": env.random_tags(20), "sectors": [0, 2], "mix": [40, 40, 20]}
+    env.traffic = {"rate": 0.6, "tags": env.random_tags(LINES + 4), "sectors": [0, 2], "mix": [40, 40, 20]}
     await env.run(6000)
     env.traffic = None
     await flush(env)
@@ -211,7 +217,7 @@ async def fill_burst_writes(dut):
     env = EccEnv(dut, seed=41, fill_latency=(6, 6), spacing=1, fill_gap=0.0)
     await env.start()
     await env.run(4)
-    tags = env.random_tags(60)
+    tags = env.random_tags(LINES + 24)
     writes = tags[:4]
     reads = tags[4:]
 
@@ -231,7 +237,7 @@ async def fill_burst_writes(dut):
 
     # Random reads and writes over more lines than the cache holds
     env.spacing = 2
-    env.traffic = {"rate": 0.8, "tags": tags[:40], "mix": [50, 50]}
+    env.traffic = {"rate": 0.8, "tags": tags, "mix": [50, 50]}
     await env.run(6000)
     env.traffic = None
     await flush(env)
@@ -285,20 +291,20 @@ async def copy_dirty_victim(dut):
     env = EccEnv(dut, seed=15)
     await env.start()
     await env.run(4)
-    tags = env.random_tags(40)
+    tags = env.random_tags(4 * LINES)
     script = [request(env, KIND_WRITE, tags[0], sector) for sector in range(SECTORS)]
-    for index, tag in enumerate(tags[1:16]):
+    for index, tag in enumerate(tags[1:LINES]):
         script += [request(env, KIND_WRITE, tag, sector) for sector in range(1 + index % 4)]
     env.script = script
     await settle(env)
-    env.script = [request(env, KIND_READ, tag, 0) for tag in tags[16:40]]
+    env.script = [request(env, KIND_READ, tag, 0) for tag in tags[LINES:]]
     await settle(env)
     coverage = env.model.coverage
     dut._log.info(f"coverage {coverage} copies {env.checked_copies}")
     assert coverage.get("wb_full", 0) >= 1 and coverage.get("wb_partial", 0) >= 1, coverage
-    assert env.checked_copies >= 4 * 16, env.checked_copies
+    assert env.checked_copies >= 4 * LINES, env.checked_copies
     hold = [entry for entry in env.log if entry["ecc_adm_wb"]]
-    assert len(hold) == 16, len(hold)
+    assert len(hold) == LINES, len(hold)
     await flush(env)
     check_memory(env)
 
@@ -360,7 +366,7 @@ async def random_traffic(dut, seed, row_code):
     env = EccEnv(dut, seed=seed, row_code=row_code, fill_latency=(2, 9))
     await env.start()
     await env.run(4)
-    env.traffic = {"rate": 0.7, "tags": env.random_tags(28)}
+    env.traffic = {"rate": 0.7, "tags": env.random_tags(RANDOM_TAGS)}
     await env.run(4000)
     await env.reset(3)
     await env.run(4000)
@@ -395,7 +401,7 @@ async def scrub_lookup(dut):
     env = EccEnv(dut, seed=31, fill_latency=(20, 20))
     await env.start()
     await env.run(4)
-    tags = env.random_tags(20)
+    tags = env.random_tags(LINES + 4)
     env.scrub_clean = 1.0
     env.script = [request(env, KIND_SCRUB, tags[0], 1), request(env, KIND_SCRUB, tags[0], 1),
                   request(env, KIND_WRITE, tags[0], 4)]
@@ -411,8 +417,8 @@ async def scrub_lookup(dut):
     # Dirty every line with writes, then scrubs that miss must evict
     mark = len(env.log)
     env.scrub_clean = 0.0
-    env.script = [request(env, KIND_WRITE, tag, 0) for tag in tags[1:17]]
-    env.script += [request(env, KIND_SCRUB, tag, 2) for tag in tags[17:20]]
+    env.script = [request(env, KIND_WRITE, tag, 0) for tag in tags[1:LINES + 1]]
+    env.script += [request(env, KIND_SCRUB, tag, 2) for tag in tags[LINES + 1:]]
     await settle(env)
     scrubs = [entry for entry in decisions(env, mark) if entry["request"]["kind"] == KIND_SCRUB]
     assert len(scrubs) == 3 and all(entry["ecc_adm_wb"] and entry["ecc_adm_fill"]
@@ -430,7 +436,7 @@ async def random_scrubs(dut):
     env = EccEnv(dut, seed=32, row_code=ROWS_16, fill_latency=(6, 6))
     await env.start()
     await env.run(4)
-    env.traffic = {"rate": 0.7, "tags": env.random_tags(28), "mix": [35, 25, 15, 25]}
+    env.traffic = {"rate": 0.7, "tags": env.random_tags(RANDOM_TAGS), "mix": [35, 25, 15, 25]}
     await env.run(6000)
     env.traffic = None
     await flush(env)

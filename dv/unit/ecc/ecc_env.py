@@ -90,6 +90,7 @@ class EccEnv:
         self.in_reset = False
         self.at_falling = False
         self.issue_enabled = True
+        self.host_entries = HOST_ENTRIES
         self.clear_queues()
 
     def clear_queues(self):
@@ -183,7 +184,7 @@ class EccEnv:
         return sorted(tags)
 
     def admissible(self):
-        return (self.room_history[-1] and self.host_used < HOST_ENTRIES
+        return (self.room_history[-1] and self.host_used < self.host_entries
                 and len(self.pool_free) >= 2 and len(self.merge_free) >= 1)
 
     # -------------------------------------------------------------------------

@@ -2,7 +2,7 @@
 # ecc_model.py : cycle model of the ECC line cache
 # =============================================================================
 
-LINES = 16
+LINES = 64
 SECTORS = 8
 QUEUE = 4
 KIND_READ, KIND_WRITE, KIND_RMW, KIND_SCRUB = 0, 1, 2, 5

@@ -31,8 +31,9 @@ MUTANTS = [
      "assign tags_fill_write = ~{1'b0 & fill_line_sectors[{dfi_fill_beat, 1'b1}],",
      "fill beat overwrites a valid odd sector"),
     ("evict_keeps_valid", "rtl/pdm_ecc_tags.v",
-     "        if (clear_all || evict) begin\n          valid_next = {SECTORS{1'b0}};",
-     "        if (clear_all) begin\n          valid_next = {SECTORS{1'b0}};",
+     "<= evict ? {SECTORS{1'b0}} : valid_kept;\n          dirty_q[SECTORS*g+:SECTORS] <= evict ? "
+     "{SECTORS{1'b0}} : dirty_kept;",
+     "<= valid_kept;\n          dirty_q[SECTORS*g+:SECTORS] <= dirty_kept;",
      "eviction keeps the old sector bits"),
     ("pending_kept", "rtl/pdm_ecc_tags.v",
      "pending_q[g] <= 1'b0;",
