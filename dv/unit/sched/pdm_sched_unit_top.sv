@@ -22,12 +22,12 @@ module pdm_sched_unit_top (
     input  logic [ 24:0] tb_steal,
     input  logic         tb_dqt_rank,
     input  logic [ 10:0] tb_ret,
-    input  logic [ 94:0] tb_ecc,
+    input  logic [144:0] tb_ecc,
     input  logic         arb_scrub_aged,
     input  logic [  1:0] tb_wr_hold,
     output logic [ 82:0] tb_obs,
     output logic [ 57:0] tb_tim_obs,
-    output logic [ 22:0] tb_ecc_obs
+    output logic [ 24:0] tb_ecc_obs
 );
 
   // Register order of cfg_tim, low byte first
@@ -67,7 +67,7 @@ module pdm_sched_unit_top (
   // ECC unit side
   logic        ecc_on;
   logic        ecc_adm_use;
-  logic [ 3:0] ecc_adm_line;
+  logic [ 5:0] ecc_adm_line;
   logic        ecc_adm_fill;
   logic        ecc_adm_fill_rank;
   logic [ 2:0] ecc_adm_fill_bank;
@@ -87,7 +87,7 @@ module pdm_sched_unit_top (
   logic        ecc_copy_done_valid;
   logic [ 4:0] ecc_copy_done_entry;
   logic        ecc_col_hold;
-  logic [15:0] ecc_copy_lines;
+  logic [63:0] ecc_copy_lines;
 
   assign {ecc_copy_lines, ecc_col_hold, ecc_copy_done_entry, ecc_copy_done_valid, ecc_fill_done_entry,
           ecc_fill_done_valid, ecc_room, ecc_adm_wb_rank, ecc_adm_wb_bank, ecc_adm_wb_row,
@@ -150,7 +150,7 @@ module pdm_sched_unit_top (
   logic [  2:0] sched_adm_wb_merge;
   logic         sched_ready_ecc;
   logic         sched_cmd_ecc;
-  logic [  3:0] sched_cmd_eline;
+  logic [  5:0] sched_cmd_eline;
 
   // Command selection as the issue unit does it
   logic         dfi_sched_accept;

@@ -5,7 +5,7 @@
 import cocotb
 
 from sched_ecc_env import (
-    ECC_FILL, ECC_WB, HOST_ENTRIES, ROW_TOP, ChanWork, EccEnv, ecc_address,
+    ECC_FILL, ECC_LINES, ECC_WB, HOST_ENTRIES, ROW_TOP, ChanWork, EccEnv, ecc_address,
 )
 from sched_env import ENTRIES, SchedEnv
 from sched_model import READ, WRITE, ZQLATCH
@@ -33,7 +33,7 @@ def miss_policy(misses):
 
     def policy(env, line):
         rng = env.rng
-        line.eline = rng.randrange(16)
+        line.eline = rng.randrange(ECC_LINES)
         if line.seq in misses:
             if line.kind == READ:
                 addr = ecc_address(line.rank, line.bank, line.row, line.col)

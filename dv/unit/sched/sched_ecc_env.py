@@ -11,6 +11,8 @@ CHAN_ENTRIES = ENTRIES - CHAN_FIRST
 # Fill and write-back entries, and write-back and RMW merge lines, of two lines
 POOL_NEED = 4
 COPY_CYCLES = 4
+ECC_LINES = 64
+ECC_LINE_MASK = ECC_LINES - 1
 ROW_TOP = 0xE000
 
 
@@ -133,34 +135,34 @@ class EccEnv(SchedEnv):
     def _drive_ecc(self):
         cyc = self.cyc
         bus = self.ecc_on
-        bus |= self.room << 65
+        bus |= self.room << 67
         self.room_now = self.room
         hold = 1 if cyc <= self.hold_until or self.hold_left > 0 else 0
         self.hold_now = hold
-        bus |= hold << 78
+        bus |= hold << 80
         copy_lines = self.copy_lines if (cyc <= self.hold_until or self.lines_left > 0) else 0
         self.copy_lines_now = copy_lines
-        bus |= copy_lines << 79
+        bus |= copy_lines << 81
         fill = self.fill_done_at.pop(cyc, None)
         if fill is not None:
-            bus |= (1 << 66) | (fill.entry << 67)
+            bus |= (1 << 68) | (fill.entry << 69)
         wb = self.copy_done_at.pop(cyc, None)
         if wb is not None:
-            bus |= (1 << 72) | (wb.entry << 73)
+            bus |= (1 << 74) | (wb.entry << 75)
         self.driven_fill_done = fill
         self.driven_copy_done = wb
         if self.presented is not None:
             line, fill_new, wait_on, wb_new = self.presented
             if line is not None:
                 bus |= (line.ecc & 1) << 1
-                bus |= (line.eline & 15) << 2
+                bus |= (line.eline & ECC_LINE_MASK) << 2
             if fill_new is not None:
-                bus |= (1 << 6) | (pack_address(fill_new.key) << 7)
+                bus |= (1 << 8) | (pack_address(fill_new.key) << 9)
             if wait_on is not None:
-                bus |= (1 << 32) | (wait_on.entry << 33)
+                bus |= (1 << 34) | (wait_on.entry << 35)
             if wb_new is not None:
-                bus |= (1 << 38) | ((1 if wb_new.full else 0) << 39)
-                bus |= pack_address(wb_new.key) << 40
+                bus |= (1 << 40) | ((1 if wb_new.full else 0) << 41)
+                bus |= pack_address(wb_new.key) << 42
         self._set("tb_ecc", bus)
 
     def _traffic(self, cyc, ready_rd, ready_wr, ready_rmw):
@@ -188,7 +190,7 @@ class EccEnv(SchedEnv):
             self.lines_left -= 1
         elif self.rng.random() < self.p_hold:
             self.lines_left = self.rng.randrange(2, 12)
-            self.copy_lines = self.rng.getrandbits(16) & self.rng.getrandbits(16)
+            self.copy_lines = self.rng.getrandbits(ECC_LINES) & self.rng.getrandbits(ECC_LINES)
         if self.room_left > 0:
             self.room_left -= 1
             if self.room_left == 0:
@@ -255,7 +257,7 @@ class EccEnv(SchedEnv):
             self.merge_held[wb_entry] = wb_merge
             self.merge_busy.add(wb_merge)
             self.hold_until = max(self.hold_until, cyc + COPY_CYCLES)
-            self.copy_lines |= 1 << (wb_new.eline & 15)
+            self.copy_lines |= 1 << (wb_new.eline & ECC_LINE_MASK)
             when = cyc + COPY_CYCLES + 1 + self.copy_delay
             while when in self.copy_done_at:
                 when += 1
@@ -378,7 +380,7 @@ class EccEnv(SchedEnv):
             return
         work = self.entries.get(entry)
         cmd_ecc = field(self.ecc_obs, 18, 1)
-        cmd_eline = field(self.ecc_obs, 19, 4)
+        cmd_eline = field(self.ecc_obs, 19, 6)
         if isinstance(work, ChanWork):
             self._chan_accept(cyc, cmd, rank, bank, row, work, merge, cmd_ecc, cmd_eline)
             return
@@ -469,7 +471,7 @@ class EccEnv(SchedEnv):
         self.fill_done_at[when] = fill
 
 
-def cache_policy(p_fill=0.7, p_wb=0.3, p_full=0.5, lines=16):
+def cache_policy(p_fill=0.7, p_wb=0.3, p_full=0.5, lines=ECC_LINES):
     """Outcomes of a simple cache: a miss fills unless its fill is pending, in
     which case the line waits on it, and some misses evict a dirty victim."""
 

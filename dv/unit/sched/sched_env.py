@@ -687,8 +687,11 @@ class SchedEnv:
             return
         if self.model.open[bid] != line.row:
             self.error(f"{CMD_NAME[cmd]} entry {entry} misses the open row")
+        # Age is admission order, because a scrub can wait for its credit
+        # while younger host lines are admitted.
         for other in self.lines.get(line.key, []):
-            if other.seq < line.seq and (other.is_write or line.is_write):
+            older = other.adm is not None and (other.adm, other.seq) < (line.adm, line.seq)
+            if older and (other.is_write or line.is_write):
                 self.error(f"hazard: {CMD_NAME[cmd]} of line {line.seq} before line {other.seq}")
         self.col_cycles.append(cyc)
         line.cmds.append((cyc, CMD_NAME[cmd]))
