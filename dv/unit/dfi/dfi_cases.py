@@ -21,6 +21,7 @@ KIND_READ, KIND_WRITE, KIND_RMW, KIND_FILL, KIND_WB, KIND_SCRUB = 0, 1, 2, 3, 4,
 HOST_ENTRIES = 24
 CHAN_FIRST = 24
 MERGE_LINES = 8
+ECC_LINE_W = 6
 RD_LATENCY = 6
 WRITE_LATENCY = 4
 FULL_STRB = (1 << 64) - 1
@@ -271,7 +272,7 @@ class Scenario:
         ecc_flag = self.ecc_on if ecc_flag is None else ecc_flag
         entry, start = self._entry(True, self.rd_next)
         address = self._address()
-        port, slot, eline = self.rng.getrandbits(2), self.rng.getrandbits(4), self.rng.getrandbits(4)
+        port, slot, eline = self.rng.getrandbits(2), self.rng.getrandbits(4), self.rng.getrandbits(ECC_LINE_W)
         _, read_data, checks = errors.stored_line()
         cycle = self._rd_slot(start)
         self._command(cycle, CMD_RD, KIND_READ, entry, ecc_flag, eline, 0, address, port, slot)
@@ -301,7 +302,7 @@ class Scenario:
         ecc_flag = self.ecc_on if ecc_flag is None else ecc_flag
         entry, start = self._entry(True, self.adm_next)
         address = self._address()
-        eline = self.rng.getrandbits(4)
+        eline = self.rng.getrandbits(ECC_LINE_W)
         data = self.rng.getrandbits(512)
         strb = FULL_STRB if self.rng.random() < 0.5 else self.rng.getrandbits(64)
         adm = start
@@ -318,7 +319,7 @@ class Scenario:
         entry, start = self._entry(True, self.adm_next)
         merge, start = self._merge(start)
         address = self._address()
-        eline = self.rng.getrandbits(4)
+        eline = self.rng.getrandbits(ECC_LINE_W)
         new = self.rng.getrandbits(512)
         if strb is None:
             strb = self.rng.getrandbits(64) & ~(0xFF << (8 * self.rng.randrange(8)))
@@ -378,7 +379,7 @@ class Scenario:
         entry, start = self._entry(False, max(self.adm_next, self.scrub_free))
         merge, start = self._merge(start)
         address = self._address()
-        eline = self.rng.getrandbits(4)
+        eline = self.rng.getrandbits(ECC_LINE_W)
         adm = start
         self.adm_next = adm + 4
         if stale:
@@ -428,7 +429,7 @@ class Scenario:
     def fill(self):
         entry, start = self._entry(False, self.rd_next)
         address = self._address()
-        eline = self.rng.getrandbits(4)
+        eline = self.rng.getrandbits(ECC_LINE_W)
         data = self.rng.getrandbits(512)
         cycle = self._rd_slot(start)
         self._command(cycle, CMD_RD, KIND_FILL, entry, self.rng.getrandbits(1), eline, 0, address)
