@@ -60,13 +60,6 @@ DQ_TRAINING_CASES = [
     ("test_dqtrain",    "dqtrain_accuracy_top_run128",              [], None),
 ]
 
-# ECC-on throughput traffic whose ECC lines miss
-ECC_MISS_THROUGHPUT = KnownFailure(
-    r"efficiency \d+\.\d% below the 68% target",
-    "full-line writes and reads, two to one, at random columns of open rows "
-    "touch twice the ECC lines a cache holds, and their fills and write-backs "
-    "take 45 % of the data beats, so host beats stay below the 68 % target")
-
 # RETRAIN written while DQT_EN is clear, or in the write that clears it
 RETRAIN_DQT_OFF = KnownFailure(
     r"RETRAIN (with DQT_EN clear|in the write that clears DQT_EN): FSW_STATUS .*REFUSED "
@@ -156,6 +149,7 @@ CASES = [
     ("test_ecc",        "ecc_throughput_sp0",                      [], None),
     ("test_ecc",        "ecc_throughput_sp0_tracking",             [], None),
     ("test_ecc",        "ecc_throughput_sp0_in_order",             [], None),
+    ("test_ecc",        "ecc_throughput_sp0_misses",               [], None),
     ("test_ecc",        "ecc_misses_random",                       [], None),
     ("test_ecc",        "ecc_misses_after_turn_on",                [], None),
     ("test_switch",     "switch_every_pair",                       [], None),
@@ -268,7 +262,6 @@ CASES = [
 # -----------------------------------------------------------------------------
 EXPECTED_FAILURES = [
     ("test_rdret",      "rdret_latency_past_limit",     ERROR_LIMIT, r"a_track_push_not_full"),
-    ("test_ecc",        "ecc_throughput_sp0_misses",    [], ECC_MISS_THROUGHPUT),
 ]
 
 
