@@ -254,4 +254,11 @@ the case passed on the commit named.
                     to, and traffic resumes on the settings of the                                                     case alone (3.49 ms simulated). The sequencer
                     sweep.                                                                                             unit bench checks the restore against its
                                                                                                                        stand-ins (``test_dq_retrain``).
+   DR-24  medium    Every port writes and reads whole lines, two to    The cache holds 64 ECC lines per channel, the   ``ecc_throughput_sp0_misses`` (make test)
+                    one, at random columns of row 0 of two banks of    four ECC lines of an open row in each of the    measures 70.6 % host beats, with fills and
+                    rank 0, so a channel has eight open rows whose     16 banks. Each of its two data banks holds 256  write-backs at 17.4 % of the data beats. The
+                    ECC lines number 32 against the 16 of the cache.   words.                                          ECC cache unit cases run against the 64-line
+                    Fills and write-backs take 45 % of the data                                                        cycle model, and the cache proofs run at 16
+                    beats, and host beats reach 41.8 % of peak                                                         lines (make formal).
+                    against the 68 % target.
    =====  ========  =================================================  ==============================================  ==============================================

@@ -1806,8 +1806,11 @@ not match data written with ECC off.
 ECC line cache
 --------------
 
-Each channel holds 16 ECC lines in a cache, with one valid and one dirty bit
-per sector and a pin count per line. A sector is always written whole, so the
+Each channel holds 64 ECC lines in a cache, with one valid and one dirty bit
+per sector and a pin count per line. A data row uses four ECC lines of its
+channel, so the cache holds the ECC lines of an open row in each of the 16
+banks of a channel, and traffic that stays within open rows keeps its ECC
+lines resident. A sector is always written whole, so the
 bytes of a sector are valid and dirty together. Every line admitted with ECC
 on pins its ECC line until its last command has issued, and a scrub that
 issues no WR until its merge report. A read or
@@ -2801,7 +2804,7 @@ signals are listed in the following table.
    ecc_on                  in     1      ECC in force (STATUS.ECC_ON)
    ecc_adm_use             out    1      the line uses ECC (a data kind or a scrub
                                          with ECC on)
-   ecc_adm_line            out    4      cache line the line pins, hit or victim
+   ecc_adm_line            out    6      cache line the line pins, hit or victim
    ecc_adm_fill            out    1      admit a fill of that cache line
    ecc_adm_fill_rank       out    1      ECC line address of the fill
    ecc_adm_fill_bank       out    3
@@ -2885,7 +2888,7 @@ The completion signals are listed in the following table.
    ecc_copy_done_entry     out    5      entry of the write-back
    ecc_col_hold            out    1      registered, no RD of an entry that uses
                                          ECC may be accepted while high
-   ecc_copy_lines          out    16     registered, cache lines of the copy in
+   ecc_copy_lines          out    64     registered, cache lines of the copy in
                                          progress and of the waiting copy, no WR of
                                          an entry that uses ECC and whose cache
                                          line is set may be accepted
@@ -2913,7 +2916,7 @@ high in the previous cycle. Fill beats arrive in beat order, and
 ``ecc_fill_done_valid`` follows beat 3 by one cycle.
 
 Every scheduler command carries ``sched_cmd_ecc`` (the entry uses ECC) and
-``sched_cmd_eline[3:0]`` (its cache line, also set for fills), and
+``sched_cmd_eline[5:0]`` (its cache line, also set for fills), and
 ``sched_cmd_row`` holds the entry's row for every command. ``pdm_dfi`` drives
 the cache ports listed in the following table.
 
@@ -2923,12 +2926,12 @@ the cache ports listed in the following table.
    Signal                  Dir    Width  Meaning
    ======================  =====  =====  ===========================================
    dfi_ecc_rd_valid        in     1      accept cycle of a RD that uses ECC
-   dfi_ecc_rd_line         in     4      its cache line
+   dfi_ecc_rd_line         in     6      its cache line
    dfi_ecc_rd_sector       in     3      its sector (column bits 2:0)
    dfi_ecc_rd_unpin        in     1      the RD is the entry's last use (a read)
    dfi_ecc_unpin_valid     in     1      a scrub ended without a WR: unpin the line,
                                          one cycle after its merge report
-   dfi_ecc_unpin_line      in     4      its cache line
+   dfi_ecc_unpin_line      in     6      its cache line
    ecc_rd_bytes            out    64     the sector, one cycle after
                                          ``dfi_ecc_rd_valid``
    ecc_wr_hold             out    1      registered, no WR may be accepted while
@@ -2936,11 +2939,11 @@ the cache ports listed in the following table.
    dfi_ecc_wr_valid        in     1      cycle after the accept of a WR that uses
                                          ECC: write the sector, mark it valid and
                                          dirty, unpin the line
-   dfi_ecc_wr_line         in     4
+   dfi_ecc_wr_line         in     6
    dfi_ecc_wr_sector       in     3
    dfi_ecc_wr_bytes        in     64     the entry's check bytes
    dfi_fill_valid          in     1      fill beat from the PHY
-   dfi_fill_line           in     4      cache line of the fill
+   dfi_fill_line           in     6      cache line of the fill
    dfi_fill_beat           in     2      beat, sectors ``2*beat`` and ``2*beat+1``
    dfi_fill_entry          in     5      entry of the fill
    dfi_fill_data           in     128

@@ -424,7 +424,7 @@ the running set point.
    ``X_d``      R (n_r RUN + (2 n_r + 2) E_m + M + W_u), the WR hold after a
                 switch until one measurement of each rank has set its
                 correction, or 0 with DRIFT_EN clear
-   ``P``        16 + N, the ECC victim copies that start within one head time
+   ``P``        64 + N, the ECC victim copies that start within one head time
    ``O``        2 (N - 1) (U_act + L), the row commands of older urgent
                 entries
    ``J``        POSTPONE + 17, the refresh a rank can issue ahead of its
@@ -517,17 +517,17 @@ to SP3 have no finite figure at the quarter rate, because ``I - W - G`` is
    point                   RATE_1X   RATE_1X   quarter   quarter   quarter
                            1 rank    2 ranks   1 rank    2 ranks   2 ranks
    =====  =====  ========  ========  ========  ========  ========  ========
-   SP0    3200   per-bank  90,656    124,672   226,016   355,616   9,039
-   SP1    1600   all-bank  64,192    69,184    107,584   119,328   1,884
-   SP2    800    all-bank  55,456    61,472    102,848   123,072   1,502
-   SP3    400    all-bank  57,856    68,576    164,768   291,776   1,325
+   SP0    3200   per-bank  107,712   145,440   268,096   414,368   9,039
+   SP1    1600   all-bank  78,528    83,872    130,144   143,264   1,884
+   SP2    800    all-bank  70,560    77,376    129,824   153,760   1,502
+   SP3    400    all-bank  74,880    87,680    211,904   370,752   1,325
    =====  =====  ========  ========  ========  ========  ========  ========
 
 At SP0 the quarter rate leaves 4 cycles of each 48-cycle interval with two
 ranks, and the catch-up after a quiesce is 60 REFPBs per rank (``K``), of which
 9 pay the debt above URGENT and the rest the ticks that fall due meanwhile.
 With DRIFT_EN clear the figures are those of the same functions with
-tracking off (SP0 quarter rate with two ranks 310,176, SP3 266,400). The
+tracking off (SP0 quarter rate with two ranks 364,736, SP3 343,008). The
 figures are checked against both functions by ``make test`` (the model tests
 of the bound and the scheduler unit bench's table case).
 
@@ -615,7 +615,7 @@ The bound follows from these steps.
    victims are never pinned lines. While an ECC RD is head every accepted
    column command is a RD, so no line turns dirty except by the sector
    writes of WRs accepted before the head time, at most one for each entry.
-   Each of the 16 lines is therefore copied at most once in the head time,
+   Each of the 64 lines is therefore copied at most once in the head time,
    plus once for each such write, which gives ``P`` copies and at most
    ``P (4 + L)`` withdrawn cycles. A head WR or fill RD is withdrawn only
    by the one copy of the victim its line replaced. An older urgent entry

@@ -2020,20 +2020,23 @@ following table.
                                               fallback four below POSTPONE and
                                               POSTPONE), and URGENT at least eight
                                               below POSTPONE is the programming rule.
-   ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
-                                              row bit and two column bits give tag hits
-                                              and conflicts.
-   ``pdm_ecc_data``    2 copy slots (full     The whole copy engine. The banks and the
-                       size)                  sector-write queue run from free inputs,
-                                              and copy data is not checked.
-   ``pdm_ecc_data``    16 lines, 2 copy       The whole bank write port, sector-write
-   (victim)            slots and 4 queued     queue and copy engine. Write and copy data
-                       writes (full size)     are free and not checked, because the
-                                              property reads only write enables and
+   ``pdm_ecc_tags``    16 lines (64 in    The cache at a quarter of its lines. Rank,
+                       the design)            one bank bit, one row bit and two column
+                                              bits give tag hits and conflicts. Every
+                                              line is the same logic, and the victim
+                                              choice is the same priority pick at any
+                                              width.
+   ``pdm_ecc_data``    2 copy slots, 16       The whole copy engine. The banks and the
+                       lines (64 in the       sector-write queue run from free inputs,
+                       design)                and copy data is not checked.
+   ``pdm_ecc_data``    16 lines (64 in the    The whole bank write port, sector-write
+   (victim)            design), 2 copy        queue and copy engine. Write and copy data
+                       slots and 4 queued     are free and not checked, because the
+                       writes                 property reads only write enables and
                                               addresses.
    ``pdm_ecc_data``    4 queued writes, 16    The whole sector-write queue, both banks
-   (queue)             lines (full size)      and the read path. The copy engine is
-                                              left idle, because a line with a queued
+   (queue)             lines (64 in the       and the read path. The copy engine is
+                       design)                left idle, because a line with a queued
                                               write is never a victim.
    ``pdm_sched``       32 entries, 24 host    The whole scheduler with every input free.
    (withdrawal)        and 8 channel (full    The withdrawal is a function of the
@@ -2223,15 +2226,15 @@ shown as ``pdr``, because PDR has no induction depth.
    timing harness reaches a rise at the longest and a derated rule, and falls                              ``pdm_timing``     spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits  cover, 14 cycles    smtbmc yices     pass    67 s   make formal
    forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head  ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             unbounded (pdr)     abc pdr          pass    155 s  make formal
    refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait                         ``pdm_refresh``    TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in                             cover, 24 cycles    smtbmc yices     pass    14 s   make formal
-   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    83 s   make formal
-   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (full size)                                                                                               cover, 12 cycles    smtbmc yices     pass    10 s   make formal
-   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (full size)                                                                                               unbounded (k 3)     smtbmc yices     pass    5 s    make formal
-   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots (full size)                                                                                           unbounded (k 4)     smtbmc yices     pass    2 s    make formal
-   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots (full size)                                                                                           cover, 24 cycles    smtbmc yices     pass    2 s    make formal
-   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                unbounded (k 4)     smtbmc yices     pass    4 s    make formal
-   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines, 2 copy slots, 4 queued writes (full size)                                                                cover, 16 cycles    smtbmc yices     pass    4 s    make formal
-   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              unbounded (k 4)     smtbmc yices     pass    6 s    make formal
-   ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two                ``pdm_ecc_data``   4 queued writes, 16 lines (full size)                                                                              cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   ECC cache line pins, fill and victim owned once                                                         ``pdm_ecc_tags``   16 lines (64 in the design)                                                                                        unbounded (k 3)     smtbmc yices     pass    83 s   make formal
+   ECC tag harness reaches sharing, eviction, flush and a copy owed                                        ``pdm_ecc_tags``   16 lines (64 in the design)                                                                                        cover, 12 cycles    smtbmc yices     pass    10 s   make formal
+   every ECC victim copy owed by a sector write since the line's last one                                  ``pdm_ecc_tags``   16 lines (64 in the design)                                                                                        unbounded (k 3)     smtbmc yices     pass    5 s    make formal
+   ECC victim copies done once, in order, with their line held                                             ``pdm_ecc_data``   2 copy slots, 16 lines (64 in the design)                                                                          unbounded (k 4)     smtbmc yices     pass    2 s    make formal
+   ECC copy harness reaches three copies in flight                                                         ``pdm_ecc_data``   2 copy slots, 16 lines (64 in the design)                                                                          cover, 24 cycles    smtbmc yices     pass    2 s    make formal
+   no ECC line write reaches a line in the copy engine                                                     ``pdm_ecc_data``   16 lines (64 in the design), 2 copy slots, 4 queued writes                                                         unbounded (k 4)     smtbmc yices     pass    4 s    make formal
+   ECC victim harness reaches a write beside a copy and writes held for one                                ``pdm_ecc_data``   16 lines (64 in the design), 2 copy slots, 4 queued writes                                                         cover, 16 cycles    smtbmc yices     pass    4 s    make formal
+   ECC sector writes never dropped, WR hold ends two cycles after a fill write, reads forwarded            ``pdm_ecc_data``   4 queued writes, 16 lines (64 in the design)                                                                       unbounded (k 4)     smtbmc yices     pass    6 s    make formal
+   ECC queue harness reaches a full queue, a held WR and a forward from the youngest of two                ``pdm_ecc_data``   4 queued writes, 16 lines (64 in the design)                                                                       cover, 16 cycles    smtbmc yices     pass    4 s    make formal
    scheduler withdraws cache WRs and fill RDs of copied lines                                              ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         unbounded (k 1)     smtbmc yices     pass    65 s   make formal
    withdrawal harness reaches a withdrawn cache WR and fill RD                                             ``pdm_sched``      32 entries (24 host, 8 channel, full size)                                                                         cover, 8 cycles     smtbmc yices     pass    95 s   make formal
    read tracking FIFO neither loses nor duplicates a record                                                ``pdm_dfi_rdret``  16 records (full depth)                                                                                            unbounded (k 3)     smtbmc yices     pass    24 s   make formal
@@ -2896,7 +2899,7 @@ top level.
 The table is computed with ``M`` of 14 cycles. At the top level ``M`` is the
 command path, the PHY read latency, the four beats and the two cycles of the
 merge report, 15 cycles at SP0 and 10 at SP3. At SP0 that gives ``B`` of
-310,304 cycles, 128 above the table. The cases write full lines only, so
+364,864 cycles, 128 above the table. The cases write full lines only, so
 no RMW waits on a merge and the tabled figure is the one checked.
 
 Results
@@ -2911,15 +2914,18 @@ these ``make test`` cases (``dv/unit/sched/test_sched.py`` and
    ============================  =========  ========  ========  ============  ============
    Case                          Set point  ``B``     ``X``     Longest wait  Make target
    ============================  =========  ========  ========  ============  ============
-   starve_sp1_row_misses         SP1        111,520   1,240     656           make test
-   starve_sp2_row_misses         SP2        114,048   866       469           make test
-   starve_sp3_row_misses         SP3        265,440   689       553           make test
-   starve_sp3_training_catch_up  SP3        265,392   689       585           make test
-   starve_sp0_training_catch_up  SP0        309,168   29,799    12,674        make test
-   dr19_held_head                SP0        309,154   8,343     96            make test
-   starve_row_misses_sp3_hot     SP3        266,400   689       518           make test
-   starve_row_misses_sp0_hot     SP0        310,176   8,343     301           make test
+   starve_sp1_row_misses         SP1        135,168   1,240     619           make test
+   starve_sp2_row_misses         SP2        144,352   866       424           make test
+   starve_sp3_row_misses         SP3        342,048   689       471           make test
+   starve_sp3_training_catch_up  SP3        342,000   689       485           make test
+   starve_sp0_training_catch_up  SP0        363,728   29,799    12,651        make test
+   dr19_held_head                SP0        363,714   8,343     96            make test
+   starve_row_misses_sp3_hot     SP3        343,008   689       518           make test
+   starve_row_misses_sp0_hot     SP0        364,736   8,343     301           make test
    ============================  =========  ========  ========  ============  ============
+
+The longest waits of the two top-level cases were measured with the 16-line
+ECC line cache, whose ``B`` was smaller by 48 victim copies.
 
 Before the held head command, the refresh yield and all-bank refresh were
 added, an earlier form of the stand-in with per-bank refresh at SP3 left

@@ -67,7 +67,7 @@ is complete.
 | Per-bank refresh with an all-bank fallback, MR4 polling and derating, periodic ZQ | implemented |
 | Register-triggered initialization into the boot set point | implemented |
 | APB register map with reset values and access types in `sw/pdm_regs.h`, error logs (ECC counts, first and last error, poison, scrub, DECERR, training failures, switch aborts, fatal cause, refresh debt and its high-water mark), 16 interrupt sources with W1C status and enables, refused second initialization | implemented |
-| Inline SECDED ECC over 64-bit words: carve-out, 16-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
+| Inline SECDED ECC over 64-bit words: carve-out, 64-line ECC line cache per channel, read-modify-write with poison, error counts and logs, ECC on and off with flush | implemented |
 | Background scrubber per channel: programmed range and interval, lowest priority through the channel pool, corrected write-back only, pause during switches and training | implemented |
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
@@ -144,9 +144,9 @@ collide in banks. In the mixed-stream case every port runs one sequential
 stream of single-line bursts through a row of bank P and then the same row of
 bank P + 4, each a write with probability 2/3, with 16 writes and 16 reads
 outstanding, so reads and writes share rows, and the window starts 3,000
-cycles after the traffic. The case with missing ECC lines runs the ECC-on
-traffic at random columns of the open rows, so its streams keep twice as many
-ECC lines in use as the ECC line cache holds. The ECC-on case runs the traffic of
+cycles after the traffic. The random-column case runs the ECC-on
+traffic at random columns of the open rows, whose ECC lines the ECC line
+cache holds, four lines for the open row of each bank. The ECC-on case runs the traffic of
 the first and counts only the beats of host lines, not those of ECC fills and
 write-backs. The page-hit case counts 5,000 cycles of reads that hit open
 rows on all four ports. The two cases with drift tracking on run the traffic
@@ -189,7 +189,7 @@ more than a hundred requests behind the writes, so its window carries about
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, one mixed stream per port | `throughput_sp0_mixed_stream` | 80 % | 93.4 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.1 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, ECC lines missing | `ecc_throughput_sp0_misses` | 68 % | 41.8 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, random columns of open rows | `ecc_throughput_sp0_misses` | 68 % | 70.6 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on | `throughput_sp0_tracking` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters | `throughput_sp0_in_order` | 80 % | 93.5 % |
@@ -199,6 +199,10 @@ more than a hundred requests behind the writes, so its window carries about
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | 70.0 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | 67.3 %, known failure |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | 62.2 %, known failure |
+
+The random-column figure comes from a single run of its case with the
+64-line ECC line cache, outside the rehearsal. In that run fills and
+write-backs took 17.4 % of the data beats, and all beats together 85.4 %.
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -374,7 +378,8 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit 1735b45, whose RTL is that of this landing. At
+`make synth` was run at commit 1735b45, whose RTL is that of this landing but
+for the ECC line cache, which then held 16 lines per channel. At
 the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
 before placement and with no wire load, it gave the figures of the following
 table.
@@ -387,6 +392,10 @@ table.
 | Cells, RAM macros included | 660,470 |
 | `fakeregfile_128x64` macros | 4 |
 | `fakeregfile_64x64` macros | 20 |
+
+With the 64-line ECC line cache the design holds 12 `fakeregfile_128x64` and
+16 `fakeregfile_64x64`, because each channel's two cache banks of 256 x 64
+take two `fakeregfile_128x64` each in place of one `fakeregfile_64x64`.
 
 The 20 worst paths all start at the pick stage's entry register of channel 1
 (`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep.
@@ -485,8 +494,8 @@ clock had stopped pdm_port and pdm_fsw at the resizer's buffer limit. The RTL
 of pdm_scrub, pdm_arb and pdm_catrain is unchanged from 2242a60 to this
 landing but for new constants in the shared include file, that of pdm_dqdrift
 from be0e894, that of pdm_fsw from 73488f1 and that of pdm_timing from
-b2a05b7, and pdm_refresh, pdm_dqtrain and pdm_ecc were laid out with the RTL
-of this landing (1735b45 and 0fac5db hold the same RTL). The other units were
+b2a05b7, and pdm_refresh and pdm_dqtrain were laid out with the RTL of this
+landing (1735b45), and pdm_ecc at 0fac5db with a 16-line ECC line cache. The other units were
 not laid out under these constraints by the time this landing was made. The
 detail route of pdm_dfi (8 entries) was killed for lack of memory at a peak
 of 10.4 GB, 30 % into its first pass, with two other layouts and the CI
@@ -509,7 +518,8 @@ are the worst slack and the total negative slack in picoseconds.
 The earlier layouts were made under constraints with a 0.5 ns hold minimum
 on every port and `rst_n` as a false path. They were made by `make pnr` at the
 commit given for each and tabled by `make pnr-summary` at that commit. The ECC
-and DFI units hold two RAM macros each and the port four. The flow settings of
+unit of those commits and the DFI unit hold two RAM macros each and the port
+four. The 64-line ECC unit holds four `fakeregfile_128x64`. The flow settings of
 those commits differ in the scheduler's size, the RTL folder and, from
 ec30fc3, a core utilization of 30 % instead of 40 % for pdm_port, pdm_sched,
 pdm_timing, pdm_dfi and pdm_regs. The RTL of pdm_arb and pdm_scrub is unchanged
@@ -653,15 +663,15 @@ assumptions and the properties that are not proven yet.
 | maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 10 s | make formal |
 | no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 7 s | make formal |
 | maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 97 s | make formal |
-| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (full size) | cover, 12 cycles | smtbmc yices | pass | 10 s | make formal |
-| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (full size) | unbounded (k 3) | smtbmc yices | pass | 5 s | make formal |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
-| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
-| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
-| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines, 2 copy slots, 4 queued writes (full size) | cover, 16 cycles | smtbmc yices | pass | 4 s | make formal |
-| ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
-| ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (full size) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (64 in the design) | unbounded (k 3) | smtbmc yices | pass | 97 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (64 in the design) | cover, 12 cycles | smtbmc yices | pass | 10 s | make formal |
+| every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (64 in the design) | unbounded (k 3) | smtbmc yices | pass | 5 s | make formal |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots, 16 lines (64 in the design) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
+| ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots, 16 lines (64 in the design) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
+| no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines (64 in the design), 2 copy slots, 4 queued writes | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
+| ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines (64 in the design), 2 copy slots, 4 queued writes | cover, 16 cycles | smtbmc yices | pass | 4 s | make formal |
+| ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (64 in the design) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
+| ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (64 in the design) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
 | scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 19 s | make formal |
 | withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 29 s | make formal |
 | read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 23 s | make formal |
@@ -692,10 +702,10 @@ remain argued are listed in the known issues.
 | Switch checks the tests cannot make | Row streams held on one bank raise the refresh debt at a request to 40 (`switch_refresh_debt_high`), but not above URGENT, because refresh then takes priority over the stream, and the case reads the device model's debt and loads only rank 0. The DR-18 case requires a refresh in the paydown of at least half its switches (REFPB, or REFAB where the old set point refreshes all banks) but cannot place one in the last possible cycle. For the READY time-out only the lower bound of the time-out window is checked. Each switch case runs one seed. |
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
-| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 433,440 cycles at SP0, 128,640 at SP1, 133,888 at SP2 and 327,840 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It lasts at most two cycles more than the fill beats that write the bank of the queue's head during it (interface specification, Inline ECC), which `ecc_queue` proves and `a_wr_hold_length` checks in simulation. While an urgent write waits, the bus direction keeps further fill RDs back, so a run of fill beats ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing, pdm_dqtrain and pdm_ecc pass `make pnr` with the RTL of this landing. pdm_sched, pdm_port, pdm_dfi and pdm_regs, whose RTL changed after their last layouts, are not laid out under them. The detail route of pdm_dfi needs more than the 10.4 GB at which it was killed beside other runs, so it needs the machine to itself, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
+| Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 499,584 cycles at SP0, 152,896 at SP1, 165,088 at SP2 and 410,304 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It lasts at most two cycles more than the fill beats that write the bank of the queue's head during it (interface specification, Inline ECC), which `ecc_queue` proves and `a_wr_hold_length` checks in simulation. While an urgent write waits, the bus direction keeps further fill RDs back, so a run of fill beats ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
+| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_ecc passed with its earlier 16-line cache. pdm_sched, pdm_port, pdm_dfi, pdm_regs and pdm_ecc, whose RTL changed after their last layouts, are not laid out under them. The detail route of pdm_dfi needs more than the 10.4 GB at which it was killed beside other runs, so it needs the machine to itself, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
 | Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
-| ECC-on throughput with missing ECC lines | `ecc_throughput_sp0_misses` of `make test` is a known failure pinned to its target message: full-line writes and reads, two to one, at random columns of open rows keep twice as many ECC lines in use as the 16-line ECC line cache holds, fills and write-backs take 45 % of the data beats, and host beats reach 41.8 % against the 68 % target. The target's own traffic, sequential streams, reaches 78.1 % (`ecc_throughput_sp0`). |
+| ECC line cache implementation | The 64-line ECC line cache has not been through `make synth` or `make pnr`, and its figures in the synthesis and layout tables are those of the 16-line cache, whose layout left +72.3 ps of setup slack. In the admission cycle the request is compared with 64 tags, and the victim choice for the next cycle takes the new pins of that compare through two priority picks over 64 lines and the victim's tag and sector selects, and `ecc_room` takes them through the two-free count. A depth count of `pdm_ecc_tags` in generic two-input gates (yosys and ABC on the unit alone, no PDK cells, run outside any make target) gave 78 levels at 64 lines against 51 at 16, on the path from `arb_req_col` through the compare and the two-free count to `ecc_room`. The cache proofs of `make formal` run at 16 of the 64 lines. With 64 lines and 32 scheduler entries a lookup always finds a victim, so in the whole design `ecc_room` falls only while a copy is pending, and the unit case `pins_and_room` runs the cache out of victims only by giving the stand-in scheduler more host lines than the scheduler has. `ecc_throughput_sp0_misses` reaches 70.6 % against the 68 % target, with fills and write-backs at 17.4 % of the data beats. |
 | Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches 93.8 %. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
 | ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` 70.0 %, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, 67.3 %, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, 62.2 %, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
 | ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
