@@ -2020,20 +2020,23 @@ following table.
                                               fallback four below POSTPONE and
                                               POSTPONE), and URGENT at least eight
                                               below POSTPONE is the programming rule.
-   ``pdm_ecc_tags``    16 lines (full size)   The whole cache. Rank, one bank bit, one
-                                              row bit and two column bits give tag hits
-                                              and conflicts.
-   ``pdm_ecc_data``    2 copy slots (full     The whole copy engine. The banks and the
-                       size)                  sector-write queue run from free inputs,
-                                              and copy data is not checked.
-   ``pdm_ecc_data``    16 lines, 2 copy       The whole bank write port, sector-write
-   (victim)            slots and 4 queued     queue and copy engine. Write and copy data
-                       writes (full size)     are free and not checked, because the
-                                              property reads only write enables and
+   ``pdm_ecc_tags``    16 lines (64 in    The cache at a quarter of its lines. Rank,
+                       the design)            one bank bit, one row bit and two column
+                                              bits give tag hits and conflicts. Every
+                                              line is the same logic, and the victim
+                                              choice is the same priority pick at any
+                                              width.
+   ``pdm_ecc_data``    2 copy slots, 16       The whole copy engine. The banks and the
+                       lines (64 in the       sector-write queue run from free inputs,
+                       design)                and copy data is not checked.
+   ``pdm_ecc_data``    16 lines (64 in the    The whole bank write port, sector-write
+   (victim)            design), 2 copy        queue and copy engine. Write and copy data
+                       slots and 4 queued     are free and not checked, because the
+                       writes                 property reads only write enables and
                                               addresses.
    ``pdm_ecc_data``    4 queued writes, 16    The whole sector-write queue, both banks
-   (queue)             lines (full size)      and the read path. The copy engine is
-                                              left idle, because a line with a queued
+   (queue)             lines (64 in the       and the read path. The copy engine is
+                       design)                left idle, because a line with a queued
                                               write is never a victim.
    ``pdm_sched``       32 entries, 24 host    The whole scheduler with every input free.
    (withdrawal)        and 8 channel (full    The withdrawal is a function of the
@@ -2238,15 +2241,15 @@ are given in the README.
    ``refresh_maint_reach``      maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank                                                                                                 ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in                                                                                               cover, 24 cycles     smtbmc yices
    ``refresh_maint_lev``        no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training                                    ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         unbounded (pdr)      abc pdr -l
    ``refresh_maint_lev_reach``  maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it                                       ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         cover, 24 cycles     smtbmc yices
-   ``ecc_tags``                 ECC cache line pins, fill and victim owned once                                                                                                                      ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       unbounded (k 3)      smtbmc yices
-   ``ecc_tags_reach``           ECC tag harness reaches sharing, eviction, flush and a copy owed                                                                                                     ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       cover, 12 cycles     smtbmc yices
-   ``ecc_tags_copy``            every ECC victim copy owed by a sector write since the line's last one                                                                                               ``pdm_ecc_tags``      16 lines (full size)                                                                                                                                                                       unbounded (k 3)      smtbmc yices
-   ``ecc_copy``                 ECC victim copies done once, in order, with their line held                                                                                                          ``pdm_ecc_data``      2 copy slots (full size)                                                                                                                                                                   unbounded (k 4)      smtbmc yices
-   ``ecc_copy_reach``           ECC copy harness reaches three copies in flight                                                                                                                      ``pdm_ecc_data``      2 copy slots (full size)                                                                                                                                                                   cover, 24 cycles     smtbmc yices
-   ``ecc_victim``               no ECC line write reaches a line in the copy engine                                                                                                                  ``pdm_ecc_data``      16 lines, 2 copy slots, 4 queued writes (full size)                                                                                                                                        unbounded (k 4)      smtbmc yices
-   ``ecc_victim_reach``         ECC victim harness reaches a write beside a copy and writes held for one                                                                                             ``pdm_ecc_data``      16 lines, 2 copy slots, 4 queued writes (full size)                                                                                                                                        cover, 16 cycles     smtbmc yices
-   ``ecc_queue``                ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded  ``pdm_ecc_data``      4 queued writes, 16 lines (full size)                                                                                                                                                      unbounded (k 4)      smtbmc yices
-   ``ecc_queue_reach``          ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two                         ``pdm_ecc_data``      4 queued writes, 16 lines (full size)                                                                                                                                                      cover, 16 cycles     smtbmc yices
+   ``ecc_tags``                 ECC cache line pins, fill and victim owned once                                                                                                                      ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                unbounded (k 3)      smtbmc yices
+   ``ecc_tags_reach``           ECC tag harness reaches sharing, eviction, flush and a copy owed                                                                                                     ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                cover, 12 cycles     smtbmc yices
+   ``ecc_tags_copy``            every ECC victim copy owed by a sector write since the line's last one                                                                                               ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                unbounded (k 3)      smtbmc yices
+   ``ecc_copy``                 ECC victim copies done once, in order, with their line held                                                                                                          ``pdm_ecc_data``      2 copy slots, 16 lines (64 in the design)                                                                                                                                                  unbounded (k 4)      smtbmc yices
+   ``ecc_copy_reach``           ECC copy harness reaches three copies in flight                                                                                                                      ``pdm_ecc_data``      2 copy slots, 16 lines (64 in the design)                                                                                                                                                  cover, 24 cycles     smtbmc yices
+   ``ecc_victim``               no ECC line write reaches a line in the copy engine                                                                                                                  ``pdm_ecc_data``      16 lines (64 in the design), 2 copy slots, 4 queued writes                                                                                                                                 unbounded (k 4)      smtbmc yices
+   ``ecc_victim_reach``         ECC victim harness reaches a write beside a copy and writes held for one                                                                                             ``pdm_ecc_data``      16 lines (64 in the design), 2 copy slots, 4 queued writes                                                                                                                                 cover, 16 cycles     smtbmc yices
+   ``ecc_queue``                ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded  ``pdm_ecc_data``      4 queued writes, 16 lines (64 in the design)                                                                                                                                               unbounded (k 4)      smtbmc yices
+   ``ecc_queue_reach``          ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two                         ``pdm_ecc_data``      4 queued writes, 16 lines (64 in the design)                                                                                                                                               cover, 16 cycles     smtbmc yices
    ``ecc_withdraw``             scheduler withdraws cache WRs and fill RDs of copied lines                                                                                                           ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      unbounded (k 1)      smtbmc yices
    ``ecc_withdraw_reach``       withdrawal harness reaches a withdrawn cache WR and fill RD                                                                                                          ``pdm_sched``         10 entries (2 host, 8 channel), free WR hold per rank                                                                                                                                      cover, 8 cycles      smtbmc yices
    ``rdret_track``              read tracking FIFO neither loses nor duplicates a record                                                                                                             ``pdm_dfi_rdret``     16 records (full depth)                                                                                                                                                                    unbounded (k 3)      smtbmc yices
@@ -2911,7 +2914,7 @@ top level.
 The table is computed with ``M`` of 14 cycles. At the top level ``M`` is the
 command path, the PHY read latency, the four beats and the two cycles of the
 merge report, 15 cycles at SP0 and 10 at SP3. At SP0 that gives ``B`` of
-310,304 cycles, 128 above the table. The cases write full lines only, so
+364,864 cycles, 128 above the table. The cases write full lines only, so
 no RMW waits on a merge and the tabled figure is the one checked.
 
 Results
@@ -2926,15 +2929,18 @@ these ``make test`` cases (``dv/unit/sched/test_sched.py`` and
    ============================  =========  ========  ========  ============  ============
    Case                          Set point  ``B``     ``X``     Longest wait  Make target
    ============================  =========  ========  ========  ============  ============
-   starve_sp1_row_misses         SP1        111,520   1,240     656           make test
-   starve_sp2_row_misses         SP2        114,048   866       469           make test
-   starve_sp3_row_misses         SP3        265,440   689       553           make test
-   starve_sp3_training_catch_up  SP3        265,392   689       585           make test
-   starve_sp0_training_catch_up  SP0        309,168   29,799    12,674        make test
-   dr19_held_head                SP0        309,154   8,343     96            make test
-   starve_row_misses_sp3_hot     SP3        266,400   689       518           make test
-   starve_row_misses_sp0_hot     SP0        310,176   8,343     301           make test
+   starve_sp1_row_misses         SP1        135,168   1,240     619           make test
+   starve_sp2_row_misses         SP2        144,352   866       424           make test
+   starve_sp3_row_misses         SP3        342,048   689       471           make test
+   starve_sp3_training_catch_up  SP3        342,000   689       485           make test
+   starve_sp0_training_catch_up  SP0        363,728   29,799    12,651        make test
+   dr19_held_head                SP0        363,714   8,343     96            make test
+   starve_row_misses_sp3_hot     SP3        343,008   689       518           make test
+   starve_row_misses_sp0_hot     SP0        364,736   8,343     301           make test
    ============================  =========  ========  ========  ============  ============
+
+The longest waits of the two top-level cases were measured with the 16-line
+ECC line cache, whose ``B`` was smaller by 48 victim copies.
 
 Before the held head command, the refresh yield and all-bank refresh were
 added, an earlier form of the stand-in with per-bank refresh at SP3 left
