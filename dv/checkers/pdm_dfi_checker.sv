@@ -441,7 +441,8 @@ module pdm_dfi_checker (
   assign stale_hold = drift_limit || chan_peer_limit || stale_q;
 
   // A drift limit holds until a timing load, or until software clears the
-  // STALE bit that the limit set.
+  // STALE bit that the limit set. The scheduler checker's starvation count
+  // takes stale_hold as its exemption.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_cycles   <= '0;

@@ -522,10 +522,11 @@ module pdm_sched_checker #(
   logic [31:0] starve_limit;
   logic        starve_over;
 
-  // Drift-limit WR hold of both channels, written by the channel's drift hold
-  // checker. The bound leaves its cycles out for every entry, because an
-  // urgent held WR keeps the bus direction and its bank, so reads wait too.
-  // The WR hold after a switch and the update window hold stay counted.
+  // Drift-limit WR hold of both channels, the DFI checker's stale_hold, written
+  // by the channel's drift hold checker. The bound leaves its cycles out for
+  // every entry, because an urgent held WR keeps the bus direction and its
+  // bank, so reads wait too. The WR hold after a switch and the update window
+  // hold stay counted.
   logic        starve_hold;
 
   initial starve_hold = 1'b0;

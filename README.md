@@ -706,7 +706,7 @@ remain argued are listed in the known issues.
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a lane hold lasts. In simulation the DFI checker limits the hold of an update window to WL + 6 cycles (`a_upd_hold_length`) and allows a lane hold only while one of its named sources is up (`a_hold_named_source`), so a drift limit hold ends at the next timing load or STALE clear. The drift checker allows at most four runs of a rank while it is held after a switch and none after its first run stopped on time (`a_hold_runs_bounded`, `a_hold_ends_on_time`). That hold has no cycle bound, because the specification bounds neither how late a stop can be nor when an MRR is answered. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
 | DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. In `make stress` at commit 0fac5db, whose RTL is that of this landing, run at three workers beside three layouts and the CI rehearsal, `dqtrain_reset_mid_training` (2.43 ms of simulated time), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms) and `dqtrain_switch_in_update_and_measurement` (3.41 ms) passed. `dqtrain_drift_switch_back`, `dqtrain_drift_tracking`, `dqtrain_drift_untracked`, `dqtrain_init_and_untrained_switch`, `dqtrain_ecc_on`, `dqtrain_accuracy_top`, `dqtrain_short_sweep_retrains` and `dqtrain_accuracy_top_run128` were still running or not yet started when this landing was made, so they were not run on its RTL. All eleven DQ training cases passed at commit b2a05b7, whose RTL differs from this landing's in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, with all 16 lanes of every step within the accuracy target in both accuracy cases. The full-length drift cases have not finished in any run. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
-| Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound leaves out the cycles of this hold for every entry, because an urgent held WR keeps the bus direction and its bank. The scheduler checker's `a_starve_bound` counts the same way, from a model of the hold that rises with the limit pulse of either channel and ends at the next timing load or when the running set point's STALE bit falls. The WR hold after a switch and the update window hold stay counted. The case `dqgaps_limit_hold_past_starvation_bound` of `make test` holds every WR on a drift limit for 2.25 times the checker's limit of SCHED_STARVE + 32 x 960 cycles, with writes queued on every port, and then clears STALE. It passes, and with a count that takes in the cycles of the hold, `a_starve_bound` fires on channel 1 about 31,300 cycles into it. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
+| Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound leaves out the cycles of this hold for every entry, because an urgent held WR keeps the bus direction and its bank. The scheduler checker's `a_starve_bound` counts the same way, from the DFI checker's model of the hold, which also checks the lanes (`a_hold_named_source`, `a_hold_kept`). The hold rises with the limit pulse of either channel and lasts through the cycle of the next timing load, or through the first cycle in which the running set point's STALE bit reads 0 after it has read 1 during the hold. The WR hold after a switch and the update window hold stay counted. The case `dqgaps_limit_hold_past_starvation_bound` of `make test` holds every WR on a drift limit for 2.25 times the checker's limit of SCHED_STARVE + 32 x 960 cycles, with writes queued on every port, and then clears STALE. It passes, and with a count that takes in the cycles of the hold, `a_starve_bound` fires on channel 1 about 31,300 cycles into it. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Retraining and drift limit rules | The interface specification (DQ training and drift tracking, sections Oscillator and drift tracking and Sequencing) gives the rules for a DQT_CTRL.RETRAIN write while DQT_EN is clear, a switch request during a retraining, a drift limit while a switch, a CA training or a retraining runs, and DQT_EN or DRIFT_EN cleared while a training or a measurement runs. The RTL of this landing misses three of them, each pinned as a known failure of the sequencer unit bench (`test_fsw_dq_rules` in `dv/unit/fsw`) and of the top-level cases `dqgaps_retrain_with_dqt_off`, `dqgaps_retrain_clearing_dqt_en` and `dqgaps_limit_after_switch_dqt_off` of `make test`, whose expectations come from the specification alone. The RTL of this landing was held unchanged for its sign-off runs, so these are not yet mended. A RETRAIN written while DQT_EN is clear is not refused but retrains the running set point and commits its results (`test_dq_retrain_dqt_en_clear`), and a drift limit in the watch after a switch starts a retraining with DQT_EN clear (`test_dq_drift_limit_dqt_en_clear`), because the sequencer starts a retraining without reading DQT_EN. A switch request taken in the cycle in which a drift limit would start its retraining leaves that retraining pending, so it retrains the switch's target once the switch has ended (`test_dq_drift_limit_request_same_cycle`). The release of the WR hold after a timing load when DRIFT_EN is cleared is checked at the sequencer's wait before step 1 (`test_dq_drift_en_clear_releases_wait`) and in the lanes (`dfi_drift_en_release` in `dv/unit/dfi`), and the lane case also checks that a load with DRIFT_EN clear holds no WR. The STALE bit that a drift limit of either channel sets for the set point of STATUS.CUR_SP during each sequencer activity, and its clear by software and by a passing retraining, are checked by `regs_dq_limit_stale` in `dv/unit/regs`. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept a retraining after a drift limit either inside or after FSW_BUSY. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
 | Scrubber checks the tests cannot make | The top-level walk case uses 14 row bits and two ranks and does not cover an END in the carve-out, a START after END, one rank or BANK_XOR, which only the scrubber's unit bench covers. The walk, pause and off cases keep host traffic off the scrubbed lines, so they tell scrubs from host commands by address. Scrub aging is tested in the arbiter and scheduler unit benches only. |
