@@ -4,7 +4,8 @@
 """A mutant is a deliberate test bug applied to a copy of the tree under the
 build folder, never to the product. It is killed when its unit suite fails on
 it through an assertion, a testbench check or the cycle watchdog. A build
-error or a mutant whose old text is not found once is no kill."""
+error or a mutant whose old text is not found once is no kill. Where a suite
+holds cases pinned as known failures, the verdict is taken case by case."""
 
 import argparse
 import os
@@ -12,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -137,25 +139,98 @@ def pytest_counts(out):
     return counts
 
 
-def pytest_outcome(out, returncode, expected):
-    """killed, survived, build error or time-out of one run of expected tests.
-
-    Only a run in which every test was collected, none ended in an error and
-    at least one failed is a kill. A time-out, a missing summary or a skipped
-    test is no kill and no survival."""
+def run_failure(out, returncode):
+    """time-out or build error of a pytest run, or None when its cases can be
+    judged. A run without a summary, with an error or with an exit status
+    other than passed or failed is a build error."""
     if returncode is None:
         return "time-out"
     counts = pytest_counts(out)
     if counts is None or counts.get("error") or "ERROR at setup" in out \
-            or "ERROR collecting" in out:
+            or "ERROR collecting" in out or returncode not in (0, 1):
         return "build error"
-    ran = counts.get("passed", 0) + counts.get("failed", 0)
-    if ran != expected or counts.get("skipped") or counts.get("xfailed") \
-            or counts.get("xpassed"):
-        return "build error"
-    if counts.get("failed"):
-        return "killed" if returncode == 1 else "build error"
-    return "survived" if returncode == 0 else "build error"
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Verdict from the outcome of every case
+# -----------------------------------------------------------------------------
+# Text of the bench check that a pinned case did not fail
+PIN_PASSED = re.compile(r"passed, but a failure matching .* was expected")
+
+
+def node_case(node):
+    """The case name that case_outcomes gives a pytest node id with its
+    classname."""
+    parts = node.split("::")
+    module = parts[0].removesuffix(".py").replace("/", ".")
+    return ".".join([module] + parts[1:-1]) + "::" + parts[-1]
+
+
+def case_outcomes(junit, classname=False):
+    """(case, outcome, message) of every case of a pytest JUnit file, with
+    outcome passed, failed, error, xfailed or skipped, or None without it.
+    With classname the case is named as node_case names it."""
+    if not junit.is_file():
+        return None
+    try:
+        root = ElementTree.parse(junit).getroot()
+    except ElementTree.ParseError:
+        return None
+    cases = []
+    for case in root.iter("testcase"):
+        outcome, message = "passed", ""
+        for child in case:
+            if child.tag in ("failure", "error"):
+                outcome, message = ("failed" if child.tag == "failure" else "error",
+                                    child.get("message", "") or (child.text or ""))
+                break
+            if child.tag == "skipped":
+                outcome = "xfailed" if child.get("type") == "pytest.xfail" else "skipped"
+                message = child.get("message", "")
+        name = case.get("name", "")
+        if classname:
+            name = f"{case.get('classname', '')}::{name}"
+        cases.append((name, outcome, message))
+    return cases
+
+
+def judge_cases(cases, pinned, required=()):
+    """killed, survived or build error, and the cases that decide it.
+
+    A case that fails kills the mutant, unless it is pinned as a known
+    failure and failed only because it passed. A pinned case that fails as
+    pinned (xfailed) or passes catches nothing. Every pinned and required
+    case must have run, and none may end in an error, a skip or an xfail
+    that is not pinned."""
+    if not cases:
+        return "build error", "no case outcomes"
+    pinned = set(pinned)
+    names = {name for name, _, _ in cases}
+    missing = sorted((pinned | set(required)) - names)
+    broken = [name for name, outcome, _ in cases if outcome in ("error", "skipped")]
+    if missing or broken:
+        return "build error", ", ".join(broken + [f"{name} not run" for name in missing])
+    unexpected = [name for name, outcome, _ in cases
+                  if outcome == "xfailed" and name not in pinned]
+    if unexpected:
+        return "build error", ", ".join(f"{name} xfailed unpinned" for name in unexpected)
+
+    kills, pins_passed = [], []
+    for name, outcome, message in cases:
+        if outcome != "failed":
+            continue
+        if name in pinned and PIN_PASSED.search(message):
+            pins_passed.append(name)
+        else:
+            first = message.strip().splitlines()[0] if message.strip() else ""
+            first = re.sub(r"^\S*BenchError: \S+: (failure: )?", "", first)[:60]
+            kills.append(f"{name} ({first})" if first else name)
+    note = f"; pinned cases passed: {', '.join(pins_passed)}" if pins_passed else ""
+    if kills:
+        return "killed", ", ".join(kills[:3]) + (f" and {len(kills) - 3} more"
+                                                 if len(kills) > 3 else "") + note
+    return "survived", note.lstrip("; ")
 
 
 def main(mutants, run_one, default_out, jobs=2):

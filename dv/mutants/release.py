@@ -6,7 +6,9 @@
 own copy of the tree under the build folder, never to the product, and run
 against the tests named in its row. The old text is found by content in the
 file of its row and must occur there exactly once. A text that is not found
-is an error of the table and fails the run."""
+is an error of the table and fails the run. A named case pinned as a known
+failure is judged by its outcome: it kills the mutant when it fails in
+another way than its pin."""
 
 import argparse
 import os
@@ -125,8 +127,9 @@ def occurrences(work, path, old):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def pytest_command(tests):
-    return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"] + tests.split()
+def pytest_command(tests, junit):
+    return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+            f"--junitxml={junit}"] + tests.split()
 
 
 def bench_of(test):
@@ -134,33 +137,64 @@ def bench_of(test):
     return Path(test.split("::")[0]).parent.name
 
 
+def run_tests(work, tests):
+    """Runs the named tests in work. Returns a time-out or a build error and
+    no cases, or None and the outcome of every case."""
+    junit = work / "cases.xml"
+    status, out = mutants.run_command(work, pytest_command(" ".join(tests), junit),
+                                      {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
+    (work / "pytest.log").write_text(out)
+    failure = mutants.run_failure(out, status)
+    cases = None if failure else mutants.case_outcomes(junit, classname=True)
+    if not failure and cases is None:
+        failure = "build error"
+    return failure, cases
+
+
+def baseline_outcome(tests, cases):
+    """passed when every named test ran and passed or failed as pinned, or
+    failed, and the cases that failed as pinned."""
+    outcomes = {name: outcome for name, outcome, _ in cases}
+    pinned = {name for name, outcome in outcomes.items() if outcome == "xfailed"}
+    ran = set(outcomes) == {mutants.node_case(test) for test in tests}
+    if ran and set(outcomes.values()) <= {"passed", "xfailed"}:
+        return "passed", pinned
+    return "failed", pinned
+
+
 def run_baseline(bench, tests, work):
     """The named tests of one bench on an unmodified copy."""
     start = time.time()
     mutants.copy_tree(work, PARTS)
-    status, out = mutants.run_command(work, pytest_command(" ".join(tests)),
-                                      {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
-    (work / "pytest.log").write_text(out)
-    outcome = mutants.pytest_outcome(out, status, len(tests))
-    named = {"survived": "passed", "killed": "failed"}
-    return bench, named.get(outcome, outcome), time.time() - start
+    failure, cases = run_tests(work, tests)
+    outcome, pinned = (failure, set()) if failure else baseline_outcome(tests, cases)
+    return bench, outcome, pinned, time.time() - start
 
 
 def run_mutant(row, work):
-    """One mutant on its own copy, then its proof if it survived."""
+    """One mutant on its own copy. Returns not applied, a time-out or a build
+    error with its detail, or None and the outcome of every case."""
     start = time.time()
     mutants.copy_tree(work, PARTS)
     if mutants.apply_by_content(work, [row["file"]], row["old"], row["new"]) is None:
         found = occurrences(work, row["file"], row["old"])
-        return "not applied", f"old text found {found} times in {row['file']}", \
+        return "not applied", f"old text found {found} times in {row['file']}", None, \
             time.time() - start
-    tests = row["tests"].split()
-    status, out = mutants.run_command(work, pytest_command(row["tests"]),
-                                      {"PDM_BUILD_DIR": str(work / "build")}, TIMEOUT)
-    (work / "pytest.log").write_text(out)
-    outcome = mutants.pytest_outcome(out, status, len(tests))
-    detail = failure_detail(out) if outcome == "killed" else ""
-    if outcome == "survived":
+    failure, cases = run_tests(work, row["tests"].split())
+    return failure, "", cases, time.time() - start
+
+
+def verdict(row, cases, pinned, work):
+    """killed or survived by the outcome of every named case, with the cases
+    pinned on the unmodified tree, then the proof or waiver of a survivor."""
+    start = time.time()
+    required = [mutants.node_case(test) for test in row["tests"].split()]
+    outcome, detail = mutants.judge_cases(cases, pinned, required)
+    detail = re.sub(r"[\w.]+::", "", detail)
+    if outcome == "killed":
+        cause = first_assertion(work / "pytest.log")
+        detail += f" ({cause})" if cause else ""
+    elif outcome == "survived":
         proof = PROOFS / f"{row['name']}.eqy"
         if proof.is_file():
             outcome, detail = run_proof(row, work, proof)
@@ -169,20 +203,13 @@ def run_mutant(row, work):
     return outcome, detail, time.time() - start
 
 
-def failure_detail(out):
-    """The failing cases and the first assertion or testbench message."""
-    failed = [line.split("[")[1].split("]")[0] if "[" in line else line.split("::")[-1].split()[0]
-              for line in out.splitlines() if line.startswith("FAILED")]
-    cause = ""
-    for line in out.splitlines():
+def first_assertion(log):
+    """The first assertion that failed in a run's log, or an empty text."""
+    for line in log.read_text(errors="replace").splitlines():
         match = re.search(r"Assertion failed in \S*\.(\w+):", line)
         if match:
-            cause = match.group(1)
-            break
-        match = re.search(r"BenchError: (?:\w+: )?(?:failure: )?(.+)", line)
-        if match and not cause:
-            cause = match.group(1).strip()[:70]
-    return ", ".join(failed) + (f" ({cause})" if cause else "")
+            return match.group(1)
+    return ""
 
 
 def run_proof(row, work, proof):
@@ -211,7 +238,7 @@ def report(rows, results, baselines, elapsed):
         print(f"{row['name']:28} {row['unit']:8} {row['kind']:8} {outcome:16} "
               f"{seconds:5.0f}s  {detail}")
     print()
-    for bench, outcome, seconds in baselines:
+    for bench, outcome, _, seconds in baselines:
         print(f"Unmodified {bench:8} bench {outcome:16} {seconds:5.0f}s")
     print()
     counts = {outcome: 0 for outcome in OUTCOMES}
@@ -261,11 +288,26 @@ def main():
         mutant_jobs = {row["name"]: pool.submit(run_mutant, row, out / row["name"])
                        for row in order}
         baselines = [job.result() for job in baseline_jobs]
-        results = {name: job.result() for name, job in mutant_jobs.items()}
+        runs = {name: job.result() for name, job in mutant_jobs.items()}
+
+        # Verdicts once the pinned cases of the unmodified tree are known
+        pinned = set().union(*(found for _, _, found, _ in baselines))
+        results = {}
+        verdicts = {}
+        for row in order:
+            failure, detail, cases, seconds = runs[row["name"]]
+            if failure:
+                results[row["name"]] = (failure, detail, seconds)
+            else:
+                verdicts[row["name"]] = pool.submit(verdict, row, cases, pinned,
+                                                    out / row["name"])
+        for name, job in verdicts.items():
+            outcome, detail, seconds = job.result()
+            results[name] = (outcome, detail, runs[name][3] + seconds)
     elapsed = time.time() - start
 
     # A kill on a bench whose tests fail unmodified shows nothing
-    failed_benches = {bench for bench, outcome, _ in baselines if outcome != "passed"}
+    failed_benches = {bench for bench, outcome, _, _ in baselines if outcome != "passed"}
     for row in chosen:
         benches = {bench_of(test) for test in row["tests"].split()}
         if benches & failed_benches and results[row["name"]][0] == "killed":

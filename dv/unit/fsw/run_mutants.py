@@ -8,9 +8,7 @@ not pinned as a known failure, or by a pinned case that fails in another
 way than its pin. A pinned case that passes on a bug catches nothing."""
 
 import argparse
-import re
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -136,63 +134,12 @@ MUTANTS = [
 # -----------------------------------------------------------------------------
 PINNED = {f"test_fsw_dq_rules[{name}]" for name, known in test_fsw.DQ_RULE_TESTS if known}
 
-# Text of the bench check that a pinned case did not fail
-PIN_PASSED = re.compile(r"passed, but a failure matching .* was expected")
-
-
-def case_outcomes(junit):
-    """(case, outcome, message) of every case of a pytest JUnit file, with
-    outcome passed, failed, error, xfailed or skipped, or None without it."""
-    if not junit.is_file():
-        return None
-    try:
-        root = ElementTree.parse(junit).getroot()
-    except ElementTree.ParseError:
-        return None
-    cases = []
-    for case in root.iter("testcase"):
-        outcome, message = "passed", ""
-        for child in case:
-            if child.tag in ("failure", "error"):
-                outcome, message = ("failed" if child.tag == "failure" else "error",
-                                    child.get("message", "") or (child.text or ""))
-                break
-            if child.tag == "skipped":
-                outcome = "xfailed" if child.get("type") == "pytest.xfail" else "skipped"
-                message = child.get("message", "")
-        cases.append((case.get("name", ""), outcome, message))
-    return cases
+case_outcomes = mutants.case_outcomes
 
 
 def judge(cases):
     """killed, survived or build error, and the cases that decide it."""
-    if not cases:
-        return "build error", "no case outcomes"
-    names = {name for name, _, _ in cases}
-    missing = sorted(PINNED - names)
-    broken = [name for name, outcome, _ in cases if outcome in ("error", "skipped")]
-    if missing or broken:
-        return "build error", ", ".join(broken + [f"{name} not run" for name in missing])
-    unexpected = [name for name, outcome, _ in cases
-                  if outcome == "xfailed" and name not in PINNED]
-    if unexpected:
-        return "build error", ", ".join(f"{name} xfailed unpinned" for name in unexpected)
-
-    kills, pins_passed = [], []
-    for name, outcome, message in cases:
-        if outcome != "failed":
-            continue
-        if name in PINNED and PIN_PASSED.search(message):
-            pins_passed.append(name)
-        else:
-            first = message.strip().splitlines()[0] if message.strip() else ""
-            first = re.sub(r"^\S*BenchError: \S+: (failure: )?", "", first)[:60]
-            kills.append(f"{name} ({first})" if first else name)
-    note = f"; pinned cases passed: {', '.join(pins_passed)}" if pins_passed else ""
-    if kills:
-        return "killed", ", ".join(kills[:3]) + (f" and {len(kills) - 3} more"
-                                                 if len(kills) > 3 else "") + note
-    return "survived", note.lstrip("; ")
+    return mutants.judge_cases(cases, PINNED)
 
 
 def run_one(mutant, work, tests):
