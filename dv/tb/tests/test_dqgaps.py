@@ -191,6 +191,31 @@ async def retrain_then_check(bench, sp, mark, where):
         bench.problem(f"{where}: PHY at SP{bench.env.freq.current_sp} after the retraining")
 
 
+async def check_no_irq(bench, mask, where):
+    raised = await bench.irq_bits(mask)
+    if raised:
+        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}")
+
+
+async def check_retrain_alone(bench, mark, where, requests=None, status=(), quiet=0):
+    """The retraining of SP0 since mark, then no frequency request since
+    requests were counted, FSW_STATUS equal to each entry of status, no
+    interrupt of quiet and the highest refresh debt."""
+    env = bench.env
+    await retrain_then_check(bench, 0, mark, where)
+    if requests is not None and len(env.freq.records) != requests:
+        bench.problem(f"{where}: {len(env.freq.records) - requests} frequency requests")
+    if status:
+        after = await fsw_fields(env)
+        if any(after != fields for fields in status):
+            expected = " and ".join(str(fields) for fields in status)
+            bench.problem(f"{where}: FSW_STATUS {after} after the retraining, {expected} "
+                          "expected")
+    if quiet:
+        await check_no_irq(bench, quiet, where)
+    await check_debt_max(bench, where)
+
+
 def check_no_training(bench, mark, where):
     for channel in range(2):
         found = training_commands(bench.stream(mark, channel))
@@ -248,10 +273,19 @@ async def refused_retrain(bench, value, where):
         bench.problem(f"{where}: result registers of SP{bench.sp} changed")
     if await env.read_dqt_status() != dqt:
         bench.problem(f"{where}: DQT_STATUS {await env.read_dqt_status()}, {dqt} before")
-    raised = await bench.irq_bits(tb.IRQ_DQT_FAIL | tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT)
-    if raised:
-        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}")
+    await check_no_irq(bench, tb.IRQ_DQT_FAIL | tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT, where)
     await bench.check_lane_ports(bench.sp, f"after the {where}")
+
+
+async def untracked_bench(dut, case, seed, sps):
+    """Restored results of sps without drift tracking, and traffic at SP0."""
+    bench = short_bench(dut, case, seed=seed, boot=0)
+    bench.drift_en = False
+    for sp in sps:
+        bench.draw_lanes(sp)
+    await bring_up(bench, sps, drift=False)
+    await ClockCycles(dut.clk, 2000)
+    return bench
 
 
 async def dqt_off_bench(dut, case, seed):
@@ -302,14 +336,8 @@ async def dqgaps_retrain_setting_dqt_en(dut):
     await env.write_reg(tb.REG_DQT_CTRL, DQT_EN_ONLY | RETRAIN_ONLY)
     if not await env.read_reg(tb.REG_STATUS) & tb.STATUS_DQT_BUSY:
         bench.problem(f"{where}: DQT_BUSY low at the first read")
-    await retrain_then_check(bench, 0, mark, where)
-    after = await fsw_fields(env)
-    if after != before:
-        bench.problem(f"{where}: FSW_STATUS {after}, {before} before the retraining")
-    raised = await bench.irq_bits(tb.IRQ_FSW_REFUSED | tb.IRQ_FSW_DONE | tb.IRQ_DQT_FAIL)
-    if raised:
-        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}")
-    await check_debt_max(bench, where)
+    await check_retrain_alone(bench, mark, where, status=[before],
+                              quiet=tb.IRQ_FSW_REFUSED | tb.IRQ_FSW_DONE | tb.IRQ_DQT_FAIL)
     await ClockCycles(dut.clk, 3000)
     await bench.finish()
 
@@ -319,13 +347,8 @@ async def dqgaps_retrain_setting_dqt_en(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def dqgaps_switch_in_retrain(dut):
-    bench = short_bench(dut, "dqgaps_switch_in_retrain", seed=82, boot=0)
-    bench.drift_en = False
-    bench.draw_lanes(0)
-    bench.draw_lanes(1)
+    bench = await untracked_bench(dut, "dqgaps_switch_in_retrain", 82, [0, 1])
     env = bench.env
-    await bring_up(bench, [0, 1], drift=False)
-    await ClockCycles(dut.clk, 2000)
     await plain_switch(bench, 0, "request for the running SP0")
 
     # A request inside the sweep of a retraining
@@ -346,17 +369,9 @@ async def dqgaps_switch_in_retrain(dut):
     await check_refused(bench, f"{where}, for the running SP0")
     if await bench.irq_bits(tb.IRQ_FSW_DONE):
         bench.problem(f"{where}: FSW_DONE for the running SP0")
-    await retrain_then_check(bench, 0, mark, where)
-    if len(env.freq.records) != requests:
-        bench.problem(f"{where}: {len(env.freq.records) - requests} frequency requests")
-    after = await fsw_fields(env)
-    if after != refused or after != dict(before, refused=True):
-        bench.problem(f"{where}: FSW_STATUS {after} after the retraining, {refused} at "
-                      f"the refusal and {before} before")
-    raised = await bench.irq_bits(tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_DQT_FAIL)
-    if raised:
-        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}")
-    await check_debt_max(bench, where)
+    await check_retrain_alone(bench, mark, where, requests=requests,
+                              status=[refused, dict(before, refused=True)],
+                              quiet=tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_DQT_FAIL)
 
     # A request in the transfer after the RETRAIN write, with REFUSED cleared
     # first by a request for the running set point
@@ -374,10 +389,7 @@ async def dqgaps_switch_in_retrain(dut):
     if not await env.read_reg(tb.REG_STATUS) & tb.STATUS_DQT_BUSY:
         bench.problem(f"{where}: DQT_BUSY low at the first read")
     await check_refused(bench, where)
-    await retrain_then_check(bench, 0, mark, where)
-    if len(env.freq.records) != requests:
-        bench.problem(f"{where}: {len(env.freq.records) - requests} frequency requests")
-    await check_debt_max(bench, where)
+    await check_retrain_alone(bench, mark, where, requests=requests)
 
     # The refused requests are not kept, and a new one is served
     start = phy_cycles(bench)
@@ -393,13 +405,8 @@ async def dqgaps_switch_in_retrain(dut):
 
 @cocotb.test()
 async def dqgaps_retrain_in_switch(dut):
-    bench = short_bench(dut, "dqgaps_retrain_in_switch", seed=83, boot=0)
-    bench.drift_en = False
-    bench.draw_lanes(0)
-    bench.draw_lanes(1)
+    bench = await untracked_bench(dut, "dqgaps_retrain_in_switch", 83, [0, 1])
     env = bench.env
-    await bring_up(bench, [0, 1], drift=False)
-    await ClockCycles(dut.clk, 2000)
 
     where = "RETRAIN in the transfer after a switch request"
     await bench.irq_bits(0xFFFF)
@@ -779,12 +786,8 @@ async def dqgaps_limit_hold_past_starvation_bound(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def dqgaps_dqt_off_in_retrain(dut):
-    bench = short_bench(dut, "dqgaps_dqt_off_in_retrain", seed=87, boot=0)
-    bench.drift_en = False
-    bench.draw_lanes(0)
+    bench = await untracked_bench(dut, "dqgaps_dqt_off_in_retrain", 87, [0])
     env = bench.env
-    await bring_up(bench, [0], drift=False)
-    await ClockCycles(dut.clk, 2000)
 
     where = "DQT_EN cleared in the sweep of a retraining"
     await bench.irq_bits(0xFFFF)
@@ -794,9 +797,7 @@ async def dqgaps_dqt_off_in_retrain(dut):
     await env.set_dqt(enable=False)
     await retrain_then_check(bench, 0, mark, where)
     await bench.check_lane_ports(0, f"after the {where}")
-    raised = await bench.irq_bits(tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_DQT_FAIL)
-    if raised:
-        bench.problem(f"{where}: IRQ_STATUS bits {raised:#x}")
+    await check_no_irq(bench, tb.IRQ_FSW_DONE | tb.IRQ_FSW_ABORT | tb.IRQ_DQT_FAIL, where)
     start = phy_cycles(bench)
     await ClockCycles(dut.clk, RESUME_CYCLES)
     check_writes_resume(bench, start, f"after the {where}", least=20)
