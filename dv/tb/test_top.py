@@ -63,40 +63,31 @@ DQ_TRAINING_CASES = [
 # ECC-on row streams of in-order masters below the 68% target
 STREAM_LATENCY30 = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
-    "in-order row streams with ECC on reach 67.3 % host beats at a PHY read "
-    "latency of 30 cycles and 70.0 % at 10, because the idle DQ cycles grow "
-    "from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs "
-    "after the ECC lines (kept in row 0x3800 of another port's banks) closed "
-    "a stream's row, and in cycles without a ready command")
+    "in-order row streams with ECC on reach 67.6 % host beats at a PHY read "
+    "latency of 30 cycles and 70.1 % at 10, because fills and write-backs "
+    "take 20 % of the data beats, the ECC lines of a stream lie in another "
+    "port's bank and close its rows, and the channel pool that fills and "
+    "write-backs hold keeps the read credit low in most cycles")
 STREAM_SPLIT = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "in-order row streams with ECC on and separate AW and AR windows of two "
-    "reach 62.2 % host beats, because each port's reads fall 115 to 182 "
-    "requests behind its writes (the window carries 2.6 write beats to one "
-    "read beat), so ECC fills for reads rise and ECC beats take 27 % of the "
-    "data beats against 20 % with one shared window")
+    "reach 61.8 % host beats, because each port's reads fall more than a "
+    "hundred requests behind its writes, so ECC fills for reads rise and ECC "
+    "beats take 27 % of the data beats against 20 % with one shared window")
 
 # ECC-on cases of the given SP0 timing below the 68% target
 SEQUENTIAL_LATENCY30 = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "sequential streams through rows 0 to 7 of each bank in turn with ECC on "
-    "reach 63.7 % host beats at a PHY read latency of 30 cycles on two seeds, "
-    "with fills and write-backs at 20 % of the data beats, about 1,000 ACTs "
-    "per channel in the window against about 410 with ECC off, and about "
-    "1,800 idle DQ cycles per channel behind ACTs against about 400")
+    "reach 65.7 % host beats at a PHY read latency of 30 cycles, with fills "
+    "and write-backs at 20 % of the data beats and about 960 ACTs per channel "
+    "in the window against about 410 with ECC off")
 SEQUENTIAL_DRAWN = KnownFailure(
     r"efficiency \d+\.\d% below the 68% target",
     "sequential streams through rows 0 to 7 of each bank in turn with ECC on "
-    "reach 64.6 % to 64.7 % host beats with read latencies drawn from 10 to 30 "
-    "cycles on two seeds, against 90.3 % to 90.4 % data beats with ECC off, and "
-    "the ACTs per channel in the window rise from about 410 to about 1,000")
-OPEN_ROWS_ECC = KnownFailure(
-    r"efficiency \d+\.\d% below the 68% target",
-    "random lines of row 0 of two banks per port with ECC on keep 32 ECC lines "
-    "of each channel in use against a 16-line cache, fills take 26 % and "
-    "write-backs 20 % of the data beats, the ACTs per channel in the window "
-    "rise from 104 to about 1,400, and host beats reach 37.4 % to 38.0 % on two "
-    "seeds against 89.8 % to 90.7 % data beats with ECC off")
+    "reach 65.0 % host beats with read latencies drawn from 10 to 30 cycles, "
+    "against 90.4 % data beats with ECC off, with fills and write-backs at "
+    "20 % of the data beats")
 
 # -----------------------------------------------------------------------------
 # Cases: module, cocotb test, plusargs, known failure or None
@@ -143,7 +134,7 @@ CASES = [
     ("test_reported_stream", "sequential_streams_ecc_on_latency30",      [], SEQUENTIAL_LATENCY30),
     ("test_reported_stream", "sequential_streams_ecc_on_drawn_latency",  [], SEQUENTIAL_DRAWN),
     ("test_reported_stream", "sequential_streams_ecc_off_drawn_latency", [], None),
-    ("test_reported_stream", "open_rows_random_columns_ecc_on",          [], OPEN_ROWS_ECC),
+    ("test_reported_stream", "open_rows_random_columns_ecc_on",          [], None),
     ("test_reported_stream", "open_rows_random_columns_ecc_off",         [], None),
     ("test_smoke",      "smoke_all_ports",              RANDOM_INIT, None),
     ("test_random",     "random_mixed",                 RANDOM_INIT, None),

@@ -50,7 +50,11 @@ every DQ training before it is held off, and the trainer's commands inside a
 point wait while refresh has a command waiting. After a failed initialization
 (INIT_FAIL) refresh stops and no debt is counted until the next start. At the
 top level drift tracking is measured from DQ results that software restores,
-and the throughput targets hold with it on. The top-level cases that train DQ
+and the throughput targets hold with it on wherever they hold without it. The
+ECC line cache holds 64 lines per channel, the ECC lines of the open row of
+every bank of both ranks. With ECC on, the 68 % target is still missed by
+sequential in-order streams at a PHY read latency of 30 cycles and by separate
+AW and AR queues (known issues). The top-level cases that train DQ
 run in `make stress` outside CI, and the accuracy target of DQ training is met
 at the top at the reset RUN (measured results). The full-length drift target
 was not run (known issues), so no new release is named until that feature
@@ -72,7 +76,7 @@ is complete.
 | Frequency switching between the four set points: FSP slot writes beside traffic, refresh paydown and hold-off, tFC timed in fixed-point ns, tagged PHY handshake, per-step time-outs, abort through the recovery set point, fatal state, status and interrupts | implemented |
 | CA training per channel: command bus training of both ranks on the inactive FSP slot, raw CA path to the PHY, coarse and fine sweep of CA delay and VREF(CA), centring of delay and VREF(CA) in the eye, sessions within the refresh margin, one retry, unusable set points and the CAT_FAIL interrupt, trained values restored by software, training before a switch to an untrained set point | implemented |
 | Starvation bound with a finite figure at every set point: held head command, refresh that yields to a waiting head, per-bank or all-bank refresh per set point | implemented |
-| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level every training case of `make stress` passed at commit b2a05b7 with the accuracy target met, and five of them passed on the RTL of this landing |
+| DQ training per channel (`pdm_dqtrain` with the shared `pdm_train_sweep`): write leveling in sessions under the refresh margin, read eye and write eye by MPC, coarse and fine sweeps per lane, one VREF(DQ) per rank, oscillator baseline, one retry; sequencer steps at initialization, after a switch and on RETRAIN; DQ registers and interrupts | in RTL and unit benches; at the top level every training case of `make stress` passed at commit b2a05b7 with the accuracy target met, and five of them at commit 0fac5db, whose RTL differs from this landing's in the sequencer's retraining rules and the ECC line cache |
 | Drift tracking per channel (`pdm_dqdrift`): DQS oscillator measurements of both ranks at an interval, ahead of the scheduler's commands, correction from the baseline, update windows of the write delay with the write hold in the scheduler, write hold after a switch and after a drift limit, drift limit and interrupt | in RTL and unit benches; measured at the top from restored results, the full-length target not finished in any run (known issues) |
 
 ## Build and test
@@ -262,7 +266,8 @@ within its cycle limit and neither the reference model nor the device model
 has reported an error. The long run also DQ-trains SP0 to SP2 on the first
 switch to each of them, fails some of those trainings with closed lanes, and
 drifts every rank under tracking (section Switch stress of the verification
-plan). In `make stress` at commit 0fac5db, whose RTL is that of this landing,
+plan). In `make stress` at commit 0fac5db, whose RTL differs from this
+landing's in the sequencer's retraining rules and the 64-line ECC line cache,
 run at three workers beside three layouts, the CI rehearsal and other runs,
 the long run passed in 6,372 s of wall time and gave the figures below, with
 no bound checker firing. Earlier runs on other RTL are in the commit history.
@@ -506,15 +511,17 @@ and repaired with 660 buffers, where the earlier minimum against an ideal
 clock had stopped pdm_port and pdm_fsw at the resizer's buffer limit. The RTL
 of pdm_scrub, pdm_arb and pdm_catrain is unchanged from 2242a60 to this
 landing but for new constants in the shared include file, that of pdm_dqdrift
-from be0e894, that of pdm_fsw from 73488f1 and that of pdm_timing from
-b2a05b7, and pdm_refresh and pdm_dqtrain were laid out with the RTL of this
-landing (1735b45), and pdm_ecc at 0fac5db with a 16-line ECC line cache. The other units were
-not laid out under these constraints by the time this landing was made. The
-detail route of pdm_dfi (8 entries) was killed for lack of memory at a peak
-of 10.4 GB, 30 % into its first pass, with two other layouts and the CI
-rehearsal on the machine. pdm_sched (16 entries) was still in its detail
-route, and pdm_port had just started, with pdm_regs queued behind it. Slacks
-are the worst slack and the total negative slack in picoseconds.
+from be0e894 and that of pdm_timing from b2a05b7, pdm_refresh and pdm_dqtrain
+were laid out with the RTL of this landing (1735b45) and pdm_fsw with that of
+4287485, also the RTL of this landing. pdm_ecc was laid out at 0fac5db with
+the earlier 16-line ECC line cache, so its row is not that of this landing.
+pdm_sched, pdm_dfi and pdm_ecc carry the wider ECC line index of the 64-line
+cache and were not laid out with it. pdm_port and pdm_regs, whose RTL is
+unchanged from 0fac5db to this landing, were started with it and stopped in
+the first pass of their detail route (at 10 % and 40 %, at 7.2 GB and 10.7 GB
+of memory) to leave memory for the CI rehearsal, so they were not laid out
+under these constraints either. Slacks are the worst slack and the total
+negative slack in picoseconds.
 
 | Unit | Commit | Die area (um2) | Cells | Unrouted nets | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -522,7 +529,7 @@ are the worst slack and the total negative slack in picoseconds.
 | pdm_arb | 2242a60 | 1,409 | 5,422 | 0 | 0 | +71.0 / 0.0 | +43.6 / 0.0 | +1676.5 / 0.0 | +13.2 / 0.0 | +810.5 / 0.0 | +34.1 / 0.0 | +1820.3 / 0.0 | +22.4 / 0.0 | pass |
 | pdm_catrain | 2242a60 | 1,501 | 4,353 | 0 | 0 | +1185.5 / 0.0 | +20.0 / 0.0 | +1675.8 / 0.0 | +30.1 / 0.0 | +1600.9 / 0.0 | +25.4 / 0.0 | +1830.4 / 0.0 | +31.4 / 0.0 | pass |
 | pdm_refresh | 1735b45 | 1,614 | 5,717 | 0 | 0 | +330.3 / 0.0 | +21.0 / 0.0 | +1551.5 / 0.0 | +25.0 / 0.0 | +1164.0 / 0.0 | +25.1 / 0.0 | +1755.9 / 0.0 | +29.8 / 0.0 | pass |
-| pdm_fsw | 73488f1 | 1,353 | 4,960 | 0 | 0 | +954.1 / 0.0 | +15.4 / 0.0 | +1397.0 / 0.0 | +28.9 / 0.0 | +1511.7 / 0.0 | +22.0 / 0.0 | +1707.7 / 0.0 | +28.5 / 0.0 | pass |
+| pdm_fsw | 4287485 | 1,353 | 4,960 | 0 | 0 | +944.0 / 0.0 | +15.9 / 0.0 | +1454.6 / 0.0 | +34.0 / 0.0 | +1495.5 / 0.0 | +22.6 / 0.0 | +1734.7 / 0.0 | +35.4 / 0.0 | pass |
 | pdm_timing | b2a05b7 | 10,811 | 28,113 | 0 | 0 | +1050.0 / 0.0 | +36.8 / 0.0 | +1254.6 / 0.0 | +30.1 / 0.0 | +1532.7 / 0.0 | +23.4 / 0.0 | +1587.3 / 0.0 | +32.9 / 0.0 | pass |
 | pdm_dqdrift | be0e894 | 935 | 3,211 | 0 | 0 | +981.7 / 0.0 | +27.0 / 0.0 | +1705.3 / 0.0 | +28.2 / 0.0 | +1425.8 / 0.0 | +27.4 / 0.0 | +1854.5 / 0.0 | +28.3 / 0.0 | pass |
 | pdm_dqtrain | 1735b45 | 3,282 | 10,145 | 0 | 0 | +1031.1 / 0.0 | +13.3 / 0.0 | +1529.5 / 0.0 | +26.2 / 0.0 | +1359.5 / 0.0 | +16.0 / 0.0 | +1742.5 / 0.0 | +25.2 / 0.0 | pass |
@@ -729,7 +736,7 @@ remain argued are listed in the known issues.
 | ECC mode change cases | The top-level cases count the completion bound from the first of two consecutive ECC_BUSY cycles that look idle at the top's ports (no AW or AR outstanding, no PHY command, no RD, WR or MRR awaiting its beats or response). Work held inside a channel (a scrub, a refresh, ZQ or MR4 command about to issue, a flush being started) is not visible there, so the bench's pair can start earlier than the specified one, which makes the check stricter. |
 | MR4 and ZQ rank turns | The bound refresh assertions `a_mrr_turn` and `a_zqstart_turn` check that both ranks are served in turn. The cover points of a contested turn are hit in the refresh unit bench only, not by the top-level cases. |
 | Switch stress with trained set points | `stress_switch_long` at commit 38092a0 had 14 switches with more than 64 blackout edges outside tFC, up to 675, each leaving SP1, SP2 or SP3 (all-bank set points), from two causes that are now mended. After FSP-OP, the WRs held for the first drift measurement at the new set point left the bus in the read direction when only writes were queued, so no row was opened for them until the measurement ended. A held WR that misses its row now turns the bus to writes when no read can move (`wr_hold_opens_rows` of the scheduler bench). Before FSP-OP, a switch requested while the WR hold of the previous switch was still up had its slot writes, paydown and drain inside the blackout. A switch now waits before its slot write until that hold has ended (interface specification, Switch sequence, and `test_dq_switch_waits_for_measurement` of the sequencer bench). With the RTL of this landing the case passed all 200 switches with at most 54 edges outside tFC (`make stress`). The scheduler proofs of `make formal` drive `dfi_wr_hold` of each rank from a free input, and `sched_head_reach` reaches a held WR that turns the bus, has its ACT accepted during the hold and its WR after it. No proof bounds how long a lane hold lasts. In simulation the DFI checker limits the hold of an update window to WL + 6 cycles (`a_upd_hold_length`) and allows a lane hold only while one of its named sources is up (`a_hold_named_source`), so a drift limit hold ends at the next timing load or STALE clear. The drift checker allows at most four runs of a rank while it is held after a switch and none after its first run stopped on time (`a_hold_runs_bounded`, `a_hold_ends_on_time`). That hold has no cycle bound, because the specification bounds neither how late a stop can be nor when an MRR is answered. A measurement that outlasts the MRW time-out aborts the waiting switch in step 1. With the DQ model on, the device model's slot rule does not check VREF_DQ, so the stress run cannot catch a wrong VREF_DQ in a slot write by that rule. |
-| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. In `make stress` at commit 0fac5db, whose RTL is that of this landing, run at three workers beside three layouts and the CI rehearsal, `dqtrain_reset_mid_training` (2.43 ms of simulated time), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms) and `dqtrain_switch_in_update_and_measurement` (3.41 ms) passed. `dqtrain_drift_switch_back`, `dqtrain_drift_tracking`, `dqtrain_drift_untracked`, `dqtrain_init_and_untrained_switch`, `dqtrain_ecc_on`, `dqtrain_accuracy_top`, `dqtrain_short_sweep_retrains` and `dqtrain_accuracy_top_run128` were still running or not yet started when this landing was made, so they were not run on its RTL. All eleven DQ training cases passed at commit b2a05b7, whose RTL differs from this landing's in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, with all 16 lanes of every step within the accuracy target in both accuracy cases. The full-length drift cases have not finished in any run. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
+| DQ training at the top level | The top-level cases that train DQ run in `make stress`, outside CI, because each simulates milliseconds (`DQ_TRAINING_CASES` of `dv/tb/test_top.py`), except `dqtrain_retrain_fails_twice`, which runs in `make test` and passed in the rehearsal. In `make stress` at commit 0fac5db, whose RTL differs from this landing's in the sequencer's retraining rules and the 64-line ECC line cache, run at three workers beside three layouts and the CI rehearsal, `dqtrain_reset_mid_training` (2.43 ms of simulated time), `dqtrain_fails_at_top_only` (3.40 ms), `dqtrain_mr4_change_during_training` (2.53 ms), `dqtrain_leveling_hot_margin` (5.87 ms) and `dqtrain_switch_in_update_and_measurement` (3.41 ms) passed. `dqtrain_drift_switch_back`, `dqtrain_drift_tracking`, `dqtrain_drift_untracked`, `dqtrain_init_and_untrained_switch`, `dqtrain_ecc_on`, `dqtrain_accuracy_top`, `dqtrain_short_sweep_retrains` and `dqtrain_accuracy_top_run128` were still running or not yet started when that run was stopped, and no DQ training case of `make stress` was run on the RTL of this landing. All eleven DQ training cases passed at commit b2a05b7, whose RTL differs from this landing's in the registered ACT hold of the refresh engine and the leveling exit's wait for refresh, with all 16 lanes of every step within the accuracy target in both accuracy cases. The full-length drift cases have not finished in any run. Three faults had stopped them: the oscillator baseline at the end of a rank's training was stopped late at every run behind an all-bank REFAB burst and run again for ever (refresh is now pulled in before every baseline, and four late runs fail the step), a leveling session could not start a tap at the hot rate because the margin was checked after the settle (it is now checked before, with a pull-in for every session), and a trainer MPC accepted in the cycle of an urgent REFAB of the other rank took its slot, which the refresh checker's `a_hold_engine_step` caught (every command of a point now waits while refresh has a command waiting). The leveling exit MRW gives way to a waiting refresh only while the refresh margin is in, so an exit with the margin out can still take the slot of a refresh of the other rank. The leveling harness of `make formal` reaches such an exit, and the other rank's debt and engine share stay within their limits beside it only in bounded runs (56 and 32 cycles, `refresh_lev_debt` and `refresh_lev`). The wait at the exit is directed only by the unit bench case `test_refresh_at_leveling_exit` (`dv/unit/dqtrain`). A baseline that gives up after four late runs is exercised by the unit benches only. A REFPB of a rank may still be within tRFCpb when the rank enters leveling, which the device model allows. `a_lev_only_mrw` checks that only an MRW reaches a leveling rank, not that it is the exit MRW, which the device model checks. |
 | Drift tracking | A run is the largest of RUN, four cycles and the tMRW of the last timing load, and a rank whose stop is late four times in a row keeps its correction until its next interval, so a WR hold after a switch ends within four runs of each rank, and a switch requested during it waits for its end before the slot write. Such a give-up raises no status bit or interrupt. A baseline of DQ training is bounded the same way and fails its step after the fourth late run, which only the unit benches exercise. After a drift limit every WR of both channels is held until the next timing load or a software write that clears STALE, and in steady traffic the sequencer starts no retraining by itself, so the writes stay queued until software answers the drift interrupt. The starvation bound leaves out the cycles of this hold for every entry, because an urgent held WR keeps the bus direction and its bank. The scheduler checker's `a_starve_bound` counts the same way, from the DFI checker's model of the hold, which also checks the lanes (`a_hold_named_source`, `a_hold_kept`). The hold rises with the limit pulse of either channel and lasts through the cycle of the next timing load, or through the first cycle in which the running set point's STALE bit reads 0 after it has read 1 during the hold. The WR hold after a switch and the update window hold stay counted. The case `dqgaps_limit_hold_past_starvation_bound` of `make test` holds every WR on a drift limit for 2.25 times the checker's limit of SCHED_STARVE + 32 x 960 cycles, with writes queued on every port, and then clears STALE. It passes, and with a count that takes in the cycles of the hold, `a_starve_bound` fires on channel 1 about 31,300 cycles into it. `tim_osc_ready` is checked in simulation (`a_osc_ready_exact`) and by no proof, because the formal harnesses leave it unconnected. |
 | Retraining and drift limit rules | The interface specification (DQ training and drift tracking, sections Oscillator and drift tracking and Sequencing) gives the rules for a DQT_CTRL.RETRAIN write while DQT_EN is clear, a switch request during a retraining, a drift limit while a switch, a CA training or a retraining runs, and DQT_EN or DRIFT_EN cleared while a training or a measurement runs. The sequencer unit bench checks them in `test_fsw_dq_rules` (`dv/unit/fsw`), and the top-level cases `dqgaps_retrain_with_dqt_off`, `dqgaps_retrain_clearing_dqt_en` and `dqgaps_limit_after_switch_dqt_off` of `make test`, whose expectations come from the specification alone, check the refusal of a RETRAIN that leaves DQT_EN clear and the drift limit after a switch with DQT_EN clear. The drop of a drift-limit retraining by a switch request taken in the cycle in which it would start is checked by the unit bench only (`test_dq_drift_limit_request_same_cycle`). The release of the WR hold after a timing load when DRIFT_EN is cleared is checked at the sequencer's wait before step 1 (`test_dq_drift_en_clear_releases_wait`) and in the lanes (`dfi_drift_en_release` in `dv/unit/dfi`), and the lane case also checks that a load with DRIFT_EN clear holds no WR. The STALE bit that a drift limit of either channel sets for the set point of STATUS.CUR_SP during each sequencer activity, and its clear by software and by a passing retraining, are checked by `regs_dq_limit_stale` in `dv/unit/regs`. The `dqrules_*` cases of `make test` write DQT_EN together with RETRAIN and accept a retraining after a drift limit either inside or after FSW_BUSY. Every DQ training failure case closes a read lane, so the failure paths of the leveling, write-eye and baseline steps and the log of a first attempt are not exercised at the top level. |
 | Register reads | STATUS, IRQ_STATUS and the scrub positions are sampled in the APB setup phase, so a read is one cycle old. The first STATUS read of a pause can show FSW_BUSY together with SCRUB_ON, and the first read of SCRUB_POS after EN rises shows the old position. |
