@@ -129,9 +129,8 @@ README and the verification plan changed.
 ## Measured results
 
 The throughput and blackout figures below were measured by the cases of
-`make test` named beside them, in the CI rehearsal of this landing at commit
-166cef0, whose RTL is that of this landing, with SP1 to SP3 in all-bank
-refresh mode. The other figures of this section come from the continuous
+`make test` named beside them, in the CI rehearsal of this landing (section
+Build and test), with SP1 to SP3 in all-bank refresh mode. The other figures of this section come from the continuous
 integration run at commit 37d5f81, the RTL of release 1.0, or from the
 earlier run whose commit is given beside them.
 The throughput cases run 20,000 cycles at 3200 MT/s of 64-byte bursts, two
@@ -205,21 +204,27 @@ data).
 | Data-bus efficiency at 3200 MT/s, ECC off | `throughput_sp0` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, ports sharing banks | `throughput_sp0_bank_collisions` | 80 % | 93.3 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, one mixed stream per port | `throughput_sp0_mixed_stream` | 80 % | 93.4 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 78.1 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only | `ecc_throughput_sp0` | 68 % | 79.2 % |
 | Data-bus efficiency at 3200 MT/s, ECC on, host beats only, random columns of open rows | `ecc_throughput_sp0_misses` | 68 % | 70.6 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, drift tracking on | `throughput_sp0_tracking` | 80 % | 93.3 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.5 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, drift tracking on | `ecc_throughput_sp0_tracking` | 68 % | 78.1 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters | `throughput_sp0_in_order` | 80 % | 93.5 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, in-order masters, one row per bank | `throughput_sp0_in_order_rows1` | 80 % | 93.5 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 70.1 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, in-order masters | `ecc_throughput_sp0_in_order` | 68 % | 70.0 % |
 | Data-bus efficiency at 3200 MT/s, ECC off, reported stream | `reported_stream_ecc_off` | 80 % | 93.8 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | 70.0 % |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | 67.3 %, known failure |
-| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | 62.2 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream | `reported_stream_ecc_on` | 68 % | 70.1 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, read latency 30 | `reported_stream_ecc_on_latency30` | 68 % | 67.6 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, reported stream, separate AW and AR queues | `reported_stream_ecc_on_split` | 68 % | 61.8 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC off, sequential streams at the given SP0 timing, drawn read latency | `sequential_streams_ecc_off_drawn_latency` | 80 % | 90.4 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, sequential streams at the given SP0 timing, read latency 30 | `sequential_streams_ecc_on_latency30` | 68 % | 65.7 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, sequential streams at the given SP0 timing, drawn read latency | `sequential_streams_ecc_on_drawn_latency` | 68 % | 65.0 %, known failure |
+| Data-bus efficiency at 3200 MT/s, ECC off, random lines of open rows at the given SP0 timing, drawn read latency | `open_rows_random_columns_ecc_off` | 80 % | 89.8 % |
+| Data-bus efficiency at 3200 MT/s, ECC on, host beats only, random lines of open rows at the given SP0 timing, drawn read latency | `open_rows_random_columns_ecc_on` | 68 % | 89.5 % |
 
-The random-column figure comes from a single run of its case with the
-64-line ECC line cache, outside the rehearsal. In that run fills and
-write-backs took 17.4 % of the data beats, and all beats together 85.4 %.
+In the random-column case fills and write-backs took 17.4 % of the data
+beats, and all beats together 85.4 %. In the open-row case at the given
+timing, whose 32 ECC lines per channel stay in the cache after the first
+touches, they took 16 beats of the window.
 | Page-hit read efficiency at 3200 MT/s | `review_dr6_page_hit_reads` | none | 99.4 % |
 
 The switch case `switch_every_pair` of `make test` walks all twelve ordered
@@ -242,11 +247,11 @@ The starvation cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot`
 of `make test` run row misses on all four ports with both ranks at the hot
 MR4 rate and check every line's wait, from its AW handshake to its WR on the
 PHY, against the tabled bound of the scheduler description, which now counts
-the commands and WR holds of drift tracking. In the CI rehearsal at commit
-e2ea1c9, whose RTL is that of this landing, the worst waits were 776 cycles against 291,776 at SP3 and 301 cycles against 355,616
-at SP0.
+the commands and WR holds of drift tracking and the victim copies of the
+64-line ECC line cache. In the CI rehearsal of this landing the worst waits
+were 776 cycles against 370,752 at SP3 and 301 cycles against 414,368 at SP0.
 
-In the CI rehearsal at commit 166cef0 `switch_refresh_late_before_blackout` reached at most 38
+In the CI rehearsal of this landing `switch_refresh_late_before_blackout` reached at most 38
 blackout edges outside tFC with at least 335.0 ns from the last refresh
 (REFPB, or REFAB at an all-bank set point) to FSP-OP, and in
 `switch_hot_long_ack_to_ready` the device model's refresh debt peaked at 44
@@ -282,9 +287,9 @@ no bound checker firing. Earlier runs on other RTL are in the commit history.
 | AXI transactions checked / lines read back | 3,558 / 7,314 |
 
 With the scrubbers at interval 0, `scrub_under_traffic` of `make test` runs
-the ECC-on throughput traffic at SP0 and measured 77.8 % host-beat efficiency
-with 168 scrubs in 20,000 cycles (rehearsal at e2ea1c9), against the ECC-on
-target of 68 %.
+the ECC-on throughput traffic at SP0 and measured 77.4 % host-beat efficiency
+with 179 scrubs in 20,000 cycles (rehearsal of this landing), against the
+ECC-on target of 68 %.
 
 CA training was measured by `make test` against the eye family of the
 verification plan. The training engine's unit bench trains 200 random eyes
@@ -342,12 +347,13 @@ later fix is replaced once from the same file and kind with
 `dv/mutants/draw.py --replace`, by the same `shuf` procedure.
 The deliberate test bugs of the unit benches (`run_mutants.py` in `dv/unit/sched`,
 `dv/unit/ecc`, `dv/unit/dfi` and `dv/unit/fsw`) are separate from this table
-and are run by hand. The sequencer bench's runner counts a bug as killed only
-when a case that is not pinned as a known failure fails, or a pinned case
-fails otherwise than its pin, so a bug that makes a pinned case pass kills
-nothing. All 42 rows were run together by `make mutants` in the CI rehearsal
-at commit 166cef0, with eight jobs on a machine shared with layouts and a
-stress run. The third draw's `fsw_vref_unused_bit` moves a bit of the
+and are run by hand. `make mutants` and the sequencer bench's runner share
+one verdict. A bug is killed only when a case that passed on the unmodified
+copy fails, or a case pinned as a known failure fails otherwise than its pin,
+so a bug that makes a pinned case pass kills nothing, and a build error, a
+time-out or a missing case is no kill. All 42 rows were run together by
+`make mutants` in the CI rehearsal of this landing, with eight jobs on a
+machine shared with another rehearsal and a synthesis run. The third draw's `fsw_vref_unused_bit` moves a bit of the
 reduction that only marks the reserved VREF_CA bits as read for lint, so no
 test can see it, and eqy proves the mutated sequencer top equivalent
 (`dv/mutants/proofs/fsw_vref_unused_bit.eqy`).
@@ -356,12 +362,12 @@ test can see it, and eqy proves the mutated sequencer top equivalent
 |---|---|---|
 | Mutants killed by their named test | 30 of the first draw, 6 of the second and 6 of the third, at most two waived | 41 of 42 (the 42nd proved equivalent) |
 | Survived, proved, waived | no unproved, unwaived survivor | 0, 1, 0 |
-| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,122 s with 8 jobs on a shared machine |
+| Wall time of `make mutants` | well under 10 min on 8 cores in CI | 1,124 s with 8 jobs on a shared machine |
 
 `make coverage` reads the data that the coverage-built models of `make test`
 left. The figures below were measured by `make coverage` over the `make test`
-run of the CI rehearsal at commit 166cef0, whose RTL is that of this landing.
-It found 558 data sets and left out 70 points
+run of the CI rehearsal of this landing.
+It found 563 data sets and left out 70 points
 under 8 listed exclusions (`dv/coverage/exclusions.txt`, each with its
 reason). Line and branch points are those Verilator places, merged over
 instances and benches. The targets are 90 % of each over the whole design,
@@ -374,8 +380,8 @@ and every cover point of the checkers must be hit.
 | dfi | 74 / 74 | 100.0 % | 196 / 196 | 100.0 % |
 | dqdrift | 56 / 56 | 100.0 % | 76 / 76 | 100.0 % |
 | dqtrain | 58 / 58 | 100.0 % | 144 / 144 | 100.0 % |
-| ecc | 59 / 59 | 100.0 % | 110 / 110 | 100.0 % |
-| fsw | 146 / 146 | 100.0 % | 318 / 318 | 100.0 % |
+| ecc | 58 / 58 | 100.0 % | 110 / 110 | 100.0 % |
+| fsw | 147 / 147 | 100.0 % | 318 / 318 | 100.0 % |
 | port | 69 / 69 | 100.0 % | 148 / 148 | 100.0 % |
 | refresh | 120 / 120 | 100.0 % | 143 / 143 | 100.0 % |
 | regs | 105 / 105 | 100.0 % | 180 / 180 | 100.0 % |
@@ -396,27 +402,29 @@ directed refresh unit case `test_init_cuts_zq`. The scrub position fix
 is excluded, because it needs ROW_BITS or TWO_RANKS changed while the
 scrubber runs, which the programming rules forbid.
 
-`make synth` was run at commit 1735b45, whose RTL is that of this landing but
-for the ECC line cache, which then held 16 lines per channel. At
+`make synth` was run at commit eee0031, whose RTL is that of this landing. At
 the slow corner (WC) with a 2.5 ns clock and 0.5 ns input and output delays,
 before placement and with no wire load, it gave the figures of the following
-table.
+table. The design fails its clock in this run (known issues).
 
 | Figure | Measured |
 |---|---|
-| Worst setup slack | +128.1 ps |
-| Total negative slack | 0.0 ps |
-| Failing endpoints | 0 |
-| Cells, RAM macros included | 660,470 |
-| `fakeregfile_128x64` macros | 4 |
-| `fakeregfile_64x64` macros | 20 |
+| Worst setup slack | -202.4 ps |
+| Total negative slack | -13,848.7 ps |
+| Failing endpoints | 142 |
+| Cells, RAM macros included | 701,798 |
+| `fakeregfile_128x64` macros | 12 |
+| `fakeregfile_64x64` macros | 16 |
 
-With the 64-line ECC line cache the design holds 12 `fakeregfile_128x64` and
-16 `fakeregfile_64x64`, because each channel's two cache banks of 256 x 64
-take two `fakeregfile_128x64` each in place of one `fakeregfile_64x64`.
-
-The 20 worst paths all start at the pick stage's entry register of channel 1
-(`pick_cmd_entry`) and end in its command registers, 46 or 47 cells deep.
+Each channel's two ECC cache banks of 256 x 64 take two `fakeregfile_128x64`
+each. Of the failing endpoints, 98 lie in pdm_ecc (44 in channel 0 and 54 in
+channel 1) and 44 in the pick stage of channel 0. The 20 worst paths all start
+at the fill line register of the read return (`dfi_fill_line`) of channel 1,
+pass through the fill-beat decode of the tags and through the ECC data unit
+(`pdm_ecc_data`, whose line vectors the victim choice reads) into the victim
+choice of the 64-line cache, and end in
+its victim registers (`ecc_adm_wb_col`, `ecc_adm_wb_row`, `tags_wb_sectors`),
+59 to 63 cells deep. The failing paths of the pick stage were not traced.
 The URGENT compare of the ACT hold is registered in the refresh engine
 (interface specification, Refresh), so no path runs from REF_CFG through that
 compare into the scheduler and the pick stage.
@@ -428,26 +436,26 @@ is the smaller of the instances.
 
 | Unit | Instances | Cells per instance | Worst slack of paths ending there |
 |---|---|---|---|
-| pdm_port | 4 | 38,995 to 39,229 | +589.7 ps |
-| pdm_arb | 2 | 4,187 to 4,220 | +883.7 ps |
-| pdm_sched, own logic | 2 | 13,794 to 13,953 | +1187.0 ps |
-| pdm_sched_adm | 2 | 8,043 to 8,096 | +586.0 ps |
-| pdm_age_matrix | 2 | 6,715 to 6,901 | +1243.1 ps |
-| pdm_sched_pick | 2 | 35,629 to 36,134 | +128.1 ps |
-| pdm_timing | 2 | 29,951 to 30,888 | +899.1 ps |
-| pdm_refresh | 2 | 4,986 to 5,236 | +699.9 ps |
-| pdm_dfi | 2 | 93,563 to 93,618 | +1059.8 ps |
-| pdm_ecc | 2 | 10,845 to 11,006 | +417.6 ps |
+| pdm_port | 4 | 39,009 to 39,270 | +603.0 ps |
+| pdm_arb | 2 | 4,018 to 4,187 | +902.1 ps |
+| pdm_sched, own logic | 2 | 14,562 to 14,765 | +876.1 ps |
+| pdm_sched_adm | 2 | 8,030 to 8,031 | +387.5 ps |
+| pdm_age_matrix | 2 | 6,728 to 6,773 | +1115.0 ps |
+| pdm_sched_pick | 2 | 35,697 to 35,896 | -55.4 ps |
+| pdm_timing | 2 | 29,915 to 30,955 | +810.2 ps |
+| pdm_refresh | 2 | 5,018 to 5,282 | +552.2 ps |
+| pdm_dfi | 2 | 95,096 to 95,123 | +891.7 ps |
+| pdm_ecc | 2 | 29,281 to 29,657 | -202.4 ps |
 | pdm_catrain | 2 | 3,977 to 4,010 | +1687.1 ps |
-| pdm_dqtrain | 2 | 9,099 to 9,145 | +504.1 ps |
-| pdm_dqdrift | 2 | 2,286 to 2,306 | +1088.8 ps |
-| pdm_regs | 1 | 49,315 | +1194.7 ps |
-| pdm_fsw | 1 | 4,053 | +692.6 ps |
-| pdm_chan, own logic | 2 | 69 | +1371.7 ps |
-| pdm_top level, the scrubbers among it | 1 | 1,954 | +719.6 ps |
+| pdm_dqtrain | 2 | 9,090 to 9,174 | +370.8 ps |
+| pdm_dqdrift | 2 | 2,286 to 2,306 | +938.1 ps |
+| pdm_regs | 1 | 49,320 | +1128.7 ps |
+| pdm_fsw | 1 | 4,063 | +705.5 ps |
+| pdm_chan, own logic | 2 | 69 | +1193.4 ps |
+| pdm_top level, the scrubbers among it | 1 | 1,954 | +755.6 ps |
 
 The scheduler (pdm_sched with its admission, age matrix and pick stages) has
-about 64,600 cells per channel and pdm_dfi about 93,600, so both are laid out
+about 65,000 cells per channel and pdm_dfi about 95,100, so both are laid out
 at a reduced size. Each channel registers its own copy of `fsw_tim_load`.
 Every RAM behind the wrapper of 4,096 bits or more
 is a macro.
@@ -723,13 +731,13 @@ remain argued are listed in the known issues.
 | Switch time-outs and refresh | A step time-out or a fatal state longer than the refresh budget (POSTPONE plus eight per-bank intervals, at the running rate) lets the refresh debt pass its limit, because nothing is refreshed while traffic is stopped. The interface specification states the programming rule. |
 | Refresh burst limit | Refresh holds every rank within the device's burst limit of 128 per-bank refreshes in two tREFI by a burst credit counted in steps of TREFI + 1 cycles (interface specification, Refresh), and `a_refresh_burst` of the refresh checker counts every window of 16 steps. `training_hot_long_ack_to_ready`, whose paydowns before and after a training session of 660 ns at SP0 took 136 per-bank refreshes of a rank in 2 x tREFI without the credit, passed with the credit in a run of the training, refresh and urgent cases of `make test`, two at a time, with a peak device debt of 43 against 64, and is no longer a known failure. The credit slows paydowns at the quarter rate. In that run the training of SP0 from SP3 took 70.6 us against 40.0 us without the credit, and that of SP3 from SP0 451.5 us against 289.0 us. The refresh unit case `test_burst_short_session` took 136 per-bank refreshes in 16 steps without the credit and peaks at 128 with it. The pull-in time with the credit is computed from the rules, not measured, and the credit is not consulted at RATE_1X and slower outside clock changes. A refresh held back at a debt near POSTPONE needs ticks counted at clock changes that the device does not owe, and the all-bank fallback's margin of four intervals is then not assured. No bench has shown such a case. |
 | Remaining proofs | The customer's proof that every scheduler entry issues within the starvation bound is met only in part. The bound of the scheduler description (section Urgency and starvation bound) is finite at every set point of the test configuration, now with the commands and WR holds of drift tracking counted, but it is computed by `dv/tb/pdm_tb/bound.py` (and independently by `dv/tb/pdm_tb/starve.py`), and several of its terms are read from the RTL's pipeline rather than proven. `make formal` proves, unbounded at small sizes: urgency and age order, blockers older, the head lemmas and hand-over, the head step (a head whose permit is up has its command accepted within 12 counted cycles, at uniform spacing 5 and no derating), the timing permit contract of `pdm_timing` with the MPC commands of DQ training, the forced refresh count of a rank within its ticks plus POSTPONE - URGENT + 1, the refresh yield to a waiting head, the debt limit (debt within POSTPONE while traffic runs, one rank, no quiesce), the all-bank ACT hold step (a forced REFAB within 2 T_close + T_permit + 5 cycles of the hold or the last one), the engine's share of an ACT hold step in both modes (at most 3 owed cycles), the MRR and ZQ counts of `V` without drift tracking, and that every ECC victim copy is owed by a sector write. The per-bank ACT hold step is bounded only (100 cycles, `refresh_hold_step`), because PDR and k-induction were left undecided. The hold proofs assume that the scheduler closes a held bank within T_close (2) counted cycles under the ACT hold, which is not proven on `pdm_sched`. They read the ACT hold as the compare of the present debt, which `refresh_level` proves equal to the engine's registered hold while URGENT is unchanged, so the cycle after a URGENT write is outside them. With a quiesce allowed at any debt below POSTPONE, the debt harness finds the debt one above POSTPONE after the channel is handed back at POSTPONE (PDR at TREFI 12 to 15, and `refresh_debt_quiesce` of `make formal`, a bounded run kept as a known issue that does not fail the target), so the debt limit is proven only between quiesces, and `a_debt_postpone_rank0` and `a_debt_postpone_rank1` could fire after a quiesce that ends at POSTPONE, which no bench has shown. Not proven: `R_f`, `R_c` and `U` at set-point timing, the catch-up after a quiesce, bursts of more than one REFAB and `P_ab`, the drift tracking terms of `V`, `W_u` and `X_d`, the completion terms M, F and Q, the scheduler half of the copy count P, the PHY accept, and the composition of the links (step 10). The tabled figures take one run per drift measurement. A rank now runs at most four times for each time it falls due, and with four runs the figures at the quarter rate with two ranks and tracking on are 499,584 cycles at SP0, 152,896 at SP1, 165,088 at SP2 and 410,304 at SP3, from both bound calculators (`dv/tb/pdm_tb/bound.py` and `dv/tb/pdm_tb/starve.py`, which the model tests of `make test` check against each other). The WR hold of both channels after a drift limit lasts until a timing load or a STALE clear by software and is not counted. The ECC unit's WR hold, raised while its sector-write queue is nearly full, is not counted either. It lasts at most two cycles more than the fill beats that write the bank of the queue's head during it (interface specification, Inline ECC), which `ecc_queue` proves and `a_wr_hold_length` checks in simulation. While an urgent write waits, the bus direction keeps further fill RDs back, so a run of fill beats ends within the read latency, but that argument is neither written into the bound nor proven. The head's mask of the other rank's column commands is proven by `sched_head`, but the step proof gives every rule one spacing, so a pass-over through tCCD below tRTRS is shown only in simulation (`head_rank_pass` of the scheduler unit bench, `starve_head_random_reads_sp0` of `make test`). A refresh fault that only slows the paydown is not caught by the refresh count proof. In simulation `a_starve_bound` checks the full figure of the running set point in the scheduler unit bench, whose refresh stand-in follows the specification but not the engine's pipeline, and the top-level cases `starve_row_misses_sp3_hot` and `starve_row_misses_sp0_hot` check every line's wait against the tabled figure, which now includes drift tracking although those cases run without it. The data of port read beats is proven only in bounded runs, 13 cycles in `make formal`, and two links of the ECC victim proof are checked only in simulation (`a_wr_pinned_before`, `a_wr_line_out_before`). |
-| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_ecc passed with its earlier 16-line cache. pdm_sched, pdm_port, pdm_dfi, pdm_regs and pdm_ecc, whose RTL changed after their last layouts, are not laid out under them. The detail route of pdm_dfi needs more than the 10.4 GB at which it was killed beside other runs, so it needs the machine to itself, and the others had not finished or were not started when this landing was made. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
-| Timing of the whole design | `make synth` times the netlist of `pdm_top` at the slow corner with no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The worst path, inside the pick stage of channel 1, has +128.1 ps, and paths of the pick stage have moved by tens of picoseconds with changes far from them. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
-| ECC line cache implementation | The 64-line ECC line cache has not been through `make synth` or `make pnr`, and its figures in the synthesis and layout tables are those of the 16-line cache, whose layout left +72.3 ps of setup slack. In the admission cycle the request is compared with 64 tags, and the victim choice for the next cycle takes the new pins of that compare through two priority picks over 64 lines and the victim's tag and sector selects, and `ecc_room` takes them through the two-free count. A depth count of `pdm_ecc_tags` in generic two-input gates (yosys and ABC on the unit alone, no PDK cells, run outside any make target) gave 78 levels at 64 lines against 51 at 16, on the path from `arb_req_col` through the compare and the two-free count to `ecc_room`. The cache proofs of `make formal` run at 16 of the 64 lines. With 64 lines and 32 scheduler entries a lookup always finds a victim, so in the whole design `ecc_room` falls only while a copy is pending, and the unit case `pins_and_room` runs the cache out of victims only by giving the stand-in scheduler more host lines than the scheduler has. `ecc_throughput_sp0_misses` reaches 70.6 % against the 68 % target, with fills and write-backs at 17.4 % of the data beats. |
+| Unit layout | Under the present constraints pdm_scrub, pdm_arb, pdm_catrain, pdm_dqdrift, pdm_refresh, pdm_fsw, pdm_timing and pdm_dqtrain pass `make pnr` with the RTL of this landing. pdm_ecc passed with the earlier 16-line cache only. pdm_sched, pdm_dfi and pdm_ecc carry the 64-line cache's wider line index and were not laid out with it, and pdm_ecc fails timing in `make synth` (Timing of the whole design). pdm_port and pdm_regs, whose RTL is unchanged since their last layouts under the earlier constraints, were stopped in the first pass of their detail route to leave memory for the CI rehearsal, so they are not laid out under the present ones. The detail route of pdm_dfi needed more than 10.4 GB beside other runs in an earlier attempt, and that of pdm_regs reached 10.7 GB in its first pass, so each needs the machine to itself. The port delays are counted from one flop of the unit, so the skew between that flop and the neighbouring unit's flops is not modelled, and paths between units are timed for setup only before placement, in `make synth`. pdm_sched is laid out at 16 of its 32 entries and pdm_dfi at 8 of its 32 entries with 2 of its 8 merge lines. |
+| Timing of the whole design | `make synth` at commit eee0031, the RTL of this landing, fails the 2.5 ns clock at the slow corner before placement: worst slack -202.4 ps, 142 failing endpoints, 98 of them in pdm_ecc and 44 in the pick stage of channel 0. The earlier run at 1735b45, with the 16-line ECC line cache, had +128.1 ps and none failing. In the 64-line cache the victim choice for the next cycle takes this cycle's fill beat, through the ECC data unit's line vectors, and the compare's new pins through both priority picks and the victim's tag, row and sector selects, so the path from the fill line register of the read return to the victim registers is 59 to 63 cells deep. The victim choice must take those inputs from registers, with this cycle's changes kept out by a short decode, and that change is not yet made. The pick stage, whose paths had +128.1 ps and moved by tens of picoseconds with changes far from them before, now has -55.4 ps in channel 0 and +41.5 ps in channel 1, and those paths were not traced. `make synth` times no wire load and an ideal clock, and hold and the fast corner are timed only in the unit layouts. The RAM macros have only a typical-corner Liberty view, which stands in at both corners of `make pnr`. |
+| ECC line cache implementation | The cache proofs of `make formal` run at 16 of the 64 lines. With 64 lines and 32 scheduler entries a lookup always finds a victim, so in the whole design `ecc_room` falls only while a copy is pending, and the unit case `pins_and_room` runs the cache out of victims only by giving the stand-in scheduler more host lines than the scheduler has. pdm_ecc grew from about 11,000 to about 29,500 cells per channel in `make synth`. Its timing is a known issue (Timing of the whole design), and it has not been laid out with 64 lines. |
 | Mixed-stream throughput | ECC-off figures of 77.9 % (streams that mix reads and writes in shared rows) and 77.1 % to 79.1 % (in-order masters on the set-up of `throughput_sp0_in_order`) have been reported on an earlier commit. `throughput_sp0_mixed_stream` and `throughput_sp0_in_order` of `make test`, written to those descriptions, reach 93.4 % and 93.5 %, and a second in-order master written from the description alone (`reported_stream_ecc_off`) reaches 93.8 %. That master gave 92.5 % to 94.6 % in runs outside the suite over three seeds, read latencies 10 and 30, AXI_ID_WIDTH 1 and separate AW and AR queues, and probes of other variants (banks alternated by line or by row, separate read and write pointers, 4 to 16 requests outstanding, WR_HIGH 24 with WR_LOW 8, one row per bank) all stayed above 92 %, so the traffic behind the lower figures is not known. The in-order cases raise tRTP, tWRPRE and tRFCpb of the reported set-up (3, 15 and 36) to the device model's minimums (5, 16 and 56). Runs with the reported values, which the device model flags, gave 93.6 % and 93.5 %. |
-| ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.1 %, `reported_stream_ecc_on` 70.0 %, and 69.4 % to 70.1 % over three seeds outside the suite). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, 67.3 %, and 67.2 % to 67.5 % over three seeds), and with separate AW and AR queues (`reported_stream_ecc_on_split`, 62.2 %, and 62.1 % to 62.2 %). Both are pinned as known failures of `make test`. In the latency-30 runs the idle data-bus cycles grow from 13 % to 16 % of the window, in write-to-read turnarounds, in ACTs after an ECC access (the ECC lines of bank b lie in row 0x3800 of bank b XOR 4, another port's bank) closed a stream's row, and in cycles without a ready command. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. The report's own ECC-on figures, 39.7 % to 53.3 % on an earlier commit, were not reproduced. |
-| ECC-on throughput at the given SP0 timing | None of the ECC-on cases with the given SP0 timing reaches the 68 % target, and each is pinned as a known failure of `make test`. On seeds 1 and 2 the sequential streams reached 63.7 % at a read latency of 30 (`sequential_streams_ecc_on_latency30`) and 64.6 % to 64.7 % with drawn latencies (`sequential_streams_ecc_on_drawn_latency`), against 90.3 % to 90.4 % with ECC off (`sequential_streams_ecc_off_drawn_latency`). Random lines of the open rows reached 37.4 % to 38.0 % (`open_rows_random_columns_ecc_on`) against 89.8 % to 90.7 % with ECC off (`open_rows_random_columns_ecc_off`). In the stream runs fills and write-backs took 20 % of the data beats and the ACTs per channel in the window rose from about 410 to about 1,000. In the open-row runs they took 46 % and the ACTs rose from 104 to about 1,400, since those lines need 32 ECC lines per channel against the 16 that the cache holds. Seed 2 was run outside the suite (`+stream_seed=2`). With the streams taking row 0 of both banks and then row 1 of both (`+stream_order=rows`, the order of the reported-stream cases), the two ECC-on stream cases reached 68.3 % at a read latency of 30 and 67.8 % to 68.9 % with drawn latencies on the same seeds, outside the suite. These counts come from the PHY trace of the testbench, and the cause inside the design was not traced. |
-| ECC-on throughput margin | A testbench probe of the in-order traffic, run outside the suite, found host reads in most of the remaining idle bus cycles waiting for read credits while fills and write-backs filled the channel pool. The targets are met, but this is where the next gain lies. |
+| ECC-on throughput of in-order streams | With ECC on, the in-order row streams meet the 68 % target at a PHY read latency of 10 cycles with little margin (`ecc_throughput_sp0_in_order` 70.0 %, `reported_stream_ecc_on` 70.1 %). They miss it at a read latency of 30, which lies inside the reported range of 10 to 30 (`reported_stream_ecc_on_latency30`, 67.6 %), and with separate AW and AR queues (`reported_stream_ecc_on_split`, 61.8 %). Both are pinned as known failures of `make test`. Fills and write-backs take 20 % of the data beats, because every ECC line of a sequential stream is filled once and written back once for its eight data lines, and the 64-line cache does not change that. The ECC lines of the stream of port P lie in one row of bank 2P XOR 4, another port's stream bank, so each ECC access closes that port's open row, and the ACTs per channel in the window rise from about 170 to about 1,000. A count of the scheduler's admission in a copy of the design with temporary probes (outside any make target, on the latency-30 and latency-10 runs) found the read credit low in about 13,000 of the 20,000 cycles of the window at both latencies, most often because the eight channel entries held on average 5.4 fills and write-backs, of which a read needs four free. A fill lived about 145 cycles and a write-back about 115. At latency 30 the fill data returns after a read batch has ended, so the bus turns more often (about 390 turns per channel against 190). A change that holds the host credits low for one cycle when only the line still to arrive keeps a read out raised the latency-30 figure to 67.5 % only and was not taken. In the split runs ECC beats take 27 % of the data beats against 20 % with one queue. The idle-cycle and ACT counts come from the PHY trace of the testbench. |
+| ECC-on throughput at the given SP0 timing | The sequential-stream cases with the given SP0 timing miss the 68 % target with ECC on and are pinned as known failures of `make test`: 65.7 % at a read latency of 30 (`sequential_streams_ecc_on_latency30`) and 65.0 % with drawn latencies (`sequential_streams_ecc_on_drawn_latency`), against 90.4 % with ECC off (`sequential_streams_ecc_off_drawn_latency`). Their streams take rows 0 to 7 of bank 2P and then of bank 2P + 1, so two ports whose banks hold each other's ECC row stream through them at once for eight rows, and fills and write-backs take 20 % of the data beats with about 960 ACTs per channel in the window against about 410 with ECC off. With the streams taking row 0 of both banks and then row 1 of both (`+stream_order=rows`), the same cases gave 68.3 % and 67.8 % to 68.9 % with the 16-line cache in runs outside the suite, which were not repeated with the 64-line cache. Random lines of the open rows with the given timing reach 89.5 % with ECC on (`open_rows_random_columns_ecc_on`) against 89.8 % off, because their 32 ECC lines per channel stay in the 64-line cache. |
+| ECC-on throughput margin | The ECC-on figures of the sequential streams are set by the fills and write-backs of their ECC lines and by the rows that those accesses close in other ports' banks (previous rows). The channel pool of eight entries that fills, write-backs and scrubs share is where reads wait, so a larger pool or ECC accesses grouped by their ECC row is where the next gain lies. Neither is built. |
 | Read latency | R sends no beat of a line before all four have returned, so an uncorrectable error can answer SLVERR on the whole line. This adds three cycles per line read with ECC on or off (port unit bench), and decoding adds one more cycle with ECC on. |
 | Port read bursts | A port holds eight read bursts, which limits its read bandwidth when the PHY read latency is long. |
 | Urgent refresh bound | The scheduler unit bench (`urgent_refresh_bound`) checks the bound of the Refresh section of the interface specification against a testbench model of the refresh engine, with no refresh of the other rank and outside the all-bank fallback, so the N term and the fallback part of term A are argued from the pipeline, not measured. At the top, `urgent_refpb_row_misses_sp0` programs URGENT at 8, because a row-miss stream at SP0 holds the debt near 16 and never reaches the reset URGENT of 48. The bound leaves out a forced refresh that waits on the burst credit, which at an all-bank set point follows a REF_CFG write that lowers URGENT well below the debt or a hold-off. The refresh checker exempts that wait from `a_hold_engine_step` and limits it to the steps the credit needs (`a_burst_credit_wait`, at most two for a REFAB while the credit is consulted), but it reads the weight still in the pick from the engine, and only `a_burst_credit_drain` checks that weight. The paydown after a REF_CFG.POSTPONE write below a rank's debt, which the interface specification describes with the all-bank fallback, is made only by the refresh unit case `test_postpone_below_debt`, not by a top-level case. |
