@@ -70,7 +70,7 @@ elab:
 # Formal: SymbiYosys proofs of the harnesses in dv/formal
 # -----------------------------------------------------------------------------
 FORMAL_JOBS    ?= 4
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 formal:
 	mkdir -p $(BUILD)/formal

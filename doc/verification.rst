@@ -1942,7 +1942,7 @@ listed in the following table.
 
 A proof counts only when its engine ends in PASS. A failed, undecided or
 timed-out proof fails ``make formal``, and every proof has a time-out of
-600 s. A proof whose assumptions left only trivial states would also pass, so
+1,200 s. A proof whose assumptions left only trivial states would also pass, so
 every harness has a cover run as well, which fails unless each of its cover
 statements is reached. The covers show entry reuse in both pools, both pools
 busy, three admissions in one cycle and every kind of release, an urgent

@@ -607,7 +607,7 @@ below were measured by `make netsim` at commit 741284a on the netlist of
 ## Formal proofs
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails if any of
-them fails, is left undecided or passes its time-out of 600 s. Every proof is
+them fails, is left undecided or passes its time-out of 1,200 s. Every proof is
 unbounded except the port read order and data proofs, the per-bank ACT hold
 step, the debt run across quiesces and the refresh runs beside write
 leveling, which are bounded runs from reset.
