@@ -2241,7 +2241,7 @@ are given in the README.
    ``refresh_maint_reach``      maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank                                                                                                 ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in                                                                                               cover, 24 cycles     smtbmc yices
    ``refresh_maint_lev``        no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training                                    ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         unbounded (pdr)      abc pdr -l
    ``refresh_maint_lev_reach``  maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it                                       ``pdm_refresh``       MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in                                                         cover, 24 cycles     smtbmc yices
-   ``ecc_tags``                 ECC cache line pins, fill and victim owned once                                                                                                                      ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                unbounded (k 3)      smtbmc yices
+   ``ecc_tags``                 ECC cache line pins, fill and victim owned once                                                                                                                      ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                unbounded (k 3)      smtbmc bitwuzla
    ``ecc_tags_reach``           ECC tag harness reaches sharing, eviction, flush and a copy owed                                                                                                     ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                cover, 12 cycles     smtbmc yices
    ``ecc_tags_copy``            every ECC victim copy owed by a sector write since the line's last one                                                                                               ``pdm_ecc_tags``      16 lines (64 in the design)                                                                                                                                                                unbounded (k 3)      smtbmc yices
    ``ecc_copy``                 ECC victim copies done once, in order, with their line held                                                                                                          ``pdm_ecc_data``      2 copy slots, 16 lines (64 in the design)                                                                                                                                                  unbounded (k 4)      smtbmc yices

@@ -3,7 +3,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I rtl/include --top pdm_formal_ecc_tags rtl/pdm_ecc_tags.v pdm_formal_ecc_tags.sv
