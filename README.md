@@ -101,19 +101,26 @@ ASAP7 and times it at the slow corner. `make pnr` lays out each unit with the
 same flow, and `make netsim` simulates the synthesized netlist. None of these
 is part of CI, because of their tools and run time.
 
-For this landing `bash .ci/run` was run whole from a clean clone of commit
-166cef0, whose RTL, checkers, tests and harnesses are those of this landing,
-with an empty HOME, on this 8-core machine while layouts and a stress run
-shared it, in 75 minutes. `make lint` passed with no warning. `make test` ran
-1,321 cases in 43 min 59 s, of which 1,312 passed and nine failed as the
-known failures they are pinned to (three of the sequencer unit bench and six
-top-level cases, all listed in the known issues). `make coverage` over that
-run's data gave 100.0 % of lines (890 of 890) and 100.0 % of branches (1,644
-of 1,644), with all 46 cover points hit. `make mutants` ran 42 mutants in
-1,122 s at eight jobs, of which 41 were killed and one was proved equivalent,
-`make elab` passed, and `make formal` passed all 47 proofs and failed its
-known issue as expected, in 562 s at four jobs. After that commit only the
-README and the verification plan changed.
+For this landing `bash .ci/run` was run from clean clones with an empty HOME,
+on this 8-core machine while a synthesis run, a netlist simulation and
+another rehearsal shared it. At commit e010bba, whose RTL, checkers, tests
+and harnesses are those of this landing but for the engine and time-out of
+the formal runs, `make lint` passed with no warning and `make test` ran 1,347
+cases, of which 1,343 passed and four failed as the known failures they are
+pinned to (top-level cases listed in the known issues), in 51 min 13 s. An earlier
+run at eee0031, which differs only in the case table, passed `make lint`
+and failed `make test` on the one case that the 64-line cache had mended
+while it was still pinned (`open_rows_random_columns_ecc_on`, 89.5 %), with
+1,342 cases passed and four failed as pinned, in 37 min 19 s. In that run's
+tree `make coverage` over its data gave 100.0 % of lines (890 of 890) and
+100.0 % of branches (1,644 of 1,644), with all 46 cover points hit, `make
+mutants` ran 42 mutants in 1,124 s at eight jobs, of which 41 were killed and
+one was proved equivalent, and `make elab` passed. `make formal` there failed
+one proof, the ECC tags harness, which ran past its then time-out of 600 s
+with yices. With bitwuzla, its engine from commit a810de9, and a time-out of
+1,200 s, `make formal` at that commit passed all 47 proofs and failed its known
+issue as expected, in 433 s at four jobs. After that commit only the
+README changed.
 
 ## Layout
 
@@ -590,10 +597,10 @@ the frequency request and its set point, and the interrupt. The cocotb case
 `dv/netsim/test_netsim.py`. Icarus ignores the specify blocks of the cell
 models, so the netlist is simulated without delays or timing checks.
 
-On the netlist of `make synth` at commit 1735b45, whose RTL is that of this
+On the netlist of `make synth` at commit eee0031, whose RTL is that of this
 landing, the reset check of `make netsim` passed, with no unknown sample in
 the 16 cycles after release, and `smoke_all_ports` passed on the netlist in
-994 s, the whole target taking 25 minutes on the loaded machine. The figures
+1,792 s, the whole target taking 40 minutes beside a CI rehearsal. The figures
 below were measured by `make netsim` at commit 741284a on the netlist of
 `make synth` at the same commit, the RTL of release 1.0.
 
@@ -654,64 +661,64 @@ of the other rank is picked ahead of the rank's first one, and with four
 cycles it fails in frame 24, because the rank's permit is not up before the
 fifth cycle. Neither of these shortened runs is part of `make formal`.
 
-The results of `make formal` in the CI rehearsal at commit 166cef0, whose
-RTL and harnesses are those of this landing, are listed in the following
-table. Four proofs ran in parallel on the 8-core machine beside layouts and a
-stress run. The whole target took 562 s of wall time, and the proof times add
-up to 2,163 s. `run.py` starts the longest proofs first. The
+The results of `make formal` at commit a810de9, whose RTL and harnesses are
+those of this landing, are listed in the following table. Four proofs ran in
+parallel on the 8-core machine beside a CI rehearsal and a netlist
+simulation. The whole target took 433 s of wall time, and the proof times add
+up to 1,668 s. `run.py` starts the longest proofs first. The
 verification plan gives the sizes, the reasons they are enough, the
 assumptions and the properties that are not proven yet.
 
 | Property | Unit | Size | Depth | Engine | Result | Time | Make target |
 |---|---|---|---|---|---|---|---|
-| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 99 s | make formal |
-| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 79 s | make formal |
-| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 19 s | make formal |
-| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 83 s | make formal |
-| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 21 s | make formal |
-| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 99 s | make formal |
-| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 60 s | make formal |
-| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 35 s | make formal |
-| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 64 s | make formal |
-| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr -l | pass | 53 s | make formal |
-| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 18 s | make formal |
+| scheduler entries neither lost nor duplicated, no WR to a held rank | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 5) | smtbmc bitwuzla | pass | 68 s | make formal |
+| scheduler harness reaches reuse, every release and a WR withdrawn by its hold | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 12 cycles | smtbmc yices | pass | 55 s | make formal |
+| scheduler entries urgent within SCHED_STARVE in age order, blockers older | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 13 s | make formal |
+| starvation harness reaches an urgent head and a long wait | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 30 cycles | smtbmc yices | pass | 59 s | make formal |
+| scheduler head as described, keeps bank and direction, wins its pick, gives way, a held WR exempt from its candidate and the rank mask | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 5) | smtbmc yices | pass | 16 s | make formal |
+| scheduler head's command accepted within 12 counted cycles of its permit, count ended while its WR is held | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | unbounded (k 11) | smtbmc yices | pass | 66 s | make formal |
+| head harness reaches a row miss, refresh in its slot, a withdrawn head, every rule, a held WR turned to and accepted | `pdm_sched` | 4 entries (2 host, 2 channel), T_x 2, M F Q 2, T_ref U 4, SCHED_STARVE up to 3, free WR hold per rank | cover, 20 cycles | smtbmc yices | pass | 48 s | make formal |
+| timing permits rise within their longest rule, never before the shortest, fall only at a command | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | unbounded (k 10) | smtbmc yices | pass | 30 s | make formal |
+| timing harness reaches a rise at the longest and a derated rule, and falls | `pdm_timing` | spacing registers up to 7, DERATE up to 3, commands to every bank, permits of bank 0 of each rank and MPC permits | cover, 14 cycles | smtbmc yices | pass | 41 s | make formal |
+| forced refresh of a rank within its ticks plus POSTPONE - URGENT + 1, refresh yields to a waiting head | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | unbounded (pdr) | abc pdr -l | pass | 40 s | make formal |
+| refresh harness reaches forced bursts, a yield and the unforced REFPB of a wait | `pdm_refresh` | TREFI 2 to 7, POSTPONE up to 15, two ranks, either refresh mode, no MR4, ZQ or pull-in | cover, 24 cycles | smtbmc yices | pass | 17 s | make formal |
 | ACT hold from its flop equals the URGENT compare of the present debt while URGENT is unchanged | `pdm_refresh_rank` | one rank, every input free | unbounded (k 2) | smtbmc yices | pass | 1 s | make formal |
 | hold level harness reaches a hold and a hold that lags a URGENT change | `pdm_refresh_rank` | one rank, every input free | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
-| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 51 s | make formal |
-| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 85 s | make formal |
-| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 24 s | make formal |
-| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 31 s | make formal |
-| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 19 s | make formal |
-| hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 13 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 58 s | make formal |
-| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles | `pdm_refresh` | TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 99 s | make formal |
-| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 35 s | make formal |
-| leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 21 s | make formal |
+| refresh debt of a rank within POSTPONE while traffic runs | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 41 s | make formal |
+| refresh debt of a rank within POSTPONE across quiesces that end at POSTPONE | `pdm_refresh` | TREFI 12, POSTPONE 8, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, quiesces while the debt is below POSTPONE | bounded, 120 cycles | abc bmc3 | known issue, fails | 63 s | make formal |
+| per-bank: engine share of an ACT hold step within 3 owed cycles | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 13 s | make formal |
+| per-bank: forced REFPB within 2 T_close + T_permit + 5 of the ACT hold or the last one | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, per-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | bounded, 100 cycles | abc bmc3 | pass | 36 s | make formal |
+| all-bank: forced REFAB within 2 T_close + T_permit + 5 of the ACT hold or the last one, engine share within 3 | `pdm_refresh` | TREFI 12, POSTPONE up to 11, one rank, rows in banks 0 and 1, all-bank mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | unbounded (pdr) | abc pdr -l | pass | 14 s | make formal |
+| hold harness reaches the longest step, a forced REFPB and REFAB, a held bank closed at its limit | `pdm_refresh` | TREFI 12 to 15, POSTPONE up to 15, one rank, rows in banks 0 and 1, either refresh mode, T_close 2, T_permit 2, no MR4, ZQ, pull-in or quiesce | cover, 40 cycles | smtbmc yices | pass | 11 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 56 cycles | abc bmc3 | pass | 34 s | make formal |
+| refresh debt of a rank within POSTPONE in DQ training with leveling sessions, per-bank interval of 2 cycles | `pdm_refresh` | TREFI 8, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 40 cycles | abc bmc3 | pass | 77 s | make formal |
+| no refresh command to a leveling rank, which takes MRW only, engine share of an ACT hold within 3 outside leveling | `pdm_refresh` | TREFI 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | bounded, 32 cycles | abc bmc3 | pass | 23 s | make formal |
+| leveling harness reaches an entry, an exit with the margin out, an exit whose count ends at POSTPONE, a hold and a refresh of the other rank in a session | `pdm_refresh` | TREFI 8 to 24, POSTPONE up to 15, two ranks, either refresh mode, T_permit 2, one DQ training, debt within POSTPONE up to 6 cycles after a leveling exit, no MR4, ZQ, pull-in or hold-off | cover, 24 cycles | smtbmc yices | pass | 19 s | make formal |
 | MRR after an MR4 due, ZQSTART on a ZQ due, ZQLATCH after a ZQSTART, per rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | unbounded (pdr) | abc pdr -l | pass | 6 s | make formal |
-| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 10 s | make formal |
-| no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 7 s | make formal |
-| maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 14 s | make formal |
-| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (64 in the design) | unbounded (k 3) | smtbmc yices | pass | 97 s | make formal |
-| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (64 in the design) | cover, 12 cycles | smtbmc yices | pass | 10 s | make formal |
+| maintenance harness reaches an MRR, ZQSTART and ZQLATCH of each rank | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, no pull-in | cover, 24 cycles | smtbmc yices | pass | 9 s | make formal |
+| no refresh, MRR or ZQ command to a leveling rank, which takes MRW only and enters with no calibration open, no MRR in DQ training | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | unbounded (pdr) | abc pdr -l | pass | 5 s | make formal |
+| maintenance leveling harness reaches an entry of each rank, a calibration of the other rank in a session and an exit beside it | `pdm_refresh` | MR4_INTERVAL and ZQ_INTERVAL up to 7, TREFI 2 to 7, two ranks, refresh on or off, traffic or DQ training with leveling, no pull-in | cover, 24 cycles | smtbmc yices | pass | 16 s | make formal |
+| ECC cache line pins, fill and victim owned once | `pdm_ecc_tags` | 16 lines (64 in the design) | unbounded (k 3) | smtbmc bitwuzla | pass | 16 s | make formal |
+| ECC tag harness reaches sharing, eviction, flush and a copy owed | `pdm_ecc_tags` | 16 lines (64 in the design) | cover, 12 cycles | smtbmc yices | pass | 11 s | make formal |
 | every ECC victim copy owed by a sector write since the line's last one | `pdm_ecc_tags` | 16 lines (64 in the design) | unbounded (k 3) | smtbmc yices | pass | 5 s | make formal |
-| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots, 16 lines (64 in the design) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
+| ECC victim copies done once, in order, with their line held | `pdm_ecc_data` | 2 copy slots, 16 lines (64 in the design) | unbounded (k 4) | smtbmc yices | pass | 2 s | make formal |
 | ECC copy harness reaches three copies in flight | `pdm_ecc_data` | 2 copy slots, 16 lines (64 in the design) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
 | no ECC line write reaches a line in the copy engine | `pdm_ecc_data` | 16 lines (64 in the design), 2 copy slots, 4 queued writes | unbounded (k 4) | smtbmc yices | pass | 3 s | make formal |
 | ECC victim harness reaches a write beside a copy and writes held for one | `pdm_ecc_data` | 16 lines (64 in the design), 2 copy slots, 4 queued writes | cover, 16 cycles | smtbmc yices | pass | 4 s | make formal |
 | ECC sector writes never dropped, WR hold ends two cycles after a fill write and lasts at most 2 cycles more than the fill beats on the head's bank, reads forwarded | `pdm_ecc_data` | 4 queued writes, 16 lines (64 in the design) | unbounded (k 4) | smtbmc yices | pass | 4 s | make formal |
 | ECC queue harness reaches a full queue, a held WR, a hold of the longest length after four fill beats and a forward from the youngest of two | `pdm_ecc_data` | 4 queued writes, 16 lines (64 in the design) | cover, 16 cycles | smtbmc yices | pass | 3 s | make formal |
-| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 19 s | make formal |
-| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 29 s | make formal |
-| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 23 s | make formal |
-| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 15 s | make formal |
+| scheduler withdraws cache WRs and fill RDs of copied lines | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | unbounded (k 1) | smtbmc yices | pass | 18 s | make formal |
+| withdrawal harness reaches a withdrawn cache WR and fill RD | `pdm_sched` | 10 entries (2 host, 8 channel), free WR hold per rank | cover, 8 cycles | smtbmc yices | pass | 27 s | make formal |
+| read tracking FIFO neither loses nor duplicates a record | `pdm_dfi_rdret` | 16 records (full depth) | unbounded (k 3) | smtbmc yices | pass | 21 s | make formal |
+| read tracking harness reaches a full and a wrapped FIFO | `pdm_dfi_rdret` | 16 records (full depth) | cover, 24 cycles | smtbmc yices | pass | 11 s | make formal |
 | write delay of a rank holds while its write data is in flight | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | unbounded (k 4) | smtbmc yices | pass | 1 s | make formal |
-| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 2 s | make formal |
-| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 152 s | make formal |
-| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 276 s | make formal |
-| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 35 s | make formal |
-| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 138 s | make formal |
-| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 116 s | make formal |
-| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 123 s | make formal |
+| lane harness reaches a done after a burst, a waiting window, training | `pdm_dfi_lane` | 2 ranks, WL up to 255 (full size) | cover, 24 cycles | smtbmc yices | pass | 1 s | make formal |
+| port read bursts of one ID leave R in AR order, whole, with own data | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 12 cycles | abc bmc3 | pass | 114 s | make formal |
+| port read harness reaches a data pair, channel reorder and overtaking | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 230 s | make formal |
+| port reads of one ID start and leave R in AR order, each whole | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | unbounded (k 3) | smtbmc yices | pass | 28 s | make formal |
+| port start harness reaches a ready read held behind its ID | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 118 s | make formal |
+| port R beats carry the marks and beat of the burst they were issued for | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | bounded, 13 cycles | abc bmc3 | pass | 108 s | make formal |
+| port data harness reaches a marked beat of a later line on R | `pdm_port_rd` | 2 IDs, 32 ROB slots, 8 bursts (full size) | cover, 20 cycles | smtbmc yices | pass | 119 s | make formal |
 
 The end-to-end starvation bound is not among them. Its links that are proven
 are urgency and age order, the head lemmas and hand-over, the head step, the
