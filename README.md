@@ -600,7 +600,7 @@ models, so the netlist is simulated without delays or timing checks.
 On the netlist of `make synth` at commit eee0031, whose RTL is that of this
 landing, the reset check of `make netsim` passed, with no unknown sample in
 the 16 cycles after release, and `smoke_all_ports` passed on the netlist in
-1,792 s, the whole target taking 40 minutes beside a CI rehearsal. The figures
+1,792 s, the whole target taking 46 minutes beside a CI rehearsal. The figures
 below were measured by `make netsim` at commit 741284a on the netlist of
 `make synth` at the same commit, the RTL of release 1.0.
 
